@@ -1,0 +1,243 @@
+Formia-PHY microarchitecture
+============================
+
+This manual describes the units inside ``fmp_top`` and the signals between
+them. What is seen at the block's ports and registers is specified in the
+interface specification (``interface.rst``). Widths, fields and encodings are
+named in ``rtl/fmp_defs.vh`` and the register addresses in ``rtl/fmp_regs.vh``.
+Every unit runs on ``clk`` with the synchronized active-low reset ``rst_n``
+applied synchronously. A pulse is high for exactly one cycle. A level is held
+until the condition named ends.
+
+Lanes and code words
+--------------------
+
+A lane is one byte of one channel for one rank. Lane numbers are
+``lane = (channel * NUM_RANKS + rank) * 2 + byte``, so the large build has
+lanes 0 to 15 and the small build lanes 0 and 1. Each lane has three groups of
+nine 8-bit codes (72 bits). Code ``k`` of a group sits in bits ``8k+7:8k``.
+In the RD and WR groups code ``k`` belongs to DQ bit ``k`` of the byte, and
+code 8 to DMI. The BYTE group holds the codes listed as ``FMP_BYTE_*``.
+
+A code word is addressed by ``{fsp, lane, group}``. The indirect index of a code
+word is ``fsp * 64 + lane * 4 + group``. The code RAMs are addressed by
+``(fsp * NUM_LANES + lane) * 3 + group``.
+
+Read data
+---------
+
+A read return and a write-data beat group are 72 bits: four beats of 18 bits.
+Beat ``b`` sits in bits ``18b+17:18b``. Within a beat, bits 8:0 are byte 0
+(DQ0 to DQ7, then DMI0) and bits 17:9 are byte 1. So lane bit ``k`` of byte
+``y`` in beat ``b`` is bit ``18b + 9y + k``.
+
+Interface owner and windows
+---------------------------
+
+``fmp_upd_arbiter`` holds ``owner``. It moves from NONE to one owner at a time
+and back to NONE only when that owner's handshake is fully idle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from
+     - meaning
+   * - ``upd_start``, ``upd_type``
+     - arbiter
+     - pulse: raise ``dfi_phyupd_req`` with this type. Issued only while
+       ``owner`` is NONE and ``upd_ready`` is high; ``owner`` becomes PHYUPD
+       in the same edge.
+   * - ``mstr_start``
+     - arbiter
+     - pulse: raise ``dfi_phymstr_req``. Issued only while ``owner`` is NONE
+       and ``mstr_ready`` is high.
+   * - ``win_release``
+     - arbiter
+     - level: the work of the open window is finished; the engine drops its
+       request. Held until the engine is idle.
+   * - ``upd_busy``, ``mstr_busy``
+     - phyupd engine
+     - level: from the start pulse until request and acknowledge are both low
+       again.
+   * - ``upd_ready``, ``mstr_ready``
+     - phyupd engine
+     - level: idle and the retry gap after a withdrawal has elapsed.
+   * - ``phy_win_open``
+     - phyupd engine
+     - level: acknowledged and the request still high; the PHY owns the
+       interface.
+   * - ``phy_win_remaining``
+     - phyupd engine
+     - cycles left until the engine must drop its request
+       (``tphyupd_typeN`` or the phymstr window minus the cycles since the
+       acknowledge). Valid while ``phy_win_open``.
+   * - ``upd_timeout``, ``mstr_timeout``
+     - phyupd engine
+     - pulse: withdrawn after the response time; no window opened.
+   * - ``win_budget``
+     - arbiter
+     - cycles the code file and the injector may still use in the open window,
+       already reduced by ``FMP_RELEASE_MARGIN``. All ones during
+       initialization. Zero when no window is open.
+   * - ``init_window``
+     - low-power and frequency controller
+     - level: the initialization or frequency-change period, in which code
+       changes are allowed with no budget limit. Until that controller is
+       built it is ``~INIT_DONE``.
+   * - ``safe_point``
+     - arbiter
+     - level: owner NONE, no request outstanding, ``inj_busy`` and
+       ``apply_busy`` low. The CSR block commits shadow copies here.
+   * - ``win_event``
+     - arbiter
+     - pulse: a phyupd or phymstr request was raised or a ctrlupd was
+       acknowledged. Counted in ``WIN_COUNT``.
+
+A window's work runs in a fixed order: the code batch (if the window allows
+code changes and the window kind carries codes), then due measurements (if the
+window allows DRAM commands and carries measurements), then release. A
+code-batch phyupd carries codes only and a measurement phyupd carries
+measurements only. ctrlupd and phymstr windows carry both.
+
+Update path
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from
+     - meaning
+   * - ``lane_dirty``
+     - code file
+     - level per lane of the current set point: a change landed in the
+       pending copy and has not been batched.
+   * - ``lane_inflight``
+     - code file
+     - level per lane: in the batch of the open window, not yet sent.
+   * - ``batch_start``
+     - arbiter
+     - pulse: copy ``lane_dirty`` into ``lane_inflight`` and clear
+       ``lane_dirty``, then stream. Issued only when no delta or APB write is
+       landing in that cycle; the stream owns the pending RAM from this edge.
+   * - ``apply_busy``
+     - code file
+     - level: a lane is in flight or a beat is in the pipeline.
+   * - ``win_close``
+     - arbiter
+     - pulse: the window ends. Every lane still in flight that was not started
+       returns to dirty and keeps its age. No lane is ever cut in half,
+       because a lane is started only when ``win_budget`` is at least
+       ``3 + FMP_APPLY_DRAIN``.
+   * - ``lane_served``
+     - code file
+     - pulse per lane: the lane's last beat was sent and written to the active
+       copy.
+   * - ``lane_age``, ``lane_at_max``
+     - latency timers
+     - age of the oldest unserved change per lane, saturating at
+       ``FMP_AGE_SAT``, and the registered flag ``age >= AGE_MAX``.
+   * - ``latency_err``
+     - latency timers
+     - pulse: a lane's age reached AGE_MAX unserved.
+
+Age rules. A lane's age starts at zero when the lane goes from clean (neither
+dirty nor in flight) to dirty. It counts while the lane is dirty or in flight.
+When the lane is served its age is recorded as a latency (``worst_latency``
+keeps the largest). If a change landed after the stream read the lane (the
+lane is dirty again at the served pulse), the age continues from the cycle
+that change landed, which a second counter per lane keeps. A lane returned to
+dirty by ``win_close`` keeps its age.
+
+Delta port. A source holds ``*_delta_valid`` with its fields until
+``*_delta_ready``. ``delta_step`` holds nine signed 4-bit steps, code ``k``
+in bits ``4k+3:4k``. ``delta_fsp`` is the set point current when the
+measurement started. The code file queues deltas and APB code writes in one
+queue of 16 entries in arrival order and applies them by read-modify-write
+with saturation at 0 and 255 when the stream does not hold the RAM. A delta
+merges into the youngest queued entry for the same word when that entry is a
+delta and every merged step still fits in 4 bits; otherwise it is appended. A
+full queue holds ``ready`` low. A delta whose set point is not current when
+it is applied, or whose word is not valid, is dropped. Each applied or dropped
+entry that holds a delta gives one ``delta_resp_valid`` pulse with its source,
+lane, group, ``delta_resp_mask`` (codes with a nonzero step),
+``delta_resp_sat`` (codes clamped) and ``delta_resp_stale``. An APB write to
+the current set point goes to the pending copy and sets the lane dirty. An APB
+write to any other set point goes to both copies. Either write sets the
+word's valid bit. ``fsp_valid`` is high for a set point whose every word is
+valid.
+
+Measurement path
+----------------
+
+The timer bank runs the always-on pacing counter. A tracker is due when its
+enable is set and the low ``interval_exp`` bits of the counter roll over to
+zero. The due flag stays set until the tracker's ``meas_served`` pulse. The
+measurement age counts while any tracker is due, except while low power owns
+the interface, where it holds. It restarts at zero after the last due
+tracker is served. The pacing counter never stops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from
+     - meaning
+   * - ``rdc_meas_go``
+     - arbiter
+     - level: the window allows a measurement now. Held until
+       ``rdc_meas_end``.
+   * - ``rdc_meas_end``
+     - tracker
+     - pulse: the tracker is finished with this window, having measured, failed
+       or been refused.
+   * - ``rdc_meas_served``
+     - tracker
+     - pulse: a measurement completed (cleanly or with a read failure); the
+       due flag clears. Not given after a refusal.
+   * - ``meas_grant``
+     - arbiter
+     - level: the injector may start sequences. High during the measurement
+       phase of a window.
+   * - ``seq_req_*``
+     - tracker
+     - a request to play ``slot`` for ``rank`` with ``operand``, held until
+       ``seq_req_ready`` (started) or ``seq_refused`` (not started: no grant
+       budget for the slot's declared length, or a length of zero).
+   * - ``seq_done``, ``seq_ok``
+     - injector
+     - pulse after the last entry has played and every capture of the
+       sequence has been returned or failed; ``seq_ok`` is high if the
+       sequence played within its declared length and every capture returned
+       cleanly.
+   * - ``ret_*``
+     - injector
+     - per channel: an accepted read return, routed by its tag, with the
+       expected pattern from the pattern store for the tag's pattern index.
+   * - ``inj_busy``
+     - injector
+     - level: a sequence is playing or a tag is outstanding.
+   * - ``refresh_seen``
+     - injector
+     - pulse: the command monitor of some channel saw a word that matches
+       ``REFRESH_MATCH`` under ``REFRESH_MASK`` (a zero mask never matches).
+
+The read-center tracker plays ``FMP_SLOT_RDC_READ`` once per rank, rank 0
+first, on all enabled channels in parallel. It keeps its votes staged per
+measurement and commits them only when every sequence of the measurement ended
+with ``seq_ok``. Once a bit has stepped it ignores that bit until the step has
+been applied to the PHY: the step is landed when a ``delta_resp`` with the
+tracker's source carries the bit in ``delta_resp_mask``, and applied at the
+next ``lane_served`` pulse of its lane after that. Its vote then restarts at
+zero.
+
+Clock gating
+------------
+
+The trackers and the sequencer run on clocks from ``fmp_clock_gate``. The
+enable of a unit is the OR of its due flag, its ``meas_go`` and its own
+``busy`` output. ``busy`` is a register of the unit and is high whenever an
+event from the always-on logic can still arrive for it (a queued request, an
+outstanding sequence, a delta not yet accepted, a step not yet applied), so no
+pulse is lost while the clock is stopped. Reset enables every gated clock.

@@ -1,0 +1,171 @@
+`ifndef FMP_DEFS_VH
+`define FMP_DEFS_VH
+
+// build selection
+`ifdef FMP_BUILD_SMALL
+`define FMP_DEFAULT_CHANNELS 1
+`define FMP_DEFAULT_RANKS 1
+`define FMP_DEFAULT_FSP 2
+`else
+`define FMP_DEFAULT_CHANNELS 4
+`define FMP_DEFAULT_RANKS 2
+`define FMP_DEFAULT_FSP 4
+`endif
+
+// upper bounds of the parameters
+`define FMP_MAX_CHANNELS 4
+`define FMP_MAX_RANKS 2
+`define FMP_MAX_FSP 4
+`define FMP_MAX_LANES 16
+
+// index widths, fixed in both builds
+`define FMP_CH_W 2
+`define FMP_RANK_W 1
+`define FMP_BYTE_W 1
+`define FMP_FSP_W 2
+`define FMP_LANE_W 4
+`define FMP_GROUP_SEL_W 2
+`define FMP_BYTES_PER_CH 2
+
+// codes and groups
+`define FMP_CODE_W 8
+`define FMP_CODE_MAX 8'd255
+`define FMP_CODES_PER_GROUP 9
+`define FMP_GROUP_W 72
+`define FMP_NUM_GROUPS 3
+`define FMP_GROUP_RD 2'd0
+`define FMP_GROUP_WR 2'd1
+`define FMP_GROUP_BYTE 2'd2
+
+// code slots of the BYTE group
+`define FMP_BYTE_RDQS 0
+`define FMP_BYTE_RGATE_COARSE 1
+`define FMP_BYTE_RGATE_FINE 2
+`define FMP_BYTE_WRLVL 3
+`define FMP_BYTE_WDQ 4
+`define FMP_BYTE_RD_VREF 5
+`define FMP_BYTE_EDGE_OFFSET 6
+`define FMP_BYTE_SPARE0 7
+`define FMP_BYTE_SPARE1 8
+
+// delta updates: one signed step per code
+`define FMP_DELTA_W 4
+`define FMP_DELTA_VEC_W 36
+`define FMP_SRC_W 2
+`define FMP_SRC_RDC 2'd0
+`define FMP_SRC_OSC 2'd1
+`define FMP_SRC_TRAIN 2'd2
+`define FMP_SRC_APB 2'd3
+
+// ages and timers
+`define FMP_AGE_W 13
+`define FMP_AGE_SAT 13'h1fff
+`define FMP_TIMER_W 16
+`define FMP_BUDGET_W 16
+`define FMP_PACE_W 24
+`define FMP_INTERVAL_EXP_W 5
+
+// interface owner
+`define FMP_OWNER_W 3
+`define FMP_OWNER_NONE 3'd0
+`define FMP_OWNER_CTRLUPD 3'd1
+`define FMP_OWNER_PHYUPD 3'd2
+`define FMP_OWNER_PHYMSTR 3'd3
+`define FMP_OWNER_LOWPOWER 3'd4
+`define FMP_OWNER_FREQ 3'd5
+
+// dfi
+`define FMP_PHYUPD_TYPE_W 2
+`define FMP_WAKEUP_W 4
+`define FMP_FREQ_W 5
+`define FMP_NUM_FREQ 32
+
+// apply stream: beats of start-up and drain added to each lane's budget
+`define FMP_APPLY_DRAIN 4
+// cycles from the release of a window to its request falling
+`define FMP_RELEASE_MARGIN 4
+
+// command path
+`define FMP_CMD_W 64
+`define FMP_READ_BEATS 4
+`define FMP_BEAT_W 18
+`define FMP_RD_W 72
+`define FMP_WRDATA_W 72
+`define FMP_CMDTAB_DEPTH 256
+`define FMP_CMDTAB_ADDR_W 8
+`define FMP_PAT_DEPTH 16
+`define FMP_PAT_ADDR_W 4
+`define FMP_NUM_SLOTS 16
+`define FMP_SLOT_W 4
+`define FMP_SEQ_LEN_W 16
+`define FMP_READ_LAT_W 8
+`define FMP_READ_TOL_W 4
+`define FMP_TAG_DEPTH 16
+`define FMP_OPERAND_W 16
+
+// command table entry
+`define FMP_ENTRY_W 83
+`define FMP_ENTRY_CMD_LSB 0
+`define FMP_ENTRY_WAIT_LSB 64
+`define FMP_ENTRY_WAIT_W 8
+`define FMP_ENTRY_LAST 72
+`define FMP_ENTRY_WRITE 73
+`define FMP_ENTRY_CAPTURE 74
+`define FMP_ENTRY_PAT_LSB 75
+`define FMP_ENTRY_RANK_INS 79
+`define FMP_ENTRY_OPERAND_INS 80
+`define FMP_ENTRY_KIND_LSB 81
+`define FMP_KIND_W 2
+`define FMP_KIND_PATTERN 2'd0
+`define FMP_KIND_MODE_REG 2'd1
+`define FMP_KIND_OSC_COUNT 2'd2
+
+// sequence slots
+`define FMP_SLOT_RDC_READ 4'd0
+`define FMP_SLOT_OSC_START 4'd1
+`define FMP_SLOT_OSC_READ 4'd2
+`define FMP_SLOT_TRAIN_WRLVL 4'd3
+`define FMP_SLOT_TRAIN_RGATE 4'd4
+`define FMP_SLOT_TRAIN_READ 4'd5
+`define FMP_SLOT_TRAIN_WRITE 4'd6
+`define FMP_SLOT_VREF_WRITE 4'd7
+
+// sequence requesters
+`define FMP_NUM_REQ 3
+`define FMP_REQ_W 2
+`define FMP_REQ_RDC 2'd0
+`define FMP_REQ_OSC 2'd1
+`define FMP_REQ_TRAIN 2'd2
+
+// read-center tracker
+`define FMP_VOTE_W 8
+`define FMP_VOTE_SUM_W 16
+
+// indirect access targets
+`define FMP_IND_TARGET_W 4
+`define FMP_IND_CMDTAB 4'd0
+`define FMP_IND_PATTERN 4'd1
+`define FMP_IND_CODE_PENDING 4'd2
+`define FMP_IND_CODE_ACTIVE 4'd3
+`define FMP_IND_RESULTS 4'd4
+`define FMP_IND_INDEX_W 12
+`define FMP_IND_DATA_W 96
+
+// error status bits
+`define FMP_ERR_W 16
+`define FMP_ERR_PHYUPD_TIMEOUT 0
+`define FMP_ERR_PHYMSTR_TIMEOUT 1
+`define FMP_ERR_LATENCY 2
+`define FMP_ERR_SATURATION 3
+`define FMP_ERR_RD_RETURN 4
+`define FMP_ERR_SEQ_OVERRUN 5
+`define FMP_ERR_PROTOCOL 6
+`define FMP_ERR_FREQ_UNMAPPED 7
+`define FMP_ERR_FSP_INVALID 8
+`define FMP_ERR_MEAS_TIMEOUT 9
+`define FMP_ERR_DELTA_STALE 10
+`define FMP_ERR_TRAIN 11
+`define FMP_ERR_LP_PROTOCOL 12
+`define FMP_ERR_CTRLUPD 13
+
+`endif

@@ -1,0 +1,14 @@
++define+FMP_BUILD_SMALL
++incdir+.
+fmp_reset_sync.v
+fmp_clock_gate.v
+fmp_fifo.v
+fmp_ram_sp.v
+fmp_csr.v
+fmp_phyupd.v
+fmp_latency_timers.v
+fmp_upd_arbiter.v
+fmp_code_file.v
+fmp_cmd_inject.v
+fmp_rdc_tracker.v
+fmp_top.v

@@ -1,0 +1,778 @@
+`include "fmp_defs.vh"
+
+module fmp_top #(
+  parameter NUM_CHANNELS = `FMP_DEFAULT_CHANNELS,
+  parameter NUM_RANKS = `FMP_DEFAULT_RANKS,
+  parameter NUM_FSP = `FMP_DEFAULT_FSP
+) (
+  input wire clk,
+  input wire rst_n,
+
+  // apb3
+  input wire s_apb_psel,
+  input wire s_apb_penable,
+  input wire s_apb_pwrite,
+  input wire [15:0] s_apb_paddr,
+  input wire [31:0] s_apb_pwdata,
+  output wire [31:0] s_apb_prdata,
+  output wire s_apb_pready,
+  output wire s_apb_pslverr,
+  output wire irq,
+
+  // dfi update and phy master
+  output wire dfi_phyupd_req,
+  output wire [`FMP_PHYUPD_TYPE_W-1:0] dfi_phyupd_type,
+  input wire dfi_phyupd_ack,
+  input wire dfi_ctrlupd_req,
+  output wire dfi_ctrlupd_ack,
+  output wire dfi_phymstr_req,
+  input wire dfi_phymstr_ack,
+
+  // dfi low power
+  input wire dfi_lp_ctrl_req,
+  input wire [`FMP_WAKEUP_W-1:0] dfi_lp_ctrl_wakeup,
+  output wire dfi_lp_ctrl_ack,
+  input wire dfi_lp_data_req,
+  input wire [`FMP_WAKEUP_W-1:0] dfi_lp_data_wakeup,
+  output wire dfi_lp_data_ack,
+
+  // dfi initialization and frequency change
+  input wire dfi_init_start,
+  input wire [`FMP_FREQ_W-1:0] dfi_frequency,
+  output wire dfi_init_complete,
+
+  // code bus
+  output wire m_code_valid,
+  output wire [`FMP_CH_W-1:0] m_code_channel,
+  output wire [`FMP_RANK_W-1:0] m_code_rank,
+  output wire [`FMP_BYTE_W-1:0] m_code_byte,
+  output wire [`FMP_GROUP_SEL_W-1:0] m_code_group,
+  output wire [`FMP_GROUP_W-1:0] m_code_data,
+
+  // command injection, per channel
+  output wire [NUM_CHANNELS-1:0] m_cmd_valid,
+  output wire [NUM_CHANNELS*`FMP_CMD_W-1:0] m_cmd_data,
+  output wire [NUM_CHANNELS-1:0] m_cmd_wrdata_valid,
+  output wire [NUM_CHANNELS*`FMP_WRDATA_W-1:0] m_cmd_wrdata,
+
+  // command monitor, per channel
+  input wire [NUM_CHANNELS-1:0] s_mon_valid,
+  input wire [NUM_CHANNELS*`FMP_CMD_W-1:0] s_mon_data,
+
+  // read return, per channel
+  input wire [NUM_CHANNELS-1:0] s_rd_valid,
+  input wire [NUM_CHANNELS*`FMP_RD_W-1:0] s_rd_center,
+  input wire [NUM_CHANNELS*`FMP_RD_W-1:0] s_rd_early,
+  input wire [NUM_CHANNELS*`FMP_RD_W-1:0] s_rd_late
+);
+
+  localparam NUM_LANES = NUM_CHANNELS * NUM_RANKS * `FMP_BYTES_PER_CH;
+  localparam RET_REQ_W = NUM_CHANNELS * `FMP_REQ_W;
+  localparam RET_DATA_W = NUM_CHANNELS * `FMP_RD_W;
+
+  // reset
+  wire rst_sync_n;
+
+  // active configuration
+  wire cfg_init_done;
+  wire cfg_rdc_en;
+  wire cfg_osc_en;
+  wire [`FMP_MAX_CHANNELS-1:0] cfg_ch_en;
+  wire [`FMP_FSP_W-1:0] cfg_boot_fsp;
+  wire cfg_phymstr_esc_en;
+  wire cfg_refresh_align_en;
+  wire [`FMP_TIMER_W-1:0] cfg_tphyupd_resp;
+  wire [4*`FMP_TIMER_W-1:0] cfg_tphyupd_window;
+  wire [`FMP_PHYUPD_TYPE_W-1:0] cfg_phyupd_code_type;
+  wire [`FMP_PHYUPD_TYPE_W-1:0] cfg_phyupd_meas_type;
+  wire [`FMP_TIMER_W-1:0] cfg_tphymstr_resp;
+  wire [`FMP_TIMER_W-1:0] cfg_tphymstr_window;
+  wire [`FMP_TIMER_W-1:0] cfg_retry_gap;
+  wire [`FMP_TIMER_W-1:0] cfg_tctrlupd_min;
+  wire [`FMP_TIMER_W-1:0] cfg_tctrlupd_max;
+  wire [`FMP_TIMER_W-1:0] cfg_tlp_resp;
+  wire [`FMP_TIMER_W-1:0] cfg_lp_drain;
+  wire [`FMP_TIMER_W-1:0] cfg_tinit_start;
+  wire [`FMP_TIMER_W-1:0] cfg_tinit_complete;
+  wire [16*`FMP_TIMER_W-1:0] cfg_tlp_wakeup;
+  wire [`FMP_AGE_W-1:0] cfg_age_soft;
+  wire [`FMP_AGE_W-1:0] cfg_age_hard;
+  wire [`FMP_AGE_W-1:0] cfg_age_max;
+  wire [`FMP_AGE_W-1:0] cfg_meas_age_hard;
+  wire [`FMP_READ_LAT_W-1:0] cfg_read_latency;
+  wire [`FMP_READ_TOL_W-1:0] cfg_read_tolerance;
+  wire [7:0] cfg_rdc_threshold;
+  wire [7:0] cfg_rdc_quiet;
+  wire [`FMP_INTERVAL_EXP_W-1:0] cfg_rdc_int_min;
+  wire [`FMP_INTERVAL_EXP_W-1:0] cfg_rdc_int_max;
+  wire [15:0] cfg_rdc_high_mark;
+  wire [`FMP_TIMER_W-1:0] cfg_osc_run;
+  wire [31:0] cfg_osc_scale;
+  wire [15:0] cfg_osc_coef;
+  wire [7:0] cfg_osc_hysteresis;
+  wire [`FMP_INTERVAL_EXP_W-1:0] cfg_osc_int_min;
+  wire [`FMP_INTERVAL_EXP_W-1:0] cfg_osc_int_max;
+  wire [15:0] cfg_osc_rate_mark;
+  wire [23:0] cfg_train_range;
+  wire [23:0] cfg_train_vref;
+  wire [2:0] cfg_train_program;
+  wire [`FMP_MAX_LANES-1:0] cfg_train_lanes;
+  wire train_start;
+  wire [2*`FMP_NUM_FREQ-1:0] cfg_freq_map;
+  wire [`FMP_NUM_FREQ-1:0] cfg_freq_valid;
+  wire [`FMP_CMD_W-1:0] cfg_refresh_match;
+  wire [`FMP_CMD_W-1:0] cfg_refresh_mask;
+  wire [`FMP_CMD_W-1:0] cfg_rank_mask;
+  wire [`FMP_CMD_W-1:0] cfg_rank0_sel;
+  wire [`FMP_CMD_W-1:0] cfg_rank1_sel;
+  wire [`FMP_CMD_W-1:0] cfg_operand_mask;
+  wire [5:0] cfg_operand_shift;
+  wire [`FMP_NUM_SLOTS*`FMP_CMDTAB_ADDR_W-1:0] cfg_slot_start;
+  wire [`FMP_NUM_SLOTS*`FMP_SEQ_LEN_W-1:0] cfg_slot_len;
+
+  // indirect access
+  wire ind_valid;
+  wire ind_write;
+  wire [`FMP_IND_TARGET_W-1:0] ind_target;
+  wire [`FMP_IND_INDEX_W-1:0] ind_index;
+  wire [`FMP_IND_DATA_W-1:0] ind_wdata;
+  wire ind_cmd_done;
+  wire [`FMP_IND_DATA_W-1:0] ind_cmd_rdata;
+  wire ind_code_done;
+  wire [`FMP_IND_DATA_W-1:0] ind_code_rdata;
+  wire ind_train_done;
+  wire [`FMP_IND_DATA_W-1:0] ind_train_rdata;
+
+  // ownership and windows
+  wire [`FMP_OWNER_W-1:0] owner;
+  wire safe_point;
+  wire win_event;
+  wire [`FMP_BUDGET_W-1:0] win_budget;
+  wire batch_start;
+  wire win_close;
+  wire apply_busy;
+  wire meas_grant;
+  wire inj_busy;
+  wire refresh_seen;
+  wire init_window;
+  wire lowpower_active;
+
+  // phyupd engine
+  wire upd_start;
+  wire [`FMP_PHYUPD_TYPE_W-1:0] upd_type;
+  wire mstr_start;
+  wire win_release;
+  wire upd_busy;
+  wire mstr_busy;
+  wire upd_ready;
+  wire mstr_ready;
+  wire phy_win_open;
+  wire [`FMP_TIMER_W-1:0] phy_win_remaining;
+  wire upd_timeout;
+  wire mstr_timeout;
+  wire phy_proto_err;
+
+  // ctrlupd, low power and frequency claims
+  wire ctrlupd_claim;
+  wire ctrlupd_grant;
+  wire ctrlupd_win_open;
+  wire [`FMP_TIMER_W-1:0] ctrlupd_remaining;
+  wire ctrlupd_work;
+  wire lp_claim;
+  wire lp_grant;
+  wire lp_win_open;
+  wire [`FMP_TIMER_W-1:0] lp_remaining;
+  wire freq_claim;
+  wire freq_grant;
+  wire [`FMP_FSP_W-1:0] cur_fsp;
+
+  // lanes and ages
+  wire [NUM_LANES-1:0] lane_dirty;
+  wire [NUM_LANES-1:0] lane_inflight;
+  wire [NUM_LANES-1:0] lane_served;
+  wire [NUM_LANES*`FMP_AGE_W-1:0] lane_age;
+  wire [NUM_LANES-1:0] lane_at_max;
+  wire latency_err;
+  wire [`FMP_AGE_W-1:0] worst_latency;
+  wire worst_latency_clear;
+  wire [NUM_FSP-1:0] fsp_valid;
+
+  // measurements
+  wire rdc_due;
+  wire osc_due;
+  wire [`FMP_AGE_W-1:0] meas_age;
+  wire rdc_meas_go;
+  wire rdc_meas_end;
+  wire rdc_meas_served;
+  wire osc_meas_go;
+  wire osc_meas_end;
+  wire osc_meas_served;
+  wire [`FMP_INTERVAL_EXP_W-1:0] rdc_interval_exp;
+  wire [`FMP_INTERVAL_EXP_W-1:0] osc_interval_exp;
+  wire rdc_busy;
+  wire rdc_clk_en;
+  wire rdc_clk;
+  wire osc_clk_en;
+  wire seq_clk_en;
+  wire train_busy;
+
+  // sequence requests, one per requester
+  wire [`FMP_NUM_REQ-1:0] seq_req_valid;
+  wire [`FMP_NUM_REQ*`FMP_SLOT_W-1:0] seq_req_slot;
+  wire [`FMP_NUM_REQ-1:0] seq_req_rank;
+  wire [`FMP_NUM_REQ*`FMP_OPERAND_W-1:0] seq_req_operand;
+  wire [`FMP_NUM_REQ-1:0] seq_req_ready;
+  wire [`FMP_NUM_REQ-1:0] seq_done;
+  wire [`FMP_NUM_REQ-1:0] seq_ok;
+  wire [`FMP_NUM_REQ-1:0] seq_refused;
+
+  // routed read returns
+  wire [NUM_CHANNELS-1:0] ret_valid;
+  wire [RET_REQ_W-1:0] ret_req;
+  wire [NUM_CHANNELS-1:0] ret_rank;
+  wire [NUM_CHANNELS*`FMP_KIND_W-1:0] ret_kind;
+  wire [NUM_CHANNELS*`FMP_FSP_W-1:0] ret_fsp;
+  wire [RET_DATA_W-1:0] ret_center;
+  wire [RET_DATA_W-1:0] ret_early;
+  wire [RET_DATA_W-1:0] ret_late;
+  wire [RET_DATA_W-1:0] ret_expected;
+  wire err_rd_return;
+  wire err_seq_overrun;
+
+  // deltas
+  wire rdc_delta_valid;
+  wire rdc_delta_ready;
+  wire [`FMP_FSP_W-1:0] rdc_delta_fsp;
+  wire [`FMP_LANE_W-1:0] rdc_delta_lane;
+  wire [`FMP_GROUP_SEL_W-1:0] rdc_delta_group;
+  wire [`FMP_DELTA_VEC_W-1:0] rdc_delta_step;
+  wire osc_delta_valid;
+  wire osc_delta_ready;
+  wire [`FMP_FSP_W-1:0] osc_delta_fsp;
+  wire [`FMP_LANE_W-1:0] osc_delta_lane;
+  wire [`FMP_GROUP_SEL_W-1:0] osc_delta_group;
+  wire [`FMP_DELTA_VEC_W-1:0] osc_delta_step;
+  wire train_wr_valid;
+  wire train_wr_ready;
+  wire [`FMP_FSP_W-1:0] train_wr_fsp;
+  wire [`FMP_LANE_W-1:0] train_wr_lane;
+  wire [`FMP_GROUP_SEL_W-1:0] train_wr_group;
+  wire [`FMP_GROUP_W-1:0] train_wr_data;
+  wire delta_resp_valid;
+  wire [`FMP_SRC_W-1:0] delta_resp_source;
+  wire [`FMP_LANE_W-1:0] delta_resp_lane;
+  wire [`FMP_GROUP_SEL_W-1:0] delta_resp_group;
+  wire [`FMP_CODES_PER_GROUP-1:0] delta_resp_mask;
+  wire [`FMP_CODES_PER_GROUP-1:0] delta_resp_sat;
+  wire delta_resp_stale;
+
+  // errors
+  wire err_phyupd_timeout;
+  wire err_meas_timeout;
+  wire [`FMP_ERR_W-1:0] err_set;
+  wire [`FMP_MAX_LANES-1:0] train_err_set;
+  wire [`FMP_MAX_LANES-1:0] lane_dirty_status;
+  wire [`FMP_MAX_LANES-1:0] lane_inflight_status;
+  wire [`FMP_MAX_FSP-1:0] fsp_valid_status;
+
+  fmp_reset_sync u_reset_sync (
+    .clk(clk),
+    .rst_in_n(rst_n),
+    .rst_out_n(rst_sync_n)
+  );
+
+  // registers
+  fmp_csr #(
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .NUM_RANKS(NUM_RANKS),
+    .NUM_FSP(NUM_FSP),
+    .NUM_LANES(NUM_LANES)
+  ) u_csr (
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .s_apb_psel(s_apb_psel),
+    .s_apb_penable(s_apb_penable),
+    .s_apb_pwrite(s_apb_pwrite),
+    .s_apb_paddr(s_apb_paddr),
+    .s_apb_pwdata(s_apb_pwdata),
+    .s_apb_prdata(s_apb_prdata),
+    .s_apb_pready(s_apb_pready),
+    .s_apb_pslverr(s_apb_pslverr),
+    .irq(irq),
+    .safe_point(safe_point),
+    .cfg_init_done(cfg_init_done),
+    .cfg_rdc_en(cfg_rdc_en),
+    .cfg_osc_en(cfg_osc_en),
+    .cfg_ch_en(cfg_ch_en),
+    .cfg_boot_fsp(cfg_boot_fsp),
+    .cfg_phymstr_esc_en(cfg_phymstr_esc_en),
+    .cfg_refresh_align_en(cfg_refresh_align_en),
+    .cfg_tphyupd_resp(cfg_tphyupd_resp),
+    .cfg_tphyupd_window(cfg_tphyupd_window),
+    .cfg_phyupd_code_type(cfg_phyupd_code_type),
+    .cfg_phyupd_meas_type(cfg_phyupd_meas_type),
+    .cfg_tphymstr_resp(cfg_tphymstr_resp),
+    .cfg_tphymstr_window(cfg_tphymstr_window),
+    .cfg_retry_gap(cfg_retry_gap),
+    .cfg_tctrlupd_min(cfg_tctrlupd_min),
+    .cfg_tctrlupd_max(cfg_tctrlupd_max),
+    .cfg_tlp_resp(cfg_tlp_resp),
+    .cfg_lp_drain(cfg_lp_drain),
+    .cfg_tinit_start(cfg_tinit_start),
+    .cfg_tinit_complete(cfg_tinit_complete),
+    .cfg_tlp_wakeup(cfg_tlp_wakeup),
+    .cfg_age_soft(cfg_age_soft),
+    .cfg_age_hard(cfg_age_hard),
+    .cfg_age_max(cfg_age_max),
+    .cfg_meas_age_hard(cfg_meas_age_hard),
+    .cfg_read_latency(cfg_read_latency),
+    .cfg_read_tolerance(cfg_read_tolerance),
+    .cfg_rdc_threshold(cfg_rdc_threshold),
+    .cfg_rdc_quiet(cfg_rdc_quiet),
+    .cfg_rdc_int_min(cfg_rdc_int_min),
+    .cfg_rdc_int_max(cfg_rdc_int_max),
+    .cfg_rdc_high_mark(cfg_rdc_high_mark),
+    .cfg_osc_run(cfg_osc_run),
+    .cfg_osc_scale(cfg_osc_scale),
+    .cfg_osc_coef(cfg_osc_coef),
+    .cfg_osc_hysteresis(cfg_osc_hysteresis),
+    .cfg_osc_int_min(cfg_osc_int_min),
+    .cfg_osc_int_max(cfg_osc_int_max),
+    .cfg_osc_rate_mark(cfg_osc_rate_mark),
+    .cfg_train_range(cfg_train_range),
+    .cfg_train_vref(cfg_train_vref),
+    .cfg_train_program(cfg_train_program),
+    .cfg_train_lanes(cfg_train_lanes),
+    .train_start(train_start),
+    .cfg_freq_map(cfg_freq_map),
+    .cfg_freq_valid(cfg_freq_valid),
+    .cfg_refresh_match(cfg_refresh_match),
+    .cfg_refresh_mask(cfg_refresh_mask),
+    .cfg_rank_mask(cfg_rank_mask),
+    .cfg_rank0_sel(cfg_rank0_sel),
+    .cfg_rank1_sel(cfg_rank1_sel),
+    .cfg_operand_mask(cfg_operand_mask),
+    .cfg_operand_shift(cfg_operand_shift),
+    .cfg_slot_start(cfg_slot_start),
+    .cfg_slot_len(cfg_slot_len),
+    .ind_valid(ind_valid),
+    .ind_write(ind_write),
+    .ind_target(ind_target),
+    .ind_index(ind_index),
+    .ind_wdata(ind_wdata),
+    .ind_cmd_done(ind_cmd_done),
+    .ind_cmd_rdata(ind_cmd_rdata),
+    .ind_code_done(ind_code_done),
+    .ind_code_rdata(ind_code_rdata),
+    .ind_train_done(ind_train_done),
+    .ind_train_rdata(ind_train_rdata),
+    .owner(owner),
+    .cur_fsp(cur_fsp),
+    .fsp_valid(fsp_valid_status),
+    .train_busy(train_busy),
+    .inj_busy(inj_busy),
+    .rdc_interval(rdc_interval_exp),
+    .osc_interval(osc_interval_exp),
+    .lane_dirty(lane_dirty_status),
+    .lane_inflight(lane_inflight_status),
+    .worst_latency(worst_latency),
+    .worst_latency_clear(worst_latency_clear),
+    .win_event(win_event),
+    .lowpower_active(lowpower_active),
+    .rdc_clk_en(rdc_clk_en),
+    .osc_clk_en(osc_clk_en),
+    .seq_clk_en(seq_clk_en),
+    .err_set(err_set),
+    .sat_valid(delta_resp_valid),
+    .sat_lane(delta_resp_lane),
+    .sat_group(delta_resp_group),
+    .sat_codes(delta_resp_sat),
+    .train_err_set(train_err_set)
+  );
+
+  // status padding to the register widths
+  generate
+    if (NUM_LANES < `FMP_MAX_LANES) begin : g_lane_pad
+      assign lane_dirty_status = {{(`FMP_MAX_LANES - NUM_LANES){1'b0}}, lane_dirty};
+      assign lane_inflight_status = {{(`FMP_MAX_LANES - NUM_LANES){1'b0}}, lane_inflight};
+    end else begin : g_lane_full
+      assign lane_dirty_status = lane_dirty;
+      assign lane_inflight_status = lane_inflight;
+    end
+    if (NUM_FSP < `FMP_MAX_FSP) begin : g_fsp_pad
+      assign fsp_valid_status = {{(`FMP_MAX_FSP - NUM_FSP){1'b0}}, fsp_valid};
+    end else begin : g_fsp_full
+      assign fsp_valid_status = fsp_valid;
+    end
+  endgenerate
+
+  // error sources
+  assign err_set[`FMP_ERR_PHYUPD_TIMEOUT] = err_phyupd_timeout;
+  assign err_set[`FMP_ERR_PHYMSTR_TIMEOUT] = mstr_timeout;
+  assign err_set[`FMP_ERR_LATENCY] = latency_err;
+  assign err_set[`FMP_ERR_SATURATION] = delta_resp_valid & (|delta_resp_sat);
+  assign err_set[`FMP_ERR_RD_RETURN] = err_rd_return;
+  assign err_set[`FMP_ERR_SEQ_OVERRUN] = err_seq_overrun;
+  assign err_set[`FMP_ERR_PROTOCOL] = phy_proto_err;
+  assign err_set[`FMP_ERR_FREQ_UNMAPPED] = 1'b0;
+  assign err_set[`FMP_ERR_FSP_INVALID] = 1'b0;
+  assign err_set[`FMP_ERR_MEAS_TIMEOUT] = err_meas_timeout;
+  assign err_set[`FMP_ERR_DELTA_STALE] = delta_resp_valid & delta_resp_stale;
+  assign err_set[`FMP_ERR_TRAIN] = 1'b0;
+  assign err_set[`FMP_ERR_LP_PROTOCOL] = 1'b0;
+  assign err_set[`FMP_ERR_CTRLUPD] = 1'b0;
+  assign err_set[`FMP_ERR_W-1:`FMP_ERR_CTRLUPD+1] = {(`FMP_ERR_W - `FMP_ERR_CTRLUPD - 1){1'b0}};
+
+  // ctrlupd engine not built yet: never acknowledges, never claims
+  assign dfi_ctrlupd_ack = 1'b0;
+  assign ctrlupd_claim = 1'b0;
+  assign ctrlupd_win_open = 1'b0;
+  assign ctrlupd_remaining = {`FMP_TIMER_W{1'b0}};
+
+  // low-power and frequency-change controller not built yet: low power is
+  // never acknowledged, the boot set point stays current and dfi_init_complete
+  // follows INIT_DONE
+  assign dfi_lp_ctrl_ack = 1'b0;
+  assign dfi_lp_data_ack = 1'b0;
+  assign dfi_init_complete = rst_sync_n & cfg_init_done;
+  assign lp_claim = 1'b0;
+  assign lp_win_open = 1'b0;
+  assign lp_remaining = {`FMP_TIMER_W{1'b0}};
+  assign freq_claim = 1'b0;
+  assign init_window = ~cfg_init_done;
+  assign cur_fsp = cfg_boot_fsp;
+  assign lowpower_active = (owner == `FMP_OWNER_LOWPOWER);
+
+  // oscillator tracker not built yet
+  assign osc_meas_end = osc_meas_go;
+  assign osc_meas_served = 1'b0;
+  assign osc_interval_exp = cfg_osc_int_max;
+  assign osc_clk_en = 1'b0;
+  assign osc_delta_valid = 1'b0;
+  assign osc_delta_fsp = {`FMP_FSP_W{1'b0}};
+  assign osc_delta_lane = {`FMP_LANE_W{1'b0}};
+  assign osc_delta_group = {`FMP_GROUP_SEL_W{1'b0}};
+  assign osc_delta_step = {`FMP_DELTA_VEC_W{1'b0}};
+  assign seq_req_valid[`FMP_REQ_OSC] = 1'b0;
+  assign seq_req_slot[`FMP_REQ_OSC*`FMP_SLOT_W +: `FMP_SLOT_W] = {`FMP_SLOT_W{1'b0}};
+  assign seq_req_rank[`FMP_REQ_OSC] = 1'b0;
+  assign seq_req_operand[`FMP_REQ_OSC*`FMP_OPERAND_W +: `FMP_OPERAND_W] = {`FMP_OPERAND_W{1'b0}};
+
+  // training sequencer not built yet
+  assign train_busy = 1'b0;
+  assign seq_clk_en = 1'b0;
+  assign train_err_set = {`FMP_MAX_LANES{1'b0}};
+  assign train_wr_valid = 1'b0;
+  assign train_wr_fsp = {`FMP_FSP_W{1'b0}};
+  assign train_wr_lane = {`FMP_LANE_W{1'b0}};
+  assign train_wr_group = {`FMP_GROUP_SEL_W{1'b0}};
+  assign train_wr_data = {`FMP_GROUP_W{1'b0}};
+  assign ind_train_done = ind_valid & (ind_target == `FMP_IND_RESULTS);
+  assign ind_train_rdata = {`FMP_IND_DATA_W{1'b0}};
+  assign seq_req_valid[`FMP_REQ_TRAIN] = 1'b0;
+  assign seq_req_slot[`FMP_REQ_TRAIN*`FMP_SLOT_W +: `FMP_SLOT_W] = {`FMP_SLOT_W{1'b0}};
+  assign seq_req_rank[`FMP_REQ_TRAIN] = 1'b0;
+  assign seq_req_operand[`FMP_REQ_TRAIN*`FMP_OPERAND_W +: `FMP_OPERAND_W] = {`FMP_OPERAND_W{1'b0}};
+
+  // update arbiter
+  fmp_upd_arbiter #(
+    .NUM_LANES(NUM_LANES)
+  ) u_upd_arbiter (
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .cfg_age_soft(cfg_age_soft),
+    .cfg_age_hard(cfg_age_hard),
+    .cfg_meas_age_hard(cfg_meas_age_hard),
+    .cfg_phyupd_code_type(cfg_phyupd_code_type),
+    .cfg_phyupd_meas_type(cfg_phyupd_meas_type),
+    .cfg_tphyupd_resp(cfg_tphyupd_resp),
+    .cfg_tphyupd_window(cfg_tphyupd_window),
+    .cfg_phymstr_esc_en(cfg_phymstr_esc_en),
+    .cfg_refresh_align_en(cfg_refresh_align_en),
+    .lane_dirty(lane_dirty),
+    .lane_inflight(lane_inflight),
+    .lane_age(lane_age),
+    .lane_at_max(lane_at_max),
+    .rdc_due(rdc_due),
+    .osc_due(osc_due),
+    .meas_age(meas_age),
+    .refresh_seen(refresh_seen),
+    .batch_start(batch_start),
+    .win_close(win_close),
+    .win_budget(win_budget),
+    .apply_busy(apply_busy),
+    .meas_grant(meas_grant),
+    .inj_busy(inj_busy),
+    .rdc_meas_go(rdc_meas_go),
+    .rdc_meas_end(rdc_meas_end),
+    .osc_meas_go(osc_meas_go),
+    .osc_meas_end(osc_meas_end),
+    .upd_start(upd_start),
+    .upd_type(upd_type),
+    .mstr_start(mstr_start),
+    .win_release(win_release),
+    .upd_busy(upd_busy),
+    .mstr_busy(mstr_busy),
+    .upd_ready(upd_ready),
+    .mstr_ready(mstr_ready),
+    .phy_win_open(phy_win_open),
+    .phy_win_remaining(phy_win_remaining),
+    .upd_timeout(upd_timeout),
+    .ctrlupd_claim(ctrlupd_claim),
+    .ctrlupd_grant(ctrlupd_grant),
+    .ctrlupd_win_open(ctrlupd_win_open),
+    .ctrlupd_remaining(ctrlupd_remaining),
+    .ctrlupd_work(ctrlupd_work),
+    .lp_claim(lp_claim),
+    .lp_grant(lp_grant),
+    .lp_win_open(lp_win_open),
+    .lp_remaining(lp_remaining),
+    .freq_claim(freq_claim),
+    .freq_grant(freq_grant),
+    .init_window(init_window),
+    .owner(owner),
+    .safe_point(safe_point),
+    .win_event(win_event),
+    .err_phyupd_timeout(err_phyupd_timeout),
+    .err_meas_timeout(err_meas_timeout)
+  );
+
+  // phyupd and phymstr handshakes
+  fmp_phyupd u_phyupd (
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .cfg_tphyupd_resp(cfg_tphyupd_resp),
+    .cfg_tphyupd_window(cfg_tphyupd_window),
+    .cfg_tphymstr_resp(cfg_tphymstr_resp),
+    .cfg_tphymstr_window(cfg_tphymstr_window),
+    .cfg_retry_gap(cfg_retry_gap),
+    .upd_start(upd_start),
+    .upd_type(upd_type),
+    .mstr_start(mstr_start),
+    .win_release(win_release),
+    .upd_busy(upd_busy),
+    .mstr_busy(mstr_busy),
+    .upd_ready(upd_ready),
+    .mstr_ready(mstr_ready),
+    .win_open(phy_win_open),
+    .win_remaining(phy_win_remaining),
+    .upd_timeout(upd_timeout),
+    .mstr_timeout(mstr_timeout),
+    .proto_err(phy_proto_err),
+    .dfi_phyupd_req(dfi_phyupd_req),
+    .dfi_phyupd_type(dfi_phyupd_type),
+    .dfi_phyupd_ack(dfi_phyupd_ack),
+    .dfi_phymstr_req(dfi_phymstr_req),
+    .dfi_phymstr_ack(dfi_phymstr_ack)
+  );
+
+  // ages, measurement due and pacing
+  fmp_latency_timers #(
+    .NUM_LANES(NUM_LANES)
+  ) u_latency_timers (
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .cfg_age_max(cfg_age_max),
+    .cfg_rdc_en(cfg_rdc_en),
+    .cfg_osc_en(1'b0),
+    .lane_dirty(lane_dirty),
+    .lane_inflight(lane_inflight),
+    .lane_served(lane_served),
+    .lane_age(lane_age),
+    .lane_at_max(lane_at_max),
+    .latency_err(latency_err),
+    .worst_latency(worst_latency),
+    .worst_latency_clear(worst_latency_clear),
+    .lowpower_active(lowpower_active),
+    .rdc_interval_exp(rdc_interval_exp),
+    .osc_interval_exp(osc_interval_exp),
+    .rdc_meas_served(rdc_meas_served),
+    .osc_meas_served(osc_meas_served),
+    .rdc_due(rdc_due),
+    .osc_due(osc_due),
+    .meas_age(meas_age)
+  );
+
+  // code storage and apply stream
+  fmp_code_file #(
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .NUM_RANKS(NUM_RANKS),
+    .NUM_FSP(NUM_FSP),
+    .NUM_LANES(NUM_LANES)
+  ) u_code_file (
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .cur_fsp(cur_fsp),
+    .fsp_valid(fsp_valid),
+    .ind_valid(ind_valid),
+    .ind_write(ind_write),
+    .ind_target(ind_target),
+    .ind_index(ind_index),
+    .ind_wdata(ind_wdata),
+    .ind_code_done(ind_code_done),
+    .ind_code_rdata(ind_code_rdata),
+    .rdc_delta_valid(rdc_delta_valid),
+    .rdc_delta_ready(rdc_delta_ready),
+    .rdc_delta_fsp(rdc_delta_fsp),
+    .rdc_delta_lane(rdc_delta_lane),
+    .rdc_delta_group(rdc_delta_group),
+    .rdc_delta_step(rdc_delta_step),
+    .osc_delta_valid(osc_delta_valid),
+    .osc_delta_ready(osc_delta_ready),
+    .osc_delta_fsp(osc_delta_fsp),
+    .osc_delta_lane(osc_delta_lane),
+    .osc_delta_group(osc_delta_group),
+    .osc_delta_step(osc_delta_step),
+    .train_wr_valid(train_wr_valid),
+    .train_wr_ready(train_wr_ready),
+    .train_wr_fsp(train_wr_fsp),
+    .train_wr_lane(train_wr_lane),
+    .train_wr_group(train_wr_group),
+    .train_wr_data(train_wr_data),
+    .delta_resp_valid(delta_resp_valid),
+    .delta_resp_source(delta_resp_source),
+    .delta_resp_lane(delta_resp_lane),
+    .delta_resp_group(delta_resp_group),
+    .delta_resp_mask(delta_resp_mask),
+    .delta_resp_sat(delta_resp_sat),
+    .delta_resp_stale(delta_resp_stale),
+    .lane_dirty(lane_dirty),
+    .lane_inflight(lane_inflight),
+    .lane_served(lane_served),
+    .batch_start(batch_start),
+    .win_close(win_close),
+    .win_budget(win_budget),
+    .apply_busy(apply_busy),
+    .m_code_valid(m_code_valid),
+    .m_code_channel(m_code_channel),
+    .m_code_rank(m_code_rank),
+    .m_code_byte(m_code_byte),
+    .m_code_group(m_code_group),
+    .m_code_data(m_code_data)
+  );
+
+  // command table, playback and read-return routing
+  fmp_cmd_inject #(
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .NUM_RANKS(NUM_RANKS)
+  ) u_cmd_inject (
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .cfg_ch_en(cfg_ch_en[NUM_CHANNELS-1:0]),
+    .cfg_slot_start(cfg_slot_start),
+    .cfg_slot_len(cfg_slot_len),
+    .cfg_rank_mask(cfg_rank_mask),
+    .cfg_rank0_sel(cfg_rank0_sel),
+    .cfg_rank1_sel(cfg_rank1_sel),
+    .cfg_operand_mask(cfg_operand_mask),
+    .cfg_operand_shift(cfg_operand_shift),
+    .cfg_refresh_match(cfg_refresh_match),
+    .cfg_refresh_mask(cfg_refresh_mask),
+    .cfg_read_latency(cfg_read_latency),
+    .cfg_read_tolerance(cfg_read_tolerance),
+    .cur_fsp(cur_fsp),
+    .ind_valid(ind_valid),
+    .ind_write(ind_write),
+    .ind_target(ind_target),
+    .ind_index(ind_index),
+    .ind_wdata(ind_wdata),
+    .ind_cmd_done(ind_cmd_done),
+    .ind_cmd_rdata(ind_cmd_rdata),
+    .meas_grant(meas_grant),
+    .win_budget(win_budget),
+    .inj_busy(inj_busy),
+    .refresh_seen(refresh_seen),
+    .seq_req_valid(seq_req_valid),
+    .seq_req_slot(seq_req_slot),
+    .seq_req_rank(seq_req_rank),
+    .seq_req_operand(seq_req_operand),
+    .seq_req_ready(seq_req_ready),
+    .seq_done(seq_done),
+    .seq_ok(seq_ok),
+    .seq_refused(seq_refused),
+    .ret_valid(ret_valid),
+    .ret_req(ret_req),
+    .ret_rank(ret_rank),
+    .ret_kind(ret_kind),
+    .ret_fsp(ret_fsp),
+    .ret_center(ret_center),
+    .ret_early(ret_early),
+    .ret_late(ret_late),
+    .ret_expected(ret_expected),
+    .err_rd_return(err_rd_return),
+    .err_seq_overrun(err_seq_overrun),
+    .m_cmd_valid(m_cmd_valid),
+    .m_cmd_data(m_cmd_data),
+    .m_cmd_wrdata_valid(m_cmd_wrdata_valid),
+    .m_cmd_wrdata(m_cmd_wrdata),
+    .s_mon_valid(s_mon_valid),
+    .s_mon_data(s_mon_data),
+    .s_rd_valid(s_rd_valid),
+    .s_rd_center(s_rd_center),
+    .s_rd_early(s_rd_early),
+    .s_rd_late(s_rd_late)
+  );
+
+  // read-center tracker on its own gated clock; until the low-power
+  // controller drives it, the enable follows the tracker's own state
+  assign rdc_clk_en = ~rst_sync_n | rdc_due | rdc_meas_go | rdc_busy;
+
+  fmp_clock_gate u_rdc_clock_gate (
+    .clk(clk),
+    .enable(rdc_clk_en),
+    .test_enable(1'b0),
+    .gclk(rdc_clk)
+  );
+
+  fmp_rdc_tracker #(
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .NUM_RANKS(NUM_RANKS),
+    .NUM_LANES(NUM_LANES)
+  ) u_rdc_tracker (
+    .clk(rdc_clk),
+    .rst_n(rst_sync_n),
+    .cfg_rdc_en(cfg_rdc_en),
+    .cfg_ch_en(cfg_ch_en[NUM_CHANNELS-1:0]),
+    .cfg_rdc_threshold(cfg_rdc_threshold),
+    .cfg_rdc_quiet(cfg_rdc_quiet),
+    .cfg_rdc_int_min(cfg_rdc_int_min),
+    .cfg_rdc_int_max(cfg_rdc_int_max),
+    .cfg_rdc_high_mark(cfg_rdc_high_mark),
+    .cur_fsp(cur_fsp),
+    .meas_go(rdc_meas_go),
+    .meas_end(rdc_meas_end),
+    .meas_served(rdc_meas_served),
+    .interval_exp(rdc_interval_exp),
+    .busy(rdc_busy),
+    .seq_req_valid(seq_req_valid[`FMP_REQ_RDC]),
+    .seq_req_slot(seq_req_slot[`FMP_REQ_RDC*`FMP_SLOT_W +: `FMP_SLOT_W]),
+    .seq_req_rank(seq_req_rank[`FMP_REQ_RDC]),
+    .seq_req_operand(seq_req_operand[`FMP_REQ_RDC*`FMP_OPERAND_W +: `FMP_OPERAND_W]),
+    .seq_req_ready(seq_req_ready[`FMP_REQ_RDC]),
+    .seq_done(seq_done[`FMP_REQ_RDC]),
+    .seq_ok(seq_ok[`FMP_REQ_RDC]),
+    .seq_refused(seq_refused[`FMP_REQ_RDC]),
+    .ret_valid(ret_valid),
+    .ret_req(ret_req),
+    .ret_rank(ret_rank),
+    .ret_center(ret_center),
+    .ret_early(ret_early),
+    .ret_late(ret_late),
+    .ret_expected(ret_expected),
+    .delta_valid(rdc_delta_valid),
+    .delta_ready(rdc_delta_ready),
+    .delta_fsp(rdc_delta_fsp),
+    .delta_lane(rdc_delta_lane),
+    .delta_group(rdc_delta_group),
+    .delta_step(rdc_delta_step),
+    .delta_resp_valid(delta_resp_valid),
+    .delta_resp_source(delta_resp_source),
+    .delta_resp_lane(delta_resp_lane),
+    .delta_resp_group(delta_resp_group),
+    .delta_resp_mask(delta_resp_mask),
+    .delta_resp_sat(delta_resp_sat),
+    .delta_resp_stale(delta_resp_stale),
+    .lane_served(lane_served)
+  );
+
+endmodule
