@@ -118,9 +118,11 @@ Update path
      - level per lane: in the batch of the open window, not yet sent.
    * - ``batch_start``
      - arbiter
-     - pulse: copy ``lane_dirty`` into ``lane_inflight`` and clear
-       ``lane_dirty``, then stream. Issued only when no delta or APB write is
-       landing in that cycle; the stream owns the pending RAM from this edge.
+     - pulse: start a batch. The code file stops taking queued entries,
+       lets any read-modify-write in progress finish (at most three cycles),
+       then copies ``lane_dirty`` into ``lane_inflight``, clears
+       ``lane_dirty`` and streams. From that snapshot to the end of the stream
+       no entry lands in the pending copy.
    * - ``apply_busy``
      - code file
      - level: a lane is in flight or a beat is in the pipeline.
