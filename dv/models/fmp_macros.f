@@ -1,0 +1,1 @@
+fakeram7_256x32.v
