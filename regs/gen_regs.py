@@ -193,6 +193,11 @@ def macro_list(prefix, addr_width, regs):
                 for index, word in enumerate(resets):
                     macros.append((f"{prefix}_{name}_RESET_{index}", "word",
                                    word, 32, 8))
+                vector = 0
+                for index, word in enumerate(resets):
+                    vector |= word << (32 * index)
+                macros.append((f"{prefix}_{name}_RESET_VEC", "vec", vector,
+                               32 * reg["count"], 8 * reg["count"]))
             else:
                 macros.append((f"{prefix}_{name}_RESET", "word",
                                resets[0], 32, 8))
@@ -207,6 +212,11 @@ def macro_list(prefix, addr_width, regs):
                 for index, value in enumerate(reset):
                     macros.append((f"{stem}_RESET_{index}", "value", value,
                                    width, 0))
+                vector = 0
+                for index, value in enumerate(reset):
+                    vector |= value << (width * index)
+                macros.append((f"{stem}_RESET_VEC", "vec", vector,
+                               width * len(reset), (width * len(reset) + 3) // 4))
             elif not isinstance(reset, str):
                 macros.append((f"{stem}_RESET", "value", reset, width, 0))
             for key in ("min", "max"):
@@ -227,7 +237,7 @@ def macro_list(prefix, addr_width, regs):
 def verilog_literal(kind, value, width, digits):
     if kind == "num":
         return str(value)
-    if kind in ("addr", "word", "mask"):
+    if kind in ("addr", "word", "mask", "vec"):
         return f"{width}'h{value:0{digits}x}"
     if width >= 32:
         return f"{width}'h{value:08x}"
@@ -273,6 +283,8 @@ def write_h(prefix, addr_width, regs):
     arrays = {f"{prefix}_REG_{reg['name']}": reg for reg in regs
               if reg["count"] > 1}
     for reg, name, kind, value, width, digits in macros:
+        if kind == "vec":
+            continue
         if reg != current:
             if current is not None:
                 lines.append("")
