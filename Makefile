@@ -1,0 +1,83 @@
+include tools/tools.mk
+
+PYTHON ?= python3
+BUILD ?= build
+JOBS ?= $(shell nproc)
+BUILDS := large small
+export SIM_RUN_TEMPLATE
+
+VERILATOR ?= verilator
+SLANG ?= slang
+LINT_WAIVERS := lint/verilator.vlt
+
+.PHONY: tools-check all regs regs-check lint lint-verilator lint-slang elab test test-python test-unit test-top \
+	mutants mutants-draw results clean
+
+all: lint elab test
+
+# register map
+regs:
+	$(PYTHON) regs/gen_regs.py
+
+regs-check:
+	$(PYTHON) regs/gen_regs.py --check
+
+# lint
+lint: regs-check lint-verilator lint-slang
+
+lint-verilator:
+	@for build in $(BUILDS); do \
+	  echo "verilator lint, $$build build"; \
+	  $(VERILATOR) --lint-only -Wall --top-module fmp_top $(LINT_WAIVERS) -Irtl -F rtl/fmp_$$build.f \
+	    -f dv/models/fmp_macros.f || exit 1; \
+	done
+
+lint-slang:
+	@for build in $(BUILDS); do \
+	  echo "slang, $$build build"; \
+	  $(SLANG) --top fmp_top -Irtl -F rtl/fmp_$$build.f -f dv/models/fmp_macros.f -Weverything \
+	    --suppress-warnings dv/models/fmp_macros.f || exit 1; \
+	done
+
+# elaboration check: no unintended latch, loop, undriven or multiply driven net
+ELAB_BLACKBOXES = $(foreach macro,$(shell sed -n 's/^.*\/\(fakeram[0-9a-z_]*\)\.v$$/\1/p' dv/models/fmp_macros.f),--blackbox $(macro))
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	@for build in $(BUILDS); do \
+	  echo "elaboration check, $$build build"; \
+	  $(ELAB_CMD) --ours dv/models/fmp_macros_ports.v -F rtl/fmp_$$build.f \
+	    > $(BUILD)/elab/$$build.log 2>&1; status=$$?; \
+	  cat $(BUILD)/elab/$$build.log; \
+	  if [ $$status -ne 0 ]; then echo "elaboration check failed: $$build build"; exit 1; fi; \
+	done
+
+# tests
+test: test-python test-unit test-top mutants results
+
+test-python:
+	$(PYTHON) dv/python/test_filter_ref.py
+
+test-unit:
+	@rm -f $(BUILD)/results.txt
+	$(PYTHON) dv/run_tests.py --unit-list dv/unit/units.txt --jobs $(JOBS) --work $(BUILD)/unit
+
+test-top:
+	$(PYTHON) dv/run_tests.py --top-list dv/tests/tests.txt --jobs $(JOBS) --work $(BUILD)/top
+
+results:
+	@echo "measured results (make test):"
+	@sort $(BUILD)/results.txt 2>/dev/null || true
+
+# planted faults; the table is drawn once and only grows
+mutants:
+	$(PYTHON) mutants/run_mutants.py --table mutants/mutants.tsv --jobs $(JOBS)
+
+mutants-draw:
+	$(PYTHON) mutants/draw_mutants.py --table mutants/mutants.tsv
+
+clean:
+	rm -rf $(BUILD)
+
+tools-check:
+	@$(SIM_VERSION_CMD) && $(ELAB_VERSION_CMD)

@@ -1,0 +1,134 @@
+#!/usr/bin/env python3
+"""Draw one-line RTL faults into the mutant table.
+
+Lines are drawn with shuf from a fixed random source, half from control logic,
+and each line gets the first operator of the fixed list that applies to it.
+Rows already in the table are kept; a unit is drawn only once.
+"""
+
+import argparse
+import os
+import re
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+
+# unit: (files, faults, control faults, test that must catch them)
+UNITS = {
+    "csr": (["rtl/fmp_csr.v"], 4, 2, "unit:csr_basic.large"),
+    "phyupd": (["rtl/fmp_phyupd.v"], 4, 2, "unit:phyupd_basic.large"),
+    "latency_timers": (["rtl/fmp_latency_timers.v"], 4, 2, "unit:arbiter_basic.large"),
+    "upd_arbiter": (["rtl/fmp_upd_arbiter.v"], 5, 3, "unit:arbiter_basic.large"),
+    "code_file": (["rtl/fmp_code_file.v"], 5, 2, "unit:code_file_basic.large"),
+    "cmd_inject": (["rtl/fmp_cmd_inject.v"], 4, 2, "unit:cmd_inject_basic.large"),
+    "rdc_tracker": (["rtl/fmp_rdc_tracker.v"], 4, 2, "unit:rdc_tracker_basic.large"),
+}
+
+# fixed operator list, tried in this order
+OPERATORS = [
+    ("eq-ne", r"==", "!="),
+    ("ne-eq", r"!=", "=="),
+    ("and-or", r"&&", "||"),
+    ("or-and", r"\|\|", "&&"),
+    ("band-bor", r"(?<=\s)&(?=\s)", "|"),
+    ("bor-band", r"(?<=\s)\|(?=\s)", "&"),
+    ("ge-gt", r"(?<=\s)>=(?=\s)", ">"),
+    ("gt-ge", r"(?<=\s)>(?=\s)", ">="),
+    ("lt-le", r"(?<=\s)<(?=\s)", "<="),
+    ("add-sub", r"(?<=\s)\+(?=\s)", "-"),
+    ("sub-add", r"(?<=\s)-(?=\s)", "+"),
+    ("one-zero", r"1'b1", "1'b0"),
+    ("zero-one", r"1'b0", "1'b1"),
+    ("drop-not", r"!(?=[\w(])", ""),
+    ("drop-invert", r"~(?=[\w(])", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"if \(|_state|valid|ready|_req|_ack|busy|done|start|grant|owner|release|close|_open|timeout|error|err_")
+SKIP = re.compile(
+    r"^\s*(//|input|output|inout|wire\b|reg\b|localparam|parameter|`|module|endmodule|assert|assume|cover|"
+    r"integer|genvar|for \(|\.[a-z_0-9]+\()")
+
+
+def candidates(path):
+    rows = []
+    with open(os.path.join(ROOT, path)) as handle:
+        for number, line in enumerate(handle, 1):
+            text = line.rstrip("\n")
+            if not text.strip() or SKIP.search(text):
+                continue
+            code = text.split("//", 1)[0]
+            for name, pattern, replacement in OPERATORS:
+                match = re.search(pattern, code)
+                if match:
+                    new = code[:match.start()] + replacement + code[match.end():]
+                    kind = "control" if CONTROL_WORDS.search(code) else "data"
+                    rows.append((path, number, name, code, new, kind))
+                    break
+    return rows
+
+
+def shuffled(items, count, seed):
+    if count == 0 or not items:
+        return []
+    source = os.path.join(ROOT, "mutants", "random_source")
+    with open(source, "wb") as handle:
+        handle.write((seed * 4096).encode())
+    lines = "\n".join(str(index) for index in range(len(items))) + "\n"
+    result = subprocess.run(["shuf", "-n", str(count), f"--random-source={source}"],
+                            input=lines, stdout=subprocess.PIPE, text=True, check=True)
+    os.remove(source)
+    return [items[int(word)] for word in result.stdout.split()]
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--units", default=",".join(UNITS))
+    parser.add_argument("--seed", default="formia-phy mutants")
+    args = parser.parse_args()
+
+    table = os.path.join(ROOT, args.table)
+    existing = []
+    if os.path.exists(table):
+        with open(table) as handle:
+            existing = [line.rstrip("\n") for line in handle]
+    drawn_units = {line.split("\t")[1] for line in existing if line and not line.startswith("#")}
+    next_id = 1 + sum(1 for line in existing if line and not line.startswith("#"))
+
+    added = []
+    for unit in args.units.split(","):
+        if unit in drawn_units:
+            print(f"{unit}: already drawn, kept")
+            continue
+        files, total, control, test = UNITS[unit]
+        pool = []
+        for path in files:
+            if not os.path.exists(os.path.join(ROOT, path)):
+                sys.exit(f"{path} does not exist")
+            pool += candidates(path)
+        control_pool = [row for row in pool if row[5] == "control"]
+        data_pool = [row for row in pool if row[5] == "data"]
+        picked = shuffled(control_pool, control, args.seed + unit + "control")
+        picked += shuffled(data_pool, total - control, args.seed + unit + "data")
+        for path, number, name, old, new, kind in picked:
+            added.append("\t".join([f"M{next_id:02d}", unit, path, str(number), kind, name,
+                                    old.strip(), new.strip(), test]))
+            next_id += 1
+
+    with open(table, "w") as handle:
+        if not existing:
+            handle.write("# Deliberate test bugs: each row plants one fault in a copy of the RTL, never in the\n")
+            handle.write("# product, and names the test that must catch it. Drawn by mutants/draw_mutants.py.\n")
+            handle.write("# id\tunit\tfile\tline\tclass\toperator\told text\tnew text\ttest\n")
+        for line in existing:
+            handle.write(line + "\n")
+        for line in added:
+            handle.write(line + "\n")
+    print(f"{len(added)} rows added to {args.table}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,123 @@
+#!/usr/bin/env python3
+"""Apply each planted fault of the active units to a copy of the tree and run its test.
+
+A run that fails its test (a check, an assertion or the cycle watchdog) kills the
+fault. A copy that does not build, or a wall-clock time-out, is not a kill.
+"""
+
+import argparse
+import concurrent.futures
+import os
+import shlex
+import shutil
+import subprocess
+import sys
+
+ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+COPIED = ["rtl", "dv", "regs"]
+
+
+def read_rows(path):
+    rows = []
+    with open(path) as handle:
+        for line in handle:
+            if not line.strip() or line.startswith("#"):
+                continue
+            fields = line.rstrip("\n").split("\t")
+            if len(fields) != 9:
+                sys.exit(f"malformed row: {line!r}")
+            rows.append(dict(zip(["id", "unit", "file", "line", "class", "operator", "old", "new", "test"],
+                                 fields)))
+    return rows
+
+
+def read_words(path):
+    words = {}
+    if os.path.exists(path):
+        with open(path) as handle:
+            for line in handle:
+                line = line.strip()
+                if line and not line.startswith("#"):
+                    key, _, rest = line.partition(" ")
+                    words[key] = rest.strip()
+    return words
+
+
+def run_row(row, work_root, elab_template, timeout):
+    copy = os.path.join(work_root, row["id"])
+    shutil.rmtree(copy, ignore_errors=True)
+    os.makedirs(copy)
+    for name in COPIED:
+        shutil.copytree(os.path.join(ROOT, name), os.path.join(copy, name))
+    target = os.path.join(copy, row["file"])
+    with open(target) as handle:
+        lines = handle.readlines()
+    index = int(row["line"]) - 1
+    if index >= len(lines) or row["old"] not in lines[index]:
+        return row, "line gone", ""
+    lines[index] = lines[index].replace(row["old"], row["new"], 1)
+    with open(target, "w") as handle:
+        handle.writelines(lines)
+
+    kind, name = row["test"].split(":", 1)
+    test_list = "dv/unit/units.txt" if kind == "unit" else "dv/tests/tests.txt"
+    option = "--unit-list" if kind == "unit" else "--top-list"
+    command = [sys.executable, "dv/run_tests.py", option, test_list, "--only", "^" + name.replace(".", r"\.") + r"\.",
+               "--jobs", "1", "--work", "work", "--results", "work/results.txt",
+               "--known", "none", "--timeout", str(timeout)]
+    result = subprocess.run(command, cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
+    output = result.stdout
+    if result.returncode == 0:
+        return row, "survived", output
+    if "wall-clock time-out" in output:
+        return row, "time-out", output
+    log_dir = os.path.join(copy, "work")
+    logs = []
+    for folder, _, files in os.walk(log_dir):
+        logs += [os.path.join(folder, name) for name in files if name == "run.log"]
+    text = "".join(open(path, errors="replace").read() for path in logs)
+    if "TEST FAILED" in text or "TEST PASSED" in text or "Assertion" in text or "assert" in text.lower():
+        return row, "killed", output
+    return row, "no build", output
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", required=True)
+    parser.add_argument("--active", default="mutants/active_units.txt")
+    parser.add_argument("--waivers", default="mutants/waivers.txt")
+    parser.add_argument("--work", default="build/mutants")
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--timeout", type=int, default=600)
+    args = parser.parse_args()
+
+    rows = read_rows(os.path.join(ROOT, args.table))
+    active = read_words(os.path.join(ROOT, args.active))
+    waivers = read_words(os.path.join(ROOT, args.waivers))
+    selected = [row for row in rows if row["unit"] in active]
+    print(f"{len(rows)} planted faults in the table, {len(selected)} in units that have joined: "
+          f"{', '.join(sorted(active)) or 'none'}")
+    if not selected:
+        return 0
+    work_root = os.path.join(ROOT, args.work)
+    os.makedirs(work_root, exist_ok=True)
+    bad = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_row, row, work_root, None, args.timeout) for row in selected]
+        for future in concurrent.futures.as_completed(futures):
+            row, verdict, output = future.result()
+            waived = row["id"] in waivers
+            print(f"{row['id']} {row['unit']:15} {row['file']}:{row['line']} {row['operator']:11} "
+                  f"{verdict}{' (waived: ' + waivers[row['id']] + ')' if waived and verdict != 'killed' else ''}",
+                  flush=True)
+            if verdict != "killed" and not waived:
+                bad.append(row["id"])
+    if len([w for w in waivers]) > 2:
+        print("more than two waivers")
+        return 1
+    print(f"not killed: {', '.join(sorted(bad)) or 'none'}")
+    return 1 if bad else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
