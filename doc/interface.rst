@@ -1,0 +1,989 @@
+Formia-PHY interface specification
+==================================
+
+Formia-PHY keeps the delay codes of an LPDDR5/5X PHY centered while the die
+heats and the supply moves. It measures drift through the DRAM with
+firmware-defined command sequences, decides new codes, and writes them to the
+PHY's code register file only inside a window in which the memory controller
+has given up the interface. It is configured over APB3 and signals errors on
+one interrupt line.
+
+This manual specifies what is seen at the ports of ``fmp_top`` and at its
+registers, for every unit of the block, so that the block can be verified
+from it alone. Where it and another document disagree, this manual decides.
+
+Builds
+------
+
+Both builds are the same RTL with different parameters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Large build
+     - Small build
+     - Meaning
+   * - ``NUM_CHANNELS``
+     - 4
+     - 1
+     - x16 channels
+   * - ``NUM_RANKS``
+     - 2
+     - 1
+     - ranks per channel
+   * - ``NUM_FSP``
+     - 4
+     - 2
+     - frequency set points
+   * - lanes
+     - 16
+     - 2
+     - ``NUM_CHANNELS * NUM_RANKS * 2``
+
+The small build is compiled with ``FMP_BUILD_SMALL`` defined, which changes
+only the parameter defaults. There is one clock, ``clk`` (the DFI clock,
+360 MHz), which also clocks APB. Every input is sampled and every output
+changes on its rising edge. In the cycle-by-cycle rules below, "cycle n" is the
+n-th rising edge at which a condition holds, and "within N cycles" means no
+later than the N-th cycle after the reference cycle.
+
+Ports
+-----
+
+Widths are given for the large build and, where they differ, for the small
+build in parentheses. Per-channel buses pack channel ``c`` in bits
+``W*c+W-1:W*c``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 8 12 56
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``
+     - in
+     - 1
+     - DFI clock, 360 MHz.
+   * - ``rst_n``
+     - in
+     - 1
+     - Asynchronous active-low reset, synchronized inside the block.
+   * - ``s_apb_psel``
+     - in
+     - 1
+     - APB3 select.
+   * - ``s_apb_penable``
+     - in
+     - 1
+     - APB3 enable (access phase).
+   * - ``s_apb_pwrite``
+     - in
+     - 1
+     - APB3 write.
+   * - ``s_apb_paddr``
+     - in
+     - 16
+     - Byte address.
+   * - ``s_apb_pwdata``
+     - in
+     - 32
+     - Write data.
+   * - ``s_apb_prdata``
+     - out
+     - 32
+     - Read data, valid in the cycle ``pready`` is high. Zero otherwise.
+   * - ``s_apb_pready``
+     - out
+     - 1
+     - Access phase ends.
+   * - ``s_apb_pslverr``
+     - out
+     - 1
+     - Transfer refused, valid with ``pready``.
+   * - ``irq``
+     - out
+     - 1
+     - Level. OR of the ``ERR_STATUS`` bits enabled in ``ERR_IRQ_EN``.
+   * - ``dfi_phyupd_req``
+     - out
+     - 1
+     - PHY-initiated update request.
+   * - ``dfi_phyupd_type``
+     - out
+     - 2
+     - Update type, valid and constant while ``dfi_phyupd_req`` is high.
+       Zero otherwise.
+   * - ``dfi_phyupd_ack``
+     - in
+     - 1
+     - Controller acknowledge of the update.
+   * - ``dfi_ctrlupd_req``
+     - in
+     - 1
+     - Controller-initiated update request.
+   * - ``dfi_ctrlupd_ack``
+     - out
+     - 1
+     - Acknowledge. Raised only when the block has work for the window.
+   * - ``dfi_phymstr_req``
+     - out
+     - 1
+     - PHY-master request (escalation and retraining).
+   * - ``dfi_phymstr_ack``
+     - in
+     - 1
+     - Controller acknowledge of the PHY-master request.
+   * - ``dfi_lp_ctrl_req``
+     - in
+     - 1
+     - Low-power request for the command path.
+   * - ``dfi_lp_ctrl_wakeup``
+     - in
+     - 4
+     - Wakeup time code of ``dfi_lp_ctrl_req``.
+   * - ``dfi_lp_ctrl_ack``
+     - out
+     - 1
+     - Low-power acknowledge for the command path.
+   * - ``dfi_lp_data_req``
+     - in
+     - 1
+     - Low-power request for the data path.
+   * - ``dfi_lp_data_wakeup``
+     - in
+     - 4
+     - Wakeup time code of ``dfi_lp_data_req``.
+   * - ``dfi_lp_data_ack``
+     - out
+     - 1
+     - Low-power acknowledge for the data path.
+   * - ``dfi_init_start``
+     - in
+     - 1
+     - Frequency change request.
+   * - ``dfi_frequency``
+     - in
+     - 5
+     - Target frequency, valid while ``dfi_init_start`` is high.
+   * - ``dfi_init_complete``
+     - out
+     - 1
+     - The PHY is ready at the current frequency.
+   * - ``m_code_valid``
+     - out
+     - 1
+     - Code bus beat.
+   * - ``m_code_channel``
+     - out
+     - 2
+     - Channel of the beat.
+   * - ``m_code_rank``
+     - out
+     - 1
+     - Rank of the beat.
+   * - ``m_code_byte``
+     - out
+     - 1
+     - Byte of the channel.
+   * - ``m_code_group``
+     - out
+     - 2
+     - Code group: 0 RD, 1 WR, 2 BYTE.
+   * - ``m_code_data``
+     - out
+     - 72
+     - Nine 8-bit codes of the group.
+   * - ``m_cmd_valid``
+     - out
+     - 4 (1)
+     - Per channel, a command word is sent in this cycle.
+   * - ``m_cmd_data``
+     - out
+     - 256 (64)
+     - Per channel, the 64-bit command word.
+   * - ``m_cmd_wrdata_valid``
+     - out
+     - 4 (1)
+     - Per channel, write data belongs to the command of this cycle.
+   * - ``m_cmd_wrdata``
+     - out
+     - 288 (72)
+     - Per channel, four beats of 18 bits of write data.
+   * - ``s_mon_valid``
+     - in
+     - 4 (1)
+     - Per channel, the PHY's command path sent a word in this cycle.
+   * - ``s_mon_data``
+     - in
+     - 256 (64)
+     - Per channel, the word sent (injected or from the controller).
+   * - ``s_rd_valid``
+     - in
+     - 4 (1)
+     - Per channel, a read return arrives in this cycle.
+   * - ``s_rd_center``
+     - in
+     - 288 (72)
+     - Per channel, four beats of 18 center samples.
+   * - ``s_rd_early``
+     - in
+     - 288 (72)
+     - Per channel, the early edge-monitor samples.
+   * - ``s_rd_late``
+     - in
+     - 288 (72)
+     - Per channel, the late edge-monitor samples.
+
+Lanes, code words and read data
+-------------------------------
+
+A lane is one byte of one channel for one rank, numbered
+``lane = (channel * NUM_RANKS + rank) * 2 + byte``. The large build has lanes
+0 to 15, the small build lanes 0 and 1. A lane has nine bits (DQ0 to DQ7 and
+DMI) and three code groups of nine 8-bit codes. Code ``k`` of a group sits in
+bits ``8k+7:8k`` of the 72-bit word. In the RD and WR groups code ``k``
+belongs to DQ bit ``k`` and code 8 to DMI. The BYTE group holds these codes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+     - Changed by
+   * - 0
+     - read DQS delay
+     - training
+   * - 1
+     - read gate coarse
+     - training
+   * - 2
+     - read gate fine
+     - training
+   * - 3
+     - write leveling
+     - training
+   * - 4
+     - write DQ byte delay
+     - oscillator tracker, training
+   * - 5
+     - read VREF
+     - training
+   * - 6
+     - edge-monitor offset
+     - firmware
+   * - 7, 8
+     - spare
+     - firmware
+
+A code word is addressed by set point, lane and group. Its indirect index is
+``fsp * 64 + lane * 4 + group``. A larger code moves the sampling point later.
+
+A read return and a write-data beat group are 72 bits: four beats of 18 bits.
+Beat ``b`` sits in bits ``18b+17:18b``. Within a beat, bits 8:0 are byte 0
+(DQ0 to DQ7, then DMI0) and bits 17:9 are byte 1, so bit ``k`` of byte ``y``
+in beat ``b`` is bit ``18b + 9y + k``.
+
+Reset
+-----
+
+``rst_n`` is synchronized inside the block and released within three cycles
+of its rising edge. While the internal reset is asserted:
+
+* ``s_apb_pready`` is low, so an APB transfer waits in its access phase and
+  completes normally once reset has ended;
+* every DFI output is low, including ``dfi_init_complete``;
+* ``m_code_valid``, ``m_cmd_valid`` and ``m_cmd_wrdata_valid`` are low;
+* ``s_mon_*`` and ``s_rd_*`` are ignored, so no port accepts a transfer.
+
+After reset every register holds its reset value and every active copy of a
+shadowed register equals its reset value. Every lane is clean, no word of the
+code store is valid, votes, filter states and due flags are clear, and the
+block is in initialization: the interface owner is FREQ (``STATUS.OWNER``
+reads 5) and ``dfi_init_complete`` is low until firmware sets
+``CTRL.INIT_DONE`` (see Initialization and frequency change). RAM contents
+are not reset and read back undefined until written. An access in the first
+cycle after reset ends is served normally.
+
+Registers
+---------
+
+APB transfers follow APB3. Every register answers in its first access cycle
+(``pready`` high with ``penable``), except ``IND_CTRL``: a write that sets
+``WRITE`` or ``READ`` holds ``pready`` low until the addressed store has taken
+the access. A code word write waits while the update queue is full, which
+lasts at most until the apply stream of the open window ends. A command table
+or pattern read waits while a sequence reads the table, at most one entry
+time. ``prdata`` is zero for writes and refused transfers.
+
+A transfer is refused with ``pslverr`` high in its last access cycle, and
+then changes no state (a refused read returns zero), in these cases:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Transfer
+   * - unmapped address
+     - any read or write
+   * - ``paddr[1:0]`` not zero
+     - any read or write
+   * - register whose every field is read only (``ID``, ``BUILD``,
+       ``STATUS``, ``LANE_STATE``)
+     - write
+   * - ``SAT_LANE`` n with n at or above the number of lanes
+     - read or write
+   * - ``IND_CTRL`` with ``WRITE`` and ``READ`` both set
+     - write
+   * - ``IND_CTRL`` with ``IND_ADDR.TARGET`` from 5 to 15
+     - write setting ``WRITE`` or ``READ``
+   * - ``IND_CTRL`` with ``IND_ADDR.INDEX`` out of range: command table
+       index 256 or more, pattern index 16 or more, code index whose set point
+       is at or above ``NUM_FSP``, whose lane is at or above the number of
+       lanes, or whose group is 3 (the same rule for training results)
+     - write setting ``WRITE`` or ``READ``
+   * - ``IND_CTRL.WRITE`` to target 3 (active codes) or 4 (training results)
+     - write
+   * - ``IND_CTRL.WRITE`` to target 0 (command table) or 1 (pattern store)
+       while ``CTRL.RDC_EN`` or ``CTRL.OSC_EN`` is set or training runs
+       (``STATUS.TRAIN_BUSY``)
+     - write
+   * - ``FSP_SWITCH.GO`` while ``CTRL.INIT_DONE`` is set, or with
+       ``FSP_SWITCH.FSP`` at or above ``NUM_FSP``
+     - write setting ``GO``
+
+An ``IND_CTRL`` write that sets neither bit is accepted and does nothing.
+
+Commit rule. Every timer and threshold register (those marked shadowed in the
+map below) has a programmed copy, which software reads and writes, and an
+active copy, which the logic uses. Writing 1 to ``COMMIT`` requests a commit.
+``COMMIT`` reads 1 until the commit cycle, the first cycle in which the
+interface owner is NONE, no PHY-initiated request is raised, no sequence
+plays, no read tag is outstanding and no apply stream runs. In that cycle
+every active copy takes the programmed value as it stood at the start of the
+cycle, so a write completing in the same cycle waits for the next commit.
+Legal ranges are listed in the map as limits. A value outside its range is
+stored and read back as written, and the block's behaviour with it is not
+specified.
+
+Non-shadowed registers take effect in the cycle after the write completes,
+except ``SLOT`` n, which a sequence reads at its start, and the refresh,
+rank and operand masks, which are read per command.
+
+Concurrent events on one register resolve as follows. A w1c write and a
+hardware set of the same bit in the same cycle leave the bit set. A ``wc``
+write and a count in the same cycle leave the count at zero. Reads return the
+value at the start of the access cycle.
+
+.. include:: regmap.rst
+
+Interface ownership
+-------------------
+
+At most one of ctrlupd, phyupd, phymstr, low power and the frequency change
+owns the DFI interface at a time. ``STATUS.OWNER`` shows the owner. A
+PHY-initiated request owns the interface from the cycle its request rises
+until request and acknowledge are both low again. A controller-initiated
+request owns it from the cycle the block raises its acknowledge until
+request and acknowledge are both low again. A controller request that the
+block does not acknowledge owns nothing.
+
+The block raises ``dfi_phyupd_req`` or ``dfi_phymstr_req`` only while the
+owner is NONE and no controller request is high, and acknowledges a
+controller request only while the owner is NONE or, for the second low-power
+request, LOWPOWER. Collisions resolve as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Situation
+     - Outcome
+   * - ``dfi_ctrlupd_req`` rises in the cycle ``dfi_phyupd_req`` or
+       ``dfi_phymstr_req`` rises, or while either is high
+     - ctrlupd is not acknowledged. The controller drops it after
+       tctrlupd_min and the PHY request goes on.
+   * - ``dfi_lp_ctrl_req`` or ``dfi_lp_data_req`` rises in the cycle a PHY
+       request rises, or while it is high and unacknowledged
+     - low power is not acknowledged. The controller must still answer the
+       PHY request within its response time and may request low power again
+       afterwards.
+   * - a low-power request while a PHY window, an acknowledged ctrlupd or a
+       frequency change is open
+     - not acknowledged
+   * - a low-power request while lanes are dirty and no request is raised
+     - acknowledged within tlp_resp. Dirty lanes are applied during the
+       residency once the data path is idle.
+   * - ``dfi_init_start`` rises while a PHY request is raised and
+       unacknowledged
+     - the request is withdrawn with no error and the frequency change is
+       served. The retry gap applies to the withdrawn kind.
+   * - ``dfi_init_start`` rises while a PHY window or an acknowledged ctrlupd
+       is open
+     - ``ERR_STATUS.LP_PROTOCOL``. The window's lane in progress finishes,
+       the window closes, and the change is then served with tinit_start
+       counted from the close.
+   * - ``dfi_init_start`` rises while a low-power request is acknowledged
+     - ``ERR_STATUS.LP_PROTOCOL``. The change is deferred until both
+       low-power requests and acknowledges are low.
+   * - a phyupd or phymstr acknowledge in the cycle the block withdraws, or
+       later
+     - no window opens. The block waits for the acknowledge to fall.
+   * - an acknowledge with no request, or a controller request dropped while
+       acknowledged
+     - ``ERR_STATUS.PROTOCOL`` (phyupd, phymstr), ``ERR_STATUS.CTRLUPD`` or
+       ``ERR_STATUS.LP_PROTOCOL``. The event is ignored and the handshake
+       returns to idle. A window in progress finishes its lane and closes.
+   * - ``dfi_ctrlupd_req`` and a low-power request rise in the same cycle with
+       the owner NONE
+     - ctrlupd is served and low power is not acknowledged
+
+DFI handshakes
+--------------
+
+Every limit below is the active copy of its register. Cycle 1 of a handshake
+is the first cycle its request is high.
+
+phyupd
+~~~~~~
+
+The block raises ``dfi_phyupd_req`` for two kinds of work, each with its own
+type: code batches with ``PHYUPD_SEL.CODE_TYPE`` and measurements with
+``PHYUPD_SEL.MEAS_TYPE``. A code-batch phyupd carries only the code batch and
+a measurement phyupd carries only measurements. All four types are legal for
+either kind. ``dfi_phyupd_type`` is constant while the request is high.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cycle
+     - Rule
+   * - 1
+     - ``dfi_phyupd_req`` rises with ``dfi_phyupd_type`` = N.
+   * - 1 to ``T_PHYUPD_RESP``
+     - An acknowledge in any of these cycles opens the window. Cycle ``a``
+       is the first cycle with ``dfi_phyupd_ack`` high.
+   * - ``a`` to ``a + T_PHYUPD_TYPE[N] - 1``
+     - The window is open. The request falls no later than cycle
+       ``a + T_PHYUPD_TYPE[N]``, so the request is high after the
+       acknowledge for at most ``T_PHYUPD_TYPE[N]`` cycles. Code bus beats
+       and injected commands fall only in cycles with request and acknowledge
+       both high.
+   * - after the request falls
+     - The controller drops the acknowledge. The owner returns to NONE in the
+       first cycle with both low.
+   * - ``T_PHYUPD_RESP + 1`` with no acknowledge yet
+     - Withdrawal: the request is low in this cycle. A code-batch phyupd sets
+       ``ERR_STATUS.PHYUPD_TIMEOUT`` and a measurement phyupd sets
+       ``ERR_STATUS.MEAS_TIMEOUT``. An acknowledge from this cycle on opens no
+       window. The block waits for the acknowledge to be low and then raises
+       no phyupd for ``T_RETRY_GAP`` cycles.
+
+The acknowledge must stay high until the request has fallen. An acknowledge
+that falls while the request is high is a protocol error
+(``ERR_STATUS.PROTOCOL``). The lane in progress finishes on the code bus and
+the request falls within four cycles.
+
+A code-batch phyupd is raised when a lane's age reaches ``AGE_HARD``, or, from
+``AGE_SOFT`` with ``CTRL.REFRESH_ALIGN_EN`` set, within four cycles after the
+command monitor of any channel shows a refresh (see Command monitor). A
+measurement phyupd is raised when the measurement age reaches
+``MEAS_AGE_HARD``, but only while every dirty lane's age is below
+``AGE_HARD - (T_PHYUPD_RESP + max(T_PHYUPD_TYPE[MEAS_TYPE], T_RETRY_GAP) + 8)``,
+so that a measurement window, or its withdrawal and retry gap, never delays a
+code batch past its bound.
+
+Window lengths. A code-batch window serving all 16 lanes with all three
+groups valid holds the interface for at most 64 cycles from the first
+acknowledged cycle to the request falling. This is the specification's window
+limit, and it holds with the default ``T_PHYUPD_TYPE0`` of 64.
+
+phymstr
+~~~~~~~
+
+``dfi_phymstr_req`` follows the same cycle rules as phyupd with
+``T_PHYMSTR_RESP`` for the response and ``T_PHYMSTR_WINDOW`` for the window.
+A withdrawal sets ``ERR_STATUS.PHYMSTR_TIMEOUT``, and the retry gap applies
+to phymstr. The block raises phymstr when a lane reaches ``AGE_MAX`` unserved
+with ``CTRL.PHYMSTR_ESC_EN`` set, and for retraining started by
+``TRAIN_CTRL.START`` after ``CTRL.INIT_DONE``. A phymstr window carries the
+code batch, then training, then due measurements.
+
+ctrlupd
+~~~~~~~
+
+The controller raises ``dfi_ctrlupd_req`` and holds it at least
+``T_CTRLUPD.MIN`` cycles. The block acknowledges in one of cycles 1 to
+``T_CTRLUPD.MIN`` or not at all. It acknowledges only when the owner is NONE,
+no PHY request is raised, and it has work that fits: a dirty lane of the
+current set point, or a due measurement whose sequence length fits the
+window. Once acknowledged, the block drops ``dfi_ctrlupd_ack`` when its work
+is finished and no later than cycle ``T_CTRLUPD.MAX``. The controller keeps
+the request high while the acknowledge is high and drops it after the
+acknowledge falls. An idle block therefore costs the controller no window.
+
+A ctrlupd window carries the code batch and then due measurements.
+
+Low power
+~~~~~~~~~
+
+``dfi_lp_ctrl_req`` and ``dfi_lp_data_req`` are handled alike and
+independently. The block acknowledges a low-power request in one of cycles 1
+to ``T_LP.RESP`` or not at all, and samples the request's wakeup code in the
+cycle its acknowledge rises. The acknowledge stays high while the request is
+high. When the request falls, the acknowledge falls within
+``T_LP_WAKEUP[code]`` cycles. A wakeup code that changes during the residency
+is ignored. The owner is LOWPOWER from the first acknowledge until both
+requests and both acknowledges are low. A second low-power request while the
+owner is LOWPOWER is acknowledged under the same rules.
+
+During a residency the data path is idle once ``dfi_lp_data_ack`` is high, or
+once ``dfi_lp_ctrl_ack`` has been high for ``T_LP.DRAIN`` cycles. Dirty lanes
+are then applied over the code bus with no budget limit except wakeup. When a
+request falls, the lane in progress finishes and no new lane starts. No
+command is injected during a residency.
+
+While low power owns the interface:
+
+* the pacing counter keeps running and tracker intervals keep falling due;
+* the measurement age holds its accumulated value, and lane ages keep
+  counting;
+* after exit a measurement is raised only when its interval has elapsed, as
+  at any other time, and a measurement already due before entry continues
+  with its held age;
+* a tracker's or the sequencer's clock enable stays high until its pipeline
+  is empty and its last delta has been accepted by the code file, and the unit
+  starts no new work meanwhile. The enable then falls and stays low until the
+  residency ends. Every delta is taken exactly once.
+
+The residency counters (``LP_CYCLES``, ``RDC_CG_LOW``, ``OSC_CG_LOW``,
+``SEQ_CG_LOW``) measure the target that each clock enable is low in at least
+95% of the low-power cycles of a self-refresh residency.
+
+Initialization and frequency change
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+From reset until ``CTRL.INIT_DONE`` is set the block is in initialization.
+Code writes, training and the training set-point switch are allowed and codes
+are streamed to the PHY with no budget limit. The current set point is
+``CTRL.BOOT_FSP`` or the last ``FSP_SWITCH`` target. ``dfi_init_complete``
+rises within 16 cycles of ``CTRL.INIT_DONE`` being set, once the dirty lanes
+of the current set point have been streamed and while ``dfi_init_start`` is
+low. ``dfi_init_start`` before that is held off and served afterwards.
+
+A frequency change follows DFI order. The controller raises
+``dfi_init_start`` with ``dfi_frequency`` and holds both until it drops
+``dfi_init_start``. The value is mapped to a set point by ``FREQ_MAP`` and
+``FREQ_VALID``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cycle
+     - Rule
+   * - 1
+     - ``dfi_init_start`` rises. The owner becomes FREQ unless the collision
+       table defers the change.
+   * - within ``T_INIT.START``
+     - ``dfi_init_complete`` falls. Open measurements are discarded after
+       the trackers have delivered their deltas. The current set point's
+       dirty and in-flight lanes count as served.
+   * - while ``dfi_init_start`` is high and after
+     - The target set point's pending copy is streamed to the PHY, every lane
+       and every valid group, and written to its active copy in the same
+       pass. The current set point becomes the target.
+   * - within ``T_INIT.COMPLETE`` of ``dfi_init_start`` falling
+     - ``dfi_init_complete`` rises, no earlier than the cycle after
+       ``dfi_init_start`` is low and the stream has finished. The owner
+       returns to NONE in that cycle.
+
+A change is refused when ``dfi_frequency`` has no valid mapping
+(``ERR_STATUS.FREQ_UNMAPPED``) or maps to a set point whose record is not
+valid (``ERR_STATUS.FSP_INVALID``). A refused change holds
+``dfi_init_complete`` high through tinit_start, so the controller keeps the
+old frequency. The codes and the current set point do not change. The
+owner is FREQ until ``dfi_init_start`` falls.
+
+Before ``CTRL.INIT_DONE`` firmware may make any set point current with
+``FSP_SWITCH`` (FSP, then GO), even one whose record is not valid, so that
+training can fill it. ``GO`` reads 1 until the switch is done, which includes
+streaming the target's valid words.
+
+Update path
+-----------
+
+No code changes at the PHY outside an owned window that allows code changes:
+an acknowledged phyupd (code type), phymstr or ctrlupd window, a low-power
+residency with the data path idle, and initialization or a frequency change.
+
+Sources of change are the read-center tracker, the oscillator tracker,
+training and APB code writes (``IND_CTRL.WRITE`` to target 2). A change is
+a delta (a signed step per code, from a tracker) or a whole word (APB). They
+enter one update queue of 16 entries in arrival order and land in the
+pending copy by read-modify-write. A delta merges into the youngest queued
+entry for the same word when that entry is a delta and every summed step
+still fits in -8 to 7. Two changes to one word land in arrival order, both
+take effect, and the later one wins where both set a code. A delta is applied
+with saturation at 0 and 255. A clamped code sets its bit in ``SAT_LANE``
+(RD bits 8:0, WR bits 17:9, BYTE bits 26:18) and ``ERR_STATUS.SATURATION``.
+A delta whose set point is no longer current, or whose word is not valid, is
+dropped with ``ERR_STATUS.DELTA_STALE``.
+
+An APB code write to the current set point goes to the pending copy and makes
+its lane dirty. An APB write to another set point goes to both its copies,
+never dirties a lane, and is sent to the PHY when that set point becomes
+current. Every APB code write sets the word's valid bit. A set point's record
+is valid when all its words are valid (``STATUS.FSP_VALID``). Only lanes of
+the current set point are ever dirty.
+
+Batches and the code bus stream. When a window that carries codes opens, the
+lanes dirty at that point form the batch and are no longer dirty. No change
+lands in the pending copy from that point to the end of the stream. The batch
+is streamed in ascending lane order, and within a lane as RD, WR, BYTE, with
+words that are not valid skipped. A lane is started only when the remaining
+window budget covers its three beats plus the drain of four cycles and the
+release margin of four cycles. A lane is never cut: its beats are sent in
+consecutive cycles. Lanes of the batch not sent when the window closes return
+to dirty with their original age. A change that lands after the stream read a
+lane makes that lane dirty again with a fresh age and is sent in a later
+window.
+
+Ages and latency. A lane's age starts at zero in the cycle a change lands in
+a clean lane and counts every cycle until the lane's last beat is sent. A
+further change to a dirty lane keeps the age. The latency of a served lane is
+its age at its last beat. ``WORST_LATENCY`` holds the largest latency, and
+ages saturate at 8,191.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Oldest lane age
+     - Action
+   * - below ``AGE_SOFT``
+     - served by an acknowledged ctrlupd, a phymstr or a low-power residency
+   * - ``AGE_SOFT`` or more
+     - also a code-batch phyupd after a refresh (refresh-aligned)
+   * - ``AGE_HARD`` or more
+     - a code-batch phyupd at once
+   * - ``AGE_MAX`` (default 4,096) unserved
+     - ``ERR_STATUS.LATENCY``, escalation to phymstr
+
+With a controller that answers within its legal response times, every lane is
+served before its age reaches ``AGE_MAX``. The landing of an APB code write
+can follow the completion of its APB transfer by up to 20 cycles (a full
+queue plus the read-modify-write), which a checker of the bound allows for.
+
+Code bus
+~~~~~~~~
+
+One beat per cycle with ``m_code_valid`` high writes one group of one lane in
+the PHY's code register file. There is no back-pressure. The PHY uses the new
+codes for every read issued after the beat. Beats appear only inside an owned
+window that allows code changes.
+
+Measurement path
+----------------
+
+Pacing. One pacing counter of 24 bits runs from reset and never stops. A
+tracker is due when it is enabled and the low E bits of the counter roll over
+to zero, E being its interval exponent, so every shorter interval is due
+whenever a longer one is. The measurement age counts while any tracker is
+due, holds during low power, and restarts at zero when no tracker is due.
+Measurements never raise ``ERR_STATUS.LATENCY``.
+
+Measurements run in ctrlupd, measurement phyupd and phymstr windows after the
+code batch and during initialization, never in low power. In a window the
+read-center measurement runs first and the oscillator measurement second.
+Each measurement plays its sequence on every channel enabled in
+``CTRL.CH_EN`` in parallel, rank 0 first, then rank 1.
+
+Command injection
+~~~~~~~~~~~~~~~~~
+
+A sequence is a run of command table entries starting at ``SLOT`` n's
+``START`` and ending with the entry whose last flag is set. Slots are 0
+RDC_READ, 1 OSC_START, 2 OSC_READ, 3 to 6 training (write leveling, read
+gate, read, write), 7 VREF_WRITE. An entry (83 bits, ``IND_DATA`` bits 82:0)
+holds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - 63:0
+     - command word
+   * - 71:64
+     - idle cycles after this entry
+   * - 72
+     - last entry
+   * - 73
+     - write: send write data, the pattern store entry of the pattern index
+   * - 74
+     - capture: a read return is expected
+   * - 78:75
+     - pattern index (expected data or write data)
+   * - 79
+     - insert the rank select
+   * - 80
+     - insert the operand
+   * - 82:81
+     - kind of a capture: 0 pattern, 1 mode register, 2 oscillator count
+
+The injector sends one entry in one cycle with ``m_cmd_valid`` high on every
+enabled channel, then waits the entry's idle cycles. With rank insertion the
+word is ``(cmd & ~RANK_MASK) | (RANKr_SEL & RANK_MASK)``. With operand
+insertion it is ``(cmd & ~OPERAND_MASK) | ((operand << OPERAND_SHIFT) &
+OPERAND_MASK)``. A write entry drives ``m_cmd_wrdata_valid`` and the pattern
+in the same cycle as its command. Commands are sent only in an owned window
+that allows DRAM commands, and only while the sequence's declared length
+(``SLOT`` n ``LENGTH``, including the last read return) fits the remaining
+window budget. A slot of length zero is never started. A sequence still
+playing, or still waiting for a capture, when its declared length has passed
+is aborted with ``ERR_STATUS.SEQ_OVERRUN``: no further entry is sent, its
+outstanding tags are failed and its measurement is discarded.
+
+Command monitor
+~~~~~~~~~~~~~~~
+
+``s_mon_valid`` marks a word that the PHY's command path sent, from the
+controller or injected. A word matches a refresh when
+``(word & REFRESH_MASK) == (REFRESH_MATCH & REFRESH_MASK)`` and the mask is
+not zero. A refresh on any channel triggers the refresh-aligned phyupd.
+
+Read return
+~~~~~~~~~~~
+
+Every capture entry pushes a tag into its channel's in-order queue of 16,
+expecting its return ``READ_TIMING.LATENCY`` cycles after its command cycle.
+A cycle with ``s_rd_valid`` high is accepted for the oldest tag when it lies
+within ``READ_TIMING.TOLERANCE`` cycles of that tag's expected cycle, either
+way. A return with no tag, or outside that range, is dropped. A tag whose
+range has passed without a return is failed. Either event sets
+``ERR_STATUS.RD_RETURN`` and fails every tag queued on that channel, and a
+sequence during which such an event occurred on any of its channels ends
+failed, so its measurement is discarded and no code moves on it. Firmware
+spaces the capture entries of a sequence at least
+``2 * TOLERANCE + 1`` cycles apart, so that a duplicated return is never taken
+for the next tag.
+
+A mode-register capture returns the register value in center bits 7:0 of
+beat 0. An oscillator count capture returns a 16-bit count in center bits
+7:0 (count bits 7:0) and 16:9 (count bits 15:8) of beat 0. Pattern captures
+are compared per bit with the pattern store entry of the capture's pattern
+index.
+
+Read-center tracker
+~~~~~~~~~~~~~~~~~~~
+
+Each capture of the RDC_READ sequence gives, for every bit of every lane of
+the rank and every beat, a center sample at the bit's RD code and an early
+and a late sample at the RD code minus and plus the lane's edge-monitor
+offset (BYTE code 6). Each beat casts a vote for the bit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Center
+     - Early
+     - Late
+     - Vote
+   * - right
+     - wrong
+     - right
+     - +1 (the eye lies later)
+   * - right
+     - right
+     - wrong
+     - -1 (the eye lies earlier)
+   * - right
+     - other
+     - other
+     - 0
+   * - wrong
+     - any
+     - any
+     - 0
+
+A sample is right when it equals the expected pattern bit. A measurement's
+votes are staged and added to the bits' 8-bit signed accumulators (saturating
+at -128 and 127) only when every sequence of the measurement ended cleanly.
+After a measurement is added, a bit whose accumulator has reached
+``RDC_VOTE.THRESHOLD`` in size steps its RD code by one tap in the
+accumulator's direction, and its accumulator is cleared. All steps of one
+lane and measurement form one delta.
+
+One tap per applied update. Once a bit has stepped, its samples are ignored
+until the step has been applied to the PHY, that is until its lane is sent on
+the code bus after the delta landed. Its vote then restarts from zero with
+the next measurement that starts after that beat. A bit therefore never
+receives a second step before its first is applied. A step clamped at 0 or
+255 still sets the saturation flags and counts as applied at the lane's next
+beat.
+
+Interval. The tracker's exponent starts at ``RDC_INTERVAL.MIN`` when tracking
+is enabled. After every clean measurement the signed votes of all bits of the
+measurement, stepped or ignored or not, are summed. If the size of the sum
+exceeds ``HIGH_MARK`` the exponent decreases by one, no lower than ``MIN``,
+and the quiet count clears. Otherwise the quiet count increments, and on
+reaching ``RDC_VOTE.QUIET`` the exponent increases by one, no higher than
+``MAX``, and the quiet count clears. A failed measurement changes no vote,
+exponent or quiet count. ``STATUS.RDC_INTERVAL`` shows the exponent.
+
+Thresholds are sized for this eye at the PHY: width 32 taps, each edge
+displaced per sample by independent Gaussian noise of sigma 1.25 taps, an
+edge-monitor offset of 13 taps, and two captures per rank in RDC_READ. With
+``THRESHOLD`` 8, ``QUIET`` 4, ``MIN`` 10, ``MAX`` 17 and ``HIGH_MARK`` 24
+(large build), noise alone steps a bit less than once in 5,000 measurements, and a
+common ramp of the eye center up to 2^-14 taps per cycle is followed within
+two taps. The small build's firmware sets ``HIGH_MARK`` to 4, because its sum
+covers 18 bits instead of 144.
+
+Oscillator tracker
+~~~~~~~~~~~~~~~~~~
+
+A measurement plays OSC_START, waits ``OSC_RUN`` cycles and plays OSC_READ for
+a rank. In steady state one window reads back run k and starts run k+1. After
+a discarded run (frequency change, low-power entry, a failed read or reset
+between its start and its read-back) the next measurement starts, waits and
+reads back inside one window. A count of zero discards the run.
+
+The arithmetic is per set point, channel and rank:
+
+* delay ``D = min(floor(OSC_SCALE / count), 65535)``, unsigned Q8.8 taps,
+  computed by shift and subtract;
+* filter state ``F`` (unsigned Q8.8). The first clean count after reset, an
+  enable or an invalidation loads ``F = D`` and the reference
+  ``A = (F + 128) >> 8`` and sends no delta;
+* otherwise ``F = F + ((OSC_FILTER.COEF * (D - F)) >>> 16)``, where the
+  product is signed and the shift is arithmetic (it rounds toward minus
+  infinity);
+* ``d = ((F + 128) >> 8) - A``. When ``|d| >= HYSTERESIS`` the tracker sends
+  the step ``s = clamp(d, -8, 7)`` to BYTE code 4 (write DQ byte delay) of
+  both lanes of that channel and rank, and ``A = A + s``.
+
+With a coefficient ``a = COEF / 65536``, the fixed-point ``F`` stays within
+``(1 + a) / a`` Q8.8 units (for the default 0x2000, 9 units or 0.035 taps)
+of the same filter computed exactly in floating point on the exact quotient.
+The exponent halves the interval when ``|F_new - F_old|`` exceeds
+``OSC_INTERVAL.RATE_MARK`` and doubles it when that change is at most a
+quarter of ``RATE_MARK``, between ``MIN`` and ``MAX``.
+
+When training or an APB write sets the write DQ byte delay code of a channel
+and rank, the tracker invalidates that channel and rank's filter state and
+reference (in every set point) and reloads both from the next clean
+measurement without sending a delta.
+
+Training sequencer
+~~~~~~~~~~~~~~~~~~
+
+``TRAIN_CTRL.START`` runs the selected program for the lanes in
+``TRAIN_CTRL.LANES``: write leveling, read gate, read DQ 2D over read VREF,
+write DQ 2D over DRAM VREF, and per-bit deskew, with the ranges in
+``TRAIN_RANGE`` and ``TRAIN_VREF``. Before ``CTRL.INIT_DONE`` it runs in the
+initialization period, and after it inside a phymstr window. Sweep codes go
+to the PHY over the code bus. Every program ends with a restore step that
+sends the result codes, or the codes saved at its start, for every lane of
+the swept group, and writes back the chosen or saved DRAM VREF. A lane with no
+passing point sets its ``TRAIN_ERR`` bit and ``ERR_STATUS.TRAIN`` and gets its
+saved codes back. A program starts only if its sweep and restore fit the
+window. Results are written to both copies of the current set point and to the
+results store (target 4, index ``fsp * 64 + lane * 4 + k``: k 0 left edges,
+k 1 right edges, k 2 chosen VREF in bits 7:0).
+
+Errors
+------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 25 40
+
+   * - Event
+     - ``ERR_STATUS`` bit
+     - Effect
+   * - code-batch phyupd not acknowledged within tphyupd_resp
+     - PHYUPD_TIMEOUT
+     - withdrawal, retry after the gap, escalation at AGE_MAX
+   * - phymstr not acknowledged within its response time
+     - PHYMSTR_TIMEOUT
+     - withdrawal, retry after the gap
+   * - lane unserved at AGE_MAX
+     - LATENCY
+     - phymstr escalation when enabled
+   * - code clamped at 0 or 255
+     - SATURATION
+     - code clamped, never wrapped, ``SAT_LANE`` bit set
+   * - read return stray, outside its range or missing
+     - RD_RETURN
+     - channel's tags failed, measurement discarded
+   * - sequence past its declared length
+     - SEQ_OVERRUN
+     - sequence aborted, measurement discarded
+   * - phyupd or phymstr protocol violation
+     - PROTOCOL
+     - ignored
+   * - unmapped ``dfi_frequency``
+     - FREQ_UNMAPPED
+     - change refused
+   * - switch to a set point whose record is not valid
+     - FSP_INVALID
+     - change refused
+   * - measurement phyupd not acknowledged
+     - MEAS_TIMEOUT
+     - retried at the next due point
+   * - delta for a set point no longer current or an invalid word
+     - DELTA_STALE
+     - delta dropped
+   * - training sweep failed or aborted
+     - TRAIN
+     - saved codes restored
+   * - low-power or frequency-change protocol violation
+     - LP_PROTOCOL
+     - ignored or deferred as in the collision table
+   * - ctrlupd protocol violation
+     - CTRLUPD
+     - ignored
+
+``irq`` is high in the cycle after an enabled bit is set and stays high until
+the bit is cleared or disabled.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Target
+     - Bound
+   * - update latency
+     - every lane served before ``AGE_MAX`` (default 4,096 cycles) with a
+       controller within its legal times
+   * - window length
+     - a phyupd window serving all 16 lanes holds the interface at most 64
+       cycles
+   * - tracking accuracy
+     - applied read center within two taps of the true center in at least
+       99% of samples, with the eye above and a ramp of 2^-15 taps per cycle
+   * - idle windows
+     - with noise and no drift, at most one window per 65,536 cycles once
+       the interval has backed off
+   * - clock enables in self-refresh
+     - each tracker and sequencer enable low in at least 95% of low-power
+       cycles
+
+Current build
+-------------
+
+The current build does not yet contain the ctrlupd engine, the low-power and
+frequency-change controller, the oscillator tracker or the training
+sequencer. ``dfi_ctrlupd_ack``, ``dfi_lp_ctrl_ack`` and ``dfi_lp_data_ack``
+stay low, ``dfi_init_complete`` follows ``CTRL.INIT_DONE``, the current set
+point is ``CTRL.BOOT_FSP``, and the oscillator and training registers are
+stored but have no effect.
