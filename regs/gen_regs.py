@@ -179,15 +179,27 @@ def macro_list(prefix, addr_width, regs):
         first = len(macros)
         base = f"{prefix}_REG_{name}"
         macros.append((base, "addr", reg["offset"], addr_width, digits))
+        macros.append((f"{base}_WORD", "vec", reg["offset"] >> 2,
+                       addr_width - 2, digits))
         if reg["count"] > 1:
             macros.append((f"{base}_STRIDE", "num", reg["stride"], 0, 0))
             macros.append((f"{base}_COUNT", "num", reg["count"], 0, 0))
+            last = reg["offset"] + (reg["count"] - 1) * reg["stride"]
+            macros.append((f"{base}_LAST_WORD", "vec", last >> 2,
+                           addr_width - 2, digits))
         writable = 0
         for field in reg["fields"]:
             if field["access"] == "rw":
                 writable |= field_mask(field)
         macros.append((f"{prefix}_{name}_RW_MASK", "mask", writable, 32, 8))
         resets = register_resets(reg)
+        if resets is None and reg["count"] == 1:
+            fixed = 0
+            for field in reg["fields"]:
+                if not isinstance(field["reset"], str):
+                    fixed |= field["reset"] << field["lsb"]
+            macros.append((f"{prefix}_{name}_RESET_FIXED", "word", fixed,
+                           32, 8))
         if resets is not None:
             if reg["count"] > 1:
                 for index, word in enumerate(resets):

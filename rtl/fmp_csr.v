@@ -1,0 +1,474 @@
+`include "fmp_defs.vh"
+`include "fmp_regs.vh"
+
+module fmp_csr #(
+    parameter NUM_CHANNELS = `FMP_DEFAULT_CHANNELS,
+    parameter NUM_RANKS = `FMP_DEFAULT_RANKS,
+    parameter NUM_FSP = `FMP_DEFAULT_FSP,
+    parameter NUM_LANES = NUM_CHANNELS * NUM_RANKS * `FMP_BYTES_PER_CH
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // apb3
+    input wire s_apb_psel,
+    input wire s_apb_penable,
+    input wire s_apb_pwrite,
+    input wire [15:0] s_apb_paddr,
+    input wire [31:0] s_apb_pwdata,
+    output wire [31:0] s_apb_prdata,
+    output wire s_apb_pready,
+    output wire s_apb_pslverr,
+    output wire irq,
+
+    // commit point
+    input wire safe_point,
+
+    // configuration
+    output wire cfg_init_done,
+    output wire cfg_rdc_en,
+    output wire cfg_osc_en,
+    output wire [`FMP_MAX_CHANNELS-1:0] cfg_ch_en,
+    output wire [`FMP_FSP_W-1:0] cfg_boot_fsp,
+    output wire cfg_phymstr_esc_en,
+    output wire cfg_refresh_align_en,
+    output wire [`FMP_TIMER_W-1:0] cfg_tphyupd_resp,
+    output wire [4*`FMP_TIMER_W-1:0] cfg_tphyupd_window,
+    output wire [`FMP_PHYUPD_TYPE_W-1:0] cfg_phyupd_code_type,
+    output wire [`FMP_PHYUPD_TYPE_W-1:0] cfg_phyupd_meas_type,
+    output wire [`FMP_TIMER_W-1:0] cfg_tphymstr_resp,
+    output wire [`FMP_TIMER_W-1:0] cfg_tphymstr_window,
+    output wire [`FMP_TIMER_W-1:0] cfg_retry_gap,
+    output wire [`FMP_TIMER_W-1:0] cfg_tctrlupd_min,
+    output wire [`FMP_TIMER_W-1:0] cfg_tctrlupd_max,
+    output wire [`FMP_TIMER_W-1:0] cfg_tlp_resp,
+    output wire [`FMP_TIMER_W-1:0] cfg_lp_drain,
+    output wire [`FMP_TIMER_W-1:0] cfg_tinit_start,
+    output wire [`FMP_TIMER_W-1:0] cfg_tinit_complete,
+    output wire [16*`FMP_TIMER_W-1:0] cfg_tlp_wakeup,
+    output wire [`FMP_AGE_W-1:0] cfg_age_soft,
+    output wire [`FMP_AGE_W-1:0] cfg_age_hard,
+    output wire [`FMP_AGE_W-1:0] cfg_age_max,
+    output wire [`FMP_AGE_W-1:0] cfg_meas_age_hard,
+    output wire [`FMP_READ_LAT_W-1:0] cfg_read_latency,
+    output wire [`FMP_READ_TOL_W-1:0] cfg_read_tolerance,
+    output wire [7:0] cfg_rdc_threshold,
+    output wire [7:0] cfg_rdc_quiet,
+    output wire [`FMP_INTERVAL_EXP_W-1:0] cfg_rdc_int_min,
+    output wire [`FMP_INTERVAL_EXP_W-1:0] cfg_rdc_int_max,
+    output wire [15:0] cfg_rdc_high_mark,
+    output wire [`FMP_TIMER_W-1:0] cfg_osc_run,
+    output wire [31:0] cfg_osc_scale,
+    output wire [15:0] cfg_osc_coef,
+    output wire [7:0] cfg_osc_hysteresis,
+    output wire [`FMP_INTERVAL_EXP_W-1:0] cfg_osc_int_min,
+    output wire [`FMP_INTERVAL_EXP_W-1:0] cfg_osc_int_max,
+    output wire [15:0] cfg_osc_rate_mark,
+    output wire [23:0] cfg_train_range,
+    output wire [23:0] cfg_train_vref,
+    output wire [2:0] cfg_train_program,
+    output wire [`FMP_MAX_LANES-1:0] cfg_train_lanes,
+    output wire train_start,
+    output wire [2*`FMP_NUM_FREQ-1:0] cfg_freq_map,
+    output wire [`FMP_NUM_FREQ-1:0] cfg_freq_valid,
+    output wire [`FMP_CMD_W-1:0] cfg_refresh_match,
+    output wire [`FMP_CMD_W-1:0] cfg_refresh_mask,
+    output wire [`FMP_CMD_W-1:0] cfg_rank_mask,
+    output wire [`FMP_CMD_W-1:0] cfg_rank0_sel,
+    output wire [`FMP_CMD_W-1:0] cfg_rank1_sel,
+    output wire [`FMP_CMD_W-1:0] cfg_operand_mask,
+    output wire [5:0] cfg_operand_shift,
+    output wire [`FMP_NUM_SLOTS*`FMP_CMDTAB_ADDR_W-1:0] cfg_slot_start,
+    output wire [`FMP_NUM_SLOTS*`FMP_SEQ_LEN_W-1:0] cfg_slot_len,
+
+    // indirect access
+    output wire ind_valid,
+    output wire ind_write,
+    output wire [`FMP_IND_TARGET_W-1:0] ind_target,
+    output wire [`FMP_IND_INDEX_W-1:0] ind_index,
+    output wire [`FMP_IND_DATA_W-1:0] ind_wdata,
+    input wire ind_cmd_done,
+    input wire [`FMP_IND_DATA_W-1:0] ind_cmd_rdata,
+    input wire ind_code_done,
+    input wire [`FMP_IND_DATA_W-1:0] ind_code_rdata,
+    input wire ind_train_done,
+    input wire [`FMP_IND_DATA_W-1:0] ind_train_rdata,
+
+    // status
+    input wire [`FMP_OWNER_W-1:0] owner,
+    input wire [`FMP_FSP_W-1:0] cur_fsp,
+    input wire [`FMP_MAX_FSP-1:0] fsp_valid,
+    input wire train_busy,
+    input wire inj_busy,
+    input wire [`FMP_INTERVAL_EXP_W-1:0] rdc_interval,
+    input wire [`FMP_INTERVAL_EXP_W-1:0] osc_interval,
+    input wire [`FMP_MAX_LANES-1:0] lane_dirty,
+    input wire [`FMP_MAX_LANES-1:0] lane_inflight,
+    input wire [`FMP_AGE_W-1:0] worst_latency,
+    output wire worst_latency_clear,
+
+    // counters
+    input wire win_event,
+    input wire lowpower_active,
+    input wire rdc_clk_en,
+    input wire osc_clk_en,
+    input wire seq_clk_en,
+
+    // errors
+    input wire [`FMP_ERR_W-1:0] err_set,
+    input wire sat_valid,
+    input wire [`FMP_LANE_W-1:0] sat_lane,
+    input wire [`FMP_GROUP_SEL_W-1:0] sat_group,
+    input wire [`FMP_CODES_PER_GROUP-1:0] sat_codes,
+    input wire [`FMP_MAX_LANES-1:0] train_err_set
+);
+
+  localparam IND_WORDS = `FMP_REG_IND_DATA_COUNT;
+
+  // apb phases
+  wire apb_setup = s_apb_psel & ~s_apb_penable;
+  wire apb_access = s_apb_psel & s_apb_penable;
+  wire [13:0] addr = s_apb_paddr[15:2];
+  wire [31:0] wdata = s_apb_pwdata;
+
+  reg pready_reg;
+  reg pslverr_reg;
+  reg [31:0] prdata_reg;
+  reg write_pending_reg;
+
+  // writes land in the access phase of a plain transfer
+  wire reg_write = write_pending_reg & apb_access;
+
+  // local decode
+  wire id_hit = addr == `FMP_REG_ID_WORD;
+  wire build_hit = addr == `FMP_REG_BUILD_WORD;
+  wire commit_hit = addr == `FMP_REG_COMMIT_WORD;
+  wire status_hit = addr == `FMP_REG_STATUS_WORD;
+  wire worst_hit = addr == `FMP_REG_WORST_LATENCY_WORD;
+  wire lane_state_hit = addr == `FMP_REG_LANE_STATE_WORD;
+  wire ind_ctrl_hit = addr == `FMP_REG_IND_CTRL_WORD;
+  wire ind_data_hit = (addr >= `FMP_REG_IND_DATA_WORD) && (addr <= `FMP_REG_IND_DATA_LAST_WORD);
+  wire [13:0] ind_data_index = addr - `FMP_REG_IND_DATA_WORD;
+  wire [IND_WORDS-1:0] ind_data_select = {{(IND_WORDS - 1) {1'b0}}, ind_data_hit} << ind_data_index;
+  wire fsp_switch_hit = addr == `FMP_REG_FSP_SWITCH_WORD;
+  wire read_only_hit = id_hit | build_hit | status_hit | lane_state_hit;
+
+  // commit request
+  reg commit_pending_reg;
+  wire commit_load = commit_pending_reg & safe_point;
+  wire commit_request = reg_write & commit_hit & wdata[`FMP_COMMIT_COMMIT_LSB];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      commit_pending_reg <= 1'b0;
+    end else if (commit_request) begin
+      commit_pending_reg <= 1'b1;
+    end else if (commit_load) begin
+      commit_pending_reg <= 1'b0;
+    end
+  end
+
+  // worst latency clear
+  reg worst_clear_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      worst_clear_reg <= 1'b0;
+    end else begin
+      worst_clear_reg <= reg_write & worst_hit & wdata[`FMP_WORST_LATENCY_CLEAR_LSB];
+    end
+  end
+
+  assign worst_latency_clear = worst_clear_reg;
+
+  // indirect address and data
+  wire ind_addr_hit;
+  wire [31:0] ind_addr_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // bits outside the fields are constant zero
+  wire [31:0] ind_addr;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  fmp_csr_array #(
+      .COUNT (1),
+      .BASE  (`FMP_REG_IND_ADDR_WORD),
+      .RESETS(`FMP_IND_ADDR_RESET),
+      .MASK  (`FMP_IND_ADDR_RW_MASK)
+  ) u_ind_addr (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write(reg_write),
+      .addr(addr),
+      .wdata(wdata),
+      .rd_hit(ind_addr_hit),
+      .rd_data(ind_addr_data),
+      .value(ind_addr)
+  );
+
+  assign ind_target = ind_addr[`FMP_IND_ADDR_TARGET_LSB+:`FMP_IND_ADDR_TARGET_W];
+  assign ind_index  = ind_addr[`FMP_IND_ADDR_INDEX_LSB+:`FMP_IND_ADDR_INDEX_W];
+
+  // indirect request checks
+  wire ind_to_cmd = (ind_target == `FMP_IND_CMDTAB) | (ind_target == `FMP_IND_PATTERN);
+  wire ind_to_code = (ind_target == `FMP_IND_CODE_PENDING) | (ind_target == `FMP_IND_CODE_ACTIVE);
+  wire ind_to_train = ind_target == `FMP_IND_RESULTS;
+  wire ind_start_write = wdata[`FMP_IND_CTRL_WRITE_LSB];
+  wire ind_start_read = wdata[`FMP_IND_CTRL_READ_LSB];
+  wire ind_start = s_apb_pwrite & ind_ctrl_hit & (ind_start_write | ind_start_read);
+
+  wire [`FMP_IND_INDEX_W-7:0] code_fsp = ind_index[`FMP_IND_INDEX_W-1:6];
+  wire [3:0] code_lane = ind_index[5:2];
+  wire [1:0] code_group = ind_index[1:0];
+  wire code_index_bad = (code_fsp >= NUM_FSP[`FMP_IND_INDEX_W-7:0]) |
+      ({1'b0, code_lane} >= NUM_LANES[4:0]) | (code_group == 2'd3);
+
+  reg ind_index_bad;
+
+  always @(*) begin
+    case (ind_target)
+      `FMP_IND_CMDTAB: ind_index_bad = ind_index >= `FMP_CMDTAB_DEPTH;
+      `FMP_IND_PATTERN: ind_index_bad = ind_index >= `FMP_PAT_DEPTH;
+      `FMP_IND_CODE_PENDING, `FMP_IND_CODE_ACTIVE: ind_index_bad = code_index_bad;
+      default: ind_index_bad = 1'b0;
+    endcase
+  end
+
+  wire table_locked = cfg_rdc_en | cfg_osc_en | train_busy;
+  wire ind_refused = (ind_start_write & ind_start_read) |
+      ~(ind_to_cmd | ind_to_code | ind_to_train) |
+      ind_index_bad |
+      (ind_start_write & ((ind_target == `FMP_IND_CODE_ACTIVE) | ind_to_train)) |
+      (ind_start_write & ind_to_cmd & table_locked);
+
+  // indirect handshake
+  reg ind_valid_reg;
+  reg ind_write_reg;
+  reg [IND_WORDS*32-1:0] ind_data_reg;
+
+  wire ind_done = ind_valid_reg &
+      ((ind_to_cmd & ind_cmd_done) | (ind_to_code & ind_code_done) | (ind_to_train & ind_train_done));
+  wire [`FMP_IND_DATA_W-1:0] ind_rdata =
+      ({`FMP_IND_DATA_W{ind_to_cmd}} & ind_cmd_rdata) |
+      ({`FMP_IND_DATA_W{ind_to_code}} & ind_code_rdata) |
+      ({`FMP_IND_DATA_W{ind_to_train}} & ind_train_rdata);
+
+  integer k;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ind_data_reg <= `FMP_IND_DATA_RESET_VEC;
+    end else if (ind_done & ~ind_write_reg) begin
+      ind_data_reg <= ind_rdata;
+    end else begin
+      for (k = 0; k < IND_WORDS; k = k + 1) begin
+        if (reg_write && ind_data_select[k]) begin
+          ind_data_reg[32*k+:32] <= wdata & `FMP_IND_DATA_RW_MASK;
+        end
+      end
+    end
+  end
+
+  assign ind_valid = ind_valid_reg;
+  assign ind_write = ind_write_reg;
+  assign ind_wdata = ind_data_reg;
+
+  // configuration
+  wire config_hit;
+  wire [31:0] config_data;
+
+  fmp_csr_config #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_config (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write(reg_write),
+      .addr(addr),
+      .wdata(wdata),
+      .rd_hit(config_hit),
+      .rd_data(config_data),
+      .train_busy(train_busy),
+      .cfg_init_done(cfg_init_done),
+      .cfg_rdc_en(cfg_rdc_en),
+      .cfg_osc_en(cfg_osc_en),
+      .cfg_ch_en(cfg_ch_en),
+      .cfg_boot_fsp(cfg_boot_fsp),
+      .cfg_phymstr_esc_en(cfg_phymstr_esc_en),
+      .cfg_refresh_align_en(cfg_refresh_align_en),
+      .cfg_train_program(cfg_train_program),
+      .cfg_train_lanes(cfg_train_lanes),
+      .train_start(train_start),
+      .cfg_freq_map(cfg_freq_map),
+      .cfg_freq_valid(cfg_freq_valid),
+      .cfg_refresh_match(cfg_refresh_match),
+      .cfg_refresh_mask(cfg_refresh_mask),
+      .cfg_rank_mask(cfg_rank_mask),
+      .cfg_rank0_sel(cfg_rank0_sel),
+      .cfg_rank1_sel(cfg_rank1_sel),
+      .cfg_operand_mask(cfg_operand_mask),
+      .cfg_operand_shift(cfg_operand_shift),
+      .cfg_slot_start(cfg_slot_start),
+      .cfg_slot_len(cfg_slot_len)
+  );
+
+  // shadowed timers and thresholds
+  wire shadow_hit;
+  wire [31:0] shadow_data;
+
+  fmp_csr_shadow u_shadow (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write(reg_write),
+      .addr(addr),
+      .wdata(wdata),
+      .commit(commit_load),
+      .rd_hit(shadow_hit),
+      .rd_data(shadow_data),
+      .cfg_tphyupd_resp(cfg_tphyupd_resp),
+      .cfg_tphyupd_window(cfg_tphyupd_window),
+      .cfg_phyupd_code_type(cfg_phyupd_code_type),
+      .cfg_phyupd_meas_type(cfg_phyupd_meas_type),
+      .cfg_tphymstr_resp(cfg_tphymstr_resp),
+      .cfg_tphymstr_window(cfg_tphymstr_window),
+      .cfg_retry_gap(cfg_retry_gap),
+      .cfg_tctrlupd_min(cfg_tctrlupd_min),
+      .cfg_tctrlupd_max(cfg_tctrlupd_max),
+      .cfg_tlp_resp(cfg_tlp_resp),
+      .cfg_lp_drain(cfg_lp_drain),
+      .cfg_tinit_start(cfg_tinit_start),
+      .cfg_tinit_complete(cfg_tinit_complete),
+      .cfg_tlp_wakeup(cfg_tlp_wakeup),
+      .cfg_age_soft(cfg_age_soft),
+      .cfg_age_hard(cfg_age_hard),
+      .cfg_age_max(cfg_age_max),
+      .cfg_meas_age_hard(cfg_meas_age_hard),
+      .cfg_read_latency(cfg_read_latency),
+      .cfg_read_tolerance(cfg_read_tolerance),
+      .cfg_rdc_threshold(cfg_rdc_threshold),
+      .cfg_rdc_quiet(cfg_rdc_quiet),
+      .cfg_rdc_int_min(cfg_rdc_int_min),
+      .cfg_rdc_int_max(cfg_rdc_int_max),
+      .cfg_rdc_high_mark(cfg_rdc_high_mark),
+      .cfg_osc_run(cfg_osc_run),
+      .cfg_osc_scale(cfg_osc_scale),
+      .cfg_osc_coef(cfg_osc_coef),
+      .cfg_osc_hysteresis(cfg_osc_hysteresis),
+      .cfg_osc_int_min(cfg_osc_int_min),
+      .cfg_osc_int_max(cfg_osc_int_max),
+      .cfg_osc_rate_mark(cfg_osc_rate_mark),
+      .cfg_train_range(cfg_train_range),
+      .cfg_train_vref(cfg_train_vref)
+  );
+
+  // sticky status and counters
+  wire sticky_hit;
+  wire [31:0] sticky_data;
+
+  fmp_csr_status #(
+      .NUM_LANES(NUM_LANES)
+  ) u_status (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write(reg_write),
+      .addr(addr),
+      .wdata(wdata),
+      .rd_hit(sticky_hit),
+      .rd_data(sticky_data),
+      .irq(irq),
+      .err_set(err_set),
+      .win_event(win_event),
+      .lowpower_active(lowpower_active),
+      .rdc_clk_en(rdc_clk_en),
+      .osc_clk_en(osc_clk_en),
+      .seq_clk_en(seq_clk_en),
+      .sat_valid(sat_valid),
+      .sat_lane(sat_lane),
+      .sat_group(sat_group),
+      .sat_codes(sat_codes),
+      .train_err_set(train_err_set)
+  );
+
+  // local read values
+  wire [31:0] build_value =
+      ({29'd0, NUM_CHANNELS[2:0]} << `FMP_BUILD_CHANNELS_LSB) |
+      ({30'd0, NUM_RANKS[1:0]} << `FMP_BUILD_RANKS_LSB) |
+      ({29'd0, NUM_FSP[2:0]} << `FMP_BUILD_FSPS_LSB) |
+      ({27'd0, NUM_LANES[4:0]} << `FMP_BUILD_LANES_LSB);
+  wire [31:0] status_value =
+      ({29'd0, owner} << `FMP_STATUS_OWNER_LSB) |
+      ({30'd0, cur_fsp} << `FMP_STATUS_CUR_FSP_LSB) |
+      ({28'd0, fsp_valid} << `FMP_STATUS_FSP_VALID_LSB) |
+      ({31'd0, train_busy} << `FMP_STATUS_TRAIN_BUSY_LSB) |
+      ({31'd0, inj_busy} << `FMP_STATUS_INJ_BUSY_LSB) |
+      ({27'd0, rdc_interval} << `FMP_STATUS_RDC_INTERVAL_LSB) |
+      ({27'd0, osc_interval} << `FMP_STATUS_OSC_INTERVAL_LSB);
+  wire [31:0] lane_state_value =
+      ({16'd0, lane_dirty} << `FMP_LANE_STATE_DIRTY_LSB) |
+      ({16'd0, lane_inflight} << `FMP_LANE_STATE_IN_FLIGHT_LSB);
+  wire [31:0] worst_value = {19'd0, worst_latency} << `FMP_WORST_LATENCY_CYCLES_LSB;
+  wire [31:0] commit_value = {31'd0, commit_pending_reg} << `FMP_COMMIT_COMMIT_LSB;
+
+  reg [31:0] ind_data_value;
+
+  always @(*) begin
+    ind_data_value = 32'd0;
+    for (k = 0; k < IND_WORDS; k = k + 1) begin
+      ind_data_value = ind_data_value | (ind_data_reg[32*k+:32] & {32{ind_data_select[k]}});
+    end
+  end
+
+  // the indirect bits read 0 because the bus is held while an access runs
+  wire local_hit = read_only_hit | commit_hit | worst_hit | ind_ctrl_hit | ind_data_hit |
+      ind_addr_hit;
+  wire [31:0] local_data =
+      ({32{id_hit}} & `FMP_ID_RESET) |
+      ({32{build_hit}} & build_value) |
+      ({32{status_hit}} & status_value) |
+      ({32{lane_state_hit}} & lane_state_value) |
+      ({32{worst_hit}} & worst_value) |
+      ({32{commit_hit}} & commit_value) |
+      ind_addr_data | ind_data_value;
+
+  wire [31:0] read_value = local_data | config_data | shadow_data | sticky_data;
+  wire mapped = local_hit | config_hit | shadow_hit | sticky_hit;
+
+  // slave response
+  wire fsp_switch_refused = s_apb_pwrite & fsp_switch_hit & wdata[`FMP_FSP_SWITCH_GO_LSB] &
+      cfg_init_done;
+  wire access_error = (|s_apb_paddr[1:0]) | ~mapped | (s_apb_pwrite & read_only_hit) |
+      (ind_start & ind_refused) | fsp_switch_refused;
+  wire ind_go = ind_start & ~access_error;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      pready_reg <= 1'b0;
+      pslverr_reg <= 1'b0;
+      prdata_reg <= 32'd0;
+      write_pending_reg <= 1'b0;
+      ind_valid_reg <= 1'b0;
+      ind_write_reg <= 1'b0;
+    end else if (ind_valid_reg) begin
+      if (ind_done) begin
+        pready_reg <= 1'b1;
+        ind_valid_reg <= 1'b0;
+      end
+    end else if (apb_setup) begin
+      pready_reg <= ~ind_go;
+      pslverr_reg <= access_error;
+      prdata_reg <= (s_apb_pwrite | access_error) ? 32'd0 : read_value;
+      write_pending_reg <= s_apb_pwrite & ~access_error & ~ind_go;
+      ind_valid_reg <= ind_go;
+      ind_write_reg <= ind_go & ind_start_write;
+    end else begin
+      pready_reg <= 1'b0;
+      pslverr_reg <= 1'b0;
+      prdata_reg <= 32'd0;
+      write_pending_reg <= 1'b0;
+    end
+  end
+
+  // no transfer completes while reset is held
+  assign s_apb_pready  = pready_reg & rst_n;
+  assign s_apb_pslverr = pslverr_reg & rst_n;
+  assign s_apb_prdata  = prdata_reg & {32{rst_n}};
+
+endmodule
