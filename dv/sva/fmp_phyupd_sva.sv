@@ -1,0 +1,267 @@
+`include "fmp_defs.vh"
+
+module fmp_phyupd_sva (
+  input logic clk,
+  input logic rst_n,
+  input logic [`FMP_TIMER_W-1:0] cfg_tphyupd_resp,
+  input logic [4*`FMP_TIMER_W-1:0] cfg_tphyupd_window,
+  input logic [`FMP_TIMER_W-1:0] cfg_tphymstr_resp,
+  input logic [`FMP_TIMER_W-1:0] cfg_tphymstr_window,
+  input logic [`FMP_TIMER_W-1:0] cfg_retry_gap,
+  input logic upd_start,
+  input logic [`FMP_PHYUPD_TYPE_W-1:0] upd_type,
+  input logic mstr_start,
+  input logic win_release,
+  input logic upd_busy,
+  input logic mstr_busy,
+  input logic upd_ready,
+  input logic mstr_ready,
+  input logic win_open,
+  input logic [`FMP_TIMER_W-1:0] win_remaining,
+  input logic upd_timeout,
+  input logic mstr_timeout,
+  input logic proto_err,
+  input logic dfi_phyupd_req,
+  input logic [`FMP_PHYUPD_TYPE_W-1:0] dfi_phyupd_type,
+  input logic dfi_phyupd_ack,
+  input logic dfi_phymstr_req,
+  input logic dfi_phymstr_ack
+);
+
+  localparam int TimerW = `FMP_TIMER_W;
+
+  // limits of the live request
+  logic [TimerW:0] upd_resp_limit;
+  logic [TimerW:0] mstr_resp_limit;
+  logic [TimerW:0] upd_window_limit;
+  logic [TimerW:0] mstr_window_limit;
+
+  assign upd_resp_limit = (cfg_tphyupd_resp == '0) ? 1 : {1'b0, cfg_tphyupd_resp};
+  assign mstr_resp_limit = (cfg_tphymstr_resp == '0) ? 1 : {1'b0, cfg_tphymstr_resp};
+  assign upd_window_limit = {1'b0, cfg_tphyupd_window[dfi_phyupd_type*TimerW+:TimerW]};
+  assign mstr_window_limit = {1'b0, cfg_tphymstr_window};
+
+  // request history per handshake
+  logic [TimerW:0] upd_high_q;
+  logic [TimerW:0] mstr_high_q;
+  logic upd_acked_q;
+  logic mstr_acked_q;
+  logic [TimerW:0] upd_window_q;
+  logic [TimerW:0] mstr_window_q;
+  logic upd_withdrawn_q;
+  logic mstr_withdrawn_q;
+  logic [TimerW:0] upd_idle_q;
+  logic [TimerW:0] mstr_idle_q;
+  logic out_of_reset_q;
+  logic [TimerW:0] upd_gap_q;
+  logic [TimerW:0] mstr_gap_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      upd_high_q <= '0;
+      mstr_high_q <= '0;
+      upd_acked_q <= 1'b0;
+      mstr_acked_q <= 1'b0;
+      upd_window_q <= '0;
+      mstr_window_q <= '0;
+      upd_withdrawn_q <= 1'b0;
+      mstr_withdrawn_q <= 1'b0;
+      upd_idle_q <= '0;
+      mstr_idle_q <= '0;
+      out_of_reset_q <= 1'b0;
+      upd_gap_q <= '0;
+      mstr_gap_q <= '0;
+    end else begin
+      out_of_reset_q <= 1'b1;
+
+      // the gap as loaded when the handshake ended
+      if (upd_busy) upd_gap_q <= {1'b0, cfg_retry_gap};
+      if (mstr_busy) mstr_gap_q <= {1'b0, cfg_retry_gap};
+
+      upd_high_q <= dfi_phyupd_req ? upd_high_q + 1'b1 : '0;
+      upd_acked_q <= dfi_phyupd_req & (upd_acked_q | dfi_phyupd_ack);
+      upd_window_q <= (dfi_phyupd_req && (upd_acked_q || dfi_phyupd_ack)) ? upd_window_q + 1'b1 : '0;
+      if (dfi_phyupd_req && !upd_acked_q && !dfi_phyupd_ack) begin
+        upd_withdrawn_q <= 1'b1;
+      end else if (dfi_phyupd_req) begin
+        upd_withdrawn_q <= 1'b0;
+      end
+      upd_idle_q <= upd_busy ? '0 : (upd_idle_q == '1 ? upd_idle_q : upd_idle_q + 1'b1);
+
+      mstr_high_q <= dfi_phymstr_req ? mstr_high_q + 1'b1 : '0;
+      mstr_acked_q <= dfi_phymstr_req & (mstr_acked_q | dfi_phymstr_ack);
+      mstr_window_q <= (dfi_phymstr_req && (mstr_acked_q || dfi_phymstr_ack)) ? mstr_window_q + 1'b1 : '0;
+      if (dfi_phymstr_req && !mstr_acked_q && !dfi_phymstr_ack) begin
+        mstr_withdrawn_q <= 1'b1;
+      end else if (dfi_phymstr_req) begin
+        mstr_withdrawn_q <= 1'b0;
+      end
+      mstr_idle_q <= mstr_busy ? '0 : (mstr_idle_q == '1 ? mstr_idle_q : mstr_idle_q + 1'b1);
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // outputs in reset
+  a_reset_outputs :
+  assert property (disable iff (1'b0) !rst_n |=> !dfi_phyupd_req && !dfi_phymstr_req
+                   && dfi_phyupd_type == '0 && !upd_ready && !mstr_ready);
+
+  // arbiter side
+  a_start_exclusive :
+  assert property (!(upd_start && mstr_start));
+
+  // exclusive requests
+  a_req_exclusive :
+  assert property (!(dfi_phyupd_req && dfi_phymstr_req));
+  a_busy_exclusive :
+  assert property (!(upd_busy && mstr_busy));
+  a_ready_idle :
+  assert property ((upd_ready || mstr_ready) |-> !upd_busy && !mstr_busy);
+
+  // start to request
+  a_upd_start :
+  assert property (upd_start && upd_ready && !mstr_start && !dfi_phyupd_ack |=>
+                   dfi_phyupd_req && upd_busy && dfi_phyupd_type == $past(upd_type));
+  a_mstr_start :
+  assert property (mstr_start && mstr_ready && !upd_start && !dfi_phymstr_ack |=>
+                   dfi_phymstr_req && mstr_busy);
+  a_upd_req_busy :
+  assert property (dfi_phyupd_req |-> upd_busy);
+  a_mstr_req_busy :
+  assert property (dfi_phymstr_req |-> mstr_busy);
+  a_upd_type_stable :
+  assert property (dfi_phyupd_req |=> !dfi_phyupd_req || $stable(dfi_phyupd_type));
+
+  // never raised over a high acknowledge
+  a_upd_raise_ack_low :
+  assert property (!dfi_phyupd_req ##1 dfi_phyupd_req |-> !$past(dfi_phyupd_ack));
+  a_mstr_raise_ack_low :
+  assert property (!dfi_phymstr_req ##1 dfi_phymstr_req |-> !$past(dfi_phymstr_ack));
+
+  // response limit
+  a_upd_resp_limit :
+  assert property (dfi_phyupd_req && !upd_acked_q |-> upd_high_q < upd_resp_limit);
+  a_mstr_resp_limit :
+  assert property (dfi_phymstr_req && !mstr_acked_q |-> mstr_high_q < mstr_resp_limit);
+  a_upd_timeout :
+  assert property (upd_timeout |-> !dfi_phyupd_req && $past(dfi_phyupd_req)
+                   && !$past(upd_acked_q) && !$past(dfi_phyupd_ack));
+  a_mstr_timeout :
+  assert property (mstr_timeout |-> !dfi_phymstr_req && $past(dfi_phymstr_req)
+                   && !$past(mstr_acked_q) && !$past(dfi_phymstr_ack));
+  a_upd_timeout_when_due :
+  assert property (dfi_phyupd_req && !dfi_phyupd_ack && !upd_acked_q && !win_release
+                   && upd_high_q == upd_resp_limit - 1'b1 |=> upd_timeout);
+  a_mstr_timeout_when_due :
+  assert property (dfi_phymstr_req && !dfi_phymstr_ack && !mstr_acked_q && !win_release
+                   && mstr_high_q == mstr_resp_limit - 1'b1 |=> mstr_timeout);
+
+  a_upd_timeout_exact :
+  assert property (upd_timeout |-> $past(upd_high_q) == upd_resp_limit);
+  a_mstr_timeout_exact :
+  assert property (mstr_timeout |-> $past(mstr_high_q) == mstr_resp_limit);
+  a_upd_resp_held :
+  assert property (dfi_phyupd_req && !dfi_phyupd_ack && !upd_acked_q && !win_release
+                   && upd_high_q + 1'b1 < upd_resp_limit |=> dfi_phyupd_req);
+  a_mstr_resp_held :
+  assert property (dfi_phymstr_req && !dfi_phymstr_ack && !mstr_acked_q && !win_release
+                   && mstr_high_q + 1'b1 < mstr_resp_limit |=> dfi_phymstr_req);
+
+  // window only after an acknowledged request
+  a_window_acked :
+  assert property (win_open |-> (dfi_phyupd_req && upd_acked_q)
+                   || (dfi_phymstr_req && mstr_acked_q));
+  a_upd_window_opens :
+  assert property (dfi_phyupd_req && dfi_phyupd_ack && !upd_acked_q
+                   && upd_window_limit > 1 |=> win_open);
+  a_mstr_window_opens :
+  assert property (dfi_phymstr_req && dfi_phymstr_ack && !mstr_acked_q
+                   && mstr_window_limit > 1 |=> win_open);
+  a_no_window_after_timeout :
+  assert property ((upd_timeout || mstr_timeout) |-> !win_open);
+
+  // window length
+  a_upd_window_limit :
+  assert property (dfi_phyupd_req && upd_acked_q |-> upd_window_q < upd_window_limit);
+  a_mstr_window_limit :
+  assert property (dfi_phymstr_req && mstr_acked_q |-> mstr_window_q < mstr_window_limit);
+  a_upd_remaining :
+  assert property (win_open && dfi_phyupd_req |->
+                   {1'b0, win_remaining} == upd_window_limit - upd_window_q);
+  a_mstr_remaining :
+  assert property (win_open && dfi_phymstr_req |->
+                   {1'b0, win_remaining} == mstr_window_limit - mstr_window_q);
+  a_window_held :
+  assert property (win_open && !win_release && win_remaining > 1
+                   && (dfi_phyupd_req ? dfi_phyupd_ack : dfi_phymstr_ack) |=> win_open);
+  a_release_ends_window :
+  assert property (win_open && win_release |=> !dfi_phyupd_req && !dfi_phymstr_req);
+
+  // protocol errors
+  a_upd_ack_drop :
+  assert property (win_open && dfi_phyupd_req && !dfi_phyupd_ack |=> proto_err && !dfi_phyupd_req);
+  a_mstr_ack_drop :
+  assert property (win_open && dfi_phymstr_req && !dfi_phymstr_ack |=>
+                   proto_err && !dfi_phymstr_req);
+  a_upd_ack_stray :
+  assert property (!dfi_phyupd_ack ##1 dfi_phyupd_ack && !upd_busy |=> proto_err);
+  a_mstr_ack_stray :
+  assert property (!dfi_phymstr_ack ##1 dfi_phymstr_ack && !mstr_busy |=> proto_err);
+
+  // idle only with request and acknowledge low
+  a_upd_busy_fall :
+  assert property (upd_busy ##1 !upd_busy |-> $past(!dfi_phyupd_req && !dfi_phyupd_ack));
+  a_mstr_busy_fall :
+  assert property (mstr_busy ##1 !mstr_busy |-> $past(!dfi_phymstr_req && !dfi_phymstr_ack));
+
+  // retry gap
+  a_upd_gap :
+  assert property (!upd_busy ##1 upd_busy && upd_withdrawn_q |->
+                   upd_idle_q > upd_gap_q);
+  a_mstr_gap :
+  assert property (!mstr_busy ##1 mstr_busy && mstr_withdrawn_q |->
+                   mstr_idle_q > mstr_gap_q);
+  a_upd_ready_gap :
+  assert property (upd_ready && upd_withdrawn_q |-> upd_idle_q >= upd_gap_q);
+  a_mstr_ready_gap :
+  assert property (mstr_ready && mstr_withdrawn_q |-> mstr_idle_q >= mstr_gap_q);
+  a_upd_ready_after_window :
+  assert property (out_of_reset_q && !upd_busy && !mstr_busy && !upd_withdrawn_q
+                   && $past(!upd_start) |-> upd_ready);
+  a_upd_ready_after_gap :
+  assert property (out_of_reset_q && !upd_busy && !mstr_busy && upd_withdrawn_q
+                   && upd_idle_q >= upd_gap_q && $past(!upd_start) |-> upd_ready);
+
+endmodule
+
+bind fmp_phyupd fmp_phyupd_sva u_phyupd_sva (
+  .clk(clk),
+  .rst_n(rst_n),
+  .cfg_tphyupd_resp(cfg_tphyupd_resp),
+  .cfg_tphyupd_window(cfg_tphyupd_window),
+  .cfg_tphymstr_resp(cfg_tphymstr_resp),
+  .cfg_tphymstr_window(cfg_tphymstr_window),
+  .cfg_retry_gap(cfg_retry_gap),
+  .upd_start(upd_start),
+  .upd_type(upd_type),
+  .mstr_start(mstr_start),
+  .win_release(win_release),
+  .upd_busy(upd_busy),
+  .mstr_busy(mstr_busy),
+  .upd_ready(upd_ready),
+  .mstr_ready(mstr_ready),
+  .win_open(win_open),
+  .win_remaining(win_remaining),
+  .upd_timeout(upd_timeout),
+  .mstr_timeout(mstr_timeout),
+  .proto_err(proto_err),
+  .dfi_phyupd_req(dfi_phyupd_req),
+  .dfi_phyupd_type(dfi_phyupd_type),
+  .dfi_phyupd_ack(dfi_phyupd_ack),
+  .dfi_phymstr_req(dfi_phymstr_req),
+  .dfi_phymstr_ack(dfi_phymstr_ack)
+);
