@@ -1,5 +1,17 @@
 `include "fmp_defs.vh"
 
+// Knobs, all reachable hierarchically from the testbench:
+//   eye_width, edge_sigma       eye width and Gaussian edge noise, in taps
+//   ramp, ramp_start            common drift of every eye center, taps per cycle from cycle ramp_start
+//   center_base[bit]            true center of each bit at ramp_start (bit = lane * 9 + k)
+//   ramp_scale[channel]         per-channel multiplier of the ramp
+//   read_latency                cycles from a read command to its return
+//   drop_next, delay_next, dup_next [channel]   faults on the next returns of a channel
+//   drop_percent, delay_percent, dup_percent    random faults on every return
+//   fault_delay, dup_gap        extra cycles of a delayed return and of a duplicate
+//   osc_rate, osc_rate_drift [channel][rank]    oscillator counts per cycle and its drift per cycle
+//   accuracy_period, accuracy_lanes             sampling of |RD code - true center| <= 2
+// Tasks: load_pattern, set_center, clear_faults, accuracy_clear.
 module fmp_tb_phy_dram #(
   parameter NUM_CHANNELS = `FMP_DEFAULT_CHANNELS,
   parameter NUM_RANKS = `FMP_DEFAULT_RANKS
@@ -30,13 +42,406 @@ module fmp_tb_phy_dram #(
   output logic [NUM_CHANNELS*`FMP_RD_W-1:0] s_rd_late
 );
 
-  always_comb begin
-    s_mon_valid = '0;
-    s_mon_data = '0;
-    s_rd_valid = '0;
-    s_rd_center = '0;
-    s_rd_early = '0;
-    s_rd_late = '0;
+  `include "fmp_tb_cmd_enc.svh"
+
+  localparam int NUM_LANES = NUM_CHANNELS * NUM_RANKS * 2;
+  localparam int NUM_BITS = NUM_LANES * 9;
+
+  // fault kinds of a logged read
+  localparam int FAULT_NONE = 0;
+  localparam int FAULT_DROP = 1;
+  localparam int FAULT_DELAY = 2;
+  localparam int FAULT_DUP = 3;
+
+  // eye
+  real eye_width = 32.0;
+  real edge_sigma = 1.25;
+  real ramp = 0.0;
+  longint ramp_start = 0;
+  real center_base[NUM_BITS];
+  real ramp_scale[NUM_CHANNELS];
+
+  // read path and faults
+  int read_latency = 16;
+  int drop_next[NUM_CHANNELS];
+  int delay_next[NUM_CHANNELS];
+  int dup_next[NUM_CHANNELS];
+  int drop_percent = 0;
+  int delay_percent = 0;
+  int dup_percent = 0;
+  int fault_delay = 8;
+  int dup_gap = 1;
+
+  // oscillator
+  real osc_rate[NUM_CHANNELS][NUM_RANKS];
+  real osc_rate_drift[NUM_CHANNELS][NUM_RANKS];
+
+  // accuracy sampling
+  int accuracy_period = 0;
+  logic [NUM_LANES-1:0] accuracy_lanes = '1;
+  longint accuracy_samples = 0;
+  longint accuracy_within = 0;
+  real accuracy_worst = 0.0;
+
+  // statistics
+  int code_beats = 0;
+  int reads = 0;
+  int writes = 0;
+  int write_errors = 0;
+  int mode_writes = 0;
+  int mode_reads = 0;
+  int osc_starts = 0;
+  int osc_reads = 0;
+  int refreshes = 0;
+  int unknown_commands = 0;
+  int command_collisions = 0;
+  int returns_sent = 0;
+  int returns_dropped = 0;
+  int returns_delayed = 0;
+  int returns_duplicated = 0;
+  int return_collisions = 0;
+
+  // phy code register file, what the code bus wrote
+  logic [`FMP_GROUP_W-1:0] code_rf[NUM_LANES][3];
+  bit code_known[NUM_LANES][3];
+
+  // dram state
+  logic [7:0] mode_reg[NUM_CHANNELS][NUM_RANKS][256];
+  longint osc_start_cycle[NUM_CHANNELS][NUM_RANKS];
+  bit osc_running[NUM_CHANNELS][NUM_RANKS];
+
+  // log of reads as decoded, popped by the testbench
+  longint log_cycle[$];
+  int log_channel[$];
+  int log_rank[$];
+  int log_op[$];
+  int log_fault[$];
+  logic [`FMP_RD_W-1:0] log_data[$];
+  logic [`FMP_RD_W-1:0] log_center[$];
+  logic [`FMP_RD_W-1:0] log_early[$];
+  logic [`FMP_RD_W-1:0] log_late[$];
+  bit log_enable = 1'b1;
+
+  // returns waiting for their cycle
+  typedef struct {
+    longint due;
+    logic [`FMP_RD_W-1:0] center;
+    logic [`FMP_RD_W-1:0] early;
+    logic [`FMP_RD_W-1:0] late;
+  } ret_t;
+
+  ret_t ret_queue[NUM_CHANNELS][$];
+  longint cycle = 0;
+
+  initial begin
+    for (int b = 0; b < NUM_BITS; b++) center_base[b] = 128.0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      ramp_scale[c] = 1.0;
+      drop_next[c] = 0;
+      delay_next[c] = 0;
+      dup_next[c] = 0;
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        osc_rate[c][r] = 4.0;
+        osc_rate_drift[c][r] = 0.0;
+        osc_running[c][r] = 1'b0;
+        for (int a = 0; a < 256; a++) mode_reg[c][r][a] = 8'h00;
+      end
+    end
+    for (int l = 0; l < NUM_LANES; l++)
+      for (int g = 0; g < 3; g++) begin
+        code_rf[l][g] = '0;
+        code_known[l][g] = 1'b0;
+      end
+  end
+
+  function automatic int lane_of(int channel, int rank, int byte_index);
+    return (channel * NUM_RANKS + rank) * 2 + byte_index;
+  endfunction
+
+  // standard normal by Box-Muller
+  function automatic real gauss();
+    real u1;
+    real u2;
+    u1 = (real'($urandom) + 1.0) / 4294967297.0;
+    u2 = real'($urandom) / 4294967296.0;
+    return $sqrt(-2.0 * $ln(u1)) * $cos(6.283185307179586 * u2);
+  endfunction
+
+  function automatic real true_center(int channel, int bit_index);
+    real elapsed;
+    elapsed = cycle > ramp_start ? real'(cycle - ramp_start) : 0.0;
+    return center_base[bit_index] + ramp * ramp_scale[channel] * elapsed;
+  endfunction
+
+  function automatic int code_of(int lane, int group, int k);
+    return int'(code_rf[lane][group][8*k+:8]);
+  endfunction
+
+  // dram pattern registers
+  function automatic logic [`FMP_RD_W-1:0] pattern_of(int channel, int rank, int pattern);
+    logic [`FMP_RD_W-1:0] data;
+    for (int i = 0; i < 9; i++) data[8*i+:8] = mode_reg[channel][rank][ENC_PAT_MR_BASE+9*pattern+i];
+    return data;
+  endfunction
+
+  task automatic load_pattern(int channel, int rank, int pattern, logic [`FMP_RD_W-1:0] data);
+    for (int i = 0; i < 9; i++) mode_reg[channel][rank][ENC_PAT_MR_BASE+9*pattern+i] = data[8*i+:8];
+  endtask
+
+  task automatic set_center(int lane, int k, real center);
+    center_base[lane*9+k] = center;
+  endtask
+
+  task automatic clear_faults();
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      drop_next[c] = 0;
+      delay_next[c] = 0;
+      dup_next[c] = 0;
+    end
+    drop_percent = 0;
+    delay_percent = 0;
+    dup_percent = 0;
+  endtask
+
+  task automatic accuracy_clear();
+    accuracy_samples = 0;
+    accuracy_within = 0;
+    accuracy_worst = 0.0;
+  endtask
+
+  // one pattern read through the eye: each beat draws both edges once for its three samplers
+  task automatic sample_read(int channel, int rank, logic [`FMP_RD_W-1:0] data,
+                             output logic [`FMP_RD_W-1:0] center, output logic [`FMP_RD_W-1:0] early,
+                             output logic [`FMP_RD_W-1:0] late);
+    int lane;
+    int position;
+    int offset;
+    int index;
+    real middle;
+    real left;
+    real right;
+    for (int y = 0; y < 2; y++) begin
+      lane = lane_of(channel, rank, y);
+      offset = code_of(lane, 2, `FMP_BYTE_EDGE_OFFSET);
+      for (int k = 0; k < 9; k++) begin
+        position = code_of(lane, 0, k);
+        middle = true_center(channel, lane * 9 + k);
+        for (int b = 0; b < `FMP_READ_BEATS; b++) begin
+          index = 18 * b + 9 * y + k;
+          left = middle - eye_width / 2.0 + edge_sigma * gauss();
+          right = middle + eye_width / 2.0 + edge_sigma * gauss();
+          center[index] = (real'(position) > left && real'(position) < right) ? data[index] : ~data[index];
+          early[index] = (real'(position - offset) > left && real'(position - offset) < right) ? data[index] :
+              ~data[index];
+          late[index] = (real'(position + offset) > left && real'(position + offset) < right) ? data[index] :
+              ~data[index];
+        end
+      end
+    end
+  endtask
+
+  function automatic bit chance(int percent);
+    return percent > 0 && int'($urandom_range(99, 0)) < percent;
+  endfunction
+
+  // a return with its faults
+  task automatic schedule_return(int channel, int rank, int op, logic [`FMP_RD_W-1:0] data,
+                                 logic [`FMP_RD_W-1:0] center, logic [`FMP_RD_W-1:0] early,
+                                 logic [`FMP_RD_W-1:0] late);
+    ret_t entry;
+    int fault;
+    fault = FAULT_NONE;
+    if (drop_next[channel] > 0 || chance(drop_percent)) begin
+      if (drop_next[channel] > 0) drop_next[channel]--;
+      fault = FAULT_DROP;
+    end else if (delay_next[channel] > 0 || chance(delay_percent)) begin
+      if (delay_next[channel] > 0) delay_next[channel]--;
+      fault = FAULT_DELAY;
+    end else if (dup_next[channel] > 0 || chance(dup_percent)) begin
+      if (dup_next[channel] > 0) dup_next[channel]--;
+      fault = FAULT_DUP;
+    end
+
+    entry.due = cycle + longint'(read_latency);
+    entry.center = center;
+    entry.early = early;
+    entry.late = late;
+    case (fault)
+      FAULT_DROP: returns_dropped++;
+      FAULT_DELAY: begin
+        entry.due += longint'(fault_delay);
+        returns_delayed++;
+        ret_queue[channel].push_back(entry);
+      end
+      FAULT_DUP: begin
+        returns_duplicated++;
+        ret_queue[channel].push_back(entry);
+        entry.due += longint'(dup_gap);
+        ret_queue[channel].push_back(entry);
+      end
+      default: ret_queue[channel].push_back(entry);
+    endcase
+
+    if (log_enable) begin
+      log_cycle.push_back(cycle);
+      log_channel.push_back(channel);
+      log_rank.push_back(rank);
+      log_op.push_back(op);
+      log_fault.push_back(fault);
+      log_data.push_back(data);
+      log_center.push_back(center);
+      log_early.push_back(early);
+      log_late.push_back(late);
+    end
+  endtask
+
+  // dram command decoder
+  task automatic dram_command(int channel, logic [63:0] word, bit wrdata_valid, logic [`FMP_WRDATA_W-1:0] wrdata);
+    int rank;
+    int pattern;
+    int count;
+    real elapsed;
+    logic [3:0] op;
+    logic [`FMP_RD_W-1:0] data;
+    logic [`FMP_RD_W-1:0] center;
+    logic [`FMP_RD_W-1:0] early;
+    logic [`FMP_RD_W-1:0] late;
+    if (word[ENC_MARK_LSB+:8] != ENC_MARK) begin
+      unknown_commands++;
+      return;
+    end
+    op = word[ENC_OP_LSB+:ENC_OP_W];
+    rank = NUM_RANKS > 1 ? int'(word[ENC_RANK_BIT]) : 0;
+    pattern = int'(word[ENC_PAT_LSB+:ENC_PAT_W]);
+    case (op)
+      ENC_NOP: ;
+      ENC_READ: begin
+        reads++;
+        data = pattern_of(channel, rank, pattern);
+        sample_read(channel, rank, data, center, early, late);
+        schedule_return(channel, rank, int'(op), data, center, early, late);
+      end
+      ENC_WRITE: begin
+        writes++;
+        if (!wrdata_valid || wrdata !== pattern_of(channel, rank, pattern)) write_errors++;
+      end
+      ENC_MRW: begin
+        mode_writes++;
+        mode_reg[channel][rank][word[ENC_MR_ADDR_LSB+:8]] = word[ENC_MR_DATA_LSB+:8];
+      end
+      ENC_MRR: begin
+        mode_reads++;
+        data = '0;
+        data[7:0] = mode_reg[channel][rank][word[ENC_MR_ADDR_LSB+:8]];
+        schedule_return(channel, rank, int'(op), data, data, data, data);
+      end
+      ENC_OSC_START: begin
+        osc_starts++;
+        osc_start_cycle[channel][rank] = cycle;
+        osc_running[channel][rank] = 1'b1;
+      end
+      ENC_OSC_READ: begin
+        osc_reads++;
+        count = 0;
+        if (osc_running[channel][rank]) begin
+          elapsed = real'(cycle - osc_start_cycle[channel][rank]);
+          count = int'((osc_rate[channel][rank] + osc_rate_drift[channel][rank] * real'(cycle)) * elapsed);
+          if (count > 65535) count = 65535;
+          if (count < 0) count = 0;
+        end
+        data = '0;
+        data[7:0] = count[7:0];
+        data[16:9] = count[15:8];
+        schedule_return(channel, rank, int'(op), data, data, data, data);
+      end
+      ENC_REFRESH: refreshes++;
+      default: unknown_commands++;
+    endcase
+  endtask
+
+  task automatic accuracy_sample();
+    real error;
+    int channel;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (!accuracy_lanes[l] || !code_known[l][0]) continue;
+      channel = l / (2 * NUM_RANKS);
+      for (int k = 0; k < 9; k++) begin
+        error = real'(code_of(l, 0, k)) - true_center(channel, l * 9 + k);
+        if (error < 0.0) error = -error;
+        accuracy_samples++;
+        if (error <= 2.0) accuracy_within++;
+        if (error > accuracy_worst) accuracy_worst = error;
+      end
+    end
+  endtask
+
+  // code bus
+  always @(posedge clk) begin
+    int lane;
+    if (rst_n && m_code_valid) begin
+      lane = lane_of(int'(m_code_channel), int'(m_code_rank), int'(m_code_byte));
+      code_beats++;
+      if (lane < NUM_LANES && m_code_group < 3) begin
+        code_rf[lane][m_code_group] <= m_code_data;
+        code_known[lane][m_code_group] <= 1'b1;
+      end
+    end
+  end
+
+  // command path, monitor and dram
+  always @(posedge clk) begin
+    logic [63:0] word;
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      s_mon_valid <= '0;
+      s_mon_data <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        s_mon_valid[c] <= m_cmd_valid[c] || ctrl_cmd_valid[c];
+        word = m_cmd_valid[c] ? m_cmd_data[c*`FMP_CMD_W+:`FMP_CMD_W] : ctrl_cmd_data[c*`FMP_CMD_W+:`FMP_CMD_W];
+        s_mon_data[c*`FMP_CMD_W+:`FMP_CMD_W] <= (m_cmd_valid[c] || ctrl_cmd_valid[c]) ? word : '0;
+        if (m_cmd_valid[c] && ctrl_cmd_valid[c]) command_collisions++;
+        if (m_cmd_valid[c] || ctrl_cmd_valid[c])
+          dram_command(c, word, m_cmd_valid[c] && m_cmd_wrdata_valid[c],
+                       m_cmd_wrdata[c*`FMP_WRDATA_W+:`FMP_WRDATA_W]);
+        else if (m_cmd_wrdata_valid[c]) write_errors++;
+      end
+      if (accuracy_period > 0 && cycle % accuracy_period == 0) accuracy_sample();
+    end
+  end
+
+  // read returns, driven so that the block samples them read_latency cycles after the command
+  always @(posedge clk) begin
+    int hits;
+    if (!rst_n) begin
+      s_rd_valid <= '0;
+      s_rd_center <= '0;
+      s_rd_early <= '0;
+      s_rd_late <= '0;
+      for (int c = 0; c < NUM_CHANNELS; c++) ret_queue[c].delete();
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        hits = 0;
+        s_rd_valid[c] <= 1'b0;
+        s_rd_center[c*`FMP_RD_W+:`FMP_RD_W] <= '0;
+        s_rd_early[c*`FMP_RD_W+:`FMP_RD_W] <= '0;
+        s_rd_late[c*`FMP_RD_W+:`FMP_RD_W] <= '0;
+        for (int i = ret_queue[c].size() - 1; i >= 0; i--) begin
+          if (ret_queue[c][i].due == cycle + 1) begin
+            s_rd_valid[c] <= 1'b1;
+            s_rd_center[c*`FMP_RD_W+:`FMP_RD_W] <= ret_queue[c][i].center;
+            s_rd_early[c*`FMP_RD_W+:`FMP_RD_W] <= ret_queue[c][i].early;
+            s_rd_late[c*`FMP_RD_W+:`FMP_RD_W] <= ret_queue[c][i].late;
+            ret_queue[c].delete(i);
+            hits++;
+            returns_sent++;
+          end else if (ret_queue[c][i].due <= cycle) begin
+            ret_queue[c].delete(i);
+          end
+        end
+        if (hits > 1) return_collisions++;
+      end
+    end
   end
 
 endmodule
