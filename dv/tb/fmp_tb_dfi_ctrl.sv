@@ -1,0 +1,348 @@
+`include "fmp_defs.vh"
+
+module fmp_tb_dfi_ctrl #(
+  parameter NUM_CHANNELS = `FMP_DEFAULT_CHANNELS
+) (
+  input wire clk,
+  input wire rst_n,
+
+  input wire dfi_phyupd_req,
+  input wire [`FMP_PHYUPD_TYPE_W-1:0] dfi_phyupd_type,
+  output logic dfi_phyupd_ack,
+  output logic dfi_ctrlupd_req,
+  input wire dfi_ctrlupd_ack,
+  input wire dfi_phymstr_req,
+  output logic dfi_phymstr_ack,
+
+  output logic dfi_lp_ctrl_req,
+  output logic [`FMP_WAKEUP_W-1:0] dfi_lp_ctrl_wakeup,
+  input wire dfi_lp_ctrl_ack,
+  output logic dfi_lp_data_req,
+  output logic [`FMP_WAKEUP_W-1:0] dfi_lp_data_wakeup,
+  input wire dfi_lp_data_ack,
+
+  output logic dfi_init_start,
+  output logic [`FMP_FREQ_W-1:0] dfi_frequency,
+  input wire dfi_init_complete,
+
+  output logic [NUM_CHANNELS-1:0] ctrl_cmd_valid,
+  output logic [NUM_CHANNELS*`FMP_CMD_W-1:0] ctrl_cmd_data
+);
+
+  // response modes
+  localparam int MODE_RANDOM = 0;
+  localparam int MODE_NEVER = 1;
+  localparam int MODE_FIXED = 2;
+
+  // settings written by the tests
+  int phyupd_mode = MODE_RANDOM;
+  int phyupd_resp = 64;
+  int phyupd_delay_min = 1;
+  int phyupd_fixed_delay = 1;
+  int phymstr_mode = MODE_RANDOM;
+  int phymstr_resp = 256;
+  int phymstr_delay_min = 1;
+  int phymstr_fixed_delay = 1;
+  bit collide_ctrlupd = 1'b0;
+  bit collide_lp = 1'b0;
+  int ctrlupd_min = 8;
+  int ctrlupd_max = 128;
+  int lp_resp = 8;
+  int lp_wakeup_wait = 65536;
+  int init_start_wait = 16;
+  int init_complete_wait = 1024;
+  int refresh_interval = 0;
+  logic [`FMP_CMD_W-1:0] refresh_cmd = '0;
+  bit background_ctrlupd = 1'b0;
+  int background_gap_min = 200;
+  int background_gap_max = 2000;
+
+  // statistics
+  int phyupd_requests = 0;
+  int phyupd_acks = 0;
+  int phyupd_withdrawn = 0;
+  int phyupd_late_acks = 0;
+  int phymstr_requests = 0;
+  int phymstr_acks = 0;
+  int phymstr_withdrawn = 0;
+  int ctrlupd_requests = 0;
+  int ctrlupd_acked = 0;
+  int ctrlupd_timeouts = 0;
+  int lp_requests = 0;
+  int lp_acked = 0;
+  int lp_timeouts = 0;
+  int freq_requests = 0;
+  int freq_timeouts = 0;
+  int refreshes = 0;
+  int protocol_events = 0;
+
+  // request sequencing state
+  int phyupd_wait;
+  int phyupd_delay;
+  bit phyupd_seen;
+  int phymstr_wait;
+  int phymstr_delay;
+  bit phymstr_seen;
+  bit spurious_phyupd_ack;
+  bit spurious_phymstr_ack;
+  bit ctrlupd_busy;
+  bit lp_busy;
+  bit freq_busy;
+  int refresh_count;
+
+  function automatic int pick_delay(int mode, int fixed_delay, int delay_min, int resp);
+    if (mode == MODE_FIXED) return fixed_delay;
+    if (delay_min >= resp) return resp;
+    return int'($urandom_range(resp, delay_min));
+  endfunction
+
+  // phyupd acknowledge, asserted the chosen number of cycles after the request
+  always @(posedge clk) begin : phyupd_answer
+    int delay;
+    if (!rst_n) begin
+      dfi_phyupd_ack <= 1'b0;
+      phyupd_seen <= 1'b0;
+      phyupd_wait <= 0;
+      phyupd_delay <= 0;
+    end else if (spurious_phyupd_ack) begin
+      dfi_phyupd_ack <= 1'b1;
+      spurious_phyupd_ack <= 1'b0;
+      protocol_events <= protocol_events + 1;
+    end else if (!dfi_phyupd_req) begin
+      if (phyupd_seen && !dfi_phyupd_ack) phyupd_withdrawn <= phyupd_withdrawn + 1;
+      dfi_phyupd_ack <= 1'b0;
+      phyupd_seen <= 1'b0;
+      phyupd_wait <= 0;
+    end else if (!phyupd_seen) begin
+      delay = pick_delay(phyupd_mode, phyupd_fixed_delay, phyupd_delay_min, phyupd_resp);
+      phyupd_seen <= 1'b1;
+      phyupd_requests <= phyupd_requests + 1;
+      phyupd_delay <= delay;
+      phyupd_wait <= 1;
+      if (phyupd_mode != MODE_NEVER && delay <= 1) begin
+        dfi_phyupd_ack <= 1'b1;
+        phyupd_acks <= phyupd_acks + 1;
+      end
+    end else if (!dfi_phyupd_ack) begin
+      phyupd_wait <= phyupd_wait + 1;
+      if (phyupd_mode != MODE_NEVER && phyupd_wait + 1 >= phyupd_delay) begin
+        dfi_phyupd_ack <= 1'b1;
+        phyupd_acks <= phyupd_acks + 1;
+        if (phyupd_wait + 1 > phyupd_resp) phyupd_late_acks <= phyupd_late_acks + 1;
+      end
+    end
+  end
+
+  // phymstr acknowledge
+  always @(posedge clk) begin : phymstr_answer
+    int delay;
+    if (!rst_n) begin
+      dfi_phymstr_ack <= 1'b0;
+      phymstr_seen <= 1'b0;
+      phymstr_wait <= 0;
+      phymstr_delay <= 0;
+    end else if (spurious_phymstr_ack) begin
+      dfi_phymstr_ack <= 1'b1;
+      spurious_phymstr_ack <= 1'b0;
+      protocol_events <= protocol_events + 1;
+    end else if (!dfi_phymstr_req) begin
+      if (phymstr_seen && !dfi_phymstr_ack) phymstr_withdrawn <= phymstr_withdrawn + 1;
+      dfi_phymstr_ack <= 1'b0;
+      phymstr_seen <= 1'b0;
+      phymstr_wait <= 0;
+    end else if (!phymstr_seen) begin
+      delay = pick_delay(phymstr_mode, phymstr_fixed_delay, phymstr_delay_min, phymstr_resp);
+      phymstr_seen <= 1'b1;
+      phymstr_requests <= phymstr_requests + 1;
+      phymstr_delay <= delay;
+      phymstr_wait <= 1;
+      if (phymstr_mode != MODE_NEVER && delay <= 1) begin
+        dfi_phymstr_ack <= 1'b1;
+        phymstr_acks <= phymstr_acks + 1;
+      end
+    end else if (!dfi_phymstr_ack) begin
+      phymstr_wait <= phymstr_wait + 1;
+      if (phymstr_mode != MODE_NEVER && phymstr_wait + 1 >= phymstr_delay) begin
+        dfi_phymstr_ack <= 1'b1;
+        phymstr_acks <= phymstr_acks + 1;
+      end
+    end
+  end
+
+  // pulse acknowledges without a request
+  task automatic pulse_phyupd_ack();
+    spurious_phyupd_ack = 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  task automatic pulse_phymstr_ack();
+    spurious_phymstr_ack = 1'b1;
+    @(posedge clk);
+    @(posedge clk);
+  endtask
+
+  // collisions keyed to the rise of the phyupd request: the controller's request is driven in
+  // the same cycle, so the block sees both new at the same edge
+  always @(posedge dfi_phyupd_req) begin
+    if (rst_n && collide_ctrlupd && !ctrlupd_busy) begin
+      fork
+        ctrlupd(ctrlupd_min);
+      join_none
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && collide_lp && dfi_phyupd_req && !dfi_phyupd_ack && phyupd_wait == 2 && !lp_busy) begin
+      fork
+        lp_request(1'b1, 1'b0, 4'd0, 32);
+      join_none
+    end
+  end
+
+  // ctrlupd: hold the request while acknowledged, drop it after the minimum time otherwise
+  task automatic ctrlupd(int hold_cycles);
+    int count;
+    if (ctrlupd_busy || !rst_n) return;
+    ctrlupd_busy = 1'b1;
+    ctrlupd_requests++;
+    dfi_ctrlupd_req <= 1'b1;
+    count = 0;
+    do begin
+      @(posedge clk);
+      count++;
+    end while (rst_n && !dfi_ctrlupd_ack && count < ctrlupd_min);
+    if (rst_n && dfi_ctrlupd_ack) begin
+      ctrlupd_acked++;
+      while (rst_n && dfi_ctrlupd_ack && count < ctrlupd_max) begin
+        @(posedge clk);
+        count++;
+      end
+    end else begin
+      while (rst_n && count < hold_cycles) begin
+        @(posedge clk);
+        count++;
+      end
+      ctrlupd_timeouts++;
+    end
+    dfi_ctrlupd_req <= 1'b0;
+    @(posedge clk);
+    ctrlupd_busy = 1'b0;
+  endtask
+
+  // low power: no acknowledge within tlp_resp ends the request as a real controller does
+  task automatic lp_request(bit use_ctrl, bit use_data, logic [`FMP_WAKEUP_W-1:0] wakeup, int residency);
+    int count;
+    if (lp_busy || !rst_n) return;
+    lp_busy = 1'b1;
+    lp_requests++;
+    dfi_lp_ctrl_wakeup <= wakeup;
+    dfi_lp_data_wakeup <= wakeup;
+    dfi_lp_ctrl_req <= use_ctrl;
+    dfi_lp_data_req <= use_data;
+    count = 0;
+    do begin
+      @(posedge clk);
+      count++;
+    end while (rst_n && !(dfi_lp_ctrl_ack || dfi_lp_data_ack) && count < lp_resp);
+    if (rst_n && (dfi_lp_ctrl_ack || dfi_lp_data_ack)) begin
+      lp_acked++;
+      repeat (residency) @(posedge clk);
+      dfi_lp_ctrl_req <= 1'b0;
+      dfi_lp_data_req <= 1'b0;
+      count = 0;
+      while (rst_n && (dfi_lp_ctrl_ack || dfi_lp_data_ack) && count < lp_wakeup_wait) begin
+        @(posedge clk);
+        count++;
+      end
+    end else begin
+      lp_timeouts++;
+      dfi_lp_ctrl_req <= 1'b0;
+      dfi_lp_data_req <= 1'b0;
+      @(posedge clk);
+    end
+    lp_busy = 1'b0;
+  endtask
+
+  // frequency change in DFI order: init_start until init_complete falls, then release
+  task automatic freq_change(logic [`FMP_FREQ_W-1:0] frequency, int hold_cycles);
+    int count;
+    if (freq_busy || !rst_n) return;
+    freq_busy = 1'b1;
+    freq_requests++;
+    dfi_frequency <= frequency;
+    dfi_init_start <= 1'b1;
+    count = 0;
+    do begin
+      @(posedge clk);
+      count++;
+    end while (rst_n && dfi_init_complete && count < init_start_wait);
+    repeat (hold_cycles) @(posedge clk);
+    dfi_init_start <= 1'b0;
+    count = 0;
+    do begin
+      @(posedge clk);
+      count++;
+    end while (rst_n && !dfi_init_complete && count < init_complete_wait);
+    if (!dfi_init_complete) freq_timeouts++;
+    freq_busy = 1'b0;
+  endtask
+
+  // refreshes and background requests
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_cmd_valid <= '0;
+      ctrl_cmd_data <= '0;
+      refresh_count <= 0;
+    end else begin
+      ctrl_cmd_valid <= '0;
+      if (refresh_interval > 0 && !dfi_phyupd_ack && !dfi_phymstr_ack) begin
+        if (refresh_count + 1 >= refresh_interval) begin
+          refresh_count <= 0;
+          refreshes <= refreshes + 1;
+          ctrl_cmd_valid <= '1;
+          ctrl_cmd_data <= {NUM_CHANNELS{refresh_cmd}};
+        end else begin
+          refresh_count <= refresh_count + 1;
+        end
+      end
+    end
+  end
+
+  initial begin
+    dfi_ctrlupd_req = 1'b0;
+    dfi_lp_ctrl_req = 1'b0;
+    dfi_lp_ctrl_wakeup = '0;
+    dfi_lp_data_req = 1'b0;
+    dfi_lp_data_wakeup = '0;
+    dfi_init_start = 1'b0;
+    dfi_frequency = '0;
+    dfi_phyupd_ack = 1'b0;
+    dfi_phymstr_ack = 1'b0;
+    ctrl_cmd_valid = '0;
+    ctrl_cmd_data = '0;
+    spurious_phyupd_ack = 1'b0;
+    spurious_phymstr_ack = 1'b0;
+    ctrlupd_busy = 1'b0;
+    lp_busy = 1'b0;
+    freq_busy = 1'b0;
+    forever begin
+      int gap;
+      @(posedge clk);
+      if (background_ctrlupd && rst_n) begin
+        gap = int'($urandom_range(background_gap_max, background_gap_min));
+        repeat (gap) @(posedge clk);
+        if (background_ctrlupd && rst_n) ctrlupd(ctrlupd_min);
+      end
+    end
+  end
+
+  // requests driven by tasks drop in reset
+  always @(negedge rst_n) begin
+    dfi_ctrlupd_req <= 1'b0;
+    dfi_lp_ctrl_req <= 1'b0;
+    dfi_lp_data_req <= 1'b0;
+    dfi_init_start <= 1'b0;
+  end
+
+endmodule

@@ -1,0 +1,139 @@
+`include "fmp_defs.vh"
+
+module fmp_tb_invariants #(
+  parameter NUM_CHANNELS = `FMP_DEFAULT_CHANNELS
+) (
+  input wire clk,
+  input wire rst_n,
+
+  input wire s_apb_pready,
+  input wire s_apb_pslverr,
+  input wire [31:0] s_apb_prdata,
+  input wire irq,
+
+  input wire dfi_phyupd_req,
+  input wire [`FMP_PHYUPD_TYPE_W-1:0] dfi_phyupd_type,
+  input wire dfi_phyupd_ack,
+  input wire dfi_ctrlupd_req,
+  input wire dfi_ctrlupd_ack,
+  input wire dfi_phymstr_req,
+  input wire dfi_phymstr_ack,
+  input wire dfi_lp_ctrl_req,
+  input wire dfi_lp_ctrl_ack,
+  input wire dfi_lp_data_req,
+  input wire dfi_lp_data_ack,
+  input wire dfi_init_start,
+  input wire dfi_init_complete,
+
+  input wire m_code_valid,
+  input wire [NUM_CHANNELS-1:0] m_cmd_valid,
+  input wire [NUM_CHANNELS-1:0] m_cmd_wrdata_valid,
+
+  // oldest code change not yet delivered, from the reference model
+  input wire [31:0] oldest_age
+);
+
+  // limits written by the testbench as it programs the block
+  int phyupd_resp = 64;
+  int phymstr_resp = 256;
+  int type_window[4] = '{64, 256, 512, 1024};
+  int phymstr_window = 1024;
+  int age_max = 4096;
+  int age_slack = 64;
+  bit escalation_check = 1'b1;
+
+  // cycles that the synchronized reset takes to reach the ports
+  localparam int RESET_ENTRY = 3;
+
+  int reset_low;
+  int phyupd_unacked;
+  int phymstr_unacked;
+  int phyupd_window;
+  int phymstr_window_cycles;
+  logic [`FMP_PHYUPD_TYPE_W-1:0] window_type;
+  bit escalated;
+  logic [31:0] oldest_age_prev;
+  bit init_was_complete;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_low <= reset_low < 1000 ? reset_low + 1 : reset_low;
+      phyupd_unacked <= 0;
+      phymstr_unacked <= 0;
+      phyupd_window <= 0;
+      phymstr_window_cycles <= 0;
+      escalated <= 1'b0;
+      init_was_complete <= 1'b0;
+    end else begin
+      reset_low <= 0;
+      phyupd_unacked <= dfi_phyupd_req && !dfi_phyupd_ack ? phyupd_unacked + 1 : 0;
+      phymstr_unacked <= dfi_phymstr_req && !dfi_phymstr_ack ? phymstr_unacked + 1 : 0;
+      phyupd_window <= dfi_phyupd_req && dfi_phyupd_ack ? phyupd_window + 1 : 0;
+      phymstr_window_cycles <= dfi_phymstr_req && dfi_phymstr_ack ? phymstr_window_cycles + 1 : 0;
+      if (dfi_phyupd_req && !dfi_phyupd_ack) window_type <= dfi_phyupd_type;
+      if (dfi_init_complete) init_was_complete <= 1'b1;
+
+      // escalation seen since the oldest change appeared
+      if (oldest_age < oldest_age_prev || oldest_age == 0) escalated <= 1'b0;
+      else if (dfi_phymstr_req || irq) escalated <= 1'b1;
+    end
+    oldest_age_prev <= oldest_age;
+  end
+
+  wire in_reset = !rst_n && reset_low >= RESET_ENTRY;
+  wire phyupd_live = dfi_phyupd_req || dfi_phyupd_ack;
+  wire phymstr_live = dfi_phymstr_req || dfi_phymstr_ack;
+  wire ctrlupd_live = dfi_ctrlupd_req && dfi_ctrlupd_ack;
+  wire lp_live = dfi_lp_ctrl_ack || dfi_lp_data_ack;
+  wire freq_live = dfi_init_start && init_was_complete;
+  wire owned = (dfi_phyupd_req && dfi_phyupd_ack) || (dfi_phymstr_req && dfi_phymstr_ack) || ctrlupd_live ||
+               lp_live || !dfi_init_complete;
+
+  // code changes only in an owned window, initialization or low-power residency
+  a_beat_in_window: assert property (@(posedge clk) disable iff (!rst_n)
+    m_code_valid |-> owned)
+    else $error("code-bus beat outside an owned window");
+
+  // one owner at a time
+  a_one_owner: assert property (@(posedge clk) disable iff (!rst_n)
+    $onehot0({phyupd_live, phymstr_live, ctrlupd_live, lp_live, freq_live}))
+    else $error("more than one handshake owns the interface");
+
+  // unacknowledged requests are withdrawn within the response time plus one
+  a_phyupd_withdraw: assert property (@(posedge clk) disable iff (!rst_n)
+    phyupd_unacked <= phyupd_resp + 1)
+    else $error("dfi_phyupd_req held %0d cycles without acknowledge", phyupd_unacked);
+
+  a_phymstr_withdraw: assert property (@(posedge clk) disable iff (!rst_n)
+    phymstr_unacked <= phymstr_resp + 1)
+    else $error("dfi_phymstr_req held %0d cycles without acknowledge", phymstr_unacked);
+
+  // window lengths, acknowledge to request low
+  a_phyupd_window: assert property (@(posedge clk) disable iff (!rst_n)
+    phyupd_window <= type_window[window_type])
+    else $error("phyupd window of type %0d open %0d cycles", window_type, phyupd_window);
+
+  a_phymstr_window: assert property (@(posedge clk) disable iff (!rst_n)
+    phymstr_window_cycles <= phymstr_window)
+    else $error("phymstr window open %0d cycles", phymstr_window_cycles);
+
+  a_phyupd_type_stable: assert property (@(posedge clk) disable iff (!rst_n)
+    dfi_phyupd_req && $past(dfi_phyupd_req) && $past(rst_n) |-> $stable(dfi_phyupd_type))
+    else $error("dfi_phyupd_type changed while the request is high");
+
+  // every change served or escalated within AGE_MAX
+  a_age: assert property (@(posedge clk) disable iff (!rst_n || !escalation_check)
+    oldest_age > age_max + age_slack |-> escalated)
+    else $error("code change unserved for %0d cycles without escalation", oldest_age);
+
+  // idle outputs in reset, no transfer accepted
+  a_reset_idle: assert property (@(posedge clk)
+    in_reset |-> !dfi_phyupd_req && !dfi_ctrlupd_ack && !dfi_phymstr_req && !dfi_lp_ctrl_ack && !dfi_lp_data_ack &&
+                 !dfi_init_complete && !m_code_valid && m_cmd_valid == '0 && m_cmd_wrdata_valid == '0)
+    else $error("output not idle in reset");
+
+  a_reset_pready: assert property (@(posedge clk)
+    in_reset |-> !s_apb_pready)
+    else $error("pready high in reset");
+
+endmodule

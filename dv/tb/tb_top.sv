@@ -1,0 +1,566 @@
+`include "fmp_defs.vh"
+`include "fmp_regs.vh"
+
+module tb_top;
+
+  import fmp_ref_model_pkg::*;
+
+  localparam int NC = `FMP_DEFAULT_CHANNELS;
+  localparam int NR = `FMP_DEFAULT_RANKS;
+  localparam int NF = `FMP_DEFAULT_FSP;
+  localparam int NL = NC * NR * `FMP_BYTES_PER_CH;
+  localparam int APB_TIMEOUT = 4096;
+
+  // window kinds reported to the reference model
+  localparam int WIN_INIT = 0;
+  localparam int WIN_PHYUPD = 1;
+  localparam int WIN_PHYMSTR = 2;
+  localparam int WIN_CTRLUPD = 3;
+  localparam int WIN_LOWPOWER = 4;
+
+  logic clk;
+  logic rst_n;
+  longint cyc;
+
+  // apb
+  logic apb_psel;
+  logic apb_penable;
+  logic apb_pwrite;
+  logic [15:0] apb_paddr;
+  logic [31:0] apb_pwdata;
+  wire [31:0] s_apb_prdata;
+  wire s_apb_pready;
+  wire s_apb_pslverr;
+  wire irq;
+
+  // dfi
+  wire dfi_phyupd_req;
+  wire [`FMP_PHYUPD_TYPE_W-1:0] dfi_phyupd_type;
+  wire dfi_phyupd_ack;
+  wire dfi_ctrlupd_req;
+  wire dfi_ctrlupd_ack;
+  wire dfi_phymstr_req;
+  wire dfi_phymstr_ack;
+  wire dfi_lp_ctrl_req;
+  wire [`FMP_WAKEUP_W-1:0] dfi_lp_ctrl_wakeup;
+  wire dfi_lp_ctrl_ack;
+  wire dfi_lp_data_req;
+  wire [`FMP_WAKEUP_W-1:0] dfi_lp_data_wakeup;
+  wire dfi_lp_data_ack;
+  wire dfi_init_start;
+  wire [`FMP_FREQ_W-1:0] dfi_frequency;
+  wire dfi_init_complete;
+
+  // phy side
+  wire m_code_valid;
+  wire [`FMP_CH_W-1:0] m_code_channel;
+  wire [`FMP_RANK_W-1:0] m_code_rank;
+  wire [`FMP_BYTE_W-1:0] m_code_byte;
+  wire [`FMP_GROUP_SEL_W-1:0] m_code_group;
+  wire [`FMP_GROUP_W-1:0] m_code_data;
+  wire [NC-1:0] m_cmd_valid;
+  wire [NC*`FMP_CMD_W-1:0] m_cmd_data;
+  wire [NC-1:0] m_cmd_wrdata_valid;
+  wire [NC*`FMP_WRDATA_W-1:0] m_cmd_wrdata;
+  wire [NC-1:0] ctrl_cmd_valid;
+  wire [NC*`FMP_CMD_W-1:0] ctrl_cmd_data;
+  wire [NC-1:0] s_mon_valid;
+  wire [NC*`FMP_CMD_W-1:0] s_mon_data;
+  wire [NC-1:0] s_rd_valid;
+  wire [NC*`FMP_RD_W-1:0] s_rd_center;
+  wire [NC*`FMP_RD_W-1:0] s_rd_early;
+  wire [NC*`FMP_RD_W-1:0] s_rd_late;
+
+  fmp_top #(
+    .NUM_CHANNELS(NC),
+    .NUM_RANKS(NR),
+    .NUM_FSP(NF)
+  ) dut (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_apb_psel(apb_psel),
+    .s_apb_penable(apb_penable),
+    .s_apb_pwrite(apb_pwrite),
+    .s_apb_paddr(apb_paddr),
+    .s_apb_pwdata(apb_pwdata),
+    .s_apb_prdata(s_apb_prdata),
+    .s_apb_pready(s_apb_pready),
+    .s_apb_pslverr(s_apb_pslverr),
+    .irq(irq),
+    .dfi_phyupd_req(dfi_phyupd_req),
+    .dfi_phyupd_type(dfi_phyupd_type),
+    .dfi_phyupd_ack(dfi_phyupd_ack),
+    .dfi_ctrlupd_req(dfi_ctrlupd_req),
+    .dfi_ctrlupd_ack(dfi_ctrlupd_ack),
+    .dfi_phymstr_req(dfi_phymstr_req),
+    .dfi_phymstr_ack(dfi_phymstr_ack),
+    .dfi_lp_ctrl_req(dfi_lp_ctrl_req),
+    .dfi_lp_ctrl_wakeup(dfi_lp_ctrl_wakeup),
+    .dfi_lp_ctrl_ack(dfi_lp_ctrl_ack),
+    .dfi_lp_data_req(dfi_lp_data_req),
+    .dfi_lp_data_wakeup(dfi_lp_data_wakeup),
+    .dfi_lp_data_ack(dfi_lp_data_ack),
+    .dfi_init_start(dfi_init_start),
+    .dfi_frequency(dfi_frequency),
+    .dfi_init_complete(dfi_init_complete),
+    .m_code_valid(m_code_valid),
+    .m_code_channel(m_code_channel),
+    .m_code_rank(m_code_rank),
+    .m_code_byte(m_code_byte),
+    .m_code_group(m_code_group),
+    .m_code_data(m_code_data),
+    .m_cmd_valid(m_cmd_valid),
+    .m_cmd_data(m_cmd_data),
+    .m_cmd_wrdata_valid(m_cmd_wrdata_valid),
+    .m_cmd_wrdata(m_cmd_wrdata),
+    .s_mon_valid(s_mon_valid),
+    .s_mon_data(s_mon_data),
+    .s_rd_valid(s_rd_valid),
+    .s_rd_center(s_rd_center),
+    .s_rd_early(s_rd_early),
+    .s_rd_late(s_rd_late)
+  );
+
+  fmp_tb_dfi_ctrl #(
+    .NUM_CHANNELS(NC)
+  ) ctrl (
+    .clk(clk),
+    .rst_n(rst_n),
+    .dfi_phyupd_req(dfi_phyupd_req),
+    .dfi_phyupd_type(dfi_phyupd_type),
+    .dfi_phyupd_ack(dfi_phyupd_ack),
+    .dfi_ctrlupd_req(dfi_ctrlupd_req),
+    .dfi_ctrlupd_ack(dfi_ctrlupd_ack),
+    .dfi_phymstr_req(dfi_phymstr_req),
+    .dfi_phymstr_ack(dfi_phymstr_ack),
+    .dfi_lp_ctrl_req(dfi_lp_ctrl_req),
+    .dfi_lp_ctrl_wakeup(dfi_lp_ctrl_wakeup),
+    .dfi_lp_ctrl_ack(dfi_lp_ctrl_ack),
+    .dfi_lp_data_req(dfi_lp_data_req),
+    .dfi_lp_data_wakeup(dfi_lp_data_wakeup),
+    .dfi_lp_data_ack(dfi_lp_data_ack),
+    .dfi_init_start(dfi_init_start),
+    .dfi_frequency(dfi_frequency),
+    .dfi_init_complete(dfi_init_complete),
+    .ctrl_cmd_valid(ctrl_cmd_valid),
+    .ctrl_cmd_data(ctrl_cmd_data)
+  );
+
+  fmp_tb_phy_dram #(
+    .NUM_CHANNELS(NC),
+    .NUM_RANKS(NR)
+  ) phy (
+    .clk(clk),
+    .rst_n(rst_n),
+    .m_code_valid(m_code_valid),
+    .m_code_channel(m_code_channel),
+    .m_code_rank(m_code_rank),
+    .m_code_byte(m_code_byte),
+    .m_code_group(m_code_group),
+    .m_code_data(m_code_data),
+    .m_cmd_valid(m_cmd_valid),
+    .m_cmd_data(m_cmd_data),
+    .m_cmd_wrdata_valid(m_cmd_wrdata_valid),
+    .m_cmd_wrdata(m_cmd_wrdata),
+    .ctrl_cmd_valid(ctrl_cmd_valid),
+    .ctrl_cmd_data(ctrl_cmd_data),
+    .s_mon_valid(s_mon_valid),
+    .s_mon_data(s_mon_data),
+    .s_rd_valid(s_rd_valid),
+    .s_rd_center(s_rd_center),
+    .s_rd_early(s_rd_early),
+    .s_rd_late(s_rd_late)
+  );
+
+  logic [31:0] oldest_age;
+
+  fmp_tb_invariants #(
+    .NUM_CHANNELS(NC)
+  ) inv (
+    .clk(clk),
+    .rst_n(rst_n),
+    .s_apb_pready(s_apb_pready),
+    .s_apb_pslverr(s_apb_pslverr),
+    .s_apb_prdata(s_apb_prdata),
+    .irq(irq),
+    .dfi_phyupd_req(dfi_phyupd_req),
+    .dfi_phyupd_type(dfi_phyupd_type),
+    .dfi_phyupd_ack(dfi_phyupd_ack),
+    .dfi_ctrlupd_req(dfi_ctrlupd_req),
+    .dfi_ctrlupd_ack(dfi_ctrlupd_ack),
+    .dfi_phymstr_req(dfi_phymstr_req),
+    .dfi_phymstr_ack(dfi_phymstr_ack),
+    .dfi_lp_ctrl_req(dfi_lp_ctrl_req),
+    .dfi_lp_ctrl_ack(dfi_lp_ctrl_ack),
+    .dfi_lp_data_req(dfi_lp_data_req),
+    .dfi_lp_data_ack(dfi_lp_data_ack),
+    .dfi_init_start(dfi_init_start),
+    .dfi_init_complete(dfi_init_complete),
+    .m_code_valid(m_code_valid),
+    .m_cmd_valid(m_cmd_valid),
+    .m_cmd_wrdata_valid(m_cmd_wrdata_valid),
+    .oldest_age(oldest_age)
+  );
+
+  // clock, cycle count
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  initial cyc = 0;
+  always @(posedge clk) cyc <= cyc + 1;
+
+  // test state
+  string test_name = "";
+  bit test_done = 1'b0;
+  int watchdog_limit = 200000;
+  bit watchdog_from_plusarg = 1'b0;
+  longint watchdog_start = 0;
+  fmp_ref_model upd_ref;
+
+  // programmed limits, as the tests wrote them
+  int cfg_phyupd_resp = `FMP_T_PHYUPD_RESP_CYCLES_RESET;
+  int cfg_type_window[4] = '{`FMP_T_PHYUPD_TYPE_CYCLES_RESET_0, `FMP_T_PHYUPD_TYPE_CYCLES_RESET_1,
+                             `FMP_T_PHYUPD_TYPE_CYCLES_RESET_2, `FMP_T_PHYUPD_TYPE_CYCLES_RESET_3};
+  int cfg_code_type = `FMP_PHYUPD_SEL_CODE_TYPE_RESET;
+  int cfg_meas_type = `FMP_PHYUPD_SEL_MEAS_TYPE_RESET;
+  int cfg_phymstr_resp = `FMP_T_PHYMSTR_RESP_CYCLES_RESET;
+  int cfg_phymstr_window = `FMP_T_PHYMSTR_WINDOW_CYCLES_RESET;
+  int cfg_age_max = `FMP_AGE_MAX_CYCLES_RESET;
+  int cfg_ctrlupd_max = `FMP_T_CTRLUPD_MAX_RESET;
+  int prog_phyupd_resp;
+  int prog_type_window[4];
+  int prog_phymstr_resp;
+  int prog_phymstr_window;
+  int prog_age_max;
+  int prog_ctrlupd_max;
+  int prog_code_type;
+  int prog_meas_type;
+
+  task automatic test_fail(string msg);
+    if (test_done) return;
+    $display("TEST FAILED %s: %s", test_name, msg);
+    $error("TEST FAILED %s: %s", test_name, msg);
+    test_done = 1'b1;
+    $finish;
+  endtask
+
+  task automatic test_pass();
+    if (test_done) return;
+    if (upd_ref.errors > 0) test_fail(upd_ref.first_error);
+    test_done = 1'b1;
+    $display("TEST PASSED %s", test_name);
+    $finish;
+  endtask
+
+  task automatic wait_cycles(int n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  // a test sets its own budget unless the command line gave one
+  task automatic set_watchdog(int cycles);
+    if (!watchdog_from_plusarg) watchdog_limit = cycles;
+    watchdog_start = cyc;
+  endtask
+
+  always @(posedge clk) begin
+    if (!test_done && cyc - watchdog_start > watchdog_limit)
+      test_fail($sformatf("watchdog expired after %0d cycles", watchdog_limit));
+  end
+
+  // apb3 master; every task starts and ends just after a rising edge
+  bit apb_aborted;
+  longint apb_done_cycle;
+
+  task automatic apb_access(input bit write, input [15:0] addr, input [31:0] wdata, output [31:0] rdata,
+                            output bit err);
+    int waits;
+    apb_aborted = 1'b0;
+    if (!rst_n) begin
+      apb_aborted = 1'b1;
+      err = 1'b0;
+      rdata = '0;
+      return;
+    end
+    apb_psel <= 1'b1;
+    apb_penable <= 1'b0;
+    apb_pwrite <= write;
+    apb_paddr <= addr;
+    apb_pwdata <= wdata;
+    @(posedge clk);
+    apb_penable <= 1'b1;
+    @(posedge clk);
+    waits = 0;
+    while (!s_apb_pready && rst_n) begin
+      waits++;
+      if (waits > APB_TIMEOUT) test_fail($sformatf("APB access to 0x%04h not answered", addr));
+      @(posedge clk);
+    end
+    if (!rst_n) apb_aborted = 1'b1;
+    rdata = s_apb_prdata;
+    err = s_apb_pslverr;
+    apb_done_cycle = cyc;
+    apb_psel <= 1'b0;
+    apb_penable <= 1'b0;
+  endtask
+
+  task automatic apb_write(input [15:0] addr, input [31:0] data);
+    logic [31:0] rdata;
+    bit err;
+    apb_access(1'b1, addr, data, rdata, err);
+    if (apb_aborted) return;
+    if (err) test_fail($sformatf("PSLVERR on write of 0x%08h to 0x%04h", data, addr));
+    note_write(addr, data);
+  endtask
+
+  task automatic apb_read(input [15:0] addr, output [31:0] data);
+    bit err;
+    apb_access(1'b0, addr, '0, data, err);
+    if (apb_aborted) return;
+    if (err) test_fail($sformatf("PSLVERR on read of 0x%04h", addr));
+  endtask
+
+  task automatic apb_write_expect_error(input [15:0] addr, input [31:0] data);
+    logic [31:0] rdata;
+    bit err;
+    apb_access(1'b1, addr, data, rdata, err);
+    if (apb_aborted) return;
+    if (!err) test_fail($sformatf("no PSLVERR on write of 0x%08h to 0x%04h", data, addr));
+  endtask
+
+  // limits follow the programmed values; until the commit point either copy can be active
+  function automatic int larger(int a, int b);
+    return a > b ? a : b;
+  endfunction
+
+  function automatic void note_write(logic [15:0] addr, logic [31:0] data);
+    if (addr == `FMP_REG_T_PHYUPD_RESP) prog_phyupd_resp = data[15:0];
+    if (addr >= `FMP_REG_T_PHYUPD_TYPE && addr < `FMP_REG_T_PHYUPD_TYPE + 16)
+      prog_type_window[(addr - `FMP_REG_T_PHYUPD_TYPE) / 4] = data[15:0];
+    if (addr == `FMP_REG_T_PHYMSTR_RESP) prog_phymstr_resp = data[15:0];
+    if (addr == `FMP_REG_T_PHYMSTR_WINDOW) prog_phymstr_window = data[15:0];
+    if (addr == `FMP_REG_AGE_MAX) prog_age_max = data[12:0];
+    if (addr == `FMP_REG_T_CTRLUPD) prog_ctrlupd_max = data[31:16];
+    if (addr == `FMP_REG_PHYUPD_SEL) begin
+      prog_code_type = data[1:0];
+      prog_meas_type = data[5:4];
+    end
+    if (addr == `FMP_REG_COMMIT && data[0]) begin
+      inv.phyupd_resp = larger(cfg_phyupd_resp, prog_phyupd_resp);
+      for (int t = 0; t < 4; t++) inv.type_window[t] = larger(cfg_type_window[t], prog_type_window[t]);
+      inv.phymstr_resp = larger(cfg_phymstr_resp, prog_phymstr_resp);
+      inv.phymstr_window = larger(cfg_phymstr_window, prog_phymstr_window);
+      inv.age_max = larger(cfg_age_max, prog_age_max);
+      cfg_phyupd_resp = prog_phyupd_resp;
+      cfg_type_window = prog_type_window;
+      cfg_phymstr_resp = prog_phymstr_resp;
+      cfg_phymstr_window = prog_phymstr_window;
+      cfg_age_max = prog_age_max;
+      cfg_ctrlupd_max = prog_ctrlupd_max;
+      cfg_code_type = prog_code_type;
+      cfg_meas_type = prog_meas_type;
+    end
+  endfunction
+
+  // after the commit point the exact programmed limits apply
+  task automatic limits_settled();
+    inv.phyupd_resp = cfg_phyupd_resp;
+    inv.type_window = cfg_type_window;
+    inv.phymstr_resp = cfg_phymstr_resp;
+    inv.phymstr_window = cfg_phymstr_window;
+    inv.age_max = cfg_age_max;
+  endtask
+
+  function automatic void limits_reset();
+    cfg_phyupd_resp = `FMP_T_PHYUPD_RESP_CYCLES_RESET;
+    cfg_type_window = '{`FMP_T_PHYUPD_TYPE_CYCLES_RESET_0, `FMP_T_PHYUPD_TYPE_CYCLES_RESET_1,
+                        `FMP_T_PHYUPD_TYPE_CYCLES_RESET_2, `FMP_T_PHYUPD_TYPE_CYCLES_RESET_3};
+    cfg_code_type = `FMP_PHYUPD_SEL_CODE_TYPE_RESET;
+    cfg_meas_type = `FMP_PHYUPD_SEL_MEAS_TYPE_RESET;
+    cfg_phymstr_resp = `FMP_T_PHYMSTR_RESP_CYCLES_RESET;
+    cfg_phymstr_window = `FMP_T_PHYMSTR_WINDOW_CYCLES_RESET;
+    cfg_age_max = `FMP_AGE_MAX_CYCLES_RESET;
+    cfg_ctrlupd_max = `FMP_T_CTRLUPD_MAX_RESET;
+    prog_phyupd_resp = cfg_phyupd_resp;
+    prog_type_window = cfg_type_window;
+    prog_phymstr_resp = cfg_phymstr_resp;
+    prog_phymstr_window = cfg_phymstr_window;
+    prog_age_max = cfg_age_max;
+    prog_ctrlupd_max = cfg_ctrlupd_max;
+    prog_code_type = cfg_code_type;
+    prog_meas_type = cfg_meas_type;
+  endfunction
+
+  // indirect code access, index {fsp, lane, group}
+  function automatic logic [31:0] code_index(logic [1:0] fsp, logic [3:0] lane, logic [1:0] group, bit active);
+    logic [31:0] value;
+    value = '0;
+    value[`FMP_IND_ADDR_INDEX_LSB +: `FMP_IND_ADDR_INDEX_W] = {4'd0, fsp, lane, group};
+    value[`FMP_IND_ADDR_TARGET_LSB +: `FMP_IND_ADDR_TARGET_W] = active ? `FMP_IND_CODE_ACTIVE :
+                                                                         `FMP_IND_CODE_PENDING;
+    return value;
+  endfunction
+
+  task automatic code_write(input [1:0] fsp, input [3:0] lane, input [1:0] group, input [71:0] data);
+    apb_write(`FMP_REG_IND_ADDR, code_index(fsp, lane, group, 1'b0));
+    apb_write(`FMP_REG_IND_DATA, data[31:0]);
+    apb_write(`FMP_REG_IND_DATA + 4, data[63:32]);
+    apb_write(`FMP_REG_IND_DATA + 8, {24'd0, data[71:64]});
+    apb_write(`FMP_REG_IND_CTRL, `FMP_IND_CTRL_WRITE_MASK);
+    if (!apb_aborted) upd_ref.code_write(fsp, lane, group, data, apb_done_cycle);
+  endtask
+
+  task automatic code_read(input [1:0] fsp, input [3:0] lane, input [1:0] group, input bit active,
+                           output [71:0] data);
+    logic [31:0] word;
+    apb_write(`FMP_REG_IND_ADDR, code_index(fsp, lane, group, active));
+    apb_write(`FMP_REG_IND_CTRL, `FMP_IND_CTRL_READ_MASK);
+    apb_read(`FMP_REG_IND_DATA, word);
+    data[31:0] = word;
+    apb_read(`FMP_REG_IND_DATA + 4, word);
+    data[63:32] = word;
+    apb_read(`FMP_REG_IND_DATA + 8, word);
+    data[71:64] = word[7:0];
+  endtask
+
+  // reset, also in mid-traffic
+  task automatic tb_reset(int cycles);
+    rst_n <= 1'b0;
+    apb_psel <= 1'b0;
+    apb_penable <= 1'b0;
+    repeat (cycles) @(posedge clk);
+    upd_ref.reset_all();
+    limits_reset();
+    limits_settled();
+    rst_n <= 1'b1;
+  endtask
+
+  // window monitor
+  logic window_prev;
+  int window_kind_now;
+  int window_budget_now;
+  longint window_start;
+  int window_cycles;
+  int phyupd_window_max[4];
+  int phymstr_window_max;
+  int windows_needed_total;
+  int window_count[5];
+
+  always_comb begin
+    window_kind_now = -1;
+    window_budget_now = 0;
+    if (!dfi_init_complete) begin
+      window_kind_now = WIN_INIT;
+      window_budget_now = 0;
+    end else if (dfi_phyupd_req && dfi_phyupd_ack) begin
+      window_kind_now = WIN_PHYUPD;
+      window_budget_now = cfg_type_window[dfi_phyupd_type];
+    end else if (dfi_phymstr_req && dfi_phymstr_ack) begin
+      window_kind_now = WIN_PHYMSTR;
+      window_budget_now = cfg_phymstr_window;
+    end else if (dfi_ctrlupd_req && dfi_ctrlupd_ack) begin
+      window_kind_now = WIN_CTRLUPD;
+      window_budget_now = 0;
+    end else if (dfi_lp_ctrl_ack || dfi_lp_data_ack) begin
+      window_kind_now = WIN_LOWPOWER;
+      window_budget_now = 0;
+    end
+  end
+
+  always @(posedge clk) begin : window_monitor
+    int needed;
+    int sent;
+    if (!rst_n) begin
+      window_prev <= 1'b0;
+    end else begin
+      window_prev <= window_kind_now >= 0;
+      if (window_kind_now >= 0 && !window_prev) begin
+        upd_ref.window_open(cyc, window_kind_now, window_budget_now);
+        window_start = cyc;
+        window_count[window_kind_now]++;
+      end
+      if (window_kind_now < 0 && window_prev) begin
+        upd_ref.window_close(cyc, needed, sent);
+        window_cycles = int'(cyc - window_start);
+      end
+    end
+  end
+
+  // phyupd window length by type, acknowledge to request low
+  longint phyupd_ack_cycle;
+  bit phyupd_open;
+  logic [1:0] phyupd_open_type;
+  longint phymstr_ack_cycle;
+  bit phymstr_open;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      phyupd_open <= 1'b0;
+      phymstr_open <= 1'b0;
+    end else begin
+      if (dfi_phyupd_req && dfi_phyupd_ack && !phyupd_open) begin
+        phyupd_open <= 1'b1;
+        phyupd_ack_cycle = cyc;
+        phyupd_open_type = dfi_phyupd_type;
+      end
+      if (!dfi_phyupd_req && phyupd_open) begin
+        phyupd_open <= 1'b0;
+        if (int'(cyc - phyupd_ack_cycle) > phyupd_window_max[phyupd_open_type])
+          phyupd_window_max[phyupd_open_type] = int'(cyc - phyupd_ack_cycle);
+      end
+      if (dfi_phymstr_req && dfi_phymstr_ack && !phymstr_open) begin
+        phymstr_open <= 1'b1;
+        phymstr_ack_cycle = cyc;
+      end
+      if (!dfi_phymstr_req && phymstr_open) begin
+        phymstr_open <= 1'b0;
+        if (int'(cyc - phymstr_ack_cycle) > phymstr_window_max) phymstr_window_max = int'(cyc - phymstr_ack_cycle);
+      end
+    end
+  end
+
+  // code-bus monitor and scoreboard
+  always @(posedge clk) begin
+    if (rst_n && m_code_valid)
+      upd_ref.beat(cyc, m_code_channel, m_code_rank, m_code_byte, m_code_group, m_code_data);
+  end
+
+  always @(posedge clk) begin
+    oldest_age <= upd_ref == null ? 0 : 32'(upd_ref.oldest_unserved(cyc));
+  end
+
+  always @(posedge clk) begin
+    if (!test_done && upd_ref != null && upd_ref.errors > 0) test_fail(upd_ref.first_error);
+  end
+
+  `include "upd_tests.svh"
+  `include "meas_tests.svh"
+
+  initial begin
+    bit found;
+    int seed_value;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
+    apb_pwrite = 1'b0;
+    apb_paddr = '0;
+    apb_pwdata = '0;
+    rst_n = 1'b0;
+    upd_ref = new(NC, NR, NF);
+    limits_reset();
+    if ($value$plusargs("WATCHDOG=%d", watchdog_limit)) watchdog_from_plusarg = 1'b1;
+    if (!$value$plusargs("TEST=%s", test_name)) begin
+      test_name = "none";
+      test_fail("no +TEST given");
+    end
+    repeat (8) @(posedge clk);
+    rst_n <= 1'b1;
+    @(posedge clk);
+    found = 1'b0;
+    run_upd_test(test_name, found);
+    if (!found) run_meas_test(test_name, found);
+    if (!found) test_fail("unknown test");
+    test_pass();
+  end
+
+endmodule

@@ -1,0 +1,536 @@
+  localparam int CTRL_RANDOM = 0;
+  localparam int CTRL_NEVER = 1;
+  localparam int CTRL_FIXED = 2;
+
+  bit traffic_stop;
+  int traffic_writes;
+
+  function automatic logic [71:0] random_word();
+    logic [95:0] word;
+    word = {$urandom, $urandom, $urandom};
+    return word[71:0];
+  endfunction
+
+  function automatic int random_lane();
+    return int'($urandom_range(NL - 1, 0));
+  endfunction
+
+  task automatic read_field(input [15:0] addr, input [31:0] mask, output [31:0] value);
+    logic [31:0] word;
+    apb_read(addr, word);
+    value = word & mask;
+  endtask
+
+  task automatic expect_reg(input [15:0] addr, input [31:0] mask, input [31:0] expected, input string what);
+    logic [31:0] word;
+    apb_read(addr, word);
+    if ((word & mask) !== (expected & mask))
+      test_fail($sformatf("%s: register 0x%04h reads 0x%08h, expected 0x%08h under mask 0x%08h", what, addr, word,
+                          expected, mask));
+  endtask
+
+  // the commit point: COMMIT reads back one until the active copies are loaded
+  task automatic wait_commit(int limit);
+    logic [31:0] word;
+    int count = 0;
+    do begin
+      apb_read(`FMP_REG_COMMIT, word);
+      count++;
+      if (count > limit) test_fail("COMMIT did not reach a commit point");
+    end while (word[`FMP_COMMIT_COMMIT_LSB]);
+  endtask
+
+  task automatic upd_config(int age_soft, int age_hard, int age_max, int resp, int code_window);
+    apb_write(`FMP_REG_AGE_SOFT, age_soft);
+    apb_write(`FMP_REG_AGE_HARD, age_hard);
+    apb_write(`FMP_REG_AGE_MAX, age_max);
+    apb_write(`FMP_REG_T_PHYUPD_RESP, resp);
+    apb_write(`FMP_REG_T_PHYUPD_TYPE + 4 * cfg_code_type, code_window);
+    apb_write(`FMP_REG_COMMIT, `FMP_COMMIT_COMMIT_MASK);
+    wait_commit(1000);
+    limits_settled();
+    ctrl.phyupd_resp = resp;
+  endtask
+
+  task automatic wait_served(int limit, string what);
+    longint start = cyc;
+    while (!upd_ref.all_served()) begin
+      @(posedge clk);
+      if (cyc - start > limit) test_fail($sformatf("%s: code changes still unserved after %0d cycles", what, limit));
+    end
+  endtask
+
+  // fill every word of the current set point, then leave initialization
+  task automatic upd_boot();
+    logic [31:0] word;
+    int count;
+    for (int lane = 0; lane < NL; lane++)
+      for (int group = 0; group < 3; group++) code_write(upd_ref.current_fsp, lane, group, random_word());
+    apb_read(`FMP_REG_CTRL, word);
+    word[`FMP_CTRL_INIT_DONE_LSB] = 1'b1;
+    word[`FMP_CTRL_RDC_EN_LSB] = 1'b0;
+    word[`FMP_CTRL_OSC_EN_LSB] = 1'b0;
+    apb_write(`FMP_REG_CTRL, word);
+    count = 0;
+    while (!dfi_init_complete) begin
+      @(posedge clk);
+      if (++count > 4096) test_fail("dfi_init_complete did not rise after INIT_DONE");
+    end
+  endtask
+
+  // end of test: everything delivered, both copies and the PHY agree with the reference
+  task automatic upd_finish(int limit);
+    logic [71:0] data;
+    logic [31:0] word;
+    traffic_stop = 1'b1;
+    wait_served(limit, "final drain");
+    wait_cycles(64);
+    upd_ref.check_delivered("end of test");
+    apb_read(`FMP_REG_LANE_STATE, word);
+    if (word != 0) test_fail($sformatf("LANE_STATE reads 0x%08h with every change delivered", word));
+    for (int lane = 0; lane < NL; lane++)
+      for (int group = 0; group < 3; group++) begin
+        if (!upd_ref.valid[upd_ref.current_fsp][lane][group]) continue;
+        code_read(upd_ref.current_fsp, lane, group, 1'b1, data);
+        if (data !== upd_ref.pending[upd_ref.current_fsp][lane][group])
+          test_fail($sformatf("active copy lane %0d group %0d reads %h, expected %h", lane, group, data,
+                              upd_ref.pending[upd_ref.current_fsp][lane][group]));
+        code_read(upd_ref.current_fsp, lane, group, 1'b0, data);
+        if (data !== upd_ref.pending[upd_ref.current_fsp][lane][group])
+          test_fail($sformatf("pending copy lane %0d group %0d reads %h, expected %h", lane, group, data,
+                              upd_ref.pending[upd_ref.current_fsp][lane][group]));
+      end
+    if (upd_ref.errors > 0) test_fail(upd_ref.first_error);
+  endtask
+
+  // random code writes with random gaps
+  task automatic traffic(int count, int gap_max);
+    for (int i = 0; i < count && !traffic_stop; i++) begin
+      code_write(upd_ref.current_fsp, random_lane(), int'($urandom_range(2, 0)), random_word());
+      traffic_writes++;
+      wait_cycles(int'($urandom_range(gap_max, 0)));
+    end
+  endtask
+
+  task automatic dirty_all_lanes();
+    for (int lane = 0; lane < NL; lane++)
+      for (int group = 0; group < 3; group++) code_write(upd_ref.current_fsp, lane, group, random_word());
+  endtask
+
+  task automatic wait_phyupd_window(int limit);
+    int count = 0;
+    while (!(dfi_phyupd_req && dfi_phyupd_ack)) begin
+      @(posedge clk);
+      if (++count > limit) test_fail("no phyupd window opened");
+    end
+  endtask
+
+  task automatic wait_phyupd_idle(int limit);
+    int count = 0;
+    while (dfi_phyupd_req || dfi_phyupd_ack) begin
+      @(posedge clk);
+      if (++count > limit) test_fail("phyupd handshake did not end");
+    end
+  endtask
+
+  task automatic report_latency();
+    logic [31:0] word;
+    int reg_latency;
+    apb_read(`FMP_REG_WORST_LATENCY, word);
+    reg_latency = word[`FMP_WORST_LATENCY_CYCLES_LSB +: `FMP_WORST_LATENCY_CYCLES_W];
+    $display("RESULT worst_update_latency %0d", upd_ref.worst_latency);
+    $display("worst latency at the ports %0d cycles, WORST_LATENCY reads %0d", upd_ref.worst_latency, reg_latency);
+    if (upd_ref.worst_latency >= cfg_age_max)
+      test_fail($sformatf("update latency %0d at the ports reaches AGE_MAX %0d", upd_ref.worst_latency,
+                          cfg_age_max));
+    if (reg_latency >= cfg_age_max)
+      test_fail($sformatf("WORST_LATENCY %0d reaches AGE_MAX %0d", reg_latency, cfg_age_max));
+    if (reg_latency + upd_ref.land_slack < upd_ref.worst_latency)
+      test_fail($sformatf("WORST_LATENCY %0d below the latency seen at the ports %0d", reg_latency,
+                          upd_ref.worst_latency));
+  endtask
+
+  task automatic check_errors(input [31:0] mask, input [31:0] expected, input string what);
+    expect_reg(`FMP_REG_ERR_STATUS, mask, expected, what);
+  endtask
+
+  // update latency under random legal response delays
+  task automatic test_update_latency();
+    set_watchdog(400000);
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    ctrl.phymstr_mode = CTRL_RANDOM;
+    ctrl.background_ctrlupd = 1'b1;
+    upd_boot();
+    wait_served(8192, "boot");
+    traffic(600, 400);
+    upd_finish(8192);
+    check_errors(`FMP_ERR_STATUS_LATENCY_MASK | `FMP_ERR_STATUS_PHYUPD_TIMEOUT_MASK, 0,
+                 "no latency error or phyupd timeout under a legal controller");
+    report_latency();
+  endtask
+
+  // changes during every window
+  task automatic changes_in_windows();
+    forever begin
+      wait (traffic_stop || (dfi_phyupd_req && dfi_phyupd_ack));
+      if (traffic_stop) break;
+      wait_cycles(int'($urandom_range(3, 0)));
+      while (dfi_phyupd_req && !traffic_stop) begin
+        code_write(upd_ref.current_fsp, random_lane(), int'($urandom_range(2, 0)), random_word());
+        traffic_writes++;
+      end
+    end
+  endtask
+
+  // full batches: every lane and group dirty, window held at most 64 cycles
+  task automatic test_window_length();
+    int rounds = 12;
+    int full_windows = 0;
+    set_watchdog(300000);
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    upd_boot();
+    upd_config(256, 1024, 4096, 64, 64);
+    wait_served(8192, "boot");
+    traffic_stop = 1'b0;
+    fork
+      changes_in_windows();
+    join_none
+    for (int round = 0; round < rounds; round++) begin
+      wait_phyupd_idle(4096);
+      dirty_all_lanes();
+      wait_phyupd_window(8192);
+      if (upd_ref.dirty_count(cyc) == NL) full_windows++;
+      wait_phyupd_idle(4096);
+      if (upd_ref.max_lanes_per_window == NL && full_windows > 0) begin
+      end
+    end
+    $display("RESULT max_code_window %0d", phyupd_window_max[cfg_code_type]);
+    $display("lanes in the largest batch %0d of %0d, full-batch windows %0d", upd_ref.max_lanes_per_window, NL,
+             full_windows);
+    if (phyupd_window_max[cfg_code_type] > 64)
+      test_fail($sformatf("code window held %0d cycles", phyupd_window_max[cfg_code_type]));
+    if (upd_ref.max_lanes_per_window != NL)
+      test_fail($sformatf("no window carried all %0d lanes (largest batch %0d)", NL, upd_ref.max_lanes_per_window));
+    upd_finish(8192);
+  endtask
+
+  // a controller that does not answer, then answers again
+  task automatic test_no_ack();
+    int withdrawn;
+    set_watchdog(400000);
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    ctrl.phymstr_mode = CTRL_RANDOM;
+    upd_boot();
+    wait_served(8192, "boot");
+    inv.escalation_check = 1'b1;
+
+    // neither request answered: withdrawal, errors, escalation, no hang
+    ctrl.phyupd_mode = CTRL_NEVER;
+    ctrl.phymstr_mode = CTRL_NEVER;
+    apb_write(`FMP_REG_ERR_STATUS, 32'hffffffff);
+    code_write(upd_ref.current_fsp, 0, 0, random_word());
+    wait_cycles(cfg_age_max + 2000);
+    if (ctrl.phyupd_withdrawn == 0) test_fail("no phyupd request was withdrawn");
+    if (ctrl.phymstr_requests == 0) test_fail("no escalation to phymstr at AGE_MAX");
+    if (ctrl.phymstr_withdrawn == 0) test_fail("unanswered phymstr request not withdrawn");
+    check_errors(`FMP_ERR_STATUS_PHYUPD_TIMEOUT_MASK | `FMP_ERR_STATUS_PHYMSTR_TIMEOUT_MASK |
+                 `FMP_ERR_STATUS_LATENCY_MASK,
+                 `FMP_ERR_STATUS_PHYUPD_TIMEOUT_MASK | `FMP_ERR_STATUS_PHYMSTR_TIMEOUT_MASK |
+                 `FMP_ERR_STATUS_LATENCY_MASK, "errors of an unanswered controller");
+    expect_reg(`FMP_REG_ID, 32'hffffffff, `FMP_ID_RESET, "APB still answers");
+
+    // phyupd answered again: the lane is served
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    wait_served(cfg_age_max + 2000, "phyupd answered again");
+    apb_write(`FMP_REG_ERR_STATUS, 32'hffffffff);
+
+    // phymstr answered, phyupd not: escalation serves the lane
+    ctrl.phyupd_mode = CTRL_NEVER;
+    ctrl.phymstr_mode = CTRL_RANDOM;
+    withdrawn = ctrl.phymstr_withdrawn;
+    code_write(upd_ref.current_fsp, NL - 1, 2, random_word());
+    wait_served(cfg_age_max + 4000, "served through phymstr");
+    if (ctrl.phymstr_acks == 0) test_fail("phymstr window never opened");
+    check_errors(`FMP_ERR_STATUS_LATENCY_MASK, `FMP_ERR_STATUS_LATENCY_MASK, "latency error at AGE_MAX");
+
+    // both answered
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    inv.escalation_check = 1'b1;
+    traffic(40, 200);
+    upd_finish(cfg_age_max + 2000);
+  endtask
+
+  // apb code write completing at every offset of an apply stream
+  task automatic test_r1_write_during_stream();
+    int span = 3 * NL + 24;
+    bit hit[];
+    int offset;
+    int target;
+    int missing;
+    logic [71:0] value;
+    longint ack_cycle;
+    hit = new[span + 8];
+    set_watchdog(2000000);
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    upd_boot();
+    upd_config(128, 512, 4096, 64, 64);
+    wait_served(8192, "boot");
+    for (int round = 0; round < 3 * (span + 8); round++) begin
+      offset = round % (span + 8) - 4;
+      target = round % NL;
+      wait_phyupd_idle(4096);
+      dirty_all_lanes();
+      value = random_word();
+      apb_write(`FMP_REG_IND_ADDR, code_index(upd_ref.current_fsp, target, round % 3, 1'b0));
+      apb_write(`FMP_REG_IND_DATA, value[31:0]);
+      apb_write(`FMP_REG_IND_DATA + 4, value[63:32]);
+      apb_write(`FMP_REG_IND_DATA + 8, {24'd0, value[71:64]});
+      while (!dfi_phyupd_req) @(posedge clk);
+      wait_phyupd_window(8192);
+      ack_cycle = cyc;
+      if (offset > 2) wait_cycles(offset - 2);
+      apb_write(`FMP_REG_IND_CTRL, `FMP_IND_CTRL_WRITE_MASK);
+      upd_ref.code_write(upd_ref.current_fsp, target, round % 3, value, apb_done_cycle);
+      if (apb_done_cycle - ack_cycle >= 0 && apb_done_cycle - ack_cycle < span + 8)
+        hit[apb_done_cycle - ack_cycle] = 1'b1;
+    end
+    missing = 0;
+    for (int i = 0; i < 3 * NL + 8; i++)
+      if (!hit[i]) missing++;
+    $display("write completion offsets covered: %0d of %0d stream cycles missed", missing, 3 * NL + 8);
+    if (missing > 0) test_fail($sformatf("%0d completion offsets in the stream not reached", missing));
+    upd_finish(8192);
+    report_latency();
+  endtask
+
+  // writes to a set point that is not current
+  task automatic test_r4_write_other_fsp();
+    logic [71:0] words[4][16][3];
+    logic [71:0] data;
+    logic [31:0] word;
+    int beats_before;
+    set_watchdog(300000);
+    upd_boot();
+    wait_served(8192, "boot");
+    beats_before = upd_ref.beats;
+    for (int fsp = 0; fsp < NF; fsp++) begin
+      if (fsp == upd_ref.current_fsp) continue;
+      for (int lane = 0; lane < NL; lane++)
+        for (int group = 0; group < 3; group++) begin
+          words[fsp][lane][group] = random_word();
+          code_write(fsp, lane, group, words[fsp][lane][group]);
+        end
+    end
+    apb_read(`FMP_REG_LANE_STATE, word);
+    if (word != 0) test_fail($sformatf("LANE_STATE 0x%08h after writes to other set points", word));
+    wait_cycles(cfg_age_max + 1000);
+    if (upd_ref.beats != beats_before)
+      test_fail($sformatf("%0d code-bus beats after writes to other set points", upd_ref.beats - beats_before));
+    if (ctrl.phyupd_requests != 0 && upd_ref.beats != beats_before) test_fail("window for another set point");
+    for (int fsp = 0; fsp < NF; fsp++) begin
+      if (fsp == upd_ref.current_fsp) continue;
+      for (int lane = 0; lane < NL; lane++)
+        for (int group = 0; group < 3; group++) begin
+          code_read(fsp, lane, group, 1'b0, data);
+          if (data !== words[fsp][lane][group])
+            test_fail($sformatf("set point %0d lane %0d group %0d pending reads %h, expected %h", fsp, lane, group,
+                                data, words[fsp][lane][group]));
+          code_read(fsp, lane, group, 1'b1, data);
+          if (data !== words[fsp][lane][group])
+            test_fail($sformatf("set point %0d lane %0d group %0d active reads %h, expected %h", fsp, lane, group,
+                                data, words[fsp][lane][group]));
+        end
+    end
+    word = 0;
+    for (int fsp = 0; fsp < NF; fsp++) word[`FMP_STATUS_FSP_VALID_LSB + fsp] = 1'b1;
+    expect_reg(`FMP_REG_STATUS, `FMP_STATUS_FSP_VALID_MASK, word, "every set point valid");
+
+    // the current set point still works
+    traffic(20, 100);
+    upd_finish(8192);
+  endtask
+
+  // commit while windows keep coming: the response time changes only between requests
+  task automatic test_commit_safe_point();
+    int withdrawn;
+    int early;
+    set_watchdog(400000);
+    ctrl.phyupd_mode = CTRL_FIXED;
+    ctrl.phyupd_fixed_delay = 40;
+    upd_boot();
+    upd_config(128, 256, 4096, 64, 64);
+    wait_served(8192, "boot");
+    early = 0;
+    for (int round = 0; round < 6; round++) begin
+      // a shorter response time committed while a request waits must not cut it short
+      withdrawn = ctrl.phyupd_withdrawn;
+      inv.phyupd_resp = 64;
+      code_write(upd_ref.current_fsp, random_lane(), 0, random_word());
+      while (!dfi_phyupd_req) @(posedge clk);
+      apb_write(`FMP_REG_T_PHYUPD_RESP, 16);
+      apb_write(`FMP_REG_COMMIT, `FMP_COMMIT_COMMIT_MASK);
+      wait_phyupd_idle(4096);
+      if (ctrl.phyupd_withdrawn != withdrawn) early++;
+      wait_commit(1000);
+      limits_settled();
+      wait_served(4096, "served with the old response time");
+
+      // now in effect: the next request is withdrawn
+      withdrawn = ctrl.phyupd_withdrawn;
+      code_write(upd_ref.current_fsp, random_lane(), 1, random_word());
+      while (ctrl.phyupd_withdrawn == withdrawn) begin
+        @(posedge clk);
+        if (upd_ref.all_served()) test_fail("request acknowledged after 40 cycles with a response time of 16");
+      end
+
+      // and back, committed while the withdrawn request retries
+      apb_write(`FMP_REG_T_PHYUPD_RESP, 64);
+      apb_write(`FMP_REG_COMMIT, `FMP_COMMIT_COMMIT_MASK);
+      wait_commit(4096);
+      inv.phyupd_resp = 64;
+      wait_served(8192, "served after the response time returned");
+      apb_write(`FMP_REG_ERR_STATUS, 32'hffffffff);
+    end
+    if (early > 0) test_fail($sformatf("%0d requests cut short by a commit before the safe point", early));
+    upd_finish(8192);
+  endtask
+
+  // short window: only whole lanes that fit, the rest in later windows
+  task automatic test_case1_short_window();
+    set_watchdog(400000);
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    upd_boot();
+    upd_config(256, 1024, 4096, 64, 24);
+    wait_served(8192, "boot");
+    for (int round = 0; round < 6; round++) begin
+      dirty_all_lanes();
+      wait_served(4096, "short windows");
+      if (ctrl.phymstr_requests != 0) test_fail("escalation while short windows were answered");
+    end
+    if (phyupd_window_max[cfg_code_type] > 24)
+      test_fail($sformatf("window of 24 cycles held %0d", phyupd_window_max[cfg_code_type]));
+    check_errors(`FMP_ERR_STATUS_LATENCY_MASK, 0, "no latency error");
+    upd_finish(8192);
+    report_latency();
+  endtask
+
+  // reset alone, in a stream and in a handshake, and an access right after it
+  task automatic reset_and_first_cycle(string where);
+    logic [31:0] word;
+    int beats_before;
+    traffic_stop = 1'b1;
+    tb_reset(4 + int'($urandom_range(6, 0)));
+    beats_before = upd_ref.beats;
+    fork
+      ctrl.ctrlupd(8);
+      ctrl.pulse_phyupd_ack();
+      apb_read(`FMP_REG_ID, word);
+    join
+    if (word !== `FMP_ID_RESET) test_fail($sformatf("%s: ID reads 0x%08h after reset", where, word));
+    expect_reg(`FMP_REG_LANE_STATE, 32'hffffffff, 0, "lanes clean after reset");
+    wait_cycles(200);
+    if (upd_ref.beats != beats_before) test_fail($sformatf("%s: code-bus beats after reset", where));
+    if (dfi_ctrlupd_ack) test_fail($sformatf("%s: ctrlupd acknowledged with nothing pending", where));
+    apb_write(`FMP_REG_ERR_STATUS, 32'hffffffff);
+    traffic_stop = 1'b0;
+  endtask
+
+  task automatic test_reset_mid_traffic();
+    set_watchdog(400000);
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    upd_boot();
+    upd_config(128, 256, 4096, 64, 64);
+    wait_served(8192, "boot");
+
+    // in a stream
+    traffic_stop = 1'b0;
+    fork
+      traffic(1000, 20);
+    join_none
+    while (!m_code_valid) @(posedge clk);
+    wait_cycles(int'($urandom_range(3, 0)));
+    reset_and_first_cycle("reset in a stream");
+
+    upd_boot();
+    upd_config(128, 256, 4096, 64, 64);
+    wait_served(8192, "boot after reset");
+
+    // in a handshake, before the acknowledge
+    ctrl.phyupd_mode = CTRL_FIXED;
+    ctrl.phyupd_fixed_delay = 30;
+    code_write(upd_ref.current_fsp, random_lane(), 0, random_word());
+    while (!dfi_phyupd_req) @(posedge clk);
+    wait_cycles(10);
+    reset_and_first_cycle("reset in a phyupd handshake");
+
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    upd_boot();
+    upd_config(128, 256, 4096, 64, 64);
+    wait_served(8192, "boot after second reset");
+    traffic(50, 100);
+    upd_finish(8192);
+  endtask
+
+  // controller misbehaviour: acknowledges without request and in the withdrawal cycle, collisions
+  task automatic test_ctrl_protocol();
+    int beats_before;
+    int delay;
+    set_watchdog(600000);
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    upd_boot();
+    upd_config(128, 256, 4096, 32, 64);
+    wait_served(8192, "boot");
+
+    // acknowledge without request
+    apb_write(`FMP_REG_ERR_STATUS, 32'hffffffff);
+    beats_before = upd_ref.beats;
+    ctrl.pulse_phyupd_ack();
+    wait_cycles(20);
+    ctrl.pulse_phymstr_ack();
+    wait_cycles(20);
+    if (upd_ref.beats != beats_before) test_fail("beats after an acknowledge without request");
+    check_errors(`FMP_ERR_STATUS_PROTOCOL_MASK, `FMP_ERR_STATUS_PROTOCOL_MASK, "protocol error flagged");
+
+    // acknowledge around the withdrawal cycle
+    for (delay = 30; delay <= 35; delay++) begin
+      ctrl.phyupd_mode = CTRL_FIXED;
+      ctrl.phyupd_fixed_delay = delay;
+      code_write(upd_ref.current_fsp, random_lane(), 0, random_word());
+      while (!dfi_phyupd_req) @(posedge clk);
+      wait_phyupd_idle(4096);
+      ctrl.phyupd_mode = CTRL_RANDOM;
+      wait_served(8192, $sformatf("after an acknowledge %0d cycles late", delay));
+    end
+
+    // ctrlupd in the cycle phyupd rises, low power while phyupd is outstanding
+    ctrl.collide_ctrlupd = 1'b1;
+    ctrl.collide_lp = 1'b1;
+    ctrl.phyupd_mode = CTRL_FIXED;
+    ctrl.phyupd_fixed_delay = 10;
+    for (int round = 0; round < 4; round++) begin
+      code_write(upd_ref.current_fsp, random_lane(), 1, random_word());
+      wait_served(8192, "served despite collisions");
+    end
+    ctrl.collide_ctrlupd = 1'b0;
+    ctrl.collide_lp = 1'b0;
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    upd_finish(8192);
+  endtask
+
+  task automatic run_upd_test(input string name, output bit found);
+    found = 1'b1;
+    traffic_stop = 1'b0;
+    traffic_writes = 0;
+    case (name)
+      "upd_latency": test_update_latency();
+      "r12_window_length": test_window_length();
+      "upd_no_ack": test_no_ack();
+      "r1_write_during_stream": test_r1_write_during_stream();
+      "r4_write_other_fsp": test_r4_write_other_fsp();
+      "upd_commit_safe_point": test_commit_safe_point();
+      "case1_short_window": test_case1_short_window();
+      "upd_reset_mid_traffic": test_reset_mid_traffic();
+      "upd_ctrl_protocol": test_ctrl_protocol();
+      default: found = 1'b0;
+    endcase
+  endtask
