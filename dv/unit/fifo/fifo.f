@@ -1,0 +1,4 @@
++incdir+../../../rtl
+../../../rtl/fmp_fifo.v
+../../sva/fmp_fifo_sva.sv
+fmp_fifo_tb.sv
