@@ -431,10 +431,21 @@ module fmp_top #(
 
   // low-power and frequency-change controller not built yet: low power is
   // never acknowledged, the boot set point stays current and dfi_init_complete
-  // follows INIT_DONE
+  // follows INIT_DONE once the initialization stream is over
   assign dfi_lp_ctrl_ack = 1'b0;
   assign dfi_lp_data_ack = 1'b0;
-  assign dfi_init_complete = rst_sync_n & cfg_init_done;
+  reg init_complete_reg;
+
+  // rises once the initialization stream has drained and the owner is released
+  always @(posedge clk) begin
+    if (!rst_sync_n) begin
+      init_complete_reg <= 1'b0;
+    end else begin
+      init_complete_reg <= cfg_init_done & (owner != `FMP_OWNER_FREQ) & ~apply_busy;
+    end
+  end
+
+  assign dfi_init_complete = init_complete_reg;
   assign lp_claim = 1'b0;
   assign lp_win_open = 1'b0;
   assign lp_remaining = {`FMP_TIMER_W{1'b0}};
