@@ -1,3 +1,658 @@
-task automatic run_meas_test(input string name, output bit found);
-  found = 1'b0;
-endtask
+  `include "fmp_tb_cmd_enc.svh"
+  `include "fmp_ref_rdc.sv"
+
+  localparam logic [71:0] MEAS_PATTERN = 72'h5a_c3_96_3c_a5_0f_f0_69_e1;
+  localparam int MEAS_EDGE_OFFSET = 13;
+  localparam int MEAS_CAPTURE_GAP = 7;
+  localparam int MEAS_ERR_ALL = 32'h3fff;
+  localparam int MEAS_AGE_HARD_DEFAULT = 3904;
+
+  fmp_ref_rdc rdc_ref;
+  bit meas_monitor_on = 1'b0;
+  bit meas_discard_all = 1'b0;
+  bit meas_window_prev = 1'b0;
+  int meas_fsp = 0;
+  int meas_slot_length = 40;
+
+  // window events counted at the ports: raised phyupd and phymstr, acknowledged ctrlupd
+  int meas_win_events = 0;
+  logic meas_phyupd_prev;
+  logic meas_phymstr_prev;
+  logic meas_ctrlupd_ack_prev;
+
+  // measurement-type windows seen while a dirty lane was in the zone where none may be raised
+  int meas_windows_in_hard_zone = 0;
+  int meas_hard_zone = 0;
+
+  // sequence starts and command limit for the overrun test
+  longint meas_seq_start = 0;
+  longint meas_last_cmd = -1000;
+  int meas_cmd_late = 0;
+  int meas_cmd_limit = 0;
+
+  // one-tap watch of one bit
+  int meas_watch_lane = -1;
+  int meas_watch_bit = 0;
+  int meas_watch_code = -1;
+  int meas_watch_jumps = 0;
+  int meas_watch_max = 0;
+
+  function automatic int meas_lanes();
+    return NC * NR * 2;
+  endfunction
+
+  function automatic logic [31:0] meas_ch_en();
+    return ((32'h1 << NC) - 1) << `FMP_CTRL_CH_EN_LSB;
+  endfunction
+
+  function automatic logic [31:0] meas_ctrl_value(bit init_done, bit rdc_en, bit refresh_align);
+    logic [31:0] value;
+    value = meas_ch_en();
+    value[`FMP_CTRL_INIT_DONE_LSB] = init_done;
+    value[`FMP_CTRL_RDC_EN_LSB] = rdc_en;
+    value[`FMP_CTRL_PHYMSTR_ESC_EN_LSB] = 1'b1;
+    value[`FMP_CTRL_REFRESH_ALIGN_EN_LSB] = refresh_align;
+    value[`FMP_CTRL_BOOT_FSP_LSB+:2] = meas_fsp[1:0];
+    return value;
+  endfunction
+
+  // port monitor: code beats, reads and window ends feed the read-center reference
+  always @(posedge clk) begin : meas_monitor
+    bit open;
+    bit meas_window;
+    int lane;
+    longint read_cycle;
+    int channel;
+    int rank;
+    int op;
+    int fault;
+    logic [71:0] data;
+    logic [71:0] center;
+    logic [71:0] early;
+    logic [71:0] late;
+    fmp_ref_rdc::delta_t delta;
+    if (!rst_n) begin
+      meas_window_prev <= 1'b0;
+      meas_phyupd_prev <= 1'b0;
+      meas_phymstr_prev <= 1'b0;
+      meas_ctrlupd_ack_prev <= 1'b0;
+    end else begin
+      meas_phyupd_prev <= dfi_phyupd_req;
+      meas_phymstr_prev <= dfi_phymstr_req;
+      meas_ctrlupd_ack_prev <= dfi_ctrlupd_ack;
+      if ((dfi_phyupd_req && !meas_phyupd_prev) || (dfi_phymstr_req && !meas_phymstr_prev) ||
+          (dfi_ctrlupd_ack && !meas_ctrlupd_ack_prev))
+        meas_win_events++;
+
+      open = (dfi_phyupd_req && dfi_phyupd_ack) || (dfi_phymstr_req && dfi_phymstr_ack) ||
+             (dfi_ctrlupd_req && dfi_ctrlupd_ack) || !dfi_init_complete;
+      meas_window = dfi_phyupd_req && dfi_phyupd_ack && dfi_phyupd_type == cfg_meas_type[1:0];
+      if (meas_window && !meas_window_prev && meas_hard_zone > 0 && upd_ref.oldest_unserved(cyc) >= meas_hard_zone)
+        meas_windows_in_hard_zone++;
+
+      // commands only in owned windows, and never past a sequence's declared length
+      if (m_cmd_valid != '0) begin
+        if (!open) test_fail($sformatf("command injected at cycle %0d outside an owned window", cyc));
+        if (cyc - meas_last_cmd > 64) meas_seq_start = cyc;
+        meas_last_cmd = cyc;
+        if (meas_cmd_limit > 0 && cyc - meas_seq_start >= meas_cmd_limit) meas_cmd_late++;
+      end
+
+      if (meas_monitor_on && rdc_ref != null) begin
+        if (m_code_valid && m_code_group == `FMP_GROUP_RD) begin
+          lane = (int'(m_code_channel) * NR + int'(m_code_rank)) * 2 + int'(m_code_byte);
+          rdc_ref.rd_beat(cyc, lane, m_code_data);
+          if (lane == meas_watch_lane) begin
+            if (meas_watch_code >= 0) begin
+              if (int'(m_code_data[8*meas_watch_bit+:8]) - meas_watch_code > 1 ||
+                  meas_watch_code - int'(m_code_data[8*meas_watch_bit+:8]) > 1)
+                meas_watch_jumps++;
+            end
+            meas_watch_code = int'(m_code_data[8*meas_watch_bit+:8]);
+            if (meas_watch_code > meas_watch_max) meas_watch_max = meas_watch_code;
+          end
+        end
+
+        while (phy.log_cycle.size() > 0) begin
+          read_cycle = phy.log_cycle.pop_front();
+          channel = phy.log_channel.pop_front();
+          rank = phy.log_rank.pop_front();
+          op = phy.log_op.pop_front();
+          fault = phy.log_fault.pop_front();
+          data = phy.log_data.pop_front();
+          center = phy.log_center.pop_front();
+          early = phy.log_early.pop_front();
+          late = phy.log_late.pop_front();
+          if (op == int'(ENC_READ)) rdc_ref.add_read(channel, rank, fault, data, center, early, late);
+        end
+
+        if (meas_window_prev && !open) begin
+          rdc_ref.measurement_end(cyc, meas_discard_all);
+          while (rdc_ref.deltas.size() > 0) begin
+            delta = rdc_ref.deltas.pop_front();
+            void'(upd_ref.apply_delta(meas_fsp, delta.lane, 0, delta.steps, delta.cycle));
+          end
+        end
+        if (rdc_ref.errors > 0) test_fail(rdc_ref.first_error);
+      end
+      meas_window_prev <= open;
+    end
+  end
+
+  // indirect access
+  task automatic meas_ind_addr(int target, int index);
+    logic [31:0] value;
+    value = '0;
+    value[`FMP_IND_ADDR_INDEX_LSB+:`FMP_IND_ADDR_INDEX_W] = index[`FMP_IND_ADDR_INDEX_W-1:0];
+    value[`FMP_IND_ADDR_TARGET_LSB+:`FMP_IND_ADDR_TARGET_W] = target[`FMP_IND_ADDR_TARGET_W-1:0];
+    apb_write(`FMP_REG_IND_ADDR, value);
+  endtask
+
+  task automatic meas_ind_write(int target, int index, logic [95:0] data, bit expect_error = 1'b0);
+    meas_ind_addr(target, index);
+    apb_write(`FMP_REG_IND_DATA, data[31:0]);
+    apb_write(`FMP_REG_IND_DATA + 4, data[63:32]);
+    apb_write(`FMP_REG_IND_DATA + 8, data[95:64]);
+    if (expect_error) apb_write_expect_error(`FMP_REG_IND_CTRL, `FMP_IND_CTRL_WRITE_MASK);
+    else apb_write(`FMP_REG_IND_CTRL, `FMP_IND_CTRL_WRITE_MASK);
+  endtask
+
+  task automatic meas_ind_read(int target, int index, output logic [95:0] data);
+    logic [31:0] word;
+    meas_ind_addr(target, index);
+    apb_write(`FMP_REG_IND_CTRL, `FMP_IND_CTRL_READ_MASK);
+    apb_read(`FMP_REG_IND_DATA, word);
+    data[31:0] = word;
+    apb_read(`FMP_REG_IND_DATA + 4, word);
+    data[63:32] = word;
+    apb_read(`FMP_REG_IND_DATA + 8, word);
+    data[95:64] = word;
+  endtask
+
+  task automatic meas_write64(logic [15:0] addr, logic [63:0] value);
+    apb_write(addr, value[31:0]);
+    apb_write(addr + 4, value[63:32]);
+  endtask
+
+  task automatic meas_commit();
+    logic [31:0] value;
+    apb_write(`FMP_REG_COMMIT, 32'h1);
+    for (int i = 0; i < 4096; i++) begin
+      apb_read(`FMP_REG_COMMIT, value);
+      if (!value[0]) begin
+        limits_settled();
+        return;
+      end
+      wait_cycles(8);
+    end
+    test_fail("COMMIT never reached a commit point");
+  endtask
+
+  task automatic meas_wait_reg(logic [15:0] addr, logic [31:0] mask, logic [31:0] value, int limit, string what);
+    logic [31:0] data;
+    longint start;
+    start = cyc;
+    forever begin
+      apb_read(addr, data);
+      if ((data & mask) == value) return;
+      if (cyc - start > limit) test_fail($sformatf("%s not seen within %0d cycles", what, limit));
+      wait_cycles(64);
+    end
+  endtask
+
+  task automatic meas_wait_clean(int count, int limit);
+    longint start;
+    int target;
+    start = cyc;
+    target = rdc_ref.clean_measurements + count;
+    while (rdc_ref.clean_measurements < target) begin
+      if (cyc - start > limit) test_fail($sformatf("%0d clean measurements not seen within %0d cycles", count, limit));
+      wait_cycles(32);
+    end
+  endtask
+
+  task automatic meas_wait_window_end();
+    @(posedge clk);
+    while (!(meas_window_prev && !((dfi_phyupd_req && dfi_phyupd_ack) || (dfi_phymstr_req && dfi_phymstr_ack) ||
+                                   (dfi_ctrlupd_req && dfi_ctrlupd_ack))))
+      @(posedge clk);
+  endtask
+
+  // bring the block up with centered codes, tables loaded and the read-center tracker enabled
+  task automatic meas_setup(int code = 128, real skew = 0.5, real offset = 0.0, bit enable = 1'b1,
+                            bit refresh = 1'b0);
+    logic [71:0] rd;
+    logic [71:0] wr;
+    logic [71:0] byte_codes;
+    logic [31:0] slot;
+    real center;
+
+    rdc_ref = new(NC, NR);
+    meas_monitor_on = 1'b1;
+    meas_discard_all = 1'b0;
+
+    // phy and dram
+    phy.eye_width = 32.0;
+    phy.edge_sigma = 1.25;
+    phy.ramp = 0.0;
+    phy.read_latency = 16;
+    phy.clear_faults();
+    for (int l = 0; l < meas_lanes(); l++)
+      for (int k = 0; k < 9; k++) begin
+        center = real'(code) + offset + skew * (2.0 * real'($urandom_range(1000, 0)) / 1000.0 - 1.0);
+        phy.set_center(l, k, center);
+      end
+    for (int c = 0; c < NC; c++)
+      for (int r = 0; r < NR; r++) phy.load_pattern(c, r, 0, MEAS_PATTERN);
+
+    // command path
+    meas_write64(`FMP_REG_RANK_MASK, ENC_RANK_MASK);
+    meas_write64(`FMP_REG_RANK0_SEL, ENC_RANK0_SEL);
+    meas_write64(`FMP_REG_RANK1_SEL, ENC_RANK1_SEL);
+    if (refresh) begin
+      meas_write64(`FMP_REG_REFRESH_MATCH, enc_refresh());
+      meas_write64(`FMP_REG_REFRESH_MASK, ENC_REFRESH_MASK);
+      ctrl.refresh_cmd = enc_refresh();
+      ctrl.refresh_interval = 977;
+    end
+    meas_ind_write(`FMP_IND_PATTERN, 0, {24'd0, MEAS_PATTERN});
+    meas_ind_write(`FMP_IND_CMDTAB, 0,
+                   {13'd0, enc_entry(enc_read(0), MEAS_CAPTURE_GAP - 1, 1'b0, 1'b0, 1'b1, 0, 1'b1, 1'b0, 0)});
+    meas_ind_write(`FMP_IND_CMDTAB, 1, {13'd0, enc_entry(enc_read(0), 0, 1'b1, 1'b0, 1'b1, 0, 1'b1, 1'b0, 0)});
+    slot = '0;
+    slot[`FMP_SLOT_START_LSB+:`FMP_SLOT_START_W] = 0;
+    slot[`FMP_SLOT_LENGTH_LSB+:`FMP_SLOT_LENGTH_W] = meas_slot_length[15:0];
+    apb_write(`FMP_REG_SLOT + 4 * `FMP_SLOT_RDC_READ, slot);
+
+    // codes of the boot set point, streamed during initialization
+    for (int k = 0; k < 9; k++) begin
+      rd[8*k+:8] = code[7:0];
+      wr[8*k+:8] = 8'd128;
+      byte_codes[8*k+:8] = 8'd64;
+    end
+    byte_codes[8*`FMP_BYTE_EDGE_OFFSET+:8] = MEAS_EDGE_OFFSET[7:0];
+    for (int l = 0; l < meas_lanes(); l++) begin
+      code_write(meas_fsp[1:0], l[3:0], `FMP_GROUP_RD, rd);
+      code_write(meas_fsp[1:0], l[3:0], `FMP_GROUP_WR, wr);
+      code_write(meas_fsp[1:0], l[3:0], `FMP_GROUP_BYTE, byte_codes);
+    end
+    wait_cycles(64);
+    meas_wait_reg(`FMP_REG_LANE_STATE, 32'hffff_ffff, 32'h0, 20000, "initial code stream");
+
+    apb_write(`FMP_REG_ERR_IRQ_EN, MEAS_ERR_ALL);
+    if (meas_lanes() == 2) begin
+      apb_write(`FMP_REG_RDC_INTERVAL, 32'h0004_110a);
+      rdc_ref.high_mark = 4;
+    end
+    apb_write(`FMP_REG_CTRL, meas_ctrl_value(1'b1, 1'b0, refresh));
+    meas_wait_dfi_init();
+    meas_commit();
+    if (enable) meas_enable(refresh);
+  endtask
+
+  task automatic meas_wait_dfi_init();
+    for (int i = 0; i < 1000 && !dfi_init_complete; i++) @(posedge clk);
+    if (!dfi_init_complete) test_fail("dfi_init_complete did not rise after INIT_DONE");
+  endtask
+
+  task automatic meas_enable(bit refresh = 1'b0);
+    apb_write(`FMP_REG_CTRL, meas_ctrl_value(1'b1, 1'b1, refresh));
+    rdc_ref.arm();
+    phy.ramp_start = phy.cycle;
+  endtask
+
+  // end-of-test checks shared by every test
+  task automatic meas_finish(logic [31:0] allowed_errors);
+    logic [31:0] status;
+    apb_read(`FMP_REG_ERR_STATUS, status);
+    if ((status & ~allowed_errors) != 0)
+      test_fail($sformatf("unexpected ERR_STATUS 0x%04h (allowed 0x%04h)", status, allowed_errors));
+    if (rdc_ref.errors > 0) test_fail(rdc_ref.first_error);
+    if (phy.unknown_commands > 0) test_fail($sformatf("%0d commands the DRAM could not decode", phy.unknown_commands));
+    if (phy.command_collisions > 0) test_fail("injected and controller commands in the same cycle");
+    if (phy.write_errors > 0) test_fail("write data mismatches at the DRAM");
+    $display("meas: %0d measurements, %0d clean, %0d discarded, %0d steps, %0d applied, %0d reads, %0d beats",
+             rdc_ref.measurements, rdc_ref.clean_measurements, rdc_ref.discarded, rdc_ref.steps_total,
+             rdc_ref.applied_total, phy.reads, phy.code_beats);
+  endtask
+
+  function automatic int meas_plusarg_cycles(int fallback);
+    int value;
+    if ($value$plusargs("MEAS_CYCLES=%d", value)) return value;
+    return fallback;
+  endfunction
+
+  // tests
+
+  task automatic meas_smoke();
+    set_watchdog(200000);
+    meas_setup();
+    meas_wait_clean(3, 150000);
+    if (rdc_ref.steps_total > 0)
+      $display("meas: %0d steps from noise on a centered eye", rdc_ref.steps_total);
+    meas_finish('0);
+  endtask
+
+  task automatic meas_tracking_accuracy();
+    int cycles;
+    real percent;
+    cycles = meas_plusarg_cycles(393216);
+    set_watchdog(cycles + 100000);
+    meas_setup();
+    phy.ramp = 1.0 / 32768.0;
+    phy.accuracy_period = 61;
+    phy.accuracy_clear();
+    wait_cycles(cycles);
+    percent = phy.accuracy_samples > 0 ? 100.0 * real'(phy.accuracy_within) / real'(phy.accuracy_samples) : 0.0;
+    $display("RESULT tracking_accuracy %0.2f", percent);
+    $display("meas: %0d samples, worst error %0.2f taps", phy.accuracy_samples, phy.accuracy_worst);
+    if (rdc_ref.applied_total == 0) test_fail("the ramp moved no code");
+    if (percent < 99.0) test_fail($sformatf("tracking accuracy %0.2f%% below 99%%", percent));
+    meas_finish('0);
+  endtask
+
+  task automatic meas_idle_noise();
+    logic [31:0] status;
+    logic [31:0] count;
+    int events;
+    int span;
+    real rate;
+    longint start;
+    set_watchdog(meas_plusarg_cycles(1400000) + 400000);
+    meas_setup();
+
+    // back-off to the longest interval
+    start = cyc;
+    forever begin
+      apb_read(`FMP_REG_STATUS, status);
+      if (status[`FMP_STATUS_RDC_INTERVAL_LSB+:5] == 5'd17) break;
+      if (cyc - start > meas_plusarg_cycles(1400000)) test_fail("interval did not back off to 2^17");
+      wait_cycles(4096);
+    end
+    $display("meas: interval at 2^17 after %0d cycles, reference exponent %0d", cyc - start, rdc_ref.exponent);
+    if (rdc_ref.exponent != 17) test_fail($sformatf("reference exponent %0d, block 17", rdc_ref.exponent));
+
+    span = 4 * 65536;
+    apb_write(`FMP_REG_WIN_COUNT, 32'h0);
+    events = meas_win_events;
+    wait_cycles(span);
+    events = meas_win_events - events;
+    apb_read(`FMP_REG_WIN_COUNT, count);
+    rate = real'(events) * 65536.0 / real'(span);
+    $display("RESULT idle_windows_per_65536 %0.2f", rate);
+    $display("meas: %0d windows in %0d cycles, WIN_COUNT %0d", events, span, count);
+    if (count > events + 1 || count + 1 < events)
+      test_fail($sformatf("WIN_COUNT %0d against %0d windows at the ports", count, events));
+    if (rate > 1.0) test_fail($sformatf("%0.2f windows per 65,536 cycles at idle", rate));
+    meas_finish('0);
+  endtask
+
+  task automatic meas_saturation();
+    logic [31:0] status;
+    logic [31:0] sat;
+    logic [31:0] sat_any;
+    logic [71:0] word;
+    set_watchdog(300000);
+    meas_setup(250);
+    phy.ramp = 1.0 / 4096.0;
+    meas_wait_reg(`FMP_REG_ERR_STATUS, 32'h1 << `FMP_ERR_SATURATION, 32'h1 << `FMP_ERR_SATURATION, 250000,
+                  "ERR_STATUS.SATURATION");
+    wait_cycles(2);
+    if (!irq) test_fail("irq low with SATURATION set and enabled");
+    sat_any = '0;
+    for (int l = 0; l < meas_lanes(); l++) begin
+      apb_read(`FMP_REG_SAT_LANE + 4 * l, sat);
+      sat_any |= sat;
+      if (sat[31:9] != '0) test_fail($sformatf("SAT_LANE%0d 0x%08h flags a group the tracker never moves", l, sat));
+    end
+    if (sat_any[8:0] == '0) test_fail("no SAT_LANE RD flag set");
+    wait_cycles(20000);
+    for (int l = 0; l < meas_lanes(); l++) begin
+      for (int k = 0; k < 9; k++)
+        if (phy.code_of(l, 0, k) < 250)
+          test_fail($sformatf("lane %0d bit %0d code %0d at the PHY: wrapped", l, k, phy.code_of(l, 0, k)));
+      code_read(meas_fsp[1:0], l[3:0], `FMP_GROUP_RD, 1'b1, word);
+      for (int k = 0; k < 9; k++)
+        if (word[8*k+:8] < 8'd250) test_fail($sformatf("lane %0d bit %0d active code %0d", l, k, word[8*k+:8]));
+    end
+    apb_read(`FMP_REG_ERR_STATUS, status);
+    meas_finish(32'h1 << `FMP_ERR_SATURATION);
+  endtask
+
+  // a read fault in the middle of tracking; kind 1 drop, 2 delay, 3 duplicate
+  task automatic meas_read_fault(int kind, int count);
+    int discarded_before;
+    set_watchdog(400000);
+    meas_setup(128, 0.5, 3.0);
+    meas_wait_clean(2, 100000);
+    for (int i = 0; i < count; i++) begin
+      meas_wait_window_end();
+      discarded_before = rdc_ref.discarded;
+      case (kind)
+        1: phy.drop_next[i % NC] = 1;
+        2: begin
+          phy.fault_delay = 8;
+          phy.delay_next[i % NC] = 1;
+        end
+        default: begin
+          phy.dup_gap = 1;
+          phy.dup_next[i % NC] = 1;
+        end
+      endcase
+      while (rdc_ref.discarded == discarded_before) wait_cycles(32);
+    end
+    meas_wait_reg(`FMP_REG_ERR_STATUS, 32'h1 << `FMP_ERR_RD_RETURN, 32'h1 << `FMP_ERR_RD_RETURN, 1000,
+                  "ERR_STATUS.RD_RETURN");
+    meas_wait_clean(4, 100000);
+    if (rdc_ref.applied_total == 0) test_fail("no code moved on the clean measurements");
+    meas_finish(32'h1 << `FMP_ERR_RD_RETURN);
+  endtask
+
+  task automatic meas_r10();
+    int cycles;
+    cycles = meas_plusarg_cycles(200000);
+    set_watchdog(cycles + 200000);
+    meas_setup(128, 0.5, 2.5);
+    phy.ramp = 1.0 / 16384.0;
+    phy.drop_percent = 2;
+    phy.delay_percent = 2;
+    phy.fault_delay = 8;
+    fork
+      begin : duplicates
+        forever begin
+          meas_wait_window_end();
+          if ($urandom_range(9, 0) == 0) phy.dup_next[$urandom_range(NC - 1, 0)] = 1;
+        end
+      end
+    join_none
+    wait_cycles(cycles);
+    disable duplicates;
+    phy.clear_faults();
+    meas_wait_clean(2, 100000);
+    $display("meas: %0d dropped, %0d delayed, %0d duplicated returns", phy.returns_dropped, phy.returns_delayed,
+             phy.returns_duplicated);
+    if (rdc_ref.discarded == 0) test_fail("no measurement was hit by a fault");
+    if (rdc_ref.applied_total == 0) test_fail("no code moved");
+    meas_finish(32'h1 << `FMP_ERR_RD_RETURN);
+  endtask
+
+  task automatic meas_seq_overrun();
+    set_watchdog(200000);
+    meas_slot_length = 5;
+    meas_setup(128, 0.5, 3.0);
+    meas_discard_all = 1'b1;
+    meas_cmd_limit = meas_slot_length;
+    meas_wait_reg(`FMP_REG_ERR_STATUS, 32'h1 << `FMP_ERR_SEQ_OVERRUN, 32'h1 << `FMP_ERR_SEQ_OVERRUN, 20000,
+                  "ERR_STATUS.SEQ_OVERRUN");
+    wait_cycles(30000);
+    if (meas_cmd_late > 0) test_fail($sformatf("%0d commands sent past the declared length", meas_cmd_late));
+    if (rdc_ref.measurements == 0) test_fail("no measurement was attempted");
+    meas_slot_length = 40;
+    meas_finish((32'h1 << `FMP_ERR_SEQ_OVERRUN) | (32'h1 << `FMP_ERR_RD_RETURN));
+  endtask
+
+  task automatic meas_table_lock();
+    logic [95:0] data;
+    logic [95:0] entry;
+    logic [95:0] pattern;
+    logic [31:0] ctrl_value;
+    bit err;
+    logic [31:0] rdata;
+    set_watchdog(200000);
+    meas_setup(128, 0.5, 0.0, 1'b0);
+    entry = {13'd0, enc_entry(enc_mrr(5), 3, 1'b1, 1'b0, 1'b1, 2, 1'b0, 1'b0, 1)};
+    pattern = {24'd0, ~MEAS_PATTERN};
+    meas_ind_write(`FMP_IND_CMDTAB, 5, entry);
+    meas_ind_write(`FMP_IND_PATTERN, 3, pattern);
+    meas_enable();
+
+    // refused while tracking runs, contents kept
+    meas_ind_write(`FMP_IND_CMDTAB, 5, '1, 1'b1);
+    meas_ind_write(`FMP_IND_PATTERN, 3, '0, 1'b1);
+    meas_ind_read(`FMP_IND_CMDTAB, 5, data);
+    if (data[82:0] !== entry[82:0]) test_fail($sformatf("command entry changed by a refused write: %h", data));
+    meas_ind_read(`FMP_IND_PATTERN, 3, data);
+    if (data[71:0] !== pattern[71:0]) test_fail($sformatf("pattern changed by a refused write: %h", data));
+
+    // indirect cases refused at any time
+    meas_ind_addr(5, 0);
+    apb_write_expect_error(`FMP_REG_IND_CTRL, `FMP_IND_CTRL_READ_MASK);
+    meas_ind_addr(`FMP_IND_PATTERN, 16);
+    apb_write_expect_error(`FMP_REG_IND_CTRL, `FMP_IND_CTRL_READ_MASK);
+    meas_ind_addr(`FMP_IND_CMDTAB, 256);
+    apb_write_expect_error(`FMP_REG_IND_CTRL, `FMP_IND_CTRL_READ_MASK);
+    meas_ind_addr(`FMP_IND_CODE_PENDING, 3);
+    apb_write_expect_error(`FMP_REG_IND_CTRL, `FMP_IND_CTRL_READ_MASK);
+    meas_ind_addr(`FMP_IND_CODE_PENDING, NF * 64);
+    apb_write_expect_error(`FMP_REG_IND_CTRL, `FMP_IND_CTRL_READ_MASK);
+    meas_ind_addr(`FMP_IND_CODE_ACTIVE, 0);
+    apb_write_expect_error(`FMP_REG_IND_CTRL, `FMP_IND_CTRL_WRITE_MASK);
+    meas_ind_addr(`FMP_IND_RESULTS, 0);
+    apb_write_expect_error(`FMP_REG_IND_CTRL, `FMP_IND_CTRL_WRITE_MASK);
+    meas_ind_addr(`FMP_IND_PATTERN, 0);
+    apb_write_expect_error(`FMP_REG_IND_CTRL, `FMP_IND_CTRL_WRITE_MASK | `FMP_IND_CTRL_READ_MASK);
+    if (meas_lanes() < 16) begin
+      apb_access(1'b0, `FMP_REG_SAT_LANE + 4 * meas_lanes(), '0, rdata, err);
+      if (!err) test_fail("no PSLVERR on SAT_LANE of an absent lane");
+    end
+
+    // code writes are still taken while tracking runs
+    code_write(meas_fsp[1:0], 4'd0, `FMP_GROUP_WR, {9{8'd131}});
+
+    // accepted again once tracking is off
+    apb_write(`FMP_REG_CTRL, meas_ctrl_value(1'b1, 1'b0, 1'b0));
+    wait_cycles(2000);
+    meas_ind_write(`FMP_IND_PATTERN, 3, {24'd0, MEAS_PATTERN});
+    meas_ind_read(`FMP_IND_PATTERN, 3, data);
+    if (data[71:0] !== MEAS_PATTERN) test_fail("pattern write refused with tracking off");
+    apb_read(`FMP_REG_CTRL, ctrl_value);
+    meas_finish('0);
+  endtask
+
+  // code writes to WR groups of random lanes in the background
+  task automatic meas_background_writes(int gap_min, int gap_max);
+    int lane;
+    logic [71:0] value;
+    forever begin
+      wait_cycles($urandom_range(gap_max, gap_min));
+      lane = $urandom_range(meas_lanes() - 1, 0);
+      for (int k = 0; k < 9; k++) value[8*k+:8] = 8'($urandom_range(140, 116));
+      code_write(meas_fsp[1:0], lane[3:0], `FMP_GROUP_WR, value);
+    end
+  endtask
+
+  task automatic meas_r8();
+    int cycles;
+    logic [31:0] worst;
+    logic [31:0] status;
+    cycles = meas_plusarg_cycles(300000);
+    set_watchdog(cycles + 100000);
+    meas_setup(128, 0.5, 0.0, 1'b1, 1'b1);
+    phy.ramp = 1.0 / 8192.0;
+    for (int c = 0; c < NC; c++) phy.ramp_scale[c] = 1.0 - 0.15 * real'(c);
+    ctrl.phyupd_delay_min = 1;
+    ctrl.phyupd_resp = cfg_phyupd_resp;
+    meas_hard_zone = MEAS_AGE_HARD_DEFAULT - (cfg_phyupd_resp + cfg_type_window[cfg_meas_type] + 8);
+    fork
+      begin : writer
+        meas_background_writes(200, 1500);
+      end
+    join_none
+    wait_cycles(cycles);
+    disable writer;
+    apb_read(`FMP_REG_WORST_LATENCY, worst);
+    apb_read(`FMP_REG_ERR_STATUS, status);
+    $display("RESULT worst_latency %0d", worst[12:0]);
+    for (int t = 0; t < 4; t++)
+      if (phyupd_window_max[t] > 0) $display("RESULT max_window_type%0d %0d", t, phyupd_window_max[t]);
+    $display("RESULT r8_meas_windows_near_hard_age %0d", meas_windows_in_hard_zone);
+    $display("meas: reference worst latency %0d", upd_ref.worst_latency);
+    if (worst[12:0] >= cfg_age_max) test_fail($sformatf("worst latency %0d at or above AGE_MAX", worst[12:0]));
+    for (int t = 0; t < 4; t++)
+      if (phyupd_window_max[t] > cfg_type_window[t])
+        test_fail($sformatf("phyupd type %0d window %0d cycles", t, phyupd_window_max[t]));
+    meas_finish('0);
+  endtask
+
+  task automatic meas_r12();
+    int cycles;
+    int code_window;
+    cycles = meas_plusarg_cycles(200000);
+    set_watchdog(cycles + 100000);
+    meas_setup(128, 0.5, 0.0, 1'b1, 1'b1);
+    phy.ramp = 1.0 / 8192.0;
+    for (int c = 0; c < NC; c++) phy.ramp_scale[c] = 1.0 + 0.1 * real'(c);
+    fork
+      begin : writer
+        meas_background_writes(20, 200);
+      end
+    join_none
+    wait_cycles(cycles);
+    disable writer;
+    code_window = phyupd_window_max[cfg_code_type];
+    $display("RESULT max_code_window %0d", code_window);
+    $display("meas: most lanes in one window %0d", upd_ref.max_lanes_per_window);
+    if (code_window > 64) test_fail($sformatf("code-batch window of %0d cycles", code_window));
+    if (code_window == 0) test_fail("no code-batch window");
+    meas_finish('0);
+  endtask
+
+  task automatic meas_one_tap();
+    set_watchdog(300000);
+    meas_setup(128, 0.0, 0.0, 1'b0);
+    phy.set_center(0, 0, 130.6);
+    apb_write(`FMP_REG_AGE_SOFT, 32'd8000);
+    apb_write(`FMP_REG_AGE_HARD, 32'd8100);
+    apb_write(`FMP_REG_AGE_MAX, 32'd8190);
+    meas_commit();
+    meas_watch_lane = 0;
+    meas_watch_bit = 0;
+    meas_watch_code = 128;
+    meas_watch_max = 128;
+    meas_enable();
+    wait_cycles(200000);
+    $display("RESULT one_tap_max_code %0d", meas_watch_max);
+    if (meas_watch_jumps > 0) test_fail($sformatf("%0d beats moved the bit by more than one tap", meas_watch_jumps));
+    if (meas_watch_max < 129) test_fail("the offset bit never stepped");
+    meas_finish('0);
+  endtask
+
+  task automatic run_meas_test(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "meas_smoke": meas_smoke();
+      "meas_tracking_accuracy": meas_tracking_accuracy();
+      "meas_idle_noise": meas_idle_noise();
+      "meas_saturation": meas_saturation();
+      "meas_rd_drop": meas_read_fault(1, 2);
+      "meas_rd_delay": meas_read_fault(2, 2);
+      "meas_rd_duplicate": meas_read_fault(3, 2);
+      "meas_r10": meas_r10();
+      "meas_seq_overrun": meas_seq_overrun();
+      "meas_table_lock": meas_table_lock();
+      "meas_r8": meas_r8();
+      "meas_r12": meas_r12();
+      "meas_one_tap": meas_one_tap();
+      default: found = 1'b0;
+    endcase
+  endtask
