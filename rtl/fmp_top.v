@@ -441,7 +441,7 @@ module fmp_top #(
     if (!rst_sync_n) begin
       init_complete_reg <= 1'b0;
     end else begin
-      init_complete_reg <= cfg_init_done & (owner != `FMP_OWNER_FREQ) & ~apply_busy;
+      init_complete_reg <= init_complete_reg | (cfg_init_done & (owner != `FMP_OWNER_FREQ) & ~apply_busy);
     end
   end
 
