@@ -63,8 +63,8 @@ module tb_ram_sp;
 
   initial begin
     repeat (4010) @(posedge clk);
-    if (errors == 0) $display("tb_ram_sp: PASS");
-    else $error("tb_ram_sp: FAIL with %0d errors", errors);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
     $finish;
   end
 

@@ -1,0 +1,220 @@
+`include "fmp_defs.vh"
+
+module fmp_code_file_sva #(
+  parameter int NUM_RANKS = 2,
+  parameter int NUM_FSP = 4,
+  parameter int NUM_LANES = 16,
+  parameter int ADDR_W = 8,
+  parameter int WORDS = 192
+) (
+  input logic clk,
+  input logic rst_n,
+  input logic [`FMP_FSP_W-1:0] cur_fsp,
+
+  input logic ind_code_done,
+  input logic rdc_delta_valid,
+  input logic rdc_delta_ready,
+  input logic osc_delta_valid,
+  input logic osc_delta_ready,
+  input logic train_wr_valid,
+  input logic train_wr_ready,
+  input logic apb_take,
+
+  input logic [NUM_LANES-1:0] lane_dirty,
+  input logic [NUM_LANES-1:0] lane_inflight,
+  input logic [NUM_LANES-1:0] lane_served,
+  input logic batch_start,
+  input logic win_close,
+  input logic [`FMP_BUDGET_W-1:0] win_budget,
+  input logic apply_busy,
+  input logic m_code_valid,
+  input logic [`FMP_CH_W-1:0] m_code_channel,
+  input logic [`FMP_RANK_W-1:0] m_code_rank,
+  input logic [`FMP_BYTE_W-1:0] m_code_byte,
+  input logic [`FMP_GROUP_SEL_W-1:0] m_code_group,
+
+  input logic [1:0] state,
+  input logic [`FMP_FSP_W-1:0] stream_fsp,
+  input logic [WORDS-1:0] word_valid,
+  input logic [4:0] queue_count,
+  input logic queue_stage_valid,
+  input logic queue_append,
+  input logic queue_pop,
+  input logic landing_pop,
+  input logic pending_write,
+  input logic active_landing_write,
+  input logic s1_valid,
+  input logic [`FMP_FSP_W-1:0] s1_fsp,
+  input logic s2_valid,
+  input logic s2_set_dirty,
+  input logic b2_last,
+  input logic [`FMP_LANE_W-1:0] b2_lane
+);
+
+  localparam int QueueDepth = 16;
+  localparam int Groups = `FMP_NUM_GROUPS;
+  localparam logic [1:0] StateStream = 2'd2;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // lane of the beat from its channel, rank and byte
+  logic [`FMP_LANE_W-1:0] beat_lane;
+  logic [Groups-1:0] beat_lane_groups;
+  logic has_next_group;
+  logic [`FMP_GROUP_SEL_W-1:0] next_group;
+  logic [`FMP_GROUP_SEL_W-1:0] first_group;
+
+  always_comb begin
+    if (NUM_RANKS > 1) begin
+      beat_lane = {m_code_channel, m_code_rank, m_code_byte};
+    end else begin
+      beat_lane = `FMP_LANE_W'({m_code_channel, m_code_byte});
+    end
+    beat_lane_groups = '0;
+    for (int g = 0; g < Groups; g++) begin
+      int word;
+      word = (int'(stream_fsp) * NUM_LANES + int'(beat_lane)) * Groups + g;
+      if (word < WORDS) beat_lane_groups[g] = word_valid[word];
+    end
+    has_next_group = 1'b0;
+    next_group = '0;
+    for (int g = Groups - 1; g >= 0; g--) begin
+      if (g > int'(m_code_group) && beat_lane_groups[g]) begin
+        has_next_group = 1'b1;
+        next_group = g[`FMP_GROUP_SEL_W-1:0];
+      end
+    end
+    first_group = '0;
+    for (int g = Groups - 1; g >= 0; g--) begin
+      if (beat_lane_groups[g]) first_group = g[`FMP_GROUP_SEL_W-1:0];
+    end
+  end
+
+  // batch window as seen from the ports
+  logic batch_open;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      batch_open <= 1'b0;
+    end else if (batch_start) begin
+      batch_open <= 1'b1;
+    end else if (!apply_busy) begin
+      batch_open <= 1'b0;
+    end
+  end
+
+  // queue
+  a_queue_bound :
+  assert property (queue_count <= QueueDepth);
+  a_queue_no_overflow :
+  assert property (queue_append && !queue_pop |-> queue_count < QueueDepth);
+  a_queue_no_underflow :
+  assert property (queue_pop |-> queue_count != 0);
+  a_stage_has_room :
+  assert property (queue_stage_valid |-> queue_count < QueueDepth);
+  a_ready_low_full :
+  assert property ((int'(queue_count) + int'(queue_stage_valid) >= QueueDepth) |->
+                   !rdc_delta_ready && !osc_delta_ready && !train_wr_ready && !apb_take);
+  a_one_entry_per_cycle :
+  assert property ($onehot0(
+      {apb_take, train_wr_valid && train_wr_ready, rdc_delta_valid && rdc_delta_ready,
+       osc_delta_valid && osc_delta_ready}
+  ));
+
+  // landing
+  a_no_landing_in_stream :
+  assert property (state == StateStream |-> !landing_pop && !pending_write && !active_landing_write);
+  a_dirty_current_fsp :
+  assert property (s2_valid && s2_set_dirty |-> $past(s1_valid && s1_fsp == cur_fsp));
+  a_fsp_change_clears_dirty :
+  assert property (cur_fsp != $past(cur_fsp) |=> lane_dirty == '0);
+
+  // stream
+  a_beat_in_stream :
+  assert property (m_code_valid |-> state == StateStream && apply_busy && batch_open);
+  a_beat_lane_in_flight :
+  assert property (m_code_valid |-> lane_inflight[beat_lane]);
+  a_beat_word_valid :
+  assert property (m_code_valid |-> beat_lane_groups[m_code_group]);
+  a_lane_first_group :
+  assert property (m_code_valid && !($past(m_code_valid) && $past(beat_lane) == beat_lane) |->
+                   m_code_group == first_group);
+  a_lane_consecutive :
+  assert property (m_code_valid && has_next_group |=>
+                   m_code_valid && beat_lane == $past(beat_lane) && m_code_group == $past(next_group));
+  a_lanes_ascending :
+  assert property (m_code_valid && $past(m_code_valid) |-> beat_lane >= $past(beat_lane));
+  a_served_after_last_beat :
+  assert property (b2_last |=> lane_served == (NUM_LANES'(1) << $past(b2_lane)));
+  a_served_in_flight :
+  assert property (lane_served != '0 |-> $onehot(lane_served) && ((lane_served & $past(lane_inflight)) == lane_served));
+  a_served_clears :
+  assert property ((lane_served & lane_inflight) == '0);
+  a_busy_until_served :
+  assert property (b2_last |-> apply_busy);
+  a_dirty_or_in_flight :
+  assert property ((lane_inflight & lane_dirty) == '0);
+  a_idle_nothing_in_flight :
+  assert property (state == 2'd0 |-> lane_inflight == '0);
+
+  // coverage
+  c_queue_full :
+  cover property (int'(queue_count) + int'(queue_stage_valid) >= QueueDepth);
+  c_landing_back_to_back :
+  cover property (landing_pop ##1 landing_pop);
+  c_stream_full_batch :
+  cover property (m_code_valid && beat_lane == NUM_LANES - 1 && m_code_group == `FMP_GROUP_BYTE);
+  c_budget_refused :
+  cover property (state == StateStream && win_budget < (Groups + `FMP_APPLY_DRAIN) && lane_inflight != '0);
+
+endmodule
+
+bind fmp_code_file fmp_code_file_sva #(
+  .NUM_RANKS(NUM_RANKS),
+  .NUM_FSP(NUM_FSP),
+  .NUM_LANES(NUM_LANES),
+  .ADDR_W(ADDR_W),
+  .WORDS(WORDS)
+) u_code_file_sva (
+  .clk(clk),
+  .rst_n(rst_n),
+  .cur_fsp(cur_fsp),
+  .ind_code_done(ind_code_done),
+  .rdc_delta_valid(rdc_delta_valid),
+  .rdc_delta_ready(rdc_delta_ready),
+  .osc_delta_valid(osc_delta_valid),
+  .osc_delta_ready(osc_delta_ready),
+  .train_wr_valid(train_wr_valid),
+  .train_wr_ready(train_wr_ready),
+  .apb_take(apb_take),
+  .lane_dirty(lane_dirty),
+  .lane_inflight(lane_inflight),
+  .lane_served(lane_served),
+  .batch_start(batch_start),
+  .win_close(win_close),
+  .win_budget(win_budget),
+  .apply_busy(apply_busy),
+  .m_code_valid(m_code_valid),
+  .m_code_channel(m_code_channel),
+  .m_code_rank(m_code_rank),
+  .m_code_byte(m_code_byte),
+  .m_code_group(m_code_group),
+  .state(state_reg),
+  .stream_fsp(stream_fsp_reg),
+  .word_valid(word_valid_reg),
+  .queue_count(u_queue.count_reg),
+  .queue_stage_valid(u_queue.stage_valid_reg),
+  .queue_append(u_queue.do_append),
+  .queue_pop(u_queue.pop),
+  .landing_pop(landing_pop),
+  .pending_write(pending_write),
+  .active_landing_write(landing_active_write),
+  .s1_valid(s1_valid_reg),
+  .s1_fsp(s1_fsp_reg),
+  .s2_valid(s2_valid_reg),
+  .s2_set_dirty(s2_set_dirty_reg),
+  .b2_last(b2_last_reg),
+  .b2_lane(b2_lane_reg)
+);

@@ -1,0 +1,969 @@
+`timescale 1ns / 1ps
+`include "fmp_defs.vh"
+
+module tb_code_file;
+
+`ifdef FMP_BUILD_SMALL
+  localparam int NumChannels = 1;
+  localparam int NumRanks = 1;
+  localparam int NumFsp = 2;
+`else
+  localparam int NumChannels = 4;
+  localparam int NumRanks = 2;
+  localparam int NumFsp = 4;
+`endif
+  localparam int NumLanes = NumChannels * NumRanks * `FMP_BYTES_PER_CH;
+  localparam int Groups = `FMP_NUM_GROUPS;
+  localparam int Codes = `FMP_CODES_PER_GROUP;
+  localparam int QueueEntries = 16;
+  localparam int LaneBudget = Groups + `FMP_APPLY_DRAIN;
+  // cycles from a lane's start, where the budget is sampled, to its first beat
+  localparam int StartToBeat = 3;
+  localparam int MaxBatchCycles = 56;
+  localparam int HistoryDepth = 1 << 16;
+
+  typedef logic [`FMP_GROUP_W-1:0] word_t;
+
+  typedef struct {
+    int source;
+    int fsp;
+    int lane;
+    int group;
+    word_t data;
+    logic [Codes-1:0] touched;
+  } entry_t;
+
+  typedef struct {
+    bit is_read;
+    int target;
+    int fsp;
+    int lane;
+    int group;
+    word_t data;
+  } ind_item_t;
+
+  typedef struct {
+    int source;
+    int lane;
+    int group;
+    logic [Codes-1:0] mask;
+    logic [Codes-1:0] sat;
+    bit stale;
+  } response_t;
+
+  // clock and reset
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1.39 clk = ~clk;
+
+  // dut ports
+  logic [`FMP_FSP_W-1:0] cur_fsp;
+  logic [NumFsp-1:0] fsp_valid;
+  logic ind_valid;
+  logic ind_write;
+  logic [`FMP_IND_TARGET_W-1:0] ind_target;
+  logic [`FMP_IND_INDEX_W-1:0] ind_index;
+  logic [`FMP_IND_DATA_W-1:0] ind_wdata;
+  logic ind_code_done;
+  logic [`FMP_IND_DATA_W-1:0] ind_code_rdata;
+  logic rdc_delta_valid;
+  logic rdc_delta_ready;
+  logic [`FMP_FSP_W-1:0] rdc_delta_fsp;
+  logic [`FMP_LANE_W-1:0] rdc_delta_lane;
+  logic [`FMP_GROUP_SEL_W-1:0] rdc_delta_group;
+  logic [`FMP_DELTA_VEC_W-1:0] rdc_delta_step;
+  logic osc_delta_valid;
+  logic osc_delta_ready;
+  logic [`FMP_FSP_W-1:0] osc_delta_fsp;
+  logic [`FMP_LANE_W-1:0] osc_delta_lane;
+  logic [`FMP_GROUP_SEL_W-1:0] osc_delta_group;
+  logic [`FMP_DELTA_VEC_W-1:0] osc_delta_step;
+  logic train_wr_valid;
+  logic train_wr_ready;
+  logic [`FMP_FSP_W-1:0] train_wr_fsp;
+  logic [`FMP_LANE_W-1:0] train_wr_lane;
+  logic [`FMP_GROUP_SEL_W-1:0] train_wr_group;
+  logic [`FMP_GROUP_W-1:0] train_wr_data;
+  logic delta_resp_valid;
+  logic [`FMP_SRC_W-1:0] delta_resp_source;
+  logic [`FMP_LANE_W-1:0] delta_resp_lane;
+  logic [`FMP_GROUP_SEL_W-1:0] delta_resp_group;
+  logic [Codes-1:0] delta_resp_mask;
+  logic [Codes-1:0] delta_resp_sat;
+  logic delta_resp_stale;
+  logic [NumLanes-1:0] lane_dirty;
+  logic [NumLanes-1:0] lane_inflight;
+  logic [NumLanes-1:0] lane_served;
+  logic batch_start;
+  logic win_close;
+  logic [`FMP_BUDGET_W-1:0] win_budget;
+  logic apply_busy;
+  logic m_code_valid;
+  logic [`FMP_CH_W-1:0] m_code_channel;
+  logic [`FMP_RANK_W-1:0] m_code_rank;
+  logic [`FMP_BYTE_W-1:0] m_code_byte;
+  logic [`FMP_GROUP_SEL_W-1:0] m_code_group;
+  logic [`FMP_GROUP_W-1:0] m_code_data;
+
+  fmp_code_file #(
+    .NUM_CHANNELS(NumChannels),
+    .NUM_RANKS(NumRanks),
+    .NUM_FSP(NumFsp),
+    .NUM_LANES(NumLanes)
+  ) u_dut (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cur_fsp(cur_fsp),
+    .fsp_valid(fsp_valid),
+    .ind_valid(ind_valid),
+    .ind_write(ind_write),
+    .ind_target(ind_target),
+    .ind_index(ind_index),
+    .ind_wdata(ind_wdata),
+    .ind_code_done(ind_code_done),
+    .ind_code_rdata(ind_code_rdata),
+    .rdc_delta_valid(rdc_delta_valid),
+    .rdc_delta_ready(rdc_delta_ready),
+    .rdc_delta_fsp(rdc_delta_fsp),
+    .rdc_delta_lane(rdc_delta_lane),
+    .rdc_delta_group(rdc_delta_group),
+    .rdc_delta_step(rdc_delta_step),
+    .osc_delta_valid(osc_delta_valid),
+    .osc_delta_ready(osc_delta_ready),
+    .osc_delta_fsp(osc_delta_fsp),
+    .osc_delta_lane(osc_delta_lane),
+    .osc_delta_group(osc_delta_group),
+    .osc_delta_step(osc_delta_step),
+    .train_wr_valid(train_wr_valid),
+    .train_wr_ready(train_wr_ready),
+    .train_wr_fsp(train_wr_fsp),
+    .train_wr_lane(train_wr_lane),
+    .train_wr_group(train_wr_group),
+    .train_wr_data(train_wr_data),
+    .delta_resp_valid(delta_resp_valid),
+    .delta_resp_source(delta_resp_source),
+    .delta_resp_lane(delta_resp_lane),
+    .delta_resp_group(delta_resp_group),
+    .delta_resp_mask(delta_resp_mask),
+    .delta_resp_sat(delta_resp_sat),
+    .delta_resp_stale(delta_resp_stale),
+    .lane_dirty(lane_dirty),
+    .lane_inflight(lane_inflight),
+    .lane_served(lane_served),
+    .batch_start(batch_start),
+    .win_close(win_close),
+    .win_budget(win_budget),
+    .apply_busy(apply_busy),
+    .m_code_valid(m_code_valid),
+    .m_code_channel(m_code_channel),
+    .m_code_rank(m_code_rank),
+    .m_code_byte(m_code_byte),
+    .m_code_group(m_code_group),
+    .m_code_data(m_code_data)
+  );
+
+  int errors = 0;
+  int cycle = 0;
+
+  task automatic fail(input string message);
+    errors++;
+    $error("cycle %0d: %s", cycle, message);
+  endtask
+
+  // reference copies
+  word_t pending_model[NumFsp][NumLanes][Groups];
+  word_t active_model[NumFsp][NumLanes][Groups];
+  bit valid_model[NumFsp][NumLanes][Groups];
+  bit active_known[NumFsp][NumLanes][Groups];
+  bit [NumLanes-1:0] dirty_model;
+  bit [NumLanes-1:0] inflight_model;
+  bit [NumLanes-1:0] queued_model;
+
+  entry_t queue_model[$];
+  entry_t stage_model;
+  bit stage_model_valid;
+  response_t response_model[$];
+
+  // stimulus queues
+  entry_t rdc_items[$];
+  entry_t osc_items[$];
+  entry_t train_items[$];
+  ind_item_t ind_items[$];
+  word_t read_results[$];
+
+  bit rdc_taken;
+  bit osc_taken;
+  bit train_taken;
+  bit ind_taken;
+
+  // budget and window history
+  int budget_history[HistoryDepth];
+  bit close_history[HistoryDepth];
+  bit budget_countdown;
+
+  // stream state of the model
+  bit batch_active;
+  int batch_cycle;
+  bit close_seen;
+  int close_cycle;
+  bit close_pending;
+  int current_lane;
+  bit [Groups-1:0] current_groups;
+  int last_beat_cycle;
+  int last_lane_end;
+  bit expect_next_lane;
+  bit [NumLanes-1:0] served_expected;
+  int beats_in_batch;
+  int batch_length;
+  int worst_full_batch;
+  int queue_full_cycles;
+  int merges;
+  int stale_responses;
+  int saturations;
+  int forwarded;
+
+  function automatic int index_of(input int fsp, input int lane, input int group);
+    return fsp * 64 + lane * 4 + group;
+  endfunction
+
+  function automatic bit is_delta(input int source);
+    return source == `FMP_SRC_RDC || source == `FMP_SRC_OSC;
+  endfunction
+
+  function automatic logic [Codes-1:0] nonzero_steps(input word_t steps);
+    logic [Codes-1:0] mask;
+    for (int k = 0; k < Codes; k++) mask[k] = steps[4*k+:4] != 4'd0;
+    return mask;
+  endfunction
+
+  function automatic int step_of(input word_t steps, input int k);
+    return int'($signed(steps[4*k+:4]));
+  endfunction
+
+  // queue model: merge or append
+  task automatic model_enqueue(input entry_t entry);
+    int young;
+    young = -1;
+    for (int i = 0; i < queue_model.size(); i++) begin
+      if (queue_model[i].fsp == entry.fsp && queue_model[i].lane == entry.lane &&
+          queue_model[i].group == entry.group) begin
+        young = i;
+      end
+    end
+    if (young >= 0 && is_delta(entry.source) && queue_model[young].source == entry.source) begin
+      bit fits;
+      word_t merged;
+      fits = 1'b1;
+      merged = '0;
+      for (int k = 0; k < Codes; k++) begin
+        int sum;
+        sum = step_of(queue_model[young].data, k) + step_of(entry.data, k);
+        if (sum < -8 || sum > 7) fits = 1'b0;
+        merged[4*k+:4] = 4'(sum);
+      end
+      if (fits) begin
+        queue_model[young].data = merged;
+        queue_model[young].touched |= entry.touched;
+        merges++;
+        return;
+      end
+    end
+    queue_model.push_back(entry);
+  endtask
+
+  // landing of the oldest entry
+  task automatic model_land();
+    entry_t entry;
+    response_t response;
+    if (queue_model.size() == 0) begin
+      fail("landing with an empty model queue");
+      return;
+    end
+    entry = queue_model.pop_front();
+    if (u_dut.head_source != entry.source[`FMP_SRC_W-1:0] ||
+        u_dut.head_fsp != entry.fsp[`FMP_FSP_W-1:0] ||
+        u_dut.head_lane != entry.lane[`FMP_LANE_W-1:0] ||
+        u_dut.head_group != entry.group[`FMP_GROUP_SEL_W-1:0]) begin
+      fail($sformatf("landing entry source %0d fsp %0d lane %0d group %0d, expected %0d %0d %0d %0d",
+                     u_dut.head_source, u_dut.head_fsp, u_dut.head_lane, u_dut.head_group,
+                     entry.source, entry.fsp, entry.lane, entry.group));
+    end
+    if (!is_delta(entry.source)) begin
+      pending_model[entry.fsp][entry.lane][entry.group] = entry.data;
+      valid_model[entry.fsp][entry.lane][entry.group] = 1'b1;
+      if (entry.fsp == int'(cur_fsp)) begin
+        dirty_model[entry.lane] = 1'b1;
+      end else begin
+        active_model[entry.fsp][entry.lane][entry.group] = entry.data;
+        active_known[entry.fsp][entry.lane][entry.group] = 1'b1;
+      end
+      return;
+    end
+    response.source = entry.source;
+    response.lane = entry.lane;
+    response.group = entry.group;
+    response.mask = entry.touched;
+    response.sat = '0;
+    response.stale = entry.fsp != int'(cur_fsp) || !valid_model[entry.fsp][entry.lane][entry.group];
+    if (!response.stale) begin
+      word_t word;
+      word = pending_model[entry.fsp][entry.lane][entry.group];
+      for (int k = 0; k < Codes; k++) begin
+        int code;
+        code = int'(word[8*k+:8]) + step_of(entry.data, k);
+        if (code < 0) begin
+          code = 0;
+          response.sat[k] = 1'b1;
+        end else if (code > 255) begin
+          code = 255;
+          response.sat[k] = 1'b1;
+        end
+        word[8*k+:8] = 8'(code);
+      end
+      pending_model[entry.fsp][entry.lane][entry.group] = word;
+      dirty_model[entry.lane] = 1'b1;
+    end
+    response_model.push_back(response);
+  endtask
+
+  // monitor and model, on values before the edge
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit room;
+      bit apb_write;
+      bit read_request;
+      bit train_ready_expected;
+      bit rdc_ready_expected;
+      bit osc_ready_expected;
+      int beat_lane;
+
+      budget_history[cycle%HistoryDepth] = int'(win_budget);
+      close_history[cycle%HistoryDepth] = win_close;
+
+      // back-pressure
+      room = (queue_model.size() + int'(stage_model_valid)) < QueueEntries;
+      if (!room) queue_full_cycles++;
+      apb_write = ind_valid && ind_write && ind_target == `FMP_IND_CODE_PENDING;
+      read_request = ind_valid && !ind_write &&
+          (ind_target == `FMP_IND_CODE_PENDING || ind_target == `FMP_IND_CODE_ACTIVE);
+      train_ready_expected = room && !apb_write && !read_request;
+      rdc_ready_expected = train_ready_expected && !train_wr_valid;
+      osc_ready_expected = rdc_ready_expected && !rdc_delta_valid;
+      if (train_wr_ready !== train_ready_expected || rdc_delta_ready !== rdc_ready_expected ||
+          osc_delta_ready !== osc_ready_expected) begin
+        fail($sformatf("ready train %b rdc %b osc %b, expected %b %b %b (queue %0d)",
+                       train_wr_ready, rdc_delta_ready, osc_delta_ready, train_ready_expected,
+                       rdc_ready_expected, osc_ready_expected, queue_model.size()));
+      end
+      if (apb_write && (ind_code_done !== room)) begin
+        fail($sformatf("code write done %b with room %b", ind_code_done, room));
+      end
+
+      // landing, then the entry taken last cycle, then this cycle's entry
+      if (u_dut.landing_pop) begin
+        if (u_dut.s1_valid_reg && u_dut.s1_addr_reg == u_dut.head_addr) forwarded++;
+        model_land();
+      end
+      if (stage_model_valid) begin
+        model_enqueue(stage_model);
+        stage_model_valid = 1'b0;
+      end
+      rdc_taken = rdc_delta_valid && rdc_delta_ready;
+      osc_taken = osc_delta_valid && osc_delta_ready;
+      train_taken = train_wr_valid && train_wr_ready;
+      ind_taken = ind_valid && ind_code_done;
+      if (apb_write && ind_code_done) begin
+        stage_model.source = `FMP_SRC_APB;
+        stage_model.fsp = int'(ind_index[7:6]);
+        stage_model.lane = int'(ind_index[5:2]);
+        stage_model.group = int'(ind_index[1:0]);
+        stage_model.data = ind_wdata[`FMP_GROUP_W-1:0];
+        stage_model.touched = '0;
+        stage_model_valid = 1'b1;
+      end else if (train_taken) begin
+        stage_model = train_items[0];
+        stage_model_valid = 1'b1;
+      end else if (rdc_taken) begin
+        stage_model = rdc_items[0];
+        stage_model_valid = 1'b1;
+      end else if (osc_taken) begin
+        stage_model = osc_items[0];
+        stage_model_valid = 1'b1;
+      end
+      if (ind_taken && !ind_write) begin
+        read_results.push_back(ind_code_rdata[`FMP_GROUP_W-1:0]);
+        if (ind_code_rdata[`FMP_IND_DATA_W-1:`FMP_GROUP_W] != '0) fail("upper read data bits set");
+      end
+
+      // delta responses
+      if (delta_resp_valid) begin
+        if (response_model.size() == 0) begin
+          fail("unexpected delta response");
+        end else begin
+          response_t expected;
+          expected = response_model.pop_front();
+          if (int'(delta_resp_source) != expected.source || int'(delta_resp_lane) != expected.lane ||
+              int'(delta_resp_group) != expected.group || delta_resp_mask != expected.mask ||
+              delta_resp_sat != expected.sat || delta_resp_stale != expected.stale) begin
+            fail($sformatf(
+                 "response src %0d lane %0d group %0d mask %h sat %h stale %b, expected %0d %0d %0d %h %h %b",
+                 delta_resp_source, delta_resp_lane, delta_resp_group, delta_resp_mask,
+                 delta_resp_sat, delta_resp_stale, expected.source, expected.lane,
+                 expected.group, expected.mask, expected.sat, expected.stale));
+          end
+          if (expected.stale) stale_responses++;
+          if (expected.sat != '0) saturations++;
+        end
+      end
+
+      // served lanes, one cycle after their last beat
+      if (lane_served !== served_expected) begin
+        fail($sformatf("lane_served %b, expected %b", lane_served, served_expected));
+      end
+      inflight_model &= ~served_expected;
+      served_expected = '0;
+
+      // batch snapshot: nothing lands from batch_start on
+      if (batch_start) begin
+        if (batch_active) fail("batch_start while a batch is active");
+        batch_active = 1'b1;
+        batch_cycle = cycle;
+        close_seen = 1'b0;
+        close_pending = 1'b0;
+        inflight_model = dirty_model;
+        queued_model = dirty_model;
+        dirty_model = '0;
+        current_lane = -1;
+        expect_next_lane = 1'b0;
+        beats_in_batch = 0;
+        batch_length = 0;
+      end
+      if (win_close && batch_active && !close_seen) begin
+        close_seen = 1'b1;
+        close_cycle = cycle;
+        close_pending = 1'b1;
+      end
+
+      // code bus beats against the pending copy
+      beat_lane = (int'(m_code_channel) * NumRanks + int'(m_code_rank)) * 2 + int'(m_code_byte);
+      if (expect_next_lane && !m_code_valid) begin
+        fail("next lane not started back to back");
+      end
+      expect_next_lane = 1'b0;
+      if (current_lane >= 0 && !m_code_valid) begin
+        fail($sformatf("lane %0d torn", current_lane));
+      end
+      if (m_code_valid) begin
+        int group;
+        if (!batch_active) fail("beat outside a batch");
+        if (!apply_busy) fail("beat without apply_busy");
+        if (current_lane < 0) begin
+          int start;
+          int expected_lane;
+          expected_lane = -1;
+          for (int l = NumLanes - 1; l >= 0; l--) if (queued_model[l]) expected_lane = l;
+          if (beat_lane != expected_lane) begin
+            fail($sformatf("lane %0d started, expected %0d", beat_lane, expected_lane));
+          end
+          start = cycle - StartToBeat;
+          if (budget_history[start%HistoryDepth] < LaneBudget) begin
+            fail($sformatf("lane %0d started with budget %0d", beat_lane,
+                           budget_history[start%HistoryDepth]));
+          end
+          if (close_seen && start >= close_cycle) fail("lane started after win_close");
+          if (beat_lane >= 0 && beat_lane < NumLanes) begin
+            queued_model[beat_lane] = 1'b0;
+            current_lane = beat_lane;
+            for (int g = 0; g < Groups; g++) begin
+              current_groups[g] = valid_model[cur_fsp][beat_lane][g];
+            end
+          end
+        end else if (beat_lane != current_lane) begin
+          fail($sformatf("beat for lane %0d inside lane %0d", beat_lane, current_lane));
+        end
+        group = -1;
+        for (int g = Groups - 1; g >= 0; g--) if (current_groups[g]) group = g;
+        if (group < 0 || int'(m_code_group) != group) begin
+          fail($sformatf("lane %0d group %0d, expected %0d", beat_lane, m_code_group, group));
+        end else begin
+          if (m_code_data !== pending_model[cur_fsp][current_lane][group]) begin
+            fail($sformatf("lane %0d group %0d data %h, expected %h", current_lane, group,
+                           m_code_data, pending_model[cur_fsp][current_lane][group]));
+          end
+          active_model[cur_fsp][current_lane][group] = pending_model[cur_fsp][current_lane][group];
+          active_known[cur_fsp][current_lane][group] = 1'b1;
+          current_groups[group] = 1'b0;
+        end
+        beats_in_batch++;
+        batch_length = cycle - batch_cycle;
+        if (current_groups == '0) begin
+          served_expected[current_lane] = 1'b1;
+          last_lane_end = cycle;
+          if (queued_model != '0 &&
+              budget_history[(cycle - 2)%HistoryDepth] >= LaneBudget &&
+              !(close_seen && close_cycle <= cycle - 2)) begin
+            expect_next_lane = 1'b1;
+          end
+          current_lane = -1;
+        end
+      end
+      if (batch_active && current_lane < 0 && beats_in_batch == 0 && cycle == batch_cycle + 6 &&
+          queued_model != '0 && budget_history[(batch_cycle + 2)%HistoryDepth] >= LaneBudget &&
+          !close_seen) begin
+        fail("first lane late");
+      end
+
+      // lanes not started return to dirty when the window closes
+      if (close_pending && cycle == close_cycle + StartToBeat) begin
+        dirty_model |= queued_model;
+        inflight_model &= ~queued_model;
+        queued_model = '0;
+        close_pending = 1'b0;
+      end
+      if (batch_active && cycle > batch_cycle && !close_seen && !apply_busy) begin
+        fail("apply_busy low inside a batch");
+      end
+      if (batch_active && queued_model == '0 && current_lane < 0 && served_expected == '0 &&
+          !close_pending && cycle > batch_cycle) begin
+        batch_active = 1'b0;
+      end
+    end
+    cycle++;
+  end
+
+  // source drivers
+  always @(negedge clk) begin
+    if (rdc_taken) void'(rdc_items.pop_front());
+    if (osc_taken) void'(osc_items.pop_front());
+    if (train_taken) void'(train_items.pop_front());
+    if (ind_taken) void'(ind_items.pop_front());
+    rdc_taken = 1'b0;
+    osc_taken = 1'b0;
+    train_taken = 1'b0;
+    ind_taken = 1'b0;
+
+    rdc_delta_valid = rdc_items.size() != 0;
+    if (rdc_delta_valid) begin
+      rdc_delta_fsp = rdc_items[0].fsp[`FMP_FSP_W-1:0];
+      rdc_delta_lane = rdc_items[0].lane[`FMP_LANE_W-1:0];
+      rdc_delta_group = rdc_items[0].group[`FMP_GROUP_SEL_W-1:0];
+      rdc_delta_step = rdc_items[0].data[`FMP_DELTA_VEC_W-1:0];
+    end
+    osc_delta_valid = osc_items.size() != 0;
+    if (osc_delta_valid) begin
+      osc_delta_fsp = osc_items[0].fsp[`FMP_FSP_W-1:0];
+      osc_delta_lane = osc_items[0].lane[`FMP_LANE_W-1:0];
+      osc_delta_group = osc_items[0].group[`FMP_GROUP_SEL_W-1:0];
+      osc_delta_step = osc_items[0].data[`FMP_DELTA_VEC_W-1:0];
+    end
+    train_wr_valid = train_items.size() != 0;
+    if (train_wr_valid) begin
+      train_wr_fsp = train_items[0].fsp[`FMP_FSP_W-1:0];
+      train_wr_lane = train_items[0].lane[`FMP_LANE_W-1:0];
+      train_wr_group = train_items[0].group[`FMP_GROUP_SEL_W-1:0];
+      train_wr_data = train_items[0].data;
+    end
+    ind_valid = ind_items.size() != 0;
+    if (ind_valid) begin
+      ind_write = !ind_items[0].is_read;
+      ind_target = ind_items[0].target[`FMP_IND_TARGET_W-1:0];
+      ind_index = `FMP_IND_INDEX_W'(index_of(ind_items[0].fsp, ind_items[0].lane, ind_items[0].group));
+      ind_wdata = {{(`FMP_IND_DATA_W - `FMP_GROUP_W) {1'b0}}, ind_items[0].data};
+    end
+
+    if (budget_countdown && win_budget != '0) win_budget = win_budget - 1'b1;
+  end
+
+  // stimulus helpers
+  function automatic word_t random_word();
+    word_t word;
+    for (int k = 0; k < Codes; k++) begin
+      case ($urandom_range(0, 5))
+        0: word[8*k+:8] = 8'($urandom_range(0, 3));
+        1: word[8*k+:8] = 8'($urandom_range(252, 255));
+        default: word[8*k+:8] = 8'($urandom);
+      endcase
+    end
+    return word;
+  endfunction
+
+  function automatic word_t random_steps(input bit wide);
+    word_t steps;
+    steps = '0;
+    for (int k = 0; k < Codes; k++) begin
+      if (wide) steps[4*k+:4] = 4'($urandom);
+      else steps[4*k+:4] = 4'($urandom_range(0, 2) - 1);
+    end
+    return steps;
+  endfunction
+
+  task automatic apb_write(input int fsp, input int lane, input int group, input word_t data);
+    ind_item_t item;
+    item.is_read = 1'b0;
+    item.target = `FMP_IND_CODE_PENDING;
+    item.fsp = fsp;
+    item.lane = lane;
+    item.group = group;
+    item.data = data;
+    ind_items.push_back(item);
+  endtask
+
+  task automatic train_write(input int fsp, input int lane, input int group, input word_t data);
+    entry_t item;
+    item.source = `FMP_SRC_TRAIN;
+    item.fsp = fsp;
+    item.lane = lane;
+    item.group = group;
+    item.data = data;
+    item.touched = '0;
+    train_items.push_back(item);
+  endtask
+
+  task automatic delta(input int source, input int fsp, input int lane, input int group,
+                       input word_t steps);
+    entry_t item;
+    item.source = source;
+    item.fsp = fsp;
+    item.lane = lane;
+    item.group = group;
+    item.data = steps;
+    item.touched = nonzero_steps(steps);
+    if (source == `FMP_SRC_RDC) rdc_items.push_back(item);
+    else osc_items.push_back(item);
+  endtask
+
+  task automatic random_change(input bit any_fsp, input int lane_limit);
+    int fsp;
+    int lane;
+    int group;
+    fsp = any_fsp ? $urandom_range(0, NumFsp - 1) : int'(cur_fsp);
+    lane = $urandom_range(0, lane_limit - 1);
+    group = $urandom_range(0, Groups - 1);
+    case ($urandom_range(0, 9))
+      0: apb_write(fsp, lane, group, random_word());
+      1: train_write(fsp, lane, group, random_word());
+      2, 3, 4, 5: delta(`FMP_SRC_RDC, fsp, lane, group, random_steps($urandom_range(0, 3) == 0));
+      default: delta(`FMP_SRC_OSC, fsp, lane, group, random_steps($urandom_range(0, 3) == 0));
+    endcase
+  endtask
+
+  function automatic bit sources_idle();
+    return rdc_items.size() == 0 && osc_items.size() == 0 && train_items.size() == 0 &&
+        ind_items.size() == 0;
+  endfunction
+
+  task automatic wait_quiet();
+    int guard;
+    guard = 0;
+    do begin
+      @(negedge clk);
+      guard++;
+      if (guard > 20000) begin
+        fail("time-out waiting for the queue to drain");
+        return;
+      end
+    end while (!sources_idle() || !u_dut.u_queue.empty || u_dut.s1_valid_reg ||
+               u_dut.s2_valid_reg || apply_busy || batch_active || stage_model_valid);
+    repeat (2) @(negedge clk);
+  endtask
+
+  task automatic pulse_batch(input int budget, input bit countdown);
+    win_budget = `FMP_BUDGET_W'(budget);
+    budget_countdown = countdown;
+    batch_start = 1'b1;
+    @(negedge clk);
+    batch_start = 1'b0;
+  endtask
+
+  task automatic pulse_close();
+    win_close = 1'b1;
+    @(negedge clk);
+    win_close = 1'b0;
+    budget_countdown = 1'b0;
+    win_budget = '0;
+  endtask
+
+  task automatic wait_stream_end(input int limit);
+    int guard;
+    guard = 0;
+    while (batch_active && guard < limit) begin
+      @(negedge clk);
+      guard++;
+    end
+    if (batch_active) fail("stream did not end");
+  endtask
+
+  task automatic read_word(input int target, input int fsp, input int lane, input int group,
+                           output word_t data);
+    ind_item_t item;
+    item.is_read = 1'b1;
+    item.target = target;
+    item.fsp = fsp;
+    item.lane = lane;
+    item.group = group;
+    item.data = '0;
+    ind_items.push_back(item);
+    while (read_results.size() == 0) @(negedge clk);
+    data = read_results.pop_front();
+  endtask
+
+  task automatic check_state(input string label);
+    bit [NumFsp-1:0] fsp_expected;
+    word_t data;
+    wait_quiet();
+    if (lane_dirty !== dirty_model) begin
+      fail($sformatf("%s: lane_dirty %b, expected %b", label, lane_dirty, dirty_model));
+    end
+    if (lane_inflight !== '0) fail($sformatf("%s: lane_inflight %b", label, lane_inflight));
+    if (response_model.size() != 0) fail($sformatf("%s: responses missing", label));
+    for (int f = 0; f < NumFsp; f++) begin
+      fsp_expected[f] = 1'b1;
+      for (int l = 0; l < NumLanes; l++)
+      for (int g = 0; g < Groups; g++) if (!valid_model[f][l][g]) fsp_expected[f] = 1'b0;
+    end
+    if (fsp_valid !== fsp_expected) begin
+      fail($sformatf("%s: fsp_valid %b, expected %b", label, fsp_valid, fsp_expected));
+    end
+    for (int f = 0; f < NumFsp; f++) begin
+      for (int l = 0; l < NumLanes; l++) begin
+        for (int g = 0; g < Groups; g++) begin
+          if (valid_model[f][l][g]) begin
+            read_word(`FMP_IND_CODE_PENDING, f, l, g, data);
+            if (data !== pending_model[f][l][g]) begin
+              fail($sformatf("%s: pending %0d/%0d/%0d reads %h, expected %h", label, f, l, g, data,
+                             pending_model[f][l][g]));
+            end
+            read_word(`FMP_IND_CODE_ACTIVE, f, l, g, data);
+            if (active_known[f][l][g] && data !== active_model[f][l][g]) begin
+              fail($sformatf("%s: active %0d/%0d/%0d reads %h, expected %h", label, f, l, g, data,
+                             active_model[f][l][g]));
+            end
+          end
+        end
+      end
+    end
+    $display("%s: checked at cycle %0d", label, cycle);
+  endtask
+
+  // full batch with all-ones budget, sending every dirty lane
+  task automatic flush_batch(input string label, input bit measure);
+    bit all_lanes;
+    all_lanes = (dirty_model == '1);
+    pulse_batch(16'hffff, 1'b0);
+    wait_stream_end(400);
+    if (measure && all_lanes) begin
+      if (batch_length > MaxBatchCycles) begin
+        fail($sformatf("%s: full batch took %0d cycles", label, batch_length));
+      end
+      if (batch_length > worst_full_batch) worst_full_batch = batch_length;
+    end
+    pulse_close();
+  endtask
+
+  initial begin
+    word_t data;
+    int accepted;
+
+    cur_fsp = '0;
+    ind_valid = 1'b0;
+    ind_write = 1'b0;
+    ind_target = '0;
+    ind_index = '0;
+    ind_wdata = '0;
+    rdc_delta_valid = 1'b0;
+    osc_delta_valid = 1'b0;
+    train_wr_valid = 1'b0;
+    rdc_delta_fsp = '0;
+    rdc_delta_lane = '0;
+    rdc_delta_group = '0;
+    rdc_delta_step = '0;
+    osc_delta_fsp = '0;
+    osc_delta_lane = '0;
+    osc_delta_group = '0;
+    osc_delta_step = '0;
+    train_wr_fsp = '0;
+    train_wr_lane = '0;
+    train_wr_group = '0;
+    train_wr_data = '0;
+    batch_start = 1'b0;
+    win_close = 1'b0;
+    win_budget = '0;
+    budget_countdown = 1'b0;
+    dirty_model = '0;
+    inflight_model = '0;
+    queued_model = '0;
+    served_expected = '0;
+    stage_model_valid = 1'b0;
+    batch_active = 1'b0;
+    current_lane = -1;
+    worst_full_batch = 0;
+    for (int f = 0; f < NumFsp; f++)
+    for (int l = 0; l < NumLanes; l++)
+    for (int g = 0; g < Groups; g++) begin
+      valid_model[f][l][g] = 1'b0;
+      active_known[f][l][g] = 1'b0;
+    end
+
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    if (lane_dirty !== '0 || lane_inflight !== '0 || fsp_valid !== '0 || apply_busy !== 1'b0 ||
+        m_code_valid !== 1'b0 || delta_resp_valid !== 1'b0 || lane_served !== '0) begin
+      fail("outputs not idle after reset");
+    end
+
+    // stale deltas: no word is valid yet
+    for (int i = 0; i < 12; i++) begin
+      delta(i % 2 ? `FMP_SRC_OSC : `FMP_SRC_RDC, $urandom_range(0, NumFsp - 1),
+            $urandom_range(0, NumLanes - 1), $urandom_range(0, Groups - 1), random_steps(1'b1));
+    end
+    check_state("stale deltas");
+
+    // every word of every set point, the current one last
+    for (int f = NumFsp - 1; f >= 0; f--) begin
+      for (int l = 0; l < NumLanes; l++) begin
+        for (int g = 0; g < Groups; g++) begin
+          if ((l + g) % 3 == 0) train_write(f, l, g, random_word());
+          else apb_write(f, l, g, random_word());
+        end
+      end
+    end
+    check_state("initial load");
+    flush_batch("initial batch", 1'b1);
+    check_state("initial batch");
+
+    // deltas with saturation and merging
+    for (int i = 0; i < 400; i++) begin
+      int lane;
+      lane = $urandom_range(0, NumLanes - 1);
+      delta($urandom_range(0, 1) ? `FMP_SRC_RDC : `FMP_SRC_OSC, cur_fsp, lane % 2,
+            $urandom_range(0, Groups - 1), random_steps($urandom_range(0, 1)));
+      if (i % 7 == 0) apb_write(cur_fsp, lane % 2, $urandom_range(0, Groups - 1), random_word());
+      if (i % 40 == 0) repeat (3) @(negedge clk);
+    end
+    check_state("deltas");
+    flush_batch("delta batch", 1'b0);
+    check_state("delta batch");
+
+    // writes to other set points go to both copies and dirty nothing
+    for (int i = 0; i < 40; i++) begin
+      int fsp;
+      fsp = (int'(cur_fsp) + 1 + $urandom_range(0, NumFsp - 2)) % NumFsp;
+      if (i % 2) apb_write(fsp, $urandom_range(0, NumLanes - 1), $urandom_range(0, Groups - 1),
+                           random_word());
+      else delta(`FMP_SRC_RDC, fsp, $urandom_range(0, NumLanes - 1), $urandom_range(0, Groups - 1),
+                 random_steps(1'b0));
+    end
+    check_state("other set points");
+
+    // full batch with changes offered in every cycle of the stream
+    for (int l = 0; l < NumLanes; l++) apb_write(cur_fsp, l, $urandom_range(0, Groups - 1), random_word());
+    check_state("all lanes dirty");
+    pulse_batch(16'hffff, 1'b0);
+    while (batch_active) begin
+      if (rdc_items.size() < 2) random_change(1'b0, NumLanes);
+      if (ind_items.size() < 2) apb_write(cur_fsp, $urandom_range(0, NumLanes - 1),
+                                          $urandom_range(0, Groups - 1), random_word());
+      if (osc_items.size() < 2) delta(`FMP_SRC_OSC, cur_fsp, $urandom_range(0, NumLanes - 1),
+                                      `FMP_GROUP_BYTE, random_steps(1'b1));
+      @(negedge clk);
+    end
+    if (batch_length > MaxBatchCycles) fail($sformatf("busy batch took %0d cycles", batch_length));
+    if (batch_length > worst_full_batch) worst_full_batch = batch_length;
+    pulse_close();
+    check_state("changes during stream");
+    if (dirty_model == '0) fail("no lane dirty after changes during the stream");
+    flush_batch("follow-up batch", 1'b0);
+    check_state("follow-up batch");
+    if (lane_dirty !== '0) fail("lanes still dirty after the follow-up batch");
+    for (int l = 0; l < NumLanes; l++)
+    for (int g = 0; g < Groups; g++)
+    if (active_model[cur_fsp][l][g] !== pending_model[cur_fsp][l][g]) begin
+      fail($sformatf("lane %0d group %0d never reached the code bus", l, g));
+    end
+
+    // budget-limited batches closed by the window
+    for (int trial = 0; trial < 6; trial++) begin
+      for (int l = 0; l < NumLanes; l++) apb_write(cur_fsp, l, $urandom_range(0, Groups - 1), random_word());
+      check_state("dirty before a short window");
+      pulse_batch(8 + trial * 5, 1'b1);
+      while (win_budget != '0) @(negedge clk);
+      repeat ($urandom_range(0, 3)) @(negedge clk);
+      pulse_close();
+      wait_stream_end(200);
+      check_state("short window");
+      if (NumLanes > 2 && dirty_model == '0) fail("short window served every lane");
+    end
+    flush_batch("after short windows", 1'b0);
+    check_state("after short windows");
+
+    // queue full: no lane can start, so the stream holds the port until the window closes
+    for (int l = 0; l < NumLanes; l++) apb_write(cur_fsp, l, 0, random_word());
+    check_state("before back-pressure");
+    pulse_batch(`FMP_APPLY_DRAIN + 2, 1'b0);
+    accepted = 0;
+    for (int i = 0; i < 24; i++) begin
+      train_write(cur_fsp, i % NumLanes, i % Groups, random_word());
+    end
+    repeat (60) @(negedge clk);
+    if (train_items.size() != 24 - QueueEntries) begin
+      fail($sformatf("%0d entries taken while the stream held the port",
+                     24 - train_items.size()));
+    end
+    apb_write(cur_fsp, 0, 1, random_word());
+    repeat (10) @(negedge clk);
+    if (ind_items.size() != 1) fail("code write taken into a full queue");
+    pulse_close();
+    check_state("back-pressure");
+    flush_batch("after back-pressure", 1'b0);
+    check_state("after back-pressure");
+
+    // random traffic with random windows
+    for (int round = 0; round < 30; round++) begin
+      int length;
+      length = $urandom_range(5, 60);
+      for (int i = 0; i < length; i++) begin
+        if ($urandom_range(0, 2) != 0) random_change(1'b1, NumLanes);
+        @(negedge clk);
+      end
+      if (!batch_active && !apply_busy) begin
+        pulse_batch($urandom_range(0, 1) ? 16'hffff : $urandom_range(0, 40), $urandom_range(0, 1));
+        for (int i = 0; i < $urandom_range(4, 70); i++) begin
+          if ($urandom_range(0, 1)) random_change(1'b1, NumLanes);
+          @(negedge clk);
+        end
+        pulse_close();
+      end
+    end
+    check_state("random traffic");
+
+    // a new current set point starts clean
+    for (int l = 0; l < NumLanes; l++) apb_write(cur_fsp, l, 2, random_word());
+    check_state("before set point change");
+    cur_fsp = `FMP_FSP_W'((int'(cur_fsp) + 1) % NumFsp);
+    dirty_model = '0;
+    repeat (3) @(negedge clk);
+    for (int i = 0; i < 30; i++) random_change(1'b0, NumLanes);
+    check_state("new set point");
+    flush_batch("new set point", 1'b0);
+    check_state("new set point batch");
+
+    $display("RESULT code_file_full_batch_cycles %0d", worst_full_batch);
+    $display("merges %0d, stale %0d, saturated %0d, forwarded %0d, full-queue cycles %0d", merges,
+             stale_responses, saturations, forwarded, queue_full_cycles);
+    if (merges == 0 || stale_responses == 0 || saturations == 0 || forwarded == 0 ||
+        queue_full_cycles == 0) begin
+      fail("a case was not reached");
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+  initial begin
+    #2000000;
+    $display("TEST FAILED: time-out");
+    $fatal(1, "time-out");
+  end
+
+endmodule

@@ -1,0 +1,645 @@
+`include "fmp_defs.vh"
+
+module fmp_code_file #(
+    parameter NUM_CHANNELS = `FMP_DEFAULT_CHANNELS,
+    parameter NUM_RANKS = `FMP_DEFAULT_RANKS,
+    parameter NUM_FSP = `FMP_DEFAULT_FSP,
+    parameter NUM_LANES = NUM_CHANNELS * NUM_RANKS * `FMP_BYTES_PER_CH
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [`FMP_FSP_W-1:0] cur_fsp,
+    output wire [NUM_FSP-1:0] fsp_valid,
+
+    input wire ind_valid,
+    input wire ind_write,
+    input wire [`FMP_IND_TARGET_W-1:0] ind_target,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // code words use the low eight index bits and 72 data bits
+    input wire [`FMP_IND_INDEX_W-1:0] ind_index,
+    input wire [`FMP_IND_DATA_W-1:0] ind_wdata,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire ind_code_done,
+    output wire [`FMP_IND_DATA_W-1:0] ind_code_rdata,
+
+    input wire rdc_delta_valid,
+    output wire rdc_delta_ready,
+    input wire [`FMP_FSP_W-1:0] rdc_delta_fsp,
+    input wire [`FMP_LANE_W-1:0] rdc_delta_lane,
+    input wire [`FMP_GROUP_SEL_W-1:0] rdc_delta_group,
+    input wire [`FMP_DELTA_VEC_W-1:0] rdc_delta_step,
+
+    input wire osc_delta_valid,
+    output wire osc_delta_ready,
+    input wire [`FMP_FSP_W-1:0] osc_delta_fsp,
+    input wire [`FMP_LANE_W-1:0] osc_delta_lane,
+    input wire [`FMP_GROUP_SEL_W-1:0] osc_delta_group,
+    input wire [`FMP_DELTA_VEC_W-1:0] osc_delta_step,
+
+    input wire train_wr_valid,
+    output wire train_wr_ready,
+    input wire [`FMP_FSP_W-1:0] train_wr_fsp,
+    input wire [`FMP_LANE_W-1:0] train_wr_lane,
+    input wire [`FMP_GROUP_SEL_W-1:0] train_wr_group,
+    input wire [`FMP_GROUP_W-1:0] train_wr_data,
+
+    output wire delta_resp_valid,
+    output wire [`FMP_SRC_W-1:0] delta_resp_source,
+    output wire [`FMP_LANE_W-1:0] delta_resp_lane,
+    output wire [`FMP_GROUP_SEL_W-1:0] delta_resp_group,
+    output wire [`FMP_CODES_PER_GROUP-1:0] delta_resp_mask,
+    output wire [`FMP_CODES_PER_GROUP-1:0] delta_resp_sat,
+    output wire delta_resp_stale,
+
+    output wire [NUM_LANES-1:0] lane_dirty,
+    output wire [NUM_LANES-1:0] lane_inflight,
+    output wire [NUM_LANES-1:0] lane_served,
+
+    input wire batch_start,
+    input wire win_close,
+    input wire [`FMP_BUDGET_W-1:0] win_budget,
+    output wire apply_busy,
+
+    output wire m_code_valid,
+    output wire [`FMP_CH_W-1:0] m_code_channel,
+    output wire [`FMP_RANK_W-1:0] m_code_rank,
+    output wire [`FMP_BYTE_W-1:0] m_code_byte,
+    output wire [`FMP_GROUP_SEL_W-1:0] m_code_group,
+    output wire [`FMP_GROUP_W-1:0] m_code_data
+);
+
+  localparam WORDS = NUM_FSP * NUM_LANES * `FMP_NUM_GROUPS;
+  localparam ADDR_W = $clog2(WORDS);
+  localparam ADDR_SPAN = 1 << ADDR_W;
+  localparam LANE_WORDS = NUM_LANES * `FMP_NUM_GROUPS;
+  localparam CODES = `FMP_CODES_PER_GROUP;
+  localparam CODE_W = `FMP_CODE_W;
+  localparam STEP_W = `FMP_DELTA_W;
+  localparam QUEUE_DEPTH = 16;
+  localparam QUEUE_PTR_W = 4;
+  localparam [`FMP_BUDGET_W-1:0] LANE_BUDGET = `FMP_NUM_GROUPS + `FMP_APPLY_DRAIN;
+
+  // batch states
+  localparam STATE_W = 2;
+  localparam [STATE_W-1:0] STATE_IDLE = 2'd0;
+  localparam [STATE_W-1:0] STATE_DRAIN = 2'd1;
+  localparam [STATE_W-1:0] STATE_STREAM = 2'd2;
+
+  integer k;
+  integer lane;
+  integer fsp;
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  // the upper bits of the record number are zero for every legal word
+  function [ADDR_W-1:0] word_address;
+    input [`FMP_FSP_W-1:0] word_fsp;
+    input [`FMP_LANE_W-1:0] word_lane;
+    input [`FMP_GROUP_SEL_W-1:0] word_group;
+    reg [ADDR_W+1:0] record;
+    begin
+      record = word_fsp * NUM_LANES[ADDR_W+1:0] + {{(ADDR_W - 2) {1'b0}}, word_lane};
+      word_address = record[ADDR_W-1:0] * 2'd3 + {{(ADDR_W - 2) {1'b0}}, word_group};
+    end
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // state
+  reg [STATE_W-1:0] state_reg;
+  reg [`FMP_FSP_W-1:0] stream_fsp_reg;
+  reg [`FMP_FSP_W-1:0] last_fsp_reg;
+  reg [WORDS-1:0] word_valid_reg;
+  reg [NUM_FSP-1:0] fsp_valid_reg;
+  reg [NUM_LANES-1:0] dirty_reg;
+  reg [NUM_LANES-1:0] inflight_reg;
+  reg [NUM_LANES-1:0] queued_reg;
+  reg [NUM_LANES-1:0] served_reg;
+
+  // landing pipeline
+  reg s1_valid_reg;
+  reg [`FMP_SRC_W-1:0] s1_source_reg;
+  reg [`FMP_FSP_W-1:0] s1_fsp_reg;
+  reg [`FMP_LANE_W-1:0] s1_lane_reg;
+  reg [`FMP_GROUP_SEL_W-1:0] s1_group_reg;
+  reg [ADDR_W-1:0] s1_addr_reg;
+  reg [`FMP_GROUP_W-1:0] s1_data_reg;
+  reg [CODES-1:0] s1_touched_reg;
+  reg s1_forward_reg;
+
+  reg s2_valid_reg;
+  reg s2_write_reg;
+  reg s2_write_active_reg;
+  reg s2_set_dirty_reg;
+  reg s2_delta_reg;
+  reg s2_stale_reg;
+  reg [`FMP_SRC_W-1:0] s2_source_reg;
+  reg [`FMP_LANE_W-1:0] s2_lane_reg;
+  reg [`FMP_GROUP_SEL_W-1:0] s2_group_reg;
+  reg [ADDR_W-1:0] s2_addr_reg;
+  reg [`FMP_GROUP_W-1:0] s2_result_reg;
+  reg [CODES-1:0] s2_mask_reg;
+  reg [CODES-1:0] s2_sat_reg;
+
+  // stream pipeline
+  reg issue_valid_reg;
+  reg [`FMP_LANE_W-1:0] issue_lane_reg;
+  reg [`FMP_NUM_GROUPS-1:0] issue_groups_reg;
+
+  reg b1_beat_reg;
+  reg b1_last_reg;
+  reg [`FMP_LANE_W-1:0] b1_lane_reg;
+  reg [`FMP_GROUP_SEL_W-1:0] b1_group_reg;
+  reg [ADDR_W-1:0] b1_addr_reg;
+
+  reg b2_beat_reg;
+  reg b2_last_reg;
+  reg [`FMP_LANE_W-1:0] b2_lane_reg;
+  reg [`FMP_GROUP_SEL_W-1:0] b2_group_reg;
+  reg [ADDR_W-1:0] b2_addr_reg;
+  reg [`FMP_GROUP_W-1:0] b2_data_reg;
+
+  // indirect read
+  reg read_pending_reg;
+  reg read_active_reg;
+  reg read_guard_reg;
+
+  // ram ports
+  wire pending_enable;
+  wire pending_write;
+  wire [ADDR_W-1:0] pending_addr;
+  wire [`FMP_GROUP_W-1:0] pending_read_data;
+  wire active_enable;
+  wire active_write;
+  wire [ADDR_W-1:0] active_addr;
+  wire [`FMP_GROUP_W-1:0] active_write_data;
+  wire [`FMP_GROUP_W-1:0] active_read_data;
+
+  // source selection
+  wire apb_write_request = ind_valid && ind_write && (ind_target == `FMP_IND_CODE_PENDING);
+  wire apb_active_write = ind_valid && ind_write && (ind_target == `FMP_IND_CODE_ACTIVE);
+  wire read_request = ind_valid && !ind_write &&
+      ((ind_target == `FMP_IND_CODE_PENDING) || (ind_target == `FMP_IND_CODE_ACTIVE));
+  wire queue_ready;
+  wire apb_take = apb_write_request && queue_ready;
+
+  // reads wait for an empty queue, so other sources are held off meanwhile
+  assign train_wr_ready  = queue_ready && !apb_write_request && !read_request;
+  assign rdc_delta_ready = train_wr_ready && !train_wr_valid;
+  assign osc_delta_ready = rdc_delta_ready && !rdc_delta_valid;
+
+  wire train_take = train_wr_valid && train_wr_ready;
+  wire rdc_take = rdc_delta_valid && rdc_delta_ready;
+  wire osc_take = osc_delta_valid && osc_delta_ready;
+
+  reg [`FMP_SRC_W-1:0] in_source;
+  reg [`FMP_FSP_W-1:0] in_fsp;
+  reg [`FMP_LANE_W-1:0] in_lane;
+  reg [`FMP_GROUP_SEL_W-1:0] in_group;
+  reg [`FMP_GROUP_W-1:0] in_data;
+
+  always @(*) begin
+    if (apb_write_request) begin
+      in_source = `FMP_SRC_APB;
+      in_fsp = ind_index[7:6];
+      in_lane = ind_index[5:2];
+      in_group = ind_index[1:0];
+      in_data = ind_wdata[`FMP_GROUP_W-1:0];
+    end else if (train_wr_valid) begin
+      in_source = `FMP_SRC_TRAIN;
+      in_fsp = train_wr_fsp;
+      in_lane = train_wr_lane;
+      in_group = train_wr_group;
+      in_data = train_wr_data;
+    end else if (rdc_delta_valid) begin
+      in_source = `FMP_SRC_RDC;
+      in_fsp = rdc_delta_fsp;
+      in_lane = rdc_delta_lane;
+      in_group = rdc_delta_group;
+      in_data = {{(`FMP_GROUP_W - `FMP_DELTA_VEC_W) {1'b0}}, rdc_delta_step};
+    end else begin
+      in_source = `FMP_SRC_OSC;
+      in_fsp = osc_delta_fsp;
+      in_lane = osc_delta_lane;
+      in_group = osc_delta_group;
+      in_data = {{(`FMP_GROUP_W - `FMP_DELTA_VEC_W) {1'b0}}, osc_delta_step};
+    end
+  end
+
+  // update queue
+  wire head_valid;
+  wire head_ready;
+  wire [`FMP_SRC_W-1:0] head_source;
+  wire [`FMP_FSP_W-1:0] head_fsp;
+  wire [`FMP_LANE_W-1:0] head_lane;
+  wire [`FMP_GROUP_SEL_W-1:0] head_group;
+  wire [ADDR_W-1:0] head_addr;
+  wire [`FMP_GROUP_W-1:0] head_data;
+  wire [CODES-1:0] head_touched;
+  wire queue_empty;
+
+  fmp_delta_queue #(
+      .ADDR_W(ADDR_W),
+      .DEPTH (QUEUE_DEPTH),
+      .PTR_W (QUEUE_PTR_W)
+  ) u_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .s_valid(apb_take || train_take || rdc_take || osc_take),
+      .s_ready(queue_ready),
+      .s_source(in_source),
+      .s_fsp(in_fsp),
+      .s_lane(in_lane),
+      .s_group(in_group),
+      .s_addr(word_address(in_fsp, in_lane, in_group)),
+      .s_data(in_data),
+      .m_valid(head_valid),
+      .m_ready(head_ready),
+      .m_source(head_source),
+      .m_fsp(head_fsp),
+      .m_lane(head_lane),
+      .m_group(head_group),
+      .m_addr(head_addr),
+      .m_data(head_data),
+      .m_touched(head_touched),
+      .empty(queue_empty)
+  );
+
+  // landing: one read-modify-write at a time per port cycle, two entries in four cycles
+  wire landing_open = (state_reg == STATE_IDLE) && !batch_start;
+  wire landing_pop = head_valid && landing_open && !s2_valid_reg;
+  wire head_delta = (head_source == `FMP_SRC_RDC) || (head_source == `FMP_SRC_OSC);
+  wire landing_read = landing_pop && head_delta;
+  assign head_ready = landing_open && !s2_valid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg <= 1'b0;
+    end else begin
+      s1_valid_reg <= landing_pop;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (landing_pop) begin
+      s1_source_reg <= head_source;
+      s1_fsp_reg <= head_fsp;
+      s1_lane_reg <= head_lane;
+      s1_group_reg <= head_group;
+      s1_addr_reg <= head_addr;
+      s1_data_reg <= head_data;
+      s1_touched_reg <= head_touched;
+      s1_forward_reg <= s1_valid_reg && (s1_addr_reg == head_addr);
+    end
+  end
+
+  // modify: the entry ahead may still be writing the same word
+  wire [ADDR_SPAN-1:0] word_valid_span = {{(ADDR_SPAN - WORDS) {1'b0}}, word_valid_reg};
+  wire s1_delta = (s1_source_reg == `FMP_SRC_RDC) || (s1_source_reg == `FMP_SRC_OSC);
+  wire s1_current = (s1_fsp_reg == cur_fsp);
+  wire s2_same_word = s2_valid_reg && s2_write_reg && (s2_addr_reg == s1_addr_reg);
+  wire s1_word_valid = word_valid_span[s1_addr_reg] || s2_same_word;
+  wire s1_stale = s1_delta && (!s1_current || !s1_word_valid);
+  wire [`FMP_GROUP_W-1:0] modify_base =
+      (s1_forward_reg && s2_valid_reg && s2_write_reg) ? s2_result_reg : pending_read_data;
+
+  reg [`FMP_GROUP_W-1:0] modify_result;
+  reg [CODES-1:0] modify_sat;
+  reg [CODE_W+1:0] code_sum;
+
+  always @(*) begin
+    modify_result = s1_data_reg;
+    modify_sat = {CODES{1'b0}};
+    code_sum = {(CODE_W + 2) {1'b0}};
+    if (s1_delta) begin
+      for (k = 0; k < CODES; k = k + 1) begin
+        code_sum = {2'b00, modify_base[k*CODE_W+:CODE_W]} +
+            {{(CODE_W + 2 - STEP_W) {s1_data_reg[k*STEP_W+STEP_W-1]}}, s1_data_reg[k*STEP_W+:STEP_W]};
+        if (code_sum[CODE_W+1]) begin
+          modify_result[k*CODE_W+:CODE_W] = {CODE_W{1'b0}};
+          modify_sat[k] = 1'b1;
+        end else if (code_sum[CODE_W]) begin
+          modify_result[k*CODE_W+:CODE_W] = `FMP_CODE_MAX;
+          modify_sat[k] = 1'b1;
+        end else begin
+          modify_result[k*CODE_W+:CODE_W] = code_sum[CODE_W-1:0];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid_reg <= 1'b0;
+      s2_write_reg <= 1'b0;
+      s2_write_active_reg <= 1'b0;
+      s2_set_dirty_reg <= 1'b0;
+      s2_delta_reg <= 1'b0;
+    end else begin
+      s2_valid_reg <= s1_valid_reg;
+      s2_write_reg <= s1_valid_reg && !s1_stale;
+      s2_write_active_reg <= s1_valid_reg && !s1_delta && !s1_current;
+      s2_set_dirty_reg <= s1_valid_reg && !s1_stale && s1_current;
+      s2_delta_reg <= s1_valid_reg && s1_delta;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (s1_valid_reg) begin
+      s2_stale_reg <= s1_stale;
+      s2_source_reg <= s1_source_reg;
+      s2_lane_reg <= s1_lane_reg;
+      s2_group_reg <= s1_group_reg;
+      s2_addr_reg <= s1_addr_reg;
+      s2_result_reg <= modify_result;
+      s2_mask_reg <= s1_touched_reg;
+      s2_sat_reg <= s1_stale ? {CODES{1'b0}} : modify_sat;
+    end
+  end
+
+  assign delta_resp_valid = s2_valid_reg && s2_delta_reg;
+  assign delta_resp_source = s2_source_reg;
+  assign delta_resp_lane = s2_lane_reg;
+  assign delta_resp_group = s2_group_reg;
+  assign delta_resp_mask = s2_mask_reg;
+  assign delta_resp_sat = s2_sat_reg;
+  assign delta_resp_stale = s2_stale_reg;
+
+  // write: valid bits and set point records
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      word_valid_reg <= {WORDS{1'b0}};
+      fsp_valid_reg  <= {NUM_FSP{1'b0}};
+    end else begin
+      if (s2_valid_reg && s2_write_reg) begin
+        word_valid_reg[s2_addr_reg] <= 1'b1;
+      end
+      for (fsp = 0; fsp < NUM_FSP; fsp = fsp + 1) begin
+        fsp_valid_reg[fsp] <= &word_valid_reg[fsp*LANE_WORDS+:LANE_WORDS];
+      end
+    end
+  end
+
+  assign fsp_valid = fsp_valid_reg;
+
+  // batch control
+  wire snapshot_allowed = !s1_valid_reg && !win_close;
+  wire snapshot = ((state_reg == STATE_IDLE) && batch_start && snapshot_allowed) ||
+      ((state_reg == STATE_DRAIN) && snapshot_allowed);
+  wire fsp_changed = (cur_fsp != last_fsp_reg);
+
+  reg [NUM_LANES-1:0] landing_dirty;
+  reg [NUM_LANES-1:0] served_lane;
+
+  always @(*) begin
+    for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
+      landing_dirty[lane] = s2_valid_reg && s2_set_dirty_reg && (s2_lane_reg == lane[`FMP_LANE_W-1:0]);
+      served_lane[lane] = b2_last_reg && (b2_lane_reg == lane[`FMP_LANE_W-1:0]);
+    end
+  end
+
+  // stream issue
+  reg [`FMP_LANE_W-1:0] next_lane;
+  reg [`FMP_NUM_GROUPS-1:0] next_groups;
+  reg [`FMP_NUM_GROUPS-1:0] lane_groups[0:NUM_LANES-1];
+  reg [`FMP_GROUP_SEL_W-1:0] issue_group;
+  reg [NUM_LANES-1:0] next_select;
+
+  always @(*) begin
+    for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
+      lane_groups[lane] = {`FMP_NUM_GROUPS{1'b0}};
+      for (fsp = 0; fsp < NUM_FSP; fsp = fsp + 1) begin
+        if (stream_fsp_reg == fsp[`FMP_FSP_W-1:0]) begin
+          lane_groups[lane] = word_valid_reg[(fsp*NUM_LANES+lane)*`FMP_NUM_GROUPS+:`FMP_NUM_GROUPS];
+        end
+      end
+    end
+  end
+
+  // lowest queued lane
+  always @(*) begin
+    next_lane   = {`FMP_LANE_W{1'b0}};
+    next_select = {NUM_LANES{1'b0}};
+    for (lane = NUM_LANES - 1; lane >= 0; lane = lane - 1) begin
+      if (queued_reg[lane]) begin
+        next_lane   = lane[`FMP_LANE_W-1:0];
+        next_select = {{(NUM_LANES - 1) {1'b0}}, 1'b1} << lane;
+      end
+    end
+    next_groups = {`FMP_NUM_GROUPS{1'b0}};
+    for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
+      next_groups = next_groups | (lane_groups[lane] & {`FMP_NUM_GROUPS{next_select[lane]}});
+    end
+  end
+
+  always @(*) begin
+    if (issue_groups_reg[0]) begin
+      issue_group = `FMP_GROUP_RD;
+    end else if (issue_groups_reg[1]) begin
+      issue_group = `FMP_GROUP_WR;
+    end else begin
+      issue_group = `FMP_GROUP_BYTE;
+    end
+  end
+
+  wire [`FMP_NUM_GROUPS-1:0] issue_groups_after = issue_groups_reg & (issue_groups_reg - 1'b1);
+  wire issue_beat = issue_valid_reg && (|issue_groups_reg);
+  wire issue_last = issue_valid_reg && !(|issue_groups_after);
+  wire budget_ok = (win_budget >= LANE_BUDGET);
+  wire lane_start = (state_reg == STATE_STREAM) && (|queued_reg) &&
+      (!issue_valid_reg || issue_last) && budget_ok && !win_close;
+  wire [ADDR_W-1:0] issue_addr = word_address(stream_fsp_reg, issue_lane_reg, issue_group);
+  wire stream_done = (state_reg == STATE_STREAM) && !(|queued_reg) && !issue_valid_reg &&
+      !b1_beat_reg && !b1_last_reg && !b2_beat_reg && !b2_last_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= STATE_IDLE;
+      stream_fsp_reg <= {`FMP_FSP_W{1'b0}};
+      last_fsp_reg <= {`FMP_FSP_W{1'b0}};
+      dirty_reg <= {NUM_LANES{1'b0}};
+      inflight_reg <= {NUM_LANES{1'b0}};
+      queued_reg <= {NUM_LANES{1'b0}};
+      served_reg <= {NUM_LANES{1'b0}};
+      issue_valid_reg <= 1'b0;
+      b1_beat_reg <= 1'b0;
+      b1_last_reg <= 1'b0;
+      b2_beat_reg <= 1'b0;
+      b2_last_reg <= 1'b0;
+    end else begin
+      last_fsp_reg <= cur_fsp;
+      served_reg   <= served_lane;
+      b1_beat_reg  <= issue_beat;
+      b1_last_reg  <= issue_last;
+      b2_beat_reg  <= b1_beat_reg;
+      b2_last_reg  <= b1_last_reg;
+
+      case (state_reg)
+        STATE_IDLE: begin
+          if (batch_start && !win_close) begin
+            state_reg <= snapshot ? STATE_STREAM : STATE_DRAIN;
+          end
+        end
+        STATE_DRAIN: begin
+          if (win_close) begin
+            state_reg <= STATE_IDLE;
+          end else if (snapshot) begin
+            state_reg <= STATE_STREAM;
+          end
+        end
+        STATE_STREAM: begin
+          if (stream_done) begin
+            state_reg <= STATE_IDLE;
+          end
+        end
+        default: begin
+          state_reg <= STATE_IDLE;
+        end
+      endcase
+
+      if (snapshot) begin
+        stream_fsp_reg <= cur_fsp;
+      end
+
+      // dirty and in-flight lanes
+      if (fsp_changed) begin
+        dirty_reg <= {NUM_LANES{1'b0}};
+      end else if (snapshot) begin
+        dirty_reg <= {NUM_LANES{1'b0}};
+      end else if (win_close) begin
+        dirty_reg <= dirty_reg | queued_reg | landing_dirty;
+      end else begin
+        dirty_reg <= dirty_reg | landing_dirty;
+      end
+
+      if (snapshot) begin
+        inflight_reg <= dirty_reg | landing_dirty;
+        queued_reg   <= dirty_reg | landing_dirty;
+      end else if (win_close) begin
+        inflight_reg <= (inflight_reg & ~queued_reg) & ~served_lane;
+        queued_reg   <= {NUM_LANES{1'b0}};
+      end else begin
+        inflight_reg <= inflight_reg & ~served_lane;
+        if (lane_start) begin
+          queued_reg <= queued_reg & ~next_select;
+        end
+      end
+
+      // lane issue
+      if (lane_start) begin
+        issue_valid_reg <= 1'b1;
+      end else if (issue_last) begin
+        issue_valid_reg <= 1'b0;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lane_start) begin
+      issue_lane_reg   <= next_lane;
+      issue_groups_reg <= next_groups;
+    end else if (issue_valid_reg) begin
+      issue_groups_reg <= issue_groups_after;
+    end
+  end
+
+  // beat pipeline
+  always @(posedge clk) begin
+    b1_lane_reg  <= issue_lane_reg;
+    b1_group_reg <= issue_group;
+    b1_addr_reg  <= issue_addr;
+    b2_lane_reg  <= b1_lane_reg;
+    b2_group_reg <= b1_group_reg;
+    b2_addr_reg  <= b1_addr_reg;
+    if (b1_beat_reg) begin
+      b2_data_reg <= pending_read_data;
+    end
+  end
+
+  assign lane_dirty = dirty_reg;
+  assign lane_inflight = inflight_reg;
+  assign lane_served = served_reg;
+  assign apply_busy = (state_reg != STATE_IDLE);
+
+  assign m_code_valid = b2_beat_reg;
+  assign m_code_group = b2_group_reg;
+  assign m_code_data = b2_data_reg;
+  assign m_code_byte = b2_lane_reg[0];
+
+  generate
+    if (NUM_RANKS > 1) begin : g_two_ranks
+      assign m_code_rank = b2_lane_reg[1];
+      assign m_code_channel = b2_lane_reg[3:2];
+    end else begin : g_one_rank
+      assign m_code_rank = 1'b0;
+      assign m_code_channel = b2_lane_reg[2:1];
+    end
+  endgenerate
+
+  // indirect reads wait for an empty queue and a quiet port
+  wire read_issue = read_request && !read_pending_reg && !read_guard_reg &&
+      (state_reg == STATE_IDLE) && !batch_start && queue_empty && !s1_valid_reg && !s2_valid_reg;
+  wire [ADDR_W-1:0] read_addr = word_address(ind_index[7:6], ind_index[5:2], ind_index[1:0]);
+  wire read_active = (ind_target == `FMP_IND_CODE_ACTIVE);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      read_pending_reg <= 1'b0;
+      read_guard_reg   <= 1'b0;
+    end else begin
+      read_pending_reg <= read_issue;
+      read_guard_reg   <= read_pending_reg;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (read_issue) begin
+      read_active_reg <= read_active;
+    end
+  end
+
+  assign ind_code_done = apb_take || apb_active_write || read_pending_reg;
+  assign ind_code_rdata = {
+    {(`FMP_IND_DATA_W - `FMP_GROUP_W) {1'b0}},
+    read_active_reg ? active_read_data : pending_read_data
+  };
+
+  // pending copy
+  assign pending_write = s2_valid_reg && s2_write_reg;
+  assign pending_enable = pending_write || landing_read || issue_beat || (read_issue && !read_active);
+  assign pending_addr = pending_write ? s2_addr_reg :
+      landing_read ? head_addr : issue_beat ? issue_addr : read_addr;
+
+  fmp_ram_sp #(
+      .DEPTH (WORDS),
+      .WIDTH (`FMP_GROUP_W),
+      .ADDR_W(ADDR_W)
+  ) u_pending (
+      .clk(clk),
+      .enable(pending_enable),
+      .write_enable(pending_write),
+      .addr(pending_addr),
+      .write_data(s2_result_reg),
+      .read_data(pending_read_data)
+  );
+
+  // active copy
+  wire landing_active_write = s2_valid_reg && s2_write_active_reg;
+  assign active_write = landing_active_write || b2_beat_reg;
+  assign active_enable = active_write || (read_issue && read_active);
+  assign active_addr = landing_active_write ? s2_addr_reg : b2_beat_reg ? b2_addr_reg : read_addr;
+  assign active_write_data = landing_active_write ? s2_result_reg : b2_data_reg;
+
+  fmp_ram_sp #(
+      .DEPTH (WORDS),
+      .WIDTH (`FMP_GROUP_W),
+      .ADDR_W(ADDR_W)
+  ) u_active (
+      .clk(clk),
+      .enable(active_enable),
+      .write_enable(active_write),
+      .addr(active_addr),
+      .write_data(active_write_data),
+      .read_data(active_read_data)
+  );
+
+endmodule

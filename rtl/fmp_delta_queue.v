@@ -1,0 +1,204 @@
+`include "fmp_defs.vh"
+
+module fmp_delta_queue #(
+    parameter ADDR_W = 8,
+    parameter DEPTH  = 16,
+    parameter PTR_W  = 4
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire s_valid,
+    output wire s_ready,
+    input wire [`FMP_SRC_W-1:0] s_source,
+    input wire [`FMP_FSP_W-1:0] s_fsp,
+    input wire [`FMP_LANE_W-1:0] s_lane,
+    input wire [`FMP_GROUP_SEL_W-1:0] s_group,
+    input wire [ADDR_W-1:0] s_addr,
+    input wire [`FMP_GROUP_W-1:0] s_data,
+
+    output wire m_valid,
+    input wire m_ready,
+    output wire [`FMP_SRC_W-1:0] m_source,
+    output wire [`FMP_FSP_W-1:0] m_fsp,
+    output wire [`FMP_LANE_W-1:0] m_lane,
+    output wire [`FMP_GROUP_SEL_W-1:0] m_group,
+    output wire [ADDR_W-1:0] m_addr,
+    output wire [`FMP_GROUP_W-1:0] m_data,
+    output wire [`FMP_CODES_PER_GROUP-1:0] m_touched,
+
+    output wire empty
+);
+
+  localparam CODES = `FMP_CODES_PER_GROUP;
+  localparam STEP_W = `FMP_DELTA_W;
+  localparam STEPS_W = `FMP_DELTA_VEC_W;
+
+  integer i;
+  integer k;
+
+  // input stage
+  reg stage_valid_reg;
+  reg [`FMP_SRC_W-1:0] stage_source_reg;
+  reg [`FMP_FSP_W-1:0] stage_fsp_reg;
+  reg [`FMP_LANE_W-1:0] stage_lane_reg;
+  reg [`FMP_GROUP_SEL_W-1:0] stage_group_reg;
+  reg [ADDR_W-1:0] stage_addr_reg;
+  reg [`FMP_GROUP_W-1:0] stage_data_reg;
+  reg [CODES-1:0] stage_touched_reg;
+
+  // entries
+  reg [DEPTH-1:0] slot_valid_reg;
+  reg [DEPTH-1:0] youngest_reg;
+  reg [`FMP_SRC_W-1:0] entry_source_reg[0:DEPTH-1];
+  reg [`FMP_FSP_W-1:0] entry_fsp_reg[0:DEPTH-1];
+  reg [`FMP_LANE_W-1:0] entry_lane_reg[0:DEPTH-1];
+  reg [`FMP_GROUP_SEL_W-1:0] entry_group_reg[0:DEPTH-1];
+  reg [ADDR_W-1:0] entry_addr_reg[0:DEPTH-1];
+  reg [`FMP_GROUP_W-1:0] entry_data_reg[0:DEPTH-1];
+  reg [CODES-1:0] entry_touched_reg[0:DEPTH-1];
+
+  reg [PTR_W-1:0] head_reg;
+  reg [PTR_W-1:0] tail_reg;
+  reg [PTR_W:0] count_reg;
+
+  reg [CODES-1:0] input_touched;
+  reg [DEPTH-1:0] word_match;
+  reg [DEPTH-1:0] merge_candidate;
+  reg [STEPS_W-1:0] candidate_steps;
+  reg [STEPS_W-1:0] merged_steps;
+  reg merged_fits;
+  reg [STEP_W:0] step_sum;
+
+  wire stage_is_delta = (stage_source_reg == `FMP_SRC_RDC) || (stage_source_reg == `FMP_SRC_OSC);
+  wire pop = m_valid && m_ready;
+  wire [DEPTH-1:0] head_select = {{(DEPTH - 1) {1'b0}}, 1'b1} << head_reg;
+  wire push = s_valid && s_ready;
+  wire do_merge;
+  wire do_append;
+
+  // one entry of room is kept for the stage, so the stage never waits
+  assign s_ready = (count_reg < DEPTH - 1) || ((count_reg == DEPTH - 1) && !stage_valid_reg);
+
+  assign m_valid = slot_valid_reg[head_reg];
+  assign m_source = entry_source_reg[head_reg];
+  assign m_fsp = entry_fsp_reg[head_reg];
+  assign m_lane = entry_lane_reg[head_reg];
+  assign m_group = entry_group_reg[head_reg];
+  assign m_addr = entry_addr_reg[head_reg];
+  assign m_data = entry_data_reg[head_reg];
+  assign m_touched = entry_touched_reg[head_reg];
+  assign empty = (count_reg == {(PTR_W + 1) {1'b0}}) && !stage_valid_reg;
+
+  // codes with a nonzero step
+  always @(*) begin
+    for (k = 0; k < CODES; k = k + 1) begin
+      input_touched[k] = |s_data[k*STEP_W+:STEP_W];
+    end
+  end
+
+  // youngest queued entry for the word
+  always @(*) begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      word_match[i] = slot_valid_reg[i] && (entry_addr_reg[i] == stage_addr_reg);
+      merge_candidate[i] = word_match[i] && youngest_reg[i] && stage_is_delta &&
+          (entry_source_reg[i] == stage_source_reg) && !(pop && head_select[i]);
+    end
+  end
+
+  always @(*) begin
+    candidate_steps = {STEPS_W{1'b0}};
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      candidate_steps = candidate_steps |
+          (entry_data_reg[i][STEPS_W-1:0] & {STEPS_W{merge_candidate[i]}});
+    end
+  end
+
+  // summed steps must stay within 4 bits signed
+  always @(*) begin
+    merged_fits  = 1'b1;
+    merged_steps = {STEPS_W{1'b0}};
+    for (k = 0; k < CODES; k = k + 1) begin
+      step_sum = {candidate_steps[k*STEP_W+STEP_W-1], candidate_steps[k*STEP_W+:STEP_W]} +
+          {stage_data_reg[k*STEP_W+STEP_W-1], stage_data_reg[k*STEP_W+:STEP_W]};
+      merged_steps[k*STEP_W+:STEP_W] = step_sum[STEP_W-1:0];
+      if (step_sum[STEP_W] != step_sum[STEP_W-1]) begin
+        merged_fits = 1'b0;
+      end
+    end
+  end
+
+  assign do_merge  = stage_valid_reg && (|merge_candidate) && merged_fits;
+  assign do_append = stage_valid_reg && !do_merge;
+
+  // stage
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      stage_valid_reg <= 1'b0;
+    end else begin
+      stage_valid_reg <= push;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (push) begin
+      stage_source_reg <= s_source;
+      stage_fsp_reg <= s_fsp;
+      stage_lane_reg <= s_lane;
+      stage_group_reg <= s_group;
+      stage_addr_reg <= s_addr;
+      stage_data_reg <= s_data;
+      stage_touched_reg <= input_touched;
+    end
+  end
+
+  // pointers and flags
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      head_reg <= {PTR_W{1'b0}};
+      tail_reg <= {PTR_W{1'b0}};
+      count_reg <= {(PTR_W + 1) {1'b0}};
+      slot_valid_reg <= {DEPTH{1'b0}};
+      youngest_reg <= {DEPTH{1'b0}};
+    end else begin
+      if (pop) begin
+        head_reg <= head_reg + 1'b1;
+        slot_valid_reg[head_reg] <= 1'b0;
+        youngest_reg[head_reg] <= 1'b0;
+      end
+      if (do_append) begin
+        tail_reg <= tail_reg + 1'b1;
+        slot_valid_reg[tail_reg] <= 1'b1;
+        youngest_reg <= (youngest_reg & ~word_match) | ({{(DEPTH - 1) {1'b0}}, 1'b1} << tail_reg);
+        if (pop) begin
+          youngest_reg[head_reg] <= 1'b0;
+        end
+      end
+      if (do_append && !pop) begin
+        count_reg <= count_reg + 1'b1;
+      end else if (pop && !do_append) begin
+        count_reg <= count_reg - 1'b1;
+      end
+    end
+  end
+
+  // entry contents
+  always @(posedge clk) begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      if (do_merge && merge_candidate[i]) begin
+        entry_data_reg[i][STEPS_W-1:0] <= merged_steps;
+        entry_touched_reg[i] <= entry_touched_reg[i] | stage_touched_reg;
+      end
+    end
+    if (do_append) begin
+      entry_source_reg[tail_reg] <= stage_source_reg;
+      entry_fsp_reg[tail_reg] <= stage_fsp_reg;
+      entry_lane_reg[tail_reg] <= stage_lane_reg;
+      entry_group_reg[tail_reg] <= stage_group_reg;
+      entry_addr_reg[tail_reg] <= stage_addr_reg;
+      entry_data_reg[tail_reg] <= stage_data_reg;
+      entry_touched_reg[tail_reg] <= stage_touched_reg;
+    end
+  end
+
+endmodule
