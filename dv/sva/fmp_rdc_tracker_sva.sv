@@ -1,0 +1,203 @@
+`include "fmp_defs.vh"
+
+module fmp_rdc_tracker_sva #(
+  parameter NUM_LANES = 16
+) (
+  input wire clk,
+  input wire rst_n,
+  input wire cfg_rdc_en,
+  input wire [`FMP_INTERVAL_EXP_W-1:0] cfg_rdc_int_min,
+  input wire [`FMP_INTERVAL_EXP_W-1:0] cfg_rdc_int_max,
+  input wire meas_go,
+  input wire meas_end,
+  input wire meas_served,
+  input wire [`FMP_INTERVAL_EXP_W-1:0] interval_exp,
+  input wire busy,
+  input wire seq_req_valid,
+  input wire [`FMP_SLOT_W-1:0] seq_req_slot,
+  input wire seq_req_rank,
+  input wire [`FMP_OPERAND_W-1:0] seq_req_operand,
+  input wire seq_req_ready,
+  input wire seq_refused,
+  input wire delta_valid,
+  input wire delta_ready,
+  input wire [`FMP_FSP_W-1:0] delta_fsp,
+  input wire [`FMP_LANE_W-1:0] delta_lane,
+  input wire [`FMP_GROUP_SEL_W-1:0] delta_group,
+  input wire [`FMP_DELTA_VEC_W-1:0] delta_step,
+  input wire [NUM_LANES*`FMP_CODES_PER_GROUP-1:0] hold
+);
+
+  localparam CODES = `FMP_CODES_PER_GROUP;
+  localparam NUM_BITS = NUM_LANES * CODES;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // step encoding
+  logic [CODES-1:0] step_legal;
+  logic [CODES-1:0] step_nonzero;
+
+  always_comb begin
+    for (int k = 0; k < CODES; k++) begin
+      step_legal[k] = (delta_step[k*`FMP_DELTA_W+:`FMP_DELTA_W] == 4'b0000) ||
+        (delta_step[k*`FMP_DELTA_W+:`FMP_DELTA_W] == 4'b0001) ||
+        (delta_step[k*`FMP_DELTA_W+:`FMP_DELTA_W] == 4'b1111);
+      step_nonzero[k] = (delta_step[k*`FMP_DELTA_W+:`FMP_DELTA_W] != 4'b0000);
+    end
+  end
+
+  a_step_legal :
+  assert property (delta_valid |-> &step_legal)
+  else $error("delta step other than -1, 0 or +1");
+
+  a_step_nonempty :
+  assert property (delta_valid |-> |step_nonzero)
+  else $error("delta with no step");
+
+  a_delta_group :
+  assert property (delta_valid |-> delta_group == `FMP_GROUP_RD)
+  else $error("delta outside the RD group");
+
+  a_delta_lane :
+  assert property (delta_valid |-> delta_lane < NUM_LANES)
+  else $error("delta for an absent lane");
+
+  // one step per hold: a stepping bit is on hold from its decision, and a
+  // second step for it is illegal until that hold has ended
+  logic [NUM_BITS-1:0] sent_reg;
+  logic [CODES-1:0] lane_hold;
+  logic [CODES-1:0] lane_sent;
+
+  always_comb begin
+    for (int k = 0; k < CODES; k++) begin
+      lane_hold[k] = hold[delta_lane*CODES+k];
+      lane_sent[k] = sent_reg[delta_lane*CODES+k];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sent_reg <= '0;
+    end else begin
+      for (int b = 0; b < NUM_BITS; b++) begin
+        if (!hold[b]) begin
+          sent_reg[b] <= 1'b0;
+        end else if (delta_valid && delta_ready && (delta_lane == b / CODES) &&
+                     step_nonzero[b%CODES]) begin
+          sent_reg[b] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  a_step_held :
+  assert property (delta_valid |-> (step_nonzero & ~lane_hold) == '0)
+  else $error("delta step for a bit that is not held for it");
+
+  a_step_once :
+  assert property (delta_valid |-> (step_nonzero & lane_sent) == '0)
+  else $error("second step for a bit still on hold");
+
+  a_delta_stable :
+  assert property (delta_valid && !delta_ready |=>
+    delta_valid && $stable(delta_fsp) && $stable(delta_lane) && $stable(delta_group) &&
+    $stable(delta_step))
+  else $error("delta changed while waiting for ready");
+
+  // one end per measurement window
+  logic ended_reg;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !meas_go) begin
+      ended_reg <= 1'b0;
+    end else if (meas_end) begin
+      ended_reg <= 1'b1;
+    end
+  end
+
+  a_end_under_go :
+  assert property (meas_end |-> meas_go && !ended_reg)
+  else $error("meas_end outside a window or twice in one");
+
+  a_go_until_end :
+  assert property ($fell(meas_go) |-> ended_reg)
+  else $error("meas_go fell before meas_end");
+
+  a_served_with_end :
+  assert property (meas_served |-> meas_end)
+  else $error("meas_served without meas_end");
+
+  // sequence requests
+  a_req_under_go :
+  assert property (seq_req_valid |-> meas_go && !ended_reg)
+  else $error("sequence request outside a measurement");
+
+  a_req_slot :
+  assert property (seq_req_valid |->
+    seq_req_slot == `FMP_SLOT_RDC_READ && seq_req_operand == '0)
+  else $error("sequence request for a wrong slot or operand");
+
+  a_req_stable :
+  assert property (seq_req_valid && !seq_req_ready && !seq_refused |=>
+    seq_req_valid && $stable(seq_req_rank))
+  else $error("sequence request dropped or changed before an answer");
+
+  // clock request
+  a_busy_delta :
+  assert property (delta_valid |-> busy)
+  else $error("delta pending with busy low");
+
+  a_busy_hold :
+  assert property (|hold |-> busy)
+  else $error("bit on hold with busy low");
+
+  // interval limits
+  a_interval :
+  assert property (cfg_rdc_int_min <= cfg_rdc_int_max |->
+    interval_exp >= cfg_rdc_int_min && interval_exp <= cfg_rdc_int_max)
+  else $error("interval exponent outside its limits");
+
+  // coverage of the main events
+  c_step_up :
+  cover property (delta_valid && delta_ready && delta_step[3:0] == 4'b0001);
+  c_step_down :
+  cover property (delta_valid && delta_ready && delta_step[3:0] == 4'b1111);
+  c_delta_stall :
+  cover property (delta_valid && !delta_ready);
+  c_refused :
+  cover property (seq_req_valid && seq_refused);
+  c_end_unserved :
+  cover property (meas_end && !meas_served && cfg_rdc_en);
+
+endmodule
+
+bind fmp_rdc_tracker fmp_rdc_tracker_sva #(
+  .NUM_LANES(NUM_LANES)
+) u_rdc_tracker_sva (
+  .clk(clk),
+  .rst_n(rst_n),
+  .cfg_rdc_en(cfg_rdc_en),
+  .cfg_rdc_int_min(cfg_rdc_int_min),
+  .cfg_rdc_int_max(cfg_rdc_int_max),
+  .meas_go(meas_go),
+  .meas_end(meas_end),
+  .meas_served(meas_served),
+  .interval_exp(interval_exp),
+  .busy(busy),
+  .seq_req_valid(seq_req_valid),
+  .seq_req_slot(seq_req_slot),
+  .seq_req_rank(seq_req_rank),
+  .seq_req_operand(seq_req_operand),
+  .seq_req_ready(seq_req_ready),
+  .seq_refused(seq_refused),
+  .delta_valid(delta_valid),
+  .delta_ready(delta_ready),
+  .delta_fsp(delta_fsp),
+  .delta_lane(delta_lane),
+  .delta_group(delta_group),
+  .delta_step(delta_step),
+  .hold(hold)
+);

@@ -1,0 +1,6 @@
++incdir+../../../rtl
+../../../rtl/fmp_clock_gate.v
+../../../rtl/fmp_rdc_sample.v
+../../../rtl/fmp_rdc_tracker.v
+../../sva/fmp_rdc_tracker_sva.sv
+tb_rdc_tracker.sv
