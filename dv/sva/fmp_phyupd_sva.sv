@@ -161,9 +161,9 @@ module fmp_phyupd_sva (
                    && mstr_high_q == mstr_resp_limit - 1'b1 |=> mstr_timeout);
 
   a_upd_timeout_exact :
-  assert property (upd_timeout |-> $past(upd_high_q) == upd_resp_limit);
+  assert property (upd_timeout |-> $past(upd_high_q) + 1'b1 == upd_resp_limit);
   a_mstr_timeout_exact :
-  assert property (mstr_timeout |-> $past(mstr_high_q) == mstr_resp_limit);
+  assert property (mstr_timeout |-> $past(mstr_high_q) + 1'b1 == mstr_resp_limit);
   a_upd_resp_held :
   assert property (dfi_phyupd_req && !dfi_phyupd_ack && !upd_acked_q && !win_release
                    && upd_high_q + 1'b1 < upd_resp_limit |=> dfi_phyupd_req);
