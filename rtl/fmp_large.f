@@ -11,4 +11,5 @@ fmp_code_file.v
 fmp_cmd_inject.v
 fmp_rdc_tracker.v
 fmp_rdc_sample.v
+fmp_delta_queue.v
 fmp_top.v

@@ -1,0 +1,152 @@
+module fmp_cmd_inject_sva #(
+    parameter int NUM_CHANNELS = 4,
+    parameter int NUM_REQ = 3,
+    parameter int TAG_DEPTH = 16,
+    parameter int TAG_ADDR_W = 4,
+    parameter int TAG_W = 21,
+    parameter int CYCLE_W = 10,
+    parameter int TOL_W = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic meas_grant,
+    input logic inj_busy,
+    input logic [NUM_REQ-1:0] seq_req_valid,
+    input logic [NUM_REQ-1:0] seq_req_ready,
+    input logic [NUM_REQ-1:0] seq_refused,
+    input logic [NUM_REQ-1:0] seq_done,
+    input logic [NUM_REQ-1:0] seq_ok,
+    input logic [NUM_CHANNELS-1:0] m_cmd_valid,
+    input logic [NUM_CHANNELS-1:0] m_cmd_wrdata_valid,
+    input logic [NUM_CHANNELS-1:0] s_rd_valid,
+    input logic [NUM_CHANNELS-1:0] ret_valid,
+    input logic ind_valid,
+    input logic ind_cmd_done,
+    input logic [TOL_W-1:0] cfg_read_tolerance,
+    input logic [CYCLE_W-1:0] cycle,
+    input logic [TAG_DEPTH*TAG_W-1:0] tag_store,
+    input logic [TAG_ADDR_W-1:0] wr_ptr,
+    input logic [NUM_CHANNELS*TAG_ADDR_W-1:0] rd_ptr,
+    input logic [NUM_CHANNELS*(TAG_ADDR_W+1)-1:0] count,
+    input logic [NUM_CHANNELS-1:0] channel_flush
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // sequences started and not yet done
+  int outstanding;
+  logic [NUM_REQ-1:0] owner;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= 0;
+      owner <= '0;
+    end else begin
+      outstanding <= outstanding + int'(|seq_req_ready) - int'(|seq_done);
+      if (|seq_req_ready) begin
+        owner <= seq_req_ready;
+      end
+    end
+  end
+
+  a_one_sequence :
+  assert property (outstanding <= 1 && outstanding >= 0);
+  a_start_idle :
+  assert property (|seq_req_ready |-> outstanding == 0 && !$past(inj_busy));
+  a_done_owner :
+  assert property (|seq_done |-> outstanding == 1 && seq_done == owner);
+  a_done_eventually :
+  assert property (|seq_req_ready |=> s_eventually (|seq_done));
+  a_ok_with_done :
+  assert property ((seq_ok & ~seq_done) == '0);
+  a_ready_onehot :
+  assert property ($onehot0(seq_req_ready) && $onehot0(seq_refused));
+  a_answer_requested :
+  assert property (((seq_req_ready | seq_refused) & ~seq_req_valid) == '0);
+  a_ready_or_refused :
+  assert property (!(|seq_req_ready && |seq_refused));
+  a_refused_silent :
+  assert property (|seq_refused |-> !inj_busy && m_cmd_valid == '0);
+  a_refused_no_start :
+  assert property (|seq_refused |=> !inj_busy);
+
+  // command port
+  a_cmd_in_sequence :
+  assert property (|m_cmd_valid |-> inj_busy && meas_grant && outstanding == 1);
+  a_wrdata_with_cmd :
+  assert property ((m_cmd_wrdata_valid & ~m_cmd_valid) == '0);
+  a_busy_with_sequence :
+  assert property (inj_busy == (|seq_req_ready || (outstanding == 1 && !(|seq_done))));
+
+  // indirect access
+  a_ind_done_requested :
+  assert property (ind_cmd_done |-> ind_valid);
+  a_ind_done_pulse :
+  assert property (ind_cmd_done |=> !ind_cmd_done);
+
+  // tag queues
+  genvar ch;
+  generate
+    for (ch = 0; ch < NUM_CHANNELS; ch++) begin : g_channel
+      logic [TAG_ADDR_W:0] depth;
+      logic [TAG_ADDR_W-1:0] head;
+      logic [TAG_W-1:0] head_tag;
+      logic signed [CYCLE_W-1:0] offset;
+      logic in_window;
+
+      assign depth = count[ch*(TAG_ADDR_W+1)+:TAG_ADDR_W+1];
+      assign head = rd_ptr[ch*TAG_ADDR_W+:TAG_ADDR_W];
+      assign head_tag = tag_store[head*TAG_W+:TAG_W];
+      assign offset = cycle - head_tag[CYCLE_W-1:0];
+      assign in_window = (depth != 0) && (offset <= $signed(
+          {1'b0, cfg_read_tolerance}
+      )) && (offset >= -$signed(
+          {1'b0, cfg_read_tolerance}
+      ));
+
+      a_count_bound :
+      assert property (depth <= TAG_DEPTH);
+      a_pointers :
+      assert property (TAG_ADDR_W'(head + depth) == wr_ptr);
+      a_ret_in_window :
+      assert property (ret_valid[ch] |-> $past(s_rd_valid[ch] && in_window));
+      a_ret_busy :
+      assert property (ret_valid[ch] |-> $past(inj_busy));
+      a_flush_empties :
+      assert property (channel_flush[ch] |=> depth == 0);
+      a_tags_in_sequence :
+      assert property (depth != 0 |-> inj_busy);
+    end
+  endgenerate
+
+endmodule
+
+bind fmp_cmd_inject fmp_cmd_inject_sva #(
+    .NUM_CHANNELS(NUM_CHANNELS)
+) u_fmp_cmd_inject_sva (
+    .clk(clk),
+    .rst_n(rst_n),
+    .meas_grant(meas_grant),
+    .inj_busy(inj_busy),
+    .seq_req_valid(seq_req_valid),
+    .seq_req_ready(seq_req_ready),
+    .seq_refused(seq_refused),
+    .seq_done(seq_done),
+    .seq_ok(seq_ok),
+    .m_cmd_valid(m_cmd_valid),
+    .m_cmd_wrdata_valid(m_cmd_wrdata_valid),
+    .s_rd_valid(s_rd_valid),
+    .ret_valid(ret_valid),
+    .ind_valid(ind_valid),
+    .ind_cmd_done(ind_cmd_done),
+    .cfg_read_tolerance(cfg_read_tolerance),
+    .cycle(u_read_tags.cycle_reg),
+    .tag_store(u_read_tags.tag_store_reg),
+    .wr_ptr(u_read_tags.wr_ptr_reg),
+    .rd_ptr(u_read_tags.rd_ptr_reg),
+    .count(u_read_tags.count_reg),
+    .channel_flush(u_read_tags.channel_flush)
+);

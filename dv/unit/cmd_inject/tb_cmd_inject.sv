@@ -1,0 +1,1083 @@
+`timescale 1ns / 1ps
+`include "fmp_defs.vh"
+
+module tb_cmd_inject;
+
+  localparam int NUM_CHANNELS = `FMP_DEFAULT_CHANNELS;
+  localparam int NUM_RANKS = `FMP_DEFAULT_RANKS;
+  localparam int NUM_REQ = `FMP_NUM_REQ;
+  localparam int ENTRY_W = `FMP_ENTRY_W;
+  localparam int RD_W = `FMP_RD_W;
+  localparam int TAG_DEPTH = `FMP_TAG_DEPTH;
+  localparam logic [7:0] READ_OP = 8'hA5;
+  localparam int START_LATENCY = 3;
+
+  // faults of the dram model
+  localparam int FAULT_NONE = 0;
+  localparam int FAULT_DROP = 1;
+  localparam int FAULT_DELAY = 2;
+  localparam int FAULT_DUPLICATE = 3;
+  localparam int FAULT_EARLY = 4;
+
+  logic clk = 1'b0;
+  always #1.39 clk = ~clk;
+
+  logic rst_n;
+  logic [NUM_CHANNELS-1:0] cfg_ch_en;
+  logic [`FMP_NUM_SLOTS*`FMP_CMDTAB_ADDR_W-1:0] cfg_slot_start;
+  logic [`FMP_NUM_SLOTS*`FMP_SEQ_LEN_W-1:0] cfg_slot_len;
+  logic [63:0] cfg_rank_mask;
+  logic [63:0] cfg_rank0_sel;
+  logic [63:0] cfg_rank1_sel;
+  logic [63:0] cfg_operand_mask;
+  logic [5:0] cfg_operand_shift;
+  logic [63:0] cfg_refresh_match;
+  logic [63:0] cfg_refresh_mask;
+  logic [`FMP_READ_LAT_W-1:0] cfg_read_latency;
+  logic [`FMP_READ_TOL_W-1:0] cfg_read_tolerance;
+  logic [`FMP_FSP_W-1:0] cur_fsp;
+  logic ind_valid;
+  logic ind_write;
+  logic [`FMP_IND_TARGET_W-1:0] ind_target;
+  logic [`FMP_IND_INDEX_W-1:0] ind_index;
+  logic [`FMP_IND_DATA_W-1:0] ind_wdata;
+  logic ind_cmd_done;
+  logic [`FMP_IND_DATA_W-1:0] ind_cmd_rdata;
+  logic meas_grant;
+  logic [`FMP_BUDGET_W-1:0] win_budget;
+  logic inj_busy;
+  logic refresh_seen;
+  logic [NUM_REQ-1:0] seq_req_valid;
+  logic [NUM_REQ*`FMP_SLOT_W-1:0] seq_req_slot;
+  logic [NUM_REQ-1:0] seq_req_rank;
+  logic [NUM_REQ*`FMP_OPERAND_W-1:0] seq_req_operand;
+  logic [NUM_REQ-1:0] seq_req_ready;
+  logic [NUM_REQ-1:0] seq_done;
+  logic [NUM_REQ-1:0] seq_ok;
+  logic [NUM_REQ-1:0] seq_refused;
+  logic [NUM_CHANNELS-1:0] ret_valid;
+  logic [NUM_CHANNELS*`FMP_REQ_W-1:0] ret_req;
+  logic [NUM_CHANNELS-1:0] ret_rank;
+  logic [NUM_CHANNELS*`FMP_KIND_W-1:0] ret_kind;
+  logic [NUM_CHANNELS*`FMP_FSP_W-1:0] ret_fsp;
+  logic [NUM_CHANNELS*RD_W-1:0] ret_center;
+  logic [NUM_CHANNELS*RD_W-1:0] ret_early;
+  logic [NUM_CHANNELS*RD_W-1:0] ret_late;
+  logic [NUM_CHANNELS*RD_W-1:0] ret_expected;
+  logic err_rd_return;
+  logic err_seq_overrun;
+  logic [NUM_CHANNELS-1:0] m_cmd_valid;
+  logic [NUM_CHANNELS*64-1:0] m_cmd_data;
+  logic [NUM_CHANNELS-1:0] m_cmd_wrdata_valid;
+  logic [NUM_CHANNELS*72-1:0] m_cmd_wrdata;
+  logic [NUM_CHANNELS-1:0] s_mon_valid;
+  logic [NUM_CHANNELS*64-1:0] s_mon_data;
+  logic [NUM_CHANNELS-1:0] s_rd_valid;
+  logic [NUM_CHANNELS*RD_W-1:0] s_rd_center;
+  logic [NUM_CHANNELS*RD_W-1:0] s_rd_early;
+  logic [NUM_CHANNELS*RD_W-1:0] s_rd_late;
+
+  fmp_cmd_inject #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_RANKS(NUM_RANKS)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_ch_en(cfg_ch_en),
+      .cfg_slot_start(cfg_slot_start),
+      .cfg_slot_len(cfg_slot_len),
+      .cfg_rank_mask(cfg_rank_mask),
+      .cfg_rank0_sel(cfg_rank0_sel),
+      .cfg_rank1_sel(cfg_rank1_sel),
+      .cfg_operand_mask(cfg_operand_mask),
+      .cfg_operand_shift(cfg_operand_shift),
+      .cfg_refresh_match(cfg_refresh_match),
+      .cfg_refresh_mask(cfg_refresh_mask),
+      .cfg_read_latency(cfg_read_latency),
+      .cfg_read_tolerance(cfg_read_tolerance),
+      .cur_fsp(cur_fsp),
+      .ind_valid(ind_valid),
+      .ind_write(ind_write),
+      .ind_target(ind_target),
+      .ind_index(ind_index),
+      .ind_wdata(ind_wdata),
+      .ind_cmd_done(ind_cmd_done),
+      .ind_cmd_rdata(ind_cmd_rdata),
+      .meas_grant(meas_grant),
+      .win_budget(win_budget),
+      .inj_busy(inj_busy),
+      .refresh_seen(refresh_seen),
+      .seq_req_valid(seq_req_valid),
+      .seq_req_slot(seq_req_slot),
+      .seq_req_rank(seq_req_rank),
+      .seq_req_operand(seq_req_operand),
+      .seq_req_ready(seq_req_ready),
+      .seq_done(seq_done),
+      .seq_ok(seq_ok),
+      .seq_refused(seq_refused),
+      .ret_valid(ret_valid),
+      .ret_req(ret_req),
+      .ret_rank(ret_rank),
+      .ret_kind(ret_kind),
+      .ret_fsp(ret_fsp),
+      .ret_center(ret_center),
+      .ret_early(ret_early),
+      .ret_late(ret_late),
+      .ret_expected(ret_expected),
+      .err_rd_return(err_rd_return),
+      .err_seq_overrun(err_seq_overrun),
+      .m_cmd_valid(m_cmd_valid),
+      .m_cmd_data(m_cmd_data),
+      .m_cmd_wrdata_valid(m_cmd_wrdata_valid),
+      .m_cmd_wrdata(m_cmd_wrdata),
+      .s_mon_valid(s_mon_valid),
+      .s_mon_data(s_mon_data),
+      .s_rd_valid(s_rd_valid),
+      .s_rd_center(s_rd_center),
+      .s_rd_early(s_rd_early),
+      .s_rd_late(s_rd_late)
+  );
+
+  int errors = 0;
+  int now = 0;
+
+  task automatic fail(input string message);
+    errors++;
+    $error("cycle %0d: %s", now, message);
+  endtask
+
+  // table and pattern contents as written
+  logic [ENTRY_W-1:0] table_model[256];
+  logic [71:0] pattern_model[16];
+
+  function automatic logic [ENTRY_W-1:0] make_entry(
+      input logic [63:0] word, input int wait_count, input bit last, input bit write,
+      input bit capture, input int pat, input bit rank_insert, input bit operand_insert,
+      input int kind);
+    logic [ENTRY_W-1:0] entry;
+    entry = '0;
+    entry[`FMP_ENTRY_CMD_LSB+:64] = word;
+    entry[`FMP_ENTRY_WAIT_LSB+:`FMP_ENTRY_WAIT_W] = 8'(wait_count);
+    entry[`FMP_ENTRY_LAST] = last;
+    entry[`FMP_ENTRY_WRITE] = write;
+    entry[`FMP_ENTRY_CAPTURE] = capture;
+    entry[`FMP_ENTRY_PAT_LSB+:4] = 4'(pat);
+    entry[`FMP_ENTRY_RANK_INS] = rank_insert;
+    entry[`FMP_ENTRY_OPERAND_INS] = operand_insert;
+    entry[`FMP_ENTRY_KIND_LSB+:2] = 2'(kind);
+    return entry;
+  endfunction
+
+  function automatic logic [63:0] inserted_word(input logic [ENTRY_W-1:0] entry, input bit rank,
+                                                input logic [15:0] operand);
+    logic [63:0] word;
+    word = entry[63:0];
+    if (entry[`FMP_ENTRY_RANK_INS]) begin
+      word = (word & ~cfg_rank_mask) | ((rank ? cfg_rank1_sel : cfg_rank0_sel) & cfg_rank_mask);
+    end
+    if (entry[`FMP_ENTRY_OPERAND_INS]) begin
+      word = (word & ~cfg_operand_mask) | ((64'(operand) << cfg_operand_shift) & cfg_operand_mask);
+    end
+    return word;
+  endfunction
+
+  // read data the dram model returns for a command word on a channel
+  function automatic logic [3*RD_W-1:0] read_data(input logic [63:0] word, input int ch);
+    logic [RD_W-1:0] center;
+    center = {word[7:0] ^ 8'(ch), word};
+    return {~center, {word, word[15:8]} ^ 72'h5a_5a5a_5a5a_5a5a_5a5a, center};
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // dram model: reads answer after cfg_read_latency plus the channel's offset, with faults
+
+  int dram_offset[NUM_CHANNELS];
+  int fault_kind[NUM_CHANNELS];
+  int fault_amount[NUM_CHANNELS];
+  int fault_reads[NUM_CHANNELS];
+  logic [3*RD_W-1:0] dram_schedule[NUM_CHANNELS][int];
+  int returns_driven = 0;
+
+  task automatic dram_command(input int ch, input logic [63:0] word);
+    int at;
+    int kind;
+    if (word[7:0] != READ_OP) return;
+    at   = now + int'(cfg_read_latency) + dram_offset[ch];
+    kind = FAULT_NONE;
+    if (fault_reads[ch] > 0) begin
+      kind = fault_kind[ch];
+      fault_reads[ch]--;
+    end
+    case (kind)
+      FAULT_DROP: return;
+      FAULT_DELAY: at += fault_amount[ch];
+      FAULT_EARLY: at -= fault_amount[ch];
+      default: ;
+    endcase
+    if (at <= now) at = now + 1;
+    dram_schedule[ch][at] = read_data(word, ch);
+    if (kind == FAULT_DUPLICATE) dram_schedule[ch][at+fault_amount[ch]] = read_data(word, ch);
+  endtask
+
+  always @(posedge clk) begin
+    // inputs change just after the edge, the model samples on the falling edge
+    #0.2;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      if (dram_schedule[ch].exists(now + 1)) begin
+        s_rd_valid[ch] = 1'b1;
+        s_rd_center[ch*RD_W+:RD_W] = dram_schedule[ch][now+1][0+:RD_W];
+        s_rd_early[ch*RD_W+:RD_W] = dram_schedule[ch][now+1][RD_W+:RD_W];
+        s_rd_late[ch*RD_W+:RD_W] = dram_schedule[ch][now+1][2*RD_W+:RD_W];
+        dram_schedule[ch].delete(now + 1);
+        returns_driven++;
+      end else begin
+        s_rd_valid[ch] = 1'b0;
+        s_rd_center[ch*RD_W+:RD_W] = {$urandom, $urandom, $urandom};
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // reference model of sequences and tags, stepped on each falling side
+
+  typedef struct packed {
+    logic [1:0] req;
+    logic rank;
+    logic [1:0] kind;
+    logic [1:0] fsp;
+    logic [3:0] pat;
+    int expected;
+    logic [63:0] word;
+  } tag_t;
+
+  tag_t tag_queue[NUM_CHANNELS][$];
+
+  // sequence in progress
+  bit model_active = 0;
+  bit model_aborted = 0;
+  bit model_failed = 0;
+  bit model_last_done = 0;
+  int model_start = 0;
+  int model_len = 0;
+  int model_owner = 0;
+  bit model_rank = 0;
+  logic [15:0] model_operand = '0;
+  logic [1:0] model_fsp = '0;
+  logic [ENTRY_W-1:0] model_entries[$];
+  int model_index = 0;
+  int model_prev_cmd = 0;
+  int model_prev_wait = 0;
+  bit model_stalled = 0;
+
+  // expectations for the next cycle
+  bit [NUM_CHANNELS-1:0] expect_ret = '0;
+  tag_t expect_ret_tag[NUM_CHANNELS];
+  logic [3*RD_W-1:0] expect_ret_data[NUM_CHANNELS];
+  bit expect_err_rd = 0;
+  bit expect_overrun = 0;
+  bit [NUM_REQ-1:0] expect_ready = '0;
+  bit [NUM_REQ-1:0] expect_refused = '0;
+  bit [NUM_REQ-1:0] expect_done = '0;
+  bit [NUM_REQ-1:0] expect_ok = '0;
+  bit expect_refresh = 0;
+
+  // counters the tests read
+  int count_err_rd = 0;
+  int count_overrun = 0;
+  int count_ret = 0;
+  int count_cmd = 0;
+  int count_refresh = 0;
+  int count_refused = 0;
+  int count_stall = 0;
+  bit check_routing = 1;
+
+  function automatic bit all_queues_empty();
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      if (tag_queue[ch].size() != 0) return 0;
+    end
+    return 1;
+  endfunction
+
+  function automatic int deepest_queue();
+    int deepest = 0;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      if (tag_queue[ch].size() > deepest) deepest = tag_queue[ch].size();
+    end
+    return deepest;
+  endfunction
+
+  task automatic model_start_sequence(input int owner);
+    int slot;
+    int index;
+    slot = int'(seq_req_slot[owner*`FMP_SLOT_W+:`FMP_SLOT_W]);
+    model_active = 1;
+    model_aborted = 0;
+    model_failed = 0;
+    model_last_done = 0;
+    model_start = now;
+    model_len = int'(cfg_slot_len[slot*16+:16]);
+    model_owner = owner;
+    model_rank = (NUM_RANKS > 1) ? seq_req_rank[owner] : 1'b0;
+    model_operand = seq_req_operand[owner*16+:16];
+    model_fsp = cur_fsp;
+    model_entries.delete();
+    index = int'(cfg_slot_start[slot*8+:8]);
+    for (int n = 0; n < 256; n++) begin
+      model_entries.push_back(table_model[(index+n)%256]);
+      if (table_model[(index+n)%256][`FMP_ENTRY_LAST]) break;
+    end
+    model_index   = 0;
+    model_stalled = 0;
+  endtask
+
+  task automatic model_step();
+    bit abort_now;
+    bit finish_now;
+    bit consider;
+    bit capture;
+    bit [NUM_CHANNELS-1:0] flush;
+    bit any_error;
+    logic [ENTRY_W-1:0] entry;
+    tag_t tag;
+    int pick;
+    int slot;
+    int len;
+
+    // outputs due this cycle
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      if (ret_valid[ch] !== expect_ret[ch]) begin
+        fail($sformatf("channel %0d ret_valid %b, expected %b", ch, ret_valid[ch], expect_ret[ch]));
+      end else if (expect_ret[ch]) begin
+        count_ret++;
+        if (ret_req[ch*2+:2] !== expect_ret_tag[ch].req || ret_rank[ch] !== expect_ret_tag[ch].rank ||
+            ret_kind[ch*2+:2] !== expect_ret_tag[ch].kind || ret_fsp[ch*2+:2] !== expect_ret_tag[ch].fsp)
+          fail($sformatf("channel %0d return tag fields", ch));
+        if ({ret_late[ch*RD_W+:RD_W], ret_early[ch*RD_W+:RD_W], ret_center[ch*RD_W+:RD_W]} !==
+            expect_ret_data[ch])
+          fail($sformatf("channel %0d return samples", ch));
+        if (ret_expected[ch*RD_W+:RD_W] !== pattern_model[expect_ret_tag[ch].pat])
+          fail($sformatf("channel %0d expected pattern", ch));
+        if (check_routing && expect_ret_data[ch] !== read_data(expect_ret_tag[ch].word, ch))
+          fail($sformatf("channel %0d return routed to the wrong capture", ch));
+      end
+    end
+    if (err_rd_return !== expect_err_rd) fail($sformatf("err_rd_return %b", err_rd_return));
+    if (err_seq_overrun !== expect_overrun) fail($sformatf("err_seq_overrun %b", err_seq_overrun));
+    if (seq_req_ready !== expect_ready)
+      fail($sformatf("seq_req_ready %b, expected %b", seq_req_ready, expect_ready));
+    if (seq_refused !== expect_refused)
+      fail($sformatf("seq_refused %b, expected %b", seq_refused, expect_refused));
+    if (seq_done !== expect_done)
+      fail($sformatf("seq_done %b, expected %b", seq_done, expect_done));
+    if (seq_ok !== expect_ok) fail($sformatf("seq_ok %b, expected %b", seq_ok, expect_ok));
+    if (refresh_seen !== expect_refresh) fail($sformatf("refresh_seen %b", refresh_seen));
+    count_err_rd += int'(err_rd_return);
+    count_overrun += int'(err_seq_overrun);
+    count_refresh += int'(refresh_seen);
+    count_refused += int'(|seq_refused);
+
+    // start
+    if (|seq_req_ready) begin
+      for (int r = 0; r < NUM_REQ; r++) if (seq_req_ready[r]) model_start_sequence(r);
+    end
+
+    // completion, then overrun and grant loss
+    consider = meas_grant && !model_active && !(|seq_req_ready) && !(|seq_refused);
+    finish_now = 0;
+    abort_now = 0;
+    expect_done = '0;
+    expect_ok = '0;
+    if (model_active && (model_last_done || model_aborted) && all_queues_empty()) begin
+      finish_now = 1;
+      expect_done[model_owner] = 1'b1;
+      expect_ok[model_owner] = !model_failed;
+    end else if (model_active && !model_aborted) begin
+      if (now == model_start + model_len) abort_now = 1;
+      if (!meas_grant && !model_last_done) abort_now = 1;
+    end
+
+    // command port
+    capture = 0;
+    entry   = '0;
+    if (m_cmd_valid != '0) begin
+      count_cmd++;
+      if (!model_active || model_aborted || model_index >= model_entries.size()) begin
+        fail("command outside a sequence");
+      end else begin
+        entry = model_entries[model_index];
+        if (m_cmd_valid !== cfg_ch_en) fail($sformatf("command on channels %b", m_cmd_valid));
+        for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+          if (!cfg_ch_en[ch]) continue;
+          if (m_cmd_data[ch*64+:64] !== inserted_word(entry, model_rank, model_operand))
+            fail($sformatf(
+                 "channel %0d entry %0d word %h, expected %h",
+                 ch,
+                 model_index,
+                 m_cmd_data[ch*64+:64],
+                 inserted_word(
+                     entry, model_rank, model_operand
+                 )
+                 ));
+          if (m_cmd_wrdata_valid[ch] !== entry[`FMP_ENTRY_WRITE])
+            fail($sformatf("channel %0d write data valid", ch));
+          else if (entry[`FMP_ENTRY_WRITE] &&
+                   m_cmd_wrdata[ch*72+:72] !== pattern_model[entry[`FMP_ENTRY_PAT_LSB+:4]])
+            fail($sformatf("channel %0d write data", ch));
+          dram_command(ch, m_cmd_data[ch*64+:64]);
+        end
+        if (model_index == 0) begin
+          if (now != model_start + START_LATENCY)
+            fail($sformatf("first entry at +%0d", now - model_start));
+        end else if (model_stalled) begin
+          if (now < model_prev_cmd + model_prev_wait + 1) fail("entry issued before its wait");
+          if (now != model_prev_cmd + model_prev_wait + 1) count_stall++;
+        end else if (now != model_prev_cmd + model_prev_wait + 1) begin
+          fail($sformatf(
+               "entry %0d gap %0d, wait %0d", model_index, now - model_prev_cmd, model_prev_wait));
+        end
+        model_prev_cmd  = now;
+        model_prev_wait = int'(entry[`FMP_ENTRY_WAIT_LSB+:8]);
+        model_index++;
+        if (entry[`FMP_ENTRY_LAST]) model_last_done = 1;
+        capture = entry[`FMP_ENTRY_CAPTURE];
+      end
+    end else if (m_cmd_wrdata_valid != '0) begin
+      fail("write data without a command");
+    end else if (model_active && !model_aborted && !abort_now && !model_last_done &&
+                 model_index > 0 && !model_stalled &&
+                 now > model_prev_cmd + model_prev_wait + 1) begin
+      fail($sformatf("entry %0d missing", model_index));
+    end else if (model_active && !model_aborted && !abort_now && model_index == 0 &&
+                 now > model_start + START_LATENCY) begin
+      fail("first entry missing");
+    end
+    // a full tag queue may hold the next entry back
+    model_stalled = (deepest_queue() >= TAG_DEPTH - 2);
+
+    // returns
+    expect_ret = '0;
+    any_error = 0;
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      bit head_valid;
+      bit late;
+      bit in_window;
+      head_valid = tag_queue[ch].size() != 0;
+      late = head_valid && (now > tag_queue[ch][0].expected + int'(cfg_read_tolerance));
+      in_window = head_valid && !late && (now >= tag_queue[ch][0].expected - int'(cfg_read_tolerance));
+      flush[ch] = abort_now;
+      if (late || (s_rd_valid[ch] && !in_window)) begin
+        any_error = 1;
+        flush[ch] = 1;
+      end else if (s_rd_valid[ch] && !abort_now) begin
+        expect_ret[ch] = 1;
+        expect_ret_tag[ch] = tag_queue[ch].pop_front();
+        expect_ret_data[ch] = {
+          s_rd_late[ch*RD_W+:RD_W], s_rd_early[ch*RD_W+:RD_W], s_rd_center[ch*RD_W+:RD_W]
+        };
+      end
+      if (capture && cfg_ch_en[ch]) begin
+        tag.req = 2'(model_owner);
+        tag.rank = model_rank;
+        tag.kind = entry[`FMP_ENTRY_KIND_LSB+:2];
+        tag.fsp = model_fsp;
+        tag.pat = entry[`FMP_ENTRY_PAT_LSB+:4];
+        tag.expected = now + int'(cfg_read_latency);
+        tag.word = inserted_word(entry, model_rank, model_operand);
+        if (flush[ch]) model_failed = 1;
+        else tag_queue[ch].push_back(tag);
+      end
+      if (flush[ch]) begin
+        if (tag_queue[ch].size() != 0) model_failed = 1;
+        tag_queue[ch].delete();
+      end
+    end
+    expect_err_rd  = any_error;
+    expect_overrun = abort_now;
+    if (abort_now) begin
+      model_aborted = 1;
+      model_failed  = 1;
+    end
+    if (finish_now) model_active = 0;
+
+    // arbitration for the next cycle
+    expect_ready   = '0;
+    expect_refused = '0;
+    if (consider && (seq_req_valid != '0)) begin
+      pick = 0;
+      while (!seq_req_valid[pick]) pick++;
+      slot = int'(seq_req_slot[pick*`FMP_SLOT_W+:`FMP_SLOT_W]);
+      len  = int'(cfg_slot_len[slot*16+:16]);
+      if (len == 0 || len > int'(win_budget)) expect_refused[pick] = 1'b1;
+      else expect_ready[pick] = 1'b1;
+    end
+
+    // refresh detection
+    expect_refresh = 0;
+    if (cfg_refresh_mask != '0) begin
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        if (s_mon_valid[ch] && (((s_mon_data[ch*64+:64] ^ cfg_refresh_match) & cfg_refresh_mask) == '0))
+          expect_refresh = 1;
+      end
+    end
+  endtask
+
+  always @(negedge clk) begin
+    now++;
+    if (rst_n) model_step();
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // drivers
+
+  task automatic step();
+    @(posedge clk);
+    #0.2;
+  endtask
+
+  task automatic idle_cycles(input int cycles);
+    repeat (cycles) step();
+  endtask
+
+  task automatic ind_access(input bit write, input logic [3:0] target, input int index,
+                            input logic [95:0] data, output logic [95:0] rdata);
+    int waited = 0;
+    ind_valid  = 1'b1;
+    ind_write  = write;
+    ind_target = target;
+    ind_index  = 12'(index);
+    ind_wdata  = data;
+    do begin
+      step();
+      waited++;
+    end while (!ind_cmd_done && waited < 400);
+    if (!ind_cmd_done) fail("indirect access never answered");
+    rdata = ind_cmd_rdata;
+    step();
+    ind_valid = 1'b0;
+    ind_wdata = {$urandom, $urandom, $urandom};
+  endtask
+
+  task automatic write_entry(input int index, input logic [ENTRY_W-1:0] entry);
+    logic [95:0] rdata;
+    ind_access(1, `FMP_IND_CMDTAB, index, {$urandom, entry}, rdata);
+    table_model[index] = entry;
+  endtask
+
+  task automatic write_pattern(input int index, input logic [71:0] pattern);
+    logic [95:0] rdata;
+    ind_access(1, `FMP_IND_PATTERN, index, {$urandom, pattern}, rdata);
+    pattern_model[index] = pattern;
+  endtask
+
+  task automatic set_slot(input int slot, input int start, input int len);
+    cfg_slot_start[slot*8+:8] = 8'(start);
+    cfg_slot_len[slot*16+:16] = 16'(len);
+  endtask
+
+  // one request, held until it is answered
+  task automatic request(input int r, input int slot, input bit rank, input int operand,
+                         output bit started);
+    int waited = 0;
+    seq_req_valid[r] = 1'b1;
+    seq_req_slot[r*4+:4] = 4'(slot);
+    seq_req_rank[r] = rank;
+    seq_req_operand[r*16+:16] = 16'(operand);
+    do begin
+      step();
+      waited++;
+    end while (!seq_req_ready[r] && !seq_refused[r] && waited < 20000);
+    if (!seq_req_ready[r] && !seq_refused[r]) fail("request never answered");
+    started = seq_req_ready[r];
+    step();
+    seq_req_valid[r] = 1'b0;
+  endtask
+
+  task automatic wait_done(input int r, output bit ok);
+    int waited = 0;
+    do begin
+      step();
+      waited++;
+    end while (!seq_done[r] && waited < 20000);
+    if (!seq_done[r]) fail("sequence never done");
+    ok = seq_ok[r];
+  endtask
+
+  task automatic run_sequence(input int r, input int slot, input bit rank, input int operand,
+                              output bit started, output bit ok);
+    ok = 0;
+    request(r, slot, rank, operand, started);
+    if (started) wait_done(r, ok);
+  endtask
+
+  task automatic wait_quiet(input int cycles);
+    int waited = 0;
+    while ((inj_busy || dram_pending()) && waited < 20000) begin
+      step();
+      waited++;
+    end
+    idle_cycles(cycles);
+  endtask
+
+  function automatic bit dram_pending();
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) if (dram_schedule[ch].num() != 0) return 1;
+    return 0;
+  endfunction
+
+  task automatic clear_faults();
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      fault_kind[ch]   = FAULT_NONE;
+      fault_amount[ch] = 0;
+      fault_reads[ch]  = 0;
+      dram_offset[ch]  = 0;
+    end
+  endtask
+
+  task automatic expect_true(input bit condition, input string message);
+    if (!condition) fail(message);
+  endtask
+
+  function automatic logic [63:0] random_word(input bit is_read);
+    logic [63:0] word;
+    word = {$urandom, $urandom};
+    if (is_read) word[7:0] = READ_OP;
+    else if (word[7:0] == READ_OP) word[7:0] = 8'h00;
+    return word;
+  endfunction
+
+  // ---------------------------------------------------------------------------------------------
+  // tests
+
+  // sequence of slot 0: plain, write, three captures and a closing entry
+  task automatic load_basic_sequence();
+    write_entry(0, make_entry(64'h1111_2222_3333_4400, 0, 0, 0, 0, 0, 1, 0, 0));
+    write_entry(1, make_entry(64'h0123_4567_89ab_cd01, 2, 0, 1, 0, 3, 0, 1, 0));
+    write_entry(2, make_entry(
+                {56'h00_0000_0000_0101, READ_OP}, 0, 0, 0, 1, 3, 1, 0, `FMP_KIND_PATTERN));
+    write_entry(3, make_entry(
+                {56'h00_0000_0000_0202, READ_OP}, 0, 0, 0, 1, 5, 0, 0, `FMP_KIND_PATTERN));
+    write_entry(4, make_entry(
+                {56'hff_ffff_ffff_0303, READ_OP}, 1, 0, 0, 1, 0, 1, 1, `FMP_KIND_MODE_REG));
+    write_entry(5, make_entry(64'h0000_0000_0000_0055, 3, 1, 0, 0, 0, 0, 0, 0));
+    set_slot(`FMP_SLOT_RDC_READ, 0, 200);
+  endtask
+
+  task automatic test_indirect();
+    logic [95:0] rdata;
+    logic [ENTRY_W-1:0] entry;
+    logic [71:0] pattern;
+    int index;
+    for (int n = 0; n < 16; n++) write_pattern(n, {$urandom, $urandom, $urandom});
+    for (int n = 0; n < 16; n++) begin
+      ind_access(0, `FMP_IND_PATTERN, n, '0, rdata);
+      expect_true(rdata === {24'h0, pattern_model[n]}, $sformatf("pattern %0d read back", n));
+    end
+    for (int n = 0; n < 40; n++) begin
+      index = $urandom_range(0, 255);
+      entry = {$urandom, $urandom, $urandom};
+      write_entry(index, entry);
+      ind_access(0, `FMP_IND_CMDTAB, index, '0, rdata);
+      expect_true(rdata === {13'h0, entry}, $sformatf("entry %0d read back", index));
+    end
+    // other targets belong to other units
+    ind_valid  = 1'b1;
+    ind_write  = 1'b0;
+    ind_target = `FMP_IND_RESULTS;
+    repeat (8) begin
+      step();
+      expect_true(!ind_cmd_done, "answered a foreign target");
+    end
+    ind_valid = 1'b0;
+    pattern = '0;
+    entry = '0;
+    $display("indirect access: passed checks so far %0d errors", errors);
+  endtask
+
+  task automatic test_basic();
+    bit started;
+    bit ok;
+    int returns_before;
+    load_basic_sequence();
+    for (int rank = 0; rank < 2; rank++) begin
+      for (int r = 0; r < NUM_REQ; r++) begin
+        returns_before = count_ret;
+        run_sequence(r, `FMP_SLOT_RDC_READ, rank[0], 16'h1234 + r * 16'h0101, started, ok);
+        expect_true(started && ok, $sformatf("basic sequence, requester %0d rank %0d", r, rank));
+        wait_quiet(2);
+        expect_true(count_ret - returns_before == 3 * $countones(cfg_ch_en),
+                    "basic sequence returns");
+      end
+    end
+  endtask
+
+  task automatic test_refusal();
+    bit started;
+    bit ok;
+    int refused_before = count_refused;
+    set_slot(5, 0, 0);
+    request(`FMP_REQ_RDC, 5, 0, 0, started);
+    expect_true(!started, "zero length started");
+    set_slot(5, 0, 100);
+    win_budget = 16'd99;
+    request(`FMP_REQ_OSC, 5, 0, 0, started);
+    expect_true(!started, "length above budget started");
+    win_budget = 16'd100;
+    run_sequence(`FMP_REQ_TRAIN, 5, 1, 0, started, ok);
+    expect_true(started && ok, "length equal to budget refused");
+    expect_true(count_refused - refused_before == 2, "refusal count");
+    win_budget = 16'hffff;
+    wait_quiet(2);
+  endtask
+
+  task automatic test_priority();
+    int order[$];
+    set_slot(6, 20, 50);
+    write_entry(20, make_entry(64'h0000_0000_0000_0011, 0, 0, 0, 0, 0, 0, 0, 0));
+    write_entry(21, make_entry({56'h0, READ_OP}, 0, 1, 0, 1, 1, 0, 0, `FMP_KIND_OSC_COUNT));
+    meas_grant = 1'b0;
+    for (int r = 0; r < NUM_REQ; r++) begin
+      automatic int rr = r;
+      fork
+        begin
+          bit started;
+          bit ok;
+          run_sequence(rr, 6, 0, rr, started, ok);
+          expect_true(started && ok, "priority sequence");
+          order.push_back(rr);
+        end
+      join_none
+    end
+    idle_cycles(4);
+    meas_grant = 1'b1;
+    wait fork;
+    expect_true(order.size() == NUM_REQ && order[0] == 0 && order[1] == 1 && order[2] == 2,
+                "fixed priority order");
+    wait_quiet(2);
+  endtask
+
+  task automatic test_overrun();
+    bit started;
+    bit ok;
+    int overrun_before = count_overrun;
+    int cmd_before = count_cmd;
+    // six entries with waits and three captures cannot finish in 10 cycles
+    set_slot(7, 0, 10);
+    run_sequence(`FMP_REQ_RDC, 7, 0, 16'h55aa, started, ok);
+    expect_true(started && !ok, "overrun sequence ok");
+    expect_true(count_overrun - overrun_before == 1, "overrun flag");
+    expect_true(count_cmd - cmd_before < 6, "overrun sequence played to the end");
+    wait_quiet(4);
+    // grant falls in the middle
+    set_slot(7, 0, 200);
+    overrun_before = count_overrun;
+    fork
+      run_sequence(`FMP_REQ_OSC, 7, 0, 16'h55aa, started, ok);
+      begin
+        idle_cycles(6);
+        meas_grant = 1'b0;
+        idle_cycles(3);
+        meas_grant = 1'b1;
+      end
+    join
+    expect_true(started && !ok, "grant loss sequence ok");
+    expect_true(count_overrun - overrun_before == 1, "grant loss flag");
+    wait_quiet(4);
+  endtask
+
+  task automatic test_length_boundary();
+    bit started;
+    bit ok;
+    int need;
+    // one capture, no waits: done condition one cycle after the return
+    write_entry(30, make_entry({56'h0, READ_OP}, 0, 1, 0, 1, 2, 0, 0, `FMP_KIND_PATTERN));
+    need = START_LATENCY + int'(cfg_read_latency) + 1;
+    set_slot(8, 30, need);
+    run_sequence(`FMP_REQ_RDC, 8, 0, 0, started, ok);
+    expect_true(started && ok, "length at its minimum");
+    wait_quiet(2);
+    set_slot(8, 30, need - 1);
+    run_sequence(`FMP_REQ_RDC, 8, 0, 0, started, ok);
+    expect_true(started && !ok, "length one short");
+    wait_quiet(2);
+  endtask
+
+  task automatic test_faults();
+    bit started;
+    bit ok;
+    int err_before;
+    int fault_channel;
+    int tolerance;
+    int kinds[4] = '{FAULT_DROP, FAULT_DELAY, FAULT_DUPLICATE, FAULT_EARLY};
+    // captures three cycles apart, so windows of tolerance one never overlap
+    write_entry(60, make_entry(64'h0000_0000_0000_0077, 0, 0, 0, 0, 0, 1, 0, 0));
+    for (int n = 0; n < 3; n++) begin
+      write_entry(61 + n, make_entry(
+                  {48'h0, 8'(n), READ_OP}, 2, 0, 0, 1, 4 + n, 1, 1, `FMP_KIND_PATTERN));
+    end
+    write_entry(64, make_entry(64'h0000_0000_0000_0078, 0, 1, 1, 0, 9, 0, 0, 0));
+    set_slot(`FMP_SLOT_TRAIN_RGATE, 60, 300);
+    cfg_read_tolerance = 4'd1;
+    tolerance = 1;
+    fault_channel = NUM_CHANNELS - 1;
+
+    // returns at the edges of the window are taken
+    for (int side = -1; side <= 1; side += 2) begin
+      clear_faults();
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) dram_offset[ch] = side * tolerance;
+      err_before = count_err_rd;
+      run_sequence(`FMP_REQ_RDC, `FMP_SLOT_TRAIN_RGATE, 1, 7, started, ok);
+      expect_true(started && ok, "returns at the window side");
+      wait_quiet(2);
+      expect_true(count_err_rd == err_before, "error at the window side");
+    end
+
+    foreach (kinds[k]) begin
+      for (int target = 0; target < 3; target++) begin
+        clear_faults();
+        fault_kind[fault_channel]   = kinds[k];
+        fault_amount[fault_channel] = (kinds[k] == FAULT_DUPLICATE) ? 1 : tolerance + 1;
+        // skip the first captures so the fault hits the first, second or third one
+        fault_reads[fault_channel]  = 1;
+        if (target > 0) begin
+          fault_kind[fault_channel]  = FAULT_NONE;
+          fault_reads[fault_channel] = 0;
+        end
+        err_before = count_err_rd;
+        fork
+          run_sequence(`FMP_REQ_OSC, `FMP_SLOT_TRAIN_RGATE, 0, 3, started, ok);
+          begin
+            if (target > 0) begin
+              // arm the fault once the earlier captures have gone out
+              wait (model_index >= 1 + target);
+              fault_kind[fault_channel]  = kinds[k];
+              fault_reads[fault_channel] = 1;
+            end
+          end
+        join
+        wait_quiet(4);
+        expect_true(started && !ok, $sformatf(
+                    "fault %0d on capture %0d not failed", kinds[k], target));
+        expect_true(count_err_rd > err_before, $sformatf("fault %0d gave no error", kinds[k]));
+      end
+    end
+    clear_faults();
+
+    // a clean sequence afterwards
+    run_sequence(`FMP_REQ_RDC, `FMP_SLOT_TRAIN_RGATE, 0, 3, started, ok);
+    expect_true(started && ok, "clean sequence after faults");
+    wait_quiet(2);
+    cfg_read_tolerance = 4'd2;
+  endtask
+
+  task automatic test_tag_full();
+    bit started;
+    bit ok;
+    int stall_before = count_stall;
+    // twenty back-to-back captures against a long latency
+    for (int n = 0; n < 20; n++) begin
+      write_entry(40 + n, make_entry(
+                  {48'h0, 8'(n), READ_OP}, 0, n == 19, 0, 1, n % 16, 0, 0, `FMP_KIND_PATTERN));
+    end
+    set_slot(9, 40, 1000);
+    cfg_read_latency = 8'd60;
+    run_sequence(`FMP_REQ_TRAIN, 9, 1, 0, started, ok);
+    expect_true(started && ok, "long capture sequence");
+    expect_true(count_stall > stall_before, "no stall on a full tag queue");
+    wait_quiet(2);
+    cfg_read_latency = 8'd12;
+  endtask
+
+  task automatic test_refresh();
+    int seen_before = count_refresh;
+    cfg_refresh_match = 64'h0000_0000_0000_0c30;
+    cfg_refresh_mask  = 64'h0000_0000_0000_0ff0;
+    for (int n = 0; n < 40; n++) begin
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        s_mon_valid[ch] = $urandom_range(0, 1);
+        s_mon_data[ch*64+:64] = (n % 3 == 0) ? {$urandom, 20'h0, 12'hc3f} : {$urandom, $urandom};
+      end
+      step();
+    end
+    s_mon_valid = '0;
+    step();
+    cfg_refresh_mask = '0;
+    for (int n = 0; n < 10; n++) begin
+      s_mon_valid = '1;
+      s_mon_data  = '0;
+      step();
+    end
+    s_mon_valid = '0;
+    idle_cycles(3);
+    expect_true(count_refresh > seen_before, "refresh never seen");
+  endtask
+
+  task automatic test_random(input int sequences);
+    bit started;
+    bit ok;
+    int base;
+    int entries;
+    int captures;
+    int slot;
+    bit unmatched;
+    for (int s = 0; s < sequences; s++) begin
+      // a new sequence in slots 10 to 15
+      slot = 10 + (s % 6);
+      base = 100 + 16 * (s % 6);
+      entries = $urandom_range(1, 12);
+      captures = 0;
+      unmatched = 0;
+      for (int n = 0; n < entries; n++) begin
+        bit is_read;
+        bit capture;
+        is_read = $urandom_range(0, 2) != 0;
+        capture = is_read ? ($urandom_range(0, 15) != 0) : ($urandom_range(0, 31) == 0);
+        captures += int'(capture);
+        if (capture != is_read) unmatched = 1;
+        write_entry(base + n, make_entry(
+                    random_word(
+                        is_read
+                    ),
+                    $urandom_range(
+                        0, 3
+                    ) == 0 ? $urandom_range(
+                        0, 4
+                    ) : 0,
+                    n == entries - 1,
+                    $urandom_range(
+                        0, 3
+                    ) == 0,
+                    capture,
+                    $urandom_range(
+                        0, 15
+                    ),
+                    $urandom_range(
+                        0, 1
+                    ),
+                    $urandom_range(
+                        0, 1
+                    ),
+                    $urandom_range(
+                        0, 2)
+                    ));
+      end
+      set_slot(slot, base, $urandom_range(0, 7) == 0 ? $urandom_range(0, 30) : 400);
+      cfg_read_latency = 8'($urandom_range(6, 40));
+      cfg_read_tolerance = 4'($urandom_range(0, 4));
+      cfg_rank_mask = {$urandom, $urandom} & 64'hffff_ffff_ffff_ff00;
+      cfg_operand_mask = {$urandom, $urandom} & 64'hffff_ffff_ffff_ff00;
+      cfg_operand_shift = 6'($urandom_range(8, 63));
+      cfg_rank0_sel = {$urandom, $urandom};
+      cfg_rank1_sel = {$urandom, $urandom};
+      cur_fsp = 2'($urandom);
+      win_budget = 16'($urandom_range(0, 3) == 0 ? $urandom_range(0, 400) : 16'hffff);
+      clear_faults();
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        if ($urandom_range(0, 3) == 0) begin
+          fault_kind[ch]   = $urandom_range(1, 4);
+          fault_amount[ch] = $urandom_range(1, 8);
+          fault_reads[ch]  = 1;
+        end
+        dram_offset[ch] = $urandom_range(0, 3) == 0 ? $urandom_range(0, 2) - 1 : 0;
+      end
+      // a missing or extra return may shift data under overlapping windows
+      check_routing = !unmatched;
+      for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+        if (fault_reads[ch] != 0 || dram_offset[ch] > int'(cfg_read_tolerance) ||
+            -dram_offset[ch] > int'(cfg_read_tolerance))
+          check_routing = 0;
+      end
+      fork
+        run_sequence($urandom_range(0, NUM_REQ - 1), slot, $urandom_range(0, 1), $urandom, started,
+                     ok);
+        begin
+          if ($urandom_range(0, 9) == 0) begin
+            idle_cycles($urandom_range(1, 30));
+            meas_grant = 1'b0;
+            idle_cycles($urandom_range(1, 5));
+            meas_grant = 1'b1;
+          end
+        end
+      join
+      wait_quiet($urandom_range(0, 3));
+      meas_grant = 1'b1;
+    end
+    win_budget = 16'hffff;
+    clear_faults();
+    check_routing = 1;
+  endtask
+
+  // ---------------------------------------------------------------------------------------------
+
+  initial begin
+    rst_n = 1'b0;
+    cfg_ch_en = '1;
+    cfg_slot_start = '0;
+    cfg_slot_len = '0;
+    cfg_rank_mask = 64'h0000_0000_00f0_0000;
+    cfg_rank0_sel = 64'hffff_ffff_ff3f_ffff;
+    cfg_rank1_sel = 64'h0000_0000_00c0_0000;
+    cfg_operand_mask = 64'h00ff_ff00_0000_0000;
+    cfg_operand_shift = 6'd36;
+    cfg_refresh_match = '0;
+    cfg_refresh_mask = '0;
+    cfg_read_latency = 8'd12;
+    cfg_read_tolerance = 4'd2;
+    cur_fsp = 2'd1;
+    ind_valid = 1'b0;
+    ind_write = 1'b0;
+    ind_target = '0;
+    ind_index = '0;
+    ind_wdata = '0;
+    meas_grant = 1'b1;
+    win_budget = 16'hffff;
+    seq_req_valid = '0;
+    seq_req_slot = '0;
+    seq_req_rank = '0;
+    seq_req_operand = '0;
+    s_mon_valid = '0;
+    s_mon_data = '0;
+    s_rd_valid = '0;
+    s_rd_center = '0;
+    s_rd_early = '0;
+    s_rd_late = '0;
+    clear_faults();
+    for (int n = 0; n < 256; n++) table_model[n] = 'x;
+    for (int n = 0; n < 16; n++) pattern_model[n] = 'x;
+    idle_cycles(5);
+    rst_n = 1'b1;
+    idle_cycles(2);
+
+    test_indirect();
+    test_basic();
+    test_refusal();
+    test_priority();
+    test_overrun();
+    test_length_boundary();
+    test_faults();
+    test_tag_full();
+    test_refresh();
+    if (NUM_CHANNELS > 1) begin
+      cfg_ch_en = 4'b1010;
+      test_basic();
+      test_faults();
+      cfg_ch_en = '1;
+    end
+    test_random(300);
+    test_basic();
+
+    $display("RESULT cmd_inject_commands %0d", count_cmd);
+    $display("RESULT cmd_inject_returns %0d", count_ret);
+    $display("RESULT cmd_inject_read_errors %0d", count_err_rd);
+    $display("RESULT cmd_inject_overruns %0d", count_overrun);
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+  initial begin
+    #2000000;
+    $error("time-out");
+    $display("TEST FAILED (time-out)");
+    $finish;
+  end
+
+endmodule
