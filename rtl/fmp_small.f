@@ -13,4 +13,5 @@ fmp_cmd_inject.v
 fmp_rdc_tracker.v
 fmp_rdc_sample.v
 fmp_delta_queue.v
+fmp_delta_queue.v
 fmp_top.v
