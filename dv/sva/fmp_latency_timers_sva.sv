@@ -1,0 +1,109 @@
+`include "fmp_defs.vh"
+
+module fmp_latency_timers_sva #(
+    parameter NUM_LANES = 16
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [`FMP_AGE_W-1:0] cfg_age_max,
+    input wire cfg_rdc_en,
+    input wire cfg_osc_en,
+    input wire [NUM_LANES-1:0] lane_dirty,
+    input wire [NUM_LANES-1:0] lane_inflight,
+    input wire [NUM_LANES-1:0] lane_served,
+    input wire [NUM_LANES*`FMP_AGE_W-1:0] lane_age,
+    input wire [NUM_LANES-1:0] lane_at_max,
+    input wire latency_err,
+    input wire [`FMP_AGE_W-1:0] worst_latency,
+    input wire worst_latency_clear,
+    input wire lowpower_active,
+    input wire rdc_meas_served,
+    input wire osc_meas_served,
+    input wire rdc_due,
+    input wire osc_due,
+    input wire [`FMP_AGE_W-1:0] meas_age
+);
+
+  wire [NUM_LANES-1:0] pending = lane_dirty | lane_inflight;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_lane
+      wire [`FMP_AGE_W-1:0] age = lane_age[lane*`FMP_AGE_W+:`FMP_AGE_W];
+
+      // age counting and saturation
+      a_idle_zero :
+      assert property (@(posedge clk) disable iff (!rst_n) !pending[lane] |=> age == 0);
+      reg [`FMP_AGE_W-1:0] age_prev;
+      reg counting_prev;
+
+      always @(posedge clk) begin
+        age_prev <= age;
+        counting_prev <= rst_n && pending[lane] && !lane_served[lane] && age != `FMP_AGE_SAT;
+      end
+
+      a_count :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          counting_prev |-> age == age_prev + 1'b1);
+      a_saturate :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pending[lane] && !lane_served[lane] && age == `FMP_AGE_SAT |=> age == `FMP_AGE_SAT);
+      a_served_clean :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          lane_served[lane] && !lane_dirty[lane] |=> age == 0);
+
+      // maximum age flag
+      a_at_max_set :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          pending[lane] && age >= cfg_age_max |=> lane_at_max[lane]);
+      a_at_max_clear :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(pending[lane] && age >= cfg_age_max) |=> !lane_at_max[lane]);
+    end
+  endgenerate
+
+  a_err_has_lane :
+  assert property (@(posedge clk) disable iff (!rst_n) latency_err |-> |lane_at_max);
+  a_err_on_rise :
+  assert property (@(posedge clk) disable iff (!rst_n) latency_err |-> |(lane_at_max & ~$past(
+      lane_at_max
+  )));
+
+  // worst latency
+  a_worst_monotonic :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !worst_latency_clear |=> worst_latency >= $past(
+      worst_latency
+  ));
+
+  // due flags held until served
+  a_rdc_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rdc_due && cfg_rdc_en && !rdc_meas_served |=> rdc_due);
+  a_osc_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      osc_due && cfg_osc_en && !osc_meas_served |=> osc_due);
+  a_rdc_off :
+  assert property (@(posedge clk) disable iff (!rst_n) !cfg_rdc_en |=> !rdc_due);
+  a_osc_off :
+  assert property (@(posedge clk) disable iff (!rst_n) !cfg_osc_en |=> !osc_due);
+
+  // measurement age
+  a_meas_age_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lowpower_active && (rdc_due || osc_due) |=> meas_age == $past(
+      meas_age
+  ));
+  a_meas_age_zero :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rdc_due || osc_due) |=> meas_age == 0);
+  a_meas_age_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !lowpower_active && (rdc_due || osc_due) && meas_age !=
+  `FMP_AGE_SAT
+  |=> meas_age == $past(
+      meas_age
+  ) + 1'b1);
+
+endmodule
+
+bind fmp_latency_timers fmp_latency_timers_sva #(.NUM_LANES(NUM_LANES)) u_latency_timers_sva (.*);

@@ -1,0 +1,167 @@
+`include "fmp_defs.vh"
+
+module fmp_upd_arbiter_sva #(
+    parameter NUM_LANES = 16
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire [`FMP_AGE_W-1:0] cfg_age_hard,
+    input wire [`FMP_PHYUPD_TYPE_W-1:0] cfg_phyupd_meas_type,
+    input wire [`FMP_TIMER_W-1:0] cfg_tphyupd_resp,
+    input wire [4*`FMP_TIMER_W-1:0] cfg_tphyupd_window,
+    input wire [NUM_LANES-1:0] lane_dirty,
+    input wire [NUM_LANES-1:0] lane_inflight,
+    input wire [NUM_LANES*`FMP_AGE_W-1:0] lane_age,
+    input wire batch_start,
+    input wire win_close,
+    input wire [`FMP_BUDGET_W-1:0] win_budget,
+    input wire meas_grant,
+    input wire rdc_meas_go,
+    input wire rdc_meas_end,
+    input wire osc_meas_go,
+    input wire osc_meas_end,
+    input wire upd_start,
+    input wire upd_meas_now,
+    input wire mstr_start,
+    input wire win_release,
+    input wire upd_busy,
+    input wire mstr_busy,
+    input wire upd_ready,
+    input wire mstr_ready,
+    input wire phy_win_open,
+    input wire ctrlupd_claim,
+    input wire ctrlupd_grant,
+    input wire ctrlupd_win_open,
+    input wire lp_claim,
+    input wire lp_grant,
+    input wire lp_win_open,
+    input wire freq_claim,
+    input wire freq_grant,
+    input wire init_window,
+    input wire [`FMP_OWNER_W-1:0] owner,
+    input wire safe_point
+);
+
+  localparam RESPONSE_BOUND = 8;
+
+  wire owner_none = (owner == `FMP_OWNER_NONE);
+  wire owner_phy = (owner == `FMP_OWNER_PHYUPD) || (owner == `FMP_OWNER_PHYMSTR);
+
+  // one owner, changed only through NONE
+  a_owner_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) owner <= `FMP_OWNER_FREQ);
+  a_owner_through_none :
+  assert property (@(posedge clk) disable iff (!rst_n) !owner_none |=> owner == $past(
+      owner
+  ) || owner == `FMP_OWNER_NONE);
+  a_grants_onehot :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(
+      {ctrlupd_grant, lp_grant, freq_grant, owner_phy}
+  ));
+  a_upd_busy_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_busy |-> owner == `FMP_OWNER_PHYUPD);
+  a_mstr_busy_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) mstr_busy |-> owner == `FMP_OWNER_PHYMSTR);
+  a_ctrlupd_window_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrlupd_win_open |-> ctrlupd_grant);
+  a_lp_window_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) lp_win_open |-> lp_grant);
+
+  // requests raised only from NONE
+  a_upd_from_none :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_start |-> owner_none && upd_ready);
+  a_mstr_from_none :
+  assert property (@(posedge clk) disable iff (!rst_n) mstr_start |-> owner_none && mstr_ready);
+  a_one_start :
+  assert property (@(posedge clk) disable iff (!rst_n) !(upd_start && mstr_start));
+  a_upd_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_start |=> owner == `FMP_OWNER_PHYUPD);
+  a_mstr_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) mstr_start |=> owner == `FMP_OWNER_PHYMSTR);
+
+  // ctrlupd and low power granted only from NONE with no PHY request
+  a_ctrlupd_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      ctrlupd_grant
+  ) |-> $past(
+      owner_none && ctrlupd_claim && !upd_start && !mstr_start && !upd_busy && !mstr_busy
+  ));
+  a_lp_grant :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+      lp_grant
+  ) |-> $past(
+      owner_none && lp_claim && !upd_start && !mstr_start && !upd_busy && !mstr_busy
+  ));
+  a_upd_blocks_ctrlupd :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_start |=> !ctrlupd_grant);
+
+  // window work
+  a_batch_owned :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      batch_start |-> (owner == `FMP_OWNER_FREQ && init_window)
+                   || (owner_phy && phy_win_open)
+                   || (owner == `FMP_OWNER_CTRLUPD && ctrlupd_win_open)
+                   || (owner == `FMP_OWNER_LOWPOWER && lp_win_open));
+  a_meas_grant_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      meas_grant |-> (owner_phy && phy_win_open) || (owner == `FMP_OWNER_CTRLUPD && ctrlupd_win_open));
+  a_rdc_go_held :
+  assert property (@(posedge clk) disable iff (!rst_n) rdc_meas_go && !rdc_meas_end |=> rdc_meas_go);
+  a_osc_go_held :
+  assert property (@(posedge clk) disable iff (!rst_n) osc_meas_go && !osc_meas_end |=> osc_meas_go);
+  a_one_go :
+  assert property (@(posedge clk) disable iff (!rst_n) !(rdc_meas_go && osc_meas_go));
+  a_release_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) win_release |-> owner_phy);
+  a_release_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win_release && (upd_busy || mstr_busy) |=> win_release);
+  a_budget_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) owner_none |-> win_budget == 0);
+  a_safe_point :
+  assert property (@(posedge clk) disable iff (!rst_n) safe_point |-> owner_none && !upd_busy && !mstr_busy);
+
+  // measurement phyupd only below its limit
+  reg [`FMP_AGE_W+4:0] limit;
+  reg [`FMP_AGE_W-1:0] oldest_dirty;
+  reg any_dirty;
+  integer lane;
+
+  always @(*) begin
+    limit = {5'b0, cfg_age_hard} - cfg_tphyupd_resp
+        - cfg_tphyupd_window[cfg_phyupd_meas_type*`FMP_TIMER_W+:`FMP_TIMER_W] - 2 * `FMP_RELEASE_MARGIN;
+    oldest_dirty = 0;
+    any_dirty = 1'b0;
+    for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
+      if (lane_dirty[lane]) begin
+        any_dirty = 1'b1;
+        if (lane_age[lane*`FMP_AGE_W+:`FMP_AGE_W] > oldest_dirty) begin
+          oldest_dirty = lane_age[lane*`FMP_AGE_W+:`FMP_AGE_W];
+        end
+      end
+    end
+  end
+
+  a_meas_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      upd_start && upd_meas_now && any_dirty |-> !limit[`FMP_AGE_W+4] && oldest_dirty < limit);
+
+  // a lane at AGE_HARD gets a request while the engine is ready
+  reg [7:0] hard_wait;
+  wire hard_waiting = any_dirty && oldest_dirty >= cfg_age_hard && owner_none && upd_ready
+      && !upd_busy && !mstr_busy && !init_window && !freq_claim;
+
+  always @(posedge clk) begin
+    if (!rst_n || !hard_waiting) begin
+      hard_wait <= 8'd0;
+    end else if (hard_wait != 8'hff) begin
+      hard_wait <= hard_wait + 1'b1;
+    end
+  end
+
+  a_hard_served :
+  assert property (@(posedge clk) disable iff (!rst_n) hard_wait <= RESPONSE_BOUND);
+
+endmodule
+
+bind fmp_upd_arbiter fmp_upd_arbiter_sva #(.NUM_LANES(NUM_LANES)) u_upd_arbiter_sva (.*);

@@ -1,0 +1,1188 @@
+`timescale 1ns / 1ps
+`include "fmp_defs.vh"
+
+module tb_arbiter;
+
+  localparam NUM_LANES = `FMP_DEFAULT_CHANNELS * `FMP_DEFAULT_RANKS * `FMP_BYTES_PER_CH;
+  localparam AGE_W = `FMP_AGE_W;
+  localparam int AGE_SAT = `FMP_AGE_SAT;
+  localparam int LANE_BEATS = 3;
+  localparam int LANE_COST = 3 + `FMP_APPLY_DRAIN;
+  localparam int FLAG_LAG = 3;
+  localparam int LIMIT_MARGIN = 4;
+  localparam int HIST = 8;
+
+  localparam int MODE_LEGAL = 0;
+  localparam int MODE_RUDE = 1;
+  localparam int MODE_NEGLIMIT = 2;
+  localparam int MODE_CLAIMS = 3;
+
+  logic clk = 1'b0;
+  always #1.39 clk = ~clk;
+  logic rst_n;
+
+  int errors = 0;
+  int mode;
+  int cycles;
+  int debug;
+  int debug_from;
+  int debug_to;
+  longint cycle = 0;
+
+  task automatic fail(input string message);
+    errors++;
+    if (errors < 30) $error("cycle %0d: %s", cycle, message);
+  endtask
+
+  // configuration
+  logic [AGE_W-1:0] cfg_age_soft;
+  logic [AGE_W-1:0] cfg_age_hard;
+  logic [AGE_W-1:0] cfg_age_max;
+  logic [AGE_W-1:0] cfg_meas_age_hard;
+  logic [`FMP_PHYUPD_TYPE_W-1:0] cfg_phyupd_code_type;
+  logic [`FMP_PHYUPD_TYPE_W-1:0] cfg_phyupd_meas_type;
+  logic [`FMP_TIMER_W-1:0] cfg_tphyupd_resp;
+  logic [4*`FMP_TIMER_W-1:0] cfg_tphyupd_window;
+  logic cfg_phymstr_esc_en;
+  logic cfg_refresh_align_en;
+  logic cfg_rdc_en;
+  logic cfg_osc_en;
+  logic [`FMP_INTERVAL_EXP_W-1:0] rdc_interval_exp;
+  logic [`FMP_INTERVAL_EXP_W-1:0] osc_interval_exp;
+  int mstr_resp;
+  int mstr_window;
+  int retry_gap;
+  int ctrlupd_max;
+
+  // unit signals
+  logic [NUM_LANES-1:0] lane_dirty;
+  logic [NUM_LANES-1:0] lane_inflight;
+  logic [NUM_LANES-1:0] lane_served;
+  logic [NUM_LANES*AGE_W-1:0] lane_age;
+  logic [NUM_LANES-1:0] lane_at_max;
+  logic latency_err;
+  logic [AGE_W-1:0] worst_latency;
+  logic worst_latency_clear;
+  logic lowpower_active;
+  logic rdc_meas_served;
+  logic osc_meas_served;
+  logic rdc_due;
+  logic osc_due;
+  logic [AGE_W-1:0] meas_age;
+  logic refresh_seen;
+  logic batch_start;
+  logic win_close;
+  logic [`FMP_BUDGET_W-1:0] win_budget;
+  logic apply_busy;
+  logic meas_grant;
+  logic inj_busy;
+  logic rdc_meas_go;
+  logic rdc_meas_end;
+  logic osc_meas_go;
+  logic osc_meas_end;
+  logic upd_start;
+  logic [`FMP_PHYUPD_TYPE_W-1:0] upd_type;
+  logic mstr_start;
+  logic win_release;
+  logic upd_busy;
+  logic mstr_busy;
+  logic upd_ready;
+  logic mstr_ready;
+  logic phy_win_open;
+  logic [`FMP_TIMER_W-1:0] phy_win_remaining;
+  logic upd_timeout;
+  logic ctrlupd_claim;
+  logic ctrlupd_grant;
+  logic ctrlupd_win_open;
+  logic [`FMP_TIMER_W-1:0] ctrlupd_remaining;
+  logic ctrlupd_work;
+  logic lp_claim;
+  logic lp_grant;
+  logic lp_win_open;
+  logic [`FMP_TIMER_W-1:0] lp_remaining;
+  logic freq_claim;
+  logic freq_grant;
+  logic init_window;
+  logic [`FMP_OWNER_W-1:0] owner;
+  logic safe_point;
+  logic win_event;
+  logic err_phyupd_timeout;
+  logic err_meas_timeout;
+
+  // models and checks
+  int eng_state;
+  logic eng_mstr;
+  logic eng_meas;
+  int eng_timer;
+  int eng_ack_at;
+  int eng_elapsed;
+  int eng_drop;
+  int upd_gap;
+  int mstr_gap;
+  logic eng_ack;
+  logic eng_withdrawn;
+  logic eng_opened;
+  int count_timeouts_code;
+  int count_timeouts_meas;
+  int count_withdraw;
+  logic [`FMP_PHYUPD_TYPE_W-1:0] upd_type_reg;
+  logic [NUM_LANES-1:0] started;
+  int stream_lane;
+  int stream_count;
+  int landing_wait;
+  logic landing_busy;
+  logic snapshot_pending;
+  logic beat;
+  int change_rate;
+  int count_returned;
+  int count_lanes_served;
+  int served_late;
+  logic late_served_mode;
+  logic rdc_active;
+  logic osc_active;
+  int rdc_wait;
+  int osc_wait;
+  int play_left;
+  int play_tail;
+  logic playing;
+  logic play_for_osc;
+  int count_rdc_served;
+  int count_osc_served;
+  int count_refused;
+  logic ctrl_req;
+  int ctrl_len;
+  int ctrl_age;
+  int ctrl_claim_wait;
+  logic ctrl_ack;
+  int count_ctrl_grants;
+  int count_ctrl_refused;
+  logic lp_req;
+  int lp_len;
+  int lp_age;
+  int lp_drain;
+  int lp_claim_wait;
+  logic lp_ack;
+  logic lp_open;
+  int lp_wake;
+  int count_lp_grants;
+  int init_left;
+  logic freq_active;
+  int freq_len;
+  int count_freq_grants;
+  int expected_owner;
+  logic expect_owner_valid;
+  logic refresh_prev;
+  logic due_prev;
+  int meas_age_prev;
+  logic [NUM_LANES-1:0] at_max_prev;
+  int decision;
+  int count_dec[7];
+  int count_refresh_raise;
+  int meas_limit;
+  logic snipe;
+  int count_snipe_hits;
+  longint start_cycle[NUM_LANES];
+  longint redirty_cycle[NUM_LANES];
+  logic [NUM_LANES-1:0] redirty_run;
+  int model_age[NUM_LANES];
+  logic [NUM_LANES-1:0] model_at_max;
+  logic model_latency_err;
+  int model_worst;
+  int served_now;
+  int served_hist[2];
+  longint last_served_or_clear;
+  int max_served_latency;
+  longint pace_start;
+  logic model_rdc_due;
+  logic model_osc_due;
+  int model_meas_age;
+  int hist_oldest[HIST];
+  logic hist_any[HIST];
+  int win_batches;
+  int win_closes;
+  int win_meas;
+  logic win_opened;
+  logic win_meas_kind;
+  int release_wait;
+  int withdraw_wait;
+  int count_escalations;
+  logic [`FMP_OWNER_W-1:0] owner_prev;
+  logic prev_rdc_go;
+  logic prev_osc_go;
+  logic prev_upd_timeout;
+  logic prev_upd_start;
+  logic prev_mstr_start;
+  logic prev_owner_none;
+  logic prev_work;
+  int prev_remaining;
+  int esc_wait;
+
+  fmp_upd_arbiter #(
+      .NUM_LANES(NUM_LANES)
+  ) u_upd_arbiter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_age_soft(cfg_age_soft),
+      .cfg_age_hard(cfg_age_hard),
+      .cfg_meas_age_hard(cfg_meas_age_hard),
+      .cfg_phyupd_code_type(cfg_phyupd_code_type),
+      .cfg_phyupd_meas_type(cfg_phyupd_meas_type),
+      .cfg_tphyupd_resp(cfg_tphyupd_resp),
+      .cfg_tphyupd_window(cfg_tphyupd_window),
+      .cfg_phymstr_esc_en(cfg_phymstr_esc_en),
+      .cfg_refresh_align_en(cfg_refresh_align_en),
+      .lane_dirty(lane_dirty),
+      .lane_inflight(lane_inflight),
+      .lane_age(lane_age),
+      .lane_at_max(lane_at_max),
+      .rdc_due(rdc_due),
+      .osc_due(osc_due),
+      .meas_age(meas_age),
+      .refresh_seen(refresh_seen),
+      .batch_start(batch_start),
+      .win_close(win_close),
+      .win_budget(win_budget),
+      .apply_busy(apply_busy),
+      .meas_grant(meas_grant),
+      .inj_busy(inj_busy),
+      .rdc_meas_go(rdc_meas_go),
+      .rdc_meas_end(rdc_meas_end),
+      .osc_meas_go(osc_meas_go),
+      .osc_meas_end(osc_meas_end),
+      .upd_start(upd_start),
+      .upd_type(upd_type),
+      .mstr_start(mstr_start),
+      .win_release(win_release),
+      .upd_busy(upd_busy),
+      .mstr_busy(mstr_busy),
+      .upd_ready(upd_ready),
+      .mstr_ready(mstr_ready),
+      .phy_win_open(phy_win_open),
+      .phy_win_remaining(phy_win_remaining),
+      .upd_timeout(upd_timeout),
+      .ctrlupd_claim(ctrlupd_claim),
+      .ctrlupd_grant(ctrlupd_grant),
+      .ctrlupd_win_open(ctrlupd_win_open),
+      .ctrlupd_remaining(ctrlupd_remaining),
+      .ctrlupd_work(ctrlupd_work),
+      .lp_claim(lp_claim),
+      .lp_grant(lp_grant),
+      .lp_win_open(lp_win_open),
+      .lp_remaining(lp_remaining),
+      .freq_claim(freq_claim),
+      .freq_grant(freq_grant),
+      .init_window(init_window),
+      .owner(owner),
+      .safe_point(safe_point),
+      .win_event(win_event),
+      .err_phyupd_timeout(err_phyupd_timeout),
+      .err_meas_timeout(err_meas_timeout)
+  );
+
+  fmp_latency_timers #(
+      .NUM_LANES(NUM_LANES)
+  ) u_latency_timers (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_age_max(cfg_age_max),
+      .cfg_rdc_en(cfg_rdc_en),
+      .cfg_osc_en(cfg_osc_en),
+      .lane_dirty(lane_dirty),
+      .lane_inflight(lane_inflight),
+      .lane_served(lane_served),
+      .lane_age(lane_age),
+      .lane_at_max(lane_at_max),
+      .latency_err(latency_err),
+      .worst_latency(worst_latency),
+      .worst_latency_clear(worst_latency_clear),
+      .lowpower_active(lowpower_active),
+      .rdc_interval_exp(rdc_interval_exp),
+      .osc_interval_exp(osc_interval_exp),
+      .rdc_meas_served(rdc_meas_served),
+      .osc_meas_served(osc_meas_served),
+      .rdc_due(rdc_due),
+      .osc_due(osc_due),
+      .meas_age(meas_age)
+  );
+
+  assign lowpower_active = (owner == `FMP_OWNER_LOWPOWER);
+
+  function automatic int chance(input int percent_times_ten);
+    return ($urandom_range(0, 999) < percent_times_ten) ? 1 : 0;
+  endfunction
+
+  // window kinds for the checks
+  wire owner_phy = (owner == `FMP_OWNER_PHYUPD) || (owner == `FMP_OWNER_PHYMSTR);
+  wire dram_window = (owner_phy && phy_win_open) || (owner == `FMP_OWNER_CTRLUPD && ctrlupd_win_open);
+
+  // phyupd and phymstr engine with the controller answering it
+  localparam int ENG_IDLE = 0;
+  localparam int ENG_RESP = 1;
+  localparam int ENG_WINDOW = 2;
+  localparam int ENG_WAIT = 3;
+
+  assign upd_busy = (eng_state != ENG_IDLE) && !eng_mstr;
+  assign mstr_busy = (eng_state != ENG_IDLE) && eng_mstr;
+  assign phy_win_open = (eng_state == ENG_WINDOW);
+  assign phy_win_remaining = phy_win_open ? eng_timer[`FMP_TIMER_W-1:0] : '0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      eng_state <= ENG_IDLE;
+      eng_mstr <= 1'b0;
+      eng_meas <= 1'b0;
+      eng_timer <= 0;
+      eng_ack_at <= 0;
+      eng_elapsed <= 0;
+      eng_drop <= 0;
+      upd_gap <= 0;
+      mstr_gap <= 0;
+      eng_ack <= 1'b0;
+      eng_withdrawn <= 1'b0;
+      eng_opened <= 1'b0;
+      upd_timeout <= 1'b0;
+      upd_ready <= 1'b0;
+      mstr_ready <= 1'b0;
+    end else begin
+      upd_timeout <= 1'b0;
+      if (upd_gap > 0) upd_gap <= upd_gap - 1;
+      if (mstr_gap > 0) mstr_gap <= mstr_gap - 1;
+      case (eng_state)
+        ENG_IDLE: begin
+          if (upd_start || mstr_start) begin
+            eng_mstr <= mstr_start;
+            eng_meas <= upd_start && (upd_type == cfg_phyupd_meas_type);
+            eng_state <= ENG_RESP;
+            eng_timer <= mstr_start ? mstr_resp : int'(cfg_tphyupd_resp);
+            eng_elapsed <= 0;
+            eng_withdrawn <= 1'b0;
+            eng_opened <= 1'b0;
+            // the controller answers within the response time, or never
+            if (mode == MODE_RUDE && upd_start && chance(800)) eng_ack_at <= 1 << 20;
+            else if (mode == MODE_RUDE && mstr_start && chance(150)) eng_ack_at <= 1 << 20;
+            else if (mode == MODE_CLAIMS && upd_start && chance(30)) eng_ack_at <= 1 << 20;
+            else
+              eng_ack_at <= $urandom_range(
+                  1, (mstr_start ? mstr_resp : int'(cfg_tphyupd_resp)) - 2
+              );
+          end
+        end
+        ENG_RESP: begin
+          eng_elapsed <= eng_elapsed + 1;
+          if (eng_elapsed + 1 >= eng_ack_at) begin
+            eng_ack <= 1'b1;
+            eng_state <= ENG_WINDOW;
+            eng_opened <= 1'b1;
+            eng_timer <= (eng_mstr ? mstr_window :
+                int'(cfg_tphyupd_window[upd_type_reg*`FMP_TIMER_W+:`FMP_TIMER_W])) - 1;
+          end else if (win_release) begin
+            eng_state <= ENG_WAIT;
+            eng_withdrawn <= 1'b1;
+            eng_drop <= 0;
+            count_withdraw <= count_withdraw + 1;
+          end else if (eng_timer <= 1) begin
+            eng_state <= ENG_WAIT;
+            eng_withdrawn <= 1'b1;
+            eng_drop <= 0;
+            upd_timeout <= !eng_mstr;
+            if (!eng_mstr && eng_meas) count_timeouts_meas <= count_timeouts_meas + 1;
+            if (!eng_mstr && !eng_meas) count_timeouts_code <= count_timeouts_code + 1;
+          end else begin
+            eng_timer <= eng_timer - 1;
+          end
+        end
+        ENG_WINDOW: begin
+          if (win_release || eng_timer <= 1) begin
+            eng_state <= ENG_WAIT;
+            eng_drop  <= $urandom_range(0, 3);
+          end else begin
+            eng_timer <= eng_timer - 1;
+          end
+        end
+        default: begin
+          if (eng_drop > 0) begin
+            eng_drop <= eng_drop - 1;
+          end else begin
+            eng_ack   <= 1'b0;
+            eng_state <= ENG_IDLE;
+            if (eng_withdrawn && eng_mstr) mstr_gap <= retry_gap;
+            if (eng_withdrawn && !eng_mstr) upd_gap <= retry_gap;
+          end
+        end
+      endcase
+      upd_ready  <= (eng_state == ENG_IDLE) && !upd_start && !mstr_start && upd_gap <= 1;
+      mstr_ready <= (eng_state == ENG_IDLE) && !upd_start && !mstr_start && mstr_gap <= 1;
+    end
+  end
+
+  always @(posedge clk) if (upd_start) upd_type_reg <= upd_type;
+
+  // code file: dirty and in-flight lanes, lane-atomic stream
+
+  assign apply_busy = (|lane_inflight) || (stream_lane >= 0) || (snapshot_pending && landing_busy);
+
+  always @(posedge clk) begin
+    logic [NUM_LANES-1:0] dirty_next;
+    logic [NUM_LANES-1:0] inflight_next;
+    if (!rst_n) begin
+      lane_dirty <= '0;
+      lane_inflight <= '0;
+      lane_served <= '0;
+      started <= '0;
+      stream_lane <= -1;
+      served_late <= -1;
+      stream_count <= 0;
+      landing_wait <= 0;
+      landing_busy <= 1'b0;
+      snapshot_pending <= 1'b0;
+      beat <= 1'b0;
+    end else begin
+      dirty_next = lane_dirty;
+      inflight_next = lane_inflight;
+      lane_served <= '0;
+      beat <= 1'b0;
+      served_late <= -1;
+      if (served_late >= 0) begin
+        inflight_next[served_late] = 1'b0;
+        started[served_late] <= 1'b0;
+      end
+
+      // lanes left unstarted go back to dirty and keep their age
+      if (win_close) begin
+        for (int i = 0; i < NUM_LANES; i++) begin
+          if (lane_inflight[i] && !started[i]) begin
+            inflight_next[i] = 1'b0;
+            dirty_next[i] = 1'b1;
+            count_returned <= count_returned + 1;
+          end
+        end
+      end
+
+      if (win_close && snapshot_pending) begin
+        // a window closed before the snapshot takes no lanes
+        snapshot_pending <= 1'b0;
+      end else if (batch_start) begin
+        if (snapshot_pending) fail("batch_start while a batch is still landing");
+        snapshot_pending <= 1'b1;
+        landing_wait <= $urandom_range(0, 3);
+        landing_busy <= 1'($urandom_range(0, 1));
+      end else if (snapshot_pending) begin
+        if (landing_wait > 0) begin
+          landing_wait <= landing_wait - 1;
+        end else begin
+          snapshot_pending <= 1'b0;
+          inflight_next = inflight_next | dirty_next;
+          dirty_next = '0;
+        end
+      end
+
+      // stream one lane at a time
+      if (stream_lane >= 0) begin
+        if (stream_count < LANE_BEATS) beat <= 1'b1;
+        if (stream_count == LANE_COST - 1) begin
+          // either the served pulse follows the in-flight bit, as in the
+          // code file, or it comes in the last in-flight cycle
+          lane_served[stream_lane] <= 1'b1;
+          if (late_served_mode) inflight_next[stream_lane] = 1'b0;
+          else served_late <= stream_lane;
+          if (late_served_mode) started[stream_lane] <= 1'b0;
+          stream_lane <= -1;
+          count_lanes_served <= count_lanes_served + 1;
+        end
+        stream_count <= stream_count + 1;
+      end else if (!snapshot_pending && !win_close) begin
+        for (int i = 0; i < NUM_LANES; i++) begin
+          if (lane_inflight[i] && stream_lane < 0 && win_budget >= LANE_COST) begin
+            stream_lane  <= i;
+            stream_count <= 0;
+            started[i]   <= 1'b1;
+            break;
+          end
+        end
+      end
+
+      // changes land at any time, also behind the stream
+      for (int i = 0; i < NUM_LANES; i++) begin
+        if ($urandom_range(0, 99999) < change_rate) dirty_next[i] = 1'b1;
+      end
+
+      lane_dirty <= dirty_next;
+      lane_inflight <= inflight_next;
+    end
+  end
+
+  // a lane is streamed only inside its window
+  always @(posedge clk) begin
+    if (rst_n && beat) begin
+      case (owner)
+        `FMP_OWNER_PHYUPD, `FMP_OWNER_PHYMSTR:
+        if (!phy_win_open) fail("code beat outside the phyupd or phymstr window");
+        `FMP_OWNER_CTRLUPD: if (!ctrlupd_win_open) fail("code beat outside the ctrlupd window");
+        `FMP_OWNER_LOWPOWER, `FMP_OWNER_FREQ: ;
+        default: fail("code beat with no owner");
+      endcase
+    end
+  end
+
+  // trackers and injector
+
+  assign inj_busy = playing || (play_tail > 0);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rdc_active <= 1'b0;
+      osc_active <= 1'b0;
+      rdc_wait <= 0;
+      osc_wait <= 0;
+      play_left <= 0;
+      play_tail <= 0;
+      playing <= 1'b0;
+      play_for_osc <= 1'b0;
+      rdc_meas_end <= 1'b0;
+      osc_meas_end <= 1'b0;
+      rdc_meas_served <= 1'b0;
+      osc_meas_served <= 1'b0;
+    end else begin
+      rdc_meas_end <= 1'b0;
+      osc_meas_end <= 1'b0;
+      rdc_meas_served <= 1'b0;
+      osc_meas_served <= 1'b0;
+      if (play_tail > 0) play_tail <= play_tail - 1;
+
+      if (playing) begin
+        if (!dram_window) fail("sequence playing outside a window that allows DRAM commands");
+        if (play_left > 1) begin
+          play_left <= play_left - 1;
+        end else begin
+          playing   <= 1'b0;
+          play_tail <= $urandom_range(0, 3);
+          if (play_for_osc) begin
+            osc_meas_end <= 1'b1;
+            osc_meas_served <= 1'b1;
+            osc_active <= 1'b0;
+            count_osc_served <= count_osc_served + 1;
+          end else begin
+            rdc_meas_end <= 1'b1;
+            rdc_meas_served <= 1'b1;
+            rdc_active <= 1'b0;
+            count_rdc_served <= count_rdc_served + 1;
+          end
+        end
+      end else if (rdc_meas_go && !rdc_active && !rdc_meas_end) begin
+        rdc_active <= 1'b1;
+        rdc_wait   <= $urandom_range(1, 4);
+      end else if (osc_meas_go && !osc_active && !osc_meas_end) begin
+        osc_active <= 1'b1;
+        osc_wait   <= $urandom_range(1, 4);
+      end else if (rdc_active || osc_active) begin
+        if ((rdc_active ? rdc_wait : osc_wait) > 1) begin
+          if (rdc_active) rdc_wait <= rdc_wait - 1;
+          else osc_wait <= osc_wait - 1;
+        end else begin
+          int length;
+          length = $urandom_range(8, 30);
+          // the injector refuses a sequence that does not fit
+          if (meas_grant && win_budget >= length) begin
+            playing <= 1'b1;
+            play_left <= length;
+            play_for_osc <= osc_active;
+          end else begin
+            count_refused <= count_refused + 1;
+            if (rdc_active) begin
+              rdc_meas_end <= 1'b1;
+              rdc_active   <= 1'b0;
+            end else begin
+              osc_meas_end <= 1'b1;
+              osc_active   <= 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // ctrlupd engine with the controller
+
+  assign ctrlupd_win_open  = ctrl_req && ctrl_ack;
+  assign ctrlupd_remaining = ctrlupd_win_open ? `FMP_TIMER_W'(ctrl_len - ctrl_age) : '0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_req <= 1'b0;
+      ctrl_len <= 0;
+      ctrl_age <= 0;
+      ctrl_claim_wait <= 0;
+      ctrl_ack <= 1'b0;
+      ctrlupd_claim <= 1'b0;
+    end else begin
+      if (!ctrl_req && !ctrl_ack && !ctrlupd_grant) begin
+        if (chance(mode == MODE_CLAIMS ? 8 : 2) || snipe) begin
+          ctrl_req <= 1'b1;
+          ctrl_len <= $urandom_range(12, ctrlupd_max);
+          ctrl_age <= 0;
+          ctrlupd_claim <= 1'b1;
+          ctrl_claim_wait <= 0;
+        end
+      end else begin
+        ctrl_age <= ctrl_age + 1;
+        if (ctrl_age + 1 >= ctrl_len) ctrl_req <= 1'b0;
+        if (ctrlupd_claim && !ctrl_ack) begin
+          if (ctrlupd_grant && ctrl_req) begin
+            ctrl_ack <= 1'b1;
+            count_ctrl_grants <= count_ctrl_grants + 1;
+          end else if (ctrl_claim_wait >= 4 || !ctrl_req) begin
+            ctrlupd_claim <= 1'b0;
+            count_ctrl_refused <= count_ctrl_refused + 1;
+          end
+          ctrl_claim_wait <= ctrl_claim_wait + 1;
+        end
+        if (ctrl_ack && !ctrl_req) begin
+          ctrl_ack <= 1'b0;
+          ctrlupd_claim <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // low-power engine with the controller
+
+  assign lp_win_open  = lp_open;
+  assign lp_remaining = lp_open ? `FMP_TIMER_W'(300) : '0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lp_req <= 1'b0;
+      lp_ack <= 1'b0;
+      lp_open <= 1'b0;
+      lp_claim <= 1'b0;
+      lp_age <= 0;
+      lp_len <= 0;
+      lp_drain <= 0;
+      lp_wake <= 0;
+      lp_claim_wait <= 0;
+    end else begin
+      if (!lp_req && !lp_ack && !lp_claim && !lp_grant) begin
+        if (chance(mode == MODE_CLAIMS ? 2 : 1) && chance(400)) begin
+          lp_req <= 1'b1;
+          lp_len <= $urandom_range(60, 1200);
+          lp_age <= 0;
+          lp_drain <= $urandom_range(0, 30);
+          lp_claim <= 1'b1;
+          lp_claim_wait <= 0;
+        end
+      end else begin
+        lp_age <= lp_age + 1;
+        if (lp_claim && !lp_ack) begin
+          if (lp_grant) begin
+            lp_ack <= 1'b1;
+            count_lp_grants <= count_lp_grants + 1;
+          end else if (lp_claim_wait >= 4) begin
+            lp_claim <= 1'b0;
+            lp_req   <= 1'b0;
+          end
+          lp_claim_wait <= lp_claim_wait + 1;
+        end
+        if (lp_ack && lp_req) begin
+          if (lp_age >= lp_len) begin
+            lp_req  <= 1'b0;
+            lp_open <= 1'b0;
+            lp_wake <= $urandom_range(8, 16);
+          end else if (lp_age >= lp_drain) begin
+            lp_open <= 1'b1;
+          end
+        end
+        if (lp_ack && !lp_req) begin
+          if (lp_wake > 0) begin
+            lp_wake <= lp_wake - 1;
+          end else begin
+            lp_ack   <= 1'b0;
+            lp_claim <= 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  // initialization and frequency change
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      init_window <= 1'b1;
+      init_left <= 300;
+      freq_claim <= 1'b0;
+      freq_active <= 1'b0;
+      freq_len <= 0;
+    end else begin
+      if (init_left > 0) begin
+        init_left <= init_left - 1;
+        if (init_left == 1) init_window <= 1'b0;
+      end else if (!freq_claim) begin
+        if ((chance(
+                mode == MODE_CLAIMS ? 2 : 0
+            ) && chance(
+                100
+            )) || (mode == MODE_CLAIMS && (upd_busy || mstr_busy) && !phy_win_open &&
+                   !win_release && chance(
+                10
+            ))) begin
+          freq_claim <= 1'b1;
+          freq_len   <= $urandom_range(40, 200);
+        end
+      end else if (freq_grant && !freq_active && !init_window) begin
+        freq_active <= 1'b1;
+        init_window <= 1'b1;
+        count_freq_grants <= count_freq_grants + 1;
+      end else if (freq_active && init_window) begin
+        if (freq_len > 0) freq_len <= freq_len - 1;
+        else init_window <= 1'b0;
+      end else if (freq_active && !apply_busy) begin
+        freq_active <= 1'b0;
+        freq_claim  <= 1'b0;
+      end
+    end
+  end
+
+  // refresh seen by the command monitor
+  always @(posedge clk) begin
+    if (!rst_n) refresh_seen <= 1'b0;
+    else refresh_seen <= chance(3) != 0;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) worst_latency_clear <= 1'b0;
+    else worst_latency_clear <= chance(1) != 0 && chance(100) != 0;
+  end
+
+  // reference model of the policy at owner NONE
+  localparam int DEC_NONE = 0;
+  localparam int DEC_FREQ = 1;
+  localparam int DEC_MSTR = 2;
+  localparam int DEC_CODE = 3;
+  localparam int DEC_MEAS = 4;
+  localparam int DEC_CTRL = 5;
+  localparam int DEC_LP = 6;
+
+  task automatic policy_check();
+    logic hard_hit;
+    logic soft_hit;
+    logic meas_ok;
+    logic esc;
+    logic busy;
+    int   flag_age;
+    logic flag_any;
+    flag_age = hist_oldest[FLAG_LAG];
+    flag_any = hist_any[FLAG_LAG];
+    hard_hit = flag_any && flag_age >= cfg_age_hard;
+    soft_hit = flag_any && flag_age >= cfg_age_soft;
+    meas_limit = int'(cfg_age_hard) - int'(cfg_tphyupd_resp)
+        - int'(cfg_tphyupd_window[cfg_phyupd_meas_type*`FMP_TIMER_W+:`FMP_TIMER_W])
+        - 2 * `FMP_RELEASE_MARGIN - LIMIT_MARGIN;
+    meas_ok = (!flag_any || (meas_limit >= 0 && flag_age < meas_limit))
+        && !(meas_limit < 0 && (|(lane_dirty | lane_inflight)));
+    esc = cfg_phymstr_esc_en && (|at_max_prev);
+    busy = upd_busy || mstr_busy;
+
+    if (expect_owner_valid && owner != expected_owner)
+      fail($sformatf("owner %0d after the decision, model %0d", owner, expected_owner));
+
+    decision = DEC_NONE;
+    if (owner == `FMP_OWNER_NONE) begin
+      if (init_window || freq_claim) decision = DEC_FREQ;
+      else if (esc && mstr_ready && !busy) decision = DEC_MSTR;
+      else if ((hard_hit || (refresh_prev && cfg_refresh_align_en && soft_hit)) && upd_ready && !busy)
+        decision = DEC_CODE;
+      else if (due_prev && meas_age_prev >= cfg_meas_age_hard && (rdc_due || osc_due) && meas_ok
+               && upd_ready && !busy)
+        decision = DEC_MEAS;
+      else if (ctrlupd_claim && !busy) decision = DEC_CTRL;
+      else if (lp_claim && !busy) decision = DEC_LP;
+
+      if (upd_start != (decision == DEC_CODE || decision == DEC_MEAS))
+        fail($sformatf("upd_start %0d, model decision %0d", upd_start, decision));
+      if (mstr_start != (decision == DEC_MSTR))
+        fail($sformatf("mstr_start %0d, model decision %0d", mstr_start, decision));
+      if (decision == DEC_CODE && upd_type != cfg_phyupd_code_type) fail("code phyupd type");
+      if (decision == DEC_MEAS && upd_type != cfg_phyupd_meas_type) fail("measurement phyupd type");
+      if (decision == DEC_CODE && !hard_hit) count_refresh_raise++;
+      if (decision == DEC_CODE && ctrlupd_claim && ctrl_age == 0 && !ctrl_ack) count_snipe_hits++;
+      count_dec[decision]++;
+      expect_owner_valid <= 1'b1;
+      case (decision)
+        DEC_FREQ: expected_owner <= `FMP_OWNER_FREQ;
+        DEC_MSTR: expected_owner <= `FMP_OWNER_PHYMSTR;
+        DEC_CODE, DEC_MEAS: expected_owner <= `FMP_OWNER_PHYUPD;
+        DEC_CTRL: expected_owner <= `FMP_OWNER_CTRLUPD;
+        DEC_LP: expected_owner <= `FMP_OWNER_LOWPOWER;
+        default: expected_owner <= `FMP_OWNER_NONE;
+      endcase
+    end else begin
+      expect_owner_valid <= 1'b0;
+      if (upd_start || mstr_start) fail("request raised while an owner holds the interface");
+    end
+
+    // a ctrlupd request timed to meet a phyupd raise in the same cycle
+    snipe <= mode == MODE_CLAIMS && owner == `FMP_OWNER_NONE && !ctrl_req && !ctrl_ack
+        && !ctrlupd_claim && upd_ready && hist_any[FLAG_LAG-2]
+        && hist_oldest[FLAG_LAG-2] >= cfg_age_hard && !(hist_any[FLAG_LAG-1]
+        && hist_oldest[FLAG_LAG-1] >= cfg_age_hard) && !init_window && !freq_claim
+        && !(|model_at_max);
+  endtask
+
+  // reference model of the timer bank
+
+  function automatic int sat_age(input longint value);
+    return (value > AGE_SAT) ? AGE_SAT : int'(value);
+  endfunction
+
+  function automatic logic tick(input longint pace, input int exponent);
+    longint mask;
+    mask = (exponent >= `FMP_PACE_W) ? ((64'd1 << `FMP_PACE_W) - 1) : ((64'd1 << exponent) - 1);
+    return ((pace & mask) == 0);
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int i = 0; i < NUM_LANES; i++) begin
+        start_cycle[i] = cycle + 1;
+        redirty_cycle[i] = cycle + 1;
+        redirty_run[i] = 1'b0;
+        model_age[i] = 0;
+      end
+      model_at_max = '0;
+      model_latency_err = 1'b0;
+      model_worst = 0;
+      served_hist[0] = 0;
+      served_hist[1] = 0;
+      last_served_or_clear = cycle;
+      pace_start = cycle + 1;
+      model_rdc_due = 1'b0;
+      model_osc_due = 1'b0;
+      model_meas_age = 0;
+      for (int h = 0; h < HIST; h++) begin
+        hist_oldest[h] = 0;
+        hist_any[h] = 1'b0;
+      end
+      at_max_prev = '0;
+      expect_owner_valid <= 1'b0;
+      refresh_prev = 1'b0;
+      due_prev = 1'b0;
+      meas_age_prev = 0;
+      snipe <= 1'b0;
+    end else begin
+      logic [NUM_LANES-1:0] pending;
+      logic [NUM_LANES-1:0] at_max_next;
+      int oldest;
+      logic any;
+      pending = lane_dirty | lane_inflight;
+
+      // compare this cycle's outputs
+      for (int i = 0; i < NUM_LANES; i++) begin
+        model_age[i] = sat_age(cycle - start_cycle[i]);
+        if (lane_age[i*AGE_W+:AGE_W] != model_age[i])
+          fail($sformatf("lane %0d age %0d, model %0d", i, lane_age[i*AGE_W+:AGE_W], model_age[i]));
+      end
+      if (lane_at_max != model_at_max)
+        fail($sformatf("lane_at_max %h, model %h", lane_at_max, model_at_max));
+      if (latency_err != model_latency_err) fail("latency_err differs from the model");
+      if (rdc_due != model_rdc_due) fail("rdc_due differs from the model");
+      if (osc_due != model_osc_due) fail("osc_due differs from the model");
+      if (meas_age != model_meas_age)
+        fail($sformatf("meas_age %0d, model %0d", meas_age, model_meas_age));
+      if (cycle - last_served_or_clear > 5 && worst_latency != model_worst)
+        fail($sformatf("worst_latency %0d, model %0d", worst_latency, model_worst));
+
+      // oldest pending age, kept for the policy model
+      oldest = 0;
+      any = 1'b0;
+      for (int i = 0; i < NUM_LANES; i++) begin
+        if (pending[i]) begin
+          any = 1'b1;
+          if (model_age[i] > oldest) oldest = model_age[i];
+        end
+      end
+      for (int h = HIST - 1; h > 0; h--) begin
+        hist_oldest[h] = hist_oldest[h-1];
+        hist_any[h] = hist_any[h-1];
+      end
+      hist_oldest[0] = oldest;
+      hist_any[0] = any;
+      policy_check();
+
+      // advance to the next cycle
+      at_max_next = '0;
+      served_now  = 0;
+      for (int i = 0; i < NUM_LANES; i++) begin
+        longint redirty_from;
+        redirty_from = redirty_run[i] ? redirty_cycle[i] : cycle;
+        if (lane_dirty[i] && lane_inflight[i] && !redirty_run[i]) redirty_cycle[i] = cycle;
+        redirty_run[i] = lane_dirty[i] && lane_inflight[i];
+        at_max_next[i] = pending[i] && model_age[i] >= cfg_age_max;
+        if (lane_served[i]) begin
+          if (model_age[i] > served_now) served_now = model_age[i];
+          if (model_age[i] > max_served_latency) max_served_latency = model_age[i];
+          if (debug && model_age[i] > debug)
+            $display("cycle %0d served lane %0d age %0d owner %0d", cycle, i, model_age[i], owner);
+          last_served_or_clear = cycle;
+        end
+        if (!pending[i]) start_cycle[i] = cycle + 1;
+        else if (lane_served[i]) start_cycle[i] = lane_dirty[i] ? redirty_from : cycle + 1;
+      end
+      // a clear drops what has reached the register, not the two younger
+      // served latencies still in the compare tree
+      if (worst_latency_clear) begin
+        model_worst = served_now;
+        if (served_hist[0] > model_worst) model_worst = served_hist[0];
+        if (served_hist[1] > model_worst) model_worst = served_hist[1];
+        last_served_or_clear = cycle;
+      end else if (served_now > model_worst) begin
+        model_worst = served_now;
+      end
+      served_hist[1] = served_hist[0];
+      served_hist[0] = served_now;
+      model_latency_err = |(at_max_next & ~model_at_max);
+      at_max_prev = model_at_max;
+      model_at_max = at_max_next;
+      refresh_prev = refresh_seen;
+      due_prev = rdc_due || osc_due;
+      meas_age_prev = meas_age;
+
+      if (!(model_rdc_due || model_osc_due)) model_meas_age = 0;
+      else if (!lowpower_active && model_meas_age < AGE_SAT) model_meas_age++;
+      // the rollover is seen two cycles after the counter passes zero
+      if (!cfg_rdc_en) model_rdc_due = 1'b0;
+      else if (cycle - 1 >= pace_start && tick(cycle - 1 - pace_start, rdc_interval_exp))
+        model_rdc_due = 1'b1;
+      else if (rdc_meas_served) model_rdc_due = 1'b0;
+      if (!cfg_osc_en) model_osc_due = 1'b0;
+      else if (cycle - 1 >= pace_start && tick(cycle - 1 - pace_start, osc_interval_exp))
+        model_osc_due = 1'b1;
+      else if (osc_meas_served) model_osc_due = 1'b0;
+    end
+  end
+
+  // window contents
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      win_batches <= 0;
+      win_closes <= 0;
+      win_meas <= 0;
+      win_opened <= 1'b0;
+      win_meas_kind <= 1'b0;
+      release_wait <= 0;
+      withdraw_wait <= 0;
+      owner_prev <= `FMP_OWNER_NONE;
+    end else begin
+      owner_prev <= owner;
+      if (upd_start) win_meas_kind <= (upd_type == cfg_phyupd_meas_type);
+      if (owner != owner_prev) begin
+        // a window that opened ends with one win_close
+        if ((owner_prev == `FMP_OWNER_PHYUPD || owner_prev ==
+            `FMP_OWNER_PHYMSTR
+            || owner_prev == `FMP_OWNER_CTRLUPD) && win_opened && win_closes != 1)
+          fail($sformatf("window of owner %0d closed %0d times", owner_prev, win_closes));
+        win_batches <= 0;
+        win_closes <= 0;
+        win_meas <= 0;
+        win_opened <= 1'b0;
+      end else begin
+        if (batch_start) win_batches <= win_batches + 1;
+        if (win_close) win_closes <= win_closes + 1;
+        if ((rdc_meas_go && !prev_rdc_go) || (osc_meas_go && !prev_osc_go))
+          win_meas <= win_meas + 1;
+        // a window acknowledged after the withdrawal carries no work
+        if ((owner_phy && phy_win_open && !win_release) || ctrlupd_win_open) win_opened <= 1'b1;
+      end
+
+      case (owner)
+        `FMP_OWNER_PHYUPD: begin
+          if (win_meas_kind && batch_start) fail("code batch in a measurement phyupd");
+          if (!win_meas_kind && (rdc_meas_go || osc_meas_go))
+            fail("measurement in a code-batch phyupd");
+          if (!win_meas_kind && batch_start && win_batches != 0) fail("second batch in a phyupd");
+        end
+        `FMP_OWNER_PHYMSTR, `FMP_OWNER_CTRLUPD: begin
+          if (batch_start && win_meas != 0) fail("code batch after measurements");
+          if (batch_start && win_batches != 0) fail("second batch in one window");
+        end
+        `FMP_OWNER_LOWPOWER, `FMP_OWNER_FREQ: begin
+          if (rdc_meas_go || osc_meas_go || meas_grant)
+            fail("measurement in a low-power or init window");
+        end
+        default: ;
+      endcase
+
+      // release once the work of a phyupd window is done
+      if (owner_phy && phy_win_open && !win_release && !apply_busy && !inj_busy
+          && !rdc_meas_go && !osc_meas_go && win_batches > 0)
+        release_wait <= release_wait + 1;
+      else release_wait <= 0;
+      if (release_wait > 12) fail("window work done but not released");
+
+      // a frequency change withdraws an unacknowledged request
+      if (owner_phy && freq_claim && !win_opened && !phy_win_open && (upd_busy || mstr_busy)
+          && !win_release)
+        withdraw_wait <= withdraw_wait + 1;
+      else withdraw_wait <= 0;
+      if (withdraw_wait > 2) fail("unacknowledged request not withdrawn for a frequency change");
+
+      if (mstr_start) count_escalations <= count_escalations + 1;
+    end
+  end
+
+  // event and error outputs
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (err_phyupd_timeout != (prev_upd_timeout && !eng_meas))
+        fail("err_phyupd_timeout differs from the engine's timeout");
+      if (err_meas_timeout != (prev_upd_timeout && eng_meas))
+        fail("err_meas_timeout differs from the engine's timeout");
+      if (win_event != (prev_upd_start || prev_mstr_start
+          || (prev_owner_none && owner == `FMP_OWNER_CTRLUPD)))
+        fail("win_event");
+      if (safe_point != (owner == `FMP_OWNER_NONE && !upd_busy && !mstr_busy && !inj_busy && !apply_busy))
+        fail("safe_point");
+      if (ctrlupd_work != prev_work) fail("ctrlupd_work");
+      if (owner == `FMP_OWNER_FREQ && win_budget != {`FMP_BUDGET_W{1'b1}}) fail("budget in FREQ");
+      if (owner_phy && int'(win_budget) > prev_remaining - `FMP_RELEASE_MARGIN - 1 && win_budget != 0)
+        fail("phy window budget above the remaining time less the margin");
+    end
+    prev_rdc_go <= rdc_meas_go;
+    prev_osc_go <= osc_meas_go;
+    prev_upd_timeout <= upd_timeout;
+    prev_upd_start <= upd_start;
+    prev_mstr_start <= mstr_start;
+    prev_owner_none <= (owner == `FMP_OWNER_NONE);
+    prev_work <= (|lane_dirty) || rdc_due || osc_due;
+    prev_remaining <= int'(phy_win_remaining);
+  end
+
+  // escalation at AGE_MAX
+  always @(posedge clk) begin
+    if (!rst_n) esc_wait <= 0;
+    else if (cfg_phymstr_esc_en && (|lane_at_max) && owner == `FMP_OWNER_NONE && mstr_ready
+             && !init_window && !freq_claim)
+      esc_wait <= esc_wait + 1;
+    else esc_wait <= 0;
+    if (esc_wait > 3) fail("lane at AGE_MAX not escalated");
+  end
+
+  initial begin
+    if (!$value$plusargs("mode=%d", mode)) mode = MODE_LEGAL;
+    if (!$value$plusargs("cycles=%d", cycles)) cycles = 200000;
+    if (!$value$plusargs("debug=%d", debug)) debug = 0;
+    if (!$value$plusargs("debug_from=%d", debug_from)) debug_from = 0;
+    if (!$value$plusargs("debug_to=%d", debug_to)) debug_to = 0;
+    late_served_mode = 1'($urandom_range(0, 1));
+    cfg_age_max = 700;
+    cfg_age_hard = 480;
+    cfg_age_soft = 240;
+    cfg_meas_age_hard = 200;
+    cfg_phyupd_code_type = 2'd0;
+    cfg_phyupd_meas_type = 2'd1;
+    cfg_tphyupd_resp = 24;
+    cfg_tphyupd_window = {16'd200, 16'd40, 16'd120, 16'd80};
+    cfg_phymstr_esc_en = 1'b1;
+    cfg_refresh_align_en = 1'b1;
+    cfg_rdc_en = 1'b1;
+    cfg_osc_en = 1'b1;
+    rdc_interval_exp = 9;
+    osc_interval_exp = 10;
+    mstr_resp = 32;
+    mstr_window = 160;
+    retry_gap = 16;
+    ctrlupd_max = 100;
+    change_rate = 40;
+    if (mode == MODE_NEGLIMIT) begin
+      cfg_age_hard = 140;
+      cfg_age_soft = 70;
+      cfg_age_max  = 300;
+      change_rate  = 5;
+    end
+    if (mode == MODE_RUDE) change_rate = 60;
+    count_timeouts_code = 0;
+    count_timeouts_meas = 0;
+    count_withdraw = 0;
+    count_returned = 0;
+    count_lanes_served = 0;
+    count_rdc_served = 0;
+    count_osc_served = 0;
+    count_refused = 0;
+    count_ctrl_grants = 0;
+    count_ctrl_refused = 0;
+    count_snipe_hits = 0;
+    count_lp_grants = 0;
+    count_freq_grants = 0;
+    count_refresh_raise = 0;
+    count_escalations = 0;
+    max_served_latency = 0;
+    for (int d = 0; d < 7; d++) count_dec[d] = 0;
+
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (cycles) @(posedge clk);
+
+    // results and coverage of the paths
+    $display("RESULT arbiter_worst_latency %0d", max_served_latency);
+    $display("decisions: freq %0d mstr %0d code %0d meas %0d ctrlupd %0d lp %0d",
+             count_dec[DEC_FREQ], count_dec[DEC_MSTR], count_dec[DEC_CODE], count_dec[DEC_MEAS],
+             count_dec[DEC_CTRL], count_dec[DEC_LP]);
+    $display("refresh-aligned %0d, lanes served %0d, returned %0d, rdc %0d, osc %0d, refused %0d",
+             count_refresh_raise, count_lanes_served, count_returned, count_rdc_served,
+             count_osc_served, count_refused);
+    $display("timeouts code %0d meas %0d, withdrawals %0d, escalations %0d, snipes %0d",
+             count_timeouts_code, count_timeouts_meas, count_withdraw, count_escalations,
+             count_snipe_hits);
+    $display("ctrlupd grants %0d refused %0d, lp grants %0d, freq grants %0d", count_ctrl_grants,
+             count_ctrl_refused, count_lp_grants, count_freq_grants);
+
+    if (count_lanes_served == 0) fail("no lane served");
+    if (count_dec[DEC_CODE] == 0) fail("no code-batch phyupd");
+    if (mode != MODE_NEGLIMIT && count_dec[DEC_CTRL] == 0) fail("no ctrlupd grant");
+    if (count_dec[DEC_MEAS] == 0) fail("no measurement phyupd");
+    if (count_dec[DEC_LP] == 0) fail("no low-power grant");
+    if (mode == MODE_LEGAL || mode == MODE_NEGLIMIT) begin
+      if (max_served_latency >= cfg_age_max) fail("a lane was served at or after AGE_MAX");
+      if (count_escalations != 0) fail("escalation with a legal controller");
+    end
+    if (mode == MODE_RUDE) begin
+      if (count_escalations == 0) fail("no escalation with a controller that does not answer");
+      if (count_timeouts_code == 0 || count_timeouts_meas == 0)
+        fail("timeouts of both kinds not seen");
+    end
+    if (mode == MODE_CLAIMS) begin
+      if (count_freq_grants == 0) fail("no frequency change");
+      if (count_withdraw == 0) fail("no withdrawal for a frequency change");
+      if (count_snipe_hits == 0) fail("ctrlupd never met a phyupd raise in one cycle");
+      if (count_returned == 0) fail("no lane returned by win_close");
+      if (count_refresh_raise == 0) fail("no refresh-aligned phyupd");
+    end
+
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED (%0d errors)", errors);
+    $finish;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (debug != 0 && cycle >= debug_from && cycle <= debug_to)
+      $display(
+          "%0d own %0d ph %0d dirty %h infl %h lpopen %0d lpclaim %0d budget %0d busy %0d batch %0d close %0d age0 %0d",
+          cycle,
+          owner,
+          u_upd_arbiter.phase_reg,
+          lane_dirty,
+          lane_inflight,
+          lp_win_open,
+          lp_claim,
+          win_budget,
+          apply_busy,
+          batch_start,
+          win_close,
+          lane_age[AGE_W-1:0]
+      );
+  end
+
+endmodule

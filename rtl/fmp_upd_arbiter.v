@@ -1,0 +1,582 @@
+`include "fmp_defs.vh"
+
+module fmp_upd_arbiter #(
+    parameter NUM_LANES = 16
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [`FMP_AGE_W-1:0] cfg_age_soft,
+    input wire [`FMP_AGE_W-1:0] cfg_age_hard,
+    input wire [`FMP_AGE_W-1:0] cfg_meas_age_hard,
+    input wire [`FMP_PHYUPD_TYPE_W-1:0] cfg_phyupd_code_type,
+    input wire [`FMP_PHYUPD_TYPE_W-1:0] cfg_phyupd_meas_type,
+    input wire [`FMP_TIMER_W-1:0] cfg_tphyupd_resp,
+    input wire [4*`FMP_TIMER_W-1:0] cfg_tphyupd_window,
+    input wire cfg_phymstr_esc_en,
+    input wire cfg_refresh_align_en,
+
+    input wire [NUM_LANES-1:0] lane_dirty,
+    input wire [NUM_LANES-1:0] lane_inflight,
+    input wire [NUM_LANES*`FMP_AGE_W-1:0] lane_age,
+    input wire [NUM_LANES-1:0] lane_at_max,
+    input wire rdc_due,
+    input wire osc_due,
+    input wire [`FMP_AGE_W-1:0] meas_age,
+    input wire refresh_seen,
+
+    output wire batch_start,
+    output wire win_close,
+    output wire [`FMP_BUDGET_W-1:0] win_budget,
+    input wire apply_busy,
+    output wire meas_grant,
+    input wire inj_busy,
+    output wire rdc_meas_go,
+    input wire rdc_meas_end,
+    output wire osc_meas_go,
+    input wire osc_meas_end,
+
+    output wire upd_start,
+    output wire [`FMP_PHYUPD_TYPE_W-1:0] upd_type,
+    output wire mstr_start,
+    output wire win_release,
+    input wire upd_busy,
+    input wire mstr_busy,
+    input wire upd_ready,
+    input wire mstr_ready,
+    input wire phy_win_open,
+    input wire [`FMP_TIMER_W-1:0] phy_win_remaining,
+    input wire upd_timeout,
+
+    input wire ctrlupd_claim,
+    output wire ctrlupd_grant,
+    input wire ctrlupd_win_open,
+    input wire [`FMP_TIMER_W-1:0] ctrlupd_remaining,
+    output wire ctrlupd_work,
+    input wire lp_claim,
+    output wire lp_grant,
+    input wire lp_win_open,
+    input wire [`FMP_TIMER_W-1:0] lp_remaining,
+    input wire freq_claim,
+    output wire freq_grant,
+    input wire init_window,
+
+    output wire [`FMP_OWNER_W-1:0] owner,
+    output wire safe_point,
+    output wire win_event,
+    output wire err_phyupd_timeout,
+    output wire err_meas_timeout
+);
+
+  localparam GROUPS = (NUM_LANES + 3) / 4;
+
+  // window phases
+  localparam PHASE_W = 3;
+  localparam [PHASE_W-1:0] PHASE_IDLE = 3'd0;
+  localparam [PHASE_W-1:0] PHASE_WAIT = 3'd1;
+  localparam [PHASE_W-1:0] PHASE_BATCH = 3'd2;
+  localparam [PHASE_W-1:0] PHASE_MEAS_RDC = 3'd3;
+  localparam [PHASE_W-1:0] PHASE_MEAS_OSC = 3'd4;
+  localparam [PHASE_W-1:0] PHASE_MEAS_DRAIN = 3'd5;
+  localparam [PHASE_W-1:0] PHASE_RELEASE = 3'd6;
+  localparam [PHASE_W-1:0] PHASE_LOOP = 3'd7;
+
+  // cycles from lane_age to the threshold flags, taken off the
+  // measurement limit so that the flags may lag the ages
+  localparam AGE_PIPE_LAG = 4;
+  // budget register plus the release decision
+  localparam BUDGET_LAG = 2;
+  // the code file may wait out its landing pipeline before the snapshot
+  localparam SETTLE_W = 3;
+  localparam [SETTLE_W-1:0] BATCH_SETTLE = 3'd7;
+  localparam LANE_COST = 3 + `FMP_APPLY_DRAIN;
+
+  localparam LIMIT_W = `FMP_TIMER_W + 2;
+  localparam [LIMIT_W-1:0] LIMIT_FIXED = 2 * `FMP_RELEASE_MARGIN + AGE_PIPE_LAG;
+  localparam [`FMP_BUDGET_W:0] BUDGET_TAKE = `FMP_RELEASE_MARGIN + BUDGET_LAG;
+  localparam [`FMP_AGE_W-1:0] AGE_ZERO = {`FMP_AGE_W{1'b0}};
+
+  function [`FMP_AGE_W-1:0] age_max;
+    input [`FMP_AGE_W-1:0] first;
+    input [`FMP_AGE_W-1:0] second;
+    begin
+      age_max = (second > first) ? second : first;
+    end
+  endfunction
+
+  function [`FMP_BUDGET_W-1:0] budget_of;
+    input [`FMP_TIMER_W-1:0] remaining;
+    reg [`FMP_BUDGET_W:0] difference;
+    begin
+      difference = {1'b0, remaining} - BUDGET_TAKE;
+      budget_of = difference[`FMP_BUDGET_W] ? {`FMP_BUDGET_W{1'b0}} : difference[`FMP_BUDGET_W-1:0];
+    end
+  endfunction
+
+  // oldest pending age, stage 1: groups of four lanes
+  wire [NUM_LANES-1:0] pending = lane_dirty | lane_inflight;
+  reg [4*GROUPS-1:0] pending_pad;
+  reg [4*GROUPS*`FMP_AGE_W-1:0] age_pad;
+  reg [`FMP_AGE_W-1:0] masked_age[0:4*GROUPS-1];
+  reg [`FMP_AGE_W-1:0] group_oldest_reg[0:3];
+  reg [3:0] group_any_reg;
+  integer i;
+  integer g;
+
+  always @(*) begin
+    pending_pad = {(4 * GROUPS) {1'b0}};
+    pending_pad[NUM_LANES-1:0] = pending;
+    age_pad = {(4 * GROUPS * `FMP_AGE_W) {1'b0}};
+    age_pad[NUM_LANES*`FMP_AGE_W-1:0] = lane_age;
+    for (i = 0; i < 4 * GROUPS; i = i + 1) begin
+      if (pending_pad[i]) begin
+        masked_age[i] = age_pad[i*`FMP_AGE_W+:`FMP_AGE_W];
+      end else begin
+        masked_age[i] = AGE_ZERO;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (g = 0; g < 4; g = g + 1) begin
+        group_oldest_reg[g] <= AGE_ZERO;
+      end
+      group_any_reg <= 4'b0000;
+    end else begin
+      for (g = 0; g < 4; g = g + 1) begin
+        if (g < GROUPS) begin
+          group_oldest_reg[g] <= age_max(
+              age_max(
+                  masked_age[4*g], masked_age[4*g+1]
+              ),
+              age_max(
+                  masked_age[4*g+2], masked_age[4*g+3])
+          );
+          group_any_reg[g] <= |pending_pad[4*g+:4];
+        end else begin
+          group_oldest_reg[g] <= AGE_ZERO;
+          group_any_reg[g] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // stage 2: the four group maxima
+  reg [`FMP_AGE_W-1:0] oldest_reg;
+  reg any_pending_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      oldest_reg <= AGE_ZERO;
+      any_pending_reg <= 1'b0;
+    end else begin
+      oldest_reg <= age_max(
+          age_max(
+              group_oldest_reg[0], group_oldest_reg[1]
+          ),
+          age_max(
+              group_oldest_reg[2], group_oldest_reg[3])
+      );
+      any_pending_reg <= |group_any_reg;
+    end
+  end
+
+  // measurement limit from the configuration
+  reg [LIMIT_W-1:0] limit_sum_reg;
+  reg [`FMP_AGE_W-1:0] limit_reg;
+  reg limit_neg_reg;
+  wire [`FMP_TIMER_W-1:0] meas_window = cfg_tphyupd_window[cfg_phyupd_meas_type*`FMP_TIMER_W+:`FMP_TIMER_W];
+  wire [LIMIT_W-1:0] limit_diff = {{(LIMIT_W - `FMP_AGE_W) {1'b0}}, cfg_age_hard} - limit_sum_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      limit_sum_reg <= {LIMIT_W{1'b0}};
+      limit_reg <= AGE_ZERO;
+      limit_neg_reg <= 1'b1;
+    end else begin
+      limit_sum_reg <= {2'b00, cfg_tphyupd_resp} + {2'b00, meas_window} + LIMIT_FIXED;
+      limit_reg <= limit_diff[`FMP_AGE_W-1:0];
+      limit_neg_reg <= limit_diff[LIMIT_W-1];
+    end
+  end
+
+  // stage 3: registered threshold flags
+  reg soft_flag_reg;
+  reg hard_flag_reg;
+  reg meas_ok_reg;
+  reg meas_hard_reg;
+  reg at_max_reg;
+  reg refresh_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      soft_flag_reg <= 1'b0;
+      hard_flag_reg <= 1'b0;
+      meas_ok_reg <= 1'b0;
+      meas_hard_reg <= 1'b0;
+      at_max_reg <= 1'b0;
+      refresh_reg <= 1'b0;
+    end else begin
+      soft_flag_reg <= any_pending_reg && (oldest_reg >= cfg_age_soft);
+      hard_flag_reg <= any_pending_reg && (oldest_reg >= cfg_age_hard);
+      meas_ok_reg <= !any_pending_reg || (!limit_neg_reg && (oldest_reg < limit_reg));
+      meas_hard_reg <= (rdc_due || osc_due) && (meas_age >= cfg_meas_age_hard);
+      at_max_reg <= cfg_phymstr_esc_en && (|lane_at_max);
+      refresh_reg <= cfg_refresh_align_en && refresh_seen;
+    end
+  end
+
+  // requests wanted
+  wire any_due = rdc_due | osc_due;
+  wire phy_busy = upd_busy | mstr_busy;
+  wire freq_wanted = init_window | freq_claim;
+  wire esc_wanted = at_max_reg & mstr_ready & ~phy_busy;
+  wire code_wanted = (hard_flag_reg | (refresh_reg & soft_flag_reg)) & upd_ready & ~phy_busy;
+  // with no room at all, a lane that turned dirty after the flags
+  // sampled it still blocks the measurement
+  wire meas_wanted = meas_hard_reg & any_due & meas_ok_reg & ~(limit_neg_reg & (|pending))
+      & upd_ready & ~phy_busy;
+
+  // owner and window sequencing
+  reg [`FMP_OWNER_W-1:0] owner_reg;
+  reg [`FMP_OWNER_W-1:0] owner_next;
+  reg [PHASE_W-1:0] phase_reg;
+  reg [PHASE_W-1:0] phase_next;
+  reg carry_codes_reg;
+  reg carry_codes_next;
+  reg carry_meas_reg;
+  reg carry_meas_next;
+  reg meas_kind_reg;
+  reg meas_kind_next;
+  reg opened_reg;
+  reg opened_next;
+  reg closed_reg;
+  reg closed_next;
+  reg short_reg;
+  reg short_next;
+  reg busy_seen_reg;
+  reg busy_seen_next;
+  reg [SETTLE_W-1:0] settle_reg;
+  reg [SETTLE_W-1:0] settle_next;
+  reg [`FMP_BUDGET_W-1:0] budget_reg;
+  reg [`FMP_BUDGET_W-1:0] budget_next;
+
+  reg upd_start_now;
+  reg upd_meas_now;
+  reg mstr_start_now;
+  reg grant_now;
+  reg batch_now;
+  reg close_now;
+  reg work_start;
+  reg meas_start;
+
+  wire owner_phy = (owner_reg == `FMP_OWNER_PHYUPD) || (owner_reg == `FMP_OWNER_PHYMSTR);
+  wire apply_idle = ~apply_busy & ~(|lane_inflight) & (settle_reg == {SETTLE_W{1'b0}});
+  wire budget_short = (budget_reg < LANE_COST);
+
+  reg win_open;
+  reg handshake_idle;
+
+  always @(*) begin
+    case (owner_reg)
+      `FMP_OWNER_PHYUPD: begin
+        win_open = phy_win_open;
+        handshake_idle = busy_seen_reg & ~upd_busy;
+      end
+      `FMP_OWNER_PHYMSTR: begin
+        win_open = phy_win_open;
+        handshake_idle = busy_seen_reg & ~mstr_busy;
+      end
+      `FMP_OWNER_CTRLUPD: begin
+        win_open = ctrlupd_win_open;
+        handshake_idle = ~ctrlupd_claim & ~ctrlupd_win_open;
+      end
+      `FMP_OWNER_LOWPOWER: begin
+        win_open = lp_win_open;
+        handshake_idle = ~lp_claim & ~lp_win_open;
+      end
+      `FMP_OWNER_FREQ: begin
+        win_open = init_window;
+        handshake_idle = ~freq_claim & ~init_window;
+      end
+      default: begin
+        win_open = 1'b0;
+        handshake_idle = 1'b1;
+      end
+    endcase
+  end
+
+  wire win_fell = opened_reg & ~win_open & ~closed_reg;
+
+  always @(*) begin
+    owner_next = owner_reg;
+    phase_next = phase_reg;
+    carry_codes_next = carry_codes_reg;
+    carry_meas_next = carry_meas_reg;
+    meas_kind_next = meas_kind_reg;
+    opened_next = opened_reg;
+    closed_next = closed_reg;
+    short_next = short_reg;
+    busy_seen_next = busy_seen_reg | (owner_phy & phy_busy);
+    settle_next = (settle_reg == {SETTLE_W{1'b0}}) ? settle_reg : settle_reg - 1'b1;
+    upd_start_now = 1'b0;
+    upd_meas_now = 1'b0;
+    mstr_start_now = 1'b0;
+    grant_now = 1'b0;
+    batch_now = 1'b0;
+    close_now = 1'b0;
+    work_start = 1'b0;
+    meas_start = 1'b0;
+
+    case (phase_reg)
+      PHASE_IDLE: begin
+        opened_next = 1'b0;
+        closed_next = 1'b0;
+        short_next = 1'b0;
+        busy_seen_next = 1'b0;
+        carry_codes_next = 1'b0;
+        carry_meas_next = 1'b0;
+        if (freq_wanted) begin
+          owner_next  = `FMP_OWNER_FREQ;
+          phase_next  = PHASE_LOOP;
+          opened_next = init_window;
+        end else if (esc_wanted) begin
+          mstr_start_now = 1'b1;
+          owner_next = `FMP_OWNER_PHYMSTR;
+          phase_next = PHASE_WAIT;
+          carry_codes_next = 1'b1;
+          carry_meas_next = 1'b1;
+        end else if (code_wanted) begin
+          upd_start_now = 1'b1;
+          meas_kind_next = 1'b0;
+          owner_next = `FMP_OWNER_PHYUPD;
+          phase_next = PHASE_WAIT;
+          carry_codes_next = 1'b1;
+        end else if (meas_wanted) begin
+          upd_start_now = 1'b1;
+          upd_meas_now = 1'b1;
+          meas_kind_next = 1'b1;
+          owner_next = `FMP_OWNER_PHYUPD;
+          phase_next = PHASE_WAIT;
+          carry_meas_next = 1'b1;
+        end else if (ctrlupd_claim && !phy_busy) begin
+          grant_now = 1'b1;
+          owner_next = `FMP_OWNER_CTRLUPD;
+          phase_next = PHASE_WAIT;
+          carry_codes_next = 1'b1;
+          carry_meas_next = 1'b1;
+        end else if (lp_claim && !phy_busy) begin
+          owner_next = `FMP_OWNER_LOWPOWER;
+          phase_next = PHASE_LOOP;
+        end
+      end
+
+      PHASE_WAIT: begin
+        if (win_open) begin
+          opened_next = 1'b1;
+          work_start  = 1'b1;
+        end else if (owner_phy && freq_claim) begin
+          // a frequency change takes over a request not yet acknowledged
+          phase_next = PHASE_RELEASE;
+        end else if (handshake_idle) begin
+          owner_next = `FMP_OWNER_NONE;
+          phase_next = PHASE_IDLE;
+        end
+      end
+
+      PHASE_BATCH: begin
+        if (win_fell || (settle_reg == {SETTLE_W{1'b0}} && budget_short && !closed_reg && !apply_idle)) begin
+          close_now   = 1'b1;
+          closed_next = 1'b1;
+          short_next  = 1'b1;
+        end else if (apply_idle) begin
+          meas_start = 1'b1;
+        end
+      end
+
+      PHASE_MEAS_RDC: begin
+        if (win_fell) begin
+          close_now   = 1'b1;
+          closed_next = 1'b1;
+        end
+        if (rdc_meas_end) begin
+          if (osc_due && win_open && !closed_reg && !short_reg) begin
+            phase_next = PHASE_MEAS_OSC;
+          end else begin
+            phase_next = PHASE_MEAS_DRAIN;
+          end
+        end
+      end
+
+      PHASE_MEAS_OSC: begin
+        if (win_fell) begin
+          close_now   = 1'b1;
+          closed_next = 1'b1;
+        end
+        if (osc_meas_end) begin
+          phase_next = PHASE_MEAS_DRAIN;
+        end
+      end
+
+      PHASE_MEAS_DRAIN: begin
+        if (win_fell) begin
+          close_now   = 1'b1;
+          closed_next = 1'b1;
+        end else if (!inj_busy) begin
+          phase_next  = PHASE_RELEASE;
+          close_now   = opened_reg & ~closed_reg;
+          closed_next = 1'b1;
+        end
+      end
+
+      PHASE_RELEASE: begin
+        if (handshake_idle) begin
+          owner_next = `FMP_OWNER_NONE;
+          phase_next = PHASE_IDLE;
+        end
+      end
+
+      PHASE_LOOP: begin
+        if (win_open) begin
+          opened_next = 1'b1;
+          closed_next = 1'b0;
+          if ((|lane_dirty) && apply_idle && (owner_reg == `FMP_OWNER_FREQ || !budget_short)) begin
+            batch_now = 1'b1;
+          end
+        end else if (opened_reg && !closed_reg && (owner_reg != `FMP_OWNER_FREQ || apply_idle)) begin
+          // low power ends its window at once so that unstarted lanes
+          // return to dirty; initialization lets its stream finish
+          close_now   = 1'b1;
+          closed_next = 1'b1;
+        end else if (handshake_idle && apply_idle && (closed_reg || !opened_reg)) begin
+          owner_next = `FMP_OWNER_NONE;
+          phase_next = PHASE_IDLE;
+        end
+      end
+
+      default: begin
+        owner_next = `FMP_OWNER_NONE;
+        phase_next = PHASE_IDLE;
+      end
+    endcase
+
+    // window work: code batch, then measurements, then release
+    if (work_start) begin
+      if (carry_codes_reg && (|lane_dirty)) begin
+        batch_now  = 1'b1;
+        phase_next = PHASE_BATCH;
+      end else begin
+        meas_start = 1'b1;
+      end
+    end
+
+    if (meas_start) begin
+      if (carry_meas_reg && win_open && !closed_next && !short_next && rdc_due) begin
+        phase_next = PHASE_MEAS_RDC;
+      end else if (carry_meas_reg && win_open && !closed_next && !short_next && osc_due) begin
+        phase_next = PHASE_MEAS_OSC;
+      end else begin
+        phase_next  = PHASE_RELEASE;
+        close_now   = close_now | (opened_next & ~closed_next);
+        closed_next = 1'b1;
+      end
+    end
+
+    if (batch_now) begin
+      settle_next = BATCH_SETTLE;
+    end
+  end
+
+  // window budget
+  always @(*) begin
+    budget_next = {`FMP_BUDGET_W{1'b0}};
+    case (owner_reg)
+      `FMP_OWNER_PHYUPD, `FMP_OWNER_PHYMSTR: begin
+        if (phy_win_open && !closed_reg) begin
+          budget_next = budget_of(phy_win_remaining);
+        end
+      end
+      `FMP_OWNER_CTRLUPD: begin
+        if (ctrlupd_win_open && !closed_reg) begin
+          budget_next = budget_of(ctrlupd_remaining);
+        end
+      end
+      `FMP_OWNER_LOWPOWER: begin
+        if (lp_win_open) begin
+          budget_next = budget_of(lp_remaining);
+        end
+      end
+      `FMP_OWNER_FREQ: begin
+        budget_next = {`FMP_BUDGET_W{1'b1}};
+      end
+      default: begin
+        budget_next = {`FMP_BUDGET_W{1'b0}};
+      end
+    endcase
+  end
+
+  reg win_event_reg;
+  reg err_phyupd_timeout_reg;
+  reg err_meas_timeout_reg;
+  reg ctrlupd_work_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owner_reg <= `FMP_OWNER_NONE;
+      phase_reg <= PHASE_IDLE;
+      carry_codes_reg <= 1'b0;
+      carry_meas_reg <= 1'b0;
+      meas_kind_reg <= 1'b0;
+      opened_reg <= 1'b0;
+      closed_reg <= 1'b0;
+      short_reg <= 1'b0;
+      busy_seen_reg <= 1'b0;
+      settle_reg <= {SETTLE_W{1'b0}};
+      budget_reg <= {`FMP_BUDGET_W{1'b0}};
+      win_event_reg <= 1'b0;
+      err_phyupd_timeout_reg <= 1'b0;
+      err_meas_timeout_reg <= 1'b0;
+      ctrlupd_work_reg <= 1'b0;
+    end else begin
+      owner_reg <= owner_next;
+      phase_reg <= phase_next;
+      carry_codes_reg <= carry_codes_next;
+      carry_meas_reg <= carry_meas_next;
+      meas_kind_reg <= meas_kind_next;
+      opened_reg <= opened_next;
+      closed_reg <= closed_next;
+      short_reg <= short_next;
+      busy_seen_reg <= busy_seen_next;
+      settle_reg <= settle_next;
+      budget_reg <= budget_next;
+      win_event_reg <= upd_start_now | mstr_start_now | grant_now;
+      err_phyupd_timeout_reg <= upd_timeout & ~meas_kind_reg;
+      err_meas_timeout_reg <= upd_timeout & meas_kind_reg;
+      ctrlupd_work_reg <= (|lane_dirty) | any_due;
+    end
+  end
+
+  // outputs
+  assign owner = owner_reg;
+  assign upd_start = upd_start_now;
+  assign upd_type = upd_meas_now ? cfg_phyupd_meas_type : cfg_phyupd_code_type;
+  assign mstr_start = mstr_start_now;
+  assign win_release = owner_phy & (phase_reg == PHASE_RELEASE);
+  assign batch_start = batch_now;
+  assign win_close = close_now;
+  assign win_budget = (owner_reg == `FMP_OWNER_FREQ) ? {`FMP_BUDGET_W{1'b1}} :
+      (owner_reg == `FMP_OWNER_NONE) ? {`FMP_BUDGET_W{1'b0}} : budget_reg;
+  assign meas_grant = win_open & ~closed_reg & ((phase_reg == PHASE_MEAS_RDC) | (phase_reg == PHASE_MEAS_OSC));
+  assign rdc_meas_go = (phase_reg == PHASE_MEAS_RDC);
+  assign osc_meas_go = (phase_reg == PHASE_MEAS_OSC);
+  assign ctrlupd_grant = (owner_reg == `FMP_OWNER_CTRLUPD);
+  assign lp_grant = (owner_reg == `FMP_OWNER_LOWPOWER);
+  assign freq_grant = (owner_reg == `FMP_OWNER_FREQ);
+  assign ctrlupd_work = ctrlupd_work_reg;
+  assign safe_point = (owner_reg == `FMP_OWNER_NONE) & ~phy_busy & ~inj_busy & ~apply_busy;
+  assign win_event = win_event_reg;
+  assign err_phyupd_timeout = err_phyupd_timeout_reg;
+  assign err_meas_timeout = err_meas_timeout_reg;
+
+endmodule
