@@ -1,0 +1,158 @@
+`ifndef FMP_REF_FILTER_SV
+`define FMP_REF_FILTER_SV
+
+// oscillator tracker arithmetic of the interface specification, one filter per set point, channel and rank
+class fmp_ref_filter;
+
+  int scale = 32'h0040_0000;
+  int coef = 16'h2000;
+  int hysteresis = 2;
+  int rate_mark = 64;
+  int int_min = 12;
+  int int_max = 18;
+
+  bit loaded[4][4][2];
+  int state[4][4][2];
+  int reference[4][4][2];
+  int exponent;
+
+  // last step's values, for dumps and checks
+  int last_delay;
+  int last_change;
+
+  function new();
+    invalidate_all();
+    exponent = int_min;
+  endfunction
+
+  function void invalidate_all();
+    for (int f = 0; f < 4; f++)
+      for (int c = 0; c < 4; c++)
+        for (int r = 0; r < 2; r++) loaded[f][c][r] = 1'b0;
+  endfunction
+
+  // a write DQ byte delay code was set: every set point of that channel and rank reloads
+  function void invalidate(int channel, int rank);
+    for (int f = 0; f < 4; f++) loaded[f][channel][rank] = 1'b0;
+  endfunction
+
+  // restoring shift-subtract division, one quotient bit per step; saturates at 16 bits
+  function int reciprocal(longint unsigned k, int count);
+    longint unsigned remainder;
+    longint unsigned quotient;
+    remainder = 0;
+    quotient = 0;
+    for (int i = 31; i >= 0; i--) begin
+      remainder = (remainder << 1) | ((k >> i) & 1);
+      quotient = quotient << 1;
+      if (remainder >= longint'(count)) begin
+        remainder -= longint'(count);
+        quotient |= 1;
+      end
+    end
+    return quotient > 65535 ? 65535 : int'(quotient);
+  endfunction
+
+  // one clean count; returns 1 with the step when a delta is sent
+  function bit update(int fsp, int channel, int rank, int count, output int step);
+    int delay;
+    longint product;
+    int taps;
+    int diff;
+    int previous;
+    step = 0;
+    last_change = 0;
+    if (count <= 0) return 1'b0;
+    delay = reciprocal(longint'(unsigned'(scale)), count);
+    last_delay = delay;
+    if (!loaded[fsp][channel][rank]) begin
+      state[fsp][channel][rank] = delay;
+      reference[fsp][channel][rank] = (delay + 128) >>> 8;
+      loaded[fsp][channel][rank] = 1'b1;
+      return 1'b0;
+    end
+
+    previous = state[fsp][channel][rank];
+    product = longint'(coef) * longint'(delay - previous);
+    state[fsp][channel][rank] = previous + int'(product >>> 16);
+    last_change = state[fsp][channel][rank] - previous;
+
+    if (last_change > rate_mark || -last_change > rate_mark) begin
+      if (exponent > int_min) exponent--;
+    end else if (4 * last_change <= rate_mark && -4 * last_change <= rate_mark) begin
+      if (exponent < int_max) exponent++;
+    end
+
+    taps = (state[fsp][channel][rank] + 128) >>> 8;
+    diff = taps - reference[fsp][channel][rank];
+    if (diff >= hysteresis || -diff >= hysteresis) begin
+      step = diff > 7 ? 7 : (diff < -8 ? -8 : diff);
+      reference[fsp][channel][rank] += step;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+endclass
+
+`ifdef FMP_REF_FILTER_RUN
+
+// runs vector files through the model: each line "sequence scale coef hysteresis count"
+module fmp_ref_filter_run;
+
+  initial begin
+    fmp_ref_filter model;
+    string vectors;
+    string dump;
+    string line;
+    int in_file;
+    int out_file;
+    int sequence_id;
+    int current;
+    int index;
+    int scale;
+    int coef;
+    int hysteresis;
+    int count;
+    int step;
+    bit sent;
+    if (!$value$plusargs("VECTORS=%s", vectors) || !$value$plusargs("DUMP=%s", dump)) begin
+      $error("missing +VECTORS or +DUMP");
+      $finish;
+    end
+    in_file = $fopen(vectors, "r");
+    out_file = $fopen(dump, "w");
+    if (in_file == 0 || out_file == 0) begin
+      $error("cannot open %s or %s", vectors, dump);
+      $finish;
+    end
+    current = -1;
+    index = 0;
+    model = new();
+    while ($fgets(line, in_file)) begin
+      if (line.len() == 0 || line[0] == "#") continue;
+      if ($sscanf(line, "%d %d %d %d %d", sequence_id, scale, coef, hysteresis, count) != 5) continue;
+      if (sequence_id != current) begin
+        model = new();
+        current = sequence_id;
+        index = 0;
+      end
+      model.scale = scale;
+      model.coef = coef;
+      model.hysteresis = hysteresis;
+      sent = model.update(0, 0, 0, count, step);
+      $fdisplay(out_file, "%0d %0d %0d %0d %0d %0d %0d %0d", sequence_id, index, count, model.last_delay,
+                model.state[0][0][0], model.reference[0][0][0], step, sent);
+      index++;
+    end
+    $fclose(in_file);
+    $fclose(out_file);
+    $display("filter model: done");
+    $finish;
+  end
+
+endmodule
+
+`endif
+
+`endif
