@@ -12,7 +12,6 @@ fmp_cmd_inject.v
 fmp_rdc_tracker.v
 fmp_rdc_sample.v
 fmp_delta_queue.v
-fmp_delta_queue.v
 fmp_read_tags.v
 fmp_seq_player.v
 fmp_top.v
