@@ -361,8 +361,9 @@ Commit rule. Every timer and threshold register (those marked shadowed in the
 map below) has a programmed copy, which software reads and writes, and an
 active copy, which the logic uses. Writing 1 to ``COMMIT`` requests a commit.
 ``COMMIT`` reads 1 until the commit cycle, the first cycle in which the
-interface owner is NONE, no PHY-initiated request is raised, no sequence
-plays, no read tag is outstanding and no apply stream runs. In that cycle
+interface owner is NONE (or the block is in initialization with no frequency
+change in progress), no PHY-initiated request is raised, no sequence plays,
+no read tag is outstanding and no apply stream runs. In that cycle
 every active copy takes the programmed value as it stood at the start of the
 cycle, so a write completing in the same cycle waits for the next commit.
 Legal ranges are listed in the map as limits. A value outside its range is
@@ -617,9 +618,10 @@ streaming the target's valid words.
 Update path
 -----------
 
-No code changes at the PHY outside an owned window that allows code changes:
-an acknowledged phyupd (code type), phymstr or ctrlupd window, a low-power
-residency with the data path idle, and initialization or a frequency change.
+Codes change at the PHY only inside an owned window that allows code
+changes: an acknowledged phyupd (code type), phymstr or ctrlupd window, a
+low-power residency with the data path idle, and initialization or a
+frequency change.
 
 Sources of change are the read-center tracker, the oscillator tracker,
 training and APB code writes (``IND_CTRL.WRITE`` to target 2). A change is
@@ -629,7 +631,8 @@ pending copy by read-modify-write. A delta merges into the youngest queued
 entry for the same word when that entry is a delta and every summed step
 still fits in -8 to 7. Two changes to one word land in arrival order, both
 take effect, and the later one wins where both set a code. A delta is applied
-with saturation at 0 and 255. A clamped code sets its bit in ``SAT_LANE``
+with saturation at 0 and 255. Every delta that lands makes its lane dirty,
+even when saturation leaves the word unchanged. A clamped code sets its bit in ``SAT_LANE``
 (RD bits 8:0, WR bits 17:9, BYTE bits 26:18) and ``ERR_STATUS.SATURATION``.
 A delta whose set point is no longer current, or whose word is not valid, is
 dropped with ``ERR_STATUS.DELTA_STALE``.
@@ -837,13 +840,17 @@ reaching ``RDC_VOTE.QUIET`` the exponent increases by one, no higher than
 exponent or quiet count. ``STATUS.RDC_INTERVAL`` shows the exponent.
 
 Thresholds are sized for this eye at the PHY: width 32 taps, each edge
-displaced per sample by independent Gaussian noise of sigma 1.25 taps, an
-edge-monitor offset of 13 taps, and two captures per rank in RDC_READ. With
-``THRESHOLD`` 8, ``QUIET`` 4, ``MIN`` 10, ``MAX`` 17 and ``HIGH_MARK`` 24
-(large build), noise alone steps a bit less than once in 5,000 measurements, and a
-common ramp of the eye center up to 2^-14 taps per cycle is followed within
-two taps. The small build's firmware sets ``HIGH_MARK`` to 4, because its sum
-covers 18 bits instead of 144.
+displaced per sample by independent Gaussian noise of sigma 1.25 taps, true
+centers up to half a tap from the nearest code, an edge-monitor offset of 13
+taps, and two captures per rank in RDC_READ. With ``THRESHOLD`` 8,
+``QUIET`` 4, ``MIN`` 10, ``MAX`` 17 and ``HIGH_MARK`` 24 (large build), the
+interval backs off from 2^10 to 2^17 in about 530,000 cycles without drift.
+Noise alone then steps a bit about once in 300 of its measurements, which adds
+about a quarter of a window per 65,536 cycles to the half window that the
+measurement itself costs. A common ramp of the eye center of 2^-15 taps per
+cycle is followed within two taps in more than 99.9% of samples, and a ramp of
+2^-14 in more than 99.5%. The small build's firmware sets ``HIGH_MARK`` to 4,
+because its sum covers 18 bits instead of 144.
 
 Oscillator tracker
 ~~~~~~~~~~~~~~~~~~

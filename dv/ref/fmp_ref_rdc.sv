@@ -50,6 +50,7 @@ class fmp_ref_rdc;
   int discarded;
   int steps_total;
   int applied_total;
+  int locked_skips;
   int errors;
   string first_error;
 
@@ -147,7 +148,10 @@ class fmp_ref_rdc;
       for (int k = 0; k < 9; k++) begin
         sum += staged[l][k];
         delta.steps[k] = 0;
-        if (pending_step[l][k] != 0) continue;
+        if (pending_step[l][k] != 0) begin
+          locked_skips++;
+          continue;
+        end
         vote[l][k] += staged[l][k];
         if (vote[l][k] > 127) vote[l][k] = 127;
         if (vote[l][k] < -128) vote[l][k] = -128;

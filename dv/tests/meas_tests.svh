@@ -20,15 +20,25 @@
   logic meas_phymstr_prev;
   logic meas_ctrlupd_ack_prev;
 
-  // measurement-type windows seen while a dirty lane was in the zone where none may be raised
+  // measurement-type windows against the oldest dirty lane: none may be raised inside the zone
   int meas_windows_in_hard_zone = 0;
   int meas_hard_zone = 0;
+  longint meas_age_at_meas_raise = 0;
+  bit meas_zone_seen = 1'b0;
 
   // sequence starts and command limit for the overrun test
   longint meas_seq_start = 0;
   longint meas_last_cmd = -1000;
   int meas_cmd_late = 0;
   int meas_cmd_limit = 0;
+
+  // phyupd response: cycle of the acknowledge and of a withdrawal, cycle 1 being the request's first
+  int meas_req_cycle = 0;
+  bit meas_req_acked = 1'b0;
+  int meas_ack_cycle_max = 0;
+  int meas_withdrawals = 0;
+  int meas_withdraw_cycle = 0;
+  int meas_withdraw_wrong = 0;
 
   // one-tap watch of one bit
   int meas_watch_lane = -1;
@@ -84,11 +94,33 @@
           (dfi_ctrlupd_ack && !meas_ctrlupd_ack_prev))
         meas_win_events++;
 
+      if (dfi_phyupd_req) begin
+        meas_req_cycle++;
+        if (dfi_phyupd_ack && !meas_req_acked) begin
+          meas_req_acked = 1'b1;
+          if (meas_req_cycle > meas_ack_cycle_max) meas_ack_cycle_max = meas_req_cycle;
+        end
+      end else begin
+        if (meas_req_cycle > 0 && !meas_req_acked) begin
+          meas_withdrawals++;
+          meas_withdraw_cycle = meas_req_cycle + 1;
+          if (meas_withdraw_cycle != cfg_phyupd_resp + 1) meas_withdraw_wrong++;
+        end
+        meas_req_cycle = 0;
+        meas_req_acked = 1'b0;
+      end
+
       open = (dfi_phyupd_req && dfi_phyupd_ack) || (dfi_phymstr_req && dfi_phymstr_ack) ||
              (dfi_ctrlupd_req && dfi_ctrlupd_ack) || !dfi_init_complete;
       meas_window = dfi_phyupd_req && dfi_phyupd_ack && dfi_phyupd_type == cfg_meas_type[1:0];
-      if (meas_window && !meas_window_prev && meas_hard_zone > 0 && upd_ref.oldest_unserved(cyc) >= meas_hard_zone)
+      if (dfi_phyupd_req && !meas_phyupd_prev && dfi_phyupd_type == cfg_meas_type[1:0] &&
+          upd_ref.oldest_unserved(cyc) > meas_age_at_meas_raise)
+        meas_age_at_meas_raise = upd_ref.oldest_unserved(cyc);
+      if (meas_window && meas_hard_zone > 0 && !meas_zone_seen && upd_ref.oldest_unserved(cyc) >= meas_hard_zone) begin
         meas_windows_in_hard_zone++;
+        meas_zone_seen = 1'b1;
+      end
+      if (!meas_window) meas_zone_seen = 1'b0;
 
       // commands only in owned windows, and never past a sequence's declared length
       if (m_cmd_valid != '0) begin
@@ -228,6 +260,9 @@
     real center;
 
     rdc_ref = new(NC, NR);
+
+    // the controller model's acknowledge lands one cycle after its chosen delay
+    ctrl.phyupd_resp = cfg_phyupd_resp - 1;
     meas_monitor_on = 1'b1;
     meas_discard_all = 1'b0;
 
@@ -304,16 +339,21 @@
   // end-of-test checks shared by every test
   task automatic meas_finish(logic [31:0] allowed_errors);
     logic [31:0] status;
-    apb_read(`FMP_REG_ERR_STATUS, status);
-    if ((status & ~allowed_errors) != 0)
-      test_fail($sformatf("unexpected ERR_STATUS 0x%04h (allowed 0x%04h)", status, allowed_errors));
     if (rdc_ref.errors > 0) test_fail(rdc_ref.first_error);
     if (phy.unknown_commands > 0) test_fail($sformatf("%0d commands the DRAM could not decode", phy.unknown_commands));
     if (phy.command_collisions > 0) test_fail("injected and controller commands in the same cycle");
     if (phy.write_errors > 0) test_fail("write data mismatches at the DRAM");
+    if (meas_withdrawals > 0)
+      $display("meas: %0d phyupd withdrawals, last low in cycle %0d, controller late acknowledges %0d",
+               meas_withdrawals, meas_withdraw_cycle, ctrl.phyupd_late_acks);
+    if (meas_withdraw_wrong > 0) test_fail($sformatf("%0d withdrawals not in cycle tphyupd_resp + 1", meas_withdraw_wrong));
+    $display("meas: latest phyupd acknowledge in cycle %0d of its request", meas_ack_cycle_max);
     $display("meas: %0d measurements, %0d clean, %0d discarded, %0d steps, %0d applied, %0d reads, %0d beats",
              rdc_ref.measurements, rdc_ref.clean_measurements, rdc_ref.discarded, rdc_ref.steps_total,
              rdc_ref.applied_total, phy.reads, phy.code_beats);
+    apb_read(`FMP_REG_ERR_STATUS, status);
+    if ((status & ~allowed_errors) != 0)
+      test_fail($sformatf("unexpected ERR_STATUS 0x%04h (allowed 0x%04h)", status, allowed_errors));
   endtask
 
   function automatic int meas_plusarg_cycles(int fallback);
@@ -358,7 +398,7 @@
     int span;
     real rate;
     longint start;
-    set_watchdog(meas_plusarg_cycles(1400000) + 400000);
+    set_watchdog(meas_plusarg_cycles(1400000) + 1200000);
     meas_setup();
 
     // back-off to the longest interval
@@ -372,7 +412,7 @@
     $display("meas: interval at 2^17 after %0d cycles, reference exponent %0d", cyc - start, rdc_ref.exponent);
     if (rdc_ref.exponent != 17) test_fail($sformatf("reference exponent %0d, block 17", rdc_ref.exponent));
 
-    span = 4 * 65536;
+    span = 16 * 65536;
     apb_write(`FMP_REG_WIN_COUNT, 32'h0);
     events = meas_win_events;
     wait_cycles(span);
@@ -567,11 +607,10 @@
     logic [31:0] status;
     cycles = meas_plusarg_cycles(300000);
     set_watchdog(cycles + 100000);
-    meas_setup(128, 0.5, 0.0, 1'b1, 1'b1);
+    meas_setup();
     phy.ramp = 1.0 / 8192.0;
     for (int c = 0; c < NC; c++) phy.ramp_scale[c] = 1.0 - 0.15 * real'(c);
     ctrl.phyupd_delay_min = 1;
-    ctrl.phyupd_resp = cfg_phyupd_resp;
     meas_hard_zone = MEAS_AGE_HARD_DEFAULT - (cfg_phyupd_resp + cfg_type_window[cfg_meas_type] + 8);
     fork
       begin : writer
@@ -586,6 +625,10 @@
     for (int t = 0; t < 4; t++)
       if (phyupd_window_max[t] > 0) $display("RESULT max_window_type%0d %0d", t, phyupd_window_max[t]);
     $display("RESULT r8_meas_windows_near_hard_age %0d", meas_windows_in_hard_zone);
+    $display("RESULT r8_oldest_age_at_meas_raise %0d", meas_age_at_meas_raise);
+    if (meas_age_at_meas_raise >= meas_hard_zone + 24)
+      test_fail($sformatf("measurement phyupd raised with a lane %0d cycles old, limit %0d", meas_age_at_meas_raise,
+                          meas_hard_zone));
     $display("meas: reference worst latency %0d", upd_ref.worst_latency);
     if (worst[12:0] >= cfg_age_max) test_fail($sformatf("worst latency %0d at or above AGE_MAX", worst[12:0]));
     for (int t = 0; t < 4; t++)
@@ -611,7 +654,6 @@
     disable writer;
     code_window = phyupd_window_max[cfg_code_type];
     $display("RESULT max_code_window %0d", code_window);
-    $display("meas: most lanes in one window %0d", upd_ref.max_lanes_per_window);
     if (code_window > 64) test_fail($sformatf("code-batch window of %0d cycles", code_window));
     if (code_window == 0) test_fail("no code-batch window");
     meas_finish('0);
@@ -620,7 +662,7 @@
   task automatic meas_one_tap();
     set_watchdog(300000);
     meas_setup(128, 0.0, 0.0, 1'b0);
-    phy.set_center(0, 0, 130.6);
+    phy.set_center(0, 0, 131.0);
     apb_write(`FMP_REG_AGE_SOFT, 32'd8000);
     apb_write(`FMP_REG_AGE_HARD, 32'd8100);
     apb_write(`FMP_REG_AGE_MAX, 32'd8190);
@@ -632,8 +674,42 @@
     meas_enable();
     wait_cycles(200000);
     $display("RESULT one_tap_max_code %0d", meas_watch_max);
+    $display("RESULT one_tap_locked_measurements %0d", rdc_ref.locked_skips);
+    if (rdc_ref.locked_skips < 2) test_fail("the stepped bit was never measured before its step was applied");
     if (meas_watch_jumps > 0) test_fail($sformatf("%0d beats moved the bit by more than one tap", meas_watch_jumps));
     if (meas_watch_max < 129) test_fail("the offset bit never stepped");
+    meas_finish('0);
+  endtask
+
+  // a commit requested during initialization completes before INIT_DONE
+  task automatic meas_init_commit();
+    logic [31:0] value;
+    set_watchdog(50000);
+    rdc_ref = new(NC, NR);
+    apb_write(`FMP_REG_RDC_VOTE, 32'h0004_000a);
+    apb_write(`FMP_REG_COMMIT, 32'h1);
+    for (int i = 0; i < 256; i++) begin
+      apb_read(`FMP_REG_COMMIT, value);
+      if (!value[0]) break;
+      wait_cycles(8);
+    end
+    if (value[0]) test_fail("COMMIT still pending during initialization after 2,000 cycles");
+    meas_finish('0);
+  endtask
+
+  // INIT_DONE set while the initial code stream still runs: no beat after dfi_init_complete rises
+  task automatic meas_init_race();
+    logic [71:0] value;
+    set_watchdog(50000);
+    rdc_ref = new(NC, NR);
+    for (int l = 0; l < meas_lanes(); l++)
+      for (int g = 0; g < 3; g++) begin
+        for (int k = 0; k < 9; k++) value[8*k+:8] = 8'($urandom_range(200, 50));
+        code_write(meas_fsp[1:0], l[3:0], g[1:0], value);
+      end
+    apb_write(`FMP_REG_CTRL, meas_ctrl_value(1'b1, 1'b0, 1'b0));
+    meas_wait_dfi_init();
+    wait_cycles(2000);
     meas_finish('0);
   endtask
 
@@ -653,6 +729,8 @@
       "meas_r8": meas_r8();
       "meas_r12": meas_r12();
       "meas_one_tap": meas_one_tap();
+      "meas_init_commit": meas_init_commit();
+      "meas_init_race": meas_init_race();
       default: found = 1'b0;
     endcase
   endtask
