@@ -40,74 +40,84 @@ Measurement path
        the sequence on every channel and rank, read returns accepted, no
        code change, no error.
      - measurement path
-     - not built yet
+     - exists
    * - ``meas_tracking_accuracy``
      - Eye ramping at 2^-15 taps per cycle with Gaussian edge noise: the RD
        code at the PHY is within two taps of the true center in at least 99%
        of samples (``RESULT tracking_accuracy``). Every delta is compared with
        the read-center reference model.
      - R9, accuracy target
-     - not built yet
+     - exists
    * - ``meas_idle_noise``
      - Noise and no drift: after the interval has backed off, windows per
        65,536 cycles (``RESULT idle_windows_per_65536``) are at most one.
      - R7, R9, idle target
-     - not built yet
+     - exists
    * - ``meas_saturation``
      - Drift beyond the code range: the code stops at 255, ``SAT_LANE`` bit,
        ``ERR_STATUS.SATURATION`` and ``irq`` set, no wrap.
      - drift beyond range
-     - not built yet
+     - exists
    * - ``meas_rd_drop``
      - The DRAM drops a read return: ``ERR_STATUS.RD_RETURN``, no code moves
        on that measurement, later measurements resume.
      - R10
-     - not built yet
+     - exists
    * - ``meas_rd_delay``
      - A return delayed past the tolerance: the tag fails, the late data is
        dropped, no code moves.
      - R10
-     - not built yet
+     - exists
    * - ``meas_rd_duplicate``
      - A duplicated return: stray data dropped, ``ERR_STATUS.RD_RETURN``,
        no code moves on the measurement.
      - R10
-     - not built yet
+     - exists
    * - ``meas_r10``
      - Drops and duplicates at random during tracking with a skewed eye: every
        code change agrees with the reference model fed only the clean
        measurements.
      - R10
-     - not built yet
+     - exists
    * - ``meas_seq_overrun``
      - A sequence longer than its declared length: ``ERR_STATUS.SEQ_OVERRUN``,
        no command after the declared length, no code change.
      - sequence overrun
-     - not built yet
+     - exists
    * - ``meas_table_lock``
      - Command table and pattern writes refused with PSLVERR while
        ``RDC_EN`` is set, contents unchanged, accepted again after it clears.
        Reads are accepted.
      - PSLVERR rules
-     - not built yet
+     - exists
    * - ``meas_r8``
      - Random controller delays, tracking on and lanes held near
        ``AGE_HARD``: worst latency below ``AGE_MAX`` and every phyupd window
        within its type's limit (``RESULT worst_latency``,
        ``RESULT max_window_type<N>``).
      - R8, latency target
-     - not built yet
+     - exists
    * - ``meas_r12``
      - A fast ramp on every lane so that trackers produce deltas in every
        window: every code-batch window at most 64 cycles
        (``RESULT max_code_window``).
      - R12, window target
-     - not built yet
+     - exists
    * - ``meas_one_tap``
      - A bit one tap off with a slow code-batch path: no second step on the
        bit before its first step has been sent on the code bus.
      - case 6, R1
-     - not built yet
+     - exists
+   * - ``meas_init_commit``
+     - A commit requested during initialization completes before
+       ``INIT_DONE``.
+     - commit rule
+     - exists
+   * - ``meas_init_race``
+     - ``INIT_DONE`` set right after the last code write: no code bus beat
+       after ``dfi_init_complete`` rises.
+     - code changes only in windows
+     - exists
    * - ``meas_rdc_interval``
      - The tracker's interval exponent moves as the reference model predicts
        (halving on a large summed vote, doubling after quiet measurements).
@@ -155,17 +165,50 @@ Update path and handshakes
      - Checks
      - Covers
      - Status
-   * - ``upd_apply_race``
-     - Deltas and APB code writes in every cycle of an apply stream reach the
-       PHY in a later window, one tap per window.
+   * - ``upd_latency``
+     - Random code writes with random legal controller delays: every change
+       served before ``AGE_MAX``, worst latency reported.
+     - latency target
+     - exists
+   * - ``r12_window_length``
+     - Every lane dirty: the code-batch window serving all lanes holds the
+       interface at most 64 cycles.
+     - R12, window target
+     - exists
+   * - ``upd_no_ack``
+     - A controller that never acknowledges: withdrawal in cycle
+       tphyupd_resp + 1, retry gap, escalation to phymstr, no hang.
+     - phyupd rules
+     - exists
+   * - ``r1_write_during_stream``
+     - APB code writes in every cycle of an apply stream reach the PHY in a
+       later window.
      - R1
-     - not built yet
-   * - ``upd_early_close``
+     - exists
+   * - ``r4_write_other_fsp``
+     - APB writes to every non-current set point go to both copies and never
+       dirty a lane.
+     - R4
+     - exists
+   * - ``upd_commit_safe_point``
+     - Shadowed registers take effect only at the commit point.
+     - commit rule
+     - exists
+   * - ``case1_short_window``
      - A window closing with lanes unsent: they return to dirty with their
-       original age, changes landing after the stream read a lane get a fresh
-       age.
+       original age, and a change landing after the stream read a lane gets a
+       fresh age.
      - case 1
-     - not built yet
+     - exists
+   * - ``upd_reset_mid_traffic``
+     - Reset in mid-traffic and an access in the first cycle after reset.
+     - reset
+     - exists
+   * - ``upd_ctrl_protocol``
+     - Collisions: ctrlupd in the cycle phyupd_req rises, low power while
+       phyupd is outstanding, acknowledges with no request.
+     - collision table
+     - exists
    * - ``upd_lp_drain``
      - Reads in flight at lp_ctrl entry (no code change before the drain
        time), and a long lp_data-only residency (served before AGE_MAX).
@@ -182,10 +225,6 @@ Update path and handshakes
        switch before INIT_DONE to an invalid set point.
      - case 4
      - not built yet (frequency controller, training)
-   * - ``upd_fsp_writes``
-     - APB writes to every non-current set point followed by switches to it.
-     - R4
-     - not built yet (frequency controller)
    * - ``upd_lp_selfrefresh``
      - Long self-refresh residency: no latency error, no interrupt, no
        phymstr.
@@ -196,31 +235,11 @@ Update path and handshakes
        mid-sweep: PHY codes and DRAM VREF restored.
      - R6
      - not built yet (training)
-   * - ``upd_ctrlupd_collide``
-     - ctrlupd arriving in the cycle phyupd_req rises: not acknowledged.
-     - collision table
-     - not built yet (ctrlupd engine)
    * - ``upd_lp_pending``
      - Low-power entry requested while an update is pending.
      - collision table
      - not built yet (low-power controller)
-   * - ``upd_never_ack``
-     - A controller that never acknowledges: withdrawal, retry gap,
-       escalation, no hang.
-     - phyupd rules
-     - not built yet
    * - ``upd_pslverr``
      - Every PSLVERR case of the register section, and no state change.
      - PSLVERR rules
      - not built yet
-   * - ``upd_commit``
-     - Shadowed registers take effect only at the commit point.
-     - commit rule
-     - not built yet
-   * - ``upd_reset``
-     - Reset in mid-traffic and an access in the first cycle after reset.
-     - reset
-     - not built yet
-
-The update-path tests are written by the owner of the update-path testbench
-and their names may change when they are built.
