@@ -171,11 +171,14 @@ module fmp_phyupd (
         end
       end
 
+      // verilator coverage_off
+      // unused encodings, unreachable from reset
       default: begin
         state_next = STATE_IDLE;
         upd_req_next = 1'b0;
         mstr_req_next = 1'b0;
       end
+      // verilator coverage_on
     endcase
   end
 

@@ -103,6 +103,7 @@ module fmp_phyupd_tb;
   int count_hold;
   int count_stray;
   int count_ignored;
+  int count_short;
 
   task automatic tick();
     @(posedge clk);
@@ -221,7 +222,7 @@ module fmp_phyupd_tb;
       acked = 1'b1;
       timed_out = 1'b0;
       withdrawn = 1'b0;
-      force_end = t.ack_at + window;
+      force_end = t.ack_at + max2(window, 1);
       release_end = (t.release_at != 0) ? max2(t.release_at, t.ack_at + 1) + 1 : Never;
       other_end = min2(force_end, release_end);
       if (t.drop_at != 0 && t.drop_at <= other_end - 1) begin
@@ -252,6 +253,7 @@ module fmp_phyupd_tb;
       else if (req_end == force_end) count_forced++;
       else count_released++;
       if (t.ack_at == limit) count_ack_at_limit++;
+      if (window <= 1) count_short++;
     end else begin
       if (timed_out) count_timeout[t.kind]++;
       else count_early++;
@@ -380,7 +382,7 @@ module fmp_phyupd_tb;
       end
       ClassDrop: begin
         t.ack_at = $urandom_range(limit, 1);
-        t.drop_at = t.ack_at + $urandom_range(window - 1, 1);
+        t.drop_at = t.ack_at + $urandom_range(max2(window, 2) - 1, 1);
         if ($urandom_range(3, 0) == 0) begin
           t.release_at = t.ack_at + $urandom_range(window, 1);
         end
@@ -410,6 +412,11 @@ module fmp_phyupd_tb;
     cfg_tphyupd_resp = TimerW'($urandom_range(24, 0));
     for (int i = 0; i < 4; i++) begin
       cfg_tphyupd_window[i*TimerW+:TimerW] = TimerW'($urandom_range(40, 2));
+    end
+
+    // below the register's range, the request falls right after the acknowledge
+    if ($urandom_range(7, 0) == 0) begin
+      cfg_tphyupd_window[$urandom_range(3, 0)*TimerW+:TimerW] = TimerW'($urandom_range(1, 0));
     end
     cfg_tphymstr_resp = TimerW'($urandom_range(24, 0));
     cfg_tphymstr_window = TimerW'($urandom_range(40, 2));
@@ -486,6 +493,10 @@ module fmp_phyupd_tb;
     drive_idle();
     wait_ready(KindUpd);
     t = make_txn(KindUpd, ClassWindow);
+    for (int typ = 0; typ < 4; typ++) begin
+      if (window_limit(KindUpd, t.typ) < 2) t.typ = typ;
+    end
+    if (window_limit(KindUpd, t.typ) < 2) return;
     txn_text = "reset in a window";
     if ($test$plusargs("trace")) $display("reset in a window at %0d", cycle);
     step = 0;
@@ -578,6 +589,7 @@ module fmp_phyupd_tb;
              count_released, count_drop, count_timeout[0], count_timeout[1], count_early);
     $display("ack at limit %0d, ack in withdrawal cycle %0d, held start %0d, stray %0d, ignored %0d",
              count_ack_at_limit, count_ack_late, count_hold, count_stray, count_ignored);
+    $display("windows below two cycles %0d", count_short);
     if (errors == 0 && checks > 0) begin
       $display("PASS: %0d checks over %0d cycles", checks, cycle);
     end else begin
