@@ -135,9 +135,14 @@ module fmp_read_tags #(
 
       // next head and its window
       wire empty_after_pop = ~head_valid | ((count == COUNT_ONE) & accept);
-      wire [TAG_ADDR_W-1:0] head_next_ptr = rd_ptr + {{(TAG_ADDR_W - 1) {1'b0}}, accept};
+      // both candidates are read before the return is known, to keep the
+      // pop off the store mux
+      wire [TAG_ADDR_W-1:0] rd_ptr_inc = rd_ptr + 1'b1;
+      wire [TAG_ADDR_W-1:0] head_next_ptr = accept ? rd_ptr_inc : rd_ptr;
+      wire [CYCLE_W-1:0] head_expected = head_tag[TAG_EXP_LSB+:CYCLE_W];
+      wire [CYCLE_W-1:0] second_expected = tag_store_reg[rd_ptr_inc*TAG_W+TAG_EXP_LSB+:CYCLE_W];
       wire [CYCLE_W-1:0] head_next_expected = empty_after_pop ? expected_base_reg :
-          tag_store_reg[head_next_ptr*TAG_W+TAG_EXP_LSB+:CYCLE_W];
+          (accept ? second_expected : head_expected);
       wire [CYCLE_W-1:0] early_margin = early_base_reg - head_next_expected;
       wire [CYCLE_W-1:0] late_margin = head_next_expected - late_base_reg;
 

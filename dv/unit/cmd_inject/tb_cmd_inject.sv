@@ -521,9 +521,24 @@ module tb_cmd_inject;
     end
   endtask
 
+  task automatic model_reset();
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) tag_queue[ch].delete();
+    model_active = 0;
+    model_aborted = 0;
+    expect_ret = '0;
+    expect_err_rd = 0;
+    expect_overrun = 0;
+    expect_ready = '0;
+    expect_refused = '0;
+    expect_done = '0;
+    expect_ok = '0;
+    expect_refresh = 0;
+  endtask
+
   always @(negedge clk) begin
     now++;
     if (rst_n) model_step();
+    else model_reset();
   end
 
   // ---------------------------------------------------------------------------------------------
@@ -910,6 +925,46 @@ module tb_cmd_inject;
     expect_true(count_refresh > seen_before, "refresh never seen");
   endtask
 
+  // reset in the middle of a sequence, then an access in the first cycle after it
+  task automatic test_reset();
+    bit started;
+    bit ok;
+    logic [95:0] rdata;
+    load_basic_sequence();
+    set_slot(5, 0, 0);
+    for (int trial = 0; trial < 6; trial++) begin
+      fork
+        run_sequence(trial % NUM_REQ, `FMP_SLOT_RDC_READ, 1, 16'h0f0f, started, ok);
+        idle_cycles(3 + trial * 3);
+      join_any
+      disable fork;
+      rst_n = 1'b0;
+      seq_req_valid = '0;
+      ind_valid = 1'b0;
+      step();
+      repeat (2) begin
+        step();
+        expect_true(
+            m_cmd_valid == '0 && m_cmd_wrdata_valid == '0 && ret_valid == '0 &&
+                    seq_req_ready == '0 && seq_refused == '0 && seq_done == '0 &&
+                    !ind_cmd_done && !inj_busy && !err_rd_return && !err_seq_overrun,
+            "outputs active in reset");
+      end
+      rst_n = 1'b1;
+      fork
+        write_pattern(trial, {$urandom, $urandom, $urandom});
+        request(`FMP_REQ_OSC, 5, 0, 0, started);
+      join
+      expect_true(!started, "zero length started after reset");
+      ind_access(0, `FMP_IND_PATTERN, trial, '0, rdata);
+      expect_true(rdata === {24'h0, pattern_model[trial]}, "pattern after reset");
+      wait_quiet(2);
+      run_sequence(`FMP_REQ_RDC, `FMP_SLOT_RDC_READ, 0, 16'h0f0f, started, ok);
+      expect_true(started && ok, "sequence after reset");
+      wait_quiet(2);
+    end
+  endtask
+
   task automatic test_random(input int sequences);
     bit started;
     bit ok;
@@ -1061,6 +1116,7 @@ module tb_cmd_inject;
       test_faults();
       cfg_ch_en = '1;
     end
+    test_reset();
     test_random(300);
     test_basic();
 
