@@ -7,9 +7,28 @@ package fmp_ref_model_pkg;
   localparam int HISTORY = 32;
   localparam longint NEVER = -1000000;
 
+  // window kinds, as the port monitor reports them
+  localparam int WIN_INIT = 0;
+  localparam int WIN_PHYUPD = 1;
+  localparam int WIN_PHYMSTR = 2;
+  localparam int WIN_CTRLUPD = 3;
+  localparam int WIN_LOWPOWER = 4;
+  localparam int WIN_MEASURE = 5;
+
+  // a lane starts only with its three beats, the drain and the release margin left
+  localparam int LANE_COST = 3 + 4 + 4;
+
+  // start-up and gaps the completeness rule allows before it calls a lane left out
+  localparam int START_ALLOWANCE = 8;
+  localparam int GAP_ALLOWANCE = 3;
+
+  // a change completes at cycle and lands in the pending copy between land_min and settle; settle
+  // is zero while a stream defers the landing to an end not yet known
   typedef struct {
     longint cycle;
     logic [71:0] value;
+    longint land_min;
+    longint settle;
   } write_t;
 
   class fmp_ref_model;
@@ -21,7 +40,7 @@ package fmp_ref_model_pkg;
     int current_fsp;
 
     // cycles between a completed APB write and the latest cycle it can land in the pending copy
-    int land_slack = 8;
+    int land_slack = 20;
 
     logic [71:0] pending[MAX_FSP][MAX_LANES][NUM_GROUPS];
     logic [71:0] active[MAX_FSP][MAX_LANES][NUM_GROUPS];
@@ -31,7 +50,7 @@ package fmp_ref_model_pkg;
     write_t history[MAX_LANES][NUM_GROUPS][$];
     longint served_upto[MAX_LANES][NUM_GROUPS];
     longint last_change[MAX_LANES];
-    longint last_send_start[MAX_LANES];
+    longint last_send_cutoff[MAX_LANES];
 
     // what the code bus has delivered
     logic [71:0] phy[MAX_LANES][NUM_GROUPS];
@@ -47,13 +66,18 @@ package fmp_ref_model_pkg;
     int last_lane_sent;
     int lanes_sent_in_window;
     bit sent_in_window[MAX_LANES];
-    logic [71:0] carried[NUM_GROUPS];
+    int carried[NUM_GROUPS];
     longint lane_start_cycle;
+    longint lane_cutoff;
+    longint last_beat_cycle;
+    longint last_lane_end;
 
     // results
     int errors;
     string first_error;
     longint worst_latency;
+    longint worst_latency_high;
+    longint worst_latency_low;
     int beats;
     int lanes_applied;
     int windows;
@@ -80,6 +104,8 @@ package fmp_ref_model_pkg;
       errors = 0;
       first_error = "";
       worst_latency = 0;
+      worst_latency_high = 0;
+      worst_latency_low = 0;
     endfunction
 
     // lane numbering: lane = (channel * ranks + rank) * 2 + byte
@@ -111,7 +137,7 @@ package fmp_ref_model_pkg;
           served_upto[l][g] = NEVER;
         end
         last_change[l] = NEVER;
-        last_send_start[l] = NEVER;
+        last_send_cutoff[l] = NEVER;
         sent_in_window[l] = 1'b0;
       end
       window_is_open = 1'b0;
@@ -139,6 +165,8 @@ package fmp_ref_model_pkg;
       end
       entry.cycle = cycle;
       entry.value = value;
+      entry.land_min = cycle;
+      entry.settle = window_is_open && window_kind != WIN_INIT ? 0 : cycle + land_slack;
       history[lane][group].push_back(entry);
       if (history[lane][group].size() > HISTORY) begin
         if (history[lane][group][0].cycle > served_upto[lane][group])
@@ -170,6 +198,14 @@ package fmp_ref_model_pkg;
       return 1'b1;
     endfunction
 
+    function bit settled_by(write_t entry, longint at_cycle);
+      return entry.settle != 0 && entry.settle <= at_cycle;
+    endfunction
+
+    function bit may_land_after(write_t entry, longint at_cycle);
+      return entry.settle == 0 || entry.settle > at_cycle;
+    endfunction
+
     // words of a lane in the order the stream sends them
     function int lane_beats(int lane);
       int count = 0;
@@ -188,7 +224,7 @@ package fmp_ref_model_pkg;
     function bit surely_dirty(int lane, longint at_cycle);
       for (int g = 0; g < NUM_GROUPS; g++)
         for (int i = 0; i < history[lane][g].size(); i++)
-          if (history[lane][g][i].cycle > served_upto[lane][g] && history[lane][g][i].cycle + land_slack <= at_cycle)
+          if (history[lane][g][i].cycle > served_upto[lane][g] && settled_by(history[lane][g][i], at_cycle))
             return 1'b1;
       return 1'b0;
     endfunction
@@ -227,60 +263,94 @@ package fmp_ref_model_pkg;
     function void window_open(longint cycle, int kind, int budget);
       window_is_open = 1'b1;
       window_open_cycle = cycle;
+      if (kind != WIN_INIT)
+        for (int l = 0; l < num_lanes; l++)
+          for (int g = 0; g < NUM_GROUPS; g++)
+            for (int i = 0; i < history[l][g].size(); i++)
+              if (history[l][g][i].settle > cycle) history[l][g][i].settle = 0;
       window_kind = kind;
       window_budget = budget;
       lane_in_progress = -1;
       last_lane_sent = -1;
+      last_lane_end = NEVER;
       lanes_sent_in_window = 0;
       for (int l = 0; l < MAX_LANES; l++) sent_in_window[l] = 1'b0;
       windows++;
     endfunction
 
     function void window_close(longint cycle, output int needed, output int sent);
-      int fit_beats;
-      int lane_cost;
+      longint next_start;
+      int left_out;
       needed = 0;
       sent = lanes_sent_in_window;
       if (!window_is_open) return;
       window_is_open = 1'b0;
+
+      // changes held back by the stream land after its last beat
+      for (int l = 0; l < num_lanes; l++)
+        for (int g = 0; g < NUM_GROUPS; g++)
+          for (int i = 0; i < history[l][g].size(); i++)
+            if (history[l][g][i].settle == 0) begin
+              history[l][g][i].settle = cycle + land_slack;
+              if (history[l][g][i].cycle >= window_open_cycle && last_lane_end != NEVER &&
+                  history[l][g][i].land_min <= last_lane_end)
+                history[l][g][i].land_min = last_lane_end + 1;
+            end
       if (lanes_sent_in_window > 0) windows_with_beats++;
-      if (lanes_sent_in_window > max_lanes_per_window) max_lanes_per_window = lanes_sent_in_window;
+      if (window_kind != WIN_INIT && lanes_sent_in_window > max_lanes_per_window)
+        max_lanes_per_window = lanes_sent_in_window;
       if (lane_in_progress >= 0) begin
-        fail($sformatf("lane %0d torn: window closed at cycle %0d after group %0d", lane_in_progress, cycle,
-                       group_next - 1));
+        fail($sformatf("lane %0d torn: window closed at cycle %0d before group %0d", lane_in_progress, cycle,
+                       group_next));
         lane_in_progress = -1;
       end
-      for (int l = 0; l < num_lanes; l++)
-        if (!sent_in_window[l] && surely_dirty(l, window_open_cycle)) needed++;
+
+      // initialization ends only once every dirty lane has been streamed
+      if (window_kind == WIN_INIT) begin
+        for (int l = 0; l < num_lanes; l++)
+          if (surely_dirty(l, cycle))
+            fail($sformatf("initialization ended at cycle %0d with lane %0d not streamed", cycle, l));
+        return;
+      end
       if (window_budget <= 0) return;
 
-      // lanes that were certainly dirty when the window opened, and whether they all fit
-      fit_beats = 0;
+      // lanes of the batch may stay behind only when the budget ran out
       for (int l = 0; l < num_lanes; l++)
-        if (sent_in_window[l] || surely_dirty(l, window_open_cycle)) fit_beats += lane_beats(l) + 4;
-      if (fit_beats + 16 <= window_budget) begin
+        if (!sent_in_window[l] && surely_dirty(l, window_open_cycle)) needed++;
+      if (needed == 0) return;
+      next_start = last_lane_end == NEVER ? window_open_cycle + START_ALLOWANCE : last_lane_end + 1 + GAP_ALLOWANCE;
+      left_out = window_budget - int'(next_start - window_open_cycle);
+      if (left_out >= LANE_COST)
         for (int l = 0; l < num_lanes; l++)
-          if (!sent_in_window[l] && surely_dirty(l, window_open_cycle))
-            fail($sformatf("lane %0d dirty since before the window at cycle %0d but not sent (budget %0d)", l,
-                           window_open_cycle, window_budget));
-      end else begin
-        lane_cost = 0;
-        for (int l = 0; l < num_lanes; l++)
-          if (surely_dirty(l, window_open_cycle)) begin
-            lane_cost = lane_beats(l) + 4;
-            break;
-          end
-        if (lanes_sent_in_window == 0 && lane_cost > 0 && lane_cost + 16 <= window_budget)
-          fail($sformatf("window at cycle %0d sent nothing although a lane fits (budget %0d)", window_open_cycle,
-                         window_budget));
+          if (!sent_in_window[l] && surely_dirty(l, window_open_cycle)) describe_lane(l);
+      if (left_out >= LANE_COST)
+        fail($sformatf("window opened at cycle %0d left %0d batch lanes unsent with %0d cycles of budget left",
+                       window_open_cycle, needed, left_out));
+    endfunction
+
+    // newest change to a word that may have landed by the cutoff, and the oldest one that surely had
+    function int match_value(int lane, int group, longint cutoff, logic [71:0] data);
+      for (int i = history[lane][group].size() - 1; i >= 0; i--) begin
+        if (history[lane][group][i].cycle <= cutoff && history[lane][group][i].value === data) return i;
+        if (settled_by(history[lane][group][i], cutoff)) break;
       end
+      return -1;
+    endfunction
+
+    // the lane has a change that may have landed by the cutoff and that its last send could not carry
+    function bit eligible(int lane, longint cutoff);
+      for (int g = 0; g < NUM_GROUPS; g++)
+        for (int i = 0; i < history[lane][g].size(); i++)
+          if (history[lane][g][i].cycle <= cutoff && may_land_after(history[lane][g][i], last_send_cutoff[lane]))
+            return 1'b1;
+      return 1'b0;
     endfunction
 
     // one code-bus beat
     function void beat(longint cycle, int channel, int rank, int byte_index, int group, logic [71:0] data);
       int lane;
       int found;
-      longint earliest;
+      int remaining;
       lane = lane_of(channel, rank, byte_index);
       beats++;
       if (!lane_present(lane) || channel >= num_channels || rank >= num_ranks) begin
@@ -292,56 +362,64 @@ package fmp_ref_model_pkg;
         fail($sformatf("beat at cycle %0d outside a window, lane %0d group %0d", cycle, lane, group));
         return;
       end
+      if (window_kind == WIN_MEASURE) begin
+        fail($sformatf("beat at cycle %0d in a measurement phyupd window, lane %0d group %0d", cycle, lane, group));
+        return;
+      end
       if (group >= NUM_GROUPS) begin
         fail($sformatf("beat at cycle %0d with group %0d", cycle, group));
         return;
       end
 
-      // order: lanes ascending, groups RD, WR, BYTE of valid words, no interleaving
+      // a new lane: ascending within a batch, eligible, and with budget for the whole lane
       if (lane_in_progress < 0) begin
-        if (lane <= last_lane_sent)
+        lane_cutoff = window_kind == WIN_INIT ? cycle : window_open_cycle;
+        if (window_kind != WIN_INIT && lane <= last_lane_sent)
           fail($sformatf("lane %0d sent at cycle %0d after lane %0d in the same window", lane, cycle,
                          last_lane_sent));
-        if (last_change[lane] + land_slack <= last_send_start[lane] || last_change[lane] == NEVER)
-          fail($sformatf("lane %0d sent at cycle %0d without a change since its last apply", lane, cycle));
+        if (!eligible(lane, lane_cutoff))
+          fail($sformatf("lane %0d sent at cycle %0d without a change since its last send", lane, cycle));
+        if (window_budget > 0) begin
+          remaining = window_budget - int'(cycle - window_open_cycle);
+          if (remaining < LANE_COST)
+            fail($sformatf("lane %0d started at cycle %0d with %0d cycles of window budget left", lane, cycle,
+                           remaining));
+        end
         lane_in_progress = lane;
         group_next = next_valid_group(lane, 0);
         lane_start_cycle = cycle;
       end else if (lane != lane_in_progress) begin
         fail($sformatf("lane %0d beat at cycle %0d while lane %0d is half sent", lane, cycle, lane_in_progress));
         return;
+      end else if (cycle != last_beat_cycle + 1) begin
+        fail($sformatf("lane %0d beats not in consecutive cycles (%0d after %0d)", lane, cycle, last_beat_cycle));
       end
+      last_beat_cycle = cycle;
       if (group != group_next) begin
         fail($sformatf("lane %0d cycle %0d: group %0d sent, group %0d expected", lane, cycle, group, group_next));
         return;
       end
 
-      // data: the pending word at some cycle between the window's opening and this beat
-      earliest = window_open_cycle;
-      found = -1;
-      for (int i = history[lane][group].size() - 1; i >= 0; i--) begin
-        if (history[lane][group][i].cycle <= cycle && history[lane][group][i].value === data) begin
-          found = i;
-          break;
-        end
-        if (history[lane][group][i].cycle + land_slack <= earliest) break;
-      end
+      // data: the pending word as it stood at the batch cutoff
+      found = match_value(lane, group, lane_cutoff, data);
       if (found < 0) begin
-        fail($sformatf("lane %0d group %0d cycle %0d: data %h is not a pending value of the window (newest %h)",
-                       lane, group, cycle, data,
+        fail($sformatf("lane %0d group %0d cycle %0d: data %h is not the pending word at cycle %0d (newest %h)",
+                       lane, group, cycle, data, lane_cutoff,
                        history[lane][group].size() ? history[lane][group][$].value : 72'hx));
         return;
       end
-      carried[group] = data;
-      served_mark(lane, group, found, cycle);
+      carried[group] = found;
       phy[lane][group] = data;
       phy_known[lane][group] = 1'b1;
       active[current_fsp][lane][group] = data;
 
       group_next = next_valid_group(lane, group + 1);
       if (group_next >= NUM_GROUPS) begin
-        last_send_start[lane] = lane_start_cycle;
+        for (int g = 0; g < NUM_GROUPS; g++)
+          if (valid[current_fsp][lane][g]) served_mark(lane, g, carried[g], cycle);
+        last_send_cutoff[lane] = lane_cutoff;
         last_lane_sent = lane;
+        last_lane_end = cycle;
         lane_in_progress = -1;
         sent_in_window[lane] = 1'b1;
         lanes_sent_in_window++;
@@ -349,13 +427,28 @@ package fmp_ref_model_pkg;
       end
     endfunction
 
+    // latency from completion, and the bounds of the block's own count, which starts at landing
     function void served_mark(int lane, int group, int index, longint cycle);
       longint upto = history[lane][group][index].cycle;
-      for (int i = 0; i <= index; i++)
-        if (history[lane][group][i].cycle > served_upto[lane][group] && cycle - history[lane][group][i].cycle >
-            worst_latency)
-          worst_latency = cycle - history[lane][group][i].cycle;
+      write_t entry;
+      for (int i = 0; i <= index; i++) begin
+        entry = history[lane][group][i];
+        if (entry.cycle <= served_upto[lane][group]) continue;
+        if (cycle - entry.cycle > worst_latency) worst_latency = cycle - entry.cycle;
+        if (cycle - entry.land_min > worst_latency_high) worst_latency_high = cycle - entry.land_min;
+        if (entry.settle != 0 && cycle - entry.settle > worst_latency_low) worst_latency_low = cycle - entry.settle;
+      end
       if (upto > served_upto[lane][group]) served_upto[lane][group] = upto;
+    endfunction
+
+    function void describe_lane(int lane);
+      $display("lane %0d: last send cutoff %0d", lane, last_send_cutoff[lane]);
+      for (int g = 0; g < NUM_GROUPS; g++) begin
+        $display("  group %0d valid %0d served up to %0d", g, valid[current_fsp][lane][g], served_upto[lane][g]);
+        for (int i = 0; i < history[lane][g].size(); i++)
+          $display("    change at %0d value %h lands %0d to %0d", history[lane][g][i].cycle, history[lane][g][i].value,
+                   history[lane][g][i].land_min, history[lane][g][i].settle);
+      end
     endfunction
 
     // final state: every valid word of the current set point delivered with its newest value

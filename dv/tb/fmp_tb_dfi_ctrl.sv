@@ -8,11 +8,11 @@ module fmp_tb_dfi_ctrl #(
 
   input wire dfi_phyupd_req,
   input wire [`FMP_PHYUPD_TYPE_W-1:0] dfi_phyupd_type,
-  output logic dfi_phyupd_ack,
+  output wire dfi_phyupd_ack,
   output logic dfi_ctrlupd_req,
   input wire dfi_ctrlupd_ack,
   input wire dfi_phymstr_req,
-  output logic dfi_phymstr_ack,
+  output wire dfi_phymstr_ack,
 
   output logic dfi_lp_ctrl_req,
   output logic [`FMP_WAKEUP_W-1:0] dfi_lp_ctrl_wakeup,
@@ -28,6 +28,8 @@ module fmp_tb_dfi_ctrl #(
   output logic [NUM_CHANNELS-1:0] ctrl_cmd_valid,
   output logic [NUM_CHANNELS*`FMP_CMD_W-1:0] ctrl_cmd_data
 );
+
+  `include "fmp_tb_cmd_enc.svh"
 
   // response modes
   localparam int MODE_RANDOM = 0;
@@ -52,7 +54,7 @@ module fmp_tb_dfi_ctrl #(
   int init_start_wait = 16;
   int init_complete_wait = 1024;
   int refresh_interval = 0;
-  logic [`FMP_CMD_W-1:0] refresh_cmd = '0;
+  logic [`FMP_CMD_W-1:0] refresh_cmd = enc_refresh();
   bit background_ctrlupd = 1'b0;
   int background_gap_min = 200;
   int background_gap_max = 2000;
@@ -83,34 +85,37 @@ module fmp_tb_dfi_ctrl #(
   int phymstr_wait;
   int phymstr_delay;
   bit phymstr_seen;
-  bit spurious_phyupd_ack;
-  bit spurious_phymstr_ack;
+  logic phyupd_ack_reg;
+  logic phymstr_ack_reg;
+  logic phyupd_ack_force;
+  logic phymstr_ack_force;
   bit ctrlupd_busy;
   bit lp_busy;
   bit freq_busy;
   int refresh_count;
 
+  // a delay of d puts the acknowledge in cycle d + 1 of the request, so the legal range ends at resp - 1
   function automatic int pick_delay(int mode, int fixed_delay, int delay_min, int resp);
     if (mode == MODE_FIXED) return fixed_delay;
-    if (delay_min >= resp) return resp;
-    return int'($urandom_range(resp, delay_min));
+    if (delay_min >= resp - 1) return resp - 1;
+    return int'($urandom_range(resp - 1, delay_min));
   endfunction
+
+  // acknowledges without a request are forced beside the handshake state
+  assign dfi_phyupd_ack = phyupd_ack_reg || phyupd_ack_force;
+  assign dfi_phymstr_ack = phymstr_ack_reg || phymstr_ack_force;
 
   // phyupd acknowledge, asserted the chosen number of cycles after the request
   always @(posedge clk) begin : phyupd_answer
     int delay;
     if (!rst_n) begin
-      dfi_phyupd_ack <= 1'b0;
+      phyupd_ack_reg <= 1'b0;
       phyupd_seen <= 1'b0;
       phyupd_wait <= 0;
       phyupd_delay <= 0;
-    end else if (spurious_phyupd_ack) begin
-      dfi_phyupd_ack <= 1'b1;
-      spurious_phyupd_ack <= 1'b0;
-      protocol_events <= protocol_events + 1;
     end else if (!dfi_phyupd_req) begin
-      if (phyupd_seen && !dfi_phyupd_ack) phyupd_withdrawn <= phyupd_withdrawn + 1;
-      dfi_phyupd_ack <= 1'b0;
+      if (phyupd_seen && !phyupd_ack_reg) phyupd_withdrawn <= phyupd_withdrawn + 1;
+      phyupd_ack_reg <= 1'b0;
       phyupd_seen <= 1'b0;
       phyupd_wait <= 0;
     end else if (!phyupd_seen) begin
@@ -120,13 +125,13 @@ module fmp_tb_dfi_ctrl #(
       phyupd_delay <= delay;
       phyupd_wait <= 1;
       if (phyupd_mode != MODE_NEVER && delay <= 1) begin
-        dfi_phyupd_ack <= 1'b1;
+        phyupd_ack_reg <= 1'b1;
         phyupd_acks <= phyupd_acks + 1;
       end
-    end else if (!dfi_phyupd_ack) begin
+    end else if (!phyupd_ack_reg) begin
       phyupd_wait <= phyupd_wait + 1;
       if (phyupd_mode != MODE_NEVER && phyupd_wait + 1 >= phyupd_delay) begin
-        dfi_phyupd_ack <= 1'b1;
+        phyupd_ack_reg <= 1'b1;
         phyupd_acks <= phyupd_acks + 1;
         if (phyupd_wait + 1 > phyupd_resp) phyupd_late_acks <= phyupd_late_acks + 1;
       end
@@ -137,17 +142,13 @@ module fmp_tb_dfi_ctrl #(
   always @(posedge clk) begin : phymstr_answer
     int delay;
     if (!rst_n) begin
-      dfi_phymstr_ack <= 1'b0;
+      phymstr_ack_reg <= 1'b0;
       phymstr_seen <= 1'b0;
       phymstr_wait <= 0;
       phymstr_delay <= 0;
-    end else if (spurious_phymstr_ack) begin
-      dfi_phymstr_ack <= 1'b1;
-      spurious_phymstr_ack <= 1'b0;
-      protocol_events <= protocol_events + 1;
     end else if (!dfi_phymstr_req) begin
-      if (phymstr_seen && !dfi_phymstr_ack) phymstr_withdrawn <= phymstr_withdrawn + 1;
-      dfi_phymstr_ack <= 1'b0;
+      if (phymstr_seen && !phymstr_ack_reg) phymstr_withdrawn <= phymstr_withdrawn + 1;
+      phymstr_ack_reg <= 1'b0;
       phymstr_seen <= 1'b0;
       phymstr_wait <= 0;
     end else if (!phymstr_seen) begin
@@ -157,13 +158,13 @@ module fmp_tb_dfi_ctrl #(
       phymstr_delay <= delay;
       phymstr_wait <= 1;
       if (phymstr_mode != MODE_NEVER && delay <= 1) begin
-        dfi_phymstr_ack <= 1'b1;
+        phymstr_ack_reg <= 1'b1;
         phymstr_acks <= phymstr_acks + 1;
       end
-    end else if (!dfi_phymstr_ack) begin
+    end else if (!phymstr_ack_reg) begin
       phymstr_wait <= phymstr_wait + 1;
       if (phymstr_mode != MODE_NEVER && phymstr_wait + 1 >= phymstr_delay) begin
-        dfi_phymstr_ack <= 1'b1;
+        phymstr_ack_reg <= 1'b1;
         phymstr_acks <= phymstr_acks + 1;
       end
     end
@@ -171,15 +172,17 @@ module fmp_tb_dfi_ctrl #(
 
   // pulse acknowledges without a request
   task automatic pulse_phyupd_ack();
-    spurious_phyupd_ack = 1'b1;
+    protocol_events++;
+    phyupd_ack_force <= 1'b1;
     @(posedge clk);
-    @(posedge clk);
+    phyupd_ack_force <= 1'b0;
   endtask
 
   task automatic pulse_phymstr_ack();
-    spurious_phymstr_ack = 1'b1;
+    protocol_events++;
+    phymstr_ack_force <= 1'b1;
     @(posedge clk);
-    @(posedge clk);
+    phymstr_ack_force <= 1'b0;
   endtask
 
   // collisions keyed to the rise of the phyupd request: the controller's request is driven in
@@ -203,7 +206,7 @@ module fmp_tb_dfi_ctrl #(
   // ctrlupd: hold the request while acknowledged, drop it after the minimum time otherwise
   task automatic ctrlupd(int hold_cycles);
     int count;
-    if (ctrlupd_busy || !rst_n) return;
+    if (ctrlupd_busy) return;
     ctrlupd_busy = 1'b1;
     ctrlupd_requests++;
     dfi_ctrlupd_req <= 1'b1;
@@ -233,7 +236,7 @@ module fmp_tb_dfi_ctrl #(
   // low power: no acknowledge within tlp_resp ends the request as a real controller does
   task automatic lp_request(bit use_ctrl, bit use_data, logic [`FMP_WAKEUP_W-1:0] wakeup, int residency);
     int count;
-    if (lp_busy || !rst_n) return;
+    if (lp_busy) return;
     lp_busy = 1'b1;
     lp_requests++;
     dfi_lp_ctrl_wakeup <= wakeup;
@@ -267,7 +270,7 @@ module fmp_tb_dfi_ctrl #(
   // frequency change in DFI order: init_start until init_complete falls, then release
   task automatic freq_change(logic [`FMP_FREQ_W-1:0] frequency, int hold_cycles);
     int count;
-    if (freq_busy || !rst_n) return;
+    if (freq_busy) return;
     freq_busy = 1'b1;
     freq_requests++;
     dfi_frequency <= frequency;
@@ -296,7 +299,7 @@ module fmp_tb_dfi_ctrl #(
       refresh_count <= 0;
     end else begin
       ctrl_cmd_valid <= '0;
-      if (refresh_interval > 0 && !dfi_phyupd_ack && !dfi_phymstr_ack) begin
+      if (refresh_interval > 0 && !dfi_phyupd_ack && !dfi_phymstr_ack && !dfi_ctrlupd_ack) begin
         if (refresh_count + 1 >= refresh_interval) begin
           refresh_count <= 0;
           refreshes <= refreshes + 1;
@@ -317,12 +320,12 @@ module fmp_tb_dfi_ctrl #(
     dfi_lp_data_wakeup = '0;
     dfi_init_start = 1'b0;
     dfi_frequency = '0;
-    dfi_phyupd_ack = 1'b0;
-    dfi_phymstr_ack = 1'b0;
+    phyupd_ack_reg = 1'b0;
+    phymstr_ack_reg = 1'b0;
+    phyupd_ack_force = 1'b0;
+    phymstr_ack_force = 1'b0;
     ctrl_cmd_valid = '0;
     ctrl_cmd_data = '0;
-    spurious_phyupd_ack = 1'b0;
-    spurious_phymstr_ack = 1'b0;
     ctrlupd_busy = 1'b0;
     lp_busy = 1'b0;
     freq_busy = 1'b0;

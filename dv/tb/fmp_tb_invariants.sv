@@ -40,10 +40,12 @@ module fmp_tb_invariants #(
   int phymstr_window = 1024;
   int age_max = 4096;
   int age_slack = 64;
+  int retry_gap = 64;
   bit escalation_check = 1'b1;
 
-  // cycles that the synchronized reset takes to reach the ports
-  localparam int RESET_ENTRY = 3;
+  // the reset is asserted asynchronously and reaches every output by the next edge; at power-up
+  // the synchronizer sees no falling edge and takes one edge more
+  int reset_entry = 2;
 
   int reset_low;
   int phyupd_unacked;
@@ -54,6 +56,14 @@ module fmp_tb_invariants #(
   bit escalated;
   logic [31:0] oldest_age_prev;
   bit init_was_complete;
+  int phyupd_gap;
+  int phymstr_gap;
+  bit phyupd_withdrawn;
+  bit phymstr_withdrawn;
+  bit phyupd_opened;
+  bit phymstr_opened;
+  logic phyupd_req_prev;
+  logic phymstr_req_prev;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -64,8 +74,39 @@ module fmp_tb_invariants #(
       phymstr_window_cycles <= 0;
       escalated <= 1'b0;
       init_was_complete <= 1'b0;
+      phyupd_withdrawn <= 1'b0;
+      phymstr_withdrawn <= 1'b0;
+      phyupd_gap <= 0;
+      phymstr_gap <= 0;
+      phyupd_opened <= 1'b0;
+      phymstr_opened <= 1'b0;
     end else begin
+      // retry gap, counted once the acknowledge is low after a request that opened no window
+      if (dfi_phyupd_req && dfi_phyupd_ack) phyupd_opened <= 1'b1;
+      if (dfi_phyupd_req && phyupd_withdrawn && phyupd_unacked > 0) phyupd_withdrawn <= 1'b0;
+      if (!dfi_phyupd_req && phyupd_req_prev) begin
+        phyupd_opened <= 1'b0;
+        if (!phyupd_opened) begin
+          phyupd_withdrawn <= 1'b1;
+          phyupd_gap <= 0;
+        end
+      end else if (phyupd_withdrawn && !dfi_phyupd_ack && !dfi_phyupd_req) begin
+        phyupd_gap <= phyupd_gap + 1;
+      end
+      if (dfi_phymstr_req && dfi_phymstr_ack) phymstr_opened <= 1'b1;
+      if (dfi_phymstr_req && phymstr_withdrawn && phymstr_unacked > 0) phymstr_withdrawn <= 1'b0;
+      if (!dfi_phymstr_req && phymstr_req_prev) begin
+        phymstr_opened <= 1'b0;
+        if (!phymstr_opened) begin
+          phymstr_withdrawn <= 1'b1;
+          phymstr_gap <= 0;
+        end
+      end else if (phymstr_withdrawn && !dfi_phymstr_ack && !dfi_phymstr_req) begin
+        phymstr_gap <= phymstr_gap + 1;
+      end
+
       reset_low <= 0;
+      reset_entry <= 1;
       phyupd_unacked <= dfi_phyupd_req && !dfi_phyupd_ack ? phyupd_unacked + 1 : 0;
       phymstr_unacked <= dfi_phymstr_req && !dfi_phymstr_ack ? phymstr_unacked + 1 : 0;
       phyupd_window <= dfi_phyupd_req && dfi_phyupd_ack ? phyupd_window + 1 : 0;
@@ -78,9 +119,11 @@ module fmp_tb_invariants #(
       else if (dfi_phymstr_req || irq) escalated <= 1'b1;
     end
     oldest_age_prev <= oldest_age;
+    phyupd_req_prev <= rst_n && dfi_phyupd_req;
+    phymstr_req_prev <= rst_n && dfi_phymstr_req;
   end
 
-  wire in_reset = !rst_n && reset_low >= RESET_ENTRY;
+  wire in_reset = !rst_n && reset_low >= reset_entry;
   wire phyupd_live = dfi_phyupd_req || dfi_phyupd_ack;
   wire phymstr_live = dfi_phymstr_req || dfi_phymstr_ack;
   wire ctrlupd_live = dfi_ctrlupd_req && dfi_ctrlupd_ack;
@@ -101,12 +144,21 @@ module fmp_tb_invariants #(
 
   // unacknowledged requests are withdrawn within the response time plus one
   a_phyupd_withdraw: assert property (@(posedge clk) disable iff (!rst_n)
-    phyupd_unacked <= phyupd_resp + 1)
+    phyupd_unacked <= phyupd_resp)
     else $error("dfi_phyupd_req held %0d cycles without acknowledge", phyupd_unacked);
 
   a_phymstr_withdraw: assert property (@(posedge clk) disable iff (!rst_n)
-    phymstr_unacked <= phymstr_resp + 1)
+    phymstr_unacked <= phymstr_resp)
     else $error("dfi_phymstr_req held %0d cycles without acknowledge", phymstr_unacked);
+
+  // no new request within the retry gap of a withdrawal
+  a_phyupd_retry_gap: assert property (@(posedge clk) disable iff (!rst_n)
+    dfi_phyupd_req && !phyupd_req_prev && phyupd_withdrawn |-> phyupd_gap >= retry_gap)
+    else $error("phyupd raised %0d cycles after a withdrawal", phyupd_gap);
+
+  a_phymstr_retry_gap: assert property (@(posedge clk) disable iff (!rst_n)
+    dfi_phymstr_req && !phymstr_req_prev && phymstr_withdrawn |-> phymstr_gap >= retry_gap)
+    else $error("phymstr raised %0d cycles after a withdrawal", phymstr_gap);
 
   // window lengths, acknowledge to request low
   a_phyupd_window: assert property (@(posedge clk) disable iff (!rst_n)
@@ -130,7 +182,9 @@ module fmp_tb_invariants #(
   a_reset_idle: assert property (@(posedge clk)
     in_reset |-> !dfi_phyupd_req && !dfi_ctrlupd_ack && !dfi_phymstr_req && !dfi_lp_ctrl_ack && !dfi_lp_data_ack &&
                  !dfi_init_complete && !m_code_valid && m_cmd_valid == '0 && m_cmd_wrdata_valid == '0)
-    else $error("output not idle in reset");
+    else $error("output not idle in reset: phyupd %b ctrlupd_ack %b phymstr %b lp_ack %b%b init_complete %b code %b cmd %b wrdata %b",
+                dfi_phyupd_req, dfi_ctrlupd_ack, dfi_phymstr_req, dfi_lp_ctrl_ack, dfi_lp_data_ack, dfi_init_complete,
+                m_code_valid, m_cmd_valid, m_cmd_wrdata_valid);
 
   a_reset_pready: assert property (@(posedge clk)
     in_reset |-> !s_apb_pready)

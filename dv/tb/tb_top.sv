@@ -11,13 +11,6 @@ module tb_top;
   localparam int NL = NC * NR * `FMP_BYTES_PER_CH;
   localparam int APB_TIMEOUT = 4096;
 
-  // window kinds reported to the reference model
-  localparam int WIN_INIT = 0;
-  localparam int WIN_PHYUPD = 1;
-  localparam int WIN_PHYMSTR = 2;
-  localparam int WIN_CTRLUPD = 3;
-  localparam int WIN_LOWPOWER = 4;
-
   logic clk;
   logic rst_n;
   longint cyc;
@@ -229,6 +222,8 @@ module tb_top;
   int cfg_phymstr_window = `FMP_T_PHYMSTR_WINDOW_CYCLES_RESET;
   int cfg_age_max = `FMP_AGE_MAX_CYCLES_RESET;
   int cfg_ctrlupd_max = `FMP_T_CTRLUPD_MAX_RESET;
+  int cfg_retry_gap = `FMP_T_RETRY_GAP_CYCLES_RESET;
+  int prog_retry_gap;
   int prog_phyupd_resp;
   int prog_type_window[4];
   int prog_phymstr_resp;
@@ -249,6 +244,12 @@ module tb_top;
   task automatic test_pass();
     if (test_done) return;
     if (upd_ref.errors > 0) test_fail(upd_ref.first_error);
+    $display("scoreboard: %0d beats, %0d lanes applied, %0d windows, %0d with beats, largest batch %0d lanes",
+             upd_ref.beats, upd_ref.lanes_applied, upd_ref.windows, upd_ref.windows_with_beats,
+             upd_ref.max_lanes_per_window);
+    $display("controller: phyupd %0d requests %0d acknowledged %0d withdrawn, phymstr %0d %0d %0d, ctrlupd %0d",
+             ctrl.phyupd_requests, ctrl.phyupd_acks, ctrl.phyupd_withdrawn, ctrl.phymstr_requests, ctrl.phymstr_acks,
+             ctrl.phymstr_withdrawn, ctrl.ctrlupd_requests);
     test_done = 1'b1;
     $display("TEST PASSED %s", test_name);
     $finish;
@@ -272,12 +273,13 @@ module tb_top;
   // apb3 master; every task starts and ends just after a rising edge
   bit apb_aborted;
   longint apb_done_cycle;
+  bit reset_active = 1'b1;
 
   task automatic apb_access(input bit write, input [15:0] addr, input [31:0] wdata, output [31:0] rdata,
                             output bit err);
     int waits;
     apb_aborted = 1'b0;
-    if (!rst_n) begin
+    if (reset_active) begin
       apb_aborted = 1'b1;
       err = 1'b0;
       rdata = '0;
@@ -305,7 +307,19 @@ module tb_top;
     apb_penable <= 1'b0;
   endtask
 
-  task automatic apb_write(input [15:0] addr, input [31:0] data);
+  // several test processes share the bus, and a code access is five transfers on shared registers
+  bit apb_lock = 1'b0;
+
+  task automatic apb_take();
+    while (apb_lock) @(posedge clk);
+    apb_lock = 1'b1;
+  endtask
+
+  task automatic apb_give();
+    apb_lock = 1'b0;
+  endtask
+
+  task automatic apb_write_unlocked(input [15:0] addr, input [31:0] data);
     logic [31:0] rdata;
     bit err;
     apb_access(1'b1, addr, data, rdata, err);
@@ -314,17 +328,31 @@ module tb_top;
     note_write(addr, data);
   endtask
 
-  task automatic apb_read(input [15:0] addr, output [31:0] data);
+  task automatic apb_read_unlocked(input [15:0] addr, output [31:0] data);
     bit err;
     apb_access(1'b0, addr, '0, data, err);
     if (apb_aborted) return;
     if (err) test_fail($sformatf("PSLVERR on read of 0x%04h", addr));
   endtask
 
+  task automatic apb_write(input [15:0] addr, input [31:0] data);
+    apb_take();
+    apb_write_unlocked(addr, data);
+    apb_give();
+  endtask
+
+  task automatic apb_read(input [15:0] addr, output [31:0] data);
+    apb_take();
+    apb_read_unlocked(addr, data);
+    apb_give();
+  endtask
+
   task automatic apb_write_expect_error(input [15:0] addr, input [31:0] data);
     logic [31:0] rdata;
     bit err;
+    apb_take();
     apb_access(1'b1, addr, data, rdata, err);
+    apb_give();
     if (apb_aborted) return;
     if (!err) test_fail($sformatf("no PSLVERR on write of 0x%08h to 0x%04h", data, addr));
   endtask
@@ -341,6 +369,7 @@ module tb_top;
     if (addr == `FMP_REG_T_PHYMSTR_RESP) prog_phymstr_resp = data[15:0];
     if (addr == `FMP_REG_T_PHYMSTR_WINDOW) prog_phymstr_window = data[15:0];
     if (addr == `FMP_REG_AGE_MAX) prog_age_max = data[12:0];
+    if (addr == `FMP_REG_T_RETRY_GAP) prog_retry_gap = data[15:0];
     if (addr == `FMP_REG_T_CTRLUPD) prog_ctrlupd_max = data[31:16];
     if (addr == `FMP_REG_PHYUPD_SEL) begin
       prog_code_type = data[1:0];
@@ -352,6 +381,8 @@ module tb_top;
       inv.phymstr_resp = larger(cfg_phymstr_resp, prog_phymstr_resp);
       inv.phymstr_window = larger(cfg_phymstr_window, prog_phymstr_window);
       inv.age_max = larger(cfg_age_max, prog_age_max);
+      inv.retry_gap = cfg_retry_gap < prog_retry_gap ? cfg_retry_gap : prog_retry_gap;
+      cfg_retry_gap = prog_retry_gap;
       cfg_phyupd_resp = prog_phyupd_resp;
       cfg_type_window = prog_type_window;
       cfg_phymstr_resp = prog_phymstr_resp;
@@ -370,6 +401,7 @@ module tb_top;
     inv.phymstr_resp = cfg_phymstr_resp;
     inv.phymstr_window = cfg_phymstr_window;
     inv.age_max = cfg_age_max;
+    inv.retry_gap = cfg_retry_gap;
   endtask
 
   function automatic void limits_reset();
@@ -382,6 +414,8 @@ module tb_top;
     cfg_phymstr_window = `FMP_T_PHYMSTR_WINDOW_CYCLES_RESET;
     cfg_age_max = `FMP_AGE_MAX_CYCLES_RESET;
     cfg_ctrlupd_max = `FMP_T_CTRLUPD_MAX_RESET;
+    cfg_retry_gap = `FMP_T_RETRY_GAP_CYCLES_RESET;
+    prog_retry_gap = cfg_retry_gap;
     prog_phyupd_resp = cfg_phyupd_resp;
     prog_type_window = cfg_type_window;
     prog_phymstr_resp = cfg_phymstr_resp;
@@ -403,29 +437,36 @@ module tb_top;
   endfunction
 
   task automatic code_write(input [1:0] fsp, input [3:0] lane, input [1:0] group, input [71:0] data);
-    apb_write(`FMP_REG_IND_ADDR, code_index(fsp, lane, group, 1'b0));
-    apb_write(`FMP_REG_IND_DATA, data[31:0]);
-    apb_write(`FMP_REG_IND_DATA + 4, data[63:32]);
-    apb_write(`FMP_REG_IND_DATA + 8, {24'd0, data[71:64]});
-    apb_write(`FMP_REG_IND_CTRL, `FMP_IND_CTRL_WRITE_MASK);
+    apb_take();
+    apb_write_unlocked(`FMP_REG_IND_ADDR, code_index(fsp, lane, group, 1'b0));
+    apb_write_unlocked(`FMP_REG_IND_DATA, data[31:0]);
+    apb_write_unlocked(`FMP_REG_IND_DATA + 4, data[63:32]);
+    apb_write_unlocked(`FMP_REG_IND_DATA + 8, {24'd0, data[71:64]});
+    apb_write_unlocked(`FMP_REG_IND_CTRL, `FMP_IND_CTRL_WRITE_MASK);
     if (!apb_aborted) upd_ref.code_write(fsp, lane, group, data, apb_done_cycle);
+    apb_give();
   endtask
 
   task automatic code_read(input [1:0] fsp, input [3:0] lane, input [1:0] group, input bit active,
                            output [71:0] data);
     logic [31:0] word;
-    apb_write(`FMP_REG_IND_ADDR, code_index(fsp, lane, group, active));
-    apb_write(`FMP_REG_IND_CTRL, `FMP_IND_CTRL_READ_MASK);
-    apb_read(`FMP_REG_IND_DATA, word);
+    apb_take();
+    apb_write_unlocked(`FMP_REG_IND_ADDR, code_index(fsp, lane, group, active));
+    apb_write_unlocked(`FMP_REG_IND_CTRL, `FMP_IND_CTRL_READ_MASK);
+    apb_read_unlocked(`FMP_REG_IND_DATA, word);
     data[31:0] = word;
-    apb_read(`FMP_REG_IND_DATA + 4, word);
+    apb_read_unlocked(`FMP_REG_IND_DATA + 4, word);
     data[63:32] = word;
-    apb_read(`FMP_REG_IND_DATA + 8, word);
+    apb_read_unlocked(`FMP_REG_IND_DATA + 8, word);
     data[71:64] = word[7:0];
+    apb_give();
   endtask
 
   // reset, also in mid-traffic
+  // the caller's next drives reach the block together with the release, in the first cycle after reset
   task automatic tb_reset(int cycles);
+    reset_active = 1'b1;
+    apb_lock = 1'b0;
     rst_n <= 1'b0;
     apb_psel <= 1'b0;
     apb_penable <= 1'b0;
@@ -434,6 +475,7 @@ module tb_top;
     limits_reset();
     limits_settled();
     rst_n <= 1'b1;
+    reset_active = 1'b0;
   endtask
 
   // window monitor
@@ -445,7 +487,7 @@ module tb_top;
   int phyupd_window_max[4];
   int phymstr_window_max;
   int windows_needed_total;
-  int window_count[5];
+  int window_count[6];
 
   always_comb begin
     window_kind_now = -1;
@@ -454,7 +496,7 @@ module tb_top;
       window_kind_now = WIN_INIT;
       window_budget_now = 0;
     end else if (dfi_phyupd_req && dfi_phyupd_ack) begin
-      window_kind_now = WIN_PHYUPD;
+      window_kind_now = dfi_phyupd_type == cfg_code_type[1:0] ? WIN_PHYUPD : WIN_MEASURE;
       window_budget_now = cfg_type_window[dfi_phyupd_type];
     end else if (dfi_phymstr_req && dfi_phymstr_ack) begin
       window_kind_now = WIN_PHYMSTR;
@@ -521,17 +563,45 @@ module tb_top;
   end
 
   // code-bus monitor and scoreboard
+  bit trace = 1'b0;
+  initial trace = $test$plusargs("UPD_TRACE");
+
+  logic [3:0] trace_prev;
+
+  always @(posedge clk) begin
+    trace_prev <= {dfi_phyupd_req, dfi_phyupd_ack, dfi_phymstr_req, dfi_phymstr_ack};
+    if (trace && rst_n) begin
+      if (m_code_valid)
+        $display("%0d beat ch %0d rank %0d byte %0d group %0d data %h", cyc, m_code_channel, m_code_rank, m_code_byte,
+                 m_code_group, m_code_data);
+      if ({dfi_phyupd_req, dfi_phyupd_ack} != trace_prev[3:2])
+        $display("%0d phyupd req %b ack %b type %0d", cyc, dfi_phyupd_req, dfi_phyupd_ack, dfi_phyupd_type);
+      if ({dfi_phymstr_req, dfi_phymstr_ack} != trace_prev[1:0])
+        $display("%0d phymstr req %b ack %b", cyc, dfi_phymstr_req, dfi_phymstr_ack);
+      if (apb_psel && apb_penable && s_apb_pready)
+        $display("%0d apb %s 0x%04h data 0x%08h err %b", cyc, apb_pwrite ? "write" : "read", apb_paddr,
+                 apb_pwrite ? apb_pwdata : s_apb_prdata, s_apb_pslverr);
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && m_code_valid)
       upd_ref.beat(cyc, m_code_channel, m_code_rank, m_code_byte, m_code_group, m_code_data);
   end
 
+  // the age scan is costly, so it runs every eighth cycle and the checker allows for that
   always @(posedge clk) begin
-    oldest_age <= upd_ref == null ? 0 : 32'(upd_ref.oldest_unserved(cyc));
+    if (upd_ref == null) oldest_age <= 0;
+    else if (cyc % 8 == 0) oldest_age <= 32'(upd_ref.oldest_unserved(cyc));
+    else if (oldest_age != 0) oldest_age <= oldest_age + 1;
   end
 
+  // +REF_CONTINUE lets a run go on after a mismatch to show what follows; it still fails at the end
+  bit ref_continue;
+  initial ref_continue = $test$plusargs("REF_CONTINUE");
+
   always @(posedge clk) begin
-    if (!test_done && upd_ref != null && upd_ref.errors > 0) test_fail(upd_ref.first_error);
+    if (!test_done && !ref_continue && upd_ref != null && upd_ref.errors > 0) test_fail(upd_ref.first_error);
   end
 
   `include "upd_tests.svh"
@@ -555,6 +625,7 @@ module tb_top;
     end
     repeat (8) @(posedge clk);
     rst_n <= 1'b1;
+    reset_active = 1'b0;
     @(posedge clk);
     found = 1'b0;
     run_upd_test(test_name, found);

@@ -86,6 +86,12 @@
     wait_served(limit, "final drain");
     wait_cycles(64);
     upd_ref.check_delivered("end of test");
+    for (int lane = 0; lane < NL; lane++)
+      for (int group = 0; group < 3; group++)
+        if (upd_ref.valid[upd_ref.current_fsp][lane][group] &&
+            phy.code_rf[lane][group] !== upd_ref.pending[upd_ref.current_fsp][lane][group])
+          test_fail($sformatf("PHY model lane %0d group %0d holds %h, expected %h", lane, group,
+                              phy.code_rf[lane][group], upd_ref.pending[upd_ref.current_fsp][lane][group]));
     apb_read(`FMP_REG_LANE_STATE, word);
     if (word != 0) test_fail($sformatf("LANE_STATE reads 0x%08h with every change delivered", word));
     for (int lane = 0; lane < NL; lane++)
@@ -139,15 +145,16 @@
     apb_read(`FMP_REG_WORST_LATENCY, word);
     reg_latency = word[`FMP_WORST_LATENCY_CYCLES_LSB +: `FMP_WORST_LATENCY_CYCLES_W];
     $display("RESULT worst_update_latency %0d", upd_ref.worst_latency);
-    $display("worst latency at the ports %0d cycles, WORST_LATENCY reads %0d", upd_ref.worst_latency, reg_latency);
+    $display("worst latency at the ports %0d cycles from completion, %0d to %0d from landing, WORST_LATENCY reads %0d",
+             upd_ref.worst_latency, upd_ref.worst_latency_low, upd_ref.worst_latency_high, reg_latency);
     if (upd_ref.worst_latency >= cfg_age_max)
       test_fail($sformatf("update latency %0d at the ports reaches AGE_MAX %0d", upd_ref.worst_latency,
                           cfg_age_max));
     if (reg_latency >= cfg_age_max)
       test_fail($sformatf("WORST_LATENCY %0d reaches AGE_MAX %0d", reg_latency, cfg_age_max));
-    if (reg_latency + upd_ref.land_slack < upd_ref.worst_latency)
-      test_fail($sformatf("WORST_LATENCY %0d below the latency seen at the ports %0d", reg_latency,
-                          upd_ref.worst_latency));
+    if (reg_latency + 2 < upd_ref.worst_latency_low || reg_latency > upd_ref.worst_latency_high + 2)
+      test_fail($sformatf("WORST_LATENCY %0d outside %0d to %0d seen at the ports", reg_latency,
+                          upd_ref.worst_latency_low, upd_ref.worst_latency_high));
   endtask
 
   task automatic check_errors(input [31:0] mask, input [31:0] expected, input string what);
@@ -201,15 +208,13 @@
       wait_phyupd_window(8192);
       if (upd_ref.dirty_count(cyc) == NL) full_windows++;
       wait_phyupd_idle(4096);
-      if (upd_ref.max_lanes_per_window == NL && full_windows > 0) begin
-      end
     end
     $display("RESULT max_code_window %0d", phyupd_window_max[cfg_code_type]);
     $display("lanes in the largest batch %0d of %0d, full-batch windows %0d", upd_ref.max_lanes_per_window, NL,
              full_windows);
     if (phyupd_window_max[cfg_code_type] > 64)
       test_fail($sformatf("code window held %0d cycles", phyupd_window_max[cfg_code_type]));
-    if (upd_ref.max_lanes_per_window != NL)
+    if (upd_ref.max_lanes_per_window < NL)
       test_fail($sformatf("no window carried all %0d lanes (largest batch %0d)", NL, upd_ref.max_lanes_per_window));
     upd_finish(8192);
   endtask
@@ -260,45 +265,67 @@
     upd_finish(cfg_age_max + 2000);
   endtask
 
-  // apb code write completing at every offset of an apply stream
+  // apb code write completing at every offset of an apply stream; the acknowledge comes a fixed
+  // time after the request, so the write can also be placed just before the window opens
   task automatic test_r1_write_during_stream();
-    int span = 3 * NL + 24;
-    bit hit[];
+    int ack_delay = 12;
+    int first = -4;
+    int ind_wait = 0;
+    longint start_cycle;
+    longint request_cycle;
+    int last = 3 * NL + 8;
+    int span = last - first + 1;
+    int hit[int];
     int offset;
     int target;
+    int group;
     int missing;
+    int start_delay;
     logic [71:0] value;
-    longint ack_cycle;
-    hit = new[span + 8];
-    set_watchdog(2000000);
-    ctrl.phyupd_mode = CTRL_RANDOM;
+    set_watchdog(4000000);
+    ctrl.phyupd_mode = CTRL_FIXED;
+    ctrl.phyupd_fixed_delay = ack_delay;
     upd_boot();
-    upd_config(128, 512, 4096, 64, 64);
+    upd_config(128, 1024, 4096, 64, 64);
     wait_served(8192, "boot");
-    for (int round = 0; round < 3 * (span + 8); round++) begin
-      offset = round % (span + 8) - 4;
-      target = round % NL;
+    for (int round = 0; round < 3 * span; round++) begin
+      offset = first + round % span;
+      target = (round / span + round) % NL;
+      group = round % 3;
       wait_phyupd_idle(4096);
       dirty_all_lanes();
       value = random_word();
-      apb_write(`FMP_REG_IND_ADDR, code_index(upd_ref.current_fsp, target, round % 3, 1'b0));
+      apb_write(`FMP_REG_IND_ADDR, code_index(upd_ref.current_fsp, target, group, 1'b0));
       apb_write(`FMP_REG_IND_DATA, value[31:0]);
       apb_write(`FMP_REG_IND_DATA + 4, value[63:32]);
       apb_write(`FMP_REG_IND_DATA + 8, {24'd0, value[71:64]});
       while (!dfi_phyupd_req) @(posedge clk);
-      wait_phyupd_window(8192);
-      ack_cycle = cyc;
-      if (offset > 2) wait_cycles(offset - 2);
+      request_cycle = cyc;
+
+      // the write completes two cycles after its start plus the wait states seen last time
+      start_delay = ack_delay + offset - 2 - ind_wait;
+      if (start_delay > 0) wait_cycles(start_delay);
+      start_cycle = cyc;
       apb_write(`FMP_REG_IND_CTRL, `FMP_IND_CTRL_WRITE_MASK);
-      upd_ref.code_write(upd_ref.current_fsp, target, round % 3, value, apb_done_cycle);
-      if (apb_done_cycle - ack_cycle >= 0 && apb_done_cycle - ack_cycle < span + 8)
-        hit[apb_done_cycle - ack_cycle] = 1'b1;
+      upd_ref.code_write(upd_ref.current_fsp, target, group, value, apb_done_cycle);
+      ind_wait = int'(apb_done_cycle - start_cycle) - 2;
+      @(posedge clk);
+      if (phyupd_ack_cycle < request_cycle) begin
+        wait_phyupd_window(8192);
+        @(posedge clk);
+      end
+      offset = int'(apb_done_cycle - phyupd_ack_cycle);
+      if (hit.exists(offset)) hit[offset]++;
+      else hit[offset] = 1;
     end
     missing = 0;
-    for (int i = 0; i < 3 * NL + 8; i++)
-      if (!hit[i]) missing++;
-    $display("write completion offsets covered: %0d of %0d stream cycles missed", missing, 3 * NL + 8);
-    if (missing > 0) test_fail($sformatf("%0d completion offsets in the stream not reached", missing));
+    for (int i = first; i <= last; i++)
+      if (!hit.exists(i)) begin
+        missing++;
+        $display("completion offset %0d from the acknowledge not reached", i);
+      end
+    $display("write completion offsets %0d to %0d: %0d missed", first, last, missing);
+    if (missing > 0) test_fail($sformatf("%0d completion offsets around the stream not reached", missing));
     upd_finish(8192);
     report_latency();
   endtask
