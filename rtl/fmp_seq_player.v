@@ -139,9 +139,6 @@ module fmp_seq_player #(
   always @(posedge clk) begin
     if (issue) begin
       buffer0_reg <= (buffer_count_reg == 2'd2) ? buffer1_reg : fetch_data;
-      if (capture && (buffer_count_reg == 2'd2)) begin
-        buffer1_reg <= fetch_data;
-      end
     end else if (capture) begin
       if (buffer_count_reg == 2'd0) begin
         buffer0_reg <= fetch_data;

@@ -28,7 +28,10 @@ module fmp_cmd_inject_sva #(
     input logic [TAG_ADDR_W-1:0] wr_ptr,
     input logic [NUM_CHANNELS*TAG_ADDR_W-1:0] rd_ptr,
     input logic [NUM_CHANNELS*(TAG_ADDR_W+1)-1:0] count,
-    input logic [NUM_CHANNELS-1:0] channel_flush
+    input logic [NUM_CHANNELS-1:0] channel_flush,
+    input logic [1:0] prefetch_count,
+    input logic prefetch_inflight,
+    input logic playing
 );
 
   default clocking cb @(posedge clk);
@@ -80,6 +83,12 @@ module fmp_cmd_inject_sva #(
   assert property ((m_cmd_wrdata_valid & ~m_cmd_valid) == '0);
   a_busy_with_sequence :
   assert property (inj_busy == (|seq_req_ready || (outstanding == 1 && !(|seq_done))));
+
+  // prefetch buffer: a read in flight always finds room
+  a_prefetch_room :
+  assert property (prefetch_inflight && playing |-> prefetch_count != 2'd2);
+  a_prefetch_bound :
+  assert property (prefetch_count <= 2'd2);
 
   // indirect access
   a_ind_done_requested :
@@ -148,5 +157,8 @@ bind fmp_cmd_inject fmp_cmd_inject_sva #(
     .wr_ptr(u_read_tags.wr_ptr_reg),
     .rd_ptr(u_read_tags.rd_ptr_reg),
     .count(u_read_tags.count_reg),
-    .channel_flush(u_read_tags.channel_flush)
+    .channel_flush(u_read_tags.channel_flush),
+    .prefetch_count(u_seq_player.buffer_count_reg),
+    .prefetch_inflight(u_seq_player.fetch_inflight_reg),
+    .playing(u_seq_player.playing_reg)
 );
