@@ -35,19 +35,18 @@ lint-verilator:
 lint-slang:
 	@for build in $(BUILDS); do \
 	  echo "slang, $$build build"; \
-	  $(SLANG) --top fmp_top -Irtl -F rtl/fmp_$$build.f -f dv/models/fmp_macros.f -Weverything \
-	    --suppress-warnings dv/models/fmp_macros.f || exit 1; \
+	  $(SLANG) --top fmp_top -Irtl -F rtl/fmp_$$build.f -f dv/models/fmp_macros.f -Werror || exit 1; \
 	done
 
 # elaboration check: no unintended latch, loop, undriven or multiply driven net
-ELAB_BLACKBOXES = $(foreach macro,$(shell sed -n 's/^.*\/\(fakeram[0-9a-z_]*\)\.v$$/\1/p' dv/models/fmp_macros.f),--blackbox $(macro))
+MACRO_MODELS := $(shell grep -v '^\s*\#' dv/models/fmp_macros.f)
+ELAB_BLACKBOXES = $(foreach model,$(MACRO_MODELS),--blackbox $(basename $(notdir $(model))))
 
 elab:
 	@mkdir -p $(BUILD)/elab
 	@for build in $(BUILDS); do \
 	  echo "elaboration check, $$build build"; \
-	  $(ELAB_CMD) --ours dv/models/fmp_macros_ports.v -F rtl/fmp_$$build.f \
-	    > $(BUILD)/elab/$$build.log 2>&1; status=$$?; \
+	  $(ELAB_CMD) -F rtl/fmp_$$build.f $(MACRO_MODELS) > $(BUILD)/elab/$$build.log 2>&1; status=$$?; \
 	  cat $(BUILD)/elab/$$build.log; \
 	  if [ $$status -ne 0 ]; then echo "elaboration check failed: $$build build"; exit 1; fi; \
 	done

@@ -4,6 +4,11 @@ fmp_reset_sync.v
 fmp_clock_gate.v
 fmp_fifo.v
 fmp_ram_sp.v
+fmp_csr_shadow_word.v
+fmp_csr_shadow.v
+fmp_csr_array.v
+fmp_csr_config.v
+fmp_csr_status.v
 fmp_csr.v
 fmp_phyupd.v
 fmp_latency_timers.v
