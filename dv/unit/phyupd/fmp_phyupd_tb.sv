@@ -519,7 +519,7 @@ module fmp_phyupd_tb;
   endtask
 
   int num_txn;
-  int seed_value;
+  bit scenarios_seen;
 
   initial begin
     errors = 0;
@@ -590,6 +590,23 @@ module fmp_phyupd_tb;
     $display("ack at limit %0d, ack in withdrawal cycle %0d, held start %0d, stray %0d, ignored %0d",
              count_ack_at_limit, count_ack_late, count_hold, count_stray, count_ignored);
     $display("windows below two cycles %0d", count_short);
+    // every scenario must have run
+    scenarios_seen = count_forced > 0 && count_released > 0 && count_drop > 0 && count_early > 0
+        && count_timeout[KindUpd] > 0 && count_timeout[KindMstr] > 0 && count_ack_at_limit > 0
+        && count_ack_late > 0 && count_hold > 0 && count_stray > 0 && count_ignored > 0
+        && count_short > 0;
+    for (int typ = 0; typ < 4; typ++) begin
+      if (count_window[KindUpd][typ] == 0) scenarios_seen = 1'b0;
+    end
+    if (count_window[KindMstr][0] + count_window[KindMstr][1] + count_window[KindMstr][2]
+        + count_window[KindMstr][3] == 0) begin
+      scenarios_seen = 1'b0;
+    end
+    if (!scenarios_seen) begin
+      errors++;
+      $error("a scenario class never ran");
+    end
+
     if (errors == 0 && checks > 0) begin
       $display("PASS: %0d checks over %0d cycles", checks, cycle);
     end else begin
