@@ -110,6 +110,7 @@ module tb_arbiter;
   logic err_meas_timeout;
 
   // models and checks
+  int lp_room;
   int eng_state;
   logic eng_mstr;
   logic eng_meas;
@@ -172,6 +173,8 @@ module tb_arbiter;
   int expected_owner;
   logic expect_owner_valid;
   logic refresh_prev;
+  logic esc_en_prev;
+  logic align_en_prev;
   logic due_prev;
   int meas_age_prev;
   logic [NUM_LANES-1:0] at_max_prev;
@@ -647,7 +650,7 @@ module tb_arbiter;
   // low-power engine with the controller
 
   assign lp_win_open  = lp_open;
-  assign lp_remaining = lp_open ? `FMP_TIMER_W'(300) : '0;
+  assign lp_remaining = lp_open ? `FMP_TIMER_W'(lp_room) : '0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -658,6 +661,7 @@ module tb_arbiter;
       lp_age <= 0;
       lp_len <= 0;
       lp_drain <= 0;
+      lp_room <= 300;
       lp_wake <= 0;
       lp_claim_wait <= 0;
     end else begin
@@ -667,6 +671,7 @@ module tb_arbiter;
           lp_len <= $urandom_range(60, 1200);
           lp_age <= 0;
           lp_drain <= $urandom_range(0, 30);
+          lp_room <= chance(200) ? $urandom_range(LANE_COST + 6, LANE_COST + 12) : 300;
           lp_claim <= 1'b1;
           lp_claim_wait <= 0;
         end
@@ -748,6 +753,18 @@ module tb_arbiter;
     else refresh_seen <= chance(3) != 0;
   end
 
+  // enables switched at safe points, as the register block commits them
+  always @(posedge clk) begin
+    if (rst_n && safe_point && (mode == MODE_LEGAL || mode == MODE_RUDE) && chance(
+            1
+        ) && chance(
+            100
+        )) begin
+      cfg_refresh_align_en <= !cfg_refresh_align_en;
+      if (mode == MODE_RUDE) cfg_phymstr_esc_en <= !cfg_phymstr_esc_en;
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) worst_latency_clear <= 1'b0;
     else worst_latency_clear <= chance(1) != 0 && chance(100) != 0;
@@ -779,7 +796,7 @@ module tb_arbiter;
         - 2 * `FMP_RELEASE_MARGIN - LIMIT_MARGIN;
     meas_ok = (!flag_any || (meas_limit >= 0 && flag_age < meas_limit))
         && !(meas_limit < 0 && (|(lane_dirty | lane_inflight)));
-    esc = cfg_phymstr_esc_en && (|at_max_prev);
+    esc = esc_en_prev && (|at_max_prev);
     busy = upd_busy || mstr_busy;
 
     if (expect_owner_valid && owner != expected_owner)
@@ -789,7 +806,7 @@ module tb_arbiter;
     if (owner == `FMP_OWNER_NONE) begin
       if (init_window || freq_claim) decision = DEC_FREQ;
       else if (esc && mstr_ready && !busy) decision = DEC_MSTR;
-      else if ((hard_hit || (refresh_prev && cfg_refresh_align_en && soft_hit)) && upd_ready && !busy)
+      else if ((hard_hit || (refresh_prev && align_en_prev && soft_hit)) && upd_ready && !busy)
         decision = DEC_CODE;
       else if (due_prev && meas_age_prev >= cfg_meas_age_hard && (rdc_due || osc_due) && meas_ok
                && upd_ready && !busy)
@@ -865,6 +882,8 @@ module tb_arbiter;
       at_max_prev = '0;
       expect_owner_valid <= 1'b0;
       refresh_prev = 1'b0;
+      esc_en_prev = 1'b0;
+      align_en_prev = 1'b0;
       due_prev = 1'b0;
       meas_age_prev = 0;
       snipe <= 1'b0;
@@ -943,6 +962,8 @@ module tb_arbiter;
       at_max_prev = model_at_max;
       model_at_max = at_max_next;
       refresh_prev = refresh_seen;
+      esc_en_prev = cfg_phymstr_esc_en;
+      align_en_prev = cfg_refresh_align_en;
       due_prev = rdc_due || osc_due;
       meas_age_prev = meas_age;
 
@@ -1027,6 +1048,12 @@ module tb_arbiter;
       if (withdraw_wait > 2) fail("unacknowledged request not withdrawn for a frequency change");
 
       if (mstr_start) count_escalations <= count_escalations + 1;
+
+      // measurements start only in an open window and end before the release
+      if ((rdc_meas_go && !prev_rdc_go) || (osc_meas_go && !prev_osc_go)) begin
+        if (!dram_window) fail("measurement started outside an open window");
+      end
+      if (win_release && inj_busy) fail("window released while the injector is busy");
     end
   end
 
@@ -1087,7 +1114,7 @@ module tb_arbiter;
     cfg_refresh_align_en = 1'b1;
     cfg_rdc_en = 1'b1;
     cfg_osc_en = 1'b1;
-    rdc_interval_exp = 9;
+    rdc_interval_exp = (mode == MODE_CLAIMS) ? 6 : 9;
     osc_interval_exp = 10;
     mstr_resp = 32;
     mstr_window = 160;
