@@ -18,7 +18,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
 BUILD_FILES = {
     "large": "-F rtl/fmp_large.f -f dv/models/fmp_macros.f",
-    "small": "-F rtl/fmp_small.f",
+    "small": "-F rtl/fmp_small.f -f dv/models/fmp_macros.f",
 }
 
 
