@@ -235,6 +235,12 @@ module fmp_phyupd_sva (
   a_upd_ready_after_gap :
   assert property (out_of_reset_q && !upd_busy && !mstr_busy && upd_withdrawn_q
                    && upd_idle_q >= upd_gap_q && $past(!upd_start) |-> upd_ready);
+  a_mstr_ready_after_window :
+  assert property (out_of_reset_q && !upd_busy && !mstr_busy && !mstr_withdrawn_q
+                   && $past(!mstr_start) |-> mstr_ready);
+  a_mstr_ready_after_gap :
+  assert property (out_of_reset_q && !upd_busy && !mstr_busy && mstr_withdrawn_q
+                   && mstr_idle_q >= mstr_gap_q && $past(!mstr_start) |-> mstr_ready);
 
 endmodule
 
