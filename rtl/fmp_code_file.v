@@ -98,7 +98,7 @@ module fmp_code_file #(
     input [`FMP_GROUP_SEL_W-1:0] word_group;
     reg [ADDR_W+1:0] record;
     begin
-      record = word_fsp * NUM_LANES[ADDR_W+1:0] + {{(ADDR_W - 2) {1'b0}}, word_lane};
+      record = {{ADDR_W{1'b0}}, word_fsp} * NUM_LANES[ADDR_W+1:0] + {{(ADDR_W - 2) {1'b0}}, word_lane};
       word_address = record[ADDR_W-1:0] * 2'd3 + {{(ADDR_W - 2) {1'b0}}, word_group};
     end
   endfunction

@@ -33,6 +33,7 @@ module fmp_delta_queue #(
   localparam CODES = `FMP_CODES_PER_GROUP;
   localparam STEP_W = `FMP_DELTA_W;
   localparam STEPS_W = `FMP_DELTA_VEC_W;
+  localparam [PTR_W:0] LAST_COUNT = DEPTH - 1;
 
   integer i;
   integer k;
@@ -77,8 +78,8 @@ module fmp_delta_queue #(
   wire do_merge;
   wire do_append;
 
-  // one entry of room is kept for the stage, so the stage never waits
-  assign s_ready = (count_reg < DEPTH - 1) || ((count_reg == DEPTH - 1) && !stage_valid_reg);
+  // the staged entry counts against the depth, so the stage never waits
+  assign s_ready = (count_reg < LAST_COUNT) || ((count_reg == LAST_COUNT) && !stage_valid_reg);
 
   assign m_valid = slot_valid_reg[head_reg];
   assign m_source = entry_source_reg[head_reg];

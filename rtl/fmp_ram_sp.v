@@ -13,6 +13,7 @@ module fmp_ram_sp #(
 
   localparam TOTAL_BITS = DEPTH * WIDTH;
   localparam FLOP_MAX_BITS = 4096;
+  localparam [ADDR_W:0] DEPTH_LIMIT = DEPTH[ADDR_W:0];
 
   // macro tile geometry (fakeram7_256x32)
   localparam TILE_DEPTH = 256;
@@ -29,12 +30,13 @@ module fmp_ram_sp #(
       reg [WIDTH-1:0] mem_reg[0:DEPTH-1];
       reg [WIDTH-1:0] read_data_reg;
 
+      // an address past the end reads zero, so simulation and netlist agree
       always @(posedge clk) begin
         if (enable) begin
           if (write_enable) begin
             mem_reg[addr] <= write_data;
           end else begin
-            read_data_reg <= mem_reg[addr];
+            read_data_reg <= ({1'b0, addr} < DEPTH_LIMIT) ? mem_reg[addr] : {WIDTH{1'b0}};
           end
         end
       end

@@ -1,1 +1,1 @@
-fakeram7_256x32.v
+dv/models/fakeram7_256x32.v

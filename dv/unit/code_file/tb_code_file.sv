@@ -819,6 +819,14 @@ module tb_code_file;
     end
     check_state("stale deltas");
 
+    // a delta right behind the first write of its word lands on the new value
+    for (int g = 0; g < Groups; g++) begin
+      apb_write(cur_fsp, 0, g, random_word());
+      delta(`FMP_SRC_RDC, cur_fsp, 0, g, random_steps(1'b1));
+      wait_quiet();
+    end
+    check_state("delta behind first write");
+
     // every word of every set point, the current one last
     for (int f = NumFsp - 1; f >= 0; f--) begin
       for (int l = 0; l < NumLanes; l++) begin
