@@ -122,8 +122,13 @@ module fmp_phyupd (
         end
       end
 
+      // a release here drops the request before it was raised, so the
+      // handshake cannot hang on an acknowledge that is never taken back
       STATE_HOLD: begin
-        if (!live_ack) begin
+        if (win_release) begin
+          state_next = STATE_IDLE;
+          gap_load   = 1'b1;
+        end else if (!live_ack) begin
           state_next = STATE_RESP;
           timer_next = live_resp;
           upd_req_next = (kind_reg == KIND_UPD);

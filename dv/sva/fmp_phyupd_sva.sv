@@ -53,6 +53,8 @@ module fmp_phyupd_sva (
   logic [TimerW:0] upd_idle_q;
   logic [TimerW:0] mstr_idle_q;
   logic out_of_reset_q;
+  logic upd_raised_q;
+  logic mstr_raised_q;
   logic [TimerW:0] upd_gap_q;
   logic [TimerW:0] mstr_gap_q;
 
@@ -69,6 +71,8 @@ module fmp_phyupd_sva (
       upd_idle_q <= '0;
       mstr_idle_q <= '0;
       out_of_reset_q <= 1'b0;
+      upd_raised_q <= 1'b0;
+      mstr_raised_q <= 1'b0;
       upd_gap_q <= '0;
       mstr_gap_q <= '0;
     end else begin
@@ -86,6 +90,10 @@ module fmp_phyupd_sva (
       end else if (dfi_phyupd_req) begin
         upd_withdrawn_q <= 1'b0;
       end
+      upd_raised_q <= upd_busy && (upd_raised_q || dfi_phyupd_req);
+      if (upd_busy && !dfi_phyupd_req && !upd_raised_q && win_release) begin
+        upd_withdrawn_q <= 1'b1;
+      end
       upd_idle_q <= upd_busy ? '0 : (upd_idle_q == '1 ? upd_idle_q : upd_idle_q + 1'b1);
 
       mstr_high_q <= dfi_phymstr_req ? mstr_high_q + 1'b1 : '0;
@@ -95,6 +103,10 @@ module fmp_phyupd_sva (
         mstr_withdrawn_q <= 1'b1;
       end else if (dfi_phymstr_req) begin
         mstr_withdrawn_q <= 1'b0;
+      end
+      mstr_raised_q <= mstr_busy && (mstr_raised_q || dfi_phymstr_req);
+      if (mstr_busy && !dfi_phymstr_req && !mstr_raised_q && win_release) begin
+        mstr_withdrawn_q <= 1'b1;
       end
       mstr_idle_q <= mstr_busy ? '0 : (mstr_idle_q == '1 ? mstr_idle_q : mstr_idle_q + 1'b1);
     end
@@ -214,9 +226,10 @@ module fmp_phyupd_sva (
 
   // idle only with request and acknowledge low
   a_upd_busy_fall :
-  assert property (upd_busy ##1 !upd_busy |-> $past(!dfi_phyupd_req && !dfi_phyupd_ack));
+  assert property (upd_busy ##1 !upd_busy |-> $past(!dfi_phyupd_req && (!dfi_phyupd_ack || win_release)));
   a_mstr_busy_fall :
-  assert property (mstr_busy ##1 !mstr_busy |-> $past(!dfi_phymstr_req && !dfi_phymstr_ack));
+  assert property (mstr_busy ##1 !mstr_busy |->
+                   $past(!dfi_phymstr_req && (!dfi_phymstr_ack || win_release)));
 
   // retry gap
   a_upd_gap :

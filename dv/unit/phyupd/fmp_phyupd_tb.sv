@@ -104,6 +104,7 @@ module fmp_phyupd_tb;
   int count_stray;
   int count_ignored;
   int count_short;
+  int count_held_release;
 
   task automatic tick();
     @(posedge clk);
@@ -487,6 +488,66 @@ module fmp_phyupd_tb;
     count_ignored++;
   endtask
 
+  // a start over a stray acknowledge, released before the request was raised
+  task automatic held_release(input int kind);
+    int hold_cycles;
+    int release_step;
+    int gap;
+    int other;
+    logic [TypeW-1:0] type_before;
+    logic [TypeW-1:0] new_type;
+    wait_ready(kind);
+    idle_cycles(1);
+    new_type = TypeW'($urandom_range(3, 0));
+    gap = int'(cfg_retry_gap);
+    other = 1 - kind;
+    hold_cycles = $urandom_range(12, 4);
+    release_step = $urandom_range(hold_cycles - 1, 1);
+    type_before = model_type;
+    txn_text = "release while held";
+    for (int step = 0; step <= release_step + 1; step++) begin
+      drive_idle();
+      upd_start = (step == 0) && (kind == KindUpd);
+      mstr_start = (step == 0) && (kind == KindMstr);
+      if (step == 0 && kind == KindUpd) upd_type = new_type;
+      if (kind == KindUpd) dfi_phyupd_ack = 1'b1;
+      else dfi_phymstr_ack = 1'b1;
+      win_release = (step >= release_step) && ((kind == KindUpd) ? upd_busy : mstr_busy);
+      check("dfi_phyupd_req", dfi_phyupd_req, 0);
+      check("dfi_phymstr_req", dfi_phymstr_req, 0);
+      check("dfi_phyupd_type", dfi_phyupd_type,
+            (kind == KindUpd && step >= 1) ? new_type : type_before);
+      check("win_open", win_open, 0);
+      check("upd_timeout", upd_timeout, 0);
+      check("mstr_timeout", mstr_timeout, 0);
+      check("proto_err", proto_err, (step == 1) || (step == 0 && proto_due == cycle));
+      check("busy", (kind == KindUpd) ? upd_busy : mstr_busy, (step >= 1 && step <= release_step));
+      check("other busy", (kind == KindUpd) ? mstr_busy : upd_busy, 0);
+      if (step == 0) begin
+        check("ready", (kind == KindUpd) ? upd_ready : mstr_ready, 1);
+      end else begin
+        check("ready", (kind == KindUpd) ? upd_ready : mstr_ready,
+              (step > release_step) && gap == 0);
+      end
+      check("other ready", (kind == KindUpd) ? mstr_ready : upd_ready,
+            (step >= 1 && step <= release_step) ? 0 : (cycle >= gap_until[other]));
+      if (step <= release_step) tick();
+    end
+    gap_until[kind] = cycle + gap;
+    if (kind == KindUpd) model_type = new_type;
+    count_held_release++;
+
+    // the acknowledge stays high a while longer, then falls with no error
+    for (int step = release_step + 1; step < hold_cycles; step++) begin
+      drive_idle();
+      if (kind == KindUpd) dfi_phyupd_ack = 1'b1;
+      else dfi_phymstr_ack = 1'b1;
+      check_idle();
+      tick();
+    end
+    idle_cycles(1);
+  endtask
+
   task automatic reset_in_window();
     txn_t t;
     int step;
@@ -556,7 +617,11 @@ module fmp_phyupd_tb;
       if (proto_due >= cycle) idle_cycles(1);
       run_txn(make_txn(kind, txn_class));
       if ($urandom_range(199, 0) == 0) reset_in_window();
+      if ($urandom_range(99, 0) == 0) held_release($urandom_range(1, 0));
     end
+
+    held_release(KindUpd);
+    held_release(KindMstr);
 
     // reset limits, each type once with a forced end
     default_config();
@@ -589,12 +654,13 @@ module fmp_phyupd_tb;
              count_released, count_drop, count_timeout[0], count_timeout[1], count_early);
     $display("ack at limit %0d, ack in withdrawal cycle %0d, held start %0d, stray %0d, ignored %0d",
              count_ack_at_limit, count_ack_late, count_hold, count_stray, count_ignored);
-    $display("windows below two cycles %0d", count_short);
+    $display("windows below two cycles %0d, released while held %0d", count_short,
+             count_held_release);
     // every scenario must have run
     scenarios_seen = count_forced > 0 && count_released > 0 && count_drop > 0 && count_early > 0
         && count_timeout[KindUpd] > 0 && count_timeout[KindMstr] > 0 && count_ack_at_limit > 0
         && count_ack_late > 0 && count_hold > 0 && count_stray > 0 && count_ignored > 0
-        && count_short > 0;
+        && count_short > 0 && count_held_release > 0;
     for (int typ = 0; typ < 4; typ++) begin
       if (count_window[KindUpd][typ] == 0) scenarios_seen = 1'b0;
     end
