@@ -110,6 +110,8 @@ module tb_arbiter;
   logic err_meas_timeout;
 
   // models and checks
+  int count_latency_err;
+  int count_latency_err_esc;
   int lp_room;
   int eng_state;
   logic eng_mstr;
@@ -619,7 +621,7 @@ module tb_arbiter;
       ctrlupd_claim <= 1'b0;
     end else begin
       if (!ctrl_req && !ctrl_ack && !ctrlupd_grant) begin
-        if (chance(mode == MODE_CLAIMS ? 8 : 2) || snipe) begin
+        if (chance(mode == MODE_CLAIMS ? 4 : 2) || snipe) begin
           ctrl_req <= 1'b1;
           ctrl_len <= $urandom_range(12, ctrlupd_max);
           ctrl_age <= 0;
@@ -1048,6 +1050,8 @@ module tb_arbiter;
       if (withdraw_wait > 2) fail("unacknowledged request not withdrawn for a frequency change");
 
       if (mstr_start) count_escalations <= count_escalations + 1;
+      if (latency_err) count_latency_err <= count_latency_err + 1;
+      if (latency_err && cfg_phymstr_esc_en) count_latency_err_esc <= count_latency_err_esc + 1;
 
       // measurements start only in an open window and end before the release
       if ((rdc_meas_go && !prev_rdc_go) || (osc_meas_go && !prev_osc_go)) begin
@@ -1143,6 +1147,8 @@ module tb_arbiter;
     count_freq_grants = 0;
     count_refresh_raise = 0;
     count_escalations = 0;
+    count_latency_err = 0;
+    count_latency_err_esc = 0;
     max_served_latency = 0;
     for (int d = 0; d < 7; d++) count_dec[d] = 0;
 
@@ -1175,7 +1181,9 @@ module tb_arbiter;
       if (count_escalations != 0) fail("escalation with a legal controller");
     end
     if (mode == MODE_RUDE) begin
-      if (count_escalations == 0) fail("no escalation with a controller that does not answer");
+      if (count_latency_err == 0)
+        fail("no lane reached AGE_MAX with a controller that does not answer");
+      if (count_latency_err_esc != 0 && count_escalations == 0) fail("no escalation at AGE_MAX");
       if (count_timeouts_code == 0 || count_timeouts_meas == 0)
         fail("timeouts of both kinds not seen");
     end

@@ -1,0 +1,21 @@
+[tasks]
+prove
+bmc
+
+[options]
+prove: mode prove
+bmc: mode bmc
+bmc: depth 30
+
+[engines]
+prove: abc pdr
+bmc: smtbmc yices
+
+[script]
+read_slang -I. fmp_upd_arbiter.v fmp_upd_arbiter_props.sv --top fmp_upd_arbiter_props
+prep -top fmp_upd_arbiter_props
+
+[files]
+../rtl/fmp_defs.vh
+../rtl/fmp_upd_arbiter.v
+fmp_upd_arbiter_props.sv

@@ -1,0 +1,183 @@
+`include "fmp_defs.vh"
+
+module fmp_upd_arbiter_props #(
+    parameter NUM_LANES = 2
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [`FMP_AGE_W-1:0] cfg_age_soft,
+    input logic [`FMP_AGE_W-1:0] cfg_age_hard,
+    input logic [`FMP_AGE_W-1:0] cfg_meas_age_hard,
+    input logic [`FMP_PHYUPD_TYPE_W-1:0] cfg_phyupd_code_type,
+    input logic [`FMP_PHYUPD_TYPE_W-1:0] cfg_phyupd_meas_type,
+    input logic [`FMP_TIMER_W-1:0] cfg_tphyupd_resp,
+    input logic [4*`FMP_TIMER_W-1:0] cfg_tphyupd_window,
+    input logic cfg_phymstr_esc_en,
+    input logic cfg_refresh_align_en,
+    input logic [NUM_LANES-1:0] lane_dirty,
+    input logic [NUM_LANES-1:0] lane_inflight,
+    input logic [NUM_LANES*`FMP_AGE_W-1:0] lane_age,
+    input logic [NUM_LANES-1:0] lane_at_max,
+    input logic rdc_due,
+    input logic osc_due,
+    input logic [`FMP_AGE_W-1:0] meas_age,
+    input logic refresh_seen,
+    input logic apply_busy,
+    input logic inj_busy,
+    input logic rdc_meas_end,
+    input logic osc_meas_end,
+    input logic upd_busy,
+    input logic mstr_busy,
+    input logic upd_ready,
+    input logic mstr_ready,
+    input logic phy_win_open,
+    input logic [`FMP_TIMER_W-1:0] phy_win_remaining,
+    input logic upd_timeout,
+    input logic ctrlupd_claim,
+    input logic ctrlupd_win_open,
+    input logic [`FMP_TIMER_W-1:0] ctrlupd_remaining,
+    input logic lp_claim,
+    input logic lp_win_open,
+    input logic [`FMP_TIMER_W-1:0] lp_remaining,
+    input logic freq_claim,
+    input logic init_window
+);
+
+  logic batch_start;
+  logic win_close;
+  logic [`FMP_BUDGET_W-1:0] win_budget;
+  logic meas_grant;
+  logic rdc_meas_go;
+  logic osc_meas_go;
+  logic upd_start;
+  logic [`FMP_PHYUPD_TYPE_W-1:0] upd_type;
+  logic mstr_start;
+  logic win_release;
+  logic ctrlupd_grant;
+  logic ctrlupd_work;
+  logic lp_grant;
+  logic freq_grant;
+  logic [`FMP_OWNER_W-1:0] owner;
+  logic safe_point;
+  logic win_event;
+  logic err_phyupd_timeout;
+  logic err_meas_timeout;
+
+  fmp_upd_arbiter #(
+      .NUM_LANES(NUM_LANES)
+  ) u_upd_arbiter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_age_soft(cfg_age_soft),
+      .cfg_age_hard(cfg_age_hard),
+      .cfg_meas_age_hard(cfg_meas_age_hard),
+      .cfg_phyupd_code_type(cfg_phyupd_code_type),
+      .cfg_phyupd_meas_type(cfg_phyupd_meas_type),
+      .cfg_tphyupd_resp(cfg_tphyupd_resp),
+      .cfg_tphyupd_window(cfg_tphyupd_window),
+      .cfg_phymstr_esc_en(cfg_phymstr_esc_en),
+      .cfg_refresh_align_en(cfg_refresh_align_en),
+      .lane_dirty(lane_dirty),
+      .lane_inflight(lane_inflight),
+      .lane_age(lane_age),
+      .lane_at_max(lane_at_max),
+      .rdc_due(rdc_due),
+      .osc_due(osc_due),
+      .meas_age(meas_age),
+      .refresh_seen(refresh_seen),
+      .batch_start(batch_start),
+      .win_close(win_close),
+      .win_budget(win_budget),
+      .apply_busy(apply_busy),
+      .meas_grant(meas_grant),
+      .inj_busy(inj_busy),
+      .rdc_meas_go(rdc_meas_go),
+      .rdc_meas_end(rdc_meas_end),
+      .osc_meas_go(osc_meas_go),
+      .osc_meas_end(osc_meas_end),
+      .upd_start(upd_start),
+      .upd_type(upd_type),
+      .mstr_start(mstr_start),
+      .win_release(win_release),
+      .upd_busy(upd_busy),
+      .mstr_busy(mstr_busy),
+      .upd_ready(upd_ready),
+      .mstr_ready(mstr_ready),
+      .phy_win_open(phy_win_open),
+      .phy_win_remaining(phy_win_remaining),
+      .upd_timeout(upd_timeout),
+      .ctrlupd_claim(ctrlupd_claim),
+      .ctrlupd_grant(ctrlupd_grant),
+      .ctrlupd_win_open(ctrlupd_win_open),
+      .ctrlupd_remaining(ctrlupd_remaining),
+      .ctrlupd_work(ctrlupd_work),
+      .lp_claim(lp_claim),
+      .lp_grant(lp_grant),
+      .lp_win_open(lp_win_open),
+      .lp_remaining(lp_remaining),
+      .freq_claim(freq_claim),
+      .freq_grant(freq_grant),
+      .init_window(init_window),
+      .owner(owner),
+      .safe_point(safe_point),
+      .win_event(win_event),
+      .err_phyupd_timeout(err_phyupd_timeout),
+      .err_meas_timeout(err_meas_timeout)
+  );
+
+  // reset first, every other input free
+  logic started;
+  logic [`FMP_OWNER_W-1:0] owner_q;
+
+  initial started = 1'b0;
+
+  always @(posedge clk) begin
+    started <= 1'b1;
+    owner_q <= owner;
+  end
+
+  always @(*) begin
+    if (!started) assume (!rst_n);
+  end
+
+  wire owner_none = (owner == `FMP_OWNER_NONE);
+  wire owner_phy = (owner == `FMP_OWNER_PHYUPD) || (owner == `FMP_OWNER_PHYMSTR);
+
+  // at most one owner
+  always @(posedge clk) begin
+    if (started) assert (owner <= `FMP_OWNER_FREQ);
+  end
+  always @(posedge clk) begin
+    if (started) assert ($countones({ctrlupd_grant, lp_grant, freq_grant, owner_phy}) <= 1);
+  end
+  always @(posedge clk) begin
+    if (started) assert (!(upd_start && mstr_start));
+  end
+
+  // an owner is left only for NONE
+  always @(posedge clk) begin
+    if (started) assert (owner_q == `FMP_OWNER_NONE || owner == owner_q || owner_none);
+  end
+
+  // requests raised only from NONE
+  always @(posedge clk) begin
+    if (started) assert (!(upd_start || mstr_start) || owner_none);
+  end
+
+  // work only inside an owned window
+  always @(posedge clk) begin
+    if (started)
+      assert (!batch_start || (owner == `FMP_OWNER_FREQ && init_window)
+        || (owner_phy && phy_win_open) || (owner == `FMP_OWNER_CTRLUPD && ctrlupd_win_open)
+        || (owner == `FMP_OWNER_LOWPOWER && lp_win_open));
+  end
+  always @(posedge clk) begin
+    if (started)
+      assert (!meas_grant || (owner_phy && phy_win_open)
+        || (owner == `FMP_OWNER_CTRLUPD && ctrlupd_win_open));
+  end
+  always @(posedge clk) begin
+    if (started) assert (!owner_none || win_budget == '0);
+  end
+
+endmodule
