@@ -31,7 +31,11 @@ module fmp_cmd_inject_sva #(
     input logic [NUM_CHANNELS-1:0] channel_flush,
     input logic [1:0] prefetch_count,
     input logic prefetch_inflight,
-    input logic playing
+    input logic playing,
+    input logic table_wait,
+    input logic tag_full,
+    input logic grant_lost,
+    input logic overrun
 );
 
   default clocking cb @(posedge clk);
@@ -90,6 +94,18 @@ module fmp_cmd_inject_sva #(
   a_prefetch_bound :
   assert property (prefetch_count <= 2'd2);
 
+  // corner cases reached
+  c_table_read_waits :
+  cover property (table_wait);
+  c_tag_full :
+  cover property (tag_full && playing);
+  c_grant_lost :
+  cover property (grant_lost);
+  c_overrun :
+  cover property (overrun);
+  c_back_to_back :
+  cover property (|m_cmd_valid [* 3]);
+
   // indirect access
   a_ind_done_requested :
   assert property (ind_cmd_done |-> ind_valid);
@@ -126,6 +142,8 @@ module fmp_cmd_inject_sva #(
       assert property (ret_valid[ch] |-> $past(inj_busy));
       a_flush_empties :
       assert property (channel_flush[ch] |=> depth == 0);
+      c_flush_with_tags :
+      cover property (channel_flush[ch] && depth != 0);
       a_tags_in_sequence :
       assert property (depth != 0 |-> inj_busy);
     end
@@ -160,5 +178,9 @@ bind fmp_cmd_inject fmp_cmd_inject_sva #(
     .channel_flush(u_read_tags.channel_flush),
     .prefetch_count(u_seq_player.buffer_count_reg),
     .prefetch_inflight(u_seq_player.fetch_inflight_reg),
-    .playing(u_seq_player.playing_reg)
+    .playing(u_seq_player.playing_reg),
+    .table_wait(ind_table & fetch_valid),
+    .tag_full(tag_full),
+    .grant_lost(grant_lost),
+    .overrun(seq_overrun)
 );

@@ -263,6 +263,8 @@ module tb_cmd_inject;
   bit model_rank = 0;
   logic [15:0] model_operand = '0;
   logic [1:0] model_fsp = '0;
+  // the set point is taken in the cycle of the decision, one before the start pulse
+  logic [1:0] decision_fsp = '0;
   logic [ENTRY_W-1:0] model_entries[$];
   int model_index = 0;
   int model_prev_cmd = 0;
@@ -319,7 +321,7 @@ module tb_cmd_inject;
     model_owner = owner;
     model_rank = (NUM_RANKS > 1) ? seq_req_rank[owner] : 1'b0;
     model_operand = seq_req_operand[owner*16+:16];
-    model_fsp = cur_fsp;
+    model_fsp = decision_fsp;
     model_entries.delete();
     index = int'(cfg_slot_start[slot*8+:8]);
     for (int n = 0; n < 256; n++) begin
@@ -510,6 +512,8 @@ module tb_cmd_inject;
       if (len == 0 || len > int'(win_budget)) expect_refused[pick] = 1'b1;
       else expect_ready[pick] = 1'b1;
     end
+
+    decision_fsp   = cur_fsp;
 
     // refresh detection
     expect_refresh = 0;
@@ -715,7 +719,21 @@ module tb_cmd_inject;
     for (int rank = 0; rank < 2; rank++) begin
       for (int r = 0; r < NUM_REQ; r++) begin
         returns_before = count_ret;
-        run_sequence(r, `FMP_SLOT_RDC_READ, rank[0], 16'h1234 + r * 16'h0101, started, ok);
+        fork
+          run_sequence(r, `FMP_SLOT_RDC_READ, rank[0], 16'h1234 + r * 16'h0101, started, ok);
+          // table reads wait for the playback to leave the port
+          begin
+            logic [95:0] rdata;
+            int index;
+            idle_cycles(r);
+            for (int n = 0; n < 3; n++) begin
+              index = (n * 2 + r) % 6;
+              ind_access(0, `FMP_IND_CMDTAB, index, '0, rdata);
+              expect_true(rdata === {13'h0, table_model[index]},
+                          $sformatf("table read %0d during playback: %h", index, rdata));
+            end
+          end
+        join
         expect_true(started && ok, $sformatf("basic sequence, requester %0d rank %0d", r, rank));
         wait_quiet(2);
         expect_true(count_ret - returns_before == 3 * $countones(cfg_ch_en),
@@ -1044,6 +1062,10 @@ module tb_cmd_inject;
         run_sequence($urandom_range(0, NUM_REQ - 1), slot, $urandom_range(0, 1), $urandom, started,
                      ok);
         begin
+          if ($urandom_range(0, 3) == 0) begin
+            idle_cycles($urandom_range(0, 8));
+            cur_fsp = 2'($urandom);
+          end
           if ($urandom_range(0, 9) == 0) begin
             idle_cycles($urandom_range(1, 30));
             meas_grant = 1'b0;
