@@ -82,7 +82,8 @@ module fmp_cmd_inject #(
   localparam [`FMP_SEQ_LEN_W-1:0] LEN_ZERO = {`FMP_SEQ_LEN_W{1'b0}};
 
   // pattern store
-  reg [`FMP_PAT_DEPTH*`FMP_WRDATA_W-1:0] pattern_reg;
+  reg [`FMP_WRDATA_W-1:0] pattern_reg[0:`FMP_PAT_DEPTH-1];
+  wire [`FMP_PAT_DEPTH*`FMP_WRDATA_W-1:0] pattern_flat;
 
   // indirect access
   reg ind_done_reg;
@@ -158,47 +159,71 @@ module fmp_cmd_inject #(
     if (ind_read_pending_reg) begin
       ind_rdata_reg <= {{(`FMP_IND_DATA_W - `FMP_ENTRY_W) {1'b0}}, table_rdata};
     end else if (ind_pattern && !ind_write) begin
-      ind_rdata_reg <= {
-        {(`FMP_IND_DATA_W - `FMP_WRDATA_W) {1'b0}},
-        pattern_reg[ind_pat_index*`FMP_WRDATA_W+:`FMP_WRDATA_W]
-      };
+      ind_rdata_reg <= {{(`FMP_IND_DATA_W - `FMP_WRDATA_W) {1'b0}}, pattern_reg[ind_pat_index]};
     end
   end
 
   // pattern store, not reset
   always @(posedge clk) begin
     if (ind_pattern && ind_write) begin
-      pattern_reg[ind_pat_index*`FMP_WRDATA_W+:`FMP_WRDATA_W] <= ind_wdata[`FMP_WRDATA_W-1:0];
+      pattern_reg[ind_pat_index] <= ind_wdata[`FMP_WRDATA_W-1:0];
     end
   end
 
   assign ind_cmd_done  = ind_done_reg;
   assign ind_cmd_rdata = ind_rdata_reg;
 
+  // request and slot fields
+  wire [`FMP_SLOT_W-1:0] request_slot[0:`FMP_NUM_REQ-1];
+  wire [`FMP_OPERAND_W-1:0] request_operand[0:`FMP_NUM_REQ-1];
+  wire [`FMP_SEQ_LEN_W-1:0] slot_len[0:`FMP_NUM_SLOTS-1];
+  wire [`FMP_CMDTAB_ADDR_W-1:0] slot_start[0:`FMP_NUM_SLOTS-1];
+
+  genvar index;
+  generate
+    for (index = 0; index < `FMP_NUM_REQ; index = index + 1) begin : g_request
+      assign request_slot[index] = seq_req_slot[index*`FMP_SLOT_W+:`FMP_SLOT_W];
+      assign request_operand[index] = seq_req_operand[index*`FMP_OPERAND_W+:`FMP_OPERAND_W];
+    end
+    for (index = 0; index < `FMP_NUM_SLOTS; index = index + 1) begin : g_slot
+      assign slot_len[index]   = cfg_slot_len[index*`FMP_SEQ_LEN_W+:`FMP_SEQ_LEN_W];
+      assign slot_start[index] = cfg_slot_start[index*`FMP_CMDTAB_ADDR_W+:`FMP_CMDTAB_ADDR_W];
+    end
+    for (index = 0; index < `FMP_PAT_DEPTH; index = index + 1) begin : g_pattern
+      assign pattern_flat[index*`FMP_WRDATA_W+:`FMP_WRDATA_W] = pattern_reg[index];
+    end
+  endgenerate
+
   // fixed priority by requester index, decided while idle under the grant
   reg [`FMP_REQ_W-1:0] pick;
-  reg pick_valid;
+  reg [`FMP_SLOT_W-1:0] pick_slot;
+  reg pick_rank;
+  reg [`FMP_OPERAND_W-1:0] pick_operand;
+  wire pick_valid = |seq_req_valid;
+  wire [`FMP_NUM_REQ-1:0] pick_onehot = seq_req_valid & (~seq_req_valid + 1'b1);
+
   integer req;
   always @(*) begin
     pick = {`FMP_REQ_W{1'b0}};
-    pick_valid = 1'b0;
-    for (req = `FMP_NUM_REQ - 1; req >= 0; req = req - 1) begin
-      if (seq_req_valid[req]) begin
+    pick_slot = {`FMP_SLOT_W{1'b0}};
+    pick_rank = 1'b0;
+    pick_operand = {`FMP_OPERAND_W{1'b0}};
+    for (req = 0; req < `FMP_NUM_REQ; req = req + 1) begin
+      if (pick_onehot[req]) begin
         pick = req[`FMP_REQ_W-1:0];
-        pick_valid = 1'b1;
+        pick_slot = request_slot[req];
+        pick_rank = seq_req_rank[req];
+        pick_operand = request_operand[req];
       end
     end
   end
 
-  wire [`FMP_SLOT_W-1:0] pick_slot = seq_req_slot[pick*`FMP_SLOT_W+:`FMP_SLOT_W];
-  wire [`FMP_SEQ_LEN_W-1:0] pick_len = cfg_slot_len[pick_slot*`FMP_SEQ_LEN_W+:`FMP_SEQ_LEN_W];
-  wire [`FMP_CMDTAB_ADDR_W-1:0] pick_start =
-      cfg_slot_start[pick_slot*`FMP_CMDTAB_ADDR_W+:`FMP_CMDTAB_ADDR_W];
+  wire [`FMP_SEQ_LEN_W-1:0] pick_len = slot_len[pick_slot];
+  wire [`FMP_CMDTAB_ADDR_W-1:0] pick_start = slot_start[pick_slot];
   wire pick_refuse = (pick_len == LEN_ZERO) | (pick_len > win_budget);
   wire consider = meas_grant & ~seq_active_reg & ~(|ready_reg) & ~(|refused_reg);
   wire seq_start = consider & pick_valid & ~pick_refuse;
   wire seq_refuse = consider & pick_valid & pick_refuse;
-  wire [`FMP_NUM_REQ-1:0] pick_onehot = {{(`FMP_NUM_REQ - 1) {1'b0}}, 1'b1} << pick;
 
   // completion and abort
   wire seq_finish = seq_active_reg & ~player_busy & tags_empty;
@@ -253,9 +278,9 @@ module fmp_cmd_inject #(
   // sequence context, stable while the sequence runs
   always @(posedge clk) begin
     if (seq_start) begin
-      seq_rank_reg <= (NUM_RANKS > 1) & seq_req_rank[pick];
+      seq_rank_reg <= (NUM_RANKS > 1) & pick_rank;
       seq_fsp_reg <= cur_fsp;
-      seq_operand_reg <= seq_req_operand[pick*`FMP_OPERAND_W+:`FMP_OPERAND_W];
+      seq_operand_reg <= pick_operand;
     end
   end
 
@@ -280,7 +305,7 @@ module fmp_cmd_inject #(
       .abort(seq_abort),
       .rank_word(rank_word_reg),
       .operand_word(operand_word_reg),
-      .pattern_flat(pattern_reg),
+      .pattern_flat(pattern_flat),
       .tag_full(tag_full),
       .busy(player_busy),
       .fetch_valid(fetch_valid),
@@ -303,7 +328,7 @@ module fmp_cmd_inject #(
       .cfg_ch_en(cfg_ch_en),
       .cfg_read_latency(cfg_read_latency),
       .cfg_read_tolerance(cfg_read_tolerance),
-      .pattern_flat(pattern_reg),
+      .pattern_flat(pattern_flat),
       .push_valid(push_valid),
       .push_req(seq_owner_reg),
       .push_rank(seq_rank_reg),

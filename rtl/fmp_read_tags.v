@@ -66,7 +66,7 @@ module fmp_read_tags #(
   reg [CYCLE_W-1:0] late_base_reg;
 
   // one store shared by the channels, every enabled channel takes each push
-  reg [TAG_DEPTH*TAG_W-1:0] tag_store_reg;
+  reg [TAG_W-1:0] tag_store_reg[0:TAG_DEPTH-1];
   reg [TAG_ADDR_W-1:0] wr_ptr_reg;
   reg [NUM_CHANNELS*TAG_ADDR_W-1:0] rd_ptr_reg;
   reg [NUM_CHANNELS*COUNT_W-1:0] count_reg;
@@ -94,6 +94,14 @@ module fmp_read_tags #(
     push_req, push_rank, push_fsp, push_kind, push_pat, expected_base_reg
   };
 
+  wire [`FMP_RD_W-1:0] pattern_word[0:`FMP_PAT_DEPTH-1];
+  genvar index;
+  generate
+    for (index = 0; index < `FMP_PAT_DEPTH; index = index + 1) begin : g_pattern
+      assign pattern_word[index] = pattern_flat[index*`FMP_RD_W+:`FMP_RD_W];
+    end
+  endgenerate
+
   // cycle counter and window bases for the next cycle
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -112,7 +120,7 @@ module fmp_read_tags #(
   // tag store, not reset
   always @(posedge clk) begin
     if (push_valid) begin
-      tag_store_reg[wr_ptr_reg*TAG_W+:TAG_W] <= push_tag;
+      tag_store_reg[wr_ptr_reg] <= push_tag;
     end
   end
 
@@ -122,7 +130,8 @@ module fmp_read_tags #(
     for (ch = 0; ch < NUM_CHANNELS; ch = ch + 1) begin : g_channel
       wire [COUNT_W-1:0] count = count_reg[ch*COUNT_W+:COUNT_W];
       wire [TAG_ADDR_W-1:0] rd_ptr = rd_ptr_reg[ch*TAG_ADDR_W+:TAG_ADDR_W];
-      wire [TAG_W-1:0] head_tag = tag_store_reg[rd_ptr*TAG_W+:TAG_W];
+      wire [TAG_ADDR_W-1:0] rd_ptr_inc = rd_ptr + 1'b1;
+      wire [TAG_W-1:0] head_tag = tag_store_reg[rd_ptr];
       wire [`FMP_PAT_ADDR_W-1:0] head_pat = head_tag[TAG_PAT_LSB+:`FMP_PAT_ADDR_W];
       wire head_valid = |count;
 
@@ -137,10 +146,9 @@ module fmp_read_tags #(
       wire empty_after_pop = ~head_valid | ((count == COUNT_ONE) & accept);
       // both candidates are read before the return is known, to keep the
       // pop off the store mux
-      wire [TAG_ADDR_W-1:0] rd_ptr_inc = rd_ptr + 1'b1;
       wire [TAG_ADDR_W-1:0] head_next_ptr = accept ? rd_ptr_inc : rd_ptr;
       wire [CYCLE_W-1:0] head_expected = head_tag[TAG_EXP_LSB+:CYCLE_W];
-      wire [CYCLE_W-1:0] second_expected = tag_store_reg[rd_ptr_inc*TAG_W+TAG_EXP_LSB+:CYCLE_W];
+      wire [CYCLE_W-1:0] second_expected = tag_store_reg[rd_ptr_inc][TAG_EXP_LSB+:CYCLE_W];
       wire [CYCLE_W-1:0] head_next_expected = empty_after_pop ? expected_base_reg :
           (accept ? second_expected : head_expected);
       wire [CYCLE_W-1:0] early_margin = early_base_reg - head_next_expected;
@@ -189,7 +197,7 @@ module fmp_read_tags #(
           ret_center_reg <= s_rd_center[ch*`FMP_RD_W+:`FMP_RD_W];
           ret_early_reg <= s_rd_early[ch*`FMP_RD_W+:`FMP_RD_W];
           ret_late_reg <= s_rd_late[ch*`FMP_RD_W+:`FMP_RD_W];
-          ret_expected_reg <= pattern_flat[head_pat*`FMP_RD_W+:`FMP_RD_W];
+          ret_expected_reg <= pattern_word[head_pat];
         end
       end
 

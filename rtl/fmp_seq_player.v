@@ -81,6 +81,14 @@ module fmp_seq_player #(
   assign fetch_valid = playing_reg & ~abort & ~fetch_stop_reg & fetch_room;
   assign fetch_addr  = fetch_addr_reg;
 
+  wire [`FMP_WRDATA_W-1:0] pattern_word[0:`FMP_PAT_DEPTH-1];
+  genvar index;
+  generate
+    for (index = 0; index < `FMP_PAT_DEPTH; index = index + 1) begin : g_pattern
+      assign pattern_word[index] = pattern_flat[index*`FMP_WRDATA_W+:`FMP_WRDATA_W];
+    end
+  endgenerate
+
   // rank, then operand insertion
   wire [`FMP_CMD_W-1:0] ranked_word = head_rank_insert ?
       ((head_word & ~cfg_rank_mask) | rank_word) : head_word;
@@ -168,7 +176,7 @@ module fmp_seq_player #(
       issue_kind_reg <= head_kind;
     end
     if (issue && head_write) begin
-      issue_wrdata_reg <= pattern_flat[head_pat*`FMP_WRDATA_W+:`FMP_WRDATA_W];
+      issue_wrdata_reg <= pattern_word[head_pat];
     end
   end
 

@@ -24,7 +24,7 @@ module fmp_cmd_inject_sva #(
     input logic ind_cmd_done,
     input logic [TOL_W-1:0] cfg_read_tolerance,
     input logic [CYCLE_W-1:0] cycle,
-    input logic [TAG_DEPTH*TAG_W-1:0] tag_store,
+    input logic [TAG_W-1:0] tag_store[TAG_DEPTH],
     input logic [TAG_ADDR_W-1:0] wr_ptr,
     input logic [NUM_CHANNELS*TAG_ADDR_W-1:0] rd_ptr,
     input logic [NUM_CHANNELS*(TAG_ADDR_W+1)-1:0] count,
@@ -124,7 +124,7 @@ module fmp_cmd_inject_sva #(
 
       assign depth = count[ch*(TAG_ADDR_W+1)+:TAG_ADDR_W+1];
       assign head = rd_ptr[ch*TAG_ADDR_W+:TAG_ADDR_W];
-      assign head_tag = tag_store[head*TAG_W+:TAG_W];
+      assign head_tag = tag_store[head];
       assign offset = cycle - head_tag[CYCLE_W-1:0];
       assign in_window = (depth != 0) && (offset <= $signed(
           {1'b0, cfg_read_tolerance}
