@@ -729,8 +729,8 @@ module tb_cmd_inject;
             for (int n = 0; n < 3; n++) begin
               index = (n * 2 + r) % 6;
               ind_access(0, `FMP_IND_CMDTAB, index, '0, rdata);
-              expect_true(rdata === {13'h0, table_model[index]},
-                          $sformatf("table read %0d during playback: %h", index, rdata));
+              expect_true(rdata === {13'h0, table_model[index]}, $sformatf(
+                          "table read %0d during playback: %h", index, rdata));
             end
           end
         join
@@ -1033,8 +1033,18 @@ module tb_cmd_inject;
                     ));
       end
       set_slot(slot, base, $urandom_range(0, 7) == 0 ? $urandom_range(0, 30) : 400);
-      cfg_read_latency = 8'($urandom_range(6, 40));
-      cfg_read_tolerance = 4'($urandom_range(0, 4));
+      // mostly short latencies, sometimes the full range of both fields
+      if ($urandom_range(0, 7) == 0) begin
+        cfg_read_latency   = 8'($urandom_range(1, 255));
+        cfg_read_tolerance = 4'($urandom_range(0, 15));
+      end else begin
+        cfg_read_latency   = 8'($urandom_range(6, 40));
+        cfg_read_tolerance = 4'($urandom_range(0, 4));
+      end
+      if (NUM_CHANNELS > 1) begin
+        cfg_ch_en = $urandom_range(0, 1) ? '1 :
+            NUM_CHANNELS'($urandom_range(1, (1 << NUM_CHANNELS) - 1));
+      end
       cfg_rank_mask = {$urandom, $urandom} & 64'hffff_ffff_ffff_ff00;
       cfg_operand_mask = {$urandom, $urandom} & 64'hffff_ffff_ffff_ff00;
       cfg_operand_shift = 6'($urandom_range(8, 63));
@@ -1078,6 +1088,9 @@ module tb_cmd_inject;
       meas_grant = 1'b1;
     end
     win_budget = 16'hffff;
+    cfg_ch_en = '1;
+    cfg_read_latency = 8'd12;
+    cfg_read_tolerance = 4'd2;
     clear_faults();
     check_routing = 1;
   endtask
