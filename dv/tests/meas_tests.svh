@@ -40,6 +40,10 @@
   int meas_withdraw_cycle = 0;
   int meas_withdraw_wrong = 0;
 
+  // +MEAS_TRACE prints windows, measurements and predicted deltas
+  bit meas_trace = 1'b0;
+  initial meas_trace = $test$plusargs("MEAS_TRACE");
+
   // one-tap watch of one bit
   int meas_watch_lane = -1;
   int meas_watch_bit = 0;
@@ -133,6 +137,7 @@
       if (meas_monitor_on && rdc_ref != null) begin
         if (m_code_valid && m_code_group == `FMP_GROUP_RD) begin
           lane = (int'(m_code_channel) * NR + int'(m_code_rank)) * 2 + int'(m_code_byte);
+          if (meas_trace) $display("trace %0d: RD beat lane %0d %h", cyc, lane, m_code_data);
           rdc_ref.rd_beat(cyc, lane, m_code_data);
           if (lane == meas_watch_lane) begin
             if (meas_watch_code >= 0) begin
@@ -158,10 +163,19 @@
           if (op == int'(ENC_READ)) rdc_ref.add_read(channel, rank, fault, data, center, early, late);
         end
 
+        if (meas_trace && open && !meas_window_prev)
+          $display("trace %0d: window opens, phyupd %b type %0d, phymstr %b, ctrlupd %b", cyc,
+                   dfi_phyupd_req && dfi_phyupd_ack, dfi_phyupd_type, dfi_phymstr_req && dfi_phymstr_ack,
+                   dfi_ctrlupd_req && dfi_ctrlupd_ack);
         if (meas_window_prev && !open) begin
+          if (meas_trace)
+            $display("trace %0d: window closes, %0d reads staged, fault %b", cyc, rdc_ref.staged_reads,
+                     rdc_ref.staged_fault);
           rdc_ref.measurement_end(cyc, meas_discard_all);
           while (rdc_ref.deltas.size() > 0) begin
             delta = rdc_ref.deltas.pop_front();
+            if (meas_trace)
+              $display("trace %0d: delta lane %0d steps %p", cyc, delta.lane, delta.steps);
             void'(upd_ref.apply_delta(meas_fsp, delta.lane, 0, delta.steps, delta.cycle));
           end
         end
