@@ -64,8 +64,19 @@ def top_runs(path):
             "seed": seed,
             "files": files,
             "plusargs": plusargs,
+            "collect": True,
         })
     return runs
+
+
+def list_paths_from_root(path):
+    """True when the file names in a list are written from the repository root."""
+    with open(path) as handle:
+        for line in handle:
+            word = line.split("//", 1)[0].strip()
+            if word and not word.startswith("+") and not word.startswith("-"):
+                return os.path.exists(os.path.join(ROOT, word))
+    return True
 
 
 def unit_runs(path):
@@ -76,14 +87,16 @@ def unit_runs(path):
             sys.exit(f"{path}:{number}: expected 'name build seed top dut list [plusargs]'")
         name, build, seed, top, dut, filelist = words[:6]
         define = "+define+FMP_BUILD_SMALL " if build == "small" else ""
+        option = "-f" if list_paths_from_root(os.path.join(ROOT, filelist)) else "-F"
         runs.append({
             "id": f"{name}.{build}.{seed}",
             "name": name,
             "top": top,
             "dut": dut,
             "seed": seed,
-            "files": f"{define}+incdir+rtl -f {filelist}",
+            "files": f"{define}+incdir+rtl {option} {filelist}",
             "plusargs": " ".join(words[6:]),
+            "collect": False,
         })
     return runs
 
@@ -122,7 +135,7 @@ def run_one(run, template, work_root, timeout):
         verdict, reason = False, "no TEST PASSED line" if not failed_line else "TEST FAILED"
     else:
         verdict, reason = True, ""
-    results = re.findall(r"^RESULT (\S+) (\S+)", output, re.M)
+    results = re.findall(r"^RESULT (\S+) (\S+)", output, re.M) if run["collect"] else []
     return run, verdict, reason, seconds, log_path, results
 
 

@@ -153,7 +153,7 @@ module fmp_fifo_tb;
     $display("pushes %0d %0d %0d %0d, full cycles %0d %0d %0d %0d", pow2_pushes, odd_pushes,
              single_pushes, deep_pushes, pow2_full, odd_full, single_full, deep_full);
     if (errors == 0 && checks > 0 && pow2_full > 0 && odd_full > 0 && deep_full > 0) begin
-      $display("PASS: %0d checks over %0d cycles", checks, cycle);
+      $display("TEST PASSED fmp_fifo_tb: %0d checks over %0d cycles", checks, cycle);
     end else begin
       $error("FAIL: %0d errors in %0d checks", errors, checks);
     end

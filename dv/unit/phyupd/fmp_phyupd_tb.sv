@@ -674,7 +674,7 @@ module fmp_phyupd_tb;
     end
 
     if (errors == 0 && checks > 0) begin
-      $display("PASS: %0d checks over %0d cycles", checks, cycle);
+      $display("TEST PASSED fmp_phyupd_tb: %0d checks over %0d cycles", checks, cycle);
     end else begin
       $error("FAIL: %0d of %0d checks", errors, checks);
     end
