@@ -176,10 +176,12 @@ module fmp_code_file #(
 
   // source selection
   wire apb_write_request = ind_valid && ind_write && (ind_target == `FMP_IND_CODE_PENDING);
-  wire apb_active_write = ind_valid && ind_write && (ind_target == `FMP_IND_CODE_ACTIVE);
+  wire apb_active_write = rst_n && ind_valid && ind_write && (ind_target == `FMP_IND_CODE_ACTIVE);
   wire read_request = ind_valid && !ind_write &&
       ((ind_target == `FMP_IND_CODE_PENDING) || (ind_target == `FMP_IND_CODE_ACTIVE));
-  wire queue_ready;
+  wire queue_room;
+  // nothing is taken while in reset
+  wire queue_ready = rst_n && queue_room;
   wire apb_take = apb_write_request && queue_ready;
 
   // reads wait for an empty queue, so other sources are held off meanwhile
@@ -245,7 +247,7 @@ module fmp_code_file #(
       .clk(clk),
       .rst_n(rst_n),
       .s_valid(apb_take || train_take || rdc_take || osc_take),
-      .s_ready(queue_ready),
+      .s_ready(queue_room),
       .s_source(in_source),
       .s_fsp(in_fsp),
       .s_lane(in_lane),
@@ -264,8 +266,9 @@ module fmp_code_file #(
       .empty(queue_empty)
   );
 
-  // landing: one read-modify-write at a time per port cycle, two entries in four cycles
-  wire landing_open = (state_reg == STATE_IDLE) && !batch_start;
+  // landing, two entries every four cycles on the one port
+  // an entry taken in the batch_start cycle still lands, and the snapshot waits for it
+  wire landing_open = (state_reg == STATE_IDLE);
   wire landing_pop = head_valid && landing_open && !s2_valid_reg;
   wire head_delta = (head_source == `FMP_SRC_RDC) || (head_source == `FMP_SRC_OSC);
   wire landing_read = landing_pop && head_delta;
@@ -382,7 +385,7 @@ module fmp_code_file #(
   assign fsp_valid = fsp_valid_reg;
 
   // batch control
-  wire snapshot_allowed = !s1_valid_reg && !win_close;
+  wire snapshot_allowed = !s1_valid_reg && !landing_pop && !win_close;
   wire snapshot = ((state_reg == STATE_IDLE) && batch_start && snapshot_allowed) ||
       ((state_reg == STATE_DRAIN) && snapshot_allowed);
   wire fsp_changed = (cur_fsp != last_fsp_reg);
@@ -491,9 +494,12 @@ module fmp_code_file #(
             state_reg <= STATE_IDLE;
           end
         end
+        /* verilator coverage_off */
+        // the fourth encoding is never entered
         default: begin
           state_reg <= STATE_IDLE;
         end
+        /* verilator coverage_on */
       endcase
 
       if (snapshot) begin
@@ -577,7 +583,7 @@ module fmp_code_file #(
 
   // indirect reads wait for an empty queue and a quiet port
   wire read_issue = read_request && !read_pending_reg && !read_guard_reg &&
-      (state_reg == STATE_IDLE) && !batch_start && queue_empty && !s1_valid_reg && !s2_valid_reg;
+      (state_reg == STATE_IDLE) && queue_empty && !s1_valid_reg && !s2_valid_reg;
   wire [ADDR_W-1:0] read_addr = word_address(ind_index[7:6], ind_index[5:2], ind_index[1:0]);
   wire read_active = (ind_target == `FMP_IND_CODE_ACTIVE);
 
@@ -597,7 +603,7 @@ module fmp_code_file #(
     end
   end
 
-  assign ind_code_done = apb_take || apb_active_write || read_pending_reg;
+  assign ind_code_done = rst_n && (apb_take || apb_active_write || read_pending_reg);
   assign ind_code_rdata = {
     {(`FMP_IND_DATA_W - `FMP_GROUP_W) {1'b0}},
     read_active_reg ? active_read_data : pending_read_data

@@ -98,12 +98,12 @@ module fmp_delta_queue #(
     end
   end
 
-  // youngest queued entry for the word
+  // youngest queued entry for the word, never the head while it may leave
   always @(*) begin
     for (i = 0; i < DEPTH; i = i + 1) begin
       word_match[i] = slot_valid_reg[i] && (entry_addr_reg[i] == stage_addr_reg);
       merge_candidate[i] = word_match[i] && youngest_reg[i] && stage_is_delta &&
-          (entry_source_reg[i] == stage_source_reg) && !(pop && head_select[i]);
+          (entry_source_reg[i] == stage_source_reg) && !(m_ready && head_select[i]);
     end
   end
 

@@ -107,13 +107,13 @@ module fmp_code_file_sva #(
 
   // queue
   a_queue_bound :
-  assert property (queue_count <= QueueDepth);
+  assert property (int'(queue_count) <= QueueDepth);
   a_queue_no_overflow :
-  assert property (queue_append && !queue_pop |-> queue_count < QueueDepth);
+  assert property (queue_append && !queue_pop |-> int'(queue_count) < QueueDepth);
   a_queue_no_underflow :
   assert property (queue_pop |-> queue_count != 0);
   a_stage_has_room :
-  assert property (queue_stage_valid |-> queue_count < QueueDepth);
+  assert property (queue_stage_valid |-> int'(queue_count) < QueueDepth);
   a_ready_low_full :
   assert property ((int'(queue_count) + int'(queue_stage_valid) >= QueueDepth) |->
                    !rdc_delta_ready && !osc_delta_ready && !train_wr_ready && !apb_take);
@@ -135,7 +135,7 @@ module fmp_code_file_sva #(
   a_beat_in_stream :
   assert property (m_code_valid |-> state == StateStream && apply_busy && batch_open);
   a_beat_lane_in_flight :
-  assert property (m_code_valid |-> lane_inflight[beat_lane]);
+  assert property (m_code_valid |-> (lane_inflight & (NUM_LANES'(1) << beat_lane)) != '0);
   a_beat_word_valid :
   assert property (m_code_valid |-> beat_lane_groups[m_code_group]);
   a_lane_first_group :
@@ -159,15 +159,21 @@ module fmp_code_file_sva #(
   a_idle_nothing_in_flight :
   assert property (state == 2'd0 |-> lane_inflight == '0);
 
+  // batches
+  a_batch_start_idle :
+  assert property (batch_start |-> !apply_busy);
+
   // coverage
+  c_landing_at_batch_start :
+  cover property (landing_pop && batch_start);
   c_queue_full :
   cover property (int'(queue_count) + int'(queue_stage_valid) >= QueueDepth);
   c_landing_back_to_back :
   cover property (landing_pop ##1 landing_pop);
   c_stream_full_batch :
-  cover property (m_code_valid && beat_lane == NUM_LANES - 1 && m_code_group == `FMP_GROUP_BYTE);
+  cover property (m_code_valid && int'(beat_lane) == NUM_LANES - 1 && m_code_group == `FMP_GROUP_BYTE);
   c_budget_refused :
-  cover property (state == StateStream && win_budget < (Groups + `FMP_APPLY_DRAIN) && lane_inflight != '0);
+  cover property (state == StateStream && int'(win_budget) < (Groups + `FMP_APPLY_DRAIN) && lane_inflight != '0);
 
 endmodule
 

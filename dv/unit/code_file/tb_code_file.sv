@@ -20,7 +20,17 @@ module tb_code_file;
   // cycles from a lane's start, where the budget is sampled, to its first beat
   localparam int StartToBeat = 3;
   localparam int MaxBatchCycles = 56;
+  // latest first beat after batch_start, with a landing to finish first
+  localparam int FirstBeatLimit = 6;
   localparam int HistoryDepth = 1 << 16;
+
+  localparam int SrcRdc = int'(`FMP_SRC_RDC);
+  localparam int SrcOsc = int'(`FMP_SRC_OSC);
+  localparam int SrcTrain = int'(`FMP_SRC_TRAIN);
+  localparam int SrcApb = int'(`FMP_SRC_APB);
+  localparam int TargetPending = int'(`FMP_IND_CODE_PENDING);
+  localparam int TargetActive = int'(`FMP_IND_CODE_ACTIVE);
+  localparam int AllOnes = 'hffff;
 
   typedef logic [`FMP_GROUP_W-1:0] word_t;
 
@@ -227,7 +237,7 @@ module tb_code_file;
   endfunction
 
   function automatic bit is_delta(input int source);
-    return source == `FMP_SRC_RDC || source == `FMP_SRC_OSC;
+    return source == SrcRdc || source == SrcOsc;
   endfunction
 
   function automatic logic [Codes-1:0] nonzero_steps(input word_t steps);
@@ -343,9 +353,9 @@ module tb_code_file;
       // back-pressure
       room = (queue_model.size() + int'(stage_model_valid)) < QueueEntries;
       if (!room) queue_full_cycles++;
-      apb_write = ind_valid && ind_write && ind_target == `FMP_IND_CODE_PENDING;
+      apb_write = ind_valid && ind_write && int'(ind_target) == TargetPending;
       read_request = ind_valid && !ind_write &&
-          (ind_target == `FMP_IND_CODE_PENDING || ind_target == `FMP_IND_CODE_ACTIVE);
+          (int'(ind_target) == TargetPending || int'(ind_target) == TargetActive);
       train_ready_expected = room && !apb_write && !read_request;
       rdc_ready_expected = train_ready_expected && !train_wr_valid;
       osc_ready_expected = rdc_ready_expected && !rdc_delta_valid;
@@ -373,7 +383,7 @@ module tb_code_file;
       train_taken = train_wr_valid && train_wr_ready;
       ind_taken = ind_valid && ind_code_done;
       if (apb_write && ind_code_done) begin
-        stage_model.source = `FMP_SRC_APB;
+        stage_model.source = SrcApb;
         stage_model.fsp = int'(ind_index[7:6]);
         stage_model.lane = int'(ind_index[5:2]);
         stage_model.group = int'(ind_index[1:0]);
@@ -475,7 +485,7 @@ module tb_code_file;
             queued_model[beat_lane] = 1'b0;
             current_lane = beat_lane;
             for (int g = 0; g < Groups; g++) begin
-              current_groups[g] = valid_model[cur_fsp][beat_lane][g];
+              current_groups[g] = valid_model[int'(cur_fsp)][beat_lane][g];
             end
           end
         end else if (beat_lane != current_lane) begin
@@ -486,12 +496,12 @@ module tb_code_file;
         if (group < 0 || int'(m_code_group) != group) begin
           fail($sformatf("lane %0d group %0d, expected %0d", beat_lane, m_code_group, group));
         end else begin
-          if (m_code_data !== pending_model[cur_fsp][current_lane][group]) begin
+          if (m_code_data !== pending_model[int'(cur_fsp)][current_lane][group]) begin
             fail($sformatf("lane %0d group %0d data %h, expected %h", current_lane, group,
-                           m_code_data, pending_model[cur_fsp][current_lane][group]));
+                           m_code_data, pending_model[int'(cur_fsp)][current_lane][group]));
           end
-          active_model[cur_fsp][current_lane][group] = pending_model[cur_fsp][current_lane][group];
-          active_known[cur_fsp][current_lane][group] = 1'b1;
+          active_model[int'(cur_fsp)][current_lane][group] = pending_model[int'(cur_fsp)][current_lane][group];
+          active_known[int'(cur_fsp)][current_lane][group] = 1'b1;
           current_groups[group] = 1'b0;
         end
         beats_in_batch++;
@@ -507,8 +517,9 @@ module tb_code_file;
           current_lane = -1;
         end
       end
-      if (batch_active && current_lane < 0 && beats_in_batch == 0 && cycle == batch_cycle + 6 &&
-          queued_model != '0 && budget_history[(batch_cycle + 2)%HistoryDepth] >= LaneBudget &&
+      if (batch_active && current_lane < 0 && beats_in_batch == 0 &&
+          cycle == batch_cycle + FirstBeatLimit + 1 && queued_model != '0 &&
+          budget_history[(batch_cycle + FirstBeatLimit - StartToBeat)%HistoryDepth] >= LaneBudget &&
           !close_seen) begin
         fail("first lane late");
       end
@@ -526,6 +537,33 @@ module tb_code_file;
       if (batch_active && queued_model == '0 && current_lane < 0 && served_expected == '0 &&
           !close_pending && cycle > batch_cycle) begin
         batch_active = 1'b0;
+      end
+    end else begin
+      // reset: nothing is taken, and the model starts over
+      if (rdc_delta_ready || osc_delta_ready || train_wr_ready || ind_code_done) begin
+        fail("a port took a transfer in reset");
+      end
+      queue_model.delete();
+      response_model.delete();
+      stage_model_valid = 1'b0;
+      dirty_model = '0;
+      inflight_model = '0;
+      queued_model = '0;
+      served_expected = '0;
+      batch_active = 1'b0;
+      close_pending = 1'b0;
+      close_seen = 1'b0;
+      current_lane = -1;
+      expect_next_lane = 1'b0;
+      rdc_taken = 1'b0;
+      osc_taken = 1'b0;
+      train_taken = 1'b0;
+      ind_taken = 1'b0;
+      for (int f = 0; f < NumFsp; f++)
+      for (int l = 0; l < NumLanes; l++)
+      for (int g = 0; g < Groups; g++) begin
+        valid_model[f][l][g] = 1'b0;
+        active_known[f][l][g] = 1'b0;
       end
     end
     cycle++;
@@ -600,7 +638,7 @@ module tb_code_file;
   task automatic apb_write(input int fsp, input int lane, input int group, input word_t data);
     ind_item_t item;
     item.is_read = 1'b0;
-    item.target = `FMP_IND_CODE_PENDING;
+    item.target = TargetPending;
     item.fsp = fsp;
     item.lane = lane;
     item.group = group;
@@ -610,7 +648,7 @@ module tb_code_file;
 
   task automatic train_write(input int fsp, input int lane, input int group, input word_t data);
     entry_t item;
-    item.source = `FMP_SRC_TRAIN;
+    item.source = SrcTrain;
     item.fsp = fsp;
     item.lane = lane;
     item.group = group;
@@ -628,7 +666,7 @@ module tb_code_file;
     item.group = group;
     item.data = steps;
     item.touched = nonzero_steps(steps);
-    if (source == `FMP_SRC_RDC) rdc_items.push_back(item);
+    if (source == SrcRdc) rdc_items.push_back(item);
     else osc_items.push_back(item);
   endtask
 
@@ -642,8 +680,8 @@ module tb_code_file;
     case ($urandom_range(0, 9))
       0: apb_write(fsp, lane, group, random_word());
       1: train_write(fsp, lane, group, random_word());
-      2, 3, 4, 5: delta(`FMP_SRC_RDC, fsp, lane, group, random_steps($urandom_range(0, 3) == 0));
-      default: delta(`FMP_SRC_OSC, fsp, lane, group, random_steps($urandom_range(0, 3) == 0));
+      2, 3, 4, 5: delta(SrcRdc, fsp, lane, group, random_steps($urandom_range(0, 3) == 0));
+      default: delta(SrcOsc, fsp, lane, group, random_steps($urandom_range(0, 3) == 0));
     endcase
   endtask
 
@@ -728,12 +766,12 @@ module tb_code_file;
       for (int l = 0; l < NumLanes; l++) begin
         for (int g = 0; g < Groups; g++) begin
           if (valid_model[f][l][g]) begin
-            read_word(`FMP_IND_CODE_PENDING, f, l, g, data);
+            read_word(TargetPending, f, l, g, data);
             if (data !== pending_model[f][l][g]) begin
               fail($sformatf("%s: pending %0d/%0d/%0d reads %h, expected %h", label, f, l, g, data,
                              pending_model[f][l][g]));
             end
-            read_word(`FMP_IND_CODE_ACTIVE, f, l, g, data);
+            read_word(TargetActive, f, l, g, data);
             if (active_known[f][l][g] && data !== active_model[f][l][g]) begin
               fail($sformatf("%s: active %0d/%0d/%0d reads %h, expected %h", label, f, l, g, data,
                              active_model[f][l][g]));
@@ -749,7 +787,7 @@ module tb_code_file;
   task automatic flush_batch(input string label, input bit measure);
     bit all_lanes;
     all_lanes = (dirty_model == '1);
-    pulse_batch(16'hffff, 1'b0);
+    pulse_batch(AllOnes, 1'b0);
     wait_stream_end(400);
     if (measure && all_lanes) begin
       if (batch_length > MaxBatchCycles) begin
@@ -814,15 +852,15 @@ module tb_code_file;
 
     // stale deltas: no word is valid yet
     for (int i = 0; i < 12; i++) begin
-      delta(i % 2 ? `FMP_SRC_OSC : `FMP_SRC_RDC, $urandom_range(0, NumFsp - 1),
+      delta((i % 2) != 0 ? SrcOsc : SrcRdc, $urandom_range(0, NumFsp - 1),
             $urandom_range(0, NumLanes - 1), $urandom_range(0, Groups - 1), random_steps(1'b1));
     end
     check_state("stale deltas");
 
     // a delta right behind the first write of its word lands on the new value
     for (int g = 0; g < Groups; g++) begin
-      apb_write(cur_fsp, 0, g, random_word());
-      delta(`FMP_SRC_RDC, cur_fsp, 0, g, random_steps(1'b1));
+      apb_write(int'(cur_fsp), 0, g, random_word());
+      delta(SrcRdc, int'(cur_fsp), 0, g, random_steps(1'b1));
       wait_quiet();
     end
     check_state("delta behind first write");
@@ -844,9 +882,9 @@ module tb_code_file;
     for (int i = 0; i < 400; i++) begin
       int lane;
       lane = $urandom_range(0, NumLanes - 1);
-      delta($urandom_range(0, 1) ? `FMP_SRC_RDC : `FMP_SRC_OSC, cur_fsp, lane % 2,
-            $urandom_range(0, Groups - 1), random_steps($urandom_range(0, 1)));
-      if (i % 7 == 0) apb_write(cur_fsp, lane % 2, $urandom_range(0, Groups - 1), random_word());
+      delta($urandom_range(0, 1) != 0 ? SrcRdc : SrcOsc, int'(cur_fsp), lane % 2,
+            $urandom_range(0, Groups - 1), random_steps($urandom_range(0, 1) != 0));
+      if (i % 7 == 0) apb_write(int'(cur_fsp), lane % 2, $urandom_range(0, Groups - 1), random_word());
       if (i % 40 == 0) repeat (3) @(negedge clk);
     end
     check_state("deltas");
@@ -857,23 +895,23 @@ module tb_code_file;
     for (int i = 0; i < 40; i++) begin
       int fsp;
       fsp = (int'(cur_fsp) + 1 + $urandom_range(0, NumFsp - 2)) % NumFsp;
-      if (i % 2) apb_write(fsp, $urandom_range(0, NumLanes - 1), $urandom_range(0, Groups - 1),
+      if ((i % 2) != 0) apb_write(fsp, $urandom_range(0, NumLanes - 1), $urandom_range(0, Groups - 1),
                            random_word());
-      else delta(`FMP_SRC_RDC, fsp, $urandom_range(0, NumLanes - 1), $urandom_range(0, Groups - 1),
+      else delta(SrcRdc, fsp, $urandom_range(0, NumLanes - 1), $urandom_range(0, Groups - 1),
                  random_steps(1'b0));
     end
     check_state("other set points");
 
     // full batch with changes offered in every cycle of the stream
-    for (int l = 0; l < NumLanes; l++) apb_write(cur_fsp, l, $urandom_range(0, Groups - 1), random_word());
+    for (int l = 0; l < NumLanes; l++) apb_write(int'(cur_fsp), l, $urandom_range(0, Groups - 1), random_word());
     check_state("all lanes dirty");
-    pulse_batch(16'hffff, 1'b0);
+    pulse_batch(AllOnes, 1'b0);
     while (batch_active) begin
       if (rdc_items.size() < 2) random_change(1'b0, NumLanes);
-      if (ind_items.size() < 2) apb_write(cur_fsp, $urandom_range(0, NumLanes - 1),
+      if (ind_items.size() < 2) apb_write(int'(cur_fsp), $urandom_range(0, NumLanes - 1),
                                           $urandom_range(0, Groups - 1), random_word());
-      if (osc_items.size() < 2) delta(`FMP_SRC_OSC, cur_fsp, $urandom_range(0, NumLanes - 1),
-                                      `FMP_GROUP_BYTE, random_steps(1'b1));
+      if (osc_items.size() < 2) delta(SrcOsc, int'(cur_fsp), $urandom_range(0, NumLanes - 1),
+                                      int'(`FMP_GROUP_BYTE), random_steps(1'b1));
       @(negedge clk);
     end
     if (batch_length > MaxBatchCycles) fail($sformatf("busy batch took %0d cycles", batch_length));
@@ -886,13 +924,13 @@ module tb_code_file;
     if (lane_dirty !== '0) fail("lanes still dirty after the follow-up batch");
     for (int l = 0; l < NumLanes; l++)
     for (int g = 0; g < Groups; g++)
-    if (active_model[cur_fsp][l][g] !== pending_model[cur_fsp][l][g]) begin
+    if (active_model[int'(cur_fsp)][l][g] !== pending_model[int'(cur_fsp)][l][g]) begin
       fail($sformatf("lane %0d group %0d never reached the code bus", l, g));
     end
 
     // budget-limited batches closed by the window
     for (int trial = 0; trial < 6; trial++) begin
-      for (int l = 0; l < NumLanes; l++) apb_write(cur_fsp, l, $urandom_range(0, Groups - 1), random_word());
+      for (int l = 0; l < NumLanes; l++) apb_write(int'(cur_fsp), l, $urandom_range(0, Groups - 1), random_word());
       check_state("dirty before a short window");
       pulse_batch(8 + trial * 5, 1'b1);
       while (win_budget != '0) @(negedge clk);
@@ -906,25 +944,40 @@ module tb_code_file;
     check_state("after short windows");
 
     // queue full: no lane can start, so the stream holds the port until the window closes
-    for (int l = 0; l < NumLanes; l++) apb_write(cur_fsp, l, 0, random_word());
+    for (int l = 0; l < NumLanes; l++) apb_write(int'(cur_fsp), l, 0, random_word());
     check_state("before back-pressure");
     pulse_batch(`FMP_APPLY_DRAIN + 2, 1'b0);
     accepted = 0;
     for (int i = 0; i < 24; i++) begin
-      train_write(cur_fsp, i % NumLanes, i % Groups, random_word());
+      train_write(int'(cur_fsp), i % NumLanes, i % Groups, random_word());
     end
     repeat (60) @(negedge clk);
     if (train_items.size() != 24 - QueueEntries) begin
       fail($sformatf("%0d entries taken while the stream held the port",
                      24 - train_items.size()));
     end
-    apb_write(cur_fsp, 0, 1, random_word());
+    apb_write(int'(cur_fsp), 0, 1, random_word());
     repeat (10) @(negedge clk);
     if (ind_items.size() != 1) fail("code write taken into a full queue");
     pulse_close();
     check_state("back-pressure");
     flush_batch("after back-pressure", 1'b0);
     check_state("after back-pressure");
+
+    // a window closing right behind batch_start, with landings still in flight
+    for (int trial = 0; trial < 12; trial++) begin
+      for (int i = 0; i < 4; i++) begin
+        apb_write(int'(cur_fsp), $urandom_range(0, NumLanes - 1), $urandom_range(0, Groups - 1),
+                  random_word());
+      end
+      repeat (4 + trial % 4) @(negedge clk);
+      pulse_batch(AllOnes, 1'b0);
+      pulse_close();
+      wait_stream_end(200);
+    end
+    check_state("window closed behind batch_start");
+    flush_batch("after early closes", 1'b0);
+    check_state("after early closes");
 
     // random traffic with random windows
     for (int round = 0; round < 30; round++) begin
@@ -935,9 +988,10 @@ module tb_code_file;
         @(negedge clk);
       end
       if (!batch_active && !apply_busy) begin
-        pulse_batch($urandom_range(0, 1) ? 16'hffff : $urandom_range(0, 40), $urandom_range(0, 1));
+        pulse_batch($urandom_range(0, 1) != 0 ? AllOnes : int'($urandom_range(0, 40)),
+                    $urandom_range(0, 1) != 0);
         for (int i = 0; i < $urandom_range(4, 70); i++) begin
-          if ($urandom_range(0, 1)) random_change(1'b1, NumLanes);
+          if ($urandom_range(0, 1) != 0) random_change(1'b1, NumLanes);
           @(negedge clk);
         end
         pulse_close();
@@ -946,7 +1000,7 @@ module tb_code_file;
     check_state("random traffic");
 
     // a new current set point starts clean
-    for (int l = 0; l < NumLanes; l++) apb_write(cur_fsp, l, 2, random_word());
+    for (int l = 0; l < NumLanes; l++) apb_write(int'(cur_fsp), l, 2, random_word());
     check_state("before set point change");
     cur_fsp = `FMP_FSP_W'((int'(cur_fsp) + 1) % NumFsp);
     dirty_model = '0;
@@ -955,6 +1009,37 @@ module tb_code_file;
     check_state("new set point");
     flush_batch("new set point", 1'b0);
     check_state("new set point batch");
+
+    // reset in the middle of a stream with every source busy, then a code write and a delta in
+    // the first cycle after it
+    for (int l = 0; l < NumLanes; l++) apb_write(int'(cur_fsp), l, 1, random_word());
+    check_state("before reset");
+    pulse_batch(AllOnes, 1'b0);
+    repeat (5) begin
+      random_change(1'b0, NumLanes);
+      apb_write(int'(cur_fsp), $urandom_range(0, NumLanes - 1), 0, random_word());
+      @(negedge clk);
+    end
+    rst_n = 1'b0;
+    win_budget = '0;
+    rdc_items.delete();
+    osc_items.delete();
+    train_items.delete();
+    ind_items.delete();
+    repeat (2) @(negedge clk);
+    apb_write(int'(cur_fsp), 1, 2, random_word());
+    delta(SrcRdc, int'(cur_fsp), 1, 2, random_steps(1'b1));
+    train_write(int'(cur_fsp), 0, 0, random_word());
+    @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+    if (lane_inflight !== '0 || apply_busy !== 1'b0 || m_code_valid !== 1'b0 || lane_served !== '0) begin
+      fail("outputs not idle after a reset in mid-stream");
+    end
+    check_state("after reset");
+    if (lane_dirty === '0) fail("nothing landed after reset");
+    flush_batch("after reset", 1'b0);
+    check_state("after reset batch");
 
     $display("RESULT code_file_full_batch_cycles %0d", worst_full_batch);
     $display("merges %0d, stale %0d, saturated %0d, forwarded %0d, full-queue cycles %0d", merges,
