@@ -270,10 +270,13 @@ module tb_top;
       test_fail($sformatf("watchdog expired after %0d cycles", watchdog_limit));
   end
 
-  // apb3 master; every task starts and ends just after a rising edge
+  // apb3 master; every task starts and ends just after a rising edge. The bus is driven one time
+  // unit after the edge with blocking assignments, because Verilator can reorder two nonblocking
+  // assignments to one signal made in one time step from different task calls.
   bit apb_aborted;
   longint apb_done_cycle;
   bit reset_active = 1'b1;
+  bit apb_active = 1'b0;
 
   task automatic apb_access(input bit write, input [15:0] addr, input [31:0] wdata, output [31:0] rdata,
                             output bit err);
@@ -285,13 +288,16 @@ module tb_top;
       rdata = '0;
       return;
     end
-    apb_psel <= 1'b1;
-    apb_penable <= 1'b0;
-    apb_pwrite <= write;
-    apb_paddr <= addr;
-    apb_pwdata <= wdata;
+    apb_active = 1'b1;
+    #1;
+    apb_psel = 1'b1;
+    apb_penable = 1'b0;
+    apb_pwrite = write;
+    apb_paddr = addr;
+    apb_pwdata = wdata;
     @(posedge clk);
-    apb_penable <= 1'b1;
+    #1;
+    apb_penable = 1'b1;
     @(posedge clk);
     waits = 0;
     while (!s_apb_pready && rst_n) begin
@@ -303,8 +309,16 @@ module tb_top;
     rdata = s_apb_prdata;
     err = s_apb_pslverr;
     apb_done_cycle = cyc;
-    apb_psel <= 1'b0;
-    apb_penable <= 1'b0;
+    apb_active = 1'b0;
+    fork
+      begin
+        #1;
+        if (!apb_active) begin
+          apb_psel = 1'b0;
+          apb_penable = 1'b0;
+        end
+      end
+    join_none
   endtask
 
   // several test processes share the bus, and a code access is five transfers on shared registers
@@ -468,8 +482,9 @@ module tb_top;
     reset_active = 1'b1;
     apb_lock = 1'b0;
     rst_n <= 1'b0;
-    apb_psel <= 1'b0;
-    apb_penable <= 1'b0;
+    #1;
+    apb_psel = 1'b0;
+    apb_penable = 1'b0;
     repeat (cycles) @(posedge clk);
     upd_ref.reset_all();
     limits_reset();
@@ -578,6 +593,9 @@ module tb_top;
         $display("%0d phyupd req %b ack %b type %0d", cyc, dfi_phyupd_req, dfi_phyupd_ack, dfi_phyupd_type);
       if ({dfi_phymstr_req, dfi_phymstr_ack} != trace_prev[1:0])
         $display("%0d phymstr req %b ack %b", cyc, dfi_phymstr_req, dfi_phymstr_ack);
+      if (apb_psel && cyc < 64)
+        $display("%0d apb phase psel %b penable %b pready %b reset %b", cyc, apb_psel, apb_penable, s_apb_pready,
+                 rst_n);
       if (apb_psel && apb_penable && s_apb_pready)
         $display("%0d apb %s 0x%04h data 0x%08h err %b", cyc, apb_pwrite ? "write" : "read", apb_paddr,
                  apb_pwrite ? apb_pwdata : s_apb_prdata, s_apb_pslverr);
