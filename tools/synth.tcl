@@ -124,11 +124,10 @@ foreach cell [get_cells *] {
   set record [unit_record $unit]
   dict incr record cells
   dict set record area [expr {[dict get $record area] + [get_property $cell area]}]
-  if {[dict exists $register_names $name]} {
-    dict incr record registers
-  }
   if {[get_property $cell is_macro]} {
     dict incr record macros
+  } elseif {[dict exists $register_names $name]} {
+    dict incr record registers
   }
   dict set units $unit $record
 }
