@@ -56,6 +56,7 @@ module fmp_tb_dfi_ctrl #(
   int refresh_interval = 0;
   logic [`FMP_CMD_W-1:0] refresh_cmd = enc_refresh();
   bit background_ctrlupd = 1'b0;
+  bit background_lp = 1'b0;
   int background_gap_min = 200;
   int background_gap_max = 2000;
 
@@ -336,6 +337,22 @@ module fmp_tb_dfi_ctrl #(
         gap = int'($urandom_range(background_gap_max, background_gap_min));
         repeat (gap) @(posedge clk);
         if (background_ctrlupd && rst_n) ctrlupd(ctrlupd_min);
+      end
+    end
+  end
+
+  // random low-power entries with random wakeup codes
+  initial begin
+    forever begin
+      int gap;
+      int kind;
+      @(posedge clk);
+      if (background_lp && rst_n) begin
+        gap = int'($urandom_range(background_gap_max, background_gap_min));
+        repeat (gap) @(posedge clk);
+        kind = int'($urandom_range(2, 0));
+        if (background_lp && rst_n && !ctrlupd_busy)
+          lp_request(kind != 1, kind != 0, 4'($urandom_range(3, 0)), int'($urandom_range(200, 20)));
       end
     end
   end

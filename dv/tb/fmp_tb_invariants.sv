@@ -128,7 +128,7 @@ module fmp_tb_invariants #(
   wire phymstr_live = dfi_phymstr_req || dfi_phymstr_ack;
   wire ctrlupd_live = dfi_ctrlupd_req && dfi_ctrlupd_ack;
   wire lp_live = dfi_lp_ctrl_ack || dfi_lp_data_ack;
-  wire freq_live = dfi_init_start && init_was_complete;
+  wire freq_live = !dfi_init_complete && init_was_complete;
   wire owned = (dfi_phyupd_req && dfi_phyupd_ack) || (dfi_phymstr_req && dfi_phymstr_ack) || ctrlupd_live ||
                lp_live || !dfi_init_complete;
 

@@ -167,9 +167,12 @@
     ctrl.phyupd_mode = CTRL_RANDOM;
     ctrl.phymstr_mode = CTRL_RANDOM;
     ctrl.background_ctrlupd = 1'b1;
+    ctrl.background_lp = 1'b1;
     upd_boot();
     wait_served(8192, "boot");
     traffic(600, 400);
+    ctrl.background_ctrlupd = 1'b0;
+    ctrl.background_lp = 1'b0;
     upd_finish(8192);
     check_errors(`FMP_ERR_STATUS_LATENCY_MASK | `FMP_ERR_STATUS_PHYUPD_TIMEOUT_MASK, 0,
                  "no latency error or phyupd timeout under a legal controller");
@@ -372,9 +375,29 @@
     for (int fsp = 0; fsp < NF; fsp++) word[`FMP_STATUS_FSP_VALID_LSB + fsp] = 1'b1;
     expect_reg(`FMP_REG_STATUS, `FMP_STATUS_FSP_VALID_MASK, word, "every set point valid");
 
+    // code indexes outside the build and writes to the active copy are refused
+    if (NF < 4) refused_code_access(NF, 0, 0, `FMP_IND_CODE_PENDING, "set point beyond the build");
+    if (NL < 16) refused_code_access(0, NL, 0, `FMP_IND_CODE_PENDING, "lane beyond the build");
+    refused_code_access(0, 0, 3, `FMP_IND_CODE_PENDING, "group 3");
+    refused_code_access(0, 0, 0, `FMP_IND_CODE_ACTIVE, "write to the active copy");
+    apb_read(`FMP_REG_LANE_STATE, word);
+    if (word != 0) test_fail($sformatf("LANE_STATE 0x%08h after refused code writes", word));
+
     // the current set point still works
     traffic(20, 100);
     upd_finish(8192);
+  endtask
+
+  task automatic refused_code_access(int fsp, int lane, int group, logic [3:0] target, string what);
+    logic [31:0] address;
+    address = '0;
+    address[`FMP_IND_ADDR_INDEX_LSB +: `FMP_IND_ADDR_INDEX_W] = fsp * 64 + lane * 4 + group;
+    address[`FMP_IND_ADDR_TARGET_LSB +: `FMP_IND_ADDR_TARGET_W] = target;
+    apb_write(`FMP_REG_IND_ADDR, address);
+    apb_write(`FMP_REG_IND_DATA, $urandom);
+    apb_write_expect_error(`FMP_REG_IND_CTRL, `FMP_IND_CTRL_WRITE_MASK);
+    if (test_done) return;
+    $display("refused as expected: %s", what);
   endtask
 
   // commit while windows keep coming: the response time changes only between requests
