@@ -390,7 +390,9 @@ module fmp_code_file #(
       ((state_reg == STATE_DRAIN) && snapshot_allowed);
   wire fsp_changed = (cur_fsp != last_fsp_reg);
 
+  reg switch_mark_reg;
   reg [NUM_LANES-1:0] landing_dirty;
+  reg [NUM_LANES-1:0] switch_dirty;
   reg [NUM_LANES-1:0] served_lane;
 
   always @(*) begin
@@ -399,6 +401,21 @@ module fmp_code_file #(
       served_lane[lane] = b2_last_reg && (b2_lane_reg == lane[`FMP_LANE_W-1:0]);
     end
   end
+
+  // a new set point sends its whole record: every lane with a valid word turns dirty one cycle
+  // after the switch, and the cycle between lets the old lanes count as served
+  always @(*) begin
+    switch_dirty = {NUM_LANES{1'b0}};
+    for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
+      for (fsp = 0; fsp < NUM_FSP; fsp = fsp + 1) begin
+        if (switch_mark_reg && (cur_fsp == fsp[`FMP_FSP_W-1:0])) begin
+          switch_dirty[lane] = |word_valid_reg[(fsp*NUM_LANES+lane)*`FMP_NUM_GROUPS+:`FMP_NUM_GROUPS];
+        end
+      end
+    end
+  end
+
+  wire [NUM_LANES-1:0] new_dirty = landing_dirty | switch_dirty;
 
   // stream issue
   reg [`FMP_LANE_W-1:0] next_lane;
@@ -463,6 +480,7 @@ module fmp_code_file #(
       inflight_reg <= {NUM_LANES{1'b0}};
       queued_reg <= {NUM_LANES{1'b0}};
       served_reg <= {NUM_LANES{1'b0}};
+      switch_mark_reg <= 1'b0;
       issue_valid_reg <= 1'b0;
       b1_beat_reg <= 1'b0;
       b1_last_reg <= 1'b0;
@@ -507,19 +525,20 @@ module fmp_code_file #(
       end
 
       // dirty and in-flight lanes
+      switch_mark_reg <= fsp_changed;
       if (fsp_changed) begin
         dirty_reg <= {NUM_LANES{1'b0}};
       end else if (snapshot) begin
         dirty_reg <= {NUM_LANES{1'b0}};
       end else if (win_close) begin
-        dirty_reg <= dirty_reg | queued_reg | landing_dirty;
+        dirty_reg <= dirty_reg | queued_reg | new_dirty;
       end else begin
-        dirty_reg <= dirty_reg | landing_dirty;
+        dirty_reg <= dirty_reg | new_dirty;
       end
 
       if (snapshot) begin
-        inflight_reg <= dirty_reg | landing_dirty;
-        queued_reg   <= dirty_reg | landing_dirty;
+        inflight_reg <= dirty_reg | new_dirty;
+        queued_reg   <= dirty_reg | new_dirty;
       end else if (win_close) begin
         inflight_reg <= (inflight_reg & ~queued_reg) & ~served_lane;
         queued_reg   <= {NUM_LANES{1'b0}};

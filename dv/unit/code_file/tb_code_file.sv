@@ -1004,7 +1004,14 @@ module tb_code_file;
     check_state("before set point change");
     cur_fsp = `FMP_FSP_W'((int'(cur_fsp) + 1) % NumFsp);
     dirty_model = '0;
+    @(negedge clk);
+    if (lane_dirty !== '0) fail("old set point still dirty after the switch");
+    for (int l = 0; l < NumLanes; l++)
+    for (int g = 0; g < Groups; g++) if (valid_model[int'(cur_fsp)][l][g]) dirty_model[l] = 1'b1;
     repeat (3) @(negedge clk);
+    if (lane_dirty !== dirty_model) begin
+      fail($sformatf("lanes dirty after the switch %b, expected %b", lane_dirty, dirty_model));
+    end
     for (int i = 0; i < 30; i++) random_change(1'b0, NumLanes);
     check_state("new set point");
     flush_batch("new set point", 1'b0);
