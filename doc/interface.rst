@@ -704,7 +704,9 @@ Measurements run in ctrlupd, measurement phyupd and phymstr windows after the
 code batch and during initialization, never in low power. In a window the
 read-center measurement runs first and the oscillator measurement second.
 Each measurement plays its sequence on every channel enabled in
-``CTRL.CH_EN`` in parallel, rank 0 first, then rank 1.
+``CTRL.CH_EN`` in parallel, rank 0 first, then rank 1. A measurement starts
+only when the declared lengths of the sequences of all its ranks fit the
+remaining window budget, so it never spans two windows.
 
 Command injection
 ~~~~~~~~~~~~~~~~~
