@@ -81,11 +81,13 @@ module fmp_upd_arbiter #(
   localparam [PHASE_W-1:0] PHASE_RELEASE = 3'd6;
   localparam [PHASE_W-1:0] PHASE_LOOP = 3'd7;
 
-  // cycles from lane_age to the threshold flags, taken off the
-  // measurement limit so that the flags may lag the ages
+  // the flags lag the ages by three cycles, so the measurement limit is
+  // taken in by one more than that
   localparam AGE_PIPE_LAG = 4;
-  // budget register plus the release decision
-  localparam BUDGET_LAG = 2;
+  // a lane's budget is judged at its first beat on the code bus, which
+  // follows the code file's start decision by three cycles, and the budget
+  // register adds one more
+  localparam BUDGET_LAG = 4;
   // the code file may wait out its landing pipeline before the snapshot
   localparam SETTLE_W = 3;
   localparam [SETTLE_W-1:0] BATCH_SETTLE = 3'd7;

@@ -16,6 +16,7 @@ module tb_arbiter;
   localparam int MODE_RUDE = 1;
   localparam int MODE_NEGLIMIT = 2;
   localparam int MODE_CLAIMS = 3;
+  localparam int MODE_STALL = 4;
 
   logic clk = 1'b0;
   always #1.39 clk = ~clk;
@@ -110,6 +111,10 @@ module tb_arbiter;
   logic err_meas_timeout;
 
   // models and checks
+  int drain_left;
+  logic seen_age_sat;
+  logic seen_meas_sat;
+  logic seen_due_off;
   int count_latency_err;
   int count_latency_err_esc;
   int lp_room;
@@ -365,6 +370,7 @@ module tb_arbiter;
             // the controller answers within the response time, or never
             if (mode == MODE_RUDE && upd_start && chance(800)) eng_ack_at <= 1 << 20;
             else if (mode == MODE_RUDE && mstr_start && chance(150)) eng_ack_at <= 1 << 20;
+            else if (mode == MODE_STALL) eng_ack_at <= 1 << 20;
             else if (mode == MODE_CLAIMS && upd_start && chance(30)) eng_ack_at <= 1 << 20;
             else
               eng_ack_at <= $urandom_range(
@@ -424,7 +430,8 @@ module tb_arbiter;
 
   // code file: dirty and in-flight lanes, lane-atomic stream
 
-  assign apply_busy = (|lane_inflight) || (stream_lane >= 0) || (snapshot_pending && landing_busy);
+  assign apply_busy = (|lane_inflight) || (stream_lane >= 0) || (drain_left > 0)
+      || (snapshot_pending && landing_busy);
 
   always @(posedge clk) begin
     logic [NUM_LANES-1:0] dirty_next;
@@ -436,6 +443,7 @@ module tb_arbiter;
       started <= '0;
       stream_lane <= -1;
       served_late <= -1;
+      drain_left <= 0;
       stream_count <= 0;
       landing_wait <= 0;
       landing_busy <= 1'b0;
@@ -481,10 +489,11 @@ module tb_arbiter;
         end
       end
 
-      // stream one lane at a time
+      // lanes streamed back to back, each started only with budget for it
+      if (drain_left > 0) drain_left <= drain_left - 1;
       if (stream_lane >= 0) begin
-        if (stream_count < LANE_BEATS) beat <= 1'b1;
-        if (stream_count == LANE_COST - 1) begin
+        beat <= 1'b1;
+        if (stream_count == LANE_BEATS - 1) begin
           // either the served pulse follows the in-flight bit, as in the
           // code file, or it comes in the last in-flight cycle
           lane_served[stream_lane] <= 1'b1;
@@ -492,12 +501,14 @@ module tb_arbiter;
           else served_late <= stream_lane;
           if (late_served_mode) started[stream_lane] <= 1'b0;
           stream_lane <= -1;
+          drain_left <= `FMP_APPLY_DRAIN;
           count_lanes_served <= count_lanes_served + 1;
         end
         stream_count <= stream_count + 1;
-      end else if (!snapshot_pending && !win_close) begin
+      end
+      if ((stream_lane < 0 || stream_count == LANE_BEATS - 1) && !snapshot_pending && !win_close) begin
         for (int i = 0; i < NUM_LANES; i++) begin
-          if (lane_inflight[i] && stream_lane < 0 && win_budget >= LANE_COST) begin
+          if (lane_inflight[i] && !started[i] && i != stream_lane && win_budget >= LANE_COST) begin
             stream_lane  <= i;
             stream_count <= 0;
             started[i]   <= 1'b1;
@@ -621,7 +632,7 @@ module tb_arbiter;
       ctrlupd_claim <= 1'b0;
     end else begin
       if (!ctrl_req && !ctrl_ack && !ctrlupd_grant) begin
-        if (chance(mode == MODE_CLAIMS ? 4 : 2) || snipe) begin
+        if ((mode != MODE_STALL && chance(mode == MODE_CLAIMS ? 4 : 2)) || snipe) begin
           ctrl_req <= 1'b1;
           ctrl_len <= $urandom_range(12, ctrlupd_max);
           ctrl_age <= 0;
@@ -668,12 +679,12 @@ module tb_arbiter;
       lp_claim_wait <= 0;
     end else begin
       if (!lp_req && !lp_ack && !lp_claim && !lp_grant) begin
-        if (chance(mode == MODE_CLAIMS ? 2 : 1) && chance(400)) begin
+        if (mode != MODE_STALL && chance(mode == MODE_CLAIMS ? 2 : 1) && chance(400)) begin
           lp_req <= 1'b1;
           lp_len <= $urandom_range(60, 1200);
           lp_age <= 0;
           lp_drain <= $urandom_range(0, 30);
-          lp_room <= chance(200) ? $urandom_range(LANE_COST + 6, LANE_COST + 12) : 300;
+          lp_room <= chance(200) ? $urandom_range(LANE_COST + 8, LANE_COST + 14) : 300;
           lp_claim <= 1'b1;
           lp_claim_wait <= 0;
         end
@@ -764,6 +775,10 @@ module tb_arbiter;
         )) begin
       cfg_refresh_align_en <= !cfg_refresh_align_en;
       if (mode == MODE_RUDE) cfg_phymstr_esc_en <= !cfg_phymstr_esc_en;
+      if (mode == MODE_LEGAL) begin
+        cfg_rdc_en <= 1'($urandom_range(0, 1));
+        cfg_osc_en <= 1'($urandom_range(0, 1));
+      end
     end
   end
 
@@ -992,6 +1007,9 @@ module tb_arbiter;
       win_meas <= 0;
       win_opened <= 1'b0;
       win_meas_kind <= 1'b0;
+      seen_age_sat <= 1'b0;
+      seen_meas_sat <= 1'b0;
+      seen_due_off <= 1'b0;
       release_wait <= 0;
       withdraw_wait <= 0;
       owner_prev <= `FMP_OWNER_NONE;
@@ -1051,6 +1069,11 @@ module tb_arbiter;
 
       if (mstr_start) count_escalations <= count_escalations + 1;
       if (latency_err) count_latency_err <= count_latency_err + 1;
+      for (int i = 0; i < NUM_LANES; i++) begin
+        if (lane_age[i*AGE_W+:AGE_W] == AGE_SAT) seen_age_sat <= 1'b1;
+      end
+      if (meas_age == AGE_SAT) seen_meas_sat <= 1'b1;
+      if (!cfg_rdc_en || !cfg_osc_en) seen_due_off <= 1'b1;
       if (latency_err && cfg_phymstr_esc_en) count_latency_err_esc <= count_latency_err_esc + 1;
 
       // measurements start only in an open window and end before the release
@@ -1171,11 +1194,18 @@ module tb_arbiter;
     $display("ctrlupd grants %0d refused %0d, lp grants %0d, freq grants %0d", count_ctrl_grants,
              count_ctrl_refused, count_lp_grants, count_freq_grants);
 
-    if (count_lanes_served == 0) fail("no lane served");
+    if (mode != MODE_STALL && count_lanes_served == 0) fail("no lane served");
     if (count_dec[DEC_CODE] == 0) fail("no code-batch phyupd");
-    if (mode != MODE_NEGLIMIT && count_dec[DEC_CTRL] == 0) fail("no ctrlupd grant");
-    if (count_dec[DEC_MEAS] == 0) fail("no measurement phyupd");
-    if (count_dec[DEC_LP] == 0) fail("no low-power grant");
+    if (mode != MODE_STALL) begin
+      if (mode != MODE_NEGLIMIT && count_dec[DEC_CTRL] == 0) fail("no ctrlupd grant");
+      if (count_dec[DEC_MEAS] == 0) fail("no measurement phyupd");
+      if (count_dec[DEC_LP] == 0) fail("no low-power grant");
+    end else begin
+      if (!seen_age_sat) fail("no lane age saturated");
+      if (!seen_meas_sat) fail("measurement age never saturated");
+      if (count_escalations == 0) fail("no escalation");
+    end
+    if (mode == MODE_LEGAL && !seen_due_off) fail("tracker enables never switched off");
     if (mode == MODE_LEGAL || mode == MODE_NEGLIMIT) begin
       if (max_served_latency >= cfg_age_max) fail("a lane was served at or after AGE_MAX");
       if (count_escalations != 0) fail("escalation with a legal controller");
