@@ -103,7 +103,18 @@ module fmp_ram_sp #(
         assign selected_read_data = bank_read_data[0];
       end
 
-      assign read_data = selected_read_data[WIDTH-1:0];
+      // the macro output is good only in the cycle after a read, so it is held here
+      reg read_done_reg;
+      reg [WIDTH-1:0] held_data_reg;
+
+      always @(posedge clk) begin
+        read_done_reg <= enable && !write_enable;
+        if (read_done_reg) begin
+          held_data_reg <= selected_read_data[WIDTH-1:0];
+        end
+      end
+
+      assign read_data = read_done_reg ? selected_read_data[WIDTH-1:0] : held_data_reg;
 
     end
   endgenerate

@@ -9,14 +9,15 @@ module fakeram7_256x32 (
 
   reg [31:0] mem[0:255];
 
-  // read or write on the one port, output held across writes
+  // one port: a write returns the old word, and the output is unknown after an idle cycle
   always @(posedge clk) begin
     if (ce_in) begin
       if (we_in) begin
         mem[addr_in] <= wd_in;
-      end else begin
-        rd_out <= mem[addr_in];
       end
+      rd_out <= mem[addr_in];
+    end else begin
+      rd_out <= {32{1'bx}};
     end
   end
 
