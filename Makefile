@@ -10,7 +10,7 @@ VERILATOR ?= verilator
 SLANG ?= slang
 LINT_WAIVERS := lint/verilator.vlt
 
-.PHONY: tools-check all regs regs-check lint lint-verilator lint-slang elab test test-python test-unit test-top \
+.PHONY: synth tools-check all regs regs-check lint lint-verilator lint-slang elab test test-python test-unit test-top \
 	mutants mutants-draw results clean
 
 all: lint elab test
@@ -80,3 +80,14 @@ clean:
 
 tools-check:
 	@$(SIM_VERSION_CMD) && $(ELAB_VERSION_CMD)
+
+# synthesis and setup timing of both builds at the slow corner
+synth:
+	@mkdir -p $(BUILD)/synth
+	@for build in $(BUILDS); do \
+	  echo "synthesis, $$build build"; \
+	  rm -f $(BUILD)/synth/$$build/summary.txt; \
+	  $(SYNTH_CMD) tools/synth.tcl $$build $(BUILD)/synth/$$build $(JOBS) > $(BUILD)/synth/$$build.log 2>&1; status=$$?; \
+	  cat $(BUILD)/synth/$$build/summary.txt 2>/dev/null; \
+	  if [ $$status -ne 0 ]; then tail -n 20 $(BUILD)/synth/$$build.log; echo "synthesis failed: $$build build"; exit 1; fi; \
+	done
