@@ -12,7 +12,10 @@ module fmp_csr #(
 
     // apb3
     input wire s_apb_psel,
+    // the capture cycle is the setup phase, so the access phase is implied
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire s_apb_penable,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire s_apb_pwrite,
     input wire [15:0] s_apb_paddr,
     input wire [31:0] s_apb_pwdata,
@@ -125,19 +128,51 @@ module fmp_csr #(
 
   localparam IND_WORDS = `FMP_REG_IND_DATA_COUNT;
 
-  // apb phases
-  wire apb_setup = s_apb_psel & ~s_apb_penable;
-  wire apb_access = s_apb_psel & s_apb_penable;
-  wire [13:0] addr = s_apb_paddr[15:2];
+  // transfer capture
+  reg taken_reg;
+  reg answer_reg;
+  reg [13:0] addr_reg;
+  reg misaligned_reg;
+  reg write_reg;
+  reg start_write_reg;
+  reg start_read_reg;
+  reg switch_go_reg;
+  reg [`FMP_FSP_SWITCH_FSP_W-1:0] switch_fsp_reg;
+  reg ind_valid_reg;
+  reg ind_write_reg;
+  reg ind_ready_reg;
+
+  wire [13:0] addr = addr_reg;
   wire [31:0] wdata = s_apb_pwdata;
+  wire capture = s_apb_psel & ~taken_reg;
 
-  reg pready_reg;
-  reg pslverr_reg;
-  reg [31:0] prdata_reg;
-  reg write_pending_reg;
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      addr_reg <= 14'd0;
+      misaligned_reg <= 1'b0;
+      write_reg <= 1'b0;
+      start_write_reg <= 1'b0;
+      start_read_reg <= 1'b0;
+      switch_go_reg <= 1'b0;
+      switch_fsp_reg <= {`FMP_FSP_SWITCH_FSP_W{1'b0}};
+    end else if (capture) begin
+      addr_reg <= s_apb_paddr[15:2];
+      misaligned_reg <= |s_apb_paddr[1:0];
+      write_reg <= s_apb_pwrite;
+      start_write_reg <= s_apb_pwdata[`FMP_IND_CTRL_WRITE_LSB];
+      start_read_reg <= s_apb_pwdata[`FMP_IND_CTRL_READ_LSB];
+      switch_go_reg <= s_apb_pwdata[`FMP_FSP_SWITCH_GO_LSB];
+      switch_fsp_reg <= s_apb_pwdata[`FMP_FSP_SWITCH_FSP_LSB+:`FMP_FSP_SWITCH_FSP_W];
+    end
+  end
 
-  // writes land in the access phase of a plain transfer
-  wire reg_write = write_pending_reg & apb_access;
+  wire access_error;
+  wire ind_start;
+  wire ind_go = ind_start & ~access_error;
+  wire ind_done;
+
+  // writes land in the first access cycle
+  wire reg_write = answer_reg & write_reg & ~access_error;
 
   // local decode
   wire id_hit = addr == `FMP_REG_ID_WORD;
@@ -212,9 +247,9 @@ module fmp_csr #(
   wire ind_to_cmd = (ind_target == `FMP_IND_CMDTAB) | (ind_target == `FMP_IND_PATTERN);
   wire ind_to_code = (ind_target == `FMP_IND_CODE_PENDING) | (ind_target == `FMP_IND_CODE_ACTIVE);
   wire ind_to_train = ind_target == `FMP_IND_RESULTS;
-  wire ind_start_write = wdata[`FMP_IND_CTRL_WRITE_LSB];
-  wire ind_start_read = wdata[`FMP_IND_CTRL_READ_LSB];
-  wire ind_start = s_apb_pwrite & ind_ctrl_hit & (ind_start_write | ind_start_read);
+  wire ind_start_write = start_write_reg;
+  wire ind_start_read = start_read_reg;
+  assign ind_start = write_reg & ind_ctrl_hit & (ind_start_write | ind_start_read);
 
   wire [`FMP_IND_INDEX_W-7:0] code_fsp = ind_index[`FMP_IND_INDEX_W-1:6];
   wire [3:0] code_lane = ind_index[5:2];
@@ -228,7 +263,7 @@ module fmp_csr #(
     case (ind_target)
       `FMP_IND_CMDTAB: ind_index_bad = ind_index >= `FMP_CMDTAB_DEPTH;
       `FMP_IND_PATTERN: ind_index_bad = ind_index >= `FMP_PAT_DEPTH;
-      `FMP_IND_CODE_PENDING, `FMP_IND_CODE_ACTIVE: ind_index_bad = code_index_bad;
+      `FMP_IND_CODE_PENDING, `FMP_IND_CODE_ACTIVE, `FMP_IND_RESULTS: ind_index_bad = code_index_bad;
       default: ind_index_bad = 1'b0;
     endcase
   end
@@ -241,11 +276,9 @@ module fmp_csr #(
       (ind_start_write & ind_to_cmd & table_locked);
 
   // indirect handshake
-  reg ind_valid_reg;
-  reg ind_write_reg;
   reg [IND_WORDS*32-1:0] ind_data_reg;
 
-  wire ind_done = ind_valid_reg &
+  assign ind_done = ind_valid_reg &
       ((ind_to_cmd & ind_cmd_done) | (ind_to_code & ind_code_done) | (ind_to_train & ind_train_done));
   wire [`FMP_IND_DATA_W-1:0] ind_rdata =
       ({`FMP_IND_DATA_W{ind_to_cmd}} & ind_cmd_rdata) |
@@ -432,43 +465,41 @@ module fmp_csr #(
   wire mapped = local_hit | config_hit | shadow_hit | sticky_hit;
 
   // slave response
-  wire fsp_switch_refused = s_apb_pwrite & fsp_switch_hit & wdata[`FMP_FSP_SWITCH_GO_LSB] &
-      cfg_init_done;
-  wire access_error = (|s_apb_paddr[1:0]) | ~mapped | (s_apb_pwrite & read_only_hit) |
+  wire fsp_switch_refused = write_reg & fsp_switch_hit & switch_go_reg &
+      (cfg_init_done | ({1'b0, switch_fsp_reg} >= NUM_FSP[`FMP_FSP_SWITCH_FSP_W:0]));
+  assign access_error = misaligned_reg | ~mapped | (write_reg & read_only_hit) |
       (ind_start & ind_refused) | fsp_switch_refused;
-  wire ind_go = ind_start & ~access_error;
+  wire transfer_done = (answer_reg & ~ind_go) | ind_ready_reg;
 
+  // a transfer held in its access phase through reset is captured afterwards
   always @(posedge clk) begin
     if (!rst_n) begin
-      pready_reg <= 1'b0;
-      pslverr_reg <= 1'b0;
-      prdata_reg <= 32'd0;
-      write_pending_reg <= 1'b0;
+      taken_reg <= 1'b0;
+      answer_reg <= 1'b0;
       ind_valid_reg <= 1'b0;
       ind_write_reg <= 1'b0;
-    end else if (ind_valid_reg) begin
-      if (ind_done) begin
-        pready_reg <= 1'b1;
+      ind_ready_reg <= 1'b0;
+    end else begin
+      answer_reg <= capture;
+      if (capture) begin
+        taken_reg <= 1'b1;
+      end else if (transfer_done) begin
+        taken_reg <= 1'b0;
+      end
+
+      if (answer_reg & ind_go) begin
+        ind_valid_reg <= 1'b1;
+        ind_write_reg <= start_write_reg;
+      end else if (ind_done) begin
         ind_valid_reg <= 1'b0;
       end
-    end else if (apb_setup) begin
-      pready_reg <= ~ind_go;
-      pslverr_reg <= access_error;
-      prdata_reg <= (s_apb_pwrite | access_error) ? 32'd0 : read_value;
-      write_pending_reg <= s_apb_pwrite & ~access_error & ~ind_go;
-      ind_valid_reg <= ind_go;
-      ind_write_reg <= ind_go & ind_start_write;
-    end else begin
-      pready_reg <= 1'b0;
-      pslverr_reg <= 1'b0;
-      prdata_reg <= 32'd0;
-      write_pending_reg <= 1'b0;
+      ind_ready_reg <= ind_done;
     end
   end
 
   // no transfer completes while reset is held
-  assign s_apb_pready  = pready_reg & rst_n;
-  assign s_apb_pslverr = pslverr_reg & rst_n;
-  assign s_apb_prdata  = prdata_reg & {32{rst_n}};
+  assign s_apb_pready  = transfer_done & rst_n;
+  assign s_apb_pslverr = answer_reg & access_error & rst_n;
+  assign s_apb_prdata  = read_value & {32{answer_reg & ~write_reg & ~access_error & rst_n}};
 
 endmodule

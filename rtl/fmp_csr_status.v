@@ -97,14 +97,13 @@ module fmp_csr_status #(
 
   integer k;
 
-  // a write clears the count but keeps an event of the same cycle
   always @(posedge clk) begin
     if (!rst_n) begin
       counter_reg <= {(32 * NUM_COUNTERS) {1'b0}};
     end else begin
       for (k = 0; k < NUM_COUNTERS; k = k + 1) begin
         if (write && counter_hit[k]) begin
-          counter_reg[32*k+:32] <= {31'd0, counter_event[k]};
+          counter_reg[32*k+:32] <= 32'd0;
         end else if (counter_event[k] && !(&counter_reg[32*k+:32])) begin
           counter_reg[32*k+:32] <= counter_reg[32*k+:32] + 32'd1;
         end
