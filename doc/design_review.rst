@@ -1,0 +1,192 @@
+Formia-PHY design review
+========================
+
+The architecture was reviewed before design work by reviewers who had only the
+requirements and the plan, and who worked concrete cases through it: requests
+that meet on one state, full queues, errors and resets in mid-operation, and
+the budgets of the targets. A second reading of the plan added six cases
+(C1 to C6). Every finding below held for the plan as it was reviewed. The fix
+is the one now in the interface specification.
+
+A covering test named here is in the test list (``dv/tests/tests.txt``), unless
+the row says that it does not exist yet. Whether it passes on the current
+design is recorded in the known-issues list of the README, not here. Findings
+whose unit is not built yet have their rule in the specification and their
+test in the test plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - R1
+     - A code change reaches a lane after the stream has read it but before
+       its dirty bit is cleared. The clear loses the change, and the tracker
+       later steps the same bit again, two taps in one window.
+     - high
+     - Dirty and in-flight bits per lane. The batch moves dirty to in flight,
+       the end of a lane clears in flight only, and a change that lands after
+       the lane was read makes it dirty again. The stream owns the pending
+       copy and changes wait in the update queue.
+     - ``r1_write_during_stream`` (APB writes completing at every cycle
+       offset of a stream), ``meas_one_tap``
+   * - R2
+     - Codes applied in low power with only ``dfi_lp_ctrl`` acknowledged
+       while read data is in flight corrupt a burst. With only
+       ``dfi_lp_data`` acknowledged, dirty lanes could neither be applied nor
+       escalated.
+     - high
+     - Codes are applied in a residency only once the data path is idle:
+       ``dfi_lp_data`` acknowledged, or ``dfi_lp_ctrl`` acknowledged for
+       ``T_LP.DRAIN`` cycles.
+     - ``upd_lp_drain``, does not exist yet (low-power controller not built)
+   * - R3
+     - The frequency change raised ``dfi_init_complete`` before
+       ``dfi_init_start`` fell and called the fall mid-stream an error, which
+       left the PHY half loaded.
+     - high
+     - DFI order: ``dfi_init_complete`` falls within tinit_start, the target
+       set point streams while the controller changes clocks, and it rises
+       after ``dfi_init_start`` has fallen and the stream is done.
+     - ``upd_freq_order``, does not exist yet (frequency controller not built)
+   * - R4
+     - Dirty bits carried no set point. An APB write to another set point
+       dirtied a live lane, and a delta finishing after a frequency change
+       landed in the new set point.
+     - high
+     - Only lanes of the current set point are dirty. Writes to another set
+       point go to both of its copies. Deltas carry the set point of their
+       measurement and are dropped when it is no longer current.
+     - ``r4_write_other_fsp`` (APB part); ``meas_freq_mid`` (stale-delta
+       part) does not exist yet (frequency controller not built)
+   * - R5
+     - Interval timers and measurement ages ran in self-refresh, where
+       nothing can serve them, so every standby raised a latency error and a
+       phymstr escalation.
+     - high
+     - Measurements never raise the latency error or escalate. The
+       measurement age holds during low power (see C3).
+     - ``upd_lp_selfrefresh``, ``meas_lp_age_hold``, neither exists yet
+       (low-power controller not built)
+   * - R6
+     - A failed or aborted training sweep left sweep codes in the PHY and a
+       sweep VREF in the DRAM while the code file held the old values.
+     - high
+     - Every program ends with a restore step, aborts jump to it, and its
+       length is reserved in the window budget.
+     - ``upd_train_restore``, does not exist yet (training not built)
+   * - R7
+     - Six windows per 65,536 cycles at idle, against a target of one.
+     - high
+     - One pacing counter with power-of-two intervals, so due work coincides,
+       all ranks in one window, oscillator read-back and restart in one
+       window, maximum intervals of at least 2^17 cycles.
+     - ``meas_idle_noise`` (read-center tracker only; the oscillator part
+       waits for its unit)
+   * - R8
+     - A measurement phyupd carrying the code batch exceeded 64 cycles, and
+       one without it could delay a lane at ``AGE_HARD`` past ``AGE_MAX``.
+     - high
+     - Separate phyupd types for code batches and measurements. A
+       measurement phyupd is raised only while every dirty lane's age leaves
+       room for its response, its window or retry gap, and the code batch.
+     - ``meas_r8``
+   * - R9
+     - The read-center interval rule doubled under a steady ramp and stayed
+       at its minimum under noise, missing both the accuracy and the idle
+       target.
+     - high
+     - The interval adapts on the summed signed vote of all bits, with the
+       threshold and limits sized in the specification for the modelled
+       ramp and noise.
+     - ``meas_tracking_accuracy``, ``meas_idle_noise``, ``meas_rdc_interval``
+   * - R10
+     - One missing or extra read return shifted every later tag on the
+       channel and routed data to the wrong requester.
+     - medium
+     - Tags hold their expected arrival cycle, data outside the tolerance is
+       dropped, any loss fails every tag of the channel, and trackers commit
+       a measurement only when it completed cleanly.
+     - ``meas_rd_drop``, ``meas_rd_delay``, ``meas_rd_duplicate``,
+       ``meas_r10``
+   * - R11
+     - Low-power entries between oscillator start and read-back discarded
+       every run, so the oscillator tracker starved.
+     - medium
+     - After a discard the next measurement starts, waits and reads back
+       inside one window.
+     - ``meas_osc_lp_starve``, does not exist yet (oscillator tracker not
+       built)
+   * - R12
+     - The one-port pending RAM was oversubscribed: deltas between beats
+       pushed a 16-lane window to 72 cycles.
+     - medium
+     - The stream owns the RAM and the merging update queue drains
+       afterwards; the frequency change streams pending to the PHY and the
+       active copy in one pass.
+     - ``r12_window_length`` (APB changes during every window),
+       ``meas_r12`` (tracker deltas during every window)
+   * - R13
+     - Oscillator filter state per rank only, while counts come back per
+       channel.
+     - medium
+     - Filter state per set point, channel and rank, deltas per channel and
+       rank.
+     - ``meas_osc_drift``, does not exist yet (oscillator tracker not built)
+   * - C1
+     - Sixteen lanes are batched and the window closes after three. The
+       thirteen unsent lanes are in flight but no longer dirty, so nothing
+       serves them, and a later change gives them a fresh age.
+     - high
+     - Lanes of the batch not sent when a window closes return to dirty with
+       their original age. Only a change landing after the stream read a lane
+       gets a fresh age.
+     - ``case1_short_window`` (a phyupd window type too short for the batch)
+   * - C2
+     - Low-power entry stops a tracker's clock while a delta is valid, and the
+       always-on code file takes the same delta in every cycle.
+     - high
+     - After low-power entry each gated unit keeps its clock until its
+       pipeline is empty and its last delta is accepted, and starts no new
+       work meanwhile. Today the read-center tracker's enable already
+       includes every pending delta and response.
+     - ``meas_lp_gating``, does not exist yet (low-power controller not
+       built)
+   * - C3
+     - Restarting measurements at each low-power exit either starves the
+       trackers or raises a window at every exit.
+     - high
+     - The pacing counter never stops. The measurement age holds in low power
+       and keeps its value, and after exit a measurement is raised only when
+       its interval has elapsed.
+     - ``meas_lp_age_hold``, does not exist yet (low-power controller not
+       built)
+   * - C4
+     - A change to an untrained set point completes with the old codes, and
+       training then overwrites the good record of the old set point.
+     - high
+     - A change to an unmapped value or an invalid record is refused by
+       holding ``dfi_init_complete`` high through tinit_start. Before
+       ``INIT_DONE``, ``FSP_SWITCH`` makes a mapped but invalid set point
+       current for training.
+     - ``upd_freq_refuse``, does not exist yet (frequency controller not
+       built)
+   * - C5
+     - Retraining or a firmware write moves the write DQ byte delay, but the
+       oscillator tracker's reference stays, so drift is corrected twice.
+     - medium
+     - Such a write invalidates that channel and rank's filter state and
+       reference, which reload from the next clean measurement without a
+       delta.
+     - ``meas_osc_reload``, does not exist yet (oscillator tracker not built)
+   * - C6
+     - A read-center bit votes again before its step has reached the PHY, so
+       one update moves it several taps.
+     - high
+     - Once a bit has stepped, its samples are ignored until its lane has
+       been sent after the delta landed. Its vote then restarts from zero.
+     - ``meas_one_tap``
