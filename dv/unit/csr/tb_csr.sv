@@ -1504,8 +1504,7 @@ module tb_csr;
   int seed;
 
   initial begin
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    void'($urandom(seed));
+    if ($value$plusargs("seed=%d", seed)) void'($urandom(seed));
     build_table();
     foreach (regs[i]) begin
       if (regs[i].kind == K_RW || regs[i].kind == K_SHADOW) prog[regs[i].addr] = regs[i].reset;
