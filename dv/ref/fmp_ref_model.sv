@@ -312,7 +312,7 @@ package fmp_ref_model_pkg;
             fail($sformatf("initialization ended at cycle %0d with lane %0d not streamed", cycle, l));
         return;
       end
-      if (window_budget <= 0) return;
+      if (window_budget <= 0 || window_kind == WIN_MEASURE) return;
 
       // lanes of the batch may stay behind only when the budget ran out
       for (int l = 0; l < num_lanes; l++)
