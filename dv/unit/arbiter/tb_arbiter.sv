@@ -403,6 +403,7 @@ module tb_arbiter;
           end
         end
         ENG_WINDOW: begin
+          if (!win_release && eng_timer <= 1) fail("window ran out before the release");
           if (win_release || eng_timer <= 1) begin
             eng_state <= ENG_WAIT;
             eng_drop  <= $urandom_range(0, 3);
@@ -1136,7 +1137,8 @@ module tb_arbiter;
     cfg_phyupd_code_type = 2'd0;
     cfg_phyupd_meas_type = 2'd1;
     cfg_tphyupd_resp = 24;
-    cfg_tphyupd_window = {16'd200, 16'd40, 16'd120, 16'd80};
+    // short code windows in the claims mode, so that a batch outruns its budget
+    cfg_tphyupd_window = {16'd200, 16'd40, 16'd120, (mode == MODE_CLAIMS) ? 16'd36 : 16'd80};
     cfg_phymstr_esc_en = 1'b1;
     cfg_refresh_align_en = 1'b1;
     cfg_rdc_en = 1'b1;
