@@ -13,33 +13,33 @@
 //   accuracy_period, accuracy_lanes             sampling of |RD code - true center| <= 2
 // Tasks: load_pattern, set_center, clear_faults, accuracy_clear.
 module fmp_tb_phy_dram #(
-  parameter NUM_CHANNELS = `FMP_DEFAULT_CHANNELS,
-  parameter NUM_RANKS = `FMP_DEFAULT_RANKS
+    parameter NUM_CHANNELS = `FMP_DEFAULT_CHANNELS,
+    parameter NUM_RANKS = `FMP_DEFAULT_RANKS
 ) (
-  input wire clk,
-  input wire rst_n,
+    input wire clk,
+    input wire rst_n,
 
-  input wire m_code_valid,
-  input wire [`FMP_CH_W-1:0] m_code_channel,
-  input wire [`FMP_RANK_W-1:0] m_code_rank,
-  input wire [`FMP_BYTE_W-1:0] m_code_byte,
-  input wire [`FMP_GROUP_SEL_W-1:0] m_code_group,
-  input wire [`FMP_GROUP_W-1:0] m_code_data,
+    input wire m_code_valid,
+    input wire [`FMP_CH_W-1:0] m_code_channel,
+    input wire [`FMP_RANK_W-1:0] m_code_rank,
+    input wire [`FMP_BYTE_W-1:0] m_code_byte,
+    input wire [`FMP_GROUP_SEL_W-1:0] m_code_group,
+    input wire [`FMP_GROUP_W-1:0] m_code_data,
 
-  input wire [NUM_CHANNELS-1:0] m_cmd_valid,
-  input wire [NUM_CHANNELS*`FMP_CMD_W-1:0] m_cmd_data,
-  input wire [NUM_CHANNELS-1:0] m_cmd_wrdata_valid,
-  input wire [NUM_CHANNELS*`FMP_WRDATA_W-1:0] m_cmd_wrdata,
+    input wire [NUM_CHANNELS-1:0] m_cmd_valid,
+    input wire [NUM_CHANNELS*`FMP_CMD_W-1:0] m_cmd_data,
+    input wire [NUM_CHANNELS-1:0] m_cmd_wrdata_valid,
+    input wire [NUM_CHANNELS*`FMP_WRDATA_W-1:0] m_cmd_wrdata,
 
-  input wire [NUM_CHANNELS-1:0] ctrl_cmd_valid,
-  input wire [NUM_CHANNELS*`FMP_CMD_W-1:0] ctrl_cmd_data,
+    input wire [NUM_CHANNELS-1:0] ctrl_cmd_valid,
+    input wire [NUM_CHANNELS*`FMP_CMD_W-1:0] ctrl_cmd_data,
 
-  output logic [NUM_CHANNELS-1:0] s_mon_valid,
-  output logic [NUM_CHANNELS*`FMP_CMD_W-1:0] s_mon_data,
-  output logic [NUM_CHANNELS-1:0] s_rd_valid,
-  output logic [NUM_CHANNELS*`FMP_RD_W-1:0] s_rd_center,
-  output logic [NUM_CHANNELS*`FMP_RD_W-1:0] s_rd_early,
-  output logic [NUM_CHANNELS*`FMP_RD_W-1:0] s_rd_late
+    output logic [NUM_CHANNELS-1:0] s_mon_valid,
+    output logic [NUM_CHANNELS*`FMP_CMD_W-1:0] s_mon_data,
+    output logic [NUM_CHANNELS-1:0] s_rd_valid,
+    output logic [NUM_CHANNELS*`FMP_RD_W-1:0] s_rd_center,
+    output logic [NUM_CHANNELS*`FMP_RD_W-1:0] s_rd_early,
+    output logic [NUM_CHANNELS*`FMP_RD_W-1:0] s_rd_late
 );
 
   `include "fmp_tb_cmd_enc.svh"
@@ -130,16 +130,16 @@ module fmp_tb_phy_dram #(
     logic [`FMP_RD_W-1:0] late;
   } ret_t;
 
-  ret_t ret_queue[NUM_CHANNELS][$];
+  ret_t   ret_queue [NUM_CHANNELS][$];
   longint cycle = 0;
 
   initial begin
     for (int b = 0; b < NUM_BITS; b++) center_base[b] = 128.0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       ramp_scale[c] = 1.0;
-      drop_next[c] = 0;
+      drop_next[c]  = 0;
       delay_next[c] = 0;
-      dup_next[c] = 0;
+      dup_next[c]   = 0;
       for (int r = 0; r < NUM_RANKS; r++) begin
         osc_rate[c][r] = 4.0;
         osc_rate_drift[c][r] = 0.0;
@@ -148,10 +148,10 @@ module fmp_tb_phy_dram #(
       end
     end
     for (int l = 0; l < NUM_LANES; l++)
-      for (int g = 0; g < 3; g++) begin
-        code_rf[l][g] = '0;
-        code_known[l][g] = 1'b0;
-      end
+    for (int g = 0; g < 3; g++) begin
+      code_rf[l][g] = '0;
+      code_known[l][g] = 1'b0;
+    end
   end
 
   function automatic int lane_of(int channel, int rank, int byte_index);
@@ -194,38 +194,38 @@ module fmp_tb_phy_dram #(
 
   task automatic clear_faults();
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      drop_next[c] = 0;
+      drop_next[c]  = 0;
       delay_next[c] = 0;
-      dup_next[c] = 0;
+      dup_next[c]   = 0;
     end
-    drop_percent = 0;
+    drop_percent  = 0;
     delay_percent = 0;
-    dup_percent = 0;
+    dup_percent   = 0;
   endtask
 
   task automatic accuracy_clear();
     accuracy_samples = 0;
-    accuracy_within = 0;
-    accuracy_worst = 0.0;
+    accuracy_within  = 0;
+    accuracy_worst   = 0.0;
   endtask
 
   // one pattern read through the eye: each beat draws both edges once for its three samplers
   task automatic sample_read(int channel, int rank, logic [`FMP_RD_W-1:0] data,
-                             output logic [`FMP_RD_W-1:0] center, output logic [`FMP_RD_W-1:0] early,
-                             output logic [`FMP_RD_W-1:0] late);
-    int lane;
-    int position;
-    int offset;
-    int index;
+                             output logic [`FMP_RD_W-1:0] center,
+                             output logic [`FMP_RD_W-1:0] early, output logic [`FMP_RD_W-1:0] late);
+    int  lane;
+    int  position;
+    int  offset;
+    int  index;
     real middle;
     real left;
     real right;
     for (int y = 0; y < 2; y++) begin
-      lane = lane_of(channel, rank, y);
+      lane   = lane_of(channel, rank, y);
       offset = code_of(lane, 2, `FMP_BYTE_EDGE_OFFSET);
       for (int k = 0; k < 9; k++) begin
         position = code_of(lane, 0, k);
-        middle = true_center(channel, lane * 9 + k);
+        middle   = true_center(channel, lane * 9 + k);
         for (int b = 0; b < `FMP_READ_BEATS; b++) begin
           index = 18 * b + 9 * y + k;
           left = middle - eye_width / 2.0 + edge_sigma * gauss();
@@ -249,7 +249,7 @@ module fmp_tb_phy_dram #(
                                  logic [`FMP_RD_W-1:0] center, logic [`FMP_RD_W-1:0] early,
                                  logic [`FMP_RD_W-1:0] late);
     ret_t entry;
-    int fault;
+    int   fault;
     fault = FAULT_NONE;
     if (drop_next[channel] > 0 || chance(drop_percent)) begin
       if (drop_next[channel] > 0) drop_next[channel]--;
@@ -296,7 +296,8 @@ module fmp_tb_phy_dram #(
   endtask
 
   // dram command decoder
-  task automatic dram_command(int channel, logic [63:0] word, bit wrdata_valid, logic [`FMP_WRDATA_W-1:0] wrdata);
+  task automatic dram_command(int channel, logic [63:0] word, bit wrdata_valid,
+                              logic [`FMP_WRDATA_W-1:0] wrdata);
     int rank;
     int pattern;
     int count;
@@ -361,7 +362,7 @@ module fmp_tb_phy_dram #(
 
   task automatic accuracy_sample();
     real error;
-    int channel;
+    int  channel;
     for (int l = 0; l < NUM_LANES; l++) begin
       if (!accuracy_lanes[l] || !code_known[l][0]) continue;
       channel = l / (2 * NUM_RANKS);
@@ -394,7 +395,7 @@ module fmp_tb_phy_dram #(
     cycle <= cycle + 1;
     if (!rst_n) begin
       s_mon_valid <= '0;
-      s_mon_data <= '0;
+      s_mon_data  <= '0;
     end else begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         s_mon_valid[c] <= m_cmd_valid[c] || ctrl_cmd_valid[c];
@@ -414,10 +415,10 @@ module fmp_tb_phy_dram #(
   always @(posedge clk) begin
     int hits;
     if (!rst_n) begin
-      s_rd_valid <= '0;
+      s_rd_valid  <= '0;
       s_rd_center <= '0;
-      s_rd_early <= '0;
-      s_rd_late <= '0;
+      s_rd_early  <= '0;
+      s_rd_late   <= '0;
       for (int c = 0; c < NUM_CHANNELS; c++) ret_queue[c].delete();
     end else begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin

@@ -27,8 +27,7 @@ class fmp_ref_filter;
 
   function void invalidate_all();
     for (int f = 0; f < 4; f++)
-      for (int c = 0; c < 4; c++)
-        for (int r = 0; r < 2; r++) loaded[f][c][r] = 1'b0;
+    for (int c = 0; c < 4; c++) for (int r = 0; r < 2; r++) loaded[f][c][r] = 1'b0;
   endfunction
 
   // a write DQ byte delay code was set: every set point of that channel and rank reloads
@@ -41,10 +40,10 @@ class fmp_ref_filter;
     longint unsigned remainder;
     longint unsigned quotient;
     remainder = 0;
-    quotient = 0;
+    quotient  = 0;
     for (int i = 31; i >= 0; i--) begin
       remainder = (remainder << 1) | ((k >> i) & 1);
-      quotient = quotient << 1;
+      quotient  = quotient << 1;
       if (remainder >= longint'(count)) begin
         remainder -= longint'(count);
         quotient |= 1;
@@ -120,29 +119,32 @@ module fmp_ref_filter_run;
       $error("missing +VECTORS or +DUMP");
       $finish;
     end
-    in_file = $fopen(vectors, "r");
+    in_file  = $fopen(vectors, "r");
     out_file = $fopen(dump, "w");
     if (in_file == 0 || out_file == 0) begin
       $error("cannot open %s or %s", vectors, dump);
       $finish;
     end
     current = -1;
-    index = 0;
-    model = new();
-    while ($fgets(line, in_file)) begin
+    index   = 0;
+    model   = new();
+    while ($fgets(
+        line, in_file
+    )) begin
       if (line.len() == 0 || line[0] == "#") continue;
-      if ($sscanf(line, "%d %d %d %d %d", sequence_id, scale, coef, hysteresis, count) != 5) continue;
+      if ($sscanf(line, "%d %d %d %d %d", sequence_id, scale, coef, hysteresis, count) != 5)
+        continue;
       if (sequence_id != current) begin
-        model = new();
+        model   = new();
         current = sequence_id;
-        index = 0;
+        index   = 0;
       end
       model.scale = scale;
       model.coef = coef;
       model.hysteresis = hysteresis;
       sent = model.update(0, 0, 0, count, step);
-      $fdisplay(out_file, "%0d %0d %0d %0d %0d %0d %0d %0d", sequence_id, index, count, model.last_delay,
-                model.state[0][0][0], model.reference[0][0][0], step, sent);
+      $fdisplay(out_file, "%0d %0d %0d %0d %0d %0d %0d %0d", sequence_id, index, count,
+                model.last_delay, model.state[0][0][0], model.reference[0][0][0], step, sent);
       index++;
     end
     $fclose(in_file);

@@ -113,14 +113,14 @@ class fmp_ref_rdc;
     for (int y = 0; y < 2; y++) begin
       lane = lane_of(channel, rank, y);
       for (int k = 0; k < 9; k++)
-        for (int b = 0; b < 4; b++) begin
-          index = 18 * b + 9 * y + k;
-          if (center[index] != data[index]) continue;
-          early_wrong = early[index] != data[index];
-          late_wrong = late[index] != data[index];
-          if (early_wrong && !late_wrong) staged[lane][k] += 1;
-          if (late_wrong && !early_wrong) staged[lane][k] -= 1;
-        end
+      for (int b = 0; b < 4; b++) begin
+        index = 18 * b + 9 * y + k;
+        if (center[index] != data[index]) continue;
+        early_wrong = early[index] != data[index];
+        late_wrong  = late[index] != data[index];
+        if (early_wrong && !late_wrong) staged[lane][k] += 1;
+        if (late_wrong && !early_wrong) staged[lane][k] -= 1;
+      end
     end
   endfunction
 
@@ -181,8 +181,7 @@ class fmp_ref_rdc;
   endfunction
 
   function void clear_staged();
-    for (int l = 0; l < 16; l++)
-      for (int k = 0; k < 9; k++) staged[l][k] = 0;
+    for (int l = 0; l < 16; l++) for (int k = 0; k < 9; k++) staged[l][k] = 0;
     staged_reads = 0;
     staged_fault = 1'b0;
   endfunction
@@ -210,17 +209,36 @@ class fmp_ref_rdc;
           applied_total++;
         end else if (code == phy_code[lane][k]) begin
           if (cycle - step_cycle[lane][k] > land_limit)
-            fail($sformatf("cycle %0d lane %0d bit %0d: step %0d predicted at cycle %0d not in the beat",
-                           cycle, lane, k, pending_step[lane][k], step_cycle[lane][k]));
+            fail($sformatf(
+                 "cycle %0d lane %0d bit %0d: step %0d predicted at cycle %0d not in the beat",
+                 cycle,
+                 lane,
+                 k,
+                 pending_step[lane][k],
+                 step_cycle[lane][k]
+                 ));
         end else begin
-          fail($sformatf("cycle %0d lane %0d bit %0d: code %0d, expected %0d or %0d", cycle, lane, k, code,
-                         phy_code[lane][k], expect_code));
+          fail($sformatf(
+               "cycle %0d lane %0d bit %0d: code %0d, expected %0d or %0d",
+               cycle,
+               lane,
+               k,
+               code,
+               phy_code[lane][k],
+               expect_code
+               ));
           phy_code[lane][k] = code;
           pending_step[lane][k] = 0;
         end
       end else if (code != phy_code[lane][k]) begin
-        fail($sformatf("cycle %0d lane %0d bit %0d: code moved %0d to %0d with no predicted step", cycle, lane, k,
-                       phy_code[lane][k], code));
+        fail($sformatf(
+             "cycle %0d lane %0d bit %0d: code moved %0d to %0d with no predicted step",
+             cycle,
+             lane,
+             k,
+             phy_code[lane][k],
+             code
+             ));
         phy_code[lane][k] = code;
       end
     end
@@ -229,8 +247,7 @@ class fmp_ref_rdc;
   function int pending_count();
     int count = 0;
     for (int l = 0; l < num_lanes; l++)
-      for (int k = 0; k < 9; k++)
-        if (pending_step[l][k] != 0) count++;
+    for (int k = 0; k < 9; k++) if (pending_step[l][k] != 0) count++;
     return count;
   endfunction
 
