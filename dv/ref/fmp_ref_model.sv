@@ -56,7 +56,8 @@ package fmp_ref_model_pkg;
     logic [71:0] phy[MAX_LANES][NUM_GROUPS];
     bit phy_known[MAX_LANES][NUM_GROUPS];
 
-    // the open window
+    // the open window; after an acknowledge that fell early only the lane in progress may finish
+    bit ack_lost;
     bit window_is_open;
     longint window_open_cycle;
     int window_budget;
@@ -263,6 +264,7 @@ package fmp_ref_model_pkg;
     function void window_open(longint cycle, int kind, int budget);
       window_is_open = 1'b1;
       window_open_cycle = cycle;
+      ack_lost = 1'b0;
       if (kind != WIN_INIT)
         for (int l = 0; l < num_lanes; l++)
           for (int g = 0; g < NUM_GROUPS; g++)
@@ -312,7 +314,7 @@ package fmp_ref_model_pkg;
             fail($sformatf("initialization ended at cycle %0d with lane %0d not streamed", cycle, l));
         return;
       end
-      if (window_budget <= 0 || window_kind == WIN_MEASURE) return;
+      if (window_budget <= 0 || window_kind == WIN_MEASURE || ack_lost) return;
 
       // lanes of the batch may stay behind only when the budget ran out
       for (int l = 0; l < num_lanes; l++)
@@ -372,6 +374,10 @@ package fmp_ref_model_pkg;
       end
 
       // a new lane: ascending within a batch, eligible, and with budget for the whole lane
+      if (lane_in_progress < 0 && ack_lost) begin
+        fail($sformatf("lane %0d started at cycle %0d after the acknowledge fell", lane, cycle));
+        return;
+      end
       if (lane_in_progress < 0) begin
         lane_cutoff = window_kind == WIN_INIT ? cycle : window_open_cycle;
         if (window_kind != WIN_INIT && lane <= last_lane_sent)

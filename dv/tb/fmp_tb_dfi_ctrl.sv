@@ -45,6 +45,7 @@ module fmp_tb_dfi_ctrl #(
   int phymstr_resp = 256;
   int phymstr_delay_min = 1;
   int phymstr_fixed_delay = 1;
+  int phyupd_ack_hold = 0;
   bit collide_ctrlupd = 1'b0;
   bit collide_lp = 1'b0;
   int ctrlupd_min = 8;
@@ -81,6 +82,8 @@ module fmp_tb_dfi_ctrl #(
 
   // request sequencing state
   int phyupd_wait;
+  int phyupd_held;
+  bit phyupd_dropped;
   int phyupd_delay;
   bit phyupd_seen;
   int phymstr_wait;
@@ -114,11 +117,15 @@ module fmp_tb_dfi_ctrl #(
       phyupd_seen <= 1'b0;
       phyupd_wait <= 0;
       phyupd_delay <= 0;
+      phyupd_held <= 0;
+      phyupd_dropped <= 1'b0;
     end else if (!dfi_phyupd_req) begin
-      if (phyupd_seen && !phyupd_ack_reg) phyupd_withdrawn <= phyupd_withdrawn + 1;
+      if (phyupd_seen && !phyupd_ack_reg && !phyupd_dropped) phyupd_withdrawn <= phyupd_withdrawn + 1;
       phyupd_ack_reg <= 1'b0;
       phyupd_seen <= 1'b0;
       phyupd_wait <= 0;
+      phyupd_held <= 0;
+      phyupd_dropped <= 1'b0;
     end else if (!phyupd_seen) begin
       delay = pick_delay(phyupd_mode, phyupd_fixed_delay, phyupd_delay_min, phyupd_resp);
       phyupd_seen <= 1'b1;
@@ -129,6 +136,16 @@ module fmp_tb_dfi_ctrl #(
         phyupd_ack_reg <= 1'b1;
         phyupd_acks <= phyupd_acks + 1;
       end
+    end else if (phyupd_ack_reg) begin
+      // protocol violation on request: the acknowledge falls while the request is still high
+      phyupd_held <= phyupd_held + 1;
+      if (phyupd_ack_hold > 0 && phyupd_held + 1 >= phyupd_ack_hold) begin
+        phyupd_ack_reg <= 1'b0;
+        phyupd_dropped <= 1'b1;
+        protocol_events <= protocol_events + 1;
+      end
+    end else if (phyupd_dropped) begin
+      phyupd_held <= phyupd_held;
     end else if (!phyupd_ack_reg) begin
       phyupd_wait <= phyupd_wait + 1;
       if (phyupd_mode != MODE_NEVER && phyupd_wait + 1 >= phyupd_delay) begin

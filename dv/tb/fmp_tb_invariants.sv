@@ -129,7 +129,8 @@ module fmp_tb_invariants #(
   wire ctrlupd_live = dfi_ctrlupd_req && dfi_ctrlupd_ack;
   wire lp_live = dfi_lp_ctrl_ack || dfi_lp_data_ack;
   wire freq_live = !dfi_init_complete && init_was_complete;
-  wire owned = (dfi_phyupd_req && dfi_phyupd_ack) || (dfi_phymstr_req && dfi_phymstr_ack) || ctrlupd_live ||
+  // a window whose acknowledge fell early finishes its lane while the request is still high
+  wire owned = (dfi_phyupd_req && (dfi_phyupd_ack || phyupd_opened)) || (dfi_phymstr_req && dfi_phymstr_ack) || ctrlupd_live ||
                lp_live || !dfi_init_complete;
 
   // code changes only in an owned window, initialization or low-power residency

@@ -510,7 +510,7 @@ module tb_top;
     if (!dfi_init_complete) begin
       window_kind_now = WIN_INIT;
       window_budget_now = 0;
-    end else if (dfi_phyupd_req && dfi_phyupd_ack) begin
+    end else if (dfi_phyupd_req && (dfi_phyupd_ack || phyupd_open)) begin
       window_kind_now = dfi_phyupd_type == cfg_code_type[1:0] ? WIN_PHYUPD : WIN_MEASURE;
       window_budget_now = cfg_type_window[dfi_phyupd_type];
     end else if (dfi_phymstr_req && dfi_phymstr_ack) begin
@@ -550,6 +550,7 @@ module tb_top;
   logic [1:0] phyupd_open_type;
   longint phymstr_ack_cycle;
   bit phymstr_open;
+  longint ack_lost_cycle;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -560,6 +561,10 @@ module tb_top;
         phyupd_open <= 1'b1;
         phyupd_ack_cycle = cyc;
         phyupd_open_type = dfi_phyupd_type;
+      end
+      if (dfi_phyupd_req && !dfi_phyupd_ack && phyupd_open && !upd_ref.ack_lost) begin
+        upd_ref.ack_lost = 1'b1;
+        ack_lost_cycle = cyc;
       end
       if (!dfi_phyupd_req && phyupd_open) begin
         phyupd_open <= 1'b0;

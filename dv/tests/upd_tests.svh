@@ -564,6 +564,37 @@
     ctrl.collide_ctrlupd = 1'b0;
     ctrl.collide_lp = 1'b0;
     ctrl.phyupd_mode = CTRL_RANDOM;
+
+    upd_finish(8192);
+  endtask
+
+  // acknowledge dropped while the request is high, at every point of the window
+  task automatic test_ack_drop();
+    set_watchdog(600000);
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    upd_boot();
+    upd_config(128, 256, 4096, 32, 64);
+    wait_served(8192, "boot");
+    // acknowledge dropped while the request is high: flagged, lane finished, request down within four cycles
+    apb_write(`FMP_REG_ERR_STATUS, 32'hffffffff);
+    for (int hold = 1; hold <= 12; hold++) begin
+      longint fell;
+      ctrl.phyupd_mode = CTRL_RANDOM;
+      ctrl.phyupd_ack_hold = hold;
+      dirty_all_lanes();
+      wait_phyupd_window(8192);
+      while (dfi_phyupd_ack) @(posedge clk);
+      fell = cyc;
+      while (dfi_phyupd_req) begin
+        @(posedge clk);
+        if (cyc - fell > 4 + 3) test_fail($sformatf("request high %0d cycles after the acknowledge fell", cyc - fell));
+      end
+      ctrl.phyupd_ack_hold = 0;
+      check_errors(`FMP_ERR_STATUS_PROTOCOL_MASK, `FMP_ERR_STATUS_PROTOCOL_MASK, "acknowledge fell early");
+      apb_write(`FMP_REG_ERR_STATUS, 32'hffffffff);
+      wait_served(8192, "served after an acknowledge fell early");
+    end
+
     upd_finish(8192);
   endtask
 
@@ -581,6 +612,7 @@
       "case1_short_window": test_case1_short_window();
       "upd_reset_mid_traffic": test_reset_mid_traffic();
       "upd_ctrl_protocol": test_ctrl_protocol();
+      "upd_ack_drop": test_ack_drop();
       default: found = 1'b0;
     endcase
   endtask
