@@ -93,7 +93,8 @@ module fmp_upd_arbiter #(
   localparam [SETTLE_W-1:0] BATCH_SETTLE = 3'd7;
   localparam LANE_COST = 3 + `FMP_APPLY_DRAIN;
 
-  localparam LIMIT_W = `FMP_TIMER_W + 2;
+  // two timer values and a constant, signed
+  localparam LIMIT_W = `FMP_TIMER_W + 3;
   localparam [LIMIT_W-1:0] LIMIT_FIXED = 2 * `FMP_RELEASE_MARGIN + AGE_PIPE_LAG;
   localparam [`FMP_BUDGET_W:0] BUDGET_TAKE = `FMP_RELEASE_MARGIN + BUDGET_LAG;
   localparam [`FMP_AGE_W-1:0] AGE_ZERO = {`FMP_AGE_W{1'b0}};
@@ -197,7 +198,7 @@ module fmp_upd_arbiter #(
       limit_reg <= AGE_ZERO;
       limit_neg_reg <= 1'b1;
     end else begin
-      limit_sum_reg <= {2'b00, cfg_tphyupd_resp} + {2'b00, meas_window} + LIMIT_FIXED;
+      limit_sum_reg <= {3'b000, cfg_tphyupd_resp} + {3'b000, meas_window} + LIMIT_FIXED;
       limit_reg <= limit_diff[`FMP_AGE_W-1:0];
       limit_neg_reg <= limit_diff[LIMIT_W-1];
     end

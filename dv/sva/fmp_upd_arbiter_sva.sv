@@ -122,13 +122,13 @@ module fmp_upd_arbiter_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) safe_point |-> owner_none && !upd_busy && !mstr_busy);
 
   // measurement phyupd only below its limit
-  reg [`FMP_AGE_W+4:0] limit;
+  reg [`FMP_AGE_W+5:0] limit;
   reg [`FMP_AGE_W-1:0] oldest_dirty;
   reg any_dirty;
   integer lane;
 
   always @(*) begin
-    limit = {5'b0, cfg_age_hard} - cfg_tphyupd_resp
+    limit = {6'b0, cfg_age_hard} - cfg_tphyupd_resp
         - cfg_tphyupd_window[cfg_phyupd_meas_type*`FMP_TIMER_W+:`FMP_TIMER_W] - 2 * `FMP_RELEASE_MARGIN;
     oldest_dirty = 0;
     any_dirty = 1'b0;
@@ -144,7 +144,7 @@ module fmp_upd_arbiter_sva #(
 
   a_meas_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      upd_start && upd_meas_now && any_dirty |-> !limit[`FMP_AGE_W+4] && oldest_dirty < limit);
+      upd_start && upd_meas_now && any_dirty |-> !limit[`FMP_AGE_W+5] && oldest_dirty < limit);
 
   // a lane at AGE_HARD gets a request while the engine is ready
   reg [7:0] hard_wait;
