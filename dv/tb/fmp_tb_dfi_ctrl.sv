@@ -56,6 +56,7 @@ module fmp_tb_dfi_ctrl #(
   int init_complete_wait = 1024;
   int refresh_interval = 0;
   logic [`FMP_CMD_W-1:0] refresh_cmd = enc_refresh();
+  logic [`FMP_CMD_W-1:0] refresh_mask = ENC_REFRESH_MASK;
   bit background_ctrlupd = 1'b0;
   bit background_lp = 1'b0;
   int background_gap_min = 200;

@@ -582,6 +582,18 @@ module tb_top;
     end
   end
 
+  // refreshes seen by the block's command monitor, by the mask and match the tests program
+  logic [`FMP_CMD_W-1:0] refresh_match_word = '0;
+  logic [`FMP_CMD_W-1:0] refresh_mask_word = '0;
+  longint last_refresh_cycle = -1000000;
+
+  always @(posedge clk) begin
+    for (int c = 0; c < NC; c++)
+      if (rst_n && s_mon_valid[c] && refresh_mask_word != 0 &&
+          (s_mon_data[c*`FMP_CMD_W +: `FMP_CMD_W] & refresh_mask_word) == (refresh_match_word & refresh_mask_word))
+        last_refresh_cycle = cyc;
+  end
+
   // code-bus monitor and scoreboard
   bit trace = 1'b0;
   initial trace = $test$plusargs("UPD_TRACE");

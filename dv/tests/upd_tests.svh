@@ -4,6 +4,7 @@
 
   bit traffic_stop;
   int traffic_writes;
+  logic [31:0] ctrl_shadow;
 
   function automatic logic [71:0] random_word();
     logic [95:0] word;
@@ -70,6 +71,7 @@
     word[`FMP_CTRL_INIT_DONE_LSB] = 1'b1;
     word[`FMP_CTRL_RDC_EN_LSB] = 1'b0;
     word[`FMP_CTRL_OSC_EN_LSB] = 1'b0;
+    ctrl_shadow = word;
     apb_write(`FMP_REG_CTRL, word);
     count = 0;
     while (!dfi_init_complete) begin
@@ -221,6 +223,82 @@
       test_fail($sformatf("no window carried all %0d lanes (largest batch %0d)", NL, upd_ref.max_lanes_per_window));
     upd_finish(8192);
   endtask
+
+  // refresh-aligned requests: none before AGE_SOFT, and from AGE_SOFT within four cycles of a refresh
+  task automatic test_refresh_aligned();
+    int age_soft = 600;
+    int age_hard = 3000;
+    longint written;
+    longint raised;
+    longint first_due_refresh;
+    int aligned = 0;
+    set_watchdog(600000);
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    upd_boot();
+    upd_config(age_soft, age_hard, 4096, 64, 64);
+    wait_served(8192, "boot");
+    refresh_match_word = ctrl.refresh_cmd;
+    refresh_mask_word = ctrl.refresh_mask;
+    apb_write(`FMP_REG_REFRESH_MATCH, refresh_match_word[31:0]);
+    apb_write(`FMP_REG_REFRESH_MATCH + 4, refresh_match_word[63:32]);
+    apb_write(`FMP_REG_REFRESH_MASK, refresh_mask_word[31:0]);
+    apb_write(`FMP_REG_REFRESH_MASK + 4, refresh_mask_word[63:32]);
+    for (int round = 0; round < 16; round++) begin
+      ctrl.refresh_interval = 150 + 37 * round;
+      wait_phyupd_idle(4096);
+      wait_cycles(int'($urandom_range(300, 0)));
+      code_write(upd_ref.current_fsp, random_lane(), int'($urandom_range(2, 0)), random_word());
+      written = apb_done_cycle;
+      first_due_refresh = -1;
+      while (!dfi_phyupd_req) begin
+        @(posedge clk);
+        if (first_due_refresh < 0 && last_refresh_cycle > written + age_soft + upd_ref.land_slack)
+          first_due_refresh = last_refresh_cycle;
+        if (cyc - written > age_hard + 100) test_fail("no phyupd by AGE_HARD");
+      end
+      raised = cyc;
+      if (raised - written < age_soft)
+        test_fail($sformatf("phyupd raised at age %0d, below AGE_SOFT %0d", raised - written, age_soft));
+      if (raised - written < age_hard) begin
+        if (raised - last_refresh_cycle > 5)
+          test_fail($sformatf("phyupd raised at age %0d, %0d cycles after the last refresh", raised - written,
+                              raised - last_refresh_cycle));
+        aligned++;
+      end
+      if (first_due_refresh >= 0 && raised > first_due_refresh + 5)
+        test_fail($sformatf("refresh at cycle %0d past AGE_SOFT raised no phyupd (raised at %0d)", first_due_refresh,
+                            raised));
+      wait_served(8192, "refresh-aligned window");
+    end
+    $display("refresh-aligned requests %0d of 16", aligned);
+    if (aligned == 0) test_fail("no request was refresh-aligned");
+
+    // alignment off: only AGE_HARD raises the request
+    apb_write(`FMP_REG_CTRL, ctrl_value_with(`FMP_CTRL_REFRESH_ALIGN_EN_LSB, 1'b0));
+    for (int round = 0; round < 3; round++) begin
+      wait_phyupd_idle(4096);
+      code_write(upd_ref.current_fsp, random_lane(), 0, random_word());
+      written = apb_done_cycle;
+      while (!dfi_phyupd_req) @(posedge clk);
+      if (cyc - written < age_hard - upd_ref.land_slack)
+        test_fail($sformatf("phyupd raised at age %0d with refresh alignment off", cyc - written));
+      wait_served(8192, "window at AGE_HARD");
+    end
+    ctrl.refresh_interval = 0;
+    upd_finish(8192);
+  endtask
+
+  task automatic read_ctrl(output [31:0] value);
+    apb_read(`FMP_REG_CTRL, value);
+  endtask
+
+  function automatic logic [31:0] ctrl_value_with(int bit_index, bit value);
+    logic [31:0] word;
+    word = ctrl_shadow;
+    word[bit_index] = value;
+    ctrl_shadow = word;
+    return word;
+  endfunction
 
   // a controller that does not answer, then answers again
   task automatic test_no_ack();
@@ -613,6 +691,7 @@
       "upd_reset_mid_traffic": test_reset_mid_traffic();
       "upd_ctrl_protocol": test_ctrl_protocol();
       "upd_ack_drop": test_ack_drop();
+      "upd_refresh_aligned": test_refresh_aligned();
       default: found = 1'b0;
     endcase
   endtask
