@@ -157,6 +157,8 @@
     if (reg_latency + 2 < upd_ref.worst_latency_low || reg_latency > upd_ref.worst_latency_high + 2)
       test_fail($sformatf("WORST_LATENCY %0d outside %0d to %0d seen at the ports", reg_latency,
                           upd_ref.worst_latency_low, upd_ref.worst_latency_high));
+    apb_write(`FMP_REG_WORST_LATENCY, `FMP_WORST_LATENCY_CLEAR_MASK);
+    expect_reg(`FMP_REG_WORST_LATENCY, `FMP_WORST_LATENCY_CYCLES_MASK, 0, "WORST_LATENCY cleared");
   endtask
 
   task automatic check_errors(input [31:0] mask, input [31:0] expected, input string what);
@@ -339,11 +341,57 @@
     if (ctrl.phymstr_acks == 0) test_fail("phymstr window never opened");
     check_errors(`FMP_ERR_STATUS_LATENCY_MASK, `FMP_ERR_STATUS_LATENCY_MASK, "latency error at AGE_MAX");
 
+    // escalation off: the latency error and its interrupt, no phymstr
+    wait_served(cfg_age_max + 4000, "before escalation off");
+    apb_write(`FMP_REG_ERR_STATUS, 32'hffffffff);
+    apb_write(`FMP_REG_CTRL, ctrl_value_with(`FMP_CTRL_PHYMSTR_ESC_EN_LSB, 1'b0));
+    apb_write(`FMP_REG_ERR_IRQ_EN, `FMP_ERR_STATUS_LATENCY_MASK);
+    withdrawn = ctrl.phymstr_requests;
+    code_write(upd_ref.current_fsp, 0, 1, random_word());
+    wait_cycles(cfg_age_max + 1000);
+    if (ctrl.phymstr_requests != withdrawn) test_fail("phymstr raised with escalation disabled");
+    check_errors(`FMP_ERR_STATUS_LATENCY_MASK, `FMP_ERR_STATUS_LATENCY_MASK, "latency error without escalation");
+    if (!irq) test_fail("irq low with LATENCY set and enabled");
+    apb_write(`FMP_REG_CTRL, ctrl_value_with(`FMP_CTRL_PHYMSTR_ESC_EN_LSB, 1'b1));
+    apb_write(`FMP_REG_ERR_IRQ_EN, 0);
+
     // both answered
     ctrl.phyupd_mode = CTRL_RANDOM;
     inv.escalation_check = 1'b1;
     traffic(40, 200);
     upd_finish(cfg_age_max + 2000);
+  endtask
+
+  // the interrupt follows the timeout flag of a withdrawal by one cycle and falls when it is cleared
+  task automatic test_irq_timing();
+    set_watchdog(200000);
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    upd_boot();
+    upd_config(128, 256, 4096, 64, 64);
+    wait_served(8192, "boot");
+    ctrl.phyupd_mode = CTRL_NEVER;
+    apb_write(`FMP_REG_ERR_STATUS, 32'hffffffff);
+    apb_write(`FMP_REG_ERR_IRQ_EN, `FMP_ERR_STATUS_PHYUPD_TIMEOUT_MASK);
+    if (irq) test_fail("irq high with every error clear");
+    code_write(upd_ref.current_fsp, 0, 0, random_word());
+    while (!dfi_phyupd_req) @(posedge clk);
+    while (dfi_phyupd_req) @(posedge clk);
+    if (irq) test_fail("irq high in the withdrawal cycle, before the flag is set");
+    @(posedge clk);
+    if (!irq) begin
+      int late = 1;
+      while (!irq && late < 64) begin
+        @(posedge clk);
+        late++;
+      end
+      test_fail($sformatf("irq rose %0d cycles after the withdrawal cycle that sets PHYUPD_TIMEOUT, not 1", late));
+    end
+    apb_write(`FMP_REG_ERR_STATUS, `FMP_ERR_STATUS_PHYUPD_TIMEOUT_MASK);
+    @(posedge clk);
+    if (irq && !dfi_phyupd_req) test_fail("irq still high after PHYUPD_TIMEOUT was cleared");
+    apb_write(`FMP_REG_ERR_IRQ_EN, 0);
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    upd_finish(8192);
   endtask
 
   // apb code write completing at every offset of an apply stream; the acknowledge comes a fixed
@@ -692,6 +740,7 @@
       "upd_ctrl_protocol": test_ctrl_protocol();
       "upd_ack_drop": test_ack_drop();
       "upd_refresh_aligned": test_refresh_aligned();
+      "upd_irq_timing": test_irq_timing();
       default: found = 1'b0;
     endcase
   endtask
