@@ -62,11 +62,14 @@
   endtask
 
   // fill every word of the current set point, then leave initialization
-  task automatic upd_boot();
+  task automatic upd_boot(bit all_words = 1'b1);
     logic [31:0] word;
     int count;
+    expect_reg(`FMP_REG_STATUS, `FMP_STATUS_OWNER_MASK, `FMP_OWNER_FREQ, "owner FREQ in initialization");
     for (int lane = 0; lane < NL; lane++)
-      for (int group = 0; group < 3; group++) code_write(upd_ref.current_fsp, lane, group, random_word());
+      for (int group = 0; group < 3; group++)
+        if (all_words || $urandom_range(1, 0)) code_write(upd_ref.current_fsp, lane, group, random_word());
+    wait_served(8192, "initialization stream");
     apb_read(`FMP_REG_CTRL, word);
     word[`FMP_CTRL_INIT_DONE_LSB] = 1'b1;
     word[`FMP_CTRL_RDC_EN_LSB] = 1'b0;
@@ -76,8 +79,9 @@
     count = 0;
     while (!dfi_init_complete) begin
       @(posedge clk);
-      if (++count > 4096) test_fail("dfi_init_complete did not rise after INIT_DONE");
+      if (++count > 16) test_fail($sformatf("dfi_init_complete not up %0d cycles after INIT_DONE", count));
     end
+    expect_reg(`FMP_REG_STATUS, `FMP_STATUS_OWNER_MASK, `FMP_OWNER_NONE, "owner NONE after initialization");
   endtask
 
   // end of test: everything delivered, both copies and the PHY agree with the reference
@@ -360,6 +364,20 @@
     inv.escalation_check = 1'b1;
     traffic(40, 200);
     upd_finish(cfg_age_max + 2000);
+  endtask
+
+  // words left invalid are skipped by every stream
+  task automatic test_partial_valid();
+    set_watchdog(400000);
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    upd_boot(1'b0);
+    upd_config(128, 512, 4096, 64, 64);
+    wait_served(8192, "boot");
+    for (int round = 0; round < 40; round++) begin
+      code_write(upd_ref.current_fsp, random_lane(), int'($urandom_range(2, 0)), random_word());
+      wait_cycles(int'($urandom_range(600, 0)));
+    end
+    upd_finish(8192);
   endtask
 
   // the interrupt follows the timeout flag of a withdrawal by one cycle and falls when it is cleared
@@ -741,6 +759,7 @@
       "upd_ack_drop": test_ack_drop();
       "upd_refresh_aligned": test_refresh_aligned();
       "upd_irq_timing": test_irq_timing();
+      "upd_partial_valid": test_partial_valid();
       default: found = 1'b0;
     endcase
   endtask
