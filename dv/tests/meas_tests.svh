@@ -353,6 +353,14 @@
   // end-of-test checks shared by every test
   task automatic meas_finish(logic [31:0] allowed_errors);
     logic [31:0] status;
+
+    // stop tracking and let the last sequence and window end
+    if (rdc_ref.armed) begin
+      apb_write(`FMP_REG_CTRL, meas_ctrl_value(1'b1, 1'b0, 1'b0));
+      meas_wait_reg(`FMP_REG_STATUS, `FMP_STATUS_INJ_BUSY_MASK, 32'h0, 20000, "injector idle");
+      for (int i = 0; i < 20000 && (dfi_phyupd_req || dfi_phymstr_req); i++) @(posedge clk);
+      wait_cycles(16);
+    end
     if (rdc_ref.errors > 0) test_fail(rdc_ref.first_error);
     if (phy.unknown_commands > 0) test_fail($sformatf("%0d commands the DRAM could not decode", phy.unknown_commands));
     if (phy.command_collisions > 0) test_fail("injected and controller commands in the same cycle");
