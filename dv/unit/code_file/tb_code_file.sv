@@ -433,7 +433,7 @@ module tb_code_file;
       inflight_model &= ~served_expected;
       served_expected = '0;
 
-      // batch snapshot: nothing lands from batch_start on
+      // batch snapshot, after a landing taken in this cycle
       if (batch_start) begin
         if (batch_active) fail("batch_start while a batch is active");
         batch_active = 1'b1;
@@ -999,7 +999,7 @@ module tb_code_file;
     end
     check_state("random traffic");
 
-    // a new current set point starts clean
+    // a set point switch sends the whole record of the new set point
     for (int l = 0; l < NumLanes; l++) apb_write(int'(cur_fsp), l, 2, random_word());
     check_state("before set point change");
     cur_fsp = `FMP_FSP_W'((int'(cur_fsp) + 1) % NumFsp);
