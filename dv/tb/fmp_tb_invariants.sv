@@ -6,6 +6,9 @@ module fmp_tb_invariants #(
   input wire clk,
   input wire rst_n,
 
+  input wire s_apb_psel,
+  input wire s_apb_penable,
+  input wire s_apb_pwrite,
   input wire s_apb_pready,
   input wire s_apb_pslverr,
   input wire [31:0] s_apb_prdata,
@@ -63,6 +66,8 @@ module fmp_tb_invariants #(
   bit phyupd_opened;
   bit phymstr_opened;
   logic phyupd_req_prev;
+  logic controller_req_prev;
+  logic [3:0] controller_reqs_prev;
   logic phymstr_req_prev;
 
   always @(posedge clk) begin
@@ -121,6 +126,8 @@ module fmp_tb_invariants #(
     oldest_age_prev <= oldest_age;
     phyupd_req_prev <= rst_n && dfi_phyupd_req;
     phymstr_req_prev <= rst_n && dfi_phymstr_req;
+    controller_req_prev <= dfi_ctrlupd_req || dfi_lp_ctrl_req || dfi_lp_data_req || dfi_init_start;
+    controller_reqs_prev <= {dfi_ctrlupd_req, dfi_lp_ctrl_req, dfi_lp_data_req, dfi_init_start};
   end
 
   wire in_reset = !rst_n && reset_low >= reset_entry;
@@ -160,6 +167,26 @@ module fmp_tb_invariants #(
   a_phymstr_retry_gap: assert property (@(posedge clk) disable iff (!rst_n)
     dfi_phymstr_req && !phymstr_req_prev && phymstr_withdrawn |-> phymstr_gap >= retry_gap)
     else $error("phymstr raised %0d cycles after a withdrawal", phymstr_gap);
+
+  // a PHY request rises only when no controller request was high
+  a_phyupd_raise: assert property (@(posedge clk) disable iff (!rst_n)
+    dfi_phyupd_req && !phyupd_req_prev |-> !controller_req_prev)
+    else $error("dfi_phyupd_req raised while a controller request was high (ctrlupd, lp_ctrl, lp_data, init_start %b)",
+                controller_reqs_prev);
+
+  a_phymstr_raise: assert property (@(posedge clk) disable iff (!rst_n)
+    dfi_phymstr_req && !phymstr_req_prev |-> !controller_req_prev)
+    else $error("dfi_phymstr_req raised while a controller request was high (ctrlupd, lp_ctrl, lp_data, init_start %b)",
+                controller_reqs_prev);
+
+  a_phyupd_type_zero: assert property (@(posedge clk) disable iff (!rst_n)
+    !dfi_phyupd_req |-> dfi_phyupd_type == '0)
+    else $error("dfi_phyupd_type not zero without a request");
+
+  // read data only in the completing cycle of an accepted read
+  a_prdata_zero: assert property (@(posedge clk) disable iff (!rst_n)
+    !(s_apb_psel && s_apb_penable && s_apb_pready && !s_apb_pwrite && !s_apb_pslverr) |-> s_apb_prdata == '0)
+    else $error("prdata 0x%08h outside the completing cycle of an accepted read", s_apb_prdata);
 
   // window lengths, acknowledge to request low
   a_phyupd_window: assert property (@(posedge clk) disable iff (!rst_n)

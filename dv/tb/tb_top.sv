@@ -172,6 +172,9 @@ module tb_top;
   ) inv (
     .clk(clk),
     .rst_n(rst_n),
+    .s_apb_psel(apb_psel),
+    .s_apb_penable(apb_penable),
+    .s_apb_pwrite(apb_pwrite),
     .s_apb_pready(s_apb_pready),
     .s_apb_pslverr(s_apb_pslverr),
     .s_apb_prdata(s_apb_prdata),
@@ -599,9 +602,14 @@ module tb_top;
   initial trace = $test$plusargs("UPD_TRACE");
 
   logic [3:0] trace_prev;
+  logic [3:0] trace_controller_prev;
 
   always @(posedge clk) begin
     trace_prev <= {dfi_phyupd_req, dfi_phyupd_ack, dfi_phymstr_req, dfi_phymstr_ack};
+    trace_controller_prev <= {dfi_ctrlupd_req, dfi_lp_ctrl_req, dfi_lp_data_req, dfi_init_start};
+    if (trace && rst_n && {dfi_ctrlupd_req, dfi_lp_ctrl_req, dfi_lp_data_req, dfi_init_start} != trace_controller_prev)
+      $display("%0d controller requests ctrlupd %b lp_ctrl %b lp_data %b init_start %b", cyc, dfi_ctrlupd_req,
+               dfi_lp_ctrl_req, dfi_lp_data_req, dfi_init_start);
     if (trace && rst_n) begin
       if (m_code_valid)
         $display("%0d beat ch %0d rank %0d byte %0d group %0d data %h", cyc, m_code_channel, m_code_rank, m_code_byte,
