@@ -622,6 +622,15 @@
     join
     if (word !== `FMP_ID_RESET) test_fail($sformatf("%s: ID reads 0x%08h after reset", where, word));
     expect_reg(`FMP_REG_LANE_STATE, 32'hffffffff, 0, "lanes clean after reset");
+    expect_reg(`FMP_REG_STATUS, `FMP_STATUS_OWNER_MASK | `FMP_STATUS_FSP_VALID_MASK, `FMP_OWNER_FREQ,
+               "owner FREQ and no valid record after reset");
+    expect_reg(`FMP_REG_ERR_STATUS, 32'hffffffff, 0, "no error after reset");
+    expect_reg(`FMP_REG_WORST_LATENCY, 32'hffffffff, 0, "no latency record after reset");
+    expect_reg(`FMP_REG_T_PHYUPD_RESP, 32'hffffffff, `FMP_T_PHYUPD_RESP_RESET, "T_PHYUPD_RESP reset value");
+    expect_reg(`FMP_REG_AGE_HARD, 32'hffffffff, `FMP_AGE_HARD_RESET, "AGE_HARD reset value");
+    expect_reg(`FMP_REG_T_PHYUPD_TYPE, 32'hffffffff, `FMP_T_PHYUPD_TYPE_RESET_0, "T_PHYUPD_TYPE0 reset value");
+    expect_reg(`FMP_REG_REFRESH_MASK, 32'hffffffff, 0, "REFRESH_MASK reset value");
+    if (dfi_init_complete) test_fail($sformatf("%s: dfi_init_complete high after reset", where));
     wait_cycles(200);
     if (upd_ref.beats != beats_before) test_fail($sformatf("%s: code-bus beats after reset", where));
     if (dfi_ctrlupd_ack) test_fail($sformatf("%s: ctrlupd acknowledged with nothing pending", where));
