@@ -265,7 +265,7 @@ module fmp_phyupd (
   assign proto_err = proto_err_reg;
 
   assign dfi_phyupd_req = upd_req_reg;
-  assign dfi_phyupd_type = type_reg;
+  assign dfi_phyupd_type = upd_req_reg ? type_reg : {`FMP_PHYUPD_TYPE_W{1'b0}};
   assign dfi_phymstr_req = mstr_req_reg;
 
 endmodule

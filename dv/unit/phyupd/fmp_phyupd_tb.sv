@@ -144,7 +144,7 @@ module fmp_phyupd_tb;
   task automatic check_idle();
     check("dfi_phyupd_req", dfi_phyupd_req, 0);
     check("dfi_phymstr_req", dfi_phymstr_req, 0);
-    check("dfi_phyupd_type", dfi_phyupd_type, model_type);
+    check("dfi_phyupd_type", dfi_phyupd_type, 0);
     check("upd_busy", upd_busy, 0);
     check("mstr_busy", mstr_busy, 0);
     check("win_open", win_open, 0);
@@ -326,9 +326,9 @@ module fmp_phyupd_tb;
           || (t.other_at != 0 && n == t.other_at + 1) || (step == 0 && proto_due == cycle);
       check("proto_err", proto_err, proto_expected);
       if (t.kind == KindUpd && step >= 1) begin
-        check("dfi_phyupd_type", dfi_phyupd_type, TimerW'(t.typ));
+        check("dfi_phyupd_type", dfi_phyupd_type, dfi_phyupd_req ? TimerW'(t.typ) : 0);
       end else begin
-        check("dfi_phyupd_type", dfi_phyupd_type, type_before);
+        check("dfi_phyupd_type", dfi_phyupd_type, dfi_phyupd_req ? type_before : 0);
       end
 
       if (n >= idle_at) break;
@@ -515,8 +515,7 @@ module fmp_phyupd_tb;
       win_release = (step >= release_step) && ((kind == KindUpd) ? upd_busy : mstr_busy);
       check("dfi_phyupd_req", dfi_phyupd_req, 0);
       check("dfi_phymstr_req", dfi_phymstr_req, 0);
-      check("dfi_phyupd_type", dfi_phyupd_type,
-            (kind == KindUpd && step >= 1) ? new_type : type_before);
+      check("dfi_phyupd_type", dfi_phyupd_type, 0);
       check("win_open", win_open, 0);
       check("upd_timeout", upd_timeout, 0);
       check("mstr_timeout", mstr_timeout, 0);
