@@ -669,7 +669,11 @@ module tb_top;
     repeat (8) @(posedge clk);
     rst_n <= 1'b1;
     reset_active = 1'b0;
-    @(posedge clk);
+
+    // tests start once the synchronized reset has surely ended, except the one that accesses the
+    // block in the first cycle after the power-up reset
+    if (test_name != "upd_powerup_access") repeat (4) @(posedge clk);
+    else if ($value$plusargs("POWERUP_DELAY=%d", seed_value)) repeat (seed_value) @(posedge clk);
     found = 1'b0;
     run_upd_test(test_name, found);
     if (!found) run_meas_test(test_name, found);

@@ -366,6 +366,21 @@
     upd_finish(cfg_age_max + 2000);
   endtask
 
+  // an access and a controller request in the first cycle after the power-up reset
+  task automatic test_powerup_access();
+    logic [31:0] word;
+    set_watchdog(100000);
+    fork
+      ctrl.ctrlupd(8);
+      apb_read(`FMP_REG_ID, word);
+    join
+    if (word !== `FMP_ID_RESET) test_fail($sformatf("ID reads 0x%08h in the first access after power-up", word));
+    if (dfi_ctrlupd_ack) test_fail("ctrlupd acknowledged with nothing pending");
+    upd_boot();
+    traffic(20, 200);
+    upd_finish(8192);
+  endtask
+
   // words left invalid are skipped by every stream
   task automatic test_partial_valid();
     set_watchdog(400000);
@@ -769,6 +784,7 @@
       "upd_refresh_aligned": test_refresh_aligned();
       "upd_irq_timing": test_irq_timing();
       "upd_partial_valid": test_partial_valid();
+      "upd_powerup_access": test_powerup_access();
       default: found = 1'b0;
     endcase
   endtask
