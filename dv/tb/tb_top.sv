@@ -501,10 +501,8 @@ module tb_top;
   int window_kind_now;
   int window_budget_now;
   longint window_start;
-  int window_cycles;
   int phyupd_window_max[4];
   int phymstr_window_max;
-  int windows_needed_total;
   int window_count[6];
 
   always_comb begin
@@ -542,7 +540,6 @@ module tb_top;
       end
       if (window_kind_now < 0 && window_prev) begin
         upd_ref.window_close(cyc, needed, sent);
-        window_cycles = int'(cyc - window_start);
       end
     end
   end
@@ -553,7 +550,6 @@ module tb_top;
   logic [1:0] phyupd_open_type;
   longint phymstr_ack_cycle;
   bit phymstr_open;
-  longint ack_lost_cycle;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -567,7 +563,6 @@ module tb_top;
       end
       if (dfi_phyupd_req && !dfi_phyupd_ack && phyupd_open && !upd_ref.ack_lost) begin
         upd_ref.ack_lost = 1'b1;
-        ack_lost_cycle = cyc;
       end
       if (!dfi_phyupd_req && phyupd_open) begin
         phyupd_open <= 1'b0;

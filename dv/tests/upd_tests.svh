@@ -4,6 +4,7 @@
 
   bit traffic_stop;
   int traffic_writes;
+  int windows_with_changes;
   logic [31:0] ctrl_shadow;
 
   function automatic logic [71:0] random_word();
@@ -15,12 +16,6 @@
   function automatic int random_lane();
     return int'($urandom_range(NL - 1, 0));
   endfunction
-
-  task automatic read_field(input [15:0] addr, input [31:0] mask, output [31:0] value);
-    logic [31:0] word;
-    apb_read(addr, word);
-    value = word & mask;
-  endtask
 
   task automatic expect_reg(input [15:0] addr, input [31:0] mask, input [31:0] expected, input string what);
     logic [31:0] word;
@@ -193,6 +188,7 @@
       wait (traffic_stop || (dfi_phyupd_req && dfi_phyupd_ack));
       if (traffic_stop) break;
       wait_cycles(int'($urandom_range(3, 0)));
+      if (dfi_phyupd_req && !traffic_stop) windows_with_changes++;
       while (dfi_phyupd_req && !traffic_stop) begin
         code_write(upd_ref.current_fsp, random_lane(), int'($urandom_range(2, 0)), random_word());
         traffic_writes++;
@@ -204,12 +200,15 @@
   task automatic test_window_length();
     int rounds = 12;
     int full_windows = 0;
+    int code_windows;
     set_watchdog(300000);
     ctrl.phyupd_mode = CTRL_RANDOM;
     upd_boot();
     upd_config(256, 1024, 4096, 64, 64);
     wait_served(8192, "boot");
     traffic_stop = 1'b0;
+    windows_with_changes = 0;
+    code_windows = window_count[WIN_PHYUPD];
     fork
       changes_in_windows();
     join_none
@@ -220,7 +219,10 @@
       if (upd_ref.dirty_count(cyc) == NL) full_windows++;
       wait_phyupd_idle(4096);
     end
+    code_windows = window_count[WIN_PHYUPD] - code_windows;
     $display("RESULT max_code_window %0d", phyupd_window_max[cfg_code_type]);
+    $display("code windows %0d, with APB code writes during the window %0d", code_windows, windows_with_changes);
+    if (windows_with_changes < code_windows) test_fail("a code window passed without a change during it");
     $display("lanes in the largest batch %0d of %0d, full-batch windows %0d", upd_ref.max_lanes_per_window, NL,
              full_windows);
     if (phyupd_window_max[cfg_code_type] > 64)
@@ -292,10 +294,6 @@
     end
     ctrl.refresh_interval = 0;
     upd_finish(8192);
-  endtask
-
-  task automatic read_ctrl(output [31:0] value);
-    apb_read(`FMP_REG_CTRL, value);
   endtask
 
   function automatic logic [31:0] ctrl_value_with(int bit_index, bit value);
@@ -515,7 +513,6 @@
     wait_cycles(cfg_age_max + 1000);
     if (upd_ref.beats != beats_before)
       test_fail($sformatf("%0d code-bus beats after writes to other set points", upd_ref.beats - beats_before));
-    if (ctrl.phyupd_requests != 0 && upd_ref.beats != beats_before) test_fail("window for another set point");
     for (int fsp = 0; fsp < NF; fsp++) begin
       if (fsp == upd_ref.current_fsp) continue;
       for (int lane = 0; lane < NL; lane++)
