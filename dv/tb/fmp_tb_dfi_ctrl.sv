@@ -66,6 +66,7 @@ module fmp_tb_dfi_ctrl #(
   int phyupd_requests = 0;
   int phyupd_acks = 0;
   int phyupd_withdrawn = 0;
+  int phyupd_late_acks = 0;
   int phymstr_requests = 0;
   int phymstr_acks = 0;
   int phymstr_withdrawn = 0;
@@ -151,6 +152,7 @@ module fmp_tb_dfi_ctrl #(
       if (phyupd_mode != MODE_NEVER && phyupd_wait + 1 >= phyupd_delay) begin
         phyupd_ack_reg <= 1'b1;
         phyupd_acks <= phyupd_acks + 1;
+        if (phyupd_wait + 1 >= phyupd_resp) phyupd_late_acks <= phyupd_late_acks + 1;
       end
     end
   end

@@ -497,6 +497,7 @@ module tb_top;
   endtask
 
   // window monitor
+  bit phyupd_open;
   logic window_prev;
   int window_kind_now;
   int window_budget_now;
@@ -546,7 +547,6 @@ module tb_top;
 
   // phyupd window length by type, acknowledge to request low
   longint phyupd_ack_cycle;
-  bit phyupd_open;
   logic [1:0] phyupd_open_type;
   longint phymstr_ack_cycle;
   bit phymstr_open;

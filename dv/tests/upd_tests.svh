@@ -364,6 +364,65 @@
     upd_finish(cfg_age_max + 2000);
   endtask
 
+  // random controller behaviour in phases, legal and not, under random code traffic
+  task automatic controller_phases(int phases);
+    int mode;
+    for (int phase = 0; phase < phases && !traffic_stop; phase++) begin
+      mode = int'($urandom_range(9, 0));
+      ctrl.phyupd_mode = CTRL_RANDOM;
+      ctrl.phymstr_mode = CTRL_RANDOM;
+      ctrl.phyupd_delay_min = 1;
+      case (mode)
+        0: ctrl.phyupd_mode = CTRL_NEVER;
+        1: begin
+          ctrl.phyupd_mode = CTRL_NEVER;
+          ctrl.phymstr_mode = CTRL_NEVER;
+        end
+        2: begin
+          ctrl.phyupd_mode = CTRL_FIXED;
+          ctrl.phyupd_fixed_delay = 1;
+        end
+        3: begin
+          ctrl.phyupd_mode = CTRL_FIXED;
+          ctrl.phyupd_fixed_delay = cfg_phyupd_resp - 1;
+        end
+        4: ctrl.phyupd_delay_min = cfg_phyupd_resp - 4;
+        default: ;
+      endcase
+      for (int step = 0; step < 20 && !traffic_stop; step++) begin
+        wait_cycles(int'($urandom_range(400, 50)));
+        if (mode == 5 && !dfi_phyupd_req && !dfi_phyupd_ack && !dfi_phymstr_req && !dfi_phymstr_ack &&
+            !dfi_ctrlupd_req && !dfi_lp_ctrl_req && !dfi_lp_data_req)
+          ctrl.pulse_phyupd_ack();
+      end
+    end
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    ctrl.phymstr_mode = CTRL_RANDOM;
+    ctrl.phyupd_delay_min = 1;
+  endtask
+
+  task automatic test_random_stress();
+    set_watchdog(3000000);
+    ctrl.background_ctrlupd = 1'b1;
+    ctrl.background_lp = 1'b1;
+    upd_boot();
+    upd_config(int'($urandom_range(1500, 300)), int'($urandom_range(3000, 1600)), 4096, 64,
+               int'($urandom_range(64, 24)));
+    wait_served(8192, "boot");
+    traffic_stop = 1'b0;
+    fork
+      controller_phases(12);
+      traffic(700, 300);
+    join_any
+    traffic_stop = 1'b1;
+    wait fork;
+    ctrl.background_ctrlupd = 1'b0;
+    ctrl.background_lp = 1'b0;
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    ctrl.phymstr_mode = CTRL_RANDOM;
+    upd_finish(3 * cfg_age_max);
+  endtask
+
   // an access and a controller request in the first cycle after the power-up reset
   task automatic test_powerup_access();
     logic [31:0] word;
@@ -782,6 +841,7 @@
       "upd_irq_timing": test_irq_timing();
       "upd_partial_valid": test_partial_valid();
       "upd_powerup_access": test_powerup_access();
+      "upd_random_stress": test_random_stress();
       default: found = 1'b0;
     endcase
   endtask
