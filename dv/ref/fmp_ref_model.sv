@@ -247,6 +247,19 @@ package fmp_ref_model_pkg;
       return now - oldest;
     endfunction
 
+    function int oldest_lane();
+      longint oldest = 64'h7fffffffffffffff;
+      int lane = -1;
+      for (int l = 0; l < num_lanes; l++)
+        for (int g = 0; g < NUM_GROUPS; g++)
+          for (int i = 0; i < history[l][g].size(); i++)
+            if (history[l][g][i].cycle > served_upto[l][g] && history[l][g][i].cycle < oldest) begin
+              oldest = history[l][g][i].cycle;
+              lane = l;
+            end
+      return lane;
+    endfunction
+
     function bit all_served();
       for (int l = 0; l < num_lanes; l++)
         if (has_unserved(l)) return 1'b0;

@@ -42,7 +42,7 @@ module fmp_tb_invariants #(
   int type_window[4] = '{64, 256, 512, 1024};
   int phymstr_window = 1024;
   int age_max = 4096;
-  int age_slack = 64;
+  int age_slack = 40;
   int retry_gap = 64;
   bit escalation_check = 1'b1;
 
@@ -56,7 +56,7 @@ module fmp_tb_invariants #(
   int phyupd_window;
   int phymstr_window_cycles;
   logic [`FMP_PHYUPD_TYPE_W-1:0] window_type;
-  bit escalated;
+  int escalation_age;
   logic [31:0] oldest_age_prev;
   bit init_was_complete;
   int phyupd_gap;
@@ -77,7 +77,7 @@ module fmp_tb_invariants #(
       phymstr_unacked <= 0;
       phyupd_window <= 0;
       phymstr_window_cycles <= 0;
-      escalated <= 1'b0;
+      escalation_age <= 32'h7fffffff;
       init_was_complete <= 1'b0;
       phyupd_withdrawn <= 1'b0;
       phymstr_withdrawn <= 1'b0;
@@ -119,9 +119,9 @@ module fmp_tb_invariants #(
       if (dfi_phyupd_req && !dfi_phyupd_ack) window_type <= dfi_phyupd_type;
       if (dfi_init_complete) init_was_complete <= 1'b1;
 
-      // escalation seen since the oldest change appeared
-      if (oldest_age < oldest_age_prev || oldest_age == 0) escalated <= 1'b0;
-      else if (dfi_phymstr_req || irq) escalated <= 1'b1;
+      // cycles since the last escalation that the ports show
+      if (dfi_phymstr_req || irq) escalation_age <= 0;
+      else if (escalation_age < 32'h7fffffff) escalation_age <= escalation_age + 1;
     end
     oldest_age_prev <= oldest_age;
     phyupd_req_prev <= rst_n && dfi_phyupd_req;
@@ -172,12 +172,12 @@ module fmp_tb_invariants #(
   a_phyupd_raise: assert property (@(posedge clk) disable iff (!rst_n)
     dfi_phyupd_req && !phyupd_req_prev |-> !controller_req_prev)
     else $error("dfi_phyupd_req raised while a controller request was high (ctrlupd, lp_ctrl, lp_data, init_start %b)",
-                controller_reqs_prev);
+                $sampled(controller_reqs_prev));
 
   a_phymstr_raise: assert property (@(posedge clk) disable iff (!rst_n)
     dfi_phymstr_req && !phymstr_req_prev |-> !controller_req_prev)
     else $error("dfi_phymstr_req raised while a controller request was high (ctrlupd, lp_ctrl, lp_data, init_start %b)",
-                controller_reqs_prev);
+                $sampled(controller_reqs_prev));
 
   a_phyupd_type_zero: assert property (@(posedge clk) disable iff (!rst_n)
     !dfi_phyupd_req |-> dfi_phyupd_type == '0)
@@ -201,10 +201,11 @@ module fmp_tb_invariants #(
     dfi_phyupd_req && $past(dfi_phyupd_req) && $past(rst_n) |-> $stable(dfi_phyupd_type))
     else $error("dfi_phyupd_type changed while the request is high");
 
-  // every change served or escalated within AGE_MAX
+  // every change served or escalated within AGE_MAX; the slack covers the landing of the change and
+  // a phyupd request or a controller request that holds the phymstr request back
   a_age: assert property (@(posedge clk) disable iff (!rst_n || !escalation_check)
-    oldest_age > age_max + age_slack |-> escalated)
-    else $error("code change unserved for %0d cycles without escalation", oldest_age);
+    oldest_age > age_max + age_slack + phyupd_resp |-> escalation_age <= oldest_age - age_max)
+    else $error("code change unserved for %0d cycles without escalation", $sampled(oldest_age));
 
   // idle outputs in reset, no transfer accepted
   a_reset_idle: assert property (@(posedge clk)

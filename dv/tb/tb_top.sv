@@ -622,6 +622,17 @@ module tb_top;
     end
   end
 
+  bit age_described = 1'b0;
+
+  always @(posedge clk) begin
+    if (trace && rst_n && !age_described && oldest_age > inv.age_max + inv.age_slack + inv.phyupd_resp &&
+        inv.escalation_age > oldest_age - inv.age_max) begin
+      age_described = 1'b1;
+      $display("%0d oldest change unserved %0d cycles (now %0d)", cyc, oldest_age, upd_ref.oldest_unserved(cyc));
+      upd_ref.describe_lane(upd_ref.oldest_lane());
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && m_code_valid)
       upd_ref.beat(cyc, m_code_channel, m_code_rank, m_code_byte, m_code_group, m_code_data);
