@@ -795,29 +795,27 @@ offset (BYTE code 6). Each beat casts a vote for the bit:
 .. list-table::
    :header-rows: 1
 
-   * - Center
-     - Early
+   * - Early
      - Late
      - Vote
-   * - right
-     - wrong
+   * - wrong
      - right
      - +1 (the eye lies later)
    * - right
-     - right
      - wrong
      - -1 (the eye lies earlier)
    * - right
-     - other
-     - other
+     - right
      - 0
    * - wrong
-     - any
-     - any
+     - wrong
      - 0
 
-A sample is right when it equals the expected pattern bit. A measurement's
-votes are staged and added to the bits' 8-bit signed accumulators (saturating
+A sample is right when it equals the expected pattern bit. The center sample
+does not take part in the vote, so a bit whose code has fallen outside its eye
+is still pulled back while one edge sample remains inside it.
+
+A measurement's votes are staged and added to the bits' 8-bit signed accumulators (saturating
 at -128 and 127) only when every sequence of the measurement ended cleanly.
 After a measurement is added, a bit whose accumulator has reached
 ``RDC_VOTE.THRESHOLD`` in size steps its RD code by one tap in the

@@ -119,10 +119,11 @@ Measurement path
      - code changes only in windows
      - exists
    * - ``meas_rdc_interval``
-     - The tracker's interval exponent moves as the reference model predicts
-       (halving on a large summed vote, doubling after quiet measurements).
+     - After every measurement ``STATUS.RDC_INTERVAL`` equals the reference
+       model's exponent, through back-off without drift and halving on a
+       ramp.
      - R9
-     - not built yet
+     - exists
    * - ``meas_lp_age_hold``
      - Low-power residency while a measurement is due: the measurement age
        holds, no ``LATENCY`` error, a measurement only after its interval.

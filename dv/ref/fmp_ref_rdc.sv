@@ -51,6 +51,7 @@ class fmp_ref_rdc;
   int steps_total;
   int applied_total;
   int locked_skips;
+  int last_sum;
   int errors;
   string first_error;
 
@@ -115,7 +116,6 @@ class fmp_ref_rdc;
       for (int k = 0; k < 9; k++)
       for (int b = 0; b < 4; b++) begin
         index = 18 * b + 9 * y + k;
-        if (center[index] != data[index]) continue;
         early_wrong = early[index] != data[index];
         late_wrong  = late[index] != data[index];
         if (early_wrong && !late_wrong) staged[lane][k] += 1;
@@ -167,6 +167,7 @@ class fmp_ref_rdc;
       if (any) deltas.push_back(delta);
     end
 
+    last_sum = sum;
     if (sum > high_mark || -sum > high_mark) begin
       if (exponent > int_min) exponent--;
       quiet_count = 0;
@@ -242,6 +243,14 @@ class fmp_ref_rdc;
         phy_code[lane][k] = code;
       end
     end
+  endfunction
+
+  function string lane_state(int lane);
+    string text;
+    text = "";
+    for (int k = 0; k < 9; k++)
+      text = {text, $sformatf(" %0d%s/%0d", vote[lane][k], pending_step[lane][k] != 0 ? "p" : "", staged[lane][k])};
+    return text;
   endfunction
 
   function int pending_count();

@@ -168,10 +168,16 @@
                    dfi_phyupd_req && dfi_phyupd_ack, dfi_phyupd_type, dfi_phymstr_req && dfi_phymstr_ack,
                    dfi_ctrlupd_req && dfi_ctrlupd_ack);
         if (meas_window_prev && !open) begin
-          if (meas_trace)
+          if (meas_trace) begin
             $display("trace %0d: window closes, %0d reads staged, fault %b", cyc, rdc_ref.staged_reads,
                      rdc_ref.staged_fault);
+            for (int l = 0; l < meas_lanes() && l < 2; l++)
+              $display("trace %0d: lane %0d votes before%s", cyc, l, rdc_ref.lane_state(l));
+          end
           rdc_ref.measurement_end(cyc, meas_discard_all);
+          if (meas_trace)
+            $display("trace %0d: sum %0d, exponent %0d, quiet %0d", cyc, rdc_ref.last_sum, rdc_ref.exponent,
+                     rdc_ref.quiet_count);
           while (rdc_ref.deltas.size() > 0) begin
             delta = rdc_ref.deltas.pop_front();
             if (meas_trace)
@@ -703,6 +709,42 @@
     meas_finish('0);
   endtask
 
+  // the interval exponent follows the reference through back-off and a fast ramp
+  task automatic meas_rdc_interval();
+    logic [31:0] status;
+    int checks;
+    int highest;
+    int lowest_after;
+    longint phase_end;
+    set_watchdog(500000);
+    meas_setup();
+    checks = 0;
+    highest = 0;
+    lowest_after = 99;
+    for (int phase = 0; phase < 2; phase++) begin
+      if (phase == 1) begin
+        phy.ramp_start = phy.cycle;
+        phy.ramp = 1.0 / 8192.0;
+      end
+      phase_end = cyc + (phase == 0 ? 120000 : 150000);
+      while (cyc < phase_end) begin
+        meas_wait_window_end();
+        wait_cycles(8);
+        apb_read(`FMP_REG_STATUS, status);
+        checks++;
+        if (int'(status[`FMP_STATUS_RDC_INTERVAL_LSB+:5]) != rdc_ref.exponent)
+          test_fail($sformatf("interval exponent %0d, reference %0d after %0d measurements",
+                              status[`FMP_STATUS_RDC_INTERVAL_LSB+:5], rdc_ref.exponent, rdc_ref.measurements));
+        if (phase == 0 && rdc_ref.exponent > highest) highest = rdc_ref.exponent;
+        if (phase == 1 && rdc_ref.exponent < lowest_after) lowest_after = rdc_ref.exponent;
+      end
+    end
+    $display("meas: %0d exponent checks, highest %0d without drift, lowest %0d on the ramp", checks, highest,
+             lowest_after);
+    if (highest <= 10 || lowest_after >= highest) test_fail("the interval did not both grow and shrink");
+    meas_finish('0);
+  endtask
+
   // a commit requested during initialization completes before INIT_DONE
   task automatic meas_init_commit();
     logic [31:0] value;
@@ -752,6 +794,7 @@
       "meas_r12": meas_r12();
       "meas_one_tap": meas_one_tap();
       "meas_init_commit": meas_init_commit();
+      "meas_rdc_interval": meas_rdc_interval();
       "meas_init_race": meas_init_race();
       default: found = 1'b0;
     endcase
