@@ -12,6 +12,7 @@ module fmp_upd_arbiter_props #(
     input logic [`FMP_PHYUPD_TYPE_W-1:0] cfg_phyupd_meas_type,
     input logic [`FMP_TIMER_W-1:0] cfg_tphyupd_resp,
     input logic [4*`FMP_TIMER_W-1:0] cfg_tphyupd_window,
+    input logic [`FMP_TIMER_W-1:0] cfg_retry_gap,
     input logic cfg_phymstr_esc_en,
     input logic cfg_refresh_align_en,
     input logic [NUM_LANES-1:0] lane_dirty,
@@ -40,7 +41,8 @@ module fmp_upd_arbiter_props #(
     input logic lp_win_open,
     input logic [`FMP_TIMER_W-1:0] lp_remaining,
     input logic freq_claim,
-    input logic init_window
+    input logic init_window,
+    input logic ctrl_request
 );
 
   logic batch_start;
@@ -75,6 +77,7 @@ module fmp_upd_arbiter_props #(
       .cfg_phyupd_meas_type(cfg_phyupd_meas_type),
       .cfg_tphyupd_resp(cfg_tphyupd_resp),
       .cfg_tphyupd_window(cfg_tphyupd_window),
+      .cfg_retry_gap(cfg_retry_gap),
       .cfg_phymstr_esc_en(cfg_phymstr_esc_en),
       .cfg_refresh_align_en(cfg_refresh_align_en),
       .lane_dirty(lane_dirty),
@@ -118,6 +121,7 @@ module fmp_upd_arbiter_props #(
       .freq_claim(freq_claim),
       .freq_grant(freq_grant),
       .init_window(init_window),
+      .ctrl_request(ctrl_request),
       .owner(owner),
       .safe_point(safe_point),
       .win_event(win_event),
@@ -127,12 +131,16 @@ module fmp_upd_arbiter_props #(
 
   // reset first, every other input free
   logic started;
+  logic running;
   logic [`FMP_OWNER_W-1:0] owner_q;
 
   initial started = 1'b0;
+  initial running = 1'b0;
 
+  // running: out of reset for at least one cycle
   always @(posedge clk) begin
     started <= 1'b1;
+    running <= started & rst_n;
     owner_q <= owner;
   end
 
@@ -142,6 +150,7 @@ module fmp_upd_arbiter_props #(
 
   wire owner_none = (owner == `FMP_OWNER_NONE);
   wire owner_phy = (owner == `FMP_OWNER_PHYUPD) || (owner == `FMP_OWNER_PHYMSTR);
+  wire init_only = (owner == `FMP_OWNER_FREQ) && init_window && !freq_claim;
 
   // at most one owner
   always @(posedge clk) begin
@@ -156,12 +165,22 @@ module fmp_upd_arbiter_props #(
 
   // an owner is left only for NONE
   always @(posedge clk) begin
-    if (started) assert (owner_q == `FMP_OWNER_NONE || owner == owner_q || owner_none);
+    if (running) assert (owner_q == `FMP_OWNER_NONE || owner == owner_q || owner_none);
   end
 
-  // requests raised only from NONE
+  // requests raised only from NONE, with no controller request
   always @(posedge clk) begin
     if (started) assert (!(upd_start || mstr_start) || owner_none);
+  end
+  always @(posedge clk) begin
+    if (started) assert (!(upd_start || mstr_start) || !ctrl_request);
+  end
+
+  // commit point
+  always @(posedge clk) begin
+    if (started)
+      assert (!safe_point || ((owner_none || init_only) && !upd_busy && !mstr_busy
+        && !inj_busy && !apply_busy));
   end
 
   // work only inside an owned window
@@ -174,7 +193,7 @@ module fmp_upd_arbiter_props #(
   always @(posedge clk) begin
     if (started)
       assert (!meas_grant || (owner_phy && phy_win_open)
-        || (owner == `FMP_OWNER_CTRLUPD && ctrlupd_win_open));
+        || (owner == `FMP_OWNER_CTRLUPD && ctrlupd_win_open) || init_only);
   end
   always @(posedge clk) begin
     if (started) assert (!owner_none || win_budget == '0);

@@ -486,6 +486,8 @@ module fmp_top #(
   assign seq_req_operand[`FMP_REQ_TRAIN*`FMP_OPERAND_W +: `FMP_OPERAND_W] = {`FMP_OPERAND_W{1'b0}};
 
   // update arbiter
+  wire ctrl_request = dfi_ctrlupd_req | dfi_lp_ctrl_req | dfi_lp_data_req | dfi_init_start;
+
   fmp_upd_arbiter #(
     .NUM_LANES(NUM_LANES)
   ) u_upd_arbiter (
@@ -498,6 +500,7 @@ module fmp_top #(
     .cfg_phyupd_meas_type(cfg_phyupd_meas_type),
     .cfg_tphyupd_resp(cfg_tphyupd_resp),
     .cfg_tphyupd_window(cfg_tphyupd_window),
+    .cfg_retry_gap(cfg_retry_gap),
     .cfg_phymstr_esc_en(cfg_phymstr_esc_en),
     .cfg_refresh_align_en(cfg_refresh_align_en),
     .lane_dirty(lane_dirty),
@@ -541,6 +544,7 @@ module fmp_top #(
     .freq_claim(freq_claim),
     .freq_grant(freq_grant),
     .init_window(init_window),
+    .ctrl_request(ctrl_request),
     .owner(owner),
     .safe_point(safe_point),
     .win_event(win_event),

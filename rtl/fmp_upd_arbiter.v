@@ -13,6 +13,7 @@ module fmp_upd_arbiter #(
     input wire [`FMP_PHYUPD_TYPE_W-1:0] cfg_phyupd_meas_type,
     input wire [`FMP_TIMER_W-1:0] cfg_tphyupd_resp,
     input wire [4*`FMP_TIMER_W-1:0] cfg_tphyupd_window,
+    input wire [`FMP_TIMER_W-1:0] cfg_retry_gap,
     input wire cfg_phymstr_esc_en,
     input wire cfg_refresh_align_en,
 
@@ -60,6 +61,7 @@ module fmp_upd_arbiter #(
     input wire freq_claim,
     output wire freq_grant,
     input wire init_window,
+    input wire ctrl_request,
 
     output wire [`FMP_OWNER_W-1:0] owner,
     output wire safe_point,
@@ -186,19 +188,23 @@ module fmp_upd_arbiter #(
   end
 
   // measurement limit from the configuration
+  reg [`FMP_TIMER_W-1:0] meas_span_reg;
   reg [LIMIT_W-1:0] limit_sum_reg;
   reg [`FMP_AGE_W-1:0] limit_reg;
   reg limit_neg_reg;
   wire [`FMP_TIMER_W-1:0] meas_window = cfg_tphyupd_window[cfg_phyupd_meas_type*`FMP_TIMER_W+:`FMP_TIMER_W];
   wire [LIMIT_W-1:0] limit_diff = {{(LIMIT_W - `FMP_AGE_W) {1'b0}}, cfg_age_hard} - limit_sum_reg;
 
+  // a withdrawn measurement holds off the code batch for the retry gap
   always @(posedge clk) begin
     if (!rst_n) begin
+      meas_span_reg <= {`FMP_TIMER_W{1'b0}};
       limit_sum_reg <= {LIMIT_W{1'b0}};
       limit_reg <= AGE_ZERO;
       limit_neg_reg <= 1'b1;
     end else begin
-      limit_sum_reg <= {3'b000, cfg_tphyupd_resp} + {3'b000, meas_window} + LIMIT_FIXED;
+      meas_span_reg <= (cfg_retry_gap > meas_window) ? cfg_retry_gap : meas_window;
+      limit_sum_reg <= {3'b000, cfg_tphyupd_resp} + {3'b000, meas_span_reg} + LIMIT_FIXED;
       limit_reg <= limit_diff[`FMP_AGE_W-1:0];
       limit_neg_reg <= limit_diff[LIMIT_W-1];
     end
@@ -234,12 +240,15 @@ module fmp_upd_arbiter #(
   wire any_due = rdc_due | osc_due;
   wire phy_busy = upd_busy | mstr_busy;
   wire freq_wanted = init_window | freq_claim;
-  wire esc_wanted = at_max_reg & mstr_ready & ~phy_busy;
-  wire code_wanted = (hard_flag_reg | (refresh_reg & soft_flag_reg)) & upd_ready & ~phy_busy;
+  // a PHY request never rises in the cycle after a controller request was
+  // high, so the unregistered request gates the start pulses
+  wire phy_free = ~phy_busy & ~ctrl_request;
+  wire esc_wanted = at_max_reg & mstr_ready & phy_free;
+  wire code_wanted = (hard_flag_reg | (refresh_reg & soft_flag_reg)) & upd_ready & phy_free;
   // with no room at all, a lane that turned dirty after the flags
   // sampled it still blocks the measurement
   wire meas_wanted = meas_hard_reg & any_due & meas_ok_reg & ~(limit_neg_reg & (|pending))
-      & upd_ready & ~phy_busy;
+      & upd_ready & phy_free;
 
   // owner and window sequencing
   reg [`FMP_OWNER_W-1:0] owner_reg;
@@ -264,6 +273,8 @@ module fmp_upd_arbiter #(
   reg [SETTLE_W-1:0] settle_next;
   reg [`FMP_BUDGET_W-1:0] budget_reg;
   reg [`FMP_BUDGET_W-1:0] budget_next;
+  reg rdc_tried_reg;
+  reg osc_tried_reg;
 
   reg upd_start_now;
   reg upd_meas_now;
@@ -277,6 +288,14 @@ module fmp_upd_arbiter #(
   wire owner_phy = (owner_reg == `FMP_OWNER_PHYUPD) || (owner_reg == `FMP_OWNER_PHYMSTR);
   wire apply_idle = ~apply_busy & ~(|lane_inflight) & (settle_reg == {SETTLE_W{1'b0}});
   wire budget_short = (budget_reg < LANE_COST);
+
+  // initialization with no frequency change, where measurements also run
+  wire init_only = (owner_reg == `FMP_OWNER_FREQ) & init_window & ~freq_claim;
+  // one pass per due flag, so that a refused measurement is not replayed
+  // until its flag has been served
+  wire rdc_init_due = rdc_due & ~rdc_tried_reg;
+  wire osc_init_due = osc_due & ~osc_tried_reg;
+  wire meas_phase = (phase_reg == PHASE_MEAS_RDC) | (phase_reg == PHASE_MEAS_OSC);
 
   reg win_open;
   reg handshake_idle;
@@ -426,6 +445,8 @@ module fmp_upd_arbiter #(
         if (win_fell) begin
           close_now   = 1'b1;
           closed_next = 1'b1;
+        end else if (!inj_busy && owner_reg == `FMP_OWNER_FREQ) begin
+          phase_next = PHASE_LOOP;
         end else if (!inj_busy) begin
           phase_next  = PHASE_RELEASE;
           close_now   = opened_reg & ~closed_reg;
@@ -446,6 +467,8 @@ module fmp_upd_arbiter #(
           closed_next = 1'b0;
           if ((|lane_dirty) && apply_idle && (owner_reg == `FMP_OWNER_FREQ || !budget_short)) begin
             batch_now = 1'b1;
+          end else if (init_only && apply_idle && (rdc_init_due || osc_init_due)) begin
+            phase_next = rdc_init_due ? PHASE_MEAS_RDC : PHASE_MEAS_OSC;
           end
         end else if (opened_reg && !closed_reg && (owner_reg != `FMP_OWNER_FREQ || apply_idle)) begin
           // low power ends its window at once so that unstarted lanes
@@ -526,8 +549,10 @@ module fmp_upd_arbiter #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      owner_reg <= `FMP_OWNER_NONE;
-      phase_reg <= PHASE_IDLE;
+      // reset enters initialization directly, so STATUS.OWNER reads FREQ
+      // from the first cycle
+      owner_reg <= `FMP_OWNER_FREQ;
+      phase_reg <= PHASE_LOOP;
       carry_codes_reg <= 1'b0;
       carry_meas_reg <= 1'b0;
       meas_kind_reg <= 1'b0;
@@ -537,6 +562,8 @@ module fmp_upd_arbiter #(
       busy_seen_reg <= 1'b0;
       settle_reg <= {SETTLE_W{1'b0}};
       budget_reg <= {`FMP_BUDGET_W{1'b0}};
+      rdc_tried_reg <= 1'b0;
+      osc_tried_reg <= 1'b0;
       win_event_reg <= 1'b0;
       err_phyupd_timeout_reg <= 1'b0;
       err_meas_timeout_reg <= 1'b0;
@@ -553,6 +580,8 @@ module fmp_upd_arbiter #(
       busy_seen_reg <= busy_seen_next;
       settle_reg <= settle_next;
       budget_reg <= budget_next;
+      rdc_tried_reg <= rdc_due & (rdc_tried_reg | (init_only & (phase_reg == PHASE_MEAS_RDC)));
+      osc_tried_reg <= osc_due & (osc_tried_reg | (init_only & (phase_reg == PHASE_MEAS_OSC)));
       win_event_reg <= upd_start_now | mstr_start_now | grant_now;
       err_phyupd_timeout_reg <= upd_timeout & ~meas_kind_reg;
       err_meas_timeout_reg <= upd_timeout & meas_kind_reg;
@@ -570,14 +599,15 @@ module fmp_upd_arbiter #(
   assign win_close = close_now;
   assign win_budget = (owner_reg == `FMP_OWNER_FREQ) ? {`FMP_BUDGET_W{1'b1}} :
       (owner_reg == `FMP_OWNER_NONE) ? {`FMP_BUDGET_W{1'b0}} : budget_reg;
-  assign meas_grant = win_open & ~closed_reg & ((phase_reg == PHASE_MEAS_RDC) | (phase_reg == PHASE_MEAS_OSC));
+  assign meas_grant = win_open & ~closed_reg & meas_phase & ~((owner_reg == `FMP_OWNER_FREQ) & freq_claim);
   assign rdc_meas_go = (phase_reg == PHASE_MEAS_RDC);
   assign osc_meas_go = (phase_reg == PHASE_MEAS_OSC);
   assign ctrlupd_grant = (owner_reg == `FMP_OWNER_CTRLUPD);
   assign lp_grant = (owner_reg == `FMP_OWNER_LOWPOWER);
   assign freq_grant = (owner_reg == `FMP_OWNER_FREQ);
   assign ctrlupd_work = ctrlupd_work_reg;
-  assign safe_point = (owner_reg == `FMP_OWNER_NONE) & ~phy_busy & ~inj_busy & ~apply_busy;
+  assign safe_point = ((owner_reg == `FMP_OWNER_NONE) | (init_only & ~meas_phase & apply_idle))
+      & ~phy_busy & ~inj_busy & ~apply_busy;
   assign win_event = win_event_reg;
   assign err_phyupd_timeout = err_phyupd_timeout_reg;
   assign err_meas_timeout = err_meas_timeout_reg;

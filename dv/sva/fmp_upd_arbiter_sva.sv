@@ -9,6 +9,7 @@ module fmp_upd_arbiter_sva #(
     input wire [`FMP_PHYUPD_TYPE_W-1:0] cfg_phyupd_meas_type,
     input wire [`FMP_TIMER_W-1:0] cfg_tphyupd_resp,
     input wire [4*`FMP_TIMER_W-1:0] cfg_tphyupd_window,
+    input wire [`FMP_TIMER_W-1:0] cfg_retry_gap,
     input wire [NUM_LANES-1:0] lane_dirty,
     input wire [NUM_LANES-1:0] lane_inflight,
     input wire [NUM_LANES*`FMP_AGE_W-1:0] lane_age,
@@ -38,6 +39,7 @@ module fmp_upd_arbiter_sva #(
     input wire freq_claim,
     input wire freq_grant,
     input wire init_window,
+    input wire ctrl_request,
     input wire [`FMP_OWNER_W-1:0] owner,
     input wire safe_point
 );
@@ -46,6 +48,7 @@ module fmp_upd_arbiter_sva #(
 
   wire owner_none = (owner == `FMP_OWNER_NONE);
   wire owner_phy = (owner == `FMP_OWNER_PHYUPD) || (owner == `FMP_OWNER_PHYMSTR);
+  wire init_only = (owner == `FMP_OWNER_FREQ) && init_window && !freq_claim;
 
   // one owner, changed only through NONE
   a_owner_legal :
@@ -72,6 +75,8 @@ module fmp_upd_arbiter_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) upd_start |-> owner_none && upd_ready);
   a_mstr_from_none :
   assert property (@(posedge clk) disable iff (!rst_n) mstr_start |-> owner_none && mstr_ready);
+  a_start_no_controller :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_start || mstr_start |-> !ctrl_request);
   a_one_start :
   assert property (@(posedge clk) disable iff (!rst_n) !(upd_start && mstr_start));
   a_upd_owner :
@@ -104,7 +109,8 @@ module fmp_upd_arbiter_sva #(
                    || (owner == `FMP_OWNER_LOWPOWER && lp_win_open));
   a_meas_grant_window :
   assert property (@(posedge clk) disable iff (!rst_n)
-      meas_grant |-> (owner_phy && phy_win_open) || (owner == `FMP_OWNER_CTRLUPD && ctrlupd_win_open));
+      meas_grant |-> (owner_phy && phy_win_open) || (owner == `FMP_OWNER_CTRLUPD && ctrlupd_win_open)
+                  || init_only);
   a_rdc_go_held :
   assert property (@(posedge clk) disable iff (!rst_n) rdc_meas_go && !rdc_meas_end |=> rdc_meas_go);
   a_osc_go_held :
@@ -119,17 +125,20 @@ module fmp_upd_arbiter_sva #(
   a_budget_idle :
   assert property (@(posedge clk) disable iff (!rst_n) owner_none |-> win_budget == 0);
   a_safe_point :
-  assert property (@(posedge clk) disable iff (!rst_n) safe_point |-> owner_none && !upd_busy && !mstr_busy);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      safe_point |-> (owner_none || init_only) && !upd_busy && !mstr_busy);
 
   // measurement phyupd only below its limit
   reg [`FMP_AGE_W+5:0] limit;
+  reg [`FMP_TIMER_W-1:0] meas_span;
   reg [`FMP_AGE_W-1:0] oldest_dirty;
   reg any_dirty;
   integer lane;
 
   always @(*) begin
-    limit = {6'b0, cfg_age_hard} - cfg_tphyupd_resp
-        - cfg_tphyupd_window[cfg_phyupd_meas_type*`FMP_TIMER_W+:`FMP_TIMER_W] - 2 * `FMP_RELEASE_MARGIN;
+    meas_span = cfg_tphyupd_window[cfg_phyupd_meas_type*`FMP_TIMER_W+:`FMP_TIMER_W];
+    if (cfg_retry_gap > meas_span) meas_span = cfg_retry_gap;
+    limit = {6'b0, cfg_age_hard} - cfg_tphyupd_resp - meas_span - 2 * `FMP_RELEASE_MARGIN;
     oldest_dirty = 0;
     any_dirty = 1'b0;
     for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
@@ -149,7 +158,7 @@ module fmp_upd_arbiter_sva #(
   // a lane at AGE_HARD gets a request while the engine is ready
   reg [7:0] hard_wait;
   wire hard_waiting = any_dirty && oldest_dirty >= cfg_age_hard && owner_none && upd_ready
-      && !upd_busy && !mstr_busy && !init_window && !freq_claim;
+      && !upd_busy && !mstr_busy && !init_window && !freq_claim && !ctrl_request;
 
   always @(posedge clk) begin
     if (!rst_n || !hard_waiting) begin

@@ -44,6 +44,7 @@ module tb_arbiter;
   logic [`FMP_PHYUPD_TYPE_W-1:0] cfg_phyupd_meas_type;
   logic [`FMP_TIMER_W-1:0] cfg_tphyupd_resp;
   logic [4*`FMP_TIMER_W-1:0] cfg_tphyupd_window;
+  logic [`FMP_TIMER_W-1:0] cfg_retry_gap;
   logic cfg_phymstr_esc_en;
   logic cfg_refresh_align_en;
   logic cfg_rdc_en;
@@ -104,6 +105,7 @@ module tb_arbiter;
   logic freq_claim;
   logic freq_grant;
   logic init_window;
+  logic ctrl_request;
   logic [`FMP_OWNER_W-1:0] owner;
   logic safe_point;
   logic win_event;
@@ -226,6 +228,18 @@ module tb_arbiter;
   logic prev_work;
   int prev_remaining;
   int esc_wait;
+  int count_blocked;
+  int count_init_meas;
+  int count_init_safe;
+  int count_init_cut;
+  int count_ack_cut;
+  logic ack_cut;
+  logic bare_aim;
+  logic bare_req;
+  int bare_left;
+  logic init_cut;
+  int cut_wait;
+  logic after_reset;
 
   fmp_upd_arbiter #(
       .NUM_LANES(NUM_LANES)
@@ -239,6 +253,7 @@ module tb_arbiter;
       .cfg_phyupd_meas_type(cfg_phyupd_meas_type),
       .cfg_tphyupd_resp(cfg_tphyupd_resp),
       .cfg_tphyupd_window(cfg_tphyupd_window),
+      .cfg_retry_gap(cfg_retry_gap),
       .cfg_phymstr_esc_en(cfg_phymstr_esc_en),
       .cfg_refresh_align_en(cfg_refresh_align_en),
       .lane_dirty(lane_dirty),
@@ -282,6 +297,7 @@ module tb_arbiter;
       .freq_claim(freq_claim),
       .freq_grant(freq_grant),
       .init_window(init_window),
+      .ctrl_request(ctrl_request),
       .owner(owner),
       .safe_point(safe_point),
       .win_event(win_event),
@@ -323,7 +339,13 @@ module tb_arbiter;
 
   // window kinds for the checks
   wire owner_phy = (owner == `FMP_OWNER_PHYUPD) || (owner == `FMP_OWNER_PHYMSTR);
-  wire dram_window = (owner_phy && phy_win_open) || (owner == `FMP_OWNER_CTRLUPD && ctrlupd_win_open);
+  wire init_only = (owner == `FMP_OWNER_FREQ) && init_window && !freq_claim;
+  wire dram_window = (owner_phy && phy_win_open) || (owner == `FMP_OWNER_CTRLUPD && ctrlupd_win_open)
+      || init_only;
+
+  // controller requests at the DFI: ctrlupd, low power and frequency change
+  assign ctrl_request = ctrl_req || lp_req || freq_claim || bare_req;
+  wire cut_seen = ack_cut || init_cut;
 
   // phyupd and phymstr engine with the controller answering it
   localparam int ENG_IDLE = 0;
@@ -353,8 +375,10 @@ module tb_arbiter;
       upd_timeout <= 1'b0;
       upd_ready <= 1'b0;
       mstr_ready <= 1'b0;
+      ack_cut <= 1'b0;
     end else begin
       upd_timeout <= 1'b0;
+      if (owner == `FMP_OWNER_NONE) ack_cut <= 1'b0;
       if (upd_gap > 0) upd_gap <= upd_gap - 1;
       if (mstr_gap > 0) mstr_gap <= mstr_gap - 1;
       case (eng_state)
@@ -404,7 +428,13 @@ module tb_arbiter;
         end
         ENG_WINDOW: begin
           if (!win_release && eng_timer <= 1) fail("window ran out before the release");
-          if (win_release || eng_timer <= 1) begin
+          if (mode == MODE_RUDE && !win_release && (rdc_meas_go || osc_meas_go) && chance(20)) begin
+            // the acknowledge falls in the middle of a measurement
+            eng_state <= ENG_WAIT;
+            eng_drop <= $urandom_range(0, 3);
+            ack_cut <= 1'b1;
+            count_ack_cut <= count_ack_cut + 1;
+          end else if (win_release || eng_timer <= 1) begin
             eng_state <= ENG_WAIT;
             eng_drop  <= $urandom_range(0, 3);
           end else begin
@@ -566,7 +596,18 @@ module tb_arbiter;
       osc_meas_served <= 1'b0;
       if (play_tail > 0) play_tail <= play_tail - 1;
 
-      if (playing) begin
+      if (playing && !dram_window && cut_seen) begin
+        // the window fell under the sequence, which is aborted
+        playing   <= 1'b0;
+        play_tail <= $urandom_range(0, 3);
+        if (play_for_osc) begin
+          osc_meas_end <= 1'b1;
+          osc_active   <= 1'b0;
+        end else begin
+          rdc_meas_end <= 1'b1;
+          rdc_active   <= 1'b0;
+        end
+      end else if (playing) begin
         if (!dram_window) fail("sequence playing outside a window that allows DRAM commands");
         if (play_left > 1) begin
           play_left <= play_left - 1;
@@ -661,6 +702,21 @@ module tb_arbiter;
     end
   end
 
+  // unclaimed controller request, dropped after a few cycles as a ctrlupd
+  // request is after tctrlupd_min
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bare_req  <= 1'b0;
+      bare_left <= 0;
+    end else if (bare_req) begin
+      if (bare_left > 0) bare_left <= bare_left - 1;
+      else bare_req <= 1'b0;
+    end else if (bare_aim) begin
+      bare_req  <= 1'b1;
+      bare_left <= $urandom_range(0, 20);
+    end
+  end
+
   // low-power engine with the controller
 
   assign lp_win_open  = lp_open;
@@ -727,12 +783,24 @@ module tb_arbiter;
   always @(posedge clk) begin
     if (!rst_n) begin
       init_window <= 1'b1;
-      init_left <= 300;
+      init_left <= 1200;
       freq_claim <= 1'b0;
       freq_active <= 1'b0;
       freq_len <= 0;
+      init_cut <= 1'b0;
     end else begin
-      if (init_left > 0) begin
+      if (owner == `FMP_OWNER_NONE) init_cut <= 1'b0;
+      if (init_left > 0 && (mode == MODE_RUDE || mode == MODE_CLAIMS) && owner ==
+          `FMP_OWNER_FREQ
+          && playing && chance(
+              300
+          )) begin
+        // initialization ends in the middle of a measurement
+        init_left <= 0;
+        init_window <= 1'b0;
+        init_cut <= 1'b1;
+        count_init_cut <= count_init_cut + 1;
+      end else if (init_left > 0) begin
         init_left <= init_left - 1;
         if (init_left == 1) init_window <= 1'b0;
       end else if (!freq_claim) begin
@@ -803,19 +871,22 @@ module tb_arbiter;
     logic meas_ok;
     logic esc;
     logic busy;
+    int   meas_span;
     int   flag_age;
     logic flag_any;
-    flag_age = hist_oldest[FLAG_LAG];
-    flag_any = hist_any[FLAG_LAG];
-    hard_hit = flag_any && flag_age >= cfg_age_hard;
-    soft_hit = flag_any && flag_age >= cfg_age_soft;
-    meas_limit = int'(cfg_age_hard) - int'(cfg_tphyupd_resp)
-        - int'(cfg_tphyupd_window[cfg_phyupd_meas_type*`FMP_TIMER_W+:`FMP_TIMER_W])
-        - 2 * `FMP_RELEASE_MARGIN - LIMIT_MARGIN;
+    flag_age  = hist_oldest[FLAG_LAG];
+    flag_any  = hist_any[FLAG_LAG];
+    hard_hit  = flag_any && flag_age >= cfg_age_hard;
+    soft_hit  = flag_any && flag_age >= cfg_age_soft;
+    meas_span = int'(cfg_tphyupd_window[cfg_phyupd_meas_type*`FMP_TIMER_W+:`FMP_TIMER_W]);
+    if (int'(cfg_retry_gap) > meas_span) meas_span = int'(cfg_retry_gap);
+    meas_limit = int'(cfg_age_hard) - int'(cfg_tphyupd_resp) - meas_span - 2 *
+    `FMP_RELEASE_MARGIN
+    - LIMIT_MARGIN;
     meas_ok = (!flag_any || (meas_limit >= 0 && flag_age < meas_limit))
         && !(meas_limit < 0 && (|(lane_dirty | lane_inflight)));
     esc = esc_en_prev && (|at_max_prev);
-    busy = upd_busy || mstr_busy;
+    busy = upd_busy || mstr_busy || ctrl_request;
 
     if (expect_owner_valid && owner != expected_owner)
       fail($sformatf("owner %0d after the decision, model %0d", owner, expected_owner));
@@ -829,8 +900,11 @@ module tb_arbiter;
       else if (due_prev && meas_age_prev >= cfg_meas_age_hard && (rdc_due || osc_due) && meas_ok
                && upd_ready && !busy)
         decision = DEC_MEAS;
-      else if (ctrlupd_claim && !busy) decision = DEC_CTRL;
-      else if (lp_claim && !busy) decision = DEC_LP;
+      else if (ctrlupd_claim && !upd_busy && !mstr_busy) decision = DEC_CTRL;
+      else if (lp_claim && !upd_busy && !mstr_busy) decision = DEC_LP;
+      if (!init_window && !freq_claim && ctrl_request && upd_ready && !upd_busy && !mstr_busy
+          && (hard_hit || (esc && mstr_ready)))
+        count_blocked++;
 
       if (upd_start != (decision == DEC_CODE || decision == DEC_MEAS))
         fail($sformatf("upd_start %0d, model decision %0d", upd_start, decision));
@@ -839,7 +913,6 @@ module tb_arbiter;
       if (decision == DEC_CODE && upd_type != cfg_phyupd_code_type) fail("code phyupd type");
       if (decision == DEC_MEAS && upd_type != cfg_phyupd_meas_type) fail("measurement phyupd type");
       if (decision == DEC_CODE && !hard_hit) count_refresh_raise++;
-      if (decision == DEC_CODE && ctrlupd_claim && ctrl_age == 0 && !ctrl_ack) count_snipe_hits++;
       count_dec[decision]++;
       expect_owner_valid <= 1'b1;
       case (decision)
@@ -854,12 +927,23 @@ module tb_arbiter;
       expect_owner_valid <= 1'b0;
       if (upd_start || mstr_start) fail("request raised while an owner holds the interface");
     end
+    if (prev_upd_start && ctrl_req && ctrl_age == 0 && ctrlupd_claim && !ctrl_ack)
+      count_snipe_hits++;
 
-    // a ctrlupd request timed to meet a phyupd raise in the same cycle
-    snipe <= mode == MODE_CLAIMS && owner == `FMP_OWNER_NONE && !ctrl_req && !ctrl_ack
-        && !ctrlupd_claim && upd_ready && hist_any[FLAG_LAG-2]
+    // a controller request that no engine claims, timed to rise in the cycle
+    // a hard lane would raise phyupd
+    bare_aim <= mode != MODE_STALL && owner == `FMP_OWNER_NONE && upd_ready && hist_any[FLAG_LAG-2]
         && hist_oldest[FLAG_LAG-2] >= cfg_age_hard && !(hist_any[FLAG_LAG-1]
-        && hist_oldest[FLAG_LAG-1] >= cfg_age_hard) && !init_window && !freq_claim
+        && hist_oldest[FLAG_LAG-1] >= cfg_age_hard) && !init_window && !freq_claim && chance(
+        500
+    );
+
+    // a ctrlupd request timed to rise in the cycle the phyupd request rises,
+    // one cycle after the raise
+    snipe <= mode == MODE_CLAIMS && owner == `FMP_OWNER_NONE && !ctrl_req && !ctrl_ack
+        && !ctrlupd_claim && !lp_req && upd_ready && hist_any[FLAG_LAG-1]
+        && hist_oldest[FLAG_LAG-1] >= cfg_age_hard && !(hist_any[FLAG_LAG]
+        && hist_oldest[FLAG_LAG] >= cfg_age_hard) && !init_window && !freq_claim
         && !(|model_at_max);
   endtask
 
@@ -905,6 +989,7 @@ module tb_arbiter;
       due_prev = 1'b0;
       meas_age_prev = 0;
       snipe <= 1'b0;
+      bare_aim <= 1'b0;
     end else begin
       logic [NUM_LANES-1:0] pending;
       logic [NUM_LANES-1:0] at_max_next;
@@ -1047,9 +1132,16 @@ module tb_arbiter;
           if (batch_start && win_meas != 0) fail("code batch after measurements");
           if (batch_start && win_batches != 0) fail("second batch in one window");
         end
-        `FMP_OWNER_LOWPOWER, `FMP_OWNER_FREQ: begin
-          if (rdc_meas_go || osc_meas_go || meas_grant)
-            fail("measurement in a low-power or init window");
+        `FMP_OWNER_LOWPOWER: begin
+          if (rdc_meas_go || osc_meas_go || meas_grant) fail("measurement in a low-power window");
+        end
+        `FMP_OWNER_FREQ: begin
+          // measurements during initialization, none in a frequency change
+          if (meas_grant && !init_only) fail("measurement grant outside initialization");
+          if ((rdc_meas_go || osc_meas_go) && (freq_claim || freq_active))
+            fail("measurement in a frequency change");
+          if (batch_start && (rdc_meas_go || osc_meas_go)) fail("code batch during a measurement");
+          if (rdc_meas_go && !prev_rdc_go) count_init_meas <= count_init_meas + 1;
         end
         default: ;
       endcase
@@ -1079,7 +1171,7 @@ module tb_arbiter;
 
       // measurements start only in an open window and end before the release
       if ((rdc_meas_go && !prev_rdc_go) || (osc_meas_go && !prev_osc_go)) begin
-        if (!dram_window) fail("measurement started outside an open window");
+        if (!dram_window && !cut_seen) fail("measurement started outside an open window");
       end
       if (win_release && inj_busy) fail("window released while the injector is busy");
     end
@@ -1096,8 +1188,14 @@ module tb_arbiter;
       if (win_event != (prev_upd_start || prev_mstr_start
           || (prev_owner_none && owner == `FMP_OWNER_CTRLUPD)))
         fail("win_event");
-      if (safe_point != (owner == `FMP_OWNER_NONE && !upd_busy && !mstr_busy && !inj_busy && !apply_busy))
+      if (owner !=
+          `FMP_OWNER_FREQ
+          && safe_point !=
+              (owner == `FMP_OWNER_NONE && !upd_busy && !mstr_busy && !inj_busy && !apply_busy))
         fail("safe_point");
+      if (owner == `FMP_OWNER_FREQ && safe_point
+          && !(init_only && !inj_busy && !apply_busy && !rdc_meas_go && !osc_meas_go))
+        fail("safe_point in FREQ outside a quiet initialization");
       if (ctrlupd_work != prev_work) fail("ctrlupd_work");
       if (owner == `FMP_OWNER_FREQ && win_budget != {`FMP_BUDGET_W{1'b1}}) fail("budget in FREQ");
       if (owner_phy && int'(win_budget) > prev_remaining - `FMP_RELEASE_MARGIN - 1 && win_budget != 0)
@@ -1113,11 +1211,28 @@ module tb_arbiter;
     prev_remaining <= int'(phy_win_remaining);
   end
 
+  // initialization: owner FREQ from reset, commits possible, and a window
+  // cut under a measurement still ends
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      after_reset <= 1'b1;
+      cut_wait <= 0;
+    end else begin
+      after_reset <= 1'b0;
+      if (after_reset && owner != `FMP_OWNER_FREQ)
+        fail("owner not FREQ in the first cycle after reset");
+      if (owner == `FMP_OWNER_FREQ && safe_point) count_init_safe <= count_init_safe + 1;
+      if (cut_seen && owner != `FMP_OWNER_NONE) cut_wait <= cut_wait + 1;
+      else cut_wait <= 0;
+      if (cut_wait == 64) fail("owner not released after its window fell under a measurement");
+    end
+  end
+
   // escalation at AGE_MAX
   always @(posedge clk) begin
     if (!rst_n) esc_wait <= 0;
     else if (cfg_phymstr_esc_en && (|lane_at_max) && owner == `FMP_OWNER_NONE && mstr_ready
-             && !init_window && !freq_claim)
+             && !init_window && !freq_claim && !ctrl_request)
       esc_wait <= esc_wait + 1;
     else esc_wait <= 0;
     if (esc_wait > 3) fail("lane at AGE_MAX not escalated");
@@ -1147,7 +1262,10 @@ module tb_arbiter;
     osc_interval_exp = 10;
     mstr_resp = 32;
     mstr_window = 160;
-    retry_gap = 16;
+    // a retry gap above the measurement window in the legal mode, so that
+    // the gap sets the measurement limit
+    retry_gap = (mode == MODE_LEGAL) ? 180 : 16;
+    cfg_retry_gap = `FMP_TIMER_W'(retry_gap);
     ctrlupd_max = 100;
     change_rate = 40;
     if (mode == MODE_NEGLIMIT) begin
@@ -1172,6 +1290,11 @@ module tb_arbiter;
     count_freq_grants = 0;
     count_refresh_raise = 0;
     count_escalations = 0;
+    count_blocked = 0;
+    count_init_meas = 0;
+    count_init_safe = 0;
+    count_init_cut = 0;
+    count_ack_cut = 0;
     count_latency_err = 0;
     count_latency_err_esc = 0;
     max_served_latency = 0;
@@ -1195,8 +1318,19 @@ module tb_arbiter;
              count_snipe_hits);
     $display("ctrlupd grants %0d refused %0d, lp grants %0d, freq grants %0d", count_ctrl_grants,
              count_ctrl_refused, count_lp_grants, count_freq_grants);
+    $display("raises held by a controller request %0d, init measurements %0d, init safe cycles %0d",
+             count_blocked, count_init_meas, count_init_safe);
+    $display("windows cut under a measurement: initialization %0d, acknowledge %0d",
+             count_init_cut, count_ack_cut);
 
     if (mode != MODE_STALL && count_lanes_served == 0) fail("no lane served");
+    if (count_init_safe == 0) fail("no safe point during initialization");
+    if (count_init_meas == 0) fail("no measurement during initialization");
+    if (mode != MODE_STALL && mode != MODE_CLAIMS && count_blocked == 0)
+      fail("no raise held by a controller request");
+    if (mode == MODE_RUDE && count_ack_cut == 0) fail("no acknowledge fell under a measurement");
+    if ((mode == MODE_RUDE || mode == MODE_CLAIMS) && count_init_cut == 0)
+      fail("initialization never ended under a measurement");
     if (count_dec[DEC_CODE] == 0) fail("no code-batch phyupd");
     if (mode != MODE_STALL) begin
       if (mode != MODE_NEGLIMIT && count_dec[DEC_CTRL] == 0) fail("no ctrlupd grant");
