@@ -131,7 +131,6 @@ module fmp_csr #(
   // transfer capture
   reg taken_reg;
   reg answer_reg;
-  reg [13:0] addr_reg;
   reg misaligned_reg;
   reg write_reg;
   reg start_write_reg;
@@ -142,13 +141,12 @@ module fmp_csr #(
   reg ind_write_reg;
   reg ind_ready_reg;
 
-  wire [13:0] addr = addr_reg;
+  wire [13:0] capture_addr = s_apb_paddr[15:2];
   wire [31:0] wdata = s_apb_pwdata;
   wire capture = s_apb_psel & ~taken_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      addr_reg <= 14'd0;
       misaligned_reg <= 1'b0;
       write_reg <= 1'b0;
       start_write_reg <= 1'b0;
@@ -156,7 +154,6 @@ module fmp_csr #(
       switch_go_reg <= 1'b0;
       switch_fsp_reg <= {`FMP_FSP_SWITCH_FSP_W{1'b0}};
     end else if (capture) begin
-      addr_reg <= s_apb_paddr[15:2];
       misaligned_reg <= |s_apb_paddr[1:0];
       write_reg <= s_apb_pwrite;
       start_write_reg <= s_apb_pwdata[`FMP_IND_CTRL_WRITE_LSB];
@@ -174,18 +171,54 @@ module fmp_csr #(
   // writes land in the first access cycle
   wire reg_write = answer_reg & write_reg & ~access_error;
 
-  // local decode
-  wire id_hit = addr == `FMP_REG_ID_WORD;
-  wire build_hit = addr == `FMP_REG_BUILD_WORD;
-  wire commit_hit = addr == `FMP_REG_COMMIT_WORD;
-  wire status_hit = addr == `FMP_REG_STATUS_WORD;
-  wire worst_hit = addr == `FMP_REG_WORST_LATENCY_WORD;
-  wire lane_state_hit = addr == `FMP_REG_LANE_STATE_WORD;
-  wire ind_ctrl_hit = addr == `FMP_REG_IND_CTRL_WORD;
-  wire ind_data_hit = (addr >= `FMP_REG_IND_DATA_WORD) && (addr <= `FMP_REG_IND_DATA_LAST_WORD);
-  wire [13:0] ind_data_index = addr - `FMP_REG_IND_DATA_WORD;
-  wire [IND_WORDS-1:0] ind_data_select = {{(IND_WORDS - 1) {1'b0}}, ind_data_hit} << ind_data_index;
-  wire fsp_switch_hit = addr == `FMP_REG_FSP_SWITCH_WORD;
+  // local decode at capture
+  localparam NUM_LOCAL = 8;
+  localparam L_ID = 0;
+  localparam L_BUILD = 1;
+  localparam L_COMMIT = 2;
+  localparam L_STATUS = 3;
+  localparam L_WORST = 4;
+  localparam L_LANE_STATE = 5;
+  localparam L_IND_CTRL = 6;
+  localparam L_FSP_SWITCH = 7;
+
+  wire [NUM_LOCAL-1:0] local_next = {
+    capture_addr == `FMP_REG_FSP_SWITCH_WORD,
+    capture_addr == `FMP_REG_IND_CTRL_WORD,
+    capture_addr == `FMP_REG_LANE_STATE_WORD,
+    capture_addr == `FMP_REG_WORST_LATENCY_WORD,
+    capture_addr == `FMP_REG_STATUS_WORD,
+    capture_addr == `FMP_REG_COMMIT_WORD,
+    capture_addr == `FMP_REG_BUILD_WORD,
+    capture_addr == `FMP_REG_ID_WORD
+  };
+  wire ind_data_next = (capture_addr >= `FMP_REG_IND_DATA_WORD) &&
+      (capture_addr <= `FMP_REG_IND_DATA_LAST_WORD);
+  wire [13:0] ind_data_index = capture_addr - `FMP_REG_IND_DATA_WORD;
+
+  reg [NUM_LOCAL-1:0] local_select_reg;
+  reg [IND_WORDS-1:0] ind_data_select_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      local_select_reg <= {NUM_LOCAL{1'b0}};
+      ind_data_select_reg <= {IND_WORDS{1'b0}};
+    end else if (capture) begin
+      local_select_reg <= local_next;
+      ind_data_select_reg <= {{(IND_WORDS - 1) {1'b0}}, ind_data_next} << ind_data_index;
+    end
+  end
+
+  wire id_hit = local_select_reg[L_ID];
+  wire build_hit = local_select_reg[L_BUILD];
+  wire commit_hit = local_select_reg[L_COMMIT];
+  wire status_hit = local_select_reg[L_STATUS];
+  wire worst_hit = local_select_reg[L_WORST];
+  wire lane_state_hit = local_select_reg[L_LANE_STATE];
+  wire ind_ctrl_hit = local_select_reg[L_IND_CTRL];
+  wire fsp_switch_hit = local_select_reg[L_FSP_SWITCH];
+  wire ind_data_hit = |ind_data_select_reg;
+  wire [IND_WORDS-1:0] ind_data_select = ind_data_select_reg;
   wire read_only_hit = id_hit | build_hit | status_hit | lane_state_hit;
 
   // commit request
@@ -233,7 +266,8 @@ module fmp_csr #(
       .clk(clk),
       .rst_n(rst_n),
       .write(reg_write),
-      .addr(addr),
+      .capture(capture),
+      .capture_addr(capture_addr),
       .wdata(wdata),
       .rd_hit(ind_addr_hit),
       .rd_data(ind_addr_data),
@@ -315,7 +349,8 @@ module fmp_csr #(
       .clk(clk),
       .rst_n(rst_n),
       .write(reg_write),
-      .addr(addr),
+      .capture(capture),
+      .capture_addr(capture_addr),
       .wdata(wdata),
       .rd_hit(config_hit),
       .rd_data(config_data),
@@ -351,7 +386,8 @@ module fmp_csr #(
       .clk(clk),
       .rst_n(rst_n),
       .write(reg_write),
-      .addr(addr),
+      .capture(capture),
+      .capture_addr(capture_addr),
       .wdata(wdata),
       .commit(commit_load),
       .rd_hit(shadow_hit),
@@ -402,7 +438,8 @@ module fmp_csr #(
       .clk(clk),
       .rst_n(rst_n),
       .write(reg_write),
-      .addr(addr),
+      .capture(capture),
+      .capture_addr(capture_addr),
       .wdata(wdata),
       .rd_hit(sticky_hit),
       .rd_data(sticky_data),

@@ -6,8 +6,9 @@ module fmp_csr_array #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire capture,
+    input wire [13:0] capture_addr,
     input wire write,
-    input wire [13:0] addr,
     input wire [31:0] wdata,
     output wire rd_hit,
     output reg [31:0] rd_data,
@@ -16,10 +17,18 @@ module fmp_csr_array #(
 
   localparam [13:0] LAST = BASE + COUNT[13:0] - 14'd1;
 
-  // decode
-  wire hit = (addr >= BASE) && (addr <= LAST);
-  wire [13:0] index = addr - BASE;
-  wire [COUNT-1:0] select = {{(COUNT - 1) {1'b0}}, hit} << index;
+  // decode at capture
+  wire hit = (capture_addr >= BASE) && (capture_addr <= LAST);
+  wire [13:0] index = capture_addr - BASE;
+  reg [COUNT-1:0] select_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      select_reg <= {COUNT{1'b0}};
+    end else if (capture) begin
+      select_reg <= {{(COUNT - 1) {1'b0}}, hit} << index;
+    end
+  end
 
   // storage
   reg [COUNT*32-1:0] value_reg;
@@ -31,7 +40,7 @@ module fmp_csr_array #(
       value_reg <= RESETS & {COUNT{MASK}};
     end else begin
       for (k = 0; k < COUNT; k = k + 1) begin
-        if (write && select[k]) begin
+        if (write && select_reg[k]) begin
           value_reg[32*k+:32] <= wdata & MASK;
         end
       end
@@ -42,11 +51,11 @@ module fmp_csr_array #(
   always @(*) begin
     rd_data = 32'd0;
     for (k = 0; k < COUNT; k = k + 1) begin
-      rd_data = rd_data | (value_reg[32*k+:32] & {32{select[k]}});
+      rd_data = rd_data | (value_reg[32*k+:32] & {32{select_reg[k]}});
     end
   end
 
-  assign rd_hit = hit;
+  assign rd_hit = |select_reg;
   assign value  = value_reg;
 
 endmodule

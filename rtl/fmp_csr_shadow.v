@@ -4,11 +4,12 @@
 module fmp_csr_shadow (
     input wire clk,
     input wire rst_n,
+    input wire capture,
+    input wire [13:0] capture_addr,
     input wire write,
-    input wire [13:0] addr,
     input wire [31:0] wdata,
     input wire commit,
-    output reg rd_hit,
+    output wire rd_hit,
     output reg [31:0] rd_data,
     output wire [`FMP_TIMER_W-1:0] cfg_tphyupd_resp,
     output wire [4*`FMP_TIMER_W-1:0] cfg_tphyupd_window,
@@ -46,66 +47,83 @@ module fmp_csr_shadow (
     output wire [23:0] cfg_train_vref
 );
 
+  localparam NUM_SINGLES = 21;
+  localparam S_T_PHYUPD_RESP = 0;
+  localparam S_PHYUPD_SEL = 1;
+  localparam S_T_PHYMSTR_RESP = 2;
+  localparam S_T_PHYMSTR_WINDOW = 3;
+  localparam S_T_RETRY_GAP = 4;
+  localparam S_T_CTRLUPD = 5;
+  localparam S_T_LP = 6;
+  localparam S_T_INIT = 7;
+  localparam S_AGE_SOFT = 8;
+  localparam S_AGE_HARD = 9;
+  localparam S_AGE_MAX = 10;
+  localparam S_MEAS_AGE_HARD = 11;
+  localparam S_READ_TIMING = 12;
+  localparam S_RDC_VOTE = 13;
+  localparam S_RDC_INTERVAL = 14;
+  localparam S_OSC_RUN = 15;
+  localparam S_OSC_SCALE = 16;
+  localparam S_OSC_FILTER = 17;
+  localparam S_OSC_INTERVAL = 18;
+  localparam S_TRAIN_RANGE = 19;
+  localparam S_TRAIN_VREF = 20;
+
   // bits outside the fields are constant zero and never used
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [31:0] programmed_t_phyupd_resp;
-  wire [31:0] active_t_phyupd_resp;
-  wire [31:0] programmed_phyupd_sel;
-  wire [31:0] active_phyupd_sel;
-  wire [31:0] programmed_t_phymstr_resp;
-  wire [31:0] active_t_phymstr_resp;
-  wire [31:0] programmed_t_phymstr_window;
-  wire [31:0] active_t_phymstr_window;
-  wire [31:0] programmed_t_retry_gap;
-  wire [31:0] active_t_retry_gap;
-  wire [31:0] programmed_t_ctrlupd;
-  wire [31:0] active_t_ctrlupd;
-  wire [31:0] programmed_t_lp;
-  wire [31:0] active_t_lp;
-  wire [31:0] programmed_t_init;
-  wire [31:0] active_t_init;
-  wire [31:0] programmed_age_soft;
-  wire [31:0] active_age_soft;
-  wire [31:0] programmed_age_hard;
-  wire [31:0] active_age_hard;
-  wire [31:0] programmed_age_max;
-  wire [31:0] active_age_max;
-  wire [31:0] programmed_meas_age_hard;
-  wire [31:0] active_meas_age_hard;
-  wire [31:0] programmed_read_timing;
-  wire [31:0] active_read_timing;
-  wire [31:0] programmed_rdc_vote;
-  wire [31:0] active_rdc_vote;
-  wire [31:0] programmed_rdc_interval;
-  wire [31:0] active_rdc_interval;
-  wire [31:0] programmed_osc_run;
-  wire [31:0] active_osc_run;
-  wire [31:0] programmed_osc_scale;
-  wire [31:0] active_osc_scale;
-  wire [31:0] programmed_osc_filter;
-  wire [31:0] active_osc_filter;
-  wire [31:0] programmed_osc_interval;
-  wire [31:0] active_osc_interval;
-  wire [31:0] programmed_train_range;
-  wire [31:0] active_train_range;
-  wire [31:0] programmed_train_vref;
-  wire [31:0] active_train_vref;
+  wire [32*NUM_SINGLES-1:0] programmed;
+  wire [32*NUM_SINGLES-1:0] active;
   wire [`FMP_REG_T_PHYUPD_TYPE_COUNT*32-1:0] programmed_t_phyupd_type;
   wire [`FMP_REG_T_PHYUPD_TYPE_COUNT*32-1:0] active_t_phyupd_type;
   wire [`FMP_REG_T_LP_WAKEUP_COUNT*32-1:0] programmed_t_lp_wakeup;
   wire [`FMP_REG_T_LP_WAKEUP_COUNT*32-1:0] active_t_lp_wakeup;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // array decode
-  wire t_phyupd_type_hit = (addr >= `FMP_REG_T_PHYUPD_TYPE_WORD) && (addr <= `FMP_REG_T_PHYUPD_TYPE_LAST_WORD);
-  wire [13:0] t_phyupd_type_index = addr - `FMP_REG_T_PHYUPD_TYPE_WORD;
-  wire [`FMP_REG_T_PHYUPD_TYPE_COUNT-1:0] t_phyupd_type_select =
-      {{(`FMP_REG_T_PHYUPD_TYPE_COUNT - 1){1'b0}}, t_phyupd_type_hit} << t_phyupd_type_index;
+  // decode at capture
+  wire [NUM_SINGLES-1:0] single_hit = {
+    capture_addr == `FMP_REG_TRAIN_VREF_WORD,
+    capture_addr == `FMP_REG_TRAIN_RANGE_WORD,
+    capture_addr == `FMP_REG_OSC_INTERVAL_WORD,
+    capture_addr == `FMP_REG_OSC_FILTER_WORD,
+    capture_addr == `FMP_REG_OSC_SCALE_WORD,
+    capture_addr == `FMP_REG_OSC_RUN_WORD,
+    capture_addr == `FMP_REG_RDC_INTERVAL_WORD,
+    capture_addr == `FMP_REG_RDC_VOTE_WORD,
+    capture_addr == `FMP_REG_READ_TIMING_WORD,
+    capture_addr == `FMP_REG_MEAS_AGE_HARD_WORD,
+    capture_addr == `FMP_REG_AGE_MAX_WORD,
+    capture_addr == `FMP_REG_AGE_HARD_WORD,
+    capture_addr == `FMP_REG_AGE_SOFT_WORD,
+    capture_addr == `FMP_REG_T_INIT_WORD,
+    capture_addr == `FMP_REG_T_LP_WORD,
+    capture_addr == `FMP_REG_T_CTRLUPD_WORD,
+    capture_addr == `FMP_REG_T_RETRY_GAP_WORD,
+    capture_addr == `FMP_REG_T_PHYMSTR_WINDOW_WORD,
+    capture_addr == `FMP_REG_T_PHYMSTR_RESP_WORD,
+    capture_addr == `FMP_REG_PHYUPD_SEL_WORD,
+    capture_addr == `FMP_REG_T_PHYUPD_RESP_WORD
+  };
+  wire t_phyupd_type_hit = (capture_addr >= `FMP_REG_T_PHYUPD_TYPE_WORD) && (capture_addr <= `FMP_REG_T_PHYUPD_TYPE_LAST_WORD);
+  wire [13:0] t_phyupd_type_index = capture_addr - `FMP_REG_T_PHYUPD_TYPE_WORD;
+  wire t_lp_wakeup_hit = (capture_addr >= `FMP_REG_T_LP_WAKEUP_WORD) && (capture_addr <= `FMP_REG_T_LP_WAKEUP_LAST_WORD);
+  wire [13:0] t_lp_wakeup_index = capture_addr - `FMP_REG_T_LP_WAKEUP_WORD;
 
-  wire t_lp_wakeup_hit = (addr >= `FMP_REG_T_LP_WAKEUP_WORD) && (addr <= `FMP_REG_T_LP_WAKEUP_LAST_WORD);
-  wire [13:0] t_lp_wakeup_index = addr - `FMP_REG_T_LP_WAKEUP_WORD;
-  wire [`FMP_REG_T_LP_WAKEUP_COUNT-1:0] t_lp_wakeup_select =
-      {{(`FMP_REG_T_LP_WAKEUP_COUNT - 1){1'b0}}, t_lp_wakeup_hit} << t_lp_wakeup_index;
+  reg [NUM_SINGLES-1:0] single_select_reg;
+  reg [`FMP_REG_T_PHYUPD_TYPE_COUNT-1:0] t_phyupd_type_select_reg;
+  reg [`FMP_REG_T_LP_WAKEUP_COUNT-1:0] t_lp_wakeup_select_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      single_select_reg <= {NUM_SINGLES{1'b0}};
+      t_phyupd_type_select_reg <= {`FMP_REG_T_PHYUPD_TYPE_COUNT{1'b0}};
+      t_lp_wakeup_select_reg <= {`FMP_REG_T_LP_WAKEUP_COUNT{1'b0}};
+    end else if (capture) begin
+      single_select_reg <= single_hit;
+      t_phyupd_type_select_reg <= {{(`FMP_REG_T_PHYUPD_TYPE_COUNT - 1){1'b0}}, t_phyupd_type_hit} << t_phyupd_type_index;
+      t_lp_wakeup_select_reg <= {{(`FMP_REG_T_LP_WAKEUP_COUNT - 1){1'b0}}, t_lp_wakeup_hit} << t_lp_wakeup_index;
+    end
+  end
 
   // single registers
   fmp_csr_shadow_word #(
@@ -114,11 +132,11 @@ module fmp_csr_shadow (
   ) u_t_phyupd_resp (
       .clk(clk),
       .rst_n(rst_n),
-      .write(write && (addr == `FMP_REG_T_PHYUPD_RESP_WORD)),
+      .write(write && single_select_reg[S_T_PHYUPD_RESP]),
       .wdata(wdata),
       .commit(commit),
-      .programmed(programmed_t_phyupd_resp),
-      .active(active_t_phyupd_resp)
+      .programmed(programmed[32*S_T_PHYUPD_RESP+:32]),
+      .active(active[32*S_T_PHYUPD_RESP+:32])
   );
 
   fmp_csr_shadow_word #(
@@ -127,11 +145,11 @@ module fmp_csr_shadow (
   ) u_phyupd_sel (
       .clk(clk),
       .rst_n(rst_n),
-      .write(write && (addr == `FMP_REG_PHYUPD_SEL_WORD)),
+      .write(write && single_select_reg[S_PHYUPD_SEL]),
       .wdata(wdata),
       .commit(commit),
-      .programmed(programmed_phyupd_sel),
-      .active(active_phyupd_sel)
+      .programmed(programmed[32*S_PHYUPD_SEL+:32]),
+      .active(active[32*S_PHYUPD_SEL+:32])
   );
 
   fmp_csr_shadow_word #(
@@ -140,11 +158,11 @@ module fmp_csr_shadow (
   ) u_t_phymstr_resp (
       .clk(clk),
       .rst_n(rst_n),
-      .write(write && (addr == `FMP_REG_T_PHYMSTR_RESP_WORD)),
+      .write(write && single_select_reg[S_T_PHYMSTR_RESP]),
       .wdata(wdata),
       .commit(commit),
-      .programmed(programmed_t_phymstr_resp),
-      .active(active_t_phymstr_resp)
+      .programmed(programmed[32*S_T_PHYMSTR_RESP+:32]),
+      .active(active[32*S_T_PHYMSTR_RESP+:32])
   );
 
   fmp_csr_shadow_word #(
@@ -153,11 +171,11 @@ module fmp_csr_shadow (
   ) u_t_phymstr_window (
       .clk(clk),
       .rst_n(rst_n),
-      .write(write && (addr == `FMP_REG_T_PHYMSTR_WINDOW_WORD)),
+      .write(write && single_select_reg[S_T_PHYMSTR_WINDOW]),
       .wdata(wdata),
       .commit(commit),
-      .programmed(programmed_t_phymstr_window),
-      .active(active_t_phymstr_window)
+      .programmed(programmed[32*S_T_PHYMSTR_WINDOW+:32]),
+      .active(active[32*S_T_PHYMSTR_WINDOW+:32])
   );
 
   fmp_csr_shadow_word #(
@@ -166,11 +184,11 @@ module fmp_csr_shadow (
   ) u_t_retry_gap (
       .clk(clk),
       .rst_n(rst_n),
-      .write(write && (addr == `FMP_REG_T_RETRY_GAP_WORD)),
+      .write(write && single_select_reg[S_T_RETRY_GAP]),
       .wdata(wdata),
       .commit(commit),
-      .programmed(programmed_t_retry_gap),
-      .active(active_t_retry_gap)
+      .programmed(programmed[32*S_T_RETRY_GAP+:32]),
+      .active(active[32*S_T_RETRY_GAP+:32])
   );
 
   fmp_csr_shadow_word #(
@@ -179,11 +197,11 @@ module fmp_csr_shadow (
   ) u_t_ctrlupd (
       .clk(clk),
       .rst_n(rst_n),
-      .write(write && (addr == `FMP_REG_T_CTRLUPD_WORD)),
+      .write(write && single_select_reg[S_T_CTRLUPD]),
       .wdata(wdata),
       .commit(commit),
-      .programmed(programmed_t_ctrlupd),
-      .active(active_t_ctrlupd)
+      .programmed(programmed[32*S_T_CTRLUPD+:32]),
+      .active(active[32*S_T_CTRLUPD+:32])
   );
 
   fmp_csr_shadow_word #(
@@ -192,11 +210,11 @@ module fmp_csr_shadow (
   ) u_t_lp (
       .clk(clk),
       .rst_n(rst_n),
-      .write(write && (addr == `FMP_REG_T_LP_WORD)),
+      .write(write && single_select_reg[S_T_LP]),
       .wdata(wdata),
       .commit(commit),
-      .programmed(programmed_t_lp),
-      .active(active_t_lp)
+      .programmed(programmed[32*S_T_LP+:32]),
+      .active(active[32*S_T_LP+:32])
   );
 
   fmp_csr_shadow_word #(
@@ -205,11 +223,11 @@ module fmp_csr_shadow (
   ) u_t_init (
       .clk(clk),
       .rst_n(rst_n),
-      .write(write && (addr == `FMP_REG_T_INIT_WORD)),
+      .write(write && single_select_reg[S_T_INIT]),
       .wdata(wdata),
       .commit(commit),
-      .programmed(programmed_t_init),
-      .active(active_t_init)
+      .programmed(programmed[32*S_T_INIT+:32]),
+      .active(active[32*S_T_INIT+:32])
   );
 
   fmp_csr_shadow_word #(
@@ -218,11 +236,11 @@ module fmp_csr_shadow (
   ) u_age_soft (
       .clk(clk),
       .rst_n(rst_n),
-      .write(write && (addr == `FMP_REG_AGE_SOFT_WORD)),
+      .write(write && single_select_reg[S_AGE_SOFT]),
       .wdata(wdata),
       .commit(commit),
-      .programmed(programmed_age_soft),
-      .active(active_age_soft)
+      .programmed(programmed[32*S_AGE_SOFT+:32]),
+      .active(active[32*S_AGE_SOFT+:32])
   );
 
   fmp_csr_shadow_word #(
@@ -231,11 +249,11 @@ module fmp_csr_shadow (
   ) u_age_hard (
       .clk(clk),
       .rst_n(rst_n),
-      .write(write && (addr == `FMP_REG_AGE_HARD_WORD)),
+      .write(write && single_select_reg[S_AGE_HARD]),
       .wdata(wdata),
       .commit(commit),
-      .programmed(programmed_age_hard),
-      .active(active_age_hard)
+      .programmed(programmed[32*S_AGE_HARD+:32]),
+      .active(active[32*S_AGE_HARD+:32])
   );
 
   fmp_csr_shadow_word #(
@@ -244,11 +262,11 @@ module fmp_csr_shadow (
   ) u_age_max (
       .clk(clk),
       .rst_n(rst_n),
-      .write(write && (addr == `FMP_REG_AGE_MAX_WORD)),
+      .write(write && single_select_reg[S_AGE_MAX]),
       .wdata(wdata),
       .commit(commit),
-      .programmed(programmed_age_max),
-      .active(active_age_max)
+      .programmed(programmed[32*S_AGE_MAX+:32]),
+      .active(active[32*S_AGE_MAX+:32])
   );
 
   fmp_csr_shadow_word #(
@@ -257,11 +275,11 @@ module fmp_csr_shadow (
   ) u_meas_age_hard (
       .clk(clk),
       .rst_n(rst_n),
-      .write(write && (addr == `FMP_REG_MEAS_AGE_HARD_WORD)),
+      .write(write && single_select_reg[S_MEAS_AGE_HARD]),
       .wdata(wdata),
       .commit(commit),
-      .programmed(programmed_meas_age_hard),
-      .active(active_meas_age_hard)
+      .programmed(programmed[32*S_MEAS_AGE_HARD+:32]),
+      .active(active[32*S_MEAS_AGE_HARD+:32])
   );
 
   fmp_csr_shadow_word #(
@@ -270,11 +288,11 @@ module fmp_csr_shadow (
   ) u_read_timing (
       .clk(clk),
       .rst_n(rst_n),
-      .write(write && (addr == `FMP_REG_READ_TIMING_WORD)),
+      .write(write && single_select_reg[S_READ_TIMING]),
       .wdata(wdata),
       .commit(commit),
-      .programmed(programmed_read_timing),
-      .active(active_read_timing)
+      .programmed(programmed[32*S_READ_TIMING+:32]),
+      .active(active[32*S_READ_TIMING+:32])
   );
 
   fmp_csr_shadow_word #(
@@ -283,11 +301,11 @@ module fmp_csr_shadow (
   ) u_rdc_vote (
       .clk(clk),
       .rst_n(rst_n),
-      .write(write && (addr == `FMP_REG_RDC_VOTE_WORD)),
+      .write(write && single_select_reg[S_RDC_VOTE]),
       .wdata(wdata),
       .commit(commit),
-      .programmed(programmed_rdc_vote),
-      .active(active_rdc_vote)
+      .programmed(programmed[32*S_RDC_VOTE+:32]),
+      .active(active[32*S_RDC_VOTE+:32])
   );
 
   fmp_csr_shadow_word #(
@@ -296,11 +314,11 @@ module fmp_csr_shadow (
   ) u_rdc_interval (
       .clk(clk),
       .rst_n(rst_n),
-      .write(write && (addr == `FMP_REG_RDC_INTERVAL_WORD)),
+      .write(write && single_select_reg[S_RDC_INTERVAL]),
       .wdata(wdata),
       .commit(commit),
-      .programmed(programmed_rdc_interval),
-      .active(active_rdc_interval)
+      .programmed(programmed[32*S_RDC_INTERVAL+:32]),
+      .active(active[32*S_RDC_INTERVAL+:32])
   );
 
   fmp_csr_shadow_word #(
@@ -309,11 +327,11 @@ module fmp_csr_shadow (
   ) u_osc_run (
       .clk(clk),
       .rst_n(rst_n),
-      .write(write && (addr == `FMP_REG_OSC_RUN_WORD)),
+      .write(write && single_select_reg[S_OSC_RUN]),
       .wdata(wdata),
       .commit(commit),
-      .programmed(programmed_osc_run),
-      .active(active_osc_run)
+      .programmed(programmed[32*S_OSC_RUN+:32]),
+      .active(active[32*S_OSC_RUN+:32])
   );
 
   fmp_csr_shadow_word #(
@@ -322,11 +340,11 @@ module fmp_csr_shadow (
   ) u_osc_scale (
       .clk(clk),
       .rst_n(rst_n),
-      .write(write && (addr == `FMP_REG_OSC_SCALE_WORD)),
+      .write(write && single_select_reg[S_OSC_SCALE]),
       .wdata(wdata),
       .commit(commit),
-      .programmed(programmed_osc_scale),
-      .active(active_osc_scale)
+      .programmed(programmed[32*S_OSC_SCALE+:32]),
+      .active(active[32*S_OSC_SCALE+:32])
   );
 
   fmp_csr_shadow_word #(
@@ -335,11 +353,11 @@ module fmp_csr_shadow (
   ) u_osc_filter (
       .clk(clk),
       .rst_n(rst_n),
-      .write(write && (addr == `FMP_REG_OSC_FILTER_WORD)),
+      .write(write && single_select_reg[S_OSC_FILTER]),
       .wdata(wdata),
       .commit(commit),
-      .programmed(programmed_osc_filter),
-      .active(active_osc_filter)
+      .programmed(programmed[32*S_OSC_FILTER+:32]),
+      .active(active[32*S_OSC_FILTER+:32])
   );
 
   fmp_csr_shadow_word #(
@@ -348,11 +366,11 @@ module fmp_csr_shadow (
   ) u_osc_interval (
       .clk(clk),
       .rst_n(rst_n),
-      .write(write && (addr == `FMP_REG_OSC_INTERVAL_WORD)),
+      .write(write && single_select_reg[S_OSC_INTERVAL]),
       .wdata(wdata),
       .commit(commit),
-      .programmed(programmed_osc_interval),
-      .active(active_osc_interval)
+      .programmed(programmed[32*S_OSC_INTERVAL+:32]),
+      .active(active[32*S_OSC_INTERVAL+:32])
   );
 
   fmp_csr_shadow_word #(
@@ -361,11 +379,11 @@ module fmp_csr_shadow (
   ) u_train_range (
       .clk(clk),
       .rst_n(rst_n),
-      .write(write && (addr == `FMP_REG_TRAIN_RANGE_WORD)),
+      .write(write && single_select_reg[S_TRAIN_RANGE]),
       .wdata(wdata),
       .commit(commit),
-      .programmed(programmed_train_range),
-      .active(active_train_range)
+      .programmed(programmed[32*S_TRAIN_RANGE+:32]),
+      .active(active[32*S_TRAIN_RANGE+:32])
   );
 
   fmp_csr_shadow_word #(
@@ -374,11 +392,11 @@ module fmp_csr_shadow (
   ) u_train_vref (
       .clk(clk),
       .rst_n(rst_n),
-      .write(write && (addr == `FMP_REG_TRAIN_VREF_WORD)),
+      .write(write && single_select_reg[S_TRAIN_VREF]),
       .wdata(wdata),
       .commit(commit),
-      .programmed(programmed_train_vref),
-      .active(active_train_vref)
+      .programmed(programmed[32*S_TRAIN_VREF+:32]),
+      .active(active[32*S_TRAIN_VREF+:32])
   );
 
   // register arrays
@@ -394,7 +412,7 @@ module fmp_csr_shadow (
       ) u_word (
           .clk(clk),
           .rst_n(rst_n),
-          .write(write && t_phyupd_type_select[i]),
+          .write(write && t_phyupd_type_select_reg[i]),
           .wdata(wdata),
           .commit(commit),
           .programmed(programmed_t_phyupd_type[32*i+:32]),
@@ -411,7 +429,7 @@ module fmp_csr_shadow (
       ) u_word (
           .clk(clk),
           .rst_n(rst_n),
-          .write(write && t_lp_wakeup_select[i]),
+          .write(write && t_lp_wakeup_select_reg[i]),
           .wdata(wdata),
           .commit(commit),
           .programmed(programmed_t_lp_wakeup[32*i+:32]),
@@ -431,85 +449,63 @@ module fmp_csr_shadow (
   endgenerate
 
   // active fields
-  assign cfg_tphyupd_resp = active_t_phyupd_resp[`FMP_T_PHYUPD_RESP_CYCLES_LSB+:`FMP_T_PHYUPD_RESP_CYCLES_W];
-  assign cfg_phyupd_code_type = active_phyupd_sel[`FMP_PHYUPD_SEL_CODE_TYPE_LSB+:`FMP_PHYUPD_SEL_CODE_TYPE_W];
-  assign cfg_phyupd_meas_type = active_phyupd_sel[`FMP_PHYUPD_SEL_MEAS_TYPE_LSB+:`FMP_PHYUPD_SEL_MEAS_TYPE_W];
-  assign cfg_tphymstr_resp = active_t_phymstr_resp[`FMP_T_PHYMSTR_RESP_CYCLES_LSB+:`FMP_T_PHYMSTR_RESP_CYCLES_W];
-  assign cfg_tphymstr_window = active_t_phymstr_window[`FMP_T_PHYMSTR_WINDOW_CYCLES_LSB+:`FMP_T_PHYMSTR_WINDOW_CYCLES_W];
-  assign cfg_retry_gap = active_t_retry_gap[`FMP_T_RETRY_GAP_CYCLES_LSB+:`FMP_T_RETRY_GAP_CYCLES_W];
-  assign cfg_tctrlupd_min = active_t_ctrlupd[`FMP_T_CTRLUPD_MIN_LSB+:`FMP_T_CTRLUPD_MIN_W];
-  assign cfg_tctrlupd_max = active_t_ctrlupd[`FMP_T_CTRLUPD_MAX_LSB+:`FMP_T_CTRLUPD_MAX_W];
-  assign cfg_tlp_resp = active_t_lp[`FMP_T_LP_RESP_LSB+:`FMP_T_LP_RESP_W];
-  assign cfg_lp_drain = active_t_lp[`FMP_T_LP_DRAIN_LSB+:`FMP_T_LP_DRAIN_W];
-  assign cfg_tinit_start = active_t_init[`FMP_T_INIT_START_LSB+:`FMP_T_INIT_START_W];
-  assign cfg_tinit_complete = active_t_init[`FMP_T_INIT_COMPLETE_LSB+:`FMP_T_INIT_COMPLETE_W];
-  assign cfg_age_soft = active_age_soft[`FMP_AGE_SOFT_CYCLES_LSB+:`FMP_AGE_SOFT_CYCLES_W];
-  assign cfg_age_hard = active_age_hard[`FMP_AGE_HARD_CYCLES_LSB+:`FMP_AGE_HARD_CYCLES_W];
-  assign cfg_age_max = active_age_max[`FMP_AGE_MAX_CYCLES_LSB+:`FMP_AGE_MAX_CYCLES_W];
-  assign cfg_meas_age_hard = active_meas_age_hard[`FMP_MEAS_AGE_HARD_CYCLES_LSB+:`FMP_MEAS_AGE_HARD_CYCLES_W];
-  assign cfg_read_latency = active_read_timing[`FMP_READ_TIMING_LATENCY_LSB+:`FMP_READ_TIMING_LATENCY_W];
-  assign cfg_read_tolerance = active_read_timing[`FMP_READ_TIMING_TOLERANCE_LSB+:`FMP_READ_TIMING_TOLERANCE_W];
-  assign cfg_rdc_threshold = active_rdc_vote[`FMP_RDC_VOTE_THRESHOLD_LSB+:`FMP_RDC_VOTE_THRESHOLD_W];
-  assign cfg_rdc_quiet = active_rdc_vote[`FMP_RDC_VOTE_QUIET_LSB+:`FMP_RDC_VOTE_QUIET_W];
-  assign cfg_rdc_int_min = active_rdc_interval[`FMP_RDC_INTERVAL_MIN_LSB+:`FMP_RDC_INTERVAL_MIN_W];
-  assign cfg_rdc_int_max = active_rdc_interval[`FMP_RDC_INTERVAL_MAX_LSB+:`FMP_RDC_INTERVAL_MAX_W];
-  assign cfg_rdc_high_mark = active_rdc_interval[`FMP_RDC_INTERVAL_HIGH_MARK_LSB+:`FMP_RDC_INTERVAL_HIGH_MARK_W];
-  assign cfg_osc_run = active_osc_run[`FMP_OSC_RUN_CYCLES_LSB+:`FMP_OSC_RUN_CYCLES_W];
-  assign cfg_osc_scale = active_osc_scale[`FMP_OSC_SCALE_K_LSB+:`FMP_OSC_SCALE_K_W];
-  assign cfg_osc_coef = active_osc_filter[`FMP_OSC_FILTER_COEF_LSB+:`FMP_OSC_FILTER_COEF_W];
-  assign cfg_osc_hysteresis = active_osc_filter[`FMP_OSC_FILTER_HYSTERESIS_LSB+:`FMP_OSC_FILTER_HYSTERESIS_W];
-  assign cfg_osc_int_min = active_osc_interval[`FMP_OSC_INTERVAL_MIN_LSB+:`FMP_OSC_INTERVAL_MIN_W];
-  assign cfg_osc_int_max = active_osc_interval[`FMP_OSC_INTERVAL_MAX_LSB+:`FMP_OSC_INTERVAL_MAX_W];
-  assign cfg_osc_rate_mark = active_osc_interval[`FMP_OSC_INTERVAL_RATE_MARK_LSB+:`FMP_OSC_INTERVAL_RATE_MARK_W];
+  assign cfg_tphyupd_resp = active[32*S_T_PHYUPD_RESP+`FMP_T_PHYUPD_RESP_CYCLES_LSB+:`FMP_T_PHYUPD_RESP_CYCLES_W];
+  assign cfg_phyupd_code_type = active[32*S_PHYUPD_SEL+`FMP_PHYUPD_SEL_CODE_TYPE_LSB+:`FMP_PHYUPD_SEL_CODE_TYPE_W];
+  assign cfg_phyupd_meas_type = active[32*S_PHYUPD_SEL+`FMP_PHYUPD_SEL_MEAS_TYPE_LSB+:`FMP_PHYUPD_SEL_MEAS_TYPE_W];
+  assign cfg_tphymstr_resp = active[32*S_T_PHYMSTR_RESP+`FMP_T_PHYMSTR_RESP_CYCLES_LSB+:`FMP_T_PHYMSTR_RESP_CYCLES_W];
+  assign cfg_tphymstr_window = active[32*S_T_PHYMSTR_WINDOW+`FMP_T_PHYMSTR_WINDOW_CYCLES_LSB+:`FMP_T_PHYMSTR_WINDOW_CYCLES_W];
+  assign cfg_retry_gap = active[32*S_T_RETRY_GAP+`FMP_T_RETRY_GAP_CYCLES_LSB+:`FMP_T_RETRY_GAP_CYCLES_W];
+  assign cfg_tctrlupd_min = active[32*S_T_CTRLUPD+`FMP_T_CTRLUPD_MIN_LSB+:`FMP_T_CTRLUPD_MIN_W];
+  assign cfg_tctrlupd_max = active[32*S_T_CTRLUPD+`FMP_T_CTRLUPD_MAX_LSB+:`FMP_T_CTRLUPD_MAX_W];
+  assign cfg_tlp_resp = active[32*S_T_LP+`FMP_T_LP_RESP_LSB+:`FMP_T_LP_RESP_W];
+  assign cfg_lp_drain = active[32*S_T_LP+`FMP_T_LP_DRAIN_LSB+:`FMP_T_LP_DRAIN_W];
+  assign cfg_tinit_start = active[32*S_T_INIT+`FMP_T_INIT_START_LSB+:`FMP_T_INIT_START_W];
+  assign cfg_tinit_complete = active[32*S_T_INIT+`FMP_T_INIT_COMPLETE_LSB+:`FMP_T_INIT_COMPLETE_W];
+  assign cfg_age_soft = active[32*S_AGE_SOFT+`FMP_AGE_SOFT_CYCLES_LSB+:`FMP_AGE_SOFT_CYCLES_W];
+  assign cfg_age_hard = active[32*S_AGE_HARD+`FMP_AGE_HARD_CYCLES_LSB+:`FMP_AGE_HARD_CYCLES_W];
+  assign cfg_age_max = active[32*S_AGE_MAX+`FMP_AGE_MAX_CYCLES_LSB+:`FMP_AGE_MAX_CYCLES_W];
+  assign cfg_meas_age_hard = active[32*S_MEAS_AGE_HARD+`FMP_MEAS_AGE_HARD_CYCLES_LSB+:`FMP_MEAS_AGE_HARD_CYCLES_W];
+  assign cfg_read_latency = active[32*S_READ_TIMING+`FMP_READ_TIMING_LATENCY_LSB+:`FMP_READ_TIMING_LATENCY_W];
+  assign cfg_read_tolerance = active[32*S_READ_TIMING+`FMP_READ_TIMING_TOLERANCE_LSB+:`FMP_READ_TIMING_TOLERANCE_W];
+  assign cfg_rdc_threshold = active[32*S_RDC_VOTE+`FMP_RDC_VOTE_THRESHOLD_LSB+:`FMP_RDC_VOTE_THRESHOLD_W];
+  assign cfg_rdc_quiet = active[32*S_RDC_VOTE+`FMP_RDC_VOTE_QUIET_LSB+:`FMP_RDC_VOTE_QUIET_W];
+  assign cfg_rdc_int_min = active[32*S_RDC_INTERVAL+`FMP_RDC_INTERVAL_MIN_LSB+:`FMP_RDC_INTERVAL_MIN_W];
+  assign cfg_rdc_int_max = active[32*S_RDC_INTERVAL+`FMP_RDC_INTERVAL_MAX_LSB+:`FMP_RDC_INTERVAL_MAX_W];
+  assign cfg_rdc_high_mark = active[32*S_RDC_INTERVAL+`FMP_RDC_INTERVAL_HIGH_MARK_LSB+:`FMP_RDC_INTERVAL_HIGH_MARK_W];
+  assign cfg_osc_run = active[32*S_OSC_RUN+`FMP_OSC_RUN_CYCLES_LSB+:`FMP_OSC_RUN_CYCLES_W];
+  assign cfg_osc_scale = active[32*S_OSC_SCALE+`FMP_OSC_SCALE_K_LSB+:`FMP_OSC_SCALE_K_W];
+  assign cfg_osc_coef = active[32*S_OSC_FILTER+`FMP_OSC_FILTER_COEF_LSB+:`FMP_OSC_FILTER_COEF_W];
+  assign cfg_osc_hysteresis = active[32*S_OSC_FILTER+`FMP_OSC_FILTER_HYSTERESIS_LSB+:`FMP_OSC_FILTER_HYSTERESIS_W];
+  assign cfg_osc_int_min = active[32*S_OSC_INTERVAL+`FMP_OSC_INTERVAL_MIN_LSB+:`FMP_OSC_INTERVAL_MIN_W];
+  assign cfg_osc_int_max = active[32*S_OSC_INTERVAL+`FMP_OSC_INTERVAL_MAX_LSB+:`FMP_OSC_INTERVAL_MAX_W];
+  assign cfg_osc_rate_mark = active[32*S_OSC_INTERVAL+`FMP_OSC_INTERVAL_RATE_MARK_LSB+:`FMP_OSC_INTERVAL_RATE_MARK_W];
   assign cfg_train_range = {
-    active_train_range[`FMP_TRAIN_RANGE_STEP_LSB+:`FMP_TRAIN_RANGE_STEP_W],
-    active_train_range[`FMP_TRAIN_RANGE_STOP_LSB+:`FMP_TRAIN_RANGE_STOP_W],
-    active_train_range[`FMP_TRAIN_RANGE_START_LSB+:`FMP_TRAIN_RANGE_START_W]
+    active[32*S_TRAIN_RANGE+`FMP_TRAIN_RANGE_STEP_LSB+:`FMP_TRAIN_RANGE_STEP_W],
+    active[32*S_TRAIN_RANGE+`FMP_TRAIN_RANGE_STOP_LSB+:`FMP_TRAIN_RANGE_STOP_W],
+    active[32*S_TRAIN_RANGE+`FMP_TRAIN_RANGE_START_LSB+:`FMP_TRAIN_RANGE_START_W]
   };
   assign cfg_train_vref = {
-    active_train_vref[`FMP_TRAIN_VREF_STEP_LSB+:`FMP_TRAIN_VREF_STEP_W],
-    active_train_vref[`FMP_TRAIN_VREF_STOP_LSB+:`FMP_TRAIN_VREF_STOP_W],
-    active_train_vref[`FMP_TRAIN_VREF_START_LSB+:`FMP_TRAIN_VREF_START_W]
+    active[32*S_TRAIN_VREF+`FMP_TRAIN_VREF_STEP_LSB+:`FMP_TRAIN_VREF_STEP_W],
+    active[32*S_TRAIN_VREF+`FMP_TRAIN_VREF_STOP_LSB+:`FMP_TRAIN_VREF_STOP_W],
+    active[32*S_TRAIN_VREF+`FMP_TRAIN_VREF_START_LSB+:`FMP_TRAIN_VREF_START_W]
   };
 
   // programmed copy read
   integer k;
 
   always @(*) begin
-    rd_hit  = 1'b1;
     rd_data = 32'd0;
-    case (addr)
-      `FMP_REG_T_PHYUPD_RESP_WORD: rd_data = programmed_t_phyupd_resp;
-      `FMP_REG_PHYUPD_SEL_WORD: rd_data = programmed_phyupd_sel;
-      `FMP_REG_T_PHYMSTR_RESP_WORD: rd_data = programmed_t_phymstr_resp;
-      `FMP_REG_T_PHYMSTR_WINDOW_WORD: rd_data = programmed_t_phymstr_window;
-      `FMP_REG_T_RETRY_GAP_WORD: rd_data = programmed_t_retry_gap;
-      `FMP_REG_T_CTRLUPD_WORD: rd_data = programmed_t_ctrlupd;
-      `FMP_REG_T_LP_WORD: rd_data = programmed_t_lp;
-      `FMP_REG_T_INIT_WORD: rd_data = programmed_t_init;
-      `FMP_REG_AGE_SOFT_WORD: rd_data = programmed_age_soft;
-      `FMP_REG_AGE_HARD_WORD: rd_data = programmed_age_hard;
-      `FMP_REG_AGE_MAX_WORD: rd_data = programmed_age_max;
-      `FMP_REG_MEAS_AGE_HARD_WORD: rd_data = programmed_meas_age_hard;
-      `FMP_REG_READ_TIMING_WORD: rd_data = programmed_read_timing;
-      `FMP_REG_RDC_VOTE_WORD: rd_data = programmed_rdc_vote;
-      `FMP_REG_RDC_INTERVAL_WORD: rd_data = programmed_rdc_interval;
-      `FMP_REG_OSC_RUN_WORD: rd_data = programmed_osc_run;
-      `FMP_REG_OSC_SCALE_WORD: rd_data = programmed_osc_scale;
-      `FMP_REG_OSC_FILTER_WORD: rd_data = programmed_osc_filter;
-      `FMP_REG_OSC_INTERVAL_WORD: rd_data = programmed_osc_interval;
-      `FMP_REG_TRAIN_RANGE_WORD: rd_data = programmed_train_range;
-      `FMP_REG_TRAIN_VREF_WORD: rd_data = programmed_train_vref;
-      default: begin
-        rd_hit = t_phyupd_type_hit | t_lp_wakeup_hit;
-        for (k = 0; k < `FMP_REG_T_PHYUPD_TYPE_COUNT; k = k + 1) begin
-          rd_data = rd_data | (programmed_t_phyupd_type[32*k+:32] & {32{t_phyupd_type_select[k]}});
-        end
-        for (k = 0; k < `FMP_REG_T_LP_WAKEUP_COUNT; k = k + 1) begin
-          rd_data = rd_data | (programmed_t_lp_wakeup[32*k+:32] & {32{t_lp_wakeup_select[k]}});
-        end
-      end
-    endcase
+    for (k = 0; k < NUM_SINGLES; k = k + 1) begin
+      rd_data = rd_data | (programmed[32*k+:32] & {32{single_select_reg[k]}});
+    end
+    for (k = 0; k < `FMP_REG_T_PHYUPD_TYPE_COUNT; k = k + 1) begin
+      rd_data = rd_data | (programmed_t_phyupd_type[32*k+:32] & {32{t_phyupd_type_select_reg[k]}});
+    end
+    for (k = 0; k < `FMP_REG_T_LP_WAKEUP_COUNT; k = k + 1) begin
+      rd_data = rd_data | (programmed_t_lp_wakeup[32*k+:32] & {32{t_lp_wakeup_select_reg[k]}});
+    end
   end
+
+  assign rd_hit = (|single_select_reg) | (|t_phyupd_type_select_reg) | (|t_lp_wakeup_select_reg);
 
 endmodule

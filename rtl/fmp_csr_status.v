@@ -7,7 +7,8 @@ module fmp_csr_status #(
     input wire clk,
     input wire rst_n,
     input wire write,
-    input wire [13:0] addr,
+    input wire capture,
+    input wire [13:0] capture_addr,
     input wire [31:0] wdata,
     output wire rd_hit,
     output wire [31:0] rd_data,
@@ -30,20 +31,36 @@ module fmp_csr_status #(
   localparam SAT_W = `FMP_SAT_LANE_BYTE_LSB + `FMP_SAT_LANE_BYTE_W;
   localparam TRAIN_W = `FMP_TRAIN_ERR_LANES_W;
 
-  // decode
-  wire err_status_hit = addr == `FMP_REG_ERR_STATUS_WORD;
-  wire train_err_hit = addr == `FMP_REG_TRAIN_ERR_WORD;
-  wire [NUM_COUNTERS-1:0] counter_hit = {
-    addr == `FMP_REG_SEQ_CG_LOW_WORD,
-    addr == `FMP_REG_OSC_CG_LOW_WORD,
-    addr == `FMP_REG_RDC_CG_LOW_WORD,
-    addr == `FMP_REG_LP_CYCLES_WORD,
-    addr == `FMP_REG_WIN_COUNT_WORD
+  // decode at capture
+  wire [NUM_COUNTERS-1:0] counter_next = {
+    capture_addr == `FMP_REG_SEQ_CG_LOW_WORD,
+    capture_addr == `FMP_REG_OSC_CG_LOW_WORD,
+    capture_addr == `FMP_REG_RDC_CG_LOW_WORD,
+    capture_addr == `FMP_REG_LP_CYCLES_WORD,
+    capture_addr == `FMP_REG_WIN_COUNT_WORD
   };
-  wire sat_hit = (addr >= `FMP_REG_SAT_LANE_WORD) && (addr <= `FMP_REG_SAT_LANE_LAST_WORD);
-  wire [13:0] sat_index = addr - `FMP_REG_SAT_LANE_WORD;
-  wire [NUM_LANES-1:0] sat_select = {{(NUM_LANES - 1) {1'b0}}, sat_hit} << sat_index;
-  wire sat_present = sat_hit && (sat_index < NUM_LANES[13:0]);
+  wire sat_next = (capture_addr >= `FMP_REG_SAT_LANE_WORD) &&
+      (capture_addr <= `FMP_REG_SAT_LANE_LAST_WORD);
+  wire [13:0] sat_index = capture_addr - `FMP_REG_SAT_LANE_WORD;
+
+  reg err_status_select_reg;
+  reg train_err_select_reg;
+  reg [NUM_COUNTERS-1:0] counter_select_reg;
+  reg [NUM_LANES-1:0] sat_select_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      err_status_select_reg <= 1'b0;
+      train_err_select_reg <= 1'b0;
+      counter_select_reg <= {NUM_COUNTERS{1'b0}};
+      sat_select_reg <= {NUM_LANES{1'b0}};
+    end else if (capture) begin
+      err_status_select_reg <= capture_addr == `FMP_REG_ERR_STATUS_WORD;
+      train_err_select_reg <= capture_addr == `FMP_REG_TRAIN_ERR_WORD;
+      counter_select_reg <= counter_next;
+      sat_select_reg <= {{(NUM_LANES - 1) {1'b0}}, sat_next} << sat_index;
+    end
+  end
 
   // error status
   reg [ERR_BITS-1:0] err_status_reg;
@@ -56,7 +73,7 @@ module fmp_csr_status #(
   // err_set carries spare bits above ERR_STATUS
   wire [`FMP_ERR_W-1:0] err_set_all = err_set;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [ERR_BITS-1:0] err_clear = {ERR_BITS{write && err_status_hit}} & wdata[ERR_BITS-1:0];
+  wire [ERR_BITS-1:0] err_clear = {ERR_BITS{write && err_status_select_reg}} & wdata[ERR_BITS-1:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -77,7 +94,8 @@ module fmp_csr_status #(
       .clk(clk),
       .rst_n(rst_n),
       .write(write),
-      .addr(addr),
+      .capture(capture),
+      .capture_addr(capture_addr),
       .wdata(wdata),
       .rd_hit(irq_en_hit),
       .rd_data(irq_en_data),
@@ -102,7 +120,7 @@ module fmp_csr_status #(
       counter_reg <= {(32 * NUM_COUNTERS) {1'b0}};
     end else begin
       for (k = 0; k < NUM_COUNTERS; k = k + 1) begin
-        if (write && counter_hit[k]) begin
+        if (write && counter_select_reg[k]) begin
           counter_reg[32*k+:32] <= 32'd0;
         end else if (counter_event[k] && !(&counter_reg[32*k+:32])) begin
           counter_reg[32*k+:32] <= counter_reg[32*k+:32] + 32'd1;
@@ -114,7 +132,7 @@ module fmp_csr_status #(
   always @(*) begin
     counter_data = 32'd0;
     for (k = 0; k < NUM_COUNTERS; k = k + 1) begin
-      counter_data = counter_data | (counter_reg[32*k+:32] & {32{counter_hit[k]}});
+      counter_data = counter_data | (counter_reg[32*k+:32] & {32{counter_select_reg[k]}});
     end
   end
 
@@ -133,7 +151,7 @@ module fmp_csr_status #(
       sat_reg <= {(SAT_W * NUM_LANES) {1'b0}};
     end else begin
       for (k = 0; k < NUM_LANES; k = k + 1) begin
-        sat_reg[SAT_W*k+:SAT_W] <= (sat_reg[SAT_W*k+:SAT_W] & ~(sat_clear & {SAT_W{sat_select[k]}})) |
+        sat_reg[SAT_W*k+:SAT_W] <= (sat_reg[SAT_W*k+:SAT_W] & ~(sat_clear & {SAT_W{sat_select_reg[k]}})) |
             (sat_field & {SAT_W{sat_valid && (sat_lane == k[`FMP_LANE_W-1:0])}});
       end
     end
@@ -142,13 +160,13 @@ module fmp_csr_status #(
   always @(*) begin
     sat_data = 32'd0;
     for (k = 0; k < NUM_LANES; k = k + 1) begin
-      sat_data[SAT_W-1:0] = sat_data[SAT_W-1:0] | (sat_reg[SAT_W*k+:SAT_W] & {SAT_W{sat_select[k]}});
+      sat_data[SAT_W-1:0] = sat_data[SAT_W-1:0] | (sat_reg[SAT_W*k+:SAT_W] & {SAT_W{sat_select_reg[k]}});
     end
   end
 
   // training failures
   reg  [TRAIN_W-1:0] train_err_reg;
-  wire [TRAIN_W-1:0] train_clear = {TRAIN_W{write && train_err_hit}} & wdata[TRAIN_W-1:0];
+  wire [TRAIN_W-1:0] train_clear = {TRAIN_W{write && train_err_select_reg}} & wdata[TRAIN_W-1:0];
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -159,10 +177,10 @@ module fmp_csr_status #(
   end
 
   // read
-  assign rd_hit = err_status_hit | irq_en_hit | (|counter_hit) | sat_present | train_err_hit;
-  assign rd_data = ({{(32 - ERR_BITS) {1'b0}}, err_status_reg} & {32{err_status_hit}}) |
+  assign rd_hit = err_status_select_reg | irq_en_hit | (|counter_select_reg) | (|sat_select_reg) | train_err_select_reg;
+  assign rd_data = ({{(32 - ERR_BITS) {1'b0}}, err_status_reg} & {32{err_status_select_reg}}) |
       irq_en_data | counter_data | sat_data |
-      ({{(32 - TRAIN_W) {1'b0}}, train_err_reg} & {32{train_err_hit}});
+      ({{(32 - TRAIN_W) {1'b0}}, train_err_reg} & {32{train_err_select_reg}});
   assign irq = irq_reg;
 
 endmodule
