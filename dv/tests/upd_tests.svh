@@ -657,6 +657,27 @@
       apb_write(`FMP_REG_ERR_STATUS, 32'hffffffff);
     end
     if (early > 0) test_fail($sformatf("%0d requests cut short by a commit before the safe point", early));
+
+    // a shorter window committed while a full batch streams must not cut that batch
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    upd_config(128, 1024, 4096, 64, 64);
+    for (int round = 0; round < 4; round++) begin
+      int sent_before;
+      wait_phyupd_idle(4096);
+      dirty_all_lanes();
+      wait_phyupd_window(8192);
+      sent_before = upd_ref.lanes_applied;
+      if (upd_ref.dirty_count(cyc) < NL) test_fail("batch not full in the window-length commit check");
+      apb_write(`FMP_REG_T_PHYUPD_TYPE + 4 * cfg_code_type, round % 2 ? 64 : 32);
+      apb_write(`FMP_REG_COMMIT, `FMP_COMMIT_COMMIT_MASK);
+      wait_phyupd_idle(4096);
+      if (round % 2 == 0 && upd_ref.lanes_applied - sent_before < NL)
+        test_fail($sformatf("window carried %0d of %0d lanes after a shorter window was committed in it",
+                            upd_ref.lanes_applied - sent_before, NL));
+      wait_commit(1000);
+      limits_settled();
+      wait_served(8192, "after a window-length commit");
+    end
     upd_finish(8192);
   endtask
 
