@@ -613,9 +613,6 @@ module tb_top;
         $display("%0d phyupd req %b ack %b type %0d", cyc, dfi_phyupd_req, dfi_phyupd_ack, dfi_phyupd_type);
       if ({dfi_phymstr_req, dfi_phymstr_ack} != trace_prev[1:0])
         $display("%0d phymstr req %b ack %b", cyc, dfi_phymstr_req, dfi_phymstr_ack);
-      if (apb_psel && cyc < 64)
-        $display("%0d apb phase psel %b penable %b pready %b reset %b", cyc, apb_psel, apb_penable, s_apb_pready,
-                 rst_n);
       if (apb_psel && apb_penable && s_apb_pready)
         $display("%0d apb %s 0x%04h data 0x%08h err %b", cyc, apb_pwrite ? "write" : "read", apb_paddr,
                  apb_pwrite ? apb_pwdata : s_apb_prdata, s_apb_pslverr);
@@ -658,7 +655,7 @@ module tb_top;
 
   initial begin
     bit found;
-    int seed_value;
+    int powerup_delay;
     apb_psel = 1'b0;
     apb_penable = 1'b0;
     apb_pwrite = 1'b0;
@@ -679,7 +676,7 @@ module tb_top;
     // tests start once the synchronized reset has surely ended, except the one that accesses the
     // block in the first cycle after the power-up reset
     if (test_name != "upd_powerup_access") repeat (4) @(posedge clk);
-    else if ($value$plusargs("POWERUP_DELAY=%d", seed_value)) repeat (seed_value) @(posedge clk);
+    else if ($value$plusargs("POWERUP_DELAY=%d", powerup_delay)) repeat (powerup_delay) @(posedge clk);
     found = 1'b0;
     run_upd_test(test_name, found);
     if (!found) run_meas_test(test_name, found);
