@@ -543,8 +543,6 @@ module fmp_upd_arbiter #(
   end
 
   reg win_event_reg;
-  reg err_phyupd_timeout_reg;
-  reg err_meas_timeout_reg;
   reg ctrlupd_work_reg;
 
   always @(posedge clk) begin
@@ -565,8 +563,6 @@ module fmp_upd_arbiter #(
       rdc_tried_reg <= 1'b0;
       osc_tried_reg <= 1'b0;
       win_event_reg <= 1'b0;
-      err_phyupd_timeout_reg <= 1'b0;
-      err_meas_timeout_reg <= 1'b0;
       ctrlupd_work_reg <= 1'b0;
     end else begin
       owner_reg <= owner_next;
@@ -583,8 +579,6 @@ module fmp_upd_arbiter #(
       rdc_tried_reg <= rdc_due & (rdc_tried_reg | (init_only & (phase_reg == PHASE_MEAS_RDC)));
       osc_tried_reg <= osc_due & (osc_tried_reg | (init_only & (phase_reg == PHASE_MEAS_OSC)));
       win_event_reg <= upd_start_now | mstr_start_now | grant_now;
-      err_phyupd_timeout_reg <= upd_timeout & ~meas_kind_reg;
-      err_meas_timeout_reg <= upd_timeout & meas_kind_reg;
       ctrlupd_work_reg <= (|lane_dirty) | any_due;
     end
   end
@@ -609,7 +603,9 @@ module fmp_upd_arbiter #(
   assign safe_point = ((owner_reg == `FMP_OWNER_NONE) | (init_only & ~meas_phase & apply_idle))
       & ~phy_busy & ~inj_busy & ~apply_busy;
   assign win_event = win_event_reg;
-  assign err_phyupd_timeout = err_phyupd_timeout_reg;
-  assign err_meas_timeout = err_meas_timeout_reg;
+  // the withdrawal flags pass straight through, so the interrupt can follow
+  // the withdrawal by one cycle
+  assign err_phyupd_timeout = upd_timeout & ~meas_kind_reg;
+  assign err_meas_timeout = upd_timeout & meas_kind_reg;
 
 endmodule

@@ -221,7 +221,6 @@ module tb_arbiter;
   logic [`FMP_OWNER_W-1:0] owner_prev;
   logic prev_rdc_go;
   logic prev_osc_go;
-  logic prev_upd_timeout;
   logic prev_upd_start;
   logic prev_mstr_start;
   logic prev_owner_none;
@@ -1181,9 +1180,10 @@ module tb_arbiter;
 
   always @(posedge clk) begin
     if (rst_n) begin
-      if (err_phyupd_timeout != (prev_upd_timeout && !eng_meas))
+      // the flags follow the engine's timeout in the same cycle
+      if (err_phyupd_timeout != (upd_timeout && !eng_meas))
         fail("err_phyupd_timeout differs from the engine's timeout");
-      if (err_meas_timeout != (prev_upd_timeout && eng_meas))
+      if (err_meas_timeout != (upd_timeout && eng_meas))
         fail("err_meas_timeout differs from the engine's timeout");
       if (win_event != (prev_upd_start || prev_mstr_start
           || (prev_owner_none && owner == `FMP_OWNER_CTRLUPD)))
@@ -1203,7 +1203,6 @@ module tb_arbiter;
     end
     prev_rdc_go <= rdc_meas_go;
     prev_osc_go <= osc_meas_go;
-    prev_upd_timeout <= upd_timeout;
     prev_upd_start <= upd_start;
     prev_mstr_start <= mstr_start;
     prev_owner_none <= (owner == `FMP_OWNER_NONE);
