@@ -406,8 +406,8 @@
     ctrl.background_ctrlupd = 1'b1;
     ctrl.background_lp = 1'b1;
     upd_boot();
-    upd_config(int'($urandom_range(1500, 300)), int'($urandom_range(3000, 1600)), 4096, 64,
-               int'($urandom_range(64, 24)));
+    upd_config(int'($urandom_range(1500, 300)), int'($urandom_range(3000, 1600)), 4096,
+               int'($urandom_range(64, 4)), int'($urandom_range(64, 24)));
     wait_served(8192, "boot");
     traffic_stop = 1'b0;
     fork
@@ -683,18 +683,20 @@
 
   // short window: only whole lanes that fit, the rest in later windows
   task automatic test_case1_short_window();
+    int window = 24;
+    void'($value$plusargs("SHORT_WINDOW=%d", window));
     set_watchdog(400000);
     ctrl.phyupd_mode = CTRL_RANDOM;
     upd_boot();
-    upd_config(256, 1024, 4096, 64, 24);
+    upd_config(256, 1024, 4096, 64, window);
     wait_served(8192, "boot");
     for (int round = 0; round < 6; round++) begin
       dirty_all_lanes();
       wait_served(4096, "short windows");
       if (ctrl.phymstr_requests != 0) test_fail("escalation while short windows were answered");
     end
-    if (phyupd_window_max[cfg_code_type] > 24)
-      test_fail($sformatf("window of 24 cycles held %0d", phyupd_window_max[cfg_code_type]));
+    if (phyupd_window_max[cfg_code_type] > window)
+      test_fail($sformatf("window of %0d cycles held %0d", window, phyupd_window_max[cfg_code_type]));
     check_errors(`FMP_ERR_STATUS_LATENCY_MASK, 0, "no latency error");
     upd_finish(8192);
     report_latency();
