@@ -81,6 +81,9 @@ module fmp_cmd_inject #(
 
   localparam [`FMP_SEQ_LEN_W-1:0] LEN_ZERO = {`FMP_SEQ_LEN_W{1'b0}};
 
+  // requesters whose rank 0 request opens a measurement over every rank
+  localparam [`FMP_NUM_REQ-1:0] MEAS_REQ = (1 << `FMP_REQ_RDC) | (1 << `FMP_REQ_OSC);
+
   // pattern store
   reg [`FMP_WRDATA_W-1:0] pattern_reg[0:`FMP_PAT_DEPTH-1];
   wire [`FMP_PAT_DEPTH*`FMP_WRDATA_W-1:0] pattern_flat;
@@ -93,6 +96,8 @@ module fmp_cmd_inject #(
   // request arbitration
   reg [`FMP_NUM_REQ-1:0] ready_reg;
   reg [`FMP_NUM_REQ-1:0] refused_reg;
+  reg grant_reg;
+  reg lost_reg;
 
   // sequence state
   reg seq_active_reg;
@@ -220,16 +225,24 @@ module fmp_cmd_inject #(
 
   wire [`FMP_SEQ_LEN_W-1:0] pick_len = slot_len[pick_slot];
   wire [`FMP_CMDTAB_ADDR_W-1:0] pick_start = slot_start[pick_slot];
-  wire pick_refuse = (pick_len == LEN_ZERO) | (pick_len > win_budget);
-  wire consider = meas_grant & ~seq_active_reg & ~(|ready_reg) & ~(|refused_reg);
-  wire seq_start = consider & pick_valid & ~pick_refuse;
-  wire seq_refuse = consider & pick_valid & pick_refuse;
 
-  // completion and abort
-  wire seq_finish = seq_active_reg & ~player_busy & tags_empty;
+  // a rank 0 measurement starts only with room for the same sequence on every rank
+  wire pick_all_ranks = (NUM_RANKS > 1) & ~pick_rank & (|(pick_onehot & MEAS_REQ));
+  wire [`FMP_SEQ_LEN_W:0] pick_need = pick_all_ranks ? {pick_len, 1'b0} : {1'b0, pick_len};
+  wire pick_fits = (pick_len != LEN_ZERO) & (pick_need <= {1'b0, win_budget});
+
+  // decisions wait while the grant changes; a request with no grant is refused
+  wire grant_steady = grant_reg & meas_grant;
+  wire grant_gone = ~grant_reg & ~meas_grant;
+  wire consider = pick_valid & ~seq_active_reg & ~(|ready_reg) & ~(|refused_reg);
+  wire seq_start = consider & grant_steady & pick_fits;
+  wire seq_refuse = consider & (grant_gone | (grant_steady & ~pick_fits));
+
+  // completion and abort, from registers only
+  wire grant_lost = seq_active_reg & ~seq_aborted_reg & lost_reg;
+  wire seq_finish = seq_active_reg & ~player_busy & tags_empty & ~grant_lost;
   wire seq_overrun = seq_active_reg & ~seq_finish & ~seq_aborted_reg &
       (seq_remaining_reg == LEN_ZERO);
-  wire grant_lost = seq_active_reg & player_busy & ~meas_grant & ~seq_aborted_reg;
   wire seq_abort = seq_overrun | grant_lost;
   wire [`FMP_NUM_REQ-1:0] owner_onehot = {{(`FMP_NUM_REQ - 1) {1'b0}}, 1'b1} << seq_owner_reg;
 
@@ -237,6 +250,8 @@ module fmp_cmd_inject #(
     if (!rst_n) begin
       ready_reg <= {`FMP_NUM_REQ{1'b0}};
       refused_reg <= {`FMP_NUM_REQ{1'b0}};
+      grant_reg <= 1'b0;
+      lost_reg <= 1'b0;
       seq_active_reg <= 1'b0;
       seq_fail_reg <= 1'b0;
       seq_aborted_reg <= 1'b0;
@@ -248,9 +263,11 @@ module fmp_cmd_inject #(
     end else begin
       ready_reg <= seq_start ? pick_onehot : {`FMP_NUM_REQ{1'b0}};
       refused_reg <= seq_refuse ? pick_onehot : {`FMP_NUM_REQ{1'b0}};
+      grant_reg <= meas_grant;
+      lost_reg <= player_busy & ~meas_grant;
       done_reg <= seq_finish ? owner_onehot : {`FMP_NUM_REQ{1'b0}};
       ok_reg <= (seq_finish && !seq_fail_reg && !tag_fail) ? owner_onehot : {`FMP_NUM_REQ{1'b0}};
-      overrun_reg <= seq_abort;
+      overrun_reg <= seq_overrun;
 
       if (seq_start) begin
         seq_active_reg <= 1'b1;
@@ -291,6 +308,9 @@ module fmp_cmd_inject #(
         cfg_operand_shift) & cfg_operand_mask;
   end
 
+  // the port also stays shut in the cycle after a loss, while the abort takes effect
+  wire port_enable = meas_grant & ~lost_reg;
+
   fmp_seq_player #(
       .NUM_CHANNELS(NUM_CHANNELS)
   ) u_seq_player (
@@ -299,7 +319,7 @@ module fmp_cmd_inject #(
       .cfg_ch_en(cfg_ch_en),
       .cfg_rank_mask(cfg_rank_mask),
       .cfg_operand_mask(cfg_operand_mask),
-      .meas_grant(meas_grant),
+      .port_enable(port_enable),
       .start(seq_start),
       .start_addr(pick_start),
       .abort(seq_abort),

@@ -176,7 +176,9 @@ module fmp_read_tags #(
       assign channel_full[ch] = (count == COUNT_FULL) | ((count == COUNT_ALMOST_FULL) & push_valid);
       assign channel_empty[ch] = ~head_valid;
       assign channel_flush[ch] = flush;
-      assign channel_fail[ch] = channel_flush[ch] & (head_valid | (push_valid & cfg_ch_en[ch]));
+      // an error on an enabled channel fails the sequence even with no tag queued
+      assign channel_fail[ch] = (error & cfg_ch_en[ch]) |
+          (channel_flush[ch] & (head_valid | (push_valid & cfg_ch_en[ch])));
       assign channel_err[ch] = error;
 
       // routed return

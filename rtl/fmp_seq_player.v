@@ -9,7 +9,7 @@ module fmp_seq_player #(
     input wire [NUM_CHANNELS-1:0] cfg_ch_en,
     input wire [`FMP_CMD_W-1:0] cfg_rank_mask,
     input wire [`FMP_CMD_W-1:0] cfg_operand_mask,
-    input wire meas_grant,
+    input wire port_enable,
 
     input wire start,
     input wire [`FMP_CMDTAB_ADDR_W-1:0] start_addr,
@@ -186,10 +186,10 @@ module fmp_seq_player #(
   assign push_pat = issue_pat_reg;
   assign push_kind = issue_kind_reg;
 
-  // the grant gates the port, so an abort on its fall issues nothing
-  assign m_cmd_valid = {NUM_CHANNELS{issue_valid_reg & meas_grant}} & cfg_ch_en;
+  // the abort follows a grant loss by a cycle, so the live grant gates the port
+  assign m_cmd_valid = {NUM_CHANNELS{issue_valid_reg & port_enable}} & cfg_ch_en;
   assign m_cmd_data = {NUM_CHANNELS{issue_word_reg}};
-  assign m_cmd_wrdata_valid = {NUM_CHANNELS{issue_write_reg & meas_grant}} & cfg_ch_en;
+  assign m_cmd_wrdata_valid = {NUM_CHANNELS{issue_write_reg & port_enable}} & cfg_ch_en;
   assign m_cmd_wrdata = {NUM_CHANNELS{issue_wrdata_reg}};
 
 endmodule

@@ -35,7 +35,12 @@ module fmp_cmd_inject_sva #(
     input logic table_wait,
     input logic tag_full,
     input logic grant_lost,
-    input logic overrun
+    input logic overrun,
+    input logic length_passed,
+    input logic err_seq_overrun,
+    input logic [NUM_CHANNELS-1:0] cfg_ch_en,
+    input logic [NUM_CHANNELS-1:0] channel_err,
+    input logic seq_failed
 );
 
   default clocking cb @(posedge clk);
@@ -80,9 +85,32 @@ module fmp_cmd_inject_sva #(
   a_refused_no_start :
   assert property (|seq_refused |=> !inj_busy);
 
+  // grant rules
+  logic request_waiting;
+  logic error_seen;
+  assign request_waiting = |seq_req_valid && !inj_busy && seq_req_ready == '0 && seq_refused == '0;
+  assign error_seen = inj_busy && (channel_err & cfg_ch_en) != '0;
+
+  a_start_granted :
+  assert property (|seq_req_ready |-> $past(meas_grant) && $past(meas_grant, 2));
+  a_refuse_no_grant :
+  assert property (request_waiting && !meas_grant && !$past(meas_grant) |=> |seq_refused);
+
+  // overrun flag only past the declared length
+  a_overrun_length :
+  assert property (err_seq_overrun |-> $past(length_passed));
+  a_overrun_not_loss :
+  assert property (grant_lost && !overrun |=> !err_seq_overrun);
+
+  // an error on an enabled channel fails the running sequence
+  a_error_fails :
+  assert property (error_seen |=> seq_failed || (seq_done != '0 && seq_ok == '0));
+
   // command port
   a_cmd_in_sequence :
   assert property (|m_cmd_valid |-> inj_busy && meas_grant && outstanding == 1);
+  a_cmd_after_grant :
+  assert property (|m_cmd_valid |-> $past(meas_grant));
   a_wrdata_with_cmd :
   assert property ((m_cmd_wrdata_valid & ~m_cmd_valid) == '0);
   a_busy_with_sequence :
@@ -182,5 +210,10 @@ bind fmp_cmd_inject fmp_cmd_inject_sva #(
     .table_wait(ind_table & fetch_valid),
     .tag_full(tag_full),
     .grant_lost(grant_lost),
-    .overrun(seq_overrun)
+    .overrun(seq_overrun),
+    .length_passed(seq_active_reg && seq_remaining_reg == '0),
+    .err_seq_overrun(err_seq_overrun),
+    .cfg_ch_en(cfg_ch_en),
+    .channel_err(u_read_tags.channel_err),
+    .seq_failed(seq_fail_reg)
 );

@@ -270,6 +270,9 @@ module tb_cmd_inject;
   int model_prev_cmd = 0;
   int model_prev_wait = 0;
   bit model_stalled = 0;
+  // the grant a cycle ago, and a playing sequence that saw the grant low then
+  bit prev_grant = 0;
+  bit lost_pending = 0;
 
   // expectations for the next cycle
   bit [NUM_CHANNELS-1:0] expect_ret = '0;
@@ -334,8 +337,11 @@ module tb_cmd_inject;
 
   task automatic model_step();
     bit abort_now;
+    bit overrun_now;
+    bit lost_now;
     bit finish_now;
     bit consider;
+    int need;
     bit capture;
     bit [NUM_CHANNELS-1:0] flush;
     bit any_error;
@@ -383,24 +389,27 @@ module tb_cmd_inject;
       for (int r = 0; r < NUM_REQ; r++) if (seq_req_ready[r]) model_start_sequence(r);
     end
 
-    // completion, then overrun and grant loss
-    consider = meas_grant && !model_active && !(|seq_req_ready) && !(|seq_refused);
+    // completion, then overrun and grant loss; a loss acts a cycle after the grant was low
+    consider = !model_active && !(|seq_req_ready) && !(|seq_refused);
     finish_now = 0;
     abort_now = 0;
+    overrun_now = 0;
+    lost_now = lost_pending && model_active && !model_aborted;
     expect_done = '0;
     expect_ok = '0;
-    if (model_active && (model_last_done || model_aborted) && all_queues_empty()) begin
+    if (model_active && !lost_now && (model_last_done || model_aborted) && all_queues_empty()) begin
       finish_now = 1;
       expect_done[model_owner] = 1'b1;
-      expect_ok[model_owner] = !model_failed;
     end else if (model_active && !model_aborted) begin
-      if (now == model_start + model_len) abort_now = 1;
-      if (!meas_grant && !model_last_done) abort_now = 1;
+      if (now == model_start + model_len) overrun_now = 1;
+      abort_now = overrun_now || lost_now;
     end
+    // entries still to go out while the grant is low
+    lost_pending = model_active && !model_aborted && !model_last_done && !meas_grant;
 
     // command port
     capture = 0;
-    entry   = '0;
+    entry = '0;
     if (m_cmd_valid != '0) begin
       count_cmd++;
       if (!model_active || model_aborted || model_index >= model_entries.size()) begin
@@ -470,6 +479,8 @@ module tb_cmd_inject;
       if (late || (s_rd_valid[ch] && !in_window)) begin
         any_error = 1;
         flush[ch] = 1;
+        // any error on one of the sequence's channels fails it, tags queued or not
+        if (model_active && cfg_ch_en[ch]) model_failed = 1;
       end else if (s_rd_valid[ch] && !abort_now) begin
         expect_ret[ch] = 1;
         expect_ret_tag[ch] = tag_queue[ch].pop_front();
@@ -494,12 +505,15 @@ module tb_cmd_inject;
       end
     end
     expect_err_rd  = any_error;
-    expect_overrun = abort_now;
+    expect_overrun = overrun_now;
     if (abort_now) begin
       model_aborted = 1;
       model_failed  = 1;
     end
-    if (finish_now) model_active = 0;
+    if (finish_now) begin
+      expect_ok[model_owner] = !model_failed;
+      model_active = 0;
+    end
 
     // arbitration for the next cycle
     expect_ready   = '0;
@@ -509,11 +523,19 @@ module tb_cmd_inject;
       while (!seq_req_valid[pick]) pick++;
       slot = int'(seq_req_slot[pick*`FMP_SLOT_W+:`FMP_SLOT_W]);
       len  = int'(cfg_slot_len[slot*16+:16]);
-      if (len == 0 || len > int'(win_budget)) expect_refused[pick] = 1'b1;
-      else expect_ready[pick] = 1'b1;
+      // a rank 0 measurement needs its length once for every rank
+      need = len;
+      if (pick != `FMP_REQ_TRAIN && !seq_req_rank[pick]) need = len * NUM_RANKS;
+      if (meas_grant && prev_grant) begin
+        if (len == 0 || need > int'(win_budget)) expect_refused[pick] = 1'b1;
+        else expect_ready[pick] = 1'b1;
+      end else if (!meas_grant && !prev_grant) begin
+        expect_refused[pick] = 1'b1;
+      end
     end
+    prev_grant = meas_grant;
 
-    decision_fsp   = cur_fsp;
+    decision_fsp = cur_fsp;
 
     // refresh detection
     expect_refresh = 0;
@@ -529,6 +551,8 @@ module tb_cmd_inject;
     for (int ch = 0; ch < NUM_CHANNELS; ch++) tag_queue[ch].delete();
     model_active = 0;
     model_aborted = 0;
+    prev_grant = 0;
+    lost_pending = 0;
     expect_ret = '0;
     expect_err_rd = 0;
     expect_overrun = 0;
@@ -761,12 +785,12 @@ module tb_cmd_inject;
     wait_quiet(2);
   endtask
 
+  // all requests raised together under the grant: one plays, the others wait their turn
   task automatic test_priority();
     int order[$];
     set_slot(6, 20, 50);
     write_entry(20, make_entry(64'h0000_0000_0000_0011, 0, 0, 0, 0, 0, 0, 0, 0));
     write_entry(21, make_entry({56'h0, READ_OP}, 0, 1, 0, 1, 1, 0, 0, `FMP_KIND_OSC_COUNT));
-    meas_grant = 1'b0;
     for (int r = 0; r < NUM_REQ; r++) begin
       automatic int rr = r;
       fork
@@ -779,8 +803,6 @@ module tb_cmd_inject;
         end
       join_none
     end
-    idle_cycles(4);
-    meas_grant = 1'b1;
     wait fork;
     expect_true(order.size() == NUM_REQ && order[0] == 0 && order[1] == 1 && order[2] == 2,
                 "fixed priority order");
@@ -812,8 +834,181 @@ module tb_cmd_inject;
       end
     join
     expect_true(started && !ok, "grant loss sequence ok");
-    expect_true(count_overrun - overrun_before == 1, "grant loss flag");
+    expect_true(count_overrun == overrun_before, "grant loss flagged as an overrun");
     wait_quiet(4);
+  endtask
+
+  // requests with no grant are refused, so a requester never waits on a closed window
+  task automatic test_grant();
+    bit started;
+    bit ok;
+    int refused_before = count_refused;
+    int overrun_before = count_overrun;
+    int cmd_before;
+    int asked;
+    load_basic_sequence();
+
+    meas_grant = 1'b0;
+    idle_cycles(3);
+    asked = now;
+    request(`FMP_REQ_RDC, `FMP_SLOT_RDC_READ, 0, 0, started);
+    expect_true(!started, "started with no grant");
+    expect_true(now - asked <= 3, "refusal with no grant late");
+
+    // the grant falls as the request rises
+    meas_grant = 1'b1;
+    idle_cycles(3);
+    asked = now;
+    fork
+      request(`FMP_REQ_OSC, `FMP_SLOT_RDC_READ, 0, 0, started);
+      meas_grant = 1'b0;
+    join
+    expect_true(!started, "started as the grant fell");
+    expect_true(now - asked <= 4, "refusal as the grant fell late");
+
+    // the grant rises as the request rises
+    idle_cycles(3);
+    fork
+      run_sequence(`FMP_REQ_TRAIN, `FMP_SLOT_RDC_READ, 1, 16'h2222, started, ok);
+      meas_grant = 1'b1;
+    join
+    expect_true(started && ok, "sequence as the grant rose");
+    wait_quiet(2);
+
+    // rank 0 done, the grant gone before the rank 1 request
+    run_sequence(`FMP_REQ_RDC, `FMP_SLOT_RDC_READ, 0, 16'h3333, started, ok);
+    expect_true(started && ok, "rank 0 before the grant fell");
+    wait_quiet(1);
+    meas_grant = 1'b0;
+    idle_cycles(1);
+    request(`FMP_REQ_RDC, `FMP_SLOT_RDC_READ, 1, 16'h3333, started);
+    expect_true(!started, "rank 1 started after the grant fell");
+
+    // the grant lost in the middle of a sequence, then a request while it stays low
+    // the last entry goes out 11 cycles after the start, so every delay here cuts the playback
+    for (int delay = 1; delay <= 10; delay++) begin
+      meas_grant = 1'b1;
+      idle_cycles(2);
+      cmd_before = count_cmd;
+      fork
+        run_sequence(`FMP_REQ_OSC, `FMP_SLOT_RDC_READ, delay[0], 16'h4444, started, ok);
+        begin
+          idle_cycles(delay);
+          meas_grant = 1'b0;
+        end
+      join
+      expect_true(started && !ok, $sformatf("grant lost after %0d cycles, sequence ok", delay));
+      expect_true(count_cmd - cmd_before < 6, "grant loss played to the end");
+      request(`FMP_REQ_RDC, `FMP_SLOT_RDC_READ, 1, 16'h5555, started);
+      expect_true(!started, "started after a grant loss");
+      wait_quiet(2);
+    end
+
+    // the grant lost around the last entry of a sequence with no capture, which is on
+    // the port 19 cycles after the request
+    load_plain_sequence();
+    for (int delay = 15; delay <= 21; delay++) begin
+      meas_grant = 1'b1;
+      idle_cycles(2);
+      fork
+        run_sequence(`FMP_REQ_TRAIN, `FMP_SLOT_OSC_START, 0, 0, started, ok);
+        begin
+          idle_cycles(delay);
+          meas_grant = 1'b0;
+        end
+      join
+      expect_true(started && ok == (delay > 19), $sformatf(
+                  "grant lost after %0d cycles, last entry suppressed, sequence ok %b", delay, ok));
+      wait_quiet(2);
+    end
+    expect_true(count_overrun == overrun_before, "grant loss flagged as an overrun");
+    expect_true(count_refused - refused_before == 13, "grant refusal count");
+    meas_grant = 1'b1;
+    idle_cycles(2);
+  endtask
+
+  // a rank 0 measurement needs room for its sequence on every rank
+  task automatic test_rank_budget();
+    bit started;
+    bit ok;
+    load_basic_sequence();
+    set_slot(`FMP_SLOT_OSC_READ, 0, 100);
+    for (int r = 0; r < NUM_REQ; r++) begin
+      win_budget = 16'(100 * NUM_RANKS - 1);
+      run_sequence(r, `FMP_SLOT_OSC_READ, 0, 0, started, ok);
+      expect_true(started == (r == `FMP_REQ_TRAIN && NUM_RANKS > 1), $sformatf(
+                  "requester %0d rank 0 against a budget one short of every rank", r));
+      wait_quiet(1);
+      win_budget = 16'(100 * NUM_RANKS);
+      run_sequence(r, `FMP_SLOT_OSC_READ, 0, 0, started, ok);
+      expect_true(started && ok, $sformatf("requester %0d rank 0 against a budget for every rank", r
+                  ));
+      wait_quiet(1);
+      win_budget = 16'd100;
+      run_sequence(r, `FMP_SLOT_OSC_READ, 1, 0, started, ok);
+      expect_true(started && ok, $sformatf("requester %0d rank 1 against its own length", r));
+      wait_quiet(1);
+      win_budget = 16'd99;
+      run_sequence(r, `FMP_SLOT_OSC_READ, 1, 0, started, ok);
+      expect_true(!started, $sformatf("requester %0d rank 1 above its own length", r));
+      wait_quiet(1);
+    end
+    win_budget = 16'hffff;
+  endtask
+
+  // four plain entries five cycles apart, no capture
+  task automatic load_plain_sequence();
+    for (int n = 0; n < 4; n++) begin
+      write_entry(70 + n, make_entry(64'h0000_0000_0000_0090 + n, 4, n == 3, 0, 0, 0, 0, 0, 0));
+    end
+    set_slot(`FMP_SLOT_OSC_START, 70, 100);
+  endtask
+
+  // a return with no tag queued fails the sequence on one of its channels
+  task automatic test_stray();
+    bit started;
+    bit ok;
+    int err_before;
+    int stray_channel;
+    load_plain_sequence();
+    // the sequence runs for 19 cycles from its start
+    for (int delay = 0; delay < 18; delay += 3) begin
+      stray_channel = delay % NUM_CHANNELS;
+      err_before = count_err_rd;
+      fork
+        run_sequence(`FMP_REQ_OSC, `FMP_SLOT_OSC_START, 0, 0, started, ok);
+        begin
+          idle_cycles(delay);
+          dram_schedule[stray_channel][now+2] = read_data(64'h99, stray_channel);
+        end
+      join
+      wait_quiet(2);
+      expect_true(count_err_rd == err_before + 1, "stray return not flagged");
+      expect_true(started && !ok, $sformatf("stray return after %0d cycles passed", delay));
+    end
+    // a stray between sequences touches neither
+    dram_schedule[0][now+2] = read_data(64'h99, 0);
+    wait_quiet(2);
+    run_sequence(`FMP_REQ_OSC, `FMP_SLOT_OSC_START, 0, 0, started, ok);
+    expect_true(started && ok, "stray return before the sequence failed it");
+    wait_quiet(2);
+    if (NUM_CHANNELS > 1) begin
+      // a disabled channel is none of the sequence's
+      cfg_ch_en = '1;
+      cfg_ch_en[0] = 1'b0;
+      err_before = count_err_rd;
+      fork
+        run_sequence(`FMP_REQ_OSC, `FMP_SLOT_OSC_START, 0, 0, started, ok);
+        begin
+          idle_cycles(6);
+          dram_schedule[0][now+2] = read_data(64'h99, 0);
+        end
+      join
+      wait_quiet(2);
+      expect_true(count_err_rd == err_before + 1, "stray return on a disabled channel not flagged");
+      expect_true(started && ok, "stray return on a disabled channel failed the sequence");
+      cfg_ch_en = '1;
+    end
   endtask
 
   task automatic test_length_boundary();
@@ -991,6 +1186,7 @@ module tb_cmd_inject;
     int captures;
     int slot;
     bit unmatched;
+    bit stray;
     for (int s = 0; s < sequences; s++) begin
       // a new sequence in slots 10 to 15
       slot = 10 + (s % 6);
@@ -1068,9 +1264,23 @@ module tb_cmd_inject;
             -dram_offset[ch] > int'(cfg_read_tolerance))
           check_routing = 0;
       end
+      // now and then a request with no grant, or a stray return in the sequence
+      stray = $urandom_range(0, 7) == 0;
+      if (stray) check_routing = 0;
+      if ($urandom_range(0, 15) == 0) meas_grant = 1'b0;
       fork
         run_sequence($urandom_range(0, NUM_REQ - 1), slot, $urandom_range(0, 1), $urandom, started,
                      ok);
+        begin
+          if (stray) begin
+            int ch;
+            idle_cycles($urandom_range(0, 40));
+            ch = $urandom_range(0, NUM_CHANNELS - 1);
+            if (!dram_schedule[ch].exists(now + 2)) begin
+              dram_schedule[ch][now+2] = read_data({$urandom, $urandom}, ch);
+            end
+          end
+        end
         begin
           if ($urandom_range(0, 3) == 0) begin
             idle_cycles($urandom_range(0, 8));
@@ -1141,6 +1351,9 @@ module tb_cmd_inject;
     test_refusal();
     test_priority();
     test_overrun();
+    test_grant();
+    test_rank_budget();
+    test_stray();
     test_length_boundary();
     test_faults();
     test_tag_full();
