@@ -195,7 +195,9 @@ module fmp_upd_arbiter #(
   wire [`FMP_TIMER_W-1:0] meas_window = cfg_tphyupd_window[cfg_phyupd_meas_type*`FMP_TIMER_W+:`FMP_TIMER_W];
   wire [LIMIT_W-1:0] limit_diff = {{(LIMIT_W - `FMP_AGE_W) {1'b0}}, cfg_age_hard} - limit_sum_reg;
 
-  // a withdrawn measurement holds off the code batch for the retry gap
+  // a withdrawn measurement holds off the code batch for the retry gap, and
+  // the flag lag is taken off on top, so the limit is AGE_HARD - (T_PHYUPD_RESP
+  // + max(T_PHYUPD_TYPE[MEAS_TYPE], T_RETRY_GAP) + 8 + AGE_PIPE_LAG)
   always @(posedge clk) begin
     if (!rst_n) begin
       meas_span_reg <= {`FMP_TIMER_W{1'b0}};
