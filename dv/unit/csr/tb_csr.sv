@@ -70,7 +70,7 @@ module tb_csr;
   logic [`FMP_IND_DATA_W-1:0] ind_code_rdata = '0;
   logic ind_train_done = 1'b0;
   logic [`FMP_IND_DATA_W-1:0] ind_train_rdata = '0;
-  logic [`FMP_OWNER_W-1:0] owner = '0;
+  logic [`FMP_OWNER_W-1:0] owner = `FMP_STATUS_OWNER_RESET;
   logic [`FMP_FSP_W-1:0] cur_fsp = '0;
   logic [`FMP_MAX_FSP-1:0] fsp_valid = '0;
   logic train_busy = 1'b0;
@@ -1404,7 +1404,7 @@ module tb_csr;
       expect_reg(`FMP_REG_TRAIN_CTRL, prog[`FMP_REG_TRAIN_CTRL] |
                  (32'(train_busy) << `FMP_TRAIN_CTRL_START_LSB), "TRAIN_CTRL.START");
     end
-    owner = '0;
+    owner = `FMP_STATUS_OWNER_RESET;
     cur_fsp = '0;
     fsp_valid = '0;
     train_busy = 1'b0;
