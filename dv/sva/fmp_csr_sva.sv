@@ -64,6 +64,10 @@ module fmp_csr_sva #(
     access && !pready |=> access && $stable(paddr) && $stable(pwrite) && $stable(pwdata))
   else $error("apb transfer changed while waiting");
 
+  a_access_ends :
+  assert property (@(posedge clk) disable iff (!rst_n) access && pready |=> !access)
+  else $error("apb access phase held after pready");
+
   // slave response
   a_ready_in_access :
   assert property (@(posedge clk) disable iff (!rst_n) pready |-> access)
