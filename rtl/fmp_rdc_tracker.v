@@ -95,9 +95,10 @@ module fmp_rdc_tracker #(
   localparam [OUTCOME_W-1:0] OUTCOME_FAILED = 2'd1;
   localparam [OUTCOME_W-1:0] OUTCOME_REFUSED = 2'd2;
 
-  // covers the sample pipeline from the input register to the summed vote
+  // the last return reaches the summed vote five edges after seq_done
+  // (errors, beat counts, increments, byte and channel sums)
   localparam DRAIN_W = 3;
-  localparam [DRAIN_W-1:0] DRAIN_CYCLES = 3'd6;
+  localparam [DRAIN_W-1:0] DRAIN_CYCLES = 3'd4;
   localparam [DRAIN_W-1:0] SETTLE_CYCLES = 3'd2;
 
   localparam [`FMP_DELTA_W-1:0] STEP_UP = 4'b0001;

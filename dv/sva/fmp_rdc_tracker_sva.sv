@@ -62,7 +62,7 @@ module fmp_rdc_tracker_sva #(
   else $error("delta outside the RD group");
 
   a_delta_lane :
-  assert property (delta_valid |-> delta_lane < NUM_LANES)
+  assert property (delta_valid |-> 32'(delta_lane) < NUM_LANES)
   else $error("delta for an absent lane");
 
   // one step per hold: a stepping bit is on hold from its decision, and a
@@ -85,7 +85,7 @@ module fmp_rdc_tracker_sva #(
       for (int b = 0; b < NUM_BITS; b++) begin
         if (!hold[b]) begin
           sent_reg[b] <= 1'b0;
-        end else if (delta_valid && delta_ready && (delta_lane == b / CODES) &&
+        end else if (delta_valid && delta_ready && (32'(delta_lane) == b / CODES) &&
                      step_nonzero[b%CODES]) begin
           sent_reg[b] <= 1'b1;
         end

@@ -191,8 +191,8 @@ module tb_rdc_tracker;
   endfunction
 
   function automatic int clamp_interval(input int value);
-    if (value < cfg_rdc_int_min) return cfg_rdc_int_min;
-    if (value > cfg_rdc_int_max) return cfg_rdc_int_max;
+    if (value < int'(cfg_rdc_int_min)) return int'(cfg_rdc_int_min);
+    if (value > int'(cfg_rdc_int_max)) return int'(cfg_rdc_int_max);
     return value;
   endfunction
 
@@ -238,7 +238,7 @@ module tb_rdc_tracker;
   endfunction
 
   function automatic void model_commit();
-    int threshold = (cfg_rdc_threshold == 0) ? 1 : cfg_rdc_threshold;
+    int threshold = (cfg_rdc_threshold == 0) ? 1 : int'(cfg_rdc_threshold);
     int exp_used = clamp_interval(model_exp);
     int size = (model_sum < 0) ? -model_sum : model_sum;
     for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -348,7 +348,7 @@ module tb_rdc_tracker;
   always @(negedge clk) begin
     if (rst_n && delta_valid && delta_ready) begin
       int lane;
-      lane = delta_lane;
+      lane = int'(delta_lane);
       deltas_seen++;
       if (lane >= NUM_LANES) begin
         fail($sformatf("delta for lane %0d", lane));
@@ -386,28 +386,32 @@ module tb_rdc_tracker;
   end
 
   // stimulus helpers
+  // stimulus changes shortly after the edge, never at it
   task automatic tick(input int cycles = 1);
-    repeat (cycles) @(posedge clk);
+    repeat (cycles) begin
+      @(posedge clk);
+      #0.3;
+    end
   endtask
 
   task automatic idle_inputs();
-    due <= 1'b0;
-    meas_go <= 1'b0;
-    seq_req_ready <= 1'b0;
-    seq_done <= 1'b0;
-    seq_ok <= 1'b0;
-    seq_refused <= 1'b0;
-    ret_valid <= '0;
-    ret_req <= '0;
-    ret_rank <= '0;
-    delta_resp_valid <= 1'b0;
-    delta_resp_source <= '0;
-    delta_resp_lane <= '0;
-    delta_resp_group <= '0;
-    delta_resp_mask <= '0;
-    delta_resp_sat <= '0;
-    delta_resp_stale <= 1'b0;
-    lane_served <= '0;
+    due = 1'b0;
+    meas_go = 1'b0;
+    seq_req_ready = 1'b0;
+    seq_done = 1'b0;
+    seq_ok = 1'b0;
+    seq_refused = 1'b0;
+    ret_valid = '0;
+    ret_req = '0;
+    ret_rank = '0;
+    delta_resp_valid = 1'b0;
+    delta_resp_source = '0;
+    delta_resp_lane = '0;
+    delta_resp_group = '0;
+    delta_resp_mask = '0;
+    delta_resp_sat = '0;
+    delta_resp_stale = 1'b0;
+    lane_served = '0;
   endtask
 
   task automatic wait_request(input int rank);
@@ -446,7 +450,7 @@ module tb_rdc_tracker;
                               output logic [RD_W-1:0] late, output logic [RD_W-1:0] expected,
                               output logic [RD_W-1:0] early_err,
                               output logic [RD_W-1:0] late_err);
-    for (int i = 0; i < RD_W; i++) expected[i] = $urandom_range(1);
+    for (int i = 0; i < RD_W; i++) expected[i] = 1'($urandom_range(1));
     early_err = '0;
     late_err = '0;
     for (int beat = 0; beat < BEATS; beat++) begin
@@ -463,8 +467,9 @@ module tb_rdc_tracker;
     late = expected ^ late_err;
   endtask
 
-  // the captures of one sequence on every channel, some foreign returns mixed in
-  task automatic play_captures(input int rank);
+  // the captures of one sequence on every channel, some foreign returns mixed
+  // in; seq_done can come with the last capture
+  task automatic play_captures(input int rank, input bit done_with_last, input bit ok);
     int remaining[NUM_CHANNELS];
     bit pending = 1;
     for (int c = 0; c < NUM_CHANNELS; c++) remaining[c] = 1 + $urandom_range(2);
@@ -490,7 +495,7 @@ module tb_rdc_tracker;
           valid[c] = 1'b1;
           requester[c*`FMP_REQ_W+:`FMP_REQ_W] = foreign ? `FMP_REQ_OSC : `FMP_REQ_RDC;
           ranks[c] = rank[0];
-          for (int i = 0; i < RD_W; i++) center[c*RD_W+i] = $urandom_range(1);
+          for (int i = 0; i < RD_W; i++) center[c*RD_W+i] = 1'($urandom_range(1));
           early[c*RD_W+:RD_W] = e;
           late[c*RD_W+:RD_W] = l;
           expected[c*RD_W+:RD_W] = x;
@@ -501,16 +506,22 @@ module tb_rdc_tracker;
         end
         if (remaining[c] > 0) pending = 1;
       end
-      ret_valid <= valid;
-      ret_req <= requester;
-      ret_rank <= ranks;
-      ret_center <= center;
-      ret_early <= early;
-      ret_late <= late;
-      ret_expected <= expected;
+      ret_valid = valid;
+      ret_req = requester;
+      ret_rank = ranks;
+      ret_center = center;
+      ret_early = early;
+      ret_late = late;
+      ret_expected = expected;
+      if (!pending && done_with_last) begin
+        seq_done = 1'b1;
+        seq_ok = ok;
+      end
       tick();
-      ret_valid <= '0;
     end
+    ret_valid = '0;
+    seq_done = 1'b0;
+    seq_ok = 1'b0;
   endtask
 
   // one measurement window as the arbiter and the injector would run it
@@ -518,12 +529,14 @@ module tb_rdc_tracker;
     int ends_before = end_count;
     int served_before = served_count;
     bit disabled = (kind == KIND_DISABLED);
-    if (disabled) cfg_rdc_en <= 1'b0;
-    cur_fsp <= $urandom_range(3);
-    due <= 1'b1;
+    bit failing;
+    bit with_last;
+    if (disabled) cfg_rdc_en = 1'b0;
+    cur_fsp = `FMP_FSP_W'($urandom_range(3));
+    due = 1'b1;
     tick(1 + $urandom_range(3));
-    model_fsp = cur_fsp;
-    meas_go <= 1'b1;
+    model_fsp = int'(cur_fsp);
+    meas_go = 1'b1;
     if (disabled) begin
       tick();
       model_reset();
@@ -534,42 +547,44 @@ module tb_rdc_tracker;
         wait_request(rank);
         tick($urandom_range(3));
         if (kind == KIND_REFUSE && rank == bad_rank) begin
-          seq_refused <= 1'b1;
+          seq_refused = 1'b1;
           tick();
-          seq_refused <= 1'b0;
+          seq_refused = 1'b0;
           model_discard();
           wait_end(ends_before, 0, served_before);
           break;
         end
-        seq_req_ready <= 1'b1;
+        seq_req_ready = 1'b1;
         tick();
-        seq_req_ready <= 1'b0;
-        if ($urandom_range(3) == 0) cur_fsp <= cur_fsp + 1'b1;
-        play_captures(rank);
-        tick($urandom_range(2));
-        if (kind == KIND_FAIL && rank == bad_rank) begin
-          seq_done <= 1'b1;
-          seq_ok <= 1'b0;
+        seq_req_ready = 1'b0;
+        if ($urandom_range(3) == 0) cur_fsp = cur_fsp + 1'b1;
+        failing = (kind == KIND_FAIL && rank == bad_rank);
+        with_last = ($urandom_range(2) == 0);
+        play_captures(rank, with_last, !failing);
+        if (!with_last) begin
+          tick($urandom_range(2));
+          seq_done = 1'b1;
+          seq_ok = !failing;
           tick();
-          seq_done <= 1'b0;
+          seq_done = 1'b0;
+          seq_ok = 1'b0;
+        end
+        if (failing) begin
           model_discard();
           wait_end(ends_before, 1, served_before);
           break;
         end
-        if (rank == NUM_RANKS - 1) model_commit();
-        seq_done <= 1'b1;
-        seq_ok <= 1'b1;
-        tick();
-        seq_done <= 1'b0;
-        seq_ok <= 1'b0;
-        if (rank == NUM_RANKS - 1) wait_end(ends_before, 1, served_before);
+        if (rank == NUM_RANKS - 1) begin
+          model_commit();
+          wait_end(ends_before, 1, served_before);
+        end
       end
     end
-    meas_go <= 1'b0;
-    due <= 1'b0;
-    if (disabled) cfg_rdc_en <= 1'b1;
+    meas_go = 1'b0;
+    due = 1'b0;
+    if (disabled) cfg_rdc_en = 1'b1;
     tick();
-    if (interval_exp !== clamp_interval(model_exp)) begin
+    if (int'(interval_exp) != clamp_interval(model_exp)) begin
       fail($sformatf("interval %0d, expected %0d", interval_exp, clamp_interval(model_exp)));
     end
   endtask
@@ -595,16 +610,16 @@ module tb_rdc_tracker;
       bit stale = ($urandom_range(99) < stale_rate);
       accepted.delete(index);
       for (int k = 0; k < CODES; k++) sat[k] = item.mask[k] && ($urandom_range(99) < sat_rate);
-      delta_resp_valid <= 1'b1;
-      delta_resp_source <= `FMP_SRC_RDC;
-      delta_resp_lane <= item.lane;
-      delta_resp_group <= `FMP_GROUP_RD;
-      delta_resp_mask <= item.mask;
-      delta_resp_sat <= sat;
-      delta_resp_stale <= stale;
+      delta_resp_valid = 1'b1;
+      delta_resp_source = `FMP_SRC_RDC;
+      delta_resp_lane = `FMP_LANE_W'(item.lane);
+      delta_resp_group = `FMP_GROUP_RD;
+      delta_resp_mask = item.mask;
+      delta_resp_sat = sat;
+      delta_resp_stale = stale;
       model_response(item.lane, item.mask, sat, stale);
       tick();
-      delta_resp_valid <= 1'b0;
+      delta_resp_valid = 1'b0;
       tick($urandom_range(3));
       count--;
     end
@@ -613,25 +628,25 @@ module tb_rdc_tracker;
   // responses that are not the tracker's own
   task automatic foreign_responses(input int count);
     repeat (count) begin
-      bit by_source = $urandom_range(1);
-      delta_resp_valid <= 1'b1;
-      delta_resp_source <= by_source ? `FMP_SRC_OSC : `FMP_SRC_RDC;
-      delta_resp_lane <= $urandom_range(NUM_LANES - 1);
-      delta_resp_group <= by_source ? `FMP_GROUP_RD : `FMP_GROUP_BYTE;
-      delta_resp_mask <= $urandom;
-      delta_resp_sat <= $urandom;
-      delta_resp_stale <= $urandom_range(1);
+      bit by_source = 1'($urandom_range(1));
+      delta_resp_valid = 1'b1;
+      delta_resp_source = by_source ? `FMP_SRC_OSC : `FMP_SRC_RDC;
+      delta_resp_lane = `FMP_LANE_W'($urandom_range(NUM_LANES - 1));
+      delta_resp_group = by_source ? `FMP_GROUP_RD : `FMP_GROUP_BYTE;
+      delta_resp_mask = CODES'($urandom);
+      delta_resp_sat = CODES'($urandom);
+      delta_resp_stale = 1'($urandom_range(1));
       tick();
-      delta_resp_valid <= 1'b0;
+      delta_resp_valid = 1'b0;
       tick($urandom_range(2));
     end
   endtask
 
   task automatic serve(input logic [NUM_LANES-1:0] lanes);
     model_served(lanes);
-    lane_served <= lanes;
+    lane_served = lanes;
     tick();
-    lane_served <= '0;
+    lane_served = '0;
   endtask
 
   // a response and a served pulse for one lane in the same cycle; the served
@@ -644,23 +659,23 @@ module tb_rdc_tracker;
     lanes[item.lane] = 1'b1;
     model_served(lanes);
     model_response(item.lane, item.mask, '0, 0);
-    delta_resp_valid <= 1'b1;
-    delta_resp_source <= `FMP_SRC_RDC;
-    delta_resp_lane <= item.lane;
-    delta_resp_group <= `FMP_GROUP_RD;
-    delta_resp_mask <= item.mask;
-    delta_resp_sat <= '0;
-    delta_resp_stale <= 1'b0;
-    lane_served <= lanes;
+    delta_resp_valid = 1'b1;
+    delta_resp_source = `FMP_SRC_RDC;
+    delta_resp_lane = `FMP_LANE_W'(item.lane);
+    delta_resp_group = `FMP_GROUP_RD;
+    delta_resp_mask = item.mask;
+    delta_resp_sat = '0;
+    delta_resp_stale = 1'b0;
+    lane_served = lanes;
     tick();
-    delta_resp_valid <= 1'b0;
-    lane_served <= '0;
+    delta_resp_valid = 1'b0;
+    lane_served = '0;
   endtask
 
   // random served lanes, landed or not
   task automatic serve_random();
     logic [NUM_LANES-1:0] lanes;
-    for (int lane = 0; lane < NUM_LANES; lane++) lanes[lane] = $urandom_range(1);
+    for (int lane = 0; lane < NUM_LANES; lane++) lanes[lane] = 1'($urandom_range(1));
     serve(lanes);
   endtask
 
@@ -708,7 +723,7 @@ module tb_rdc_tracker;
     for (int b = 0; b < NUM_BITS; b++) begin
       set_bias((b % 3 == 0) ? 100 : 0, (b % 3 == 1) ? 100 : 0, b);
     end
-    cfg_rdc_threshold <= 3;
+    cfg_rdc_threshold = 3;
     tick();
     measure(KIND_OK);
     drain_deltas();
@@ -751,7 +766,7 @@ module tb_rdc_tracker;
   task automatic scenario_refuse_fail();
     $display("refusals and failed sequences discard the staged data");
     for (int b = 0; b < NUM_BITS; b++) set_bias(90, 0, b);
-    cfg_rdc_threshold <= 100;
+    cfg_rdc_threshold = 100;
     tick();
     for (int rank = 0; rank < NUM_RANKS; rank++) begin
       measure(KIND_REFUSE, rank);
@@ -761,7 +776,7 @@ module tb_rdc_tracker;
     end
     measure(KIND_DISABLED);
     check_quiet();
-    cfg_rdc_threshold <= 6;
+    cfg_rdc_threshold = 6;
     tick();
     measure(KIND_OK);
     drain_deltas();
@@ -772,11 +787,11 @@ module tb_rdc_tracker;
 
   task automatic scenario_interval();
     $display("interval halves on a large summed vote and doubles after quiet measurements");
-    cfg_rdc_int_min <= 5;
-    cfg_rdc_int_max <= 9;
-    cfg_rdc_quiet <= 2;
-    cfg_rdc_high_mark <= 10;
-    cfg_rdc_threshold <= 120;
+    cfg_rdc_int_min = 5;
+    cfg_rdc_int_max = 9;
+    cfg_rdc_quiet = 2;
+    cfg_rdc_high_mark = 10;
+    cfg_rdc_threshold = 120;
     tick();
     for (int b = 0; b < NUM_BITS; b++) set_bias(60, 10, b);
     for (int i = 0; i < 7; i++) measure(KIND_OK);
@@ -784,23 +799,23 @@ module tb_rdc_tracker;
     for (int b = 0; b < NUM_BITS; b++) set_bias(0, 0, b);
     for (int i = 0; i < 12; i++) measure(KIND_OK);
     if (interval_exp !== 9) fail("interval did not reach its maximum");
-    cfg_rdc_int_max <= 7;
+    cfg_rdc_int_max = 7;
     tick();
     if (interval_exp !== 7) fail("interval not clamped to a lowered maximum");
-    cfg_rdc_int_min <= 10;
-    cfg_rdc_int_max <= 12;
+    cfg_rdc_int_min = 10;
+    cfg_rdc_int_max = 12;
     tick();
     if (interval_exp !== 10) fail("interval not clamped to a raised minimum");
-    cfg_rdc_quiet <= 0;
+    cfg_rdc_quiet = 0;
     measure(KIND_OK);
-    cfg_rdc_high_mark <= 0;
+    cfg_rdc_high_mark = 0;
     for (int b = 0; b < NUM_BITS; b++) set_bias(0, 5, b);
     measure(KIND_OK);
-    cfg_rdc_int_min <= 4;
-    cfg_rdc_int_max <= 17;
-    cfg_rdc_quiet <= 4;
-    cfg_rdc_high_mark <= 24;
-    cfg_rdc_threshold <= 8;
+    cfg_rdc_int_min = 4;
+    cfg_rdc_int_max = 17;
+    cfg_rdc_quiet = 4;
+    cfg_rdc_high_mark = 24;
+    cfg_rdc_threshold = 8;
     tick();
     drain_deltas();
     respond(accepted.size(), 0, 0);
@@ -815,15 +830,15 @@ module tb_rdc_tracker;
     drain_deltas();
     tick(5);
     // the tracker sees the enable fall only while its clock runs
-    cfg_rdc_en <= 1'b0;
-    due <= 1'b1;
+    cfg_rdc_en = 1'b0;
+    due = 1'b1;
     tick(2);
-    due <= 1'b0;
+    due = 1'b0;
     tick(6);
     model_reset();
     accepted.delete();
     if (busy) fail("busy after disable");
-    cfg_rdc_en <= 1'b1;
+    cfg_rdc_en = 1'b1;
     for (int b = 0; b < NUM_BITS; b++) set_bias(40, 20, b);
     measure(KIND_OK);
     measure(KIND_OK);
@@ -839,9 +854,9 @@ module tb_rdc_tracker;
       int pick = $urandom_range(19);
       if ($urandom_range(7) == 0) random_bias();
       if ($urandom_range(5) == 0) begin
-        for (int c = 0; c < NUM_CHANNELS; c++) cfg_ch_en[c] <= ($urandom_range(3) != 0);
+        for (int c = 0; c < NUM_CHANNELS; c++) cfg_ch_en[c] = ($urandom_range(3) != 0);
       end
-      if ($urandom_range(5) == 0) cfg_rdc_threshold <= $urandom_range(1, 12);
+      if ($urandom_range(5) == 0) cfg_rdc_threshold = 8'($urandom_range(1, 12));
       ready_rate = ($urandom_range(3) == 0) ? 30 : 100;
       tick();
       if (pick < 14) measure(KIND_OK);
@@ -851,7 +866,7 @@ module tb_rdc_tracker;
         drain_deltas();
         measure(KIND_DISABLED);
       end
-      if ($urandom_range(1)) drain_deltas();
+      if ($urandom_range(1) != 0) drain_deltas();
       case ($urandom_range(6))
         0: respond($urandom_range(1, 4), 0, 0);
         1: respond($urandom_range(1, 4), 20, 10);
@@ -867,7 +882,7 @@ module tb_rdc_tracker;
       tick($urandom_range(10));
     end
     ready_rate = 100;
-    cfg_ch_en <= '1;
+    cfg_ch_en = '1;
     drain_deltas();
     respond(accepted.size(), 0, 0);
     serve_all();
@@ -878,24 +893,24 @@ module tb_rdc_tracker;
     $display("tb_rdc_tracker: %0d channels, %0d ranks, %0d lanes", NUM_CHANNELS, NUM_RANKS,
              NUM_LANES);
     idle_inputs();
-    cfg_rdc_en <= 1'b1;
-    cfg_ch_en <= '1;
-    cfg_rdc_threshold <= 6;
-    cfg_rdc_quiet <= 4;
-    cfg_rdc_int_min <= 4;
-    cfg_rdc_int_max <= 17;
-    cfg_rdc_high_mark <= 24;
-    cur_fsp <= 0;
-    ret_center <= '0;
-    ret_early <= '0;
-    ret_late <= '0;
-    ret_expected <= '0;
+    cfg_rdc_en = 1'b1;
+    cfg_ch_en = '1;
+    cfg_rdc_threshold = 6;
+    cfg_rdc_quiet = 4;
+    cfg_rdc_int_min = 4;
+    cfg_rdc_int_max = 17;
+    cfg_rdc_high_mark = 24;
+    cur_fsp = 0;
+    ret_center = '0;
+    ret_early = '0;
+    ret_late = '0;
+    ret_expected = '0;
     for (int b = 0; b < NUM_BITS; b++) set_bias(0, 0, b);
     model_reset();
     model_exp = 0;
     model_quiet = 0;
     tick(4);
-    rst_n <= 1'b1;
+    rst_n = 1'b1;
     tick(2);
     if (interval_exp !== 4) fail("interval after reset is not the minimum");
     check_quiet();
