@@ -181,6 +181,7 @@ module fmp_cmd_inject #(
   // request and slot fields
   wire [`FMP_SLOT_W-1:0] request_slot[0:`FMP_NUM_REQ-1];
   wire [`FMP_OPERAND_W-1:0] request_operand[0:`FMP_NUM_REQ-1];
+  wire [`FMP_SEQ_LEN_W-1:0] request_len[0:`FMP_NUM_REQ-1];
   wire [`FMP_SEQ_LEN_W-1:0] slot_len[0:`FMP_NUM_SLOTS-1];
   wire [`FMP_CMDTAB_ADDR_W-1:0] slot_start[0:`FMP_NUM_SLOTS-1];
 
@@ -189,6 +190,7 @@ module fmp_cmd_inject #(
     for (index = 0; index < `FMP_NUM_REQ; index = index + 1) begin : g_request
       assign request_slot[index] = seq_req_slot[index*`FMP_SLOT_W+:`FMP_SLOT_W];
       assign request_operand[index] = seq_req_operand[index*`FMP_OPERAND_W+:`FMP_OPERAND_W];
+      assign request_len[index] = slot_len[request_slot[index]];
     end
     for (index = 0; index < `FMP_NUM_SLOTS; index = index + 1) begin : g_slot
       assign slot_len[index]   = cfg_slot_len[index*`FMP_SEQ_LEN_W+:`FMP_SEQ_LEN_W];
@@ -202,6 +204,7 @@ module fmp_cmd_inject #(
   // fixed priority by requester index, decided while idle under the grant
   reg [`FMP_REQ_W-1:0] pick;
   reg [`FMP_SLOT_W-1:0] pick_slot;
+  reg [`FMP_SEQ_LEN_W-1:0] pick_len;
   reg pick_rank;
   reg [`FMP_OPERAND_W-1:0] pick_operand;
   wire pick_valid = |seq_req_valid;
@@ -211,27 +214,38 @@ module fmp_cmd_inject #(
   always @(*) begin
     pick = {`FMP_REQ_W{1'b0}};
     pick_slot = {`FMP_SLOT_W{1'b0}};
+    pick_len = LEN_ZERO;
     pick_rank = 1'b0;
     pick_operand = {`FMP_OPERAND_W{1'b0}};
     for (req = 0; req < `FMP_NUM_REQ; req = req + 1) begin
       if (pick_onehot[req]) begin
         pick = req[`FMP_REQ_W-1:0];
         pick_slot = request_slot[req];
+        pick_len = request_len[req];
         pick_rank = seq_req_rank[req];
         pick_operand = request_operand[req];
       end
     end
   end
 
-  wire [`FMP_SEQ_LEN_W-1:0] pick_len = slot_len[pick_slot];
   wire [`FMP_CMDTAB_ADDR_W-1:0] pick_start = slot_start[pick_slot];
 
-  // a rank 0 measurement starts only with room for the same sequence on every rank
-  wire pick_all_ranks = (NUM_RANKS > 1) & ~pick_rank & (|(pick_onehot & MEAS_REQ));
-  wire [`FMP_SEQ_LEN_W:0] pick_need = pick_all_ranks ? {pick_len, 1'b0} : {1'b0, pick_len};
-  wire pick_fits = (pick_len != LEN_ZERO) & (pick_need <= {1'b0, win_budget});
+  // every request is judged against the budget beside the pick, which keeps the
+  // length lookup off the priority chain. A rank 0 measurement needs room for its
+  // sequence on every rank.
+  wire [`FMP_NUM_REQ-1:0] request_fits;
+  generate
+    for (index = 0; index < `FMP_NUM_REQ; index = index + 1) begin : g_fit
+      wire [`FMP_SEQ_LEN_W-1:0] length = request_len[index];
+      wire all_ranks = (NUM_RANKS > 1) & ~seq_req_rank[index] & MEAS_REQ[index];
+      wire [`FMP_SEQ_LEN_W:0] need = all_ranks ? {length, 1'b0} : {1'b0, length};
+      assign request_fits[index] = (length != LEN_ZERO) & (need <= {1'b0, win_budget});
+    end
+  endgenerate
 
-  // decisions wait while the grant changes; a request with no grant is refused
+  wire pick_fits = |(pick_onehot & request_fits);
+
+  // a request waits while the grant changes and is refused once it has been low two cycles
   wire grant_steady = grant_reg & meas_grant;
   wire grant_gone = ~grant_reg & ~meas_grant;
   wire consider = pick_valid & ~seq_active_reg & ~(|ready_reg) & ~(|refused_reg);
