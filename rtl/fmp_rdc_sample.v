@@ -96,7 +96,8 @@ module fmp_rdc_sample #(
   reg inc_rank_reg;
   reg [BITS*INC_W-1:0] inc_reg;
 
-  wire [BITS-1:0] rank_hold = hold[count_rank_reg*BITS+:BITS];
+  wire [BITS-1:0] rank_hold = ((NUM_RANKS > 1) && count_rank_reg) ?
+    hold[(NUM_RANKS-1)*BITS+:BITS] : hold[BITS-1:0];
 
   generate
     for (bit_index = 0; bit_index < BITS; bit_index = bit_index + 1) begin : g_inc
