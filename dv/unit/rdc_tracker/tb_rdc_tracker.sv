@@ -18,6 +18,7 @@ module tb_rdc_tracker;
   localparam int KIND_REFUSE = 1;
   localparam int KIND_FAIL = 2;
   localparam int KIND_DISABLED = 3;
+  localparam int KIND_DROP = 4;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -558,6 +559,7 @@ module tb_rdc_tracker;
         tick();
         seq_req_ready = 1'b0;
         if ($urandom_range(3) == 0) cur_fsp = cur_fsp + 1'b1;
+        if (kind == KIND_DROP && rank == NUM_RANKS - 1) cfg_rdc_en = 1'b0;
         failing = (kind == KIND_FAIL && rank == bad_rank);
         with_last = ($urandom_range(2) == 0);
         play_captures(rank, with_last, !failing);
@@ -574,6 +576,10 @@ module tb_rdc_tracker;
           wait_end(ends_before, 1, served_before);
           break;
         end
+        if (kind == KIND_DROP && rank == NUM_RANKS - 1) begin
+          wait_end(ends_before, 0, served_before);
+          break;
+        end
         if (rank == NUM_RANKS - 1) begin
           model_commit();
           wait_end(ends_before, 1, served_before);
@@ -584,6 +590,14 @@ module tb_rdc_tracker;
     due = 1'b0;
     if (disabled) cfg_rdc_en = 1'b1;
     tick();
+    if (kind == KIND_DROP) begin
+      // keep the clock running until the tracker is back in idle and clears
+      due = 1'b1;
+      tick(6);
+      due = 1'b0;
+      model_reset();
+      cfg_rdc_en = 1'b1;
+    end
     if (int'(interval_exp) != clamp_interval(model_exp)) begin
       fail($sformatf("interval %0d, expected %0d", interval_exp, clamp_interval(model_exp)));
     end
@@ -824,13 +838,32 @@ module tb_rdc_tracker;
   endtask
 
   task automatic scenario_disable();
-    $display("disable drops votes and holds");
-    for (int b = 0; b < NUM_BITS; b++) set_bias(95, 0, b);
+    int cycles = 0;
+    int kept;
+    $display("disable drops votes and holds once the presented delta is accepted");
+    for (int b = 0; b < NUM_BITS; b++) set_bias(100, 0, b);
+    cfg_rdc_threshold = 3;
+    ready_rate = 0;
     measure(KIND_OK);
+    while (!delta_valid) begin
+      tick();
+      if (++cycles > TIMEOUT) begin
+        fail("no delta presented");
+        break;
+      end
+    end
+    cfg_rdc_en = 1'b0;
+    kept = int'(delta_lane);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      while (expected_delta[lane].size() > ((lane == kept) ? 1 : 0)) begin
+        void'(expected_delta[lane].pop_back());
+      end
+    end
+    tick(4);
+    ready_rate = 100;
     drain_deltas();
     tick(5);
     // the tracker sees the enable fall only while its clock runs
-    cfg_rdc_en = 1'b0;
     due = 1'b1;
     tick(2);
     due = 1'b0;
@@ -839,6 +872,10 @@ module tb_rdc_tracker;
     accepted.delete();
     if (busy) fail("busy after disable");
     cfg_rdc_en = 1'b1;
+    measure(KIND_OK);
+    drain_deltas();
+    measure(KIND_DROP);
+    check_quiet();
     for (int b = 0; b < NUM_BITS; b++) set_bias(40, 20, b);
     measure(KIND_OK);
     measure(KIND_OK);
@@ -864,7 +901,7 @@ module tb_rdc_tracker;
       else if (pick < 18) measure(KIND_FAIL, $urandom_range(NUM_RANKS - 1));
       else begin
         drain_deltas();
-        measure(KIND_DISABLED);
+        measure((pick == 18) ? KIND_DISABLED : KIND_DROP);
       end
       if ($urandom_range(1) != 0) drain_deltas();
       case ($urandom_range(6))
