@@ -58,8 +58,9 @@ and back to NONE only when that owner's handshake is fully idle.
        request. Held until the engine is idle.
    * - ``upd_busy``, ``mstr_busy``
      - phyupd engine
-     - level: from the start pulse until request and acknowledge are both low
-       again.
+     - level: from the cycle after the start pulse to the cycle after the
+       first cycle with request and acknowledge both low. The owner returns
+       to NONE one cycle after that.
    * - ``upd_ready``, ``mstr_ready``
      - phyupd engine
      - level: idle and the retry gap after a withdrawal has elapsed.
@@ -74,11 +75,17 @@ and back to NONE only when that owner's handshake is fully idle.
        acknowledge). Valid while ``phy_win_open``.
    * - ``upd_timeout``, ``mstr_timeout``
      - phyupd engine
-     - pulse: withdrawn after the response time; no window opened.
+     - pulse in the withdrawal cycle (the request is low in the same cycle):
+       withdrawn after the response time; no window opened. The arbiter
+       passes it on unregistered as ``err_phyupd_timeout`` or
+       ``err_meas_timeout``. A ``win_release`` before the acknowledge also
+       withdraws the request, with no timeout pulse and with the retry gap.
    * - ``win_budget``
      - arbiter
-     - cycles the code file and the injector may still use in the open window,
-       already reduced by ``FMP_RELEASE_MARGIN``. All ones during
+     - registered: the window's remaining cycles minus ``FMP_RELEASE_MARGIN``
+       minus 4 (one cycle for the register and three from the code file's
+       start decision to a lane's first beat), so the budget the
+       specification measures at a lane's first beat holds. All ones during
        initialization. Zero when no window is open.
    * - ``init_window``
      - low-power and frequency controller
@@ -87,8 +94,21 @@ and back to NONE only when that owner's handshake is fully idle.
        built it is ``~INIT_DONE``.
    * - ``safe_point``
      - arbiter
-     - level: owner NONE, no request outstanding, ``inj_busy`` and
-       ``apply_busy`` low. The CSR block commits shadow copies here.
+     - level: owner NONE, or owner FREQ because of ``init_window`` with no
+       frequency change claimed and no measurement running; in both cases no
+       request outstanding, ``inj_busy`` and ``apply_busy`` low and no lane in
+       flight. The CSR block commits shadow copies here.
+   * - ``ctrl_request``
+     - top
+     - level: ``dfi_ctrlupd_req``, either low-power request or
+       ``dfi_init_start`` is high. The arbiter raises no phyupd or phymstr
+       while it is high.
+   * - ``*_claim``, ``*_grant``
+     - ctrlupd, low-power and frequency engines; arbiter
+     - a claim is a level, held from wanting the interface until the engine's
+       handshake is fully idle. A grant is the level "owner is that engine".
+       The owner returns to NONE when the claim drops and the code file is
+       idle, so an engine raises no new claim while its grant is high.
    * - ``win_event``
      - arbiter
      - pulse: a phyupd or phymstr request was raised or a ctrlupd was
@@ -125,17 +145,23 @@ Update path
        no entry lands in the pending copy.
    * - ``apply_busy``
      - code file
-     - level: a lane is in flight or a beat is in the pipeline.
+     - level: from the cycle after ``batch_start`` until no lane is in flight
+       and no beat is in the pipeline. If the budget runs short it stays high
+       until ``win_close``.
    * - ``win_close``
      - arbiter
-     - pulse: the window ends. Every lane still in flight that was not started
-       returns to dirty and keeps its age. No lane is ever cut in half,
-       because a lane is started only when ``win_budget`` is at least
-       ``3 + FMP_APPLY_DRAIN``.
+     - pulse: the window ends, or a batch's budget fell below
+       ``3 + FMP_APPLY_DRAIN`` with lanes still in flight (measurements are
+       then skipped in that window). Every lane still in flight that was not
+       started returns to dirty and keeps its age. No lane is ever cut in
+       half, because a lane is started only when ``win_budget`` is at least
+       ``3 + FMP_APPLY_DRAIN``. A lane's first beat comes three cycles after
+       its start decision, and the first beat of a batch at most six cycles
+       after ``batch_start``.
    * - ``lane_served``
      - code file
-     - pulse per lane: the lane's last beat was sent and written to the active
-       copy.
+     - pulse per lane, one cycle after the lane's last beat, in the cycle
+       ``lane_inflight`` falls.
    * - ``lane_age``, ``lane_at_max``
      - latency timers
      - age of the oldest unserved change per lane, saturating at
@@ -159,16 +185,27 @@ measurement started. The code file queues deltas and APB code writes in one
 queue of 16 entries in arrival order and applies them by read-modify-write
 with saturation at 0 and 255 when the stream does not hold the RAM. A delta
 merges into the youngest queued entry for the same word when that entry is a
-delta and every merged step still fits in 4 bits; otherwise it is appended. A
+delta from the same source and every merged step still fits in 4 bits;
+otherwise it is appended. Landing takes two entries every four cycles; a
+second entry to the same word takes the first one's result. A
 full queue holds ``ready`` low. A delta whose set point is not current when
 it is applied, or whose word is not valid, is dropped. Each applied or dropped
 entry that holds a delta gives one ``delta_resp_valid`` pulse with its source,
 lane, group, ``delta_resp_mask`` (codes with a nonzero step),
-``delta_resp_sat`` (codes clamped) and ``delta_resp_stale``. An APB write to
+``delta_resp_sat`` (codes clamped, zero for a stale entry) and
+``delta_resp_stale``. For a merged entry the mask is the OR of the merged
+steps. An APB write to
 the current set point goes to the pending copy and sets the lane dirty. An APB
 write to any other set point goes to both copies. Either write sets the
 word's valid bit. ``fsp_valid`` is high for a set point whose every word is
-valid.
+valid. When ``cur_fsp`` changes, the dirty bits clear, and one cycle later
+every lane with a valid word in the new set point becomes dirty, so the new
+record is sent in the next window that carries codes.
+
+Indirect access. ``ind_valid`` is held until the target's done pulse. A code
+write is done in the cycle it enters the queue; a code read waits until the
+queue is empty and no stream runs, and is done one cycle after the RAM read.
+Nothing is done while ``rst_n`` is low.
 
 Measurement path
 ----------------
@@ -205,14 +242,23 @@ tracker is served. The pacing counter never stops.
    * - ``seq_req_*``
      - tracker
      - a request to play ``slot`` for ``rank`` with ``operand``, held until
-       ``seq_req_ready`` (started) or ``seq_refused`` (not started: no grant
-       budget for the slot's declared length, or a length of zero).
+       ``seq_req_ready`` (started) or ``seq_refused`` (not started: no
+       ``meas_grant``, a length of zero, or too little budget). A request for
+       rank 0 needs ``NUM_RANKS`` times the slot's declared length, so a
+       measurement never spans two windows; rank 1 needs its own length.
+       ``win_budget`` and ``cur_fsp`` are taken in the decision cycle, the
+       answer comes one cycle later and the first command three cycles after
+       ``seq_req_ready``.
    * - ``seq_done``, ``seq_ok``
      - injector
      - pulse after the last entry has played and every capture of the
        sequence has been returned or failed; ``seq_ok`` is high if the
-       sequence played within its declared length and every capture returned
-       cleanly.
+       sequence played within its declared length, every capture returned
+       cleanly and no read error occurred on an enabled channel while it
+       played. A sequence not finished ``LENGTH`` cycles after
+       ``seq_req_ready`` is aborted as an overrun; one whose grant falls is
+       aborted without an error bit. The last entry's wait count is
+       ignored.
    * - ``ret_*``
      - injector
      - per channel: an accepted read return, routed by its tag, with the
