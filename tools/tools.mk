@@ -19,3 +19,6 @@ LAYOUT_NAME := laypnr
 LAYOUT_EXE := /usr/local/bin/laypnr
 EQUIV_NAME := eqcheck
 EQUIV_CMD := eqcheck
+
+# compile only, to tell a copy that does not build from a failing test
+SIM_ELAB_TEMPLATE := poppy elab --top {top} {files}
