@@ -63,18 +63,26 @@ module fmp_delta_queue #(
   reg [PTR_W-1:0] tail_reg;
   reg [PTR_W:0] count_reg;
 
+  // compared in the push cycle to keep the address compare off the merge path
+  reg [DEPTH-1:0] stage_match_reg;
+  reg [DEPTH-1:0] stage_candidate_reg;
+
   reg [CODES-1:0] input_touched;
-  reg [DEPTH-1:0] word_match;
-  reg [DEPTH-1:0] merge_candidate;
+  reg [DEPTH-1:0] match_next;
+  reg [DEPTH-1:0] candidate_next;
   reg [STEPS_W-1:0] candidate_steps;
   reg [STEPS_W-1:0] merged_steps;
   reg merged_fits;
   reg [STEP_W:0] step_sum;
 
-  wire stage_is_delta = (stage_source_reg == `FMP_SRC_RDC) || (stage_source_reg == `FMP_SRC_OSC);
   wire pop = m_valid && m_ready;
   wire [DEPTH-1:0] head_select = {{(DEPTH - 1) {1'b0}}, 1'b1} << head_reg;
+  wire [DEPTH-1:0] tail_select = {{(DEPTH - 1) {1'b0}}, 1'b1} << tail_reg;
   wire push = s_valid && s_ready;
+  wire input_is_delta = (s_source == `FMP_SRC_RDC) || (s_source == `FMP_SRC_OSC);
+  wire input_same_word = (s_addr == stage_addr_reg);
+  wire input_same_source = (s_source == stage_source_reg);
+  wire candidate_at_head = |(stage_candidate_reg & head_select);
   wire do_merge;
   wire do_append;
 
@@ -98,12 +106,24 @@ module fmp_delta_queue #(
     end
   end
 
-  // youngest queued entry for the word, never the head while it may leave
+  // entries holding the incoming word after this cycle's pop and append
   always @(*) begin
     for (i = 0; i < DEPTH; i = i + 1) begin
-      word_match[i] = slot_valid_reg[i] && (entry_addr_reg[i] == stage_addr_reg);
-      merge_candidate[i] = word_match[i] && youngest_reg[i] && stage_is_delta &&
-          (entry_source_reg[i] == stage_source_reg) && !(m_ready && head_select[i]);
+      match_next[i] = (slot_valid_reg[i] && (entry_addr_reg[i] == s_addr) &&
+          !(pop && head_select[i])) || (do_append && tail_select[i] && input_same_word);
+    end
+  end
+
+  // youngest entry for the word with the same delta source
+  always @(*) begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      if (do_append && input_same_word) begin
+        candidate_next[i] = tail_select[i] && input_same_source && input_is_delta;
+      end else begin
+        candidate_next[i] = slot_valid_reg[i] && youngest_reg[i] &&
+            (entry_addr_reg[i] == s_addr) && (entry_source_reg[i] == s_source) &&
+            input_is_delta && !(pop && head_select[i]);
+      end
     end
   end
 
@@ -111,7 +131,7 @@ module fmp_delta_queue #(
     candidate_steps = {STEPS_W{1'b0}};
     for (i = 0; i < DEPTH; i = i + 1) begin
       candidate_steps = candidate_steps |
-          (entry_data_reg[i][STEPS_W-1:0] & {STEPS_W{merge_candidate[i]}});
+          (entry_data_reg[i][STEPS_W-1:0] & {STEPS_W{stage_candidate_reg[i]}});
     end
   end
 
@@ -129,7 +149,9 @@ module fmp_delta_queue #(
     end
   end
 
-  assign do_merge  = stage_valid_reg && (|merge_candidate) && merged_fits;
+  // the head is never merged into while it may leave
+  assign do_merge = stage_valid_reg && (|stage_candidate_reg) && merged_fits &&
+      !(m_ready && candidate_at_head);
   assign do_append = stage_valid_reg && !do_merge;
 
   // stage
@@ -153,6 +175,12 @@ module fmp_delta_queue #(
     end
   end
 
+  // qualified by stage_valid_reg, so loaded every cycle
+  always @(posedge clk) begin
+    stage_match_reg <= match_next;
+    stage_candidate_reg <= candidate_next;
+  end
+
   // pointers and flags
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -170,7 +198,7 @@ module fmp_delta_queue #(
       if (do_append) begin
         tail_reg <= tail_reg + 1'b1;
         slot_valid_reg[tail_reg] <= 1'b1;
-        youngest_reg <= (youngest_reg & ~word_match) | ({{(DEPTH - 1) {1'b0}}, 1'b1} << tail_reg);
+        youngest_reg <= (youngest_reg & ~stage_match_reg) | tail_select;
         if (pop) begin
           youngest_reg[head_reg] <= 1'b0;
         end
@@ -186,7 +214,7 @@ module fmp_delta_queue #(
   // entry contents
   always @(posedge clk) begin
     for (i = 0; i < DEPTH; i = i + 1) begin
-      if (do_merge && merge_candidate[i]) begin
+      if (do_merge && stage_candidate_reg[i]) begin
         entry_data_reg[i][STEPS_W-1:0] <= merged_steps;
         entry_touched_reg[i] <= entry_touched_reg[i] | stage_touched_reg;
       end

@@ -40,6 +40,14 @@ module fmp_code_file_sva #(
   input logic queue_stage_valid,
   input logic queue_append,
   input logic queue_pop,
+  input logic queue_merge,
+  input logic [ADDR_W-1:0] queue_stage_addr,
+  input logic [ADDR_W-1:0] queue_entry_addr[16],
+  input logic [15:0] queue_slot_valid,
+  input logic [15:0] queue_youngest,
+  input logic [15:0] queue_head_select,
+  input logic [15:0] queue_match,
+  input logic [15:0] queue_candidate,
   input logic landing_pop,
   input logic pending_write,
   input logic active_landing_write,
@@ -117,6 +125,25 @@ module fmp_code_file_sva #(
   a_ready_low_full :
   assert property ((int'(queue_count) + int'(queue_stage_valid) >= QueueDepth) |->
                    !rdc_delta_ready && !osc_delta_ready && !train_wr_ready && !apb_take);
+  // the match taken at the push agrees with a compare of the staged word
+  logic [QueueDepth-1:0] stage_word_match;
+  always_comb begin
+    for (int i = 0; i < QueueDepth; i++) begin
+      stage_word_match[i] = queue_slot_valid[i] && queue_entry_addr[i] == queue_stage_addr;
+    end
+  end
+
+  a_queue_match_current :
+  assert property (queue_stage_valid |-> queue_match == stage_word_match);
+  a_queue_youngest_single :
+  assert property (queue_stage_valid |-> $onehot0(stage_word_match & queue_youngest));
+  a_queue_candidate_youngest :
+  assert property (queue_stage_valid |->
+                   $onehot0(queue_candidate) && (queue_candidate & ~(queue_match & queue_youngest)) == '0);
+  a_queue_merge_needs_candidate :
+  assert property (queue_merge |-> queue_stage_valid && queue_candidate != '0);
+  a_queue_no_merge_into_leaving_head :
+  assert property (queue_merge && queue_pop |-> (queue_candidate & queue_head_select) == '0);
   a_one_entry_per_cycle :
   assert property ($onehot0(
       {apb_take, train_wr_valid && train_wr_ready, rdc_delta_valid && rdc_delta_ready,
@@ -168,6 +195,10 @@ module fmp_code_file_sva #(
   cover property (landing_pop && batch_start);
   c_queue_full :
   cover property (int'(queue_count) + int'(queue_stage_valid) >= QueueDepth);
+  c_queue_merge_beside_pop :
+  cover property (queue_merge && queue_pop);
+  c_queue_append_at_leaving_head :
+  cover property (queue_append && queue_pop && (queue_candidate & queue_head_select) != '0);
   c_landing_back_to_back :
   cover property (landing_pop ##1 landing_pop);
   c_stream_full_batch :
@@ -214,6 +245,14 @@ bind fmp_code_file fmp_code_file_sva #(
   .queue_stage_valid(u_queue.stage_valid_reg),
   .queue_append(u_queue.do_append),
   .queue_pop(u_queue.pop),
+  .queue_merge(u_queue.do_merge),
+  .queue_stage_addr(u_queue.stage_addr_reg),
+  .queue_entry_addr(u_queue.entry_addr_reg),
+  .queue_slot_valid(u_queue.slot_valid_reg),
+  .queue_youngest(u_queue.youngest_reg),
+  .queue_head_select(u_queue.head_select),
+  .queue_match(u_queue.stage_match_reg),
+  .queue_candidate(u_queue.stage_candidate_reg),
   .landing_pop(landing_pop),
   .pending_write(pending_write),
   .active_landing_write(landing_active_write),
