@@ -4,7 +4,7 @@ PYTHON ?= python3
 BUILD ?= build
 JOBS ?= $(shell nproc)
 BUILDS := large small
-export SIM_RUN_TEMPLATE
+export SIM_RUN_TEMPLATE SIM_ELAB_TEMPLATE
 
 VERILATOR ?= verilator
 SLANG ?= slang

@@ -149,6 +149,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("--only", default=None, help="regular expression on the run id")
+    parser.add_argument("--compile-only", action="store_true",
+                        help="only compile the selected runs; exit 1 if one does not build")
     args = parser.parse_args()
 
     template = os.environ.get("SIM_RUN_TEMPLATE")
@@ -165,6 +167,21 @@ def main():
     if not runs:
         sys.exit("no runs selected")
     known = read_known(os.path.join(ROOT, args.known))
+
+    if args.compile_only:
+        elab = os.environ.get("SIM_ELAB_TEMPLATE")
+        if not elab:
+            sys.exit("SIM_ELAB_TEMPLATE is not set; run through make")
+        status = 0
+        for run in runs:
+            command = elab.format(top=run["top"], files=run["files"])
+            result = subprocess.run(shlex.split(command), cwd=ROOT, stdout=subprocess.PIPE,
+                                    stderr=subprocess.STDOUT, text=True)
+            print(f"{'BUILDS' if result.returncode == 0 else 'BROKEN'} {run['id']}")
+            if result.returncode != 0:
+                print(result.stdout[-2000:])
+                status = 1
+        return status
 
     work_root = os.path.join(ROOT, args.work)
     failures, known_failures, newly_passing = [], [], []

@@ -16,13 +16,17 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
 # unit: (files, faults, control faults, test that must catch them)
 UNITS = {
-    "csr": (["rtl/fmp_csr.v"], 4, 2, "unit:csr_basic.large"),
-    "phyupd": (["rtl/fmp_phyupd.v"], 4, 2, "unit:phyupd_basic.large"),
-    "latency_timers": (["rtl/fmp_latency_timers.v"], 4, 2, "unit:arbiter_basic.large"),
-    "upd_arbiter": (["rtl/fmp_upd_arbiter.v"], 5, 3, "unit:arbiter_basic.large"),
-    "code_file": (["rtl/fmp_code_file.v"], 5, 2, "unit:code_file_basic.large"),
-    "cmd_inject": (["rtl/fmp_cmd_inject.v"], 4, 2, "unit:cmd_inject_basic.large"),
-    "rdc_tracker": (["rtl/fmp_rdc_tracker.v"], 4, 2, "unit:rdc_tracker_basic.large"),
+    "csr": (["rtl/fmp_csr.v", "rtl/fmp_csr_shadow.v", "rtl/fmp_csr_status.v", "rtl/fmp_csr_config.v"],
+            4, 2, "unit:csr.large"),
+    "phyupd": (["rtl/fmp_phyupd.v"], 4, 2, "unit:phyupd.large"),
+    "latency_timers": (["rtl/fmp_latency_timers.v"], 4, 2,
+                       "unit:arbiter_legal.large+unit:arbiter_stall.large"),
+    "upd_arbiter": (["rtl/fmp_upd_arbiter.v"], 5, 3,
+                    "unit:arbiter_legal.large+unit:arbiter_rude.large+unit:arbiter_claims.large"),
+    "code_file": (["rtl/fmp_code_file.v", "rtl/fmp_delta_queue.v"], 5, 2, "unit:code_file.large"),
+    "cmd_inject": (["rtl/fmp_cmd_inject.v", "rtl/fmp_seq_player.v", "rtl/fmp_read_tags.v"], 4, 2,
+                   "unit:cmd_inject.large"),
+    "rdc_tracker": (["rtl/fmp_rdc_tracker.v", "rtl/fmp_rdc_sample.v"], 4, 2, "unit:rdc_tracker.large"),
 }
 
 # fixed operator list, tried in this order

@@ -59,26 +59,34 @@ def run_row(row, work_root, elab_template, timeout):
     with open(target, "w") as handle:
         handle.writelines(lines)
 
-    kind, name = row["test"].split(":", 1)
-    test_list = "dv/unit/units.txt" if kind == "unit" else "dv/tests/tests.txt"
-    option = "--unit-list" if kind == "unit" else "--top-list"
-    command = [sys.executable, "dv/run_tests.py", option, test_list, "--only", "^" + name.replace(".", r"\.") + r"\.",
-               "--jobs", "1", "--work", "work", "--results", "work/results.txt",
-               "--known", "none", "--timeout", str(timeout)]
-    result = subprocess.run(command, cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, text=True)
-    output = result.stdout
-    if result.returncode == 0:
+    outputs = []
+    failed = False
+    for test in row["test"].split("+"):
+        kind, name = test.split(":", 1)
+        test_list = "dv/unit/units.txt" if kind == "unit" else "dv/tests/tests.txt"
+        option = "--unit-list" if kind == "unit" else "--top-list"
+        command = [sys.executable, "dv/run_tests.py", option, test_list,
+                   "--only", "^" + name.replace(".", r"\.") + r"\.",
+                   "--jobs", "1", "--work", "work", "--results", "work/results.txt",
+                   "--known", "none", "--timeout", str(timeout)]
+        build = subprocess.run(command + ["--compile-only"], cwd=copy, stdout=subprocess.PIPE,
+                               stderr=subprocess.STDOUT, text=True)
+        if build.returncode != 0:
+            return row, "no build", build.stdout
+        result = subprocess.run(command, cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
+                                text=True)
+        outputs.append(result.stdout)
+        if result.returncode != 0:
+            failed = True
+            break
+    output = "".join(outputs)
+    if not failed:
         return row, "survived", output
     if "wall-clock time-out" in output:
         return row, "time-out", output
-    log_dir = os.path.join(copy, "work")
-    logs = []
-    for folder, _, files in os.walk(log_dir):
-        logs += [os.path.join(folder, name) for name in files if name == "run.log"]
-    text = "".join(open(path, errors="replace").read() for path in logs)
-    if "TEST FAILED" in text or "TEST PASSED" in text or "Assertion" in text or "assert" in text.lower():
-        return row, "killed", output
-    return row, "no build", output
+    if "no runs selected" in output:
+        return row, "no test", output
+    return row, "killed", output
 
 
 def main():
