@@ -199,6 +199,12 @@ package fmp_ref_model_pkg;
       return 1'b1;
     endfunction
 
+    function void clear_worst();
+      worst_latency = 0;
+      worst_latency_high = 0;
+      worst_latency_low = 0;
+    endfunction
+
     function bit settled_by(write_t entry, longint at_cycle);
       return entry.settle != 0 && entry.settle <= at_cycle;
     endfunction

@@ -319,6 +319,8 @@
     ctrl.phymstr_mode = CTRL_NEVER;
     apb_write(`FMP_REG_ERR_STATUS, 32'hffffffff);
     code_write(upd_ref.current_fsp, 0, 0, random_word());
+    wait_cycles(upd_ref.land_slack);
+    expect_reg(`FMP_REG_LANE_STATE, 32'hffffffff, 32'h1, "lane 0 dirty and nothing in flight");
     wait_cycles(cfg_age_max + 2000);
     if (ctrl.phyupd_withdrawn == 0) test_fail("no phyupd request was withdrawn");
     if (ctrl.phymstr_requests == 0) test_fail("no escalation to phymstr at AGE_MAX");
@@ -449,6 +451,60 @@
       code_write(upd_ref.current_fsp, random_lane(), int'($urandom_range(2, 0)), random_word());
       wait_cycles(int'($urandom_range(600, 0)));
     end
+    upd_finish(8192);
+  endtask
+
+  // the latency record after a clear follows the next served lane
+  task automatic test_worst_clear();
+    set_watchdog(200000);
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    upd_boot();
+    upd_config(128, 1024, 4096, 64, 64);
+    wait_served(8192, "boot");
+    for (int round = 0; round < 3; round++) begin
+      upd_ref.clear_worst();
+      apb_write(`FMP_REG_WORST_LATENCY, `FMP_WORST_LATENCY_CLEAR_MASK);
+      expect_reg(`FMP_REG_WORST_LATENCY, `FMP_WORST_LATENCY_CYCLES_MASK, 0, "WORST_LATENCY cleared");
+      code_write(upd_ref.current_fsp, random_lane(), int'($urandom_range(2, 0)), random_word());
+      wait_served(8192, "served after a clear");
+      report_latency();
+    end
+    upd_finish(8192);
+  endtask
+
+  // a change left unserved past the age range: the record saturates at 8,191
+  task automatic test_latency_saturation();
+    logic [31:0] word;
+    int hold = 9000;
+    int recorded;
+    void'($value$plusargs("HOLD=%d", hold));
+    set_watchdog(200000);
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    upd_boot();
+    wait_served(8192, "boot");
+    apb_write(`FMP_REG_CTRL, ctrl_value_with(`FMP_CTRL_PHYMSTR_ESC_EN_LSB, 1'b0));
+    apb_write(`FMP_REG_ERR_IRQ_EN, `FMP_ERR_STATUS_LATENCY_MASK);
+    ctrl.phyupd_mode = CTRL_NEVER;
+    ctrl.phymstr_mode = CTRL_NEVER;
+    code_write(upd_ref.current_fsp, NL - 1, 1, random_word());
+    wait_cycles(hold);
+    if (ctrl.phymstr_requests != 0) test_fail("phymstr raised with escalation disabled");
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    wait_served(8192, "served after a long hold");
+    apb_read(`FMP_REG_WORST_LATENCY, word);
+    recorded = word[`FMP_WORST_LATENCY_CYCLES_LSB +: `FMP_WORST_LATENCY_CYCLES_W];
+    $display("worst latency at the ports %0d, %0d to %0d from landing, WORST_LATENCY reads %0d", upd_ref.worst_latency,
+             upd_ref.worst_latency_low, upd_ref.worst_latency_high, recorded);
+    if (upd_ref.worst_latency_low > 8191 && recorded != 8191)
+      test_fail($sformatf("WORST_LATENCY reads %0d after a latency of %0d, expected the saturated 8191", recorded,
+                          upd_ref.worst_latency));
+    if (upd_ref.worst_latency_high + 2 < 8191 &&
+        (recorded + 2 < upd_ref.worst_latency_low || recorded > upd_ref.worst_latency_high + 2))
+      test_fail($sformatf("WORST_LATENCY reads %0d, outside %0d to %0d seen at the ports", recorded,
+                          upd_ref.worst_latency_low, upd_ref.worst_latency_high));
+    check_errors(`FMP_ERR_STATUS_LATENCY_MASK, `FMP_ERR_STATUS_LATENCY_MASK, "latency error");
+    apb_write(`FMP_REG_ERR_IRQ_EN, 0);
+    apb_write(`FMP_REG_CTRL, ctrl_value_with(`FMP_CTRL_PHYMSTR_ESC_EN_LSB, 1'b1));
     upd_finish(8192);
   endtask
 
@@ -865,6 +921,8 @@
       "upd_partial_valid": test_partial_valid();
       "upd_powerup_access": test_powerup_access();
       "upd_random_stress": test_random_stress();
+      "upd_latency_saturation": test_latency_saturation();
+      "upd_worst_clear": test_worst_clear();
       default: found = 1'b0;
     endcase
   endtask
