@@ -74,14 +74,18 @@ module fmp_csr_status #(
   wire [`FMP_ERR_W-1:0] err_set_all = err_set;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [ERR_BITS-1:0] err_clear = {ERR_BITS{write && err_status_select_reg}} & wdata[ERR_BITS-1:0];
+  wire [ERR_BITS-1:0] err_status_next = (err_status_reg & ~err_clear) | err_set_all[ERR_BITS-1:0];
+  wire [ERR_BITS-1:0] irq_en_next = (write && irq_en_hit) ?
+      wdata[`FMP_ERR_IRQ_EN_EN_LSB+:ERR_BITS] : irq_en[`FMP_ERR_IRQ_EN_EN_LSB+:ERR_BITS];
 
+  // irq is registered from the next state, so it rises with the status bit
   always @(posedge clk) begin
     if (!rst_n) begin
       err_status_reg <= {ERR_BITS{1'b0}};
       irq_reg <= 1'b0;
     end else begin
-      err_status_reg <= (err_status_reg & ~err_clear) | err_set_all[ERR_BITS-1:0];
-      irq_reg <= |(err_status_reg & irq_en[ERR_BITS-1:0]);
+      err_status_reg <= err_status_next;
+      irq_reg <= |(err_status_next & irq_en_next);
     end
   end
 

@@ -82,7 +82,7 @@ module fmp_csr_sva #(
   else $error("prdata not zero outside a completing read");
 
   a_zero_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) setup && !ind_request |=> pready)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && setup && !ind_request |=> pready)
   else $error("plain register did not answer in the first access cycle");
 
   // indirect handshake
