@@ -29,8 +29,6 @@ module fmp_latency_timers #(
     output wire [`FMP_AGE_W-1:0] meas_age
 );
 
-  localparam GROUPS = (NUM_LANES + 3) / 4;
-  localparam PAD_LANES = GROUPS * 4;
 
   localparam [`FMP_AGE_W-1:0] AGE_ZERO = {`FMP_AGE_W{1'b0}};
   localparam [`FMP_AGE_W-1:0] AGE_ONE = {{(`FMP_AGE_W - 1) {1'b0}}, 1'b1};
@@ -105,69 +103,30 @@ module fmp_latency_timers #(
   assign lane_at_max = at_max_reg;
   assign latency_err = latency_err_reg;
 
-  // worst served latency, a registered compare tree
-  reg [`FMP_AGE_W-1:0] served_age_reg[0:PAD_LANES-1];
-  reg [`FMP_AGE_W-1:0] group_worst_reg[0:3];
-  reg [`FMP_AGE_W-1:0] tree_worst_reg;
+  // worst served latency; the stream serves at most one lane per cycle,
+  // so the served age is an or of the masked ages
+  reg [`FMP_AGE_W-1:0] served_age;
+  reg [`FMP_AGE_W-1:0] served_age_reg;
   reg [`FMP_AGE_W-1:0] worst_reg;
-  reg [`FMP_AGE_W-1:0] group_worst_next[0:3];
-  reg [`FMP_AGE_W-1:0] tree_worst_next;
-  integer g;
-
-  function [`FMP_AGE_W-1:0] age_max;
-    input [`FMP_AGE_W-1:0] first;
-    input [`FMP_AGE_W-1:0] second;
-    begin
-      age_max = (second > first) ? second : first;
-    end
-  endfunction
 
   always @(*) begin
-    for (g = 0; g < 4; g = g + 1) begin
-      if (g < GROUPS) begin
-        group_worst_next[g] = age_max(
-          age_max(
-            served_age_reg[4*g], served_age_reg[4*g+1]
-          ),
-          age_max(
-            served_age_reg[4*g+2], served_age_reg[4*g+3])
-        );
-      end else begin
-        group_worst_next[g] = AGE_ZERO;
-      end
+    served_age = AGE_ZERO;
+    for (i = 0; i < NUM_LANES; i = i + 1) begin
+      served_age = served_age | (lane_served[i] ? age_reg[i] : AGE_ZERO);
     end
-    tree_worst_next = age_max(
-      age_max(
-        group_worst_reg[0], group_worst_reg[1]
-      ),
-      age_max(
-        group_worst_reg[2], group_worst_reg[3])
-    );
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (i = 0; i < PAD_LANES; i = i + 1) begin
-        served_age_reg[i] <= AGE_ZERO;
-      end
-      for (g = 0; g < 4; g = g + 1) begin
-        group_worst_reg[g] <= AGE_ZERO;
-      end
-      tree_worst_reg <= AGE_ZERO;
+      served_age_reg <= AGE_ZERO;
       worst_reg <= AGE_ZERO;
     end else begin
-      for (i = 0; i < PAD_LANES; i = i + 1) begin
-        if (i < NUM_LANES) begin
-          served_age_reg[i] <= lane_served[i] ? age_reg[i] : AGE_ZERO;
-        end else begin
-          served_age_reg[i] <= AGE_ZERO;
-        end
+      served_age_reg <= served_age;
+      if (worst_latency_clear) begin
+        worst_reg <= AGE_ZERO;
+      end else if (served_age_reg > worst_reg) begin
+        worst_reg <= served_age_reg;
       end
-      for (g = 0; g < 4; g = g + 1) begin
-        group_worst_reg[g] <= group_worst_next[g];
-      end
-      tree_worst_reg <= tree_worst_next;
-      worst_reg <= worst_latency_clear ? AGE_ZERO : age_max(worst_reg, tree_worst_reg);
     end
   end
 

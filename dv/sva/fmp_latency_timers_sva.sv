@@ -76,6 +76,10 @@ module fmp_latency_timers_sva #(
       worst_latency
   ));
 
+  // the worst-latency record takes one served lane per cycle
+  a_served_one :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lane_served));
+
   // due flags held until served
   a_rdc_held :
   assert property (@(posedge clk) disable iff (!rst_n)
