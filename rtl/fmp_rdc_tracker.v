@@ -355,6 +355,10 @@ module fmp_rdc_tracker #(
       interval_reg <= {EXP_W{1'b0}};
       exp_used_reg <= {EXP_W{1'b0}};
       quiet_reg <= 8'd0;
+    end else if (clear_all) begin
+      // tracking off: the next enable starts again from the shortest interval
+      interval_reg <= {EXP_W{1'b0}};
+      quiet_reg <= 8'd0;
     end else begin
       if (add) begin
         exp_used_reg <= interval_exp;

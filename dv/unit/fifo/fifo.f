@@ -1,4 +1,4 @@
-+incdir+../../../rtl
-../../../rtl/fmp_fifo.v
-../../sva/fmp_fifo_sva.sv
-fmp_fifo_tb.sv
++incdir+rtl
+rtl/fmp_fifo.v
+dv/sva/fmp_fifo_sva.sv
+dv/unit/fifo/fmp_fifo_tb.sv

@@ -1,4 +1,4 @@
-+incdir+../../../rtl
-../../../rtl/fmp_phyupd.v
-../../sva/fmp_phyupd_sva.sv
-fmp_phyupd_tb.sv
++incdir+rtl
+rtl/fmp_phyupd.v
+dv/sva/fmp_phyupd_sva.sv
+dv/unit/phyupd/fmp_phyupd_tb.sv

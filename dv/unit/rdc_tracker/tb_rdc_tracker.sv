@@ -210,6 +210,9 @@ module tb_rdc_tracker;
       model_sent[b] = 0;
     end
     model_sum = 0;
+    // tracking off: the next enable starts from the shortest interval
+    model_exp = 0;
+    model_quiet = 0;
   endfunction
 
   function automatic void model_discard();
@@ -971,8 +974,8 @@ module tb_rdc_tracker;
         halvings == 0 || doublings == 0 || gated_cycles == 0) begin
       fail("a scenario did not reach its case");
     end
-    if (errors == 0) $display("PASS tb_rdc_tracker");
-    else $fatal(1, "FAIL tb_rdc_tracker: %0d errors", errors);
+    if (errors == 0) $display("TEST PASSED tb_rdc_tracker");
+    else $fatal(1, "TEST FAILED tb_rdc_tracker: %0d errors", errors);
     $finish;
   end
 
