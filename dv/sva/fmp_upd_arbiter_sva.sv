@@ -157,6 +157,10 @@ module fmp_upd_arbiter_sva #(
 
   // a lane at AGE_HARD gets a request while the engine is ready
   reg [7:0] hard_wait;
+
+  // the checker's own counter starts known, so a random power-up state of
+  // the simulator cannot fire the check before the first reset
+  initial hard_wait = 8'd0;
   wire hard_waiting = any_dirty && oldest_dirty >= cfg_age_hard && owner_none && upd_ready
       && !upd_busy && !mstr_busy && !init_window && !freq_claim && !ctrl_request;
 
