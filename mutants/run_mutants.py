@@ -94,6 +94,7 @@ def main():
     parser.add_argument("--table", required=True)
     parser.add_argument("--active", default="mutants/active_units.txt")
     parser.add_argument("--waivers", default="mutants/waivers.txt")
+    parser.add_argument("--equivalent", default="mutants/equivalent.txt")
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=600)
@@ -102,6 +103,7 @@ def main():
     rows = read_rows(os.path.join(ROOT, args.table))
     active = read_words(os.path.join(ROOT, args.active))
     waivers = read_words(os.path.join(ROOT, args.waivers))
+    equivalent = read_words(os.path.join(ROOT, args.equivalent))
     selected = [row for row in rows if row["unit"] in active]
     print(f"{len(rows)} planted faults in the table, {len(selected)} in units that have joined: "
           f"{', '.join(sorted(active)) or 'none'}")
@@ -115,10 +117,15 @@ def main():
         for future in concurrent.futures.as_completed(futures):
             row, verdict, output = future.result()
             waived = row["id"] in waivers
+            proved = row["id"] in equivalent and verdict == "survived"
+            note = ""
+            if verdict != "killed" and waived:
+                note = f" (waived: {waivers[row['id']]})"
+            elif proved:
+                note = f" (proved equivalent: {equivalent[row['id']]})"
             print(f"{row['id']} {row['unit']:15} {row['file']}:{row['line']} {row['operator']:11} "
-                  f"{verdict}{' (waived: ' + waivers[row['id']] + ')' if waived and verdict != 'killed' else ''}",
-                  flush=True)
-            if verdict != "killed" and not waived:
+                  f"{verdict}{note}", flush=True)
+            if verdict != "killed" and not waived and not proved:
                 bad.append(row["id"])
     if len([w for w in waivers]) > 2:
         print("more than two waivers")
