@@ -5,7 +5,7 @@ SIM_NAME := poppy
 SIM_VERSION_CMD := poppy --version
 
 # one compile-and-run of a testbench; the runner fills {top}, {dut}, {seed}, {files}, {plusargs} and {work}; the design under test starts from random state
-SIM_RUN_TEMPLATE := poppy sim --top {top} --seed {seed} --two-state=random:{seed} --two-state-module {dut} --cache {work} {files} {plusargs}
+SIM_RUN_TEMPLATE := poppy sim --top {top} --seed {seed} --two-state=random:{seed} --two-state-module {dut} {files} {plusargs}
 
 ELAB_NAME := gatesyn
 ELAB_VERSION_CMD := gatesyn --version
