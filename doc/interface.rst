@@ -476,7 +476,7 @@ either kind. ``dfi_phyupd_type`` is constant while the request is high.
        both high.
    * - after the request falls
      - The controller drops the acknowledge. The owner returns to NONE in the
-       first cycle with both low.
+       cycle after the first cycle with both low.
    * - ``T_PHYUPD_RESP + 1`` with no acknowledge yet
      - Withdrawal: the request is low in this cycle. A code-batch phyupd sets
        ``ERR_STATUS.PHYUPD_TIMEOUT`` and a measurement phyupd sets
@@ -628,8 +628,8 @@ training and APB code writes (``IND_CTRL.WRITE`` to target 2). A change is
 a delta (a signed step per code, from a tracker) or a whole word (APB). They
 enter one update queue of 16 entries in arrival order and land in the
 pending copy by read-modify-write. A delta merges into the youngest queued
-entry for the same word when that entry is a delta and every summed step
-still fits in -8 to 7. Two changes to one word land in arrival order, both
+entry for the same word when that entry is a delta from the same tracker and
+every summed step still fits in -8 to 7. Two changes to one word land in arrival order, both
 take effect, and the later one wins where both set a code. A delta is applied
 with saturation at 0 and 255. Every delta that lands makes its lane dirty,
 even when saturation leaves the word unchanged. A clamped code sets its bit in ``SAT_LANE``
@@ -659,7 +659,8 @@ window.
 Ages and latency. A lane's age starts at zero in the cycle a change lands in
 a clean lane and counts every cycle until the lane's last beat is sent. A
 further change to a dirty lane keeps the age. The latency of a served lane is
-its age at its last beat. ``WORST_LATENCY`` holds the largest latency, and
+its age one cycle after its last beat, and ``WORST_LATENCY`` shows it from the
+third cycle after that beat. ``WORST_LATENCY`` holds the largest latency, and
 ages saturate at 8,191.
 
 .. list-table::
@@ -680,7 +681,8 @@ ages saturate at 8,191.
 With a controller that answers within its legal response times, every lane is
 served before its age reaches ``AGE_MAX``. The landing of an APB code write
 can follow the completion of its APB transfer by up to 20 cycles (a full
-queue plus the read-modify-write), which a checker of the bound allows for.
+queue plus the read-modify-write), counted from the end of any stream that
+holds the pending copy at that time, which a checker of the bound allows for.
 
 Code bus
 ~~~~~~~~
@@ -827,12 +829,13 @@ until the step has been applied to the PHY, that is until its lane is sent on
 the code bus after the delta landed. Its vote then restarts from zero with
 the next measurement that starts after that beat. A bit therefore never
 receives a second step before its first is applied. A step clamped at 0 or
-255 still sets the saturation flags and counts as applied at the lane's next
-beat.
+255 sets the saturation flags, and because the code cannot move, the bit's
+hold ends when the code file reports the clamp. A dropped (stale) delta ends
+the hold of its bits in the same way.
 
 Interval. The tracker's exponent starts at ``RDC_INTERVAL.MIN`` when tracking
-is enabled. After every clean measurement the signed votes of all bits of the
-measurement, stepped or ignored or not, are summed. If the size of the sum
+is enabled. After every clean measurement the signed votes of the bits counted
+in that measurement are summed (a bit on hold is not counted). If the size of the sum
 exceeds ``HIGH_MARK`` the exponent decreases by one, no lower than ``MIN``,
 and the quiet count clears. Otherwise the quiet count increments, and on
 reaching ``RDC_VOTE.QUIET`` the exponent increases by one, no higher than
