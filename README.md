@@ -171,9 +171,5 @@ Weaknesses found by review or tests:
   specification says.
 - A return for a tag that was already failed arrives later as a stray and
   fails the tags of a later sequence on that channel.
-- The recorded latency is the age at the served pulse, one or two cycles after
-  the lane's last beat.
-- Merging in the update queue joins deltas from the same source only.
-- The interval sum of the read-center tracker leaves out bits on hold.
 - Two planted faults (M15, M17) survive and are waived with reasons in
   `mutants/waivers.txt`; M21 is shown equivalent by `mutants/prove_equivalent.py`.
