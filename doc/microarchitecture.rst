@@ -278,7 +278,14 @@ with ``seq_ok``. Once a bit has stepped it ignores that bit until the step has
 been applied to the PHY: the step is landed when a ``delta_resp`` with the
 tracker's source carries the bit in ``delta_resp_mask``, and applied at the
 next ``lane_served`` pulse of its lane after that. Its vote then restarts at
-zero.
+zero. A response counts for a bit only after the delta carrying that bit's
+step has been accepted, so a late response to an older delta cannot end a
+newer hold. A measurement is added to the votes only after every delta of the
+previous commit has been accepted, and the tracker waits five cycles after the
+last ``seq_done`` so the last return has left the sample pipeline. Turning
+tracking off clears votes, holds and staged data and restarts the interval at
+its minimum; the top keeps the gated clock running until the tracker has seen
+the enable fall.
 
 Clock gating
 ------------
