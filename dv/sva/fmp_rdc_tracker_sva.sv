@@ -172,6 +172,10 @@ module fmp_rdc_tracker_sva #(
   c_end_unserved :
   cover property (meas_end && !meas_served && cfg_rdc_en);
 
+  // control state leaves reset idle
+  a_idle_after_reset :
+  assert property (@(posedge clk) $rose(rst_n) |-> !busy);
+
 endmodule
 
 bind fmp_rdc_tracker fmp_rdc_tracker_sva #(
@@ -201,3 +205,18 @@ bind fmp_rdc_tracker fmp_rdc_tracker_sva #(
   .delta_step(delta_step),
   .hold(hold)
 );
+
+module fmp_rdc_sample_sva (
+  input wire clk,
+  input wire rst_n,
+  input wire inc_valid,
+  input wire [9:0] channel_sum
+);
+
+  // the sample pipeline leaves reset empty
+  a_sample_reset :
+  assert property (@(posedge clk) $rose(rst_n) |-> !inc_valid && channel_sum == 10'd0);
+
+endmodule
+
+bind fmp_rdc_sample fmp_rdc_sample_sva u_rdc_sample_sva (.*);
