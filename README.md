@@ -171,5 +171,7 @@ Weaknesses found by review or tests:
   specification says.
 - A return for a tag that was already failed arrives later as a stray and
   fails the tags of a later sequence on that channel.
+- The flop FIFO wrapper (`fmp_fifo`) is built and has its own unit test and
+  checker, but no unit uses it yet.
 - Two planted faults (M15, M17) survive and are waived with reasons in
   `mutants/waivers.txt`; M21 is shown equivalent by `mutants/prove_equivalent.py`.
