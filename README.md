@@ -154,8 +154,12 @@ Targets and checks not yet run:
   Makefile yet. SymbiYosys proofs of the phyupd engine and the arbiter exist in
   `formal/` and were run by hand, not in CI. No layout, routed-netlist
   equivalence or gate-level simulation has been run.
-- The top-level testbench builds in Verilator, but the build takes 10 to 26
-  minutes, so CI runs it only in the simulator.
+- The top-level testbench compiles in Verilator, but a build takes 10 to 26
+  minutes, so CI runs it only in the simulator. On earlier design snapshots the
+  update-path tests gave the same results in Verilator as in the simulator; one
+  Verilator build of the measurement tests hung at its first indirect access
+  and was not investigated. It has not been run on the final design, and no
+  coverage figure exists. The unit testbenches run in both simulators.
 
 Weaknesses found by review or tests:
 
