@@ -1,10 +1,10 @@
 Formia-PHY design review
 ========================
 
-The architecture was reviewed before design work by reviewers who had only the
-requirements and the plan, and who worked concrete cases through it: requests
-that meet on one state, full queues, errors and resets in mid-operation, and
-the budgets of the targets. A second reading of the plan added six cases
+The architecture was reviewed before design work against the requirements and
+the plan alone, by working concrete cases through it: requests that meet on
+one state, full queues, errors and resets in mid-operation, and the budgets of
+the targets. A second reading of the plan added six cases
 (C1 to C6). Every finding below held for the plan as it was reviewed. The fix
 is the one now in the interface specification.
 
