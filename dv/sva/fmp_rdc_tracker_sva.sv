@@ -172,9 +172,14 @@ module fmp_rdc_tracker_sva #(
   c_end_unserved :
   cover property (meas_end && !meas_served && cfg_rdc_en);
 
-  // control state leaves reset idle
+  // control state leaves reset idle; the power-up state before the first
+  // reset is random in simulation, so the check waits for a real reset
+  reg reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_idle_after_reset :
-  assert property (@(posedge clk) $rose(rst_n) |-> !busy);
+  assert property (@(posedge clk) reset_seen && $rose(rst_n) |-> !busy);
 
 endmodule
 
@@ -213,9 +218,13 @@ module fmp_rdc_sample_sva (
   input wire [9:0] channel_sum
 );
 
-  // the sample pipeline leaves reset empty
+  // the sample pipeline leaves a real reset empty
+  reg reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_sample_reset :
-  assert property (@(posedge clk) $rose(rst_n) |-> !inc_valid && channel_sum == 10'd0);
+  assert property (@(posedge clk) reset_seen && $rose(rst_n) |-> !inc_valid && channel_sum == 10'd0);
 
 endmodule
 
