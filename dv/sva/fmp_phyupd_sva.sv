@@ -25,7 +25,9 @@ module fmp_phyupd_sva (
   input logic [`FMP_PHYUPD_TYPE_W-1:0] dfi_phyupd_type,
   input logic dfi_phyupd_ack,
   input logic dfi_phymstr_req,
-  input logic dfi_phymstr_ack
+  input logic dfi_phymstr_ack,
+  input logic withdrawn_reg,
+  input logic [`FMP_PHYUPD_TYPE_W-1:0] type_reg
 );
 
   localparam int TimerW = `FMP_TIMER_W;
@@ -255,6 +257,15 @@ module fmp_phyupd_sva (
   assert property (out_of_reset_q && !upd_busy && !mstr_busy && mstr_withdrawn_q
                    && mstr_idle_q >= mstr_gap_q && $past(!mstr_start) |-> mstr_ready);
 
+  // control state leaves a real reset cleared; power-up state before the
+  // first reset is random in simulation
+  logic reset_seen_q;
+  initial reset_seen_q = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen_q <= 1'b1;
+
+  a_reset_state :
+  assert property (@(posedge clk) reset_seen_q && $rose(rst_n) |-> !withdrawn_reg && type_reg == '0);
+
 endmodule
 
 bind fmp_phyupd fmp_phyupd_sva u_phyupd_sva (
@@ -282,5 +293,7 @@ bind fmp_phyupd fmp_phyupd_sva u_phyupd_sva (
   .dfi_phyupd_type(dfi_phyupd_type),
   .dfi_phyupd_ack(dfi_phyupd_ack),
   .dfi_phymstr_req(dfi_phymstr_req),
-  .dfi_phymstr_ack(dfi_phymstr_ack)
+  .dfi_phymstr_ack(dfi_phymstr_ack),
+  .withdrawn_reg(withdrawn_reg),
+  .type_reg(type_reg)
 );
