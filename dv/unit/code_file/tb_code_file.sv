@@ -175,9 +175,14 @@ module tb_code_file;
   int errors = 0;
   int cycle = 0;
 
+  // stop at the twentieth mismatch, so a broken design ends the run quickly
   task automatic fail(input string message);
     errors++;
     $error("cycle %0d: %s", cycle, message);
+    if (errors >= 20) begin
+      $display("TEST FAILED with %0d errors", errors);
+      $fatal(1, "too many errors");
+    end
   endtask
 
   // reference copies

@@ -103,6 +103,7 @@ Figures from the last full run; each names the make target and the test run
 | clock enables low in self-refresh | at least 95% | not measured (low-power controller not built) | |
 | filter reference against floating point | within the bound of the specification | worst error 99.8% of the bound | `make test`, `dv/python/test_filter_ref.py` |
 | setup slack at the ASAP7 slow corner, 360 MHz | no negative slack | 591 ps ideal clock, 258 ps layout estimate (large); 543 and 302 ps (small) | `make synth` |
+| planted faults (30 drawn, deliberate test bugs in `mutants/mutants.tsv`) | each killed, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent (M21), 2 waived (M15, M17) | `make test` (`make mutants`) |
 | cells and area | | 66,936 cells, 12,448 um2 (large); 39,049 cells, 6,675 um2 (small) | `make synth` |
 
 `make test` also prints the other `RESULT` lines of the tests (measurement
