@@ -3,6 +3,8 @@ include tools/tools.mk
 PYTHON ?= python3
 BUILD ?= build
 JOBS ?= $(shell nproc)
+# run-id filter of the test runner, a regular expression
+ONLY ?=
 BUILDS := large small
 export SIM_RUN_TEMPLATE SIM_ELAB_TEMPLATE
 
@@ -59,10 +61,10 @@ test-python:
 
 test-unit:
 	@rm -f $(BUILD)/results.txt
-	$(PYTHON) dv/run_tests.py --unit-list dv/unit/units.txt --jobs $(JOBS) --work $(BUILD)/unit
+	$(PYTHON) dv/run_tests.py --unit-list dv/unit/units.txt --jobs $(JOBS) --work $(BUILD)/unit $(if $(ONLY),--only '$(ONLY)')
 
 test-top:
-	$(PYTHON) dv/run_tests.py --top-list dv/tests/tests.txt --jobs $(JOBS) --work $(BUILD)/top
+	$(PYTHON) dv/run_tests.py --top-list dv/tests/tests.txt --top-list dv/tests/lp_tests.txt --top-list dv/tests/osc_tests.txt --top-list dv/tests/train_tests.txt --jobs $(JOBS) --work $(BUILD)/top $(if $(ONLY),--only '$(ONLY)')
 
 results:
 	@echo "measured results (make test):"

@@ -652,6 +652,9 @@ module tb_top;
 
   `include "upd_tests.svh"
   `include "meas_tests.svh"
+  `include "lp_tests.svh"
+  `include "osc_tests.svh"
+  `include "train_tests.svh"
 
   initial begin
     bit found;
@@ -680,6 +683,9 @@ module tb_top;
     found = 1'b0;
     run_upd_test(test_name, found);
     if (!found) run_meas_test(test_name, found);
+    if (!found) run_lp_test(test_name, found);
+    if (!found) run_osc_test(test_name, found);
+    if (!found) run_train_test(test_name, found);
     if (!found) test_fail("unknown test");
     test_pass();
   end
