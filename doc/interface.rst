@@ -716,7 +716,7 @@ Command injection
 A sequence is a run of command table entries starting at ``SLOT`` n's
 ``START`` and ending with the entry whose last flag is set. Slots are 0
 RDC_READ, 1 OSC_START, 2 OSC_READ, 3 to 6 training (write leveling, read
-gate, read, write), 7 VREF_WRITE. An entry (83 bits, ``IND_DATA`` bits 82:0)
+gate, read, write), 7 VREF_WRITE, 8 VREF_READ. An entry (83 bits, ``IND_DATA`` bits 82:0)
 holds:
 
 .. list-table::
@@ -885,27 +885,145 @@ The exponent halves the interval when ``|F_new - F_old|`` exceeds
 ``OSC_INTERVAL.RATE_MARK`` and doubles it when that change is at most a
 quarter of ``RATE_MARK``, between ``MIN`` and ``MAX``.
 
-When training or an APB write sets the write DQ byte delay code of a channel
-and rank, the tracker invalidates that channel and rank's filter state and
-reference (in every set point) and reloads both from the next clean
-measurement without sending a delta.
+When an APB write or training sets the write path of a channel and rank, the
+tracker invalidates that channel and rank's filter state and reference (in
+every set point) and reloads both from the next clean measurement without
+sending a delta. The write path is set by a whole-word write (APB or
+training) of the BYTE group or the WR group of either lane of that channel
+and rank, in any set point.
 
 Training sequencer
 ~~~~~~~~~~~~~~~~~~
 
-``TRAIN_CTRL.START`` runs the selected program for the lanes in
-``TRAIN_CTRL.LANES``: write leveling, read gate, read DQ 2D over read VREF,
-write DQ 2D over DRAM VREF, and per-bit deskew, with the ranges in
-``TRAIN_RANGE`` and ``TRAIN_VREF``. Before ``CTRL.INIT_DONE`` it runs in the
-initialization period, and after it inside a phymstr window. Sweep codes go
-to the PHY over the code bus. Every program ends with a restore step that
-sends the result codes, or the codes saved at its start, for every lane of
-the swept group, and writes back the chosen or saved DRAM VREF. A lane with no
-passing point sets its ``TRAIN_ERR`` bit and ``ERR_STATUS.TRAIN`` and gets its
-saved codes back. A program starts only if its sweep and restore fit the
-window. Results are written to both copies of the current set point and to the
-results store (target 4, index ``fsp * 64 + lane * 4 + k``: k 0 left edges,
-k 1 right edges, k 2 chosen VREF in bits 7:0).
+The training sequencer finds the delay codes and VREF values of the lanes in
+``TRAIN_CTRL.LANES`` by sweeping a code, playing a firmware sequence at each
+point and comparing the returned data with the pattern store. A lane takes
+part when its bit in ``LANES`` is set, the lane exists in the build and its
+channel is enabled in ``CTRL.CH_EN``. Every program sweeps all taking lanes
+together, so one point costs one sequence per rank, whatever the number of
+lanes.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 30 16 28
+
+   * - ``PROGRAM``
+     - Name
+     - Swept codes
+     - Sequence
+     - Pass decided
+   * - 0
+     - write leveling
+     - BYTE code 3
+     - slot 3
+     - per lane
+   * - 1
+     - read gate
+     - BYTE code 2 (read gate fine)
+     - slot 4
+     - per lane
+   * - 2
+     - read DQ 2D
+     - RD codes 0 to 8, for each read VREF (BYTE code 5)
+     - slot 5
+     - per bit
+   * - 3
+     - write DQ 2D
+     - WR codes 0 to 8, for each DRAM VREF
+     - slot 6, VREF by slot 7
+     - per bit
+   * - 4
+     - per-bit deskew
+     - RD codes 0 to 8 at the lane's read VREF in use
+     - slot 5
+     - per bit
+
+``PROGRAM`` values 5 to 7 are not started (see Errors below).
+
+Sweep points. The delay points are ``TRAIN_RANGE.START``,
+``START + STEP`` and so on, up to the last value not above ``STOP`` and not
+above 255. The VREF points of programs 2 and 3 follow ``TRAIN_VREF`` in the
+same way. Programs 0, 1 and 4 have one VREF point. ``STOP`` below ``START``
+is outside the legal range of both registers.
+
+One point. At each delay point the sequencer sends, for every taking lane,
+one code-bus beat of the swept group: the word saved at the program's start
+with the swept code (programs 0 and 1) or all nine codes (programs 2, 3 and
+4) replaced by the point's value. It then plays the program's sequence once
+per rank, rank 0 first, with rank insertion. A bit passes at a point when the
+center samples of every beat of every pattern capture of its rank's sequence
+equal the expected pattern. A lane passes when its nine bits pass. A point
+whose sequence does not end cleanly (``seq_ok`` low, see Read return and
+Command injection) ends the program as an abort.
+
+VREF points. Program 2 sends, before the delay points of each VREF point, a
+BYTE beat per taking lane with code 5 set to the VREF value. Program 3 plays
+slot 7 (VREF_WRITE) once per rank with the VREF value as the operand.
+
+Edges and center. The left edge of a bit (or lane, for programs 0 and 1) is
+the first passing delay point of its sweep and the right edge the last
+passing point. Points in between are not required to pass, so firmware must
+choose a range that holds one eye. The center is ``(left + right) >> 1``. A
+bit with no passing point at the chosen VREF has failed, and its lane has
+failed.
+
+VREF choice. The width of a bit at a VREF point is ``right - left + 1`` in
+code units, zero with no passing point. Program 2 chooses a read VREF per
+lane, the point where the smallest width of the lane's nine bits is largest.
+Program 3 chooses one DRAM VREF per rank, because one command reaches every
+channel, the point where the smallest width over every bit of the rank's
+taking lanes is largest. A tie keeps the lower VREF. The edges and centers
+reported are those at the chosen point.
+
+Saved state. At its start a program reads the pending copy of the current
+set point for every taking lane: the swept group and, for programs 0, 1 and
+2, the BYTE group. Program 3 also plays slot 8 (VREF_READ, a mode-register
+capture) once per rank and saves the value in center bits 7:0 of beat 0 of
+the lowest enabled channel as the rank's DRAM VREF.
+
+Restore. Every program ends with the restore step. For each taking lane it
+sends the result words on the code bus (the centers, with code 5 set to the
+chosen read VREF for program 2), or the saved words for a failed lane, and
+writes the same words to both copies of the current set point. Program 3
+then plays slot 7 once per rank with the chosen DRAM VREF, or with the saved
+one if every taking lane of the rank failed. A failed lane sets its
+``TRAIN_ERR`` bit and ``ERR_STATUS.TRAIN``. For every taking lane the program
+writes its results to the results store: index ``fsp * 64 + lane * 4 + k``
+(``IND_CTRL.READ`` of target 4), with k 0 the left edges and k 1 the right
+edges (code ``k`` of the word for bit ``k``, the lane's edge in all nine codes
+for programs 0 and 1, zero for a failed bit), and k 2 holding the chosen or
+saved VREF in bits 7:0, the program in bits 10:8 and the lane's failure in
+bit 16. Entries not written by a program read back undefined.
+
+Windows. Before ``CTRL.INIT_DONE`` a program runs in the initialization
+period with no budget limit, on the set point made current by ``BOOT_FSP``
+or ``FSP_SWITCH``. After it, ``TRAIN_CTRL.START`` raises
+``dfi_phymstr_req``, and the program runs in the phymstr window after the
+code batch and before due measurements. A program starts only when the
+window's remaining budget covers its cost, which includes the restore. The
+cost is the sum of the declared lengths of every sequence the program plays
+(per rank), one cycle per code-bus beat, and eight cycles per delay point and
+per VREF point for the pipeline. A program that does not fit is not started
+and ends as an error (below). ``TRAIN_CTRL.START`` reads 1, and
+``STATUS.TRAIN_BUSY`` is high, from the write that sets it until the program
+has ended; a write of 1 while it runs is ignored.
+
+Errors and aborts. A program whose ``PROGRAM`` value is 5 to 7, that does
+not fit its window, or whose sequence slot (or slot 7 or 8 for program 3) has
+a length of zero is not started: every taking lane sets its ``TRAIN_ERR``
+bit, ``ERR_STATUS.TRAIN`` is set and nothing else changes. A program aborted
+by a sequence that does not end cleanly, or by a frequency change
+(``dfi_init_start``) while it runs, jumps to the restore step with every
+taking lane failed, and the restore finishes before the window closes. If
+the window ends before the restore could run (the controller dropped its
+acknowledge, a protocol error), the saved words are written back to the
+pending copy with their lanes made dirty, so the next window that carries
+codes replaces the sweep codes at the PHY, and the DRAM VREF of program 3 is
+left for firmware to restore. A reset ends a program at once, and no code of
+it is used after the reset. After any program that changed the WR or BYTE
+group of a lane, the oscillator tracker reloads the filter state of that
+lane's channel and rank (see Oscillator tracker). With ``LANES`` selecting no
+taking lane, a program ends at once with no error.
 
 Errors
 ------

@@ -10,6 +10,19 @@
 `define FMP_DEFAULT_CHANNELS 4
 `define FMP_DEFAULT_RANKS 2
 `define FMP_DEFAULT_FSP 4
+// training programs
+`define FMP_TRAIN_PROG_W 3
+`define FMP_TRAIN_WRLVL 3'd0
+`define FMP_TRAIN_RGATE 3'd1
+`define FMP_TRAIN_READ_2D 3'd2
+`define FMP_TRAIN_WRITE_2D 3'd3
+`define FMP_TRAIN_DESKEW 3'd4
+
+// training results store
+`define FMP_RESULT_LEFT 2'd0
+`define FMP_RESULT_RIGHT 2'd1
+`define FMP_RESULT_VREF 2'd2
+
 `endif
 
 // upper bounds of the parameters
@@ -129,6 +142,7 @@
 `define FMP_SLOT_TRAIN_READ 4'd5
 `define FMP_SLOT_TRAIN_WRITE 4'd6
 `define FMP_SLOT_VREF_WRITE 4'd7
+`define FMP_SLOT_VREF_READ 4'd8
 
 // sequence requesters
 `define FMP_NUM_REQ 3
@@ -167,5 +181,18 @@
 `define FMP_ERR_TRAIN 11
 `define FMP_ERR_LP_PROTOCOL 12
 `define FMP_ERR_CTRLUPD 13
+
+// training programs
+`define FMP_TRAIN_PROG_W 3
+`define FMP_TRAIN_WRLVL 3'd0
+`define FMP_TRAIN_RGATE 3'd1
+`define FMP_TRAIN_READ_2D 3'd2
+`define FMP_TRAIN_WRITE_2D 3'd3
+`define FMP_TRAIN_DESKEW 3'd4
+
+// training results store
+`define FMP_RESULT_LEFT 2'd0
+`define FMP_RESULT_RIGHT 2'd1
+`define FMP_RESULT_VREF 2'd2
 
 `endif

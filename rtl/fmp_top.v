@@ -275,6 +275,47 @@ module fmp_top #(
   wire [`FMP_MAX_LANES-1:0] lane_inflight_status;
   wire [`FMP_MAX_FSP-1:0] fsp_valid_status;
 
+  // training sequencer and its code-file ports
+  wire train_req;
+  wire train_go;
+  wire train_end;
+  wire train_drain_busy;
+  wire train_wake;
+  wire train_rd_valid;
+  wire [`FMP_LANE_W-1:0] train_rd_lane;
+  wire [`FMP_GROUP_SEL_W-1:0] train_rd_group;
+  wire train_rd_done;
+  wire [`FMP_GROUP_W-1:0] train_rd_data;
+  wire train_beat_valid;
+  wire [`FMP_LANE_W-1:0] train_beat_lane;
+  wire [`FMP_GROUP_SEL_W-1:0] train_beat_group;
+  wire [`FMP_GROUP_W-1:0] train_beat_data;
+  wire train_wr_dirty;
+  wire err_train;
+
+  // whole-word code writes, for the oscillator tracker's invalidation
+  wire word_set_valid;
+  wire [`FMP_LANE_W-1:0] word_set_lane;
+  wire [`FMP_GROUP_SEL_W-1:0] word_set_group;
+
+  // oscillator tracker state seen by the low-power controller and the ctrlupd engine
+  wire osc_busy;
+  wire osc_drain_busy;
+  wire [`FMP_TIMER_W-1:0] osc_meas_need;
+  wire osc_clk;
+  wire seq_clk;
+  wire rdc_drain_busy;
+
+  // low-power and frequency-change controller
+  wire meas_discard;
+  wire fsp_switch_go;
+  wire [`FMP_FSP_W-1:0] fsp_switch_fsp;
+  wire fsp_switch_busy;
+  wire err_lp_protocol;
+  wire err_freq_unmapped;
+  wire err_fsp_invalid;
+  wire err_ctrlupd;
+
   fmp_reset_sync u_reset_sync (
       .clk(clk),
       .rst_in_n(rst_n),
@@ -414,17 +455,18 @@ module fmp_top #(
   assign err_set[`FMP_ERR_RD_RETURN] = err_rd_return;
   assign err_set[`FMP_ERR_SEQ_OVERRUN] = err_seq_overrun;
   assign err_set[`FMP_ERR_PROTOCOL] = phy_proto_err;
-  assign err_set[`FMP_ERR_FREQ_UNMAPPED] = 1'b0;
-  assign err_set[`FMP_ERR_FSP_INVALID] = 1'b0;
+  assign err_set[`FMP_ERR_FREQ_UNMAPPED] = err_freq_unmapped;
+  assign err_set[`FMP_ERR_FSP_INVALID] = err_fsp_invalid;
   assign err_set[`FMP_ERR_MEAS_TIMEOUT] = err_meas_timeout;
   assign err_set[`FMP_ERR_DELTA_STALE] = delta_resp_valid & delta_resp_stale;
-  assign err_set[`FMP_ERR_TRAIN] = 1'b0;
-  assign err_set[`FMP_ERR_LP_PROTOCOL] = 1'b0;
-  assign err_set[`FMP_ERR_CTRLUPD] = 1'b0;
+  assign err_set[`FMP_ERR_TRAIN] = err_train;
+  assign err_set[`FMP_ERR_LP_PROTOCOL] = err_lp_protocol;
+  assign err_set[`FMP_ERR_CTRLUPD] = err_ctrlupd;
   assign err_set[`FMP_ERR_W-1:`FMP_ERR_CTRLUPD+1] = {(`FMP_ERR_W - `FMP_ERR_CTRLUPD - 1) {1'b0}};
 
   // ctrlupd engine not built yet: never acknowledges, never claims
   assign dfi_ctrlupd_ack = 1'b0;
+  assign err_ctrlupd = 1'b0;
   assign ctrlupd_claim = 1'b0;
   assign ctrlupd_win_open = 1'b0;
   assign ctrlupd_remaining = {`FMP_TIMER_W{1'b0}};
@@ -453,12 +495,22 @@ module fmp_top #(
   assign init_window = ~cfg_init_done;
   assign cur_fsp = cfg_boot_fsp;
   assign lowpower_active = (owner == `FMP_OWNER_LOWPOWER);
+  assign meas_discard = 1'b0;
+  assign fsp_switch_busy = 1'b0;
+  assign err_lp_protocol = 1'b0;
+  assign err_freq_unmapped = 1'b0;
+  assign err_fsp_invalid = 1'b0;
+  assign rdc_drain_busy = rdc_busy;
 
   // oscillator tracker not built yet
   assign osc_meas_end = osc_meas_go;
   assign osc_meas_served = 1'b0;
   assign osc_interval_exp = cfg_osc_int_max;
   assign osc_clk_en = 1'b0;
+  assign osc_busy = 1'b0;
+  assign osc_drain_busy = 1'b0;
+  assign osc_meas_need = {`FMP_TIMER_W{1'b0}};
+  assign osc_clk = 1'b0;
   assign osc_delta_valid = 1'b0;
   assign osc_delta_fsp = {`FMP_FSP_W{1'b0}};
   assign osc_delta_lane = {`FMP_LANE_W{1'b0}};
@@ -472,6 +524,20 @@ module fmp_top #(
   // training sequencer not built yet
   assign train_busy = 1'b0;
   assign seq_clk_en = 1'b0;
+  assign seq_clk = 1'b0;
+  assign train_req = 1'b0;
+  assign train_end = 1'b0;
+  assign train_drain_busy = 1'b0;
+  assign train_wake = 1'b0;
+  assign train_rd_valid = 1'b0;
+  assign train_rd_lane = {`FMP_LANE_W{1'b0}};
+  assign train_rd_group = {`FMP_GROUP_SEL_W{1'b0}};
+  assign train_beat_valid = 1'b0;
+  assign train_beat_lane = {`FMP_LANE_W{1'b0}};
+  assign train_beat_group = {`FMP_GROUP_SEL_W{1'b0}};
+  assign train_beat_data = {`FMP_GROUP_W{1'b0}};
+  assign train_wr_dirty = 1'b0;
+  assign err_train = 1'b0;
   assign train_err_set = {`FMP_MAX_LANES{1'b0}};
   assign train_wr_valid = 1'b0;
   assign train_wr_fsp = {`FMP_FSP_W{1'b0}};
@@ -484,6 +550,16 @@ module fmp_top #(
   assign seq_req_slot[`FMP_REQ_TRAIN*`FMP_SLOT_W+:`FMP_SLOT_W] = {`FMP_SLOT_W{1'b0}};
   assign seq_req_rank[`FMP_REQ_TRAIN] = 1'b0;
   assign seq_req_operand[`FMP_REQ_TRAIN*`FMP_OPERAND_W+:`FMP_OPERAND_W] = {`FMP_OPERAND_W{1'b0}};
+
+  // ports still to be added to the code file, the arbiter and the register block
+  assign train_rd_done = 1'b0;
+  assign train_rd_data = {`FMP_GROUP_W{1'b0}};
+  assign word_set_valid = 1'b0;
+  assign word_set_lane = {`FMP_LANE_W{1'b0}};
+  assign word_set_group = {`FMP_GROUP_SEL_W{1'b0}};
+  assign train_go = 1'b0;
+  assign fsp_switch_go = 1'b0;
+  assign fsp_switch_fsp = {`FMP_FSP_W{1'b0}};
 
   // update arbiter
   wire ctrl_request = dfi_ctrlupd_req | dfi_lp_ctrl_req | dfi_lp_data_req | dfi_init_start;
