@@ -625,7 +625,8 @@ frequency change.
 
 Sources of change are the read-center tracker, the oscillator tracker,
 training and APB code writes (``IND_CTRL.WRITE`` to target 2). A change is
-a delta (a signed step per code, from a tracker) or a whole word (APB). They
+a delta (a signed step per code, from a tracker) or a whole word (APB or
+training). They
 enter one update queue of 16 entries in arrival order and land in the
 pending copy by read-modify-write. A delta merges into the youngest queued
 entry for the same word when that entry is a delta from the same tracker and
@@ -640,7 +641,11 @@ dropped with ``ERR_STATUS.DELTA_STALE``.
 An APB code write to the current set point goes to the pending copy and makes
 its lane dirty. An APB write to another set point goes to both its copies,
 never dirties a lane, and is sent to the PHY when that set point becomes
-current. Every APB code write sets the word's valid bit. A set point's record
+current. Every APB code write sets the word's valid bit. A training write of
+result or saved words goes to both copies of its set point, sets the word's
+valid bit and dirties no lane, because its beat has already reached the PHY.
+The write-back after a lost window lands as an APB code write does. The beats
+that training sends during a program change neither copy. A set point's record
 is valid when all its words are valid (``STATUS.FSP_VALID``). Only lanes of
 the current set point are ever dirty.
 

@@ -207,6 +207,48 @@ write is done in the cycle it enters the queue; a code read waits until the
 queue is empty and no stream runs, and is done one cycle after the RAM read.
 Nothing is done while ``rst_n`` is low.
 
+Training ports. The training sequencer reads, sends and writes code words
+through the code file. Its reads and writes use the update queue and the RAM
+port under the same rules as APB, and its beats share the last stage of the
+code bus pipeline with the apply stream.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from
+     - meaning
+   * - ``train_rd_valid``, ``train_rd_lane``, ``train_rd_group``
+     - sequencer
+     - read of the pending copy of the current set point, held until
+       ``train_rd_done``. Served like an APB code read: when the queue is
+       empty, no landing is in progress and no stream runs. While it waits,
+       the queue takes no training write or delta. An APB read waiting at the
+       same time is served first unless the previous read was also from APB.
+   * - ``train_rd_done``, ``train_rd_data``
+     - code file
+     - pulse with the word, one cycle after the RAM read, at the earliest in
+       the cycle after ``train_rd_valid`` rises.
+   * - ``train_beat_valid``, ``train_beat_lane``, ``train_beat_group``,
+       ``train_beat_data``
+     - sequencer
+     - one code-bus beat per cycle. The beat appears on ``m_code_*`` in the
+       next cycle (latency 1). It changes neither copy. The sequencer sends
+       beats only while no apply stream runs, which the checker asserts; a
+       beat offered while a stream beat is in the pipeline is dropped.
+   * - ``train_wr_*``, ``train_wr_dirty``
+     - sequencer
+     - whole-word write, valid and ready, queued in arrival order with the
+       other changes. With ``train_wr_dirty`` low it writes both copies of
+       ``train_wr_fsp``, sets the word's valid bit and dirties no lane. With
+       it high it lands exactly as an APB code write: the pending copy and a
+       dirty lane for the current set point, both copies for another set
+       point.
+   * - ``word_set_valid``, ``word_set_lane``, ``word_set_group``
+     - code file
+     - pulse in the cycle a whole-word write from APB or training is written
+       to the pending copy, once per write, in any set point.
+
 Measurement path
 ----------------
 

@@ -43,6 +43,22 @@ module fmp_code_file #(
     input wire [`FMP_LANE_W-1:0] train_wr_lane,
     input wire [`FMP_GROUP_SEL_W-1:0] train_wr_group,
     input wire [`FMP_GROUP_W-1:0] train_wr_data,
+    input wire train_wr_dirty,
+
+    input wire train_rd_valid,
+    input wire [`FMP_LANE_W-1:0] train_rd_lane,
+    input wire [`FMP_GROUP_SEL_W-1:0] train_rd_group,
+    output wire train_rd_done,
+    output wire [`FMP_GROUP_W-1:0] train_rd_data,
+
+    input wire train_beat_valid,
+    input wire [`FMP_LANE_W-1:0] train_beat_lane,
+    input wire [`FMP_GROUP_SEL_W-1:0] train_beat_group,
+    input wire [`FMP_GROUP_W-1:0] train_beat_data,
+
+    output wire word_set_valid,
+    output wire [`FMP_LANE_W-1:0] word_set_lane,
+    output wire [`FMP_GROUP_SEL_W-1:0] word_set_group,
 
     output wire delta_resp_valid,
     output wire [`FMP_SRC_W-1:0] delta_resp_source,
@@ -152,6 +168,7 @@ module fmp_code_file #(
   reg [ADDR_W-1:0] b1_addr_reg;
 
   reg b2_beat_reg;
+  reg b2_stream_reg;
   reg b2_last_reg;
   reg [`FMP_LANE_W-1:0] b2_lane_reg;
   reg [`FMP_GROUP_SEL_W-1:0] b2_group_reg;
@@ -161,6 +178,7 @@ module fmp_code_file #(
   // indirect read
   reg read_pending_reg;
   reg read_active_reg;
+  reg read_train_reg;
   reg read_guard_reg;
 
   // ram ports
@@ -185,7 +203,7 @@ module fmp_code_file #(
   wire apb_take = apb_write_request && queue_ready;
 
   // reads wait for an empty queue, so other sources are held off meanwhile
-  assign train_wr_ready  = queue_ready && !apb_write_request && !read_request;
+  assign train_wr_ready  = queue_ready && !apb_write_request && !read_request && !train_rd_valid;
   assign rdc_delta_ready = train_wr_ready && !train_wr_valid;
   assign osc_delta_ready = rdc_delta_ready && !rdc_delta_valid;
 
@@ -207,7 +225,8 @@ module fmp_code_file #(
       in_group = ind_index[1:0];
       in_data = ind_wdata[`FMP_GROUP_W-1:0];
     end else if (train_wr_valid) begin
-      in_source = `FMP_SRC_TRAIN;
+      // a training write that dirties its lane lands exactly as a code write from APB
+      in_source = train_wr_dirty ? `FMP_SRC_APB : `FMP_SRC_TRAIN;
       in_fsp = train_wr_fsp;
       in_lane = train_wr_lane;
       in_group = train_wr_group;
@@ -298,6 +317,7 @@ module fmp_code_file #(
   // modify: the entry ahead may still be writing the same word
   wire [ADDR_SPAN-1:0] word_valid_span = {{(ADDR_SPAN - WORDS) {1'b0}}, word_valid_reg};
   wire s1_delta = (s1_source_reg == `FMP_SRC_RDC) || (s1_source_reg == `FMP_SRC_OSC);
+  wire s1_train = (s1_source_reg == `FMP_SRC_TRAIN);
   wire s1_current = (s1_fsp_reg == cur_fsp);
   wire s2_same_word = s2_valid_reg && s2_write_reg && (s2_addr_reg == s1_addr_reg);
   wire s1_word_valid = word_valid_span[s1_addr_reg] || s2_same_word;
@@ -340,8 +360,8 @@ module fmp_code_file #(
     end else begin
       s2_valid_reg <= s1_valid_reg;
       s2_write_reg <= s1_valid_reg && !s1_stale;
-      s2_write_active_reg <= s1_valid_reg && !s1_delta && !s1_current;
-      s2_set_dirty_reg <= s1_valid_reg && !s1_stale && s1_current;
+      s2_write_active_reg <= s1_valid_reg && !s1_delta && (!s1_current || s1_train);
+      s2_set_dirty_reg <= s1_valid_reg && !s1_stale && s1_current && !s1_train;
       s2_delta_reg <= s1_valid_reg && s1_delta;
     end
   end
@@ -366,6 +386,10 @@ module fmp_code_file #(
   assign delta_resp_mask = s2_mask_reg;
   assign delta_resp_sat = s2_sat_reg;
   assign delta_resp_stale = s2_stale_reg;
+
+  assign word_set_valid = s2_valid_reg && s2_write_reg && !s2_delta_reg;
+  assign word_set_lane = s2_lane_reg;
+  assign word_set_group = s2_group_reg;
 
   // write: valid bits and set point records
   always @(posedge clk) begin
@@ -469,7 +493,10 @@ module fmp_code_file #(
       (!issue_valid_reg || issue_last) && budget_ok && !win_close;
   wire [ADDR_W-1:0] issue_addr = word_address(stream_fsp_reg, issue_lane_reg, issue_group);
   wire stream_done = (state_reg == STATE_STREAM) && !(|queued_reg) && !issue_valid_reg &&
-      !b1_beat_reg && !b1_last_reg && !b2_beat_reg && !b2_last_reg;
+      !b1_beat_reg && !b1_last_reg && !b2_stream_reg && !b2_last_reg;
+
+  // training beats share the last stage and never write the active copy
+  wire train_beat_take = rst_n && train_beat_valid && !b1_beat_reg && !b1_last_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -485,14 +512,16 @@ module fmp_code_file #(
       b1_beat_reg <= 1'b0;
       b1_last_reg <= 1'b0;
       b2_beat_reg <= 1'b0;
+      b2_stream_reg <= 1'b0;
       b2_last_reg <= 1'b0;
     end else begin
       last_fsp_reg <= cur_fsp;
-      served_reg   <= served_lane;
-      b1_beat_reg  <= issue_beat;
-      b1_last_reg  <= issue_last;
-      b2_beat_reg  <= b1_beat_reg;
-      b2_last_reg  <= b1_last_reg;
+      served_reg <= served_lane;
+      b1_beat_reg <= issue_beat;
+      b1_last_reg <= issue_last;
+      b2_beat_reg <= b1_beat_reg || train_beat_take;
+      b2_stream_reg <= b1_beat_reg;
+      b2_last_reg <= b1_last_reg;
 
       case (state_reg)
         STATE_IDLE: begin
@@ -572,11 +601,13 @@ module fmp_code_file #(
     b1_lane_reg  <= issue_lane_reg;
     b1_group_reg <= issue_group;
     b1_addr_reg  <= issue_addr;
-    b2_lane_reg  <= b1_lane_reg;
-    b2_group_reg <= b1_group_reg;
+    b2_lane_reg  <= train_beat_take ? train_beat_lane : b1_lane_reg;
+    b2_group_reg <= train_beat_take ? train_beat_group : b1_group_reg;
     b2_addr_reg  <= b1_addr_reg;
     if (b1_beat_reg) begin
       b2_data_reg <= pending_read_data;
+    end else if (train_beat_take) begin
+      b2_data_reg <= train_beat_data;
     end
   end
 
@@ -600,19 +631,30 @@ module fmp_code_file #(
     end
   endgenerate
 
-  // indirect reads wait for an empty queue and a quiet port
-  wire read_issue = read_request && !read_pending_reg && !read_guard_reg &&
-      (state_reg == STATE_IDLE) && queue_empty && !s1_valid_reg && !s2_valid_reg;
-  wire [ADDR_W-1:0] read_addr = word_address(ind_index[7:6], ind_index[5:2], ind_index[1:0]);
-  wire read_active = (ind_target == `FMP_IND_CODE_ACTIVE);
+  // indirect and training reads wait for an empty queue and a quiet port, and take turns
+  wire read_quiet = !read_pending_reg && !read_guard_reg && (state_reg == STATE_IDLE) && queue_empty &&
+      !s1_valid_reg && !s2_valid_reg;
+  reg last_read_train_reg;
+  wire read_pick_train = train_rd_valid && (!read_request || !last_read_train_reg);
+  wire read_issue = read_quiet && (read_request || train_rd_valid);
+  wire [ADDR_W-1:0] train_read_addr = word_address(cur_fsp, train_rd_lane, train_rd_group);
+  wire [ADDR_W-1:0] ind_read_addr = word_address(ind_index[7:6], ind_index[5:2], ind_index[1:0]);
+  wire [ADDR_W-1:0] read_addr = read_pick_train ? train_read_addr : ind_read_addr;
+  wire read_active = !read_pick_train && (ind_target == `FMP_IND_CODE_ACTIVE);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       read_pending_reg <= 1'b0;
-      read_guard_reg   <= 1'b0;
+      read_guard_reg <= 1'b0;
+      read_train_reg <= 1'b0;
+      last_read_train_reg <= 1'b0;
     end else begin
       read_pending_reg <= read_issue;
       read_guard_reg   <= read_pending_reg;
+      if (read_issue) begin
+        read_train_reg <= read_pick_train;
+        last_read_train_reg <= read_pick_train;
+      end
     end
   end
 
@@ -622,11 +664,13 @@ module fmp_code_file #(
     end
   end
 
-  assign ind_code_done = rst_n && (apb_take || apb_active_write || read_pending_reg);
+  assign ind_code_done = rst_n && (apb_take || apb_active_write || (read_pending_reg && !read_train_reg));
   assign ind_code_rdata = {
     {(`FMP_IND_DATA_W - `FMP_GROUP_W) {1'b0}},
     read_active_reg ? active_read_data : pending_read_data
   };
+  assign train_rd_done = rst_n && read_pending_reg && read_train_reg;
+  assign train_rd_data = pending_read_data;
 
   // pending copy
   assign pending_write = s2_valid_reg && s2_write_reg;
@@ -649,9 +693,9 @@ module fmp_code_file #(
 
   // active copy
   wire landing_active_write = s2_valid_reg && s2_write_active_reg;
-  assign active_write = landing_active_write || b2_beat_reg;
+  assign active_write = landing_active_write || b2_stream_reg;
   assign active_enable = active_write || (read_issue && read_active);
-  assign active_addr = landing_active_write ? s2_addr_reg : b2_beat_reg ? b2_addr_reg : read_addr;
+  assign active_addr = landing_active_write ? s2_addr_reg : b2_stream_reg ? b2_addr_reg : read_addr;
   assign active_write_data = landing_active_write ? s2_result_reg : b2_data_reg;
 
   fmp_ram_sp #(

@@ -552,11 +552,6 @@ module fmp_top #(
   assign seq_req_operand[`FMP_REQ_TRAIN*`FMP_OPERAND_W+:`FMP_OPERAND_W] = {`FMP_OPERAND_W{1'b0}};
 
   // ports still to be added to the code file, the arbiter and the register block
-  assign train_rd_done = 1'b0;
-  assign train_rd_data = {`FMP_GROUP_W{1'b0}};
-  assign word_set_valid = 1'b0;
-  assign word_set_lane = {`FMP_LANE_W{1'b0}};
-  assign word_set_group = {`FMP_GROUP_SEL_W{1'b0}};
   assign train_go = 1'b0;
   assign fsp_switch_go = 1'b0;
   assign fsp_switch_fsp = {`FMP_FSP_W{1'b0}};
@@ -720,6 +715,19 @@ module fmp_top #(
       .train_wr_lane(train_wr_lane),
       .train_wr_group(train_wr_group),
       .train_wr_data(train_wr_data),
+      .train_wr_dirty(train_wr_dirty),
+      .train_rd_valid(train_rd_valid),
+      .train_rd_lane(train_rd_lane),
+      .train_rd_group(train_rd_group),
+      .train_rd_done(train_rd_done),
+      .train_rd_data(train_rd_data),
+      .train_beat_valid(train_beat_valid),
+      .train_beat_lane(train_beat_lane),
+      .train_beat_group(train_beat_group),
+      .train_beat_data(train_beat_data),
+      .word_set_valid(word_set_valid),
+      .word_set_lane(word_set_lane),
+      .word_set_group(word_set_group),
       .delta_resp_valid(delta_resp_valid),
       .delta_resp_source(delta_resp_source),
       .delta_resp_lane(delta_resp_lane),

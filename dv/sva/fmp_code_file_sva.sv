@@ -56,7 +56,8 @@ module fmp_code_file_sva #(
   input logic s2_valid,
   input logic s2_set_dirty,
   input logic b2_last,
-  input logic [`FMP_LANE_W-1:0] b2_lane
+  input logic [`FMP_LANE_W-1:0] b2_lane,
+  input logic b2_stream
 );
 
   localparam int QueueDepth = 16;
@@ -159,20 +160,23 @@ module fmp_code_file_sva #(
   assert property (cur_fsp != $past(cur_fsp) |=> lane_dirty == '0);
 
   // stream
+  logic stream_beat;
+  assign stream_beat = m_code_valid && b2_stream;
+
   a_beat_in_stream :
-  assert property (m_code_valid |-> state == StateStream && apply_busy && batch_open);
+  assert property (stream_beat |-> state == StateStream && apply_busy && batch_open);
   a_beat_lane_in_flight :
-  assert property (m_code_valid |-> (lane_inflight & (NUM_LANES'(1) << beat_lane)) != '0);
+  assert property (stream_beat |-> (lane_inflight & (NUM_LANES'(1) << beat_lane)) != '0);
   a_beat_word_valid :
-  assert property (m_code_valid |-> beat_lane_groups[m_code_group]);
+  assert property (stream_beat |-> beat_lane_groups[m_code_group]);
   a_lane_first_group :
-  assert property (m_code_valid && !($past(m_code_valid) && $past(beat_lane) == beat_lane) |->
+  assert property (stream_beat && !($past(stream_beat) && $past(beat_lane) == beat_lane) |->
                    m_code_group == first_group);
   a_lane_consecutive :
-  assert property (m_code_valid && has_next_group |=>
-                   m_code_valid && beat_lane == $past(beat_lane) && m_code_group == $past(next_group));
+  assert property (stream_beat && has_next_group |=>
+                   stream_beat && beat_lane == $past(beat_lane) && m_code_group == $past(next_group));
   a_lanes_ascending :
-  assert property (m_code_valid && $past(m_code_valid) |-> beat_lane >= $past(beat_lane));
+  assert property (stream_beat && $past(stream_beat) |-> beat_lane >= $past(beat_lane));
   a_served_after_last_beat :
   assert property (b2_last |=> lane_served == (NUM_LANES'(1) << $past(b2_lane)));
   a_served_in_flight :
@@ -202,7 +206,7 @@ module fmp_code_file_sva #(
   c_landing_back_to_back :
   cover property (landing_pop ##1 landing_pop);
   c_stream_full_batch :
-  cover property (m_code_valid && int'(beat_lane) == NUM_LANES - 1 && m_code_group == `FMP_GROUP_BYTE);
+  cover property (stream_beat && int'(beat_lane) == NUM_LANES - 1 && m_code_group == `FMP_GROUP_BYTE);
   c_budget_refused :
   cover property (state == StateStream && int'(win_budget) < (Groups + `FMP_APPLY_DRAIN) && lane_inflight != '0);
 
@@ -261,5 +265,6 @@ bind fmp_code_file fmp_code_file_sva #(
   .s2_valid(s2_valid_reg),
   .s2_set_dirty(s2_set_dirty_reg),
   .b2_last(b2_last_reg),
-  .b2_lane(b2_lane_reg)
+  .b2_lane(b2_lane_reg),
+  .b2_stream(b2_stream_reg)
 );

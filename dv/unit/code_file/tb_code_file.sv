@@ -41,6 +41,7 @@ module tb_code_file;
     int group;
     word_t data;
     logic [Codes-1:0] touched;
+    bit dirty;
   } entry_t;
 
   typedef struct {
@@ -94,6 +95,19 @@ module tb_code_file;
   logic [`FMP_LANE_W-1:0] train_wr_lane;
   logic [`FMP_GROUP_SEL_W-1:0] train_wr_group;
   logic [`FMP_GROUP_W-1:0] train_wr_data;
+  logic train_wr_dirty;
+  logic train_rd_valid;
+  logic [`FMP_LANE_W-1:0] train_rd_lane;
+  logic [`FMP_GROUP_SEL_W-1:0] train_rd_group;
+  logic train_rd_done;
+  logic [`FMP_GROUP_W-1:0] train_rd_data;
+  logic train_beat_valid;
+  logic [`FMP_LANE_W-1:0] train_beat_lane;
+  logic [`FMP_GROUP_SEL_W-1:0] train_beat_group;
+  logic [`FMP_GROUP_W-1:0] train_beat_data;
+  logic word_set_valid;
+  logic [`FMP_LANE_W-1:0] word_set_lane;
+  logic [`FMP_GROUP_SEL_W-1:0] word_set_group;
   logic delta_resp_valid;
   logic [`FMP_SRC_W-1:0] delta_resp_source;
   logic [`FMP_LANE_W-1:0] delta_resp_lane;
@@ -150,6 +164,19 @@ module tb_code_file;
     .train_wr_lane(train_wr_lane),
     .train_wr_group(train_wr_group),
     .train_wr_data(train_wr_data),
+    .train_wr_dirty(train_wr_dirty),
+    .train_rd_valid(train_rd_valid),
+    .train_rd_lane(train_rd_lane),
+    .train_rd_group(train_rd_group),
+    .train_rd_done(train_rd_done),
+    .train_rd_data(train_rd_data),
+    .train_beat_valid(train_beat_valid),
+    .train_beat_lane(train_beat_lane),
+    .train_beat_group(train_beat_group),
+    .train_beat_data(train_beat_data),
+    .word_set_valid(word_set_valid),
+    .word_set_lane(word_set_lane),
+    .word_set_group(word_set_group),
     .delta_resp_valid(delta_resp_valid),
     .delta_resp_source(delta_resp_source),
     .delta_resp_lane(delta_resp_lane),
@@ -306,7 +333,7 @@ module tb_code_file;
     if (!is_delta(entry.source)) begin
       pending_model[entry.fsp][entry.lane][entry.group] = entry.data;
       valid_model[entry.fsp][entry.lane][entry.group] = 1'b1;
-      if (entry.fsp == int'(cur_fsp)) begin
+      if (entry.fsp == int'(cur_fsp) && entry.source != SrcTrain) begin
         dirty_model[entry.lane] = 1'b1;
       end else begin
         active_model[entry.fsp][entry.lane][entry.group] = entry.data;
@@ -397,6 +424,8 @@ module tb_code_file;
         stage_model_valid = 1'b1;
       end else if (train_taken) begin
         stage_model = train_items[0];
+        // a dirtying training write lands as a code write
+        if (stage_model.dirty) stage_model.source = SrcApb;
         stage_model_valid = 1'b1;
       end else if (rdc_taken) begin
         stage_model = rdc_items[0];
@@ -605,6 +634,7 @@ module tb_code_file;
       train_wr_lane = train_items[0].lane[`FMP_LANE_W-1:0];
       train_wr_group = train_items[0].group[`FMP_GROUP_SEL_W-1:0];
       train_wr_data = train_items[0].data;
+      train_wr_dirty = train_items[0].dirty;
     end
     ind_valid = ind_items.size() != 0;
     if (ind_valid) begin
@@ -651,9 +681,11 @@ module tb_code_file;
     ind_items.push_back(item);
   endtask
 
-  task automatic train_write(input int fsp, input int lane, input int group, input word_t data);
+  task automatic train_write(input int fsp, input int lane, input int group, input word_t data,
+                             input bit dirty = 1'b0);
     entry_t item;
     item.source = SrcTrain;
+    item.dirty = dirty;
     item.fsp = fsp;
     item.lane = lane;
     item.group = group;
@@ -671,6 +703,7 @@ module tb_code_file;
     item.group = group;
     item.data = steps;
     item.touched = nonzero_steps(steps);
+    item.dirty = 1'b0;
     if (source == SrcRdc) rdc_items.push_back(item);
     else osc_items.push_back(item);
   endtask
@@ -684,7 +717,7 @@ module tb_code_file;
     group = $urandom_range(0, Groups - 1);
     case ($urandom_range(0, 9))
       0: apb_write(fsp, lane, group, random_word());
-      1: train_write(fsp, lane, group, random_word());
+      1: train_write(fsp, lane, group, random_word(), $urandom_range(0, 1) != 0);
       2, 3, 4, 5: delta(SrcRdc, fsp, lane, group, random_steps($urandom_range(0, 3) == 0));
       default: delta(SrcOsc, fsp, lane, group, random_steps($urandom_range(0, 3) == 0));
     endcase
@@ -828,6 +861,14 @@ module tb_code_file;
     train_wr_lane = '0;
     train_wr_group = '0;
     train_wr_data = '0;
+    train_wr_dirty = 1'b0;
+    train_rd_valid = 1'b0;
+    train_rd_lane = '0;
+    train_rd_group = '0;
+    train_beat_valid = 1'b0;
+    train_beat_lane = '0;
+    train_beat_group = '0;
+    train_beat_data = '0;
     batch_start = 1'b0;
     win_close = 1'b0;
     win_budget = '0;
