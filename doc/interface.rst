@@ -486,8 +486,13 @@ either kind. ``dfi_phyupd_type`` is constant while the request is high.
 
 The acknowledge must stay high until the request has fallen. An acknowledge
 that falls while the request is high is a protocol error
-(``ERR_STATUS.PROTOCOL``). The lane in progress finishes on the code bus and
-the request falls within four cycles.
+(``ERR_STATUS.PROTOCOL``). The lane in progress, whose first beat was sent
+before the first cycle with the acknowledge low, finishes on the code bus. No
+other beat is sent from that cycle on, and the unsent lanes of the batch
+return to dirty with their original age. The request stays high through the
+last beat of that lane and falls in the third cycle after the first cycle
+with the acknowledge low, or earlier when the window ends, so within four
+cycles.
 
 A code-batch phyupd is raised when a lane's age reaches ``AGE_HARD``, or, from
 ``AGE_SOFT`` with ``CTRL.REFRESH_ALIGN_EN`` set, within four cycles after the

@@ -68,6 +68,12 @@ and back to NONE only when that owner's handshake is fully idle.
      - phyupd engine
      - level: acknowledged and the request still high; the PHY owns the
        interface.
+   * - ``phy_win_lost``
+     - phyupd engine
+     - unregistered: ``phy_win_open`` is high and the acknowledge is low in
+       this cycle. The engine closes the window in the next cycle and keeps
+       the request high for two more cycles, through the remaining beats of
+       the lane in progress.
    * - ``phy_win_remaining``
      - phyupd engine
      - cycles left until the engine must drop its request
@@ -158,6 +164,16 @@ Update path
        ``3 + FMP_APPLY_DRAIN``. A lane's first beat comes three cycles after
        its start decision, and the first beat of a batch at most six cycles
        after ``batch_start``.
+   * - ``win_lost``
+     - phyupd engine (``phy_win_lost``)
+     - the acknowledge was lost in this cycle. No lane starts. Every lane
+       whose first beat has not reached ``m_code_valid`` before this cycle is
+       withdrawn from the pipeline and returns to dirty with its age, and a
+       first beat (of a lane or from training) due in this cycle is dropped.
+       Only the lane in progress sends its remaining beats. Dropping that
+       first beat makes ``m_code_valid`` depend on the acknowledge inputs
+       through a few gates, which the output and input delays of the
+       constraints leave room for. ``win_close`` follows in the next cycle.
    * - ``lane_served``
      - code file
      - pulse per lane, one cycle after the lane's last beat, in the cycle

@@ -74,6 +74,7 @@ module fmp_code_file #(
 
     input wire batch_start,
     input wire win_close,
+    input wire win_lost,
     input wire [`FMP_BUDGET_W-1:0] win_budget,
     output wire apply_busy,
 
@@ -158,16 +159,19 @@ module fmp_code_file #(
 
   // stream pipeline
   reg issue_valid_reg;
+  reg issue_first_reg;
   reg [`FMP_LANE_W-1:0] issue_lane_reg;
   reg [`FMP_NUM_GROUPS-1:0] issue_groups_reg;
 
   reg b1_beat_reg;
+  reg b1_first_reg;
   reg b1_last_reg;
   reg [`FMP_LANE_W-1:0] b1_lane_reg;
   reg [`FMP_GROUP_SEL_W-1:0] b1_group_reg;
   reg [ADDR_W-1:0] b1_addr_reg;
 
   reg b2_beat_reg;
+  reg b2_first_reg;
   reg b2_stream_reg;
   reg b2_last_reg;
   reg [`FMP_LANE_W-1:0] b2_lane_reg;
@@ -414,6 +418,22 @@ module fmp_code_file #(
       ((state_reg == STATE_DRAIN) && snapshot_allowed);
   wire fsp_changed = (cur_fsp != last_fsp_reg);
 
+  // a lost acknowledge withdraws every lane whose first beat has not been sent before it, and
+  // everything behind such a lane; only the lane in progress finishes. The first beat on the bus
+  // in that cycle is dropped through a path from the acknowledge input, which the output delay
+  // budget allows.
+  wire kill_b2 = win_lost && b2_first_reg;
+  wire kill_b1 = win_lost && (b2_first_reg || b1_first_reg);
+  wire kill_issue = win_lost && issue_valid_reg && (b2_first_reg || b1_first_reg || issue_first_reg);
+  wire [NUM_LANES-1:0] b2_lane_select = {{(NUM_LANES - 1) {1'b0}}, 1'b1} << b2_lane_reg;
+  wire [NUM_LANES-1:0] b1_lane_select = {{(NUM_LANES - 1) {1'b0}}, 1'b1} << b1_lane_reg;
+  wire [NUM_LANES-1:0] issue_lane_select = {{(NUM_LANES - 1) {1'b0}}, 1'b1} << issue_lane_reg;
+  wire b2_lane_held = b2_stream_reg || b2_last_reg;
+  wire b1_lane_held = b1_beat_reg || b1_last_reg;
+  wire [NUM_LANES-1:0] withdrawn_lanes = (b2_lane_select & {NUM_LANES{kill_b2 && b2_lane_held}}) |
+      (b1_lane_select & {NUM_LANES{kill_b1 && b1_lane_held}}) |
+      (issue_lane_select & {NUM_LANES{kill_issue}});
+
   reg switch_mark_reg;
   reg [NUM_LANES-1:0] landing_dirty;
   reg [NUM_LANES-1:0] switch_dirty;
@@ -422,7 +442,7 @@ module fmp_code_file #(
   always @(*) begin
     for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
       landing_dirty[lane] = s2_valid_reg && s2_set_dirty_reg && (s2_lane_reg == lane[`FMP_LANE_W-1:0]);
-      served_lane[lane] = b2_last_reg && (b2_lane_reg == lane[`FMP_LANE_W-1:0]);
+      served_lane[lane] = b2_last_reg && !kill_b2 && (b2_lane_reg == lane[`FMP_LANE_W-1:0]);
     end
   end
 
@@ -490,13 +510,13 @@ module fmp_code_file #(
   wire issue_last = issue_valid_reg && !(|issue_groups_after);
   wire budget_ok = (win_budget >= LANE_BUDGET);
   wire lane_start = (state_reg == STATE_STREAM) && (|queued_reg) &&
-      (!issue_valid_reg || issue_last) && budget_ok && !win_close;
+      (!issue_valid_reg || issue_last) && budget_ok && !win_close && !win_lost;
   wire [ADDR_W-1:0] issue_addr = word_address(stream_fsp_reg, issue_lane_reg, issue_group);
   wire stream_done = (state_reg == STATE_STREAM) && !(|queued_reg) && !issue_valid_reg &&
       !b1_beat_reg && !b1_last_reg && !b2_stream_reg && !b2_last_reg;
 
   // training beats share the last stage and never write the active copy
-  wire train_beat_take = rst_n && train_beat_valid && !b1_beat_reg && !b1_last_reg;
+  wire train_beat_take = rst_n && train_beat_valid && !b1_beat_reg && !b1_last_reg && !win_lost;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -509,19 +529,25 @@ module fmp_code_file #(
       served_reg <= {NUM_LANES{1'b0}};
       switch_mark_reg <= 1'b0;
       issue_valid_reg <= 1'b0;
+      issue_first_reg <= 1'b0;
       b1_beat_reg <= 1'b0;
+      b1_first_reg <= 1'b0;
       b1_last_reg <= 1'b0;
       b2_beat_reg <= 1'b0;
+      b2_first_reg <= 1'b0;
       b2_stream_reg <= 1'b0;
       b2_last_reg <= 1'b0;
     end else begin
       last_fsp_reg <= cur_fsp;
       served_reg <= served_lane;
-      b1_beat_reg <= issue_beat;
-      b1_last_reg <= issue_last;
-      b2_beat_reg <= b1_beat_reg || train_beat_take;
-      b2_stream_reg <= b1_beat_reg;
-      b2_last_reg <= b1_last_reg;
+      issue_first_reg <= lane_start;
+      b1_beat_reg <= issue_beat && !kill_issue;
+      b1_first_reg <= issue_valid_reg && issue_first_reg && !kill_issue;
+      b1_last_reg <= issue_last && !kill_issue;
+      b2_beat_reg <= (b1_beat_reg && !kill_b1) || train_beat_take;
+      b2_first_reg <= (b1_first_reg && !kill_b1) || train_beat_take;
+      b2_stream_reg <= b1_beat_reg && !kill_b1;
+      b2_last_reg <= b1_last_reg && !kill_b1;
 
       case (state_reg)
         STATE_IDLE: begin
@@ -560,19 +586,19 @@ module fmp_code_file #(
       end else if (snapshot) begin
         dirty_reg <= {NUM_LANES{1'b0}};
       end else if (win_close) begin
-        dirty_reg <= dirty_reg | queued_reg | new_dirty;
+        dirty_reg <= dirty_reg | queued_reg | new_dirty | withdrawn_lanes;
       end else begin
-        dirty_reg <= dirty_reg | new_dirty;
+        dirty_reg <= dirty_reg | new_dirty | withdrawn_lanes;
       end
 
       if (snapshot) begin
         inflight_reg <= dirty_reg | new_dirty;
         queued_reg   <= dirty_reg | new_dirty;
       end else if (win_close) begin
-        inflight_reg <= (inflight_reg & ~queued_reg) & ~served_lane;
+        inflight_reg <= inflight_reg & ~queued_reg & ~served_lane & ~withdrawn_lanes;
         queued_reg   <= {NUM_LANES{1'b0}};
       end else begin
-        inflight_reg <= inflight_reg & ~served_lane;
+        inflight_reg <= inflight_reg & ~served_lane & ~withdrawn_lanes;
         if (lane_start) begin
           queued_reg <= queued_reg & ~next_select;
         end
@@ -581,7 +607,7 @@ module fmp_code_file #(
       // lane issue
       if (lane_start) begin
         issue_valid_reg <= 1'b1;
-      end else if (issue_last) begin
+      end else if (issue_last || kill_issue) begin
         issue_valid_reg <= 1'b0;
       end
     end
@@ -616,7 +642,7 @@ module fmp_code_file #(
   assign lane_served = served_reg;
   assign apply_busy = (state_reg != STATE_IDLE);
 
-  assign m_code_valid = b2_beat_reg;
+  assign m_code_valid = b2_beat_reg && !kill_b2;
   assign m_code_group = b2_group_reg;
   assign m_code_data = b2_data_reg;
   assign m_code_byte = b2_lane_reg[0];
@@ -693,9 +719,10 @@ module fmp_code_file #(
 
   // active copy
   wire landing_active_write = s2_valid_reg && s2_write_active_reg;
-  assign active_write = landing_active_write || b2_stream_reg;
+  wire beat_active_write = b2_stream_reg && !kill_b2;
+  assign active_write = landing_active_write || beat_active_write;
   assign active_enable = active_write || (read_issue && read_active);
-  assign active_addr = landing_active_write ? s2_addr_reg : b2_stream_reg ? b2_addr_reg : read_addr;
+  assign active_addr = landing_active_write ? s2_addr_reg : beat_active_write ? b2_addr_reg : read_addr;
   assign active_write_data = landing_active_write ? s2_result_reg : b2_data_reg;
 
   fmp_ram_sp #(

@@ -19,6 +19,7 @@ module fmp_phyupd (
     output wire upd_ready,
     output wire mstr_ready,
     output wire win_open,
+    output wire win_lost,
     output wire [`FMP_TIMER_W-1:0] win_remaining,
     output wire upd_timeout,
     output wire mstr_timeout,
@@ -37,12 +38,18 @@ module fmp_phyupd (
   localparam [STATE_W-1:0] STATE_RESP = 3'd2;
   localparam [STATE_W-1:0] STATE_WINDOW = 3'd3;
   localparam [STATE_W-1:0] STATE_WAIT = 3'd4;
+  localparam [STATE_W-1:0] STATE_DROP = 3'd5;
 
   localparam KIND_UPD = 1'b0;
   localparam KIND_MSTR = 1'b1;
 
   localparam [`FMP_TIMER_W-1:0] TIMER_ZERO = {`FMP_TIMER_W{1'b0}};
   localparam [`FMP_TIMER_W-1:0] TIMER_ONE = {{(`FMP_TIMER_W - 1) {1'b0}}, 1'b1};
+
+  // after a lost acknowledge the lane in progress has at most two beats left,
+  // and the request stays up through both
+  localparam HOLD_W = 2;
+  localparam [HOLD_W-1:0] DROP_LAST = `FMP_NUM_GROUPS - 2;
 
   reg [STATE_W-1:0] state_reg;
   reg [STATE_W-1:0] state_next;
@@ -52,6 +59,8 @@ module fmp_phyupd (
   reg withdrawn_next;
   reg [`FMP_TIMER_W-1:0] timer_reg;
   reg [`FMP_TIMER_W-1:0] timer_next;
+  reg [HOLD_W-1:0] hold_reg;
+  reg [HOLD_W-1:0] hold_next;
   reg upd_req_reg;
   reg upd_req_next;
   reg mstr_req_reg;
@@ -93,6 +102,7 @@ module fmp_phyupd (
     kind_next = kind_reg;
     withdrawn_next = withdrawn_reg;
     timer_next = timer_reg;
+    hold_next = hold_reg;
     upd_req_next = upd_req_reg;
     mstr_req_next = mstr_req_reg;
     type_next = type_reg;
@@ -110,7 +120,7 @@ module fmp_phyupd (
             type_next = upd_type;
           end
 
-          // a stray acknowledge still high holds the request back
+          // a stale acknowledge still high holds the request back
           if (accept_ack) begin
             state_next = STATE_HOLD;
           end else begin
@@ -141,6 +151,7 @@ module fmp_phyupd (
           timer_next = window_last;
           if (window_last == TIMER_ZERO) begin
             state_next = STATE_WAIT;
+            timer_next = live_resp;
             upd_req_next = 1'b0;
             mstr_req_next = 1'b0;
           end else begin
@@ -148,6 +159,7 @@ module fmp_phyupd (
           end
         end else if (win_release || timer_last) begin
           state_next = STATE_WAIT;
+          timer_next = live_resp;
           withdrawn_next = 1'b1;
           upd_req_next = 1'b0;
           mstr_req_next = 1'b0;
@@ -158,14 +170,34 @@ module fmp_phyupd (
         end
       end
 
+      // an acknowledge lost in the window keeps the request up until the
+      // lane in progress has finished, within the window
       STATE_WINDOW: begin
-        if (!live_ack || win_release || timer_last) begin
+        if (!live_ack && !timer_last) begin
+          state_next = STATE_DROP;
+          timer_next = timer_reg - TIMER_ONE;
+          hold_next = DROP_LAST;
+          ack_drop_err = 1'b1;
+        end else if (!live_ack || win_release || timer_last) begin
           state_next = STATE_WAIT;
+          timer_next = live_resp;
           upd_req_next = 1'b0;
           mstr_req_next = 1'b0;
           ack_drop_err = ~live_ack;
         end else begin
           timer_next = timer_reg - TIMER_ONE;
+        end
+      end
+
+      STATE_DROP: begin
+        if ((hold_reg == {HOLD_W{1'b0}}) || timer_last) begin
+          state_next = STATE_WAIT;
+          timer_next = live_resp;
+          upd_req_next = 1'b0;
+          mstr_req_next = 1'b0;
+        end else begin
+          timer_next = timer_reg - TIMER_ONE;
+          hold_next  = hold_reg - 1'b1;
         end
       end
 
@@ -225,6 +257,7 @@ module fmp_phyupd (
       kind_reg <= KIND_UPD;
       withdrawn_reg <= 1'b0;
       timer_reg <= TIMER_ZERO;
+      hold_reg <= {HOLD_W{1'b0}};
       upd_req_reg <= 1'b0;
       mstr_req_reg <= 1'b0;
       type_reg <= {`FMP_PHYUPD_TYPE_W{1'b0}};
@@ -240,6 +273,7 @@ module fmp_phyupd (
       kind_reg <= kind_next;
       withdrawn_reg <= withdrawn_next;
       timer_reg <= timer_next;
+      hold_reg <= hold_next;
       upd_req_reg <= upd_req_next;
       mstr_req_reg <= mstr_req_next;
       type_reg <= type_next;
@@ -259,6 +293,7 @@ module fmp_phyupd (
   assign upd_ready = upd_ready_reg;
   assign mstr_ready = mstr_ready_reg;
   assign win_open = (state_reg == STATE_WINDOW);
+  assign win_lost = win_open && !live_ack;
   assign win_remaining = win_open ? timer_reg : TIMER_ZERO;
   assign upd_timeout = upd_timeout_reg;
   assign mstr_timeout = mstr_timeout_reg;

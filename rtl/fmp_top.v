@@ -624,6 +624,8 @@ module fmp_top #(
   );
 
   // phyupd and phymstr handshakes
+  wire phy_win_lost;
+
   fmp_phyupd u_phyupd (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -641,6 +643,7 @@ module fmp_top #(
       .upd_ready(upd_ready),
       .mstr_ready(mstr_ready),
       .win_open(phy_win_open),
+      .win_lost(phy_win_lost),
       .win_remaining(phy_win_remaining),
       .upd_timeout(upd_timeout),
       .mstr_timeout(mstr_timeout),
@@ -740,6 +743,7 @@ module fmp_top #(
       .lane_served(lane_served),
       .batch_start(batch_start),
       .win_close(win_close),
+      .win_lost(phy_win_lost),
       .win_budget(win_budget),
       .apply_busy(apply_busy),
       .m_code_valid(m_code_valid),

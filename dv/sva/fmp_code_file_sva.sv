@@ -57,7 +57,8 @@ module fmp_code_file_sva #(
   input logic s2_set_dirty,
   input logic b2_last,
   input logic [`FMP_LANE_W-1:0] b2_lane,
-  input logic b2_stream
+  input logic b2_stream,
+  input logic kill_b2
 );
 
   localparam int QueueDepth = 16;
@@ -178,7 +179,7 @@ module fmp_code_file_sva #(
   a_lanes_ascending :
   assert property (stream_beat && $past(stream_beat) |-> beat_lane >= $past(beat_lane));
   a_served_after_last_beat :
-  assert property (b2_last |=> lane_served == (NUM_LANES'(1) << $past(b2_lane)));
+  assert property (b2_last && !kill_b2 |=> lane_served == (NUM_LANES'(1) << $past(b2_lane)));
   a_served_in_flight :
   assert property (lane_served != '0 |-> $onehot(lane_served) && ((lane_served & $past(lane_inflight)) == lane_served));
   a_served_clears :
@@ -266,5 +267,6 @@ bind fmp_code_file fmp_code_file_sva #(
   .s2_set_dirty(s2_set_dirty_reg),
   .b2_last(b2_last_reg),
   .b2_lane(b2_lane_reg),
-  .b2_stream(b2_stream_reg)
+  .b2_stream(b2_stream_reg),
+  .kill_b2(kill_b2)
 );

@@ -17,6 +17,7 @@ module fmp_phyupd_sva (
   input logic upd_ready,
   input logic mstr_ready,
   input logic win_open,
+  input logic win_lost,
   input logic [`FMP_TIMER_W-1:0] win_remaining,
   input logic upd_timeout,
   input logic mstr_timeout,
@@ -213,14 +214,21 @@ module fmp_phyupd_sva (
   assert property (win_open && !win_release && win_remaining > 1
                    && (dfi_phyupd_req ? dfi_phyupd_ack : dfi_phymstr_ack) |=> win_open);
   a_release_ends_window :
-  assert property (win_open && win_release |=> !dfi_phyupd_req && !dfi_phymstr_req);
+  assert property (win_open && win_release && !win_lost |=> !dfi_phyupd_req && !dfi_phymstr_req);
 
   // protocol errors
+  // a lost acknowledge closes the window at once and the request falls
+  // after the lane in progress, at most three cycles later
   a_upd_ack_drop :
-  assert property (win_open && dfi_phyupd_req && !dfi_phyupd_ack |=> proto_err && !dfi_phyupd_req);
+  assert property (win_open && dfi_phyupd_req && !dfi_phyupd_ack |=> proto_err && !win_open);
   a_mstr_ack_drop :
-  assert property (win_open && dfi_phymstr_req && !dfi_phymstr_ack |=>
-                   proto_err && !dfi_phymstr_req);
+  assert property (win_open && dfi_phymstr_req && !dfi_phymstr_ack |=> proto_err && !win_open);
+  a_upd_drop_fall :
+  assert property (win_open && dfi_phyupd_req && !dfi_phyupd_ack |-> ##[1:3] !dfi_phyupd_req);
+  a_mstr_drop_fall :
+  assert property (win_open && dfi_phymstr_req && !dfi_phymstr_ack |-> ##[1:3] !dfi_phymstr_req);
+  a_lost_window :
+  assert property (win_lost == (win_open && (dfi_phyupd_req ? !dfi_phyupd_ack : !dfi_phymstr_ack)));
   a_upd_ack_stray :
   assert property (!dfi_phyupd_ack ##1 dfi_phyupd_ack && !upd_busy |=> proto_err);
   a_mstr_ack_stray :
@@ -285,6 +293,7 @@ bind fmp_phyupd fmp_phyupd_sva u_phyupd_sva (
   .upd_ready(upd_ready),
   .mstr_ready(mstr_ready),
   .win_open(win_open),
+  .win_lost(win_lost),
   .win_remaining(win_remaining),
   .upd_timeout(upd_timeout),
   .mstr_timeout(mstr_timeout),

@@ -120,6 +120,7 @@ module tb_code_file;
   logic [NumLanes-1:0] lane_served;
   logic batch_start;
   logic win_close;
+  logic win_lost;
   logic [`FMP_BUDGET_W-1:0] win_budget;
   logic apply_busy;
   logic m_code_valid;
@@ -189,6 +190,7 @@ module tb_code_file;
     .lane_served(lane_served),
     .batch_start(batch_start),
     .win_close(win_close),
+    .win_lost(win_lost),
     .win_budget(win_budget),
     .apply_busy(apply_busy),
     .m_code_valid(m_code_valid),
@@ -249,6 +251,9 @@ module tb_code_file;
   bit close_seen;
   int close_cycle;
   bit close_pending;
+  bit lost_seen;
+  int lost_cycle;
+  int lanes_withdrawn;
   int current_lane;
   bit [Groups-1:0] current_groups;
   int last_beat_cycle;
@@ -474,6 +479,7 @@ module tb_code_file;
         batch_cycle = cycle;
         close_seen = 1'b0;
         close_pending = 1'b0;
+        lost_seen = 1'b0;
         inflight_model = dirty_model;
         queued_model = dirty_model;
         dirty_model = '0;
@@ -481,6 +487,12 @@ module tb_code_file;
         expect_next_lane = 1'b0;
         beats_in_batch = 0;
         batch_length = 0;
+      end
+      // a lost acknowledge: only a lane whose first beat came before this cycle may go on
+      if (win_lost && batch_active && !lost_seen) begin
+        lost_seen = 1'b1;
+        lost_cycle = cycle;
+        for (int l = 0; l < NumLanes; l++) if (queued_model[l]) lanes_withdrawn++;
       end
       if (win_close && batch_active && !close_seen) begin
         close_seen = 1'b1;
@@ -490,7 +502,7 @@ module tb_code_file;
 
       // code bus beats against the pending copy
       beat_lane = (int'(m_code_channel) * NumRanks + int'(m_code_rank)) * 2 + int'(m_code_byte);
-      if (expect_next_lane && !m_code_valid) begin
+      if (expect_next_lane && !m_code_valid && !lost_seen) begin
         fail("next lane not started back to back");
       end
       expect_next_lane = 1'b0;
@@ -515,6 +527,7 @@ module tb_code_file;
                            budget_history[start%HistoryDepth]));
           end
           if (close_seen && start >= close_cycle) fail("lane started after win_close");
+          if (lost_seen) fail($sformatf("lane %0d started at or after the lost acknowledge", beat_lane));
           if (beat_lane >= 0 && beat_lane < NumLanes) begin
             queued_model[beat_lane] = 1'b0;
             current_lane = beat_lane;
@@ -543,7 +556,7 @@ module tb_code_file;
         if (current_groups == '0) begin
           served_expected[current_lane] = 1'b1;
           last_lane_end = cycle;
-          if (queued_model != '0 &&
+          if (queued_model != '0 && !lost_seen &&
               budget_history[(cycle - 2)%HistoryDepth] >= LaneBudget &&
               !(close_seen && close_cycle <= cycle - 2)) begin
             expect_next_lane = 1'b1;
@@ -554,7 +567,7 @@ module tb_code_file;
       if (batch_active && current_lane < 0 && beats_in_batch == 0 &&
           cycle == batch_cycle + FirstBeatLimit + 1 && queued_model != '0 &&
           budget_history[(batch_cycle + FirstBeatLimit - StartToBeat)%HistoryDepth] >= LaneBudget &&
-          !close_seen) begin
+          !close_seen && !lost_seen) begin
         fail("first lane late");
       end
 
@@ -587,6 +600,7 @@ module tb_code_file;
       batch_active = 1'b0;
       close_pending = 1'b0;
       close_seen = 1'b0;
+      lost_seen = 1'b0;
       current_lane = -1;
       expect_next_lane = 1'b0;
       rdc_taken = 1'b0;
@@ -759,6 +773,14 @@ module tb_code_file;
     win_budget = '0;
   endtask
 
+  // the acknowledge lost in the window, then the close the arbiter sends a cycle later
+  task automatic pulse_lost();
+    win_lost = 1'b1;
+    @(negedge clk);
+    win_lost = 1'b0;
+    pulse_close();
+  endtask
+
   task automatic wait_stream_end(input int limit);
     int guard;
     guard = 0;
@@ -871,8 +893,10 @@ module tb_code_file;
     train_beat_data = '0;
     batch_start = 1'b0;
     win_close = 1'b0;
+    win_lost = 1'b0;
     win_budget = '0;
     budget_countdown = 1'b0;
+    lanes_withdrawn = 0;
     dirty_model = '0;
     inflight_model = '0;
     queued_model = '0;
@@ -1025,6 +1049,33 @@ module tb_code_file;
     flush_batch("after early closes", 1'b0);
     check_state("after early closes");
 
+    // acknowledge lost at every offset into a full batch, and right after a budget close
+    for (int trial = 0; trial < 24; trial++) begin
+      for (int l = 0; l < NumLanes; l++) begin
+        for (int g = 0; g < Groups; g++) begin
+          if ($urandom_range(0, 2) != 0) apb_write(int'(cur_fsp), l, g, random_word());
+        end
+      end
+      check_state("dirty before a lost acknowledge");
+      if (trial % 3 == 2) begin
+        pulse_batch(12 + trial, 1'b1);
+        while (win_budget >= LaneBudget) @(negedge clk);
+        pulse_close();
+        repeat (trial % 4) @(negedge clk);
+        win_lost = 1'b1;
+        @(negedge clk);
+        win_lost = 1'b0;
+      end else begin
+        pulse_batch(AllOnes, 1'b0);
+        repeat (trial) @(negedge clk);
+        pulse_lost();
+      end
+      wait_stream_end(200);
+      check_state("lost acknowledge");
+    end
+    flush_batch("after lost acknowledges", 1'b0);
+    check_state("after lost acknowledges");
+
     // random traffic with random windows
     for (int round = 0; round < 30; round++) begin
       int length;
@@ -1095,10 +1146,10 @@ module tb_code_file;
     check_state("after reset batch");
 
     $display("RESULT code_file_full_batch_cycles %0d", worst_full_batch);
-    $display("merges %0d, stale %0d, saturated %0d, forwarded %0d, full-queue cycles %0d", merges,
-             stale_responses, saturations, forwarded, queue_full_cycles);
+    $display("merges %0d, stale %0d, saturated %0d, forwarded %0d, full-queue cycles %0d, withdrawn %0d",
+             merges, stale_responses, saturations, forwarded, queue_full_cycles, lanes_withdrawn);
     if (merges == 0 || stale_responses == 0 || saturations == 0 || forwarded == 0 ||
-        queue_full_cycles == 0) begin
+        queue_full_cycles == 0 || lanes_withdrawn == 0) begin
       fail("a case was not reached");
     end
     if (errors == 0) $display("TEST PASSED");

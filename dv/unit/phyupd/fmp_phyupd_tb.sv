@@ -7,6 +7,8 @@ module fmp_phyupd_tb;
   localparam int KindUpd = 0;
   localparam int KindMstr = 1;
   localparam int Never = 1 << 30;
+  // cycles the request stays up after the first cycle with a lost acknowledge
+  localparam int DropHold = 2;
 
   logic clk;
   logic rst_n;
@@ -26,6 +28,7 @@ module fmp_phyupd_tb;
   logic upd_ready;
   logic mstr_ready;
   logic win_open;
+  logic win_lost;
   logic [TimerW-1:0] win_remaining;
   logic upd_timeout;
   logic mstr_timeout;
@@ -53,6 +56,7 @@ module fmp_phyupd_tb;
     .upd_ready(upd_ready),
     .mstr_ready(mstr_ready),
     .win_open(win_open),
+    .win_lost(win_lost),
     .win_remaining(win_remaining),
     .upd_timeout(upd_timeout),
     .mstr_timeout(mstr_timeout),
@@ -187,6 +191,7 @@ module fmp_phyupd_tb;
     int window;
     int gap;
     int other;
+    int win_end;
     int fall_at;
     int req_end;
     int ack_low;
@@ -228,15 +233,18 @@ module fmp_phyupd_tb;
       other_end = min2(force_end, release_end);
       if (t.drop_at != 0 && t.drop_at <= other_end - 1) begin
         dropped = 1'b1;
-        req_end = t.drop_at + 1;
+        win_end = t.drop_at + 1;
+        req_end = min2(t.drop_at + 1 + DropHold, force_end);
         ack_low = t.drop_at;
       end else begin
         req_end = other_end;
+        win_end = req_end;
         ack_low = (t.drop_at != 0) ? min2(t.drop_at, req_end + t.tail) : req_end + t.tail;
       end
     end else begin
       acked = 1'b0;
       withdrawn = 1'b1;
+      win_end = 0;
       if (t.release_at != 0 && t.release_at <= limit && (t.ack_at == 0 || t.ack_at > t.release_at)) begin
         timed_out = 1'b0;
         req_end = t.release_at + 1;
@@ -294,6 +302,7 @@ module fmp_phyupd_tb;
           && ((t.kind == KindMstr) ? mstr_busy : upd_busy);
       dfi_phyupd_ack = (t.kind == KindUpd) ? own_ack : (t.other_at != 0 && n == t.other_at);
       dfi_phymstr_ack = (t.kind == KindMstr) ? own_ack : (t.other_at != 0 && n == t.other_at);
+      #1;
 
       // expectations
       own_busy = (t.kind == KindMstr) ? mstr_busy : upd_busy;
@@ -318,8 +327,9 @@ module fmp_phyupd_tb;
       check("other ready", other_ready, (step >= 1 && n < idle_at) ? 0 : (cycle >= gap_until[other]));
       check("timeout", own_timeout, timed_out && n == limit + 1);
       check("other timeout", other_timeout, 0);
-      check("win_open", win_open, acked && n > t.ack_at && n < req_end);
-      if (acked && n > t.ack_at && n < req_end) begin
+      check("win_open", win_open, acked && n > t.ack_at && n < win_end);
+      check("win_lost", win_lost, acked && n > t.ack_at && n < win_end && !own_ack);
+      if (acked && n > t.ack_at && n < win_end) begin
         check("win_remaining", win_remaining, TimerW'(window - (n - t.ack_at)));
       end
       proto_expected = (t.hold != 0 && step == 1) || (dropped && n == t.drop_at + 1)

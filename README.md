@@ -115,12 +115,7 @@ Each entry is a failing test, a missed or unmeasured target, a feature not
 built yet, a tie in the top, or a weakness found by a review or a test.
 
 Failing tests (listed in `dv/tests/known_failures.txt`, which keeps them in the
-suite without failing CI):
-
-- `upd_ack_drop` (both builds): when the controller drops its acknowledge in
-  the middle of a window, a lane whose start was decided up to three cycles
-  earlier still sends its beats after the acknowledge and the request have
-  fallen. The specification lets only the lane in progress finish.
+suite without failing CI): none.
 
 Units not built yet, and the ties that stand in for them in `fmp_top`:
 
