@@ -17,6 +17,10 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 COPIED = ["rtl", "dv", "regs"]
 
 
+TOP_LISTS = ["dv/tests/tests.txt", "dv/tests/lp_tests.txt", "dv/tests/osc_tests.txt",
+             "dv/tests/train_tests.txt"]
+
+
 def read_rows(path):
     rows = []
     with open(path) as handle:
@@ -63,9 +67,13 @@ def run_row(row, work_root, elab_template, timeout):
     failed = False
     for test in row["test"].split("+"):
         kind, name = test.split(":", 1)
-        test_list = "dv/unit/units.txt" if kind == "unit" else "dv/tests/tests.txt"
-        option = "--unit-list" if kind == "unit" else "--top-list"
-        command = [sys.executable, "dv/run_tests.py", option, test_list,
+        if kind == "unit":
+            lists = ["--unit-list", "dv/unit/units.txt"]
+        else:
+            lists = []
+            for test_list in TOP_LISTS:
+                lists += ["--top-list", test_list]
+        command = [sys.executable, "dv/run_tests.py"] + lists + [
                    "--only", "^" + name.replace(".", r"\.") + r"\.",
                    "--jobs", "1", "--work", "work", "--results", "work/results.txt",
                    "--known", "none", "--timeout", str(timeout)]
