@@ -387,7 +387,9 @@ Interface ownership
 At most one of ctrlupd, phyupd, phymstr, low power and the frequency change
 owns the DFI interface at a time. ``STATUS.OWNER`` shows the owner. A
 PHY-initiated request owns the interface from the cycle its request rises
-until request and acknowledge are both low again. A controller-initiated
+until request and acknowledge are both low again, or until its wait for the
+acknowledge to fall has reached the response time (see DFI handshakes). A
+controller-initiated
 request owns it from the cycle the block raises its acknowledge until
 request and acknowledge are both low again. A controller request that the
 block does not acknowledge owns nothing.
@@ -432,7 +434,10 @@ request, LOWPOWER. Collisions resolve as follows.
        low-power requests and acknowledges are low.
    * - a phyupd or phymstr acknowledge in the cycle the block withdraws, or
        later
-     - no window opens. The block waits for the acknowledge to fall.
+     - no window opens. The block waits for the acknowledge to fall, for at
+       most ``T_PHYUPD_RESP`` (phyupd) or ``T_PHYMSTR_RESP`` (phymstr)
+       cycles from the withdrawal cycle. An acknowledge still high then sets
+       ``ERR_STATUS.PROTOCOL`` and ends the handshake (see DFI handshakes).
    * - an acknowledge with no request, or a controller request dropped while
        acknowledged
      - ``ERR_STATUS.PROTOCOL`` (phyupd, phymstr), ``ERR_STATUS.CTRLUPD`` or
@@ -475,14 +480,20 @@ either kind. ``dfi_phyupd_type`` is constant while the request is high.
        and injected commands fall only in cycles with request and acknowledge
        both high.
    * - after the request falls
-     - The controller drops the acknowledge. The owner returns to NONE in the
-       cycle after the first cycle with both low.
+     - The controller drops the acknowledge within ``T_PHYUPD_RESP`` cycles,
+       the first cycle with the request low being the first of them. The
+       owner returns to NONE in the cycle after the first cycle with both
+       low. An acknowledge still high in the last of these cycles sets
+       ``ERR_STATUS.PROTOCOL`` in the next cycle, and the handshake ends as if
+       the acknowledge had fallen in that last cycle, so that it holds off no
+       other handshake. The retry gap then applies to phyupd.
    * - ``T_PHYUPD_RESP + 1`` with no acknowledge yet
      - Withdrawal: the request is low in this cycle. A code-batch phyupd sets
        ``ERR_STATUS.PHYUPD_TIMEOUT`` and a measurement phyupd sets
        ``ERR_STATUS.MEAS_TIMEOUT``. An acknowledge from this cycle on opens no
-       window. The block waits for the acknowledge to be low and then raises
-       no phyupd for ``T_RETRY_GAP`` cycles.
+       window. The block waits for the acknowledge to be low, under the same
+       limit as after a window, and then raises no phyupd for
+       ``T_RETRY_GAP`` cycles.
 
 The acknowledge must stay high until the request has fallen. An acknowledge
 that falls while the request is high is a protocol error
@@ -493,6 +504,16 @@ return to dirty with their original age. The request stays high through the
 last beat of that lane and falls in the third cycle after the first cycle
 with the acknowledge low, or earlier when the window ends, so within four
 cycles.
+
+A request is never raised while its acknowledge is high, so an acknowledge
+left high from an earlier handshake is never taken for the answer to a new
+request. When a phyupd is due while ``dfi_phyupd_ack`` is still high, the
+owner becomes PHYUPD and the request is held back. If the acknowledge falls,
+the request rises in the next cycle and is answered as usual, by an
+acknowledge that rises again. If the acknowledge is still high in the
+``T_PHYUPD_RESP``-th cycle of the hold, no request is raised,
+``ERR_STATUS.PROTOCOL`` is set, the owner returns to NONE and the retry gap
+applies.
 
 A code-batch phyupd is raised when a lane's age reaches ``AGE_HARD``, or, from
 ``AGE_SOFT`` with ``CTRL.REFRESH_ALIGN_EN`` set, within four cycles after the
@@ -513,6 +534,8 @@ phymstr
 
 ``dfi_phymstr_req`` follows the same cycle rules as phyupd with
 ``T_PHYMSTR_RESP`` for the response and ``T_PHYMSTR_WINDOW`` for the window.
+``T_PHYMSTR_RESP`` also limits the wait for the acknowledge to fall and the
+hold of a request over an acknowledge still high.
 A withdrawal sets ``ERR_STATUS.PHYMSTR_TIMEOUT``, and the retry gap applies
 to phymstr. The block raises phymstr when a lane reaches ``AGE_MAX`` unserved
 with ``CTRL.PHYMSTR_ESC_EN`` set, and for retraining started by

@@ -59,8 +59,9 @@ and back to NONE only when that owner's handshake is fully idle.
    * - ``upd_busy``, ``mstr_busy``
      - phyupd engine
      - level: from the cycle after the start pulse to the cycle after the
-       first cycle with request and acknowledge both low. The owner returns
-       to NONE one cycle after that.
+       first cycle with request and acknowledge both low, or after the last
+       cycle of a wait that reached the response time. The owner returns to
+       NONE one cycle after that.
    * - ``upd_ready``, ``mstr_ready``
      - phyupd engine
      - level: idle and the retry gap after a withdrawal has elapsed.
@@ -119,6 +120,53 @@ and back to NONE only when that owner's handshake is fully idle.
      - arbiter
      - pulse: a phyupd or phymstr request was raised or a ctrlupd was
        acknowledged. Counted in ``WIN_COUNT``.
+
+phyupd engine. ``fmp_phyupd`` runs one handshake at a time, phyupd or
+phymstr, through the states below. Its timer holds the response time, then
+the cycles left in the window, then the response time again for the wait
+after the request.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - request
+     - left when
+   * - HOLD
+     - low
+     - the acknowledge is still high at the start. Left for RESP when it
+       falls, for idle at ``win_release`` or, with ``proto_err``, when it is
+       still high in the response time's last cycle.
+   * - RESP
+     - high
+     - the acknowledge rises (WINDOW), or the response time passes or
+       ``win_release`` comes (withdrawal, WAIT).
+   * - WINDOW
+     - high
+     - ``win_release`` or the window's last cycle (WAIT), or the acknowledge
+       is lost (DROP, ``phy_win_lost`` in that cycle).
+   * - DROP
+     - high
+     - two cycles have passed, or the window's last cycle (WAIT).
+   * - WAIT
+     - low
+     - the acknowledge is low (idle), or it is still high in the response
+       time's last cycle (idle with ``proto_err``).
+
+The retry gap starts when the engine goes idle from HOLD, from WAIT after a
+withdrawal, or from WAIT at the limit.
+
+The SymbiYosys proof in ``formal/fmp_phyupd.sby`` checks the engine alone,
+with any controller behaviour and response times up to 4, windows up to 6
+and retry gaps up to 3 cycles: requests withdrawn in time, no window without
+an acknowledged request, one request at a time, type held, window lengths,
+no request raised over a high acknowledge, outputs low after reset, the
+window closed in the cycle after a lost acknowledge and the request down
+within three cycles, the request low for at most the response time while
+busy, a protocol error when that limit ends the handshake, and every
+handshake ended within ``3 * 4 + 6 + 3`` cycles. The ``prove`` task (PDR,
+unbounded) and the ``bmc`` task (depth 40) pass and the ``cover`` task reaches
+every cover statement. The proof was run by hand, not in CI.
 
 A window's work runs in a fixed order: the code batch (if the window allows
 code changes and the window kind carries codes), then due measurements (if the

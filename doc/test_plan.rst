@@ -210,6 +210,13 @@ Update path and handshakes
        phyupd is outstanding, acknowledges with no request.
      - collision table
      - exists
+   * - ``upd_ack_stuck``
+     - A controller that keeps its phyupd acknowledge high after a window:
+       ``PROTOCOL`` once the wait reaches tphyupd_resp, owner back to NONE,
+       no request raised over the stuck acknowledge while a lane is due, and
+       the lane served once the acknowledge falls.
+     - phyupd rules, collision table
+     - exists
    * - ``upd_lp_drain``
      - Reads in flight at lp_ctrl entry (no code change before the drain
        time), and a long lp_data-only residency (served before AGE_MAX).

@@ -28,6 +28,7 @@ module fmp_phyupd_props (
   logic upd_ready;
   logic mstr_ready;
   logic win_open;
+  logic win_lost;
   logic [TimerW-1:0] win_remaining;
   logic upd_timeout;
   logic mstr_timeout;
@@ -53,6 +54,7 @@ module fmp_phyupd_props (
     .upd_ready(upd_ready),
     .mstr_ready(mstr_ready),
     .win_open(win_open),
+    .win_lost(win_lost),
     .win_remaining(win_remaining),
     .upd_timeout(upd_timeout),
     .mstr_timeout(mstr_timeout),
@@ -125,6 +127,14 @@ module fmp_phyupd_props (
   logic mstr_ack_q;
   logic [TypeW-1:0] upd_type_q;
   logic in_reset_q;
+  logic [CountW-1:0] upd_quiet_q;
+  logic [CountW-1:0] mstr_quiet_q;
+  logic [CountW-1:0] upd_busy_q;
+  logic [CountW-1:0] mstr_busy_q;
+  logic [1:0] upd_lost_q;
+  logic [1:0] mstr_lost_q;
+  logic upd_raised_q;
+  logic mstr_raised_q;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -140,7 +150,26 @@ module fmp_phyupd_props (
       mstr_ack_q <= 1'b0;
       upd_type_q <= '0;
       in_reset_q <= 1'b1;
+      upd_quiet_q <= '0;
+      mstr_quiet_q <= '0;
+      upd_busy_q <= '0;
+      mstr_busy_q <= '0;
+      upd_lost_q <= '0;
+      mstr_lost_q <= '0;
+      upd_raised_q <= 1'b0;
+      mstr_raised_q <= 1'b0;
     end else begin
+      upd_quiet_q <= !(upd_busy && !dfi_phyupd_req) ? '0 : (&upd_quiet_q ? upd_quiet_q : upd_quiet_q + 1'b1);
+      mstr_quiet_q <= !(mstr_busy && !dfi_phymstr_req) ? '0 : (&mstr_quiet_q ? mstr_quiet_q : mstr_quiet_q + 1'b1);
+      upd_busy_q <= !upd_busy ? '0 : (&upd_busy_q ? upd_busy_q : upd_busy_q + 1'b1);
+      mstr_busy_q <= !mstr_busy ? '0 : (&mstr_busy_q ? mstr_busy_q : mstr_busy_q + 1'b1);
+      upd_lost_q <= (win_lost && dfi_phyupd_req) ? 2'd1 :
+          ((upd_lost_q != 2'd0 && dfi_phyupd_req && upd_lost_q != 2'd3) ? upd_lost_q + 1'b1 : 2'd0);
+      mstr_lost_q <= (win_lost && dfi_phymstr_req) ? 2'd1 :
+          ((mstr_lost_q != 2'd0 && dfi_phymstr_req && mstr_lost_q != 2'd3) ? mstr_lost_q + 1'b1 : 2'd0);
+      upd_raised_q <= upd_busy && (upd_raised_q || dfi_phyupd_req);
+      mstr_raised_q <= mstr_busy && (mstr_raised_q || dfi_phymstr_req);
+
       upd_high_q <= !dfi_phyupd_req ? '0 : (&upd_high_q ? upd_high_q : upd_high_q + 1'b1);
       mstr_high_q <= !dfi_phymstr_req ? '0 : (&mstr_high_q ? mstr_high_q : mstr_high_q + 1'b1);
       upd_acked_q <= dfi_phyupd_req && (upd_acked_q || dfi_phyupd_ack);
@@ -202,6 +231,52 @@ module fmp_phyupd_props (
     if (rst_n) assert (!(dfi_phymstr_req && !mstr_req_q && mstr_ack_q));
   end
 
+  // a lost acknowledge: window closed at once, request down within three cycles
+  always @(posedge clk) begin
+    if (rst_n) assert (win_lost == (win_open && (dfi_phyupd_req ? !dfi_phyupd_ack : !dfi_phymstr_ack)));
+  end
+  always @(posedge clk) begin
+    if (rst_n) assert (!(win_open && (upd_lost_q != 2'd0 || mstr_lost_q != 2'd0)));
+  end
+  always @(posedge clk) begin
+    if (rst_n) assert (!(dfi_phyupd_req && upd_lost_q == 2'd3));
+  end
+  always @(posedge clk) begin
+    if (rst_n) assert (!(dfi_phymstr_req && mstr_lost_q == 2'd3));
+  end
+
+  // busy with the request low (held back at a start, or waiting for the
+  // acknowledge to fall) for at most the response time
+  always @(posedge clk) begin
+    if (rst_n) assert (!(upd_busy && !dfi_phyupd_req && upd_quiet_q >= upd_limit));
+  end
+  always @(posedge clk) begin
+    if (rst_n) assert (!(mstr_busy && !dfi_phymstr_req && mstr_quiet_q >= mstr_limit));
+  end
+
+  // and it ends as a protocol error when the acknowledge is still high
+  always @(posedge clk) begin
+    if (rst_n && !in_reset_q && $past(upd_busy && !dfi_phyupd_req && dfi_phyupd_ack
+        && (upd_raised_q || !win_release) && upd_quiet_q + 1'b1 >= upd_limit)) begin
+      assert (proto_err && !upd_busy);
+    end
+  end
+  always @(posedge clk) begin
+    if (rst_n && !in_reset_q && $past(mstr_busy && !dfi_phymstr_req && dfi_phymstr_ack
+        && (mstr_raised_q || !win_release) && mstr_quiet_q + 1'b1 >= mstr_limit)) begin
+      assert (proto_err && !mstr_busy);
+    end
+  end
+
+  // whatever the controller does, a handshake ends: held back, response,
+  // window, lost-acknowledge hold and the wait for the acknowledge to fall
+  always @(posedge clk) begin
+    if (rst_n) assert (upd_busy_q <= 3 * RespMax + WindowMax + 3);
+  end
+  always @(posedge clk) begin
+    if (rst_n) assert (mstr_busy_q <= 3 * RespMax + WindowMax + 3);
+  end
+
   // outputs low in the cycle after reset
   always @(posedge clk) begin
     if (rst_n && in_reset_q) assert (!dfi_phyupd_req && !dfi_phymstr_req && !upd_ready
@@ -226,6 +301,16 @@ module fmp_phyupd_props (
   end
   always @(posedge clk) begin
     if (rst_n) cover (proto_err && upd_busy);
+  end
+  always @(posedge clk) begin
+    if (rst_n) cover (upd_lost_q == 2'd2 && dfi_phyupd_req);
+  end
+  always @(posedge clk) begin
+    if (rst_n) cover (proto_err && !upd_busy && !dfi_phyupd_req && dfi_phyupd_ack && upd_req_q == 1'b0
+        && upd_quiet_q == 5'd0);
+  end
+  always @(posedge clk) begin
+    if (rst_n) cover (proto_err && !mstr_busy && dfi_phymstr_ack && !mstr_raised_q && mstr_ack_q);
   end
 
 endmodule

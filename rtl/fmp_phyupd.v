@@ -72,6 +72,7 @@ module fmp_phyupd (
   reg mstr_timeout_reg;
   reg mstr_timeout_next;
   reg ack_drop_err;
+  reg ack_stuck_err;
   reg gap_load;
 
   reg upd_ack_prev_reg;
@@ -109,6 +110,7 @@ module fmp_phyupd (
     upd_timeout_next = 1'b0;
     mstr_timeout_next = 1'b0;
     ack_drop_err = 1'b0;
+    ack_stuck_err = 1'b0;
     gap_load = 1'b0;
 
     case (state_reg)
@@ -123,6 +125,7 @@ module fmp_phyupd (
           // a stale acknowledge still high holds the request back
           if (accept_ack) begin
             state_next = STATE_HOLD;
+            timer_next = mstr_accept ? cfg_tphymstr_resp : cfg_tphyupd_resp;
           end else begin
             state_next = STATE_RESP;
             timer_next = mstr_accept ? cfg_tphymstr_resp : cfg_tphyupd_resp;
@@ -132,8 +135,8 @@ module fmp_phyupd (
         end
       end
 
-      // a release here drops the request before it was raised, so the
-      // handshake cannot hang on an acknowledge that is never taken back
+      // the request is never raised over an acknowledge; one still high after
+      // the response time ends the attempt without a request
       STATE_HOLD: begin
         if (win_release) begin
           state_next = STATE_IDLE;
@@ -143,6 +146,12 @@ module fmp_phyupd (
           timer_next = live_resp;
           upd_req_next = (kind_reg == KIND_UPD);
           mstr_req_next = (kind_reg == KIND_MSTR);
+        end else if (timer_last) begin
+          state_next = STATE_IDLE;
+          gap_load = 1'b1;
+          ack_stuck_err = 1'b1;
+        end else begin
+          timer_next = timer_reg - TIMER_ONE;
         end
       end
 
@@ -201,10 +210,18 @@ module fmp_phyupd (
         end
       end
 
+      // an acknowledge still high after the response time ends the handshake
+      // as a protocol error, so the other handshakes are not held off
       STATE_WAIT: begin
         if (!live_ack) begin
           state_next = STATE_IDLE;
           gap_load   = withdrawn_reg;
+        end else if (timer_last) begin
+          state_next = STATE_IDLE;
+          gap_load = 1'b1;
+          ack_stuck_err = 1'b1;
+        end else begin
+          timer_next = timer_reg - TIMER_ONE;
         end
       end
 
@@ -279,7 +296,7 @@ module fmp_phyupd (
       type_reg <= type_next;
       upd_timeout_reg <= upd_timeout_next;
       mstr_timeout_reg <= mstr_timeout_next;
-      proto_err_reg <= upd_stray | mstr_stray | ack_drop_err;
+      proto_err_reg <= upd_stray | mstr_stray | ack_drop_err | ack_stuck_err;
       upd_gap_reg <= upd_gap_next;
       mstr_gap_reg <= mstr_gap_next;
       upd_ready_reg <= (state_next == STATE_IDLE) && (upd_gap_next == TIMER_ZERO);

@@ -60,6 +60,19 @@ module fmp_phyupd_sva (
   logic mstr_raised_q;
   logic [TimerW:0] upd_gap_q;
   logic [TimerW:0] mstr_gap_q;
+  logic [TimerW:0] upd_quiet_q;
+  logic [TimerW:0] mstr_quiet_q;
+  logic upd_stuck_q;
+  logic mstr_stuck_q;
+
+  // busy with the request low: held back at a start, or waiting for the
+  // acknowledge to fall; the response time bounds both
+  logic upd_give_up;
+  logic mstr_give_up;
+  assign upd_give_up = upd_busy && !dfi_phyupd_req && dfi_phyupd_ack && (upd_raised_q || !win_release)
+      && upd_quiet_q + 1'b1 >= upd_resp_limit;
+  assign mstr_give_up = mstr_busy && !dfi_phymstr_req && dfi_phymstr_ack && (mstr_raised_q || !win_release)
+      && mstr_quiet_q + 1'b1 >= mstr_resp_limit;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -78,7 +91,18 @@ module fmp_phyupd_sva (
       mstr_raised_q <= 1'b0;
       upd_gap_q <= '0;
       mstr_gap_q <= '0;
+      upd_quiet_q <= '0;
+      mstr_quiet_q <= '0;
+      upd_stuck_q <= 1'b0;
+      mstr_stuck_q <= 1'b0;
     end else begin
+      upd_quiet_q <= (upd_busy && !dfi_phyupd_req) ? upd_quiet_q + 1'b1 : '0;
+      mstr_quiet_q <= (mstr_busy && !dfi_phymstr_req) ? mstr_quiet_q + 1'b1 : '0;
+      if (upd_give_up) upd_stuck_q <= 1'b1;
+      else if (dfi_phyupd_req) upd_stuck_q <= 1'b0;
+      if (mstr_give_up) mstr_stuck_q <= 1'b1;
+      else if (dfi_phymstr_req) mstr_stuck_q <= 1'b0;
+
       out_of_reset_q <= 1'b1;
 
       // the gap as loaded when the handshake ended
@@ -234,35 +258,45 @@ module fmp_phyupd_sva (
   a_mstr_ack_stray :
   assert property (!dfi_phymstr_ack ##1 dfi_phymstr_ack && !mstr_busy |=> proto_err);
 
-  // idle only with request and acknowledge low
+  // idle only with request and acknowledge low, or an acknowledge that
+  // stayed high past the response time
   a_upd_busy_fall :
-  assert property (upd_busy ##1 !upd_busy |-> $past(!dfi_phyupd_req && (!dfi_phyupd_ack || win_release)));
+  assert property (upd_busy ##1 !upd_busy |-> $past(!dfi_phyupd_req
+                   && (!dfi_phyupd_ack || win_release || upd_quiet_q + 1'b1 >= upd_resp_limit)));
   a_mstr_busy_fall :
-  assert property (mstr_busy ##1 !mstr_busy |->
-                   $past(!dfi_phymstr_req && (!dfi_phymstr_ack || win_release)));
+  assert property (mstr_busy ##1 !mstr_busy |-> $past(!dfi_phymstr_req
+                   && (!dfi_phymstr_ack || win_release || mstr_quiet_q + 1'b1 >= mstr_resp_limit)));
+  a_upd_wait_bound :
+  assert property (upd_busy && !dfi_phyupd_req |-> upd_quiet_q < upd_resp_limit);
+  a_mstr_wait_bound :
+  assert property (mstr_busy && !dfi_phymstr_req |-> mstr_quiet_q < mstr_resp_limit);
+  a_upd_give_up :
+  assert property (upd_give_up |=> !upd_busy && !dfi_phyupd_req && proto_err);
+  a_mstr_give_up :
+  assert property (mstr_give_up |=> !mstr_busy && !dfi_phymstr_req && proto_err);
 
-  // retry gap
+  // retry gap, after a withdrawal or an acknowledge held too long
   a_upd_gap :
-  assert property (!upd_busy ##1 upd_busy && upd_withdrawn_q |->
+  assert property (!upd_busy ##1 upd_busy && (upd_withdrawn_q || upd_stuck_q) |->
                    upd_idle_q > upd_gap_q);
   a_mstr_gap :
-  assert property (!mstr_busy ##1 mstr_busy && mstr_withdrawn_q |->
+  assert property (!mstr_busy ##1 mstr_busy && (mstr_withdrawn_q || mstr_stuck_q) |->
                    mstr_idle_q > mstr_gap_q);
   a_upd_ready_gap :
-  assert property (upd_ready && upd_withdrawn_q |-> upd_idle_q >= upd_gap_q);
+  assert property (upd_ready && (upd_withdrawn_q || upd_stuck_q) |-> upd_idle_q >= upd_gap_q);
   a_mstr_ready_gap :
-  assert property (mstr_ready && mstr_withdrawn_q |-> mstr_idle_q >= mstr_gap_q);
+  assert property (mstr_ready && (mstr_withdrawn_q || mstr_stuck_q) |-> mstr_idle_q >= mstr_gap_q);
   a_upd_ready_after_window :
-  assert property (out_of_reset_q && !upd_busy && !mstr_busy && !upd_withdrawn_q
+  assert property (out_of_reset_q && !upd_busy && !mstr_busy && !upd_withdrawn_q && !upd_stuck_q
                    && $past(!upd_start) |-> upd_ready);
   a_upd_ready_after_gap :
-  assert property (out_of_reset_q && !upd_busy && !mstr_busy && upd_withdrawn_q
+  assert property (out_of_reset_q && !upd_busy && !mstr_busy && (upd_withdrawn_q || upd_stuck_q)
                    && upd_idle_q >= upd_gap_q && $past(!upd_start) |-> upd_ready);
   a_mstr_ready_after_window :
-  assert property (out_of_reset_q && !upd_busy && !mstr_busy && !mstr_withdrawn_q
+  assert property (out_of_reset_q && !upd_busy && !mstr_busy && !mstr_withdrawn_q && !mstr_stuck_q
                    && $past(!mstr_start) |-> mstr_ready);
   a_mstr_ready_after_gap :
-  assert property (out_of_reset_q && !upd_busy && !mstr_busy && mstr_withdrawn_q
+  assert property (out_of_reset_q && !upd_busy && !mstr_busy && (mstr_withdrawn_q || mstr_stuck_q)
                    && mstr_idle_q >= mstr_gap_q && $past(!mstr_start) |-> mstr_ready);
 
   // control state leaves a real reset cleared; power-up state before the

@@ -901,6 +901,79 @@
     upd_finish(8192);
   endtask
 
+  // a controller that never drops its phyupd acknowledge: the wait ends after T_PHYUPD_RESP cycles
+  // with PROTOCOL, no request rises over the stuck acknowledge, and updates go on once it falls
+  task automatic test_ack_stuck();
+    logic [31:0] word;
+    longint fell;
+    longint last;
+    longint stuck_end;
+    bit saw_none;
+    bit saw_phyupd;
+    set_watchdog(200000);
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    upd_boot();
+    upd_config(128, 256, 4096, 32, 64);
+    wait_served(8192, "boot");
+    apb_write(`FMP_REG_ERR_STATUS, 32'hffffffff);
+    apb_write(`FMP_REG_ERR_IRQ_EN, `FMP_ERR_STATUS_PROTOCOL_MASK);
+    if (irq) test_fail("irq high with every error clear");
+
+    // a window whose acknowledge then stays high
+    code_write(upd_ref.current_fsp, random_lane(), int'($urandom_range(2, 0)), random_word());
+    wait_phyupd_window(8192);
+    ctrl.phyupd_ack_force <= 1'b1;
+    while (dfi_phyupd_req) @(posedge clk);
+    fell = cyc;
+    last = fell + cfg_phyupd_resp - 1;
+    while (cyc <= last + 1) begin
+      if (irq) test_fail($sformatf("irq at cycle %0d, before the wait for the acknowledge reached %0d cycles",
+                                   cyc - fell + 1, cfg_phyupd_resp));
+      @(posedge clk);
+    end
+    if (!irq) test_fail("irq low in the second cycle after the limit of the wait for the acknowledge");
+    if (!dfi_phyupd_ack) test_fail("acknowledge not held by the controller model");
+    expect_reg(`FMP_REG_STATUS, `FMP_STATUS_OWNER_MASK, `FMP_OWNER_NONE, "owner NONE with the acknowledge stuck");
+    check_errors(`FMP_ERR_STATUS_PROTOCOL_MASK, `FMP_ERR_STATUS_PROTOCOL_MASK, "acknowledge stuck after a window");
+    apb_write(`FMP_REG_ERR_STATUS, 32'hffffffff);
+
+    // a lane falls due while the acknowledge is still high: the request is held back, the owner
+    // alternates between PHYUPD and NONE, and no request rises
+    code_write(upd_ref.current_fsp, random_lane(), int'($urandom_range(2, 0)), random_word());
+    saw_none = 1'b0;
+    saw_phyupd = 1'b0;
+    stuck_end = cyc + 1200;
+    fork
+      begin
+        while (cyc < stuck_end) begin
+          if (dfi_phyupd_req) test_fail("phyupd request raised over a stuck acknowledge");
+          if (dfi_phymstr_req) test_fail("phymstr request while the lane is below AGE_MAX");
+          @(posedge clk);
+        end
+      end
+      begin
+        while (cyc < stuck_end - 8) begin
+          apb_read(`FMP_REG_STATUS, word);
+          if (word[`FMP_STATUS_OWNER_LSB+:`FMP_STATUS_OWNER_W] == `FMP_OWNER_NONE) saw_none = 1'b1;
+          if (word[`FMP_STATUS_OWNER_LSB+:`FMP_STATUS_OWNER_W] == `FMP_OWNER_PHYUPD) saw_phyupd = 1'b1;
+        end
+      end
+    join
+    if (!saw_phyupd) test_fail("owner never PHYUPD while a lane was due over the stuck acknowledge");
+    if (!saw_none) test_fail("owner never back to NONE while the acknowledge was stuck");
+    check_errors(`FMP_ERR_STATUS_PROTOCOL_MASK | `FMP_ERR_STATUS_PHYUPD_TIMEOUT_MASK | `FMP_ERR_STATUS_LATENCY_MASK,
+                 `FMP_ERR_STATUS_PROTOCOL_MASK, "requests held back over a stuck acknowledge");
+    apb_write(`FMP_REG_ERR_IRQ_EN, 0);
+
+    // the controller lets go: the lane is served and traffic goes on
+    ctrl.phyupd_ack_force <= 1'b0;
+    wait_served(8192, "served once the acknowledge fell");
+    traffic(40, 200);
+    upd_finish(8192);
+    check_errors(`FMP_ERR_STATUS_PHYUPD_TIMEOUT_MASK | `FMP_ERR_STATUS_LATENCY_MASK, 0,
+                 "no timeout or latency error around a stuck acknowledge");
+  endtask
+
   task automatic run_upd_test(input string name, output bit found);
     found = 1'b1;
     traffic_stop = 1'b0;
@@ -916,6 +989,7 @@
       "upd_reset_mid_traffic": test_reset_mid_traffic();
       "upd_ctrl_protocol": test_ctrl_protocol();
       "upd_ack_drop": test_ack_drop();
+      "upd_ack_stuck": test_ack_stuck();
       "upd_refresh_aligned": test_refresh_aligned();
       "upd_irq_timing": test_irq_timing();
       "upd_partial_valid": test_partial_valid();

@@ -109,6 +109,8 @@ module fmp_phyupd_tb;
   int count_ignored;
   int count_short;
   int count_held_release;
+  int count_stuck_wait;
+  int count_stuck_hold;
 
   task automatic tick();
     @(posedge clk);
@@ -205,6 +207,7 @@ module fmp_phyupd_tb;
     bit timed_out;
     bit withdrawn;
     bit dropped;
+    bit stuck;
     bit proto_expected;
     logic own_ack;
     logic own_req;
@@ -254,7 +257,9 @@ module fmp_phyupd_tb;
       end
       ack_low = (t.ack_at == req_end) ? req_end + t.late_hold : req_end;
     end
-    idle_at = max2(req_end, ack_low) + 1;
+    // the wait for the acknowledge to fall is bounded by the response time
+    stuck = ack_low > req_end + limit - 1;
+    idle_at = stuck ? req_end + limit : max2(req_end, ack_low) + 1;
 
     if (acked) begin
       count_window[t.kind][t.typ]++;
@@ -269,6 +274,7 @@ module fmp_phyupd_tb;
       if (t.ack_at == req_end) count_ack_late++;
     end
     if (t.hold != 0) count_hold++;
+    if (stuck) count_stuck_wait++;
 
     $sformat(txn_text, "kind %0d type %0d hold %0d ack %0d drop %0d tail %0d late %0d release %0d other %0d, limit %0d window %0d, start %0d",
              t.kind, t.typ, t.hold, t.ack_at, t.drop_at, t.tail, t.late_hold, t.release_at,
@@ -322,7 +328,7 @@ module fmp_phyupd_tb;
       end else if (n < idle_at) begin
         check("ready", own_ready, 0);
       end else begin
-        check("ready", own_ready, !withdrawn || gap == 0);
+        check("ready", own_ready, !(withdrawn || stuck) || gap == 0);
       end
       check("other ready", other_ready, (step >= 1 && n < idle_at) ? 0 : (cycle >= gap_until[other]));
       check("timeout", own_timeout, timed_out && n == limit + 1);
@@ -332,7 +338,7 @@ module fmp_phyupd_tb;
       if (acked && n > t.ack_at && n < win_end) begin
         check("win_remaining", win_remaining, TimerW'(window - (n - t.ack_at)));
       end
-      proto_expected = (t.hold != 0 && step == 1) || (dropped && n == t.drop_at + 1)
+      proto_expected = (t.hold != 0 && step == 1) || (dropped && n == t.drop_at + 1) || (stuck && n == idle_at)
           || (t.other_at != 0 && n == t.other_at + 1) || (step == 0 && proto_due == cycle);
       check("proto_err", proto_err, proto_expected);
       if (t.kind == KindUpd && step >= 1) begin
@@ -355,7 +361,7 @@ module fmp_phyupd_tb;
     drive_idle();
     txn_text = "idle";
     if (proto_expected) proto_due = cycle;
-    gap_until[t.kind] = withdrawn ? cycle + gap : cycle;
+    gap_until[t.kind] = (withdrawn || stuck) ? cycle + gap : cycle;
     if (t.kind == KindUpd) model_type = TypeW'(t.typ);
   endtask
 
@@ -366,7 +372,9 @@ module fmp_phyupd_tb;
     ClassNever,
     ClassAtLimit,
     ClassLate,
-    ClassEarly
+    ClassEarly,
+    ClassStuck,
+    ClassStuckLate
   } class_t;
 
   function automatic txn_t make_txn(input int kind, input class_t kind_class);
@@ -407,6 +415,14 @@ module fmp_phyupd_tb;
         t.release_at = $urandom_range(limit, 1);
         if ($urandom_range(1, 0) == 1) t.ack_at = t.release_at + 1;
       end
+      ClassStuck: begin
+        t.ack_at = $urandom_range(limit, 1);
+        t.tail = limit + $urandom_range(4, 0);
+      end
+      ClassStuckLate: begin
+        t.ack_at = limit + 1;
+        t.late_hold = limit + $urandom_range(4, 0);
+      end
       default: begin
       end
     endcase
@@ -414,7 +430,7 @@ module fmp_phyupd_tb;
       t.other_at = $urandom_range(limit, 1);
     end
     if ($urandom_range(19, 0) == 0) begin
-      t.hold = $urandom_range(3, 1);
+      t.hold = min2($urandom_range(3, 1), limit);
     end
     return t;
   endfunction
@@ -512,7 +528,7 @@ module fmp_phyupd_tb;
     gap = int'(cfg_retry_gap);
     other = 1 - kind;
     hold_cycles = $urandom_range(12, 4);
-    release_step = $urandom_range(hold_cycles - 1, 1);
+    release_step = min2($urandom_range(hold_cycles - 1, 1), resp_limit(kind));
     type_before = model_type;
     txn_text = "release while held";
     for (int step = 0; step <= release_step + 1; step++) begin
@@ -554,6 +570,63 @@ module fmp_phyupd_tb;
       check_idle();
       tick();
     end
+    idle_cycles(1);
+  endtask
+
+  // a start over an acknowledge that stays high: no request, and the attempt ends after the
+  // response time with a protocol error and the retry gap
+  task automatic held_stuck(input int kind);
+    int limit;
+    int gap;
+    int other;
+    int extra;
+    logic [TypeW-1:0] new_type;
+    wait_ready(kind);
+    idle_cycles(1);
+    limit = resp_limit(kind);
+    gap = int'(cfg_retry_gap);
+    other = 1 - kind;
+    new_type = TypeW'($urandom_range(3, 0));
+    txn_text = "start over a stuck acknowledge";
+    for (int step = 0; step <= limit + 1; step++) begin
+      drive_idle();
+      upd_start = (step == 0) && (kind == KindUpd);
+      mstr_start = (step == 0) && (kind == KindMstr);
+      if (step == 0 && kind == KindUpd) upd_type = new_type;
+      if (kind == KindUpd) dfi_phyupd_ack = 1'b1;
+      else dfi_phymstr_ack = 1'b1;
+      check("dfi_phyupd_req", dfi_phyupd_req, 0);
+      check("dfi_phymstr_req", dfi_phymstr_req, 0);
+      check("dfi_phyupd_type", dfi_phyupd_type, 0);
+      check("win_open", win_open, 0);
+      check("upd_timeout", upd_timeout, 0);
+      check("mstr_timeout", mstr_timeout, 0);
+      check("proto_err", proto_err, (step == 1) || (step == limit + 1) || (step == 0 && proto_due == cycle));
+      check("busy", (kind == KindUpd) ? upd_busy : mstr_busy, (step >= 1 && step <= limit));
+      check("other busy", (kind == KindUpd) ? mstr_busy : upd_busy, 0);
+      if (step == 0) begin
+        check("ready", (kind == KindUpd) ? upd_ready : mstr_ready, 1);
+      end else begin
+        check("ready", (kind == KindUpd) ? upd_ready : mstr_ready, (step > limit) && gap == 0);
+      end
+      check("other ready", (kind == KindUpd) ? mstr_ready : upd_ready,
+            (step >= 1 && step <= limit) ? 0 : (cycle >= gap_until[other]));
+      if (step <= limit) tick();
+    end
+    gap_until[kind] = cycle + gap;
+    if (kind == KindUpd) model_type = new_type;
+    count_stuck_hold++;
+
+    // still high for a while, then it falls with no error
+    extra = $urandom_range(6, 1);
+    for (int step = 0; step < extra; step++) begin
+      tick();
+      drive_idle();
+      if (kind == KindUpd) dfi_phyupd_ack = 1'b1;
+      else dfi_phymstr_ack = 1'b1;
+      check_idle();
+    end
+    tick();
     idle_cycles(1);
   endtask
 
@@ -605,7 +678,7 @@ module fmp_phyupd_tb;
 
     // every class on both handshakes
     for (int kind = 0; kind < 2; kind++) begin
-      for (int c = 0; c <= int'(ClassEarly); c++) begin
+      for (int c = 0; c <= int'(ClassStuckLate); c++) begin
         wait_ready(kind);
         idle_cycles(1);
         run_txn(make_txn(kind, class_t'(c)));
@@ -615,7 +688,7 @@ module fmp_phyupd_tb;
     // random mix, new limits now and then
     for (int i = 0; i < num_txn; i++) begin
       automatic int kind = $urandom_range(1, 0);
-      automatic class_t txn_class = class_t'($urandom_range(int'(ClassEarly), 0));
+      automatic class_t txn_class = class_t'($urandom_range(int'(ClassStuckLate), 0));
       if (i % 100 == 99) begin
         random_config();
       end
@@ -627,10 +700,13 @@ module fmp_phyupd_tb;
       run_txn(make_txn(kind, txn_class));
       if ($urandom_range(199, 0) == 0) reset_in_window();
       if ($urandom_range(99, 0) == 0) held_release($urandom_range(1, 0));
+      if ($urandom_range(99, 0) == 0) held_stuck($urandom_range(1, 0));
     end
 
     held_release(KindUpd);
     held_release(KindMstr);
+    held_stuck(KindUpd);
+    held_stuck(KindMstr);
 
     // reset limits, each type once with a forced end
     default_config();
@@ -665,11 +741,13 @@ module fmp_phyupd_tb;
              count_ack_at_limit, count_ack_late, count_hold, count_stray, count_ignored);
     $display("windows below two cycles %0d, released while held %0d", count_short,
              count_held_release);
+    $display("acknowledge stuck after the request %0d, stuck over a start %0d", count_stuck_wait,
+             count_stuck_hold);
     // every scenario must have run
     scenarios_seen = count_forced > 0 && count_released > 0 && count_drop > 0 && count_early > 0
         && count_timeout[KindUpd] > 0 && count_timeout[KindMstr] > 0 && count_ack_at_limit > 0
         && count_ack_late > 0 && count_hold > 0 && count_stray > 0 && count_ignored > 0
-        && count_short > 0 && count_held_release > 0;
+        && count_short > 0 && count_held_release > 0 && count_stuck_wait > 0 && count_stuck_hold > 0;
     for (int typ = 0; typ < 4; typ++) begin
       if (count_window[KindUpd][typ] == 0) scenarios_seen = 1'b0;
     end

@@ -159,8 +159,6 @@ Targets and checks not yet run:
 
 Weaknesses found by review or tests:
 
-- A controller that never drops its acknowledge after a window or a
-  withdrawal keeps the phyupd engine busy; there is no limit on that wait.
 - A controller that holds a low-power request or `dfi_init_start` high without
   an acknowledge holds off phyupd, and with it an `AGE_HARD` lane, for as long.
 - If `T_PHYUPD_TYPE` of the measurement type is too short for the read-center
