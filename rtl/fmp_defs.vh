@@ -195,4 +195,12 @@
 `define FMP_RESULT_RIGHT 2'd1
 `define FMP_RESULT_VREF 2'd2
 
+// ctrlupd engine and window fit
+// cycles from a claim to its acknowledge at the port
+`define FMP_CTRLUPD_ACK_LAG 2
+// cycles from the acknowledge decision to a batch's first beat
+`define FMP_CTRLUPD_BATCH_LAG 7
+// cycles from the acknowledge decision to a tracker's sequence decision, two of them spare
+`define FMP_CTRLUPD_MEAS_LAG 12
+
 `endif

@@ -10,6 +10,7 @@ fmp_csr_config.v
 fmp_csr_status.v
 fmp_csr.v
 fmp_phyupd.v
+fmp_ctrlupd.v
 fmp_latency_timers.v
 fmp_upd_arbiter.v
 fmp_code_file.v

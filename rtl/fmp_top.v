@@ -464,12 +464,28 @@ module fmp_top #(
   assign err_set[`FMP_ERR_CTRLUPD] = err_ctrlupd;
   assign err_set[`FMP_ERR_W-1:`FMP_ERR_CTRLUPD+1] = {(`FMP_ERR_W - `FMP_ERR_CTRLUPD - 1) {1'b0}};
 
-  // ctrlupd engine not built yet: never acknowledges, never claims
-  assign dfi_ctrlupd_ack = 1'b0;
-  assign err_ctrlupd = 1'b0;
-  assign ctrlupd_claim = 1'b0;
-  assign ctrlupd_win_open = 1'b0;
-  assign ctrlupd_remaining = {`FMP_TIMER_W{1'b0}};
+  // ctrlupd handshake
+  wire ctrlupd_release;
+  wire [`FMP_TIMER_W-1:0] ctrlupd_room;
+
+  fmp_ctrlupd u_ctrlupd (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .cfg_tctrlupd_min(cfg_tctrlupd_min),
+      .cfg_tctrlupd_max(cfg_tctrlupd_max),
+      .owner(owner),
+      .phy_req(dfi_phyupd_req | dfi_phymstr_req),
+      .ctrlupd_grant(ctrlupd_grant),
+      .ctrlupd_work(ctrlupd_work),
+      .ctrlupd_release(ctrlupd_release),
+      .ctrlupd_claim(ctrlupd_claim),
+      .ctrlupd_win_open(ctrlupd_win_open),
+      .ctrlupd_remaining(ctrlupd_remaining),
+      .ctrlupd_room(ctrlupd_room),
+      .err_ctrlupd(err_ctrlupd),
+      .dfi_ctrlupd_req(dfi_ctrlupd_req),
+      .dfi_ctrlupd_ack(dfi_ctrlupd_ack)
+  );
 
   // low-power and frequency-change controller not built yet: low power is
   // never acknowledged, the boot set point stays current and dfi_init_complete
@@ -557,7 +573,6 @@ module fmp_top #(
   assign word_set_valid = 1'b0;
   assign word_set_lane = {`FMP_LANE_W{1'b0}};
   assign word_set_group = {`FMP_GROUP_SEL_W{1'b0}};
-  assign train_go = 1'b0;
   assign fsp_switch_go = 1'b0;
   assign fsp_switch_fsp = {`FMP_FSP_W{1'b0}};
 
@@ -565,7 +580,8 @@ module fmp_top #(
   wire ctrl_request = dfi_ctrlupd_req | dfi_lp_ctrl_req | dfi_lp_data_req | dfi_init_start;
 
   fmp_upd_arbiter #(
-      .NUM_LANES(NUM_LANES)
+      .NUM_LANES(NUM_LANES),
+      .NUM_RANKS(NUM_RANKS)
   ) u_upd_arbiter (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -579,6 +595,7 @@ module fmp_top #(
       .cfg_retry_gap(cfg_retry_gap),
       .cfg_phymstr_esc_en(cfg_phymstr_esc_en),
       .cfg_refresh_align_en(cfg_refresh_align_en),
+      .cfg_rdc_len(cfg_slot_len[`FMP_SLOT_RDC_READ*`FMP_SEQ_LEN_W+:`FMP_SEQ_LEN_W]),
       .lane_dirty(lane_dirty),
       .lane_inflight(lane_inflight),
       .lane_age(lane_age),
@@ -586,6 +603,7 @@ module fmp_top #(
       .rdc_due(rdc_due),
       .osc_due(osc_due),
       .meas_age(meas_age),
+      .osc_meas_need(osc_meas_need),
       .refresh_seen(refresh_seen),
       .batch_start(batch_start),
       .win_close(win_close),
@@ -597,6 +615,9 @@ module fmp_top #(
       .rdc_meas_end(rdc_meas_end),
       .osc_meas_go(osc_meas_go),
       .osc_meas_end(osc_meas_end),
+      .train_req(train_req),
+      .train_go(train_go),
+      .train_end(train_end),
       .upd_start(upd_start),
       .upd_type(upd_type),
       .mstr_start(mstr_start),
@@ -608,11 +629,14 @@ module fmp_top #(
       .phy_win_open(phy_win_open),
       .phy_win_remaining(phy_win_remaining),
       .upd_timeout(upd_timeout),
+      .ctrlupd_req(dfi_ctrlupd_req),
       .ctrlupd_claim(ctrlupd_claim),
       .ctrlupd_grant(ctrlupd_grant),
       .ctrlupd_win_open(ctrlupd_win_open),
       .ctrlupd_remaining(ctrlupd_remaining),
+      .ctrlupd_room(ctrlupd_room),
       .ctrlupd_work(ctrlupd_work),
+      .ctrlupd_release(ctrlupd_release),
       .lp_claim(lp_claim),
       .lp_grant(lp_grant),
       .lp_win_open(lp_win_open),

@@ -1,7 +1,8 @@
 `include "fmp_defs.vh"
 
 module fmp_upd_arbiter #(
-    parameter NUM_LANES = 16
+    parameter NUM_LANES = 16,
+    parameter NUM_RANKS = 2
 ) (
     input wire clk,
     input wire rst_n,
@@ -16,6 +17,7 @@ module fmp_upd_arbiter #(
     input wire [`FMP_TIMER_W-1:0] cfg_retry_gap,
     input wire cfg_phymstr_esc_en,
     input wire cfg_refresh_align_en,
+    input wire [`FMP_SEQ_LEN_W-1:0] cfg_rdc_len,
 
     input wire [NUM_LANES-1:0] lane_dirty,
     input wire [NUM_LANES-1:0] lane_inflight,
@@ -24,6 +26,7 @@ module fmp_upd_arbiter #(
     input wire rdc_due,
     input wire osc_due,
     input wire [`FMP_AGE_W-1:0] meas_age,
+    input wire [`FMP_TIMER_W-1:0] osc_meas_need,
     input wire refresh_seen,
 
     output wire batch_start,
@@ -36,6 +39,9 @@ module fmp_upd_arbiter #(
     input wire rdc_meas_end,
     output wire osc_meas_go,
     input wire osc_meas_end,
+    input wire train_req,
+    output wire train_go,
+    input wire train_end,
 
     output wire upd_start,
     output wire [`FMP_PHYUPD_TYPE_W-1:0] upd_type,
@@ -49,11 +55,14 @@ module fmp_upd_arbiter #(
     input wire [`FMP_TIMER_W-1:0] phy_win_remaining,
     input wire upd_timeout,
 
+    input wire ctrlupd_req,
     input wire ctrlupd_claim,
     output wire ctrlupd_grant,
     input wire ctrlupd_win_open,
     input wire [`FMP_TIMER_W-1:0] ctrlupd_remaining,
+    input wire [`FMP_TIMER_W-1:0] ctrlupd_room,
     output wire ctrlupd_work,
+    output wire ctrlupd_release,
     input wire lp_claim,
     output wire lp_grant,
     input wire lp_win_open,
@@ -73,15 +82,16 @@ module fmp_upd_arbiter #(
   localparam GROUPS = (NUM_LANES + 3) / 4;
 
   // window phases
-  localparam PHASE_W = 3;
-  localparam [PHASE_W-1:0] PHASE_IDLE = 3'd0;
-  localparam [PHASE_W-1:0] PHASE_WAIT = 3'd1;
-  localparam [PHASE_W-1:0] PHASE_BATCH = 3'd2;
-  localparam [PHASE_W-1:0] PHASE_MEAS_RDC = 3'd3;
-  localparam [PHASE_W-1:0] PHASE_MEAS_OSC = 3'd4;
-  localparam [PHASE_W-1:0] PHASE_MEAS_DRAIN = 3'd5;
-  localparam [PHASE_W-1:0] PHASE_RELEASE = 3'd6;
-  localparam [PHASE_W-1:0] PHASE_LOOP = 3'd7;
+  localparam PHASE_W = 4;
+  localparam [PHASE_W-1:0] PHASE_IDLE = 4'd0;
+  localparam [PHASE_W-1:0] PHASE_WAIT = 4'd1;
+  localparam [PHASE_W-1:0] PHASE_BATCH = 4'd2;
+  localparam [PHASE_W-1:0] PHASE_MEAS_RDC = 4'd3;
+  localparam [PHASE_W-1:0] PHASE_MEAS_OSC = 4'd4;
+  localparam [PHASE_W-1:0] PHASE_MEAS_DRAIN = 4'd5;
+  localparam [PHASE_W-1:0] PHASE_RELEASE = 4'd6;
+  localparam [PHASE_W-1:0] PHASE_LOOP = 4'd7;
+  localparam [PHASE_W-1:0] PHASE_TRAIN = 4'd8;
 
   // the flags lag the ages by three cycles, so the measurement limit is
   // taken in by one more than that
@@ -100,6 +110,12 @@ module fmp_upd_arbiter #(
   localparam [LIMIT_W-1:0] LIMIT_FIXED = 2 * `FMP_RELEASE_MARGIN + AGE_PIPE_LAG;
   localparam [`FMP_BUDGET_W:0] BUDGET_TAKE = `FMP_RELEASE_MARGIN + BUDGET_LAG;
   localparam [`FMP_AGE_W-1:0] AGE_ZERO = {`FMP_AGE_W{1'b0}};
+
+  // room a ctrlupd window needs for one lane or one measurement, counted
+  // from the acknowledge decision
+  localparam NEED_W = `FMP_TIMER_W + 2;
+  localparam [NEED_W-1:0] CODE_NEED = LANE_COST + `FMP_RELEASE_MARGIN + `FMP_CTRLUPD_BATCH_LAG;
+  localparam [NEED_W-1:0] MEAS_LAG = `FMP_CTRLUPD_MEAS_LAG;
 
   function [`FMP_AGE_W-1:0] age_max;
     input [`FMP_AGE_W-1:0] first;
@@ -245,7 +261,6 @@ module fmp_upd_arbiter #(
   // a PHY request never rises in the cycle after a controller request was
   // high, so the unregistered request gates the start pulses
   wire phy_free = ~phy_busy & ~ctrl_request;
-  wire esc_wanted = at_max_reg & mstr_ready & phy_free;
   wire code_wanted = (hard_flag_reg | (refresh_reg & soft_flag_reg)) & upd_ready & phy_free;
   // with no room at all, a lane that turned dirty after the flags
   // sampled it still blocks the measurement
@@ -261,6 +276,8 @@ module fmp_upd_arbiter #(
   reg carry_codes_next;
   reg carry_meas_reg;
   reg carry_meas_next;
+  reg carry_train_reg;
+  reg carry_train_next;
   reg meas_kind_reg;
   reg meas_kind_next;
   reg opened_reg;
@@ -277,11 +294,17 @@ module fmp_upd_arbiter #(
   reg [`FMP_BUDGET_W-1:0] budget_next;
   reg rdc_tried_reg;
   reg osc_tried_reg;
+  reg train_tried_reg;
+  reg train_seen_reg;
+
+  // a started program raises phymstr under the escalation's conditions, once
+  // per program
+  wire train_due = train_req & ~train_tried_reg;
+  wire esc_wanted = (at_max_reg | train_due) & mstr_ready & phy_free;
 
   reg upd_start_now;
   reg upd_meas_now;
   reg mstr_start_now;
-  reg grant_now;
   reg batch_now;
   reg close_now;
   reg work_start;
@@ -298,6 +321,12 @@ module fmp_upd_arbiter #(
   wire rdc_init_due = rdc_due & ~rdc_tried_reg;
   wire osc_init_due = osc_due & ~osc_tried_reg;
   wire meas_phase = (phase_reg == PHASE_MEAS_RDC) | (phase_reg == PHASE_MEAS_OSC);
+  wire train_phase = (phase_reg == PHASE_TRAIN);
+
+  // a frequency change closes an open PHY or ctrlupd window once its lane in
+  // progress or its training restore is done
+  wire owner_ctrlupd = (owner_reg == `FMP_OWNER_CTRLUPD);
+  wire abort = freq_claim & (owner_phy | owner_ctrlupd);
 
   reg win_open;
   reg handshake_idle;
@@ -332,12 +361,14 @@ module fmp_upd_arbiter #(
   end
 
   wire win_fell = opened_reg & ~win_open & ~closed_reg;
+  wire train_go_now = win_open & ~closed_reg & train_phase & ~freq_claim;
 
   always @(*) begin
     owner_next = owner_reg;
     phase_next = phase_reg;
     carry_codes_next = carry_codes_reg;
     carry_meas_next = carry_meas_reg;
+    carry_train_next = carry_train_reg;
     meas_kind_next = meas_kind_reg;
     opened_next = opened_reg;
     closed_next = closed_reg;
@@ -347,7 +378,6 @@ module fmp_upd_arbiter #(
     upd_start_now = 1'b0;
     upd_meas_now = 1'b0;
     mstr_start_now = 1'b0;
-    grant_now = 1'b0;
     batch_now = 1'b0;
     close_now = 1'b0;
     work_start = 1'b0;
@@ -361,6 +391,7 @@ module fmp_upd_arbiter #(
         busy_seen_next = 1'b0;
         carry_codes_next = 1'b0;
         carry_meas_next = 1'b0;
+        carry_train_next = 1'b0;
         if (freq_wanted) begin
           owner_next  = `FMP_OWNER_FREQ;
           phase_next  = PHASE_LOOP;
@@ -371,6 +402,7 @@ module fmp_upd_arbiter #(
           phase_next = PHASE_WAIT;
           carry_codes_next = 1'b1;
           carry_meas_next = 1'b1;
+          carry_train_next = 1'b1;
         end else if (code_wanted) begin
           upd_start_now = 1'b1;
           meas_kind_next = 1'b0;
@@ -385,12 +417,12 @@ module fmp_upd_arbiter #(
           phase_next = PHASE_WAIT;
           carry_meas_next = 1'b1;
         end else if (ctrlupd_claim && !phy_busy) begin
-          grant_now = 1'b1;
           owner_next = `FMP_OWNER_CTRLUPD;
           phase_next = PHASE_WAIT;
           carry_codes_next = 1'b1;
           carry_meas_next = 1'b1;
-        end else if (lp_claim && !phy_busy) begin
+        end else if (lp_claim && !phy_busy && !ctrlupd_req) begin
+          // a ctrlupd request that rose with the low-power request is served first
           owner_next = `FMP_OWNER_LOWPOWER;
           phase_next = PHASE_LOOP;
         end
@@ -400,7 +432,7 @@ module fmp_upd_arbiter #(
         if (win_open) begin
           opened_next = 1'b1;
           work_start  = 1'b1;
-        end else if (owner_phy && freq_claim) begin
+        end else if (abort) begin
           // a frequency change takes over a request not yet acknowledged
           phase_next = PHASE_RELEASE;
         end else if (handshake_idle) begin
@@ -410,11 +442,27 @@ module fmp_upd_arbiter #(
       end
 
       PHASE_BATCH: begin
-        if (win_fell || (settle_reg == {SETTLE_W{1'b0}} && budget_short && !closed_reg && !apply_idle)) begin
+        if (win_fell || (abort && !closed_reg)
+            || (settle_reg == {SETTLE_W{1'b0}} && budget_short && !closed_reg && !apply_idle)) begin
           close_now   = 1'b1;
           closed_next = 1'b1;
           short_next  = 1'b1;
         end else if (apply_idle) begin
+          meas_start = 1'b1;
+        end
+      end
+
+      // the restore of an aborted program still runs under the grant, so a
+      // frequency change waits here for the sequencer's end
+      // a phase whose train_go never rose has no sequencer to wait for
+      PHASE_TRAIN: begin
+        if (win_fell) begin
+          close_now   = 1'b1;
+          closed_next = 1'b1;
+        end
+        if ((train_end || !(train_seen_reg || train_go_now)) && owner_reg == `FMP_OWNER_FREQ) begin
+          phase_next = PHASE_MEAS_DRAIN;
+        end else if (train_end || !(train_seen_reg || train_go_now)) begin
           meas_start = 1'b1;
         end
       end
@@ -425,7 +473,7 @@ module fmp_upd_arbiter #(
           closed_next = 1'b1;
         end
         if (rdc_meas_end) begin
-          if (osc_due && win_open && !closed_reg && !short_reg) begin
+          if (osc_due && win_open && !closed_reg && !short_reg && !freq_claim) begin
             phase_next = PHASE_MEAS_OSC;
           end else begin
             phase_next = PHASE_MEAS_DRAIN;
@@ -469,6 +517,8 @@ module fmp_upd_arbiter #(
           closed_next = 1'b0;
           if ((|lane_dirty) && apply_idle && (owner_reg == `FMP_OWNER_FREQ || !budget_short)) begin
             batch_now = 1'b1;
+          end else if (init_only && apply_idle && train_due) begin
+            phase_next = PHASE_TRAIN;
           end else if (init_only && apply_idle && (rdc_init_due || osc_init_due)) begin
             phase_next = rdc_init_due ? PHASE_MEAS_RDC : PHASE_MEAS_OSC;
           end
@@ -489,9 +539,9 @@ module fmp_upd_arbiter #(
       end
     endcase
 
-    // window work: code batch, then measurements, then release
+    // window work: code batch, training, measurements, then release
     if (work_start) begin
-      if (carry_codes_reg && (|lane_dirty)) begin
+      if (carry_codes_reg && (|lane_dirty) && !abort) begin
         batch_now  = 1'b1;
         phase_next = PHASE_BATCH;
       end else begin
@@ -500,10 +550,16 @@ module fmp_upd_arbiter #(
     end
 
     if (meas_start) begin
-      if (carry_meas_reg && win_open && !closed_next && !short_next && rdc_due) begin
+      if (carry_train_reg && train_due && !train_phase && win_open && !closed_next && !short_next
+          && !abort) begin
+        phase_next = PHASE_TRAIN;
+      end else if (carry_meas_reg && win_open && !closed_next && !short_next && !abort && rdc_due) begin
         phase_next = PHASE_MEAS_RDC;
-      end else if (carry_meas_reg && win_open && !closed_next && !short_next && osc_due) begin
+      end else if (carry_meas_reg && win_open && !closed_next && !short_next && !abort && osc_due) begin
         phase_next = PHASE_MEAS_OSC;
+      end else if (train_phase) begin
+        // the sequencer's last sequence may still hold the injector
+        phase_next = PHASE_MEAS_DRAIN;
       end else begin
         phase_next  = PHASE_RELEASE;
         close_now   = close_now | (opened_next & ~closed_next);
@@ -544,8 +600,37 @@ module fmp_upd_arbiter #(
     endcase
   end
 
-  reg win_event_reg;
+  // ctrlupd fit: the room of a window acknowledged for a claim made now
+  // against the cheapest work that is waiting
+  reg [NEED_W-1:0] rdc_need_reg;
+  reg [NEED_W-1:0] osc_need_reg;
+  reg rdc_len_ok_reg;
+  reg osc_need_ok_reg;
   reg ctrlupd_work_reg;
+  wire [`FMP_SEQ_LEN_W:0] rdc_all_ranks = (NUM_RANKS > 1) ? {cfg_rdc_len, 1'b0} : {1'b0, cfg_rdc_len};
+  wire [NEED_W-1:0] room_ext = {2'b00, ctrlupd_room};
+  wire code_fits = (|lane_dirty) & (room_ext >= CODE_NEED);
+  wire rdc_fits = rdc_due & rdc_len_ok_reg & (room_ext >= rdc_need_reg);
+  wire osc_fits = osc_due & osc_need_ok_reg & (room_ext >= osc_need_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rdc_need_reg <= {NEED_W{1'b1}};
+      osc_need_reg <= {NEED_W{1'b1}};
+      rdc_len_ok_reg <= 1'b0;
+      osc_need_ok_reg <= 1'b0;
+      ctrlupd_work_reg <= 1'b0;
+    end else begin
+      rdc_need_reg <= {{(NEED_W - `FMP_SEQ_LEN_W - 1) {1'b0}}, rdc_all_ranks} + MEAS_LAG;
+      osc_need_reg <= {2'b00, osc_meas_need} + MEAS_LAG;
+      rdc_len_ok_reg <= (cfg_rdc_len != {`FMP_SEQ_LEN_W{1'b0}});
+      osc_need_ok_reg <= (osc_meas_need != {`FMP_TIMER_W{1'b0}});
+      ctrlupd_work_reg <= code_fits | rdc_fits | osc_fits;
+    end
+  end
+
+  reg  win_event_reg;
+  wire ctrlupd_opened = owner_ctrlupd & (phase_reg == PHASE_WAIT) & win_open;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -555,6 +640,7 @@ module fmp_upd_arbiter #(
       phase_reg <= PHASE_LOOP;
       carry_codes_reg <= 1'b0;
       carry_meas_reg <= 1'b0;
+      carry_train_reg <= 1'b0;
       meas_kind_reg <= 1'b0;
       opened_reg <= 1'b0;
       closed_reg <= 1'b0;
@@ -564,13 +650,15 @@ module fmp_upd_arbiter #(
       budget_reg <= {`FMP_BUDGET_W{1'b0}};
       rdc_tried_reg <= 1'b0;
       osc_tried_reg <= 1'b0;
+      train_tried_reg <= 1'b0;
+      train_seen_reg <= 1'b0;
       win_event_reg <= 1'b0;
-      ctrlupd_work_reg <= 1'b0;
     end else begin
       owner_reg <= owner_next;
       phase_reg <= phase_next;
       carry_codes_reg <= carry_codes_next;
       carry_meas_reg <= carry_meas_next;
+      carry_train_reg <= carry_train_next;
       meas_kind_reg <= meas_kind_next;
       opened_reg <= opened_next;
       closed_reg <= closed_next;
@@ -580,8 +668,9 @@ module fmp_upd_arbiter #(
       budget_reg <= budget_next;
       rdc_tried_reg <= rdc_due & (rdc_tried_reg | (init_only & (phase_reg == PHASE_MEAS_RDC)));
       osc_tried_reg <= osc_due & (osc_tried_reg | (init_only & (phase_reg == PHASE_MEAS_OSC)));
-      win_event_reg <= upd_start_now | mstr_start_now | grant_now;
-      ctrlupd_work_reg <= (|lane_dirty) | any_due;
+      train_tried_reg <= train_req & (train_tried_reg | (train_phase & train_end));
+      train_seen_reg <= (phase_next == PHASE_TRAIN) & (train_seen_reg | train_go_now);
+      win_event_reg <= upd_start_now | mstr_start_now | ctrlupd_opened;
     end
   end
 
@@ -595,14 +684,16 @@ module fmp_upd_arbiter #(
   assign win_close = close_now;
   assign win_budget = (owner_reg == `FMP_OWNER_FREQ) ? {`FMP_BUDGET_W{1'b1}} :
       (owner_reg == `FMP_OWNER_NONE) ? {`FMP_BUDGET_W{1'b0}} : budget_reg;
-  assign meas_grant = win_open & ~closed_reg & meas_phase & ~((owner_reg == `FMP_OWNER_FREQ) & freq_claim);
+  assign meas_grant = win_open & ~closed_reg & ((meas_phase & ~freq_claim) | train_phase);
+  assign train_go = train_go_now;
   assign rdc_meas_go = (phase_reg == PHASE_MEAS_RDC);
   assign osc_meas_go = (phase_reg == PHASE_MEAS_OSC);
-  assign ctrlupd_grant = (owner_reg == `FMP_OWNER_CTRLUPD);
+  assign ctrlupd_grant = owner_ctrlupd;
+  assign ctrlupd_release = owner_ctrlupd & (phase_reg == PHASE_RELEASE);
   assign lp_grant = (owner_reg == `FMP_OWNER_LOWPOWER);
   assign freq_grant = (owner_reg == `FMP_OWNER_FREQ);
   assign ctrlupd_work = ctrlupd_work_reg;
-  assign safe_point = ((owner_reg == `FMP_OWNER_NONE) | (init_only & ~meas_phase & apply_idle))
+  assign safe_point = ((owner_reg == `FMP_OWNER_NONE) | (init_only & ~meas_phase & ~train_phase & apply_idle))
       & ~phy_busy & ~inj_busy & ~apply_busy;
   assign win_event = win_event_reg;
   // the withdrawal flags pass straight through, so the interrupt can follow

@@ -21,7 +21,10 @@ module fmp_latency_timers_sva #(
     input wire osc_meas_served,
     input wire rdc_due,
     input wire osc_due,
-    input wire [`FMP_AGE_W-1:0] meas_age
+    input wire [`FMP_AGE_W-1:0] meas_age,
+    input wire [`FMP_PACE_W-1:0] pace_reg,
+    input wire rdc_tick_reg,
+    input wire osc_tick_reg
 );
 
   wire [NUM_LANES-1:0] pending = lane_dirty | lane_inflight;
@@ -91,6 +94,16 @@ module fmp_latency_timers_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) !cfg_rdc_en |=> !rdc_due);
   a_osc_off :
   assert property (@(posedge clk) disable iff (!rst_n) !cfg_osc_en |=> !osc_due);
+
+  // the pacing counter and the due ticks run through low power
+  a_pace_runs :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> pace_reg == $past(
+      pace_reg
+  ) + 1'b1);
+  a_rdc_due_in_lp :
+  assert property (@(posedge clk) disable iff (!rst_n) rdc_tick_reg && cfg_rdc_en |=> rdc_due);
+  a_osc_due_in_lp :
+  assert property (@(posedge clk) disable iff (!rst_n) osc_tick_reg && cfg_osc_en |=> osc_due);
 
   // measurement age
   a_meas_age_hold :

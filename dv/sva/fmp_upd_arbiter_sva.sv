@@ -15,12 +15,16 @@ module fmp_upd_arbiter_sva #(
     input wire [NUM_LANES*`FMP_AGE_W-1:0] lane_age,
     input wire batch_start,
     input wire win_close,
+    input wire apply_busy,
     input wire [`FMP_BUDGET_W-1:0] win_budget,
     input wire meas_grant,
     input wire rdc_meas_go,
     input wire rdc_meas_end,
     input wire osc_meas_go,
     input wire osc_meas_end,
+    input wire train_req,
+    input wire train_go,
+    input wire train_end,
     input wire upd_start,
     input wire upd_meas_now,
     input wire mstr_start,
@@ -30,9 +34,11 @@ module fmp_upd_arbiter_sva #(
     input wire upd_ready,
     input wire mstr_ready,
     input wire phy_win_open,
+    input wire ctrlupd_req,
     input wire ctrlupd_claim,
     input wire ctrlupd_grant,
     input wire ctrlupd_win_open,
+    input wire ctrlupd_release,
     input wire lp_claim,
     input wire lp_grant,
     input wire lp_win_open,
@@ -99,6 +105,32 @@ module fmp_upd_arbiter_sva #(
   ));
   a_upd_blocks_ctrlupd :
   assert property (@(posedge clk) disable iff (!rst_n) upd_start |=> !ctrlupd_grant);
+  a_ctrlupd_before_lp :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(lp_grant) |-> $past(!ctrlupd_req));
+  a_ctrlupd_release_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) ctrlupd_release |-> ctrlupd_grant);
+
+  // training phase: a phymstr window or initialization, exclusive with the
+  // apply stream and the measurements, held until the sequencer ends it
+  wire train_window = (owner == `FMP_OWNER_PHYMSTR && phy_win_open) || init_only;
+  a_train_window :
+  assert property (@(posedge clk) disable iff (!rst_n) train_go |-> train_window);
+  a_train_exclusive :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      train_go |-> !apply_busy && !batch_start && !rdc_meas_go && !osc_meas_go);
+  a_train_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      train_go && !train_end |=> train_go || freq_claim || !train_window);
+  a_train_freq :
+  assert property (@(posedge clk) disable iff (!rst_n) freq_claim |-> !train_go);
+
+  // a frequency change starts no work in an open PHY or ctrlupd window
+  wire freq_abort = freq_claim && (owner_phy || ctrlupd_grant);
+  a_freq_no_batch :
+  assert property (@(posedge clk) disable iff (!rst_n) freq_abort |-> !batch_start);
+  a_freq_no_meas :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      freq_abort && $past(freq_abort) |-> !$rose(rdc_meas_go) && !$rose(osc_meas_go));
 
   // window work
   a_batch_owned :

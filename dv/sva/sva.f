@@ -3,6 +3,7 @@ dv/sva/fmp_code_file_sva.sv
 dv/sva/fmp_csr_sva.sv
 dv/sva/fmp_latency_timers_sva.sv
 dv/sva/fmp_phyupd_sva.sv
+dv/sva/fmp_ctrlupd_sva.sv
 dv/sva/fmp_rdc_tracker_sva.sv
 dv/sva/fmp_upd_arbiter_sva.sv
 dv/sva/fmp_fifo_sva.sv

@@ -4,10 +4,15 @@
 module tb_arbiter;
 
   localparam NUM_LANES = `FMP_DEFAULT_CHANNELS * `FMP_DEFAULT_RANKS * `FMP_BYTES_PER_CH;
+  localparam NUM_RANKS = `FMP_DEFAULT_RANKS;
   localparam AGE_W = `FMP_AGE_W;
   localparam int AGE_SAT = `FMP_AGE_SAT;
   localparam int LANE_BEATS = 3;
   localparam int LANE_COST = 3 + `FMP_APPLY_DRAIN;
+  // ctrlupd fit: one lane's cost, the release margin and the batch's
+  // start-up, or a measurement's need and its start-up
+  localparam int CODE_NEED = LANE_COST + `FMP_RELEASE_MARGIN + 7;
+  localparam int MEAS_LAG = 12;
   localparam int FLAG_LAG = 3;
   localparam int LIMIT_MARGIN = 4;
   localparam int HIST = 8;
@@ -47,6 +52,8 @@ module tb_arbiter;
   logic [`FMP_TIMER_W-1:0] cfg_retry_gap;
   logic cfg_phymstr_esc_en;
   logic cfg_refresh_align_en;
+  logic [`FMP_SEQ_LEN_W-1:0] cfg_rdc_len;
+  logic [`FMP_TIMER_W-1:0] osc_meas_need;
   logic cfg_rdc_en;
   logic cfg_osc_en;
   logic [`FMP_INTERVAL_EXP_W-1:0] rdc_interval_exp;
@@ -98,6 +105,11 @@ module tb_arbiter;
   logic ctrlupd_win_open;
   logic [`FMP_TIMER_W-1:0] ctrlupd_remaining;
   logic ctrlupd_work;
+  logic ctrlupd_release;
+  logic [`FMP_TIMER_W-1:0] ctrlupd_room;
+  logic train_req;
+  logic train_go;
+  logic train_end;
   logic lp_claim;
   logic lp_grant;
   logic lp_win_open;
@@ -200,6 +212,7 @@ module tb_arbiter;
   logic [NUM_LANES-1:0] model_at_max;
   logic model_latency_err;
   int model_worst;
+  int model_worst_low;
   int served_now;
   int served_hist[2];
   longint last_served_or_clear;
@@ -225,6 +238,24 @@ module tb_arbiter;
   logic prev_mstr_start;
   logic prev_owner_none;
   logic prev_work;
+  int prev_rdc_need;
+  int prev_osc_need;
+  logic ctrl_opened;
+  logic prev_ctrl_open_event;
+  logic train_active;
+  logic train_restore;
+  int train_left;
+  logic train_tried_model;
+  int train_hold;
+  int count_train_mstr;
+  int count_train_init;
+  int count_train_lost;
+  int count_train_freq;
+  int count_train_req_mstr;
+  int count_freq_abort;
+  int abort_wait;
+  logic win_trained;
+  logic freq_prev;
   int prev_remaining;
   int esc_wait;
   int count_blocked;
@@ -241,7 +272,8 @@ module tb_arbiter;
   logic after_reset;
 
   fmp_upd_arbiter #(
-      .NUM_LANES(NUM_LANES)
+      .NUM_LANES(NUM_LANES),
+      .NUM_RANKS(NUM_RANKS)
   ) u_upd_arbiter (
       .clk(clk),
       .rst_n(rst_n),
@@ -255,6 +287,7 @@ module tb_arbiter;
       .cfg_retry_gap(cfg_retry_gap),
       .cfg_phymstr_esc_en(cfg_phymstr_esc_en),
       .cfg_refresh_align_en(cfg_refresh_align_en),
+      .cfg_rdc_len(cfg_rdc_len),
       .lane_dirty(lane_dirty),
       .lane_inflight(lane_inflight),
       .lane_age(lane_age),
@@ -262,6 +295,7 @@ module tb_arbiter;
       .rdc_due(rdc_due),
       .osc_due(osc_due),
       .meas_age(meas_age),
+      .osc_meas_need(osc_meas_need),
       .refresh_seen(refresh_seen),
       .batch_start(batch_start),
       .win_close(win_close),
@@ -273,6 +307,9 @@ module tb_arbiter;
       .rdc_meas_end(rdc_meas_end),
       .osc_meas_go(osc_meas_go),
       .osc_meas_end(osc_meas_end),
+      .train_req(train_req),
+      .train_go(train_go),
+      .train_end(train_end),
       .upd_start(upd_start),
       .upd_type(upd_type),
       .mstr_start(mstr_start),
@@ -284,11 +321,14 @@ module tb_arbiter;
       .phy_win_open(phy_win_open),
       .phy_win_remaining(phy_win_remaining),
       .upd_timeout(upd_timeout),
+      .ctrlupd_req(ctrl_req),
       .ctrlupd_claim(ctrlupd_claim),
       .ctrlupd_grant(ctrlupd_grant),
       .ctrlupd_win_open(ctrlupd_win_open),
       .ctrlupd_remaining(ctrlupd_remaining),
+      .ctrlupd_room(ctrlupd_room),
       .ctrlupd_work(ctrlupd_work),
+      .ctrlupd_release(ctrlupd_release),
       .lp_claim(lp_claim),
       .lp_grant(lp_grant),
       .lp_win_open(lp_win_open),
@@ -427,7 +467,7 @@ module tb_arbiter;
         end
         ENG_WINDOW: begin
           if (!win_release && eng_timer <= 1) fail("window ran out before the release");
-          if (mode == MODE_RUDE && !win_release && (rdc_meas_go || osc_meas_go) && chance(20)) begin
+          if (mode == MODE_RUDE && !win_release && (rdc_meas_go || osc_meas_go || train_go) && chance(20)) begin
             // the acknowledge falls in the middle of a measurement
             eng_state <= ENG_WAIT;
             eng_drop <= $urandom_range(0, 3);
@@ -595,8 +635,11 @@ module tb_arbiter;
       osc_meas_served <= 1'b0;
       if (play_tail > 0) play_tail <= play_tail - 1;
 
-      if (playing && !dram_window && cut_seen) begin
-        // the window fell under the sequence, which is aborted
+      if (playing && !dram_window && !cut_seen)
+        fail("sequence playing outside a window that allows DRAM commands");
+      if (playing && (!dram_window || !meas_grant)) begin
+        // the window fell under the sequence, or a frequency change took the
+        // grant, and the sequence is aborted
         playing   <= 1'b0;
         play_tail <= $urandom_range(0, 3);
         if (play_for_osc) begin
@@ -607,7 +650,6 @@ module tb_arbiter;
           rdc_active   <= 1'b0;
         end
       end else if (playing) begin
-        if (!dram_window) fail("sequence playing outside a window that allows DRAM commands");
         if (play_left > 1) begin
           play_left <= play_left - 1;
         end else begin
@@ -683,11 +725,14 @@ module tb_arbiter;
       end else begin
         ctrl_age <= ctrl_age + 1;
         if (ctrl_age + 1 >= ctrl_len) ctrl_req <= 1'b0;
+        // the engine drops its acknowledge at the release and the controller
+        // its request with it
+        if (ctrl_ack && ctrl_req && ctrlupd_release) ctrl_req <= 1'b0;
         if (ctrlupd_claim && !ctrl_ack) begin
-          if (ctrlupd_grant && ctrl_req) begin
+          if (ctrlupd_grant && ctrl_req && !ctrlupd_release) begin
             ctrl_ack <= 1'b1;
             count_ctrl_grants <= count_ctrl_grants + 1;
-          end else if (ctrl_claim_wait >= 4 || !ctrl_req) begin
+          end else if (ctrl_claim_wait >= 4 || !ctrl_req || ctrlupd_release) begin
             ctrlupd_claim <= 1'b0;
             count_ctrl_refused <= count_ctrl_refused + 1;
           end
@@ -697,6 +742,65 @@ module tb_arbiter;
           ctrl_ack <= 1'b0;
           ctrlupd_claim <= 1'b0;
         end
+      end
+    end
+  end
+
+  // room of a ctrlupd window if acknowledged now, and the oscillator's need
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctrlupd_room  <= '0;
+      osc_meas_need <= 16'd30;
+    end else begin
+      if (chance(200)) ctrlupd_room <= `FMP_TIMER_W'($urandom_range(0, 90));
+      else if (ctrlupd_room != 0) ctrlupd_room <= ctrlupd_room - 1'b1;
+      if (chance(2)) osc_meas_need <= `FMP_TIMER_W'($urandom_range(0, 60));
+    end
+  end
+
+  // training sequencer: a program waits for its window, runs while train_go
+  // is high, and restores for a few cycles when train_go falls early
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      train_req <= 1'b0;
+      train_end <= 1'b0;
+      train_active <= 1'b0;
+      train_restore <= 1'b0;
+      train_left <= 0;
+      train_tried_model <= 1'b0;
+      train_hold <= 0;
+    end else begin
+      train_end <= 1'b0;
+      train_tried_model <= train_req && (train_tried_model || train_end);
+      if (train_hold > 0) begin
+        train_hold <= train_hold - 1;
+        if (train_hold == 1) train_req <= 1'b0;
+      end
+      if (train_active) begin
+        if (!train_go && !train_restore) begin
+          train_restore <= 1'b1;
+          train_left <= $urandom_range(0, 6);
+          if (freq_claim) count_train_freq <= count_train_freq + 1;
+          else count_train_lost <= count_train_lost + 1;
+        end else if (train_left > 0) begin
+          train_left <= train_left - 1;
+        end else begin
+          train_end <= 1'b1;
+          train_active <= 1'b0;
+          train_restore <= 1'b0;
+          // the request falls with the end or a few cycles after it
+          if (chance(500)) train_req <= 1'b0;
+          else train_hold <= $urandom_range(1, 3);
+        end
+      end else if (train_go && !train_end) begin
+        if (!train_req) fail("train_go with no program waiting");
+        train_active <= 1'b1;
+        train_left <= $urandom_range(4, 40);
+        if (owner == `FMP_OWNER_PHYMSTR) count_train_mstr <= count_train_mstr + 1;
+        else count_train_init <= count_train_init + 1;
+      end else if (!train_req && train_hold == 0 && mode != MODE_STALL
+                   && chance(init_window ? 100 : 1) && chance(100)) begin
+        train_req <= 1'b1;
       end
     end
   end
@@ -810,6 +914,8 @@ module tb_arbiter;
             )) || (mode == MODE_CLAIMS && (upd_busy || mstr_busy) && !phy_win_open &&
                    !win_release && chance(
                 10
+            )) || (mode == MODE_CLAIMS && (phy_win_open || ctrlupd_win_open || train_go) && chance(
+                4
             ))) begin
           freq_claim <= 1'b1;
           freq_len   <= $urandom_range(40, 200);
@@ -844,6 +950,7 @@ module tb_arbiter;
       cfg_refresh_align_en <= !cfg_refresh_align_en;
       if (mode == MODE_RUDE) cfg_phymstr_esc_en <= !cfg_phymstr_esc_en;
       if (mode == MODE_LEGAL) begin
+        cfg_rdc_len <= chance(100) ? 16'd0 : 16'($urandom_range(4, 40));
         cfg_rdc_en <= 1'($urandom_range(0, 1));
         cfg_osc_en <= 1'($urandom_range(0, 1));
       end
@@ -893,14 +1000,14 @@ module tb_arbiter;
     decision = DEC_NONE;
     if (owner == `FMP_OWNER_NONE) begin
       if (init_window || freq_claim) decision = DEC_FREQ;
-      else if (esc && mstr_ready && !busy) decision = DEC_MSTR;
+      else if ((esc || (train_req && !train_tried_model)) && mstr_ready && !busy) decision = DEC_MSTR;
       else if ((hard_hit || (refresh_prev && align_en_prev && soft_hit)) && upd_ready && !busy)
         decision = DEC_CODE;
       else if (due_prev && meas_age_prev >= cfg_meas_age_hard && (rdc_due || osc_due) && meas_ok
                && upd_ready && !busy)
         decision = DEC_MEAS;
       else if (ctrlupd_claim && !upd_busy && !mstr_busy) decision = DEC_CTRL;
-      else if (lp_claim && !upd_busy && !mstr_busy) decision = DEC_LP;
+      else if (lp_claim && !upd_busy && !mstr_busy && !ctrl_req) decision = DEC_LP;
       if (!init_window && !freq_claim && ctrl_request && upd_ready && !upd_busy && !mstr_busy
           && (hard_hit || (esc && mstr_ready)))
         count_blocked++;
@@ -969,6 +1076,7 @@ module tb_arbiter;
       model_at_max = '0;
       model_latency_err = 1'b0;
       model_worst = 0;
+      model_worst_low = 0;
       served_hist[0] = 0;
       served_hist[1] = 0;
       last_served_or_clear = cycle;
@@ -1009,8 +1117,10 @@ module tb_arbiter;
       if (osc_due != model_osc_due) fail("osc_due differs from the model");
       if (meas_age != model_meas_age)
         fail($sformatf("meas_age %0d, model %0d", meas_age, model_meas_age));
-      if (cycle - last_served_or_clear > 5 && worst_latency != model_worst)
-        fail($sformatf("worst_latency %0d, model %0d", worst_latency, model_worst));
+      if (cycle - last_served_or_clear > 5 && worst_latency != model_worst
+          && worst_latency != model_worst_low)
+        fail($sformatf("worst_latency %0d, model %0d or %0d", worst_latency, model_worst_low,
+                       model_worst));
 
       // oldest pending age, kept for the policy model
       oldest = 0;
@@ -1048,15 +1158,17 @@ module tb_arbiter;
         if (!pending[i]) start_cycle[i] = cycle + 1;
         else if (lane_served[i]) start_cycle[i] = lane_dirty[i] ? redirty_from : cycle + 1;
       end
-      // a clear drops what has reached the register, not the two younger
-      // served latencies still in the compare tree
+      // a clear drops what has reached the register; the two younger served
+      // latencies still in the compare tree may be kept or dropped
       if (worst_latency_clear) begin
         model_worst = served_now;
+        model_worst_low = served_now;
         if (served_hist[0] > model_worst) model_worst = served_hist[0];
         if (served_hist[1] > model_worst) model_worst = served_hist[1];
         last_served_or_clear = cycle;
-      end else if (served_now > model_worst) begin
-        model_worst = served_now;
+      end else begin
+        if (served_now > model_worst) model_worst = served_now;
+        if (served_now > model_worst_low) model_worst_low = served_now;
       end
       served_hist[1] = served_hist[0];
       served_hist[0] = served_now;
@@ -1136,7 +1248,8 @@ module tb_arbiter;
         end
         `FMP_OWNER_FREQ: begin
           // measurements during initialization, none in a frequency change
-          if (meas_grant && !init_only) fail("measurement grant outside initialization");
+          if (meas_grant && !init_only && !train_active && !train_go)
+            fail("measurement grant outside initialization");
           if ((rdc_meas_go || osc_meas_go) && (freq_claim || freq_active))
             fail("measurement in a frequency change");
           if (batch_start && (rdc_meas_go || osc_meas_go)) fail("code batch during a measurement");
@@ -1147,7 +1260,7 @@ module tb_arbiter;
 
       // release once the work of a phyupd window is done
       if (owner_phy && phy_win_open && !win_release && !apply_busy && !inj_busy
-          && !rdc_meas_go && !osc_meas_go && win_batches > 0)
+          && !rdc_meas_go && !osc_meas_go && !train_go && !train_active && win_batches > 0)
         release_wait <= release_wait + 1;
       else release_wait <= 0;
       if (release_wait > 12) fail("window work done but not released");
@@ -1159,7 +1272,8 @@ module tb_arbiter;
       else withdraw_wait <= 0;
       if (withdraw_wait > 2) fail("unacknowledged request not withdrawn for a frequency change");
 
-      if (mstr_start) count_escalations <= count_escalations + 1;
+      if (mstr_start && !(train_req && !train_tried_model))
+        count_escalations <= count_escalations + 1;
       if (latency_err) count_latency_err <= count_latency_err + 1;
       for (int i = 0; i < NUM_LANES; i++) begin
         if (lane_age[i*AGE_W+:AGE_W] == AGE_SAT) seen_age_sat <= 1'b1;
@@ -1176,6 +1290,52 @@ module tb_arbiter;
     end
   end
 
+  // training phase: only in a phymstr window or initialization, after the
+  // batch and before measurements, with no stream and no measurement
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      win_trained <= 1'b0;
+      abort_wait <= 0;
+    end else begin
+      if (owner != owner_prev) win_trained <= 1'b0;
+      else if (train_go) win_trained <= 1'b1;
+      if (train_go) begin
+        if (!((owner == `FMP_OWNER_PHYMSTR && phy_win_open) || init_only))
+          fail("train_go outside a phymstr window or initialization");
+        if (apply_busy) fail("train_go while the apply stream runs");
+        if (rdc_meas_go || osc_meas_go) fail("train_go during a measurement");
+        if (freq_claim) fail("train_go under a frequency change");
+      end
+      if ((train_active || train_go) && batch_start) fail("code batch during training");
+      if (train_active && ((rdc_meas_go && !prev_rdc_go) || (osc_meas_go && !prev_osc_go)))
+        fail("measurement started during training");
+      if (owner == `FMP_OWNER_PHYMSTR && win_trained && batch_start) fail("code batch after training");
+      if (owner == `FMP_OWNER_PHYMSTR && train_go && !win_trained && win_meas != 0)
+        fail("training after measurements");
+      if (train_active && !train_restore && !train_go && !freq_claim
+          && ((owner == `FMP_OWNER_PHYMSTR && phy_win_open) || init_only))
+        fail("train_go fell with the window open and no frequency change");
+
+      // a frequency change closes an open PHY or ctrlupd window once its work
+      // in progress has stopped
+      if (freq_claim && ((owner_phy && phy_win_open && !win_release)
+          || (owner == `FMP_OWNER_CTRLUPD && ctrlupd_win_open && !ctrlupd_release))
+          && !apply_busy && !train_active && !train_go && !playing && !rdc_meas_go && !osc_meas_go)
+        abort_wait <= abort_wait + 1;
+      else abort_wait <= 0;
+      if (abort_wait > 8)
+        fail($sformatf("window kept open under a frequency change, owner %0d phase %0d",
+                       owner, u_upd_arbiter.phase_reg));
+      if (freq_claim && !freq_prev && ((owner_phy && phy_win_open) || ctrlupd_win_open))
+        count_freq_abort <= count_freq_abort + 1;
+      if (freq_claim && freq_prev && (batch_start || (rdc_meas_go && !prev_rdc_go) || (osc_meas_go && !prev_osc_go))
+          && owner != `FMP_OWNER_FREQ && owner != `FMP_OWNER_LOWPOWER)
+        fail($sformatf("window work started under a frequency change, owner %0d phase %0d batch %0d",
+                       owner, u_upd_arbiter.phase_reg, batch_start));
+    end
+    freq_prev <= freq_claim;
+  end
+
   // event and error outputs
 
   always @(posedge clk) begin
@@ -1185,8 +1345,7 @@ module tb_arbiter;
         fail("err_phyupd_timeout differs from the engine's timeout");
       if (err_meas_timeout != (upd_timeout && eng_meas))
         fail("err_meas_timeout differs from the engine's timeout");
-      if (win_event != (prev_upd_start || prev_mstr_start
-          || (prev_owner_none && owner == `FMP_OWNER_CTRLUPD)))
+      if (win_event != (prev_upd_start || prev_mstr_start || prev_ctrl_open_event))
         fail("win_event");
       if (owner !=
           `FMP_OWNER_FREQ
@@ -1196,7 +1355,7 @@ module tb_arbiter;
       if (owner == `FMP_OWNER_FREQ && safe_point
           && !(init_only && !inj_busy && !apply_busy && !rdc_meas_go && !osc_meas_go))
         fail("safe_point in FREQ outside a quiet initialization");
-      if (ctrlupd_work != prev_work) fail("ctrlupd_work");
+      if (ctrlupd_work != prev_work) fail("ctrlupd_work differs from the fit model");
       if (owner == `FMP_OWNER_FREQ && win_budget != {`FMP_BUDGET_W{1'b1}}) fail("budget in FREQ");
       if (owner_phy && int'(win_budget) > prev_remaining - `FMP_RELEASE_MARGIN - 1 && win_budget != 0)
         fail("phy window budget above the remaining time less the margin");
@@ -1206,7 +1365,13 @@ module tb_arbiter;
     prev_upd_start <= upd_start;
     prev_mstr_start <= mstr_start;
     prev_owner_none <= (owner == `FMP_OWNER_NONE);
-    prev_work <= (|lane_dirty) || rdc_due || osc_due;
+    prev_work <= ((|lane_dirty) && int'(ctrlupd_room) >= CODE_NEED)
+        || (rdc_due && prev_rdc_need >= 0 && int'(ctrlupd_room) >= prev_rdc_need)
+        || (osc_due && prev_osc_need != 0 && int'(ctrlupd_room) >= prev_osc_need + MEAS_LAG);
+    prev_rdc_need <= (cfg_rdc_len == 0) ? -1 : NUM_RANKS * int'(cfg_rdc_len) + MEAS_LAG;
+    prev_osc_need <= int'(osc_meas_need);
+    prev_ctrl_open_event <= owner == `FMP_OWNER_CTRLUPD && ctrlupd_win_open && !ctrl_opened;
+    ctrl_opened <= owner == `FMP_OWNER_CTRLUPD && (ctrl_opened || ctrlupd_win_open);
     prev_remaining <= int'(phy_win_remaining);
   end
 
@@ -1230,11 +1395,12 @@ module tb_arbiter;
   // escalation at AGE_MAX
   always @(posedge clk) begin
     if (!rst_n) esc_wait <= 0;
-    else if (cfg_phymstr_esc_en && (|lane_at_max) && owner == `FMP_OWNER_NONE && mstr_ready
+    else if (((cfg_phymstr_esc_en && (|lane_at_max)) || (train_req && !train_tried_model))
+             && owner == `FMP_OWNER_NONE && mstr_ready
              && !init_window && !freq_claim && !ctrl_request)
       esc_wait <= esc_wait + 1;
     else esc_wait <= 0;
-    if (esc_wait > 3) fail("lane at AGE_MAX not escalated");
+    if (esc_wait > 3) fail("lane at AGE_MAX or a training program without a phymstr request");
   end
 
   initial begin
@@ -1257,6 +1423,7 @@ module tb_arbiter;
     cfg_refresh_align_en = 1'b1;
     cfg_rdc_en = 1'b1;
     cfg_osc_en = 1'b1;
+    cfg_rdc_len = 16'd20;
     rdc_interval_exp = (mode == MODE_CLAIMS) ? 6 : 9;
     osc_interval_exp = 10;
     mstr_resp = 32;
@@ -1295,6 +1462,11 @@ module tb_arbiter;
     count_init_cut = 0;
     count_ack_cut = 0;
     count_latency_err = 0;
+    count_train_mstr = 0;
+    count_train_init = 0;
+    count_train_lost = 0;
+    count_train_freq = 0;
+    count_freq_abort = 0;
     count_latency_err_esc = 0;
     max_served_latency = 0;
     for (int d = 0; d < 7; d++) count_dec[d] = 0;
@@ -1321,6 +1493,9 @@ module tb_arbiter;
              count_blocked, count_init_meas, count_init_safe);
     $display("windows cut under a measurement: initialization %0d, acknowledge %0d",
              count_init_cut, count_ack_cut);
+    $display("training in phymstr %0d, in initialization %0d, window lost %0d, frequency change %0d",
+             count_train_mstr, count_train_init, count_train_lost, count_train_freq);
+    $display("windows closed by a frequency change %0d", count_freq_abort);
 
     if (mode != MODE_STALL && count_lanes_served == 0) fail("no lane served");
     if (count_init_safe == 0) fail("no safe point during initialization");
@@ -1352,8 +1527,13 @@ module tb_arbiter;
       if (count_timeouts_code == 0 || count_timeouts_meas == 0)
         fail("timeouts of both kinds not seen");
     end
+    if (mode != MODE_STALL && count_train_mstr == 0) fail("no training in a phymstr window");
+    if (mode == MODE_LEGAL && count_train_init == 0) fail("no training in initialization");
+    if (mode == MODE_RUDE && count_train_lost == 0) fail("no training window lost");
     if (mode == MODE_CLAIMS) begin
       if (count_freq_grants == 0) fail("no frequency change");
+      if (count_freq_abort == 0) fail("no open window met a frequency change");
+      if (count_train_freq == 0) fail("no training ended by a frequency change");
       if (count_withdraw == 0) fail("no withdrawal for a frequency change");
       if (count_snipe_hits == 0) fail("ctrlupd never met a phyupd raise in one cycle");
       if (count_returned == 0) fail("no lane returned by win_close");

@@ -1,0 +1,109 @@
+`include "fmp_defs.vh"
+
+module fmp_ctrlupd_sva (
+    input wire clk,
+    input wire rst_n,
+    input wire [`FMP_TIMER_W-1:0] cfg_tctrlupd_min,
+    input wire [`FMP_TIMER_W-1:0] cfg_tctrlupd_max,
+    input wire [`FMP_OWNER_W-1:0] owner,
+    input wire phy_req,
+    input wire ctrlupd_grant,
+    input wire ctrlupd_work,
+    input wire ctrlupd_release,
+    input wire ctrlupd_claim,
+    input wire ctrlupd_win_open,
+    input wire [`FMP_TIMER_W-1:0] ctrlupd_remaining,
+    input wire err_ctrlupd,
+    input wire dfi_ctrlupd_req,
+    input wire dfi_ctrlupd_ack
+);
+
+  // cycle number of the request, 1 in its first high cycle
+  reg [`FMP_TIMER_W:0] req_count;
+  reg req_prev;
+  reg collided;
+  reg fresh;
+  reg [1:0] work_hist;
+  reg [1:0] none_hist;
+
+  // the checker's own state starts known, so a random power-up state of the
+  // simulator cannot fire a check before the first reset
+  initial begin
+    req_count = 0;
+    req_prev = 1'b0;
+    collided = 1'b0;
+    fresh = 1'b0;
+    work_hist = 2'b00;
+    none_hist = 2'b00;
+  end
+
+  wire [`FMP_TIMER_W:0] req_cycle = !dfi_ctrlupd_req ? 0 : req_prev ? req_count + 1'b1 : 1;
+  wire phy_owner = (owner == `FMP_OWNER_PHYUPD) || (owner == `FMP_OWNER_PHYMSTR);
+
+  always @(posedge clk) begin
+    req_prev <= dfi_ctrlupd_req;
+    if (req_cycle != {(`FMP_TIMER_W + 1) {1'b1}}) req_count <= req_cycle;
+    collided <= dfi_ctrlupd_req && (collided || ((phy_req || phy_owner) && !dfi_ctrlupd_ack));
+    // a request that was already high at the end of reset is not a new one
+    fresh <= rst_n && dfi_ctrlupd_req && (fresh || !req_prev);
+    work_hist <= {work_hist[0], ctrlupd_work};
+    none_hist <= {none_hist[0], owner == `FMP_OWNER_NONE && !phy_req};
+  end
+
+  // acknowledge only within T_CTRLUPD.MIN, only for a fresh request with work
+  a_ack_in_min :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(dfi_ctrlupd_ack) |-> req_cycle != 0 && req_cycle <= cfg_tctrlupd_min);
+  a_ack_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(dfi_ctrlupd_ack) |-> fresh);
+  a_ack_work :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(dfi_ctrlupd_ack) |-> work_hist[1] && none_hist[1]);
+  a_ack_no_collision :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(dfi_ctrlupd_ack) |-> !collided);
+
+  // acknowledge falls by T_CTRLUPD.MAX, at the release and with the request
+  a_ack_by_max :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dfi_ctrlupd_ack |-> req_cycle != 0 && req_cycle < cfg_tctrlupd_max);
+  a_ack_with_req :
+  assert property (@(posedge clk) disable iff (!rst_n) dfi_ctrlupd_ack |-> $past(
+      dfi_ctrlupd_req
+  ));
+  a_ack_release :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dfi_ctrlupd_ack && ctrlupd_release |=> !dfi_ctrlupd_ack);
+  a_ack_owned :
+  assert property (@(posedge clk) disable iff (!rst_n) dfi_ctrlupd_ack |-> ctrlupd_grant);
+
+  // window and claim
+  a_window :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrlupd_win_open |-> dfi_ctrlupd_ack && dfi_ctrlupd_req);
+  a_remaining_closed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !ctrlupd_win_open |-> ctrlupd_remaining == 0);
+  a_claim_from_none :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(ctrlupd_claim) |-> owner == `FMP_OWNER_NONE && dfi_ctrlupd_req);
+  a_claim_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrlupd_grant && dfi_ctrlupd_ack |-> ctrlupd_claim);
+
+  // protocol errors: request dropped under the acknowledge or before MIN
+  a_err_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      err_ctrlupd |-> $past(
+      !dfi_ctrlupd_req && req_prev
+  ) && ($past(
+      dfi_ctrlupd_ack
+  ) || $past(
+      req_count
+  ) < cfg_tctrlupd_min));
+  a_err_drop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dfi_ctrlupd_ack && !dfi_ctrlupd_req |=> err_ctrlupd);
+
+endmodule
+
+bind fmp_ctrlupd fmp_ctrlupd_sva u_ctrlupd_sva (.*);

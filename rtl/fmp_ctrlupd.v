@@ -1,0 +1,185 @@
+`include "fmp_defs.vh"
+
+module fmp_ctrlupd (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [`FMP_TIMER_W-1:0] cfg_tctrlupd_min,
+    input wire [`FMP_TIMER_W-1:0] cfg_tctrlupd_max,
+
+    input wire [`FMP_OWNER_W-1:0] owner,
+    input wire phy_req,
+    input wire ctrlupd_grant,
+    input wire ctrlupd_work,
+    input wire ctrlupd_release,
+    output wire ctrlupd_claim,
+    output wire ctrlupd_win_open,
+    output wire [`FMP_TIMER_W-1:0] ctrlupd_remaining,
+    output wire [`FMP_TIMER_W-1:0] ctrlupd_room,
+    output wire err_ctrlupd,
+
+    input  wire dfi_ctrlupd_req,
+    output wire dfi_ctrlupd_ack
+);
+
+  localparam STATE_W = 3;
+  localparam [STATE_W-1:0] STATE_IDLE = 3'd0;
+  localparam [STATE_W-1:0] STATE_EVAL = 3'd1;
+  localparam [STATE_W-1:0] STATE_CLAIM = 3'd2;
+  localparam [STATE_W-1:0] STATE_WINDOW = 3'd3;
+  localparam [STATE_W-1:0] STATE_DROP = 3'd4;
+
+  localparam [`FMP_TIMER_W-1:0] TIMER_ZERO = {`FMP_TIMER_W{1'b0}};
+  localparam [`FMP_TIMER_W-1:0] TIMER_ONE = {{(`FMP_TIMER_W - 1) {1'b0}}, 1'b1};
+  localparam [`FMP_TIMER_W-1:0] TIMER_ALL = {`FMP_TIMER_W{1'b1}};
+  localparam [`FMP_TIMER_W:0] ACK_LAG = `FMP_CTRLUPD_ACK_LAG;
+
+  // the arbiter registers its fit flag once more before a claim can use it
+  localparam [`FMP_TIMER_W:0] ROOM_LAG = `FMP_CTRLUPD_ACK_LAG;
+
+  reg [STATE_W-1:0] state_reg;
+  reg [STATE_W-1:0] state_next;
+  reg [`FMP_TIMER_W-1:0] cycle_reg;
+  reg [`FMP_TIMER_W-1:0] cycle_next;
+  reg blocked_reg;
+  reg blocked_next;
+  reg ack_reg;
+  reg ack_next;
+  reg err_reg;
+  reg err_next;
+  reg req_prev_reg;
+
+  // timing flags of the next cycle, registered
+  reg claim_time_reg;
+  reg ack_time_reg;
+  reg before_min_reg;
+  reg [`FMP_TIMER_W-1:0] remaining_reg;
+  reg [`FMP_TIMER_W-1:0] room_reg;
+
+  wire owner_none = (owner == `FMP_OWNER_NONE);
+  wire owner_phy = (owner == `FMP_OWNER_PHYUPD) || (owner == `FMP_OWNER_PHYMSTR);
+  wire collision = phy_req | owner_phy;
+  wire req_rise = dfi_ctrlupd_req & ~req_prev_reg;
+  wire fresh = (state_reg == STATE_IDLE) & req_rise;
+  wire evaluating = fresh | ((state_reg == STATE_EVAL) & dfi_ctrlupd_req);
+  wire claim_now = evaluating & ~blocked_reg & ~collision & claim_time_reg & owner_none & ctrlupd_work;
+  wire timer_last = (remaining_reg[`FMP_TIMER_W-1:1] == {(`FMP_TIMER_W - 1) {1'b0}});
+
+  // handshake
+  always @(*) begin
+    state_next = state_reg;
+    cycle_next = (cycle_reg == TIMER_ALL) ? cycle_reg : cycle_reg + TIMER_ONE;
+    blocked_next = blocked_reg | collision;
+    ack_next = ack_reg;
+    err_next = 1'b0;
+
+    case (state_reg)
+      STATE_IDLE: begin
+        cycle_next   = TIMER_ONE;
+        blocked_next = 1'b0;
+        if (fresh) begin
+          cycle_next   = TIMER_ONE + TIMER_ONE;
+          blocked_next = collision;
+          state_next   = claim_now ? STATE_CLAIM : STATE_EVAL;
+        end
+      end
+
+      STATE_EVAL: begin
+        if (!dfi_ctrlupd_req) begin
+          state_next = STATE_IDLE;
+          err_next   = before_min_reg;
+        end else if (claim_now) begin
+          state_next = STATE_CLAIM;
+        end
+      end
+
+      // the owner is CTRLUPD or another owner one cycle after the claim
+      STATE_CLAIM: begin
+        if (!dfi_ctrlupd_req) begin
+          state_next = STATE_IDLE;
+          err_next   = before_min_reg;
+        end else if (ctrlupd_grant && ack_time_reg && !ctrlupd_release) begin
+          state_next = STATE_WINDOW;
+          ack_next   = 1'b1;
+        end else if (!owner_none || !claim_time_reg) begin
+          state_next   = STATE_EVAL;
+          blocked_next = 1'b1;
+        end
+      end
+
+      // a request dropped under the acknowledge is a protocol error; the
+      // handshake goes idle and the arbiter lets the lane in progress finish
+      STATE_WINDOW: begin
+        if (!dfi_ctrlupd_req) begin
+          state_next = STATE_IDLE;
+          ack_next   = 1'b0;
+          err_next   = 1'b1;
+        end else if (ctrlupd_release || timer_last) begin
+          state_next = STATE_DROP;
+          ack_next   = 1'b0;
+        end
+      end
+
+      STATE_DROP: begin
+        if (!dfi_ctrlupd_req) begin
+          state_next = STATE_IDLE;
+        end
+      end
+
+      // verilator coverage_off
+      default: begin
+        state_next = STATE_IDLE;
+        ack_next   = 1'b0;
+      end
+      // verilator coverage_on
+    endcase
+  end
+
+  // limits of the next cycle against T_CTRLUPD
+  wire [`FMP_TIMER_W:0] cycle_ext = {1'b0, cycle_next};
+  wire [`FMP_TIMER_W:0] min_ext = {1'b0, cfg_tctrlupd_min};
+  wire [`FMP_TIMER_W:0] max_ext = {1'b0, cfg_tctrlupd_max};
+  wire [`FMP_TIMER_W:0] remaining_diff = max_ext - cycle_ext;
+  wire [`FMP_TIMER_W:0] room_diff = max_ext - cycle_ext - ROOM_LAG;
+
+  // a request seen high through reset is not a new one
+  always @(posedge clk) begin
+    req_prev_reg <= dfi_ctrlupd_req;
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= STATE_IDLE;
+      cycle_reg <= TIMER_ONE;
+      blocked_reg <= 1'b0;
+      ack_reg <= 1'b0;
+      err_reg <= 1'b0;
+      claim_time_reg <= 1'b0;
+      ack_time_reg <= 1'b0;
+      before_min_reg <= 1'b0;
+      remaining_reg <= TIMER_ZERO;
+      room_reg <= TIMER_ZERO;
+    end else begin
+      state_reg <= state_next;
+      cycle_reg <= cycle_next;
+      blocked_reg <= blocked_next;
+      ack_reg <= ack_next;
+      err_reg <= err_next;
+      claim_time_reg <= (cycle_ext + ACK_LAG <= min_ext);
+      ack_time_reg <= (cycle_ext + TIMER_ONE <= min_ext);
+      before_min_reg <= (cycle_ext <= min_ext);
+      remaining_reg <= remaining_diff[`FMP_TIMER_W] ? TIMER_ZERO : remaining_diff[`FMP_TIMER_W-1:0];
+      room_reg <= room_diff[`FMP_TIMER_W] ? TIMER_ZERO : room_diff[`FMP_TIMER_W-1:0];
+    end
+  end
+
+  // outputs
+  assign dfi_ctrlupd_ack = ack_reg;
+  assign ctrlupd_claim = claim_now | (state_reg == STATE_CLAIM) | (state_reg == STATE_WINDOW)
+      | (state_reg == STATE_DROP);
+  assign ctrlupd_win_open = (state_reg == STATE_WINDOW) & dfi_ctrlupd_req;
+  assign ctrlupd_remaining = ctrlupd_win_open ? remaining_reg : TIMER_ZERO;
+  assign ctrlupd_room = room_reg;
+  assign err_ctrlupd = err_reg;
+
+endmodule
