@@ -1,7 +1,8 @@
 `include "fmp_defs.vh"
 
 module fmp_upd_arbiter_props #(
-    parameter NUM_LANES = 2
+    parameter NUM_LANES = 2,
+    parameter NUM_RANKS = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,6 +16,7 @@ module fmp_upd_arbiter_props #(
     input logic [`FMP_TIMER_W-1:0] cfg_retry_gap,
     input logic cfg_phymstr_esc_en,
     input logic cfg_refresh_align_en,
+    input logic [`FMP_SEQ_LEN_W-1:0] cfg_rdc_len,
     input logic [NUM_LANES-1:0] lane_dirty,
     input logic [NUM_LANES-1:0] lane_inflight,
     input logic [NUM_LANES*`FMP_AGE_W-1:0] lane_age,
@@ -22,11 +24,14 @@ module fmp_upd_arbiter_props #(
     input logic rdc_due,
     input logic osc_due,
     input logic [`FMP_AGE_W-1:0] meas_age,
+    input logic [`FMP_TIMER_W-1:0] osc_meas_need,
     input logic refresh_seen,
     input logic apply_busy,
     input logic inj_busy,
     input logic rdc_meas_end,
     input logic osc_meas_end,
+    input logic train_req,
+    input logic train_end,
     input logic upd_busy,
     input logic mstr_busy,
     input logic upd_ready,
@@ -34,9 +39,11 @@ module fmp_upd_arbiter_props #(
     input logic phy_win_open,
     input logic [`FMP_TIMER_W-1:0] phy_win_remaining,
     input logic upd_timeout,
+    input logic ctrlupd_req,
     input logic ctrlupd_claim,
     input logic ctrlupd_win_open,
     input logic [`FMP_TIMER_W-1:0] ctrlupd_remaining,
+    input logic [`FMP_TIMER_W-1:0] ctrlupd_room,
     input logic lp_claim,
     input logic lp_win_open,
     input logic [`FMP_TIMER_W-1:0] lp_remaining,
@@ -57,6 +64,8 @@ module fmp_upd_arbiter_props #(
   logic win_release;
   logic ctrlupd_grant;
   logic ctrlupd_work;
+  logic ctrlupd_release;
+  logic train_go;
   logic lp_grant;
   logic freq_grant;
   logic [`FMP_OWNER_W-1:0] owner;
@@ -66,7 +75,8 @@ module fmp_upd_arbiter_props #(
   logic err_meas_timeout;
 
   fmp_upd_arbiter #(
-      .NUM_LANES(NUM_LANES)
+      .NUM_LANES(NUM_LANES),
+      .NUM_RANKS(NUM_RANKS)
   ) u_upd_arbiter (
       .clk(clk),
       .rst_n(rst_n),
@@ -80,6 +90,7 @@ module fmp_upd_arbiter_props #(
       .cfg_retry_gap(cfg_retry_gap),
       .cfg_phymstr_esc_en(cfg_phymstr_esc_en),
       .cfg_refresh_align_en(cfg_refresh_align_en),
+      .cfg_rdc_len(cfg_rdc_len),
       .lane_dirty(lane_dirty),
       .lane_inflight(lane_inflight),
       .lane_age(lane_age),
@@ -87,6 +98,7 @@ module fmp_upd_arbiter_props #(
       .rdc_due(rdc_due),
       .osc_due(osc_due),
       .meas_age(meas_age),
+      .osc_meas_need(osc_meas_need),
       .refresh_seen(refresh_seen),
       .batch_start(batch_start),
       .win_close(win_close),
@@ -98,6 +110,9 @@ module fmp_upd_arbiter_props #(
       .rdc_meas_end(rdc_meas_end),
       .osc_meas_go(osc_meas_go),
       .osc_meas_end(osc_meas_end),
+      .train_req(train_req),
+      .train_go(train_go),
+      .train_end(train_end),
       .upd_start(upd_start),
       .upd_type(upd_type),
       .mstr_start(mstr_start),
@@ -109,11 +124,14 @@ module fmp_upd_arbiter_props #(
       .phy_win_open(phy_win_open),
       .phy_win_remaining(phy_win_remaining),
       .upd_timeout(upd_timeout),
+      .ctrlupd_req(ctrlupd_req),
       .ctrlupd_claim(ctrlupd_claim),
       .ctrlupd_grant(ctrlupd_grant),
       .ctrlupd_win_open(ctrlupd_win_open),
       .ctrlupd_remaining(ctrlupd_remaining),
+      .ctrlupd_room(ctrlupd_room),
       .ctrlupd_work(ctrlupd_work),
+      .ctrlupd_release(ctrlupd_release),
       .lp_claim(lp_claim),
       .lp_grant(lp_grant),
       .lp_win_open(lp_win_open),
@@ -151,6 +169,8 @@ module fmp_upd_arbiter_props #(
   wire owner_none = (owner == `FMP_OWNER_NONE);
   wire owner_phy = (owner == `FMP_OWNER_PHYUPD) || (owner == `FMP_OWNER_PHYMSTR);
   wire init_only = (owner == `FMP_OWNER_FREQ) && init_window && !freq_claim;
+  // a program's restore under a frequency change keeps its grant
+  wire init_train = (owner == `FMP_OWNER_FREQ) && init_window && train_go;
 
   // at most one owner
   always @(posedge clk) begin
@@ -193,10 +213,32 @@ module fmp_upd_arbiter_props #(
   always @(posedge clk) begin
     if (started)
       assert (!meas_grant || (owner_phy && phy_win_open)
-        || (owner == `FMP_OWNER_CTRLUPD && ctrlupd_win_open) || init_only);
+        || (owner == `FMP_OWNER_CTRLUPD && ctrlupd_win_open) || init_only || init_train);
   end
   always @(posedge clk) begin
     if (started) assert (!owner_none || win_budget == '0);
+  end
+
+  // training phase only in a phymstr window or initialization, with no
+  // batch or measurement beside it
+  always @(posedge clk) begin
+    if (started) assert (!train_go || (owner == `FMP_OWNER_PHYMSTR && phy_win_open) || init_train);
+  end
+  always @(posedge clk) begin
+    if (started) assert (!train_go || (!batch_start && !rdc_meas_go && !osc_meas_go));
+  end
+
+  // a frequency change starts no work in an open PHY or ctrlupd window
+  always @(posedge clk) begin
+    if (started) assert (!(freq_claim && (owner_phy || ctrlupd_grant) && batch_start));
+  end
+
+  // releases go to the owner's engine only
+  always @(posedge clk) begin
+    if (started) assert (!ctrlupd_release || ctrlupd_grant);
+  end
+  always @(posedge clk) begin
+    if (started) assert (!win_release || owner_phy);
   end
 
 endmodule

@@ -52,7 +52,6 @@ module fmp_ctrlupd (
   // timing flags of the next cycle, registered
   reg claim_time_reg;
   reg ack_time_reg;
-  reg before_min_reg;
   reg [`FMP_TIMER_W-1:0] remaining_reg;
   reg [`FMP_TIMER_W-1:0] room_reg;
 
@@ -87,7 +86,6 @@ module fmp_ctrlupd (
       STATE_EVAL: begin
         if (!dfi_ctrlupd_req) begin
           state_next = STATE_IDLE;
-          err_next   = before_min_reg;
         end else if (claim_now) begin
           state_next = STATE_CLAIM;
         end
@@ -97,7 +95,6 @@ module fmp_ctrlupd (
       STATE_CLAIM: begin
         if (!dfi_ctrlupd_req) begin
           state_next = STATE_IDLE;
-          err_next   = before_min_reg;
         end else if (ctrlupd_grant && ack_time_reg && !ctrlupd_release) begin
           state_next = STATE_WINDOW;
           ack_next   = 1'b1;
@@ -156,7 +153,6 @@ module fmp_ctrlupd (
       err_reg <= 1'b0;
       claim_time_reg <= 1'b0;
       ack_time_reg <= 1'b0;
-      before_min_reg <= 1'b0;
       remaining_reg <= TIMER_ZERO;
       room_reg <= TIMER_ZERO;
     end else begin
@@ -167,7 +163,6 @@ module fmp_ctrlupd (
       err_reg <= err_next;
       claim_time_reg <= (cycle_ext + ACK_LAG <= min_ext);
       ack_time_reg <= (cycle_ext + TIMER_ONE <= min_ext);
-      before_min_reg <= (cycle_ext <= min_ext);
       remaining_reg <= remaining_diff[`FMP_TIMER_W] ? TIMER_ZERO : remaining_diff[`FMP_TIMER_W-1:0];
       room_reg <= room_diff[`FMP_TIMER_W] ? TIMER_ZERO : room_diff[`FMP_TIMER_W-1:0];
     end

@@ -258,6 +258,8 @@ module fmp_upd_arbiter #(
   wire any_due = rdc_due | osc_due;
   wire phy_busy = upd_busy | mstr_busy;
   wire freq_wanted = init_window | freq_claim;
+  reg ctrlupd_req_prev_reg;
+  wire ctrlupd_rise = ctrlupd_req & ~ctrlupd_req_prev_reg;
   // a PHY request never rises in the cycle after a controller request was
   // high, so the unregistered request gates the start pulses
   wire phy_free = ~phy_busy & ~ctrl_request;
@@ -328,6 +330,12 @@ module fmp_upd_arbiter #(
   wire owner_ctrlupd = (owner_reg == `FMP_OWNER_CTRLUPD);
   wire abort = freq_claim & (owner_phy | owner_ctrlupd);
 
+  // the release of an aborted window comes once its last lane has left the
+  // code bus, without waiting for the trackers, whose sequences stopped with
+  // the grant
+  wire abort_release = abort & ~train_phase & (phase_reg != PHASE_WAIT) & ~(|lane_inflight)
+      & ((phase_reg != PHASE_BATCH) | closed_reg);
+
   reg win_open;
   reg handshake_idle;
 
@@ -361,7 +369,7 @@ module fmp_upd_arbiter #(
   end
 
   wire win_fell = opened_reg & ~win_open & ~closed_reg;
-  wire train_go_now = win_open & ~closed_reg & train_phase & ~freq_claim;
+  wire train_go_now = win_open & ~closed_reg & train_phase;
 
   always @(*) begin
     owner_next = owner_reg;
@@ -421,7 +429,7 @@ module fmp_upd_arbiter #(
           phase_next = PHASE_WAIT;
           carry_codes_next = 1'b1;
           carry_meas_next = 1'b1;
-        end else if (lp_claim && !phy_busy && !ctrlupd_req) begin
+        end else if (lp_claim && !phy_busy && !ctrlupd_rise) begin
           // a ctrlupd request that rose with the low-power request is served first
           owner_next = `FMP_OWNER_LOWPOWER;
           phase_next = PHASE_LOOP;
@@ -653,6 +661,7 @@ module fmp_upd_arbiter #(
       train_tried_reg <= 1'b0;
       train_seen_reg <= 1'b0;
       win_event_reg <= 1'b0;
+      ctrlupd_req_prev_reg <= 1'b0;
     end else begin
       owner_reg <= owner_next;
       phase_reg <= phase_next;
@@ -671,6 +680,7 @@ module fmp_upd_arbiter #(
       train_tried_reg <= train_req & (train_tried_reg | (train_phase & train_end));
       train_seen_reg <= (phase_next == PHASE_TRAIN) & (train_seen_reg | train_go_now);
       win_event_reg <= upd_start_now | mstr_start_now | ctrlupd_opened;
+      ctrlupd_req_prev_reg <= ctrlupd_req;
     end
   end
 
@@ -679,7 +689,7 @@ module fmp_upd_arbiter #(
   assign upd_start = upd_start_now;
   assign upd_type = upd_meas_now ? cfg_phyupd_meas_type : cfg_phyupd_code_type;
   assign mstr_start = mstr_start_now;
-  assign win_release = owner_phy & (phase_reg == PHASE_RELEASE);
+  assign win_release = owner_phy & ((phase_reg == PHASE_RELEASE) | abort_release);
   assign batch_start = batch_now;
   assign win_close = close_now;
   assign win_budget = (owner_reg == `FMP_OWNER_FREQ) ? {`FMP_BUDGET_W{1'b1}} :
@@ -689,7 +699,7 @@ module fmp_upd_arbiter #(
   assign rdc_meas_go = (phase_reg == PHASE_MEAS_RDC);
   assign osc_meas_go = (phase_reg == PHASE_MEAS_OSC);
   assign ctrlupd_grant = owner_ctrlupd;
-  assign ctrlupd_release = owner_ctrlupd & (phase_reg == PHASE_RELEASE);
+  assign ctrlupd_release = owner_ctrlupd & ((phase_reg == PHASE_RELEASE) | abort_release);
   assign lp_grant = (owner_reg == `FMP_OWNER_LOWPOWER);
   assign freq_grant = (owner_reg == `FMP_OWNER_FREQ);
   assign ctrlupd_work = ctrlupd_work_reg;

@@ -38,6 +38,9 @@ module fmp_ctrlupd_sva (
   end
 
   wire [`FMP_TIMER_W:0] req_cycle = !dfi_ctrlupd_req ? 0 : req_prev ? req_count + 1'b1 : 1;
+  // the acknowledge's cycle of the request, also when the request has just
+  // fallen under it
+  wire [`FMP_TIMER_W+1:0] ack_cycle = req_count + 1'b1;
   wire phy_owner = (owner == `FMP_OWNER_PHYUPD) || (owner == `FMP_OWNER_PHYMSTR);
 
   always @(posedge clk) begin
@@ -53,7 +56,7 @@ module fmp_ctrlupd_sva (
   // acknowledge only within T_CTRLUPD.MIN, only for a fresh request with work
   a_ack_in_min :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(dfi_ctrlupd_ack) |-> req_cycle != 0 && req_cycle <= cfg_tctrlupd_min);
+      $rose(dfi_ctrlupd_ack) |-> req_prev && ack_cycle <= cfg_tctrlupd_min);
   a_ack_fresh :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(dfi_ctrlupd_ack) |-> fresh);
   a_ack_work :
@@ -65,7 +68,7 @@ module fmp_ctrlupd_sva (
   // acknowledge falls by T_CTRLUPD.MAX, at the release and with the request
   a_ack_by_max :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dfi_ctrlupd_ack |-> req_cycle != 0 && req_cycle < cfg_tctrlupd_max);
+      dfi_ctrlupd_ack |-> req_prev && ack_cycle < cfg_tctrlupd_max);
   a_ack_with_req :
   assert property (@(posedge clk) disable iff (!rst_n) dfi_ctrlupd_ack |-> $past(
       dfi_ctrlupd_req
@@ -90,16 +93,10 @@ module fmp_ctrlupd_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       ctrlupd_grant && dfi_ctrlupd_ack |-> ctrlupd_claim);
 
-  // protocol errors: request dropped under the acknowledge or before MIN
+  // protocol error: a request low under the acknowledge, and nothing else
   a_err_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
-      err_ctrlupd |-> $past(
-      !dfi_ctrlupd_req && req_prev
-  ) && ($past(
-      dfi_ctrlupd_ack
-  ) || $past(
-      req_count
-  ) < cfg_tctrlupd_min));
+      err_ctrlupd |-> $past(dfi_ctrlupd_ack && !dfi_ctrlupd_req));
   a_err_drop :
   assert property (@(posedge clk) disable iff (!rst_n)
       dfi_ctrlupd_ack && !dfi_ctrlupd_req |=> err_ctrlupd);

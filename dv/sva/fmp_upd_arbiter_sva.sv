@@ -55,6 +55,8 @@ module fmp_upd_arbiter_sva #(
   wire owner_none = (owner == `FMP_OWNER_NONE);
   wire owner_phy = (owner == `FMP_OWNER_PHYUPD) || (owner == `FMP_OWNER_PHYMSTR);
   wire init_only = (owner == `FMP_OWNER_FREQ) && init_window && !freq_claim;
+  // a program's restore under a frequency change keeps its grant
+  wire init_train = (owner == `FMP_OWNER_FREQ) && init_window && train_go;
 
   // one owner, changed only through NONE
   a_owner_legal :
@@ -106,13 +108,15 @@ module fmp_upd_arbiter_sva #(
   a_upd_blocks_ctrlupd :
   assert property (@(posedge clk) disable iff (!rst_n) upd_start |=> !ctrlupd_grant);
   a_ctrlupd_before_lp :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(lp_grant) |-> $past(!ctrlupd_req));
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(lp_grant) |-> !$past($rose(ctrlupd_req)));
   a_ctrlupd_release_owned :
   assert property (@(posedge clk) disable iff (!rst_n) ctrlupd_release |-> ctrlupd_grant);
 
   // training phase: a phymstr window or initialization, exclusive with the
-  // apply stream and the measurements, held until the sequencer ends it
-  wire train_window = (owner == `FMP_OWNER_PHYMSTR && phy_win_open) || init_only;
+  // apply stream and the measurements, held until the sequencer ends it or
+  // the window is lost; a frequency change leaves it to the sequencer's restore
+  wire train_window = (owner == `FMP_OWNER_PHYMSTR && phy_win_open)
+      || ((owner == `FMP_OWNER_FREQ) && init_window);
   a_train_window :
   assert property (@(posedge clk) disable iff (!rst_n) train_go |-> train_window);
   a_train_exclusive :
@@ -120,9 +124,7 @@ module fmp_upd_arbiter_sva #(
       train_go |-> !apply_busy && !batch_start && !rdc_meas_go && !osc_meas_go);
   a_train_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      train_go && !train_end |=> train_go || freq_claim || !train_window);
-  a_train_freq :
-  assert property (@(posedge clk) disable iff (!rst_n) freq_claim |-> !train_go);
+      train_go && !train_end |=> train_go || !train_window);
 
   // a frequency change starts no work in an open PHY or ctrlupd window
   wire freq_abort = freq_claim && (owner_phy || ctrlupd_grant);
@@ -142,7 +144,7 @@ module fmp_upd_arbiter_sva #(
   a_meas_grant_window :
   assert property (@(posedge clk) disable iff (!rst_n)
       meas_grant |-> (owner_phy && phy_win_open) || (owner == `FMP_OWNER_CTRLUPD && ctrlupd_win_open)
-                  || init_only);
+                  || init_only || init_train);
   a_rdc_go_held :
   assert property (@(posedge clk) disable iff (!rst_n) rdc_meas_go && !rdc_meas_end |=> rdc_meas_go);
   a_osc_go_held :

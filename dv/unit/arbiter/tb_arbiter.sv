@@ -256,6 +256,7 @@ module tb_arbiter;
   int abort_wait;
   logic win_trained;
   logic freq_prev;
+  logic ctrl_req_prev;
   int prev_remaining;
   int esc_wait;
   int count_blocked;
@@ -759,7 +760,8 @@ module tb_arbiter;
   end
 
   // training sequencer: a program waits for its window, runs while train_go
-  // is high, and restores for a few cycles when train_go falls early
+  // is high, and restores for a few cycles when train_go falls early or a
+  // frequency change arrives
   always @(posedge clk) begin
     if (!rst_n) begin
       train_req <= 1'b0;
@@ -777,7 +779,7 @@ module tb_arbiter;
         if (train_hold == 1) train_req <= 1'b0;
       end
       if (train_active) begin
-        if (!train_go && !train_restore) begin
+        if ((!train_go || freq_claim) && !train_restore) begin
           train_restore <= 1'b1;
           train_left <= $urandom_range(0, 6);
           if (freq_claim) count_train_freq <= count_train_freq + 1;
@@ -1007,7 +1009,7 @@ module tb_arbiter;
                && upd_ready && !busy)
         decision = DEC_MEAS;
       else if (ctrlupd_claim && !upd_busy && !mstr_busy) decision = DEC_CTRL;
-      else if (lp_claim && !upd_busy && !mstr_busy && !ctrl_req) decision = DEC_LP;
+      else if (lp_claim && !upd_busy && !mstr_busy && !(ctrl_req && !ctrl_req_prev)) decision = DEC_LP;
       if (!init_window && !freq_claim && ctrl_request && upd_ready && !upd_busy && !mstr_busy
           && (hard_hit || (esc && mstr_ready)))
         count_blocked++;
@@ -1286,7 +1288,8 @@ module tb_arbiter;
       if ((rdc_meas_go && !prev_rdc_go) || (osc_meas_go && !prev_osc_go)) begin
         if (!dram_window && !cut_seen) fail("measurement started outside an open window");
       end
-      if (win_release && inj_busy) fail("window released while the injector is busy");
+      // a frequency change releases the window under an aborted sequence
+      if (win_release && inj_busy && !freq_claim) fail("window released while the injector is busy");
     end
   end
 
@@ -1300,11 +1303,11 @@ module tb_arbiter;
       if (owner != owner_prev) win_trained <= 1'b0;
       else if (train_go) win_trained <= 1'b1;
       if (train_go) begin
-        if (!((owner == `FMP_OWNER_PHYMSTR && phy_win_open) || init_only))
+        if (!((owner == `FMP_OWNER_PHYMSTR && phy_win_open) || (owner == `FMP_OWNER_FREQ && init_window)))
           fail("train_go outside a phymstr window or initialization");
         if (apply_busy) fail("train_go while the apply stream runs");
         if (rdc_meas_go || osc_meas_go) fail("train_go during a measurement");
-        if (freq_claim) fail("train_go under a frequency change");
+        if (freq_claim && freq_prev && !train_active && !train_end) fail("training started under a frequency change");
       end
       if ((train_active || train_go) && batch_start) fail("code batch during training");
       if (train_active && ((rdc_meas_go && !prev_rdc_go) || (osc_meas_go && !prev_osc_go)))
@@ -1312,9 +1315,9 @@ module tb_arbiter;
       if (owner == `FMP_OWNER_PHYMSTR && win_trained && batch_start) fail("code batch after training");
       if (owner == `FMP_OWNER_PHYMSTR && train_go && !win_trained && win_meas != 0)
         fail("training after measurements");
-      if (train_active && !train_restore && !train_go && !freq_claim
-          && ((owner == `FMP_OWNER_PHYMSTR && phy_win_open) || init_only))
-        fail("train_go fell with the window open and no frequency change");
+      if (train_active && !train_go && ((owner == `FMP_OWNER_PHYMSTR && phy_win_open)
+          || (owner == `FMP_OWNER_FREQ && init_window)))
+        fail("train_go fell with the window open");
 
       // a frequency change closes an open PHY or ctrlupd window once its work
       // in progress has stopped
@@ -1370,6 +1373,7 @@ module tb_arbiter;
         || (osc_due && prev_osc_need != 0 && int'(ctrlupd_room) >= prev_osc_need + MEAS_LAG);
     prev_rdc_need <= (cfg_rdc_len == 0) ? -1 : NUM_RANKS * int'(cfg_rdc_len) + MEAS_LAG;
     prev_osc_need <= int'(osc_meas_need);
+    ctrl_req_prev <= ctrl_req;
     prev_ctrl_open_event <= owner == `FMP_OWNER_CTRLUPD && ctrlupd_win_open && !ctrl_opened;
     ctrl_opened <= owner == `FMP_OWNER_CTRLUPD && (ctrl_opened || ctrlupd_win_open);
     prev_remaining <= int'(phy_win_remaining);
