@@ -1109,9 +1109,10 @@ Targets
 Current build
 -------------
 
-The current build does not yet contain the ctrlupd engine, the low-power and
-frequency-change controller, the oscillator tracker or the training
-sequencer. ``dfi_ctrlupd_ack``, ``dfi_lp_ctrl_ack`` and ``dfi_lp_data_ack``
-stay low, ``dfi_init_complete`` follows ``CTRL.INIT_DONE``, the current set
-point is ``CTRL.BOOT_FSP``, and the oscillator and training registers are
-stored but have no effect.
+The current build does not yet contain the low-power and frequency-change
+controller, the oscillator tracker or the training sequencer.
+``dfi_lp_ctrl_ack`` and ``dfi_lp_data_ack`` stay low, ``dfi_init_complete``
+follows ``CTRL.INIT_DONE``, the current set point is ``CTRL.BOOT_FSP``, and
+the oscillator and training registers are stored but have no effect. The
+ctrlupd engine is built and acknowledges for code batches and read-center
+measurements.

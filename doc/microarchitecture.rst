@@ -54,8 +54,9 @@ and back to NONE only when that owner's handshake is fully idle.
        and ``mstr_ready`` is high.
    * - ``win_release``
      - arbiter
-     - level: the work of the open window is finished; the engine drops its
-       request. Held until the engine is idle.
+     - level: the work of the open window is finished, or a frequency change
+       aborted it; the engine drops its request. Held until the engine is
+       idle.
    * - ``upd_busy``, ``mstr_busy``
      - phyupd engine
      - level: from the cycle after the start pulse to the cycle after the
@@ -112,13 +113,135 @@ and back to NONE only when that owner's handshake is fully idle.
    * - ``win_event``
      - arbiter
      - pulse: a phyupd or phymstr request was raised or a ctrlupd was
-       acknowledged. Counted in ``WIN_COUNT``.
+       acknowledged (one cycle after the acknowledge rises). Counted in
+       ``WIN_COUNT``.
+   * - ``ctrlupd_work``
+     - arbiter
+     - registered: a ctrlupd window acknowledged for a claim made in this
+       cycle has room for some waiting work (see ctrlupd engine).
+   * - ``ctrlupd_room``
+     - ctrlupd engine
+     - registered: ``T_CTRLUPD.MAX`` minus the cycle in which an
+       acknowledge would be decided for a claim made in the next cycle.
+   * - ``ctrlupd_release``
+     - arbiter
+     - level: the work of the ctrlupd window is finished, or a frequency
+       change aborted it; the engine drops its acknowledge.
+   * - ``train_req``
+     - training sequencer
+     - level: a program waits for its window. It raises phymstr under the
+       escalation's conditions, once per program.
+   * - ``train_go``
+     - arbiter
+     - level: the training phase of a phymstr window or of initialization,
+       with the window open. Falls when the window is lost, or one cycle
+       after ``train_end``.
+   * - ``train_end``
+     - training sequencer
+     - pulse: the sequencer has finished with the window, its restore
+       included. Awaited also after ``train_go`` fell.
 
 A window's work runs in a fixed order: the code batch (if the window allows
-code changes and the window kind carries codes), then due measurements (if the
-window allows DRAM commands and carries measurements), then release. A
+code changes and the window kind carries codes), then training (phymstr and
+initialization only, while ``train_req`` is high), then due measurements (if
+the window allows DRAM commands and carries measurements), then release. A
 code-batch phyupd carries codes only and a measurement phyupd carries
-measurements only. ctrlupd and phymstr windows carry both.
+measurements only. ctrlupd windows carry codes and measurements, and phymstr
+windows carry all three. During initialization the loop streams the dirty
+lanes, then runs training, then the due measurements, and starts over when a
+lane turns dirty again. Training is skipped in a window whose batch ran out of
+budget, and a later phymstr window carries it.
+
+``meas_grant`` is high in the measurement and training phases while the window
+is open, because the sequencer plays its sequences through the injector.
+
+Frequency change against an open window. When ``freq_claim`` rises while a
+phyupd, phymstr or ctrlupd window is open, no new lane, sequence or training
+phase starts: ``win_close`` is given at once in the batch phase and
+``meas_grant`` falls in the measurement phase, so a sequence in progress is
+aborted by the injector. ``win_release`` or ``ctrlupd_release`` rises as soon
+as no lane is in flight, without waiting for the trackers to report, so the
+acknowledge falls a few cycles after the lane in progress has left the code
+bus. An open training phase is the exception: ``train_go`` and ``meas_grant``
+stay high until ``train_end``, so that the sequencer's restore runs inside
+the window. A request not yet acknowledged is withdrawn as before. The owner
+then returns to NONE and the next edge grants FREQ.
+
+Low power and ctrlupd. ``lp_claim`` is granted from NONE after ``ctrlupd_claim``
+in priority, and never in the cycle ``dfi_ctrlupd_req`` rises, so a ctrlupd
+request and a low-power request that rise together never give low power the
+interface.
+
+ctrlupd engine
+--------------
+
+``fmp_ctrlupd`` answers ``dfi_ctrlupd_req``. Cycle 1 is the first cycle the
+request is seen high after it was low, so a request already high when reset
+ends is ignored until it falls. The engine claims the interface with a
+combinational ``ctrlupd_claim`` in a cycle ``c`` of the request when all of
+these hold: the owner is NONE, no PHY request is raised and none has been
+seen during this request, ``ctrlupd_work`` is high and ``c + 2`` is at most
+``T_CTRLUPD.MIN``. The arbiter grants it in the same edge, and the engine
+raises ``dfi_ctrlupd_ack`` in the next edge, so the acknowledge is seen in
+cycle ``c + 2``, at the earliest in cycle 3. A grant that comes too late, or
+another owner, drops the claim and the request is never acknowledged.
+Because the claim is combinational in cycle 1, it wins against a low-power
+claim that rises in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - meaning
+   * - IDLE
+     - no request, or a request not seen rising
+   * - EVAL
+     - request high, not claimed; the claim is retried each cycle
+   * - CLAIM
+     - claim raised, waiting for the grant
+   * - WINDOW
+     - acknowledge high; ``ctrlupd_win_open`` is the acknowledge and the
+       request
+   * - DROP
+     - acknowledge low, waiting for the request to fall; the claim is held
+
+``ctrlupd_remaining`` is ``T_CTRLUPD.MAX`` minus the current cycle of the
+request while the window is open. The engine drops the acknowledge at
+``ctrlupd_release`` or when one cycle remains, so the acknowledge is low in
+cycle ``T_CTRLUPD.MAX`` at the latest. The arbiter turns the remaining count
+into ``win_budget`` as for a phyupd window, so a lane starts only with at
+least 11 cycles left at its first beat. A request that falls under the
+acknowledge (also in the cycle the acknowledge rises) gives one
+``err_ctrlupd`` pulse; the acknowledge falls in the next cycle, the arbiter
+sees the window fall and lets only the lane in progress finish. A request
+that falls before it is acknowledged owns nothing and is no error. The owner
+reads CTRLUPD from the cycle before the acknowledge rises and returns to
+NONE one cycle after the claim has dropped, which follows the first cycle
+with request and acknowledge low.
+
+Fit rule. The arbiter registers ``ctrlupd_work`` as the OR of the following,
+each against ``ctrlupd_room``, which the engine registers as ``T_CTRLUPD.MAX``
+minus the cycle of the acknowledge decision that a claim in the next cycle
+would lead to.
+
+.. list-table::
+   :header-rows: 1
+
+   * - work
+     - room needed
+   * - a dirty lane
+     - 18 cycles: one lane's three beats and drain, the release margin, and
+       seven cycles from the decision to the batch's first beat
+   * - read-center due, ``SLOT`` 0 ``LENGTH`` not zero
+     - ``NUM_RANKS * LENGTH + 12``: twelve cycles from the decision to the
+       injector's start decision, two of them spare
+   * - oscillator due, ``osc_meas_need`` not zero
+     - ``osc_meas_need + 12``
+
+The slot length and ``osc_meas_need`` are registered one stage ahead of the
+compare, so the path from the lane bits and due flags to ``ctrlupd_work`` is
+one 18-bit compare and an OR. With no dirty lane and no due measurement the
+claim never rises, so an idle block never takes a ctrlupd window.
 
 Update path
 -----------
@@ -213,9 +336,12 @@ Measurement path
 The timer bank runs the always-on pacing counter. A tracker is due when its
 enable is set and the low ``interval_exp`` bits of the counter roll over to
 zero. The due flag stays set until the tracker's ``meas_served`` pulse. The
-measurement age counts while any tracker is due, except while low power owns
-the interface, where it holds. It restarts at zero after the last due
-tracker is served. The pacing counter never stops.
+measurement age counts while any tracker is due, except while
+``lowpower_active`` is high, where it holds. It restarts at zero after the
+last due tracker is served. The pacing counter never stops. During low power
+the ticks still set the due flags, lane ages keep counting, and a flag that
+was due before entry keeps its held age afterwards; the timer checker asserts
+each of these.
 
 .. list-table::
    :header-rows: 1
@@ -296,3 +422,35 @@ enable of a unit is the OR of its due flag, its ``meas_go`` and its own
 event from the always-on logic can still arrive for it (a queued request, an
 outstanding sequence, a delta not yet accepted, a step not yet applied), so no
 pulse is lost while the clock is stopped. Reset enables every gated clock.
+
+Formal proofs
+-------------
+
+SymbiYosys proofs are run by hand (``sby -f`` in ``formal/``), not in CI.
+Each file sets a small configuration through assumptions and leaves every
+other input free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - properties
+     - result
+   * - ``fmp_ctrlupd.sby``
+     - acknowledge only in cycles 1 to ``T_CTRLUPD.MIN`` of a fresh request,
+       only after a claim with work and owner NONE and no PHY request in the
+       request; acknowledge low by cycle ``T_CTRLUPD.MAX``, after the release
+       and without request; acknowledge only while CTRLUPD owns the
+       interface; ``err_ctrlupd`` exactly for a request low under the
+       acknowledge. ``MIN`` up to 6, ``MAX`` up to 24, the arbiter modelled
+       as a grant in the edge after the claim, with PHY and frequency owners
+       free.
+     - proved unbounded (PDR), BMC to depth 40, covers reached in depth 30
+   * - ``fmp_upd_arbiter.sby``
+     - one owner with the ctrlupd, low-power, frequency and training claims;
+       owner left only for NONE; PHY requests only from NONE with no
+       controller request; commit point; batch, measurement grant and
+       training only in an owned window, training never beside a batch or a
+       measurement; no batch after a frequency change in a PHY or ctrlupd
+       window; releases only to the owner's engine. Two lanes, one rank.
+     - proved unbounded (PDR), BMC to depth 30
