@@ -22,6 +22,8 @@ module fmp_rdc_tracker #(
     output wire meas_served,
     output wire [`FMP_INTERVAL_EXP_W-1:0] interval_exp,
     output wire busy,
+    output wire drain_busy,
+    input wire meas_discard,
 
     output wire seq_req_valid,
     output wire [`FMP_SLOT_W-1:0] seq_req_slot,
@@ -310,7 +312,7 @@ module fmp_rdc_tracker #(
     meas_sum_wide[SUM_W] ? SUM_MIN : SUM_MAX;
 
   always @(posedge clk) begin
-    if (!rst_n || discard || add || clear_all) begin
+    if (!rst_n || discard || add || clear_all || meas_discard) begin
       meas_sum_reg <= {SUM_W{1'b0}};
     end else begin
       meas_sum_reg <= meas_sum_sat;
@@ -422,7 +424,7 @@ module fmp_rdc_tracker #(
           staged_wide[VOTE_W] ? VOTE_MIN : VOTE_MAX;
 
         always @(posedge clk) begin
-          if (!rst_n || discard || add || clear_all) begin
+          if (!rst_n || discard || add || clear_all || meas_discard) begin
             staged_reg <= {VOTE_W{1'b0}};
           end else if (lane_capture) begin
             staged_reg <= staged_sat;
@@ -451,14 +453,20 @@ module fmp_rdc_tracker #(
           ((landed_reg && lane_served[lane]) ||
            (resp_hit && (delta_resp_stale || delta_resp_sat[code])));
 
+        // a discard keeps only the holds still waiting for their response,
+        // whose delta may yet land in the set point that becomes current
+        wire hold_dropped = meas_discard && (!sent_reg || landed_reg);
+
         always @(posedge clk) begin
-          if (!rst_n || clear_all) begin
+          if (!rst_n || clear_all || hold_dropped) begin
             vote_reg   <= {VOTE_W{1'b0}};
             hold_reg   <= 1'b0;
             sent_reg   <= 1'b0;
             landed_reg <= 1'b0;
           end else begin
-            if (add && !hold_reg) begin
+            if (meas_discard) begin
+              vote_reg <= {VOTE_W{1'b0}};
+            end else if (add && !hold_reg) begin
               vote_reg <= vote_sat;
             end else if (step_up[BIT] || step_down[BIT] || hold_end) begin
               vote_reg <= {VOTE_W{1'b0}};
@@ -584,18 +592,22 @@ module fmp_rdc_tracker #(
   assign delta_group = `FMP_GROUP_RD;
   assign delta_step  = delta_step_reg;
 
-  // clock request
-  reg busy_reg;
+  // clock request, and the part of it that low power waits for
+  reg  busy_reg;
+  reg  drain_busy_reg;
+  wire draining = (state_reg != STATE_IDLE) || delta_valid_reg || pend_load_reg || pend_any;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg <= 1'b0;
+      drain_busy_reg <= 1'b0;
     end else begin
-      busy_reg <= (state_reg != STATE_IDLE) || delta_valid_reg || pend_load_reg || pend_any ||
-        (|lane_hold_reg);
+      busy_reg <= draining || (|lane_hold_reg);
+      drain_busy_reg <= draining;
     end
   end
 
   assign busy = busy_reg;
+  assign drain_busy = drain_busy_reg;
 
 endmodule

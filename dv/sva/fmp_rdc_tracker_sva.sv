@@ -13,6 +13,7 @@ module fmp_rdc_tracker_sva #(
   input wire meas_served,
   input wire [`FMP_INTERVAL_EXP_W-1:0] interval_exp,
   input wire busy,
+  input wire drain_busy,
   input wire seq_req_valid,
   input wire [`FMP_SLOT_W-1:0] seq_req_slot,
   input wire seq_req_rank,
@@ -150,6 +151,14 @@ module fmp_rdc_tracker_sva #(
   assert property (delta_valid |-> busy)
   else $error("delta pending with busy low");
 
+  a_drain_in_busy :
+  assert property (drain_busy |-> busy)
+  else $error("drain busy without busy");
+
+  a_drain_delta :
+  assert property (delta_valid |-> ##1 drain_busy)
+  else $error("delta pending with drain busy low");
+
   a_busy_hold :
   assert property (|hold |-> busy)
   else $error("bit on hold with busy low");
@@ -196,6 +205,7 @@ bind fmp_rdc_tracker fmp_rdc_tracker_sva #(
   .meas_served(meas_served),
   .interval_exp(interval_exp),
   .busy(busy),
+  .drain_busy(drain_busy),
   .seq_req_valid(seq_req_valid),
   .seq_req_slot(seq_req_slot),
   .seq_req_rank(seq_req_rank),

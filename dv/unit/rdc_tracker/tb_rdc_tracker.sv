@@ -42,6 +42,7 @@ module tb_rdc_tracker;
   wire meas_served;
   wire [`FMP_INTERVAL_EXP_W-1:0] interval_exp;
   wire busy;
+  wire drain_busy;
 
   // injector side
   wire seq_req_valid;
@@ -107,6 +108,8 @@ module tb_rdc_tracker;
     .meas_served(meas_served),
     .interval_exp(interval_exp),
     .busy(busy),
+    .drain_busy(drain_busy),
+    .meas_discard(1'b0),
     .seq_req_valid(seq_req_valid),
     .seq_req_slot(seq_req_slot),
     .seq_req_rank(seq_req_rank),
