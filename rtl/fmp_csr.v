@@ -72,6 +72,9 @@ module fmp_csr #(
     output wire [2:0] cfg_train_program,
     output wire [`FMP_MAX_LANES-1:0] cfg_train_lanes,
     output wire train_start,
+    output wire fsp_switch_go,
+    output wire [`FMP_FSP_W-1:0] fsp_switch_fsp,
+    input wire fsp_switch_busy,
     output wire [2*`FMP_NUM_FREQ-1:0] cfg_freq_map,
     output wire [`FMP_NUM_FREQ-1:0] cfg_freq_valid,
     output wire [`FMP_CMD_W-1:0] cfg_refresh_match,
@@ -457,6 +460,25 @@ module fmp_csr #(
       .train_err_set(train_err_set)
   );
 
+  // training set-point switch; GO reads 1 from the write until the switch is done
+  reg switch_start_reg;
+  reg [`FMP_FSP_W-1:0] switch_target_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      switch_start_reg  <= 1'b0;
+      switch_target_reg <= {`FMP_FSP_W{1'b0}};
+    end else begin
+      switch_start_reg <= reg_write & fsp_switch_hit & switch_go_reg;
+      if (reg_write && fsp_switch_hit && switch_go_reg) begin
+        switch_target_reg <= switch_fsp_reg[`FMP_FSP_W-1:0];
+      end
+    end
+  end
+
+  assign fsp_switch_go  = switch_start_reg;
+  assign fsp_switch_fsp = switch_target_reg;
+
   // local read values
   wire [31:0] build_value =
       ({29'd0, NUM_CHANNELS[2:0]} << `FMP_BUILD_CHANNELS_LSB) |
@@ -476,6 +498,7 @@ module fmp_csr #(
       ({16'd0, lane_inflight} << `FMP_LANE_STATE_IN_FLIGHT_LSB);
   wire [31:0] worst_value = {19'd0, worst_latency} << `FMP_WORST_LATENCY_CYCLES_LSB;
   wire [31:0] commit_value = {31'd0, commit_pending_reg} << `FMP_COMMIT_COMMIT_LSB;
+  wire [31:0] switch_value = {31'd0, fsp_switch_busy | switch_start_reg} << `FMP_FSP_SWITCH_GO_LSB;
 
   reg [31:0] ind_data_value;
 
@@ -496,6 +519,7 @@ module fmp_csr #(
       ({32{lane_state_hit}} & lane_state_value) |
       ({32{worst_hit}} & worst_value) |
       ({32{commit_hit}} & commit_value) |
+      ({32{fsp_switch_hit}} & switch_value) |
       ind_addr_data | ind_data_value;
 
   wire [31:0] read_value = local_data | config_data | shadow_data | sticky_data;

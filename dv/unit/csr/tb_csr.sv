@@ -137,6 +137,10 @@ module tb_csr;
   logic [2:0] cfg_train_program;
   logic [`FMP_MAX_LANES-1:0] cfg_train_lanes;
   logic train_start;
+  logic fsp_switch_go;
+  logic [`FMP_FSP_W-1:0] fsp_switch_fsp;
+  logic fsp_switch_busy;
+  int switch_count;
   logic [2*`FMP_NUM_FREQ-1:0] cfg_freq_map;
   logic [`FMP_NUM_FREQ-1:0] cfg_freq_valid;
   logic [`FMP_CMD_W-1:0] cfg_refresh_match;
@@ -217,6 +221,9 @@ module tb_csr;
     .cfg_train_program(cfg_train_program),
     .cfg_train_lanes(cfg_train_lanes),
     .train_start(train_start),
+    .fsp_switch_go(fsp_switch_go),
+    .fsp_switch_fsp(fsp_switch_fsp),
+    .fsp_switch_busy(fsp_switch_busy),
     .cfg_freq_map(cfg_freq_map),
     .cfg_freq_valid(cfg_freq_valid),
     .cfg_refresh_match(cfg_refresh_match),
@@ -288,6 +295,17 @@ module tb_csr;
   logic [31:0] act[int];
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  // set-point switch stand-in: busy for a fixed time after each GO
+  localparam int SWITCH_CYCLES = 20;
+
+  always @(posedge clk) begin
+    if (!rst_n) switch_count <= 0;
+    else if (fsp_switch_go) switch_count <= SWITCH_CYCLES;
+    else if (switch_count > 0) switch_count <= switch_count - 1;
+  end
+
+  assign fsp_switch_busy = (switch_count != 0);
 
   task automatic check(input bit ok, input string what);
     checks++;
@@ -1472,9 +1490,25 @@ module tb_csr;
     // the set-point switch is accepted before INIT_DONE
     prog[`FMP_REG_CTRL] &= ~`MSK(CTRL, INIT_DONE);
     write_reg(`FMP_REG_CTRL, prog[`FMP_REG_CTRL], "CTRL");
-    write_reg(`FMP_REG_FSP_SWITCH, `MSK(FSP_SWITCH, GO) | (32'(NUM_FSP - 1) << `FMP_FSP_SWITCH_FSP_LSB),
-              "FSP_SWITCH.GO");
+    seen = 0;
+    fork
+      begin
+        repeat (6) begin
+          @(negedge clk);
+          if (fsp_switch_go) begin
+            seen++;
+            check(fsp_switch_fsp == `FMP_FSP_W'(NUM_FSP - 1), "fsp_switch_fsp");
+          end
+        end
+      end
+      write_reg(`FMP_REG_FSP_SWITCH, `MSK(FSP_SWITCH, GO) | (32'(NUM_FSP - 1) << `FMP_FSP_SWITCH_FSP_LSB),
+                "FSP_SWITCH.GO");
+    join
+    check(seen == 1, $sformatf("fsp_switch_go pulsed %0d cycles", seen));
     prog[`FMP_REG_FSP_SWITCH] = 32'(NUM_FSP - 1) << `FMP_FSP_SWITCH_FSP_LSB;
+    // GO reads 1 while the switch model is busy, then 0
+    expect_reg(`FMP_REG_FSP_SWITCH, prog[`FMP_REG_FSP_SWITCH] | `MSK(FSP_SWITCH, GO), "FSP_SWITCH busy");
+    repeat (SWITCH_CYCLES + 2) @(posedge clk);
     expect_reg(`FMP_REG_FSP_SWITCH, prog[`FMP_REG_FSP_SWITCH], "FSP_SWITCH");
   endtask
 
