@@ -173,6 +173,8 @@ package fmp_ref_model_pkg;
         if (history[lane][group][0].cycle > served_upto[lane][group])
           fail($sformatf("history overflow lane %0d group %0d", lane, group));
         void'(history[lane][group].pop_front());
+        // a word already sent of the lane in progress keeps pointing at the entry it carried
+        if (lane == lane_in_progress) carried[group]--;
       end
       last_change[lane] = cycle;
     endfunction
@@ -454,8 +456,10 @@ package fmp_ref_model_pkg;
 
     // latency from completion, and the bounds of the block's own count, which starts at landing
     function void served_mark(int lane, int group, int index, longint cycle);
-      longint upto = history[lane][group][index].cycle;
+      longint upto;
       write_t entry;
+      if (index < 0) return;
+      upto = history[lane][group][index].cycle;
       for (int i = 0; i <= index; i++) begin
         entry = history[lane][group][i];
         if (entry.cycle <= served_upto[lane][group]) continue;
