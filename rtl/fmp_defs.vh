@@ -195,4 +195,21 @@
 `define FMP_RESULT_RIGHT 2'd1
 `define FMP_RESULT_VREF 2'd2
 
+// low-power and frequency-change controller states
+`define FMP_FREQ_STATE_W 4
+`define FMP_FREQ_INIT 4'd0
+`define FMP_FREQ_IDLE 4'd1
+`define FMP_FREQ_DEFER 4'd2
+`define FMP_FREQ_REFUSE 4'd3
+`define FMP_FREQ_CLAIM 4'd4
+`define FMP_FREQ_DRAIN 4'd5
+`define FMP_FREQ_SWITCH 4'd6
+`define FMP_FREQ_STREAM 4'd7
+`define FMP_FREQ_END 4'd8
+
+// low-power window of a residency
+`define FMP_LP_WIN_WAIT 2'd0
+`define FMP_LP_WIN_OPEN 2'd1
+`define FMP_LP_WIN_DONE 2'd2
+
 `endif

@@ -385,6 +385,9 @@ module fmp_top #(
       .cfg_train_program(cfg_train_program),
       .cfg_train_lanes(cfg_train_lanes),
       .train_start(train_start),
+      .fsp_switch_go(fsp_switch_go),
+      .fsp_switch_fsp(fsp_switch_fsp),
+      .fsp_switch_busy(fsp_switch_busy),
       .cfg_freq_map(cfg_freq_map),
       .cfg_freq_valid(cfg_freq_valid),
       .cfg_refresh_match(cfg_refresh_match),
@@ -471,42 +474,84 @@ module fmp_top #(
   assign ctrlupd_win_open = 1'b0;
   assign ctrlupd_remaining = {`FMP_TIMER_W{1'b0}};
 
-  // low-power and frequency-change controller not built yet: low power is
-  // never acknowledged, the boot set point stays current and dfi_init_complete
-  // follows INIT_DONE once the initialization stream is over
-  assign dfi_lp_ctrl_ack = 1'b0;
-  assign dfi_lp_data_ack = 1'b0;
-  reg init_complete_reg;
-
-  // rises once the initialization stream has drained and the owner is released
-  always @(posedge clk) begin
-    if (!rst_sync_n) begin
-      init_complete_reg <= 1'b0;
-    end else begin
-      init_complete_reg <= init_complete_reg | (cfg_init_done & (owner != `FMP_OWNER_FREQ) & ~apply_busy);
-    end
-  end
-
-  assign dfi_init_complete = init_complete_reg;
-  assign lp_claim = 1'b0;
-  assign lp_win_open = 1'b0;
-  assign lp_remaining = {`FMP_TIMER_W{1'b0}};
-  assign freq_claim = 1'b0;
-  assign init_window = ~cfg_init_done;
-  assign cur_fsp = cfg_boot_fsp;
-  assign lowpower_active = (owner == `FMP_OWNER_LOWPOWER);
-  assign meas_discard = 1'b0;
-  assign fsp_switch_busy = 1'b0;
-  assign err_lp_protocol = 1'b0;
-  assign err_freq_unmapped = 1'b0;
-  assign err_fsp_invalid = 1'b0;
-  assign rdc_drain_busy = rdc_busy;
+  // low power, frequency change, set point and clock enables
+  fmp_lp_freq #(
+      .NUM_FSP  (NUM_FSP),
+      .NUM_LANES(NUM_LANES)
+  ) u_lp_freq (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .cfg_init_done(cfg_init_done),
+      .cfg_boot_fsp(cfg_boot_fsp),
+      .cfg_rdc_en(cfg_rdc_en),
+      .cfg_osc_en(cfg_osc_en),
+      .cfg_tlp_resp(cfg_tlp_resp),
+      .cfg_tinit_start(cfg_tinit_start),
+      .cfg_tinit_complete(cfg_tinit_complete),
+      .cfg_lp_drain(cfg_lp_drain),
+      .cfg_tlp_wakeup(cfg_tlp_wakeup),
+      .cfg_freq_map(cfg_freq_map),
+      .cfg_freq_valid(cfg_freq_valid),
+      .dfi_lp_ctrl_req(dfi_lp_ctrl_req),
+      .dfi_lp_ctrl_wakeup(dfi_lp_ctrl_wakeup),
+      .dfi_lp_ctrl_ack(dfi_lp_ctrl_ack),
+      .dfi_lp_data_req(dfi_lp_data_req),
+      .dfi_lp_data_wakeup(dfi_lp_data_wakeup),
+      .dfi_lp_data_ack(dfi_lp_data_ack),
+      .dfi_init_start(dfi_init_start),
+      .dfi_frequency(dfi_frequency),
+      .dfi_init_complete(dfi_init_complete),
+      .dfi_ctrlupd_req(dfi_ctrlupd_req),
+      .dfi_ctrlupd_ack(dfi_ctrlupd_ack),
+      .dfi_phyupd_req(dfi_phyupd_req),
+      .dfi_phyupd_ack(dfi_phyupd_ack),
+      .dfi_phymstr_req(dfi_phymstr_req),
+      .dfi_phymstr_ack(dfi_phymstr_ack),
+      .owner(owner),
+      .ctrlupd_claim(ctrlupd_claim),
+      .lp_claim(lp_claim),
+      .lp_win_open(lp_win_open),
+      .lp_remaining(lp_remaining),
+      .freq_claim(freq_claim),
+      .init_window(init_window),
+      .lowpower_active(lowpower_active),
+      .cur_fsp(cur_fsp),
+      .fsp_valid(fsp_valid),
+      .lane_dirty(lane_dirty),
+      .lane_inflight(lane_inflight),
+      .lane_served(lane_served),
+      .apply_busy(apply_busy),
+      .delta_resp_valid(delta_resp_valid),
+      .delta_resp_source(delta_resp_source),
+      .word_set_valid(word_set_valid),
+      .fsp_switch_go(fsp_switch_go),
+      .fsp_switch_fsp(fsp_switch_fsp),
+      .fsp_switch_busy(fsp_switch_busy),
+      .meas_discard(meas_discard),
+      .rdc_due(rdc_due),
+      .rdc_meas_go(rdc_meas_go),
+      .rdc_busy(rdc_busy),
+      .rdc_drain_busy(rdc_drain_busy),
+      .osc_due(osc_due),
+      .osc_meas_go(osc_meas_go),
+      .osc_busy(osc_busy),
+      .osc_drain_busy(osc_drain_busy),
+      .train_busy(train_busy),
+      .train_wake(train_wake),
+      .train_start(train_start),
+      .train_drain_busy(train_drain_busy),
+      .rdc_clk_en(rdc_clk_en),
+      .osc_clk_en(osc_clk_en),
+      .seq_clk_en(seq_clk_en),
+      .err_lp_protocol(err_lp_protocol),
+      .err_freq_unmapped(err_freq_unmapped),
+      .err_fsp_invalid(err_fsp_invalid)
+  );
 
   // oscillator tracker not built yet
   assign osc_meas_end = osc_meas_go;
   assign osc_meas_served = 1'b0;
   assign osc_interval_exp = cfg_osc_int_max;
-  assign osc_clk_en = 1'b0;
   assign osc_busy = 1'b0;
   assign osc_drain_busy = 1'b0;
   assign osc_meas_need = {`FMP_TIMER_W{1'b0}};
@@ -523,7 +568,6 @@ module fmp_top #(
 
   // training sequencer not built yet
   assign train_busy = 1'b0;
-  assign seq_clk_en = 1'b0;
   assign seq_clk = 1'b0;
   assign train_req = 1'b0;
   assign train_end = 1'b0;
@@ -558,8 +602,6 @@ module fmp_top #(
   assign word_set_lane = {`FMP_LANE_W{1'b0}};
   assign word_set_group = {`FMP_GROUP_SEL_W{1'b0}};
   assign train_go = 1'b0;
-  assign fsp_switch_go = 1'b0;
-  assign fsp_switch_fsp = {`FMP_FSP_W{1'b0}};
 
   // update arbiter
   wire ctrl_request = dfi_ctrlupd_req | dfi_lp_ctrl_req | dfi_lp_data_req | dfi_init_start;
@@ -804,22 +846,7 @@ module fmp_top #(
       .s_rd_late(s_rd_late)
   );
 
-  // read-center tracker on its own gated clock; until the low-power
-  // controller drives it, the enable follows the tracker's own state
-  reg rdc_en_seen_reg;
-
-  // a disable while the clock is stopped must still reach the tracker, so
-  // the clock runs until it has seen the enable fall
-  always @(posedge clk) begin
-    if (!rst_sync_n) begin
-      rdc_en_seen_reg <= 1'b0;
-    end else begin
-      rdc_en_seen_reg <= cfg_rdc_en | (rdc_en_seen_reg & rdc_busy);
-    end
-  end
-
-  assign rdc_clk_en = ~rst_sync_n | rdc_due | rdc_meas_go | rdc_busy | (rdc_en_seen_reg & ~cfg_rdc_en);
-
+  // read-center tracker on its own gated clock
   fmp_clock_gate u_rdc_clock_gate (
       .clk(clk),
       .enable(rdc_clk_en),
@@ -847,6 +874,8 @@ module fmp_top #(
       .meas_served(rdc_meas_served),
       .interval_exp(rdc_interval_exp),
       .busy(rdc_busy),
+      .drain_busy(rdc_drain_busy),
+      .meas_discard(meas_discard),
       .seq_req_valid(seq_req_valid[`FMP_REQ_RDC]),
       .seq_req_slot(seq_req_slot[`FMP_REQ_RDC*`FMP_SLOT_W+:`FMP_SLOT_W]),
       .seq_req_rank(seq_req_rank[`FMP_REQ_RDC]),

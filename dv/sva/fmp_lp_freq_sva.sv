@@ -1,0 +1,296 @@
+`include "fmp_defs.vh"
+
+module fmp_lp_handshake_sva (
+  input wire clk,
+  input wire rst_n,
+  input wire req,
+  input wire ack,
+  input wire take,
+  input wire eligible,
+  input wire leaving,
+  input wire exit_reg,
+  input wire settled_reg,
+  input wire [`FMP_TIMER_W-1:0] exit_cycles_reg,
+  input wire [`FMP_TIMER_W-1:0] wake_cycles,
+  input wire proto_err
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  reg past_valid;
+  initial past_valid = 1'b0;
+  always @(posedge clk) past_valid <= rst_n;
+
+  // taken only in the first cycle of a request, and only when allowed
+  a_take_first :
+  assert property (take |-> req && eligible && !ack && past_valid && !$past(req))
+  else $error("low-power request taken outside its first cycle");
+
+  // the acknowledge rises in cycle 2 or never
+  a_ack_rise :
+  assert property (past_valid && $rose(ack) |-> $past(take))
+  else $error("low-power acknowledge rose without a taken request");
+
+  a_ack_follows :
+  assert property (take |=> ack)
+  else $error("taken request not acknowledged in the next cycle");
+
+  // held while the request is high, released only after it fell
+  a_ack_hold :
+  assert property (ack && req && !exit_reg |=> ack)
+  else $error("low-power acknowledge fell while its request is high");
+
+  a_ack_fall :
+  assert property (past_valid && $fell(ack) |-> $past(leaving))
+  else $error("low-power acknowledge fell before its request");
+
+  // the acknowledge is low again within the wakeup time of the sampled code
+  a_wakeup :
+  assert property (ack && exit_reg |-> exit_cycles_reg < wake_cycles)
+  else $error("low-power acknowledge still high %0d cycles after the request fell (wakeup %0d)",
+              exit_cycles_reg, wake_cycles);
+
+  // a code changing during the residency is ignored
+  a_code_held :
+  assert property (ack && settled_reg && $past(ack && settled_reg) |-> $stable(wake_cycles))
+  else $error("wakeup time changed during the residency");
+
+  // a request raised again before its acknowledge fell is a protocol error and is not taken
+  a_reraise :
+  assert property (req && past_valid && !$past(req) && ack |-> proto_err && !take)
+  else $error("request raised during the wakeup not flagged");
+
+endmodule
+
+module fmp_lp_freq_sva #(
+  parameter NUM_LANES = 16
+) (
+  input wire clk,
+  input wire rst_n,
+  input wire cfg_init_done,
+  input wire [`FMP_TIMER_W-1:0] cfg_lp_drain,
+  input wire dfi_lp_ctrl_req,
+  input wire dfi_lp_ctrl_ack,
+  input wire dfi_lp_data_req,
+  input wire dfi_lp_data_ack,
+  input wire dfi_init_start,
+  input wire dfi_init_complete,
+  input wire dfi_ctrlupd_req,
+  input wire dfi_phyupd_req,
+  input wire dfi_phymstr_req,
+  input wire [`FMP_OWNER_W-1:0] owner,
+  input wire lp_claim,
+  input wire lp_win_open,
+  input wire freq_claim,
+  input wire init_window,
+  input wire [`FMP_FSP_W-1:0] cur_fsp,
+  input wire meas_discard,
+  input wire fsp_switch_busy,
+  input wire [NUM_LANES-1:0] lane_dirty,
+  input wire [NUM_LANES-1:0] lane_inflight,
+  input wire apply_busy,
+  input wire rdc_drain_busy,
+  input wire osc_drain_busy,
+  input wire train_drain_busy,
+  input wire rdc_clk_en,
+  input wire osc_clk_en,
+  input wire seq_clk_en,
+  input wire [`FMP_FREQ_STATE_W-1:0] state_reg,
+  input wire switch_reg,
+  input wire switched_reg,
+  input wire [`FMP_TIMER_W-1:0] ctrl_ack_cycles
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  reg past_valid;
+  initial past_valid = 1'b0;
+  always @(posedge clk) past_valid <= rst_n;
+
+  reg reset_cycle;
+  initial reset_cycle = 1'b0;
+  always @(posedge clk) reset_cycle <= !rst_n;
+
+  wire lp_acked = dfi_lp_ctrl_ack | dfi_lp_data_ack;
+  wire stream_done = ~apply_busy & ~(|lane_inflight) & ~(|lane_dirty);
+  wire changing = (state_reg == `FMP_FREQ_DRAIN) | (state_reg == `FMP_FREQ_SWITCH) |
+      (state_reg == `FMP_FREQ_STREAM);
+
+  // low power owns the interface while an acknowledge is high
+  a_ack_owner :
+  assert property (lp_acked |-> owner == `FMP_OWNER_LOWPOWER)
+  else $error("low-power acknowledge high with owner %0d", owner);
+
+  a_ack_from_free :
+  assert property (past_valid && ($rose(dfi_lp_ctrl_ack) || $rose(dfi_lp_data_ack)) |->
+                   $past(owner == `FMP_OWNER_NONE || owner == `FMP_OWNER_LOWPOWER))
+  else $error("low-power acknowledge raised while another owner held the interface");
+
+  // the collision rules of the first cycle
+  a_ack_collision :
+  assert property (past_valid && $rose(dfi_lp_ctrl_ack) && $past(owner == `FMP_OWNER_NONE) |->
+                   $past(!dfi_phyupd_req && !dfi_phymstr_req && !dfi_init_start) &&
+                   !($past(dfi_ctrlupd_req) && !$past(dfi_ctrlupd_req, 2)))
+  else $error("lp_ctrl acknowledged against a PHY request, a frequency change or a rising ctrlupd");
+
+  a_ack_collision_data :
+  assert property (past_valid && $rose(dfi_lp_data_ack) && $past(owner == `FMP_OWNER_NONE) |->
+                   $past(!dfi_phyupd_req && !dfi_phymstr_req && !dfi_init_start) &&
+                   !($past(dfi_ctrlupd_req) && !$past(dfi_ctrlupd_req, 2)))
+  else $error("lp_data acknowledged against a PHY request, a frequency change or a rising ctrlupd");
+
+  // claims
+  a_lp_claim :
+  assert property (lp_acked |-> lp_claim)
+  else $error("low-power acknowledge without lp_claim");
+
+  a_claims_apart :
+  assert property (!(lp_claim && freq_claim))
+  else $error("low-power and frequency claims both high");
+
+  a_freq_owner :
+  assert property (changing |-> freq_claim && owner == `FMP_OWNER_FREQ)
+  else $error("set-point change running without the interface");
+
+  a_freq_claim_gapless :
+  assert property (past_valid && $fell(freq_claim) |->
+                   $past(state_reg == `FMP_FREQ_REFUSE || state_reg == `FMP_FREQ_STREAM))
+  else $error("frequency claim dropped before the change ended");
+
+  // the residency window
+  a_win_residency :
+  assert property (lp_win_open |-> owner == `FMP_OWNER_LOWPOWER &&
+                   !(dfi_lp_ctrl_ack && !dfi_lp_ctrl_req) && !(dfi_lp_data_ack && !dfi_lp_data_req))
+  else $error("residency window open while a request is released");
+
+  a_win_idle_path :
+  assert property (lp_win_open |-> dfi_lp_data_ack || ctrl_ack_cycles >= cfg_lp_drain)
+  else $error("residency window open before the data path is idle");
+
+  // initialization and frequency-change order
+  a_complete_after_start :
+  assert property (past_valid && $rose(dfi_init_complete) |-> !dfi_init_start && !init_window)
+  else $error("dfi_init_complete rose while dfi_init_start or the stream window is high");
+
+  a_complete_in_window :
+  assert property (dfi_init_complete |-> !init_window)
+  else $error("dfi_init_complete high during initialization or a stream");
+
+  a_complete_low_in_change :
+  assert property (changing && !switch_reg |-> !dfi_init_complete)
+  else $error("dfi_init_complete high during a frequency change");
+
+  a_complete_stream :
+  assert property (past_valid && $rose(dfi_init_complete) && $past(state_reg == `FMP_FREQ_INIT) |->
+                   $past(stream_done && cfg_init_done))
+  else $error("initialization ended before its stream");
+
+  a_change_stream :
+  assert property (past_valid && state_reg == `FMP_FREQ_END && $past(state_reg == `FMP_FREQ_STREAM) |->
+                   $past(stream_done && !dfi_init_start))
+  else $error("frequency change ended before its stream or with dfi_init_start high");
+
+  a_refused_complete :
+  assert property (past_valid && state_reg == `FMP_FREQ_REFUSE && $past(state_reg == `FMP_FREQ_IDLE) |->
+                   dfi_init_complete)
+  else $error("refused change dropped dfi_init_complete");
+
+  // the set point moves only at a switch, after the drains
+  a_fsp_moves :
+  assert property (past_valid && $past(switched_reg) && $changed(cur_fsp) |-> meas_discard &&
+                   $past(state_reg == `FMP_FREQ_DRAIN))
+  else $error("current set point changed outside a switch");
+
+  a_discard_drained :
+  assert property (meas_discard |-> $past(!rdc_drain_busy && !osc_drain_busy && !train_drain_busy &&
+                                          !apply_busy))
+  else $error("measurements discarded before the trackers delivered their deltas");
+
+  a_switch_busy :
+  assert property (fsp_switch_busy |-> switch_reg && state_reg != `FMP_FREQ_IDLE)
+  else $error("FSP_SWITCH busy outside a switch");
+
+  // a clock enable never falls while its unit still has work or an undelivered delta
+  a_rdc_enable :
+  assert property (rdc_drain_busy |-> rdc_clk_en)
+  else $error("read-center clock stopped while it drains");
+
+  a_osc_enable :
+  assert property (osc_drain_busy |-> osc_clk_en)
+  else $error("oscillator clock stopped while it drains");
+
+  a_seq_enable :
+  assert property (train_drain_busy |-> seq_clk_en)
+  else $error("sequencer clock stopped while it drains");
+
+  a_reset_enables :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> rdc_clk_en && osc_clk_en && seq_clk_en)
+  else $error("gated clock stopped in reset");
+
+  // reset is applied at the clock edge, so the check starts in its second cycle
+  a_reset_outputs :
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n && reset_cycle |->
+                   !dfi_lp_ctrl_ack && !dfi_lp_data_ack && !dfi_init_complete && !meas_discard)
+  else $error("low-power or frequency output active in reset");
+
+endmodule
+
+bind fmp_lp_handshake fmp_lp_handshake_sva u_lp_handshake_sva (
+  .clk(clk),
+  .rst_n(rst_n),
+  .req(req),
+  .ack(ack),
+  .take(take),
+  .eligible(eligible),
+  .leaving(leaving),
+  .exit_reg(exit_reg),
+  .settled_reg(settled_reg),
+  .exit_cycles_reg(exit_cycles_reg),
+  .wake_cycles(wake_cycles),
+  .proto_err(proto_err)
+);
+
+bind fmp_lp_freq fmp_lp_freq_sva #(
+  .NUM_LANES(NUM_LANES)
+) u_lp_freq_sva (
+  .clk(clk),
+  .rst_n(rst_n),
+  .cfg_init_done(cfg_init_done),
+  .cfg_lp_drain(cfg_lp_drain),
+  .dfi_lp_ctrl_req(dfi_lp_ctrl_req),
+  .dfi_lp_ctrl_ack(dfi_lp_ctrl_ack),
+  .dfi_lp_data_req(dfi_lp_data_req),
+  .dfi_lp_data_ack(dfi_lp_data_ack),
+  .dfi_init_start(dfi_init_start),
+  .dfi_init_complete(dfi_init_complete),
+  .dfi_ctrlupd_req(dfi_ctrlupd_req),
+  .dfi_phyupd_req(dfi_phyupd_req),
+  .dfi_phymstr_req(dfi_phymstr_req),
+  .owner(owner),
+  .lp_claim(lp_claim),
+  .lp_win_open(lp_win_open),
+  .freq_claim(freq_claim),
+  .init_window(init_window),
+  .cur_fsp(cur_fsp),
+  .meas_discard(meas_discard),
+  .fsp_switch_busy(fsp_switch_busy),
+  .lane_dirty(lane_dirty),
+  .lane_inflight(lane_inflight),
+  .apply_busy(apply_busy),
+  .rdc_drain_busy(rdc_drain_busy),
+  .osc_drain_busy(osc_drain_busy),
+  .train_drain_busy(train_drain_busy),
+  .rdc_clk_en(rdc_clk_en),
+  .osc_clk_en(osc_clk_en),
+  .seq_clk_en(seq_clk_en),
+  .state_reg(state_reg),
+  .switch_reg(switch_reg),
+  .switched_reg(switched_reg),
+  .ctrl_ack_cycles(ctrl_ack_cycles)
+);

@@ -1,0 +1,482 @@
+`include "fmp_defs.vh"
+
+module fmp_lp_freq #(
+    parameter NUM_FSP   = `FMP_DEFAULT_FSP,
+    parameter NUM_LANES = 16
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire cfg_init_done,
+    input wire [`FMP_FSP_W-1:0] cfg_boot_fsp,
+    input wire cfg_rdc_en,
+    input wire cfg_osc_en,
+    // the acknowledge always comes in cycle 2 and dfi_init_complete falls in
+    // cycle 2 or right after the close of a window, the earliest legal
+    // cycles, so these limits bound nothing inside the unit
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`FMP_TIMER_W-1:0] cfg_tlp_resp,
+    input wire [`FMP_TIMER_W-1:0] cfg_tinit_start,
+    input wire [`FMP_TIMER_W-1:0] cfg_tinit_complete,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [`FMP_TIMER_W-1:0] cfg_lp_drain,
+    input wire [16*`FMP_TIMER_W-1:0] cfg_tlp_wakeup,
+    input wire [2*`FMP_NUM_FREQ-1:0] cfg_freq_map,
+    input wire [`FMP_NUM_FREQ-1:0] cfg_freq_valid,
+
+    // dfi
+    input wire dfi_lp_ctrl_req,
+    input wire [`FMP_WAKEUP_W-1:0] dfi_lp_ctrl_wakeup,
+    output wire dfi_lp_ctrl_ack,
+    input wire dfi_lp_data_req,
+    input wire [`FMP_WAKEUP_W-1:0] dfi_lp_data_wakeup,
+    output wire dfi_lp_data_ack,
+    input wire dfi_init_start,
+    input wire [`FMP_FREQ_W-1:0] dfi_frequency,
+    output wire dfi_init_complete,
+    input wire dfi_ctrlupd_req,
+    input wire dfi_ctrlupd_ack,
+    input wire dfi_phyupd_req,
+    input wire dfi_phyupd_ack,
+    input wire dfi_phymstr_req,
+    input wire dfi_phymstr_ack,
+
+    // arbiter
+    input wire [`FMP_OWNER_W-1:0] owner,
+    input wire ctrlupd_claim,
+    output wire lp_claim,
+    output wire lp_win_open,
+    output wire [`FMP_TIMER_W-1:0] lp_remaining,
+    output wire freq_claim,
+    output wire init_window,
+    output wire lowpower_active,
+
+    // code file
+    output wire [`FMP_FSP_W-1:0] cur_fsp,
+    input wire [NUM_FSP-1:0] fsp_valid,
+    input wire [NUM_LANES-1:0] lane_dirty,
+    input wire [NUM_LANES-1:0] lane_inflight,
+    input wire [NUM_LANES-1:0] lane_served,
+    input wire apply_busy,
+    input wire delta_resp_valid,
+    input wire [`FMP_SRC_W-1:0] delta_resp_source,
+    input wire word_set_valid,
+
+    // training set-point switch
+    input wire fsp_switch_go,
+    input wire [`FMP_FSP_W-1:0] fsp_switch_fsp,
+    output wire fsp_switch_busy,
+
+    // trackers and sequencer
+    output wire meas_discard,
+    input  wire rdc_due,
+    input  wire rdc_meas_go,
+    input  wire rdc_busy,
+    input  wire rdc_drain_busy,
+    input  wire osc_due,
+    input  wire osc_meas_go,
+    input  wire osc_busy,
+    input  wire osc_drain_busy,
+    input  wire train_busy,
+    input  wire train_wake,
+    input  wire train_start,
+    input  wire train_drain_busy,
+    output wire rdc_clk_en,
+    output wire osc_clk_en,
+    output wire seq_clk_en,
+
+    // errors
+    output wire err_lp_protocol,
+    output wire err_freq_unmapped,
+    output wire err_fsp_invalid
+);
+
+  localparam [`FMP_FSP_W:0] FSP_COUNT = NUM_FSP;
+
+  wire owner_none = (owner == `FMP_OWNER_NONE);
+  wire lp_grant = (owner == `FMP_OWNER_LOWPOWER);
+  wire freq_grant = (owner == `FMP_OWNER_FREQ);
+  wire stream_idle = ~apply_busy & ~(|lane_inflight);
+  wire stream_done = stream_idle & ~(|lane_dirty);
+  wire drains_idle = ~rdc_drain_busy & ~osc_drain_busy & ~train_drain_busy;
+
+  // frequency states
+  reg [`FMP_FREQ_STATE_W-1:0] state_reg;
+  reg [`FMP_FREQ_STATE_W-1:0] state_next;
+
+  // low-power handshakes
+  reg ctrlupd_prev_reg;
+  wire ctrlupd_rise = dfi_ctrlupd_req & ~ctrlupd_prev_reg;
+  wire freq_quiet = (state_reg == `FMP_FREQ_IDLE) | (state_reg == `FMP_FREQ_END);
+  wire lp_first_ok = owner_none & ~ctrlupd_claim & ~ctrlupd_rise & ~dfi_phyupd_req & ~dfi_phymstr_req;
+  wire lp_eligible = rst_n & freq_quiet & ~dfi_init_start & (lp_first_ok | lp_grant);
+
+  wire ctrl_take;
+  wire ctrl_holding;
+  wire ctrl_exiting;
+  wire [`FMP_TIMER_W-1:0] ctrl_wake_cycles;
+  wire [`FMP_TIMER_W-1:0] ctrl_ack_cycles;
+  wire ctrl_proto_err;
+  wire data_take;
+  wire data_holding;
+  wire data_exiting;
+  wire [`FMP_TIMER_W-1:0] data_wake_cycles;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the command path counts its drain time
+  wire [`FMP_TIMER_W-1:0] data_ack_cycles;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire data_proto_err;
+
+  fmp_lp_handshake u_ctrl (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_tlp_wakeup(cfg_tlp_wakeup),
+      .req(dfi_lp_ctrl_req),
+      .wakeup(dfi_lp_ctrl_wakeup),
+      .ack(dfi_lp_ctrl_ack),
+      .eligible(lp_eligible),
+      .stream_idle(stream_idle),
+      .take(ctrl_take),
+      .holding(ctrl_holding),
+      .exiting(ctrl_exiting),
+      .wake_cycles(ctrl_wake_cycles),
+      .ack_cycles(ctrl_ack_cycles),
+      .proto_err(ctrl_proto_err)
+  );
+
+  fmp_lp_handshake u_data (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_tlp_wakeup(cfg_tlp_wakeup),
+      .req(dfi_lp_data_req),
+      .wakeup(dfi_lp_data_wakeup),
+      .ack(dfi_lp_data_ack),
+      .eligible(lp_eligible),
+      .stream_idle(stream_idle),
+      .take(data_take),
+      .holding(data_holding),
+      .exiting(data_exiting),
+      .wake_cycles(data_wake_cycles),
+      .ack_cycles(data_ack_cycles),
+      .proto_err(data_proto_err)
+  );
+
+  // residency window
+  wire lp_acked = dfi_lp_ctrl_ack | dfi_lp_data_ack;
+  wire ctrl_drained = ctrl_holding & (ctrl_ack_cycles >= cfg_lp_drain);
+  wire data_quiet = data_holding;
+  wire ctrl_budget = ctrl_holding;
+
+  wire data_ready = lp_grant & (ctrl_drained | data_quiet) & ~ctrl_exiting & ~data_exiting;
+
+  // one window per residency: the lanes dirty when the data path turns
+  // idle form its batch, and it closes once that stream has ended
+  reg [1:0] win_state_reg;
+  reg [NUM_LANES-1:0] batch_lanes_reg;
+  reg batch_seen_reg;
+  wire batch_left = |(batch_lanes_reg & lane_dirty);
+  wire win_over = stream_idle & (batch_seen_reg | ~batch_left);
+  wire win_first = (win_state_reg == `FMP_LP_WIN_WAIT) & data_ready;
+  wire win_open_now = win_first | ((win_state_reg == `FMP_LP_WIN_OPEN) & data_ready & ~win_over);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      win_state_reg   <= `FMP_LP_WIN_WAIT;
+      batch_lanes_reg <= {NUM_LANES{1'b0}};
+      batch_seen_reg  <= 1'b0;
+    end else begin
+      case (win_state_reg)
+        `FMP_LP_WIN_WAIT: begin
+          if (win_first) begin
+            win_state_reg <= `FMP_LP_WIN_OPEN;
+          end
+        end
+        `FMP_LP_WIN_OPEN: begin
+          if (!win_open_now) begin
+            win_state_reg <= `FMP_LP_WIN_DONE;
+          end
+        end
+        default: begin
+          if (!lp_acked) begin
+            win_state_reg <= `FMP_LP_WIN_WAIT;
+          end
+        end
+      endcase
+      if (win_first) begin
+        batch_lanes_reg <= lane_dirty;
+      end
+      batch_seen_reg <= (win_state_reg == `FMP_LP_WIN_OPEN) & (batch_seen_reg | apply_busy);
+    end
+  end
+
+  assign lp_claim = lp_acked | ctrl_take | data_take;
+  assign lp_win_open = win_open_now;
+  // the lane started last must finish inside the shorter wakeup time
+  assign lp_remaining = (ctrl_budget && (!data_quiet || ctrl_wake_cycles < data_wake_cycles)) ?
+      ctrl_wake_cycles : data_quiet ? data_wake_cycles : {`FMP_TIMER_W{1'b0}};
+  assign lowpower_active = lp_grant;
+
+  // frequency mapping
+  wire freq_valid = cfg_freq_valid[dfi_frequency];
+  wire [`FMP_FSP_W-1:0] freq_fsp = cfg_freq_map[dfi_frequency*2+:2];
+  wire freq_exists = ({1'b0, freq_fsp} < FSP_COUNT);
+  wire freq_unmapped = ~freq_valid | ~freq_exists;
+  reg freq_record_ok;
+  integer f;
+
+  always @(*) begin
+    freq_record_ok = 1'b0;
+    for (f = 0; f < NUM_FSP; f = f + 1) begin
+      if (freq_fsp == f[`FMP_FSP_W-1:0]) begin
+        freq_record_ok = fsp_valid[f];
+      end
+    end
+  end
+
+  wire window_open = (dfi_phyupd_req & dfi_phyupd_ack) | (dfi_phymstr_req & dfi_phymstr_ack) | dfi_ctrlupd_ack;
+
+  reg [`FMP_FSP_W-1:0] target_reg;
+  reg [`FMP_FSP_W-1:0] target_next;
+  reg [`FMP_FSP_W-1:0] cur_fsp_reg;
+  reg switched_reg;
+  reg switch_reg;
+  reg switch_next;
+  reg init_window_reg;
+  reg init_window_next;
+  reg complete_reg;
+  reg complete_next;
+  reg claim_reg;
+  reg claim_next;
+  reg [1:0] count_reg;
+  reg [1:0] count_next;
+  reg discard_now;
+  reg claim_now;
+  reg lp_error_now;
+  reg unmapped_now;
+  reg invalid_now;
+
+  always @(*) begin
+    state_next = state_reg;
+    target_next = target_reg;
+    switch_next = switch_reg;
+    init_window_next = init_window_reg;
+    complete_next = complete_reg;
+    claim_next = claim_reg;
+    count_next = (count_reg == 2'd0) ? 2'd0 : count_reg - 2'd1;
+    discard_now = 1'b0;
+    claim_now = 1'b0;
+    lp_error_now = 1'b0;
+    unmapped_now = 1'b0;
+    invalid_now = 1'b0;
+
+    case (state_reg)
+      `FMP_FREQ_INIT: begin
+        if (fsp_switch_go) begin
+          target_next = fsp_switch_fsp;
+          switch_next = 1'b1;
+          claim_next = 1'b1;
+          init_window_next = 1'b0;
+          state_next = `FMP_FREQ_CLAIM;
+        end else if (cfg_init_done && stream_done) begin
+          init_window_next = 1'b0;
+          if (!dfi_init_start) begin
+            complete_next = 1'b1;
+            state_next = `FMP_FREQ_IDLE;
+          end else if (freq_unmapped || !freq_record_ok) begin
+            // a refused change held off by initialization ends it once
+            // dfi_init_start falls
+            unmapped_now = freq_unmapped;
+            invalid_now  = ~freq_unmapped;
+            claim_next   = 1'b1;
+            state_next   = `FMP_FREQ_REFUSE;
+          end else begin
+            target_next = freq_fsp;
+            switch_next = 1'b0;
+            claim_next  = 1'b1;
+            state_next  = `FMP_FREQ_CLAIM;
+          end
+        end
+      end
+
+      `FMP_FREQ_IDLE: begin
+        if (dfi_init_start) begin
+          if (lp_acked) begin
+            lp_error_now = 1'b1;
+            state_next   = `FMP_FREQ_DEFER;
+          end else begin
+            lp_error_now = window_open;
+            claim_now = 1'b1;
+            claim_next = 1'b1;
+            if (freq_unmapped || !freq_record_ok) begin
+              unmapped_now = freq_unmapped;
+              invalid_now  = ~freq_unmapped;
+              state_next   = `FMP_FREQ_REFUSE;
+            end else begin
+              // an open window is closed first and tinit_start counts from there
+              target_next = freq_fsp;
+              switch_next = 1'b0;
+              complete_next = window_open;
+              state_next = `FMP_FREQ_CLAIM;
+            end
+          end
+        end
+      end
+
+      `FMP_FREQ_DEFER: begin
+        if (!dfi_init_start || (!lp_acked && !dfi_lp_ctrl_req && !dfi_lp_data_req)) begin
+          state_next = `FMP_FREQ_IDLE;
+        end
+      end
+
+      `FMP_FREQ_REFUSE: begin
+        if (!dfi_init_start) begin
+          claim_next = 1'b0;
+          complete_next = 1'b1;
+          state_next = `FMP_FREQ_IDLE;
+        end
+      end
+
+      `FMP_FREQ_CLAIM: begin
+        if (freq_grant) begin
+          complete_next = 1'b0;
+          state_next = `FMP_FREQ_DRAIN;
+        end
+      end
+
+      `FMP_FREQ_DRAIN: begin
+        if (drains_idle && stream_idle) begin
+          discard_now = 1'b1;
+          count_next  = 2'd1;
+          state_next  = `FMP_FREQ_SWITCH;
+        end
+      end
+
+      // the code file marks the new record dirty two cycles after cur_fsp
+      `FMP_FREQ_SWITCH: begin
+        if (count_reg == 2'd0) begin
+          init_window_next = 1'b1;
+          state_next = `FMP_FREQ_STREAM;
+        end
+      end
+
+      `FMP_FREQ_STREAM: begin
+        if (stream_done && switch_reg) begin
+          claim_next  = 1'b0;
+          switch_next = 1'b0;
+          state_next  = `FMP_FREQ_INIT;
+        end else if (stream_done && !dfi_init_start) begin
+          claim_next = 1'b0;
+          init_window_next = 1'b0;
+          state_next = `FMP_FREQ_END;
+        end
+      end
+
+      // dfi_init_complete rises in the cycle the owner leaves FREQ
+      `FMP_FREQ_END: begin
+        if (!freq_grant) begin
+          complete_next = 1'b1;
+          state_next = `FMP_FREQ_IDLE;
+        end
+      end
+
+      default: begin
+        state_next = `FMP_FREQ_IDLE;
+      end
+    endcase
+
+    // a second GO restarts the switch with the new target
+    if (switch_reg && fsp_switch_go && (state_reg != `FMP_FREQ_INIT)) begin
+      target_next = fsp_switch_fsp;
+      init_window_next = 1'b0;
+      discard_now = 1'b0;
+      state_next = `FMP_FREQ_DRAIN;
+    end
+  end
+
+  reg meas_discard_reg;
+  reg lp_error_reg;
+  reg unmapped_reg;
+  reg invalid_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      state_reg <= `FMP_FREQ_INIT;
+      target_reg <= {`FMP_FSP_W{1'b0}};
+      cur_fsp_reg <= {`FMP_FSP_W{1'b0}};
+      switched_reg <= 1'b0;
+      switch_reg <= 1'b0;
+      init_window_reg <= 1'b1;
+      complete_reg <= 1'b0;
+      claim_reg <= 1'b0;
+      count_reg <= 2'd0;
+      ctrlupd_prev_reg <= 1'b0;
+      meas_discard_reg <= 1'b0;
+      lp_error_reg <= 1'b0;
+      unmapped_reg <= 1'b0;
+      invalid_reg <= 1'b0;
+    end else begin
+      state_reg <= state_next;
+      target_reg <= target_next;
+      switch_reg <= switch_next;
+      init_window_reg <= init_window_next;
+      complete_reg <= complete_next;
+      claim_reg <= claim_next;
+      count_reg <= count_next;
+      ctrlupd_prev_reg <= dfi_ctrlupd_req;
+      meas_discard_reg <= discard_now;
+      lp_error_reg <= lp_error_now | ctrl_proto_err | data_proto_err;
+      unmapped_reg <= unmapped_now;
+      invalid_reg <= invalid_now;
+
+      // the boot set point is current until the first switch or change
+      if (discard_now) begin
+        cur_fsp_reg  <= target_reg;
+        switched_reg <= 1'b1;
+      end else if (!switched_reg) begin
+        cur_fsp_reg <= cfg_boot_fsp;
+      end
+    end
+  end
+
+  assign dfi_init_complete = complete_reg | ((state_reg == `FMP_FREQ_END) & ~freq_grant);
+  assign freq_claim = claim_reg | claim_now;
+  assign init_window = init_window_reg;
+  assign cur_fsp = cur_fsp_reg;
+  assign meas_discard = meas_discard_reg;
+  assign fsp_switch_busy = switch_reg;
+  assign err_lp_protocol = lp_error_reg;
+  assign err_freq_unmapped = unmapped_reg;
+  assign err_fsp_invalid = invalid_reg;
+
+  // clock enables of the trackers and the sequencer
+  fmp_lp_clock_enables #(
+      .NUM_LANES(NUM_LANES)
+  ) u_clock_enables (
+      .clk(clk),
+      .rst_n(rst_n),
+      .lowpower_active(lp_grant),
+      .meas_discard(meas_discard_reg),
+      .delta_resp_valid(delta_resp_valid),
+      .delta_resp_source(delta_resp_source),
+      .lane_served(lane_served),
+      .word_set_valid(word_set_valid),
+      .cfg_rdc_en(cfg_rdc_en),
+      .rdc_due(rdc_due),
+      .rdc_meas_go(rdc_meas_go),
+      .rdc_busy(rdc_busy),
+      .rdc_drain_busy(rdc_drain_busy),
+      .cfg_osc_en(cfg_osc_en),
+      .osc_due(osc_due),
+      .osc_meas_go(osc_meas_go),
+      .osc_busy(osc_busy),
+      .osc_drain_busy(osc_drain_busy),
+      .train_busy(train_busy),
+      .train_wake(train_wake),
+      .train_start(train_start),
+      .train_drain_busy(train_drain_busy),
+      .rdc_clk_en(rdc_clk_en),
+      .osc_clk_en(osc_clk_en),
+      .seq_clk_en(seq_clk_en)
+  );
+
+endmodule
