@@ -7,3 +7,4 @@ dv/sva/fmp_ctrlupd_sva.sv
 dv/sva/fmp_rdc_tracker_sva.sv
 dv/sva/fmp_upd_arbiter_sva.sv
 dv/sva/fmp_fifo_sva.sv
+dv/sva/fmp_lp_freq_sva.sv
