@@ -195,4 +195,14 @@
 `define FMP_RESULT_RIGHT 2'd1
 `define FMP_RESULT_VREF 2'd2
 
+// oscillator tracker
+`define FMP_OSC_COUNT_W 16
+`define FMP_OSC_SCALE_W 32
+`define FMP_OSC_DELAY_W 16
+`define FMP_OSC_REF_W 9
+`define FMP_OSC_COUNT_LO_LSB 0
+`define FMP_OSC_COUNT_HI_LSB 9
+`define FMP_OSC_SEQ_GAP 6
+`define FMP_OSC_CODE `FMP_BYTE_WDQ
+
 `endif

@@ -17,6 +17,11 @@ fmp_code_file.v
 fmp_cmd_inject.v
 fmp_rdc_tracker.v
 fmp_rdc_sample.v
+fmp_osc_tracker.v
+fmp_osc_meas.v
+fmp_osc_need.v
+fmp_osc_recip.v
+fmp_osc_filter.v
 fmp_delta_queue.v
 fmp_read_tags.v
 fmp_seq_player.v

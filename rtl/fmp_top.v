@@ -502,24 +502,23 @@ module fmp_top #(
   assign err_fsp_invalid = 1'b0;
   assign rdc_drain_busy = rdc_busy;
 
-  // oscillator tracker not built yet
-  assign osc_meas_end = osc_meas_go;
-  assign osc_meas_served = 1'b0;
-  assign osc_interval_exp = cfg_osc_int_max;
-  assign osc_clk_en = 1'b0;
-  assign osc_busy = 1'b0;
-  assign osc_drain_busy = 1'b0;
-  assign osc_meas_need = {`FMP_TIMER_W{1'b0}};
-  assign osc_clk = 1'b0;
-  assign osc_delta_valid = 1'b0;
-  assign osc_delta_fsp = {`FMP_FSP_W{1'b0}};
-  assign osc_delta_lane = {`FMP_LANE_W{1'b0}};
-  assign osc_delta_group = {`FMP_GROUP_SEL_W{1'b0}};
-  assign osc_delta_step = {`FMP_DELTA_VEC_W{1'b0}};
-  assign seq_req_valid[`FMP_REQ_OSC] = 1'b0;
-  assign seq_req_slot[`FMP_REQ_OSC*`FMP_SLOT_W+:`FMP_SLOT_W] = {`FMP_SLOT_W{1'b0}};
-  assign seq_req_rank[`FMP_REQ_OSC] = 1'b0;
-  assign seq_req_operand[`FMP_REQ_OSC*`FMP_OPERAND_W+:`FMP_OPERAND_W] = {`FMP_OPERAND_W{1'b0}};
+  // oscillator tracker clock; until the low-power controller drives it, the
+  // enable follows the tracker's own state and the always-on events it must see
+  reg osc_en_seen_reg;
+
+  always @(posedge clk) begin
+    if (!rst_sync_n) begin
+      osc_en_seen_reg <= 1'b0;
+    end else begin
+      osc_en_seen_reg <= cfg_osc_en | (osc_en_seen_reg & osc_busy);
+    end
+  end
+
+  wire osc_event = meas_discard | word_set_valid |
+      (delta_resp_valid & (delta_resp_source == `FMP_SRC_OSC));
+
+  assign osc_clk_en = ~rst_sync_n | osc_due | osc_meas_go | osc_busy | osc_drain_busy | osc_event |
+      (osc_en_seen_reg & ~cfg_osc_en);
 
   // training sequencer not built yet
   assign train_busy = 1'b0;
@@ -665,7 +664,7 @@ module fmp_top #(
       .rst_n(rst_sync_n),
       .cfg_age_max(cfg_age_max),
       .cfg_rdc_en(cfg_rdc_en),
-      .cfg_osc_en(1'b0),
+      .cfg_osc_en(cfg_osc_en),
       .lane_dirty(lane_dirty),
       .lane_inflight(lane_inflight),
       .lane_served(lane_served),
@@ -876,6 +875,75 @@ module fmp_top #(
       .delta_resp_sat(delta_resp_sat),
       .delta_resp_stale(delta_resp_stale),
       .lane_served(lane_served)
+  );
+
+  fmp_clock_gate u_osc_clock_gate (
+      .clk(clk),
+      .enable(osc_clk_en),
+      .test_enable(1'b0),
+      .gclk(osc_clk)
+  );
+
+  fmp_osc_tracker #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_RANKS(NUM_RANKS),
+      .NUM_FSP(NUM_FSP),
+      .NUM_LANES(NUM_LANES)
+  ) u_osc_tracker (
+      .clk(osc_clk),
+      .free_clk(clk),
+      .rst_n(rst_sync_n),
+      .cfg_osc_en(cfg_osc_en),
+      .cfg_ch_en(cfg_ch_en[NUM_CHANNELS-1:0]),
+      .cfg_osc_run(cfg_osc_run),
+      .cfg_osc_scale(cfg_osc_scale),
+      .cfg_osc_coef(cfg_osc_coef),
+      .cfg_osc_hysteresis(cfg_osc_hysteresis),
+      .cfg_osc_int_min(cfg_osc_int_min),
+      .cfg_osc_int_max(cfg_osc_int_max),
+      .cfg_osc_rate_mark(cfg_osc_rate_mark),
+      .cfg_start_len(cfg_slot_len[`FMP_SLOT_OSC_START*`FMP_SEQ_LEN_W+:`FMP_SEQ_LEN_W]),
+      .cfg_read_len(cfg_slot_len[`FMP_SLOT_OSC_READ*`FMP_SEQ_LEN_W+:`FMP_SEQ_LEN_W]),
+      .cur_fsp(cur_fsp),
+      .win_budget(win_budget),
+      .meas_go(osc_meas_go),
+      .meas_end(osc_meas_end),
+      .meas_served(osc_meas_served),
+      .interval_exp(osc_interval_exp),
+      .meas_need(osc_meas_need),
+      .busy(osc_busy),
+      .drain_busy(osc_drain_busy),
+      .meas_discard(meas_discard),
+      .lowpower_active(lowpower_active),
+      .word_set_valid(word_set_valid),
+      .word_set_lane(word_set_lane),
+      .word_set_group(word_set_group),
+      .seq_req_valid(seq_req_valid[`FMP_REQ_OSC]),
+      .seq_req_slot(seq_req_slot[`FMP_REQ_OSC*`FMP_SLOT_W+:`FMP_SLOT_W]),
+      .seq_req_rank(seq_req_rank[`FMP_REQ_OSC]),
+      .seq_req_operand(seq_req_operand[`FMP_REQ_OSC*`FMP_OPERAND_W+:`FMP_OPERAND_W]),
+      .seq_req_ready(seq_req_ready[`FMP_REQ_OSC]),
+      .seq_done(seq_done[`FMP_REQ_OSC]),
+      .seq_ok(seq_ok[`FMP_REQ_OSC]),
+      .seq_refused(seq_refused[`FMP_REQ_OSC]),
+      .ret_valid(ret_valid),
+      .ret_req(ret_req),
+      .ret_rank(ret_rank),
+      .ret_kind(ret_kind),
+      .ret_center(ret_center),
+      .delta_valid(osc_delta_valid),
+      .delta_ready(osc_delta_ready),
+      .delta_fsp(osc_delta_fsp),
+      .delta_lane(osc_delta_lane),
+      .delta_group(osc_delta_group),
+      .delta_step(osc_delta_step),
+      .delta_resp_valid(delta_resp_valid),
+      .delta_resp_source(delta_resp_source),
+      .delta_resp_lane(delta_resp_lane),
+      .delta_resp_group(delta_resp_group),
+      .delta_resp_mask(delta_resp_mask),
+      .delta_resp_sat(delta_resp_sat),
+      .delta_resp_stale(delta_resp_stale)
   );
 
 endmodule

@@ -1,0 +1,167 @@
+`include "fmp_defs.vh"
+
+module fmp_osc_tracker_sva #(
+  parameter NUM_LANES = 16
+) (
+  input wire clk,
+  input wire rst_n,
+  input wire [`FMP_INTERVAL_EXP_W-1:0] cfg_osc_int_min,
+  input wire [`FMP_INTERVAL_EXP_W-1:0] cfg_osc_int_max,
+  input wire meas_go,
+  input wire meas_end,
+  input wire meas_served,
+  input wire [`FMP_INTERVAL_EXP_W-1:0] interval_exp,
+  input wire seq_req_valid,
+  input wire [`FMP_SLOT_W-1:0] seq_req_slot,
+  input wire seq_req_rank,
+  input wire [`FMP_OPERAND_W-1:0] seq_req_operand,
+  input wire seq_req_ready,
+  input wire seq_refused,
+  input wire delta_valid,
+  input wire delta_ready,
+  input wire [`FMP_FSP_W-1:0] delta_fsp,
+  input wire [`FMP_LANE_W-1:0] delta_lane,
+  input wire [`FMP_GROUP_SEL_W-1:0] delta_group,
+  input wire [`FMP_DELTA_VEC_W-1:0] delta_step,
+  input wire recip_start,
+  input wire recip_done,
+  input wire [`FMP_OSC_SCALE_W-1:0] cfg_osc_scale,
+  input wire [`FMP_OSC_DELAY_W-1:0] recip_quotient,
+  input wire [`FMP_OSC_COUNT_W-1:0] recip_count
+);
+
+  localparam CODES = `FMP_CODES_PER_GROUP;
+  localparam STEP_LSB = `FMP_OSC_CODE * `FMP_DELTA_W;
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // properties hold once a real reset has been seen, since the design starts
+  // from random state
+  reg reset_seen;
+  initial reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  // delta handshake
+  a_delta_hold :
+  assert property (reset_seen && delta_valid && !delta_ready |=> delta_valid)
+  else $error("delta withdrawn before it was taken");
+
+  a_delta_stable :
+  assert property (reset_seen && delta_valid && !delta_ready |=>
+      $stable(delta_fsp) && $stable(delta_lane) && $stable(delta_group) && $stable(delta_step))
+  else $error("delta fields changed while waiting");
+
+  // one step of -8 to 7 in the write DQ byte delay, never zero
+  logic [`FMP_DELTA_W-1:0] step;
+  logic others_zero;
+
+  always_comb begin
+    step = delta_step[STEP_LSB+:`FMP_DELTA_W];
+    others_zero = ((delta_step & ~({{(`FMP_DELTA_VEC_W - `FMP_DELTA_W) {1'b0}}, {`FMP_DELTA_W{1'b1}}}
+        << STEP_LSB)) == '0);
+  end
+
+  a_step_code :
+  assert property (reset_seen && delta_valid |-> others_zero && step != '0)
+  else $error("delta other than one nonzero step of BYTE code 4");
+
+  a_delta_group :
+  assert property (reset_seen && delta_valid |-> delta_group == `FMP_GROUP_BYTE)
+  else $error("delta outside the BYTE group");
+
+  a_delta_lane :
+  assert property (reset_seen && delta_valid |-> 32'(delta_lane) < NUM_LANES)
+  else $error("delta for an absent lane");
+
+  // requests only inside the tracker's own window, for its two slots, without operand
+  a_request_window :
+  assert property (reset_seen && seq_req_valid |-> meas_go)
+  else $error("sequence request without osc_meas_go");
+
+  a_request_slot :
+  assert property (reset_seen && seq_req_valid |->
+      (seq_req_slot == `FMP_SLOT_OSC_START || seq_req_slot == `FMP_SLOT_OSC_READ) &&
+      seq_req_operand == '0)
+  else $error("request for a foreign slot or with an operand");
+
+  a_request_hold :
+  assert property (reset_seen && seq_req_valid && !seq_req_ready && !seq_refused |=>
+      seq_req_valid && $stable(seq_req_slot) && $stable(seq_req_rank))
+  else $error("request changed before its answer");
+
+  a_served_with_end :
+  assert property (reset_seen && meas_served |-> meas_end)
+  else $error("meas_served without meas_end");
+
+  a_end_pulse :
+  assert property (reset_seen && meas_end |=> !meas_end)
+  else $error("meas_end longer than one cycle");
+
+  a_interval_range :
+  assert property (reset_seen && cfg_osc_int_min <= cfg_osc_int_max |->
+      interval_exp >= cfg_osc_int_min && interval_exp <= cfg_osc_int_max)
+  else $error("interval exponent outside MIN to MAX");
+
+  // reciprocal against a quotient computed here, for the counts in flight
+  logic [`FMP_OSC_COUNT_W-1:0] count_taken;
+  logic [`FMP_OSC_SCALE_W-1:0] scale_taken;
+  logic taken_valid;
+  logic [`FMP_OSC_SCALE_W-1:0] expected_wide;
+  logic [`FMP_OSC_DELAY_W-1:0] expected_quotient;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      taken_valid <= 1'b0;
+    end else if (recip_start) begin
+      taken_valid <= 1'b1;
+      count_taken <= recip_count;
+      scale_taken <= cfg_osc_scale;
+    end else if (recip_done) begin
+      taken_valid <= 1'b0;
+    end
+  end
+
+  always_comb begin
+    expected_wide = (count_taken == '0) ? '1 : scale_taken / count_taken;
+    expected_quotient = (expected_wide > 32'h0000_ffff) ? 16'hffff : expected_wide[15:0];
+  end
+
+  a_reciprocal :
+  assert property (reset_seen && recip_done && taken_valid |-> recip_quotient == expected_quotient)
+  else $error("reciprocal %0d, expected %0d for %0d / %0d", recip_quotient, expected_quotient,
+              scale_taken, count_taken);
+
+endmodule
+
+bind fmp_osc_tracker fmp_osc_tracker_sva #(
+  .NUM_LANES(NUM_LANES)
+) u_osc_tracker_sva (
+  .clk(clk),
+  .rst_n(rst_n),
+  .cfg_osc_int_min(cfg_osc_int_min),
+  .cfg_osc_int_max(cfg_osc_int_max),
+  .meas_go(meas_go),
+  .meas_end(meas_end),
+  .meas_served(meas_served),
+  .interval_exp(interval_exp),
+  .seq_req_valid(seq_req_valid),
+  .seq_req_slot(seq_req_slot),
+  .seq_req_rank(seq_req_rank),
+  .seq_req_operand(seq_req_operand),
+  .seq_req_ready(seq_req_ready),
+  .seq_refused(seq_refused),
+  .delta_valid(delta_valid),
+  .delta_ready(delta_ready),
+  .delta_fsp(delta_fsp),
+  .delta_lane(delta_lane),
+  .delta_group(delta_group),
+  .delta_step(delta_step),
+  .recip_start(recip_start),
+  .recip_done(recip_done),
+  .cfg_osc_scale(cfg_osc_scale),
+  .recip_quotient(recip_quotient),
+  .recip_count(u_recip.count)
+);

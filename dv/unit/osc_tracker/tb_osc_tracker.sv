@@ -1,0 +1,816 @@
+`timescale 1ns / 10ps
+`include "fmp_defs.vh"
+
+module tb_osc_tracker;
+
+  localparam int NUM_CHANNELS = `FMP_DEFAULT_CHANNELS;
+  localparam int NUM_RANKS = `FMP_DEFAULT_RANKS;
+  localparam int NUM_FSP = `FMP_DEFAULT_FSP;
+  localparam int NUM_LANES = NUM_CHANNELS * NUM_RANKS * `FMP_BYTES_PER_CH;
+  localparam int NUM_PAIRS = NUM_CHANNELS * NUM_RANKS;
+  localparam int RD_W = `FMP_RD_W;
+  localparam int CODES = `FMP_CODES_PER_GROUP;
+  localparam int GAP = `FMP_OSC_SEQ_GAP;
+  localparam int TIMEOUT = 20000;
+
+  // window variants
+  localparam int WIN_NORMAL = 0;
+  localparam int WIN_REFUSE_FIRST = 1;
+  localparam int WIN_REFUSE_LATER = 2;
+  localparam int WIN_FAIL = 3;
+  localparam int WIN_ZERO = 4;
+  localparam int WIN_SHORT = 5;
+  localparam int WIN_DISCARD = 6;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1.39 clk = ~clk;
+
+  // configuration
+  logic cfg_osc_en;
+  logic [NUM_CHANNELS-1:0] cfg_ch_en;
+  logic [15:0] cfg_osc_run;
+  logic [31:0] cfg_osc_scale;
+  logic [15:0] cfg_osc_coef;
+  logic [7:0] cfg_osc_hysteresis;
+  logic [`FMP_INTERVAL_EXP_W-1:0] cfg_osc_int_min;
+  logic [`FMP_INTERVAL_EXP_W-1:0] cfg_osc_int_max;
+  logic [15:0] cfg_osc_rate_mark;
+  logic [15:0] cfg_start_len;
+  logic [15:0] cfg_read_len;
+  logic [`FMP_FSP_W-1:0] cur_fsp;
+  logic [`FMP_BUDGET_W-1:0] win_budget;
+
+  // arbiter, timers and low-power side
+  logic due;
+  logic meas_go;
+  wire meas_end;
+  wire meas_served;
+  wire [`FMP_INTERVAL_EXP_W-1:0] interval_exp;
+  wire [15:0] meas_need;
+  wire busy;
+  wire drain_busy;
+  logic meas_discard;
+  logic lowpower_active;
+  logic word_set_valid;
+  logic [`FMP_LANE_W-1:0] word_set_lane;
+  logic [`FMP_GROUP_SEL_W-1:0] word_set_group;
+
+  // injector side
+  wire seq_req_valid;
+  wire [`FMP_SLOT_W-1:0] seq_req_slot;
+  wire seq_req_rank;
+  wire [`FMP_OPERAND_W-1:0] seq_req_operand;
+  logic seq_req_ready;
+  logic seq_done;
+  logic seq_ok;
+  logic seq_refused;
+  logic [NUM_CHANNELS-1:0] ret_valid;
+  logic [NUM_CHANNELS*`FMP_REQ_W-1:0] ret_req;
+  logic [NUM_CHANNELS-1:0] ret_rank;
+  logic [NUM_CHANNELS*`FMP_KIND_W-1:0] ret_kind;
+  logic [NUM_CHANNELS*RD_W-1:0] ret_center;
+
+  // code file side
+  wire delta_valid;
+  logic delta_ready;
+  wire [`FMP_FSP_W-1:0] delta_fsp;
+  wire [`FMP_LANE_W-1:0] delta_lane;
+  wire [`FMP_GROUP_SEL_W-1:0] delta_group;
+  wire [`FMP_DELTA_VEC_W-1:0] delta_step;
+  logic delta_resp_valid;
+  logic [`FMP_SRC_W-1:0] delta_resp_source;
+  logic [`FMP_LANE_W-1:0] delta_resp_lane;
+  logic [`FMP_GROUP_SEL_W-1:0] delta_resp_group;
+  logic [CODES-1:0] delta_resp_mask;
+  logic [CODES-1:0] delta_resp_sat;
+  logic delta_resp_stale;
+
+  // gated clock with the enable the top uses until the low-power controller drives it
+  logic en_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) en_seen <= 1'b0;
+    else en_seen <= cfg_osc_en | (en_seen & busy);
+  end
+
+  wire clk_en = ~rst_n | due | meas_go | busy | drain_busy | meas_discard | word_set_valid |
+      (delta_resp_valid & (delta_resp_source == `FMP_SRC_OSC)) | (en_seen & ~cfg_osc_en);
+  wire gclk;
+
+  fmp_clock_gate u_clock_gate (
+      .clk(clk),
+      .enable(clk_en),
+      .test_enable(1'b0),
+      .gclk(gclk)
+  );
+
+  fmp_osc_tracker #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_RANKS(NUM_RANKS),
+      .NUM_FSP(NUM_FSP),
+      .NUM_LANES(NUM_LANES)
+  ) dut (
+      .clk(gclk),
+      .free_clk(clk),
+      .rst_n(rst_n),
+      .cfg_osc_en(cfg_osc_en),
+      .cfg_ch_en(cfg_ch_en),
+      .cfg_osc_run(cfg_osc_run),
+      .cfg_osc_scale(cfg_osc_scale),
+      .cfg_osc_coef(cfg_osc_coef),
+      .cfg_osc_hysteresis(cfg_osc_hysteresis),
+      .cfg_osc_int_min(cfg_osc_int_min),
+      .cfg_osc_int_max(cfg_osc_int_max),
+      .cfg_osc_rate_mark(cfg_osc_rate_mark),
+      .cfg_start_len(cfg_start_len),
+      .cfg_read_len(cfg_read_len),
+      .cur_fsp(cur_fsp),
+      .win_budget(win_budget),
+      .meas_go(meas_go),
+      .meas_end(meas_end),
+      .meas_served(meas_served),
+      .interval_exp(interval_exp),
+      .meas_need(meas_need),
+      .busy(busy),
+      .drain_busy(drain_busy),
+      .meas_discard(meas_discard),
+      .lowpower_active(lowpower_active),
+      .word_set_valid(word_set_valid),
+      .word_set_lane(word_set_lane),
+      .word_set_group(word_set_group),
+      .seq_req_valid(seq_req_valid),
+      .seq_req_slot(seq_req_slot),
+      .seq_req_rank(seq_req_rank),
+      .seq_req_operand(seq_req_operand),
+      .seq_req_ready(seq_req_ready),
+      .seq_done(seq_done),
+      .seq_ok(seq_ok),
+      .seq_refused(seq_refused),
+      .ret_valid(ret_valid),
+      .ret_req(ret_req),
+      .ret_rank(ret_rank),
+      .ret_kind(ret_kind),
+      .ret_center(ret_center),
+      .delta_valid(delta_valid),
+      .delta_ready(delta_ready),
+      .delta_fsp(delta_fsp),
+      .delta_lane(delta_lane),
+      .delta_group(delta_group),
+      .delta_step(delta_step),
+      .delta_resp_valid(delta_resp_valid),
+      .delta_resp_source(delta_resp_source),
+      .delta_resp_lane(delta_resp_lane),
+      .delta_resp_group(delta_resp_group),
+      .delta_resp_mask(delta_resp_mask),
+      .delta_resp_sat(delta_resp_sat),
+      .delta_resp_stale(delta_resp_stale)
+  );
+
+  int errors = 0;
+  longint cycle = 0;
+  bit verbose = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= 20) $error("%0t: %s", $time, message);
+  endfunction
+
+  // reference model, written from the specification's arithmetic
+  bit model_loaded[NUM_FSP][NUM_PAIRS];
+  longint model_filter[NUM_FSP][NUM_PAIRS];
+  longint model_ref[NUM_FSP][NUM_LANES];
+  int model_exp;
+  bit model_run_open;
+  longint model_run_cycle;
+
+  typedef struct {
+    int fsp;
+    int step;
+  } delta_t;
+  delta_t expected_delta[NUM_LANES][$];
+
+  typedef struct {
+    int lane;
+    int fsp;
+    int step;
+    longint due_cycle;
+  } response_t;
+  response_t responses[$];
+
+  int deltas_seen = 0;
+  int loads = 0;
+  int updates = 0;
+  int withdrawals = 0;
+  int saturated_delays = 0;
+  int halvings = 0;
+  int doublings = 0;
+  int gated_cycles = 0;
+  int windows_served = 0;
+  int fresh_windows = 0;
+  int steady_windows = 0;
+  int sat_rate = 10;
+  int stale_rate = 5;
+
+  function automatic int clamp_interval(input int value);
+    if (value > int'(cfg_osc_int_max)) value = int'(cfg_osc_int_max);
+    if (value < int'(cfg_osc_int_min)) value = int'(cfg_osc_int_min);
+    return value;
+  endfunction
+
+  function automatic void model_clear();
+    for (int f = 0; f < NUM_FSP; f++) begin
+      for (int p = 0; p < NUM_PAIRS; p++) model_loaded[f][p] = 0;
+    end
+    model_exp = 0;
+    model_run_open = 0;
+  endfunction
+
+  function automatic longint delay_of(input longint count);
+    longint quotient = longint'(cfg_osc_scale) / count;
+    if (quotient > 65535) begin
+      saturated_delays++;
+      return 65535;
+    end
+    return quotient;
+  endfunction
+
+  function automatic longint rounded(input longint filter);
+    return (filter + 128) >>> 8;
+  endfunction
+
+  // arithmetic shift of a signed product, rounding toward minus infinity
+  function automatic longint shift_down(input longint value);
+    if (value >= 0) return value / 65536;
+    return -((-value + 65535) / 65536);
+  endfunction
+
+  // one measurement's counts, in ascending pair order
+  function automatic void model_commit(input int fsp, input bit valid[NUM_PAIRS],
+                                       input longint count[NUM_PAIRS]);
+    longint largest = 0;
+    bit any_update = 0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      longint delay;
+      if (!valid[p]) continue;
+      delay = delay_of(count[p]);
+      if (!model_loaded[fsp][p]) begin
+        model_filter[fsp][p] = delay;
+        if (verbose) $display("%0t load fsp %0d pair %0d count %0d delay %0d", $time, fsp, p, count[p], delay);
+        model_ref[fsp][2*p] = rounded(delay);
+        model_ref[fsp][2*p+1] = rounded(delay);
+        model_loaded[fsp][p] = 1;
+        loads++;
+      end else begin
+        longint old_filter = model_filter[fsp][p];
+        longint change;
+        model_filter[fsp][p] = old_filter +
+            shift_down(longint'(cfg_osc_coef) * (delay - old_filter));
+        if (model_filter[fsp][p] < 0 || model_filter[fsp][p] > 65535) fail("model filter out of range");
+        change = model_filter[fsp][p] - old_filter;
+        if (verbose) $display("%0t update fsp %0d pair %0d count %0d delay %0d filter %0d -> %0d refs %0d %0d", $time, fsp, p, count[p], delay, old_filter, model_filter[fsp][p], model_ref[fsp][2*p], model_ref[fsp][2*p+1]);
+        if (change < 0) change = -change;
+        if (change > largest) largest = change;
+        any_update = 1;
+        updates++;
+        for (int y = 0; y < 2; y++) begin
+          int lane = 2 * p + y;
+          longint distance = rounded(model_filter[fsp][p]) - model_ref[fsp][lane];
+          longint size = (distance < 0) ? -distance : distance;
+          longint threshold = (cfg_osc_hysteresis == 0) ? 1 : longint'(cfg_osc_hysteresis);
+          if (size >= threshold) begin
+            delta_t entry;
+            int step = (distance > 7) ? 7 : (distance < -8) ? -8 : int'(distance);
+            model_ref[fsp][lane] += step;
+            entry.fsp = fsp;
+            entry.step = step;
+            expected_delta[lane].push_back(entry);
+          end
+        end
+      end
+    end
+    if (any_update) begin
+      int used = clamp_interval(model_exp);
+      if (largest > longint'(cfg_osc_rate_mark)) begin
+        model_exp = clamp_interval(used - 1);
+        halvings++;
+      end else if (4 * largest <= longint'(cfg_osc_rate_mark)) begin
+        model_exp = clamp_interval(used + 1);
+        doublings++;
+      end
+    end
+  endfunction
+
+  function automatic void model_invalidate(input int lane, input int group);
+    if (group != `FMP_GROUP_WR && group != `FMP_GROUP_BYTE) return;
+    for (int f = 0; f < NUM_FSP; f++) model_loaded[f][lane/2] = 0;
+  endfunction
+
+  function automatic int model_need();
+    int start_part = NUM_RANKS * (int'(cfg_start_len) + GAP);
+    int read_part = NUM_RANKS * (int'(cfg_read_len) + GAP) + GAP;
+    int total;
+    if (model_run_open) begin
+      longint left = model_run_cycle + longint'(cfg_osc_run) - cycle;
+      total = start_part + read_part + ((left > 0) ? int'(left) : 0);
+    end else begin
+      total = 2 * start_part + read_part + int'(cfg_osc_run);
+    end
+    return (total > 65535) ? 65535 : total;
+  endfunction
+
+  // code file: random back-pressure, checks against the model, delayed responses
+  always @(posedge clk) begin
+    delta_ready <= ($urandom_range(99) < 70);
+  end
+
+  always @(negedge clk) begin
+    if (rst_n && delta_valid && delta_ready) begin
+      int lane;
+      logic [`FMP_DELTA_W-1:0] code;
+      int step;
+      lane = int'(delta_lane);
+      code = delta_step[`FMP_OSC_CODE*`FMP_DELTA_W+:`FMP_DELTA_W];
+      step = int'($signed(code));
+      deltas_seen++;
+      if (delta_group !== `FMP_GROUP_BYTE) fail("delta outside the BYTE group");
+      if ((delta_step & ~({`FMP_DELTA_VEC_W{1'b0}} | (36'hf << (`FMP_OSC_CODE * 4)))) !== '0) begin
+        fail("delta steps a code other than the write DQ byte delay");
+      end
+      if (lane >= NUM_LANES) begin
+        fail($sformatf("delta for lane %0d", lane));
+      end else if (expected_delta[lane].size() == 0) begin
+        fail($sformatf("unexpected delta lane %0d step %0d fsp %0d", lane, step, delta_fsp));
+      end else begin
+        delta_t entry;
+        response_t response;
+        entry = expected_delta[lane].pop_front();
+        if (step != entry.step || int'(delta_fsp) != entry.fsp) begin
+          fail($sformatf("lane %0d delta step %0d fsp %0d, expected %0d fsp %0d", lane, step,
+                         delta_fsp, entry.step, entry.fsp));
+        end
+        response.lane = lane;
+        response.fsp = entry.fsp;
+        response.step = entry.step;
+        response.due_cycle = cycle + 2 + $urandom_range(12);
+        responses.push_back(response);
+      end
+    end
+  end
+
+  // one response per cycle, foreign ones mixed in
+  always @(posedge clk) begin
+    #0.3;
+    delta_resp_valid = 1'b0;
+    delta_resp_source = '0;
+    delta_resp_lane = '0;
+    delta_resp_group = '0;
+    delta_resp_mask = '0;
+    delta_resp_sat = '0;
+    delta_resp_stale = 1'b0;
+    if (rst_n && responses.size() != 0 && responses[0].due_cycle <= cycle) begin
+      response_t response;
+      bit sat;
+      bit stale;
+      response = responses.pop_front();
+      sat = ($urandom_range(99) < sat_rate);
+      stale = !sat && ($urandom_range(99) < stale_rate);
+      delta_resp_valid = 1'b1;
+      delta_resp_source = `FMP_SRC_OSC;
+      delta_resp_lane = response.lane[`FMP_LANE_W-1:0];
+      delta_resp_group = `FMP_GROUP_BYTE;
+      delta_resp_mask[`FMP_OSC_CODE] = 1'b1;
+      delta_resp_sat[`FMP_OSC_CODE] = sat;
+      delta_resp_stale = stale;
+      if (sat || stale) begin
+        if (model_loaded[response.fsp][response.lane/2]) withdrawals++;
+        model_ref[response.fsp][response.lane] -= response.step;
+      end
+    end else if (rst_n && $urandom_range(19) == 0) begin
+      delta_resp_valid = 1'b1;
+      delta_resp_source = `FMP_SRC_RDC;
+      delta_resp_lane = `FMP_LANE_W'($urandom_range(NUM_LANES - 1));
+      delta_resp_group = `FMP_GROUP_RD;
+      delta_resp_mask = CODES'($urandom);
+      delta_resp_sat = CODES'($urandom);
+    end
+  end
+
+  // measurement ends and served pulses
+  int end_count = 0;
+  int served_count = 0;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      if (meas_end) end_count++;
+      if (meas_served) served_count++;
+      if (!clk_en) gated_cycles++;
+    end
+  end
+
+  // requests never outside a window
+  always @(negedge clk) begin
+    if (rst_n && seq_req_valid && !meas_go) fail("sequence request outside a window");
+    if (rst_n && seq_req_valid && seq_req_operand !== '0) fail("request with an operand");
+  end
+
+  // stimulus changes shortly after the edge, never at it
+  task automatic tick(input int cycles = 1);
+    repeat (cycles) begin
+      @(posedge clk);
+      #0.3;
+    end
+  endtask
+
+  task automatic idle_inputs();
+    due = 1'b0;
+    meas_go = 1'b0;
+    meas_discard = 1'b0;
+    lowpower_active = 1'b0;
+    word_set_valid = 1'b0;
+    word_set_lane = '0;
+    word_set_group = '0;
+    seq_req_ready = 1'b0;
+    seq_done = 1'b0;
+    seq_ok = 1'b0;
+    seq_refused = 1'b0;
+    ret_valid = '0;
+    ret_req = '0;
+    ret_rank = '0;
+    ret_kind = '0;
+    ret_center = '0;
+  endtask
+
+  // counts per channel and rank, drifting
+  longint base_count[NUM_CHANNELS][NUM_RANKS];
+  bit quiet = 0;
+
+  function automatic longint next_count(input int channel, input int rank);
+    longint value = base_count[channel][rank];
+    if (quiet) return value + $urandom_range(2) - 1;
+    value += $urandom_range(400) - 200;
+    if ($urandom_range(19) == 0) value += $urandom_range(4000) - 2000;
+    if (value < 40) value = 40;
+    if (value > 65535) value = 65535;
+    base_count[channel][rank] = value;
+    if ($urandom_range(29) == 0) return 1 + $urandom_range(60);
+    return value;
+  endfunction
+
+  task automatic wait_request(output bit ended);
+    int cycles = 0;
+    ended = 0;
+    while (!seq_req_valid) begin
+      if (end_count != 0 && meas_end) begin
+        ended = 1;
+        return;
+      end
+      tick();
+      if (++cycles > TIMEOUT) begin
+        fail("no sequence request");
+        ended = 1;
+        return;
+      end
+    end
+  endtask
+
+  task automatic wait_end(input int ends_before, input bit expect_served, input int served_before);
+    int cycles = 0;
+    while (end_count == ends_before) begin
+      tick();
+      if (seq_req_valid) fail("request after the measurement should have ended");
+      if (++cycles > TIMEOUT) begin
+        fail("no meas_end");
+        return;
+      end
+    end
+    tick(1);
+    if (end_count != ends_before + 1) fail("more than one meas_end");
+    if (served_count != served_before + (expect_served ? 1 : 0)) begin
+      fail($sformatf("meas_served count %0d, expected %0d", served_count,
+                     served_before + (expect_served ? 1 : 0)));
+    end
+  endtask
+
+  // plays one sequence; for a read, returns the counts of every enabled channel
+  task automatic play(input int slot, input int rank, input bit ok, input bit zero,
+                      inout bit stage_valid[NUM_PAIRS], inout longint stage_count[NUM_PAIRS]);
+    int length = (slot == `FMP_SLOT_OSC_READ) ? int'(cfg_read_len) : int'(cfg_start_len);
+    int spend = length / 2 + $urandom_range(length / 2);
+    int zero_channel;
+    do zero_channel = $urandom_range(NUM_CHANNELS - 1); while (!cfg_ch_en[zero_channel]);
+    seq_req_ready = 1'b1;
+    tick();
+    seq_req_ready = 1'b0;
+    if ($urandom_range(3) == 0) cur_fsp = cur_fsp + 1'b1;
+    tick(2);
+    if (slot == `FMP_SLOT_OSC_READ) begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        longint count;
+        if (!cfg_ch_en[c]) continue;
+        count = (zero && c == zero_channel) ? 0 : next_count(c, rank);
+        // a foreign return first now and then
+        if ($urandom_range(3) == 0) begin
+          if (ret_valid != '0) tick();
+          ret_valid = '0;
+          ret_valid[c] = 1'b1;
+          ret_req[c*`FMP_REQ_W+:`FMP_REQ_W] = ($urandom_range(1) != 0) ? `FMP_REQ_RDC : `FMP_REQ_OSC;
+          ret_kind[c*`FMP_KIND_W+:`FMP_KIND_W] =
+              (ret_req[c*`FMP_REQ_W+:`FMP_REQ_W] == `FMP_REQ_OSC) ? `FMP_KIND_MODE_REG : `FMP_KIND_OSC_COUNT;
+          ret_rank[c] = rank[0];
+          ret_center[c*RD_W+:RD_W] = {$urandom, $urandom, $urandom};
+          tick();
+          ret_valid = '0;
+        end
+        ret_valid[c] = 1'b1;
+        ret_req[c*`FMP_REQ_W+:`FMP_REQ_W] = `FMP_REQ_OSC;
+        ret_kind[c*`FMP_KIND_W+:`FMP_KIND_W] = `FMP_KIND_OSC_COUNT;
+        ret_rank[c] = rank[0];
+        ret_center[c*RD_W+:RD_W] = {$urandom, $urandom, $urandom};
+        ret_center[c*RD_W+:8] = count[7:0];
+        ret_center[c*RD_W+9+:8] = count[15:8];
+        if (ok && count != 0) begin
+          stage_valid[c*NUM_RANKS+rank] = 1;
+          stage_count[c*NUM_RANKS+rank] = count;
+        end
+        if (ok && count == 0) stage_valid[c*NUM_RANKS+rank] = 0;
+        if ($urandom_range(1) == 0) begin
+          tick();
+          ret_valid = '0;
+        end
+      end
+      tick();
+      ret_valid = '0;
+    end
+    tick(spend > 4 ? spend - 4 : 0);
+    seq_done = 1'b1;
+    seq_ok = ok;
+    tick();
+    seq_done = 1'b0;
+    seq_ok = 1'b0;
+  endtask
+
+  // one window as the arbiter and the injector would run it
+  task automatic window(input int variant);
+    int ends_before = end_count;
+    int served_before = served_count;
+    int need = model_need();
+    int fsp;
+    int parts[$];
+    int chosen_part;
+    int chosen_rank = $urandom_range(NUM_RANKS - 1);
+    bit stage_valid[NUM_PAIRS];
+    longint stage_count[NUM_PAIRS];
+    bit any_zero = 0;
+    longint last_start = -1;
+
+    for (int p = 0; p < NUM_PAIRS; p++) stage_valid[p] = 0;
+    if (model_run_open) begin
+      parts = '{`FMP_SLOT_OSC_READ, `FMP_SLOT_OSC_START};
+      steady_windows++;
+      last_start = model_run_cycle;
+    end else begin
+      parts = '{`FMP_SLOT_OSC_START, `FMP_SLOT_OSC_READ, `FMP_SLOT_OSC_START};
+      fresh_windows++;
+    end
+    chosen_part = $urandom_range(parts.size() - 1);
+    if (variant == WIN_ZERO) chosen_part = model_run_open ? 0 : 1;
+    if (variant == WIN_REFUSE_LATER && chosen_part == 0 && chosen_rank == 0) chosen_part = 1;
+
+    cur_fsp = `FMP_FSP_W'($urandom_range(NUM_FSP - 1));
+    fsp = int'(cur_fsp);
+    win_budget = (variant == WIN_SHORT) ? 16'(need - 1 - $urandom_range(need / 2)) :
+        ($urandom_range(1) != 0) ? 16'hffff : 16'(need + $urandom_range(50));
+    due = 1'b1;
+    tick(1 + $urandom_range(3));
+    meas_go = 1'b1;
+    tick();
+
+    if (variant == WIN_SHORT) begin
+      wait_end(ends_before, 0, served_before);
+      meas_go = 1'b0;
+      due = 1'b0;
+      return;
+    end
+
+    for (int part = 0; part < parts.size(); part++) begin
+      for (int rank = 0; rank < NUM_RANKS; rank++) begin
+        bit ended;
+        bit chosen = (part == chosen_part) && (rank == chosen_rank);
+        bit first = (part == 0) && (rank == 0);
+        wait_request(ended);
+        if (ended) begin
+          fail("measurement ended early");
+          return;
+        end
+        if (seq_req_slot !== parts[part][`FMP_SLOT_W-1:0]) begin
+          fail($sformatf("slot %0d, expected %0d", seq_req_slot, parts[part]));
+        end
+        if (NUM_RANKS > 1 && seq_req_rank !== rank[0]) fail("request for the wrong rank");
+        if (parts[part] == `FMP_SLOT_OSC_READ && rank == 0 && last_start >= 0 &&
+            cycle - last_start < longint'(cfg_osc_run)) begin
+          fail($sformatf("read-back %0d cycles after the start, run time %0d",
+                         cycle - last_start, cfg_osc_run));
+        end
+        tick($urandom_range(2));
+        if (variant == WIN_DISCARD && chosen) begin
+          meas_discard = 1'b1;
+          tick();
+          meas_discard = 1'b0;
+        end
+        if ((variant == WIN_REFUSE_FIRST && first) || (variant == WIN_REFUSE_LATER && chosen)) begin
+          seq_refused = 1'b1;
+          tick();
+          seq_refused = 1'b0;
+          if (!first) model_run_open = 0;
+          wait_end(ends_before, !first && (part == parts.size() - 1), served_before);
+          meas_go = 1'b0;
+          due = (first || part != parts.size() - 1);
+          return;
+        end
+        play(parts[part], rank, !(variant == WIN_FAIL && chosen),
+             (variant == WIN_ZERO) && (part == chosen_part) && (rank == chosen_rank),
+             stage_valid, stage_count);
+        if ((variant == WIN_FAIL || variant == WIN_DISCARD) && chosen) begin
+          model_run_open = 0;
+          wait_end(ends_before, 1, served_before);
+          meas_go = 1'b0;
+          due = 1'b0;
+          windows_served++;
+          return;
+        end
+        if (parts[part] == `FMP_SLOT_OSC_START && rank == NUM_RANKS - 1) last_start = cycle;
+      end
+      if (parts[part] == `FMP_SLOT_OSC_READ) begin
+        for (int p = 0; p < NUM_PAIRS; p++) begin
+          if (!cfg_ch_en[p/NUM_RANKS]) stage_valid[p] = 0;
+        end
+        any_zero = (variant == WIN_ZERO);
+        model_commit(fsp, stage_valid, stage_count);
+        if (any_zero) begin
+          model_run_open = 0;
+          wait_end(ends_before, 1, served_before);
+          meas_go = 1'b0;
+          due = 1'b0;
+          windows_served++;
+          return;
+        end
+      end
+    end
+    model_run_open = 1;
+    model_run_cycle = last_start;
+    wait_end(ends_before, 1, served_before);
+    meas_go = 1'b0;
+    due = 1'b0;
+    windows_served++;
+  endtask
+
+  // settle: every delta taken and answered, the pipeline empty
+  task automatic quiesce();
+    int cycles = 0;
+    bit pending = 1;
+    while (pending) begin
+      pending = drain_busy || responses.size() != 0 || delta_valid;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (expected_delta[lane].size() != 0) pending = 1;
+      end
+      tick();
+      if (++cycles > TIMEOUT) begin
+        fail("tracker never drained");
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          if (expected_delta[lane].size() != 0) begin
+            fail($sformatf("lane %0d still expects %0d deltas", lane, expected_delta[lane].size()));
+            expected_delta[lane].delete();
+          end
+        end
+        return;
+      end
+    end
+    tick(3);
+    if (int'(interval_exp) != clamp_interval(model_exp)) begin
+      fail($sformatf("interval %0d, expected %0d", interval_exp, clamp_interval(model_exp)));
+      model_exp = int'(interval_exp);
+    end
+  endtask
+
+  task automatic check_need();
+    int expected = model_need();
+    if (model_run_open && cycle < model_run_cycle + longint'(cfg_osc_run) + 4) return;
+    if (int'(meas_need) != expected) fail($sformatf("need %0d, expected %0d", meas_need, expected));
+  endtask
+
+  int num_windows = 200;
+
+  initial begin
+    int seed_value;
+    if ($value$plusargs("windows=%d", num_windows)) begin
+    end
+    verbose = $test$plusargs("verbose");
+    idle_inputs();
+    delta_resp_valid = 1'b0;
+    delta_resp_source = '0;
+    cfg_osc_en = 1'b0;
+    cfg_ch_en = '1;
+    if (NUM_CHANNELS > 1) cfg_ch_en[$urandom_range(NUM_CHANNELS - 1)] = 1'b0;
+    cfg_osc_run = 16'(40 + $urandom_range(200));
+    cfg_osc_scale = 32'h0040_0000 + 32'($urandom_range(32'h003f_ffff));
+    cfg_osc_coef = 16'(16'h2000 + $urandom_range(16'hd000));
+    cfg_osc_hysteresis = 8'(1 + $urandom_range(2));
+    cfg_osc_int_min = 5'd12;
+    cfg_osc_int_max = 5'd18;
+    cfg_osc_rate_mark = 16'(32 + $urandom_range(200));
+    cfg_start_len = 16'(8 + $urandom_range(24));
+    cfg_read_len = 16'(16 + $urandom_range(24));
+    cur_fsp = '0;
+    win_budget = '1;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int r = 0; r < NUM_RANKS; r++) base_count[c][r] = 300 + $urandom_range(6000);
+    end
+    model_clear();
+
+    rst_n = 1'b0;
+    tick(6);
+    rst_n = 1'b1;
+    tick(4);
+    cfg_osc_en = 1'b1;
+    tick(2);
+
+    for (int w = 0; w < num_windows; w++) begin
+      int pick;
+      int variant;
+      if (w % 40 == 20) quiet = 1;
+      if (w % 40 == 0) quiet = 0;
+      pick = $urandom_range(99);
+      variant = (pick < 70) ? WIN_NORMAL : (pick < 74) ? WIN_REFUSE_FIRST :
+          (pick < 78) ? WIN_REFUSE_LATER : (pick < 83) ? WIN_FAIL : (pick < 88) ? WIN_ZERO :
+          (pick < 93) ? WIN_SHORT : WIN_DISCARD;
+      quiesce();
+      check_need();
+      if (verbose) $display("%0t window %0d variant %0d run_open %0d", $time, w, variant, model_run_open);
+      window(variant);
+      quiesce();
+      check_need();
+
+      // events between windows
+      pick = $urandom_range(99);
+      if (pick < 10) begin
+        int lane;
+        int group;
+        lane = $urandom_range(NUM_LANES - 1);
+        group = $urandom_range(2);
+        word_set_valid = 1'b1;
+        word_set_lane = `FMP_LANE_W'(lane);
+        word_set_group = `FMP_GROUP_SEL_W'(group);
+        tick();
+        word_set_valid = 1'b0;
+        model_invalidate(lane, group);
+      end else if (pick < 15) begin
+        meas_discard = 1'b1;
+        tick();
+        meas_discard = 1'b0;
+        model_run_open = 0;
+      end else if (pick < 20) begin
+        lowpower_active = 1'b1;
+        tick(5 + $urandom_range(50));
+        lowpower_active = 1'b0;
+        model_run_open = 0;
+      end else if (pick < 22) begin
+        cfg_osc_en = 1'b0;
+        tick(4 + $urandom_range(10));
+        cfg_osc_en = 1'b1;
+        model_clear();
+      end
+      // start the next window early now and then, inside the run
+      if ($urandom_range(3) != 0) tick(int'(cfg_osc_run) + $urandom_range(100));
+      else tick($urandom_range(20));
+    end
+    quiesce();
+
+    $display("osc tracker: %0d windows served (%0d fresh, %0d steady), %0d loads, %0d updates, %0d deltas",
+             windows_served, fresh_windows, steady_windows, loads, updates, deltas_seen);
+    $display("osc tracker: %0d withdrawals, %0d saturated delays, %0d halvings, %0d doublings, %0d gated cycles",
+             withdrawals, saturated_delays, halvings, doublings, gated_cycles);
+    if (deltas_seen == 0 || updates == 0 || loads == 0 || withdrawals == 0 || halvings == 0 ||
+        doublings == 0 || saturated_delays == 0 || fresh_windows == 0 || steady_windows == 0 ||
+        gated_cycles == 0) begin
+      fail("a case was not reached");
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED: %0d errors", errors);
+    end
+    $finish;
+  end
+
+  // cycle watchdog
+  initial begin
+    repeat (20_000_000) @(posedge clk);
+    $display("TEST FAILED: watchdog");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,56 @@
+`include "fmp_defs.vh"
+
+module fmp_osc_need #(
+    parameter NUM_RANKS = `FMP_DEFAULT_RANKS
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [  `FMP_TIMER_W-1:0] cfg_osc_run,
+    input wire [`FMP_SEQ_LEN_W-1:0] cfg_start_len,
+    input wire [`FMP_SEQ_LEN_W-1:0] cfg_read_len,
+
+    input wire run_open,
+    input wire [`FMP_TIMER_W-1:0] run_wait,
+
+    output wire [`FMP_TIMER_W-1:0] meas_need
+);
+
+  localparam NEED_W = `FMP_TIMER_W + 3;
+  localparam [NEED_W-1:0] GAP = `FMP_OSC_SEQ_GAP;
+  localparam [NEED_W-1:0] RANKS = NUM_RANKS;
+
+  // sequence lengths with their handshake cycles, then the sum
+  reg [NEED_W-1:0] start_part_reg;
+  reg [NEED_W-1:0] read_part_reg;
+  reg [`FMP_TIMER_W-1:0] run_part_reg;
+  reg [`FMP_TIMER_W-1:0] wait_part_reg;
+  reg open_part_reg;
+  reg [`FMP_TIMER_W-1:0] need_reg;
+
+  always @(posedge clk) begin
+    start_part_reg <= RANKS * ({{(NEED_W - `FMP_SEQ_LEN_W) {1'b0}}, cfg_start_len} + GAP);
+    read_part_reg  <= RANKS * ({{(NEED_W - `FMP_SEQ_LEN_W) {1'b0}}, cfg_read_len} + GAP) + GAP;
+    run_part_reg   <= cfg_osc_run;
+    wait_part_reg  <= run_wait;
+    open_part_reg  <= run_open;
+  end
+
+  wire [NEED_W-1:0] need_steady = start_part_reg + read_part_reg +
+      {{(NEED_W - `FMP_TIMER_W) {1'b0}}, wait_part_reg};
+  wire [NEED_W-1:0] need_fresh = {start_part_reg[NEED_W-2:0], 1'b0} + read_part_reg +
+      {{(NEED_W - `FMP_TIMER_W) {1'b0}}, run_part_reg};
+  wire [NEED_W-1:0] need_sum = open_part_reg ? need_steady : need_fresh;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      need_reg <= {`FMP_TIMER_W{1'b1}};
+    end else begin
+      need_reg <= (need_sum[NEED_W-1:`FMP_TIMER_W] != 3'd0) ? {`FMP_TIMER_W{1'b1}} :
+          need_sum[`FMP_TIMER_W-1:0];
+    end
+  end
+
+  assign meas_need = need_reg;
+
+endmodule

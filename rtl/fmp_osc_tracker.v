@@ -1,0 +1,580 @@
+`include "fmp_defs.vh"
+
+module fmp_osc_tracker #(
+    parameter NUM_CHANNELS = `FMP_DEFAULT_CHANNELS,
+    parameter NUM_RANKS = `FMP_DEFAULT_RANKS,
+    parameter NUM_FSP = `FMP_DEFAULT_FSP,
+    parameter NUM_LANES = NUM_CHANNELS * NUM_RANKS * `FMP_BYTES_PER_CH
+) (
+    input wire clk,
+    // free-running clock of the budget register, which is read while clk is stopped
+    input wire free_clk,
+    input wire rst_n,
+
+    input wire cfg_osc_en,
+    input wire [NUM_CHANNELS-1:0] cfg_ch_en,
+    input wire [`FMP_TIMER_W-1:0] cfg_osc_run,
+    input wire [`FMP_OSC_SCALE_W-1:0] cfg_osc_scale,
+    input wire [15:0] cfg_osc_coef,
+    input wire [7:0] cfg_osc_hysteresis,
+    input wire [`FMP_INTERVAL_EXP_W-1:0] cfg_osc_int_min,
+    input wire [`FMP_INTERVAL_EXP_W-1:0] cfg_osc_int_max,
+    input wire [15:0] cfg_osc_rate_mark,
+    input wire [`FMP_SEQ_LEN_W-1:0] cfg_start_len,
+    input wire [`FMP_SEQ_LEN_W-1:0] cfg_read_len,
+    input wire [`FMP_FSP_W-1:0] cur_fsp,
+    input wire [`FMP_BUDGET_W-1:0] win_budget,
+
+    input wire meas_go,
+    output wire meas_end,
+    output wire meas_served,
+    output wire [`FMP_INTERVAL_EXP_W-1:0] interval_exp,
+    output wire [`FMP_TIMER_W-1:0] meas_need,
+    output wire busy,
+    output wire drain_busy,
+
+    input wire meas_discard,
+    input wire lowpower_active,
+
+    input wire word_set_valid,
+    // a lane's channel and rank are all that matter
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`FMP_LANE_W-1:0] word_set_lane,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [`FMP_GROUP_SEL_W-1:0] word_set_group,
+
+    output wire seq_req_valid,
+    output wire [`FMP_SLOT_W-1:0] seq_req_slot,
+    output wire seq_req_rank,
+    output wire [`FMP_OPERAND_W-1:0] seq_req_operand,
+    input wire seq_req_ready,
+    input wire seq_done,
+    input wire seq_ok,
+    input wire seq_refused,
+
+    input wire [NUM_CHANNELS-1:0] ret_valid,
+    input wire [NUM_CHANNELS*`FMP_REQ_W-1:0] ret_req,
+    input wire [NUM_CHANNELS-1:0] ret_rank,
+    input wire [NUM_CHANNELS*`FMP_KIND_W-1:0] ret_kind,
+    // the count sits in beat 0; the rest of the return is not used
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [NUM_CHANNELS*`FMP_RD_W-1:0] ret_center,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    output wire delta_valid,
+    input wire delta_ready,
+    output wire [`FMP_FSP_W-1:0] delta_fsp,
+    output wire [`FMP_LANE_W-1:0] delta_lane,
+    output wire [`FMP_GROUP_SEL_W-1:0] delta_group,
+    output wire [`FMP_DELTA_VEC_W-1:0] delta_step,
+
+    input wire delta_resp_valid,
+    input wire [`FMP_SRC_W-1:0] delta_resp_source,
+    input wire [`FMP_LANE_W-1:0] delta_resp_lane,
+    input wire [`FMP_GROUP_SEL_W-1:0] delta_resp_group,
+    // only the write DQ byte delay is ever stepped
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`FMP_CODES_PER_GROUP-1:0] delta_resp_mask,
+    input wire [`FMP_CODES_PER_GROUP-1:0] delta_resp_sat,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire delta_resp_stale
+);
+
+  localparam NUM_PAIRS = NUM_CHANNELS * NUM_RANKS;
+  localparam PAIR_W = (NUM_PAIRS > 1) ? $clog2(NUM_PAIRS) : 1;
+  localparam INDEX_W = PAIR_W + 1;
+  localparam PAIR_SPACE = 1 << PAIR_W;
+  localparam NUM_ENTRIES = NUM_FSP * NUM_PAIRS;
+  localparam NUM_REFS = NUM_FSP * NUM_LANES;
+  localparam LANE_PTR_W = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
+  localparam ENTRY_W = `FMP_FSP_W + PAIR_W;
+  localparam ENTRY_SPACE = 1 << ENTRY_W;
+  localparam [31:0] PAIRS_WIDE = NUM_PAIRS;
+  localparam [ENTRY_W-1:0] PAIRS_SIZED = PAIRS_WIDE[ENTRY_W-1:0];
+  localparam COUNT_W = `FMP_OSC_COUNT_W;
+  localparam DELAY_W = `FMP_OSC_DELAY_W;
+  localparam REF_W = `FMP_OSC_REF_W;
+  localparam EXP_W = `FMP_INTERVAL_EXP_W;
+  localparam STEP_W = `FMP_DELTA_W;
+  localparam [INDEX_W-1:0] LAST_INDEX = NUM_PAIRS;
+  localparam [31:0] LAST_LANE = NUM_LANES - 1;
+
+  // run discards and tracking off
+  reg lowpower_seen_reg;
+  wire meas_active;
+  wire run_open;
+  wire [`FMP_TIMER_W-1:0] run_wait;
+  wire run_waiting = (run_wait != {`FMP_TIMER_W{1'b0}});
+  wire lowpower_entry = lowpower_active & ~lowpower_seen_reg;
+  wire discard = meas_discard | lowpower_entry;
+  wire clear_all = ~cfg_osc_en & ~meas_active;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lowpower_seen_reg <= 1'b0;
+    end else begin
+      lowpower_seen_reg <= lowpower_active;
+    end
+  end
+
+  // invalidation by whole-word writes of the write path
+  wire set_write_path = word_set_valid &&
+      ((word_set_group == `FMP_GROUP_WR) || (word_set_group == `FMP_GROUP_BYTE));
+  wire [NUM_PAIRS-1:0] invalid_pair;
+
+  genvar pair;
+  generate
+    for (pair = 0; pair < NUM_PAIRS; pair = pair + 1) begin : g_invalid
+      localparam [`FMP_LANE_W-2:0] PAIR_ID = pair;
+      assign invalid_pair[pair] = set_write_path && (word_set_lane[`FMP_LANE_W-1:1] == PAIR_ID);
+    end
+  endgenerate
+
+  // counts from beat 0 of each channel's return
+  wire [NUM_CHANNELS*COUNT_W-1:0] ret_count;
+
+  genvar channel;
+  generate
+    for (channel = 0; channel < NUM_CHANNELS; channel = channel + 1) begin : g_count
+      localparam BASE = channel * `FMP_RD_W;
+      assign ret_count[channel*COUNT_W+:COUNT_W] = {
+        ret_center[BASE+`FMP_OSC_COUNT_HI_LSB+:8], ret_center[BASE+`FMP_OSC_COUNT_LO_LSB+:8]
+      };
+    end
+  endgenerate
+
+  // measurement sequencing and the staged counts
+  wire stage_release;
+  wire stage_full;
+  wire [`FMP_FSP_W-1:0] stage_fsp;
+  wire [NUM_PAIRS-1:0] stage_valid;
+  wire [NUM_PAIRS*COUNT_W-1:0] stage_count;
+
+  fmp_osc_meas #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_RANKS(NUM_RANKS),
+      .NUM_PAIRS(NUM_PAIRS)
+  ) u_meas (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_osc_en(cfg_osc_en),
+      .cfg_ch_en(cfg_ch_en),
+      .cfg_osc_run(cfg_osc_run),
+      .cur_fsp(cur_fsp),
+      .win_budget(win_budget),
+      .meas_go(meas_go),
+      .meas_end(meas_end),
+      .meas_served(meas_served),
+      .meas_need(meas_need),
+      .discard(discard),
+      .clear(clear_all),
+      .seq_req_valid(seq_req_valid),
+      .seq_req_slot(seq_req_slot),
+      .seq_req_rank(seq_req_rank),
+      .seq_req_ready(seq_req_ready),
+      .seq_done(seq_done),
+      .seq_ok(seq_ok),
+      .seq_refused(seq_refused),
+      .ret_valid(ret_valid),
+      .ret_req(ret_req),
+      .ret_rank(ret_rank),
+      .ret_kind(ret_kind),
+      .ret_count(ret_count),
+      .stage_drop(invalid_pair),
+      .stage_release(stage_release),
+      .stage_full(stage_full),
+      .stage_fsp(stage_fsp),
+      .stage_valid(stage_valid),
+      .stage_count(stage_count),
+      .active(meas_active),
+      .run_open(run_open),
+      .run_wait(run_wait)
+  );
+
+  fmp_osc_need #(
+      .NUM_RANKS(NUM_RANKS)
+  ) u_need (
+      .clk(free_clk),
+      .rst_n(rst_n),
+      .cfg_osc_run(cfg_osc_run),
+      .cfg_start_len(cfg_start_len),
+      .cfg_read_len(cfg_read_len),
+      .run_open(run_open),
+      .run_wait(run_wait),
+      .meas_need(meas_need)
+  );
+
+  assign seq_req_operand = {`FMP_OPERAND_W{1'b0}};
+
+  // walk over the staged pairs, one reciprocal at a time
+  reg walk_active_reg;
+  reg [INDEX_W-1:0] walk_index_reg;
+  reg [`FMP_FSP_W-1:0] walk_fsp_reg;
+  reg [PAIR_W-1:0] divide_pair_reg;
+  reg walk_update_reg;
+  reg [DELAY_W-1:0] walk_change_reg;
+
+  wire recip_busy;
+  wire recip_done;
+  wire [DELAY_W-1:0] recip_quotient;
+  wire filter_busy;
+  wire pend_any;
+  wire out_any;
+  reg delta_valid_reg;
+
+  // pair-indexed vectors padded to a power of two
+  wire [PAIR_SPACE-1:0] stage_valid_space;
+  wire [PAIR_SPACE*COUNT_W-1:0] stage_count_space;
+  wire [PAIR_SPACE-1:0] cancel_space;
+
+  generate
+    if (PAIR_SPACE > NUM_PAIRS) begin : g_pair_pad
+      assign stage_valid_space = {{(PAIR_SPACE - NUM_PAIRS) {1'b0}}, stage_valid};
+      assign stage_count_space = {{((PAIR_SPACE - NUM_PAIRS) * COUNT_W) {1'b0}}, stage_count};
+      assign cancel_space = {
+        {(PAIR_SPACE - NUM_PAIRS) {1'b0}}, invalid_pair | {NUM_PAIRS{clear_all}}
+      };
+    end else begin : g_pair_full
+      assign stage_valid_space = stage_valid;
+      assign stage_count_space = stage_count;
+      assign cancel_space = invalid_pair | {NUM_PAIRS{clear_all}};
+    end
+  endgenerate
+
+  wire [PAIR_W-1:0] walk_pair = walk_index_reg[PAIR_W-1:0];
+  wire walk_more = (walk_index_reg != LAST_INDEX);
+  wire walk_hit = walk_more && stage_valid_space[walk_pair];
+  wire recip_start = walk_active_reg && walk_hit && !recip_busy;
+  wire walk_step = walk_active_reg && walk_more && (!walk_hit || !recip_busy);
+  wire walk_end = walk_active_reg && !walk_more && !recip_busy && !filter_busy;
+  // a walk starts once every delta of the previous one has been answered, so
+  // the references it reads hold every withdrawal
+  wire walk_start = cfg_osc_en && stage_full && !walk_active_reg && !pend_any && !out_any &&
+      !delta_valid_reg;
+
+  assign stage_release = walk_end | (clear_all & walk_active_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n || clear_all) begin
+      walk_active_reg <= 1'b0;
+      walk_index_reg  <= {INDEX_W{1'b0}};
+    end else if (walk_start) begin
+      walk_active_reg <= 1'b1;
+      walk_index_reg  <= {INDEX_W{1'b0}};
+    end else begin
+      if (walk_end) begin
+        walk_active_reg <= 1'b0;
+      end
+      if (walk_step) begin
+        walk_index_reg <= walk_index_reg + 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (walk_start) begin
+      walk_fsp_reg <= stage_fsp;
+    end
+    if (recip_start) begin
+      divide_pair_reg <= walk_pair;
+    end
+  end
+
+  fmp_osc_recip u_recip (
+      .clk(clk),
+      .rst_n(rst_n),
+      .start(recip_start),
+      .scale(cfg_osc_scale),
+      .count(stage_count_space[walk_pair*COUNT_W+:COUNT_W]),
+      .busy(recip_busy),
+      .done(recip_done),
+      .quotient(recip_quotient)
+  );
+
+  // filter state and loaded flags per set point, channel and rank, and the
+  // references of its two lanes; the index space is padded to a power of two
+  wire [ENTRY_SPACE*DELAY_W-1:0] filter_flat;
+  wire [ENTRY_SPACE-1:0] loaded;
+  wire [ENTRY_SPACE*2*REF_W-1:0] ref_flat;
+
+  wire [ENTRY_W-1:0] read_entry = {{PAIR_W{1'b0}}, walk_fsp_reg} * PAIRS_SIZED +
+      {{`FMP_FSP_W{1'b0}}, divide_pair_reg};
+
+  wire out_valid;
+  wire [PAIR_W-1:0] out_pair;
+  wire out_update;
+  wire [DELAY_W-1:0] out_filter;
+  wire [DELAY_W-1:0] out_change;
+  wire [2*REF_W-1:0] out_ref;
+  wire [1:0] out_send;
+  wire [2*STEP_W-1:0] out_step;
+
+  fmp_osc_filter #(
+      .NUM_PAIRS(PAIR_SPACE),
+      .PAIR_W(PAIR_W)
+  ) u_filter (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_osc_coef(cfg_osc_coef),
+      .cfg_osc_hysteresis(cfg_osc_hysteresis),
+      .cancel(cancel_space),
+      .in_valid(recip_done),
+      .in_pair(divide_pair_reg),
+      .in_delay(recip_quotient),
+      .in_loaded(loaded[read_entry]),
+      .in_filter(filter_flat[read_entry*DELAY_W+:DELAY_W]),
+      .in_ref(ref_flat[read_entry*2*REF_W+:2*REF_W]),
+      .busy(filter_busy),
+      .out_valid(out_valid),
+      .out_pair(out_pair),
+      .out_update(out_update),
+      .out_filter(out_filter),
+      .out_change(out_change),
+      .out_ref(out_ref),
+      .out_send(out_send),
+      .out_step(out_step)
+  );
+
+  wire write_back = out_valid && !clear_all;
+
+  // responses, and withdrawal of a step that did not move the code
+  wire [LANE_PTR_W-1:0] resp_lane = delta_resp_lane[LANE_PTR_W-1:0];
+  wire resp_own = delta_resp_valid && (delta_resp_source == `FMP_SRC_OSC) &&
+      (delta_resp_group == `FMP_GROUP_BYTE) && delta_resp_mask[`FMP_OSC_CODE];
+  wire resp_miss = delta_resp_stale || delta_resp_sat[`FMP_OSC_CODE];
+
+  wire [NUM_LANES-1:0] sent_lane;
+  wire [NUM_LANES*STEP_W-1:0] sent_step;
+  wire withdraw = resp_own && sent_lane[resp_lane] && resp_miss;
+  wire [STEP_W-1:0] withdraw_step = sent_step[resp_lane*STEP_W+:STEP_W];
+
+  genvar entry;
+  generate
+    for (entry = 0; entry < NUM_ENTRIES; entry = entry + 1) begin : g_entry
+      localparam [31:0] ENTRY_FSP = entry / NUM_PAIRS;
+      localparam [31:0] ENTRY_PAIR = entry % NUM_PAIRS;
+      localparam [`FMP_FSP_W-1:0] FSP_ID = ENTRY_FSP[`FMP_FSP_W-1:0];
+      localparam [PAIR_W-1:0] PAIR_ID = ENTRY_PAIR[PAIR_W-1:0];
+      wire write = write_back && (walk_fsp_reg == FSP_ID) && (out_pair == PAIR_ID);
+      reg loaded_reg;
+      reg [DELAY_W-1:0] filter_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n || clear_all || invalid_pair[ENTRY_PAIR]) begin
+          loaded_reg <= 1'b0;
+        end else if (write) begin
+          loaded_reg <= 1'b1;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (write) begin
+          filter_reg <= out_filter;
+        end
+      end
+
+      assign loaded[entry] = loaded_reg;
+      assign filter_flat[entry*DELAY_W+:DELAY_W] = filter_reg;
+    end
+
+    for (entry = 0; entry < NUM_REFS; entry = entry + 1) begin : g_ref
+      localparam [31:0] REF_FSP = entry / NUM_LANES;
+      localparam [31:0] REF_LANE = entry % NUM_LANES;
+      localparam [31:0] REF_PAIR = REF_LANE / 2;
+      localparam [`FMP_FSP_W-1:0] FSP_ID = REF_FSP[`FMP_FSP_W-1:0];
+      localparam [PAIR_W-1:0] PAIR_ID = REF_PAIR[PAIR_W-1:0];
+      localparam [LANE_PTR_W-1:0] LANE_ID = REF_LANE[LANE_PTR_W-1:0];
+      localparam BYTE = REF_LANE % 2;
+      wire write = write_back && (walk_fsp_reg == FSP_ID) && (out_pair == PAIR_ID);
+      wire pull = withdraw && (walk_fsp_reg == FSP_ID) && (resp_lane == LANE_ID);
+      reg [REF_W-1:0] ref_reg;
+
+      always @(posedge clk) begin
+        if (write) begin
+          ref_reg <= out_ref[BYTE*REF_W+:REF_W];
+        end else if (pull) begin
+          ref_reg <= ref_reg - {{(REF_W - STEP_W) {withdraw_step[STEP_W-1]}}, withdraw_step};
+        end
+      end
+
+      assign ref_flat[entry*REF_W+:REF_W] = ref_reg;
+    end
+
+    if (ENTRY_SPACE > NUM_ENTRIES) begin : g_pad
+      assign filter_flat[ENTRY_SPACE*DELAY_W-1:NUM_ENTRIES*DELAY_W] = {((ENTRY_SPACE - NUM_ENTRIES) * DELAY_W) {1'b0}};
+      assign loaded[ENTRY_SPACE-1:NUM_ENTRIES] = {(ENTRY_SPACE - NUM_ENTRIES) {1'b0}};
+      assign ref_flat[ENTRY_SPACE*2*REF_W-1:NUM_REFS*REF_W] = {((ENTRY_SPACE - NUM_ENTRIES) * 2 * REF_W) {1'b0}};
+    end
+  endgenerate
+
+  // change of the measurement, for the interval
+  always @(posedge clk) begin
+    if (!rst_n || walk_start) begin
+      walk_update_reg <= 1'b0;
+      walk_change_reg <= {DELAY_W{1'b0}};
+    end else if (write_back && out_update) begin
+      walk_update_reg <= 1'b1;
+      if (out_change > walk_change_reg) begin
+        walk_change_reg <= out_change;
+      end
+    end
+  end
+
+  reg [EXP_W-1:0] interval_reg;
+
+  function [EXP_W-1:0] clamp_exp;
+    input [EXP_W-1:0] value;
+    input [EXP_W-1:0] low;
+    input [EXP_W-1:0] high;
+    reg [EXP_W-1:0] limited;
+    begin
+      limited   = (value > high) ? high : value;
+      clamp_exp = (limited < low) ? low : limited;
+    end
+  endfunction
+
+  assign interval_exp = clamp_exp(interval_reg, cfg_osc_int_min, cfg_osc_int_max);
+
+  wire [EXP_W-1:0] exp_down = (interval_exp == {EXP_W{1'b0}}) ? {EXP_W{1'b0}} : interval_exp - 1'b1;
+  wire [EXP_W-1:0] exp_up = (interval_exp == {EXP_W{1'b1}}) ? {EXP_W{1'b1}} : interval_exp + 1'b1;
+  wire rate_high = (walk_change_reg > cfg_osc_rate_mark);
+  wire rate_low = ({walk_change_reg, 2'b00} <= {2'b00, cfg_osc_rate_mark});
+
+  always @(posedge clk) begin
+    if (!rst_n || clear_all) begin
+      interval_reg <= {EXP_W{1'b0}};
+    end else if (walk_end && walk_update_reg) begin
+      if (rate_high) begin
+        interval_reg <= clamp_exp(exp_down, cfg_osc_int_min, cfg_osc_int_max);
+      end else if (rate_low) begin
+        interval_reg <= clamp_exp(exp_up, cfg_osc_int_min, cfg_osc_int_max);
+      end
+    end
+  end
+
+  // pending steps, one delta per lane, and sent steps waiting for their response
+  wire [NUM_LANES-1:0] pend_lane;
+  wire [NUM_LANES*STEP_W-1:0] pend_step;
+  reg [LANE_PTR_W-1:0] pointer_reg;
+  reg [LANE_PTR_W-1:0] delta_lane_reg;
+  reg [STEP_W-1:0] delta_code_reg;
+  reg [`FMP_FSP_W-1:0] delta_fsp_reg;
+
+  wire pointer_pend = pend_lane[pointer_reg];
+  wire slot_free = !delta_valid_reg || delta_ready;
+  wire send = pointer_pend && slot_free && cfg_osc_en;
+  wire taken = delta_valid_reg && delta_ready;
+  wire [LANE_PTR_W-1:0] pointer_last = LAST_LANE[LANE_PTR_W-1:0];
+
+  assign pend_any = |pend_lane;
+  assign out_any  = |sent_lane;
+
+  genvar lane;
+  generate
+    for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_lane
+      localparam [31:0] LANE_PAIR = lane / 2;
+      localparam LANE_BYTE = lane % 2;
+      localparam [PAIR_W-1:0] PAIR_ID = LANE_PAIR[PAIR_W-1:0];
+      localparam [LANE_PTR_W-1:0] LANE_ID = lane;
+      wire post = write_back && out_update && out_send[LANE_BYTE] && (out_pair == PAIR_ID);
+      reg pend_reg;
+      reg [STEP_W-1:0] pend_step_reg;
+      reg sent_reg;
+      reg [STEP_W-1:0] sent_step_reg;
+
+      always @(posedge clk) begin
+        if (!rst_n || clear_all || invalid_pair[LANE_PAIR]) begin
+          pend_reg <= 1'b0;
+        end else if (post) begin
+          pend_reg <= 1'b1;
+        end else if (send && (pointer_reg == LANE_ID)) begin
+          pend_reg <= 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (post) begin
+          pend_step_reg <= out_step[LANE_BYTE*STEP_W+:STEP_W];
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n || clear_all) begin
+          sent_reg <= 1'b0;
+        end else if (taken && (delta_lane_reg == LANE_ID)) begin
+          sent_reg <= 1'b1;
+        end else if (resp_own && (resp_lane == LANE_ID)) begin
+          sent_reg <= 1'b0;
+        end
+      end
+
+      always @(posedge clk) begin
+        if (taken && (delta_lane_reg == LANE_ID)) begin
+          sent_step_reg <= delta_code_reg;
+        end
+      end
+
+      assign pend_lane[lane] = pend_reg;
+      assign pend_step[lane*STEP_W+:STEP_W] = pend_step_reg;
+      assign sent_lane[lane] = sent_reg;
+      assign sent_step[lane*STEP_W+:STEP_W] = sent_step_reg;
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    if (!rst_n || clear_all) begin
+      pointer_reg <= {LANE_PTR_W{1'b0}};
+    end else if (send || !pointer_pend) begin
+      pointer_reg <= (pointer_reg == pointer_last) ? {LANE_PTR_W{1'b0}} : pointer_reg + 1'b1;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      delta_valid_reg <= 1'b0;
+    end else if (send) begin
+      delta_valid_reg <= 1'b1;
+    end else if (delta_ready) begin
+      delta_valid_reg <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (send) begin
+      delta_lane_reg <= pointer_reg;
+      delta_code_reg <= pend_step[pointer_reg*STEP_W+:STEP_W];
+      delta_fsp_reg  <= walk_fsp_reg;
+    end
+  end
+
+  assign delta_valid = delta_valid_reg;
+  assign delta_fsp = delta_fsp_reg;
+  assign delta_lane = {{(`FMP_LANE_W - LANE_PTR_W) {1'b0}}, delta_lane_reg};
+  assign delta_group = `FMP_GROUP_BYTE;
+  assign delta_step = {
+    {(`FMP_DELTA_VEC_W - (`FMP_OSC_CODE + 1) * STEP_W) {1'b0}},
+    delta_code_reg,
+    {(`FMP_OSC_CODE * STEP_W) {1'b0}}
+  };
+
+  // clock requests
+  reg busy_reg;
+  reg drain_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      busy_reg  <= 1'b0;
+      drain_reg <= 1'b0;
+    end else begin
+      drain_reg <= stage_full || walk_active_reg || recip_busy || filter_busy || pend_any ||
+          delta_valid_reg;
+      busy_reg <= meas_active || run_waiting || stage_full || walk_active_reg || recip_busy ||
+          filter_busy || pend_any || delta_valid_reg || out_any;
+    end
+  end
+
+  assign busy = busy_reg;
+  // a low-power entry must reach an open run before the clock stops
+  assign drain_busy = drain_reg | (lowpower_entry & run_open);
+
+endmodule
