@@ -195,4 +195,67 @@
 `define FMP_RESULT_RIGHT 2'd1
 `define FMP_RESULT_VREF 2'd2
 
+// training sequencer microcode
+`define FMP_UC_ADDR_W 7
+`define FMP_UC_W 35
+`define FMP_UC_OP_LSB 0
+`define FMP_UC_OP_W 4
+`define FMP_UC_GROUP_LSB 4
+`define FMP_UC_MASK_LSB 6
+`define FMP_UC_SRC_LSB 15
+`define FMP_UC_SRC_W 2
+`define FMP_UC_SLOT_LSB 17
+`define FMP_UC_MODE_LSB 21
+`define FMP_UC_MODE_W 2
+`define FMP_UC_OPND_LSB 23
+`define FMP_UC_OPND_W 2
+`define FMP_UC_RESTORE 25
+`define FMP_UC_WINDOWED 26
+`define FMP_UC_ABORTABLE 27
+`define FMP_UC_TARGET_LSB 28
+
+// microcode operations
+`define FMP_UOP_SAVE 4'd0
+`define FMP_UOP_FIT 4'd1
+`define FMP_UOP_VSTART 4'd2
+`define FMP_UOP_DSTART 4'd3
+`define FMP_UOP_BEAT 4'd4
+`define FMP_UOP_PLAY 4'd5
+`define FMP_UOP_FOLD 4'd6
+`define FMP_UOP_PICK 4'd7
+`define FMP_UOP_ENDWIN 4'd8
+`define FMP_UOP_WRITE 4'd9
+`define FMP_UOP_STORE 4'd10
+`define FMP_UOP_DONE 4'd11
+
+// code values of a beat or write
+`define FMP_USRC_POINT 2'd0
+`define FMP_USRC_VREF 2'd1
+`define FMP_USRC_CENTER 2'd2
+`define FMP_USRC_CHOSEN 2'd3
+
+// capture of PLAY, fold of FOLD, choice of PICK, points of VSTART, VREF field of STORE
+`define FMP_UMODE_NONE 2'd0
+`define FMP_UMODE_COMPARE 2'd1
+`define FMP_UMODE_MODE_REG 2'd2
+`define FMP_UMODE_BIT 2'd0
+`define FMP_UMODE_LANE 2'd1
+`define FMP_UMODE_SINGLE 2'd0
+`define FMP_UMODE_RANK 2'd2
+`define FMP_UMODE_SWEEP 2'd1
+
+// operand of PLAY
+`define FMP_UOPND_ZERO 2'd0
+`define FMP_UOPND_VREF 2'd1
+`define FMP_UOPND_RESTORE 2'd2
+
+// cost of a program beyond declared lengths and beats
+`define FMP_TRAIN_SEQ_COST 4
+`define FMP_TRAIN_POINT_COST 8
+`define FMP_COST_W 40
+
+// results word 2
+`define FMP_RESULT_PROG_LSB 8
+`define FMP_RESULT_FAIL 16
+
 `endif

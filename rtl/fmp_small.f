@@ -17,6 +17,11 @@ fmp_code_file.v
 fmp_cmd_inject.v
 fmp_rdc_tracker.v
 fmp_rdc_sample.v
+fmp_train_seq.v
+fmp_train_ucode.v
+fmp_train_eval.v
+fmp_train_cost.v
+fmp_train_results.v
 fmp_delta_queue.v
 fmp_read_tags.v
 fmp_seq_player.v

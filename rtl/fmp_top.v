@@ -521,35 +521,9 @@ module fmp_top #(
   assign seq_req_rank[`FMP_REQ_OSC] = 1'b0;
   assign seq_req_operand[`FMP_REQ_OSC*`FMP_OPERAND_W+:`FMP_OPERAND_W] = {`FMP_OPERAND_W{1'b0}};
 
-  // training sequencer not built yet
-  assign train_busy = 1'b0;
-  assign seq_clk_en = 1'b0;
-  assign seq_clk = 1'b0;
-  assign train_req = 1'b0;
-  assign train_end = 1'b0;
-  assign train_drain_busy = 1'b0;
-  assign train_wake = 1'b0;
-  assign train_rd_valid = 1'b0;
-  assign train_rd_lane = {`FMP_LANE_W{1'b0}};
-  assign train_rd_group = {`FMP_GROUP_SEL_W{1'b0}};
-  assign train_beat_valid = 1'b0;
-  assign train_beat_lane = {`FMP_LANE_W{1'b0}};
-  assign train_beat_group = {`FMP_GROUP_SEL_W{1'b0}};
-  assign train_beat_data = {`FMP_GROUP_W{1'b0}};
-  assign train_wr_dirty = 1'b0;
-  assign err_train = 1'b0;
-  assign train_err_set = {`FMP_MAX_LANES{1'b0}};
-  assign train_wr_valid = 1'b0;
-  assign train_wr_fsp = {`FMP_FSP_W{1'b0}};
-  assign train_wr_lane = {`FMP_LANE_W{1'b0}};
-  assign train_wr_group = {`FMP_GROUP_SEL_W{1'b0}};
-  assign train_wr_data = {`FMP_GROUP_W{1'b0}};
-  assign ind_train_done = ind_valid & (ind_target == `FMP_IND_RESULTS);
-  assign ind_train_rdata = {`FMP_IND_DATA_W{1'b0}};
-  assign seq_req_valid[`FMP_REQ_TRAIN] = 1'b0;
-  assign seq_req_slot[`FMP_REQ_TRAIN*`FMP_SLOT_W+:`FMP_SLOT_W] = {`FMP_SLOT_W{1'b0}};
-  assign seq_req_rank[`FMP_REQ_TRAIN] = 1'b0;
-  assign seq_req_operand[`FMP_REQ_TRAIN*`FMP_OPERAND_W+:`FMP_OPERAND_W] = {`FMP_OPERAND_W{1'b0}};
+  // training sequencer on its own gated clock; until the low-power controller
+  // drives the enable, it follows the sequencer's own state
+  assign seq_clk_en = ~rst_sync_n | train_busy | train_drain_busy | train_wake;
 
   // ports still to be added to the code file, the arbiter and the register block
   assign train_rd_done = 1'b0;
@@ -876,6 +850,78 @@ module fmp_top #(
       .delta_resp_sat(delta_resp_sat),
       .delta_resp_stale(delta_resp_stale),
       .lane_served(lane_served)
+  );
+
+  fmp_clock_gate u_seq_clock_gate (
+      .clk(clk),
+      .enable(seq_clk_en),
+      .test_enable(1'b0),
+      .gclk(seq_clk)
+  );
+
+  fmp_train_seq #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_RANKS(NUM_RANKS),
+      .NUM_FSP(NUM_FSP),
+      .NUM_LANES(NUM_LANES)
+  ) u_train_seq (
+      .clk(seq_clk),
+      .rst_n(rst_sync_n),
+      .cfg_ch_en(cfg_ch_en[NUM_CHANNELS-1:0]),
+      .cfg_train_range(cfg_train_range),
+      .cfg_train_vref(cfg_train_vref),
+      .cfg_train_program(cfg_train_program),
+      .cfg_train_lanes(cfg_train_lanes),
+      .cfg_slot_len(cfg_slot_len),
+      .train_start(train_start),
+      .cur_fsp(cur_fsp),
+      .init_window(init_window),
+      .init_start(dfi_init_start),
+      .train_req(train_req),
+      .train_go(train_go),
+      .win_budget(win_budget),
+      .train_end(train_end),
+      .train_busy(train_busy),
+      .train_drain_busy(train_drain_busy),
+      .train_wake(train_wake),
+      .seq_req_valid(seq_req_valid[`FMP_REQ_TRAIN]),
+      .seq_req_slot(seq_req_slot[`FMP_REQ_TRAIN*`FMP_SLOT_W+:`FMP_SLOT_W]),
+      .seq_req_rank(seq_req_rank[`FMP_REQ_TRAIN]),
+      .seq_req_operand(seq_req_operand[`FMP_REQ_TRAIN*`FMP_OPERAND_W+:`FMP_OPERAND_W]),
+      .seq_req_ready(seq_req_ready[`FMP_REQ_TRAIN]),
+      .seq_done(seq_done[`FMP_REQ_TRAIN]),
+      .seq_ok(seq_ok[`FMP_REQ_TRAIN]),
+      .seq_refused(seq_refused[`FMP_REQ_TRAIN]),
+      .ret_valid(ret_valid),
+      .ret_req(ret_req),
+      .ret_rank(ret_rank),
+      .ret_kind(ret_kind),
+      .ret_center(ret_center),
+      .ret_expected(ret_expected),
+      .train_rd_valid(train_rd_valid),
+      .train_rd_lane(train_rd_lane),
+      .train_rd_group(train_rd_group),
+      .train_rd_done(train_rd_done),
+      .train_rd_data(train_rd_data),
+      .train_beat_valid(train_beat_valid),
+      .train_beat_lane(train_beat_lane),
+      .train_beat_group(train_beat_group),
+      .train_beat_data(train_beat_data),
+      .train_wr_valid(train_wr_valid),
+      .train_wr_ready(train_wr_ready),
+      .train_wr_fsp(train_wr_fsp),
+      .train_wr_lane(train_wr_lane),
+      .train_wr_group(train_wr_group),
+      .train_wr_data(train_wr_data),
+      .train_wr_dirty(train_wr_dirty),
+      .ind_valid(ind_valid),
+      .ind_write(ind_write),
+      .ind_target(ind_target),
+      .ind_index(ind_index),
+      .ind_train_done(ind_train_done),
+      .ind_train_rdata(ind_train_rdata),
+      .err_train(err_train),
+      .train_err_set(train_err_set)
   );
 
 endmodule

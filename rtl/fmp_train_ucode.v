@@ -1,0 +1,264 @@
+`include "fmp_defs.vh"
+
+module fmp_train_ucode (
+    input wire [`FMP_UC_ADDR_W-1:0] addr,
+    output reg [`FMP_UC_W-1:0] instr,
+
+    input wire [`FMP_TRAIN_PROG_W-1:0] prog_select,
+    output reg prog_valid,
+    output reg [`FMP_UC_ADDR_W-1:0] prog_entry,
+    output reg [`FMP_UC_ADDR_W-1:0] prog_restore,
+    output reg [`FMP_UC_ADDR_W-1:0] prog_tail,
+    output reg [`FMP_SLOT_W-1:0] prog_slot,
+    output reg prog_two_d,
+    output reg prog_vref_beat,
+    output reg prog_vref_dram,
+    output reg prog_restore_two,
+    output wire [`FMP_UC_ADDR_W-1:0] refuse_entry
+);
+
+  localparam AW = `FMP_UC_ADDR_W;
+
+  localparam [3:0] SAVE = `FMP_UOP_SAVE;
+  localparam [3:0] FIT = `FMP_UOP_FIT;
+  localparam [3:0] VSTART = `FMP_UOP_VSTART;
+  localparam [3:0] DSTART = `FMP_UOP_DSTART;
+  localparam [3:0] BEAT = `FMP_UOP_BEAT;
+  localparam [3:0] PLAY = `FMP_UOP_PLAY;
+  localparam [3:0] FOLD = `FMP_UOP_FOLD;
+  localparam [3:0] PICK = `FMP_UOP_PICK;
+  localparam [3:0] ENDWIN = `FMP_UOP_ENDWIN;
+  localparam [3:0] WRITE = `FMP_UOP_WRITE;
+  localparam [3:0] STORE = `FMP_UOP_STORE;
+  localparam [3:0] DONE = `FMP_UOP_DONE;
+
+  localparam [1:0] RD = `FMP_GROUP_RD;
+  localparam [1:0] WR = `FMP_GROUP_WR;
+  localparam [1:0] BY = `FMP_GROUP_BYTE;
+
+  localparam [8:0] ALL = 9'h1ff;
+  localparam [8:0] WRLVL = 9'h001 << `FMP_BYTE_WRLVL;
+  localparam [8:0] RGATE = 9'h001 << `FMP_BYTE_RGATE_FINE;
+  localparam [8:0] RVREF = 9'h001 << `FMP_BYTE_RD_VREF;
+  localparam [8:0] NONE = 9'h000;
+
+  localparam [1:0] POINT = `FMP_USRC_POINT;
+  localparam [1:0] VREF = `FMP_USRC_VREF;
+  localparam [1:0] CENTER = `FMP_USRC_CENTER;
+  localparam [1:0] CHOSEN = `FMP_USRC_CHOSEN;
+
+  localparam [1:0] M_NONE = `FMP_UMODE_NONE;
+  localparam [1:0] M_COMPARE = `FMP_UMODE_COMPARE;
+  localparam [1:0] M_MODE_REG = `FMP_UMODE_MODE_REG;
+  localparam [1:0] M_BIT = `FMP_UMODE_BIT;
+  localparam [1:0] M_LANE = `FMP_UMODE_LANE;
+  localparam [1:0] M_RANK = `FMP_UMODE_RANK;
+  localparam [1:0] M_SINGLE = `FMP_UMODE_SINGLE;
+  localparam [1:0] M_SWEEP = `FMP_UMODE_SWEEP;
+
+  localparam [1:0] O_ZERO = `FMP_UOPND_ZERO;
+  localparam [1:0] O_VREF = `FMP_UOPND_VREF;
+  localparam [1:0] O_RESTORE = `FMP_UOPND_RESTORE;
+
+  // restore, windowed, abortable
+  localparam [2:0] F_NONE = 3'b000;
+  localparam [2:0] F_SWEEP = 3'b011;
+  localparam [2:0] F_RESTORE = 3'b110;
+  localparam [2:0] F_LATE = 3'b100;
+
+  // routine addresses
+  localparam [AW-1:0] REFUSE = 7'd0;
+  localparam [AW-1:0] P0 = 7'd2;
+  localparam [AW-1:0] P0_LOOP = 7'd6;
+  localparam [AW-1:0] P0_RESTORE = 7'd10;
+  localparam [AW-1:0] P0_TAIL = 7'd11;
+  localparam [AW-1:0] P1 = 7'd15;
+  localparam [AW-1:0] P1_LOOP = 7'd19;
+  localparam [AW-1:0] P1_RESTORE = 7'd23;
+  localparam [AW-1:0] P1_TAIL = 7'd24;
+  localparam [AW-1:0] P2 = 7'd28;
+  localparam [AW-1:0] P2_VREF = 7'd32;
+  localparam [AW-1:0] P2_LOOP = 7'd34;
+  localparam [AW-1:0] P2_RESTORE = 7'd38;
+  localparam [AW-1:0] P2_TAIL = 7'd40;
+  localparam [AW-1:0] P3 = 7'd45;
+  localparam [AW-1:0] P3_VREF = 7'd49;
+  localparam [AW-1:0] P3_LOOP = 7'd51;
+  localparam [AW-1:0] P3_RESTORE = 7'd55;
+  localparam [AW-1:0] P3_TAIL = 7'd57;
+  localparam [AW-1:0] P4 = 7'd61;
+  localparam [AW-1:0] P4_LOOP = 7'd65;
+  localparam [AW-1:0] P4_RESTORE = 7'd69;
+  localparam [AW-1:0] P4_TAIL = 7'd70;
+
+  function [`FMP_UC_W-1:0] uc;
+    input [3:0] op;
+    input [1:0] group;
+    input [8:0] mask;
+    input [1:0] src;
+    input [3:0] slot;
+    input [1:0] mode;
+    input [1:0] opnd;
+    input [2:0] flags;
+    input [AW-1:0] target;
+    begin
+      uc = {target, flags[0], flags[1], flags[2], opnd, mode, slot, src, mask, group, op};
+    end
+  endfunction
+
+  always @(*) begin
+    case (addr)
+      // refused: no code changed
+      7'd0: instr = uc(ENDWIN, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+      7'd1: instr = uc(DONE, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+
+      // write leveling
+      7'd2: instr = uc(SAVE, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+      7'd3: instr = uc(FIT, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+      7'd4: instr = uc(VSTART, BY, NONE, POINT, 4'd0, M_SINGLE, O_ZERO, F_SWEEP, REFUSE);
+      7'd5: instr = uc(DSTART, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
+      7'd6: instr = uc(BEAT, BY, WRLVL, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
+      7'd7:
+      instr = uc(PLAY, BY, NONE, POINT, `FMP_SLOT_TRAIN_WRLVL, M_COMPARE, O_ZERO, F_SWEEP, REFUSE);
+      7'd8: instr = uc(FOLD, BY, NONE, POINT, 4'd0, M_LANE, O_ZERO, F_SWEEP, P0_LOOP);
+      7'd9: instr = uc(PICK, BY, NONE, POINT, 4'd0, M_SINGLE, O_ZERO, F_SWEEP, REFUSE);
+      7'd10: instr = uc(BEAT, BY, WRLVL, CENTER, 4'd0, M_NONE, O_ZERO, F_RESTORE, REFUSE);
+      7'd11: instr = uc(ENDWIN, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+      7'd12: instr = uc(WRITE, BY, WRLVL, CENTER, 4'd0, M_NONE, O_ZERO, F_LATE, REFUSE);
+      7'd13: instr = uc(STORE, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+      7'd14: instr = uc(DONE, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+
+      // read gate
+      7'd15: instr = uc(SAVE, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+      7'd16: instr = uc(FIT, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+      7'd17: instr = uc(VSTART, BY, NONE, POINT, 4'd0, M_SINGLE, O_ZERO, F_SWEEP, REFUSE);
+      7'd18: instr = uc(DSTART, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
+      7'd19: instr = uc(BEAT, BY, RGATE, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
+      7'd20:
+      instr = uc(PLAY, BY, NONE, POINT, `FMP_SLOT_TRAIN_RGATE, M_COMPARE, O_ZERO, F_SWEEP, REFUSE);
+      7'd21: instr = uc(FOLD, BY, NONE, POINT, 4'd0, M_LANE, O_ZERO, F_SWEEP, P1_LOOP);
+      7'd22: instr = uc(PICK, BY, NONE, POINT, 4'd0, M_SINGLE, O_ZERO, F_SWEEP, REFUSE);
+      7'd23: instr = uc(BEAT, BY, RGATE, CENTER, 4'd0, M_NONE, O_ZERO, F_RESTORE, REFUSE);
+      7'd24: instr = uc(ENDWIN, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+      7'd25: instr = uc(WRITE, BY, RGATE, CENTER, 4'd0, M_NONE, O_ZERO, F_LATE, REFUSE);
+      7'd26: instr = uc(STORE, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+      7'd27: instr = uc(DONE, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+
+      // read DQ 2D: read VREF outer, per-bit delay inner, VREF chosen per lane
+      7'd28: instr = uc(SAVE, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+      7'd29: instr = uc(SAVE, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+      7'd30: instr = uc(FIT, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+      7'd31: instr = uc(VSTART, RD, NONE, POINT, 4'd0, M_SWEEP, O_ZERO, F_SWEEP, REFUSE);
+      7'd32: instr = uc(BEAT, BY, RVREF, VREF, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
+      7'd33: instr = uc(DSTART, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
+      7'd34: instr = uc(BEAT, RD, ALL, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
+      7'd35:
+      instr = uc(PLAY, RD, NONE, POINT, `FMP_SLOT_TRAIN_READ, M_COMPARE, O_ZERO, F_SWEEP, REFUSE);
+      7'd36: instr = uc(FOLD, RD, NONE, POINT, 4'd0, M_BIT, O_ZERO, F_SWEEP, P2_LOOP);
+      7'd37: instr = uc(PICK, RD, NONE, POINT, 4'd0, M_LANE, O_ZERO, F_SWEEP, P2_VREF);
+      7'd38: instr = uc(BEAT, RD, ALL, CENTER, 4'd0, M_NONE, O_ZERO, F_RESTORE, REFUSE);
+      7'd39: instr = uc(BEAT, BY, RVREF, CHOSEN, 4'd0, M_NONE, O_ZERO, F_RESTORE, REFUSE);
+      7'd40: instr = uc(ENDWIN, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+      7'd41: instr = uc(WRITE, RD, ALL, CENTER, 4'd0, M_NONE, O_ZERO, F_LATE, REFUSE);
+      7'd42: instr = uc(WRITE, BY, RVREF, CHOSEN, 4'd0, M_NONE, O_ZERO, F_LATE, REFUSE);
+      7'd43: instr = uc(STORE, RD, NONE, POINT, 4'd0, M_LANE, O_ZERO, F_NONE, REFUSE);
+      7'd44: instr = uc(DONE, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+
+      // write DQ 2D: DRAM VREF outer through VREF_WRITE, VREF chosen per rank
+      7'd45: instr = uc(SAVE, WR, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+      7'd46: instr = uc(FIT, WR, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+      7'd47:
+      instr = uc(PLAY, WR, NONE, POINT, `FMP_SLOT_VREF_READ, M_MODE_REG, O_ZERO, F_SWEEP, REFUSE);
+      7'd48: instr = uc(VSTART, WR, NONE, POINT, 4'd0, M_SWEEP, O_ZERO, F_SWEEP, REFUSE);
+      7'd49:
+      instr = uc(PLAY, WR, NONE, POINT, `FMP_SLOT_VREF_WRITE, M_NONE, O_VREF, F_SWEEP, REFUSE);
+      7'd50: instr = uc(DSTART, WR, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
+      7'd51: instr = uc(BEAT, WR, ALL, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
+      7'd52:
+      instr = uc(PLAY, WR, NONE, POINT, `FMP_SLOT_TRAIN_WRITE, M_COMPARE, O_ZERO, F_SWEEP, REFUSE);
+      7'd53: instr = uc(FOLD, WR, NONE, POINT, 4'd0, M_BIT, O_ZERO, F_SWEEP, P3_LOOP);
+      7'd54: instr = uc(PICK, WR, NONE, POINT, 4'd0, M_RANK, O_ZERO, F_SWEEP, P3_VREF);
+      7'd55: instr = uc(BEAT, WR, ALL, CENTER, 4'd0, M_NONE, O_ZERO, F_RESTORE, REFUSE);
+      7'd56:
+      instr = uc(PLAY, WR, NONE, POINT, `FMP_SLOT_VREF_WRITE, M_NONE, O_RESTORE, F_LATE, REFUSE);
+      7'd57: instr = uc(ENDWIN, WR, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+      7'd58: instr = uc(WRITE, WR, ALL, CENTER, 4'd0, M_NONE, O_ZERO, F_LATE, REFUSE);
+      7'd59: instr = uc(STORE, WR, NONE, POINT, 4'd0, M_RANK, O_ZERO, F_NONE, REFUSE);
+      7'd60: instr = uc(DONE, WR, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+
+      // per-bit deskew at the read VREF in use
+      7'd61: instr = uc(SAVE, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+      7'd62: instr = uc(FIT, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+      7'd63: instr = uc(VSTART, RD, NONE, POINT, 4'd0, M_SINGLE, O_ZERO, F_SWEEP, REFUSE);
+      7'd64: instr = uc(DSTART, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
+      7'd65: instr = uc(BEAT, RD, ALL, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
+      7'd66:
+      instr = uc(PLAY, RD, NONE, POINT, `FMP_SLOT_TRAIN_READ, M_COMPARE, O_ZERO, F_SWEEP, REFUSE);
+      7'd67: instr = uc(FOLD, RD, NONE, POINT, 4'd0, M_BIT, O_ZERO, F_SWEEP, P4_LOOP);
+      7'd68: instr = uc(PICK, RD, NONE, POINT, 4'd0, M_SINGLE, O_ZERO, F_SWEEP, REFUSE);
+      7'd69: instr = uc(BEAT, RD, ALL, CENTER, 4'd0, M_NONE, O_ZERO, F_RESTORE, REFUSE);
+      7'd70: instr = uc(ENDWIN, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+      7'd71: instr = uc(WRITE, RD, ALL, CENTER, 4'd0, M_NONE, O_ZERO, F_LATE, REFUSE);
+      7'd72: instr = uc(STORE, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+      7'd73: instr = uc(DONE, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+
+      default: instr = uc(DONE, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+    endcase
+  end
+
+  // per-prog_select entry points and the shape of its sweep, for the cost
+  always @(*) begin
+    prog_valid = 1'b1;
+    prog_two_d = 1'b0;
+    prog_vref_beat = 1'b0;
+    prog_vref_dram = 1'b0;
+    prog_restore_two = 1'b0;
+    case (prog_select)
+      `FMP_TRAIN_WRLVL: begin
+        prog_entry = P0;
+        prog_restore = P0_RESTORE;
+        prog_tail = P0_TAIL;
+        prog_slot = `FMP_SLOT_TRAIN_WRLVL;
+      end
+      `FMP_TRAIN_RGATE: begin
+        prog_entry = P1;
+        prog_restore = P1_RESTORE;
+        prog_tail = P1_TAIL;
+        prog_slot = `FMP_SLOT_TRAIN_RGATE;
+      end
+      `FMP_TRAIN_READ_2D: begin
+        prog_entry = P2;
+        prog_restore = P2_RESTORE;
+        prog_tail = P2_TAIL;
+        prog_slot = `FMP_SLOT_TRAIN_READ;
+        prog_two_d = 1'b1;
+        prog_vref_beat = 1'b1;
+        prog_restore_two = 1'b1;
+      end
+      `FMP_TRAIN_WRITE_2D: begin
+        prog_entry = P3;
+        prog_restore = P3_RESTORE;
+        prog_tail = P3_TAIL;
+        prog_slot = `FMP_SLOT_TRAIN_WRITE;
+        prog_two_d = 1'b1;
+        prog_vref_dram = 1'b1;
+      end
+      `FMP_TRAIN_DESKEW: begin
+        prog_entry = P4;
+        prog_restore = P4_RESTORE;
+        prog_tail = P4_TAIL;
+        prog_slot = `FMP_SLOT_TRAIN_READ;
+      end
+      default: begin
+        prog_valid = 1'b0;
+        prog_entry = REFUSE;
+        prog_restore = REFUSE;
+        prog_tail = REFUSE;
+        prog_slot = 4'd0;
+      end
+    endcase
+  end
+
+  assign refuse_entry = REFUSE;
+
+endmodule
