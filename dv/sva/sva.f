@@ -6,3 +6,4 @@ dv/sva/fmp_phyupd_sva.sv
 dv/sva/fmp_rdc_tracker_sva.sv
 dv/sva/fmp_upd_arbiter_sva.sv
 dv/sva/fmp_fifo_sva.sv
+dv/sva/fmp_train_seq_sva.sv

@@ -1,0 +1,109 @@
+`include "fmp_defs.vh"
+
+module fmp_train_seq_sva (
+    input wire clk,
+    input wire rst_n,
+    input wire init_window,
+    input wire train_req,
+    input wire train_go,
+    input wire train_end,
+    input wire train_busy,
+    input wire seq_req_valid,
+    input wire [`FMP_SLOT_W-1:0] seq_req_slot,
+    input wire seq_req_rank,
+    input wire [`FMP_OPERAND_W-1:0] seq_req_operand,
+    input wire seq_req_ready,
+    input wire seq_refused,
+    input wire train_rd_valid,
+    input wire [`FMP_LANE_W-1:0] train_rd_lane,
+    input wire [`FMP_GROUP_SEL_W-1:0] train_rd_group,
+    input wire train_rd_done,
+    input wire train_beat_valid,
+    input wire train_wr_valid,
+    input wire train_wr_ready,
+    input wire [`FMP_FSP_W-1:0] train_wr_fsp,
+    input wire [`FMP_LANE_W-1:0] train_wr_lane,
+    input wire [`FMP_GROUP_SEL_W-1:0] train_wr_group,
+    input wire [`FMP_GROUP_W-1:0] train_wr_data,
+    input wire train_wr_dirty,
+    input wire err_train,
+    input wire running,
+    input wire [3:0] op,
+    input wire cost_done,
+    input wire refuse_now,
+    input wire [`FMP_COST_W-1:0] cost
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // window use
+  a_beat_with_go :
+  assert property (train_beat_valid |-> train_go)
+  else $error("training beat without train_go");
+
+  a_request_with_go :
+  assert property ($rose(seq_req_valid) |-> train_go)
+  else $error("sequence request raised without train_go");
+
+  a_end_pulse :
+  assert property (train_end |=> !train_end)
+  else $error("train_end longer than one cycle");
+
+  a_end_after_request :
+  assert property (train_end |-> $past(train_req) && !train_req)
+  else $error("train_end without a pending request, or the request still high");
+
+  a_busy_with_request :
+  assert property (train_req |-> train_busy)
+  else $error("train_req while not busy");
+
+  // handshakes hold until answered
+  a_request_held :
+  assert property (seq_req_valid && !seq_req_ready && !seq_refused |=>
+      seq_req_valid && $stable(seq_req_slot) && $stable(seq_req_rank) && $stable(seq_req_operand))
+  else $error("sequence request dropped or changed before its answer");
+
+  a_read_held :
+  assert property (train_rd_valid && !train_rd_done |=>
+      train_rd_valid && $stable(train_rd_lane) && $stable(train_rd_group))
+  else $error("saved-word read dropped or changed before done");
+
+  a_write_held :
+  assert property (train_wr_valid && !train_wr_ready |=>
+      train_wr_valid && $stable(train_wr_fsp) && $stable(train_wr_lane) &&
+      $stable(train_wr_group) && $stable(train_wr_data) && $stable(train_wr_dirty))
+  else $error("code write dropped or changed before ready");
+
+  a_error_pulse :
+  assert property (err_train |=> !err_train)
+  else $error("err_train longer than one cycle");
+
+  // the program started in a window ends within the cost it was checked against
+  logic counting;
+  logic [`FMP_COST_W-1:0] used;
+  logic [`FMP_COST_W-1:0] allowed;
+  wire decide = running && (op == `FMP_UOP_FIT) && cost_done && !refuse_now && !init_window;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      counting <= 1'b0;
+    end else if (decide) begin
+      counting <= 1'b1;
+      used <= '0;
+      allowed <= cost;
+    end else if (counting) begin
+      used <= used + 1'b1;
+      if (train_end) counting <= 1'b0;
+    end
+  end
+
+  a_within_cost :
+  assert property (counting && train_end |-> used < allowed)
+  else $error("program used %0d cycles of a cost of %0d", used + 1, allowed);
+
+endmodule
+
+bind fmp_train_seq fmp_train_seq_sva u_train_seq_sva (.*);
