@@ -250,7 +250,7 @@
 `define FMP_UOPND_RESTORE 2'd2
 
 // cost of a program beyond declared lengths and beats
-`define FMP_TRAIN_SEQ_COST 4
+`define FMP_TRAIN_SEQ_COST 3
 `define FMP_TRAIN_POINT_COST 8
 `define FMP_COST_W 40
 

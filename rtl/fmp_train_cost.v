@@ -124,19 +124,17 @@ module fmp_train_cost #(
     endcase
   end
 
+  // a start restarts the computation from any state
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg <= STATE_IDLE;
       count_reg <= 3'd0;
       phase_reg <= 1'b0;
+    end else if (start) begin
+      state_reg <= STATE_DIVIDE;
+      count_reg <= 3'd7;
     end else begin
       case (state_reg)
-        STATE_IDLE: begin
-          if (start) begin
-            state_reg <= STATE_DIVIDE;
-            count_reg <= 3'd7;
-          end
-        end
         STATE_DIVIDE: begin
           count_reg <= count_reg - 1'b1;
           if (count_reg == 3'd0) begin
@@ -154,17 +152,13 @@ module fmp_train_cost #(
           end
         end
         default: begin
-          if (start) begin
-            state_reg <= STATE_DIVIDE;
-            count_reg <= 3'd7;
-          end
         end
       endcase
     end
   end
 
   always @(posedge clk) begin
-    if (state_reg == STATE_IDLE || state_reg == STATE_DONE) begin
+    if (start) begin
       delay_span_reg <= (range_stop >= range_start) ? range_stop - range_start : {CW{1'b0}};
       vref_span_reg  <= (vref_stop >= vref_start) ? vref_stop - vref_start : {CW{1'b0}};
       delay_step_reg <= range[23:16];

@@ -177,6 +177,9 @@ module fmp_train_eval #(
     end
   end
 
+  // a return still in the adder counts at the fold, so the fold may follow seq_done at once
+  wire [NUM_BITS-1:0] fail_now = fail_reg | fail_add;
+
   // edges of the current VREF point
   reg [NUM_BITS-1:0] seen_reg;
   reg [NUM_BITS*CW-1:0] left_reg;
@@ -186,7 +189,7 @@ module fmp_train_eval #(
   always @(*) begin
     for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
       for (k = 0; k < CODES; k = k + 1) begin
-        pass[lane*CODES+k] = fold_lane ? ~(|fail_reg[lane*CODES+:CODES]) : ~fail_reg[lane*CODES+k];
+        pass[lane*CODES+k] = fold_lane ? ~(|fail_now[lane*CODES+:CODES]) : ~fail_now[lane*CODES+k];
       end
     end
   end

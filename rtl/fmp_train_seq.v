@@ -98,8 +98,7 @@ module fmp_train_seq #(
   localparam STATE_W = 2;
   localparam [STATE_W-1:0] STATE_IDLE = 2'd0;
   localparam [STATE_W-1:0] STATE_PREP = 2'd1;
-  localparam [STATE_W-1:0] STATE_WAIT = 2'd2;
-  localparam [STATE_W-1:0] STATE_RUN = 2'd3;
+  localparam [STATE_W-1:0] STATE_RUN = 2'd2;
 
   // phases of an operation
   localparam [1:0] PHASE_0 = 2'd0;
@@ -226,9 +225,20 @@ module fmp_train_seq #(
   wire prog_restore_two;
   wire [AW-1:0] refuse_entry;
 
+  // the instruction after this one, for a sequence requested without an idle cycle
+  wire [AW-1:0] pc_ahead = pc_reg + 1'b1;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the operation and operand fields of the next instruction are looked at
+  wire [`FMP_UC_W-1:0] instr_ahead;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [1:0] ahead_operand = instr_ahead[`FMP_UC_OPND_LSB+:`FMP_UC_OPND_W];
+  wire ahead_play = (instr_ahead[`FMP_UC_OP_LSB+:`FMP_UC_OP_W] == `FMP_UOP_PLAY);
+
   fmp_train_ucode u_ucode (
       .addr(pc_reg),
       .instr(instr),
+      .addr_ahead(pc_ahead),
+      .instr_ahead(instr_ahead),
       .prog_select(program_reg),
       .prog_valid(prog_valid),
       .prog_entry(prog_entry),
@@ -255,8 +265,8 @@ module fmp_train_seq #(
   wire [AW-1:0] op_target = instr[`FMP_UC_TARGET_LSB+:AW];
 
   // cost of the program
-  wire cost_start = (state_reg == STATE_PREP);
   wire slot_zero;
+  wire cost_start = (state_reg == STATE_PREP) & prog_valid & ~slot_zero;
   wire cost_done;
   wire [8:0] delay_points;
   wire [8:0] vref_points;
@@ -485,10 +495,10 @@ module fmp_train_seq #(
 
   // interruptions: a lost window goes to the tail, a frequency change to the restore
   wire in_handshake = (op == `FMP_UOP_PLAY) & (phase_reg != PHASE_0);
-  wire lost_now = op_windowed & ~train_go;
+  wire lost_now = op_windowed & ~train_go & ~lost_reg;
   wire abort_now = op_abortable & init_start;
   wire cost_over = ~init_window & (cost > {{(`FMP_COST_W - `FMP_BUDGET_W) {1'b0}}, win_budget});
-  wire refuse_now = ~train_go | init_start | slot_zero | cost_over;
+  wire refuse_now = slot_zero | cost_over;
   wire divert = running & ~in_handshake & (lost_now | abort_now);
 
   reg [`FMP_OPERAND_W-1:0] operand;
@@ -499,6 +509,18 @@ module fmp_train_seq #(
       default: operand = {`FMP_OPERAND_W{1'b0}};
     endcase
   end
+
+  wire [CW-1:0] rank1_restore_vref;
+  generate
+    if (NUM_RANKS > 1) begin : g_rank1_vref
+      assign rank1_restore_vref = restore_vref[2*CW-1:CW];
+    end else begin : g_rank0_vref
+      assign rank1_restore_vref = restore_vref[CW-1:0];
+    end
+  endgenerate
+
+  wire [`FMP_OPERAND_W-1:0] operand_next_rank = (op_operand == `FMP_UOPND_RESTORE) ?
+      {{(`FMP_OPERAND_W - CW) {1'b0}}, rank1_restore_vref} : operand;
 
   // next state
   reg enter;
@@ -552,13 +574,6 @@ module fmp_train_seq #(
           err_next = 1'b1;
           err_lanes_next = taking_reg;
         end else begin
-          state_next = STATE_WAIT;
-          req_next   = 1'b1;
-        end
-      end
-
-      STATE_WAIT: begin
-        if (train_go) begin
           state_next = STATE_RUN;
           pc_next = prog_entry;
           enter = 1'b1;
@@ -599,7 +614,12 @@ module fmp_train_seq #(
             end
 
             `FMP_UOP_FIT: begin
+              // the window is asked for once the saved words and the cost are ready, and
+              // the fit is decided in its first cycle
               if (cost_done) begin
+                req_next = 1'b1;
+              end
+              if (req_reg && train_go) begin
                 enter = 1'b1;
                 if (refuse_now) begin
                   refused_next = 1'b1;
@@ -645,7 +665,9 @@ module fmp_train_seq #(
                   if ((op_operand == `FMP_UOPND_RESTORE) && !touched_reg) begin
                     pc_next = pc_reg + 1'b1;
                     enter   = 1'b1;
-                  end else begin
+                  end else if (!s1_valid_reg) begin
+                    // the last beat of the point leaves in this cycle, so the sequence
+                    // starts only after the PHY has it
                     seq_valid_next = 1'b1;
                     seq_rank_next = rank_reg;
                     seq_operand_next = operand;
@@ -668,7 +690,13 @@ module fmp_train_seq #(
                   if (seq_done) begin
                     phase_next = seq_ok ? PHASE_0 : PHASE_3;
                     if (seq_ok) begin
-                      if ((NUM_RANKS > 1) && !rank_reg) begin
+                      if ((NUM_RANKS > 1) && !rank_reg && !lost_now && !abort_now) begin
+                        rank_next = 1'b1;
+                        seq_valid_next = 1'b1;
+                        seq_rank_next = 1'b1;
+                        seq_operand_next = operand_next_rank;
+                        phase_next = PHASE_1;
+                      end else if ((NUM_RANKS > 1) && !rank_reg) begin
                         rank_next = 1'b1;
                       end else begin
                         pc_next = pc_reg + 1'b1;
@@ -703,18 +731,14 @@ module fmp_train_seq #(
             end
 
             `FMP_UOP_FOLD: begin
-              if (phase_reg == PHASE_0) begin
-                phase_next = PHASE_1;
+              fold = 1'b1;
+              code_next = code_reg + range_reg[23:16];
+              enter = 1'b1;
+              if (delay_left_reg != 9'd0) begin
+                delay_left_next = delay_left_reg - 1'b1;
+                pc_next = op_target;
               end else begin
-                fold = 1'b1;
-                code_next = code_reg + range_reg[23:16];
-                enter = 1'b1;
-                if (delay_left_reg != 9'd0) begin
-                  delay_left_next = delay_left_reg - 1'b1;
-                  pc_next = op_target;
-                end else begin
-                  pc_next = pc_reg + 1'b1;
-                end
+                pc_next = pc_reg + 1'b1;
               end
             end
 
@@ -735,10 +759,13 @@ module fmp_train_seq #(
             end
 
             `FMP_UOP_ENDWIN: begin
-              end_next = 1'b1;
-              req_next = 1'b0;
-              pc_next = pc_reg + 1'b1;
-              enter = 1'b1;
+              // the window is released only once the last restore beat has left with train_go
+              if (!s1_valid_reg) begin
+                end_next = 1'b1;
+                req_next = 1'b0;
+                pc_next = pc_reg + 1'b1;
+                enter = 1'b1;
+              end
             end
 
             `FMP_UOP_WRITE: begin
@@ -794,6 +821,21 @@ module fmp_train_seq #(
       phase_next = PHASE_0;
       todo_next  = taking_reg;
       rank_next  = 1'b0;
+    end
+
+    // a sequence that follows in the next instruction is requested at once, except the
+    // restore's VREF_WRITE when the sweep never wrote a VREF
+    if (enter && ahead_play && !lane_issue && (pc_next == pc_ahead) && (state_next == STATE_RUN) &&
+        !((ahead_operand == `FMP_UOPND_RESTORE) && !touched_next)) begin
+      seq_valid_next = 1'b1;
+      seq_rank_next = 1'b0;
+      phase_next = PHASE_1;
+      case (ahead_operand)
+        `FMP_UOPND_VREF: seq_operand_next = {{(`FMP_OPERAND_W - CW) {1'b0}}, vref_next};
+        `FMP_UOPND_RESTORE:
+        seq_operand_next = {{(`FMP_OPERAND_W - CW) {1'b0}}, restore_vref[CW-1:0]};
+        default: seq_operand_next = {`FMP_OPERAND_W{1'b0}};
+      endcase
     end
   end
 
@@ -866,8 +908,6 @@ module fmp_train_seq #(
       lane_count_reg <= present_count;
       range_reg <= cfg_train_range;
       vref_cfg_reg <= cfg_train_vref;
-    end
-    if (state_reg == STATE_WAIT && train_go) begin
       fsp_reg <= cur_fsp;
     end
   end
@@ -901,7 +941,7 @@ module fmp_train_seq #(
   assign train_end = end_reg;
   assign train_busy = busy_reg;
   assign train_drain_busy = s1_valid_reg | beat_valid_reg | wr_valid_reg | seq_valid_reg |
-      rd_valid_reg | end_reg | err_reg | eval_busy | results_busy;
+      rd_valid_reg | end_reg | err_reg | eval_busy | results_busy | results_wanted;
   assign train_wake = train_start | results_wanted;
 
   assign seq_req_valid = seq_valid_reg;

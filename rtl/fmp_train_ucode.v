@@ -2,7 +2,9 @@
 
 module fmp_train_ucode (
     input wire [`FMP_UC_ADDR_W-1:0] addr,
-    output reg [`FMP_UC_W-1:0] instr,
+    output wire [`FMP_UC_W-1:0] instr,
+    input wire [`FMP_UC_ADDR_W-1:0] addr_ahead,
+    output wire [`FMP_UC_W-1:0] instr_ahead,
 
     input wire [`FMP_TRAIN_PROG_W-1:0] prog_select,
     output reg prog_valid,
@@ -65,6 +67,7 @@ module fmp_train_ucode (
   localparam [2:0] F_SWEEP = 3'b011;
   localparam [2:0] F_RESTORE = 3'b110;
   localparam [2:0] F_LATE = 3'b100;
+  localparam [2:0] F_WINDOW = 3'b010;
 
   // routine addresses
   localparam [AW-1:0] REFUSE = 7'd0;
@@ -106,107 +109,113 @@ module fmp_train_ucode (
     end
   endfunction
 
-  always @(*) begin
-    case (addr)
-      // refused: no code changed
-      7'd0: instr = uc(ENDWIN, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
-      7'd1: instr = uc(DONE, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+  function [`FMP_UC_W-1:0] rom;
+    input [AW-1:0] address;
+    begin
+      case (address)
+        // refused: no code changed
+        7'd0: rom = uc(ENDWIN, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+        7'd1: rom = uc(DONE, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
 
-      // write leveling
-      7'd2: instr = uc(SAVE, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
-      7'd3: instr = uc(FIT, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
-      7'd4: instr = uc(VSTART, BY, NONE, POINT, 4'd0, M_SINGLE, O_ZERO, F_SWEEP, REFUSE);
-      7'd5: instr = uc(DSTART, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
-      7'd6: instr = uc(BEAT, BY, WRLVL, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
-      7'd7:
-      instr = uc(PLAY, BY, NONE, POINT, `FMP_SLOT_TRAIN_WRLVL, M_COMPARE, O_ZERO, F_SWEEP, REFUSE);
-      7'd8: instr = uc(FOLD, BY, NONE, POINT, 4'd0, M_LANE, O_ZERO, F_SWEEP, P0_LOOP);
-      7'd9: instr = uc(PICK, BY, NONE, POINT, 4'd0, M_SINGLE, O_ZERO, F_SWEEP, REFUSE);
-      7'd10: instr = uc(BEAT, BY, WRLVL, CENTER, 4'd0, M_NONE, O_ZERO, F_RESTORE, REFUSE);
-      7'd11: instr = uc(ENDWIN, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
-      7'd12: instr = uc(WRITE, BY, WRLVL, CENTER, 4'd0, M_NONE, O_ZERO, F_LATE, REFUSE);
-      7'd13: instr = uc(STORE, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
-      7'd14: instr = uc(DONE, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+        // write leveling
+        7'd2: rom = uc(SAVE, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+        7'd3: rom = uc(FIT, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+        7'd4: rom = uc(VSTART, BY, NONE, POINT, 4'd0, M_SINGLE, O_ZERO, F_SWEEP, REFUSE);
+        7'd5: rom = uc(DSTART, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
+        7'd6: rom = uc(BEAT, BY, WRLVL, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
+        7'd7:
+        rom = uc(PLAY, BY, NONE, POINT, `FMP_SLOT_TRAIN_WRLVL, M_COMPARE, O_ZERO, F_SWEEP, REFUSE);
+        7'd8: rom = uc(FOLD, BY, NONE, POINT, 4'd0, M_LANE, O_ZERO, F_SWEEP, P0_LOOP);
+        7'd9: rom = uc(PICK, BY, NONE, POINT, 4'd0, M_SINGLE, O_ZERO, F_SWEEP, REFUSE);
+        7'd10: rom = uc(BEAT, BY, WRLVL, CENTER, 4'd0, M_NONE, O_ZERO, F_RESTORE, REFUSE);
+        7'd11: rom = uc(ENDWIN, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_WINDOW, REFUSE);
+        7'd12: rom = uc(WRITE, BY, WRLVL, CENTER, 4'd0, M_NONE, O_ZERO, F_LATE, REFUSE);
+        7'd13: rom = uc(STORE, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+        7'd14: rom = uc(DONE, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
 
-      // read gate
-      7'd15: instr = uc(SAVE, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
-      7'd16: instr = uc(FIT, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
-      7'd17: instr = uc(VSTART, BY, NONE, POINT, 4'd0, M_SINGLE, O_ZERO, F_SWEEP, REFUSE);
-      7'd18: instr = uc(DSTART, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
-      7'd19: instr = uc(BEAT, BY, RGATE, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
-      7'd20:
-      instr = uc(PLAY, BY, NONE, POINT, `FMP_SLOT_TRAIN_RGATE, M_COMPARE, O_ZERO, F_SWEEP, REFUSE);
-      7'd21: instr = uc(FOLD, BY, NONE, POINT, 4'd0, M_LANE, O_ZERO, F_SWEEP, P1_LOOP);
-      7'd22: instr = uc(PICK, BY, NONE, POINT, 4'd0, M_SINGLE, O_ZERO, F_SWEEP, REFUSE);
-      7'd23: instr = uc(BEAT, BY, RGATE, CENTER, 4'd0, M_NONE, O_ZERO, F_RESTORE, REFUSE);
-      7'd24: instr = uc(ENDWIN, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
-      7'd25: instr = uc(WRITE, BY, RGATE, CENTER, 4'd0, M_NONE, O_ZERO, F_LATE, REFUSE);
-      7'd26: instr = uc(STORE, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
-      7'd27: instr = uc(DONE, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+        // read gate
+        7'd15: rom = uc(SAVE, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+        7'd16: rom = uc(FIT, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+        7'd17: rom = uc(VSTART, BY, NONE, POINT, 4'd0, M_SINGLE, O_ZERO, F_SWEEP, REFUSE);
+        7'd18: rom = uc(DSTART, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
+        7'd19: rom = uc(BEAT, BY, RGATE, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
+        7'd20:
+        rom = uc(PLAY, BY, NONE, POINT, `FMP_SLOT_TRAIN_RGATE, M_COMPARE, O_ZERO, F_SWEEP, REFUSE);
+        7'd21: rom = uc(FOLD, BY, NONE, POINT, 4'd0, M_LANE, O_ZERO, F_SWEEP, P1_LOOP);
+        7'd22: rom = uc(PICK, BY, NONE, POINT, 4'd0, M_SINGLE, O_ZERO, F_SWEEP, REFUSE);
+        7'd23: rom = uc(BEAT, BY, RGATE, CENTER, 4'd0, M_NONE, O_ZERO, F_RESTORE, REFUSE);
+        7'd24: rom = uc(ENDWIN, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_WINDOW, REFUSE);
+        7'd25: rom = uc(WRITE, BY, RGATE, CENTER, 4'd0, M_NONE, O_ZERO, F_LATE, REFUSE);
+        7'd26: rom = uc(STORE, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+        7'd27: rom = uc(DONE, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
 
-      // read DQ 2D: read VREF outer, per-bit delay inner, VREF chosen per lane
-      7'd28: instr = uc(SAVE, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
-      7'd29: instr = uc(SAVE, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
-      7'd30: instr = uc(FIT, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
-      7'd31: instr = uc(VSTART, RD, NONE, POINT, 4'd0, M_SWEEP, O_ZERO, F_SWEEP, REFUSE);
-      7'd32: instr = uc(BEAT, BY, RVREF, VREF, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
-      7'd33: instr = uc(DSTART, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
-      7'd34: instr = uc(BEAT, RD, ALL, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
-      7'd35:
-      instr = uc(PLAY, RD, NONE, POINT, `FMP_SLOT_TRAIN_READ, M_COMPARE, O_ZERO, F_SWEEP, REFUSE);
-      7'd36: instr = uc(FOLD, RD, NONE, POINT, 4'd0, M_BIT, O_ZERO, F_SWEEP, P2_LOOP);
-      7'd37: instr = uc(PICK, RD, NONE, POINT, 4'd0, M_LANE, O_ZERO, F_SWEEP, P2_VREF);
-      7'd38: instr = uc(BEAT, RD, ALL, CENTER, 4'd0, M_NONE, O_ZERO, F_RESTORE, REFUSE);
-      7'd39: instr = uc(BEAT, BY, RVREF, CHOSEN, 4'd0, M_NONE, O_ZERO, F_RESTORE, REFUSE);
-      7'd40: instr = uc(ENDWIN, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
-      7'd41: instr = uc(WRITE, RD, ALL, CENTER, 4'd0, M_NONE, O_ZERO, F_LATE, REFUSE);
-      7'd42: instr = uc(WRITE, BY, RVREF, CHOSEN, 4'd0, M_NONE, O_ZERO, F_LATE, REFUSE);
-      7'd43: instr = uc(STORE, RD, NONE, POINT, 4'd0, M_LANE, O_ZERO, F_NONE, REFUSE);
-      7'd44: instr = uc(DONE, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+        // read DQ 2D: read VREF outer, per-bit delay inner, VREF chosen per lane
+        7'd28: rom = uc(SAVE, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+        7'd29: rom = uc(SAVE, BY, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+        7'd30: rom = uc(FIT, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+        7'd31: rom = uc(VSTART, RD, NONE, POINT, 4'd0, M_SWEEP, O_ZERO, F_SWEEP, REFUSE);
+        7'd32: rom = uc(BEAT, BY, RVREF, VREF, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
+        7'd33: rom = uc(DSTART, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
+        7'd34: rom = uc(BEAT, RD, ALL, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
+        7'd35:
+        rom = uc(PLAY, RD, NONE, POINT, `FMP_SLOT_TRAIN_READ, M_COMPARE, O_ZERO, F_SWEEP, REFUSE);
+        7'd36: rom = uc(FOLD, RD, NONE, POINT, 4'd0, M_BIT, O_ZERO, F_SWEEP, P2_LOOP);
+        7'd37: rom = uc(PICK, RD, NONE, POINT, 4'd0, M_LANE, O_ZERO, F_SWEEP, P2_VREF);
+        7'd38: rom = uc(BEAT, RD, ALL, CENTER, 4'd0, M_NONE, O_ZERO, F_RESTORE, REFUSE);
+        7'd39: rom = uc(BEAT, BY, RVREF, CHOSEN, 4'd0, M_NONE, O_ZERO, F_RESTORE, REFUSE);
+        7'd40: rom = uc(ENDWIN, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_WINDOW, REFUSE);
+        7'd41: rom = uc(WRITE, RD, ALL, CENTER, 4'd0, M_NONE, O_ZERO, F_LATE, REFUSE);
+        7'd42: rom = uc(WRITE, BY, RVREF, CHOSEN, 4'd0, M_NONE, O_ZERO, F_LATE, REFUSE);
+        7'd43: rom = uc(STORE, RD, NONE, POINT, 4'd0, M_LANE, O_ZERO, F_NONE, REFUSE);
+        7'd44: rom = uc(DONE, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
 
-      // write DQ 2D: DRAM VREF outer through VREF_WRITE, VREF chosen per rank
-      7'd45: instr = uc(SAVE, WR, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
-      7'd46: instr = uc(FIT, WR, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
-      7'd47:
-      instr = uc(PLAY, WR, NONE, POINT, `FMP_SLOT_VREF_READ, M_MODE_REG, O_ZERO, F_SWEEP, REFUSE);
-      7'd48: instr = uc(VSTART, WR, NONE, POINT, 4'd0, M_SWEEP, O_ZERO, F_SWEEP, REFUSE);
-      7'd49:
-      instr = uc(PLAY, WR, NONE, POINT, `FMP_SLOT_VREF_WRITE, M_NONE, O_VREF, F_SWEEP, REFUSE);
-      7'd50: instr = uc(DSTART, WR, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
-      7'd51: instr = uc(BEAT, WR, ALL, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
-      7'd52:
-      instr = uc(PLAY, WR, NONE, POINT, `FMP_SLOT_TRAIN_WRITE, M_COMPARE, O_ZERO, F_SWEEP, REFUSE);
-      7'd53: instr = uc(FOLD, WR, NONE, POINT, 4'd0, M_BIT, O_ZERO, F_SWEEP, P3_LOOP);
-      7'd54: instr = uc(PICK, WR, NONE, POINT, 4'd0, M_RANK, O_ZERO, F_SWEEP, P3_VREF);
-      7'd55: instr = uc(BEAT, WR, ALL, CENTER, 4'd0, M_NONE, O_ZERO, F_RESTORE, REFUSE);
-      7'd56:
-      instr = uc(PLAY, WR, NONE, POINT, `FMP_SLOT_VREF_WRITE, M_NONE, O_RESTORE, F_LATE, REFUSE);
-      7'd57: instr = uc(ENDWIN, WR, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
-      7'd58: instr = uc(WRITE, WR, ALL, CENTER, 4'd0, M_NONE, O_ZERO, F_LATE, REFUSE);
-      7'd59: instr = uc(STORE, WR, NONE, POINT, 4'd0, M_RANK, O_ZERO, F_NONE, REFUSE);
-      7'd60: instr = uc(DONE, WR, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+        // write DQ 2D: DRAM VREF outer through VREF_WRITE, VREF chosen per rank
+        7'd45: rom = uc(SAVE, WR, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+        7'd46: rom = uc(FIT, WR, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+        7'd47:
+        rom = uc(PLAY, WR, NONE, POINT, `FMP_SLOT_VREF_READ, M_MODE_REG, O_ZERO, F_WINDOW, REFUSE);
+        7'd48: rom = uc(VSTART, WR, NONE, POINT, 4'd0, M_SWEEP, O_ZERO, F_SWEEP, REFUSE);
+        7'd49:
+        rom = uc(PLAY, WR, NONE, POINT, `FMP_SLOT_VREF_WRITE, M_NONE, O_VREF, F_SWEEP, REFUSE);
+        7'd50: rom = uc(DSTART, WR, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
+        7'd51: rom = uc(BEAT, WR, ALL, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
+        7'd52:
+        rom = uc(PLAY, WR, NONE, POINT, `FMP_SLOT_TRAIN_WRITE, M_COMPARE, O_ZERO, F_SWEEP, REFUSE);
+        7'd53: rom = uc(FOLD, WR, NONE, POINT, 4'd0, M_BIT, O_ZERO, F_SWEEP, P3_LOOP);
+        7'd54: rom = uc(PICK, WR, NONE, POINT, 4'd0, M_RANK, O_ZERO, F_SWEEP, P3_VREF);
+        7'd55: rom = uc(BEAT, WR, ALL, CENTER, 4'd0, M_NONE, O_ZERO, F_RESTORE, REFUSE);
+        7'd56:
+        rom = uc(PLAY, WR, NONE, POINT, `FMP_SLOT_VREF_WRITE, M_NONE, O_RESTORE, F_LATE, REFUSE);
+        7'd57: rom = uc(ENDWIN, WR, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_WINDOW, REFUSE);
+        7'd58: rom = uc(WRITE, WR, ALL, CENTER, 4'd0, M_NONE, O_ZERO, F_LATE, REFUSE);
+        7'd59: rom = uc(STORE, WR, NONE, POINT, 4'd0, M_RANK, O_ZERO, F_NONE, REFUSE);
+        7'd60: rom = uc(DONE, WR, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
 
-      // per-bit deskew at the read VREF in use
-      7'd61: instr = uc(SAVE, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
-      7'd62: instr = uc(FIT, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
-      7'd63: instr = uc(VSTART, RD, NONE, POINT, 4'd0, M_SINGLE, O_ZERO, F_SWEEP, REFUSE);
-      7'd64: instr = uc(DSTART, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
-      7'd65: instr = uc(BEAT, RD, ALL, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
-      7'd66:
-      instr = uc(PLAY, RD, NONE, POINT, `FMP_SLOT_TRAIN_READ, M_COMPARE, O_ZERO, F_SWEEP, REFUSE);
-      7'd67: instr = uc(FOLD, RD, NONE, POINT, 4'd0, M_BIT, O_ZERO, F_SWEEP, P4_LOOP);
-      7'd68: instr = uc(PICK, RD, NONE, POINT, 4'd0, M_SINGLE, O_ZERO, F_SWEEP, REFUSE);
-      7'd69: instr = uc(BEAT, RD, ALL, CENTER, 4'd0, M_NONE, O_ZERO, F_RESTORE, REFUSE);
-      7'd70: instr = uc(ENDWIN, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
-      7'd71: instr = uc(WRITE, RD, ALL, CENTER, 4'd0, M_NONE, O_ZERO, F_LATE, REFUSE);
-      7'd72: instr = uc(STORE, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
-      7'd73: instr = uc(DONE, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+        // per-bit deskew at the read VREF in use
+        7'd61: rom = uc(SAVE, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+        7'd62: rom = uc(FIT, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+        7'd63: rom = uc(VSTART, RD, NONE, POINT, 4'd0, M_SINGLE, O_ZERO, F_SWEEP, REFUSE);
+        7'd64: rom = uc(DSTART, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
+        7'd65: rom = uc(BEAT, RD, ALL, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
+        7'd66:
+        rom = uc(PLAY, RD, NONE, POINT, `FMP_SLOT_TRAIN_READ, M_COMPARE, O_ZERO, F_SWEEP, REFUSE);
+        7'd67: rom = uc(FOLD, RD, NONE, POINT, 4'd0, M_BIT, O_ZERO, F_SWEEP, P4_LOOP);
+        7'd68: rom = uc(PICK, RD, NONE, POINT, 4'd0, M_SINGLE, O_ZERO, F_SWEEP, REFUSE);
+        7'd69: rom = uc(BEAT, RD, ALL, CENTER, 4'd0, M_NONE, O_ZERO, F_RESTORE, REFUSE);
+        7'd70: rom = uc(ENDWIN, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_WINDOW, REFUSE);
+        7'd71: rom = uc(WRITE, RD, ALL, CENTER, 4'd0, M_NONE, O_ZERO, F_LATE, REFUSE);
+        7'd72: rom = uc(STORE, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+        7'd73: rom = uc(DONE, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
 
-      default: instr = uc(DONE, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
-    endcase
-  end
+        default: rom = uc(DONE, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+      endcase
+    end
+  endfunction
 
-  // per-prog_select entry points and the shape of its sweep, for the cost
+  assign instr = rom(addr);
+  assign instr_ahead = rom(addr_ahead);
+
+  // per-program entry points and the shape of its sweep, for the cost
   always @(*) begin
     prog_valid = 1'b1;
     prog_two_d = 1'b0;

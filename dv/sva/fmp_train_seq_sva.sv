@@ -85,7 +85,8 @@ module fmp_train_seq_sva (
   logic counting;
   logic [`FMP_COST_W-1:0] used;
   logic [`FMP_COST_W-1:0] allowed;
-  wire decide = running && (op == `FMP_UOP_FIT) && cost_done && !refuse_now && !init_window;
+  wire decide = running && (op == `FMP_UOP_FIT) && cost_done && train_req && train_go &&
+      !refuse_now && !init_window;
 
   always @(posedge clk) begin
     if (!rst_n) begin

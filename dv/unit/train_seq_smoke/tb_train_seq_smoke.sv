@@ -260,7 +260,6 @@ module tb_train_seq_smoke;
   // arbiter: window, budget and loss
   int budget_left;
   int end_budget;
-  bit budget_frozen;
   bit window_mode;
   int go_delay;
   int go_cycles;
@@ -283,8 +282,7 @@ module tb_train_seq_smoke;
         if (lost_at >= 0 && go_cycles == lost_at) train_go <= 1'b0;
       end
       if (train_end) train_go <= 1'b0;
-      if (train_go && !budget_frozen) budget_left <= budget_left - 1;
-      if (dut.running && dut.op == `FMP_UOP_FIT && dut.cost_done) budget_frozen <= 1'b0;
+      if (train_go) budget_left <= budget_left - 1;
     end
   end
 
@@ -329,7 +327,8 @@ module tb_train_seq_smoke;
         end else begin
           seq_req_ready <= 1'b1;
           seq_running <= 1'b1;
-          seq_timer <= seq_len;
+          // done as late as the injector may give it: two cycles after the declared length
+          seq_timer <= seq_len + 1;
           seq_slot_run <= int'(seq_req_slot);
           seq_rank_run <= int'(seq_req_rank);
           sequences++;
@@ -386,7 +385,7 @@ module tb_train_seq_smoke;
       if (train_end) begin
         end_pulses++;
         end_budget = budget_left;
-        if (window_mode && !budget_frozen && budget_left < 0) fail("window used past the cost");
+        if (window_mode && budget_left < 0) fail("window used past the cost");
       end
       if (train_beat_valid && !train_go) beats_outside++;
       if (err_train) err_pulses++;
@@ -609,10 +608,10 @@ module tb_train_seq_smoke;
       int sweep_cost;
       int beats;
       seq_slot = (prog == 0) ? 3 : (prog == 1) ? 4 : (prog == 3) ? 6 : 5;
-      sweep_cost = (int'(cfg_slot_len[seq_slot*LW+:LW]) + 4) * delay_list.size() * vref_list.size();
+      sweep_cost = (int'(cfg_slot_len[seq_slot*LW+:LW]) + 3) * delay_list.size() * vref_list.size();
       if (prog == 3) begin
-        sweep_cost += (int'(cfg_slot_len[7*LW+:LW]) + 4) * (vref_list.size() + 1);
-        sweep_cost += int'(cfg_slot_len[8*LW+:LW]) + 4;
+        sweep_cost += (int'(cfg_slot_len[7*LW+:LW]) + 3) * (vref_list.size() + 1);
+        sweep_cost += int'(cfg_slot_len[8*LW+:LW]) + 3;
       end
       beats = taking_count * (delay_list.size() * vref_list.size() +
                               ((prog == 2) ? vref_list.size() : 0) + ((prog == 2) ? 2 : 1));
@@ -623,7 +622,6 @@ module tb_train_seq_smoke;
     window_mode = in_window;
     init_window = !in_window;
     budget_left = expected_cost + budget_offset;
-    budget_frozen = 1'b1;
     sequences = 0;
     end_pulses = 0;
     beats_outside = 0;
@@ -822,6 +820,13 @@ module tb_train_seq_smoke;
     for (int prog = 0; prog < 5; prog++) run_program(prog, 16'hffff, 0, 1'b1, 0);
     run_program(2, 16'hffff, 1, 1'b1, -1);
     run_program(3, 16'h5a5a, 1, 1'b1, -1);
+
+    // one point only, where the fixed part of the cost counts most
+    cfg_train_range = {8'd3, 8'd100, 8'd100};
+    cfg_train_vref  = {8'd12, 8'd50, 8'd50};
+    for (int prog = 0; prog < 5; prog++) run_program(prog, 16'hffff, 0, 1'b1, 0);
+    cfg_train_range = {8'd3, 8'd230, 8'd41};
+    cfg_train_vref = {8'd12, 8'd110, 8'd10};
 
     // lanes and channels
     cfg_ch_en = (NUM_CHANNELS > 1) ? 4'b1010 : 1'b1;
