@@ -287,6 +287,241 @@ tracking off clears votes, holds and staged data and restarts the interval at
 its minimum; the top keeps the gated clock running until the tracker has seen
 the enable fall.
 
+Training sequencer
+------------------
+
+``fmp_train_seq`` runs the five training programs as routines of one
+microcode table (``fmp_train_ucode``) over one datapath (``fmp_train_eval``).
+A small sequencer steps the table with a program counter, a phase counter per
+operation, loop counters for the delay and VREF points, the current delay code
+and VREF, and a mask of the taking lanes still to be handled by the
+operation in progress. Every operation that touches lanes handles all taking
+lanes in turn, one per cycle, so a sweep point costs one sequence per rank
+whatever the number of lanes. ``fmp_train_cost`` counts the points and the
+cost, and ``fmp_train_results`` holds the results store. The saved words sit in
+a ``fmp_ram_sp`` of two words per lane (the swept RD or WR word and the BYTE
+word).
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from
+     - meaning
+   * - ``train_req``
+     - sequencer
+     - level: the saved words are read and the cost is known; the program
+       waits for its window. Falls in the cycle ``train_end`` pulses.
+   * - ``train_go``, ``win_budget``
+     - arbiter
+     - level: the training phase of the window (initialization included);
+       held until ``train_end``. The fit is decided in its first cycle.
+   * - ``train_end``
+     - sequencer
+     - pulse: the program no longer needs the window (refused, done or
+       aborted, last restore beat sent), also after ``train_go`` fell early.
+   * - ``train_rd_*``
+     - sequencer, code file
+     - one saved-word read at a time, held until ``train_rd_done``.
+   * - ``train_beat_*``
+     - sequencer
+     - one code-bus beat per cycle, gated with ``train_go`` at the output.
+   * - ``train_wr_*``
+     - sequencer
+     - whole-word writes after ``train_end``, valid held until ready;
+       ``train_wr_dirty`` only after a lost window.
+   * - ``train_busy``
+     - sequencer
+     - level: from the cycle after ``train_start`` until the program has
+       ended, its writes accepted and its results stored.
+   * - ``train_drain_busy``
+     - sequencer
+     - level: a request, read, beat, write or result-store access is in
+       flight, a pulse is still high, or an indirect read of target 4 waits.
+   * - ``train_wake``
+     - sequencer
+     - ``train_start`` or an indirect read of target 4, for the clock enable.
+
+Microcode
+~~~~~~~~~
+
+An instruction is 35 bits. The table is a constant case statement with two
+read ports, the current instruction and the next one, so that a sequence that
+follows is requested without an idle cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - op
+     - operation, below
+   * - 5:4
+     - group
+     - code group of a read, beat or write
+   * - 14:6
+     - mask
+     - codes replaced in the word of a beat or write
+   * - 16:15
+     - src
+     - value of the replaced codes: delay point, VREF, center of the bit,
+       chosen VREF of the lane
+   * - 20:17
+     - slot
+     - sequence slot of PLAY
+   * - 22:21
+     - mode
+     - capture of PLAY (none, compare, mode register), fold of FOLD (bit,
+       lane), choice of PICK (single, lane, rank), points of VSTART, VREF
+       field of STORE
+   * - 24:23
+     - operand
+     - operand of PLAY: zero, VREF, restore VREF of the rank
+   * - 25
+     - restore
+     - a failed lane gets its saved word; a failed PLAY marks its rank
+   * - 26
+     - windowed
+     - a lost window (``train_go`` low) diverts to the program's tail
+   * - 27
+     - abortable
+     - ``dfi_init_start`` diverts to the program's restore
+   * - 34:28
+     - target
+     - loop head of FOLD and PICK
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Cycles
+     - Action
+   * - SAVE
+     - per lane, until done
+     - read the group of every taking lane into the saved words
+   * - FIT
+     - until ``train_go``
+     - raise ``train_req`` once the cost is known; in the first cycle of
+       ``train_go`` go on, or to the refusal routine if the cost exceeds the
+       budget outside initialization
+   * - VSTART, DSTART
+     - 1
+     - load the VREF or delay loop; clear the best point or the edges
+   * - BEAT
+     - one per lane
+     - send a beat per taking lane (two-stage lane pipeline: saved word and
+       selected lane, then the built word)
+   * - PLAY
+     - ``R * (LENGTH + 3)``
+     - play the slot once per rank; the request of the first rank waits until
+       the last beat has left
+   * - FOLD
+     - 1
+     - fold the point's misses into the edges, step the code, loop
+   * - PICK
+     - 5
+     - run the choice pipeline, step the VREF, loop
+   * - ENDWIN
+     - 1
+     - pulse ``train_end`` once the last beat has left
+   * - WRITE
+     - 3 or more per lane
+     - write the result or saved word of every taking lane
+   * - STORE
+     - 4 per lane
+     - write the three results words of every taking lane
+   * - DONE
+     - 1
+     - pulse the error bits of the failed lanes and release
+
+Routines. Each program is a routine: SAVE of its groups, FIT, then the sweep
+(program 3 plays slot 8 first), the restore beats (and program 3's restore
+VREF_WRITE), ENDWIN, WRITE, STORE and DONE. The descriptor of a program gives
+its entry, its restore and its tail (the ENDWIN after the restore) and the
+shape used by the cost. The refusal routine is ENDWIN and DONE.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Program
+     - Sweep body
+     - Restore
+   * - 0, 1
+     - BEAT BYTE (code 3 or 2 = point), PLAY slot 3 or 4, FOLD per lane
+     - BEAT BYTE with the lane's center
+   * - 2
+     - per VREF: BEAT BYTE (code 5 = VREF), DSTART; per point: BEAT RD (all
+       codes), PLAY slot 5, FOLD per bit; PICK per lane
+     - BEAT RD centers, BEAT BYTE with the chosen VREF
+   * - 3
+     - PLAY slot 8; per VREF: PLAY slot 7 (VREF), DSTART; per point: BEAT WR,
+       PLAY slot 6, FOLD per bit; PICK per rank
+     - BEAT WR centers, PLAY slot 7 with the restore VREF
+   * - 4
+     - BEAT RD (all codes), PLAY slot 5, FOLD per bit
+     - BEAT RD centers
+
+Divert rules. A windowed operation that sees ``train_go`` low, outside a
+sequence handshake, marks the program lost and aborted and jumps to the tail,
+whose WRITE then sends the saved words with ``train_wr_dirty`` set. An
+abortable operation that sees ``dfi_init_start``, or a sweep sequence that is
+refused or ends without ``seq_ok``, marks the program aborted and jumps to the
+restore, which sends the saved words. A sequence in progress is always waited
+for. Slot 8 is windowed but not abortable, so the saved DRAM VREF is known
+before an abort.
+
+Datapath
+~~~~~~~~
+
+Compare. Every routed return of the TRAIN requester with kind pattern is
+compared while a compare PLAY runs: a bit misses when any of its four center
+samples differs from the expected pattern. The misses of both bytes are
+registered per channel and then ORed into a 144-bit miss vector by lane
+(channel, rank of the return, byte). A mode-register return of the lowest
+enabled channel is kept as the rank's DRAM VREF.
+
+Fold. At FOLD a bit passes when it has no miss (FOLD per lane: when no bit of
+its lane missed); the registered misses and those still in the adder both
+count. A passing bit sets its left edge at its first pass and its right edge
+at every pass. The miss vector clears.
+
+Choice. PICK runs five stages: the width of every bit (``right - left + 1``,
+zero without a pass), the minimum of three bits, the lane minimum, the
+minimum over the taking lanes of each rank, and the take: a lane takes the
+point when it is the first VREF point, when the mode is single, or when its
+lane minimum (mode lane) or its rank's minimum (mode rank) is strictly larger
+than the best so far. A taking lane copies its edges, pass flags, minimum and
+VREF into the best point.
+
+Words. The selected lane's best edges and VREF are registered with the saved
+word, and the word is built in the next stage: masked codes replaced by the
+point, the VREF, the center ``(left >> 1) + (right >> 1) + (left & right & 1)``
+or the chosen VREF; a failed lane with the restore flag keeps its saved word.
+
+Cost. ``fmp_train_cost`` divides each range by its step with an 8-step
+restoring division (a step of zero gives 256 points) and adds the cost terms
+with one 17x17 product per two cycles, about 22 cycles after ``START``.
+
+Results. ``fmp_train_results`` stores ``NUM_FSP * NUM_LANES * 3`` words at
+``(fsp * NUM_LANES + lane) * 3 + k``. STORE writes have the port; an indirect
+read of target 4 issues when no write is in progress and is done one cycle
+after the RAM read.
+
+Timing. The request of a sweep sequence rises in the cycle after its last beat
+is sent. A request and its sequence take at most the declared length plus three
+cycles: the decision cycle, ``seq_req_ready``, and ``seq_done`` after the
+last return. A rank's following request rises with the ``seq_done`` of the
+previous one. A delay point costs its beats, its sequences and three cycles
+(two waiting for the last beat, one for FOLD), so the specified eight per point cover the fixed steps
+(FIT, VSTART, DSTART, the last PICK and ENDWIN).
+
+The checker ``fmp_train_seq_sva`` asserts beats only with ``train_go``,
+requests raised only with ``train_go``, held requests, reads and writes, a
+single ``train_end`` pulse after ``train_req``, and, for a program started in
+a window, ``train_end`` within its cost of the decision.
+
 Clock gating
 ------------
 
@@ -296,3 +531,8 @@ enable of a unit is the OR of its due flag, its ``meas_go`` and its own
 event from the always-on logic can still arrive for it (a queued request, an
 outstanding sequence, a delta not yet accepted, a step not yet applied), so no
 pulse is lost while the clock is stopped. Reset enables every gated clock.
+
+The sequencer's clock (``u_seq_clock_gate``) runs while ``train_busy``,
+``train_drain_busy`` or ``train_wake`` is high, so the ``START`` pulse and an
+indirect read of the results store always reach it, and it keeps running
+until its last write has been accepted and its pulses have fallen.
