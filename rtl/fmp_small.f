@@ -26,6 +26,11 @@ fmp_osc_meas.v
 fmp_osc_need.v
 fmp_osc_recip.v
 fmp_osc_filter.v
+fmp_train_seq.v
+fmp_train_ucode.v
+fmp_train_eval.v
+fmp_train_cost.v
+fmp_train_results.v
 fmp_delta_queue.v
 fmp_read_tags.v
 fmp_seq_player.v
