@@ -73,6 +73,22 @@ package fmp_ref_model_pkg;
     longint last_beat_cycle;
     longint last_lane_end;
 
+    // low power: the data path is idle with lp_data acknowledged, or lp_ctrl acknowledged for the
+    // drain time; a lane may start in a cycle whose previous cycle still held its request
+    int lp_drain = 32;
+    longint lp_ctrl_ack_since;
+    bit lp_ctrl_req_prev;
+    bit lp_data_req_prev;
+    bit lp_ctrl_ack_prev;
+    bit lp_data_ack_prev;
+    bit lp_start_ok;
+    int lp_idle_run;
+    bit lp_idle_run_over;
+
+    // a frequency change the monitor has accepted, applied when dfi_init_complete falls
+    int pending_switch;
+    int switches;
+
     // results
     int errors;
     string first_error;
@@ -144,6 +160,64 @@ package fmp_ref_model_pkg;
       window_is_open = 1'b0;
       lane_in_progress = -1;
       last_lane_sent = -1;
+      lp_ctrl_ack_since = NEVER;
+      lp_ctrl_req_prev = 1'b0;
+      lp_data_req_prev = 1'b0;
+      lp_ctrl_ack_prev = 1'b0;
+      lp_data_ack_prev = 1'b0;
+      lp_start_ok = 1'b0;
+      lp_idle_run = 0;
+      lp_idle_run_over = 1'b0;
+      pending_switch = -1;
+    endfunction
+
+    // low-power port state, sampled every cycle before the beat of that cycle
+    function void lp_sample(longint cycle, bit ctrl_req, bit ctrl_ack, bit data_req, bit data_ack);
+      if (!lp_ctrl_ack_prev && !lp_data_ack_prev) begin
+        lp_idle_run = 0;
+        lp_idle_run_over = 1'b0;
+      end
+      if (ctrl_ack && !lp_ctrl_ack_prev) lp_ctrl_ack_since = cycle;
+      if (!ctrl_ack) lp_ctrl_ack_since = NEVER;
+      lp_start_ok = (data_ack && lp_data_req_prev) ||
+                    (ctrl_ack && lp_ctrl_req_prev && lp_ctrl_ack_since != NEVER && cycle >= lp_ctrl_ack_since + lp_drain);
+      if (lp_start_ok && !lp_idle_run_over) lp_idle_run++;
+      if (!lp_start_ok && lp_idle_run > 0) lp_idle_run_over = 1'b1;
+      lp_ctrl_req_prev = ctrl_req;
+      lp_data_req_prev = data_req;
+      lp_ctrl_ack_prev = ctrl_ack;
+      lp_data_ack_prev = data_ack;
+    endfunction
+
+    // the target's pending copy becomes the code set to stream: every lane and every valid group;
+    // the old set point's dirty and in-flight lanes count as served
+    function void freq_switch(int fsp, longint cycle);
+      write_t entry;
+      current_fsp = fsp;
+      switches++;
+      for (int l = 0; l < MAX_LANES; l++) begin
+        last_change[l] = NEVER;
+        last_send_cutoff[l] = NEVER;
+        for (int g = 0; g < NUM_GROUPS; g++) begin
+          history[l][g].delete();
+          served_upto[l][g] = NEVER;
+          if (!lane_present(l) || !valid[fsp][l][g]) continue;
+          entry.cycle = cycle;
+          entry.value = pending[fsp][l][g];
+          entry.land_min = cycle;
+          entry.settle = cycle;
+          history[l][g].push_back(entry);
+          last_change[l] = cycle;
+        end
+      end
+    endfunction
+
+    function bit record_valid(int fsp);
+      if (fsp >= num_fsp) return 1'b0;
+      for (int l = 0; l < num_lanes; l++)
+        for (int g = 0; g < NUM_GROUPS; g++)
+          if (!valid[fsp][l][g]) return 1'b0;
+      return 1'b1;
     endfunction
 
     function void set_current_fsp(int fsp);
@@ -281,6 +355,10 @@ package fmp_ref_model_pkg;
 
     // window events from the port monitor; budget 0 means no completeness rule applies
     function void window_open(longint cycle, int kind, int budget);
+      if (kind == WIN_INIT && pending_switch >= 0) begin
+        freq_switch(pending_switch, cycle);
+        pending_switch = -1;
+      end
       window_is_open = 1'b1;
       window_open_cycle = cycle;
       ack_lost = 1'b0;
@@ -331,6 +409,18 @@ package fmp_ref_model_pkg;
         for (int l = 0; l < num_lanes; l++)
           if (surely_dirty(l, cycle))
             fail($sformatf("initialization ended at cycle %0d with lane %0d not streamed", cycle, l));
+        return;
+      end
+      // a residency whose data path stayed idle long enough sends every lane batched at entry
+      if (window_kind == WIN_LOWPOWER) begin
+        for (int l = 0; l < num_lanes; l++)
+          if (!sent_in_window[l] && surely_dirty(l, window_open_cycle)) needed++;
+        if (needed > 0 && lp_idle_run >= START_ALLOWANCE + (needed + lanes_sent_in_window) * (NUM_GROUPS + GAP_ALLOWANCE)) begin
+          for (int l = 0; l < num_lanes; l++)
+            if (!sent_in_window[l] && surely_dirty(l, window_open_cycle)) describe_lane(l);
+          fail($sformatf("residency opened at cycle %0d left %0d batch lanes unsent with the data path idle %0d cycles",
+                         window_open_cycle, needed, lp_idle_run));
+        end
         return;
       end
       if (window_budget <= 0 || window_kind == WIN_MEASURE || ack_lost) return;
@@ -397,9 +487,14 @@ package fmp_ref_model_pkg;
         fail($sformatf("lane %0d started at cycle %0d after the acknowledge fell", lane, cycle));
         return;
       end
+      if (lane_in_progress < 0 && window_kind == WIN_LOWPOWER && !lp_start_ok) begin
+        fail($sformatf("lane %0d started at cycle %0d in a residency without an idle data path", lane, cycle));
+        return;
+      end
       if (lane_in_progress < 0) begin
-        lane_cutoff = window_kind == WIN_INIT ? cycle : window_open_cycle;
-        if (window_kind != WIN_INIT && lane <= last_lane_sent)
+        // a residency and initialization stream whatever is dirty, batch after batch
+        lane_cutoff = window_kind == WIN_INIT || window_kind == WIN_LOWPOWER ? cycle : window_open_cycle;
+        if (window_kind != WIN_INIT && window_kind != WIN_LOWPOWER && lane <= last_lane_sent)
           fail($sformatf("lane %0d sent at cycle %0d after lane %0d in the same window", lane, cycle,
                          last_lane_sent));
         if (!eligible(lane, lane_cutoff))
@@ -488,5 +583,7 @@ package fmp_ref_model_pkg;
     endfunction
 
   endclass
+
+  `include "fmp_ref_lp.sv"
 
 endpackage

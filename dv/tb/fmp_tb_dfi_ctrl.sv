@@ -48,6 +48,8 @@ module fmp_tb_dfi_ctrl #(
   int phyupd_ack_hold = 0;
   bit collide_ctrlupd = 1'b0;
   bit collide_lp = 1'b0;
+  bit collide_phymstr_ctrlupd = 1'b0;
+  bit collide_lp_at_raise = 1'b0;
   int ctrlupd_min = 8;
   int ctrlupd_max = 128;
   int lp_resp = 8;
@@ -61,6 +63,42 @@ module fmp_tb_dfi_ctrl #(
   bit background_lp = 1'b0;
   int background_gap_min = 200;
   int background_gap_max = 2000;
+
+  // ctrlupd: extra random hold of an unacknowledged request, and the two violations
+  int ctrlupd_extra_max = 0;
+  int ctrlupd_drop_after_ack = 0;
+  int ctrlupd_early_drop = 0;
+
+  // low power: residency range, wakeup codes, a second request, a wakeup code changed in residency
+  int lp_residency_min = 20;
+  int lp_residency_max = 200;
+  int lp_wakeup_max = 3;
+  int lp_second_percent = 0;
+  bit lp_wakeup_change = 1'b0;
+
+  // frequency change: values the random traffic uses, and the hold after dfi_init_complete falls
+  logic [`FMP_FREQ_W-1:0] freq_values[$];
+  int freq_hold_max = 200;
+  // a controller in a frequency change grants no PHY request
+  bit phy_hold_in_freq = 1'b1;
+
+  // mixed random traffic: relative weights of ctrlupd, low power and frequency change
+  bit background_mixed = 1'b0;
+  int mixed_ctrlupd_weight = 4;
+  int mixed_lp_weight = 3;
+  int mixed_freq_weight = 1;
+  // the testbench holds frequency changes off around its code writes
+  longint freq_block_until = 0;
+
+  logic ctrl_read_pulse;
+
+  // a residency ends early when the testbench releases it
+  bit lp_release_now = 1'b0;
+
+  // reads the controller has in flight, sent as NOP words; the data path is busy until this cycle
+  int data_latency = 20;
+  longint data_busy_until = 0;
+  longint cycle_count = 0;
 
   // statistics
   int phyupd_requests = 0;
@@ -78,6 +116,11 @@ module fmp_tb_dfi_ctrl #(
   int lp_timeouts = 0;
   int freq_requests = 0;
   int freq_timeouts = 0;
+  int freq_refused = 0;
+  int ctrlupd_violations = 0;
+  int lp_second_requests = 0;
+  int lp_second_acked = 0;
+  int mixed_requests = 0;
   int refreshes = 0;
   int protocol_events = 0;
 
@@ -133,7 +176,7 @@ module fmp_tb_dfi_ctrl #(
       phyupd_requests <= phyupd_requests + 1;
       phyupd_delay <= delay;
       phyupd_wait <= 1;
-      if (phyupd_mode != MODE_NEVER && delay <= 1) begin
+      if (phyupd_mode != MODE_NEVER && delay <= 1 && !(phy_hold_in_freq && dfi_init_start)) begin
         phyupd_ack_reg <= 1'b1;
         phyupd_acks <= phyupd_acks + 1;
       end
@@ -149,7 +192,7 @@ module fmp_tb_dfi_ctrl #(
       phyupd_held <= phyupd_held;
     end else if (!phyupd_ack_reg) begin
       phyupd_wait <= phyupd_wait + 1;
-      if (phyupd_mode != MODE_NEVER && phyupd_wait + 1 >= phyupd_delay) begin
+      if (phyupd_mode != MODE_NEVER && phyupd_wait + 1 >= phyupd_delay && !(phy_hold_in_freq && dfi_init_start)) begin
         phyupd_ack_reg <= 1'b1;
         phyupd_acks <= phyupd_acks + 1;
         if (phyupd_wait + 1 >= phyupd_resp) phyupd_late_acks <= phyupd_late_acks + 1;
@@ -176,13 +219,13 @@ module fmp_tb_dfi_ctrl #(
       phymstr_requests <= phymstr_requests + 1;
       phymstr_delay <= delay;
       phymstr_wait <= 1;
-      if (phymstr_mode != MODE_NEVER && delay <= 1) begin
+      if (phymstr_mode != MODE_NEVER && delay <= 1 && !(phy_hold_in_freq && dfi_init_start)) begin
         phymstr_ack_reg <= 1'b1;
         phymstr_acks <= phymstr_acks + 1;
       end
     end else if (!phymstr_ack_reg) begin
       phymstr_wait <= phymstr_wait + 1;
-      if (phymstr_mode != MODE_NEVER && phymstr_wait + 1 >= phymstr_delay) begin
+      if (phymstr_mode != MODE_NEVER && phymstr_wait + 1 >= phymstr_delay && !(phy_hold_in_freq && dfi_init_start)) begin
         phymstr_ack_reg <= 1'b1;
         phymstr_acks <= phymstr_acks + 1;
       end
@@ -214,6 +257,22 @@ module fmp_tb_dfi_ctrl #(
     end
   end
 
+  always @(posedge dfi_phymstr_req) begin
+    if (rst_n && collide_phymstr_ctrlupd && !ctrlupd_busy) begin
+      fork
+        ctrlupd(ctrlupd_min);
+      join_none
+    end
+  end
+
+  always @(posedge dfi_phyupd_req) begin
+    if (rst_n && collide_lp_at_raise && !lp_busy) begin
+      fork
+        lp_request(1'b1, 1'b0, 4'd0, 32);
+      join_none
+    end
+  end
+
   always @(posedge clk) begin
     if (rst_n && collide_lp && dfi_phyupd_req && !dfi_phyupd_ack && phyupd_wait == 2 && !lp_busy) begin
       fork
@@ -225,23 +284,33 @@ module fmp_tb_dfi_ctrl #(
   // ctrlupd: hold the request while acknowledged, drop it after the minimum time otherwise
   task automatic ctrlupd(int hold_cycles);
     int count;
+    int hold;
+    int acked_for;
     if (ctrlupd_busy) return;
     ctrlupd_busy = 1'b1;
     ctrlupd_requests++;
+    hold = hold_cycles;
+    if (ctrlupd_extra_max > 0) hold += int'($urandom_range(ctrlupd_extra_max, 0));
+    if (ctrlupd_early_drop > 0) hold = ctrlupd_early_drop;
     dfi_ctrlupd_req <= 1'b1;
     count = 0;
     do begin
       @(posedge clk);
       count++;
-    end while (rst_n && !dfi_ctrlupd_ack && count < ctrlupd_min);
+    end while (rst_n && !dfi_ctrlupd_ack && count < ctrlupd_min && !(ctrlupd_early_drop > 0 && count >= hold));
     if (rst_n && dfi_ctrlupd_ack) begin
       ctrlupd_acked++;
-      while (rst_n && dfi_ctrlupd_ack && count < ctrlupd_max) begin
+      acked_for = 0;
+      while (rst_n && dfi_ctrlupd_ack && count < ctrlupd_max + 4 &&
+             !(ctrlupd_drop_after_ack > 0 && acked_for >= ctrlupd_drop_after_ack)) begin
         @(posedge clk);
         count++;
+        acked_for++;
       end
+      if (dfi_ctrlupd_ack && ctrlupd_drop_after_ack > 0) ctrlupd_violations++;
     end else begin
-      while (rst_n && count < hold_cycles) begin
+      if (ctrlupd_early_drop > 0) ctrlupd_violations++;
+      while (rst_n && count < hold) begin
         @(posedge clk);
         count++;
       end
@@ -269,7 +338,11 @@ module fmp_tb_dfi_ctrl #(
     end while (rst_n && !(dfi_lp_ctrl_ack || dfi_lp_data_ack) && count < lp_resp);
     if (rst_n && (dfi_lp_ctrl_ack || dfi_lp_data_ack)) begin
       lp_acked++;
-      repeat (residency) @(posedge clk);
+      if (lp_wakeup_change) begin
+        dfi_lp_ctrl_wakeup <= ~wakeup;
+        dfi_lp_data_wakeup <= ~wakeup;
+      end
+      for (int i = 0; i < residency && !lp_release_now && rst_n; i++) @(posedge clk);
       dfi_lp_ctrl_req <= 1'b0;
       dfi_lp_data_req <= 1'b0;
       count = 0;
@@ -286,7 +359,114 @@ module fmp_tb_dfi_ctrl #(
     lp_busy = 1'b0;
   endtask
 
-  // frequency change in DFI order: init_start until init_complete falls, then release
+  // one request, then the other one during its residency; each is released after its own hold
+  task automatic lp_request_pair(bit ctrl_first, int second_after, int first_hold, int second_hold,
+                                 logic [`FMP_WAKEUP_W-1:0] first_wakeup, logic [`FMP_WAKEUP_W-1:0] second_wakeup);
+    int count;
+    bit first_acked;
+    bit second_acked;
+    longint first_end;
+    longint second_end;
+    if (lp_busy) return;
+    lp_busy = 1'b1;
+    lp_requests++;
+    if (ctrl_first) begin
+      dfi_lp_ctrl_wakeup <= first_wakeup;
+      dfi_lp_ctrl_req <= 1'b1;
+    end else begin
+      dfi_lp_data_wakeup <= first_wakeup;
+      dfi_lp_data_req <= 1'b1;
+    end
+    count = 0;
+    do begin
+      @(posedge clk);
+      count++;
+    end while (rst_n && !(ctrl_first ? dfi_lp_ctrl_ack : dfi_lp_data_ack) && count < lp_resp);
+    first_acked = rst_n && (ctrl_first ? dfi_lp_ctrl_ack : dfi_lp_data_ack);
+    if (!first_acked) begin
+      lp_timeouts++;
+      dfi_lp_ctrl_req <= 1'b0;
+      dfi_lp_data_req <= 1'b0;
+      @(posedge clk);
+      lp_busy = 1'b0;
+      return;
+    end
+    lp_acked++;
+    first_end = cycle_count + first_hold;
+    repeat (second_after) @(posedge clk);
+    lp_second_requests++;
+    if (ctrl_first) begin
+      dfi_lp_data_wakeup <= second_wakeup;
+      dfi_lp_data_req <= 1'b1;
+    end else begin
+      dfi_lp_ctrl_wakeup <= second_wakeup;
+      dfi_lp_ctrl_req <= 1'b1;
+    end
+    count = 0;
+    do begin
+      @(posedge clk);
+      count++;
+    end while (rst_n && !(ctrl_first ? dfi_lp_data_ack : dfi_lp_ctrl_ack) && count < lp_resp);
+    second_acked = rst_n && (ctrl_first ? dfi_lp_data_ack : dfi_lp_ctrl_ack);
+    if (second_acked) lp_second_acked++;
+    second_end = second_acked ? cycle_count + second_hold : cycle_count;
+    if (!second_acked) begin
+      if (ctrl_first) dfi_lp_data_req <= 1'b0;
+      else dfi_lp_ctrl_req <= 1'b0;
+    end
+    while (rst_n && (dfi_lp_ctrl_req || dfi_lp_data_req)) begin
+      if (cycle_count >= first_end) begin
+        if (ctrl_first) dfi_lp_ctrl_req <= 1'b0;
+        else dfi_lp_data_req <= 1'b0;
+      end
+      if (second_acked && cycle_count >= second_end) begin
+        if (ctrl_first) dfi_lp_data_req <= 1'b0;
+        else dfi_lp_ctrl_req <= 1'b0;
+      end
+      @(posedge clk);
+    end
+    count = 0;
+    while (rst_n && (dfi_lp_ctrl_ack || dfi_lp_data_ack) && count < lp_wakeup_wait) begin
+      @(posedge clk);
+      count++;
+    end
+    lp_busy = 1'b0;
+  endtask
+
+  task automatic lp_release();
+    lp_release_now = 1'b1;
+    wait (!lp_busy);
+    lp_release_now = 1'b0;
+  endtask
+
+  // a random legal residency: one request or both, random wakeup codes and length
+  task automatic lp_random();
+    int kind;
+    int residency;
+    logic [`FMP_WAKEUP_W-1:0] wakeup;
+    kind = int'($urandom_range(2, 0));
+    residency = int'($urandom_range(lp_residency_max, lp_residency_min));
+    wakeup = `FMP_WAKEUP_W'($urandom_range(lp_wakeup_max, 0));
+    if (lp_second_percent > 0 && int'($urandom_range(99, 0)) < lp_second_percent)
+      lp_request_pair(kind == 0, int'($urandom_range(residency / 2 + 1, 1)), residency,
+                      int'($urandom_range(residency, 1)), wakeup, `FMP_WAKEUP_W'($urandom_range(lp_wakeup_max, 0)));
+    else
+      lp_request(kind != 1, kind != 0, wakeup, residency);
+  endtask
+
+  // reads in flight: the controller sends them as NOP words, so nothing returns on the read path
+  task automatic controller_reads(int count);
+    for (int i = 0; i < count; i++) begin
+      @(posedge clk);
+      ctrl_read_pulse <= 1'b1;
+      data_busy_until <= cycle_count + 1 + data_latency;
+    end
+    @(posedge clk);
+    ctrl_read_pulse <= 1'b0;
+  endtask
+
+  // frequency change in DFI order: init_start until init_complete falls, then release; a change
+  // whose init_complete stays high through init_start_wait is taken as refused
   task automatic freq_change(logic [`FMP_FREQ_W-1:0] frequency, int hold_cycles);
     int count;
     if (freq_busy) return;
@@ -299,6 +479,7 @@ module fmp_tb_dfi_ctrl #(
       @(posedge clk);
       count++;
     end while (rst_n && dfi_init_complete && count < init_start_wait);
+    if (dfi_init_complete) freq_refused++;
     repeat (hold_cycles) @(posedge clk);
     dfi_init_start <= 1'b0;
     count = 0;
@@ -310,7 +491,24 @@ module fmp_tb_dfi_ctrl #(
     freq_busy = 1'b0;
   endtask
 
-  // refreshes and background requests
+  // one request of the mixed random traffic
+  task automatic mixed_request();
+    int pick;
+    int total;
+    total = mixed_ctrlupd_weight + mixed_lp_weight + (freq_values.size() > 0 ? mixed_freq_weight : 0);
+    if (total == 0) return;
+    pick = int'($urandom_range(total - 1, 0));
+    mixed_requests++;
+    if (pick < mixed_ctrlupd_weight) ctrlupd(ctrlupd_min);
+    else if (pick < mixed_ctrlupd_weight + mixed_lp_weight) lp_random();
+    else if (cycle_count >= freq_block_until)
+      freq_change(freq_values[$urandom_range(freq_values.size() - 1, 0)], int'($urandom_range(freq_hold_max, 0)));
+  endtask
+
+  // refreshes, controller reads and background requests
+
+  always @(posedge clk) cycle_count <= cycle_count + 1;
+
   always @(posedge clk) begin
     if (!rst_n) begin
       ctrl_cmd_valid <= '0;
@@ -318,6 +516,11 @@ module fmp_tb_dfi_ctrl #(
       refresh_count <= 0;
     end else begin
       ctrl_cmd_valid <= '0;
+      if (ctrl_read_pulse) begin
+        ctrl_cmd_valid <= '1;
+        ctrl_cmd_data <= '0;
+        for (int c = 0; c < NUM_CHANNELS; c++) ctrl_cmd_data[c*`FMP_CMD_W+:`FMP_CMD_W] <= enc_word(ENC_NOP, 0, 0, 0, 0);
+      end
       if (refresh_interval > 0 && !dfi_phyupd_ack && !dfi_phymstr_ack && !dfi_ctrlupd_ack) begin
         if (refresh_count + 1 >= refresh_interval) begin
           refresh_count <= 0;
@@ -348,6 +551,7 @@ module fmp_tb_dfi_ctrl #(
     ctrlupd_busy = 1'b0;
     lp_busy = 1'b0;
     freq_busy = 1'b0;
+    ctrl_read_pulse = 1'b0;
     forever begin
       int gap;
       @(posedge clk);
@@ -370,7 +574,21 @@ module fmp_tb_dfi_ctrl #(
         repeat (gap) @(posedge clk);
         kind = int'($urandom_range(2, 0));
         if (background_lp && rst_n && !ctrlupd_busy)
-          lp_request(kind != 1, kind != 0, 4'($urandom_range(3, 0)), int'($urandom_range(200, 20)));
+          lp_request(kind != 1, kind != 0, 4'($urandom_range(3, 0)),
+                     int'($urandom_range(lp_residency_max, lp_residency_min)));
+      end
+    end
+  end
+
+  // mixed random traffic, one request at a time as a legal controller issues them
+  initial begin
+    forever begin
+      int gap;
+      @(posedge clk);
+      if (background_mixed && rst_n) begin
+        gap = int'($urandom_range(background_gap_max, background_gap_min));
+        repeat (gap) @(posedge clk);
+        if (background_mixed && rst_n && !ctrlupd_busy && !lp_busy && !freq_busy) mixed_request();
       end
     end
   end

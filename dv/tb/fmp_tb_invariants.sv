@@ -22,8 +22,10 @@ module fmp_tb_invariants #(
   input wire dfi_phymstr_req,
   input wire dfi_phymstr_ack,
   input wire dfi_lp_ctrl_req,
+  input wire [`FMP_WAKEUP_W-1:0] dfi_lp_ctrl_wakeup,
   input wire dfi_lp_ctrl_ack,
   input wire dfi_lp_data_req,
+  input wire [`FMP_WAKEUP_W-1:0] dfi_lp_data_wakeup,
   input wire dfi_lp_data_ack,
   input wire dfi_init_start,
   input wire dfi_init_complete,
@@ -45,6 +47,11 @@ module fmp_tb_invariants #(
   int age_slack = 40;
   int retry_gap = 64;
   bit escalation_check = 1'b1;
+  int ctrlupd_min = 8;
+  int ctrlupd_max = 128;
+  int lp_resp = 8;
+  int lp_wakeup[16] = '{16, 32, 64, 128, 256, 512, 1024, 2048, 4096, 8192, 16384, 32768, 65535, 65535, 65535, 65535};
+  int init_complete_limit = 1024;
 
   // the reset is asserted asynchronously and reaches every output by the next edge; at power-up
   // the synchronizer sees no falling edge and takes one edge more
@@ -133,12 +140,144 @@ module fmp_tb_invariants #(
   wire in_reset = !rst_n && reset_low >= reset_entry;
   wire phyupd_live = dfi_phyupd_req || dfi_phyupd_ack;
   wire phymstr_live = dfi_phymstr_req || dfi_phymstr_ack;
-  wire ctrlupd_live = dfi_ctrlupd_req && dfi_ctrlupd_ack;
+  wire ctrlupd_live = dfi_ctrlupd_ack;
   wire lp_live = dfi_lp_ctrl_ack || dfi_lp_data_ack;
   wire freq_live = !dfi_init_complete && init_was_complete;
   // a window whose acknowledge fell early finishes its lane while the request is still high
   wire owned = (dfi_phyupd_req && (dfi_phyupd_ack || phyupd_opened)) || (dfi_phymstr_req && dfi_phymstr_ack) || ctrlupd_live ||
                lp_live || !dfi_init_complete;
+
+  // controller-initiated handshakes: cycle n of a request counts from its first high cycle and
+  // keeps counting while its acknowledge is high
+  int ctrlupd_cycle;
+  int lp_ctrl_cycle;
+  int lp_data_cycle;
+  int lp_ctrl_released;
+  int lp_data_released;
+  int lp_ctrl_limit;
+  int lp_data_limit;
+  int init_released;
+  logic ctrlupd_ack_prev;
+  logic lp_ctrl_ack_prev;
+  logic lp_data_ack_prev;
+  logic init_complete_prev;
+  logic init_start_prev;
+  logic phy_busy_prev;
+  logic ctrlupd_ack_window_prev;
+  logic freq_busy_prev;
+  logic lp_ack_prev;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctrlupd_cycle <= 0;
+      lp_ctrl_cycle <= 0;
+      lp_data_cycle <= 0;
+      lp_ctrl_released <= 0;
+      lp_data_released <= 0;
+      lp_ctrl_limit <= 65535;
+      lp_data_limit <= 65535;
+      init_released <= 0;
+      ctrlupd_ack_prev <= 1'b0;
+      lp_ctrl_ack_prev <= 1'b0;
+      lp_data_ack_prev <= 1'b0;
+      init_complete_prev <= 1'b0;
+      init_start_prev <= 1'b0;
+      phy_busy_prev <= 1'b0;
+      freq_busy_prev <= 1'b0;
+      lp_ack_prev <= 1'b0;
+    end else begin
+      ctrlupd_cycle <= dfi_ctrlupd_req || dfi_ctrlupd_ack ? ctrlupd_cycle + 1 : 0;
+      lp_ctrl_cycle <= dfi_lp_ctrl_req || dfi_lp_ctrl_ack ? lp_ctrl_cycle + 1 : 0;
+      lp_data_cycle <= dfi_lp_data_req || dfi_lp_data_ack ? lp_data_cycle + 1 : 0;
+      lp_ctrl_released <= !dfi_lp_ctrl_req && dfi_lp_ctrl_ack ? lp_ctrl_released + 1 : 0;
+      lp_data_released <= !dfi_lp_data_req && dfi_lp_data_ack ? lp_data_released + 1 : 0;
+      if (dfi_lp_ctrl_ack && !lp_ctrl_ack_prev) lp_ctrl_limit <= lp_wakeup[dfi_lp_ctrl_wakeup];
+      if (dfi_lp_data_ack && !lp_data_ack_prev) lp_data_limit <= lp_wakeup[dfi_lp_data_wakeup];
+      init_released <= !dfi_init_start && !dfi_init_complete && init_was_complete ? init_released + 1 : 0;
+      ctrlupd_ack_prev <= dfi_ctrlupd_ack;
+      lp_ctrl_ack_prev <= dfi_lp_ctrl_ack;
+      lp_data_ack_prev <= dfi_lp_data_ack;
+      init_complete_prev <= dfi_init_complete;
+      init_start_prev <= dfi_init_start;
+      phy_busy_prev <= dfi_phyupd_req || dfi_phyupd_ack || dfi_phymstr_req || dfi_phymstr_ack;
+      freq_busy_prev <= dfi_init_start || (!dfi_init_complete && init_was_complete);
+      lp_ack_prev <= dfi_lp_ctrl_ack || dfi_lp_data_ack;
+    end
+  end
+
+  // the cycle number of the present cycle, from the counts of the previous one
+  wire [31:0] ctrlupd_now = ctrlupd_cycle + 1;
+  wire [31:0] lp_ctrl_now = lp_ctrl_cycle + 1;
+  wire [31:0] lp_data_now = lp_data_cycle + 1;
+  wire phy_req = dfi_phyupd_req || dfi_phymstr_req;
+
+  // ctrlupd: acknowledged in cycles 1 to tctrlupd_min of a request, never against a PHY request or
+  // another owner, and low again by cycle tctrlupd_max
+  a_ctrlupd_ack_in_time: assert property (@(posedge clk) disable iff (!rst_n)
+    dfi_ctrlupd_ack && !ctrlupd_ack_prev |-> ctrlupd_cycle > 0 && ctrlupd_now <= ctrlupd_min)
+    else $error("dfi_ctrlupd_ack rose in cycle %0d of the request, tctrlupd_min %0d", ctrlupd_now, ctrlupd_min);
+
+  a_ctrlupd_ack_max: assert property (@(posedge clk) disable iff (!rst_n)
+    dfi_ctrlupd_ack |-> ctrlupd_now < ctrlupd_max)
+    else $error("dfi_ctrlupd_ack high in cycle %0d of the request, tctrlupd_max %0d", ctrlupd_now, ctrlupd_max);
+
+  a_ctrlupd_ack_owner: assert property (@(posedge clk) disable iff (!rst_n)
+    dfi_ctrlupd_ack && !ctrlupd_ack_prev |-> !phy_busy_prev && !phy_req && !lp_ack_prev && !freq_busy_prev)
+    else $error("dfi_ctrlupd_ack rose while another handshake owned the interface or a PHY request was raised");
+
+  // low power: acknowledged in cycles 1 to tlp_resp, never against a PHY request, a PHY or ctrlupd window
+  // or a frequency change; the acknowledge stays high while the request is, and falls within the
+  // wakeup time of the code sampled as it rose
+  a_lp_ctrl_ack_in_time: assert property (@(posedge clk) disable iff (!rst_n)
+    dfi_lp_ctrl_ack && !lp_ctrl_ack_prev |-> lp_ctrl_cycle > 0 && lp_ctrl_now <= lp_resp)
+    else $error("dfi_lp_ctrl_ack rose in cycle %0d of the request, tlp_resp %0d", lp_ctrl_now, lp_resp);
+
+  a_lp_data_ack_in_time: assert property (@(posedge clk) disable iff (!rst_n)
+    dfi_lp_data_ack && !lp_data_ack_prev |-> lp_data_cycle > 0 && lp_data_now <= lp_resp)
+    else $error("dfi_lp_data_ack rose in cycle %0d of the request, tlp_resp %0d", lp_data_now, lp_resp);
+
+  a_lp_ack_owner: assert property (@(posedge clk) disable iff (!rst_n)
+    (dfi_lp_ctrl_ack && !lp_ctrl_ack_prev) || (dfi_lp_data_ack && !lp_data_ack_prev) |->
+      !phy_busy_prev && !phy_req && !ctrlupd_ack_prev && !dfi_ctrlupd_ack && !freq_busy_prev)
+    else $error("low-power acknowledge rose while another handshake owned the interface or a PHY request was raised");
+
+  a_lp_ctrl_ack_hold: assert property (@(posedge clk) disable iff (!rst_n)
+    dfi_lp_ctrl_req && lp_ctrl_ack_prev |-> dfi_lp_ctrl_ack)
+    else $error("dfi_lp_ctrl_ack fell while the request was high");
+
+  a_lp_data_ack_hold: assert property (@(posedge clk) disable iff (!rst_n)
+    dfi_lp_data_req && lp_data_ack_prev |-> dfi_lp_data_ack)
+    else $error("dfi_lp_data_ack fell while the request was high");
+
+  a_lp_ctrl_wakeup: assert property (@(posedge clk) disable iff (!rst_n)
+    dfi_lp_ctrl_ack && !dfi_lp_ctrl_req |-> lp_ctrl_released < lp_ctrl_limit)
+    else $error("dfi_lp_ctrl_ack high %0d cycles after the request fell, wakeup time %0d", lp_ctrl_released + 1,
+                lp_ctrl_limit);
+
+  a_lp_data_wakeup: assert property (@(posedge clk) disable iff (!rst_n)
+    dfi_lp_data_ack && !dfi_lp_data_req |-> lp_data_released < lp_data_limit)
+    else $error("dfi_lp_data_ack high %0d cycles after the request fell, wakeup time %0d", lp_data_released + 1,
+                lp_data_limit);
+
+  // no command injected in a residency
+  a_lp_no_command: assert property (@(posedge clk) disable iff (!rst_n)
+    dfi_lp_ctrl_ack || dfi_lp_data_ack |-> m_cmd_valid == '0 && m_cmd_wrdata_valid == '0)
+    else $error("command injected during a low-power residency");
+
+  // frequency change: init_complete falls only on a request, rises only once init_start is low, and
+  // within tinit_complete of its fall
+  a_init_fall: assert property (@(posedge clk) disable iff (!rst_n)
+    !dfi_init_complete && init_complete_prev |-> init_start_prev)
+    else $error("dfi_init_complete fell without dfi_init_start");
+
+  a_init_rise: assert property (@(posedge clk) disable iff (!rst_n)
+    dfi_init_complete && !init_complete_prev && init_was_complete |-> !init_start_prev)
+    else $error("dfi_init_complete rose while dfi_init_start was high");
+
+  a_init_complete_time: assert property (@(posedge clk) disable iff (!rst_n)
+    !dfi_init_complete && !dfi_init_start && init_was_complete |-> init_released < init_complete_limit)
+    else $error("dfi_init_complete low %0d cycles after dfi_init_start fell, tinit_complete %0d", init_released + 1,
+                init_complete_limit);
 
   // code changes only in an owned window, initialization or low-power residency
   a_beat_in_window: assert property (@(posedge clk) disable iff (!rst_n)

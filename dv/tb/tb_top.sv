@@ -187,8 +187,10 @@ module tb_top;
     .dfi_phymstr_req(dfi_phymstr_req),
     .dfi_phymstr_ack(dfi_phymstr_ack),
     .dfi_lp_ctrl_req(dfi_lp_ctrl_req),
+    .dfi_lp_ctrl_wakeup(dfi_lp_ctrl_wakeup),
     .dfi_lp_ctrl_ack(dfi_lp_ctrl_ack),
     .dfi_lp_data_req(dfi_lp_data_req),
+    .dfi_lp_data_wakeup(dfi_lp_data_wakeup),
     .dfi_lp_data_ack(dfi_lp_data_ack),
     .dfi_init_start(dfi_init_start),
     .dfi_init_complete(dfi_init_complete),
@@ -518,9 +520,10 @@ module tb_top;
     end else if (dfi_phymstr_req && dfi_phymstr_ack) begin
       window_kind_now = WIN_PHYMSTR;
       window_budget_now = cfg_phymstr_window;
-    end else if (dfi_ctrlupd_req && dfi_ctrlupd_ack) begin
+    end else if (dfi_ctrlupd_ack) begin
+      // the acknowledge must fall by cycle tctrlupd_max of the request
       window_kind_now = WIN_CTRLUPD;
-      window_budget_now = 0;
+      window_budget_now = cfg_ctrlupd_max - int'(inv.ctrlupd_now);
     end else if (dfi_lp_ctrl_ack || dfi_lp_data_ack) begin
       window_kind_now = WIN_LOWPOWER;
       window_budget_now = 0;
@@ -533,6 +536,7 @@ module tb_top;
     if (!rst_n) begin
       window_prev <= 1'b0;
     end else begin
+      upd_ref.lp_sample(cyc, dfi_lp_ctrl_req, dfi_lp_ctrl_ack, dfi_lp_data_req, dfi_lp_data_ack);
       window_prev <= window_kind_now >= 0;
       if (window_kind_now >= 0 && !window_prev) begin
         upd_ref.window_open(cyc, window_kind_now, window_budget_now);
@@ -542,6 +546,12 @@ module tb_top;
       if (window_kind_now < 0 && window_prev) begin
         upd_ref.window_close(cyc, needed, sent);
       end
+
+      // beats after the window events of the same cycle
+      if (m_code_valid) upd_ref.beat(cyc, m_code_channel, m_code_rank, m_code_byte, m_code_group, m_code_data);
+
+      // a ctrlupd request dropped under its acknowledge lets only the lane in progress finish
+      if (window_kind_now == WIN_CTRLUPD && !dfi_ctrlupd_req) upd_ref.ack_lost = 1'b1;
     end
   end
 
@@ -628,11 +638,6 @@ module tb_top;
       $display("%0d oldest change unserved %0d cycles (now %0d)", cyc, oldest_age, upd_ref.oldest_unserved(cyc));
       upd_ref.describe_lane(upd_ref.oldest_lane());
     end
-  end
-
-  always @(posedge clk) begin
-    if (rst_n && m_code_valid)
-      upd_ref.beat(cyc, m_code_channel, m_code_rank, m_code_byte, m_code_group, m_code_data);
   end
 
   // the age scan is costly, so it runs every eighth cycle and the checker allows for that

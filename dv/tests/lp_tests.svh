@@ -1,3 +1,1384 @@
+  // wait for a condition, failing after a bound
+`define LP_WAIT(condition, limit, what) \
+  begin \
+    int lp_waited = 0; \
+    while (!(condition)) begin \
+      @(posedge clk); \
+      if (++lp_waited > (limit)) test_fail($sformatf("%s not seen within %0d cycles", what, limit)); \
+    end \
+  end
+
+  fmp_ref_lp lp_ref;
+
+  // frequency map as written
+  logic [31:0] lp_freq_map_word[2];
+  logic [31:0] lp_freq_valid_word;
+
+  // residency counts of the testbench: low power owning the interface, and the enables low in it
+  logic lp_owner;
+  longint lp_own_cycles = 0;
+  longint lp_rdc_low = 0;
+  longint lp_osc_low = 0;
+  longint lp_seq_low = 0;
+  int lp_residencies = 0;
+
+  // an enable that fell in a residency stays low until the residency ends
+  logic lp_rdc_fell;
+  int lp_enable_rises = 0;
+
+  // measurement phyupd requests, for the pacing checks
+  longint lp_meas_raises[$];
+  logic lp_meas_req_prev;
+
+  // clock enables seen by the testbench
+  wire lp_rdc_enable = dut.u_rdc_clock_gate.enable;
+  wire lp_osc_enable = 1'b1;
+  wire lp_seq_enable = 1'b1;
+
+  always @(posedge clk) begin : lp_monitor
+    logic owner_next;
+    if (!rst_n) begin
+      if (lp_ref != null) lp_ref.reset();
+      lp_owner <= 1'b0;
+      lp_rdc_fell <= 1'b0;
+      lp_meas_req_prev <= 1'b0;
+    end else begin
+      if (lp_ref != null)
+        lp_ref.sample(cyc, dfi_phyupd_req, dfi_phyupd_ack, dfi_phymstr_req, dfi_phymstr_ack, dfi_ctrlupd_req,
+                      dfi_ctrlupd_ack, dfi_lp_ctrl_req, dfi_lp_ctrl_ack, dfi_lp_data_req, dfi_lp_data_ack,
+                      dfi_init_start, dfi_init_complete, int'(dfi_frequency), m_code_valid, m_cmd_valid != '0);
+
+      // owner LOWPOWER from the first acknowledge until both requests and acknowledges are low
+      owner_next = lp_owner ? (dfi_lp_ctrl_req || dfi_lp_ctrl_ack || dfi_lp_data_req || dfi_lp_data_ack) :
+                              (dfi_lp_ctrl_ack || dfi_lp_data_ack);
+      lp_owner <= owner_next;
+      if (owner_next && !lp_owner) lp_residencies++;
+      if (owner_next) begin
+        lp_own_cycles++;
+        if (!lp_rdc_enable) lp_rdc_low++;
+        if (!lp_osc_enable) lp_osc_low++;
+        if (!lp_seq_enable) lp_seq_low++;
+        if (!lp_rdc_enable) lp_rdc_fell <= 1'b1;
+        if (lp_rdc_fell && lp_rdc_enable && (dfi_lp_ctrl_req || dfi_lp_data_req)) lp_enable_rises++;
+      end else begin
+        lp_rdc_fell <= 1'b0;
+      end
+
+      lp_meas_req_prev <= dfi_phyupd_req && dfi_phyupd_type == cfg_meas_type[1:0];
+      if (dfi_phyupd_req && dfi_phyupd_type == cfg_meas_type[1:0] && !lp_meas_req_prev) lp_meas_raises.push_back(cyc);
+    end
+  end
+
+  // set-up
+
+  task automatic lp_wakeup_time(int code, int cycles);
+    apb_write(`FMP_REG_T_LP_WAKEUP + 4 * code, cycles);
+    inv.lp_wakeup[code] = cycles;
+  endtask
+
+  task automatic lp_config(int ctrlupd_min = 8, int ctrlupd_max = 128, int lp_resp = 8, int lp_drain = 32,
+                           int init_start = 16, int init_complete = 1024);
+    apb_write(`FMP_REG_T_CTRLUPD, {ctrlupd_max[15:0], ctrlupd_min[15:0]});
+    apb_write(`FMP_REG_T_LP, {lp_drain[15:0], lp_resp[15:0]});
+    apb_write(`FMP_REG_T_INIT, {init_complete[15:0], init_start[15:0]});
+    apb_write(`FMP_REG_COMMIT, `FMP_COMMIT_COMMIT_MASK);
+    wait_commit(4000);
+    limits_settled();
+    ctrl.ctrlupd_min = ctrlupd_min;
+    ctrl.ctrlupd_max = ctrlupd_max;
+    ctrl.lp_resp = lp_resp;
+    ctrl.init_start_wait = init_start + 2;
+    ctrl.init_complete_wait = init_complete + 16;
+    inv.ctrlupd_min = ctrlupd_min;
+    inv.ctrlupd_max = ctrlupd_max;
+    inv.lp_resp = lp_resp;
+    inv.init_complete_limit = init_complete;
+    upd_ref.lp_drain = lp_drain;
+    lp_ref.ctrlupd_min = ctrlupd_min;
+    lp_ref.ctrlupd_max = ctrlupd_max;
+    lp_ref.lp_resp = lp_resp;
+    lp_ref.init_start_limit = init_start;
+  endtask
+
+  // one dfi_frequency value mapped to a set point, or its mapping removed
+  task automatic lp_map(int value, int fsp, bit is_valid);
+    lp_freq_map_word[value / 16][2*(value%16)+:2] = fsp[1:0];
+    lp_freq_valid_word[value] = is_valid;
+    apb_write(`FMP_REG_FREQ_MAP + 4 * (value / 16), lp_freq_map_word[value/16]);
+    apb_write(`FMP_REG_FREQ_VALID, lp_freq_valid_word);
+    lp_ref.map_frequency(value, fsp, is_valid);
+  endtask
+
+  function automatic void lp_map_reset();
+    lp_freq_map_word[0] = '0;
+    lp_freq_map_word[1] = '0;
+    lp_freq_valid_word = '0;
+  endfunction
+
+  // every word of a set point that is not current, so its record is valid
+  task automatic lp_fill_fsp(int fsp);
+    for (int lane = 0; lane < NL; lane++)
+      for (int group = 0; group < 3; group++) code_write(fsp[1:0], lane[3:0], group[1:0], random_word());
+  endtask
+
+  // boot, every set point valid, value v mapped to set point v % NF
+  task automatic lp_boot(bit fill_all = 1'b1);
+    lp_map_reset();
+    upd_boot();
+    wait_served(8192, "boot");
+    if (fill_all)
+      for (int fsp = 0; fsp < NF; fsp++)
+        if (fsp != upd_ref.current_fsp) lp_fill_fsp(fsp);
+    for (int value = 0; value < 8; value++) lp_map(value, value % NF, fill_all);
+  endtask
+
+  // a code write that no frequency change overtakes
+  task automatic lp_code_write(int lane, int group, logic [71:0] value);
+    ctrl.freq_block_until = cyc + 1000000;
+    @(posedge clk);
+    while (dfi_init_start || !dfi_init_complete || ctrl.freq_busy) @(posedge clk);
+    code_write(upd_ref.current_fsp, lane[3:0], group[1:0], value);
+    ctrl.freq_block_until = cyc + upd_ref.land_slack + 8;
+  endtask
+
+  task automatic lp_traffic(int count, int gap_max);
+    for (int i = 0; i < count && !traffic_stop; i++) begin
+      lp_code_write(random_lane(), int'($urandom_range(2, 0)), random_word());
+      traffic_writes++;
+      wait_cycles(int'($urandom_range(gap_max, 0)));
+    end
+  endtask
+
+  // write-group changes only, which the read-center reference ignores
+  task automatic lp_wr_traffic(int count, int gap_min, int gap_max);
+    logic [71:0] value;
+    for (int i = 0; i < count && !traffic_stop; i++) begin
+      for (int k = 0; k < 9; k++) value[8*k+:8] = 8'($urandom_range(140, 116));
+      lp_code_write(random_lane(), `FMP_GROUP_WR, value);
+      wait_cycles(int'($urandom_range(gap_max, gap_min)));
+    end
+  endtask
+
+  task automatic lp_dirty_lanes(int count);
+    for (int lane = 0; lane < count && lane < NL; lane++)
+      for (int group = 0; group < 3; group++) lp_code_write(lane, group, random_word());
+  endtask
+
+  // read-center interval fixed at one exponent
+  function automatic logic [31:0] lp_interval_word(int exponent);
+    logic [31:0] word;
+    word = '0;
+    word[31:16] = rdc_ref.high_mark;
+    word[12:8] = exponent;
+    word[4:0] = exponent;
+    return word;
+  endfunction
+
+  // slow code-batch path, so that only the controller-initiated windows serve lanes
+  task automatic lp_quiet_phyupd();
+    upd_config(7000, 7600, 8190, 64, 64);
+  endtask
+
+  // no handshake of any kind open or starting
+  task automatic lp_wait_idle(int limit, string what);
+    int count = 0;
+    while (ctrl.ctrlupd_busy || ctrl.lp_busy || ctrl.freq_busy || dfi_phyupd_req || dfi_phyupd_ack || dfi_phymstr_req ||
+           dfi_phymstr_ack || dfi_ctrlupd_ack || dfi_lp_ctrl_ack || dfi_lp_data_ack || !dfi_init_complete) begin
+      @(posedge clk);
+      if (++count > limit) test_fail($sformatf("%s: handshakes still open after %0d cycles", what, limit));
+    end
+  endtask
+
+  task automatic lp_wait_beat(int limit, string what);
+    int count = 0;
+    while (!m_code_valid) begin
+      @(posedge clk);
+      if (++count > limit) test_fail($sformatf("%s: no code-bus beat within %0d cycles", what, limit));
+    end
+  endtask
+
+  // every valid word of the current set point at the PHY
+  task automatic lp_check_phy(string where);
+    int fsp = upd_ref.current_fsp;
+    for (int lane = 0; lane < NL; lane++)
+      for (int group = 0; group < 3; group++)
+        if (upd_ref.valid[fsp][lane][group] && phy.code_rf[lane][group] !== upd_ref.pending[fsp][lane][group])
+          test_fail($sformatf("%s: PHY lane %0d group %0d holds %h, set point %0d has %h", where, lane, group,
+                              phy.code_rf[lane][group], fsp, upd_ref.pending[fsp][lane][group]));
+  endtask
+
+  task automatic lp_check_status(string where);
+    expect_reg(`FMP_REG_STATUS, `FMP_STATUS_CUR_FSP_MASK, upd_ref.current_fsp << `FMP_STATUS_CUR_FSP_LSB,
+               {where, ": current set point"});
+  endtask
+
+  // a frequency change, checked once init_complete is high again
+  task automatic lp_freq(int value, int hold);
+    int count = 0;
+    ctrl.freq_change(value[`FMP_FREQ_W-1:0], hold);
+    while (lp_ref.fr_active || !dfi_init_complete) begin
+      @(posedge clk);
+      if (++count > 70000) test_fail("frequency change did not end");
+    end
+    wait_cycles(4);
+    lp_check_phy($sformatf("after the change to value %0d", value));
+    lp_check_status($sformatf("after the change to value %0d", value));
+  endtask
+
+  // ERR_STATUS against what the traffic must and may have set
+  task automatic lp_check_errors(logic [31:0] must, logic [31:0] allowed, string what);
+    logic [31:0] status;
+    logic [31:0] all_must;
+    logic [31:0] all_allowed;
+    apb_read(`FMP_REG_ERR_STATUS, status);
+    all_must = must | lp_ref.err_must;
+    all_allowed = allowed | all_must | lp_ref.err_allowed;
+    if ((status & all_must) != all_must)
+      test_fail($sformatf("%s: ERR_STATUS 0x%04h lacks 0x%04h", what, status, all_must & ~status));
+    if ((status & ~all_allowed) != 0)
+      test_fail($sformatf("%s: ERR_STATUS 0x%04h has 0x%04h unexpected", what, status, status & ~all_allowed));
+  endtask
+
+  task automatic lp_clear_errors();
+    apb_write(`FMP_REG_ERR_STATUS, 32'hffffffff);
+    lp_ref.err_must = '0;
+    lp_ref.err_allowed = '0;
+  endtask
+
+  task automatic lp_finish(int limit, logic [31:0] must, logic [31:0] allowed);
+    traffic_stop = 1'b1;
+    ctrl.background_mixed = 1'b0;
+    ctrl.background_ctrlupd = 1'b0;
+    ctrl.background_lp = 1'b0;
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    ctrl.phymstr_mode = CTRL_RANDOM;
+    lp_wait_idle(200000, "end of test");
+    upd_finish(limit);
+    lp_check_phy("end of test");
+    lp_check_status("end of test");
+    expect_reg(`FMP_REG_STATUS, `FMP_STATUS_OWNER_MASK, `FMP_OWNER_NONE, "owner NONE at the end");
+    lp_check_errors(must, allowed, "end of test");
+    lp_ref.report();
+    if (lp_ref.errors > 0) test_fail(lp_ref.first_error);
+  endtask
+
+  // tests
+
+  // ctrlupd against a PHY request rising in the same cycle, or already raised
+  task automatic lp_ctrlupd_phyupd_collision();
+    int acked;
+    set_watchdog(400000);
+    lp_boot();
+    lp_config();
+    upd_config(128, 256, 1024, 32, 64);
+    ctrl.phyupd_mode = CTRL_FIXED;
+    ctrl.phyupd_fixed_delay = 12;
+    ctrl.collide_ctrlupd = 1'b1;
+    for (int round = 0; round < 6; round++) begin
+      acked = ctrl.ctrlupd_acked;
+      lp_code_write(random_lane(), round % 3, random_word());
+      `LP_WAIT(dfi_phyupd_req, 20000, "phyupd request")
+      wait_served(4096, "phyupd after a colliding ctrlupd");
+      lp_wait_idle(4096, "collision round");
+      if (ctrl.ctrlupd_acked != acked) test_fail("ctrlupd rising with dfi_phyupd_req was acknowledged");
+    end
+    ctrl.collide_ctrlupd = 1'b0;
+
+    // ctrlupd while the phyupd request is already high
+    for (int round = 0; round < 4; round++) begin
+      acked = ctrl.ctrlupd_acked;
+      lp_code_write(random_lane(), 0, random_word());
+      `LP_WAIT(dfi_phyupd_req, 20000, "phyupd request")
+      wait_cycles(1 + round);
+      ctrl.ctrlupd(ctrl.ctrlupd_min);
+      wait_served(4096, "phyupd with ctrlupd during its request");
+      if (ctrl.ctrlupd_acked != acked) test_fail("ctrlupd during a raised phyupd was acknowledged");
+    end
+
+    // the same against phymstr: an escalated lane with phyupd unanswered
+    ctrl.phyupd_mode = CTRL_NEVER;
+    ctrl.phymstr_mode = CTRL_FIXED;
+    ctrl.phymstr_fixed_delay = 20;
+    ctrl.collide_phymstr_ctrlupd = 1'b1;
+    acked = ctrl.ctrlupd_acked;
+    lp_code_write(random_lane(), 1, random_word());
+    `LP_WAIT(dfi_phymstr_req, 20000, "phymstr request")
+    wait_served(8192, "phymstr after a colliding ctrlupd");
+    if (ctrl.ctrlupd_acked != acked) test_fail("ctrlupd rising with dfi_phymstr_req was acknowledged");
+    if (ctrl.phymstr_acks == 0) test_fail("phymstr window never opened");
+    ctrl.collide_phymstr_ctrlupd = 1'b0;
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    ctrl.phymstr_mode = CTRL_RANDOM;
+    lp_finish(8192, `FMP_ERR_STATUS_PHYUPD_TIMEOUT_MASK | `FMP_ERR_STATUS_LATENCY_MASK, '0);
+  endtask
+
+  // low-power entry with an update pending
+  task automatic lp_entry_update_pending();
+    longint ack_cycle;
+    set_watchdog(400000);
+    lp_boot();
+    lp_config(8, 128, 8, 32);
+    lp_quiet_phyupd();
+
+    // no PHY request raised: acknowledged, dirty lanes applied once the data path is idle
+    for (int round = 0; round < 6; round++) begin
+      lp_dirty_lanes(int'($urandom_range(NL, 1)));
+      wait_cycles(upd_ref.land_slack + int'($urandom_range(20, 0)));
+      case (round % 3)
+        0: ctrl.lp_request(1'b0, 1'b1, 4'd1, 120);
+        1: ctrl.lp_request(1'b1, 1'b0, 4'd1, 200);
+        default: ctrl.lp_request(1'b1, 1'b1, 4'd2, 150);
+      endcase
+      if (!upd_ref.all_served()) test_fail($sformatf("round %0d: dirty lanes left after a residency", round));
+      lp_wait_idle(4096, "residency");
+    end
+
+    // a raised and unacknowledged PHY request: not acknowledged, and the PHY request is still answered
+    upd_config(64, 128, 4096, 64, 64);
+    ctrl.phyupd_mode = CTRL_FIXED;
+    ctrl.phyupd_fixed_delay = 30;
+    for (int round = 0; round < 4; round++) begin
+      int acks = ctrl.lp_acked;
+      lp_code_write(random_lane(), 2, random_word());
+      `LP_WAIT(dfi_phyupd_req, 20000, "phyupd request")
+      wait_cycles(round);
+      ctrl.lp_request(round[0], !round[0] || round[1], 4'd0, 50);
+      if (ctrl.lp_acked != acks) test_fail("low power acknowledged while a phyupd request was raised");
+      wait_served(4096, "phyupd after a refused low-power request");
+    end
+
+    // low power rising in the cycle the request rises
+    ctrl.collide_lp_at_raise = 1'b1;
+    for (int round = 0; round < 3; round++) begin
+      int acks = ctrl.lp_acked;
+      lp_code_write(random_lane(), 0, random_word());
+      wait_served(4096, "phyupd with low power at its rise");
+      lp_wait_idle(4096, "collision at the rise");
+      if (ctrl.lp_acked != acks) test_fail("low power rising with dfi_phyupd_req was acknowledged");
+    end
+    ctrl.collide_lp_at_raise = 1'b0;
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    lp_finish(8192, '0, '0);
+  endtask
+
+  // dfi_init_start in the middle of a read-center measurement window
+  task automatic lp_freq_mid_measurement();
+    int other;
+    int value;
+    int discarded;
+    int deltas;
+    longint start;
+    longint closed;
+    logic [71:0] word;
+    set_watchdog(400000);
+    lp_map_reset();
+    meas_setup(128, 0.5, 1.5);
+    lp_config();
+    other = (meas_fsp + 1) % NF;
+
+    // the other set point gets the same codes, so the eye stays where it is
+    for (int lane = 0; lane < NL; lane++)
+      for (int group = 0; group < 3; group++)
+        code_write(other[1:0], lane[3:0], group[1:0], upd_ref.pending[meas_fsp][lane][group]);
+    lp_map(3, other, 1'b1);
+    lp_map(4, meas_fsp, 1'b1);
+    meas_wait_clean(1, 100000);
+
+    for (int round = 0; round < 2; round++) begin
+      value = round == 0 ? 3 : 4;
+
+      // a measurement window with its commands under way
+      while (!(dfi_phyupd_req && dfi_phyupd_ack && dfi_phyupd_type == cfg_meas_type[1:0] && m_cmd_valid != '0))
+        @(posedge clk);
+      wait_cycles(int'($urandom_range(6, 2)));
+      if (!(dfi_phyupd_req && dfi_phyupd_ack)) test_fail("measurement window closed before the change");
+      meas_discard_all = 1'b1;
+      discarded = rdc_ref.discarded;
+      deltas = rdc_ref.steps_total;
+      start = cyc;
+      ctrl.init_start_wait = 400;
+      fork
+        lp_freq(value, 30);
+      join_none
+      while (dfi_phyupd_req) @(posedge clk);
+      closed = cyc;
+      $display("lp: measurement window closed %0d cycles after dfi_init_start", closed - start);
+      while (!dfi_init_complete || dfi_init_start) @(posedge clk);
+      wait fork;
+      meas_discard_all = 1'b0;
+      if (rdc_ref.discarded == discarded) test_fail("the interrupted measurement was not discarded");
+      if (rdc_ref.steps_total != deltas) test_fail("the interrupted measurement moved a code");
+
+      // the tracker now works on the new set point; held steps of the old one were served by the stream
+      meas_fsp = upd_ref.current_fsp;
+      for (int lane = 0; lane < NL; lane++) begin
+        rdc_ref.phy_known[lane] = 1'b0;
+        for (int k = 0; k < 9; k++) rdc_ref.pending_step[lane][k] = 0;
+      end
+      lp_check_errors(`FMP_ERR_STATUS_LP_PROTOCOL_MASK,
+                      `FMP_ERR_STATUS_RD_RETURN_MASK | `FMP_ERR_STATUS_DELTA_STALE_MASK,
+                      "change in a measurement window");
+      lp_clear_errors();
+      apb_write(`FMP_REG_ERR_STATUS, 32'hffffffff);
+      meas_wait_clean(1, 100000);
+    end
+    ctrl.init_start_wait = lp_ref.init_start_limit + 2;
+    meas_finish(`FMP_ERR_STATUS_RD_RETURN_MASK | `FMP_ERR_STATUS_DELTA_STALE_MASK);
+    lp_finish(8192, '0, `FMP_ERR_STATUS_RD_RETURN_MASK | `FMP_ERR_STATUS_DELTA_STALE_MASK);
+  endtask
+
+  // a controller that grants no phyupd and whose low-power requests only meet PHY requests or end
+  // before the drain time, while a lane ages to AGE_MAX
+  task automatic lp_no_ack_age_max();
+    int withdrawn;
+    set_watchdog(600000);
+    lp_boot();
+    lp_config(8, 128, 8, 64);
+    upd_config(1024, 1500, 2000, 32, 64);
+    inv.escalation_check = 1'b1;
+    ctrl.phyupd_mode = CTRL_NEVER;
+    ctrl.phymstr_mode = CTRL_NEVER;
+    ctrl.collide_lp = 1'b1;
+    withdrawn = ctrl.phyupd_withdrawn;
+    lp_code_write(random_lane(), 0, random_word());
+    traffic_stop = 1'b0;
+    fork
+      while (!traffic_stop) begin
+        wait_cycles(int'($urandom_range(300, 60)));
+        if (!dfi_phyupd_req && !dfi_phymstr_req && !traffic_stop)
+          ctrl.lp_request(1'b1, 1'b0, 4'd0, int'($urandom_range(40, 4)));
+      end
+    join_none
+    wait_cycles(cfg_age_max + 3000);
+    traffic_stop = 1'b1;
+    wait fork;
+    traffic_stop = 1'b0;
+    if (ctrl.phyupd_withdrawn == withdrawn) test_fail("no phyupd withdrawal");
+    if (ctrl.phymstr_requests == 0) test_fail("no phymstr escalation at AGE_MAX");
+    lp_check_errors(`FMP_ERR_STATUS_PHYUPD_TIMEOUT_MASK | `FMP_ERR_STATUS_LATENCY_MASK |
+                    `FMP_ERR_STATUS_PHYMSTR_TIMEOUT_MASK, '0, "unanswered controller");
+    expect_reg(`FMP_REG_ID, 32'hffffffff, `FMP_ID_RESET, "APB still answers");
+    if (upd_ref.all_served()) test_fail("lane served although nothing could serve it");
+
+    // later service
+    ctrl.collide_lp = 1'b0;
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    ctrl.phymstr_mode = CTRL_RANDOM;
+    wait_served(8192, "served once the controller answers");
+    lp_clear_errors();
+    lp_traffic(20, 300);
+    lp_finish(8192, '0, '0);
+  endtask
+
+  // reads in flight at lp_ctrl entry, lp_data alone, and a long lp_data residency
+  task automatic lp_r2_drain();
+    int drain = 40;
+    longint ack_cycle;
+    longint first_beat;
+    int worst;
+    set_watchdog(600000);
+    lp_boot();
+    lp_config(8, 128, 8, drain);
+    lp_quiet_phyupd();
+
+    for (int round = 0; round < 4; round++) begin
+      lp_dirty_lanes(NL);
+      wait_cycles(upd_ref.land_slack);
+      ctrl.controller_reads(4);
+      fork
+        ctrl.lp_request(1'b1, 1'b0, 4'd1, drain + 100);
+      join_none
+      `LP_WAIT(dfi_lp_ctrl_ack, 20000, "lp_ctrl acknowledge")
+      ack_cycle = cyc;
+      lp_wait_beat(drain + 200, "lp_ctrl residency");
+      first_beat = cyc;
+      $display("lp: lp_ctrl acknowledged at %0d, first beat %0d, reads done at %0d", ack_cycle, first_beat,
+               ctrl.data_busy_until);
+      if (first_beat < ack_cycle + drain)
+        test_fail($sformatf("beat %0d cycles after the lp_ctrl acknowledge, drain time %0d", first_beat - ack_cycle,
+                            drain));
+      if (first_beat <= ctrl.data_busy_until) test_fail("beat while read data was in flight");
+      wait (!ctrl.lp_busy);
+      wait_served(8192, "after the lp_ctrl residency");
+    end
+
+    // lp_data alone lets lanes go at once
+    for (int round = 0; round < 4; round++) begin
+      lp_dirty_lanes(NL);
+      wait_cycles(upd_ref.land_slack);
+      fork
+        ctrl.lp_request(1'b0, 1'b1, 4'd1, 120);
+      join_none
+      `LP_WAIT(dfi_lp_data_ack, 20000, "lp_data acknowledge")
+      ack_cycle = cyc;
+      lp_wait_beat(64, "lp_data residency");
+      if (cyc - ack_cycle > 8)
+        test_fail($sformatf("first beat %0d cycles after the lp_data acknowledge", cyc - ack_cycle));
+      wait (!ctrl.lp_busy);
+      if (!upd_ref.all_served()) test_fail("lp_data residency left lanes dirty");
+    end
+
+    // a residency longer than AGE_MAX with changes arriving in it
+    upd_config(2048, 3904, 4096, 64, 64);
+    upd_ref.clear_worst();
+    apb_write(`FMP_REG_WORST_LATENCY, `FMP_WORST_LATENCY_CLEAR_MASK);
+    lp_dirty_lanes(NL);
+    fork
+      ctrl.lp_request(1'b0, 1'b1, 4'd2, 3 * cfg_age_max);
+    join_none
+    `LP_WAIT(dfi_lp_data_ack, 20000, "lp_data acknowledge")
+    while (ctrl.lp_busy) begin
+      if (dfi_lp_data_req) lp_code_write(random_lane(), int'($urandom_range(2, 0)), random_word());
+      wait_cycles(int'($urandom_range(600, 100)));
+    end
+    lp_check_errors('0, '0, "long lp_data residency");
+    report_latency();
+    lp_finish(8192, '0, '0);
+  endtask
+
+  // dfi_init_start falling before, during and after the stream
+  task automatic lp_r3_freq_order();
+    int holds[4] = '{0, 12, 40, 300};
+    int value;
+    set_watchdog(600000);
+    lp_boot();
+    lp_config(8, 128, 8, 32, 16, 1024);
+    lp_quiet_phyupd();
+    for (int round = 0; round < 12; round++) begin
+      value = (upd_ref.current_fsp + 1 + round / 4) % NF;
+      if (value == upd_ref.current_fsp && round % 2 == 0) value = (value + 1) % NF;
+      // changes of the old set point at the change count as served
+      if (round % 3 == 1) lp_dirty_lanes(int'($urandom_range(NL, 1)));
+      lp_freq(value, holds[round % 4] + int'($urandom_range(4, 0)));
+      lp_wait_idle(4096, "after a change");
+      $display("lp: change %0d to set point %0d done", round, upd_ref.current_fsp);
+    end
+    lp_traffic(30, 200);
+    lp_finish(8192, '0, '0);
+  endtask
+
+  // the measurement age across residencies: held in low power, and after exit a measurement only
+  // once its interval has elapsed
+  task automatic lp_r5_selfrefresh();
+    int exponent = 13;
+    int meas_age = 1024;
+    longint due;
+    longint entry;
+    longint exit_cycle;
+    longint raised;
+    int residency;
+    set_watchdog(1200000);
+    lp_map_reset();
+    meas_setup(128, 0.5, 0.0, 1'b0);
+    lp_config(8, 128, 8, 32);
+    apb_write(`FMP_REG_RDC_INTERVAL, lp_interval_word(exponent));
+    apb_write(`FMP_REG_MEAS_AGE_HARD, meas_age);
+    meas_commit();
+    rdc_ref.int_min = exponent;
+    rdc_ref.int_max = exponent;
+    apb_write(`FMP_REG_ERR_IRQ_EN, 32'h3fff);
+    meas_enable();
+    lp_ref.meas_possible = 1'b1;
+
+    // the pacing phase, from the first measurement request
+    lp_meas_raises.delete();
+    while (lp_meas_raises.size() == 0) begin
+      @(posedge clk);
+      if (cyc > 400000) test_fail("no measurement phyupd");
+    end
+    due = lp_meas_raises[0] - meas_age;
+    $display("lp: first measurement raised at %0d, due about %0d", lp_meas_raises[0], due);
+
+    for (int round = 0; round < 3; round++) begin
+      // next due point, then a residency around it
+      due += longint'(1) << exponent;
+      while (cyc < due - 2000) @(posedge clk);
+      lp_meas_raises.delete();
+      residency = 4000 + 1000 * round;
+      fork
+        ctrl.lp_request(1'b1, 1'b1, 4'd1, residency);
+      join_none
+      `LP_WAIT(dfi_lp_ctrl_ack, 20000, "lp_ctrl acknowledge")
+      entry = cyc;
+      wait (!ctrl.lp_busy);
+      exit_cycle = cyc;
+      if (irq) test_fail("interrupt after a residency");
+      if (ctrl.phymstr_requests != 0) test_fail("phymstr raised in a residency");
+      if (lp_meas_raises.size() != 0) test_fail("measurement raised in a residency");
+      while (lp_meas_raises.size() == 0 && cyc < exit_cycle + 4 * meas_age) @(posedge clk);
+      if (lp_meas_raises.size() == 0) test_fail("measurement due in the residency never raised");
+      raised = lp_meas_raises[0];
+      $display("lp: residency %0d to %0d over the due point %0d, measurement raised %0d after exit", entry, exit_cycle,
+               due, raised - exit_cycle);
+      if (raised < exit_cycle + meas_age - 16 || raised > exit_cycle + meas_age + 16)
+        test_fail($sformatf("measurement raised %0d cycles after exit; its age held at zero, MEAS_AGE_HARD %0d",
+                            raised - exit_cycle, meas_age));
+    end
+
+    // a measurement due before entry keeps its held age
+    due += longint'(1) << exponent;
+    while (cyc < due + 400) @(posedge clk);
+    lp_meas_raises.delete();
+    fork
+      ctrl.lp_request(1'b1, 1'b1, 4'd1, 3000);
+    join_none
+    `LP_WAIT(dfi_lp_ctrl_ack, 20000, "lp_ctrl acknowledge")
+    entry = cyc;
+    wait (!ctrl.lp_busy);
+    exit_cycle = cyc;
+    while (lp_meas_raises.size() == 0 && cyc < exit_cycle + 4 * meas_age) @(posedge clk);
+    if (lp_meas_raises.size() == 0) test_fail("measurement due before entry never raised");
+    raised = lp_meas_raises[0];
+    $display("lp: age %0d at entry, raised %0d after exit", entry - due, raised - exit_cycle);
+    if (raised - exit_cycle + (entry - due) < meas_age - 16 || raised - exit_cycle + (entry - due) > meas_age + 16)
+      test_fail($sformatf("measurement raised %0d cycles after exit with age %0d held, MEAS_AGE_HARD %0d",
+                          raised - exit_cycle, entry - due, meas_age));
+
+    // self-refresh over several intervals: no latency error, interrupt or phymstr
+    lp_code_write(0, 1, random_word());
+    wait_cycles(upd_ref.land_slack);
+    ctrl.lp_request(1'b1, 1'b1, 4'd3, 6 * (1 << exponent));
+    if (irq) test_fail("interrupt after self-refresh");
+    if (ctrl.phymstr_requests != 0) test_fail("phymstr raised in self-refresh");
+    meas_finish(32'h0);
+    lp_finish(8192, '0, '0);
+  endtask
+
+  // idle block with random ctrlupd traffic at the longest interval
+  task automatic lp_r7_idle_windows();
+    int span = 4 * 65536;
+    int events;
+    int acks;
+    logic [31:0] count;
+    real rate;
+    set_watchdog(span + 300000);
+    lp_map_reset();
+    meas_setup(128, 0.5, 0.0, 1'b0);
+    lp_config(8, 256, 8, 32);
+    apb_write(`FMP_REG_RDC_INTERVAL, lp_interval_word(17));
+    meas_commit();
+    rdc_ref.int_min = 17;
+    rdc_ref.int_max = 17;
+    meas_enable();
+    lp_ref.meas_possible = 1'b1;
+    ctrl.background_gap_min = 50;
+    ctrl.background_gap_max = 1500;
+    ctrl.background_ctrlupd = 1'b1;
+    wait_cycles(20000);
+    apb_write(`FMP_REG_WIN_COUNT, 32'h0);
+    events = meas_win_events;
+    acks = ctrl.ctrlupd_acked;
+    wait_cycles(span);
+    events = meas_win_events - events;
+    acks = ctrl.ctrlupd_acked - acks;
+    apb_read(`FMP_REG_WIN_COUNT, count);
+    ctrl.background_ctrlupd = 1'b0;
+    rate = real'(events) * 65536.0 / real'(span);
+    $display("RESULT idle_windows_ctrlupd_per_65536 %0.2f", rate);
+    $display("lp: %0d windows (%0d acknowledged ctrlupd) of %0d ctrlupd requests in %0d cycles, WIN_COUNT %0d",
+             events, acks, ctrl.ctrlupd_requests, span, count);
+    if (count > events + 1 || count + 1 < events)
+      test_fail($sformatf("WIN_COUNT %0d against %0d windows at the ports", count, events));
+    if (rate > 1.0) test_fail($sformatf("%0.2f windows per 65,536 cycles at idle", rate));
+    meas_finish('0);
+    lp_finish(8192, '0, '0);
+  endtask
+
+  // lanes batched at entry, released during the third lane; a ctrlupd window too short for the batch
+  task automatic lp_case1_unsent_lanes();
+    int target;
+    int beats;
+    logic [31:0] state;
+    longint written;
+    set_watchdog(600000);
+    lp_boot();
+    lp_config(8, 40, 8, 32);
+    upd_config(7000, 7600, 8190, 64, 64);
+    target = NL >= 3 ? 2 : 1;
+
+    for (int round = 0; round < 3; round++) begin
+      lp_dirty_lanes(NL);
+      written = apb_done_cycle;
+      wait_cycles(upd_ref.land_slack);
+      upd_ref.clear_worst();
+      apb_write(`FMP_REG_WORST_LATENCY, `FMP_WORST_LATENCY_CLEAR_MASK);
+      fork
+        ctrl.lp_request(1'b0, 1'b1, 4'd1, 100000);
+      join_none
+      `LP_WAIT(dfi_lp_data_ack, 20000, "lp_data acknowledge")
+
+      // release in the first beat of the target lane
+      beats = 0;
+      while (beats < 3 * target + 1) begin
+        @(posedge clk);
+        if (m_code_valid) beats++;
+      end
+      ctrl.lp_release();
+      wait_cycles(4);
+      apb_read(`FMP_REG_LANE_STATE, state);
+      $display("lp: LANE_STATE 0x%08h after a release in lane %0d", state, target);
+      if (state[31:16] != 0) test_fail("lanes still in flight after the residency");
+      for (int lane = 0; lane < NL; lane++)
+        if (state[lane] != (lane > target)) test_fail($sformatf("lane %0d dirty bit %0d after the release", lane,
+                                                                state[lane]));
+
+      // served later by a ctrlupd with their original age
+      ctrl.ctrlupd(ctrl.ctrlupd_min);
+      wait_served(8192, "unsent lanes");
+      report_latency();
+      if (upd_ref.worst_latency < cyc - written - 200)
+        test_fail("worst latency does not include the unsent lanes");
+    end
+
+    // ctrlupd windows too short for the batch
+    for (int round = 0; round < 3; round++) begin
+      int sent;
+      lp_dirty_lanes(NL);
+      wait_cycles(upd_ref.land_slack);
+      sent = upd_ref.lanes_applied;
+      ctrl.ctrlupd(ctrl.ctrlupd_min);
+      sent = upd_ref.lanes_applied - sent;
+      apb_read(`FMP_REG_LANE_STATE, state);
+      $display("lp: short ctrlupd window sent %0d lanes, LANE_STATE 0x%08h", sent, state);
+      if (NL > 4 && sent >= NL) test_fail("a 40-cycle ctrlupd window carried every lane");
+      if (state[31:16] != 0) test_fail("lanes still in flight after a ctrlupd window");
+      while (!upd_ref.all_served()) begin
+        wait_cycles(20);
+        ctrl.ctrlupd(ctrl.ctrlupd_min);
+      end
+      report_latency();
+    end
+    lp_finish(8192, '0, '0);
+  endtask
+
+  // low-power entry right behind a measurement, so that its delta is in flight
+  task automatic lp_case2_delta_once();
+    int entries = 0;
+    int steps;
+    set_watchdog(800000);
+    lp_map_reset();
+    meas_setup(128, 0.5, 2.5);
+    lp_config(8, 128, 8, 16);
+    lp_ref.meas_possible = 1'b1;
+    steps = rdc_ref.steps_total;
+    for (int round = 0; round < 12; round++) begin
+      meas_wait_window_end();
+      wait_phyupd_idle(64);
+      ctrl.lp_request(1'b1, round % 2 == 0, 4'd1, int'($urandom_range(1500, 300)));
+      if (ctrl.lp_timeouts == 0) entries++;
+    end
+    $display("lp: %0d residencies behind a measurement, %0d steps predicted, %0d applied, enable rises %0d",
+             lp_residencies, rdc_ref.steps_total - steps, rdc_ref.applied_total, lp_enable_rises);
+    if (lp_enable_rises != 0) test_fail("a clock enable rose again during a residency");
+    if (ctrl.lp_acked < 6) test_fail($sformatf("only %0d of 12 entries acknowledged", ctrl.lp_acked));
+    if (rdc_ref.steps_total == steps) test_fail("no step was in flight at any entry");
+    meas_finish('0);
+    lp_finish(8192, '0, '0);
+  endtask
+
+  // traffic and low power without ctrlupd: measurements neither starve nor exceed one per interval
+  task automatic lp_case3_exit_pacing();
+    int exponent = 12;
+    int span = 40 * 4096;
+    int measured_before;
+    int measured;
+    set_watchdog(span + 300000);
+    lp_map_reset();
+    meas_setup(128, 0.5, 0.0, 1'b0);
+    lp_config(8, 128, 8, 32);
+    apb_write(`FMP_REG_RDC_INTERVAL, lp_interval_word(exponent));
+    meas_commit();
+    rdc_ref.int_min = exponent;
+    rdc_ref.int_max = exponent;
+    meas_enable();
+    lp_ref.meas_possible = 1'b1;
+    wait_cycles(10000);
+    measured_before = rdc_ref.measurements;
+    traffic_stop = 1'b0;
+    ctrl.lp_residency_min = 100;
+    ctrl.lp_residency_max = 3000;
+    ctrl.background_gap_min = 50;
+    ctrl.background_gap_max = 2500;
+    ctrl.background_lp = 1'b1;
+    fork
+      lp_wr_traffic(100000, 300, 1500);
+    join_none
+    wait_cycles(span);
+    traffic_stop = 1'b1;
+    wait fork;
+    ctrl.background_lp = 1'b0;
+    measured = rdc_ref.measurements - measured_before;
+    $display("RESULT lp_exit_pacing_measurements %0d", measured);
+    $display("lp: %0d measurements in %0d intervals with %0d residencies", measured, span >> exponent, lp_residencies);
+    if (lp_residencies < 10) test_fail($sformatf("only %0d residencies", lp_residencies));
+    if (measured > (span >> exponent) + 1) test_fail("more than one measurement per interval");
+    if (measured < 3 * (span >> exponent) / 4) test_fail("measurements starved by low power");
+    meas_finish('0);
+    lp_finish(8192, '0, '0);
+  endtask
+
+  // changes to an unmapped value or an invalid record are refused; the training switch
+  task automatic lp_case4_untrained_fsp();
+    logic [31:0] word;
+    int other;
+    int beats;
+    logic [71:0] data;
+    set_watchdog(400000);
+    lp_boot(1'b0);
+    lp_config(8, 128, 8, 32, 16, 1024);
+    lp_quiet_phyupd();
+    other = (upd_ref.current_fsp + 1) % NF;
+    for (int lane = 0; lane < NL; lane++) code_write(other[1:0], lane[3:0], 2'd0, random_word());
+    lp_map(9, other, 1'b1);
+    lp_map(10, other, 1'b0);
+
+    // refused: init_complete high through tinit_start, nothing streamed, set point kept
+    for (int round = 0; round < 4; round++) begin
+      beats = upd_ref.beats;
+      lp_freq(round % 2 ? 9 : 10, int'($urandom_range(8, 0)));
+      if (upd_ref.beats != beats) test_fail("code-bus beats for a refused change");
+      if (upd_ref.current_fsp == other) test_fail("refused change made the set point current");
+      lp_check_errors(round % 2 ? `FMP_ERR_STATUS_FSP_INVALID_MASK : `FMP_ERR_STATUS_FREQ_UNMAPPED_MASK, '0,
+                      "refused change");
+      lp_clear_errors();
+    end
+    expect_reg(`FMP_REG_STATUS, `FMP_STATUS_FSP_VALID_MASK, 32'h1 << (`FMP_STATUS_FSP_VALID_LSB + upd_ref.current_fsp),
+               "only the boot record valid");
+
+    // filled, the same value is served
+    lp_fill_fsp(other);
+    lp_freq(9, 10);
+    if (upd_ref.current_fsp != other) test_fail("change to a valid record not made");
+
+    // training switch during initialization to an invalid set point
+    traffic_stop = 1'b1;
+    tb_reset(5);
+    lp_map_reset();
+    if (NF < 4) apb_write_expect_error(`FMP_REG_FSP_SWITCH, NF | `FMP_FSP_SWITCH_GO_MASK);
+    for (int lane = 0; lane < NL; lane++)
+      for (int group = 0; group < 3; group++) code_write(2'd0, lane[3:0], group[1:0], random_word());
+    code_write(2'd1, 4'd0, 2'd1, random_word());
+    wait_served(8192, "boot stream");
+    apb_write(`FMP_REG_FSP_SWITCH, 32'h1);
+    apb_write(`FMP_REG_FSP_SWITCH, 32'h1 | `FMP_FSP_SWITCH_GO_MASK);
+    upd_ref.freq_switch(1, apb_done_cycle);
+    for (int i = 0; i < 1000; i++) begin
+      apb_read(`FMP_REG_FSP_SWITCH, word);
+      if (!word[`FMP_FSP_SWITCH_GO_LSB]) break;
+      if (i == 999) test_fail("FSP_SWITCH.GO still 1 after the switch");
+    end
+    lp_check_phy("after the training switch");
+    lp_check_status("after the training switch");
+    upd_boot(1'b0);
+    apb_write_expect_error(`FMP_REG_FSP_SWITCH, 32'h0 | `FMP_FSP_SWITCH_GO_MASK);
+    lp_check_status("after a refused switch");
+    lp_finish(8192, '0, '0);
+  endtask
+
+  // ctrlupd acknowledged only with work that fits, and released when it is done
+  task automatic lp_ctrlupd_work();
+    int acked;
+    longint first_command;
+    longint last_beat;
+    set_watchdog(800000);
+    lp_map_reset();
+    meas_setup(128, 0.5, 0.0, 1'b0);
+    lp_config(8, 128, 8, 32);
+    lp_quiet_phyupd();
+    ctrl.ctrlupd_extra_max = 8;
+
+    // idle: never acknowledged
+    acked = ctrl.ctrlupd_acked;
+    for (int round = 0; round < 20; round++) begin
+      ctrl.ctrlupd(ctrl.ctrlupd_min);
+      wait_cycles(int'($urandom_range(30, 1)));
+    end
+    if (ctrl.ctrlupd_acked != acked) test_fail("idle block acknowledged ctrlupd");
+
+    // dirty lanes: acknowledged, the batch carried, released
+    for (int round = 0; round < 10; round++) begin
+      lp_dirty_lanes(int'($urandom_range(NL, 1)));
+      wait_cycles(upd_ref.land_slack);
+      acked = ctrl.ctrlupd_acked;
+      ctrl.ctrlupd(ctrl.ctrlupd_min);
+      if (ctrl.ctrlupd_acked == acked) test_fail("ctrlupd with dirty lanes not acknowledged");
+      if (!upd_ref.all_served()) test_fail("ctrlupd window left lanes of its batch");
+    end
+
+    // random writes and random requests
+    traffic_stop = 1'b0;
+    ctrl.background_gap_min = 20;
+    ctrl.background_gap_max = 400;
+    ctrl.background_ctrlupd = 1'b1;
+    lp_traffic(150, 300);
+    ctrl.background_ctrlupd = 1'b0;
+    wait (!ctrl.ctrlupd_busy);
+    while (!upd_ref.all_served()) ctrl.ctrlupd(ctrl.ctrlupd_min);
+
+    // a due measurement alone is work; with dirty lanes the batch goes first
+    apb_write(`FMP_REG_RDC_INTERVAL, lp_interval_word(11));
+    apb_write(`FMP_REG_MEAS_AGE_HARD, 8000);
+    meas_commit();
+    rdc_ref.int_min = 11;
+    rdc_ref.int_max = 11;
+    meas_enable();
+    lp_ref.meas_possible = 1'b1;
+    for (int round = 0; round < 4; round++) begin
+      wait_cycles(2100);
+      if (round % 2) begin
+        lp_dirty_lanes(2);
+        wait_cycles(upd_ref.land_slack);
+      end
+      first_command = 0;
+      last_beat = 0;
+      acked = ctrl.ctrlupd_acked;
+      fork
+        ctrl.ctrlupd(ctrl.ctrlupd_min);
+        begin
+          while (!dfi_ctrlupd_ack && ctrl.ctrlupd_busy) @(posedge clk);
+          while (dfi_ctrlupd_ack) begin
+            if (m_code_valid) last_beat = cyc;
+            if (m_cmd_valid != '0 && first_command == 0) first_command = cyc;
+            @(posedge clk);
+          end
+        end
+      join
+      $display("lp: ctrlupd window last beat %0d, first command %0d", last_beat, first_command);
+      if (ctrl.ctrlupd_acked == acked) test_fail("ctrlupd with a due measurement not acknowledged");
+      else if (first_command == 0) test_fail("ctrlupd window without the due measurement");
+      else if (round % 2 && last_beat == 0) test_fail("ctrlupd window without the code batch");
+      else if (round % 2 && first_command < last_beat) test_fail("measurement commands before the code batch ended");
+    end
+    meas_finish('0);
+    lp_finish(8192, '0, '0);
+  endtask
+
+  // ctrlupd violations and collisions
+  task automatic lp_ctrlupd_protocol();
+    int acked;
+    logic [31:0] state;
+    longint dropped;
+    set_watchdog(600000);
+    lp_boot();
+    lp_config(8, 128, 8, 32);
+    lp_quiet_phyupd();
+
+    // request dropped under the acknowledge
+    for (int round = 0; round < 4; round++) begin
+      lp_dirty_lanes(NL);
+      wait_cycles(upd_ref.land_slack);
+      ctrl.ctrlupd_drop_after_ack = 2 + 3 * round;
+      ctrl.ctrlupd(ctrl.ctrlupd_min);
+      dropped = cyc;
+      while (dfi_ctrlupd_ack) begin
+        @(posedge clk);
+        if (cyc - dropped > 6) test_fail("ctrlupd acknowledge held after the request was dropped");
+      end
+      ctrl.ctrlupd_drop_after_ack = 0;
+      lp_check_errors(`FMP_ERR_STATUS_CTRLUPD_MASK, '0, "request dropped under the acknowledge");
+      lp_clear_errors();
+      wait_cycles(4);
+      apb_read(`FMP_REG_LANE_STATE, state);
+      if (state[31:16] != 0) test_fail("lanes in flight after the window closed");
+      while (!upd_ref.all_served()) ctrl.ctrlupd(ctrl.ctrlupd_min);
+    end
+
+    // request shorter than tctrlupd_min on an idle block: ignored
+    for (int round = 0; round < 4; round++) begin
+      ctrl.ctrlupd_early_drop = 1 + round;
+      ctrl.ctrlupd(ctrl.ctrlupd_min);
+      ctrl.ctrlupd_early_drop = 0;
+      wait_cycles(8);
+    end
+    lp_check_errors('0, '0, "short request on an idle block");
+
+    // ctrlupd and low power rising together with dirty lanes: ctrlupd served, low power not
+    for (int round = 0; round < 3; round++) begin
+      int lp_acks = ctrl.lp_acked;
+      lp_dirty_lanes(4);
+      wait_cycles(upd_ref.land_slack);
+      acked = ctrl.ctrlupd_acked;
+      fork
+        ctrl.ctrlupd(ctrl.ctrlupd_min);
+        ctrl.lp_request(round != 1, round != 0, 4'd0, 40);
+      join
+      if (ctrl.ctrlupd_acked == acked) test_fail("ctrlupd rising with low power not served");
+      if (ctrl.lp_acked != lp_acks) test_fail("low power rising with ctrlupd acknowledged");
+    end
+
+    // ctrlupd in a residency and in a frequency change: not acknowledged
+    for (int round = 0; round < 2; round++) begin
+      lp_dirty_lanes(2);
+      wait_cycles(upd_ref.land_slack);
+      acked = ctrl.ctrlupd_acked;
+      fork
+        if (round == 0) ctrl.lp_request(1'b1, 1'b0, 4'd0, 20);
+        else lp_freq((upd_ref.current_fsp + 1) % NF, 40);
+        begin
+          wait_cycles(2);
+          while (round == 0 && !dfi_lp_ctrl_ack) @(posedge clk);
+          wait_cycles(2);
+          ctrl.ctrlupd(ctrl.ctrlupd_min);
+        end
+      join
+      if (ctrl.ctrlupd_acked != acked) test_fail("ctrlupd acknowledged while another handshake owned the interface");
+      while (!upd_ref.all_served()) ctrl.ctrlupd(ctrl.ctrlupd_min);
+    end
+    lp_finish(8192, '0, '0);
+  endtask
+
+  // low-power handshake rules
+  task automatic lp_handshake();
+    int acks;
+    int beats;
+    set_watchdog(800000);
+    lp_boot();
+    lp_wakeup_time(0, 16);
+    lp_wakeup_time(1, 24);
+    lp_wakeup_time(2, 40);
+    lp_wakeup_time(3, 64);
+    lp_config(8, 128, 6, 32);
+    lp_quiet_phyupd();
+
+    // each request alone and both, random wakeup codes, one changed in residency
+    for (int round = 0; round < 12; round++) begin
+      acks = ctrl.lp_acked;
+      if (round % 4 == 3) lp_dirty_lanes(2);
+      ctrl.lp_wakeup_change = round % 2;
+      ctrl.lp_request(round % 3 != 1, round % 3 != 0, 4'($urandom_range(3, 0)), int'($urandom_range(80, 1)));
+      ctrl.lp_wakeup_change = 1'b0;
+      if (ctrl.lp_acked == acks) test_fail("low-power request on an idle block not acknowledged");
+      wait_cycles(int'($urandom_range(10, 2)));
+    end
+
+    // a second request during a residency
+    for (int round = 0; round < 6; round++) begin
+      acks = ctrl.lp_second_acked;
+      ctrl.lp_request_pair(round % 2, int'($urandom_range(30, 2)), int'($urandom_range(120, 40)),
+                           int'($urandom_range(120, 1)), 4'($urandom_range(3, 0)), 4'($urandom_range(3, 0)));
+      if (ctrl.lp_second_acked == acks) test_fail("second request of a residency not acknowledged");
+      wait_cycles(8);
+    end
+
+    // low power against a phyupd window, an acknowledged ctrlupd and a frequency change
+    ctrl.phyupd_mode = CTRL_FIXED;
+    ctrl.phyupd_fixed_delay = 4;
+    upd_config(64, 128, 4096, 64, 64);
+    acks = ctrl.lp_acked;
+    lp_dirty_lanes(NL);
+    while (!(dfi_phyupd_req && dfi_phyupd_ack)) @(posedge clk);
+    ctrl.lp_request(1'b1, 1'b1, 4'd0, 20);
+    lp_quiet_phyupd();
+    wait_served(4096, "phyupd window");
+    lp_dirty_lanes(NL);
+    wait_cycles(upd_ref.land_slack);
+    fork
+      ctrl.ctrlupd(ctrl.ctrlupd_min);
+      begin
+        `LP_WAIT(dfi_ctrlupd_ack, 20000, "ctrlupd acknowledge")
+        ctrl.lp_request(1'b0, 1'b1, 4'd0, 20);
+      end
+    join
+    fork
+      lp_freq((upd_ref.current_fsp + 1) % NF, 40);
+      begin
+        wait_cycles(3);
+        ctrl.lp_request(1'b1, 1'b0, 4'd0, 20);
+      end
+    join
+    if (ctrl.lp_acked != acks) test_fail("low power acknowledged while another handshake owned the interface");
+
+    // LP_PROTOCOL: dfi_init_start in a residency is deferred until low power has ended
+    ctrl.init_start_wait = 2000;
+    fork
+      ctrl.lp_request(1'b1, 1'b1, 4'd1, 300);
+      begin
+        `LP_WAIT(dfi_lp_ctrl_ack, 20000, "lp_ctrl acknowledge")
+        wait_cycles(20);
+        lp_freq((upd_ref.current_fsp + 1) % NF, 20);
+      end
+    join
+    lp_check_errors(`FMP_ERR_STATUS_LP_PROTOCOL_MASK, '0, "change in a residency");
+    lp_clear_errors();
+
+    // LP_PROTOCOL: dfi_init_start in a phyupd window and in an acknowledged ctrlupd
+    ctrl.phyupd_mode = CTRL_FIXED;
+    ctrl.phyupd_fixed_delay = 4;
+    upd_config(64, 128, 4096, 64, 64);
+    lp_dirty_lanes(NL);
+    while (!(dfi_phyupd_req && dfi_phyupd_ack)) @(posedge clk);
+    wait_cycles(6);
+    lp_freq((upd_ref.current_fsp + 1) % NF, 20);
+    lp_check_errors(`FMP_ERR_STATUS_LP_PROTOCOL_MASK, '0, "change in a phyupd window");
+    lp_clear_errors();
+    lp_quiet_phyupd();
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    lp_dirty_lanes(NL);
+    wait_cycles(upd_ref.land_slack);
+    fork
+      ctrl.ctrlupd(ctrl.ctrlupd_min);
+      begin
+        `LP_WAIT(dfi_ctrlupd_ack, 20000, "ctrlupd acknowledge")
+        wait_cycles(4);
+        lp_freq((upd_ref.current_fsp + 1) % NF, 20);
+      end
+    join
+    lp_check_errors(`FMP_ERR_STATUS_LP_PROTOCOL_MASK, '0, "change in a ctrlupd window");
+    lp_clear_errors();
+    ctrl.init_start_wait = lp_ref.init_start_limit + 2;
+    while (!upd_ref.all_served()) ctrl.ctrlupd(ctrl.ctrlupd_min);
+    lp_finish(8192, '0, '0);
+  endtask
+
+  // clock enables in a self-refresh residency with both trackers on
+  task automatic lp_selfrefresh_gating();
+    logic [31:0] lp_cycles;
+    logic [31:0] low[3];
+    longint own[4];
+    real percent[3];
+    string names[3] = '{"rdc", "osc", "seq"};
+    set_watchdog(400000);
+    lp_map_reset();
+    meas_setup(128, 0.5, 1.5);
+    lp_config(8, 128, 8, 32);
+    apb_write(`FMP_REG_CTRL, meas_ctrl_value(1'b1, 1'b1, 1'b0) | (32'h1 << `FMP_CTRL_OSC_EN_LSB));
+    lp_ref.meas_possible = 1'b1;
+    meas_wait_clean(1, 100000);
+    meas_wait_window_end();
+    wait_cycles(16);
+    lp_wait_idle(20000, "before self-refresh");
+    apb_write(`FMP_REG_LP_CYCLES, 0);
+    apb_write(`FMP_REG_RDC_CG_LOW, 0);
+    apb_write(`FMP_REG_OSC_CG_LOW, 0);
+    apb_write(`FMP_REG_SEQ_CG_LOW, 0);
+    own = '{lp_own_cycles, lp_rdc_low, lp_osc_low, lp_seq_low};
+    ctrl.lp_request(1'b1, 1'b1, 4'd2, 60000);
+    own = '{lp_own_cycles - own[0], lp_rdc_low - own[1], lp_osc_low - own[2], lp_seq_low - own[3]};
+    apb_read(`FMP_REG_LP_CYCLES, lp_cycles);
+    apb_read(`FMP_REG_RDC_CG_LOW, low[0]);
+    apb_read(`FMP_REG_OSC_CG_LOW, low[1]);
+    apb_read(`FMP_REG_SEQ_CG_LOW, low[2]);
+    $display("lp: LP_CYCLES %0d, counted %0d", lp_cycles, own[0]);
+    if (lp_cycles > own[0] + 2 || lp_cycles + 2 < own[0])
+      test_fail($sformatf("LP_CYCLES %0d against %0d low-power cycles at the ports", lp_cycles, own[0]));
+    for (int i = 0; i < 3; i++) begin
+      percent[i] = own[0] > 0 ? 100.0 * real'(own[i+1]) / real'(own[0]) : 0.0;
+      $display("RESULT cg_low_%s_percent %0.2f", names[i], percent[i]);
+      $display("lp: %s enable low %0d cycles counted, %0d in the register", names[i], own[i+1], low[i]);
+      if (low[i] > own[i+1] + 2 || low[i] + 2 < own[i+1])
+        test_fail($sformatf("%s enable low %0d cycles by the register, %0d counted", names[i], low[i], own[i+1]));
+      if (percent[i] < 95.0) test_fail($sformatf("%s enable low in %0.2f%% of the residency", names[i], percent[i]));
+    end
+    meas_finish('0);
+    lp_finish(8192, '0, '0);
+  endtask
+
+  // the update latency under mixed legal controller traffic
+  task automatic lp_latency_mixed();
+    set_watchdog(1500000);
+    lp_boot();
+    lp_config(8, 128, 8, 32, 16, 1024);
+    for (int value = 0; value < 8; value++) ctrl.freq_values.push_back(value[`FMP_FREQ_W-1:0]);
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    ctrl.phymstr_mode = CTRL_RANDOM;
+    ctrl.ctrlupd_extra_max = 16;
+    ctrl.lp_second_percent = 25;
+    ctrl.lp_residency_min = 10;
+    ctrl.lp_residency_max = 600;
+    ctrl.background_gap_min = 20;
+    ctrl.background_gap_max = 900;
+    ctrl.background_mixed = 1'b1;
+    traffic_stop = 1'b0;
+    fork
+      begin
+        for (int phase = 0; phase < 6 && !traffic_stop; phase++) begin
+          ctrl.phyupd_delay_min = phase % 2 ? 1 : cfg_phyupd_resp / 2;
+          wait_cycles(30000);
+        end
+      end
+      lp_traffic(500, 400);
+    join_any
+    traffic_stop = 1'b1;
+    wait fork;
+    ctrl.background_mixed = 1'b0;
+    ctrl.phyupd_delay_min = 1;
+    lp_wait_idle(200000, "end of mixed traffic");
+    wait_served(3 * cfg_age_max, "final drain");
+    $display("RESULT worst_update_latency_mixed %0d", upd_ref.worst_latency);
+    $display("lp: %0d mixed requests, %0d ctrlupd acknowledged, %0d residencies, %0d frequency changes",
+             ctrl.mixed_requests, ctrl.ctrlupd_acked, lp_residencies, lp_ref.freq_accepted);
+    check_errors(`FMP_ERR_STATUS_LATENCY_MASK | `FMP_ERR_STATUS_PHYUPD_TIMEOUT_MASK, 0,
+                 "no latency error or phyupd timeout under a legal controller");
+    report_latency();
+    lp_finish(8192, '0, '0);
+  endtask
+
+  // every request kind at random, legal and not, with resets in mid-traffic
+  task automatic lp_random_stress();
+    logic [31:0] allowed;
+    set_watchdog(2500000);
+    allowed = `FMP_ERR_STATUS_CTRLUPD_MASK | `FMP_ERR_STATUS_LP_PROTOCOL_MASK | `FMP_ERR_STATUS_PROTOCOL_MASK |
+              `FMP_ERR_STATUS_PHYUPD_TIMEOUT_MASK | `FMP_ERR_STATUS_PHYMSTR_TIMEOUT_MASK | `FMP_ERR_STATUS_LATENCY_MASK;
+    for (int epoch = 0; epoch < 3; epoch++) begin
+      lp_boot();
+      lp_config(int'($urandom_range(16, 4)), int'($urandom_range(200, 40)), int'($urandom_range(12, 3)),
+                int'($urandom_range(64, 0)), 16, 1024);
+      ctrl.freq_values.delete();
+      for (int value = 0; value < 8; value++) ctrl.freq_values.push_back(value[`FMP_FREQ_W-1:0]);
+      ctrl.lp_second_percent = 30;
+      ctrl.lp_residency_min = 1;
+      ctrl.lp_residency_max = 800;
+      ctrl.background_gap_min = 5;
+      ctrl.background_gap_max = 600;
+      ctrl.background_mixed = 1'b1;
+      traffic_stop = 1'b0;
+      fork
+        begin : violations
+          forever begin
+            wait_cycles(int'($urandom_range(3000, 500)));
+            case ($urandom_range(5, 0))
+              0: ctrl.ctrlupd_drop_after_ack = int'($urandom_range(6, 1));
+              1: ctrl.ctrlupd_early_drop = int'($urandom_range(4, 1));
+              2: ctrl.collide_ctrlupd = 1'b1;
+              3: ctrl.collide_lp = 1'b1;
+              4: ctrl.phyupd_mode = CTRL_NEVER;
+              default: begin
+                ctrl.ctrlupd_drop_after_ack = 0;
+                ctrl.ctrlupd_early_drop = 0;
+                ctrl.collide_ctrlupd = 1'b0;
+                ctrl.collide_lp = 1'b0;
+                ctrl.phyupd_mode = CTRL_RANDOM;
+              end
+            endcase
+          end
+        end
+        lp_traffic(epoch < 2 ? 60 + 40 * epoch : 250, 300);
+      join_any
+      disable violations;
+      ctrl.ctrlupd_drop_after_ack = 0;
+      ctrl.ctrlupd_early_drop = 0;
+      ctrl.collide_ctrlupd = 1'b0;
+      ctrl.collide_lp = 1'b0;
+      ctrl.phyupd_mode = CTRL_RANDOM;
+      lp_ref.err_allowed |= allowed;
+      if (epoch < 2) begin
+        ctrl.background_mixed = 1'b0;
+        traffic_stop = 1'b1;
+        wait_cycles(int'($urandom_range(40, 0)));
+        tb_reset(4 + int'($urandom_range(6, 0)));
+        lp_ref.err_must = '0;
+        lp_ref.err_allowed = '0;
+        wait_cycles(4);
+      end
+    end
+    ctrl.background_mixed = 1'b0;
+    lp_finish(4 * cfg_age_max, '0, allowed);
+  endtask
+
+  // a DFI request and an APB access in the first cycle after reset ends
+  task automatic lp_first_cycle_after_reset(string where);
+    logic [31:0] word;
+    int lp_acks;
+    int ctrlupd_acks;
+    traffic_stop = 1'b1;
+    tb_reset(4 + int'($urandom_range(6, 0)));
+    lp_map_reset();
+    lp_acks = ctrl.lp_acked;
+    ctrlupd_acks = ctrl.ctrlupd_acked;
+    fork
+      ctrl.lp_request(1'b1, 1'b1, 4'd0, 20);
+      ctrl.ctrlupd(8);
+      apb_read(`FMP_REG_ID, word);
+    join
+    if (word !== `FMP_ID_RESET) test_fail($sformatf("%s: ID reads 0x%08h after reset", where, word));
+    if (ctrl.lp_acked != lp_acks) test_fail($sformatf("%s: low power acknowledged in initialization", where));
+    if (ctrl.ctrlupd_acked != ctrlupd_acks) test_fail($sformatf("%s: ctrlupd acknowledged after reset", where));
+    expect_reg(`FMP_REG_STATUS, `FMP_STATUS_OWNER_MASK | `FMP_STATUS_CUR_FSP_MASK | `FMP_STATUS_FSP_VALID_MASK,
+               `FMP_OWNER_FREQ, {where, ": status after reset"});
+    expect_reg(`FMP_REG_ERR_STATUS, 32'hffffffff, 0, {where, ": no error after reset"});
+    expect_reg(`FMP_REG_LANE_STATE, 32'hffffffff, 0, {where, ": lanes clean after reset"});
+    expect_reg(`FMP_REG_LP_CYCLES, 32'hffffffff, 0, {where, ": LP_CYCLES after reset"});
+    expect_reg(`FMP_REG_T_LP, 32'hffffffff, `FMP_T_LP_RESET, {where, ": T_LP reset value"});
+    expect_reg(`FMP_REG_FREQ_VALID, 32'hffffffff, 0, {where, ": FREQ_VALID reset value"});
+    if (dfi_init_complete || dfi_lp_ctrl_ack || dfi_lp_data_ack || dfi_ctrlupd_ack)
+      test_fail($sformatf("%s: DFI outputs not idle after reset", where));
+    lp_ref.err_must = '0;
+    lp_ref.err_allowed = '0;
+    traffic_stop = 1'b0;
+  endtask
+
+  task automatic lp_reset_mid_residency();
+    set_watchdog(400000);
+    for (int round = 0; round < 2; round++) begin
+      lp_boot();
+      lp_config(8, 128, 8, 32);
+      lp_quiet_phyupd();
+      lp_dirty_lanes(NL);
+      wait_cycles(upd_ref.land_slack);
+      fork
+        ctrl.lp_request(round == 0, 1'b1, 4'd1, 400);
+      join_none
+      if (round == 0) lp_wait_beat(200, "residency stream");
+      else `LP_WAIT(dfi_lp_data_ack, 20000, "lp_data acknowledge")
+      wait_cycles(int'($urandom_range(4, 1)));
+      lp_first_cycle_after_reset(round == 0 ? "reset in a residency stream" : "reset in a residency");
+    end
+    lp_boot();
+    lp_config(8, 128, 8, 32);
+    lp_dirty_lanes(NL);
+    ctrl.lp_request(1'b0, 1'b1, 4'd1, 200);
+    lp_finish(8192, '0, '0);
+  endtask
+
+  task automatic lp_reset_mid_freq();
+    set_watchdog(400000);
+    for (int round = 0; round < 2; round++) begin
+      lp_boot();
+      lp_config(8, 128, 8, 32, 16, 1024);
+      fork
+        ctrl.freq_change((upd_ref.current_fsp + 1) % NF, 200);
+      join_none
+      if (round == 0) lp_wait_beat(400, "frequency stream");
+      else `LP_WAIT(dfi_init_start, 20000, "dfi_init_start")
+      wait_cycles(int'($urandom_range(3, 1)));
+      lp_first_cycle_after_reset(round == 0 ? "reset in a frequency stream" : "reset at dfi_init_start");
+      wait (!ctrl.freq_busy);
+    end
+    lp_boot();
+    lp_config(8, 128, 8, 32, 16, 1024);
+    lp_freq((upd_ref.current_fsp + 1) % NF, 30);
+    lp_finish(8192, '0, '0);
+  endtask
+
   task automatic run_lp_test(input string name, output bit found);
-    found = 1'b0;
+    found = 1'b1;
+    if (name.substr(0, 2) != "lp_") begin
+      found = 1'b0;
+      return;
+    end
+    lp_ref = new(upd_ref);
+    traffic_stop = 1'b0;
+    case (name)
+      "lp_ctrlupd_phyupd_collision": lp_ctrlupd_phyupd_collision();
+      "lp_entry_update_pending": lp_entry_update_pending();
+      "lp_freq_mid_measurement": lp_freq_mid_measurement();
+      "lp_no_ack_age_max": lp_no_ack_age_max();
+      "lp_r2_drain": lp_r2_drain();
+      "lp_r3_freq_order": lp_r3_freq_order();
+      "lp_r5_selfrefresh": lp_r5_selfrefresh();
+      "lp_r7_idle_windows": lp_r7_idle_windows();
+      "lp_case1_unsent_lanes": lp_case1_unsent_lanes();
+      "lp_case2_delta_once": lp_case2_delta_once();
+      "lp_case3_exit_pacing": lp_case3_exit_pacing();
+      "lp_case4_untrained_fsp": lp_case4_untrained_fsp();
+      "lp_ctrlupd_work": lp_ctrlupd_work();
+      "lp_ctrlupd_protocol": lp_ctrlupd_protocol();
+      "lp_handshake": lp_handshake();
+      "lp_selfrefresh_gating": lp_selfrefresh_gating();
+      "lp_latency_mixed": lp_latency_mixed();
+      "lp_random_stress": lp_random_stress();
+      "lp_reset_mid_residency": lp_reset_mid_residency();
+      "lp_reset_mid_freq": lp_reset_mid_freq();
+      default: found = 1'b0;
+    endcase
   endtask

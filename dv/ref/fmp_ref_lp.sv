@@ -1,0 +1,413 @@
+  // controller-initiated handshakes: which requests the block must, may or must not acknowledge,
+  // the timing of their acknowledges and of a frequency change, and the errors they set
+  class fmp_ref_lp;
+
+    typedef enum int {
+      MAY = 0,
+      MUST = 1,
+      MUST_NOT = 2
+    } verdict_t;
+
+    fmp_ref_model upd;
+
+    // active limits
+    int ctrlupd_min = 8;
+    int ctrlupd_max = 128;
+    int lp_resp = 8;
+    int init_start_limit = 16;
+    // cycles after the last beat of a ctrlupd window by which its acknowledge has fallen
+    int done_slack = 8;
+    // cycles after dfi_init_start rose in a window by which the window has closed
+    int close_limit = 8;
+
+    // frequency map as programmed
+    int freq_map[32];
+    bit freq_valid[32];
+
+    // a measurement may be due (trackers on); the tests say so
+    bit meas_possible = 1'b0;
+
+    // errors the traffic must have set, and those it may set
+    logic [31:0] err_must = '0;
+    logic [31:0] err_allowed = '0;
+
+    // port state of the previous cycles
+    bit phy_req_prev;
+    bit phy_busy_prev;
+    bit ctrlupd_req_prev;
+    bit ctrlupd_ack_prev;
+    bit lp_req_prev[2];
+    bit lp_ack_prev[2];
+    bit init_start_prev;
+    bit init_complete_prev;
+    bit init_was_complete;
+    int quiet;
+
+    // ctrlupd handshake
+    bit cu_active;
+    longint cu_start;
+    verdict_t cu_verdict;
+    string cu_reason;
+    bit cu_acked;
+    longint cu_ack_cycle;
+    longint cu_last_beat;
+    bit cu_commands;
+    bit cu_dropped;
+
+    // low-power handshakes, 0 lp_ctrl and 1 lp_data
+    bit lp_active[2];
+    longint lp_start[2];
+    verdict_t lp_verdict[2];
+    string lp_reason[2];
+    bit lp_acked[2];
+
+    // frequency change
+    bit fr_active;
+    longint fr_start;
+    bit fr_refused;
+    int fr_target;
+    bit fr_held_off;
+    int fr_wait;
+    longint fr_base;
+    bit fr_fell;
+    longint fr_window_close;
+    localparam int WAIT_NONE = 0;
+    localparam int WAIT_PHY = 1;
+    localparam int WAIT_CTRLUPD = 2;
+    localparam int WAIT_LP = 3;
+
+    // results
+    int ctrlupd_requests;
+    int ctrlupd_acks;
+    int ctrlupd_must;
+    int ctrlupd_must_not;
+    int lp_requests;
+    int lp_acks;
+    int lp_must;
+    int lp_must_not;
+    int freq_accepted;
+    int freq_refused;
+    int freq_deferred;
+    longint worst_ctrlupd_release;
+    int errors;
+    string first_error;
+
+    function new(fmp_ref_model model);
+      upd = model;
+      for (int f = 0; f < 32; f++) begin
+        freq_map[f] = 0;
+        freq_valid[f] = 1'b0;
+      end
+      errors = 0;
+      first_error = "";
+      reset();
+    endfunction
+
+    function void fail(string message);
+      errors++;
+      if (first_error == "") first_error = message;
+      $display("LP REF MISMATCH: %s", message);
+    endfunction
+
+    // block reset: handshakes idle, frequency map back to its reset value
+    function void reset();
+      phy_req_prev = 1'b0;
+      phy_busy_prev = 1'b0;
+      ctrlupd_req_prev = 1'b0;
+      ctrlupd_ack_prev = 1'b0;
+      init_start_prev = 1'b0;
+      init_complete_prev = 1'b0;
+      init_was_complete = 1'b0;
+      quiet = 0;
+      cu_active = 1'b0;
+      fr_active = 1'b0;
+      for (int i = 0; i < 2; i++) begin
+        lp_req_prev[i] = 1'b0;
+        lp_ack_prev[i] = 1'b0;
+        lp_active[i] = 1'b0;
+      end
+      for (int f = 0; f < 32; f++) begin
+        freq_map[f] = 0;
+        freq_valid[f] = 1'b0;
+      end
+    endfunction
+
+    function void map_frequency(int value, int fsp, bit is_valid);
+      freq_map[value] = fsp;
+      freq_valid[value] = is_valid;
+    endfunction
+
+    // lanes whose change has surely landed, or a change that may still land
+    function bit work_sure(longint cycle);
+      return upd.dirty_count(cycle) > 0;
+    endfunction
+
+    function bit work_possible();
+      return !upd.all_served() || meas_possible;
+    endfunction
+
+    // one cycle of the ports, sampled at the rising edge
+    function void sample(longint cycle, bit phyupd_req, bit phyupd_ack, bit phymstr_req, bit phymstr_ack,
+                         bit ctrlupd_req, bit ctrlupd_ack, bit lp_ctrl_req, bit lp_ctrl_ack, bit lp_data_req,
+                         bit lp_data_ack, bit init_start, bit init_complete, int frequency, bit code_valid,
+                         bit command);
+      bit phy_req;
+      bit phy_busy;
+      bit lp_req[2];
+      bit lp_ack[2];
+      bit lp_any_ack;
+      bit lp_any_prev;
+      bit freq_busy;
+      bit phy_window;
+      phy_req = phyupd_req || phymstr_req;
+      phy_busy = phy_req || phyupd_ack || phymstr_ack;
+      phy_window = (phyupd_req && phyupd_ack) || (phymstr_req && phymstr_ack);
+      lp_req[0] = lp_ctrl_req;
+      lp_req[1] = lp_data_req;
+      lp_ack[0] = lp_ctrl_ack;
+      lp_ack[1] = lp_data_ack;
+      lp_any_ack = lp_ctrl_ack || lp_data_ack;
+      lp_any_prev = lp_ack_prev[0] || lp_ack_prev[1];
+      freq_busy = init_start || init_start_prev || !init_complete || fr_active;
+      if (init_complete) init_was_complete = 1'b1;
+
+      // ctrlupd
+      if (ctrlupd_req && !ctrlupd_req_prev && !cu_active) begin
+        cu_active = 1'b1;
+        cu_start = cycle;
+        cu_acked = 1'b0;
+        cu_last_beat = NEVER;
+        cu_commands = 1'b0;
+        cu_dropped = 1'b0;
+        ctrlupd_requests++;
+        cu_verdict = MAY;
+        cu_reason = "";
+        if (phy_req || phy_busy_prev) begin
+          cu_verdict = MUST_NOT;
+          cu_reason = "a PHY request was raised";
+        end else if (lp_any_ack || lp_any_prev) begin
+          cu_verdict = MUST_NOT;
+          cu_reason = "low power owned the interface";
+        end else if (freq_busy) begin
+          cu_verdict = MUST_NOT;
+          cu_reason = "a frequency change or initialization owned the interface";
+        end else if (!work_possible()) begin
+          cu_verdict = MUST_NOT;
+          cu_reason = "the block had no work";
+        end else if (work_sure(cycle) && quiet >= 2 && !lp_req_prev[0] && !lp_req_prev[1]) begin
+          cu_verdict = MUST;
+          cu_reason = "the block was idle with dirty lanes";
+        end
+        if (cu_verdict == MUST) ctrlupd_must++;
+        if (cu_verdict == MUST_NOT) ctrlupd_must_not++;
+      end
+      if (cu_active) begin
+        if (ctrlupd_ack && !ctrlupd_ack_prev) begin
+          cu_acked = 1'b1;
+          cu_ack_cycle = cycle;
+          ctrlupd_acks++;
+          if (cu_verdict == MUST_NOT)
+            fail($sformatf("ctrlupd requested at cycle %0d acknowledged at cycle %0d although %s", cu_start, cycle,
+                           cu_reason));
+        end
+        if (!cu_acked && cu_verdict == MUST && cycle - cu_start + 1 > ctrlupd_min && ctrlupd_req) begin
+          fail($sformatf("ctrlupd requested at cycle %0d not acknowledged by cycle %0d although %s", cu_start,
+                         cu_start + ctrlupd_min - 1, cu_reason));
+          cu_verdict = MAY;
+        end
+        if (cu_acked && ctrlupd_ack && code_valid) cu_last_beat = cycle;
+        if (cu_acked && ctrlupd_ack && command) cu_commands = 1'b1;
+        if (cu_acked && ctrlupd_ack && !ctrlupd_req && !cu_dropped) begin
+          cu_dropped = 1'b1;
+          err_must[`FMP_ERR_CTRLUPD] = 1'b1;
+          err_allowed[`FMP_ERR_CTRLUPD] = 1'b1;
+        end
+        // the acknowledge falls once the work is done
+        if (cu_acked && !ctrlupd_ack && ctrlupd_ack_prev) begin
+          longint done;
+          done = cu_last_beat == NEVER ? cu_ack_cycle : cu_last_beat;
+          if (cycle - done > worst_ctrlupd_release) worst_ctrlupd_release = cycle - done;
+          if (!meas_possible && !cu_commands && !cu_dropped && cycle - done > done_slack)
+            fail($sformatf("ctrlupd acknowledge fell at cycle %0d, %0d cycles after its work ended", cycle,
+                           cycle - done));
+        end
+        if (!ctrlupd_req && !ctrlupd_ack) cu_active = 1'b0;
+      end
+
+      // low power, each request alike
+      for (int i = 0; i < 2; i++) begin
+        if (lp_req[i] && !lp_req_prev[i] && !lp_active[i]) begin
+          lp_active[i] = 1'b1;
+          lp_start[i] = cycle;
+          lp_acked[i] = 1'b0;
+          lp_requests++;
+          lp_verdict[i] = MAY;
+          lp_reason[i] = "";
+          if (phy_req || phy_busy_prev) begin
+            lp_verdict[i] = MUST_NOT;
+            lp_reason[i] = "a PHY request was raised or its window open";
+          end else if (ctrlupd_ack || ctrlupd_ack_prev) begin
+            lp_verdict[i] = MUST_NOT;
+            lp_reason[i] = "an acknowledged ctrlupd owned the interface";
+          end else if (ctrlupd_req && !ctrlupd_req_prev && quiet >= 1) begin
+            lp_verdict[i] = MUST_NOT;
+            lp_reason[i] = "ctrlupd rose in the same cycle";
+          end else if (freq_busy) begin
+            lp_verdict[i] = MUST_NOT;
+            lp_reason[i] = "a frequency change or initialization owned the interface";
+          end else if (quiet >= 2 && !ctrlupd_req && !lp_req_prev[1-i]) begin
+            lp_verdict[i] = MUST;
+            lp_reason[i] = "the owner was NONE with no request raised";
+          end else if (lp_ack[1-i] && lp_ack_prev[1-i] && lp_req[1-i] && lp_req_prev[1-i] && !ctrlupd_req &&
+                       !phy_busy_prev) begin
+            lp_verdict[i] = MUST;
+            lp_reason[i] = "it was the second request of a residency";
+          end
+          if (lp_verdict[i] == MUST) lp_must++;
+          if (lp_verdict[i] == MUST_NOT) lp_must_not++;
+        end
+        if (lp_active[i]) begin
+          if (lp_ack[i] && !lp_ack_prev[i]) begin
+            lp_acked[i] = 1'b1;
+            lp_acks++;
+            if (lp_verdict[i] == MUST_NOT)
+              fail($sformatf("%s requested at cycle %0d acknowledged at cycle %0d although %s",
+                             i == 0 ? "lp_ctrl" : "lp_data", lp_start[i], cycle, lp_reason[i]));
+          end
+          if (!lp_acked[i] && lp_verdict[i] == MUST && cycle - lp_start[i] + 1 > lp_resp && lp_req[i]) begin
+            fail($sformatf("%s requested at cycle %0d not acknowledged by cycle %0d although %s",
+                           i == 0 ? "lp_ctrl" : "lp_data", lp_start[i], lp_start[i] + lp_resp - 1, lp_reason[i]));
+            lp_verdict[i] = MAY;
+          end
+          if (!lp_req[i] && !lp_ack[i]) lp_active[i] = 1'b0;
+        end
+      end
+
+      // frequency change
+      if (init_start && !init_start_prev && !fr_active) begin
+        int value;
+        fr_active = 1'b1;
+        fr_start = cycle;
+        fr_fell = 1'b0;
+        fr_refused = 1'b0;
+        fr_held_off = !init_complete && !init_was_complete;
+        fr_wait = WAIT_NONE;
+        fr_base = cycle;
+        value = frequency;
+        if (!freq_valid[value]) begin
+          fr_refused = 1'b1;
+          err_must[`FMP_ERR_FREQ_UNMAPPED] = 1'b1;
+          err_allowed[`FMP_ERR_FREQ_UNMAPPED] = 1'b1;
+        end else begin
+          fr_target = freq_map[value];
+          if (!upd.record_valid(fr_target)) begin
+            fr_refused = 1'b1;
+            err_must[`FMP_ERR_FSP_INVALID] = 1'b1;
+            err_allowed[`FMP_ERR_FSP_INVALID] = 1'b1;
+          end
+        end
+        if (phy_window || (phy_busy_prev && !phy_req_prev && (phyupd_ack || phymstr_ack))) begin
+          fr_wait = WAIT_PHY;
+          err_must[`FMP_ERR_LP_PROTOCOL] = 1'b1;
+          err_allowed[`FMP_ERR_LP_PROTOCOL] = 1'b1;
+        end else if (phy_req) begin
+          fr_wait = WAIT_PHY;
+        end else if (ctrlupd_ack) begin
+          fr_wait = WAIT_CTRLUPD;
+          err_must[`FMP_ERR_LP_PROTOCOL] = 1'b1;
+          err_allowed[`FMP_ERR_LP_PROTOCOL] = 1'b1;
+        end else if (lp_any_ack) begin
+          fr_wait = WAIT_LP;
+          freq_deferred++;
+          err_must[`FMP_ERR_LP_PROTOCOL] = 1'b1;
+          err_allowed[`FMP_ERR_LP_PROTOCOL] = 1'b1;
+        end
+        if (fr_refused) freq_refused++;
+        else begin
+          freq_accepted++;
+          upd.pending_switch = fr_target;
+        end
+      end
+      if (fr_active) begin
+        // the block closes an open window, then counts tinit_start from the close
+        case (fr_wait)
+          WAIT_PHY: begin
+            if (phy_req && cycle - fr_start + 1 > close_limit && (phyupd_ack || phymstr_ack)) begin
+              fail($sformatf("window still open %0d cycles after dfi_init_start rose at cycle %0d", cycle - fr_start + 1,
+                             fr_start));
+              fr_wait = WAIT_NONE;
+            end
+            if (!phy_req) begin
+              fr_wait = WAIT_NONE;
+              fr_base = cycle;
+            end
+          end
+          WAIT_CTRLUPD: begin
+            if (ctrlupd_ack && cycle - fr_start + 1 > close_limit) begin
+              fail($sformatf("ctrlupd window still open %0d cycles after dfi_init_start rose at cycle %0d",
+                             cycle - fr_start + 1, fr_start));
+              fr_wait = WAIT_NONE;
+            end
+            if (!ctrlupd_ack) begin
+              fr_wait = WAIT_NONE;
+              fr_base = cycle;
+            end
+          end
+          WAIT_LP: begin
+            if (!lp_ctrl_req && !lp_ctrl_ack && !lp_data_req && !lp_data_ack) begin
+              fr_wait = WAIT_NONE;
+              fr_base = cycle;
+            end else if (!init_complete && !fr_fell) begin
+              fail($sformatf("dfi_init_complete fell at cycle %0d while low power owned the interface", cycle));
+              fr_fell = 1'b1;
+            end
+          end
+          default: ;
+        endcase
+        if (!init_complete && init_complete_prev) begin
+          fr_fell = 1'b1;
+          if (fr_refused)
+            fail($sformatf("dfi_init_complete fell at cycle %0d for a refused change", cycle));
+          else if (!fr_held_off && fr_wait == WAIT_NONE && cycle - fr_base > init_start_limit)
+            fail($sformatf("dfi_init_complete fell %0d cycles after dfi_init_start (cycle %0d), tinit_start %0d",
+                           cycle - fr_base, fr_start, init_start_limit));
+        end
+        if (init_start && init_complete && !fr_fell && !fr_refused && !fr_held_off && fr_wait == WAIT_NONE &&
+            cycle - fr_base >= init_start_limit) begin
+          fail($sformatf("dfi_init_complete still high %0d cycles after dfi_init_start (cycle %0d), tinit_start %0d",
+                         cycle - fr_base + 1, fr_start, init_start_limit));
+          fr_fell = 1'b1;
+        end
+        // the change ends when init_complete is high again with init_start low
+        if (!init_start && init_complete && (fr_fell || fr_refused)) fr_active = 1'b0;
+        if (!init_start && init_complete && !fr_fell && !fr_refused && fr_wait == WAIT_NONE) begin
+          fail($sformatf("dfi_init_start fell at cycle %0d before dfi_init_complete fell", cycle));
+          fr_active = 1'b0;
+        end
+      end
+
+      // the interface is quiet: no handshake of any kind and initialization over
+      if (!phy_busy && !ctrlupd_req && !ctrlupd_ack && !lp_req[0] && !lp_req[1] && !lp_any_ack && !init_start &&
+          init_complete && !fr_active)
+        quiet++;
+      else quiet = 0;
+
+      phy_req_prev = phy_req;
+      phy_busy_prev = phy_busy;
+      ctrlupd_req_prev = ctrlupd_req;
+      ctrlupd_ack_prev = ctrlupd_ack;
+      for (int i = 0; i < 2; i++) begin
+        lp_req_prev[i] = lp_req[i];
+        lp_ack_prev[i] = lp_ack[i];
+      end
+      init_start_prev = init_start;
+      init_complete_prev = init_complete;
+    endfunction
+
+    function void report();
+      $display("lp reference: ctrlupd %0d requests %0d acknowledged (%0d must, %0d must not), low power %0d %0d (%0d, %0d), frequency %0d accepted %0d refused %0d deferred, ctrlupd release after work up to %0d cycles",
+               ctrlupd_requests, ctrlupd_acks, ctrlupd_must, ctrlupd_must_not, lp_requests, lp_acks, lp_must,
+               lp_must_not, freq_accepted, freq_refused, freq_deferred, worst_ctrlupd_release);
+    endfunction
+
+  endclass
