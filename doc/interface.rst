@@ -421,15 +421,19 @@ request, LOWPOWER. Collisions resolve as follows.
    * - ``dfi_init_start`` rises while a PHY request is raised and
        unacknowledged
      - the request is withdrawn with no error and the frequency change is
-       served. The retry gap applies to the withdrawn kind.
+       served, with tinit_start counted from the withdrawal. The retry gap
+       applies to the withdrawn kind.
    * - ``dfi_init_start`` rises while a PHY window or an acknowledged ctrlupd
        is open
      - ``ERR_STATUS.LP_PROTOCOL``. The window's lane in progress finishes,
        the window closes, and the change is then served with tinit_start
-       counted from the close.
+       counted from the close. The close is the cycle in which the block's
+       request (phyupd, phymstr) or ``dfi_ctrlupd_ack`` falls, no later than
+       eight cycles after ``dfi_init_start`` rose.
    * - ``dfi_init_start`` rises while a low-power request is acknowledged
      - ``ERR_STATUS.LP_PROTOCOL``. The change is deferred until both
-       low-power requests and acknowledges are low.
+       low-power requests and acknowledges are low, and tinit_start is
+       counted from the first cycle in which they are.
    * - a phyupd or phymstr acknowledge in the cycle the block withdraws, or
        later
      - no window opens. The block waits for the acknowledge to fall.
@@ -440,7 +444,8 @@ request, LOWPOWER. Collisions resolve as follows.
        returns to idle. A window in progress finishes its lane and closes.
    * - ``dfi_ctrlupd_req`` and a low-power request rise in the same cycle with
        the owner NONE
-     - ctrlupd is served and low power is not acknowledged
+     - ctrlupd is served and low power is not acknowledged. Low power is
+       not acknowledged either when the block has no work for the ctrlupd.
 
 DFI handshakes
 --------------
@@ -527,7 +532,18 @@ is finished and no later than cycle ``T_CTRLUPD.MAX``. The controller keeps
 the request high while the acknowledge is high and drops it after the
 acknowledge falls. An idle block therefore costs the controller no window.
 
-A ctrlupd window carries the code batch and then due measurements.
+A ctrlupd window carries the code batch and then due measurements. Its
+budget for the lane rule of the code bus stream runs from the acknowledge to
+cycle ``T_CTRLUPD.MAX``. The work is finished with the last beat of the batch
+and the end of the last sequence's declared length, and the acknowledge falls
+no later than eight cycles after that.
+
+A request that falls before it is acknowledged owns nothing and is no error,
+also when it falls before ``T_CTRLUPD.MIN``. A request that is low while
+``dfi_ctrlupd_ack`` is high, including the cycle in which the acknowledge
+rises, sets ``ERR_STATUS.CTRLUPD``. The lane in progress then finishes, no
+new lane or sequence entry starts, and the acknowledge falls within four
+cycles of the request falling.
 
 Low power
 ~~~~~~~~~
@@ -543,10 +559,17 @@ requests and both acknowledges are low. A second low-power request while the
 owner is LOWPOWER is acknowledged under the same rules.
 
 During a residency the data path is idle once ``dfi_lp_data_ack`` is high, or
-once ``dfi_lp_ctrl_ack`` has been high for ``T_LP.DRAIN`` cycles. Dirty lanes
-are then applied over the code bus with no budget limit except wakeup. When a
-request falls, the lane in progress finishes and no new lane starts. No
-command is injected during a residency.
+once ``dfi_lp_ctrl_ack`` has been high for ``T_LP.DRAIN`` cycles, that is
+from cycle ``a + T_LP.DRAIN``, ``a`` being the first cycle with
+``dfi_lp_ctrl_ack`` high. Dirty lanes are then applied over the code bus with
+no budget limit except wakeup. The lanes dirty at the first acknowledge form
+the first batch. Lanes that become dirty later in the residency form further
+batches and are applied in the same residency while the data path stays idle,
+so a residency of any length keeps the update latency. When a request falls
+and the other request does not keep the data path idle, the lane in progress
+finishes and no new lane starts: no lane has its first beat later than the
+first cycle with that request low. Lanes of a batch not sent return to dirty
+with their original age. No command is injected during a residency.
 
 While low power owns the interface:
 
@@ -597,7 +620,8 @@ A frequency change follows DFI order. The controller raises
    * - while ``dfi_init_start`` is high and after
      - The target set point's pending copy is streamed to the PHY, every lane
        and every valid group, and written to its active copy in the same
-       pass. The current set point becomes the target.
+       pass. Its beats fall only in cycles with ``dfi_init_complete`` low.
+       The current set point becomes the target.
    * - within ``T_INIT.COMPLETE`` of ``dfi_init_start`` falling
      - ``dfi_init_complete`` rises, no earlier than the cycle after
        ``dfi_init_start`` is low and the stream has finished. The owner
