@@ -8,8 +8,8 @@ the targets. A second reading of the plan added six cases
 (C1 to C6). Every finding below held for the plan as it was reviewed. The fix
 is the one now in the interface specification.
 
-A covering test named here is in the test list (``dv/tests/tests.txt``), unless
-the row says that it does not exist yet. Whether it passes on the current
+A covering test named here is in a test list (``dv/tests/tests.txt`` or
+``dv/tests/lp_tests.txt``), unless the row says that it does not exist yet. Whether it passes on the current
 design is recorded in the known-issues list of the README, not here. Findings
 whose unit is not built yet have their rule in the specification and their
 test in the test plan.
@@ -43,7 +43,8 @@ test in the test plan.
      - Codes are applied in a residency only once the data path is idle:
        ``dfi_lp_data`` acknowledged, or ``dfi_lp_ctrl`` acknowledged for
        ``T_LP.DRAIN`` cycles.
-     - ``upd_lp_drain``, does not exist yet (low-power controller not built)
+     - ``lp_r2_drain`` (reads in flight at lp_ctrl entry, lp_data alone, an
+       lp_data residency of three times ``AGE_MAX`` with changes in it)
    * - R3
      - The frequency change raised ``dfi_init_complete`` before
        ``dfi_init_start`` fell and called the fall mid-stream an error, which
@@ -52,7 +53,8 @@ test in the test plan.
      - DFI order: ``dfi_init_complete`` falls within tinit_start, the target
        set point streams while the controller changes clocks, and it rises
        after ``dfi_init_start`` has fallen and the stream is done.
-     - ``upd_freq_order``, does not exist yet (frequency controller not built)
+     - ``lp_r3_freq_order`` (``dfi_init_start`` falling before, during and
+       after the stream)
    * - R4
      - Dirty bits carried no set point. An APB write to another set point
        dirtied a live lane, and a delta finishing after a frequency change
@@ -61,8 +63,9 @@ test in the test plan.
      - Only lanes of the current set point are dirty. Writes to another set
        point go to both of its copies. Deltas carry the set point of their
        measurement and are dropped when it is no longer current.
-     - ``r4_write_other_fsp`` (APB part); ``meas_freq_mid`` (stale-delta
-       part) does not exist yet (frequency controller not built)
+     - ``r4_write_other_fsp`` (APB part); ``lp_freq_mid_measurement``
+       (measurement discarded at a change; a stale delta is allowed there
+       but not forced)
    * - R5
      - Interval timers and measurement ages ran in self-refresh, where
        nothing can serve them, so every standby raised a latency error and a
@@ -70,8 +73,7 @@ test in the test plan.
      - high
      - Measurements never raise the latency error or escalate. The
        measurement age holds during low power (see C3).
-     - ``upd_lp_selfrefresh``, ``meas_lp_age_hold``, neither exists yet
-       (low-power controller not built)
+     - ``lp_r5_selfrefresh``
    * - R6
      - A failed or aborted training sweep left sweep codes in the PHY and a
        sweep VREF in the DRAM while the code file held the old values.
@@ -86,7 +88,7 @@ test in the test plan.
        all ranks in one window, oscillator read-back and restart in one
        window, maximum intervals of at least 2^17 cycles.
      - ``meas_idle_noise`` (read-center tracker only; the oscillator part
-       waits for its unit)
+       waits for its unit), ``lp_r7_idle_windows`` (random ctrlupd traffic)
    * - R8
      - A measurement phyupd carrying the code batch exceeded 64 cycles, and
        one without it could delay a lane at ``AGE_HARD`` past ``AGE_MAX``.
@@ -145,7 +147,9 @@ test in the test plan.
      - Lanes of the batch not sent when a window closes return to dirty with
        their original age. Only a change landing after the stream read a lane
        gets a fresh age.
-     - ``case1_short_window`` (a phyupd window type too short for the batch)
+     - ``case1_short_window`` (a phyupd window type too short for the batch),
+       ``lp_case1_unsent_lanes`` (a residency released in the third lane, a
+       ctrlupd window too short for the batch)
    * - C2
      - Low-power entry stops a tracker's clock while a delta is valid, and the
        always-on code file takes the same delta in every cycle.
@@ -154,8 +158,7 @@ test in the test plan.
        pipeline is empty and its last delta is accepted, and starts no new
        work meanwhile. Today the read-center tracker's enable already
        includes every pending delta and response.
-     - ``meas_lp_gating``, does not exist yet (low-power controller not
-       built)
+     - ``lp_case2_delta_once``, ``lp_selfrefresh_gating``
    * - C3
      - Restarting measurements at each low-power exit either starves the
        trackers or raises a window at every exit.
@@ -163,8 +166,7 @@ test in the test plan.
      - The pacing counter never stops. The measurement age holds in low power
        and keeps its value, and after exit a measurement is raised only when
        its interval has elapsed.
-     - ``meas_lp_age_hold``, does not exist yet (low-power controller not
-       built)
+     - ``lp_case3_exit_pacing``, ``lp_r5_selfrefresh``
    * - C4
      - A change to an untrained set point completes with the old codes, and
        training then overwrites the good record of the old set point.
@@ -173,8 +175,7 @@ test in the test plan.
        holding ``dfi_init_complete`` high through tinit_start. Before
        ``INIT_DONE``, ``FSP_SWITCH`` makes a mapped but invalid set point
        current for training.
-     - ``upd_freq_refuse``, does not exist yet (frequency controller not
-       built)
+     - ``lp_case4_untrained_fsp``
    * - C5
      - Retraining or a firmware write moves the write DQ byte delay, but the
        oscillator tracker's reference stays, so drift is corrected twice.

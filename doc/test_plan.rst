@@ -13,7 +13,14 @@ targets are printed as ``RESULT <name> <value>`` lines.
 The invariants are checked in every test by bound checkers: no code bus beat
 outside an owned window, one interface owner at a time, withdrawal within the
 response time, window length per type, every change served or escalated
-within ``AGE_MAX``, and idle outputs with ``pready`` low in reset.
+within ``AGE_MAX``, and idle outputs with ``pready`` low in reset. The
+controller-initiated handshakes add theirs: ctrlupd acknowledged only in
+cycles 1 to ``T_CTRLUPD.MIN`` and released by ``T_CTRLUPD.MAX``, low-power
+acknowledges within ``T_LP.RESP`` that stay high with their request and fall
+within the wakeup time of the code sampled as they rose, no acknowledge
+against a PHY request or another owner, no command injected in a residency,
+and ``dfi_init_complete`` falling only on ``dfi_init_start`` and rising only
+after it, within ``T_INIT.COMPLETE``.
 
 The model and the arithmetic of the oscillator filter are also checked
 outside the simulator: ``python3 dv/python/test_filter_ref.py`` runs the
@@ -124,16 +131,6 @@ Measurement path
        ramp.
      - R9
      - exists
-   * - ``meas_lp_age_hold``
-     - Low-power residency while a measurement is due: the measurement age
-       holds, no ``LATENCY`` error, a measurement only after its interval.
-     - case 3, R5
-     - not built yet (low-power controller)
-   * - ``meas_lp_gating``
-     - Low-power entry with a measurement in flight: its delta is taken once,
-       the clock enable falls only after, enables low in 95% of residency.
-     - case 2, clock-gating target
-     - not built yet (low-power controller)
    * - ``meas_osc_drift``
      - Different oscillator drift on each channel: deltas to BYTE code 4 per
        channel and rank as the filter reference model predicts.
@@ -148,20 +145,6 @@ Measurement path
        from the next clean measurement with no delta.
      - case 5
      - not built yet (oscillator tracker)
-   * - ``meas_freq_mid``
-     - A frequency change one cycle after an oscillator read-back and in the
-       middle of a read-center measurement: stale deltas dropped, votes
-       discarded.
-     - R4, frequency change mid-measurement
-     - not built yet (frequency controller)
-
-Update path and handshakes
---------------------------
-
-.. list-table::
-   :header-rows: 1
-   :widths: 24 46 15 15
-
    * - Test
      - Checks
      - Covers
@@ -210,37 +193,161 @@ Update path and handshakes
        phyupd is outstanding, acknowledges with no request.
      - collision table
      - exists
-   * - ``upd_lp_drain``
-     - Reads in flight at lp_ctrl entry (no code change before the drain
-       time), and a long lp_data-only residency (served before AGE_MAX).
-     - R2
-     - not built yet (low-power controller)
-   * - ``upd_freq_order``
-     - dfi_init_start falling before, during and after the stream: full
-       target code set at the PHY and DFI order of the handshake.
-     - R3, R12
-     - not built yet (frequency controller)
-   * - ``upd_freq_refuse``
-     - Unmapped dfi_frequency and an invalid target record: init_complete
-       held high through tinit_start, codes and set point unchanged. Training
-       switch before INIT_DONE to an invalid set point.
-     - case 4
-     - not built yet (frequency controller, training)
-   * - ``upd_lp_selfrefresh``
-     - Long self-refresh residency: no latency error, no interrupt, no
-       phymstr.
-     - R5
-     - not built yet (low-power controller)
    * - ``upd_train_restore``
      - Retraining with a lane that has no passing point and with an abort
        mid-sweep: PHY codes and DRAM VREF restored.
      - R6
      - not built yet (training)
-   * - ``upd_lp_pending``
-     - Low-power entry requested while an update is pending.
-     - collision table
-     - not built yet (low-power controller)
    * - ``upd_pslverr``
      - Every PSLVERR case of the register section, and no state change.
      - PSLVERR rules
      - not built yet
+
+Controller-facing handshakes
+----------------------------
+
+These tests run with a reference of the controller-initiated handshakes
+beside the update-path reference. For every ctrlupd and low-power request it
+decides from the ports and the dirty lanes whether the block must, may or
+must not acknowledge, and it follows every frequency change through its
+close, deferral or refusal and the stream of the target set point. The
+update-path reference checks residency beats against the data-path-idle rule
+and the frequency-change stream against the target's pending copy. Every
+test ends with every change delivered and ``ERR_STATUS`` compared with the
+errors its traffic must and may set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 15 15
+
+   * - Test
+     - Checks
+     - Covers
+     - Status
+   * - ``lp_ctrlupd_phyupd_collision``
+     - ctrlupd rising with ``dfi_phyupd_req`` or ``dfi_phymstr_req``, or
+       while the PHY request is raised: not acknowledged, the PHY request
+       goes on and serves its lanes.
+     - collision table
+     - exists
+   * - ``lp_entry_update_pending``
+     - Low-power entry with dirty lanes and no PHY request: acknowledged
+       within ``T_LP.RESP``, lanes applied once the data path is idle. Entry
+       while a phyupd request is raised, or in the cycle it rises: not
+       acknowledged.
+     - collision table
+     - exists
+   * - ``lp_freq_mid_measurement``
+     - ``dfi_init_start`` in a read-center measurement window:
+       ``LP_PROTOCOL``, the window closes, the measurement is discarded and
+       moves no code, the change is served in DFI order.
+     - R4, collision table
+     - exists
+   * - ``lp_no_ack_age_max``
+     - No phyupd or phymstr acknowledge, low-power requests only against
+       PHY requests or shorter than the drain time: withdrawal,
+       ``LATENCY``, phymstr escalation, no hang, service once answered.
+     - latency rules
+     - exists
+   * - ``lp_r2_drain``
+     - No beat before lp_ctrl has been acknowledged for ``T_LP.DRAIN``
+       cycles or while controller reads are in flight; lp_data alone starts
+       the stream at once; an lp_data residency of three times ``AGE_MAX``
+       with changes in it keeps the latency below ``AGE_MAX``.
+     - R2
+     - exists
+   * - ``lp_r3_freq_order``
+     - ``dfi_init_start`` falling before, during and after the stream: the
+       full target code set at the PHY, ``dfi_init_complete`` falling within
+       ``T_INIT.START`` and rising within ``T_INIT.COMPLETE`` after the
+       stream.
+     - R3, R12
+     - exists
+   * - ``lp_r5_selfrefresh``
+     - Residencies over a due point and after it: no measurement raised in
+       a residency, the measurement age held, a measurement only once its
+       interval has elapsed; a self-refresh residency of six intervals with
+       no ``LATENCY``, interrupt or phymstr.
+     - R5, case 3
+     - exists
+   * - ``lp_r7_idle_windows``
+     - Idle block at the longest interval with random ctrlupd traffic: no
+       acknowledge without work, at most one window per 65,536 cycles
+       (``RESULT idle_windows_ctrlupd_per_65536``).
+     - R7, idle target
+     - exists
+   * - ``lp_case1_unsent_lanes``
+     - Residency released in the third lane: that lane finishes, no new one
+       starts, the unsent lanes are dirty again and served later with their
+       original age in ``WORST_LATENCY``. The same with ctrlupd windows too
+       short for the batch.
+     - case 1
+     - exists
+   * - ``lp_case2_delta_once``
+     - Low-power entry right behind a measurement: every predicted step
+       applied exactly once, the read-center clock enable low and staying
+       low once it has fallen in the residency.
+     - case 2
+     - exists
+   * - ``lp_case3_exit_pacing``
+     - Code traffic and random residencies without ctrlupd: measurements
+       neither starve nor exceed one per interval
+       (``RESULT lp_exit_pacing_measurements``).
+     - case 3
+     - exists
+   * - ``lp_case4_untrained_fsp``
+     - Change to an unmapped value or an invalid record: refused,
+       ``FREQ_UNMAPPED`` or ``FSP_INVALID``, no beat, set point kept.
+       ``FSP_SWITCH`` before ``INIT_DONE`` to an invalid set point, ``GO``
+       until done, refused with PSLVERR after ``INIT_DONE``.
+     - case 4
+     - exists
+   * - ``lp_ctrlupd_work``
+     - ctrlupd never acknowledged by an idle block, acknowledged within
+       ``T_CTRLUPD.MIN`` with dirty lanes, released when the batch is sent;
+       a due measurement is work and follows the batch.
+     - ctrlupd rules
+     - exists
+   * - ``lp_ctrlupd_protocol``
+     - Request dropped under the acknowledge (``CTRLUPD``, lane finished,
+       lanes dirty again), requests shorter than ``T_CTRLUPD.MIN``, ctrlupd
+       and low power rising together, ctrlupd in a residency and in a
+       frequency change.
+     - collision table
+     - exists
+   * - ``lp_handshake``
+     - lp_ctrl, lp_data and both, with wakeup codes changed in residency;
+       the second request of a residency; low power against a phyupd window,
+       a ctrlupd window and a frequency change; ``dfi_init_start`` in a
+       residency, a phyupd window and a ctrlupd window (``LP_PROTOCOL``).
+     - low-power rules, collision table
+     - exists
+   * - ``lp_selfrefresh_gating``
+     - Self-refresh residency with both trackers on: ``LP_CYCLES`` and the
+       three ``*_CG_LOW`` counters against the testbench's own count of the
+       clock enables, each enable low in at least 95% of the residency
+       (``RESULT cg_low_<unit>_percent``).
+     - clock-gating target
+     - exists
+   * - ``lp_latency_mixed``
+     - Random legal ctrlupd, low-power and frequency-change traffic with
+       random phyupd answers and code writes: worst latency below
+       ``AGE_MAX`` (``RESULT worst_update_latency_mixed``). Two seeds per
+       build.
+     - latency target
+     - exists
+   * - ``lp_random_stress``
+     - Every request kind at random, legal and not, resets in mid-traffic,
+       every invariant throughout. Two seeds per build.
+     - all handshakes
+     - exists
+   * - ``lp_reset_mid_residency``
+     - Reset in a residency stream and in a residency, then a DFI request
+       and an APB access in the first cycle after reset.
+     - reset
+     - exists
+   * - ``lp_reset_mid_freq``
+     - Reset in a frequency-change stream and at ``dfi_init_start``, then a
+       DFI request and an APB access in the first cycle after reset.
+     - reset
+     - exists

@@ -501,6 +501,7 @@ module tb_top;
   // window monitor
   bit phyupd_open;
   logic window_prev;
+  int window_kind_prev;
   int window_kind_now;
   int window_budget_now;
   longint window_start;
@@ -538,6 +539,14 @@ module tb_top;
     end else begin
       upd_ref.lp_sample(cyc, dfi_lp_ctrl_req, dfi_lp_ctrl_ack, dfi_lp_data_req, dfi_lp_data_ack);
       window_prev <= window_kind_now >= 0;
+      window_kind_prev <= window_kind_now;
+
+      // one owner handing over to another without an idle cycle closes one window and opens the next
+      if (window_kind_now >= 0 && window_prev && window_kind_now != window_kind_prev) begin
+        upd_ref.window_close(cyc, needed, sent);
+        upd_ref.window_open(cyc, window_kind_now, window_budget_now);
+        window_count[window_kind_now]++;
+      end
       if (window_kind_now >= 0 && !window_prev) begin
         upd_ref.window_open(cyc, window_kind_now, window_budget_now);
         window_start = cyc;

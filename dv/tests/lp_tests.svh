@@ -393,6 +393,12 @@
       wait_cycles(int'($urandom_range(6, 2)));
       if (!(dfi_phyupd_req && dfi_phyupd_ack)) test_fail("measurement window closed before the change");
       meas_discard_all = 1'b1;
+
+      // the tracker moves to the new set point; held steps of the old one are served by the stream
+      for (int lane = 0; lane < NL; lane++) begin
+        rdc_ref.phy_known[lane] = 1'b0;
+        for (int k = 0; k < 9; k++) rdc_ref.pending_step[lane][k] = 0;
+      end
       discarded = rdc_ref.discarded;
       deltas = rdc_ref.steps_total;
       start = cyc;
@@ -409,12 +415,7 @@
       if (rdc_ref.discarded == discarded) test_fail("the interrupted measurement was not discarded");
       if (rdc_ref.steps_total != deltas) test_fail("the interrupted measurement moved a code");
 
-      // the tracker now works on the new set point; held steps of the old one were served by the stream
       meas_fsp = upd_ref.current_fsp;
-      for (int lane = 0; lane < NL; lane++) begin
-        rdc_ref.phy_known[lane] = 1'b0;
-        for (int k = 0; k < 9; k++) rdc_ref.pending_step[lane][k] = 0;
-      end
       lp_check_errors(`FMP_ERR_STATUS_LP_PROTOCOL_MASK,
                       `FMP_ERR_STATUS_RD_RETURN_MASK | `FMP_ERR_STATUS_DELTA_STALE_MASK,
                       "change in a measurement window");
@@ -722,9 +723,11 @@
         if (state[lane] != (lane > target)) test_fail($sformatf("lane %0d dirty bit %0d after the release", lane,
                                                                 state[lane]));
 
-      // served later by a ctrlupd with their original age
-      ctrl.ctrlupd(ctrl.ctrlupd_min);
-      wait_served(8192, "unsent lanes");
+      // served later by ctrlupd windows with their original age
+      while (!upd_ref.all_served()) begin
+        ctrl.ctrlupd(ctrl.ctrlupd_min);
+        wait_cycles(4);
+      end
       report_latency();
       if (upd_ref.worst_latency < cyc - written - 200)
         test_fail("worst latency does not include the unsent lanes");
@@ -733,6 +736,8 @@
     // ctrlupd windows too short for the batch
     for (int round = 0; round < 3; round++) begin
       int sent;
+      upd_ref.clear_worst();
+      apb_write(`FMP_REG_WORST_LATENCY, `FMP_WORST_LATENCY_CLEAR_MASK);
       lp_dirty_lanes(NL);
       wait_cycles(upd_ref.land_slack);
       sent = upd_ref.lanes_applied;
@@ -1063,10 +1068,11 @@
     // low power against a phyupd window, an acknowledged ctrlupd and a frequency change
     ctrl.phyupd_mode = CTRL_FIXED;
     ctrl.phyupd_fixed_delay = 4;
-    upd_config(64, 128, 4096, 64, 64);
     acks = ctrl.lp_acked;
     lp_dirty_lanes(NL);
-    while (!(dfi_phyupd_req && dfi_phyupd_ack)) @(posedge clk);
+    wait_cycles(200);
+    upd_config(64, 128, 4096, 64, 64);
+    `LP_WAIT(dfi_phyupd_req && dfi_phyupd_ack, 8192, "phyupd window");
     ctrl.lp_request(1'b1, 1'b1, 4'd0, 20);
     lp_quiet_phyupd();
     wait_served(4096, "phyupd window");
@@ -1104,10 +1110,12 @@
     // LP_PROTOCOL: dfi_init_start in a phyupd window and in an acknowledged ctrlupd
     ctrl.phyupd_mode = CTRL_FIXED;
     ctrl.phyupd_fixed_delay = 4;
-    upd_config(64, 128, 4096, 64, 64);
     lp_dirty_lanes(NL);
-    while (!(dfi_phyupd_req && dfi_phyupd_ack)) @(posedge clk);
-    wait_cycles(6);
+    wait_cycles(200);
+    upd_config(64, 128, 4096, 64, 64);
+    `LP_WAIT(dfi_phyupd_req && dfi_phyupd_ack, 8192, "phyupd window");
+    wait_cycles(NL > 2 ? 6 : 2);
+    if (!(dfi_phyupd_req && dfi_phyupd_ack)) test_fail("phyupd window closed before the change");
     lp_freq((upd_ref.current_fsp + 1) % NF, 20);
     lp_check_errors(`FMP_ERR_STATUS_LP_PROTOCOL_MASK, '0, "change in a phyupd window");
     lp_clear_errors();
@@ -1119,7 +1127,8 @@
       ctrl.ctrlupd(ctrl.ctrlupd_min);
       begin
         `LP_WAIT(dfi_ctrlupd_ack, 20000, "ctrlupd acknowledge")
-        wait_cycles(4);
+        wait_cycles(NL > 2 ? 4 : 1);
+        if (!dfi_ctrlupd_ack) test_fail("ctrlupd window closed before the change");
         lp_freq((upd_ref.current_fsp + 1) % NF, 20);
       end
     join
