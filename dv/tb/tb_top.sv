@@ -187,8 +187,10 @@ module tb_top;
     .dfi_phymstr_req(dfi_phymstr_req),
     .dfi_phymstr_ack(dfi_phymstr_ack),
     .dfi_lp_ctrl_req(dfi_lp_ctrl_req),
+    .dfi_lp_ctrl_wakeup(dfi_lp_ctrl_wakeup),
     .dfi_lp_ctrl_ack(dfi_lp_ctrl_ack),
     .dfi_lp_data_req(dfi_lp_data_req),
+    .dfi_lp_data_wakeup(dfi_lp_data_wakeup),
     .dfi_lp_data_ack(dfi_lp_data_ack),
     .dfi_init_start(dfi_init_start),
     .dfi_init_complete(dfi_init_complete),
@@ -505,6 +507,7 @@ module tb_top;
   // window monitor
   bit phyupd_open;
   logic window_prev;
+  int window_kind_prev;
   int window_kind_now;
   int window_budget_now;
   longint window_start;
@@ -541,9 +544,10 @@ module tb_top;
     end else if (dfi_phymstr_req && dfi_phymstr_ack) begin
       window_kind_now = WIN_PHYMSTR;
       window_budget_now = cfg_phymstr_window;
-    end else if (dfi_ctrlupd_req && dfi_ctrlupd_ack) begin
+    end else if (dfi_ctrlupd_ack) begin
+      // the acknowledge must fall by cycle tctrlupd_max of the request
       window_kind_now = WIN_CTRLUPD;
-      window_budget_now = 0;
+      window_budget_now = cfg_ctrlupd_max - int'(inv.ctrlupd_now);
     end else if ((dfi_lp_ctrl_ack || dfi_lp_data_ack) && (lp_data_idle || lp_window_seen)) begin
       window_kind_now = WIN_LOWPOWER;
       window_budget_now = 0;
@@ -556,7 +560,16 @@ module tb_top;
     if (!rst_n) begin
       window_prev <= 1'b0;
     end else begin
+      upd_ref.lp_sample(cyc, dfi_lp_ctrl_req, dfi_lp_ctrl_ack, dfi_lp_data_req, dfi_lp_data_ack);
       window_prev <= window_kind_now >= 0;
+      window_kind_prev <= window_kind_now;
+
+      // one owner handing over to another without an idle cycle closes one window and opens the next
+      if (window_kind_now >= 0 && window_prev && window_kind_now != window_kind_prev) begin
+        upd_ref.window_close(cyc, needed, sent);
+        upd_ref.window_open(cyc, window_kind_now, window_budget_now);
+        window_count[window_kind_now]++;
+      end
       if (window_kind_now >= 0 && !window_prev) begin
         upd_ref.window_open(cyc, window_kind_now, window_budget_now);
         window_start = cyc;
@@ -565,6 +578,12 @@ module tb_top;
       if (window_kind_now < 0 && window_prev) begin
         upd_ref.window_close(cyc, needed, sent);
       end
+
+      // beats after the window events of the same cycle
+      if (m_code_valid) upd_ref.beat(cyc, m_code_channel, m_code_rank, m_code_byte, m_code_group, m_code_data);
+
+      // a ctrlupd request dropped under its acknowledge lets only the lane in progress finish
+      if (window_kind_now == WIN_CTRLUPD && !dfi_ctrlupd_req) upd_ref.ack_lost = 1'b1;
     end
   end
 
@@ -651,11 +670,6 @@ module tb_top;
       $display("%0d oldest change unserved %0d cycles (now %0d)", cyc, oldest_age, upd_ref.oldest_unserved(cyc));
       upd_ref.describe_lane(upd_ref.oldest_lane());
     end
-  end
-
-  always @(posedge clk) begin
-    if (rst_n && m_code_valid)
-      upd_ref.beat(cyc, m_code_channel, m_code_rank, m_code_byte, m_code_group, m_code_data);
   end
 
   // the age scan is costly, so it runs every eighth cycle and the checker allows for that
