@@ -864,6 +864,17 @@ a discarded run (frequency change, low-power entry, a failed read or reset
 between its start and its read-back) the next measurement starts, waits and
 reads back inside one window. A count of zero discards the run.
 
+A run is discarded by a low-power acknowledge, a rise of ``dfi_init_start``
+or a reset between its OSC_START and its OSC_READ, and its count is not used
+even if it is read back. A measurement that starts and reads back in one
+window starts only when ``NUM_RANKS`` times the declared lengths of OSC_START
+and OSC_READ plus ``OSC_RUN`` fit the remaining budget. A failed OSC_READ
+sequence (see Read return) discards the counts of the whole measurement, on
+every rank and channel. A count of zero discards only the run of its channel
+and rank. Clearing ``CTRL.OSC_EN`` abandons the runs in flight. The filter
+state used is that of the set point current when the measurement started, and
+its deltas carry that set point.
+
 The arithmetic is per set point, channel and rank:
 
 * delay ``D = min(floor(OSC_SCALE / count), 65535)``, unsigned Q8.8 taps,
@@ -881,14 +892,28 @@ The arithmetic is per set point, channel and rank:
 With a coefficient ``a = COEF / 65536``, the fixed-point ``F`` stays within
 ``(1 + a) / a`` Q8.8 units (for the default 0x2000, 9 units or 0.035 taps)
 of the same filter computed exactly in floating point on the exact quotient.
-The exponent halves the interval when ``|F_new - F_old|`` exceeds
-``OSC_INTERVAL.RATE_MARK`` and doubles it when that change is at most a
-quarter of ``RATE_MARK``, between ``MIN`` and ``MAX``.
+
+The tracker has one interval exponent, shown in ``STATUS.OSC_INTERVAL``. It
+starts at ``OSC_INTERVAL.MIN`` when ``CTRL.OSC_EN`` is set and changes at most
+once per measurement, on the largest ``|F_new - F_old|`` over the filters that
+the measurement updated. It decreases by one (the interval halves) when that
+change exceeds ``RATE_MARK`` and increases by one when four times the change
+is at most ``RATE_MARK``, between ``MIN`` and ``MAX``. A count that loads
+``F`` takes no part, so a measurement that updated no filter leaves the
+exponent as it is.
+
+A step that the code file clamps at 0 or 255 still advances ``A`` by ``s``.
+The clamp is reported by ``SAT_LANE`` and ``ERR_STATUS.SATURATION`` only.
 
 When training or an APB write sets the write DQ byte delay code of a channel
 and rank, the tracker invalidates that channel and rank's filter state and
 reference (in every set point) and reloads both from the next clean
-measurement without sending a delta.
+measurement without sending a delta. Every accepted write of a BYTE word
+(``IND_CTRL.WRITE`` to target 2) of either lane of the channel and rank counts,
+to any set point and whatever value code 4 takes, and so does every training
+result written to such a word. The invalidation applies to every measurement
+that ends after the write has completed. Setting ``CTRL.OSC_EN`` invalidates
+every filter.
 
 Training sequencer
 ~~~~~~~~~~~~~~~~~~
