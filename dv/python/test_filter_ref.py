@@ -6,8 +6,10 @@ the committed vectors in dv/tests/cases/filter_vectors.txt. Its dump is compared
 exactly with an integer implementation written here, and its filter state with a
 NumPy floating-point filter on the exact quotient, within the bound of the
 interface specification (section Oscillator tracker): (1 + a) / a Q8.8 units
-for a coefficient a = COEF / 65536. Exit status 1 on any failure, including a
-simulator that cannot be run.
+for a coefficient a = COEF / 65536. Each vector is one measurement, so the
+interval exponent of the dump follows the once-per-measurement rule with the
+register defaults. Exit status 1 on any failure, including a simulator that
+cannot be run.
 """
 
 import argparse
@@ -50,6 +52,8 @@ def write_vectors(path):
         (0x00400000, 0x2000, 2), (0x00400000, 0x0800, 1), (0x00400000, 0x8000, 3),
         (0x00200000, 0x4000, 2), (0x01000000, 0x1000, 4), (0x00400000, 0xffff, 2),
         (0x00400000, 0x0001, 1), (0x00800000, 0x2000, 15),
+        # settings of the top-level oscillator tests
+        (0x02000000, 0x4000, 2), (0x02000000, 0x2000, 1), (0x02000000, 0x6000, 3),
     ]
     sequence = 0
     for scale, coef, hysteresis in settings:
@@ -83,6 +87,11 @@ def read_vectors(path):
     return rows
 
 
+RATE_MARK = 64
+INTERVAL_MIN = 12
+INTERVAL_MAX = 18
+
+
 def integer_model(rows):
     """The arithmetic of the specification in Python integers."""
     out = []
@@ -91,6 +100,7 @@ def integer_model(rows):
         if sequence != current:
             current = sequence
             loaded = False
+            exponent = INTERVAL_MIN
             index = 0
         delay = min(scale // count, 65535)
         step = 0
@@ -100,13 +110,19 @@ def integer_model(rows):
             reference = (delay + 128) >> 8
             loaded = True
         else:
+            previous = state
             state = state + ((coef * (delay - state)) >> 16)
+            change = abs(state - previous)
+            if change > RATE_MARK:
+                exponent = max(exponent - 1, INTERVAL_MIN)
+            elif 4 * change <= RATE_MARK:
+                exponent = min(exponent + 1, INTERVAL_MAX)
             diff = ((state + 128) >> 8) - reference
             if abs(diff) >= hysteresis:
                 step = max(-8, min(7, diff))
                 reference += step
                 sent = 1
-        out.append((sequence, index, count, delay, state, reference, step, sent))
+        out.append((sequence, index, count, delay, state, reference, step, sent, exponent))
         index += 1
     return out
 
@@ -187,7 +203,7 @@ def main():
 
     failures = []
     expected = integer_model(rows)
-    names = ("sequence", "index", "count", "delay", "state", "reference", "step", "sent")
+    names = ("sequence", "index", "count", "delay", "state", "reference", "step", "sent", "exponent")
     for got, want in zip(dump, expected):
         if got != want:
             fields = ", ".join(f"{name} {g} (expected {w})" for name, g, w in zip(names, got, want) if g != w)

@@ -19,6 +19,7 @@ class fmp_ref_filter;
   // last step's values, for dumps and checks
   int last_delay;
   int last_change;
+  bit last_loaded;
 
   function new();
     invalidate_all();
@@ -61,6 +62,7 @@ class fmp_ref_filter;
     int previous;
     step = 0;
     last_change = 0;
+    last_loaded = 1'b0;
     if (count <= 0) return 1'b0;
     delay = reciprocal(longint'(unsigned'(scale)), count);
     last_delay = delay;
@@ -68,6 +70,7 @@ class fmp_ref_filter;
       state[fsp][channel][rank] = delay;
       reference[fsp][channel][rank] = (delay + 128) >>> 8;
       loaded[fsp][channel][rank] = 1'b1;
+      last_loaded = 1'b1;
       return 1'b0;
     end
 
@@ -75,12 +78,6 @@ class fmp_ref_filter;
     product = longint'(coef) * longint'(delay - previous);
     state[fsp][channel][rank] = previous + int'(product >>> 16);
     last_change = state[fsp][channel][rank] - previous;
-
-    if (last_change > rate_mark || -last_change > rate_mark) begin
-      if (exponent > int_min) exponent--;
-    end else if (4 * last_change <= rate_mark && -4 * last_change <= rate_mark) begin
-      if (exponent < int_max) exponent++;
-    end
 
     taps = (state[fsp][channel][rank] + 128) >>> 8;
     diff = taps - reference[fsp][channel][rank];
@@ -92,11 +89,22 @@ class fmp_ref_filter;
     return 1'b0;
   endfunction
 
+  // once per measurement, on the largest filter change of the filters it updated
+  function void interval(int largest_change);
+    if (largest_change < 0) largest_change = -largest_change;
+    if (largest_change > rate_mark) begin
+      if (exponent > int_min) exponent--;
+    end else if (4 * largest_change <= rate_mark) begin
+      if (exponent < int_max) exponent++;
+    end
+  endfunction
+
 endclass
 
 `ifdef FMP_REF_FILTER_RUN
 
-// runs vector files through the model: each line "sequence scale coef hysteresis count"
+// runs vector files through the model: each line "sequence scale coef hysteresis count", one count per
+// measurement, with the default rate mark and interval limits
 module fmp_ref_filter_run;
 
   initial begin
@@ -143,8 +151,9 @@ module fmp_ref_filter_run;
       model.coef = coef;
       model.hysteresis = hysteresis;
       sent = model.update(0, 0, 0, count, step);
-      $fdisplay(out_file, "%0d %0d %0d %0d %0d %0d %0d %0d", sequence_id, index, count,
-                model.last_delay, model.state[0][0][0], model.reference[0][0][0], step, sent);
+      if (count > 0 && !model.last_loaded) model.interval(model.last_change);
+      $fdisplay(out_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d", sequence_id, index, count,
+                model.last_delay, model.state[0][0][0], model.reference[0][0][0], step, sent, model.exponent);
       index++;
     end
     $fclose(in_file);
