@@ -10,8 +10,13 @@
 //   drop_percent, delay_percent, dup_percent    random faults on every return
 //   fault_delay, dup_gap        extra cycles of a delayed return and of a duplicate
 //   osc_rate, osc_rate_drift [channel][rank]    oscillator counts per cycle and its drift per cycle
+//   osc_run_cycles              the oscillator stops this many cycles after its start (0: runs until read)
+//   osc_delay, osc_delay_ramp [channel][rank]   true delay in taps at osc_ramp_start and its ramp per cycle;
+//                               a nonzero delay gives counts of osc_gain * run / delay instead of osc_rate
+//   osc_sigma                   Gaussian noise of a count
+//   osc_zero_next, osc_drop_next, osc_late_next  count faults on the next oscillator reads
 //   accuracy_period, accuracy_lanes             sampling of |RD code - true center| <= 2
-// Tasks: load_pattern, set_center, clear_faults, accuracy_clear.
+// Tasks: load_pattern, set_center, clear_faults, accuracy_clear, osc_interrupt.
 module fmp_tb_phy_dram #(
     parameter NUM_CHANNELS = `FMP_DEFAULT_CHANNELS,
     parameter NUM_RANKS = `FMP_DEFAULT_RANKS
@@ -75,6 +80,16 @@ module fmp_tb_phy_dram #(
   // oscillator
   real osc_rate[NUM_CHANNELS][NUM_RANKS];
   real osc_rate_drift[NUM_CHANNELS][NUM_RANKS];
+  int osc_run_cycles = 0;
+  real osc_delay[NUM_CHANNELS][NUM_RANKS];
+  real osc_delay_ramp[NUM_CHANNELS][NUM_RANKS];
+  longint osc_ramp_start = 0;
+  real osc_gain = 32.0;
+  real osc_sigma = 0.0;
+  int osc_zero_next[NUM_CHANNELS][NUM_RANKS];
+  int osc_drop_next[NUM_CHANNELS];
+  int osc_late_next[NUM_CHANNELS];
+  int osc_interrupts = 0;
 
   // accuracy sampling
   int accuracy_period = 0;
@@ -108,7 +123,20 @@ module fmp_tb_phy_dram #(
   // dram state
   logic [7:0] mode_reg[NUM_CHANNELS][NUM_RANKS][256];
   longint osc_start_cycle[NUM_CHANNELS][NUM_RANKS];
+  longint osc_stop_cycle[NUM_CHANNELS][NUM_RANKS];
   bit osc_running[NUM_CHANNELS][NUM_RANKS];
+
+  // oscillator starts and reads as decoded, popped by the testbench; a read logs the delay its count stands for
+  longint osc_log_cycle[$];
+  int osc_log_channel[$];
+  int osc_log_rank[$];
+  bit osc_log_read[$];
+  int osc_log_count[$];
+  int osc_log_fault[$];
+  real osc_log_delay[$];
+  bit osc_log_enable = 1'b0;
+  real osc_count_delay;
+  int last_fault = 0;
 
   // log of reads as decoded, popped by the testbench
   longint log_cycle[$];
@@ -137,12 +165,17 @@ module fmp_tb_phy_dram #(
     for (int b = 0; b < NUM_BITS; b++) center_base[b] = 128.0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       ramp_scale[c] = 1.0;
+      osc_drop_next[c] = 0;
+      osc_late_next[c] = 0;
       drop_next[c]  = 0;
       delay_next[c] = 0;
       dup_next[c]   = 0;
       for (int r = 0; r < NUM_RANKS; r++) begin
         osc_rate[c][r] = 4.0;
         osc_rate_drift[c][r] = 0.0;
+        osc_delay[c][r] = 0.0;
+        osc_delay_ramp[c][r] = 0.0;
+        osc_zero_next[c][r] = 0;
         osc_running[c][r] = 1'b0;
         for (int a = 0; a < 256; a++) mode_reg[c][r][a] = 8'h00;
       end
@@ -171,6 +204,47 @@ module fmp_tb_phy_dram #(
     real elapsed;
     elapsed = cycle > ramp_start ? real'(cycle - ramp_start) : 0.0;
     return center_base[bit_index] + ramp * ramp_scale[channel] * elapsed;
+  endfunction
+
+  function automatic real osc_true_delay(int channel, int rank, longint at_cycle);
+    real elapsed;
+    elapsed = at_cycle > osc_ramp_start ? real'(at_cycle - osc_ramp_start) : 0.0;
+    return osc_delay[channel][rank] + osc_delay_ramp[channel][rank] * elapsed;
+  endfunction
+
+  // self-refresh or a clock change stops every running oscillator where it is
+  task automatic osc_interrupt();
+    for (int c = 0; c < NUM_CHANNELS; c++)
+      for (int r = 0; r < NUM_RANKS; r++)
+        if (osc_running[c][r] && osc_stop_cycle[c][r] > cycle) begin
+          osc_stop_cycle[c][r] = cycle;
+          osc_interrupts++;
+        end
+  endtask
+
+  function automatic int osc_count(int channel, int rank);
+    longint stop;
+    real elapsed;
+    real value;
+    stop = osc_stop_cycle[channel][rank] < cycle ? osc_stop_cycle[channel][rank] : cycle;
+    elapsed = real'(stop - osc_start_cycle[channel][rank]);
+    osc_count_delay = osc_true_delay(channel, rank, osc_start_cycle[channel][rank] + longint'(elapsed / 2.0));
+    if (osc_delay[channel][rank] > 0.0) value = osc_gain * elapsed / osc_count_delay;
+    else value = (osc_rate[channel][rank] + osc_rate_drift[channel][rank] * real'(cycle)) * elapsed;
+    if (osc_sigma > 0.0) value += osc_sigma * gauss();
+    if (value > 65535.0) return 65535;
+    if (value < 0.0) return 0;
+    return int'(value);
+  endfunction
+
+  function automatic void osc_log_push(int channel, int rank, bit read, int count, int fault, real delay);
+    osc_log_cycle.push_back(cycle);
+    osc_log_channel.push_back(channel);
+    osc_log_rank.push_back(rank);
+    osc_log_read.push_back(read);
+    osc_log_count.push_back(count);
+    osc_log_fault.push_back(fault);
+    osc_log_delay.push_back(delay);
   endfunction
 
   function automatic int code_of(int lane, int group, int k);
@@ -262,6 +336,7 @@ module fmp_tb_phy_dram #(
       fault = FAULT_DUP;
     end
 
+    last_fault = fault;
     entry.due = cycle + longint'(read_latency);
     entry.center = center;
     entry.early = early;
@@ -301,7 +376,6 @@ module fmp_tb_phy_dram #(
     int rank;
     int pattern;
     int count;
-    real elapsed;
     logic [3:0] op;
     logic [`FMP_RD_W-1:0] data;
     logic [`FMP_RD_W-1:0] center;
@@ -339,21 +413,30 @@ module fmp_tb_phy_dram #(
       ENC_OSC_START: begin
         osc_starts++;
         osc_start_cycle[channel][rank] = cycle;
+        osc_stop_cycle[channel][rank] = osc_run_cycles > 0 ? cycle + longint'(osc_run_cycles) : 64'h7fff_ffff_ffff;
         osc_running[channel][rank] = 1'b1;
+        if (osc_log_enable) osc_log_push(channel, rank, 1'b0, 0, 0, osc_true_delay(channel, rank, cycle));
       end
       ENC_OSC_READ: begin
         osc_reads++;
-        count = 0;
-        if (osc_running[channel][rank]) begin
-          elapsed = real'(cycle - osc_start_cycle[channel][rank]);
-          count = int'((osc_rate[channel][rank] + osc_rate_drift[channel][rank] * real'(cycle)) * elapsed);
-          if (count > 65535) count = 65535;
-          if (count < 0) count = 0;
+        osc_count_delay = 0.0;
+        count = osc_running[channel][rank] ? osc_count(channel, rank) : 0;
+        if (osc_zero_next[channel][rank] > 0) begin
+          osc_zero_next[channel][rank]--;
+          count = 0;
+        end
+        if (osc_drop_next[channel] > 0) begin
+          osc_drop_next[channel]--;
+          drop_next[channel]++;
+        end else if (osc_late_next[channel] > 0) begin
+          osc_late_next[channel]--;
+          delay_next[channel]++;
         end
         data = '0;
         data[7:0] = count[7:0];
         data[16:9] = count[15:8];
         schedule_return(channel, rank, int'(op), data, data, data, data);
+        if (osc_log_enable) osc_log_push(channel, rank, 1'b1, count, last_fault, osc_count_delay);
       end
       ENC_REFRESH: refreshes++;
       default: unknown_commands++;
