@@ -1,0 +1,255 @@
+`ifndef FMP_REF_OSC_SV
+`define FMP_REF_OSC_SV
+
+`include "fmp_ref_filter.sv"
+
+// oscillator tracker of the interface specification at the level of runs and measurements, fed with the
+// starts and counts the DRAM model saw and the window, low-power and frequency events at the ports
+class fmp_ref_osc;
+
+  typedef struct {
+    longint cycle;
+    int fsp;
+    int channel;
+    int rank;
+    int lane;
+    int step;
+  } delta_t;
+
+  typedef struct {
+    longint cycle;
+    int channel;
+    int rank;
+    int count;
+    bit tainted;
+    bit fresh;
+  } count_t;
+
+  int num_channels;
+  int num_ranks;
+  fmp_ref_filter filter;
+
+  // active OSC_RUN
+  int run_cycles = 512;
+
+  // runs per channel and rank
+  bit started[4][2];
+  longint start_cycle[4][2];
+  bit tainted[4][2];
+  bit fresh_needed[4][2];
+  bit armed;
+
+  // the open window and its counts
+  bit window_open;
+  longint window_start;
+  int window_fsp;
+  count_t staged[$];
+  bit staged_fault;
+
+  // predictions
+  delta_t deltas[$];
+  int exponent;
+  int last_largest;
+  bit last_updated;
+
+  // statistics
+  int measurements;
+  int clean_measurements;
+  int failed_measurements;
+  int counts_used;
+  int loads;
+  int runs_discarded;
+  int tainted_reads;
+  int zero_counts;
+  int steps_total;
+  int interrupts;
+  int used[4][2];
+  int load_count[4][2];
+  int delta_count[4][2];
+  int step_sum[4][2];
+  int errors;
+  string first_error;
+
+  function new(int channels, int ranks);
+    num_channels = channels;
+    num_ranks = ranks;
+    filter = new();
+    reset();
+  endfunction
+
+  function void fail(string message);
+    errors++;
+    if (errors == 1) first_error = message;
+    $display("osc reference: %s", message);
+  endfunction
+
+  function int lane_of(int channel, int rank, int byte_index);
+    return (channel * num_ranks + rank) * 2 + byte_index;
+  endfunction
+
+  function void abandon_runs();
+    for (int c = 0; c < 4; c++)
+      for (int r = 0; r < 2; r++) begin
+        started[c][r] = 1'b0;
+        tainted[c][r] = 1'b0;
+        fresh_needed[c][r] = 1'b0;
+      end
+  endfunction
+
+  // reset of the block
+  function void reset();
+    abandon_runs();
+    filter.invalidate_all();
+    armed = 1'b0;
+    window_open = 1'b0;
+    staged.delete();
+    staged_fault = 1'b0;
+    deltas.delete();
+    exponent = filter.int_min;
+  endfunction
+
+  // CTRL.OSC_EN set: every filter reloads and the interval restarts at its minimum
+  function void arm();
+    armed = 1'b1;
+    abandon_runs();
+    filter.invalidate_all();
+    filter.exponent = filter.int_min;
+    exponent = filter.int_min;
+  endfunction
+
+  function void disarm();
+    armed = 1'b0;
+    abandon_runs();
+  endfunction
+
+  // an accepted BYTE word write of a lane of this channel and rank
+  function void invalidate(int channel, int rank);
+    filter.invalidate(channel, rank);
+  endfunction
+
+  // low-power acknowledge or dfi_init_start: every run in flight is discarded
+  function void interrupt();
+    interrupts++;
+    for (int c = 0; c < num_channels; c++)
+      for (int r = 0; r < num_ranks; r++)
+        if (started[c][r]) begin
+          tainted[c][r] = 1'b1;
+          fresh_needed[c][r] = 1'b1;
+        end
+  endfunction
+
+  function void window_opened(longint cycle, int fsp);
+    window_open = 1'b1;
+    window_start = cycle;
+    window_fsp = fsp;
+  endfunction
+
+  function void start(longint cycle, int channel, int rank);
+    started[channel][rank] = 1'b1;
+    start_cycle[channel][rank] = cycle;
+    tainted[channel][rank] = 1'b0;
+  endfunction
+
+  // an OSC_READ as the DRAM decoded it; a faulted return fails the whole measurement
+  function void read(longint cycle, int channel, int rank, int count, int fault);
+    count_t entry;
+    if (fault != 0) staged_fault = 1'b1;
+    if (!armed) return;
+    if (!window_open) fail($sformatf("cycle %0d: oscillator read of channel %0d rank %0d outside a window", cycle,
+                                     channel, rank));
+    if (!started[channel][rank]) begin
+      fail($sformatf("cycle %0d: oscillator read of channel %0d rank %0d with no run started since tracking was enabled",
+                     cycle, channel, rank));
+      return;
+    end
+    if (cycle - start_cycle[channel][rank] < longint'(run_cycles))
+      fail($sformatf("cycle %0d: oscillator read of channel %0d rank %0d %0d cycles after its start, OSC_RUN %0d",
+                     cycle, channel, rank, cycle - start_cycle[channel][rank], run_cycles));
+    entry.cycle = cycle;
+    entry.channel = channel;
+    entry.rank = rank;
+    entry.count = count;
+    entry.tainted = tainted[channel][rank];
+    entry.fresh = start_cycle[channel][rank] >= window_start;
+    staged.push_back(entry);
+    started[channel][rank] = 1'b0;
+  endfunction
+
+  // the window closed: the staged counts form one measurement
+  function void window_closed(longint cycle);
+    count_t entry;
+    delta_t delta;
+    int step;
+    int change;
+    bit sent;
+    window_open = 1'b0;
+    last_updated = 1'b0;
+    last_largest = 0;
+    if (staged.size() == 0 && !staged_fault) return;
+    measurements++;
+    if (staged_fault || !armed) begin
+      failed_measurements++;
+      runs_discarded += staged.size();
+      staged.delete();
+      staged_fault = 1'b0;
+      return;
+    end
+    clean_measurements++;
+
+    foreach (staged[i]) begin
+      entry = staged[i];
+      if (entry.tainted) begin
+        tainted_reads++;
+        runs_discarded++;
+        continue;
+      end
+      if (entry.count == 0) begin
+        zero_counts++;
+        runs_discarded++;
+        continue;
+      end
+      if (fresh_needed[entry.channel][entry.rank] && !entry.fresh)
+        fail($sformatf("cycle %0d: after a discarded run, channel %0d rank %0d read back a run started before its window",
+                       entry.cycle, entry.channel, entry.rank));
+      fresh_needed[entry.channel][entry.rank] = 1'b0;
+
+      sent = filter.update(window_fsp, entry.channel, entry.rank, entry.count, step);
+      counts_used++;
+      used[entry.channel][entry.rank]++;
+      if (filter.last_loaded) begin
+        loads++;
+        load_count[entry.channel][entry.rank]++;
+      end else begin
+        change = filter.last_change < 0 ? -filter.last_change : filter.last_change;
+        if (!last_updated || change > last_largest) last_largest = change;
+        last_updated = 1'b1;
+      end
+      if (sent) begin
+        steps_total++;
+        delta_count[entry.channel][entry.rank]++;
+        step_sum[entry.channel][entry.rank] += step;
+        for (int y = 0; y < 2; y++) begin
+          delta.cycle = cycle;
+          delta.fsp = window_fsp;
+          delta.channel = entry.channel;
+          delta.rank = entry.rank;
+          delta.lane = lane_of(entry.channel, entry.rank, y);
+          delta.step = step;
+          deltas.push_back(delta);
+        end
+      end
+    end
+    if (last_updated) filter.interval(last_largest);
+    exponent = filter.exponent;
+    staged.delete();
+  endfunction
+
+  function string summary();
+    return $sformatf("%0d measurements (%0d clean, %0d failed), %0d counts used, %0d loads, %0d runs discarded (%0d interrupted, %0d zero), %0d steps, exponent %0d",
+                     measurements, clean_measurements, failed_measurements, counts_used, loads, runs_discarded,
+                     tainted_reads, zero_counts, steps_total, exponent);
+  endfunction
+
+endclass
+
+`endif
