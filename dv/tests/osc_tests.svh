@@ -1,3 +1,796 @@
+  `include "fmp_ref_osc.sv"
+
+  // command table entries and declared lengths of the oscillator sequences
+  localparam int OSC_ENTRY_START = 2;
+  localparam int OSC_ENTRY_READ = 3;
+  localparam int OSC_START_LENGTH = 4;
+  localparam int OSC_READ_LENGTH = 24;
+
+  // a run of 64 cycles at 2,048 counts per cycle and tap gives the delay in Q8.8 with OSC_SCALE 2^25
+  localparam int OSC_RUN_DEFAULT = 64;
+  localparam real OSC_GAIN = 2048.0;
+  localparam real OSC_DELAY_BASE = 40.0;
+  localparam int OSC_SAT_BIT = 18 + `FMP_BYTE_WDQ;
+
+  fmp_ref_osc osc_ref;
+  bit osc_monitor_on = 1'b0;
+  logic osc_window_prev;
+  logic osc_lp_prev;
+  logic osc_init_start_prev;
+
+  // settings as programmed and committed
+  int osc_run = OSC_RUN_DEFAULT;
+  int osc_coef = 'h2000;
+  int osc_hysteresis = 2;
+  int osc_rate_mark = 64;
+  int osc_min = 12;
+  int osc_max = 18;
+
+  // cycles a predicted delta may take to land after its window closed
+  int osc_land_slack = 1024;
+
+  // port events and predictions
+  int osc_windows_closed = 0;
+  int osc_lp_entries = 0;
+  int osc_freq_entries = 0;
+  int osc_sat_predicted[16];
+  int osc_interval_checks = 0;
+  real osc_load_delay[4][2];
+  real osc_read_delay[4][2];
+  int osc_load_code[4][2];
+  bit osc_load_seen[4][2];
+
+  // +OSC_TRACE prints runs, measurements and predicted deltas
+  bit osc_trace = 1'b0;
+  initial osc_trace = $test$plusargs("OSC_TRACE");
+
+  function automatic int osc_pairs();
+    return NC * NR;
+  endfunction
+
+  function automatic logic [31:0] osc_ctrl_value(bit osc_en, bit rdc_en);
+    logic [31:0] value;
+    value = meas_ctrl_value(1'b1, rdc_en, 1'b0);
+    value[`FMP_CTRL_OSC_EN_LSB] = osc_en;
+    return value;
+  endfunction
+
+  function automatic bit osc_window_now();
+    return (dfi_phyupd_req && dfi_phyupd_ack) || (dfi_phymstr_req && dfi_phymstr_ack) ||
+           (dfi_ctrlupd_req && dfi_ctrlupd_ack) || !dfi_init_complete;
+  endfunction
+
+  // a predicted delta enters the update reference; its landing may trail the window by the tracker's latency
+  function automatic void osc_apply(fmp_ref_osc::delta_t delta);
+    int steps[9];
+    int code;
+    int slack;
+    for (int k = 0; k < 9; k++) steps[k] = 0;
+    steps[`FMP_BYTE_WDQ] = delta.step;
+    if (delta.fsp == upd_ref.current_fsp) begin
+      code = int'(upd_ref.pending[delta.fsp][delta.lane][`FMP_GROUP_BYTE][8*`FMP_BYTE_WDQ+:8]) + delta.step;
+      if (code < 0 || code > 255) osc_sat_predicted[delta.lane]++;
+    end
+    if (osc_trace)
+      $display("trace %0d: osc delta fsp %0d lane %0d step %0d", delta.cycle, delta.fsp, delta.lane, delta.step);
+    slack = upd_ref.land_slack;
+    upd_ref.land_slack = osc_land_slack;
+    void'(upd_ref.apply_delta(delta.fsp, delta.lane, `FMP_GROUP_BYTE, steps, delta.cycle));
+    upd_ref.land_slack = slack;
+  endfunction
+
+  // port monitor: runs and counts from the DRAM model, windows, low-power and frequency events
+  always @(posedge clk) begin : osc_monitor
+    bit open;
+    bit lp_now;
+    int loads_before[4][2];
+    longint event_cycle;
+    int channel;
+    int rank;
+    bit read;
+    int count;
+    int fault;
+    real delay;
+    if (!rst_n) begin
+      osc_window_prev <= 1'b0;
+      osc_lp_prev <= 1'b0;
+      osc_init_start_prev <= 1'b0;
+    end else begin
+      lp_now = dfi_lp_ctrl_ack || dfi_lp_data_ack;
+      open = osc_window_now();
+      osc_lp_prev <= lp_now;
+      osc_init_start_prev <= dfi_init_start;
+      osc_window_prev <= open;
+      if (osc_monitor_on && osc_ref != null) begin
+        if ((lp_now && !osc_lp_prev) || (dfi_init_start && !osc_init_start_prev)) begin
+          if (lp_now && !osc_lp_prev) osc_lp_entries++;
+          else osc_freq_entries++;
+          if (osc_trace) $display("trace %0d: osc runs interrupted (%s)", cyc, lp_now ? "low power" : "frequency");
+          osc_ref.interrupt();
+          phy.osc_interrupt();
+        end
+        if (open && !osc_window_prev) osc_ref.window_opened(cyc, upd_ref.current_fsp);
+
+        while (phy.osc_log_cycle.size() > 0) begin
+          event_cycle = phy.osc_log_cycle.pop_front();
+          channel = phy.osc_log_channel.pop_front();
+          rank = phy.osc_log_rank.pop_front();
+          read = phy.osc_log_read.pop_front();
+          count = phy.osc_log_count.pop_front();
+          fault = phy.osc_log_fault.pop_front();
+          delay = phy.osc_log_delay.pop_front();
+          if (osc_trace)
+            $display("trace %0d: osc %s ch %0d rank %0d count %0d fault %0d delay %0.3f", event_cycle,
+                     read ? "read" : "start", channel, rank, count, fault, delay);
+          if (read) begin
+            osc_ref.read(event_cycle, channel, rank, count, fault);
+            osc_read_delay[channel][rank] = delay;
+          end else begin
+            osc_ref.start(event_cycle, channel, rank);
+          end
+        end
+
+        if (!open && osc_window_prev) begin
+          loads_before = osc_ref.load_count;
+          osc_ref.window_closed(cyc);
+          osc_windows_closed++;
+          for (int c = 0; c < NC; c++)
+            for (int r = 0; r < NR; r++)
+              if (osc_ref.load_count[c][r] != loads_before[c][r]) begin
+                osc_load_seen[c][r] = 1'b1;
+                osc_load_delay[c][r] = osc_read_delay[c][r];
+                osc_load_code[c][r] = int'(upd_ref.pending[upd_ref.current_fsp][(c*NR+r)*2][`FMP_GROUP_BYTE]
+                                           [8*`FMP_BYTE_WDQ+:8]);
+              end
+          if (osc_trace && osc_ref.measurements > 0)
+            $display("trace %0d: osc window closed, %s", cyc, osc_ref.summary());
+          while (osc_ref.deltas.size() > 0) osc_apply(osc_ref.deltas.pop_front());
+        end
+        if (osc_ref.errors > 0) test_fail(osc_ref.first_error);
+      end
+    end
+  end
+
+  // active settings into the reference and the DRAM model
+  function automatic void osc_settings_to_models();
+    osc_ref.run_cycles = osc_run;
+    osc_ref.filter.scale = int'(longint'(256.0 * OSC_GAIN * real'(osc_run)));
+    osc_ref.filter.coef = osc_coef;
+    osc_ref.filter.hysteresis = osc_hysteresis;
+    osc_ref.filter.rate_mark = osc_rate_mark;
+    osc_ref.filter.int_min = osc_min;
+    osc_ref.filter.int_max = osc_max;
+    phy.osc_run_cycles = osc_run;
+    phy.osc_gain = OSC_GAIN;
+  endfunction
+
+  task automatic osc_program();
+    logic [31:0] value;
+    apb_write(`FMP_REG_OSC_RUN, osc_run);
+    apb_write(`FMP_REG_OSC_SCALE, 32'(longint'(256.0 * OSC_GAIN * real'(osc_run))));
+    value = '0;
+    value[`FMP_OSC_FILTER_COEF_LSB+:16] = osc_coef[15:0];
+    value[`FMP_OSC_FILTER_HYSTERESIS_LSB+:8] = osc_hysteresis[7:0];
+    apb_write(`FMP_REG_OSC_FILTER, value);
+    value = '0;
+    value[31:16] = osc_rate_mark[15:0];
+    value[12:8] = osc_max[4:0];
+    value[4:0] = osc_min[4:0];
+    apb_write(`FMP_REG_OSC_INTERVAL, value);
+  endtask
+
+  // the block up as in the measurement tests, with oscillator sequences, settings and a constant delay
+  task automatic osc_setup();
+    logic [31:0] slot;
+    osc_ref = new(NC, NR);
+    meas_setup(128, 0.5, 0.0, 1'b0);
+
+    meas_ind_write(`FMP_IND_CMDTAB, OSC_ENTRY_START,
+                   {13'd0, enc_entry(enc_osc_start(), 0, 1'b1, 1'b0, 1'b0, 0, 1'b1, 1'b0, 0)});
+    meas_ind_write(`FMP_IND_CMDTAB, OSC_ENTRY_READ,
+                   {13'd0, enc_entry(enc_osc_read(), 0, 1'b1, 1'b0, 1'b1, 0, 1'b1, 1'b0, int'(`FMP_KIND_OSC_COUNT))});
+    slot = '0;
+    slot[`FMP_SLOT_START_LSB+:`FMP_SLOT_START_W] = OSC_ENTRY_START;
+    slot[`FMP_SLOT_LENGTH_LSB+:`FMP_SLOT_LENGTH_W] = OSC_START_LENGTH;
+    apb_write(`FMP_REG_SLOT + 4 * `FMP_SLOT_OSC_START, slot);
+    slot[`FMP_SLOT_START_LSB+:`FMP_SLOT_START_W] = OSC_ENTRY_READ;
+    slot[`FMP_SLOT_LENGTH_LSB+:`FMP_SLOT_LENGTH_W] = OSC_READ_LENGTH;
+    apb_write(`FMP_REG_SLOT + 4 * `FMP_SLOT_OSC_READ, slot);
+    osc_program();
+    meas_commit();
+    osc_settings_to_models();
+
+    for (int c = 0; c < NC; c++)
+      for (int r = 0; r < NR; r++) begin
+        phy.osc_delay[c][r] = OSC_DELAY_BASE;
+        phy.osc_delay_ramp[c][r] = 0.0;
+        osc_load_seen[c][r] = 1'b0;
+      end
+    for (int l = 0; l < 16; l++) osc_sat_predicted[l] = 0;
+    phy.osc_sigma = 0.0;
+    phy.osc_ramp_start = phy.cycle;
+    phy.osc_log_cycle.delete();
+    phy.osc_log_channel.delete();
+    phy.osc_log_rank.delete();
+    phy.osc_log_read.delete();
+    phy.osc_log_count.delete();
+    phy.osc_log_fault.delete();
+    phy.osc_log_delay.delete();
+    phy.osc_log_enable = 1'b1;
+    osc_monitor_on = 1'b1;
+  endtask
+
+  // settings changed by a test after osc_setup
+  task automatic osc_reprogram();
+    osc_program();
+    meas_commit();
+    osc_settings_to_models();
+  endtask
+
+  task automatic osc_enable(bit rdc = 1'b0);
+    apb_write(`FMP_REG_CTRL, osc_ctrl_value(1'b1, rdc));
+    osc_ref.arm();
+    if (rdc) begin
+      rdc_ref.arm();
+      phy.ramp_start = phy.cycle;
+    end
+  endtask
+
+  // ramps continue from the delay they have reached
+  task automatic osc_set_ramp(int channel, int rank, real ramp);
+    for (int c = 0; c < NC; c++)
+      for (int r = 0; r < NR; r++) phy.osc_delay[c][r] = phy.osc_true_delay(c, r, phy.cycle);
+    phy.osc_ramp_start = phy.cycle;
+    phy.osc_delay_ramp[channel][rank] = ramp;
+  endtask
+
+  task automatic osc_wait_window_close();
+    int seen;
+    seen = osc_windows_closed;
+    while (osc_windows_closed == seen) @(posedge clk);
+  endtask
+
+  task automatic osc_wait_quiet();
+    while (osc_window_now() || dfi_phyupd_req || dfi_phymstr_req) @(posedge clk);
+  endtask
+
+  // counts used on every channel and rank
+  task automatic osc_wait_used(int count, int limit, string what);
+    longint start;
+    int target[4][2];
+    bit done;
+    start = cyc;
+    for (int c = 0; c < NC; c++) for (int r = 0; r < NR; r++) target[c][r] = osc_ref.used[c][r] + count;
+    forever begin
+      done = 1'b1;
+      for (int c = 0; c < NC; c++) for (int r = 0; r < NR; r++) if (osc_ref.used[c][r] < target[c][r]) done = 1'b0;
+      if (done) return;
+      if (cyc - start > limit)
+        test_fail($sformatf("%s: %0d more counts per channel and rank not used within %0d cycles (%s)", what, count,
+                            limit, osc_ref.summary()));
+      wait_cycles(64);
+    end
+  endtask
+
+  // STATUS.OSC_INTERVAL against the reference after every window, once the tracker has had time to finish
+  task automatic osc_interval_watch();
+    int closes;
+    int expected;
+    logic [31:0] status;
+    forever begin
+      osc_wait_window_close();
+      closes = osc_windows_closed;
+      expected = osc_ref.exponent;
+      wait_cycles(512);
+      if (osc_windows_closed != closes || osc_window_now() || !osc_ref.armed) continue;
+      apb_read(`FMP_REG_STATUS, status);
+      if (osc_windows_closed != closes) continue;
+      osc_interval_checks++;
+      if (int'(status[`FMP_STATUS_OSC_INTERVAL_LSB+:`FMP_STATUS_OSC_INTERVAL_W]) != expected)
+        test_fail($sformatf("STATUS.OSC_INTERVAL %0d, reference %0d after %0d measurements",
+                            status[`FMP_STATUS_OSC_INTERVAL_LSB+:`FMP_STATUS_OSC_INTERVAL_W], expected,
+                            osc_ref.measurements));
+    end
+  endtask
+
+  // both trackers off after a window, every change delivered, then the common end checks
+  task automatic osc_finish(logic [31:0] allowed_errors);
+    osc_wait_quiet();
+    apb_write(`FMP_REG_CTRL, osc_ctrl_value(1'b0, 1'b0));
+    osc_ref.disarm();
+    meas_wait_reg(`FMP_REG_STATUS, `FMP_STATUS_INJ_BUSY_MASK, 32'h0, 20000, "injector idle");
+    osc_wait_quiet();
+    wait_cycles(osc_land_slack);
+    upd_finish(40000);
+    $display("osc: %s", osc_ref.summary());
+    $display("osc: %0d low-power entries, %0d frequency changes, %0d oscillator runs interrupted in the DRAM",
+             osc_lp_entries, osc_freq_entries, phy.osc_interrupts);
+    if (osc_interval_checks > 0) $display("osc: %0d interval checks", osc_interval_checks);
+    for (int c = 0; c < NC; c++)
+      for (int r = 0; r < NR; r++)
+        $display("osc: channel %0d rank %0d: %0d counts used, %0d loads, %0d deltas, steps sum %0d", c, r,
+                 osc_ref.used[c][r], osc_ref.load_count[c][r], osc_ref.delta_count[c][r], osc_ref.step_sum[c][r]);
+    if (osc_ref.errors > 0) test_fail(osc_ref.first_error);
+    meas_finish(allowed_errors);
+  endtask
+
+  function automatic int osc_code(int lane);
+    return phy.code_of(lane, `FMP_GROUP_BYTE, `FMP_BYTE_WDQ);
+  endfunction
+
+  // tests
+
+  task automatic osc_smoke();
+    set_watchdog(250000);
+    osc_setup();
+    osc_max = 16;
+    osc_reprogram();
+    osc_enable();
+    osc_wait_used(5, 200000, "constant count");
+    if (osc_ref.loads != osc_pairs())
+      test_fail($sformatf("%0d filter loads, expected one per channel and rank", osc_ref.loads));
+    if (osc_ref.steps_total != 0) test_fail("the reference predicts a delta on a constant count");
+    for (int l = 0; l < meas_lanes(); l++)
+      if (osc_code(l) != 64) test_fail($sformatf("lane %0d write DQ byte code %0d at the PHY, expected 64", l,
+                                                 osc_code(l)));
+    meas_wait_reg(`FMP_REG_STATUS, `FMP_STATUS_OSC_INTERVAL_MASK, 32'(osc_ref.exponent) << `FMP_STATUS_OSC_INTERVAL_LSB,
+                  2000, "STATUS.OSC_INTERVAL at the reference exponent");
+    osc_finish('0);
+  endtask
+
+  task automatic osc_predict();
+    int coefs[4] = '{'h1000, 'h2000, 'h4000, 'h8000};
+    int marks[3] = '{16, 32, 64};
+    int cycles;
+    cycles = meas_plusarg_cycles(400000);
+    set_watchdog(cycles + 150000);
+    osc_setup();
+    osc_coef = coefs[$urandom_range(3, 0)];
+    osc_hysteresis = $urandom_range(3, 1);
+    osc_rate_mark = marks[$urandom_range(2, 0)];
+    osc_min = 11;
+    osc_max = 14;
+    osc_reprogram();
+    phy.osc_sigma = real'($urandom_range(40, 0)) / 10.0;
+    for (int c = 0; c < NC; c++)
+      for (int r = 0; r < NR; r++) begin
+        phy.osc_delay[c][r] = 20.0 + real'($urandom_range(400, 0)) / 10.0;
+        phy.osc_delay_ramp[c][r] = (real'($urandom_range(200, 0)) - 100.0) / 100.0 / 32768.0;
+      end
+    $display("osc: coefficient 0x%04h, hysteresis %0d, rate mark %0d, count sigma %0.1f", osc_coef, osc_hysteresis,
+             osc_rate_mark, phy.osc_sigma);
+    osc_enable();
+    fork
+      begin : interval_watch
+        osc_interval_watch();
+      end
+    join_none
+    wait_cycles(cycles / 2);
+
+    // the ramps turn around halfway
+    for (int c = 0; c < NC; c++)
+      for (int r = 0; r < NR; r++) osc_set_ramp(c, r, -phy.osc_delay_ramp[c][r]);
+    wait_cycles(cycles / 2);
+    disable interval_watch;
+    if (osc_ref.steps_total == 0) test_fail("no delta predicted on the ramps");
+    if (osc_interval_checks < 10) test_fail($sformatf("only %0d interval checks", osc_interval_checks));
+    osc_finish('0);
+  endtask
+
+  task automatic osc_ramp();
+    int cycles;
+    real worst;
+    real error;
+    real worst_pair[4][2];
+    int lane;
+    cycles = meas_plusarg_cycles(600000);
+    set_watchdog(cycles + 150000);
+    osc_setup();
+    osc_coef = 'h4000;
+    osc_rate_mark = 16;
+    osc_min = 12;
+    osc_max = 16;
+    osc_reprogram();
+    phy.osc_sigma = 1.0;
+    for (int c = 0; c < NC; c++)
+      for (int r = 0; r < NR; r++) begin
+        phy.osc_delay_ramp[c][r] = ((c + r) % 2 == 0 ? 1.0 : -1.0) * (1.0 - 0.1 * real'(c * NR + r)) / 65536.0;
+        worst_pair[c][r] = 0.0;
+      end
+    osc_enable();
+    worst = 0.0;
+    for (int i = 0; i < cycles / 61; i++) begin
+      wait_cycles(61);
+      for (int c = 0; c < NC; c++)
+        for (int r = 0; r < NR; r++) begin
+          if (!osc_load_seen[c][r]) continue;
+          for (int y = 0; y < 2; y++) begin
+            lane = (c * NR + r) * 2 + y;
+            error = real'(osc_code(lane) - osc_load_code[c][r]) -
+                (phy.osc_true_delay(c, r, phy.cycle) - osc_load_delay[c][r]);
+            if (error < 0.0) error = -error;
+            if (error > worst_pair[c][r]) worst_pair[c][r] = error;
+            if (error > worst) worst = error;
+          end
+        end
+    end
+    for (int c = 0; c < NC; c++)
+      for (int r = 0; r < NR; r++)
+        $display("osc: channel %0d rank %0d: delay moved %0.2f taps, worst error %0.2f taps", c, r,
+                 phy.osc_true_delay(c, r, phy.cycle) - osc_load_delay[c][r], worst_pair[c][r]);
+    $display("RESULT osc_ramp_worst_error_taps %0.2f", worst);
+    if (osc_ref.steps_total == 0) test_fail("the ramp moved no code");
+    if (worst > real'(osc_hysteresis + 1))
+      test_fail($sformatf("write DQ byte code %0.2f taps from the delay change, bound %0d", worst,
+                          osc_hysteresis + 1));
+    osc_finish('0);
+  endtask
+
+  task automatic osc_noise_backoff();
+    logic [31:0] status;
+    longint start;
+    set_watchdog(1400000);
+    osc_setup();
+    phy.osc_sigma = 6.0;
+    osc_enable();
+    fork
+      begin : interval_watch
+        osc_interval_watch();
+      end
+    join_none
+    start = cyc;
+    forever begin
+      apb_read(`FMP_REG_STATUS, status);
+      if (int'(status[`FMP_STATUS_OSC_INTERVAL_LSB+:`FMP_STATUS_OSC_INTERVAL_W]) == osc_max) break;
+      if (cyc - start > 1200000) test_fail($sformatf("interval did not back off to 2^%0d", osc_max));
+      wait_cycles(4096);
+    end
+    $display("RESULT osc_backoff_cycles %0d", cyc - start);
+    if (osc_ref.exponent != osc_max)
+      test_fail($sformatf("reference exponent %0d, block %0d", osc_ref.exponent, osc_max));
+
+    // and it stays there
+    osc_wait_window_close();
+    wait_cycles(600);
+    apb_read(`FMP_REG_STATUS, status);
+    disable interval_watch;
+    if (int'(status[`FMP_STATUS_OSC_INTERVAL_LSB+:`FMP_STATUS_OSC_INTERVAL_W]) != osc_max)
+      test_fail("interval left its maximum on noise");
+    if (osc_ref.steps_total != 0) $display("osc: %0d deltas from noise", osc_ref.steps_total);
+    osc_finish('0);
+  endtask
+
+  task automatic osc_idle_windows();
+    logic [31:0] status;
+    logic [31:0] count;
+    int events;
+    int span;
+    real rate;
+    longint start;
+    set_watchdog(meas_plusarg_cycles(1400000) + 1300000);
+    osc_setup();
+    phy.osc_sigma = 4.0;
+    osc_enable(1'b1);
+
+    // both intervals at their maximum
+    start = cyc;
+    forever begin
+      apb_read(`FMP_REG_STATUS, status);
+      if (status[`FMP_STATUS_RDC_INTERVAL_LSB+:5] == 5'd17 &&
+          int'(status[`FMP_STATUS_OSC_INTERVAL_LSB+:`FMP_STATUS_OSC_INTERVAL_W]) == osc_max)
+        break;
+      if (cyc - start > meas_plusarg_cycles(1400000))
+        test_fail($sformatf("intervals did not back off: STATUS 0x%08h", status));
+      wait_cycles(4096);
+    end
+    $display("osc: both intervals at their maximum after %0d cycles", cyc - start);
+    if (osc_ref.exponent != osc_max) test_fail($sformatf("reference exponent %0d at the block's maximum",
+                                                         osc_ref.exponent));
+
+    span = 16 * 65536;
+    apb_write(`FMP_REG_WIN_COUNT, 32'h0);
+    events = meas_win_events;
+    wait_cycles(span);
+    events = meas_win_events - events;
+    apb_read(`FMP_REG_WIN_COUNT, count);
+    rate = real'(events) * 65536.0 / real'(span);
+    $display("RESULT osc_idle_windows_per_65536 %0.2f", rate);
+    $display("osc: %0d windows in %0d cycles, WIN_COUNT %0d", events, span, count);
+    if (count > events + 1 || count + 1 < events)
+      test_fail($sformatf("WIN_COUNT %0d against %0d windows at the ports", count, events));
+    if (rate > 1.0) test_fail($sformatf("%0.2f windows per 65,536 cycles at idle", rate));
+    if (osc_ref.clean_measurements < 4) test_fail("too few oscillator measurements");
+    osc_finish('0);
+  endtask
+
+  task automatic osc_r13_per_channel();
+    int index;
+    int cycles;
+    cycles = meas_plusarg_cycles(300000);
+    set_watchdog(cycles + 150000);
+    osc_setup();
+    osc_min = 11;
+    osc_max = 14;
+    osc_reprogram();
+    phy.osc_sigma = 1.0;
+    for (int c = 0; c < NC; c++)
+      for (int r = 0; r < NR; r++) begin
+        index = c * NR + r;
+        phy.osc_delay[c][r] = OSC_DELAY_BASE + 3.0 * real'(index);
+        phy.osc_delay_ramp[c][r] = real'(index % 3 - (NC * NR > 1 ? 1 : -1)) * (1.0 + 0.25 * real'(index)) / 32768.0;
+      end
+    osc_enable();
+    wait_cycles(cycles);
+    for (int c = 0; c < NC; c++)
+      for (int r = 0; r < NR; r++) begin
+        if (phy.osc_delay_ramp[c][r] == 0.0 && osc_ref.delta_count[c][r] != 0)
+          test_fail($sformatf("channel %0d rank %0d: deltas without drift", c, r));
+        if (phy.osc_delay_ramp[c][r] > 0.0 && osc_ref.step_sum[c][r] <= 0)
+          test_fail($sformatf("channel %0d rank %0d: no upward steps on a rising delay", c, r));
+        if (phy.osc_delay_ramp[c][r] < 0.0 && osc_ref.step_sum[c][r] >= 0)
+          test_fail($sformatf("channel %0d rank %0d: no downward steps on a falling delay", c, r));
+      end
+    osc_finish('0);
+  endtask
+
+  // a low-power entry after every window that leaves a run in flight
+  task automatic osc_lp_after_runs();
+    bit in_flight;
+    forever begin
+      osc_wait_window_close();
+      for (int attempt = 0; attempt < 8; attempt++) begin
+        in_flight = 1'b0;
+        for (int c = 0; c < NC; c++) for (int r = 0; r < NR; r++) if (osc_ref.started[c][r]) in_flight = 1'b1;
+        if (!in_flight || osc_ref.tainted[0][0]) break;
+        wait_cycles(2);
+        ctrl.lp_request(1'b1, 1'b1, 4'd0, 40);
+        wait_cycles(20);
+      end
+    end
+  endtask
+
+  task automatic osc_r11_lp_starve();
+    int cycles;
+    cycles = meas_plusarg_cycles(300000);
+    set_watchdog(cycles + 150000);
+    osc_setup();
+    osc_min = 11;
+    osc_max = 13;
+    osc_reprogram();
+    for (int c = 0; c < NC; c++) for (int r = 0; r < NR; r++) phy.osc_delay_ramp[c][r] = 1.0 / 32768.0;
+    osc_enable();
+    fork
+      begin : lp_driver
+        osc_lp_after_runs();
+      end
+    join_none
+    wait_cycles(cycles);
+    disable lp_driver;
+    $display("osc: %0d low-power requests, %0d acknowledged", ctrl.lp_requests, ctrl.lp_acked);
+    if (osc_lp_entries < 4) test_fail($sformatf("only %0d low-power residencies acknowledged", osc_lp_entries));
+    if (osc_ref.tainted_reads == 0 && phy.osc_interrupts == 0) test_fail("no oscillator run was interrupted");
+    if (osc_ref.steps_total == 0) test_fail("no delta on the ramp");
+    for (int c = 0; c < NC; c++)
+      for (int r = 0; r < NR; r++)
+        if (osc_ref.used[c][r] < 6)
+          test_fail($sformatf("channel %0d rank %0d: %0d counts used, measurements starve", c, r, osc_ref.used[c][r]));
+    osc_finish('0);
+  endtask
+
+  // a retrained write DQ byte delay: the filter reloads on the new delay and sends nothing for it
+  task automatic osc_reload_step(int fsp, int lane, string what);
+    logic [71:0] word;
+    int loads_earlier;
+    int code;
+    osc_wait_window_close();
+    osc_wait_quiet();
+    loads_earlier = osc_ref.load_count[0][0];
+    phy.osc_delay[0][0] += 6.0;
+    word = upd_ref.pending[fsp][lane][`FMP_GROUP_BYTE];
+    code = int'(word[8*`FMP_BYTE_WDQ+:8]) + 6;
+    word[8*`FMP_BYTE_WDQ+:8] = code[7:0];
+    code_write(fsp[1:0], lane[3:0], `FMP_GROUP_BYTE, word);
+    osc_ref.invalidate(0, 0);
+    osc_wait_used(3, 200000, what);
+    if (osc_ref.load_count[0][0] != loads_earlier + 1)
+      test_fail($sformatf("%s: %0d reloads of channel 0 rank 0, expected one", what,
+                          osc_ref.load_count[0][0] - loads_earlier));
+  endtask
+
+  task automatic osc_case5_reload();
+    int other;
+    set_watchdog(500000);
+    osc_setup();
+    osc_min = 11;
+    osc_max = 12;
+    osc_reprogram();
+    osc_enable();
+    osc_wait_used(3, 100000, "first counts");
+
+    // current set point, then another one
+    osc_reload_step(meas_fsp, 0, "write to the current set point");
+    other = (meas_fsp + 1) % NF;
+    osc_reload_step(other, 1, "write to another set point");
+    if (osc_ref.delta_count[0][0] != 0)
+      test_fail($sformatf("the reference predicts %0d deltas after reloads", osc_ref.delta_count[0][0]));
+    osc_finish('0);
+  endtask
+
+  task automatic osc_freq_mid_run();
+    logic [31:0] value;
+    int frequency;
+    int fell;
+    set_watchdog(400000);
+    osc_setup();
+    osc_min = 11;
+    osc_max = 13;
+    osc_reprogram();
+    frequency = 5;
+    value = '0;
+    value[2*frequency+:2] = meas_fsp[1:0];
+    apb_write(`FMP_REG_FREQ_MAP, value);
+    apb_write(`FMP_REG_FREQ_VALID, 32'h1 << frequency);
+    for (int c = 0; c < NC; c++) for (int r = 0; r < NR; r++) phy.osc_delay_ramp[c][r] = 1.0 / 32768.0;
+    osc_enable();
+    osc_wait_used(3, 100000, "first counts");
+
+    for (int n = 0; n < 3; n++) begin
+      osc_wait_window_close();
+      wait_cycles(4);
+
+      // the change streams every valid word of the set point again
+      for (int l = 0; l < meas_lanes(); l++)
+        for (int g = 0; g < 3; g++)
+          upd_ref.change(upd_ref.current_fsp, l, g, upd_ref.pending[upd_ref.current_fsp][l][g], cyc);
+      fork
+        ctrl.freq_change(frequency[`FMP_FREQ_W-1:0], 40);
+      join_none
+      fell = 0;
+      for (int i = 0; i < 200 && !fell; i++) begin
+        @(posedge clk);
+        if (!dfi_init_complete) fell = 1;
+      end
+      if (!fell) test_fail("dfi_init_complete did not fall on dfi_init_start");
+      while (!dfi_init_complete || dfi_init_start) @(posedge clk);
+      osc_wait_used(2, 100000, "after the frequency change");
+    end
+    if (osc_freq_entries < 3) test_fail("frequency changes not seen");
+    osc_finish('0);
+  endtask
+
+  task automatic osc_lost_count();
+    int failed;
+    set_watchdog(400000);
+    osc_setup();
+    osc_min = 11;
+    osc_max = 13;
+    osc_reprogram();
+    for (int c = 0; c < NC; c++) for (int r = 0; r < NR; r++) phy.osc_delay_ramp[c][r] = 1.0 / 32768.0;
+    osc_enable();
+    osc_wait_used(3, 100000, "first counts");
+    for (int kind = 0; kind < 2; kind++) begin
+      osc_wait_window_close();
+      failed = osc_ref.failed_measurements;
+      if (kind == 0) phy.osc_drop_next[0] = 1;
+      else phy.osc_late_next[NC-1] = 1;
+      while (osc_ref.failed_measurements == failed) wait_cycles(32);
+      meas_wait_reg(`FMP_REG_ERR_STATUS, 32'h1 << `FMP_ERR_RD_RETURN, 32'h1 << `FMP_ERR_RD_RETURN, 2000,
+                    "ERR_STATUS.RD_RETURN");
+      apb_write(`FMP_REG_ERR_STATUS, 32'h1 << `FMP_ERR_RD_RETURN);
+      osc_wait_used(3, 100000, kind == 0 ? "after a lost count" : "after a late count");
+    end
+    if (osc_ref.steps_total == 0) test_fail("no delta on the ramp");
+    osc_finish(32'h1 << `FMP_ERR_RD_RETURN);
+  endtask
+
+  task automatic osc_saturation();
+    logic [71:0] word;
+    logic [31:0] sat;
+    int low_pair;
+    int lane;
+    int previous[16];
+    int code;
+    set_watchdog(900000);
+    osc_setup();
+    osc_min = 11;
+    osc_max = 12;
+    osc_reprogram();
+
+    // channel 0 rank 0 starts near 255; the last pair, if it is another one, near 0
+    low_pair = osc_pairs() - 1;
+    for (int l = 0; l < meas_lanes(); l++) begin
+      word = upd_ref.pending[meas_fsp][l][`FMP_GROUP_BYTE];
+      if (l / 2 == 0) word[8*`FMP_BYTE_WDQ+:8] = 8'd250;
+      else if (l / 2 == low_pair) word[8*`FMP_BYTE_WDQ+:8] = 8'd5;
+      code_write(meas_fsp[1:0], l[3:0], `FMP_GROUP_BYTE, word);
+    end
+    wait_served(20000, "byte codes");
+    for (int l = 0; l < meas_lanes(); l++) previous[l] = osc_code(l);
+    phy.osc_delay_ramp[0][0] = 1.0 / 8192.0;
+    if (low_pair > 0) phy.osc_delay_ramp[low_pair / NR][low_pair % NR] = -1.0 / 8192.0;
+    osc_enable();
+    fork
+      begin : wrap_watch
+        forever begin
+          @(posedge clk);
+          for (int l = 0; l < meas_lanes(); l++) begin
+            code = osc_code(l);
+            if (code - previous[l] > 100 || previous[l] - code > 100)
+              test_fail($sformatf("lane %0d write DQ byte code jumped from %0d to %0d", l, previous[l], code));
+            previous[l] = code;
+          end
+        end
+      end
+    join_none
+
+    // drift past both ends, then back
+    meas_wait_reg(`FMP_REG_ERR_STATUS, 32'h1 << `FMP_ERR_SATURATION, 32'h1 << `FMP_ERR_SATURATION, 300000,
+                  "ERR_STATUS.SATURATION");
+    wait_cycles(60000);
+    if (osc_code(0) != 255) test_fail($sformatf("lane 0 write DQ byte code %0d, expected 255", osc_code(0)));
+    if (low_pair > 0 && osc_code(2 * low_pair) != 0)
+      test_fail($sformatf("lane %0d write DQ byte code %0d, expected 0", 2 * low_pair, osc_code(2 * low_pair)));
+    osc_set_ramp(0, 0, -1.0 / 8192.0);
+    if (low_pair > 0) osc_set_ramp(low_pair / NR, low_pair % NR, 1.0 / 8192.0);
+    wait_cycles(150000);
+    disable wrap_watch;
+
+    wait_cycles(2);
+    if (!irq) test_fail("irq low with SATURATION set and enabled");
+    for (int l = 0; l < meas_lanes(); l++) begin
+      apb_read(`FMP_REG_SAT_LANE + 4 * l, sat);
+      if (sat[OSC_SAT_BIT] != (osc_sat_predicted[l] > 0))
+        test_fail($sformatf("SAT_LANE%0d 0x%08h, %0d clamps predicted", l, sat, osc_sat_predicted[l]));
+      if ((sat & ~(32'h1 << OSC_SAT_BIT)) != 0) test_fail($sformatf("SAT_LANE%0d 0x%08h flags another code", l, sat));
+    end
+    for (int l = 0; l < 2; l++) begin
+      lane = l == 0 ? 0 : 2 * low_pair;
+      if (osc_sat_predicted[lane] == 0) test_fail($sformatf("no clamp predicted on lane %0d", lane));
+    end
+    osc_finish(32'h1 << `FMP_ERR_SATURATION);
+  endtask
+
+  task automatic osc_zero_count();
+    int zeros;
+    set_watchdog(400000);
+    osc_setup();
+    osc_min = 11;
+    osc_max = 13;
+    osc_reprogram();
+    for (int c = 0; c < NC; c++) for (int r = 0; r < NR; r++) phy.osc_delay_ramp[c][r] = 1.0 / 32768.0;
+    osc_enable();
+    osc_wait_used(3, 100000, "first counts");
+
+    // one channel and rank, then all of them
+    for (int phase = 0; phase < 2; phase++) begin
+      osc_wait_window_close();
+      zeros = osc_ref.zero_counts;
+      for (int c = 0; c < NC; c++)
+        for (int r = 0; r < NR; r++) if (phase == 1 || c * NR + r == osc_pairs() - 1) phy.osc_zero_next[c][r] = 1;
+      while (osc_ref.zero_counts == zeros) wait_cycles(32);
+      osc_wait_used(3, 100000, "after a zero count");
+    end
+    if (osc_ref.zero_counts != osc_pairs() + 1)
+      test_fail($sformatf("%0d zero counts, expected %0d", osc_ref.zero_counts, osc_pairs() + 1));
+    if (osc_ref.steps_total == 0) test_fail("no delta on the ramp");
+    osc_finish('0);
+  endtask
+
   task automatic run_osc_test(input string name, output bit found);
-    found = 1'b0;
+    found = 1'b1;
+    case (name)
+      "osc_smoke": osc_smoke();
+      "osc_predict": osc_predict();
+      "osc_ramp": osc_ramp();
+      "osc_noise_backoff": osc_noise_backoff();
+      "osc_idle_windows": osc_idle_windows();
+      "osc_r13_per_channel": osc_r13_per_channel();
+      "osc_r11_lp_starve": osc_r11_lp_starve();
+      "osc_case5_reload": osc_case5_reload();
+      "osc_freq_mid_run": osc_freq_mid_run();
+      "osc_lost_count": osc_lost_count();
+      "osc_saturation": osc_saturation();
+      "osc_zero_count": osc_zero_count();
+      default: found = 1'b0;
+    endcase
   endtask
