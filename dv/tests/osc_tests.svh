@@ -586,7 +586,7 @@
     osc_wait_quiet();
     loads_earlier = osc_ref.load_count[0][0];
     phy.osc_delay[0][0] += 6.0;
-    word = upd_ref.pending[fsp][lane][`FMP_GROUP_BYTE];
+    word = upd_ref.pending[meas_fsp][lane][`FMP_GROUP_BYTE];
     code = int'(word[8*`FMP_BYTE_WDQ+:8]) + 6;
     word[8*`FMP_BYTE_WDQ+:8] = code[7:0];
     code_write(fsp[1:0], lane[3:0], `FMP_GROUP_BYTE, word);
