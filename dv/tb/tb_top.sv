@@ -460,7 +460,10 @@ module tb_top;
     apb_write_unlocked(`FMP_REG_IND_DATA + 4, data[63:32]);
     apb_write_unlocked(`FMP_REG_IND_DATA + 8, {24'd0, data[71:64]});
     apb_write_unlocked(`FMP_REG_IND_CTRL, `FMP_IND_CTRL_WRITE_MASK);
-    if (!apb_aborted) upd_ref.code_write(fsp, lane, group, data, apb_done_cycle);
+    if (!apb_aborted) begin
+      upd_ref.code_write(fsp, lane, group, data, apb_done_cycle);
+      osc_code_written(lane, group);
+    end
     apb_give();
   endtask
 

@@ -60,6 +60,12 @@
            (dfi_ctrlupd_req && dfi_ctrlupd_ack) || !dfi_init_complete;
   endfunction
 
+  // a whole-word write of the write path reloads the filters of the lane's channel and rank
+  function automatic void osc_code_written(int lane, int group);
+    if (osc_ref == null || (group != `FMP_GROUP_BYTE && group != `FMP_GROUP_WR)) return;
+    osc_ref.invalidate(lane / (2 * NR), (lane / 2) % NR);
+  endfunction
+
   // a predicted delta enters the update reference; its landing may trail the window by the tracker's latency
   function automatic void osc_apply(fmp_ref_osc::delta_t delta);
     int steps[9];
@@ -578,7 +584,7 @@
   endtask
 
   // a retrained write DQ byte delay: the filter reloads on the new delay and sends nothing for it
-  task automatic osc_reload_step(int fsp, int lane, string what);
+  task automatic osc_reload_step(int fsp, int lane, int group, string what);
     logic [71:0] word;
     int loads_earlier;
     int code;
@@ -586,11 +592,12 @@
     osc_wait_quiet();
     loads_earlier = osc_ref.load_count[0][0];
     phy.osc_delay[0][0] += 6.0;
-    word = upd_ref.pending[meas_fsp][lane][`FMP_GROUP_BYTE];
-    code = int'(word[8*`FMP_BYTE_WDQ+:8]) + 6;
-    word[8*`FMP_BYTE_WDQ+:8] = code[7:0];
-    code_write(fsp[1:0], lane[3:0], `FMP_GROUP_BYTE, word);
-    osc_ref.invalidate(0, 0);
+    word = upd_ref.pending[meas_fsp][lane][group];
+    if (group == `FMP_GROUP_BYTE) begin
+      code = int'(word[8*`FMP_BYTE_WDQ+:8]) + 6;
+      word[8*`FMP_BYTE_WDQ+:8] = code[7:0];
+    end
+    code_write(fsp[1:0], lane[3:0], group[1:0], word);
     osc_wait_used(3, 200000, what);
     if (osc_ref.load_count[0][0] != loads_earlier + 1)
       test_fail($sformatf("%s: %0d reloads of channel 0 rank 0, expected one", what,
@@ -607,10 +614,11 @@
     osc_enable();
     osc_wait_used(3, 100000, "first counts");
 
-    // current set point, then another one
-    osc_reload_step(meas_fsp, 0, "write to the current set point");
+    // current set point, another one, then the WR group
+    osc_reload_step(meas_fsp, 0, `FMP_GROUP_BYTE, "BYTE write to the current set point");
     other = (meas_fsp + 1) % NF;
-    osc_reload_step(other, 1, "write to another set point");
+    osc_reload_step(other, 1, `FMP_GROUP_BYTE, "BYTE write to another set point");
+    osc_reload_step(meas_fsp, 1, `FMP_GROUP_WR, "WR write to the current set point");
     if (osc_ref.delta_count[0][0] != 0)
       test_fail($sformatf("the reference predicts %0d deltas after reloads", osc_ref.delta_count[0][0]));
     osc_finish('0);
