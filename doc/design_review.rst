@@ -8,7 +8,7 @@ the targets. A second reading of the plan added six cases
 (C1 to C6). Every finding below held for the plan as it was reviewed. The fix
 is the one now in the interface specification.
 
-A covering test named here is in the test list (``dv/tests/tests.txt``), unless
+A covering test named here is in a test list (``dv/tests/*_tests.txt`` or ``tests.txt``), unless
 the row says that it does not exist yet. Whether it passes on the current
 design is recorded in the known-issues list of the README, not here. Findings
 whose unit is not built yet have their rule in the specification and their
@@ -85,8 +85,8 @@ test in the test plan.
      - One pacing counter with power-of-two intervals, so due work coincides,
        all ranks in one window, oscillator read-back and restart in one
        window, maximum intervals of at least 2^17 cycles.
-     - ``meas_idle_noise`` (read-center tracker only; the oscillator part
-       waits for its unit)
+     - ``meas_idle_noise`` (read-center tracker), ``osc_idle_windows`` (both
+       trackers)
    * - R8
      - A measurement phyupd carrying the code batch exceeded 64 cycles, and
        one without it could delay a lane at ``AGE_HARD`` past ``AGE_MAX``.
@@ -119,8 +119,7 @@ test in the test plan.
      - medium
      - After a discard the next measurement starts, waits and reads back
        inside one window.
-     - ``meas_osc_lp_starve``, does not exist yet (oscillator tracker not
-       built)
+     - ``osc_r11_lp_starve``
    * - R12
      - The one-port pending RAM was oversubscribed: deltas between beats
        pushed a 16-lane window to 72 cycles.
@@ -136,7 +135,8 @@ test in the test plan.
      - medium
      - Filter state per set point, channel and rank, deltas per channel and
        rank.
-     - ``meas_osc_drift``, does not exist yet (oscillator tracker not built)
+     - ``osc_r13_per_channel`` (channels and ranks; the set-point part waits
+       for the frequency controller), ``osc_predict``
    * - C1
      - Sixteen lanes are batched and the window closes after three. The
        thirteen unsent lanes are in flight but no longer dirty, so nothing
@@ -182,7 +182,8 @@ test in the test plan.
      - Such a write invalidates that channel and rank's filter state and
        reference, which reload from the next clean measurement without a
        delta.
-     - ``meas_osc_reload``, does not exist yet (oscillator tracker not built)
+     - ``osc_case5_reload`` (APB writes; the training part waits for the
+       training sequencer)
    * - C6
      - A read-center bit votes again before its step has reached the PHY, so
        one update moves it several taps.
