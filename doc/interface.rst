@@ -870,8 +870,8 @@ even if it is read back. A measurement that starts and reads back in one
 window starts only when ``NUM_RANKS`` times the declared lengths of OSC_START
 and OSC_READ plus ``OSC_RUN`` fit the remaining budget. A failed OSC_READ
 sequence (see Read return) discards the counts of the whole measurement, on
-every rank and channel. A count of zero discards only the run of its channel
-and rank. Clearing ``CTRL.OSC_EN`` abandons the runs in flight. The filter
+every rank and channel, and the runs started in the same window. A count of
+zero discards only the run of its channel and rank. Clearing ``CTRL.OSC_EN`` abandons the runs in flight. The filter
 state used is that of the set point current when the measurement started, and
 its deltas carry that set point.
 

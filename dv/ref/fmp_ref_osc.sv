@@ -190,6 +190,13 @@ class fmp_ref_osc;
     if (staged_fault || !armed) begin
       failed_measurements++;
       runs_discarded += staged.size();
+      foreach (staged[i]) fresh_needed[staged[i].channel][staged[i].rank] = 1'b1;
+      for (int c = 0; c < num_channels; c++)
+        for (int r = 0; r < num_ranks; r++)
+          if (started[c][r] && start_cycle[c][r] >= window_start) begin
+            tainted[c][r] = 1'b1;
+            fresh_needed[c][r] = 1'b1;
+          end
       staged.delete();
       staged_fault = 1'b0;
       return;
@@ -203,15 +210,15 @@ class fmp_ref_osc;
         runs_discarded++;
         continue;
       end
+      if (fresh_needed[entry.channel][entry.rank] && !entry.fresh)
+        fail($sformatf("cycle %0d: after a discarded run, channel %0d rank %0d read back a run started before its window",
+                       entry.cycle, entry.channel, entry.rank));
+      fresh_needed[entry.channel][entry.rank] = 1'b0;
       if (entry.count == 0) begin
         zero_counts++;
         runs_discarded++;
         continue;
       end
-      if (fresh_needed[entry.channel][entry.rank] && !entry.fresh)
-        fail($sformatf("cycle %0d: after a discarded run, channel %0d rank %0d read back a run started before its window",
-                       entry.cycle, entry.channel, entry.rank));
-      fresh_needed[entry.channel][entry.rank] = 1'b0;
 
       sent = filter.update(window_fsp, entry.channel, entry.rank, entry.count, step);
       counts_used++;
@@ -251,5 +258,79 @@ class fmp_ref_osc;
   endfunction
 
 endclass
+
+`ifdef FMP_REF_OSC_RUN
+
+// runs an event file through the model; lines: "set scale coef hysteresis rate_mark min max run",
+// "arm", "open fsp cycle", "close cycle", "start ch rank cycle", "read ch rank cycle count fault",
+// "interrupt", "invalidate ch rank"
+module fmp_ref_osc_run;
+
+  initial begin
+    fmp_ref_osc model;
+    string events;
+    string dump;
+    string line;
+    string kind;
+    int in_file;
+    int out_file;
+    int a[7];
+    longint at;
+    int fields;
+    fmp_ref_osc::delta_t delta;
+    if (!$value$plusargs("EVENTS=%s", events) || !$value$plusargs("DUMP=%s", dump)) begin
+      $error("missing +EVENTS or +DUMP");
+      $finish;
+    end
+    in_file  = $fopen(events, "r");
+    out_file = $fopen(dump, "w");
+    if (in_file == 0 || out_file == 0) begin
+      $error("cannot open %s or %s", events, dump);
+      $finish;
+    end
+    model = new(4, 2);
+    while ($fgets(line, in_file)) begin
+      if (line.len() < 2 || line[0] == "#") continue;
+      fields = $sscanf(line, "%s %d %d %d %d %d %d %d", kind, a[0], a[1], a[2], a[3], a[4], a[5], a[6]);
+      case (kind)
+        "set": begin
+          model.filter.scale = a[0];
+          model.filter.coef = a[1];
+          model.filter.hysteresis = a[2];
+          model.filter.rate_mark = a[3];
+          model.filter.int_min = a[4];
+          model.filter.int_max = a[5];
+          model.run_cycles = a[6];
+        end
+        "arm": model.arm();
+        "open": model.window_opened(longint'(a[1]), a[0]);
+        "close": begin
+          model.window_closed(longint'(a[0]));
+          while (model.deltas.size() > 0) begin
+            delta = model.deltas.pop_front();
+            $fdisplay(out_file, "delta %0d %0d %0d", delta.fsp, delta.lane, delta.step);
+          end
+          $fdisplay(out_file, "close %0d %0d %0d", model.measurements, model.counts_used, model.exponent);
+        end
+        "start": model.start(longint'(a[2]), a[0], a[1]);
+        "read": begin
+          at = longint'(a[2]);
+          model.read(at, a[0], a[1], a[3], a[4]);
+        end
+        "interrupt": model.interrupt();
+        "invalidate": model.invalidate(a[0], a[1]);
+        default: $fdisplay(out_file, "unparsed %s", line);
+      endcase
+    end
+    $fdisplay(out_file, "errors %0d", model.errors);
+    $fclose(in_file);
+    $fclose(out_file);
+    $display("oscillator model: done");
+    $finish;
+  end
+
+endmodule
+
+`endif
 
 `endif
