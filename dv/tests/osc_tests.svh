@@ -202,6 +202,9 @@
     slot[`FMP_SLOT_START_LSB+:`FMP_SLOT_START_W] = OSC_ENTRY_READ;
     slot[`FMP_SLOT_LENGTH_LSB+:`FMP_SLOT_LENGTH_W] = OSC_READ_LENGTH;
     apb_write(`FMP_REG_SLOT + 4 * `FMP_SLOT_OSC_READ, slot);
+
+    // a start and read-back of both ranks after the read-center sequences needs more than the default window
+    apb_write(`FMP_REG_T_PHYUPD_TYPE + 4 * cfg_meas_type, 32'd512);
     osc_program();
     meas_commit();
     osc_settings_to_models();
