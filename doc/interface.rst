@@ -901,7 +901,10 @@ point and comparing the returned data with the pattern store. A lane takes
 part when its bit in ``LANES`` is set, the lane exists in the build and its
 channel is enabled in ``CTRL.CH_EN``. Every program sweeps all taking lanes
 together, so one point costs one sequence per rank, whatever the number of
-lanes.
+lanes. ``PROGRAM``, ``LANES`` and ``CH_EN`` are taken when ``START`` is
+written, and the active copies of ``TRAIN_RANGE`` and ``TRAIN_VREF`` when the
+program starts. A later write changes the registers but not the program that
+runs.
 
 .. list-table::
    :header-rows: 1
@@ -950,7 +953,8 @@ One point. At each delay point the sequencer sends, for every taking lane,
 one code-bus beat of the swept group: the word saved at the program's start
 with the swept code (programs 0 and 1) or all nine codes (programs 2, 3 and
 4) replaced by the point's value. It then plays the program's sequence once
-per rank, rank 0 first, with rank insertion. A bit passes at a point when the
+per rank of the build, rank 0 first, with rank insertion, also for a rank
+without a taking lane. A bit passes at a point when the
 center samples of every beat of every pattern capture of its rank's sequence
 equal the expected pattern. A lane passes when its nine bits pass. A point
 whose sequence does not end cleanly (``seq_ok`` low, see Read return and
@@ -972,7 +976,8 @@ code units, zero with no passing point. Program 2 chooses a read VREF per
 lane, the point where the smallest width of the lane's nine bits is largest.
 Program 3 chooses one DRAM VREF per rank, because one command reaches every
 channel, the point where the smallest width over every bit of the rank's
-taking lanes is largest. A tie keeps the lower VREF. The edges and centers
+taking lanes is largest. A tie keeps the lower VREF. A rank without a taking
+lane keeps its saved VREF. The edges and centers
 reported are those at the chosen point.
 
 Saved state. At its start a program reads the pending copy of the current
@@ -993,7 +998,13 @@ writes its results to the results store: index ``fsp * 64 + lane * 4 + k``
 edges (code ``k`` of the word for bit ``k``, the lane's edge in all nine codes
 for programs 0 and 1, zero for a failed bit), and k 2 holding the chosen or
 saved VREF in bits 7:0, the program in bits 10:8 and the lane's failure in
-bit 16. Entries not written by a program read back undefined.
+bit 16. The VREF is the one in use after the restore: the lane's BYTE code 5
+for program 2 and the value slot 7 wrote to the lane's rank for program 3.
+Programs 0, 1 and 4 write zero in bits 7:0. An aborted program writes zero
+left and right edges for every taking lane. Entries not written by a program
+read back undefined. The restore's writes to the two copies set the words'
+valid bits as APB code writes do, so training can make a set point's record
+valid.
 
 Windows. Before ``CTRL.INIT_DONE`` a program runs in the initialization
 period with no budget limit, on the set point made current by ``BOOT_FSP``
@@ -1003,15 +1014,37 @@ code batch and before due measurements. A program starts only when the
 window's remaining budget covers its cost, which includes the restore. The
 cost is the sum of the declared lengths of every sequence the program plays
 (per rank), one cycle per code-bus beat, and eight cycles per delay point and
-per VREF point for the pipeline. A program that does not fit is not started
-and ends as an error (below). ``TRAIN_CTRL.START`` reads 1, and
+per VREF point for the pipeline. With ``D`` delay points, ``V`` VREF points
+(1 for programs 0, 1 and 4), ``L`` taking lanes, ``R`` = ``NUM_RANKS`` and
+``S``, ``S7`` and ``S8`` the ``LENGTH`` of the program's slot, slot 7 and
+slot 8, the cost in cycles is:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - ``PROGRAM``
+     - Cost
+   * - 0, 1, 4
+     - ``D * (L + R*S + 8) + 8 + L``
+   * - 2
+     - ``V * (L + 8 + D * (L + R*S + 8)) + 2*L``
+   * - 3
+     - ``R*S8 + V * (R*S7 + 8 + D * (L + R*S + 8)) + L + R*S7``
+
+The program's own run from its first action to the end of its restore takes
+no more cycles than its cost. A program that does not fit is not started and
+ends as an error (below). A phymstr request for training that is withdrawn
+is raised again after the retry gap. ``TRAIN_CTRL.START`` reads 1, and
 ``STATUS.TRAIN_BUSY`` is high, from the write that sets it until the program
 has ended; a write of 1 while it runs is ignored.
 
 Errors and aborts. A program whose ``PROGRAM`` value is 5 to 7, that does
 not fit its window, or whose sequence slot (or slot 7 or 8 for program 3) has
 a length of zero is not started: every taking lane sets its ``TRAIN_ERR``
-bit, ``ERR_STATUS.TRAIN`` is set and nothing else changes. A program aborted
+bit, ``ERR_STATUS.TRAIN`` is set and nothing else changes. The ``PROGRAM``
+and slot-length checks are made when ``START`` is written, so no phymstr
+request is raised for them. The fit is checked in the window. A program aborted
 by a sequence that does not end cleanly, or by a frequency change
 (``dfi_init_start``) while it runs, jumps to the restore step with every
 taking lane failed, and the restore finishes before the window closes. If
