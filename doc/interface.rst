@@ -1004,7 +1004,7 @@ Programs 0, 1 and 4 write zero in bits 7:0. An aborted program writes zero
 left and right edges for every taking lane. Entries not written by a program
 read back undefined. The restore's writes to the two copies set the words'
 valid bits as APB code writes do, so training can make a set point's record
-valid.
+valid. They make no lane dirty, because the PHY already holds the words.
 
 Windows. Before ``CTRL.INIT_DONE`` a program runs in the initialization
 period with no budget limit, on the set point made current by ``BOOT_FSP``

@@ -12,6 +12,15 @@
 //   osc_rate, osc_rate_drift [channel][rank]    oscillator counts per cycle and its drift per cycle
 //   accuracy_period, accuracy_lanes             sampling of |RD code - true center| <= 2
 // Tasks: load_pattern, set_center, clear_faults, accuracy_clear.
+// Training eyes (train_on set), see the training part at the end of the module:
+//   train_gate_lo/hi[lane]      read gate pass region of BYTE code 2
+//   train_wrlvl_lo/hi[lane]     write leveling pass region of BYTE code 3
+//   train_rd_lo/hi[bit], train_rd_best[bit], train_rd_slope
+//                               read eye at the best read VREF (BYTE code 5); each side shrinks one tap
+//                               per train_rd_slope of VREF distance
+//   train_wr_lo/hi[bit], train_wr_best[bit], train_wr_slope
+//                               write eye against the DRAM VREF in mode register train_vref_mr
+//   train_sigma                 Gaussian edge noise of the training eyes, in taps
 module fmp_tb_phy_dram #(
     parameter NUM_CHANNELS = `FMP_DEFAULT_CHANNELS,
     parameter NUM_RANKS = `FMP_DEFAULT_RANKS
@@ -295,6 +304,146 @@ module fmp_tb_phy_dram #(
     end
   endtask
 
+  // training eyes
+
+  localparam logic [3:0] TRAIN_OP_READ_STORED = 4'd8;
+
+  bit train_on = 1'b0;
+  real train_sigma = 0.0;
+  int train_gate_lo[NUM_LANES];
+  int train_gate_hi[NUM_LANES];
+  int train_wrlvl_lo[NUM_LANES];
+  int train_wrlvl_hi[NUM_LANES];
+  int train_rd_lo[NUM_BITS];
+  int train_rd_hi[NUM_BITS];
+  int train_rd_best[NUM_BITS];
+  int train_rd_slope = 8;
+  int train_wr_lo[NUM_BITS];
+  int train_wr_hi[NUM_BITS];
+  int train_wr_best[NUM_BITS];
+  int train_wr_slope = 8;
+  int train_vref_mr = 14;
+  int train_stored_reads = 0;
+  int train_stores = 0;
+
+  // written data per channel, rank and pattern index, and the bits the write corrupted
+  logic [`FMP_RD_W-1:0] train_stored[NUM_CHANNELS][NUM_RANKS][8];
+  logic [`FMP_RD_W-1:0] train_stored_bad[NUM_CHANNELS][NUM_RANKS][8];
+
+  initial begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      train_gate_lo[l]  = 0;
+      train_gate_hi[l]  = 255;
+      train_wrlvl_lo[l] = 0;
+      train_wrlvl_hi[l] = 255;
+    end
+    for (int b = 0; b < NUM_BITS; b++) begin
+      train_rd_lo[b]   = 0;
+      train_rd_hi[b]   = 255;
+      train_rd_best[b] = 0;
+      train_wr_lo[b]   = 0;
+      train_wr_hi[b]   = 255;
+      train_wr_best[b] = 0;
+    end
+    for (int c = 0; c < NUM_CHANNELS; c++)
+    for (int r = 0; r < NUM_RANKS; r++)
+    for (int p = 0; p < 8; p++) begin
+      train_stored[c][r][p] = '0;
+      train_stored_bad[c][r][p] = '1;
+    end
+  end
+
+  function automatic logic [63:0] train_read_stored_word(int pattern);
+    logic [63:0] word;
+    word = enc_word(ENC_READ, 0, pattern, 0, 0);
+    word[ENC_OP_LSB+:ENC_OP_W] = TRAIN_OP_READ_STORED;
+    return word;
+  endfunction
+
+  function automatic int train_shrink(int vref, int best, int slope);
+    int distance;
+    distance = vref > best ? vref - best : best - vref;
+    return distance / slope;
+  endfunction
+
+  // inside lo..hi when noise free; each edge moves by its own draw
+  function automatic bit train_inside(int position, int lo, int hi);
+    real left;
+    real right;
+    left  = real'(lo) - 0.5;
+    right = real'(hi) + 0.5;
+    if (train_sigma > 0.0) begin
+      left  = left + train_sigma * gauss();
+      right = right + train_sigma * gauss();
+    end
+    return real'(position) > left && real'(position) < right;
+  endfunction
+
+  function automatic bit train_read_bit(int lane, int k, int position);
+    int b;
+    int s;
+    b = lane * 9 + k;
+    s = train_shrink(code_of(lane, 2, `FMP_BYTE_RD_VREF), train_rd_best[b], train_rd_slope);
+    return train_inside(position, train_rd_lo[b] + s, train_rd_hi[b] - s);
+  endfunction
+
+  // read through the gate and the read eye; bad bits of the stored data read wrong whatever the path
+  task automatic train_sample_read(int channel, int rank, logic [`FMP_RD_W-1:0] data,
+                                   logic [`FMP_RD_W-1:0] bad, output logic [`FMP_RD_W-1:0] center,
+                                   output logic [`FMP_RD_W-1:0] early, output logic [`FMP_RD_W-1:0] late);
+    int lane;
+    int gate;
+    int offset;
+    int position;
+    int index;
+    bit gate_ok;
+    for (int y = 0; y < 2; y++) begin
+      lane = lane_of(channel, rank, y);
+      gate = code_of(lane, 2, `FMP_BYTE_RGATE_FINE);
+      gate_ok = gate >= train_gate_lo[lane] && gate <= train_gate_hi[lane];
+      offset = code_of(lane, 2, `FMP_BYTE_EDGE_OFFSET);
+      for (int k = 0; k < 9; k++) begin
+        position = code_of(lane, 0, k);
+        for (int b = 0; b < `FMP_READ_BEATS; b++) begin
+          index = 18 * b + 9 * y + k;
+          center[index] = (gate_ok && !bad[index] && train_read_bit(lane, k, position)) ? data[index] : ~data[index];
+          early[index] = (gate_ok && !bad[index] && train_read_bit(lane, k, position - offset)) ? data[index] :
+              ~data[index];
+          late[index] = (gate_ok && !bad[index] && train_read_bit(lane, k, position + offset)) ? data[index] :
+              ~data[index];
+        end
+      end
+    end
+  endtask
+
+  // a write lands per bit when write leveling and the write eye at the DRAM VREF pass
+  task automatic train_store(int channel, int rank, int pattern, bit valid, logic [`FMP_WRDATA_W-1:0] wrdata);
+    int lane;
+    int b;
+    int s;
+    int level;
+    int vref;
+    int index;
+    bit level_ok;
+    train_stores++;
+    vref = int'(mode_reg[channel][rank][train_vref_mr]);
+    train_stored[channel][rank][pattern] = wrdata;
+    for (int y = 0; y < 2; y++) begin
+      lane = lane_of(channel, rank, y);
+      level = code_of(lane, 2, `FMP_BYTE_WRLVL);
+      level_ok = valid && level >= train_wrlvl_lo[lane] && level <= train_wrlvl_hi[lane];
+      for (int k = 0; k < 9; k++) begin
+        b = lane * 9 + k;
+        s = train_shrink(vref, train_wr_best[b], train_wr_slope);
+        for (int beat = 0; beat < `FMP_READ_BEATS; beat++) begin
+          index = 18 * beat + 9 * y + k;
+          train_stored_bad[channel][rank][pattern][index] =
+              !(level_ok && train_inside(code_of(lane, 1, k), train_wr_lo[b] + s, train_wr_hi[b] - s));
+        end
+      end
+    end
+  endtask
+
   // dram command decoder
   task automatic dram_command(int channel, logic [63:0] word, bit wrdata_valid,
                               logic [`FMP_WRDATA_W-1:0] wrdata);
@@ -319,12 +468,20 @@ module fmp_tb_phy_dram #(
       ENC_READ: begin
         reads++;
         data = pattern_of(channel, rank, pattern);
-        sample_read(channel, rank, data, center, early, late);
+        if (train_on) train_sample_read(channel, rank, data, '0, center, early, late);
+        else sample_read(channel, rank, data, center, early, late);
         schedule_return(channel, rank, int'(op), data, center, early, late);
       end
       ENC_WRITE: begin
         writes++;
         if (!wrdata_valid || wrdata !== pattern_of(channel, rank, pattern)) write_errors++;
+        if (train_on) train_store(channel, rank, pattern, wrdata_valid, wrdata);
+      end
+      TRAIN_OP_READ_STORED: begin
+        train_stored_reads++;
+        data = train_stored[channel][rank][pattern];
+        train_sample_read(channel, rank, data, train_stored_bad[channel][rank][pattern], center, early, late);
+        schedule_return(channel, rank, int'(op), data, center, early, late);
       end
       ENC_MRW: begin
         mode_writes++;
