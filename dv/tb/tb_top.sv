@@ -630,8 +630,11 @@ module tb_top;
     end
   end
 
+  // training beats are checked by the training monitor, which sets this while a program runs
+  bit upd_ref_paused = 1'b0;
+
   always @(posedge clk) begin
-    if (rst_n && m_code_valid)
+    if (rst_n && m_code_valid && !upd_ref_paused)
       upd_ref.beat(cyc, m_code_channel, m_code_rank, m_code_byte, m_code_group, m_code_data);
   end
 
