@@ -1052,7 +1052,8 @@ the window ends before the restore could run (the controller dropped its
 acknowledge, a protocol error), the saved words are written back to the
 pending copy with their lanes made dirty, so the next window that carries
 codes replaces the sweep codes at the PHY, and the DRAM VREF of program 3 is
-left for firmware to restore. A reset ends a program at once, and no code of
+left for firmware to restore. Such a program ends as an abort: every taking
+lane sets its ``TRAIN_ERR`` bit and its results hold zero edges. A reset ends a program at once, and no code of
 it is used after the reset. After any program that changed the WR or BYTE
 group of a lane, the oscillator tracker reloads the filter state of that
 lane's channel and rank (see Oscillator tracker). With ``LANES`` selecting no
