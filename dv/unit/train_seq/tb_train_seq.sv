@@ -1,0 +1,846 @@
+`timescale 1ns / 10ps
+`include "fmp_defs.vh"
+`include "fmp_ref_train.sv"
+
+module tb_train_seq;
+
+  localparam int NUM_CHANNELS = `FMP_DEFAULT_CHANNELS;
+  localparam int NUM_RANKS = `FMP_DEFAULT_RANKS;
+  localparam int NUM_FSP = `FMP_DEFAULT_FSP;
+  localparam int NUM_LANES = NUM_CHANNELS * NUM_RANKS * `FMP_BYTES_PER_CH;
+  localparam int RD_W = `FMP_RD_W;
+  localparam int GROUP_W = `FMP_GROUP_W;
+
+  // how a run ends
+  localparam int END_CLEAN = 0;
+  localparam int END_SEQ_FAIL = 1;
+  localparam int END_FREQ = 2;
+  localparam int END_RESET = 3;
+  localparam int END_WINDOW = 4;
+  localparam int END_NO_FIT = 5;
+  localparam int END_REFUSED = 6;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1.39 clk = ~clk;
+
+  // configuration
+  logic [NUM_CHANNELS-1:0] cfg_ch_en;
+  logic [23:0] cfg_train_range;
+  logic [23:0] cfg_train_vref;
+  logic [`FMP_TRAIN_PROG_W-1:0] cfg_train_program;
+  logic [`FMP_MAX_LANES-1:0] cfg_train_lanes;
+  logic [`FMP_NUM_SLOTS*`FMP_SEQ_LEN_W-1:0] cfg_slot_len;
+  logic train_start;
+  logic [`FMP_FSP_W-1:0] cur_fsp;
+  logic init_window;
+  logic init_start;
+
+  // window
+  wire train_req;
+  logic train_go;
+  logic [`FMP_BUDGET_W-1:0] win_budget;
+  wire train_end;
+  wire train_busy;
+  wire train_drain_busy;
+  wire train_wake;
+
+  // injector
+  wire seq_req_valid;
+  wire [`FMP_SLOT_W-1:0] seq_req_slot;
+  wire seq_req_rank;
+  wire [`FMP_OPERAND_W-1:0] seq_req_operand;
+  logic seq_req_ready;
+  logic seq_done;
+  logic seq_ok;
+  logic seq_refused;
+  logic [NUM_CHANNELS-1:0] ret_valid;
+  logic [NUM_CHANNELS*`FMP_REQ_W-1:0] ret_req;
+  logic [NUM_CHANNELS-1:0] ret_rank;
+  logic [NUM_CHANNELS*`FMP_KIND_W-1:0] ret_kind;
+  logic [NUM_CHANNELS*RD_W-1:0] ret_center;
+  logic [NUM_CHANNELS*RD_W-1:0] ret_expected;
+
+  // code file
+  wire train_rd_valid;
+  wire [`FMP_LANE_W-1:0] train_rd_lane;
+  wire [`FMP_GROUP_SEL_W-1:0] train_rd_group;
+  logic train_rd_done;
+  logic [GROUP_W-1:0] train_rd_data;
+  wire train_beat_valid;
+  wire [`FMP_LANE_W-1:0] train_beat_lane;
+  wire [`FMP_GROUP_SEL_W-1:0] train_beat_group;
+  wire [GROUP_W-1:0] train_beat_data;
+  wire train_wr_valid;
+  logic train_wr_ready;
+  wire [`FMP_FSP_W-1:0] train_wr_fsp;
+  wire [`FMP_LANE_W-1:0] train_wr_lane;
+  wire [`FMP_GROUP_SEL_W-1:0] train_wr_group;
+  wire [GROUP_W-1:0] train_wr_data;
+  wire train_wr_dirty;
+
+  // results store
+  logic ind_valid;
+  logic ind_write;
+  logic [`FMP_IND_TARGET_W-1:0] ind_target;
+  logic [`FMP_IND_INDEX_W-1:0] ind_index;
+  wire ind_train_done;
+  wire [`FMP_IND_DATA_W-1:0] ind_train_rdata;
+
+  wire err_train;
+  wire [`FMP_MAX_LANES-1:0] train_err_set;
+
+  fmp_train_seq #(
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .NUM_RANKS(NUM_RANKS),
+    .NUM_FSP(NUM_FSP),
+    .NUM_LANES(NUM_LANES)
+  ) dut (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg_ch_en(cfg_ch_en),
+    .cfg_train_range(cfg_train_range),
+    .cfg_train_vref(cfg_train_vref),
+    .cfg_train_program(cfg_train_program),
+    .cfg_train_lanes(cfg_train_lanes),
+    .cfg_slot_len(cfg_slot_len),
+    .train_start(train_start),
+    .cur_fsp(cur_fsp),
+    .init_window(init_window),
+    .init_start(init_start),
+    .train_req(train_req),
+    .train_go(train_go),
+    .win_budget(win_budget),
+    .train_end(train_end),
+    .train_busy(train_busy),
+    .train_drain_busy(train_drain_busy),
+    .train_wake(train_wake),
+    .seq_req_valid(seq_req_valid),
+    .seq_req_slot(seq_req_slot),
+    .seq_req_rank(seq_req_rank),
+    .seq_req_operand(seq_req_operand),
+    .seq_req_ready(seq_req_ready),
+    .seq_done(seq_done),
+    .seq_ok(seq_ok),
+    .seq_refused(seq_refused),
+    .ret_valid(ret_valid),
+    .ret_req(ret_req),
+    .ret_rank(ret_rank),
+    .ret_kind(ret_kind),
+    .ret_center(ret_center),
+    .ret_expected(ret_expected),
+    .train_rd_valid(train_rd_valid),
+    .train_rd_lane(train_rd_lane),
+    .train_rd_group(train_rd_group),
+    .train_rd_done(train_rd_done),
+    .train_rd_data(train_rd_data),
+    .train_beat_valid(train_beat_valid),
+    .train_beat_lane(train_beat_lane),
+    .train_beat_group(train_beat_group),
+    .train_beat_data(train_beat_data),
+    .train_wr_valid(train_wr_valid),
+    .train_wr_ready(train_wr_ready),
+    .train_wr_fsp(train_wr_fsp),
+    .train_wr_lane(train_wr_lane),
+    .train_wr_group(train_wr_group),
+    .train_wr_data(train_wr_data),
+    .train_wr_dirty(train_wr_dirty),
+    .ind_valid(ind_valid),
+    .ind_write(ind_write),
+    .ind_target(ind_target),
+    .ind_index(ind_index),
+    .ind_train_done(ind_train_done),
+    .ind_train_rdata(ind_train_rdata),
+    .err_train(err_train),
+    .train_err_set(train_err_set)
+  );
+
+  fmp_ref_train ref_model;
+
+  int errors = 0;
+  int runs = 0;
+  int run_kinds[7];
+  longint cycle = 0;
+  bit verbose = 1'b0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= 20) $display("ERROR %0d: %s", cycle, message);
+    if (errors == 20) $display("further errors not shown");
+  endfunction
+
+  function automatic int channel_of(int lane);
+    return lane / (2 * NUM_RANKS);
+  endfunction
+
+  function automatic int rank_of(int lane);
+    return (lane / 2) % NUM_RANKS;
+  endfunction
+
+  // code file model: both copies, the PHY's register file and the dirty lanes
+  logic [GROUP_W-1:0] pending[4][16][3];
+  logic [GROUP_W-1:0] active[4][16][3];
+  logic [GROUP_W-1:0] phy[16][3];
+  bit dirty[16];
+  bit word_valid[4][16][3];
+  int rd_wait;
+  int wr_ready_percent = 70;
+  int beats_seen;
+  int beats_outside;
+  int writes_clean;
+  int writes_dirty;
+  longint last_action;
+  longint first_action;
+
+  always @(posedge clk) begin : code_file_model
+    if (!rst_n) begin
+      train_rd_done <= 1'b0;
+      train_rd_data <= '0;
+      train_wr_ready <= 1'b0;
+      rd_wait <= 0;
+    end else begin
+      train_rd_done <= 1'b0;
+      if (train_rd_valid && !train_rd_done) begin
+        if (rd_wait >= 2) begin
+          train_rd_done <= 1'b1;
+          train_rd_data <= pending[cur_fsp][train_rd_lane][train_rd_group];
+          rd_wait <= 0;
+          if (train_rd_lane >= NUM_LANES || train_rd_group > 2) fail("read of an absent lane or group");
+        end else begin
+          rd_wait <= rd_wait + 1;
+        end
+      end
+      if (train_beat_valid) begin
+        beats_seen++;
+        if (!train_go) beats_outside++;
+        if (train_beat_lane >= NUM_LANES || train_beat_group > 2) fail("beat to an absent lane or group");
+        else phy[train_beat_lane][train_beat_group] <= train_beat_data;
+        if (first_action < 0) first_action = cycle;
+        last_action = cycle;
+      end
+      if (train_wr_valid && train_wr_ready) begin
+        if (train_wr_lane >= NUM_LANES || train_wr_group > 2) fail("write to an absent lane or group");
+        else if (train_wr_dirty) begin
+          writes_dirty++;
+          pending[train_wr_fsp][train_wr_lane][train_wr_group] <= train_wr_data;
+          word_valid[train_wr_fsp][train_wr_lane][train_wr_group] <= 1'b1;
+          if (train_wr_fsp == cur_fsp) dirty[train_wr_lane] <= 1'b1;
+          else active[train_wr_fsp][train_wr_lane][train_wr_group] <= train_wr_data;
+        end else begin
+          writes_clean++;
+          pending[train_wr_fsp][train_wr_lane][train_wr_group] <= train_wr_data;
+          active[train_wr_fsp][train_wr_lane][train_wr_group] <= train_wr_data;
+          word_valid[train_wr_fsp][train_wr_lane][train_wr_group] <= 1'b1;
+        end
+        if (train_wr_fsp != cur_fsp) fail($sformatf("write to set point %0d, current %0d", train_wr_fsp, cur_fsp));
+        last_action = cycle;
+      end
+      train_wr_ready <= int'($urandom_range(99, 0)) < wr_ready_percent;
+    end
+  end
+
+  // window model: initialization gives go at once with no budget limit, a phymstr window opens after a
+  // delay with a budget that counts down
+  int window_budget = 0;
+  int window_close_at = -1;
+  bit window_used;
+  int windows_opened;
+  int go_cycles;
+
+  always @(posedge clk) begin : window_model
+    if (!rst_n) begin
+      train_go <= 1'b0;
+      win_budget <= '0;
+      go_cycles <= 0;
+    end else begin
+      if (train_go) go_cycles <= go_cycles + 1;
+      if (train_go && train_end) begin
+        train_go <= 1'b0;
+        win_budget <= '0;
+      end else if (train_go && !init_window) begin
+        if (int'(win_budget) <= 1 || (window_close_at >= 0 && go_cycles >= window_close_at)) begin
+          train_go <= 1'b0;
+          win_budget <= '0;
+        end else begin
+          win_budget <= win_budget - 1'b1;
+        end
+      end else if (!train_go && train_req && !window_used && $urandom_range(3, 0) == 0) begin
+        train_go <= 1'b1;
+        window_used = 1'b1;
+        windows_opened++;
+        go_cycles <= 0;
+        win_budget <= init_window ? '1 : `FMP_BUDGET_W'(window_budget);
+      end
+    end
+  end
+
+  // injector model: the sequence's captures see the PHY model's codes and the DRAM VREF
+  int dram_vref[4][2];
+  int fail_sequence = -1;
+  int freq_sequence = -1;
+  int reset_sequence = -1;
+  int sequences;
+  int sequence_slot;
+  int sequence_rank;
+  int play_left;
+  int capture_at[$];
+  bit playing;
+  int play_length;
+  int play_operand;
+
+  typedef struct {
+    int slot;
+    int rank;
+    int delay;
+    int vref;
+  } event_t;
+  event_t events[$];
+
+  function automatic int captures_of(int slot);
+    case (slot)
+      `FMP_SLOT_TRAIN_READ: return 2;
+      `FMP_SLOT_VREF_WRITE: return 0;
+      default: return 1;
+    endcase
+  endfunction
+
+  function automatic logic [RD_W-1:0] random_pattern();
+    logic [RD_W-1:0] value;
+    for (int i = 0; i < RD_W; i += 32) value[i+:32] = $urandom;
+    return value;
+  endfunction
+
+  // the PHY's point at a sequence start, the same rule as the top-level monitor
+  function automatic void point_of(int slot, int rank, output int delay, output int vref);
+    int lane_delay;
+    int group;
+    int code;
+    delay = -1;
+    vref = -1;
+    if (slot == `FMP_SLOT_VREF_WRITE || slot == `FMP_SLOT_VREF_READ) return;
+    group = slot == `FMP_SLOT_TRAIN_WRITE ? 1 : (slot == `FMP_SLOT_TRAIN_READ ? 0 : 2);
+    code = slot == `FMP_SLOT_TRAIN_WRLVL ? `FMP_BYTE_WRLVL : `FMP_BYTE_RGATE_FINE;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (rank_of(l) != rank || !ref_model.taking[l]) continue;
+      lane_delay = group == 2 ? int'(phy[l][2][8*code+:8]) : int'(phy[l][group][7:0]);
+      if (delay >= 0 && lane_delay != delay) fail($sformatf("lane %0d at point %0d, another lane at %0d", l, lane_delay, delay));
+      delay = lane_delay;
+      if (ref_model.program_id == 2) vref = int'(phy[l][2][8*`FMP_BYTE_RD_VREF+:8]);
+      if (ref_model.program_id == 3) vref = dram_vref[channel_of(l)][rank];
+    end
+  endfunction
+
+  task automatic send_returns(int slot, int rank);
+    logic [RD_W-1:0] expected;
+    logic [RD_W-1:0] center;
+    int lane;
+    int index;
+    bit ok;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      ret_valid[c] <= cfg_ch_en[c];
+      ret_req[c*`FMP_REQ_W+:`FMP_REQ_W] <= `FMP_REQ_TRAIN;
+      ret_rank[c] <= rank[0];
+      expected = random_pattern();
+      center = ~expected;
+      if (slot == `FMP_SLOT_VREF_READ) begin
+        ret_kind[c*`FMP_KIND_W+:`FMP_KIND_W] <= `FMP_KIND_MODE_REG;
+        center = '0;
+        center[7:0] = 8'(dram_vref[c][rank]);
+        expected = '0;
+      end else begin
+        ret_kind[c*`FMP_KIND_W+:`FMP_KIND_W] <= `FMP_KIND_PATTERN;
+        for (int y = 0; y < 2; y++) begin
+          lane = (c * NUM_RANKS + rank) * 2 + y;
+          for (int k = 0; k < 9; k++) begin
+            ok = ref_model.read_ok(lane, k, phy[lane][0], phy[lane][2]);
+            if (slot == `FMP_SLOT_TRAIN_WRLVL || slot == `FMP_SLOT_TRAIN_WRITE)
+              ok = ok && ref_model.write_ok(lane, k, phy[lane][1], phy[lane][2], dram_vref[c][rank]);
+            for (int b = 0; b < 4; b++) begin
+              index = 18 * b + 9 * y + k;
+              center[index] = ok ? expected[index] : ~expected[index];
+            end
+          end
+        end
+      end
+      ret_center[c*RD_W+:RD_W] <= center;
+      ret_expected[c*RD_W+:RD_W] <= expected;
+    end
+  endtask
+
+  always @(posedge clk) begin : injector_model
+    event_t entry;
+    int slot;
+    if (!rst_n) begin
+      seq_req_ready <= 1'b0;
+      seq_refused <= 1'b0;
+      seq_done <= 1'b0;
+      seq_ok <= 1'b0;
+      ret_valid <= '0;
+      playing = 1'b0;
+    end else begin
+      seq_req_ready <= 1'b0;
+      seq_refused <= 1'b0;
+      seq_done <= 1'b0;
+      seq_ok <= 1'b0;
+      ret_valid <= '0;
+      if (playing) begin
+        play_left--;
+        if (capture_at.size() > 0 && capture_at[0] == play_length - play_left) begin
+          void'(capture_at.pop_front());
+          send_returns(sequence_slot, sequence_rank);
+        end
+        if (play_left == 0) begin
+          playing = 1'b0;
+          seq_done <= 1'b1;
+          seq_ok <= sequences != fail_sequence;
+          if (sequence_slot == `FMP_SLOT_VREF_WRITE)
+            for (int c = 0; c < NUM_CHANNELS; c++) if (cfg_ch_en[c]) dram_vref[c][sequence_rank] = play_operand;
+          sequences++;
+          last_action = cycle;
+        end
+      end else if (seq_req_valid && !seq_req_ready && !seq_refused && !seq_done) begin
+        slot = int'(seq_req_slot);
+        if (!train_go) fail($sformatf("sequence of slot %0d requested without go", slot));
+        if (slot < 3 || slot > 8) fail($sformatf("request of slot %0d", slot));
+        if (int'(seq_req_rank) >= NUM_RANKS) fail("request of an absent rank");
+        if (!train_go || ref_model.slot_length[slot] == 0 || int'(win_budget) < ref_model.slot_length[slot]) begin
+          seq_refused <= 1'b1;
+        end else begin
+          seq_req_ready <= 1'b1;
+          playing = 1'b1;
+          sequence_slot = slot;
+          sequence_rank = int'(seq_req_rank);
+          play_operand = int'(seq_req_operand[7:0]);
+          play_length = 4 + captures_of(slot) * 3 + $urandom_range(ref_model.slot_length[slot] - 8 - captures_of(slot) * 3, 0);
+          play_left = play_length;
+          capture_at.delete();
+          for (int i = 0; i < captures_of(slot); i++) capture_at.push_back(3 + i * 3 + $urandom_range(2, 0));
+          entry.slot = slot;
+          entry.rank = sequence_rank;
+          point_of(slot, sequence_rank, entry.delay, entry.vref);
+          if (slot == `FMP_SLOT_VREF_WRITE) entry.vref = play_operand;
+          events.push_back(entry);
+          if (first_action < 0) first_action = cycle;
+          if (verbose) $display("%0d: slot %0d rank %0d delay %0d vref %0d", cycle, slot, entry.rank, entry.delay, entry.vref);
+        end
+      end
+    end
+  end
+
+  // lanes failed and errors raised
+  logic [15:0] err_lanes;
+  int err_pulses;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      err_lanes <= err_lanes | train_err_set;
+      if (err_train) err_pulses <= err_pulses + 1;
+    end
+  end
+
+  // the sequences a program plays, as the top-level tests build them
+  function automatic void expected_events(ref event_t list[$]);
+    event_t entry;
+    bit rank_taking[2];
+    list.delete();
+    for (int r = 0; r < 2; r++) begin
+      rank_taking[r] = 1'b0;
+      for (int l = 0; l < NUM_LANES; l++) if (ref_model.taking[l] && rank_of(l) == r) rank_taking[r] = 1'b1;
+    end
+    if (ref_model.program_id == 3)
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        entry.slot = 8;
+        entry.rank = r;
+        entry.delay = -1;
+        entry.vref = -1;
+        list.push_back(entry);
+      end
+    for (int vi = 0; vi < (ref_model.is_2d() ? ref_model.vref_points.size() : 1); vi++) begin
+      if (ref_model.program_id == 3)
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          entry.slot = 7;
+          entry.rank = r;
+          entry.delay = -1;
+          entry.vref = ref_model.vref_points[vi];
+          list.push_back(entry);
+        end
+      foreach (ref_model.delay_points[di])
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          entry.slot = ref_model.program_slot(ref_model.program_id);
+          entry.rank = r;
+          entry.delay = rank_taking[r] ? ref_model.delay_points[di] : -1;
+          entry.vref = -1;
+          if (ref_model.program_id == 2 && rank_taking[r]) entry.vref = ref_model.vref_points[vi];
+          if (ref_model.program_id == 3 && rank_taking[r]) entry.vref = ref_model.vref_points[vi];
+          list.push_back(entry);
+        end
+    end
+  endfunction
+
+  function automatic string event_text(event_t entry);
+    return $sformatf("slot %0d rank %0d delay %0d vref %0d", entry.slot, entry.rank, entry.delay, entry.vref);
+  endfunction
+
+  function automatic void check_events(bit aborted, string what);
+    event_t expected[$];
+    int sweep;
+    int restore_first;
+    expected_events(expected);
+    sweep = events.size();
+    if (ref_model.program_id == 3 && !(aborted && events.size() == 0)) begin
+      restore_first = events.size() - NUM_RANKS;
+      if (restore_first < 0) restore_first = 0;
+      sweep = restore_first;
+      for (int i = restore_first; i < events.size(); i++)
+        if (events[i].slot != 7 || events[i].rank != i - restore_first || events[i].vref != ref_model.rank_vref[i-restore_first])
+          fail($sformatf("%s: restore sequence %0d %s, expected slot 7 rank %0d vref %0d", what, i - restore_first,
+                         event_text(events[i]), i - restore_first, ref_model.rank_vref[i-restore_first]));
+    end
+    if (!aborted && sweep != expected.size())
+      fail($sformatf("%s: %0d sweep sequences, %0d expected", what, sweep, expected.size()));
+    for (int i = 0; i < sweep && i < expected.size(); i++)
+      if (events[i].slot != expected[i].slot || events[i].rank != expected[i].rank ||
+          events[i].delay != expected[i].delay || events[i].vref != expected[i].vref) begin
+        fail($sformatf("%s: sequence %0d %s, expected %s", what, i, event_text(events[i]), event_text(expected[i])));
+        break;
+      end
+  endfunction
+
+  // indirect read of the results store
+  task automatic ind_read(int index, output logic [`FMP_IND_DATA_W-1:0] data);
+    int waited;
+    @(negedge clk);
+    ind_valid = 1'b1;
+    ind_write = 1'b0;
+    ind_target = `FMP_IND_RESULTS;
+    ind_index = index[`FMP_IND_INDEX_W-1:0];
+    waited = 0;
+    do begin
+      @(posedge clk);
+      #0.1;
+      waited++;
+    end while (!ind_train_done && waited < 64);
+    if (!ind_train_done) fail($sformatf("results read of index %0d not done", index));
+    data = ind_train_rdata;
+    @(negedge clk);
+    ind_valid = 1'b0;
+  endtask
+
+  // random eyes around random saved codes; a few bits and lanes closed
+  function automatic void draw_model(int fsp);
+    int middle;
+    int half;
+    int lane_vref;
+    int dram_base[2];
+    ref_model = new(NUM_CHANNELS, NUM_RANKS);
+    ref_model.rd_slope = $urandom_range(8, 2);
+    ref_model.wr_slope = $urandom_range(8, 2);
+    for (int r = 0; r < 2; r++) dram_base[r] = $urandom_range(100, 20);
+    for (int c = 0; c < 4; c++)
+      for (int r = 0; r < 2; r++) begin
+        dram_vref[c][r] = dram_base[r] + $urandom_range(2, 0);
+        ref_model.dram_vref[c][r] = dram_vref[c][r];
+      end
+    for (int l = 0; l < NUM_LANES; l++) begin
+      lane_vref = $urandom_range(100, 20);
+      middle = $urandom_range(200, 40);
+      half = $urandom_range(30, 3);
+      ref_model.gate_lo[l] = middle - half;
+      ref_model.gate_hi[l] = middle + half;
+      middle = $urandom_range(200, 40);
+      half = $urandom_range(30, 3);
+      ref_model.wrlvl_lo[l] = middle - half;
+      ref_model.wrlvl_hi[l] = middle + half;
+      if ($urandom_range(15, 0) == 0) ref_model.gate_hi[l] = ref_model.gate_lo[l] - 1;
+      for (int g = 0; g < 3; g++)
+        for (int k = 0; k < 9; k++) pending[fsp][l][g][8*k+:8] = 8'($urandom);
+      pending[fsp][l][2][8*`FMP_BYTE_RGATE_FINE+:8] = 8'((ref_model.gate_lo[l] + ref_model.gate_hi[l]) / 2);
+      pending[fsp][l][2][8*`FMP_BYTE_WRLVL+:8] = 8'((ref_model.wrlvl_lo[l] + ref_model.wrlvl_hi[l]) / 2);
+      pending[fsp][l][2][8*`FMP_BYTE_RD_VREF+:8] = 8'(lane_vref);
+      for (int k = 0; k < 9; k++) begin
+        middle = $urandom_range(180, 60);
+        half = $urandom_range(40, 4);
+        ref_model.rd_lo[l*9+k] = middle - half;
+        ref_model.rd_hi[l*9+k] = middle + half;
+        ref_model.rd_best[l*9+k] = lane_vref + $urandom_range(16, 0) - 8;
+        pending[fsp][l][0][8*k+:8] = 8'(middle);
+        middle = $urandom_range(180, 60);
+        half = $urandom_range(40, 4);
+        ref_model.wr_lo[l*9+k] = middle - half;
+        ref_model.wr_hi[l*9+k] = middle + half;
+        ref_model.wr_best[l*9+k] = dram_base[rank_of(l)] + $urandom_range(16, 0) - 8;
+        pending[fsp][l][1][8*k+:8] = 8'(middle);
+        if ($urandom_range(60, 0) == 0) ref_model.rd_hi[l*9+k] = ref_model.rd_lo[l*9+k] - 1;
+        if ($urandom_range(60, 0) == 0) ref_model.wr_hi[l*9+k] = ref_model.wr_lo[l*9+k] - 1;
+      end
+      for (int g = 0; g < 3; g++) begin
+        active[fsp][l][g] = pending[fsp][l][g];
+        phy[l][g] = pending[fsp][l][g];
+        ref_model.saved_word[l][g] = pending[fsp][l][g];
+      end
+      dirty[l] = 1'b0;
+    end
+  endfunction
+
+  task automatic pulse_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    train_start = 1'b0;
+    init_start = 1'b0;
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // one program with random settings and a random end
+  task automatic one_run(int kind);
+    int prog;
+    int first;
+    int last;
+    int step;
+    int vfirst;
+    int vlast;
+    int vstep;
+    int cost;
+    int limit;
+    int fsp;
+    bit in_window;
+    bit aborted;
+    bit expect_run;
+    logic [15:0] lanes;
+    logic [`FMP_IND_DATA_W-1:0] data;
+    longint start;
+    string what;
+
+    fsp = $urandom_range(NUM_FSP - 1, 0);
+    cur_fsp = fsp[`FMP_FSP_W-1:0];
+    draw_model(fsp);
+    prog = kind == END_REFUSED ? $urandom_range(7, 0) : $urandom_range(4, 0);
+    in_window = kind == END_FREQ || kind == END_WINDOW || kind == END_NO_FIT || $urandom_range(1, 0);
+    init_window = !in_window;
+    lanes = $urandom_range(3, 0) == 0 ? 16'($urandom) : 16'hffff;
+    if (kind != END_REFUSED && lanes[NUM_LANES-1:0] == 0) lanes[0] = 1'b1;
+    cfg_ch_en = NUM_CHANNELS'((1 << NUM_CHANNELS) - 1);
+    if (NUM_CHANNELS > 1 && $urandom_range(3, 0) == 0) cfg_ch_en[$urandom_range(NUM_CHANNELS - 1, 0)] = 1'b0;
+    step = $urandom_range(3, 0) == 0 ? $urandom_range(12, 1) : 1;
+    first = $urandom_range(120, 0);
+    last = first + step * $urandom_range(24, 0);
+    if (last > 255) last = 255;
+    vstep = $urandom_range(12, 1);
+    vfirst = $urandom_range(80, 10);
+    vlast = vfirst + vstep * $urandom_range(3, 0);
+    cfg_train_range = {8'(step), 8'(last), 8'(first)};
+    cfg_train_vref = {8'(vstep), 8'(vlast), 8'(vfirst)};
+    cfg_train_program = 3'(prog);
+    cfg_train_lanes = lanes;
+    for (int s = 0; s < 16; s++) begin
+      ref_model.slot_length[s] = s == `FMP_SLOT_VREF_WRITE ? 12 : 24 + $urandom_range(16, 0);
+      if (kind == END_REFUSED && $urandom_range(3, 0) == 0) ref_model.slot_length[s] = 0;
+      cfg_slot_len[s*16+:16] = 16'(ref_model.slot_length[s]);
+    end
+    ref_model.select(prog, lanes, cfg_ch_en);
+    ref_model.range_start = first;
+    ref_model.range_stop = last;
+    ref_model.range_step = step;
+    ref_model.vref_start = vfirst;
+    ref_model.vref_stop = vlast;
+    ref_model.vref_step = vstep;
+    cost = prog < 5 ? ref_model.cost() : 0;
+    window_budget = kind == END_NO_FIT ? cost - $urandom_range(cost / 4, 0) : cost + 24 + $urandom_range(200, 0);
+    if (window_budget > 65535) window_budget = 65535;
+    window_close_at = -1;
+    window_used = 1'b0;
+    windows_opened = 0;
+    fail_sequence = -1;
+    freq_sequence = -1;
+    reset_sequence = -1;
+    sequences = 0;
+    events.delete();
+    err_lanes = '0;
+    err_pulses = 0;
+    beats_seen = 0;
+    beats_outside = 0;
+    writes_clean = 0;
+    writes_dirty = 0;
+    first_action = -1;
+    last_action = -1;
+
+    // the reference's prediction and the end of the run
+    expect_run = 1'b1;
+    aborted = 1'b0;
+    if (ref_model.refused_at_start() || (kind == END_NO_FIT && window_budget < cost)) begin
+      ref_model.not_started();
+      expect_run = 1'b0;
+      if (kind != END_REFUSED) kind = END_NO_FIT;
+    end else if (ref_model.taking_count() == 0) begin
+      ref_model.not_started();
+      ref_model.train_err = '0;
+      ref_model.err_train = 1'b0;
+      expect_run = 1'b0;
+    end else if (kind == END_SEQ_FAIL || kind == END_FREQ || kind == END_WINDOW || kind == END_RESET) begin
+      ref_model.abort();
+      aborted = 1'b1;
+      limit = ref_model.sequences(ref_model.program_slot(prog)) * NUM_RANKS;
+      if (kind == END_SEQ_FAIL) fail_sequence = $urandom_range(limit - 1, 0);
+      if (kind == END_FREQ) freq_sequence = $urandom_range(limit - 1, 0);
+      if (kind == END_RESET) reset_sequence = $urandom_range(limit - 1, 0);
+      if (kind == END_WINDOW) window_close_at = $urandom_range(cost - 1, 1);
+    end else begin
+      kind = END_CLEAN;
+      ref_model.run();
+    end
+    run_kinds[kind]++;
+    what = $sformatf("run %0d program %0d kind %0d lanes %04h%s", runs, prog, kind, lanes, in_window ? " window" : " init");
+    if (verbose) $display("%0d: %s, %0d delay and %0d vref points, cost %0d, budget %0d", cycle, what,
+                          ref_model.delay_points.size(), ref_model.vref_points.size(), cost, window_budget);
+
+    @(negedge clk);
+    train_start = 1'b1;
+    @(negedge clk);
+    train_start = 1'b0;
+
+    // the run, with its abort injected at its sequence
+    start = cycle;
+    limit = 4 * cost + 2000;
+    while (train_busy || train_go || cycle - start < 4) begin
+      @(posedge clk);
+      #0.1;
+      if (freq_sequence >= 0 && sequences >= freq_sequence && !init_start) init_start = 1'b1;
+      if (reset_sequence >= 0 && sequences >= reset_sequence) begin
+        pulse_reset();
+        break;
+      end
+      if (cycle - start > limit) begin
+        fail($sformatf("%s: did not end within %0d cycles", what, limit));
+        break;
+      end
+    end
+    init_start = 1'b0;
+    repeat (4) @(posedge clk);
+
+    if (kind == END_RESET) begin
+      int beats;
+      beats = beats_seen;
+      repeat (200) @(posedge clk);
+      if (beats_seen != beats || seq_req_valid || train_wr_valid || train_req || train_busy)
+        fail($sformatf("%s: activity after reset", what));
+      runs++;
+      return;
+    end
+
+    // results
+    if (beats_outside > 0) fail($sformatf("%s: %0d beats without go", what, beats_outside));
+    if (err_lanes !== ref_model.train_err)
+      fail($sformatf("%s: failed lanes %04h, expected %04h", what, err_lanes, ref_model.train_err));
+    if ((err_pulses > 0) != ref_model.err_train) fail($sformatf("%s: %0d training error pulses", what, err_pulses));
+    if (!expect_run) begin
+      if (events.size() != 0 || beats_seen != 0 || writes_clean + writes_dirty != 0)
+        fail($sformatf("%s: %0d sequences, %0d beats, %0d writes of a program not started", what, events.size(),
+                       beats_seen, writes_clean + writes_dirty));
+      runs++;
+      return;
+    end
+    check_events(aborted, what);
+    if (kind != END_WINDOW && first_action >= 0 && last_action - first_action + 1 > cost)
+      fail($sformatf("%s: ran %0d cycles, cost %0d", what, last_action - first_action + 1, cost));
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (!ref_model.taking[l]) continue;
+      for (int k = 0; k < 3; k++) begin
+        ind_read(fsp * 64 + l * 4 + k, data);
+        if (data[71:0] !== ref_model.results_entry[l][k])
+          fail($sformatf("%s: results lane %0d word %0d %h, expected %h", what, l, k, data[71:0],
+                         ref_model.results_entry[l][k]));
+      end
+    end
+    for (int l = 0; l < NUM_LANES; l++)
+      for (int g = 0; g < 3; g++) begin
+        if (kind == END_WINDOW) begin
+          if (ref_model.taking[l] && pending[fsp][l][g] !== ref_model.saved_word[l][g])
+            fail($sformatf("%s: pending lane %0d group %0d %h after a lost window, saved %h", what, l, g,
+                           pending[fsp][l][g], ref_model.saved_word[l][g]));
+          continue;
+        end
+        if (pending[fsp][l][g] !== ref_model.word_after(l, g) || active[fsp][l][g] !== ref_model.word_after(l, g) ||
+            phy[l][g] !== ref_model.word_after(l, g))
+          fail($sformatf("%s: lane %0d group %0d pending %h active %h PHY %h, expected %h", what, l, g,
+                         pending[fsp][l][g], active[fsp][l][g], phy[l][g], ref_model.word_after(l, g)));
+      end
+    if (kind == END_WINDOW) begin
+      for (int l = 0; l < NUM_LANES; l++)
+        if (ref_model.taking[l] && !dirty[l]) fail($sformatf("%s: lane %0d not dirty after a lost window", what, l));
+    end else begin
+      if (writes_dirty != 0) fail($sformatf("%s: %0d dirty writes", what, writes_dirty));
+      if (prog == 3)
+        for (int c = 0; c < NUM_CHANNELS; c++)
+          for (int r = 0; r < NUM_RANKS; r++)
+            if (cfg_ch_en[c] && dram_vref[c][r] != ref_model.rank_vref[r])
+              fail($sformatf("%s: DRAM VREF channel %0d rank %0d %0d, expected %0d", what, c, r, dram_vref[c][r],
+                             ref_model.rank_vref[r]));
+    end
+    runs++;
+  endtask
+
+  initial begin
+    int iterations;
+    int kind;
+    if (!$value$plusargs("runs=%d", iterations)) iterations = 60;
+    verbose = $test$plusargs("verbose");
+    cfg_ch_en = '1;
+    cfg_train_range = '0;
+    cfg_train_vref = '0;
+    cfg_train_program = '0;
+    cfg_train_lanes = '0;
+    cfg_slot_len = '0;
+    train_start = 1'b0;
+    cur_fsp = '0;
+    init_window = 1'b1;
+    init_start = 1'b0;
+    ind_valid = 1'b0;
+    ind_write = 1'b0;
+    ind_target = '0;
+    ind_index = '0;
+    ret_req = '0;
+    ret_rank = '0;
+    ret_kind = '0;
+    ret_center = '0;
+    ret_expected = '0;
+    for (int f = 0; f < 4; f++)
+      for (int l = 0; l < 16; l++)
+        for (int g = 0; g < 3; g++) word_valid[f][l][g] = 1'b0;
+    ref_model = new(NUM_CHANNELS, NUM_RANKS);
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (4) @(posedge clk);
+    for (int i = 0; i < iterations && errors < 20; i++) begin
+      kind = $urandom_range(99, 0);
+      if (kind < 45) kind = END_CLEAN;
+      else if (kind < 55) kind = END_SEQ_FAIL;
+      else if (kind < 63) kind = END_FREQ;
+      else if (kind < 71) kind = END_RESET;
+      else if (kind < 79) kind = END_WINDOW;
+      else if (kind < 89) kind = END_NO_FIT;
+      else kind = END_REFUSED;
+      one_run(kind);
+      repeat ($urandom_range(20, 2)) @(posedge clk);
+    end
+    $display("%0d runs: %0d clean, %0d sequence failures, %0d frequency changes, %0d resets, %0d lost windows, %0d not fitting, %0d refused",
+             runs, run_kinds[0], run_kinds[1], run_kinds[2], run_kinds[3], run_kinds[4], run_kinds[5], run_kinds[6]);
+    if (errors == 0) $display("TEST PASSED tb_train_seq");
+    else $display("TEST FAILED tb_train_seq: %0d errors", errors);
+    $finish;
+  end
+
+  // cycle watchdog
+  initial begin
+    int limit;
+    if (!$value$plusargs("cycles=%d", limit)) limit = 3000000;
+    wait (cycle > limit);
+    $display("TEST FAILED tb_train_seq: watchdog after %0d cycles", limit);
+    $finish;
+  end
+
+endmodule
