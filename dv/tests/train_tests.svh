@@ -679,6 +679,7 @@
     meas_commit();
     ctrl.phymstr_resp = cfg_phymstr_resp - 1;
     train_ref.run();
+    if (train_ref.train_err != 0) test_fail($sformatf("reference: lanes 0x%04h fail with open eyes", train_ref.train_err));
     $display("train: program %0d, %0d lanes, %0d delay points, %0d vref points, cost %0d cycles, %s", prog,
              train_ref.taking_count(), train_ref.delay_points.size(), train_ref.vref_points.size(), cost,
              in_phymstr ? "phymstr window" : "initialization");
@@ -1142,6 +1143,70 @@
     train_finish();
   endtask
 
+  // the model's eyes against the reference's pass rule, point by point, with no program in the block
+  task automatic train_model_ref();
+    logic [71:0] data;
+    logic [71:0] center;
+    logic [71:0] early;
+    logic [71:0] late;
+    logic [71:0] word;
+    int channel;
+    int rank;
+    int vref;
+    int checked;
+    int passed;
+    bit model_pass;
+    set_watchdog(200000);
+    train_setup(1'b0);
+    for (int prog = 0; prog < 5; prog++) begin
+      train_program_ranges(prog);
+      train_prepare(prog, 16'hffff);
+      train_ref.cost();
+      for (int vi = 0; vi < (prog == 2 || prog == 3 ? train_ref.vref_points.size() : 1); vi++)
+        foreach (train_ref.delay_points[di]) begin
+          vref = prog == 2 || prog == 3 ? train_ref.vref_points[vi] : 0;
+          for (int l = 0; l < train_lane_count(); l++) begin
+            for (int g = 0; g < 3; g++) phy.code_rf[l][g] = train_pending[train_fsp][l][g];
+            case (prog)
+              0: phy.code_rf[l][2][8*`FMP_BYTE_WRLVL+:8] = 8'(train_ref.delay_points[di]);
+              1: phy.code_rf[l][2][8*`FMP_BYTE_RGATE_FINE+:8] = 8'(train_ref.delay_points[di]);
+              2: begin
+                phy.code_rf[l][0] = {9{8'(train_ref.delay_points[di])}};
+                phy.code_rf[l][2][8*`FMP_BYTE_RD_VREF+:8] = 8'(vref);
+              end
+              3: phy.code_rf[l][1] = {9{8'(train_ref.delay_points[di])}};
+              default: phy.code_rf[l][0] = {9{8'(train_ref.delay_points[di])}};
+            endcase
+          end
+          for (int c = 0; c < NC; c++)
+            for (int r = 0; r < NR; r++) begin
+              if (prog == 3) phy.mode_reg[c][r][TRAIN_VREF_MR] = 8'(vref);
+              else phy.mode_reg[c][r][TRAIN_VREF_MR] = 8'(train_ref.dram_vref[c][r]);
+              data = TRAIN_PATTERN_3;
+              if (prog == 0 || prog == 3) begin
+                phy.train_store(c, r, 5, 1'b1, data);
+                phy.train_sample_read(c, r, phy.train_stored[c][r][5], phy.train_stored_bad[c][r][5], center, early,
+                                      late);
+              end else begin
+                phy.train_sample_read(c, r, data, '0, center, early, late);
+              end
+              for (int y = 0; y < 2; y++)
+                for (int k = 0; k < 9; k++) begin
+                  model_pass = 1'b1;
+                  for (int b = 0; b < 4; b++) if (center[18*b+9*y+k] !== data[18*b+9*y+k]) model_pass = 1'b0;
+                  checked++;
+                  passed += model_pass;
+                  if (model_pass != train_ref.bit_passes(prog, (c * NR + r) * 2 + y, k, train_ref.delay_points[di], vref))
+                    test_fail($sformatf("program %0d point %0d vref %0d lane %0d bit %0d: model %0d, reference %0d", prog,
+                                        train_ref.delay_points[di], vref, (c * NR + r) * 2 + y, k, model_pass, !model_pass));
+                end
+            end
+        end
+    end
+    $display("train: %0d bit points agree, %0d passing", checked, passed);
+    if (passed == 0 || passed == checked) test_fail("the sweep saw only one outcome");
+  endtask
+
   task automatic run_train_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -1158,6 +1223,7 @@
       "train_retrain_phymstr": train_retrain_phymstr();
       "train_no_fit": train_no_fit();
       "train_refused": train_refused();
+      "train_model_ref": train_model_ref();
       default: found = 1'b0;
     endcase
   endtask
