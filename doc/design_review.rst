@@ -78,7 +78,8 @@ test in the test plan.
      - high
      - Every program ends with a restore step, aborts jump to it, and its
        length is reserved in the window budget.
-     - ``upd_train_restore``, does not exist yet (training not built)
+     - ``train_closed_eye``, ``train_abort_readfail``, ``train_abort_freq``,
+       ``train_abort_reset``
    * - R7
      - Six windows per 65,536 cycles at idle, against a target of one.
      - high
@@ -173,8 +174,9 @@ test in the test plan.
        holding ``dfi_init_complete`` high through tinit_start. Before
        ``INIT_DONE``, ``FSP_SWITCH`` makes a mapped but invalid set point
        current for training.
-     - ``upd_freq_refuse``, does not exist yet (frequency controller not
-       built)
+     - ``train_fsp_switch_init`` (switch, training and change to the
+       trained set point); ``upd_freq_refuse`` (refusals) does not exist yet
+       (frequency controller not built)
    * - C5
      - Retraining or a firmware write moves the write DQ byte delay, but the
        oscillator tracker's reference stays, so drift is corrected twice.

@@ -231,11 +231,6 @@ Update path and handshakes
        phymstr.
      - R5
      - not built yet (low-power controller)
-   * - ``upd_train_restore``
-     - Retraining with a lane that has no passing point and with an abort
-       mid-sweep: PHY codes and DRAM VREF restored.
-     - R6
-     - not built yet (training)
    * - ``upd_lp_pending``
      - Low-power entry requested while an update is pending.
      - collision table
@@ -244,3 +239,102 @@ Update path and handshakes
      - Every PSLVERR case of the register section, and no state change.
      - PSLVERR rules
      - not built yet
+
+Training
+--------
+
+The training tests run against the training eyes of the PHY and DRAM model:
+a read gate region of BYTE code 2 and a write leveling region of BYTE code 3
+per lane, and per bit a read eye whose sides shrink with the distance of the
+lane's read VREF (BYTE code 5) from the bit's best VREF and a write eye that
+does the same against the DRAM VREF in the model's mode register 14. Written
+data is stored per bit as the WR codes and the DRAM VREF allow and read back
+through the read path. The training reference (``dv/ref/fmp_ref_train.sv``)
+predicts from these regions and the sweep grid every bit's edges and center,
+the chosen VREF, the failed lanes, the results-store words, the words at the
+PHY and in both copies after the restore, and ``TRAIN_ERR``. A monitor
+records the point that the PHY holds at the start of every training
+sequence and compares the whole order of points with the grid. Unless a row
+says otherwise, each program test runs on both builds, before ``INIT_DONE``
+and in a phymstr window, with step 1 and no edge noise, where the results
+must equal the reference exactly.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 15 15
+
+   * - Test
+     - Checks
+     - Covers
+     - Status
+   * - ``train_model_ref``
+     - The model's pass and fail at every point of every program equals the
+       reference's rule, with no program in the block.
+     - testbench
+     - exists
+   * - ``train_wrlvl``, ``train_rgate``, ``train_read_2d``,
+       ``train_write_2d``, ``train_deskew``
+     - Edges and centers of every bit (lane for programs 0 and 1), the
+       chosen VREF, results store, both copies, the PHY's codes and the DRAM
+       VREF after the restore, the order of sweep points and VREF writes,
+       the number of beats in the window, the run no longer than its cost,
+       no dirty lane afterwards. Also with step 2 to 5, a lane subset, a
+       disabled channel, and edge noise of 0.25 taps (edges within one tap).
+     - Training sequencer
+     - exists
+   * - ``train_closed_eye``
+     - One bit with no passing point: its lane's ``TRAIN_ERR`` bit,
+       ``ERR_STATUS.TRAIN`` and ``irq``, saved words at the PHY and in both
+       copies for that lane, the other lanes trained (programs 2 and 3).
+     - R6
+     - exists
+   * - ``train_abort_readfail``
+     - A read return lost in the middle of a sweep: abort, saved words
+       restored before the window closes, DRAM VREF restored (program 3),
+       every taking lane failed, zero edges in the results store.
+     - R6, R10
+     - exists
+   * - ``train_abort_freq``
+     - ``dfi_init_start`` in the middle of a sweep in a phymstr window: no
+       sweep code at the PHY when the window closes, then the target set
+       point's record at the PHY, the old set point's copies hold the saved
+       words, ``ERR_STATUS.LP_PROTOCOL`` and ``TRAIN``.
+     - R6
+     - exists
+   * - ``train_abort_reset``
+     - Reset in the middle of a sweep: no beat, command or phymstr request
+       afterwards, ``START``, ``TRAIN_BUSY`` and ``TRAIN_ERR`` clear, and after
+       firmware brings the block up again the PHY holds its words only.
+     - R6, reset
+     - exists
+   * - ``train_fsp_switch_init``
+     - ``FSP_SWITCH`` to a set point without RD codes before ``INIT_DONE``,
+       read 2D fills them, ``STATUS.FSP_VALID`` sets, and a frequency change
+       to that set point after ``INIT_DONE`` loads the trained record.
+     - C4
+     - exists
+   * - ``train_retrain_phymstr``
+     - Retraining in a phymstr window while the read-center and oscillator
+       trackers run: results as the reference, tracking continues, no error.
+     - phymstr windows
+     - exists
+   * - ``train_no_fit``
+     - ``T_PHYMSTR_WINDOW`` equal to the program's cost: not started,
+       ``TRAIN_ERR``, ``ERR_STATUS.TRAIN``, no beat, no training command,
+       results store unchanged. Then with room, the program runs.
+     - window budget
+     - exists
+   * - ``train_refused``
+     - ``PROGRAM`` 5 to 7 and zero-length slots refused with no phymstr
+       request, ``LANES`` with no taking lane ends with no error, ``START``
+       while running ignored, command table and pattern writes refused while
+       ``STATUS.TRAIN_BUSY`` is high.
+     - PSLVERR rules
+     - exists
+   * - ``train_seq`` (unit)
+     - The same rules at the sequencer's ports with models of the injector,
+       the code file and the window: random eyes per bit, lane sets, ranges,
+       steps and slot lengths, and aborts by a failed sequence, a frequency
+       change, reset and a lost window at random points.
+     - Training sequencer
+     - exists
