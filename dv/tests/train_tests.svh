@@ -244,8 +244,7 @@
           entry.rank = r;
           entry.delay = rank_taking[r] ? train_ref.delay_points[di] : -1;
           entry.vref = -1;
-          if (train_program == 2 && rank_taking[r]) entry.vref = train_ref.vref_points[vi];
-          if (train_program == 3) entry.vref = train_ref.vref_points[vi];
+          if (train_program >= 2 && train_program <= 3 && rank_taking[r]) entry.vref = train_ref.vref_points[vi];
           list.push_back(entry);
         end
     end
@@ -1050,6 +1049,10 @@
     train_freq_map();
     apb_write(`FMP_REG_FREQ_MAP, 32'(target) << 6);
 
+    // the update reference follows one set point, so it stays out of this test
+    upd_ref_paused = 1'b1;
+    upd_ref.reset_all();
+
     // switch to the untrained set point and give it everything but its RD codes
     apb_write(`FMP_REG_FSP_SWITCH, target | `FMP_FSP_SWITCH_GO_MASK);
     meas_wait_reg(`FMP_REG_FSP_SWITCH, `FMP_FSP_SWITCH_GO_MASK, 32'h0, 20000, "FSP_SWITCH.GO done");
@@ -1059,6 +1062,7 @@
     upd_ref.set_current_fsp(target);
     train_fsp = target;
     train_write_codes(target, 1'b0, 1'b1, 1'b1);
+    upd_ref.reset_all();
     wait_cycles(64);
     meas_wait_reg(`FMP_REG_LANE_STATE, 32'hffff_ffff, 32'h0, 20000, "stream of the new set point");
     apb_read(`FMP_REG_STATUS, value);
@@ -1074,12 +1078,10 @@
     train_wait_end(4 * train_ref.cost() + 20000);
     train_check_events(1'b0);
     train_check_results('0);
-    upd_ref_paused = 1'b0;
+    upd_ref_paused = 1'b1;
     for (int l = 0; l < train_lane_count(); l++) begin
       train_pending[target][l][0] = train_ref.word_after(l, 0);
       train_pending[target][l][2] = train_ref.word_after(l, 2);
-      upd_ref.code_write(target, l, 0, train_pending[target][l][0], cyc);
-      upd_ref.code_write(target, l, 2, train_pending[target][l][2], cyc);
     end
     apb_read(`FMP_REG_STATUS, value);
     if (!value[`FMP_STATUS_FSP_VALID_LSB+target]) test_fail("record of the trained set point not valid");
@@ -1088,8 +1090,6 @@
     train_fsp = 0;
     apb_write(`FMP_REG_FSP_SWITCH, 0 | `FMP_FSP_SWITCH_GO_MASK);
     meas_wait_reg(`FMP_REG_FSP_SWITCH, `FMP_FSP_SWITCH_GO_MASK, 32'h0, 20000, "FSP_SWITCH.GO done");
-    upd_ref.set_current_fsp(0);
-    upd_ref_paused = 1'b1;
     train_leave_init();
     fork
       ctrl.freq_change(5'd3, 40);
