@@ -212,18 +212,22 @@ class fmp_ref_train;
     int lanes;
     int r;
     int s;
+    int s7;
+    int s8;
     points(range_start, range_stop, range_step, delay_points);
     points(vref_start, vref_stop, vref_step, vref_points);
     d = delay_points.size();
     v = is_2d() ? vref_points.size() : 1;
     lanes = taking_count();
     r = num_ranks;
-    s = slot_length[program_slot(program_id)];
+
+    // every sequence costs its declared length and three cycles of request and completion
+    s = slot_length[program_slot(program_id)] + 3;
+    s7 = slot_length[`FMP_SLOT_VREF_WRITE] + 3;
+    s8 = slot_length[`FMP_SLOT_VREF_READ] + 3;
     case (program_id)
       2: return v * (lanes + 8 + d * (lanes + r * s + 8)) + 2 * lanes;
-      3:
-      return r * slot_length[`FMP_SLOT_VREF_READ] + v * (r * slot_length[`FMP_SLOT_VREF_WRITE] + 8 + d * (lanes + r * s + 8))
-             + lanes + r * slot_length[`FMP_SLOT_VREF_WRITE];
+      3: return r * s8 + v * (r * s7 + 8 + d * (lanes + r * s + 8)) + lanes + r * s7;
       default: return d * (lanes + r * s + 8) + 8 + lanes;
     endcase
   endfunction

@@ -1161,7 +1161,7 @@
     for (int prog = 0; prog < 5; prog++) begin
       train_program_ranges(prog);
       train_prepare(prog, 16'hffff);
-      train_ref.cost();
+      void'(train_ref.cost());
       for (int vi = 0; vi < (prog == 2 || prog == 3 ? train_ref.vref_points.size() : 1); vi++)
         foreach (train_ref.delay_points[di]) begin
           vref = prog == 2 || prog == 3 ? train_ref.vref_points[vi] : 0;

@@ -236,7 +236,6 @@ module tb_train_seq;
           word_valid[train_wr_fsp][train_wr_lane][train_wr_group] <= 1'b1;
         end
         if (train_wr_fsp != cur_fsp) fail($sformatf("write to set point %0d, current %0d", train_wr_fsp, cur_fsp));
-        last_action = cycle;
       end
       train_wr_ready <= int'($urandom_range(99, 0)) < wr_ready_percent;
     end
@@ -249,6 +248,15 @@ module tb_train_seq;
   bit window_used;
   int windows_opened;
   int go_cycles;
+  int past_budget;
+  bit go_fell_early;
+  int req_rises;
+  logic req_prev;
+
+  always @(posedge clk) begin
+    req_prev <= rst_n && train_req;
+    if (rst_n && train_req && !req_prev) req_rises++;
+  end
 
   always @(posedge clk) begin : window_model
     if (!rst_n) begin
@@ -261,9 +269,16 @@ module tb_train_seq;
         train_go <= 1'b0;
         win_budget <= '0;
       end else if (train_go && !init_window) begin
-        if (int'(win_budget) <= 1 || (window_close_at >= 0 && go_cycles >= window_close_at)) begin
+        if (window_close_at >= 0 && go_cycles >= window_close_at) begin
           train_go <= 1'b0;
           win_budget <= '0;
+          go_fell_early = 1'b1;
+        end else if (win_budget == 0) begin
+          past_budget <= past_budget + 1;
+          if (past_budget >= 3) begin
+            train_go <= 1'b0;
+            go_fell_early = 1'b1;
+          end
         end else begin
           win_budget <= win_budget - 1'b1;
         end
@@ -272,6 +287,7 @@ module tb_train_seq;
         window_used = 1'b1;
         windows_opened++;
         go_cycles <= 0;
+        past_budget <= 0;
         win_budget <= init_window ? '1 : `FMP_BUDGET_W'(window_budget);
       end
     end
@@ -290,6 +306,7 @@ module tb_train_seq;
   bit playing;
   int play_length;
   int play_operand;
+  bit full_length;
 
   typedef struct {
     int slot;
@@ -396,6 +413,7 @@ module tb_train_seq;
           playing = 1'b0;
           seq_done <= 1'b1;
           seq_ok <= sequences != fail_sequence;
+          if (!train_go) fail("a sequence ended after its window closed");
           if (sequence_slot == `FMP_SLOT_VREF_WRITE)
             for (int c = 0; c < NUM_CHANNELS; c++) if (cfg_ch_en[c]) dram_vref[c][sequence_rank] = play_operand;
           sequences++;
@@ -414,7 +432,8 @@ module tb_train_seq;
           sequence_slot = slot;
           sequence_rank = int'(seq_req_rank);
           play_operand = int'(seq_req_operand[7:0]);
-          play_length = 4 + captures_of(slot) * 3 + $urandom_range(ref_model.slot_length[slot] - 8 - captures_of(slot) * 3, 0);
+          play_length = full_length ? ref_model.slot_length[slot] :
+              4 + captures_of(slot) * 3 + $urandom_range(ref_model.slot_length[slot] - 8 - captures_of(slot) * 3, 0);
           play_left = play_length;
           capture_at.delete();
           for (int i = 0; i < captures_of(slot); i++) capture_at.push_back(3 + i * 3 + $urandom_range(2, 0));
@@ -507,6 +526,14 @@ module tb_train_seq;
         fail($sformatf("%s: sequence %0d %s, expected %s", what, i, event_text(events[i]), event_text(expected[i])));
         break;
       end
+  endfunction
+
+  function automatic int full_beats();
+    int lanes;
+    int points;
+    lanes = ref_model.taking_count();
+    points = ref_model.delay_points.size() * (ref_model.is_2d() ? ref_model.vref_points.size() : 1);
+    return points * lanes + lanes + (ref_model.program_id == 2 ? ref_model.vref_points.size() * lanes + lanes : 0);
   endfunction
 
   // indirect read of the results store
@@ -649,11 +676,15 @@ module tb_train_seq;
     ref_model.vref_stop = vlast;
     ref_model.vref_step = vstep;
     cost = prog < 5 ? ref_model.cost() : 0;
-    window_budget = kind == END_NO_FIT ? cost - $urandom_range(cost / 4, 0) : cost + 24 + $urandom_range(200, 0);
+    window_budget = kind == END_NO_FIT ? cost - 1 - $urandom_range(cost / 4, 0) :
+        cost + ($urandom_range(3, 0) == 0 ? 0 : $urandom_range(200, 0));
+    full_length = $urandom_range(2, 0) == 0;
     if (window_budget > 65535) window_budget = 65535;
     window_close_at = -1;
     window_used = 1'b0;
     windows_opened = 0;
+    go_fell_early = 1'b0;
+    req_rises = 0;
     fail_sequence = -1;
     freq_sequence = -1;
     reset_sequence = -1;
@@ -680,14 +711,16 @@ module tb_train_seq;
       ref_model.train_err = '0;
       ref_model.err_train = 1'b0;
       expect_run = 1'b0;
-    end else if (kind == END_SEQ_FAIL || kind == END_FREQ || kind == END_WINDOW || kind == END_RESET) begin
+    end else if (kind == END_WINDOW) begin
+      ref_model.run();
+      window_close_at = $urandom_range(cost - 1, 1);
+    end else if (kind == END_SEQ_FAIL || kind == END_FREQ || kind == END_RESET) begin
       ref_model.abort();
       aborted = 1'b1;
       limit = ref_model.sequences(ref_model.program_slot(prog)) * NUM_RANKS;
-      if (kind == END_SEQ_FAIL) fail_sequence = $urandom_range(limit - 1, 0);
+      if (kind == END_SEQ_FAIL) fail_sequence = $urandom_range(limit - 1, 0) + (prog == 3 ? NUM_RANKS : 0);
       if (kind == END_FREQ) freq_sequence = $urandom_range(limit - 1, 0);
       if (kind == END_RESET) reset_sequence = $urandom_range(limit - 1, 0);
-      if (kind == END_WINDOW) window_close_at = $urandom_range(cost - 1, 1);
     end else begin
       kind = END_CLEAN;
       ref_model.run();
@@ -731,12 +764,25 @@ module tb_train_seq;
       return;
     end
 
+    // a window that closed after the last restore beat leaves a whole run
+    if (kind == END_WINDOW) begin
+      if (beats_seen == full_beats()) begin
+        kind = END_CLEAN;
+      end else begin
+        ref_model.abort();
+        aborted = 1'b1;
+      end
+    end else if (go_fell_early) begin
+      fail($sformatf("%s: the window closed before the program ended, budget %0d, cost %0d", what, window_budget, cost));
+    end
+
     // results
     if (beats_outside > 0) fail($sformatf("%s: %0d beats without go", what, beats_outside));
     if (err_lanes !== ref_model.train_err)
       fail($sformatf("%s: failed lanes %04h, expected %04h", what, err_lanes, ref_model.train_err));
     if ((err_pulses > 0) != ref_model.err_train) fail($sformatf("%s: %0d training error pulses", what, err_pulses));
     if (!expect_run) begin
+      if (kind != END_NO_FIT && req_rises != 0) fail($sformatf("%s: window requested for a program refused at START", what));
       if (events.size() != 0 || beats_seen != 0 || writes_clean + writes_dirty != 0)
         fail($sformatf("%s: %0d sequences, %0d beats, %0d writes of a program not started", what, events.size(),
                        beats_seen, writes_clean + writes_dirty));
