@@ -1,4 +1,11 @@
 +incdir+rtl
 +incdir+dv/ref
+rtl/fmp_ram_sp.v
+dv/models/fakeram7_256x32.v
+rtl/fmp_train_ucode.v
+rtl/fmp_train_eval.v
+rtl/fmp_train_cost.v
+rtl/fmp_train_results.v
 rtl/fmp_train_seq.v
+dv/sva/fmp_train_seq_sva.sv
 dv/unit/train_seq/tb_train_seq.sv

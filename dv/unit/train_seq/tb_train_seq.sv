@@ -160,6 +160,8 @@ module tb_train_seq;
 
   int errors = 0;
   int runs = 0;
+  int lanes_trained = 0;
+  int lanes_failed = 0;
   int run_kinds[7];
   longint cycle = 0;
   bit verbose = 1'b0;
@@ -403,7 +405,13 @@ module tb_train_seq;
       seq_done <= 1'b0;
       seq_ok <= 1'b0;
       ret_valid <= '0;
-      if (playing) begin
+      if (playing && !train_go) begin
+        // the grant fell: the sequence is cut without an error bit and reported failed
+        playing = 1'b0;
+        seq_done <= 1'b1;
+        seq_ok <= 1'b0;
+        sequences++;
+      end else if (playing) begin
         play_left--;
         if (capture_at.size() > 0 && capture_at[0] == play_length - play_left) begin
           void'(capture_at.pop_front());
@@ -413,7 +421,6 @@ module tb_train_seq;
           playing = 1'b0;
           seq_done <= 1'b1;
           seq_ok <= sequences != fail_sequence;
-          if (!train_go) fail("a sequence ended after its window closed");
           if (sequence_slot == `FMP_SLOT_VREF_WRITE)
             for (int c = 0; c < NUM_CHANNELS; c++) if (cfg_ch_en[c]) dram_vref[c][sequence_rank] = play_operand;
           sequences++;
@@ -503,13 +510,13 @@ module tb_train_seq;
     return $sformatf("slot %0d rank %0d delay %0d vref %0d", entry.slot, entry.rank, entry.delay, entry.vref);
   endfunction
 
-  function automatic void check_events(bit aborted, string what);
+  function automatic void check_events(bit aborted, bit lost, string what);
     event_t expected[$];
     int sweep;
     int restore_first;
     expected_events(expected);
     sweep = events.size();
-    if (ref_model.program_id == 3 && !(aborted && events.size() == 0)) begin
+    if (ref_model.program_id == 3 && !lost && !(aborted && events.size() == 0)) begin
       restore_first = events.size() - NUM_RANKS;
       if (restore_first < 0) restore_first = 0;
       sweep = restore_first;
@@ -563,22 +570,22 @@ module tb_train_seq;
     int lane_vref;
     int dram_base[2];
     ref_model = new(NUM_CHANNELS, NUM_RANKS);
-    ref_model.rd_slope = $urandom_range(8, 2);
-    ref_model.wr_slope = $urandom_range(8, 2);
-    for (int r = 0; r < 2; r++) dram_base[r] = $urandom_range(100, 20);
+    ref_model.rd_slope = $urandom_range(8, 3);
+    ref_model.wr_slope = $urandom_range(8, 3);
+    for (int r = 0; r < 2; r++) dram_base[r] = $urandom_range(70, 50);
     for (int c = 0; c < 4; c++)
       for (int r = 0; r < 2; r++) begin
         dram_vref[c][r] = dram_base[r] + $urandom_range(2, 0);
         ref_model.dram_vref[c][r] = dram_vref[c][r];
       end
     for (int l = 0; l < NUM_LANES; l++) begin
-      lane_vref = $urandom_range(100, 20);
-      middle = $urandom_range(200, 40);
-      half = $urandom_range(30, 3);
+      lane_vref = $urandom_range(70, 50);
+      middle = $urandom_range(140, 100);
+      half = $urandom_range(20, 3);
       ref_model.gate_lo[l] = middle - half;
       ref_model.gate_hi[l] = middle + half;
-      middle = $urandom_range(200, 40);
-      half = $urandom_range(30, 3);
+      middle = $urandom_range(140, 100);
+      half = $urandom_range(20, 3);
       ref_model.wrlvl_lo[l] = middle - half;
       ref_model.wrlvl_hi[l] = middle + half;
       if ($urandom_range(15, 0) == 0) ref_model.gate_hi[l] = ref_model.gate_lo[l] - 1;
@@ -588,17 +595,17 @@ module tb_train_seq;
       pending[fsp][l][2][8*`FMP_BYTE_WRLVL+:8] = 8'((ref_model.wrlvl_lo[l] + ref_model.wrlvl_hi[l]) / 2);
       pending[fsp][l][2][8*`FMP_BYTE_RD_VREF+:8] = 8'(lane_vref);
       for (int k = 0; k < 9; k++) begin
-        middle = $urandom_range(180, 60);
-        half = $urandom_range(40, 4);
+        middle = $urandom_range(140, 100);
+        half = $urandom_range(20, 6);
         ref_model.rd_lo[l*9+k] = middle - half;
         ref_model.rd_hi[l*9+k] = middle + half;
-        ref_model.rd_best[l*9+k] = lane_vref + $urandom_range(16, 0) - 8;
+        ref_model.rd_best[l*9+k] = lane_vref + $urandom_range(8, 0) - 4;
         pending[fsp][l][0][8*k+:8] = 8'(middle);
-        middle = $urandom_range(180, 60);
-        half = $urandom_range(40, 4);
+        middle = $urandom_range(140, 100);
+        half = $urandom_range(20, 6);
         ref_model.wr_lo[l*9+k] = middle - half;
         ref_model.wr_hi[l*9+k] = middle + half;
-        ref_model.wr_best[l*9+k] = dram_base[rank_of(l)] + $urandom_range(16, 0) - 8;
+        ref_model.wr_best[l*9+k] = dram_base[rank_of(l)] + $urandom_range(8, 0) - 4;
         pending[fsp][l][1][8*k+:8] = 8'(middle);
         if ($urandom_range(60, 0) == 0) ref_model.rd_hi[l*9+k] = ref_model.rd_lo[l*9+k] - 1;
         if ($urandom_range(60, 0) == 0) ref_model.wr_hi[l*9+k] = ref_model.wr_lo[l*9+k] - 1;
@@ -652,12 +659,13 @@ module tb_train_seq;
     if (kind != END_REFUSED && lanes[NUM_LANES-1:0] == 0) lanes[0] = 1'b1;
     cfg_ch_en = NUM_CHANNELS'((1 << NUM_CHANNELS) - 1);
     if (NUM_CHANNELS > 1 && $urandom_range(3, 0) == 0) cfg_ch_en[$urandom_range(NUM_CHANNELS - 1, 0)] = 1'b0;
-    step = $urandom_range(3, 0) == 0 ? $urandom_range(12, 1) : 1;
-    first = $urandom_range(120, 0);
-    last = first + step * $urandom_range(24, 0);
+    step = $urandom_range(1, 0) == 0 ? $urandom_range(4, 2) : 1;
+    first = $urandom_range(100, 70);
+    last = first + step * $urandom_range(40, 12);
+    if ($urandom_range(9, 0) == 0) last = first + step * $urandom_range(3, 0);
     if (last > 255) last = 255;
-    vstep = $urandom_range(12, 1);
-    vfirst = $urandom_range(80, 10);
+    vstep = $urandom_range(10, 1);
+    vfirst = $urandom_range(60, 40);
     vlast = vfirst + vstep * $urandom_range(3, 0);
     cfg_train_range = {8'(step), 8'(last), 8'(first)};
     cfg_train_vref = {8'(vstep), 8'(vlast), 8'(vfirst)};
@@ -719,11 +727,13 @@ module tb_train_seq;
       aborted = 1'b1;
       limit = ref_model.sequences(ref_model.program_slot(prog)) * NUM_RANKS;
       if (kind == END_SEQ_FAIL) fail_sequence = $urandom_range(limit - 1, 0) + (prog == 3 ? NUM_RANKS : 0);
-      if (kind == END_FREQ) freq_sequence = $urandom_range(limit - 1, 0);
+      if (kind == END_FREQ) freq_sequence = 1 + $urandom_range(limit - 2, 0) + (prog == 3 ? NUM_RANKS - 1 : 0);
       if (kind == END_RESET) reset_sequence = $urandom_range(limit - 1, 0);
     end else begin
       kind = END_CLEAN;
       ref_model.run();
+      for (int l = 0; l < NUM_LANES; l++) if (ref_model.taking[l]) lanes_trained += !ref_model.lane_failed[l];
+      for (int l = 0; l < NUM_LANES; l++) if (ref_model.taking[l]) lanes_failed += ref_model.lane_failed[l];
     end
     run_kinds[kind]++;
     what = $sformatf("run %0d program %0d kind %0d lanes %04h%s", runs, prog, kind, lanes, in_window ? " window" : " init");
@@ -789,13 +799,16 @@ module tb_train_seq;
       runs++;
       return;
     end
-    check_events(aborted, what);
+    check_events(aborted, kind == END_WINDOW, what);
     if (kind != END_WINDOW && first_action >= 0 && last_action - first_action + 1 > cost)
       fail($sformatf("%s: ran %0d cycles, cost %0d", what, last_action - first_action + 1, cost));
     for (int l = 0; l < NUM_LANES; l++) begin
       if (!ref_model.taking[l]) continue;
       for (int k = 0; k < 3; k++) begin
         ind_read(fsp * 64 + l * 4 + k, data);
+
+        // a window lost before slot 8 returned leaves the saved DRAM VREF unknown
+        if (kind == END_WINDOW && prog == 3 && k == 2 && events.size() <= NUM_RANKS) data[7:0] = ref_model.results_entry[l][k][7:0];
         if (data[71:0] !== ref_model.results_entry[l][k])
           fail($sformatf("%s: results lane %0d word %0d %h, expected %h", what, l, k, data[71:0],
                          ref_model.results_entry[l][k]));
@@ -875,6 +888,7 @@ module tb_train_seq;
     end
     $display("%0d runs: %0d clean, %0d sequence failures, %0d frequency changes, %0d resets, %0d lost windows, %0d not fitting, %0d refused",
              runs, run_kinds[0], run_kinds[1], run_kinds[2], run_kinds[3], run_kinds[4], run_kinds[5], run_kinds[6]);
+    $display("clean runs: %0d lanes trained, %0d failed", lanes_trained, lanes_failed);
     if (errors == 0) $display("TEST PASSED tb_train_seq");
     else $display("TEST FAILED tb_train_seq: %0d errors", errors);
     $finish;
