@@ -44,6 +44,8 @@
   logic [71:0] train_pending[4][16][3];
   bit train_written[4][16][3];
   bit train_trace = 1'b0;
+  bit train_keep_paused = 1'b0;
+  logic [71:0] train_byte_ignore = '0;
   initial train_trace = $test$plusargs("TRAIN_TRACE");
 
   function automatic int train_lane_count();
@@ -116,7 +118,7 @@
       for (int g = 0; g < 3; g++) begin
         word = train_phy_word(l, g);
         if (!train_ref.taking[l]) begin
-          if (word !== train_phy_before[l][g])
+          if ((word & ~(g == 2 ? train_byte_ignore : 72'd0)) !== (train_phy_before[l][g] & ~(g == 2 ? train_byte_ignore : 72'd0)))
             train_note($sformatf("lane %0d not taking part: group %0d at the PHY %h, before %h", l, g, word,
                                  train_phy_before[l][g]));
           continue;
@@ -125,7 +127,7 @@
           if (g == 2) begin
             lane_delay = int'(word[8*swept_code+:8]);
             for (int k = 0; k < 9; k++)
-              if (k != swept_code && word[8*k+:8] !== train_phy_before[l][2][8*k+:8])
+              if (k != swept_code && train_byte_ignore[8*k] == 1'b0 && word[8*k+:8] !== train_phy_before[l][2][8*k+:8])
                 train_note($sformatf("lane %0d BYTE code %0d moved during the sweep", l, k));
           end else begin
             lane_delay = int'(word[7:0]);
@@ -142,13 +144,13 @@
             train_note($sformatf("lane %0d read VREF %0d while another lane has %0d", l, lane_vref, vref));
           vref = lane_vref;
           for (int k = 0; k < 9; k++)
-            if (k != `FMP_BYTE_RD_VREF && word[8*k+:8] !== train_phy_before[l][2][8*k+:8])
+            if (k != `FMP_BYTE_RD_VREF && train_byte_ignore[8*k] == 1'b0 && word[8*k+:8] !== train_phy_before[l][2][8*k+:8])
               train_note($sformatf("lane %0d BYTE code %0d moved during the read sweep", l, k));
-        end else if (word !== train_phy_before[l][g]) begin
+        end else if ((word & ~(g == 2 ? train_byte_ignore : 72'd0)) !== (train_phy_before[l][g] & ~(g == 2 ? train_byte_ignore : 72'd0))) begin
           train_note($sformatf("lane %0d group %0d changed during the sweep of slot %0d: %h", l, g, slot, word));
         end
       end
-      if (train_program == 3) begin
+      if (train_program == 3 && train_ref.taking[l]) begin
         lane_vref = int'(phy.mode_reg[train_channel_of(l)][rank][TRAIN_VREF_MR]);
         if (vref >= 0 && lane_vref != vref)
           train_note($sformatf("DRAM VREF %0d on channel %0d rank %0d while another has %0d", lane_vref,
@@ -561,7 +563,7 @@
         upd_ref.phy[l][g] = word;
         upd_ref.phy_known[l][g] = 1'b1;
       end
-    upd_ref_paused = 1'b0;
+    upd_ref_paused = train_keep_paused;
   endfunction
 
   function automatic bit train_close(int a, int b, int tolerance);
@@ -614,6 +616,10 @@
           if (copy < 2) code_read(train_fsp[1:0], l[3:0], g[1:0], copy == 1, word);
           else if (check_phy) word = phy.code_rf[l][g];
           else continue;
+          if (g == 2) begin
+            word = word & ~train_byte_ignore;
+            expected = expected & ~train_byte_ignore;
+          end
           if (tolerance == 0 || !train_ref.taking[l] || !train_ref.result_written[l][g]) begin
             if (word !== expected)
               test_fail($sformatf("%s lane %0d group %0d: %h, expected %h", copy == 0 ? "pending" :
@@ -1120,6 +1126,12 @@
     set_watchdog(600000);
     train_setup(1'b0, 2, 22);
     apb_write(`FMP_REG_OSC_RUN, 32'd64);
+
+    // the oscillator tracker moves BYTE code 4 on its own, and no reference of it runs here
+    train_keep_paused = 1'b1;
+    upd_ref_paused = 1'b1;
+    upd_ref.reset_all();
+    train_byte_ignore = 72'hff << (8 * `FMP_BYTE_WDQ);
     train_leave_init(1'b1, 1'b1);
     wait_cycles(20000);
     prog = train_plusarg("TRAIN_PROGRAM", 2);
