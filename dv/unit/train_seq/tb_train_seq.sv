@@ -165,6 +165,7 @@ module tb_train_seq;
   int run_kinds[7];
   longint cycle = 0;
   bit verbose = 1'b0;
+  bit freq_early = 1'b0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -728,6 +729,9 @@ module tb_train_seq;
       limit = ref_model.sequences(ref_model.program_slot(prog)) * NUM_RANKS;
       if (kind == END_SEQ_FAIL) fail_sequence = $urandom_range(limit - 1, 0) + (prog == 3 ? NUM_RANKS : 0);
       if (kind == END_FREQ) freq_sequence = 1 + $urandom_range(limit - 2, 0) + (prog == 3 ? NUM_RANKS - 1 : 0);
+
+      // +freq_early raises dfi_init_start while slot 8 of program 3 plays, or early in the sweep
+      if (kind == END_FREQ && freq_early) freq_sequence = $urandom_range(NUM_RANKS, 1);
       if (kind == END_RESET) reset_sequence = $urandom_range(limit - 1, 0);
     end else begin
       kind = END_CLEAN;
@@ -847,6 +851,7 @@ module tb_train_seq;
     int kind;
     if (!$value$plusargs("runs=%d", iterations)) iterations = 60;
     verbose = $test$plusargs("verbose");
+    freq_early = $test$plusargs("freq_early");
     cfg_ch_en = '1;
     cfg_train_range = '0;
     cfg_train_vref = '0;
@@ -883,6 +888,7 @@ module tb_train_seq;
       else if (kind < 79) kind = END_WINDOW;
       else if (kind < 89) kind = END_NO_FIT;
       else kind = END_REFUSED;
+      if (freq_early) kind = END_FREQ;
       one_run(kind);
       repeat ($urandom_range(20, 2)) @(posedge clk);
     end
