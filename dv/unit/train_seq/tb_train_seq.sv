@@ -728,7 +728,7 @@ module tb_train_seq;
       aborted = 1'b1;
       limit = ref_model.sequences(ref_model.program_slot(prog)) * NUM_RANKS;
       if (kind == END_SEQ_FAIL) fail_sequence = $urandom_range(limit - 1, 0) + (prog == 3 ? NUM_RANKS : 0);
-      if (kind == END_FREQ) freq_sequence = 1 + $urandom_range(limit - 2, 0) + (prog == 3 ? NUM_RANKS - 1 : 0);
+      if (kind == END_FREQ) freq_sequence = 1 + $urandom_range(limit - 1, 0) + (prog == 3 ? NUM_RANKS - 1 : 0);
 
       // +freq_early raises dfi_init_start while slot 8 of program 3 plays, or early in the sweep
       if (kind == END_FREQ && freq_early) freq_sequence = $urandom_range(NUM_RANKS, 1);
