@@ -1034,6 +1034,8 @@ for programs 0 and 1, zero for a failed bit), and k 2 holding the chosen or
 saved VREF in bits 7:0, the program in bits 10:8 and the lane's failure in
 bit 16. The VREF is the one in use after the restore: the lane's BYTE code 5
 for program 2 and the value slot 7 wrote to the lane's rank for program 3.
+After a lost window (below) program 3 reports the saved DRAM VREF, which is
+undefined if the window was lost before slot 8 returned it.
 Programs 0, 1 and 4 write zero in bits 7:0. An aborted program writes zero
 left and right edges for every taking lane. A restore VREF_WRITE that does
 not end cleanly sets the ``TRAIN_ERR`` bit and results bit 16 of every taking

@@ -342,6 +342,7 @@ must equal the reference exactly.
      - The same rules at the sequencer's ports with models of the injector,
        the code file and the window: random eyes per bit, lane sets, ranges,
        steps and slot lengths, and aborts by a failed sequence, a frequency
-       change, reset and a lost window at random points.
+       change, reset and a lost window at random points. One run raises
+       ``dfi_init_start`` while slot 8 plays or early in the sweep.
      - Training sequencer
      - exists
