@@ -583,7 +583,7 @@ module tb_top;
       end
 
       // beats after the window events of the same cycle
-      if (m_code_valid) upd_ref.beat(cyc, m_code_channel, m_code_rank, m_code_byte, m_code_group, m_code_data);
+      if (m_code_valid && !upd_ref_paused) upd_ref.beat(cyc, m_code_channel, m_code_rank, m_code_byte, m_code_group, m_code_data);
 
       // a ctrlupd request dropped under its acknowledge lets only the lane in progress finish
       if (window_kind_now == WIN_CTRLUPD && !dfi_ctrlupd_req) upd_ref.ack_lost = 1'b1;
@@ -674,6 +674,9 @@ module tb_top;
       upd_ref.describe_lane(upd_ref.oldest_lane());
     end
   end
+
+  // training beats are checked by the training monitor, which sets this while a program runs
+  bit upd_ref_paused = 1'b0;
 
   // the age scan is costly, so it runs every eighth cycle and the checker allows for that
   always @(posedge clk) begin
