@@ -58,7 +58,27 @@ module fmp_code_file_sva #(
   input logic b2_last,
   input logic [`FMP_LANE_W-1:0] b2_lane,
   input logic b2_stream,
-  input logic kill_b2
+  input logic kill_b2,
+
+  input logic win_lost,
+  input logic train_beat_valid,
+  input logic [`FMP_LANE_W-1:0] train_beat_lane,
+  input logic [`FMP_GROUP_SEL_W-1:0] train_beat_group,
+  input logic [`FMP_GROUP_W-1:0] train_beat_data,
+  input logic [`FMP_GROUP_W-1:0] m_code_data,
+  input logic train_rd_valid,
+  input logic [`FMP_LANE_W-1:0] train_rd_lane,
+  input logic [`FMP_GROUP_SEL_W-1:0] train_rd_group,
+  input logic train_rd_done,
+  input logic word_set_valid,
+  input logic [`FMP_LANE_W-1:0] word_set_lane,
+  input logic [`FMP_GROUP_SEL_W-1:0] word_set_group,
+  input logic queue_empty,
+  input logic s2_write,
+  input logic s2_delta,
+  input logic [`FMP_LANE_W-1:0] s2_lane,
+  input logic [`FMP_GROUP_SEL_W-1:0] s2_group,
+  input logic beat_active_write
 );
 
   localparam int QueueDepth = 16;
@@ -191,6 +211,54 @@ module fmp_code_file_sva #(
   a_idle_nothing_in_flight :
   assert property (state == 2'd0 |-> lane_inflight == '0);
 
+  // training beats: only while no stream runs, on the bus one cycle later unless the
+  // acknowledge is lost, and never into the active copy
+  a_train_beat_no_stream :
+  assert property (train_beat_valid |-> !apply_busy && !batch_start);
+  a_train_beat_latency :
+  assert property (train_beat_valid && !win_lost |=> win_lost || (m_code_valid && !b2_stream
+                   && beat_lane == $past(train_beat_lane) && m_code_group == $past(train_beat_group)
+                   && m_code_data == $past(train_beat_data)));
+  a_train_beat_lost :
+  assert property (train_beat_valid && win_lost |=> !m_code_valid || b2_stream);
+  a_beat_from_somewhere :
+  assert property (m_code_valid && !b2_stream |-> $past(train_beat_valid && !win_lost));
+  a_train_beat_no_active :
+  assert property (m_code_valid && !b2_stream |-> !beat_active_write);
+
+  // training reads: held until done, served like an APB read
+  a_train_rd_held :
+  assert property (train_rd_valid && !train_rd_done |=>
+                   train_rd_valid && $stable(train_rd_lane) && $stable(train_rd_group));
+  a_train_rd_done_requested :
+  assert property (train_rd_done |-> train_rd_valid);
+  a_train_rd_done_pulse :
+  assert property (train_rd_done |=> !train_rd_done);
+  a_train_rd_quiet :
+  assert property (train_rd_done |-> $past(state == 2'd0 && queue_empty && !s1_valid && !s2_valid));
+  a_train_rd_holds_queue :
+  assert property (train_rd_valid |-> !train_wr_ready && !rdc_delta_ready && !osc_delta_ready);
+
+  // one word_set pulse per whole-word write taken, in the cycle it is written
+  logic [5:0] words_pending;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      words_pending <= '0;
+    end else begin
+      words_pending <= words_pending + 6'(apb_take) + 6'(train_wr_valid && train_wr_ready)
+          - 6'(word_set_valid);
+    end
+  end
+
+  a_word_set_landing :
+  assert property (word_set_valid == (s2_valid && s2_write && !s2_delta));
+  a_word_set_fields :
+  assert property (word_set_valid |-> word_set_lane == s2_lane && word_set_group == s2_group);
+  a_word_set_taken :
+  assert property (word_set_valid |-> words_pending != '0);
+  a_word_set_all_landed :
+  assert property (queue_empty && !s1_valid && !s2_valid |-> words_pending == '0);
+
   // batches
   a_batch_start_idle :
   assert property (batch_start |-> !apply_busy);
@@ -208,6 +276,10 @@ module fmp_code_file_sva #(
   cover property (landing_pop ##1 landing_pop);
   c_stream_full_batch :
   cover property (stream_beat && int'(beat_lane) == NUM_LANES - 1 && m_code_group == `FMP_GROUP_BYTE);
+  c_train_beat_lost :
+  cover property (train_beat_valid ##1 win_lost);
+  c_train_read_beside_apb_read :
+  cover property (train_rd_valid && ind_code_done);
   c_budget_refused :
   cover property (state == StateStream && int'(win_budget) < (Groups + `FMP_APPLY_DRAIN) && lane_inflight != '0);
 
@@ -268,5 +340,24 @@ bind fmp_code_file fmp_code_file_sva #(
   .b2_last(b2_last_reg),
   .b2_lane(b2_lane_reg),
   .b2_stream(b2_stream_reg),
-  .kill_b2(kill_b2)
+  .kill_b2(kill_b2),
+  .win_lost(win_lost),
+  .train_beat_valid(train_beat_valid),
+  .train_beat_lane(train_beat_lane),
+  .train_beat_group(train_beat_group),
+  .train_beat_data(train_beat_data),
+  .m_code_data(m_code_data),
+  .train_rd_valid(train_rd_valid),
+  .train_rd_lane(train_rd_lane),
+  .train_rd_group(train_rd_group),
+  .train_rd_done(train_rd_done),
+  .word_set_valid(word_set_valid),
+  .word_set_lane(word_set_lane),
+  .word_set_group(word_set_group),
+  .queue_empty(queue_empty),
+  .s2_write(s2_write_reg),
+  .s2_delta(s2_delta_reg),
+  .s2_lane(s2_lane_reg),
+  .s2_group(s2_group_reg),
+  .beat_active_write(beat_active_write)
 );

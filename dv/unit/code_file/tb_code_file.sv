@@ -228,6 +228,25 @@ module tb_code_file;
   bit stage_model_valid;
   response_t response_model[$];
 
+  // training port model
+  typedef struct {
+    int lane;
+    int group;
+    word_t data;
+  } word_ref_t;
+
+  word_ref_t word_set_model[$];
+  word_ref_t train_read_items[$];
+  word_ref_t train_beat_items[$];
+  word_ref_t train_beat_last;
+  bit train_read_taken;
+  bit train_beat_expect;
+  int word_sets;
+  int train_reads;
+  int train_beats_seen;
+  int train_beats_dropped;
+  int reads_both_waiting;
+
   // stimulus queues
   entry_t rdc_items[$];
   entry_t osc_items[$];
@@ -336,6 +355,11 @@ module tb_code_file;
                      entry.source, entry.fsp, entry.lane, entry.group));
     end
     if (!is_delta(entry.source)) begin
+      word_ref_t landed;
+      landed.lane = entry.lane;
+      landed.group = entry.group;
+      landed.data = entry.data;
+      word_set_model.push_back(landed);
       pending_model[entry.fsp][entry.lane][entry.group] = entry.data;
       valid_model[entry.fsp][entry.lane][entry.group] = 1'b1;
       if (entry.fsp == int'(cur_fsp) && entry.source != SrcTrain) begin
@@ -382,6 +406,7 @@ module tb_code_file;
       bit train_ready_expected;
       bit rdc_ready_expected;
       bit osc_ready_expected;
+      bit train_beat_now;
       int beat_lane;
 
       budget_history[cycle%HistoryDepth] = int'(win_budget);
@@ -393,7 +418,8 @@ module tb_code_file;
       apb_write = ind_valid && ind_write && int'(ind_target) == TargetPending;
       read_request = ind_valid && !ind_write &&
           (int'(ind_target) == TargetPending || int'(ind_target) == TargetActive);
-      train_ready_expected = room && !apb_write && !read_request;
+      train_ready_expected = room && !apb_write && !read_request && !train_rd_valid;
+      if (read_request && train_rd_valid) reads_both_waiting++;
       rdc_ready_expected = train_ready_expected && !train_wr_valid;
       osc_ready_expected = rdc_ready_expected && !rdc_delta_valid;
       if (train_wr_ready !== train_ready_expected || rdc_delta_ready !== rdc_ready_expected ||
@@ -465,6 +491,34 @@ module tb_code_file;
         end
       end
 
+      // whole-word landings, two cycles after the entry left the queue
+      if (word_set_valid) begin
+        word_sets++;
+        if (word_set_model.size() == 0) begin
+          fail("word_set_valid with no whole-word landing");
+        end else begin
+          word_ref_t landed;
+          landed = word_set_model.pop_front();
+          if (int'(word_set_lane) != landed.lane || int'(word_set_group) != landed.group) begin
+            fail($sformatf("word_set lane %0d group %0d, expected %0d %0d", word_set_lane, word_set_group,
+                           landed.lane, landed.group));
+          end
+        end
+      end
+
+      // training reads see every change queued before them
+      if (train_rd_done) begin
+        word_t expected;
+        train_reads++;
+        if (!train_rd_valid) fail("train_rd_done without a request");
+        expected = pending_model[int'(cur_fsp)][int'(train_rd_lane)][int'(train_rd_group)];
+        if (train_rd_data !== expected) begin
+          fail($sformatf("training read lane %0d group %0d gave %h, expected %h", train_rd_lane,
+                         train_rd_group, train_rd_data, expected));
+        end
+        train_read_taken = 1'b1;
+      end
+
       // served lanes, one cycle after their last beat
       if (lane_served !== served_expected) begin
         fail($sformatf("lane_served %b, expected %b", lane_served, served_expected));
@@ -502,6 +556,28 @@ module tb_code_file;
 
       // code bus beats against the pending copy
       beat_lane = (int'(m_code_channel) * NumRanks + int'(m_code_rank)) * 2 + int'(m_code_byte);
+
+      // training beats one cycle after they were offered; a lost acknowledge drops the beat due in
+      // its cycle and the one offered in it
+      train_beat_now = train_beat_expect && !win_lost;
+      if (train_beat_expect && win_lost) begin
+        train_beats_dropped++;
+        if (m_code_valid) fail("training beat sent in the cycle of a lost acknowledge");
+      end
+      if (train_beat_now) begin
+        train_beats_seen++;
+        if (!m_code_valid || beat_lane != train_beat_last.lane || int'(m_code_group) != train_beat_last.group ||
+            m_code_data !== train_beat_last.data) begin
+          fail($sformatf("training beat valid %b lane %0d group %0d data %h, expected lane %0d group %0d data %h",
+                         m_code_valid, beat_lane, m_code_group, m_code_data, train_beat_last.lane,
+                         train_beat_last.group, train_beat_last.data));
+        end
+      end
+      train_beat_expect = train_beat_valid && !win_lost;
+      train_beat_last.lane = int'(train_beat_lane);
+      train_beat_last.group = int'(train_beat_group);
+      train_beat_last.data = train_beat_data;
+
       if (expect_next_lane && !m_code_valid && !lost_seen) begin
         fail("next lane not started back to back");
       end
@@ -509,7 +585,7 @@ module tb_code_file;
       if (current_lane >= 0 && !m_code_valid) begin
         fail($sformatf("lane %0d torn", current_lane));
       end
-      if (m_code_valid) begin
+      if (m_code_valid && !train_beat_now) begin
         int group;
         if (!batch_active) fail("beat outside a batch");
         if (!apply_busy) fail("beat without apply_busy");
@@ -592,6 +668,8 @@ module tb_code_file;
       end
       queue_model.delete();
       response_model.delete();
+      word_set_model.delete();
+      train_beat_expect = 1'b0;
       stage_model_valid = 1'b0;
       dirty_model = '0;
       inflight_model = '0;
@@ -649,6 +727,21 @@ module tb_code_file;
       train_wr_group = train_items[0].group[`FMP_GROUP_SEL_W-1:0];
       train_wr_data = train_items[0].data;
       train_wr_dirty = train_items[0].dirty;
+    end
+    if (train_read_taken) void'(train_read_items.pop_front());
+    train_read_taken = 1'b0;
+    train_rd_valid = train_read_items.size() != 0;
+    if (train_rd_valid) begin
+      train_rd_lane = train_read_items[0].lane[`FMP_LANE_W-1:0];
+      train_rd_group = train_read_items[0].group[`FMP_GROUP_SEL_W-1:0];
+    end
+    train_beat_valid = train_beat_items.size() != 0;
+    if (train_beat_valid) begin
+      word_ref_t beat;
+      beat = train_beat_items.pop_front();
+      train_beat_lane = beat.lane[`FMP_LANE_W-1:0];
+      train_beat_group = beat.group[`FMP_GROUP_SEL_W-1:0];
+      train_beat_data = beat.data;
     end
     ind_valid = ind_items.size() != 0;
     if (ind_valid) begin
@@ -739,8 +832,40 @@ module tb_code_file;
 
   function automatic bit sources_idle();
     return rdc_items.size() == 0 && osc_items.size() == 0 && train_items.size() == 0 &&
-        ind_items.size() == 0;
+        ind_items.size() == 0 && train_read_items.size() == 0 && train_beat_items.size() == 0;
   endfunction
+
+  task automatic train_read(input int lane, input int group);
+    word_ref_t item;
+    item.lane = lane;
+    item.group = group;
+    item.data = '0;
+    train_read_items.push_back(item);
+  endtask
+
+  task automatic train_beat(input int lane, input int group, input word_t data);
+    word_ref_t item;
+    item.lane = lane;
+    item.group = group;
+    item.data = data;
+    train_beat_items.push_back(item);
+  endtask
+
+  // a valid word of the current set point, or lane -1
+  task automatic pick_valid_word(output int lane, output int group);
+    lane = -1;
+    group = 0;
+    for (int tries = 0; tries < 64 && lane < 0; tries++) begin
+      int l;
+      int g;
+      l = $urandom_range(0, NumLanes - 1);
+      g = $urandom_range(0, Groups - 1);
+      if (valid_model[int'(cur_fsp)][l][g]) begin
+        lane = l;
+        group = g;
+      end
+    end
+  endtask
 
   task automatic wait_quiet();
     int guard;
@@ -814,6 +939,7 @@ module tb_code_file;
     end
     if (lane_inflight !== '0) fail($sformatf("%s: lane_inflight %b", label, lane_inflight));
     if (response_model.size() != 0) fail($sformatf("%s: responses missing", label));
+    if (word_set_model.size() != 0) fail($sformatf("%s: word_set pulses missing", label));
     for (int f = 0; f < NumFsp; f++) begin
       fsp_expected[f] = 1'b1;
       for (int l = 0; l < NumLanes; l++)
@@ -905,6 +1031,13 @@ module tb_code_file;
     batch_active = 1'b0;
     current_lane = -1;
     worst_full_batch = 0;
+    word_sets = 0;
+    train_reads = 0;
+    train_beats_seen = 0;
+    train_beats_dropped = 0;
+    reads_both_waiting = 0;
+    train_read_taken = 1'b0;
+    train_beat_expect = 1'b0;
     for (int f = 0; f < NumFsp; f++)
     for (int l = 0; l < NumLanes; l++)
     for (int g = 0; g < Groups; g++) begin
@@ -1049,6 +1182,82 @@ module tb_code_file;
     flush_batch("after early closes", 1'b0);
     check_state("after early closes");
 
+    // training reads among code writes, deltas and APB reads, served between landings
+    for (int i = 0; i < 60; i++) begin
+      int lane;
+      int group;
+      pick_valid_word(lane, group);
+      if (lane >= 0) train_read(lane, group);
+      if (i % 3 == 0) random_change(1'b0, NumLanes);
+      if (i % 5 == 0) begin
+        ind_item_t item;
+        item.is_read = 1'b1;
+        item.target = (i % 2 != 0) ? TargetActive : TargetPending;
+        item.fsp = int'(cur_fsp);
+        pick_valid_word(item.lane, item.group);
+        item.data = '0;
+        if (item.lane >= 0) ind_items.push_back(item);
+      end
+      repeat ($urandom_range(0, 4)) @(negedge clk);
+    end
+    wait_quiet();
+    read_results.delete();
+    check_state("training reads");
+
+    // back-to-back APB reads do not starve a training read, the two take turns
+    for (int i = 0; i < 30; i++) begin
+      ind_item_t item;
+      item.is_read = 1'b1;
+      item.target = TargetPending;
+      item.fsp = int'(cur_fsp);
+      pick_valid_word(item.lane, item.group);
+      item.data = '0;
+      if (item.lane >= 0) ind_items.push_back(item);
+    end
+    for (int i = 0; i < 10; i++) begin
+      int lane;
+      int group;
+      pick_valid_word(lane, group);
+      if (lane >= 0) train_read(lane, group);
+    end
+    while (train_read_items.size() != 0 && ind_items.size() != 0) @(negedge clk);
+    if (train_read_items.size() != 0) fail("training reads waited behind every APB read");
+    wait_quiet();
+    read_results.delete();
+
+    // training writes: without dirty to both copies of any set point, with dirty as a code write
+    for (int i = 0; i < 80; i++) begin
+      train_write($urandom_range(0, NumFsp - 1), $urandom_range(0, NumLanes - 1),
+                  $urandom_range(0, Groups - 1), random_word(), $urandom_range(0, 3) == 0);
+      if (i % 4 == 0) random_change(1'b0, NumLanes);
+    end
+    check_state("training writes");
+    flush_batch("after training writes", 1'b0);
+    check_state("after training writes");
+    for (int l = 0; l < NumLanes; l++) begin
+      for (int g = 0; g < Groups; g++) train_write(int'(cur_fsp), l, g, random_word());
+    end
+    check_state("training restore");
+    if (lane_dirty !== '0) fail("a training write without dirty made a lane dirty");
+
+    // training beats between windows, with a lost acknowledge now and then and changes landing
+    for (int i = 0; i < 200; i++) begin
+      train_beat($urandom_range(0, NumLanes - 1), $urandom_range(0, Groups - 1), random_word());
+      if (i % 9 == 0) random_change(1'b0, NumLanes);
+      if (i % 50 == 17) begin
+        win_lost = 1'b1;
+        @(negedge clk);
+        win_lost = 1'b0;
+      end else if (i % 25 == 0) begin
+        repeat ($urandom_range(1, 3)) @(negedge clk);
+      end else begin
+        @(negedge clk);
+      end
+    end
+    check_state("training beats");
+    flush_batch("after training beats", 1'b0);
+    check_state("after training beats");
+
     // acknowledge lost at every offset into a full batch, and right after a budget close
     for (int trial = 0; trial < 24; trial++) begin
       for (int l = 0; l < NumLanes; l++) begin
@@ -1148,8 +1357,11 @@ module tb_code_file;
     $display("RESULT code_file_full_batch_cycles %0d", worst_full_batch);
     $display("merges %0d, stale %0d, saturated %0d, forwarded %0d, full-queue cycles %0d, withdrawn %0d",
              merges, stale_responses, saturations, forwarded, queue_full_cycles, lanes_withdrawn);
+    $display("training reads %0d (%0d cycles beside an APB read), beats %0d sent %0d dropped, word sets %0d",
+             train_reads, reads_both_waiting, train_beats_seen, train_beats_dropped, word_sets);
     if (merges == 0 || stale_responses == 0 || saturations == 0 || forwarded == 0 ||
-        queue_full_cycles == 0 || lanes_withdrawn == 0) begin
+        queue_full_cycles == 0 || lanes_withdrawn == 0 || train_reads == 0 || reads_both_waiting == 0 ||
+        train_beats_seen == 0 || train_beats_dropped == 0 || word_sets == 0) begin
       fail("a case was not reached");
     end
     if (errors == 0) $display("TEST PASSED");
