@@ -54,8 +54,9 @@ and back to NONE only when that owner's handshake is fully idle.
        and ``mstr_ready`` is high.
    * - ``win_release``
      - arbiter
-     - level: the work of the open window is finished; the engine drops its
-       request. Held until the engine is idle.
+     - level: the work of the open window is finished, or a frequency change
+       aborted it; the engine drops its request. Held until the engine is
+       idle.
    * - ``upd_busy``, ``mstr_busy``
      - phyupd engine
      - level: from the cycle after the start pulse to the cycle after the
@@ -119,7 +120,33 @@ and back to NONE only when that owner's handshake is fully idle.
    * - ``win_event``
      - arbiter
      - pulse: a phyupd or phymstr request was raised or a ctrlupd was
-       acknowledged. Counted in ``WIN_COUNT``.
+       acknowledged (one cycle after the acknowledge rises). Counted in
+       ``WIN_COUNT``.
+   * - ``ctrlupd_work``
+     - arbiter
+     - registered: a ctrlupd window acknowledged for a claim made in this
+       cycle has room for some waiting work (see ctrlupd engine).
+   * - ``ctrlupd_room``
+     - ctrlupd engine
+     - registered: ``T_CTRLUPD.MAX`` minus the cycle in which an
+       acknowledge would be decided for a claim made in the next cycle.
+   * - ``ctrlupd_release``
+     - arbiter
+     - level: the work of the ctrlupd window is finished, or a frequency
+       change aborted it; the engine drops its acknowledge.
+   * - ``train_req``
+     - training sequencer
+     - level: a program waits for its window. It raises phymstr under the
+       escalation's conditions, once per program.
+   * - ``train_go``
+     - arbiter
+     - level: the training phase of a phymstr window or of initialization,
+       with the window open. Falls when the window is lost, or one cycle
+       after ``train_end``.
+   * - ``train_end``
+     - training sequencer
+     - pulse: the sequencer has finished with the window, its restore
+       included. Awaited also after ``train_go`` fell.
 
 phyupd engine. ``fmp_phyupd`` runs one handshake at a time, phyupd or
 phymstr, through the states below. Its timer holds the response time, then
@@ -169,10 +196,106 @@ unbounded) and the ``bmc`` task (depth 40) pass and the ``cover`` task reaches
 every cover statement. The proof was run by hand, not in CI.
 
 A window's work runs in a fixed order: the code batch (if the window allows
-code changes and the window kind carries codes), then due measurements (if the
-window allows DRAM commands and carries measurements), then release. A
+code changes and the window kind carries codes), then training (phymstr and
+initialization only, while ``train_req`` is high), then due measurements (if
+the window allows DRAM commands and carries measurements), then release. A
 code-batch phyupd carries codes only and a measurement phyupd carries
-measurements only. ctrlupd and phymstr windows carry both.
+measurements only. ctrlupd windows carry codes and measurements, and phymstr
+windows carry all three. During initialization the loop streams the dirty
+lanes, then runs training, then the due measurements, and starts over when a
+lane turns dirty again. Training is skipped in a window whose batch ran out of
+budget, and a later phymstr window carries it.
+
+``meas_grant`` is high in the measurement and training phases while the window
+is open, because the sequencer plays its sequences through the injector.
+
+Frequency change against an open window. When ``freq_claim`` rises while a
+phyupd, phymstr or ctrlupd window is open, no new lane, sequence or training
+phase starts: ``win_close`` is given at once in the batch phase and
+``meas_grant`` falls in the measurement phase, so a sequence in progress is
+aborted by the injector. ``win_release`` or ``ctrlupd_release`` rises as soon
+as no lane is in flight, without waiting for the trackers to report, so the
+acknowledge falls a few cycles after the lane in progress has left the code
+bus. An open training phase is the exception: ``train_go`` and ``meas_grant``
+stay high until ``train_end``, so that the sequencer's restore runs inside
+the window. A request not yet acknowledged is withdrawn as before. The owner
+then returns to NONE and the next edge grants FREQ.
+
+Low power and ctrlupd. ``lp_claim`` is granted from NONE after ``ctrlupd_claim``
+in priority, and never in the cycle ``dfi_ctrlupd_req`` rises, so a ctrlupd
+request and a low-power request that rise together never give low power the
+interface.
+
+ctrlupd engine
+--------------
+
+``fmp_ctrlupd`` answers ``dfi_ctrlupd_req``. Cycle 1 is the first cycle the
+request is seen high after it was low, so a request already high when reset
+ends is ignored until it falls. The engine claims the interface with a
+combinational ``ctrlupd_claim`` in a cycle ``c`` of the request when all of
+these hold: the owner is NONE, no PHY request is raised and none has been
+seen during this request, ``ctrlupd_work`` is high and ``c + 2`` is at most
+``T_CTRLUPD.MIN``. The arbiter grants it in the same edge, and the engine
+raises ``dfi_ctrlupd_ack`` in the next edge, so the acknowledge is seen in
+cycle ``c + 2``, at the earliest in cycle 3. A grant that comes too late, or
+another owner, drops the claim and the request is never acknowledged.
+Because the claim is combinational in cycle 1, it wins against a low-power
+claim that rises in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - state
+     - meaning
+   * - IDLE
+     - no request, or a request not seen rising
+   * - EVAL
+     - request high, not claimed; the claim is retried each cycle
+   * - CLAIM
+     - claim raised, waiting for the grant
+   * - WINDOW
+     - acknowledge high; ``ctrlupd_win_open`` is the acknowledge and the
+       request
+   * - DROP
+     - acknowledge low, waiting for the request to fall; the claim is held
+
+``ctrlupd_remaining`` is ``T_CTRLUPD.MAX`` minus the current cycle of the
+request while the window is open. The engine drops the acknowledge at
+``ctrlupd_release`` or when one cycle remains, so the acknowledge is low in
+cycle ``T_CTRLUPD.MAX`` at the latest. The arbiter turns the remaining count
+into ``win_budget`` as for a phyupd window, so a lane starts only with at
+least 11 cycles left at its first beat. A request that falls under the
+acknowledge (also in the cycle the acknowledge rises) gives one
+``err_ctrlupd`` pulse; the acknowledge falls in the next cycle, the arbiter
+sees the window fall and lets only the lane in progress finish. A request
+that falls before it is acknowledged owns nothing and is no error. The owner
+reads CTRLUPD from the cycle before the acknowledge rises and returns to
+NONE one cycle after the claim has dropped, which follows the first cycle
+with request and acknowledge low.
+
+Fit rule. The arbiter registers ``ctrlupd_work`` as the OR of the following,
+each against ``ctrlupd_room``, which the engine registers as ``T_CTRLUPD.MAX``
+minus the cycle of the acknowledge decision that a claim in the next cycle
+would lead to.
+
+.. list-table::
+   :header-rows: 1
+
+   * - work
+     - room needed
+   * - a dirty lane
+     - 18 cycles: one lane's three beats and drain, the release margin, and
+       seven cycles from the decision to the batch's first beat
+   * - read-center due, ``SLOT`` 0 ``LENGTH`` not zero
+     - ``NUM_RANKS * LENGTH + 12``: twelve cycles from the decision to the
+       injector's start decision, two of them spare
+   * - oscillator due, ``osc_meas_need`` not zero
+     - ``osc_meas_need + 12``
+
+The slot length and ``osc_meas_need`` are registered one stage ahead of the
+compare, so the path from the lane bits and due flags to ``ctrlupd_work`` is
+one 18-bit compare and an OR. With no dirty lane and no due measurement the
+claim never rises, so an idle block never takes a ctrlupd window.
 
 Update path
 -----------
@@ -319,9 +442,12 @@ Measurement path
 The timer bank runs the always-on pacing counter. A tracker is due when its
 enable is set and the low ``interval_exp`` bits of the counter roll over to
 zero. The due flag stays set until the tracker's ``meas_served`` pulse. The
-measurement age counts while any tracker is due, except while low power owns
-the interface, where it holds. It restarts at zero after the last due
-tracker is served. The pacing counter never stops.
+measurement age counts while any tracker is due, except while
+``lowpower_active`` is high, where it holds. It restarts at zero after the
+last due tracker is served. The pacing counter never stops. During low power
+the ticks still set the due flags, lane ages keep counting, and a flag that
+was due before entry keeps its held age afterwards; the timer checker asserts
+each of these.
 
 .. list-table::
    :header-rows: 1
@@ -393,6 +519,241 @@ tracking off clears votes, holds and staged data and restarts the interval at
 its minimum; the top keeps the gated clock running until the tracker has seen
 the enable fall.
 
+Training sequencer
+------------------
+
+``fmp_train_seq`` runs the five training programs as routines of one
+microcode table (``fmp_train_ucode``) over one datapath (``fmp_train_eval``).
+A small sequencer steps the table with a program counter, a phase counter per
+operation, loop counters for the delay and VREF points, the current delay code
+and VREF, and a mask of the taking lanes still to be handled by the
+operation in progress. Every operation that touches lanes handles all taking
+lanes in turn, one per cycle, so a sweep point costs one sequence per rank
+whatever the number of lanes. ``fmp_train_cost`` counts the points and the
+cost, and ``fmp_train_results`` holds the results store. The saved words sit in
+a ``fmp_ram_sp`` of two words per lane (the swept RD or WR word and the BYTE
+word).
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from
+     - meaning
+   * - ``train_req``
+     - sequencer
+     - level: the saved words are read and the cost is known; the program
+       waits for its window. Falls in the cycle ``train_end`` pulses.
+   * - ``train_go``, ``win_budget``
+     - arbiter
+     - level: the training phase of the window (initialization included);
+       held until ``train_end``. The fit is decided in its first cycle.
+   * - ``train_end``
+     - sequencer
+     - pulse: the program no longer needs the window (refused, done or
+       aborted, last restore beat sent), also after ``train_go`` fell early.
+   * - ``train_rd_*``
+     - sequencer, code file
+     - one saved-word read at a time, held until ``train_rd_done``.
+   * - ``train_beat_*``
+     - sequencer
+     - one code-bus beat per cycle, gated with ``train_go`` at the output.
+   * - ``train_wr_*``
+     - sequencer
+     - whole-word writes after ``train_end``, valid held until ready;
+       ``train_wr_dirty`` only after a lost window.
+   * - ``train_busy``
+     - sequencer
+     - level: from the cycle after ``train_start`` until the program has
+       ended, its writes accepted and its results stored.
+   * - ``train_drain_busy``
+     - sequencer
+     - level: a request, read, beat, write or result-store access is in
+       flight, a pulse is still high, or an indirect read of target 4 waits.
+   * - ``train_wake``
+     - sequencer
+     - ``train_start`` or an indirect read of target 4, for the clock enable.
+
+Microcode
+~~~~~~~~~
+
+An instruction is 35 bits. The table is a constant case statement with two
+read ports, the current instruction and the next one, so that a sequence that
+follows is requested without an idle cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 3:0
+     - op
+     - operation, below
+   * - 5:4
+     - group
+     - code group of a read, beat or write
+   * - 14:6
+     - mask
+     - codes replaced in the word of a beat or write
+   * - 16:15
+     - src
+     - value of the replaced codes: delay point, VREF, center of the bit,
+       chosen VREF of the lane
+   * - 20:17
+     - slot
+     - sequence slot of PLAY
+   * - 22:21
+     - mode
+     - capture of PLAY (none, compare, mode register), fold of FOLD (bit,
+       lane), choice of PICK (single, lane, rank), points of VSTART, VREF
+       field of STORE
+   * - 24:23
+     - operand
+     - operand of PLAY: zero, VREF, restore VREF of the rank
+   * - 25
+     - restore
+     - a failed lane gets its saved word; a failed PLAY marks its rank
+   * - 26
+     - windowed
+     - a lost window (``train_go`` low) diverts to the program's tail
+   * - 27
+     - abortable
+     - ``dfi_init_start`` diverts to the program's restore
+   * - 34:28
+     - target
+     - loop head of FOLD and PICK
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operation
+     - Cycles
+     - Action
+   * - SAVE
+     - per lane, until done
+     - read the group of every taking lane into the saved words
+   * - FIT
+     - until ``train_go``
+     - raise ``train_req`` once the cost is known; in the first cycle of
+       ``train_go`` go on, or to the refusal routine if the cost exceeds the
+       budget outside initialization
+   * - VSTART, DSTART
+     - 1
+     - load the VREF or delay loop; clear the best point or the edges
+   * - BEAT
+     - one per lane
+     - send a beat per taking lane (two-stage lane pipeline: saved word and
+       selected lane, then the built word)
+   * - PLAY
+     - ``R * (LENGTH + 3)``
+     - play the slot once per rank; the request of the first rank waits until
+       the last beat has left
+   * - FOLD
+     - 1
+     - fold the point's misses into the edges, step the code, loop
+   * - PICK
+     - 5
+     - run the choice pipeline, step the VREF, loop
+   * - ENDWIN
+     - 1
+     - pulse ``train_end`` once the last beat has left
+   * - WRITE
+     - 3 or more per lane
+     - write the result or saved word of every taking lane
+   * - STORE
+     - 4 per lane
+     - write the three results words of every taking lane
+   * - DONE
+     - 1
+     - pulse the error bits of the failed lanes and release
+
+Routines. Each program is a routine: SAVE of its groups, FIT, then the sweep
+(program 3 plays slot 8 first), the restore beats (and program 3's restore
+VREF_WRITE), ENDWIN, WRITE, STORE and DONE. The descriptor of a program gives
+its entry, its restore and its tail (the ENDWIN after the restore) and the
+shape used by the cost. The refusal routine is ENDWIN and DONE.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Program
+     - Sweep body
+     - Restore
+   * - 0, 1
+     - BEAT BYTE (code 3 or 2 = point), PLAY slot 3 or 4, FOLD per lane
+     - BEAT BYTE with the lane's center
+   * - 2
+     - per VREF: BEAT BYTE (code 5 = VREF), DSTART; per point: BEAT RD (all
+       codes), PLAY slot 5, FOLD per bit; PICK per lane
+     - BEAT RD centers, BEAT BYTE with the chosen VREF
+   * - 3
+     - PLAY slot 8; per VREF: PLAY slot 7 (VREF), DSTART; per point: BEAT WR,
+       PLAY slot 6, FOLD per bit; PICK per rank
+     - BEAT WR centers, PLAY slot 7 with the restore VREF
+   * - 4
+     - BEAT RD (all codes), PLAY slot 5, FOLD per bit
+     - BEAT RD centers
+
+Divert rules. A windowed operation that sees ``train_go`` low, outside a
+sequence handshake, marks the program lost and aborted and jumps to the tail,
+whose WRITE then sends the saved words with ``train_wr_dirty`` set. An
+abortable operation that sees ``dfi_init_start``, or a sweep sequence that is
+refused or ends without ``seq_ok``, marks the program aborted and jumps to the
+restore, which sends the saved words. A sequence in progress is always waited
+for. Slot 8 is windowed but not abortable, so the saved DRAM VREF is known
+before an abort.
+
+Datapath
+~~~~~~~~
+
+Compare. Every routed return of the TRAIN requester with kind pattern is
+compared while a compare PLAY runs: a bit misses when any of its four center
+samples differs from the expected pattern. The misses of both bytes are
+registered per channel and then ORed into a 144-bit miss vector by lane
+(channel, rank of the return, byte). A mode-register return of the lowest
+enabled channel is kept as the rank's DRAM VREF.
+
+Fold. At FOLD a bit passes when it has no miss (FOLD per lane: when no bit of
+its lane missed); the registered misses and those still in the adder both
+count. A passing bit sets its left edge at its first pass and its right edge
+at every pass. The miss vector clears.
+
+Choice. PICK runs five stages: the width of every bit (``right - left + 1``,
+zero without a pass), the minimum of three bits, the lane minimum, the
+minimum over the taking lanes of each rank, and the take: a lane takes the
+point when it is the first VREF point, when the mode is single, or when its
+lane minimum (mode lane) or its rank's minimum (mode rank) is strictly larger
+than the best so far. A taking lane copies its edges, pass flags, minimum and
+VREF into the best point.
+
+Words. The selected lane's best edges and VREF are registered with the saved
+word, and the word is built in the next stage: masked codes replaced by the
+point, the VREF, the center ``(left >> 1) + (right >> 1) + (left & right & 1)``
+or the chosen VREF; a failed lane with the restore flag keeps its saved word.
+
+Cost. ``fmp_train_cost`` divides each range by its step with an 8-step
+restoring division (a step of zero gives 256 points) and adds the cost terms
+with one 17x17 product per two cycles, about 22 cycles after ``START``.
+
+Results. ``fmp_train_results`` stores ``NUM_FSP * NUM_LANES * 3`` words at
+``(fsp * NUM_LANES + lane) * 3 + k``. STORE writes have the port; an indirect
+read of target 4 issues when no write is in progress and is done one cycle
+after the RAM read.
+
+Timing. The request of a sweep sequence rises in the cycle after its last beat
+is sent. A request and its sequence take at most the declared length plus three
+cycles: the decision cycle, ``seq_req_ready``, and ``seq_done`` after the
+last return. A rank's following request rises with the ``seq_done`` of the
+previous one. A delay point costs its beats, its sequences and three cycles
+(two waiting for the last beat, one for FOLD), so the specified eight per point cover the fixed steps
+(FIT, VSTART, DSTART, the last PICK and ENDWIN).
+
+The checker ``fmp_train_seq_sva`` asserts beats only with ``train_go``,
+requests raised only with ``train_go``, held requests, reads and writes, a
+single ``train_end`` pulse after ``train_req``, and, for a program started in
+a window, ``train_end`` within its cost of the decision.
+
 Clock gating
 ------------
 
@@ -402,3 +763,40 @@ enable of a unit is the OR of its due flag, its ``meas_go`` and its own
 event from the always-on logic can still arrive for it (a queued request, an
 outstanding sequence, a delta not yet accepted, a step not yet applied), so no
 pulse is lost while the clock is stopped. Reset enables every gated clock.
+
+Formal proofs
+-------------
+
+SymbiYosys proofs are run by hand (``sby -f`` in ``formal/``), not in CI.
+Each file sets a small configuration through assumptions and leaves every
+other input free.
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - properties
+     - result
+   * - ``fmp_ctrlupd.sby``
+     - acknowledge only in cycles 1 to ``T_CTRLUPD.MIN`` of a fresh request,
+       only after a claim with work and owner NONE and no PHY request in the
+       request; acknowledge low by cycle ``T_CTRLUPD.MAX``, after the release
+       and without request; acknowledge only while CTRLUPD owns the
+       interface; ``err_ctrlupd`` exactly for a request low under the
+       acknowledge. ``MIN`` up to 6, ``MAX`` up to 24, the arbiter modelled
+       as a grant in the edge after the claim, with PHY and frequency owners
+       free.
+     - proved unbounded (PDR), BMC to depth 40, covers reached in depth 30
+   * - ``fmp_upd_arbiter.sby``
+     - one owner with the ctrlupd, low-power, frequency and training claims;
+       owner left only for NONE; PHY requests only from NONE with no
+       controller request; commit point; batch, measurement grant and
+       training only in an owned window, training never beside a batch or a
+       measurement; no batch after a frequency change in a PHY or ctrlupd
+       window; releases only to the owner's engine. Two lanes, one rank.
+     - proved unbounded (PDR), BMC to depth 30
+
+The sequencer's clock (``u_seq_clock_gate``) runs while ``train_busy``,
+``train_drain_busy`` or ``train_wake`` is high, so the ``START`` pulse and an
+indirect read of the results store always reach it, and it keeps running
+until its last write has been accepted and its pulses have fallen.
