@@ -41,6 +41,7 @@ module tb_code_file;
     int group;
     word_t data;
     logic [Codes-1:0] touched;
+    bit dirty;
   } entry_t;
 
   typedef struct {
@@ -94,6 +95,19 @@ module tb_code_file;
   logic [`FMP_LANE_W-1:0] train_wr_lane;
   logic [`FMP_GROUP_SEL_W-1:0] train_wr_group;
   logic [`FMP_GROUP_W-1:0] train_wr_data;
+  logic train_wr_dirty;
+  logic train_rd_valid;
+  logic [`FMP_LANE_W-1:0] train_rd_lane;
+  logic [`FMP_GROUP_SEL_W-1:0] train_rd_group;
+  logic train_rd_done;
+  logic [`FMP_GROUP_W-1:0] train_rd_data;
+  logic train_beat_valid;
+  logic [`FMP_LANE_W-1:0] train_beat_lane;
+  logic [`FMP_GROUP_SEL_W-1:0] train_beat_group;
+  logic [`FMP_GROUP_W-1:0] train_beat_data;
+  logic word_set_valid;
+  logic [`FMP_LANE_W-1:0] word_set_lane;
+  logic [`FMP_GROUP_SEL_W-1:0] word_set_group;
   logic delta_resp_valid;
   logic [`FMP_SRC_W-1:0] delta_resp_source;
   logic [`FMP_LANE_W-1:0] delta_resp_lane;
@@ -106,6 +120,7 @@ module tb_code_file;
   logic [NumLanes-1:0] lane_served;
   logic batch_start;
   logic win_close;
+  logic win_lost;
   logic [`FMP_BUDGET_W-1:0] win_budget;
   logic apply_busy;
   logic m_code_valid;
@@ -150,6 +165,19 @@ module tb_code_file;
     .train_wr_lane(train_wr_lane),
     .train_wr_group(train_wr_group),
     .train_wr_data(train_wr_data),
+    .train_wr_dirty(train_wr_dirty),
+    .train_rd_valid(train_rd_valid),
+    .train_rd_lane(train_rd_lane),
+    .train_rd_group(train_rd_group),
+    .train_rd_done(train_rd_done),
+    .train_rd_data(train_rd_data),
+    .train_beat_valid(train_beat_valid),
+    .train_beat_lane(train_beat_lane),
+    .train_beat_group(train_beat_group),
+    .train_beat_data(train_beat_data),
+    .word_set_valid(word_set_valid),
+    .word_set_lane(word_set_lane),
+    .word_set_group(word_set_group),
     .delta_resp_valid(delta_resp_valid),
     .delta_resp_source(delta_resp_source),
     .delta_resp_lane(delta_resp_lane),
@@ -162,6 +190,7 @@ module tb_code_file;
     .lane_served(lane_served),
     .batch_start(batch_start),
     .win_close(win_close),
+    .win_lost(win_lost),
     .win_budget(win_budget),
     .apply_busy(apply_busy),
     .m_code_valid(m_code_valid),
@@ -222,6 +251,9 @@ module tb_code_file;
   bit close_seen;
   int close_cycle;
   bit close_pending;
+  bit lost_seen;
+  int lost_cycle;
+  int lanes_withdrawn;
   int current_lane;
   bit [Groups-1:0] current_groups;
   int last_beat_cycle;
@@ -306,7 +338,7 @@ module tb_code_file;
     if (!is_delta(entry.source)) begin
       pending_model[entry.fsp][entry.lane][entry.group] = entry.data;
       valid_model[entry.fsp][entry.lane][entry.group] = 1'b1;
-      if (entry.fsp == int'(cur_fsp)) begin
+      if (entry.fsp == int'(cur_fsp) && entry.source != SrcTrain) begin
         dirty_model[entry.lane] = 1'b1;
       end else begin
         active_model[entry.fsp][entry.lane][entry.group] = entry.data;
@@ -397,6 +429,8 @@ module tb_code_file;
         stage_model_valid = 1'b1;
       end else if (train_taken) begin
         stage_model = train_items[0];
+        // a dirtying training write lands as a code write
+        if (stage_model.dirty) stage_model.source = SrcApb;
         stage_model_valid = 1'b1;
       end else if (rdc_taken) begin
         stage_model = rdc_items[0];
@@ -445,6 +479,7 @@ module tb_code_file;
         batch_cycle = cycle;
         close_seen = 1'b0;
         close_pending = 1'b0;
+        lost_seen = 1'b0;
         inflight_model = dirty_model;
         queued_model = dirty_model;
         dirty_model = '0;
@@ -452,6 +487,12 @@ module tb_code_file;
         expect_next_lane = 1'b0;
         beats_in_batch = 0;
         batch_length = 0;
+      end
+      // a lost acknowledge: only a lane whose first beat came before this cycle may go on
+      if (win_lost && batch_active && !lost_seen) begin
+        lost_seen = 1'b1;
+        lost_cycle = cycle;
+        for (int l = 0; l < NumLanes; l++) if (queued_model[l]) lanes_withdrawn++;
       end
       if (win_close && batch_active && !close_seen) begin
         close_seen = 1'b1;
@@ -461,7 +502,7 @@ module tb_code_file;
 
       // code bus beats against the pending copy
       beat_lane = (int'(m_code_channel) * NumRanks + int'(m_code_rank)) * 2 + int'(m_code_byte);
-      if (expect_next_lane && !m_code_valid) begin
+      if (expect_next_lane && !m_code_valid && !lost_seen) begin
         fail("next lane not started back to back");
       end
       expect_next_lane = 1'b0;
@@ -486,6 +527,7 @@ module tb_code_file;
                            budget_history[start%HistoryDepth]));
           end
           if (close_seen && start >= close_cycle) fail("lane started after win_close");
+          if (lost_seen) fail($sformatf("lane %0d started at or after the lost acknowledge", beat_lane));
           if (beat_lane >= 0 && beat_lane < NumLanes) begin
             queued_model[beat_lane] = 1'b0;
             current_lane = beat_lane;
@@ -514,7 +556,7 @@ module tb_code_file;
         if (current_groups == '0) begin
           served_expected[current_lane] = 1'b1;
           last_lane_end = cycle;
-          if (queued_model != '0 &&
+          if (queued_model != '0 && !lost_seen &&
               budget_history[(cycle - 2)%HistoryDepth] >= LaneBudget &&
               !(close_seen && close_cycle <= cycle - 2)) begin
             expect_next_lane = 1'b1;
@@ -525,7 +567,7 @@ module tb_code_file;
       if (batch_active && current_lane < 0 && beats_in_batch == 0 &&
           cycle == batch_cycle + FirstBeatLimit + 1 && queued_model != '0 &&
           budget_history[(batch_cycle + FirstBeatLimit - StartToBeat)%HistoryDepth] >= LaneBudget &&
-          !close_seen) begin
+          !close_seen && !lost_seen) begin
         fail("first lane late");
       end
 
@@ -558,6 +600,7 @@ module tb_code_file;
       batch_active = 1'b0;
       close_pending = 1'b0;
       close_seen = 1'b0;
+      lost_seen = 1'b0;
       current_lane = -1;
       expect_next_lane = 1'b0;
       rdc_taken = 1'b0;
@@ -605,6 +648,7 @@ module tb_code_file;
       train_wr_lane = train_items[0].lane[`FMP_LANE_W-1:0];
       train_wr_group = train_items[0].group[`FMP_GROUP_SEL_W-1:0];
       train_wr_data = train_items[0].data;
+      train_wr_dirty = train_items[0].dirty;
     end
     ind_valid = ind_items.size() != 0;
     if (ind_valid) begin
@@ -651,9 +695,11 @@ module tb_code_file;
     ind_items.push_back(item);
   endtask
 
-  task automatic train_write(input int fsp, input int lane, input int group, input word_t data);
+  task automatic train_write(input int fsp, input int lane, input int group, input word_t data,
+                             input bit dirty = 1'b0);
     entry_t item;
     item.source = SrcTrain;
+    item.dirty = dirty;
     item.fsp = fsp;
     item.lane = lane;
     item.group = group;
@@ -671,6 +717,7 @@ module tb_code_file;
     item.group = group;
     item.data = steps;
     item.touched = nonzero_steps(steps);
+    item.dirty = 1'b0;
     if (source == SrcRdc) rdc_items.push_back(item);
     else osc_items.push_back(item);
   endtask
@@ -684,7 +731,7 @@ module tb_code_file;
     group = $urandom_range(0, Groups - 1);
     case ($urandom_range(0, 9))
       0: apb_write(fsp, lane, group, random_word());
-      1: train_write(fsp, lane, group, random_word());
+      1: train_write(fsp, lane, group, random_word(), $urandom_range(0, 1) != 0);
       2, 3, 4, 5: delta(SrcRdc, fsp, lane, group, random_steps($urandom_range(0, 3) == 0));
       default: delta(SrcOsc, fsp, lane, group, random_steps($urandom_range(0, 3) == 0));
     endcase
@@ -724,6 +771,14 @@ module tb_code_file;
     win_close = 1'b0;
     budget_countdown = 1'b0;
     win_budget = '0;
+  endtask
+
+  // the acknowledge lost in the window, then the close the arbiter sends a cycle later
+  task automatic pulse_lost();
+    win_lost = 1'b1;
+    @(negedge clk);
+    win_lost = 1'b0;
+    pulse_close();
   endtask
 
   task automatic wait_stream_end(input int limit);
@@ -828,10 +883,20 @@ module tb_code_file;
     train_wr_lane = '0;
     train_wr_group = '0;
     train_wr_data = '0;
+    train_wr_dirty = 1'b0;
+    train_rd_valid = 1'b0;
+    train_rd_lane = '0;
+    train_rd_group = '0;
+    train_beat_valid = 1'b0;
+    train_beat_lane = '0;
+    train_beat_group = '0;
+    train_beat_data = '0;
     batch_start = 1'b0;
     win_close = 1'b0;
+    win_lost = 1'b0;
     win_budget = '0;
     budget_countdown = 1'b0;
+    lanes_withdrawn = 0;
     dirty_model = '0;
     inflight_model = '0;
     queued_model = '0;
@@ -984,6 +1049,33 @@ module tb_code_file;
     flush_batch("after early closes", 1'b0);
     check_state("after early closes");
 
+    // acknowledge lost at every offset into a full batch, and right after a budget close
+    for (int trial = 0; trial < 24; trial++) begin
+      for (int l = 0; l < NumLanes; l++) begin
+        for (int g = 0; g < Groups; g++) begin
+          if ($urandom_range(0, 2) != 0) apb_write(int'(cur_fsp), l, g, random_word());
+        end
+      end
+      check_state("dirty before a lost acknowledge");
+      if (trial % 3 == 2) begin
+        pulse_batch(12 + trial, 1'b1);
+        while (win_budget >= LaneBudget) @(negedge clk);
+        pulse_close();
+        repeat (trial % 4) @(negedge clk);
+        win_lost = 1'b1;
+        @(negedge clk);
+        win_lost = 1'b0;
+      end else begin
+        pulse_batch(AllOnes, 1'b0);
+        repeat (trial) @(negedge clk);
+        pulse_lost();
+      end
+      wait_stream_end(200);
+      check_state("lost acknowledge");
+    end
+    flush_batch("after lost acknowledges", 1'b0);
+    check_state("after lost acknowledges");
+
     // random traffic with random windows
     for (int round = 0; round < 30; round++) begin
       int length;
@@ -1054,10 +1146,10 @@ module tb_code_file;
     check_state("after reset batch");
 
     $display("RESULT code_file_full_batch_cycles %0d", worst_full_batch);
-    $display("merges %0d, stale %0d, saturated %0d, forwarded %0d, full-queue cycles %0d", merges,
-             stale_responses, saturations, forwarded, queue_full_cycles);
+    $display("merges %0d, stale %0d, saturated %0d, forwarded %0d, full-queue cycles %0d, withdrawn %0d",
+             merges, stale_responses, saturations, forwarded, queue_full_cycles, lanes_withdrawn);
     if (merges == 0 || stale_responses == 0 || saturations == 0 || forwarded == 0 ||
-        queue_full_cycles == 0) begin
+        queue_full_cycles == 0 || lanes_withdrawn == 0) begin
       fail("a case was not reached");
     end
     if (errors == 0) $display("TEST PASSED");
