@@ -221,6 +221,13 @@ stay high until ``train_end``, so that the sequencer's restore runs inside
 the window. A request not yet acknowledged is withdrawn as before. The owner
 then returns to NONE and the next edge grants FREQ.
 
+Low-power residency. While ``lp_win_open`` is high the arbiter takes a batch
+whenever lanes are dirty and the stream is idle, also while the budget is
+still zero, so the first batch is the set of lanes dirty at the acknowledge.
+The code file holds the lanes until ``lp_remaining`` covers one. When
+``lp_win_open`` falls the window closes and unstarted lanes return to dirty
+with their ages.
+
 Low power and ctrlupd. ``lp_claim`` is granted from NONE after ``ctrlupd_claim``
 in priority, and never in the cycle ``dfi_ctrlupd_req`` rises, so a ctrlupd
 request and a low-power request that rise together never give low power the
