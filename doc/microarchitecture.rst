@@ -277,8 +277,8 @@ acknowledge (also in the cycle the acknowledge rises) gives one
 sees the window fall and lets only the lane in progress finish. A request
 that falls before it is acknowledged owns nothing and is no error. The owner
 reads CTRLUPD from the cycle before the acknowledge rises and returns to
-NONE one cycle after the claim has dropped, which follows the first cycle
-with request and acknowledge low.
+NONE in the cycle after the first cycle with request and acknowledge low, as
+for a PHY request.
 
 Fit rule. The arbiter registers ``ctrlupd_work`` as the OR of the following,
 each against ``ctrlupd_room``, which the engine registers as ``T_CTRLUPD.MAX``

@@ -170,8 +170,10 @@ module fmp_ctrlupd (
 
   // outputs
   assign dfi_ctrlupd_ack = ack_reg;
+  // the claim ends in the first cycle with request and acknowledge low, so the
+  // owner is NONE in the next, as for a PHY request
   assign ctrlupd_claim = claim_now | (state_reg == STATE_CLAIM) | (state_reg == STATE_WINDOW)
-      | (state_reg == STATE_DROP);
+      | ((state_reg == STATE_DROP) & dfi_ctrlupd_req);
   assign ctrlupd_win_open = (state_reg == STATE_WINDOW) & dfi_ctrlupd_req;
   assign ctrlupd_remaining = ctrlupd_win_open ? remaining_reg : TIMER_ZERO;
   assign ctrlupd_room = room_reg;
