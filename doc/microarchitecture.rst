@@ -221,6 +221,13 @@ stay high until ``train_end``, so that the sequencer's restore runs inside
 the window. A request not yet acknowledged is withdrawn as before. The owner
 then returns to NONE and the next edge grants FREQ.
 
+Low-power residency. While ``lp_win_open`` is high the arbiter takes a batch
+whenever lanes are dirty and the stream is idle, also while the budget is
+still zero, so the first batch is the set of lanes dirty at the acknowledge.
+The code file holds the lanes until ``lp_remaining`` covers one. When
+``lp_win_open`` falls the window closes and unstarted lanes return to dirty
+with their ages.
+
 Low power and ctrlupd. ``lp_claim`` is granted from NONE after ``ctrlupd_claim``
 in priority, and never in the cycle ``dfi_ctrlupd_req`` rises, so a ctrlupd
 request and a low-power request that rise together never give low power the
@@ -270,8 +277,8 @@ acknowledge (also in the cycle the acknowledge rises) gives one
 sees the window fall and lets only the lane in progress finish. A request
 that falls before it is acknowledged owns nothing and is no error. The owner
 reads CTRLUPD from the cycle before the acknowledge rises and returns to
-NONE one cycle after the claim has dropped, which follows the first cycle
-with request and acknowledge low.
+NONE in the cycle after the first cycle with request and acknowledge low, as
+for a PHY request.
 
 Fit rule. The arbiter registers ``ctrlupd_work`` as the OR of the following,
 each against ``ctrlupd_room``, which the engine registers as ``T_CTRLUPD.MAX``
