@@ -207,9 +207,4 @@
 `define FMP_FREQ_STREAM 4'd7
 `define FMP_FREQ_END 4'd8
 
-// low-power window of a residency
-`define FMP_LP_WIN_WAIT 2'd0
-`define FMP_LP_WIN_OPEN 2'd1
-`define FMP_LP_WIN_DONE 2'd2
-
 `endif

@@ -126,6 +126,8 @@ module fmp_lp_freq #(
   wire [`FMP_TIMER_W-1:0] data_ack_cycles;
   /* verilator lint_on UNUSEDSIGNAL */
   wire data_proto_err;
+  wire ctrl_release_ok;
+  wire data_release_ok;
 
   fmp_lp_handshake u_ctrl (
       .clk(clk),
@@ -135,7 +137,7 @@ module fmp_lp_freq #(
       .wakeup(dfi_lp_ctrl_wakeup),
       .ack(dfi_lp_ctrl_ack),
       .eligible(lp_eligible),
-      .stream_idle(stream_idle),
+      .release_ok(ctrl_release_ok),
       .take(ctrl_take),
       .holding(ctrl_holding),
       .exiting(ctrl_exiting),
@@ -152,7 +154,7 @@ module fmp_lp_freq #(
       .wakeup(dfi_lp_data_wakeup),
       .ack(dfi_lp_data_ack),
       .eligible(lp_eligible),
-      .stream_idle(stream_idle),
+      .release_ok(data_release_ok),
       .take(data_take),
       .holding(data_holding),
       .exiting(data_exiting),
@@ -161,59 +163,26 @@ module fmp_lp_freq #(
       .proto_err(data_proto_err)
   );
 
-  // residency window
+  // residency window: open from the first acknowledge, with a budget once
+  // the data path is idle; it closes when a request falls and the other one
+  // does not keep the data path idle
   wire lp_acked = dfi_lp_ctrl_ack | dfi_lp_data_ack;
   wire ctrl_drained = ctrl_holding & (ctrl_ack_cycles >= cfg_lp_drain);
-  wire data_quiet = data_holding;
-  wire ctrl_budget = ctrl_holding;
+  wire data_idle = ctrl_drained | data_holding;
+  wire ctrl_close = ctrl_exiting & ~data_holding;
+  wire data_close = data_exiting & ~ctrl_drained;
 
-  wire data_ready = lp_grant & (ctrl_drained | data_quiet) & ~ctrl_exiting & ~data_exiting;
-
-  // one window per residency: the lanes dirty when the data path turns
-  // idle form its batch, and it closes once that stream has ended
-  reg [1:0] win_state_reg;
-  reg [NUM_LANES-1:0] batch_lanes_reg;
-  reg batch_seen_reg;
-  wire batch_left = |(batch_lanes_reg & lane_dirty);
-  wire win_over = stream_idle & (batch_seen_reg | ~batch_left);
-  wire win_first = (win_state_reg == `FMP_LP_WIN_WAIT) & data_ready;
-  wire win_open_now = win_first | ((win_state_reg == `FMP_LP_WIN_OPEN) & data_ready & ~win_over);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      win_state_reg   <= `FMP_LP_WIN_WAIT;
-      batch_lanes_reg <= {NUM_LANES{1'b0}};
-      batch_seen_reg  <= 1'b0;
-    end else begin
-      case (win_state_reg)
-        `FMP_LP_WIN_WAIT: begin
-          if (win_first) begin
-            win_state_reg <= `FMP_LP_WIN_OPEN;
-          end
-        end
-        `FMP_LP_WIN_OPEN: begin
-          if (!win_open_now) begin
-            win_state_reg <= `FMP_LP_WIN_DONE;
-          end
-        end
-        default: begin
-          if (!lp_acked) begin
-            win_state_reg <= `FMP_LP_WIN_WAIT;
-          end
-        end
-      endcase
-      if (win_first) begin
-        batch_lanes_reg <= lane_dirty;
-      end
-      batch_seen_reg <= (win_state_reg == `FMP_LP_WIN_OPEN) & (batch_seen_reg | apply_busy);
-    end
-  end
+  // a released acknowledge waits for the lane in progress unless the other
+  // request keeps the residency
+  assign ctrl_release_ok = stream_idle | data_holding;
+  assign data_release_ok = stream_idle | ctrl_drained;
 
   assign lp_claim = lp_acked | ctrl_take | data_take;
-  assign lp_win_open = win_open_now;
-  // the lane started last must finish inside the shorter wakeup time
-  assign lp_remaining = (ctrl_budget && (!data_quiet || ctrl_wake_cycles < data_wake_cycles)) ?
-      ctrl_wake_cycles : data_quiet ? data_wake_cycles : {`FMP_TIMER_W{1'b0}};
+  assign lp_win_open = lp_grant & (ctrl_holding | data_holding) & ~ctrl_close & ~data_close;
+  // a lane started now must finish inside the shorter wakeup time
+  assign lp_remaining = !data_idle ? {`FMP_TIMER_W{1'b0}} :
+      (ctrl_holding && (!data_holding || ctrl_wake_cycles < data_wake_cycles)) ? ctrl_wake_cycles :
+      data_wake_cycles;
   assign lowpower_active = lp_grant;
 
   // frequency mapping
@@ -233,7 +202,9 @@ module fmp_lp_freq #(
     end
   end
 
-  wire window_open = (dfi_phyupd_req & dfi_phyupd_ack) | (dfi_phymstr_req & dfi_phymstr_ack) | dfi_ctrlupd_ack;
+  wire ctrlupd_open = dfi_ctrlupd_req & dfi_ctrlupd_ack;
+  wire window_open = (dfi_phyupd_req & dfi_phyupd_ack) | (dfi_phymstr_req & dfi_phymstr_ack) | ctrlupd_open;
+  wire window_live = dfi_phyupd_req | dfi_phyupd_ack | dfi_phymstr_req | dfi_phymstr_ack | ctrlupd_open;
 
   reg [`FMP_FSP_W-1:0] target_reg;
   reg [`FMP_FSP_W-1:0] target_next;
@@ -250,6 +221,7 @@ module fmp_lp_freq #(
   reg [1:0] count_reg;
   reg [1:0] count_next;
   reg discard_now;
+  reg take_change;
   reg claim_now;
   reg lp_error_now;
   reg unmapped_now;
@@ -264,6 +236,7 @@ module fmp_lp_freq #(
     claim_next = claim_reg;
     count_next = (count_reg == 2'd0) ? 2'd0 : count_reg - 2'd1;
     discard_now = 1'b0;
+    take_change = 1'b0;
     claim_now = 1'b0;
     lp_error_now = 1'b0;
     unmapped_now = 1'b0;
@@ -299,32 +272,20 @@ module fmp_lp_freq #(
       end
 
       `FMP_FREQ_IDLE: begin
-        if (dfi_init_start) begin
-          if (lp_acked) begin
-            lp_error_now = 1'b1;
-            state_next   = `FMP_FREQ_DEFER;
-          end else begin
-            lp_error_now = window_open;
-            claim_now = 1'b1;
-            claim_next = 1'b1;
-            if (freq_unmapped || !freq_record_ok) begin
-              unmapped_now = freq_unmapped;
-              invalid_now  = ~freq_unmapped;
-              state_next   = `FMP_FREQ_REFUSE;
-            end else begin
-              // an open window is closed first and tinit_start counts from there
-              target_next = freq_fsp;
-              switch_next = 1'b0;
-              complete_next = window_open;
-              state_next = `FMP_FREQ_CLAIM;
-            end
-          end
+        if (dfi_init_start && lp_acked) begin
+          lp_error_now = 1'b1;
+          state_next   = `FMP_FREQ_DEFER;
+        end else if (dfi_init_start) begin
+          take_change = 1'b1;
         end
       end
 
+      // behind low power the change starts once both handshakes are idle
       `FMP_FREQ_DEFER: begin
-        if (!dfi_init_start || (!lp_acked && !dfi_lp_ctrl_req && !dfi_lp_data_req)) begin
+        if (!dfi_init_start) begin
           state_next = `FMP_FREQ_IDLE;
+        end else if (!lp_acked && !dfi_lp_ctrl_req && !dfi_lp_data_req) begin
+          take_change = 1'b1;
         end
       end
 
@@ -336,7 +297,9 @@ module fmp_lp_freq #(
         end
       end
 
+      // an open window is closed first and tinit_start counts from its end
       `FMP_FREQ_CLAIM: begin
+        complete_next = complete_reg & window_live;
         if (freq_grant) begin
           complete_next = 1'b0;
           state_next = `FMP_FREQ_DRAIN;
@@ -383,6 +346,24 @@ module fmp_lp_freq #(
         state_next = `FMP_FREQ_IDLE;
       end
     endcase
+
+    // a change is refused, or claimed with dfi_init_complete falling in the
+    // next cycle unless a window has to be closed first
+    if (take_change) begin
+      lp_error_now = window_open;
+      claim_now = 1'b1;
+      claim_next = 1'b1;
+      if (freq_unmapped || !freq_record_ok) begin
+        unmapped_now = freq_unmapped;
+        invalid_now  = ~freq_unmapped;
+        state_next   = `FMP_FREQ_REFUSE;
+      end else begin
+        target_next = freq_fsp;
+        switch_next = 1'b0;
+        complete_next = window_open;
+        state_next = `FMP_FREQ_CLAIM;
+      end
+    end
 
     // a second GO restarts the switch with the new target
     if (switch_reg && fsp_switch_go && (state_reg != `FMP_FREQ_INIT)) begin

@@ -11,7 +11,7 @@ module fmp_lp_handshake (
     output wire ack,
 
     input wire eligible,
-    input wire stream_idle,
+    input wire release_ok,
 
     output wire take,
     output wire holding,
@@ -42,7 +42,7 @@ module fmp_lp_handshake (
   wire [`FMP_TIMER_W-1:0] elapsed = exit_reg ? exit_cycles_reg : TIMER_ZERO;
   wire [`FMP_TIMER_W:0] elapsed_next = {1'b0, elapsed} + 1'b1;
   wire deadline = (elapsed_next >= {1'b0, wake_cycles});
-  wire release_now = leaving & (stream_idle | deadline);
+  wire release_now = leaving & (release_ok | deadline);
 
   always @(posedge clk) begin
     if (!rst_n) begin

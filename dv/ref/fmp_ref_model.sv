@@ -167,7 +167,7 @@ package fmp_ref_model_pkg;
       entry.cycle = cycle;
       entry.value = value;
       entry.land_min = cycle;
-      entry.settle = window_is_open && window_kind != WIN_INIT ? 0 : cycle + land_slack;
+      entry.settle = window_is_open && !(window_kind inside {WIN_INIT, WIN_LOWPOWER}) ? 0 : cycle + land_slack;
       history[lane][group].push_back(entry);
       if (history[lane][group].size() > HISTORY) begin
         if (history[lane][group][0].cycle > served_upto[lane][group])
@@ -286,7 +286,7 @@ package fmp_ref_model_pkg;
       window_is_open = 1'b1;
       window_open_cycle = cycle;
       ack_lost = 1'b0;
-      if (kind != WIN_INIT)
+      if (!(kind inside {WIN_INIT, WIN_LOWPOWER}))
         for (int l = 0; l < num_lanes; l++)
           for (int g = 0; g < NUM_GROUPS; g++)
             for (int i = 0; i < history[l][g].size(); i++)
@@ -400,8 +400,9 @@ package fmp_ref_model_pkg;
         return;
       end
       if (lane_in_progress < 0) begin
-        lane_cutoff = window_kind == WIN_INIT ? cycle : window_open_cycle;
-        if (window_kind != WIN_INIT && lane <= last_lane_sent)
+        // initialization and a residency take further batches of the lanes dirtied since
+        lane_cutoff = window_kind inside {WIN_INIT, WIN_LOWPOWER} ? cycle : window_open_cycle;
+        if (!(window_kind inside {WIN_INIT, WIN_LOWPOWER}) && lane <= last_lane_sent)
           fail($sformatf("lane %0d sent at cycle %0d after lane %0d in the same window", lane, cycle,
                          last_lane_sent));
         if (!eligible(lane, lane_cutoff))

@@ -84,6 +84,7 @@ module fmp_lp_freq_sva #(
   input wire [`FMP_OWNER_W-1:0] owner,
   input wire lp_claim,
   input wire lp_win_open,
+  input wire [`FMP_TIMER_W-1:0] lp_remaining,
   input wire freq_claim,
   input wire init_window,
   input wire [`FMP_FSP_W-1:0] cur_fsp,
@@ -170,8 +171,8 @@ module fmp_lp_freq_sva #(
   else $error("residency window open while a request is released");
 
   a_win_idle_path :
-  assert property (lp_win_open |-> dfi_lp_data_ack || ctrl_ack_cycles >= cfg_lp_drain)
-  else $error("residency window open before the data path is idle");
+  assert property (lp_win_open && lp_remaining != '0 |-> dfi_lp_data_ack || ctrl_ack_cycles >= cfg_lp_drain)
+  else $error("residency budget given before the data path is idle");
 
   // initialization and frequency-change order
   a_complete_after_start :
@@ -275,6 +276,7 @@ bind fmp_lp_freq fmp_lp_freq_sva #(
   .owner(owner),
   .lp_claim(lp_claim),
   .lp_win_open(lp_win_open),
+  .lp_remaining(lp_remaining),
   .freq_claim(freq_claim),
   .init_window(init_window),
   .cur_fsp(cur_fsp),

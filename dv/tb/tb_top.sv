@@ -227,8 +227,6 @@ module tb_top;
   int cfg_ctrlupd_max = `FMP_T_CTRLUPD_MAX_RESET;
   int cfg_retry_gap = `FMP_T_RETRY_GAP_CYCLES_RESET;
   int prog_retry_gap;
-  int cfg_lp_drain = `FMP_T_LP_DRAIN_RESET;
-  int prog_lp_drain;
   int prog_phyupd_resp;
   int prog_type_window[4];
   int prog_phymstr_resp;
@@ -390,7 +388,6 @@ module tb_top;
     if (addr == `FMP_REG_AGE_MAX) prog_age_max = data[12:0];
     if (addr == `FMP_REG_T_RETRY_GAP) prog_retry_gap = data[15:0];
     if (addr == `FMP_REG_T_CTRLUPD) prog_ctrlupd_max = data[31:16];
-    if (addr == `FMP_REG_T_LP) prog_lp_drain = data[31:16];
     if (addr == `FMP_REG_PHYUPD_SEL) begin
       prog_code_type = data[1:0];
       prog_meas_type = data[5:4];
@@ -409,7 +406,6 @@ module tb_top;
       cfg_phymstr_window = prog_phymstr_window;
       cfg_age_max = prog_age_max;
       cfg_ctrlupd_max = prog_ctrlupd_max;
-      cfg_lp_drain = prog_lp_drain;
       cfg_code_type = prog_code_type;
       cfg_meas_type = prog_meas_type;
     end
@@ -442,8 +438,6 @@ module tb_top;
     prog_phymstr_resp = cfg_phymstr_resp;
     prog_phymstr_window = cfg_phymstr_window;
     prog_age_max = cfg_age_max;
-    cfg_lp_drain = `FMP_T_LP_DRAIN_RESET;
-    prog_lp_drain = cfg_lp_drain;
     prog_ctrlupd_max = cfg_ctrlupd_max;
     prog_code_type = cfg_code_type;
     prog_meas_type = cfg_meas_type;
@@ -512,23 +506,6 @@ module tb_top;
   int phymstr_window_max;
   int window_count[6];
 
-  // a residency carries codes once the data path is idle: the data acknowledge is high, or the
-  // command acknowledge has been high for T_LP.DRAIN cycles; it lasts until both acknowledges fall
-  int lp_ctrl_ack_cycles;
-  bit lp_window_seen;
-  wire lp_data_idle = (dfi_lp_data_req && dfi_lp_data_ack) ||
-      (dfi_lp_ctrl_req && dfi_lp_ctrl_ack && lp_ctrl_ack_cycles >= cfg_lp_drain);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      lp_ctrl_ack_cycles <= 0;
-      lp_window_seen <= 1'b0;
-    end else begin
-      lp_ctrl_ack_cycles <= dfi_lp_ctrl_ack ? lp_ctrl_ack_cycles + 1 : 0;
-      lp_window_seen <= (dfi_lp_ctrl_ack || dfi_lp_data_ack) && (lp_window_seen || lp_data_idle);
-    end
-  end
-
   always_comb begin
     window_kind_now = -1;
     window_budget_now = 0;
@@ -544,7 +521,7 @@ module tb_top;
     end else if (dfi_ctrlupd_req && dfi_ctrlupd_ack) begin
       window_kind_now = WIN_CTRLUPD;
       window_budget_now = 0;
-    end else if ((dfi_lp_ctrl_ack || dfi_lp_data_ack) && (lp_data_idle || lp_window_seen)) begin
+    end else if (dfi_lp_ctrl_ack || dfi_lp_data_ack) begin
       window_kind_now = WIN_LOWPOWER;
       window_budget_now = 0;
     end
