@@ -1,0 +1,156 @@
+`include "fmp_defs.vh"
+
+module fmp_lp_freq_props (
+  input logic clk,
+  input logic rst_n,
+  input logic [16*`FMP_TIMER_W-1:0] cfg_tlp_wakeup,
+  input logic req,
+  input logic [`FMP_WAKEUP_W-1:0] wakeup,
+  input logic eligible,
+  input logic release_ok
+);
+
+  localparam int TimerW = `FMP_TIMER_W;
+  localparam int WakeMax = 6;
+
+  logic ack;
+  logic take;
+  logic holding;
+  logic exiting;
+  logic [TimerW-1:0] wake_cycles;
+  logic [TimerW-1:0] ack_cycles;
+  logic proto_err;
+
+  fmp_lp_handshake u_handshake (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg_tlp_wakeup(cfg_tlp_wakeup),
+    .req(req),
+    .wakeup(wakeup),
+    .ack(ack),
+    .eligible(eligible),
+    .release_ok(release_ok),
+    .take(take),
+    .holding(holding),
+    .exiting(exiting),
+    .wake_cycles(wake_cycles),
+    .ack_cycles(ack_cycles),
+    .proto_err(proto_err)
+  );
+
+  // reset first, then wakeup times that the depth can cover, fixed like active copies
+  logic started;
+  logic [16*TimerW-1:0] wakeup_q;
+
+  initial started = 1'b0;
+
+  always @(posedge clk) begin
+    started <= 1'b1;
+    wakeup_q <= cfg_tlp_wakeup;
+  end
+
+  always @(*) begin
+    if (!started) assume (!rst_n);
+    for (int i = 0; i < 16; i++) begin
+      assume (cfg_tlp_wakeup[i*TimerW+:TimerW] >= 1);
+      assume (cfg_tlp_wakeup[i*TimerW+:TimerW] <= WakeMax);
+    end
+    if (started) assume (cfg_tlp_wakeup == wakeup_q);
+  end
+
+  // an independent account of the handshake
+  logic req_q;
+  logic ack_q;
+  logic take_q;
+  logic leaving_q;
+  logic [TimerW-1:0] limit_q;
+  logic [TimerW-1:0] since_fall_q;
+  logic [TimerW-1:0] high_q;
+  logic in_reset_q;
+
+  wire first = req && !req_q;
+  wire [TimerW-1:0] sampled = cfg_tlp_wakeup[wakeup*TimerW+:TimerW];
+  wire leaving = ack && (leaving_q || !req);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      req_q <= 1'b0;
+      ack_q <= 1'b0;
+      take_q <= 1'b0;
+      leaving_q <= 1'b0;
+      limit_q <= '0;
+      since_fall_q <= '0;
+      high_q <= '0;
+      in_reset_q <= 1'b1;
+    end else begin
+      req_q <= req;
+      ack_q <= ack;
+      take_q <= take;
+      leaving_q <= leaving;
+      if (ack && !ack_q) limit_q <= sampled;
+      since_fall_q <= leaving ? since_fall_q + 1'b1 : '0;
+      high_q <= !ack ? '0 : (&high_q ? high_q : high_q + 1'b1);
+      in_reset_q <= 1'b0;
+    end
+  end
+
+  // taken only in the first cycle of a request, when allowed, with the acknowledge low
+  always @(posedge clk) begin
+    if (rst_n) assert (!take || (first && eligible && !ack));
+  end
+
+  // the acknowledge rises exactly one cycle after a take
+  always @(posedge clk) begin
+    if (rst_n && !in_reset_q) assert ((ack && !ack_q) == take_q);
+  end
+
+  // held while its request is high, until the request first falls
+  always @(posedge clk) begin
+    if (rst_n && !in_reset_q) assert (!(ack_q && !ack && !leaving_q));
+  end
+
+  // low again within the wakeup time sampled when it rose
+  always @(posedge clk) begin
+    if (rst_n) assert (!(ack && leaving_q && since_fall_q >= limit_q));
+  end
+
+  // the sampled wakeup time is what the unit reports through the residency
+  always @(posedge clk) begin
+    if (rst_n && ack && ack_q) assert (wake_cycles == limit_q);
+  end
+
+  // the drain count is the number of cycles the acknowledge has been high
+  always @(posedge clk) begin
+    if (rst_n && ack) assert (ack_cycles == high_q);
+  end
+
+  // a request raised again before the acknowledge fell is flagged and never taken
+  always @(posedge clk) begin
+    if (rst_n) assert (proto_err == (first && ack));
+  end
+
+  // residency flags
+  always @(posedge clk) begin
+    if (rst_n) assert (holding == (ack && req && !leaving_q));
+  end
+  always @(posedge clk) begin
+    if (rst_n) assert (exiting == leaving);
+  end
+
+  // outputs low in the cycle after reset
+  always @(posedge clk) begin
+    if (rst_n && in_reset_q) assert (!ack && !proto_err && !exiting);
+  end
+
+  // reachability
+  always @(posedge clk) begin
+    if (rst_n) cover (ack_q && !ack && since_fall_q == limit_q - 1'b1 && limit_q == WakeMax);
+  end
+  always @(posedge clk) begin
+    if (rst_n) cover (proto_err);
+  end
+  always @(posedge clk) begin
+    if (rst_n) cover (holding && ack_cycles == 4);
+  end
+
+endmodule
