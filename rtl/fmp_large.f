@@ -10,6 +10,7 @@ fmp_csr_config.v
 fmp_csr_status.v
 fmp_csr.v
 fmp_phyupd.v
+fmp_ctrlupd.v
 fmp_latency_timers.v
 fmp_upd_arbiter.v
 fmp_lp_handshake.v
@@ -19,6 +20,16 @@ fmp_code_file.v
 fmp_cmd_inject.v
 fmp_rdc_tracker.v
 fmp_rdc_sample.v
+fmp_osc_tracker.v
+fmp_osc_meas.v
+fmp_osc_need.v
+fmp_osc_recip.v
+fmp_osc_filter.v
+fmp_train_seq.v
+fmp_train_ucode.v
+fmp_train_eval.v
+fmp_train_cost.v
+fmp_train_results.v
 fmp_delta_queue.v
 fmp_read_tags.v
 fmp_seq_player.v

@@ -467,12 +467,28 @@ module fmp_top #(
   assign err_set[`FMP_ERR_CTRLUPD] = err_ctrlupd;
   assign err_set[`FMP_ERR_W-1:`FMP_ERR_CTRLUPD+1] = {(`FMP_ERR_W - `FMP_ERR_CTRLUPD - 1) {1'b0}};
 
-  // ctrlupd engine not built yet: never acknowledges, never claims
-  assign dfi_ctrlupd_ack = 1'b0;
-  assign err_ctrlupd = 1'b0;
-  assign ctrlupd_claim = 1'b0;
-  assign ctrlupd_win_open = 1'b0;
-  assign ctrlupd_remaining = {`FMP_TIMER_W{1'b0}};
+  // ctrlupd handshake
+  wire ctrlupd_release;
+  wire [`FMP_TIMER_W-1:0] ctrlupd_room;
+
+  fmp_ctrlupd u_ctrlupd (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .cfg_tctrlupd_min(cfg_tctrlupd_min),
+      .cfg_tctrlupd_max(cfg_tctrlupd_max),
+      .owner(owner),
+      .phy_req(dfi_phyupd_req | dfi_phymstr_req),
+      .ctrlupd_grant(ctrlupd_grant),
+      .ctrlupd_work(ctrlupd_work),
+      .ctrlupd_release(ctrlupd_release),
+      .ctrlupd_claim(ctrlupd_claim),
+      .ctrlupd_win_open(ctrlupd_win_open),
+      .ctrlupd_remaining(ctrlupd_remaining),
+      .ctrlupd_room(ctrlupd_room),
+      .err_ctrlupd(err_ctrlupd),
+      .dfi_ctrlupd_req(dfi_ctrlupd_req),
+      .dfi_ctrlupd_ack(dfi_ctrlupd_ack)
+  );
 
   // low power, frequency change, set point and clock enables
   fmp_lp_freq #(
@@ -548,66 +564,14 @@ module fmp_top #(
       .err_fsp_invalid(err_fsp_invalid)
   );
 
-  // oscillator tracker not built yet
-  assign osc_meas_end = osc_meas_go;
-  assign osc_meas_served = 1'b0;
-  assign osc_interval_exp = cfg_osc_int_max;
-  assign osc_busy = 1'b0;
-  assign osc_drain_busy = 1'b0;
-  assign osc_meas_need = {`FMP_TIMER_W{1'b0}};
-  assign osc_clk = 1'b0;
-  assign osc_delta_valid = 1'b0;
-  assign osc_delta_fsp = {`FMP_FSP_W{1'b0}};
-  assign osc_delta_lane = {`FMP_LANE_W{1'b0}};
-  assign osc_delta_group = {`FMP_GROUP_SEL_W{1'b0}};
-  assign osc_delta_step = {`FMP_DELTA_VEC_W{1'b0}};
-  assign seq_req_valid[`FMP_REQ_OSC] = 1'b0;
-  assign seq_req_slot[`FMP_REQ_OSC*`FMP_SLOT_W+:`FMP_SLOT_W] = {`FMP_SLOT_W{1'b0}};
-  assign seq_req_rank[`FMP_REQ_OSC] = 1'b0;
-  assign seq_req_operand[`FMP_REQ_OSC*`FMP_OPERAND_W+:`FMP_OPERAND_W] = {`FMP_OPERAND_W{1'b0}};
 
-  // training sequencer not built yet
-  assign train_busy = 1'b0;
-  assign seq_clk = 1'b0;
-  assign train_req = 1'b0;
-  assign train_end = 1'b0;
-  assign train_drain_busy = 1'b0;
-  assign train_wake = 1'b0;
-  assign train_rd_valid = 1'b0;
-  assign train_rd_lane = {`FMP_LANE_W{1'b0}};
-  assign train_rd_group = {`FMP_GROUP_SEL_W{1'b0}};
-  assign train_beat_valid = 1'b0;
-  assign train_beat_lane = {`FMP_LANE_W{1'b0}};
-  assign train_beat_group = {`FMP_GROUP_SEL_W{1'b0}};
-  assign train_beat_data = {`FMP_GROUP_W{1'b0}};
-  assign train_wr_dirty = 1'b0;
-  assign err_train = 1'b0;
-  assign train_err_set = {`FMP_MAX_LANES{1'b0}};
-  assign train_wr_valid = 1'b0;
-  assign train_wr_fsp = {`FMP_FSP_W{1'b0}};
-  assign train_wr_lane = {`FMP_LANE_W{1'b0}};
-  assign train_wr_group = {`FMP_GROUP_SEL_W{1'b0}};
-  assign train_wr_data = {`FMP_GROUP_W{1'b0}};
-  assign ind_train_done = ind_valid & (ind_target == `FMP_IND_RESULTS);
-  assign ind_train_rdata = {`FMP_IND_DATA_W{1'b0}};
-  assign seq_req_valid[`FMP_REQ_TRAIN] = 1'b0;
-  assign seq_req_slot[`FMP_REQ_TRAIN*`FMP_SLOT_W+:`FMP_SLOT_W] = {`FMP_SLOT_W{1'b0}};
-  assign seq_req_rank[`FMP_REQ_TRAIN] = 1'b0;
-  assign seq_req_operand[`FMP_REQ_TRAIN*`FMP_OPERAND_W+:`FMP_OPERAND_W] = {`FMP_OPERAND_W{1'b0}};
-
-  // ports still to be added to the code file, the arbiter and the register block
-  assign train_rd_done = 1'b0;
-  assign train_rd_data = {`FMP_GROUP_W{1'b0}};
-  assign word_set_valid = 1'b0;
-  assign word_set_lane = {`FMP_LANE_W{1'b0}};
-  assign word_set_group = {`FMP_GROUP_SEL_W{1'b0}};
-  assign train_go = 1'b0;
 
   // update arbiter
   wire ctrl_request = dfi_ctrlupd_req | dfi_lp_ctrl_req | dfi_lp_data_req | dfi_init_start;
 
   fmp_upd_arbiter #(
-      .NUM_LANES(NUM_LANES)
+      .NUM_LANES(NUM_LANES),
+      .NUM_RANKS(NUM_RANKS)
   ) u_upd_arbiter (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -621,6 +585,7 @@ module fmp_top #(
       .cfg_retry_gap(cfg_retry_gap),
       .cfg_phymstr_esc_en(cfg_phymstr_esc_en),
       .cfg_refresh_align_en(cfg_refresh_align_en),
+      .cfg_rdc_len(cfg_slot_len[`FMP_SLOT_RDC_READ*`FMP_SEQ_LEN_W+:`FMP_SEQ_LEN_W]),
       .lane_dirty(lane_dirty),
       .lane_inflight(lane_inflight),
       .lane_age(lane_age),
@@ -628,6 +593,7 @@ module fmp_top #(
       .rdc_due(rdc_due),
       .osc_due(osc_due),
       .meas_age(meas_age),
+      .osc_meas_need(osc_meas_need),
       .refresh_seen(refresh_seen),
       .batch_start(batch_start),
       .win_close(win_close),
@@ -639,6 +605,9 @@ module fmp_top #(
       .rdc_meas_end(rdc_meas_end),
       .osc_meas_go(osc_meas_go),
       .osc_meas_end(osc_meas_end),
+      .train_req(train_req),
+      .train_go(train_go),
+      .train_end(train_end),
       .upd_start(upd_start),
       .upd_type(upd_type),
       .mstr_start(mstr_start),
@@ -650,11 +619,14 @@ module fmp_top #(
       .phy_win_open(phy_win_open),
       .phy_win_remaining(phy_win_remaining),
       .upd_timeout(upd_timeout),
+      .ctrlupd_req(dfi_ctrlupd_req),
       .ctrlupd_claim(ctrlupd_claim),
       .ctrlupd_grant(ctrlupd_grant),
       .ctrlupd_win_open(ctrlupd_win_open),
       .ctrlupd_remaining(ctrlupd_remaining),
+      .ctrlupd_room(ctrlupd_room),
       .ctrlupd_work(ctrlupd_work),
+      .ctrlupd_release(ctrlupd_release),
       .lp_claim(lp_claim),
       .lp_grant(lp_grant),
       .lp_win_open(lp_win_open),
@@ -671,6 +643,8 @@ module fmp_top #(
   );
 
   // phyupd and phymstr handshakes
+  wire phy_win_lost;
+
   fmp_phyupd u_phyupd (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -688,6 +662,7 @@ module fmp_top #(
       .upd_ready(upd_ready),
       .mstr_ready(mstr_ready),
       .win_open(phy_win_open),
+      .win_lost(phy_win_lost),
       .win_remaining(phy_win_remaining),
       .upd_timeout(upd_timeout),
       .mstr_timeout(mstr_timeout),
@@ -707,7 +682,7 @@ module fmp_top #(
       .rst_n(rst_sync_n),
       .cfg_age_max(cfg_age_max),
       .cfg_rdc_en(cfg_rdc_en),
-      .cfg_osc_en(1'b0),
+      .cfg_osc_en(cfg_osc_en),
       .lane_dirty(lane_dirty),
       .lane_inflight(lane_inflight),
       .lane_served(lane_served),
@@ -762,6 +737,19 @@ module fmp_top #(
       .train_wr_lane(train_wr_lane),
       .train_wr_group(train_wr_group),
       .train_wr_data(train_wr_data),
+      .train_wr_dirty(train_wr_dirty),
+      .train_rd_valid(train_rd_valid),
+      .train_rd_lane(train_rd_lane),
+      .train_rd_group(train_rd_group),
+      .train_rd_done(train_rd_done),
+      .train_rd_data(train_rd_data),
+      .train_beat_valid(train_beat_valid),
+      .train_beat_lane(train_beat_lane),
+      .train_beat_group(train_beat_group),
+      .train_beat_data(train_beat_data),
+      .word_set_valid(word_set_valid),
+      .word_set_lane(word_set_lane),
+      .word_set_group(word_set_group),
       .delta_resp_valid(delta_resp_valid),
       .delta_resp_source(delta_resp_source),
       .delta_resp_lane(delta_resp_lane),
@@ -774,6 +762,7 @@ module fmp_top #(
       .lane_served(lane_served),
       .batch_start(batch_start),
       .win_close(win_close),
+      .win_lost(phy_win_lost),
       .win_budget(win_budget),
       .apply_busy(apply_busy),
       .m_code_valid(m_code_valid),
@@ -905,6 +894,147 @@ module fmp_top #(
       .delta_resp_sat(delta_resp_sat),
       .delta_resp_stale(delta_resp_stale),
       .lane_served(lane_served)
+  );
+
+  fmp_clock_gate u_osc_clock_gate (
+      .clk(clk),
+      .enable(osc_clk_en),
+      .test_enable(1'b0),
+      .gclk(osc_clk)
+  );
+
+  fmp_osc_tracker #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_RANKS(NUM_RANKS),
+      .NUM_FSP(NUM_FSP),
+      .NUM_LANES(NUM_LANES)
+  ) u_osc_tracker (
+      .clk(osc_clk),
+      .free_clk(clk),
+      .rst_n(rst_sync_n),
+      .cfg_osc_en(cfg_osc_en),
+      .cfg_ch_en(cfg_ch_en[NUM_CHANNELS-1:0]),
+      .cfg_osc_run(cfg_osc_run),
+      .cfg_osc_scale(cfg_osc_scale),
+      .cfg_osc_coef(cfg_osc_coef),
+      .cfg_osc_hysteresis(cfg_osc_hysteresis),
+      .cfg_osc_int_min(cfg_osc_int_min),
+      .cfg_osc_int_max(cfg_osc_int_max),
+      .cfg_osc_rate_mark(cfg_osc_rate_mark),
+      .cfg_start_len(cfg_slot_len[`FMP_SLOT_OSC_START*`FMP_SEQ_LEN_W+:`FMP_SEQ_LEN_W]),
+      .cfg_read_len(cfg_slot_len[`FMP_SLOT_OSC_READ*`FMP_SEQ_LEN_W+:`FMP_SEQ_LEN_W]),
+      .cur_fsp(cur_fsp),
+      .win_budget(win_budget),
+      .meas_go(osc_meas_go),
+      .meas_end(osc_meas_end),
+      .meas_served(osc_meas_served),
+      .interval_exp(osc_interval_exp),
+      .meas_need(osc_meas_need),
+      .busy(osc_busy),
+      .drain_busy(osc_drain_busy),
+      .meas_discard(meas_discard),
+      .lowpower_active(lowpower_active),
+      .word_set_valid(word_set_valid),
+      .word_set_lane(word_set_lane),
+      .word_set_group(word_set_group),
+      .seq_req_valid(seq_req_valid[`FMP_REQ_OSC]),
+      .seq_req_slot(seq_req_slot[`FMP_REQ_OSC*`FMP_SLOT_W+:`FMP_SLOT_W]),
+      .seq_req_rank(seq_req_rank[`FMP_REQ_OSC]),
+      .seq_req_operand(seq_req_operand[`FMP_REQ_OSC*`FMP_OPERAND_W+:`FMP_OPERAND_W]),
+      .seq_req_ready(seq_req_ready[`FMP_REQ_OSC]),
+      .seq_done(seq_done[`FMP_REQ_OSC]),
+      .seq_ok(seq_ok[`FMP_REQ_OSC]),
+      .seq_refused(seq_refused[`FMP_REQ_OSC]),
+      .ret_valid(ret_valid),
+      .ret_req(ret_req),
+      .ret_rank(ret_rank),
+      .ret_kind(ret_kind),
+      .ret_center(ret_center),
+      .delta_valid(osc_delta_valid),
+      .delta_ready(osc_delta_ready),
+      .delta_fsp(osc_delta_fsp),
+      .delta_lane(osc_delta_lane),
+      .delta_group(osc_delta_group),
+      .delta_step(osc_delta_step),
+      .delta_resp_valid(delta_resp_valid),
+      .delta_resp_source(delta_resp_source),
+      .delta_resp_lane(delta_resp_lane),
+      .delta_resp_group(delta_resp_group),
+      .delta_resp_mask(delta_resp_mask),
+      .delta_resp_sat(delta_resp_sat),
+      .delta_resp_stale(delta_resp_stale)
+  );
+
+  fmp_clock_gate u_seq_clock_gate (
+      .clk(clk),
+      .enable(seq_clk_en),
+      .test_enable(1'b0),
+      .gclk(seq_clk)
+  );
+
+  fmp_train_seq #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_RANKS(NUM_RANKS),
+      .NUM_FSP(NUM_FSP),
+      .NUM_LANES(NUM_LANES)
+  ) u_train_seq (
+      .clk(seq_clk),
+      .rst_n(rst_sync_n),
+      .cfg_ch_en(cfg_ch_en[NUM_CHANNELS-1:0]),
+      .cfg_train_range(cfg_train_range),
+      .cfg_train_vref(cfg_train_vref),
+      .cfg_train_program(cfg_train_program),
+      .cfg_train_lanes(cfg_train_lanes),
+      .cfg_slot_len(cfg_slot_len),
+      .train_start(train_start),
+      .cur_fsp(cur_fsp),
+      .init_window(init_window),
+      .init_start(dfi_init_start),
+      .train_req(train_req),
+      .train_go(train_go),
+      .win_budget(win_budget),
+      .train_end(train_end),
+      .train_busy(train_busy),
+      .train_drain_busy(train_drain_busy),
+      .train_wake(train_wake),
+      .seq_req_valid(seq_req_valid[`FMP_REQ_TRAIN]),
+      .seq_req_slot(seq_req_slot[`FMP_REQ_TRAIN*`FMP_SLOT_W+:`FMP_SLOT_W]),
+      .seq_req_rank(seq_req_rank[`FMP_REQ_TRAIN]),
+      .seq_req_operand(seq_req_operand[`FMP_REQ_TRAIN*`FMP_OPERAND_W+:`FMP_OPERAND_W]),
+      .seq_req_ready(seq_req_ready[`FMP_REQ_TRAIN]),
+      .seq_done(seq_done[`FMP_REQ_TRAIN]),
+      .seq_ok(seq_ok[`FMP_REQ_TRAIN]),
+      .seq_refused(seq_refused[`FMP_REQ_TRAIN]),
+      .ret_valid(ret_valid),
+      .ret_req(ret_req),
+      .ret_rank(ret_rank),
+      .ret_kind(ret_kind),
+      .ret_center(ret_center),
+      .ret_expected(ret_expected),
+      .train_rd_valid(train_rd_valid),
+      .train_rd_lane(train_rd_lane),
+      .train_rd_group(train_rd_group),
+      .train_rd_done(train_rd_done),
+      .train_rd_data(train_rd_data),
+      .train_beat_valid(train_beat_valid),
+      .train_beat_lane(train_beat_lane),
+      .train_beat_group(train_beat_group),
+      .train_beat_data(train_beat_data),
+      .train_wr_valid(train_wr_valid),
+      .train_wr_ready(train_wr_ready),
+      .train_wr_fsp(train_wr_fsp),
+      .train_wr_lane(train_wr_lane),
+      .train_wr_group(train_wr_group),
+      .train_wr_data(train_wr_data),
+      .train_wr_dirty(train_wr_dirty),
+      .ind_valid(ind_valid),
+      .ind_write(ind_write),
+      .ind_target(ind_target),
+      .ind_index(ind_index),
+      .ind_train_done(ind_train_done),
+      .ind_train_rdata(ind_train_rdata),
+      .err_train(err_train),
+      .train_err_set(train_err_set)
   );
 
 endmodule
