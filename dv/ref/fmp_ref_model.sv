@@ -167,7 +167,7 @@ package fmp_ref_model_pkg;
       entry.cycle = cycle;
       entry.value = value;
       entry.land_min = cycle;
-      entry.settle = window_is_open && !(window_kind inside {WIN_INIT, WIN_LOWPOWER}) ? 0 : cycle + land_slack;
+      entry.settle = window_is_open && window_kind != WIN_INIT ? 0 : cycle + land_slack;
       history[lane][group].push_back(entry);
       if (history[lane][group].size() > HISTORY) begin
         if (history[lane][group][0].cycle > served_upto[lane][group])
@@ -286,7 +286,7 @@ package fmp_ref_model_pkg;
       window_is_open = 1'b1;
       window_open_cycle = cycle;
       ack_lost = 1'b0;
-      if (!(kind inside {WIN_INIT, WIN_LOWPOWER}))
+      if (kind != WIN_INIT)
         for (int l = 0; l < num_lanes; l++)
           for (int g = 0; g < NUM_GROUPS; g++)
             for (int i = 0; i < history[l][g].size(); i++)
