@@ -568,7 +568,9 @@ high. When the request falls, the acknowledge falls within
 ``T_LP_WAKEUP[code]`` cycles. A wakeup code that changes during the residency
 is ignored. The owner is LOWPOWER from the first acknowledge until both
 requests and both acknowledges are low. A second low-power request while the
-owner is LOWPOWER is acknowledged under the same rules.
+owner is LOWPOWER is acknowledged under the same rules. A request raised again
+before its acknowledge has fallen sets ``ERR_STATUS.LP_PROTOCOL`` and is not
+acknowledged, and its acknowledge falls as for the released request.
 
 During a residency the data path is idle once ``dfi_lp_data_ack`` is high, or
 once ``dfi_lp_ctrl_ack`` has been high for ``T_LP.DRAIN`` cycles. Dirty lanes
@@ -587,7 +589,10 @@ While low power owns the interface:
 * a tracker's or the sequencer's clock enable stays high until its pipeline
   is empty and its last delta has been accepted by the code file, and the unit
   starts no new work meanwhile. The enable then falls and stays low until the
-  residency ends. Every delta is taken exactly once.
+  residency ends, except for single cycles in which an event from the
+  always-on logic must reach the unit (a delta response for it, the serving
+  of a lane it holds, its enable bit falling). Every delta is taken exactly
+  once.
 
 The residency counters (``LP_CYCLES``, ``RDC_CG_LOW``, ``OSC_CG_LOW``,
 ``SEQ_CG_LOW``) measure the target that each clock enable is low in at least
@@ -632,11 +637,17 @@ A frequency change follows DFI order. The controller raises
        returns to NONE in that cycle.
 
 A change is refused when ``dfi_frequency`` has no valid mapping
-(``ERR_STATUS.FREQ_UNMAPPED``) or maps to a set point whose record is not
+(``ERR_STATUS.FREQ_UNMAPPED``; a mapping to a set point at or above
+``NUM_FSP`` counts as none) or maps to a set point whose record is not
 valid (``ERR_STATUS.FSP_INVALID``). A refused change holds
 ``dfi_init_complete`` high through tinit_start, so the controller keeps the
 old frequency. The codes and the current set point do not change. The
-owner is FREQ until ``dfi_init_start`` falls.
+owner is FREQ until ``dfi_init_start`` falls. A change held off by
+initialization and refused ends initialization, and ``dfi_init_complete``
+rises once ``dfi_init_start`` has fallen.
+
+A change to the set point that is already current streams only its dirty
+lanes, because the PHY already holds the rest of its record.
 
 Before ``CTRL.INIT_DONE`` firmware may make any set point current with
 ``FSP_SWITCH`` (FSP, then GO), even one whose record is not valid, so that

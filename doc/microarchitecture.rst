@@ -97,9 +97,8 @@ and back to NONE only when that owner's handshake is fully idle.
        initialization. Zero when no window is open.
    * - ``init_window``
      - low-power and frequency controller
-     - level: the initialization or frequency-change period, in which code
-       changes are allowed with no budget limit. Until that controller is
-       built it is ``~INIT_DONE``.
+     - level: the initialization period, or the stream of a set-point
+       change, in which code changes are allowed with no budget limit.
    * - ``safe_point``
      - arbiter
      - level: owner NONE, or owner FREQ because of ``init_window`` with no
@@ -296,6 +295,189 @@ The slot length and ``osc_meas_need`` are registered one stage ahead of the
 compare, so the path from the lane bits and due flags to ``ctrlupd_work`` is
 one 18-bit compare and an OR. With no dirty lane and no due measurement the
 claim never rises, so an idle block never takes a ctrlupd window.
+
+Low-power and frequency-change controller
+-----------------------------------------
+
+``fmp_lp_freq`` answers the two low-power handshakes and ``dfi_init_start``,
+holds the current set point and drives the clock enables of the trackers and
+the sequencer. Each low-power request has its own ``fmp_lp_handshake``, and
+the enables come from ``fmp_lp_clock_enables``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - to
+     - meaning
+   * - ``lp_claim``
+     - arbiter
+     - level: either acknowledge is high, or a request is taken in this
+       cycle (combinational). It drops in the first cycle with both
+       acknowledges low.
+   * - ``lp_win_open``
+     - arbiter
+     - level: owner LOWPOWER, a request acknowledged and held, and no
+       request released that the other one does not cover (see below).
+       Combinational from the request inputs, so it falls in the cycle a
+       request falls.
+   * - ``lp_remaining``
+     - arbiter
+     - zero until the data path is idle, then the smaller wakeup time of the
+       held requests, constant through the residency.
+   * - ``lowpower_active``
+     - timers, CSR, clock enables
+     - level: owner LOWPOWER.
+   * - ``freq_claim``
+     - arbiter
+     - level: a frequency change or a set-point switch wants or holds the
+       interface. Combinational in the cycle the change is taken, then a
+       register, held until the stream has ended or a refused change's
+       ``dfi_init_start`` has fallen.
+   * - ``init_window``
+     - arbiter
+     - level: initialization, or the stream of a change or switch. Low while
+       the controller waits for the drains of a change.
+   * - ``cur_fsp``
+     - all
+     - register: ``CTRL.BOOT_FSP`` until the first switch or change, then the
+       last target.
+   * - ``meas_discard``
+     - trackers
+     - pulse: open measurements are discarded. Given in the cycle
+       ``cur_fsp`` takes the target, after every drain was seen low.
+   * - ``fsp_switch_go``, ``fsp_switch_fsp``
+     - from CSR
+     - pulse and target of an accepted ``FSP_SWITCH.GO``, one cycle after
+       the write.
+   * - ``fsp_switch_busy``
+     - CSR
+     - level: a switch runs; ``GO`` reads it (ORed with the pulse).
+   * - ``rdc_drain_busy``, ``osc_drain_busy``, ``train_drain_busy``
+     - from the units
+     - level: arithmetic in progress or a delta or code write not yet
+       accepted.
+   * - ``err_lp_protocol``, ``err_freq_unmapped``, ``err_fsp_invalid``
+     - CSR
+     - registered pulses.
+
+Low-power handshake. A request is taken only in its first cycle, when the
+owner is NONE, ``ctrlupd_claim`` is low, ``dfi_ctrlupd_req`` is not rising
+and ``dfi_phyupd_req``, ``dfi_phymstr_req`` and ``dfi_init_start`` are low, or
+when the owner is already LOWPOWER (second request), and never during a
+frequency change. The arbiter grants LOWPOWER in the same edge, so the
+acknowledge and the owner are seen together in cycle 2. The wakeup time of
+the request's code is taken from the active ``T_LP_WAKEUP`` in that cycle. A
+request not taken in its first cycle is never acknowledged.
+
+The data path is idle while lp_data is held, or while lp_ctrl is held and its
+acknowledge has been high for ``T_LP.DRAIN`` cycles. ``lp_win_open`` rises
+with the first acknowledge, so the arbiter takes the batch at once, and the
+lanes start only once ``lp_remaining`` is not zero. Because the budget is the
+wakeup time, a lane started in the last cycle of a request still ends before
+that request's acknowledge must fall. The arbiter batches again whenever
+lanes are dirty and the stream is idle.
+
+When a request falls, the window closes in that cycle unless the other
+request keeps the data path idle. The released acknowledge then falls once
+no lane is in flight and no beat is in the pipeline (at once when the other
+request keeps the residency), and at the latest in the last cycle its
+wakeup time allows. A request raised again before its acknowledge fell
+gives ``err_lp_protocol`` and is not taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - frequency state
+     - ``freq_claim``, ``init_window``, ``dfi_init_complete``
+     - left when
+   * - INIT
+     - low, high, low
+     - ``GO`` (CLAIM, switch), or ``INIT_DONE`` with no lane dirty or in
+       flight and the stream idle: to IDLE with ``dfi_init_complete``
+       rising, or with ``dfi_init_start`` high to CLAIM or REFUSE
+   * - IDLE
+     - low, low, high
+     - ``dfi_init_start``: DEFER behind an acknowledged low-power request,
+       else the change is taken (CLAIM or REFUSE)
+   * - DEFER
+     - low, low, high
+     - both low-power requests and acknowledges low: taken; or
+       ``dfi_init_start`` low
+   * - REFUSE
+     - high, low, unchanged
+     - ``dfi_init_start`` low; ``dfi_init_complete`` rises if it was low
+   * - CLAIM
+     - high, low, falls
+     - the grant (DRAIN)
+   * - DRAIN
+     - high, low, low
+     - the three drains and the stream idle: ``meas_discard``, ``cur_fsp``
+       takes the target (SWITCH)
+   * - SWITCH
+     - high, low, low
+     - two cycles, so that ``lane_dirty`` shows the new record (STREAM)
+   * - STREAM
+     - high, high, low
+     - no lane dirty or in flight and the stream idle, and for a change
+       ``dfi_init_start`` low (END); a switch returns to INIT
+   * - END
+     - low, low, low
+     - the owner leaves FREQ, in which cycle ``dfi_init_complete`` rises
+
+A taken change lowers ``dfi_init_complete`` in the next cycle. When a PHY
+window or an acknowledged ctrlupd is open it gives ``err_lp_protocol``, and
+``dfi_init_complete`` stays high until that handshake is fully idle (the
+arbiter closes the window on ``freq_claim``). A change is refused when
+``FREQ_VALID`` has no bit for ``dfi_frequency``, when ``FREQ_MAP`` gives a set
+point at or above ``NUM_FSP`` (both FREQ_UNMAPPED), or when the target's
+``fsp_valid`` is low (FSP_INVALID). A second ``GO`` during a switch restarts it
+with the new target. The code file marks the new record dirty only when the
+set point changes, so a change to the set point already current streams its
+dirty lanes only.
+
+Clock enables. Outside a residency an enable is the unit's own demand: due
+flag, ``meas_go`` and ``busy`` for the read-center and oscillator trackers,
+``train_busy`` and ``train_wake`` for the sequencer. While low power owns the
+interface the demand is ignored and an enable is only the unit's drain busy,
+so it stays high until the unit has no work and no delta left, and then
+falls. Every enable also rises for single cycles in which an always-on event
+must reach the unit, in and out of a residency.
+
+.. list-table::
+   :header-rows: 1
+
+   * - enable
+     - single-cycle wakes
+   * - ``rdc_clk_en``
+     - a delta response with source RDC; a ``lane_served`` pulse while
+       ``rdc_busy`` (a held bit); ``meas_discard``; ``CTRL.RDC_EN`` fallen,
+       until ``rdc_busy`` is low
+   * - ``osc_clk_en``
+     - a delta response with source OSC; ``word_set_valid``;
+       ``meas_discard``; the first cycle of ``lowpower_active``;
+       ``CTRL.OSC_EN`` fallen, until ``osc_busy`` is low
+   * - ``seq_clk_en``
+     - ``train_start``
+
+Every enable is high in reset. The enable never falls while the unit's drain
+busy is high, which the checker asserts, so every delta is taken exactly
+once. At the discard the read-center tracker clears its votes, staged votes
+and summed vote, and every hold except those whose delta was accepted and
+not yet answered, because such a delta may still land in the set point that
+becomes current. Its interval and quiet count stay.
+
+The checker ``fmp_lp_freq_sva`` asserts, for each handshake, a take only in a
+request's first cycle, the acknowledge in the next cycle and only then, held
+with its request, falling only after it and within the wakeup time, and the
+sampled wakeup time held; for the unit, acknowledges only with owner
+LOWPOWER and only from NONE or LOWPOWER, the collision rules of cycle 1,
+``lp_claim`` with every acknowledge, the two claims never together,
+``freq_claim`` held without a gap through a change, the residency budget only
+with the data path idle, ``dfi_init_complete`` rising only with
+``dfi_init_start`` and ``init_window`` low and after the stream, low through
+a change, high through a refusal, ``cur_fsp`` moving only at a switch after
+the drains, and each enable high while its drain busy is high and in reset.
 
 Update path
 -----------
@@ -757,12 +939,15 @@ a window, ``train_end`` within its cost of the decision.
 Clock gating
 ------------
 
-The trackers and the sequencer run on clocks from ``fmp_clock_gate``. The
-enable of a unit is the OR of its due flag, its ``meas_go`` and its own
-``busy`` output. ``busy`` is a register of the unit and is high whenever an
-event from the always-on logic can still arrive for it (a queued request, an
-outstanding sequence, a delta not yet accepted, a step not yet applied), so no
-pulse is lost while the clock is stopped. Reset enables every gated clock.
+The trackers and the sequencer run on clocks from ``fmp_clock_gate``, with the
+enables of the low-power and frequency-change controller. Outside a
+residency the enable of a tracker is the OR of its due flag, its ``meas_go``
+and its own ``busy`` output. ``busy`` is a register of the unit and is high
+whenever an event from the always-on logic can still arrive for it (a queued
+request, an outstanding sequence, a delta not yet accepted, a step not yet
+applied), so no pulse is lost while the clock is stopped. In a residency the
+clock runs only for the unit's drain and for single-cycle wakes. Reset
+enables every gated clock.
 
 Formal proofs
 -------------
@@ -787,6 +972,18 @@ other input free.
        as a grant in the edge after the claim, with PHY and frequency owners
        free.
      - proved unbounded (PDR), BMC to depth 40, covers reached in depth 30
+   * - ``fmp_lp_freq.sby``
+     - one low-power handshake: a take only in a request's first cycle while
+       allowed and with the acknowledge low; the acknowledge rising exactly
+       one cycle after a take; held until its request first falls; low
+       within the wakeup time sampled when it rose, whatever the stream
+       does; the sampled wakeup time reported through the residency; the
+       drain count equal to the cycles the acknowledge has been high;
+       ``proto_err`` exactly for a request raised over a high acknowledge;
+       the residency flags; outputs low after reset. Wakeup times 1 to 6,
+       every other input free.
+     - proved unbounded (PDR), BMC to depth 40, three covers reached by
+       depth 8
    * - ``fmp_upd_arbiter.sby``
      - one owner with the ctrlupd, low-power, frequency and training claims;
        owner left only for NONE; PHY requests only from NONE with no
