@@ -423,15 +423,19 @@ request, LOWPOWER. Collisions resolve as follows.
    * - ``dfi_init_start`` rises while a PHY request is raised and
        unacknowledged
      - the request is withdrawn with no error and the frequency change is
-       served. The retry gap applies to the withdrawn kind.
+       served, with tinit_start counted from the withdrawal. The retry gap
+       applies to the withdrawn kind.
    * - ``dfi_init_start`` rises while a PHY window or an acknowledged ctrlupd
        is open
      - ``ERR_STATUS.LP_PROTOCOL``. The window's lane in progress finishes,
        the window closes, and the change is then served with tinit_start
-       counted from the close.
+       counted from the close. The close is the cycle in which the block's
+       request (phyupd, phymstr) or ``dfi_ctrlupd_ack`` falls, no later than
+       eight cycles after ``dfi_init_start`` rose.
    * - ``dfi_init_start`` rises while a low-power request is acknowledged
      - ``ERR_STATUS.LP_PROTOCOL``. The change is deferred until both
-       low-power requests and acknowledges are low.
+       low-power requests and acknowledges are low, and tinit_start is
+       counted from the first cycle in which they are.
    * - a phyupd or phymstr acknowledge in the cycle the block withdraws, or
        later
      - no window opens. The block waits for the acknowledge to fall, for at
@@ -445,7 +449,8 @@ request, LOWPOWER. Collisions resolve as follows.
        returns to idle. A window in progress finishes its lane and closes.
    * - ``dfi_ctrlupd_req`` and a low-power request rise in the same cycle with
        the owner NONE
-     - ctrlupd is served and low power is not acknowledged
+     - ctrlupd is served and low power is not acknowledged. Low power is
+       not acknowledged either when the block has no work for the ctrlupd.
 
 DFI handshakes
 --------------
@@ -555,7 +560,18 @@ is finished and no later than cycle ``T_CTRLUPD.MAX``. The controller keeps
 the request high while the acknowledge is high and drops it after the
 acknowledge falls. An idle block therefore costs the controller no window.
 
-A ctrlupd window carries the code batch and then due measurements.
+A ctrlupd window carries the code batch and then due measurements. Its
+budget for the lane rule of the code bus stream runs from the acknowledge to
+cycle ``T_CTRLUPD.MAX``. The work is finished with the last beat of the batch
+and the end of the last sequence's declared length, and the acknowledge falls
+no later than eight cycles after that.
+
+A request that falls before it is acknowledged owns nothing and is no error,
+also when it falls before ``T_CTRLUPD.MIN``. A request that is low while
+``dfi_ctrlupd_ack`` is high, including the cycle in which the acknowledge
+rises, sets ``ERR_STATUS.CTRLUPD``. The lane in progress then finishes, no
+new lane or sequence entry starts, and the acknowledge falls within four
+cycles of the request falling.
 
 Low power
 ~~~~~~~~~
@@ -573,10 +589,17 @@ before its acknowledge has fallen sets ``ERR_STATUS.LP_PROTOCOL`` and is not
 acknowledged, and its acknowledge falls as for the released request.
 
 During a residency the data path is idle once ``dfi_lp_data_ack`` is high, or
-once ``dfi_lp_ctrl_ack`` has been high for ``T_LP.DRAIN`` cycles. Dirty lanes
-are then applied over the code bus with no budget limit except wakeup. When a
-request falls, the lane in progress finishes and no new lane starts. No
-command is injected during a residency.
+once ``dfi_lp_ctrl_ack`` has been high for ``T_LP.DRAIN`` cycles, that is
+from cycle ``a + T_LP.DRAIN``, ``a`` being the first cycle with
+``dfi_lp_ctrl_ack`` high. Dirty lanes are then applied over the code bus with
+no budget limit except wakeup. The lanes dirty at the first acknowledge form
+the first batch. Lanes that become dirty later in the residency form further
+batches and are applied in the same residency while the data path stays idle,
+so a residency of any length keeps the update latency. When a request falls
+and the other request does not keep the data path idle, the lane in progress
+finishes and no new lane starts: no lane has its first beat later than the
+first cycle with that request low. Lanes of a batch not sent return to dirty
+with their original age. No command is injected during a residency.
 
 While low power owns the interface:
 
@@ -630,7 +653,8 @@ A frequency change follows DFI order. The controller raises
    * - while ``dfi_init_start`` is high and after
      - The target set point's pending copy is streamed to the PHY, every lane
        and every valid group, and written to its active copy in the same
-       pass. The current set point becomes the target.
+       pass. Its beats fall only in cycles with ``dfi_init_complete`` low.
+       The current set point becomes the target.
    * - within ``T_INIT.COMPLETE`` of ``dfi_init_start`` falling
      - ``dfi_init_complete`` rises, no earlier than the cycle after
        ``dfi_init_start`` is low and the stream has finished. The owner
@@ -908,6 +932,17 @@ a discarded run (frequency change, low-power entry, a failed read or reset
 between its start and its read-back) the next measurement starts, waits and
 reads back inside one window. A count of zero discards the run.
 
+A run is discarded by a low-power acknowledge, a rise of ``dfi_init_start``
+or a reset between its OSC_START and its OSC_READ, and its count is not used
+even if it is read back. A measurement that starts and reads back in one
+window starts only when ``NUM_RANKS`` times the declared lengths of OSC_START
+and OSC_READ plus ``OSC_RUN`` fit the remaining budget. A failed OSC_READ
+sequence (see Read return) discards the counts of the whole measurement, on
+every rank and channel, and the runs started in the same window. A count of
+zero discards only the run of its channel and rank. Clearing ``CTRL.OSC_EN`` abandons the runs in flight. The filter
+state used is that of the set point current when the measurement started, and
+its deltas carry that set point.
+
 The arithmetic is per set point, channel and rank:
 
 * delay ``D = min(floor(OSC_SCALE / count), 65535)``, unsigned Q8.8 taps,
@@ -925,16 +960,28 @@ The arithmetic is per set point, channel and rank:
 With a coefficient ``a = COEF / 65536``, the fixed-point ``F`` stays within
 ``(1 + a) / a`` Q8.8 units (for the default 0x2000, 9 units or 0.035 taps)
 of the same filter computed exactly in floating point on the exact quotient.
-The exponent halves the interval when ``|F_new - F_old|`` exceeds
-``OSC_INTERVAL.RATE_MARK`` and doubles it when that change is at most a
-quarter of ``RATE_MARK``, between ``MIN`` and ``MAX``.
+
+The tracker has one interval exponent, shown in ``STATUS.OSC_INTERVAL``. It
+starts at ``OSC_INTERVAL.MIN`` when ``CTRL.OSC_EN`` is set and changes at most
+once per measurement, on the largest ``|F_new - F_old|`` over the filters that
+the measurement updated. It decreases by one (the interval halves) when that
+change exceeds ``RATE_MARK`` and increases by one when four times the change
+is at most ``RATE_MARK``, between ``MIN`` and ``MAX``. A count that loads
+``F`` takes no part, so a measurement that updated no filter leaves the
+exponent as it is.
+
+A step that the code file clamps at 0 or 255 still advances ``A`` by ``s``.
+The clamp is reported by ``SAT_LANE`` and ``ERR_STATUS.SATURATION`` only.
 
 When an APB write or training sets the write path of a channel and rank, the
 tracker invalidates that channel and rank's filter state and reference (in
 every set point) and reloads both from the next clean measurement without
 sending a delta. The write path is set by a whole-word write (APB or
 training) of the BYTE group or the WR group of either lane of that channel
-and rank, in any set point.
+and rank, in any set point. Every accepted APB write of such a word counts,
+whatever value code 4 takes. The invalidation applies to every measurement
+that ends after the write has completed. Setting ``CTRL.OSC_EN`` invalidates
+every filter.
 
 Training sequencer
 ~~~~~~~~~~~~~~~~~~
@@ -1045,6 +1092,8 @@ for programs 0 and 1, zero for a failed bit), and k 2 holding the chosen or
 saved VREF in bits 7:0, the program in bits 10:8 and the lane's failure in
 bit 16. The VREF is the one in use after the restore: the lane's BYTE code 5
 for program 2 and the value slot 7 wrote to the lane's rank for program 3.
+After a lost window (below) program 3 reports the saved DRAM VREF, which is
+undefined if the window was lost before slot 8 returned it.
 Programs 0, 1 and 4 write zero in bits 7:0. An aborted program writes zero
 left and right edges for every taking lane. A restore VREF_WRITE that does
 not end cleanly sets the ``TRAIN_ERR`` bit and results bit 16 of every taking
