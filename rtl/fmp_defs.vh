@@ -202,7 +202,6 @@
 `define FMP_OSC_REF_W 9
 `define FMP_OSC_COUNT_LO_LSB 0
 `define FMP_OSC_COUNT_HI_LSB 9
-`define FMP_OSC_SEQ_GAP 6
 `define FMP_OSC_CODE `FMP_BYTE_WDQ
 
 `endif

@@ -39,7 +39,6 @@ module fmp_osc_meas #(
     input wire [NUM_CHANNELS*`FMP_OSC_COUNT_W-1:0] ret_count,
 
     // staged counts of the last clean read-back
-    input wire [NUM_PAIRS-1:0] stage_drop,
     input wire stage_release,
     output wire stage_full,
     output wire [`FMP_FSP_W-1:0] stage_fsp,
@@ -47,6 +46,7 @@ module fmp_osc_meas #(
     output wire [NUM_PAIRS*`FMP_OSC_COUNT_W-1:0] stage_count,
 
     output wire active,
+    output wire ended,
     output wire run_open,
     output wire [`FMP_TIMER_W-1:0] run_wait
 );
@@ -339,7 +339,7 @@ module fmp_osc_meas #(
         reg [COUNT_W-1:0] value_reg;
 
         always @(posedge clk) begin
-          if (!rst_n || clear || stage_open || stage_abandon || stage_drop[PAIR] || (hit && zero)) begin
+          if (!rst_n || clear || stage_open || stage_abandon || (hit && zero)) begin
             valid_reg <= 1'b0;
           end else if (hit) begin
             valid_reg <= 1'b1;
@@ -393,6 +393,7 @@ module fmp_osc_meas #(
   assign stage_full = stage_full_reg;
   assign stage_fsp = stage_fsp_reg;
   assign active = (state_reg != STATE_IDLE);
+  assign ended = (state_reg == STATE_SETTLE) || (state_reg == STATE_IDLE);
   assign run_open = run_open_reg;
   assign run_wait = wait_reg;
 

@@ -17,30 +17,26 @@ module fmp_osc_need #(
 );
 
   localparam NEED_W = `FMP_TIMER_W + 3;
-  localparam [NEED_W-1:0] GAP = `FMP_OSC_SEQ_GAP;
   localparam [NEED_W-1:0] RANKS = NUM_RANKS;
 
-  // sequence lengths with their handshake cycles, then the sum
-  reg [NEED_W-1:0] start_part_reg;
-  reg [NEED_W-1:0] read_part_reg;
+  // declared lengths over every rank, then the sum
+  reg [NEED_W-1:0] sequence_part_reg;
   reg [`FMP_TIMER_W-1:0] run_part_reg;
   reg [`FMP_TIMER_W-1:0] wait_part_reg;
   reg open_part_reg;
   reg [`FMP_TIMER_W-1:0] need_reg;
 
   always @(posedge clk) begin
-    start_part_reg <= RANKS * ({{(NEED_W - `FMP_SEQ_LEN_W) {1'b0}}, cfg_start_len} + GAP);
-    read_part_reg  <= RANKS * ({{(NEED_W - `FMP_SEQ_LEN_W) {1'b0}}, cfg_read_len} + GAP) + GAP;
-    run_part_reg   <= cfg_osc_run;
-    wait_part_reg  <= run_wait;
-    open_part_reg  <= run_open;
+    sequence_part_reg <= RANKS * ({{(NEED_W - `FMP_SEQ_LEN_W) {1'b0}}, cfg_start_len} +
+        {{(NEED_W - `FMP_SEQ_LEN_W) {1'b0}}, cfg_read_len});
+    run_part_reg <= cfg_osc_run;
+    wait_part_reg <= run_wait;
+    open_part_reg <= run_open;
   end
 
-  wire [NEED_W-1:0] need_steady = start_part_reg + read_part_reg +
-      {{(NEED_W - `FMP_TIMER_W) {1'b0}}, wait_part_reg};
-  wire [NEED_W-1:0] need_fresh = {start_part_reg[NEED_W-2:0], 1'b0} + read_part_reg +
-      {{(NEED_W - `FMP_TIMER_W) {1'b0}}, run_part_reg};
-  wire [NEED_W-1:0] need_sum = open_part_reg ? need_steady : need_fresh;
+  // a fresh measurement needs the whole run time, a steady one what is left of it
+  wire [`FMP_TIMER_W-1:0] wait_part = open_part_reg ? wait_part_reg : run_part_reg;
+  wire [NEED_W-1:0] need_sum = sequence_part_reg + {{(NEED_W - `FMP_TIMER_W) {1'b0}}, wait_part};
 
   always @(posedge clk) begin
     if (!rst_n) begin

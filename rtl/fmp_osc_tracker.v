@@ -102,6 +102,7 @@ module fmp_osc_tracker #(
   // run discards and tracking off
   reg lowpower_seen_reg;
   wire meas_active;
+  wire meas_ended;
   wire run_open;
   wire [`FMP_TIMER_W-1:0] run_wait;
   wire run_waiting = (run_wait != {`FMP_TIMER_W{1'b0}});
@@ -120,13 +121,14 @@ module fmp_osc_tracker #(
   // invalidation by whole-word writes of the write path
   wire set_write_path = word_set_valid &&
       ((word_set_group == `FMP_GROUP_WR) || (word_set_group == `FMP_GROUP_BYTE));
+  wire [NUM_PAIRS-1:0] write_pair;
   wire [NUM_PAIRS-1:0] invalid_pair;
 
   genvar pair;
   generate
     for (pair = 0; pair < NUM_PAIRS; pair = pair + 1) begin : g_invalid
       localparam [`FMP_LANE_W-2:0] PAIR_ID = pair;
-      assign invalid_pair[pair] = set_write_path && (word_set_lane[`FMP_LANE_W-1:1] == PAIR_ID);
+      assign write_pair[pair] = set_write_path && (word_set_lane[`FMP_LANE_W-1:1] == PAIR_ID);
     end
   endgenerate
 
@@ -180,13 +182,13 @@ module fmp_osc_tracker #(
       .ret_rank(ret_rank),
       .ret_kind(ret_kind),
       .ret_count(ret_count),
-      .stage_drop(invalid_pair),
       .stage_release(stage_release),
       .stage_full(stage_full),
       .stage_fsp(stage_fsp),
       .stage_valid(stage_valid),
       .stage_count(stage_count),
       .active(meas_active),
+      .ended(meas_ended),
       .run_open(run_open),
       .run_wait(run_wait)
   );
@@ -225,19 +227,14 @@ module fmp_osc_tracker #(
   // pair-indexed vectors padded to a power of two
   wire [PAIR_SPACE-1:0] stage_valid_space;
   wire [PAIR_SPACE*COUNT_W-1:0] stage_count_space;
-  wire [PAIR_SPACE-1:0] cancel_space;
 
   generate
     if (PAIR_SPACE > NUM_PAIRS) begin : g_pair_pad
       assign stage_valid_space = {{(PAIR_SPACE - NUM_PAIRS) {1'b0}}, stage_valid};
       assign stage_count_space = {{((PAIR_SPACE - NUM_PAIRS) * COUNT_W) {1'b0}}, stage_count};
-      assign cancel_space = {
-        {(PAIR_SPACE - NUM_PAIRS) {1'b0}}, invalid_pair | {NUM_PAIRS{clear_all}}
-      };
     end else begin : g_pair_full
       assign stage_valid_space = stage_valid;
       assign stage_count_space = stage_count;
-      assign cancel_space = invalid_pair | {NUM_PAIRS{clear_all}};
     end
   endgenerate
 
@@ -247,10 +244,11 @@ module fmp_osc_tracker #(
   wire recip_start = walk_active_reg && walk_hit && !recip_busy;
   wire walk_step = walk_active_reg && walk_more && (!walk_hit || !recip_busy);
   wire walk_end = walk_active_reg && !walk_more && !recip_busy && !filter_busy;
-  // a walk starts once every delta of the previous one has been answered, so
-  // the references it reads hold every withdrawal
-  wire walk_start = cfg_osc_en && stage_full && !walk_active_reg && !pend_any && !out_any &&
-      !delta_valid_reg;
+  // a walk starts after its measurement has ended and once every delta of the
+  // previous walk has been answered, so the references it reads hold every
+  // withdrawal
+  wire walk_start = cfg_osc_en && stage_full && !meas_active && !walk_active_reg && !pend_any &&
+      !out_any && !delta_valid_reg;
 
   assign stage_release = walk_end | (clear_all & walk_active_reg);
 
@@ -296,9 +294,26 @@ module fmp_osc_tracker #(
   wire [ENTRY_SPACE*DELAY_W-1:0] filter_flat;
   wire [ENTRY_SPACE-1:0] loaded;
   wire [ENTRY_SPACE*2*REF_W-1:0] ref_flat;
+  wire [ENTRY_SPACE*4-1:0] hold_flat;
 
   wire [ENTRY_W-1:0] read_entry = {{PAIR_W{1'b0}}, walk_fsp_reg} * PAIRS_SIZED +
       {{`FMP_FSP_W{1'b0}}, divide_pair_reg};
+
+  // a write seen after the measurement ended, while its counts wait for or go
+  // through the walk, takes effect when the walk ends
+  reg [NUM_PAIRS-1:0] deferred_reg;
+  wire defer = stage_full && meas_ended;
+
+  assign invalid_pair = !defer ? write_pair : walk_end ? (deferred_reg | write_pair) :
+      {NUM_PAIRS{1'b0}};
+
+  always @(posedge clk) begin
+    if (!rst_n || clear_all || !defer || walk_end) begin
+      deferred_reg <= {NUM_PAIRS{1'b0}};
+    end else begin
+      deferred_reg <= deferred_reg | write_pair;
+    end
+  end
 
   wire out_valid;
   wire [PAIR_W-1:0] out_pair;
@@ -306,24 +321,25 @@ module fmp_osc_tracker #(
   wire [DELAY_W-1:0] out_filter;
   wire [DELAY_W-1:0] out_change;
   wire [2*REF_W-1:0] out_ref;
+  wire [3:0] out_hold;
   wire [1:0] out_send;
   wire [2*STEP_W-1:0] out_step;
 
   fmp_osc_filter #(
-      .NUM_PAIRS(PAIR_SPACE),
       .PAIR_W(PAIR_W)
   ) u_filter (
       .clk(clk),
       .rst_n(rst_n),
       .cfg_osc_coef(cfg_osc_coef),
       .cfg_osc_hysteresis(cfg_osc_hysteresis),
-      .cancel(cancel_space),
+      .flush(clear_all),
       .in_valid(recip_done),
       .in_pair(divide_pair_reg),
       .in_delay(recip_quotient),
       .in_loaded(loaded[read_entry]),
       .in_filter(filter_flat[read_entry*DELAY_W+:DELAY_W]),
       .in_ref(ref_flat[read_entry*2*REF_W+:2*REF_W]),
+      .in_hold(hold_flat[read_entry*4+:4]),
       .busy(filter_busy),
       .out_valid(out_valid),
       .out_pair(out_pair),
@@ -331,6 +347,7 @@ module fmp_osc_tracker #(
       .out_filter(out_filter),
       .out_change(out_change),
       .out_ref(out_ref),
+      .out_hold(out_hold),
       .out_send(out_send),
       .out_step(out_step)
   );
@@ -341,6 +358,7 @@ module fmp_osc_tracker #(
   wire [LANE_PTR_W-1:0] resp_lane = delta_resp_lane[LANE_PTR_W-1:0];
   wire resp_own = delta_resp_valid && (delta_resp_source == `FMP_SRC_OSC) &&
       (delta_resp_group == `FMP_GROUP_BYTE) && delta_resp_mask[`FMP_OSC_CODE];
+  wire resp_clamped = delta_resp_sat[`FMP_OSC_CODE] && !delta_resp_stale;
   wire resp_miss = delta_resp_stale || delta_resp_sat[`FMP_OSC_CODE];
 
   wire [NUM_LANES-1:0] sent_lane;
@@ -388,6 +406,7 @@ module fmp_osc_tracker #(
       wire write = write_back && (walk_fsp_reg == FSP_ID) && (out_pair == PAIR_ID);
       wire pull = withdraw && (walk_fsp_reg == FSP_ID) && (resp_lane == LANE_ID);
       reg [REF_W-1:0] ref_reg;
+      reg [1:0] hold_reg;
 
       always @(posedge clk) begin
         if (write) begin
@@ -397,13 +416,24 @@ module fmp_osc_tracker #(
         end
       end
 
+      // a clamped step holds the lane at the limit it hit
+      always @(posedge clk) begin
+        if (write) begin
+          hold_reg <= out_hold[BYTE*2+:2];
+        end else if (pull && resp_clamped) begin
+          hold_reg <= withdraw_step[STEP_W-1] ? 2'b10 : 2'b01;
+        end
+      end
+
       assign ref_flat[entry*REF_W+:REF_W] = ref_reg;
+      assign hold_flat[entry*2+:2] = hold_reg;
     end
 
     if (ENTRY_SPACE > NUM_ENTRIES) begin : g_pad
       assign filter_flat[ENTRY_SPACE*DELAY_W-1:NUM_ENTRIES*DELAY_W] = {((ENTRY_SPACE - NUM_ENTRIES) * DELAY_W) {1'b0}};
       assign loaded[ENTRY_SPACE-1:NUM_ENTRIES] = {(ENTRY_SPACE - NUM_ENTRIES) {1'b0}};
       assign ref_flat[ENTRY_SPACE*2*REF_W-1:NUM_REFS*REF_W] = {((ENTRY_SPACE - NUM_ENTRIES) * 2 * REF_W) {1'b0}};
+      assign hold_flat[ENTRY_SPACE*4-1:NUM_REFS*2] = {((ENTRY_SPACE - NUM_ENTRIES) * 4) {1'b0}};
     end
   endgenerate
 
@@ -483,7 +513,7 @@ module fmp_osc_tracker #(
       reg [STEP_W-1:0] sent_step_reg;
 
       always @(posedge clk) begin
-        if (!rst_n || clear_all || invalid_pair[LANE_PAIR]) begin
+        if (!rst_n || clear_all) begin
           pend_reg <= 1'b0;
         end else if (post) begin
           pend_reg <= 1'b1;

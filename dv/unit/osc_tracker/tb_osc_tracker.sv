@@ -10,7 +10,6 @@ module tb_osc_tracker;
   localparam int NUM_PAIRS = NUM_CHANNELS * NUM_RANKS;
   localparam int RD_W = `FMP_RD_W;
   localparam int CODES = `FMP_CODES_PER_GROUP;
-  localparam int GAP = `FMP_OSC_SEQ_GAP;
   localparam int TIMEOUT = 20000;
 
   // window variants
@@ -183,6 +182,8 @@ module tb_osc_tracker;
   bit model_loaded[NUM_FSP][NUM_PAIRS];
   longint model_filter[NUM_FSP][NUM_PAIRS];
   longint model_ref[NUM_FSP][NUM_LANES];
+  bit model_held_high[NUM_FSP][NUM_LANES];
+  bit model_held_low[NUM_FSP][NUM_LANES];
   int model_exp;
   bit model_run_open;
   longint model_run_cycle;
@@ -205,6 +206,9 @@ module tb_osc_tracker;
   int loads = 0;
   int updates = 0;
   int withdrawals = 0;
+  int holds_set = 0;
+  int holds_blocked = 0;
+  int holds_released = 0;
   int saturated_delays = 0;
   int halvings = 0;
   int doublings = 0;
@@ -260,8 +264,11 @@ module tb_osc_tracker;
       if (!model_loaded[fsp][p]) begin
         model_filter[fsp][p] = delay;
         if (verbose) $display("%0t load fsp %0d pair %0d count %0d delay %0d", $time, fsp, p, count[p], delay);
-        model_ref[fsp][2*p] = rounded(delay);
-        model_ref[fsp][2*p+1] = rounded(delay);
+        for (int y = 0; y < 2; y++) begin
+          model_ref[fsp][2*p+y] = rounded(delay);
+          model_held_high[fsp][2*p+y] = 0;
+          model_held_low[fsp][2*p+y] = 0;
+        end
         model_loaded[fsp][p] = 1;
         loads++;
       end else begin
@@ -281,8 +288,14 @@ module tb_osc_tracker;
           longint distance = rounded(model_filter[fsp][p]) - model_ref[fsp][lane];
           longint size = (distance < 0) ? -distance : distance;
           longint threshold = (cfg_osc_hysteresis == 0) ? 1 : longint'(cfg_osc_hysteresis);
-          if (size >= threshold) begin
+          bit blocked = (model_held_high[fsp][lane] && distance > 0) ||
+              (model_held_low[fsp][lane] && distance < 0);
+          if (size >= threshold && blocked) holds_blocked++;
+          if (size >= threshold && !blocked) begin
             delta_t entry;
+            if (model_held_high[fsp][lane] || model_held_low[fsp][lane]) holds_released++;
+            model_held_high[fsp][lane] = 0;
+            model_held_low[fsp][lane] = 0;
             int step = (distance > 7) ? 7 : (distance < -8) ? -8 : int'(distance);
             model_ref[fsp][lane] += step;
             entry.fsp = fsp;
@@ -310,17 +323,25 @@ module tb_osc_tracker;
   endfunction
 
   function automatic int model_need();
-    int start_part = NUM_RANKS * (int'(cfg_start_len) + GAP);
-    int read_part = NUM_RANKS * (int'(cfg_read_len) + GAP) + GAP;
-    int total;
+    int total = NUM_RANKS * (int'(cfg_start_len) + int'(cfg_read_len));
     if (model_run_open) begin
       longint left = model_run_cycle + longint'(cfg_osc_run) - cycle;
-      total = start_part + read_part + ((left > 0) ? int'(left) : 0);
+      total += (left > 0) ? int'(left) : 0;
     end else begin
-      total = 2 * start_part + read_part + int'(cfg_osc_run);
+      total += int'(cfg_osc_run);
     end
     return (total > 65535) ? 65535 : total;
   endfunction
+
+  // a whole-word write; WR and BYTE words invalidate their channel and rank
+  task automatic word_write(input int lane, input int group);
+    word_set_valid = 1'b1;
+    word_set_lane = `FMP_LANE_W'(lane);
+    word_set_group = `FMP_GROUP_SEL_W'(group);
+    tick();
+    word_set_valid = 1'b0;
+    model_invalidate(lane, group);
+  endtask
 
   // code file: random back-pressure, checks against the model, delayed responses
   always @(posedge clk) begin
@@ -376,7 +397,8 @@ module tb_osc_tracker;
       bit sat;
       bit stale;
       response = responses.pop_front();
-      sat = ($urandom_range(99) < sat_rate);
+      // in the clamp stretch a clamp comes early in a swing, so the swing back passes the hold
+      sat = ($urandom_range(99) < sat_rate) && (fixed_fsp < 0 || since_turn < 2);
       stale = !sat && ($urandom_range(99) < stale_rate);
       delta_resp_valid = 1'b1;
       delta_resp_source = `FMP_SRC_OSC;
@@ -388,6 +410,11 @@ module tb_osc_tracker;
       if (sat || stale) begin
         if (model_loaded[response.fsp][response.lane/2]) withdrawals++;
         model_ref[response.fsp][response.lane] -= response.step;
+      end
+      if (sat) begin
+        holds_set++;
+        model_held_high[response.fsp][response.lane] = (response.step > 0);
+        model_held_low[response.fsp][response.lane] = (response.step < 0);
       end
     end else if (rst_n && $urandom_range(19) == 0) begin
       delta_resp_valid = 1'b1;
@@ -447,14 +474,22 @@ module tb_osc_tracker;
   // counts per channel and rank, drifting
   longint base_count[NUM_CHANNELS][NUM_RANKS];
   bit quiet = 0;
+  int drift = 1;
+  int fixed_fsp = -1;
+  int since_turn = 0;
 
   function automatic longint next_count(input int channel, input int rank);
     longint value = base_count[channel][rank];
-    if (quiet) return value + $urandom_range(2) - 1;
-    value += $urandom_range(400) - 200;
+    if (quiet) return (value >= 65535) ? 65534 : value + $urandom_range(2) - 1;
+    value += (fixed_fsp >= 0) ? drift * (200 + $urandom_range(400)) : drift * ($urandom_range(300) - 50);
     if ($urandom_range(19) == 0) value += $urandom_range(4000) - 2000;
     if (value < 40) value = 40;
     if (value > 65535) value = 65535;
+    // counts stay mostly between 300 and 8000, where a count step moves the delay by taps
+    if (fixed_fsp < 0 && value > 8000 && drift > 0) drift = -1;
+    if (fixed_fsp < 0 && value < 300 && drift < 0) drift = 1;
+    if (fixed_fsp >= 0 && value > 8000) value = 8000;
+    if (fixed_fsp >= 0 && value < 1000) value = 1000;
     base_count[channel][rank] = value;
     if ($urandom_range(29) == 0) return 1 + $urandom_range(60);
     return value;
@@ -505,7 +540,7 @@ module tb_osc_tracker;
     seq_req_ready = 1'b1;
     tick();
     seq_req_ready = 1'b0;
-    if ($urandom_range(3) == 0) cur_fsp = cur_fsp + 1'b1;
+    if ($urandom_range(3) == 0 && fixed_fsp < 0) cur_fsp = cur_fsp + 1'b1;
     tick(2);
     if (slot == `FMP_SLOT_OSC_READ) begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -545,6 +580,10 @@ module tb_osc_tracker;
       tick();
       ret_valid = '0;
     end
+    if (slot == `FMP_SLOT_OSC_START && $urandom_range(9) == 0) begin
+      word_write($urandom_range(NUM_LANES - 1), 1 + $urandom_range(1));
+      spend--;
+    end
     tick(spend > 4 ? spend - 4 : 0);
     seq_done = 1'b1;
     seq_ok = ok;
@@ -565,6 +604,7 @@ module tb_osc_tracker;
     bit stage_valid[NUM_PAIRS];
     longint stage_count[NUM_PAIRS];
     bit any_zero = 0;
+    bit commit_due = 0;
     longint last_start = -1;
 
     for (int p = 0; p < NUM_PAIRS; p++) stage_valid[p] = 0;
@@ -580,7 +620,7 @@ module tb_osc_tracker;
     if (variant == WIN_ZERO) chosen_part = model_run_open ? 0 : 1;
     if (variant == WIN_REFUSE_LATER && chosen_part == 0 && chosen_rank == 0) chosen_part = 1;
 
-    cur_fsp = `FMP_FSP_W'($urandom_range(NUM_FSP - 1));
+    cur_fsp = (fixed_fsp >= 0) ? `FMP_FSP_W'(fixed_fsp) : `FMP_FSP_W'($urandom_range(NUM_FSP - 1));
     fsp = int'(cur_fsp);
     win_budget = (variant == WIN_SHORT) ? 16'(need - 1 - $urandom_range(need / 2)) :
         ($urandom_range(1) != 0) ? 16'hffff : 16'(need + $urandom_range(50));
@@ -604,6 +644,8 @@ module tb_osc_tracker;
         wait_request(ended);
         if (ended) begin
           fail("measurement ended early");
+          meas_go = 1'b0;
+          due = 1'b0;
           return;
         end
         if (seq_req_slot !== parts[part][`FMP_SLOT_W-1:0]) begin
@@ -627,6 +669,7 @@ module tb_osc_tracker;
           seq_refused = 1'b0;
           if (!first) model_run_open = 0;
           wait_end(ends_before, !first && (part == parts.size() - 1), served_before);
+          if (commit_due) model_commit(fsp, stage_valid, stage_count);
           meas_go = 1'b0;
           due = (first || part != parts.size() - 1);
           return;
@@ -637,6 +680,7 @@ module tb_osc_tracker;
         if ((variant == WIN_FAIL || variant == WIN_DISCARD) && chosen) begin
           model_run_open = 0;
           wait_end(ends_before, 1, served_before);
+          if (commit_due) model_commit(fsp, stage_valid, stage_count);
           meas_go = 1'b0;
           due = 1'b0;
           windows_served++;
@@ -649,10 +693,11 @@ module tb_osc_tracker;
           if (!cfg_ch_en[p/NUM_RANKS]) stage_valid[p] = 0;
         end
         any_zero = (variant == WIN_ZERO);
-        model_commit(fsp, stage_valid, stage_count);
+        commit_due = 1;
         if (any_zero) begin
           model_run_open = 0;
           wait_end(ends_before, 1, served_before);
+          model_commit(fsp, stage_valid, stage_count);
           meas_go = 1'b0;
           due = 1'b0;
           windows_served++;
@@ -663,6 +708,7 @@ module tb_osc_tracker;
     model_run_open = 1;
     model_run_cycle = last_start;
     wait_end(ends_before, 1, served_before);
+    model_commit(fsp, stage_valid, stage_count);
     meas_go = 1'b0;
     due = 1'b0;
     windows_served++;
@@ -743,6 +789,18 @@ module tb_osc_tracker;
       int variant;
       if (w % 40 == 20) quiet = 1;
       if (w % 40 == 0) quiet = 0;
+      if (w % 20 == 10) drift = -drift;
+      // a stretch on one set point with frequent clamps and quick turns
+      if (w == num_windows - 60) begin
+        fixed_fsp = $urandom_range(NUM_FSP - 1);
+        sat_rate = 70;
+        stale_rate = 0;
+      end
+      since_turn++;
+      if (w >= num_windows - 60 && w % 8 == 0) begin
+        drift = -drift;
+        since_turn = 0;
+      end
       pick = $urandom_range(99);
       variant = (pick < 70) ? WIN_NORMAL : (pick < 74) ? WIN_REFUSE_FIRST :
           (pick < 78) ? WIN_REFUSE_LATER : (pick < 83) ? WIN_FAIL : (pick < 88) ? WIN_ZERO :
@@ -751,22 +809,17 @@ module tb_osc_tracker;
       check_need();
       if (verbose) $display("%0t window %0d variant %0d run_open %0d", $time, w, variant, model_run_open);
       window(variant);
+      if ($urandom_range(9) == 0) begin
+        tick($urandom_range(30));
+        word_write($urandom_range(NUM_LANES - 1), 1 + $urandom_range(1));
+      end
       quiesce();
       check_need();
 
       // events between windows
       pick = $urandom_range(99);
       if (pick < 10) begin
-        int lane;
-        int group;
-        lane = $urandom_range(NUM_LANES - 1);
-        group = $urandom_range(2);
-        word_set_valid = 1'b1;
-        word_set_lane = `FMP_LANE_W'(lane);
-        word_set_group = `FMP_GROUP_SEL_W'(group);
-        tick();
-        word_set_valid = 1'b0;
-        model_invalidate(lane, group);
+        word_write($urandom_range(NUM_LANES - 1), $urandom_range(2));
       end else if (pick < 15) begin
         meas_discard = 1'b1;
         tick();
@@ -793,8 +846,11 @@ module tb_osc_tracker;
              windows_served, fresh_windows, steady_windows, loads, updates, deltas_seen);
     $display("osc tracker: %0d withdrawals, %0d saturated delays, %0d halvings, %0d doublings, %0d gated cycles",
              withdrawals, saturated_delays, halvings, doublings, gated_cycles);
+    $display("osc tracker: holds %0d set, %0d steps blocked, %0d released", holds_set, holds_blocked,
+             holds_released);
     if (deltas_seen == 0 || updates == 0 || loads == 0 || withdrawals == 0 || halvings == 0 ||
         doublings == 0 || saturated_delays == 0 || fresh_windows == 0 || steady_windows == 0 ||
+        holds_set == 0 || holds_blocked == 0 || holds_released == 0 ||
         gated_cycles == 0) begin
       fail("a case was not reached");
     end
