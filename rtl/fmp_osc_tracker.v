@@ -70,10 +70,10 @@ module fmp_osc_tracker #(
 
     input wire delta_resp_valid,
     input wire [`FMP_SRC_W-1:0] delta_resp_source,
-    input wire [`FMP_LANE_W-1:0] delta_resp_lane,
     input wire [`FMP_GROUP_SEL_W-1:0] delta_resp_group,
-    // only the write DQ byte delay is ever stepped
+    // only the write DQ byte delay is ever stepped, and the small build has two lanes
     /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`FMP_LANE_W-1:0] delta_resp_lane,
     input wire [`FMP_CODES_PER_GROUP-1:0] delta_resp_mask,
     input wire [`FMP_CODES_PER_GROUP-1:0] delta_resp_sat,
     /* verilator lint_on UNUSEDSIGNAL */
