@@ -891,39 +891,101 @@ because its sum covers 18 bits instead of 144.
 Oscillator tracker
 ~~~~~~~~~~~~~~~~~~
 
-A measurement plays OSC_START, waits ``OSC_RUN`` cycles and plays OSC_READ for
-a rank. In steady state one window reads back run k and starts run k+1. After
-a discarded run (frequency change, low-power entry, a failed read or reset
-between its start and its read-back) the next measurement starts, waits and
-reads back inside one window. A count of zero discards the run.
+Each rank of each channel has a DQS oscillator in the DRAM. A run is started
+by OSC_START (slot 1) and read back by OSC_READ (slot 2), both played for one
+rank on every enabled channel. Only the oscillator count captures (see Read
+return) of the tracker's own OSC_READ sequences are used.
 
-The arithmetic is per set point, channel and rank:
+A measurement plays its sequences rank 0 first, then rank 1:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - State before the measurement
+     - Sequences of the measurement
+   * - a run is open (steady state)
+     - OSC_READ of every rank (run k), then OSC_START of every rank (run k+1)
+   * - no run is open
+     - OSC_START of every rank, a wait, OSC_READ of every rank, then
+       OSC_START of every rank
+
+The first OSC_READ of a run is requested no earlier than ``OSC_RUN`` cycles
+after the last OSC_START sequence of that run has ended, so every read-back
+follows its start command by at least ``OSC_RUN`` cycles. In steady state a
+measurement that comes sooner waits for the remainder inside its window. A
+measurement starts only when its need fits the remaining window budget:
+``NUM_RANKS`` times the declared lengths of OSC_START and OSC_READ, plus
+``OSC_RUN`` when no run is open or the part of it still to wait when one is.
+The final OSC_START of a measurement with no open run is not part of the need.
+It is played when it fits, like any sequence (see Command injection). A
+measurement that is refused before its first sequence changes nothing and
+stays due.
+
+A run is discarded, and its count is never used, when one of these falls
+between its OSC_START and its OSC_READ: a low-power acknowledge, a rise of
+``dfi_init_start``, a reset, or clearing ``CTRL.OSC_EN``. A sequence of the
+measurement that does not end cleanly (``seq_ok`` low, see Read return and
+Command injection), or a refusal after the first sequence, ends the
+measurement at once. The counts of its read-back are then not used unless
+the read-back of every rank had ended cleanly, and no run stays open. A
+count of zero is not used and no run stays open after its measurement, so
+the next measurement starts afresh. The other counts of that measurement are
+used. After a discarded run the next measurement always starts, waits and
+reads back inside one window.
+
+The arithmetic is per set point, channel and rank, on the set point current
+when the measurement started. The deltas carry that set point.
 
 * delay ``D = min(floor(OSC_SCALE / count), 65535)``, unsigned Q8.8 taps,
   computed by shift and subtract;
 * filter state ``F`` (unsigned Q8.8). The first clean count after reset, an
-  enable or an invalidation loads ``F = D`` and the reference
+  enable or an invalidation loads ``F = D`` and the references of both lanes
   ``A = (F + 128) >> 8`` and sends no delta;
 * otherwise ``F = F + ((OSC_FILTER.COEF * (D - F)) >>> 16)``, where the
   product is signed and the shift is arithmetic (it rounds toward minus
   infinity);
-* ``d = ((F + 128) >> 8) - A``. When ``|d| >= HYSTERESIS`` the tracker sends
-  the step ``s = clamp(d, -8, 7)`` to BYTE code 4 (write DQ byte delay) of
-  both lanes of that channel and rank, and ``A = A + s``.
+* each of the two lanes of the channel and rank keeps its own reference ``A``,
+  and both hold the same value unless a step was clamped or dropped (below).
+  For each lane ``d = ((F + 128) >> 8) - A``. When ``|d| >= HYSTERESIS`` the
+  tracker sends the step ``s = clamp(d, -8, 7)`` to BYTE code 4 (write DQ byte
+  delay) of that lane and sets ``A = A + s``. In normal operation both lanes
+  therefore receive the same step.
 
 With a coefficient ``a = COEF / 65536``, the fixed-point ``F`` stays within
 ``(1 + a) / a`` Q8.8 units (for the default 0x2000, 9 units or 0.035 taps)
 of the same filter computed exactly in floating point on the exact quotient.
-The exponent halves the interval when ``|F_new - F_old|`` exceeds
-``OSC_INTERVAL.RATE_MARK`` and doubles it when that change is at most a
-quarter of ``RATE_MARK``, between ``MIN`` and ``MAX``.
+
+The reference follows what the code file applied. When the code file reports
+a lane's step clamped at 0 or 255 (``SAT_LANE``, ``ERR_STATUS.SATURATION``),
+the step is taken back from that lane's reference (``A = A - s``) and the lane
+is held at that limit: it is sent no further step in the same direction until
+a step in the other direction is sent or its reference is loaded again. A step
+dropped as stale (``ERR_STATUS.DELTA_STALE``) is taken back in the same way,
+with no hold. A clamped step may have moved the code part of the way, so after
+the drift turns the lane's code can stand up to ``|s| - 1`` taps from where the
+reference puts it. Every response to the deltas of a measurement is taken
+into account before the next measurement's counts are used.
+
+The tracker has one interval exponent, shown in ``STATUS.OSC_INTERVAL``. It
+starts at ``OSC_INTERVAL.MIN`` when ``CTRL.OSC_EN`` is set and changes at most
+once per measurement, on the largest ``|F_new - F_old|`` over the filters that
+the measurement updated. It decreases by one (the interval halves) when that
+change exceeds ``RATE_MARK`` and increases by one when four times the change
+is at most ``RATE_MARK``, between ``MIN`` and ``MAX``. A count that loads
+``F`` takes no part, so a measurement that updated no filter leaves the
+exponent as it is.
 
 When an APB write or training sets the write path of a channel and rank, the
-tracker invalidates that channel and rank's filter state and reference (in
-every set point) and reloads both from the next clean measurement without
+tracker invalidates that channel and rank's filter state and references (in
+every set point) and reloads them from the next clean measurement without
 sending a delta. The write path is set by a whole-word write (APB or
 training) of the BYTE group or the WR group of either lane of that channel
-and rank, in any set point.
+and rank, in any set point. Every accepted APB write of such a word counts,
+whatever value code 4 takes. The invalidation applies to every measurement
+that ends after the write has landed in the code store (see Update path). A
+measurement that ended before takes its deltas as computed. Setting
+``CTRL.OSC_EN`` invalidates every filter.
 
 Training sequencer
 ~~~~~~~~~~~~~~~~~~

@@ -519,6 +519,122 @@ tracking off clears votes, holds and staged data and restarts the interval at
 its minimum; the top keeps the gated clock running until the tracker has seen
 the enable fall.
 
+Oscillator tracker
+~~~~~~~~~~~~~~~~~~
+
+``fmp_osc_tracker`` runs on ``osc_clk`` and holds four parts:
+``fmp_osc_meas`` sequences the measurement and stages the counts,
+``fmp_osc_recip`` computes the reciprocal, ``fmp_osc_filter`` is the filter
+pipeline, and ``fmp_osc_need`` keeps the budget of the next measurement on the
+free-running clock, because the arbiter and the ctrlupd engine read it while
+the tracker's clock is stopped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from
+     - meaning
+   * - ``osc_meas_go``, ``osc_meas_end``, ``osc_meas_served``
+     - arbiter, tracker
+     - as for the read-center tracker. ``osc_meas_served`` follows a
+       measurement whose read-back ended (cleanly, failed or with a zero count)
+       or any failed sequence, never a refusal before the first sequence.
+   * - ``osc_meas_need``
+     - tracker
+     - registered, free-running clock: ``NUM_RANKS * (LENGTH[1] + LENGTH[2])``
+       plus ``OSC_RUN`` with no open run, or plus the part of the run still to
+       wait. Two register stages behind the slot lengths and the run timer,
+       saturating at 65,535.
+   * - ``osc_busy``
+     - tracker
+     - registered: a measurement is running, the run timer counts, counts are
+       staged, the reciprocal or the filter holds an entry, a delta is pending
+       or sent and not yet answered.
+   * - ``osc_drain_busy``
+     - tracker
+     - registered: counts staged, a walk or arithmetic in progress, a delta
+       pending or not yet accepted. Also high, unregistered, in a cycle in
+       which ``lowpower_active`` is high, the tracker has not yet seen it and
+       a run is open.
+   * - ``word_set_valid``, ``word_set_lane``, ``word_set_group``
+     - code file
+     - pulse: a whole-word write landed; WR and BYTE invalidate the lane's
+       channel and rank.
+   * - ``meas_discard``, ``lowpower_active``
+     - low-power controller
+     - a pulse, and a level whose first cycle the tracker must see: either
+       discards the open run.
+
+Measurement. The sequencer moves through IDLE, CHECK, REQ, PLAY, WAIT, SEAL
+and SETTLE. In CHECK it compares ``osc_meas_need`` with ``win_budget`` and
+ends without a request when the need does not fit, when tracking is off, or
+when the counts of the previous measurement are still staged. Each sequence
+is one request held until ``seq_req_ready`` or ``seq_refused``. The run timer
+loads ``OSC_RUN`` at the ``seq_done`` of the last OSC_START and counts down
+every cycle; WAIT holds the read-back until it reaches zero. Counts of kind
+oscillator count from the tracker's own requester are written into one
+16-bit stage register per channel and rank while the read-back plays, and
+SEAL waits two cycles after the last ``seq_done`` before it closes the stage.
+A discard pulse during a measurement marks it failed at its next step.
+
+Arithmetic. After the measurement has ended and every delta of the previous
+walk has been answered, a walk visits the staged pairs in ascending order of
+``channel * NUM_RANKS + rank``. The reciprocal is a restoring divider with one
+17-bit compare and subtract per cycle: it loads the upper half of
+``OSC_SCALE``, which also decides the saturation at 65,535, and produces the
+16 quotient bits in 16 cycles, so a pair takes 18 cycles. The filter has six
+stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - 0
+     - entry registered with ``F``, the loaded flag, both references and hold
+       bits read from the state flops
+   * - 1
+     - ``D - F``, 17 bits signed
+   * - 2
+     - 17 x 17 signed product, bits 31:16 kept (the arithmetic shift)
+   * - 3
+     - ``F + product``, 16 bits (the true sum lies between ``F`` and ``D``),
+       or ``D`` for a load
+   * - 4
+     - rounded taps ``F[15:8] + F[7]`` and ``|F_new - F_old|``
+   * - 5
+     - per lane: distance to the reference, hysteresis, clamp to -8 to 7,
+       hold check, new reference
+
+Write-back follows stage 5. Because a pair spends 18 cycles in the
+reciprocal, at most one entry is in the filter and no entry can read state
+that an earlier one has not yet written. The state is held in flops:
+``F`` and a loaded flag per set point, channel and rank (4 x 4 x 2 x 17 bits
+in the large build), and a 9-bit reference and two hold bits per set point and
+lane (64 x 11 bits), 1,248 bits in all, below the 4,096 bits at which an
+array moves behind the RAM wrapper.
+
+Deltas and responses. Write-back marks each stepping lane pending with its
+4-bit step. A pointer visits the lanes and sends one delta at a time on the
+valid and ready port with the walk's set point. An accepted delta is kept as
+sent until its ``delta_resp`` (source OSC, group BYTE, mask bit 4). A
+response with the stale flag or bit 4 of ``delta_resp_sat`` takes the step
+back from the lane's reference, and a clamp also sets the hold bit of its
+direction. No walk starts while a delta is pending, presented or unanswered,
+so the code file never merges two oscillator deltas and the next walk reads
+references that hold every withdrawal.
+
+Invalidation. A WR or BYTE ``word_set_valid`` clears the loaded flags of the
+lane's channel and rank in every set point. While counts of an ended
+measurement are staged or being walked, the clear waits in a per-pair
+register until the walk ends, so that measurement is used as computed.
+Clearing ``CTRL.OSC_EN`` clears every loaded flag, the stage, the walk, the
+pipeline, pending and sent deltas and the interval once the sequencer is idle;
+a presented delta is still held until it is accepted. The interval exponent
+changes once at the end of a walk that updated a filter, from the largest
+change of that walk.
+
 Training sequencer
 ------------------
 

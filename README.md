@@ -130,9 +130,6 @@ Units not built yet, and the ties that stand in for them in `fmp_top`:
   it yet); `FREQ_MAP`, `FREQ_VALID`, `T_LP`, `T_LP_WAKEUP` and `T_INIT` have no
   effect; `ERR_STATUS.FREQ_UNMAPPED`, `FSP_INVALID` and `LP_PROTOCOL` never set;
   the read-center tracker's clock enable comes from its own due and busy state.
-- Oscillator drift tracker: `CTRL.OSC_EN` and the `OSC_*` registers have no
-  effect, its clock enable is tied low and its requests and deltas are tied
-  off. Its filter arithmetic exists only in the reference model.
 - Training sequencer: `TRAIN_CTRL.START` has no effect, `TRAIN_ERR` and
   `ERR_STATUS.TRAIN` never set, and indirect reads of the training results
   (target 4) return zero.
@@ -169,6 +166,15 @@ Weaknesses found by review or tests:
   specification says.
 - A return for a tag that was already failed arrives later as a stray and
   fails the tags of a later sequence on that channel.
+- The oscillator tracker takes a clamped step back from the lane's reference and
+  holds the lane at its limit, because it cannot tell how far the clamped step
+  moved the code. After the drift turns, such a lane's code can stand up to
+  seven taps from where its reference puts it.
+- The oscillator tracker's window need counts declared sequence lengths only.
+  The handshake between its sequences (about three cycles each) comes out of
+  the slack in those lengths. In a window sized exactly to the need, sequences
+  that take their full declared lengths leave the last one refused, and the
+  measurement is lost.
 - The flop FIFO wrapper (`fmp_fifo`) is built and has its own unit test and
   checker, but no unit uses it yet.
 - Two planted faults (M15, M17) survive and are waived with reasons in
