@@ -96,7 +96,14 @@ module fmp_osc_filter #(
   end
 
   // stage 2: signed product, kept from bit 16 up, which is the arithmetic shift
-  wire signed [16:0] coef_signed = $signed({1'b0, cfg_osc_coef});
+  // the coefficient is registered here so that the product starts at a local flop
+  reg [15:0] coef_reg;
+
+  always @(posedge clk) begin
+    coef_reg <= cfg_osc_coef;
+  end
+
+  wire signed [16:0] coef_signed = $signed({1'b0, coef_reg});
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [PRODUCT_W-1:0] product = diff1_reg * coef_signed;
   /* verilator lint_on UNUSEDSIGNAL */
