@@ -163,6 +163,8 @@ module fmp_train_seq #(
   reg seq_rank_next;
   reg [`FMP_OPERAND_W-1:0] seq_operand_reg;
   reg [`FMP_OPERAND_W-1:0] seq_operand_next;
+  reg [`FMP_SLOT_W-1:0] seq_slot_reg;
+  reg [`FMP_SLOT_W-1:0] seq_slot_next;
   reg rd_valid_reg;
   reg rd_valid_next;
   reg [LW-1:0] rd_lane_reg;
@@ -228,11 +230,12 @@ module fmp_train_seq #(
   // the instruction after this one, for a sequence requested without an idle cycle
   wire [AW-1:0] pc_ahead = pc_reg + 1'b1;
   /* verilator lint_off UNUSEDSIGNAL */
-  // only the operation and operand fields of the next instruction are looked at
+  // only the operation, slot and operand fields of the next instruction are looked at
   wire [`FMP_UC_W-1:0] instr_ahead;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [1:0] ahead_operand = instr_ahead[`FMP_UC_OPND_LSB+:`FMP_UC_OPND_W];
   wire ahead_play = (instr_ahead[`FMP_UC_OP_LSB+:`FMP_UC_OP_W] == `FMP_UOP_PLAY);
+  wire [`FMP_SLOT_W-1:0] ahead_slot = instr_ahead[`FMP_UC_SLOT_LSB+:`FMP_SLOT_W];
 
   fmp_train_ucode u_ucode (
       .addr(pc_reg),
@@ -544,6 +547,7 @@ module fmp_train_seq #(
     vref_fail_next = vref_fail_reg;
     seq_valid_next = seq_valid_reg;
     seq_rank_next = seq_rank_reg;
+    seq_slot_next = seq_slot_reg;
     seq_operand_next = seq_operand_reg;
     rd_valid_next = rd_valid_reg;
     rd_lane_next = rd_lane_reg;
@@ -670,6 +674,7 @@ module fmp_train_seq #(
                     // starts only after the PHY has it
                     seq_valid_next = 1'b1;
                     seq_rank_next = rank_reg;
+                    seq_slot_next = op_slot;
                     seq_operand_next = operand;
                     phase_next = PHASE_1;
                   end
@@ -829,6 +834,7 @@ module fmp_train_seq #(
         !((ahead_operand == `FMP_UOPND_RESTORE) && !touched_next)) begin
       seq_valid_next = 1'b1;
       seq_rank_next = 1'b0;
+      seq_slot_next = ahead_slot;
       phase_next = PHASE_1;
       case (ahead_operand)
         `FMP_UOPND_VREF: seq_operand_next = {{(`FMP_OPERAND_W - CW) {1'b0}}, vref_next};
@@ -896,6 +902,7 @@ module fmp_train_seq #(
     delay_left_reg <= delay_left_next;
     vref_left_reg <= vref_left_next;
     seq_rank_reg <= seq_rank_next;
+    seq_slot_reg <= seq_slot_next;
     seq_operand_reg <= seq_operand_next;
     rd_lane_reg <= rd_lane_next;
   end
@@ -945,7 +952,7 @@ module fmp_train_seq #(
   assign train_wake = train_start | results_wanted;
 
   assign seq_req_valid = seq_valid_reg;
-  assign seq_req_slot = op_slot;
+  assign seq_req_slot = seq_slot_reg;
   assign seq_req_rank = seq_rank_reg;
   assign seq_req_operand = seq_operand_reg;
 
