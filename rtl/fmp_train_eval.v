@@ -268,14 +268,28 @@ module fmp_train_eval #(
     end
   end
 
+  // minimum over the taking lanes of each rank, as a tree of compares
+  localparam RANK_LANES = NUM_CHANNELS * `FMP_BYTES_PER_CH;
+  localparam TREE = (RANK_LANES > 4) ? 8 : (RANK_LANES > 2) ? 4 : 2;
   reg [NUM_RANKS*WW-1:0] rank_min;
+  reg [TREE*WW-1:0] tree;
+  integer step;
+  integer slot;
   always @(*) begin
-    rank_min = {(NUM_RANKS * WW) {1'b1}};
-    for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
-      r = lane_rank(lane);
-      if (taking[lane]) begin
-        rank_min[r*WW+:WW] = min2(rank_min[r*WW+:WW], lane_min_reg[lane*WW+:WW]);
+    for (r = 0; r < NUM_RANKS; r = r + 1) begin
+      tree = {(TREE * WW) {1'b1}};
+      for (slot = 0; slot < RANK_LANES; slot = slot + 1) begin
+        lane = ((slot / 2) * NUM_RANKS + r) * 2 + (slot % 2);
+        if (taking[lane]) begin
+          tree[slot*WW+:WW] = lane_min_reg[lane*WW+:WW];
+        end
       end
+      for (step = 1; step < TREE; step = step * 2) begin
+        for (slot = 0; slot + step < TREE; slot = slot + 2 * step) begin
+          tree[slot*WW+:WW] = min2(tree[slot*WW+:WW], tree[(slot+step)*WW+:WW]);
+        end
+      end
+      rank_min[r*WW+:WW] = tree[WW-1:0];
     end
   end
 
