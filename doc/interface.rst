@@ -387,7 +387,9 @@ Interface ownership
 At most one of ctrlupd, phyupd, phymstr, low power and the frequency change
 owns the DFI interface at a time. ``STATUS.OWNER`` shows the owner. A
 PHY-initiated request owns the interface from the cycle its request rises
-until request and acknowledge are both low again. A controller-initiated
+until request and acknowledge are both low again, or until its wait for the
+acknowledge to fall has reached the response time (see DFI handshakes). A
+controller-initiated
 request owns it from the cycle the block raises its acknowledge until
 request and acknowledge are both low again. A controller request that the
 block does not acknowledge owns nothing.
@@ -421,18 +423,25 @@ request, LOWPOWER. Collisions resolve as follows.
    * - ``dfi_init_start`` rises while a PHY request is raised and
        unacknowledged
      - the request is withdrawn with no error and the frequency change is
-       served. The retry gap applies to the withdrawn kind.
+       served, with tinit_start counted from the withdrawal. The retry gap
+       applies to the withdrawn kind.
    * - ``dfi_init_start`` rises while a PHY window or an acknowledged ctrlupd
        is open
      - ``ERR_STATUS.LP_PROTOCOL``. The window's lane in progress finishes,
        the window closes, and the change is then served with tinit_start
-       counted from the close.
+       counted from the close. The close is the cycle in which the block's
+       request (phyupd, phymstr) or ``dfi_ctrlupd_ack`` falls, no later than
+       eight cycles after ``dfi_init_start`` rose.
    * - ``dfi_init_start`` rises while a low-power request is acknowledged
      - ``ERR_STATUS.LP_PROTOCOL``. The change is deferred until both
-       low-power requests and acknowledges are low.
+       low-power requests and acknowledges are low, and tinit_start is
+       counted from the first cycle in which they are.
    * - a phyupd or phymstr acknowledge in the cycle the block withdraws, or
        later
-     - no window opens. The block waits for the acknowledge to fall.
+     - no window opens. The block waits for the acknowledge to fall, for at
+       most ``T_PHYUPD_RESP`` (phyupd) or ``T_PHYMSTR_RESP`` (phymstr)
+       cycles from the withdrawal cycle. An acknowledge still high then sets
+       ``ERR_STATUS.PROTOCOL`` and ends the handshake (see DFI handshakes).
    * - an acknowledge with no request, or a controller request dropped while
        acknowledged
      - ``ERR_STATUS.PROTOCOL`` (phyupd, phymstr), ``ERR_STATUS.CTRLUPD`` or
@@ -440,7 +449,8 @@ request, LOWPOWER. Collisions resolve as follows.
        returns to idle. A window in progress finishes its lane and closes.
    * - ``dfi_ctrlupd_req`` and a low-power request rise in the same cycle with
        the owner NONE
-     - ctrlupd is served and low power is not acknowledged
+     - ctrlupd is served and low power is not acknowledged. Low power is
+       not acknowledged either when the block has no work for the ctrlupd.
 
 DFI handshakes
 --------------
@@ -475,19 +485,40 @@ either kind. ``dfi_phyupd_type`` is constant while the request is high.
        and injected commands fall only in cycles with request and acknowledge
        both high.
    * - after the request falls
-     - The controller drops the acknowledge. The owner returns to NONE in the
-       cycle after the first cycle with both low.
+     - The controller drops the acknowledge within ``T_PHYUPD_RESP`` cycles,
+       the first cycle with the request low being the first of them. The
+       owner returns to NONE in the cycle after the first cycle with both
+       low. An acknowledge still high in the last of these cycles sets
+       ``ERR_STATUS.PROTOCOL`` in the next cycle, and the handshake ends as if
+       the acknowledge had fallen in that last cycle, so that it holds off no
+       other handshake. The retry gap then applies to phyupd.
    * - ``T_PHYUPD_RESP + 1`` with no acknowledge yet
      - Withdrawal: the request is low in this cycle. A code-batch phyupd sets
        ``ERR_STATUS.PHYUPD_TIMEOUT`` and a measurement phyupd sets
        ``ERR_STATUS.MEAS_TIMEOUT``. An acknowledge from this cycle on opens no
-       window. The block waits for the acknowledge to be low and then raises
-       no phyupd for ``T_RETRY_GAP`` cycles.
+       window. The block waits for the acknowledge to be low, under the same
+       limit as after a window, and then raises no phyupd for
+       ``T_RETRY_GAP`` cycles.
 
 The acknowledge must stay high until the request has fallen. An acknowledge
 that falls while the request is high is a protocol error
-(``ERR_STATUS.PROTOCOL``). The lane in progress finishes on the code bus and
-the request falls within four cycles.
+(``ERR_STATUS.PROTOCOL``). The lane in progress, whose first beat was sent
+before the first cycle with the acknowledge low, finishes on the code bus. No
+other beat is sent from that cycle on, and the unsent lanes of the batch
+return to dirty with their original age. The request stays high through the
+last beat of that lane and falls in the third cycle after the first cycle
+with the acknowledge low, or earlier when the window ends, so within four
+cycles.
+
+A request is never raised while its acknowledge is high, so an acknowledge
+left high from an earlier handshake is never taken for the answer to a new
+request. When a phyupd is due while ``dfi_phyupd_ack`` is still high, the
+owner becomes PHYUPD and the request is held back. If the acknowledge falls,
+the request rises in the next cycle and is answered as usual, by an
+acknowledge that rises again. If the acknowledge is still high in the
+``T_PHYUPD_RESP``-th cycle of the hold, no request is raised,
+``ERR_STATUS.PROTOCOL`` is set, the owner returns to NONE and the retry gap
+applies.
 
 A code-batch phyupd is raised when a lane's age reaches ``AGE_HARD``, or, from
 ``AGE_SOFT`` with ``CTRL.REFRESH_ALIGN_EN`` set, within four cycles after the
@@ -508,6 +539,8 @@ phymstr
 
 ``dfi_phymstr_req`` follows the same cycle rules as phyupd with
 ``T_PHYMSTR_RESP`` for the response and ``T_PHYMSTR_WINDOW`` for the window.
+``T_PHYMSTR_RESP`` also limits the wait for the acknowledge to fall and the
+hold of a request over an acknowledge still high.
 A withdrawal sets ``ERR_STATUS.PHYMSTR_TIMEOUT``, and the retry gap applies
 to phymstr. The block raises phymstr when a lane reaches ``AGE_MAX`` unserved
 with ``CTRL.PHYMSTR_ESC_EN`` set, and for retraining started by
@@ -527,7 +560,18 @@ is finished and no later than cycle ``T_CTRLUPD.MAX``. The controller keeps
 the request high while the acknowledge is high and drops it after the
 acknowledge falls. An idle block therefore costs the controller no window.
 
-A ctrlupd window carries the code batch and then due measurements.
+A ctrlupd window carries the code batch and then due measurements. Its
+budget for the lane rule of the code bus stream runs from the acknowledge to
+cycle ``T_CTRLUPD.MAX``. The work is finished with the last beat of the batch
+and the end of the last sequence's declared length, and the acknowledge falls
+no later than eight cycles after that.
+
+A request that falls before it is acknowledged owns nothing and is no error,
+also when it falls before ``T_CTRLUPD.MIN``. A request that is low while
+``dfi_ctrlupd_ack`` is high, including the cycle in which the acknowledge
+rises, sets ``ERR_STATUS.CTRLUPD``. The lane in progress then finishes, no
+new lane or sequence entry starts, and the acknowledge falls within four
+cycles of the request falling.
 
 Low power
 ~~~~~~~~~
@@ -543,10 +587,17 @@ requests and both acknowledges are low. A second low-power request while the
 owner is LOWPOWER is acknowledged under the same rules.
 
 During a residency the data path is idle once ``dfi_lp_data_ack`` is high, or
-once ``dfi_lp_ctrl_ack`` has been high for ``T_LP.DRAIN`` cycles. Dirty lanes
-are then applied over the code bus with no budget limit except wakeup. When a
-request falls, the lane in progress finishes and no new lane starts. No
-command is injected during a residency.
+once ``dfi_lp_ctrl_ack`` has been high for ``T_LP.DRAIN`` cycles, that is
+from cycle ``a + T_LP.DRAIN``, ``a`` being the first cycle with
+``dfi_lp_ctrl_ack`` high. Dirty lanes are then applied over the code bus with
+no budget limit except wakeup. The lanes dirty at the first acknowledge form
+the first batch. Lanes that become dirty later in the residency form further
+batches and are applied in the same residency while the data path stays idle,
+so a residency of any length keeps the update latency. When a request falls
+and the other request does not keep the data path idle, the lane in progress
+finishes and no new lane starts: no lane has its first beat later than the
+first cycle with that request low. Lanes of a batch not sent return to dirty
+with their original age. No command is injected during a residency.
 
 While low power owns the interface:
 
@@ -597,7 +648,8 @@ A frequency change follows DFI order. The controller raises
    * - while ``dfi_init_start`` is high and after
      - The target set point's pending copy is streamed to the PHY, every lane
        and every valid group, and written to its active copy in the same
-       pass. The current set point becomes the target.
+       pass. Its beats fall only in cycles with ``dfi_init_complete`` low.
+       The current set point becomes the target.
    * - within ``T_INIT.COMPLETE`` of ``dfi_init_start`` falling
      - ``dfi_init_complete`` rises, no earlier than the cycle after
        ``dfi_init_start`` is low and the stream has finished. The owner
@@ -625,7 +677,8 @@ frequency change.
 
 Sources of change are the read-center tracker, the oscillator tracker,
 training and APB code writes (``IND_CTRL.WRITE`` to target 2). A change is
-a delta (a signed step per code, from a tracker) or a whole word (APB). They
+a delta (a signed step per code, from a tracker) or a whole word (APB or
+training). They
 enter one update queue of 16 entries in arrival order and land in the
 pending copy by read-modify-write. A delta merges into the youngest queued
 entry for the same word when that entry is a delta from the same tracker and
@@ -640,7 +693,11 @@ dropped with ``ERR_STATUS.DELTA_STALE``.
 An APB code write to the current set point goes to the pending copy and makes
 its lane dirty. An APB write to another set point goes to both its copies,
 never dirties a lane, and is sent to the PHY when that set point becomes
-current. Every APB code write sets the word's valid bit. A set point's record
+current. Every APB code write sets the word's valid bit. A training write of
+result or saved words goes to both copies of its set point, sets the word's
+valid bit and dirties no lane, because its beat has already reached the PHY.
+The write-back after a lost window lands as an APB code write does. The beats
+that training sends during a program change neither copy. A set point's record
 is valid when all its words are valid (``STATUS.FSP_VALID``). Only lanes of
 the current set point are ever dirty.
 
@@ -864,6 +921,17 @@ a discarded run (frequency change, low-power entry, a failed read or reset
 between its start and its read-back) the next measurement starts, waits and
 reads back inside one window. A count of zero discards the run.
 
+A run is discarded by a low-power acknowledge, a rise of ``dfi_init_start``
+or a reset between its OSC_START and its OSC_READ, and its count is not used
+even if it is read back. A measurement that starts and reads back in one
+window starts only when ``NUM_RANKS`` times the declared lengths of OSC_START
+and OSC_READ plus ``OSC_RUN`` fit the remaining budget. A failed OSC_READ
+sequence (see Read return) discards the counts of the whole measurement, on
+every rank and channel, and the runs started in the same window. A count of
+zero discards only the run of its channel and rank. Clearing ``CTRL.OSC_EN`` abandons the runs in flight. The filter
+state used is that of the set point current when the measurement started, and
+its deltas carry that set point.
+
 The arithmetic is per set point, channel and rank:
 
 * delay ``D = min(floor(OSC_SCALE / count), 65535)``, unsigned Q8.8 taps,
@@ -881,16 +949,28 @@ The arithmetic is per set point, channel and rank:
 With a coefficient ``a = COEF / 65536``, the fixed-point ``F`` stays within
 ``(1 + a) / a`` Q8.8 units (for the default 0x2000, 9 units or 0.035 taps)
 of the same filter computed exactly in floating point on the exact quotient.
-The exponent halves the interval when ``|F_new - F_old|`` exceeds
-``OSC_INTERVAL.RATE_MARK`` and doubles it when that change is at most a
-quarter of ``RATE_MARK``, between ``MIN`` and ``MAX``.
+
+The tracker has one interval exponent, shown in ``STATUS.OSC_INTERVAL``. It
+starts at ``OSC_INTERVAL.MIN`` when ``CTRL.OSC_EN`` is set and changes at most
+once per measurement, on the largest ``|F_new - F_old|`` over the filters that
+the measurement updated. It decreases by one (the interval halves) when that
+change exceeds ``RATE_MARK`` and increases by one when four times the change
+is at most ``RATE_MARK``, between ``MIN`` and ``MAX``. A count that loads
+``F`` takes no part, so a measurement that updated no filter leaves the
+exponent as it is.
+
+A step that the code file clamps at 0 or 255 still advances ``A`` by ``s``.
+The clamp is reported by ``SAT_LANE`` and ``ERR_STATUS.SATURATION`` only.
 
 When an APB write or training sets the write path of a channel and rank, the
 tracker invalidates that channel and rank's filter state and reference (in
 every set point) and reloads both from the next clean measurement without
 sending a delta. The write path is set by a whole-word write (APB or
 training) of the BYTE group or the WR group of either lane of that channel
-and rank, in any set point.
+and rank, in any set point. Every accepted APB write of such a word counts,
+whatever value code 4 takes. The invalidation applies to every measurement
+that ends after the write has completed. Setting ``CTRL.OSC_EN`` invalidates
+every filter.
 
 Training sequencer
 ~~~~~~~~~~~~~~~~~~
@@ -1001,6 +1081,8 @@ for programs 0 and 1, zero for a failed bit), and k 2 holding the chosen or
 saved VREF in bits 7:0, the program in bits 10:8 and the lane's failure in
 bit 16. The VREF is the one in use after the restore: the lane's BYTE code 5
 for program 2 and the value slot 7 wrote to the lane's rank for program 3.
+After a lost window (below) program 3 reports the saved DRAM VREF, which is
+undefined if the window was lost before slot 8 returned it.
 Programs 0, 1 and 4 write zero in bits 7:0. An aborted program writes zero
 left and right edges for every taking lane. A restore VREF_WRITE that does
 not end cleanly sets the ``TRAIN_ERR`` bit and results bit 16 of every taking
@@ -1151,13 +1233,5 @@ Targets
 Current build
 -------------
 
-The current build does not yet contain the ctrlupd engine, the low-power and
-frequency-change controller or the oscillator tracker. ``dfi_ctrlupd_ack``,
-``dfi_lp_ctrl_ack`` and ``dfi_lp_data_ack`` stay low, ``dfi_init_complete``
-follows ``CTRL.INIT_DONE``, the current set point is ``CTRL.BOOT_FSP``, and
-the oscillator registers are stored but have no effect. The training
-sequencer is built, but the code file does not yet answer its saved-word reads
-and the arbiter gives it no window, so a program with a taking lane stays
-started (``TRAIN_CTRL.START`` and ``STATUS.TRAIN_BUSY`` read 1) and changes
-no code. A program refused when ``START`` is written, or one with no taking
-lane, behaves as specified.
+Every unit described in this manual is built. Deviations of the current
+build from this manual are listed in the known issues of the README.

@@ -13,13 +13,21 @@ targets are printed as ``RESULT <name> <value>`` lines.
 The invariants are checked in every test by bound checkers: no code bus beat
 outside an owned window, one interface owner at a time, withdrawal within the
 response time, window length per type, every change served or escalated
-within ``AGE_MAX``, and idle outputs with ``pready`` low in reset.
+within ``AGE_MAX``, and idle outputs with ``pready`` low in reset. The
+controller-initiated handshakes add theirs: ctrlupd acknowledged only in
+cycles 1 to ``T_CTRLUPD.MIN`` and released by ``T_CTRLUPD.MAX``, low-power
+acknowledges within ``T_LP.RESP`` that stay high with their request and fall
+within the wakeup time of the code sampled as they rose, no acknowledge
+against a PHY request or another owner, no command injected in a residency,
+and ``dfi_init_complete`` falling only on ``dfi_init_start`` and rising only
+after it, within ``T_INIT.COMPLETE``.
 
 The model and the arithmetic of the oscillator filter are also checked
 outside the simulator: ``python3 dv/python/test_filter_ref.py`` runs the
 filter reference model in the simulator over the committed vectors in
 ``dv/tests/cases`` and compares it with a floating-point model within the
-bound the specification states.
+bound the specification states, and its state, steps and interval exponent
+with an integer model of the specification.
 
 Status "exists" means the test is in the suite. Whether it passes on the
 current RTL is recorded in the known-issues list, not here.
@@ -124,36 +132,96 @@ Measurement path
        ramp.
      - R9
      - exists
-   * - ``meas_lp_age_hold``
-     - Low-power residency while a measurement is due: the measurement age
-       holds, no ``LATENCY`` error, a measurement only after its interval.
-     - case 3, R5
-     - not built yet (low-power controller)
-   * - ``meas_lp_gating``
-     - Low-power entry with a measurement in flight: its delta is taken once,
-       the clock enable falls only after, enables low in 95% of residency.
-     - case 2, clock-gating target
-     - not built yet (low-power controller)
-   * - ``meas_osc_drift``
-     - Different oscillator drift on each channel: deltas to BYTE code 4 per
-       channel and rank as the filter reference model predicts.
+Oscillator tracker
+------------------
+
+The oscillator tests check every delta against the oscillator reference model
+(``dv/ref/fmp_ref_osc.sv``), which pairs each OSC_READ that the DRAM model
+decoded with the run it reads, discards runs and measurements by the rules of
+the specification, and feeds its predicted deltas to the update-path
+scoreboard. The DRAM model's counts come from a true delay per channel and
+rank, with an optional ramp, Gaussian count noise and count faults.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 15 15
+
+   * - Test
+     - Checks
+     - Covers
+     - Status
+   * - ``osc_smoke``
+     - Constant count: the first clean measurement of each channel and rank
+       loads the filter with no delta, no delta follows, and
+       ``STATUS.OSC_INTERVAL`` climbs as the reference predicts.
+     - oscillator tracker
+     - exists
+   * - ``osc_predict``
+     - Random delays, ramps that turn around, count noise and random filter
+       settings: every write DQ byte delta and every interval exponent as the
+       reference predicts.
+     - oscillator arithmetic
+     - exists
+   * - ``osc_ramp``
+     - A ramp of about 2^-16 taps per cycle on every channel and rank: the
+       change of the write DQ byte code at the PHY follows the change of the
+       true delay within ``HYSTERESIS`` plus one tap
+       (``RESULT osc_ramp_worst_error_taps``).
+     - tracking
+     - exists
+   * - ``osc_noise_backoff``
+     - Count noise and no drift: the interval backs off to
+       ``OSC_INTERVAL.MAX`` and stays there (``RESULT osc_backoff_cycles``).
+     - interval rule
+     - exists
+   * - ``osc_idle_windows``
+     - Both trackers on, noise and no drift: at most one window per 65,536
+       cycles once both intervals have backed off
+       (``RESULT osc_idle_windows_per_65536``).
+     - R7, idle target
+     - exists
+   * - ``osc_r13_per_channel``
+     - A different drift on each channel and rank, some rising, some falling,
+       some flat: each gets its own deltas of the right sign. The set-point
+       part waits for the frequency controller.
      - R13
-     - not built yet (oscillator tracker)
-   * - ``meas_osc_lp_starve``
-     - Low-power entry in every oscillator run: measurements still complete.
+     - exists
+   * - ``osc_r11_lp_starve``
+     - A low-power entry after every window that leaves a run in flight: the
+       interrupted runs give no delta, the next measurement starts, waits and
+       reads back in one window, and every channel and rank keeps using
+       counts.
      - R11
-     - not built yet (oscillator tracker)
-   * - ``meas_osc_reload``
-     - A write DQ byte delay write by APB or training: filter state reloaded
-       from the next clean measurement with no delta.
-     - case 5
-     - not built yet (oscillator tracker)
-   * - ``meas_freq_mid``
-     - A frequency change one cycle after an oscillator read-back and in the
-       middle of a read-center measurement: stale deltas dropped, votes
-       discarded.
-     - R4, frequency change mid-measurement
-     - not built yet (frequency controller)
+     - exists
+   * - ``osc_case5_reload``
+     - A retrained write DQ byte delay (APB BYTE write to the current and to
+       another set point, and a WR write) together with a step of the true
+       delay: the filter reloads and no delta follows. The training part
+       waits for the training sequencer.
+     - C5
+     - exists
+   * - ``osc_freq_mid_run``
+     - A frequency change between OSC_START and OSC_READ: the run is
+       discarded, no delta comes from it, the next run completes in one
+       window.
+     - frequency change mid-run
+     - exists
+   * - ``osc_lost_count``
+     - A lost and a late count return: ``ERR_STATUS.RD_RETURN``, no delta
+       from that measurement, later measurements recover.
+     - R10
+     - exists
+   * - ``osc_saturation``
+     - Drift past 255 and 0 and back: BYTE code 4 clamps and never wraps,
+       ``SAT_LANE`` bit 22 and ``ERR_STATUS.SATURATION`` set, and the later
+       codes follow the reference, whose ``A`` advances by every step sent.
+     - drift beyond range
+     - exists
+   * - ``osc_zero_count``
+     - A zero count on one channel and rank, then on all: those runs are
+       discarded with no error, the others are used.
+     - zero count
+     - exists
 
 Update path and handshakes
 --------------------------
@@ -210,37 +278,263 @@ Update path and handshakes
        phyupd is outstanding, acknowledges with no request.
      - collision table
      - exists
-   * - ``upd_lp_drain``
-     - Reads in flight at lp_ctrl entry (no code change before the drain
-       time), and a long lp_data-only residency (served before AGE_MAX).
-     - R2
-     - not built yet (low-power controller)
-   * - ``upd_freq_order``
-     - dfi_init_start falling before, during and after the stream: full
-       target code set at the PHY and DFI order of the handshake.
-     - R3, R12
-     - not built yet (frequency controller)
-   * - ``upd_freq_refuse``
-     - Unmapped dfi_frequency and an invalid target record: init_complete
-       held high through tinit_start, codes and set point unchanged. Training
-       switch before INIT_DONE to an invalid set point.
-     - case 4
-     - not built yet (frequency controller, training)
-   * - ``upd_lp_selfrefresh``
-     - Long self-refresh residency: no latency error, no interrupt, no
-       phymstr.
-     - R5
-     - not built yet (low-power controller)
-   * - ``upd_train_restore``
-     - Retraining with a lane that has no passing point and with an abort
-       mid-sweep: PHY codes and DRAM VREF restored.
-     - R6
-     - not built yet (training)
-   * - ``upd_lp_pending``
-     - Low-power entry requested while an update is pending.
-     - collision table
-     - not built yet (low-power controller)
+   * - ``upd_ack_stuck``
+     - A controller that keeps its phyupd acknowledge high after a window:
+       ``PROTOCOL`` once the wait reaches tphyupd_resp, owner back to NONE,
+       no request raised over the stuck acknowledge while a lane is due, and
+       the lane served once the acknowledge falls.
+     - phyupd rules, collision table
+     - exists
    * - ``upd_pslverr``
      - Every PSLVERR case of the register section, and no state change.
      - PSLVERR rules
      - not built yet
+
+Controller-facing handshakes
+----------------------------
+
+These tests run with a reference of the controller-initiated handshakes
+beside the update-path reference. For every ctrlupd and low-power request it
+decides from the ports and the dirty lanes whether the block must, may or
+must not acknowledge, and it follows every frequency change through its
+close, deferral or refusal and the stream of the target set point. The
+update-path reference checks residency beats against the data-path-idle rule
+and the frequency-change stream against the target's pending copy. Every
+test ends with every change delivered and ``ERR_STATUS`` compared with the
+errors its traffic must and may set.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 15 15
+
+   * - Test
+     - Checks
+     - Covers
+     - Status
+   * - ``lp_ctrlupd_phyupd_collision``
+     - ctrlupd rising with ``dfi_phyupd_req`` or ``dfi_phymstr_req``, or
+       while the PHY request is raised: not acknowledged, the PHY request
+       goes on and serves its lanes.
+     - collision table
+     - exists
+   * - ``lp_entry_update_pending``
+     - Low-power entry with dirty lanes and no PHY request: acknowledged
+       within ``T_LP.RESP``, lanes applied once the data path is idle. Entry
+       while a phyupd request is raised, or in the cycle it rises: not
+       acknowledged.
+     - collision table
+     - exists
+   * - ``lp_freq_mid_measurement``
+     - ``dfi_init_start`` in a read-center measurement window:
+       ``LP_PROTOCOL``, the window closes, the measurement is discarded and
+       moves no code, the change is served in DFI order.
+     - R4, collision table
+     - exists
+   * - ``lp_no_ack_age_max``
+     - No phyupd or phymstr acknowledge, low-power requests only against
+       PHY requests or shorter than the drain time: withdrawal,
+       ``LATENCY``, phymstr escalation, no hang, service once answered.
+     - latency rules
+     - exists
+   * - ``lp_r2_drain``
+     - No beat before lp_ctrl has been acknowledged for ``T_LP.DRAIN``
+       cycles or while controller reads are in flight; lp_data alone starts
+       the stream at once; an lp_data residency of three times ``AGE_MAX``
+       with changes in it keeps the latency below ``AGE_MAX``.
+     - R2
+     - exists
+   * - ``lp_r3_freq_order``
+     - ``dfi_init_start`` falling before, during and after the stream: the
+       full target code set at the PHY, ``dfi_init_complete`` falling within
+       ``T_INIT.START`` and rising within ``T_INIT.COMPLETE`` after the
+       stream.
+     - R3, R12
+     - exists
+   * - ``lp_r5_selfrefresh``
+     - Residencies over a due point and after it: no measurement raised in
+       a residency, the measurement age held, a measurement only once its
+       interval has elapsed; a self-refresh residency of six intervals with
+       no ``LATENCY``, interrupt or phymstr.
+     - R5, case 3
+     - exists
+   * - ``lp_r7_idle_windows``
+     - Idle block at the longest interval with random ctrlupd traffic: no
+       acknowledge without work, at most one window per 65,536 cycles
+       (``RESULT idle_windows_ctrlupd_per_65536``).
+     - R7, idle target
+     - exists
+   * - ``lp_case1_unsent_lanes``
+     - Residency released in the third lane: that lane finishes, no new one
+       starts, the unsent lanes are dirty again and served later with their
+       original age in ``WORST_LATENCY``. The same with ctrlupd windows too
+       short for the batch.
+     - case 1
+     - exists
+   * - ``lp_case2_delta_once``
+     - Low-power entry right behind a measurement: every predicted step
+       applied exactly once, the read-center clock enable low and staying
+       low once it has fallen in the residency.
+     - case 2
+     - exists
+   * - ``lp_case3_exit_pacing``
+     - Code traffic and random residencies without ctrlupd: measurements
+       neither starve nor exceed one per interval
+       (``RESULT lp_exit_pacing_measurements``).
+     - case 3
+     - exists
+   * - ``lp_case4_untrained_fsp``
+     - Change to an unmapped value or an invalid record: refused,
+       ``FREQ_UNMAPPED`` or ``FSP_INVALID``, no beat, set point kept.
+       ``FSP_SWITCH`` before ``INIT_DONE`` to an invalid set point, ``GO``
+       until done, refused with PSLVERR after ``INIT_DONE``.
+     - case 4
+     - exists
+   * - ``lp_ctrlupd_work``
+     - ctrlupd never acknowledged by an idle block, acknowledged within
+       ``T_CTRLUPD.MIN`` with dirty lanes, released when the batch is sent;
+       a due measurement is work and follows the batch.
+     - ctrlupd rules
+     - exists
+   * - ``lp_ctrlupd_protocol``
+     - Request dropped under the acknowledge (``CTRLUPD``, lane finished,
+       lanes dirty again), requests shorter than ``T_CTRLUPD.MIN``, ctrlupd
+       and low power rising together, ctrlupd in a residency and in a
+       frequency change.
+     - collision table
+     - exists
+   * - ``lp_handshake``
+     - lp_ctrl, lp_data and both, with wakeup codes changed in residency;
+       the second request of a residency; low power against a phyupd window,
+       a ctrlupd window and a frequency change; ``dfi_init_start`` in a
+       residency, a phyupd window and a ctrlupd window (``LP_PROTOCOL``).
+     - low-power rules, collision table
+     - exists
+   * - ``lp_selfrefresh_gating``
+     - Self-refresh residency with both trackers on: ``LP_CYCLES`` and the
+       three ``*_CG_LOW`` counters against the testbench's own count of the
+       clock enables, each enable low in at least 95% of the residency
+       (``RESULT cg_low_<unit>_percent``).
+     - clock-gating target
+     - exists
+   * - ``lp_latency_mixed``
+     - Random legal ctrlupd, low-power and frequency-change traffic with
+       random phyupd answers and code writes: worst latency below
+       ``AGE_MAX`` (``RESULT worst_update_latency_mixed``). Two seeds per
+       build.
+     - latency target
+     - exists
+   * - ``lp_random_stress``
+     - Every request kind at random, legal and not, resets in mid-traffic,
+       every invariant throughout. Two seeds per build.
+     - all handshakes
+     - exists
+   * - ``lp_reset_mid_residency``
+     - Reset in a residency stream and in a residency, then a DFI request
+       and an APB access in the first cycle after reset.
+     - reset
+     - exists
+   * - ``lp_reset_mid_freq``
+     - Reset in a frequency-change stream and at ``dfi_init_start``, then a
+       DFI request and an APB access in the first cycle after reset.
+     - reset
+     - exists
+
+Training
+--------
+
+The training tests run against the training eyes of the PHY and DRAM model:
+a read gate region of BYTE code 2 and a write leveling region of BYTE code 3
+per lane, and per bit a read eye whose sides shrink with the distance of the
+lane's read VREF (BYTE code 5) from the bit's best VREF and a write eye that
+does the same against the DRAM VREF in the model's mode register 14. Written
+data is stored per bit as the WR codes and the DRAM VREF allow and read back
+through the read path. The training reference (``dv/ref/fmp_ref_train.sv``)
+predicts from these regions and the sweep grid every bit's edges and center,
+the chosen VREF, the failed lanes, the results-store words, the words at the
+PHY and in both copies after the restore, and ``TRAIN_ERR``. A monitor
+records the point that the PHY holds at the start of every training
+sequence and compares the whole order of points with the grid. Unless a row
+says otherwise, each program test runs on both builds, before ``INIT_DONE``
+and in a phymstr window, with step 1 and no edge noise, where the results
+must equal the reference exactly.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 15 15
+
+   * - Test
+     - Checks
+     - Covers
+     - Status
+   * - ``train_model_ref``
+     - The model's pass and fail at every point of every program equals the
+       reference's rule, with no program in the block.
+     - testbench
+     - exists
+   * - ``train_wrlvl``, ``train_rgate``, ``train_read_2d``,
+       ``train_write_2d``, ``train_deskew``
+     - Edges and centers of every bit (lane for programs 0 and 1), the
+       chosen VREF, results store, both copies, the PHY's codes and the DRAM
+       VREF after the restore, the order of sweep points and VREF writes,
+       the number of beats in the window, the run no longer than its cost,
+       no dirty lane afterwards. Also with step 2 to 5, a lane subset, a
+       disabled channel, and edge noise of 0.25 taps (edges within one tap).
+     - Training sequencer
+     - exists
+   * - ``train_closed_eye``
+     - One bit with no passing point: its lane's ``TRAIN_ERR`` bit,
+       ``ERR_STATUS.TRAIN`` and ``irq``, saved words at the PHY and in both
+       copies for that lane, the other lanes trained (programs 2 and 3).
+     - R6
+     - exists
+   * - ``train_abort_readfail``
+     - A read return lost in the middle of a sweep: abort, saved words
+       restored before the window closes, DRAM VREF restored (program 3),
+       every taking lane failed, zero edges in the results store.
+     - R6, R10
+     - exists
+   * - ``train_abort_freq``
+     - ``dfi_init_start`` in the middle of a sweep in a phymstr window: no
+       sweep code at the PHY when the window closes, then the target set
+       point's record at the PHY, the old set point's copies hold the saved
+       words, ``ERR_STATUS.LP_PROTOCOL`` and ``TRAIN``.
+     - R6
+     - exists
+   * - ``train_abort_reset``
+     - Reset in the middle of a sweep: no beat, command or phymstr request
+       afterwards, ``START``, ``TRAIN_BUSY`` and ``TRAIN_ERR`` clear, and after
+       firmware brings the block up again the PHY holds its words only.
+     - R6, reset
+     - exists
+   * - ``train_fsp_switch_init``
+     - ``FSP_SWITCH`` to a set point without RD codes before ``INIT_DONE``,
+       read 2D fills them, ``STATUS.FSP_VALID`` sets, and a frequency change
+       to that set point after ``INIT_DONE`` loads the trained record.
+     - C4
+     - exists
+   * - ``train_retrain_phymstr``
+     - Retraining in a phymstr window while the read-center and oscillator
+       trackers run: results as the reference, tracking continues, no error.
+     - phymstr windows
+     - exists
+   * - ``train_no_fit``
+     - ``T_PHYMSTR_WINDOW`` equal to the program's cost: not started,
+       ``TRAIN_ERR``, ``ERR_STATUS.TRAIN``, no beat, no training command,
+       results store unchanged. Then with room, the program runs.
+     - window budget
+     - exists
+   * - ``train_refused``
+     - ``PROGRAM`` 5 to 7 and zero-length slots refused with no phymstr
+       request, ``LANES`` with no taking lane ends with no error, ``START``
+       while running ignored, command table and pattern writes refused while
+       ``STATUS.TRAIN_BUSY`` is high.
+     - PSLVERR rules
+     - exists
+   * - ``train_seq`` (unit)
+     - The same rules at the sequencer's ports with models of the injector,
+       the code file and the window: random eyes per bit, lane sets, ranges,
+       steps and slot lengths, and aborts by a failed sequence, a frequency
+       change, reset and a lost window at random points. One run raises
+       ``dfi_init_start`` while slot 8 plays or early in the sweep.
+     - Training sequencer
+     - exists

@@ -195,6 +195,41 @@
 `define FMP_RESULT_RIGHT 2'd1
 `define FMP_RESULT_VREF 2'd2
 
+// ctrlupd engine and window fit
+// cycles from a claim to its acknowledge at the port
+`define FMP_CTRLUPD_ACK_LAG 2
+// cycles from the acknowledge decision to a batch's first beat
+`define FMP_CTRLUPD_BATCH_LAG 7
+// cycles from the acknowledge decision to a tracker's sequence decision, two of them spare
+`define FMP_CTRLUPD_MEAS_LAG 12
+
+// low-power and frequency-change controller states
+`define FMP_FREQ_STATE_W 4
+`define FMP_FREQ_INIT 4'd0
+`define FMP_FREQ_IDLE 4'd1
+`define FMP_FREQ_DEFER 4'd2
+`define FMP_FREQ_REFUSE 4'd3
+`define FMP_FREQ_CLAIM 4'd4
+`define FMP_FREQ_DRAIN 4'd5
+`define FMP_FREQ_SWITCH 4'd6
+`define FMP_FREQ_STREAM 4'd7
+`define FMP_FREQ_END 4'd8
+
+// low-power window of a residency
+`define FMP_LP_WIN_WAIT 2'd0
+`define FMP_LP_WIN_OPEN 2'd1
+`define FMP_LP_WIN_DONE 2'd2
+
+// oscillator tracker
+`define FMP_OSC_COUNT_W 16
+`define FMP_OSC_SCALE_W 32
+`define FMP_OSC_DELAY_W 16
+`define FMP_OSC_REF_W 9
+`define FMP_OSC_COUNT_LO_LSB 0
+`define FMP_OSC_COUNT_HI_LSB 9
+`define FMP_OSC_SEQ_GAP 6
+`define FMP_OSC_CODE `FMP_BYTE_WDQ
+
 // training sequencer microcode
 `define FMP_UC_ADDR_W 7
 `define FMP_UC_W 35

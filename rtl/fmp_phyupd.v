@@ -19,6 +19,7 @@ module fmp_phyupd (
     output wire upd_ready,
     output wire mstr_ready,
     output wire win_open,
+    output wire win_lost,
     output wire [`FMP_TIMER_W-1:0] win_remaining,
     output wire upd_timeout,
     output wire mstr_timeout,
@@ -37,12 +38,18 @@ module fmp_phyupd (
   localparam [STATE_W-1:0] STATE_RESP = 3'd2;
   localparam [STATE_W-1:0] STATE_WINDOW = 3'd3;
   localparam [STATE_W-1:0] STATE_WAIT = 3'd4;
+  localparam [STATE_W-1:0] STATE_DROP = 3'd5;
 
   localparam KIND_UPD = 1'b0;
   localparam KIND_MSTR = 1'b1;
 
   localparam [`FMP_TIMER_W-1:0] TIMER_ZERO = {`FMP_TIMER_W{1'b0}};
   localparam [`FMP_TIMER_W-1:0] TIMER_ONE = {{(`FMP_TIMER_W - 1) {1'b0}}, 1'b1};
+
+  // after a lost acknowledge the lane in progress has at most two beats left,
+  // and the request stays up through both
+  localparam HOLD_W = 2;
+  localparam [HOLD_W-1:0] DROP_LAST = `FMP_NUM_GROUPS - 2;
 
   reg [STATE_W-1:0] state_reg;
   reg [STATE_W-1:0] state_next;
@@ -52,6 +59,8 @@ module fmp_phyupd (
   reg withdrawn_next;
   reg [`FMP_TIMER_W-1:0] timer_reg;
   reg [`FMP_TIMER_W-1:0] timer_next;
+  reg [HOLD_W-1:0] hold_reg;
+  reg [HOLD_W-1:0] hold_next;
   reg upd_req_reg;
   reg upd_req_next;
   reg mstr_req_reg;
@@ -63,6 +72,7 @@ module fmp_phyupd (
   reg mstr_timeout_reg;
   reg mstr_timeout_next;
   reg ack_drop_err;
+  reg ack_stuck_err;
   reg gap_load;
 
   reg upd_ack_prev_reg;
@@ -93,12 +103,14 @@ module fmp_phyupd (
     kind_next = kind_reg;
     withdrawn_next = withdrawn_reg;
     timer_next = timer_reg;
+    hold_next = hold_reg;
     upd_req_next = upd_req_reg;
     mstr_req_next = mstr_req_reg;
     type_next = type_reg;
     upd_timeout_next = 1'b0;
     mstr_timeout_next = 1'b0;
     ack_drop_err = 1'b0;
+    ack_stuck_err = 1'b0;
     gap_load = 1'b0;
 
     case (state_reg)
@@ -110,9 +122,10 @@ module fmp_phyupd (
             type_next = upd_type;
           end
 
-          // a stray acknowledge still high holds the request back
+          // a stale acknowledge still high holds the request back
           if (accept_ack) begin
             state_next = STATE_HOLD;
+            timer_next = mstr_accept ? cfg_tphymstr_resp : cfg_tphyupd_resp;
           end else begin
             state_next = STATE_RESP;
             timer_next = mstr_accept ? cfg_tphymstr_resp : cfg_tphyupd_resp;
@@ -122,8 +135,8 @@ module fmp_phyupd (
         end
       end
 
-      // a release here drops the request before it was raised, so the
-      // handshake cannot hang on an acknowledge that is never taken back
+      // the request is never raised over an acknowledge; one still high after
+      // the response time ends the attempt without a request
       STATE_HOLD: begin
         if (win_release) begin
           state_next = STATE_IDLE;
@@ -133,6 +146,12 @@ module fmp_phyupd (
           timer_next = live_resp;
           upd_req_next = (kind_reg == KIND_UPD);
           mstr_req_next = (kind_reg == KIND_MSTR);
+        end else if (timer_last) begin
+          state_next = STATE_IDLE;
+          gap_load = 1'b1;
+          ack_stuck_err = 1'b1;
+        end else begin
+          timer_next = timer_reg - TIMER_ONE;
         end
       end
 
@@ -141,6 +160,7 @@ module fmp_phyupd (
           timer_next = window_last;
           if (window_last == TIMER_ZERO) begin
             state_next = STATE_WAIT;
+            timer_next = live_resp;
             upd_req_next = 1'b0;
             mstr_req_next = 1'b0;
           end else begin
@@ -148,6 +168,7 @@ module fmp_phyupd (
           end
         end else if (win_release || timer_last) begin
           state_next = STATE_WAIT;
+          timer_next = live_resp;
           withdrawn_next = 1'b1;
           upd_req_next = 1'b0;
           mstr_req_next = 1'b0;
@@ -158,9 +179,17 @@ module fmp_phyupd (
         end
       end
 
+      // an acknowledge lost in the window keeps the request up until the
+      // lane in progress has finished, within the window
       STATE_WINDOW: begin
-        if (!live_ack || win_release || timer_last) begin
+        if (!live_ack && !timer_last) begin
+          state_next = STATE_DROP;
+          timer_next = timer_reg - TIMER_ONE;
+          hold_next = DROP_LAST;
+          ack_drop_err = 1'b1;
+        end else if (!live_ack || win_release || timer_last) begin
           state_next = STATE_WAIT;
+          timer_next = live_resp;
           upd_req_next = 1'b0;
           mstr_req_next = 1'b0;
           ack_drop_err = ~live_ack;
@@ -169,10 +198,30 @@ module fmp_phyupd (
         end
       end
 
+      STATE_DROP: begin
+        if ((hold_reg == {HOLD_W{1'b0}}) || timer_last) begin
+          state_next = STATE_WAIT;
+          timer_next = live_resp;
+          upd_req_next = 1'b0;
+          mstr_req_next = 1'b0;
+        end else begin
+          timer_next = timer_reg - TIMER_ONE;
+          hold_next  = hold_reg - 1'b1;
+        end
+      end
+
+      // an acknowledge still high after the response time ends the handshake
+      // as a protocol error, so the other handshakes are not held off
       STATE_WAIT: begin
         if (!live_ack) begin
           state_next = STATE_IDLE;
           gap_load   = withdrawn_reg;
+        end else if (timer_last) begin
+          state_next = STATE_IDLE;
+          gap_load = 1'b1;
+          ack_stuck_err = 1'b1;
+        end else begin
+          timer_next = timer_reg - TIMER_ONE;
         end
       end
 
@@ -225,6 +274,7 @@ module fmp_phyupd (
       kind_reg <= KIND_UPD;
       withdrawn_reg <= 1'b0;
       timer_reg <= TIMER_ZERO;
+      hold_reg <= {HOLD_W{1'b0}};
       upd_req_reg <= 1'b0;
       mstr_req_reg <= 1'b0;
       type_reg <= {`FMP_PHYUPD_TYPE_W{1'b0}};
@@ -240,12 +290,13 @@ module fmp_phyupd (
       kind_reg <= kind_next;
       withdrawn_reg <= withdrawn_next;
       timer_reg <= timer_next;
+      hold_reg <= hold_next;
       upd_req_reg <= upd_req_next;
       mstr_req_reg <= mstr_req_next;
       type_reg <= type_next;
       upd_timeout_reg <= upd_timeout_next;
       mstr_timeout_reg <= mstr_timeout_next;
-      proto_err_reg <= upd_stray | mstr_stray | ack_drop_err;
+      proto_err_reg <= upd_stray | mstr_stray | ack_drop_err | ack_stuck_err;
       upd_gap_reg <= upd_gap_next;
       mstr_gap_reg <= mstr_gap_next;
       upd_ready_reg <= (state_next == STATE_IDLE) && (upd_gap_next == TIMER_ZERO);
@@ -259,6 +310,7 @@ module fmp_phyupd (
   assign upd_ready = upd_ready_reg;
   assign mstr_ready = mstr_ready_reg;
   assign win_open = (state_reg == STATE_WINDOW);
+  assign win_lost = win_open && !live_ack;
   assign win_remaining = win_open ? timer_reg : TIMER_ZERO;
   assign upd_timeout = upd_timeout_reg;
   assign mstr_timeout = mstr_timeout_reg;

@@ -385,6 +385,9 @@ module fmp_top #(
       .cfg_train_program(cfg_train_program),
       .cfg_train_lanes(cfg_train_lanes),
       .train_start(train_start),
+      .fsp_switch_go(fsp_switch_go),
+      .fsp_switch_fsp(fsp_switch_fsp),
+      .fsp_switch_busy(fsp_switch_busy),
       .cfg_freq_map(cfg_freq_map),
       .cfg_freq_valid(cfg_freq_valid),
       .cfg_refresh_match(cfg_refresh_match),
@@ -464,82 +467,111 @@ module fmp_top #(
   assign err_set[`FMP_ERR_CTRLUPD] = err_ctrlupd;
   assign err_set[`FMP_ERR_W-1:`FMP_ERR_CTRLUPD+1] = {(`FMP_ERR_W - `FMP_ERR_CTRLUPD - 1) {1'b0}};
 
-  // ctrlupd engine not built yet: never acknowledges, never claims
-  assign dfi_ctrlupd_ack = 1'b0;
-  assign err_ctrlupd = 1'b0;
-  assign ctrlupd_claim = 1'b0;
-  assign ctrlupd_win_open = 1'b0;
-  assign ctrlupd_remaining = {`FMP_TIMER_W{1'b0}};
+  // ctrlupd handshake
+  wire ctrlupd_release;
+  wire [`FMP_TIMER_W-1:0] ctrlupd_room;
 
-  // low-power and frequency-change controller not built yet: low power is
-  // never acknowledged, the boot set point stays current and dfi_init_complete
-  // follows INIT_DONE once the initialization stream is over
-  assign dfi_lp_ctrl_ack = 1'b0;
-  assign dfi_lp_data_ack = 1'b0;
-  reg init_complete_reg;
+  fmp_ctrlupd u_ctrlupd (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .cfg_tctrlupd_min(cfg_tctrlupd_min),
+      .cfg_tctrlupd_max(cfg_tctrlupd_max),
+      .owner(owner),
+      .phy_req(dfi_phyupd_req | dfi_phymstr_req),
+      .ctrlupd_grant(ctrlupd_grant),
+      .ctrlupd_work(ctrlupd_work),
+      .ctrlupd_release(ctrlupd_release),
+      .ctrlupd_claim(ctrlupd_claim),
+      .ctrlupd_win_open(ctrlupd_win_open),
+      .ctrlupd_remaining(ctrlupd_remaining),
+      .ctrlupd_room(ctrlupd_room),
+      .err_ctrlupd(err_ctrlupd),
+      .dfi_ctrlupd_req(dfi_ctrlupd_req),
+      .dfi_ctrlupd_ack(dfi_ctrlupd_ack)
+  );
 
-  // rises once the initialization stream has drained and the owner is released
-  always @(posedge clk) begin
-    if (!rst_sync_n) begin
-      init_complete_reg <= 1'b0;
-    end else begin
-      init_complete_reg <= init_complete_reg | (cfg_init_done & (owner != `FMP_OWNER_FREQ) & ~apply_busy);
-    end
-  end
+  // low power, frequency change, set point and clock enables
+  fmp_lp_freq #(
+      .NUM_FSP  (NUM_FSP),
+      .NUM_LANES(NUM_LANES)
+  ) u_lp_freq (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .cfg_init_done(cfg_init_done),
+      .cfg_boot_fsp(cfg_boot_fsp),
+      .cfg_rdc_en(cfg_rdc_en),
+      .cfg_osc_en(cfg_osc_en),
+      .cfg_tlp_resp(cfg_tlp_resp),
+      .cfg_tinit_start(cfg_tinit_start),
+      .cfg_tinit_complete(cfg_tinit_complete),
+      .cfg_lp_drain(cfg_lp_drain),
+      .cfg_tlp_wakeup(cfg_tlp_wakeup),
+      .cfg_freq_map(cfg_freq_map),
+      .cfg_freq_valid(cfg_freq_valid),
+      .dfi_lp_ctrl_req(dfi_lp_ctrl_req),
+      .dfi_lp_ctrl_wakeup(dfi_lp_ctrl_wakeup),
+      .dfi_lp_ctrl_ack(dfi_lp_ctrl_ack),
+      .dfi_lp_data_req(dfi_lp_data_req),
+      .dfi_lp_data_wakeup(dfi_lp_data_wakeup),
+      .dfi_lp_data_ack(dfi_lp_data_ack),
+      .dfi_init_start(dfi_init_start),
+      .dfi_frequency(dfi_frequency),
+      .dfi_init_complete(dfi_init_complete),
+      .dfi_ctrlupd_req(dfi_ctrlupd_req),
+      .dfi_ctrlupd_ack(dfi_ctrlupd_ack),
+      .dfi_phyupd_req(dfi_phyupd_req),
+      .dfi_phyupd_ack(dfi_phyupd_ack),
+      .dfi_phymstr_req(dfi_phymstr_req),
+      .dfi_phymstr_ack(dfi_phymstr_ack),
+      .owner(owner),
+      .ctrlupd_claim(ctrlupd_claim),
+      .lp_claim(lp_claim),
+      .lp_win_open(lp_win_open),
+      .lp_remaining(lp_remaining),
+      .freq_claim(freq_claim),
+      .init_window(init_window),
+      .lowpower_active(lowpower_active),
+      .cur_fsp(cur_fsp),
+      .fsp_valid(fsp_valid),
+      .lane_dirty(lane_dirty),
+      .lane_inflight(lane_inflight),
+      .lane_served(lane_served),
+      .apply_busy(apply_busy),
+      .delta_resp_valid(delta_resp_valid),
+      .delta_resp_source(delta_resp_source),
+      .word_set_valid(word_set_valid),
+      .fsp_switch_go(fsp_switch_go),
+      .fsp_switch_fsp(fsp_switch_fsp),
+      .fsp_switch_busy(fsp_switch_busy),
+      .meas_discard(meas_discard),
+      .rdc_due(rdc_due),
+      .rdc_meas_go(rdc_meas_go),
+      .rdc_busy(rdc_busy),
+      .rdc_drain_busy(rdc_drain_busy),
+      .osc_due(osc_due),
+      .osc_meas_go(osc_meas_go),
+      .osc_busy(osc_busy),
+      .osc_drain_busy(osc_drain_busy),
+      .train_busy(train_busy),
+      .train_wake(train_wake),
+      .train_start(train_start),
+      .train_drain_busy(train_drain_busy),
+      .rdc_clk_en(rdc_clk_en),
+      .osc_clk_en(osc_clk_en),
+      .seq_clk_en(seq_clk_en),
+      .err_lp_protocol(err_lp_protocol),
+      .err_freq_unmapped(err_freq_unmapped),
+      .err_fsp_invalid(err_fsp_invalid)
+  );
 
-  assign dfi_init_complete = init_complete_reg;
-  assign lp_claim = 1'b0;
-  assign lp_win_open = 1'b0;
-  assign lp_remaining = {`FMP_TIMER_W{1'b0}};
-  assign freq_claim = 1'b0;
-  assign init_window = ~cfg_init_done;
-  assign cur_fsp = cfg_boot_fsp;
-  assign lowpower_active = (owner == `FMP_OWNER_LOWPOWER);
-  assign meas_discard = 1'b0;
-  assign fsp_switch_busy = 1'b0;
-  assign err_lp_protocol = 1'b0;
-  assign err_freq_unmapped = 1'b0;
-  assign err_fsp_invalid = 1'b0;
-  assign rdc_drain_busy = rdc_busy;
 
-  // oscillator tracker not built yet
-  assign osc_meas_end = osc_meas_go;
-  assign osc_meas_served = 1'b0;
-  assign osc_interval_exp = cfg_osc_int_max;
-  assign osc_clk_en = 1'b0;
-  assign osc_busy = 1'b0;
-  assign osc_drain_busy = 1'b0;
-  assign osc_meas_need = {`FMP_TIMER_W{1'b0}};
-  assign osc_clk = 1'b0;
-  assign osc_delta_valid = 1'b0;
-  assign osc_delta_fsp = {`FMP_FSP_W{1'b0}};
-  assign osc_delta_lane = {`FMP_LANE_W{1'b0}};
-  assign osc_delta_group = {`FMP_GROUP_SEL_W{1'b0}};
-  assign osc_delta_step = {`FMP_DELTA_VEC_W{1'b0}};
-  assign seq_req_valid[`FMP_REQ_OSC] = 1'b0;
-  assign seq_req_slot[`FMP_REQ_OSC*`FMP_SLOT_W+:`FMP_SLOT_W] = {`FMP_SLOT_W{1'b0}};
-  assign seq_req_rank[`FMP_REQ_OSC] = 1'b0;
-  assign seq_req_operand[`FMP_REQ_OSC*`FMP_OPERAND_W+:`FMP_OPERAND_W] = {`FMP_OPERAND_W{1'b0}};
-
-  // training sequencer on its own gated clock; until the low-power controller
-  // drives the enable, it follows the sequencer's own state
-  assign seq_clk_en = ~rst_sync_n | train_busy | train_drain_busy | train_wake;
-
-  // ports still to be added to the code file, the arbiter and the register block
-  assign train_rd_done = 1'b0;
-  assign train_rd_data = {`FMP_GROUP_W{1'b0}};
-  assign word_set_valid = 1'b0;
-  assign word_set_lane = {`FMP_LANE_W{1'b0}};
-  assign word_set_group = {`FMP_GROUP_SEL_W{1'b0}};
-  assign train_go = 1'b0;
-  assign fsp_switch_go = 1'b0;
-  assign fsp_switch_fsp = {`FMP_FSP_W{1'b0}};
 
   // update arbiter
   wire ctrl_request = dfi_ctrlupd_req | dfi_lp_ctrl_req | dfi_lp_data_req | dfi_init_start;
 
   fmp_upd_arbiter #(
-      .NUM_LANES(NUM_LANES)
+      .NUM_LANES(NUM_LANES),
+      .NUM_RANKS(NUM_RANKS)
   ) u_upd_arbiter (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -553,6 +585,7 @@ module fmp_top #(
       .cfg_retry_gap(cfg_retry_gap),
       .cfg_phymstr_esc_en(cfg_phymstr_esc_en),
       .cfg_refresh_align_en(cfg_refresh_align_en),
+      .cfg_rdc_len(cfg_slot_len[`FMP_SLOT_RDC_READ*`FMP_SEQ_LEN_W+:`FMP_SEQ_LEN_W]),
       .lane_dirty(lane_dirty),
       .lane_inflight(lane_inflight),
       .lane_age(lane_age),
@@ -560,6 +593,7 @@ module fmp_top #(
       .rdc_due(rdc_due),
       .osc_due(osc_due),
       .meas_age(meas_age),
+      .osc_meas_need(osc_meas_need),
       .refresh_seen(refresh_seen),
       .batch_start(batch_start),
       .win_close(win_close),
@@ -571,6 +605,9 @@ module fmp_top #(
       .rdc_meas_end(rdc_meas_end),
       .osc_meas_go(osc_meas_go),
       .osc_meas_end(osc_meas_end),
+      .train_req(train_req),
+      .train_go(train_go),
+      .train_end(train_end),
       .upd_start(upd_start),
       .upd_type(upd_type),
       .mstr_start(mstr_start),
@@ -582,11 +619,14 @@ module fmp_top #(
       .phy_win_open(phy_win_open),
       .phy_win_remaining(phy_win_remaining),
       .upd_timeout(upd_timeout),
+      .ctrlupd_req(dfi_ctrlupd_req),
       .ctrlupd_claim(ctrlupd_claim),
       .ctrlupd_grant(ctrlupd_grant),
       .ctrlupd_win_open(ctrlupd_win_open),
       .ctrlupd_remaining(ctrlupd_remaining),
+      .ctrlupd_room(ctrlupd_room),
       .ctrlupd_work(ctrlupd_work),
+      .ctrlupd_release(ctrlupd_release),
       .lp_claim(lp_claim),
       .lp_grant(lp_grant),
       .lp_win_open(lp_win_open),
@@ -603,6 +643,8 @@ module fmp_top #(
   );
 
   // phyupd and phymstr handshakes
+  wire phy_win_lost;
+
   fmp_phyupd u_phyupd (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -620,6 +662,7 @@ module fmp_top #(
       .upd_ready(upd_ready),
       .mstr_ready(mstr_ready),
       .win_open(phy_win_open),
+      .win_lost(phy_win_lost),
       .win_remaining(phy_win_remaining),
       .upd_timeout(upd_timeout),
       .mstr_timeout(mstr_timeout),
@@ -639,7 +682,7 @@ module fmp_top #(
       .rst_n(rst_sync_n),
       .cfg_age_max(cfg_age_max),
       .cfg_rdc_en(cfg_rdc_en),
-      .cfg_osc_en(1'b0),
+      .cfg_osc_en(cfg_osc_en),
       .lane_dirty(lane_dirty),
       .lane_inflight(lane_inflight),
       .lane_served(lane_served),
@@ -694,6 +737,19 @@ module fmp_top #(
       .train_wr_lane(train_wr_lane),
       .train_wr_group(train_wr_group),
       .train_wr_data(train_wr_data),
+      .train_wr_dirty(train_wr_dirty),
+      .train_rd_valid(train_rd_valid),
+      .train_rd_lane(train_rd_lane),
+      .train_rd_group(train_rd_group),
+      .train_rd_done(train_rd_done),
+      .train_rd_data(train_rd_data),
+      .train_beat_valid(train_beat_valid),
+      .train_beat_lane(train_beat_lane),
+      .train_beat_group(train_beat_group),
+      .train_beat_data(train_beat_data),
+      .word_set_valid(word_set_valid),
+      .word_set_lane(word_set_lane),
+      .word_set_group(word_set_group),
       .delta_resp_valid(delta_resp_valid),
       .delta_resp_source(delta_resp_source),
       .delta_resp_lane(delta_resp_lane),
@@ -706,6 +762,7 @@ module fmp_top #(
       .lane_served(lane_served),
       .batch_start(batch_start),
       .win_close(win_close),
+      .win_lost(phy_win_lost),
       .win_budget(win_budget),
       .apply_busy(apply_busy),
       .m_code_valid(m_code_valid),
@@ -778,22 +835,7 @@ module fmp_top #(
       .s_rd_late(s_rd_late)
   );
 
-  // read-center tracker on its own gated clock; until the low-power
-  // controller drives it, the enable follows the tracker's own state
-  reg rdc_en_seen_reg;
-
-  // a disable while the clock is stopped must still reach the tracker, so
-  // the clock runs until it has seen the enable fall
-  always @(posedge clk) begin
-    if (!rst_sync_n) begin
-      rdc_en_seen_reg <= 1'b0;
-    end else begin
-      rdc_en_seen_reg <= cfg_rdc_en | (rdc_en_seen_reg & rdc_busy);
-    end
-  end
-
-  assign rdc_clk_en = ~rst_sync_n | rdc_due | rdc_meas_go | rdc_busy | (rdc_en_seen_reg & ~cfg_rdc_en);
-
+  // read-center tracker on its own gated clock
   fmp_clock_gate u_rdc_clock_gate (
       .clk(clk),
       .enable(rdc_clk_en),
@@ -821,6 +863,8 @@ module fmp_top #(
       .meas_served(rdc_meas_served),
       .interval_exp(rdc_interval_exp),
       .busy(rdc_busy),
+      .drain_busy(rdc_drain_busy),
+      .meas_discard(meas_discard),
       .seq_req_valid(seq_req_valid[`FMP_REQ_RDC]),
       .seq_req_slot(seq_req_slot[`FMP_REQ_RDC*`FMP_SLOT_W+:`FMP_SLOT_W]),
       .seq_req_rank(seq_req_rank[`FMP_REQ_RDC]),
@@ -850,6 +894,75 @@ module fmp_top #(
       .delta_resp_sat(delta_resp_sat),
       .delta_resp_stale(delta_resp_stale),
       .lane_served(lane_served)
+  );
+
+  fmp_clock_gate u_osc_clock_gate (
+      .clk(clk),
+      .enable(osc_clk_en),
+      .test_enable(1'b0),
+      .gclk(osc_clk)
+  );
+
+  fmp_osc_tracker #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_RANKS(NUM_RANKS),
+      .NUM_FSP(NUM_FSP),
+      .NUM_LANES(NUM_LANES)
+  ) u_osc_tracker (
+      .clk(osc_clk),
+      .free_clk(clk),
+      .rst_n(rst_sync_n),
+      .cfg_osc_en(cfg_osc_en),
+      .cfg_ch_en(cfg_ch_en[NUM_CHANNELS-1:0]),
+      .cfg_osc_run(cfg_osc_run),
+      .cfg_osc_scale(cfg_osc_scale),
+      .cfg_osc_coef(cfg_osc_coef),
+      .cfg_osc_hysteresis(cfg_osc_hysteresis),
+      .cfg_osc_int_min(cfg_osc_int_min),
+      .cfg_osc_int_max(cfg_osc_int_max),
+      .cfg_osc_rate_mark(cfg_osc_rate_mark),
+      .cfg_start_len(cfg_slot_len[`FMP_SLOT_OSC_START*`FMP_SEQ_LEN_W+:`FMP_SEQ_LEN_W]),
+      .cfg_read_len(cfg_slot_len[`FMP_SLOT_OSC_READ*`FMP_SEQ_LEN_W+:`FMP_SEQ_LEN_W]),
+      .cur_fsp(cur_fsp),
+      .win_budget(win_budget),
+      .meas_go(osc_meas_go),
+      .meas_end(osc_meas_end),
+      .meas_served(osc_meas_served),
+      .interval_exp(osc_interval_exp),
+      .meas_need(osc_meas_need),
+      .busy(osc_busy),
+      .drain_busy(osc_drain_busy),
+      .meas_discard(meas_discard),
+      .lowpower_active(lowpower_active),
+      .word_set_valid(word_set_valid),
+      .word_set_lane(word_set_lane),
+      .word_set_group(word_set_group),
+      .seq_req_valid(seq_req_valid[`FMP_REQ_OSC]),
+      .seq_req_slot(seq_req_slot[`FMP_REQ_OSC*`FMP_SLOT_W+:`FMP_SLOT_W]),
+      .seq_req_rank(seq_req_rank[`FMP_REQ_OSC]),
+      .seq_req_operand(seq_req_operand[`FMP_REQ_OSC*`FMP_OPERAND_W+:`FMP_OPERAND_W]),
+      .seq_req_ready(seq_req_ready[`FMP_REQ_OSC]),
+      .seq_done(seq_done[`FMP_REQ_OSC]),
+      .seq_ok(seq_ok[`FMP_REQ_OSC]),
+      .seq_refused(seq_refused[`FMP_REQ_OSC]),
+      .ret_valid(ret_valid),
+      .ret_req(ret_req),
+      .ret_rank(ret_rank),
+      .ret_kind(ret_kind),
+      .ret_center(ret_center),
+      .delta_valid(osc_delta_valid),
+      .delta_ready(osc_delta_ready),
+      .delta_fsp(osc_delta_fsp),
+      .delta_lane(osc_delta_lane),
+      .delta_group(osc_delta_group),
+      .delta_step(osc_delta_step),
+      .delta_resp_valid(delta_resp_valid),
+      .delta_resp_source(delta_resp_source),
+      .delta_resp_lane(delta_resp_lane),
+      .delta_resp_group(delta_resp_group),
+      .delta_resp_mask(delta_resp_mask),
+      .delta_resp_sat(delta_resp_sat),
+      .delta_resp_stale(delta_resp_stale)
   );
 
   fmp_clock_gate u_seq_clock_gate (

@@ -187,8 +187,10 @@ module tb_top;
     .dfi_phymstr_req(dfi_phymstr_req),
     .dfi_phymstr_ack(dfi_phymstr_ack),
     .dfi_lp_ctrl_req(dfi_lp_ctrl_req),
+    .dfi_lp_ctrl_wakeup(dfi_lp_ctrl_wakeup),
     .dfi_lp_ctrl_ack(dfi_lp_ctrl_ack),
     .dfi_lp_data_req(dfi_lp_data_req),
+    .dfi_lp_data_wakeup(dfi_lp_data_wakeup),
     .dfi_lp_data_ack(dfi_lp_data_ack),
     .dfi_init_start(dfi_init_start),
     .dfi_init_complete(dfi_init_complete),
@@ -227,6 +229,8 @@ module tb_top;
   int cfg_ctrlupd_max = `FMP_T_CTRLUPD_MAX_RESET;
   int cfg_retry_gap = `FMP_T_RETRY_GAP_CYCLES_RESET;
   int prog_retry_gap;
+  int cfg_lp_drain = `FMP_T_LP_DRAIN_RESET;
+  int prog_lp_drain;
   int prog_phyupd_resp;
   int prog_type_window[4];
   int prog_phymstr_resp;
@@ -388,6 +392,7 @@ module tb_top;
     if (addr == `FMP_REG_AGE_MAX) prog_age_max = data[12:0];
     if (addr == `FMP_REG_T_RETRY_GAP) prog_retry_gap = data[15:0];
     if (addr == `FMP_REG_T_CTRLUPD) prog_ctrlupd_max = data[31:16];
+    if (addr == `FMP_REG_T_LP) prog_lp_drain = data[31:16];
     if (addr == `FMP_REG_PHYUPD_SEL) begin
       prog_code_type = data[1:0];
       prog_meas_type = data[5:4];
@@ -406,6 +411,7 @@ module tb_top;
       cfg_phymstr_window = prog_phymstr_window;
       cfg_age_max = prog_age_max;
       cfg_ctrlupd_max = prog_ctrlupd_max;
+      cfg_lp_drain = prog_lp_drain;
       cfg_code_type = prog_code_type;
       cfg_meas_type = prog_meas_type;
     end
@@ -438,6 +444,8 @@ module tb_top;
     prog_phymstr_resp = cfg_phymstr_resp;
     prog_phymstr_window = cfg_phymstr_window;
     prog_age_max = cfg_age_max;
+    cfg_lp_drain = `FMP_T_LP_DRAIN_RESET;
+    prog_lp_drain = cfg_lp_drain;
     prog_ctrlupd_max = cfg_ctrlupd_max;
     prog_code_type = cfg_code_type;
     prog_meas_type = cfg_meas_type;
@@ -460,7 +468,10 @@ module tb_top;
     apb_write_unlocked(`FMP_REG_IND_DATA + 4, data[63:32]);
     apb_write_unlocked(`FMP_REG_IND_DATA + 8, {24'd0, data[71:64]});
     apb_write_unlocked(`FMP_REG_IND_CTRL, `FMP_IND_CTRL_WRITE_MASK);
-    if (!apb_aborted) upd_ref.code_write(fsp, lane, group, data, apb_done_cycle);
+    if (!apb_aborted) begin
+      upd_ref.code_write(fsp, lane, group, data, apb_done_cycle);
+      osc_code_written(lane, group);
+    end
     apb_give();
   endtask
 
@@ -499,12 +510,30 @@ module tb_top;
   // window monitor
   bit phyupd_open;
   logic window_prev;
+  int window_kind_prev;
   int window_kind_now;
   int window_budget_now;
   longint window_start;
   int phyupd_window_max[4];
   int phymstr_window_max;
   int window_count[6];
+
+  // a residency carries codes once the data path is idle: the data acknowledge is high, or the
+  // command acknowledge has been high for T_LP.DRAIN cycles; it lasts until both acknowledges fall
+  int lp_ctrl_ack_cycles;
+  bit lp_window_seen;
+  wire lp_data_idle = (dfi_lp_data_req && dfi_lp_data_ack) ||
+      (dfi_lp_ctrl_req && dfi_lp_ctrl_ack && lp_ctrl_ack_cycles >= cfg_lp_drain);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      lp_ctrl_ack_cycles <= 0;
+      lp_window_seen <= 1'b0;
+    end else begin
+      lp_ctrl_ack_cycles <= dfi_lp_ctrl_ack ? lp_ctrl_ack_cycles + 1 : 0;
+      lp_window_seen <= (dfi_lp_ctrl_ack || dfi_lp_data_ack) && (lp_window_seen || lp_data_idle);
+    end
+  end
 
   always_comb begin
     window_kind_now = -1;
@@ -518,10 +547,11 @@ module tb_top;
     end else if (dfi_phymstr_req && dfi_phymstr_ack) begin
       window_kind_now = WIN_PHYMSTR;
       window_budget_now = cfg_phymstr_window;
-    end else if (dfi_ctrlupd_req && dfi_ctrlupd_ack) begin
+    end else if (dfi_ctrlupd_ack) begin
+      // the acknowledge must fall by cycle tctrlupd_max of the request
       window_kind_now = WIN_CTRLUPD;
-      window_budget_now = 0;
-    end else if (dfi_lp_ctrl_ack || dfi_lp_data_ack) begin
+      window_budget_now = cfg_ctrlupd_max - int'(inv.ctrlupd_now);
+    end else if ((dfi_lp_ctrl_ack || dfi_lp_data_ack) && (lp_data_idle || lp_window_seen)) begin
       window_kind_now = WIN_LOWPOWER;
       window_budget_now = 0;
     end
@@ -533,7 +563,16 @@ module tb_top;
     if (!rst_n) begin
       window_prev <= 1'b0;
     end else begin
+      upd_ref.lp_sample(cyc, dfi_lp_ctrl_req, dfi_lp_ctrl_ack, dfi_lp_data_req, dfi_lp_data_ack);
       window_prev <= window_kind_now >= 0;
+      window_kind_prev <= window_kind_now;
+
+      // one owner handing over to another without an idle cycle closes one window and opens the next
+      if (window_kind_now >= 0 && window_prev && window_kind_now != window_kind_prev) begin
+        upd_ref.window_close(cyc, needed, sent);
+        upd_ref.window_open(cyc, window_kind_now, window_budget_now);
+        window_count[window_kind_now]++;
+      end
       if (window_kind_now >= 0 && !window_prev) begin
         upd_ref.window_open(cyc, window_kind_now, window_budget_now);
         window_start = cyc;
@@ -542,6 +581,12 @@ module tb_top;
       if (window_kind_now < 0 && window_prev) begin
         upd_ref.window_close(cyc, needed, sent);
       end
+
+      // beats after the window events of the same cycle
+      if (m_code_valid && !upd_ref_paused) upd_ref.beat(cyc, m_code_channel, m_code_rank, m_code_byte, m_code_group, m_code_data);
+
+      // a ctrlupd request dropped under its acknowledge lets only the lane in progress finish
+      if (window_kind_now == WIN_CTRLUPD && !dfi_ctrlupd_req) upd_ref.ack_lost = 1'b1;
     end
   end
 
@@ -630,10 +675,8 @@ module tb_top;
     end
   end
 
-  always @(posedge clk) begin
-    if (rst_n && m_code_valid)
-      upd_ref.beat(cyc, m_code_channel, m_code_rank, m_code_byte, m_code_group, m_code_data);
-  end
+  // training beats are checked by the training monitor, which sets this while a program runs
+  bit upd_ref_paused = 1'b0;
 
   // the age scan is costly, so it runs every eighth cycle and the checker allows for that
   always @(posedge clk) begin
