@@ -1072,7 +1072,9 @@ sends the result words on the code bus (the centers, with code 5 set to the
 chosen read VREF for program 2), or the saved words for a failed lane, and
 writes the same words to both copies of the current set point. Program 3
 then plays slot 7 once per rank with the chosen DRAM VREF, or with the saved
-one if every taking lane of the rank failed. A failed lane sets its
+one if every taking lane of the rank failed. It does so after any abort that
+follows the return of slot 8 on every rank. A program that ends before that
+has written no DRAM VREF and plays no restore VREF_WRITE. A failed lane sets its
 ``TRAIN_ERR`` bit and ``ERR_STATUS.TRAIN``. For every taking lane the program
 writes its results to the results store: index ``fsp * 64 + lane * 4 + k``
 (``IND_CTRL.READ`` of target 4), with k 0 the left edges and k 1 the right

@@ -702,7 +702,10 @@ abortable operation that sees ``dfi_init_start``, or a sweep sequence that is
 refused or ends without ``seq_ok``, marks the program aborted and jumps to the
 restore, which sends the saved words. A sequence in progress is always waited
 for. Slot 8 is windowed but not abortable, so the saved DRAM VREF is known
-before an abort.
+before an abort, and the restore VREF_WRITE is skipped only when slot 8 did
+not complete. A request is shown to the injector only while ``train_go`` is
+high and is then held until its answer; a request not yet shown when the
+window is lost is withdrawn and counts as refused.
 
 Datapath
 ~~~~~~~~

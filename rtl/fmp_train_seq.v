@@ -151,8 +151,8 @@ module fmp_train_seq #(
   reg lost_next;
   reg refused_reg;
   reg refused_next;
-  reg touched_reg;
-  reg touched_next;
+  reg dram_known_reg;
+  reg dram_known_next;
   reg [NUM_RANKS-1:0] vref_fail_reg;
   reg [NUM_RANKS-1:0] vref_fail_next;
 
@@ -164,6 +164,7 @@ module fmp_train_seq #(
   reg [`FMP_OPERAND_W-1:0] seq_operand_reg;
   reg [`FMP_OPERAND_W-1:0] seq_operand_next;
   reg [`FMP_SLOT_W-1:0] seq_slot_reg;
+  reg seq_shown_reg;
   reg [`FMP_SLOT_W-1:0] seq_slot_next;
   reg rd_valid_reg;
   reg rd_valid_next;
@@ -543,7 +544,7 @@ module fmp_train_seq #(
     aborted_next = aborted_reg;
     lost_next = lost_reg;
     refused_next = refused_reg;
-    touched_next = touched_reg;
+    dram_known_next = dram_known_reg;
     vref_fail_next = vref_fail_reg;
     seq_valid_next = seq_valid_reg;
     seq_rank_next = seq_rank_reg;
@@ -584,7 +585,7 @@ module fmp_train_seq #(
           aborted_next = 1'b0;
           lost_next = 1'b0;
           refused_next = 1'b0;
-          touched_next = 1'b0;
+          dram_known_next = 1'b0;
           vref_fail_next = {NUM_RANKS{1'b0}};
         end
       end
@@ -666,7 +667,7 @@ module fmp_train_seq #(
             `FMP_UOP_PLAY: begin
               case (phase_reg)
                 PHASE_0: begin
-                  if ((op_operand == `FMP_UOPND_RESTORE) && !touched_reg) begin
+                  if ((op_operand == `FMP_UOPND_RESTORE) && !dram_known_reg) begin
                     pc_next = pc_reg + 1'b1;
                     enter   = 1'b1;
                   end else if (!s1_valid_reg) begin
@@ -683,10 +684,8 @@ module fmp_train_seq #(
                   if (seq_req_ready) begin
                     seq_valid_next = 1'b0;
                     phase_next = PHASE_2;
-                    if (op_operand == `FMP_UOPND_VREF) begin
-                      touched_next = 1'b1;
-                    end
-                  end else if (seq_refused) begin
+                  end else if (seq_refused || (!seq_shown_reg && !train_go)) begin
+                    // a request not yet shown when the window is lost is withdrawn
                     seq_valid_next = 1'b0;
                     phase_next = PHASE_3;
                   end
@@ -706,6 +705,9 @@ module fmp_train_seq #(
                       end else begin
                         pc_next = pc_reg + 1'b1;
                         enter   = 1'b1;
+                        if (op_mode == `FMP_UMODE_MODE_REG) begin
+                          dram_known_next = 1'b1;
+                        end
                       end
                     end
                   end
@@ -829,9 +831,9 @@ module fmp_train_seq #(
     end
 
     // a sequence that follows in the next instruction is requested at once, except the
-    // restore's VREF_WRITE when the sweep never wrote a VREF
+    // restore's VREF_WRITE when slot 8 never returned the DRAM VREF
     if (enter && ahead_play && !lane_issue && (pc_next == pc_ahead) && (state_next == STATE_RUN) &&
-        !((ahead_operand == `FMP_UOPND_RESTORE) && !touched_next)) begin
+        !((ahead_operand == `FMP_UOPND_RESTORE) && !dram_known_next)) begin
       seq_valid_next = 1'b1;
       seq_rank_next = 1'b0;
       seq_slot_next = ahead_slot;
@@ -863,9 +865,10 @@ module fmp_train_seq #(
       aborted_reg <= 1'b0;
       lost_reg <= 1'b0;
       refused_reg <= 1'b0;
-      touched_reg <= 1'b0;
+      dram_known_reg <= 1'b0;
       vref_fail_reg <= {NUM_RANKS{1'b0}};
       seq_valid_reg <= 1'b0;
+      seq_shown_reg <= 1'b0;
       rd_valid_reg <= 1'b0;
       wr_valid_reg <= 1'b0;
       s1_valid_reg <= 1'b0;
@@ -882,9 +885,10 @@ module fmp_train_seq #(
       aborted_reg <= aborted_next;
       lost_reg <= lost_next;
       refused_reg <= refused_next;
-      touched_reg <= touched_next;
+      dram_known_reg <= dram_known_next;
       vref_fail_reg <= vref_fail_next;
       seq_valid_reg <= seq_valid_next;
+      seq_shown_reg <= seq_req_valid & ~seq_req_ready & ~seq_refused;
       rd_valid_reg <= rd_valid_next;
       wr_valid_reg <= wr_valid_next;
       s1_valid_reg <= lane_issue & ~divert;
@@ -951,7 +955,8 @@ module fmp_train_seq #(
       rd_valid_reg | end_reg | err_reg | eval_busy | results_busy | results_wanted;
   assign train_wake = train_start | results_wanted;
 
-  assign seq_req_valid = seq_valid_reg;
+  // a request first shows with train_go and is then held until its answer
+  assign seq_req_valid = seq_valid_reg & (train_go | seq_shown_reg);
   assign seq_req_slot = seq_slot_reg;
   assign seq_req_rank = seq_rank_reg;
   assign seq_req_operand = seq_operand_reg;
