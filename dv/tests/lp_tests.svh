@@ -32,13 +32,26 @@
 
   // clock enables seen by the testbench
   wire lp_rdc_enable = dut.u_rdc_clock_gate.enable;
-  wire lp_osc_enable = 1'b1;
-  wire lp_seq_enable = 1'b1;
+  wire lp_osc_enable = dut.u_osc_clock_gate.enable;
+  wire lp_seq_enable = dut.u_seq_clock_gate.enable;
 
   always @(posedge clk) begin : lp_monitor
     logic owner_next;
     if (!rst_n) begin
-      if (lp_ref != null) lp_ref.reset();
+      // the block's limits return to their reset values
+      if (lp_ref != null) begin
+        lp_ref.reset();
+        lp_ref.ctrlupd_min = `FMP_T_CTRLUPD_MIN_RESET;
+        lp_ref.ctrlupd_max = `FMP_T_CTRLUPD_MAX_RESET;
+        lp_ref.lp_resp = `FMP_T_LP_RESP_RESET;
+        lp_ref.init_start_limit = `FMP_T_INIT_START_RESET;
+        inv.ctrlupd_min = `FMP_T_CTRLUPD_MIN_RESET;
+        inv.ctrlupd_max = `FMP_T_CTRLUPD_MAX_RESET;
+        inv.lp_resp = `FMP_T_LP_RESP_RESET;
+        inv.init_complete_limit = `FMP_T_INIT_COMPLETE_RESET;
+        inv.lp_wakeup = '{16, 32, 64, 128, 256, 512, 1024, 2048, 4096, 8192, 16384, 32768, 65535, 65535, 65535, 65535};
+        upd_ref.lp_drain = `FMP_T_LP_DRAIN_RESET;
+      end
       lp_owner <= 1'b0;
       lp_rdc_fell <= 1'b0;
       lp_meas_req_prev <= 1'b0;
