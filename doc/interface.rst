@@ -429,9 +429,11 @@ request, LOWPOWER. Collisions resolve as follows.
        is open
      - ``ERR_STATUS.LP_PROTOCOL``. The window's lane in progress finishes,
        the window closes, and the change is then served with tinit_start
-       counted from the close. The close is the cycle in which the block's
-       request (phyupd, phymstr) or ``dfi_ctrlupd_ack`` falls, no later than
-       eight cycles after ``dfi_init_start`` rose.
+       counted from the close. The lane in progress is the one whose first
+       beat was sent before the first cycle with ``dfi_init_start`` high. The
+       close is the cycle in which the block's request (phyupd, phymstr) or
+       ``dfi_ctrlupd_ack`` falls, no later than eight cycles after
+       ``dfi_init_start`` rose.
    * - ``dfi_init_start`` rises while a low-power request is acknowledged
      - ``ERR_STATUS.LP_PROTOCOL``. The change is deferred until both
        low-power requests and acknowledges are low, and tinit_start is
@@ -569,9 +571,11 @@ no later than eight cycles after that.
 A request that falls before it is acknowledged owns nothing and is no error,
 also when it falls before ``T_CTRLUPD.MIN``. A request that is low while
 ``dfi_ctrlupd_ack`` is high, including the cycle in which the acknowledge
-rises, sets ``ERR_STATUS.CTRLUPD``. The lane in progress then finishes, no
-new lane or sequence entry starts, and the acknowledge falls within four
-cycles of the request falling.
+rises, sets ``ERR_STATUS.CTRLUPD``. The lane in progress, whose first beat was
+sent before the first cycle with the request low, then finishes, no other
+lane or sequence entry starts from that cycle on, and the acknowledge stays
+high through the last beat of that lane and falls within four cycles of the
+request falling.
 
 Low power
 ~~~~~~~~~
@@ -594,10 +598,11 @@ no budget limit except wakeup. The lanes dirty at the first acknowledge form
 the first batch. Lanes that become dirty later in the residency form further
 batches and are applied in the same residency while the data path stays idle,
 so a residency of any length keeps the update latency. When a request falls
-and the other request does not keep the data path idle, the lane in progress
-finishes and no new lane starts: no lane has its first beat later than the
-first cycle with that request low. Lanes of a batch not sent return to dirty
-with their original age. No command is injected during a residency.
+and the other request does not keep the data path idle, the lane in progress,
+whose first beat was sent before the first cycle with that request low,
+finishes, and no other lane starts from that cycle on. Lanes of a batch not
+sent return to dirty with their original age. No command is injected during a
+residency.
 
 While low power owns the interface:
 
@@ -876,6 +881,8 @@ is still pulled back while one edge sample remains inside it.
 
 A measurement's votes are staged and added to the bits' 8-bit signed accumulators (saturating
 at -128 and 127) only when every sequence of the measurement ended cleanly.
+A frequency change that is served clears every accumulator, because the votes were cast
+against the old set point's codes.
 After a measurement is added, a bit whose accumulator has reached
 ``RDC_VOTE.THRESHOLD`` in size steps its RD code by one tap in the
 accumulator's direction, and its accumulator is cleared. All steps of one

@@ -255,7 +255,7 @@
           end else if (freq_busy) begin
             lp_verdict[i] = MUST_NOT;
             lp_reason[i] = "a frequency change or initialization owned the interface";
-          end else if (quiet >= 2 && !ctrlupd_req && !lp_req_prev[1-i]) begin
+          end else if (quiet >= 1 && !ctrlupd_req && !lp_req_prev[1-i]) begin
             lp_verdict[i] = MUST;
             lp_reason[i] = "the owner was NONE with no request raised";
           end else if (lp_ack[1-i] && lp_ack_prev[1-i] && lp_req[1-i] && lp_req_prev[1-i] && !ctrlupd_req &&

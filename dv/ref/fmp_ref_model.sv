@@ -74,7 +74,7 @@ package fmp_ref_model_pkg;
     longint last_lane_end;
 
     // low power: the data path is idle with lp_data acknowledged, or lp_ctrl acknowledged for the
-    // drain time; a lane may start in a cycle whose previous cycle still held its request
+    // drain time, and a lane starts only while its request is still high
     int lp_drain = 32;
     longint lp_ctrl_ack_since;
     bit lp_ctrl_req_prev;
@@ -179,8 +179,8 @@ package fmp_ref_model_pkg;
       end
       if (ctrl_ack && !lp_ctrl_ack_prev) lp_ctrl_ack_since = cycle;
       if (!ctrl_ack) lp_ctrl_ack_since = NEVER;
-      lp_start_ok = (data_ack && lp_data_req_prev) ||
-                    (ctrl_ack && lp_ctrl_req_prev && lp_ctrl_ack_since != NEVER && cycle >= lp_ctrl_ack_since + lp_drain);
+      lp_start_ok = (data_ack && data_req) ||
+                    (ctrl_ack && ctrl_req && lp_ctrl_ack_since != NEVER && cycle >= lp_ctrl_ack_since + lp_drain);
       if (lp_start_ok && !lp_idle_run_over) lp_idle_run++;
       if (!lp_start_ok && lp_idle_run > 0) lp_idle_run_over = 1'b1;
       lp_ctrl_req_prev = ctrl_req;
@@ -486,7 +486,7 @@ package fmp_ref_model_pkg;
 
       // a new lane: ascending within a batch, eligible, and with budget for the whole lane
       if (lane_in_progress < 0 && ack_lost) begin
-        fail($sformatf("lane %0d started at cycle %0d after the acknowledge fell", lane, cycle));
+        fail($sformatf("lane %0d started at cycle %0d after its window was cut", lane, cycle));
         return;
       end
       if (lane_in_progress < 0 && window_kind == WIN_LOWPOWER && !lp_start_ok) begin

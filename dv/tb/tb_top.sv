@@ -643,10 +643,15 @@ module tb_top;
 
   logic [3:0] trace_prev;
   logic [3:0] trace_controller_prev;
+  logic [3:0] trace_block_prev;
 
   always @(posedge clk) begin
     trace_prev <= {dfi_phyupd_req, dfi_phyupd_ack, dfi_phymstr_req, dfi_phymstr_ack};
     trace_controller_prev <= {dfi_ctrlupd_req, dfi_lp_ctrl_req, dfi_lp_data_req, dfi_init_start};
+    trace_block_prev <= {dfi_ctrlupd_ack, dfi_lp_ctrl_ack, dfi_lp_data_ack, dfi_init_complete};
+    if (trace && rst_n && {dfi_ctrlupd_ack, dfi_lp_ctrl_ack, dfi_lp_data_ack, dfi_init_complete} != trace_block_prev)
+      $display("%0d block answers ctrlupd_ack %b lp_ctrl_ack %b lp_data_ack %b init_complete %b", cyc, dfi_ctrlupd_ack,
+               dfi_lp_ctrl_ack, dfi_lp_data_ack, dfi_init_complete);
     if (trace && rst_n && {dfi_ctrlupd_req, dfi_lp_ctrl_req, dfi_lp_data_req, dfi_init_start} != trace_controller_prev)
       $display("%0d controller requests ctrlupd %b lp_ctrl %b lp_data %b init_start %b", cyc, dfi_ctrlupd_req,
                dfi_lp_ctrl_req, dfi_lp_data_req, dfi_init_start);

@@ -72,7 +72,10 @@
         if (!lp_osc_enable) lp_osc_low++;
         if (!lp_seq_enable) lp_seq_low++;
         if (!lp_rdc_enable) lp_rdc_fell <= 1'b1;
-        if (lp_rdc_fell && lp_rdc_enable && (dfi_lp_ctrl_req || dfi_lp_data_req)) lp_enable_rises++;
+        if (lp_rdc_fell && lp_rdc_enable && (dfi_lp_ctrl_req || dfi_lp_data_req)) begin
+          if (trace && lp_enable_rises == 0) $display("%0d read-center clock enable rose in a residency", cyc);
+          lp_enable_rises++;
+        end
       end else begin
         lp_rdc_fell <= 1'b0;
       end
@@ -142,6 +145,7 @@
     if (fill_all)
       for (int fsp = 0; fsp < NF; fsp++)
         if (fsp != upd_ref.current_fsp) lp_fill_fsp(fsp);
+    wait_cycles(upd_ref.land_slack);
     for (int value = 0; value < 8; value++) lp_map(value, value % NF, fill_all);
   endtask
 
@@ -208,6 +212,19 @@
       @(posedge clk);
       if (++count > limit) test_fail($sformatf("%s: no code-bus beat within %0d cycles", what, limit));
     end
+  endtask
+
+  // a residency, requested again while a PHY request or window turns it away
+  task automatic lp_enter(bit use_ctrl, bit use_data, logic [3:0] wakeup, int residency);
+    int acked;
+    for (int attempt = 0; attempt < 50; attempt++) begin
+      acked = ctrl.lp_acked;
+      ctrl.lp_request(use_ctrl, use_data, wakeup, residency);
+      if (ctrl.lp_acked != acked) return;
+      while (dfi_phyupd_req || dfi_phyupd_ack || dfi_phymstr_req || dfi_phymstr_ack) @(posedge clk);
+      wait_cycles(2);
+    end
+    test_fail("low-power request not acknowledged in 50 attempts");
   endtask
 
   // every valid word of the current set point at the PHY
@@ -410,7 +427,10 @@
       // the tracker moves to the new set point; held steps of the old one are served by the stream
       for (int lane = 0; lane < NL; lane++) begin
         rdc_ref.phy_known[lane] = 1'b0;
-        for (int k = 0; k < 9; k++) rdc_ref.pending_step[lane][k] = 0;
+        for (int k = 0; k < 9; k++) begin
+          rdc_ref.pending_step[lane][k] = 0;
+          rdc_ref.vote[lane][k] = 0;
+        end
       end
       discarded = rdc_ref.discarded;
       deltas = rdc_ref.steps_total;
@@ -610,7 +630,7 @@
       lp_meas_raises.delete();
       residency = 4000 + 1000 * round;
       fork
-        ctrl.lp_request(1'b1, 1'b1, 4'd1, residency);
+        lp_enter(1'b1, 1'b1, 4'd1, residency);
       join_none
       `LP_WAIT(dfi_lp_ctrl_ack, 20000, "lp_ctrl acknowledge")
       entry = cyc;
@@ -634,7 +654,7 @@
     while (cyc < due + 400) @(posedge clk);
     lp_meas_raises.delete();
     fork
-      ctrl.lp_request(1'b1, 1'b1, 4'd1, 3000);
+      lp_enter(1'b1, 1'b1, 4'd1, 3000);
     join_none
     `LP_WAIT(dfi_lp_ctrl_ack, 20000, "lp_ctrl acknowledge")
     entry = cyc;
@@ -651,7 +671,7 @@
     // self-refresh over several intervals: no latency error, interrupt or phymstr
     lp_code_write(0, 1, random_word());
     wait_cycles(upd_ref.land_slack);
-    ctrl.lp_request(1'b1, 1'b1, 4'd3, 6 * (1 << exponent));
+    lp_enter(1'b1, 1'b1, 4'd3, 6 * (1 << exponent));
     if (irq) test_fail("interrupt after self-refresh");
     if (ctrl.phymstr_requests != 0) test_fail("phymstr raised in self-refresh");
     meas_finish(32'h0);
@@ -782,8 +802,7 @@
     for (int round = 0; round < 12; round++) begin
       meas_wait_window_end();
       wait_phyupd_idle(64);
-      ctrl.lp_request(1'b1, round % 2 == 0, 4'd1, int'($urandom_range(1500, 300)));
-      if (ctrl.lp_timeouts == 0) entries++;
+      lp_enter(1'b1, round % 2 == 0, 4'd1, int'($urandom_range(1500, 300)));
     end
     $display("lp: %0d residencies behind a measurement, %0d steps predicted, %0d applied, enable rises %0d",
              lp_residencies, rdc_ref.steps_total - steps, rdc_ref.applied_total, lp_enable_rises);
@@ -865,6 +884,7 @@
 
     // filled, the same value is served
     lp_fill_fsp(other);
+    wait_cycles(upd_ref.land_slack);
     lp_freq(9, 10);
     if (upd_ref.current_fsp != other) test_fail("change to a valid record not made");
 
@@ -1161,11 +1181,11 @@
     string names[3] = '{"rdc", "osc", "seq"};
     set_watchdog(400000);
     lp_map_reset();
-    meas_setup(128, 0.5, 1.5);
+    osc_setup();
     lp_config(8, 128, 8, 32);
-    apb_write(`FMP_REG_CTRL, meas_ctrl_value(1'b1, 1'b1, 1'b0) | (32'h1 << `FMP_CTRL_OSC_EN_LSB));
+    osc_enable(1'b1);
     lp_ref.meas_possible = 1'b1;
-    meas_wait_clean(1, 100000);
+    meas_wait_clean(1, 200000);
     meas_wait_window_end();
     wait_cycles(16);
     lp_wait_idle(20000, "before self-refresh");
@@ -1174,7 +1194,7 @@
     apb_write(`FMP_REG_OSC_CG_LOW, 0);
     apb_write(`FMP_REG_SEQ_CG_LOW, 0);
     own = '{lp_own_cycles, lp_rdc_low, lp_osc_low, lp_seq_low};
-    ctrl.lp_request(1'b1, 1'b1, 4'd2, 60000);
+    lp_enter(1'b1, 1'b1, 4'd2, 60000);
     own = '{lp_own_cycles - own[0], lp_rdc_low - own[1], lp_osc_low - own[2], lp_seq_low - own[3]};
     apb_read(`FMP_REG_LP_CYCLES, lp_cycles);
     apb_read(`FMP_REG_RDC_CG_LOW, low[0]);
@@ -1191,7 +1211,7 @@
         test_fail($sformatf("%s enable low %0d cycles by the register, %0d counted", names[i], low[i], own[i+1]));
       if (percent[i] < 95.0) test_fail($sformatf("%s enable low in %0.2f%% of the residency", names[i], percent[i]));
     end
-    meas_finish('0);
+    osc_finish('0);
     lp_finish(8192, '0, '0);
   endtask
 
