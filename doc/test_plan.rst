@@ -26,7 +26,8 @@ The model and the arithmetic of the oscillator filter are also checked
 outside the simulator: ``python3 dv/python/test_filter_ref.py`` runs the
 filter reference model in the simulator over the committed vectors in
 ``dv/tests/cases`` and compares it with a floating-point model within the
-bound the specification states.
+bound the specification states, and its state, steps and interval exponent
+with an integer model of the specification.
 
 Status "exists" means the test is in the suite. Whether it passes on the
 current RTL is recorded in the known-issues list, not here.
@@ -131,20 +132,104 @@ Measurement path
        ramp.
      - R9
      - exists
-   * - ``meas_osc_drift``
-     - Different oscillator drift on each channel: deltas to BYTE code 4 per
-       channel and rank as the filter reference model predicts.
+Oscillator tracker
+------------------
+
+The oscillator tests check every delta against the oscillator reference model
+(``dv/ref/fmp_ref_osc.sv``), which pairs each OSC_READ that the DRAM model
+decoded with the run it reads, discards runs and measurements by the rules of
+the specification, and feeds its predicted deltas to the update-path
+scoreboard. The DRAM model's counts come from a true delay per channel and
+rank, with an optional ramp, Gaussian count noise and count faults.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 15 15
+
+   * - Test
+     - Checks
+     - Covers
+     - Status
+   * - ``osc_smoke``
+     - Constant count: the first clean measurement of each channel and rank
+       loads the filter with no delta, no delta follows, and
+       ``STATUS.OSC_INTERVAL`` climbs as the reference predicts.
+     - oscillator tracker
+     - exists
+   * - ``osc_predict``
+     - Random delays, ramps that turn around, count noise and random filter
+       settings: every write DQ byte delta and every interval exponent as the
+       reference predicts.
+     - oscillator arithmetic
+     - exists
+   * - ``osc_ramp``
+     - A ramp of about 2^-16 taps per cycle on every channel and rank: the
+       change of the write DQ byte code at the PHY follows the change of the
+       true delay within ``HYSTERESIS`` plus one tap
+       (``RESULT osc_ramp_worst_error_taps``).
+     - tracking
+     - exists
+   * - ``osc_noise_backoff``
+     - Count noise and no drift: the interval backs off to
+       ``OSC_INTERVAL.MAX`` and stays there (``RESULT osc_backoff_cycles``).
+     - interval rule
+     - exists
+   * - ``osc_idle_windows``
+     - Both trackers on, noise and no drift: at most one window per 65,536
+       cycles once both intervals have backed off
+       (``RESULT osc_idle_windows_per_65536``).
+     - R7, idle target
+     - exists
+   * - ``osc_r13_per_channel``
+     - A different drift on each channel and rank, some rising, some falling,
+       some flat: each gets its own deltas of the right sign. The set-point
+       part waits for the frequency controller.
      - R13
-     - not built yet (oscillator tracker)
-   * - ``meas_osc_lp_starve``
-     - Low-power entry in every oscillator run: measurements still complete.
+     - exists
+   * - ``osc_r11_lp_starve``
+     - A low-power entry after every window that leaves a run in flight: the
+       interrupted runs give no delta, the next measurement starts, waits and
+       reads back in one window, and every channel and rank keeps using
+       counts.
      - R11
-     - not built yet (oscillator tracker)
-   * - ``meas_osc_reload``
-     - A write DQ byte delay write by APB or training: filter state reloaded
-       from the next clean measurement with no delta.
-     - case 5
-     - not built yet (oscillator tracker)
+     - exists
+   * - ``osc_case5_reload``
+     - A retrained write DQ byte delay (APB BYTE write to the current and to
+       another set point, and a WR write) together with a step of the true
+       delay: the filter reloads and no delta follows. The training part
+       waits for the training sequencer.
+     - C5
+     - exists
+   * - ``osc_freq_mid_run``
+     - A frequency change between OSC_START and OSC_READ: the run is
+       discarded, no delta comes from it, the next run completes in one
+       window.
+     - frequency change mid-run
+     - exists
+   * - ``osc_lost_count``
+     - A lost and a late count return: ``ERR_STATUS.RD_RETURN``, no delta
+       from that measurement, later measurements recover.
+     - R10
+     - exists
+   * - ``osc_saturation``
+     - Drift past 255 and 0 and back: BYTE code 4 clamps and never wraps,
+       ``SAT_LANE`` bit 22 and ``ERR_STATUS.SATURATION`` set, and the later
+       codes follow the reference, whose ``A`` advances by every step sent.
+     - drift beyond range
+     - exists
+   * - ``osc_zero_count``
+     - A zero count on one channel and rank, then on all: those runs are
+       discarded with no error, the others are used.
+     - zero count
+     - exists
+
+Update path and handshakes
+--------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 15 15
+
    * - Test
      - Checks
      - Covers
