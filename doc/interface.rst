@@ -928,23 +928,23 @@ window starts only when ``NUM_RANKS`` times the declared lengths of OSC_START
 and OSC_READ plus ``OSC_RUN`` fit the remaining budget. A failed OSC_READ
 sequence (see Read return) discards the counts of the whole measurement, on
 every rank and channel, and the runs started in the same window. A count of
-zero discards only the run of its channel and rank. Clearing ``CTRL.OSC_EN`` abandons the runs in flight. The filter
-state used is that of the set point current when the measurement started, and
-its deltas carry that set point.
+zero discards only the run of its channel and rank. Clearing ``CTRL.OSC_EN``
+abandons the runs in flight. The filter state used is that of the set point
+current when the measurement started, and its deltas carry that set point.
 
 The arithmetic is per set point, channel and rank:
 
 * delay ``D = min(floor(OSC_SCALE / count), 65535)``, unsigned Q8.8 taps,
   computed by shift and subtract;
-* filter state ``F`` (unsigned Q8.8). The first clean count after reset, an
-  enable or an invalidation loads ``F = D`` and the reference
-  ``A = (F + 128) >> 8`` and sends no delta;
+* filter state ``F`` (unsigned Q8.8) and a reference ``A`` per lane. The
+  first clean count after reset, an enable or an invalidation loads ``F = D``
+  and ``A = (F + 128) >> 8`` for both lanes and sends no delta;
 * otherwise ``F = F + ((OSC_FILTER.COEF * (D - F)) >>> 16)``, where the
   product is signed and the shift is arithmetic (it rounds toward minus
   infinity);
-* ``d = ((F + 128) >> 8) - A``. When ``|d| >= HYSTERESIS`` the tracker sends
-  the step ``s = clamp(d, -8, 7)`` to BYTE code 4 (write DQ byte delay) of
-  both lanes of that channel and rank, and ``A = A + s``.
+* for each lane of the channel and rank, ``d = ((F + 128) >> 8) - A``. When
+  ``|d| >= HYSTERESIS`` the tracker sends the step ``s = clamp(d, -8, 7)`` to
+  BYTE code 4 (write DQ byte delay) of that lane, and ``A = A + s``.
 
 With a coefficient ``a = COEF / 65536``, the fixed-point ``F`` stays within
 ``(1 + a) / a`` Q8.8 units (for the default 0x2000, 9 units or 0.035 taps)
@@ -959,8 +959,12 @@ is at most ``RATE_MARK``, between ``MIN`` and ``MAX``. A count that loads
 ``F`` takes no part, so a measurement that updated no filter leaves the
 exponent as it is.
 
-A step that the code file clamps at 0 or 255 still advances ``A`` by ``s``.
-The clamp is reported by ``SAT_LANE`` and ``ERR_STATUS.SATURATION`` only.
+Both lanes take the same steps until the code file clamps a step at 0 or 255
+on one of them. The tracker then takes that step back from that lane's ``A``
+(``A = A - s``) before its next measurement, so ``A`` keeps to the code that
+was applied, short of the part of the clamped step that did apply. A lane at
+the end of its range therefore gets a step, and sets ``SAT_LANE`` and
+``ERR_STATUS.SATURATION``, at every measurement until the filter turns back.
 
 When an APB write or training sets the write path of a channel and rank, the
 tracker invalidates that channel and rank's filter state and reference (in

@@ -1,7 +1,8 @@
 `ifndef FMP_REF_FILTER_SV
 `define FMP_REF_FILTER_SV
 
-// oscillator tracker arithmetic of the interface specification, one filter per set point, channel and rank
+// oscillator tracker arithmetic of the interface specification, one filter per set point, channel and rank and
+// one reference per lane of it
 class fmp_ref_filter;
 
   int scale = 32'h0040_0000;
@@ -13,13 +14,15 @@ class fmp_ref_filter;
 
   bit loaded[4][4][2];
   int state[4][4][2];
-  int reference[4][4][2];
+  int reference[4][4][2][2];
   int exponent;
 
   // last step's values, for dumps and checks
   int last_delay;
   int last_change;
   bit last_loaded;
+  bit last_sent[2];
+  int last_step[2];
 
   function new();
     invalidate_all();
@@ -53,7 +56,7 @@ class fmp_ref_filter;
     return quotient > 65535 ? 65535 : int'(quotient);
   endfunction
 
-  // one clean count; returns 1 with the step when a delta is sent
+  // one clean count; returns 1 when a delta is sent to either lane, with lane 0's step
   function bit update(int fsp, int channel, int rank, int count, output int step);
     int delay;
     longint product;
@@ -63,12 +66,16 @@ class fmp_ref_filter;
     step = 0;
     last_change = 0;
     last_loaded = 1'b0;
+    for (int y = 0; y < 2; y++) begin
+      last_sent[y] = 1'b0;
+      last_step[y] = 0;
+    end
     if (count <= 0) return 1'b0;
     delay = reciprocal(longint'(unsigned'(scale)), count);
     last_delay = delay;
     if (!loaded[fsp][channel][rank]) begin
       state[fsp][channel][rank] = delay;
-      reference[fsp][channel][rank] = (delay + 128) >>> 8;
+      for (int y = 0; y < 2; y++) reference[fsp][channel][rank][y] = (delay + 128) >>> 8;
       loaded[fsp][channel][rank] = 1'b1;
       last_loaded = 1'b1;
       return 1'b0;
@@ -80,13 +87,21 @@ class fmp_ref_filter;
     last_change = state[fsp][channel][rank] - previous;
 
     taps = (state[fsp][channel][rank] + 128) >>> 8;
-    diff = taps - reference[fsp][channel][rank];
-    if (diff >= hysteresis || -diff >= hysteresis) begin
-      step = diff > 7 ? 7 : (diff < -8 ? -8 : diff);
-      reference[fsp][channel][rank] += step;
-      return 1'b1;
+    for (int y = 0; y < 2; y++) begin
+      diff = taps - reference[fsp][channel][rank][y];
+      if (diff >= hysteresis || -diff >= hysteresis) begin
+        last_step[y] = diff > 7 ? 7 : (diff < -8 ? -8 : diff);
+        last_sent[y] = 1'b1;
+        reference[fsp][channel][rank][y] += last_step[y];
+      end
     end
-    return 1'b0;
+    step = last_step[0];
+    return last_sent[0] || last_sent[1];
+  endfunction
+
+  // the code file clamped a lane's step: the step is taken back from that lane's reference
+  function void clamped(int fsp, int channel, int rank, int byte_index, int step);
+    if (loaded[fsp][channel][rank]) reference[fsp][channel][rank][byte_index] -= step;
   endfunction
 
   // once per measurement, on the largest filter change of the filters it updated
@@ -153,7 +168,7 @@ module fmp_ref_filter_run;
       sent = model.update(0, 0, 0, count, step);
       if (count > 0 && !model.last_loaded) model.interval(model.last_change);
       $fdisplay(out_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d", sequence_id, index, count,
-                model.last_delay, model.state[0][0][0], model.reference[0][0][0], step, sent, model.exponent);
+                model.last_delay, model.state[0][0][0], model.reference[0][0][0][0], step, sent, model.exponent);
       index++;
     end
     $fclose(in_file);

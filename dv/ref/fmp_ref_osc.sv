@@ -62,7 +62,9 @@ class fmp_ref_osc;
   int tainted_reads;
   int zero_counts;
   int steps_total;
+  int clamps;
   int interrupts;
+  int runs_interrupted;
   int used[4][2];
   int load_count[4][2];
   int delta_count[4][2];
@@ -133,9 +135,16 @@ class fmp_ref_osc;
     for (int c = 0; c < num_channels; c++)
       for (int r = 0; r < num_ranks; r++)
         if (started[c][r]) begin
+          if (!tainted[c][r]) runs_interrupted++;
           tainted[c][r] = 1'b1;
           fresh_needed[c][r] = 1'b1;
         end
+  endfunction
+
+  // the update path clamped a predicted step at 0 or 255
+  function void clamped(int fsp, int lane, int step);
+    clamps++;
+    filter.clamped(fsp, lane / (2 * num_ranks), (lane / 2) % num_ranks, lane % 2, step);
   endfunction
 
   function void window_opened(longint cycle, int fsp);
@@ -234,14 +243,15 @@ class fmp_ref_osc;
       if (sent) begin
         steps_total++;
         delta_count[entry.channel][entry.rank]++;
-        step_sum[entry.channel][entry.rank] += step;
+        step_sum[entry.channel][entry.rank] += filter.last_sent[0] ? filter.last_step[0] : filter.last_step[1];
         for (int y = 0; y < 2; y++) begin
+          if (!filter.last_sent[y]) continue;
           delta.cycle = cycle;
           delta.fsp = window_fsp;
           delta.channel = entry.channel;
           delta.rank = entry.rank;
           delta.lane = lane_of(entry.channel, entry.rank, y);
-          delta.step = step;
+          delta.step = filter.last_step[y];
           deltas.push_back(delta);
         end
       end
@@ -252,9 +262,9 @@ class fmp_ref_osc;
   endfunction
 
   function string summary();
-    return $sformatf("%0d measurements (%0d clean, %0d failed), %0d counts used, %0d loads, %0d runs discarded (%0d interrupted, %0d zero), %0d steps, exponent %0d",
-                     measurements, clean_measurements, failed_measurements, counts_used, loads, runs_discarded,
-                     tainted_reads, zero_counts, steps_total, exponent);
+    return $sformatf("%0d measurements (%0d clean, %0d failed), %0d counts used, %0d loads, %0d runs interrupted, %0d read back and %0d more discarded (%0d zero), %0d steps, exponent %0d",
+                     measurements, clean_measurements, failed_measurements, counts_used, loads, runs_interrupted,
+                     tainted_reads, runs_discarded - tainted_reads, zero_counts, steps_total, exponent);
   endfunction
 
 endclass

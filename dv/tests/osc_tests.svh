@@ -31,6 +31,7 @@
 
   // port events and predictions
   int osc_windows_closed = 0;
+  longint osc_last_close = 0;
   int osc_lp_entries = 0;
   int osc_freq_entries = 0;
   int osc_sat_predicted[16];
@@ -75,7 +76,10 @@
     steps[`FMP_BYTE_WDQ] = delta.step;
     if (delta.fsp == upd_ref.current_fsp) begin
       code = int'(upd_ref.pending[delta.fsp][delta.lane][`FMP_GROUP_BYTE][8*`FMP_BYTE_WDQ+:8]) + delta.step;
-      if (code < 0 || code > 255) osc_sat_predicted[delta.lane]++;
+      if (code < 0 || code > 255) begin
+        osc_sat_predicted[delta.lane]++;
+        osc_ref.clamped(delta.fsp, delta.lane, delta.step);
+      end
     end
     if (osc_trace)
       $display("trace %0d: osc delta fsp %0d lane %0d step %0d", delta.cycle, delta.fsp, delta.lane, delta.step);
@@ -140,6 +144,7 @@
           loads_before = osc_ref.load_count;
           osc_ref.window_closed(cyc);
           osc_windows_closed++;
+          osc_last_close = cyc;
           for (int c = 0; c < NC; c++)
             for (int r = 0; r < NR; r++)
               if (osc_ref.load_count[c][r] != loads_before[c][r]) begin
@@ -304,7 +309,15 @@
 
   // both trackers off after a window, every change delivered, then the common end checks
   task automatic osc_finish(logic [31:0] allowed_errors);
-    osc_wait_quiet();
+    longint last_close;
+
+    // the deltas of the last measurement land before tracking is turned off
+    do begin
+      osc_wait_quiet();
+      last_close = osc_last_close;
+      while (cyc - osc_last_close < osc_land_slack && osc_last_close == last_close && !osc_window_now())
+        @(posedge clk);
+    end while (osc_last_close != last_close || osc_window_now());
     apb_write(`FMP_REG_CTRL, osc_ctrl_value(1'b0, 1'b0));
     osc_ref.disarm();
     meas_wait_reg(`FMP_REG_STATUS, `FMP_STATUS_INJ_BUSY_MASK, 32'h0, 20000, "injector idle");
@@ -351,7 +364,7 @@
     int coefs[4] = '{'h1000, 'h2000, 'h4000, 'h8000};
     int marks[3] = '{16, 32, 64};
     int cycles;
-    cycles = meas_plusarg_cycles(400000);
+    cycles = meas_plusarg_cycles(240000);
     set_watchdog(cycles + 150000);
     osc_setup();
     osc_coef = coefs[$urandom_range(3, 0)];
@@ -364,7 +377,8 @@
     for (int c = 0; c < NC; c++)
       for (int r = 0; r < NR; r++) begin
         phy.osc_delay[c][r] = 20.0 + real'($urandom_range(400, 0)) / 10.0;
-        phy.osc_delay_ramp[c][r] = (real'($urandom_range(200, 0)) - 100.0) / 100.0 / 32768.0;
+        phy.osc_delay_ramp[c][r] = ($urandom_range(1, 0) ? 1.0 : -1.0) * real'($urandom_range(150, 50)) / 100.0 /
+            32768.0;
       end
     $display("osc: coefficient 0x%04h, hysteresis %0d, rate mark %0d, count sigma %0.1f", osc_coef, osc_hysteresis,
              osc_rate_mark, phy.osc_sigma);
@@ -392,7 +406,7 @@
     real error;
     real worst_pair[4][2];
     int lane;
-    cycles = meas_plusarg_cycles(600000);
+    cycles = meas_plusarg_cycles(300000);
     set_watchdog(cycles + 150000);
     osc_setup();
     osc_coef = 'h4000;
@@ -403,7 +417,7 @@
     phy.osc_sigma = 1.0;
     for (int c = 0; c < NC; c++)
       for (int r = 0; r < NR; r++) begin
-        phy.osc_delay_ramp[c][r] = ((c + r) % 2 == 0 ? 1.0 : -1.0) * (1.0 - 0.1 * real'(c * NR + r)) / 65536.0;
+        phy.osc_delay_ramp[c][r] = ((c + r) % 2 == 0 ? 1.0 : -1.0) * (1.0 - 0.1 * real'(c * NR + r)) / 32768.0;
         worst_pair[c][r] = 0.0;
       end
     osc_enable();
@@ -476,8 +490,10 @@
     int span;
     real rate;
     longint start;
-    set_watchdog(meas_plusarg_cycles(1400000) + 1300000);
+    set_watchdog(meas_plusarg_cycles(1400000) + 800000);
     osc_setup();
+    osc_max = 17;
+    osc_reprogram();
     phy.osc_sigma = 4.0;
     osc_enable(1'b1);
 
@@ -496,7 +512,7 @@
     if (osc_ref.exponent != osc_max) test_fail($sformatf("reference exponent %0d at the block's maximum",
                                                          osc_ref.exponent));
 
-    span = 16 * 65536;
+    span = 8 * 65536;
     apb_write(`FMP_REG_WIN_COUNT, 32'h0);
     events = meas_win_events;
     wait_cycles(span);
@@ -577,7 +593,7 @@
     disable lp_driver;
     $display("osc: %0d low-power requests, %0d acknowledged", ctrl.lp_requests, ctrl.lp_acked);
     if (osc_lp_entries < 4) test_fail($sformatf("only %0d low-power residencies acknowledged", osc_lp_entries));
-    if (osc_ref.tainted_reads == 0 && phy.osc_interrupts == 0) test_fail("no oscillator run was interrupted");
+    if (osc_ref.runs_interrupted == 0 || phy.osc_interrupts == 0) test_fail("no oscillator run was interrupted");
     if (osc_ref.steps_total == 0) test_fail("no delta on the ramp");
     for (int c = 0; c < NC; c++)
       for (int r = 0; r < NR; r++)
@@ -627,34 +643,41 @@
     osc_finish('0);
   endtask
 
+  // frequency changes right after a window that left runs in flight, alternating between two set points
   task automatic osc_freq_mid_run();
     logic [31:0] value;
-    int frequency;
+    logic [31:0] status;
+    int other;
+    int target;
     int fell;
-    set_watchdog(400000);
+    set_watchdog(500000);
     osc_setup();
     osc_min = 11;
     osc_max = 13;
+
+    // a long run, so that the change falls inside it after the deltas of the window have landed
+    osc_run = 192;
     osc_reprogram();
-    frequency = 5;
+    other = (meas_fsp + 1) % NF;
+    for (int l = 0; l < meas_lanes(); l++)
+      for (int g = 0; g < 3; g++) code_write(other[1:0], l[3:0], g[1:0], upd_ref.pending[meas_fsp][l][g]);
     value = '0;
-    value[2*frequency+:2] = meas_fsp[1:0];
+    value[2*5+:2] = meas_fsp[1:0];
+    value[2*6+:2] = other[1:0];
     apb_write(`FMP_REG_FREQ_MAP, value);
-    apb_write(`FMP_REG_FREQ_VALID, 32'h1 << frequency);
-    for (int c = 0; c < NC; c++) for (int r = 0; r < NR; r++) phy.osc_delay_ramp[c][r] = 1.0 / 32768.0;
+    apb_write(`FMP_REG_FREQ_VALID, (32'h1 << 5) | (32'h1 << 6));
+    for (int c = 0; c < NC; c++) for (int r = 0; r < NR; r++) phy.osc_delay_ramp[c][r] = 1.0 / 8192.0;
     osc_enable();
     osc_wait_used(3, 100000, "first counts");
 
-    for (int n = 0; n < 3; n++) begin
+    for (int n = 0; n < 4; n++) begin
+      target = n % 2 == 0 ? other : meas_fsp;
+      // late enough for the window's deltas to have landed, well before the runs are read back
       osc_wait_window_close();
-      wait_cycles(4);
-
-      // the change streams every valid word of the set point again
-      for (int l = 0; l < meas_lanes(); l++)
-        for (int g = 0; g < 3; g++)
-          upd_ref.change(upd_ref.current_fsp, l, g, upd_ref.pending[upd_ref.current_fsp][l][g], cyc);
+      wait_cycles(100);
+      upd_ref.pending_switch = target;
       fork
-        ctrl.freq_change(frequency[`FMP_FREQ_W-1:0], 40);
+        ctrl.freq_change(target == meas_fsp ? 5 : 6, 40);
       join_none
       fell = 0;
       for (int i = 0; i < 200 && !fell; i++) begin
@@ -663,9 +686,25 @@
       end
       if (!fell) test_fail("dfi_init_complete did not fall on dfi_init_start");
       while (!dfi_init_complete || dfi_init_start) @(posedge clk);
+      apb_read(`FMP_REG_STATUS, status);
+      if (int'(status[`FMP_STATUS_CUR_FSP_LSB+:2]) != target)
+        test_fail($sformatf("current set point %0d after the change to %0d", status[`FMP_STATUS_CUR_FSP_LSB+:2],
+                            target));
       osc_wait_used(2, 100000, "after the frequency change");
     end
-    if (osc_freq_entries < 3) test_fail("frequency changes not seen");
+    if (osc_freq_entries < 4) test_fail("frequency changes not seen");
+    if (osc_ref.runs_interrupted == 0 || phy.osc_interrupts == 0) test_fail("no oscillator run was interrupted");
+    osc_finish('0);
+  endtask
+
+  // a start and read-back in one window needs both ranks' sequences and one run time, not one run per rank
+  task automatic osc_start_budget();
+    set_watchdog(200000);
+    osc_setup();
+    osc_run = 400;
+    osc_reprogram();
+    osc_enable();
+    osc_wait_used(3, 100000, "run time of 400 cycles in a window of 512");
     osc_finish('0);
   endtask
 
@@ -676,7 +715,7 @@
     osc_min = 11;
     osc_max = 13;
     osc_reprogram();
-    for (int c = 0; c < NC; c++) for (int r = 0; r < NR; r++) phy.osc_delay_ramp[c][r] = 1.0 / 32768.0;
+    for (int c = 0; c < NC; c++) for (int r = 0; r < NR; r++) phy.osc_delay_ramp[c][r] = 1.0 / 8192.0;
     osc_enable();
     osc_wait_used(3, 100000, "first counts");
     for (int kind = 0; kind < 2; kind++) begin
@@ -717,8 +756,8 @@
     end
     wait_served(20000, "byte codes");
     for (int l = 0; l < meas_lanes(); l++) previous[l] = osc_code(l);
-    phy.osc_delay_ramp[0][0] = 1.0 / 8192.0;
-    if (low_pair > 0) phy.osc_delay_ramp[low_pair / NR][low_pair % NR] = -1.0 / 8192.0;
+    phy.osc_delay_ramp[0][0] = 1.0 / 4096.0;
+    if (low_pair > 0) phy.osc_delay_ramp[low_pair / NR][low_pair % NR] = -1.0 / 4096.0;
     osc_enable();
     fork
       begin : wrap_watch
@@ -737,13 +776,13 @@
     // drift past both ends, then back
     meas_wait_reg(`FMP_REG_ERR_STATUS, 32'h1 << `FMP_ERR_SATURATION, 32'h1 << `FMP_ERR_SATURATION, 300000,
                   "ERR_STATUS.SATURATION");
-    wait_cycles(60000);
+    wait_cycles(30000);
     if (osc_code(0) != 255) test_fail($sformatf("lane 0 write DQ byte code %0d, expected 255", osc_code(0)));
     if (low_pair > 0 && osc_code(2 * low_pair) != 0)
       test_fail($sformatf("lane %0d write DQ byte code %0d, expected 0", 2 * low_pair, osc_code(2 * low_pair)));
-    osc_set_ramp(0, 0, -1.0 / 8192.0);
-    if (low_pair > 0) osc_set_ramp(low_pair / NR, low_pair % NR, 1.0 / 8192.0);
-    wait_cycles(150000);
+    osc_set_ramp(0, 0, -1.0 / 4096.0);
+    if (low_pair > 0) osc_set_ramp(low_pair / NR, low_pair % NR, 1.0 / 4096.0);
+    wait_cycles(80000);
     disable wrap_watch;
 
     wait_cycles(2);
@@ -768,7 +807,7 @@
     osc_min = 11;
     osc_max = 13;
     osc_reprogram();
-    for (int c = 0; c < NC; c++) for (int r = 0; r < NR; r++) phy.osc_delay_ramp[c][r] = 1.0 / 32768.0;
+    for (int c = 0; c < NC; c++) for (int r = 0; r < NR; r++) phy.osc_delay_ramp[c][r] = 1.0 / 8192.0;
     osc_enable();
     osc_wait_used(3, 100000, "first counts");
 
@@ -802,6 +841,7 @@
       "osc_lost_count": osc_lost_count();
       "osc_saturation": osc_saturation();
       "osc_zero_count": osc_zero_count();
+      "osc_start_budget": osc_start_budget();
       default: found = 1'b0;
     endcase
   endtask
