@@ -525,15 +525,19 @@ Update path
        its start decision, and the first beat of a batch at most six cycles
        after ``batch_start``.
    * - ``win_lost``
-     - phyupd engine (``phy_win_lost``)
-     - the acknowledge was lost in this cycle. No lane starts. Every lane
+     - top
+     - ``phy_win_lost``, ``dfi_ctrlupd_ack`` high with
+       ``dfi_ctrlupd_req`` low (the controller dropped an acknowledged
+       request), or ``lp_win_open`` falling (a low-power request fell): the
+       window was lost in this cycle. The batch ends at once, its unstarted
+       lanes return to dirty, and no lane starts. Every lane
        whose first beat has not reached ``m_code_valid`` before this cycle is
        withdrawn from the pipeline and returns to dirty with its age, and a
        first beat (of a lane or from training) due in this cycle is dropped.
        Only the lane in progress sends its remaining beats. Dropping that
-       first beat makes ``m_code_valid`` depend on the acknowledge inputs
-       through a few gates, which the output and input delays of the
-       constraints leave room for. ``win_close`` follows in the next cycle.
+       first beat makes ``m_code_valid`` depend on the acknowledge,
+       ``dfi_ctrlupd_req`` and low-power request inputs through a few gates,
+       which the output and input delays of the constraints leave room for.
    * - ``lane_served``
      - code file
      - pulse per lane, one cycle after the lane's last beat, in the cycle

@@ -412,8 +412,9 @@ module fmp_code_file #(
 
   assign fsp_valid = fsp_valid_reg;
 
-  // batch control
-  wire snapshot_allowed = !s1_valid_reg && !landing_pop && !win_close;
+  // batch control; a lost window ends the batch at once, whenever win_close follows
+  wire win_end = win_close || win_lost;
+  wire snapshot_allowed = !s1_valid_reg && !landing_pop && !win_end;
   wire snapshot = ((state_reg == STATE_IDLE) && batch_start && snapshot_allowed) ||
       ((state_reg == STATE_DRAIN) && snapshot_allowed);
   wire fsp_changed = (cur_fsp != last_fsp_reg);
@@ -510,7 +511,7 @@ module fmp_code_file #(
   wire issue_last = issue_valid_reg && !(|issue_groups_after);
   wire budget_ok = (win_budget >= LANE_BUDGET);
   wire lane_start = (state_reg == STATE_STREAM) && (|queued_reg) &&
-      (!issue_valid_reg || issue_last) && budget_ok && !win_close && !win_lost;
+      (!issue_valid_reg || issue_last) && budget_ok && !win_end;
   wire [ADDR_W-1:0] issue_addr = word_address(stream_fsp_reg, issue_lane_reg, issue_group);
   wire stream_done = (state_reg == STATE_STREAM) && !(|queued_reg) && !issue_valid_reg &&
       !b1_beat_reg && !b1_last_reg && !b2_stream_reg && !b2_last_reg;
@@ -551,12 +552,12 @@ module fmp_code_file #(
 
       case (state_reg)
         STATE_IDLE: begin
-          if (batch_start && !win_close) begin
+          if (batch_start && !win_end) begin
             state_reg <= snapshot ? STATE_STREAM : STATE_DRAIN;
           end
         end
         STATE_DRAIN: begin
-          if (win_close) begin
+          if (win_end) begin
             state_reg <= STATE_IDLE;
           end else if (snapshot) begin
             state_reg <= STATE_STREAM;
@@ -585,7 +586,7 @@ module fmp_code_file #(
         dirty_reg <= {NUM_LANES{1'b0}};
       end else if (snapshot) begin
         dirty_reg <= {NUM_LANES{1'b0}};
-      end else if (win_close) begin
+      end else if (win_end) begin
         dirty_reg <= dirty_reg | queued_reg | new_dirty | withdrawn_lanes;
       end else begin
         dirty_reg <= dirty_reg | new_dirty | withdrawn_lanes;
@@ -594,7 +595,7 @@ module fmp_code_file #(
       if (snapshot) begin
         inflight_reg <= dirty_reg | new_dirty;
         queued_reg   <= dirty_reg | new_dirty;
-      end else if (win_close) begin
+      end else if (win_end) begin
         inflight_reg <= inflight_reg & ~queued_reg & ~served_lane & ~withdrawn_lanes;
         queued_reg   <= {NUM_LANES{1'b0}};
       end else begin

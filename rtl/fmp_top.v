@@ -701,7 +701,23 @@ module fmp_top #(
       .meas_age(meas_age)
   );
 
-  // code storage and apply stream
+  // code storage and apply stream. The code bus loses its window with a lost phyupd or phymstr
+  // acknowledge, an acknowledged ctrlupd request the controller drops, and the residency window
+  // falling in the first cycle a low-power request is low.
+  reg lp_win_open_reg;
+
+  always @(posedge clk) begin
+    if (!rst_sync_n) begin
+      lp_win_open_reg <= 1'b0;
+    end else begin
+      lp_win_open_reg <= lp_win_open;
+    end
+  end
+
+  wire ctrlupd_lost = dfi_ctrlupd_ack & ~dfi_ctrlupd_req;
+  wire lp_lost = lp_win_open_reg & ~lp_win_open;
+  wire code_win_lost = phy_win_lost | ctrlupd_lost | lp_lost;
+
   fmp_code_file #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_RANKS(NUM_RANKS),
@@ -762,7 +778,7 @@ module fmp_top #(
       .lane_served(lane_served),
       .batch_start(batch_start),
       .win_close(win_close),
-      .win_lost(phy_win_lost),
+      .win_lost(code_win_lost),
       .win_budget(win_budget),
       .apply_busy(apply_busy),
       .m_code_valid(m_code_valid),
