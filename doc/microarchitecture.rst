@@ -209,6 +209,15 @@ budget, and a later phymstr window carries it.
 ``meas_grant`` is high in the measurement and training phases while the window
 is open, because the sequencer plays its sequences through the injector.
 
+A window is released once its work is over at the PHY: after the batch when
+the stream is idle, and after a read-center measurement when the tracker's
+last sequence is done (``seq_done`` of the last rank, a failed sequence or a
+refusal) and the injector is idle, provided no oscillator measurement
+follows. The tracker's own drain and vote update then run while the
+handshake closes, and the phase machine waits for ``rdc_meas_end`` before
+the owner returns to NONE. After an oscillator measurement or training the
+release waits for the unit's end pulse.
+
 Frequency change against an open window. When ``freq_claim`` rises while a
 phyupd, phymstr or ctrlupd window is open, no new lane, sequence or training
 phase starts: ``win_close`` is given at once in the batch phase and

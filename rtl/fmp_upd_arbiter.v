@@ -37,6 +37,9 @@ module fmp_upd_arbiter #(
     input wire inj_busy,
     output wire rdc_meas_go,
     input wire rdc_meas_end,
+    input wire rdc_seq_done,
+    input wire rdc_seq_ok,
+    input wire rdc_seq_refused,
     output wire osc_meas_go,
     input wire osc_meas_end,
     input wire train_req,
@@ -371,6 +374,39 @@ module fmp_upd_arbiter #(
   wire win_fell = opened_reg & ~win_open & ~closed_reg;
   wire train_go_now = win_open & ~closed_reg & train_phase;
 
+  // a read-center measurement is over at the PHY once its last sequence is
+  // done, so the window is released then if no oscillator measurement
+  // follows; the tracker's own drain then runs after the window
+  localparam RANK_COUNT_W = 2;
+  localparam [RANK_COUNT_W-1:0] RANKS_LAST = NUM_RANKS - 1;
+  reg [RANK_COUNT_W-1:0] rdc_seq_count_reg;
+  reg rdc_seqs_over_reg;
+  reg released_reg;
+  wire osc_follows = osc_due & win_open & ~closed_reg & ~short_reg & ~freq_claim;
+  wire rdc_release = (phase_reg == PHASE_MEAS_RDC) & rdc_seqs_over_reg & ~inj_busy & ~osc_follows;
+
+  always @(posedge clk) begin
+    if (!rst_n || phase_reg != PHASE_MEAS_RDC) begin
+      rdc_seq_count_reg <= {RANK_COUNT_W{1'b0}};
+      rdc_seqs_over_reg <= 1'b0;
+    end else begin
+      if (rdc_seq_done) begin
+        rdc_seq_count_reg <= rdc_seq_count_reg + 1'b1;
+      end
+      if (rdc_seq_refused || (rdc_seq_done && (!rdc_seq_ok || rdc_seq_count_reg == RANKS_LAST))) begin
+        rdc_seqs_over_reg <= 1'b1;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      released_reg <= 1'b0;
+    end else begin
+      released_reg <= (phase_reg != PHASE_IDLE) & (released_reg | rdc_release);
+    end
+  end
+
   always @(*) begin
     owner_next = owner_reg;
     phase_next = phase_reg;
@@ -481,7 +517,7 @@ module fmp_upd_arbiter #(
           closed_next = 1'b1;
         end
         if (rdc_meas_end) begin
-          if (osc_due && win_open && !closed_reg && !short_reg && !freq_claim) begin
+          if (osc_due && win_open && !closed_reg && !short_reg && !freq_claim && !released_reg) begin
             phase_next = PHASE_MEAS_OSC;
           end else begin
             phase_next = PHASE_MEAS_DRAIN;
@@ -691,7 +727,7 @@ module fmp_upd_arbiter #(
   assign upd_start = upd_start_now;
   assign upd_type = upd_meas_now ? cfg_phyupd_meas_type : cfg_phyupd_code_type;
   assign mstr_start = mstr_start_now;
-  assign win_release = owner_phy & ((phase_reg == PHASE_RELEASE) | abort_release);
+  assign win_release = owner_phy & ((phase_reg == PHASE_RELEASE) | abort_release | released_reg);
   assign batch_start = batch_now;
   assign win_close = close_now;
   assign win_budget = (owner_reg == `FMP_OWNER_FREQ) ? {`FMP_BUDGET_W{1'b1}} :
@@ -701,7 +737,8 @@ module fmp_upd_arbiter #(
   assign rdc_meas_go = (phase_reg == PHASE_MEAS_RDC);
   assign osc_meas_go = (phase_reg == PHASE_MEAS_OSC);
   assign ctrlupd_grant = owner_ctrlupd;
-  assign ctrlupd_release = owner_ctrlupd & ((phase_reg == PHASE_RELEASE) | abort_release);
+  assign ctrlupd_release = owner_ctrlupd
+      & ((phase_reg == PHASE_RELEASE) | abort_release | released_reg);
   assign lp_grant = (owner_reg == `FMP_OWNER_LOWPOWER);
   assign freq_grant = (owner_reg == `FMP_OWNER_FREQ);
   assign ctrlupd_work = ctrlupd_work_reg;

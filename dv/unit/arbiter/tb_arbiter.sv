@@ -256,6 +256,11 @@ module tb_arbiter;
   int abort_wait;
   logic win_trained;
   logic freq_prev;
+  logic rdc_seq_done;
+  logic rdc_tail;
+  int rdc_done_left;
+  int rdc_drain_left;
+  int count_early_release;
   logic ctrl_req_prev;
   int prev_remaining;
   int esc_wait;
@@ -306,6 +311,9 @@ module tb_arbiter;
       .inj_busy(inj_busy),
       .rdc_meas_go(rdc_meas_go),
       .rdc_meas_end(rdc_meas_end),
+      .rdc_seq_done(rdc_seq_done),
+      .rdc_seq_ok(1'b1),
+      .rdc_seq_refused(1'b0),
       .osc_meas_go(osc_meas_go),
       .osc_meas_end(osc_meas_end),
       .train_req(train_req),
@@ -629,11 +637,16 @@ module tb_arbiter;
       osc_meas_end <= 1'b0;
       rdc_meas_served <= 1'b0;
       osc_meas_served <= 1'b0;
+      rdc_seq_done <= 1'b0;
+      rdc_tail <= 1'b0;
+      rdc_done_left <= 0;
+      rdc_drain_left <= 0;
     end else begin
       rdc_meas_end <= 1'b0;
       osc_meas_end <= 1'b0;
       rdc_meas_served <= 1'b0;
       osc_meas_served <= 1'b0;
+      rdc_seq_done <= 1'b0;
       if (play_tail > 0) play_tail <= play_tail - 1;
 
       if (playing && !dram_window && !cut_seen)
@@ -662,11 +675,24 @@ module tb_arbiter;
             osc_active <= 1'b0;
             count_osc_served <= count_osc_served + 1;
           end else begin
-            rdc_meas_end <= 1'b1;
-            rdc_meas_served <= 1'b1;
-            rdc_active <= 1'b0;
-            count_rdc_served <= count_rdc_served + 1;
+            // one done pulse per rank, then the tracker's own drain
+            rdc_done_left  <= NUM_RANKS;
+            rdc_drain_left <= $urandom_range(0, 8);
+            rdc_tail <= 1'b1;
           end
+        end
+      end else if (rdc_tail) begin
+        if (rdc_done_left > 0) begin
+          rdc_seq_done  <= 1'b1;
+          rdc_done_left <= rdc_done_left - 1;
+        end else if (rdc_drain_left > 0) begin
+          rdc_drain_left <= rdc_drain_left - 1;
+        end else begin
+          rdc_tail <= 1'b0;
+          rdc_meas_end <= 1'b1;
+          rdc_meas_served <= 1'b1;
+          rdc_active <= 1'b0;
+          count_rdc_served <= count_rdc_served + 1;
         end
       end else if (rdc_meas_go && !rdc_active && !rdc_meas_end) begin
         rdc_active <= 1'b1;
