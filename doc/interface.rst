@@ -423,15 +423,21 @@ request, LOWPOWER. Collisions resolve as follows.
    * - ``dfi_init_start`` rises while a PHY request is raised and
        unacknowledged
      - the request is withdrawn with no error and the frequency change is
-       served. The retry gap applies to the withdrawn kind.
+       served, with tinit_start counted from the withdrawal. The retry gap
+       applies to the withdrawn kind.
    * - ``dfi_init_start`` rises while a PHY window or an acknowledged ctrlupd
        is open
      - ``ERR_STATUS.LP_PROTOCOL``. The window's lane in progress finishes,
        the window closes, and the change is then served with tinit_start
-       counted from the close.
+       counted from the close. The lane in progress is the one whose first
+       beat was sent before the first cycle with ``dfi_init_start`` high. The
+       close is the cycle in which the block's request (phyupd, phymstr) or
+       ``dfi_ctrlupd_ack`` falls, no later than eight cycles after
+       ``dfi_init_start`` rose.
    * - ``dfi_init_start`` rises while a low-power request is acknowledged
      - ``ERR_STATUS.LP_PROTOCOL``. The change is deferred until both
-       low-power requests and acknowledges are low.
+       low-power requests and acknowledges are low, and tinit_start is
+       counted from the first cycle in which they are.
    * - a phyupd or phymstr acknowledge in the cycle the block withdraws, or
        later
      - no window opens. The block waits for the acknowledge to fall, for at
@@ -445,7 +451,8 @@ request, LOWPOWER. Collisions resolve as follows.
        returns to idle. A window in progress finishes its lane and closes.
    * - ``dfi_ctrlupd_req`` and a low-power request rise in the same cycle with
        the owner NONE
-     - ctrlupd is served and low power is not acknowledged
+     - ctrlupd is served and low power is not acknowledged. Low power is
+       not acknowledged either when the block has no work for the ctrlupd.
 
 DFI handshakes
 --------------
@@ -555,7 +562,20 @@ is finished and no later than cycle ``T_CTRLUPD.MAX``. The controller keeps
 the request high while the acknowledge is high and drops it after the
 acknowledge falls. An idle block therefore costs the controller no window.
 
-A ctrlupd window carries the code batch and then due measurements.
+A ctrlupd window carries the code batch and then due measurements. Its
+budget for the lane rule of the code bus stream runs from the acknowledge to
+cycle ``T_CTRLUPD.MAX``. The work is finished with the last beat of the batch
+and the end of the last sequence's declared length, and the acknowledge falls
+no later than eight cycles after that.
+
+A request that falls before it is acknowledged owns nothing and is no error,
+also when it falls before ``T_CTRLUPD.MIN``. A request that is low while
+``dfi_ctrlupd_ack`` is high, including the cycle in which the acknowledge
+rises, sets ``ERR_STATUS.CTRLUPD``. The lane in progress, whose first beat was
+sent before the first cycle with the request low, then finishes, no other
+lane or sequence entry starts from that cycle on, and the acknowledge stays
+high through the last beat of that lane and falls within four cycles of the
+request falling.
 
 Low power
 ~~~~~~~~~
@@ -568,13 +588,23 @@ high. When the request falls, the acknowledge falls within
 ``T_LP_WAKEUP[code]`` cycles. A wakeup code that changes during the residency
 is ignored. The owner is LOWPOWER from the first acknowledge until both
 requests and both acknowledges are low. A second low-power request while the
-owner is LOWPOWER is acknowledged under the same rules.
+owner is LOWPOWER is acknowledged under the same rules. A request raised again
+before its acknowledge has fallen sets ``ERR_STATUS.LP_PROTOCOL`` and is not
+acknowledged, and its acknowledge falls as for the released request.
 
 During a residency the data path is idle once ``dfi_lp_data_ack`` is high, or
-once ``dfi_lp_ctrl_ack`` has been high for ``T_LP.DRAIN`` cycles. Dirty lanes
-are then applied over the code bus with no budget limit except wakeup. When a
-request falls, the lane in progress finishes and no new lane starts. No
-command is injected during a residency.
+once ``dfi_lp_ctrl_ack`` has been high for ``T_LP.DRAIN`` cycles, that is
+from cycle ``a + T_LP.DRAIN``, ``a`` being the first cycle with
+``dfi_lp_ctrl_ack`` high. Dirty lanes are then applied over the code bus with
+no budget limit except wakeup. The lanes dirty at the first acknowledge form
+the first batch. Lanes that become dirty later in the residency form further
+batches and are applied in the same residency while the data path stays idle,
+so a residency of any length keeps the update latency. When a request falls
+and the other request does not keep the data path idle, the lane in progress,
+whose first beat was sent before the first cycle with that request low,
+finishes, and no other lane starts from that cycle on. Lanes of a batch not
+sent return to dirty with their original age. No command is injected during a
+residency.
 
 While low power owns the interface:
 
@@ -587,7 +617,10 @@ While low power owns the interface:
 * a tracker's or the sequencer's clock enable stays high until its pipeline
   is empty and its last delta has been accepted by the code file, and the unit
   starts no new work meanwhile. The enable then falls and stays low until the
-  residency ends. Every delta is taken exactly once.
+  residency ends, except for single cycles in which an event from the
+  always-on logic must reach the unit (a delta response for it, the serving
+  of a lane it holds, its enable bit falling). Every delta is taken exactly
+  once.
 
 The residency counters (``LP_CYCLES``, ``RDC_CG_LOW``, ``OSC_CG_LOW``,
 ``SEQ_CG_LOW``) measure the target that each clock enable is low in at least
@@ -625,18 +658,25 @@ A frequency change follows DFI order. The controller raises
    * - while ``dfi_init_start`` is high and after
      - The target set point's pending copy is streamed to the PHY, every lane
        and every valid group, and written to its active copy in the same
-       pass. The current set point becomes the target.
+       pass. Its beats fall only in cycles with ``dfi_init_complete`` low.
+       The current set point becomes the target.
    * - within ``T_INIT.COMPLETE`` of ``dfi_init_start`` falling
      - ``dfi_init_complete`` rises, no earlier than the cycle after
        ``dfi_init_start`` is low and the stream has finished. The owner
        returns to NONE in that cycle.
 
 A change is refused when ``dfi_frequency`` has no valid mapping
-(``ERR_STATUS.FREQ_UNMAPPED``) or maps to a set point whose record is not
+(``ERR_STATUS.FREQ_UNMAPPED``; a mapping to a set point at or above
+``NUM_FSP`` counts as none) or maps to a set point whose record is not
 valid (``ERR_STATUS.FSP_INVALID``). A refused change holds
 ``dfi_init_complete`` high through tinit_start, so the controller keeps the
 old frequency. The codes and the current set point do not change. The
-owner is FREQ until ``dfi_init_start`` falls.
+owner is FREQ until ``dfi_init_start`` falls. A change held off by
+initialization and refused ends initialization, and ``dfi_init_complete``
+rises once ``dfi_init_start`` has fallen.
+
+A change to the set point that is already current streams only its dirty
+lanes, because the PHY already holds the rest of its record.
 
 Before ``CTRL.INIT_DONE`` firmware may make any set point current with
 ``FSP_SWITCH`` (FSP, then GO), even one whose record is not valid, so that
@@ -852,6 +892,8 @@ is still pulled back while one edge sample remains inside it.
 
 A measurement's votes are staged and added to the bits' 8-bit signed accumulators (saturating
 at -128 and 127) only when every sequence of the measurement ended cleanly.
+A frequency change that is served clears every accumulator, because the votes were cast
+against the old set point's codes.
 After a measurement is added, a bit whose accumulator has reached
 ``RDC_VOTE.THRESHOLD`` in size steps its RD code by one tap in the
 accumulator's direction, and its accumulator is cleared. All steps of one
@@ -891,39 +933,101 @@ because its sum covers 18 bits instead of 144.
 Oscillator tracker
 ~~~~~~~~~~~~~~~~~~
 
-A measurement plays OSC_START, waits ``OSC_RUN`` cycles and plays OSC_READ for
-a rank. In steady state one window reads back run k and starts run k+1. After
-a discarded run (frequency change, low-power entry, a failed read or reset
-between its start and its read-back) the next measurement starts, waits and
-reads back inside one window. A count of zero discards the run.
+Each rank of each channel has a DQS oscillator in the DRAM. A run is started
+by OSC_START (slot 1) and read back by OSC_READ (slot 2), both played for one
+rank on every enabled channel. Only the oscillator count captures (see Read
+return) of the tracker's own OSC_READ sequences are used.
 
-The arithmetic is per set point, channel and rank:
+A measurement plays its sequences rank 0 first, then rank 1:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - State before the measurement
+     - Sequences of the measurement
+   * - a run is open (steady state)
+     - OSC_READ of every rank (run k), then OSC_START of every rank (run k+1)
+   * - no run is open
+     - OSC_START of every rank, a wait, OSC_READ of every rank, then
+       OSC_START of every rank
+
+The first OSC_READ of a run is requested no earlier than ``OSC_RUN`` cycles
+after the last OSC_START sequence of that run has ended, so every read-back
+follows its start command by at least ``OSC_RUN`` cycles. In steady state a
+measurement that comes sooner waits for the remainder inside its window. A
+measurement starts only when its need fits the remaining window budget:
+``NUM_RANKS`` times the declared lengths of OSC_START and OSC_READ, plus
+``OSC_RUN`` when no run is open or the part of it still to wait when one is.
+The final OSC_START of a measurement with no open run is not part of the need.
+It is played when it fits, like any sequence (see Command injection). A
+measurement that is refused before its first sequence changes nothing and
+stays due.
+
+A run is discarded, and its count is never used, when one of these falls
+between its OSC_START and its OSC_READ: a low-power acknowledge, a rise of
+``dfi_init_start``, a reset, or clearing ``CTRL.OSC_EN``. A sequence of the
+measurement that does not end cleanly (``seq_ok`` low, see Read return and
+Command injection), or a refusal after the first sequence, ends the
+measurement at once. The counts of its read-back are then not used unless
+the read-back of every rank had ended cleanly, and no run stays open. A
+count of zero is not used and no run stays open after its measurement, so
+the next measurement starts afresh. The other counts of that measurement are
+used. After a discarded run the next measurement always starts, waits and
+reads back inside one window.
+
+The arithmetic is per set point, channel and rank, on the set point current
+when the measurement started. The deltas carry that set point.
 
 * delay ``D = min(floor(OSC_SCALE / count), 65535)``, unsigned Q8.8 taps,
   computed by shift and subtract;
 * filter state ``F`` (unsigned Q8.8). The first clean count after reset, an
-  enable or an invalidation loads ``F = D`` and the reference
+  enable or an invalidation loads ``F = D`` and the references of both lanes
   ``A = (F + 128) >> 8`` and sends no delta;
 * otherwise ``F = F + ((OSC_FILTER.COEF * (D - F)) >>> 16)``, where the
   product is signed and the shift is arithmetic (it rounds toward minus
   infinity);
-* ``d = ((F + 128) >> 8) - A``. When ``|d| >= HYSTERESIS`` the tracker sends
-  the step ``s = clamp(d, -8, 7)`` to BYTE code 4 (write DQ byte delay) of
-  both lanes of that channel and rank, and ``A = A + s``.
+* each of the two lanes of the channel and rank keeps its own reference ``A``,
+  and both hold the same value unless a step was clamped or dropped (below).
+  For each lane ``d = ((F + 128) >> 8) - A``. When ``|d| >= HYSTERESIS`` the
+  tracker sends the step ``s = clamp(d, -8, 7)`` to BYTE code 4 (write DQ byte
+  delay) of that lane and sets ``A = A + s``. In normal operation both lanes
+  therefore receive the same step.
 
 With a coefficient ``a = COEF / 65536``, the fixed-point ``F`` stays within
 ``(1 + a) / a`` Q8.8 units (for the default 0x2000, 9 units or 0.035 taps)
 of the same filter computed exactly in floating point on the exact quotient.
-The exponent halves the interval when ``|F_new - F_old|`` exceeds
-``OSC_INTERVAL.RATE_MARK`` and doubles it when that change is at most a
-quarter of ``RATE_MARK``, between ``MIN`` and ``MAX``.
+
+The reference follows what the code file applied. When the code file reports
+a lane's step clamped at 0 or 255 (``SAT_LANE``, ``ERR_STATUS.SATURATION``),
+the step is taken back from that lane's reference (``A = A - s``) and the lane
+is held at that limit: it is sent no further step in the same direction until
+a step in the other direction is sent or its reference is loaded again. A step
+dropped as stale (``ERR_STATUS.DELTA_STALE``) is taken back in the same way,
+with no hold. A clamped step may have moved the code part of the way, so after
+the drift turns the lane's code can stand up to ``|s| - 1`` taps from where the
+reference puts it. Every response to the deltas of a measurement is taken
+into account before the next measurement's counts are used.
+
+The tracker has one interval exponent, shown in ``STATUS.OSC_INTERVAL``. It
+starts at ``OSC_INTERVAL.MIN`` when ``CTRL.OSC_EN`` is set and changes at most
+once per measurement, on the largest ``|F_new - F_old|`` over the filters that
+the measurement updated. It decreases by one (the interval halves) when that
+change exceeds ``RATE_MARK`` and increases by one when four times the change
+is at most ``RATE_MARK``, between ``MIN`` and ``MAX``. A count that loads
+``F`` takes no part, so a measurement that updated no filter leaves the
+exponent as it is.
 
 When an APB write or training sets the write path of a channel and rank, the
-tracker invalidates that channel and rank's filter state and reference (in
-every set point) and reloads both from the next clean measurement without
+tracker invalidates that channel and rank's filter state and references (in
+every set point) and reloads them from the next clean measurement without
 sending a delta. The write path is set by a whole-word write (APB or
 training) of the BYTE group or the WR group of either lane of that channel
-and rank, in any set point.
+and rank, in any set point. Every accepted APB write of such a word counts,
+whatever value code 4 takes. The invalidation applies to every measurement
+that ends after the write has landed in the code store (see Update path). A
+measurement that ended before takes its deltas as computed. Setting
+``CTRL.OSC_EN`` invalidates every filter.
 
 Training sequencer
 ~~~~~~~~~~~~~~~~~~
@@ -1025,7 +1129,9 @@ sends the result words on the code bus (the centers, with code 5 set to the
 chosen read VREF for program 2), or the saved words for a failed lane, and
 writes the same words to both copies of the current set point. Program 3
 then plays slot 7 once per rank with the chosen DRAM VREF, or with the saved
-one if every taking lane of the rank failed. A failed lane sets its
+one if every taking lane of the rank failed. It does so after any abort that
+follows the return of slot 8 on every rank. A program that ends before that
+has written no DRAM VREF and plays no restore VREF_WRITE. A failed lane sets its
 ``TRAIN_ERR`` bit and ``ERR_STATUS.TRAIN``. For every taking lane the program
 writes its results to the results store: index ``fsp * 64 + lane * 4 + k``
 (``IND_CTRL.READ`` of target 4), with k 0 the left edges and k 1 the right
@@ -1034,6 +1140,8 @@ for programs 0 and 1, zero for a failed bit), and k 2 holding the chosen or
 saved VREF in bits 7:0, the program in bits 10:8 and the lane's failure in
 bit 16. The VREF is the one in use after the restore: the lane's BYTE code 5
 for program 2 and the value slot 7 wrote to the lane's rank for program 3.
+After a lost window (below) program 3 reports the saved DRAM VREF, which is
+undefined if the window was lost before slot 8 returned it.
 Programs 0, 1 and 4 write zero in bits 7:0. An aborted program writes zero
 left and right edges for every taking lane. A restore VREF_WRITE that does
 not end cleanly sets the ``TRAIN_ERR`` bit and results bit 16 of every taking

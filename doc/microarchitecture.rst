@@ -97,9 +97,8 @@ and back to NONE only when that owner's handshake is fully idle.
        initialization. Zero when no window is open.
    * - ``init_window``
      - low-power and frequency controller
-     - level: the initialization or frequency-change period, in which code
-       changes are allowed with no budget limit. Until that controller is
-       built it is ``~INIT_DONE``.
+     - level: the initialization period, or the stream of a set-point
+       change, in which code changes are allowed with no budget limit.
    * - ``safe_point``
      - arbiter
      - level: owner NONE, or owner FREQ because of ``init_window`` with no
@@ -312,6 +311,189 @@ The slot length and ``osc_meas_need`` are registered one stage ahead of the
 compare, so the path from the lane bits and due flags to ``ctrlupd_work`` is
 one 18-bit compare and an OR. With no dirty lane and no due measurement the
 claim never rises, so an idle block never takes a ctrlupd window.
+
+Low-power and frequency-change controller
+-----------------------------------------
+
+``fmp_lp_freq`` answers the two low-power handshakes and ``dfi_init_start``,
+holds the current set point and drives the clock enables of the trackers and
+the sequencer. Each low-power request has its own ``fmp_lp_handshake``, and
+the enables come from ``fmp_lp_clock_enables``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - to
+     - meaning
+   * - ``lp_claim``
+     - arbiter
+     - level: either acknowledge is high, or a request is taken in this
+       cycle (combinational). It drops in the first cycle with both
+       acknowledges low.
+   * - ``lp_win_open``
+     - arbiter
+     - level: owner LOWPOWER, a request acknowledged and held, and no
+       request released that the other one does not cover (see below).
+       Combinational from the request inputs, so it falls in the cycle a
+       request falls.
+   * - ``lp_remaining``
+     - arbiter
+     - zero until the data path is idle, then the smaller wakeup time of the
+       held requests, constant through the residency.
+   * - ``lowpower_active``
+     - timers, CSR, clock enables
+     - level: owner LOWPOWER.
+   * - ``freq_claim``
+     - arbiter
+     - level: a frequency change or a set-point switch wants or holds the
+       interface. Combinational in the cycle the change is taken, then a
+       register, held until the stream has ended or a refused change's
+       ``dfi_init_start`` has fallen.
+   * - ``init_window``
+     - arbiter
+     - level: initialization, or the stream of a change or switch. Low while
+       the controller waits for the drains of a change.
+   * - ``cur_fsp``
+     - all
+     - register: ``CTRL.BOOT_FSP`` until the first switch or change, then the
+       last target.
+   * - ``meas_discard``
+     - trackers
+     - pulse: open measurements are discarded. Given in the cycle
+       ``cur_fsp`` takes the target, after every drain was seen low.
+   * - ``fsp_switch_go``, ``fsp_switch_fsp``
+     - from CSR
+     - pulse and target of an accepted ``FSP_SWITCH.GO``, one cycle after
+       the write.
+   * - ``fsp_switch_busy``
+     - CSR
+     - level: a switch runs; ``GO`` reads it (ORed with the pulse).
+   * - ``rdc_drain_busy``, ``osc_drain_busy``, ``train_drain_busy``
+     - from the units
+     - level: arithmetic in progress or a delta or code write not yet
+       accepted.
+   * - ``err_lp_protocol``, ``err_freq_unmapped``, ``err_fsp_invalid``
+     - CSR
+     - registered pulses.
+
+Low-power handshake. A request is taken only in its first cycle, when the
+owner is NONE, ``ctrlupd_claim`` is low, ``dfi_ctrlupd_req`` is not rising
+and ``dfi_phyupd_req``, ``dfi_phymstr_req`` and ``dfi_init_start`` are low, or
+when the owner is already LOWPOWER (second request), and never during a
+frequency change. The arbiter grants LOWPOWER in the same edge, so the
+acknowledge and the owner are seen together in cycle 2. The wakeup time of
+the request's code is taken from the active ``T_LP_WAKEUP`` in that cycle. A
+request not taken in its first cycle is never acknowledged.
+
+The data path is idle while lp_data is held, or while lp_ctrl is held and its
+acknowledge has been high for ``T_LP.DRAIN`` cycles. ``lp_win_open`` rises
+with the first acknowledge, so the arbiter takes the batch at once, and the
+lanes start only once ``lp_remaining`` is not zero. Because the budget is the
+wakeup time, a lane started in the last cycle of a request still ends before
+that request's acknowledge must fall. The arbiter batches again whenever
+lanes are dirty and the stream is idle.
+
+When a request falls, the window closes in that cycle unless the other
+request keeps the data path idle. The released acknowledge then falls once
+no lane is in flight and no beat is in the pipeline (at once when the other
+request keeps the residency), and at the latest in the last cycle its
+wakeup time allows. A request raised again before its acknowledge fell
+gives ``err_lp_protocol`` and is not taken.
+
+.. list-table::
+   :header-rows: 1
+
+   * - frequency state
+     - ``freq_claim``, ``init_window``, ``dfi_init_complete``
+     - left when
+   * - INIT
+     - low, high, low
+     - ``GO`` (CLAIM, switch), or ``INIT_DONE`` with no lane dirty or in
+       flight and the stream idle: to IDLE with ``dfi_init_complete``
+       rising, or with ``dfi_init_start`` high to CLAIM or REFUSE
+   * - IDLE
+     - low, low, high
+     - ``dfi_init_start``: DEFER behind an acknowledged low-power request,
+       else the change is taken (CLAIM or REFUSE)
+   * - DEFER
+     - low, low, high
+     - both low-power requests and acknowledges low: taken; or
+       ``dfi_init_start`` low
+   * - REFUSE
+     - high, low, unchanged
+     - ``dfi_init_start`` low; ``dfi_init_complete`` rises if it was low
+   * - CLAIM
+     - high, low, falls
+     - the grant (DRAIN)
+   * - DRAIN
+     - high, low, low
+     - the three drains and the stream idle: ``meas_discard``, ``cur_fsp``
+       takes the target (SWITCH)
+   * - SWITCH
+     - high, low, low
+     - two cycles, so that ``lane_dirty`` shows the new record (STREAM)
+   * - STREAM
+     - high, high, low
+     - no lane dirty or in flight and the stream idle, and for a change
+       ``dfi_init_start`` low (END); a switch returns to INIT
+   * - END
+     - low, low, low
+     - the owner leaves FREQ, in which cycle ``dfi_init_complete`` rises
+
+A taken change lowers ``dfi_init_complete`` in the next cycle. When a PHY
+window or an acknowledged ctrlupd is open it gives ``err_lp_protocol``, and
+``dfi_init_complete`` stays high until that handshake is fully idle (the
+arbiter closes the window on ``freq_claim``). A change is refused when
+``FREQ_VALID`` has no bit for ``dfi_frequency``, when ``FREQ_MAP`` gives a set
+point at or above ``NUM_FSP`` (both FREQ_UNMAPPED), or when the target's
+``fsp_valid`` is low (FSP_INVALID). A second ``GO`` during a switch restarts it
+with the new target. The code file marks the new record dirty only when the
+set point changes, so a change to the set point already current streams its
+dirty lanes only.
+
+Clock enables. Outside a residency an enable is the unit's own demand: due
+flag, ``meas_go`` and ``busy`` for the read-center and oscillator trackers,
+``train_busy`` and ``train_wake`` for the sequencer. While low power owns the
+interface the demand is ignored and an enable is only the unit's drain busy,
+so it stays high until the unit has no work and no delta left, and then
+falls. Every enable also rises for single cycles in which an always-on event
+must reach the unit, in and out of a residency.
+
+.. list-table::
+   :header-rows: 1
+
+   * - enable
+     - single-cycle wakes
+   * - ``rdc_clk_en``
+     - a delta response with source RDC; a ``lane_served`` pulse while
+       ``rdc_busy`` (a held bit); ``meas_discard``; ``CTRL.RDC_EN`` fallen,
+       until ``rdc_busy`` is low
+   * - ``osc_clk_en``
+     - a delta response with source OSC; ``word_set_valid``;
+       ``meas_discard``; the first cycle of ``lowpower_active``;
+       ``CTRL.OSC_EN`` fallen, until ``osc_busy`` is low
+   * - ``seq_clk_en``
+     - ``train_start``
+
+Every enable is high in reset. The enable never falls while the unit's drain
+busy is high, which the checker asserts, so every delta is taken exactly
+once. At the discard the read-center tracker clears its votes, staged votes
+and summed vote, and every hold except those whose delta was accepted and
+not yet answered, because such a delta may still land in the set point that
+becomes current. Its interval and quiet count stay.
+
+The checker ``fmp_lp_freq_sva`` asserts, for each handshake, a take only in a
+request's first cycle, the acknowledge in the next cycle and only then, held
+with its request, falling only after it and within the wakeup time, and the
+sampled wakeup time held; for the unit, acknowledges only with owner
+LOWPOWER and only from NONE or LOWPOWER, the collision rules of cycle 1,
+``lp_claim`` with every acknowledge, the two claims never together,
+``freq_claim`` held without a gap through a change, the residency budget only
+with the data path idle, ``dfi_init_complete`` rising only with
+``dfi_init_start`` and ``init_window`` low and after the stream, low through
+a change, high through a refusal, ``cur_fsp`` moving only at a switch after
+the drains, and each enable high while its drain busy is high and in reset.
 
 Update path
 -----------
@@ -535,6 +717,122 @@ tracking off clears votes, holds and staged data and restarts the interval at
 its minimum; the top keeps the gated clock running until the tracker has seen
 the enable fall.
 
+Oscillator tracker
+~~~~~~~~~~~~~~~~~~
+
+``fmp_osc_tracker`` runs on ``osc_clk`` and holds four parts:
+``fmp_osc_meas`` sequences the measurement and stages the counts,
+``fmp_osc_recip`` computes the reciprocal, ``fmp_osc_filter`` is the filter
+pipeline, and ``fmp_osc_need`` keeps the budget of the next measurement on the
+free-running clock, because the arbiter and the ctrlupd engine read it while
+the tracker's clock is stopped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from
+     - meaning
+   * - ``osc_meas_go``, ``osc_meas_end``, ``osc_meas_served``
+     - arbiter, tracker
+     - as for the read-center tracker. ``osc_meas_served`` follows a
+       measurement whose read-back ended (cleanly, failed or with a zero count)
+       or any failed sequence, never a refusal before the first sequence.
+   * - ``osc_meas_need``
+     - tracker
+     - registered, free-running clock: ``NUM_RANKS * (LENGTH[1] + LENGTH[2])``
+       plus ``OSC_RUN`` with no open run, or plus the part of the run still to
+       wait. Two register stages behind the slot lengths and the run timer,
+       saturating at 65,535.
+   * - ``osc_busy``
+     - tracker
+     - registered: a measurement is running, the run timer counts, counts are
+       staged, the reciprocal or the filter holds an entry, a delta is pending
+       or sent and not yet answered.
+   * - ``osc_drain_busy``
+     - tracker
+     - registered: counts staged, a walk or arithmetic in progress, a delta
+       pending or not yet accepted. Also high, unregistered, in a cycle in
+       which ``lowpower_active`` is high, the tracker has not yet seen it and
+       a run is open.
+   * - ``word_set_valid``, ``word_set_lane``, ``word_set_group``
+     - code file
+     - pulse: a whole-word write landed; WR and BYTE invalidate the lane's
+       channel and rank.
+   * - ``meas_discard``, ``lowpower_active``
+     - low-power controller
+     - a pulse, and a level whose first cycle the tracker must see: either
+       discards the open run.
+
+Measurement. The sequencer moves through IDLE, CHECK, REQ, PLAY, WAIT, SEAL
+and SETTLE. In CHECK it compares ``osc_meas_need`` with ``win_budget`` and
+ends without a request when the need does not fit, when tracking is off, or
+when the counts of the previous measurement are still staged. Each sequence
+is one request held until ``seq_req_ready`` or ``seq_refused``. The run timer
+loads ``OSC_RUN`` at the ``seq_done`` of the last OSC_START and counts down
+every cycle; WAIT holds the read-back until it reaches zero. Counts of kind
+oscillator count from the tracker's own requester are written into one
+16-bit stage register per channel and rank while the read-back plays, and
+SEAL waits two cycles after the last ``seq_done`` before it closes the stage.
+A discard pulse during a measurement marks it failed at its next step.
+
+Arithmetic. After the measurement has ended and every delta of the previous
+walk has been answered, a walk visits the staged pairs in ascending order of
+``channel * NUM_RANKS + rank``. The reciprocal is a restoring divider with one
+17-bit compare and subtract per cycle: it loads the upper half of
+``OSC_SCALE``, which also decides the saturation at 65,535, and produces the
+16 quotient bits in 16 cycles, so a pair takes 18 cycles. The filter has six
+stages:
+
+.. list-table::
+   :header-rows: 1
+
+   * - stage
+     - work
+   * - 0
+     - entry registered with ``F``, the loaded flag, both references and hold
+       bits read from the state flops
+   * - 1
+     - ``D - F``, 17 bits signed
+   * - 2
+     - 17 x 17 signed product, bits 31:16 kept (the arithmetic shift)
+   * - 3
+     - ``F + product``, 16 bits (the true sum lies between ``F`` and ``D``),
+       or ``D`` for a load
+   * - 4
+     - rounded taps ``F[15:8] + F[7]`` and ``|F_new - F_old|``
+   * - 5
+     - per lane: distance to the reference, hysteresis, clamp to -8 to 7,
+       hold check, new reference
+
+Write-back follows stage 5. Because a pair spends 18 cycles in the
+reciprocal, at most one entry is in the filter and no entry can read state
+that an earlier one has not yet written. The state is held in flops:
+``F`` and a loaded flag per set point, channel and rank (4 x 4 x 2 x 17 bits
+in the large build), and a 9-bit reference and two hold bits per set point and
+lane (64 x 11 bits), 1,248 bits in all, below the 4,096 bits at which an
+array moves behind the RAM wrapper.
+
+Deltas and responses. Write-back marks each stepping lane pending with its
+4-bit step. A pointer visits the lanes and sends one delta at a time on the
+valid and ready port with the walk's set point. An accepted delta is kept as
+sent until its ``delta_resp`` (source OSC, group BYTE, mask bit 4). A
+response with the stale flag or bit 4 of ``delta_resp_sat`` takes the step
+back from the lane's reference, and a clamp also sets the hold bit of its
+direction. No walk starts while a delta is pending, presented or unanswered,
+so the code file never merges two oscillator deltas and the next walk reads
+references that hold every withdrawal.
+
+Invalidation. A WR or BYTE ``word_set_valid`` clears the loaded flags of the
+lane's channel and rank in every set point. While counts of an ended
+measurement are staged or being walked, the clear waits in a per-pair
+register until the walk ends, so that measurement is used as computed.
+Clearing ``CTRL.OSC_EN`` clears every loaded flag, the stage, the walk, the
+pipeline, pending and sent deltas and the interval once the sequencer is idle;
+a presented delta is still held until it is accepted. The interval exponent
+changes once at the end of a walk that updated a filter, from the largest
+change of that walk.
+
 Training sequencer
 ------------------
 
@@ -718,7 +1016,10 @@ abortable operation that sees ``dfi_init_start``, or a sweep sequence that is
 refused or ends without ``seq_ok``, marks the program aborted and jumps to the
 restore, which sends the saved words. A sequence in progress is always waited
 for. Slot 8 is windowed but not abortable, so the saved DRAM VREF is known
-before an abort.
+before an abort, and the restore VREF_WRITE is skipped only when slot 8 did
+not complete. A request is shown to the injector only while ``train_go`` is
+high and is then held until its answer; a request not yet shown when the
+window is lost is withdrawn and counts as refused.
 
 Datapath
 ~~~~~~~~
@@ -773,12 +1074,15 @@ a window, ``train_end`` within its cost of the decision.
 Clock gating
 ------------
 
-The trackers and the sequencer run on clocks from ``fmp_clock_gate``. The
-enable of a unit is the OR of its due flag, its ``meas_go`` and its own
-``busy`` output. ``busy`` is a register of the unit and is high whenever an
-event from the always-on logic can still arrive for it (a queued request, an
-outstanding sequence, a delta not yet accepted, a step not yet applied), so no
-pulse is lost while the clock is stopped. Reset enables every gated clock.
+The trackers and the sequencer run on clocks from ``fmp_clock_gate``, with the
+enables of the low-power and frequency-change controller. Outside a
+residency the enable of a tracker is the OR of its due flag, its ``meas_go``
+and its own ``busy`` output. ``busy`` is a register of the unit and is high
+whenever an event from the always-on logic can still arrive for it (a queued
+request, an outstanding sequence, a delta not yet accepted, a step not yet
+applied), so no pulse is lost while the clock is stopped. In a residency the
+clock runs only for the unit's drain and for single-cycle wakes. Reset
+enables every gated clock.
 
 Formal proofs
 -------------
@@ -803,6 +1107,18 @@ other input free.
        as a grant in the edge after the claim, with PHY and frequency owners
        free.
      - proved unbounded (PDR), BMC to depth 40, covers reached in depth 30
+   * - ``fmp_lp_freq.sby``
+     - one low-power handshake: a take only in a request's first cycle while
+       allowed and with the acknowledge low; the acknowledge rising exactly
+       one cycle after a take; held until its request first falls; low
+       within the wakeup time sampled when it rose, whatever the stream
+       does; the sampled wakeup time reported through the residency; the
+       drain count equal to the cycles the acknowledge has been high;
+       ``proto_err`` exactly for a request raised over a high acknowledge;
+       the residency flags; outputs low after reset. Wakeup times 1 to 6,
+       every other input free.
+     - proved unbounded (PDR), BMC to depth 40, three covers reached by
+       depth 8
    * - ``fmp_upd_arbiter.sby``
      - one owner with the ctrlupd, low-power, frequency and training claims;
        owner left only for NONE; PHY requests only from NONE with no

@@ -10,8 +10,22 @@
 //   drop_percent, delay_percent, dup_percent    random faults on every return
 //   fault_delay, dup_gap        extra cycles of a delayed return and of a duplicate
 //   osc_rate, osc_rate_drift [channel][rank]    oscillator counts per cycle and its drift per cycle
+//   osc_run_cycles              the oscillator stops this many cycles after its start (0: runs until read)
+//   osc_delay, osc_delay_ramp [channel][rank]   true delay in taps at osc_ramp_start and its ramp per cycle;
+//                               a nonzero delay gives counts of osc_gain * run / delay instead of osc_rate
+//   osc_sigma                   Gaussian noise of a count
+//   osc_zero_next, osc_drop_next, osc_late_next  count faults on the next oscillator reads
 //   accuracy_period, accuracy_lanes             sampling of |RD code - true center| <= 2
-// Tasks: load_pattern, set_center, clear_faults, accuracy_clear.
+// Tasks: load_pattern, set_center, clear_faults, accuracy_clear, osc_interrupt.
+// Training eyes (train_on set), see the training part at the end of the module:
+//   train_gate_lo/hi[lane]      read gate pass region of BYTE code 2
+//   train_wrlvl_lo/hi[lane]     write leveling pass region of BYTE code 3
+//   train_rd_lo/hi[bit], train_rd_best[bit], train_rd_slope
+//                               read eye at the best read VREF (BYTE code 5); each side shrinks one tap
+//                               per train_rd_slope of VREF distance
+//   train_wr_lo/hi[bit], train_wr_best[bit], train_wr_slope
+//                               write eye against the DRAM VREF in mode register train_vref_mr
+//   train_sigma                 Gaussian edge noise of the training eyes, in taps
 module fmp_tb_phy_dram #(
     parameter NUM_CHANNELS = `FMP_DEFAULT_CHANNELS,
     parameter NUM_RANKS = `FMP_DEFAULT_RANKS
@@ -75,6 +89,16 @@ module fmp_tb_phy_dram #(
   // oscillator
   real osc_rate[NUM_CHANNELS][NUM_RANKS];
   real osc_rate_drift[NUM_CHANNELS][NUM_RANKS];
+  int osc_run_cycles = 0;
+  real osc_delay[NUM_CHANNELS][NUM_RANKS];
+  real osc_delay_ramp[NUM_CHANNELS][NUM_RANKS];
+  longint osc_ramp_start = 0;
+  real osc_gain = 32.0;
+  real osc_sigma = 0.0;
+  int osc_zero_next[NUM_CHANNELS][NUM_RANKS];
+  int osc_drop_next[NUM_CHANNELS];
+  int osc_late_next[NUM_CHANNELS];
+  int osc_interrupts = 0;
 
   // accuracy sampling
   int accuracy_period = 0;
@@ -108,7 +132,20 @@ module fmp_tb_phy_dram #(
   // dram state
   logic [7:0] mode_reg[NUM_CHANNELS][NUM_RANKS][256];
   longint osc_start_cycle[NUM_CHANNELS][NUM_RANKS];
+  longint osc_stop_cycle[NUM_CHANNELS][NUM_RANKS];
   bit osc_running[NUM_CHANNELS][NUM_RANKS];
+
+  // oscillator starts and reads as decoded, popped by the testbench; a read logs the delay its count stands for
+  longint osc_log_cycle[$];
+  int osc_log_channel[$];
+  int osc_log_rank[$];
+  bit osc_log_read[$];
+  int osc_log_count[$];
+  int osc_log_fault[$];
+  real osc_log_delay[$];
+  bit osc_log_enable = 1'b0;
+  real osc_count_delay;
+  int last_fault = 0;
 
   // log of reads as decoded, popped by the testbench
   longint log_cycle[$];
@@ -137,12 +174,17 @@ module fmp_tb_phy_dram #(
     for (int b = 0; b < NUM_BITS; b++) center_base[b] = 128.0;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       ramp_scale[c] = 1.0;
+      osc_drop_next[c] = 0;
+      osc_late_next[c] = 0;
       drop_next[c]  = 0;
       delay_next[c] = 0;
       dup_next[c]   = 0;
       for (int r = 0; r < NUM_RANKS; r++) begin
         osc_rate[c][r] = 4.0;
         osc_rate_drift[c][r] = 0.0;
+        osc_delay[c][r] = 0.0;
+        osc_delay_ramp[c][r] = 0.0;
+        osc_zero_next[c][r] = 0;
         osc_running[c][r] = 1'b0;
         for (int a = 0; a < 256; a++) mode_reg[c][r][a] = 8'h00;
       end
@@ -171,6 +213,47 @@ module fmp_tb_phy_dram #(
     real elapsed;
     elapsed = cycle > ramp_start ? real'(cycle - ramp_start) : 0.0;
     return center_base[bit_index] + ramp * ramp_scale[channel] * elapsed;
+  endfunction
+
+  function automatic real osc_true_delay(int channel, int rank, longint at_cycle);
+    real elapsed;
+    elapsed = at_cycle > osc_ramp_start ? real'(at_cycle - osc_ramp_start) : 0.0;
+    return osc_delay[channel][rank] + osc_delay_ramp[channel][rank] * elapsed;
+  endfunction
+
+  // self-refresh or a clock change stops every running oscillator where it is
+  task automatic osc_interrupt();
+    for (int c = 0; c < NUM_CHANNELS; c++)
+      for (int r = 0; r < NUM_RANKS; r++)
+        if (osc_running[c][r] && osc_stop_cycle[c][r] > cycle) begin
+          osc_stop_cycle[c][r] = cycle;
+          osc_interrupts++;
+        end
+  endtask
+
+  function automatic int osc_count(int channel, int rank);
+    longint stop;
+    real elapsed;
+    real value;
+    stop = osc_stop_cycle[channel][rank] < cycle ? osc_stop_cycle[channel][rank] : cycle;
+    elapsed = real'(stop - osc_start_cycle[channel][rank]);
+    osc_count_delay = osc_true_delay(channel, rank, osc_start_cycle[channel][rank] + longint'(elapsed / 2.0));
+    if (osc_delay[channel][rank] > 0.0) value = osc_gain * elapsed / osc_count_delay;
+    else value = (osc_rate[channel][rank] + osc_rate_drift[channel][rank] * real'(cycle)) * elapsed;
+    if (osc_sigma > 0.0) value += osc_sigma * gauss();
+    if (value > 65535.0) return 65535;
+    if (value < 0.0) return 0;
+    return int'(value);
+  endfunction
+
+  function automatic void osc_log_push(int channel, int rank, bit read, int count, int fault, real delay);
+    osc_log_cycle.push_back(cycle);
+    osc_log_channel.push_back(channel);
+    osc_log_rank.push_back(rank);
+    osc_log_read.push_back(read);
+    osc_log_count.push_back(count);
+    osc_log_fault.push_back(fault);
+    osc_log_delay.push_back(delay);
   endfunction
 
   function automatic int code_of(int lane, int group, int k);
@@ -262,6 +345,7 @@ module fmp_tb_phy_dram #(
       fault = FAULT_DUP;
     end
 
+    last_fault = fault;
     entry.due = cycle + longint'(read_latency);
     entry.center = center;
     entry.early = early;
@@ -295,13 +379,152 @@ module fmp_tb_phy_dram #(
     end
   endtask
 
+  // training eyes
+
+  localparam logic [3:0] TRAIN_OP_READ_STORED = 4'd8;
+
+  bit train_on = 1'b0;
+  real train_sigma = 0.0;
+  int train_gate_lo[NUM_LANES];
+  int train_gate_hi[NUM_LANES];
+  int train_wrlvl_lo[NUM_LANES];
+  int train_wrlvl_hi[NUM_LANES];
+  int train_rd_lo[NUM_BITS];
+  int train_rd_hi[NUM_BITS];
+  int train_rd_best[NUM_BITS];
+  int train_rd_slope = 8;
+  int train_wr_lo[NUM_BITS];
+  int train_wr_hi[NUM_BITS];
+  int train_wr_best[NUM_BITS];
+  int train_wr_slope = 8;
+  int train_vref_mr = 14;
+  int train_stored_reads = 0;
+  int train_stores = 0;
+
+  // written data per channel, rank and pattern index, and the bits the write corrupted
+  logic [`FMP_RD_W-1:0] train_stored[NUM_CHANNELS][NUM_RANKS][8];
+  logic [`FMP_RD_W-1:0] train_stored_bad[NUM_CHANNELS][NUM_RANKS][8];
+
+  initial begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      train_gate_lo[l]  = 0;
+      train_gate_hi[l]  = 255;
+      train_wrlvl_lo[l] = 0;
+      train_wrlvl_hi[l] = 255;
+    end
+    for (int b = 0; b < NUM_BITS; b++) begin
+      train_rd_lo[b]   = 0;
+      train_rd_hi[b]   = 255;
+      train_rd_best[b] = 0;
+      train_wr_lo[b]   = 0;
+      train_wr_hi[b]   = 255;
+      train_wr_best[b] = 0;
+    end
+    for (int c = 0; c < NUM_CHANNELS; c++)
+    for (int r = 0; r < NUM_RANKS; r++)
+    for (int p = 0; p < 8; p++) begin
+      train_stored[c][r][p] = '0;
+      train_stored_bad[c][r][p] = '1;
+    end
+  end
+
+  function automatic logic [63:0] train_read_stored_word(int pattern);
+    logic [63:0] word;
+    word = enc_word(ENC_READ, 0, pattern, 0, 0);
+    word[ENC_OP_LSB+:ENC_OP_W] = TRAIN_OP_READ_STORED;
+    return word;
+  endfunction
+
+  function automatic int train_shrink(int vref, int best, int slope);
+    int distance;
+    distance = vref > best ? vref - best : best - vref;
+    return distance / slope;
+  endfunction
+
+  // inside lo..hi when noise free; each edge moves by its own draw
+  function automatic bit train_inside(int position, int lo, int hi);
+    real left;
+    real right;
+    left  = real'(lo) - 0.5;
+    right = real'(hi) + 0.5;
+    if (train_sigma > 0.0) begin
+      left  = left + train_sigma * gauss();
+      right = right + train_sigma * gauss();
+    end
+    return real'(position) > left && real'(position) < right;
+  endfunction
+
+  function automatic bit train_read_bit(int lane, int k, int position);
+    int b;
+    int s;
+    b = lane * 9 + k;
+    s = train_shrink(code_of(lane, 2, `FMP_BYTE_RD_VREF), train_rd_best[b], train_rd_slope);
+    return train_inside(position, train_rd_lo[b] + s, train_rd_hi[b] - s);
+  endfunction
+
+  // read through the gate and the read eye; bad bits of the stored data read wrong whatever the path
+  task automatic train_sample_read(int channel, int rank, logic [`FMP_RD_W-1:0] data,
+                                   logic [`FMP_RD_W-1:0] bad, output logic [`FMP_RD_W-1:0] center,
+                                   output logic [`FMP_RD_W-1:0] early, output logic [`FMP_RD_W-1:0] late);
+    int lane;
+    int gate;
+    int offset;
+    int position;
+    int index;
+    bit gate_ok;
+    for (int y = 0; y < 2; y++) begin
+      lane = lane_of(channel, rank, y);
+      gate = code_of(lane, 2, `FMP_BYTE_RGATE_FINE);
+      gate_ok = gate >= train_gate_lo[lane] && gate <= train_gate_hi[lane];
+      offset = code_of(lane, 2, `FMP_BYTE_EDGE_OFFSET);
+      for (int k = 0; k < 9; k++) begin
+        position = code_of(lane, 0, k);
+        for (int b = 0; b < `FMP_READ_BEATS; b++) begin
+          index = 18 * b + 9 * y + k;
+          center[index] = (gate_ok && !bad[index] && train_read_bit(lane, k, position)) ? data[index] : ~data[index];
+          early[index] = (gate_ok && !bad[index] && train_read_bit(lane, k, position - offset)) ? data[index] :
+              ~data[index];
+          late[index] = (gate_ok && !bad[index] && train_read_bit(lane, k, position + offset)) ? data[index] :
+              ~data[index];
+        end
+      end
+    end
+  endtask
+
+  // a write lands per bit when write leveling and the write eye at the DRAM VREF pass
+  task automatic train_store(int channel, int rank, int pattern, bit valid, logic [`FMP_WRDATA_W-1:0] wrdata);
+    int lane;
+    int b;
+    int s;
+    int level;
+    int vref;
+    int index;
+    bit level_ok;
+    train_stores++;
+    vref = int'(mode_reg[channel][rank][train_vref_mr]);
+    train_stored[channel][rank][pattern] = wrdata;
+    for (int y = 0; y < 2; y++) begin
+      lane = lane_of(channel, rank, y);
+      level = code_of(lane, 2, `FMP_BYTE_WRLVL);
+      level_ok = valid && level >= train_wrlvl_lo[lane] && level <= train_wrlvl_hi[lane];
+      for (int k = 0; k < 9; k++) begin
+        b = lane * 9 + k;
+        s = train_shrink(vref, train_wr_best[b], train_wr_slope);
+        for (int beat = 0; beat < `FMP_READ_BEATS; beat++) begin
+          index = 18 * beat + 9 * y + k;
+          train_stored_bad[channel][rank][pattern][index] =
+              !(level_ok && train_inside(code_of(lane, 1, k), train_wr_lo[b] + s, train_wr_hi[b] - s));
+        end
+      end
+    end
+  endtask
+
   // dram command decoder
   task automatic dram_command(int channel, logic [63:0] word, bit wrdata_valid,
                               logic [`FMP_WRDATA_W-1:0] wrdata);
     int rank;
     int pattern;
     int count;
-    real elapsed;
     logic [3:0] op;
     logic [`FMP_RD_W-1:0] data;
     logic [`FMP_RD_W-1:0] center;
@@ -319,12 +542,20 @@ module fmp_tb_phy_dram #(
       ENC_READ: begin
         reads++;
         data = pattern_of(channel, rank, pattern);
-        sample_read(channel, rank, data, center, early, late);
+        if (train_on) train_sample_read(channel, rank, data, '0, center, early, late);
+        else sample_read(channel, rank, data, center, early, late);
         schedule_return(channel, rank, int'(op), data, center, early, late);
       end
       ENC_WRITE: begin
         writes++;
         if (!wrdata_valid || wrdata !== pattern_of(channel, rank, pattern)) write_errors++;
+        if (train_on) train_store(channel, rank, pattern, wrdata_valid, wrdata);
+      end
+      TRAIN_OP_READ_STORED: begin
+        train_stored_reads++;
+        data = train_stored[channel][rank][pattern];
+        train_sample_read(channel, rank, data, train_stored_bad[channel][rank][pattern], center, early, late);
+        schedule_return(channel, rank, int'(op), data, center, early, late);
       end
       ENC_MRW: begin
         mode_writes++;
@@ -339,21 +570,30 @@ module fmp_tb_phy_dram #(
       ENC_OSC_START: begin
         osc_starts++;
         osc_start_cycle[channel][rank] = cycle;
+        osc_stop_cycle[channel][rank] = osc_run_cycles > 0 ? cycle + longint'(osc_run_cycles) : 64'h7fff_ffff_ffff;
         osc_running[channel][rank] = 1'b1;
+        if (osc_log_enable) osc_log_push(channel, rank, 1'b0, 0, 0, osc_true_delay(channel, rank, cycle));
       end
       ENC_OSC_READ: begin
         osc_reads++;
-        count = 0;
-        if (osc_running[channel][rank]) begin
-          elapsed = real'(cycle - osc_start_cycle[channel][rank]);
-          count = int'((osc_rate[channel][rank] + osc_rate_drift[channel][rank] * real'(cycle)) * elapsed);
-          if (count > 65535) count = 65535;
-          if (count < 0) count = 0;
+        osc_count_delay = 0.0;
+        count = osc_running[channel][rank] ? osc_count(channel, rank) : 0;
+        if (osc_zero_next[channel][rank] > 0) begin
+          osc_zero_next[channel][rank]--;
+          count = 0;
+        end
+        if (osc_drop_next[channel] > 0) begin
+          osc_drop_next[channel]--;
+          drop_next[channel]++;
+        end else if (osc_late_next[channel] > 0) begin
+          osc_late_next[channel]--;
+          delay_next[channel]++;
         end
         data = '0;
         data[7:0] = count[7:0];
         data[16:9] = count[15:8];
         schedule_return(channel, rank, int'(op), data, data, data, data);
+        if (osc_log_enable) osc_log_push(channel, rank, 1'b1, count, last_fault, osc_count_delay);
       end
       ENC_REFRESH: refreshes++;
       default: unknown_commands++;

@@ -187,8 +187,10 @@ module tb_top;
     .dfi_phymstr_req(dfi_phymstr_req),
     .dfi_phymstr_ack(dfi_phymstr_ack),
     .dfi_lp_ctrl_req(dfi_lp_ctrl_req),
+    .dfi_lp_ctrl_wakeup(dfi_lp_ctrl_wakeup),
     .dfi_lp_ctrl_ack(dfi_lp_ctrl_ack),
     .dfi_lp_data_req(dfi_lp_data_req),
+    .dfi_lp_data_wakeup(dfi_lp_data_wakeup),
     .dfi_lp_data_ack(dfi_lp_data_ack),
     .dfi_init_start(dfi_init_start),
     .dfi_init_complete(dfi_init_complete),
@@ -466,7 +468,10 @@ module tb_top;
     apb_write_unlocked(`FMP_REG_IND_DATA + 4, data[63:32]);
     apb_write_unlocked(`FMP_REG_IND_DATA + 8, {24'd0, data[71:64]});
     apb_write_unlocked(`FMP_REG_IND_CTRL, `FMP_IND_CTRL_WRITE_MASK);
-    if (!apb_aborted) upd_ref.code_write(fsp, lane, group, data, apb_done_cycle);
+    if (!apb_aborted) begin
+      upd_ref.code_write(fsp, lane, group, data, apb_done_cycle);
+      osc_code_written(lane, group);
+    end
     apb_give();
   endtask
 
@@ -505,6 +510,7 @@ module tb_top;
   // window monitor
   bit phyupd_open;
   logic window_prev;
+  int window_kind_prev;
   int window_kind_now;
   int window_budget_now;
   longint window_start;
@@ -541,9 +547,10 @@ module tb_top;
     end else if (dfi_phymstr_req && dfi_phymstr_ack) begin
       window_kind_now = WIN_PHYMSTR;
       window_budget_now = cfg_phymstr_window;
-    end else if (dfi_ctrlupd_req && dfi_ctrlupd_ack) begin
+    end else if (dfi_ctrlupd_ack) begin
+      // the acknowledge must fall by cycle tctrlupd_max of the request
       window_kind_now = WIN_CTRLUPD;
-      window_budget_now = 0;
+      window_budget_now = cfg_ctrlupd_max - int'(inv.ctrlupd_now);
     end else if ((dfi_lp_ctrl_ack || dfi_lp_data_ack) && (lp_data_idle || lp_window_seen)) begin
       window_kind_now = WIN_LOWPOWER;
       window_budget_now = 0;
@@ -556,7 +563,16 @@ module tb_top;
     if (!rst_n) begin
       window_prev <= 1'b0;
     end else begin
+      upd_ref.lp_sample(cyc, dfi_lp_ctrl_req, dfi_lp_ctrl_ack, dfi_lp_data_req, dfi_lp_data_ack);
       window_prev <= window_kind_now >= 0;
+      window_kind_prev <= window_kind_now;
+
+      // one owner handing over to another without an idle cycle closes one window and opens the next
+      if (window_kind_now >= 0 && window_prev && window_kind_now != window_kind_prev) begin
+        upd_ref.window_close(cyc, needed, sent);
+        upd_ref.window_open(cyc, window_kind_now, window_budget_now);
+        window_count[window_kind_now]++;
+      end
       if (window_kind_now >= 0 && !window_prev) begin
         upd_ref.window_open(cyc, window_kind_now, window_budget_now);
         window_start = cyc;
@@ -565,6 +581,12 @@ module tb_top;
       if (window_kind_now < 0 && window_prev) begin
         upd_ref.window_close(cyc, needed, sent);
       end
+
+      // beats after the window events of the same cycle
+      if (m_code_valid && !upd_ref_paused) upd_ref.beat(cyc, m_code_channel, m_code_rank, m_code_byte, m_code_group, m_code_data);
+
+      // a ctrlupd request dropped under its acknowledge lets only the lane in progress finish
+      if (window_kind_now == WIN_CTRLUPD && !dfi_ctrlupd_req) upd_ref.ack_lost = 1'b1;
     end
   end
 
@@ -621,10 +643,15 @@ module tb_top;
 
   logic [3:0] trace_prev;
   logic [3:0] trace_controller_prev;
+  logic [3:0] trace_block_prev;
 
   always @(posedge clk) begin
     trace_prev <= {dfi_phyupd_req, dfi_phyupd_ack, dfi_phymstr_req, dfi_phymstr_ack};
     trace_controller_prev <= {dfi_ctrlupd_req, dfi_lp_ctrl_req, dfi_lp_data_req, dfi_init_start};
+    trace_block_prev <= {dfi_ctrlupd_ack, dfi_lp_ctrl_ack, dfi_lp_data_ack, dfi_init_complete};
+    if (trace && rst_n && {dfi_ctrlupd_ack, dfi_lp_ctrl_ack, dfi_lp_data_ack, dfi_init_complete} != trace_block_prev)
+      $display("%0d block answers ctrlupd_ack %b lp_ctrl_ack %b lp_data_ack %b init_complete %b", cyc, dfi_ctrlupd_ack,
+               dfi_lp_ctrl_ack, dfi_lp_data_ack, dfi_init_complete);
     if (trace && rst_n && {dfi_ctrlupd_req, dfi_lp_ctrl_req, dfi_lp_data_req, dfi_init_start} != trace_controller_prev)
       $display("%0d controller requests ctrlupd %b lp_ctrl %b lp_data %b init_start %b", cyc, dfi_ctrlupd_req,
                dfi_lp_ctrl_req, dfi_lp_data_req, dfi_init_start);
@@ -653,10 +680,8 @@ module tb_top;
     end
   end
 
-  always @(posedge clk) begin
-    if (rst_n && m_code_valid)
-      upd_ref.beat(cyc, m_code_channel, m_code_rank, m_code_byte, m_code_group, m_code_data);
-  end
+  // training beats are checked by the training monitor, which sets this while a program runs
+  bit upd_ref_paused = 1'b0;
 
   // the age scan is costly, so it runs every eighth cycle and the checker allows for that
   always @(posedge clk) begin
