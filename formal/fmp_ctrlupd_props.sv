@@ -26,6 +26,7 @@ module fmp_ctrlupd_props (
   logic ctrlupd_release;
   logic ctrlupd_claim;
   logic ctrlupd_win_open;
+  logic ctrlupd_lost;
   logic [TimerW-1:0] ctrlupd_remaining;
   logic [TimerW-1:0] ctrlupd_room;
   logic err_ctrlupd;
@@ -43,6 +44,7 @@ module fmp_ctrlupd_props (
     .ctrlupd_release(ctrlupd_release),
     .ctrlupd_claim(ctrlupd_claim),
     .ctrlupd_win_open(ctrlupd_win_open),
+    .ctrlupd_lost(ctrlupd_lost),
     .ctrlupd_remaining(ctrlupd_remaining),
     .ctrlupd_room(ctrlupd_room),
     .err_ctrlupd(err_ctrlupd),
@@ -106,6 +108,8 @@ module fmp_ctrlupd_props (
   // request history
   logic [CountW-1:0] req_count_q;
   logic req_q;
+  logic req_qq;
+  logic [2:0] low_q;
   logic ack_q;
   logic fresh_q;
   logic collided_q;
@@ -119,6 +123,8 @@ module fmp_ctrlupd_props (
 
   always @(posedge clk) begin
     req_q <= dfi_ctrlupd_req;
+    req_qq <= req_q;
+    low_q <= dfi_ctrlupd_req ? 3'd0 : (&low_q ? low_q : low_q + 1'b1);
     if (!rst_n) begin
       req_count_q <= '0;
       ack_q <= 1'b0;
@@ -160,12 +166,13 @@ module fmp_ctrlupd_props (
     if (rst_n && !in_reset_q) assert (!ack_rise || !collided_q);
   end
 
-  // acknowledge falls before MAX, with the request and at the release
+  // acknowledge falls before MAX, within four cycles of the request falling
+  // and at the release
   always @(posedge clk) begin
-    if (rst_n && !in_reset_q) assert (!dfi_ctrlupd_ack || (req_q && ack_cycle < cfg_tctrlupd_max));
+    if (rst_n && !in_reset_q) assert (!dfi_ctrlupd_ack || !req_q || ack_cycle < cfg_tctrlupd_max);
   end
   always @(posedge clk) begin
-    if (rst_n && !in_reset_q) assert (!dfi_ctrlupd_ack || req_q);
+    if (rst_n && !in_reset_q) assert (!dfi_ctrlupd_ack || dfi_ctrlupd_req || low_q < 3'd4);
   end
   always @(posedge clk) begin
     if (rst_n && !in_reset_q) assert (!(dfi_ctrlupd_ack && release_q && ack_q));
@@ -185,9 +192,12 @@ module fmp_ctrlupd_props (
     if (rst_n) assert (!(ctrlupd_grant && dfi_ctrlupd_ack) || ctrlupd_claim);
   end
 
-  // error exactly when the request falls under the acknowledge
+  // error exactly when the request falls under the acknowledge, once
   always @(posedge clk) begin
-    if (rst_n && !in_reset_q) assert (err_ctrlupd == (ack_q && !req_q));
+    if (rst_n && !in_reset_q) assert (err_ctrlupd == (ack_q && !req_q && req_qq));
+  end
+  always @(posedge clk) begin
+    if (rst_n) assert (!ctrlupd_lost || dfi_ctrlupd_ack);
   end
 
   // low in the cycle after reset

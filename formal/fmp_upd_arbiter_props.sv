@@ -45,6 +45,7 @@ module fmp_upd_arbiter_props #(
     input logic ctrlupd_req,
     input logic ctrlupd_claim,
     input logic ctrlupd_win_open,
+    input logic ctrlupd_lost,
     input logic [`FMP_TIMER_W-1:0] ctrlupd_remaining,
     input logic [`FMP_TIMER_W-1:0] ctrlupd_room,
     input logic lp_claim,
@@ -57,6 +58,7 @@ module fmp_upd_arbiter_props #(
 
   logic batch_start;
   logic win_close;
+  logic win_lost;
   logic [`FMP_BUDGET_W-1:0] win_budget;
   logic meas_grant;
   logic rdc_meas_go;
@@ -105,6 +107,7 @@ module fmp_upd_arbiter_props #(
       .refresh_seen(refresh_seen),
       .batch_start(batch_start),
       .win_close(win_close),
+      .win_lost(win_lost),
       .win_budget(win_budget),
       .apply_busy(apply_busy),
       .meas_grant(meas_grant),
@@ -134,6 +137,7 @@ module fmp_upd_arbiter_props #(
       .ctrlupd_claim(ctrlupd_claim),
       .ctrlupd_grant(ctrlupd_grant),
       .ctrlupd_win_open(ctrlupd_win_open),
+      .ctrlupd_lost(ctrlupd_lost),
       .ctrlupd_remaining(ctrlupd_remaining),
       .ctrlupd_room(ctrlupd_room),
       .ctrlupd_work(ctrlupd_work),

@@ -14,6 +14,7 @@ module fmp_ctrlupd (
     input wire ctrlupd_release,
     output wire ctrlupd_claim,
     output wire ctrlupd_win_open,
+    output wire ctrlupd_lost,
     output wire [`FMP_TIMER_W-1:0] ctrlupd_remaining,
     output wire [`FMP_TIMER_W-1:0] ctrlupd_room,
     output wire err_ctrlupd,
@@ -28,6 +29,12 @@ module fmp_ctrlupd (
   localparam [STATE_W-1:0] STATE_CLAIM = 3'd2;
   localparam [STATE_W-1:0] STATE_WINDOW = 3'd3;
   localparam [STATE_W-1:0] STATE_DROP = 3'd4;
+  localparam [STATE_W-1:0] STATE_CUT = 3'd5;
+
+  // cycles the acknowledge is held after the request fell under it, so that
+  // it falls within four cycles of the request
+  localparam CUT_W = 2;
+  localparam [CUT_W-1:0] CUT_LAST = 2'd2;
 
   localparam [`FMP_TIMER_W-1:0] TIMER_ZERO = {`FMP_TIMER_W{1'b0}};
   localparam [`FMP_TIMER_W-1:0] TIMER_ONE = {{(`FMP_TIMER_W - 1) {1'b0}}, 1'b1};
@@ -48,6 +55,7 @@ module fmp_ctrlupd (
   reg err_reg;
   reg err_next;
   reg req_prev_reg;
+  reg [CUT_W-1:0] cut_reg;
 
   // timing flags of the next cycle, registered
   reg claim_time_reg;
@@ -105,14 +113,26 @@ module fmp_ctrlupd (
       end
 
       // a request dropped under the acknowledge is a protocol error; the
-      // handshake goes idle and the arbiter lets the lane in progress finish
+      // acknowledge is held while the lane in progress finishes
       STATE_WINDOW: begin
-        if (!dfi_ctrlupd_req) begin
+        if (!dfi_ctrlupd_req && !ctrlupd_release && !timer_last) begin
+          state_next = STATE_CUT;
+          err_next   = 1'b1;
+        end else if (!dfi_ctrlupd_req) begin
           state_next = STATE_IDLE;
           ack_next   = 1'b0;
           err_next   = 1'b1;
         end else if (ctrlupd_release || timer_last) begin
           state_next = STATE_DROP;
+          ack_next   = 1'b0;
+        end
+      end
+
+      // every fall of the request under the acknowledge is an error
+      STATE_CUT: begin
+        err_next = req_prev_reg & ~dfi_ctrlupd_req;
+        if (ctrlupd_release || timer_last || cut_reg == CUT_LAST) begin
+          state_next = dfi_ctrlupd_req ? STATE_DROP : STATE_IDLE;
           ack_next   = 1'b0;
         end
       end
@@ -147,6 +167,7 @@ module fmp_ctrlupd (
   always @(posedge clk) begin
     if (!rst_n) begin
       state_reg <= STATE_IDLE;
+      cut_reg <= {CUT_W{1'b0}};
       cycle_reg <= TIMER_ONE;
       blocked_reg <= 1'b0;
       ack_reg <= 1'b0;
@@ -157,6 +178,7 @@ module fmp_ctrlupd (
       room_reg <= TIMER_ZERO;
     end else begin
       state_reg <= state_next;
+      cut_reg <= (state_reg == STATE_CUT) ? cut_reg + 1'b1 : {CUT_W{1'b0}};
       cycle_reg <= cycle_next;
       blocked_reg <= blocked_next;
       ack_reg <= ack_next;
@@ -173,8 +195,9 @@ module fmp_ctrlupd (
   // the claim ends in the first cycle with request and acknowledge low, so the
   // owner is NONE in the next, as for a PHY request
   assign ctrlupd_claim = claim_now | (state_reg == STATE_CLAIM) | (state_reg == STATE_WINDOW)
-      | ((state_reg == STATE_DROP) & dfi_ctrlupd_req);
+      | (state_reg == STATE_CUT) | ((state_reg == STATE_DROP) & dfi_ctrlupd_req);
   assign ctrlupd_win_open = (state_reg == STATE_WINDOW) & dfi_ctrlupd_req;
+  assign ctrlupd_lost = ((state_reg == STATE_WINDOW) & ~dfi_ctrlupd_req) | (state_reg == STATE_CUT);
   assign ctrlupd_remaining = ctrlupd_win_open ? remaining_reg : TIMER_ZERO;
   assign ctrlupd_room = room_reg;
   assign err_ctrlupd = err_reg;

@@ -469,6 +469,8 @@ module fmp_top #(
 
   // ctrlupd handshake
   wire ctrlupd_release;
+  wire ctrlupd_lost;
+  wire win_lost;
   wire [`FMP_TIMER_W-1:0] ctrlupd_room;
 
   fmp_ctrlupd u_ctrlupd (
@@ -483,6 +485,7 @@ module fmp_top #(
       .ctrlupd_release(ctrlupd_release),
       .ctrlupd_claim(ctrlupd_claim),
       .ctrlupd_win_open(ctrlupd_win_open),
+      .ctrlupd_lost(ctrlupd_lost),
       .ctrlupd_remaining(ctrlupd_remaining),
       .ctrlupd_room(ctrlupd_room),
       .err_ctrlupd(err_ctrlupd),
@@ -597,6 +600,7 @@ module fmp_top #(
       .refresh_seen(refresh_seen),
       .batch_start(batch_start),
       .win_close(win_close),
+      .win_lost(win_lost),
       .win_budget(win_budget),
       .apply_busy(apply_busy),
       .meas_grant(meas_grant),
@@ -626,6 +630,7 @@ module fmp_top #(
       .ctrlupd_claim(ctrlupd_claim),
       .ctrlupd_grant(ctrlupd_grant),
       .ctrlupd_win_open(ctrlupd_win_open),
+      .ctrlupd_lost(ctrlupd_lost),
       .ctrlupd_remaining(ctrlupd_remaining),
       .ctrlupd_room(ctrlupd_room),
       .ctrlupd_work(ctrlupd_work),
@@ -765,7 +770,7 @@ module fmp_top #(
       .lane_served(lane_served),
       .batch_start(batch_start),
       .win_close(win_close),
-      .win_lost(phy_win_lost),
+      .win_lost(phy_win_lost | win_lost),
       .win_budget(win_budget),
       .apply_busy(apply_busy),
       .m_code_valid(m_code_valid),

@@ -31,6 +31,7 @@ module fmp_upd_arbiter #(
 
     output wire batch_start,
     output wire win_close,
+    output wire win_lost,
     output wire [`FMP_BUDGET_W-1:0] win_budget,
     input wire apply_busy,
     output wire meas_grant,
@@ -62,6 +63,7 @@ module fmp_upd_arbiter #(
     input wire ctrlupd_claim,
     output wire ctrlupd_grant,
     input wire ctrlupd_win_open,
+    input wire ctrlupd_lost,
     input wire [`FMP_TIMER_W-1:0] ctrlupd_remaining,
     input wire [`FMP_TIMER_W-1:0] ctrlupd_room,
     output wire ctrlupd_work,
@@ -336,8 +338,9 @@ module fmp_upd_arbiter #(
   // the release of an aborted window comes once its last lane has left the
   // code bus, without waiting for the trackers, whose sequences stopped with
   // the grant
-  wire abort_release = abort & ~train_phase & (phase_reg != PHASE_WAIT) & ~(|lane_inflight)
-      & ((phase_reg != PHASE_BATCH) | closed_reg);
+  wire ctrlupd_cut = owner_ctrlupd & ctrlupd_lost;
+  wire abort_release = ((abort & ~train_phase & (phase_reg != PHASE_WAIT)) | ctrlupd_cut)
+      & ~(|lane_inflight) & ((phase_reg != PHASE_BATCH) | closed_reg);
 
   reg win_open;
   reg handshake_idle;
@@ -730,6 +733,11 @@ module fmp_upd_arbiter #(
   assign win_release = owner_phy & ((phase_reg == PHASE_RELEASE) | abort_release | released_reg);
   assign batch_start = batch_now;
   assign win_close = close_now;
+  // from the first cycle of a cut no lane starts whose first beat has not
+  // been sent and the lane in progress finishes; the phyupd engine reports
+  // its own lost acknowledge
+  assign win_lost = ctrlupd_cut | (abort & ~train_phase & opened_reg)
+      | ((owner_reg == `FMP_OWNER_LOWPOWER) & opened_reg & ~lp_win_open);
   assign win_budget = (owner_reg == `FMP_OWNER_FREQ) ? {`FMP_BUDGET_W{1'b1}} :
       (owner_reg == `FMP_OWNER_NONE) ? {`FMP_BUDGET_W{1'b0}} : budget_reg;
   assign meas_grant = win_open & ~closed_reg & ((meas_phase & ~freq_claim) | train_phase);

@@ -12,6 +12,7 @@ module fmp_ctrlupd_sva (
     input wire ctrlupd_release,
     input wire ctrlupd_claim,
     input wire ctrlupd_win_open,
+    input wire ctrlupd_lost,
     input wire [`FMP_TIMER_W-1:0] ctrlupd_remaining,
     input wire err_ctrlupd,
     input wire dfi_ctrlupd_req,
@@ -25,6 +26,7 @@ module fmp_ctrlupd_sva (
   reg fresh;
   reg [1:0] work_hist;
   reg [1:0] none_hist;
+  reg [2:0] low_prev;
 
   // the checker's own state starts known, so a random power-up state of the
   // simulator cannot fire a check before the first reset
@@ -35,7 +37,11 @@ module fmp_ctrlupd_sva (
     fresh = 1'b0;
     work_hist = 2'b00;
     none_hist = 2'b00;
+    low_prev = 3'd0;
   end
+
+  // cycles the request has been low, 1 in its first low cycle
+  wire [3:0] low_count = dfi_ctrlupd_req ? 4'd0 : {1'b0, low_prev} + 1'b1;
 
   wire [`FMP_TIMER_W:0] req_cycle = !dfi_ctrlupd_req ? 0 : req_prev ? req_count + 1'b1 : 1;
   // the acknowledge's cycle of the request, also when the request has just
@@ -45,6 +51,7 @@ module fmp_ctrlupd_sva (
 
   always @(posedge clk) begin
     req_prev <= dfi_ctrlupd_req;
+    low_prev <= (low_count > 4'd7) ? 3'd7 : low_count[2:0];
     if (req_cycle != {(`FMP_TIMER_W + 1) {1'b1}}) req_count <= req_cycle;
     collided <= dfi_ctrlupd_req && (collided || ((phy_req || phy_owner) && !dfi_ctrlupd_ack));
     // a request that was already high at the end of reset is not a new one
@@ -68,11 +75,13 @@ module fmp_ctrlupd_sva (
   // acknowledge falls by T_CTRLUPD.MAX, at the release and with the request
   a_ack_by_max :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dfi_ctrlupd_ack |-> req_prev && ack_cycle < cfg_tctrlupd_max);
+      dfi_ctrlupd_ack && req_prev |-> ack_cycle < cfg_tctrlupd_max);
   a_ack_with_req :
-  assert property (@(posedge clk) disable iff (!rst_n) dfi_ctrlupd_ack |-> $past(
-      dfi_ctrlupd_req
-  ));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dfi_ctrlupd_ack |-> dfi_ctrlupd_req || low_count <= 4);
+  a_lost :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrlupd_lost |-> dfi_ctrlupd_ack);
   a_ack_release :
   assert property (@(posedge clk) disable iff (!rst_n)
       dfi_ctrlupd_ack && ctrlupd_release |=> !dfi_ctrlupd_ack);
@@ -96,10 +105,10 @@ module fmp_ctrlupd_sva (
   // protocol error: a request low under the acknowledge, and nothing else
   a_err_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
-      err_ctrlupd |-> $past(dfi_ctrlupd_ack && !dfi_ctrlupd_req));
+      err_ctrlupd |-> $past(dfi_ctrlupd_ack && !dfi_ctrlupd_req && req_prev));
   a_err_drop :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dfi_ctrlupd_ack && !dfi_ctrlupd_req |=> err_ctrlupd);
+      dfi_ctrlupd_ack && !dfi_ctrlupd_req && req_prev |=> err_ctrlupd);
 
 endmodule
 

@@ -81,6 +81,7 @@ module tb_arbiter;
   logic refresh_seen;
   logic batch_start;
   logic win_close;
+  logic win_lost;
   logic [`FMP_BUDGET_W-1:0] win_budget;
   logic apply_busy;
   logic meas_grant;
@@ -305,6 +306,7 @@ module tb_arbiter;
       .refresh_seen(refresh_seen),
       .batch_start(batch_start),
       .win_close(win_close),
+      .win_lost(win_lost),
       .win_budget(win_budget),
       .apply_busy(apply_busy),
       .meas_grant(meas_grant),
@@ -334,6 +336,7 @@ module tb_arbiter;
       .ctrlupd_claim(ctrlupd_claim),
       .ctrlupd_grant(ctrlupd_grant),
       .ctrlupd_win_open(ctrlupd_win_open),
+      .ctrlupd_lost(1'b0),
       .ctrlupd_remaining(ctrlupd_remaining),
       .ctrlupd_room(ctrlupd_room),
       .ctrlupd_work(ctrlupd_work),
