@@ -229,11 +229,11 @@ stay high until ``train_end``, so that the sequencer's restore runs inside
 the window. A request not yet acknowledged is withdrawn as before. The owner
 then returns to NONE and the next edge grants FREQ.
 
-Low-power residency. While ``lp_win_open`` is high the arbiter takes a batch
-whenever lanes are dirty and the stream is idle, also while the budget is
-still zero, so the first batch is the set of lanes dirty at the acknowledge.
-The code file holds the lanes until ``lp_remaining`` covers one. When
-``lp_win_open`` falls the window closes and unstarted lanes return to dirty
+Low-power residency. While ``lp_win_open`` is high and the budget covers a
+lane, the arbiter takes a batch whenever lanes are dirty and the stream is
+idle, so lanes dirtied during the residency form further batches. When
+``lp_win_open`` falls the window closes, lanes whose first beat has not been
+sent are withdrawn through ``win_lost``, and unstarted lanes return to dirty
 with their ages.
 
 Low power and ctrlupd. ``lp_claim`` is granted from NONE after ``ctrlupd_claim``

@@ -562,9 +562,7 @@ module fmp_upd_arbiter #(
         if (win_open) begin
           opened_next = 1'b1;
           closed_next = 1'b0;
-          // a residency takes its batch at once and the code file holds the
-          // lanes until the budget covers one
-          if ((|lane_dirty) && apply_idle) begin
+          if ((|lane_dirty) && apply_idle && (owner_reg == `FMP_OWNER_FREQ || !budget_short)) begin
             batch_now = 1'b1;
           end else if (init_only && apply_idle && train_due) begin
             phase_next = PHASE_TRAIN;
