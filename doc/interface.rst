@@ -583,7 +583,10 @@ Low power
 ``dfi_lp_ctrl_req`` and ``dfi_lp_data_req`` are handled alike and
 independently. The block acknowledges a low-power request in one of cycles 1
 to ``T_LP.RESP`` or not at all, and samples the request's wakeup code in the
-cycle its acknowledge rises. The acknowledge stays high while the request is
+cycle its acknowledge rises. It acknowledges every request whose cycle 1
+finds the owner NONE (or LOWPOWER, for the second request) and no other
+request raised, except where the collision table says otherwise, also in the
+first cycle in which the owner is NONE after another handshake. The acknowledge stays high while the request is
 high. When the request falls, the acknowledge falls within
 ``T_LP_WAKEUP[code]`` cycles. A wakeup code that changes during the residency
 is ignored. The owner is LOWPOWER from the first acknowledge until both

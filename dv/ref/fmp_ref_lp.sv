@@ -24,6 +24,8 @@
     int freq_map[32];
     bit freq_valid[32];
 
+    bit trace = 1'b0;
+
     // a measurement may be due (trackers on); the tests say so
     bit meas_possible = 1'b0;
 
@@ -322,6 +324,9 @@
           err_must[`FMP_ERR_LP_PROTOCOL] = 1'b1;
           err_allowed[`FMP_ERR_LP_PROTOCOL] = 1'b1;
         end
+        if (trace)
+          $display("%0d frequency change to value %0d: %s, set point %0d to %0d", cycle, value,
+                   fr_refused ? "refused" : "accepted", upd.current_fsp, fr_target);
         if (fr_refused) freq_refused++;
         else begin
           freq_accepted++;

@@ -582,11 +582,15 @@ module tb_top;
         upd_ref.window_close(cyc, needed, sent);
       end
 
+      // a ctrlupd request dropped under its acknowledge, or dfi_init_start in a window, lets only the
+      // lane whose first beat came before that cycle finish
+      if (window_kind_now == WIN_CTRLUPD && !dfi_ctrlupd_req) upd_ref.ack_lost = 1'b1;
+      if (dfi_init_start && (window_kind_now == WIN_CTRLUPD || window_kind_now == WIN_PHYUPD ||
+                             window_kind_now == WIN_PHYMSTR || window_kind_now == WIN_MEASURE))
+        upd_ref.ack_lost = 1'b1;
+
       // beats after the window events of the same cycle
       if (m_code_valid && !upd_ref_paused) upd_ref.beat(cyc, m_code_channel, m_code_rank, m_code_byte, m_code_group, m_code_data);
-
-      // a ctrlupd request dropped under its acknowledge lets only the lane in progress finish
-      if (window_kind_now == WIN_CTRLUPD && !dfi_ctrlupd_req) upd_ref.ack_lost = 1'b1;
     end
   end
 

@@ -275,6 +275,13 @@
     lp_ref.err_allowed = '0;
   endtask
 
+  // tracking off only once the deltas of the last measurement have landed
+  task automatic lp_meas_finish(logic [31:0] allowed);
+    while (dfi_phyupd_req || dfi_phymstr_req || dfi_ctrlupd_req || m_cmd_valid != '0) @(posedge clk);
+    wait_cycles(256);
+    meas_finish(allowed);
+  endtask
+
   task automatic lp_finish(int limit, logic [31:0] must, logic [31:0] allowed);
     traffic_stop = 1'b1;
     ctrl.background_mixed = 1'b0;
@@ -457,7 +464,7 @@
       meas_wait_clean(1, 100000);
     end
     ctrl.init_start_wait = lp_ref.init_start_limit + 2;
-    meas_finish(`FMP_ERR_STATUS_RD_RETURN_MASK | `FMP_ERR_STATUS_DELTA_STALE_MASK);
+    lp_meas_finish(`FMP_ERR_STATUS_RD_RETURN_MASK | `FMP_ERR_STATUS_DELTA_STALE_MASK);
     lp_finish(8192, '0, `FMP_ERR_STATUS_RD_RETURN_MASK | `FMP_ERR_STATUS_DELTA_STALE_MASK);
   endtask
 
@@ -674,7 +681,7 @@
     lp_enter(1'b1, 1'b1, 4'd3, 6 * (1 << exponent));
     if (irq) test_fail("interrupt after self-refresh");
     if (ctrl.phymstr_requests != 0) test_fail("phymstr raised in self-refresh");
-    meas_finish(32'h0);
+    lp_meas_finish(32'h0);
     lp_finish(8192, '0, '0);
   endtask
 
@@ -714,7 +721,7 @@
     if (count > events + 1 || count + 1 < events)
       test_fail($sformatf("WIN_COUNT %0d against %0d windows at the ports", count, events));
     if (rate > 1.0) test_fail($sformatf("%0.2f windows per 65,536 cycles at idle", rate));
-    meas_finish('0);
+    lp_meas_finish('0);
     lp_finish(8192, '0, '0);
   endtask
 
@@ -809,7 +816,7 @@
     if (lp_enable_rises != 0) test_fail("a clock enable rose again during a residency");
     if (ctrl.lp_acked < 6) test_fail($sformatf("only %0d of 12 entries acknowledged", ctrl.lp_acked));
     if (rdc_ref.steps_total == steps) test_fail("no step was in flight at any entry");
-    meas_finish('0);
+    lp_meas_finish('0);
     lp_finish(8192, '0, '0);
   endtask
 
@@ -850,7 +857,7 @@
     if (lp_residencies < 10) test_fail($sformatf("only %0d residencies", lp_residencies));
     if (measured > (span >> exponent) + 1) test_fail("more than one measurement per interval");
     if (measured < 3 * (span >> exponent) / 4) test_fail("measurements starved by low power");
-    meas_finish('0);
+    lp_meas_finish('0);
     lp_finish(8192, '0, '0);
   endtask
 
@@ -964,7 +971,7 @@
     for (int round = 0; round < 4; round++) begin
       wait_cycles(2100);
       if (round % 2) begin
-        lp_dirty_lanes(2);
+        lp_wr_traffic(2, 0, 0);
         wait_cycles(upd_ref.land_slack);
       end
       first_command = 0;
@@ -987,7 +994,7 @@
       else if (round % 2 && last_beat == 0) test_fail("ctrlupd window without the code batch");
       else if (round % 2 && first_command < last_beat) test_fail("measurement commands before the code batch ended");
     end
-    meas_finish('0);
+    lp_meas_finish('0);
     lp_finish(8192, '0, '0);
   endtask
 
@@ -1169,6 +1176,19 @@
     lp_clear_errors();
     ctrl.init_start_wait = lp_ref.init_start_limit + 2;
     while (!upd_ref.all_served()) ctrl.ctrlupd(ctrl.ctrlupd_min);
+
+    // a request in the first cycle in which the owner is NONE after a phyupd handshake
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    upd_config(64, 128, 4096, 64, 64);
+    for (int round = 0; round < 4; round++) begin
+      acks = ctrl.lp_acked;
+      lp_code_write(random_lane(), 0, random_word());
+      `LP_WAIT(dfi_phyupd_req, 8192, "phyupd request");
+      `LP_WAIT(!dfi_phyupd_req && !dfi_phyupd_ack, 8192, "end of the phyupd handshake");
+      ctrl.lp_request(round % 3 != 1, round % 3 != 0, 4'd0, 40);
+      if (ctrl.lp_acked == acks) test_fail("low-power request in the first cycle with the owner NONE not acknowledged");
+    end
+    lp_quiet_phyupd();
     lp_finish(8192, '0, '0);
   endtask
 
@@ -1399,6 +1419,7 @@
       return;
     end
     lp_ref = new(upd_ref);
+    lp_ref.trace = trace;
     traffic_stop = 1'b0;
     case (name)
       "lp_ctrlupd_phyupd_collision": lp_ctrlupd_phyupd_collision();
