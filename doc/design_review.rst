@@ -8,8 +8,9 @@ the targets. A second reading of the plan added six cases
 (C1 to C6). Every finding below held for the plan as it was reviewed. The fix
 is the one now in the interface specification.
 
-A covering test named here is in a test list (``dv/tests/*_tests.txt`` or ``tests.txt``), unless
-the row says that it does not exist yet. Whether it passes on the current
+A covering test named here is in a test list (``dv/tests/tests.txt``,
+``lp_tests.txt``, ``osc_tests.txt`` or ``train_tests.txt``), unless the row
+says that it does not exist yet. Whether it passes on the current
 design is recorded in the known-issues list of the README, not here. Findings
 whose unit is not built yet have their rule in the specification and their
 test in the test plan.

@@ -215,11 +215,6 @@
 `define FMP_FREQ_STREAM 4'd7
 `define FMP_FREQ_END 4'd8
 
-// low-power window of a residency
-`define FMP_LP_WIN_WAIT 2'd0
-`define FMP_LP_WIN_OPEN 2'd1
-`define FMP_LP_WIN_DONE 2'd2
-
 // oscillator tracker
 `define FMP_OSC_COUNT_W 16
 `define FMP_OSC_SCALE_W 32
@@ -227,7 +222,6 @@
 `define FMP_OSC_REF_W 9
 `define FMP_OSC_COUNT_LO_LSB 0
 `define FMP_OSC_COUNT_HI_LSB 9
-`define FMP_OSC_SEQ_GAP 6
 `define FMP_OSC_CODE `FMP_BYTE_WDQ
 
 // training sequencer microcode
