@@ -525,6 +525,7 @@ package fmp_ref_model_pkg;
       // data: the pending word as it stood at the batch cutoff
       found = match_value(lane, group, lane_cutoff, data);
       if (found < 0) begin
+        describe_lane(lane);
         fail($sformatf("lane %0d group %0d cycle %0d: data %h is not the pending word at cycle %0d (newest %h)",
                        lane, group, cycle, data, lane_cutoff,
                        history[lane][group].size() ? history[lane][group][$].value : 72'hx));

@@ -518,23 +518,6 @@ module tb_top;
   int phymstr_window_max;
   int window_count[6];
 
-  // a residency carries codes once the data path is idle: the data acknowledge is high, or the
-  // command acknowledge has been high for T_LP.DRAIN cycles; it lasts until both acknowledges fall
-  int lp_ctrl_ack_cycles;
-  bit lp_window_seen;
-  wire lp_data_idle = (dfi_lp_data_req && dfi_lp_data_ack) ||
-      (dfi_lp_ctrl_req && dfi_lp_ctrl_ack && lp_ctrl_ack_cycles >= cfg_lp_drain);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      lp_ctrl_ack_cycles <= 0;
-      lp_window_seen <= 1'b0;
-    end else begin
-      lp_ctrl_ack_cycles <= dfi_lp_ctrl_ack ? lp_ctrl_ack_cycles + 1 : 0;
-      lp_window_seen <= (dfi_lp_ctrl_ack || dfi_lp_data_ack) && (lp_window_seen || lp_data_idle);
-    end
-  end
-
   always_comb begin
     window_kind_now = -1;
     window_budget_now = 0;
@@ -551,7 +534,8 @@ module tb_top;
       // the acknowledge must fall by cycle tctrlupd_max of the request
       window_kind_now = WIN_CTRLUPD;
       window_budget_now = cfg_ctrlupd_max - int'(inv.ctrlupd_now);
-    end else if ((dfi_lp_ctrl_ack || dfi_lp_data_ack) && (lp_data_idle || lp_window_seen)) begin
+    end else if (dfi_lp_ctrl_ack || dfi_lp_data_ack) begin
+      // the batch forms at the first acknowledge; the reference lets lanes start once the data path is idle
       window_kind_now = WIN_LOWPOWER;
       window_budget_now = 0;
     end
