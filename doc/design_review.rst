@@ -138,8 +138,8 @@ test in the test plan.
      - medium
      - Filter state per set point, channel and rank, deltas per channel and
        rank.
-     - ``osc_r13_per_channel`` (channels and ranks; the set-point part waits
-       for the frequency controller), ``osc_predict``
+     - ``osc_r13_per_channel`` (channels and ranks), ``osc_freq_mid_run``
+       (set points), ``osc_predict``
    * - C1
      - Sixteen lanes are batched and the window closes after three. The
        thirteen unsent lanes are in flight but no longer dirty, so nothing

@@ -183,7 +183,7 @@ rank, with an optional ramp, Gaussian count noise and count faults.
    * - ``osc_r13_per_channel``
      - A different drift on each channel and rank, some rising, some falling,
        some flat: each gets its own deltas of the right sign. The set-point
-       part waits for the frequency controller.
+       part is in ``osc_freq_mid_run``.
      - R13
      - exists
    * - ``osc_r11_lp_starve``
@@ -201,10 +201,16 @@ rank, with an optional ramp, Gaussian count noise and count faults.
      - C5
      - exists
    * - ``osc_freq_mid_run``
-     - A frequency change between OSC_START and OSC_READ: the run is
-       discarded, no delta comes from it, the next run completes in one
-       window.
-     - frequency change mid-run
+     - Frequency changes between OSC_START and OSC_READ, alternating between
+       two set points: the runs are discarded, no delta comes from them, the
+       next runs complete in one window, and each set point keeps its own
+       filter state.
+     - frequency change mid-run, R13
+     - exists
+   * - ``osc_start_budget``
+     - ``OSC_RUN`` of 400 cycles in a measurement window of 512: a start and
+       read-back of both ranks fits and measurements complete.
+     - start and read-back budget
      - exists
    * - ``osc_lost_count``
      - A lost and a late count return: ``ERR_STATUS.RD_RETURN``, no delta
@@ -214,7 +220,8 @@ rank, with an optional ramp, Gaussian count noise and count faults.
    * - ``osc_saturation``
      - Drift past 255 and 0 and back: BYTE code 4 clamps and never wraps,
        ``SAT_LANE`` bit 22 and ``ERR_STATUS.SATURATION`` set, and the later
-       codes follow the reference, whose ``A`` advances by every step sent.
+       codes follow the reference, which takes a clamped step back from the
+       lane's ``A``.
      - drift beyond range
      - exists
    * - ``osc_zero_count``
