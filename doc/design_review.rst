@@ -9,8 +9,8 @@ the targets. A second reading of the plan added six cases
 is the one now in the interface specification.
 
 A covering test named here is in a test list (``dv/tests/tests.txt``,
-``lp_tests.txt`` or ``osc_tests.txt``), unless the row says that it does
-not exist yet. Whether it passes on the current
+``lp_tests.txt``, ``osc_tests.txt`` or ``train_tests.txt``), unless the row
+says that it does not exist yet. Whether it passes on the current
 design is recorded in the known-issues list of the README, not here. Findings
 whose unit is not built yet have their rule in the specification and their
 test in the test plan.
@@ -81,7 +81,8 @@ test in the test plan.
      - high
      - Every program ends with a restore step, aborts jump to it, and its
        length is reserved in the window budget.
-     - ``upd_train_restore``, does not exist yet (training not built)
+     - ``train_closed_eye``, ``train_abort_readfail``, ``train_abort_freq``,
+       ``train_abort_reset``
    * - R7
      - Six windows per 65,536 cycles at idle, against a target of one.
      - high
@@ -176,7 +177,9 @@ test in the test plan.
        holding ``dfi_init_complete`` high through tinit_start. Before
        ``INIT_DONE``, ``FSP_SWITCH`` makes a mapped but invalid set point
        current for training.
-     - ``lp_case4_untrained_fsp``
+     - ``lp_case4_untrained_fsp`` (refusals and the switch),
+       ``train_fsp_switch_init`` (switch, training and change to the trained
+       set point)
    * - C5
      - Retraining or a firmware write moves the write DQ byte delay, but the
        oscillator tracker's reference stays, so drift is corrected twice.

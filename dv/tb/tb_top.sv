@@ -583,7 +583,7 @@ module tb_top;
       end
 
       // beats after the window events of the same cycle
-      if (m_code_valid) upd_ref.beat(cyc, m_code_channel, m_code_rank, m_code_byte, m_code_group, m_code_data);
+      if (m_code_valid && !upd_ref_paused) upd_ref.beat(cyc, m_code_channel, m_code_rank, m_code_byte, m_code_group, m_code_data);
 
       // a ctrlupd request dropped under its acknowledge lets only the lane in progress finish
       if (window_kind_now == WIN_CTRLUPD && !dfi_ctrlupd_req) upd_ref.ack_lost = 1'b1;
@@ -643,10 +643,15 @@ module tb_top;
 
   logic [3:0] trace_prev;
   logic [3:0] trace_controller_prev;
+  logic [3:0] trace_block_prev;
 
   always @(posedge clk) begin
     trace_prev <= {dfi_phyupd_req, dfi_phyupd_ack, dfi_phymstr_req, dfi_phymstr_ack};
     trace_controller_prev <= {dfi_ctrlupd_req, dfi_lp_ctrl_req, dfi_lp_data_req, dfi_init_start};
+    trace_block_prev <= {dfi_ctrlupd_ack, dfi_lp_ctrl_ack, dfi_lp_data_ack, dfi_init_complete};
+    if (trace && rst_n && {dfi_ctrlupd_ack, dfi_lp_ctrl_ack, dfi_lp_data_ack, dfi_init_complete} != trace_block_prev)
+      $display("%0d block answers ctrlupd_ack %b lp_ctrl_ack %b lp_data_ack %b init_complete %b", cyc, dfi_ctrlupd_ack,
+               dfi_lp_ctrl_ack, dfi_lp_data_ack, dfi_init_complete);
     if (trace && rst_n && {dfi_ctrlupd_req, dfi_lp_ctrl_req, dfi_lp_data_req, dfi_init_start} != trace_controller_prev)
       $display("%0d controller requests ctrlupd %b lp_ctrl %b lp_data %b init_start %b", cyc, dfi_ctrlupd_req,
                dfi_lp_ctrl_req, dfi_lp_data_req, dfi_init_start);
@@ -674,6 +679,9 @@ module tb_top;
       upd_ref.describe_lane(upd_ref.oldest_lane());
     end
   end
+
+  // training beats are checked by the training monitor, which sets this while a program runs
+  bit upd_ref_paused = 1'b0;
 
   // the age scan is costly, so it runs every eighth cycle and the checker allows for that
   always @(posedge clk) begin
