@@ -188,6 +188,7 @@ def write_osc_events(path):
             fsp = 0 if rng.random() < 0.9 else 1
             lines.append(f"open {fsp} {cycle}")
             at = cycle + 8
+            zero_seen = False
             fault_pair = pairs[int(rng.integers(0, 8))] if rng.random() < 0.05 else None
             for pair in pairs:
                 if not in_flight[pair] or pair in interrupted or rng.random() < 0.1:
@@ -200,13 +201,14 @@ def write_osc_events(path):
                 count = max(int(gain * run / delay + sigma * rng.normal()), 1)
                 if rng.random() < 0.03:
                     count = 0
+                    zero_seen = True
                 fault = 1 if pair == fault_pair else 0
                 lines.append(f"read {pair[0]} {pair[1]} {at} {count} {fault}")
                 lines.append(f"start {pair[0]} {pair[1]} {at + 30}")
                 in_flight[pair] = True
                 at += 2
             lines.append(f"close {max(at, cycle + 200) + run}")
-            interrupted = set(pairs) if fault_pair else set()
+            interrupted = set(pairs) if fault_pair or zero_seen else set()
             if rng.random() < 0.08:
                 lines.append("interrupt")
                 interrupted = set(pairs)
@@ -257,8 +259,12 @@ def osc_model(path):
             if staged or failed:
                 measurements += 1
             largest = None
+            zero_seen = False
             for channel, rank, count, tainted, fresh in ([] if failed else staged):
-                if tainted or count == 0:
+                if tainted:
+                    continue
+                if count == 0:
+                    zero_seen = True
                     continue
                 fresh_needed.discard((channel, rank))
                 used += 1
@@ -278,7 +284,7 @@ def osc_model(path):
                     for byte in range(2):
                         out.append(f"delta {fsp} {(channel * 2 + rank) * 2 + byte} {step}")
                 filters[key] = [new_state, reference]
-            if failed:
+            if failed or zero_seen:
                 for channel, rank, *_ in staged:
                     fresh_needed.add((channel, rank))
                 for pair in runs:

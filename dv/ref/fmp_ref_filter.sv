@@ -15,6 +15,7 @@ class fmp_ref_filter;
   bit loaded[4][4][2];
   int state[4][4][2];
   int reference[4][4][2][2];
+  int hold[4][4][2][2];
   int exponent;
 
   // last step's values, for dumps and checks
@@ -75,7 +76,10 @@ class fmp_ref_filter;
     last_delay = delay;
     if (!loaded[fsp][channel][rank]) begin
       state[fsp][channel][rank] = delay;
-      for (int y = 0; y < 2; y++) reference[fsp][channel][rank][y] = (delay + 128) >>> 8;
+      for (int y = 0; y < 2; y++) begin
+        reference[fsp][channel][rank][y] = (delay + 128) >>> 8;
+        hold[fsp][channel][rank][y] = 0;
+      end
       loaded[fsp][channel][rank] = 1'b1;
       last_loaded = 1'b1;
       return 1'b0;
@@ -90,6 +94,9 @@ class fmp_ref_filter;
     for (int y = 0; y < 2; y++) begin
       diff = taps - reference[fsp][channel][rank][y];
       if (diff >= hysteresis || -diff >= hysteresis) begin
+        if (hold[fsp][channel][rank][y] > 0 && diff > 0) continue;
+        if (hold[fsp][channel][rank][y] < 0 && diff < 0) continue;
+        hold[fsp][channel][rank][y] = 0;
         last_step[y] = diff > 7 ? 7 : (diff < -8 ? -8 : diff);
         last_sent[y] = 1'b1;
         reference[fsp][channel][rank][y] += last_step[y];
@@ -99,8 +106,15 @@ class fmp_ref_filter;
     return last_sent[0] || last_sent[1];
   endfunction
 
-  // the code file clamped a lane's step: the step is taken back from that lane's reference
+  // the code file clamped a lane's step: the step is taken back and the lane holds at that limit
   function void clamped(int fsp, int channel, int rank, int byte_index, int step);
+    if (!loaded[fsp][channel][rank]) return;
+    reference[fsp][channel][rank][byte_index] -= step;
+    hold[fsp][channel][rank][byte_index] = step > 0 ? 1 : -1;
+  endfunction
+
+  // a step dropped as stale is taken back with no hold
+  function void dropped(int fsp, int channel, int rank, int byte_index, int step);
     if (loaded[fsp][channel][rank]) reference[fsp][channel][rank][byte_index] -= step;
   endfunction
 

@@ -63,6 +63,7 @@ class fmp_ref_osc;
   int zero_counts;
   int steps_total;
   int clamps;
+  int drops;
   int interrupts;
   int runs_interrupted;
   int used[4][2];
@@ -141,10 +142,25 @@ class fmp_ref_osc;
         end
   endfunction
 
-  // the update path clamped a predicted step at 0 or 255
+  // the update path clamped a predicted step at 0 or 255, or dropped it as stale
   function void clamped(int fsp, int lane, int step);
     clamps++;
     filter.clamped(fsp, lane / (2 * num_ranks), (lane / 2) % num_ranks, lane % 2, step);
+  endfunction
+
+  function void dropped(int fsp, int lane, int step);
+    drops++;
+    filter.dropped(fsp, lane / (2 * num_ranks), (lane / 2) % num_ranks, lane % 2, step);
+  endfunction
+
+  // no run stays open after a failed measurement or one with a zero count
+  function void close_runs();
+    for (int c = 0; c < num_channels; c++)
+      for (int r = 0; r < num_ranks; r++)
+        if (started[c][r] && start_cycle[c][r] >= window_start) begin
+          tainted[c][r] = 1'b1;
+          fresh_needed[c][r] = 1'b1;
+        end
   endfunction
 
   function void window_opened(longint cycle, int fsp);
@@ -191,7 +207,9 @@ class fmp_ref_osc;
     int step;
     int change;
     bit sent;
+    bit zero_seen;
     window_open = 1'b0;
+    zero_seen = 1'b0;
     last_updated = 1'b0;
     last_largest = 0;
     if (staged.size() == 0 && !staged_fault) return;
@@ -200,12 +218,7 @@ class fmp_ref_osc;
       failed_measurements++;
       runs_discarded += staged.size();
       foreach (staged[i]) fresh_needed[staged[i].channel][staged[i].rank] = 1'b1;
-      for (int c = 0; c < num_channels; c++)
-        for (int r = 0; r < num_ranks; r++)
-          if (started[c][r] && start_cycle[c][r] >= window_start) begin
-            tainted[c][r] = 1'b1;
-            fresh_needed[c][r] = 1'b1;
-          end
+      close_runs();
       staged.delete();
       staged_fault = 1'b0;
       return;
@@ -226,6 +239,7 @@ class fmp_ref_osc;
       if (entry.count == 0) begin
         zero_counts++;
         runs_discarded++;
+        zero_seen = 1'b1;
         continue;
       end
 
@@ -258,6 +272,7 @@ class fmp_ref_osc;
     end
     if (last_updated) filter.interval(last_largest);
     exponent = filter.exponent;
+    if (zero_seen) close_runs();
     staged.delete();
   endfunction
 

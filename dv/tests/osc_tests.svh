@@ -80,6 +80,8 @@
         osc_sat_predicted[delta.lane]++;
         osc_ref.clamped(delta.fsp, delta.lane, delta.step);
       end
+    end else begin
+      osc_ref.dropped(delta.fsp, delta.lane, delta.step);
     end
     if (osc_trace)
       $display("trace %0d: osc delta fsp %0d lane %0d step %0d", delta.cycle, delta.fsp, delta.lane, delta.step);
