@@ -221,7 +221,7 @@ rank, with an optional ramp, Gaussian count noise and count faults.
      - Drift past 255 and 0 and back: BYTE code 4 clamps and never wraps,
        ``SAT_LANE`` bit 22 and ``ERR_STATUS.SATURATION`` set, and the later
        codes follow the reference, which takes a clamped step back from the
-       lane's ``A``.
+       lane's ``A`` and holds the lane at that limit until the drift turns.
      - drift beyond range
      - exists
    * - ``osc_zero_count``
