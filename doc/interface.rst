@@ -670,9 +670,6 @@ owner is FREQ until ``dfi_init_start`` falls. A change held off by
 initialization and refused ends initialization, and ``dfi_init_complete``
 rises once ``dfi_init_start`` has fallen.
 
-A change to the set point that is already current streams only its dirty
-lanes, because the PHY already holds the rest of its record.
-
 Before ``CTRL.INIT_DONE`` firmware may make any set point current with
 ``FSP_SWITCH`` (FSP, then GO), even one whose record is not valid, so that
 training can fill it. ``GO`` reads 1 until the switch is done, which includes

@@ -462,10 +462,11 @@ must reach the unit, in and out of a residency.
 
 Every enable is high in reset. The enable never falls while the unit's drain
 busy is high, which the checker asserts, so every delta is taken exactly
-once. At the discard the read-center tracker clears its votes, staged votes
-and summed vote, and every hold except those whose delta was accepted and
-not yet answered, because such a delta may still land in the set point that
-becomes current. Its interval and quiet count stay.
+once. At the discard the read-center tracker clears its staged votes and
+summed vote, and every hold except those whose delta was accepted and not
+yet answered, because such a delta may still land in the set point that
+becomes current. Its accumulated votes, interval and quiet count stay, as
+for a failed measurement.
 
 The checker ``fmp_lp_freq_sva`` asserts, for each handshake, a take only in a
 request's first cycle, the acknowledge in the next cycle and only then, held

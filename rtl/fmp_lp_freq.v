@@ -46,6 +46,7 @@ module fmp_lp_freq #(
     input wire ctrlupd_claim,
     output wire lp_claim,
     output wire lp_win_open,
+    output wire lp_win_lost,
     output wire [`FMP_TIMER_W-1:0] lp_remaining,
     output wire freq_claim,
     output wire init_window,
@@ -179,6 +180,8 @@ module fmp_lp_freq #(
 
   assign lp_claim = lp_acked | ctrl_take | data_take;
   assign lp_win_open = lp_grant & (ctrl_holding | data_holding) & ~ctrl_close & ~data_close;
+  // a lane whose first beat is not yet out when the window closes goes back to dirty
+  assign lp_win_lost = lp_grant & (ctrl_close | data_close);
   // a lane started now must finish inside the shorter wakeup time
   assign lp_remaining = !data_idle ? {`FMP_TIMER_W{1'b0}} :
       (ctrl_holding && (!data_holding || ctrl_wake_cycles < data_wake_cycles)) ? ctrl_wake_cycles :

@@ -181,6 +181,7 @@ module fmp_top #(
   wire lp_claim;
   wire lp_grant;
   wire lp_win_open;
+  wire lp_win_lost;
   wire [`FMP_TIMER_W-1:0] lp_remaining;
   wire freq_claim;
   wire freq_grant;
@@ -527,6 +528,7 @@ module fmp_top #(
       .ctrlupd_claim(ctrlupd_claim),
       .lp_claim(lp_claim),
       .lp_win_open(lp_win_open),
+      .lp_win_lost(lp_win_lost),
       .lp_remaining(lp_remaining),
       .freq_claim(freq_claim),
       .init_window(init_window),
@@ -762,7 +764,7 @@ module fmp_top #(
       .lane_served(lane_served),
       .batch_start(batch_start),
       .win_close(win_close),
-      .win_lost(phy_win_lost),
+      .win_lost(phy_win_lost | lp_win_lost),
       .win_budget(win_budget),
       .apply_busy(apply_busy),
       .m_code_valid(m_code_valid),

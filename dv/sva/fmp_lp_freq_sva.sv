@@ -165,10 +165,13 @@ module fmp_lp_freq_sva #(
   else $error("frequency claim dropped before the change ended");
 
   // the residency window
+  // a released request closes the window unless the other one keeps the data path idle
   a_win_residency :
   assert property (lp_win_open |-> owner == `FMP_OWNER_LOWPOWER &&
-                   !(dfi_lp_ctrl_ack && !dfi_lp_ctrl_req) && !(dfi_lp_data_ack && !dfi_lp_data_req))
-  else $error("residency window open while a request is released");
+                   (!(dfi_lp_ctrl_ack && !dfi_lp_ctrl_req) || (dfi_lp_data_ack && dfi_lp_data_req)) &&
+                   (!(dfi_lp_data_ack && !dfi_lp_data_req) ||
+                    (dfi_lp_ctrl_ack && dfi_lp_ctrl_req && ctrl_ack_cycles >= cfg_lp_drain)))
+  else $error("residency window open while a released request leaves the data path busy");
 
   a_win_idle_path :
   assert property (lp_win_open && lp_remaining != '0 |-> dfi_lp_data_ack || ctrl_ack_cycles >= cfg_lp_drain)
