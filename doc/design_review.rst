@@ -8,8 +8,9 @@ the targets. A second reading of the plan added six cases
 (C1 to C6). Every finding below held for the plan as it was reviewed. The fix
 is the one now in the interface specification.
 
-A covering test named here is in a test list (``dv/tests/*_tests.txt`` or ``tests.txt``), unless
-the row says that it does not exist yet. Whether it passes on the current
+A covering test named here is in a test list (``dv/tests/tests.txt``,
+``lp_tests.txt``, ``osc_tests.txt`` or ``train_tests.txt``), unless the row
+says that it does not exist yet. Whether it passes on the current
 design is recorded in the known-issues list of the README, not here. Findings
 whose unit is not built yet have their rule in the specification and their
 test in the test plan.
@@ -138,8 +139,8 @@ test in the test plan.
      - medium
      - Filter state per set point, channel and rank, deltas per channel and
        rank.
-     - ``osc_r13_per_channel`` (channels and ranks; the set-point part waits
-       for the frequency controller), ``osc_predict``
+     - ``osc_r13_per_channel`` (channels and ranks), ``osc_freq_mid_run``
+       (set points), ``osc_predict``
    * - C1
      - Sixteen lanes are batched and the window closes after three. The
        thirteen unsent lanes are in flight but no longer dirty, so nothing

@@ -62,7 +62,10 @@ class fmp_ref_osc;
   int tainted_reads;
   int zero_counts;
   int steps_total;
+  int clamps;
+  int drops;
   int interrupts;
+  int runs_interrupted;
   int used[4][2];
   int load_count[4][2];
   int delta_count[4][2];
@@ -133,6 +136,28 @@ class fmp_ref_osc;
     for (int c = 0; c < num_channels; c++)
       for (int r = 0; r < num_ranks; r++)
         if (started[c][r]) begin
+          if (!tainted[c][r]) runs_interrupted++;
+          tainted[c][r] = 1'b1;
+          fresh_needed[c][r] = 1'b1;
+        end
+  endfunction
+
+  // the update path clamped a predicted step at 0 or 255, or dropped it as stale
+  function void clamped(int fsp, int lane, int step);
+    clamps++;
+    filter.clamped(fsp, lane / (2 * num_ranks), (lane / 2) % num_ranks, lane % 2, step);
+  endfunction
+
+  function void dropped(int fsp, int lane, int step);
+    drops++;
+    filter.dropped(fsp, lane / (2 * num_ranks), (lane / 2) % num_ranks, lane % 2, step);
+  endfunction
+
+  // no run stays open after a failed measurement or one with a zero count
+  function void close_runs();
+    for (int c = 0; c < num_channels; c++)
+      for (int r = 0; r < num_ranks; r++)
+        if (started[c][r] && start_cycle[c][r] >= window_start) begin
           tainted[c][r] = 1'b1;
           fresh_needed[c][r] = 1'b1;
         end
@@ -182,7 +207,9 @@ class fmp_ref_osc;
     int step;
     int change;
     bit sent;
+    bit zero_seen;
     window_open = 1'b0;
+    zero_seen = 1'b0;
     last_updated = 1'b0;
     last_largest = 0;
     if (staged.size() == 0 && !staged_fault) return;
@@ -191,12 +218,7 @@ class fmp_ref_osc;
       failed_measurements++;
       runs_discarded += staged.size();
       foreach (staged[i]) fresh_needed[staged[i].channel][staged[i].rank] = 1'b1;
-      for (int c = 0; c < num_channels; c++)
-        for (int r = 0; r < num_ranks; r++)
-          if (started[c][r] && start_cycle[c][r] >= window_start) begin
-            tainted[c][r] = 1'b1;
-            fresh_needed[c][r] = 1'b1;
-          end
+      close_runs();
       staged.delete();
       staged_fault = 1'b0;
       return;
@@ -217,6 +239,7 @@ class fmp_ref_osc;
       if (entry.count == 0) begin
         zero_counts++;
         runs_discarded++;
+        zero_seen = 1'b1;
         continue;
       end
 
@@ -234,27 +257,29 @@ class fmp_ref_osc;
       if (sent) begin
         steps_total++;
         delta_count[entry.channel][entry.rank]++;
-        step_sum[entry.channel][entry.rank] += step;
+        step_sum[entry.channel][entry.rank] += filter.last_sent[0] ? filter.last_step[0] : filter.last_step[1];
         for (int y = 0; y < 2; y++) begin
+          if (!filter.last_sent[y]) continue;
           delta.cycle = cycle;
           delta.fsp = window_fsp;
           delta.channel = entry.channel;
           delta.rank = entry.rank;
           delta.lane = lane_of(entry.channel, entry.rank, y);
-          delta.step = step;
+          delta.step = filter.last_step[y];
           deltas.push_back(delta);
         end
       end
     end
     if (last_updated) filter.interval(last_largest);
     exponent = filter.exponent;
+    if (zero_seen) close_runs();
     staged.delete();
   endfunction
 
   function string summary();
-    return $sformatf("%0d measurements (%0d clean, %0d failed), %0d counts used, %0d loads, %0d runs discarded (%0d interrupted, %0d zero), %0d steps, exponent %0d",
-                     measurements, clean_measurements, failed_measurements, counts_used, loads, runs_discarded,
-                     tainted_reads, zero_counts, steps_total, exponent);
+    return $sformatf("%0d measurements (%0d clean, %0d failed), %0d counts used, %0d loads, %0d runs interrupted, %0d read back and %0d more discarded (%0d zero), %0d steps, exponent %0d",
+                     measurements, clean_measurements, failed_measurements, counts_used, loads, runs_interrupted,
+                     tainted_reads, runs_discarded - tainted_reads, zero_counts, steps_total, exponent);
   endfunction
 
 endclass
