@@ -27,6 +27,8 @@ fmp_osc_need.v
 fmp_osc_recip.v
 fmp_osc_filter.v
 fmp_train_seq.v
+fmp_train_ctrl.v
+fmp_train_word.v
 fmp_train_ucode.v
 fmp_train_eval.v
 fmp_train_cost.v

@@ -6,5 +6,7 @@ rtl/fmp_train_cost.v
 rtl/fmp_train_eval.v
 rtl/fmp_train_results.v
 rtl/fmp_train_seq.v
+rtl/fmp_train_ctrl.v
+rtl/fmp_train_word.v
 dv/sva/fmp_train_seq_sva.sv
 dv/unit/train_seq_smoke/tb_train_seq_smoke.sv

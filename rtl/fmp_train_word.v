@@ -1,0 +1,227 @@
+`include "fmp_defs.vh"
+
+module fmp_train_word #(
+    parameter NUM_RANKS = `FMP_DEFAULT_RANKS,
+    parameter NUM_LANES = `FMP_DEFAULT_CHANNELS * `FMP_DEFAULT_RANKS * `FMP_BYTES_PER_CH
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // operation in progress
+    input wire [3:0] op,
+    input wire [`FMP_GROUP_SEL_W-1:0] op_group,
+    input wire [`FMP_CODES_PER_GROUP-1:0] op_mask,
+    input wire [1:0] op_src,
+    input wire [1:0] op_mode,
+    input wire op_restore,
+    input wire [`FMP_TRAIN_PROG_W-1:0] program_select,
+    input wire lost,
+    input wire aborted,
+    input wire [`FMP_CODE_W-1:0] point_code,
+    input wire [`FMP_CODE_W-1:0] vref_value,
+
+    // saved-word writes from the code file
+    input wire saved_write,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // lanes past the build are never read or issued
+    input wire [`FMP_LANE_W-1:0] saved_lane,
+    input wire [`FMP_GROUP_W-1:0] saved_data,
+
+    // lane issue
+    input wire lane_issue,
+    input wire divert,
+    input wire [`FMP_LANE_W-1:0] issue_lane,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output wire s1_valid,
+    output wire [`FMP_LANE_W-1:0] s1_lane,
+
+    // selected lane of the evaluation datapath
+    input wire [`FMP_GROUP_W-1:0] sel_left,
+    input wire [`FMP_GROUP_W-1:0] sel_right,
+    input wire [`FMP_CODES_PER_GROUP-1:0] sel_seen,
+    input wire [`FMP_CODE_W-1:0] sel_vref,
+    input wire sel_failed,
+    input wire [NUM_RANKS*`FMP_CODE_W-1:0] restore_vref,
+    input wire [NUM_RANKS-1:0] vref_fail,
+
+    // sweep beat
+    output wire beat_valid,
+    output wire [`FMP_LANE_W-1:0] beat_lane,
+    output wire [`FMP_GROUP_SEL_W-1:0] beat_group,
+    output wire [`FMP_GROUP_W-1:0] beat_data,
+
+    // code write
+    output wire [`FMP_LANE_W-1:0] wr_lane,
+    output wire [`FMP_GROUP_SEL_W-1:0] wr_group,
+    output wire [`FMP_GROUP_W-1:0] wr_data,
+    output wire wr_dirty,
+
+    // results word
+    input wire [1:0] store_word,
+    output wire [`FMP_GROUP_W-1:0] store_data
+);
+
+  localparam CODES = `FMP_CODES_PER_GROUP;
+  localparam CW = `FMP_CODE_W;
+  localparam LW = `FMP_LANE_W;
+  localparam LANE_BITS = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
+  localparam SAVED_ADDR_W = LANE_BITS + 1;
+
+  // lane-pipeline users
+  localparam [1:0] USE_BEAT = 2'd0;
+  localparam [1:0] USE_WRITE = 2'd1;
+  localparam [1:0] USE_STORE = 2'd2;
+
+  reg s1_valid_reg;
+  reg [1:0] s1_use_reg;
+  reg [LW-1:0] s1_lane_reg;
+  reg [`FMP_GROUP_SEL_W-1:0] s1_group_reg;
+  reg [CODES-1:0] s1_mask_reg;
+  reg [1:0] s1_src_reg;
+  reg s1_restore_reg;
+  reg beat_valid_reg;
+  reg [LW-1:0] beat_lane_reg;
+  reg [`FMP_GROUP_SEL_W-1:0] beat_group_reg;
+  reg [`FMP_GROUP_W-1:0] beat_data_reg;
+  reg [LW-1:0] wr_lane_reg;
+  reg [`FMP_GROUP_SEL_W-1:0] wr_group_reg;
+  reg [`FMP_GROUP_W-1:0] wr_data_reg;
+  reg wr_dirty_reg;
+
+  // saved words, two per lane: the swept RD or WR word and the BYTE word
+  wire [SAVED_ADDR_W-1:0] saved_write_addr = {
+    saved_lane[LANE_BITS-1:0], op_group == `FMP_GROUP_BYTE
+  };
+  wire [SAVED_ADDR_W-1:0] saved_read_addr = {
+    issue_lane[LANE_BITS-1:0], (op == `FMP_UOP_STORE) | (op_group == `FMP_GROUP_BYTE)
+  };
+  wire [`FMP_GROUP_W-1:0] saved_word;
+
+  fmp_ram_sp #(
+      .DEPTH (NUM_LANES * 2),
+      .WIDTH (`FMP_GROUP_W),
+      .ADDR_W(SAVED_ADDR_W)
+  ) u_saved (
+      .clk(clk),
+      .enable(saved_write | lane_issue),
+      .write_enable(saved_write),
+      .addr(saved_write ? saved_write_addr : saved_read_addr),
+      .write_data(saved_data),
+      .read_data(saved_word)
+  );
+
+  // stage 1: the saved word with the masked codes replaced
+  reg [`FMP_GROUP_W-1:0] built_word;
+  reg [CW-1:0] left_code;
+  reg [CW-1:0] right_code;
+  reg [CW-1:0] value;
+  integer k;
+  always @(*) begin
+    for (k = 0; k < CODES; k = k + 1) begin
+      left_code  = sel_left[k*CW+:CW];
+      right_code = sel_right[k*CW+:CW];
+      case (s1_src_reg)
+        `FMP_USRC_POINT: value = point_code;
+        `FMP_USRC_VREF: value = vref_value;
+        `FMP_USRC_CENTER:
+        value = {1'b0, left_code[CW-1:1]} + {1'b0, right_code[CW-1:1]} +
+            {{(CW - 1) {1'b0}}, left_code[0] & right_code[0]};
+        default: value = sel_vref;
+      endcase
+      built_word[k*CW+:CW] = s1_mask_reg[k] ? value : saved_word[k*CW+:CW];
+    end
+  end
+
+  wire use_saved = lost | (s1_restore_reg & sel_failed);
+  wire [`FMP_GROUP_W-1:0] s1_word = use_saved ? saved_word : built_word;
+
+  // rank of the selected lane
+  wire [CW-1:0] lane_restore_vref;
+  wire lane_vref_failed;
+  generate
+    if (NUM_RANKS > 1) begin : g_ranks
+      assign lane_restore_vref = s1_lane_reg[1] ? restore_vref[2*CW-1:CW] : restore_vref[CW-1:0];
+      assign lane_vref_failed  = s1_lane_reg[1] ? vref_fail[1] : vref_fail[0];
+    end else begin : g_one_rank
+      assign lane_restore_vref = restore_vref[CW-1:0];
+      assign lane_vref_failed  = vref_fail[0];
+    end
+  endgenerate
+
+  // results words of the selected lane
+  reg [`FMP_GROUP_W-1:0] result_left;
+  reg [`FMP_GROUP_W-1:0] result_right;
+  always @(*) begin
+    for (k = 0; k < CODES; k = k + 1) begin
+      result_left[k*CW+:CW]  = (sel_seen[k] & ~aborted) ? sel_left[k*CW+:CW] : {CW{1'b0}};
+      result_right[k*CW+:CW] = (sel_seen[k] & ~aborted) ? sel_right[k*CW+:CW] : {CW{1'b0}};
+    end
+  end
+
+  reg [CW-1:0] result_vref;
+  always @(*) begin
+    case (op_mode)
+      `FMP_UMODE_LANE: result_vref = sel_failed ? saved_word[`FMP_BYTE_RD_VREF*CW+:CW] : sel_vref;
+      `FMP_UMODE_RANK: result_vref = lane_restore_vref;
+      default: result_vref = {CW{1'b0}};
+    endcase
+  end
+
+  wire result_failed = sel_failed | lane_vref_failed;
+  wire [`FMP_GROUP_W-1:0] result_info = {
+    {(`FMP_GROUP_W - `FMP_RESULT_FAIL - 1) {1'b0}},
+    result_failed,
+    {(`FMP_RESULT_FAIL - `FMP_RESULT_PROG_LSB - `FMP_TRAIN_PROG_W) {1'b0}},
+    program_select,
+    result_vref
+  };
+
+  assign store_data = (store_word == 2'd0) ? result_left :
+      (store_word == 2'd1) ? result_right : result_info;
+
+  // lane pipeline
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      s1_valid_reg   <= 1'b0;
+      beat_valid_reg <= 1'b0;
+    end else begin
+      s1_valid_reg   <= lane_issue & ~divert;
+      beat_valid_reg <= s1_valid_reg & (s1_use_reg == USE_BEAT);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (lane_issue) begin
+      s1_lane_reg <= issue_lane;
+      s1_group_reg <= op_group;
+      s1_mask_reg <= op_mask;
+      s1_src_reg <= op_src;
+      s1_restore_reg <= op_restore;
+      s1_use_reg <= (op == `FMP_UOP_BEAT) ? USE_BEAT : (op == `FMP_UOP_WRITE) ? USE_WRITE :
+          USE_STORE;
+    end
+    if (s1_valid_reg && s1_use_reg == USE_BEAT) begin
+      beat_lane_reg  <= s1_lane_reg;
+      beat_group_reg <= s1_group_reg;
+      beat_data_reg  <= s1_word;
+    end
+    if (s1_valid_reg && s1_use_reg == USE_WRITE) begin
+      wr_lane_reg  <= s1_lane_reg;
+      wr_group_reg <= s1_group_reg;
+      wr_data_reg  <= s1_word;
+      wr_dirty_reg <= lost;
+    end
+  end
+
+  assign s1_valid = s1_valid_reg;
+  assign s1_lane = s1_lane_reg;
+  assign beat_valid = beat_valid_reg;
+  assign beat_lane = beat_lane_reg;
+  assign beat_group = beat_group_reg;
+  assign beat_data = beat_data_reg;
+  assign wr_lane = wr_lane_reg;
+  assign wr_group = wr_group_reg;
+  assign wr_data = wr_data_reg;
+  assign wr_dirty = wr_dirty_reg;
+
+endmodule
