@@ -1127,6 +1127,14 @@ read. Program 3 also plays slot 8 (VREF_READ, a mode-register capture) once
 per rank as the first action in its window and saves the value in center bits
 7:0 of beat 0 of the lowest enabled channel as the rank's DRAM VREF.
 
+The saved words are read only once. The restore and the result writes replace
+whole words, so a change that lands in the pending copy of a taking lane's
+swept group, or of its BYTE group for programs 0, 1 and 2, after that read and
+before the program ends is lost. Such a change is a tracker delta or an APB
+code write. Firmware must not write the codes of taking lanes while
+``STATUS.TRAIN_BUSY`` is high, and must expect a tracker step of those
+groups in that time to be lost.
+
 Restore. Every program ends with the restore step. For each taking lane it
 sends the result words on the code bus (the centers, with code 5 set to the
 chosen read VREF for program 2), or the saved words for a failed lane, and
@@ -1196,7 +1204,10 @@ not fit its window, or whose sequence slot (or slot 7 or 8 for program 3) has
 a length of zero is not started: every taking lane sets its ``TRAIN_ERR``
 bit, ``ERR_STATUS.TRAIN`` is set and nothing else changes. The ``PROGRAM``
 and slot-length checks are made when ``START`` is written, so no phymstr
-request is raised for them. The fit is checked in the window. A program aborted
+request is raised for them. The fit is checked in the window. A program whose
+set point stopped being current at any time between ``START`` and the fit
+decision is not started either, because its saved words may belong to another
+set point. A program aborted
 by a sequence that does not end cleanly, or by a frequency change
 (``dfi_init_start``) while it runs, jumps to the restore step with every
 taking lane failed, and the restore finishes before the window closes. If

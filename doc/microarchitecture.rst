@@ -838,15 +838,31 @@ Training sequencer
 
 ``fmp_train_seq`` runs the five training programs as routines of one
 microcode table (``fmp_train_ucode``) over one datapath (``fmp_train_eval``).
-A small sequencer steps the table with a program counter, a phase counter per
-operation, loop counters for the delay and VREF points, the current delay code
-and VREF, and a mask of the taking lanes still to be handled by the
-operation in progress. Every operation that touches lanes handles all taking
-lanes in turn, one per cycle, so a sweep point costs one sequence per rank
-whatever the number of lanes. ``fmp_train_cost`` counts the points and the
-cost, and ``fmp_train_results`` holds the results store. The saved words sit in
-a ``fmp_ram_sp`` of two words per lane (the swept RD or WR word and the BYTE
-word).
+It takes the program's registers at ``START`` and connects the parts below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``fmp_train_ctrl``
+     - the sequencer: program counter, phase of the operation, loop counters,
+       delay code and VREF, mask of the lanes still to handle; the window,
+       sequence, saved-word read and code write handshakes; the divert rules
+   * - ``fmp_train_word``
+     - the saved words and the lane pipeline that builds beats, code writes
+       and results words from them
+   * - ``fmp_train_eval``
+     - compare, fold, edges and the choice of the VREF point
+   * - ``fmp_train_cost``
+     - point counts and the cost
+   * - ``fmp_train_results``
+     - the results store
+
+Every operation that touches lanes handles all taking lanes in turn, one per
+cycle, so a sweep point costs one sequence per rank whatever the number of
+lanes. The saved words sit in a ``fmp_ram_sp`` of two words per lane (the
+swept RD or WR word and the BYTE word).
 
 .. list-table::
    :header-rows: 1
@@ -951,7 +967,8 @@ follows is requested without an idle cycle.
      - until ``train_go``
      - raise ``train_req`` once the cost is known; in the first cycle of
        ``train_go`` go on, or to the refusal routine if the cost exceeds the
-       budget outside initialization
+       budget outside initialization or the set point has moved since
+       ``START``
    * - VSTART, DSTART
      - 1
      - load the VREF or delay loop; clear the best point or the edges
@@ -1037,8 +1054,9 @@ count. A passing bit sets its left edge at its first pass and its right edge
 at every pass. The miss vector clears.
 
 Choice. PICK runs five stages: the width of every bit (``right - left + 1``,
-zero without a pass), the minimum of three bits, the lane minimum, the
-minimum over the taking lanes of each rank, and the take: a lane takes the
+zero without a pass), the minimum of three bits, the lane minimum together
+with the minimum of the taking lanes of each channel and rank, the minimum
+over the channels of each rank, and the take: a lane takes the
 point when it is the first VREF point, when the mode is single, or when its
 lane minimum (mode lane) or its rank's minimum (mode rank) is strictly larger
 than the best so far. A taking lane copies its edges, pass flags, minimum and
@@ -1050,8 +1068,12 @@ point, the VREF, the center ``(left >> 1) + (right >> 1) + (left & right & 1)``
 or the chosen VREF; a failed lane with the restore flag keeps its saved word.
 
 Cost. ``fmp_train_cost`` divides each range by its step with an 8-step
-restoring division (a step of zero gives 256 points) and adds the cost terms
-with one 17x17 product per two cycles, about 22 cycles after ``START``.
+restoring division (a step of zero gives 256 points) and adds seven cost
+terms. Each term takes 20 cycles: its operands are registered, multiplied by
+shift and add over 17 cycles, and added to the sum in two 20-bit halves. A
+17x17 multiplier or a 40-bit adder in one cycle does not meet the clock at the
+slow corner. The cost is ready 150 cycles after ``START``, and ``train_req``
+waits for it and for the saved words.
 
 Results. ``fmp_train_results`` stores ``NUM_FSP * NUM_LANES * 3`` words at
 ``(fsp * NUM_LANES + lane) * 3 + k``. STORE writes have the port; an indirect
@@ -1066,10 +1088,12 @@ previous one. A delay point costs its beats, its sequences and three cycles
 (two waiting for the last beat, one for FOLD), so the specified eight per point cover the fixed steps
 (FIT, VSTART, DSTART, the last PICK and ENDWIN).
 
-The checker ``fmp_train_seq_sva`` asserts beats only with ``train_go``,
-requests raised only with ``train_go``, held requests, reads and writes, a
-single ``train_end`` pulse after ``train_req``, and, for a program started in
-a window, ``train_end`` within its cost of the decision.
+The checker ``fmp_train_seq_sva`` asserts beats and sequence requests only
+while ``train_req`` is high, beats only with ``train_go``, requests raised only
+with ``train_go``, held requests, reads and writes, saved-word reads before
+``train_req`` and code writes after it, ``train_req`` held until a single
+``train_end`` pulse, and, for a program started in a window, ``train_end``
+within its cost of the decision.
 
 Clock gating
 ------------

@@ -46,9 +46,25 @@ module fmp_train_cost #(
   assign slot_zero = (sweep_len == {LW{1'b0}}) |
       (vref_dram & ((vref_write_len == {LW{1'b0}}) | (vref_read_len == {LW{1'b0}})));
 
+  // steps of one cost term
+  localparam PHASE_W = 2;
+  localparam [PHASE_W-1:0] PHASE_OPERANDS = 2'd0;
+  localparam [PHASE_W-1:0] PHASE_MULTIPLY = 2'd1;
+  localparam [PHASE_W-1:0] PHASE_ADD_LOW = 2'd2;
+  localparam [PHASE_W-1:0] PHASE_ADD_HIGH = 2'd3;
+  localparam HALF_W = AW / 2;
+  localparam [4:0] LAST_BIT = MW - 1;
+
+  // use of a product
+  localparam [1:0] SUM_HOLD = 2'd0;
+  localparam [1:0] SUM_CLEAR = 2'd1;
+  localparam [1:0] SUM_SHIFT = 2'd2;
+  localparam [1:0] SUM_ADD = 2'd3;
+
   reg [STATE_W-1:0] state_reg;
   reg [2:0] count_reg;
-  reg phase_reg;
+  reg [PHASE_W-1:0] phase_reg;
+  reg [4:0] bit_reg;
 
   // point counts by restoring division, both ranges together
   reg [CW-1:0] delay_span_reg;
@@ -76,7 +92,11 @@ module fmp_train_cost #(
   reg [MW-1:0] points_reg;
   reg [MW-1:0] mul_a;
   reg [MW-1:0] mul_b;
-  reg [PW-1:0] product_reg;
+  reg [MW-1:0] mul_a_reg;
+  reg [MW-1:0] product_high_reg;
+  reg [MW-1:0] product_low_reg;
+  reg [1:0] sum_op_reg;
+  reg carry_reg;
   reg [AW-1:0] sum_reg;
   reg add_product;
 
@@ -129,7 +149,8 @@ module fmp_train_cost #(
     if (!rst_n) begin
       state_reg <= STATE_IDLE;
       count_reg <= 3'd0;
-      phase_reg <= 1'b0;
+      phase_reg <= PHASE_OPERANDS;
+      bit_reg   <= 5'd0;
     end else if (start) begin
       state_reg <= STATE_DIVIDE;
       count_reg <= 3'd7;
@@ -139,17 +160,30 @@ module fmp_train_cost #(
           count_reg <= count_reg - 1'b1;
           if (count_reg == 3'd0) begin
             state_reg <= STATE_SUM;
-            phase_reg <= 1'b0;
+            phase_reg <= PHASE_OPERANDS;
           end
         end
         STATE_SUM: begin
-          phase_reg <= ~phase_reg;
-          if (phase_reg) begin
-            count_reg <= count_reg + 1'b1;
-            if (count_reg == 3'd6) begin
-              state_reg <= STATE_DONE;
+          case (phase_reg)
+            PHASE_OPERANDS: begin
+              phase_reg <= PHASE_MULTIPLY;
+              bit_reg   <= 5'd0;
             end
-          end
+            PHASE_MULTIPLY: begin
+              bit_reg <= bit_reg + 1'b1;
+              if (bit_reg == LAST_BIT) begin
+                phase_reg <= PHASE_ADD_LOW;
+              end
+            end
+            PHASE_ADD_LOW: phase_reg <= PHASE_ADD_HIGH;
+            default: begin
+              phase_reg <= PHASE_OPERANDS;
+              count_reg <= count_reg + 1'b1;
+              if (count_reg == 3'd6) begin
+                state_reg <= STATE_DONE;
+              end
+            end
+          endcase
         end
         default: begin
         end
@@ -175,19 +209,49 @@ module fmp_train_cost #(
     end
   end
 
-  // one product a cycle, added in the next
+  // shift-and-add product, one multiplier bit a cycle, so no wide multiplier or adder is needed
+  wire [MW:0] partial = {1'b0, product_high_reg} +
+      {1'b0, product_low_reg[0] ? mul_a_reg : {MW{1'b0}}};
+  wire [PW-1:0] product = {product_high_reg, product_low_reg};
+  wire [HALF_W:0] sum_low = {1'b0, sum_reg[HALF_W-1:0]} + {1'b0, product[HALF_W-1:0]};
+  wire [AW-HALF_W-1:0] sum_high = sum_reg[AW-1:HALF_W] +
+      {{(AW - PW) {1'b0}}, product[PW-1:HALF_W]} + {{(AW - HALF_W - 1) {1'b0}}, carry_reg};
+
   always @(posedge clk) begin
     if (state_reg == STATE_SUM) begin
-      if (!phase_reg) begin
-        product_reg <= mul_a * mul_b;
-      end else if (count_reg == 3'd0) begin
-        points_reg <= product_reg[MW-1:0];
-        sum_reg <= {AW{1'b0}};
-      end else if (count_reg == 3'd4) begin
-        sum_reg <= sum_reg << RANK_SHIFT;
-      end else if (add_product) begin
-        sum_reg <= sum_reg + {{(AW - PW) {1'b0}}, product_reg};
-      end
+      case (phase_reg)
+        PHASE_OPERANDS: begin
+          mul_a_reg <= mul_a;
+          product_high_reg <= {MW{1'b0}};
+          product_low_reg <= mul_b;
+          sum_op_reg <= (count_reg == 3'd0) ? SUM_CLEAR : (count_reg == 3'd4) ? SUM_SHIFT :
+              add_product ? SUM_ADD : SUM_HOLD;
+        end
+        PHASE_MULTIPLY: begin
+          product_high_reg <= partial[MW:1];
+          product_low_reg  <= {partial[0], product_low_reg[MW-1:1]};
+        end
+        PHASE_ADD_LOW: begin
+          case (sum_op_reg)
+            SUM_CLEAR: begin
+              points_reg <= product[MW-1:0];
+              sum_reg <= {AW{1'b0}};
+            end
+            SUM_SHIFT: sum_reg <= sum_reg << RANK_SHIFT;
+            SUM_ADD: begin
+              sum_reg[HALF_W-1:0] <= sum_low[HALF_W-1:0];
+              carry_reg <= sum_low[HALF_W];
+            end
+            default: begin
+            end
+          endcase
+        end
+        default: begin
+          if (sum_op_reg == SUM_ADD) begin
+            sum_reg[AW-1:HALF_W] <= sum_high;
+          end
+        end
+      endcase
     end
   end
 

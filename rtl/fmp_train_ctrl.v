@@ -34,6 +34,7 @@ module fmp_train_ctrl #(
 
     // cost
     input wire slot_zero,
+    input wire fsp_moved,
     output wire cost_start,
     input wire cost_done,
     input wire [`FMP_COST_W-1:0] cost,
@@ -219,7 +220,7 @@ module fmp_train_ctrl #(
   wire lost_now = op_windowed & ~train_go & ~lost_reg;
   wire abort_now = op_abortable & init_start;
   wire cost_over = ~init_window & (cost > {{(`FMP_COST_W - `FMP_BUDGET_W) {1'b0}}, win_budget});
-  assign refuse_now = slot_zero | cost_over;
+  assign refuse_now = slot_zero | cost_over | fsp_moved;
   assign divert = running & ~in_handshake & (lost_now | abort_now);
 
   // rank in play

@@ -255,22 +255,32 @@ module fmp_train_eval #(
     end
   end
 
+  // lane minimum, and the minimum of the two taking lanes of each channel and rank
+  localparam PAIRS = NUM_LANES / 2;
+  reg [NUM_LANES*WW-1:0] lane_min;
+  reg [NUM_LANES*WW-1:0] taking_min;
+  reg [PAIRS*WW-1:0] pair_min_reg;
+
+  always @(*) begin
+    for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
+      lane_min[lane*WW+:WW] = min2(min2(third_reg[(lane*3)*WW+:WW], third_reg[(lane*3+1)*WW+:WW]),
+                                   third_reg[(lane*3+2)*WW+:WW]);
+      taking_min[lane*WW+:WW] = taking[lane] ? lane_min[lane*WW+:WW] : {WW{1'b1}};
+    end
+  end
+
   always @(posedge clk) begin
     if (stage_reg[1]) begin
-      for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
-        lane_min_reg[lane*WW+:WW] <= min2(
-            min2(
-                third_reg[(lane*3)*WW+:WW], third_reg[(lane*3+1)*WW+:WW]
-            ),
-            third_reg[(lane*3+2)*WW+:WW]
-        );
+      lane_min_reg <= lane_min;
+      for (lane = 0; lane < PAIRS; lane = lane + 1) begin
+        pair_min_reg[lane*WW+:WW] <=
+            min2(taking_min[(2*lane)*WW+:WW], taking_min[(2*lane+1)*WW+:WW]);
       end
     end
   end
 
-  // minimum over the taking lanes of each rank, as a tree of compares
-  localparam RANK_LANES = NUM_CHANNELS * `FMP_BYTES_PER_CH;
-  localparam TREE = (RANK_LANES > 4) ? 8 : (RANK_LANES > 2) ? 4 : 2;
+  // minimum over the channels of each rank
+  localparam TREE = (NUM_CHANNELS > 2) ? 4 : (NUM_CHANNELS > 1) ? 2 : 1;
   reg [NUM_RANKS*WW-1:0] rank_min;
   reg [TREE*WW-1:0] tree;
   integer step;
@@ -278,11 +288,8 @@ module fmp_train_eval #(
   always @(*) begin
     for (r = 0; r < NUM_RANKS; r = r + 1) begin
       tree = {(TREE * WW) {1'b1}};
-      for (slot = 0; slot < RANK_LANES; slot = slot + 1) begin
-        lane = ((slot / 2) * NUM_RANKS + r) * 2 + (slot % 2);
-        if (taking[lane]) begin
-          tree[slot*WW+:WW] = lane_min_reg[lane*WW+:WW];
-        end
+      for (slot = 0; slot < NUM_CHANNELS; slot = slot + 1) begin
+        tree[slot*WW+:WW] = pair_min_reg[(slot*NUM_RANKS+r)*WW+:WW];
       end
       for (step = 1; step < TREE; step = step * 2) begin
         for (slot = 0; slot + step < TREE; slot = slot + 2 * step) begin

@@ -118,6 +118,19 @@ module fmp_train_seq #(
   wire busy;
   wire idle = ~busy;
 
+  // a set point change before the window leaves the saved words stale, so the program is refused
+  reg fsp_moved_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fsp_moved_reg <= 1'b0;
+    end else if (idle) begin
+      fsp_moved_reg <= 1'b0;
+    end else if (cur_fsp != fsp_reg) begin
+      fsp_moved_reg <= 1'b1;
+    end
+  end
+
   always @(posedge clk) begin
     if (idle && train_start) begin
       program_reg <= cfg_train_program;
@@ -259,6 +272,7 @@ module fmp_train_seq #(
       .prog_tail(prog_tail),
       .refuse_entry(refuse_entry),
       .slot_zero(slot_zero),
+      .fsp_moved(fsp_moved_reg | (cur_fsp != fsp_reg)),
       .cost_start(cost_start),
       .cost_done(cost_done),
       .cost(cost),

@@ -60,6 +60,27 @@ module fmp_train_seq_sva (
   assert property (train_req |-> train_busy)
   else $error("train_req while not busy");
 
+  a_request_until_end :
+  assert property ($fell(train_req) |-> train_end)
+  else $error("train_req withdrawn without train_end");
+
+  a_beat_with_request :
+  assert property (train_beat_valid |-> train_req)
+  else $error("training beat outside the program's window");
+
+  a_sequence_with_request :
+  assert property (seq_req_valid |-> train_req)
+  else $error("sequence request outside the program's window");
+
+  // saved words before the window, code writes after it
+  a_read_before_window :
+  assert property (train_rd_valid |-> !train_req)
+  else $error("saved-word read while the window is requested");
+
+  a_write_after_window :
+  assert property (train_wr_valid |-> !train_req && train_busy)
+  else $error("code write while the window is requested or after the program");
+
   // handshakes hold until answered
   a_request_held :
   assert property (seq_req_valid && !seq_req_ready && !seq_refused |=>

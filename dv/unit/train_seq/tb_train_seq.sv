@@ -19,6 +19,7 @@ module tb_train_seq;
   localparam int END_WINDOW = 4;
   localparam int END_NO_FIT = 5;
   localparam int END_REFUSED = 6;
+  localparam int END_FSP_MOVED = 7;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -162,7 +163,7 @@ module tb_train_seq;
   int runs = 0;
   int lanes_trained = 0;
   int lanes_failed = 0;
-  int run_kinds[7];
+  int run_kinds[8];
   longint cycle = 0;
   bit verbose = 1'b0;
   bit freq_early = 1'b0;
@@ -720,6 +721,9 @@ module tb_train_seq;
       ref_model.train_err = '0;
       ref_model.err_train = 1'b0;
       expect_run = 1'b0;
+    end else if (kind == END_FSP_MOVED) begin
+      ref_model.not_started();
+      expect_run = 1'b0;
     end else if (kind == END_WINDOW) begin
       ref_model.run();
       window_close_at = $urandom_range(cost - 1, 1);
@@ -748,6 +752,12 @@ module tb_train_seq;
     train_start = 1'b1;
     @(negedge clk);
     train_start = 1'b0;
+
+    // the set point moves on while the program waits for its window
+    if (kind == END_FSP_MOVED) begin
+      repeat ($urandom_range(12, 0)) @(negedge clk);
+      cur_fsp = `FMP_FSP_W'((fsp + 1) % NUM_FSP);
+    end
 
     // the run, with its abort injected at its sequence
     start = cycle;
@@ -796,7 +806,7 @@ module tb_train_seq;
       fail($sformatf("%s: failed lanes %04h, expected %04h", what, err_lanes, ref_model.train_err));
     if ((err_pulses > 0) != ref_model.err_train) fail($sformatf("%s: %0d training error pulses", what, err_pulses));
     if (!expect_run) begin
-      if (kind != END_NO_FIT && req_rises != 0) fail($sformatf("%s: window requested for a program refused at START", what));
+      if (kind != END_NO_FIT && kind != END_FSP_MOVED && req_rises != 0) fail($sformatf("%s: window requested for a program refused at START", what));
       if (events.size() != 0 || beats_seen != 0 || writes_clean + writes_dirty != 0)
         fail($sformatf("%s: %0d sequences, %0d beats, %0d writes of a program not started", what, events.size(),
                        beats_seen, writes_clean + writes_dirty));
@@ -887,13 +897,15 @@ module tb_train_seq;
       else if (kind < 71) kind = END_RESET;
       else if (kind < 79) kind = END_WINDOW;
       else if (kind < 89) kind = END_NO_FIT;
-      else kind = END_REFUSED;
+      else if (kind < 95 || NUM_FSP < 2) kind = END_REFUSED;
+      else kind = END_FSP_MOVED;
       if (freq_early) kind = END_FREQ;
       one_run(kind);
       repeat ($urandom_range(20, 2)) @(posedge clk);
     end
-    $display("%0d runs: %0d clean, %0d sequence failures, %0d frequency changes, %0d resets, %0d lost windows, %0d not fitting, %0d refused",
-             runs, run_kinds[0], run_kinds[1], run_kinds[2], run_kinds[3], run_kinds[4], run_kinds[5], run_kinds[6]);
+    $display("%0d runs: %0d clean, %0d sequence failures, %0d frequency changes, %0d resets, %0d lost windows, %0d not fitting, %0d refused, %0d set point moved",
+             runs, run_kinds[0], run_kinds[1], run_kinds[2], run_kinds[3], run_kinds[4], run_kinds[5], run_kinds[6],
+             run_kinds[7]);
     $display("clean runs: %0d lanes trained, %0d failed", lanes_trained, lanes_failed);
     if (errors == 0) $display("TEST PASSED tb_train_seq");
     else $display("TEST FAILED tb_train_seq: %0d errors", errors);
