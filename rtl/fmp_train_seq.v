@@ -119,7 +119,7 @@ module fmp_train_seq #(
   wire idle = ~busy;
 
   // a set point change before the window leaves the saved words stale, so the program is refused
-  reg fsp_moved_reg;
+  reg  fsp_moved_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -374,8 +374,10 @@ module fmp_train_seq #(
 
   // saved words and the words built from them
   wire beat_valid;
-  wire [`FMP_LANE_W-1:0] s1_lane;
-  wire [`FMP_GROUP_W-1:0] store_data;
+  wire result_valid;
+  wire [`FMP_LANE_W-1:0] result_lane;
+  wire [1:0] result_word;
+  wire [`FMP_GROUP_W-1:0] result_data;
 
   fmp_train_word #(
       .NUM_RANKS(NUM_RANKS),
@@ -401,7 +403,6 @@ module fmp_train_seq #(
       .divert(divert),
       .issue_lane(issue_lane),
       .s1_valid(s1_valid),
-      .s1_lane(s1_lane),
       .sel_left(sel_left),
       .sel_right(sel_right),
       .sel_seen(sel_seen),
@@ -417,8 +418,12 @@ module fmp_train_seq #(
       .wr_group(train_wr_group),
       .wr_data(train_wr_data),
       .wr_dirty(train_wr_dirty),
+      .store_write(store_write),
       .store_word(store_word),
-      .store_data(store_data)
+      .result_valid(result_valid),
+      .result_lane(result_lane),
+      .result_word(result_word),
+      .result_data(result_data)
   );
 
   // results store
@@ -431,11 +436,11 @@ module fmp_train_seq #(
   ) u_results (
       .clk(clk),
       .rst_n(rst_n),
-      .wr_valid(store_write),
+      .wr_valid(result_valid),
       .wr_fsp(fsp_reg),
-      .wr_lane(s1_lane),
-      .wr_word(store_word),
-      .wr_data(store_data),
+      .wr_lane(result_lane),
+      .wr_word(result_word),
+      .wr_data(result_data),
       .ind_valid(ind_valid),
       .ind_write(ind_write),
       .ind_target(ind_target),
@@ -448,7 +453,7 @@ module fmp_train_seq #(
 
   // ports
   assign train_busy = busy;
-  assign train_drain_busy = s1_valid | beat_valid | wr_valid | seq_pending | rd_valid |
+  assign train_drain_busy = s1_valid | beat_valid | wr_valid | result_valid | seq_pending | rd_valid |
       train_end | err_train | eval_busy | results_busy | results_wanted;
   assign train_wake = train_start | results_wanted;
 

@@ -33,7 +33,6 @@ module fmp_train_word #(
     input wire [`FMP_LANE_W-1:0] issue_lane,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire s1_valid,
-    output wire [`FMP_LANE_W-1:0] s1_lane,
 
     // selected lane of the evaluation datapath
     input wire [`FMP_GROUP_W-1:0] sel_left,
@@ -56,9 +55,13 @@ module fmp_train_word #(
     output wire [`FMP_GROUP_W-1:0] wr_data,
     output wire wr_dirty,
 
-    // results word
+    // results word, registered on its way to the store
+    input wire store_write,
     input wire [1:0] store_word,
-    output wire [`FMP_GROUP_W-1:0] store_data
+    output wire result_valid,
+    output wire [`FMP_LANE_W-1:0] result_lane,
+    output wire [1:0] result_word,
+    output wire [`FMP_GROUP_W-1:0] result_data
 );
 
   localparam CODES = `FMP_CODES_PER_GROUP;
@@ -87,6 +90,10 @@ module fmp_train_word #(
   reg [`FMP_GROUP_SEL_W-1:0] wr_group_reg;
   reg [`FMP_GROUP_W-1:0] wr_data_reg;
   reg wr_dirty_reg;
+  reg result_valid_reg;
+  reg [LW-1:0] result_lane_reg;
+  reg [1:0] result_word_reg;
+  reg [`FMP_GROUP_W-1:0] result_data_reg;
 
   // saved words, two per lane: the swept RD or WR word and the BYTE word
   wire [SAVED_ADDR_W-1:0] saved_write_addr = {
@@ -176,17 +183,19 @@ module fmp_train_word #(
     result_vref
   };
 
-  assign store_data = (store_word == 2'd0) ? result_left :
+  wire [`FMP_GROUP_W-1:0] store_data = (store_word == 2'd0) ? result_left :
       (store_word == 2'd1) ? result_right : result_info;
 
   // lane pipeline
   always @(posedge clk) begin
     if (!rst_n) begin
-      s1_valid_reg   <= 1'b0;
+      s1_valid_reg <= 1'b0;
       beat_valid_reg <= 1'b0;
+      result_valid_reg <= 1'b0;
     end else begin
-      s1_valid_reg   <= lane_issue & ~divert;
+      s1_valid_reg <= lane_issue & ~divert;
       beat_valid_reg <= s1_valid_reg & (s1_use_reg == USE_BEAT);
+      result_valid_reg <= store_write;
     end
   end
 
@@ -211,10 +220,18 @@ module fmp_train_word #(
       wr_data_reg  <= s1_word;
       wr_dirty_reg <= lost;
     end
+    if (store_write) begin
+      result_lane_reg <= s1_lane_reg;
+      result_word_reg <= store_word;
+      result_data_reg <= store_data;
+    end
   end
 
   assign s1_valid = s1_valid_reg;
-  assign s1_lane = s1_lane_reg;
+  assign result_valid = result_valid_reg;
+  assign result_lane = result_lane_reg;
+  assign result_word = result_word_reg;
+  assign result_data = result_data_reg;
   assign beat_valid = beat_valid_reg;
   assign beat_lane = beat_lane_reg;
   assign beat_group = beat_group_reg;
