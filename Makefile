@@ -12,7 +12,9 @@ VERILATOR ?= verilator
 SLANG ?= slang
 LINT_WAIVERS := lint/verilator.vlt
 
-.PHONY: synth tools-check all regs regs-check lint lint-verilator lint-slang elab test test-python test-unit test-top \
+FORMAL_JOBS := $(basename $(notdir $(wildcard formal/*.sby)))
+
+.PHONY: formal synth tools-check all regs regs-check lint lint-verilator lint-slang elab test test-python test-unit test-top \
 	mutants mutants-draw results clean
 
 all: lint elab test
@@ -93,3 +95,14 @@ synth:
 	  cat $(BUILD)/synth/$$build/summary.txt 2>/dev/null; \
 	  if [ $$status -ne 0 ]; then tail -n 20 $(BUILD)/synth/$$build.log; echo "synthesis failed: $$build build"; exit 1; fi; \
 	done
+
+# proofs of the handshake engines and the arbiter, every task of every job; a task that
+# fails or does not finish fails the target
+formal:
+	@rm -rf $(BUILD)/formal; mkdir -p $(BUILD)/formal
+	@status=0; for job in $(FORMAL_JOBS); do \
+	  echo "proof $$job"; \
+	  (cd formal && sby -f --prefix $(abspath $(BUILD))/formal/$$job $$job.sby) > $(BUILD)/formal/$$job.log 2>&1 \
+	    || { status=1; tail -n 20 $(BUILD)/formal/$$job.log; echo "proof failed: $$job"; }; \
+	  grep -h "DONE" $(BUILD)/formal/$$job.log; \
+	done; exit $$status
