@@ -181,6 +181,7 @@ module fmp_top #(
   wire lp_claim;
   wire lp_grant;
   wire lp_win_open;
+  wire lp_win_lost;
   wire [`FMP_TIMER_W-1:0] lp_remaining;
   wire freq_claim;
   wire freq_grant;
@@ -469,6 +470,8 @@ module fmp_top #(
 
   // ctrlupd handshake
   wire ctrlupd_release;
+  wire ctrlupd_lost;
+  wire win_lost;
   wire [`FMP_TIMER_W-1:0] ctrlupd_room;
 
   fmp_ctrlupd u_ctrlupd (
@@ -483,6 +486,7 @@ module fmp_top #(
       .ctrlupd_release(ctrlupd_release),
       .ctrlupd_claim(ctrlupd_claim),
       .ctrlupd_win_open(ctrlupd_win_open),
+      .ctrlupd_lost(ctrlupd_lost),
       .ctrlupd_remaining(ctrlupd_remaining),
       .ctrlupd_room(ctrlupd_room),
       .err_ctrlupd(err_ctrlupd),
@@ -527,6 +531,7 @@ module fmp_top #(
       .ctrlupd_claim(ctrlupd_claim),
       .lp_claim(lp_claim),
       .lp_win_open(lp_win_open),
+      .lp_win_lost(lp_win_lost),
       .lp_remaining(lp_remaining),
       .freq_claim(freq_claim),
       .init_window(init_window),
@@ -597,12 +602,16 @@ module fmp_top #(
       .refresh_seen(refresh_seen),
       .batch_start(batch_start),
       .win_close(win_close),
+      .win_lost(win_lost),
       .win_budget(win_budget),
       .apply_busy(apply_busy),
       .meas_grant(meas_grant),
       .inj_busy(inj_busy),
       .rdc_meas_go(rdc_meas_go),
       .rdc_meas_end(rdc_meas_end),
+      .rdc_seq_done(seq_done[`FMP_REQ_RDC]),
+      .rdc_seq_ok(seq_ok[`FMP_REQ_RDC]),
+      .rdc_seq_refused(seq_refused[`FMP_REQ_RDC]),
       .osc_meas_go(osc_meas_go),
       .osc_meas_end(osc_meas_end),
       .train_req(train_req),
@@ -623,6 +632,7 @@ module fmp_top #(
       .ctrlupd_claim(ctrlupd_claim),
       .ctrlupd_grant(ctrlupd_grant),
       .ctrlupd_win_open(ctrlupd_win_open),
+      .ctrlupd_lost(ctrlupd_lost),
       .ctrlupd_remaining(ctrlupd_remaining),
       .ctrlupd_room(ctrlupd_room),
       .ctrlupd_work(ctrlupd_work),
@@ -701,23 +711,7 @@ module fmp_top #(
       .meas_age(meas_age)
   );
 
-  // code storage and apply stream. The code bus loses its window with a lost phyupd or phymstr
-  // acknowledge, an acknowledged ctrlupd request the controller drops, and the residency window
-  // falling in the first cycle a low-power request is low.
-  reg lp_win_open_reg;
-
-  always @(posedge clk) begin
-    if (!rst_sync_n) begin
-      lp_win_open_reg <= 1'b0;
-    end else begin
-      lp_win_open_reg <= lp_win_open;
-    end
-  end
-
-  wire ctrlupd_lost = dfi_ctrlupd_ack & ~dfi_ctrlupd_req;
-  wire lp_lost = lp_win_open_reg & ~lp_win_open;
-  wire code_win_lost = phy_win_lost | ctrlupd_lost | lp_lost;
-
+  // code storage and apply stream
   fmp_code_file #(
       .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_RANKS(NUM_RANKS),
@@ -778,7 +772,7 @@ module fmp_top #(
       .lane_served(lane_served),
       .batch_start(batch_start),
       .win_close(win_close),
-      .win_lost(code_win_lost),
+      .win_lost(phy_win_lost | win_lost | lp_win_lost),
       .win_budget(win_budget),
       .apply_busy(apply_busy),
       .m_code_valid(m_code_valid),

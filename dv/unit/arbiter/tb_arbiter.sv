@@ -81,6 +81,7 @@ module tb_arbiter;
   logic refresh_seen;
   logic batch_start;
   logic win_close;
+  logic win_lost;
   logic [`FMP_BUDGET_W-1:0] win_budget;
   logic apply_busy;
   logic meas_grant;
@@ -256,6 +257,11 @@ module tb_arbiter;
   int abort_wait;
   logic win_trained;
   logic freq_prev;
+  logic rdc_seq_done;
+  logic rdc_tail;
+  int rdc_done_left;
+  int rdc_drain_left;
+  int count_early_release;
   logic ctrl_req_prev;
   int prev_remaining;
   int esc_wait;
@@ -300,12 +306,16 @@ module tb_arbiter;
       .refresh_seen(refresh_seen),
       .batch_start(batch_start),
       .win_close(win_close),
+      .win_lost(win_lost),
       .win_budget(win_budget),
       .apply_busy(apply_busy),
       .meas_grant(meas_grant),
       .inj_busy(inj_busy),
       .rdc_meas_go(rdc_meas_go),
       .rdc_meas_end(rdc_meas_end),
+      .rdc_seq_done(rdc_seq_done),
+      .rdc_seq_ok(1'b1),
+      .rdc_seq_refused(1'b0),
       .osc_meas_go(osc_meas_go),
       .osc_meas_end(osc_meas_end),
       .train_req(train_req),
@@ -326,6 +336,7 @@ module tb_arbiter;
       .ctrlupd_claim(ctrlupd_claim),
       .ctrlupd_grant(ctrlupd_grant),
       .ctrlupd_win_open(ctrlupd_win_open),
+      .ctrlupd_lost(1'b0),
       .ctrlupd_remaining(ctrlupd_remaining),
       .ctrlupd_room(ctrlupd_room),
       .ctrlupd_work(ctrlupd_work),
@@ -629,11 +640,16 @@ module tb_arbiter;
       osc_meas_end <= 1'b0;
       rdc_meas_served <= 1'b0;
       osc_meas_served <= 1'b0;
+      rdc_seq_done <= 1'b0;
+      rdc_tail <= 1'b0;
+      rdc_done_left <= 0;
+      rdc_drain_left <= 0;
     end else begin
       rdc_meas_end <= 1'b0;
       osc_meas_end <= 1'b0;
       rdc_meas_served <= 1'b0;
       osc_meas_served <= 1'b0;
+      rdc_seq_done <= 1'b0;
       if (play_tail > 0) play_tail <= play_tail - 1;
 
       if (playing && !dram_window && !cut_seen)
@@ -662,11 +678,24 @@ module tb_arbiter;
             osc_active <= 1'b0;
             count_osc_served <= count_osc_served + 1;
           end else begin
-            rdc_meas_end <= 1'b1;
-            rdc_meas_served <= 1'b1;
-            rdc_active <= 1'b0;
-            count_rdc_served <= count_rdc_served + 1;
+            // one done pulse per rank, then the tracker's own drain
+            rdc_done_left  <= NUM_RANKS;
+            rdc_drain_left <= $urandom_range(0, 8);
+            rdc_tail <= 1'b1;
           end
+        end
+      end else if (rdc_tail) begin
+        if (rdc_done_left > 0) begin
+          rdc_seq_done  <= 1'b1;
+          rdc_done_left <= rdc_done_left - 1;
+        end else if (rdc_drain_left > 0) begin
+          rdc_drain_left <= rdc_drain_left - 1;
+        end else begin
+          rdc_tail <= 1'b0;
+          rdc_meas_end <= 1'b1;
+          rdc_meas_served <= 1'b1;
+          rdc_active <= 1'b0;
+          count_rdc_served <= count_rdc_served + 1;
         end
       end else if (rdc_meas_go && !rdc_active && !rdc_meas_end) begin
         rdc_active <= 1'b1;
