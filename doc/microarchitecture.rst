@@ -221,7 +221,8 @@ Frequency change against an open window. When ``freq_claim`` rises while a
 phyupd, phymstr or ctrlupd window is open, no new lane, sequence or training
 phase starts: ``win_close`` is given at once in the batch phase and
 ``meas_grant`` falls in the measurement phase, so a sequence in progress is
-aborted by the injector. ``win_release`` or ``ctrlupd_release`` rises as soon
+aborted by the injector, and ``win_lost`` withdraws every lane whose first
+beat has not been sent. ``win_release`` or ``ctrlupd_release`` rises as soon
 as no lane is in flight, without waiting for the trackers to report, so the
 acknowledge falls a few cycles after the lane in progress has left the code
 bus. An open training phase is the exception: ``train_go`` and ``meas_grant``
@@ -271,6 +272,9 @@ claim that rises in the same cycle.
    * - WINDOW
      - acknowledge high; ``ctrlupd_win_open`` is the acknowledge and the
        request
+   * - CUT
+     - the request fell under the acknowledge; the acknowledge is held while
+       the lane in progress finishes, for at most three cycles
    * - DROP
      - acknowledge low, waiting for the request to fall; the claim is held
 
@@ -281,9 +285,12 @@ cycle ``T_CTRLUPD.MAX`` at the latest. The arbiter turns the remaining count
 into ``win_budget`` as for a phyupd window, so a lane starts only with at
 least 11 cycles left at its first beat. A request that falls under the
 acknowledge (also in the cycle the acknowledge rises) gives one
-``err_ctrlupd`` pulse; the acknowledge falls in the next cycle, the arbiter
-sees the window fall and lets only the lane in progress finish. A request
-that falls before it is acknowledged owns nothing and is no error. The owner
+``err_ctrlupd`` pulse. ``ctrlupd_lost`` rises combinationally in that cycle,
+so the code file withdraws every lane whose first beat has not been sent
+(``win_lost``), and the engine holds the acknowledge in CUT until the arbiter
+releases the window once no lane is in flight. The acknowledge therefore
+falls within four cycles of the request, after the lane in progress. A
+request that falls before it is acknowledged owns nothing and is no error. The owner
 reads CTRLUPD from the cycle before the acknowledge rises and returns to
 NONE in the cycle after the first cycle with request and acknowledge low, as
 for a PHY request.
@@ -523,6 +530,14 @@ Update path
      - level: from the cycle after ``batch_start`` until no lane is in flight
        and no beat is in the pipeline. If the budget runs short it stays high
        until ``win_close``.
+   * - ``win_lost``
+     - arbiter, phyupd engine
+     - level: the window has been cut (an acknowledge lost, a ctrlupd
+       request dropped under its acknowledge, a frequency change in an open
+       PHY or ctrlupd window, or a residency window closing). The code file
+       starts no lane from that cycle and withdraws lanes whose first beat
+       has not been sent; the lane in progress finishes. The top ORs the
+       arbiter's and the phyupd engine's terms.
    * - ``win_close``
      - arbiter
      - pulse: the window ends, or a batch's budget fell below
