@@ -960,7 +960,9 @@
     wait (!ctrl.ctrlupd_busy);
     while (!upd_ref.all_served()) ctrl.ctrlupd(ctrl.ctrlupd_min);
 
-    // a due measurement alone is work; with dirty lanes the batch goes first
+    // a due measurement alone is work; with dirty lanes the batch goes first, in a window long
+    // enough for a full batch and the sequences of both ranks
+    lp_config(8, 400, 8, 32);
     apb_write(`FMP_REG_RDC_INTERVAL, lp_interval_word(11));
     apb_write(`FMP_REG_MEAS_AGE_HARD, 8000);
     meas_commit();
