@@ -436,7 +436,6 @@
         rdc_ref.phy_known[lane] = 1'b0;
         for (int k = 0; k < 9; k++) begin
           rdc_ref.pending_step[lane][k] = 0;
-          rdc_ref.vote[lane][k] = 0;
         end
       end
       discarded = rdc_ref.discarded;
@@ -960,7 +959,9 @@
     wait (!ctrl.ctrlupd_busy);
     while (!upd_ref.all_served()) ctrl.ctrlupd(ctrl.ctrlupd_min);
 
-    // a due measurement alone is work; with dirty lanes the batch goes first
+    // a due measurement alone is work; with dirty lanes the batch goes first, in a window long
+    // enough for a full batch and the sequences of both ranks
+    lp_config(8, 400, 8, 32);
     apb_write(`FMP_REG_RDC_INTERVAL, lp_interval_word(11));
     apb_write(`FMP_REG_MEAS_AGE_HARD, 8000);
     meas_commit();
