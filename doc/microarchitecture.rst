@@ -1076,9 +1076,9 @@ slow corner. The cost is ready 150 cycles after ``START``, and ``train_req``
 waits for it and for the saved words.
 
 Results. ``fmp_train_results`` stores ``NUM_FSP * NUM_LANES * 3`` words at
-``(fsp * NUM_LANES + lane) * 3 + k``. STORE writes have the port; an indirect
-read of target 4 issues when no write is in progress and is done one cycle
-after the RAM read.
+``(fsp * NUM_LANES + lane) * 3 + k``. STORE writes reach it one cycle after
+they are built and have the port; an indirect read of target 4 issues when no
+write is in progress and is done one cycle after the RAM read.
 
 Timing. The request of a sweep sequence rises in the cycle after its last beat
 is sent. A request and its sequence take at most the declared length plus three

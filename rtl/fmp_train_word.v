@@ -25,11 +25,14 @@ module fmp_train_word #(
     /* verilator lint_off UNUSEDSIGNAL */
     // lanes past the build are never read or issued
     input wire [`FMP_LANE_W-1:0] saved_lane,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [`FMP_GROUP_W-1:0] saved_data,
 
     // lane issue
     input wire lane_issue,
     input wire divert,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // lanes past the build are never read or issued
     input wire [`FMP_LANE_W-1:0] issue_lane,
     /* verilator lint_on UNUSEDSIGNAL */
     output wire s1_valid,
