@@ -4,6 +4,7 @@
 module tb_top;
 
   import fmp_ref_model_pkg::*;
+  import fmp_tb_bus_pkg::*;
 
   localparam int NC = `FMP_DEFAULT_CHANNELS;
   localparam int NR = `FMP_DEFAULT_RANKS;
@@ -12,7 +13,8 @@ module tb_top;
   localparam int APB_TIMEOUT = 4096;
 
   logic clk;
-  logic rst_n;
+  // starts high, so that the power-up reset is a falling edge also in a simulator without X
+  logic rst_n = 1'b1;
   longint cyc;
 
   // apb
@@ -285,7 +287,7 @@ module tb_top;
   bit reset_active = 1'b1;
   bit apb_active = 1'b0;
 
-  task automatic apb_access(input bit write, input [15:0] addr, input [31:0] wdata, output [31:0] rdata,
+  task automatic bus_access(input bit write, input [15:0] addr, input [31:0] wdata, output [31:0] rdata,
                             output bit err);
     int waits;
     apb_aborted = 1'b0;
@@ -343,7 +345,7 @@ module tb_top;
   task automatic apb_write_unlocked(input [15:0] addr, input [31:0] data);
     logic [31:0] rdata;
     bit err;
-    apb_access(1'b1, addr, data, rdata, err);
+    bus_access(1'b1, addr, data, rdata, err);
     if (apb_aborted) return;
     if (err) test_fail($sformatf("PSLVERR on write of 0x%08h to 0x%04h", data, addr));
     note_write(addr, data);
@@ -351,28 +353,28 @@ module tb_top;
 
   task automatic apb_read_unlocked(input [15:0] addr, output [31:0] data);
     bit err;
-    apb_access(1'b0, addr, '0, data, err);
+    bus_access(1'b0, addr, '0, data, err);
     if (apb_aborted) return;
     if (err) test_fail($sformatf("PSLVERR on read of 0x%04h", addr));
   endtask
 
-  task automatic apb_write(input [15:0] addr, input [31:0] data);
+  task automatic bus_write(input [15:0] addr, input [31:0] data);
     apb_take();
     apb_write_unlocked(addr, data);
     apb_give();
   endtask
 
-  task automatic apb_read(input [15:0] addr, output [31:0] data);
+  task automatic bus_read(input [15:0] addr, output [31:0] data);
     apb_take();
     apb_read_unlocked(addr, data);
     apb_give();
   endtask
 
-  task automatic apb_write_expect_error(input [15:0] addr, input [31:0] data);
+  task automatic bus_write_expect_error(input [15:0] addr, input [31:0] data);
     logic [31:0] rdata;
     bit err;
     apb_take();
-    apb_access(1'b1, addr, data, rdata, err);
+    bus_access(1'b1, addr, data, rdata, err);
     apb_give();
     if (apb_aborted) return;
     if (!err) test_fail($sformatf("no PSLVERR on write of 0x%08h to 0x%04h", data, addr));
@@ -461,7 +463,7 @@ module tb_top;
     return value;
   endfunction
 
-  task automatic code_write(input [1:0] fsp, input [3:0] lane, input [1:0] group, input [71:0] data);
+  task automatic bus_code_write(input [1:0] fsp, input [3:0] lane, input [1:0] group, input [71:0] data);
     apb_take();
     apb_write_unlocked(`FMP_REG_IND_ADDR, code_index(fsp, lane, group, 1'b0));
     apb_write_unlocked(`FMP_REG_IND_DATA, data[31:0]);
@@ -475,8 +477,8 @@ module tb_top;
     apb_give();
   endtask
 
-  task automatic code_read(input [1:0] fsp, input [3:0] lane, input [1:0] group, input bit active,
-                           output [71:0] data);
+  task automatic bus_code_read(input [1:0] fsp, input [3:0] lane, input [1:0] group, input bit active,
+                               output [71:0] data);
     logic [31:0] word;
     apb_take();
     apb_write_unlocked(`FMP_REG_IND_ADDR, code_index(fsp, lane, group, active));
@@ -488,6 +490,83 @@ module tb_top;
     apb_read_unlocked(`FMP_REG_IND_DATA + 8, word);
     data[71:64] = word[7:0];
     apb_give();
+  endtask
+
+  // Each transfer runs in a process of its own that the bus driver starts, and a caller only queues
+  // its request and waits for the answer. Verilator inlines every task call, and the transfers
+  // written out at several thousand call sites made its build take tens of minutes.
+  fmp_tb_bus bus = new;
+
+  task automatic bus_serve(bus_request_t request);
+    logic [71:0] data;
+    logic [31:0] word;
+    bit err;
+    data = '0;
+    err = 1'b0;
+    case (request.op)
+      BUS_WRITE: bus_write(request.addr, request.data[31:0]);
+      BUS_READ: begin
+        bus_read(request.addr, word);
+        data[31:0] = word;
+      end
+      BUS_WRITE_ERROR: bus_write_expect_error(request.addr, request.data[31:0]);
+      BUS_ACCESS: begin
+        bus_access(request.write, request.addr, request.data[31:0], word, err);
+        data[31:0] = word;
+      end
+      BUS_CODE_WRITE: bus_code_write(request.addr[8:7], request.addr[6:3], request.addr[2:1], request.data);
+      default: bus_code_read(request.addr[8:7], request.addr[6:3], request.addr[2:1], request.addr[0], data);
+    endcase
+    bus.reply(request.ticket, {err, data});
+  endtask
+
+  initial begin : bus_driver
+    bus_request_t request;
+    forever begin
+      while (bus.requests.size() == 0) @(bus.posted);
+      request = bus.requests.pop_front();
+      fork
+        automatic bus_request_t job = request;
+        bus_serve(job);
+      join_none
+    end
+  end
+
+  // what the tests call
+  task automatic apb_write(input [15:0] addr, input [31:0] data);
+    logic [72:0] answer;
+    bus.call(BUS_WRITE, 1'b1, addr, 72'(data), answer);
+  endtask
+
+  task automatic apb_read(input [15:0] addr, output [31:0] data);
+    logic [72:0] answer;
+    bus.call(BUS_READ, 1'b0, addr, '0, answer);
+    data = answer[31:0];
+  endtask
+
+  task automatic apb_write_expect_error(input [15:0] addr, input [31:0] data);
+    logic [72:0] answer;
+    bus.call(BUS_WRITE_ERROR, 1'b1, addr, 72'(data), answer);
+  endtask
+
+  task automatic apb_access(input bit write, input [15:0] addr, input [31:0] wdata, output [31:0] rdata,
+                            output bit err);
+    logic [72:0] answer;
+    bus.call(BUS_ACCESS, write, addr, 72'(wdata), answer);
+    rdata = answer[31:0];
+    err = answer[72];
+  endtask
+
+  task automatic code_write(input [1:0] fsp, input [3:0] lane, input [1:0] group, input [71:0] data);
+    logic [72:0] answer;
+    bus.call(BUS_CODE_WRITE, 1'b1, {7'd0, fsp, lane, group, 1'b0}, data, answer);
+  endtask
+
+  task automatic code_read(input [1:0] fsp, input [3:0] lane, input [1:0] group, input bit active,
+                           output [71:0] data);
+    logic [72:0] answer;
+    bus.call(BUS_CODE_READ, 1'b0, {7'd0, fsp, lane, group, active}, '0, answer);
+    data = answer[71:0];
   endtask
 
   // reset, also in mid-traffic
@@ -686,6 +765,41 @@ module tb_top;
     if (!test_done && !ref_continue && upd_ref != null && upd_ref.errors > 0) test_fail(upd_ref.first_error);
   end
 
+  // Each test list runs in a process of its own, started in turn until one knows the test, because
+  // the build time in Verilator grows with the square of a process's inlined size.
+  int test_list = -1;
+  bit test_found = 1'b0;
+
+  initial begin
+    wait (test_list == 0);
+    run_upd_test(test_name, test_found);
+    test_list = -1;
+  end
+
+  initial begin
+    wait (test_list == 1);
+    run_meas_test(test_name, test_found);
+    test_list = -1;
+  end
+
+  initial begin
+    wait (test_list == 2);
+    run_lp_test(test_name, test_found);
+    test_list = -1;
+  end
+
+  initial begin
+    wait (test_list == 3);
+    run_osc_test(test_name, test_found);
+    test_list = -1;
+  end
+
+  initial begin
+    wait (test_list == 4);
+    run_train_test(test_name, test_found);
+    test_list = -1;
+  end
+
   `include "upd_tests.svh"
   `include "meas_tests.svh"
   `include "lp_tests.svh"
@@ -693,7 +807,6 @@ module tb_top;
   `include "train_tests.svh"
 
   initial begin
-    bit found;
     int powerup_delay;
     apb_psel = 1'b0;
     apb_penable = 1'b0;
@@ -716,13 +829,11 @@ module tb_top;
     // block in the first cycle after the power-up reset
     if (test_name != "upd_powerup_access") repeat (4) @(posedge clk);
     else if ($value$plusargs("POWERUP_DELAY=%d", powerup_delay)) repeat (powerup_delay) @(posedge clk);
-    found = 1'b0;
-    run_upd_test(test_name, found);
-    if (!found) run_meas_test(test_name, found);
-    if (!found) run_lp_test(test_name, found);
-    if (!found) run_osc_test(test_name, found);
-    if (!found) run_train_test(test_name, found);
-    if (!found) test_fail("unknown test");
+    for (int list = 0; list < 5 && !test_found; list++) begin
+      test_list = list;
+      wait (test_list < 0);
+    end
+    if (!test_found) test_fail("unknown test");
     test_pass();
   end
 
