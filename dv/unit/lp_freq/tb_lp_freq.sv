@@ -18,7 +18,8 @@ module tb_lp_freq;
   localparam int FREQ_UNMAPPED = 7;
 
   logic clk;
-  logic rst_n;
+  // starts high, so that the power-up reset is a falling edge also in a simulator without X
+  logic rst_n = 1'b1;
   logic psel;
   logic penable;
   logic pwrite;

@@ -293,10 +293,11 @@ module tb_osc_tracker;
           if (size >= threshold && blocked) holds_blocked++;
           if (size >= threshold && !blocked) begin
             delta_t entry;
+            int step;
             if (model_held_high[fsp][lane] || model_held_low[fsp][lane]) holds_released++;
             model_held_high[fsp][lane] = 0;
             model_held_low[fsp][lane] = 0;
-            int step = (distance > 7) ? 7 : (distance < -8) ? -8 : int'(distance);
+            step = (distance > 7) ? 7 : (distance < -8) ? -8 : int'(distance);
             model_ref[fsp][lane] += step;
             entry.fsp = fsp;
             entry.step = step;
