@@ -618,12 +618,11 @@ While low power owns the interface:
   at any other time, and a measurement already due before entry continues
   with its held age;
 * a tracker's or the sequencer's clock enable stays high until its pipeline
-  is empty and its last delta has been accepted by the code file, and the unit
-  starts no new work meanwhile. The enable then falls and stays low until the
-  residency ends, except for single cycles in which an event from the
-  always-on logic must reach the unit (a delta response for it, the serving
-  of a lane it holds, its enable bit falling). Every delta is taken exactly
-  once.
+  is empty and its last delta has been accepted by the code file and
+  answered, and the unit starts no new work meanwhile. The enable then falls
+  and stays low until the residency ends. Events meant for the unit in the
+  meantime (the serving of its lanes, code writes, a training start) reach it
+  after the residency. Every delta is taken exactly once.
 
 The residency counters (``LP_CYCLES``, ``RDC_CG_LOW``, ``OSC_CG_LOW``,
 ``SEQ_CG_LOW``) measure the target that each clock enable is low in at least

@@ -337,10 +337,15 @@ the enables come from ``fmp_lp_clock_enables``.
        request released that the other one does not cover (see below).
        Combinational from the request inputs, so it falls in the cycle a
        request falls.
+   * - ``lp_win_lost``
+     - code file
+     - level: owner LOWPOWER and a released request closes the window. A
+       lane whose first beat has not been sent returns to dirty.
    * - ``lp_remaining``
      - arbiter
-     - zero until the data path is idle, then the smaller wakeup time of the
-       held requests, constant through the residency.
+     - register: zero until the data path is idle, then the smaller
+       registered wakeup time of the held requests, constant through the
+       residency.
    * - ``lowpower_active``
      - timers, CSR, clock enables
      - level: owner LOWPOWER.
@@ -362,6 +367,18 @@ the enables come from ``fmp_lp_clock_enables``.
      - trackers
      - pulse: open measurements are discarded. Given in the cycle
        ``cur_fsp`` takes the target, after every drain was seen low.
+   * - ``fsp_reload``
+     - code file
+     - pulse with ``meas_discard`` when the target is the set point already
+       current: its whole record is marked dirty as on a change of
+       ``cur_fsp``.
+   * - ``rdc_lane_served``, ``osc_word_set_*``, ``seq_train_start``
+     - trackers, sequencer
+     - always-on events as the gated units see them (see Clock enables).
+   * - ``train_start_held``
+     - CSR
+     - level: a ``TRAIN_CTRL.START`` held for the stopped sequencer; it
+       reads as ``train_busy``.
    * - ``fsp_switch_go``, ``fsp_switch_fsp``
      - from CSR
      - pulse and target of an accepted ``FSP_SWITCH.GO``, one cycle after
@@ -377,19 +394,26 @@ the enables come from ``fmp_lp_clock_enables``.
      - CSR
      - registered pulses.
 
-Low-power handshake. A request is taken only in its first cycle, when the
-owner is NONE, ``ctrlupd_claim`` is low, ``dfi_ctrlupd_req`` is not rising
-and ``dfi_phyupd_req``, ``dfi_phymstr_req`` and ``dfi_init_start`` are low, or
+Low-power handshake. A request is taken in its first cycle when the owner is
+NONE, ``ctrlupd_claim`` is low, ``dfi_ctrlupd_req`` is not rising and
+``dfi_phyupd_req``, ``dfi_phymstr_req`` and ``dfi_init_start`` are low, or
 when the owner is already LOWPOWER (second request), and never during a
 frequency change. The arbiter grants LOWPOWER in the same edge, so the
-acknowledge and the owner are seen together in cycle 2. The wakeup time of
-the request's code is taken from the active ``T_LP_WAKEUP`` in that cycle. A
-request not taken in its first cycle is never acknowledged.
+acknowledge and the owner are seen together in the next cycle. The arbiter
+returns the owner to NONE two cycles after a PHY or ctrlupd handshake ends,
+one cycle later than the interface specification's owner, so a request that
+meets only that release (the old owner's request and acknowledge low, no
+ctrlupd request) waits and is taken in the first cycle the owner is NONE, as
+long as its acknowledge then comes by cycle ``T_LP.RESP``. Any other request
+not taken in its first cycle is never acknowledged. The wakeup time of the
+request's code is registered from the active ``T_LP_WAKEUP`` in the first
+cycle of the acknowledge.
 
 The data path is idle while lp_data is held, or while lp_ctrl is held and its
 acknowledge has been high for ``T_LP.DRAIN`` cycles. ``lp_win_open`` rises
 with the first acknowledge, so the arbiter takes the batch at once, and the
-lanes start only once ``lp_remaining`` is not zero. Because the budget is the
+lanes start only once ``lp_remaining`` is not zero, two cycles after the data
+path turns idle. Because the budget is the
 wakeup time, a lane started in the last cycle of a request still ends before
 that request's acknowledge must fall. The arbiter batches again whenever
 lanes are dirty and the stream is idle.
@@ -454,35 +478,44 @@ dirty lanes only.
 
 Clock enables. Outside a residency an enable is the unit's own demand: due
 flag, ``meas_go`` and ``busy`` for the read-center and oscillator trackers,
-``train_busy`` and ``train_wake`` for the sequencer. While low power owns the
-interface the demand is ignored and an enable is only the unit's drain busy,
-so it stays high until the unit has no work and no delta left, and then
-falls. Every enable also rises for single cycles in which an always-on event
-must reach the unit, in and out of a residency.
+``train_busy`` and ``train_wake`` for the sequencer, with single-cycle wakes
+for the always-on events below. While low power owns the interface the
+demand and the wakes are ignored and an enable is only the unit's drain busy,
+so it stays high until the unit has no work left and every delta it sent has
+been accepted and answered, then falls and stays low until the residency
+ends. The oscillator enable also takes the first cycle of the residency, so
+that the tracker sees the entry and discards its run. Events that come while
+a unit is stopped are held in always-on registers and given to it in the
+first cycle after the residency, with a wake that runs its clock.
 
 .. list-table::
    :header-rows: 1
 
-   * - enable
-     - single-cycle wakes
-   * - ``rdc_clk_en``
+   * - unit
+     - wakes outside a residency
+     - held in a residency
+   * - read-center tracker
      - a delta response with source RDC; a ``lane_served`` pulse while
-       ``rdc_busy`` (a held bit); ``meas_discard``; ``CTRL.RDC_EN`` fallen,
-       until ``rdc_busy`` is low
-   * - ``osc_clk_en``
+       ``rdc_busy``; ``meas_discard``; ``CTRL.RDC_EN`` fallen, until
+       ``rdc_busy`` is low
+     - ``lane_served`` per lane, given as one ``rdc_lane_served`` pulse
+   * - oscillator tracker
      - a delta response with source OSC; ``word_set_valid``;
-       ``meas_discard``; the first cycle of ``lowpower_active``;
-       ``CTRL.OSC_EN`` fallen, until ``osc_busy`` is low
-   * - ``seq_clk_en``
+       ``meas_discard``; ``CTRL.OSC_EN`` fallen, until ``osc_busy`` is low
+     - ``word_set`` of a WR or BYTE word, per lane, replayed one lane per
+       cycle as a BYTE ``osc_word_set``
+   * - training sequencer
      - ``train_start``
+     - ``train_start``, given as ``seq_train_start``
 
 Every enable is high in reset. The enable never falls while the unit's drain
 busy is high, which the checker asserts, so every delta is taken exactly
-once. At the discard the read-center tracker clears its staged votes and
-summed vote, and every hold except those whose delta was accepted and not
-yet answered, because such a delta may still land in the set point that
-becomes current. Its accumulated votes, interval and quiet count stay, as
-for a failed measurement.
+once. The read-center tracker keeps ``rdc_drain_busy`` high while a bit's
+delta has been accepted but not answered, so no response is due while it is
+stopped. At the discard it clears its votes, staged votes and summed vote,
+and every hold except those whose delta was accepted and not yet answered,
+because such a delta may still land in the set point that becomes current.
+Its interval and quiet count stay.
 
 The checker ``fmp_lp_freq_sva`` asserts, for each handshake, a take only in a
 request's first cycle, the acknowledge in the next cycle and only then, held
@@ -491,7 +524,8 @@ sampled wakeup time held; for the unit, acknowledges only with owner
 LOWPOWER and only from NONE or LOWPOWER, the collision rules of cycle 1,
 ``lp_claim`` with every acknowledge, the two claims never together,
 ``freq_claim`` held without a gap through a change, the residency budget only
-with the data path idle, ``dfi_init_complete`` rising only with
+with the data path idle, the tracker enables not rising again in a
+residency, ``dfi_init_complete`` rising only with
 ``dfi_init_start`` and ``init_window`` low and after the stream, low through
 a change, high through a refusal, ``cur_fsp`` moving only at a switch after
 the drains, and each enable high while its drain busy is high and in reset.
@@ -1109,16 +1143,18 @@ other input free.
        free.
      - proved unbounded (PDR), BMC to depth 40, covers reached in depth 30
    * - ``fmp_lp_freq.sby``
-     - one low-power handshake: a take only in a request's first cycle while
-       allowed and with the acknowledge low; the acknowledge rising exactly
-       one cycle after a take; held until its request first falls; low
-       within the wakeup time sampled when it rose, whatever the stream
-       does; the sampled wakeup time reported through the residency; the
-       drain count equal to the cycles the acknowledge has been high;
-       ``proto_err`` exactly for a request raised over a high acknowledge;
-       the residency flags; outputs low after reset. Wakeup times 1 to 6,
-       every other input free.
-     - proved unbounded (PDR), BMC to depth 40, three covers reached by
+     - one low-power handshake: a take only while allowed, with the
+       acknowledge low, in the request's first cycle or later in time for an
+       acknowledge by cycle ``T_LP.RESP``; the acknowledge rising exactly one
+       cycle after a take and no later than cycle ``T_LP.RESP``; held until
+       its request first falls; low within the wakeup time sampled when it
+       rose, whatever the stream does; the sampled wakeup time reported
+       through the residency; the drain count equal to the cycles the
+       acknowledge has been high; ``proto_err`` exactly for a request raised
+       over a high acknowledge; the residency flags; outputs low after
+       reset. ``T_LP.RESP`` 2 to 5, wakeup times 2 to 6, every other input
+       free.
+     - proved unbounded (PDR), BMC to depth 40, four covers reached by
        depth 8
    * - ``fmp_upd_arbiter.sby``
      - one owner with the ctrlupd, low-power, frequency and training claims;

@@ -3,20 +3,24 @@
 module fmp_lp_freq_props (
   input logic clk,
   input logic rst_n,
+  input logic [`FMP_TIMER_W-1:0] cfg_tlp_resp,
   input logic [16*`FMP_TIMER_W-1:0] cfg_tlp_wakeup,
   input logic req,
   input logic [`FMP_WAKEUP_W-1:0] wakeup,
   input logic eligible,
+  input logic tail_ok,
   input logic release_ok
 );
 
   localparam int TimerW = `FMP_TIMER_W;
   localparam int WakeMax = 6;
+  localparam int RespMax = 5;
 
   logic ack;
   logic take;
   logic holding;
   logic exiting;
+  logic settled;
   logic [TimerW-1:0] wake_cycles;
   logic [TimerW-1:0] ack_cycles;
   logic proto_err;
@@ -24,15 +28,18 @@ module fmp_lp_freq_props (
   fmp_lp_handshake u_handshake (
     .clk(clk),
     .rst_n(rst_n),
+    .cfg_tlp_resp(cfg_tlp_resp),
     .cfg_tlp_wakeup(cfg_tlp_wakeup),
     .req(req),
     .wakeup(wakeup),
     .ack(ack),
     .eligible(eligible),
+    .tail_ok(tail_ok),
     .release_ok(release_ok),
     .take(take),
     .holding(holding),
     .exiting(exiting),
+    .settled(settled),
     .wake_cycles(wake_cycles),
     .ack_cycles(ack_cycles),
     .proto_err(proto_err)
@@ -41,21 +48,26 @@ module fmp_lp_freq_props (
   // reset first, then wakeup times that the depth can cover, fixed like active copies
   logic started;
   logic [16*TimerW-1:0] wakeup_q;
+  logic [TimerW-1:0] resp_q;
 
   initial started = 1'b0;
 
   always @(posedge clk) begin
     started <= 1'b1;
     wakeup_q <= cfg_tlp_wakeup;
+    resp_q <= cfg_tlp_resp;
   end
 
   always @(*) begin
     if (!started) assume (!rst_n);
     for (int i = 0; i < 16; i++) begin
-      assume (cfg_tlp_wakeup[i*TimerW+:TimerW] >= 1);
+      assume (cfg_tlp_wakeup[i*TimerW+:TimerW] >= 2);
       assume (cfg_tlp_wakeup[i*TimerW+:TimerW] <= WakeMax);
     end
+    assume (cfg_tlp_resp >= 2);
+    assume (cfg_tlp_resp <= RespMax);
     if (started) assume (cfg_tlp_wakeup == wakeup_q);
+    if (started) assume (cfg_tlp_resp == resp_q);
   end
 
   // an independent account of the handshake
@@ -66,6 +78,7 @@ module fmp_lp_freq_props (
   logic [TimerW-1:0] limit_q;
   logic [TimerW-1:0] since_fall_q;
   logic [TimerW-1:0] high_q;
+  logic [TimerW-1:0] req_high_q;
   logic in_reset_q;
 
   wire first = req && !req_q;
@@ -81,6 +94,7 @@ module fmp_lp_freq_props (
       limit_q <= '0;
       since_fall_q <= '0;
       high_q <= '0;
+      req_high_q <= '0;
       in_reset_q <= 1'b1;
     end else begin
       req_q <= req;
@@ -90,13 +104,25 @@ module fmp_lp_freq_props (
       if (ack && !ack_q) limit_q <= sampled;
       since_fall_q <= leaving ? since_fall_q + 1'b1 : '0;
       high_q <= !ack ? '0 : (&high_q ? high_q : high_q + 1'b1);
+      req_high_q <= !req ? '0 : (&req_high_q ? req_high_q : req_high_q + 1'b1);
       in_reset_q <= 1'b0;
     end
   end
 
-  // taken only in the first cycle of a request, when allowed, with the acknowledge low
+  // taken only when allowed, with the acknowledge low, in the first cycle of a request or
+  // in time for an acknowledge by cycle T_LP.RESP
   always @(posedge clk) begin
-    if (rst_n) assert (!take || (first && eligible && !ack));
+    if (rst_n) assert (!take || (req && eligible && !ack && (first || req_high_q + 2 <= cfg_tlp_resp)));
+  end
+
+  // a request not allowed in its first cycle is taken later only behind the release tail
+  always @(posedge clk) begin
+    if (rst_n && take && !first) assert (req_q);
+  end
+
+  // the acknowledge is seen no later than cycle T_LP.RESP of its request
+  always @(posedge clk) begin
+    if (rst_n && ack && !ack_q && !in_reset_q) assert (req_high_q + 1 <= cfg_tlp_resp);
   end
 
   // the acknowledge rises exactly one cycle after a take
@@ -116,7 +142,7 @@ module fmp_lp_freq_props (
 
   // the sampled wakeup time is what the unit reports through the residency
   always @(posedge clk) begin
-    if (rst_n && ack && ack_q) assert (wake_cycles == limit_q);
+    if (rst_n && ack && ack_q) assert (settled && wake_cycles == limit_q);
   end
 
   // the drain count is the number of cycles the acknowledge has been high
@@ -148,6 +174,9 @@ module fmp_lp_freq_props (
   end
   always @(posedge clk) begin
     if (rst_n) cover (proto_err);
+  end
+  always @(posedge clk) begin
+    if (rst_n) cover (take && !first && cfg_tlp_resp == RespMax);
   end
   always @(posedge clk) begin
     if (rst_n) cover (holding && ack_cycles == 4);

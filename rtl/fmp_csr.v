@@ -72,6 +72,7 @@ module fmp_csr #(
     output wire [2:0] cfg_train_program,
     output wire [`FMP_MAX_LANES-1:0] cfg_train_lanes,
     output wire train_start,
+    input wire train_start_held,
     output wire fsp_switch_go,
     output wire [`FMP_FSP_W-1:0] fsp_switch_fsp,
     input wire fsp_switch_busy,
@@ -305,7 +306,9 @@ module fmp_csr #(
     endcase
   end
 
-  wire table_locked = cfg_rdc_en | cfg_osc_en | train_busy;
+  // a START held for the sequencer while its clock is stopped counts as running
+  wire train_running = train_busy | train_start_held;
+  wire table_locked = cfg_rdc_en | cfg_osc_en | train_running;
   wire ind_refused = (ind_start_write & ind_start_read) |
       ~(ind_to_cmd | ind_to_code | ind_to_train) |
       ind_index_bad |
@@ -357,7 +360,7 @@ module fmp_csr #(
       .wdata(wdata),
       .rd_hit(config_hit),
       .rd_data(config_data),
-      .train_busy(train_busy),
+      .train_busy(train_running),
       .cfg_init_done(cfg_init_done),
       .cfg_rdc_en(cfg_rdc_en),
       .cfg_osc_en(cfg_osc_en),
@@ -489,7 +492,7 @@ module fmp_csr #(
       ({29'd0, owner} << `FMP_STATUS_OWNER_LSB) |
       ({30'd0, cur_fsp} << `FMP_STATUS_CUR_FSP_LSB) |
       ({28'd0, fsp_valid} << `FMP_STATUS_FSP_VALID_LSB) |
-      ({31'd0, train_busy} << `FMP_STATUS_TRAIN_BUSY_LSB) |
+      ({31'd0, train_running} << `FMP_STATUS_TRAIN_BUSY_LSB) |
       ({31'd0, inj_busy} << `FMP_STATUS_INJ_BUSY_LSB) |
       ({27'd0, rdc_interval} << `FMP_STATUS_RDC_INTERVAL_LSB) |
       ({27'd0, osc_interval} << `FMP_STATUS_OSC_INTERVAL_LSB);

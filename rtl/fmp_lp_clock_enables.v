@@ -12,6 +12,8 @@ module fmp_lp_clock_enables #(
     input wire [`FMP_SRC_W-1:0] delta_resp_source,
     input wire [NUM_LANES-1:0] lane_served,
     input wire word_set_valid,
+    input wire [`FMP_LANE_W-1:0] word_set_lane,
+    input wire [`FMP_GROUP_SEL_W-1:0] word_set_group,
 
     input wire cfg_rdc_en,
     input wire rdc_due,
@@ -32,12 +34,23 @@ module fmp_lp_clock_enables #(
 
     output wire rdc_clk_en,
     output wire osc_clk_en,
-    output wire seq_clk_en
+    output wire seq_clk_en,
+
+    // always-on events as the gated units see them
+    output wire [NUM_LANES-1:0] rdc_lane_served,
+    output wire osc_word_set_valid,
+    output wire [`FMP_LANE_W-1:0] osc_word_set_lane,
+    output wire [`FMP_GROUP_SEL_W-1:0] osc_word_set_group,
+    output wire seq_train_start,
+    output wire train_start_held
 );
 
   reg rdc_en_seen_reg;
   reg osc_en_seen_reg;
   reg lowpower_prev_reg;
+  reg [NUM_LANES-1:0] served_held_reg;
+  reg [NUM_LANES-1:0] word_set_held_reg;
+  reg start_held_reg;
 
   // a disable while the clock is stopped must still reach the tracker, so
   // the clock runs until the tracker has seen the enable fall
@@ -56,22 +69,84 @@ module fmp_lp_clock_enables #(
   wire lowpower_entry = lowpower_active & ~lowpower_prev_reg;
   wire rdc_disable = rdc_en_seen_reg & ~cfg_rdc_en;
   wire osc_disable = osc_en_seen_reg & ~cfg_osc_en;
+  wire rdc_held = |served_held_reg;
+  wire osc_held = |word_set_held_reg;
 
-  // single-cycle wakes for events from the always-on logic
+  // single-cycle wakes for events of the always-on logic, outside a residency
   wire rdc_wake = (delta_resp_valid & (delta_resp_source == `FMP_SRC_RDC)) |
-      ((|lane_served) & rdc_busy) | rdc_disable | meas_discard;
+      ((|lane_served) & rdc_busy) | rdc_disable | meas_discard | rdc_held;
   wire osc_wake = (delta_resp_valid & (delta_resp_source == `FMP_SRC_OSC)) |
-      word_set_valid | osc_disable | meas_discard | lowpower_entry;
-  wire seq_wake = train_start;
+      word_set_valid | osc_disable | meas_discard | osc_held;
+  wire seq_wake = train_start | start_held_reg;
 
-  // own demand outside low power
+  // own demand outside a residency
   wire rdc_want = rdc_due | rdc_meas_go | rdc_busy;
   wire osc_want = osc_due | osc_meas_go | osc_busy;
   wire seq_want = train_busy | train_wake;
 
-  // in a residency only the drain keeps a clock running
-  assign rdc_clk_en = ~rst_n | rdc_drain_busy | rdc_wake | (rdc_want & ~lowpower_active);
-  assign osc_clk_en = ~rst_n | osc_drain_busy | osc_wake | (osc_want & ~lowpower_active);
-  assign seq_clk_en = ~rst_n | train_drain_busy | seq_wake | (seq_want & ~lowpower_active);
+  // in a residency only the drain keeps a clock running; the oscillator
+  // tracker also takes the first cycle, so that it sees the entry
+  wire rdc_enable = ~rst_n | rdc_drain_busy | (~lowpower_active & (rdc_want | rdc_wake));
+  wire osc_enable = ~rst_n | osc_drain_busy | lowpower_entry | (~lowpower_active & (osc_want | osc_wake));
+  wire seq_enable = ~rst_n | train_drain_busy | (~lowpower_active & (seq_want | seq_wake));
+
+  // events that arrive while a unit is stopped in a residency are held and
+  // given to it in the first cycle its clock runs again
+  wire word_set_path = (word_set_group == `FMP_GROUP_WR) | (word_set_group == `FMP_GROUP_BYTE);
+  wire [NUM_LANES-1:0] word_set_select = {{(NUM_LANES - 1) {1'b0}}, 1'b1} << word_set_lane;
+  reg [NUM_LANES-1:0] replay_select;
+  reg [`FMP_LANE_W-1:0] replay_lane;
+  integer lane;
+
+  always @(*) begin
+    replay_select = {NUM_LANES{1'b0}};
+    replay_lane   = {`FMP_LANE_W{1'b0}};
+    for (lane = NUM_LANES - 1; lane >= 0; lane = lane - 1) begin
+      if (word_set_held_reg[lane]) begin
+        replay_select = {{(NUM_LANES - 1) {1'b0}}, 1'b1} << lane;
+        replay_lane   = lane[`FMP_LANE_W-1:0];
+      end
+    end
+  end
+
+  // held events are given once the residency is over, when the wakes below
+  // run the clock
+  wire replay = ~lowpower_active & osc_held & ~word_set_valid;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      served_held_reg <= {NUM_LANES{1'b0}};
+      word_set_held_reg <= {NUM_LANES{1'b0}};
+      start_held_reg <= 1'b0;
+    end else begin
+      if (!lowpower_active) begin
+        served_held_reg <= {NUM_LANES{1'b0}};
+      end else if (!rdc_enable) begin
+        served_held_reg <= served_held_reg | lane_served;
+      end
+
+      if (replay) begin
+        word_set_held_reg <= word_set_held_reg & ~replay_select;
+      end else if (!osc_enable && lowpower_active && word_set_valid && word_set_path) begin
+        word_set_held_reg <= word_set_held_reg | word_set_select;
+      end
+
+      if (!lowpower_active) begin
+        start_held_reg <= 1'b0;
+      end else if (!seq_enable && train_start) begin
+        start_held_reg <= 1'b1;
+      end
+    end
+  end
+
+  assign rdc_clk_en = rdc_enable;
+  assign osc_clk_en = osc_enable;
+  assign seq_clk_en = seq_enable;
+  assign rdc_lane_served = lane_served | (served_held_reg & {NUM_LANES{~lowpower_active}});
+  assign osc_word_set_valid = word_set_valid | replay;
+  assign osc_word_set_lane = word_set_valid ? word_set_lane : replay_lane;
+  assign osc_word_set_group = word_set_valid ? word_set_group : `FMP_GROUP_BYTE;
+  assign seq_train_start = train_start | (start_held_reg & ~lowpower_active);
+  assign train_start_held = start_held_reg;
 
 endmodule

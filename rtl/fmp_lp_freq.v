@@ -11,11 +11,10 @@ module fmp_lp_freq #(
     input wire [`FMP_FSP_W-1:0] cfg_boot_fsp,
     input wire cfg_rdc_en,
     input wire cfg_osc_en,
-    // the acknowledge always comes in cycle 2 and dfi_init_complete falls in
-    // cycle 2 or right after the close of a window, the earliest legal
-    // cycles, so these limits bound nothing inside the unit
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [`FMP_TIMER_W-1:0] cfg_tlp_resp,
+    // dfi_init_complete falls in cycle 2 or right after the close of a
+    // window, the earliest legal cycles, so these limits bound nothing here
+    /* verilator lint_off UNUSEDSIGNAL */
     input wire [`FMP_TIMER_W-1:0] cfg_tinit_start,
     input wire [`FMP_TIMER_W-1:0] cfg_tinit_complete,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -54,6 +53,7 @@ module fmp_lp_freq #(
 
     // code file
     output wire [`FMP_FSP_W-1:0] cur_fsp,
+    output wire fsp_reload,
     input wire [NUM_FSP-1:0] fsp_valid,
     input wire [NUM_LANES-1:0] lane_dirty,
     input wire [NUM_LANES-1:0] lane_inflight,
@@ -62,6 +62,8 @@ module fmp_lp_freq #(
     input wire delta_resp_valid,
     input wire [`FMP_SRC_W-1:0] delta_resp_source,
     input wire word_set_valid,
+    input wire [`FMP_LANE_W-1:0] word_set_lane,
+    input wire [`FMP_GROUP_SEL_W-1:0] word_set_group,
 
     // training set-point switch
     input wire fsp_switch_go,
@@ -70,21 +72,27 @@ module fmp_lp_freq #(
 
     // trackers and sequencer
     output wire meas_discard,
-    input  wire rdc_due,
-    input  wire rdc_meas_go,
-    input  wire rdc_busy,
-    input  wire rdc_drain_busy,
-    input  wire osc_due,
-    input  wire osc_meas_go,
-    input  wire osc_busy,
-    input  wire osc_drain_busy,
-    input  wire train_busy,
-    input  wire train_wake,
-    input  wire train_start,
-    input  wire train_drain_busy,
+    input wire rdc_due,
+    input wire rdc_meas_go,
+    input wire rdc_busy,
+    input wire rdc_drain_busy,
+    input wire osc_due,
+    input wire osc_meas_go,
+    input wire osc_busy,
+    input wire osc_drain_busy,
+    input wire train_busy,
+    input wire train_wake,
+    input wire train_start,
+    input wire train_drain_busy,
     output wire rdc_clk_en,
     output wire osc_clk_en,
     output wire seq_clk_en,
+    output wire [NUM_LANES-1:0] rdc_lane_served,
+    output wire osc_word_set_valid,
+    output wire [`FMP_LANE_W-1:0] osc_word_set_lane,
+    output wire [`FMP_GROUP_SEL_W-1:0] osc_word_set_group,
+    output wire seq_train_start,
+    output wire train_start_held,
 
     // errors
     output wire err_lp_protocol,
@@ -111,11 +119,18 @@ module fmp_lp_freq #(
   wire freq_quiet = (state_reg == `FMP_FREQ_IDLE) | (state_reg == `FMP_FREQ_END);
   wire lp_first_ok = owner_none & ~ctrlupd_claim & ~ctrlupd_rise & ~dfi_phyupd_req & ~dfi_phymstr_req;
   wire lp_eligible = rst_n & freq_quiet & ~dfi_init_start & (lp_first_ok | lp_grant);
+  // the release cycles of a PHY or ctrlupd handshake that has ended
+  wire owner_leaving = (owner == `FMP_OWNER_PHYUPD) | (owner == `FMP_OWNER_PHYMSTR) |
+      (owner == `FMP_OWNER_CTRLUPD);
+  wire lp_tail_ok = rst_n & freq_quiet & ~dfi_init_start & owner_leaving & ~dfi_ctrlupd_req &
+      ~dfi_ctrlupd_ack & ~dfi_phyupd_req & ~dfi_phyupd_ack & ~dfi_phymstr_req & ~dfi_phymstr_ack;
 
   wire ctrl_take;
   wire ctrl_holding;
   wire ctrl_exiting;
   wire [`FMP_TIMER_W-1:0] ctrl_wake_cycles;
+  wire ctrl_settled;
+  wire data_settled;
   wire [`FMP_TIMER_W-1:0] ctrl_ack_cycles;
   wire ctrl_proto_err;
   wire data_take;
@@ -133,15 +148,18 @@ module fmp_lp_freq #(
   fmp_lp_handshake u_ctrl (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg_tlp_resp(cfg_tlp_resp),
       .cfg_tlp_wakeup(cfg_tlp_wakeup),
       .req(dfi_lp_ctrl_req),
       .wakeup(dfi_lp_ctrl_wakeup),
       .ack(dfi_lp_ctrl_ack),
       .eligible(lp_eligible),
+      .tail_ok(lp_tail_ok),
       .release_ok(ctrl_release_ok),
       .take(ctrl_take),
       .holding(ctrl_holding),
       .exiting(ctrl_exiting),
+      .settled(ctrl_settled),
       .wake_cycles(ctrl_wake_cycles),
       .ack_cycles(ctrl_ack_cycles),
       .proto_err(ctrl_proto_err)
@@ -150,15 +168,18 @@ module fmp_lp_freq #(
   fmp_lp_handshake u_data (
       .clk(clk),
       .rst_n(rst_n),
+      .cfg_tlp_resp(cfg_tlp_resp),
       .cfg_tlp_wakeup(cfg_tlp_wakeup),
       .req(dfi_lp_data_req),
       .wakeup(dfi_lp_data_wakeup),
       .ack(dfi_lp_data_ack),
       .eligible(lp_eligible),
+      .tail_ok(lp_tail_ok),
       .release_ok(data_release_ok),
       .take(data_take),
       .holding(data_holding),
       .exiting(data_exiting),
+      .settled(data_settled),
       .wake_cycles(data_wake_cycles),
       .ack_cycles(data_ack_cycles),
       .proto_err(data_proto_err)
@@ -183,9 +204,25 @@ module fmp_lp_freq #(
   // a lane whose first beat is not yet out when the window closes goes back to dirty
   assign lp_win_lost = lp_grant & (ctrl_close | data_close);
   // a lane started now must finish inside the shorter wakeup time
-  assign lp_remaining = !data_idle ? {`FMP_TIMER_W{1'b0}} :
-      (ctrl_holding && (!data_holding || ctrl_wake_cycles < data_wake_cycles)) ? ctrl_wake_cycles :
-      data_wake_cycles;
+  // registered, from the registered wakeup times, so that the arbiter's
+  // budget arithmetic starts at a flop
+  wire ctrl_budget = ctrl_holding & ctrl_settled;
+  wire data_budget = data_holding & data_settled;
+  reg [`FMP_TIMER_W-1:0] remaining_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n || !data_idle) begin
+      remaining_reg <= {`FMP_TIMER_W{1'b0}};
+    end else if (ctrl_budget && (!data_budget || ctrl_wake_cycles < data_wake_cycles)) begin
+      remaining_reg <= ctrl_wake_cycles;
+    end else if (data_budget) begin
+      remaining_reg <= data_wake_cycles;
+    end else begin
+      remaining_reg <= {`FMP_TIMER_W{1'b0}};
+    end
+  end
+
+  assign lp_remaining = remaining_reg;
   assign lowpower_active = lp_grant;
 
   // frequency mapping
@@ -378,6 +415,7 @@ module fmp_lp_freq #(
   end
 
   reg meas_discard_reg;
+  reg reload_reg;
   reg lp_error_reg;
   reg unmapped_reg;
   reg invalid_reg;
@@ -395,6 +433,7 @@ module fmp_lp_freq #(
       count_reg <= 2'd0;
       ctrlupd_prev_reg <= 1'b0;
       meas_discard_reg <= 1'b0;
+      reload_reg <= 1'b0;
       lp_error_reg <= 1'b0;
       unmapped_reg <= 1'b0;
       invalid_reg <= 1'b0;
@@ -408,6 +447,8 @@ module fmp_lp_freq #(
       count_reg <= count_next;
       ctrlupd_prev_reg <= dfi_ctrlupd_req;
       meas_discard_reg <= discard_now;
+      // a target already current is streamed whole as well
+      reload_reg <= discard_now & (target_reg == cur_fsp_reg);
       lp_error_reg <= lp_error_now | ctrl_proto_err | data_proto_err;
       unmapped_reg <= unmapped_now;
       invalid_reg <= invalid_now;
@@ -426,6 +467,7 @@ module fmp_lp_freq #(
   assign freq_claim = claim_reg | claim_now;
   assign init_window = init_window_reg;
   assign cur_fsp = cur_fsp_reg;
+  assign fsp_reload = reload_reg;
   assign meas_discard = meas_discard_reg;
   assign fsp_switch_busy = switch_reg;
   assign err_lp_protocol = lp_error_reg;
@@ -444,6 +486,8 @@ module fmp_lp_freq #(
       .delta_resp_source(delta_resp_source),
       .lane_served(lane_served),
       .word_set_valid(word_set_valid),
+      .word_set_lane(word_set_lane),
+      .word_set_group(word_set_group),
       .cfg_rdc_en(cfg_rdc_en),
       .rdc_due(rdc_due),
       .rdc_meas_go(rdc_meas_go),
@@ -460,7 +504,13 @@ module fmp_lp_freq #(
       .train_drain_busy(train_drain_busy),
       .rdc_clk_en(rdc_clk_en),
       .osc_clk_en(osc_clk_en),
-      .seq_clk_en(seq_clk_en)
+      .seq_clk_en(seq_clk_en),
+      .rdc_lane_served(rdc_lane_served),
+      .osc_word_set_valid(osc_word_set_valid),
+      .osc_word_set_lane(osc_word_set_lane),
+      .osc_word_set_group(osc_word_set_group),
+      .seq_train_start(seq_train_start),
+      .train_start_held(train_start_held)
   );
 
 endmodule

@@ -4,6 +4,7 @@ module fmp_lp_handshake (
     input wire clk,
     input wire rst_n,
 
+    input wire [`FMP_TIMER_W-1:0] cfg_tlp_resp,
     input wire [16*`FMP_TIMER_W-1:0] cfg_tlp_wakeup,
 
     input wire req,
@@ -11,11 +12,13 @@ module fmp_lp_handshake (
     output wire ack,
 
     input wire eligible,
+    input wire tail_ok,
     input wire release_ok,
 
     output wire take,
     output wire holding,
     output wire exiting,
+    output wire settled,
     output wire [`FMP_TIMER_W-1:0] wake_cycles,
     output wire [`FMP_TIMER_W-1:0] ack_cycles,
     output wire proto_err
@@ -23,25 +26,37 @@ module fmp_lp_handshake (
 
   localparam [`FMP_TIMER_W-1:0] TIMER_ZERO = {`FMP_TIMER_W{1'b0}};
   localparam [`FMP_TIMER_W-1:0] TIMER_MAX = {`FMP_TIMER_W{1'b1}};
+  localparam [`FMP_TIMER_W-1:0] TIMER_ONE = 1;
+  localparam [`FMP_TIMER_W:0] ACK_LAG = 2;
 
   reg req_prev_reg;
   reg ack_reg;
   reg exit_reg;
   reg settled_reg;
+  reg wait_reg;
+  reg [`FMP_TIMER_W-1:0] wait_cycles_reg;
   reg [`FMP_TIMER_W-1:0] wake_cycles_reg;
   reg [`FMP_TIMER_W-1:0] ack_cycles_reg;
   reg [`FMP_TIMER_W-1:0] exit_cycles_reg;
 
   // request edges
   wire rise = req & ~req_prev_reg;
-  wire taken = rise & ~ack_reg & eligible;
   wire reraise = rise & ack_reg;
+
+  // a request that meets only the release tail of the previous owner waits
+  // for it while its acknowledge can still come by cycle T_LP.RESP
+  wire [`FMP_TIMER_W:0] ack_cycle = {1'b0, wait_cycles_reg} + ACK_LAG;
+  wire in_time = (ack_cycle <= {1'b0, cfg_tlp_resp});
+  wire taken = req & ~ack_reg & eligible & (rise | (wait_reg & in_time));
+  wire waiting = req & ~ack_reg & ~taken & tail_ok & (rise | (wait_reg & in_time));
 
   // exit: the request fell, or rose again before the acknowledge fell
   wire leaving = ack_reg & (exit_reg | ~req);
   wire [`FMP_TIMER_W-1:0] elapsed = exit_reg ? exit_cycles_reg : TIMER_ZERO;
   wire [`FMP_TIMER_W:0] elapsed_next = {1'b0, elapsed} + 1'b1;
-  wire deadline = (elapsed_next >= {1'b0, wake_cycles});
+  // the legal wakeup times are at least 16 cycles, so the bound never falls
+  // due in the first cycle of the acknowledge, before the code is registered
+  wire deadline = settled_reg & (elapsed_next >= {1'b0, wake_cycles_reg});
   wire release_now = leaving & (release_ok | deadline);
 
   always @(posedge clk) begin
@@ -50,6 +65,8 @@ module fmp_lp_handshake (
       ack_reg <= 1'b0;
       exit_reg <= 1'b0;
       settled_reg <= 1'b0;
+      wait_reg <= 1'b0;
+      wait_cycles_reg <= TIMER_ZERO;
       wake_cycles_reg <= TIMER_MAX;
       ack_cycles_reg <= TIMER_ZERO;
       exit_cycles_reg <= TIMER_ZERO;
@@ -61,6 +78,9 @@ module fmp_lp_handshake (
       end else if (release_now) begin
         ack_reg <= 1'b0;
       end
+
+      wait_reg <= waiting;
+      wait_cycles_reg <= rise ? TIMER_ONE : (waiting ? wait_cycles_reg + 1'b1 : TIMER_ZERO);
 
       exit_reg <= leaving & ~release_now;
       exit_cycles_reg <= (leaving & ~release_now) ?
@@ -84,8 +104,8 @@ module fmp_lp_handshake (
   assign take = taken;
   assign holding = ack_reg & ~exit_reg & req;
   assign exiting = leaving;
-  // the code is sampled in the cycle the acknowledge rises, so that cycle sees it live
-  assign wake_cycles = settled_reg ? wake_cycles_reg : cfg_tlp_wakeup[wakeup*`FMP_TIMER_W+:`FMP_TIMER_W];
+  assign settled = settled_reg;
+  assign wake_cycles = wake_cycles_reg;
   assign ack_cycles = ack_cycles_reg;
   assign proto_err = reraise;
 

@@ -261,6 +261,7 @@ module fmp_rdc_tracker #(
 
   // per-channel sample pipelines
   wire [NUM_BITS-1:0] hold;
+  wire [NUM_BITS-1:0] unanswered;
   wire [NUM_CHANNELS-1:0] inc_valid;
   wire [NUM_CHANNELS-1:0] inc_rank;
   wire [NUM_CHANNELS*CH_BITS*INC_W-1:0] inc;
@@ -453,8 +454,8 @@ module fmp_rdc_tracker #(
           ((landed_reg && lane_served[lane]) ||
            (resp_hit && (delta_resp_stale || delta_resp_sat[code])));
 
-        // a discard keeps the votes, and only the holds still waiting for
-        // their response, whose delta may yet land in the new set point
+        // a discard clears the votes and keeps only the holds still waiting
+        // for their response, whose delta may yet land in the new set point
         wire hold_dropped = meas_discard && hold_reg && (!sent_reg || landed_reg);
 
         always @(posedge clk) begin
@@ -464,7 +465,9 @@ module fmp_rdc_tracker #(
             sent_reg   <= 1'b0;
             landed_reg <= 1'b0;
           end else begin
-            if (add && !hold_reg) begin
+            if (meas_discard) begin
+              vote_reg <= {VOTE_W{1'b0}};
+            end else if (add && !hold_reg) begin
               vote_reg <= vote_sat;
             end else if (step_up[BIT] || step_down[BIT] || hold_end) begin
               vote_reg <= {VOTE_W{1'b0}};
@@ -491,6 +494,7 @@ module fmp_rdc_tracker #(
         end
 
         assign hold[BIT] = hold_reg;
+        assign unanswered[BIT] = hold_reg & sent_reg & ~landed_reg;
       end
     end
   endgenerate
@@ -590,10 +594,14 @@ module fmp_rdc_tracker #(
   assign delta_group = `FMP_GROUP_RD;
   assign delta_step  = delta_step_reg;
 
-  // clock request, and the part of it that low power waits for
-  reg  busy_reg;
-  reg  drain_busy_reg;
-  wire draining = (state_reg != STATE_IDLE) || delta_valid_reg || pend_load_reg || pend_any;
+  // clock request, and the part of it that low power waits for: work in
+  // progress and every delta until its response has come. The unanswered
+  // bits are not registered first, so drain busy has no gap behind the
+  // accepted delta.
+  reg busy_reg;
+  reg drain_busy_reg;
+  wire draining = (state_reg != STATE_IDLE) || delta_valid_reg || pend_load_reg || pend_any ||
+    (|unanswered);
 
   always @(posedge clk) begin
     if (!rst_n) begin

@@ -182,6 +182,13 @@ module fmp_top #(
   wire lp_grant;
   wire lp_win_open;
   wire lp_win_lost;
+  wire fsp_reload;
+  wire [NUM_LANES-1:0] rdc_lane_served;
+  wire osc_word_set_valid;
+  wire [`FMP_LANE_W-1:0] osc_word_set_lane;
+  wire [`FMP_GROUP_SEL_W-1:0] osc_word_set_group;
+  wire seq_train_start;
+  wire train_start_held;
   wire [`FMP_TIMER_W-1:0] lp_remaining;
   wire freq_claim;
   wire freq_grant;
@@ -386,6 +393,7 @@ module fmp_top #(
       .cfg_train_program(cfg_train_program),
       .cfg_train_lanes(cfg_train_lanes),
       .train_start(train_start),
+      .train_start_held(train_start_held),
       .fsp_switch_go(fsp_switch_go),
       .fsp_switch_fsp(fsp_switch_fsp),
       .fsp_switch_busy(fsp_switch_busy),
@@ -534,6 +542,7 @@ module fmp_top #(
       .init_window(init_window),
       .lowpower_active(lowpower_active),
       .cur_fsp(cur_fsp),
+      .fsp_reload(fsp_reload),
       .fsp_valid(fsp_valid),
       .lane_dirty(lane_dirty),
       .lane_inflight(lane_inflight),
@@ -542,6 +551,8 @@ module fmp_top #(
       .delta_resp_valid(delta_resp_valid),
       .delta_resp_source(delta_resp_source),
       .word_set_valid(word_set_valid),
+      .word_set_lane(word_set_lane),
+      .word_set_group(word_set_group),
       .fsp_switch_go(fsp_switch_go),
       .fsp_switch_fsp(fsp_switch_fsp),
       .fsp_switch_busy(fsp_switch_busy),
@@ -561,6 +572,12 @@ module fmp_top #(
       .rdc_clk_en(rdc_clk_en),
       .osc_clk_en(osc_clk_en),
       .seq_clk_en(seq_clk_en),
+      .rdc_lane_served(rdc_lane_served),
+      .osc_word_set_valid(osc_word_set_valid),
+      .osc_word_set_lane(osc_word_set_lane),
+      .osc_word_set_group(osc_word_set_group),
+      .seq_train_start(seq_train_start),
+      .train_start_held(train_start_held),
       .err_lp_protocol(err_lp_protocol),
       .err_freq_unmapped(err_freq_unmapped),
       .err_fsp_invalid(err_fsp_invalid)
@@ -898,7 +915,7 @@ module fmp_top #(
       .delta_resp_mask(delta_resp_mask),
       .delta_resp_sat(delta_resp_sat),
       .delta_resp_stale(delta_resp_stale),
-      .lane_served(lane_served)
+      .lane_served(rdc_lane_served)
   );
 
   fmp_clock_gate u_osc_clock_gate (
@@ -939,9 +956,9 @@ module fmp_top #(
       .drain_busy(osc_drain_busy),
       .meas_discard(meas_discard),
       .lowpower_active(lowpower_active),
-      .word_set_valid(word_set_valid),
-      .word_set_lane(word_set_lane),
-      .word_set_group(word_set_group),
+      .word_set_valid(osc_word_set_valid),
+      .word_set_lane(osc_word_set_lane),
+      .word_set_group(osc_word_set_group),
       .seq_req_valid(seq_req_valid[`FMP_REQ_OSC]),
       .seq_req_slot(seq_req_slot[`FMP_REQ_OSC*`FMP_SLOT_W+:`FMP_SLOT_W]),
       .seq_req_rank(seq_req_rank[`FMP_REQ_OSC]),
@@ -991,7 +1008,7 @@ module fmp_top #(
       .cfg_train_program(cfg_train_program),
       .cfg_train_lanes(cfg_train_lanes),
       .cfg_slot_len(cfg_slot_len),
-      .train_start(train_start),
+      .train_start(seq_train_start),
       .cur_fsp(cur_fsp),
       .init_window(init_window),
       .init_start(dfi_init_start),

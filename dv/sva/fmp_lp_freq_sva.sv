@@ -8,6 +8,7 @@ module fmp_lp_handshake_sva (
   input wire take,
   input wire eligible,
   input wire leaving,
+  input wire wait_reg,
   input wire exit_reg,
   input wire settled_reg,
   input wire [`FMP_TIMER_W-1:0] exit_cycles_reg,
@@ -24,12 +25,13 @@ module fmp_lp_handshake_sva (
   initial past_valid = 1'b0;
   always @(posedge clk) past_valid <= rst_n;
 
-  // taken only in the first cycle of a request, and only when allowed
+  // taken in the first cycle of a request, or later only behind the release of
+  // the previous owner, and only when allowed
   a_take_first :
-  assert property (take |-> req && eligible && !ack && past_valid && !$past(req))
-  else $error("low-power request taken outside its first cycle");
+  assert property (take |-> req && eligible && !ack && past_valid && (!$past(req) || wait_reg))
+  else $error("low-power request taken outside its first cycle or a wait");
 
-  // the acknowledge rises in cycle 2 or never
+  // the acknowledge rises only after a take
   a_ack_rise :
   assert property (past_valid && $rose(ack) |-> $past(take))
   else $error("low-power acknowledge rose without a taken request");
@@ -99,6 +101,7 @@ module fmp_lp_freq_sva #(
   input wire rdc_clk_en,
   input wire osc_clk_en,
   input wire seq_clk_en,
+  input wire lowpower_active,
   input wire [`FMP_FREQ_STATE_W-1:0] state_reg,
   input wire switch_reg,
   input wire switched_reg,
@@ -233,6 +236,15 @@ module fmp_lp_freq_sva #(
   assert property (train_drain_busy |-> seq_clk_en)
   else $error("sequencer clock stopped while it drains");
 
+  // once stopped in a residency, a tracker clock stays stopped until it ends
+  a_rdc_stays_low :
+  assert property (lowpower_active && $past(lowpower_active) && !$past(rdc_clk_en) |-> !rdc_clk_en)
+  else $error("read-center clock enable rose again in a residency");
+
+  a_osc_stays_low :
+  assert property (lowpower_active && $past(lowpower_active) && !$past(osc_clk_en) |-> !osc_clk_en)
+  else $error("oscillator clock enable rose again in a residency");
+
   a_reset_enables :
   assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> rdc_clk_en && osc_clk_en && seq_clk_en)
   else $error("gated clock stopped in reset");
@@ -253,6 +265,7 @@ bind fmp_lp_handshake fmp_lp_handshake_sva u_lp_handshake_sva (
   .take(take),
   .eligible(eligible),
   .leaving(leaving),
+  .wait_reg(wait_reg),
   .exit_reg(exit_reg),
   .settled_reg(settled_reg),
   .exit_cycles_reg(exit_cycles_reg),
@@ -294,6 +307,7 @@ bind fmp_lp_freq fmp_lp_freq_sva #(
   .rdc_clk_en(rdc_clk_en),
   .osc_clk_en(osc_clk_en),
   .seq_clk_en(seq_clk_en),
+  .lowpower_active(lowpower_active),
   .state_reg(state_reg),
   .switch_reg(switch_reg),
   .switched_reg(switched_reg),

@@ -221,6 +221,7 @@ module tb_csr;
     .cfg_train_program(cfg_train_program),
     .cfg_train_lanes(cfg_train_lanes),
     .train_start(train_start),
+    .train_start_held(1'b0),
     .fsp_switch_go(fsp_switch_go),
     .fsp_switch_fsp(fsp_switch_fsp),
     .fsp_switch_busy(fsp_switch_busy),
