@@ -221,7 +221,8 @@ Frequency change against an open window. When ``freq_claim`` rises while a
 phyupd, phymstr or ctrlupd window is open, no new lane, sequence or training
 phase starts: ``win_close`` is given at once in the batch phase and
 ``meas_grant`` falls in the measurement phase, so a sequence in progress is
-aborted by the injector. ``win_release`` or ``ctrlupd_release`` rises as soon
+aborted by the injector, and ``win_lost`` withdraws every lane whose first
+beat has not been sent. ``win_release`` or ``ctrlupd_release`` rises as soon
 as no lane is in flight, without waiting for the trackers to report, so the
 acknowledge falls a few cycles after the lane in progress has left the code
 bus. An open training phase is the exception: ``train_go`` and ``meas_grant``
@@ -229,11 +230,11 @@ stay high until ``train_end``, so that the sequencer's restore runs inside
 the window. A request not yet acknowledged is withdrawn as before. The owner
 then returns to NONE and the next edge grants FREQ.
 
-Low-power residency. While ``lp_win_open`` is high the arbiter takes a batch
-whenever lanes are dirty and the stream is idle, also while the budget is
-still zero, so the first batch is the set of lanes dirty at the acknowledge.
-The code file holds the lanes until ``lp_remaining`` covers one. When
-``lp_win_open`` falls the window closes and unstarted lanes return to dirty
+Low-power residency. While ``lp_win_open`` is high and the budget covers a
+lane, the arbiter takes a batch whenever lanes are dirty and the stream is
+idle, so lanes dirtied during the residency form further batches. When
+``lp_win_open`` falls the window closes, lanes whose first beat has not been
+sent are withdrawn through ``win_lost``, and unstarted lanes return to dirty
 with their ages.
 
 Low power and ctrlupd. ``lp_claim`` is granted from NONE after ``ctrlupd_claim``
@@ -271,6 +272,9 @@ claim that rises in the same cycle.
    * - WINDOW
      - acknowledge high; ``ctrlupd_win_open`` is the acknowledge and the
        request
+   * - CUT
+     - the request fell under the acknowledge; the acknowledge is held while
+       the lane in progress finishes, for at most three cycles
    * - DROP
      - acknowledge low, waiting for the request to fall; the claim is held
 
@@ -281,9 +285,12 @@ cycle ``T_CTRLUPD.MAX`` at the latest. The arbiter turns the remaining count
 into ``win_budget`` as for a phyupd window, so a lane starts only with at
 least 11 cycles left at its first beat. A request that falls under the
 acknowledge (also in the cycle the acknowledge rises) gives one
-``err_ctrlupd`` pulse; the acknowledge falls in the next cycle, the arbiter
-sees the window fall and lets only the lane in progress finish. A request
-that falls before it is acknowledged owns nothing and is no error. The owner
+``err_ctrlupd`` pulse. ``ctrlupd_lost`` rises combinationally in that cycle,
+so the code file withdraws every lane whose first beat has not been sent
+(``win_lost``), and the engine holds the acknowledge in CUT until the arbiter
+releases the window once no lane is in flight. The acknowledge therefore
+falls within four cycles of the request, after the lane in progress. A
+request that falls before it is acknowledged owns nothing and is no error. The owner
 reads CTRLUPD from the cycle before the acknowledge rises and returns to
 NONE in the cycle after the first cycle with request and acknowledge low, as
 for a PHY request.
@@ -558,6 +565,14 @@ Update path
      - level: from the cycle after ``batch_start`` until no lane is in flight
        and no beat is in the pipeline. If the budget runs short it stays high
        until ``win_close``.
+   * - ``win_lost``
+     - arbiter, phyupd engine
+     - level: the window has been cut (an acknowledge lost, a ctrlupd
+       request dropped under its acknowledge, a frequency change in an open
+       PHY or ctrlupd window, or a residency window closing). The code file
+       starts no lane from that cycle and withdraws lanes whose first beat
+       has not been sent; the lane in progress finishes. The top ORs the
+       arbiter's and the phyupd engine's terms.
    * - ``win_close``
      - arbiter
      - pulse: the window ends, or a batch's budget fell below
@@ -569,15 +584,19 @@ Update path
        its start decision, and the first beat of a batch at most six cycles
        after ``batch_start``.
    * - ``win_lost``
-     - phyupd engine (``phy_win_lost``)
-     - the acknowledge was lost in this cycle. No lane starts. Every lane
+     - top
+     - ``phy_win_lost``, ``dfi_ctrlupd_ack`` high with
+       ``dfi_ctrlupd_req`` low (the controller dropped an acknowledged
+       request), or ``lp_win_open`` falling (a low-power request fell): the
+       window was lost in this cycle. The batch ends at once, its unstarted
+       lanes return to dirty, and no lane starts. Every lane
        whose first beat has not reached ``m_code_valid`` before this cycle is
        withdrawn from the pipeline and returns to dirty with its age, and a
        first beat (of a lane or from training) due in this cycle is dropped.
        Only the lane in progress sends its remaining beats. Dropping that
-       first beat makes ``m_code_valid`` depend on the acknowledge inputs
-       through a few gates, which the output and input delays of the
-       constraints leave room for. ``win_close`` follows in the next cycle.
+       first beat makes ``m_code_valid`` depend on the acknowledge,
+       ``dfi_ctrlupd_req`` and low-power request inputs through a few gates,
+       which the output and input delays of the constraints leave room for.
    * - ``lane_served``
      - code file
      - pulse per lane, one cycle after the lane's last beat, in the cycle
@@ -873,15 +892,31 @@ Training sequencer
 
 ``fmp_train_seq`` runs the five training programs as routines of one
 microcode table (``fmp_train_ucode``) over one datapath (``fmp_train_eval``).
-A small sequencer steps the table with a program counter, a phase counter per
-operation, loop counters for the delay and VREF points, the current delay code
-and VREF, and a mask of the taking lanes still to be handled by the
-operation in progress. Every operation that touches lanes handles all taking
-lanes in turn, one per cycle, so a sweep point costs one sequence per rank
-whatever the number of lanes. ``fmp_train_cost`` counts the points and the
-cost, and ``fmp_train_results`` holds the results store. The saved words sit in
-a ``fmp_ram_sp`` of two words per lane (the swept RD or WR word and the BYTE
-word).
+It takes the program's registers at ``START`` and connects the parts below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``fmp_train_ctrl``
+     - the sequencer: program counter, phase of the operation, loop counters,
+       delay code and VREF, mask of the lanes still to handle; the window,
+       sequence, saved-word read and code write handshakes; the divert rules
+   * - ``fmp_train_word``
+     - the saved words and the lane pipeline that builds beats, code writes
+       and results words from them
+   * - ``fmp_train_eval``
+     - compare, fold, edges and the choice of the VREF point
+   * - ``fmp_train_cost``
+     - point counts and the cost
+   * - ``fmp_train_results``
+     - the results store
+
+Every operation that touches lanes handles all taking lanes in turn, one per
+cycle, so a sweep point costs one sequence per rank whatever the number of
+lanes. The saved words sit in a ``fmp_ram_sp`` of two words per lane (the
+swept RD or WR word and the BYTE word).
 
 .. list-table::
    :header-rows: 1
@@ -986,7 +1021,8 @@ follows is requested without an idle cycle.
      - until ``train_go``
      - raise ``train_req`` once the cost is known; in the first cycle of
        ``train_go`` go on, or to the refusal routine if the cost exceeds the
-       budget outside initialization
+       budget outside initialization or the set point has moved since
+       ``START``
    * - VSTART, DSTART
      - 1
      - load the VREF or delay loop; clear the best point or the edges
@@ -1072,8 +1108,9 @@ count. A passing bit sets its left edge at its first pass and its right edge
 at every pass. The miss vector clears.
 
 Choice. PICK runs five stages: the width of every bit (``right - left + 1``,
-zero without a pass), the minimum of three bits, the lane minimum, the
-minimum over the taking lanes of each rank, and the take: a lane takes the
+zero without a pass), the minimum of three bits, the lane minimum together
+with the minimum of the taking lanes of each channel and rank, the minimum
+over the channels of each rank, and the take: a lane takes the
 point when it is the first VREF point, when the mode is single, or when its
 lane minimum (mode lane) or its rank's minimum (mode rank) is strictly larger
 than the best so far. A taking lane copies its edges, pass flags, minimum and
@@ -1085,13 +1122,17 @@ point, the VREF, the center ``(left >> 1) + (right >> 1) + (left & right & 1)``
 or the chosen VREF; a failed lane with the restore flag keeps its saved word.
 
 Cost. ``fmp_train_cost`` divides each range by its step with an 8-step
-restoring division (a step of zero gives 256 points) and adds the cost terms
-with one 17x17 product per two cycles, about 22 cycles after ``START``.
+restoring division (a step of zero gives 256 points) and adds seven cost
+terms. Each term takes 20 cycles: its operands are registered, multiplied by
+shift and add over 17 cycles, and added to the sum in two 20-bit halves. A
+17x17 multiplier or a 40-bit adder in one cycle does not meet the clock at the
+slow corner. The cost is ready 150 cycles after ``START``, and ``train_req``
+waits for it and for the saved words.
 
 Results. ``fmp_train_results`` stores ``NUM_FSP * NUM_LANES * 3`` words at
-``(fsp * NUM_LANES + lane) * 3 + k``. STORE writes have the port; an indirect
-read of target 4 issues when no write is in progress and is done one cycle
-after the RAM read.
+``(fsp * NUM_LANES + lane) * 3 + k``. STORE writes reach it one cycle after
+they are built and have the port; an indirect read of target 4 issues when no
+write is in progress and is done one cycle after the RAM read.
 
 Timing. The request of a sweep sequence rises in the cycle after its last beat
 is sent. A request and its sequence take at most the declared length plus three
@@ -1101,10 +1142,12 @@ previous one. A delay point costs its beats, its sequences and three cycles
 (two waiting for the last beat, one for FOLD), so the specified eight per point cover the fixed steps
 (FIT, VSTART, DSTART, the last PICK and ENDWIN).
 
-The checker ``fmp_train_seq_sva`` asserts beats only with ``train_go``,
-requests raised only with ``train_go``, held requests, reads and writes, a
-single ``train_end`` pulse after ``train_req``, and, for a program started in
-a window, ``train_end`` within its cost of the decision.
+The checker ``fmp_train_seq_sva`` asserts beats and sequence requests only
+while ``train_req`` is high, beats only with ``train_go``, requests raised only
+with ``train_go``, held requests, reads and writes, saved-word reads before
+``train_req`` and code writes after it, ``train_req`` held until a single
+``train_end`` pulse, and, for a program started in a window, ``train_end``
+within its cost of the decision.
 
 Clock gating
 ------------

@@ -117,7 +117,8 @@ module fmp_lp_freq #(
   reg ctrlupd_prev_reg;
   wire ctrlupd_rise = dfi_ctrlupd_req & ~ctrlupd_prev_reg;
   wire freq_quiet = (state_reg == `FMP_FREQ_IDLE) | (state_reg == `FMP_FREQ_END);
-  wire lp_first_ok = owner_none & ~ctrlupd_claim & ~ctrlupd_rise & ~dfi_phyupd_req & ~dfi_phymstr_req;
+  wire lp_first_ok = owner_none & ~ctrlupd_claim & ~ctrlupd_rise & ~dfi_phyupd_req & ~dfi_phymstr_req &
+      ~dfi_phyupd_ack & ~dfi_phymstr_ack;
   wire lp_eligible = rst_n & freq_quiet & ~dfi_init_start & (lp_first_ok | lp_grant);
   // the release cycles of a PHY or ctrlupd handshake that has ended
   wire owner_leaving = (owner == `FMP_OWNER_PHYUPD) | (owner == `FMP_OWNER_PHYMSTR) |

@@ -617,16 +617,29 @@
     meas_finish('0);
   endtask
 
-  // code writes to WR groups of random lanes in the background
+  // code writes to WR groups of random lanes in the background; the writer stops between
+  // transfers, because a process killed in mid-transfer leaves the bus and its lock behind
+  bit meas_writer_stop = 1'b0;
+  bit meas_writer_busy = 1'b0;
+
   task automatic meas_background_writes(int gap_min, int gap_max);
     int lane;
     logic [71:0] value;
-    forever begin
+    meas_writer_busy = 1'b1;
+    while (!meas_writer_stop) begin
       wait_cycles($urandom_range(gap_max, gap_min));
+      if (meas_writer_stop) break;
       lane = $urandom_range(meas_lanes() - 1, 0);
       for (int k = 0; k < 9; k++) value[8*k+:8] = 8'($urandom_range(140, 116));
       code_write(meas_fsp[1:0], lane[3:0], `FMP_GROUP_WR, value);
     end
+    meas_writer_busy = 1'b0;
+  endtask
+
+  task automatic meas_stop_writer();
+    meas_writer_stop = 1'b1;
+    while (meas_writer_busy) @(posedge clk);
+    meas_writer_stop = 1'b0;
   endtask
 
   task automatic meas_r8();
@@ -646,7 +659,7 @@
       end
     join_none
     wait_cycles(cycles);
-    disable writer;
+    meas_stop_writer();
     apb_read(`FMP_REG_WORST_LATENCY, worst);
     apb_read(`FMP_REG_ERR_STATUS, status);
     $display("RESULT worst_latency %0d", worst[12:0]);
@@ -679,7 +692,7 @@
       end
     join_none
     wait_cycles(cycles);
-    disable writer;
+    meas_stop_writer();
     code_window = phyupd_window_max[cfg_code_type];
     $display("RESULT max_code_window %0d", code_window);
     if (code_window > 64) test_fail($sformatf("code-batch window of %0d cycles", code_window));
