@@ -36,6 +36,8 @@
     // port state of the previous cycles
     bit phy_req_prev;
     bit phy_busy_prev;
+    bit phyupd_held;
+    bit phymstr_held;
     bit ctrlupd_req_prev;
     bit ctrlupd_ack_prev;
     bit lp_req_prev[2];
@@ -115,6 +117,8 @@
     function void reset();
       phy_req_prev = 1'b0;
       phy_busy_prev = 1'b0;
+      phyupd_held = 1'b0;
+      phymstr_held = 1'b0;
       ctrlupd_req_prev = 1'b0;
       ctrlupd_ack_prev = 1'b0;
       init_start_prev = 1'b0;
@@ -162,7 +166,9 @@
       bit freq_busy;
       bit phy_window;
       phy_req = phyupd_req || phymstr_req;
-      phy_busy = phy_req || phyupd_ack || phymstr_ack;
+      phyupd_held = phyupd_req || (phyupd_ack && phyupd_held);
+      phymstr_held = phymstr_req || (phymstr_ack && phymstr_held);
+      phy_busy = phy_req || (phyupd_ack && phyupd_held) || (phymstr_ack && phymstr_held);
       phy_window = (phyupd_req && phyupd_ack) || (phymstr_req && phymstr_ack);
       lp_req[0] = lp_ctrl_req;
       lp_req[1] = lp_data_req;

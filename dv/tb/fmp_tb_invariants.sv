@@ -162,7 +162,11 @@ module fmp_tb_invariants #(
   logic lp_data_ack_prev;
   logic init_complete_prev;
   logic init_start_prev;
+  // a PHY handshake holds the interface from its request until request and acknowledge are low; a
+  // stray acknowledge without a request holds nothing
   logic phy_busy_prev;
+  logic phyupd_held;
+  logic phymstr_held;
   logic ctrlupd_ack_window_prev;
   logic freq_busy_prev;
   logic lp_ack_prev;
@@ -183,6 +187,8 @@ module fmp_tb_invariants #(
       init_complete_prev <= 1'b0;
       init_start_prev <= 1'b0;
       phy_busy_prev <= 1'b0;
+      phyupd_held <= 1'b0;
+      phymstr_held <= 1'b0;
       freq_busy_prev <= 1'b0;
       lp_ack_prev <= 1'b0;
     end else begin
@@ -199,7 +205,10 @@ module fmp_tb_invariants #(
       lp_data_ack_prev <= dfi_lp_data_ack;
       init_complete_prev <= dfi_init_complete;
       init_start_prev <= dfi_init_start;
-      phy_busy_prev <= dfi_phyupd_req || dfi_phyupd_ack || dfi_phymstr_req || dfi_phymstr_ack;
+      phy_busy_prev <= dfi_phyupd_req || dfi_phymstr_req || (dfi_phyupd_ack && phyupd_held) ||
+                       (dfi_phymstr_ack && phymstr_held);
+      phyupd_held <= dfi_phyupd_req || (dfi_phyupd_ack && phyupd_held);
+      phymstr_held <= dfi_phymstr_req || (dfi_phymstr_ack && phymstr_held);
       freq_busy_prev <= dfi_init_start || (!dfi_init_complete && init_was_complete);
       lp_ack_prev <= dfi_lp_ctrl_ack || dfi_lp_data_ack;
     end
