@@ -268,6 +268,7 @@ module fmp_train_ctrl #(
 
   // next state
   reg enter;
+  reg step;
   always @(*) begin
     state_next = state_reg;
     busy_next = busy_reg;
@@ -296,6 +297,7 @@ module fmp_train_ctrl #(
     err_next = 1'b0;
     err_lanes_next = {NUM_LANES{1'b0}};
     enter = 1'b0;
+    step = 1'b0;
     clear_edges = 1'b0;
     fold = 1'b0;
     clear_best = 1'b0;
@@ -352,8 +354,9 @@ module fmp_train_ctrl #(
                 todo_next = todo_reg & ~todo_first;
                 phase_next = PHASE_0;
                 if (todo_last) begin
-                  pc_next = pc_reg + 1'b1;
-                  enter   = 1'b1;
+                  pc_next = pc_ahead;
+                  step = 1'b1;
+                  enter = 1'b1;
                 end
               end
             end
@@ -370,7 +373,8 @@ module fmp_train_ctrl #(
                   refused_next = 1'b1;
                   pc_next = refuse_entry;
                 end else begin
-                  pc_next = pc_reg + 1'b1;
+                  pc_next = pc_ahead;
+                  step = 1'b1;
                 end
               end
             end
@@ -379,7 +383,8 @@ module fmp_train_ctrl #(
               vref_next = (op_mode == `FMP_UMODE_SWEEP) ? vref_start : {CW{1'b0}};
               vref_left_next = vref_points - 1'b1;
               clear_best = 1'b1;
-              pc_next = pc_reg + 1'b1;
+              pc_next = pc_ahead;
+              step = 1'b1;
               enter = 1'b1;
             end
 
@@ -387,7 +392,8 @@ module fmp_train_ctrl #(
               code_next = delay_start;
               delay_left_next = delay_points - 1'b1;
               clear_edges = 1'b1;
-              pc_next = pc_reg + 1'b1;
+              pc_next = pc_ahead;
+              step = 1'b1;
               enter = 1'b1;
             end
 
@@ -395,12 +401,14 @@ module fmp_train_ctrl #(
               if (todo_any) begin
                 todo_next = todo_reg & ~todo_first;
                 if (todo_last) begin
-                  pc_next = pc_reg + 1'b1;
-                  enter   = 1'b1;
+                  pc_next = pc_ahead;
+                  step = 1'b1;
+                  enter = 1'b1;
                 end
               end else begin
-                pc_next = pc_reg + 1'b1;
-                enter   = 1'b1;
+                pc_next = pc_ahead;
+                step = 1'b1;
+                enter = 1'b1;
               end
             end
 
@@ -408,8 +416,9 @@ module fmp_train_ctrl #(
               case (phase_reg)
                 PHASE_0: begin
                   if ((op_operand == `FMP_UOPND_RESTORE) && !dram_known_reg) begin
-                    pc_next = pc_reg + 1'b1;
-                    enter   = 1'b1;
+                    pc_next = pc_ahead;
+                    step = 1'b1;
+                    enter = 1'b1;
                   end else if (!s1_valid) begin
                     // the last beat of the point leaves in this cycle, so the sequence
                     // starts only after the PHY has it
@@ -443,8 +452,9 @@ module fmp_train_ctrl #(
                       end else if ((NUM_RANKS > 1) && !rank_reg) begin
                         rank_next = 1'b1;
                       end else begin
-                        pc_next = pc_reg + 1'b1;
-                        enter   = 1'b1;
+                        pc_next = pc_ahead;
+                        step = 1'b1;
+                        enter = 1'b1;
                         if (op_mode == `FMP_UMODE_MODE_REG) begin
                           dram_known_next = 1'b1;
                         end
@@ -460,8 +470,9 @@ module fmp_train_ctrl #(
                       rank_next  = 1'b1;
                       phase_next = PHASE_0;
                     end else begin
-                      pc_next = pc_reg + 1'b1;
-                      enter   = 1'b1;
+                      pc_next = pc_ahead;
+                      step = 1'b1;
+                      enter = 1'b1;
                     end
                   end else begin
                     enter = 1'b1;
@@ -485,7 +496,8 @@ module fmp_train_ctrl #(
                 delay_left_next = delay_left_reg - 1'b1;
                 pc_next = op_target;
               end else begin
-                pc_next = pc_reg + 1'b1;
+                pc_next = pc_ahead;
+                step = 1'b1;
               end
             end
 
@@ -500,7 +512,8 @@ module fmp_train_ctrl #(
                   vref_left_next = vref_left_reg - 1'b1;
                   pc_next = op_target;
                 end else begin
-                  pc_next = pc_reg + 1'b1;
+                  pc_next = pc_ahead;
+                  step = 1'b1;
                 end
               end
             end
@@ -510,7 +523,8 @@ module fmp_train_ctrl #(
               if (!s1_valid) begin
                 end_next = 1'b1;
                 req_next = 1'b0;
-                pc_next = pc_reg + 1'b1;
+                pc_next = pc_ahead;
+                step = 1'b1;
                 enter = 1'b1;
               end
             end
@@ -530,8 +544,9 @@ module fmp_train_ctrl #(
                     wr_valid_next = 1'b0;
                     phase_next = PHASE_0;
                     if (!todo_any) begin
-                      pc_next = pc_reg + 1'b1;
-                      enter   = 1'b1;
+                      pc_next = pc_ahead;
+                      step = 1'b1;
+                      enter = 1'b1;
                     end
                   end
                 end
@@ -545,8 +560,9 @@ module fmp_train_ctrl #(
               end else begin
                 phase_next = phase_reg + 1'b1;
                 if ((phase_reg == PHASE_3) && !todo_any) begin
-                  pc_next = pc_reg + 1'b1;
-                  enter   = 1'b1;
+                  pc_next = pc_ahead;
+                  step = 1'b1;
+                  enter = 1'b1;
                 end
               end
             end
@@ -571,8 +587,9 @@ module fmp_train_ctrl #(
     end
 
     // a sequence that follows in the next instruction is requested at once, except the
-    // restore's VREF_WRITE when slot 8 never returned the DRAM VREF
-    if (enter && ahead_play && !lane_issue && (pc_next == pc_ahead) && (state_next == STATE_RUN) &&
+    // restore's VREF_WRITE when slot 8 never returned the DRAM VREF. Only a step to the next
+    // address is looked at, because no jump of the table lands on a PLAY just after itself.
+    if (step && ahead_play && !lane_issue &&
         !((ahead_operand == `FMP_UOPND_RESTORE) && !dram_known_next)) begin
       seq_valid_next = 1'b1;
       seq_rank_next = 1'b0;

@@ -231,12 +231,11 @@ module fmp_train_eval #(
     end
   end
 
+  // widths load every cycle, so that train_go does not reach a wide enable through the divert
   always @(posedge clk) begin
-    if (pick_start) begin
-      for (b = 0; b < NUM_BITS; b = b + 1) begin
-        width_reg[b*WW+:WW] <= seen_reg[b] ?
-            ({1'b0, right_reg[b*CW+:CW]} - {1'b0, left_reg[b*CW+:CW]} + 1'b1) : {WW{1'b0}};
-      end
+    for (b = 0; b < NUM_BITS; b = b + 1) begin
+      width_reg[b*WW+:WW] <= seen_reg[b] ?
+          ({1'b0, right_reg[b*CW+:CW]} - {1'b0, left_reg[b*CW+:CW]} + 1'b1) : {WW{1'b0}};
     end
   end
 
