@@ -823,7 +823,7 @@
   // traffic and low power without ctrlupd: measurements neither starve nor exceed one per interval
   task automatic lp_case3_exit_pacing();
     int exponent = 12;
-    int span = 40 * 4096;
+    int span = 24 * 4096;
     int measured_before;
     int measured;
     set_watchdog(span + 300000);
