@@ -568,8 +568,10 @@ cycle ``T_CTRLUPD.MAX``. The work is finished with the last beat of the batch
 and the end of the last sequence's declared length, and the acknowledge falls
 no later than eight cycles after that.
 
-A request that falls before it is acknowledged owns nothing and is no error,
-also when it falls before ``T_CTRLUPD.MIN``. A request that is low while
+A request that falls unacknowledged owns nothing. If it was high for fewer
+than ``T_CTRLUPD.MIN`` cycles, which the controller must not do, it sets
+``ERR_STATUS.CTRLUPD`` in the cycle after it falls and is otherwise ignored;
+falling later is normal and sets nothing. A request that is low while
 ``dfi_ctrlupd_ack`` is high, including the cycle in which the acknowledge
 rises, sets ``ERR_STATUS.CTRLUPD``. The lane in progress, whose first beat was
 sent before the first cycle with the request low, then finishes, no other

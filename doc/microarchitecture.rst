@@ -290,7 +290,9 @@ so the code file withdraws every lane whose first beat has not been sent
 (``win_lost``), and the engine holds the acknowledge in CUT until the arbiter
 releases the window once no lane is in flight. The acknowledge therefore
 falls within four cycles of the request, after the lane in progress. A
-request that falls before it is acknowledged owns nothing and is no error. The owner
+request that falls before it is acknowledged owns nothing, and sets
+``err_ctrlupd`` only when it was high for fewer than ``T_CTRLUPD.MIN``
+cycles (``short_time_reg``). The owner
 reads CTRLUPD from the cycle before the acknowledge rises and returns to
 NONE in the cycle after the first cycle with request and acknowledge low, as
 for a PHY request.

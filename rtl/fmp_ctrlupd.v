@@ -60,6 +60,7 @@ module fmp_ctrlupd (
   // timing flags of the next cycle, registered
   reg claim_time_reg;
   reg ack_time_reg;
+  reg short_time_reg;
   reg [`FMP_TIMER_W-1:0] remaining_reg;
   reg [`FMP_TIMER_W-1:0] room_reg;
 
@@ -91,9 +92,11 @@ module fmp_ctrlupd (
         end
       end
 
+      // a request must stay high T_CTRLUPD.MIN cycles unless acknowledged
       STATE_EVAL: begin
         if (!dfi_ctrlupd_req) begin
           state_next = STATE_IDLE;
+          err_next   = short_time_reg;
         end else if (claim_now) begin
           state_next = STATE_CLAIM;
         end
@@ -103,6 +106,7 @@ module fmp_ctrlupd (
       STATE_CLAIM: begin
         if (!dfi_ctrlupd_req) begin
           state_next = STATE_IDLE;
+          err_next   = short_time_reg;
         end else if (ctrlupd_grant && ack_time_reg && !ctrlupd_release) begin
           state_next = STATE_WINDOW;
           ack_next   = 1'b1;
@@ -174,6 +178,7 @@ module fmp_ctrlupd (
       err_reg <= 1'b0;
       claim_time_reg <= 1'b0;
       ack_time_reg <= 1'b0;
+      short_time_reg <= 1'b0;
       remaining_reg <= TIMER_ZERO;
       room_reg <= TIMER_ZERO;
     end else begin
@@ -185,6 +190,7 @@ module fmp_ctrlupd (
       err_reg <= err_next;
       claim_time_reg <= (cycle_ext + ACK_LAG <= min_ext);
       ack_time_reg <= (cycle_ext + TIMER_ONE <= min_ext);
+      short_time_reg <= (cycle_ext <= min_ext);
       remaining_reg <= remaining_diff[`FMP_TIMER_W] ? TIMER_ZERO : remaining_diff[`FMP_TIMER_W-1:0];
       room_reg <= room_diff[`FMP_TIMER_W] ? TIMER_ZERO : room_diff[`FMP_TIMER_W-1:0];
     end

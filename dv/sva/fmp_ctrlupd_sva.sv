@@ -102,10 +102,16 @@ module fmp_ctrlupd_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       ctrlupd_grant && dfi_ctrlupd_ack |-> ctrlupd_claim);
 
-  // protocol error: a request low under the acknowledge, and nothing else
+  // protocol errors: a request low under the acknowledge, or an unacknowledged
+  // request that fell before T_CTRLUPD.MIN, and nothing else
+  wire short_fall = fresh && req_prev && !dfi_ctrlupd_req && !dfi_ctrlupd_ack &&
+      (req_count < {1'b0, cfg_tctrlupd_min});
+
   a_err_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
-      err_ctrlupd |-> $past(dfi_ctrlupd_ack && !dfi_ctrlupd_req && req_prev));
+      err_ctrlupd |-> $past((dfi_ctrlupd_ack && !dfi_ctrlupd_req && req_prev) || short_fall));
+  a_err_short :
+  assert property (@(posedge clk) disable iff (!rst_n) short_fall |=> err_ctrlupd);
   a_err_drop :
   assert property (@(posedge clk) disable iff (!rst_n)
       dfi_ctrlupd_ack && !dfi_ctrlupd_req && req_prev |=> err_ctrlupd);

@@ -1029,14 +1029,16 @@
       while (!upd_ref.all_served()) ctrl.ctrlupd(ctrl.ctrlupd_min);
     end
 
-    // request shorter than tctrlupd_min on an idle block: ignored
+    // request shorter than tctrlupd_min on an idle block: a controller violation, otherwise ignored
     for (int round = 0; round < 4; round++) begin
+      lp_clear_errors();
       ctrl.ctrlupd_early_drop = 1 + round;
       ctrl.ctrlupd(ctrl.ctrlupd_min);
       ctrl.ctrlupd_early_drop = 0;
       wait_cycles(8);
+      lp_check_errors(`FMP_ERR_STATUS_CTRLUPD_MASK, '0, "short request on an idle block");
     end
-    lp_check_errors('0, '0, "short request on an idle block");
+    lp_clear_errors();
 
     // ctrlupd and low power rising together with dirty lanes: ctrlupd served, low power not
     for (int round = 0; round < 3; round++) begin
