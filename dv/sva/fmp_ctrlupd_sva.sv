@@ -104,7 +104,15 @@ module fmp_ctrlupd_sva (
 
   // protocol errors: a request low under the acknowledge, or an unacknowledged
   // request that fell before T_CTRLUPD.MIN, and nothing else
-  wire short_fall = fresh && req_prev && !dfi_ctrlupd_req && !dfi_ctrlupd_ack &&
+  reg acked;
+
+  initial acked = 1'b0;
+
+  always @(posedge clk) begin
+    acked <= dfi_ctrlupd_req && (acked || dfi_ctrlupd_ack);
+  end
+
+  wire short_fall = fresh && req_prev && !dfi_ctrlupd_req && !dfi_ctrlupd_ack && !acked &&
       (req_count < {1'b0, cfg_tctrlupd_min});
 
   a_err_cause :
