@@ -639,7 +639,10 @@ write to any other set point goes to both copies. Either write sets the
 word's valid bit. ``fsp_valid`` is high for a set point whose every word is
 valid. When ``cur_fsp`` changes, the dirty bits clear, and one cycle later
 every lane with a valid word in the new set point becomes dirty, so the new
-record is sent in the next window that carries codes.
+record is sent in the next window that carries codes. A ``fsp_reload`` pulse
+from the low-power and frequency controller, given when a frequency change
+targets the set point that is already current, does the same for that set
+point.
 
 Indirect access. ``ind_valid`` is held until the target's done pulse. A code
 write is done in the cycle it enters the queue; a code read waits until the

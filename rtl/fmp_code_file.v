@@ -10,6 +10,7 @@ module fmp_code_file #(
     input wire rst_n,
 
     input wire [`FMP_FSP_W-1:0] cur_fsp,
+    input wire fsp_reload,
     output wire [NUM_FSP-1:0] fsp_valid,
 
     input wire ind_valid,
@@ -417,7 +418,8 @@ module fmp_code_file #(
   wire snapshot_allowed = !s1_valid_reg && !landing_pop && !win_end;
   wire snapshot = ((state_reg == STATE_IDLE) && batch_start && snapshot_allowed) ||
       ((state_reg == STATE_DRAIN) && snapshot_allowed);
-  wire fsp_changed = (cur_fsp != last_fsp_reg);
+  // a frequency change to the current set point sends its whole record as a switch does
+  wire fsp_changed = (cur_fsp != last_fsp_reg) || fsp_reload;
 
   // a lost acknowledge withdraws every lane whose first beat has not been sent before it, and
   // everything behind such a lane; only the lane in progress finishes. The first beat on the bus

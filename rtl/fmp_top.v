@@ -738,6 +738,7 @@ module fmp_top #(
       .clk(clk),
       .rst_n(rst_sync_n),
       .cur_fsp(cur_fsp),
+      .fsp_reload(fsp_reload),
       .fsp_valid(fsp_valid),
       .ind_valid(ind_valid),
       .ind_write(ind_write),

@@ -69,6 +69,7 @@ module tb_code_file;
 
   // dut ports
   logic [`FMP_FSP_W-1:0] cur_fsp;
+  logic fsp_reload;
   logic [NumFsp-1:0] fsp_valid;
   logic ind_valid;
   logic ind_write;
@@ -139,6 +140,7 @@ module tb_code_file;
     .clk(clk),
     .rst_n(rst_n),
     .cur_fsp(cur_fsp),
+    .fsp_reload(fsp_reload),
     .fsp_valid(fsp_valid),
     .ind_valid(ind_valid),
     .ind_write(ind_write),
@@ -989,6 +991,7 @@ module tb_code_file;
     int accepted;
 
     cur_fsp = '0;
+    fsp_reload = 1'b0;
     ind_valid = 1'b0;
     ind_write = 1'b0;
     ind_target = '0;
@@ -1322,6 +1325,24 @@ module tb_code_file;
     check_state("new set point");
     flush_batch("new set point", 1'b0);
     check_state("new set point batch");
+
+    // a frequency change to the current set point sends its whole record again
+    for (int l = 0; l < NumLanes; l += 2) apb_write(int'(cur_fsp), l, 0, random_word());
+    check_state("before a reload");
+    fsp_reload = 1'b1;
+    dirty_model = '0;
+    @(negedge clk);
+    fsp_reload = 1'b0;
+    if (lane_dirty !== '0) fail("dirty lanes not cleared by the reload");
+    for (int l = 0; l < NumLanes; l++)
+    for (int g = 0; g < Groups; g++) if (valid_model[int'(cur_fsp)][l][g]) dirty_model[l] = 1'b1;
+    repeat (3) @(negedge clk);
+    if (lane_dirty !== dirty_model) begin
+      fail($sformatf("lanes dirty after the reload %b, expected %b", lane_dirty, dirty_model));
+    end
+    check_state("reload");
+    flush_batch("reload", 1'b0);
+    check_state("reload batch");
 
     // reset in the middle of a stream with every source busy, then a code write and a delta in
     // the first cycle after it
