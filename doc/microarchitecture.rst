@@ -402,8 +402,8 @@ the enables come from ``fmp_lp_clock_enables``.
      - registered pulses.
 
 Low-power handshake. A request is taken in its first cycle when the owner is
-NONE, ``ctrlupd_claim`` is low, ``dfi_ctrlupd_req`` is not rising and
-``dfi_phyupd_req``, ``dfi_phymstr_req`` and ``dfi_init_start`` are low, or
+NONE, ``ctrlupd_claim`` is low, ``dfi_ctrlupd_req`` is not rising and the
+PHY requests, their acknowledges and ``dfi_init_start`` are low, or
 when the owner is already LOWPOWER (second request), and never during a
 frequency change. The arbiter grants LOWPOWER in the same edge, so the
 acknowledge and the owner are seen together in the next cycle. The arbiter
@@ -519,10 +519,11 @@ Every enable is high in reset. The enable never falls while the unit's drain
 busy is high, which the checker asserts, so every delta is taken exactly
 once. The read-center tracker keeps ``rdc_drain_busy`` high while a bit's
 delta has been accepted but not answered, so no response is due while it is
-stopped. At the discard it clears its votes, staged votes and summed vote,
-and every hold except those whose delta was accepted and not yet answered,
-because such a delta may still land in the set point that becomes current.
-Its interval and quiet count stay.
+stopped. At the discard it clears its staged votes and summed vote, and every
+hold except those whose delta was accepted and not yet answered, because
+such a delta may still land in the set point that becomes current. Its
+accumulated votes, interval and quiet count stay, as for a failed
+measurement.
 
 The checker ``fmp_lp_freq_sva`` asserts, for each handshake, a take only in a
 request's first cycle, the acknowledge in the next cycle and only then, held

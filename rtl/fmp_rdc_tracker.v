@@ -454,7 +454,7 @@ module fmp_rdc_tracker #(
           ((landed_reg && lane_served[lane]) ||
            (resp_hit && (delta_resp_stale || delta_resp_sat[code])));
 
-        // a discard clears the votes and keeps only the holds still waiting
+        // a discard keeps the votes, and of the holds only those still waiting
         // for their response, whose delta may yet land in the new set point
         wire hold_dropped = meas_discard && hold_reg && (!sent_reg || landed_reg);
 
@@ -465,9 +465,7 @@ module fmp_rdc_tracker #(
             sent_reg   <= 1'b0;
             landed_reg <= 1'b0;
           end else begin
-            if (meas_discard) begin
-              vote_reg <= {VOTE_W{1'b0}};
-            end else if (add && !hold_reg) begin
+            if (add && !hold_reg) begin
               vote_reg <= vote_sat;
             end else if (step_up[BIT] || step_down[BIT] || hold_end) begin
               vote_reg <= {VOTE_W{1'b0}};
