@@ -290,7 +290,9 @@ so the code file withdraws every lane whose first beat has not been sent
 (``win_lost``), and the engine holds the acknowledge in CUT until the arbiter
 releases the window once no lane is in flight. The acknowledge therefore
 falls within four cycles of the request, after the lane in progress. A
-request that falls before it is acknowledged owns nothing and is no error. The owner
+request that falls before it is acknowledged owns nothing, and sets
+``err_ctrlupd`` only when it was high for fewer than ``T_CTRLUPD.MIN``
+cycles (``short_time_reg``). The owner
 reads CTRLUPD from the cycle before the acknowledge rises and returns to
 NONE in the cycle after the first cycle with request and acknowledge low, as
 for a PHY request.
@@ -402,8 +404,8 @@ the enables come from ``fmp_lp_clock_enables``.
      - registered pulses.
 
 Low-power handshake. A request is taken in its first cycle when the owner is
-NONE, ``ctrlupd_claim`` is low, ``dfi_ctrlupd_req`` is not rising and
-``dfi_phyupd_req``, ``dfi_phymstr_req`` and ``dfi_init_start`` are low, or
+NONE, ``ctrlupd_claim`` is low, ``dfi_ctrlupd_req`` is not rising and the
+PHY requests, their acknowledges and ``dfi_init_start`` are low, or
 when the owner is already LOWPOWER (second request), and never during a
 frequency change. The arbiter grants LOWPOWER in the same edge, so the
 acknowledge and the owner are seen together in the next cycle. The arbiter
@@ -519,10 +521,11 @@ Every enable is high in reset. The enable never falls while the unit's drain
 busy is high, which the checker asserts, so every delta is taken exactly
 once. The read-center tracker keeps ``rdc_drain_busy`` high while a bit's
 delta has been accepted but not answered, so no response is due while it is
-stopped. At the discard it clears its votes, staged votes and summed vote,
-and every hold except those whose delta was accepted and not yet answered,
-because such a delta may still land in the set point that becomes current.
-Its interval and quiet count stay.
+stopped. At the discard it clears its staged votes and summed vote, and every
+hold except those whose delta was accepted and not yet answered, because
+such a delta may still land in the set point that becomes current. Its
+accumulated votes, interval and quiet count stay, as for a failed
+measurement.
 
 The checker ``fmp_lp_freq_sva`` asserts, for each handshake, a take only in a
 request's first cycle, the acknowledge in the next cycle and only then, held
@@ -639,7 +642,10 @@ write to any other set point goes to both copies. Either write sets the
 word's valid bit. ``fsp_valid`` is high for a set point whose every word is
 valid. When ``cur_fsp`` changes, the dirty bits clear, and one cycle later
 every lane with a valid word in the new set point becomes dirty, so the new
-record is sent in the next window that carries codes.
+record is sent in the next window that carries codes. A ``fsp_reload`` pulse
+from the low-power and frequency controller, given when a frequency change
+targets the set point that is already current, does the same for that set
+point.
 
 Indirect access. ``ind_valid`` is held until the target's done pulse. A code
 write is done in the cycle it enters the queue; a code read waits until the
