@@ -893,8 +893,7 @@ is still pulled back while one edge sample remains inside it.
 
 A measurement's votes are staged and added to the bits' 8-bit signed accumulators (saturating
 at -128 and 127) only when every sequence of the measurement ended cleanly.
-A served frequency change clears every accumulator, because its votes were
-cast against the old set point's codes.
+The accumulators are kept across a frequency change.
 After a measurement is added, a bit whose accumulator has reached
 ``RDC_VOTE.THRESHOLD`` in size steps its RD code by one tap in the
 accumulator's direction, and its accumulator is cleared. All steps of one

@@ -436,7 +436,6 @@
         rdc_ref.phy_known[lane] = 1'b0;
         for (int k = 0; k < 9; k++) begin
           rdc_ref.pending_step[lane][k] = 0;
-          rdc_ref.vote[lane][k] = 0;
         end
       end
       discarded = rdc_ref.discarded;
