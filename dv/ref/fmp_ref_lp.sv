@@ -57,6 +57,7 @@
     longint cu_last_beat;
     bit cu_commands;
     bit cu_dropped;
+    bit cu_no_work;
 
     // low-power handshakes, 0 lp_ctrl and 1 lp_data
     bit lp_active[2];
@@ -189,6 +190,7 @@
         cu_dropped = 1'b0;
         ctrlupd_requests++;
         cu_verdict = MAY;
+        cu_no_work = 1'b0;
         cu_reason = "";
         if (phy_req || phy_busy_prev) begin
           cu_verdict = MUST_NOT;
@@ -201,6 +203,7 @@
           cu_reason = "a frequency change or initialization owned the interface";
         end else if (!work_possible()) begin
           cu_verdict = MUST_NOT;
+          cu_no_work = 1'b1;
           cu_reason = "the block had no work";
         end else if (work_sure(cycle) && quiet >= 2 && !lp_req_prev[0] && !lp_req_prev[1]) begin
           cu_verdict = MUST;
@@ -214,7 +217,8 @@
           cu_acked = 1'b1;
           cu_ack_cycle = cycle;
           ctrlupd_acks++;
-          if (cu_verdict == MUST_NOT)
+          // work may have landed since the request rose
+          if (cu_verdict == MUST_NOT && !(cu_no_work && work_possible()))
             fail($sformatf("ctrlupd requested at cycle %0d acknowledged at cycle %0d although %s", cu_start, cycle,
                            cu_reason));
         end
