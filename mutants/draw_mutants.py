@@ -27,6 +27,17 @@ UNITS = {
     "cmd_inject": (["rtl/fmp_cmd_inject.v", "rtl/fmp_seq_player.v", "rtl/fmp_read_tags.v"], 4, 2,
                    "unit:cmd_inject.large"),
     "rdc_tracker": (["rtl/fmp_rdc_tracker.v", "rtl/fmp_rdc_sample.v"], 4, 2, "unit:rdc_tracker.large"),
+    "ctrlupd": (["rtl/fmp_ctrlupd.v"], 4, 2,
+                "top:lp_ctrlupd_work.large+top:lp_ctrlupd_protocol.large+top:lp_ctrlupd_phyupd_collision.large"),
+    "lp_freq": (["rtl/fmp_lp_freq.v", "rtl/fmp_lp_handshake.v", "rtl/fmp_lp_clock_enables.v"], 4, 2,
+                "unit:lp_freq.large+top:lp_handshake.large+top:lp_r3_freq_order.large"
+                "+top:lp_selfrefresh_gating.large+top:lp_case4_untrained_fsp.large"),
+    "osc_tracker": (["rtl/fmp_osc_tracker.v", "rtl/fmp_osc_meas.v", "rtl/fmp_osc_recip.v",
+                     "rtl/fmp_osc_filter.v", "rtl/fmp_osc_need.v"], 4, 2,
+                    "unit:osc_tracker.large+top:osc_predict.large"),
+    "train_seq": (["rtl/fmp_train_seq.v", "rtl/fmp_train_ctrl.v", "rtl/fmp_train_word.v",
+                   "rtl/fmp_train_eval.v", "rtl/fmp_train_cost.v", "rtl/fmp_train_results.v"], 4, 2,
+                  "unit:train_seq.large+top:train_read_2d.large+top:train_write_2d.large"),
 }
 
 # fixed operator list, tried in this order
