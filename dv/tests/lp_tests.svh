@@ -1415,6 +1415,94 @@
     lp_finish(8192, '0, '0);
   endtask
 
+  // ctrlupd request dropped at every offset of a full batch window
+  task automatic lp_ctrlupd_drop_sweep();
+    longint fell;
+    longint last_beat;
+    longint ack_fell;
+    longint longest = 0;
+    set_watchdog(1500000);
+    lp_boot();
+    lp_config(8, 128, 8, 32);
+    lp_quiet_phyupd();
+
+    for (int offset = 1; offset <= 40; offset++) begin
+      lp_dirty_lanes(NL);
+      wait_cycles(upd_ref.land_slack);
+      ctrl.ctrlupd_drop_after_ack = offset;
+      fell = 0;
+      last_beat = 0;
+      ack_fell = 0;
+      fork
+        ctrl.ctrlupd(ctrl.ctrlupd_min);
+        begin
+          while (!dfi_ctrlupd_ack && ctrl.ctrlupd_busy) @(posedge clk);
+          while (dfi_ctrlupd_ack) begin
+            if (fell == 0 && !dfi_ctrlupd_req) fell = cyc;
+            if (m_code_valid) last_beat = cyc;
+            @(posedge clk);
+          end
+          ack_fell = cyc;
+          repeat (8) begin
+            if (m_code_valid) test_fail($sformatf("code beat after the acknowledge fell, drop at %0d", offset));
+            @(posedge clk);
+          end
+        end
+      join
+      ctrl.ctrlupd_drop_after_ack = 0;
+
+      // a window that ended before the drop point has nothing to check
+      if (fell != 0) begin
+        if (ack_fell - fell > longest) longest = ack_fell - fell;
+        if (ack_fell - fell > 4)
+          test_fail($sformatf("acknowledge fell %0d cycles after the request, drop at %0d", ack_fell - fell, offset));
+        lp_check_errors(`FMP_ERR_STATUS_CTRLUPD_MASK, '0, "request dropped under the acknowledge");
+      end
+      lp_clear_errors();
+      wait_cycles(4);
+      while (!upd_ref.all_served()) ctrl.ctrlupd(ctrl.ctrlupd_min);
+    end
+    $display("lp: acknowledge fell at most %0d cycles after a dropped request", longest);
+    lp_finish(8192, '0, '0);
+  endtask
+
+  // the oscillator clock stops once tracking is off, and stays off in a residency
+  task automatic lp_osc_disable_gating();
+    logic [31:0] lp_cycles;
+    logic [31:0] low;
+    longint cleared;
+    set_watchdog(400000);
+    lp_map_reset();
+    osc_setup();
+    lp_config(8, 128, 8, 32);
+    osc_enable(1'b1);
+    lp_ref.meas_possible = 1'b1;
+    meas_wait_clean(1, 200000);
+    meas_wait_window_end();
+    osc_finish('0);
+    lp_wait_idle(20000, "after tracking was turned off");
+
+    // the tracker is idle and disabled, so nothing should run its clock
+    cleared = cyc;
+    while (lp_osc_enable && cyc - cleared < 64) @(posedge clk);
+    if (lp_osc_enable) test_fail("oscillator clock enable high 64 cycles after tracking was turned off");
+    repeat (2000) begin
+      @(posedge clk);
+      if (lp_osc_enable) test_fail("oscillator clock enable rose with tracking off and the block idle");
+    end
+
+    apb_write(`FMP_REG_LP_CYCLES, 0);
+    apb_write(`FMP_REG_OSC_CG_LOW, 0);
+    lp_enter(1'b1, 1'b1, 4'd2, 4000);
+    apb_read(`FMP_REG_LP_CYCLES, lp_cycles);
+    apb_read(`FMP_REG_OSC_CG_LOW, low);
+    if (low + 2 < lp_cycles)
+      test_fail($sformatf("oscillator enable low in %0d of %0d residency cycles with tracking off", low, lp_cycles));
+    repeat (64) @(posedge clk);
+    if (lp_osc_enable) test_fail("oscillator clock enable high after the residency with tracking off");
+    lp_finish(8192, '0, '0);
+  endtask
+
   task automatic run_lp_test(input string name, output bit found);
     found = 1'b1;
     if (name.substr(0, 2) != "lp_") begin
@@ -1445,6 +1533,8 @@
       "lp_random_stress": lp_random_stress();
       "lp_reset_mid_residency": lp_reset_mid_residency();
       "lp_reset_mid_freq": lp_reset_mid_freq();
+      "lp_ctrlupd_drop_sweep": lp_ctrlupd_drop_sweep();
+      "lp_osc_disable_gating": lp_osc_disable_gating();
       default: found = 1'b0;
     endcase
   endtask
