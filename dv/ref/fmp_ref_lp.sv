@@ -243,6 +243,11 @@
             fail($sformatf("ctrlupd acknowledge fell at cycle %0d, %0d cycles after its work ended", cycle,
                            cycle - done));
         end
+        // a request dropped unacknowledged before tctrlupd_min is the controller's violation
+        if (!ctrlupd_req && !ctrlupd_ack && !cu_acked && cycle - cu_start < ctrlupd_min) begin
+          err_must[`FMP_ERR_CTRLUPD] = 1'b1;
+          err_allowed[`FMP_ERR_CTRLUPD] = 1'b1;
+        end
         if (!ctrlupd_req && !ctrlupd_ack) cu_active = 1'b0;
       end
 
