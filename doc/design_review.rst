@@ -10,10 +10,8 @@ is the one now in the interface specification.
 
 A covering test named here is in a test list (``dv/tests/tests.txt``,
 ``lp_tests.txt``, ``osc_tests.txt`` or ``train_tests.txt``), unless the row
-says that it does not exist yet. Whether it passes on the current
-design is recorded in the known-issues list of the README, not here. Findings
-whose unit is not built yet have their rule in the specification and their
-test in the test plan.
+says otherwise. Whether it passes on the current design is recorded in the
+known-issues list of the README, not here. Every unit of the plan is built.
 
 .. list-table::
    :header-rows: 1
@@ -157,9 +155,10 @@ test in the test plan.
        always-on code file takes the same delta in every cycle.
      - high
      - After low-power entry each gated unit keeps its clock until its
-       pipeline is empty and its last delta is accepted, and starts no new
-       work meanwhile. Today the read-center tracker's enable already
-       includes every pending delta and response.
+       pipeline is empty and every delta it sent has been accepted and
+       answered, and starts no new work meanwhile. Events meant for a stopped
+       unit are held in always-on registers and given to it when its clock
+       runs again.
      - ``lp_case2_delta_once``, ``lp_selfrefresh_gating``
    * - C3
      - Restarting measurements at each low-power exit either starves the
@@ -187,8 +186,9 @@ test in the test plan.
      - Such a write invalidates that channel and rank's filter state and
        reference, which reload from the next clean measurement without a
        delta.
-     - ``osc_case5_reload`` (APB writes; the training part waits for the
-       training sequencer)
+     - ``osc_case5_reload`` (APB writes of the BYTE and WR groups); the
+       reload after training has no test of its own (see the README's known
+       issues)
    * - C6
      - A read-center bit votes again before its step has reached the PHY, so
        one update moves it several taps.

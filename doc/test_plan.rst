@@ -293,9 +293,12 @@ Update path and handshakes
      - phyupd rules, collision table
      - exists
    * - ``upd_pslverr``
-     - Every PSLVERR case of the register section, and no state change.
+     - Every PSLVERR case of the register section at the top level, and no
+       state change. The cases are checked at the register block's ports by
+       the unit test ``csr`` and in part by ``meas_table_lock``; the
+       top-level test does not exist.
      - PSLVERR rules
-     - not built yet
+     - not written
 
 Controller-facing handshakes
 ----------------------------
