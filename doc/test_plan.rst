@@ -294,9 +294,10 @@ Update path and handshakes
      - exists
    * - ``upd_pslverr``
      - Every PSLVERR case of the register section at the top level, and no
-       state change. The cases are checked at the register block's ports by
-       the unit test ``csr`` and in part by ``meas_table_lock``; the
-       top-level test does not exist.
+       state change. The unmapped, misaligned, read-only and ``SAT_LANE``
+       cases are checked at the register block's ports by the unit test
+       ``csr``, and most refused indirect accesses by ``meas_table_lock``;
+       the top-level test does not exist.
      - PSLVERR rules
      - not written
 
