@@ -491,7 +491,9 @@ demand and the wakes are ignored and an enable is only the unit's drain busy,
 so it stays high until the unit has no work left and every delta it sent has
 been accepted and answered, then falls and stays low until the residency
 ends. The oscillator enable also takes the first cycle of the residency, so
-that the tracker sees the entry and discards its run. Events that come while
+that the tracker sees the entry and discards its run, and it follows
+``osc_busy`` in the residency, which beyond the drain covers the deltas still
+waiting for their response. Events that come while
 a unit is stopped are held in always-on registers and given to it in the
 first cycle after the residency, with a wake that runs its clock.
 

@@ -87,7 +87,11 @@ module fmp_lp_clock_enables #(
   // in a residency only the drain keeps a clock running; the oscillator
   // tracker also takes the first cycle, so that it sees the entry
   wire rdc_enable = ~rst_n | rdc_drain_busy | (~lowpower_active & (rdc_want | rdc_wake));
-  wire osc_enable = ~rst_n | osc_drain_busy | lowpower_entry | (~lowpower_active & (osc_want | osc_wake));
+  // The oscillator tracker's busy also covers deltas still waiting for their
+  // response, which its drain busy leaves out, and nothing else once the entry
+  // has discarded its run.
+  wire osc_enable = ~rst_n | osc_drain_busy | lowpower_entry | (lowpower_active & osc_busy) |
+      (~lowpower_active & (osc_want | osc_wake));
   wire seq_enable = ~rst_n | train_drain_busy | (~lowpower_active & (seq_want | seq_wake));
 
   // events that arrive while a unit is stopped in a residency are held and

@@ -82,7 +82,9 @@ module fmp_lp_freq_sva #(
   input wire dfi_init_complete,
   input wire dfi_ctrlupd_req,
   input wire dfi_phyupd_req,
+  input wire dfi_phyupd_ack,
   input wire dfi_phymstr_req,
+  input wire dfi_phymstr_ack,
   input wire [`FMP_OWNER_W-1:0] owner,
   input wire lp_claim,
   input wire lp_win_open,
@@ -139,13 +141,13 @@ module fmp_lp_freq_sva #(
   // the collision rules of the first cycle
   a_ack_collision :
   assert property (past_valid && $rose(dfi_lp_ctrl_ack) && $past(owner == `FMP_OWNER_NONE) |->
-                   $past(!dfi_phyupd_req && !dfi_phymstr_req && !dfi_init_start) &&
+                   $past(!dfi_phyupd_req && !dfi_phymstr_req && !dfi_phyupd_ack && !dfi_phymstr_ack && !dfi_init_start) &&
                    !($past(dfi_ctrlupd_req) && !$past(dfi_ctrlupd_req, 2)))
   else $error("lp_ctrl acknowledged against a PHY request, a frequency change or a rising ctrlupd");
 
   a_ack_collision_data :
   assert property (past_valid && $rose(dfi_lp_data_ack) && $past(owner == `FMP_OWNER_NONE) |->
-                   $past(!dfi_phyupd_req && !dfi_phymstr_req && !dfi_init_start) &&
+                   $past(!dfi_phyupd_req && !dfi_phymstr_req && !dfi_phyupd_ack && !dfi_phymstr_ack && !dfi_init_start) &&
                    !($past(dfi_ctrlupd_req) && !$past(dfi_ctrlupd_req, 2)))
   else $error("lp_data acknowledged against a PHY request, a frequency change or a rising ctrlupd");
 
@@ -288,7 +290,9 @@ bind fmp_lp_freq fmp_lp_freq_sva #(
   .dfi_init_complete(dfi_init_complete),
   .dfi_ctrlupd_req(dfi_ctrlupd_req),
   .dfi_phyupd_req(dfi_phyupd_req),
+  .dfi_phyupd_ack(dfi_phyupd_ack),
   .dfi_phymstr_req(dfi_phymstr_req),
+  .dfi_phymstr_ack(dfi_phymstr_ack),
   .owner(owner),
   .lp_claim(lp_claim),
   .lp_win_open(lp_win_open),
