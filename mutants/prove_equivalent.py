@@ -58,7 +58,7 @@ prep -top {top}
 flatten
 rename {top} gate
 design -copy-from gold -as gold gold
-miter -equiv -flatten -make_outputs -ignore_gold_x gold gate miter
+miter -equiv -flatten -make_outputs gold gate miter
 hierarchy -top miter
 memory_map
 async2sync
