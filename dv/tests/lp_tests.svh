@@ -1503,6 +1503,51 @@
     lp_finish(8192, '0, '0);
   endtask
 
+  // ctrlupd request held a fixed number of cycles, without waiting for the
+  // acknowledge, so that some fall in the cycle the acknowledge rises
+  task automatic lp_ctrlupd_blind_drop();
+    longint fell;
+    longint ack_fell;
+    longint longest = 0;
+    int caught = 0;
+    set_watchdog(1500000);
+    lp_boot();
+    lp_config(8, 128, 8, 32);
+    lp_quiet_phyupd();
+
+    for (int round = 0; round < 3; round++)
+      for (int hold = 1; hold <= 14; hold++) begin
+        lp_dirty_lanes(round == 1 ? 1 : NL);
+        wait_cycles(upd_ref.land_slack);
+        wait (!ctrl.ctrlupd_busy);
+
+        // the controller model stands aside while the request is driven here
+        ctrl.ctrlupd_busy = 1'b1;
+        @(posedge clk);
+        ctrl.dfi_ctrlupd_req <= 1'b1;
+        repeat (hold) @(posedge clk);
+        ctrl.dfi_ctrlupd_req <= 1'b0;
+        @(posedge clk);
+        fell = cyc;
+        if (dfi_ctrlupd_ack) caught++;
+        while (dfi_ctrlupd_ack && cyc - fell < 64) @(posedge clk);
+        ack_fell = cyc;
+        if (ack_fell - fell > longest) longest = ack_fell - fell;
+        if (ack_fell - fell > 4)
+          test_fail($sformatf("acknowledge fell %0d cycles after the request, held %0d", ack_fell - fell, hold));
+        @(posedge clk);
+        ctrl.ctrlupd_busy = 1'b0;
+
+        wait_cycles(8);
+        lp_check_errors('0, `FMP_ERR_STATUS_CTRLUPD_MASK, "request dropped at a fixed cycle");
+        lp_clear_errors();
+        while (!upd_ref.all_served()) ctrl.ctrlupd(ctrl.ctrlupd_min);
+      end
+    $display("lp: %0d requests fell under the acknowledge, which fell at most %0d cycles later", caught, longest);
+    if (caught == 0) test_fail("no request fell under the acknowledge");
+    lp_finish(8192, '0, '0);
+  endtask
+
   task automatic run_lp_test(input string name, output bit found);
     found = 1'b1;
     if (name.substr(0, 2) != "lp_") begin
@@ -1535,6 +1580,7 @@
       "lp_reset_mid_freq": lp_reset_mid_freq();
       "lp_ctrlupd_drop_sweep": lp_ctrlupd_drop_sweep();
       "lp_osc_disable_gating": lp_osc_disable_gating();
+      "lp_ctrlupd_blind_drop": lp_ctrlupd_blind_drop();
       default: found = 1'b0;
     endcase
   endtask
