@@ -14,6 +14,3 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/fmp_top.v" -match "*'cfg_ch_en'*"
 // the trackers keep the set point of a measurement's start themselves, so the set point that
 // the injector routes with each return has no reader
 lint_off -rule UNUSEDSIGNAL -file "*rtl/fmp_top.v" -match "*'ret_fsp'*"
-
-// the code file's reload input for a change to the current set point is still to be added
-lint_off -rule UNUSEDSIGNAL -file "*rtl/fmp_top.v" -match "*'fsp_reload'*"

@@ -443,6 +443,12 @@ module tb_lp_freq;
     check(beats - start_beats == 3 * NL, $sformatf("frequency change streamed %0d beats", beats - start_beats));
     expect_phy(NF - 1, NL, "after the frequency change");
 
+    // a change to the set point already current streams its whole record again
+    start_beats = beats;
+    freq_change(FREQ_GOOD, 8, fall, rise);
+    check(beats - start_beats == 3 * NL, $sformatf("change to the current set point streamed %0d beats",
+                                                   beats - start_beats));
+
     // refusals keep dfi_init_complete high and change nothing
     start_beats = beats;
     freq_change(FREQ_UNMAPPED, 24, fall, rise);
