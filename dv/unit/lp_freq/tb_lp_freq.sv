@@ -399,7 +399,7 @@ module tb_lp_freq;
   // one frequency change in DFI order
   task automatic freq_change(input int frequency, input int hold, output int fall, output int rise);
     int count = 0;
-    @(negedge clk);
+    repeat (4) @(negedge clk);
     dfi_frequency = 5'(frequency);
     dfi_init_start = 1'b1;
     fall = 0;
