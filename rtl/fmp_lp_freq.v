@@ -204,9 +204,9 @@ module fmp_lp_freq #(
   assign lp_win_open = lp_grant & (ctrl_holding | data_holding) & ~ctrl_close & ~data_close;
   // a lane whose first beat is not yet out when the window closes goes back to dirty
   assign lp_win_lost = lp_grant & (ctrl_close | data_close);
-  // a lane started now must finish inside the shorter wakeup time
-  // registered, from the registered wakeup times, so that the arbiter's
-  // budget arithmetic starts at a flop
+  // a lane started now must finish inside the shorter wakeup time; a
+  // register of registered wakeup times, so that the arbiter's budget
+  // arithmetic starts at a flop
   wire ctrl_budget = ctrl_holding & ctrl_settled;
   wire data_budget = data_holding & data_settled;
   reg [`FMP_TIMER_W-1:0] remaining_reg;
