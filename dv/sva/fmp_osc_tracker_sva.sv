@@ -27,7 +27,9 @@ module fmp_osc_tracker_sva #(
   input wire recip_done,
   input wire [`FMP_OSC_SCALE_W-1:0] cfg_osc_scale,
   input wire [`FMP_OSC_DELAY_W-1:0] recip_quotient,
-  input wire [`FMP_OSC_COUNT_W-1:0] recip_count
+  input wire [`FMP_OSC_COUNT_W-1:0] recip_count,
+  input wire busy,
+  input wire pipeline_busy
 );
 
   localparam CODES = `FMP_CODES_PER_GROUP;
@@ -134,6 +136,13 @@ module fmp_osc_tracker_sva #(
   else $error("reciprocal %0d, expected %0d for %0d / %0d", recip_quotient, expected_quotient,
               scale_taken, count_taken);
 
+  // work in the pipeline keeps the tracker busy, so its clock outside a
+  // residency never stops while it drains; the low-power entry term of
+  // drain_busy is left out, since it only lets the tracker see the entry
+  a_drain_busy :
+  assert property (reset_seen && pipeline_busy |-> busy)
+  else $error("pipeline busy while the tracker reports itself idle");
+
 endmodule
 
 bind fmp_osc_tracker fmp_osc_tracker_sva #(
@@ -163,5 +172,7 @@ bind fmp_osc_tracker fmp_osc_tracker_sva #(
   .recip_done(recip_done),
   .cfg_osc_scale(cfg_osc_scale),
   .recip_quotient(recip_quotient),
-  .recip_count(u_recip.count)
+  .recip_count(u_recip.count),
+  .busy(busy),
+  .pipeline_busy(drain_reg)
 );
