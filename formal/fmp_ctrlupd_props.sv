@@ -117,6 +117,14 @@ module fmp_ctrlupd_props (
   logic [1:0] none_q;
   logic release_q;
   logic in_reset_q;
+  logic quiet_rise_q;
+  logic acked_q;
+  logic short_q;
+
+  // an unacknowledged request that rose with the acknowledge low and fell
+  // before T_CTRLUPD.MIN
+  wire short_fall = quiet_rise_q && req_q && !dfi_ctrlupd_req && !dfi_ctrlupd_ack && !acked_q &&
+      (req_count_q < cfg_tctrlupd_min);
 
   wire [CountW-1:0] req_cycle = !dfi_ctrlupd_req ? '0 : req_q ? req_count_q + 1'b1 : CountW'(1);
   wire phy_owner = (owner == `FMP_OWNER_PHYUPD) || (owner == `FMP_OWNER_PHYMSTR);
@@ -134,6 +142,9 @@ module fmp_ctrlupd_props (
       none_q <= '0;
       release_q <= 1'b0;
       in_reset_q <= 1'b1;
+      quiet_rise_q <= 1'b0;
+      acked_q <= 1'b0;
+      short_q <= 1'b0;
     end else begin
       req_count_q <= &req_cycle ? req_count_q : req_cycle;
       ack_q <= dfi_ctrlupd_ack;
@@ -143,10 +154,14 @@ module fmp_ctrlupd_props (
       none_q <= {none_q[0], owner == `FMP_OWNER_NONE && !phy_req};
       release_q <= ctrlupd_release;
       in_reset_q <= 1'b0;
+      quiet_rise_q <= dfi_ctrlupd_req && (quiet_rise_q || (!req_q && !dfi_ctrlupd_ack));
+      acked_q <= dfi_ctrlupd_req && (acked_q || dfi_ctrlupd_ack);
+      short_q <= short_fall;
     end
   end
 
   wire ack_rise = dfi_ctrlupd_ack && !ack_q;
+
 
   // the acknowledge's cycle of the request, also when the request has just
   // fallen under it
@@ -192,9 +207,10 @@ module fmp_ctrlupd_props (
     if (rst_n) assert (!(ctrlupd_grant && dfi_ctrlupd_ack) || ctrlupd_claim);
   end
 
-  // error exactly when the request falls under the acknowledge, once
+  // error exactly when the request falls under the acknowledge, or falls
+  // unacknowledged before T_CTRLUPD.MIN, once
   always @(posedge clk) begin
-    if (rst_n && !in_reset_q) assert (err_ctrlupd == (ack_q && !req_q && req_qq));
+    if (rst_n && !in_reset_q) assert (err_ctrlupd == ((ack_q && !req_q && req_qq) || short_q));
   end
   always @(posedge clk) begin
     if (rst_n) assert (!ctrlupd_lost || dfi_ctrlupd_ack);

@@ -105,14 +105,19 @@ module fmp_ctrlupd_sva (
   // protocol errors: a request low under the acknowledge, or an unacknowledged
   // request that fell before T_CTRLUPD.MIN, and nothing else
   reg acked;
+  reg quiet_rise;
 
-  initial acked = 1'b0;
+  initial begin
+    acked = 1'b0;
+    quiet_rise = 1'b0;
+  end
 
   always @(posedge clk) begin
     acked <= dfi_ctrlupd_req && (acked || dfi_ctrlupd_ack);
+    quiet_rise <= rst_n && dfi_ctrlupd_req && (quiet_rise || (!req_prev && !dfi_ctrlupd_ack));
   end
 
-  wire short_fall = fresh && req_prev && !dfi_ctrlupd_req && !dfi_ctrlupd_ack && !acked &&
+  wire short_fall = quiet_rise && req_prev && !dfi_ctrlupd_req && !dfi_ctrlupd_ack && !acked &&
       (req_count < {1'b0, cfg_tctrlupd_min});
 
   a_err_cause :
