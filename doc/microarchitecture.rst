@@ -192,7 +192,7 @@ within three cycles, the request low for at most the response time while
 busy, a protocol error when that limit ends the handshake, and every
 handshake ended within ``3 * 4 + 6 + 3`` cycles. The ``prove`` task (PDR,
 unbounded) and the ``bmc`` task (depth 40) pass and the ``cover`` task reaches
-every cover statement. The proof was run by hand, not in CI.
+every cover statement. ``make formal`` runs it with the other proofs in CI.
 
 A window's work runs in a fixed order: the code batch (if the window allows
 code changes and the window kind carries codes), then training (phymstr and
@@ -1173,7 +1173,9 @@ enables every gated clock.
 Formal proofs
 -------------
 
-SymbiYosys proofs are run by hand (``sby -f`` in ``formal/``), not in CI.
+``make formal`` runs every SymbiYosys proof in ``formal/`` with all its tasks,
+and CI runs it; a task that fails or does not finish fails the target. The
+phyupd proof is described with the phyupd engine above.
 Each file sets a small configuration through assumptions and leaves every
 other input free.
 
@@ -1189,7 +1191,8 @@ other input free.
        request; acknowledge low by cycle ``T_CTRLUPD.MAX``, after the release
        and without request; acknowledge only while CTRLUPD owns the
        interface; ``err_ctrlupd`` exactly for a request low under the
-       acknowledge. ``MIN`` up to 6, ``MAX`` up to 24, the arbiter modelled
+       acknowledge or an unacknowledged request that fell before
+       ``T_CTRLUPD.MIN``. ``MIN`` up to 6, ``MAX`` up to 24, the arbiter modelled
        as a grant in the edge after the claim, with PHY and frequency owners
        free.
      - proved unbounded (PDR), BMC to depth 40, covers reached in depth 30

@@ -1,42 +1,51 @@
 # Formia-PHY
 
 Formia-PHY is the digital training and drift-tracking subsystem of an LPDDR5/5X
-mobile memory PHY. It measures how the read eye drifts as the die heats and the
-supply moves, turns the measurements into delay-code steps, and writes them to
-the PHY's code register file only inside a window that the memory controller
-has given up over DFI. It is hand-written Verilog-2005 with a SystemVerilog
-testbench.
+mobile memory PHY. It trains the delay codes and VREF values of the PHY,
+measures how the eye drifts as the die heats and the supply moves, turns the
+measurements into delay-code steps, and writes them to the PHY's code register
+file only inside a window that the memory controller has given up over DFI. It
+is hand-written Verilog-2005 with a SystemVerilog testbench.
 
 ```
-  APB3 ---> fmp_csr ------------------ configuration, status, irq -------------+
-                                                                               |
-  DFI <---> fmp_phyupd   [ctrlupd engine]   [low-power and frequency control]  |
-                  \              |                    /                        |
-                   +------ fmp_upd_arbiter ----------+ <-- ages -- fmp_latency_timers
-                     (owner, batch, window budget)                 (ages, pacing, due)
-                         |                 |
-                   apply batch      measurement grant
-                         v                 v
-  code bus <---- fmp_code_file <-- deltas -- fmp_rdc_tracker (gated clock)
-                 (pending/active RAMs,           ^
-                  update queue)                  | routed read data
-  command injection <------------- fmp_cmd_inject (command table, tags)
-  command monitor, read return --> fmp_cmd_inject
+  APB3 ---> fmp_csr ------------------ configuration, status, irq ---------------+
+                                                                                 |
+  DFI <---> fmp_phyupd     fmp_ctrlupd     fmp_lp_freq (low power, frequency,    |
+                  \             |           /            set point, clock enables)
+                   +---- fmp_upd_arbiter --+ <-- ages -- fmp_latency_timers      |
+                     (owner, batch, budget)               (ages, pacing, due)    |
+                        |          |      |                                      |
+                  apply batch  measure  train                                    |
+                        v          v      v                                      |
+  code bus <---- fmp_code_file <-- deltas, words -- fmp_rdc_tracker  fmp_osc_tracker  fmp_train_seq
+                 (pending/active RAMs,                  (gated clocks)               |
+                  update queue)                          ^ routed read data          |
+  command injection <-------------------- fmp_cmd_inject (command table, tags) <---+
+  command monitor, read return ---------> fmp_cmd_inject
 ```
-
-Units in brackets are specified but not built yet (see Known issues).
 
 ## Features
 
 - APB3 register block with a programmed and an active copy of every timer and
   threshold, committed at a safe point; sticky errors with interrupt enables;
-  indirect access to the command table, the pattern store and both code copies.
-- PHY-initiated updates (dfi_phyupd, all four types) and PHY-master requests
-  with response and window limits, clean withdrawal, and a retry gap.
-- One interface-owner register; code batches by snapshot of dirty lanes,
-  lane-atomic streaming at one beat per cycle, age policy with refresh-aligned
-  and hard-age phyupd, phymstr escalation at AGE_MAX, separate phyupd types for
-  code batches and measurements.
+  indirect access to the command table, the pattern store, both code copies
+  and the training results.
+- One interface-owner register for phyupd (all four types), phymstr, ctrlupd,
+  low power and the frequency change, with response and window limits, clean
+  withdrawal, a bound on a stuck acknowledge, and a retry gap.
+- ctrlupd acknowledged only for work that fits before tctrlupd_max (code batch,
+  then due measurements), so an idle block costs the controller nothing.
+- Code batches by snapshot of dirty lanes, lane-atomic streaming at one beat
+  per cycle, unsent lanes returned to dirty with their ages, age policy with
+  refresh-aligned and hard-age phyupd, phymstr escalation at AGE_MAX.
+- Low-power handshakes on both DFI paths with wakeup times, codes applied in a
+  residency once the data path is idle, frequency change in DFI order with the
+  target set point streamed to the PHY and the active copy in one pass,
+  refusal of unmapped and untrained set points, a training set-point switch
+  before initialization ends.
+- Clock gating of both trackers and the training sequencer: each unit drains
+  its pipeline and deltas before its clock stops for a residency, and the
+  events meant for it are held until it runs again.
 - Code file with pending and active copies per set point in RAM macros, a
   16-entry merging update queue, saturation flags, stale-delta drop and valid
   bits per word.
@@ -46,6 +55,13 @@ Units in brackets are specified but not built yet (see Known issues).
 - Read-center tracker that votes per bit on early and late edge-monitor
   samples, steps one tap at a time, holds a stepped bit until its step has
   reached the PHY, and adapts its interval on the summed vote.
+- Oscillator drift tracker with a shared shift-and-subtract reciprocal, a
+  pipelined IIR filter per set point, channel and rank, hysteresis, and an
+  interval that follows the drift rate.
+- Microcoded training sequencer running write leveling, read gate, read and
+  write DQ 2D eye sweeps and per-bit deskew for all taking lanes in parallel,
+  with a restore step that leaves no sweep code behind, and results per set
+  point.
 
 ## Builds
 
@@ -62,9 +78,9 @@ ASAP7 `fakeram7_256x32` tiles; `dv/models/` holds their simulation models.
 
 | document | contents |
 |---|---|
-| `doc/interface.rst` | ports, registers, DFI handshakes, code bus, command and read paths, errors, reset |
+| `doc/interface.rst` | ports, registers, DFI handshakes, code bus, command and read paths, trackers, training, errors, reset |
 | `doc/regmap.rst` | register map, generated from `regs/fmp_regs.toml` |
-| `doc/microarchitecture.rst` | units and the signals between them |
+| `doc/microarchitecture.rst` | units, the signals between them, and the proofs of the handshake engines |
 | `doc/design_review.rst` | findings of the design review and the tests that cover them |
 | `doc/test_plan.rst` | test plan |
 | `syn/README.rst` | synthesis setup and results |
@@ -76,7 +92,7 @@ ASAP7 `fakeram7_256x32` tiles; `dv/models/` holds their simulation models.
 The test command, which CI runs through `.ci/run`:
 
 ```
-make lint elab test
+make lint elab test formal
 ```
 
 | target | what it does |
@@ -84,10 +100,12 @@ make lint elab test
 | `make lint` | register outputs up to date, Verilator `-Wall` and slang on both builds (waivers with reasons in `lint/verilator.vlt`) |
 | `make elab` | synthesis lint of both builds: no latch other than the clock gate, no loop, no undriven or multiply driven net |
 | `make test` | NumPy check of the filter reference, unit tests, top-level tests on both builds, planted faults of the units that have joined |
+| `make formal` | SymbiYosys proofs of the phyupd, ctrlupd and low-power engines and of the arbiter (`formal/*.sby`, prove, bounded check and cover tasks) |
 | `make synth` | synthesis and setup timing of both builds at the ASAP7 slow corner (not in CI) |
 | `make regs` | regenerate the register header, RTL map and register table |
 
-The tools and their versions are listed in `tools/README.rst`.
+`ONLY='regex'` selects test runs by their id (`name.build.seed`). The tools and
+their versions are listed in `tools/README.rst`.
 
 ## Measured results
 
@@ -96,86 +114,107 @@ Figures from the last full run; each names the make target and the test run
 
 | target | requirement | measured | make target, run |
 |---|---|---|---|
-| update latency, worst case over random legal controller delays | below AGE_MAX (4,096 cycles) | 4,023 cycles (large), 3,984 (small) | `make test`, `upd_latency.large.2`, `upd_latency.small.1` |
-| phyupd window serving all 16 lanes | at most 64 cycles | 56 cycles with APB changes during every window, 57 with tracker deltas | `make test`, `r12_window_length.large.3`, `meas_r12.large.32` |
-| tracking accuracy, ramp of 2^-15 taps per cycle with Gaussian edge noise | applied center within two taps in at least 99% of samples | 99.91% (large), 99.83% (small) | `make test`, `meas_tracking_accuracy.large.22`, `meas_tracking_accuracy.small.22` |
-| idle windows with noise and no drift | at most one per 65,536 cycles | 0.75 (large), 0.56 (small) | `make test`, `meas_idle_noise.large.23`, `meas_idle_noise.small.23` |
-| clock enables low in self-refresh | at least 95% | not measured (low-power controller not built) | |
+| update latency, worst case over random legal controller delays | below AGE_MAX (4,096 cycles) | 3,971 cycles (large), 3,968 (small) | `make test`, `upd_latency.large.1`, `upd_latency.small.1` |
+| update latency with random ctrlupd, low-power and frequency-change traffic | below AGE_MAX | 1,374 cycles (large) | `make test`, `lp_latency_mixed.large.122` |
+| phyupd window serving all 16 lanes | at most 64 cycles | 56 cycles with APB changes during every window and with tracker deltas | `make test`, `r12_window_length.large.3`, `meas_r12.large.32` |
+| tracking accuracy, ramp of 2^-15 taps per cycle with Gaussian edge noise | applied center within two taps in at least 99% of samples | 99.88% (large), 99.94% (small) | `make test`, `meas_tracking_accuracy.large.22`, `meas_tracking_accuracy.small.22` |
+| idle windows with noise and no drift, read-center tracker | at most one per 65,536 cycles | 0.81 (large), 0.56 (small) | `make test`, `meas_idle_noise.large.23`, `meas_idle_noise.small.23` |
+| idle windows with both trackers enabled | at most one per 65,536 cycles | 0.75 (large), 0.50 (small) | `make test`, `osc_idle_windows.large.66`, `osc_idle_windows.small.66` |
+| idle windows with random ctrlupd requests | at most one per 65,536 cycles | 0.50 (both builds) | `make test`, `lp_r7_idle_windows.large.108` |
+| clock enables low in a self-refresh residency | at least 95% of low-power cycles | read-center 100%, oscillator 99.79%, sequencer 100% (large); 100% each (small) | `make test`, `lp_selfrefresh_gating.large.116`, `lp_selfrefresh_gating.small.116` |
+| oscillator tracking of a delay ramp | change of the write DQ byte code within HYSTERESIS plus one tap (3) of the true change | 2.02 taps (large), 2.00 (small) | `make test`, `osc_ramp.large.64`, `osc_ramp.small.64` |
+| training results | every bit's edges and center as the reference predicts, best VREF chosen | all five programs, both builds, both periods | `make test`, `train_*` |
 | filter reference against floating point | within the bound of the specification | worst error 99.8% of the bound | `make test`, `dv/python/test_filter_ref.py` |
-| setup slack at the ASAP7 slow corner, 360 MHz | no negative slack | 591 ps ideal clock, 258 ps layout estimate (large); 543 and 302 ps (small) | `make synth` |
-| planted faults (30 drawn, deliberate test bugs in `mutants/mutants.tsv`) | each killed, or proved equivalent, at most two waived | 27 killed, 1 proved equivalent (M21), 2 waived (M15, M17) | `make test` (`make mutants`) |
-| cells and area | | 66,936 cells, 12,448 um2 (large); 39,049 cells, 6,675 um2 (small) | `make synth` |
+| setup slack at the ASAP7 slow corner, 360 MHz | no negative slack | 135 ps ideal clock, 173 ps layout estimate (large); 321 and 314 ps (small) | `make synth` |
+| planted faults (deliberate test bugs in `mutants/mutants.tsv`) | each killed, or proved equivalent, at most two waived | 46 drawn: 39 killed, 5 shown equivalent by bounded checks (M21, M33, M38, M42, M45), 2 waived (M15, M17) | `make test` (`make mutants`) |
+| proofs | every task passes | ctrlupd, lp_freq, phyupd and arbiter: prove, bounded check (depth 30 to 40) and cover pass | `make formal` |
+| cells and area | | 126,364 cells, 21,964 um2 (large); 58,651 cells, 9,502 um2 (small) | `make synth` |
 
-`make test` also prints the other `RESULT` lines of the tests (measurement
-window lengths by type, ages at measurement raise) in its summary.
+`make test` also prints the other `RESULT` lines of the tests (window lengths
+by type, ages at measurement raise, training program lengths) in its summary.
 
 ## Known issues
 
-Each entry is a failing test, a missed or unmeasured target, a feature not
-built yet, a tie in the top, or a weakness found by a review or a test.
+Each entry is a failing test, a missed or unmeasured target, a check not run,
+or a weakness found by a review or a test, each with its reason.
 
 Failing tests (listed in `dv/tests/known_failures.txt`, which keeps them in the
 suite without failing CI): none.
 
-Units not built yet, and the ties that stand in for them in `fmp_top`:
+Targets and checks not run or not met:
 
-- ctrlupd engine: `dfi_ctrlupd_ack` is tied low, so ctrlupd windows are never
-  used and piggybacking does not happen; `T_CTRLUPD` has no effect and
-  `ERR_STATUS.CTRLUPD` never sets.
-- Low-power and frequency-change controller: `dfi_lp_ctrl_ack` and
-  `dfi_lp_data_ack` are tied low; `dfi_init_start` and `dfi_frequency` are
-  ignored; `dfi_init_complete` rises once after `CTRL.INIT_DONE` and the
-  initialization stream, and stays high until reset; the current set point is
-  `CTRL.BOOT_FSP`; `FSP_SWITCH.GO` has no effect (the CSR block has no port for
-  it yet); `FREQ_MAP`, `FREQ_VALID`, `T_LP`, `T_LP_WAKEUP` and `T_INIT` have no
-  effect; `ERR_STATUS.FREQ_UNMAPPED`, `FSP_INVALID` and `LP_PROTOCOL` never set;
-  the read-center tracker's clock enable comes from its own due and busy state.
-- Training sequencer: `TRAIN_CTRL.START` has no effect, `TRAIN_ERR` and
-  `ERR_STATUS.TRAIN` never set, and indirect reads of the training results
-  (target 4) return zero.
-
-Targets and checks not yet run:
-
-- The self-refresh clock-enable target waits for the low-power controller.
-- The tests of the test plan marked "not built yet" do not exist
-  (`upd_lp_drain`, `upd_freq_order`, `upd_freq_refuse`, `upd_lp_selfrefresh`,
-  `upd_lp_pending`, `upd_train_restore`, `meas_freq_mid`, `meas_lp_age_hold`,
-  `meas_lp_gating`, `meas_osc_drift`, `meas_osc_lp_starve`, `meas_osc_reload`),
-  so design-review findings R2, R3, R5, R6, R11 and R13, the stale-delta part
-  of R4 and cases C2 to C5 are covered by the specification only.
-- Line and branch coverage, `make formal` and `make pnr` are not in the
-  Makefile yet. SymbiYosys proofs of the phyupd engine and the arbiter exist in
-  `formal/` and were run by hand, not in CI. No layout, routed-netlist
-  equivalence or gate-level simulation has been run.
-- The top-level testbench compiles in Verilator, but a build takes 10 to 26
-  minutes, so CI runs it only in the simulator. On earlier design snapshots the
-  update-path tests gave the same results in Verilator as in the simulator; one
-  Verilator build of the measurement tests hung at its first indirect access
-  and was not investigated. It has not been run on the final design, and no
-  coverage figure exists. The unit testbenches run in both simulators.
+- Line and branch coverage is not measured, and `make coverage` does not exist
+  yet. The top-level testbench takes 10 to 26 minutes to build in Verilator,
+  the tool that measures coverage here, so the top-level tests have been run in
+  the simulator only; the unit testbenches run in both.
+- `make pnr` does not exist yet: no layout, routed-netlist equivalence or
+  gate-level simulation has been run.
+- The large build meets 360 MHz with little margin on paths from
+  `dfi_lp_ctrl_req` into the code file's lane-start logic (135 ps of setup slack in the large build, against 321 ps in the small one). The
+  cut of lanes when a residency window is lost is combinational from that
+  request, because no lane may have its first beat after the request falls.
+- The top-level test of every PSLVERR case (`upd_pslverr` in the test plan) is
+  not written; the unit test of the register block covers the address cases.
+- The reload of the oscillator filter after training has no test of its own
+  (`osc_case5_reload` covers APB writes), and the retraining tests do not check
+  the write DQ byte code, which the oscillator tracker moves.
 
 Weaknesses found by review or tests:
 
-- A controller that holds a low-power request or `dfi_init_start` high without
-  an acknowledge holds off phyupd, and with it an `AGE_HARD` lane, for as long.
+- A legal controller that enters lp_ctrl residencies shorter than `T_LP.DRAIN`
+  back to back applies no lane in them, and while low power is requested or
+  owned no phyupd or phymstr can be raised, so a lane can pass `AGE_MAX`. A
+  controller that holds a low-power request or `dfi_init_start` high without an
+  acknowledge holds off phyupd in the same way.
+- While a phyupd acknowledge is stuck high, each attempt holds the owner at
+  PHYUPD for `T_PHYUPD_RESP` cycles, so other handshakes get only the retry
+  gaps.
+- `STATUS.OWNER` reads CTRLUPD one cycle before `dfi_ctrlupd_ack` rises, also
+  when the request falls in that cycle. With `T_CTRLUPD.MIN` below 3 no ctrlupd
+  is acknowledged. A request held high after the acknowledge falls keeps the
+  owner at CTRLUPD and is not flagged.
+- A window that ends with an oscillator measurement or training is released
+  only after that unit's end pulse; the release time was not measured. Training
+  is skipped in a phymstr window whose code batch ran out of budget, and
+  phymstr is raised again for it.
+- The first batch of a residency is taken when the data path turns idle, not
+  at the acknowledge.
+- `WORST_LATENCY` loses a latency served in the two cycles before a clear.
+- The read-center accumulators are kept across a frequency change, so votes
+  taken at the old set point count toward a step at the new one.
 - If `T_PHYUPD_TYPE` of the measurement type is too short for the read-center
   sequences of both ranks, every measurement phyupd is refused and raised
   again at the retry pace. Firmware must size that window.
 - Captures of one sequence closer than twice `READ_TIMING.TOLERANCE` can take a
   late or extra return for the next tag. Firmware must space them, as the
-  specification says.
-- A return for a tag that was already failed arrives later as a stray and
-  fails the tags of a later sequence on that channel.
+  specification says. A return for a tag that was already failed arrives later
+  as a stray and fails the tags of a later sequence on that channel.
 - The oscillator tracker takes a clamped step back from the lane's reference and
   holds the lane at its limit, because it cannot tell how far the clamped step
   moved the code. After the drift turns, such a lane's code can stand up to
   seven taps from where its reference puts it.
-- The oscillator tracker's window need counts declared sequence lengths only.
-  The handshake between its sequences (about three cycles each) comes out of
-  the slack in those lengths. In a window sized exactly to the need, sequences
-  that take their full declared lengths leave the last one refused, and the
-  measurement is lost.
+- The oscillator tracker's window need counts declared sequence lengths only,
+  while the training sequencer adds three cycles per sequence. In a window sized
+  exactly to the need, sequences that take their full declared lengths leave
+  the last one refused, and the measurement is lost. What happens to an
+  oscillator delta still in the pipeline when tracking is turned off is not
+  specified or tested.
+- The training sequencer saves the codes of its taking lanes at `START`. A
+  tracker step that lands on those groups before the window is lost when a lane
+  fails and is restored, so firmware must not write those codes while
+  `TRAIN_BUSY` is high (the specification says so). A training read of the code
+  file waits as long as the update queue is busy. Program 3's VREF result is
+  undefined when the window is lost before the VREF read returns, and its VREF
+  choice uses all eight cycles allowed per VREF point with two ranks.
+- Test weaknesses: `lp_latency_mixed` does not push lanes near `AGE_MAX` (its
+  worst is 1,374 cycles); writes made during a residency are checked only at
+  the window's end; edge noise is used only in the deskew training test; the
+  exact fit boundary of a training program is checked only in the unit
+  testbench; a stale oscillator step is modelled but no test provokes it.
+- `fmp_code_file.v` is about 740 lines, past the split guideline.
 - The flop FIFO wrapper (`fmp_fifo`) is built and has its own unit test and
-  checker, but no unit uses it yet.
+  checker, but no unit uses it.
 - Two planted faults (M15, M17) survive and are waived with reasons in
-  `mutants/waivers.txt`; M21 is shown equivalent by `mutants/prove_equivalent.py`.
+  `mutants/waivers.txt`. Five (M21, M33, M38, M42, M45) are shown equivalent
+  by bounded checks of depth 10 to 20 (`mutants/equivalent.txt`), not by
+  unbounded proofs.
