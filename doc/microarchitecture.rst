@@ -481,9 +481,10 @@ arbiter closes the window on ``freq_claim``). A change is refused when
 ``FREQ_VALID`` has no bit for ``dfi_frequency``, when ``FREQ_MAP`` gives a set
 point at or above ``NUM_FSP`` (both FREQ_UNMAPPED), or when the target's
 ``fsp_valid`` is low (FSP_INVALID). A second ``GO`` during a switch restarts it
-with the new target. The code file marks the new record dirty only when the
-set point changes, so a change to the set point already current streams its
-dirty lanes only.
+with the new target. A change to the set point already current gives a
+``fsp_reload`` pulse instead, on which the code file marks every lane with a
+valid word of that set point dirty, so the whole record is streamed as for a
+change of set point.
 
 Clock enables. Outside a residency an enable is the unit's own demand: due
 flag, ``meas_go`` and ``busy`` for the read-center and oscillator trackers,
@@ -1167,8 +1168,9 @@ and its own ``busy`` output. ``busy`` is a register of the unit and is high
 whenever an event from the always-on logic can still arrive for it (a queued
 request, an outstanding sequence, a delta not yet accepted, a step not yet
 applied), so no pulse is lost while the clock is stopped. In a residency the
-clock runs only for the unit's drain and for single-cycle wakes. Reset
-enables every gated clock.
+clock runs only for the unit's drain, and the events meant for a stopped unit
+are held and given to it after the residency (see the low-power and
+frequency-change controller). Reset enables every gated clock.
 
 Formal proofs
 -------------
