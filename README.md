@@ -114,12 +114,13 @@ Figures from the last full run; each names the make target and the test run
 
 | target | requirement | measured | make target, run |
 |---|---|---|---|
-| update latency, worst case over random legal controller delays | below AGE_MAX (4,096 cycles) | 3,971 cycles (large), 3,968 (small) | `make test`, `upd_latency.large.1`, `upd_latency.small.1` |
-| update latency with random ctrlupd, low-power and frequency-change traffic | below AGE_MAX | 1,374 cycles (large) | `make test`, `lp_latency_mixed.large.122` |
-| phyupd window serving all 16 lanes | at most 64 cycles | 56 cycles with APB changes during every window and with tracker deltas | `make test`, `r12_window_length.large.3`, `meas_r12.large.32` |
-| tracking accuracy, ramp of 2^-15 taps per cycle with Gaussian edge noise | applied center within two taps in at least 99% of samples | 99.88% (large), 99.94% (small) | `make test`, `meas_tracking_accuracy.large.22`, `meas_tracking_accuracy.small.22` |
-| idle windows with noise and no drift, read-center tracker | at most one per 65,536 cycles | 0.81 (large), 0.56 (small) | `make test`, `meas_idle_noise.large.23`, `meas_idle_noise.small.23` |
-| idle windows with both trackers enabled | at most one per 65,536 cycles | 0.75 (large), 0.50 (small) | `make test`, `osc_idle_windows.large.66`, `osc_idle_windows.small.66` |
+| update latency, worst case over random legal phyupd delays with background ctrlupd and low power | below AGE_MAX (4,096 cycles) | 1,696 cycles (large), 3,965 (small) | `make test`, `upd_latency.large.1`, `upd_latency.small.1` |
+| update latency with measurement phyupds raised near the hard age | below AGE_MAX | 4,011 cycles (large), 3,979 (small) | `make test`, `meas_r8.large.31`, `meas_r8.small.31` |
+| update latency with random ctrlupd, low-power and frequency-change traffic | below AGE_MAX | 1,404 cycles (large), 1,374 (small) | `make test`, `lp_latency_mixed.large.121`, `lp_latency_mixed.small.122` |
+| phyupd window serving all 16 lanes | at most 64 cycles | 56 cycles with APB changes during every window, 57 with tracker deltas | `make test`, `r12_window_length.large.3`, `meas_r12.large.32` |
+| tracking accuracy, ramp of 2^-15 taps per cycle with Gaussian edge noise | applied center within two taps in at least 99% of samples | 99.89% (large), 99.96% (small) | `make test`, `meas_tracking_accuracy.large.22`, `meas_tracking_accuracy.small.22` |
+| idle windows with noise and no drift, read-center tracker | at most one per 65,536 cycles | 0.75 (large), 0.62 (small) | `make test`, `meas_idle_noise.large.23`, `meas_idle_noise.small.23` |
+| idle windows with both trackers enabled | at most one per 65,536 cycles | 0.88 (large), 0.62 (small) | `make test`, `osc_idle_windows.large.66`, `osc_idle_windows.small.66` |
 | idle windows with random ctrlupd requests | at most one per 65,536 cycles | 0.50 (both builds) | `make test`, `lp_r7_idle_windows.large.108` |
 | clock enables low in a self-refresh residency | at least 95% of low-power cycles | read-center 100%, oscillator 99.79%, sequencer 100% (large); 100% each (small) | `make test`, `lp_selfrefresh_gating.large.116`, `lp_selfrefresh_gating.small.116` |
 | oscillator tracking of a delay ramp | change of the write DQ byte code within HYSTERESIS plus one tap (3) of the true change | 2.02 taps (large), 2.00 (small) | `make test`, `osc_ramp.large.64`, `osc_ramp.small.64` |
@@ -207,7 +208,9 @@ Weaknesses found by review or tests:
   undefined when the window is lost before the VREF read returns, and its VREF
   choice uses all eight cycles allowed per VREF point with two ranks.
 - Test weaknesses: `lp_latency_mixed` does not push lanes near `AGE_MAX` (its
-  worst is 1,374 cycles); writes made during a residency are checked only at
+  worst is 1,404 cycles), and with ctrlupd and low power served in the
+  background `upd_latency.large` no longer pushes lanes near it either
+  (1,696 cycles); `meas_r8` and `upd_latency.small` still do; writes made during a residency are checked only at
   the window's end; edge noise is used only in the deskew training test; the
   exact fit boundary of a training program is checked only in the unit
   testbench; a stale oscillator step is modelled but no test provokes it.
