@@ -207,13 +207,15 @@ Weaknesses found by review or tests:
   file waits as long as the update queue is busy. Program 3's VREF result is
   undefined when the window is lost before the VREF read returns, and its VREF
   choice uses all eight cycles allowed per VREF point with two ranks.
-- Test weaknesses: `lp_latency_mixed` does not push lanes near `AGE_MAX` (its
-  worst is 1,404 cycles), and with ctrlupd and low power served in the
-  background `upd_latency.large` no longer pushes lanes near it either
-  (1,696 cycles); `meas_r8` and `upd_latency.small` still do; writes made during a residency are checked only at
-  the window's end; edge noise is used only in the deskew training test; the
-  exact fit boundary of a training program is checked only in the unit
-  testbench; a stale oscillator step is modelled but no test provokes it.
+- Test weaknesses:
+  - `lp_latency_mixed` does not push lanes near `AGE_MAX` (its worst is 1,404
+    cycles). Now that ctrlupd and low power are served in its background
+    traffic, `upd_latency.large` no longer does either (1,696 cycles);
+    `meas_r8` and `upd_latency.small` still do.
+  - Writes made during a residency are checked only at the window's end.
+  - Edge noise is used only in the deskew training test, and the exact fit
+    boundary of a training program is checked only in the unit testbench.
+  - A stale oscillator step is modelled, but no test provokes it.
 - `fmp_code_file.v` is about 740 lines, past the split guideline.
 - The flop FIFO wrapper (`fmp_fifo`) is built and has its own unit test and
   checker, but no unit uses it.
