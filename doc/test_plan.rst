@@ -427,6 +427,29 @@ errors its traffic must and may set.
        (``RESULT cg_low_<unit>_percent``).
      - clock-gating target
      - exists
+   * - ``lp_ctrlupd_drop_sweep``
+     - ctrlupd request dropped under the acknowledge at every offset of a
+       full batch window: lane in progress finished, acknowledge low within
+       four cycles, ``ERR_STATUS.CTRLUPD``.
+     - collision table, ctrlupd
+     - exists
+   * - ``lp_ctrlupd_blind_drop``
+     - ctrlupd requests held 1 to 14 cycles without waiting for the
+       acknowledge, some falling as it rises.
+     - ctrlupd
+     - exists
+   * - ``lp_osc_disable_gating``
+     - Clearing ``CTRL.OSC_EN``: the oscillator clock enable falls within 64
+       cycles and stays low while the tracker is idle.
+     - clock gating
+     - exists
+   * - ``ctrlupd`` (unit)
+     - The ctrlupd engine alone with an arbiter model that can withhold the
+       window's release: acknowledge within ``T_CTRLUPD.MIN`` with work,
+       low after the release, low within four cycles of a request dropped
+       under it with no release, one error pulse per drop.
+     - ctrlupd
+     - exists
    * - ``lp_latency_mixed``
      - Random legal ctrlupd, low-power and frequency-change traffic with
        random phyupd answers and code writes: worst latency below
