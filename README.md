@@ -216,7 +216,9 @@ Weaknesses found by review or tests:
   - Edge noise is used only in the deskew training test, and the exact fit
     boundary of a training program is checked only in the unit testbench.
   - A stale oscillator step is modelled, but no test provokes it.
-- `fmp_code_file.v` is about 740 lines, past the split guideline.
+- `fmp_code_file.v` (about 740 lines) and `fmp_upd_arbiter.v` (about 760
+  lines) are past the guideline of splitting a module at about 600 lines of
+  logic.
 - The flop FIFO wrapper (`fmp_fifo`) is built and has its own unit test and
   checker, but no unit uses it.
 - Two planted faults (M15, M17) survive and are waived with reasons in
