@@ -568,8 +568,10 @@ cycle ``T_CTRLUPD.MAX``. The work is finished with the last beat of the batch
 and the end of the last sequence's declared length, and the acknowledge falls
 no later than eight cycles after that.
 
-A request that falls before it is acknowledged owns nothing and is no error,
-also when it falls before ``T_CTRLUPD.MIN``. A request that is low while
+A request that falls unacknowledged owns nothing. If it was high for fewer
+than ``T_CTRLUPD.MIN`` cycles, which the controller must not do, it sets
+``ERR_STATUS.CTRLUPD`` in the cycle after it falls and is otherwise ignored;
+falling later is normal and sets nothing. A request that is low while
 ``dfi_ctrlupd_ack`` is high, including the cycle in which the acknowledge
 rises, sets ``ERR_STATUS.CTRLUPD``. The lane in progress, whose first beat was
 sent before the first cycle with the request low, then finishes, no other
@@ -618,12 +620,11 @@ While low power owns the interface:
   at any other time, and a measurement already due before entry continues
   with its held age;
 * a tracker's or the sequencer's clock enable stays high until its pipeline
-  is empty and its last delta has been accepted by the code file, and the unit
-  starts no new work meanwhile. The enable then falls and stays low until the
-  residency ends, except for single cycles in which an event from the
-  always-on logic must reach the unit (a delta response for it, the serving
-  of a lane it holds, its enable bit falling). Every delta is taken exactly
-  once.
+  is empty and its last delta has been accepted by the code file and
+  answered, and the unit starts no new work meanwhile. The enable then falls
+  and stays low until the residency ends. Events meant for the unit in the
+  meantime (the serving of its lanes, code writes, a training start) reach it
+  after the residency. Every delta is taken exactly once.
 
 The residency counters (``LP_CYCLES``, ``RDC_CG_LOW``, ``OSC_CG_LOW``,
 ``SEQ_CG_LOW``) measure the target that each clock enable is low in at least
@@ -892,6 +893,7 @@ is still pulled back while one edge sample remains inside it.
 
 A measurement's votes are staged and added to the bits' 8-bit signed accumulators (saturating
 at -128 and 127) only when every sequence of the measurement ended cleanly.
+The accumulators are kept across a frequency change.
 After a measurement is added, a bit whose accumulator has reached
 ``RDC_VOTE.THRESHOLD`` in size steps its RD code by one tap in the
 accumulator's direction, and its accumulator is cleared. All steps of one

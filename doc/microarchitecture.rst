@@ -192,7 +192,7 @@ within three cycles, the request low for at most the response time while
 busy, a protocol error when that limit ends the handshake, and every
 handshake ended within ``3 * 4 + 6 + 3`` cycles. The ``prove`` task (PDR,
 unbounded) and the ``bmc`` task (depth 40) pass and the ``cover`` task reaches
-every cover statement. The proof was run by hand, not in CI.
+every cover statement. ``make formal`` runs it with the other proofs in CI.
 
 A window's work runs in a fixed order: the code batch (if the window allows
 code changes and the window kind carries codes), then training (phymstr and
@@ -290,7 +290,9 @@ so the code file withdraws every lane whose first beat has not been sent
 (``win_lost``), and the engine holds the acknowledge in CUT until the arbiter
 releases the window once no lane is in flight. The acknowledge therefore
 falls within four cycles of the request, after the lane in progress. A
-request that falls before it is acknowledged owns nothing and is no error. The owner
+request that falls before it is acknowledged owns nothing, and sets
+``err_ctrlupd`` only when it was high for fewer than ``T_CTRLUPD.MIN``
+cycles (``short_time_reg``). The owner
 reads CTRLUPD from the cycle before the acknowledge rises and returns to
 NONE in the cycle after the first cycle with request and acknowledge low, as
 for a PHY request.
@@ -344,10 +346,15 @@ the enables come from ``fmp_lp_clock_enables``.
        request released that the other one does not cover (see below).
        Combinational from the request inputs, so it falls in the cycle a
        request falls.
+   * - ``lp_win_lost``
+     - code file
+     - level: owner LOWPOWER and a released request closes the window. A
+       lane whose first beat has not been sent returns to dirty.
    * - ``lp_remaining``
      - arbiter
-     - zero until the data path is idle, then the smaller wakeup time of the
-       held requests, constant through the residency.
+     - register: zero until the data path is idle, then the smaller
+       registered wakeup time of the held requests, constant through the
+       residency.
    * - ``lowpower_active``
      - timers, CSR, clock enables
      - level: owner LOWPOWER.
@@ -369,6 +376,18 @@ the enables come from ``fmp_lp_clock_enables``.
      - trackers
      - pulse: open measurements are discarded. Given in the cycle
        ``cur_fsp`` takes the target, after every drain was seen low.
+   * - ``fsp_reload``
+     - code file
+     - pulse with ``meas_discard`` when the target is the set point already
+       current: its whole record is marked dirty as on a change of
+       ``cur_fsp``.
+   * - ``rdc_lane_served``, ``osc_word_set_*``, ``seq_train_start``
+     - trackers, sequencer
+     - always-on events as the gated units see them (see Clock enables).
+   * - ``train_start_held``
+     - CSR
+     - level: a ``TRAIN_CTRL.START`` held for the stopped sequencer; it
+       reads as ``train_busy``.
    * - ``fsp_switch_go``, ``fsp_switch_fsp``
      - from CSR
      - pulse and target of an accepted ``FSP_SWITCH.GO``, one cycle after
@@ -384,19 +403,26 @@ the enables come from ``fmp_lp_clock_enables``.
      - CSR
      - registered pulses.
 
-Low-power handshake. A request is taken only in its first cycle, when the
-owner is NONE, ``ctrlupd_claim`` is low, ``dfi_ctrlupd_req`` is not rising
-and ``dfi_phyupd_req``, ``dfi_phymstr_req`` and ``dfi_init_start`` are low, or
+Low-power handshake. A request is taken in its first cycle when the owner is
+NONE, ``ctrlupd_claim`` is low, ``dfi_ctrlupd_req`` is not rising and the
+PHY requests, their acknowledges and ``dfi_init_start`` are low, or
 when the owner is already LOWPOWER (second request), and never during a
 frequency change. The arbiter grants LOWPOWER in the same edge, so the
-acknowledge and the owner are seen together in cycle 2. The wakeup time of
-the request's code is taken from the active ``T_LP_WAKEUP`` in that cycle. A
-request not taken in its first cycle is never acknowledged.
+acknowledge and the owner are seen together in the next cycle. The arbiter
+returns the owner to NONE two cycles after a PHY or ctrlupd handshake ends,
+one cycle later than the interface specification's owner, so a request that
+meets only that release (the old owner's request and acknowledge low, no
+ctrlupd request) waits and is taken in the first cycle the owner is NONE, as
+long as its acknowledge then comes by cycle ``T_LP.RESP``. Any other request
+not taken in its first cycle is never acknowledged. The wakeup time of the
+request's code is registered from the active ``T_LP_WAKEUP`` in the first
+cycle of the acknowledge.
 
 The data path is idle while lp_data is held, or while lp_ctrl is held and its
 acknowledge has been high for ``T_LP.DRAIN`` cycles. ``lp_win_open`` rises
 with the first acknowledge, so the arbiter takes the batch at once, and the
-lanes start only once ``lp_remaining`` is not zero. Because the budget is the
+lanes start only once ``lp_remaining`` is not zero, two cycles after the data
+path turns idle. Because the budget is the
 wakeup time, a lane started in the last cycle of a request still ends before
 that request's acknowledge must fall. The arbiter batches again whenever
 lanes are dirty and the stream is idle.
@@ -455,41 +481,54 @@ arbiter closes the window on ``freq_claim``). A change is refused when
 ``FREQ_VALID`` has no bit for ``dfi_frequency``, when ``FREQ_MAP`` gives a set
 point at or above ``NUM_FSP`` (both FREQ_UNMAPPED), or when the target's
 ``fsp_valid`` is low (FSP_INVALID). A second ``GO`` during a switch restarts it
-with the new target. The code file marks the new record dirty only when the
-set point changes, so a change to the set point already current streams its
-dirty lanes only.
+with the new target. A change to the set point already current gives a
+``fsp_reload`` pulse instead, on which the code file marks every lane with a
+valid word of that set point dirty, so the whole record is streamed as for a
+change of set point.
 
 Clock enables. Outside a residency an enable is the unit's own demand: due
 flag, ``meas_go`` and ``busy`` for the read-center and oscillator trackers,
-``train_busy`` and ``train_wake`` for the sequencer. While low power owns the
-interface the demand is ignored and an enable is only the unit's drain busy,
-so it stays high until the unit has no work and no delta left, and then
-falls. Every enable also rises for single cycles in which an always-on event
-must reach the unit, in and out of a residency.
+``train_busy`` and ``train_wake`` for the sequencer, with single-cycle wakes
+for the always-on events below. While low power owns the interface the
+demand and the wakes are ignored and an enable is only the unit's drain busy,
+so it stays high until the unit has no work left and every delta it sent has
+been accepted and answered, then falls and stays low until the residency
+ends. The oscillator enable also takes the first cycle of the residency, so
+that the tracker sees the entry and discards its run, and it follows
+``osc_busy`` in the residency, which beyond the drain covers the deltas still
+waiting for their response. Events that come while
+a unit is stopped are held in always-on registers and given to it in the
+first cycle after the residency, with a wake that runs its clock.
 
 .. list-table::
    :header-rows: 1
 
-   * - enable
-     - single-cycle wakes
-   * - ``rdc_clk_en``
+   * - unit
+     - wakes outside a residency
+     - held in a residency
+   * - read-center tracker
      - a delta response with source RDC; a ``lane_served`` pulse while
-       ``rdc_busy`` (a held bit); ``meas_discard``; ``CTRL.RDC_EN`` fallen,
-       until ``rdc_busy`` is low
-   * - ``osc_clk_en``
+       ``rdc_busy``; ``meas_discard``; ``CTRL.RDC_EN`` fallen, until
+       ``rdc_busy`` is low
+     - ``lane_served`` per lane, given as one ``rdc_lane_served`` pulse
+   * - oscillator tracker
      - a delta response with source OSC; ``word_set_valid``;
-       ``meas_discard``; the first cycle of ``lowpower_active``;
-       ``CTRL.OSC_EN`` fallen, until ``osc_busy`` is low
-   * - ``seq_clk_en``
+       ``meas_discard``; ``CTRL.OSC_EN`` fallen, until ``osc_busy`` is low
+     - ``word_set`` of a WR or BYTE word, per lane, replayed one lane per
+       cycle as a BYTE ``osc_word_set``
+   * - training sequencer
      - ``train_start``
+     - ``train_start``, given as ``seq_train_start``
 
 Every enable is high in reset. The enable never falls while the unit's drain
 busy is high, which the checker asserts, so every delta is taken exactly
-once. At the discard the read-center tracker clears its staged votes and
-summed vote, and every hold except those whose delta was accepted and not
-yet answered, because such a delta may still land in the set point that
-becomes current. Its accumulated votes, interval and quiet count stay, as
-for a failed measurement.
+once. The read-center tracker keeps ``rdc_drain_busy`` high while a bit's
+delta has been accepted but not answered, so no response is due while it is
+stopped. At the discard it clears its staged votes and summed vote, and every
+hold except those whose delta was accepted and not yet answered, because
+such a delta may still land in the set point that becomes current. Its
+accumulated votes, interval and quiet count stay, as for a failed
+measurement.
 
 The checker ``fmp_lp_freq_sva`` asserts, for each handshake, a take only in a
 request's first cycle, the acknowledge in the next cycle and only then, held
@@ -498,7 +537,8 @@ sampled wakeup time held; for the unit, acknowledges only with owner
 LOWPOWER and only from NONE or LOWPOWER, the collision rules of cycle 1,
 ``lp_claim`` with every acknowledge, the two claims never together,
 ``freq_claim`` held without a gap through a change, the residency budget only
-with the data path idle, ``dfi_init_complete`` rising only with
+with the data path idle, the tracker enables not rising again in a
+residency, ``dfi_init_complete`` rising only with
 ``dfi_init_start`` and ``init_window`` low and after the stream, low through
 a change, high through a refusal, ``cur_fsp`` moving only at a switch after
 the drains, and each enable high while its drain busy is high and in reset.
@@ -605,7 +645,10 @@ write to any other set point goes to both copies. Either write sets the
 word's valid bit. ``fsp_valid`` is high for a set point whose every word is
 valid. When ``cur_fsp`` changes, the dirty bits clear, and one cycle later
 every lane with a valid word in the new set point becomes dirty, so the new
-record is sent in the next window that carries codes.
+record is sent in the next window that carries codes. A ``fsp_reload`` pulse
+from the low-power and frequency controller, given when a frequency change
+targets the set point that is already current, does the same for that set
+point.
 
 Indirect access. ``ind_valid`` is held until the target's done pulse. A code
 write is done in the cycle it enters the queue; a code read waits until the
@@ -1125,13 +1168,16 @@ and its own ``busy`` output. ``busy`` is a register of the unit and is high
 whenever an event from the always-on logic can still arrive for it (a queued
 request, an outstanding sequence, a delta not yet accepted, a step not yet
 applied), so no pulse is lost while the clock is stopped. In a residency the
-clock runs only for the unit's drain and for single-cycle wakes. Reset
-enables every gated clock.
+clock runs only for the unit's drain, and the events meant for a stopped unit
+are held and given to it after the residency (see the low-power and
+frequency-change controller). Reset enables every gated clock.
 
 Formal proofs
 -------------
 
-SymbiYosys proofs are run by hand (``sby -f`` in ``formal/``), not in CI.
+``make formal`` runs every SymbiYosys proof in ``formal/`` with all its tasks,
+and CI runs it; a task that fails or does not finish fails the target. The
+phyupd proof is described with the phyupd engine above.
 Each file sets a small configuration through assumptions and leaves every
 other input free.
 
@@ -1147,21 +1193,24 @@ other input free.
        request; acknowledge low by cycle ``T_CTRLUPD.MAX``, after the release
        and without request; acknowledge only while CTRLUPD owns the
        interface; ``err_ctrlupd`` exactly for a request low under the
-       acknowledge. ``MIN`` up to 6, ``MAX`` up to 24, the arbiter modelled
+       acknowledge or an unacknowledged request that fell before
+       ``T_CTRLUPD.MIN``. ``MIN`` up to 6, ``MAX`` up to 24, the arbiter modelled
        as a grant in the edge after the claim, with PHY and frequency owners
        free.
      - proved unbounded (PDR), BMC to depth 40, covers reached in depth 30
    * - ``fmp_lp_freq.sby``
-     - one low-power handshake: a take only in a request's first cycle while
-       allowed and with the acknowledge low; the acknowledge rising exactly
-       one cycle after a take; held until its request first falls; low
-       within the wakeup time sampled when it rose, whatever the stream
-       does; the sampled wakeup time reported through the residency; the
-       drain count equal to the cycles the acknowledge has been high;
-       ``proto_err`` exactly for a request raised over a high acknowledge;
-       the residency flags; outputs low after reset. Wakeup times 1 to 6,
-       every other input free.
-     - proved unbounded (PDR), BMC to depth 40, three covers reached by
+     - one low-power handshake: a take only while allowed, with the
+       acknowledge low, in the request's first cycle or later in time for an
+       acknowledge by cycle ``T_LP.RESP``; the acknowledge rising exactly one
+       cycle after a take and no later than cycle ``T_LP.RESP``; held until
+       its request first falls; low within the wakeup time sampled when it
+       rose, whatever the stream does; the sampled wakeup time reported
+       through the residency; the drain count equal to the cycles the
+       acknowledge has been high; ``proto_err`` exactly for a request raised
+       over a high acknowledge; the residency flags; outputs low after
+       reset. ``T_LP.RESP`` 2 to 5, wakeup times 2 to 6, every other input
+       free.
+     - proved unbounded (PDR), BMC to depth 40, four covers reached by
        depth 8
    * - ``fmp_upd_arbiter.sby``
      - one owner with the ctrlupd, low-power, frequency and training claims;

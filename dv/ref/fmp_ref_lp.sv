@@ -36,6 +36,8 @@
     // port state of the previous cycles
     bit phy_req_prev;
     bit phy_busy_prev;
+    bit phyupd_held;
+    bit phymstr_held;
     bit ctrlupd_req_prev;
     bit ctrlupd_ack_prev;
     bit lp_req_prev[2];
@@ -55,6 +57,7 @@
     longint cu_last_beat;
     bit cu_commands;
     bit cu_dropped;
+    bit cu_no_work;
 
     // low-power handshakes, 0 lp_ctrl and 1 lp_data
     bit lp_active[2];
@@ -115,6 +118,8 @@
     function void reset();
       phy_req_prev = 1'b0;
       phy_busy_prev = 1'b0;
+      phyupd_held = 1'b0;
+      phymstr_held = 1'b0;
       ctrlupd_req_prev = 1'b0;
       ctrlupd_ack_prev = 1'b0;
       init_start_prev = 1'b0;
@@ -162,7 +167,9 @@
       bit freq_busy;
       bit phy_window;
       phy_req = phyupd_req || phymstr_req;
-      phy_busy = phy_req || phyupd_ack || phymstr_ack;
+      phyupd_held = phyupd_req || (phyupd_ack && phyupd_held);
+      phymstr_held = phymstr_req || (phymstr_ack && phymstr_held);
+      phy_busy = phy_req || (phyupd_ack && phyupd_held) || (phymstr_ack && phymstr_held);
       phy_window = (phyupd_req && phyupd_ack) || (phymstr_req && phymstr_ack);
       lp_req[0] = lp_ctrl_req;
       lp_req[1] = lp_data_req;
@@ -183,6 +190,7 @@
         cu_dropped = 1'b0;
         ctrlupd_requests++;
         cu_verdict = MAY;
+        cu_no_work = 1'b0;
         cu_reason = "";
         if (phy_req || phy_busy_prev) begin
           cu_verdict = MUST_NOT;
@@ -195,6 +203,7 @@
           cu_reason = "a frequency change or initialization owned the interface";
         end else if (!work_possible()) begin
           cu_verdict = MUST_NOT;
+          cu_no_work = 1'b1;
           cu_reason = "the block had no work";
         end else if (work_sure(cycle) && quiet >= 2 && !lp_req_prev[0] && !lp_req_prev[1]) begin
           cu_verdict = MUST;
@@ -208,7 +217,8 @@
           cu_acked = 1'b1;
           cu_ack_cycle = cycle;
           ctrlupd_acks++;
-          if (cu_verdict == MUST_NOT)
+          // work may have landed since the request rose
+          if (cu_verdict == MUST_NOT && !(cu_no_work && work_possible()))
             fail($sformatf("ctrlupd requested at cycle %0d acknowledged at cycle %0d although %s", cu_start, cycle,
                            cu_reason));
         end
@@ -232,6 +242,11 @@
           if (!meas_possible && !cu_commands && !cu_dropped && cycle - done > done_slack)
             fail($sformatf("ctrlupd acknowledge fell at cycle %0d, %0d cycles after its work ended", cycle,
                            cycle - done));
+        end
+        // a request dropped unacknowledged before tctrlupd_min is the controller's violation
+        if (!ctrlupd_req && !ctrlupd_ack && !cu_acked && cycle - cu_start < ctrlupd_min) begin
+          err_must[`FMP_ERR_CTRLUPD] = 1'b1;
+          err_allowed[`FMP_ERR_CTRLUPD] = 1'b1;
         end
         if (!ctrlupd_req && !ctrlupd_ack) cu_active = 1'b0;
       end

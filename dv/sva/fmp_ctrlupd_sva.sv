@@ -102,10 +102,29 @@ module fmp_ctrlupd_sva (
   assert property (@(posedge clk) disable iff (!rst_n)
       ctrlupd_grant && dfi_ctrlupd_ack |-> ctrlupd_claim);
 
-  // protocol error: a request low under the acknowledge, and nothing else
+  // protocol errors: a request low under the acknowledge, or an unacknowledged
+  // request that fell before T_CTRLUPD.MIN, and nothing else
+  reg acked;
+  reg quiet_rise;
+
+  initial begin
+    acked = 1'b0;
+    quiet_rise = 1'b0;
+  end
+
+  always @(posedge clk) begin
+    acked <= dfi_ctrlupd_req && (acked || dfi_ctrlupd_ack);
+    quiet_rise <= rst_n && dfi_ctrlupd_req && (quiet_rise || (!req_prev && !dfi_ctrlupd_ack));
+  end
+
+  wire short_fall = quiet_rise && req_prev && !dfi_ctrlupd_req && !dfi_ctrlupd_ack && !acked &&
+      (req_count < {1'b0, cfg_tctrlupd_min});
+
   a_err_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
-      err_ctrlupd |-> $past(dfi_ctrlupd_ack && !dfi_ctrlupd_req && req_prev));
+      err_ctrlupd |-> $past((dfi_ctrlupd_ack && !dfi_ctrlupd_req && req_prev) || short_fall));
+  a_err_short :
+  assert property (@(posedge clk) disable iff (!rst_n) short_fall |=> err_ctrlupd);
   a_err_drop :
   assert property (@(posedge clk) disable iff (!rst_n)
       dfi_ctrlupd_ack && !dfi_ctrlupd_req && req_prev |=> err_ctrlupd);

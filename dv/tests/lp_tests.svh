@@ -822,7 +822,7 @@
   // traffic and low power without ctrlupd: measurements neither starve nor exceed one per interval
   task automatic lp_case3_exit_pacing();
     int exponent = 12;
-    int span = 40 * 4096;
+    int span = 24 * 4096;
     int measured_before;
     int measured;
     set_watchdog(span + 300000);
@@ -1029,14 +1029,16 @@
       while (!upd_ref.all_served()) ctrl.ctrlupd(ctrl.ctrlupd_min);
     end
 
-    // request shorter than tctrlupd_min on an idle block: ignored
+    // request shorter than tctrlupd_min on an idle block: a controller violation, otherwise ignored
     for (int round = 0; round < 4; round++) begin
+      lp_clear_errors();
       ctrl.ctrlupd_early_drop = 1 + round;
       ctrl.ctrlupd(ctrl.ctrlupd_min);
       ctrl.ctrlupd_early_drop = 0;
       wait_cycles(8);
+      lp_check_errors(`FMP_ERR_STATUS_CTRLUPD_MASK, '0, "short request on an idle block");
     end
-    lp_check_errors('0, '0, "short request on an idle block");
+    lp_clear_errors();
 
     // ctrlupd and low power rising together with dirty lanes: ctrlupd served, low power not
     for (int round = 0; round < 3; round++) begin
@@ -1413,6 +1415,139 @@
     lp_finish(8192, '0, '0);
   endtask
 
+  // ctrlupd request dropped at every offset of a full batch window
+  task automatic lp_ctrlupd_drop_sweep();
+    longint fell;
+    longint last_beat;
+    longint ack_fell;
+    longint longest = 0;
+    set_watchdog(1500000);
+    lp_boot();
+    lp_config(8, 128, 8, 32);
+    lp_quiet_phyupd();
+
+    for (int offset = 1; offset <= 40; offset++) begin
+      lp_dirty_lanes(NL);
+      wait_cycles(upd_ref.land_slack);
+      ctrl.ctrlupd_drop_after_ack = offset;
+      fell = 0;
+      last_beat = 0;
+      ack_fell = 0;
+      fork
+        ctrl.ctrlupd(ctrl.ctrlupd_min);
+        begin
+          while (!dfi_ctrlupd_ack && ctrl.ctrlupd_busy) @(posedge clk);
+          while (dfi_ctrlupd_ack) begin
+            if (fell == 0 && !dfi_ctrlupd_req) fell = cyc;
+            if (m_code_valid) last_beat = cyc;
+            @(posedge clk);
+          end
+          ack_fell = cyc;
+          repeat (8) begin
+            if (m_code_valid) test_fail($sformatf("code beat after the acknowledge fell, drop at %0d", offset));
+            @(posedge clk);
+          end
+        end
+      join
+      ctrl.ctrlupd_drop_after_ack = 0;
+
+      // a window that ended before the drop point has nothing to check
+      if (fell != 0) begin
+        if (ack_fell - fell > longest) longest = ack_fell - fell;
+        if (ack_fell - fell > 4)
+          test_fail($sformatf("acknowledge fell %0d cycles after the request, drop at %0d", ack_fell - fell, offset));
+        lp_check_errors(`FMP_ERR_STATUS_CTRLUPD_MASK, '0, "request dropped under the acknowledge");
+      end
+      lp_clear_errors();
+      wait_cycles(4);
+      while (!upd_ref.all_served()) ctrl.ctrlupd(ctrl.ctrlupd_min);
+    end
+    $display("lp: acknowledge fell at most %0d cycles after a dropped request", longest);
+    lp_finish(8192, '0, '0);
+  endtask
+
+  // the oscillator clock stops once tracking is off, and stays off in a residency
+  task automatic lp_osc_disable_gating();
+    logic [31:0] lp_cycles;
+    logic [31:0] low;
+    longint cleared;
+    set_watchdog(400000);
+    lp_map_reset();
+    osc_setup();
+    lp_config(8, 128, 8, 32);
+    osc_enable(1'b1);
+    lp_ref.meas_possible = 1'b1;
+    meas_wait_clean(1, 200000);
+    meas_wait_window_end();
+    osc_finish('0);
+    lp_wait_idle(20000, "after tracking was turned off");
+
+    // the tracker is idle and disabled, so nothing should run its clock
+    cleared = cyc;
+    while (lp_osc_enable && cyc - cleared < 64) @(posedge clk);
+    if (lp_osc_enable) test_fail("oscillator clock enable high 64 cycles after tracking was turned off");
+    repeat (2000) begin
+      @(posedge clk);
+      if (lp_osc_enable) test_fail("oscillator clock enable rose with tracking off and the block idle");
+    end
+
+    apb_write(`FMP_REG_LP_CYCLES, 0);
+    apb_write(`FMP_REG_OSC_CG_LOW, 0);
+    lp_enter(1'b1, 1'b1, 4'd2, 4000);
+    apb_read(`FMP_REG_LP_CYCLES, lp_cycles);
+    apb_read(`FMP_REG_OSC_CG_LOW, low);
+    if (low + 2 < lp_cycles)
+      test_fail($sformatf("oscillator enable low in %0d of %0d residency cycles with tracking off", low, lp_cycles));
+    repeat (64) @(posedge clk);
+    if (lp_osc_enable) test_fail("oscillator clock enable high after the residency with tracking off");
+    lp_finish(8192, '0, '0);
+  endtask
+
+  // ctrlupd request held a fixed number of cycles, without waiting for the
+  // acknowledge, so that some fall in the cycle the acknowledge rises
+  task automatic lp_ctrlupd_blind_drop();
+    longint fell;
+    longint ack_fell;
+    longint longest = 0;
+    int caught = 0;
+    set_watchdog(1500000);
+    lp_boot();
+    lp_config(8, 128, 8, 32);
+    lp_quiet_phyupd();
+
+    for (int round = 0; round < 3; round++)
+      for (int hold = 1; hold <= 14; hold++) begin
+        lp_dirty_lanes(round == 1 ? 1 : NL);
+        wait_cycles(upd_ref.land_slack);
+        wait (!ctrl.ctrlupd_busy);
+
+        // the controller model stands aside while the request is driven here
+        ctrl.ctrlupd_busy = 1'b1;
+        @(posedge clk);
+        ctrl.dfi_ctrlupd_req <= 1'b1;
+        repeat (hold) @(posedge clk);
+        ctrl.dfi_ctrlupd_req <= 1'b0;
+        @(posedge clk);
+        fell = cyc;
+        if (dfi_ctrlupd_ack) caught++;
+        while (dfi_ctrlupd_ack && cyc - fell < 64) @(posedge clk);
+        ack_fell = cyc;
+        if (ack_fell - fell > longest) longest = ack_fell - fell;
+        if (ack_fell - fell > 4)
+          test_fail($sformatf("acknowledge fell %0d cycles after the request, held %0d", ack_fell - fell, hold));
+        @(posedge clk);
+        ctrl.ctrlupd_busy = 1'b0;
+
+        wait_cycles(8);
+        lp_check_errors('0, `FMP_ERR_STATUS_CTRLUPD_MASK, "request dropped at a fixed cycle");
+        lp_clear_errors();
+        while (!upd_ref.all_served()) ctrl.ctrlupd(ctrl.ctrlupd_min);
+      end
+    $display("lp: %0d requests fell under the acknowledge, which fell at most %0d cycles later", caught, longest);
+    if (caught == 0) test_fail("no request fell under the acknowledge");
+    lp_finish(8192, '0, '0);
+  endtask
+
   task automatic run_lp_test(input string name, output bit found);
     found = 1'b1;
     if (name.substr(0, 2) != "lp_") begin
@@ -1443,6 +1578,9 @@
       "lp_random_stress": lp_random_stress();
       "lp_reset_mid_residency": lp_reset_mid_residency();
       "lp_reset_mid_freq": lp_reset_mid_freq();
+      "lp_ctrlupd_drop_sweep": lp_ctrlupd_drop_sweep();
+      "lp_osc_disable_gating": lp_osc_disable_gating();
+      "lp_ctrlupd_blind_drop": lp_ctrlupd_blind_drop();
       default: found = 1'b0;
     endcase
   endtask

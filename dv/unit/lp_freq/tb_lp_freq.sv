@@ -400,7 +400,7 @@ module tb_lp_freq;
   // one frequency change in DFI order
   task automatic freq_change(input int frequency, input int hold, output int fall, output int rise);
     int count = 0;
-    @(negedge clk);
+    repeat (4) @(negedge clk);
     dfi_frequency = 5'(frequency);
     dfi_init_start = 1'b1;
     fall = 0;
@@ -443,6 +443,12 @@ module tb_lp_freq;
     check(status_fsp(data) == NF - 1, "frequency change did not make the target current");
     check(beats - start_beats == 3 * NL, $sformatf("frequency change streamed %0d beats", beats - start_beats));
     expect_phy(NF - 1, NL, "after the frequency change");
+
+    // a change to the set point already current streams its whole record again
+    start_beats = beats;
+    freq_change(FREQ_GOOD, 8, fall, rise);
+    check(beats - start_beats == 3 * NL, $sformatf("change to the current set point streamed %0d beats",
+                                                   beats - start_beats));
 
     // refusals keep dfi_init_complete high and change nothing
     start_beats = beats;
