@@ -572,3 +572,99 @@ must equal the reference exactly.
        ``dfi_init_start`` while slot 8 plays or early in the sweep.
      - Training sequencer
      - exists
+
+Coverage
+--------
+
+Line and branch coverage of the RTL is measured in Verilator, because the
+simulator of ``make test`` counts none. ``make coverage`` builds the
+top-level testbench of both builds and every unit testbench with
+``--coverage-line --coverage-user``, runs every test of ``dv/tests/*.txt``
+and ``dv/unit/units.txt`` with the seeds and plusargs of ``make test`` and
+the design started from random register state, merges the data of the
+passing runs with ``verilator_coverage --write`` and prints the table of
+``dv/coverage/report.py``. The target fails when a testbench does not build,
+when a run fails that is not listed in ``dv/tests/known_failures.txt``, or
+when the total is below 90% of the line points or of the branch points. The
+runs of known failures are not merged. The testbench carries no line points
+(``dv/coverage/coverage.vlt``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Figure
+     - Points of ``rtl/*.v`` counted
+   * - line points
+     - Every point of type line: a statement block of a procedural block,
+       and the arm of an if/else-if chain or a case item, which Verilator
+       counts as line points. Continuous assignments make none.
+   * - branch points
+     - Every arm of a decision: the points of type branch (the if and the
+       else of an if, an implicit else included, and both sides of every
+       ``?:``) and the arm points among the line points.
+   * - cover points
+     - The cover properties of the bound checkers in ``dv/sva``. The test
+       plan names no cover point of its own.
+
+A point is counted once, whatever the number of instances and builds it
+appears in, and it is hit when any passing run hit it.
+
+Points are excluded in two ways, each with its reason: the RTL's
+``coverage_off`` pragmas around the default arms of the state machines of
+``fmp_code_file``, ``fmp_ctrlupd`` and ``fmp_phyupd``, which say that the
+arm is unreachable, and ``dv/coverage/exclusions.txt``, which holds none.
+
+Figures of ``make coverage`` on the current RTL, 233 runs (25 testbench
+builds), 228 of them passing and merged:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Scope
+     - Line points hit
+     - Branch points hit
+   * - ``rtl/*.v``, total
+     - 678 of 682 (99.4%)
+     - 1,304 of 1,326 (98.3%)
+   * - ``fmp_ctrlupd.v``
+     - 14 of 14
+     - 33 of 39 (84.6%)
+   * - ``fmp_osc_need.v``
+     - 2 of 2
+     - 5 of 6 (83.3%)
+   * - cover properties
+     - 20 of 20 hit
+     -
+
+Both totals are above 90%, and every other file is at 90% or above. The
+branches missed in ``fmp_ctrlupd.v`` are the saturation of the request-cycle
+count, the clamps to zero of the remaining-window and room counts, the
+short-window error path and a request still high at the end of a window. In
+``fmp_osc_need.v`` it is the saturation of the summed need. No test drives
+these cases, and they were not analyzed further.
+
+The target still fails, because five runs fail in Verilator that pass in the
+simulator:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Run
+     - Failure in Verilator
+   * - ``arbiter_rude.large.1``, ``arbiter_claims.large.1``
+     - "measurement started outside an open window". The simulator shows the
+       same failure with other seeds (``arbiter_rude`` seeds 3, 4 and 6,
+       ``arbiter_claims`` seed 3), so Verilator's random sequence finds a
+       case that the listed seeds miss.
+   * - ``train_seq.large.3``
+     - The restore sequences of the last run (program 3, a lost window) come
+       in another order than the reference expects. Seeds 1 to 12 pass in
+       the simulator. Not analyzed.
+   * - ``train_abort_reset.large.64``, ``small.65``
+     - The test passes, then the strong ``s_eventually`` of
+       ``fmp_cmd_inject_sva`` (``a_done_eventually``) fails at the end of
+       the simulation with an attempt still pending. The simulator does not
+       report pending strong properties at the end.
