@@ -184,9 +184,11 @@ module fmp_train_ucode (
         7'd53: rom = uc(FOLD, WR, NONE, POINT, 4'd0, M_BIT, O_ZERO, F_SWEEP, P3_LOOP);
         7'd54: rom = uc(PICK, WR, NONE, POINT, 4'd0, M_RANK, O_ZERO, F_SWEEP, P3_VREF);
         7'd55: rom = uc(BEAT, WR, ALL, CENTER, 4'd0, M_NONE, O_ZERO, F_RESTORE, REFUSE);
+        // the window is looked at only up to the first restore request, where the last restore
+        // beat leaves; a window lost later fails the VREF_WRITE and keeps the restored codes
         7'd56:
-        rom = uc(PLAY, WR, NONE, POINT, `FMP_SLOT_VREF_WRITE, M_NONE, O_RESTORE, F_LATE, REFUSE);
-        7'd57: rom = uc(ENDWIN, WR, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_WINDOW, REFUSE);
+        rom = uc(PLAY, WR, NONE, POINT, `FMP_SLOT_VREF_WRITE, M_NONE, O_RESTORE, F_RESTORE, REFUSE);
+        7'd57: rom = uc(ENDWIN, WR, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
         7'd58: rom = uc(WRITE, WR, ALL, CENTER, 4'd0, M_NONE, O_ZERO, F_LATE, REFUSE);
         7'd59: rom = uc(STORE, WR, NONE, POINT, 4'd0, M_RANK, O_ZERO, F_NONE, REFUSE);
         7'd60: rom = uc(DONE, WR, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
