@@ -1152,7 +1152,8 @@ After a lost window (below) program 3 reports the saved DRAM VREF, which is
 undefined if the window was lost before slot 8 returned it.
 Programs 0, 1 and 4 write zero in bits 7:0. An aborted program writes zero
 left and right edges for every taking lane. A restore VREF_WRITE that does
-not end cleanly sets the ``TRAIN_ERR`` bit and results bit 16 of every taking
+not end cleanly, or is not played because the window ended after the last
+restore beat, sets the ``TRAIN_ERR`` bit and results bit 16 of every taking
 lane of its rank and ``ERR_STATUS.TRAIN``, and the codes stay as restored. Entries not written by a program
 read back undefined. The restore's writes to the two copies set the words'
 valid bits as APB code writes do, so training can make a set point's record
