@@ -164,6 +164,7 @@ module tb_train_seq;
   int lanes_trained = 0;
   int lanes_failed = 0;
   int run_kinds[8];
+  int restore_cuts = 0;
   longint cycle = 0;
   bit verbose = 1'b0;
   bit freq_early = 1'b0;
@@ -249,6 +250,10 @@ module tb_train_seq;
   // delay with a budget that counts down
   int window_budget = 0;
   int window_close_at = -1;
+  int window_close_beats = -1;
+  int window_close_delay;
+  int window_beats;
+  int close_wait;
   bit window_used;
   int windows_opened;
   int go_cycles;
@@ -269,11 +274,17 @@ module tb_train_seq;
       go_cycles <= 0;
     end else begin
       if (train_go) go_cycles <= go_cycles + 1;
+      if (train_beat_valid) window_beats <= window_beats + 1;
       if (train_go && train_end) begin
         train_go <= 1'b0;
         win_budget <= '0;
       end else if (train_go && !init_window) begin
         if (window_close_at >= 0 && go_cycles >= window_close_at) begin
+          train_go <= 1'b0;
+          win_budget <= '0;
+          go_fell_early = 1'b1;
+        end else if (window_close_beats >= 0 && window_beats + int'(train_beat_valid) >= window_close_beats &&
+                     close_wait >= window_close_delay) begin
           train_go <= 1'b0;
           win_budget <= '0;
           go_fell_early = 1'b1;
@@ -286,12 +297,16 @@ module tb_train_seq;
         end else begin
           win_budget <= win_budget - 1'b1;
         end
+        if (window_close_beats >= 0 && window_beats + int'(train_beat_valid) >= window_close_beats)
+          close_wait <= close_wait + 1;
       end else if (!train_go && train_req && !window_used && $urandom_range(3, 0) == 0) begin
         train_go <= 1'b1;
         window_used = 1'b1;
         windows_opened++;
         go_cycles <= 0;
         past_budget <= 0;
+        window_beats <= 0;
+        close_wait <= 0;
         win_budget <= init_window ? '1 : `FMP_BUDGET_W'(window_budget);
       end
     end
@@ -317,8 +332,10 @@ module tb_train_seq;
     int rank;
     int delay;
     int vref;
+    bit clean;
   } event_t;
   event_t events[$];
+  bit restore_failed[2];
 
   function automatic int captures_of(int slot);
     case (slot)
@@ -423,6 +440,7 @@ module tb_train_seq;
           playing = 1'b0;
           seq_done <= 1'b1;
           seq_ok <= sequences != fail_sequence;
+          events[events.size()-1].clean = sequences != fail_sequence;
           if (sequence_slot == `FMP_SLOT_VREF_WRITE)
             for (int c = 0; c < NUM_CHANNELS; c++) if (cfg_ch_en[c]) dram_vref[c][sequence_rank] = play_operand;
           sequences++;
@@ -448,6 +466,7 @@ module tb_train_seq;
           for (int i = 0; i < captures_of(slot); i++) capture_at.push_back(3 + i * 3 + $urandom_range(2, 0));
           entry.slot = slot;
           entry.rank = sequence_rank;
+          entry.clean = 1'b0;
           point_of(slot, sequence_rank, entry.delay, entry.vref);
           if (slot == `FMP_SLOT_VREF_WRITE) entry.vref = play_operand;
           events.push_back(entry);
@@ -512,7 +531,9 @@ module tb_train_seq;
     return $sformatf("slot %0d rank %0d delay %0d vref %0d", entry.slot, entry.rank, entry.delay, entry.vref);
   endfunction
 
-  function automatic void check_events(bit aborted, bit lost, string what);
+  // a window lost after the last restore beat (restore_cut) ends the restore VREF_WRITEs of program 3
+  // early: the ones played are a prefix in rank order
+  function automatic void check_events(bit aborted, bit lost, bit restore_cut, string what);
     event_t expected[$];
     int sweep;
     int restore_first;
@@ -520,6 +541,15 @@ module tb_train_seq;
     sweep = events.size();
     if (ref_model.program_id == 3 && !lost && !(aborted && events.size() == 0)) begin
       restore_first = events.size() - NUM_RANKS;
+      if (restore_cut) begin
+        restore_first = expected.size();
+        if (events.size() < restore_first) begin
+          fail($sformatf("%s: %0d sequences before the restore, %0d expected", what, events.size(), restore_first));
+          restore_first = events.size();
+        end
+        if (events.size() - restore_first > NUM_RANKS)
+          fail($sformatf("%s: %0d restore sequences", what, events.size() - restore_first));
+      end
       if (restore_first < 0) restore_first = 0;
       sweep = restore_first;
       for (int i = restore_first; i < events.size(); i++)
@@ -535,6 +565,27 @@ module tb_train_seq;
         fail($sformatf("%s: sequence %0d %s, expected %s", what, i, event_text(events[i]), event_text(expected[i])));
         break;
       end
+  endfunction
+
+  // ranks whose restore VREF_WRITE did not end cleanly fail, and keep their restored codes
+  function automatic void restore_vref_failures();
+    event_t expected[$];
+    int index;
+    bit failed;
+    expected_events(expected);
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      index = expected.size() + r;
+      failed = !(index < events.size() && events[index].slot == `FMP_SLOT_VREF_WRITE && events[index].rank == r &&
+                 events[index].clean);
+      restore_failed[r] = failed;
+      if (!failed) continue;
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (!ref_model.taking[l] || rank_of(l) != r) continue;
+        ref_model.train_err[l] = 1'b1;
+        ref_model.results_entry[l][2][`FMP_RESULT_FAIL] = 1'b1;
+        ref_model.err_train = 1'b1;
+      end
+    end
   endfunction
 
   function automatic int full_beats();
@@ -643,14 +694,19 @@ module tb_train_seq;
     int cost;
     int limit;
     int fsp;
+    int close_seed;
+    int dram_expected;
     bit in_window;
     bit aborted;
+    bit restore_cut;
     bit expect_run;
     logic [15:0] lanes;
     logic [`FMP_IND_DATA_W-1:0] data;
     longint start;
     string what;
 
+    // set up away from the clock edge, where the models update
+    @(negedge clk);
     fsp = $urandom_range(NUM_FSP - 1, 0);
     cur_fsp = fsp[`FMP_FSP_W-1:0];
     draw_model(fsp);
@@ -691,6 +747,10 @@ module tb_train_seq;
     full_length = $urandom_range(2, 0) == 0;
     if (window_budget > 65535) window_budget = 65535;
     window_close_at = -1;
+    window_close_beats = -1;
+    window_close_delay = 0;
+    restore_cut = 1'b0;
+    restore_failed = '{default: 1'b0};
     window_used = 1'b0;
     windows_opened = 0;
     go_fell_early = 1'b0;
@@ -727,6 +787,15 @@ module tb_train_seq;
     end else if (kind == END_WINDOW) begin
       ref_model.run();
       window_close_at = $urandom_range(cost - 1, 1);
+
+      // half of the lost windows close around the last restore beat, drawn apart from $urandom
+      close_seed = window_close_at + 7919 * runs;
+      if ($random(close_seed) & 1) begin
+        window_close_at = -1;
+        window_close_beats = full_beats() - (($random(close_seed) & 3) == 0 ? 1 : 0);
+        window_close_delay = int'($unsigned($random(close_seed)) %
+                                  (prog == 3 ? NUM_RANKS * (ref_model.slot_length[`FMP_SLOT_VREF_WRITE] + 3) + 8 : 4));
+      end
     end else if (kind == END_SEQ_FAIL || kind == END_FREQ || kind == END_RESET) begin
       ref_model.abort();
       aborted = 1'b1;
@@ -788,10 +857,16 @@ module tb_train_seq;
       return;
     end
 
-    // a window that closed after the last restore beat leaves a whole run
+    // a window that closed after the last restore beat leaves a whole run, except for the restore VREF_WRITEs
+    // of program 3 that it cut or kept from playing
     if (kind == END_WINDOW) begin
       if (beats_seen == full_beats()) begin
         kind = END_CLEAN;
+        restore_cut = go_fell_early;
+        if (restore_cut && prog == 3) begin
+          restore_vref_failures();
+          restore_cuts++;
+        end
       end else begin
         ref_model.abort();
         aborted = 1'b1;
@@ -813,7 +888,7 @@ module tb_train_seq;
       runs++;
       return;
     end
-    check_events(aborted, kind == END_WINDOW, what);
+    check_events(aborted, kind == END_WINDOW, restore_cut, what);
     if (kind != END_WINDOW && first_action >= 0 && last_action - first_action + 1 > cost)
       fail($sformatf("%s: ran %0d cycles, cost %0d", what, last_action - first_action + 1, cost));
     for (int l = 0; l < NUM_LANES; l++) begin
@@ -847,11 +922,14 @@ module tb_train_seq;
     end else begin
       if (writes_dirty != 0) fail($sformatf("%s: %0d dirty writes", what, writes_dirty));
       if (prog == 3)
-        for (int c = 0; c < NUM_CHANNELS; c++)
-          for (int r = 0; r < NUM_RANKS; r++)
-            if (cfg_ch_en[c] && dram_vref[c][r] != ref_model.rank_vref[r])
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          // the model's DRAM keeps the last sweep VREF when the restore VREF_WRITE is cut
+          dram_expected = restore_failed[r] ? ref_model.vref_points[$] : ref_model.rank_vref[r];
+          for (int c = 0; c < NUM_CHANNELS; c++)
+            if (cfg_ch_en[c] && dram_vref[c][r] != dram_expected)
               fail($sformatf("%s: DRAM VREF channel %0d rank %0d %0d, expected %0d", what, c, r, dram_vref[c][r],
-                             ref_model.rank_vref[r]));
+                             dram_expected));
+        end
     end
     runs++;
   endtask
@@ -906,7 +984,8 @@ module tb_train_seq;
     $display("%0d runs: %0d clean, %0d sequence failures, %0d frequency changes, %0d resets, %0d lost windows, %0d not fitting, %0d refused, %0d set point moved",
              runs, run_kinds[0], run_kinds[1], run_kinds[2], run_kinds[3], run_kinds[4], run_kinds[5], run_kinds[6],
              run_kinds[7]);
-    $display("clean runs: %0d lanes trained, %0d failed", lanes_trained, lanes_failed);
+    $display("clean runs: %0d lanes trained, %0d failed, %0d restores of program 3 cut by the window", lanes_trained,
+             lanes_failed, restore_cuts);
     if (errors == 0) $display("TEST PASSED tb_train_seq");
     else $display("TEST FAILED tb_train_seq: %0d errors", errors);
     $finish;
