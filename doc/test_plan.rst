@@ -293,13 +293,20 @@ Update path and handshakes
      - phyupd rules, collision table
      - exists
    * - ``upd_pslverr``
-     - Every PSLVERR case of the register section at the top level, and no
-       state change. The unmapped, misaligned, read-only and ``SAT_LANE``
-       cases are checked at the register block's ports by the unit test
-       ``csr``, and most refused indirect accesses by ``meas_table_lock``;
-       the top-level test does not exist.
+     - Every PSLVERR case of the register section, each with zero read data:
+       reads of the low 4 KB, writes to every unmapped word, misaligned and
+       above-the-map writes to every register, read-only registers,
+       ``SAT_LANE`` of absent lanes, every refused ``IND_CTRL`` and
+       ``FSP_SWITCH`` case, and table writes with either tracker on. Every
+       register is read back unchanged, ``IND_ADDR`` and ``IND_DATA`` keep
+       their values, aliased table, code and results entries are compared
+       on both sides of the refusal, and the code store is checked against
+       the update reference at the end. Refused transfers are mixed with
+       code writes and register traffic, some of them during code-bus
+       streams, and one is made in the first cycle after each of four
+       resets.
      - PSLVERR rules
-     - not written
+     - exists
 
 Controller-facing handshakes
 ----------------------------

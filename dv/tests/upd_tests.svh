@@ -974,6 +974,444 @@
                  "no timeout or latency error around a stuck acknowledge");
   endtask
 
+  // refused transfers, their read data and the state they leave alone
+  int pslv_refused = 0;
+  int pslv_in_stream = 0;
+  int pslv_legal_ops = 0;
+  logic [31:0] pslv_snap[int];
+  logic [31:0] pslv_scratch[int];
+
+  function automatic bit pslv_span(logic [15:0] addr, logic [15:0] first, logic [15:0] last);
+    return addr >= first && addr <= last;
+  endfunction
+
+  // word addresses of the register map
+  function automatic bit pslv_mapped(logic [15:0] addr);
+    if (addr[1:0] != 2'd0) return 1'b0;
+    return pslv_span(addr, `FMP_REG_ID, `FMP_REG_LANE_STATE) ||
+           pslv_span(addr, `FMP_REG_T_PHYUPD_RESP, `FMP_REG_TRAIN_VREF) ||
+           pslv_span(addr, `FMP_REG_T_LP_WAKEUP, `FMP_REG_T_LP_WAKEUP + 4 * (`FMP_REG_T_LP_WAKEUP_COUNT - 1)) ||
+           pslv_span(addr, `FMP_REG_FREQ_MAP, `FMP_REG_FREQ_VALID) ||
+           pslv_span(addr, `FMP_REG_REFRESH_MATCH, `FMP_REG_OPERAND_SHIFT) ||
+           pslv_span(addr, `FMP_REG_SLOT, `FMP_REG_SLOT + 4 * (`FMP_REG_SLOT_COUNT - 1)) ||
+           pslv_span(addr, `FMP_REG_IND_ADDR, `FMP_REG_IND_CTRL) ||
+           pslv_span(addr, `FMP_REG_SAT_LANE, `FMP_REG_SAT_LANE + 4 * (`FMP_REG_SAT_LANE_COUNT - 1)) ||
+           pslv_span(addr, `FMP_REG_TRAIN_CTRL, `FMP_REG_FSP_SWITCH);
+  endfunction
+
+  function automatic bit pslv_absent_lane(logic [15:0] addr);
+    return pslv_span(addr, `FMP_REG_SAT_LANE + 16'(4 * NL), `FMP_REG_SAT_LANE + 4 * (`FMP_REG_SAT_LANE_COUNT - 1)) &&
+           addr[1:0] == 2'd0;
+  endfunction
+
+  function automatic bit pslv_read_only(logic [15:0] addr);
+    return addr == `FMP_REG_ID || addr == `FMP_REG_BUILD || addr == `FMP_REG_STATUS || addr == `FMP_REG_LANE_STATE;
+  endfunction
+
+  // registers that hold still while tracking and code traffic run
+  function automatic bit pslv_steady(logic [15:0] addr);
+    return addr == `FMP_REG_ID || addr == `FMP_REG_BUILD || addr == `FMP_REG_CTRL || addr == `FMP_REG_ERR_IRQ_EN ||
+           addr == `FMP_REG_TRAIN_ERR || addr == `FMP_REG_TRAIN_CTRL || addr == `FMP_REG_FSP_SWITCH ||
+           addr == `FMP_REG_COMMIT || pslv_span(addr, `FMP_REG_T_PHYUPD_RESP, `FMP_REG_TRAIN_VREF) ||
+           pslv_span(addr, `FMP_REG_T_LP_WAKEUP, `FMP_REG_T_LP_WAKEUP + 4 * (`FMP_REG_T_LP_WAKEUP_COUNT - 1)) ||
+           pslv_span(addr, `FMP_REG_FREQ_MAP, `FMP_REG_FREQ_VALID) ||
+           pslv_span(addr, `FMP_REG_REFRESH_MATCH, `FMP_REG_OPERAND_SHIFT) ||
+           pslv_span(addr, `FMP_REG_SLOT, `FMP_REG_SLOT + 4 * (`FMP_REG_SLOT_COUNT - 1));
+  endfunction
+
+  task automatic pslv_refuse(bit write, logic [15:0] addr, logic [31:0] data, string what);
+    logic [31:0] rdata;
+    bit err;
+    int beats;
+    beats = phy.code_beats;
+    apb_access(write, addr, data, rdata, err);
+    if (!err)
+      test_fail($sformatf("%s: %s of 0x%04h answered without PSLVERR", what, write ? "write" : "read", addr));
+    if (rdata !== 32'd0)
+      test_fail($sformatf("%s: refused %s of 0x%04h returns 0x%08h", what, write ? "write" : "read", addr, rdata));
+    pslv_refused++;
+    if (phy.code_beats != beats) pslv_in_stream++;
+  endtask
+
+  task automatic pslv_accept(bit write, logic [15:0] addr, logic [31:0] data, output logic [31:0] rdata, input string what);
+    bit err;
+    apb_access(write, addr, data, rdata, err);
+    if (err) test_fail($sformatf("%s: legal %s of 0x%04h refused", what, write ? "write" : "read", addr));
+    if (write && rdata !== 32'd0) test_fail($sformatf("%s: write of 0x%04h returns 0x%08h", what, addr, rdata));
+  endtask
+
+  // every readable register, or the steady ones only
+  task automatic pslv_take_snapshot(bit steady_only);
+    logic [31:0] word;
+    pslv_snap.delete();
+    for (int a = 0; a < 'h1000; a += 4)
+      if (pslv_mapped(16'(a)) && !pslv_absent_lane(16'(a)) && (!steady_only || pslv_steady(16'(a)))) begin
+        pslv_accept(1'b0, 16'(a), '0, word, "snapshot");
+        pslv_snap[a] = word;
+      end
+  endtask
+
+  task automatic pslv_check_snapshot(string what);
+    logic [31:0] word;
+    foreach (pslv_snap[a]) begin
+      pslv_accept(1'b0, 16'(a), '0, word, what);
+      if (pslv_scratch.exists(a)) pslv_snap[a] = pslv_scratch[a];
+      if (word !== pslv_snap[a])
+        test_fail($sformatf("%s: register 0x%04h reads 0x%08h, 0x%08h earlier", what, a, word, pslv_snap[a]));
+    end
+  endtask
+
+  // spare slots and the operand mask, which no sequence of this test uses
+  function automatic logic [15:0] pslv_scratch_addr();
+    int pick;
+    pick = $urandom_range(5, 0);
+    if (pick < 4) return `FMP_REG_SLOT + 16'(4 * (12 + pick));
+    return `FMP_REG_OPERAND_MASK + 16'(4 * (pick - 4));
+  endfunction
+
+  // one legal transfer or code write
+  task automatic pslv_legal();
+    logic [71:0] word;
+    logic [31:0] rdata;
+    logic [15:0] addr;
+    int lane;
+    int group;
+    pslv_legal_ops++;
+    case ($urandom_range(3, 0))
+      0, 1: begin
+        lane = random_lane();
+        // the read-center reference moves RD codes only by its own steps
+        group = $urandom_range(1, 0) ? `FMP_GROUP_WR : `FMP_GROUP_BYTE;
+        word = upd_ref.pending[upd_ref.current_fsp][lane][group];
+        if (group == `FMP_GROUP_WR) for (int k = 0; k < 9; k++) word[8*k+:8] = 8'($urandom_range(140, 116));
+        if (group == `FMP_GROUP_BYTE) begin
+          word[8*`FMP_BYTE_WDQ+:8] = 8'($urandom_range(70, 58));
+          word[8*`FMP_BYTE_SPARE0+:8] = 8'($urandom);
+          word[8*`FMP_BYTE_SPARE1+:8] = 8'($urandom);
+        end
+        code_write(upd_ref.current_fsp, lane[3:0], group[1:0], word);
+      end
+      2: begin
+        addr = pslv_scratch_addr();
+        word[31:0] = $urandom;
+        pslv_accept(1'b1, addr, word[31:0], rdata, "scratch write");
+        pslv_scratch[addr] = word[31:0] & (addr < `FMP_REG_SLOT ? `FMP_OPERAND_MASK_RW_MASK : `FMP_SLOT_RW_MASK);
+        addr = pslv_scratch_addr();
+        pslv_accept(1'b0, addr, '0, rdata, "scratch read");
+        if (pslv_scratch.exists(addr) && rdata !== pslv_scratch[addr])
+          test_fail($sformatf("scratch register 0x%04h reads 0x%08h, written 0x%08h", addr, rdata, pslv_scratch[addr]));
+      end
+      default: pslv_accept(1'b0, `FMP_REG_STATUS, '0, rdata, "status read");
+    endcase
+  endtask
+
+  function automatic logic [31:0] pslv_ind_addr(int target, int index);
+    logic [31:0] value;
+    value = '0;
+    value[`FMP_IND_ADDR_INDEX_LSB+:`FMP_IND_ADDR_INDEX_W] = index[`FMP_IND_ADDR_INDEX_W-1:0];
+    value[`FMP_IND_ADDR_TARGET_LSB+:`FMP_IND_ADDR_TARGET_W] = target[`FMP_IND_ADDR_TARGET_W-1:0];
+    return value;
+  endfunction
+
+  // a refused IND_CTRL write leaves IND_ADDR and IND_DATA as they were
+  task automatic pslv_ind_refuse(int target, int index, logic [31:0] control, string what);
+    logic [31:0] data[3];
+    logic [31:0] rdata;
+    logic [31:0] address;
+    address = pslv_ind_addr(target, index);
+    for (int n = 0; n < 3; n++) begin
+      data[n] = $urandom;
+      pslv_accept(1'b1, `FMP_REG_IND_DATA + 16'(4 * n), data[n], rdata, what);
+    end
+    pslv_accept(1'b1, `FMP_REG_IND_ADDR, address, rdata, what);
+    pslv_refuse(1'b1, `FMP_REG_IND_CTRL, control, what);
+    pslv_accept(1'b0, `FMP_REG_IND_ADDR, '0, rdata, what);
+    if (rdata !== address) test_fail($sformatf("%s: IND_ADDR 0x%08h after the refusal, written 0x%08h", what, rdata,
+                                               address));
+    for (int n = 0; n < 3; n++) begin
+      pslv_accept(1'b0, `FMP_REG_IND_DATA + 16'(4 * n), '0, rdata, what);
+      if (rdata !== data[n])
+        test_fail($sformatf("%s: IND_DATA%0d 0x%08h after the refusal, written 0x%08h", what, n, rdata, data[n]));
+    end
+  endtask
+
+  // an entry of the command table or pattern store, read through the indirect port
+  task automatic pslv_entry(int target, int index, output logic [95:0] data);
+    logic [31:0] rdata;
+    pslv_accept(1'b1, `FMP_REG_IND_ADDR, pslv_ind_addr(target, index), rdata, "entry read");
+    pslv_accept(1'b1, `FMP_REG_IND_CTRL, `FMP_IND_CTRL_READ_MASK, rdata, "entry read");
+    for (int n = 0; n < 3; n++) begin
+      pslv_accept(1'b0, `FMP_REG_IND_DATA + 16'(4 * n), '0, rdata, "entry read");
+      data[32*n+:32] = rdata;
+    end
+  endtask
+
+  // a refused write to an index that could alias a real entry leaves that entry alone
+  task automatic pslv_ind_write_kept(int target, int index, int kept, string what);
+    logic [95:0] earlier;
+    logic [95:0] after;
+    pslv_entry(target, kept, earlier);
+    pslv_ind_refuse(target, index, `FMP_IND_CTRL_WRITE_MASK, what);
+    pslv_entry(target, kept, after);
+    if (after !== earlier)
+      test_fail($sformatf("%s: entry %0d of target %0d changed from %h to %h", what, kept, target, earlier, after));
+  endtask
+
+  function automatic int pslv_code_index(int fsp, int lane, int group);
+    return fsp * 64 + lane * 4 + group;
+  endfunction
+
+  // indirect cases that hold at any time; the code-store contents are checked against the reference
+  task automatic pslv_ind_cases(bit tables_locked);
+    int fsp;
+    int lane;
+    int index;
+    int target;
+    logic [31:0] control;
+    fsp = upd_ref.current_fsp;
+    lane = random_lane();
+    pslv_ind_refuse($urandom_range(4, 0), $urandom_range(15, 0), 32'h3, "IND_CTRL with WRITE and READ");
+    for (int t = 5; t < 16; t++)
+      pslv_ind_refuse(t, $urandom_range(15, 0), t % 2 ? `FMP_IND_CTRL_READ_MASK : `FMP_IND_CTRL_WRITE_MASK,
+                      $sformatf("IND_CTRL to target %0d", t));
+    index = 256 + $urandom_range(3839, 0);
+    pslv_ind_refuse(`FMP_IND_CMDTAB, index, `FMP_IND_CTRL_READ_MASK, "command table read past 255");
+    if (!tables_locked)
+      pslv_ind_write_kept(`FMP_IND_CMDTAB, 256 + OSC_ENTRY_READ, OSC_ENTRY_READ, "command table write past 255");
+    index = 16 + $urandom_range(4079, 0);
+    pslv_ind_refuse(`FMP_IND_PATTERN, index, `FMP_IND_CTRL_READ_MASK, "pattern read past 15");
+    if (!tables_locked) pslv_ind_write_kept(`FMP_IND_PATTERN, 16, 0, "pattern write past 15");
+    for (int n = 0; n < 3; n++) begin
+      target = n == 0 ? `FMP_IND_CODE_PENDING : n == 1 ? `FMP_IND_CODE_ACTIVE : `FMP_IND_RESULTS;
+      control = n == 0 && $urandom_range(1, 0) ? `FMP_IND_CTRL_WRITE_MASK : `FMP_IND_CTRL_READ_MASK;
+      pslv_ind_refuse(target, pslv_code_index(fsp, lane, 3), control, $sformatf("target %0d group 3", target));
+      if (NL < 16)
+        pslv_ind_refuse(target, pslv_code_index(fsp, $urandom_range(15, NL), $urandom_range(2, 0)), control,
+                        $sformatf("target %0d lane beyond the build", target));
+      if (NF < 4)
+        pslv_ind_refuse(target, pslv_code_index($urandom_range(3, NF), lane, $urandom_range(2, 0)), control,
+                        $sformatf("target %0d set point beyond the build", target));
+      pslv_ind_refuse(target, 4 * 64 + $urandom_range(4095 - 256, 0), control,
+                      $sformatf("target %0d index past every set point", target));
+    end
+  endtask
+
+  // writes to the active copy and the results store, with the word read on both sides
+  task automatic pslv_read_only_stores();
+    logic [95:0] earlier;
+    logic [95:0] after;
+    logic [31:0] rdata;
+    int lane;
+    int index;
+    for (int target = `FMP_IND_CODE_ACTIVE; target <= `FMP_IND_RESULTS; target++) begin
+      lane = random_lane();
+      index = pslv_code_index(upd_ref.current_fsp, lane, $urandom_range(2, 0));
+      pslv_accept(1'b1, `FMP_REG_IND_ADDR, pslv_ind_addr(target, index), rdata, "store read");
+      pslv_accept(1'b1, `FMP_REG_IND_CTRL, `FMP_IND_CTRL_READ_MASK, rdata, "store read");
+      for (int n = 0; n < 3; n++) begin
+        pslv_accept(1'b0, `FMP_REG_IND_DATA + 16'(4 * n), '0, rdata, "store read");
+        earlier[32*n+:32] = rdata;
+      end
+      pslv_ind_refuse(target, index, `FMP_IND_CTRL_WRITE_MASK, $sformatf("write to target %0d", target));
+      pslv_accept(1'b1, `FMP_REG_IND_CTRL, `FMP_IND_CTRL_READ_MASK, rdata, "store read");
+      for (int n = 0; n < 3; n++) begin
+        pslv_accept(1'b0, `FMP_REG_IND_DATA + 16'(4 * n), '0, rdata, "store read");
+        after[32*n+:32] = rdata;
+      end
+      if (after !== earlier)
+        test_fail($sformatf("target %0d index %0d changed by a refused write: %h, earlier %h", target, index, after,
+                            earlier));
+    end
+  endtask
+
+  // FSP_SWITCH refused: the register and the current set point stay
+  task automatic pslv_fsp_switch(int fsp, string what);
+    logic [31:0] earlier;
+    logic [31:0] after;
+    logic [31:0] status_earlier;
+    logic [31:0] status_after;
+    int beats;
+    pslv_accept(1'b0, `FMP_REG_FSP_SWITCH, '0, earlier, what);
+    pslv_accept(1'b0, `FMP_REG_STATUS, '0, status_earlier, what);
+    beats = phy.code_beats;
+    pslv_refuse(1'b1, `FMP_REG_FSP_SWITCH, 32'(fsp) | `FMP_FSP_SWITCH_GO_MASK, what);
+    wait_cycles(40);
+    pslv_accept(1'b0, `FMP_REG_FSP_SWITCH, '0, after, what);
+    pslv_accept(1'b0, `FMP_REG_STATUS, '0, status_after, what);
+    if (after !== earlier) test_fail($sformatf("%s: FSP_SWITCH 0x%08h, earlier 0x%08h", what, after, earlier));
+    if ((status_after ^ status_earlier) & `FMP_STATUS_CUR_FSP_MASK)
+      test_fail($sformatf("%s: STATUS.CUR_FSP moved", what));
+    if (!dfi_init_complete && phy.code_beats != beats) test_fail($sformatf("%s: code beats after the refusal", what));
+  endtask
+
+  // the address cases; reads in a sweep of the low 4 KB, writes to every unmapped and misaligned word
+  task automatic pslv_address_sweep();
+    logic [31:0] rdata;
+    logic [15:0] addr;
+    logic [15:0] alias_bit;
+    for (int a = 0; a < 'h1000; a += 4) begin
+      addr = 16'(a);
+      if (pslv_mapped(addr) && !pslv_absent_lane(addr)) begin
+        pslv_accept(1'b0, addr, '0, rdata, "mapped read");
+        if (rdata !== pslv_snap[a])
+          test_fail($sformatf("register 0x%04h reads 0x%08h, 0x%08h earlier", a, rdata, pslv_snap[a]));
+        pslv_refuse(1'b0, addr + 16'($urandom_range(3, 1)), '0, "misaligned read");
+        alias_bit = 16'h1000 << $urandom_range(3, 0);
+        pslv_refuse(1'b0, addr | alias_bit, '0, "read above the map");
+      end else if (pslv_absent_lane(addr)) begin
+        pslv_refuse(1'b0, addr, '0, "SAT_LANE of an absent lane");
+      end else begin
+        pslv_refuse(1'b0, addr, '0, "unmapped read");
+      end
+    end
+    pslv_refuse(1'b0, 16'hfffc, '0, "unmapped read");
+
+    for (int a = 0; a < 'h1000; a += 4) begin
+      addr = 16'(a);
+      if (pslv_absent_lane(addr)) begin
+        pslv_refuse(1'b1, addr, 32'hffff_ffff, "SAT_LANE write of an absent lane");
+      end else if (!pslv_mapped(addr)) begin
+        pslv_refuse(1'b1, addr, a % 8 ? $urandom : 32'hffff_ffff, "unmapped write");
+      end else begin
+        for (int offset = 1; offset < 4; offset++)
+          pslv_refuse(1'b1, addr + 16'(offset), offset == 2 ? 32'hffff_ffff : $urandom, "misaligned write");
+        for (int shift = 0; shift < 4; shift++)
+          pslv_refuse(1'b1, addr | (16'h1000 << shift), shift % 2 ? 32'hffff_ffff : $urandom, "write above the map");
+        if (pslv_read_only(addr)) begin
+          pslv_refuse(1'b1, addr, 32'hffff_ffff, "write to a read-only register");
+          pslv_refuse(1'b1, addr, $urandom, "write to a read-only register");
+        end
+      end
+    end
+    pslv_refuse(1'b1, 16'hfffc, 32'hffff_ffff, "unmapped write");
+  endtask
+
+  // a random refused transfer of the kinds that do not need the tables locked
+  task automatic pslv_random_refusal(bit tables_locked);
+    logic [15:0] addr;
+    int pick;
+    pick = $urandom_range(tables_locked ? 7 : 6, 0);
+    case (pick)
+      0: begin
+        do addr = 16'($urandom_range('hfff, 0)) << 2; while (pslv_mapped(addr));
+        pslv_refuse($urandom_range(1, 0), addr, $urandom, "unmapped address");
+      end
+      1: begin
+        do addr = 16'($urandom_range('h4ff, 0)) << 2; while (!pslv_mapped(addr));
+        pslv_refuse($urandom_range(1, 0), addr + 16'($urandom_range(3, 1)), 32'hffff_ffff, "misaligned address");
+      end
+      2: begin
+        case ($urandom_range(3, 0))
+          0: addr = `FMP_REG_ID;
+          1: addr = `FMP_REG_BUILD;
+          2: addr = `FMP_REG_STATUS;
+          default: addr = `FMP_REG_LANE_STATE;
+        endcase
+        pslv_refuse(1'b1, addr, 32'hffff_ffff, "read-only register");
+      end
+      3: begin
+        if (NL < 16) pslv_refuse($urandom_range(1, 0), `FMP_REG_SAT_LANE + 16'(4 * $urandom_range(15, NL)),
+                                 32'hffff_ffff, "SAT_LANE of an absent lane");
+        else pslv_refuse(1'b0, `FMP_REG_SAT_LANE + 16'h1000, '0, "SAT_LANE above the map");
+      end
+      4: pslv_ind_refuse($urandom_range(4, 0), $urandom_range(15, 0), 32'h3, "IND_CTRL with WRITE and READ");
+      5: pslv_ind_refuse($urandom_range(15, 5), $urandom_range(15, 0), `FMP_IND_CTRL_READ_MASK, "IND_CTRL target");
+      6: pslv_fsp_switch($urandom_range(NF - 1, 0), "FSP_SWITCH.GO after INIT_DONE");
+      default: begin
+        if ($urandom_range(1, 0)) pslv_ind_write_kept(`FMP_IND_CMDTAB, OSC_ENTRY_START, OSC_ENTRY_START,
+                                                       "command table write while tracking");
+        else pslv_ind_write_kept(`FMP_IND_PATTERN, 0, 0, "pattern write while tracking");
+      end
+    endcase
+  endtask
+
+  // refused and legal transfers mixed, a share of them placed in code-bus streams
+  task automatic pslv_mixed(int rounds, bit tables_locked);
+    for (int round = 0; round < rounds; round++) begin
+      if ($urandom_range(3, 0) == 0) begin
+        for (int i = 0; i < 400 && !m_code_valid; i++) @(posedge clk);
+      end
+      if ($urandom_range(2, 0) == 0) pslv_legal();
+      else pslv_random_refusal(tables_locked);
+    end
+    if (tables_locked) begin
+      pslv_ind_write_kept(`FMP_IND_CMDTAB, 0, 0, "command table write while tracking");
+      pslv_ind_write_kept(`FMP_IND_PATTERN, 0, 0, "pattern write while tracking");
+    end
+  endtask
+
+  task automatic test_pslverr();
+    logic [31:0] rdata;
+    bit err;
+    set_watchdog(900000);
+
+    // an access in the first cycle after reset, refused or served, then reset values
+    for (int delay = 0; delay < 4; delay++) begin
+      tb_reset(4 + delay);
+      wait_cycles(delay);
+      if (delay % 2 == 0) pslv_refuse(1'b0, `FMP_REG_LANE_STATE + 16'd4, '0, "first access after reset");
+      else pslv_refuse(1'b1, `FMP_REG_ID, 32'hffff_ffff, "first access after reset");
+      pslv_accept(1'b0, `FMP_REG_ID, '0, rdata, "ID after reset");
+      if (rdata !== `FMP_ID_RESET) test_fail($sformatf("ID reads 0x%08h after a refused first access", rdata));
+      pslv_accept(1'b0, `FMP_REG_STATUS, '0, rdata, "STATUS after reset");
+      if (rdata[`FMP_STATUS_OWNER_LSB+:`FMP_STATUS_OWNER_W] != `FMP_OWNER_FREQ)
+        test_fail($sformatf("STATUS 0x%08h after reset", rdata));
+    end
+
+    // initialization: the set-point switch out of range, and the indirect cases
+    if (NF < 4)
+      for (int fsp = NF; fsp < 4; fsp++) pslv_fsp_switch(fsp, $sformatf("FSP_SWITCH.GO to set point %0d", fsp));
+    pslv_ind_cases(1'b0);
+
+    // up with the oscillator and read-center firmware, tracking off, one sticky error and a window count
+    osc_setup();
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    upd_config(128, 256, 4096, 64, 64);
+    ctrl.phyupd_resp = cfg_phyupd_resp - 1;
+    wait_served(8192, "boot");
+    ctrl.pulse_phyupd_ack();
+    wait_cycles(20);
+    for (int i = 0; i < 8; i++) pslv_legal();
+    wait_served(8192, "first writes");
+    wait_cycles(64);
+
+    // quiet block: every register kept through every address case
+    pslv_take_snapshot(1'b0);
+    if (pslv_snap[`FMP_REG_ERR_STATUS] == 0 || pslv_snap[`FMP_REG_WIN_COUNT] == 0)
+      test_fail("no sticky error or window count to guard");
+    pslv_address_sweep();
+    pslv_check_snapshot("after the address cases");
+    pslv_fsp_switch(NF - 1, "FSP_SWITCH.GO after INIT_DONE");
+    pslv_fsp_switch(0, "FSP_SWITCH.GO after INIT_DONE");
+    pslv_read_only_stores();
+    pslv_ind_cases(1'b0);
+    apb_access(1'b1, `FMP_REG_IND_CTRL, 32'h0, rdata, err);
+    if (err || rdata !== 0) test_fail("IND_CTRL write with neither bit refused");
+    for (int n = 0; n < 4; n++) pslv_snap.delete(`FMP_REG_IND_ADDR + 4 * n);
+    pslv_check_snapshot("after the indirect cases");
+    $display("pslverr: %0d refused transfers on a quiet block", pslv_refused);
+
+    // oscillator tracking on: tables locked, traffic and code-bus windows in between
+    osc_enable();
+    pslv_take_snapshot(1'b1);
+    pslv_mixed(300, 1'b1);
+    pslv_ind_cases(1'b1);
+    pslv_check_snapshot("with oscillator tracking");
+
+    // read-center tracking too
+    apb_write(`FMP_REG_CTRL, osc_ctrl_value(1'b1, 1'b1));
+    rdc_ref.arm();
+    phy.ramp_start = phy.cycle;
+    pslv_take_snapshot(1'b1);
+    pslv_mixed(300, 1'b1);
+    pslv_check_snapshot("with both trackers");
+
+    $display("pslverr: %0d refused transfers, %0d during code-bus beats, %0d legal operations", pslv_refused,
+             pslv_in_stream, pslv_legal_ops);
+    if (pslv_in_stream < 10) test_fail($sformatf("only %0d refused transfers met a code-bus stream", pslv_in_stream));
+    osc_finish(`FMP_ERR_STATUS_PROTOCOL_MASK);
+  endtask
+
   task automatic run_upd_test(input string name, output bit found);
     found = 1'b1;
     traffic_stop = 1'b0;
@@ -997,6 +1435,7 @@
       "upd_random_stress": test_random_stress();
       "upd_latency_saturation": test_latency_saturation();
       "upd_worst_clear": test_worst_clear();
+      "upd_pslverr": test_pslverr();
       default: found = 1'b0;
     endcase
   endtask
