@@ -200,6 +200,18 @@ rank, with an optional ramp, Gaussian count noise and count faults.
        waits for the training sequencer.
      - C5
      - exists
+   * - ``osc_train_reload``
+     - Retraining in phymstr windows with the oscillator tracker on, after a
+       drift has moved the write DQ byte codes, and a step of the true delay
+       at each window: per-bit deskew (RD only) reloads nothing and the step
+       is tracked; write leveling on a lane subset (BYTE) and write DQ 2D
+       (WR) reload exactly the channels and ranks of their taking lanes from
+       the next measurement with no delta. The write DQ byte code at the PHY
+       after the restore equals its value before the program, and the codes
+       of both copies and the PHY follow the update reference, which takes
+       the restore's words as delivered, to the end.
+     - C5, Training sequencer
+     - exists
    * - ``osc_freq_mid_run``
      - Frequency changes between OSC_START and OSC_READ, alternating between
        two set points: the runs are discarded, no delta comes from them, the

@@ -258,6 +258,26 @@ package fmp_ref_model_pkg;
       change(fsp, lane, group, value, cycle);
     endfunction
 
+    // a training write of result or saved words: both copies and valid, and no lane dirtied, because
+    // the word's beat has already reached the PHY
+    function void trained_word(int fsp, int lane, int group, logic [71:0] value, longint cycle);
+      write_t entry;
+      if (fsp >= num_fsp || !lane_present(lane) || group >= NUM_GROUPS) return;
+      pending[fsp][lane][group] = value;
+      active[fsp][lane][group] = value;
+      valid[fsp][lane][group] = 1'b1;
+      if (fsp != current_fsp) return;
+      phy[lane][group] = value;
+      phy_known[lane][group] = 1'b1;
+      entry.cycle = cycle;
+      entry.value = value;
+      entry.land_min = cycle;
+      entry.settle = cycle;
+      history[lane][group].push_back(entry);
+      if (history[lane][group].size() > HISTORY) void'(history[lane][group].pop_front());
+      served_upto[lane][group] = cycle;
+    endfunction
+
     // delta from a tracker: per-code signed step with saturation, stale set points dropped
     function bit apply_delta(int fsp, int lane, int group, int steps[CODES], longint cycle);
       logic [71:0] word;

@@ -828,6 +828,150 @@
     osc_finish('0);
   endtask
 
+  // retraining and the oscillator filters: training that writes the WR or BYTE group reloads its channel and rank
+  bit otr_window_done = 1'b0;
+  bit otr_reload[4][2];
+  int otr_code_errors = 0;
+
+  // at the phymstr window: the delay steps as the program starts, and when the window closes the restore
+  // reaches the update reference and the filters it invalidates
+  task automatic otr_window_watch(real step);
+    int channel;
+    int rank;
+    while (!(dfi_phymstr_req && dfi_phymstr_ack)) @(posedge clk);
+    for (int c = 0; c < NC; c++) for (int r = 0; r < NR; r++) phy.osc_delay[c][r] += step;
+    while (dfi_phymstr_req) @(posedge clk);
+    for (int l = 0; l < NL; l++)
+      if (phy.code_rf[l][`FMP_GROUP_BYTE][8*`FMP_BYTE_WDQ+:8] !== train_phy_before[l][`FMP_GROUP_BYTE][8*`FMP_BYTE_WDQ+:8]) begin
+        otr_code_errors++;
+        $display("osc: lane %0d write DQ byte code %0d at the PHY after the restore, %0d before the program", l,
+                 phy.code_rf[l][`FMP_GROUP_BYTE][8*`FMP_BYTE_WDQ+:8],
+                 train_phy_before[l][`FMP_GROUP_BYTE][8*`FMP_BYTE_WDQ+:8]);
+      end
+    for (int l = 0; l < NL; l++)
+      for (int g = 0; g < 3; g++)
+        if (train_ref.taking[l] && train_ref.result_written[l][g]) begin
+          train_pending[train_fsp][l][g] = train_ref.word_after(l, g);
+          upd_ref.trained_word(train_fsp, l, g, train_pending[train_fsp][l][g], cyc);
+        end
+    upd_ref_paused = 1'b0;
+    for (int c = 0; c < 4; c++) for (int r = 0; r < 2; r++) otr_reload[c][r] = 1'b0;
+    for (int l = 0; l < NL; l++)
+      if (train_ref.taking[l] && (train_ref.result_written[l][`FMP_GROUP_WR] ||
+                                  train_ref.result_written[l][`FMP_GROUP_BYTE])) begin
+        channel = train_channel_of(l);
+        rank = train_rank_of(l);
+        otr_reload[channel][rank] = 1'b1;
+        osc_ref.invalidate(channel, rank);
+      end
+    otr_window_done = 1'b1;
+  endtask
+
+  // deltas of the last measurement landed and no window open
+  task automatic otr_settle();
+    osc_wait_used(4, 200000, "settling");
+    osc_wait_window_close();
+    wait_served(20000, "settling");
+    osc_wait_quiet();
+  endtask
+
+  task automatic otr_program(int prog, logic [15:0] lanes, real step);
+    int loads[4][2];
+    int deltas[4][2];
+    int cost;
+    string what;
+    what = $sformatf("program %0d", prog);
+    otr_settle();
+    otr_window_done = 1'b0;
+    for (int l = 0; l < NL; l++)
+      for (int g = 0; g < 3; g++) train_pending[train_fsp][l][g] = upd_ref.pending[train_fsp][l][g];
+    train_program_ranges(prog);
+    train_prepare(prog, lanes);
+    cost = train_ref.cost();
+
+    // room for the program and less than an oscillator measurement, which would otherwise follow it in the window
+    apb_write(`FMP_REG_T_PHYMSTR_WINDOW, cost + 32);
+    meas_commit();
+    train_ref.run();
+    if (train_ref.train_err != 0) test_fail($sformatf("%s: the reference fails lanes 0x%04h", what, train_ref.train_err));
+    loads = osc_ref.load_count;
+    deltas = osc_ref.delta_count;
+    fork
+      otr_window_watch(step);
+    join_none
+    train_start(prog, lanes);
+    train_wait_end(4 * cost + 40000);
+    while (!otr_window_done) @(posedge clk);
+    train_check_events(1'b0);
+    train_check_results('0);
+    if (otr_code_errors > 0) test_fail($sformatf("%s: write DQ byte codes moved by the program", what));
+    osc_wait_used(4, 200000, what);
+    for (int c = 0; c < NC; c++)
+      for (int r = 0; r < NR; r++) begin
+        $display("osc: %s, channel %0d rank %0d: reload %0d, %0d loads and %0d deltas since the program", what, c, r,
+                 otr_reload[c][r], osc_ref.load_count[c][r] - loads[c][r], osc_ref.delta_count[c][r] - deltas[c][r]);
+        if (osc_ref.load_count[c][r] - loads[c][r] != int'(otr_reload[c][r]))
+          test_fail($sformatf("%s: channel %0d rank %0d loaded %0d times", what, c, r,
+                              osc_ref.load_count[c][r] - loads[c][r]));
+        if (otr_reload[c][r] && osc_ref.delta_count[c][r] != deltas[c][r])
+          test_fail($sformatf("%s: the reference sends a delta after a reload", what));
+        if (!otr_reload[c][r] && osc_ref.delta_count[c][r] == deltas[c][r])
+          test_fail($sformatf("%s: no delta on a delay step without a reload", what));
+      end
+  endtask
+
+  task automatic osc_train_reload();
+    logic [15:0] subset;
+    set_watchdog(900000);
+    train_setup(1'b0);
+    train_step = train_plusarg("TRAIN_STEP", 3);
+    train_byte_ignore = 72'hff << (8 * `FMP_BYTE_WDQ);
+
+    // the oscillator settings as osc_setup makes them, on the training firmware's slots
+    osc_ref = new(NC, NR);
+    rdc_ref = new(NC, NR);
+    osc_coef = 'h8000;
+    osc_min = 11;
+    osc_max = 12;
+    osc_program();
+    apb_write(`FMP_REG_T_PHYUPD_TYPE + 4 * cfg_meas_type, 32'd512);
+    train_leave_init();
+    osc_settings_to_models();
+    for (int c = 0; c < NC; c++)
+      for (int r = 0; r < NR; r++) begin
+        phy.osc_delay[c][r] = OSC_DELAY_BASE + real'(c * NR + r);
+        phy.osc_delay_ramp[c][r] = 0.0;
+      end
+    phy.osc_sigma = 0.0;
+    phy.osc_ramp_start = phy.cycle;
+    phy.osc_log_enable = 1'b1;
+    osc_monitor_on = 1'b1;
+    osc_enable();
+    osc_wait_used(3, 100000, "first counts");
+
+    // a drift moves every write DQ byte code away from its written value first
+    for (int c = 0; c < NC; c++)
+      for (int r = 0; r < NR; r++) phy.osc_delay_ramp[c][r] = ((c + r) % 2 ? -1.0 : 1.0) / 4096.0;
+    phy.osc_ramp_start = phy.cycle;
+    wait_cycles(24000);
+    for (int c = 0; c < NC; c++)
+      for (int r = 0; r < NR; r++) begin
+        phy.osc_delay[c][r] = phy.osc_true_delay(c, r, phy.cycle);
+        phy.osc_delay_ramp[c][r] = 0.0;
+      end
+    phy.osc_ramp_start = phy.cycle;
+    if (osc_ref.steps_total == 0) test_fail("the drift moved no write DQ byte code");
+
+    // RD only: no reload, the step is tracked; then BYTE on a subset and WR on every lane: reloads
+    otr_program(4, 16'hffff, 6.0);
+    subset = NL > 2 ? 16'h0021 : 16'h0001;
+    otr_program(0, subset, -5.0);
+    otr_program(3, 16'hffff, 4.0);
+    otr_settle();
+    train_finish();
+    osc_finish('0);
+  endtask
+
   task automatic run_osc_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -844,6 +988,7 @@
       "osc_saturation": osc_saturation();
       "osc_zero_count": osc_zero_count();
       "osc_start_budget": osc_start_budget();
+      "osc_train_reload": osc_train_reload();
       default: found = 1'b0;
     endcase
   endtask
