@@ -87,6 +87,18 @@ Measurement path
        measurements.
      - R10
      - exists
+   * - ``meas_rd_late_stray``
+     - Both trackers at one interval and a read latency of 64 cycles, with a
+       ramp and an eye off center: the last read-center capture of a window
+       returns 20 to 60 cycles late, after its tag has failed and while the
+       oscillator reads that follow are queued. ``ERR_STATUS.RD_RETURN`` is
+       set for the tag and cleared before the late return arrives, which
+       must set it no more. Exactly that read-center measurement is
+       discarded, and every delta, step and oscillator count of the later
+       measurements follows the references (the drop window of the
+       interface specification, section Read return).
+     - R10
+     - exists
    * - ``meas_seq_overrun``
      - A sequence longer than its declared length: ``ERR_STATUS.SEQ_OVERRUN``,
        no command after the declared length, no code change.

@@ -790,6 +790,136 @@
     meas_finish('0);
   endtask
 
+  // a late return for a failed tag, made on the last read-center capture of a window so that the
+  // oscillator sequences that follow have their tags queued when it arrives
+  localparam int STRAY_LATENCY = 64;
+  localparam int STRAY_TOLERANCE = 2;
+
+  int stray_channel = -1;
+  int stray_delay = 0;
+  bit stray_armed = 1'b0;
+  bit stray_done = 1'b0;
+  longint stray_command = 0;
+  int stray_reads = 0;
+  int stray_osc_after = 0;
+  logic stray_open_prev = 1'b0;
+
+  always @(posedge clk) begin : stray_monitor
+    logic [63:0] word;
+    logic [3:0] op;
+    bit open;
+    if (!rst_n) begin
+      stray_open_prev <= 1'b0;
+    end else begin
+      open = osc_window_now();
+      if (open && !stray_open_prev) stray_reads = 0;
+      stray_open_prev <= open;
+      if (stray_armed && stray_channel >= 0 && m_cmd_valid[stray_channel]) begin
+        word = m_cmd_data[stray_channel*`FMP_CMD_W+:`FMP_CMD_W];
+        op = word[ENC_OP_LSB+:ENC_OP_W];
+        if (op == ENC_READ) begin
+          stray_reads++;
+
+          // the DRAM model takes the fault for the next read it decodes, which is the window's last capture
+          if (stray_reads == 2 * NR - 1) begin
+            phy.fault_delay = stray_delay;
+            phy.delay_next[stray_channel] = 1;
+          end
+          if (stray_reads == 2 * NR) begin
+            stray_command = cyc;
+            stray_armed = 1'b0;
+            stray_done = 1'b1;
+          end
+        end
+      end
+      if (stray_done && stray_channel >= 0 && m_cmd_valid[stray_channel] &&
+          cyc <= stray_command + STRAY_LATENCY + stray_delay) begin
+        word = m_cmd_data[stray_channel*`FMP_CMD_W+:`FMP_CMD_W];
+        if (word[ENC_OP_LSB+:ENC_OP_W] == ENC_OSC_READ) stray_osc_after++;
+      end
+    end
+  end
+
+  task automatic meas_rd_late_stray();
+    logic [31:0] value;
+    longint cleared;
+    longint arrival;
+    int discarded;
+    int osc_before;
+    int checked;
+    int behind_osc;
+    int rounds;
+    rounds = 6;
+    set_watchdog(600000);
+
+    // both trackers at one interval, so that every window plays the read-center and then the oscillator
+    // sequences, with a read latency long enough to clear an error before the late return arrives
+    meas_slot_length = 96;
+    osc_setup();
+    value = '0;
+    value[`FMP_SLOT_START_LSB+:`FMP_SLOT_START_W] = OSC_ENTRY_READ;
+    value[`FMP_SLOT_LENGTH_LSB+:`FMP_SLOT_LENGTH_W] = 16'(STRAY_LATENCY + 16);
+    apb_write(`FMP_REG_SLOT + 4 * `FMP_SLOT_OSC_READ, value);
+    apb_write(`FMP_REG_READ_TIMING, (STRAY_TOLERANCE << `FMP_READ_TIMING_TOLERANCE_LSB) | STRAY_LATENCY);
+    apb_write(`FMP_REG_RDC_INTERVAL, {16'(NL > 2 ? 24 : 4), 3'd0, 5'd11, 3'd0, 5'd11});
+    osc_min = 11;
+    osc_max = 11;
+    osc_reprogram();
+    phy.read_latency = STRAY_LATENCY;
+    rdc_ref.int_min = 11;
+    rdc_ref.int_max = 11;
+    for (int l = 0; l < NL; l++)
+      for (int k = 0; k < 9; k++) phy.set_center(l, k, 130.5 + real'($urandom_range(1000, 0)) / 1000.0 - 0.5);
+    phy.ramp = 1.0 / 32768.0;
+    for (int c = 0; c < NC; c++) for (int r = 0; r < NR; r++) phy.osc_delay_ramp[c][r] = 1.0 / 16384.0;
+    osc_enable(1'b1);
+    osc_wait_used(2, 100000, "first counts");
+    meas_wait_clean(2, 100000);
+    apb_write(`FMP_REG_ERR_STATUS, MEAS_ERR_ALL);
+
+    checked = 0;
+    behind_osc = 0;
+    for (int round = 0; round < rounds; round++) begin
+      meas_wait_window_end();
+      discarded = rdc_ref.discarded;
+      osc_before = osc_ref.clean_measurements;
+      stray_channel = $urandom_range(NC - 1, 0);
+      stray_delay = $urandom_range(60, 20);
+      stray_done = 1'b0;
+      stray_osc_after = 0;
+      stray_armed = 1'b1;
+      while (!stray_done) @(posedge clk);
+      arrival = stray_command + STRAY_LATENCY + stray_delay;
+
+      // the tag fails once its range has passed; the error is cleared before the late return comes
+      meas_wait_reg(`FMP_REG_ERR_STATUS, 32'h1 << `FMP_ERR_RD_RETURN, 32'h1 << `FMP_ERR_RD_RETURN, 2000,
+                    "ERR_STATUS.RD_RETURN for the late tag");
+      apb_write(`FMP_REG_ERR_STATUS, 32'h1 << `FMP_ERR_RD_RETURN);
+      cleared = apb_done_cycle;
+      while (cyc < arrival + STRAY_LATENCY + 2 * STRAY_TOLERANCE + 8) @(posedge clk);
+      apb_read(`FMP_REG_ERR_STATUS, value);
+      $display("meas: late return on channel %0d, %0d cycles late, error cleared %0d cycles before it, %0d oscillator reads queued",
+               stray_channel, stray_delay, arrival - cleared, stray_osc_after);
+      if (stray_osc_after > 0) behind_osc++;
+      if (cleared < arrival) begin
+        checked++;
+        if (value[`FMP_ERR_RD_RETURN])
+          test_fail($sformatf("the return of a failed tag, %0d cycles late, set ERR_STATUS.RD_RETURN again",
+                              stray_delay));
+      end
+      meas_wait_window_end();
+      wait_cycles(2);
+      if (rdc_ref.discarded != discarded + 1)
+        test_fail($sformatf("%0d read-center measurements discarded for one late return", rdc_ref.discarded - discarded));
+      meas_wait_clean(2, 100000);
+      if (osc_ref.clean_measurements == osc_before) test_fail("no oscillator measurement after the late return");
+    end
+    if (checked < rounds / 2) test_fail($sformatf("only %0d late returns came after the error was cleared", checked));
+    if (behind_osc < rounds / 2) test_fail($sformatf("only %0d late returns came behind an oscillator read", behind_osc));
+    phy.clear_faults();
+    osc_finish(32'h1 << `FMP_ERR_RD_RETURN);
+  endtask
+
   task automatic run_meas_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -809,6 +939,7 @@
       "meas_init_commit": meas_init_commit();
       "meas_rdc_interval": meas_rdc_interval();
       "meas_init_race": meas_init_race();
+      "meas_rd_late_stray": meas_rd_late_stray();
       default: found = 1'b0;
     endcase
   endtask
