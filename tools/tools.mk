@@ -9,9 +9,16 @@ SIM_RUN_TEMPLATE := poppy sim --top {top} --seed {seed} --two-state=random:{seed
 
 ELAB_NAME := gatesyn
 ELAB_VERSION_CMD := gatesyn --version
-# design read with latches, loops, undriven and multiply driven nets refused; the clock-gate wrapper and
-# the RAM macros are black boxes
-ELAB_CMD = gatesyn lint --top fmp_top --rules chip --no-latches --blackbox fmp_clock_gate $(ELAB_BLACKBOXES)
+# design read as synthesis reads it, with latches, loops, undriven and multiply driven nets refused; the
+# RAM macros and the ASAP7 gate cell stay black boxes, and a box with the pins CLK, ENA, SE and GCLK is
+# taken as a clock gate whose own latch samples ENA
+ELAB_CMD = gatesyn lint --top fmp_top --rules chip --no-latches $(foreach name,$(ELAB_DEFINES),-D $(name)) \
+	$(foreach name,$(ELAB_BOXES),--blackbox $(name))
+# lines of its log: a warning with code, file and register; the note that warnings of one code were left
+# out (at most 20 of a code are printed); the version line and the notes that need no action
+ELAB_WARNING_PATTERN := ^Warning: \[(?P<code>[A-Z]+-[0-9]+)\] (?P<file>[^ :]+):[0-9]+: (?P<name>[^ ]+)
+ELAB_TRUNCATED_PATTERN := ^Note: \[[A-Z]+-[0-9]+\] [0-9]+ more like these
+ELAB_QUIET_PATTERN := ^(generated-by: gatesyn |Note: \[BASE-008\] inputs generated-by: )
 
 SYNTH_NAME := gatesyn
 SYNTH_CMD = gatesyn
