@@ -14,7 +14,7 @@ LINT_WAIVERS := lint/verilator.vlt
 
 FORMAL_JOBS := $(basename $(notdir $(wildcard formal/*.sby)))
 
-.PHONY: formal synth tools-check all regs regs-check lint lint-verilator lint-slang elab test test-python test-unit test-top \
+.PHONY: formal synth tools-check all regs regs-check lint lint-verilator lint-slang elab test test-python test-unit test-unit-verilator test-top \
 	mutants mutants-draw results clean
 
 all: lint elab test
@@ -42,18 +42,25 @@ lint-slang:
 	  $(SLANG) --top fmp_top -Irtl -F rtl/fmp_$$build.f -f dv/models/fmp_macros.f -Werror || exit 1; \
 	done
 
-# elaboration check: no unintended latch, loop, undriven or multiply driven net
+# elaboration check: no unintended latch, loop, undriven or multiply driven net, and no
+# warning that lint/elab_waivers.txt does not list
 MACRO_MODELS := $(shell grep -v '^\s*\#' dv/models/fmp_macros.f)
-ELAB_BLACKBOXES = $(foreach model,$(MACRO_MODELS),--blackbox $(basename $(notdir $(model))))
+# the clock gate is read in its cell form, so the check sees the gate cell and not a box around it
+ELAB_DEFINES := FMP_ASAP7_CELLS
+ELAB_BOXES := $(foreach model,$(MACRO_MODELS),$(basename $(notdir $(model)))) ICGx1_ASAP7_75t_R
+ELAB_WAIVERS := lint/elab_waivers.txt
 
 elab:
 	@mkdir -p $(BUILD)/elab
 	@for build in $(BUILDS); do \
 	  echo "elaboration check, $$build build"; \
-	  $(ELAB_CMD) -F rtl/fmp_$$build.f $(MACRO_MODELS) > $(BUILD)/elab/$$build.log 2>&1; status=$$?; \
+	  $(ELAB_CMD) lint/elab_cells.v -F rtl/fmp_$$build.f $(MACRO_MODELS) > $(BUILD)/elab/$$build.log 2>&1; status=$$?; \
 	  cat $(BUILD)/elab/$$build.log; \
 	  if [ $$status -ne 0 ]; then echo "elaboration check failed: $$build build"; exit 1; fi; \
 	done
+	@$(PYTHON) lint/check_elab.py --waivers $(ELAB_WAIVERS) --warning-pattern '$(ELAB_WARNING_PATTERN)' \
+	  --truncated-pattern '$(ELAB_TRUNCATED_PATTERN)' --quiet-pattern '$(ELAB_QUIET_PATTERN)' \
+	  $(foreach build,$(BUILDS),$(BUILD)/elab/$(build).log) || { echo "elaboration check failed: warnings"; exit 1; }
 
 # tests
 test: test-python test-unit test-top mutants results
@@ -67,6 +74,35 @@ test-unit:
 
 test-top:
 	$(PYTHON) dv/run_tests.py --top-list dv/tests/tests.txt --top-list dv/tests/lp_tests.txt --top-list dv/tests/osc_tests.txt --top-list dv/tests/train_tests.txt --jobs $(JOBS) --work $(BUILD)/top $(if $(ONLY),--only '$(ONLY)')
+
+# unit runs of dv/unit/units.txt in Verilator too, for the units whose result may hang on how the
+# simulator orders a gated clock against its source
+VERILATOR_UNITS ?= clock_gate
+VERILATOR_UNIT_OPTIONS := --binary --timing --assert --x-assign unique --x-initial unique -Wno-fatal -Wno-lint \
+	-Wno-style -Irtl
+
+test-unit-verilator:
+	@mkdir -p $(BUILD)/unit-verilator
+	@grep -v '^\s*\#' dv/unit/units.txt | grep -v '^\s*$$' > $(BUILD)/unit-verilator/units.txt; \
+	status=0; runs=0; \
+	while read -r name build seed top dut list plusargs; do \
+	  case " $(VERILATOR_UNITS) " in *" $$name "*) ;; *) continue ;; esac; \
+	  runs=$$((runs + 1)); run=$$name.$$build.$$seed; dir=$(BUILD)/unit-verilator/$$run; \
+	  rm -rf $$dir; mkdir -p $$dir; \
+	  define=; if [ $$build = small ]; then define=+define+FMP_BUILD_SMALL; fi; \
+	  if ! $(VERILATOR) $(VERILATOR_UNIT_OPTIONS) -j $(JOBS) $$define -f $$list --top-module $$top -Mdir $$dir \
+	      -o sim > $$dir/build.log 2>&1; then \
+	    echo "FAIL  $$run (did not build, log $$dir/build.log)"; status=1; continue; \
+	  fi; \
+	  $$dir/sim +verilator+seed+$$seed +verilator+rand+reset+2 $$plusargs > $$dir/run.log 2>&1 < /dev/null; code=$$?; \
+	  if [ $$code -eq 0 ] && grep -q '^TEST PASSED' $$dir/run.log && ! grep -q '^TEST FAILED' $$dir/run.log; then \
+	    echo "PASS  $$run"; \
+	  else \
+	    echo "FAIL  $$run (exit code $$code, log $$dir/run.log)"; status=1; \
+	  fi; \
+	done < $(BUILD)/unit-verilator/units.txt; \
+	if [ $$runs -eq 0 ]; then echo "no unit runs of $(VERILATOR_UNITS)"; status=1; fi; \
+	exit $$status
 
 results:
 	@echo "measured results (make test):"
