@@ -1172,6 +1172,16 @@ clock runs only for the unit's drain, and the events meant for a stopped unit
 are held and given to it after the residency (see the low-power and
 frequency-change controller). Reset enables every gated clock.
 
+The RTL model of ``fmp_clock_gate`` latches the enable while ``clk`` is low and
+drives ``gclk`` as a continuous AND of ``clk`` and the latch, so both edges
+happen in the same time step before any nonblocking update. A flop on a gated
+clock therefore takes the value that a flop on ``clk`` held before the edge,
+as the ICG cell does, and the enable registers that change at an edge act only
+on the next one. The clock-gate unit test checks this cycle by cycle in the
+simulator and in Verilator (``make test-unit-verilator``). The gated clock must
+never be produced by a nonblocking assignment or a register, which would delay
+its edge past the updates of the ``clk`` domain.
+
 Formal proofs
 -------------
 

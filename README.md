@@ -98,8 +98,9 @@ make lint elab test formal
 | target | what it does |
 |---|---|
 | `make lint` | register outputs up to date, Verilator `-Wall` and slang on both builds (waivers with reasons in `lint/verilator.vlt`) |
-| `make elab` | synthesis lint of both builds: no latch other than the clock gate, no loop, no undriven or multiply driven net |
+| `make elab` | synthesis lint of both builds: no latch other than the clock gate cell, no loop, no undriven or multiply driven net, and no warning that `lint/elab_waivers.txt` does not list |
 | `make test` | NumPy check of the filter reference, unit tests, top-level tests on both builds, planted faults of the units that have joined |
+| `make test-unit-verilator` | the clock-gate unit test in Verilator as well (not in CI) |
 | `make formal` | SymbiYosys proofs of the phyupd, ctrlupd and low-power engines and of the arbiter (`formal/*.sby`, prove, bounded check and cover tasks) |
 | `make synth` | synthesis and setup timing of both builds at the ASAP7 slow corner (not in CI) |
 | `make regs` | regenerate the register header, RTL map and register table |
