@@ -14,7 +14,10 @@ ELAB_VERSION_CMD := gatesyn --version
 # taken as a clock gate whose own latch samples ENA
 ELAB_CMD = gatesyn lint --top fmp_top --rules chip --no-latches $(foreach name,$(ELAB_DEFINES),-D $(name)) \
 	$(foreach name,$(ELAB_BOXES),--blackbox $(name))
-# lines of its log: a warning with code, file and register; the note that warnings of one code were left
+# the same rules on the simulation models of the gate and the RAM macros, with latches permitted, for
+# races of the code that simulation runs
+ELAB_MODEL_CMD = gatesyn lint --top fmp_top --rules chip
+# lines of the logs: a warning with code, file and register; the note that warnings of one code were left
 # out (at most 20 of a code are printed); the version line and the notes that need no action
 ELAB_WARNING_PATTERN := ^Warning: \[(?P<code>[A-Z]+-[0-9]+)\] (?P<file>[^ :]+):[0-9]+: (?P<name>[^ ]+)
 ELAB_TRUNCATED_PATTERN := ^Note: \[[A-Z]+-[0-9]+\] [0-9]+ more like these
