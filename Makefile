@@ -43,7 +43,8 @@ lint-slang:
 	done
 
 # elaboration check: no unintended latch, loop, undriven or multiply driven net, and no
-# warning that lint/elab_waivers.txt does not list
+# warning that lint/elab_waivers.txt does not list, on the RTL as synthesis reads it and on the
+# simulation models of the clock gate and the RAM macros
 MACRO_MODELS := $(shell grep -v '^\s*\#' dv/models/fmp_macros.f)
 # the clock gate is read in its cell form, so the check sees the gate cell and not a box around it
 ELAB_DEFINES := FMP_ASAP7_CELLS
@@ -57,10 +58,14 @@ elab:
 	  $(ELAB_CMD) lint/elab_cells.v -F rtl/fmp_$$build.f $(MACRO_MODELS) > $(BUILD)/elab/$$build.log 2>&1; status=$$?; \
 	  cat $(BUILD)/elab/$$build.log; \
 	  if [ $$status -ne 0 ]; then echo "elaboration check failed: $$build build"; exit 1; fi; \
+	  echo "elaboration check of the simulation models, $$build build"; \
+	  $(ELAB_MODEL_CMD) -F rtl/fmp_$$build.f $(MACRO_MODELS) > $(BUILD)/elab/$$build.models.log 2>&1; status=$$?; \
+	  cat $(BUILD)/elab/$$build.models.log; \
+	  if [ $$status -ne 0 ]; then echo "elaboration check of the models failed: $$build build"; exit 1; fi; \
 	done
 	@$(PYTHON) lint/check_elab.py --waivers $(ELAB_WAIVERS) --warning-pattern '$(ELAB_WARNING_PATTERN)' \
 	  --truncated-pattern '$(ELAB_TRUNCATED_PATTERN)' --quiet-pattern '$(ELAB_QUIET_PATTERN)' \
-	  $(foreach build,$(BUILDS),$(BUILD)/elab/$(build).log) || { echo "elaboration check failed: warnings"; exit 1; }
+	  $(foreach build,$(BUILDS),$(BUILD)/elab/$(build).log $(BUILD)/elab/$(build).models.log) || { echo "elaboration check failed: warnings"; exit 1; }
 
 # tests
 test: test-python test-unit test-top mutants results
