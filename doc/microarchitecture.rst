@@ -1178,9 +1178,10 @@ happen in the same time step before any nonblocking update. A flop on a gated
 clock therefore takes the value that a flop on ``clk`` held before the edge,
 as the ICG cell does, and the enable registers that change at an edge act only
 on the next one. The clock-gate unit test checks this cycle by cycle in the
-simulator and in Verilator (``make test-unit-verilator``). The gated clock must
-never be produced by a nonblocking assignment or a register, which would delay
-its edge past the updates of the ``clk`` domain.
+simulator and in Verilator (``make test-unit-verilator``), and ``make elab``
+reads the model with the race rules of synthesis. The gated clock must never be
+produced by a nonblocking assignment or a register, which would delay its edge
+past the updates of the ``clk`` domain.
 
 Formal proofs
 -------------
