@@ -270,6 +270,15 @@ Update path and handshakes
        served before ``AGE_MAX``, worst latency reported.
      - latency target
      - exists
+   * - ``upd_latency_stress``
+     - Random code writes, some during windows, with phyupd acknowledged
+       late in its legal range and ctrlupd and low power only every 4,000 to
+       12,000 cycles, so that most lanes wait for ``AGE_HARD``: every change
+       served before ``AGE_MAX`` with no ``LATENCY`` error, worst latency
+       reported (``RESULT worst_update_latency``) and required to exceed half
+       of ``AGE_MAX``.
+     - latency target
+     - exists
    * - ``r12_window_length``
      - Every lane dirty: the code-batch window serving all lanes holds the
        interface at most 64 cycles.

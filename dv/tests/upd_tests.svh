@@ -1412,6 +1412,40 @@
     osc_finish(`FMP_ERR_STATUS_PROTOCOL_MASK);
   endtask
 
+  // sparse controller windows and late legal acknowledges, so that most lanes wait for the hard age
+  task automatic test_latency_stress();
+    int writes;
+    writes = 160;
+    set_watchdog(1200000);
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    ctrl.phymstr_mode = CTRL_RANDOM;
+    upd_boot();
+    wait_served(8192, "boot");
+    ctrl.phyupd_resp = cfg_phyupd_resp - 1;
+    ctrl.phyupd_delay_min = cfg_phyupd_resp / 2;
+    ctrl.background_gap_min = 4000;
+    ctrl.background_gap_max = 12000;
+    ctrl.background_ctrlupd = 1'b1;
+    ctrl.background_lp = 1'b1;
+    fork
+      traffic(writes, 3000);
+      changes_in_windows();
+    join_any
+    traffic_stop = 1'b1;
+    wait fork;
+    ctrl.background_ctrlupd = 1'b0;
+    ctrl.background_lp = 1'b0;
+    upd_finish(8192);
+    $display("latency stress: %0d writes, %0d of them in windows, %0d phyupd requests, %0d ctrlupd, %0d low power",
+             traffic_writes, windows_with_changes, ctrl.phyupd_requests, ctrl.ctrlupd_requests, ctrl.lp_requests);
+    check_errors(`FMP_ERR_STATUS_LATENCY_MASK | `FMP_ERR_STATUS_PHYUPD_TIMEOUT_MASK, 0,
+                 "no latency error or phyupd timeout under a legal controller");
+    if (upd_ref.worst_latency < cfg_age_max / 2)
+      test_fail($sformatf("worst latency %0d, the stress did not approach AGE_MAX %0d", upd_ref.worst_latency,
+                          cfg_age_max));
+    report_latency();
+  endtask
+
   task automatic run_upd_test(input string name, output bit found);
     found = 1'b1;
     traffic_stop = 1'b0;
@@ -1436,6 +1470,7 @@
       "upd_latency_saturation": test_latency_saturation();
       "upd_worst_clear": test_worst_clear();
       "upd_pslverr": test_pslverr();
+      "upd_latency_stress": test_latency_stress();
       default: found = 1'b0;
     endcase
   endtask
