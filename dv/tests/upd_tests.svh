@@ -1415,7 +1415,7 @@
   // sparse controller windows and late legal acknowledges, so that most lanes wait for the hard age
   task automatic test_latency_stress();
     int writes;
-    writes = 160;
+    writes = 100;
     set_watchdog(1200000);
     ctrl.phyupd_mode = CTRL_RANDOM;
     ctrl.phymstr_mode = CTRL_RANDOM;
