@@ -828,13 +828,12 @@
     osc_finish('0);
   endtask
 
-  // retraining and the oscillator filters: training that writes the WR or BYTE group reloads its channel and rank
+  // training that writes WR or BYTE reloads the filters of its channels and ranks
   bit otr_window_done = 1'b0;
   bit otr_reload[4][2];
   int otr_code_errors = 0;
 
-  // at the phymstr window: the delay steps as the program starts, and when the window closes the restore
-  // reaches the update reference and the filters it invalidates
+  // the true delay steps as the window opens, and the restore reaches both references as it closes
   task automatic otr_window_watch(real step);
     int channel;
     int rank;
@@ -962,7 +961,7 @@
     phy.osc_ramp_start = phy.cycle;
     if (osc_ref.steps_total == 0) test_fail("the drift moved no write DQ byte code");
 
-    // RD only: no reload, the step is tracked; then BYTE on a subset and WR on every lane: reloads
+    // deskew writes RD only, write leveling BYTE on a subset of lanes, write DQ 2D WR on all of them
     otr_program(4, 16'hffff, 6.0);
     subset = NL > 2 ? 16'h0021 : 16'h0001;
     otr_program(0, subset, -5.0);

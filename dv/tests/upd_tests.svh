@@ -1161,7 +1161,7 @@
     return fsp * 64 + lane * 4 + group;
   endfunction
 
-  // indirect cases that hold at any time; the code-store contents are checked against the reference
+  // refused IND_CTRL cases that hold at any time
   task automatic pslv_ind_cases(bit tables_locked);
     int fsp;
     int lane;
@@ -1224,7 +1224,7 @@
     end
   endtask
 
-  // FSP_SWITCH refused: the register and the current set point stay
+  // a refused set-point switch leaves the register and the current set point alone
   task automatic pslv_fsp_switch(int fsp, string what);
     logic [31:0] earlier;
     logic [31:0] after;
@@ -1244,7 +1244,7 @@
     if (!dfi_init_complete && phy.code_beats != beats) test_fail($sformatf("%s: code beats after the refusal", what));
   endtask
 
-  // the address cases; reads in a sweep of the low 4 KB, writes to every unmapped and misaligned word
+  // reads of the low 4 KB, writes to every unmapped, misaligned and aliased word
   task automatic pslv_address_sweep();
     logic [31:0] rdata;
     logic [15:0] addr;
@@ -1286,7 +1286,7 @@
     pslv_refuse(1'b1, 16'hfffc, 32'hffff_ffff, "unmapped write");
   endtask
 
-  // a random refused transfer of the kinds that do not need the tables locked
+  // one refused transfer of a random kind
   task automatic pslv_random_refusal(bit tables_locked);
     logic [15:0] addr;
     int pick;
