@@ -217,8 +217,7 @@ module fmp_train_ctrl #(
 
   // interruptions: a lost window goes to the tail, a frequency change to the restore
   wire in_handshake = (op == `FMP_UOP_PLAY) & (phase_reg != PHASE_0);
-  wire restore_late = (op == `FMP_UOP_PLAY) & op_restore & (rank_reg | (phase_reg != PHASE_0));
-  wire lost_now = op_windowed & ~train_go & ~lost_reg & ~restore_late;
+  wire lost_now = op_windowed & ~train_go & ~lost_reg & ~(op_restore & (in_handshake | rank_reg));
   wire abort_now = op_abortable & init_start;
   wire cost_over = ~init_window & (cost > {{(`FMP_COST_W - `FMP_BUDGET_W) {1'b0}}, win_budget});
   assign refuse_now = slot_zero | cost_over | fsp_moved;
@@ -416,20 +415,18 @@ module fmp_train_ctrl #(
             `FMP_UOP_PLAY: begin
               case (phase_reg)
                 PHASE_0: begin
-                  // the last beat of the point leaves in this cycle, so the sequence
-                  // starts only after the PHY has it
-                  if (!s1_valid) begin
-                    if ((op_operand == `FMP_UOPND_RESTORE) && !dram_known_reg) begin
-                      pc_next = pc_ahead;
-                      step = 1'b1;
-                      enter = 1'b1;
-                    end else begin
-                      seq_valid_next = 1'b1;
-                      seq_rank_next = rank_reg;
-                      seq_slot_next = op_slot;
-                      seq_operand_next = operand;
-                      phase_next = PHASE_1;
-                    end
+                  if ((op_operand == `FMP_UOPND_RESTORE) && !dram_known_reg && !s1_valid) begin
+                    pc_next = pc_ahead;
+                    step = 1'b1;
+                    enter = 1'b1;
+                  end else if (!s1_valid) begin
+                    // the last beat of the point leaves in this cycle, so the sequence
+                    // starts only after the PHY has it
+                    seq_valid_next = 1'b1;
+                    seq_rank_next = rank_reg;
+                    seq_slot_next = op_slot;
+                    seq_operand_next = operand;
+                    phase_next = PHASE_1;
                   end
                 end
                 PHASE_1: begin
