@@ -212,7 +212,9 @@ A window is released once its work is over at the PHY: after the batch when
 the stream is idle, and after a read-center measurement when the tracker's
 last sequence is done (``seq_done`` of the last rank, a failed sequence or a
 refusal) and the injector is idle, provided no oscillator measurement
-follows. The tracker's own drain and vote update then run while the
+follows. An oscillator measurement follows only while it is due and the
+window still has budget, so a window whose budget has run out is not held
+for one. The tracker's own drain and vote update then run while the
 handshake closes, and the phase machine waits for ``rdc_meas_end`` before
 the owner returns to NONE. After an oscillator measurement or training the
 release waits for the unit's end pulse.
@@ -718,8 +720,10 @@ each of these.
      - meaning
    * - ``rdc_meas_go``
      - arbiter
-     - level: the window allows a measurement now. Held until
-       ``rdc_meas_end``.
+     - level: the window allows a measurement now. It rises only after a
+       cycle in which the window was open with ``win_budget`` of the next
+       cycle above zero, so the tracker sees it inside the window unless the
+       acknowledge was lost. Held until ``rdc_meas_end``.
    * - ``rdc_meas_end``
      - tracker
      - pulse: the tracker is finished with this window, having measured, failed
@@ -1218,7 +1222,9 @@ other input free.
        controller request; commit point; batch, measurement grant and
        training only in an owned window, training never beside a batch or a
        measurement; no batch after a frequency change in a PHY or ctrlupd
-       window; releases only to the owner's engine. Two lanes, one rank.
+       window; a measurement go rising only after a cycle with the window
+       open and budget left for the next cycle; releases only to the owner's
+       engine. Two lanes, one rank.
      - proved unbounded (PDR), BMC to depth 30
 
 The sequencer's clock (``u_seq_clock_gate``) runs while ``train_busy``,

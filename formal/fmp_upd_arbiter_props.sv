@@ -243,6 +243,27 @@ module fmp_upd_arbiter_props #(
     if (started) assert (!(freq_claim && (owner_phy || ctrlupd_grant) && batch_start));
   end
 
+  // a measurement phase starts only from a cycle whose window has budget for
+  // the next one, so the tracker's go is seen with the window still open
+  // unless it was cut
+  localparam [`FMP_TIMER_W-1:0] ROOM_LEFT = `FMP_RELEASE_MARGIN + 4;
+  wire meas_room = ((owner == `FMP_OWNER_FREQ) && init_window)
+      || (owner_phy && phy_win_open && phy_win_remaining > ROOM_LEFT)
+      || (ctrlupd_grant && ctrlupd_win_open && ctrlupd_remaining > ROOM_LEFT);
+  logic meas_room_q;
+  logic rdc_go_q;
+  logic osc_go_q;
+
+  always @(posedge clk) begin
+    meas_room_q <= meas_room;
+    rdc_go_q <= rdc_meas_go;
+    osc_go_q <= osc_meas_go;
+  end
+
+  always @(posedge clk) begin
+    if (running) assert (!((rdc_meas_go && !rdc_go_q) || (osc_meas_go && !osc_go_q)) || meas_room_q);
+  end
+
   // releases go to the owner's engine only
   always @(posedge clk) begin
     if (started) assert (!ctrlupd_release || ctrlupd_grant);

@@ -377,6 +377,12 @@ module fmp_upd_arbiter #(
   wire win_fell = opened_reg & ~win_open & ~closed_reg;
   wire train_go_now = win_open & ~closed_reg & train_phase;
 
+  // a measurement phase starts only while the next cycle's budget is above
+  // zero, so that the tracker never sees its go after the window's last cycle
+  wire [`FMP_TIMER_W-1:0] owner_remaining = owner_ctrlupd ? ctrlupd_remaining : phy_win_remaining;
+  wire meas_room = win_open & ~closed_reg
+      & ((owner_reg == `FMP_OWNER_FREQ) | ({1'b0, owner_remaining} > BUDGET_TAKE));
+
   // a read-center measurement is over at the PHY once its last sequence is
   // done, so the window is released then if no oscillator measurement
   // follows; the tracker's own drain then runs after the window
@@ -385,7 +391,7 @@ module fmp_upd_arbiter #(
   reg [RANK_COUNT_W-1:0] rdc_seq_count_reg;
   reg rdc_seqs_over_reg;
   reg released_reg;
-  wire osc_follows = osc_due & win_open & ~closed_reg & ~short_reg & ~freq_claim;
+  wire osc_follows = osc_due & meas_room & ~short_reg & ~freq_claim;
   wire rdc_release = (phase_reg == PHASE_MEAS_RDC) & rdc_seqs_over_reg & ~inj_busy & ~osc_follows;
 
   always @(posedge clk) begin
@@ -520,7 +526,7 @@ module fmp_upd_arbiter #(
           closed_next = 1'b1;
         end
         if (rdc_meas_end) begin
-          if (osc_due && win_open && !closed_reg && !short_reg && !freq_claim && !released_reg) begin
+          if (osc_due && meas_room && !short_reg && !freq_claim && !released_reg) begin
             phase_next = PHASE_MEAS_OSC;
           end else begin
             phase_next = PHASE_MEAS_DRAIN;
@@ -600,9 +606,9 @@ module fmp_upd_arbiter #(
       if (carry_train_reg && train_due && !train_phase && win_open && !closed_next && !short_next
           && !abort) begin
         phase_next = PHASE_TRAIN;
-      end else if (carry_meas_reg && win_open && !closed_next && !short_next && !abort && rdc_due) begin
+      end else if (carry_meas_reg && meas_room && !closed_next && !short_next && !abort && rdc_due) begin
         phase_next = PHASE_MEAS_RDC;
-      end else if (carry_meas_reg && win_open && !closed_next && !short_next && !abort && osc_due) begin
+      end else if (carry_meas_reg && meas_room && !closed_next && !short_next && !abort && osc_due) begin
         phase_next = PHASE_MEAS_OSC;
       end else if (train_phase) begin
         // the sequencer's last sequence may still hold the injector
