@@ -425,6 +425,10 @@ request, LOWPOWER. Collisions resolve as follows.
      - the request is withdrawn with no error and the frequency change is
        served, with tinit_start counted from the withdrawal. The retry gap
        applies to the withdrawn kind.
+   * - ``dfi_init_start`` rises while ``dfi_ctrlupd_req`` is high and not
+       acknowledged
+     - ctrlupd is not acknowledged, no error is set, and the frequency
+       change is served.
    * - ``dfi_init_start`` rises while a PHY window or an acknowledged ctrlupd
        is open
      - ``ERR_STATUS.LP_PROTOCOL``. The window's lane in progress finishes,
