@@ -132,7 +132,9 @@ and back to NONE only when that owner's handshake is fully idle.
    * - ``ctrlupd_release``
      - arbiter
      - level: the work of the ctrlupd window is finished, or a frequency
-       change aborted it; the engine drops its acknowledge.
+       change aborted it; the engine drops its acknowledge. Also high in the
+       cycle after the grant when ``freq_claim`` is high then, so the engine
+       drops its claim and never acknowledges.
    * - ``train_req``
      - training sequencer
      - level: a program waits for its window. It raises phymstr under the
@@ -229,8 +231,10 @@ as no lane is in flight, without waiting for the trackers to report, so the
 acknowledge falls a few cycles after the lane in progress has left the code
 bus. An open training phase is the exception: ``train_go`` and ``meas_grant``
 stay high until ``train_end``, so that the sequencer's restore runs inside
-the window. A request not yet acknowledged is withdrawn as before. The owner
-then returns to NONE and the next edge grants FREQ.
+the window. A request not yet acknowledged is withdrawn as before, and a
+ctrlupd granted but not yet acknowledged is given ``ctrlupd_release`` at once,
+so it is never acknowledged. The owner then returns to NONE and the next edge
+grants FREQ.
 
 Low-power residency. While ``lp_win_open`` is high and the budget covers a
 lane, the arbiter takes a batch whenever lanes are dirty and the stream is

@@ -749,8 +749,11 @@ module fmp_upd_arbiter #(
   assign rdc_meas_go = (phase_reg == PHASE_MEAS_RDC);
   assign osc_meas_go = (phase_reg == PHASE_MEAS_OSC);
   assign ctrlupd_grant = owner_ctrlupd;
+  // a frequency change between the grant and the acknowledge drops the
+  // claim, so the engine does not acknowledge
   assign ctrlupd_release = owner_ctrlupd
-      & ((phase_reg == PHASE_RELEASE) | abort_release | released_reg);
+      & ((phase_reg == PHASE_RELEASE) | abort_release | released_reg
+         | (abort & (phase_reg == PHASE_WAIT) & ~win_open));
   assign lp_grant = (owner_reg == `FMP_OWNER_LOWPOWER);
   assign freq_grant = (owner_reg == `FMP_OWNER_FREQ);
   assign ctrlupd_work = ctrlupd_work_reg;
