@@ -747,7 +747,11 @@ module tb_arbiter;
       if (!ctrl_req && !ctrl_ack && !ctrlupd_grant) begin
         if ((mode != MODE_STALL && chance(mode == MODE_CLAIMS ? 4 : 2)) || snipe) begin
           ctrl_req <= 1'b1;
-          ctrl_len <= $urandom_range(12, ctrlupd_max);
+          // short windows over dirty lanes in the claims mode, so that a
+          // batch runs out of budget also with the small build's two lanes
+          if (mode == MODE_CLAIMS && (|lane_dirty) && chance(300))
+            ctrl_len <= $urandom_range(12, 24);
+          else ctrl_len <= $urandom_range(12, ctrlupd_max);
           ctrl_age <= 0;
           ctrlupd_claim <= 1'b1;
           ctrl_claim_wait <= 0;
