@@ -854,6 +854,33 @@ spaces the capture entries of a sequence at least
 ``2 * TOLERANCE + 1`` cycles apart, so that a duplicated return is never taken
 for the next tag.
 
+The returns of failed tags can still arrive, and they are dropped without an
+error so that they never fail the tags of a later sequence. A channel's tags
+are failed in cycle ``f``, which is one of these:
+
+* the cycle of a return with no tag or outside the oldest tag's range;
+* the first cycle after a tag's range that passed without a return, which is
+  the tag's expected cycle plus ``TOLERANCE`` plus one;
+* the cycle in which a sequence is aborted (see Command injection), which
+  fails the tags of every channel.
+
+The tags failed are those queued on the channel in cycle ``f`` and the tag of
+a capture sent in cycle ``f``. A return in cycle ``f`` belongs to the failure
+and is not accepted. The cycles ``f + 1`` to
+``f + READ_TIMING.LATENCY + TOLERANCE`` form the channel's drop window. In
+it, a return that lies within the oldest tag's range is accepted as usual,
+and any other return is dropped: it sets no ``ERR_STATUS`` bit, fails no tag,
+reaches no tracker and does not extend the window. A tag whose range passes
+without a return is failed as usual, and its cycle starts a new window. Every
+failed tag was pushed no later than ``f``, so the window holds the whole range
+of each of them. The return of a tag whose range passed is dropped when it
+comes no more than ``LATENCY + TOLERANCE + 1`` cycles after that range. The
+window is sized with the active copy of ``READ_TIMING`` in cycle ``f``. A
+return after the window that lies outside the oldest tag's range, or comes
+with no tag, is a stray again. It sets ``ERR_STATUS.RD_RETURN``, fails the channel's tags and starts a new
+window. One late or extra return therefore costs only the measurement during
+which its tag was failed, as long as it arrives within the window.
+
 A mode-register capture returns the register value in center bits 7:0 of
 beat 0. An oscillator count capture returns a 16-bit count in center bits
 7:0 (count bits 7:0) and 16:9 (count bits 15:8) of beat 0. Pattern captures
@@ -1243,7 +1270,8 @@ Errors
      - code clamped, never wrapped, ``SAT_LANE`` bit set
    * - read return stray, outside its range or missing
      - RD_RETURN
-     - channel's tags failed, measurement discarded
+     - channel's tags failed, measurement discarded, stray returns dropped
+       in the drop window that follows
    * - sequence past its declared length
      - SEQ_OVERRUN
      - sequence aborted, measurement discarded
