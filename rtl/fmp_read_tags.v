@@ -50,6 +50,7 @@ module fmp_read_tags #(
   localparam [COUNT_W-1:0] COUNT_FULL = TAG_DEPTH;
   localparam [COUNT_W-1:0] COUNT_ALMOST_FULL = TAG_DEPTH - 1;
   localparam [COUNT_W-1:0] COUNT_ONE = 1;
+  localparam DROP_W = `FMP_READ_LAT_W + 1;
 
   // tag fields
   localparam TAG_EXP_LSB = 0;
@@ -72,6 +73,8 @@ module fmp_read_tags #(
   reg [NUM_CHANNELS*COUNT_W-1:0] count_reg;
   reg [NUM_CHANNELS-1:0] open_reg;
   reg [NUM_CHANNELS-1:0] late_reg;
+  reg [NUM_CHANNELS*DROP_W-1:0] drop_count_reg;
+  reg [NUM_CHANNELS-1:0] dropping_reg;
   reg err_rd_return_reg;
 
   wire [TAG_ADDR_W-1:0] wr_ptr_next = wr_ptr_reg + {{(TAG_ADDR_W - 1) {1'b0}}, push_valid};
@@ -85,10 +88,17 @@ module fmp_read_tags #(
   wire [NUM_CHANNELS-1:0] channel_flush;
   wire [NUM_CHANNELS-1:0] channel_fail;
   wire [NUM_CHANNELS-1:0] channel_err;
+  wire [NUM_CHANNELS*DROP_W-1:0] drop_count_next;
+  wire [NUM_CHANNELS-1:0] dropping_next;
 
   wire [CYCLE_W-1:0] tolerance = {{(CYCLE_W - `FMP_READ_TOL_W) {1'b0}}, cfg_read_tolerance};
   wire [CYCLE_W-1:0] latency = {{(CYCLE_W - `FMP_READ_LAT_W) {1'b0}}, cfg_read_latency};
   wire [CYCLE_W-1:0] cycle_two_ahead = cycle_reg + {{(CYCLE_W - 2) {1'b0}}, 2'd2};
+
+  // returns of failed tags are dropped for this many cycles after the failure
+  wire [DROP_W-1:0] drop_length = {1'b0, cfg_read_latency} +
+      {{(DROP_W - `FMP_READ_TOL_W) {1'b0}}, cfg_read_tolerance};
+  wire drop_length_zero = (drop_length == {DROP_W{1'b0}});
 
   wire [TAG_W-1:0] push_tag = {
     push_req, push_rank, push_fsp, push_kind, push_pat, expected_base_reg
@@ -134,11 +144,14 @@ module fmp_read_tags #(
       wire [TAG_W-1:0] head_tag = tag_store_reg[rd_ptr];
       wire [`FMP_PAT_ADDR_W-1:0] head_pat = head_tag[TAG_PAT_LSB+:`FMP_PAT_ADDR_W];
       wire head_valid = |count;
+      wire [DROP_W-1:0] drop_count = drop_count_reg[ch*DROP_W+:DROP_W];
+      wire dropping = dropping_reg[ch];
 
       wire window_ok = head_valid & open_reg[ch];
       wire missing = head_valid & late_reg[ch];
+      wire stray = s_rd_valid[ch] & ~window_ok;
       wire accept = s_rd_valid[ch] & window_ok & ~flush_all;
-      wire error = missing | (s_rd_valid[ch] & ~window_ok);
+      wire error = missing | (stray & ~dropping);
       wire flush = error | flush_all;
       wire push = push_valid & cfg_ch_en[ch] & ~flush;
 
@@ -180,6 +193,11 @@ module fmp_read_tags #(
       assign channel_fail[ch] = (error & cfg_ch_en[ch]) |
           (channel_flush[ch] & (head_valid | (push_valid & cfg_ch_en[ch])));
       assign channel_err[ch] = error;
+
+      // drop window, restarted by every failure
+      assign drop_count_next[ch*DROP_W+:DROP_W] = flush ? drop_length :
+          drop_count - {{(DROP_W - 1) {1'b0}}, dropping};
+      assign dropping_next[ch] = flush ? ~drop_length_zero : |drop_count[DROP_W-1:1];
 
       // routed return
       always @(posedge clk) begin
@@ -223,6 +241,8 @@ module fmp_read_tags #(
       count_reg <= {(NUM_CHANNELS * COUNT_W) {1'b0}};
       open_reg <= {NUM_CHANNELS{1'b0}};
       late_reg <= {NUM_CHANNELS{1'b0}};
+      drop_count_reg <= {(NUM_CHANNELS * DROP_W) {1'b0}};
+      dropping_reg <= {NUM_CHANNELS{1'b0}};
       err_rd_return_reg <= 1'b0;
     end else begin
       wr_ptr_reg <= wr_ptr_next;
@@ -230,6 +250,8 @@ module fmp_read_tags #(
       count_reg <= count_next;
       open_reg <= ~early_next & ~late_next & ~empty_next;
       late_reg <= late_next & ~empty_next;
+      drop_count_reg <= drop_count_next;
+      dropping_reg <= dropping_next;
       err_rd_return_reg <= |channel_err;
     end
   end
