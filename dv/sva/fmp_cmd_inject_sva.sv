@@ -5,7 +5,9 @@ module fmp_cmd_inject_sva #(
     parameter int TAG_ADDR_W = 4,
     parameter int TAG_W = 21,
     parameter int CYCLE_W = 10,
-    parameter int TOL_W = 4
+    parameter int TOL_W = 4,
+    parameter int LAT_W = 8,
+    parameter int DROP_W = 9
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,12 +25,15 @@ module fmp_cmd_inject_sva #(
     input logic ind_valid,
     input logic ind_cmd_done,
     input logic [TOL_W-1:0] cfg_read_tolerance,
+    input logic [LAT_W-1:0] cfg_read_latency,
     input logic [CYCLE_W-1:0] cycle,
     input logic [TAG_W-1:0] tag_store[TAG_DEPTH],
     input logic [TAG_ADDR_W-1:0] wr_ptr,
     input logic [NUM_CHANNELS*TAG_ADDR_W-1:0] rd_ptr,
     input logic [NUM_CHANNELS*(TAG_ADDR_W+1)-1:0] count,
     input logic [NUM_CHANNELS-1:0] channel_flush,
+    input logic [NUM_CHANNELS*DROP_W-1:0] drop_count,
+    input logic [NUM_CHANNELS-1:0] dropping,
     input logic [1:0] prefetch_count,
     input logic prefetch_inflight,
     input logic playing,
@@ -141,6 +146,9 @@ module fmp_cmd_inject_sva #(
   assert property (ind_cmd_done |=> !ind_cmd_done);
 
   // tag queues
+  logic [DROP_W-1:0] drop_length;
+  assign drop_length = DROP_W'(cfg_read_latency) + DROP_W'(cfg_read_tolerance);
+
   genvar ch;
   generate
     for (ch = 0; ch < NUM_CHANNELS; ch++) begin : g_channel
@@ -149,6 +157,9 @@ module fmp_cmd_inject_sva #(
       logic [TAG_W-1:0] head_tag;
       logic signed [CYCLE_W-1:0] offset;
       logic in_window;
+      logic missing;
+      logic [DROP_W-1:0] remaining;
+      logic stray;
 
       assign depth = count[ch*(TAG_ADDR_W+1)+:TAG_ADDR_W+1];
       assign head = rd_ptr[ch*TAG_ADDR_W+:TAG_ADDR_W];
@@ -159,6 +170,24 @@ module fmp_cmd_inject_sva #(
       )) && (offset >= -$signed(
           {1'b0, cfg_read_tolerance}
       ));
+
+      assign missing = (depth != 0) && (offset > $signed({1'b0, cfg_read_tolerance}));
+      assign remaining = drop_count[ch*DROP_W+:DROP_W];
+      assign stray = s_rd_valid[ch] && !in_window;
+
+      // drop window after a failure
+      a_drop_flag :
+      assert property (dropping[ch] == (remaining != 0));
+      a_drop_length :
+      assert property (channel_flush[ch] |=> remaining == $past(drop_length));
+      a_drop_countdown :
+      assert property (dropping[ch] && !channel_flush[ch] |=> remaining == $past(remaining) - 1'b1);
+      a_stray_flagged :
+      assert property (stray && !dropping[ch] |-> channel_err[ch]);
+      a_stray_dropped :
+      assert property (stray && dropping[ch] && !missing |-> !channel_err[ch]);
+      c_stray_dropped :
+      cover property (stray && dropping[ch] && !missing);
 
       a_count_bound :
       assert property (depth <= TAG_DEPTH);
@@ -204,6 +233,9 @@ bind fmp_cmd_inject fmp_cmd_inject_sva #(
     .rd_ptr(u_read_tags.rd_ptr_reg),
     .count(u_read_tags.count_reg),
     .channel_flush(u_read_tags.channel_flush),
+    .drop_count(u_read_tags.drop_count_reg),
+    .dropping(u_read_tags.dropping_reg),
+    .cfg_read_latency(cfg_read_latency),
     .prefetch_count(u_seq_player.buffer_count_reg),
     .prefetch_inflight(u_seq_player.fetch_inflight_reg),
     .playing(u_seq_player.playing_reg),
