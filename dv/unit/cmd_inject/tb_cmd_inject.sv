@@ -251,6 +251,8 @@ module tb_cmd_inject;
   } tag_t;
 
   tag_t tag_queue[NUM_CHANNELS][$];
+  // last cycle of each channel's drop window after a failure
+  int drop_until[NUM_CHANNELS];
 
   // sequence in progress
   bit model_active = 0;
@@ -294,6 +296,7 @@ module tb_cmd_inject;
   int count_refresh = 0;
   int count_refused = 0;
   int count_stall = 0;
+  int count_dropped = 0;
   bit check_routing = 1;
 
   function automatic bit all_queues_empty();
@@ -476,11 +479,13 @@ module tb_cmd_inject;
       late = head_valid && (now > tag_queue[ch][0].expected + int'(cfg_read_tolerance));
       in_window = head_valid && !late && (now >= tag_queue[ch][0].expected - int'(cfg_read_tolerance));
       flush[ch] = abort_now;
-      if (late || (s_rd_valid[ch] && !in_window)) begin
+      if (late || (s_rd_valid[ch] && !in_window && now > drop_until[ch])) begin
         any_error = 1;
         flush[ch] = 1;
         // any error on one of the sequence's channels fails it, tags queued or not
         if (model_active && cfg_ch_en[ch]) model_failed = 1;
+      end else if (s_rd_valid[ch] && !in_window) begin
+        count_dropped++;
       end else if (s_rd_valid[ch] && !abort_now) begin
         expect_ret[ch] = 1;
         expect_ret_tag[ch] = tag_queue[ch].pop_front();
@@ -502,6 +507,7 @@ module tb_cmd_inject;
       if (flush[ch]) begin
         if (tag_queue[ch].size() != 0) model_failed = 1;
         tag_queue[ch].delete();
+        drop_until[ch] = now + int'(cfg_read_latency) + int'(cfg_read_tolerance);
       end
     end
     expect_err_rd  = any_error;
@@ -548,7 +554,10 @@ module tb_cmd_inject;
   endtask
 
   task automatic model_reset();
-    for (int ch = 0; ch < NUM_CHANNELS; ch++) tag_queue[ch].delete();
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      tag_queue[ch].delete();
+      drop_until[ch] = -1;
+    end
     model_active = 0;
     model_aborted = 0;
     prev_grant = 0;
@@ -1096,6 +1105,83 @@ module tb_cmd_inject;
     cfg_read_tolerance = 4'd2;
   endtask
 
+  // a late return of a failed tag, and the on-time returns of the tags failed with it, land
+  // in the next sequence started at once: dropped inside the drop window, a stray past it
+  task automatic test_late_return();
+    bit started;
+    bit ok;
+    bit pending;
+    int err_before;
+    int dropped_before;
+    int fault_channel;
+    int latency;
+    int tolerance;
+    int window_end;
+    int delays[4];
+    write_entry(120, make_entry(64'h0000_0000_0000_0031, 0, 0, 0, 0, 0, 0, 0, 0));
+    for (int n = 0; n < 3; n++) begin
+      write_entry(121 + n, make_entry(
+                  {48'h0, 8'(n + 8), READ_OP}, 2, 0, 0, 1, 2 + n, 1, 0, `FMP_KIND_PATTERN));
+    end
+    write_entry(124, make_entry(64'h0000_0000_0000_0032, 0, 1, 0, 0, 0, 0, 0, 0));
+    set_slot(`FMP_SLOT_TRAIN_WRLVL, 120, 300);
+    cfg_read_tolerance = 4'd1;
+    latency = int'(cfg_read_latency);
+    tolerance = 1;
+    fault_channel = NUM_CHANNELS - 1;
+    // the first capture fails as missing one cycle after its range, so its return can be
+    // this late and still fall in the window
+    window_end = latency + 2 * tolerance + 1;
+    delays = '{tolerance + 3, latency, window_end, window_end + 1};
+
+    foreach (delays[d]) begin
+      clear_faults();
+      fault_kind[fault_channel] = FAULT_DELAY;
+      fault_amount[fault_channel] = delays[d];
+      fault_reads[fault_channel] = 1;
+      err_before = count_err_rd;
+      dropped_before = count_dropped;
+      run_sequence(`FMP_REQ_RDC, `FMP_SLOT_TRAIN_WRLVL, 0, 0, started, ok);
+      expect_true(started && !ok, $sformatf("return %0d cycles late not failed", delays[d]));
+      expect_true(count_err_rd == err_before + 1, $sformatf(
+                  "return %0d cycles late: %0d errors", delays[d], count_err_rd - err_before));
+      request(`FMP_REQ_RDC, `FMP_SLOT_TRAIN_WRLVL, 1, 0, started);
+      pending = dram_pending();
+      if (started) wait_done(`FMP_REQ_RDC, ok);
+      if (delays[d] >= latency)
+        expect_true(started && pending, "the late return came before the next sequence");
+      if (delays[d] <= window_end) begin
+        expect_true(ok, $sformatf("return %0d cycles late failed the next sequence", delays[d]));
+        expect_true(count_err_rd == err_before + 1, $sformatf(
+                    "return %0d cycles late flagged twice", delays[d]));
+        expect_true(count_dropped == dropped_before + 3, $sformatf(
+                    "%0d returns dropped", count_dropped - dropped_before));
+      end else begin
+        expect_true(!ok, "return past the drop window not flagged");
+        expect_true(count_err_rd == err_before + 2, "return past the drop window not flagged");
+        expect_true(count_dropped >= dropped_before + 2, $sformatf(
+                    "%0d returns dropped", count_dropped - dropped_before));
+      end
+      wait_quiet(2);
+    end
+
+    // an extra return fails its own sequence only
+    clear_faults();
+    fault_kind[fault_channel] = FAULT_DUPLICATE;
+    fault_amount[fault_channel] = 1;
+    fault_reads[fault_channel] = 3;
+    err_before = count_err_rd;
+    run_sequence(`FMP_REQ_RDC, `FMP_SLOT_TRAIN_WRLVL, 0, 0, started, ok);
+    expect_true(started && !ok, "duplicated returns not failed");
+    clear_faults();
+    run_sequence(`FMP_REQ_RDC, `FMP_SLOT_TRAIN_WRLVL, 1, 0, started, ok);
+    expect_true(started && ok, "duplicated returns failed the next sequence");
+    expect_true(count_err_rd == err_before + 1, "duplicated returns flagged twice");
+    wait_quiet(2);
+    clear_faults();
+    cfg_read_tolerance = 4'd2;
+  endtask
+
   task automatic test_tag_full();
     bit started;
     bit ok;
@@ -1356,6 +1442,7 @@ module tb_cmd_inject;
     test_stray();
     test_length_boundary();
     test_faults();
+    test_late_return();
     test_tag_full();
     test_refresh();
     if (NUM_CHANNELS > 1) begin
