@@ -877,9 +877,10 @@ of each of them. The return of a tag whose range passed is dropped when it
 comes no more than ``LATENCY + TOLERANCE + 1`` cycles after that range. The
 window is sized with the active copy of ``READ_TIMING`` in cycle ``f``. A
 return after the window that lies outside the oldest tag's range, or comes
-with no tag, is a stray again. It sets ``ERR_STATUS.RD_RETURN``, fails the channel's tags and starts a new
-window. One late or extra return therefore costs only the measurement during
-which its tag was failed, as long as it arrives within the window.
+with no tag, is a stray again. It sets ``ERR_STATUS.RD_RETURN``, fails the
+channel's tags and starts a new window. One late or extra return therefore
+costs only the measurement during which its tag was failed, as long as it
+arrives within the window.
 
 A mode-register capture returns the register value in center bits 7:0 of
 beat 0. An oscillator count capture returns a 16-bit count in center bits

@@ -764,6 +764,19 @@ each of these.
      - pulse: the command monitor of some channel saw a word that matches
        ``REFRESH_MATCH`` under ``REFRESH_MASK`` (a zero mask never matches).
 
+The injector's read tags (``fmp_read_tags``) share one store of 16 tags among
+the channels, with a read pointer and a count per channel. A tag holds its
+requester, rank, kind, set point, pattern index and expected cycle on a free
+running counter two bits wider than the latency. The open and late flags of
+each channel's head tag are registered a cycle ahead, so the check of a return
+is a few gates deep. Every failure on a channel (a stray, a missing head tag,
+or ``flush_all`` at an abort) loads the channel's drop counter with
+``LATENCY + TOLERANCE``. While it is not zero, a return outside the head's
+range is dropped instead of flagged. A registered flag mirrors the counter, so
+the error path gains one gate. The checker ``fmp_cmd_inject_sva`` asserts the
+loaded length, the countdown, and that a stray is flagged exactly when no drop
+window is open or the head tag is missing.
+
 The read-center tracker plays ``FMP_SLOT_RDC_READ`` once per rank, rank 0
 first, on all enabled channels in parallel. It keeps its votes staged per
 measurement and commits them only when every sequence of the measurement ended

@@ -188,8 +188,9 @@ Weaknesses found by review or tests:
   again at the retry pace. Firmware must size that window.
 - Captures of one sequence closer than twice `READ_TIMING.TOLERANCE` can take a
   late or extra return for the next tag. Firmware must space them, as the
-  specification says. A return for a tag that was already failed arrives later
-  as a stray and fails the tags of a later sequence on that channel.
+  specification says. A return of a failed tag that comes after its drop window
+  (later than `LATENCY + TOLERANCE` cycles after the failure) is a stray again
+  and fails the tags of a later sequence on that channel.
 - The oscillator tracker takes a clamped step back from the lane's reference and
   holds the lane at its limit, because it cannot tell how far the clamped step
   moved the code. After the drift turns, such a lane's code can stand up to
