@@ -196,3 +196,69 @@ known-issues list of the README, not here. Every unit of the plan is built.
      - Once a bit has stepped, its samples are ignored until its lane has
        been sent after the delta landed. Its vote then restarts from zero.
      - ``meas_one_tap``
+
+Code review
+-----------
+
+A review of the RTL and the testbench, once the update and measurement paths
+were built, found the cases below. Each was worked through the design as it
+then stood.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - K1
+     - The controller drops its phyupd acknowledge in mid-window. Lanes whose
+       start was decided up to three cycles earlier still send their beats
+       after the acknowledge has fallen.
+     - high
+     - Only the lane whose first beat was sent before the first cycle with
+       the acknowledge low finishes. Every other lane of the batch is
+       withdrawn and returns to dirty with its original age, and the request
+       falls within four cycles.
+     - ``upd_ack_drop``, ``upd_ack_stuck``
+   * - K2
+     - The elaboration check warned of a same-edge race for every register
+       that feeds a clock-gate enable, and nothing explained the warnings.
+     - high
+     - The warnings came from the check reading the gate wrapper as a black
+       box with plain logic through it. The check now reads the gate as the
+       ICG cell that synthesis places, and a second pass reads the latch
+       model itself. ``make elab`` fails on any warning not listed with its
+       reason in ``lint/elab_waivers.txt``, on a stale waiver and on a
+       truncated log.
+     - ``clock_gate`` unit test (a value moved from the ``clk`` domain to
+       the gated clock and back, checked cycle by cycle, in the simulator and
+       in Verilator), ``make elab``
+   * - K3
+     - The top-level testbench took 10 to 26 minutes to build in Verilator,
+       the tool that measures coverage, so the top-level suite had never run
+       there.
+     - high
+     - The bus tasks of the testbench are called from one process per test
+       list instead of being inlined into one block thousands of times, and
+       loops are unrolled at most twice.
+     - ``make coverage`` (every top-level and unit run in Verilator, both
+       builds)
+   * - K4
+     - A return for a tag that was already failed arrives later as a stray
+       and fails the tags of the next sequence on the channel, so one late
+       return costs two measurements.
+     - medium
+     - After a channel's tags fail, returns outside the oldest tag's range
+       are dropped without error for ``READ_TIMING.LATENCY + TOLERANCE``
+       cycles (the drop window of the interface specification, section Read
+       return).
+     - ``meas_rd_late_stray``, ``cmd_inject`` unit test
+   * - K5
+     - Planted faults covered only the six units built first.
+     - low
+     - Every later unit had its rows drawn and added to the table in the
+       landing where its own tests first passed, with no row redrawn.
+     - ``make test`` (``make mutants``), 46 rows over every unit
