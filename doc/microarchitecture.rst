@@ -1120,7 +1120,11 @@ for. Slot 8 is windowed but not abortable, so the saved DRAM VREF is known
 before an abort, and the restore VREF_WRITE is skipped only when slot 8 did
 not complete. A request is shown to the injector only while ``train_go`` is
 high and is then held until its answer; a request not yet shown when the
-window is lost is withdrawn and counts as refused.
+window is lost is withdrawn and counts as refused. Program 3's restore
+VREF_WRITE checks ``train_go`` only up to its first request, which comes in
+the cycle the last restore beat leaves, and its ENDWIN does not check it, so a
+window lost after the last restore beat fails only the ranks whose VREF_WRITE
+was not played and keeps the restored codes.
 
 Datapath
 ~~~~~~~~
