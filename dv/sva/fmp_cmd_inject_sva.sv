@@ -159,6 +159,8 @@ module fmp_cmd_inject_sva #(
       logic in_window;
       logic missing;
       logic [DROP_W-1:0] remaining;
+      logic [DROP_W-1:0] remaining_before;
+      logic [DROP_W-1:0] length_before;
       logic stray;
 
       assign depth = count[ch*(TAG_ADDR_W+1)+:TAG_ADDR_W+1];
@@ -175,13 +177,19 @@ module fmp_cmd_inject_sva #(
       assign remaining = drop_count[ch*DROP_W+:DROP_W];
       assign stray = s_rd_valid[ch] && !in_window;
 
-      // drop window after a failure
+      // drop window after a failure; the copies a cycle back are kept by hand because $past of
+      // these slices reads zero in Verilator
+      always @(posedge clk) begin
+        remaining_before <= remaining;
+        length_before <= drop_length;
+      end
+
       a_drop_flag :
       assert property (dropping[ch] == (remaining != 0));
       a_drop_length :
-      assert property (channel_flush[ch] |=> remaining == $past(drop_length));
+      assert property (channel_flush[ch] |=> remaining == length_before);
       a_drop_countdown :
-      assert property (dropping[ch] && !channel_flush[ch] |=> remaining == $past(remaining) - 1'b1);
+      assert property (dropping[ch] && !channel_flush[ch] |=> remaining == remaining_before - 1'b1);
       a_stray_flagged :
       assert property (stray && !dropping[ch] |-> channel_err[ch]);
       a_stray_dropped :
