@@ -395,9 +395,11 @@ request and acknowledge are both low again. A controller request that the
 block does not acknowledge owns nothing.
 
 The block raises ``dfi_phyupd_req`` or ``dfi_phymstr_req`` only while the
-owner is NONE and no controller request is high, and acknowledges a
-controller request only while the owner is NONE or, for the second low-power
-request, LOWPOWER. Collisions resolve as follows.
+owner is NONE and no controller request is high. While the hard-age
+condition holds (see Low power), a low-power request does not count as high
+here. The block
+acknowledges a controller request only while the owner is NONE or, for the
+second low-power request, LOWPOWER. Collisions resolve as follows.
 
 .. list-table::
    :header-rows: 1
@@ -417,9 +419,16 @@ request, LOWPOWER. Collisions resolve as follows.
    * - a low-power request while a PHY window, an acknowledged ctrlupd or a
        frequency change is open
      - not acknowledged
-   * - a low-power request while lanes are dirty and no request is raised
+   * - a low-power request while lanes are dirty, none has reached
+       ``AGE_HARD`` and no request is raised
      - acknowledged within tlp_resp. Dirty lanes are applied during the
        residency once the data path is idle.
+   * - a low-power request whose decision cycle finds a dirty lane at
+       ``AGE_HARD`` or older (hard-age rule, see Low power)
+     - not acknowledged. The request owns nothing and holds off no PHY
+       request, so the code-batch phyupd is raised while it is high. The
+       controller must answer that phyupd within its response time while it
+       holds the low-power request.
    * - ``dfi_init_start`` rises while a PHY request is raised and
        unacknowledged
      - the request is withdrawn with no error and the frequency change is
@@ -585,17 +594,40 @@ Low power
 ``dfi_lp_ctrl_req`` and ``dfi_lp_data_req`` are handled alike and
 independently. The block acknowledges a low-power request in one of cycles 1
 to ``T_LP.RESP`` or not at all, and samples the request's wakeup code in the
-cycle its acknowledge rises. It acknowledges every request whose cycle 1
-finds the owner NONE (or LOWPOWER, for the second request) and no other
-request raised, except where the collision table says otherwise, also in the
-first cycle in which the owner is NONE after another handshake. The acknowledge stays high while the request is
-high. When the request falls, the acknowledge falls within
+cycle its acknowledge rises. Each request has one decision cycle, which is
+its cycle 1, or the first cycle in which the owner is NONE for a request that
+rose while another handshake was ending with its request and acknowledge
+already low. The block acknowledges every request whose decision cycle comes before
+cycle ``T_LP.RESP`` and finds the owner NONE (or LOWPOWER, for the second
+request) and no other request raised, except where the collision table and
+the hard-age rule below say otherwise. The acknowledge rises in the cycle
+after the decision cycle. A request not acknowledged in that way is not
+acknowledged until it falls and rises again. The acknowledge stays high
+while the request is high. When the request falls, the acknowledge falls within
 ``T_LP_WAKEUP[code]`` cycles. A wakeup code that changes during the residency
 is ignored. The owner is LOWPOWER from the first acknowledge until both
 requests and both acknowledges are low. A second low-power request while the
 owner is LOWPOWER is acknowledged under the same rules. A request raised again
 before its acknowledge has fallen sets ``ERR_STATUS.LP_PROTOCOL`` and is not
 acknowledged, and its acknowledge falls as for the released request.
+
+Hard-age rule. A low-power request whose decision cycle finds the hard-age
+condition is refused. The condition is the one that raises the code-batch
+phyupd at once: a dirty lane, or a lane of a batch still being streamed, has
+reached ``AGE_HARD`` (see Ages and latency). The block evaluates it once per
+cycle, with the same lag after the ages as that raise, and uses the same value
+for the low-power decision and for raising PHY requests. An acknowledged
+request is therefore never overtaken by a phyupd, and in the decision cycle
+of a refused request the phyupd is raised as if the request were low. The rule
+applies to either request, also to the second request while the owner is
+LOWPOWER. A refused request is not acknowledged later in the same request,
+even if the condition clears before its cycle ``T_LP.RESP``, and it raises no
+error. While the condition holds, no low-power request holds off a PHY
+request. Once it clears, a refused request that is still high holds them off
+again, as any controller request does. The rule does not affect a residency
+already acknowledged, ctrlupd or the frequency change. It keeps the update
+latency bound for a controller that enters residencies too short to apply a
+lane (lp_ctrl residencies shorter than ``T_LP.DRAIN``) back to back.
 
 During a residency the data path is idle once ``dfi_lp_data_ack`` is high, or
 once ``dfi_lp_ctrl_ack`` has been high for ``T_LP.DRAIN`` cycles, that is
