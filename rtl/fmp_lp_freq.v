@@ -43,6 +43,7 @@ module fmp_lp_freq #(
     // arbiter
     input wire [`FMP_OWNER_W-1:0] owner,
     input wire ctrlupd_claim,
+    input wire hard_age,
     output wire lp_claim,
     output wire lp_win_open,
     output wire lp_win_lost,
@@ -119,7 +120,7 @@ module fmp_lp_freq #(
   wire freq_quiet = (state_reg == `FMP_FREQ_IDLE) | (state_reg == `FMP_FREQ_END);
   wire lp_first_ok = owner_none & ~ctrlupd_claim & ~ctrlupd_rise & ~dfi_phyupd_req & ~dfi_phymstr_req &
       ~dfi_phyupd_ack & ~dfi_phymstr_ack;
-  wire lp_eligible = rst_n & freq_quiet & ~dfi_init_start & (lp_first_ok | lp_grant);
+  wire lp_eligible = rst_n & freq_quiet & ~dfi_init_start & ~hard_age & (lp_first_ok | lp_grant);
   // the release cycles of a PHY or ctrlupd handshake that has ended
   wire owner_leaving = (owner == `FMP_OWNER_PHYUPD) | (owner == `FMP_OWNER_PHYMSTR) |
       (owner == `FMP_OWNER_CTRLUPD);
@@ -186,9 +187,8 @@ module fmp_lp_freq #(
       .proto_err(data_proto_err)
   );
 
-  // residency window: open from the first acknowledge, with a budget once
-  // the data path is idle; it closes when a request falls and the other one
-  // does not keep the data path idle
+  // residency window from the first acknowledge, with a budget once the data
+  // path is idle; a released request closes it unless the other covers it
   wire lp_acked = dfi_lp_ctrl_ack | dfi_lp_data_ack;
   wire ctrl_drained = ctrl_holding & (ctrl_ack_cycles >= cfg_lp_drain);
   wire data_idle = ctrl_drained | data_holding;

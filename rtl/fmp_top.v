@@ -180,6 +180,7 @@ module fmp_top #(
   wire ctrlupd_work;
   wire lp_claim;
   wire lp_grant;
+  wire hard_age;
   wire lp_win_open;
   wire lp_win_lost;
   wire fsp_reload;
@@ -537,6 +538,7 @@ module fmp_top #(
       .dfi_phymstr_ack(dfi_phymstr_ack),
       .owner(owner),
       .ctrlupd_claim(ctrlupd_claim),
+      .hard_age(hard_age),
       .lp_claim(lp_claim),
       .lp_win_open(lp_win_open),
       .lp_win_lost(lp_win_lost),
@@ -589,7 +591,9 @@ module fmp_top #(
 
 
   // update arbiter
-  wire ctrl_request = dfi_ctrlupd_req | dfi_lp_ctrl_req | dfi_lp_data_req | dfi_init_start;
+  // a low-power request at the hard age is refused in the same cycle, so it
+  // holds off no phyupd
+  wire ctrl_request = dfi_ctrlupd_req | ((dfi_lp_ctrl_req | dfi_lp_data_req) & ~hard_age) | dfi_init_start;
 
   fmp_upd_arbiter #(
       .NUM_LANES(NUM_LANES),
@@ -662,6 +666,7 @@ module fmp_top #(
       .freq_grant(freq_grant),
       .init_window(init_window),
       .ctrl_request(ctrl_request),
+      .hard_age(hard_age),
       .owner(owner),
       .safe_point(safe_point),
       .win_event(win_event),

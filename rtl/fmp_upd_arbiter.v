@@ -76,6 +76,7 @@ module fmp_upd_arbiter #(
     output wire freq_grant,
     input wire init_window,
     input wire ctrl_request,
+    output wire hard_age,
 
     output wire [`FMP_OWNER_W-1:0] owner,
     output wire safe_point,
@@ -751,6 +752,7 @@ module fmp_upd_arbiter #(
   assign safe_point = ((owner_reg == `FMP_OWNER_NONE) | (init_only & ~meas_phase & ~train_phase & apply_idle))
       & ~phy_busy & ~inj_busy & ~apply_busy;
   assign win_event = win_event_reg;
+  assign hard_age = hard_flag_reg;
   // the withdrawal flags pass straight through, so the interrupt can follow
   // the withdrawal by one cycle
   assign err_phyupd_timeout = upd_timeout & ~meas_kind_reg;
