@@ -80,6 +80,7 @@ module fmp_lp_freq_props (
   logic [TimerW-1:0] high_q;
   logic [TimerW-1:0] req_high_q;
   logic in_reset_q;
+  logic refused_q;
 
   wire first = req && !req_q;
   wire [TimerW-1:0] sampled = cfg_tlp_wakeup[wakeup*TimerW+:TimerW];
@@ -96,6 +97,7 @@ module fmp_lp_freq_props (
       high_q <= '0;
       req_high_q <= '0;
       in_reset_q <= 1'b1;
+      refused_q <= 1'b0;
     end else begin
       req_q <= req;
       ack_q <= ack;
@@ -106,6 +108,7 @@ module fmp_lp_freq_props (
       high_q <= !ack ? '0 : (&high_q ? high_q : high_q + 1'b1);
       req_high_q <= !req ? '0 : (&req_high_q ? req_high_q : req_high_q + 1'b1);
       in_reset_q <= 1'b0;
+      refused_q <= req && (refused_q || (!ack && !take && !tail_ok));
     end
   end
 
@@ -118,6 +121,12 @@ module fmp_lp_freq_props (
   // a request not allowed in its first cycle is taken later only behind the release tail
   always @(posedge clk) begin
     if (rst_n && take && !first) assert (req_q);
+  end
+
+  // a request neither taken nor waiting behind a release, as one refused at the
+  // hard age, is never taken before it falls
+  always @(posedge clk) begin
+    if (rst_n) assert (!(take && refused_q));
   end
 
   // the acknowledge is seen no later than cycle T_LP.RESP of its request
@@ -180,6 +189,9 @@ module fmp_lp_freq_props (
   end
   always @(posedge clk) begin
     if (rst_n) cover (holding && ack_cycles == 4);
+  end
+  always @(posedge clk) begin
+    if (rst_n) cover (refused_q && req && !ack && eligible && tail_ok);
   end
 
 endmodule

@@ -86,6 +86,9 @@ module fmp_lp_freq_sva #(
   input wire dfi_phymstr_req,
   input wire dfi_phymstr_ack,
   input wire [`FMP_OWNER_W-1:0] owner,
+  input wire hard_age,
+  input wire ctrl_take,
+  input wire data_take,
   input wire lp_claim,
   input wire lp_win_open,
   input wire [`FMP_TIMER_W-1:0] lp_remaining,
@@ -150,6 +153,34 @@ module fmp_lp_freq_sva #(
                    $past(!dfi_phyupd_req && !dfi_phymstr_req && !dfi_phyupd_ack && !dfi_phymstr_ack && !dfi_init_start) &&
                    !($past(dfi_ctrlupd_req) && !$past(dfi_ctrlupd_req, 2)))
   else $error("lp_data acknowledged against a PHY request, a frequency change or a rising ctrlupd");
+
+  // hard-age rule: no take at the hard age, and a request refused for it is
+  // never taken before it falls
+  reg ctrl_refused_reg;
+  reg data_refused_reg;
+  wire decision_owner = (owner == `FMP_OWNER_NONE) | (owner == `FMP_OWNER_LOWPOWER);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_refused_reg <= 1'b0;
+      data_refused_reg <= 1'b0;
+    end else begin
+      ctrl_refused_reg <= dfi_lp_ctrl_req & (ctrl_refused_reg | (~dfi_lp_ctrl_ack & hard_age & decision_owner));
+      data_refused_reg <= dfi_lp_data_req & (data_refused_reg | (~dfi_lp_data_ack & hard_age & decision_owner));
+    end
+  end
+
+  a_hard_no_take :
+  assert property (hard_age |-> !ctrl_take && !data_take)
+  else $error("low-power request taken while a lane is at the hard age");
+
+  a_hard_refused_ctrl :
+  assert property (ctrl_refused_reg |-> !ctrl_take)
+  else $error("lp_ctrl request refused at the hard age taken later in the same request");
+
+  a_hard_refused_data :
+  assert property (data_refused_reg |-> !data_take)
+  else $error("lp_data request refused at the hard age taken later in the same request");
 
   // claims
   a_lp_claim :
@@ -294,6 +325,9 @@ bind fmp_lp_freq fmp_lp_freq_sva #(
   .dfi_phymstr_req(dfi_phymstr_req),
   .dfi_phymstr_ack(dfi_phymstr_ack),
   .owner(owner),
+  .hard_age(hard_age),
+  .ctrl_take(ctrl_take),
+  .data_take(data_take),
   .lp_claim(lp_claim),
   .lp_win_open(lp_win_open),
   .lp_remaining(lp_remaining),

@@ -145,6 +145,7 @@ module tb_lp_freq;
   // a controller that acknowledges PHY requests after two cycles and holds until they fall
   logic phyupd_prev;
   logic phymstr_prev;
+  bit phy_answer = 1'b1;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -155,7 +156,7 @@ module tb_lp_freq;
     end else begin
       phyupd_prev <= dfi_phyupd_req;
       phymstr_prev <= dfi_phymstr_req;
-      dfi_phyupd_ack <= dfi_phyupd_req && phyupd_prev;
+      dfi_phyupd_ack <= dfi_phyupd_req && phyupd_prev && (phy_answer || dfi_phyupd_ack);
       dfi_phymstr_ack <= dfi_phymstr_req && phymstr_prev;
     end
   end
@@ -529,6 +530,78 @@ module tb_lp_freq;
     $display("RESULT lp_selfrefresh enables low %0d %0d %0d of %0d cycles", low[0], low[1], low[2], lp_cycles);
   endtask
 
+  // low-power requests at the hard age: refused in their cycle 1, never
+  // acknowledged later in the same request, and the phyupd rises over them
+  bit refusing = 1'b0;
+
+  always @(posedge clk) begin
+    if (refusing) check(!dfi_lp_ctrl_ack && !dfi_lp_data_ack, "low-power request acknowledged at the hard age");
+  end
+
+  task automatic test_lp_hard_age();
+    longint ack_cycle;
+    int count = 0;
+    logic [31:0] data;
+    wait_owner_none(1000);
+    expect_err(`FMP_ERR_PHYUPD_TIMEOUT, 1'b0, "before the hard-age case");
+
+    // an unanswered code-batch phyupd at AGE_HARD, then its retry gap
+    phy_answer = 1'b0;
+    code_write(NF - 1, 0, 1, ~word_of(NF - 1, 0, 1));
+    while (!dfi_phyupd_req && count < 8000) begin
+      @(posedge clk);
+      count++;
+    end
+    check(dfi_phyupd_req, "no code-batch phyupd at AGE_HARD");
+    count = 0;
+    while (dfi_phyupd_req && count < 200) begin
+      @(posedge clk);
+      count++;
+    end
+    check(!dfi_phyupd_req, "unanswered phyupd not withdrawn");
+    repeat (4) @(negedge clk);
+    check(dut.hard_age, "hard age not seen in the retry gap");
+
+    // both requests rise in the gap and are held through the next phyupd
+    refusing = 1'b1;
+    dfi_lp_ctrl_wakeup = 4'd2;
+    dfi_lp_data_wakeup = 4'd2;
+    dfi_lp_ctrl_req = 1'b1;
+    dfi_lp_data_req = 1'b1;
+    phy_answer = 1'b1;
+    count = 0;
+    while (!dfi_phyupd_req && count < 400) begin
+      @(posedge clk);
+      count++;
+    end
+    check(dfi_phyupd_req, "phyupd held off by low-power requests refused at the hard age");
+    count = 0;
+    while (dfi_phyupd_req && count < 400) begin
+      @(posedge clk);
+      count++;
+    end
+    wait_owner_none(400);
+    check(!dut.hard_age, "hard age still seen after the window");
+    check(phy[0][1] === ~word_of(NF - 1, 0, 1), "dirty lane not sent in the phyupd window");
+
+    // the flag has cleared, but the refused requests stay unacknowledged
+    repeat (40) @(posedge clk);
+    @(negedge clk);
+    refusing = 1'b0;
+    dfi_lp_ctrl_req = 1'b0;
+    dfi_lp_data_req = 1'b0;
+    repeat (4) @(negedge clk);
+    expect_err(`FMP_ERR_PHYUPD_TIMEOUT, 1'b1, "unanswered phyupd");
+    expect_err(`FMP_ERR_LP_PROTOCOL, 1'b0, "refused low-power requests");
+
+    // a fresh request is acknowledged as usual
+    @(negedge clk);
+    lp_enter(1'b0, 1'b1, 0, ack_cycle);
+    lp_exit(32);
+    read_reg(`FMP_REG_LANE_STATE, data);
+    check(data == 32'd0, $sformatf("LANE_STATE %h after the hard-age case", data));
+  endtask
+
   initial begin
     logic [31:0] data;
     psel = 1'b0;
@@ -567,6 +640,7 @@ module tb_lp_freq;
     test_freq();
     test_freq_behind_lp();
     test_selfrefresh();
+    test_lp_hard_age();
 
     repeat (20) @(posedge clk);
     if (errors == 0) $display("TEST PASSED");
