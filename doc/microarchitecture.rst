@@ -108,8 +108,15 @@ and back to NONE only when that owner's handshake is fully idle.
    * - ``ctrl_request``
      - top
      - level: ``dfi_ctrlupd_req``, either low-power request or
-       ``dfi_init_start`` is high. The arbiter raises no phyupd or phymstr
-       while it is high.
+       ``dfi_init_start`` is high. The low-power requests count only while
+       ``hard_age`` is low. The arbiter raises no phyupd or phymstr while it
+       is high.
+   * - ``hard_age``
+     - arbiter
+     - registered: a dirty or in-flight lane has reached ``AGE_HARD``, the
+       flag that raises the code-batch phyupd at once. The low-power
+       controller takes no request while it is high, and it removes the
+       low-power requests from ``ctrl_request`` in the same cycle.
    * - ``*_claim``, ``*_grant``
      - ctrlupd, low-power and frequency engines; arbiter
      - a claim is a level, held from wanting the interface until the engine's
@@ -404,19 +411,22 @@ the enables come from ``fmp_lp_clock_enables``.
      - registered pulses.
 
 Low-power handshake. A request is taken in its first cycle when the owner is
-NONE, ``ctrlupd_claim`` is low, ``dfi_ctrlupd_req`` is not rising and the
-PHY requests, their acknowledges and ``dfi_init_start`` are low, or
-when the owner is already LOWPOWER (second request), and never during a
-frequency change. The arbiter grants LOWPOWER in the same edge, so the
-acknowledge and the owner are seen together in the next cycle. The arbiter
+NONE, ``ctrlupd_claim`` is low, ``dfi_ctrlupd_req`` is not rising and the PHY
+requests, their acknowledges and ``dfi_init_start`` are low, or when the owner
+is already LOWPOWER (second request), and never during a frequency change or
+while ``hard_age`` is high. The arbiter grants LOWPOWER in the same edge, so
+the acknowledge and the owner are seen together in the next cycle. The arbiter
 returns the owner to NONE two cycles after a PHY or ctrlupd handshake ends,
 one cycle later than the interface specification's owner, so a request that
 meets only that release (the old owner's request and acknowledge low, no
 ctrlupd request) waits and is taken in the first cycle the owner is NONE, as
-long as its acknowledge then comes by cycle ``T_LP.RESP``. Any other request
-not taken in its first cycle is never acknowledged. The wakeup time of the
-request's code is registered from the active ``T_LP_WAKEUP`` in the first
-cycle of the acknowledge.
+long as its acknowledge then comes by cycle ``T_LP.RESP`` and ``hard_age`` is
+low in that cycle. Any other request not taken in its first cycle is never
+acknowledged. The take and ``ctrl_request`` use the same registered
+``hard_age``, so the arbiter never grants LOWPOWER and starts a phyupd in the
+same edge, and a refused request holds off no PHY request while the flag stays
+high. The wakeup time of the request's code is registered from the active
+``T_LP_WAKEUP`` in the first cycle of the acknowledge.
 
 The data path is idle while lp_data is held, or while lp_ctrl is held and its
 acknowledge has been high for ``T_LP.DRAIN`` cycles. ``lp_win_open`` rises
@@ -1203,14 +1213,16 @@ other input free.
        acknowledge low, in the request's first cycle or later in time for an
        acknowledge by cycle ``T_LP.RESP``; the acknowledge rising exactly one
        cycle after a take and no later than cycle ``T_LP.RESP``; held until
-       its request first falls; low within the wakeup time sampled when it
-       rose, whatever the stream does; the sampled wakeup time reported
+       its request first falls; a request neither taken nor waiting behind a
+       release (as one refused at the hard age) never taken before it falls;
+       low within the wakeup time sampled when it rose, whatever the stream
+       does; the sampled wakeup time reported
        through the residency; the drain count equal to the cycles the
        acknowledge has been high; ``proto_err`` exactly for a request raised
        over a high acknowledge; the residency flags; outputs low after
        reset. ``T_LP.RESP`` 2 to 5, wakeup times 2 to 6, every other input
        free.
-     - proved unbounded (PDR), BMC to depth 40, four covers reached by
+     - proved unbounded (PDR), BMC to depth 40, five covers reached by
        depth 8
    * - ``fmp_upd_arbiter.sby``
      - one owner with the ctrlupd, low-power, frequency and training claims;
