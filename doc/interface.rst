@@ -594,11 +594,16 @@ Low power
 ``dfi_lp_ctrl_req`` and ``dfi_lp_data_req`` are handled alike and
 independently. The block acknowledges a low-power request in one of cycles 1
 to ``T_LP.RESP`` or not at all, and samples the request's wakeup code in the
-cycle its acknowledge rises. Each request has one decision cycle, which is
-its cycle 1, or the first cycle in which the owner is NONE for a request that
-rose while another handshake was ending with its request and acknowledge
-already low. The block acknowledges every request whose decision cycle comes before
-cycle ``T_LP.RESP`` and finds the owner NONE (or LOWPOWER, for the second
+cycle its acknowledge rises. Each request has one decision cycle. It is the
+request's cycle 1, except for a request that rises while the block still
+holds the owner of a PHY or ctrlupd handshake whose request and acknowledge
+are already low, whose decision cycle is the first cycle in which the owner
+is NONE. Here the owner is the one ``STATUS.OWNER`` shows. The block keeps it
+one cycle beyond the end that Interface ownership gives such a handshake,
+and after a window that carried a measurement until the tracker has finished
+that measurement, so the decision cycle of a request that rises then can come
+several cycles after its cycle 1. The block acknowledges every request whose
+decision cycle comes before cycle ``T_LP.RESP`` and finds the owner NONE (or LOWPOWER, for the second
 request) and no other request raised, except where the collision table and
 the hard-age rule below say otherwise. The acknowledge rises in the cycle
 after the decision cycle. A request not acknowledged in that way is not
