@@ -87,6 +87,18 @@ Measurement path
        measurements.
      - R10
      - exists
+   * - ``meas_rd_late_stray``
+     - Both trackers at one interval and a read latency of 64 cycles, with a
+       ramp and an eye off center: the last read-center capture of a window
+       returns 20 to 60 cycles late, after its tag has failed and while the
+       oscillator reads that follow are queued. ``ERR_STATUS.RD_RETURN`` is
+       set for the tag and cleared before the late return arrives, which
+       must set it no more. Exactly that read-center measurement is
+       discarded, and every delta, step and oscillator count of the later
+       measurements follows the references (the drop window of the
+       interface specification, section Read return).
+     - R10
+     - exists
    * - ``meas_seq_overrun``
      - A sequence longer than its declared length: ``ERR_STATUS.SEQ_OVERRUN``,
        no command after the declared length, no code change.
@@ -200,6 +212,18 @@ rank, with an optional ramp, Gaussian count noise and count faults.
        waits for the training sequencer.
      - C5
      - exists
+   * - ``osc_train_reload``
+     - Retraining in phymstr windows with the oscillator tracker on, after a
+       drift has moved the write DQ byte codes, and a step of the true delay
+       at each window: per-bit deskew (RD only) reloads nothing and the step
+       is tracked; write leveling on a lane subset (BYTE) and write DQ 2D
+       (WR) reload exactly the channels and ranks of their taking lanes from
+       the next measurement with no delta. The write DQ byte code at the PHY
+       after the restore equals its value before the program, and the codes
+       of both copies and the PHY follow the update reference, which takes
+       the restore's words as delivered, to the end.
+     - C5, Training sequencer
+     - exists
    * - ``osc_freq_mid_run``
      - Frequency changes between OSC_START and OSC_READ, alternating between
        two set points: the runs are discarded, no delta comes from them, the
@@ -244,6 +268,15 @@ Update path and handshakes
    * - ``upd_latency``
      - Random code writes with random legal controller delays: every change
        served before ``AGE_MAX``, worst latency reported.
+     - latency target
+     - exists
+   * - ``upd_latency_stress``
+     - Random code writes, some during windows, with phyupd acknowledged
+       late in its legal range and ctrlupd and low power only every 4,000 to
+       12,000 cycles, so that most lanes wait for ``AGE_HARD``: every change
+       served before ``AGE_MAX`` with no ``LATENCY`` error, worst latency
+       reported (``RESULT worst_update_latency``) and required to exceed half
+       of ``AGE_MAX``.
      - latency target
      - exists
    * - ``r12_window_length``
@@ -293,13 +326,20 @@ Update path and handshakes
      - phyupd rules, collision table
      - exists
    * - ``upd_pslverr``
-     - Every PSLVERR case of the register section at the top level, and no
-       state change. The unmapped, misaligned, read-only and ``SAT_LANE``
-       cases are checked at the register block's ports by the unit test
-       ``csr``, and most refused indirect accesses by ``meas_table_lock``;
-       the top-level test does not exist.
+     - Every PSLVERR case of the register section, each with zero read data:
+       reads of the low 4 KB, writes to every unmapped word, misaligned and
+       above-the-map writes to every register, read-only registers,
+       ``SAT_LANE`` of absent lanes, every refused ``IND_CTRL`` and
+       ``FSP_SWITCH`` case, and table writes with either tracker on. Every
+       register is read back unchanged, ``IND_ADDR`` and ``IND_DATA`` keep
+       their values, aliased table, code and results entries are compared
+       on both sides of the refusal, and the code store is checked against
+       the update reference at the end. Refused transfers are mixed with
+       code writes and register traffic, some of them during code-bus
+       streams, and one is made in the first cycle after each of four
+       resets.
      - PSLVERR rules
-     - not written
+     - exists
 
 Controller-facing handshakes
 ----------------------------
