@@ -76,6 +76,24 @@ module fmp_tb_dfi_ctrl #(
   int lp_second_percent = 0;
   bit lp_wakeup_change = 1'b0;
 
+  // short residencies back to back: lp_ctrl held for less than the drain time, lp_data for a few
+  // cycles, each requested in the cycle after the acknowledges of the last one fell; a ctrlupd may
+  // take the place of a residency
+  bit short_lp = 1'b0;
+  int short_ctrl_hold_min = 1;
+  int short_ctrl_hold_max = 8;
+  int short_data_hold_max = 2;
+  int short_data_percent = 25;
+  int short_both_percent = 10;
+  int short_ctrlupd_percent = 0;
+  int short_wakeup_max = 0;
+  int short_gap_max = 0;
+  int short_requests = 0;
+  int short_acked = 0;
+  int short_refused = 0;
+  int short_ctrlupds = 0;
+  bit short_running = 1'b0;
+
   // frequency change: values the random traffic uses, and the hold after dfi_init_complete falls
   logic [`FMP_FREQ_W-1:0] freq_values[$];
   int freq_hold_max = 200;
@@ -439,6 +457,39 @@ module fmp_tb_dfi_ctrl #(
     lp_release_now = 1'b0;
   endtask
 
+  // one step of the short-residency traffic; the next step may start in the cycle this one returns
+  task automatic short_step();
+    int pick;
+    int hold;
+    int acked;
+    bit use_ctrl;
+    bit use_data;
+    logic [`FMP_WAKEUP_W-1:0] wakeup;
+    pick = int'($urandom_range(99, 0));
+    if (pick < short_ctrlupd_percent) begin
+      short_ctrlupds++;
+      ctrlupd(ctrlupd_min);
+      return;
+    end
+    pick = int'($urandom_range(99, 0));
+    use_ctrl = 1'b1;
+    use_data = 1'b0;
+    if (pick < short_both_percent) use_data = 1'b1;
+    else if (pick < short_both_percent + short_data_percent) begin
+      use_ctrl = 1'b0;
+      use_data = 1'b1;
+    end
+    if (use_ctrl && !use_data) hold = int'($urandom_range(short_ctrl_hold_max, short_ctrl_hold_min));
+    else hold = int'($urandom_range(short_data_hold_max, 1));
+    wakeup = `FMP_WAKEUP_W'($urandom_range(short_wakeup_max, 0));
+    acked = lp_acked;
+    short_requests++;
+    lp_request(use_ctrl, use_data, wakeup, hold);
+    if (lp_acked != acked) short_acked++;
+    else short_refused++;
+    if (short_gap_max > 0) repeat (int'($urandom_range(short_gap_max, 0))) @(posedge clk);
+  endtask
+
   // a random legal residency: one request or both, random wakeup codes and length
   task automatic lp_random();
     int kind;
@@ -577,6 +628,18 @@ module fmp_tb_dfi_ctrl #(
           lp_request(kind != 1, kind != 0, 4'($urandom_range(3, 0)),
                      int'($urandom_range(lp_residency_max, lp_residency_min)));
       end
+    end
+  end
+
+  // short residencies without a pause between them
+  initial begin
+    forever begin
+      @(posedge clk);
+      while (short_lp && rst_n && !ctrlupd_busy && !lp_busy && !freq_busy) begin
+        short_running = 1'b1;
+        short_step();
+      end
+      short_running = 1'b0;
     end
   end
 
