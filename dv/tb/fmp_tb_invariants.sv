@@ -44,6 +44,7 @@ module fmp_tb_invariants #(
   int type_window[4] = '{64, 256, 512, 1024};
   int phymstr_window = 1024;
   int age_max = 4096;
+  int age_hard = 3904;
   int age_slack = 40;
   int retry_gap = 64;
   bit escalation_check = 1'b1;
@@ -75,6 +76,7 @@ module fmp_tb_invariants #(
   logic phyupd_req_prev;
   logic controller_req_prev;
   logic [3:0] controller_reqs_prev;
+  logic lp_refusable_prev;
   logic phymstr_req_prev;
 
   always @(posedge clk) begin
@@ -135,7 +137,13 @@ module fmp_tb_invariants #(
     phymstr_req_prev <= rst_n && dfi_phymstr_req;
     controller_req_prev <= dfi_ctrlupd_req || dfi_lp_ctrl_req || dfi_lp_data_req || dfi_init_start;
     controller_reqs_prev <= {dfi_ctrlupd_req, dfi_lp_ctrl_req, dfi_lp_data_req, dfi_init_start};
+    lp_refusable_prev <= !dfi_ctrlupd_req && !dfi_init_start && !dfi_lp_ctrl_ack && !dfi_lp_data_ack;
   end
+
+  // While a lane is at AGE_HARD an unacknowledged low-power request holds off no PHY request. The
+  // age seen here counts from the APB completion and is scanned every eighth cycle, hence the margin.
+  wire hard_age_prev = oldest_age_prev + 16 >= age_hard;
+  wire phy_raise_ok = !controller_req_prev || (lp_refusable_prev && hard_age_prev);
 
   wire in_reset = !rst_n && reset_low >= reset_entry;
   wire phyupd_live = dfi_phyupd_req || dfi_phyupd_ack;
@@ -318,12 +326,12 @@ module fmp_tb_invariants #(
 
   // a PHY request rises only when no controller request was high
   a_phyupd_raise: assert property (@(posedge clk) disable iff (!rst_n)
-    dfi_phyupd_req && !phyupd_req_prev |-> !controller_req_prev)
+    dfi_phyupd_req && !phyupd_req_prev |-> phy_raise_ok)
     else $error("dfi_phyupd_req raised while a controller request was high (ctrlupd, lp_ctrl, lp_data, init_start %b)",
                 $sampled(controller_reqs_prev));
 
   a_phymstr_raise: assert property (@(posedge clk) disable iff (!rst_n)
-    dfi_phymstr_req && !phymstr_req_prev |-> !controller_req_prev)
+    dfi_phymstr_req && !phymstr_req_prev |-> phy_raise_ok)
     else $error("dfi_phymstr_req raised while a controller request was high (ctrlupd, lp_ctrl, lp_data, init_start %b)",
                 $sampled(controller_reqs_prev));
 
