@@ -29,6 +29,21 @@
     // a measurement may be due (trackers on); the tests say so
     bit meas_possible = 1'b0;
 
+    // Hard-age rule: AGE_HARD as the two copies that may be active, the lag of the block's condition
+    // behind the ages, and a margin for a lane whose last beats are still to come. A change lands
+    // between its land_min and settle cycles, so its lane's age is known only within that span.
+    int age_hard_low = `FMP_AGE_HARD_CYCLES_RESET;
+    int age_hard_high = `FMP_AGE_HARD_CYCLES_RESET;
+    int hard_lag = 8;
+    int hard_margin = 4;
+
+    // Windows of the update reference, oldest first. The reference holds back the landing of a change
+    // through every window that opens before it has landed; the bound of the specification counts
+    // only from the end of the stream that holds the pending copy when the change completes.
+    longint win_open_log[$];
+    longint win_close_log[$];
+    longint win_seen_open;
+
     // errors the traffic must have set, and those it may set
     logic [31:0] err_must = '0;
     logic [31:0] err_allowed = '0;
@@ -65,6 +80,7 @@
     verdict_t lp_verdict[2];
     string lp_reason[2];
     bit lp_acked[2];
+    int lp_quiet_start[2];
 
     // frequency change
     bit fr_active;
@@ -90,6 +106,9 @@
     int lp_acks;
     int lp_must;
     int lp_must_not;
+    int lp_hard_refusals;
+    int lp_hard_unsure;
+    int phy_raised_over_lp;
     int freq_accepted;
     int freq_refused;
     int freq_deferred;
@@ -126,6 +145,9 @@
       init_complete_prev = 1'b0;
       init_was_complete = 1'b0;
       quiet = 0;
+      win_open_log.delete();
+      win_close_log.delete();
+      win_seen_open = NEVER;
       cu_active = 1'b0;
       fr_active = 1'b0;
       for (int i = 0; i < 2; i++) begin
@@ -151,6 +173,69 @@
 
     function bit work_possible();
       return !upd.all_served() || meas_possible;
+    endfunction
+
+    function void window_log(longint cycle);
+      if (upd.window_is_open && upd.window_open_cycle != win_seen_open) begin
+        if (win_seen_open != NEVER) begin
+          win_open_log.push_back(win_seen_open);
+          win_close_log.push_back(cycle);
+        end
+        win_seen_open = upd.window_open_cycle;
+      end else if (!upd.window_is_open && win_seen_open != NEVER) begin
+        win_open_log.push_back(win_seen_open);
+        win_close_log.push_back(cycle);
+        win_seen_open = NEVER;
+      end
+      while (win_open_log.size() > 8192) begin
+        void'(win_open_log.pop_front());
+        void'(win_close_log.pop_front());
+      end
+    endfunction
+
+    // latest landing of a change: the end of the first window that holds the pending copy between
+    // its completion and the landing slack, plus that slack; zero while that window is still open
+    function longint landing_bound(write_t entry);
+      longint bound;
+      bound = entry.cycle + upd.land_slack;
+      if (win_seen_open != NEVER && win_seen_open <= entry.cycle + upd.land_slack) bound = 0;
+      for (int w = win_open_log.size() - 1; w >= 0; w--) begin
+        if (win_close_log[w] < entry.cycle) break;
+        if (win_open_log[w] <= entry.cycle + upd.land_slack) bound = win_close_log[w] + upd.land_slack;
+      end
+      if (entry.settle != 0 && (bound == 0 || entry.settle < bound)) bound = entry.settle;
+      return bound;
+    endfunction
+
+    // the oldest undelivered change: the age its lane has surely reached, and the age it may have
+    function void unserved_ages(longint cycle, output longint sure, output longint possible);
+      longint bound;
+      sure = -1;
+      possible = -1;
+      for (int l = 0; l < upd.num_lanes; l++)
+        for (int g = 0; g < NUM_GROUPS; g++)
+          for (int i = 0; i < upd.history[l][g].size(); i++)
+            if (upd.history[l][g][i].cycle > upd.served_upto[l][g]) begin
+              if (cycle - upd.history[l][g][i].land_min > possible) possible = cycle - upd.history[l][g][i].land_min;
+              bound = landing_bound(upd.history[l][g][i]);
+              if (bound != 0 && bound <= cycle && cycle - bound > sure) sure = cycle - bound;
+            end
+    endfunction
+
+    // the block's hard-age condition holds for certain in this cycle
+    function bit hard_sure(longint cycle);
+      longint sure;
+      longint possible;
+      unserved_ages(cycle, sure, possible);
+      return sure >= 0 && sure - hard_lag >= age_hard_high;
+    endfunction
+
+    // the condition may hold in this cycle or in any of the next ahead cycles
+    function bit hard_possible(longint cycle, int ahead);
+      longint sure;
+      longint possible;
+      unserved_ages(cycle, sure, possible);
+      return possible >= 0 && possible + ahead + hard_margin >= age_hard_low;
     endfunction
 
     // one cycle of the ports, sampled at the rising edge
@@ -179,6 +264,16 @@
       lp_any_prev = lp_ack_prev[0] || lp_ack_prev[1];
       freq_busy = init_start || init_start_prev || !init_complete || fr_active;
       if (init_complete) init_was_complete = 1'b1;
+
+      window_log(cycle);
+
+      // a PHY request rises over a low-power request only while the hard-age condition may hold
+      if (phy_req && !phy_req_prev && (lp_req_prev[0] || lp_req_prev[1])) begin
+        phy_raised_over_lp++;
+        if (!hard_possible(cycle - 1, 0))
+          fail($sformatf("%s raised at cycle %0d while a low-power request was high and no lane could be at AGE_HARD",
+                         phyupd_req ? "dfi_phyupd_req" : "dfi_phymstr_req", cycle));
+      end
 
       // ctrlupd
       if (ctrlupd_req && !ctrlupd_req_prev && !cu_active) begin
@@ -272,6 +367,12 @@
           end else if (freq_busy) begin
             lp_verdict[i] = MUST_NOT;
             lp_reason[i] = "a frequency change or initialization owned the interface";
+          end else if (hard_sure(cycle)) begin
+            lp_verdict[i] = MUST_NOT;
+            lp_reason[i] = "a lane had reached AGE_HARD";
+            lp_hard_refusals++;
+          end else if (hard_possible(cycle, lp_resp)) begin
+            lp_hard_unsure++;
           end else if (quiet >= 1 && !ctrlupd_req && !lp_req_prev[1-i]) begin
             lp_verdict[i] = MUST;
             lp_reason[i] = "the owner was NONE with no request raised";
@@ -280,6 +381,7 @@
             lp_verdict[i] = MUST;
             lp_reason[i] = "it was the second request of a residency";
           end
+          lp_quiet_start[i] = quiet;
           if (lp_verdict[i] == MUST) lp_must++;
           if (lp_verdict[i] == MUST_NOT) lp_must_not++;
         end
@@ -290,6 +392,10 @@
             if (lp_verdict[i] == MUST_NOT)
               fail($sformatf("%s requested at cycle %0d acknowledged at cycle %0d although %s",
                              i == 0 ? "lp_ctrl" : "lp_data", lp_start[i], cycle, lp_reason[i]));
+            // after two idle cycles the decision cycle is cycle 1, so the acknowledge rises in cycle 2
+            if (lp_verdict[i] == MUST && lp_quiet_start[i] >= 2 && cycle != lp_start[i] + 1)
+              fail($sformatf("%s requested at cycle %0d acknowledged in its cycle %0d, not in cycle 2",
+                             i == 0 ? "lp_ctrl" : "lp_data", lp_start[i], cycle - lp_start[i] + 1));
           end
           if (!lp_acked[i] && lp_verdict[i] == MUST && cycle - lp_start[i] + 1 > lp_resp && lp_req[i]) begin
             fail($sformatf("%s requested at cycle %0d not acknowledged by cycle %0d although %s",
@@ -428,6 +534,8 @@
       $display("lp reference: ctrlupd %0d requests %0d acknowledged (%0d must, %0d must not), low power %0d %0d (%0d, %0d), frequency %0d accepted %0d refused %0d deferred, ctrlupd release after work up to %0d cycles",
                ctrlupd_requests, ctrlupd_acks, ctrlupd_must, ctrlupd_must_not, lp_requests, lp_acks, lp_must,
                lp_must_not, freq_accepted, freq_refused, freq_deferred, worst_ctrlupd_release);
+      $display("lp reference: %0d low-power requests at AGE_HARD, %0d near it, %0d PHY requests raised over a low-power request",
+               lp_hard_refusals, lp_hard_unsure, phy_raised_over_lp);
     endfunction
 
   endclass
