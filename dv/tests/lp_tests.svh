@@ -56,10 +56,13 @@
       lp_rdc_fell <= 1'b0;
       lp_meas_req_prev <= 1'b0;
     end else begin
-      if (lp_ref != null)
+      if (lp_ref != null) begin
+        lp_ref.age_hard_low = inv.age_hard;
+        lp_ref.age_hard_high = age_hard_high;
         lp_ref.sample(cyc, dfi_phyupd_req, dfi_phyupd_ack, dfi_phymstr_req, dfi_phymstr_ack, dfi_ctrlupd_req,
                       dfi_ctrlupd_ack, dfi_lp_ctrl_req, dfi_lp_ctrl_ack, dfi_lp_data_req, dfi_lp_data_ack,
                       dfi_init_start, dfi_init_complete, int'(dfi_frequency), m_code_valid, m_cmd_valid != '0);
+      end
 
       // owner LOWPOWER from the first acknowledge until both requests and acknowledges are low
       owner_next = lp_owner ? (dfi_lp_ctrl_req || dfi_lp_ctrl_ack || dfi_lp_data_req || dfi_lp_data_ack) :
@@ -1548,6 +1551,157 @@
     lp_finish(8192, '0, '0);
   endtask
 
+  // A legal controller that enters residencies too short to apply a lane, back to back, while APB
+  // writes and read-center deltas keep lanes dirty. Ctrlupd comes only in some phases, so that lanes
+  // reach AGE_HARD in the others and only the hard-age rule can serve them.
+  task automatic lp_short_residencies();
+    int drain = 32;
+    int requests;
+    int acked;
+    int refused;
+    logic [31:0] word;
+    set_watchdog(700000);
+    lp_map_reset();
+    meas_setup(128, 0.5, 2.5);
+    lp_config(8, 128, 8, drain);
+    lp_ref.meas_possible = 1'b1;
+    phy.ramp = 1.0 / 8192.0;
+    phy.ramp_start = phy.cycle;
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    ctrl.phymstr_mode = CTRL_RANDOM;
+    ctrl.short_ctrl_hold_min = 1;
+    ctrl.short_ctrl_hold_max = drain - 2;
+    ctrl.short_data_hold_max = 2;
+    ctrl.short_data_percent = 25;
+    ctrl.short_both_percent = 10;
+    ctrl.short_wakeup_max = 1;
+    upd_ref.clear_worst();
+    apb_write(`FMP_REG_WORST_LATENCY, `FMP_WORST_LATENCY_CLEAR_MASK);
+    requests = ctrl.short_requests;
+    acked = ctrl.short_acked;
+    refused = ctrl.short_refused;
+    traffic_stop = 1'b0;
+    fork
+      lp_wr_traffic(100000, 150, 1200);
+    join_none
+    for (int phase = 0; phase < 8; phase++) begin
+      ctrl.short_ctrlupd_percent = phase % 2 == 0 ? 4 : 0;
+      ctrl.short_lp = 1'b1;
+      wait_cycles(phase % 2 == 0 ? 3000 : 9000);
+    end
+    ctrl.short_lp = 1'b0;
+    wait (!ctrl.short_running);
+    traffic_stop = 1'b1;
+    wait fork;
+    lp_wait_idle(20000, "end of short residencies");
+    wait_served(3 * cfg_age_max, "after short residencies");
+    $display("RESULT worst_update_latency_short_residencies %0d", upd_ref.worst_latency);
+    $display("lp: %0d short requests, %0d acknowledged, %0d refused, %0d ctrlupd, %0d phyupd requests, %0d measurements",
+             ctrl.short_requests - requests, ctrl.short_acked - acked, ctrl.short_refused - refused,
+             ctrl.short_ctrlupds, ctrl.phyupd_requests, rdc_ref.measurements);
+    if (ctrl.short_acked - acked < 100) test_fail("fewer than 100 short residencies acknowledged");
+    if (lp_ref.lp_hard_refusals == 0) test_fail("no low-power request met a lane at AGE_HARD");
+    if (lp_ref.phy_raised_over_lp == 0) test_fail("no phyupd raised over a low-power request");
+    if (rdc_ref.applied_total == 0) test_fail("no read-center step applied");
+    apb_read(`FMP_REG_ERR_STATUS, word);
+    if (word[`FMP_ERR_LATENCY]) test_fail("ERR_STATUS.LATENCY set under a legal controller");
+    if (word[`FMP_ERR_PHYUPD_TIMEOUT]) test_fail("ERR_STATUS.PHYUPD_TIMEOUT set under a legal controller");
+    report_latency();
+    lp_meas_finish('0);
+    lp_finish(8192, '0, '0);
+  endtask
+
+  // one low-power request driven by the test, outside the controller model's tasks
+  task automatic lp_drive(bit data_path, bit value);
+    if (data_path) begin
+      ctrl.dfi_lp_data_wakeup <= 4'd0;
+      ctrl.dfi_lp_data_req <= value;
+    end else begin
+      ctrl.dfi_lp_ctrl_wakeup <= 4'd0;
+      ctrl.dfi_lp_ctrl_req <= value;
+    end
+  endtask
+
+  // watch a refused request until it falls: no acknowledge, and the code-batch phyupd raised and
+  // acknowledged while the request is high
+  task automatic lp_watch_refused(bit data_path, string what);
+    bit acked = 1'b0;
+    bit raised = 1'b0;
+    bit answered = 1'b0;
+    int count = 0;
+    do begin
+      @(posedge clk);
+      count++;
+      if (data_path ? dfi_lp_data_ack : dfi_lp_ctrl_ack) acked = 1'b1;
+      if ((data_path ? dfi_lp_data_req : dfi_lp_ctrl_req) && dfi_phyupd_req) raised = 1'b1;
+      if ((data_path ? dfi_lp_data_req : dfi_lp_ctrl_req) && dfi_phyupd_req && dfi_phyupd_ack) answered = 1'b1;
+      // dropped after tlp_resp, as a controller does with a request left unanswered
+      if (count == lp_ref.lp_resp) lp_drive(data_path, 1'b0);
+    end while (count <= lp_ref.lp_resp);
+    $display("lp: %s: acknowledged %b, phyupd raised %b and acknowledged %b while the request was high", what, acked,
+             raised, answered);
+    if (acked) test_fail($sformatf("%s: low-power request acknowledged with a lane at AGE_HARD", what));
+    if (!raised) test_fail($sformatf("%s: no phyupd raised while the refused request was high", what));
+    if (!answered) test_fail($sformatf("%s: phyupd not served while the refused request was high", what));
+  endtask
+
+  // a lane held to AGE_HARD, then low-power requests that must be refused while the phyupd goes on
+  task automatic lp_refuse_at_hard();
+    int hard = 500;
+    int lp_resp = 64;
+    set_watchdog(200000);
+    lp_boot();
+    lp_config(8, 128, lp_resp, 8000);
+    upd_config(300, hard, 2000, 64, 64);
+    apb_write(`FMP_REG_T_RETRY_GAP, 16);
+    apb_write(`FMP_REG_COMMIT, `FMP_COMMIT_COMMIT_MASK);
+    wait_commit(1000);
+    limits_settled();
+    ctrl.phyupd_mode = CTRL_FIXED;
+    ctrl.phyupd_fixed_delay = 3;
+    ctrl.lp_busy = 1'b1;
+
+    // the second request of a residency whose drain time keeps the lane back
+    lp_code_write(0, `FMP_GROUP_RD, random_word());
+    wait_cycles(upd_ref.land_slack);
+    lp_drive(1'b0, 1'b1);
+    `LP_WAIT(dfi_lp_ctrl_ack, lp_resp, "lp_ctrl acknowledge of a young lane")
+    while (!lp_ref.hard_sure(cyc)) @(posedge clk);
+    wait_cycles(4);
+    if (upd_ref.all_served()) test_fail("lane applied in an lp_ctrl residency shorter than its drain time");
+    if (!dfi_lp_ctrl_ack) test_fail("lp_ctrl acknowledge fell while its request was high");
+    lp_drive(1'b1, 1'b1);
+    fork
+      lp_watch_refused(1'b1, "second request");
+      begin
+        wait_cycles(4);
+        lp_drive(1'b0, 1'b0);
+      end
+    join
+    wait_served(2000, "lane served in the phyupd");
+
+    // a first request in the retry gap of a withdrawn phyupd, where no PHY request can rise at once
+    ctrl.phyupd_mode = CTRL_NEVER;
+    lp_code_write(1, `FMP_GROUP_WR, random_word());
+    `LP_WAIT(dfi_phyupd_req, hard + 200, "code-batch phyupd at AGE_HARD")
+    while (dfi_phyupd_req) @(posedge clk);
+    ctrl.phyupd_mode = CTRL_FIXED;
+    wait_cycles(2);
+    lp_drive(1'b0, 1'b1);
+    lp_watch_refused(1'b0, "request in the retry gap");
+    wait_served(2000, "lane served after the retry gap");
+    lp_check_errors(`FMP_ERR_STATUS_PHYUPD_TIMEOUT_MASK, '0, "refused requests");
+    lp_clear_errors();
+
+    // with every lane served a request is acknowledged again
+    ctrl.lp_busy = 1'b0;
+    wait_cycles(4);
+    lp_enter(1'b1, 1'b0, 4'd0, 40);
+    $display("lp: %0d low-power requests met a lane at AGE_HARD", lp_ref.lp_hard_refusals);
+    if (lp_ref.lp_hard_refusals < 2) test_fail("the model did not see both requests at AGE_HARD");
+    lp_finish(8192, '0, '0);
+  endtask
+
   task automatic run_lp_test(input string name, output bit found);
     found = 1'b1;
     if (name.substr(0, 2) != "lp_") begin
@@ -1581,6 +1735,8 @@
       "lp_ctrlupd_drop_sweep": lp_ctrlupd_drop_sweep();
       "lp_osc_disable_gating": lp_osc_disable_gating();
       "lp_ctrlupd_blind_drop": lp_ctrlupd_blind_drop();
+      "lp_short_residencies": lp_short_residencies();
+      "lp_refuse_at_hard": lp_refuse_at_hard();
       default: found = 1'b0;
     endcase
   endtask
