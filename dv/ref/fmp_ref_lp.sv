@@ -81,6 +81,7 @@
     string lp_reason[2];
     bit lp_acked[2];
     int lp_quiet_start[2];
+    bit lp_hard_band[2];
 
     // frequency change
     bit fr_active;
@@ -108,6 +109,7 @@
     int lp_must_not;
     int lp_hard_refusals;
     int lp_hard_unsure;
+    int lp_hard_unsure_refused;
     int phy_raised_over_lp;
     int freq_accepted;
     int freq_refused;
@@ -355,10 +357,13 @@
           lp_requests++;
           lp_verdict[i] = MAY;
           lp_reason[i] = "";
-          if (phy_req || phy_busy_prev) begin
+          lp_hard_band[i] = 1'b0;
+          // a request that rises once the other handshake's request and acknowledge are low waits for
+          // the owner NONE, so only a handshake still visible in cycle 1 turns it away
+          if (phy_busy) begin
             lp_verdict[i] = MUST_NOT;
             lp_reason[i] = "a PHY request was raised or its window open";
-          end else if (ctrlupd_ack || ctrlupd_ack_prev) begin
+          end else if (ctrlupd_ack) begin
             lp_verdict[i] = MUST_NOT;
             lp_reason[i] = "an acknowledged ctrlupd owned the interface";
           end else if (ctrlupd_req && !ctrlupd_req_prev && quiet >= 1) begin
@@ -373,6 +378,7 @@
             lp_hard_refusals++;
           end else if (hard_possible(cycle, lp_resp)) begin
             lp_hard_unsure++;
+            lp_hard_band[i] = 1'b1;
           end else if (quiet >= 1 && !ctrlupd_req && !lp_req_prev[1-i]) begin
             lp_verdict[i] = MUST;
             lp_reason[i] = "the owner was NONE with no request raised";
@@ -402,7 +408,10 @@
                            i == 0 ? "lp_ctrl" : "lp_data", lp_start[i], lp_start[i] + lp_resp - 1, lp_reason[i]));
             lp_verdict[i] = MAY;
           end
-          if (!lp_req[i] && !lp_ack[i]) lp_active[i] = 1'b0;
+          if (!lp_req[i] && !lp_ack[i]) begin
+            lp_active[i] = 1'b0;
+            if (lp_hard_band[i] && !lp_acked[i]) lp_hard_unsure_refused++;
+          end
         end
       end
 
@@ -534,8 +543,8 @@
       $display("lp reference: ctrlupd %0d requests %0d acknowledged (%0d must, %0d must not), low power %0d %0d (%0d, %0d), frequency %0d accepted %0d refused %0d deferred, ctrlupd release after work up to %0d cycles",
                ctrlupd_requests, ctrlupd_acks, ctrlupd_must, ctrlupd_must_not, lp_requests, lp_acks, lp_must,
                lp_must_not, freq_accepted, freq_refused, freq_deferred, worst_ctrlupd_release);
-      $display("lp reference: %0d low-power requests at AGE_HARD, %0d near it, %0d PHY requests raised over a low-power request",
-               lp_hard_refusals, lp_hard_unsure, phy_raised_over_lp);
+      $display("lp reference: %0d low-power requests at AGE_HARD, %0d near it (%0d of them refused), %0d PHY requests raised over a low-power request",
+               lp_hard_refusals, lp_hard_unsure, lp_hard_unsure_refused, phy_raised_over_lp);
     endfunction
 
   endclass

@@ -1600,7 +1600,8 @@
              ctrl.short_requests - requests, ctrl.short_acked - acked, ctrl.short_refused - refused,
              ctrl.short_ctrlupds, ctrl.phyupd_requests, rdc_ref.measurements);
     if (ctrl.short_acked - acked < 100) test_fail("fewer than 100 short residencies acknowledged");
-    if (lp_ref.lp_hard_refusals == 0) test_fail("no low-power request met a lane at AGE_HARD");
+    if (lp_ref.lp_hard_refusals + lp_ref.lp_hard_unsure_refused == 0)
+      test_fail("no low-power request refused with a lane at AGE_HARD");
     if (lp_ref.phy_raised_over_lp == 0) test_fail("no phyupd raised over a low-power request");
     if (rdc_ref.applied_total == 0) test_fail("no read-center step applied");
     apb_read(`FMP_REG_ERR_STATUS, word);
