@@ -314,6 +314,17 @@ and the frequency-change stream against the target's pending copy. Every
 test ends with every change delivered and ``ERR_STATUS`` compared with the
 errors its traffic must and may set.
 
+The ports give a lane's age only within the landing span of its changes (up
+to 20 cycles after the APB transfer, counted from the end of the stream that
+holds the pending copy) and the lag of the hard-age condition, taken as 8
+cycles. A low-power request whose cycle 1 finds the oldest lane past
+``AGE_HARD`` by more than that must be refused, one that cannot meet
+``AGE_HARD`` before its cycle ``T_LP.RESP`` must be acknowledged, and one in
+between may go either way. A request that follows two idle cycles has its
+decision in cycle 1 and must be acknowledged in cycle 2. A PHY request may
+rise over a high, unacknowledged low-power request only while a lane can be
+at ``AGE_HARD``.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 46 15 15
@@ -367,7 +378,8 @@ errors its traffic must and may set.
        interval has elapsed; a self-refresh residency of six intervals with
        no ``LATENCY``, interrupt or phymstr.
      - R5, case 3
-     - exists
+     - known failure: an entry two idle cycles after a measurement phyupd
+       is acknowledged in its cycle 6, not in cycle 2
    * - ``lp_r7_idle_windows``
      - Idle block at the longest interval with random ctrlupd traffic: no
        acknowledge without work, at most one window per 65,536 cycles
@@ -461,6 +473,27 @@ errors its traffic must and may set.
      - Every request kind at random, legal and not, resets in mid-traffic,
        every invariant throughout. Two seeds per build.
      - all handshakes
+     - exists
+   * - ``lp_short_residencies``
+     - A legal controller that enters lp_ctrl residencies shorter than
+       ``T_LP.DRAIN`` and lp_data residencies of one or two cycles back to
+       back, each requested in the cycle after the last acknowledge fell,
+       with WR-group writes and read-center steps keeping lanes dirty and
+       ctrlupd only in some phases. Every acknowledge and refusal against the
+       reference, the hard-age refusal and the phyupd over a held request
+       seen, no ``LATENCY`` and worst latency below ``AGE_MAX``
+       (``RESULT worst_update_latency_short_residencies``). Two seeds per
+       build.
+     - hard-age rule, latency target
+     - exists
+   * - ``lp_refuse_at_hard``
+     - A lane held past ``AGE_HARD`` by an lp_ctrl residency shorter than
+       its drain time, then the second request of that residency, and a
+       first request in the retry gap of a withdrawn phyupd: neither is
+       acknowledged, and the code-batch phyupd is raised and acknowledged
+       while the refused request is high. A request is acknowledged again
+       once every lane is served.
+     - hard-age rule
      - exists
    * - ``lp_reset_mid_residency``
      - Reset in a residency stream and in a residency, then a DFI request
