@@ -1586,10 +1586,13 @@
     join_none
     for (int phase = 0; phase < 8; phase++) begin
       ctrl.short_ctrlupd_percent = phase % 2 == 0 ? 4 : 0;
+      // every other phase without ctrlupd answers each phyupd in its last legal cycle
+      ctrl.phyupd_delay_min = phase % 4 == 3 ? ctrl.phyupd_resp - 1 : 1;
       ctrl.short_lp = 1'b1;
       wait_cycles(phase % 2 == 0 ? 3000 : 9000);
     end
     ctrl.short_lp = 1'b0;
+    ctrl.phyupd_delay_min = 1;
     wait (!ctrl.short_running);
     traffic_stop = 1'b1;
     wait fork;
