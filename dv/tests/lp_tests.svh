@@ -1611,7 +1611,11 @@
     if (word[`FMP_ERR_LATENCY]) test_fail("ERR_STATUS.LATENCY set under a legal controller");
     if (word[`FMP_ERR_PHYUPD_TIMEOUT]) test_fail("ERR_STATUS.PHYUPD_TIMEOUT set under a legal controller");
     report_latency();
-    lp_meas_finish('0);
+    // Tracking goes off just after a window, so that it cuts no measurement: what the block does with
+    // a measurement whose enable is cleared in its window is not specified.
+    meas_wait_window_end();
+    wait_cycles(64);
+    meas_finish('0);
     lp_finish(8192, '0, '0);
   endtask
 
