@@ -38,11 +38,13 @@
     int hard_margin = 4;
 
     // Windows of the update reference, oldest first. The reference holds back the landing of a change
-    // through every window that opens before it has landed; the bound of the specification counts
-    // only from the end of the stream that holds the pending copy when the change completes.
+    // through every window that opens before it has landed. For an APB code write the bound of the
+    // specification counts only from the end of the stream that holds the pending copy when the
+    // write completes, so the tests name those writes. A tracker delta has no such bound.
     longint win_open_log[$];
     longint win_close_log[$];
     longint win_seen_open;
+    bit apb_write_at[longint];
 
     // errors the traffic must have set, and those it may set
     logic [31:0] err_must = '0;
@@ -150,6 +152,7 @@
       win_open_log.delete();
       win_close_log.delete();
       win_seen_open = NEVER;
+      apb_write_at.delete();
       cu_active = 1'b0;
       fr_active = 1'b0;
       for (int i = 0; i < 2; i++) begin
@@ -195,10 +198,20 @@
       end
     endfunction
 
-    // latest landing of a change: the end of the first window that holds the pending copy between
-    // its completion and the landing slack, plus that slack; zero while that window is still open
-    function longint landing_bound(write_t entry);
+    // an APB code write of this value has just completed; the newest change with it is that write
+    function void note_apb_write(int lane, int group, logic [71:0] value);
+      for (int i = upd.history[lane][group].size() - 1; i >= 0; i--)
+        if (upd.history[lane][group][i].value === value) begin
+          apb_write_at[upd.history[lane][group][i].cycle * 64 + lane * 4 + group] = 1'b1;
+          return;
+        end
+    endfunction
+
+    // latest landing of a change, zero while it is not known: for an APB write the end of the first
+    // window that holds the pending copy between its completion and the landing slack, plus that slack
+    function longint landing_bound(write_t entry, int lane, int group);
       longint bound;
+      if (!apb_write_at.exists(entry.cycle * 64 + lane * 4 + group)) return entry.settle;
       bound = entry.cycle + upd.land_slack;
       if (win_seen_open != NEVER && win_seen_open <= entry.cycle + upd.land_slack) bound = 0;
       for (int w = win_open_log.size() - 1; w >= 0; w--) begin
@@ -219,7 +232,7 @@
           for (int i = 0; i < upd.history[l][g].size(); i++)
             if (upd.history[l][g][i].cycle > upd.served_upto[l][g]) begin
               if (cycle - upd.history[l][g][i].land_min > possible) possible = cycle - upd.history[l][g][i].land_min;
-              bound = landing_bound(upd.history[l][g][i]);
+              bound = landing_bound(upd.history[l][g][i], l, g);
               if (bound != 0 && bound <= cycle && cycle - bound > sure) sure = cycle - bound;
             end
     endfunction

@@ -158,6 +158,7 @@
     @(posedge clk);
     while (dfi_init_start || !dfi_init_complete || ctrl.freq_busy) @(posedge clk);
     code_write(upd_ref.current_fsp, lane[3:0], group[1:0], value);
+    lp_ref.note_apb_write(lane, group, value);
     ctrl.freq_block_until = cyc + upd_ref.land_slack + 8;
   endtask
 
