@@ -1557,6 +1557,7 @@
   // reach AGE_HARD in the others and only the hard-age rule can serve them.
   task automatic lp_short_residencies();
     int drain = 32;
+    int latency;
     int requests;
     int acked;
     int refused;
@@ -1599,7 +1600,11 @@
     wait fork;
     lp_wait_idle(20000, "end of short residencies");
     wait_served(3 * cfg_age_max, "after short residencies");
+    apb_read(`FMP_REG_WORST_LATENCY, word);
+    latency = word[`FMP_WORST_LATENCY_CYCLES_LSB+:`FMP_WORST_LATENCY_CYCLES_W];
     $display("RESULT worst_update_latency_short_residencies %0d", upd_ref.worst_latency);
+    $display("lp: worst latency %0d cycles from the APB transfer, %0d to %0d from landing, WORST_LATENCY reads %0d",
+             upd_ref.worst_latency, upd_ref.worst_latency_low, upd_ref.worst_latency_high, latency);
     $display("lp: %0d short requests, %0d acknowledged, %0d refused, %0d ctrlupd, %0d phyupd requests, %0d measurements",
              ctrl.short_requests - requests, ctrl.short_acked - acked, ctrl.short_refused - refused,
              ctrl.short_ctrlupds, ctrl.phyupd_requests, rdc_ref.measurements);
@@ -1611,7 +1616,14 @@
     apb_read(`FMP_REG_ERR_STATUS, word);
     if (word[`FMP_ERR_LATENCY]) test_fail("ERR_STATUS.LATENCY set under a legal controller");
     if (word[`FMP_ERR_PHYUPD_TIMEOUT]) test_fail("ERR_STATUS.PHYUPD_TIMEOUT set under a legal controller");
-    report_latency();
+    // the bound is on the age from landing, which may follow the APB transfer by the landing slack
+    if (upd_ref.worst_latency_low >= cfg_age_max)
+      test_fail($sformatf("update latency %0d (%0d from the latest landing) reaches AGE_MAX %0d", upd_ref.worst_latency,
+                          upd_ref.worst_latency_low, cfg_age_max));
+    if (latency >= cfg_age_max) test_fail($sformatf("WORST_LATENCY %0d reaches AGE_MAX %0d", latency, cfg_age_max));
+    if (latency + 2 < upd_ref.worst_latency_low || latency > upd_ref.worst_latency_high + 2)
+      test_fail($sformatf("WORST_LATENCY %0d outside %0d to %0d seen at the ports", latency, upd_ref.worst_latency_low,
+                          upd_ref.worst_latency_high));
     // Tracking goes off just after a window, so that it cuts no measurement: what the block does with
     // a measurement whose enable is cleared in its window is not specified.
     meas_wait_window_end();
