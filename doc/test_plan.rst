@@ -314,10 +314,12 @@ and the frequency-change stream against the target's pending copy. Every
 test ends with every change delivered and ``ERR_STATUS`` compared with the
 errors its traffic must and may set.
 
-The ports give a lane's age only within the landing span of its changes (up
-to 20 cycles after the APB transfer, counted from the end of the stream that
-holds the pending copy) and the lag of the hard-age condition, taken as 8
-cycles. A low-power request whose cycle 1 finds the oldest lane past
+The ports give a lane's age only within the landing span of its changes and
+the lag of the hard-age condition, taken as 8 cycles. An APB code write lands
+within 20 cycles of its transfer, counted from the end of the stream that
+holds the pending copy at that time. A tracker step has no such bound, so it
+counts as landed only once every window that might have held it back has
+ended. A low-power request whose cycle 1 finds the oldest lane past
 ``AGE_HARD`` by more than that must be refused, one that cannot meet
 ``AGE_HARD`` before its cycle ``T_LP.RESP`` must be acknowledged, and one in
 between may go either way. A request that follows two idle cycles has its
