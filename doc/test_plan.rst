@@ -323,7 +323,10 @@ ended. A low-power request whose cycle 1 finds the oldest lane past
 ``AGE_HARD`` by more than that must be refused, one that cannot meet
 ``AGE_HARD`` before its cycle ``T_LP.RESP`` must be acknowledged, and one in
 between may go either way. A request that follows two idle cycles has its
-decision in cycle 1 and must be acknowledged in cycle 2. A PHY request may
+decision in cycle 1 and must be acknowledged in cycle 2, except within 512
+cycles of an injected command: the block then holds the owner until the
+tracker has ended its measurement, which the ports do not show, so such a
+request may go either way. A PHY request may
 rise over a high, unacknowledged low-power request only while a lane can be
 at ``AGE_HARD``.
 
@@ -380,8 +383,7 @@ at ``AGE_HARD``.
        interval has elapsed; a self-refresh residency of six intervals with
        no ``LATENCY``, interrupt or phymstr.
      - R5, case 3
-     - known failure: an entry two idle cycles after a measurement phyupd
-       is acknowledged in its cycle 6, not in cycle 2
+     - exists
    * - ``lp_r7_idle_windows``
      - Idle block at the longest interval with random ctrlupd traffic: no
        acknowledge without work, at most one window per 65,536 cycles

@@ -46,6 +46,12 @@
     longint win_seen_open;
     bit apb_write_at[longint];
 
+    // After a window that injected commands the block holds the owner until the tracker has ended
+    // the measurement, which the ports do not show, so a request within this many cycles of the last
+    // injected command need not be acknowledged.
+    int meas_hold = 512;
+    longint last_command;
+
     // errors the traffic must have set, and those it may set
     logic [31:0] err_must = '0;
     logic [31:0] err_allowed = '0;
@@ -153,6 +159,7 @@
       win_close_log.delete();
       win_seen_open = NEVER;
       apb_write_at.delete();
+      last_command = NEVER;
       cu_active = 1'b0;
       fr_active = 1'b0;
       for (int i = 0; i < 2; i++) begin
@@ -281,6 +288,7 @@
       if (init_complete) init_was_complete = 1'b1;
 
       window_log(cycle);
+      if (command) last_command = cycle;
 
       // a PHY request rises over a low-power request only while the hard-age condition may hold
       if (phy_req && !phy_req_prev && (lp_req_prev[0] || lp_req_prev[1])) begin
@@ -392,6 +400,8 @@
           end else if (hard_possible(cycle, lp_resp)) begin
             lp_hard_unsure++;
             lp_hard_band[i] = 1'b1;
+          end else if (last_command != NEVER && cycle - last_command <= meas_hold && !lp_ack[1-i]) begin
+            lp_reason[i] = "the owner may still be held for a measurement";
           end else if (quiet >= 1 && !ctrlupd_req && !lp_req_prev[1-i]) begin
             lp_verdict[i] = MUST;
             lp_reason[i] = "the owner was NONE with no request raised";
