@@ -354,6 +354,22 @@ and the frequency-change stream against the target's pending copy. Every
 test ends with every change delivered and ``ERR_STATUS`` compared with the
 errors its traffic must and may set.
 
+The ports give a lane's age only within the landing span of its changes and
+the lag of the hard-age condition, taken as 8 cycles. An APB code write lands
+within 20 cycles of its transfer, counted from the end of the stream that
+holds the pending copy at that time. A tracker step has no such bound, so it
+counts as landed only once every window that might have held it back has
+ended. A low-power request whose cycle 1 finds the oldest lane past
+``AGE_HARD`` by more than that must be refused, one that cannot meet
+``AGE_HARD`` before its cycle ``T_LP.RESP`` must be acknowledged, and one in
+between may go either way. A request that follows two idle cycles has its
+decision in cycle 1 and must be acknowledged in cycle 2, except within 512
+cycles of an injected command: the block then holds the owner until the
+tracker has ended its measurement, which the ports do not show, so such a
+request may go either way. A PHY request may
+rise over a high, unacknowledged low-power request only while a lane can be
+at ``AGE_HARD``.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 46 15 15
@@ -501,6 +517,27 @@ errors its traffic must and may set.
      - Every request kind at random, legal and not, resets in mid-traffic,
        every invariant throughout. Two seeds per build.
      - all handshakes
+     - exists
+   * - ``lp_short_residencies``
+     - A legal controller that enters lp_ctrl residencies shorter than
+       ``T_LP.DRAIN`` and lp_data residencies of one or two cycles back to
+       back, each requested in the cycle after the last acknowledge fell,
+       with WR-group writes and read-center steps keeping lanes dirty and
+       ctrlupd only in some phases. Every acknowledge and refusal against the
+       reference, the hard-age refusal and the phyupd over a held request
+       seen, no ``LATENCY`` and worst latency below ``AGE_MAX``
+       (``RESULT worst_update_latency_short_residencies``). Two seeds per
+       build.
+     - hard-age rule, latency target
+     - exists
+   * - ``lp_refuse_at_hard``
+     - A lane held past ``AGE_HARD`` by an lp_ctrl residency shorter than
+       its drain time, then the second request of that residency, and a
+       first request in the retry gap of a withdrawn phyupd: neither is
+       acknowledged, and the code-batch phyupd is raised and acknowledged
+       while the refused request is high. A request is acknowledged again
+       once every lane is served.
+     - hard-age rule
      - exists
    * - ``lp_reset_mid_residency``
      - Reset in a residency stream and in a residency, then a DFI request
