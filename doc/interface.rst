@@ -385,14 +385,38 @@ Interface ownership
 -------------------
 
 At most one of ctrlupd, phyupd, phymstr, low power and the frequency change
-owns the DFI interface at a time. ``STATUS.OWNER`` shows the owner. A
-PHY-initiated request owns the interface from the cycle its request rises
-until request and acknowledge are both low again, or until its wait for the
-acknowledge to fall has reached the response time (see DFI handshakes). A
-controller-initiated
-request owns it from the cycle the block raises its acknowledge until
-request and acknowledge are both low again. A controller request that the
-block does not acknowledge owns nothing.
+owns the DFI interface at a time. ``STATUS.OWNER`` shows the owner of the
+cycle in which it is read. A handshake owns the interface from its first owned
+cycle through its last owned cycle, as listed below, and the owner is NONE
+from the cycle after the last owned cycle until another handshake takes the
+interface.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 40 40
+
+   * - Handshake
+     - First owned cycle
+     - Last owned cycle
+   * - phyupd, phymstr
+     - cycle 1, in which the request rises, or the first cycle of a hold over
+       an acknowledge still high (see DFI handshakes)
+     - the first cycle after cycle 1 with request and acknowledge both low,
+       the last cycle of the wait for the acknowledge to fall when that wait
+       reaches the response time, or the last cycle of a hold that raises no
+       request
+   * - ctrlupd
+     - the cycle in which ``dfi_ctrlupd_ack`` rises
+     - the first cycle after that with request and acknowledge both low
+   * - low power
+     - the cycle in which the first acknowledge rises
+     - the first cycle with both requests and both acknowledges low
+
+A controller request that the block does not acknowledge owns nothing, and
+``STATUS.OWNER`` reads NONE in the cycles before ``dfi_ctrlupd_ack`` rises.
+Work that a unit still does after its window has closed (read returns, the
+filter, deltas) does not hold the owner. Such a unit is busy, and the block
+starts no new work in it until it has finished.
 
 The block raises ``dfi_phyupd_req`` or ``dfi_phymstr_req`` only while the
 owner is NONE and no controller request is high. While the hard-age
@@ -462,6 +486,10 @@ second low-power request, LOWPOWER. Collisions resolve as follows.
      - ``ERR_STATUS.PROTOCOL`` (phyupd, phymstr), ``ERR_STATUS.CTRLUPD`` or
        ``ERR_STATUS.LP_PROTOCOL``. The event is ignored and the handshake
        returns to idle. A window in progress finishes its lane and closes.
+   * - a low-power request whose decision cycle is the cycle in which the
+       block decides to acknowledge ``dfi_ctrlupd_req`` or the cycle after it
+       (the two cycles before ``dfi_ctrlupd_ack`` rises)
+     - low power is not acknowledged and ctrlupd is served.
    * - ``dfi_ctrlupd_req`` and a low-power request rise in the same cycle with
        the owner NONE
      - ctrlupd is served and low power is not acknowledged. Low power is
@@ -599,16 +627,11 @@ Low power
 independently. The block acknowledges a low-power request in one of cycles 1
 to ``T_LP.RESP`` or not at all, and samples the request's wakeup code in the
 cycle its acknowledge rises. Each request has one decision cycle. It is the
-request's cycle 1, except for a request that rises while the block still
-holds the owner of a PHY or ctrlupd handshake whose request and acknowledge
-are already low, whose decision cycle is the first cycle in which the owner
-is NONE. Here the owner is the one ``STATUS.OWNER`` shows. The block keeps it
-one cycle beyond the end that Interface ownership gives such a handshake,
-and after a window that carried a measurement until the tracker has finished
-that measurement, so the decision cycle of a request that rises then can come
-several cycles after its cycle 1. The block acknowledges every request whose
-decision cycle comes before cycle ``T_LP.RESP`` and finds the owner NONE (or LOWPOWER, for the second
-request) and no other request raised, except where the collision table and
+request's cycle 1, except for a request that rises in the last owned cycle of
+a PHY or ctrlupd handshake (see Interface ownership), whose decision cycle is
+its cycle 2, the first cycle in which the owner is NONE. The block
+acknowledges every request whose decision cycle comes before cycle
+``T_LP.RESP`` and finds the owner NONE (or LOWPOWER, for the second request) and no other request raised, except where the collision table and
 the hard-age rule below say otherwise. The acknowledge rises in the cycle
 after the decision cycle. A request not acknowledged in that way is not
 acknowledged until it falls and rises again. The acknowledge stays high
