@@ -631,8 +631,9 @@ request's cycle 1, except for a request that rises in the last owned cycle of
 a PHY or ctrlupd handshake (see Interface ownership), whose decision cycle is
 its cycle 2, the first cycle in which the owner is NONE. The block
 acknowledges every request whose decision cycle comes before cycle
-``T_LP.RESP`` and finds the owner NONE (or LOWPOWER, for the second request) and no other request raised, except where the collision table and
-the hard-age rule below say otherwise. The acknowledge rises in the cycle
+``T_LP.RESP`` and finds the owner NONE (or LOWPOWER, for the second request)
+and no other request raised, except where the collision table and the
+hard-age rule below say otherwise. The acknowledge rises in the cycle
 after the decision cycle. A request not acknowledged in that way is not
 acknowledged until it falls and rises again. The acknowledge stays high
 while the request is high. When the request falls, the acknowledge falls within
