@@ -110,7 +110,7 @@ module fmp_ctrlupd (
         end else if (ctrlupd_grant && ack_time_reg && !ctrlupd_release) begin
           state_next = STATE_WINDOW;
           ack_next   = 1'b1;
-        end else if (!owner_none || !claim_time_reg) begin
+        end else if (!owner_none || ctrlupd_release || !claim_time_reg) begin
           state_next   = STATE_EVAL;
           blocked_next = 1'b1;
         end

@@ -16,6 +16,7 @@ module fmp_phyupd (
     input wire win_release,
     output wire upd_busy,
     output wire mstr_busy,
+    output wire phy_last,
     output wire upd_ready,
     output wire mstr_ready,
     output wire win_open,
@@ -307,6 +308,10 @@ module fmp_phyupd (
   // outputs
   assign upd_busy = (state_reg != STATE_IDLE) && (kind_reg == KIND_UPD);
   assign mstr_busy = (state_reg != STATE_IDLE) && (kind_reg == KIND_MSTR);
+  // last owned cycle: both low after the request, the end of a wait for a
+  // stuck acknowledge, or a hold that raises no request
+  assign phy_last = ((state_reg == STATE_WAIT) & (~live_ack | timer_last))
+      | ((state_reg == STATE_HOLD) & (win_release | (live_ack & timer_last)));
   assign upd_ready = upd_ready_reg;
   assign mstr_ready = mstr_ready_reg;
   assign win_open = (state_reg == STATE_WINDOW);

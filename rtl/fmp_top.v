@@ -145,6 +145,7 @@ module fmp_top #(
 
   // ownership and windows
   wire [`FMP_OWNER_W-1:0] owner;
+  wire phy_last;
   wire safe_point;
   wire win_event;
   wire [`FMP_BUDGET_W-1:0] win_budget;
@@ -643,6 +644,7 @@ module fmp_top #(
       .mstr_start(mstr_start),
       .win_release(win_release),
       .upd_busy(upd_busy),
+      .phy_last(phy_last),
       .mstr_busy(mstr_busy),
       .upd_ready(upd_ready),
       .mstr_ready(mstr_ready),
@@ -650,6 +652,7 @@ module fmp_top #(
       .phy_win_remaining(phy_win_remaining),
       .upd_timeout(upd_timeout),
       .ctrlupd_req(dfi_ctrlupd_req),
+      .ctrlupd_ack(dfi_ctrlupd_ack),
       .ctrlupd_claim(ctrlupd_claim),
       .ctrlupd_grant(ctrlupd_grant),
       .ctrlupd_win_open(ctrlupd_win_open),
@@ -690,6 +693,7 @@ module fmp_top #(
       .mstr_start(mstr_start),
       .win_release(win_release),
       .upd_busy(upd_busy),
+      .phy_last(phy_last),
       .mstr_busy(mstr_busy),
       .upd_ready(upd_ready),
       .mstr_ready(mstr_ready),

@@ -53,6 +53,7 @@ module fmp_upd_arbiter #(
     output wire win_release,
     input wire upd_busy,
     input wire mstr_busy,
+    input wire phy_last,
     input wire upd_ready,
     input wire mstr_ready,
     input wire phy_win_open,
@@ -60,6 +61,7 @@ module fmp_upd_arbiter #(
     input wire upd_timeout,
 
     input wire ctrlupd_req,
+    input wire ctrlupd_ack,
     input wire ctrlupd_claim,
     output wire ctrlupd_grant,
     input wire ctrlupd_win_open,
@@ -110,6 +112,10 @@ module fmp_upd_arbiter #(
   localparam SETTLE_W = 3;
   localparam [SETTLE_W-1:0] BATCH_SETTLE = 3'd7;
   localparam LANE_COST = 3 + `FMP_APPLY_DRAIN;
+  // a tracker settles for two cycles after its end pulse and ignores a go
+  // meanwhile, so a new go waits for this count
+  localparam QUIET_W = 3;
+  localparam [QUIET_W-1:0] TRACKER_QUIET = 3'd4;
 
   // two timer values and a constant, signed
   localparam LIMIT_W = `FMP_TIMER_W + 3;
@@ -260,8 +266,20 @@ module fmp_upd_arbiter #(
     end
   end
 
+  // a tracker or the sequencer keeps running after its window closes, so
+  // the owner can move on while the unit is still busy
+  reg rdc_busy_reg;
+  reg osc_busy_reg;
+  reg train_busy_reg;
+  reg [QUIET_W-1:0] rdc_quiet_reg;
+  reg [QUIET_W-1:0] osc_quiet_reg;
+  wire rdc_free = ~rdc_busy_reg & (rdc_quiet_reg == {QUIET_W{1'b0}});
+  wire osc_free = ~osc_busy_reg & (osc_quiet_reg == {QUIET_W{1'b0}});
+  wire rdc_ready = rdc_due & rdc_free;
+  wire osc_ready = osc_due & osc_free;
+
   // requests wanted
-  wire any_due = rdc_due | osc_due;
+  wire any_due = rdc_ready | osc_ready;
   wire phy_busy = upd_busy | mstr_busy;
   wire freq_wanted = init_window | freq_claim;
   reg ctrlupd_req_prev_reg;
@@ -294,8 +312,6 @@ module fmp_upd_arbiter #(
   reg closed_next;
   reg short_reg;
   reg short_next;
-  reg busy_seen_reg;
-  reg busy_seen_next;
   reg [SETTLE_W-1:0] settle_reg;
   reg [SETTLE_W-1:0] settle_next;
   reg [`FMP_BUDGET_W-1:0] budget_reg;
@@ -307,7 +323,9 @@ module fmp_upd_arbiter #(
 
   // a started program raises phymstr under the escalation's conditions, once
   // per program
-  wire train_due = train_req & ~train_tried_reg;
+  // training shares the injector and the read path with the trackers, so it
+  // waits until neither is finishing an earlier measurement
+  wire train_due = train_req & ~train_tried_reg & ~train_busy_reg & ~rdc_busy_reg & ~osc_busy_reg;
   wire esc_wanted = (at_max_reg | train_due) & mstr_ready & phy_free;
 
   reg upd_start_now;
@@ -326,8 +344,8 @@ module fmp_upd_arbiter #(
   wire init_only = (owner_reg == `FMP_OWNER_FREQ) & init_window & ~freq_claim;
   // one pass per due flag, so that a refused measurement is not replayed
   // until its flag has been served
-  wire rdc_init_due = rdc_due & ~rdc_tried_reg;
-  wire osc_init_due = osc_due & ~osc_tried_reg;
+  wire rdc_init_due = rdc_ready & ~rdc_tried_reg;
+  wire osc_init_due = osc_ready & ~osc_tried_reg;
   wire meas_phase = (phase_reg == PHASE_MEAS_RDC) | (phase_reg == PHASE_MEAS_OSC);
   wire train_phase = (phase_reg == PHASE_TRAIN);
 
@@ -346,19 +364,24 @@ module fmp_upd_arbiter #(
   reg win_open;
   reg handshake_idle;
 
+  // the owner shows CTRLUPD only from the acknowledge on
+  reg ctrlupd_acked_reg;
+  wire ctrlupd_reserved = owner_ctrlupd & ~ctrlupd_ack & ~ctrlupd_acked_reg;
+
   always @(*) begin
     case (owner_reg)
       `FMP_OWNER_PHYUPD: begin
         win_open = phy_win_open;
-        handshake_idle = busy_seen_reg & ~upd_busy;
+        handshake_idle = phy_last & upd_busy;
       end
       `FMP_OWNER_PHYMSTR: begin
         win_open = phy_win_open;
-        handshake_idle = busy_seen_reg & ~mstr_busy;
+        handshake_idle = phy_last & mstr_busy;
       end
+      // a request that falls before the acknowledge rises ends the claim at once
       `FMP_OWNER_CTRLUPD: begin
         win_open = ctrlupd_win_open;
-        handshake_idle = ~ctrlupd_claim & ~ctrlupd_win_open;
+        handshake_idle = (~ctrlupd_claim & ~ctrlupd_win_open) | (ctrlupd_reserved & ~ctrlupd_req);
       end
       `FMP_OWNER_LOWPOWER: begin
         win_open = lp_win_open;
@@ -392,7 +415,7 @@ module fmp_upd_arbiter #(
   reg [RANK_COUNT_W-1:0] rdc_seq_count_reg;
   reg rdc_seqs_over_reg;
   reg released_reg;
-  wire osc_follows = osc_due & meas_room & ~short_reg & ~freq_claim;
+  wire osc_follows = osc_ready & meas_room & ~short_reg & ~freq_claim;
   wire rdc_release = (phase_reg == PHASE_MEAS_RDC) & rdc_seqs_over_reg & ~inj_busy & ~osc_follows;
 
   always @(posedge clk) begin
@@ -427,7 +450,6 @@ module fmp_upd_arbiter #(
     opened_next = opened_reg;
     closed_next = closed_reg;
     short_next = short_reg;
-    busy_seen_next = busy_seen_reg | (owner_phy & phy_busy);
     settle_next = (settle_reg == {SETTLE_W{1'b0}}) ? settle_reg : settle_reg - 1'b1;
     upd_start_now = 1'b0;
     upd_meas_now = 1'b0;
@@ -442,7 +464,6 @@ module fmp_upd_arbiter #(
         opened_next = 1'b0;
         closed_next = 1'b0;
         short_next = 1'b0;
-        busy_seen_next = 1'b0;
         carry_codes_next = 1'b0;
         carry_meas_next = 1'b0;
         carry_train_next = 1'b0;
@@ -482,8 +503,9 @@ module fmp_upd_arbiter #(
         end
       end
 
+      // lanes of an earlier window may still be leaving the code file
       PHASE_WAIT: begin
-        if (win_open) begin
+        if (win_open && apply_idle) begin
           opened_next = 1'b1;
           work_start  = 1'b1;
         end else if (abort) begin
@@ -527,7 +549,7 @@ module fmp_upd_arbiter #(
           closed_next = 1'b1;
         end
         if (rdc_meas_end) begin
-          if (osc_due && meas_room && !short_reg && !freq_claim && !released_reg) begin
+          if (osc_ready && meas_room && !short_reg && !freq_claim && !released_reg) begin
             phase_next = PHASE_MEAS_OSC;
           end else begin
             phase_next = PHASE_MEAS_DRAIN;
@@ -607,9 +629,9 @@ module fmp_upd_arbiter #(
       if (carry_train_reg && train_due && !train_phase && win_open && !closed_next && !short_next
           && !abort) begin
         phase_next = PHASE_TRAIN;
-      end else if (carry_meas_reg && meas_room && !closed_next && !short_next && !abort && rdc_due) begin
+      end else if (carry_meas_reg && meas_room && !closed_next && !short_next && !abort && rdc_ready) begin
         phase_next = PHASE_MEAS_RDC;
-      end else if (carry_meas_reg && meas_room && !closed_next && !short_next && !abort && osc_due) begin
+      end else if (carry_meas_reg && meas_room && !closed_next && !short_next && !abort && osc_ready) begin
         phase_next = PHASE_MEAS_OSC;
       end else if (train_phase) begin
         // the sequencer's last sequence may still hold the injector
@@ -623,6 +645,37 @@ module fmp_upd_arbiter #(
 
     if (batch_now) begin
       settle_next = BATCH_SETTLE;
+    end
+
+    // a PHY or ctrlupd owner ends with its handshake in any phase
+    if ((owner_phy || owner_ctrlupd) && handshake_idle) begin
+      owner_next = `FMP_OWNER_NONE;
+      phase_next = PHASE_IDLE;
+    end
+  end
+
+  // busy units after their window
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rdc_busy_reg   <= 1'b0;
+      osc_busy_reg   <= 1'b0;
+      train_busy_reg <= 1'b0;
+      rdc_quiet_reg  <= {QUIET_W{1'b0}};
+      osc_quiet_reg  <= {QUIET_W{1'b0}};
+    end else begin
+      rdc_busy_reg   <= ~rdc_meas_end & (rdc_busy_reg | (phase_reg == PHASE_MEAS_RDC));
+      osc_busy_reg   <= ~osc_meas_end & (osc_busy_reg | (phase_reg == PHASE_MEAS_OSC));
+      train_busy_reg <= ~train_end & (train_busy_reg | train_go_now);
+      if (rdc_meas_end) begin
+        rdc_quiet_reg <= TRACKER_QUIET;
+      end else if (rdc_quiet_reg != {QUIET_W{1'b0}}) begin
+        rdc_quiet_reg <= rdc_quiet_reg - 1'b1;
+      end
+      if (osc_meas_end) begin
+        osc_quiet_reg <= TRACKER_QUIET;
+      end else if (osc_quiet_reg != {QUIET_W{1'b0}}) begin
+        osc_quiet_reg <= osc_quiet_reg - 1'b1;
+      end
     end
   end
 
@@ -664,8 +717,8 @@ module fmp_upd_arbiter #(
   wire [`FMP_SEQ_LEN_W:0] rdc_all_ranks = (NUM_RANKS > 1) ? {cfg_rdc_len, 1'b0} : {1'b0, cfg_rdc_len};
   wire [NEED_W-1:0] room_ext = {2'b00, ctrlupd_room};
   wire code_fits = (|lane_dirty) & (room_ext >= CODE_NEED);
-  wire rdc_fits = rdc_due & rdc_len_ok_reg & (room_ext >= rdc_need_reg);
-  wire osc_fits = osc_due & osc_need_ok_reg & (room_ext >= osc_need_reg);
+  wire rdc_fits = rdc_ready & rdc_len_ok_reg & (room_ext >= rdc_need_reg);
+  wire osc_fits = osc_ready & osc_need_ok_reg & (room_ext >= osc_need_reg);
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -699,7 +752,7 @@ module fmp_upd_arbiter #(
       opened_reg <= 1'b0;
       closed_reg <= 1'b0;
       short_reg <= 1'b0;
-      busy_seen_reg <= 1'b0;
+      ctrlupd_acked_reg <= 1'b0;
       settle_reg <= {SETTLE_W{1'b0}};
       budget_reg <= {`FMP_BUDGET_W{1'b0}};
       rdc_tried_reg <= 1'b0;
@@ -718,12 +771,12 @@ module fmp_upd_arbiter #(
       opened_reg <= opened_next;
       closed_reg <= closed_next;
       short_reg <= short_next;
-      busy_seen_reg <= busy_seen_next;
+      ctrlupd_acked_reg <= owner_ctrlupd & (ctrlupd_acked_reg | ctrlupd_ack);
       settle_reg <= settle_next;
       budget_reg <= budget_next;
       rdc_tried_reg <= rdc_due & (rdc_tried_reg | (init_only & (phase_reg == PHASE_MEAS_RDC)));
       osc_tried_reg <= osc_due & (osc_tried_reg | (init_only & (phase_reg == PHASE_MEAS_OSC)));
-      train_tried_reg <= train_req & (train_tried_reg | (train_phase & train_end));
+      train_tried_reg <= train_req & (train_tried_reg | ((train_phase | train_busy_reg) & train_end));
       train_seen_reg <= (phase_next == PHASE_TRAIN) & (train_seen_reg | train_go_now);
       win_event_reg <= upd_start_now | mstr_start_now | ctrlupd_opened;
       ctrlupd_req_prev_reg <= ctrlupd_req;
@@ -731,7 +784,7 @@ module fmp_upd_arbiter #(
   end
 
   // outputs
-  assign owner = owner_reg;
+  assign owner = ctrlupd_reserved ? `FMP_OWNER_NONE : owner_reg;
   assign upd_start = upd_start_now;
   assign upd_type = upd_meas_now ? cfg_phyupd_meas_type : cfg_phyupd_code_type;
   assign mstr_start = mstr_start_now;
@@ -747,8 +800,9 @@ module fmp_upd_arbiter #(
       (owner_reg == `FMP_OWNER_NONE) ? {`FMP_BUDGET_W{1'b0}} : budget_reg;
   assign meas_grant = win_open & ~closed_reg & ((meas_phase & ~freq_claim) | train_phase);
   assign train_go = train_go_now;
-  assign rdc_meas_go = (phase_reg == PHASE_MEAS_RDC);
-  assign osc_meas_go = (phase_reg == PHASE_MEAS_OSC);
+  // a go holds through the tracker's end pulse, also after its window
+  assign rdc_meas_go = (phase_reg == PHASE_MEAS_RDC) | rdc_busy_reg;
+  assign osc_meas_go = (phase_reg == PHASE_MEAS_OSC) | osc_busy_reg;
   assign ctrlupd_grant = owner_ctrlupd;
   // a frequency change between the grant and the acknowledge drops the
   // claim, so the engine does not acknowledge
@@ -758,7 +812,7 @@ module fmp_upd_arbiter #(
   assign lp_grant = (owner_reg == `FMP_OWNER_LOWPOWER);
   assign freq_grant = (owner_reg == `FMP_OWNER_FREQ);
   assign ctrlupd_work = ctrlupd_work_reg;
-  assign safe_point = ((owner_reg == `FMP_OWNER_NONE) | (init_only & ~meas_phase & ~train_phase & apply_idle))
+  assign safe_point = ((owner == `FMP_OWNER_NONE) | (init_only & ~meas_phase & ~train_phase & apply_idle))
       & ~phy_busy & ~inj_busy & ~apply_busy;
   assign win_event = win_event_reg;
   assign hard_age = hard_flag_reg;
