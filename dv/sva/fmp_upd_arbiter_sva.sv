@@ -31,6 +31,7 @@ module fmp_upd_arbiter_sva #(
     input wire win_release,
     input wire upd_busy,
     input wire mstr_busy,
+    input wire phy_last,
     input wire upd_ready,
     input wire mstr_ready,
     input wire phy_win_open,
@@ -150,12 +151,12 @@ module fmp_upd_arbiter_sva #(
   a_osc_go_held :
   assert property (@(posedge clk) disable iff (!rst_n) osc_meas_go && !osc_meas_end |=> osc_meas_go);
   a_one_go :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rdc_meas_go && osc_meas_go));
+  assert property (@(posedge clk) disable iff (!rst_n) !($rose(rdc_meas_go) && $rose(osc_meas_go)));
   a_release_owned :
   assert property (@(posedge clk) disable iff (!rst_n) win_release |-> owner_phy);
   a_release_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      win_release && (upd_busy || mstr_busy) |=> win_release);
+      win_release && (upd_busy || mstr_busy) && !phy_last |=> win_release);
   a_budget_idle :
   assert property (@(posedge clk) disable iff (!rst_n) owner_none |-> win_budget == 0);
   a_safe_point :

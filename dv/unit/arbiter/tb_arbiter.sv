@@ -96,6 +96,7 @@ module tb_arbiter;
   logic win_release;
   logic upd_busy;
   logic mstr_busy;
+  logic phy_last;
   logic upd_ready;
   logic mstr_ready;
   logic phy_win_open;
@@ -327,12 +328,14 @@ module tb_arbiter;
       .win_release(win_release),
       .upd_busy(upd_busy),
       .mstr_busy(mstr_busy),
+      .phy_last(phy_last),
       .upd_ready(upd_ready),
       .mstr_ready(mstr_ready),
       .phy_win_open(phy_win_open),
       .phy_win_remaining(phy_win_remaining),
       .upd_timeout(upd_timeout),
       .ctrlupd_req(ctrl_req),
+      .ctrlupd_ack(ctrl_ack),
       .ctrlupd_claim(ctrlupd_claim),
       .ctrlupd_grant(ctrlupd_grant),
       .ctrlupd_win_open(ctrlupd_win_open),
@@ -407,6 +410,8 @@ module tb_arbiter;
   assign upd_busy = (eng_state != ENG_IDLE) && !eng_mstr;
   assign mstr_busy = (eng_state != ENG_IDLE) && eng_mstr;
   assign phy_win_open = (eng_state == ENG_WINDOW);
+  // the engine's last owned cycle: request and acknowledge both low
+  assign phy_last = (eng_state == ENG_WAIT) && (eng_drop == 0);
   assign phy_win_remaining = phy_win_open ? eng_timer[`FMP_TIMER_W-1:0] : '0;
 
   always @(posedge clk) begin
@@ -479,7 +484,7 @@ module tb_arbiter;
         end
         ENG_WINDOW: begin
           if (!win_release && eng_timer <= 1) fail("window ran out before the release");
-          if (mode == MODE_RUDE && !win_release && (rdc_meas_go || osc_meas_go || train_go) && chance(20)) begin
+          if (mode == MODE_RUDE && !win_release && (rdc_win_go || osc_win_go || train_go) && chance(20)) begin
             // the acknowledge falls in the middle of a measurement
             eng_state <= ENG_WAIT;
             eng_drop <= $urandom_range(0, 3);
@@ -623,6 +628,73 @@ module tb_arbiter;
   end
 
   // trackers and injector
+
+  // a tracker is busy from its go to its end pulse and settles for four
+  // cycles more; no go may reach it meanwhile
+  logic model_rdc_busy;
+  logic model_osc_busy;
+  int model_rdc_quiet;
+  int model_osc_quiet;
+  wire model_rdc_free = !model_rdc_busy && model_rdc_quiet == 0;
+  wire model_osc_free = !model_osc_busy && model_osc_quiet == 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_rdc_busy  <= 1'b0;
+      model_osc_busy  <= 1'b0;
+      model_rdc_quiet <= 0;
+      model_osc_quiet <= 0;
+    end else begin
+      if (rdc_meas_go && !model_rdc_busy && !model_rdc_free) fail("read-center go while its tracker is busy");
+      if (osc_meas_go && !model_osc_busy && !model_osc_free) fail("oscillator go while its tracker is busy");
+      model_rdc_busy  <= !rdc_meas_end && (model_rdc_busy || rdc_meas_go);
+      model_osc_busy  <= !osc_meas_end && (model_osc_busy || osc_meas_go);
+      model_rdc_quiet <= rdc_meas_end ? 4 : (model_rdc_quiet > 0 ? model_rdc_quiet - 1 : 0);
+      model_osc_quiet <= osc_meas_end ? 4 : (model_osc_quiet > 0 ? model_osc_quiet - 1 : 0);
+    end
+  end
+
+  // a go stays high through its end pulse, also after its window; the
+  // checks of window contents count only a go raised in the current window
+  int win_serial;
+  int rdc_go_serial;
+  int osc_go_serial;
+  wire owner_changed = owner != owner_prev;
+  wire [31:0] cur_serial = win_serial + (owner_changed ? 1 : 0);
+  wire rdc_win_go = rdc_meas_go && (!prev_rdc_go || rdc_go_serial == cur_serial);
+  wire osc_win_go = osc_meas_go && (!prev_osc_go || osc_go_serial == cur_serial);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      win_serial <= 0;
+      rdc_go_serial <= 0;
+      osc_go_serial <= 0;
+    end else begin
+      win_serial <= cur_serial;
+      if (rdc_meas_go && !prev_rdc_go) rdc_go_serial <= cur_serial;
+      if (osc_meas_go && !prev_osc_go) osc_go_serial <= cur_serial;
+    end
+  end
+
+  // owner against the cycle rule: a PHY owner for exactly the engine's busy
+  // cycles, ctrlupd from its acknowledge through the first cycle with request
+  // and acknowledge low
+  logic ctrl_tail;
+  wire  ctrl_owned = ctrl_ack || ctrl_tail;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_tail <= 1'b0;
+    end else begin
+      ctrl_tail <= (ctrl_ack || ctrl_tail) && (ctrl_req || ctrl_ack);
+      if ((owner == `FMP_OWNER_PHYUPD) != upd_busy)
+        fail($sformatf("owner %0d, phyupd engine busy %0d", owner, upd_busy));
+      if ((owner == `FMP_OWNER_PHYMSTR) != mstr_busy)
+        fail($sformatf("owner %0d, phymstr engine busy %0d", owner, mstr_busy));
+      if ((owner == `FMP_OWNER_CTRLUPD) != ctrl_owned)
+        fail($sformatf("owner %0d, ctrlupd owned %0d", owner, ctrl_owned));
+    end
+  end
 
   assign inj_busy = playing || (play_tail > 0);
 
@@ -778,6 +850,16 @@ module tb_arbiter;
         end
       end
     end
+  end
+
+  // the sequencer is busy from its go to its end pulse, also after the window
+  logic model_train_busy;
+  wire  train_wanted_model = train_req && !train_tried_model && !model_train_busy
+      && !model_rdc_busy && !model_osc_busy;
+
+  always @(posedge clk) begin
+    if (!rst_n) model_train_busy <= 1'b0;
+    else model_train_busy <= !train_end && (model_train_busy || train_go);
   end
 
   // room of a ctrlupd window if acknowledged now, and the oscillator's need
@@ -1029,16 +1111,20 @@ module tb_arbiter;
     esc = esc_en_prev && (|at_max_prev);
     busy = upd_busy || mstr_busy || ctrl_request;
 
-    if (expect_owner_valid && owner != expected_owner)
+    // a granted ctrlupd shows no owner until its acknowledge
+    if (expect_owner_valid && expected_owner == `FMP_OWNER_CTRLUPD) begin
+      if (!ctrlupd_grant || owner != (ctrl_ack ? `FMP_OWNER_CTRLUPD : `FMP_OWNER_NONE))
+        fail($sformatf("owner %0d grant %0d after a ctrlupd decision", owner, ctrlupd_grant));
+    end else if (expect_owner_valid && owner != expected_owner)
       fail($sformatf("owner %0d after the decision, model %0d", owner, expected_owner));
 
     decision = DEC_NONE;
-    if (owner == `FMP_OWNER_NONE) begin
+    if (owner == `FMP_OWNER_NONE && !ctrlupd_grant) begin
       if (init_window || freq_claim) decision = DEC_FREQ;
-      else if ((esc || (train_req && !train_tried_model)) && mstr_ready && !busy) decision = DEC_MSTR;
+      else if ((esc || train_wanted_model) && mstr_ready && !busy) decision = DEC_MSTR;
       else if ((hard_hit || (refresh_prev && align_en_prev && soft_hit)) && upd_ready && !busy)
         decision = DEC_CODE;
-      else if (due_prev && meas_age_prev >= cfg_meas_age_hard && (rdc_due || osc_due) && meas_ok
+      else if (due_prev && meas_age_prev >= cfg_meas_age_hard && ((rdc_due && model_rdc_free) || (osc_due && model_osc_free)) && meas_ok
                && upd_ready && !busy)
         decision = DEC_MEAS;
       else if (ctrlupd_claim && !upd_busy && !mstr_busy) decision = DEC_CTRL;
@@ -1254,10 +1340,12 @@ module tb_arbiter;
             `FMP_OWNER_PHYMSTR
             || owner_prev == `FMP_OWNER_CTRLUPD) && win_opened && win_closes != 1)
           fail($sformatf("window of owner %0d closed %0d times", owner_prev, win_closes));
-        win_batches <= 0;
-        win_closes <= 0;
-        win_meas <= 0;
-        win_opened <= 1'b0;
+        // a ctrlupd window shows its owner from the acknowledge, so the
+        // events of that cycle count
+        win_batches <= batch_start ? 1 : 0;
+        win_closes <= win_close ? 1 : 0;
+        win_meas <= ((rdc_meas_go && !prev_rdc_go) || (osc_meas_go && !prev_osc_go)) ? 1 : 0;
+        win_opened <= ctrlupd_win_open;
       end else begin
         if (batch_start) win_batches <= win_batches + 1;
         if (win_close) win_closes <= win_closes + 1;
@@ -1270,7 +1358,7 @@ module tb_arbiter;
       case (owner)
         `FMP_OWNER_PHYUPD: begin
           if (win_meas_kind && batch_start) fail("code batch in a measurement phyupd");
-          if (!win_meas_kind && (rdc_meas_go || osc_meas_go))
+          if (!win_meas_kind && (rdc_win_go || osc_win_go))
             fail("measurement in a code-batch phyupd");
           if (!win_meas_kind && batch_start && win_batches != 0) fail("second batch in a phyupd");
         end
@@ -1279,15 +1367,15 @@ module tb_arbiter;
           if (batch_start && win_batches != 0) fail("second batch in one window");
         end
         `FMP_OWNER_LOWPOWER: begin
-          if (rdc_meas_go || osc_meas_go || meas_grant) fail("measurement in a low-power window");
+          if (rdc_win_go || osc_win_go || meas_grant) fail("measurement in a low-power window");
         end
         `FMP_OWNER_FREQ: begin
           // measurements during initialization, none in a frequency change
           if (meas_grant && !init_only && !train_active && !train_go)
             fail("measurement grant outside initialization");
-          if ((rdc_meas_go || osc_meas_go) && (freq_claim || freq_active))
+          if ((rdc_win_go || osc_win_go) && (freq_claim || freq_active))
             fail("measurement in a frequency change");
-          if (batch_start && (rdc_meas_go || osc_meas_go)) fail("code batch during a measurement");
+          if (batch_start && (rdc_win_go || osc_win_go)) fail("code batch during a measurement");
           if (rdc_meas_go && !prev_rdc_go) count_init_meas <= count_init_meas + 1;
         end
         default: ;
@@ -1295,7 +1383,7 @@ module tb_arbiter;
 
       // release once the work of a phyupd window is done
       if (owner_phy && phy_win_open && !win_release && !apply_busy && !inj_busy
-          && !rdc_meas_go && !osc_meas_go && !train_go && !train_active && win_batches > 0)
+          && !rdc_win_go && !osc_win_go && !train_go && !train_active && win_batches > 0)
         release_wait <= release_wait + 1;
       else release_wait <= 0;
       if (release_wait > 12) fail("window work done but not released");
@@ -1307,7 +1395,7 @@ module tb_arbiter;
       else withdraw_wait <= 0;
       if (withdraw_wait > 2) fail("unacknowledged request not withdrawn for a frequency change");
 
-      if (mstr_start && !(train_req && !train_tried_model))
+      if (mstr_start && !train_wanted_model)
         count_escalations <= count_escalations + 1;
       if (latency_err) count_latency_err <= count_latency_err + 1;
       for (int i = 0; i < NUM_LANES; i++) begin
@@ -1339,7 +1427,7 @@ module tb_arbiter;
         if (!((owner == `FMP_OWNER_PHYMSTR && phy_win_open) || (owner == `FMP_OWNER_FREQ && init_window)))
           fail("train_go outside a phymstr window or initialization");
         if (apply_busy) fail("train_go while the apply stream runs");
-        if (rdc_meas_go || osc_meas_go) fail("train_go during a measurement");
+        if (rdc_win_go || osc_win_go) fail("train_go during a measurement");
         if (freq_claim && freq_prev && !train_active && !train_end) fail("training started under a frequency change");
       end
       if ((train_active || train_go) && batch_start) fail("code batch during training");
@@ -1356,7 +1444,7 @@ module tb_arbiter;
       // in progress has stopped
       if (freq_claim && ((owner_phy && phy_win_open && !win_release)
           || (owner == `FMP_OWNER_CTRLUPD && ctrlupd_win_open && !ctrlupd_release))
-          && !apply_busy && !train_active && !train_go && !playing && !rdc_meas_go && !osc_meas_go)
+          && !apply_busy && !train_active && !train_go && !playing && !rdc_win_go && !osc_win_go)
         abort_wait <= abort_wait + 1;
       else abort_wait <= 0;
       if (abort_wait > 8)
@@ -1389,7 +1477,7 @@ module tb_arbiter;
               (owner == `FMP_OWNER_NONE && !upd_busy && !mstr_busy && !inj_busy && !apply_busy))
         fail("safe_point");
       if (owner == `FMP_OWNER_FREQ && safe_point
-          && !(init_only && !inj_busy && !apply_busy && !rdc_meas_go && !osc_meas_go))
+          && !(init_only && !inj_busy && !apply_busy && !rdc_win_go && !osc_win_go))
         fail("safe_point in FREQ outside a quiet initialization");
       if (ctrlupd_work != prev_work) fail("ctrlupd_work differs from the fit model");
       if (owner == `FMP_OWNER_FREQ && win_budget != {`FMP_BUDGET_W{1'b1}}) fail("budget in FREQ");
@@ -1402,8 +1490,8 @@ module tb_arbiter;
     prev_mstr_start <= mstr_start;
     prev_owner_none <= (owner == `FMP_OWNER_NONE);
     prev_work <= ((|lane_dirty) && int'(ctrlupd_room) >= CODE_NEED)
-        || (rdc_due && prev_rdc_need >= 0 && int'(ctrlupd_room) >= prev_rdc_need)
-        || (osc_due && prev_osc_need != 0 && int'(ctrlupd_room) >= prev_osc_need + MEAS_LAG);
+        || (rdc_due && model_rdc_free && prev_rdc_need >= 0 && int'(ctrlupd_room) >= prev_rdc_need)
+        || (osc_due && model_osc_free && prev_osc_need != 0 && int'(ctrlupd_room) >= prev_osc_need + MEAS_LAG);
     prev_rdc_need <= (cfg_rdc_len == 0) ? -1 : NUM_RANKS * int'(cfg_rdc_len) + MEAS_LAG;
     prev_osc_need <= int'(osc_meas_need);
     ctrl_req_prev <= ctrl_req;
@@ -1432,7 +1520,7 @@ module tb_arbiter;
   // escalation at AGE_MAX
   always @(posedge clk) begin
     if (!rst_n) esc_wait <= 0;
-    else if (((cfg_phymstr_esc_en && (|lane_at_max)) || (train_req && !train_tried_model))
+    else if (((cfg_phymstr_esc_en && (|lane_at_max)) || train_wanted_model)
              && owner == `FMP_OWNER_NONE && mstr_ready
              && !init_window && !freq_claim && !ctrl_request)
       esc_wait <= esc_wait + 1;
