@@ -37,12 +37,14 @@ module fmp_upd_arbiter_props #(
     input logic train_end,
     input logic upd_busy,
     input logic mstr_busy,
+    input logic phy_last,
     input logic upd_ready,
     input logic mstr_ready,
     input logic phy_win_open,
     input logic [`FMP_TIMER_W-1:0] phy_win_remaining,
     input logic upd_timeout,
     input logic ctrlupd_req,
+    input logic ctrlupd_ack,
     input logic ctrlupd_claim,
     input logic ctrlupd_win_open,
     input logic ctrlupd_lost,
@@ -128,12 +130,14 @@ module fmp_upd_arbiter_props #(
       .win_release(win_release),
       .upd_busy(upd_busy),
       .mstr_busy(mstr_busy),
+      .phy_last(phy_last),
       .upd_ready(upd_ready),
       .mstr_ready(mstr_ready),
       .phy_win_open(phy_win_open),
       .phy_win_remaining(phy_win_remaining),
       .upd_timeout(upd_timeout),
       .ctrlupd_req(ctrlupd_req),
+      .ctrlupd_ack(ctrlupd_ack),
       .ctrlupd_claim(ctrlupd_claim),
       .ctrlupd_grant(ctrlupd_grant),
       .ctrlupd_win_open(ctrlupd_win_open),
@@ -174,6 +178,11 @@ module fmp_upd_arbiter_props #(
 
   always @(*) begin
     if (!started) assume (!rst_n);
+  end
+
+  // the ctrlupd engine's window and cut are states with its acknowledge high
+  always @(*) begin
+    assume (!(ctrlupd_win_open || ctrlupd_lost) || ctrlupd_ack);
   end
 
   wire owner_none = (owner == `FMP_OWNER_NONE);
@@ -262,6 +271,54 @@ module fmp_upd_arbiter_props #(
 
   always @(posedge clk) begin
     if (running) assert (!((rdc_meas_go && !rdc_go_q) || (osc_meas_go && !osc_go_q)) || meas_room_q);
+  end
+
+  // owner cycle rule: NONE in the cycle after a handshake's last owned cycle
+  wire phy_end = ((owner == `FMP_OWNER_PHYUPD) && upd_busy && phy_last)
+      || ((owner == `FMP_OWNER_PHYMSTR) && mstr_busy && phy_last);
+  wire ctrl_reserved = ctrlupd_grant && owner_none;
+  wire ctrl_end = ctrlupd_grant && ((!ctrlupd_claim && !ctrlupd_win_open) || (ctrl_reserved && !ctrlupd_req));
+  logic end_q;
+  logic ctrl_acked_q;
+
+  always @(posedge clk) begin
+    end_q <= rst_n && (phy_end || ctrl_end);
+    ctrl_acked_q <= rst_n && ctrlupd_grant && (ctrl_acked_q || ctrlupd_ack);
+  end
+
+  always @(posedge clk) begin
+    if (running && end_q) assert (owner_none && !ctrlupd_grant);
+  end
+
+  // ctrlupd shows as owner from its acknowledge only
+  always @(posedge clk) begin
+    if (running) assert ((owner != `FMP_OWNER_CTRLUPD) || (ctrlupd_grant && (ctrlupd_ack || ctrl_acked_q)));
+  end
+  always @(posedge clk) begin
+    if (running) assert (!ctrl_reserved || (!ctrlupd_ack && !ctrl_acked_q));
+  end
+
+  // no go reaches a tracker or the sequencer still busy from an earlier window
+  logic rdc_busy_q;
+  logic osc_busy_q;
+  logic train_busy_q;
+  logic train_go_q;
+
+  always @(posedge clk) begin
+    rdc_busy_q <= rst_n && !rdc_meas_end && (rdc_busy_q || rdc_meas_go);
+    osc_busy_q <= rst_n && !osc_meas_end && (osc_busy_q || osc_meas_go);
+    train_busy_q <= rst_n && !train_end && (train_busy_q || train_go);
+    train_go_q <= train_go;
+  end
+
+  always @(posedge clk) begin
+    if (running) assert (!(rdc_meas_go && !rdc_go_q) || !rdc_busy_q);
+  end
+  always @(posedge clk) begin
+    if (running) assert (!(osc_meas_go && !osc_go_q) || !osc_busy_q);
+  end
+  always @(posedge clk) begin
+    if (running) assert (!(train_go && !train_go_q) || !train_busy_q);
   end
 
   // releases go to the owner's engine only
