@@ -615,7 +615,9 @@ acknowledged until it falls and rises again. The acknowledge stays high
 while the request is high. When the request falls, the acknowledge falls within
 ``T_LP_WAKEUP[code]`` cycles. A wakeup code that changes during the residency
 is ignored. The owner is LOWPOWER from the first acknowledge until both
-requests and both acknowledges are low. A second low-power request while the
+acknowledges are low. A request that is not acknowledged owns nothing, also
+while the other one is acknowledged, so the owner can return to NONE while a
+refused request is still high. A second low-power request while the
 owner is LOWPOWER is acknowledged under the same rules. A request raised again
 before its acknowledge has fallen sets ``ERR_STATUS.LP_PROTOCOL`` and is not
 acknowledged, and its acknowledge falls as for the released request.

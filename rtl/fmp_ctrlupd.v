@@ -66,7 +66,7 @@ module fmp_ctrlupd (
 
   wire owner_none = (owner == `FMP_OWNER_NONE);
   wire owner_phy = (owner == `FMP_OWNER_PHYUPD) || (owner == `FMP_OWNER_PHYMSTR);
-  wire collision = phy_req | owner_phy;
+  wire collision = phy_req | owner_phy | (owner == `FMP_OWNER_FREQ);
   wire req_rise = dfi_ctrlupd_req & ~req_prev_reg;
   wire fresh = (state_reg == STATE_IDLE) & req_rise;
   wire evaluating = fresh | ((state_reg == STATE_EVAL) & dfi_ctrlupd_req);

@@ -1723,6 +1723,48 @@
     lp_finish(8192, '0, '0);
   endtask
 
+
+  // ctrlupd request left unacknowledged under dfi_init_start
+  task automatic lp_ctrlupd_across_freq();
+    longint raised;
+    longint init_rose = 0;
+    longint acked_at = 0;
+    set_watchdog(400000);
+    lp_boot();
+    lp_config(3000, 4000, 8, 32);
+    lp_quiet_phyupd();
+    wait_cycles(50);
+    wait (!ctrl.ctrlupd_busy);
+    ctrl.ctrlupd_busy = 1'b1;
+    @(posedge clk);
+    ctrl.dfi_ctrlupd_req <= 1'b1;
+    raised = cyc;
+    fork
+      begin
+        wait_cycles(10);
+        init_rose = cyc;
+        lp_freq((upd_ref.current_fsp + 1) % NF, 20);
+        $display("frequency change done at %0d (request raised at %0d, init_start at %0d)", cyc, raised, init_rose);
+        lp_code_write(0, `FMP_GROUP_RD, random_word());
+      end
+      begin
+        while (cyc - raised < 2990 && acked_at == 0) begin
+          @(posedge clk);
+          if (dfi_ctrlupd_ack && acked_at == 0) acked_at = cyc;
+        end
+      end
+    join
+    $display("ctrlupd acknowledged at %0d, cycle %0d of the request; init_start rose at %0d", acked_at,
+             acked_at == 0 ? 0 : acked_at - raised + 1, init_rose);
+    while (dfi_ctrlupd_ack) @(posedge clk);
+    while (cyc - raised < 3005) @(posedge clk);
+    ctrl.dfi_ctrlupd_req <= 1'b0;
+    @(posedge clk);
+    ctrl.ctrlupd_busy = 1'b0;
+    if (acked_at != 0) test_fail("ctrlupd acknowledged after dfi_init_start rose under it unacknowledged");
+    lp_finish(8192, '0, '1);
+  endtask
+
   task automatic run_lp_test(input string name, output bit found);
     found = 1'b1;
     if (name.substr(0, 2) != "lp_") begin
@@ -1758,6 +1800,7 @@
       "lp_ctrlupd_blind_drop": lp_ctrlupd_blind_drop();
       "lp_short_residencies": lp_short_residencies();
       "lp_refuse_at_hard": lp_refuse_at_hard();
+      "lp_ctrlupd_across_freq": lp_ctrlupd_across_freq();
       default: found = 1'b0;
     endcase
   endtask
