@@ -262,3 +262,22 @@ then stood.
      - Every later unit had its rows drawn and added to the table in the
        landing where its own tests first passed, with no row redrawn.
      - ``make test`` (``make mutants``), 46 rows over every unit
+   * - K6
+     - A ctrlupd request is pending without an acknowledge when
+       ``dfi_init_start`` rises. The frequency change is served, and the
+       ctrlupd is then acknowledged inside its ``T_CTRLUPD.MIN`` cycles,
+       although the collision table says it is not.
+     - medium
+     - The ctrlupd engine counts the FREQ owner as a collision, so a request
+       that meets it is never acknowledged.
+     - ``lp_ctrlupd_across_freq``
+   * - K7
+     - With ``dfi_lp_ctrl_req`` acknowledged, a lane reaches ``AGE_HARD`` and
+       ``dfi_lp_data_req`` is refused. When the first request ends, the owner
+       returns to NONE and a phyupd rises while the refused request is still
+       high, which the specification's end of the LOWPOWER owner did not
+       allow.
+     - low
+     - The specification now ends the LOWPOWER owner when both acknowledges
+       are low. A request that is not acknowledged owns nothing.
+     - ``lp_refuse_at_hard`` (second request)
