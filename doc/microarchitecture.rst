@@ -35,7 +35,10 @@ Interface owner and windows
 ---------------------------
 
 ``fmp_upd_arbiter`` holds ``owner``. It moves from NONE to one owner at a time
-and back to NONE only when that owner's handshake is fully idle.
+and back to NONE in the cycle after the last owned cycle of that owner's
+handshake, whatever the window's work is doing then. A ctrlupd owner is
+granted one cycle before ``dfi_ctrlupd_ack`` rises, and the ``owner`` output
+(and ``STATUS.OWNER``) reads NONE until the acknowledge.
 
 .. list-table::
    :header-rows: 1
@@ -55,14 +58,20 @@ and back to NONE only when that owner's handshake is fully idle.
    * - ``win_release``
      - arbiter
      - level: the work of the open window is finished, or a frequency change
-       aborted it; the engine drops its request. Held until the engine is
-       idle.
+       aborted it; the engine drops its request. Held until the engine's
+       last owned cycle.
    * - ``upd_busy``, ``mstr_busy``
      - phyupd engine
      - level: from the cycle after the start pulse to the cycle after the
        first cycle with request and acknowledge both low, or after the last
-       cycle of a wait that reached the response time. The owner returns to
-       NONE one cycle after that.
+       cycle of a wait that reached the response time.
+   * - ``phy_last``
+     - phyupd engine
+     - unregistered: the last owned cycle of the handshake (the first cycle
+       with request and acknowledge both low, the last cycle of a wait or of
+       a hold over a stale acknowledge that reached the response time, or a
+       hold that ``win_release`` ends). The arbiter's owner is NONE in the
+       next cycle, when ``upd_busy`` or ``mstr_busy`` has fallen.
    * - ``upd_ready``, ``mstr_ready``
      - phyupd engine
      - level: idle and the retry gap after a withdrawal has elapsed.
@@ -121,8 +130,10 @@ and back to NONE only when that owner's handshake is fully idle.
      - ctrlupd, low-power and frequency engines; arbiter
      - a claim is a level, held from wanting the interface until the engine's
        handshake is fully idle. A grant is the level "owner is that engine".
-       The owner returns to NONE when the claim drops and the code file is
-       idle, so an engine raises no new claim while its grant is high.
+       A ctrlupd owner returns to NONE in the cycle after its claim drops (or
+       after its request falls before the acknowledge), a low-power owner once
+       the claim has dropped and the code file is idle, so an engine raises
+       no new claim while its grant is high.
    * - ``win_event``
      - arbiter
      - pulse: a phyupd or phymstr request was raised or a ctrlupd was
@@ -150,7 +161,8 @@ and back to NONE only when that owner's handshake is fully idle.
      - arbiter
      - level: the training phase of a phymstr window or of initialization,
        with the window open. Falls when the window is lost, or one cycle
-       after ``train_end``.
+       after ``train_end``. The sequencer is busy from ``train_go`` to
+       ``train_end``. Training is not started while it or a tracker is busy.
    * - ``train_end``
      - training sequencer
      - pulse: the sequencer has finished with the window, its restore
@@ -224,9 +236,12 @@ refusal) and the injector is idle, provided no oscillator measurement
 follows. An oscillator measurement follows only while it is due and the
 window still has budget, so a window whose budget has run out is not held
 for one. The tracker's own drain and vote update then run while the
-handshake closes, and the phase machine waits for ``rdc_meas_end`` before
-the owner returns to NONE. After an oscillator measurement or training the
-release waits for the unit's end pulse.
+handshake closes. After an oscillator measurement or training the release
+waits for the unit's end pulse while the window is open. Once the handshake
+has ended, the owner returns to NONE even if a unit is still finishing. The
+unit stays busy from its go to its end pulse (and a tracker for four cycles
+more, while it settles), and no go reaches a busy unit, so the next window
+skips its measurement or training until the unit is free.
 
 Frequency change against an open window. When ``freq_claim`` rises while a
 phyupd, phymstr or ctrlupd window is open, no new lane, sequence or training
@@ -737,7 +752,8 @@ each of these.
      - level: the window allows a measurement now. It rises only after a
        cycle in which the window was open with ``win_budget`` of the next
        cycle above zero, so the tracker sees it inside the window unless the
-       acknowledge was lost. Held until ``rdc_meas_end``.
+       acknowledge was lost. Held through ``rdc_meas_end``, also after the
+       window has closed, so it no longer marks the measurement phase.
    * - ``rdc_meas_end``
      - tracker
      - pulse: the tracker is finished with this window, having measured, failed
@@ -1268,7 +1284,11 @@ other input free.
        measurement; no batch after a frequency change in a PHY or ctrlupd
        window; a measurement go rising only after a cycle with the window
        open and budget left for the next cycle; releases only to the owner's
-       engine. Two lanes, one rank.
+       engine; owner NONE in the cycle after the last owned cycle of a PHY or
+       ctrlupd handshake; ctrlupd shown as owner only from its acknowledge;
+       no go rising for a tracker or the sequencer still busy. Two lanes, one
+       rank, the ctrlupd window and cut assumed only with its acknowledge
+       high.
      - proved unbounded (PDR), BMC to depth 30
 
 The sequencer's clock (``u_seq_clock_gate``) runs while ``train_busy``,

@@ -171,12 +171,14 @@ Weaknesses found by review or tests:
 - While a phyupd acknowledge is stuck high, each attempt holds the owner at
   PHYUPD for `T_PHYUPD_RESP` cycles, so other handshakes get only the retry
   gaps.
-- `STATUS.OWNER` reads CTRLUPD one cycle before `dfi_ctrlupd_ack` rises, also
-  when the request falls in that cycle. With `T_CTRLUPD.MIN` below 3 no ctrlupd
-  is acknowledged. A request held high after the acknowledge falls keeps the
+- With `T_CTRLUPD.MIN` below 3 no ctrlupd is acknowledged. A request held high after the acknowledge falls keeps the
   owner at CTRLUPD and is not flagged.
 - A window that ends with an oscillator measurement or training is released
-  only after that unit's end pulse; the release time was not measured. Training
+  only after that unit's end pulse while it is open; the release time was not
+  measured. A tracker or the sequencer still finishing after its window holds
+  no owner, but no window starts new work in it until it has finished, so a
+  window that follows at once skips that measurement or training. A commit
+  can take place meanwhile. Training
   is skipped in a phymstr window whose code batch ran out of budget, and
   phymstr is raised again for it.
 - The first batch of a residency is taken when the data path turns idle, not
