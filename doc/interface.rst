@@ -410,7 +410,7 @@ interface.
      - the first cycle after that with request and acknowledge both low
    * - low power
      - the cycle in which the first acknowledge rises
-     - the first cycle with both requests and both acknowledges low
+     - the first cycle with both acknowledges low (see Low power)
 
 A controller request that the block does not acknowledge owns nothing, and
 ``STATUS.OWNER`` reads NONE in the cycles before ``dfi_ctrlupd_ack`` rises.
