@@ -70,8 +70,10 @@ module fmp_cmd_inject_sva #(
   assert property (|seq_req_ready |-> outstanding == 0 && !$past(inj_busy));
   a_done_owner :
   assert property (|seq_done |-> outstanding == 1 && seq_done == owner);
+  // a reset in mid-sequence ends the attempt inside the operand too, because Verilator keeps a
+  // pending s_eventually alive through disable iff and fails it at the end of the simulation
   a_done_eventually :
-  assert property (|seq_req_ready |=> s_eventually (|seq_done));
+  assert property (|seq_req_ready |=> s_eventually (|seq_done || !rst_n));
   a_ok_with_done :
   assert property ((seq_ok & ~seq_done) == '0);
   a_ready_onehot :
