@@ -202,6 +202,23 @@ module tb_top;
     .oldest_age(oldest_age)
   );
 
+  fmp_tb_cover cover_points (
+    .clk(clk),
+    .rst_n(rst_n),
+    .dfi_phyupd_req(dfi_phyupd_req),
+    .dfi_phyupd_ack(dfi_phyupd_ack),
+    .dfi_ctrlupd_req(dfi_ctrlupd_req),
+    .dfi_ctrlupd_ack(dfi_ctrlupd_ack),
+    .dfi_phymstr_req(dfi_phymstr_req),
+    .dfi_phymstr_ack(dfi_phymstr_ack),
+    .dfi_lp_ctrl_req(dfi_lp_ctrl_req),
+    .dfi_lp_ctrl_ack(dfi_lp_ctrl_ack),
+    .dfi_lp_data_req(dfi_lp_data_req),
+    .dfi_lp_data_ack(dfi_lp_data_ack),
+    .dfi_init_start(dfi_init_start),
+    .m_code_valid(m_code_valid)
+  );
+
   // clock, cycle count
   initial begin
     clk = 1'b0;

@@ -1,0 +1,66 @@
+module fmp_tb_cover (
+  input wire clk,
+  input wire rst_n,
+
+  input wire dfi_phyupd_req,
+  input wire dfi_phyupd_ack,
+  input wire dfi_ctrlupd_req,
+  input wire dfi_ctrlupd_ack,
+  input wire dfi_phymstr_req,
+  input wire dfi_phymstr_ack,
+  input wire dfi_lp_ctrl_req,
+  input wire dfi_lp_ctrl_ack,
+  input wire dfi_lp_data_req,
+  input wire dfi_lp_data_ack,
+  input wire dfi_init_start,
+
+  input wire m_code_valid
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  wire phy_waiting = (dfi_phyupd_req && !dfi_phyupd_ack) || (dfi_phymstr_req && !dfi_phymstr_ack);
+  wire phy_window = (dfi_phyupd_req && dfi_phyupd_ack) || (dfi_phymstr_req && dfi_phymstr_ack);
+  wire lp_req = dfi_lp_ctrl_req || dfi_lp_data_req;
+  wire lp_ack = dfi_lp_ctrl_ack || dfi_lp_data_ack;
+  wire owner_none = !dfi_phyupd_req && !dfi_phyupd_ack && !dfi_phymstr_req && !dfi_phymstr_ack &&
+      !dfi_ctrlupd_ack && !lp_ack && !dfi_init_start;
+
+  // handshakes served
+  c_phyupd_window :
+  cover property (dfi_phyupd_req && $rose(dfi_phyupd_ack));
+  c_phymstr_window :
+  cover property (dfi_phymstr_req && $rose(dfi_phymstr_ack));
+  c_ctrlupd_acknowledged :
+  cover property ($rose(dfi_ctrlupd_ack));
+  c_lp_acknowledged :
+  cover property ($rose(lp_ack));
+  c_code_in_residency :
+  cover property (lp_ack && m_code_valid);
+
+  // collision table
+  c_ctrlupd_against_phy_request :
+  cover property ($rose(dfi_ctrlupd_req) && (dfi_phyupd_req || dfi_phymstr_req));
+  c_lp_against_phy_request :
+  cover property ($rose(lp_req) && phy_waiting);
+  c_lp_in_open_window :
+  cover property ($rose(lp_req) && (phy_window || dfi_ctrlupd_ack || dfi_init_start));
+  c_init_against_phy_request :
+  cover property ($rose(dfi_init_start) && phy_waiting);
+  c_init_in_open_window :
+  cover property ($rose(dfi_init_start) && (phy_window || dfi_ctrlupd_ack));
+  c_init_in_residency :
+  cover property ($rose(dfi_init_start) && lp_ack);
+  c_ack_at_withdrawal :
+  cover property (($fell(dfi_phyupd_req) && $rose(dfi_phyupd_ack)) ||
+                  ($fell(dfi_phymstr_req) && $rose(dfi_phymstr_ack)));
+  c_ack_without_request :
+  cover property (($rose(dfi_phyupd_ack) && !dfi_phyupd_req && !$past(dfi_phyupd_req)) ||
+                  ($rose(dfi_phymstr_ack) && !dfi_phymstr_req && !$past(dfi_phymstr_req)));
+  c_ctrlupd_with_lp_request :
+  cover property ($past(owner_none) && $rose(dfi_ctrlupd_req) && $rose(lp_req));
+
+endmodule
