@@ -107,10 +107,12 @@ formal:
 	  grep -h "DONE" $(BUILD)/formal/$$job.log; \
 	done; exit $$status
 
-# line and branch coverage of the RTL in Verilator, from every top-level and unit run of make test;
-# fails when a run fails or the total is below 90% of lines or of branches
+# line, branch and cover-point coverage of the RTL in Verilator, from every top-level and unit run of
+# make test; fails when a run fails that neither known-failure list holds, when a cover point of the
+# test plan is missing or never hit, or when the total is below 90% of lines or of branches
 COVERAGE_LISTS := --top-list dv/tests/tests.txt --top-list dv/tests/lp_tests.txt --top-list dv/tests/osc_tests.txt \
-	--top-list dv/tests/train_tests.txt --unit-list dv/unit/units.txt
+	--top-list dv/tests/train_tests.txt --unit-list dv/unit/units.txt \
+	--known dv/tests/known_failures.txt --known dv/coverage/known_failures.txt
 
 .PHONY: coverage
 coverage:
@@ -119,6 +121,7 @@ coverage:
 	$(PYTHON) dv/coverage/run_coverage.py $(COVERAGE_LISTS) --jobs $(JOBS) --work $(BUILD)/coverage \
 	  $(if $(ONLY),--only '$(ONLY)') || status=1; \
 	$(PYTHON) dv/coverage/report.py $(BUILD)/coverage/coverage.dat --exclusions dv/coverage/exclusions.txt \
+	  --plan doc/test_plan.rst \
 	  --missed $(BUILD)/coverage/missed.txt > $(BUILD)/coverage/report.txt 2>&1 || status=1; \
 	cat $(BUILD)/coverage/report.txt; \
 	if [ $$status -ne 0 ]; then echo "coverage failed"; fi; exit $$status

@@ -10,8 +10,13 @@ merged, and a point is hit when any instance counted it.
   branch  every arm of a decision: points of type branch (if and else of an
           if, also the implicit else; cond_then and cond_else of ?:) and the
           line points of the arms (if, elsif, else, case)
-  cover   points of type user: cover properties and covergroup bins, by
-          source line
+  cover   cover properties (points of type user), named checker.label after
+          the file of the checker, and covergroup bins, named
+          covergroup.coverpoint.bin
+
+The test plan names cover points in a table whose first column is headed
+"Cover point". Each must be in the data and hit; a name that stands for
+several points (a coverpoint with its bins) is hit when every one is.
 """
 
 import argparse
@@ -37,7 +42,11 @@ def read_points(path):
             count = int(match.group(2))
             kind = fields.get("t", "")
             if kind == "user":
-                users[(fields["f"], int(fields["l"]))] += count
+                stem = os.path.splitext(os.path.basename(fields["f"]))[0]
+                users[f"{stem}.{fields.get('o', '')}"] += count
+                continue
+            if kind == "covergroup":
+                users[fields["h"]] += count
                 continue
             if kind not in ("line", "branch"):
                 continue
@@ -61,28 +70,40 @@ def read_exclusions(path):
 
 
 def pragma_regions(root):
-    """Source lines between coverage_off and coverage_on pragmas in rtl/."""
+    """Source lines between coverage_off and coverage_on pragmas in rtl/, with the comment that opens
+    the region, if any."""
     regions = []
     for name in sorted(os.listdir(os.path.join(root, "rtl"))):
         if not name.endswith(".v"):
             continue
-        start = None
+        start, reason = None, ""
         with open(os.path.join(root, "rtl", name)) as handle:
             for number, line in enumerate(handle, 1):
                 if re.search(r"verilator\s+coverage_off", line):
-                    start = number
+                    start, reason = number, ""
                 elif re.search(r"verilator\s+coverage_on", line) and start:
-                    regions.append((f"rtl/{name}", start, number))
+                    regions.append((f"rtl/{name}", start, number, reason))
                     start = None
+                elif start and number == start + 1 and line.strip().startswith("//"):
+                    reason = line.strip()[2:].strip()
     return regions
 
 
-def source_line(root, path, line):
-    try:
-        with open(os.path.join(root, path)) as handle:
-            return handle.readlines()[line - 1].strip()
-    except (OSError, IndexError):
-        return ""
+def plan_cover_points(path):
+    """Names in the first column of the test plan's tables headed "Cover point"."""
+    names = []
+    in_table = False
+    with open(path) as handle:
+        for line in handle:
+            if re.match(r"\s*\* - Cover point\s*$", line):
+                in_table = True
+                continue
+            if in_table and line.strip() and not line[0].isspace():
+                in_table = False
+            match = re.match(r"\s*\* - ``([^`]+)``", line)
+            if in_table and match:
+                names.append(match.group(1))
+    return names
 
 
 def percent(hit, total):
@@ -96,6 +117,7 @@ def main():
     parser.add_argument("--root", default=".")
     parser.add_argument("--limit", type=float, default=90.0)
     parser.add_argument("--missed", help="file to list the points not hit")
+    parser.add_argument("--plan", help="test plan whose named cover points must be hit")
     args = parser.parse_args()
 
     if not os.path.exists(args.data):
@@ -110,7 +132,13 @@ def main():
     status = 0
     excluded = set()
     print("exclusions (dv/coverage/exclusions.txt):")
+    regions = pragma_regions(args.root)
+    region_starts = {(path, first) for path, first, _, _ in regions}
+    region_reasons = {}
     for path, line, reason, number in exclusions:
+        if (path, line) in region_starts:
+            region_reasons[(path, line)] = reason
+            continue
         matched = [key for key in rtl if key[0] == path and key[1] == line]
         if not matched:
             print(f"  ERROR line {number}: no coverage point at {path}:{line}")
@@ -122,8 +150,13 @@ def main():
         excluded.update(matched)
         print(f"  {path}:{line}  {len(matched)} points  {reason}")
     print("exclusions by coverage_off pragma in the RTL (no point is made):")
-    for path, first, last in pragma_regions(args.root):
-        print(f"  {path}:{first}-{last}")
+    for path, first, last, comment in regions:
+        reason = comment or region_reasons.get((path, first), "")
+        if reason:
+            print(f"  {path}:{first}-{last}  {reason}")
+        else:
+            print(f"  ERROR {path}:{first}-{last} gives no reason, in a comment below the pragma or in {args.exclusions}")
+            status = 1
 
     table = collections.defaultdict(lambda: [0, 0, 0, 0])
     missed = []
@@ -152,13 +185,31 @@ def main():
     print(f"{'total':32} {totals[0]:6d}/{totals[1]:<6d} {percent(totals[0], totals[1])} "
           f"{totals[2]:6d}/{totals[3]:<6d} {percent(totals[2], totals[3])}")
 
-    if users:
-        print()
-        print("cover points, times hit over all runs:")
-        for (path, line), count in sorted(users.items()):
-            print(f"  {count:10d}  {path}:{line}  {source_line(args.root, path, line)}")
-        never = sum(1 for count in users.values() if count == 0)
-        print(f"  {len(users) - never} of {len(users)} cover points hit")
+    print()
+    print("cover points, times hit over all runs (* named in the test plan):")
+    planned = plan_cover_points(args.plan) if args.plan else []
+    covered = set()
+    for name in planned:
+        covered.update(key for key in users if key == name or key.startswith(name + "."))
+    for name, count in sorted(users.items()):
+        print(f"  {count:10d} {'*' if name in covered else ' '} {name}")
+    never = sum(1 for count in users.values() if count == 0)
+    print(f"  {len(users) - never} of {len(users)} cover points hit")
+    if args.plan:
+        missing = []
+        for name in planned:
+            members = [key for key in users if key == name or key.startswith(name + ".")]
+            if not members:
+                missing.append(f"{name} (not in the coverage data)")
+            elif not all(users[key] for key in members):
+                missing.append(f"{name} (never hit)")
+        print(f"  {len(planned) - len(missing)} of {len(planned)} cover points of {args.plan} hit")
+        for entry in missing:
+            print(f"  ERROR cover point of the test plan: {entry}")
+        if not planned:
+            print(f"  ERROR no cover point named in {args.plan}")
+        if missing or not planned:
+            status = 1
 
     if args.missed:
         with open(args.missed, "w") as handle:
