@@ -15,8 +15,9 @@ merged, and a point is hit when any instance counted it.
           covergroup.coverpoint.bin
 
 The test plan names cover points in a table whose first column is headed
-"Cover point". Each must be in the data and hit; a name that stands for
-several points (a coverpoint with its bins) is hit when every one is.
+"Cover point". Each must be in the data and hit, unless the exclusions list
+it as not reached, with the reason; a name that stands for several points (a
+coverpoint with its bins) is hit when every one is.
 """
 
 import argparse
@@ -63,8 +64,11 @@ def read_exclusions(path):
             if not line or line.startswith("#"):
                 continue
             words = line.split(None, 2)
+            if len(words) == 3 and words[0] == "cover":
+                exclusions.append(("cover", words[1], words[2], number))
+                continue
             if len(words) < 3 or not words[1].isdigit():
-                sys.exit(f"{path}:{number}: expected 'file line reason'")
+                sys.exit(f"{path}:{number}: expected 'file line reason' or 'cover name reason'")
             exclusions.append((words[0], int(words[1]), words[2], number))
     return exclusions
 
@@ -135,7 +139,11 @@ def main():
     regions = pragma_regions(args.root)
     region_starts = {(path, first) for path, first, _, _ in regions}
     region_reasons = {}
+    unreached = {}
     for path, line, reason, number in exclusions:
+        if path == "cover":
+            unreached[line] = (reason, number)
+            continue
         if (path, line) in region_starts:
             region_reasons[(path, line)] = reason
             continue
@@ -196,14 +204,25 @@ def main():
     never = sum(1 for count in users.values() if count == 0)
     print(f"  {len(users) - never} of {len(users)} cover points hit")
     if args.plan:
-        missing = []
+        missing, excused = [], []
         for name in planned:
             members = [key for key in users if key == name or key.startswith(name + ".")]
-            if not members:
+            hit = bool(members) and all(users[key] for key in members)
+            if name in unreached:
+                if hit:
+                    missing.append(f"{name} (hit, but line {unreached[name][1]} of {args.exclusions} says it is not)")
+                else:
+                    excused.append(f"{name}: {unreached[name][0]}")
+            elif not members:
                 missing.append(f"{name} (not in the coverage data)")
-            elif not all(users[key] for key in members):
+            elif not hit:
                 missing.append(f"{name} (never hit)")
-        print(f"  {len(planned) - len(missing)} of {len(planned)} cover points of {args.plan} hit")
+        for name, (_, number) in sorted(unreached.items()):
+            if name not in planned:
+                missing.append(f"{name} (line {number} of {args.exclusions} names no cover point of the plan)")
+        print(f"  {len(planned) - len(missing) - len(excused)} of {len(planned)} cover points of {args.plan} hit")
+        for entry in excused:
+            print(f"  not reached, listed in {args.exclusions}: {entry}")
         for entry in missing:
             print(f"  ERROR cover point of the test plan: {entry}")
         if not planned:
