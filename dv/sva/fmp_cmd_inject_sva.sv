@@ -182,8 +182,13 @@ module fmp_cmd_inject_sva #(
       assert property (dropping[ch] == (remaining != 0));
       a_drop_length :
       assert property (channel_flush[ch] |=> remaining == $past(drop_length));
+      // the previous count is kept in a register of its own, because Verilator's $past of this
+      // signal reads zero in every channel but the first
+      logic [DROP_W-1:0] remaining_last;
+      always_ff @(posedge clk) remaining_last <= remaining;
+
       a_drop_countdown :
-      assert property (dropping[ch] && !channel_flush[ch] |=> remaining == $past(remaining) - 1'b1);
+      assert property (dropping[ch] && !channel_flush[ch] |=> remaining == remaining_last - 1'b1);
       a_stray_flagged :
       assert property (stray && !dropping[ch] |-> channel_err[ch]);
       a_stray_dropped :
