@@ -425,6 +425,10 @@ request, LOWPOWER. Collisions resolve as follows.
      - the request is withdrawn with no error and the frequency change is
        served, with tinit_start counted from the withdrawal. The retry gap
        applies to the withdrawn kind.
+   * - ``dfi_init_start`` rises while ``dfi_ctrlupd_req`` is high and not
+       acknowledged
+     - ctrlupd is not acknowledged, no error is set, and the frequency
+       change is served.
    * - ``dfi_init_start`` rises while a PHY window or an acknowledged ctrlupd
        is open
      - ``ERR_STATUS.LP_PROTOCOL``. The window's lane in progress finishes,
@@ -1180,7 +1184,8 @@ After a lost window (below) program 3 reports the saved DRAM VREF, which is
 undefined if the window was lost before slot 8 returned it.
 Programs 0, 1 and 4 write zero in bits 7:0. An aborted program writes zero
 left and right edges for every taking lane. A restore VREF_WRITE that does
-not end cleanly sets the ``TRAIN_ERR`` bit and results bit 16 of every taking
+not end cleanly, or is not played because the window ended after the last
+restore beat, sets the ``TRAIN_ERR`` bit and results bit 16 of every taking
 lane of its rank and ``ERR_STATUS.TRAIN``, and the codes stay as restored. Entries not written by a program
 read back undefined. The restore's writes to the two copies set the words'
 valid bits as APB code writes do, so training can make a set point's record

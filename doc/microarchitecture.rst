@@ -132,7 +132,9 @@ and back to NONE only when that owner's handshake is fully idle.
    * - ``ctrlupd_release``
      - arbiter
      - level: the work of the ctrlupd window is finished, or a frequency
-       change aborted it; the engine drops its acknowledge.
+       change aborted it; the engine drops its acknowledge. Also high in the
+       cycle after the grant when ``freq_claim`` is high then, so the engine
+       drops its claim and never acknowledges.
    * - ``train_req``
      - training sequencer
      - level: a program waits for its window. It raises phymstr under the
@@ -212,7 +214,9 @@ A window is released once its work is over at the PHY: after the batch when
 the stream is idle, and after a read-center measurement when the tracker's
 last sequence is done (``seq_done`` of the last rank, a failed sequence or a
 refusal) and the injector is idle, provided no oscillator measurement
-follows. The tracker's own drain and vote update then run while the
+follows. An oscillator measurement follows only while it is due and the
+window still has budget, so a window whose budget has run out is not held
+for one. The tracker's own drain and vote update then run while the
 handshake closes, and the phase machine waits for ``rdc_meas_end`` before
 the owner returns to NONE. After an oscillator measurement or training the
 release waits for the unit's end pulse.
@@ -227,8 +231,10 @@ as no lane is in flight, without waiting for the trackers to report, so the
 acknowledge falls a few cycles after the lane in progress has left the code
 bus. An open training phase is the exception: ``train_go`` and ``meas_grant``
 stay high until ``train_end``, so that the sequencer's restore runs inside
-the window. A request not yet acknowledged is withdrawn as before. The owner
-then returns to NONE and the next edge grants FREQ.
+the window. A request not yet acknowledged is withdrawn as before, and a
+ctrlupd granted but not yet acknowledged is given ``ctrlupd_release`` at once,
+so it is never acknowledged. The owner then returns to NONE and the next edge
+grants FREQ.
 
 Low-power residency. While ``lp_win_open`` is high and the budget covers a
 lane, the arbiter takes a batch whenever lanes are dirty and the stream is
@@ -718,8 +724,10 @@ each of these.
      - meaning
    * - ``rdc_meas_go``
      - arbiter
-     - level: the window allows a measurement now. Held until
-       ``rdc_meas_end``.
+     - level: the window allows a measurement now. It rises only after a
+       cycle in which the window was open with ``win_budget`` of the next
+       cycle above zero, so the tracker sees it inside the window unless the
+       acknowledge was lost. Held until ``rdc_meas_end``.
    * - ``rdc_meas_end``
      - tracker
      - pulse: the tracker is finished with this window, having measured, failed
@@ -1112,7 +1120,11 @@ for. Slot 8 is windowed but not abortable, so the saved DRAM VREF is known
 before an abort, and the restore VREF_WRITE is skipped only when slot 8 did
 not complete. A request is shown to the injector only while ``train_go`` is
 high and is then held until its answer; a request not yet shown when the
-window is lost is withdrawn and counts as refused.
+window is lost is withdrawn and counts as refused. Program 3's restore
+VREF_WRITE checks ``train_go`` only up to its first request, which comes in
+the cycle the last restore beat leaves, and its ENDWIN does not check it, so a
+window lost after the last restore beat fails only the ranks whose VREF_WRITE
+was not played and keeps the restored codes.
 
 Datapath
 ~~~~~~~~
@@ -1242,7 +1254,9 @@ other input free.
        controller request; commit point; batch, measurement grant and
        training only in an owned window, training never beside a batch or a
        measurement; no batch after a frequency change in a PHY or ctrlupd
-       window; releases only to the owner's engine. Two lanes, one rank.
+       window; a measurement go rising only after a cycle with the window
+       open and budget left for the next cycle; releases only to the owner's
+       engine. Two lanes, one rank.
      - proved unbounded (PDR), BMC to depth 30
 
 The sequencer's clock (``u_seq_clock_gate``) runs while ``train_busy``,
