@@ -616,47 +616,166 @@ must equal the reference exactly.
 Coverage
 --------
 
-Line and branch coverage of the RTL is measured in Verilator, because the
-simulator of ``make test`` counts none. ``make coverage`` builds the
-top-level testbench of both builds and every unit testbench with
-``--coverage-line --coverage-user``, runs every test of ``dv/tests/*.txt``
-and ``dv/unit/units.txt`` with the seeds and plusargs of ``make test`` and
-the design started from random register state, merges the data of the
-passing runs with ``verilator_coverage --write`` and prints the table of
-``dv/coverage/report.py``. The target fails when a testbench does not build,
-when a run fails that is not listed in ``dv/tests/known_failures.txt``, or
-when the total is below 90% of the line points or of the branch points. The
-runs of known failures are not merged. The testbench carries no line points
+Line, branch and cover-point coverage of the RTL is measured in Verilator,
+because the simulator of ``make test`` counts none. ``make coverage``
+verilates the top-level testbench of both builds and every unit testbench
+once, with ``--coverage-line --coverage-user``, and runs every test of
+``dv/tests/*.txt`` and ``dv/unit/units.txt`` with the seeds and plusargs of
+``make test`` and the design started from random register state. The data
+of the passing runs are merged with ``verilator_coverage --write`` and read
+by ``dv/coverage/report.py``. The testbench carries no line points
 (``dv/coverage/coverage.vlt``).
+
+One make with ``JOBS`` slots drives the whole target, so the C++ compiles of
+all testbenches share the slots and the runs of a testbench start once it is
+linked. The Verilator run-time library is compiled once. The C++ files of
+the test processes (over 2 MB) are compiled without optimization and all
+others with ``-O1`` and a precompiled header. Every run has a wall-clock
+limit of 600 s.
+
+The target fails when:
+
+* a testbench does not build,
+* a run fails that is not listed in ``dv/tests/known_failures.txt`` or in
+  ``dv/coverage/known_failures.txt``, which holds the runs that fail in
+  Verilator only,
+* a cover point named below is missing from the data or never hit, and is
+  not listed as not reached in ``dv/coverage/exclusions.txt``,
+* a ``coverage_off`` region of the RTL or an exclusion gives no reason, an
+  exclusion matches no point, or an excluded point was hit,
+* the total is below 90% of the line points or of the branch points.
+
+Listed runs that fail are printed and not merged, and a listed run that
+passes is reported.
 
 .. list-table::
    :header-rows: 1
    :widths: 20 80
 
    * - Figure
-     - Points of ``rtl/*.v`` counted
+     - Points counted
    * - line points
-     - Every point of type line: a statement block of a procedural block,
-       and the arm of an if/else-if chain or a case item, which Verilator
-       counts as line points. Continuous assignments make none.
+     - Every point of type line in ``rtl/*.v``: a statement block of a
+       procedural block, and the arm of an if/else-if chain or a case item,
+       which Verilator counts as line points. Continuous assignments make
+       none.
    * - branch points
-     - Every arm of a decision: the points of type branch (the if and the
-       else of an if, an implicit else included, and both sides of every
-       ``?:``) and the arm points among the line points.
+     - Every arm of a decision in ``rtl/*.v``: the points of type branch
+       (the if and the else of an if, an implicit else included, and both
+       sides of every ``?:``) and the arm points among the line points.
    * - cover points
-     - The cover properties of the bound checkers in ``dv/sva``. The test
-       plan names no cover point of its own.
+     - The cover properties of the bound checkers in ``dv/sva`` and of
+       ``dv/tb/fmp_tb_cover.sv``, named after the file and the label, and
+       covergroup bins, named covergroup, coverpoint and bin.
 
 A point is counted once, whatever the number of instances and builds it
 appears in, and it is hit when any passing run hit it.
 
-Points are excluded in two ways, each with its reason: the RTL's
-``coverage_off`` pragmas around the default arms of the state machines of
-``fmp_code_file``, ``fmp_ctrlupd`` and ``fmp_phyupd``, which say that the
-arm is unreachable, and ``dv/coverage/exclusions.txt``, which holds none.
+Exclusions
+~~~~~~~~~~
 
-Figures of ``make coverage`` on the current RTL, 233 runs (25 testbench
-builds), 228 of them passing and merged:
+The ``coverage_off`` pragmas of the RTL enclose the default arms of the
+state machines of ``fmp_code_file``, ``fmp_ctrlupd`` and ``fmp_phyupd``,
+which are unreachable from reset. The reason is given in a comment below the
+pragma or, for ``fmp_ctrlupd``, in ``dv/coverage/exclusions.txt``. That file
+excludes no line or branch point. It lists one cover point as not reached,
+``fmp_tb_cover.c_init_against_phy_request``: no top-level test raises
+``dfi_init_start`` while a phyupd or phymstr request waits for its
+acknowledge. The phyupd unit test withdraws a request on a release before
+the acknowledge, but the collision at the DFI ports is not exercised.
+
+Cover points
+~~~~~~~~~~~~
+
+The handshake and collision cover points watch the DFI ports of the top
+level. The rows of the collision table in the interface specification,
+section Interface ownership, are reached where the point is hit.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Cover point
+     - Case reached
+   * - ``fmp_tb_cover.c_phyupd_window``
+     - a phyupd request acknowledged
+   * - ``fmp_tb_cover.c_phymstr_window``
+     - a phymstr request acknowledged
+   * - ``fmp_tb_cover.c_ctrlupd_acknowledged``
+     - a ctrlupd request acknowledged
+   * - ``fmp_tb_cover.c_lp_acknowledged``
+     - a low-power request acknowledged
+   * - ``fmp_tb_cover.c_code_in_residency``
+     - a code beat sent during a low-power residency
+   * - ``fmp_tb_cover.c_ctrlupd_against_phy_request``
+     - ``dfi_ctrlupd_req`` rises while a PHY request is high
+   * - ``fmp_tb_cover.c_lp_against_phy_request``
+     - a low-power request rises while a PHY request waits for its
+       acknowledge
+   * - ``fmp_tb_cover.c_lp_in_open_window``
+     - a low-power request rises in a PHY window, an acknowledged ctrlupd or
+       a frequency change
+   * - ``fmp_tb_cover.c_init_against_phy_request``
+     - ``dfi_init_start`` rises while a PHY request waits for its
+       acknowledge (not reached)
+   * - ``fmp_tb_cover.c_init_in_open_window``
+     - ``dfi_init_start`` rises in a PHY window or an acknowledged ctrlupd
+   * - ``fmp_tb_cover.c_init_in_residency``
+     - ``dfi_init_start`` rises while low power is acknowledged
+   * - ``fmp_tb_cover.c_ack_at_withdrawal``
+     - a phyupd or phymstr acknowledge rises in the cycle the request falls
+   * - ``fmp_tb_cover.c_ack_without_request``
+     - a phyupd or phymstr acknowledge rises with no request
+   * - ``fmp_tb_cover.c_ctrlupd_with_lp_request``
+     - ``dfi_ctrlupd_req`` and a low-power request rise in the same cycle
+       with the owner NONE
+   * - ``fmp_cmd_inject_sva.c_table_read_waits``
+     - the sequence player waits for a command table read
+   * - ``fmp_cmd_inject_sva.c_tag_full``
+     - a sequence plays with a tag queue full
+   * - ``fmp_cmd_inject_sva.c_grant_lost``
+     - the grant is lost in mid-sequence
+   * - ``fmp_cmd_inject_sva.c_overrun``
+     - a sequence overruns its declared length
+   * - ``fmp_cmd_inject_sva.c_back_to_back``
+     - commands in three consecutive cycles
+   * - ``fmp_cmd_inject_sva.c_flush_with_tags``
+     - a channel's tag queue flushed while it holds tags
+   * - ``fmp_code_file_sva.c_landing_at_batch_start``
+     - a word lands in the cycle a batch starts
+   * - ``fmp_code_file_sva.c_queue_full``
+     - the change queue full
+   * - ``fmp_code_file_sva.c_queue_merge_beside_pop``
+     - a change merged into the queue in the cycle its head leaves
+   * - ``fmp_code_file_sva.c_queue_append_at_leaving_head``
+     - a change appended to the entry that is leaving the queue
+   * - ``fmp_code_file_sva.c_landing_back_to_back``
+     - words landing in consecutive cycles
+   * - ``fmp_code_file_sva.c_stream_full_batch``
+     - the byte group of the last lane streamed
+   * - ``fmp_code_file_sva.c_train_beat_lost``
+     - a training beat followed by a lost window
+   * - ``fmp_code_file_sva.c_train_read_beside_apb_read``
+     - a training read and an APB code read in the same cycle
+   * - ``fmp_code_file_sva.c_budget_refused``
+     - a lane refused for lack of window budget while lanes are in flight
+   * - ``fmp_rdc_tracker_sva.c_step_up``
+     - a read-center step of plus one taken
+   * - ``fmp_rdc_tracker_sva.c_step_down``
+     - a read-center step of minus one taken
+   * - ``fmp_rdc_tracker_sva.c_delta_stall``
+     - a read-center delta held back by the update path
+   * - ``fmp_rdc_tracker_sva.c_refused``
+     - a measurement sequence refused
+   * - ``fmp_rdc_tracker_sva.c_end_unserved``
+     - a measurement interval ends unserved with the tracker enabled
+
+Figures
+~~~~~~~
+
+Figures of ``make coverage JOBS=3`` on the current RTL: 249 runs (210
+top-level and 39 unit runs) from 27 testbench builds, all passing in
+Verilator and merged.
 
 .. list-table::
    :header-rows: 1
@@ -667,44 +786,44 @@ builds), 228 of them passing and merged:
      - Branch points hit
    * - ``rtl/*.v``, total
      - 678 of 682 (99.4%)
-     - 1,304 of 1,326 (98.3%)
+     - 1,313 of 1,332 (98.6%)
    * - ``fmp_ctrlupd.v``
      - 14 of 14
      - 33 of 39 (84.6%)
    * - ``fmp_osc_need.v``
      - 2 of 2
      - 5 of 6 (83.3%)
-   * - cover properties
-     - 20 of 20 hit
+   * - cover points of the test plan
+     - 33 of 34 hit, one listed as not reached
      -
 
 Both totals are above 90%, and every other file is at 90% or above. The
 branches missed in ``fmp_ctrlupd.v`` are the saturation of the request-cycle
-count, the clamps to zero of the remaining-window and room counts, the
-short-window error path and a request still high at the end of a window. In
-``fmp_osc_need.v`` it is the saturation of the summed need. No test drives
-these cases, and they were not analyzed further.
+count, a claim that loses the interface or its time (both arms), a request
+still high at the end of a cut, and the clamps to zero of the
+remaining-window and room counts. In ``fmp_osc_need.v`` it is the saturation
+of the summed need. No test drives these cases.
 
-The target still fails, because five runs fail in Verilator that pass in the
-simulator:
+The target took 10 min 51 s with three jobs on a shared machine and 1,903 s
+of CPU time. Every testbench was linked after 475 s, the top-level ones after
+263 s. On eight free cores about five minutes are expected, which is an
+estimate from the CPU time and was not measured.
+
+Every run of the suites passes in both simulators, and
+``dv/coverage/known_failures.txt`` lists no run. Two checkers were changed
+for Verilator, and the changes hold in both simulators:
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 40 60
 
-   * - Run
-     - Failure in Verilator
-   * - ``arbiter_rude.large.1``, ``arbiter_claims.large.1``
-     - "measurement started outside an open window". The simulator shows the
-       same failure with other seeds (``arbiter_rude`` seeds 3, 4 and 6,
-       ``arbiter_claims`` seed 3), so Verilator's random sequence finds a
-       case that the listed seeds miss.
-   * - ``train_seq.large.3``
-     - The restore sequences of the last run (program 3, a lost window) come
-       in another order than the reference expects. Seeds 1 to 12 pass in
-       the simulator. Not analyzed.
-   * - ``train_abort_reset.large.64``, ``small.65``
-     - The test passes, then the strong ``s_eventually`` of
-       ``fmp_cmd_inject_sva`` (``a_done_eventually``) fails at the end of
-       the simulation with an attempt still pending. The simulator does not
-       report pending strong properties at the end.
+   * - Checker
+     - Verilator behaviour and change
+   * - ``fmp_cmd_inject_sva``, ``a_done_eventually``
+     - A pending ``s_eventually`` is not cancelled by ``disable iff`` and
+       fails at the end of the simulation after a reset in mid-sequence
+       (``train_abort_reset``). The reset now also ends the attempt in the
+       operand.
+   * - ``fmp_cmd_inject_sva``, ``a_drop_length``, ``a_drop_countdown``
+     - ``$past`` of a slice inside the channel loop reads zero in every
+       channel but the first. The values a cycle back are kept in registers.
