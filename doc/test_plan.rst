@@ -810,7 +810,7 @@ section Interface ownership, are reached where the point is hit.
 Figures
 ~~~~~~~
 
-Figures of ``make coverage JOBS=3`` on the current RTL: 249 runs (210
+Figures of ``make coverage JOBS=3`` on the current RTL: 257 runs (218
 top-level and 39 unit runs) from 27 testbench builds, all passing in
 Verilator and merged.
 
@@ -841,9 +841,9 @@ still high at the end of a cut, and the clamps to zero of the
 remaining-window and room counts. In ``fmp_osc_need.v`` it is the saturation
 of the summed need. No test drives these cases.
 
-The target took 10 min 51 s with three jobs on a shared machine and 1,903 s
-of CPU time. Every testbench was linked after 475 s, the top-level ones after
-263 s. On eight free cores about five minutes are expected, which is an
+The target took 12 min 11 s with three jobs on a shared machine and 2,028 s
+of CPU time. Every testbench was linked after 517 s, the top-level ones after
+284 s. On eight free cores about five minutes are expected, which is an
 estimate from the CPU time and was not measured.
 
 Every run of the suites passes in both simulators, and
