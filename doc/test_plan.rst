@@ -144,6 +144,7 @@ Measurement path
        ramp.
      - R9
      - exists
+
 Oscillator tracker
 ------------------
 

@@ -92,7 +92,7 @@ ASAP7 `fakeram7_256x32` tiles; `dv/models/` holds their simulation models.
 The test command, which CI runs through `.ci/run`:
 
 ```
-make lint elab test formal
+make lint elab test formal coverage
 ```
 
 | target | what it does |
@@ -100,8 +100,9 @@ make lint elab test formal
 | `make lint` | register outputs up to date, Verilator `-Wall` and slang on both builds (waivers with reasons in `lint/verilator.vlt`) |
 | `make elab` | synthesis lint of both builds: no latch other than the clock gate cell, no loop, no undriven or multiply driven net, and no warning that `lint/elab_waivers.txt` does not list |
 | `make test` | NumPy check of the filter reference, unit tests, top-level tests on both builds, planted faults of the units that have joined |
-| `make test-unit-verilator` | the clock-gate unit test in Verilator as well (not in CI) |
 | `make formal` | SymbiYosys proofs of the phyupd, ctrlupd and low-power engines and of the arbiter (`formal/*.sby`, prove, bounded check and cover tasks) |
+| `make coverage` | line, branch and cover-point coverage of the RTL in Verilator from every top-level and unit run; fails on a failing run not in the known lists, a named cover point not hit, or a total below 90% (test plan, section Coverage) |
+| `make test-unit-verilator` | the clock-gate unit test alone in Verilator (`make coverage` runs it too) |
 | `make synth` | synthesis and setup timing of both builds at the ASAP7 slow corner (not in CI) |
 | `make regs` | regenerate the register header, RTL map and register table |
 
@@ -116,8 +117,10 @@ Figures from the last full run; each names the make target and the test run
 | target | requirement | measured | make target, run |
 |---|---|---|---|
 | update latency, worst case over random legal phyupd delays with background ctrlupd and low power | below AGE_MAX (4,096 cycles) | 1,696 cycles (large), 3,965 (small) | `make test`, `upd_latency.large.1`, `upd_latency.small.1` |
+| update latency with sparse controller windows and late legal acknowledges | below AGE_MAX | 3,991 cycles (large), 3,982 (small) | `make test`, `upd_latency_stress.large.56`, `upd_latency_stress.small.56` |
+| update latency with short low-power residencies back to back | below AGE_MAX | 4,060 cycles (large), 4,008 (small), counted from the APB write | `make test`, `lp_short_residencies.large.128`, `lp_short_residencies.small.129` |
 | update latency with measurement phyupds raised near the hard age | below AGE_MAX | 4,011 cycles (large), 3,979 (small) | `make test`, `meas_r8.large.31`, `meas_r8.small.31` |
-| update latency with random ctrlupd, low-power and frequency-change traffic | below AGE_MAX | 1,404 cycles (large), 1,374 (small) | `make test`, `lp_latency_mixed.large.121`, `lp_latency_mixed.small.122` |
+| update latency with random ctrlupd, low-power and frequency-change traffic | below AGE_MAX | 1,353 cycles (large), 1,501 (small) | `make test`, `lp_latency_mixed.large.122`, `lp_latency_mixed.small.122` |
 | phyupd window serving all 16 lanes | at most 64 cycles | 56 cycles with APB changes during every window, 57 with tracker deltas | `make test`, `r12_window_length.large.3`, `meas_r12.large.32` |
 | tracking accuracy, ramp of 2^-15 taps per cycle with Gaussian edge noise | applied center within two taps in at least 99% of samples | 99.89% (large), 99.96% (small) | `make test`, `meas_tracking_accuracy.large.22`, `meas_tracking_accuracy.small.22` |
 | idle windows with noise and no drift, read-center tracker | at most one per 65,536 cycles | 0.75 (large), 0.62 (small) | `make test`, `meas_idle_noise.large.23`, `meas_idle_noise.small.23` |
@@ -130,6 +133,7 @@ Figures from the last full run; each names the make target and the test run
 | setup slack at the ASAP7 slow corner, 360 MHz | no negative slack | 135 ps ideal clock, 173 ps layout estimate (large); 321 and 314 ps (small) | `make synth` |
 | planted faults (deliberate test bugs in `mutants/mutants.tsv`) | each killed, or proved equivalent, at most two waived | 46 drawn: 39 killed, 5 shown equivalent by bounded checks (M21, M33, M38, M42, M45), 2 waived (M15, M17) | `make test` (`make mutants`) |
 | proofs | every task passes | ctrlupd, lp_freq, phyupd and arbiter: prove, bounded check (depth 30 to 40) and cover pass | `make formal` |
+| RTL coverage in Verilator, all 257 runs | at least 90% of lines and branches, every named cover point hit | 99.4% of lines (678 of 682), 98.6% of branches (1,313 of 1,332); 33 of 34 cover points, one listed as not reached | `make coverage` |
 | cells and area | | 126,364 cells, 21,964 um2 (large); 58,651 cells, 9,502 um2 (small) | `make synth` |
 
 `make test` also prints the other `RESULT` lines of the tests (window lengths
@@ -145,40 +149,47 @@ suite without failing CI): none.
 
 Targets and checks not run or not met:
 
-- Line and branch coverage is not measured, and `make coverage` does not exist
-  yet. The top-level testbench takes 10 to 26 minutes to build in Verilator,
-  the tool that measures coverage here, so the top-level tests have been run in
-  the simulator only; the unit testbenches run in both.
 - `make pnr` does not exist yet: no layout, routed-netlist equivalence or
   gate-level simulation has been run.
-- The large build meets 360 MHz with little margin on paths from
-  `dfi_lp_ctrl_req` into the code file's lane-start logic (135 ps of setup slack in the large build, against 321 ps in the small one). The
-  cut of lanes when a residency window is lost is combinational from that
-  request, because no lane may have its first beat after the request falls.
-- The top-level test of every PSLVERR case (`upd_pslverr` in the test plan) is
-  not written; the unit test of the register block covers the address cases.
-- The reload of the oscillator filter after training has no test of its own
-  (`osc_case5_reload` covers APB writes), and the retraining tests do not check
-  the write DQ byte code, which the oscillator tracker moves.
+- The large build meets 360 MHz with little margin on the paths from the DFI
+  request inputs into the code file and the ctrlupd engine (see Measured
+  results). The cut of lanes when a window is lost is combinational from those
+  requests, because no lane may have its first beat after a request falls.
+- No top-level test raises `dfi_init_start` while a phyupd or phymstr request
+  waits for its acknowledge. The cover point
+  `fmp_tb_cover.c_init_against_phy_request` is listed as not reached in
+  `dv/coverage/exclusions.txt`.
+- Branch coverage of `fmp_ctrlupd.v` (84.6%) and `fmp_osc_need.v` (83.3%) is
+  below 90%. The missed branches are saturations, clamps and one lost claim
+  that no test drives.
+- The time of `make coverage` on eight free cores is estimated at about five
+  minutes, not measured. 12 minutes was measured with three jobs on a loaded
+  machine.
 
 Weaknesses found by review or tests:
 
-- A legal controller that enters lp_ctrl residencies shorter than `T_LP.DRAIN`
-  back to back applies no lane in them, and while low power is requested or
-  owned no phyupd or phymstr can be raised, so a lane can pass `AGE_MAX`. A
-  controller that holds a low-power request or `dfi_init_start` high without an
-  acknowledge holds off phyupd in the same way.
+- With short low-power residencies back to back and no lane at `AGE_HARD`, no
+  PHY request can rise, because the owner is NONE only in cycles in which the
+  next low-power request is already high. A due measurement phyupd and a
+  training phymstr then wait as long as the controller goes on. The
+  specification allows it (measurements raise no latency error), but tracking
+  accuracy and `TRAIN_CTRL.START` depend on the controller pausing. A
+  controller that holds `dfi_init_start` high without an acknowledge holds off
+  phyupd in the same way.
+- `STATUS.OWNER` is held one cycle past the end that the interface
+  specification's Interface ownership section gives a PHY or ctrlupd
+  handshake, and after a window that carried a measurement until the tracker
+  has finished it. A low-power request that rises then is decided late, and is
+  not acknowledged when the owner returns after `T_LP.RESP`. The Low power
+  section states this. `STATUS.OWNER` also reads CTRLUPD one cycle before
+  `dfi_ctrlupd_ack` rises.
 - While a phyupd acknowledge is stuck high, each attempt holds the owner at
   PHYUPD for `T_PHYUPD_RESP` cycles, so other handshakes get only the retry
   gaps.
-- `STATUS.OWNER` reads CTRLUPD one cycle before `dfi_ctrlupd_ack` rises, also
-  when the request falls in that cycle. With `T_CTRLUPD.MIN` below 3 no ctrlupd
-  is acknowledged. A request held high after the acknowledge falls keeps the
-  owner at CTRLUPD and is not flagged.
-- A window that ends with an oscillator measurement or training is released
-  only after that unit's end pulse; the release time was not measured. Training
-  is skipped in a phymstr window whose code batch ran out of budget, and
-  phymstr is raised again for it.
+- With `T_CTRLUPD.MIN` below 3 no ctrlupd is acknowledged. A request held high
+  after the acknowledge falls keeps the owner at CTRLUPD and is not flagged.
+- Training is skipped in a phymstr window whose code batch ran out of budget,
+  and phymstr is raised again for it.
 - The first batch of a residency is taken when the data path turns idle, not
   at the acknowledge.
 - `WORST_LATENCY` loses a latency served in the two cycles before a clear.
@@ -191,7 +202,10 @@ Weaknesses found by review or tests:
   late or extra return for the next tag. Firmware must space them, as the
   specification says. A return of a failed tag that comes after its drop window
   (later than `LATENCY + TOLERANCE` cycles after the failure) is a stray again
-  and fails the tags of a later sequence on that channel.
+  and fails the tags of a later sequence on that channel. Inside a drop window
+  a genuine extra return of a later sequence is dropped without an error, and
+  the top-level reference model does not predict a return later than the
+  window.
 - The oscillator tracker takes a clamped step back from the lane's reference and
   holds the lane at its limit, because it cannot tell how far the clamped step
   moved the code. After the drift turns, such a lane's code can stand up to
@@ -201,24 +215,37 @@ Weaknesses found by review or tests:
   exactly to the need, sequences that take their full declared lengths leave
   the last one refused, and the measurement is lost. What happens to an
   oscillator delta still in the pipeline when tracking is turned off is not
-  specified or tested.
+  specified or tested. Whether an oscillator measurement in the same phymstr
+  window as a training program sees that program's reload is not specified;
+  `osc_train_reload` sizes its window so that it does not arise.
 - The training sequencer saves the codes of its taking lanes at `START`. A
   tracker step that lands on those groups before the window is lost when a lane
   fails and is restored, so firmware must not write those codes while
   `TRAIN_BUSY` is high (the specification says so). A training read of the code
   file waits as long as the update queue is busy. Program 3's VREF result is
   undefined when the window is lost before the VREF read returns, and its VREF
-  choice uses all eight cycles allowed per VREF point with two ranks.
+  choice uses all eight cycles allowed per VREF point with two ranks. For a
+  rank whose restore VREF_WRITE was cut by the window, the results report the
+  VREF that the sequencer tried to write.
 - Test weaknesses:
-  - `lp_latency_mixed` does not push lanes near `AGE_MAX` (its worst is 1,404
-    cycles). Now that ctrlupd and low power are served in its background
-    traffic, `upd_latency.large` no longer does either (1,696 cycles);
-    `meas_r8` and `upd_latency.small` still do.
+  - `lp_latency_mixed` does not push lanes near `AGE_MAX` (its worst is 1,501
+    cycles) and `upd_latency.large` reaches 1,696 cycles; `upd_latency_stress`,
+    `lp_short_residencies`, `meas_r8` and `upd_latency.small` come within 120
+    cycles of it.
+  - The low-power reference is certain of a lane's age only to within about 28
+    cycles, so most refusals near `AGE_HARD` in `lp_short_residencies` are
+    counted but not checked one by one. No test has a phymstr answered while a
+    refused low-power request is held.
   - Writes made during a residency are checked only at the window's end.
   - Edge noise is used only in the deskew training test, and the exact fit
     boundary of a training program is checked only in the unit testbench.
   - A stale oscillator step is modelled, but no test provokes it.
-- `fmp_code_file.v` (about 740 lines) and `fmp_upd_arbiter.v` (about 760
+  - The training tests set the reference's code words directly after a
+    program, so a later code-bus beat of a retrained lane would be reported as
+    a mismatch. No test produces one.
+  - `upd_pslverr` checks refused code writes with an out-of-range set point
+    against the current set point's words only.
+- `fmp_code_file.v` (about 740 lines) and `fmp_upd_arbiter.v` (about 770
   lines) are past the guideline of splitting a module at about 600 lines of
   logic.
 - The flop FIFO wrapper (`fmp_fifo`) is built and has its own unit test and
