@@ -176,13 +176,6 @@ Weaknesses found by review or tests:
   accuracy and `TRAIN_CTRL.START` depend on the controller pausing. A
   controller that holds `dfi_init_start` high without an acknowledge holds off
   phyupd in the same way.
-- `STATUS.OWNER` is held one cycle past the end that the interface
-  specification's Interface ownership section gives a PHY or ctrlupd
-  handshake, and after a window that carried a measurement until the tracker
-  has finished it. A low-power request that rises then is decided late, and is
-  not acknowledged when the owner returns after `T_LP.RESP`. The Low power
-  section states this. `STATUS.OWNER` also reads CTRLUPD one cycle before
-  `dfi_ctrlupd_ack` rises.
 - While a phyupd acknowledge is stuck high, each attempt holds the owner at
   PHYUPD for `T_PHYUPD_RESP` cycles, so other handshakes get only the retry
   gaps.
