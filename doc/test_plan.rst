@@ -362,13 +362,25 @@ counts as landed only once every window that might have held it back has
 ended. A low-power request whose cycle 1 finds the oldest lane past
 ``AGE_HARD`` by more than that must be refused, one that cannot meet
 ``AGE_HARD`` before its cycle ``T_LP.RESP`` must be acknowledged, and one in
-between may go either way. A request that follows two idle cycles has its
-decision in cycle 1 and must be acknowledged in cycle 2, except within 512
-cycles of an injected command: the block then holds the owner until the
-tracker has ended its measurement, which the ports do not show, so such a
-request may go either way. A PHY request may
-rise over a high, unacknowledged low-power request only while a lane can be
-at ``AGE_HARD``.
+between may go either way. A PHY request may rise over a high,
+unacknowledged low-power request only while a lane can be at ``AGE_HARD``.
+
+The reference also follows the interface owner from the ports, with the first
+and last owned cycle of every handshake as the interface specification gives
+them (section Interface ownership). It knows the owner except after a stray
+PHY acknowledge, which can hide a hold, an acknowledge left high after its
+request for more than one cycle, and two handshakes claiming one cycle, as a
+deferred frequency change does. It is then unknown until the interface has
+been quiet for a cycle. Every ``STATUS`` read completing in a low-power test is
+compared with it. Each low-power request has its decision cycle from it,
+cycle 1, or cycle 2 for a request that rises in the last owned cycle of a PHY
+or ctrlupd handshake. A request decided in or after cycle ``T_LP.RESP``, or
+against another owner, a raised PHY request, a ctrlupd rising with it or a
+frequency change, must not be acknowledged. Otherwise it must be
+acknowledged exactly in the cycle after its decision cycle. The verdict stays
+open near ``AGE_HARD``, while a ctrlupd request is high (the block may be
+about to acknowledge it), while the other low-power request is high and not
+acknowledged, and while the other request's residency is being released.
 
 .. list-table::
    :header-rows: 1
@@ -538,6 +550,19 @@ at ``AGE_HARD``.
        while the refused request is high. A request is acknowledged again
        once every lane is served.
      - hard-age rule
+     - exists
+   * - ``own_status_cycles``
+     - ``STATUS`` read back to back through eight handshakes of each kind,
+       so that every cycle from three before to three after the last owned
+       cycle is read at least once: a code-batch phyupd, a phymstr
+       escalation, an acknowledged ctrlupd, a residency and a measurement
+       phyupd that carries both trackers. Each read is compared with the
+       owner the reference follows. A
+       low-power request rising in the cycle before the last owned cycle
+       (refused), in it (acknowledged in cycle 3) and in the two cycles after
+       it (acknowledged in cycle 2), and after a residency in the two cycles
+       after its last owned cycle.
+     - Interface ownership, low-power decision cycle
      - exists
    * - ``lp_reset_mid_residency``
      - Reset in a residency stream and in a residency, then a DFI request

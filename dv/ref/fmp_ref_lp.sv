@@ -46,11 +46,30 @@
     longint win_seen_open;
     bit apb_write_at[longint];
 
-    // After a window that injected commands the block holds the owner until the tracker has ended
-    // the measurement, which the ports do not show, so a request within this many cycles of the last
-    // injected command need not be acknowledged.
-    int meas_hold = 512;
-    longint last_command;
+    // Interface owner of the present cycle as the ports give it, or OWNER_UNKNOWN. A handshake's last
+    // owned cycle is the first one with its request and acknowledge low, so the mirror keeps each
+    // handshake's live flag of the previous cycle. A stray PHY acknowledge can hide a hold, an
+    // acknowledge left high after the request can reach the response time, and a frequency change
+    // can be deferred behind another owner; the mirror then waits for a quiet interface.
+    localparam int OWNER_UNKNOWN = -1;
+    int owner_now;
+    bit owner_lost;
+    bit pu_live_prev;
+    bit pm_live_prev;
+    bit cu_live_prev;
+    bit lp_live_prev;
+    bit cu_owned;
+    bit lp_owned;
+    int pu_release;
+    int pm_release;
+
+    // STATUS.OWNER reads against the mirror, and the last owned cycles of the handshakes
+    bit owner_check = 1'b1;
+    int status_checked;
+    int status_unknown;
+    longint status_log[$];
+    int end_kind_log[$];
+    longint end_cycle_log[$];
 
     // errors the traffic must have set, and those it may set
     logic [31:0] err_must = '0;
@@ -88,8 +107,14 @@
     verdict_t lp_verdict[2];
     string lp_reason[2];
     bit lp_acked[2];
-    int lp_quiet_start[2];
     bit lp_hard_band[2];
+    // decision cycle, known once reached; a request rising in a PHY or ctrlupd handshake's last owned
+    // cycle is decided in its cycle 2
+    bit lp_pending[2];
+    bit lp_waiting[2];
+    longint lp_decision[2];
+    bit lp_decided[2];
+    int lp_exact;
 
     // frequency change
     bit fr_active;
@@ -159,13 +184,25 @@
       win_close_log.delete();
       win_seen_open = NEVER;
       apb_write_at.delete();
-      last_command = NEVER;
+      owner_now = `FMP_OWNER_FREQ;
+      owner_lost = 1'b0;
+      pu_live_prev = 1'b0;
+      pm_live_prev = 1'b0;
+      cu_live_prev = 1'b0;
+      lp_live_prev = 1'b0;
+      cu_owned = 1'b0;
+      lp_owned = 1'b0;
+      pu_release = 0;
+      pm_release = 0;
       cu_active = 1'b0;
       fr_active = 1'b0;
       for (int i = 0; i < 2; i++) begin
         lp_req_prev[i] = 1'b0;
         lp_ack_prev[i] = 1'b0;
         lp_active[i] = 1'b0;
+        lp_pending[i] = 1'b0;
+        lp_waiting[i] = 1'b0;
+        lp_decided[i] = 1'b0;
       end
       for (int f = 0; f < 32; f++) begin
         freq_map[f] = 0;
@@ -260,6 +297,163 @@
       return possible >= 0 && possible + ahead + hard_margin >= age_hard_low;
     endfunction
 
+    function string owner_name(int owner);
+      case (owner)
+        `FMP_OWNER_NONE: return "NONE";
+        `FMP_OWNER_CTRLUPD: return "CTRLUPD";
+        `FMP_OWNER_PHYUPD: return "PHYUPD";
+        `FMP_OWNER_PHYMSTR: return "PHYMSTR";
+        `FMP_OWNER_LOWPOWER: return "LOWPOWER";
+        `FMP_OWNER_FREQ: return "FREQ";
+        default: return "unknown";
+      endcase
+    endfunction
+
+    // the owner of this cycle from the ports of this cycle and the live flags of the last one
+    function void owner_update(longint cycle, bit phyupd_req, bit phyupd_ack, bit phymstr_req, bit phymstr_ack,
+                               bit ctrlupd_req, bit ctrlupd_ack, bit lp_reqs, bit lp_acks, bit init_start,
+                               bit init_complete);
+      bit pu_live;
+      bit pm_live;
+      bit cu_live;
+      bit lp_live;
+      bit freq_live;
+      int claims;
+      int owner;
+      pu_live = phyupd_held;
+      pm_live = phymstr_held;
+      if (ctrlupd_ack) cu_owned = 1'b1;
+      cu_live = ctrlupd_ack || (ctrlupd_req && cu_owned);
+      if (lp_acks) lp_owned = 1'b1;
+      lp_live = lp_acks || (lp_reqs && lp_owned);
+      freq_live = init_start || !init_complete;
+      pu_release = !phyupd_req && phyupd_ack && phyupd_held ? pu_release + 1 : 0;
+      pm_release = !phymstr_req && phymstr_ack && phymstr_held ? pm_release + 1 : 0;
+
+      claims = 0;
+      owner = `FMP_OWNER_NONE;
+      if (pu_live || pu_live_prev) begin
+        owner = `FMP_OWNER_PHYUPD;
+        claims++;
+      end
+      if (pm_live || pm_live_prev) begin
+        owner = `FMP_OWNER_PHYMSTR;
+        claims++;
+      end
+      if (cu_live || cu_live_prev) begin
+        owner = `FMP_OWNER_CTRLUPD;
+        claims++;
+      end
+      if (lp_live || lp_live_prev) begin
+        owner = `FMP_OWNER_LOWPOWER;
+        claims++;
+      end
+      if (freq_live) begin
+        owner = `FMP_OWNER_FREQ;
+        claims++;
+      end
+      if (claims > 1 || (phyupd_ack && !phyupd_held) || (phymstr_ack && !phymstr_held) || pu_release > 1 ||
+          pm_release > 1)
+        owner_lost = 1'b1;
+      else if (owner_lost && claims == 0 && !phyupd_ack && !phymstr_ack && !ctrlupd_req && !lp_reqs)
+        owner_lost = 1'b0;
+
+      // the last owned cycle of a handshake that has just ended
+      if (owner_now >= 0 && !owner_lost && owner != owner_now && owner_now != `FMP_OWNER_NONE) begin
+        end_kind_log.push_back(owner_now);
+        end_cycle_log.push_back(cycle - 1);
+        while (end_kind_log.size() > 4096) begin
+          void'(end_kind_log.pop_front());
+          void'(end_cycle_log.pop_front());
+        end
+      end
+      owner_now = owner_lost ? OWNER_UNKNOWN : owner;
+
+      pu_live_prev = pu_live;
+      pm_live_prev = pm_live;
+      cu_live_prev = cu_live;
+      lp_live_prev = lp_live;
+      if (!ctrlupd_req && !ctrlupd_ack) cu_owned = 1'b0;
+      if (!lp_reqs && !lp_acks) lp_owned = 1'b0;
+    endfunction
+
+    // a STATUS read completing in this cycle; call after sample() of the same cycle
+    function void status_read(longint cycle, int owner);
+      if (!owner_check) return;
+      if (owner_now == OWNER_UNKNOWN) begin
+        status_unknown++;
+        return;
+      end
+      status_checked++;
+      status_log.push_back(cycle);
+      while (status_log.size() > 65536) void'(status_log.pop_front());
+      if (owner != owner_now)
+        fail($sformatf("STATUS.OWNER read in cycle %0d shows %s, the owner of that cycle is %s", cycle,
+                       owner_name(owner), owner_name(owner_now)));
+    endfunction
+
+    // the ack of request i rises in the cycle after its decision cycle, and only on a MUST or MAY verdict
+    function void lp_decide(int i, longint cycle, bit phy_req, bit phy_busy, bit ctrlupd_req, bit ctrlupd_ack,
+                            bit lp_req[2], bit lp_ack[2], bit freq_busy);
+      int number;
+      lp_decided[i] = 1'b1;
+      lp_decision[i] = cycle;
+      number = int'(cycle - lp_start[i]) + 1;
+      lp_verdict[i] = MAY;
+      lp_reason[i] = "";
+      if (!lp_req[i]) begin
+        lp_verdict[i] = MUST_NOT;
+        lp_reason[i] = "the request fell before its decision cycle";
+      end else if (owner_now == OWNER_UNKNOWN) begin
+        lp_reason[i] = "the owner is not known from the ports";
+        lp_decided[i] = 1'b0;
+      end else if (number >= lp_resp) begin
+        lp_verdict[i] = MUST_NOT;
+        lp_reason[i] = $sformatf("its decision cycle %0d is not before cycle T_LP.RESP", number);
+      end else if (owner_now == `FMP_OWNER_LOWPOWER && !(lp_ack[1-i] && lp_req[1-i])) begin
+        lp_reason[i] = "the other request was releasing its residency";
+      end else if (owner_now != `FMP_OWNER_NONE && owner_now != `FMP_OWNER_LOWPOWER) begin
+        lp_verdict[i] = MUST_NOT;
+        lp_reason[i] = $sformatf("the owner of its decision cycle %0d was %s", number, owner_name(owner_now));
+      end else if (phy_req || phy_busy) begin
+        lp_verdict[i] = MUST_NOT;
+        lp_reason[i] = "a PHY request was raised";
+      end else if (ctrlupd_ack) begin
+        lp_verdict[i] = MUST_NOT;
+        lp_reason[i] = "an acknowledged ctrlupd owned the interface";
+      end else if (ctrlupd_req && !ctrlupd_req_prev && number == 1) begin
+        lp_verdict[i] = MUST_NOT;
+        lp_reason[i] = "ctrlupd rose in the same cycle";
+      end else if (freq_busy) begin
+        lp_verdict[i] = MUST_NOT;
+        lp_reason[i] = "a frequency change or initialization owned the interface";
+      end else if (hard_sure(cycle)) begin
+        lp_verdict[i] = MUST_NOT;
+        lp_reason[i] = "a lane had reached AGE_HARD";
+        lp_hard_refusals++;
+      end else if (hard_possible(cycle, lp_resp)) begin
+        lp_hard_unsure++;
+        lp_hard_band[i] = 1'b1;
+      end else if (ctrlupd_req) begin
+        // the block may be about to acknowledge it, which turns low power away
+        lp_reason[i] = "a ctrlupd request was high";
+      end else if (lp_req[1-i] && !lp_ack[1-i] && !(lp_waiting[1-i] || lp_start[1-i] == lp_start[i] ||
+                                                    (lp_decided[1-i] && lp_decision[1-i] == cycle))) begin
+        lp_reason[i] = "the other request was high and not acknowledged";
+      end else begin
+        lp_verdict[i] = MUST;
+        lp_reason[i] = $sformatf("its decision cycle %0d found the owner %s with no request raised", number,
+                                 owner_name(owner_now));
+      end
+      if (lp_verdict[i] != MAY) lp_exact++;
+      if (lp_verdict[i] == MUST) lp_must++;
+      if (lp_verdict[i] == MUST_NOT) lp_must_not++;
+      if (trace)
+        $display("%0d %s requested at %0d, decision cycle %0d: %s", cycle, i == 0 ? "lp_ctrl" : "lp_data",
+                 lp_start[i], number, lp_verdict[i] == MUST ? "must acknowledge" :
+                                      lp_verdict[i] == MUST_NOT ? "must not acknowledge" : "may acknowledge");
+    endfunction
+
     // one cycle of the ports, sampled at the rising edge
     function void sample(longint cycle, bit phyupd_req, bit phyupd_ack, bit phymstr_req, bit phymstr_ack,
                          bit ctrlupd_req, bit ctrlupd_ack, bit lp_ctrl_req, bit lp_ctrl_ack, bit lp_data_req,
@@ -288,7 +482,8 @@
       if (init_complete) init_was_complete = 1'b1;
 
       window_log(cycle);
-      if (command) last_command = cycle;
+      owner_update(cycle, phyupd_req, phyupd_ack, phymstr_req, phymstr_ack, ctrlupd_req, ctrlupd_ack,
+                   lp_ctrl_req || lp_data_req, lp_any_ack, init_start, init_complete);
 
       // a PHY request rises over a low-power request only while the hard-age condition may hold
       if (phy_req && !phy_req_prev && (lp_req_prev[0] || lp_req_prev[1])) begin
@@ -379,41 +574,21 @@
           lp_verdict[i] = MAY;
           lp_reason[i] = "";
           lp_hard_band[i] = 1'b0;
-          // a request that rises once the other handshake's request and acknowledge are low waits for
-          // the owner NONE, so only a handshake still visible in cycle 1 turns it away
-          if (phy_busy) begin
-            lp_verdict[i] = MUST_NOT;
-            lp_reason[i] = "a PHY request was raised or its window open";
-          end else if (ctrlupd_ack) begin
-            lp_verdict[i] = MUST_NOT;
-            lp_reason[i] = "an acknowledged ctrlupd owned the interface";
-          end else if (ctrlupd_req && !ctrlupd_req_prev && quiet >= 1) begin
-            lp_verdict[i] = MUST_NOT;
-            lp_reason[i] = "ctrlupd rose in the same cycle";
-          end else if (freq_busy) begin
-            lp_verdict[i] = MUST_NOT;
-            lp_reason[i] = "a frequency change or initialization owned the interface";
-          end else if (hard_sure(cycle)) begin
-            lp_verdict[i] = MUST_NOT;
-            lp_reason[i] = "a lane had reached AGE_HARD";
-            lp_hard_refusals++;
-          end else if (hard_possible(cycle, lp_resp)) begin
-            lp_hard_unsure++;
-            lp_hard_band[i] = 1'b1;
-          end else if (last_command != NEVER && cycle - last_command <= meas_hold && !lp_ack[1-i]) begin
-            lp_reason[i] = "the owner may still be held for a measurement";
-          end else if (quiet >= 1 && !ctrlupd_req && !lp_req_prev[1-i]) begin
-            lp_verdict[i] = MUST;
-            lp_reason[i] = "the owner was NONE with no request raised";
-          end else if (lp_ack[1-i] && lp_ack_prev[1-i] && lp_req[1-i] && lp_req_prev[1-i] && !ctrlupd_req &&
-                       !phy_busy_prev) begin
-            lp_verdict[i] = MUST;
-            lp_reason[i] = "it was the second request of a residency";
-          end
-          lp_quiet_start[i] = quiet;
-          if (lp_verdict[i] == MUST) lp_must++;
-          if (lp_verdict[i] == MUST_NOT) lp_must_not++;
+          lp_decided[i] = 1'b0;
+          lp_pending[i] = 1'b1;
+          lp_waiting[i] = (owner_now == `FMP_OWNER_PHYUPD && !phyupd_held) ||
+                          (owner_now == `FMP_OWNER_PHYMSTR && !phymstr_held) ||
+                          (owner_now == `FMP_OWNER_CTRLUPD && !ctrlupd_req && !ctrlupd_ack);
         end
+      end
+      for (int i = 0; i < 2; i++) begin
+        if (lp_active[i] && lp_pending[i] && !(lp_waiting[i] && cycle == lp_start[i])) begin
+          lp_pending[i] = 1'b0;
+          lp_waiting[i] = 1'b0;
+          lp_decide(i, cycle, phy_req, phy_busy, ctrlupd_req, ctrlupd_ack, lp_req, lp_ack, freq_busy);
+        end
+      end
+      for (int i = 0; i < 2; i++) begin
         if (lp_active[i]) begin
           if (lp_ack[i] && !lp_ack_prev[i]) begin
             lp_acked[i] = 1'b1;
@@ -421,15 +596,14 @@
             if (lp_verdict[i] == MUST_NOT)
               fail($sformatf("%s requested at cycle %0d acknowledged at cycle %0d although %s",
                              i == 0 ? "lp_ctrl" : "lp_data", lp_start[i], cycle, lp_reason[i]));
-            // after two idle cycles the decision cycle is cycle 1, so the acknowledge rises in cycle 2
-            if (lp_verdict[i] == MUST && lp_quiet_start[i] >= 2 && cycle != lp_start[i] + 1)
-              fail($sformatf("%s requested at cycle %0d acknowledged in its cycle %0d, not in cycle 2",
-                             i == 0 ? "lp_ctrl" : "lp_data", lp_start[i], cycle - lp_start[i] + 1));
+            else if (lp_decided[i] && cycle != lp_decision[i] + 1)
+              fail($sformatf("%s requested at cycle %0d acknowledged in its cycle %0d, its decision cycle is %0d",
+                             i == 0 ? "lp_ctrl" : "lp_data", lp_start[i], cycle - lp_start[i] + 1,
+                             lp_decision[i] - lp_start[i] + 1));
           end
-          if (!lp_acked[i] && lp_verdict[i] == MUST && cycle - lp_start[i] + 1 > lp_resp && lp_req[i]) begin
-            fail($sformatf("%s requested at cycle %0d not acknowledged by cycle %0d although %s",
-                           i == 0 ? "lp_ctrl" : "lp_data", lp_start[i], lp_start[i] + lp_resp - 1, lp_reason[i]));
-            lp_verdict[i] = MAY;
+          if (!lp_acked[i] && lp_verdict[i] == MUST && lp_decided[i] && cycle == lp_decision[i] + 1) begin
+            fail($sformatf("%s requested at cycle %0d not acknowledged in its cycle %0d although %s",
+                           i == 0 ? "lp_ctrl" : "lp_data", lp_start[i], cycle - lp_start[i] + 1, lp_reason[i]));
           end
           if (!lp_req[i] && !lp_ack[i]) begin
             lp_active[i] = 1'b0;
@@ -566,6 +740,8 @@
       $display("lp reference: ctrlupd %0d requests %0d acknowledged (%0d must, %0d must not), low power %0d %0d (%0d, %0d), frequency %0d accepted %0d refused %0d deferred, ctrlupd release after work up to %0d cycles",
                ctrlupd_requests, ctrlupd_acks, ctrlupd_must, ctrlupd_must_not, lp_requests, lp_acks, lp_must,
                lp_must_not, freq_accepted, freq_refused, freq_deferred, worst_ctrlupd_release);
+      $display("lp reference: %0d low-power requests with an exact verdict, STATUS.OWNER checked in %0d reads (%0d with the owner unknown)",
+               lp_exact, status_checked, status_unknown);
       $display("lp reference: %0d low-power requests at AGE_HARD, %0d near it (%0d of them refused), %0d PHY requests raised over a low-power request",
                lp_hard_refusals, lp_hard_unsure, lp_hard_unsure_refused, phy_raised_over_lp);
     endfunction

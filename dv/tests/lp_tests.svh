@@ -62,6 +62,8 @@
         lp_ref.sample(cyc, dfi_phyupd_req, dfi_phyupd_ack, dfi_phymstr_req, dfi_phymstr_ack, dfi_ctrlupd_req,
                       dfi_ctrlupd_ack, dfi_lp_ctrl_req, dfi_lp_ctrl_ack, dfi_lp_data_req, dfi_lp_data_ack,
                       dfi_init_start, dfi_init_complete, int'(dfi_frequency), m_code_valid, m_cmd_valid != '0);
+        if (apb_psel && apb_penable && s_apb_pready && !apb_pwrite && !s_apb_pslverr && apb_paddr == `FMP_REG_STATUS)
+          lp_ref.status_read(cyc, int'(s_apb_prdata[`FMP_STATUS_OWNER_LSB+:`FMP_STATUS_OWNER_W]));
       end
 
       // owner LOWPOWER from the first acknowledge until both requests and acknowledges are low
@@ -1723,9 +1725,293 @@
     lp_finish(8192, '0, '0);
   endtask
 
+  // STATUS.OWNER around the end of every kind of handshake, and low-power requests in its first cycles
+
+  localparam int OWN_PHYUPD = 0;
+  localparam int OWN_PHYMSTR = 1;
+  localparam int OWN_CTRLUPD = 2;
+  localparam int OWN_LOWPOWER = 3;
+  localparam int OWN_MEAS = 4;
+  localparam int OWN_KINDS = 5;
+  localparam int OWN_SPAN = 3;
+
+  bit own_reading = 1'b0;
+  bit own_covered[OWN_KINDS][2*OWN_SPAN+1];
+  int own_requests[OWN_KINDS][4];
+  string own_names[OWN_KINDS] = '{"phyupd", "phymstr", "ctrlupd", "low power", "measurement"};
+
+  // The block's outputs and the controller model's change just after an edge, so one time unit later
+  // they show the values of the next sampled cycle, whose number cyc already holds.
+  task automatic own_step();
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic own_reader(int delay);
+    logic [31:0] word;
+    repeat (delay) @(posedge clk);
+    while (own_reading) apb_read(`FMP_REG_STATUS, word);
+  endtask
+
+  // a request that rises in the coming cycle, held for the given cycles once acknowledged, else dropped
+  // after tlp_resp; released is the first cycle with its acknowledge low again
+  task automatic own_lp_request(bit data_path, int hold, output longint rise, output longint ack_cycle,
+                                output longint released);
+    int count;
+    rise = cyc;
+    ack_cycle = -1;
+    lp_drive(data_path, 1'b1);
+    while (ack_cycle < 0 && cyc < rise + lp_ref.lp_resp) begin
+      own_step();
+      if (data_path ? dfi_lp_data_ack : dfi_lp_ctrl_ack) ack_cycle = cyc;
+    end
+    if (ack_cycle >= 0) repeat (hold) own_step();
+    lp_drive(data_path, 1'b0);
+    count = 0;
+    while (data_path ? dfi_lp_data_ack : dfi_lp_ctrl_ack) begin
+      own_step();
+      if (++count > 2000) test_fail("low-power acknowledge did not fall");
+    end
+    released = cyc;
+  endtask
+
+  // the last owned cycle of the first handshake of this owner that ended at or after the given cycle
+  function automatic longint own_last_end(int owner, longint after);
+    longint found = -1;
+    for (int e = lp_ref.end_kind_log.size() - 1; e >= 0; e--) begin
+      if (lp_ref.end_cycle_log[e] < after) break;
+      if (lp_ref.end_kind_log[e] == owner) found = lp_ref.end_cycle_log[e];
+    end
+    return found;
+  endfunction
+
+  // The request rises offset cycles after the handshake's last owned cycle. Rising in that cycle it is
+  // decided in its cycle 2, and earlier it meets the owner of the handshake.
+  task automatic own_request_after(int kind, int offset, bit data_path, longint last_owned, longint rise,
+                                   longint ack_cycle);
+    int idx;
+    longint decision;
+    idx = data_path ? 1 : 0;
+    decision = offset == 0 ? rise + 1 : rise;
+    if (rise != last_owned + offset)
+      test_fail($sformatf("%s: request meant for offset %0d rose in cycle %0d, last owned cycle %0d", own_names[kind],
+                          offset, rise, last_owned));
+    if (lp_ref.lp_start[idx] != rise) test_fail($sformatf("%s: the reference missed the request", own_names[kind]));
+    if (offset < 0) begin
+      if (lp_ref.lp_verdict[idx] != fmp_ref_lp::MUST_NOT)
+        test_fail($sformatf("%s: request in the owned cycle %0d not refused by the reference (%s)", own_names[kind],
+                            rise, lp_ref.lp_reason[idx]));
+      if (ack_cycle >= 0)
+        test_fail($sformatf("%s: request in the owned cycle %0d acknowledged in cycle %0d", own_names[kind], rise,
+                            ack_cycle));
+    end else begin
+      if (lp_ref.lp_verdict[idx] != fmp_ref_lp::MUST || lp_ref.lp_decision[idx] != decision)
+        test_fail($sformatf("%s: reference decided the request of cycle %0d in cycle %0d (%s), expected %0d",
+                            own_names[kind], rise, lp_ref.lp_decision[idx], lp_ref.lp_reason[idx], decision));
+      if (ack_cycle != decision + 1)
+        test_fail($sformatf("%s: request %0d cycles after the last owned cycle %0d acknowledged in cycle %0d, expected %0d",
+                            own_names[kind], offset, last_owned, ack_cycle, decision + 1));
+    end
+    own_requests[kind][offset+1]++;
+  endtask
+
+  // reads of the finished round against its last owned cycle
+  task automatic own_cover(int kind, longint last_owned);
+    for (int r = lp_ref.status_log.size() - 1; r >= 0; r--) begin
+      if (lp_ref.status_log[r] < last_owned - OWN_SPAN) break;
+      if (lp_ref.status_log[r] <= last_owned + OWN_SPAN) own_covered[kind][lp_ref.status_log[r]-last_owned+OWN_SPAN] = 1'b1;
+    end
+  endtask
+
+  // one PHY-initiated handshake, found by its request, then a low-power request after its end
+  task automatic own_phy_round(int kind, int offset, int parity);
+    longint x;
+    longint last_owned;
+    longint rise;
+    longint ack_cycle;
+    longint released;
+    int count = 0;
+    bit data_path;
+    data_path = parity[0] ^ offset[0];
+    while (!(kind == OWN_PHYMSTR ? dfi_phymstr_req :
+             dfi_phyupd_req && (kind == OWN_MEAS) == (dfi_phyupd_type == cfg_meas_type[1:0]))) begin
+      own_step();
+      if (++count > 40000) test_fail($sformatf("%s: no request raised", own_names[kind]));
+    end
+    own_reading = 1'b1;
+    fork
+      own_reader(parity);
+    join_none
+    while (kind == OWN_PHYMSTR ? dfi_phymstr_req : dfi_phyupd_req) begin
+      own_step();
+      if (++count > 40000) test_fail($sformatf("%s: request not released", own_names[kind]));
+    end
+    x = cyc;
+    // the controller model drops its acknowledge in the cycle after the request, the last owned cycle
+    repeat (offset + 1) own_step();
+    own_lp_request(data_path, 16, rise, ack_cycle, released);
+    repeat (OWN_SPAN + 2) own_step();
+    own_reading = 1'b0;
+    wait_cycles(4);
+    last_owned = own_last_end(kind == OWN_PHYMSTR ? `FMP_OWNER_PHYMSTR : `FMP_OWNER_PHYUPD, x);
+    if (last_owned != x + 1)
+      test_fail($sformatf("%s: request low from cycle %0d, last owned cycle %0d", own_names[kind], x, last_owned));
+    own_request_after(kind, offset, data_path, last_owned, rise, ack_cycle);
+    own_cover(kind, last_owned);
+    if (ack_cycle >= 0) own_cover(OWN_LOWPOWER, own_last_end(`FMP_OWNER_LOWPOWER, rise));
+  endtask
+
+  task automatic own_ctrlupd_round(int offset, int parity);
+    longint y;
+    longint last_owned;
+    longint rise;
+    longint ack_cycle;
+    longint released;
+    int count = 0;
+    bit data_path;
+    data_path = parity[0] ^ offset[0];
+    lp_code_write(random_lane(), int'($urandom_range(2, 0)), random_word());
+    wait_cycles(upd_ref.land_slack);
+    own_reading = 1'b1;
+    fork
+      own_reader(parity);
+      ctrl.ctrlupd(ctrl.ctrlupd_min);
+    join_none
+    while (!dfi_ctrlupd_ack) begin
+      own_step();
+      if (++count > 200) test_fail("ctrlupd with a dirty lane not acknowledged");
+    end
+    while (dfi_ctrlupd_ack) begin
+      own_step();
+      if (++count > 400) test_fail("ctrlupd acknowledge did not fall");
+    end
+    y = cyc;
+    // the controller model drops its request in the cycle after the acknowledge, the last owned cycle
+    repeat (offset + 1) own_step();
+    own_lp_request(data_path, 16, rise, ack_cycle, released);
+    repeat (OWN_SPAN + 2) own_step();
+    own_reading = 1'b0;
+    wait_cycles(4);
+    last_owned = own_last_end(`FMP_OWNER_CTRLUPD, y);
+    if (last_owned != y + 1)
+      test_fail($sformatf("ctrlupd: acknowledge low from cycle %0d, last owned cycle %0d", y, last_owned));
+    own_request_after(OWN_CTRLUPD, offset, data_path, last_owned, rise, ack_cycle);
+    own_cover(OWN_CTRLUPD, last_owned);
+  endtask
+
+  // a residency, then a second one that rises offset cycles after the first one's last owned cycle
+  task automatic own_lp_round(int offset, int parity);
+    longint rise;
+    longint ack_cycle;
+    longint released;
+    longint last_owned;
+    bit data_path;
+    data_path = parity[0];
+    own_reading = 1'b1;
+    fork
+      own_reader(parity);
+    join_none
+    own_step();
+    own_lp_request(!data_path, int'($urandom_range(30, 4)), rise, ack_cycle, released);
+    if (ack_cycle < 0) test_fail("low-power request on an idle block not acknowledged");
+    repeat (offset) own_step();
+    own_lp_request(data_path, 16, rise, ack_cycle, released);
+    repeat (OWN_SPAN + 2) own_step();
+    own_reading = 1'b0;
+    wait_cycles(4);
+    last_owned = own_last_end(`FMP_OWNER_LOWPOWER, rise - offset - 1);
+    if (last_owned != rise - offset)
+      test_fail($sformatf("low power: second request rose in cycle %0d, last owned cycle of the first %0d", rise,
+                          last_owned));
+    own_request_after(OWN_LOWPOWER, offset, data_path, last_owned, rise, ack_cycle);
+    own_cover(OWN_LOWPOWER, last_owned);
+  endtask
+
+  task automatic own_status_cycles();
+    int rounds = 8;
+    int rdc_before;
+    int osc_before;
+    set_watchdog(400000);
+    lp_map_reset();
+    osc_setup();
+    lp_config(8, 128, 8, 32);
+    lp_ref.owner_check = 1'b1;
+    ctrl.lp_busy = 1'b1;
+    for (int k = 0; k < OWN_KINDS; k++)
+      for (int o = 0; o <= 2 * OWN_SPAN; o++) own_covered[k][o] = 1'b0;
+
+    // code-batch phyupd
+    upd_config(64, 128, 4096, 64, 64);
+    ctrl.phyupd_mode = CTRL_FIXED;
+    ctrl.phyupd_fixed_delay = 2;
+    for (int round = 0; round < rounds; round++) begin
+      lp_code_write(random_lane(), int'($urandom_range(2, 0)), random_word());
+      own_phy_round(OWN_PHYUPD, round % 4 - 1, round / 4);
+      wait_served(4096, "phyupd round");
+    end
+
+    // acknowledged ctrlupd
+    lp_quiet_phyupd();
+    for (int round = 0; round < rounds; round++) own_ctrlupd_round(round % 4 - 1, round / 4);
+    wait_served(4096, "ctrlupd rounds");
+
+    // low power after low power; rising in the first cycle with everything low would extend the residency
+    for (int round = 0; round < rounds; round++) own_lp_round(round % 2 + 1, round / 2 % 2);
+
+    // phymstr escalation, with phyupd never answered
+    upd_config(100, 200, 500, 32, 64);
+    ctrl.phyupd_mode = CTRL_NEVER;
+    ctrl.phymstr_mode = CTRL_FIXED;
+    ctrl.phymstr_fixed_delay = 2;
+    inv.escalation_check = 1'b0;
+    for (int round = 0; round < rounds; round++) begin
+      lp_code_write(random_lane(), int'($urandom_range(2, 0)), random_word());
+      own_phy_round(OWN_PHYMSTR, round % 4 - 1, round / 4);
+      wait_served(4096, "phymstr round");
+    end
+    lp_check_errors(`FMP_ERR_STATUS_PHYUPD_TIMEOUT_MASK | `FMP_ERR_STATUS_LATENCY_MASK, '0, "phymstr escalation");
+    lp_clear_errors();
+    ctrl.phyupd_mode = CTRL_FIXED;
+    lp_quiet_phyupd();
+    inv.escalation_check = 1'b1;
+
+    // measurement phyupd windows carrying both trackers, due at the same points
+    osc_min = 11;
+    osc_max = 11;
+    osc_reprogram();
+    apb_write(`FMP_REG_RDC_INTERVAL, lp_interval_word(11));
+    apb_write(`FMP_REG_MEAS_AGE_HARD, 256);
+    meas_commit();
+    rdc_ref.int_min = 11;
+    rdc_ref.int_max = 11;
+    lp_ref.meas_possible = 1'b1;
+    osc_enable(1'b1);
+    rdc_before = rdc_ref.measurements;
+    osc_before = osc_ref.measurements;
+    for (int round = 0; round < rounds; round++) own_phy_round(OWN_MEAS, round % 4 - 1, round / 4);
+    $display("own: %0d read-center and %0d oscillator measurements in %0d measurement rounds",
+             rdc_ref.measurements - rdc_before, osc_ref.measurements - osc_before, rounds);
+    if (rdc_ref.measurements - rdc_before < rounds - 1 || osc_ref.measurements - osc_before < rounds - 1)
+      test_fail("measurement windows did not carry both trackers");
+
+    for (int k = 0; k < OWN_KINDS; k++) begin
+      string seen = "";
+      for (int o = 0; o <= 2 * OWN_SPAN; o++) seen = {seen, own_covered[k][o] ? "x" : "."};
+      $display("own: %s: STATUS read at last owned cycle -%0d to +%0d: %s, requests at -1 to +2: %0d %0d %0d %0d",
+               own_names[k], OWN_SPAN, OWN_SPAN, seen, own_requests[k][0], own_requests[k][1], own_requests[k][2],
+               own_requests[k][3]);
+      for (int o = 0; o <= 2 * OWN_SPAN; o++)
+        if (!own_covered[k][o])
+          test_fail($sformatf("%s: no STATUS read %0d cycles from the last owned cycle", own_names[k], o - OWN_SPAN));
+    end
+    ctrl.lp_busy = 1'b0;
+    osc_finish('0);
+    lp_finish(8192, '0, '0);
+  endtask
+
   task automatic run_lp_test(input string name, output bit found);
     found = 1'b1;
-    if (name.substr(0, 2) != "lp_") begin
+    if (name.substr(0, 2) != "lp_" && name.substr(0, 3) != "own_") begin
       found = 1'b0;
       return;
     end
@@ -1758,6 +2044,7 @@
       "lp_ctrlupd_blind_drop": lp_ctrlupd_blind_drop();
       "lp_short_residencies": lp_short_residencies();
       "lp_refuse_at_hard": lp_refuse_at_hard();
+      "own_status_cycles": own_status_cycles();
       default: found = 1'b0;
     endcase
   endtask
