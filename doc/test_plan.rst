@@ -555,8 +555,9 @@ acknowledged, and while the other request's residency is being released.
      - ``STATUS`` read back to back through eight handshakes of each kind,
        so that every cycle from three before to three after the last owned
        cycle is read at least once: a code-batch phyupd, a phymstr
-       escalation, an acknowledged ctrlupd, a residency and a measurement
-       phyupd that carries both trackers. Each read is compared with the
+       escalation, an acknowledged ctrlupd, a residency, and a measurement
+       phyupd and a ctrlupd that each carry both trackers with read-center
+       steps in flight. Each read is compared with the
        owner the reference follows. A
        low-power request rising in the cycle before the last owned cycle
        (refused), in it (acknowledged in cycle 3) and in the two cycles after

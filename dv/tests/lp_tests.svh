@@ -1732,13 +1732,15 @@
   localparam int OWN_CTRLUPD = 2;
   localparam int OWN_LOWPOWER = 3;
   localparam int OWN_MEAS = 4;
-  localparam int OWN_KINDS = 5;
+  localparam int OWN_MEAS_CTRLUPD = 5;
+  localparam int OWN_KINDS = 6;
   localparam int OWN_SPAN = 3;
 
   bit own_reading = 1'b0;
   bit own_covered[OWN_KINDS][2*OWN_SPAN+1];
   int own_requests[OWN_KINDS][4];
-  string own_names[OWN_KINDS] = '{"phyupd", "phymstr", "ctrlupd", "low power", "measurement"};
+  string own_names[OWN_KINDS] = '{"phyupd", "phymstr", "ctrlupd", "low power", "measurement phyupd",
+                                  "measurement ctrlupd"};
 
   // The block's outputs and the controller model's change just after an edge, so one time unit later
   // they show the values of the next sampled cycle, whose number cyc already holds.
@@ -1861,7 +1863,7 @@
     if (ack_cycle >= 0) own_cover(OWN_LOWPOWER, own_last_end(`FMP_OWNER_LOWPOWER, rise));
   endtask
 
-  task automatic own_ctrlupd_round(int offset, int parity);
+  task automatic own_ctrlupd_round(int kind, int offset, int parity);
     longint y;
     longint last_owned;
     longint rise;
@@ -1870,8 +1872,10 @@
     int count = 0;
     bit data_path;
     data_path = parity[0] ^ offset[0];
-    lp_code_write(random_lane(), int'($urandom_range(2, 0)), random_word());
-    wait_cycles(upd_ref.land_slack);
+    if (kind == OWN_CTRLUPD) begin
+      lp_code_write(random_lane(), int'($urandom_range(2, 0)), random_word());
+      wait_cycles(upd_ref.land_slack);
+    end
     own_reading = 1'b1;
     fork
       own_reader(parity);
@@ -1879,11 +1883,11 @@
     join_none
     while (!dfi_ctrlupd_ack) begin
       own_step();
-      if (++count > 200) test_fail("ctrlupd with a dirty lane not acknowledged");
+      if (++count > 200) test_fail($sformatf("%s: ctrlupd with work not acknowledged", own_names[kind]));
     end
     while (dfi_ctrlupd_ack) begin
       own_step();
-      if (++count > 400) test_fail("ctrlupd acknowledge did not fall");
+      if (++count > 1000) test_fail($sformatf("%s: ctrlupd acknowledge did not fall", own_names[kind]));
     end
     y = cyc;
     // the controller model drops its request in the cycle after the acknowledge, the last owned cycle
@@ -1894,9 +1898,10 @@
     wait_cycles(4);
     last_owned = own_last_end(`FMP_OWNER_CTRLUPD, y);
     if (last_owned != y + 1)
-      test_fail($sformatf("ctrlupd: acknowledge low from cycle %0d, last owned cycle %0d", y, last_owned));
-    own_request_after(OWN_CTRLUPD, offset, data_path, last_owned, rise, ack_cycle);
-    own_cover(OWN_CTRLUPD, last_owned);
+      test_fail($sformatf("%s: acknowledge low from cycle %0d, last owned cycle %0d", own_names[kind], y,
+                          last_owned));
+    own_request_after(kind, offset, data_path, last_owned, rise, ack_cycle);
+    own_cover(kind, last_owned);
   endtask
 
   // a residency, then a second one that rises offset cycles after the first one's last owned cycle
@@ -1931,10 +1936,13 @@
     int rounds = 8;
     int rdc_before;
     int osc_before;
+    int exponent = 11;
+    int meas_age = 256;
+    longint due;
     set_watchdog(400000);
     lp_map_reset();
     osc_setup();
-    lp_config(8, 128, 8, 32);
+    lp_config(8, 512, 8, 32);
     lp_ref.owner_check = 1'b1;
     ctrl.lp_busy = 1'b1;
     for (int k = 0; k < OWN_KINDS; k++)
@@ -1952,7 +1960,7 @@
 
     // acknowledged ctrlupd
     lp_quiet_phyupd();
-    for (int round = 0; round < rounds; round++) own_ctrlupd_round(round % 4 - 1, round / 4);
+    for (int round = 0; round < rounds; round++) own_ctrlupd_round(OWN_CTRLUPD, round % 4 - 1, round / 4);
     wait_served(4096, "ctrlupd rounds");
 
     // low power after low power; rising in the first cycle with everything low would extend the residency
@@ -1975,15 +1983,18 @@
     lp_quiet_phyupd();
     inv.escalation_check = 1'b1;
 
-    // measurement phyupd windows carrying both trackers, due at the same points
-    osc_min = 11;
-    osc_max = 11;
+    // measurement phyupd windows carrying both trackers, due at the same points; the eye sits late,
+    // so that read-center steps are still in the tracker when the window closes
+    for (int l = 0; l < meas_lanes(); l++)
+      for (int k = 0; k < 9; k++) phy.set_center(l, k, 130.5 + real'($urandom_range(1000, 0)) / 1000.0 - 0.5);
+    osc_min = exponent;
+    osc_max = exponent;
     osc_reprogram();
-    apb_write(`FMP_REG_RDC_INTERVAL, lp_interval_word(11));
-    apb_write(`FMP_REG_MEAS_AGE_HARD, 256);
+    apb_write(`FMP_REG_RDC_INTERVAL, lp_interval_word(exponent));
+    apb_write(`FMP_REG_MEAS_AGE_HARD, meas_age);
     meas_commit();
-    rdc_ref.int_min = 11;
-    rdc_ref.int_max = 11;
+    rdc_ref.int_min = exponent;
+    rdc_ref.int_max = exponent;
     lp_ref.meas_possible = 1'b1;
     osc_enable(1'b1);
     rdc_before = rdc_ref.measurements;
@@ -1993,6 +2004,20 @@
              rdc_ref.measurements - rdc_before, osc_ref.measurements - osc_before, rounds);
     if (rdc_ref.measurements - rdc_before < rounds - 1 || osc_ref.measurements - osc_before < rounds - 1)
       test_fail("measurement windows did not carry both trackers");
+
+    // ctrlupd in the pacing phase, requested soon after a due point so that it carries the measurements
+    due = lp_meas_raises[lp_meas_raises.size()-1] - meas_age;
+    rdc_before = rdc_ref.measurements;
+    osc_before = osc_ref.measurements;
+    for (int round = 0; round < rounds; round++) begin
+      while (due < cyc) due += longint'(1) << exponent;
+      while (cyc < due + 32) @(posedge clk);
+      own_ctrlupd_round(OWN_MEAS_CTRLUPD, round % 4 - 1, round / 4);
+    end
+    $display("own: %0d read-center and %0d oscillator measurements in %0d ctrlupd rounds",
+             rdc_ref.measurements - rdc_before, osc_ref.measurements - osc_before, rounds);
+    if (rdc_ref.measurements - rdc_before < rounds - 1 || osc_ref.measurements - osc_before < rounds - 1)
+      test_fail("ctrlupd windows did not carry both trackers");
 
     for (int k = 0; k < OWN_KINDS; k++) begin
       string seen = "";
