@@ -59,7 +59,6 @@
     bit cu_live_prev;
     bit lp_live_prev;
     bit cu_owned;
-    bit lp_owned;
     int pu_release;
     int pm_release;
 
@@ -191,7 +190,6 @@
       cu_live_prev = 1'b0;
       lp_live_prev = 1'b0;
       cu_owned = 1'b0;
-      lp_owned = 1'b0;
       pu_release = 0;
       pm_release = 0;
       cu_active = 1'b0;
@@ -324,8 +322,8 @@
       pm_live = phymstr_held;
       if (ctrlupd_ack) cu_owned = 1'b1;
       cu_live = ctrlupd_ack || (ctrlupd_req && cu_owned);
-      if (lp_acks) lp_owned = 1'b1;
-      lp_live = lp_acks || (lp_reqs && lp_owned);
+      // a refused request owns nothing, also beside an acknowledged one
+      lp_live = lp_acks;
       freq_live = init_start || !init_complete;
       pu_release = !phyupd_req && phyupd_ack && phyupd_held ? pu_release + 1 : 0;
       pm_release = !phymstr_req && phymstr_ack && phymstr_held ? pm_release + 1 : 0;
@@ -374,7 +372,6 @@
       cu_live_prev = cu_live;
       lp_live_prev = lp_live;
       if (!ctrlupd_req && !ctrlupd_ack) cu_owned = 1'b0;
-      if (!lp_reqs && !lp_acks) lp_owned = 1'b0;
     endfunction
 
     // a STATUS read completing in this cycle; call after sample() of the same cycle
