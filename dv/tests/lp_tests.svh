@@ -2032,6 +2032,7 @@
     ctrl.lp_busy = 1'b0;
     osc_finish('0);
     lp_finish(8192, '0, '0);
+  endtask
 
   // ctrlupd request left unacknowledged under dfi_init_start
   task automatic lp_ctrlupd_across_freq();
