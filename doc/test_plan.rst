@@ -371,7 +371,7 @@ them (section Interface ownership). It knows the owner except after a stray
 PHY acknowledge, which can hide a hold, an acknowledge left high after its
 request for more than one cycle, and two handshakes claiming one cycle, as a
 deferred frequency change does. It is then unknown until the interface has
-been quiet for a cycle. Every ``STATUS`` read completing in a low-power test is
+been quiet for two cycles. Every ``STATUS`` read completing in a low-power test is
 compared with it. Each low-power request has its decision cycle from it,
 cycle 1, or cycle 2 for a request that rises in the last owned cycle of a PHY
 or ctrlupd handshake. A request decided in or after cycle ``T_LP.RESP``, or

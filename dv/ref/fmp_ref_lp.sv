@@ -50,10 +50,11 @@
     // owned cycle is the first one with its request and acknowledge low, so the mirror keeps each
     // handshake's live flag of the previous cycle. A stray PHY acknowledge can hide a hold, an
     // acknowledge left high after the request can reach the response time, and a frequency change
-    // can be deferred behind another owner; the mirror then waits for a quiet interface.
+    // can be deferred behind another owner. The mirror then waits for a quiet interface.
     localparam int OWNER_UNKNOWN = -1;
     int owner_now;
     bit owner_lost;
+    int owner_quiet;
     bit pu_live_prev;
     bit pm_live_prev;
     bit cu_live_prev;
@@ -185,6 +186,7 @@
       apb_write_at.delete();
       owner_now = `FMP_OWNER_FREQ;
       owner_lost = 1'b0;
+      owner_quiet = 0;
       pu_live_prev = 1'b0;
       pm_live_prev = 1'b0;
       cu_live_prev = 1'b0;
@@ -350,10 +352,14 @@
         owner = `FMP_OWNER_FREQ;
         claims++;
       end
+      // A hold over a stray acknowledge ends with a request in the cycle after the acknowledge falls,
+      // so the mirror trusts NONE again only after two quiet cycles.
+      if (claims == 0 && !phyupd_ack && !phymstr_ack && !ctrlupd_req && !lp_reqs) owner_quiet++;
+      else owner_quiet = 0;
       if (claims > 1 || (phyupd_ack && !phyupd_held) || (phymstr_ack && !phymstr_held) || pu_release > 1 ||
           pm_release > 1)
         owner_lost = 1'b1;
-      else if (owner_lost && claims == 0 && !phyupd_ack && !phymstr_ack && !ctrlupd_req && !lp_reqs)
+      else if (owner_lost && owner_quiet >= 2)
         owner_lost = 1'b0;
 
       // the last owned cycle of a handshake that has just ended
