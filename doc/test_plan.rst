@@ -367,19 +367,19 @@ unacknowledged low-power request only while a lane can be at ``AGE_HARD``.
 
 The reference also follows the interface owner from the ports, with the first
 and last owned cycle of every handshake as the interface specification gives
-them (section Interface ownership). It knows the owner except after a stray
-PHY acknowledge, which can hide a hold, an acknowledge left high after its
-request for more than one cycle, and two handshakes claiming one cycle, as a
-deferred frequency change does. It is then unknown until the interface has
-been quiet for two cycles. Every ``STATUS`` read completing in a low-power test is
-compared with it. Each low-power request has its decision cycle from it,
-cycle 1, or cycle 2 for a request that rises in the last owned cycle of a PHY
-or ctrlupd handshake. A request decided in or after cycle ``T_LP.RESP``, or
-against another owner, a raised PHY request, a ctrlupd rising with it or a
-frequency change, must not be acknowledged. Otherwise it must be
-acknowledged exactly in the cycle after its decision cycle. The verdict stays
-open near ``AGE_HARD``, while a ctrlupd request is high (the block may be
-about to acknowledge it), while the other low-power request is high and not
+them (section Interface ownership). It does not know the owner after a stray
+PHY acknowledge, which can hide a hold, after an acknowledge left high for
+more than one cycle after its request, or when two handshakes claim one cycle,
+as a deferred frequency change does, until the interface has been quiet for
+two cycles. Every ``STATUS`` read completing in a low-power test is compared
+with it. Each low-power request takes its decision cycle from it: cycle 1, or
+cycle 2 for a request that rises in the last owned cycle of a PHY or ctrlupd
+handshake. A request decided in or after cycle ``T_LP.RESP``, or against
+another owner, a raised PHY request, a ctrlupd rising with it or a frequency
+change, must not be acknowledged. Any other request must be acknowledged
+exactly in the cycle after its decision cycle. The verdict stays open near
+``AGE_HARD``, while a ctrlupd request is high (the block may be about to
+acknowledge it), while the other low-power request is high and not
 acknowledged, and while the other request's residency is being released.
 
 .. list-table::
