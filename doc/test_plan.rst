@@ -380,7 +380,9 @@ change, must not be acknowledged. Any other request must be acknowledged
 exactly in the cycle after its decision cycle. The verdict stays open near
 ``AGE_HARD``, while a ctrlupd request is high (the block may be about to
 acknowledge it), while the other low-power request is high and not
-acknowledged, and while the other request's residency is being released.
+acknowledged, and while the other request's residency is being released. An
+acknowledge of such a request must still rise in the cycle after its decision
+cycle.
 
 .. list-table::
    :header-rows: 1
