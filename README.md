@@ -185,6 +185,10 @@ Weaknesses found by review or tests:
   but no window starts new work in it until it has finished, so a window that
   follows at once skips that measurement or training. A commit can take place
   meanwhile.
+- The low-power owner can outlast the last acknowledge by up to seven cycles
+  when a batch started just before the exit; no check covers it. A low-power
+  request that rises while a ctrlupd request is dropped during its own claim (a
+  controller error) is refused.
 - Training is skipped in a phymstr window whose code batch ran out of budget,
   and phymstr is raised again for it.
 - The first batch of a residency is taken when the data path turns idle, not
@@ -227,8 +231,8 @@ Weaknesses found by review or tests:
 - Test weaknesses:
   - `lp_latency_mixed` does not push lanes near `AGE_MAX` (its worst is 1,501
     cycles) and `upd_latency.large` reaches 1,696 cycles; `upd_latency_stress`,
-    `lp_short_residencies`, `meas_r8` and `upd_latency.small` come within 120
-    cycles of it.
+    `lp_short_residencies`, `meas_r8` and `upd_latency.small` come within 135
+    cycles of `AGE_MAX`.
   - The low-power reference is certain of a lane's age only to within about 28
     cycles, so most refusals near `AGE_HARD` in `lp_short_residencies` are
     counted but not checked one by one. No test has a phymstr answered while a
