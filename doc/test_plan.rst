@@ -675,8 +675,38 @@ must equal the reference exactly.
        the code file and the window: random eyes per bit, lane sets, ranges,
        steps and slot lengths, and aborts by a failed sequence, a frequency
        change, reset and a lost window at random points. One run raises
-       ``dfi_init_start`` while slot 8 plays or early in the sweep.
+       ``dfi_init_start`` while slot 8 plays or early in the sweep. Half of
+       the lost windows close just after the last restore beats, and for
+       program 3 inside its restore VREF_WRITEs.
      - Training sequencer
+     - exists
+
+Unit tests of the structure
+---------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 48 15 15
+
+   * - Test
+     - Stimulus and check
+     - Specification
+     - Status
+   * - ``clock_gate`` (unit)
+     - Values move from flops on ``clk`` to flops on the gated clock and
+       back while the enable and the test enable toggle, and a busy flag on
+       the gated clock feeds the enable. Every cycle is checked against a
+       model of which cycle each value is taken, the number of gated edges,
+       and that the gated clock is never high while ``clk`` is low. Run in
+       the simulator and in Verilator.
+     - Clock gating (microarchitecture)
+     - exists
+   * - ``cmd_inject`` (unit)
+     - The command injector and read tags against a cycle model, including
+       the drop window: returns delayed by 4, ``LATENCY`` and
+       ``LATENCY + 2 * TOLERANCE + 1`` cycles with the next sequence started
+       at once, a return past the window, and duplicated returns.
+     - Read return
      - exists
 
 Coverage
