@@ -427,6 +427,13 @@ the enables come from ``fmp_lp_clock_enables``.
      - from the units
      - level: arithmetic in progress or a delta or code write not yet
        accepted.
+   * - ``upd_ack_stale``, ``mstr_ack_stale``
+     - from the PHY engine
+     - level: the acknowledge was still high in the last cycle of its
+       handshake, which ended at the bound of the wait for it to fall or of a
+       hold, or with a released hold. High from that cycle (the next one for
+       a released hold), from registers only, until the cycle after the
+       acknowledge falls.
    * - ``err_lp_protocol``, ``err_freq_unmapped``, ``err_fsp_invalid``
      - CSR
      - registered pulses.
@@ -435,7 +442,12 @@ Low-power handshake. A request is taken in its first cycle when the owner is
 NONE, ``ctrlupd_claim`` is low, ``dfi_ctrlupd_req`` is not rising and the PHY
 requests, their acknowledges and ``dfi_init_start`` are low, or when the owner
 is already LOWPOWER (second request), and never during a frequency change or
-while ``hard_age`` is high. The arbiter grants LOWPOWER in the same edge, so
+while ``hard_age`` is high. A PHY acknowledge marked stale counts as low here,
+in the release tail below and in the window close that a frequency change
+waits for, so an acknowledge that the controller holds past the bound holds
+off nothing once its handshake has ended. An acknowledge that falls and rises
+again without a request is not marked and is flagged by the PHY engine.
+The arbiter grants LOWPOWER in the same edge, so
 the acknowledge and the owner are seen together in the next cycle. The arbiter
 returns the owner to NONE two cycles after a PHY or ctrlupd handshake ends,
 one cycle later than the interface specification's owner, so a request that

@@ -40,6 +40,10 @@ module fmp_lp_freq #(
     input wire dfi_phymstr_req,
     input wire dfi_phymstr_ack,
 
+    // phy handshakes
+    input wire phyupd_ack_stale,
+    input wire phymstr_ack_stale,
+
     // arbiter
     input wire [`FMP_OWNER_W-1:0] owner,
     input wire ctrlupd_claim,
@@ -118,14 +122,17 @@ module fmp_lp_freq #(
   reg ctrlupd_prev_reg;
   wire ctrlupd_rise = dfi_ctrlupd_req & ~ctrlupd_prev_reg;
   wire freq_quiet = (state_reg == `FMP_FREQ_IDLE) | (state_reg == `FMP_FREQ_END);
+  // an acknowledge left high after its handshake ended at the bound holds off nothing
+  wire phyupd_ack_live = dfi_phyupd_ack & ~phyupd_ack_stale;
+  wire phymstr_ack_live = dfi_phymstr_ack & ~phymstr_ack_stale;
   wire lp_first_ok = owner_none & ~ctrlupd_claim & ~ctrlupd_rise & ~dfi_phyupd_req & ~dfi_phymstr_req &
-      ~dfi_phyupd_ack & ~dfi_phymstr_ack;
+      ~phyupd_ack_live & ~phymstr_ack_live;
   wire lp_eligible = rst_n & freq_quiet & ~dfi_init_start & ~hard_age & (lp_first_ok | lp_grant);
   // the release cycles of a PHY or ctrlupd handshake that has ended
   wire owner_leaving = (owner == `FMP_OWNER_PHYUPD) | (owner == `FMP_OWNER_PHYMSTR) |
       (owner == `FMP_OWNER_CTRLUPD);
   wire lp_tail_ok = rst_n & freq_quiet & ~dfi_init_start & owner_leaving & ~dfi_ctrlupd_req &
-      ~dfi_ctrlupd_ack & ~dfi_phyupd_req & ~dfi_phyupd_ack & ~dfi_phymstr_req & ~dfi_phymstr_ack;
+      ~dfi_ctrlupd_ack & ~dfi_phyupd_req & ~phyupd_ack_live & ~dfi_phymstr_req & ~phymstr_ack_live;
 
   wire ctrl_take;
   wire ctrl_holding;
@@ -245,7 +252,7 @@ module fmp_lp_freq #(
 
   wire ctrlupd_open = dfi_ctrlupd_req & dfi_ctrlupd_ack;
   wire window_open = (dfi_phyupd_req & dfi_phyupd_ack) | (dfi_phymstr_req & dfi_phymstr_ack) | ctrlupd_open;
-  wire window_live = dfi_phyupd_req | dfi_phyupd_ack | dfi_phymstr_req | dfi_phymstr_ack | ctrlupd_open;
+  wire window_live = dfi_phyupd_req | phyupd_ack_live | dfi_phymstr_req | phymstr_ack_live | ctrlupd_open;
 
   reg [`FMP_FSP_W-1:0] target_reg;
   reg [`FMP_FSP_W-1:0] target_next;

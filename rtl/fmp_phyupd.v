@@ -25,6 +25,8 @@ module fmp_phyupd (
     output wire upd_timeout,
     output wire mstr_timeout,
     output wire proto_err,
+    output wire upd_ack_stale,
+    output wire mstr_ack_stale,
 
     output wire dfi_phyupd_req,
     output wire [`FMP_PHYUPD_TYPE_W-1:0] dfi_phyupd_type,
@@ -305,6 +307,21 @@ module fmp_phyupd (
     end
   end
 
+  // an acknowledge still high when its handshake ends is stale until it falls
+  reg upd_stale_reg;
+  reg mstr_stale_reg;
+  wire stuck_end = ((state_reg == STATE_WAIT) | (state_reg == STATE_HOLD)) & timer_last;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      upd_stale_reg  <= 1'b0;
+      mstr_stale_reg <= 1'b0;
+    end else begin
+      upd_stale_reg  <= dfi_phyupd_ack & (upd_stale_reg | (phy_last & (kind_reg == KIND_UPD)));
+      mstr_stale_reg <= dfi_phymstr_ack & (mstr_stale_reg | (phy_last & (kind_reg == KIND_MSTR)));
+    end
+  end
+
   // outputs
   assign upd_busy = (state_reg != STATE_IDLE) && (kind_reg == KIND_UPD);
   assign mstr_busy = (state_reg != STATE_IDLE) && (kind_reg == KIND_MSTR);
@@ -320,6 +337,9 @@ module fmp_phyupd (
   assign upd_timeout = upd_timeout_reg;
   assign mstr_timeout = mstr_timeout_reg;
   assign proto_err = proto_err_reg;
+  // registered terms only, to keep the acknowledge paths short
+  assign upd_ack_stale = upd_stale_reg | (stuck_end & (kind_reg == KIND_UPD));
+  assign mstr_ack_stale = mstr_stale_reg | (stuck_end & (kind_reg == KIND_MSTR));
 
   assign dfi_phyupd_req = upd_req_reg;
   assign dfi_phyupd_type = upd_req_reg ? type_reg : {`FMP_PHYUPD_TYPE_W{1'b0}};

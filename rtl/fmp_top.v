@@ -172,6 +172,8 @@ module fmp_top #(
   wire upd_timeout;
   wire mstr_timeout;
   wire phy_proto_err;
+  wire upd_ack_stale;
+  wire mstr_ack_stale;
 
   // ctrlupd, low power and frequency claims
   wire ctrlupd_claim;
@@ -537,6 +539,8 @@ module fmp_top #(
       .dfi_phyupd_ack(dfi_phyupd_ack),
       .dfi_phymstr_req(dfi_phymstr_req),
       .dfi_phymstr_ack(dfi_phymstr_ack),
+      .phyupd_ack_stale(upd_ack_stale),
+      .phymstr_ack_stale(mstr_ack_stale),
       .owner(owner),
       .ctrlupd_claim(ctrlupd_claim),
       .hard_age(hard_age),
@@ -703,6 +707,8 @@ module fmp_top #(
       .upd_timeout(upd_timeout),
       .mstr_timeout(mstr_timeout),
       .proto_err(phy_proto_err),
+      .upd_ack_stale(upd_ack_stale),
+      .mstr_ack_stale(mstr_ack_stale),
       .dfi_phyupd_req(dfi_phyupd_req),
       .dfi_phyupd_type(dfi_phyupd_type),
       .dfi_phyupd_ack(dfi_phyupd_ack),
