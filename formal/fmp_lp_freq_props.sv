@@ -9,7 +9,18 @@ module fmp_lp_freq_props (
   input logic [`FMP_WAKEUP_W-1:0] wakeup,
   input logic eligible,
   input logic tail_ok,
-  input logic release_ok
+  input logic release_ok,
+  input logic [`FMP_TIMER_W-1:0] cfg_tphyupd_resp,
+  input logic [4*`FMP_TIMER_W-1:0] cfg_tphyupd_window,
+  input logic [`FMP_TIMER_W-1:0] cfg_tphymstr_resp,
+  input logic [`FMP_TIMER_W-1:0] cfg_tphymstr_window,
+  input logic [`FMP_TIMER_W-1:0] cfg_retry_gap,
+  input logic upd_start,
+  input logic [`FMP_PHYUPD_TYPE_W-1:0] upd_type,
+  input logic mstr_start,
+  input logic win_release,
+  input logic dfi_phyupd_ack,
+  input logic dfi_phymstr_ack
 );
 
   localparam int TimerW = `FMP_TIMER_W;
@@ -43,6 +54,44 @@ module fmp_lp_freq_props (
     .wake_cycles(wake_cycles),
     .ack_cycles(ack_cycles),
     .proto_err(proto_err)
+  );
+
+  // the PHY engine whose stale acknowledges low power ignores
+  logic dfi_phyupd_req;
+  logic dfi_phymstr_req;
+  logic upd_ack_stale;
+  logic mstr_ack_stale;
+
+  fmp_phyupd u_phyupd (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg_tphyupd_resp(cfg_tphyupd_resp),
+    .cfg_tphyupd_window(cfg_tphyupd_window),
+    .cfg_tphymstr_resp(cfg_tphymstr_resp),
+    .cfg_tphymstr_window(cfg_tphymstr_window),
+    .cfg_retry_gap(cfg_retry_gap),
+    .upd_start(upd_start),
+    .upd_type(upd_type),
+    .mstr_start(mstr_start),
+    .win_release(win_release),
+    .upd_busy(),
+    .mstr_busy(),
+    .phy_last(),
+    .upd_ready(),
+    .mstr_ready(),
+    .win_open(),
+    .win_lost(),
+    .win_remaining(),
+    .upd_timeout(),
+    .mstr_timeout(),
+    .proto_err(),
+    .upd_ack_stale(upd_ack_stale),
+    .mstr_ack_stale(mstr_ack_stale),
+    .dfi_phyupd_req(dfi_phyupd_req),
+    .dfi_phyupd_type(),
+    .dfi_phyupd_ack(dfi_phyupd_ack),
+    .dfi_phymstr_req(dfi_phymstr_req),
+    .dfi_phymstr_ack(dfi_phymstr_ack)
   );
 
   // reset first, then wakeup times that the depth can cover, fixed like active copies
@@ -164,6 +213,11 @@ module fmp_lp_freq_props (
     if (rst_n) assert (proto_err == (first && ack));
   end
 
+  // a stale mark never hides the answer to a raised request
+  always @(posedge clk) begin
+    if (rst_n) assert (!(upd_ack_stale & dfi_phyupd_req) && !(mstr_ack_stale & dfi_phymstr_req));
+  end
+
   // residency flags
   always @(posedge clk) begin
     if (rst_n) assert (holding == (ack && req && !leaving_q));
@@ -192,6 +246,9 @@ module fmp_lp_freq_props (
   end
   always @(posedge clk) begin
     if (rst_n) cover (refused_q && req && !ack && eligible && tail_ok);
+  end
+  always @(posedge clk) begin
+    if (rst_n) cover (upd_ack_stale && dfi_phyupd_ack && upd_start);
   end
 
 endmodule

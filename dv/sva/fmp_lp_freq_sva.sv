@@ -85,6 +85,8 @@ module fmp_lp_freq_sva #(
   input wire dfi_phyupd_ack,
   input wire dfi_phymstr_req,
   input wire dfi_phymstr_ack,
+  input wire phyupd_ack_stale,
+  input wire phymstr_ack_stale,
   input wire [`FMP_OWNER_W-1:0] owner,
   input wire hard_age,
   input wire ctrl_take,
@@ -141,18 +143,70 @@ module fmp_lp_freq_sva #(
                    $past(owner == `FMP_OWNER_NONE || owner == `FMP_OWNER_LOWPOWER))
   else $error("low-power acknowledge raised while another owner held the interface");
 
+  // stale PHY acknowledges: high in the last owned cycle of their handshake
+  // and in every cycle since, with the owner gone to NONE
+  reg [`FMP_OWNER_W-1:0] owner_prev_reg;
+  reg upd_ack_prev_reg;
+  reg mstr_ack_prev_reg;
+  reg upd_stale_reg;
+  reg mstr_stale_reg;
+  wire upd_stale = dfi_phyupd_ack & (upd_stale_reg | (upd_ack_prev_reg & (owner_prev_reg == `FMP_OWNER_PHYUPD) &
+                                                      (owner == `FMP_OWNER_NONE)));
+  wire mstr_stale = dfi_phymstr_ack & (mstr_stale_reg | (mstr_ack_prev_reg & (owner_prev_reg == `FMP_OWNER_PHYMSTR) &
+                                                         (owner == `FMP_OWNER_NONE)));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owner_prev_reg <= `FMP_OWNER_NONE;
+      upd_ack_prev_reg <= 1'b0;
+      mstr_ack_prev_reg <= 1'b0;
+      upd_stale_reg <= 1'b0;
+      mstr_stale_reg <= 1'b0;
+    end else begin
+      owner_prev_reg <= owner;
+      upd_ack_prev_reg <= dfi_phyupd_ack;
+      mstr_ack_prev_reg <= dfi_phymstr_ack;
+      upd_stale_reg <= upd_stale;
+      mstr_stale_reg <= mstr_stale;
+    end
+  end
+
+  a_upd_stale :
+  assert property (owner == `FMP_OWNER_NONE && dfi_phyupd_ack |-> phyupd_ack_stale == upd_stale)
+  else $error("phyupd acknowledge read as %s", phyupd_ack_stale ? "stale" : "live");
+
+  a_mstr_stale :
+  assert property (owner == `FMP_OWNER_NONE && dfi_phymstr_ack |-> phymstr_ack_stale == mstr_stale)
+  else $error("phymstr acknowledge read as %s", phymstr_ack_stale ? "stale" : "live");
+
   // the collision rules of the first cycle
+  wire phy_ack_live = (dfi_phyupd_ack & ~upd_stale) | (dfi_phymstr_ack & ~mstr_stale);
+
   a_ack_collision :
   assert property (past_valid && $rose(dfi_lp_ctrl_ack) && $past(owner == `FMP_OWNER_NONE) |->
-                   $past(!dfi_phyupd_req && !dfi_phymstr_req && !dfi_phyupd_ack && !dfi_phymstr_ack && !dfi_init_start) &&
+                   $past(!dfi_phyupd_req && !dfi_phymstr_req && !phy_ack_live && !dfi_init_start) &&
                    !($past(dfi_ctrlupd_req) && !$past(dfi_ctrlupd_req, 2)))
   else $error("lp_ctrl acknowledged against a PHY request, a frequency change or a rising ctrlupd");
 
   a_ack_collision_data :
   assert property (past_valid && $rose(dfi_lp_data_ack) && $past(owner == `FMP_OWNER_NONE) |->
-                   $past(!dfi_phyupd_req && !dfi_phymstr_req && !dfi_phyupd_ack && !dfi_phymstr_ack && !dfi_init_start) &&
+                   $past(!dfi_phyupd_req && !dfi_phymstr_req && !phy_ack_live && !dfi_init_start) &&
                    !($past(dfi_ctrlupd_req) && !$past(dfi_ctrlupd_req, 2)))
   else $error("lp_data acknowledged against a PHY request, a frequency change or a rising ctrlupd");
+
+  // a request whose first cycle finds the interface free apart from stale
+  // acknowledges is acknowledged in its second cycle
+  wire lp_free = (owner == `FMP_OWNER_NONE) & ~dfi_phyupd_req & ~dfi_phymstr_req & ~dfi_ctrlupd_req &
+      ~dfi_init_start & ~hard_age & ~lp_acked & (state_reg == `FMP_FREQ_IDLE) & (upd_stale | mstr_stale) &
+      ~phy_ack_live;
+
+  a_stale_ack_ctrl :
+  assert property (past_valid && lp_free && dfi_lp_ctrl_req && !$past(dfi_lp_ctrl_req) |=> dfi_lp_ctrl_ack)
+  else $error("lp_ctrl request under a stale PHY acknowledge not acknowledged");
+
+  a_stale_ack_data :
+  assert property (past_valid && lp_free && dfi_lp_data_req && !$past(dfi_lp_data_req) |=> dfi_lp_data_ack)
+  else $error("lp_data request under a stale PHY acknowledge not acknowledged");
 
   // hard-age rule: no take at the hard age, and a request refused for it is
   // never taken before it falls
@@ -324,6 +378,8 @@ bind fmp_lp_freq fmp_lp_freq_sva #(
   .dfi_phyupd_ack(dfi_phyupd_ack),
   .dfi_phymstr_req(dfi_phymstr_req),
   .dfi_phymstr_ack(dfi_phymstr_ack),
+  .phyupd_ack_stale(phyupd_ack_stale),
+  .phymstr_ack_stale(phymstr_ack_stale),
   .owner(owner),
   .hard_age(hard_age),
   .ctrl_take(ctrl_take),

@@ -146,6 +146,9 @@ module tb_lp_freq;
   logic phyupd_prev;
   logic phymstr_prev;
   bit phy_answer = 1'b1;
+  // the controller may hold its phyupd acknowledge, or raise it with no request
+  bit upd_ack_hold = 1'b0;
+  bit upd_ack_stray = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -156,7 +159,8 @@ module tb_lp_freq;
     end else begin
       phyupd_prev <= dfi_phyupd_req;
       phymstr_prev <= dfi_phymstr_req;
-      dfi_phyupd_ack <= dfi_phyupd_req && phyupd_prev && (phy_answer || dfi_phyupd_ack);
+      dfi_phyupd_ack <= (dfi_phyupd_req && phyupd_prev && (phy_answer || dfi_phyupd_ack)) ||
+          (upd_ack_hold && dfi_phyupd_ack) || upd_ack_stray;
       dfi_phymstr_ack <= dfi_phymstr_req && phymstr_prev;
     end
   end
@@ -602,6 +606,72 @@ module tb_lp_freq;
     check(data == 32'd0, $sformatf("LANE_STATE %h after the hard-age case", data));
   endtask
 
+  // a phyupd acknowledge held past T_PHYUPD_RESP holds off no low-power
+  // request once the handshake has ended, in its last owned cycle or later
+  task automatic test_lp_stale_ack();
+    longint ack_cycle;
+    int count = 0;
+    logic [31:0] data;
+    wait_owner_none(1000);
+    expect_err(`FMP_ERR_PROTOCOL, 1'b0, "before the stale acknowledge case");
+    upd_ack_hold = 1'b1;
+    code_write(NF - 1, 1, 1, ~word_of(NF - 1, 1, 1));
+    while (!dfi_phyupd_req && count < 8000) begin
+      @(posedge clk);
+      count++;
+    end
+    check(dfi_phyupd_req, "no code-batch phyupd at AGE_HARD");
+
+    // request rising in the last owned cycle, decided in its cycle 2
+    count = 0;
+    @(negedge clk);
+    while (!(dut.phy_last && owner_now() == `FMP_OWNER_PHYUPD && !dfi_phyupd_req) && count < 1000) begin
+      @(negedge clk);
+      count++;
+    end
+    check(dfi_phyupd_ack, "phyupd acknowledge low at the end of the wait");
+    dfi_lp_data_wakeup = 4'd1;
+    dfi_lp_data_req = 1'b1;
+    @(posedge clk);
+    #1;
+    check(!dfi_lp_data_ack, "low power acknowledged in the last owned cycle of the phyupd");
+    check(owner_now() == `FMP_OWNER_NONE, "owner not NONE after the wait reached its bound");
+    @(posedge clk);
+    #1;
+    check(dfi_lp_data_ack, "request from the last owned cycle not acknowledged in its cycle 3");
+    check(dfi_phyupd_ack, "phyupd acknowledge fell during the case");
+    lp_exit(32);
+
+    // request raised later under the same acknowledge
+    repeat (4) @(negedge clk);
+    check(dfi_phyupd_ack && owner_now() == `FMP_OWNER_NONE, "stale acknowledge case not set up");
+    lp_enter(1'b0, 1'b1, 1, ack_cycle);
+    lp_exit(32);
+    @(negedge clk);
+    lp_enter(1'b1, 1'b0, 1, ack_cycle);
+    lp_exit(64);
+    expect_err(`FMP_ERR_PROTOCOL, 1'b1, "acknowledge held past T_PHYUPD_RESP");
+    check(phy[1][1] === ~word_of(NF - 1, 1, 1), "dirty lane not sent in the phyupd window");
+
+    // falls, then rises again with no request
+    @(negedge clk);
+    upd_ack_hold = 1'b0;
+    repeat (4) @(negedge clk);
+    check(!dfi_phyupd_ack, "phyupd acknowledge not released");
+    expect_err(`FMP_ERR_PROTOCOL, 1'b0, "released acknowledge");
+    upd_ack_stray = 1'b1;
+    upd_ack_hold = 1'b1;
+    @(negedge clk);
+    upd_ack_stray = 1'b0;
+    repeat (4) @(negedge clk);
+    check(!dut.upd_ack_stale, "acknowledge raised again read as stale");
+    upd_ack_hold = 1'b0;
+    repeat (4) @(negedge clk);
+    expect_err(`FMP_ERR_PROTOCOL, 1'b1, "acknowledge with no request");
+    read_reg(`FMP_REG_LANE_STATE, data);
+    check(data == 32'd0, $sformatf("LANE_STATE %h after the stale acknowledge case", data));
+  endtask
+
   initial begin
     logic [31:0] data;
     psel = 1'b0;
@@ -641,6 +711,7 @@ module tb_lp_freq;
     test_freq_behind_lp();
     test_selfrefresh();
     test_lp_hard_age();
+    test_lp_stale_ack();
 
     repeat (20) @(posedge clk);
     if (errors == 0) $display("TEST PASSED");
