@@ -449,13 +449,12 @@ off nothing once its handshake has ended. An acknowledge that falls and rises
 again without a request is not marked and is flagged by the PHY engine.
 The arbiter grants LOWPOWER in the same edge, so
 the acknowledge and the owner are seen together in the next cycle. The arbiter
-returns the owner to NONE two cycles after a PHY or ctrlupd handshake ends,
-one cycle later than the interface specification's owner, so a request that
-meets only that release (the old owner's request and acknowledge low, no
-ctrlupd request) waits and is taken in the first cycle the owner is NONE, as
-long as its acknowledge then comes by cycle ``T_LP.RESP`` and ``hard_age`` is
-low in that cycle. Any other request not taken in its first cycle is never
-acknowledged. The take and ``ctrl_request`` use the same registered
+returns the owner to NONE in the cycle after a PHY or ctrlupd handshake's last
+owned cycle, so a request that rises in that last cycle (the old owner's
+request and acknowledge low, no ctrlupd request) waits one cycle and is taken
+in the first cycle the owner is NONE, as long as its acknowledge then comes by
+cycle ``T_LP.RESP`` and ``hard_age`` is low in that cycle. Any other request
+not taken in its first cycle is never acknowledged. The take and ``ctrl_request`` use the same registered
 ``hard_age``, so the arbiter never grants LOWPOWER and starts a phyupd in the
 same edge, and a refused request holds off no PHY request while the flag stays
 high. The wakeup time of the request's code is registered from the active
