@@ -281,3 +281,29 @@ then stood.
      - The specification now ends the LOWPOWER owner when both acknowledges
        are low. A request that is not acknowledged owns nothing.
      - ``lp_refuse_at_hard`` (second request)
+   * - K8
+     - The owner was kept one cycle past the end that Interface ownership
+       gives, and after a window that carried a measurement until the
+       tracker had finished it. A low-power request that rose then was
+       decided late, or never acknowledged when the owner came back after
+       ``T_LP.RESP``. ``STATUS.OWNER`` also read CTRLUPD one cycle before
+       the acknowledge.
+     - medium
+     - The owner is NONE from the cycle after each handshake's last owned
+       cycle, which the specification now gives in a table. A tracker or the
+       sequencer that finishes after its window keeps itself busy, not the
+       owner, and gets no new work until it ends.
+     - ``own_status_cycles`` (every ``STATUS`` read checked against the
+       owner derived from the ports), the arbiter unit test and proof
+   * - K9
+     - The controller holds a phyupd acknowledge high past the bound after
+       its request fell. The handshake ends and the owner is NONE, but a
+       later low-power request is never acknowledged because the raw
+       acknowledge still blocks it.
+     - medium
+     - The PHY engine marks such an acknowledge stale from the last owned
+       cycle until it falls, and the low-power controller counts a stale
+       acknowledge as low.
+     - ``lp_freq`` unit test (stale acknowledge case), the low-power proof;
+       no top-level test puts a low-power request under a stale
+       acknowledge
