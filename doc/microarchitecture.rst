@@ -131,9 +131,9 @@ granted one cycle before ``dfi_ctrlupd_ack`` rises, and the ``owner`` output
      - a claim is a level, held from wanting the interface until the engine's
        handshake is fully idle. A grant is the level "owner is that engine".
        A ctrlupd owner returns to NONE in the cycle after its claim drops (or
-       after its request falls before the acknowledge), a low-power owner once
-       the claim has dropped and the code file is idle, so an engine raises
-       no new claim while its grant is high.
+       after its request falls before the acknowledge), and a low-power owner
+       in the cycle after its claim drops, so an engine raises no new claim
+       while its grant is high.
    * - ``win_event``
      - arbiter
      - pulse: a phyupd or phymstr request was raised or a ctrlupd was
@@ -263,7 +263,10 @@ lane, the arbiter takes a batch whenever lanes are dirty and the stream is
 idle, so lanes dirtied during the residency form further batches. When
 ``lp_win_open`` falls the window closes, lanes whose first beat has not been
 sent are withdrawn through ``win_lost``, and unstarted lanes return to dirty
-with their ages.
+with their ages. The owner returns to NONE in the cycle after both
+acknowledges are low, even while a batch taken late in the residency is still
+settling. That batch keeps the stream busy, so no batch, measurement or
+training starts in a later window until it has settled.
 
 Low power and ctrlupd. ``lp_claim`` is granted from NONE after ``ctrlupd_claim``
 in priority, and never in the cycle ``dfi_ctrlupd_req`` rises, so a ctrlupd

@@ -337,6 +337,7 @@ module fmp_upd_arbiter #(
   reg meas_start;
 
   wire owner_phy = (owner_reg == `FMP_OWNER_PHYUPD) || (owner_reg == `FMP_OWNER_PHYMSTR);
+  wire owner_lowpower = (owner_reg == `FMP_OWNER_LOWPOWER);
   wire apply_idle = ~apply_busy & ~(|lane_inflight) & (settle_reg == {SETTLE_W{1'b0}});
   wire budget_short = (budget_reg < LANE_COST);
 
@@ -647,8 +648,9 @@ module fmp_upd_arbiter #(
       settle_next = BATCH_SETTLE;
     end
 
-    // a PHY or ctrlupd owner ends with its handshake in any phase
-    if ((owner_phy || owner_ctrlupd) && handshake_idle) begin
+    // a handshake owner ends with its handshake in any phase. A batch still
+    // settling keeps apply_idle low, which holds off every new start.
+    if ((owner_phy || owner_ctrlupd || owner_lowpower) && handshake_idle) begin
       owner_next = `FMP_OWNER_NONE;
       phase_next = PHASE_IDLE;
     end
@@ -736,8 +738,12 @@ module fmp_upd_arbiter #(
     end
   end
 
+  // one event per ctrlupd window, also while the wait for apply_idle holds
+  // the phase
   reg  win_event_reg;
-  wire ctrlupd_opened = owner_ctrlupd & (phase_reg == PHASE_WAIT) & win_open;
+  reg  ctrlupd_counted_reg;
+  wire ctrlupd_count_ok = owner_ctrlupd & (phase_reg == PHASE_WAIT) & ~ctrlupd_counted_reg;
+  wire ctrlupd_opened = ctrlupd_count_ok & ctrlupd_win_open;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -760,6 +766,7 @@ module fmp_upd_arbiter #(
       train_tried_reg <= 1'b0;
       train_seen_reg <= 1'b0;
       win_event_reg <= 1'b0;
+      ctrlupd_counted_reg <= 1'b0;
       ctrlupd_req_prev_reg <= 1'b0;
     end else begin
       owner_reg <= owner_next;
@@ -779,6 +786,7 @@ module fmp_upd_arbiter #(
       train_tried_reg <= train_req & (train_tried_reg | ((train_phase | train_busy_reg) & train_end));
       train_seen_reg <= (phase_next == PHASE_TRAIN) & (train_seen_reg | train_go_now);
       win_event_reg <= upd_start_now | mstr_start_now | ctrlupd_opened;
+      ctrlupd_counted_reg <= owner_ctrlupd & (ctrlupd_counted_reg | ctrlupd_opened);
       ctrlupd_req_prev_reg <= ctrlupd_req;
     end
   end
