@@ -273,16 +273,18 @@ module fmp_upd_arbiter_props #(
     if (running) assert (!((rdc_meas_go && !rdc_go_q) || (osc_meas_go && !osc_go_q)) || meas_room_q);
   end
 
-  // owner cycle rule: NONE in the cycle after a handshake's last owned cycle
+  // owner cycle rule: NONE in the cycle after a handshake's last owned
+  // cycle, for low power also over a batch still starting up
   wire phy_end = ((owner == `FMP_OWNER_PHYUPD) && upd_busy && phy_last)
       || ((owner == `FMP_OWNER_PHYMSTR) && mstr_busy && phy_last);
   wire ctrl_reserved = ctrlupd_grant && owner_none;
   wire ctrl_end = ctrlupd_grant && ((!ctrlupd_claim && !ctrlupd_win_open) || (ctrl_reserved && !ctrlupd_req));
+  wire lp_end = lp_grant && !lp_claim && !lp_win_open;
   logic end_q;
   logic ctrl_acked_q;
 
   always @(posedge clk) begin
-    end_q <= rst_n && (phy_end || ctrl_end);
+    end_q <= rst_n && (phy_end || ctrl_end || lp_end);
     ctrl_acked_q <= rst_n && ctrlupd_grant && (ctrl_acked_q || ctrlupd_ack);
   end
 
@@ -319,6 +321,39 @@ module fmp_upd_arbiter_props #(
   end
   always @(posedge clk) begin
     if (running) assert (!(train_go && !train_go_q) || !train_busy_q);
+  end
+
+  // one window event per ctrlupd window, in the cycle after it opens
+  logic ctrl_counted_q;
+  logic ctrl_open_q;
+  logic ctrl_first_q;
+
+  always @(posedge clk) begin
+    ctrl_counted_q <= rst_n && ctrlupd_grant && (ctrl_counted_q || win_event);
+    ctrl_open_q <= rst_n && ctrlupd_grant && (ctrl_open_q || ctrlupd_win_open);
+    ctrl_first_q <= rst_n && ctrlupd_grant && ctrlupd_win_open && !ctrl_open_q && !ctrlupd_release;
+  end
+
+  always @(posedge clk) begin
+    if (running) assert (!(win_event && ctrlupd_grant && ctrl_counted_q));
+  end
+  always @(posedge clk) begin
+    if (running) assert (!ctrl_first_q || win_event);
+  end
+
+  // nothing starts while a batch starts up, also after its window
+  logic [2:0] batch_age_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) batch_age_q <= 3'd7;
+    else if (batch_start) batch_age_q <= 3'd1;
+    else if (batch_age_q != 3'd7) batch_age_q <= batch_age_q + 1'b1;
+  end
+
+  always @(posedge clk) begin
+    if (running)
+      assert (!(batch_start || (rdc_meas_go && !rdc_go_q) || (osc_meas_go && !osc_go_q)
+        || (train_go && !train_go_q)) || batch_age_q == 3'd7);
   end
 
   // releases go to the owner's engine only

@@ -48,7 +48,8 @@ module fmp_upd_arbiter_sva #(
     input wire init_window,
     input wire ctrl_request,
     input wire [`FMP_OWNER_W-1:0] owner,
-    input wire safe_point
+    input wire safe_point,
+    input wire win_event
 );
 
   localparam RESPONSE_BOUND = 8;
@@ -113,6 +114,15 @@ module fmp_upd_arbiter_sva #(
   a_ctrlupd_release_owned :
   assert property (@(posedge clk) disable iff (!rst_n) ctrlupd_release |-> ctrlupd_grant);
 
+  // low power owns through the first cycle with both acknowledges low, also
+  // over a batch taken in the last cycles of the residency
+  a_lp_owner_end :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lp_grant && !lp_claim && !lp_win_open |=> owner_none && !lp_grant);
+  a_lp_owner_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      lp_grant && (lp_claim || lp_win_open) |=> lp_grant);
+
   // training phase: a phymstr window or initialization, exclusive with the
   // apply stream and the measurements, held until the sequencer ends it or
   // the window is lost; a frequency change leaves it to the sequencer's restore
@@ -157,6 +167,47 @@ module fmp_upd_arbiter_sva #(
   a_release_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       win_release && (upd_busy || mstr_busy) && !phy_last |=> win_release);
+  // one window event per raised request or acknowledged ctrlupd
+  reg ctrlupd_counted;
+  reg ctrlupd_seen_open;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctrlupd_counted <= 1'b0;
+      ctrlupd_seen_open <= 1'b0;
+    end else begin
+      ctrlupd_counted <= ctrlupd_grant && (ctrlupd_counted || win_event);
+      ctrlupd_seen_open <= ctrlupd_grant && (ctrlupd_seen_open || ctrlupd_win_open);
+    end
+  end
+
+  a_win_event_cause :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win_event |-> $past(upd_start || mstr_start || (ctrlupd_grant && ctrlupd_win_open)));
+  a_win_event_once :
+  assert property (@(posedge clk) disable iff (!rst_n) win_event && ctrlupd_grant |-> !ctrlupd_counted);
+  a_win_event_ctrlupd :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctrlupd_grant && ctrlupd_win_open && !ctrlupd_seen_open && !ctrlupd_release |=> win_event);
+
+  // the start-up of a batch, up to its first beat six cycles on, is over
+  // before the next batch, measurement or training starts
+  reg [2:0] batch_age;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      batch_age <= 3'd7;
+    end else if (batch_start) begin
+      batch_age <= 3'd1;
+    end else if (batch_age != 3'd7) begin
+      batch_age <= batch_age + 1'b1;
+    end
+  end
+
+  a_batch_startup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      batch_start || $rose(rdc_meas_go) || $rose(osc_meas_go) || $rose(train_go) |-> batch_age == 3'd7);
+
   a_budget_idle :
   assert property (@(posedge clk) disable iff (!rst_n) owner_none |-> win_budget == 0);
   a_safe_point :

@@ -278,6 +278,14 @@ module tb_arbiter;
   logic init_cut;
   int cut_wait;
   logic after_reset;
+  int since_batch;
+  logic prev_train_go;
+  logic lp_late;
+  logic ctrl_chase;
+  logic prev_lp_last;
+  logic prev_lp_held;
+  int count_lp_late;
+  int count_ctrl_settling;
 
   fmp_upd_arbiter #(
       .NUM_LANES(NUM_LANES),
@@ -678,15 +686,25 @@ module tb_arbiter;
 
   // owner against the cycle rule: a PHY owner for exactly the engine's busy
   // cycles, ctrlupd from its acknowledge through the first cycle with request
-  // and acknowledge low
+  // and acknowledge low, low power through the first cycle with its claim
+  // and window low
   logic ctrl_tail;
   wire  ctrl_owned = ctrl_ack || ctrl_tail;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       ctrl_tail <= 1'b0;
+      prev_lp_last <= 1'b0;
+      prev_lp_held <= 1'b0;
     end else begin
       ctrl_tail <= (ctrl_ack || ctrl_tail) && (ctrl_req || ctrl_ack);
+      prev_lp_last <= (owner == `FMP_OWNER_LOWPOWER) && !lp_claim && !lp_open;
+      prev_lp_held <= (owner == `FMP_OWNER_LOWPOWER) && (lp_claim || lp_open);
+      if (prev_lp_last && owner != `FMP_OWNER_NONE)
+        fail($sformatf("owner %0d in the cycle after the last low-power owned cycle", owner));
+      if (prev_lp_last && since_batch <= 8) count_lp_late <= count_lp_late + 1;
+      if (prev_lp_held && owner != `FMP_OWNER_LOWPOWER)
+        fail($sformatf("owner %0d while the low-power handshake runs", owner));
       if ((owner == `FMP_OWNER_PHYUPD) != upd_busy)
         fail($sformatf("owner %0d, phyupd engine busy %0d", owner, upd_busy));
       if ((owner == `FMP_OWNER_PHYMSTR) != mstr_busy)
@@ -817,7 +835,7 @@ module tb_arbiter;
       ctrlupd_claim <= 1'b0;
     end else begin
       if (!ctrl_req && !ctrl_ack && !ctrlupd_grant) begin
-        if ((mode != MODE_STALL && chance(mode == MODE_CLAIMS ? 4 : 2)) || snipe) begin
+        if ((mode != MODE_STALL && chance(mode == MODE_CLAIMS ? 4 : 2)) || snipe || ctrl_chase) begin
           ctrl_req <= 1'b1;
           // short windows over dirty lanes in the claims mode, so that a
           // batch runs out of budget also with the small build's two lanes
@@ -954,7 +972,10 @@ module tb_arbiter;
       lp_room <= 300;
       lp_wake <= 0;
       lp_claim_wait <= 0;
+      lp_late <= 1'b0;
+      ctrl_chase <= 1'b0;
     end else begin
+      ctrl_chase <= 1'b0;
       if (!lp_req && !lp_ack && !lp_claim && !lp_grant) begin
         if (mode != MODE_STALL && chance(mode == MODE_CLAIMS ? 2 : 1) && chance(400)) begin
           lp_req <= 1'b1;
@@ -981,17 +1002,28 @@ module tb_arbiter;
           if (lp_age >= lp_len) begin
             lp_req  <= 1'b0;
             lp_open <= 1'b0;
-            lp_wake <= $urandom_range(8, 16);
+            lp_wake <= lp_late ? $urandom_range(0, 2) : $urandom_range(8, 16);
           end else if (lp_age >= lp_drain) begin
             lp_open <= 1'b1;
           end
         end
+
+        // the request sometimes falls a few cycles after a batch and its
+        // acknowledge soon after, while the batch still starts up
+        if (lp_open && lp_req && batch_start && !lp_late && chance(600)) begin
+          lp_len  <= lp_age + $urandom_range(1, 4);
+          lp_late <= 1'b1;
+        end
+
+        // the released acknowledge waits for the stream
         if (lp_ack && !lp_req) begin
           if (lp_wake > 0) begin
             lp_wake <= lp_wake - 1;
-          end else begin
-            lp_ack   <= 1'b0;
+          end else if (!apply_busy) begin
+            lp_ack <= 1'b0;
             lp_claim <= 1'b0;
+            lp_late <= 1'b0;
+            ctrl_chase <= lp_late && chance(900);
           end
         end
       end
@@ -1470,7 +1502,7 @@ module tb_arbiter;
       if (err_meas_timeout != (upd_timeout && eng_meas))
         fail("err_meas_timeout differs from the engine's timeout");
       if (win_event != (prev_upd_start || prev_mstr_start || prev_ctrl_open_event))
-        fail("win_event");
+        fail("win_event differs from one pulse per raised request or ctrlupd window");
       if (owner !=
           `FMP_OWNER_FREQ
           && safe_point !=
@@ -1498,6 +1530,26 @@ module tb_arbiter;
     prev_ctrl_open_event <= owner == `FMP_OWNER_CTRLUPD && ctrlupd_win_open && !ctrl_opened;
     ctrl_opened <= owner == `FMP_OWNER_CTRLUPD && (ctrl_opened || ctrlupd_win_open);
     prev_remaining <= int'(phy_win_remaining);
+  end
+
+  // the start-up of a batch (its first beat at most six cycles after
+  // batch_start) is over before any new batch, measurement or training,
+  // also when its window has ended
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      since_batch <= 1000;
+      prev_train_go <= 1'b0;
+    end else begin
+      since_batch <= batch_start ? 1 : (since_batch < 1000 ? since_batch + 1 : since_batch);
+      prev_train_go <= train_go;
+      if (since_batch <= 6 && batch_start) fail("batch_start while the previous batch starts up");
+      if (since_batch <= 6 && ((rdc_meas_go && !prev_rdc_go) || (osc_meas_go && !prev_osc_go)
+          || (train_go && !prev_train_go)))
+        fail("measurement or training started while a batch starts up");
+      if (owner == `FMP_OWNER_CTRLUPD && ctrlupd_win_open && !ctrl_opened
+          && (apply_busy || since_batch <= 7))
+        count_ctrl_settling <= count_ctrl_settling + 1;
+    end
   end
 
   // initialization: owner FREQ from reset, commits possible, and a window
@@ -1593,6 +1645,8 @@ module tb_arbiter;
     count_train_freq = 0;
     count_freq_abort = 0;
     count_latency_err_esc = 0;
+    count_lp_late = 0;
+    count_ctrl_settling = 0;
     max_served_latency = 0;
     for (int d = 0; d < 7; d++) count_dec[d] = 0;
 
@@ -1621,6 +1675,8 @@ module tb_arbiter;
     $display("training in phymstr %0d, in initialization %0d, window lost %0d, frequency change %0d",
              count_train_mstr, count_train_init, count_train_lost, count_train_freq);
     $display("windows closed by a frequency change %0d", count_freq_abort);
+    $display("low-power releases just after a batch %0d, ctrlupd windows opened while a batch settles %0d",
+             count_lp_late, count_ctrl_settling);
 
     if (mode != MODE_STALL && count_lanes_served == 0) fail("no lane served");
     if (count_init_safe == 0) fail("no safe point during initialization");
@@ -1635,6 +1691,9 @@ module tb_arbiter;
       if (mode != MODE_NEGLIMIT && count_dec[DEC_CTRL] == 0) fail("no ctrlupd grant");
       if (count_dec[DEC_MEAS] == 0) fail("no measurement phyupd");
       if (count_dec[DEC_LP] == 0) fail("no low-power grant");
+      if (count_lp_late == 0) fail("no low-power release just after a batch");
+      if (mode != MODE_NEGLIMIT && count_ctrl_settling == 0)
+        fail("no ctrlupd window opened while a batch settles");
     end else begin
       if (!seen_age_sat) fail("no lane age saturated");
       if (!seen_meas_sat) fail("measurement age never saturated");
