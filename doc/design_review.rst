@@ -307,3 +307,19 @@ then stood.
      - ``lp_freq`` unit test (stale acknowledge case), the low-power proof;
        no top-level test puts a low-power request under a stale
        acknowledge
+   * - K10
+     - A residency ends while a batch started in its last cycles is still
+       settling. The owner stays LOWPOWER up to four cycles past the last
+       owned cycle, and ``STATUS.OWNER`` reads it.
+     - medium
+     - The low-power owner ends in the cycle after both acknowledges are
+       low. The settling batch keeps only the batch logic busy, and no new
+       batch, measurement or training starts until it is idle.
+     - arbiter unit test (requests dropped one to four cycles after a
+       batch) and proof; no top-level test reaches the case
+   * - K11
+     - The arbiter waits for a settling batch in a ctrlupd window, and one
+       acknowledged ctrlupd adds two to ``WIN_COUNT``.
+     - low
+     - One window event per ctrlupd window.
+     - arbiter unit test and its checker

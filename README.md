@@ -185,10 +185,15 @@ Weaknesses found by review or tests:
   but no window starts new work in it until it has finished, so a window that
   follows at once skips that measurement or training. A commit can take place
   meanwhile.
-- The low-power owner can outlast the last acknowledge by up to seven cycles
-  when a batch started just before the exit; no check covers it. A low-power
-  request that rises while a ctrlupd request is dropped during its own claim (a
-  controller error) is refused.
+- A low-power request that rises while a ctrlupd request is dropped during
+  its own claim (a controller error) is refused. A batch that is still
+  settling when its residency ends holds no owner, and no new work starts
+  until it is idle; the top-level tests do not reach that case, which the
+  arbiter's unit test and proof cover.
+- A PHY acknowledge raised with no request still holds off low power, although
+  the specification says the event is ignored. No top-level test puts a
+  low-power request under a stale PHY acknowledge; the low-power unit test
+  and proof do, for phyupd only.
 - Training is skipped in a phymstr window whose code batch ran out of budget,
   and phymstr is raised again for it.
 - The first batch of a residency is taken when the data path turns idle, not
