@@ -118,8 +118,8 @@ Figures from the last full run; each names the make target and the test run
 |---|---|---|---|
 | update latency, worst case over random legal phyupd delays with background ctrlupd and low power | below AGE_MAX (4,096 cycles) | 1,696 cycles (large), 3,965 (small) | `make test`, `upd_latency.large.1`, `upd_latency.small.1` |
 | update latency with sparse controller windows and late legal acknowledges | below AGE_MAX | 3,991 cycles (large), 3,982 (small) | `make test`, `upd_latency_stress.large.56`, `upd_latency_stress.small.56` |
-| update latency with short low-power residencies back to back | below AGE_MAX | 4,060 cycles (large), 4,008 (small), counted from the APB write | `make test`, `lp_short_residencies.large.128`, `lp_short_residencies.small.129` |
-| update latency with measurement phyupds raised near the hard age | below AGE_MAX | 4,011 cycles (large), 3,979 (small) | `make test`, `meas_r8.large.31`, `meas_r8.small.31` |
+| update latency with short low-power residencies back to back | below AGE_MAX | 4,051 cycles (large), 4,004 (small), counted from the APB write | `make test`, `lp_short_residencies.large.128`, `lp_short_residencies.small.128` |
+| update latency with measurement phyupds raised near the hard age | below AGE_MAX | 4,017 cycles (large), 3,979 (small) | `make test`, `meas_r8.large.31`, `meas_r8.small.31` |
 | update latency with random ctrlupd, low-power and frequency-change traffic | below AGE_MAX | 1,353 cycles (large), 1,501 (small) | `make test`, `lp_latency_mixed.large.122`, `lp_latency_mixed.small.122` |
 | phyupd window serving all 16 lanes | at most 64 cycles | 56 cycles with APB changes during every window, 57 with tracker deltas | `make test`, `r12_window_length.large.3`, `meas_r12.large.32` |
 | tracking accuracy, ramp of 2^-15 taps per cycle with Gaussian edge noise | applied center within two taps in at least 99% of samples | 99.89% (large), 99.96% (small) | `make test`, `meas_tracking_accuracy.large.22`, `meas_tracking_accuracy.small.22` |
@@ -130,11 +130,11 @@ Figures from the last full run; each names the make target and the test run
 | oscillator tracking of a delay ramp | change of the write DQ byte code within HYSTERESIS plus one tap (3) of the true change | 2.02 taps (large), 2.00 (small) | `make test`, `osc_ramp.large.64`, `osc_ramp.small.64` |
 | training results | every bit's edges and center as the reference predicts, best VREF chosen | all five programs, both builds, both periods | `make test`, `train_*` |
 | filter reference against floating point | within the bound of the specification | worst error 99.8% of the bound | `make test`, `dv/python/test_filter_ref.py` |
-| setup slack at the ASAP7 slow corner, 360 MHz | no negative slack | 135 ps ideal clock, 173 ps layout estimate (large); 321 and 314 ps (small) | `make synth` |
+| setup slack at the ASAP7 slow corner, 360 MHz | no negative slack | 246 ps ideal clock, 146 ps layout estimate (large); 358 and 345 ps (small) | `make synth` |
 | planted faults (deliberate test bugs in `mutants/mutants.tsv`) | each killed, or proved equivalent, at most two waived | 46 drawn: 39 killed, 5 shown equivalent by bounded checks (M21, M33, M38, M42, M45), 2 waived (M15, M17) | `make test` (`make mutants`) |
 | proofs | every task passes | ctrlupd, lp_freq, phyupd and arbiter: prove, bounded check (depth 30 to 40) and cover pass | `make formal` |
 | RTL coverage in Verilator, all 257 runs | at least 90% of lines and branches, every named cover point hit | 99.4% of lines (678 of 682), 98.6% of branches (1,313 of 1,332); 33 of 34 cover points, one listed as not reached | `make coverage` |
-| cells and area | | 126,364 cells, 21,964 um2 (large); 58,651 cells, 9,502 um2 (small) | `make synth` |
+| cells and area | | 126,866 cells, 22,022 um2 (large); 58,750 cells, 9,522 um2 (small) | `make synth` |
 
 `make test` also prints the other `RESULT` lines of the tests (window lengths
 by type, ages at measurement raise, training program lengths) in its summary.
@@ -151,10 +151,11 @@ Targets and checks not run or not met:
 
 - `make pnr` does not exist yet: no layout, routed-netlist equivalence or
   gate-level simulation has been run.
-- The large build meets 360 MHz with little margin on the paths from the DFI
-  request inputs into the code file and the ctrlupd engine (see Measured
-  results). The cut of lanes when a window is lost is combinational from those
-  requests, because no lane may have its first beat after a request falls.
+- The tightest paths of the large build run from the DFI request inputs into
+  the ctrlupd engine and the code file (246 ps of setup slack with an ideal
+  clock, `syn/README.rst`). The cut of lanes when a window is lost is
+  combinational from those requests, because no lane may have its first beat
+  after a request falls. Hold and layout have not been timed.
 - No top-level test raises `dfi_init_start` while a phyupd or phymstr request
   waits for its acknowledge. The cover point
   `fmp_tb_cover.c_init_against_phy_request` is listed as not reached in
