@@ -869,9 +869,9 @@ section Interface ownership, are reached where the point is hit.
 Figures
 ~~~~~~~
 
-Figures of ``make coverage JOBS=3`` on the current RTL: 257 runs (218
-top-level and 39 unit runs) from 27 testbench builds, all passing in
-Verilator and merged.
+Figures of ``make coverage`` with eight jobs in a CI run of ``.ci/run`` on a
+clean clone: 259 runs (220 top-level and 39 unit runs) from 27 testbench
+builds, all passing in Verilator and merged.
 
 .. list-table::
    :header-rows: 1
@@ -881,11 +881,14 @@ Verilator and merged.
      - Line points hit
      - Branch points hit
    * - ``rtl/*.v``, total
-     - 678 of 682 (99.4%)
-     - 1,313 of 1,332 (98.6%)
+     - 682 of 686 (99.4%)
+     - 1,326 of 1,346 (98.5%)
    * - ``fmp_ctrlupd.v``
      - 14 of 14
      - 33 of 39 (84.6%)
+   * - ``fmp_lp_handshake.v``
+     - 3 of 3
+     - 17 of 20 (85.0%)
    * - ``fmp_osc_need.v``
      - 2 of 2
      - 5 of 6 (83.3%)
@@ -898,12 +901,12 @@ branches missed in ``fmp_ctrlupd.v`` are the saturation of the request-cycle
 count, a claim that loses the interface or its time (both arms), a request
 still high at the end of a cut, and the clamps to zero of the
 remaining-window and room counts. In ``fmp_osc_need.v`` it is the saturation
-of the summed need. No test drives these cases.
+of the summed need. The three branches missed in ``fmp_lp_handshake.v`` were
+not examined one by one. No test drives these cases.
 
-The target took 12 min 11 s with three jobs on a shared machine and 2,028 s
-of CPU time. Every testbench was linked after 517 s, the top-level ones after
-284 s. On eight free cores about five minutes are expected, which is an
-estimate from the CPU time and was not measured.
+The testbenches were all built after 173 s and the 259 runs were done after
+252 s. The whole CI run (``make lint elab test formal coverage``) took
+9 min 37 s.
 
 Every run of the suites passes in both simulators, and
 ``dv/coverage/known_failures.txt`` lists no run. Two checkers were changed

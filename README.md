@@ -133,7 +133,7 @@ Figures from the last full run; each names the make target and the test run
 | setup slack at the ASAP7 slow corner, 360 MHz | no negative slack | 246 ps ideal clock, 146 ps layout estimate (large); 358 and 345 ps (small) | `make synth` |
 | planted faults (deliberate test bugs in `mutants/mutants.tsv`) | each killed, or proved equivalent, at most two waived | 46 drawn: 39 killed, 5 shown equivalent by bounded checks (M21, M33, M38, M42, M45), 2 waived (M15, M17) | `make test` (`make mutants`) |
 | proofs | every task passes | ctrlupd, lp_freq, phyupd and arbiter: prove, bounded check (depth 30 to 40) and cover pass | `make formal` |
-| RTL coverage in Verilator, all 257 runs | at least 90% of lines and branches, every named cover point hit | 99.4% of lines (678 of 682), 98.6% of branches (1,313 of 1,332); 33 of 34 cover points, one listed as not reached | `make coverage` |
+| RTL coverage in Verilator, all 259 runs | at least 90% of lines and branches, every named cover point hit | 99.4% of lines (682 of 686), 98.5% of branches (1,326 of 1,346); 33 of 34 cover points, one listed as not reached | `make coverage` |
 | cells and area | | 126,866 cells, 22,022 um2 (large); 58,750 cells, 9,522 um2 (small) | `make synth` |
 
 `make test` also prints the other `RESULT` lines of the tests (window lengths
@@ -160,12 +160,10 @@ Targets and checks not run or not met:
   waits for its acknowledge. The cover point
   `fmp_tb_cover.c_init_against_phy_request` is listed as not reached in
   `dv/coverage/exclusions.txt`.
-- Branch coverage of `fmp_ctrlupd.v` (84.6%) and `fmp_osc_need.v` (83.3%) is
-  below 90%. The missed branches are saturations, clamps and one lost claim
-  that no test drives.
-- The time of `make coverage` on eight free cores is estimated at about five
-  minutes, not measured. 12 minutes was measured with three jobs on a loaded
-  machine.
+- Branch coverage of `fmp_ctrlupd.v` (84.6%), `fmp_lp_handshake.v` (85.0%)
+  and `fmp_osc_need.v` (83.3%) is below 90%. The missed branches of the first
+  and last are saturations, clamps and one lost claim that no test drives;
+  those of `fmp_lp_handshake.v` were not examined.
 
 Weaknesses found by review or tests:
 
