@@ -39,7 +39,8 @@ is hand-written Verilog-2005 with a SystemVerilog testbench.
   per cycle, unsent lanes returned to dirty with their ages, age policy with
   refresh-aligned and hard-age phyupd, phymstr escalation at AGE_MAX.
 - Low-power handshakes on both DFI paths with wakeup times, codes applied in a
-  residency once the data path is idle, frequency change in DFI order with the
+  residency once the data path is idle, low power refused while a lane is at
+  the hard age so that short residencies cannot starve the code batch, frequency change in DFI order with the
   target set point streamed to the PHY and the active copy in one pass,
   refusal of unmapped and untrained set points, a training set-point switch
   before initialization ends.
@@ -51,7 +52,8 @@ is hand-written Verilog-2005 with a SystemVerilog testbench.
   bits per word.
 - Command injector that plays firmware-loaded sequences on all enabled channels
   in owned windows, with rank and operand insertion, write data from a pattern
-  store, and per-channel read tags that drop stray, late and missing returns.
+  store, and per-channel read tags that fail stray, late and missing returns
+  and then drop the returns of the failed tags for a bounded window.
 - Read-center tracker that votes per bit on early and late edge-monitor
   samples, steps one tap at a time, holds a stepped bit until its step has
   reached the PHY, and adapts its interval on the summed vote.
