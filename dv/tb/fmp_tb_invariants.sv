@@ -146,8 +146,19 @@ module fmp_tb_invariants #(
   wire phy_raise_ok = !controller_req_prev || (lp_refusable_prev && hard_age_prev);
 
   wire in_reset = !rst_n && reset_low >= reset_entry;
-  wire phyupd_live = dfi_phyupd_req || dfi_phyupd_ack;
-  wire phymstr_live = dfi_phymstr_req || dfi_phymstr_ack;
+  logic phyupd_held;
+  logic phymstr_held;
+  int phyupd_release;
+  int phymstr_release;
+  logic phyupd_ack_stale;
+  logic phymstr_ack_stale;
+
+  // An acknowledge still high in the last cycle of the wait after its request ends the handshake
+  // there, so it owns nothing from the next cycle on.
+  wire phyupd_wait_over = !dfi_phyupd_req && dfi_phyupd_ack && phyupd_held && phyupd_release >= phyupd_resp - 1;
+  wire phymstr_wait_over = !dfi_phymstr_req && dfi_phymstr_ack && phymstr_held && phymstr_release >= phymstr_resp - 1;
+  wire phyupd_live = dfi_phyupd_req || (dfi_phyupd_ack && !phyupd_ack_stale);
+  wire phymstr_live = dfi_phymstr_req || (dfi_phymstr_ack && !phymstr_ack_stale);
   wire ctrlupd_live = dfi_ctrlupd_ack;
   wire lp_live = dfi_lp_ctrl_ack || dfi_lp_data_ack;
   wire freq_live = !dfi_init_complete && init_was_complete;
@@ -173,8 +184,6 @@ module fmp_tb_invariants #(
   // a PHY handshake holds the interface from its request until request and acknowledge are low; a
   // stray acknowledge without a request holds nothing
   logic phy_busy_prev;
-  logic phyupd_held;
-  logic phymstr_held;
   logic ctrlupd_ack_window_prev;
   logic freq_busy_prev;
   logic lp_ack_prev;
@@ -197,6 +206,10 @@ module fmp_tb_invariants #(
       phy_busy_prev <= 1'b0;
       phyupd_held <= 1'b0;
       phymstr_held <= 1'b0;
+      phyupd_release <= 0;
+      phymstr_release <= 0;
+      phyupd_ack_stale <= 1'b0;
+      phymstr_ack_stale <= 1'b0;
       freq_busy_prev <= 1'b0;
       lp_ack_prev <= 1'b0;
     end else begin
@@ -215,8 +228,12 @@ module fmp_tb_invariants #(
       init_start_prev <= dfi_init_start;
       phy_busy_prev <= dfi_phyupd_req || dfi_phymstr_req || (dfi_phyupd_ack && phyupd_held) ||
                        (dfi_phymstr_ack && phymstr_held);
-      phyupd_held <= dfi_phyupd_req || (dfi_phyupd_ack && phyupd_held);
-      phymstr_held <= dfi_phymstr_req || (dfi_phymstr_ack && phymstr_held);
+      phyupd_held <= dfi_phyupd_req || (dfi_phyupd_ack && phyupd_held && !phyupd_wait_over);
+      phymstr_held <= dfi_phymstr_req || (dfi_phymstr_ack && phymstr_held && !phymstr_wait_over);
+      phyupd_release <= !dfi_phyupd_req && dfi_phyupd_ack && phyupd_held ? phyupd_release + 1 : 0;
+      phymstr_release <= !dfi_phymstr_req && dfi_phymstr_ack && phymstr_held ? phymstr_release + 1 : 0;
+      phyupd_ack_stale <= dfi_phyupd_ack && (phyupd_ack_stale || phyupd_wait_over);
+      phymstr_ack_stale <= dfi_phymstr_ack && (phymstr_ack_stale || phymstr_wait_over);
       freq_busy_prev <= dfi_init_start || (!dfi_init_complete && init_was_complete);
       lp_ack_prev <= dfi_lp_ctrl_ack || dfi_lp_data_ack;
     end
