@@ -568,6 +568,27 @@ cycle.
        after its last owned cycle.
      - Interface ownership, low-power decision cycle
      - exists
+   * - ``lp_init_against_phy_request``
+     - ``dfi_init_start`` rising under a code-batch phyupd that the
+       controller model leaves unanswered, then under a phymstr escalation
+       at ``AGE_MAX``. The request is withdrawn before its own timeout with
+       no error, ``dfi_init_complete`` falls after the withdrawal and within
+       ``T_INIT.START`` of it, and a second change back to the first set
+       point puts the withdrawn lanes at the PHY. A lane written after the
+       changes raises its phyupd no earlier than ``T_RETRY_GAP`` (2000) cycles
+       after a phyupd withdrawal and within 16 cycles of the gap's end, and
+       at ``AGE_HARD`` after a phymstr withdrawal, whose gap it ignores.
+     - collision table, retry gap
+     - exists
+   * - ``lp_stale_ack``
+     - The controller model holds ``dfi_phyupd_ack`` high after a
+       code-batch window, past the wait of ``T_PHYUPD_RESP`` (24) cycles.
+       An lp_ctrl request rising three cycles after the last cycle of that
+       wait, with the acknowledge still high, is acknowledged in its cycle 2,
+       and an lp_data request rising in the last cycle of the wait is
+       acknowledged in its cycle 3. ``ERR_STATUS.PROTOCOL`` is set.
+     - phyupd, low-power decision cycle
+     - exists
    * - ``lp_reset_mid_residency``
      - Reset in a residency stream and in a residency, then a DFI request
        and an APB access in the first cycle after reset.
@@ -775,10 +796,10 @@ state machines of ``fmp_code_file``, ``fmp_ctrlupd`` and ``fmp_phyupd``,
 which are unreachable from reset. The reason is given in a comment below the
 pragma or, for ``fmp_ctrlupd``, in ``dv/coverage/exclusions.txt``. That file
 excludes no line or branch point. It lists one cover point as not reached,
-``fmp_tb_cover.c_init_against_phy_request``: no top-level test raises
-``dfi_init_start`` while a phyupd or phymstr request waits for its
-acknowledge. The phyupd unit test withdraws a request on a release before
-the acknowledge, but the collision at the DFI ports is not exercised.
+``fmp_tb_cover.c_init_against_phy_request``. Only
+``lp_init_against_phy_request`` raises ``dfi_init_start`` while a phyupd or
+phymstr request waits for its acknowledge, and it is a known failure on the
+current RTL, so its runs are not merged.
 
 Cover points
 ~~~~~~~~~~~~

@@ -2075,6 +2075,212 @@
     lp_finish(8192, '0, '1);
   endtask
 
+  // dfi_init_start against a raised, unacknowledged phyupd, then phymstr
+
+  longint init_phy_raised;
+  longint init_phy_rose;
+  longint init_phy_withdrawn;
+  longint init_phy_complete_fell;
+  string init_phy_failures[$];
+
+  // The checks of both rounds are collected, so that the phymstr round also runs after a failing
+  // phyupd round.
+  function automatic void init_phy_fail(string message);
+    $display("lp: check failed: %s", message);
+    init_phy_failures.push_back(message);
+  endfunction
+
+  // cycles of one collision as the ports show them; called in the cycle dfi_init_start is driven
+  task automatic init_watch(bit phymstr);
+    string kind = phymstr ? "phymstr" : "phyupd";
+    init_phy_rose = -1;
+    init_phy_withdrawn = -1;
+    init_phy_complete_fell = -1;
+    #1;
+    while (init_phy_complete_fell < 0 || init_phy_withdrawn < 0) begin
+      if (cyc - init_phy_raised > 4000) test_fail("collision with dfi_init_start did not resolve");
+      if (init_phy_rose < 0 && dfi_init_start) begin
+        init_phy_rose = cyc;
+        if (!(phymstr ? dfi_phymstr_req && !dfi_phymstr_ack : dfi_phyupd_req && !dfi_phyupd_ack))
+          test_fail($sformatf("dfi_init_start rose in cycle %0d with no %s request waiting", cyc, kind));
+      end
+      if (init_phy_withdrawn < 0 && !(phymstr ? dfi_phymstr_req : dfi_phyupd_req)) init_phy_withdrawn = cyc;
+      if (phymstr ? dfi_phymstr_ack : dfi_phyupd_ack) test_fail($sformatf("%s acknowledged in cycle %0d", kind, cyc));
+      if (init_phy_complete_fell < 0 && init_phy_rose >= 0 && !dfi_init_complete) init_phy_complete_fell = cyc;
+      own_step();
+    end
+  endtask
+
+  task automatic lp_init_against_phy_request();
+    int hard = 200;
+    int age_max = 4000;
+    int gap = 2000;
+    int resp = 64;
+    int original;
+    int withdrawals;
+    longint written;
+    longint rise;
+    set_watchdog(400000);
+    lp_boot();
+    lp_config();
+    upd_config(100, hard, age_max, resp, 64);
+    apb_write(`FMP_REG_T_RETRY_GAP, gap);
+    apb_write(`FMP_REG_COMMIT, `FMP_COMMIT_COMMIT_MASK);
+    wait_commit(1000);
+    limits_settled();
+    ctrl.init_start_wait = 64;
+    original = upd_ref.current_fsp;
+    init_phy_failures.delete();
+
+    for (int round = 0; round < 2; round++) begin
+      bit phymstr = round == 1;
+      string kind = phymstr ? "phymstr" : "phyupd";
+      ctrl.phyupd_mode = CTRL_NEVER;
+      ctrl.phymstr_mode = CTRL_NEVER;
+      lp_wait_idle(20000, "before the round");
+      lp_clear_errors();
+      for (int lane = 0; lane < NL; lane++) lp_code_write(lane, lane % 3, random_word());
+      withdrawals = phymstr ? ctrl.phymstr_withdrawn : ctrl.phyupd_withdrawn;
+
+      // the request waits unanswered, then dfi_init_start rises under it
+      `LP_WAIT(phymstr ? dfi_phymstr_req : dfi_phyupd_req, age_max + 2000, $sformatf("%s request", kind))
+      init_phy_raised = cyc;
+      if (phymstr) begin
+        lp_clear_errors();
+        wait_cycles(2);
+      end else begin
+        wait_cycles(6);
+      end
+      if (!(phymstr ? dfi_phymstr_req : dfi_phyupd_req)) test_fail($sformatf("%s request fell before the change", kind));
+      fork
+        lp_freq((original + 1) % NF, 20);
+        init_watch(phymstr);
+      join
+      $display("lp: %s raised in cycle %0d, dfi_init_start in %0d, withdrawn in %0d, dfi_init_complete fell in %0d",
+               kind, init_phy_raised, init_phy_rose, init_phy_withdrawn, init_phy_complete_fell);
+
+      // withdrawn with no error, the change served after it with tinit_start counted from it
+      if (init_phy_withdrawn - init_phy_raised >= (phymstr ? `FMP_T_PHYMSTR_RESP_CYCLES_RESET : resp))
+        init_phy_fail($sformatf("%s request withdrawn in cycle %0d, at its own timeout", kind, init_phy_withdrawn));
+      if (init_phy_complete_fell < init_phy_withdrawn)
+        init_phy_fail($sformatf("dfi_init_start rose in cycle %0d under a waiting %s request, dfi_init_complete fell in %0d, before the withdrawal in %0d",
+                                init_phy_rose, kind, init_phy_complete_fell, init_phy_withdrawn));
+      if (init_phy_complete_fell - init_phy_withdrawn > lp_ref.init_start_limit)
+        init_phy_fail($sformatf("dfi_init_complete fell %0d cycles after the %s withdrawal, tinit_start %0d",
+                                init_phy_complete_fell - init_phy_withdrawn, kind, lp_ref.init_start_limit));
+      if ((phymstr ? ctrl.phymstr_withdrawn : ctrl.phyupd_withdrawn) == withdrawals)
+        init_phy_fail($sformatf("controller model saw no %s withdrawal", kind));
+      lp_check_errors('0, phymstr ? `FMP_ERR_STATUS_LATENCY_MASK | `FMP_ERR_STATUS_PHYUPD_TIMEOUT_MASK : '0,
+                      $sformatf("%s withdrawn by dfi_init_start", kind));
+
+      // the withdrawn lanes reach the PHY with their own set point
+      ctrl.phyupd_mode = CTRL_FIXED;
+      ctrl.phyupd_fixed_delay = 3;
+      ctrl.phymstr_mode = CTRL_FIXED;
+      ctrl.phymstr_fixed_delay = 3;
+      lp_freq(original, 20);
+      if (!upd_ref.all_served()) test_fail($sformatf("lanes of the withdrawn %s not served after the change", kind));
+
+      // The retry gap holds back the withdrawn kind only. The phymstr round first lets the gap of the
+      // phyupd withdrawals before its escalation run out.
+      if (phymstr) while (inv.phyupd_withdrawn && inv.phyupd_gap < gap) @(posedge clk);
+      if (cyc - init_phy_withdrawn + hard + 100 > gap)
+        test_fail($sformatf("%0d cycles from the %s withdrawal to the code write, retry gap %0d", cyc - init_phy_withdrawn,
+                            kind, gap));
+      lp_code_write(NL - 1, `FMP_GROUP_WR, random_word());
+      written = cyc;
+      `LP_WAIT(dfi_phyupd_req, gap + hard + 200, "code-batch phyupd after the change")
+      rise = cyc;
+      $display("lp: phyupd raised %0d cycles after the code write, %0d after the %s withdrawal", rise - written,
+               rise - init_phy_withdrawn, kind);
+      if (!phymstr && rise - init_phy_withdrawn < gap)
+        init_phy_fail($sformatf("phyupd raised %0d cycles after its withdrawal, retry gap %0d",
+                                rise - init_phy_withdrawn, gap));
+      if (!phymstr && rise - init_phy_withdrawn > gap + 16)
+        init_phy_fail($sformatf("phyupd held back %0d cycles after its withdrawal, retry gap %0d",
+                                rise - init_phy_withdrawn, gap));
+      if (phymstr && rise - written > hard + 32)
+        init_phy_fail($sformatf("phyupd raised %0d cycles after the write, within the retry gap of phymstr",
+                                rise - written));
+      wait_served(2000, "lane written after the change");
+    end
+    if (init_phy_failures.size() > 0) test_fail(init_phy_failures[0]);
+    lp_finish(8192, '0, `FMP_ERR_STATUS_LATENCY_MASK | `FMP_ERR_STATUS_PHYUPD_TIMEOUT_MASK);
+  endtask
+
+  // phyupd acknowledge left high after its request, and low-power requests during and after that wait
+
+  // the coming code-batch window, with the acknowledge held high past it; returns the first cycle
+  // with the request low
+  task automatic stale_window(output longint fell);
+    int count = 0;
+    lp_code_write(NL - 1, `FMP_GROUP_RD, random_word());
+    while (!(dfi_phyupd_req && dfi_phyupd_ack)) begin
+      own_step();
+      if (++count > 4000) test_fail("no phyupd window");
+    end
+    ctrl.phyupd_ack_force = 1'b1;
+    while (dfi_phyupd_req) begin
+      own_step();
+      if (++count > 4000) test_fail("phyupd request not released");
+    end
+    fell = cyc;
+  endtask
+
+  // a request rising in the given cycle, held 16 cycles once acknowledged; returns the acknowledge cycle
+  task automatic stale_request(bit data_path, longint rise, output longint ack_cycle);
+    longint dummy_rise;
+    longint released;
+    while (cyc < rise) own_step();
+    if (!dfi_phyupd_ack) test_fail($sformatf("phyupd acknowledge low in cycle %0d", cyc));
+    own_lp_request(data_path, 16, dummy_rise, ack_cycle, released);
+  endtask
+
+  task automatic lp_stale_ack();
+    int resp = 24;
+    longint fell;
+    longint last_owned;
+    longint ack_cycle;
+    set_watchdog(200000);
+    lp_boot();
+    lp_config(8, 128, 16, 32);
+    upd_config(100, 200, 8000, resp, 64);
+    ctrl.phyupd_mode = CTRL_FIXED;
+    ctrl.phyupd_fixed_delay = 3;
+    lp_wait_idle(20000, "before the first window");
+    ctrl.lp_busy = 1'b1;
+    lp_clear_errors();
+
+    // request three cycles after the wait ended: owner NONE, decided in its cycle 1
+    stale_window(fell);
+    last_owned = fell + resp - 1;
+    stale_request(1'b0, last_owned + 3, ack_cycle);
+    $display("lp: phyupd request low from cycle %0d, wait ends in %0d, lp_ctrl raised in %0d acknowledged in %0d", fell,
+             last_owned, last_owned + 3, ack_cycle);
+    if (ack_cycle != last_owned + 4)
+      test_fail($sformatf("lp_ctrl raised in cycle %0d beside a stale phyupd acknowledge acknowledged in cycle %0d, expected %0d",
+                          last_owned + 3, ack_cycle, last_owned + 4));
+    ctrl.phyupd_ack_force = 1'b0;
+    lp_check_errors(`FMP_ERR_STATUS_PROTOCOL_MASK, '0, "stale phyupd acknowledge");
+    lp_clear_errors();
+    wait_cycles(8);
+
+    // request in the last owned cycle of the wait: decided in its cycle 2
+    stale_window(fell);
+    last_owned = fell + resp - 1;
+    stale_request(1'b1, last_owned, ack_cycle);
+    $display("lp: phyupd request low from cycle %0d, wait ends in %0d, lp_data raised in %0d acknowledged in %0d", fell,
+             last_owned, last_owned, ack_cycle);
+    if (ack_cycle != last_owned + 2)
+      test_fail($sformatf("lp_data raised in the last owned cycle %0d of a stale acknowledge acknowledged in cycle %0d, expected %0d",
+                          last_owned, ack_cycle, last_owned + 2));
+    ctrl.phyupd_ack_force = 1'b0;
+    lp_check_errors(`FMP_ERR_STATUS_PROTOCOL_MASK, '0, "second stale phyupd acknowledge");
+    lp_clear_errors();
+    ctrl.lp_busy = 1'b0;
+    lp_finish(8192, '0, '0);
+  endtask
+
   task automatic run_lp_test(input string name, output bit found);
     found = 1'b1;
     if (name.substr(0, 2) != "lp_" && name.substr(0, 3) != "own_") begin
@@ -2112,6 +2318,8 @@
       "lp_refuse_at_hard": lp_refuse_at_hard();
       "own_status_cycles": own_status_cycles();
       "lp_ctrlupd_across_freq": lp_ctrlupd_across_freq();
+      "lp_init_against_phy_request": lp_init_against_phy_request();
+      "lp_stale_ack": lp_stale_ack();
       default: found = 1'b0;
     endcase
   endtask
