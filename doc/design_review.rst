@@ -323,3 +323,13 @@ then stood.
      - low
      - One window event per ctrlupd window.
      - arbiter unit test and its checker
+   * - K12
+     - ``dfi_init_start`` rises while a phyupd or phymstr request waits for
+       its acknowledge. ``dfi_init_complete`` falls in the next cycle, one
+       cycle before the request is withdrawn, so two handshakes own that
+       cycle.
+     - medium
+     - A change that meets a raised PHY request holds ``dfi_init_complete``
+       high until the request is withdrawn, as for a window that must close
+       first.
+     - ``lp_init_against_phy_request``

@@ -795,11 +795,7 @@ The ``coverage_off`` pragmas of the RTL enclose the default arms of the
 state machines of ``fmp_code_file``, ``fmp_ctrlupd`` and ``fmp_phyupd``,
 which are unreachable from reset. The reason is given in a comment below the
 pragma or, for ``fmp_ctrlupd``, in ``dv/coverage/exclusions.txt``. That file
-excludes no line or branch point. It lists one cover point as not reached,
-``fmp_tb_cover.c_init_against_phy_request``. Only
-``lp_init_against_phy_request`` raises ``dfi_init_start`` while a phyupd or
-phymstr request waits for its acknowledge, and it is a known failure on the
-current RTL, so its runs are not merged.
+excludes no line or branch point and lists no cover point as not reached.
 
 Cover points
 ~~~~~~~~~~~~
@@ -834,7 +830,7 @@ section Interface ownership, are reached where the point is hit.
        a frequency change
    * - ``fmp_tb_cover.c_init_against_phy_request``
      - ``dfi_init_start`` rises while a PHY request waits for its
-       acknowledge (not reached)
+       acknowledge
    * - ``fmp_tb_cover.c_init_in_open_window``
      - ``dfi_init_start`` rises in a PHY window or an acknowledged ctrlupd
    * - ``fmp_tb_cover.c_init_in_residency``
@@ -914,7 +910,8 @@ builds, all passing in Verilator and merged.
      - 2 of 2
      - 5 of 6 (83.3%)
    * - cover points of the test plan
-     - 33 of 34 hit, one listed as not reached
+     - 33 of 34 hit, one listed as not reached (since reached by
+       ``lp_init_against_phy_request``)
      -
 
 Both totals are above 90%, and every other file is at 90% or above. The

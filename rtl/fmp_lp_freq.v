@@ -396,7 +396,7 @@ module fmp_lp_freq #(
     endcase
 
     // a change is refused, or claimed with dfi_init_complete falling in the
-    // next cycle unless a window has to be closed first
+    // next cycle unless a window has to be closed or a PHY request withdrawn first
     if (take_change) begin
       lp_error_now = window_open;
       claim_now = 1'b1;
@@ -408,7 +408,7 @@ module fmp_lp_freq #(
       end else begin
         target_next = freq_fsp;
         switch_next = 1'b0;
-        complete_next = window_open;
+        complete_next = window_open | dfi_phyupd_req | dfi_phymstr_req;
         state_next = `FMP_FREQ_CLAIM;
       end
     end

@@ -158,10 +158,6 @@ Targets and checks not run or not met:
   clock, `syn/README.rst`). The cut of lanes when a window is lost is
   combinational from those requests, because no lane may have its first beat
   after a request falls. Hold and layout have not been timed.
-- No top-level test raises `dfi_init_start` while a phyupd or phymstr request
-  waits for its acknowledge. The cover point
-  `fmp_tb_cover.c_init_against_phy_request` is listed as not reached in
-  `dv/coverage/exclusions.txt`.
 - Branch coverage of `fmp_ctrlupd.v` (84.6%), `fmp_lp_handshake.v` (85.0%)
   and `fmp_osc_need.v` (83.3%) is below 90%. The missed branches of the first
   and last are saturations, clamps and one lost claim that no test drives;
