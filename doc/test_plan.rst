@@ -887,7 +887,7 @@ Figures
 ~~~~~~~
 
 Figures of ``make coverage`` with eight jobs in a CI run of ``.ci/run`` on a
-clean clone: 259 runs (220 top-level and 39 unit runs) from 27 testbench
+clean clone: 263 runs (224 top-level and 39 unit runs) from 27 testbench
 builds, all passing in Verilator and merged.
 
 .. list-table::
@@ -910,8 +910,7 @@ builds, all passing in Verilator and merged.
      - 2 of 2
      - 5 of 6 (83.3%)
    * - cover points of the test plan
-     - 33 of 34 hit, one listed as not reached (since reached by
-       ``lp_init_against_phy_request``)
+     - 34 of 34 hit
      -
 
 Both totals are above 90%, and every other file is at 90% or above. The
@@ -922,9 +921,9 @@ remaining-window and room counts. In ``fmp_osc_need.v`` it is the saturation
 of the summed need. The three branches missed in ``fmp_lp_handshake.v`` were
 not examined one by one. No test drives these cases.
 
-The testbenches were all built after 173 s and the 259 runs were done after
-252 s. The whole CI run (``make lint elab test formal coverage``) took
-9 min 37 s.
+The testbenches were all built after 196 s and the 263 runs were done after
+284 s. The whole CI run (``make lint elab test formal coverage``) took
+10 min 0 s.
 
 Every run of the suites passes in both simulators, and
 ``dv/coverage/known_failures.txt`` lists no run. Two checkers were changed

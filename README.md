@@ -132,11 +132,11 @@ Figures from the last full run; each names the make target and the test run
 | oscillator tracking of a delay ramp | change of the write DQ byte code within HYSTERESIS plus one tap (3) of the true change | 2.02 taps (large), 2.00 (small) | `make test`, `osc_ramp.large.64`, `osc_ramp.small.64` |
 | training results | every bit's edges and center as the reference predicts, best VREF chosen | all five programs, both builds, both periods | `make test`, `train_*` |
 | filter reference against floating point | within the bound of the specification | worst error 99.8% of the bound | `make test`, `dv/python/test_filter_ref.py` |
-| setup slack at the ASAP7 slow corner, 360 MHz | no negative slack | 246 ps ideal clock, 146 ps layout estimate (large); 358 and 345 ps (small) | `make synth` |
+| setup slack at the ASAP7 slow corner, 360 MHz | no negative slack | 252 ps ideal clock, 109 ps layout estimate (large); 299 and 201 ps (small) | `make synth` |
 | planted faults (deliberate test bugs in `mutants/mutants.tsv`) | each killed, or proved equivalent, at most two waived | 46 drawn: 39 killed, 5 shown equivalent by bounded checks (M21, M33, M38, M42, M45), 2 waived (M15, M17) | `make test` (`make mutants`) |
 | proofs | every task passes | ctrlupd, lp_freq, phyupd and arbiter: prove, bounded check (depth 30 to 40) and cover pass | `make formal` |
-| RTL coverage in Verilator, all 259 runs | at least 90% of lines and branches, every named cover point hit | 99.4% of lines (682 of 686), 98.5% of branches (1,326 of 1,346); 33 of 34 cover points, one listed as not reached | `make coverage` |
-| cells and area | | 126,866 cells, 22,022 um2 (large); 58,750 cells, 9,522 um2 (small) | `make synth` |
+| RTL coverage in Verilator, all 263 runs | at least 90% of lines and branches, every named cover point hit | 99.4% of lines (682 of 686), 98.5% of branches (1,326 of 1,346); 34 of 34 cover points | `make coverage` |
+| cells and area | | 127,065 cells, 22,030 um2 (large); 58,854 cells, 9,524 um2 (small) | `make synth` |
 
 `make test` also prints the other `RESULT` lines of the tests (window lengths
 by type, ages at measurement raise, training program lengths) in its summary.
@@ -154,7 +154,7 @@ Targets and checks not run or not met:
 - `make pnr` does not exist yet: no layout, routed-netlist equivalence or
   gate-level simulation has been run.
 - The tightest paths of the large build run from the DFI request inputs into
-  the ctrlupd engine and the code file (246 ps of setup slack with an ideal
+  the ctrlupd engine and the code file (252 ps of setup slack with an ideal
   clock, `syn/README.rst`). The cut of lanes when a window is lost is
   combinational from those requests, because no lane may have its first beat
   after a request falls. Hold and layout have not been timed.
