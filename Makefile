@@ -137,6 +137,16 @@ synth:
 	  if [ $$status -ne 0 ]; then tail -n 20 $(BUILD)/synth/$$build.log; echo "synthesis failed: $$build build"; exit 1; fi; \
 	done
 
+# layout of every unit of pnr/units.txt, timed at the slow and fast corners, and the equivalence of
+# each routed netlist with its RTL (release only, not in CI); one layout at a time on PNR_CORES threads
+PNR_CORES ?= 4
+
+.PHONY: pnr
+pnr:
+	$(PYTHON) pnr/run_pnr.py --work $(BUILD)/pnr --cores $(PNR_CORES) --synth-cmd '$(LAYOUT_SYNTH_CMD)' \
+	  --equiv-cmd '$(EQUIV_CHECK_CMD)' $(foreach variable,$(LAYOUT_FLOW_VARIABLES),--flow-var $(variable)) \
+	  $(if $(ONLY),--only '$(ONLY)')
+
 # proofs of the handshake engines and the arbiter, every task of every job; a task that
 # fails or does not finish fails the target
 formal:
