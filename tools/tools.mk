@@ -36,5 +36,5 @@ SIM_ELAB_TEMPLATE := poppy elab --top {top} {files}
 # layout release flow (make pnr): unit synthesis with the stages that guide the equivalence check, the
 # router under the stock flow scripts, and the equivalence check of each routed netlist
 LAYOUT_SYNTH_CMD := gatesyn tools/layout_synth.tcl
-LAYOUT_FLOW_VARIABLES := OPENROAD_EXE=$(LAYOUT_EXE)
+LAYOUT_FLOW_VARIABLES := OPENROAD_EXE=$(LAYOUT_EXE) LAYOUT_CHECKS_TCL=tools/layout_checks.tcl
 EQUIV_CHECK_CMD = $(PYTHON) tools/equiv_check.py
