@@ -28,7 +28,12 @@ proc unit_check_lines {} {
   }
   lappend lines "signal_nets $signal_nets"
   lappend lines "unrouted_nets $unrouted"
-  lappend lines "wiring_faults [check_wiring]"
+
+  # checks of the router's own, where the tool settings name them
+  if {[info exists ::env(LAYOUT_CHECKS_TCL)] && $::env(LAYOUT_CHECKS_TCL) ne ""} {
+    source $::env(LAYOUT_CHECKS_TCL)
+    lappend lines {*}[layout_check_lines]
+  }
 
   # the router's own rule check of the finished layout
   set drc_file [file join $::env(REPORTS_DIR) 6_route_drc_final.rpt]

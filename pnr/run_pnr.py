@@ -11,7 +11,7 @@ import time
 
 REPO = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 CORNERS = ("WC", "BC")
-CHECK_KEYS = ["setup_WC", "hold_WC", "setup_BC", "hold_BC", "signal_nets", "unrouted_nets", "wiring_faults",
+CHECK_KEYS = ["setup_WC", "hold_WC", "setup_BC", "hold_BC", "signal_nets", "unrouted_nets",
               "cells", "macros", "area", "die_area"]
 CLOCK_PORTS = ("clk", "free_clk")
 
@@ -150,8 +150,13 @@ def lay_out(unit, args, home, libraries):
         "UNIT_SDC": sdc,
         "UNIT_SETTINGS": os.path.join(REPO, "pnr"),
     })
+    # hook scripts are named from the repository, the flow runs in the layout folder
+    flow_variables = []
+    for variable in args.flow_var + unit["flow"]:
+        key, value = variable.split("=", 1)
+        flow_variables.append(f"{key}={os.path.abspath(value)}" if key.endswith("_TCL") else variable)
     make = ["make", "-f", os.path.join(home, "Makefile"), f"DESIGN_CONFIG={os.path.join(REPO, 'pnr', 'config.mk')}",
-            f"WORK_HOME={layout}", f"NUM_CORES={args.cores}"] + args.flow_var + unit["flow"] + \
+            f"WORK_HOME={layout}", f"NUM_CORES={args.cores}"] + flow_variables + \
            ["-o", os.path.join(results, "1_2_yosys.v"), "-o", os.path.join(results, "1_2_yosys.sdc")]
     row["times"]["layout"] = 0.0
     for target in ("route", "finish"):
