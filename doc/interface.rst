@@ -407,7 +407,9 @@ interface.
        request
    * - ctrlupd
      - the cycle in which ``dfi_ctrlupd_ack`` rises
-     - the first cycle after that with request and acknowledge both low
+     - the first cycle after that with request and acknowledge both low, or
+       the last cycle of the wait for the request to fall when that wait
+       reaches its bound (see ctrlupd)
    * - low power
      - the cycle in which the first acknowledge rises
      - the first cycle with both acknowledges low (see Low power)
@@ -448,10 +450,11 @@ second low-power request, LOWPOWER. Collisions resolve as follows.
      - acknowledged within tlp_resp. Dirty lanes are applied during the
        residency once the data path is idle.
    * - a low-power request whose decision cycle finds a dirty lane at
-       ``AGE_HARD`` or older (hard-age rule, see Low power)
+       ``AGE_HARD`` or older, a due measurement phyupd or a waiting training
+       phymstr (hard-age rule, see Low power)
      - not acknowledged. The request owns nothing and holds off no PHY
-       request, so the code-batch phyupd is raised while it is high. The
-       controller must answer that phyupd within its response time while it
+       request, so the PHY request is raised while it is high. The
+       controller must answer it within its response time while it
        holds the low-power request.
    * - ``dfi_init_start`` rises while a PHY request is raised and
        unacknowledged
@@ -600,8 +603,13 @@ no PHY request is raised, and it has work that fits: a dirty lane of the
 current set point, or a due measurement whose sequence length fits the
 window. Once acknowledged, the block drops ``dfi_ctrlupd_ack`` when its work
 is finished and no later than cycle ``T_CTRLUPD.MAX``. The controller keeps
-the request high while the acknowledge is high and drops it after the
-acknowledge falls. An idle block therefore costs the controller no window.
+the request high while the acknowledge is high and drops it within 16 cycles
+of the acknowledge falling, the first cycle with the acknowledge low being the
+first of them. A request still high in the last of these cycles sets
+``ERR_STATUS.CTRLUPD`` in the next cycle, and the handshake ends as if the
+request had fallen in that last cycle, so that it holds off no other
+handshake. The request is then ignored until it falls. An idle block costs
+the controller no window.
 
 A ctrlupd window carries the code batch and then due measurements. Its
 budget for the lane rule of the code bus stream runs from the acknowledge to
@@ -647,9 +655,19 @@ before its acknowledge has fallen sets ``ERR_STATUS.LP_PROTOCOL`` and is not
 acknowledged, and its acknowledge falls as for the released request.
 
 Hard-age rule. A low-power request whose decision cycle finds the hard-age
-condition is refused. The condition is the one that raises the code-batch
-phyupd at once: a dirty lane, or a lane of a batch still being streamed, has
-reached ``AGE_HARD`` (see Ages and latency). The block evaluates it once per
+condition is refused. The condition holds in three cases:
+
+* a dirty lane, or a lane of a batch still being streamed, has reached
+  ``AGE_HARD`` (see Ages and latency), which raises the code-batch phyupd at
+  once;
+* a measurement phyupd is due: the measurement age has reached
+  ``MEAS_AGE_HARD``, the room rule of phyupd holds, and the retry gap of
+  phyupd has passed;
+* a training program started by ``TRAIN_CTRL.START`` waits for its phymstr and
+  the retry gap of phymstr has passed.
+
+In each case the condition is the one that raises the PHY request when no
+controller request is high. The block evaluates it once per
 cycle, with the same lag after the ages as that raise, and uses the same value
 for the low-power decision and for raising PHY requests. An acknowledged
 request is therefore never overtaken by a phyupd, and in the decision cycle
@@ -662,7 +680,10 @@ request. Once it clears, a refused request that is still high holds them off
 again, as any controller request does. The rule does not affect a residency
 already acknowledged, ctrlupd or the frequency change. It keeps the update
 latency bound for a controller that enters residencies too short to apply a
-lane (lp_ctrl residencies shorter than ``T_LP.DRAIN``) back to back.
+lane (lp_ctrl residencies shorter than ``T_LP.DRAIN``) back to back. It also
+lets a due measurement or a training start through such a controller, once the
+measurement age, which counts only outside low power, has reached
+``MEAS_AGE_HARD``.
 
 During a residency the data path is idle once ``dfi_lp_data_ack`` is high, or
 once ``dfi_lp_ctrl_ack`` has been high for ``T_LP.DRAIN`` cycles, that is
@@ -802,7 +823,10 @@ a clean lane and counts every cycle until the lane's last beat is sent. A
 further change to a dirty lane keeps the age. The latency of a served lane is
 its age one cycle after its last beat, and ``WORST_LATENCY`` shows it from the
 third cycle after that beat. ``WORST_LATENCY`` holds the largest latency, and
-ages saturate at 8,191.
+ages saturate at 8,191. A write of ``WORST_LATENCY.CLEAR`` sets the record to
+zero in the cycle after the write completes. A latency that would show in
+that cycle or later is taken into the new record, including one whose last
+beat came up to two cycles before the clear.
 
 .. list-table::
    :header-rows: 1
@@ -988,7 +1012,10 @@ is still pulled back while one edge sample remains inside it.
 
 A measurement's votes are staged and added to the bits' 8-bit signed accumulators (saturating
 at -128 and 127) only when every sequence of the measurement ended cleanly.
-The accumulators are kept across a frequency change.
+The accumulators are cleared when the current set point changes (a frequency
+change or ``FSP_SWITCH``), because votes taken against one set point's codes
+say nothing about another's. The staged votes of a measurement open at that
+time are discarded with it.
 After a measurement is added, a bit whose accumulator has reached
 ``RDC_VOTE.THRESHOLD`` in size steps its RD code by one tap in the
 accumulator's direction, and its accumulator is cleared. All steps of one
@@ -1052,8 +1079,10 @@ after the last OSC_START sequence of that run has ended, so every read-back
 follows its start command by at least ``OSC_RUN`` cycles. In steady state a
 measurement that comes sooner waits for the remainder inside its window. A
 measurement starts only when its need fits the remaining window budget:
-``NUM_RANKS`` times the declared lengths of OSC_START and OSC_READ, plus
-``OSC_RUN`` when no run is open or the part of it still to wait when one is.
+``NUM_RANKS`` times the declared lengths of OSC_START and OSC_READ, each
+plus three cycles for the request and its completion as in the cost of a
+training program, plus ``OSC_RUN`` when no run is open or the part of it still
+to wait when one is.
 The final OSC_START of a measurement with no open run is not part of the need.
 It is played when it fits, like any sequence (see Command injection). A
 measurement that is refused before its first sequence changes nothing and
