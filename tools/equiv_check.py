@@ -30,7 +30,7 @@ def main():
     parser.add_argument("--lib", action="append", required=True)
     parser.add_argument("--netlist", required=True)
     parser.add_argument("--stages", required=True)
-    parser.add_argument("--clock", action="append", required=True)
+    parser.add_argument("--clock", action="append", default=[])
     parser.add_argument("--work", required=True)
     parser.add_argument("--threads", type=int, default=2)
     parser.add_argument("--budget", type=int, default=1800)
@@ -82,13 +82,15 @@ def main():
         "mode: replace",
         f"golden_x: {golden_x}",
         "coarse_cells: true",
-        f"clock: {quoted_list(args.clock)}",
         "hints: ['in/stages']",
         "report_json: 'report.json'",
         "log_file: 'eqcheck.log'",
         f"threads: {args.threads}",
         f"budget_wall_s: {args.budget}",
     ]
+    # a unit of logic alone has no clock to name
+    if args.clock:
+        lines.append(f"clock: {quoted_list(args.clock)}")
     # the gated clock and the free one of a unit come from one source; crossings between them are
     # timed by the layout, not proved here
     if len(args.clock) > 1:
