@@ -196,7 +196,7 @@ def lay_out(unit, args, home, libraries):
         command += ["--lib", library]
     for parameter in unit["params"]:
         command += ["--param", parameter]
-    for clock in clocks or ["clk"]:
+    for clock in clocks:
         command += ["--clock", clock]
     status, row["times"]["equivalence"] = run(command, os.path.join(work, "equiv.log"))
     row["equivalence"] = "equal" if status == 0 else f"exit {status}"
