@@ -10,7 +10,10 @@ if {[llength $clock_ports] == 0} {
 foreach port $clock_ports {
   create_clock -name [get_name $port] -period $clock_period $port
 }
-set_clock_uncertainty 50 [all_clocks]
+# hold is checked at one edge, where the period jitter that fills most of the setup margin does
+# not enter; the hold margin covers variation and coupling that the extracted timing does not see
+set_clock_uncertainty -setup 50 [all_clocks]
+set_clock_uncertainty -hold 20 [all_clocks]
 
 # every other port, rst_n included, is a register of the same clock on the far side: the reset
 # of a unit comes from the synchronizer in the top level, not from the pad

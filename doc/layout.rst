@@ -1,0 +1,189 @@
+Layout
+======
+
+Both builds are past 40,000 cells (127,065 in the large build and 58,854 in
+the small one by ``make synth``), so the layout is run unit by unit. Each unit
+of ``fmp_top`` is synthesized on its own as the top module, with the
+parameters that ``fmp_top`` gives it, and then placed, routed and finished
+under the stock OpenROAD flow scripts on ASAP7. Every unit takes its settings
+from one ``pnr/config.mk`` and its constraints from one ``pnr/unit.sdc``. The
+routed netlist of each unit is then proved equal to the unit's RTL. ``make
+pnr`` runs all of this and is a release check, not part of CI.
+
+The tools that run each step, and their versions, are listed in
+``tools/README.rst``.
+
+Scope
+-----
+
+The units are listed in ``pnr/units.txt``, one line each with the build, the
+module and its parameters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Units laid out
+   * - large
+     - ``csr``, ``phyupd``, ``ctrlupd``, ``latency_timers``, ``upd_arbiter``,
+       ``lp_freq``, ``code_file``, ``cmd_inject``, ``rdc_tracker``,
+       ``osc_tracker``; of the training sequencer, its blocks ``train_ucode``,
+       ``train_cost``, ``train_ctrl``, ``train_word``, ``train_eval`` and
+       ``train_results`` at full size, and the whole sequencer at two channels
+       (``train_seq_2ch``)
+   * - small
+     - ``csr``, ``latency_timers``, ``upd_arbiter``, ``lp_freq``,
+       ``code_file``, ``cmd_inject``, ``rdc_tracker``, ``osc_tracker``,
+       ``train_seq``
+
+The training sequencer of the large build has 42,894 cells when synthesized
+alone, so it is split one level further. Its six blocks are laid out at full
+size. The logic of ``fmp_train_seq`` itself, which joins them, is laid out
+only with the sequencer reduced to two channels (``NUM_CHANNELS=2``, eight
+lanes), which keeps every block and every line of its RTL at a smaller width.
+
+In the small build only the units whose logic depends on the build's
+parameters are laid out again. ``fmp_phyupd`` and ``fmp_ctrlupd`` have no
+parameters and read no build define, so their large-build layouts stand for
+both builds.
+
+The three clock gates (``fmp_clock_gate``, one ICG cell each) and the reset
+synchronizer (``fmp_reset_sync``, two flip-flops) have no layout of their
+own. Neither has the top level, which holds these wrappers, the port buffers
+and the logic that synthesis of the whole design moves between units.
+
+Running
+-------
+
+``make pnr BUILD=<folder>`` needs ``FLOW_HOME`` to point at the OpenROAD
+flow scripts, as ``make synth`` does. ``PNR_CORES`` (4 by default) sets the
+threads of synthesis, layout and the equivalence check. Units run one after
+the other. ``ONLY='regex'`` selects units by ``name.build``, for example
+``make pnr ONLY='^rdc_tracker\.'``.
+
+For each unit the runner (``pnr/run_pnr.py``) takes these steps in
+``<BUILD>/pnr/<name>.<build>/``:
+
+#. synthesis of the unit at the slow corner against ``pnr/unit.sdc``, which
+   also writes the intermediate stages that guide the equivalence check;
+#. the flow's ``route`` and then ``finish`` targets, with the netlist put in
+   place of the flow's own synthesis result so that make does not build it
+   again;
+#. the checks below, from the figures that ``pnr/final_checks.tcl`` writes
+   after the flow's final report;
+#. the equivalence check of ``6_final.v`` against the unit's RTL.
+
+``<BUILD>/pnr/summary.txt`` holds one row per unit and the reason of every
+failure, and ``make pnr`` prints it at the end.
+
+A unit fails, and with it the target, on any of the following. A step that
+does not run, a report that is missing and a line of a report that cannot be
+read are failures too.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Fails on
+   * - Setup slack, slow (WC) and fast (BC) corner
+     - worst slack below 0 at either corner, after extraction of the routed
+       wires
+   * - Hold slack, slow and fast corner
+     - worst slack below 0 at either corner
+   * - Routing
+     - a signal net of two or more pins without wire, or a fault of the
+       router's wiring check (open, dead end or loop)
+   * - Router DRC
+     - a violation in the detailed router's report (``5_route_drc.rpt``) or in
+       the router's rule check of the finished layout
+       (``6_route_drc_final.rpt``)
+   * - Equivalence
+     - any exit status of the equivalence checker but 0
+
+Settings
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Setting
+     - Value
+   * - Platform
+     - ASAP7, 7.5-track RVT cells, NLDM libraries
+   * - Corners
+     - WC (SS, 0.63 V, 100 C) for the steps and the reports, BC (FF, 0.77 V,
+       25 C) timed beside it
+   * - RAM tiles
+     - ``fakeram7_256x32`` through ``ADDITIONAL_LEFS`` and
+       ``ADDITIONAL_LIBS``, halo of 2 um
+   * - Core utilization
+     - 45%, 36% for ``cmd_inject`` of the large build, whose 3,968 port bits
+       need a longer die edge
+   * - Placement density
+     - 0.60
+   * - Core margin, aspect ratio
+     - 2 um, 1
+
+Constraints
+-----------
+
+``pnr/unit.sdc`` times every unit against the one 360 MHz clock. A unit's
+ports face registers or logic of other units in the same clock domain, so
+each port carries a budget of the period.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+   * - Clock ``clk`` (and ``free_clk`` of ``osc_tracker``)
+     - 2,778 ps; a virtual clock for ``train_ucode``, which is logic alone
+   * - Clock uncertainty
+     - 50 ps for setup, 20 ps for hold
+   * - Input delay, every input but the clocks
+     - 833 ps maximum, 139 ps minimum (0.30 and 0.05 of the period)
+   * - Output delay, every output
+     - 833 ps maximum, 139 ps minimum
+   * - Input drive, output load
+     - ``BUFx2_ASAP7_75t_R``, 2 fF
+
+``rst_n`` of a unit is driven by the reset synchronizer in the top level and
+every unit resets synchronously, so ``rst_n`` is a data input with the same
+delays as the others.
+
+The two clocks of ``osc_tracker`` are defined as two clocks of the same
+period. In the design ``clk`` is the gated copy of ``free_clk``, and the
+paths between them are timed as paths between synchronous clocks.
+
+The hold margin is smaller than the setup margin because a hold check
+compares two paths from the same clock edge, so the period jitter that fills
+most of the setup margin does not enter it. The clock tree and its skew are
+timed from the extracted layout at both corners, and the 20 ps cover
+variation and coupling that static timing does not see. With 50 ps for hold
+as well, the first runs needed 2,400 to 7,100 hold buffers in each large unit
+and ``cmd_inject`` of the large build still failed hold at BC by 2.5 ps.
+
+There is no timing exception.
+
+Results
+-------
+
+Figures to be filled from the run.
+
+Notes
+-----
+
+- The port budgets are one guess for every unit. A path that runs through
+  several units in the whole design is timed here in pieces, each against
+  its own budget, and the top level and the wires between units are not laid
+  out. The synthesis of the whole design (``syn/README.rst``) is the only
+  timing of such paths.
+- At the fast corner the library of ``XOR2x2_ASAP7_75t_R`` has one more
+  timing group from ``A`` to ``Y`` than the slow corner's, and static timing
+  passes that group by (warning STA-1122). The other arcs of the cell are
+  timed.
+- The equivalence check runs in mode ``replace`` with registers free: the
+  netlist may merge, copy or move registers, and every power-up state of the
+  netlist must act as one of the RTL. For ``osc_tracker``, which has two
+  clocks, the check of pulses on clocks and resets is off, as the tool needs
+  for more than one clock.
