@@ -214,6 +214,16 @@ def figure(row, key, digits=0):
     return str(value)
 
 
+def source_state():
+    try:
+        commit = subprocess.check_output(["git", "rev-parse", "--short", "HEAD"], cwd=REPO, text=True).strip()
+        changed = subprocess.check_output(["git", "status", "--porcelain", "--untracked-files=no"], cwd=REPO,
+                                          text=True).strip()
+    except (OSError, subprocess.CalledProcessError):
+        return "commit unknown"
+    return f"commit {commit}" + (" with uncommitted changes" if changed else "")
+
+
 def summary_lines(rows):
     header = ("unit", "build", "cells", "macros", "area um2", "setup WC", "hold WC", "setup BC", "hold BC", "DRC",
               "unrouted", "equivalence", "minutes", "result")
@@ -225,7 +235,7 @@ def summary_lines(rows):
                       figure(row, "hold_BC", 1), figure(row, "drc"), figure(row, "unrouted_nets"),
                       row.get("equivalence", "-"), f"{minutes:.1f}", "FAIL" if row["failures"] else "pass"))
     widths = [max(len(line[column]) for line in table) for column in range(len(header))]
-    lines = ["  ".join(cell.rjust(width) if index else cell.ljust(width)
+    lines = [source_state(), ""] + ["  ".join(cell.rjust(width) if index else cell.ljust(width)
                        for index, (cell, width) in enumerate(zip(line, widths))) for line in table]
     for row in rows:
         for failure in row["failures"]:
