@@ -224,7 +224,7 @@ def source_state():
     return f"commit {commit}" + (" with uncommitted changes" if changed else "")
 
 
-def summary_lines(rows):
+def summary_lines(rows, state):
     header = ("unit", "build", "cells", "macros", "area um2", "setup WC", "hold WC", "setup BC", "hold BC", "DRC",
               "unrouted", "equivalence", "minutes", "result")
     table = [header]
@@ -235,7 +235,7 @@ def summary_lines(rows):
                       figure(row, "hold_BC", 1), figure(row, "drc"), figure(row, "unrouted_nets"),
                       row.get("equivalence", "-"), f"{minutes:.1f}", "FAIL" if row["failures"] else "pass"))
     widths = [max(len(line[column]) for line in table) for column in range(len(header))]
-    lines = [source_state(), ""] + ["  ".join(cell.rjust(width) if index else cell.ljust(width)
+    lines = [state, ""] + ["  ".join(cell.rjust(width) if index else cell.ljust(width)
                        for index, (cell, width) in enumerate(zip(line, widths))) for line in table]
     for row in rows:
         for failure in row["failures"]:
@@ -262,6 +262,7 @@ def main():
         sys.exit("no unit selected")
     os.makedirs(args.work, exist_ok=True)
 
+    state = source_state()
     rows = []
     for unit in units:
         print(f"layout of {unit['name']} ({unit['module']}, {unit['build']} build)", flush=True)
@@ -272,9 +273,9 @@ def main():
         for failure in row["failures"]:
             print(f"  {failure}", flush=True)
         with open(os.path.join(args.work, "summary.txt"), "w") as summary:
-            summary.write("\n".join(summary_lines(rows)) + "\n")
+            summary.write("\n".join(summary_lines(rows, state)) + "\n")
 
-    print("\n".join(summary_lines(rows)))
+    print("\n".join(summary_lines(rows, state)))
     return 1 if any(row["failures"] for row in rows) else 0
 
 
