@@ -700,6 +700,54 @@ write is done in the cycle it enters the queue; a code read waits until the
 queue is empty and no stream runs, and is done one cycle after the RAM read.
 Nothing is done while ``rst_n`` is low.
 
+Code file parts. ``fmp_code_file`` connects the parts below. The pending and
+active copies are two ``fmp_ram_sp`` of ``NUM_FSP * NUM_LANES * 3`` words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``fmp_code_file``
+     - source selection, the landing read-modify-write with saturation, the
+       valid bits and ``fsp_valid``, indirect and training reads, and the
+       port order of both RAMs
+   * - ``fmp_delta_queue``
+     - the update queue of 16 entries with its merge
+   * - ``fmp_code_stream``
+     - batch control, the dirty, in-flight and queued lanes, the lane issue,
+       the withdrawal of lanes on ``win_lost`` and the beat pipeline to the
+       code bus, which training beats share
+
+The signals between ``fmp_code_file`` and ``fmp_code_stream`` are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from
+     - meaning
+   * - ``word_valid``
+     - code file
+     - valid bit per word, which selects the groups streamed and the lanes
+       made dirty by a set point change.
+   * - ``landing_busy``
+     - code file
+     - level: an entry is leaving the queue or is in the read-modify-write,
+       so the snapshot waits.
+   * - ``land_dirty_valid``, ``land_dirty_lane``
+     - code file
+     - pulse: a change to the current set point is written to the pending
+       copy in this cycle and makes its lane dirty.
+   * - ``read_enable``, ``read_addr``, ``read_data``
+     - code stream
+     - read of the pending copy for a stream beat, whose word returns one
+       cycle later. No landing uses the port while a stream runs.
+   * - ``active_write``, ``active_addr``, ``active_data``
+     - code stream
+     - write of a streamed beat to the active copy, in the cycle the beat is
+       on the code bus.
+
 Training ports. The training sequencer reads, sends and writes code words
 through the code file. Its reads and writes use the update queue and the RAM
 port under the same rules as APB, and its beats share the last stage of the

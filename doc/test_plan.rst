@@ -792,7 +792,7 @@ Exclusions
 ~~~~~~~~~~
 
 The ``coverage_off`` pragmas of the RTL enclose the default arms of the
-state machines of ``fmp_code_file``, ``fmp_ctrlupd`` and ``fmp_phyupd``,
+state machines of ``fmp_code_stream``, ``fmp_ctrlupd`` and ``fmp_phyupd``,
 which are unreachable from reset. The reason is given in a comment below the
 pragma or, for ``fmp_ctrlupd``, in ``dv/coverage/exclusions.txt``. That file
 excludes no line or branch point and lists no cover point as not reached.

@@ -16,6 +16,7 @@ fmp_upd_arbiter.v
 fmp_lp_handshake.v
 fmp_lp_clock_enables.v
 fmp_lp_freq.v
+fmp_code_stream.v
 fmp_code_file.v
 fmp_cmd_inject.v
 fmp_rdc_tracker.v
