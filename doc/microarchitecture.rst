@@ -659,6 +659,12 @@ Update path
    * - ``latency_err``
      - latency timers
      - pulse: a lane's age reached AGE_MAX unserved.
+   * - ``worst_latency``
+     - latency timers
+     - the largest served latency since reset or the last clear.
+   * - ``worst_latency_clear``
+     - register block
+     - pulse in the cycle an APB write of ``WORST_LATENCY.CLEAR`` completes.
 
 Age rules. A lane's age starts at zero when the lane goes from clean (neither
 dirty nor in flight) to dirty. It counts while the lane is dirty or in flight.
@@ -667,6 +673,15 @@ keeps the largest). If a change landed after the stream read the lane (the
 lane is dirty again at the served pulse), the age continues from the cycle
 that change landed, which a second counter per lane keeps. A lane returned to
 dirty by ``win_close`` keeps its age.
+
+Worst latency. The age of a served lane is held for one cycle after its
+``lane_served`` pulse and then compared with the record, so a latency shows
+in ``worst_latency`` two cycles after the pulse, three after the last beat.
+A clear loads the record with the held age of its cycle instead of zero. The
+record is therefore zero in the cycle after the write unless a lane was
+served in the cycle before the write, and a lane served in the write cycle
+is compared one cycle later as usual. A latency whose last beat came up to
+two cycles before the write is kept.
 
 Delta port. A source holds ``*_delta_valid`` with its fields until
 ``*_delta_ready``. ``delta_step`` holds nine signed 4-bit steps, code ``k``

@@ -729,6 +729,17 @@ Unit tests of the structure
        at once, a return past the window, and duplicated returns.
      - Read return
      - exists
+   * - ``latency_timers`` (unit)
+     - Lanes go from clean to dirty, in flight and served, some turning
+       dirty again in flight, while ``WORST_LATENCY.CLEAR`` comes at random,
+       often in the cycle of a serve. ``worst_latency`` is checked every
+       cycle against a reference that takes each latency from the cycle it
+       shows and keeps those that show after the last clear. A directed part
+       puts a lane's last beat from four cycles before to four cycles after
+       a clear and checks that it is kept from two cycles before on, and one
+       lane's latency saturates.
+     - Update path, Ages and latency
+     - exists
 
 Coverage
 --------

@@ -240,18 +240,9 @@ module fmp_csr #(
     end
   end
 
-  // worst latency clear
-  reg worst_clear_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      worst_clear_reg <= 1'b0;
-    end else begin
-      worst_clear_reg <= reg_write & worst_hit & wdata[`FMP_WORST_LATENCY_CLEAR_LSB];
-    end
-  end
-
-  assign worst_latency_clear = worst_clear_reg;
+  // worst latency clear, given in the cycle the write completes so that the record is zero in the
+  // next cycle, as any other register written then
+  assign worst_latency_clear = reg_write & worst_hit & wdata[`FMP_WORST_LATENCY_CLEAR_LSB];
 
   // indirect address and data
   wire ind_addr_hit;

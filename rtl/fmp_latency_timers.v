@@ -122,8 +122,9 @@ module fmp_latency_timers #(
       worst_reg <= AGE_ZERO;
     end else begin
       served_age_reg <= served_age;
+      // the clear comes with the write, and a latency about to show starts the new record
       if (worst_latency_clear) begin
-        worst_reg <= AGE_ZERO;
+        worst_reg <= served_age_reg;
       end else if (served_age_reg > worst_reg) begin
         worst_reg <= served_age_reg;
       end

@@ -130,6 +130,11 @@ module fmp_csr_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) worst_latency_clear |=> !worst_latency_clear)
   else $error("worst_latency_clear longer than one cycle");
 
+  a_clear_at_write :
+  assert property (@(posedge clk) disable iff (!rst_n) worst_latency_clear == (pready && !pslverr && pwrite &&
+                   paddr == `FMP_REG_WORST_LATENCY && pwdata[`FMP_WORST_LATENCY_CLEAR_LSB]))
+  else $error("worst_latency_clear not in the cycle its write completes");
+
   a_train_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) train_start |=> !train_start)
   else $error("train_start longer than one cycle");

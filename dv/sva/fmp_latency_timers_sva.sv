@@ -16,6 +16,7 @@ module fmp_latency_timers_sva #(
     input wire latency_err,
     input wire [`FMP_AGE_W-1:0] worst_latency,
     input wire worst_latency_clear,
+    input wire [`FMP_AGE_W-1:0] served_age_reg,
     input wire lowpower_active,
     input wire rdc_meas_served,
     input wire osc_meas_served,
@@ -78,6 +79,24 @@ module fmp_latency_timers_sva #(
       !worst_latency_clear |=> worst_latency >= $past(
       worst_latency
   ));
+
+  // a clear keeps only the latency that shows in the next cycle
+  a_clear_restarts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      worst_latency_clear |=> worst_latency == $past(
+      served_age_reg
+  ));
+  a_worst_takes_served :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !worst_latency_clear |=> worst_latency == ($past(
+      served_age_reg
+  ) > $past(
+      worst_latency
+  ) ? $past(
+      served_age_reg
+  ) : $past(
+      worst_latency
+  )));
 
   // the worst-latency record takes one served lane per cycle
   a_served_one :

@@ -1311,13 +1311,12 @@ module tb_arbiter;
         if (!pending[i]) start_cycle[i] = cycle + 1;
         else if (lane_served[i]) start_cycle[i] = lane_dirty[i] ? redirty_from : cycle + 1;
       end
-      // a clear drops what has reached the register; the two younger served
-      // latencies still in the compare tree may be kept or dropped
+      // a clear comes with its write and keeps the latencies served in that
+      // cycle and the one before, which show from the next cycle on
       if (worst_latency_clear) begin
         model_worst = served_now;
-        model_worst_low = served_now;
         if (served_hist[0] > model_worst) model_worst = served_hist[0];
-        if (served_hist[1] > model_worst) model_worst = served_hist[1];
+        model_worst_low = model_worst;
         last_served_or_clear = cycle;
       end else begin
         if (served_now > model_worst) model_worst = served_now;

@@ -1,0 +1,319 @@
+`timescale 1ns / 1ps
+`include "fmp_defs.vh"
+
+module tb_latency_timers;
+
+`ifdef FMP_BUILD_SMALL
+  localparam int NumLanes = 2;
+`else
+  localparam int NumLanes = 16;
+`endif
+  localparam int AgeSat = int'(`FMP_AGE_SAT);
+  // a latency shows in WORST_LATENCY from the third cycle after the lane's last beat
+  localparam int ShowDelay = 3;
+  localparam int WatchdogCycles = 400000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1.39 clk = ~clk;
+
+  // dut ports
+  logic [NumLanes-1:0] lane_dirty;
+  logic [NumLanes-1:0] lane_inflight;
+  logic [NumLanes-1:0] lane_served;
+  logic [NumLanes*`FMP_AGE_W-1:0] lane_age;
+  logic [NumLanes-1:0] lane_at_max;
+  logic latency_err;
+  logic [`FMP_AGE_W-1:0] worst_latency;
+  logic worst_latency_clear;
+  logic rdc_due;
+  logic osc_due;
+  logic [`FMP_AGE_W-1:0] meas_age;
+
+  fmp_latency_timers #(
+      .NUM_LANES(NumLanes)
+  ) u_dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_age_max(13'd4096),
+      .cfg_rdc_en(1'b0),
+      .cfg_osc_en(1'b0),
+      .lane_dirty(lane_dirty),
+      .lane_inflight(lane_inflight),
+      .lane_served(lane_served),
+      .lane_age(lane_age),
+      .lane_at_max(lane_at_max),
+      .latency_err(latency_err),
+      .worst_latency(worst_latency),
+      .worst_latency_clear(worst_latency_clear),
+      .lowpower_active(1'b0),
+      .rdc_interval_exp(5'd10),
+      .osc_interval_exp(5'd10),
+      .rdc_meas_served(1'b0),
+      .osc_meas_served(1'b0),
+      .rdc_due(rdc_due),
+      .osc_due(osc_due),
+      .meas_age(meas_age)
+  );
+
+  // lane protocol of the code file: clean, dirty, in flight, served one cycle after the last
+  // beat; a change that lands while the lane is in flight makes it dirty again
+  typedef enum int {
+    LaneClean,
+    LaneDirty,
+    LaneInflight
+  } lane_state_t;
+
+  lane_state_t state[NumLanes];
+  bit redirty[NumLanes];
+  longint start[NumLanes];
+  longint redirty_start[NumLanes];
+  bit finish_next[NumLanes];
+
+  // reference of the record: latencies in the order they show, and the last clear
+  typedef struct {
+    longint show;
+    int latency;
+  } shown_t;
+  shown_t shown[$];
+  longint last_clear;
+
+  longint cycle;
+  int errors;
+  int checks;
+  int served_count;
+  int clears;
+  int clears_near_serve;
+  int dirty_pct;
+  int snapshot_pct;
+  int finish_pct;
+  int redirty_pct;
+  int clear_per_mille;
+
+  function automatic int expected_record(longint at);
+    int best;
+    best = 0;
+    foreach (shown[i]) begin
+      if (shown[i].show > last_clear && shown[i].show <= at && shown[i].latency > best) begin
+        best = shown[i].latency;
+      end
+    end
+    return best;
+  endfunction
+
+  function automatic int saturate(longint value);
+    return (value > AgeSat) ? AgeSat : int'(value);
+  endfunction
+
+  task automatic fail(input string text);
+    errors++;
+    $display("cycle %0d: %s", cycle, text);
+    if (errors > 20) begin
+      $display("TEST FAILED with %0d errors", errors);
+      $fatal(1, "too many errors");
+    end
+  endtask
+
+  // drive the current lane values
+  task automatic drive();
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      lane_dirty[lane] = (state[lane] == LaneDirty) || redirty[lane];
+      lane_inflight[lane] = (state[lane] == LaneInflight) && !finish_next[lane];
+      lane_served[lane] = finish_next[lane];
+    end
+  endtask
+
+  // compare, record this cycle's events, and move on to the next cycle
+  task automatic step(input bit clear);
+    int record;
+    record = expected_record(cycle);
+    checks++;
+    if (int'(worst_latency) != record) begin
+      fail($sformatf("WORST_LATENCY %0d, expected %0d", worst_latency, record));
+    end
+
+    worst_latency_clear = clear;
+    drive();
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      if (lane_served[lane]) begin
+        shown.push_back('{show: cycle + ShowDelay - 1, latency: saturate(cycle - start[lane])});
+        served_count++;
+      end
+    end
+    if (clear) begin
+      last_clear = cycle;
+      clears++;
+      while (shown.size() != 0 && shown[0].show <= cycle) void'(shown.pop_front());
+    end
+
+    @(posedge clk);
+    #0.1;
+    cycle++;
+    if (cycle > WatchdogCycles) begin
+      $display("TEST FAILED: cycle watchdog");
+      $fatal(1, "cycle watchdog");
+    end
+
+    // lane transitions for the next cycle
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      if (finish_next[lane]) begin
+        finish_next[lane] = 1'b0;
+        if (redirty[lane]) begin
+          state[lane] = LaneDirty;
+          start[lane] = redirty_start[lane];
+          redirty[lane] = 1'b0;
+        end else begin
+          state[lane] = LaneClean;
+        end
+      end
+    end
+  endtask
+
+  // random lane traffic, one lane served per cycle at most
+  task automatic random_moves();
+    bit finishing;
+    finishing = 1'b0;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      case (state[lane])
+        LaneClean: begin
+          if ($urandom_range(99, 0) < dirty_pct) begin
+            state[lane] = LaneDirty;
+            start[lane] = cycle;
+          end
+        end
+        LaneDirty: begin
+          if ($urandom_range(99, 0) < snapshot_pct) state[lane] = LaneInflight;
+        end
+        default: begin
+          if (!redirty[lane] && $urandom_range(99, 0) < redirty_pct) begin
+            redirty[lane] = 1'b1;
+            redirty_start[lane] = cycle;
+          end else if (!finishing && $urandom_range(99, 0) < finish_pct) begin
+            finish_next[lane] = 1'b1;
+            finishing = 1'b1;
+          end
+        end
+      endcase
+    end
+  endtask
+
+  task automatic run_random(input int cycles);
+    bit clear;
+    repeat (cycles) begin
+      random_moves();
+      clear = ($urandom_range(999, 0) < clear_per_mille);
+      for (int lane = 0; lane < NumLanes; lane++) begin
+        if (clear && finish_next[lane]) clears_near_serve++;
+      end
+      step(clear);
+    end
+  endtask
+
+  task automatic quiet(input int cycles);
+    repeat (cycles) step(1'b0);
+  endtask
+
+  // one lane served with a given latency, its last beat at offset from the clear's cycle
+  task automatic clear_around_serve(input int offset, input int latency, input int old_latency);
+    longint clear_cycle;
+    longint last_beat;
+    int record_value;
+    int expected_value;
+    bit taken;
+
+    // an old latency in the record first
+    state[0] = LaneDirty;
+    start[0] = cycle;
+    quiet(old_latency - 2);
+    state[0] = LaneInflight;
+    quiet(1);
+    finish_next[0] = 1'b1;
+    quiet(ShowDelay + 2);
+
+    // the lane under test, timed so that its last beat falls at clear_cycle + offset
+    clear_cycle = cycle + latency + 8;
+    last_beat = clear_cycle + offset;
+    while (cycle < last_beat + 1 - latency) step(1'b0);
+    state[1] = LaneDirty;
+    start[1] = cycle;
+    while (cycle <= clear_cycle || cycle <= last_beat + 1) begin
+      if (cycle == last_beat - 4) state[1] = LaneInflight;
+      if (cycle == last_beat + 1) finish_next[1] = 1'b1;
+      step(cycle == clear_cycle);
+    end
+    quiet(ShowDelay + 2);
+
+    // the rule itself, apart from the reference: a last beat up to two cycles before the clear counts
+    record_value = int'(worst_latency);
+    taken = (offset >= -2);
+    expected_value = taken ? latency : 0;
+    if (record_value != expected_value) begin
+      fail($sformatf("last beat %0d cycles from the clear: record %0d, expected %0d", offset, record_value,
+                     expected_value));
+    end
+    $display("last beat at clear %s%0d: record %0d (%s)", offset < 0 ? "" : "+", offset, record_value,
+             taken ? "taken" : "before the clear");
+  endtask
+
+  initial begin
+    errors = 0;
+    checks = 0;
+    served_count = 0;
+    clears = 0;
+    clears_near_serve = 0;
+    worst_latency_clear = 1'b0;
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      state[lane] = LaneClean;
+      redirty[lane] = 1'b0;
+      finish_next[lane] = 1'b0;
+      start[lane] = 0;
+      redirty_start[lane] = 0;
+    end
+    drive();
+    repeat (4) @(posedge clk);
+    #0.1;
+    rst_n = 1'b1;
+    cycle = 0;
+    last_clear = -1;
+
+    // served 0 to 4 cycles on either side of a clear
+    for (int offset = -4; offset <= 4; offset++) begin
+      clear_around_serve(offset, 40 + offset, 300);
+    end
+
+    // random traffic with clears next to serves
+    dirty_pct = 10;
+    snapshot_pct = 8;
+    finish_pct = 20;
+    redirty_pct = 3;
+    clear_per_mille = 40;
+    run_random(60000);
+    clear_per_mille = 5;
+    finish_pct = 60;
+    run_random(20000);
+
+    // a lane past saturation
+    for (int lane = 0; lane < NumLanes; lane++) begin
+      state[lane] = LaneClean;
+      redirty[lane] = 1'b0;
+      finish_next[lane] = 1'b0;
+    end
+    quiet(8);
+    state[0] = LaneDirty;
+    start[0] = cycle;
+    quiet(AgeSat + 100);
+    state[0] = LaneInflight;
+    quiet(1);
+    finish_next[0] = 1'b1;
+    quiet(ShowDelay + 2);
+    if (int'(worst_latency) != AgeSat) fail($sformatf("saturated record %0d", worst_latency));
+
+    $display("%0d lanes served, %0d clears, %0d of them beside a serve, %0d checks", served_count,
+             clears, clears_near_serve, checks);
+    if (clears_near_serve == 0) fail("no clear beside a serve");
+    if (errors == 0) $display("TEST PASSED");
+    else $display("TEST FAILED with %0d errors", errors);
+    $finish;
+  end
+
+endmodule
