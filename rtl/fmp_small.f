@@ -2,7 +2,6 @@
 +incdir+.
 fmp_reset_sync.v
 fmp_clock_gate.v
-fmp_fifo.v
 fmp_ram_sp.v
 fmp_csr_shadow_word.v
 fmp_csr_shadow.v

@@ -6,7 +6,6 @@ dv/sva/fmp_phyupd_sva.sv
 dv/sva/fmp_ctrlupd_sva.sv
 dv/sva/fmp_rdc_tracker_sva.sv
 dv/sva/fmp_upd_arbiter_sva.sv
-dv/sva/fmp_fifo_sva.sv
 dv/sva/fmp_lp_freq_sva.sv
 dv/sva/fmp_osc_tracker_sva.sv
 dv/sva/fmp_train_seq_sva.sv
