@@ -292,7 +292,7 @@ module tb_latency_timers;
     finish_pct = 60;
     run_random(20000);
 
-    // a lane past saturation
+    // lanes past saturation, one of them dirty again in flight all that time
     for (int lane = 0; lane < NumLanes; lane++) begin
       state[lane] = LaneClean;
       redirty[lane] = 1'b0;
@@ -301,10 +301,22 @@ module tb_latency_timers;
     quiet(8);
     state[0] = LaneDirty;
     start[0] = cycle;
+    state[1] = LaneInflight;
+    start[1] = cycle;
+    quiet(1);
+    redirty[1] = 1'b1;
+    redirty_start[1] = cycle;
     quiet(AgeSat + 100);
     state[0] = LaneInflight;
     quiet(1);
     finish_next[0] = 1'b1;
+    quiet(1);
+    finish_next[1] = 1'b1;
+    quiet(1);
+    step(1'b1);
+    state[1] = LaneInflight;
+    quiet(1);
+    finish_next[1] = 1'b1;
     quiet(ShowDelay + 2);
     if (int'(worst_latency) != AgeSat) fail($sformatf("saturated record %0d", worst_latency));
 
