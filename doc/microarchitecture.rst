@@ -1337,6 +1337,14 @@ other input free.
        as a grant in the edge after the claim, with PHY and frequency owners
        free.
      - proved unbounded (PDR), BMC to depth 40, covers reached in depth 30
+   * - ``fmp_latency_timers.sby``
+     - ``worst_latency`` equal in every cycle to a reference that takes each
+       served lane's age as its latency, shows it three cycles after the last
+       beat, and after a clear keeps only what shows from the cycle after the
+       write. Two lanes, at most one served per cycle, every other input
+       free.
+     - proved unbounded (PDR), BMC to depth 20, a clear between two serves
+       and a record kept by a clear reached in depth 12
    * - ``fmp_lp_freq.sby``
      - one low-power handshake: a take only while allowed, with the
        acknowledge low, in the request's first cycle or later in time for an

@@ -1,0 +1,111 @@
+`include "fmp_defs.vh"
+
+module fmp_latency_timers_props (
+  input logic clk,
+  input logic rst_n,
+  input logic [1:0] lane_dirty,
+  input logic [1:0] lane_inflight,
+  input logic [1:0] lane_served,
+  input logic worst_latency_clear,
+  input logic lowpower_active,
+  input logic rdc_meas_served,
+  input logic osc_meas_served
+);
+
+  localparam int Lanes = 2;
+  localparam int AgeW = `FMP_AGE_W;
+
+  logic [Lanes*AgeW-1:0] lane_age;
+  logic [Lanes-1:0] lane_at_max;
+  logic latency_err;
+  logic [AgeW-1:0] worst_latency;
+  logic rdc_due;
+  logic osc_due;
+  logic [AgeW-1:0] meas_age;
+
+  fmp_latency_timers #(
+    .NUM_LANES(Lanes)
+  ) u_timers (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg_age_max(13'd4096),
+    .cfg_rdc_en(1'b1),
+    .cfg_osc_en(1'b1),
+    .lane_dirty(lane_dirty),
+    .lane_inflight(lane_inflight),
+    .lane_served(lane_served),
+    .lane_age(lane_age),
+    .lane_at_max(lane_at_max),
+    .latency_err(latency_err),
+    .worst_latency(worst_latency),
+    .worst_latency_clear(worst_latency_clear),
+    .lowpower_active(lowpower_active),
+    .rdc_interval_exp(5'd2),
+    .osc_interval_exp(5'd3),
+    .rdc_meas_served(rdc_meas_served),
+    .osc_meas_served(osc_meas_served),
+    .rdc_due(rdc_due),
+    .osc_due(osc_due),
+    .meas_age(meas_age)
+  );
+
+  // reset first; the code file serves at most one lane per cycle
+  logic started;
+  initial started = 1'b0;
+
+  always @(posedge clk) begin
+    started <= 1'b1;
+  end
+
+  always @(*) begin
+    if (!started) assume (!rst_n);
+    assume ((lane_served & (lane_served - 1'b1)) == '0);
+  end
+
+  // the latency of a served lane is its age in the served cycle, one cycle after its last beat
+  logic [AgeW-1:0] served_latency;
+
+  always @(*) begin
+    served_latency = '0;
+    for (int lane = 0; lane < Lanes; lane++) begin
+      if (lane_served[lane]) served_latency = lane_age[lane*AgeW+:AgeW];
+    end
+  end
+
+  // reference record: a latency shows three cycles after the last beat, and a clear keeps
+  // only what shows from the cycle after its write
+  logic [AgeW-1:0] shown_next_q;
+  logic [AgeW-1:0] record_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      shown_next_q <= '0;
+      record_q <= '0;
+    end else begin
+      shown_next_q <= served_latency;
+      if (worst_latency_clear) begin
+        record_q <= shown_next_q;
+      end else if (shown_next_q > record_q) begin
+        record_q <= shown_next_q;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (started && rst_n) begin
+      a_record : assert (worst_latency == record_q);
+    end
+  end
+
+  // a clear beside serves on both sides
+  logic served_q;
+  always @(posedge clk) served_q <= rst_n && (lane_served != '0);
+
+  always @(posedge clk) begin
+    if (started && rst_n) begin
+      c_clear_after_serve : cover (worst_latency_clear && served_q && lane_served != '0);
+      c_clear_keeps : cover ($past(worst_latency_clear) && worst_latency != '0);
+    end
+  end
+
+endmodule
