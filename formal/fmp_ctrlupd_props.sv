@@ -30,6 +30,7 @@ module fmp_ctrlupd_props (
   logic [TimerW-1:0] ctrlupd_remaining;
   logic [TimerW-1:0] ctrlupd_room;
   logic err_ctrlupd;
+  logic ctrlupd_req_live;
   logic dfi_ctrlupd_ack;
 
   fmp_ctrlupd u_ctrlupd (
@@ -48,6 +49,7 @@ module fmp_ctrlupd_props (
     .ctrlupd_remaining(ctrlupd_remaining),
     .ctrlupd_room(ctrlupd_room),
     .err_ctrlupd(err_ctrlupd),
+    .ctrlupd_req_live(ctrlupd_req_live),
     .dfi_ctrlupd_req(dfi_ctrlupd_req),
     .dfi_ctrlupd_ack(dfi_ctrlupd_ack)
   );
@@ -120,11 +122,20 @@ module fmp_ctrlupd_props (
   logic quiet_rise_q;
   logic acked_q;
   logic short_q;
+  logic [4:0] wait_q;
+  logic bound_q;
+  logic stale_q;
 
   // an unacknowledged request that rose with the acknowledge low and fell
   // before T_CTRLUPD.MIN
   wire short_fall = quiet_rise_q && req_q && !dfi_ctrlupd_req && !dfi_ctrlupd_ack && !acked_q &&
       (req_count_q < cfg_tctrlupd_min);
+
+  // release wait: 1 in the first cycle with the acknowledge low, counting while
+  // the request stays high; a request high in its last cycle is past the bound
+  wire [4:0] wait_now = dfi_ctrlupd_ack ? 5'd0 : (ack_q && req_q) ? 5'd1 :
+      (!req_q || wait_q == 5'd0 || &wait_q) ? 5'd0 : wait_q + 1'b1;
+  wire bound_hit = dfi_ctrlupd_req && (wait_now == `FMP_CTRLUPD_DROP_WAIT);
 
   wire [CountW-1:0] req_cycle = !dfi_ctrlupd_req ? '0 : req_q ? req_count_q + 1'b1 : CountW'(1);
   wire phy_owner = (owner == `FMP_OWNER_PHYUPD) || (owner == `FMP_OWNER_PHYMSTR);
@@ -145,6 +156,9 @@ module fmp_ctrlupd_props (
       quiet_rise_q <= 1'b0;
       acked_q <= 1'b0;
       short_q <= 1'b0;
+      wait_q <= '0;
+      bound_q <= 1'b0;
+      stale_q <= 1'b0;
     end else begin
       req_count_q <= &req_cycle ? req_count_q : req_cycle;
       ack_q <= dfi_ctrlupd_ack;
@@ -157,6 +171,9 @@ module fmp_ctrlupd_props (
       quiet_rise_q <= dfi_ctrlupd_req && (quiet_rise_q || (!req_q && !dfi_ctrlupd_ack));
       acked_q <= dfi_ctrlupd_req && (acked_q || dfi_ctrlupd_ack);
       short_q <= short_fall;
+      wait_q <= wait_now;
+      bound_q <= bound_hit;
+      stale_q <= dfi_ctrlupd_req && (stale_q || bound_hit);
     end
   end
 
@@ -210,10 +227,25 @@ module fmp_ctrlupd_props (
   // error exactly when the request falls under the acknowledge, or falls
   // unacknowledged before T_CTRLUPD.MIN, once
   always @(posedge clk) begin
-    if (rst_n && !in_reset_q) assert (err_ctrlupd == ((ack_q && !req_q && req_qq) || short_q));
+    if (rst_n && !in_reset_q) assert (err_ctrlupd == ((ack_q && !req_q && req_qq) || short_q || bound_q));
   end
   always @(posedge clk) begin
     if (rst_n) assert (!ctrlupd_lost || dfi_ctrlupd_ack);
+  end
+
+  // the release bound: the claim ends in the wait's last cycle, and the request
+  // is then ignored until it falls
+  always @(posedge clk) begin
+    if (rst_n && !in_reset_q) assert (!bound_hit || (!ctrlupd_claim && !ctrlupd_req_live));
+  end
+  always @(posedge clk) begin
+    if (rst_n && !in_reset_q) assert (wait_now <= `FMP_CTRLUPD_DROP_WAIT || !ctrlupd_claim);
+  end
+  always @(posedge clk) begin
+    if (rst_n && !in_reset_q) assert (!stale_q || (!ctrlupd_claim && !dfi_ctrlupd_ack && !ctrlupd_req_live));
+  end
+  always @(posedge clk) begin
+    if (rst_n && !in_reset_q) assert (bound_hit || stale_q || ctrlupd_req_live == dfi_ctrlupd_req);
   end
 
   // low in the cycle after reset
@@ -230,6 +262,12 @@ module fmp_ctrlupd_props (
   end
   always @(posedge clk) begin
     if (rst_n) cover (err_ctrlupd);
+  end
+  always @(posedge clk) begin
+    if (rst_n) cover (bound_q && err_ctrlupd);
+  end
+  always @(posedge clk) begin
+    if (rst_n) cover (ack_rise && cfg_tctrlupd_min == 3);
   end
 
 endmodule

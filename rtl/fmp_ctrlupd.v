@@ -18,6 +18,7 @@ module fmp_ctrlupd (
     output wire [`FMP_TIMER_W-1:0] ctrlupd_remaining,
     output wire [`FMP_TIMER_W-1:0] ctrlupd_room,
     output wire err_ctrlupd,
+    output wire ctrlupd_req_live,
 
     input  wire dfi_ctrlupd_req,
     output wire dfi_ctrlupd_ack
@@ -30,11 +31,19 @@ module fmp_ctrlupd (
   localparam [STATE_W-1:0] STATE_WINDOW = 3'd3;
   localparam [STATE_W-1:0] STATE_DROP = 3'd4;
   localparam [STATE_W-1:0] STATE_CUT = 3'd5;
+  localparam [STATE_W-1:0] STATE_LAST = 3'd6;
+  localparam [STATE_W-1:0] STATE_STALE = 3'd7;
 
   // cycles the acknowledge is held after the request fell under it, so that
   // it falls within four cycles of the request
   localparam CUT_W = 2;
   localparam [CUT_W-1:0] CUT_LAST = 2'd2;
+
+  // the last cycle of the release wait is a state of its own, so the drop
+  // count ends one cycle earlier
+  localparam DROP_W = 4;
+  localparam [31:0] DROP_WAIT_LAST = `FMP_CTRLUPD_DROP_WAIT - 2;
+  localparam [DROP_W-1:0] DROP_LAST = DROP_WAIT_LAST[DROP_W-1:0];
 
   localparam [`FMP_TIMER_W-1:0] TIMER_ZERO = {`FMP_TIMER_W{1'b0}};
   localparam [`FMP_TIMER_W-1:0] TIMER_ONE = {{(`FMP_TIMER_W - 1) {1'b0}}, 1'b1};
@@ -56,6 +65,7 @@ module fmp_ctrlupd (
   reg err_next;
   reg req_prev_reg;
   reg [CUT_W-1:0] cut_reg;
+  reg [DROP_W-1:0] drop_reg;
 
   // timing flags of the next cycle, registered
   reg claim_time_reg;
@@ -144,15 +154,27 @@ module fmp_ctrlupd (
       STATE_DROP: begin
         if (!dfi_ctrlupd_req) begin
           state_next = STATE_IDLE;
+        end else if (drop_reg == DROP_LAST) begin
+          state_next = STATE_LAST;
         end
       end
 
-      // verilator coverage_off
-      default: begin
-        state_next = STATE_IDLE;
-        ack_next   = 1'b0;
+      // a request still high here owns nothing from the next cycle and is
+      // ignored until it falls
+      STATE_LAST: begin
+        if (!dfi_ctrlupd_req) begin
+          state_next = STATE_IDLE;
+        end else begin
+          state_next = STATE_STALE;
+          err_next   = 1'b1;
+        end
       end
-      // verilator coverage_on
+
+      STATE_STALE: begin
+        if (!dfi_ctrlupd_req) begin
+          state_next = STATE_IDLE;
+        end
+      end
     endcase
   end
 
@@ -172,6 +194,7 @@ module fmp_ctrlupd (
     if (!rst_n) begin
       state_reg <= STATE_IDLE;
       cut_reg <= {CUT_W{1'b0}};
+      drop_reg <= {DROP_W{1'b0}};
       cycle_reg <= TIMER_ONE;
       blocked_reg <= 1'b0;
       ack_reg <= 1'b0;
@@ -184,6 +207,7 @@ module fmp_ctrlupd (
     end else begin
       state_reg <= state_next;
       cut_reg <= (state_reg == STATE_CUT) ? cut_reg + 1'b1 : {CUT_W{1'b0}};
+      drop_reg <= (state_reg == STATE_DROP) ? drop_reg + 1'b1 : {DROP_W{1'b0}};
       cycle_reg <= cycle_next;
       blocked_reg <= blocked_next;
       ack_reg <= ack_next;
@@ -198,8 +222,8 @@ module fmp_ctrlupd (
 
   // outputs
   assign dfi_ctrlupd_ack = ack_reg;
-  // the claim ends in the first cycle with request and acknowledge low, so the
-  // owner is NONE in the next, as for a PHY request
+  // the claim ends in the first cycle with request and acknowledge low, or in
+  // the last cycle of the release wait, so the owner is NONE in the next
   assign ctrlupd_claim = claim_now | (state_reg == STATE_CLAIM) | (state_reg == STATE_WINDOW)
       | (state_reg == STATE_CUT) | ((state_reg == STATE_DROP) & dfi_ctrlupd_req);
   assign ctrlupd_win_open = (state_reg == STATE_WINDOW) & dfi_ctrlupd_req;
@@ -207,5 +231,7 @@ module fmp_ctrlupd (
   assign ctrlupd_remaining = ctrlupd_win_open ? remaining_reg : TIMER_ZERO;
   assign ctrlupd_room = room_reg;
   assign err_ctrlupd = err_reg;
+  // a request past its release bound holds off no other handshake
+  assign ctrlupd_req_live = dfi_ctrlupd_req & (state_reg != STATE_LAST) & (state_reg != STATE_STALE);
 
 endmodule

@@ -287,4 +287,8 @@
 `define FMP_RESULT_PROG_LSB 8
 `define FMP_RESULT_FAIL 16
 
+// ctrlupd release bound: cycles the controller has to drop dfi_ctrlupd_req,
+// counted from the first cycle with the acknowledge low
+`define FMP_CTRLUPD_DROP_WAIT 16
+
 `endif

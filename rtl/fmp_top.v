@@ -483,6 +483,7 @@ module fmp_top #(
   // ctrlupd handshake
   wire ctrlupd_release;
   wire ctrlupd_lost;
+  wire ctrlupd_req_live;
   wire win_lost;
   wire [`FMP_TIMER_W-1:0] ctrlupd_room;
 
@@ -502,6 +503,7 @@ module fmp_top #(
       .ctrlupd_remaining(ctrlupd_remaining),
       .ctrlupd_room(ctrlupd_room),
       .err_ctrlupd(err_ctrlupd),
+      .ctrlupd_req_live(ctrlupd_req_live),
       .dfi_ctrlupd_req(dfi_ctrlupd_req),
       .dfi_ctrlupd_ack(dfi_ctrlupd_ack)
   );
@@ -533,7 +535,7 @@ module fmp_top #(
       .dfi_init_start(dfi_init_start),
       .dfi_frequency(dfi_frequency),
       .dfi_init_complete(dfi_init_complete),
-      .dfi_ctrlupd_req(dfi_ctrlupd_req),
+      .dfi_ctrlupd_req(ctrlupd_req_live),
       .dfi_ctrlupd_ack(dfi_ctrlupd_ack),
       .dfi_phyupd_req(dfi_phyupd_req),
       .dfi_phyupd_ack(dfi_phyupd_ack),
@@ -597,8 +599,9 @@ module fmp_top #(
 
   // update arbiter
   // a low-power request at the hard age is refused in the same cycle, so it
-  // holds off no phyupd
-  wire ctrl_request = dfi_ctrlupd_req | ((dfi_lp_ctrl_req | dfi_lp_data_req) & ~hard_age) | dfi_init_start;
+  // holds off no phyupd, and neither does a ctrlupd request past its release
+  // bound
+  wire ctrl_request = ctrlupd_req_live | ((dfi_lp_ctrl_req | dfi_lp_data_req) & ~hard_age) | dfi_init_start;
 
   fmp_upd_arbiter #(
       .NUM_LANES(NUM_LANES),
@@ -655,7 +658,7 @@ module fmp_top #(
       .phy_win_open(phy_win_open),
       .phy_win_remaining(phy_win_remaining),
       .upd_timeout(upd_timeout),
-      .ctrlupd_req(dfi_ctrlupd_req),
+      .ctrlupd_req(ctrlupd_req_live),
       .ctrlupd_ack(dfi_ctrlupd_ack),
       .ctrlupd_claim(ctrlupd_claim),
       .ctrlupd_grant(ctrlupd_grant),

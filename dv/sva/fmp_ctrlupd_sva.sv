@@ -15,6 +15,7 @@ module fmp_ctrlupd_sva (
     input wire ctrlupd_lost,
     input wire [`FMP_TIMER_W-1:0] ctrlupd_remaining,
     input wire err_ctrlupd,
+    input wire ctrlupd_req_live,
     input wire dfi_ctrlupd_req,
     input wire dfi_ctrlupd_ack
 );
@@ -120,9 +121,45 @@ module fmp_ctrlupd_sva (
   wire short_fall = quiet_rise && req_prev && !dfi_ctrlupd_req && !dfi_ctrlupd_ack && !acked &&
       (req_count < {1'b0, cfg_tctrlupd_min});
 
+  // release wait: 1 in the first cycle with the acknowledge low, counting
+  // while the request stays high
+  reg ack_prev;
+  reg [4:0] wait_prev;
+  reg stale;
+
+  initial begin
+    ack_prev = 1'b0;
+    wait_prev = 5'd0;
+    stale = 1'b0;
+  end
+
+  wire [4:0] wait_count = dfi_ctrlupd_ack ? 5'd0 : (ack_prev && req_prev) ? 5'd1 :
+      (!req_prev || wait_prev == 5'd0 || wait_prev == 5'd31) ? 5'd0 : wait_prev + 1'b1;
+  wire bound_hit = dfi_ctrlupd_req && (wait_count == `FMP_CTRLUPD_DROP_WAIT);
+
+  always @(posedge clk) begin
+    ack_prev <= dfi_ctrlupd_ack;
+    wait_prev <= wait_count;
+    stale <= rst_n && dfi_ctrlupd_req && (stale || bound_hit);
+  end
+
+  a_bound_err :
+  assert property (@(posedge clk) disable iff (!rst_n) bound_hit |=> err_ctrlupd);
+  a_bound_owner :
+  assert property (@(posedge clk) disable iff (!rst_n) bound_hit |-> !ctrlupd_claim && !ctrlupd_req_live);
+  a_wait_bounded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      wait_count > `FMP_CTRLUPD_DROP_WAIT |-> !ctrlupd_claim);
+  a_stale_ignored :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      stale |-> !ctrlupd_claim && !dfi_ctrlupd_ack && !ctrlupd_req_live);
+  a_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !bound_hit && !stale |-> ctrlupd_req_live == dfi_ctrlupd_req);
+
   a_err_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
-      err_ctrlupd |-> $past((dfi_ctrlupd_ack && !dfi_ctrlupd_req && req_prev) || short_fall));
+      err_ctrlupd |-> $past((dfi_ctrlupd_ack && !dfi_ctrlupd_req && req_prev) || short_fall || bound_hit));
   a_err_short :
   assert property (@(posedge clk) disable iff (!rst_n) short_fall |=> err_ctrlupd);
   a_err_drop :
