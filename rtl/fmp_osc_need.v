@@ -18,8 +18,10 @@ module fmp_osc_need #(
 
   localparam NEED_W = `FMP_TIMER_W + 3;
   localparam [NEED_W-1:0] RANKS = NUM_RANKS;
+  // request and completion of each sequence, counted as in the training cost
+  localparam [NEED_W-1:0] SEQ_COSTS = 2 * `FMP_TRAIN_SEQ_COST;
 
-  // declared lengths over every rank, then the sum
+  // sequence costs over every rank, then the sum
   reg [NEED_W-1:0] sequence_part_reg;
   reg [`FMP_TIMER_W-1:0] run_part_reg;
   reg [`FMP_TIMER_W-1:0] wait_part_reg;
@@ -28,7 +30,7 @@ module fmp_osc_need #(
 
   always @(posedge clk) begin
     sequence_part_reg <= RANKS * ({{(NEED_W - `FMP_SEQ_LEN_W) {1'b0}}, cfg_start_len} +
-        {{(NEED_W - `FMP_SEQ_LEN_W) {1'b0}}, cfg_read_len});
+        {{(NEED_W - `FMP_SEQ_LEN_W) {1'b0}}, cfg_read_len} + SEQ_COSTS);
     run_part_reg <= cfg_osc_run;
     wait_part_reg <= run_wait;
     open_part_reg <= run_open;

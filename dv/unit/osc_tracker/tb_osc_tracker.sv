@@ -323,8 +323,10 @@ module tb_osc_tracker;
     for (int f = 0; f < NUM_FSP; f++) model_loaded[f][lane/2] = 0;
   endfunction
 
+  // OSC_START and OSC_READ of every rank, each with three cycles for its
+  // request and completion (interface specification, Oscillator tracker)
   function automatic int model_need();
-    int total = NUM_RANKS * (int'(cfg_start_len) + int'(cfg_read_len));
+    int total = NUM_RANKS * ((int'(cfg_start_len) + 3) + (int'(cfg_read_len) + 3));
     if (model_run_open) begin
       longint left = model_run_cycle + longint'(cfg_osc_run) - cycle;
       total += (left > 0) ? int'(left) : 0;
@@ -842,6 +844,22 @@ module tb_osc_tracker;
       else tick($urandom_range(20));
     end
     quiesce();
+
+    // a need past the timer's width reads as its largest value
+    begin
+      logic [15:0] start_len = cfg_start_len;
+      logic [15:0] read_len = cfg_read_len;
+      cfg_start_len = 16'(40000 + $urandom_range(20000));
+      cfg_read_len = 16'(30000 + $urandom_range(30000));
+      tick(4);
+      if (model_need() != 65535 || meas_need != 16'hffff)
+        fail($sformatf("need %0d with lengths %0d and %0d, expected 65535", meas_need, cfg_start_len,
+                       cfg_read_len));
+      cfg_start_len = start_len;
+      cfg_read_len = read_len;
+      tick(4);
+      check_need();
+    end
 
     $display("osc tracker: %0d windows served (%0d fresh, %0d steady), %0d loads, %0d updates, %0d deltas",
              windows_served, fresh_windows, steady_windows, loads, updates, deltas_seen);
