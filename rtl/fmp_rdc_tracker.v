@@ -121,6 +121,8 @@ module fmp_rdc_tracker #(
   reg meas_served_reg;
   reg meas_served_next;
   reg [`FMP_FSP_W-1:0] fsp_reg;
+  reg [`FMP_FSP_W-1:0] vote_fsp_reg;
+  reg moved_reg;
 
   reg [NUM_LANES-1:0] pend_lane_reg;
   reg delta_valid_reg;
@@ -129,8 +131,15 @@ module fmp_rdc_tracker #(
 
   wire pend_any = |pend_lane_reg;
   wire clear_all = (state_reg == STATE_IDLE) & ~cfg_rdc_en & ~delta_valid_reg;
+
+  // The votes belong to the set point they were taken at. The set point is
+  // compared with that of the votes on every edge of the gated clock, so a
+  // change made while the clock was stopped clears them on its first edge,
+  // before any measurement can add to them.
+  wire fsp_change = (cur_fsp != vote_fsp_reg);
+
   wire discard = (state_reg == STATE_DRAIN) && (count_reg == {DRAIN_W{1'b0}}) &&
-    ((outcome_reg != OUTCOME_COMMIT) || !cfg_rdc_en);
+    ((outcome_reg != OUTCOME_COMMIT) || !cfg_rdc_en || moved_reg);
   wire add = (state_reg == STATE_ADD);
   wire decide = (state_reg == STATE_DECIDE);
   wire accept = (state_reg == STATE_REQ) | (state_reg == STATE_WAIT);
@@ -197,7 +206,7 @@ module fmp_rdc_tracker #(
           state_next = STATE_SETTLE;
           count_next = SETTLE_CYCLES;
           meas_end_next = 1'b1;
-          meas_served_next = (outcome_reg == OUTCOME_FAILED) && cfg_rdc_en;
+          meas_served_next = (outcome_reg != OUTCOME_REFUSED) && cfg_rdc_en;
         end else if (!pend_any) begin
           state_next = STATE_ADD;
         end
@@ -249,6 +258,17 @@ module fmp_rdc_tracker #(
       if (state_reg == STATE_IDLE) begin
         fsp_reg <= cur_fsp;
       end
+    end
+  end
+
+  // a measurement open when the set point changes is discarded
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      vote_fsp_reg <= {`FMP_FSP_W{1'b0}};
+      moved_reg <= 1'b0;
+    end else begin
+      vote_fsp_reg <= cur_fsp;
+      moved_reg <= (state_reg != STATE_IDLE) & (moved_reg | fsp_change);
     end
   end
 
@@ -313,7 +333,7 @@ module fmp_rdc_tracker #(
     meas_sum_wide[SUM_W] ? SUM_MIN : SUM_MAX;
 
   always @(posedge clk) begin
-    if (!rst_n || discard || add || clear_all || meas_discard) begin
+    if (!rst_n || discard || add || clear_all || meas_discard || fsp_change) begin
       meas_sum_reg <= {SUM_W{1'b0}};
     end else begin
       meas_sum_reg <= meas_sum_sat;
@@ -425,7 +445,7 @@ module fmp_rdc_tracker #(
           staged_wide[VOTE_W] ? VOTE_MIN : VOTE_MAX;
 
         always @(posedge clk) begin
-          if (!rst_n || discard || add || clear_all || meas_discard) begin
+          if (!rst_n || discard || add || clear_all || meas_discard || fsp_change) begin
             staged_reg <= {VOTE_W{1'b0}};
           end else if (lane_capture) begin
             staged_reg <= staged_sat;
@@ -454,8 +474,8 @@ module fmp_rdc_tracker #(
           ((landed_reg && lane_served[lane]) ||
            (resp_hit && (delta_resp_stale || delta_resp_sat[code])));
 
-        // a discard keeps the votes, and of the holds only those still waiting
-        // for their response, whose delta may yet land in the new set point
+        // a discard keeps, of the holds, only those still waiting for their
+        // response, whose delta may yet land in the new set point
         wire hold_dropped = meas_discard && hold_reg && (!sent_reg || landed_reg);
 
         always @(posedge clk) begin
@@ -465,7 +485,9 @@ module fmp_rdc_tracker #(
             sent_reg   <= 1'b0;
             landed_reg <= 1'b0;
           end else begin
-            if (add && !hold_reg) begin
+            if (fsp_change) begin
+              vote_reg <= {VOTE_W{1'b0}};
+            end else if (add && !hold_reg) begin
               vote_reg <= vote_sat;
             end else if (step_up[BIT] || step_down[BIT] || hold_end) begin
               vote_reg <= {VOTE_W{1'b0}};

@@ -26,7 +26,9 @@ module fmp_rdc_tracker_sva #(
   input wire [`FMP_LANE_W-1:0] delta_lane,
   input wire [`FMP_GROUP_SEL_W-1:0] delta_group,
   input wire [`FMP_DELTA_VEC_W-1:0] delta_step,
-  input wire [NUM_LANES*`FMP_CODES_PER_GROUP-1:0] hold
+  input wire [NUM_LANES*`FMP_CODES_PER_GROUP-1:0] hold,
+  input wire [`FMP_FSP_W-1:0] cur_fsp,
+  input wire add
 );
 
   localparam CODES = `FMP_CODES_PER_GROUP;
@@ -169,6 +171,22 @@ module fmp_rdc_tracker_sva #(
     interval_exp >= cfg_rdc_int_min && interval_exp <= cfg_rdc_int_max)
   else $error("interval exponent outside its limits");
 
+  // a measurement open across a set point change adds no votes; the set point
+  // is compared on the tracker's own edges, as the tracker does
+  logic [`FMP_FSP_W-1:0] fsp_prev;
+  logic go_prev;
+  logic moved;
+
+  always_ff @(posedge clk) begin
+    fsp_prev <= cur_fsp;
+    go_prev <= rst_n && meas_go;
+    moved <= rst_n && meas_go && !meas_end && (moved || (go_prev && cur_fsp != fsp_prev));
+  end
+
+  a_moved_not_added :
+  assert property (add |-> !moved)
+  else $error("votes of a measurement added after the set point changed under it");
+
   // coverage of the main events
   c_step_up :
   cover property (delta_valid && delta_ready && delta_step[3:0] == 4'b0001);
@@ -218,7 +236,9 @@ bind fmp_rdc_tracker fmp_rdc_tracker_sva #(
   .delta_lane(delta_lane),
   .delta_group(delta_group),
   .delta_step(delta_step),
-  .hold(hold)
+  .hold(hold),
+  .cur_fsp(cur_fsp),
+  .add(add)
 );
 
 module fmp_rdc_sample_sva (

@@ -158,6 +158,10 @@ module tb_rdc_tracker;
   int model_exp;
   int model_quiet;
   int model_fsp;
+  // set point of the votes, and the stimulus choices around it
+  int model_vote_fsp;
+  int fsp_keep = 0;
+  int fsp_move_mid = 0;
 
   // bias of each bit, in percent per beat
   int early_rate[NUM_BITS];
@@ -187,6 +191,8 @@ module tb_rdc_tracker;
   int gated_cycles = 0;
   int halvings = 0;
   int doublings = 0;
+  int set_point_clears = 0;
+  int moved_measurements = 0;
 
   function automatic int saturate(input int value);
     if (value > 127) return 127;
@@ -216,6 +222,21 @@ module tb_rdc_tracker;
     // tracking off: the next enable starts from the shortest interval
     model_exp = 0;
     model_quiet = 0;
+  endfunction
+
+  // the votes and the staged votes of an open measurement are dropped when the
+  // current set point changes (interface specification, Read-center tracker)
+  function automatic void model_set_point(input int fsp);
+    bit any = 0;
+    if (fsp == model_vote_fsp) return;
+    model_vote_fsp = fsp;
+    for (int b = 0; b < NUM_BITS; b++) begin
+      if (model_vote[b] != 0) any = 1;
+      model_vote[b] = 0;
+      model_staged[b] = 0;
+    end
+    model_sum = 0;
+    if (any) set_point_clears++;
   endfunction
 
   function automatic void model_discard();
@@ -538,8 +559,10 @@ module tb_rdc_tracker;
     bit disabled = (kind == KIND_DISABLED);
     bit failing;
     bit with_last;
+    bit moved = 0;
     if (disabled) cfg_rdc_en = 1'b0;
-    cur_fsp = `FMP_FSP_W'($urandom_range(3));
+    if (fsp_keep == 0 && $urandom_range(3) == 0) cur_fsp = `FMP_FSP_W'($urandom_range(3));
+    model_set_point(int'(cur_fsp));
     due = 1'b1;
     tick(1 + $urandom_range(3));
     model_fsp = int'(cur_fsp);
@@ -564,7 +587,12 @@ module tb_rdc_tracker;
         seq_req_ready = 1'b1;
         tick();
         seq_req_ready = 1'b0;
-        if ($urandom_range(3) == 0) cur_fsp = cur_fsp + 1'b1;
+        // a set point change inside the measurement discards it
+        if (fsp_move_mid != 0 || (fsp_keep == 0 && $urandom_range(9) == 0)) begin
+          cur_fsp = cur_fsp + 1'b1;
+          model_set_point(int'(cur_fsp));
+          moved = 1;
+        end
         if (kind == KIND_DROP && rank == NUM_RANKS - 1) cfg_rdc_en = 1'b0;
         failing = (kind == KIND_FAIL && rank == bad_rank);
         with_last = ($urandom_range(2) == 0);
@@ -586,7 +614,11 @@ module tb_rdc_tracker;
           wait_end(ends_before, 0, served_before);
           break;
         end
-        if (rank == NUM_RANKS - 1) begin
+        if (rank == NUM_RANKS - 1 && moved) begin
+          model_discard();
+          moved_measurements++;
+          wait_end(ends_before, 1, served_before);
+        end else if (rank == NUM_RANKS - 1) begin
           model_commit();
           wait_end(ends_before, 1, served_before);
         end
@@ -891,6 +923,51 @@ module tb_rdc_tracker;
     check_quiet();
   endtask
 
+  task automatic scenario_set_point();
+    int steps_before;
+    int clears_before;
+    $display("votes of one set point do not count at another, also across a stopped clock");
+    for (int b = 0; b < NUM_BITS; b++) set_bias(100, 0, b);
+    // one measurement stays below the threshold, two reach it
+    cfg_rdc_threshold = 8'(BEATS * 3 + 1);
+    fsp_keep = 1;
+    cur_fsp = cur_fsp + 1'b1;
+    model_set_point(int'(cur_fsp));
+    tick();
+    steps_before = steps_up + steps_down;
+    clears_before = set_point_clears;
+    for (int i = 0; i < 6; i++) begin
+      measure(KIND_OK);
+      check_quiet();
+      if (clk_en) fail("clock running before the set point change");
+      cur_fsp = cur_fsp + 1'b1;
+      model_set_point(int'(cur_fsp));
+      tick(5);
+    end
+    if (steps_up + steps_down != steps_before) fail("a step from votes of two set points");
+    if (set_point_clears == clears_before) fail("no votes were cleared");
+    // the same votes at one set point step
+    measure(KIND_OK);
+    measure(KIND_OK);
+    drain_deltas();
+    if (steps_up + steps_down == steps_before) fail("no step from two measurements at one set point");
+    respond(accepted.size(), 0, 0);
+    serve_all();
+    check_quiet();
+    // a change inside a measurement discards it
+    fsp_move_mid = 1;
+    measure(KIND_OK);
+    fsp_move_mid = 0;
+    measure(KIND_OK);
+    drain_deltas();
+    respond(accepted.size(), 0, 0);
+    serve_all();
+    check_quiet();
+    fsp_keep = 0;
+    cfg_rdc_threshold = 6;
+    tick();
+  endtask
+
   task automatic scenario_random(input int rounds);
     $display("random measurements, responses and served lanes, %0d rounds", rounds);
     for (int round = 0; round < rounds; round++) begin
@@ -952,6 +1029,7 @@ module tb_rdc_tracker;
     model_reset();
     model_exp = 0;
     model_quiet = 0;
+    model_vote_fsp = 0;
     tick(4);
     rst_n = 1'b1;
     tick(2);
@@ -963,6 +1041,7 @@ module tb_rdc_tracker;
     scenario_refuse_fail();
     scenario_interval();
     scenario_disable();
+    scenario_set_point();
     scenario_random(120);
 
     tick(20);
@@ -973,8 +1052,11 @@ module tb_rdc_tracker;
              holds_ended_sat, holds_ended_stale);
     $display("interval halvings %0d, doublings %0d, gated cycles %0d", halvings, doublings,
              gated_cycles);
+    $display("set point changes that cleared votes %0d, measurements discarded by a change %0d",
+             set_point_clears, moved_measurements);
     if (steps_up == 0 || steps_down == 0 || holds_ended_sat == 0 || holds_ended_stale == 0 ||
-        halvings == 0 || doublings == 0 || gated_cycles == 0) begin
+        halvings == 0 || doublings == 0 || gated_cycles == 0 || set_point_clears == 0 ||
+        moved_measurements == 0) begin
       fail("a scenario did not reach its case");
     end
     if (errors == 0) $display("TEST PASSED tb_rdc_tracker");
