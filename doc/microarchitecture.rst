@@ -116,10 +116,17 @@ granted one cycle before ``dfi_ctrlupd_ack`` rises, and the ``owner`` output
        flight. The CSR block commits shadow copies here.
    * - ``ctrl_request``
      - top
-     - level: ``dfi_ctrlupd_req``, either low-power request or
+     - level: ``ctrlupd_req_live``, either low-power request or
        ``dfi_init_start`` is high. The low-power requests count only while
        ``hard_age`` is low. The arbiter raises no phyupd or phymstr while it
        is high.
+   * - ``ctrlupd_req_live``
+     - ctrlupd engine
+     - level: ``dfi_ctrlupd_req``, except from the last cycle of the release
+       wait of a request that is still high until that request falls. The
+       arbiter, the low-power controller and ``ctrl_request`` take it in
+       place of the port, so a request past its release bound holds off
+       nothing.
    * - ``hard_age``
      - arbiter
      - registered: a dirty or in-flight lane has reached ``AGE_HARD``, the
@@ -131,7 +138,8 @@ granted one cycle before ``dfi_ctrlupd_ack`` rises, and the ``owner`` output
      - a claim is a level, held from wanting the interface until the engine's
        handshake is fully idle. A grant is the level "owner is that engine".
        A ctrlupd owner returns to NONE in the cycle after its claim drops (or
-       after its request falls before the acknowledge), and a low-power owner
+       after its request falls before the acknowledge, or after the last
+       cycle of its release wait), and a low-power owner
        in the cycle after its claim drops, so an engine raises no new claim
        while its grant is high.
    * - ``win_event``
@@ -307,7 +315,13 @@ claim that rises in the same cycle.
      - the request fell under the acknowledge; the acknowledge is held while
        the lane in progress finishes, for at most three cycles
    * - DROP
-     - acknowledge low, waiting for the request to fall; the claim is held
+     - acknowledge low, waiting for the request to fall, for at most 15
+       cycles; the claim is held
+   * - LAST
+     - the 16th cycle with the acknowledge low (``FMP_CTRLUPD_DROP_WAIT``);
+       the claim is low, so this is the last owned cycle
+   * - STALE
+     - the request stayed high through LAST and is ignored until it falls
 
 ``ctrlupd_remaining`` is ``T_CTRLUPD.MAX`` minus the current cycle of the
 request while the window is open. The engine drops the acknowledge at
@@ -327,6 +341,16 @@ cycles (``short_time_reg``). The owner
 reads CTRLUPD from the cycle before the acknowledge rises and returns to
 NONE in the cycle after the first cycle with request and acknowledge low, as
 for a PHY request.
+
+Release bound. After the acknowledge falls the engine counts the cycles of
+DROP (``drop_reg``). A request still high in the 16th cycle with the
+acknowledge low finds the engine in LAST, whose claim is low, so the owner is
+NONE in the next cycle, in which ``err_ctrlupd`` is high. The engine then
+waits in STALE, with ``ctrlupd_req_live`` low, until the request falls. A
+STALE request raises no claim, acknowledge or second error, and it falls
+without an error, because IDLE takes only a rising request. A request that
+rose again under the acknowledge after falling in CUT is in DROP when the
+acknowledge falls and has the same bound.
 
 Fit rule. The arbiter registers ``ctrlupd_work`` as the OR of the following,
 each against ``ctrlupd_room``, which the engine registers as ``T_CTRLUPD.MAX``
@@ -841,6 +865,21 @@ tracking off clears votes, holds and staged data and restarts the interval at
 its minimum; the top keeps the gated clock running until the tracker has seen
 the enable fall.
 
+Votes per set point. The tracker keeps the set point of its votes
+(``vote_fsp_reg``, a copy of ``cur_fsp`` taken on every edge of its gated
+clock). In an edge at which ``cur_fsp`` differs from it, the votes, the staged
+votes and the summed vote are cleared, and a measurement that is open then is
+marked (``moved_reg``) and discarded at its end like a failed one: it is
+served and changes no vote, exponent or quiet count. Because ``cur_fsp`` is
+held in the always-on controller, a change made while the tracker's clock is
+stopped is seen at the clock's first edge, before any measurement can add
+to the votes. Frequency changes and ``FSP_SWITCH`` reach the tracker through
+``meas_discard`` anyway, which also wakes its clock, so only a write of
+``CTRL.BOOT_FSP`` before the first switch can change ``cur_fsp`` while the
+clock stays stopped. A change to the set point that is already current
+clears nothing. Holds are not touched by a set point change: the holds that
+``meas_discard`` drops are those it dropped before.
+
 Oscillator tracker
 ~~~~~~~~~~~~~~~~~~
 
@@ -864,10 +903,12 @@ the tracker's clock is stopped.
        or any failed sequence, never a refusal before the first sequence.
    * - ``osc_meas_need``
      - tracker
-     - registered, free-running clock: ``NUM_RANKS * (LENGTH[1] + LENGTH[2])``
-       plus ``OSC_RUN`` with no open run, or plus the part of the run still to
-       wait. Two register stages behind the slot lengths and the run timer,
-       saturating at 65,535.
+     - registered, free-running clock:
+       ``NUM_RANKS * (LENGTH[1] + 3 + LENGTH[2] + 3)`` plus ``OSC_RUN`` with
+       no open run, or plus the part of the run still to wait. The three
+       cycles per sequence are its request and completion
+       (``FMP_TRAIN_SEQ_COST``, as in the training cost). Two register stages
+       behind the slot lengths and the run timer, saturating at 65,535.
    * - ``osc_busy``
      - tracker
      - registered: a measurement is running, the run timer counts, counts are
@@ -1269,11 +1310,16 @@ other input free.
        request; acknowledge low by cycle ``T_CTRLUPD.MAX``, after the release
        and without request; acknowledge only while CTRLUPD owns the
        interface; ``err_ctrlupd`` exactly for a request low under the
-       acknowledge or an unacknowledged request that fell before
-       ``T_CTRLUPD.MIN``. ``MIN`` up to 6, ``MAX`` up to 24, the arbiter modelled
-       as a grant in the edge after the claim, with PHY and frequency owners
-       free.
-     - proved unbounded (PDR), BMC to depth 40, covers reached in depth 30
+       acknowledge, an unacknowledged request that fell before
+       ``T_CTRLUPD.MIN``, or a request still high in the 16th cycle with the
+       acknowledge low; in that cycle the claim and ``ctrlupd_req_live`` are
+       low, and afterwards the request raises no claim, acknowledge or error
+       until it falls; ``ctrlupd_req_live`` equal to the request otherwise.
+       ``MIN`` 1 to 6, ``MAX`` up to 24, the arbiter modelled as a grant in
+       the edge after the claim, with PHY and frequency owners free.
+     - proved unbounded (PDR), BMC to depth 40, covers reached in depth 30,
+       among them the release-bound error and an acknowledge with ``MIN``
+       of 3
    * - ``fmp_lp_freq.sby``
      - one low-power handshake: a take only while allowed, with the
        acknowledge low, in the request's first cycle or later in time for an

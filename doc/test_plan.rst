@@ -515,10 +515,17 @@ cycle.
      - clock gating
      - exists
    * - ``ctrlupd`` (unit)
-     - The ctrlupd engine alone with an arbiter model that can withhold the
-       window's release: acknowledge within ``T_CTRLUPD.MIN`` with work,
-       low after the release, low within four cycles of a request dropped
-       under it with no release, one error pulse per drop.
+     - The ctrlupd engine alone with an arbiter model that can leave a claim
+       waiting or give its grant edge to another owner, ``T_CTRLUPD.MIN``
+       from 3 to 12 and ``MAX`` from 16: every cycle of each request checked
+       against values computed from the round's stimulus. Acknowledge in the
+       expected cycle with work (also with ``MIN`` of 3), none without work,
+       after a PHY request or a lost claim; low after the release or at
+       ``MAX``, within four cycles of a request dropped under it; requests
+       kept 1 to 22 cycles after the acknowledge fell, with the error, the
+       claim's end and the ignored request at the release bound; a request
+       raised again under the acknowledge; room and remaining counts with
+       their clamps, and a request held past 65,535 cycles.
      - ctrlupd
      - exists
    * - ``lp_latency_mixed``
