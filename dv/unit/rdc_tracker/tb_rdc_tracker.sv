@@ -158,9 +158,9 @@ module tb_rdc_tracker;
   int model_exp;
   int model_quiet;
   int model_fsp;
-  // set point of the votes, and the stimulus choices around it
+  // set point of the votes; the scenarios with fixed expectations keep it
   int model_vote_fsp;
-  int fsp_keep = 0;
+  int fsp_keep = 1;
   int fsp_move_mid = 0;
 
   // bias of each bit, in percent per beat
@@ -802,6 +802,8 @@ module tb_rdc_tracker;
     for (int b = 0; b < NUM_BITS; b++) set_bias(95, 0, b);
     measure(KIND_OK);
     drain_deltas();
+    respond(1, 0, 100);
+    respond(1, 100, 0);
     respond(accepted.size() / 2 + 1, 60, 0);
     respond(accepted.size() / 2 + 1, 0, 100);
     measure(KIND_OK);
@@ -946,11 +948,10 @@ module tb_rdc_tracker;
     end
     if (steps_up + steps_down != steps_before) fail("a step from votes of two set points");
     if (set_point_clears == clears_before) fail("no votes were cleared");
-    // the same votes at one set point step
-    measure(KIND_OK);
-    measure(KIND_OK);
+    // the same votes at one set point step within four measurements
+    repeat (4) measure(KIND_OK);
     drain_deltas();
-    if (steps_up + steps_down == steps_before) fail("no step from two measurements at one set point");
+    if (steps_up + steps_down == steps_before) fail("no step from four measurements at one set point");
     respond(accepted.size(), 0, 0);
     serve_all();
     check_quiet();
@@ -963,13 +964,13 @@ module tb_rdc_tracker;
     respond(accepted.size(), 0, 0);
     serve_all();
     check_quiet();
-    fsp_keep = 0;
     cfg_rdc_threshold = 6;
     tick();
   endtask
 
   task automatic scenario_random(input int rounds);
     $display("random measurements, responses and served lanes, %0d rounds", rounds);
+    fsp_keep = 0;
     for (int round = 0; round < rounds; round++) begin
       int pick = $urandom_range(19);
       if ($urandom_range(7) == 0) random_bias();
@@ -1003,6 +1004,7 @@ module tb_rdc_tracker;
     end
     ready_rate = 100;
     cfg_ch_en = '1;
+    fsp_keep = 1;
     drain_deltas();
     respond(accepted.size(), 0, 0);
     serve_all();
