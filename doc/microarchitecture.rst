@@ -935,11 +935,24 @@ ends without a request when the need does not fit, when tracking is off, or
 when the counts of the previous measurement are still staged. Each sequence
 is one request held until ``seq_req_ready`` or ``seq_refused``. The run timer
 loads ``OSC_RUN`` at the ``seq_done`` of the last OSC_START and counts down
-every cycle; WAIT holds the read-back until it reaches zero. Counts of kind
+every cycle; WAIT holds the read-back until it reaches zero, and CHECK goes
+to REQ at once when the wait of an open run is already over. Counts of kind
 oscillator count from the tracker's own requester are written into one
-16-bit stage register per channel and rank while the read-back plays, and
-SEAL waits two cycles after the last ``seq_done`` before it closes the stage.
+16-bit stage register per channel and rank while the read-back plays. The
+last count is staged one cycle before ``seq_done`` at the latest, so SEAL
+closes the stage in its one cycle and requests the next OSC_START.
 A discard pulse during a measurement marks it failed at its next step.
+
+Need and timing. The injector answers a request one cycle after its decision
+and gives ``seq_done`` no later than ``LENGTH + 2`` cycles after it, so a
+sequence followed by the next request from PLAY uses ``LENGTH + 3`` cycles of
+budget, exactly its share of the need. CHECK costs one cycle before the first
+decision and SEAL one more between the read-back and the next OSC_START, and
+the need's three cycles per sequence leave room for both: in a window sized
+exactly to the need, with every sequence at its declared length, the last
+sequence of the need still finds its length (twice it for rank 0 of the
+large build) in the budget. The unit test checks this with windows sized
+exactly to the need.
 
 Arithmetic. After the measurement has ended and every delta of the previous
 walk has been answered, a walk visits the staged pairs in ascending order of

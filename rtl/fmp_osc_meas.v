@@ -69,7 +69,6 @@ module fmp_osc_meas #(
   localparam [PART_W-1:0] PART_NEXT_START = 2'd2;
 
   localparam COUNT_DOWN_W = 2;
-  localparam [COUNT_DOWN_W-1:0] SEAL_CYCLES = 2'd2;
   localparam [COUNT_DOWN_W-1:0] SETTLE_CYCLES = 2'd2;
 
   reg [STATE_W-1:0] state_reg;
@@ -143,9 +142,12 @@ module fmp_osc_meas #(
           count_next = SETTLE_CYCLES;
           meas_end_next = 1'b1;
         end else if (run_open_reg) begin
-          part_next  = PART_READ;
+          // with the run's wait already over the read-back is requested at
+          // once, so the measurement keeps within its need
+          part_next = PART_READ;
           stage_open = 1'b1;
-          state_next = STATE_WAIT;
+          state_next = wait_over ? STATE_REQ : STATE_WAIT;
+          seq_req_valid_next = wait_over;
         end else begin
           part_next = PART_FIRST_START;
           state_next = STATE_REQ;
@@ -191,7 +193,6 @@ module fmp_osc_meas #(
             state_next = STATE_WAIT;
           end else if (part_reg == PART_READ) begin
             state_next = STATE_SEAL;
-            count_next = SEAL_CYCLES;
           end else begin
             run_start = 1'b1;
             state_next = STATE_SETTLE;
@@ -217,12 +218,12 @@ module fmp_osc_meas #(
         end
       end
 
-      // the last count reaches the stage before the sequence is done, two
-      // cycles here keep that margin
+      // A count is staged in the cycle after its return and the last return
+      // comes at least one cycle before seq_done, so the stage is complete
+      // here. The one cycle of SEAL is all the need leaves between the
+      // read-back and the next OSC_START.
       STATE_SEAL: begin
-        if (count_reg != {COUNT_DOWN_W{1'b0}}) begin
-          count_next = count_reg - 1'b1;
-        end else if (kill_reg) begin
+        if (kill_reg) begin
           state_next = STATE_SETTLE;
           count_next = SETTLE_CYCLES;
           meas_end_next = 1'b1;

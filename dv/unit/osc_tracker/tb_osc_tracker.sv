@@ -448,10 +448,20 @@ module tb_osc_tracker;
   end
 
   // stimulus changes shortly after the edge, never at it
+  // A window sized exactly to the need, whose budget falls by one every cycle
+  // while the injector takes every sequence to its full declared length: the
+  // request is answered one cycle after it is seen, and seq_done comes
+  // LENGTH + 2 cycles after that decision, the latest the injector allows.
+  bit exact = 0;
+  longint request_cycle = 0;
+  int exact_fresh = 0;
+  int exact_steady = 0;
+
   task automatic tick(input int cycles = 1);
     repeat (cycles) begin
       @(posedge clk);
       #0.3;
+      if (exact && win_budget != 0) win_budget = win_budget - 1'b1;
     end
   endtask
 
@@ -513,6 +523,7 @@ module tb_osc_tracker;
         return;
       end
     end
+    request_cycle = cycle;
   endtask
 
   task automatic wait_end(input int ends_before, input bit expect_served, input int served_before);
@@ -538,6 +549,7 @@ module tb_osc_tracker;
                       inout bit stage_valid[NUM_PAIRS], inout longint stage_count[NUM_PAIRS]);
     int length = (slot == `FMP_SLOT_OSC_READ) ? int'(cfg_read_len) : int'(cfg_start_len);
     int spend = length / 2 + $urandom_range(length / 2);
+    if (exact) tick();
     int zero_channel;
     do zero_channel = $urandom_range(NUM_CHANNELS - 1); while (!cfg_ch_en[zero_channel]);
     seq_req_ready = 1'b1;
@@ -551,7 +563,7 @@ module tb_osc_tracker;
         if (!cfg_ch_en[c]) continue;
         count = (zero && c == zero_channel) ? 0 : next_count(c, rank);
         // a foreign return first now and then
-        if ($urandom_range(3) == 0) begin
+        if (!exact && $urandom_range(3) == 0) begin
           if (ret_valid != '0) tick();
           ret_valid = '0;
           ret_valid[c] = 1'b1;
@@ -583,11 +595,16 @@ module tb_osc_tracker;
       tick();
       ret_valid = '0;
     end
-    if (slot == `FMP_SLOT_OSC_START && $urandom_range(9) == 0) begin
+    if (!exact && fixed_fsp < 0 && slot == `FMP_SLOT_OSC_START && $urandom_range(9) == 0) begin
       word_write($urandom_range(NUM_LANES - 1), 1 + $urandom_range(1));
       spend--;
     end
-    tick(spend > 4 ? spend - 4 : 0);
+    if (exact) begin
+      if (cycle > request_cycle + length + 2) fail("exact window: the returns took longer than the sequence");
+      while (cycle < request_cycle + length + 2) tick();
+    end else begin
+      tick(spend > 4 ? spend - 4 : 0);
+    end
     seq_done = 1'b1;
     seq_ok = ok;
     tick();
@@ -625,12 +642,17 @@ module tb_osc_tracker;
 
     cur_fsp = (fixed_fsp >= 0) ? `FMP_FSP_W'(fixed_fsp) : `FMP_FSP_W'($urandom_range(NUM_FSP - 1));
     fsp = int'(cur_fsp);
-    win_budget = (variant == WIN_SHORT) ? 16'(need - 1 - $urandom_range(need / 2)) :
+    // a short window stays short while an open run's wait counts down to the decision
+    win_budget = (variant == WIN_SHORT) ? 16'(need - 6 - $urandom_range(need / 2)) :
         ($urandom_range(1) != 0) ? 16'hffff : 16'(need + $urandom_range(50));
     due = 1'b1;
     tick(1 + $urandom_range(3));
     meas_go = 1'b1;
+    // the tracker decides in the cycle after it sees the go
+    if (exact) win_budget = 16'(model_need() + 1);
     tick();
+    if (exact && model_run_open) exact_steady++;
+    if (exact && !model_run_open) exact_fresh++;
 
     if (variant == WIN_SHORT) begin
       wait_end(ends_before, 0, served_before);
@@ -655,12 +677,34 @@ module tb_osc_tracker;
           fail($sformatf("slot %0d, expected %0d", seq_req_slot, parts[part]));
         end
         if (NUM_RANKS > 1 && seq_req_rank !== rank[0]) fail("request for the wrong rank");
+        // the injector's fit: a rank 0 request needs room for every rank
+        if (exact) begin
+          int length = (parts[part] == `FMP_SLOT_OSC_READ) ? int'(cfg_read_len) : int'(cfg_start_len);
+          int room = (NUM_RANKS > 1 && rank == 0) ? NUM_RANKS * length : length;
+          bit final_start = !model_run_open && (part == parts.size() - 1);
+          if (int'(win_budget) < room && !final_start)
+            fail($sformatf("exact window: slot %0d rank %0d needs %0d with %0d left", parts[part], rank, room,
+                           win_budget));
+          // the final OSC_START of a fresh measurement is outside the need
+          if (int'(win_budget) < room && final_start) begin
+            seq_refused = 1'b1;
+            tick();
+            seq_refused = 1'b0;
+            model_run_open = 0;
+            wait_end(ends_before, 1, served_before);
+            if (commit_due) model_commit(fsp, stage_valid, stage_count);
+            meas_go = 1'b0;
+            due = 1'b0;
+            windows_served++;
+            return;
+          end
+        end
         if (parts[part] == `FMP_SLOT_OSC_READ && rank == 0 && last_start >= 0 &&
             cycle - last_start < longint'(cfg_osc_run)) begin
           fail($sformatf("read-back %0d cycles after the start, run time %0d",
                          cycle - last_start, cfg_osc_run));
         end
-        tick($urandom_range(2));
+        if (!exact) tick($urandom_range(2));
         if (variant == WIN_DISCARD && chosen) begin
           meas_discard = 1'b1;
           tick();
@@ -794,13 +838,13 @@ module tb_osc_tracker;
       if (w % 40 == 0) quiet = 0;
       if (w % 20 == 10) drift = -drift;
       // a stretch on one set point with frequent clamps and quick turns
-      if (w == num_windows - 60) begin
+      if (w == num_windows - 100) begin
         fixed_fsp = $urandom_range(NUM_FSP - 1);
         sat_rate = 70;
         stale_rate = 0;
       end
       since_turn++;
-      if (w >= num_windows - 60 && w % 8 == 0) begin
+      if (w >= num_windows - 100 && w % 8 == 0) begin
         drift = -drift;
         since_turn = 0;
       end
@@ -808,19 +852,27 @@ module tb_osc_tracker;
       variant = (pick < 70) ? WIN_NORMAL : (pick < 74) ? WIN_REFUSE_FIRST :
           (pick < 78) ? WIN_REFUSE_LATER : (pick < 83) ? WIN_FAIL : (pick < 88) ? WIN_ZERO :
           (pick < 93) ? WIN_SHORT : WIN_DISCARD;
+      // the clamp stretch needs whole measurements to swing back past its holds
+      if (fixed_fsp >= 0) variant = WIN_NORMAL;
       quiesce();
       check_need();
+      // every fifth normal window is sized exactly, once the need has settled
+      exact = (variant == WIN_NORMAL) && (w % 5 == 2) &&
+          (!model_run_open || cycle > model_run_cycle + longint'(cfg_osc_run) + 4);
       if (verbose) $display("%0t window %0d variant %0d run_open %0d", $time, w, variant, model_run_open);
       window(variant);
-      if ($urandom_range(9) == 0) begin
+      exact = 0;
+      if ($urandom_range(9) == 0 && fixed_fsp < 0) begin
         tick($urandom_range(30));
         word_write($urandom_range(NUM_LANES - 1), 1 + $urandom_range(1));
       end
       quiesce();
       check_need();
 
-      // events between windows
+      // events between windows; the clamp stretch keeps its references, so
+      // that its holds end only by a step the other way
       pick = $urandom_range(99);
+      if (fixed_fsp >= 0 && (pick < 10 || (pick >= 20 && pick < 22))) pick = 99;
       if (pick < 10) begin
         word_write($urandom_range(NUM_LANES - 1), $urandom_range(2));
       end else if (pick < 15) begin
@@ -867,9 +919,10 @@ module tb_osc_tracker;
              withdrawals, saturated_delays, halvings, doublings, gated_cycles);
     $display("osc tracker: holds %0d set, %0d steps blocked, %0d released", holds_set, holds_blocked,
              holds_released);
+    $display("osc tracker: windows sized exactly to the need %0d fresh, %0d steady", exact_fresh, exact_steady);
     if (deltas_seen == 0 || updates == 0 || loads == 0 || withdrawals == 0 || halvings == 0 ||
         doublings == 0 || saturated_delays == 0 || fresh_windows == 0 || steady_windows == 0 ||
-        holds_set == 0 || holds_blocked == 0 || holds_released == 0 ||
+        holds_set == 0 || holds_blocked == 0 || holds_released == 0 || exact_fresh == 0 || exact_steady == 0 ||
         gated_cycles == 0) begin
       fail("a case was not reached");
     end
