@@ -21,7 +21,7 @@ UNITS = {
     "phyupd": (["rtl/fmp_phyupd.v"], 4, 2, "unit:phyupd.large"),
     "latency_timers": (["rtl/fmp_latency_timers.v"], 4, 2,
                        "unit:arbiter_legal.large+unit:arbiter_stall.large"),
-    "upd_arbiter": (["rtl/fmp_upd_arbiter.v"], 5, 3,
+    "upd_arbiter": (["rtl/fmp_upd_policy.v", "rtl/fmp_upd_arbiter.v"], 5, 3,
                     "unit:arbiter_legal.large+unit:arbiter_rude.large+unit:arbiter_claims.large"),
     "code_file": (["rtl/fmp_code_file.v", "rtl/fmp_delta_queue.v"], 5, 2, "unit:code_file.large"),
     "cmd_inject": (["rtl/fmp_cmd_inject.v", "rtl/fmp_seq_player.v", "rtl/fmp_read_tags.v"], 4, 2,

@@ -13,6 +13,7 @@ fmp_csr.v
 fmp_phyupd.v
 fmp_ctrlupd.v
 fmp_latency_timers.v
+fmp_upd_policy.v
 fmp_upd_arbiter.v
 fmp_lp_handshake.v
 fmp_lp_clock_enables.v

@@ -87,8 +87,6 @@ module fmp_upd_arbiter #(
     output wire err_meas_timeout
 );
 
-  localparam GROUPS = (NUM_LANES + 3) / 4;
-
   // window phases
   localparam PHASE_W = 4;
   localparam [PHASE_W-1:0] PHASE_IDLE = 4'd0;
@@ -101,9 +99,6 @@ module fmp_upd_arbiter #(
   localparam [PHASE_W-1:0] PHASE_LOOP = 4'd7;
   localparam [PHASE_W-1:0] PHASE_TRAIN = 4'd8;
 
-  // the flags lag the ages by three cycles, so the measurement limit is
-  // taken in by one more than that
-  localparam AGE_PIPE_LAG = 4;
   // a lane's budget is judged at its first beat on the code bus, which
   // follows the code file's start decision by three cycles, and the budget
   // register adds one more
@@ -117,25 +112,7 @@ module fmp_upd_arbiter #(
   localparam QUIET_W = 3;
   localparam [QUIET_W-1:0] TRACKER_QUIET = 3'd4;
 
-  // two timer values and a constant, signed
-  localparam LIMIT_W = `FMP_TIMER_W + 3;
-  localparam [LIMIT_W-1:0] LIMIT_FIXED = 2 * `FMP_RELEASE_MARGIN + AGE_PIPE_LAG;
   localparam [`FMP_BUDGET_W:0] BUDGET_TAKE = `FMP_RELEASE_MARGIN + BUDGET_LAG;
-  localparam [`FMP_AGE_W-1:0] AGE_ZERO = {`FMP_AGE_W{1'b0}};
-
-  // room a ctrlupd window needs for one lane or one measurement, counted
-  // from the acknowledge decision
-  localparam NEED_W = `FMP_TIMER_W + 2;
-  localparam [NEED_W-1:0] CODE_NEED = LANE_COST + `FMP_RELEASE_MARGIN + `FMP_CTRLUPD_BATCH_LAG;
-  localparam [NEED_W-1:0] MEAS_LAG = `FMP_CTRLUPD_MEAS_LAG;
-
-  function [`FMP_AGE_W-1:0] age_max;
-    input [`FMP_AGE_W-1:0] first;
-    input [`FMP_AGE_W-1:0] second;
-    begin
-      age_max = (second > first) ? second : first;
-    end
-  endfunction
 
   function [`FMP_BUDGET_W-1:0] budget_of;
     input [`FMP_TIMER_W-1:0] remaining;
@@ -145,126 +122,6 @@ module fmp_upd_arbiter #(
       budget_of = difference[`FMP_BUDGET_W] ? {`FMP_BUDGET_W{1'b0}} : difference[`FMP_BUDGET_W-1:0];
     end
   endfunction
-
-  // oldest pending age, stage 1: groups of four lanes
-  wire [NUM_LANES-1:0] pending = lane_dirty | lane_inflight;
-  reg [4*GROUPS-1:0] pending_pad;
-  reg [4*GROUPS*`FMP_AGE_W-1:0] age_pad;
-  reg [`FMP_AGE_W-1:0] masked_age[0:4*GROUPS-1];
-  reg [`FMP_AGE_W-1:0] group_oldest_reg[0:3];
-  reg [3:0] group_any_reg;
-  integer i;
-  integer g;
-
-  always @(*) begin
-    pending_pad = {(4 * GROUPS) {1'b0}};
-    pending_pad[NUM_LANES-1:0] = pending;
-    age_pad = {(4 * GROUPS * `FMP_AGE_W) {1'b0}};
-    age_pad[NUM_LANES*`FMP_AGE_W-1:0] = lane_age;
-    for (i = 0; i < 4 * GROUPS; i = i + 1) begin
-      if (pending_pad[i]) begin
-        masked_age[i] = age_pad[i*`FMP_AGE_W+:`FMP_AGE_W];
-      end else begin
-        masked_age[i] = AGE_ZERO;
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      for (g = 0; g < 4; g = g + 1) begin
-        group_oldest_reg[g] <= AGE_ZERO;
-      end
-      group_any_reg <= 4'b0000;
-    end else begin
-      for (g = 0; g < 4; g = g + 1) begin
-        if (g < GROUPS) begin
-          group_oldest_reg[g] <= age_max(
-              age_max(
-                  masked_age[4*g], masked_age[4*g+1]
-              ),
-              age_max(
-                  masked_age[4*g+2], masked_age[4*g+3])
-          );
-          group_any_reg[g] <= |pending_pad[4*g+:4];
-        end else begin
-          group_oldest_reg[g] <= AGE_ZERO;
-          group_any_reg[g] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  // stage 2: the four group maxima
-  reg [`FMP_AGE_W-1:0] oldest_reg;
-  reg any_pending_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      oldest_reg <= AGE_ZERO;
-      any_pending_reg <= 1'b0;
-    end else begin
-      oldest_reg <= age_max(
-          age_max(
-              group_oldest_reg[0], group_oldest_reg[1]
-          ),
-          age_max(
-              group_oldest_reg[2], group_oldest_reg[3])
-      );
-      any_pending_reg <= |group_any_reg;
-    end
-  end
-
-  // measurement limit from the configuration
-  reg [`FMP_TIMER_W-1:0] meas_span_reg;
-  reg [LIMIT_W-1:0] limit_sum_reg;
-  reg [`FMP_AGE_W-1:0] limit_reg;
-  reg limit_neg_reg;
-  wire [`FMP_TIMER_W-1:0] meas_window = cfg_tphyupd_window[cfg_phyupd_meas_type*`FMP_TIMER_W+:`FMP_TIMER_W];
-  wire [LIMIT_W-1:0] limit_diff = {{(LIMIT_W - `FMP_AGE_W) {1'b0}}, cfg_age_hard} - limit_sum_reg;
-
-  // a withdrawn measurement holds off the code batch for the retry gap, and
-  // the flag lag is taken off on top, so the limit is AGE_HARD - (T_PHYUPD_RESP
-  // + max(T_PHYUPD_TYPE[MEAS_TYPE], T_RETRY_GAP) + 8 + AGE_PIPE_LAG)
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      meas_span_reg <= {`FMP_TIMER_W{1'b0}};
-      limit_sum_reg <= {LIMIT_W{1'b0}};
-      limit_reg <= AGE_ZERO;
-      limit_neg_reg <= 1'b1;
-    end else begin
-      meas_span_reg <= (cfg_retry_gap > meas_window) ? cfg_retry_gap : meas_window;
-      limit_sum_reg <= {3'b000, cfg_tphyupd_resp} + {3'b000, meas_span_reg} + LIMIT_FIXED;
-      limit_reg <= limit_diff[`FMP_AGE_W-1:0];
-      limit_neg_reg <= limit_diff[LIMIT_W-1];
-    end
-  end
-
-  // stage 3: registered threshold flags
-  reg soft_flag_reg;
-  reg hard_flag_reg;
-  reg meas_ok_reg;
-  reg meas_hard_reg;
-  reg at_max_reg;
-  reg refresh_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      soft_flag_reg <= 1'b0;
-      hard_flag_reg <= 1'b0;
-      meas_ok_reg <= 1'b0;
-      meas_hard_reg <= 1'b0;
-      at_max_reg <= 1'b0;
-      refresh_reg <= 1'b0;
-    end else begin
-      soft_flag_reg <= any_pending_reg && (oldest_reg >= cfg_age_soft);
-      hard_flag_reg <= any_pending_reg && (oldest_reg >= cfg_age_hard);
-      meas_ok_reg <= !any_pending_reg || (!limit_neg_reg && (oldest_reg < limit_reg));
-      meas_hard_reg <= (rdc_due || osc_due) && (meas_age >= cfg_meas_age_hard);
-      at_max_reg <= cfg_phymstr_esc_en && (|lane_at_max);
-      refresh_reg <= cfg_refresh_align_en && refresh_seen;
-    end
-  end
 
   // a tracker or the sequencer keeps running after its window closes, so
   // the owner can move on while the unit is still busy
@@ -278,8 +135,6 @@ module fmp_upd_arbiter #(
   wire rdc_ready = rdc_due & rdc_free;
   wire osc_ready = osc_due & osc_free;
 
-  // requests wanted
-  wire any_due = rdc_ready | osc_ready;
   wire phy_busy = upd_busy | mstr_busy;
   wire freq_wanted = init_window | freq_claim;
   reg ctrlupd_req_prev_reg;
@@ -287,11 +142,6 @@ module fmp_upd_arbiter #(
   // a PHY request never rises in the cycle after a controller request was
   // high, so the unregistered request gates the start pulses
   wire phy_free = ~phy_busy & ~ctrl_request;
-  wire code_wanted = (hard_flag_reg | (refresh_reg & soft_flag_reg)) & upd_ready & phy_free;
-  // with no room at all, a lane that turned dirty after the flags
-  // sampled it still blocks the measurement
-  wire meas_wanted = meas_hard_reg & any_due & meas_ok_reg & ~(limit_neg_reg & (|pending))
-      & upd_ready & phy_free;
 
   // owner and window sequencing
   reg [`FMP_OWNER_W-1:0] owner_reg;
@@ -326,7 +176,50 @@ module fmp_upd_arbiter #(
   // training shares the injector and the read path with the trackers, so it
   // waits until neither is finishing an earlier measurement
   wire train_due = train_req & ~train_tried_reg & ~train_busy_reg & ~rdc_busy_reg & ~osc_busy_reg;
-  wire esc_wanted = (at_max_reg | train_due) & mstr_ready & phy_free;
+
+  // ages, thresholds and the requests they call for
+  wire code_wanted;
+  wire meas_wanted;
+  wire esc_wanted;
+
+  fmp_upd_policy #(
+      .NUM_LANES(NUM_LANES),
+      .NUM_RANKS(NUM_RANKS)
+  ) u_policy (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_age_soft(cfg_age_soft),
+      .cfg_age_hard(cfg_age_hard),
+      .cfg_meas_age_hard(cfg_meas_age_hard),
+      .cfg_phyupd_meas_type(cfg_phyupd_meas_type),
+      .cfg_tphyupd_resp(cfg_tphyupd_resp),
+      .cfg_tphyupd_window(cfg_tphyupd_window),
+      .cfg_retry_gap(cfg_retry_gap),
+      .cfg_phymstr_esc_en(cfg_phymstr_esc_en),
+      .cfg_refresh_align_en(cfg_refresh_align_en),
+      .cfg_rdc_len(cfg_rdc_len),
+      .lane_dirty(lane_dirty),
+      .lane_inflight(lane_inflight),
+      .lane_age(lane_age),
+      .lane_at_max(lane_at_max),
+      .rdc_due(rdc_due),
+      .osc_due(osc_due),
+      .meas_age(meas_age),
+      .osc_meas_need(osc_meas_need),
+      .refresh_seen(refresh_seen),
+      .rdc_ready(rdc_ready),
+      .osc_ready(osc_ready),
+      .train_due(train_due),
+      .upd_ready(upd_ready),
+      .mstr_ready(mstr_ready),
+      .phy_free(phy_free),
+      .ctrlupd_room(ctrlupd_room),
+      .code_wanted(code_wanted),
+      .meas_wanted(meas_wanted),
+      .esc_wanted(esc_wanted),
+      .ctrlupd_work(ctrlupd_work),
+      .hard_age(hard_age)
+  );
 
   reg upd_start_now;
   reg upd_meas_now;
@@ -709,35 +602,6 @@ module fmp_upd_arbiter #(
     endcase
   end
 
-  // ctrlupd fit: the room of a window acknowledged for a claim made now
-  // against the cheapest work that is waiting
-  reg [NEED_W-1:0] rdc_need_reg;
-  reg [NEED_W-1:0] osc_need_reg;
-  reg rdc_len_ok_reg;
-  reg osc_need_ok_reg;
-  reg ctrlupd_work_reg;
-  wire [`FMP_SEQ_LEN_W:0] rdc_all_ranks = (NUM_RANKS > 1) ? {cfg_rdc_len, 1'b0} : {1'b0, cfg_rdc_len};
-  wire [NEED_W-1:0] room_ext = {2'b00, ctrlupd_room};
-  wire code_fits = (|lane_dirty) & (room_ext >= CODE_NEED);
-  wire rdc_fits = rdc_ready & rdc_len_ok_reg & (room_ext >= rdc_need_reg);
-  wire osc_fits = osc_ready & osc_need_ok_reg & (room_ext >= osc_need_reg);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rdc_need_reg <= {NEED_W{1'b1}};
-      osc_need_reg <= {NEED_W{1'b1}};
-      rdc_len_ok_reg <= 1'b0;
-      osc_need_ok_reg <= 1'b0;
-      ctrlupd_work_reg <= 1'b0;
-    end else begin
-      rdc_need_reg <= {{(NEED_W - `FMP_SEQ_LEN_W - 1) {1'b0}}, rdc_all_ranks} + MEAS_LAG;
-      osc_need_reg <= {2'b00, osc_meas_need} + MEAS_LAG;
-      rdc_len_ok_reg <= (cfg_rdc_len != {`FMP_SEQ_LEN_W{1'b0}});
-      osc_need_ok_reg <= (osc_meas_need != {`FMP_TIMER_W{1'b0}});
-      ctrlupd_work_reg <= code_fits | rdc_fits | osc_fits;
-    end
-  end
-
   // one event per ctrlupd window, also while the wait for apply_idle holds
   // the phase
   reg  win_event_reg;
@@ -819,11 +683,9 @@ module fmp_upd_arbiter #(
          | (abort & (phase_reg == PHASE_WAIT) & ~win_open));
   assign lp_grant = (owner_reg == `FMP_OWNER_LOWPOWER);
   assign freq_grant = (owner_reg == `FMP_OWNER_FREQ);
-  assign ctrlupd_work = ctrlupd_work_reg;
   assign safe_point = ((owner == `FMP_OWNER_NONE) | (init_only & ~meas_phase & ~train_phase & apply_idle))
       & ~phy_busy & ~inj_busy & ~apply_busy;
   assign win_event = win_event_reg;
-  assign hard_age = hard_flag_reg;
   // the withdrawal flags pass straight through, so the interrupt can follow
   // the withdrawal by one cycle
   assign err_phyupd_timeout = upd_timeout & ~meas_kind_reg;

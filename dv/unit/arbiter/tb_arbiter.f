@@ -1,4 +1,5 @@
 rtl/fmp_latency_timers.v
+rtl/fmp_upd_policy.v
 rtl/fmp_upd_arbiter.v
 dv/sva/fmp_latency_timers_sva.sv
 dv/sva/fmp_upd_arbiter_sva.sv

@@ -1,0 +1,233 @@
+`include "fmp_defs.vh"
+
+module fmp_upd_policy #(
+    parameter NUM_LANES = 16,
+    parameter NUM_RANKS = 2
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire [`FMP_AGE_W-1:0] cfg_age_soft,
+    input wire [`FMP_AGE_W-1:0] cfg_age_hard,
+    input wire [`FMP_AGE_W-1:0] cfg_meas_age_hard,
+    input wire [`FMP_PHYUPD_TYPE_W-1:0] cfg_phyupd_meas_type,
+    input wire [`FMP_TIMER_W-1:0] cfg_tphyupd_resp,
+    input wire [4*`FMP_TIMER_W-1:0] cfg_tphyupd_window,
+    input wire [`FMP_TIMER_W-1:0] cfg_retry_gap,
+    input wire cfg_phymstr_esc_en,
+    input wire cfg_refresh_align_en,
+    input wire [`FMP_SEQ_LEN_W-1:0] cfg_rdc_len,
+
+    input wire [NUM_LANES-1:0] lane_dirty,
+    input wire [NUM_LANES-1:0] lane_inflight,
+    input wire [NUM_LANES*`FMP_AGE_W-1:0] lane_age,
+    input wire [NUM_LANES-1:0] lane_at_max,
+    input wire rdc_due,
+    input wire osc_due,
+    input wire [`FMP_AGE_W-1:0] meas_age,
+    input wire [`FMP_TIMER_W-1:0] osc_meas_need,
+    input wire refresh_seen,
+
+    input wire rdc_ready,
+    input wire osc_ready,
+    input wire train_due,
+    input wire upd_ready,
+    input wire mstr_ready,
+    input wire phy_free,
+    input wire [`FMP_TIMER_W-1:0] ctrlupd_room,
+
+    output wire code_wanted,
+    output wire meas_wanted,
+    output wire esc_wanted,
+    output wire ctrlupd_work,
+    output wire hard_age
+);
+
+  localparam GROUPS = (NUM_LANES + 3) / 4;
+
+  // the flags lag the ages by three cycles, so the measurement limit is
+  // taken in by one more than that
+  localparam AGE_PIPE_LAG = 4;
+  localparam LANE_COST = 3 + `FMP_APPLY_DRAIN;
+
+  // two timer values and a constant, signed
+  localparam LIMIT_W = `FMP_TIMER_W + 3;
+  localparam [LIMIT_W-1:0] LIMIT_FIXED = 2 * `FMP_RELEASE_MARGIN + AGE_PIPE_LAG;
+  localparam [`FMP_AGE_W-1:0] AGE_ZERO = {`FMP_AGE_W{1'b0}};
+
+  // room a ctrlupd window needs for one lane or one measurement, counted
+  // from the acknowledge decision
+  localparam NEED_W = `FMP_TIMER_W + 2;
+  localparam [NEED_W-1:0] CODE_NEED = LANE_COST + `FMP_RELEASE_MARGIN + `FMP_CTRLUPD_BATCH_LAG;
+  localparam [NEED_W-1:0] MEAS_LAG = `FMP_CTRLUPD_MEAS_LAG;
+
+  function [`FMP_AGE_W-1:0] age_max;
+    input [`FMP_AGE_W-1:0] first;
+    input [`FMP_AGE_W-1:0] second;
+    begin
+      age_max = (second > first) ? second : first;
+    end
+  endfunction
+
+  // oldest pending age, stage 1: groups of four lanes
+  wire [NUM_LANES-1:0] pending = lane_dirty | lane_inflight;
+  reg [4*GROUPS-1:0] pending_pad;
+  reg [4*GROUPS*`FMP_AGE_W-1:0] age_pad;
+  reg [`FMP_AGE_W-1:0] masked_age[0:4*GROUPS-1];
+  reg [`FMP_AGE_W-1:0] group_oldest_reg[0:3];
+  reg [3:0] group_any_reg;
+  integer i;
+  integer g;
+
+  always @(*) begin
+    pending_pad = {(4 * GROUPS) {1'b0}};
+    pending_pad[NUM_LANES-1:0] = pending;
+    age_pad = {(4 * GROUPS * `FMP_AGE_W) {1'b0}};
+    age_pad[NUM_LANES*`FMP_AGE_W-1:0] = lane_age;
+    for (i = 0; i < 4 * GROUPS; i = i + 1) begin
+      if (pending_pad[i]) begin
+        masked_age[i] = age_pad[i*`FMP_AGE_W+:`FMP_AGE_W];
+      end else begin
+        masked_age[i] = AGE_ZERO;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (g = 0; g < 4; g = g + 1) begin
+        group_oldest_reg[g] <= AGE_ZERO;
+      end
+      group_any_reg <= 4'b0000;
+    end else begin
+      for (g = 0; g < 4; g = g + 1) begin
+        if (g < GROUPS) begin
+          group_oldest_reg[g] <= age_max(
+              age_max(
+                  masked_age[4*g], masked_age[4*g+1]
+              ),
+              age_max(
+                  masked_age[4*g+2], masked_age[4*g+3])
+          );
+          group_any_reg[g] <= |pending_pad[4*g+:4];
+        end else begin
+          group_oldest_reg[g] <= AGE_ZERO;
+          group_any_reg[g] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // stage 2: the four group maxima
+  reg [`FMP_AGE_W-1:0] oldest_reg;
+  reg any_pending_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      oldest_reg <= AGE_ZERO;
+      any_pending_reg <= 1'b0;
+    end else begin
+      oldest_reg <= age_max(
+          age_max(
+              group_oldest_reg[0], group_oldest_reg[1]
+          ),
+          age_max(
+              group_oldest_reg[2], group_oldest_reg[3])
+      );
+      any_pending_reg <= |group_any_reg;
+    end
+  end
+
+  // measurement limit from the configuration
+  reg [`FMP_TIMER_W-1:0] meas_span_reg;
+  reg [LIMIT_W-1:0] limit_sum_reg;
+  reg [`FMP_AGE_W-1:0] limit_reg;
+  reg limit_neg_reg;
+  wire [`FMP_TIMER_W-1:0] meas_window = cfg_tphyupd_window[cfg_phyupd_meas_type*`FMP_TIMER_W+:`FMP_TIMER_W];
+  wire [LIMIT_W-1:0] limit_diff = {{(LIMIT_W - `FMP_AGE_W) {1'b0}}, cfg_age_hard} - limit_sum_reg;
+
+  // a withdrawn measurement holds off the code batch for the retry gap, and
+  // the flag lag is taken off on top, so the limit is AGE_HARD - (T_PHYUPD_RESP
+  // + max(T_PHYUPD_TYPE[MEAS_TYPE], T_RETRY_GAP) + 8 + AGE_PIPE_LAG)
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      meas_span_reg <= {`FMP_TIMER_W{1'b0}};
+      limit_sum_reg <= {LIMIT_W{1'b0}};
+      limit_reg <= AGE_ZERO;
+      limit_neg_reg <= 1'b1;
+    end else begin
+      meas_span_reg <= (cfg_retry_gap > meas_window) ? cfg_retry_gap : meas_window;
+      limit_sum_reg <= {3'b000, cfg_tphyupd_resp} + {3'b000, meas_span_reg} + LIMIT_FIXED;
+      limit_reg <= limit_diff[`FMP_AGE_W-1:0];
+      limit_neg_reg <= limit_diff[LIMIT_W-1];
+    end
+  end
+
+  // stage 3: registered threshold flags
+  reg soft_flag_reg;
+  reg hard_flag_reg;
+  reg meas_ok_reg;
+  reg meas_hard_reg;
+  reg at_max_reg;
+  reg refresh_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      soft_flag_reg <= 1'b0;
+      hard_flag_reg <= 1'b0;
+      meas_ok_reg <= 1'b0;
+      meas_hard_reg <= 1'b0;
+      at_max_reg <= 1'b0;
+      refresh_reg <= 1'b0;
+    end else begin
+      soft_flag_reg <= any_pending_reg && (oldest_reg >= cfg_age_soft);
+      hard_flag_reg <= any_pending_reg && (oldest_reg >= cfg_age_hard);
+      meas_ok_reg <= !any_pending_reg || (!limit_neg_reg && (oldest_reg < limit_reg));
+      meas_hard_reg <= (rdc_due || osc_due) && (meas_age >= cfg_meas_age_hard);
+      at_max_reg <= cfg_phymstr_esc_en && (|lane_at_max);
+      refresh_reg <= cfg_refresh_align_en && refresh_seen;
+    end
+  end
+
+  // requests wanted
+  wire any_due = rdc_ready | osc_ready;
+  assign code_wanted = (hard_flag_reg | (refresh_reg & soft_flag_reg)) & upd_ready & phy_free;
+  // with no room at all, a lane that turned dirty after the flags
+  // sampled it still blocks the measurement
+  assign meas_wanted = meas_hard_reg & any_due & meas_ok_reg & ~(limit_neg_reg & (|pending))
+      & upd_ready & phy_free;
+  assign esc_wanted = (at_max_reg | train_due) & mstr_ready & phy_free;
+
+  // ctrlupd fit: the room of a window acknowledged for a claim made now
+  // against the cheapest work that is waiting
+  reg [NEED_W-1:0] rdc_need_reg;
+  reg [NEED_W-1:0] osc_need_reg;
+  reg rdc_len_ok_reg;
+  reg osc_need_ok_reg;
+  reg ctrlupd_work_reg;
+  wire [`FMP_SEQ_LEN_W:0] rdc_all_ranks = (NUM_RANKS > 1) ? {cfg_rdc_len, 1'b0} : {1'b0, cfg_rdc_len};
+  wire [NEED_W-1:0] room_ext = {2'b00, ctrlupd_room};
+  wire code_fits = (|lane_dirty) & (room_ext >= CODE_NEED);
+  wire rdc_fits = rdc_ready & rdc_len_ok_reg & (room_ext >= rdc_need_reg);
+  wire osc_fits = osc_ready & osc_need_ok_reg & (room_ext >= osc_need_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      rdc_need_reg <= {NEED_W{1'b1}};
+      osc_need_reg <= {NEED_W{1'b1}};
+      rdc_len_ok_reg <= 1'b0;
+      osc_need_ok_reg <= 1'b0;
+      ctrlupd_work_reg <= 1'b0;
+    end else begin
+      rdc_need_reg <= {{(NEED_W - `FMP_SEQ_LEN_W - 1) {1'b0}}, rdc_all_ranks} + MEAS_LAG;
+      osc_need_reg <= {2'b00, osc_meas_need} + MEAS_LAG;
+      rdc_len_ok_reg <= (cfg_rdc_len != {`FMP_SEQ_LEN_W{1'b0}});
+      osc_need_ok_reg <= (osc_meas_need != {`FMP_TIMER_W{1'b0}});
+      ctrlupd_work_reg <= code_fits | rdc_fits | osc_fits;
+    end
+  end
+
+  assign ctrlupd_work = ctrlupd_work_reg;
+  assign hard_age = hard_flag_reg;
+
+endmodule
