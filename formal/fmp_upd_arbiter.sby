@@ -1,15 +1,19 @@
 [tasks]
 prove
 bmc
+cover
 
 [options]
 prove: mode prove
 bmc: mode bmc
 bmc: depth 30
+cover: mode cover
+cover: depth 16
 
 [engines]
 prove: abc pdr
 bmc: smtbmc yices
+cover: smtbmc yices
 
 [script]
 read_slang -I. fmp_upd_policy.v fmp_upd_arbiter.v fmp_upd_arbiter_props.sv --top fmp_upd_arbiter_props

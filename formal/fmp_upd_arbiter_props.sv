@@ -55,7 +55,8 @@ module fmp_upd_arbiter_props #(
     input logic [`FMP_TIMER_W-1:0] lp_remaining,
     input logic freq_claim,
     input logic init_window,
-    input logic ctrl_request
+    input logic ctrl_request,
+    input logic lp_request
 );
 
   logic batch_start;
@@ -75,6 +76,7 @@ module fmp_upd_arbiter_props #(
   logic train_go;
   logic lp_grant;
   logic freq_grant;
+  logic hard_age;
   logic [`FMP_OWNER_W-1:0] owner;
   logic safe_point;
   logic win_event;
@@ -154,6 +156,7 @@ module fmp_upd_arbiter_props #(
       .freq_grant(freq_grant),
       .init_window(init_window),
       .ctrl_request(ctrl_request),
+      .hard_age(hard_age),
       .owner(owner),
       .safe_point(safe_point),
       .win_event(win_event),
@@ -183,6 +186,12 @@ module fmp_upd_arbiter_props #(
   // the ctrlupd engine's window and cut are states with its acknowledge high
   always @(*) begin
     assume (!(ctrlupd_win_open || ctrlupd_lost) || ctrlupd_ack);
+  end
+
+  // a low-power request counts as a controller request unless the hard-age
+  // condition holds, as the block combines them
+  always @(*) begin
+    assume (!lp_request || hard_age || ctrl_request);
   end
 
   wire owner_none = (owner == `FMP_OWNER_NONE);
@@ -354,6 +363,44 @@ module fmp_upd_arbiter_props #(
     if (running)
       assert (!(batch_start || (rdc_meas_go && !rdc_go_q) || (osc_meas_go && !osc_go_q)
         || (train_go && !train_go_q)) || batch_age_q == 3'd7);
+  end
+
+  // hard-age rule: a measurement phyupd and a training phymstr rise only
+  // under the condition that refuses low power, so one whose request is held
+  // refused never meets an acknowledged residency; a code-batch phyupd that
+  // is not refresh-aligned too
+  logic esc_q;
+  logic refresh_q;
+  logic lp_request_q;
+  logic lp_refused_q;
+  wire types_apart = (cfg_phyupd_code_type != cfg_phyupd_meas_type);
+  wire meas_start = upd_start && types_apart && (upd_type == cfg_phyupd_meas_type);
+  wire code_start = upd_start && types_apart && (upd_type == cfg_phyupd_code_type);
+
+  always @(posedge clk) begin
+    esc_q <= cfg_phymstr_esc_en && (|lane_at_max);
+    refresh_q <= cfg_refresh_align_en && refresh_seen;
+    lp_request_q <= rst_n && lp_request;
+    lp_refused_q <= rst_n && lp_request && (lp_refused_q || (!lp_request_q && hard_age));
+  end
+
+  always @(posedge clk) begin
+    if (running) assert (!meas_start || hard_age);
+  end
+  always @(posedge clk) begin
+    if (running) assert (!mstr_start || hard_age || esc_q);
+  end
+  always @(posedge clk) begin
+    if (running) assert (!code_start || hard_age || refresh_q);
+  end
+
+  // a refused request still high, then the measurement phyupd or the
+  // training phymstr raised over it
+  always @(posedge clk) begin
+    if (running) cover (lp_refused_q && lp_request && meas_start);
+  end
+  always @(posedge clk) begin
+    if (running) cover (lp_refused_q && lp_request && mstr_start && train_req && !esc_q);
   end
 
   // releases go to the owner's engine only

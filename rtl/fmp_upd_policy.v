@@ -163,40 +163,53 @@ module fmp_upd_policy #(
     end
   end
 
-  // stage 3: registered threshold flags
-  reg soft_flag_reg;
-  reg hard_flag_reg;
-  reg meas_ok_reg;
-  reg meas_hard_reg;
-  reg at_max_reg;
-  reg refresh_reg;
+  // terms of a measurement phyupd and a training phymstr that are not ages;
+  // with no room at all, a lane that turned dirty after the flags sampled
+  // it still blocks the measurement
+  wire any_due = rdc_ready | osc_ready;
+  wire meas_ready = any_due & ~(limit_neg_reg & (|pending)) & upd_ready;
+  wire train_ready = train_due & mstr_ready;
+  wire hard_next = any_pending_reg && (oldest_reg >= cfg_age_hard);
+  wire meas_hard_next = (rdc_due || osc_due) && (meas_age >= cfg_meas_age_hard);
+  wire meas_room_next = !any_pending_reg || (!limit_neg_reg && (oldest_reg < limit_reg));
+  wire meas_hold_next = meas_hard_next && meas_room_next && meas_ready;
+
+  // stage 3: registered threshold flags. A measurement or training request
+  // rises only while its own flag is set, so low power, refused on the OR of
+  // the flags, is never acknowledged in a cycle that raises one. The OR has a
+  // flop of its own to keep the low-power decision shallow.
+  reg  soft_flag_reg;
+  reg  hard_flag_reg;
+  reg  meas_hold_reg;
+  reg  train_hold_reg;
+  reg  hard_age_reg;
+  reg  at_max_reg;
+  reg  refresh_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       soft_flag_reg <= 1'b0;
       hard_flag_reg <= 1'b0;
-      meas_ok_reg <= 1'b0;
-      meas_hard_reg <= 1'b0;
+      meas_hold_reg <= 1'b0;
+      train_hold_reg <= 1'b0;
+      hard_age_reg <= 1'b0;
       at_max_reg <= 1'b0;
       refresh_reg <= 1'b0;
     end else begin
       soft_flag_reg <= any_pending_reg && (oldest_reg >= cfg_age_soft);
-      hard_flag_reg <= any_pending_reg && (oldest_reg >= cfg_age_hard);
-      meas_ok_reg <= !any_pending_reg || (!limit_neg_reg && (oldest_reg < limit_reg));
-      meas_hard_reg <= (rdc_due || osc_due) && (meas_age >= cfg_meas_age_hard);
+      hard_flag_reg <= hard_next;
+      meas_hold_reg <= meas_hold_next;
+      train_hold_reg <= train_ready;
+      hard_age_reg <= hard_next || meas_hold_next || train_ready;
       at_max_reg <= cfg_phymstr_esc_en && (|lane_at_max);
       refresh_reg <= cfg_refresh_align_en && refresh_seen;
     end
   end
 
   // requests wanted
-  wire any_due = rdc_ready | osc_ready;
   assign code_wanted = (hard_flag_reg | (refresh_reg & soft_flag_reg)) & upd_ready & phy_free;
-  // with no room at all, a lane that turned dirty after the flags
-  // sampled it still blocks the measurement
-  assign meas_wanted = meas_hard_reg & any_due & meas_ok_reg & ~(limit_neg_reg & (|pending))
-      & upd_ready & phy_free;
-  assign esc_wanted = (at_max_reg | train_due) & mstr_ready & phy_free;
+  assign meas_wanted = meas_hold_reg & meas_ready & phy_free;
+  assign esc_wanted  = (at_max_reg | (train_hold_reg & train_due)) & mstr_ready & phy_free;
 
   // ctrlupd fit: the room of a window acknowledged for a claim made now
   // against the cheapest work that is waiting
@@ -228,6 +241,6 @@ module fmp_upd_policy #(
   end
 
   assign ctrlupd_work = ctrlupd_work_reg;
-  assign hard_age = hard_flag_reg;
+  assign hard_age = hard_age_reg;
 
 endmodule

@@ -13,6 +13,8 @@ module fmp_upd_arbiter_sva #(
     input wire [NUM_LANES-1:0] lane_dirty,
     input wire [NUM_LANES-1:0] lane_inflight,
     input wire [NUM_LANES*`FMP_AGE_W-1:0] lane_age,
+    input wire [NUM_LANES-1:0] lane_at_max,
+    input wire cfg_phymstr_esc_en,
     input wire batch_start,
     input wire win_close,
     input wire apply_busy,
@@ -47,6 +49,7 @@ module fmp_upd_arbiter_sva #(
     input wire freq_grant,
     input wire init_window,
     input wire ctrl_request,
+    input wire hard_age,
     input wire [`FMP_OWNER_W-1:0] owner,
     input wire safe_point,
     input wire win_event
@@ -89,6 +92,14 @@ module fmp_upd_arbiter_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) upd_start || mstr_start |-> !ctrl_request);
   a_one_start :
   assert property (@(posedge clk) disable iff (!rst_n) !(upd_start && mstr_start));
+
+  // a measurement phyupd and a training phymstr rise only under the hard-age
+  // condition, which refuses every low-power request decided in that cycle
+  a_meas_hard_age :
+  assert property (@(posedge clk) disable iff (!rst_n) upd_start && upd_meas_now |-> hard_age);
+  a_train_hard_age :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mstr_start |-> hard_age || $past(cfg_phymstr_esc_en && (|lane_at_max)));
   a_upd_owner :
   assert property (@(posedge clk) disable iff (!rst_n) upd_start |=> owner == `FMP_OWNER_PHYUPD);
   a_mstr_owner :

@@ -120,6 +120,7 @@ module tb_arbiter;
   logic freq_grant;
   logic init_window;
   logic ctrl_request;
+  logic hard_age;
   logic [`FMP_OWNER_W-1:0] owner;
   logic safe_point;
   logic win_event;
@@ -286,6 +287,17 @@ module tb_arbiter;
   logic prev_lp_held;
   int count_lp_late;
   int count_ctrl_settling;
+  logic lp_claim_q;
+  logic lp_refused;
+  int lp_refuse_left;
+  logic lp_aim;
+  logic meas_ready_prev;
+  logic train_ready_prev;
+  logic hard_age_model;
+  int count_lp_refused;
+  int count_meas_over_lp;
+  int count_train_over_lp;
+  int count_code_over_lp;
 
   fmp_upd_arbiter #(
       .NUM_LANES(NUM_LANES),
@@ -360,6 +372,7 @@ module tb_arbiter;
       .freq_grant(freq_grant),
       .init_window(init_window),
       .ctrl_request(ctrl_request),
+      .hard_age(hard_age),
       .owner(owner),
       .safe_point(safe_point),
       .win_event(win_event),
@@ -405,8 +418,9 @@ module tb_arbiter;
   wire dram_window = (owner_phy && phy_win_open) || (owner == `FMP_OWNER_CTRLUPD && ctrlupd_win_open)
       || init_only;
 
-  // controller requests at the DFI: ctrlupd, low power and frequency change
-  assign ctrl_request = ctrl_req || lp_req || freq_claim || bare_req;
+  // controller requests at the DFI: ctrlupd, low power and frequency change;
+  // under the hard-age condition a low-power request holds off nothing
+  assign ctrl_request = ctrl_req || (lp_req && !hard_age) || freq_claim || bare_req;
   wire cut_seen = ack_cut || init_cut;
 
   // phyupd and phymstr engine with the controller answering it
@@ -959,13 +973,20 @@ module tb_arbiter;
 
   assign lp_win_open  = lp_open;
   assign lp_remaining = lp_open ? `FMP_TIMER_W'(lp_room) : '0;
+  // a request whose first cycle meets the hard-age condition is refused and
+  // claims nothing until it falls
+  wire lp_first = lp_req && !lp_ack && !lp_refused && lp_age == 0;
+  assign lp_claim = lp_claim_q && !lp_refused && !(lp_first && hard_age);
+  wire lp_held_refused = lp_req && !lp_ack && (lp_refused || (lp_first && hard_age));
 
   always @(posedge clk) begin
     if (!rst_n) begin
       lp_req <= 1'b0;
       lp_ack <= 1'b0;
       lp_open <= 1'b0;
-      lp_claim <= 1'b0;
+      lp_claim_q <= 1'b0;
+      lp_refused <= 1'b0;
+      lp_refuse_left <= 0;
       lp_age <= 0;
       lp_len <= 0;
       lp_drain <= 0;
@@ -976,25 +997,41 @@ module tb_arbiter;
       ctrl_chase <= 1'b0;
     end else begin
       ctrl_chase <= 1'b0;
-      if (!lp_req && !lp_ack && !lp_claim && !lp_grant) begin
-        if (mode != MODE_STALL && chance(mode == MODE_CLAIMS ? 2 : 1) && chance(400)) begin
+      if (!lp_req && !lp_ack && !lp_claim_q && !lp_grant) begin
+        if (mode != MODE_STALL && ((chance(mode == MODE_CLAIMS ? 2 : 1) && chance(400))
+                                   || (lp_aim && chance(100)))) begin
           lp_req <= 1'b1;
           lp_len <= $urandom_range(60, 1200);
           lp_age <= 0;
           lp_drain <= $urandom_range(0, 30);
           lp_room <= chance(200) ? $urandom_range(LANE_COST + 8, LANE_COST + 14) : 300;
-          lp_claim <= 1'b1;
+          lp_claim_q <= 1'b1;
           lp_claim_wait <= 0;
         end
       end else begin
         lp_age <= lp_age + 1;
+        // held for a while after a refusal, as a controller that waits for
+        // its acknowledge until tlp_resp and then gives up
+        if (lp_first && hard_age) begin
+          lp_refused <= 1'b1;
+          lp_refuse_left <= $urandom_range(1, 60);
+          count_lp_refused <= count_lp_refused + 1;
+        end else if (lp_refused) begin
+          if (lp_refuse_left > 0) begin
+            lp_refuse_left <= lp_refuse_left - 1;
+          end else begin
+            lp_req <= 1'b0;
+            lp_claim_q <= 1'b0;
+            lp_refused <= 1'b0;
+          end
+        end
         if (lp_claim && !lp_ack) begin
           if (lp_grant) begin
             lp_ack <= 1'b1;
             count_lp_grants <= count_lp_grants + 1;
           end else if (lp_claim_wait >= 4) begin
-            lp_claim <= 1'b0;
-            lp_req   <= 1'b0;
+            lp_claim_q <= 1'b0;
+            lp_req <= 1'b0;
           end
           lp_claim_wait <= lp_claim_wait + 1;
         end
@@ -1021,7 +1058,7 @@ module tb_arbiter;
             lp_wake <= lp_wake - 1;
           end else if (!apply_busy) begin
             lp_ack <= 1'b0;
-            lp_claim <= 1'b0;
+            lp_claim_q <= 1'b0;
             lp_late <= 1'b0;
             ctrl_chase <= lp_late && chance(900);
           end
@@ -1126,6 +1163,11 @@ module tb_arbiter;
     logic meas_ok;
     logic esc;
     logic busy;
+    logic meas_flag_ok;
+    logic meas_ready;
+    logic meas_hold;
+    logic train_ready;
+    logic train_hold;
     int   meas_span;
     int   flag_age;
     logic flag_any;
@@ -1138,10 +1180,25 @@ module tb_arbiter;
     meas_limit = int'(cfg_age_hard) - int'(cfg_tphyupd_resp) - meas_span - 2 *
     `FMP_RELEASE_MARGIN
     - LIMIT_MARGIN;
-    meas_ok = (!flag_any || (meas_limit >= 0 && flag_age < meas_limit))
-        && !(meas_limit < 0 && (|(lane_dirty | lane_inflight)));
+    meas_flag_ok = !flag_any || (meas_limit >= 0 && flag_age < meas_limit);
+    meas_ok = meas_flag_ok && !(meas_limit < 0 && (|(lane_dirty | lane_inflight)));
     esc = esc_en_prev && (|at_max_prev);
     busy = upd_busy || mstr_busy || ctrl_request;
+
+    // hard-age condition: a lane at AGE_HARD, a due measurement phyupd or a
+    // training program waiting for phymstr, the last two judged on the
+    // previous cycle's terms
+    meas_ready = ((rdc_due && model_rdc_free) || (osc_due && model_osc_free))
+        && !(meas_limit < 0 && (|(lane_dirty | lane_inflight))) && upd_ready;
+    meas_hold = due_prev && meas_age_prev >= cfg_meas_age_hard && meas_flag_ok && meas_ready_prev;
+    train_ready = train_wanted_model && mstr_ready;
+    train_hold = train_ready_prev;
+    hard_age_model = hard_hit || meas_hold || train_hold;
+    if (hard_age !== hard_age_model)
+      fail($sformatf("hard_age %0d, model %0d (lane %0d, measurement %0d, training %0d)", hard_age,
+                     hard_age_model, hard_hit, meas_hold, train_hold));
+    meas_ready_prev = meas_ready;
+    train_ready_prev = train_ready;
 
     // a granted ctrlupd shows no owner until its acknowledge
     if (expect_owner_valid && expected_owner == `FMP_OWNER_CTRLUPD) begin
@@ -1153,12 +1210,10 @@ module tb_arbiter;
     decision = DEC_NONE;
     if (owner == `FMP_OWNER_NONE && !ctrlupd_grant) begin
       if (init_window || freq_claim) decision = DEC_FREQ;
-      else if ((esc || train_wanted_model) && mstr_ready && !busy) decision = DEC_MSTR;
+      else if ((esc || (train_wanted_model && train_hold)) && mstr_ready && !busy) decision = DEC_MSTR;
       else if ((hard_hit || (refresh_prev && align_en_prev && soft_hit)) && upd_ready && !busy)
         decision = DEC_CODE;
-      else if (due_prev && meas_age_prev >= cfg_meas_age_hard && ((rdc_due && model_rdc_free) || (osc_due && model_osc_free)) && meas_ok
-               && upd_ready && !busy)
-        decision = DEC_MEAS;
+      else if (meas_hold && meas_ready && !busy) decision = DEC_MEAS;
       else if (ctrlupd_claim && !upd_busy && !mstr_busy) decision = DEC_CTRL;
       else if (lp_claim && !upd_busy && !mstr_busy && !(ctrl_req && !ctrl_req_prev)) decision = DEC_LP;
       if (!init_window && !freq_claim && ctrl_request && upd_ready && !upd_busy && !mstr_busy
@@ -1172,6 +1227,9 @@ module tb_arbiter;
       if (decision == DEC_CODE && upd_type != cfg_phyupd_code_type) fail("code phyupd type");
       if (decision == DEC_MEAS && upd_type != cfg_phyupd_meas_type) fail("measurement phyupd type");
       if (decision == DEC_CODE && !hard_hit) count_refresh_raise++;
+      if (lp_held_refused && decision == DEC_CODE) count_code_over_lp++;
+      if (lp_held_refused && decision == DEC_MEAS) count_meas_over_lp++;
+      if (lp_held_refused && decision == DEC_MSTR && !esc) count_train_over_lp++;
       count_dec[decision]++;
       expect_owner_valid <= 1'b1;
       case (decision)
@@ -1196,6 +1254,11 @@ module tb_arbiter;
         && hist_oldest[FLAG_LAG-1] >= cfg_age_hard) && !init_window && !freq_claim && chance(
         500
     );
+
+    // low-power requests aimed at the hard-age condition while another
+    // request or owner holds the raise back
+    lp_aim <= hard_age_model && owner != `FMP_OWNER_LOWPOWER
+        && (owner != `FMP_OWNER_NONE || ctrl_req || bare_req) && !init_window && !freq_claim;
 
     // a ctrlupd request timed to rise in the cycle the phyupd request rises,
     // one cycle after the raise
@@ -1250,6 +1313,9 @@ module tb_arbiter;
       meas_age_prev = 0;
       snipe <= 1'b0;
       bare_aim <= 1'b0;
+      lp_aim <= 1'b0;
+      meas_ready_prev = 1'b0;
+      train_ready_prev = 1'b0;
     end else begin
       logic [NUM_LANES-1:0] pending;
       logic [NUM_LANES-1:0] at_max_next;
@@ -1647,6 +1713,10 @@ module tb_arbiter;
     count_latency_err_esc = 0;
     count_lp_late = 0;
     count_ctrl_settling = 0;
+    count_lp_refused = 0;
+    count_meas_over_lp = 0;
+    count_train_over_lp = 0;
+    count_code_over_lp = 0;
     max_served_latency = 0;
     for (int d = 0; d < 7; d++) count_dec[d] = 0;
 
@@ -1677,6 +1747,8 @@ module tb_arbiter;
     $display("windows closed by a frequency change %0d", count_freq_abort);
     $display("low-power releases just after a batch %0d, ctrlupd windows opened while a batch settles %0d",
              count_lp_late, count_ctrl_settling);
+    $display("low-power requests refused %0d; raised over a refused request: code %0d, measurement %0d, training %0d",
+             count_lp_refused, count_code_over_lp, count_meas_over_lp, count_train_over_lp);
 
     if (mode != MODE_STALL && count_lanes_served == 0) fail("no lane served");
     if (count_init_safe == 0) fail("no safe point during initialization");
@@ -1694,6 +1766,10 @@ module tb_arbiter;
       if (count_lp_late == 0) fail("no low-power release just after a batch");
       if (mode != MODE_NEGLIMIT && count_ctrl_settling == 0)
         fail("no ctrlupd window opened while a batch settles");
+      if (count_lp_refused == 0) fail("no low-power request refused under the hard-age condition");
+      if (count_meas_over_lp == 0) fail("no measurement phyupd raised over a refused low-power request");
+      if ((mode == MODE_RUDE || mode == MODE_CLAIMS) && count_train_over_lp == 0)
+        fail("no training phymstr raised over a refused low-power request");
     end else begin
       if (!seen_age_sat) fail("no lane age saturated");
       if (!seen_meas_sat) fail("measurement age never saturated");

@@ -672,6 +672,67 @@ module tb_lp_freq;
     check(data == 32'd0, $sformatf("LANE_STATE %h after the stale acknowledge case", data));
   endtask
 
+  // a measurement phyupd due while low-power requests are held refused: the
+  // requests are refused in their first cycle and the phyupd rises over them
+  task automatic test_lp_meas_due();
+    longint ack_cycle;
+    int count = 0;
+    logic [31:0] ctrl;
+    logic [31:0] data;
+    wait_owner_none(1000);
+    expect_err(`FMP_ERR_MEAS_TIMEOUT, 1'b0, "before the measurement case");
+
+    // a ctrlupd request with no work for it holds the phyupd back while the
+    // measurement ages past MEAS_AGE_HARD
+    @(negedge clk);
+    dfi_ctrlupd_req = 1'b1;
+    read_reg(`FMP_REG_CTRL, ctrl);
+    write_reg(`FMP_REG_CTRL, ctrl | `FMP_CTRL_RDC_EN_MASK);
+    while (!(dut.rdc_due && dut.meas_age >= `FMP_MEAS_AGE_HARD_CYCLES_RESET + 4) && count < 4000) begin
+      @(posedge clk);
+      count++;
+    end
+    check(dut.rdc_due && !dfi_phyupd_req && !dfi_ctrlupd_ack, "measurement not held back by the ctrlupd request");
+    check(dut.hard_age, "hard-age condition not seen for a due measurement");
+
+    refusing = 1'b1;
+    dfi_lp_ctrl_wakeup = 4'd2;
+    dfi_lp_data_wakeup = 4'd2;
+    dfi_lp_ctrl_req = 1'b1;
+    dfi_lp_data_req = 1'b1;
+    repeat (6) @(negedge clk);
+    dfi_ctrlupd_req = 1'b0;
+    count = 0;
+    while (!dfi_phyupd_req && count < 16) begin
+      @(posedge clk);
+      #1;
+      count++;
+    end
+    check(dfi_phyupd_req && dfi_phyupd_type == `FMP_PHYUPD_SEL_MEAS_TYPE_RESET,
+          "measurement phyupd held off by refused low-power requests");
+    check(count <= 4, $sformatf("measurement phyupd rose %0d cycles after the ctrlupd request fell", count));
+
+    // the tracker stays due, so the measurement is raised again until it is disabled
+    repeat (200) @(posedge clk);
+    @(negedge clk);
+    write_reg(`FMP_REG_CTRL, ctrl);
+    wait_owner_none(1000);
+    repeat (40) @(posedge clk);
+    @(negedge clk);
+    refusing = 1'b0;
+    dfi_lp_ctrl_req = 1'b0;
+    dfi_lp_data_req = 1'b0;
+    repeat (4) @(negedge clk);
+    expect_err(`FMP_ERR_LP_PROTOCOL, 1'b0, "low-power requests refused for a measurement");
+    expect_err(`FMP_ERR_MEAS_TIMEOUT, 1'b0, "answered measurement phyupd");
+    read_reg(`FMP_REG_ERR_STATUS, data);
+    if (data[`FMP_ERR_CTRLUPD]) write_reg(`FMP_REG_ERR_STATUS, 32'd1 << `FMP_ERR_CTRLUPD);
+
+    @(negedge clk);
+    lp_enter(1'b1, 1'b1, 0, ack_cycle);
+    lp_exit(64);
+  endtask
+
   initial begin
     logic [31:0] data;
     psel = 1'b0;
@@ -712,6 +773,7 @@ module tb_lp_freq;
     test_selfrefresh();
     test_lp_hard_age();
     test_lp_stale_ack();
+    test_lp_meas_due();
 
     repeat (20) @(posedge clk);
     if (errors == 0) $display("TEST PASSED");
