@@ -16,11 +16,12 @@ bmc: smtbmc yices
 cover: smtbmc yices
 
 [script]
-read_slang -I. fmp_lp_handshake.v fmp_phyupd.v fmp_lp_freq_props.sv --top fmp_lp_freq_props
+read_slang -I. fmp_lp_handshake.v fmp_lp_admit.v fmp_phyupd.v fmp_lp_freq_props.sv --top fmp_lp_freq_props
 prep -top fmp_lp_freq_props
 
 [files]
 ../rtl/fmp_defs.vh
 ../rtl/fmp_lp_handshake.v
+../rtl/fmp_lp_admit.v
 ../rtl/fmp_phyupd.v
 fmp_lp_freq_props.sv

@@ -20,7 +20,14 @@ module fmp_lp_freq_props (
   input logic mstr_start,
   input logic win_release,
   input logic dfi_phyupd_ack,
-  input logic dfi_phymstr_ack
+  input logic dfi_phymstr_ack,
+  input logic [`FMP_OWNER_W-1:0] owner,
+  input logic ctrlupd_claim,
+  input logic hard_age,
+  input logic freq_quiet,
+  input logic dfi_init_start,
+  input logic dfi_ctrlupd_req,
+  input logic dfi_ctrlupd_ack
 );
 
   localparam int TimerW = `FMP_TIMER_W;
@@ -92,6 +99,30 @@ module fmp_lp_freq_props (
     .dfi_phyupd_ack(dfi_phyupd_ack),
     .dfi_phymstr_req(dfi_phymstr_req),
     .dfi_phymstr_ack(dfi_phymstr_ack)
+  );
+
+  // the admission of a low-power request, against the same PHY engine
+  logic admit_eligible;
+  logic admit_tail_ok;
+
+  fmp_lp_admit u_admit (
+    .clk(clk),
+    .rst_n(rst_n),
+    .owner(owner),
+    .ctrlupd_claim(ctrlupd_claim),
+    .hard_age(hard_age),
+    .freq_quiet(freq_quiet),
+    .dfi_init_start(dfi_init_start),
+    .dfi_ctrlupd_req(dfi_ctrlupd_req),
+    .dfi_ctrlupd_ack(dfi_ctrlupd_ack),
+    .dfi_phyupd_req(dfi_phyupd_req),
+    .dfi_phyupd_ack(dfi_phyupd_ack),
+    .dfi_phymstr_req(dfi_phymstr_req),
+    .dfi_phymstr_ack(dfi_phymstr_ack),
+    .phyupd_ack_stale(upd_ack_stale),
+    .phymstr_ack_stale(mstr_ack_stale),
+    .eligible(admit_eligible),
+    .tail_ok(admit_tail_ok)
   );
 
   // reset first, then wakeup times that the depth can cover, fixed like active copies
@@ -218,6 +249,42 @@ module fmp_lp_freq_props (
     if (rst_n) assert (!(upd_ack_stale & dfi_phyupd_req) && !(mstr_ack_stale & dfi_phymstr_req));
   end
 
+  // an eligible request is taken in its first cycle unless its acknowledge is
+  // still high
+  always @(posedge clk) begin
+    if (rst_n) assert (!(first && eligible && !ack) || take);
+  end
+
+  // admission: with the owner NONE a PHY acknowledge holds off nothing, stale
+  // or with no request; in the release cycles of an ended handshake only a
+  // live acknowledge does; the hard-age condition holds off every request
+  logic ctrlupd_req_q;
+
+  always @(posedge clk) begin
+    ctrlupd_req_q <= rst_n && dfi_ctrlupd_req;
+  end
+
+  wire admit_free = (owner == `FMP_OWNER_NONE) && !ctrlupd_claim && !(dfi_ctrlupd_req && !ctrlupd_req_q)
+      && !dfi_phyupd_req && !dfi_phymstr_req && freq_quiet && !dfi_init_start && !hard_age;
+  wire admit_leaving = (owner == `FMP_OWNER_PHYUPD) || (owner == `FMP_OWNER_PHYMSTR)
+      || (owner == `FMP_OWNER_CTRLUPD);
+
+  always @(posedge clk) begin
+    if (rst_n) assert (!admit_free || admit_eligible);
+  end
+  always @(posedge clk) begin
+    if (rst_n) assert (!hard_age || !admit_eligible);
+  end
+  always @(posedge clk) begin
+    if (rst_n) assert (!admit_eligible || (owner == `FMP_OWNER_NONE) || (owner == `FMP_OWNER_LOWPOWER));
+  end
+  always @(posedge clk) begin
+    if (rst_n)
+      assert (admit_tail_ok == (admit_leaving && freq_quiet && !dfi_init_start && !dfi_ctrlupd_req
+        && !dfi_ctrlupd_ack && !dfi_phyupd_req && !dfi_phymstr_req
+        && (!dfi_phyupd_ack || upd_ack_stale) && (!dfi_phymstr_ack || mstr_ack_stale)));
+  end
+
   // residency flags
   always @(posedge clk) begin
     if (rst_n) assert (holding == (ack && req && !leaving_q));
@@ -249,6 +316,13 @@ module fmp_lp_freq_props (
   end
   always @(posedge clk) begin
     if (rst_n) cover (upd_ack_stale && dfi_phyupd_ack && upd_start);
+  end
+  // an acknowledge with no request, a request admitted beside it
+  always @(posedge clk) begin
+    if (rst_n) cover (admit_eligible && dfi_phyupd_ack && !upd_ack_stale && !dfi_phyupd_req);
+  end
+  always @(posedge clk) begin
+    if (rst_n) cover (admit_tail_ok && dfi_phymstr_ack && mstr_ack_stale);
   end
 
 endmodule

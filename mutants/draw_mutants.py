@@ -29,7 +29,8 @@ UNITS = {
     "rdc_tracker": (["rtl/fmp_rdc_tracker.v", "rtl/fmp_rdc_sample.v"], 4, 2, "unit:rdc_tracker.large"),
     "ctrlupd": (["rtl/fmp_ctrlupd.v"], 4, 2,
                 "top:lp_ctrlupd_work.large+top:lp_ctrlupd_protocol.large+top:lp_ctrlupd_phyupd_collision.large"),
-    "lp_freq": (["rtl/fmp_lp_freq.v", "rtl/fmp_lp_handshake.v", "rtl/fmp_lp_clock_enables.v"], 4, 2,
+    "lp_freq": (["rtl/fmp_lp_freq.v", "rtl/fmp_lp_admit.v", "rtl/fmp_lp_handshake.v", "rtl/fmp_lp_clock_enables.v"],
+                4, 2,
                 "unit:lp_freq.large+top:lp_handshake.large+top:lp_r3_freq_order.large"
                 "+top:lp_selfrefresh_gating.large+top:lp_case4_untrained_fsp.large"),
     "osc_tracker": (["rtl/fmp_osc_tracker.v", "rtl/fmp_osc_meas.v", "rtl/fmp_osc_recip.v",

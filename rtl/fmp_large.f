@@ -15,6 +15,7 @@ fmp_latency_timers.v
 fmp_upd_policy.v
 fmp_upd_arbiter.v
 fmp_lp_handshake.v
+fmp_lp_admit.v
 fmp_lp_clock_enables.v
 fmp_lp_freq.v
 fmp_code_file.v

@@ -107,7 +107,6 @@ module fmp_lp_freq #(
 
   localparam [`FMP_FSP_W:0] FSP_COUNT = NUM_FSP;
 
-  wire owner_none = (owner == `FMP_OWNER_NONE);
   wire lp_grant = (owner == `FMP_OWNER_LOWPOWER);
   wire freq_grant = (owner == `FMP_OWNER_FREQ);
   wire stream_idle = ~apply_busy & ~(|lane_inflight);
@@ -119,20 +118,32 @@ module fmp_lp_freq #(
   reg [`FMP_FREQ_STATE_W-1:0] state_next;
 
   // low-power handshakes
-  reg ctrlupd_prev_reg;
-  wire ctrlupd_rise = dfi_ctrlupd_req & ~ctrlupd_prev_reg;
   wire freq_quiet = (state_reg == `FMP_FREQ_IDLE) | (state_reg == `FMP_FREQ_END);
   // an acknowledge left high after its handshake ended at the bound holds off nothing
   wire phyupd_ack_live = dfi_phyupd_ack & ~phyupd_ack_stale;
   wire phymstr_ack_live = dfi_phymstr_ack & ~phymstr_ack_stale;
-  wire lp_first_ok = owner_none & ~ctrlupd_claim & ~ctrlupd_rise & ~dfi_phyupd_req & ~dfi_phymstr_req &
-      ~phyupd_ack_live & ~phymstr_ack_live;
-  wire lp_eligible = rst_n & freq_quiet & ~dfi_init_start & ~hard_age & (lp_first_ok | lp_grant);
-  // the release cycles of a PHY or ctrlupd handshake that has ended
-  wire owner_leaving = (owner == `FMP_OWNER_PHYUPD) | (owner == `FMP_OWNER_PHYMSTR) |
-      (owner == `FMP_OWNER_CTRLUPD);
-  wire lp_tail_ok = rst_n & freq_quiet & ~dfi_init_start & owner_leaving & ~dfi_ctrlupd_req &
-      ~dfi_ctrlupd_ack & ~dfi_phyupd_req & ~phyupd_ack_live & ~dfi_phymstr_req & ~phymstr_ack_live;
+  wire lp_eligible;
+  wire lp_tail_ok;
+
+  fmp_lp_admit u_admit (
+      .clk(clk),
+      .rst_n(rst_n),
+      .owner(owner),
+      .ctrlupd_claim(ctrlupd_claim),
+      .hard_age(hard_age),
+      .freq_quiet(freq_quiet),
+      .dfi_init_start(dfi_init_start),
+      .dfi_ctrlupd_req(dfi_ctrlupd_req),
+      .dfi_ctrlupd_ack(dfi_ctrlupd_ack),
+      .dfi_phyupd_req(dfi_phyupd_req),
+      .dfi_phyupd_ack(dfi_phyupd_ack),
+      .dfi_phymstr_req(dfi_phymstr_req),
+      .dfi_phymstr_ack(dfi_phymstr_ack),
+      .phyupd_ack_stale(phyupd_ack_stale),
+      .phymstr_ack_stale(phymstr_ack_stale),
+      .eligible(lp_eligible),
+      .tail_ok(lp_tail_ok)
+  );
 
   wire ctrl_take;
   wire ctrl_holding;
@@ -439,7 +450,6 @@ module fmp_lp_freq #(
       complete_reg <= 1'b0;
       claim_reg <= 1'b0;
       count_reg <= 2'd0;
-      ctrlupd_prev_reg <= 1'b0;
       meas_discard_reg <= 1'b0;
       reload_reg <= 1'b0;
       lp_error_reg <= 1'b0;
@@ -453,7 +463,6 @@ module fmp_lp_freq #(
       complete_reg <= complete_next;
       claim_reg <= claim_next;
       count_reg <= count_next;
-      ctrlupd_prev_reg <= dfi_ctrlupd_req;
       meas_discard_reg <= discard_now;
       // a target already current is streamed whole as well
       reload_reg <= discard_now & (target_reg == cur_fsp_reg);

@@ -179,34 +179,32 @@ module fmp_lp_freq_sva #(
   assert property (owner == `FMP_OWNER_NONE && dfi_phymstr_ack |-> phymstr_ack_stale == mstr_stale)
   else $error("phymstr acknowledge read as %s", phymstr_ack_stale ? "stale" : "live");
 
-  // the collision rules of the first cycle
-  wire phy_ack_live = (dfi_phyupd_ack & ~upd_stale) | (dfi_phymstr_ack & ~mstr_stale);
-
+  // the collision rules of the first cycle; with the owner NONE a PHY
+  // acknowledge is stale or answers no request, and holds off nothing
   a_ack_collision :
   assert property (past_valid && $rose(dfi_lp_ctrl_ack) && $past(owner == `FMP_OWNER_NONE) |->
-                   $past(!dfi_phyupd_req && !dfi_phymstr_req && !phy_ack_live && !dfi_init_start) &&
+                   $past(!dfi_phyupd_req && !dfi_phymstr_req && !dfi_init_start) &&
                    !($past(dfi_ctrlupd_req) && !$past(dfi_ctrlupd_req, 2)))
   else $error("lp_ctrl acknowledged against a PHY request, a frequency change or a rising ctrlupd");
 
   a_ack_collision_data :
   assert property (past_valid && $rose(dfi_lp_data_ack) && $past(owner == `FMP_OWNER_NONE) |->
-                   $past(!dfi_phyupd_req && !dfi_phymstr_req && !phy_ack_live && !dfi_init_start) &&
+                   $past(!dfi_phyupd_req && !dfi_phymstr_req && !dfi_init_start) &&
                    !($past(dfi_ctrlupd_req) && !$past(dfi_ctrlupd_req, 2)))
   else $error("lp_data acknowledged against a PHY request, a frequency change or a rising ctrlupd");
 
-  // a request whose first cycle finds the interface free apart from stale
-  // acknowledges is acknowledged in its second cycle
+  // a request whose first cycle finds the interface free apart from a PHY
+  // acknowledge, stale or with no request, is acknowledged in its second cycle
   wire lp_free = (owner == `FMP_OWNER_NONE) & ~dfi_phyupd_req & ~dfi_phymstr_req & ~dfi_ctrlupd_req &
-      ~dfi_init_start & ~hard_age & ~lp_acked & (state_reg == `FMP_FREQ_IDLE) & (upd_stale | mstr_stale) &
-      ~phy_ack_live;
+      ~dfi_init_start & ~hard_age & ~lp_acked & (state_reg == `FMP_FREQ_IDLE) & (dfi_phyupd_ack | dfi_phymstr_ack);
 
-  a_stale_ack_ctrl :
+  a_phy_ack_ctrl :
   assert property (past_valid && lp_free && dfi_lp_ctrl_req && !$past(dfi_lp_ctrl_req) |=> dfi_lp_ctrl_ack)
-  else $error("lp_ctrl request under a stale PHY acknowledge not acknowledged");
+  else $error("lp_ctrl request beside a stale or unrequested PHY acknowledge not acknowledged");
 
-  a_stale_ack_data :
+  a_phy_ack_data :
   assert property (past_valid && lp_free && dfi_lp_data_req && !$past(dfi_lp_data_req) |=> dfi_lp_data_ack)
-  else $error("lp_data request under a stale PHY acknowledge not acknowledged");
+  else $error("lp_data request beside a stale or unrequested PHY acknowledge not acknowledged");
 
   // hard-age rule: no take at the hard age, and a request refused for it is
   // never taken before it falls
@@ -226,7 +224,7 @@ module fmp_lp_freq_sva #(
 
   a_hard_no_take :
   assert property (hard_age |-> !ctrl_take && !data_take)
-  else $error("low-power request taken while a lane is at the hard age");
+  else $error("low-power request taken under the hard-age condition");
 
   a_hard_refused_ctrl :
   assert property (ctrl_refused_reg |-> !ctrl_take)

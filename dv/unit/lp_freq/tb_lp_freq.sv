@@ -149,6 +149,7 @@ module tb_lp_freq;
   // the controller may hold its phyupd acknowledge, or raise it with no request
   bit upd_ack_hold = 1'b0;
   bit upd_ack_stray = 1'b0;
+  bit mstr_ack_stray = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -161,7 +162,7 @@ module tb_lp_freq;
       phymstr_prev <= dfi_phymstr_req;
       dfi_phyupd_ack <= (dfi_phyupd_req && phyupd_prev && (phy_answer || dfi_phyupd_ack)) ||
           (upd_ack_hold && dfi_phyupd_ack) || upd_ack_stray;
-      dfi_phymstr_ack <= dfi_phymstr_req && phymstr_prev;
+      dfi_phymstr_ack <= (dfi_phymstr_req && phymstr_prev) || mstr_ack_stray;
     end
   end
 
@@ -665,9 +666,31 @@ module tb_lp_freq;
     upd_ack_stray = 1'b0;
     repeat (4) @(negedge clk);
     check(!dut.upd_ack_stale, "acknowledge raised again read as stale");
+
+    // an acknowledge with no request is ignored, so low power is taken beside it
+    check(dfi_phyupd_ack && owner_now() == `FMP_OWNER_NONE, "stray acknowledge case not set up");
+    lp_enter(1'b1, 1'b1, 1, ack_cycle);
+    check(dfi_phyupd_ack, "stray acknowledge fell during the case");
+    lp_exit(64);
     upd_ack_hold = 1'b0;
     repeat (4) @(negedge clk);
     expect_err(`FMP_ERR_PROTOCOL, 1'b1, "acknowledge with no request");
+
+    // the same for phymstr, with a request rising in the acknowledge's first cycle
+    mstr_ack_stray = 1'b1;
+    dfi_lp_data_wakeup = 4'd1;
+    dfi_lp_data_req = 1'b1;
+    @(posedge clk);
+    #1;
+    check(dfi_phymstr_ack && !dfi_phymstr_req, "stray phymstr acknowledge case not set up");
+    @(posedge clk);
+    #1;
+    check(dfi_lp_data_ack, "low power not acknowledged beside a phymstr acknowledge with no request");
+    dfi_lp_data_wakeup = 4'hf;
+    @(negedge clk);
+    mstr_ack_stray = 1'b0;
+    lp_exit(32);
+    expect_err(`FMP_ERR_PROTOCOL, 1'b1, "phymstr acknowledge with no request");
     read_reg(`FMP_REG_LANE_STATE, data);
     check(data == 32'd0, $sformatf("LANE_STATE %h after the stale acknowledge case", data));
   endtask
