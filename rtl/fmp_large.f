@@ -11,8 +11,10 @@ fmp_csr.v
 fmp_phyupd.v
 fmp_ctrlupd.v
 fmp_latency_timers.v
+fmp_upd_policy.v
 fmp_upd_arbiter.v
 fmp_lp_handshake.v
+fmp_lp_admit.v
 fmp_lp_clock_enables.v
 fmp_lp_freq.v
 fmp_code_stream.v
