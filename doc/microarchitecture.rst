@@ -116,10 +116,17 @@ granted one cycle before ``dfi_ctrlupd_ack`` rises, and the ``owner`` output
        flight. The CSR block commits shadow copies here.
    * - ``ctrl_request``
      - top
-     - level: ``dfi_ctrlupd_req``, either low-power request or
+     - level: ``ctrlupd_req_live``, either low-power request or
        ``dfi_init_start`` is high. The low-power requests count only while
        ``hard_age`` is low. The arbiter raises no phyupd or phymstr while it
        is high.
+   * - ``ctrlupd_req_live``
+     - ctrlupd engine
+     - level: ``dfi_ctrlupd_req``, except from the last cycle of the release
+       wait of a request that is still high until that request falls. The
+       arbiter, the low-power controller and ``ctrl_request`` take it in
+       place of the port, so a request past its release bound holds off
+       nothing.
    * - ``hard_age``
      - arbiter
      - registered: a dirty or in-flight lane has reached ``AGE_HARD``, the
@@ -131,7 +138,8 @@ granted one cycle before ``dfi_ctrlupd_ack`` rises, and the ``owner`` output
      - a claim is a level, held from wanting the interface until the engine's
        handshake is fully idle. A grant is the level "owner is that engine".
        A ctrlupd owner returns to NONE in the cycle after its claim drops (or
-       after its request falls before the acknowledge), and a low-power owner
+       after its request falls before the acknowledge, or after the last
+       cycle of its release wait), and a low-power owner
        in the cycle after its claim drops, so an engine raises no new claim
        while its grant is high.
    * - ``win_event``
@@ -307,7 +315,13 @@ claim that rises in the same cycle.
      - the request fell under the acknowledge; the acknowledge is held while
        the lane in progress finishes, for at most three cycles
    * - DROP
-     - acknowledge low, waiting for the request to fall; the claim is held
+     - acknowledge low, waiting for the request to fall, for at most 15
+       cycles; the claim is held
+   * - LAST
+     - the 16th cycle with the acknowledge low (``FMP_CTRLUPD_DROP_WAIT``);
+       the claim is low, so this is the last owned cycle
+   * - STALE
+     - the request stayed high through LAST and is ignored until it falls
 
 ``ctrlupd_remaining`` is ``T_CTRLUPD.MAX`` minus the current cycle of the
 request while the window is open. The engine drops the acknowledge at
@@ -327,6 +341,16 @@ cycles (``short_time_reg``). The owner
 reads CTRLUPD from the cycle before the acknowledge rises and returns to
 NONE in the cycle after the first cycle with request and acknowledge low, as
 for a PHY request.
+
+Release bound. After the acknowledge falls the engine counts the cycles of
+DROP (``drop_reg``). A request still high in the 16th cycle with the
+acknowledge low finds the engine in LAST, whose claim is low, so the owner is
+NONE in the next cycle, in which ``err_ctrlupd`` is high. The engine then
+waits in STALE, with ``ctrlupd_req_live`` low, until the request falls. A
+STALE request raises no claim, acknowledge or second error, and it falls
+without an error, because IDLE takes only a rising request. A request that
+rose again under the acknowledge after falling in CUT is in DROP when the
+acknowledge falls and has the same bound.
 
 Fit rule. The arbiter registers ``ctrlupd_work`` as the OR of the following,
 each against ``ctrlupd_room``, which the engine registers as ``T_CTRLUPD.MAX``
@@ -659,6 +683,12 @@ Update path
    * - ``latency_err``
      - latency timers
      - pulse: a lane's age reached AGE_MAX unserved.
+   * - ``worst_latency``
+     - latency timers
+     - the largest served latency since reset or the last clear.
+   * - ``worst_latency_clear``
+     - register block
+     - pulse in the cycle an APB write of ``WORST_LATENCY.CLEAR`` completes.
 
 Age rules. A lane's age starts at zero when the lane goes from clean (neither
 dirty nor in flight) to dirty. It counts while the lane is dirty or in flight.
@@ -667,6 +697,15 @@ keeps the largest). If a change landed after the stream read the lane (the
 lane is dirty again at the served pulse), the age continues from the cycle
 that change landed, which a second counter per lane keeps. A lane returned to
 dirty by ``win_close`` keeps its age.
+
+Worst latency. The age of a served lane is held for one cycle after its
+``lane_served`` pulse and then compared with the record, so a latency shows
+in ``worst_latency`` two cycles after the pulse, three after the last beat.
+A clear loads the record with the held age of its cycle instead of zero. The
+record is therefore zero in the cycle after the write unless a lane was
+served in the cycle before the write, and a lane served in the write cycle
+is compared one cycle later as usual. A latency whose last beat came up to
+two cycles before the write is kept.
 
 Delta port. A source holds ``*_delta_valid`` with its fields until
 ``*_delta_ready``. ``delta_step`` holds nine signed 4-bit steps, code ``k``
@@ -699,6 +738,54 @@ Indirect access. ``ind_valid`` is held until the target's done pulse. A code
 write is done in the cycle it enters the queue; a code read waits until the
 queue is empty and no stream runs, and is done one cycle after the RAM read.
 Nothing is done while ``rst_n`` is low.
+
+Code file parts. ``fmp_code_file`` connects the parts below. The pending and
+active copies are two ``fmp_ram_sp`` of ``NUM_FSP * NUM_LANES * 3`` words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``fmp_code_file``
+     - source selection, the landing read-modify-write with saturation, the
+       valid bits and ``fsp_valid``, indirect and training reads, and the
+       port order of both RAMs
+   * - ``fmp_delta_queue``
+     - the update queue of 16 entries with its merge
+   * - ``fmp_code_stream``
+     - batch control, the dirty, in-flight and queued lanes, the lane issue,
+       the withdrawal of lanes on ``win_lost`` and the beat pipeline to the
+       code bus, which training beats share
+
+The signals between ``fmp_code_file`` and ``fmp_code_stream`` are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from
+     - meaning
+   * - ``word_valid``
+     - code file
+     - valid bit per word, which selects the groups streamed and the lanes
+       made dirty by a set point change.
+   * - ``landing_busy``
+     - code file
+     - level: an entry is leaving the queue or is in the read-modify-write,
+       so the snapshot waits.
+   * - ``land_dirty_valid``, ``land_dirty_lane``
+     - code file
+     - pulse: a change to the current set point is written to the pending
+       copy in this cycle and makes its lane dirty.
+   * - ``read_enable``, ``read_addr``, ``read_data``
+     - code stream
+     - read of the pending copy for a stream beat, whose word returns one
+       cycle later. No landing uses the port while a stream runs.
+   * - ``active_write``, ``active_addr``, ``active_data``
+     - code stream
+     - write of a streamed beat to the active copy, in the cycle the beat is
+       on the code bus.
 
 Training ports. The training sequencer reads, sends and writes code words
 through the code file. Its reads and writes use the update queue and the RAM
@@ -841,6 +928,21 @@ tracking off clears votes, holds and staged data and restarts the interval at
 its minimum; the top keeps the gated clock running until the tracker has seen
 the enable fall.
 
+Votes per set point. The tracker keeps the set point of its votes
+(``vote_fsp_reg``, a copy of ``cur_fsp`` taken on every edge of its gated
+clock). In an edge at which ``cur_fsp`` differs from it, the votes, the staged
+votes and the summed vote are cleared, and a measurement that is open then is
+marked (``moved_reg``) and discarded at its end like a failed one: it is
+served and changes no vote, exponent or quiet count. Because ``cur_fsp`` is
+held in the always-on controller, a change made while the tracker's clock is
+stopped is seen at the clock's first edge, before any measurement can add
+to the votes. Frequency changes and ``FSP_SWITCH`` reach the tracker through
+``meas_discard`` anyway, which also wakes its clock, so only a write of
+``CTRL.BOOT_FSP`` before the first switch can change ``cur_fsp`` while the
+clock stays stopped. A change to the set point that is already current
+clears nothing. Holds are not touched by a set point change: the holds that
+``meas_discard`` drops are those it dropped before.
+
 Oscillator tracker
 ~~~~~~~~~~~~~~~~~~
 
@@ -864,10 +966,12 @@ the tracker's clock is stopped.
        or any failed sequence, never a refusal before the first sequence.
    * - ``osc_meas_need``
      - tracker
-     - registered, free-running clock: ``NUM_RANKS * (LENGTH[1] + LENGTH[2])``
-       plus ``OSC_RUN`` with no open run, or plus the part of the run still to
-       wait. Two register stages behind the slot lengths and the run timer,
-       saturating at 65,535.
+     - registered, free-running clock:
+       ``NUM_RANKS * (LENGTH[1] + 3 + LENGTH[2] + 3)`` plus ``OSC_RUN`` with
+       no open run, or plus the part of the run still to wait. The three
+       cycles per sequence are its request and completion
+       (``FMP_TRAIN_SEQ_COST``, as in the training cost). Two register stages
+       behind the slot lengths and the run timer, saturating at 65,535.
    * - ``osc_busy``
      - tracker
      - registered: a measurement is running, the run timer counts, counts are
@@ -894,11 +998,24 @@ ends without a request when the need does not fit, when tracking is off, or
 when the counts of the previous measurement are still staged. Each sequence
 is one request held until ``seq_req_ready`` or ``seq_refused``. The run timer
 loads ``OSC_RUN`` at the ``seq_done`` of the last OSC_START and counts down
-every cycle; WAIT holds the read-back until it reaches zero. Counts of kind
+every cycle; WAIT holds the read-back until it reaches zero, and CHECK goes
+to REQ at once when the wait of an open run is already over. Counts of kind
 oscillator count from the tracker's own requester are written into one
-16-bit stage register per channel and rank while the read-back plays, and
-SEAL waits two cycles after the last ``seq_done`` before it closes the stage.
+16-bit stage register per channel and rank while the read-back plays. The
+last count is staged one cycle before ``seq_done`` at the latest, so SEAL
+closes the stage in its one cycle and requests the next OSC_START.
 A discard pulse during a measurement marks it failed at its next step.
+
+Need and timing. The injector answers a request one cycle after its decision
+and gives ``seq_done`` no later than ``LENGTH + 2`` cycles after it, so a
+sequence followed by the next request from PLAY uses ``LENGTH + 3`` cycles of
+budget, exactly its share of the need. CHECK costs one cycle before the first
+decision and SEAL one more between the read-back and the next OSC_START, and
+the need's three cycles per sequence leave room for both: in a window sized
+exactly to the need, with every sequence at its declared length, the last
+sequence of the need still finds its length (twice it for rank 0 of the
+large build) in the budget. The unit test checks this with windows sized
+exactly to the need.
 
 Arithmetic. After the measurement has ended and every delta of the previous
 walk has been answered, a walk visits the staged pairs in ascending order of
@@ -1269,11 +1386,24 @@ other input free.
        request; acknowledge low by cycle ``T_CTRLUPD.MAX``, after the release
        and without request; acknowledge only while CTRLUPD owns the
        interface; ``err_ctrlupd`` exactly for a request low under the
-       acknowledge or an unacknowledged request that fell before
-       ``T_CTRLUPD.MIN``. ``MIN`` up to 6, ``MAX`` up to 24, the arbiter modelled
-       as a grant in the edge after the claim, with PHY and frequency owners
+       acknowledge, an unacknowledged request that fell before
+       ``T_CTRLUPD.MIN``, or a request still high in the 16th cycle with the
+       acknowledge low; in that cycle the claim and ``ctrlupd_req_live`` are
+       low, and afterwards the request raises no claim, acknowledge or error
+       until it falls; ``ctrlupd_req_live`` equal to the request otherwise.
+       ``MIN`` 1 to 6, ``MAX`` up to 24, the arbiter modelled as a grant in
+       the edge after the claim, with PHY and frequency owners free.
+     - proved unbounded (PDR), BMC to depth 40, covers reached in depth 30,
+       among them the release-bound error and an acknowledge with ``MIN``
+       of 3
+   * - ``fmp_latency_timers.sby``
+     - ``worst_latency`` equal in every cycle to a reference that takes each
+       served lane's age as its latency, shows it three cycles after the last
+       beat, and after a clear keeps only what shows from the cycle after the
+       write. Two lanes, at most one served per cycle, every other input
        free.
-     - proved unbounded (PDR), BMC to depth 40, covers reached in depth 30
+     - proved unbounded (PDR), BMC to depth 20, a clear between two serves
+       and a record kept by a clear reached in depth 12
    * - ``fmp_lp_freq.sby``
      - one low-power handshake: a take only while allowed, with the
        acknowledge low, in the request's first cycle or later in time for an
