@@ -67,11 +67,32 @@ def main():
     if "stop" in kinds:
         print("reference refused (finding stop)")
         return 4
-    golden_x = "dont_care" if kinds & DONT_CARE_KINDS else "free"
 
     shutil.copyfile(args.netlist, os.path.join(inputs, "net.v"))
     shutil.copytree(args.stages, os.path.join(inputs, "stages"))
 
+    # the stronger claim first: the netlist agrees whatever an x of the RTL holds; only where that
+    # fails and the reference has an x may an x take the value that serves
+    status = check(work, args, "free", log)
+    golden_x = "free"
+    if status == 1 and kinds & DONT_CARE_KINDS:
+        golden_x = "dont_care"
+        status = check(work, args, golden_x, log)
+    log.close()
+
+    verdict = ""
+    with open(os.path.join(work, "run.log")) as text:
+        for line in text:
+            match = re.search(r"Verdict: (.*)", line)
+            if match:
+                verdict = match.group(1)
+    with open(os.path.join(work, "claim.txt"), "w") as claim:
+        claim.write(("x_any_value" if golden_x == "dont_care" else "x_free") + "\n")
+    print(f"exit {status}: {verdict or 'no verdict'}" + (" (golden_x dont_care)" if golden_x == "dont_care" else ""))
+    return status
+
+
+def check(work, args, golden_x, log):
     lines = [
         "input_paths:",
         "  - ['in/ref.v', 'in/ref.v.boxes']",
@@ -98,19 +119,9 @@ def main():
     with open(os.path.join(work, "job.yaml"), "w") as job:
         job.write("\n".join(lines) + "\n")
 
-    log.write("eqcheck --config job.yaml\n")
+    log.write(f"eqcheck --config job.yaml (golden_x {golden_x})\n")
     log.flush()
-    status = subprocess.call(["eqcheck", "--config", "job.yaml"], cwd=work, stdout=log, stderr=subprocess.STDOUT)
-    log.close()
-
-    verdict = ""
-    with open(os.path.join(work, "run.log")) as text:
-        for line in text:
-            match = re.search(r"Verdict: (.*)", line)
-            if match:
-                verdict = match.group(1)
-    print(f"exit {status}: {verdict or 'no verdict'}" + (" (golden_x dont_care)" if golden_x == "dont_care" else ""))
-    return status
+    return subprocess.call(["eqcheck", "--config", "job.yaml"], cwd=work, stdout=log, stderr=subprocess.STDOUT)
 
 
 if __name__ == "__main__":
