@@ -199,9 +199,19 @@ def lay_out(unit, args, home, libraries):
     for clock in clocks:
         command += ["--clock", clock]
     status, row["times"]["equivalence"] = run(command, os.path.join(work, "equiv.log"))
-    row["equivalence"] = "equal" if status == 0 else f"exit {status}"
+    row["equivalence"] = f"exit {status}"
     if status != 0:
         failures.append(f"equivalence not proved (exit {status}, log {work}/equiv.log)")
+        return row
+    # whether an x of the RTL had to be taken as any value for the proof
+    claim_path = os.path.join(work, "equiv", "claim.txt")
+    claim = open(claim_path).read().strip() if os.path.isfile(claim_path) else ""
+    if claim == "x_free":
+        row["equivalence"] = "equal"
+    elif claim == "x_any_value":
+        row["equivalence"] = "equal, x any"
+    else:
+        failures.append(f"equivalence: claim not understood ({claim_path})")
     return row
 
 
