@@ -32,3 +32,10 @@ EQUIV_CMD := eqcheck
 
 # compile only, to tell a copy that does not build from a failing test
 SIM_ELAB_TEMPLATE := poppy elab --top {top} {files}
+
+# gate-level run of a netlist with the ASAP7 RVT cell models: four-state, so every register and RAM word
+# starts unknown, and zero-delay cells with specify paths and timing checks off; the runner fills {top},
+# {seed}, {files} and {plusargs}
+SIM_GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+SIM_GATE_CELLS = $(sort $(wildcard $(SIM_GATE_CELL_DIR)/*RVT*.v)) $(SIM_GATE_CELL_DIR)/empty.v
+SIM_GATE_TEMPLATE = poppy sim --top {top} --seed {seed} -nospecify --timescale 1ns/1ps $(SIM_GATE_CELLS) {files} {plusargs}
