@@ -66,7 +66,11 @@ module tb_top;
   wire [NC*`FMP_RD_W-1:0] s_rd_early;
   wire [NC*`FMP_RD_W-1:0] s_rd_late;
 
+`ifdef FMP_GATE_LEVEL
+  fmp_gate_top #(
+`else
   fmp_top #(
+`endif
     .NUM_CHANNELS(NC),
     .NUM_RANKS(NR),
     .NUM_FSP(NF)

@@ -30,10 +30,17 @@
   longint lp_meas_raises[$];
   logic lp_meas_req_prev;
 
-  // clock enables seen by the testbench
+  // clock enables seen by the testbench; the flat netlist has no such hierarchy, and no
+  // low-power test runs on it
+`ifdef FMP_GATE_LEVEL
+  wire lp_rdc_enable = 1'bx;
+  wire lp_osc_enable = 1'bx;
+  wire lp_seq_enable = 1'bx;
+`else
   wire lp_rdc_enable = dut.u_rdc_clock_gate.enable;
   wire lp_osc_enable = dut.u_osc_clock_gate.enable;
   wire lp_seq_enable = dut.u_seq_clock_gate.enable;
+`endif
 
   always @(posedge clk) begin : lp_monitor
     logic owner_next;
