@@ -137,6 +137,20 @@ synth:
 	  if [ $$status -ne 0 ]; then tail -n 20 $(BUILD)/synth/$$build.log; echo "synthesis failed: $$build build"; exit 1; fi; \
 	done
 
+# gate-level simulation of both netlists, synthesized first where one is missing or older than its
+# sources: each test of dv/gate/gate_tests.txt beside its RTL run, and the reset from unknown state
+GATE_NETLISTS := $(foreach build,$(BUILDS),$(BUILD)/synth/$(build)/fmp_top.v)
+GATE_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/*.f) tools/synth.tcl syn/fmp_top.sdc
+export SIM_GATE_TEMPLATE
+
+.PHONY: gate-sim
+gate-sim: $(GATE_NETLISTS)
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set; it must point at the flow that holds platforms/asap7"; exit 1; }
+	$(PYTHON) dv/gate/run_gate.py --netlists $(BUILD)/synth --work $(BUILD)/gate --jobs $(JOBS)
+
+$(GATE_NETLISTS) &: $(GATE_SOURCES)
+	$(MAKE) --no-print-directory synth BUILD=$(BUILD) JOBS=$(JOBS)
+
 # proofs of the handshake engines and the arbiter, every task of every job; a task that
 # fails or does not finish fails the target
 formal:
