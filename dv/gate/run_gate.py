@@ -18,6 +18,9 @@ GATE_DEFINES = "+define+FMP_GATE_LEVEL {small}+incdir+rtl {netlist} -f dv/models
 GATE_TB_FILES = "dv/gate/fmp_gate_defs.sv dv/gate/fmp_gate_top.sv -f dv/tb/tb.f"
 RESET_FILES = "dv/gate/tb_gate_reset.sv"
 
+# the power-up reset of tb_top, and the shortest reset; the specification sets no minimum
+RESET_LENGTHS = (8, 1)
+
 # lines of the testbench's port trace start with the cycle number
 TRACE_LINE = re.compile(r"^[0-9]+ ")
 
@@ -125,9 +128,10 @@ def main():
                      "template": templates["SIM_RUN_TEMPLATE"], "plusargs": plusargs,
                      "files": RTL_FILES.format(build=run["build"])})
     for build in netlists:
-        jobs.append({"id": f"gate.reset.{build}", "pair": None, "top": "tb_gate_reset", "seed": "1",
-                     "template": templates["SIM_GATE_TEMPLATE"], "plusargs": [],
-                     "files": gate_files(build, netlists[build], RESET_FILES)})
+        for cycles in RESET_LENGTHS:
+            jobs.append({"id": f"gate.reset.{build}.{cycles}", "pair": None, "top": "tb_gate_reset", "seed": "1",
+                         "template": templates["SIM_GATE_TEMPLATE"], "plusargs": [f"+RESET_CYCLES={cycles}"],
+                         "files": gate_files(build, netlists[build], RESET_FILES)})
 
     work_root = os.path.join(ROOT, args.work)
     traces = {}

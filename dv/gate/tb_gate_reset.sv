@@ -3,7 +3,6 @@
 module tb_gate_reset;
 
   localparam int NC = `FMP_DEFAULT_CHANNELS;
-  localparam int RESET_CYCLES = 8;
   localparam int IDLE_CYCLES = 500;
   localparam int REPORT_LIMIT = 20;
 
@@ -81,6 +80,7 @@ module tb_gate_reset;
   // outputs are sampled at the falling edge, where the zero-delay netlist has settled
   always #5 clk = ~clk;
 
+  int reset_cycles = 8;
   int errors = 0;
   int cycle = 0;
   string phase = "start";
@@ -181,6 +181,12 @@ module tb_gate_reset;
 
   initial begin
     int unknown;
+    void'($value$plusargs("RESET_CYCLES=%d", reset_cycles));
+    if (reset_cycles < 1) begin
+      $display("TEST FAILED gate_reset: +RESET_CYCLES=%0d, at least one cycle is needed", reset_cycles);
+      $error("no reset cycle");
+      $finish;
+    end
 
     // before the first edge
     #1;
@@ -194,7 +200,7 @@ module tb_gate_reset;
 
     // reset seen at the first edge, held for the rest of the reset time
     phase = "reset";
-    for (cycle = 1; cycle <= RESET_CYCLES; cycle++) begin
+    for (cycle = 1; cycle <= reset_cycles; cycle++) begin
       @(negedge clk);
       check_controls();
       check_data();
@@ -204,14 +210,14 @@ module tb_gate_reset;
 
     // idle after the release; the internal reset ends within three of these cycles
     phase = "idle";
-    for (cycle = RESET_CYCLES + 1; cycle <= RESET_CYCLES + IDLE_CYCLES; cycle++) begin
+    for (cycle = reset_cycles + 1; cycle <= reset_cycles + IDLE_CYCLES; cycle++) begin
       @(negedge clk);
       check_controls();
       check_data();
     end
 
     if (errors > REPORT_LIMIT) $display("%0d more errors not shown", errors - REPORT_LIMIT);
-    $display("%0d cycles of reset and %0d idle cycles checked, %0d errors", RESET_CYCLES, IDLE_CYCLES, errors);
+    $display("%0d cycles of reset and %0d idle cycles checked, %0d errors", reset_cycles, IDLE_CYCLES, errors);
     if (errors > 0) begin
       $display("TEST FAILED gate_reset: %0d errors", errors);
       $error("outputs unknown or not at their reset values");
