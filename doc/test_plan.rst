@@ -730,6 +730,147 @@ Unit tests of the structure
      - Read return
      - exists
 
+Gate-level simulation
+---------------------
+
+``make gate-sim`` simulates the synthesized netlist of each build
+(``<BUILD>/synth/<build>/fmp_top.v``, see ``syn/README.rst``) in four states
+with the ASAP7 RVT cell models and the RAM model
+``dv/models/fakeram7_256x32.v``. The cells have zero delay and their timing
+checks are off, so these runs check function, not timing. The target first
+calls ``make synth`` when a netlist is missing or older than the RTL, the
+synthesis script or the constraints. Logs and ``summary.txt`` go to
+``<BUILD>/gate/``. The target fails on a failing or crashed run, a missing
+netlist, an unset ``FLOW_HOME``, a run over 900 s of wall-clock time, or a
+port trace that differs from the RTL run.
+
+Top-level test
+~~~~~~~~~~~~~~
+
+Each line of ``dv/gate/gate_tests.txt`` runs twice with the same seed and
+plusargs, once on the RTL as in ``make test`` and once on the netlist, both
+with ``+UPD_TRACE``. The test is ``upd_latency_stress`` with seed 56 in both
+builds. It boots through the initialization stream and then makes random APB
+code writes, some inside phyupd windows, under late legal phyupd
+acknowledges and occasional ctrlupd and low-power requests. Every code bus
+beat, both code copies and the PHY model are checked against the update
+reference model, with the latency bound and ``ERR_STATUS``. The scoreboard,
+the port invariants of ``fmp_tb_invariants``, the cover points and the cycle
+watchdog all stay on. The port trace of the testbench lists every beat,
+handshake edge and APB transfer with its cycle. The trace of the netlist run
+must equal that of the RTL run line for line, which shows that both runs had
+the same stimulus and that the netlist matches the RTL at the ports.
+
+With ``GATE_LIST=dv/gate/gate_more_tests.txt`` the same target runs
+``meas_smoke``, ``osc_smoke``, ``train_wrlvl`` and ``train_rgate`` instead,
+whose units run on the gated clocks.
+
+The testbench is compiled for the netlist with ``FMP_GATE_LEVEL`` defined.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Change
+     - Reason
+   * - ``tb_top`` instantiates ``fmp_gate_top`` (``dv/gate``), which holds
+       the netlist and delays every output by 0.1 ns.
+     - Cell flip-flops change in the time step of the clock edge, while RTL
+       registers change after every process woken by the edge has run.
+       Without the delay, a test process that reads an output just after an
+       edge sees the new value on the netlist and the old one on the RTL.
+       ``upd_latency_stress`` then made an extra APB write in its RTL run
+       only, and the two runs diverged.
+   * - The bound checkers of ``dv/sva`` are left out.
+     - They bind into RTL modules and read their internal signals, none of
+       which exist in the flat netlist.
+   * - The clock enables that the low-power tests read from the clock-gate
+       wrappers are X.
+     - The netlist has no wrappers. No low-power test runs on the netlist.
+   * - The design starts from X, not from random register state.
+     - A four-state start is the stronger check of reset.
+
+Reset from unknown state
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_gate_reset`` (``dv/gate/tb_gate_reset.sv``) drives the netlist with every
+input but ``clk`` and ``rst_n`` at zero. Every flip-flop and RAM word starts at
+X. The check runs twice for each build, with ``rst_n`` low from time zero for
+8 cycles (the power-up reset of ``tb_top``) and for one cycle, because the
+specification sets no minimum. ``rst_n`` then stays high for 500 idle cycles.
+At every falling edge from the first cycle of reset on, the check requires:
+
+* every control output known: every DFI output, ``s_apb_pready``,
+  ``s_apb_pslverr``, ``irq``, ``m_code_valid``, and ``m_cmd_valid`` and
+  ``m_cmd_wrdata_valid`` of every channel;
+* ``s_apb_prdata`` known while ``s_apb_pready`` is high and zero otherwise,
+  ``dfi_phyupd_type`` zero while ``dfi_phyupd_req`` is low, the code bus
+  fields known while ``m_code_valid`` is high, and each channel's command word
+  and write data known while their valid is high;
+* during reset, every DFI output, ``s_apb_pready``, ``m_code_valid``,
+  ``m_cmd_valid`` and ``m_cmd_wrdata_valid`` low (interface specification,
+  section Reset).
+
+Before the first clock edge at least one control output must be unknown, so a
+run that did not start from X fails. A failure prints the output, the cycle
+and the value.
+
+Results
+~~~~~~~
+
+Measured by ``make gate-sim BUILD=build-gate JOBS=2`` on commit ``ebe1dfe``,
+with both netlists synthesized in the same call. Times are wall-clock, two
+runs at a time, on a machine that other jobs kept loaded.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 10 40 16
+
+   * - Run
+     - Build
+     - Result
+     - Time
+   * - ``upd_latency_stress``, seed 56, netlist
+     - large
+     - passed: 477 beats, 175 lanes, 50 windows (17 phyupd and 17 ctrlupd
+       requests); trace of 2,075 lines equal to the RTL run
+     - 56.8 s
+   * - ``upd_latency_stress``, seed 56, RTL
+     - large
+     - passed
+     - 9.0 s
+   * - ``upd_latency_stress``, seed 56, netlist
+     - small
+     - passed: 234 beats, 80 lanes, 50 windows (16 phyupd and 18 ctrlupd
+       requests); trace of 1,142 lines equal to the RTL run
+     - 32.2 s
+   * - ``upd_latency_stress``, seed 56, RTL
+     - small
+     - passed
+     - 4.8 s
+   * - reset from X, 8 cycles and 1 cycle
+     - large
+     - passed both; 10 of 12 control outputs unknown before the first edge
+     - 1.3 s, 1.0 s
+   * - reset from X, 8 cycles and 1 cycle
+     - small
+     - passed both; 10 of 12 control outputs unknown before the first edge
+     - 0.6 s, 0.5 s
+
+The whole call took 2 min 0 s, synthesis of both builds included. With
+``GATE_LIST=dv/gate/gate_more_tests.txt`` on the same commit and netlists,
+all 20 runs passed in 48.5 s, and the traces of ``meas_smoke``,
+``osc_smoke``, ``train_wrlvl`` and ``train_rgate`` matched the RTL runs in
+both builds. The longest of these was ``osc_smoke`` on the large netlist
+(22.4 s).
+
+Not checked at gate level: timing (no SDF and no hold check), the routed
+netlist, the low-power tests and a start from random state. In a zero-delay
+run the gated clock rises one cell evaluation after ``clk``, so flip-flops on
+it sample before the launching flip-flops on ``clk`` have changed only
+because of the order of evaluation. Every trace matched the RTL run, but this
+is no check of hold at the gate cells.
+
 Coverage
 --------
 
