@@ -14,7 +14,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__)
 BUILDS = ("large", "small")
 
 RTL_FILES = "-F rtl/fmp_{build}.f -f dv/models/fmp_macros.f -f dv/sva/sva.f -f dv/tb/tb.f"
-GATE_DEFINES = "+define+FMP_GATE_LEVEL {small}+incdir+rtl {netlist} -f dv/models/fmp_macros.f"
+GATE_NETLIST_FILES = "+define+FMP_GATE_LEVEL {small}+incdir+rtl {netlist} -f dv/models/fmp_macros.f"
 GATE_TB_FILES = "dv/gate/fmp_gate_defs.sv dv/gate/fmp_gate_top.sv -f dv/tb/tb.f"
 RESET_FILES = "dv/gate/tb_gate_reset.sv"
 
@@ -40,7 +40,7 @@ def read_list(path):
 
 def gate_files(build, netlist, files):
     small = "+define+FMP_BUILD_SMALL " if build == "small" else ""
-    return GATE_DEFINES.format(small=small, netlist=netlist) + " " + files
+    return GATE_NETLIST_FILES.format(small=small, netlist=netlist) + " " + files
 
 
 def simulate(job, work_root, timeout):
