@@ -138,7 +138,7 @@ synth:
 	done
 
 # gate-level simulation of both netlists, synthesized first where one is missing or older than its
-# sources: each test of GATE_LIST beside its RTL run, and the reset from unknown state
+# sources: each test of the lists in GATE_LIST beside its RTL run, and the reset from unknown state
 GATE_NETLISTS := $(foreach build,$(BUILDS),$(BUILD)/synth/$(build)/fmp_top.v)
 GATE_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/*.f) tools/synth.tcl syn/fmp_top.sdc
 GATE_LIST ?= dv/gate/gate_tests.txt
@@ -147,7 +147,8 @@ export SIM_GATE_TEMPLATE
 .PHONY: gate-sim
 gate-sim: $(GATE_NETLISTS)
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set; it must point at the flow that holds platforms/asap7"; exit 1; }
-	$(PYTHON) dv/gate/run_gate.py --list $(GATE_LIST) --netlists $(BUILD)/synth --work $(BUILD)/gate --jobs $(JOBS)
+	$(PYTHON) dv/gate/run_gate.py $(foreach list,$(GATE_LIST),--list $(list)) --netlists $(BUILD)/synth --work $(BUILD)/gate \
+	  --jobs $(JOBS)
 
 $(GATE_NETLISTS) &: $(GATE_SOURCES)
 	$(MAKE) --no-print-directory synth BUILD=$(BUILD) JOBS=$(JOBS)

@@ -89,7 +89,7 @@ def compare_traces(rtl_trace, gate_trace):
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--list", default="dv/gate/gate_tests.txt")
+    parser.add_argument("--list", action="append", help="test list, may be given more than once")
     parser.add_argument("--netlists", required=True, help="folder with <build>/fmp_top.v")
     parser.add_argument("--work", required=True)
     parser.add_argument("--builds", nargs="+", default=list(BUILDS), choices=BUILDS)
@@ -112,10 +112,13 @@ def main():
             failures.append(f"gate.{build}: netlist {path} is missing")
 
     jobs = []
-    tests = [run for run in read_list(os.path.join(ROOT, args.list)) if run["build"] in args.builds]
+    lists = args.list or ["dv/gate/gate_tests.txt"]
+    tests = []
+    for path in lists:
+        tests += [run for run in read_list(os.path.join(ROOT, path)) if run["build"] in args.builds]
     for build in args.builds:
         if not any(run["build"] == build for run in tests):
-            failures.append(f"gate.{build}: no test of this build in {args.list}")
+            failures.append(f"gate.{build}: no test of this build in {' '.join(lists)}")
     for run in tests:
         if run["build"] not in netlists:
             continue
