@@ -149,6 +149,7 @@ module tb_lp_freq;
   // the controller may hold its phyupd acknowledge, or raise it with no request
   bit upd_ack_hold = 1'b0;
   bit upd_ack_stray = 1'b0;
+  bit mstr_ack_stray = 1'b0;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -161,7 +162,7 @@ module tb_lp_freq;
       phymstr_prev <= dfi_phymstr_req;
       dfi_phyupd_ack <= (dfi_phyupd_req && phyupd_prev && (phy_answer || dfi_phyupd_ack)) ||
           (upd_ack_hold && dfi_phyupd_ack) || upd_ack_stray;
-      dfi_phymstr_ack <= dfi_phymstr_req && phymstr_prev;
+      dfi_phymstr_ack <= (dfi_phymstr_req && phymstr_prev) || mstr_ack_stray;
     end
   end
 
@@ -665,11 +666,94 @@ module tb_lp_freq;
     upd_ack_stray = 1'b0;
     repeat (4) @(negedge clk);
     check(!dut.upd_ack_stale, "acknowledge raised again read as stale");
+
+    // an acknowledge with no request is ignored, so low power is taken beside it
+    check(dfi_phyupd_ack && owner_now() == `FMP_OWNER_NONE, "stray acknowledge case not set up");
+    lp_enter(1'b1, 1'b1, 1, ack_cycle);
+    check(dfi_phyupd_ack, "stray acknowledge fell during the case");
+    lp_exit(64);
     upd_ack_hold = 1'b0;
     repeat (4) @(negedge clk);
     expect_err(`FMP_ERR_PROTOCOL, 1'b1, "acknowledge with no request");
+
+    // the same for phymstr, with a request rising in the acknowledge's first cycle
+    mstr_ack_stray = 1'b1;
+    dfi_lp_data_wakeup = 4'd1;
+    dfi_lp_data_req = 1'b1;
+    @(posedge clk);
+    #1;
+    check(dfi_phymstr_ack && !dfi_phymstr_req, "stray phymstr acknowledge case not set up");
+    @(posedge clk);
+    #1;
+    check(dfi_lp_data_ack, "low power not acknowledged beside a phymstr acknowledge with no request");
+    dfi_lp_data_wakeup = 4'hf;
+    @(negedge clk);
+    mstr_ack_stray = 1'b0;
+    lp_exit(32);
+    expect_err(`FMP_ERR_PROTOCOL, 1'b1, "phymstr acknowledge with no request");
     read_reg(`FMP_REG_LANE_STATE, data);
     check(data == 32'd0, $sformatf("LANE_STATE %h after the stale acknowledge case", data));
+  endtask
+
+  // a measurement phyupd due while low-power requests are held refused: the
+  // requests are refused in their first cycle and the phyupd rises over them
+  task automatic test_lp_meas_due();
+    longint ack_cycle;
+    int count = 0;
+    logic [31:0] ctrl;
+    logic [31:0] data;
+    wait_owner_none(1000);
+    expect_err(`FMP_ERR_MEAS_TIMEOUT, 1'b0, "before the measurement case");
+
+    // a ctrlupd request with no work for it holds the phyupd back while the
+    // measurement ages past MEAS_AGE_HARD
+    @(negedge clk);
+    dfi_ctrlupd_req = 1'b1;
+    read_reg(`FMP_REG_CTRL, ctrl);
+    write_reg(`FMP_REG_CTRL, ctrl | `FMP_CTRL_RDC_EN_MASK);
+    while (!(dut.rdc_due && dut.meas_age >= `FMP_MEAS_AGE_HARD_CYCLES_RESET + 4) && count < 4000) begin
+      @(posedge clk);
+      count++;
+    end
+    check(dut.rdc_due && !dfi_phyupd_req && !dfi_ctrlupd_ack, "measurement not held back by the ctrlupd request");
+    check(dut.hard_age, "hard-age condition not seen for a due measurement");
+
+    refusing = 1'b1;
+    dfi_lp_ctrl_wakeup = 4'd2;
+    dfi_lp_data_wakeup = 4'd2;
+    dfi_lp_ctrl_req = 1'b1;
+    dfi_lp_data_req = 1'b1;
+    repeat (6) @(negedge clk);
+    dfi_ctrlupd_req = 1'b0;
+    count = 0;
+    while (!dfi_phyupd_req && count < 16) begin
+      @(posedge clk);
+      #1;
+      count++;
+    end
+    check(dfi_phyupd_req && dfi_phyupd_type == `FMP_PHYUPD_SEL_MEAS_TYPE_RESET,
+          "measurement phyupd held off by refused low-power requests");
+    check(count <= 4, $sformatf("measurement phyupd rose %0d cycles after the ctrlupd request fell", count));
+
+    // the tracker stays due, so the measurement is raised again until it is disabled
+    repeat (200) @(posedge clk);
+    @(negedge clk);
+    write_reg(`FMP_REG_CTRL, ctrl);
+    wait_owner_none(1000);
+    repeat (40) @(posedge clk);
+    @(negedge clk);
+    refusing = 1'b0;
+    dfi_lp_ctrl_req = 1'b0;
+    dfi_lp_data_req = 1'b0;
+    repeat (4) @(negedge clk);
+    expect_err(`FMP_ERR_LP_PROTOCOL, 1'b0, "low-power requests refused for a measurement");
+    expect_err(`FMP_ERR_MEAS_TIMEOUT, 1'b0, "answered measurement phyupd");
+    read_reg(`FMP_REG_ERR_STATUS, data);
+    if (data[`FMP_ERR_CTRLUPD]) write_reg(`FMP_REG_ERR_STATUS, 32'd1 << `FMP_ERR_CTRLUPD);
+
+    @(negedge clk);
+    lp_enter(1'b1, 1'b1, 0, ack_cycle);
+    lp_exit(64);
   endtask
 
   initial begin
@@ -712,6 +796,7 @@ module tb_lp_freq;
     test_selfrefresh();
     test_lp_hard_age();
     test_lp_stale_ack();
+    test_lp_meas_due();
 
     repeat (20) @(posedge clk);
     if (errors == 0) $display("TEST PASSED");
