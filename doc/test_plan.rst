@@ -804,7 +804,8 @@ The testbench is compiled for the netlist with ``FMP_GATE_LEVEL`` defined.
        which exist in the flat netlist.
    * - The clock enables that the low-power tests read from the clock-gate
        wrappers are X.
-     - The netlist has no wrappers. No low-power test runs on the netlist.
+     - The netlist has no wrappers. ``lp_selfrefresh_gating``, which counts
+       them, fails on the netlist (see Results).
    * - The design starts from X, not from random register state.
      - A four-state start is the stronger check of reset.
 
@@ -836,7 +837,7 @@ and the value.
 Results
 ~~~~~~~
 
-Measured by ``make gate-sim BUILD=build-gate JOBS=2`` on commit ``ebe1dfe``,
+Measured by ``make gate-sim BUILD=build-gate JOBS=2`` on commit ``038a455``,
 with both netlists synthesized in the same call. Times are wall-clock, two
 runs at a time, on a machine that other jobs kept loaded.
 
@@ -852,41 +853,68 @@ runs at a time, on a machine that other jobs kept loaded.
      - large
      - passed: 477 beats, 175 lanes, 50 windows (17 phyupd and 17 ctrlupd
        requests); trace of 2,075 lines equal to the RTL run
-     - 56.8 s
+     - 43.9 s
    * - ``upd_latency_stress``, seed 56, RTL
      - large
      - passed
-     - 9.0 s
+     - 7.2 s
    * - ``upd_latency_stress``, seed 56, netlist
      - small
      - passed: 234 beats, 80 lanes, 50 windows (16 phyupd and 18 ctrlupd
        requests); trace of 1,142 lines equal to the RTL run
-     - 32.2 s
+     - 19.7 s
    * - ``upd_latency_stress``, seed 56, RTL
      - small
      - passed
-     - 4.8 s
+     - 3.4 s
    * - reset from X, 8 cycles and 1 cycle
      - large
      - passed both; 10 of 12 control outputs unknown before the first edge
-     - 1.3 s, 1.0 s
+     - 0.9 s, 0.9 s
    * - reset from X, 8 cycles and 1 cycle
      - small
      - passed both; 10 of 12 control outputs unknown before the first edge
-     - 0.6 s, 0.5 s
+     - 0.4 s, 0.6 s
 
-The whole call took 2 min 0 s, synthesis of both builds included. With
+The whole call took 1 min 39 s, synthesis of both builds included. With
 ``GATE_LIST=dv/gate/gate_more_tests.txt`` on the same commit and netlists,
-all 20 runs passed in 48.5 s, and the traces of ``meas_smoke``,
+all 20 runs passed in 50.4 s, and the traces of ``meas_smoke``,
 ``osc_smoke``, ``train_wrlvl`` and ``train_rgate`` matched the RTL runs in
 both builds. The longest of these was ``osc_smoke`` on the large netlist
-(22.4 s).
+(19.5 s).
+
+``GATE_LIST`` can name several lists. On the same commit and netlists, every
+top-level list (``GATE_LIST="dv/tests/tests.txt dv/tests/lp_tests.txt
+dv/tests/osc_tests.txt dv/tests/train_tests.txt"``, 224 runs) was run once
+this way in 33 min 30 s. The outcome is summarized below. The target failed,
+as it must with these failures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Runs
+     - Outcome
+   * - 217 runs
+     - passed on the netlist, port trace equal to the RTL run
+   * - ``upd_pslverr`` and ``train_no_fit``, both builds
+     - passed on the netlist, but the traces differ in APB reads of command
+       table and training results entries that were never written. These
+       read back undefined (interface specification, section Reset), as X on
+       the netlist and as random values on the RTL.
+   * - ``lp_selfrefresh_gating``, both builds
+     - failed on the netlist only. It counts the clock enables read from the
+       clock-gate wrappers, which are X at gate level.
+   * - ``lp_freq_mid_measurement.large.103``
+     - failed on the RTL and on the netlist alike, with equal traces. It is
+       listed in ``dv/tests/known_failures.txt``.
 
 Not checked at gate level: timing (no SDF and no hold check), the routed
-netlist, the low-power tests and a start from random state. In a zero-delay
-run the gated clock rises one cell evaluation after ``clk``, so flip-flops on
-it sample before the launching flip-flops on ``clk`` have changed only
-because of the order of evaluation. Every trace matched the RTL run, but this
+netlist, a start from random state and the clock-enable counts of the
+low-power tests. In a zero-delay run the gated clock rises one cell
+evaluation after ``clk``, so flip-flops on it sample before the launching
+flip-flops on ``clk`` have changed only because of the order of evaluation.
+The traces of the tests on the gated clocks matched the RTL runs, but this
 is no check of hold at the gate cells.
 
 Coverage
