@@ -142,8 +142,7 @@ module fmp_osc_meas #(
           count_next = SETTLE_CYCLES;
           meas_end_next = 1'b1;
         end else if (run_open_reg) begin
-          // with the run's wait already over the read-back is requested at
-          // once, so the measurement keeps within its need
+          // a wait already over costs no cycle of the need
           part_next = PART_READ;
           stage_open = 1'b1;
           state_next = wait_over ? STATE_REQ : STATE_WAIT;
@@ -218,10 +217,8 @@ module fmp_osc_meas #(
         end
       end
 
-      // A count is staged in the cycle after its return and the last return
-      // comes at least one cycle before seq_done, so the stage is complete
-      // here. The one cycle of SEAL is all the need leaves between the
-      // read-back and the next OSC_START.
+      // the last count is staged a cycle before seq_done, so one cycle here
+      // is enough, and the need leaves no more before the next start
       STATE_SEAL: begin
         if (kill_reg) begin
           state_next = STATE_SETTLE;

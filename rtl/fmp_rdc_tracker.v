@@ -132,10 +132,8 @@ module fmp_rdc_tracker #(
   wire pend_any = |pend_lane_reg;
   wire clear_all = (state_reg == STATE_IDLE) & ~cfg_rdc_en & ~delta_valid_reg;
 
-  // The votes belong to the set point they were taken at. The set point is
-  // compared with that of the votes on every edge of the gated clock, so a
-  // change made while the clock was stopped clears them on its first edge,
-  // before any measurement can add to them.
+  // the votes belong to the set point of their measurements. A change made
+  // while the clock is stopped is seen at its first edge, before any add.
   wire fsp_change = (cur_fsp != vote_fsp_reg);
 
   wire discard = (state_reg == STATE_DRAIN) && (count_reg == {DRAIN_W{1'b0}}) &&
