@@ -342,6 +342,15 @@ reads CTRLUPD from the cycle before the acknowledge rises and returns to
 NONE in the cycle after the first cycle with request and acknowledge low, as
 for a PHY request.
 
+Limits and the fit. ``ctrlupd_work`` rests on ``ctrlupd_room`` of the cycle
+before, which was computed with the limits of the cycle before that. The
+engine therefore decides a claim, and in CLAIM an acknowledge, only in a
+cycle whose ``T_CTRLUPD`` limits equal those of the two cycles before
+(``limits_prev_reg``, ``limits_held_reg``). A commit of new limits as a
+request rises delays its claim by two cycles, and one in the cycle of a claim
+drops that claim, so no acknowledge is given on a fit taken with other
+limits.
+
 Release bound. After the acknowledge falls the engine counts the cycles of
 DROP (``drop_reg``). A request still high in the 16th cycle with the
 acknowledge low finds the engine in LAST, whose claim is low, so the owner is

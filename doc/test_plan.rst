@@ -524,8 +524,9 @@ cycle.
        ``MAX``, within four cycles of a request dropped under it; requests
        kept 1 to 22 cycles after the acknowledge fell, with the error, the
        claim's end and the ignored request at the release bound; a request
-       raised again under the acknowledge; room and remaining counts with
-       their clamps, and a request held past 65,535 cycles.
+       raised again under the acknowledge; a commit of a new ``MAX`` in the
+       first three cycles of a request; room and remaining counts with their
+       clamps, and a request held past 65,535 cycles.
      - ctrlupd
      - exists
    * - ``lp_latency_mixed``

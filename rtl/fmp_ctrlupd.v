@@ -53,6 +53,8 @@ module fmp_ctrlupd (
   // the arbiter registers its fit flag once more before a claim can use it
   localparam [`FMP_TIMER_W:0] ROOM_LAG = `FMP_CTRLUPD_ACK_LAG;
 
+  localparam LIMITS_W = 2 * `FMP_TIMER_W;
+
   reg [STATE_W-1:0] state_reg;
   reg [STATE_W-1:0] state_next;
   reg [`FMP_TIMER_W-1:0] cycle_reg;
@@ -67,6 +69,10 @@ module fmp_ctrlupd (
   reg [CUT_W-1:0] cut_reg;
   reg [DROP_W-1:0] drop_reg;
 
+  // the limits of the last two cycles
+  reg [LIMITS_W-1:0] limits_prev_reg;
+  reg limits_held_reg;
+
   // timing flags of the next cycle, registered
   reg claim_time_reg;
   reg ack_time_reg;
@@ -80,7 +86,12 @@ module fmp_ctrlupd (
   wire req_rise = dfi_ctrlupd_req & ~req_prev_reg;
   wire fresh = (state_reg == STATE_IDLE) & req_rise;
   wire evaluating = fresh | ((state_reg == STATE_EVAL) & dfi_ctrlupd_req);
-  wire claim_now = evaluating & ~blocked_reg & ~collision & claim_time_reg & owner_none & ctrlupd_work;
+  // ctrlupd_work rests on the room of two cycles back, so a commit of new
+  // limits holds off the claim and the acknowledge for two cycles
+  wire [LIMITS_W-1:0] limits = {cfg_tctrlupd_min, cfg_tctrlupd_max};
+  wire limits_steady = (limits == limits_prev_reg) & limits_held_reg;
+  wire claim_now = evaluating & ~blocked_reg & ~collision & claim_time_reg & owner_none & ctrlupd_work
+      & limits_steady;
   wire timer_last = (remaining_reg[`FMP_TIMER_W-1:1] == {(`FMP_TIMER_W - 1) {1'b0}});
 
   // handshake
@@ -117,10 +128,10 @@ module fmp_ctrlupd (
         if (!dfi_ctrlupd_req) begin
           state_next = STATE_IDLE;
           err_next   = short_time_reg;
-        end else if (ctrlupd_grant && ack_time_reg && !ctrlupd_release) begin
+        end else if (ctrlupd_grant && ack_time_reg && !ctrlupd_release && limits_steady) begin
           state_next = STATE_WINDOW;
           ack_next   = 1'b1;
-        end else if (!owner_none || ctrlupd_release || !claim_time_reg) begin
+        end else if (!owner_none || ctrlupd_release || !claim_time_reg || !limits_steady) begin
           state_next   = STATE_EVAL;
           blocked_next = 1'b1;
         end
@@ -195,6 +206,8 @@ module fmp_ctrlupd (
       state_reg <= STATE_IDLE;
       cut_reg <= {CUT_W{1'b0}};
       drop_reg <= {DROP_W{1'b0}};
+      limits_prev_reg <= {LIMITS_W{1'b0}};
+      limits_held_reg <= 1'b0;
       cycle_reg <= TIMER_ONE;
       blocked_reg <= 1'b0;
       ack_reg <= 1'b0;
@@ -208,6 +221,8 @@ module fmp_ctrlupd (
       state_reg <= state_next;
       cut_reg <= (state_reg == STATE_CUT) ? cut_reg + 1'b1 : {CUT_W{1'b0}};
       drop_reg <= (state_reg == STATE_DROP) ? drop_reg + 1'b1 : {DROP_W{1'b0}};
+      limits_prev_reg <= limits;
+      limits_held_reg <= (limits == limits_prev_reg);
       cycle_reg <= cycle_next;
       blocked_reg <= blocked_next;
       ack_reg <= ack_next;

@@ -70,6 +70,12 @@ module fmp_ctrlupd_sva (
   a_ack_work :
   assert property (@(posedge clk) disable iff (!rst_n)
       $rose(dfi_ctrlupd_ack) |-> work_hist[1] && none_hist[1]);
+  // the fit behind the acknowledge was taken with the limits of the decision
+  wire [2*`FMP_TIMER_W-1:0] limits = {cfg_tctrlupd_min, cfg_tctrlupd_max};
+  a_ack_limits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(dfi_ctrlupd_ack) |-> $past(limits, 1) == $past(limits, 2) && $past(limits, 2) == $past(limits, 3) &&
+      $past(limits, 3) == $past(limits, 4));
   a_ack_no_collision :
   assert property (@(posedge clk) disable iff (!rst_n) $rose(dfi_ctrlupd_ack) |-> !collided);
 

@@ -34,6 +34,8 @@ module tb_ctrlupd;
   int min3_acks = 0;
   int lost_claims = 0;
   int long_holds = 0;
+  int limit_losses = 0;
+  int limit_delays = 0;
 
   always #5 clk = ~clk;
 
@@ -110,6 +112,8 @@ module tb_ctrlupd;
     int cut_back;     // cycles the request stays low before it rises again under the acknowledge
     int keep;         // acknowledge-low cycles after the first in which the request stays high
     int unacked_len;  // length of a request that is not acknowledged
+    int limit_at;     // request cycle from which a new T_CTRLUPD.MAX is active, 0 for none
+    int new_max;      // that value
   } round_t;
 
   // one sampled cycle
@@ -145,22 +149,34 @@ module tb_ctrlupd;
     return (value > TIMER_LIMIT) ? TIMER_LIMIT : value;
   endfunction
 
+  // the limits of a cycle and of the two before it must be equal for a claim
+  // or an acknowledge decision, because the fit was taken two cycles back
+  function automatic bit limits_steady(round_t r, int c);
+    return (r.limit_at == 0) || (c < r.limit_at) || (c > r.limit_at + 1);
+  endfunction
+
+  function automatic int max_of_cycle(round_t r, int c, int old_max);
+    return (r.limit_at != 0 && c >= r.limit_at) ? r.new_max : old_max;
+  endfunction
+
   // cycle in which the engine first claims, 0 for none
   function automatic int claim_cycle(round_t r, int min_cycles);
-    if (r.work_from == 0 || r.work_from + 2 > min_cycles) return 0;
+    if (r.work_from == 0) return 0;
     if (r.phy_at != 0 && r.phy_at <= r.work_from) return 0;
-    return r.work_from;
+    for (int c = r.work_from; c + 2 <= min_cycles; c++) if (limits_steady(r, c)) return c;
+    return 0;
   endfunction
 
   // a request that is not acknowledged: no acknowledge, the claim (if any) up
   // to its loss, an error only for a request shorter than T_CTRLUPD.MIN
-  task automatic check_unacked(round_t r, int claim_at, int length, int min_cycles, int max_cycles);
+  task automatic check_unacked(round_t r, int claim_at, int length, int min_cycles, int max_cycles,
+                               bit lost);
     int claim_last;
     int err_at = (length < min_cycles) ? length + 2 : 0;
-    // a claim whose grant edge went to another owner is dropped in the next
-    // cycle, one left waiting once T_CTRLUPD.MIN is too close, and one whose
-    // request fell in the cycle after its request's last
-    claim_last = r.take ? claim_at + 1 : min_cycles - 1;
+    // a claim whose grant edge went to another owner, or whose limits changed,
+    // is dropped in the next cycle, one left waiting once T_CTRLUPD.MIN is too
+    // close, and one whose request fell in the cycle after its request's last
+    claim_last = (r.take || lost) ? claim_at + 1 : min_cycles - 1;
     if (claim_last > length + 1) claim_last = length + 1;
     for (int i = 0; i < trace.size(); i++) begin
       int c = i + 1;
@@ -173,9 +189,9 @@ module tb_ctrlupd;
         fail($sformatf("error %0d in cycle %0d of an unacknowledged request of %0d cycles (T_CTRLUPD.MIN %0d)",
                        trace[i].err, c, length, min_cycles));
       if (trace[i].live != trace[i].req) fail($sformatf("live request differs in cycle %0d", c));
-      if (c <= length && trace[i].room != clamp_zero(max_cycles - timer(c) - 2))
+      if (c <= length && trace[i].room != clamp_zero(max_of_cycle(r, c - 1, max_cycles) - timer(c) - 2))
         fail($sformatf("room %0d in cycle %0d, expected %0d", trace[i].room, c,
-                       clamp_zero(max_cycles - timer(c) - 2)));
+                       clamp_zero(max_of_cycle(r, c - 1, max_cycles) - timer(c) - 2)));
     end
   endtask
 
@@ -184,7 +200,8 @@ module tb_ctrlupd;
     int max_cycles = int'(cfg_max);
     int claim_at = claim_cycle(r, min_cycles);
     int ack_at = claim_at + r.withhold + 2;
-    bit expect_ack = (claim_at != 0) && !r.take && (ack_at <= min_cycles);
+    bit lost = (claim_at != 0) && !limits_steady(r, claim_at + 1);
+    bit expect_ack = (claim_at != 0) && !r.take && !lost && (ack_at <= min_cycles);
     int fall_at;  // first cycle with the request low
     int ack_low_at;  // first cycle with the acknowledge low after the window
     int cut_fall;
@@ -204,6 +221,7 @@ module tb_ctrlupd;
     forever begin
       work = (r.work_from != 0) && (n >= r.work_from);
       phy_req = (n == r.phy_at);
+      if (n == r.limit_at) cfg_max = 16'(r.new_max);
       next_cycle();
       if (trace[trace.size()-1].ack || (!expect_ack && n >= r.unacked_len) || (expect_ack && n > ack_at + 4)) break;
       n++;
@@ -216,8 +234,9 @@ module tb_ctrlupd;
       dfi_ctrlupd_req = 1'b0;
       work = 1'b0;
       repeat (3) next_cycle();
-      check_unacked(r, claim_at, length, min_cycles, max_cycles);
-      if ((r.take || r.withhold != 0) && claim_at != 0) lost_claims++;
+      check_unacked(r, claim_at, length, min_cycles, max_cycles, lost);
+      if ((r.take || r.withhold != 0 || lost) && claim_at != 0) lost_claims++;
+      if (lost) limit_losses++;
       if (length > TIMER_LIMIT) long_holds++;
       return;
     end
@@ -231,6 +250,7 @@ module tb_ctrlupd;
     end
     acked_rounds++;
     if (min_cycles == 3) min3_acks++;
+    if (r.limit_at != 0) limit_delays++;
 
     // window: release, timer, or a request dropped under the acknowledge,
     // which may rise again while the acknowledge is still high
@@ -269,7 +289,11 @@ module tb_ctrlupd;
         fail($sformatf("acknowledge low in cycle %0d for a request dropped under it in cycle %0d",
                        ack_low_at, cut_fall));
     end else begin
-      int expected_low = (release_at != 0 && release_at + 1 < max_cycles) ? release_at + 1 : max_cycles;
+      // low after the release, or once the remaining count of the cycle before is at most one
+      int expected_low = ack_at + 1;
+      while (!((release_at != 0 && release_at <= expected_low - 1) ||
+               (max_of_cycle(r, expected_low - 2, max_cycles) - (expected_low - 1) <= 1)))
+        expected_low++;
       if (ack_low_at != expected_low)
         fail($sformatf("acknowledge low in cycle %0d, expected %0d (release %0d, T_CTRLUPD.MAX %0d)",
                        ack_low_at, expected_low, release_at, max_cycles));
@@ -305,8 +329,9 @@ module tb_ctrlupd;
       // a request raised again under the acknowledge opens no window
       if (trace[i].win_open != (trace[i].ack && trace[i].req && (cut_fall == 0 || c < cut_fall)))
         fail($sformatf("window open %0d in cycle %0d", trace[i].win_open, c));
-      if (trace[i].win_open && trace[i].remaining != max_cycles - c)
-        fail($sformatf("remaining %0d in cycle %0d, expected %0d", trace[i].remaining, c, max_cycles - c));
+      if (trace[i].win_open && trace[i].remaining != max_of_cycle(r, c - 1, max_cycles) - c)
+        fail($sformatf("remaining %0d in cycle %0d, expected %0d", trace[i].remaining, c,
+                       max_of_cycle(r, c - 1, max_cycles) - c));
       if (!trace[i].win_open && trace[i].remaining != 0)
         fail($sformatf("remaining %0d with the window closed in cycle %0d", trace[i].remaining, c));
       if (trace[i].lost != (cut_fall != 0 && c >= cut_fall && trace[i].ack))
@@ -316,7 +341,7 @@ module tb_ctrlupd;
 
   function automatic round_t pick_round(int min_cycles, int max_cycles);
     round_t r;
-    int kind = $urandom_range(11, 0);
+    int kind = $urandom_range(12, 0);
     r.work_from = 1;
     r.phy_at = 0;
     r.take = 1'b0;
@@ -327,6 +352,8 @@ module tb_ctrlupd;
     r.cut_back = 0;
     r.keep = $urandom_range(3, 0);
     r.unacked_len = $urandom_range(min_cycles + 4, 1);
+    r.limit_at = 0;
+    r.new_max = max_cycles;
     case (kind)
       // release bound: keep the request around the sixteenth cycle
       0, 1: r.keep = $urandom_range(DROP_WAIT + 6, DROP_WAIT - 3);
@@ -356,6 +383,13 @@ module tb_ctrlupd;
       9: r.withhold = $urandom_range(4, 1);
       // the window runs to T_CTRLUPD.MAX
       10: r.hold = -1;
+      // a commit of a new T_CTRLUPD.MAX around the claim
+      11: begin
+        r.limit_at = $urandom_range(3, 1);
+        r.new_max = $urandom_range(max_cycles + 20, 16);
+        if (r.new_max == max_cycles) r.new_max++;
+        r.unacked_len = min_cycles + 2;
+      end
       default: ;
     endcase
     return r;
@@ -374,18 +408,18 @@ module tb_ctrlupd;
     // T_CTRLUPD.MIN at its lower limit acknowledges pending work
     cfg_min = 16'd3;
     cfg_max = 16'd16;
-    next_cycle();
+    repeat (2) next_cycle();
     r = '{work_from: 1, phy_at: 0, take: 1'b0, withhold: 0, hold: 2, cut_at: 0, cut_release: 1'b0, cut_back: 0,
-          keep: 0, unacked_len: 1};
+          keep: 0, unacked_len: 1, limit_at: 0, new_max: 16};
     run_round(r);
     repeat (2) next_cycle();
 
     // a request held past the cycle counter's limit, and past T_CTRLUPD.MAX
     cfg_min = 16'd6;
     cfg_max = 16'd40;
-    next_cycle();
+    repeat (2) next_cycle();
     r = '{work_from: 0, phy_at: 0, take: 1'b0, withhold: 0, hold: 0, cut_at: 0, cut_release: 1'b0, cut_back: 0,
-          keep: 0, unacked_len: TIMER_LIMIT + 40};
+          keep: 0, unacked_len: TIMER_LIMIT + 40, limit_at: 0, new_max: 40};
     run_round(r);
     repeat (2) next_cycle();
 
@@ -393,14 +427,17 @@ module tb_ctrlupd;
       cfg_min = 16'($urandom_range(12, 3));
       cfg_max = 16'($urandom_range(int'(cfg_min) + 60, (int'(cfg_min) > 16) ? int'(cfg_min) + 1 : 16));
       r = pick_round(int'(cfg_min), int'(cfg_max));
-      next_cycle();
+      repeat (2) next_cycle();
       run_round(r);
       repeat ($urandom_range(3, 1)) next_cycle();
     end
 
     $display("RESULT ctrlupd rounds %0d acknowledged %0d release-bound errors %0d MIN-3 acknowledges %0d lost claims %0d long holds %0d",
              ROUNDS + 2, acked_rounds, bound_rounds, min3_acks, lost_claims, long_holds);
-    if (bound_rounds == 0 || min3_acks == 0 || lost_claims == 0 || long_holds == 0)
+    $display("RESULT ctrlupd limits committed around the claim: %0d acknowledged later, %0d claims dropped",
+             limit_delays, limit_losses);
+    if (bound_rounds == 0 || min3_acks == 0 || lost_claims == 0 || long_holds == 0 || limit_delays == 0 ||
+        limit_losses == 0)
       fail("a round kind was never reached");
     if (errors == 0) $display("TEST PASSED ctrlupd");
     else $display("TEST FAILED ctrlupd: %0d errors", errors);
