@@ -692,6 +692,12 @@ Update path
    * - ``latency_err``
      - latency timers
      - pulse: a lane's age reached AGE_MAX unserved.
+   * - ``worst_latency``
+     - latency timers
+     - the largest served latency since reset or the last clear.
+   * - ``worst_latency_clear``
+     - register block
+     - pulse in the cycle an APB write of ``WORST_LATENCY.CLEAR`` completes.
 
 Age rules. A lane's age starts at zero when the lane goes from clean (neither
 dirty nor in flight) to dirty. It counts while the lane is dirty or in flight.
@@ -700,6 +706,15 @@ keeps the largest). If a change landed after the stream read the lane (the
 lane is dirty again at the served pulse), the age continues from the cycle
 that change landed, which a second counter per lane keeps. A lane returned to
 dirty by ``win_close`` keeps its age.
+
+Worst latency. The age of a served lane is held for one cycle after its
+``lane_served`` pulse and then compared with the record, so a latency shows
+in ``worst_latency`` two cycles after the pulse, three after the last beat.
+A clear loads the record with the held age of its cycle instead of zero. The
+record is therefore zero in the cycle after the write unless a lane was
+served in the cycle before the write, and a lane served in the write cycle
+is compared one cycle later as usual. A latency whose last beat came up to
+two cycles before the write is kept.
 
 Delta port. A source holds ``*_delta_valid`` with its fields until
 ``*_delta_ready``. ``delta_step`` holds nine signed 4-bit steps, code ``k``
@@ -732,6 +747,54 @@ Indirect access. ``ind_valid`` is held until the target's done pulse. A code
 write is done in the cycle it enters the queue; a code read waits until the
 queue is empty and no stream runs, and is done one cycle after the RAM read.
 Nothing is done while ``rst_n`` is low.
+
+Code file parts. ``fmp_code_file`` connects the parts below. The pending and
+active copies are two ``fmp_ram_sp`` of ``NUM_FSP * NUM_LANES * 3`` words.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``fmp_code_file``
+     - source selection, the landing read-modify-write with saturation, the
+       valid bits and ``fsp_valid``, indirect and training reads, and the
+       port order of both RAMs
+   * - ``fmp_delta_queue``
+     - the update queue of 16 entries with its merge
+   * - ``fmp_code_stream``
+     - batch control, the dirty, in-flight and queued lanes, the lane issue,
+       the withdrawal of lanes on ``win_lost`` and the beat pipeline to the
+       code bus, which training beats share
+
+The signals between ``fmp_code_file`` and ``fmp_code_stream`` are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - from
+     - meaning
+   * - ``word_valid``
+     - code file
+     - valid bit per word, which selects the groups streamed and the lanes
+       made dirty by a set point change.
+   * - ``landing_busy``
+     - code file
+     - level: an entry is leaving the queue or is in the read-modify-write,
+       so the snapshot waits.
+   * - ``land_dirty_valid``, ``land_dirty_lane``
+     - code file
+     - pulse: a change to the current set point is written to the pending
+       copy in this cycle and makes its lane dirty.
+   * - ``read_enable``, ``read_addr``, ``read_data``
+     - code stream
+     - read of the pending copy for a stream beat, whose word returns one
+       cycle later. No landing uses the port while a stream runs.
+   * - ``active_write``, ``active_addr``, ``active_data``
+     - code stream
+     - write of a streamed beat to the active copy, in the cycle the beat is
+       on the code bus.
 
 Training ports. The training sequencer reads, sends and writes code words
 through the code file. Its reads and writes use the update queue and the RAM
@@ -1342,6 +1405,14 @@ other input free.
      - proved unbounded (PDR), BMC to depth 40, covers reached in depth 30,
        among them the release-bound error and an acknowledge with ``MIN``
        of 3
+   * - ``fmp_latency_timers.sby``
+     - ``worst_latency`` equal in every cycle to a reference that takes each
+       served lane's age as its latency, shows it three cycles after the last
+       beat, and after a clear keeps only what shows from the cycle after the
+       write. Two lanes, at most one served per cycle, every other input
+       free.
+     - proved unbounded (PDR), BMC to depth 20, a clear between two serves
+       and a record kept by a clear reached in depth 12
    * - ``fmp_lp_freq.sby``
      - one low-power handshake: a take only while allowed, with the
        acknowledge low, in the request's first cycle or later in time for an

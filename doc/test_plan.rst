@@ -737,6 +737,17 @@ Unit tests of the structure
        at once, a return past the window, and duplicated returns.
      - Read return
      - exists
+   * - ``latency_timers`` (unit)
+     - Lanes go from clean to dirty, in flight and served, some turning
+       dirty again in flight, while ``WORST_LATENCY.CLEAR`` comes at random,
+       often in the cycle of a serve. ``worst_latency`` is checked every
+       cycle against a reference that takes each latency from the cycle it
+       shows and keeps those that show after the last clear. A directed part
+       puts a lane's last beat from four cycles before to four cycles after
+       a clear and checks that it is kept from two cycles before on, and one
+       lane's latency saturates.
+     - Update path, Ages and latency
+     - exists
 
 Coverage
 --------
@@ -800,7 +811,7 @@ Exclusions
 ~~~~~~~~~~
 
 The ``coverage_off`` pragmas of the RTL enclose the default arms of the
-state machines of ``fmp_code_file``, ``fmp_ctrlupd`` and ``fmp_phyupd``,
+state machines of ``fmp_code_stream``, ``fmp_ctrlupd`` and ``fmp_phyupd``,
 which are unreachable from reset. The reason is given in a comment below the
 pragma or, for ``fmp_ctrlupd``, in ``dv/coverage/exclusions.txt``. That file
 excludes no line or branch point and lists no cover point as not reached.
