@@ -68,6 +68,9 @@ module fmp_tb_dfi_ctrl #(
   int ctrlupd_extra_max = 0;
   int ctrlupd_drop_after_ack = 0;
   int ctrlupd_early_drop = 0;
+  // cycles the request stays high after its acknowledge fell, the first cycle with the acknowledge low
+  // being the first of them; the legal limit is 15
+  int ctrlupd_release_hold = 1;
 
   // low power: residency range, wakeup codes, a second request, a wakeup code changed in residency
   int lp_residency_min = 20;
@@ -75,6 +78,12 @@ module fmp_tb_dfi_ctrl #(
   int lp_wakeup_max = 3;
   int lp_second_percent = 0;
   bit lp_wakeup_change = 1'b0;
+
+  // A refused request is held while a PHY request that rose after it is served, and dropped once that
+  // handshake has ended, or after this many cycles when no PHY request rises. Zero drops it after tlp_resp.
+  int lp_refused_hold = 0;
+  int lp_held_refusals = 0;
+  int lp_held_phy_served = 0;
 
   // short residencies back to back: lp_ctrl held for less than the drain time, lp_data for a few
   // cycles, each requested in the cycle after the acknowledges of the last one fell; a ctrlupd may
@@ -326,6 +335,7 @@ module fmp_tb_dfi_ctrl #(
         acked_for++;
       end
       if (dfi_ctrlupd_ack && ctrlupd_drop_after_ack > 0) ctrlupd_violations++;
+      if (!dfi_ctrlupd_ack) repeat (ctrlupd_release_hold - 1) @(posedge clk);
     end else begin
       if (ctrlupd_early_drop > 0) ctrlupd_violations++;
       while (rst_n && count < hold) begin
@@ -370,11 +380,31 @@ module fmp_tb_dfi_ctrl #(
       end
     end else begin
       lp_timeouts++;
+      if (lp_refused_hold > 0 && rst_n) lp_hold_refused();
       dfi_lp_ctrl_req <= 1'b0;
       dfi_lp_data_req <= 1'b0;
       @(posedge clk);
     end
     lp_busy = 1'b0;
+  endtask
+
+  // a refused request kept high through the PHY handshake it lets through
+  task automatic lp_hold_refused();
+    int count;
+    bit seen;
+    bit served;
+    lp_held_refusals++;
+    count = 0;
+    seen = 1'b0;
+    served = 1'b0;
+    while (rst_n && (seen ? dfi_phyupd_req || dfi_phyupd_ack || dfi_phymstr_req || dfi_phymstr_ack :
+                            count < lp_refused_hold)) begin
+      @(posedge clk);
+      count++;
+      if (dfi_phyupd_req || dfi_phymstr_req) seen = 1'b1;
+      if ((dfi_phyupd_req && dfi_phyupd_ack) || (dfi_phymstr_req && dfi_phymstr_ack)) served = 1'b1;
+    end
+    if (served) lp_held_phy_served++;
   endtask
 
   // one request, then the other one during its residency; each is released after its own hold
