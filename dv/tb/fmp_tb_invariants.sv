@@ -53,6 +53,9 @@ module fmp_tb_invariants #(
   int lp_resp = 8;
   int lp_wakeup[16] = '{16, 32, 64, 128, 256, 512, 1024, 2048, 4096, 8192, 16384, 32768, 65535, 65535, 65535, 65535};
   int init_complete_limit = 1024;
+  // a measurement phyupd (of this type) or a phymstr may rise over a refused low-power request
+  int meas_type = -1;
+  bit train_started = 1'b0;
 
   // the reset is asserted asynchronously and reaches every output by the next edge; at power-up
   // the synchronizer sees no falling edge and takes one edge more
@@ -78,6 +81,9 @@ module fmp_tb_invariants #(
   logic [3:0] controller_reqs_prev;
   logic lp_refusable_prev;
   logic phymstr_req_prev;
+  // cycles of a ctrlupd request after its acknowledge fell; from the 16th it is ignored
+  int ctrlupd_tail;
+  wire ctrlupd_counted = dfi_ctrlupd_req && ctrlupd_tail < 16;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -135,15 +141,21 @@ module fmp_tb_invariants #(
     oldest_age_prev <= oldest_age;
     phyupd_req_prev <= rst_n && dfi_phyupd_req;
     phymstr_req_prev <= rst_n && dfi_phymstr_req;
-    controller_req_prev <= dfi_ctrlupd_req || dfi_lp_ctrl_req || dfi_lp_data_req || dfi_init_start;
+    controller_req_prev <= ctrlupd_counted || dfi_lp_ctrl_req || dfi_lp_data_req || dfi_init_start;
     controller_reqs_prev <= {dfi_ctrlupd_req, dfi_lp_ctrl_req, dfi_lp_data_req, dfi_init_start};
-    lp_refusable_prev <= !dfi_ctrlupd_req && !dfi_init_start && !dfi_lp_ctrl_ack && !dfi_lp_data_ack;
+    lp_refusable_prev <= !ctrlupd_counted && !dfi_init_start && !dfi_lp_ctrl_ack && !dfi_lp_data_ack;
+    if (!rst_n || !dfi_ctrlupd_req) ctrlupd_tail <= 0;
+    else if (dfi_ctrlupd_ack) ctrlupd_tail <= 1;
+    else if (ctrlupd_tail > 0 && ctrlupd_tail < 1000) ctrlupd_tail <= ctrlupd_tail + 1;
   end
 
   // While a lane is at AGE_HARD an unacknowledged low-power request holds off no PHY request. The
   // age seen here counts from the APB completion and is scanned every eighth cycle, hence the margin.
+  // The same holds for a due measurement and a training start; the low-power reference checks those.
   wire hard_age_prev = oldest_age_prev + 16 >= age_hard;
   wire phy_raise_ok = !controller_req_prev || (lp_refusable_prev && hard_age_prev);
+  wire phyupd_raise_ok = phy_raise_ok || (lp_refusable_prev && dfi_phyupd_type == meas_type);
+  wire phymstr_raise_ok = phy_raise_ok || (lp_refusable_prev && train_started);
 
   wire in_reset = !rst_n && reset_low >= reset_entry;
   logic phyupd_held;
@@ -157,8 +169,8 @@ module fmp_tb_invariants #(
   // there, so it owns nothing from the next cycle on.
   wire phyupd_wait_over = !dfi_phyupd_req && dfi_phyupd_ack && phyupd_held && phyupd_release >= phyupd_resp - 1;
   wire phymstr_wait_over = !dfi_phymstr_req && dfi_phymstr_ack && phymstr_held && phymstr_release >= phymstr_resp - 1;
-  wire phyupd_live = dfi_phyupd_req || (dfi_phyupd_ack && !phyupd_ack_stale);
-  wire phymstr_live = dfi_phymstr_req || (dfi_phymstr_ack && !phymstr_ack_stale);
+  wire phyupd_live = dfi_phyupd_req || (dfi_phyupd_ack && phyupd_held && !phyupd_ack_stale);
+  wire phymstr_live = dfi_phymstr_req || (dfi_phymstr_ack && phymstr_held && !phymstr_ack_stale);
   wire ctrlupd_live = dfi_ctrlupd_ack;
   wire lp_live = dfi_lp_ctrl_ack || dfi_lp_data_ack;
   wire freq_live = !dfi_init_complete && init_was_complete;
@@ -343,12 +355,12 @@ module fmp_tb_invariants #(
 
   // a PHY request rises only when no controller request was high
   a_phyupd_raise: assert property (@(posedge clk) disable iff (!rst_n)
-    dfi_phyupd_req && !phyupd_req_prev |-> phy_raise_ok)
+    dfi_phyupd_req && !phyupd_req_prev |-> phyupd_raise_ok)
     else $error("dfi_phyupd_req raised while a controller request was high (ctrlupd, lp_ctrl, lp_data, init_start %b)",
                 $sampled(controller_reqs_prev));
 
   a_phymstr_raise: assert property (@(posedge clk) disable iff (!rst_n)
-    dfi_phymstr_req && !phymstr_req_prev |-> phy_raise_ok)
+    dfi_phymstr_req && !phymstr_req_prev |-> phymstr_raise_ok)
     else $error("dfi_phymstr_req raised while a controller request was high (ctrlupd, lp_ctrl, lp_data, init_start %b)",
                 $sampled(controller_reqs_prev));
 

@@ -417,6 +417,7 @@ module tb_top;
     if (addr == `FMP_REG_T_RETRY_GAP) prog_retry_gap = data[15:0];
     if (addr == `FMP_REG_T_CTRLUPD) prog_ctrlupd_max = data[31:16];
     if (addr == `FMP_REG_T_LP) prog_lp_drain = data[31:16];
+    if (addr == `FMP_REG_TRAIN_CTRL && data[`FMP_TRAIN_CTRL_START_LSB]) inv.train_started = 1'b1;
     if (addr == `FMP_REG_PHYUPD_SEL) begin
       prog_code_type = data[1:0];
       prog_meas_type = data[5:4];
@@ -441,6 +442,7 @@ module tb_top;
       cfg_lp_drain = prog_lp_drain;
       cfg_code_type = prog_code_type;
       cfg_meas_type = prog_meas_type;
+      inv.meas_type = cfg_meas_type;
     end
   endfunction
 
@@ -454,6 +456,7 @@ module tb_top;
     inv.age_hard = cfg_age_hard;
     age_hard_high = cfg_age_hard;
     inv.retry_gap = cfg_retry_gap;
+    inv.meas_type = cfg_meas_type;
   endtask
 
   function automatic void limits_reset();
