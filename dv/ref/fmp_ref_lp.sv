@@ -37,6 +37,40 @@
     int hard_lag = 8;
     int hard_margin = 4;
 
+    // The other two cases of the hard-age condition. A tracker falls due when the pacing counter, zero
+    // in a cycle from pacing_zero to pacing_zero + pacing_slack, passes a multiple of 2^exponent after
+    // meas_armed, the exponent lying from meas_exp_min to meas_exp_max. The measurement age counts
+    // outside low power from the due point, so the ports give it within meas_lag, and restarts once a
+    // window has carried the measurement. Without meas_model a due measurement is always possible
+    // while meas_possible is set. A training start waits for its phymstr from some cycle after
+    // train_from, at the latest from train_sure_from, until its phymstr window opens.
+    bit meas_model = 1'b0;
+    int meas_exp_min;
+    int meas_exp_max;
+    int meas_age_hard;
+    longint pacing_zero;
+    int pacing_slack = 5;
+    int meas_lag = 4;
+    longint meas_armed;
+    int meas_room = 0;
+    int retry_gap = 0;
+    bit phyupd_meas = 1'b0;
+    bit meas_due_possible;
+    bit meas_due_sure;
+    longint meas_due_point;
+    longint meas_age_high;
+    longint meas_age_low;
+    bit mw_open;
+    bit mw_commands;
+    longint mw_opened;
+    bit pu_acked;
+    bit pm_acked;
+    longint phyupd_gap_end;
+    longint phymstr_gap_end;
+    bit train_wait = 1'b0;
+    longint train_from;
+    longint train_sure_from;
+
     // Windows of the update reference, oldest first. The reference holds back the landing of a change
     // through every window that opens before it has landed. For an APB code write the bound of the
     // specification counts only from the end of the stream that holds the pending copy when the
@@ -60,6 +94,10 @@
     bit cu_live_prev;
     bit lp_live_prev;
     bit cu_owned;
+    // cycles of the ctrlupd request after its acknowledge fell; a request still high in the 16th is
+    // ignored from then on until it falls
+    int cu_release;
+    bit cu_ignored;
     int pu_release;
     int pm_release;
 
@@ -77,6 +115,8 @@
 
     // port state of the previous cycles
     bit phy_req_prev;
+    bit phyupd_req_prev;
+    bit phymstr_req_prev;
     bit phy_busy_prev;
     bit phyupd_held;
     bit phymstr_held;
@@ -108,6 +148,10 @@
     string lp_reason[2];
     bit lp_acked[2];
     bit lp_hard_band[2];
+    // a refusal that must come with a measurement phyupd (1) or a phymstr (2) in the next cycle, or
+    // that may do so when the verdict was left open for a due measurement or training start
+    int lp_expect_raise[2];
+    bit lp_raise_band[2];
     // decision cycle, known once reached; a request rising in a PHY or ctrlupd handshake's last owned
     // cycle is decided in its cycle 2
     bit lp_pending[2];
@@ -143,7 +187,14 @@
     int lp_hard_refusals;
     int lp_hard_unsure;
     int lp_hard_unsure_refused;
+    int lp_meas_refusals;
+    int lp_train_refusals;
+    int lp_meas_unsure;
+    int lp_meas_unsure_refused;
     int phy_raised_over_lp;
+    int meas_raised_over_lp;
+    int phymstr_raised_over_lp;
+    int ctrlupd_ignored;
     int freq_accepted;
     int freq_refused;
     int freq_deferred;
@@ -171,6 +222,8 @@
     // block reset: handshakes idle, frequency map back to its reset value
     function void reset();
       phy_req_prev = 1'b0;
+      phyupd_req_prev = 1'b0;
+      phymstr_req_prev = 1'b0;
       phy_busy_prev = 1'b0;
       phyupd_held = 1'b0;
       phymstr_held = 1'b0;
@@ -192,6 +245,20 @@
       cu_live_prev = 1'b0;
       lp_live_prev = 1'b0;
       cu_owned = 1'b0;
+      cu_release = 0;
+      cu_ignored = 1'b0;
+      meas_model = 1'b0;
+      meas_due_possible = 1'b0;
+      meas_due_sure = 1'b0;
+      meas_age_high = 0;
+      meas_age_low = 0;
+      mw_open = 1'b0;
+      mw_commands = 1'b0;
+      pu_acked = 1'b0;
+      pm_acked = 1'b0;
+      phyupd_gap_end = NEVER;
+      phymstr_gap_end = NEVER;
+      train_wait = 1'b0;
       pu_release = 0;
       pm_release = 0;
       cu_active = 1'b0;
@@ -203,6 +270,8 @@
         lp_pending[i] = 1'b0;
         lp_waiting[i] = 1'b0;
         lp_decided[i] = 1'b0;
+        lp_expect_raise[i] = 0;
+        lp_raise_band[i] = 1'b0;
       end
       for (int f = 0; f < 32; f++) begin
         freq_map[f] = 0;
@@ -297,6 +366,108 @@
       return possible >= 0 && possible + ahead + hard_margin >= age_hard_low;
     endfunction
 
+    // measurement pacing as the tests set it; exponents and age from the committed registers
+    function void meas_arm(longint cycle, longint zero, int exp_min, int exp_max, int age_hard);
+      meas_model = 1'b1;
+      meas_armed = cycle;
+      pacing_zero = zero;
+      meas_exp_min = exp_min;
+      meas_exp_max = exp_max;
+      meas_age_hard = age_hard;
+      meas_due_possible = 1'b0;
+      meas_due_sure = 1'b0;
+      meas_age_high = 0;
+      meas_age_low = 0;
+    endfunction
+
+    function void train_started(longint cycle, int sure_after);
+      train_wait = 1'b1;
+      train_from = cycle;
+      train_sure_from = cycle + sure_after;
+    endfunction
+
+    // a measurement phyupd is due for certain: age, room rule and the retry gap of phyupd
+    function bit meas_sure(longint cycle);
+      longint sure;
+      longint possible;
+      if (!meas_possible || !meas_model || !meas_due_sure || meas_age_low - meas_lag < meas_age_hard) return 1'b0;
+      if (cycle < phyupd_gap_end + hard_lag) return 1'b0;
+      unserved_ages(cycle, sure, possible);
+      return possible < 0 || possible + hard_lag + hard_margin < meas_room;
+    endfunction
+
+    // a measurement phyupd may be due in this cycle or in any of the next ahead cycles
+    function bit meas_maybe(longint cycle, int ahead);
+      if (!meas_possible) return 1'b0;
+      if (!meas_model) return 1'b1;
+      return meas_due_possible && meas_age_high + ahead + meas_lag >= meas_age_hard;
+    endfunction
+
+    function bit train_sure(longint cycle);
+      return train_wait && cycle >= train_sure_from && cycle >= phymstr_gap_end + hard_lag;
+    endfunction
+
+    function bit train_maybe(longint cycle);
+      return train_wait && cycle >= train_from;
+    endfunction
+
+    // a stray PHY acknowledge can hide a hold only while the block may have PHY work
+    function bit phy_work_possible();
+      return !upd.all_served() || meas_possible || train_wait;
+    endfunction
+
+    // due points, the measurement age, windows that carry measurements, and the retry gaps
+    function void meas_follow(longint cycle, bit phyupd_req, bit phyupd_ack, bit phymstr_req, bit phymstr_ack,
+                              bit ctrlupd_ack, bit command);
+      bit open;
+      bit in_lp;
+      longint step;
+      open = (phyupd_req && phyupd_ack && phyupd_meas) || (phymstr_req && phymstr_ack) || ctrlupd_ack;
+      in_lp = owner_now == `FMP_OWNER_LOWPOWER;
+      if (meas_model && cycle >= meas_armed) begin
+        step = longint'(1) << meas_exp_min;
+        if ((cycle - pacing_zero) % step == 0 && !meas_due_possible) begin
+          meas_due_possible = 1'b1;
+          meas_due_point = cycle;
+          meas_age_high = 0;
+        end
+        step = longint'(1) << meas_exp_max;
+        if ((cycle - pacing_zero - pacing_slack) % step == 0 && cycle - pacing_slack > meas_armed + 1 && !open &&
+            !mw_open && !meas_due_sure) begin
+          meas_due_sure = 1'b1;
+          meas_age_low = 0;
+        end
+      end
+      if (meas_due_possible && !in_lp) meas_age_high++;
+      if (meas_due_sure && !in_lp && owner_now != OWNER_UNKNOWN) meas_age_low++;
+
+      // a window may serve the measurement from its first cycle; one that injected commands did
+      if (open && !mw_open) begin
+        mw_opened = cycle;
+        mw_commands = 1'b0;
+        meas_due_sure = 1'b0;
+        meas_age_low = 0;
+      end
+      if (open && command) mw_commands = 1'b1;
+      if (!open && mw_open && mw_commands) begin
+        if (meas_due_possible && meas_due_point >= mw_opened) meas_age_high = cycle - meas_due_point;
+        else begin
+          meas_due_possible = 1'b0;
+          meas_age_high = 0;
+        end
+      end
+      mw_open = open;
+      if (phymstr_req && phymstr_ack) train_wait = 1'b0;
+
+      // a request that falls without a window starts its retry gap
+      if (phyupd_req && phyupd_ack) pu_acked = 1'b1;
+      if (!phyupd_req && phyupd_req_prev && !pu_acked) phyupd_gap_end = cycle + retry_gap;
+      if (!phyupd_req) pu_acked = 1'b0;
+      if (phymstr_req && phymstr_ack) pm_acked = 1'b1;
+      if (!phymstr_req && phymstr_req_prev && !pm_acked) phymstr_gap_end = cycle + retry_gap;
+      if (!phymstr_req) pm_acked = 1'b0;
+    endfunction
+
     function string owner_name(int owner);
       case (owner)
         `FMP_OWNER_NONE: return "NONE";
@@ -323,6 +494,12 @@
       pu_live = phyupd_held;
       pm_live = phymstr_held;
       if (ctrlupd_ack) cu_owned = 1'b1;
+      cu_release = ctrlupd_req && !ctrlupd_ack && cu_owned ? cu_release + 1 : 0;
+      if (cu_release >= 16) begin
+        cu_owned = 1'b0;
+        cu_ignored = 1'b1;
+      end
+      if (!ctrlupd_req) cu_ignored = 1'b0;
       cu_live = ctrlupd_ack || (ctrlupd_req && cu_owned);
       // a refused request owns nothing, also beside an acknowledged one
       lp_live = lp_acks;
@@ -356,8 +533,8 @@
       // so the mirror trusts NONE again only after two quiet cycles.
       if (claims == 0 && !phyupd_ack && !phymstr_ack && !ctrlupd_req && !lp_reqs) owner_quiet++;
       else owner_quiet = 0;
-      if (claims > 1 || (phyupd_ack && !phyupd_held) || (phymstr_ack && !phymstr_held) || pu_release > 1 ||
-          pm_release > 1)
+      if (claims > 1 || (phyupd_ack && !phyupd_held && phy_work_possible()) ||
+          (phymstr_ack && !phymstr_held && phy_work_possible()) || pu_release > 1 || pm_release > 1)
         owner_lost = 1'b1;
       else if (owner_lost && owner_quiet >= 2)
         owner_lost = 1'b0;
@@ -404,6 +581,8 @@
       number = int'(cycle - lp_start[i]) + 1;
       lp_verdict[i] = MAY;
       lp_reason[i] = "";
+      lp_expect_raise[i] = 0;
+      lp_raise_band[i] = 1'b0;
       if (!lp_req[i]) begin
         lp_verdict[i] = MUST_NOT;
         lp_reason[i] = "the request fell before its decision cycle";
@@ -434,6 +613,19 @@
         lp_verdict[i] = MUST_NOT;
         lp_reason[i] = "a lane had reached AGE_HARD";
         lp_hard_refusals++;
+      end else if (meas_sure(cycle) || train_sure(cycle)) begin
+        lp_verdict[i] = MUST_NOT;
+        lp_hard_refusals++;
+        // with the owner NONE and no other controller request the PHY request rises in the next cycle
+        if (meas_sure(cycle)) begin
+          lp_reason[i] = "a measurement phyupd was due";
+          lp_meas_refusals++;
+          if (owner_now == `FMP_OWNER_NONE && !ctrlupd_req) lp_expect_raise[i] = 1;
+        end else begin
+          lp_reason[i] = "a training program waited for its phymstr";
+          lp_train_refusals++;
+          if (owner_now == `FMP_OWNER_NONE && !ctrlupd_req) lp_expect_raise[i] = 2;
+        end
       end else if (hard_possible(cycle, lp_resp)) begin
         lp_hard_unsure++;
         lp_hard_band[i] = 1'b1;
@@ -447,6 +639,13 @@
         lp_verdict[i] = MUST;
         lp_reason[i] = $sformatf("its decision cycle %0d found the owner %s with no request raised", number,
                                  owner_name(owner_now));
+      end
+      // near a due measurement or a training start either outcome is legal, but a refusal raises it
+      if (lp_verdict[i] == MUST && (meas_maybe(cycle, 2) || train_maybe(cycle))) begin
+        lp_verdict[i] = MAY;
+        lp_reason[i] = "a measurement phyupd or a training phymstr may have been due";
+        lp_raise_band[i] = owner_now == `FMP_OWNER_NONE;
+        lp_meas_unsure++;
       end
       if (lp_verdict[i] != MAY) lp_exact++;
       if (lp_verdict[i] == MUST) lp_must++;
@@ -487,14 +686,22 @@
       window_log(cycle);
       owner_update(cycle, phyupd_req, phyupd_ack, phymstr_req, phymstr_ack, ctrlupd_req, ctrlupd_ack,
                    lp_ctrl_req || lp_data_req, lp_any_ack, init_start, init_complete);
+      meas_follow(cycle, phyupd_req, phyupd_ack, phymstr_req, phymstr_ack, ctrlupd_ack, command);
 
       // a PHY request rises over a low-power request only while the hard-age condition may hold
       if (phy_req && !phy_req_prev && (lp_req_prev[0] || lp_req_prev[1])) begin
         phy_raised_over_lp++;
-        if (!hard_possible(cycle - 1, 0))
-          fail($sformatf("%s raised at cycle %0d while a low-power request was high and no lane could be at AGE_HARD",
+        if (phyupd_req && phyupd_meas) meas_raised_over_lp++;
+        if (phymstr_req) phymstr_raised_over_lp++;
+        if (!hard_possible(cycle - 1, 0) && !(phyupd_req && phyupd_meas && meas_maybe(cycle - 1, 0)) &&
+            !(phymstr_req && train_maybe(cycle - 1)))
+          fail($sformatf("%s raised at cycle %0d while a low-power request was high and neither a lane at AGE_HARD, a due measurement nor a training start could hold",
                          phyupd_req ? "dfi_phyupd_req" : "dfi_phymstr_req", cycle));
       end
+      // a measurement phyupd rises only at its age
+      if (phyupd_req && !phyupd_req_prev && phyupd_meas && meas_model && meas_possible && !meas_maybe(cycle - 1, 0))
+        fail($sformatf("measurement phyupd raised at cycle %0d with the measurement age at most %0d, MEAS_AGE_HARD %0d",
+                       cycle, meas_age_high, meas_age_hard));
 
       // ctrlupd
       if (ctrlupd_req && !ctrlupd_req_prev && !cu_active) begin
@@ -529,6 +736,13 @@
         if (cu_verdict == MUST_NOT) ctrlupd_must_not++;
       end
       if (cu_active) begin
+        if (cu_ignored && cu_release == 16) begin
+          ctrlupd_ignored++;
+          err_must[`FMP_ERR_CTRLUPD] = 1'b1;
+          err_allowed[`FMP_ERR_CTRLUPD] = 1'b1;
+        end
+        if (ctrlupd_ack && !ctrlupd_ack_prev && (cu_ignored || cu_acked))
+          fail($sformatf("ctrlupd requested at cycle %0d acknowledged again at cycle %0d", cu_start, cycle));
         if (ctrlupd_ack && !ctrlupd_ack_prev) begin
           cu_acked = 1'b1;
           cu_ack_cycle = cycle;
@@ -581,14 +795,14 @@
           lp_pending[i] = 1'b1;
           lp_waiting[i] = (owner_now == `FMP_OWNER_PHYUPD && !phyupd_held) ||
                           (owner_now == `FMP_OWNER_PHYMSTR && !phymstr_held) ||
-                          (owner_now == `FMP_OWNER_CTRLUPD && !ctrlupd_req && !ctrlupd_ack);
+                          (owner_now == `FMP_OWNER_CTRLUPD && (!ctrlupd_req || cu_ignored) && !ctrlupd_ack);
         end
       end
       for (int i = 0; i < 2; i++) begin
         if (lp_active[i] && lp_pending[i] && !(lp_waiting[i] && cycle == lp_start[i])) begin
           lp_pending[i] = 1'b0;
           lp_waiting[i] = 1'b0;
-          lp_decide(i, cycle, phy_req, phy_busy, ctrlupd_req, ctrlupd_ack, lp_req, lp_ack, freq_busy);
+          lp_decide(i, cycle, phy_req, phy_busy, ctrlupd_req && !cu_ignored, ctrlupd_ack, lp_req, lp_ack, freq_busy);
         end
       end
       for (int i = 0; i < 2; i++) begin
@@ -607,6 +821,20 @@
           if (!lp_acked[i] && lp_verdict[i] == MUST && lp_decided[i] && cycle == lp_decision[i] + 1) begin
             fail($sformatf("%s requested at cycle %0d not acknowledged in its cycle %0d although %s",
                            i == 0 ? "lp_ctrl" : "lp_data", lp_start[i], cycle - lp_start[i] + 1, lp_reason[i]));
+          end
+          if (!lp_acked[i] && lp_decided[i] && cycle == lp_decision[i] + 1) begin
+            if (lp_expect_raise[i] == 1 && !(phyupd_req && !phyupd_req_prev && phyupd_meas))
+              fail($sformatf("%s requested at cycle %0d refused for a due measurement, but no measurement phyupd rose in its cycle %0d",
+                             i == 0 ? "lp_ctrl" : "lp_data", lp_start[i], cycle - lp_start[i] + 1));
+            if (lp_expect_raise[i] == 2 && !(phymstr_req && !phymstr_req_prev))
+              fail($sformatf("%s requested at cycle %0d refused for a training start, but no phymstr rose in its cycle %0d",
+                             i == 0 ? "lp_ctrl" : "lp_data", lp_start[i], cycle - lp_start[i] + 1));
+            if (lp_raise_band[i]) begin
+              lp_meas_unsure_refused++;
+              if (!(phyupd_req && !phyupd_req_prev && phyupd_meas) && !(phymstr_req && !phymstr_req_prev))
+                fail($sformatf("%s requested at cycle %0d refused with no measurement phyupd or phymstr rising in its cycle %0d",
+                               i == 0 ? "lp_ctrl" : "lp_data", lp_start[i], cycle - lp_start[i] + 1));
+            end
           end
           if (!lp_req[i] && !lp_ack[i]) begin
             lp_active[i] = 1'b0;
@@ -728,6 +956,8 @@
       else quiet = 0;
 
       phy_req_prev = phy_req;
+      phyupd_req_prev = phyupd_req;
+      phymstr_req_prev = phymstr_req;
       phy_busy_prev = phy_busy;
       ctrlupd_req_prev = ctrlupd_req;
       ctrlupd_ack_prev = ctrlupd_ack;
@@ -747,6 +977,9 @@
                lp_exact, status_checked, status_unknown);
       $display("lp reference: %0d low-power requests at AGE_HARD, %0d near it (%0d of them refused), %0d PHY requests raised over a low-power request",
                lp_hard_refusals, lp_hard_unsure, lp_hard_unsure_refused, phy_raised_over_lp);
+      $display("lp reference: %0d requests refused for a due measurement and %0d for a training start, %0d near one (%0d refused), %0d measurement phyupd and %0d phymstr raised over a low-power request, %0d ctrlupd requests held past the release bound",
+               lp_meas_refusals, lp_train_refusals, lp_meas_unsure, lp_meas_unsure_refused, meas_raised_over_lp,
+               phymstr_raised_over_lp, ctrlupd_ignored);
     endfunction
 
   endclass

@@ -30,6 +30,10 @@
   longint lp_meas_raises[$];
   logic lp_meas_req_prev;
 
+  // first cycle after the last reset, from which the pacing counter runs
+  longint lp_reset_release = 0;
+  logic lp_in_reset = 1'b1;
+
   // clock enables seen by the testbench
   wire lp_rdc_enable = dut.u_rdc_clock_gate.enable;
   wire lp_osc_enable = dut.u_osc_clock_gate.enable;
@@ -55,10 +59,16 @@
       lp_owner <= 1'b0;
       lp_rdc_fell <= 1'b0;
       lp_meas_req_prev <= 1'b0;
+      lp_in_reset <= 1'b1;
     end else begin
+      if (lp_in_reset) lp_reset_release = cyc;
+      lp_in_reset <= 1'b0;
       if (lp_ref != null) begin
         lp_ref.age_hard_low = inv.age_hard;
         lp_ref.age_hard_high = age_hard_high;
+        lp_ref.retry_gap = cfg_retry_gap;
+        lp_ref.meas_room = inv.age_hard - (cfg_phyupd_resp + larger(cfg_type_window[cfg_meas_type], cfg_retry_gap) + 8);
+        lp_ref.phyupd_meas = dfi_phyupd_type == cfg_meas_type[1:0] && cfg_meas_type != cfg_code_type;
         lp_ref.sample(cyc, dfi_phyupd_req, dfi_phyupd_ack, dfi_phymstr_req, dfi_phymstr_ack, dfi_ctrlupd_req,
                       dfi_ctrlupd_ack, dfi_lp_ctrl_req, dfi_lp_ctrl_ack, dfi_lp_data_req, dfi_lp_data_ack,
                       dfi_init_start, dfi_init_complete, int'(dfi_frequency), m_code_valid, m_cmd_valid != '0);
@@ -1997,6 +2007,7 @@
     rdc_ref.int_max = exponent;
     lp_ref.meas_possible = 1'b1;
     osc_enable(1'b1);
+    lp_ref.meas_arm(cyc, lp_reset_release, exponent, exponent, meas_age);
     rdc_before = rdc_ref.measurements;
     osc_before = osc_ref.measurements;
     for (int round = 0; round < rounds; round++) own_phy_round(OWN_MEAS, round % 4 - 1, round / 4);
