@@ -430,12 +430,14 @@
           meas_due_possible = 1'b1;
           meas_due_point = cycle;
           meas_age_high = 0;
+          if (trace) $display("%0d measurement may be due from here", cycle);
         end
         step = longint'(1) << meas_exp_max;
         if ((cycle - pacing_zero - pacing_slack) % step == 0 && cycle - pacing_slack > meas_armed + 1 && !open &&
             !mw_open && !meas_due_sure) begin
           meas_due_sure = 1'b1;
           meas_age_low = 0;
+          if (trace) $display("%0d measurement due for certain from here", cycle);
         end
       end
       if (meas_due_possible && !in_lp) meas_age_high++;

@@ -2292,6 +2292,382 @@
     lp_finish(8192, '0, '0);
   endtask
 
+  // hard-age rule for held-off work
+
+  // back-to-back lp_ctrl residencies shorter than the drain time, each refused request held through
+  // the PHY handshake it lets through
+  task automatic hard_short_lp(int drain);
+    ctrl.short_ctrl_hold_min = 1;
+    ctrl.short_ctrl_hold_max = drain - 2;
+    ctrl.short_data_percent = 0;
+    ctrl.short_both_percent = 0;
+    ctrl.short_ctrlupd_percent = 0;
+    ctrl.short_wakeup_max = 0;
+    ctrl.short_gap_max = 0;
+    ctrl.lp_refused_hold = 64;
+  endtask
+
+  task automatic hard_short_stop();
+    ctrl.short_lp = 1'b0;
+    wait (!ctrl.short_running);
+    ctrl.lp_refused_hold = 0;
+  endtask
+
+  // Both trackers on, no lane dirty, a noise-free eye and a constant oscillator delay, so that no
+  // step makes a lane dirty. Each round the measurement age grows by about one per residency, and the
+  // measurement phyupd must rise over a held request once the age reaches MEAS_AGE_HARD.
+  task automatic lp_hard_meas();
+    int exponent = 11;
+    int meas_age = 48;
+    int rounds = 3;
+    int drain = 32;
+    int rdc_before;
+    int osc_before;
+    int raised;
+    int must_before;
+    int acked;
+    longint start;
+    set_watchdog(200000);
+    lp_map_reset();
+    osc_setup();
+    phy.edge_sigma = 0.0;
+    lp_config(8, 128, 8, drain);
+    osc_min = exponent;
+    osc_max = exponent;
+    osc_reprogram();
+    apb_write(`FMP_REG_RDC_INTERVAL, lp_interval_word(exponent));
+    apb_write(`FMP_REG_MEAS_AGE_HARD, meas_age);
+    meas_commit();
+    rdc_ref.int_min = exponent;
+    rdc_ref.int_max = exponent;
+    lp_ref.meas_possible = 1'b1;
+    hard_short_lp(drain);
+    ctrl.short_lp = 1'b1;
+    wait_cycles(64);
+    osc_enable(1'b1);
+    lp_ref.meas_arm(cyc, lp_reset_release, exponent, exponent, meas_age);
+    must_before = lp_ref.lp_must;
+    acked = ctrl.short_acked;
+    for (int round = 0; round < rounds; round++) begin
+      rdc_before = rdc_ref.measurements;
+      osc_before = osc_ref.measurements;
+      raised = lp_ref.meas_raised_over_lp;
+      start = cyc;
+      while (rdc_ref.measurements == rdc_before || osc_ref.measurements == osc_before) begin
+        @(posedge clk);
+        if (cyc - start > 4 * (1 << exponent))
+          test_fail($sformatf("round %0d: no measurement within %0d cycles of back-to-back residencies", round,
+                              4 * (1 << exponent)));
+      end
+      if (lp_ref.meas_raised_over_lp == raised)
+        test_fail($sformatf("round %0d: measurement ran without a phyupd raised over a low-power request", round));
+      $display("lp: round %0d: measurement after %0d cycles, %0d residencies acknowledged so far", round, cyc - start,
+               ctrl.short_acked - acked);
+    end
+    hard_short_stop();
+    $display("lp: %0d short requests acknowledged, %0d refused and held, %0d of them through a PHY window",
+             ctrl.short_acked - acked, ctrl.lp_held_refusals, ctrl.lp_held_phy_served);
+    if (lp_ref.meas_raised_over_lp < rounds) test_fail("fewer measurement phyupds over a held request than rounds");
+    if (lp_ref.lp_meas_refusals + lp_ref.lp_meas_unsure_refused < rounds)
+      test_fail("fewer refusals for a due measurement than rounds");
+    if (ctrl.lp_held_phy_served < rounds) test_fail("the measurement phyupd was not served under the held request");
+    if (lp_ref.lp_must - must_before < 10 * rounds)
+      test_fail($sformatf("only %0d requests had to be acknowledged", lp_ref.lp_must - must_before));
+    meas_wait_window_end();
+    wait_cycles(64);
+    osc_finish('0);
+    lp_finish(8192, '0, '0);
+  endtask
+
+  // TRAIN_CTRL.START after INIT_DONE under the same controller: the training phymstr rises over a
+  // held, refused request and the program runs in its window
+  task automatic lp_hard_train();
+    int drain = 32;
+    int cost;
+    int acked;
+    int must_before;
+    longint start;
+    set_watchdog(300000);
+    lp_map_reset();
+    train_setup(1'b1);
+    lp_config(8, 128, 8, drain);
+    train_step = 8;
+    train_program_ranges(0);
+    train_prepare(0, train_lanes);
+    cost = train_ref.cost();
+    apb_write(`FMP_REG_T_PHYMSTR_WINDOW, cost + 256);
+    apb_write(`FMP_REG_T_PHYMSTR_RESP, 64);
+    meas_commit();
+    ctrl.phymstr_resp = cfg_phymstr_resp - 1;
+    train_ref.run();
+    ctrl.phymstr_mode = CTRL_RANDOM;
+    hard_short_lp(drain);
+    ctrl.short_lp = 1'b1;
+    wait_cycles(200);
+    must_before = lp_ref.lp_must;
+    acked = ctrl.short_acked;
+    train_start(0, train_lanes);
+    // the saved words are read once the sequencer's clock runs, which short residencies can delay
+    lp_ref.train_started(cyc, 3000);
+    start = cyc;
+    while (lp_ref.phymstr_raised_over_lp == 0) begin
+      @(posedge clk);
+      if (cyc - start > 4000) test_fail("no phymstr raised over a low-power request within 4000 cycles of the start");
+    end
+    $display("lp: training phymstr raised %0d cycles after the start", cyc - start);
+    train_wait_end(4 * cost + 20000);
+    wait_cycles(400);
+    hard_short_stop();
+    lp_wait_idle(20000, "end of residencies");
+    $display("lp: %0d short requests acknowledged, %0d refused and held, %0d of them through a PHY window",
+             ctrl.short_acked - acked, ctrl.lp_held_refusals, ctrl.lp_held_phy_served);
+    train_check_events(1'b0);
+    train_check_results('0);
+    train_sync_update_ref();
+    if (train_phymstr_raised != 1) test_fail($sformatf("%0d phymstr requests for one program", train_phymstr_raised));
+    if (lp_ref.lp_train_refusals + lp_ref.lp_meas_unsure_refused == 0)
+      test_fail("no request refused for the training start");
+    if (ctrl.lp_held_phy_served == 0) test_fail("the training phymstr was not served under the held request");
+    if (lp_ref.lp_must - must_before < 10) test_fail("too few requests had to be acknowledged");
+    if (train_window_beats != train_expected_beats())
+      test_fail($sformatf("%0d beats in the phymstr window, %0d expected", train_window_beats, train_expected_beats()));
+    train_finish();
+    lp_check_errors('0, '0, "end of test");
+    lp_ref.report();
+    if (lp_ref.errors > 0) test_fail(lp_ref.first_error);
+  endtask
+
+  // A PHY acknowledge with no request, raised lead cycles before a low-power request and held for
+  // length cycles: the request is acknowledged in its cycle 2 and ERR_STATUS.PROTOCOL is set.
+  task automatic stray_round(bit phymstr, bit data_path, int lead, int length, int parity);
+    longint stray;
+    longint rise;
+    longint ack_cycle;
+    longint released;
+    string what;
+    what = $sformatf("%s acknowledge from %0d cycles before the %s request, %0d cycles long", phymstr ? "phymstr" :
+                     "phyupd", lead, data_path ? "lp_data" : "lp_ctrl", length);
+    lp_clear_errors();
+    own_reading = 1'b1;
+    fork
+      own_reader(parity);
+    join_none
+    own_step();
+    stray = cyc;
+    if (phymstr) ctrl.phymstr_ack_force = 1'b1;
+    else ctrl.phyupd_ack_force = 1'b1;
+    ctrl.protocol_events++;
+    repeat (lead) own_step();
+    fork
+      begin
+        repeat (length - lead) own_step();
+        ctrl.phymstr_ack_force = 1'b0;
+        ctrl.phyupd_ack_force = 1'b0;
+      end
+      own_lp_request(data_path, 16, rise, ack_cycle, released);
+    join
+    own_reading = 1'b0;
+    wait_cycles(8);
+    $display("lp: %s: acknowledge from %0d, request at %0d, low power acknowledged at %0d", what, stray, rise,
+             ack_cycle);
+    if (ack_cycle != rise + 1)
+      test_fail($sformatf("%s: acknowledged in cycle %0d, expected %0d", what, ack_cycle, rise + 1));
+    lp_check_errors(`FMP_ERR_STATUS_PROTOCOL_MASK, '0, what);
+    lp_clear_errors();
+  endtask
+
+  task automatic lp_stray_ack();
+    set_watchdog(100000);
+    lp_boot();
+    lp_config(8, 128, 8, 32);
+    lp_quiet_phyupd();
+    lp_wait_idle(20000, "before the rounds");
+    ctrl.lp_busy = 1'b1;
+    for (int phymstr = 0; phymstr < 2; phymstr++) begin
+      stray_round(phymstr, 1'b0, 0, 1, 0);
+      stray_round(phymstr, 1'b1, 0, 2, 1);
+      stray_round(phymstr, 1'b0, 2, 4, 0);
+      stray_round(phymstr, 1'b1, 3, 40, 1);
+      stray_round(phymstr, 1'b0, 1, 12, 1);
+    end
+    ctrl.lp_busy = 1'b0;
+    lp_finish(8192, '0, '0);
+  endtask
+
+  // ctrlupd release bound: the request kept high after the acknowledge fell
+
+  // one ctrlupd with work, its request held hold cycles from the first cycle with the acknowledge low;
+  // a low-power request rises lp_offset cycles after that cycle (none when negative), and with
+  // late_write a lane is written 20 cycles after it, to raise a phyupd at AGE_HARD under the request
+  task automatic bound_round(int hold, int parity, int lp_offset, bit late_write);
+    longint ack_low;
+    longint fell;
+    longint irq_rose;
+    longint last_owned;
+    longint rise;
+    longint ack_cycle;
+    longint released;
+    longint phy_rose;
+    int acks;
+    int count;
+    bit data_path;
+    string what;
+    what = $sformatf("request held %0d cycles after the acknowledge", hold);
+    data_path = parity[0];
+    lp_clear_errors();
+    lp_code_write(random_lane(), int'($urandom_range(2, 0)), random_word());
+    wait_cycles(upd_ref.land_slack);
+    acks = ctrl.ctrlupd_acked;
+    ctrl.ctrlupd_release_hold = hold;
+    own_reading = 1'b1;
+    fork
+      own_reader(parity);
+      ctrl.ctrlupd(ctrl.ctrlupd_min);
+    join_none
+    count = 0;
+    while (!dfi_ctrlupd_ack) begin
+      own_step();
+      if (++count > 200) test_fail($sformatf("%s: ctrlupd with work not acknowledged", what));
+    end
+    while (dfi_ctrlupd_ack) begin
+      own_step();
+      if (++count > 1000) test_fail($sformatf("%s: acknowledge did not fall", what));
+    end
+    ack_low = cyc;
+    irq_rose = -1;
+    phy_rose = -1;
+    ack_cycle = -1;
+    rise = -1;
+    fell = -1;
+    while (dfi_ctrlupd_req || cyc < ack_low + 20) begin
+      if (irq && irq_rose < 0) irq_rose = cyc;
+      if (dfi_phyupd_req && phy_rose < 0) phy_rose = cyc;
+      if (dfi_ctrlupd_ack) test_fail($sformatf("%s: acknowledged again in cycle %0d", what, cyc));
+      if (lp_offset >= 0 && cyc == ack_low + lp_offset) begin
+        fork
+          own_lp_request(data_path, 16, rise, ack_cycle, released);
+        join_none
+      end
+      if (late_write && cyc == ack_low + 20) begin
+        fork
+          lp_code_write(NL - 1, `FMP_GROUP_RD, random_word());
+        join_none
+      end
+      own_step();
+      if (!dfi_ctrlupd_req && fell < 0) fell = cyc;
+      if (++count > 4000) test_fail($sformatf("%s: request did not fall", what));
+    end
+    while (dfi_phyupd_req || dfi_phyupd_ack || dfi_lp_ctrl_req || dfi_lp_data_req || dfi_lp_ctrl_ack ||
+           dfi_lp_data_ack) begin
+      if (irq && irq_rose < 0) irq_rose = cyc;
+      own_step();
+      if (++count > 8000) test_fail($sformatf("%s: handshakes still open", what));
+    end
+    wait_cycles(4);
+    own_reading = 0;
+    wait_cycles(4);
+    last_owned = own_last_end(`FMP_OWNER_CTRLUPD, ack_low);
+    $display("lp: %s: acknowledge low from %0d, request low from %0d, last owned cycle %0d, irq from %0d", what,
+             ack_low, fell, last_owned, irq_rose);
+    if (ctrl.ctrlupd_acked != acks + 1) test_fail($sformatf("%s: %0d acknowledges", what, ctrl.ctrlupd_acked - acks));
+    if (last_owned != ack_low + (hold < 15 ? hold : 15))
+      test_fail($sformatf("%s: last owned cycle %0d, expected %0d", what, last_owned,
+                          ack_low + (hold < 15 ? hold : 15)));
+    if (hold >= 16 && irq_rose != ack_low + 17)
+      test_fail($sformatf("%s: irq of ERR_STATUS.CTRLUPD rose in cycle %0d, expected %0d", what, irq_rose,
+                          ack_low + 17));
+    if (hold < 16 && irq_rose >= 0) test_fail($sformatf("%s: irq rose in cycle %0d", what, irq_rose));
+    lp_check_errors(hold >= 16 ? `FMP_ERR_STATUS_CTRLUPD_MASK : '0, '0, what);
+    // a request from the cycle after the last owned one is decided in its cycle 1, in that cycle in its cycle 2
+    if (lp_offset >= 0) begin
+      if (rise != ack_low + lp_offset) test_fail($sformatf("%s: low-power request rose in cycle %0d", what, rise));
+      if (rise < last_owned && ack_cycle >= 0)
+        test_fail($sformatf("%s: low-power request in the owned cycle %0d acknowledged", what, rise));
+      if (rise == last_owned && ack_cycle != rise + 2)
+        test_fail($sformatf("%s: low-power request in the last owned cycle %0d acknowledged in cycle %0d, expected %0d",
+                            what, rise, ack_cycle, rise + 2));
+      if (rise > last_owned && ack_cycle != rise + 1)
+        test_fail($sformatf("%s: low-power request in cycle %0d acknowledged in cycle %0d, expected %0d", what, rise,
+                            ack_cycle, rise + 1));
+    end
+    if (late_write) begin
+      if (phy_rose < 0 || phy_rose >= fell)
+        test_fail($sformatf("%s: no phyupd raised while the ignored request was high", what));
+      wait_served(4096, "lane written under the ignored request");
+    end
+    own_cover(OWN_CTRLUPD, last_owned);
+    lp_clear_errors();
+    ctrl.ctrlupd_release_hold = 1;
+  endtask
+
+  task automatic lp_ctrlupd_release_bound();
+    set_watchdog(200000);
+    lp_boot();
+    lp_config(8, 128, 8, 32);
+    lp_quiet_phyupd();
+    ctrl.phyupd_mode = CTRL_FIXED;
+    ctrl.phyupd_fixed_delay = 3;
+    apb_write(`FMP_REG_ERR_IRQ_EN, `FMP_ERR_STATUS_CTRLUPD_MASK);
+    lp_wait_idle(20000, "before the rounds");
+    ctrl.lp_busy = 1'b1;
+    for (int o = 0; o <= 2 * OWN_SPAN; o++) own_covered[OWN_CTRLUPD][o] = 1'b0;
+    bound_round(15, 0, 15, 1'b0);
+    bound_round(15, 1, 16, 1'b0);
+    bound_round(16, 0, 15, 1'b0);
+    bound_round(16, 1, 16, 1'b0);
+    bound_round(17, 0, 14, 1'b0);
+    bound_round(17, 1, 17, 1'b0);
+    bound_round(40, 0, 20, 1'b0);
+    bound_round(14, 1, -1, 1'b0);
+    upd_config(64, 160, 4096, 64, 64);
+    bound_round(600, 0, -1, 1'b1);
+    bound_round(600, 1, -1, 1'b1);
+    for (int o = 0; o <= 2 * OWN_SPAN; o++)
+      if (!own_covered[OWN_CTRLUPD][o])
+        test_fail($sformatf("no STATUS read %0d cycles from the last owned cycle", o - OWN_SPAN));
+    apb_write(`FMP_REG_ERR_IRQ_EN, 0);
+    ctrl.lp_busy = 1'b0;
+    lp_finish(8192, '0, '0);
+  endtask
+
+  // T_CTRLUPD.MIN at its lower limit of 3: a request with work is acknowledged by its cycle 3
+  task automatic lp_ctrlupd_min3();
+    int acked;
+    longint rose;
+    longint ack_rose;
+    set_watchdog(100000);
+    lp_boot();
+    lp_config(3, 128, 8, 32);
+    lp_quiet_phyupd();
+    lp_wait_idle(20000, "before the rounds");
+    for (int round = 0; round < 12; round++) begin
+      if (round % 4 != 3) begin
+        lp_dirty_lanes(int'($urandom_range(NL, 1)));
+        wait_cycles(upd_ref.land_slack + int'($urandom_range(20, 0)));
+      end
+      acked = ctrl.ctrlupd_acked;
+      @(posedge clk);
+      rose = cyc + 1;
+      ack_rose = -1;
+      fork
+        ctrl.ctrlupd(3);
+        while (ctrl.ctrlupd_busy) begin
+          @(posedge clk);
+          if (dfi_ctrlupd_ack && ack_rose < 0) ack_rose = cyc;
+        end
+      join
+      $display("lp: round %0d: request from %0d, acknowledge in its cycle %0d", round, rose,
+               ack_rose < 0 ? 0 : ack_rose - rose + 1);
+      if (round % 4 != 3 && ctrl.ctrlupd_acked != acked + 1) test_fail("ctrlupd with work not acknowledged");
+      if (round % 4 == 3 && ctrl.ctrlupd_acked != acked) test_fail("ctrlupd of an idle block acknowledged");
+      if (ack_rose >= 0 && ack_rose - rose + 1 > 3)
+        test_fail($sformatf("acknowledge in cycle %0d of the request, T_CTRLUPD.MIN 3", ack_rose - rose + 1));
+      wait_served(4096, "ctrlupd window");
+      lp_wait_idle(4096, "ctrlupd round");
+    end
+    lp_finish(8192, '0, '0);
+  endtask
+
   task automatic run_lp_test(input string name, output bit found);
     found = 1'b1;
     if (name.substr(0, 2) != "lp_" && name.substr(0, 3) != "own_") begin
@@ -2331,6 +2707,11 @@
       "lp_ctrlupd_across_freq": lp_ctrlupd_across_freq();
       "lp_init_against_phy_request": lp_init_against_phy_request();
       "lp_stale_ack": lp_stale_ack();
+      "lp_hard_meas": lp_hard_meas();
+      "lp_hard_train": lp_hard_train();
+      "lp_stray_ack": lp_stray_ack();
+      "lp_ctrlupd_release_bound": lp_ctrlupd_release_bound();
+      "lp_ctrlupd_min3": lp_ctrlupd_min3();
       default: found = 1'b0;
     endcase
   endtask
