@@ -749,6 +749,9 @@
           cu_acked = 1'b1;
           cu_ack_cycle = cycle;
           ctrlupd_acks++;
+          if (cycle - cu_start + 1 > ctrlupd_min)
+            fail($sformatf("ctrlupd requested at cycle %0d acknowledged in its cycle %0d, T_CTRLUPD.MIN %0d", cu_start,
+                           cycle - cu_start + 1, ctrlupd_min));
           // work may have landed since the request rose
           if (cu_verdict == MUST_NOT && !(cu_no_work && work_possible()))
             fail($sformatf("ctrlupd requested at cycle %0d acknowledged at cycle %0d although %s", cu_start, cycle,
