@@ -423,7 +423,8 @@ starts no new work in it until it has finished.
 The block raises ``dfi_phyupd_req`` or ``dfi_phymstr_req`` only while the
 owner is NONE and no controller request is high. While the hard-age
 condition holds (see Low power), a low-power request does not count as high
-here. The block
+here, and a ctrlupd request past its release bound (see ctrlupd) never does.
+The block
 acknowledges a controller request only while the owner is NONE or, for the
 second low-power request, LOWPOWER. Collisions resolve as follows.
 
@@ -489,6 +490,8 @@ second low-power request, LOWPOWER. Collisions resolve as follows.
      - ``ERR_STATUS.PROTOCOL`` (phyupd, phymstr), ``ERR_STATUS.CTRLUPD`` or
        ``ERR_STATUS.LP_PROTOCOL``. The event is ignored and the handshake
        returns to idle. A window in progress finishes its lane and closes.
+       A PHY acknowledge with no request holds off no low-power request,
+       which is decided as if the acknowledge were low.
    * - a low-power request whose decision cycle is the cycle in which the
        block decides to acknowledge ``dfi_ctrlupd_req`` or the cycle after it
        (the two cycles before ``dfi_ctrlupd_ack`` rises)
