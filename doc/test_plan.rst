@@ -364,12 +364,35 @@ ended. A low-power request whose cycle 1 finds the oldest lane past
 ``AGE_HARD`` by more than that must be refused, one that cannot meet
 ``AGE_HARD`` before its cycle ``T_LP.RESP`` must be acknowledged, and one in
 between may go either way. A PHY request may rise over a high,
-unacknowledged low-power request only while a lane can be at ``AGE_HARD``.
+unacknowledged low-power request only while a lane can be at ``AGE_HARD``,
+a measurement can be due (measurement phyupd) or a training start can wait
+(phymstr).
+
+The other two cases of the hard-age rule are followed in the same way. With
+the trackers' interval exponents and ``MEAS_AGE_HARD`` given by the test, the
+reference takes the pacing counter from the end of reset, within five
+cycles, and counts the measurement age in every cycle that low power does
+not own, from the first cycle a tracker can be due, and from the first it
+must be due. A window that injects commands ends the measurement. The
+ports give the age within four cycles of lag. A request decided at or past
+``MEAS_AGE_HARD`` for certain, with the room rule and the retry gap of
+phyupd met, must be refused, and the measurement phyupd must rise in the
+cycle after its decision cycle. A request decided near that age may go
+either way, but a refusal must come with the measurement phyupd in that
+cycle, and a measurement phyupd must not rise before the age can have been
+reached. A training start is taken as waiting from ``TRAIN_CTRL.START`` and
+for certain 3,000 cycles later, until its phymstr window opens. Without
+exponents from the test a measurement counts as possibly due whenever a
+tracker is on.
 
 The reference also follows the interface owner from the ports, with the first
 and last owned cycle of every handshake as the interface specification gives
-them (section Interface ownership). It does not know the owner after a stray
-PHY acknowledge, which can hide a hold, after an acknowledge left high for
+them (section Interface ownership). A ctrlupd request still high in the
+16th cycle after its acknowledge fell ends its handshake in that cycle, sets
+``CTRLUPD`` and counts as low until it falls, and a second acknowledge of it
+is a mismatch. It does not know the owner after a stray PHY acknowledge
+while the block may have PHY work, which can hide a hold, after an
+acknowledge left high for
 more than one cycle after its request, or when two handshakes claim one cycle,
 as a deferred frequency change does, until the interface has been quiet for
 two cycles. Every ``STATUS`` read completing in a low-power test is compared
@@ -588,6 +611,48 @@ cycle.
        and an lp_data request rising in the last cycle of the wait is
        acknowledged in its cycle 3. ``ERR_STATUS.PROTOCOL`` is set.
      - phyupd, low-power decision cycle
+     - exists
+   * - ``lp_hard_meas``
+     - Both trackers on at a fixed interval of 2^11, ``MEAS_AGE_HARD`` 48, no
+       lane dirty and a noise-free eye. The controller model enters lp_ctrl
+       residencies shorter than ``T_LP.DRAIN`` back to back and holds a
+       refused request through the PHY handshake it lets through. In each of
+       three rounds a request is refused once the measurement age, counted
+       outside low power, reaches ``MEAS_AGE_HARD``, the measurement phyupd
+       rises over it in the next cycle and is served, and both trackers
+       measure. Every other request is acknowledged in its cycle 2.
+     - hard-age rule, measurement age
+     - exists
+   * - ``lp_hard_train``
+     - The same controller with ``TRAIN_CTRL.START`` (write leveling, step
+       8) after ``INIT_DONE``: the training phymstr rises over a held,
+       refused request and is answered while it is held, the program's
+       points, results and restore match the training reference.
+     - hard-age rule, phymstr under a refused request
+     - exists
+   * - ``lp_stray_ack``
+     - ``dfi_phyupd_ack``, then ``dfi_phymstr_ack``, raised with no request
+       zero to three cycles before an lp_ctrl or lp_data request rises and
+       held one to 40 cycles: the request is acknowledged in its cycle 2,
+       ``STATUS.OWNER`` reads NONE meanwhile, ``ERR_STATUS.PROTOCOL`` is set.
+     - collision table
+     - exists
+   * - ``lp_ctrlupd_release_bound``
+     - ctrlupd request held 14 to 600 cycles after its acknowledge fell,
+       ``STATUS`` read back to back. Up to 15 cycles: no error, last owned
+       cycle the first with both low. From 16: last owned cycle the 16th, so
+       ``STATUS.OWNER`` reads NONE from the 17th, ``irq`` of
+       ``ERR_STATUS.CTRLUPD`` from the 18th, no second acknowledge, a
+       low-power request rising in the 16th cycle acknowledged in its cycle
+       3 and later ones in their cycle 2, and a code-batch phyupd at
+       ``AGE_HARD`` raised and served while the request is still high.
+     - ctrlupd, Interface ownership
+     - exists
+   * - ``lp_ctrlupd_min3``
+     - ``T_CTRLUPD.MIN`` at its lower limit of 3: every request with dirty
+       lanes acknowledged by its cycle 3 and served, an idle block's
+       request not acknowledged.
+     - ctrlupd
      - exists
    * - ``lp_reset_mid_residency``
      - Reset in a residency stream and in a residency, then a DFI request
