@@ -366,7 +366,8 @@
       return possible >= 0 && possible + ahead + hard_margin >= age_hard_low;
     endfunction
 
-    // measurement pacing as the tests set it; exponents and age from the committed registers
+    // measurement pacing as the tests set it: the cycle in which the enable was written, the exponents
+    // and the age from the committed registers
     function void meas_arm(longint cycle, longint zero, int exp_min, int exp_max, int age_hard);
       meas_model = 1'b1;
       meas_armed = cycle;
@@ -433,7 +434,7 @@
           if (trace) $display("%0d measurement may be due from here", cycle);
         end
         step = longint'(1) << meas_exp_max;
-        if ((cycle - pacing_zero - pacing_slack) % step == 0 && cycle - pacing_slack > meas_armed + 1 && !open &&
+        if ((cycle - pacing_zero - pacing_slack) % step == 0 && cycle - pacing_slack > meas_armed + 3 && !open &&
             !mw_open && !meas_due_sure) begin
           meas_due_sure = 1'b1;
           meas_age_low = 0;

@@ -635,6 +635,7 @@
     apb_write(`FMP_REG_ERR_IRQ_EN, 32'h3fff);
     meas_enable();
     lp_ref.meas_possible = 1'b1;
+    lp_ref.meas_arm(apb_done_cycle, lp_reset_release, exponent, exponent, meas_age);
 
     // the pacing phase, from the first measurement request
     lp_meas_raises.delete();
@@ -717,6 +718,7 @@
     rdc_ref.int_max = 17;
     meas_enable();
     lp_ref.meas_possible = 1'b1;
+    lp_ref.meas_arm(apb_done_cycle, lp_reset_release, 17, 17, `FMP_MEAS_AGE_HARD_CYCLES_RESET);
     ctrl.background_gap_min = 50;
     ctrl.background_gap_max = 1500;
     ctrl.background_ctrlupd = 1'b1;
@@ -813,13 +815,16 @@
 
   // low-power entry right behind a measurement, so that its delta is in flight
   task automatic lp_case2_delta_once();
+    longint armed;
     int entries = 0;
     int steps;
     set_watchdog(800000);
     lp_map_reset();
+    armed = cyc;
     meas_setup(128, 0.5, 2.5);
     lp_config(8, 128, 8, 16);
     lp_ref.meas_possible = 1'b1;
+    lp_ref.meas_arm(armed, lp_reset_release, rdc_ref.int_min, rdc_ref.int_max, `FMP_MEAS_AGE_HARD_CYCLES_RESET);
     steps = rdc_ref.steps_total;
     for (int round = 0; round < 12; round++) begin
       meas_wait_window_end();
@@ -851,6 +856,7 @@
     rdc_ref.int_max = exponent;
     meas_enable();
     lp_ref.meas_possible = 1'b1;
+    lp_ref.meas_arm(apb_done_cycle, lp_reset_release, exponent, exponent, `FMP_MEAS_AGE_HARD_CYCLES_RESET);
     wait_cycles(10000);
     measured_before = rdc_ref.measurements;
     traffic_stop = 1'b0;
@@ -985,6 +991,7 @@
     rdc_ref.int_max = 11;
     meas_enable();
     lp_ref.meas_possible = 1'b1;
+    lp_ref.meas_arm(apb_done_cycle, lp_reset_release, 11, 11, 8000);
     for (int round = 0; round < 4; round++) begin
       wait_cycles(2100);
       if (round % 2) begin
@@ -1224,6 +1231,8 @@
     lp_config(8, 128, 8, 32);
     osc_enable(1'b1);
     lp_ref.meas_possible = 1'b1;
+    lp_ref.meas_arm(apb_done_cycle, lp_reset_release, rdc_ref.int_min < osc_min ? rdc_ref.int_min : osc_min,
+                    rdc_ref.int_max < osc_max ? rdc_ref.int_max : osc_max, `FMP_MEAS_AGE_HARD_CYCLES_RESET);
     meas_wait_clean(1, 200000);
     meas_wait_window_end();
     wait_cycles(16);
@@ -1493,6 +1502,8 @@
     lp_config(8, 128, 8, 32);
     osc_enable(1'b1);
     lp_ref.meas_possible = 1'b1;
+    lp_ref.meas_arm(apb_done_cycle, lp_reset_release, rdc_ref.int_min < osc_min ? rdc_ref.int_min : osc_min,
+                    rdc_ref.int_max < osc_max ? rdc_ref.int_max : osc_max, `FMP_MEAS_AGE_HARD_CYCLES_RESET);
     meas_wait_clean(1, 200000);
     meas_wait_window_end();
     osc_finish('0);
@@ -1568,6 +1579,7 @@
   // writes and read-center deltas keep lanes dirty. Ctrlupd comes only in some phases, so that lanes
   // reach AGE_HARD in the others and only the hard-age rule can serve them.
   task automatic lp_short_residencies();
+    longint armed;
     int drain = 32;
     int latency;
     int requests;
@@ -1576,9 +1588,11 @@
     logic [31:0] word;
     set_watchdog(700000);
     lp_map_reset();
+    armed = cyc;
     meas_setup(128, 0.5, 2.5);
     lp_config(8, 128, 8, drain);
     lp_ref.meas_possible = 1'b1;
+    lp_ref.meas_arm(armed, lp_reset_release, rdc_ref.int_min, rdc_ref.int_max, `FMP_MEAS_AGE_HARD_CYCLES_RESET);
     phy.ramp = 1.0 / 8192.0;
     phy.ramp_start = phy.cycle;
     ctrl.phyupd_mode = CTRL_RANDOM;
@@ -2007,7 +2021,7 @@
     rdc_ref.int_max = exponent;
     lp_ref.meas_possible = 1'b1;
     osc_enable(1'b1);
-    lp_ref.meas_arm(cyc, lp_reset_release, exponent, exponent, meas_age);
+    lp_ref.meas_arm(apb_done_cycle, lp_reset_release, exponent, exponent, meas_age);
     rdc_before = rdc_ref.measurements;
     osc_before = osc_ref.measurements;
     for (int round = 0; round < rounds; round++) own_phy_round(OWN_MEAS, round % 4 - 1, round / 4);
@@ -2345,7 +2359,7 @@
     ctrl.short_lp = 1'b1;
     wait_cycles(64);
     osc_enable(1'b1);
-    lp_ref.meas_arm(cyc, lp_reset_release, exponent, exponent, meas_age);
+    lp_ref.meas_arm(apb_done_cycle, lp_reset_release, exponent, exponent, meas_age);
     must_before = lp_ref.lp_must;
     acked = ctrl.short_acked;
     for (int round = 0; round < rounds; round++) begin
