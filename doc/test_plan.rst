@@ -860,7 +860,9 @@ The ``coverage_off`` pragmas of the RTL enclose the default arms of the
 state machines of ``fmp_code_file``, ``fmp_ctrlupd`` and ``fmp_phyupd``,
 which are unreachable from reset. The reason is given in a comment below the
 pragma or, for ``fmp_ctrlupd``, in ``dv/coverage/exclusions.txt``. That file
-excludes no line or branch point and lists no cover point as not reached.
+excludes no line or branch point. It lists as not reached the cover point of
+the ctrlupd release bound, whose only test (``lp_ctrlupd_release_bound``)
+fails until the design ends the handshake at the bound.
 
 Cover points
 ~~~~~~~~~~~~
@@ -904,6 +906,9 @@ section Interface ownership, are reached where the point is hit.
      - a phyupd or phymstr acknowledge rises in the cycle the request falls
    * - ``fmp_tb_cover.c_ack_without_request``
      - a phyupd or phymstr acknowledge rises with no request
+   * - ``fmp_tb_cover.c_served_past_ctrlupd_bound``
+     - a low-power acknowledge or a PHY request rises while a ctrlupd request
+       past its release bound is still high
    * - ``fmp_tb_cover.c_ctrlupd_with_lp_request``
      - ``dfi_ctrlupd_req`` and a low-power request rise in the same cycle
        with the owner NONE

@@ -63,4 +63,16 @@ module fmp_tb_cover (
   c_ctrlupd_with_lp_request :
   cover property ($past(owner_none) && $rose(dfi_ctrlupd_req) && $rose(lp_req));
 
+  // cycles of a ctrlupd request after its acknowledge fell
+  int ctrlupd_tail;
+  always @(posedge clk) begin
+    if (!rst_n || !dfi_ctrlupd_req) ctrlupd_tail <= 0;
+    else if (dfi_ctrlupd_ack) ctrlupd_tail <= 1;
+    else if (ctrlupd_tail > 0 && ctrlupd_tail < 1000) ctrlupd_tail <= ctrlupd_tail + 1;
+  end
+
+  c_served_past_ctrlupd_bound :
+  cover property (dfi_ctrlupd_req && ctrlupd_tail > 16 &&
+                  ($rose(lp_ack) || $rose(dfi_phyupd_req) || $rose(dfi_phymstr_req)));
+
 endmodule
