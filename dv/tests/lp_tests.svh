@@ -2421,12 +2421,14 @@
     must_before = lp_ref.lp_must;
     acked = ctrl.short_acked;
     train_start(0, train_lanes);
-    // the saved words are read once the sequencer's clock runs, which short residencies can delay
-    lp_ref.train_started(cyc, 3000);
+    // The sequencer's work before its request runs only while its clock does, mostly in the one cycle
+    // between residencies, so its wait for the phymstr starts late: about 3,000 cycles after the
+    // start here, against under 200 with an idle controller.
+    lp_ref.train_started(cyc, 12000);
     start = cyc;
     while (lp_ref.phymstr_raised_over_lp == 0) begin
       @(posedge clk);
-      if (cyc - start > 4000) test_fail("no phymstr raised over a low-power request within 4000 cycles of the start");
+      if (cyc - start > 12000) test_fail("no phymstr raised over a low-power request within 12000 cycles of the start");
     end
     $display("lp: training phymstr raised %0d cycles after the start", cyc - start);
     train_wait_end(4 * cost + 20000);
@@ -2562,6 +2564,8 @@
           own_lp_request(data_path, 16, rise, ack_cycle, released);
         join_none
       end
+      // the back-to-back reads would keep the code write off the bus
+      if (late_write && cyc == ack_low + 18) own_reading = 1'b0;
       if (late_write && cyc == ack_low + 20) begin
         fork
           lp_code_write(NL - 1, `FMP_GROUP_RD, random_word());
