@@ -381,7 +381,7 @@ cycle after its decision cycle. A request decided near that age may go
 either way, but a refusal must come with the measurement phyupd in that
 cycle, and a measurement phyupd must not rise before the age can have been
 reached. A training start is taken as waiting from ``TRAIN_CTRL.START`` and
-for certain 3,000 cycles later, until its phymstr window opens. Without
+for certain 12,000 cycles later, until its phymstr window opens. Without
 exponents from the test a measurement counts as possibly due whenever a
 tracker is on.
 
