@@ -538,10 +538,17 @@ cycle.
      - clock gating
      - exists
    * - ``ctrlupd`` (unit)
-     - The ctrlupd engine alone with an arbiter model that can withhold the
-       window's release: acknowledge within ``T_CTRLUPD.MIN`` with work,
-       low after the release, low within four cycles of a request dropped
-       under it with no release, one error pulse per drop.
+     - The ctrlupd engine alone with an arbiter model that can leave a claim
+       waiting or give its grant edge to another owner, ``T_CTRLUPD.MIN``
+       from 3 to 12 and ``MAX`` from 16: every cycle of each request checked
+       against values computed from the round's stimulus. Acknowledge in the
+       expected cycle with work (also with ``MIN`` of 3), none without work,
+       after a PHY request or a lost claim; low after the release or at
+       ``MAX``, within four cycles of a request dropped under it; requests
+       kept 1 to 22 cycles after the acknowledge fell, with the error, the
+       claim's end and the ignored request at the release bound; a request
+       raised again under the acknowledge; room and remaining counts with
+       their clamps, and a request held past 65,535 cycles.
      - ctrlupd
      - exists
    * - ``lp_latency_mixed``
@@ -794,6 +801,17 @@ Unit tests of the structure
        at once, a return past the window, and duplicated returns.
      - Read return
      - exists
+   * - ``latency_timers`` (unit)
+     - Lanes go from clean to dirty, in flight and served, some turning
+       dirty again in flight, while ``WORST_LATENCY.CLEAR`` comes at random,
+       often in the cycle of a serve. ``worst_latency`` is checked every
+       cycle against a reference that takes each latency from the cycle it
+       shows and keeps those that show after the last clear. A directed part
+       puts a lane's last beat from four cycles before to four cycles after
+       a clear and checks that it is kept from two cycles before on, and one
+       lane's latency saturates.
+     - Update path, Ages and latency
+     - exists
 
 Coverage
 --------
@@ -857,7 +875,7 @@ Exclusions
 ~~~~~~~~~~
 
 The ``coverage_off`` pragmas of the RTL enclose the default arms of the
-state machines of ``fmp_code_file``, ``fmp_ctrlupd`` and ``fmp_phyupd``,
+state machines of ``fmp_code_stream``, ``fmp_ctrlupd`` and ``fmp_phyupd``,
 which are unreachable from reset. The reason is given in a comment below the
 pragma or, for ``fmp_ctrlupd``, in ``dv/coverage/exclusions.txt``. That file
 excludes no line or branch point. It lists as not reached the cover point of
