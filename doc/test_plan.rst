@@ -878,9 +878,7 @@ The ``coverage_off`` pragmas of the RTL enclose the default arms of the
 state machines of ``fmp_code_stream``, ``fmp_ctrlupd`` and ``fmp_phyupd``,
 which are unreachable from reset. The reason is given in a comment below the
 pragma or, for ``fmp_ctrlupd``, in ``dv/coverage/exclusions.txt``. That file
-excludes no line or branch point. It lists as not reached the cover point of
-the ctrlupd release bound, whose only test (``lp_ctrlupd_release_bound``)
-fails until the design ends the handshake at the bound.
+excludes no line or branch point and lists no cover point as not reached.
 
 Cover points
 ~~~~~~~~~~~~
