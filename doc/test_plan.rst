@@ -627,7 +627,8 @@ cycle.
        three rounds a request is refused once the measurement age, counted
        outside low power, reaches ``MEAS_AGE_HARD``, the measurement phyupd
        rises over it in the next cycle and is served, and both trackers
-       measure. Every other request is acknowledged in its cycle 2.
+       measure. Requests decided before the measurement can be due are
+       acknowledged in their cycle 2.
      - hard-age rule, measurement age
      - exists
    * - ``lp_hard_train``
