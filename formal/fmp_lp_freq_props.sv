@@ -198,9 +198,10 @@ module fmp_lp_freq_props (
     if (rst_n) assert (!take || (req && eligible && !ack && (first || req_high_q + 2 <= cfg_tlp_resp)));
   end
 
-  // a request not allowed in its first cycle is taken later only behind the release tail
+  // a request not allowed in its first cycle is taken later only behind the release tail,
+  // which lasts one cycle, so in its second cycle
   always @(posedge clk) begin
-    if (rst_n && take && !first) assert (req_q);
+    if (rst_n && take && !first) assert (req_q && req_high_q == 1);
   end
 
   // a request neither taken nor waiting behind a release, as one refused at the

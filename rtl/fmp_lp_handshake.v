@@ -26,15 +26,14 @@ module fmp_lp_handshake (
 
   localparam [`FMP_TIMER_W-1:0] TIMER_ZERO = {`FMP_TIMER_W{1'b0}};
   localparam [`FMP_TIMER_W-1:0] TIMER_MAX = {`FMP_TIMER_W{1'b1}};
-  localparam [`FMP_TIMER_W-1:0] TIMER_ONE = 1;
-  localparam [`FMP_TIMER_W:0] ACK_LAG = 2;
+  // cycle of the acknowledge of a request decided in its cycle 2
+  localparam [`FMP_TIMER_W-1:0] TAIL_ACK_CYCLE = 3;
 
   reg req_prev_reg;
   reg ack_reg;
   reg exit_reg;
   reg settled_reg;
   reg wait_reg;
-  reg [`FMP_TIMER_W-1:0] wait_cycles_reg;
   reg [`FMP_TIMER_W-1:0] wake_cycles_reg;
   reg [`FMP_TIMER_W-1:0] ack_cycles_reg;
   reg [`FMP_TIMER_W-1:0] exit_cycles_reg;
@@ -43,19 +42,22 @@ module fmp_lp_handshake (
   wire rise = req & ~req_prev_reg;
   wire reraise = rise & ack_reg;
 
-  // a request that meets only the release tail of the previous owner waits
-  // for it while its acknowledge can still come by cycle T_LP.RESP
-  wire [`FMP_TIMER_W:0] ack_cycle = {1'b0, wait_cycles_reg} + ACK_LAG;
-  wire in_time = (ack_cycle <= {1'b0, cfg_tlp_resp});
+  // a request that rises in the last owned cycle of the previous owner is
+  // decided in the next cycle, the first with the owner NONE, if its
+  // acknowledge can still come by cycle T_LP.RESP. The tail is a single
+  // cycle, so a request waits at most one cycle.
+  wire in_time = (cfg_tlp_resp >= TAIL_ACK_CYCLE);
   wire taken = req & ~ack_reg & eligible & (rise | (wait_reg & in_time));
-  wire waiting = req & ~ack_reg & ~taken & tail_ok & (rise | (wait_reg & in_time));
+  wire waiting = rise & ~ack_reg & ~taken & tail_ok;
 
   // exit: the request fell, or rose again before the acknowledge fell
   wire leaving = ack_reg & (exit_reg | ~req);
   wire [`FMP_TIMER_W-1:0] elapsed = exit_reg ? exit_cycles_reg : TIMER_ZERO;
   wire [`FMP_TIMER_W:0] elapsed_next = {1'b0, elapsed} + 1'b1;
   // the legal wakeup times are at least 16 cycles, so the bound never falls
-  // due in the first cycle of the acknowledge, before the code is registered
+  // due in the first cycle of the acknowledge, before the code is registered.
+  // The acknowledge falls once the count reaches the wakeup time, so the count
+  // stays below it and needs no saturation.
   wire deadline = settled_reg & (elapsed_next >= {1'b0, wake_cycles_reg});
   wire release_now = leaving & (release_ok | deadline);
 
@@ -66,7 +68,6 @@ module fmp_lp_handshake (
       exit_reg <= 1'b0;
       settled_reg <= 1'b0;
       wait_reg <= 1'b0;
-      wait_cycles_reg <= TIMER_ZERO;
       wake_cycles_reg <= TIMER_MAX;
       ack_cycles_reg <= TIMER_ZERO;
       exit_cycles_reg <= TIMER_ZERO;
@@ -80,11 +81,9 @@ module fmp_lp_handshake (
       end
 
       wait_reg <= waiting;
-      wait_cycles_reg <= rise ? TIMER_ONE : (waiting ? wait_cycles_reg + 1'b1 : TIMER_ZERO);
 
       exit_reg <= leaving & ~release_now;
-      exit_cycles_reg <= (leaving & ~release_now) ?
-          (elapsed_next[`FMP_TIMER_W] ? TIMER_MAX : elapsed_next[`FMP_TIMER_W-1:0]) : TIMER_ZERO;
+      exit_cycles_reg <= (leaving & ~release_now) ? elapsed_next[`FMP_TIMER_W-1:0] : TIMER_ZERO;
 
       // wakeup code taken in the first cycle the acknowledge is high
       settled_reg <= ack_reg & ~release_now;

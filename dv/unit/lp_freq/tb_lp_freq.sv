@@ -756,6 +756,45 @@ module tb_lp_freq;
     lp_exit(64);
   endtask
 
+  // an lp_ctrl residency longer than the 16-bit count of its acknowledge: the
+  // data path stays idle, so a lane written then is applied at once
+  task automatic test_lp_ctrl_long();
+    localparam int LONG_DRAIN = 200;
+    localparam int SPAN = 65536;
+    longint ack_cycle;
+    longint written;
+    logic [31:0] data;
+    int count = 0;
+    wait_owner_none(1000);
+    write_reg(`FMP_REG_T_LP, (32'(LONG_DRAIN) << `FMP_T_LP_DRAIN_LSB) | 32'(`FMP_T_LP_RESP_RESET));
+    write_reg(`FMP_REG_COMMIT, 32'd1);
+    do begin
+      read_reg(`FMP_REG_COMMIT, data);
+      count++;
+    end while (data[0] && count < 200);
+    check(!data[0], "commit of T_LP not taken");
+    @(negedge clk);
+    lp_enter(1'b1, 1'b0, 3, ack_cycle);
+    while (cycle < ack_cycle + SPAN - 30) @(posedge clk);
+    @(negedge clk);
+    code_write(NF - 1, NL - 1, 2, ~word_of(NF - 1, NL - 1, 2));
+    written = cycle;
+    first_beat = 0;
+    first_beat_armed = 1'b1;
+    repeat (LONG_DRAIN + 40) @(posedge clk);
+    first_beat_armed = 1'b0;
+    check(first_beat != 0 && first_beat - written <= 100,
+          $sformatf("lane written %0d cycles into the residency sent %0d cycles later", written - ack_cycle,
+                    first_beat == 0 ? -1 : first_beat - written));
+    check(phy[NL-1][2] === ~word_of(NF - 1, NL - 1, 2), "lane written late in the residency holds a wrong word");
+    check(dfi_lp_ctrl_ack, "acknowledge fell during the long residency");
+    lp_exit(200);
+    write_reg(`FMP_REG_T_LP, `FMP_T_LP_RESET);
+    write_reg(`FMP_REG_COMMIT, 32'd1);
+    read_reg(`FMP_REG_LANE_STATE, data);
+    check(data == 32'd0, $sformatf("LANE_STATE %h after the long residency", data));
+  endtask
+
   initial begin
     logic [31:0] data;
     psel = 1'b0;
@@ -797,6 +836,7 @@ module tb_lp_freq;
     test_lp_hard_age();
     test_lp_stale_ack();
     test_lp_meas_due();
+    test_lp_ctrl_long();
 
     repeat (20) @(posedge clk);
     if (errors == 0) $display("TEST PASSED");
