@@ -40,6 +40,18 @@ handshake, whatever the window's work is doing then. A ctrlupd owner is
 granted one cycle before ``dfi_ctrlupd_ack`` rises, and the ``owner`` output
 (and ``STATUS.OWNER``) reads NONE until the acknowledge.
 
+Its submodule ``fmp_upd_policy`` takes the lane ages, the measurement age and
+the configuration and decides which PHY request is wanted. It finds the
+oldest dirty or in-flight age in two register stages (groups of four lanes,
+then the four group maxima), derives the measurement limit from
+``AGE_HARD``, ``T_PHYUPD_RESP``, the measurement window and the retry gap,
+and registers the threshold flags in a third stage. It also holds the ctrlupd
+fit (``ctrlupd_work``). The arbiter gives it the tracker and sequencer states
+(``rdc_ready``, ``osc_ready``, ``train_due``) and ``phy_free`` (no PHY engine
+busy and no ``ctrl_request``), and takes back ``code_wanted``,
+``meas_wanted`` and ``esc_wanted``, which its idle phase turns into start
+pulses in the order phymstr, code-batch phyupd, measurement phyupd.
+
 .. list-table::
    :header-rows: 1
 
@@ -122,10 +134,13 @@ granted one cycle before ``dfi_ctrlupd_ack`` rises, and the ``owner`` output
        is high.
    * - ``hard_age``
      - arbiter
-     - registered: a dirty or in-flight lane has reached ``AGE_HARD``, the
-       flag that raises the code-batch phyupd at once. The low-power
-       controller takes no request while it is high, and it removes the
-       low-power requests from ``ctrl_request`` in the same cycle.
+     - registered: the hard-age condition. A dirty or in-flight lane has
+       reached ``AGE_HARD``, or a measurement phyupd is due (measurement age
+       at ``MEAS_AGE_HARD``, the room rule met, a tracker free and
+       ``upd_ready`` high), or a training program waits for phymstr with
+       ``mstr_ready`` high. The low-power controller takes no request while it
+       is high, and it removes the low-power requests from ``ctrl_request`` in
+       the same cycle.
    * - ``*_claim``, ``*_grant``
      - ctrlupd, low-power and frequency engines; arbiter
      - a claim is a level, held from wanting the interface until the engine's
@@ -267,6 +282,24 @@ with their ages. The owner returns to NONE in the cycle after both
 acknowledges are low, even while a batch taken late in the residency is still
 settling. That batch keeps the stream busy, so no batch, measurement or
 training starts in a later window until it has settled.
+
+Hard-age condition. The policy registers three flags with the same lag after
+the ages: the lane flag (oldest age at ``AGE_HARD``), the measurement flag
+(measurement age at ``MEAS_AGE_HARD`` and room for the measurement window,
+both as for the raise, and in the previous cycle a free due tracker, no lane
+blocking a negative limit, and ``upd_ready``), and the training flag (in the
+previous cycle a program waiting with ``mstr_ready``). ``hard_age`` is their
+OR, registered in its own flop from the same terms. A code-batch phyupd
+rises on the lane flag (or a refresh with the soft flag), a measurement
+phyupd only while the measurement flag and the same terms in the current
+cycle hold, and a training phymstr only while the training flag and the
+program still waiting hold. A measurement or training request therefore
+never rises in a cycle in which ``hard_age`` is low, so a low-power request
+acknowledged in that cycle is never overtaken, and in a cycle in which it is
+high every low-power request decided then is refused and none holds the raise
+off. The flags cost one cycle against the unregistered terms, so a
+measurement phyupd rises one cycle after the tracker becomes due or the
+retry gap ends, and a training phymstr one cycle after ``train_req``.
 
 Low power and ctrlupd. ``lp_claim`` is granted from NONE after ``ctrlupd_claim``
 in priority, and never in the cycle ``dfi_ctrlupd_req`` rises, so a ctrlupd
@@ -441,26 +474,30 @@ the enables come from ``fmp_lp_clock_enables``.
      - CSR
      - registered pulses.
 
-Low-power handshake. A request is taken in its first cycle when the owner is
-NONE, ``ctrlupd_claim`` is low, ``dfi_ctrlupd_req`` is not rising and the PHY
-requests, their acknowledges and ``dfi_init_start`` are low, or when the owner
-is already LOWPOWER (second request), and never during a frequency change or
-while ``hard_age`` is high. A PHY acknowledge marked stale counts as low here,
-in the release tail below and in the window close that a frequency change
-waits for, so an acknowledge that the controller holds past the bound holds
-off nothing once its handshake has ended. An acknowledge that falls and rises
-again without a request is not marked and is flagged by the PHY engine.
-The arbiter grants LOWPOWER in the same edge, so
-the acknowledge and the owner are seen together in the next cycle. The arbiter
-returns the owner to NONE in the cycle after a PHY or ctrlupd handshake's last
-owned cycle, so a request that rises in that last cycle (the old owner's
-request and acknowledge low, no ctrlupd request) waits one cycle and is taken
-in the first cycle the owner is NONE, as long as its acknowledge then comes by
-cycle ``T_LP.RESP`` and ``hard_age`` is low in that cycle. Any other request
-not taken in its first cycle is never acknowledged. The take and ``ctrl_request`` use the same registered
-``hard_age``, so the arbiter never grants LOWPOWER and starts a phyupd in the
-same edge, and a refused request holds off no PHY request while the flag stays
-high. The wakeup time of the request's code is registered from the active
+Low-power handshake. ``fmp_lp_admit`` decides which requests may be taken
+(``eligible``) and which wait behind a release (``tail_ok``). A request is
+taken in its first cycle when the owner is NONE, ``ctrlupd_claim`` is low,
+``dfi_ctrlupd_req`` is not rising and the PHY requests and ``dfi_init_start``
+are low, or when the owner is already LOWPOWER (second request), and never
+during a frequency change or while ``hard_age`` is high. With the owner NONE
+a PHY acknowledge belongs to no handshake: it is stale, or it rose with no
+request, which the PHY engine flags. Either way it holds off no request. A
+PHY acknowledge marked stale also counts as low in the release tail below and
+in the window close that a frequency change waits for, so an acknowledge that
+the controller holds past the bound holds off nothing once its handshake has
+ended. In the release tail a live acknowledge still holds a waiting request
+off. The arbiter grants LOWPOWER in the same edge, so the acknowledge and the
+owner are seen together in the next cycle. The arbiter returns the owner to
+NONE in the cycle after a PHY or ctrlupd handshake's last owned cycle, so a
+request that rises in that last cycle (the old owner's request and
+acknowledge low, no ctrlupd request) waits one cycle and is taken in the
+first cycle the owner is NONE, as long as its acknowledge then comes by cycle
+``T_LP.RESP`` and ``hard_age`` is low in that cycle. Any other request not
+taken in its first cycle is never acknowledged. The take and
+``ctrl_request`` use the same registered ``hard_age``, so the arbiter never
+grants LOWPOWER and starts a PHY request in the same edge, and a refused
+request holds off no PHY request while the condition holds (see the
+hard-age condition under Interface owner and windows). The wakeup time of the request's code is registered from the active
 ``T_LP_WAKEUP`` in the first cycle of the acknowledge.
 
 The data path is idle while lp_data is held, or while lp_ctrl is held and its
@@ -1276,8 +1313,9 @@ other input free.
      - proved unbounded (PDR), BMC to depth 40, covers reached in depth 30
    * - ``fmp_lp_freq.sby``
      - one low-power handshake: a take only while allowed, with the
-       acknowledge low, in the request's first cycle or later in time for an
-       acknowledge by cycle ``T_LP.RESP``; the acknowledge rising exactly one
+       acknowledge low, in the request's first cycle or, behind a release
+       tail, in its second cycle in time for an acknowledge by cycle
+       ``T_LP.RESP``; the acknowledge rising exactly one
        cycle after a take and no later than cycle ``T_LP.RESP``; held until
        its request first falls; a request neither taken nor waiting behind a
        release (as one refused at the hard age) never taken before it falls;
@@ -1286,10 +1324,18 @@ other input free.
        through the residency; the drain count equal to the cycles the
        acknowledge has been high; ``proto_err`` exactly for a request raised
        over a high acknowledge; the residency flags; outputs low after
-       reset. ``T_LP.RESP`` 2 to 5, wakeup times 2 to 6, every other input
-       free.
-     - proved unbounded (PDR), BMC to depth 40, five covers reached by
-       depth 8
+       reset. An eligible request taken in its first cycle unless its
+       acknowledge is high. ``fmp_lp_admit`` against the PHY engine, with the
+       owner, the claims and the hard-age condition free: every request with
+       the owner NONE, no ctrlupd claim or rising ctrlupd request, no PHY
+       request, no frequency change and ``hard_age`` low eligible whatever the
+       PHY acknowledges do; none eligible under ``hard_age`` or with another
+       owner; the release tail exactly when the old owner's requests and live
+       acknowledges are low. ``T_LP.RESP`` 2 to 5, wakeup times 2 to 6, every
+       other input free.
+     - proved unbounded (PDR), BMC to depth 40, eight covers reached by
+       depth 8, among them a request admitted beside an acknowledge with no
+       request
    * - ``fmp_upd_arbiter.sby``
      - one owner with the ctrlupd, low-power, frequency and training claims;
        owner left only for NONE; PHY requests only from NONE with no
@@ -1300,10 +1346,15 @@ other input free.
        open and budget left for the next cycle; releases only to the owner's
        engine; owner NONE in the cycle after the last owned cycle of a PHY or
        ctrlupd handshake; ctrlupd shown as owner only from its acknowledge;
-       no go rising for a tracker or the sequencer still busy. Two lanes, one
-       rank, the ctrlupd window and cut assumed only with its acknowledge
-       high.
-     - proved unbounded (PDR), BMC to depth 30
+       no go rising for a tracker or the sequencer still busy; a measurement
+       phyupd only with ``hard_age`` high, a phymstr only with it or an
+       escalation, a code-batch phyupd only with it or a refresh. Two lanes,
+       one rank, the ctrlupd window and cut assumed only with its
+       acknowledge high, and a low-power request counted in ``ctrl_request``
+       unless ``hard_age`` is high.
+     - proved unbounded (PDR), BMC to depth 30, covers of a measurement
+       phyupd and of a training phymstr raised over a refused low-power
+       request reached by depth 5
 
 The sequencer's clock (``u_seq_clock_gate``) runs while ``train_busy``,
 ``train_drain_busy`` or ``train_wake`` is high, so the ``START`` pulse and an

@@ -918,8 +918,14 @@ branches missed in ``fmp_ctrlupd.v`` are the saturation of the request-cycle
 count, a claim that loses the interface or its time (both arms), a request
 still high at the end of a cut, and the clamps to zero of the
 remaining-window and room counts. In ``fmp_osc_need.v`` it is the saturation
-of the summed need. The three branches missed in ``fmp_lp_handshake.v`` were
-not examined one by one. No test drives these cases.
+of the summed need. No test drives these cases. Of the three branches missed in
+``fmp_lp_handshake.v``, two could not be reached and have been removed: a
+request waiting more than one cycle behind a release tail (the tail is the
+previous owner's last owned cycle alone) and the saturation of the count
+after a request falls (the acknowledge falls when the count reaches the
+wakeup time). The third, the saturation of the count of cycles with the
+acknowledge high, is reached by the low-power unit test with an lp_ctrl
+residency of more than 65,536 cycles.
 
 The testbenches were all built after 196 s and the 263 runs were done after
 284 s. The whole CI run (``make lint elab test formal coverage``) took
