@@ -212,12 +212,13 @@ module fmp_upd_policy #(
   assign esc_wanted  = (at_max_reg | (train_hold_reg & train_due)) & mstr_ready & phy_free;
 
   // ctrlupd fit: the room of a window acknowledged for a claim made now
-  // against the cheapest work that is waiting
+  // against the cheapest work that is waiting. The room is compared in the
+  // cycle of the claim, so that a T_CTRLUPD.MAX committed in the cycle before
+  // the request rises is already taken into account.
   reg [NEED_W-1:0] rdc_need_reg;
   reg [NEED_W-1:0] osc_need_reg;
   reg rdc_len_ok_reg;
   reg osc_need_ok_reg;
-  reg ctrlupd_work_reg;
   wire [`FMP_SEQ_LEN_W:0] rdc_all_ranks = (NUM_RANKS > 1) ? {cfg_rdc_len, 1'b0} : {1'b0, cfg_rdc_len};
   wire [NEED_W-1:0] room_ext = {2'b00, ctrlupd_room};
   wire code_fits = (|lane_dirty) & (room_ext >= CODE_NEED);
@@ -230,17 +231,15 @@ module fmp_upd_policy #(
       osc_need_reg <= {NEED_W{1'b1}};
       rdc_len_ok_reg <= 1'b0;
       osc_need_ok_reg <= 1'b0;
-      ctrlupd_work_reg <= 1'b0;
     end else begin
       rdc_need_reg <= {{(NEED_W - `FMP_SEQ_LEN_W - 1) {1'b0}}, rdc_all_ranks} + MEAS_LAG;
       osc_need_reg <= {2'b00, osc_meas_need} + MEAS_LAG;
       rdc_len_ok_reg <= (cfg_rdc_len != {`FMP_SEQ_LEN_W{1'b0}});
       osc_need_ok_reg <= (osc_meas_need != {`FMP_TIMER_W{1'b0}});
-      ctrlupd_work_reg <= code_fits | rdc_fits | osc_fits;
     end
   end
 
-  assign ctrlupd_work = ctrlupd_work_reg;
+  assign ctrlupd_work = code_fits | rdc_fits | osc_fits;
   assign hard_age = hard_age_reg;
 
 endmodule

@@ -240,7 +240,7 @@ module tb_arbiter;
   logic prev_upd_start;
   logic prev_mstr_start;
   logic prev_owner_none;
-  logic prev_work;
+  logic work_model;
   int prev_rdc_need;
   int prev_osc_need;
   logic ctrl_opened;
@@ -1577,7 +1577,7 @@ module tb_arbiter;
       if (owner == `FMP_OWNER_FREQ && safe_point
           && !(init_only && !inj_busy && !apply_busy && !rdc_win_go && !osc_win_go))
         fail("safe_point in FREQ outside a quiet initialization");
-      if (ctrlupd_work != prev_work) fail("ctrlupd_work differs from the fit model");
+      if (ctrlupd_work != work_model) fail("ctrlupd_work differs from the fit model");
       if (owner == `FMP_OWNER_FREQ && win_budget != {`FMP_BUDGET_W{1'b1}}) fail("budget in FREQ");
       if (owner_phy && int'(win_budget) > prev_remaining - `FMP_RELEASE_MARGIN - 1 && win_budget != 0)
         fail("phy window budget above the remaining time less the margin");
@@ -1587,9 +1587,6 @@ module tb_arbiter;
     prev_upd_start <= upd_start;
     prev_mstr_start <= mstr_start;
     prev_owner_none <= (owner == `FMP_OWNER_NONE);
-    prev_work <= ((|lane_dirty) && int'(ctrlupd_room) >= CODE_NEED)
-        || (rdc_due && model_rdc_free && prev_rdc_need >= 0 && int'(ctrlupd_room) >= prev_rdc_need)
-        || (osc_due && model_osc_free && prev_osc_need != 0 && int'(ctrlupd_room) >= prev_osc_need + MEAS_LAG);
     prev_rdc_need <= (cfg_rdc_len == 0) ? -1 : NUM_RANKS * int'(cfg_rdc_len) + MEAS_LAG;
     prev_osc_need <= int'(osc_meas_need);
     ctrl_req_prev <= ctrl_req;
@@ -1597,6 +1594,12 @@ module tb_arbiter;
     ctrl_opened <= owner == `FMP_OWNER_CTRLUPD && (ctrl_opened || ctrlupd_win_open);
     prev_remaining <= int'(phy_win_remaining);
   end
+
+  // ctrlupd fit against the room of this cycle, so that a commit of
+  // T_CTRLUPD.MAX just before a request is seen by its claim
+  assign work_model = ((|lane_dirty) && int'(ctrlupd_room) >= CODE_NEED)
+      || (rdc_due && model_rdc_free && prev_rdc_need >= 0 && int'(ctrlupd_room) >= prev_rdc_need)
+      || (osc_due && model_osc_free && prev_osc_need != 0 && int'(ctrlupd_room) >= prev_osc_need + MEAS_LAG);
 
   // the start-up of a batch (its first beat at most six cycles after
   // batch_start) is over before any new batch, measurement or training,
