@@ -156,8 +156,10 @@ pulses in the order phymstr, code-batch phyupd, measurement phyupd.
        ``WIN_COUNT``.
    * - ``ctrlupd_work``
      - arbiter
-     - registered: a ctrlupd window acknowledged for a claim made in this
-       cycle has room for some waiting work (see ctrlupd engine).
+     - level: a ctrlupd window acknowledged for a claim made in this cycle
+       has room for some waiting work (see ctrlupd engine). Compared from
+       registers in this cycle, so a ``T_CTRLUPD.MAX`` committed in the cycle
+       before the request rises counts for its claim.
    * - ``ctrlupd_room``
      - ctrlupd engine
      - registered: ``T_CTRLUPD.MAX`` minus the cycle in which an
@@ -361,10 +363,11 @@ reads CTRLUPD from the cycle before the acknowledge rises and returns to
 NONE in the cycle after the first cycle with request and acknowledge low, as
 for a PHY request.
 
-Fit rule. The arbiter registers ``ctrlupd_work`` as the OR of the following,
-each against ``ctrlupd_room``, which the engine registers as ``T_CTRLUPD.MAX``
-minus the cycle of the acknowledge decision that a claim in the next cycle
-would lead to.
+Fit rule. ``ctrlupd_work`` is the OR of the following, each compared in the
+claim's own cycle against ``ctrlupd_room``, which the engine registers as
+``T_CTRLUPD.MAX`` minus the cycle of the acknowledge decision that a claim in
+the next cycle would lead to. A claim in the first cycle of a request
+therefore sees a ``T_CTRLUPD.MAX`` committed in the cycle before.
 
 .. list-table::
    :header-rows: 1
@@ -381,8 +384,9 @@ would lead to.
      - ``osc_meas_need + 12``
 
 The slot length and ``osc_meas_need`` are registered one stage ahead of the
-compare, so the path from the lane bits and due flags to ``ctrlupd_work`` is
-one 18-bit compare and an OR. With no dirty lane and no due measurement the
+compare, so ``ctrlupd_work`` is one 18-bit compare of two registers and an OR.
+It meets the claim in the ctrlupd engine well before the request input does,
+which arrives after its input delay. With no dirty lane and no due measurement the
 claim never rises, so an idle block never takes a ctrlupd window.
 
 Low-power and frequency-change controller
