@@ -331,6 +331,10 @@ module fmp_upd_arbiter_props #(
   always @(posedge clk) begin
     if (running) assert (!(train_go && !train_go_q) || !train_busy_q);
   end
+  // nor a tracker go while the sequencer is still busy
+  always @(posedge clk) begin
+    if (running) assert (!((rdc_meas_go && !rdc_go_q) || (osc_meas_go && !osc_go_q)) || !train_busy_q);
+  end
 
   // one window event per ctrlupd window, in the cycle after it opens
   logic ctrl_counted_q;

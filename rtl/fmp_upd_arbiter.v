@@ -132,8 +132,11 @@ module fmp_upd_arbiter #(
   reg [QUIET_W-1:0] osc_quiet_reg;
   wire rdc_free = ~rdc_busy_reg & (rdc_quiet_reg == {QUIET_W{1'b0}});
   wire osc_free = ~osc_busy_reg & (osc_quiet_reg == {QUIET_W{1'b0}});
-  wire rdc_ready = rdc_due & rdc_free;
-  wire osc_ready = osc_due & osc_free;
+  // a measurement waits for the sequencer, which can still be finishing
+  // after its window was lost, as training waits for the trackers
+  wire train_running = train_busy_reg & ~train_end;
+  wire rdc_ready = rdc_due & rdc_free & ~train_running;
+  wire osc_ready = osc_due & osc_free & ~train_running;
 
   wire phy_busy = upd_busy | mstr_busy;
   wire freq_wanted = init_window | freq_claim;

@@ -659,6 +659,10 @@ module tb_arbiter;
   int model_osc_quiet;
   wire model_rdc_free = !model_rdc_busy && model_rdc_quiet == 0;
   wire model_osc_free = !model_osc_busy && model_osc_quiet == 0;
+  // nor while the sequencer is still busy from its window
+  wire model_train_running;
+  wire model_rdc_ready = model_rdc_free && !model_train_running;
+  wire model_osc_ready = model_osc_free && !model_train_running;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -893,6 +897,7 @@ module tb_arbiter;
     if (!rst_n) model_train_busy <= 1'b0;
     else model_train_busy <= !train_end && (model_train_busy || train_go);
   end
+  assign model_train_running = model_train_busy && !train_end;
 
   // room of a ctrlupd window if acknowledged now, and the oscillator's need
   always @(posedge clk) begin
@@ -1188,7 +1193,7 @@ module tb_arbiter;
     // hard-age condition: a lane at AGE_HARD, a due measurement phyupd or a
     // training program waiting for phymstr, the last two judged on the
     // previous cycle's terms
-    meas_ready = ((rdc_due && model_rdc_free) || (osc_due && model_osc_free))
+    meas_ready = ((rdc_due && model_rdc_ready) || (osc_due && model_osc_ready))
         && !(meas_limit < 0 && (|(lane_dirty | lane_inflight))) && upd_ready;
     meas_hold = due_prev && meas_age_prev >= cfg_meas_age_hard && meas_flag_ok && meas_ready_prev;
     train_ready = train_wanted_model && mstr_ready;
@@ -1597,8 +1602,8 @@ module tb_arbiter;
   // ctrlupd fit against the room of this cycle, so that a commit of
   // T_CTRLUPD.MAX just before a request is seen by its claim
   assign work_model = ((|lane_dirty) && int'(ctrlupd_room) >= CODE_NEED)
-      || (rdc_due && model_rdc_free && prev_rdc_need >= 0 && int'(ctrlupd_room) >= prev_rdc_need)
-      || (osc_due && model_osc_free && prev_osc_need != 0 && int'(ctrlupd_room) >= prev_osc_need + MEAS_LAG);
+      || (rdc_due && model_rdc_ready && prev_rdc_need >= 0 && int'(ctrlupd_room) >= prev_rdc_need)
+      || (osc_due && model_osc_ready && prev_osc_need != 0 && int'(ctrlupd_room) >= prev_osc_need + MEAS_LAG);
 
   // the start-up of a batch (its first beat at most six cycles after
   // batch_start) is over before any new batch, measurement or training,
