@@ -187,7 +187,8 @@ pulses in the order phymstr, code-batch phyupd, measurement phyupd.
      - level: the training phase of a phymstr window or of initialization,
        with the window open. Falls when the window is lost, or one cycle
        after ``train_end``. The sequencer is busy from ``train_go`` to
-       ``train_end``. Training is not started while it or a tracker is busy.
+       ``train_end``. Training is not started while it or a tracker is busy,
+       and no measurement starts or is raised while it is busy.
    * - ``train_end``
      - training sequencer
      - pulse: the sequencer has finished with the window, its restore
@@ -1480,7 +1481,8 @@ other input free.
        open and budget left for the next cycle; releases only to the owner's
        engine; owner NONE in the cycle after the last owned cycle of a PHY or
        ctrlupd handshake; ctrlupd shown as owner only from its acknowledge;
-       no go rising for a tracker or the sequencer still busy; a measurement
+       no go rising for a tracker or the sequencer still busy, nor for a
+       tracker while the sequencer is busy; a measurement
        phyupd only with ``hard_age`` high, a phymstr only with it or an
        escalation, a code-batch phyupd only with it or a refresh. Two lanes,
        one rank, the ctrlupd window and cut assumed only with its
