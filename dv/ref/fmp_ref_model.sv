@@ -31,6 +31,14 @@ package fmp_ref_model_pkg;
     longint settle;
   } write_t;
 
+  // latency of a served lane, as its last beat went out
+  typedef struct {
+    longint cycle;
+    longint latency;
+    longint high;
+    longint low;
+  } served_t;
+
   class fmp_ref_model;
 
     int num_channels;
@@ -100,6 +108,7 @@ package fmp_ref_model_pkg;
     int windows;
     int windows_with_beats;
     int max_lanes_per_window;
+    served_t recent_served[$];
 
     function new(int channels, int ranks, int fsps);
       num_channels = channels;
@@ -299,6 +308,18 @@ package fmp_ref_model_pkg;
       worst_latency = 0;
       worst_latency_high = 0;
       worst_latency_low = 0;
+    endfunction
+
+    // A clear written in cycle done empties the record in the next cycle. A latency shows from the
+    // third cycle after its last beat, so lanes whose last beat came at done - 2 or later stay in it.
+    function void clear_worst_at(longint done);
+      clear_worst();
+      foreach (recent_served[i]) begin
+        if (recent_served[i].cycle < done - 2) continue;
+        if (recent_served[i].latency > worst_latency) worst_latency = recent_served[i].latency;
+        if (recent_served[i].high > worst_latency_high) worst_latency_high = recent_served[i].high;
+        if (recent_served[i].low > worst_latency_low) worst_latency_low = recent_served[i].low;
+      end
     endfunction
 
     function bit settled_by(write_t entry, longint at_cycle);
@@ -574,15 +595,22 @@ package fmp_ref_model_pkg;
     function void served_mark(int lane, int group, int index, longint cycle);
       longint upto;
       write_t entry;
+      served_t served;
       if (index < 0) return;
       upto = history[lane][group][index].cycle;
+      served = '{cycle, 0, 0, 0};
       for (int i = 0; i <= index; i++) begin
         entry = history[lane][group][i];
         if (entry.cycle <= served_upto[lane][group]) continue;
-        if (cycle - entry.cycle > worst_latency) worst_latency = cycle - entry.cycle;
-        if (cycle - entry.land_min > worst_latency_high) worst_latency_high = cycle - entry.land_min;
-        if (entry.settle != 0 && cycle - entry.settle > worst_latency_low) worst_latency_low = cycle - entry.settle;
+        if (cycle - entry.cycle > served.latency) served.latency = cycle - entry.cycle;
+        if (cycle - entry.land_min > served.high) served.high = cycle - entry.land_min;
+        if (entry.settle != 0 && cycle - entry.settle > served.low) served.low = cycle - entry.settle;
       end
+      if (served.latency > worst_latency) worst_latency = served.latency;
+      if (served.high > worst_latency_high) worst_latency_high = served.high;
+      if (served.low > worst_latency_low) worst_latency_low = served.low;
+      recent_served.push_back(served);
+      while (recent_served.size() > 0 && recent_served[0].cycle < cycle - 64) void'(recent_served.pop_front());
       if (upto > served_upto[lane][group]) served_upto[lane][group] = upto;
     endfunction
 

@@ -52,6 +52,7 @@ class fmp_ref_rdc;
   int applied_total;
   int locked_skips;
   int last_sum;
+  int set_point_changes;
   int errors;
   string first_error;
 
@@ -97,6 +98,24 @@ class fmp_ref_rdc;
 
   function int lane_of(int channel, int rank, int byte_index);
     return (channel * num_ranks + rank) * 2 + byte_index;
+  endfunction
+
+  // the current set point changed: votes are cleared and an open measurement is discarded. The
+  // stream of the new set point's words is the beat that ends every hold, and it sets the codes.
+  function void set_point_changed();
+    for (int l = 0; l < 16; l++) begin
+      phy_known[l] = 1'b0;
+      for (int k = 0; k < 9; k++) begin
+        vote[l][k] = 0;
+        pending_step[l][k] = 0;
+      end
+    end
+    if (staged_reads > 0 || staged_fault) begin
+      measurements++;
+      discarded++;
+    end
+    clear_staged();
+    set_point_changes++;
   endfunction
 
   // one logged pattern read of a measurement

@@ -70,6 +70,10 @@
     return value;
   endfunction
 
+  // set point the read-center reference last saw, and reads of the measurement open in initialization
+  int meas_fsp_seen = -1;
+  int meas_init_reads = 0;
+
   // port monitor: code beats, reads and window ends feed the read-center reference
   always @(posedge clk) begin : meas_monitor
     bit open;
@@ -84,7 +88,6 @@
     logic [71:0] center;
     logic [71:0] early;
     logic [71:0] late;
-    fmp_ref_rdc::delta_t delta;
     if (!rst_n) begin
       meas_window_prev <= 1'b0;
       meas_phyupd_prev <= 1'b0;
@@ -135,6 +138,13 @@
       end
 
       if (meas_monitor_on && rdc_ref != null) begin
+        if (meas_fsp_seen >= 0 && upd_ref.current_fsp != meas_fsp_seen) begin
+          if (meas_trace) $display("trace %0d: set point %0d to %0d, votes cleared", cyc, meas_fsp_seen, upd_ref.current_fsp);
+          rdc_ref.set_point_changed();
+          meas_init_reads = 0;
+        end
+        meas_fsp_seen = upd_ref.current_fsp;
+
         if (m_code_valid && m_code_group == `FMP_GROUP_RD) begin
           lane = (int'(m_code_channel) * NR + int'(m_code_rank)) * 2 + int'(m_code_byte);
           if (meas_trace) $display("trace %0d: RD beat lane %0d %h", cyc, lane, m_code_data);
@@ -160,7 +170,16 @@
           center = phy.log_center.pop_front();
           early = phy.log_early.pop_front();
           late = phy.log_late.pop_front();
-          if (op == int'(ENC_READ)) rdc_ref.add_read(channel, rank, fault, data, center, early, late);
+          if (op == int'(ENC_READ)) begin
+            rdc_ref.add_read(channel, rank, fault, data, center, early, late);
+            if (!dfi_init_complete) meas_init_reads++;
+          end
+        end
+
+        // initialization is one long window, so its measurements end by their read count
+        if (!dfi_init_complete && meas_init_reads >= rdc_ref.channels_enabled * NR * rdc_ref.captures_per_rank) begin
+          meas_init_reads = 0;
+          meas_measurement_end();
         end
 
         if (meas_trace && open && !meas_window_prev)
@@ -174,22 +193,28 @@
             for (int l = 0; l < meas_lanes() && l < 2; l++)
               $display("trace %0d: lane %0d votes before%s", cyc, l, rdc_ref.lane_state(l));
           end
-          rdc_ref.measurement_end(cyc, meas_discard_all);
-          if (meas_trace)
-            $display("trace %0d: sum %0d, exponent %0d, quiet %0d", cyc, rdc_ref.last_sum, rdc_ref.exponent,
-                     rdc_ref.quiet_count);
-          while (rdc_ref.deltas.size() > 0) begin
-            delta = rdc_ref.deltas.pop_front();
-            if (meas_trace)
-              $display("trace %0d: delta lane %0d steps %p", cyc, delta.lane, delta.steps);
-            void'(upd_ref.apply_delta(meas_fsp, delta.lane, 0, delta.steps, delta.cycle));
-          end
+          meas_init_reads = 0;
+          meas_measurement_end();
         end
         if (rdc_ref.errors > 0) test_fail(rdc_ref.first_error);
       end
       meas_window_prev <= open;
     end
   end
+
+  // a measurement ends: votes into the reference, predicted deltas into the update reference
+  function automatic void meas_measurement_end();
+    fmp_ref_rdc::delta_t delta;
+    rdc_ref.measurement_end(cyc, meas_discard_all);
+    if (meas_trace)
+      $display("trace %0d: sum %0d, exponent %0d, quiet %0d", cyc, rdc_ref.last_sum, rdc_ref.exponent,
+               rdc_ref.quiet_count);
+    while (rdc_ref.deltas.size() > 0) begin
+      delta = rdc_ref.deltas.pop_front();
+      if (meas_trace) $display("trace %0d: delta lane %0d steps %p", cyc, delta.lane, delta.steps);
+      void'(upd_ref.apply_delta(upd_ref.current_fsp, delta.lane, 0, delta.steps, delta.cycle));
+    end
+  endfunction
 
   // indirect access
   task automatic meas_ind_addr(int target, int index);
@@ -272,7 +297,7 @@
 
   // bring the block up with centered codes, tables loaded and the read-center tracker enabled
   task automatic meas_setup(int code = 128, real skew = 0.5, real offset = 0.0, bit enable = 1'b1,
-                            bit refresh = 1'b0);
+                            bit refresh = 1'b0, bit leave_init = 1'b1);
     logic [71:0] rd;
     logic [71:0] wr;
     logic [71:0] byte_codes;
@@ -338,6 +363,10 @@
     if (meas_lanes() == 2) begin
       apb_write(`FMP_REG_RDC_INTERVAL, 32'h0004_110a);
       rdc_ref.high_mark = 4;
+    end
+    if (!leave_init) begin
+      meas_commit();
+      return;
     end
     apb_write(`FMP_REG_CTRL, meas_ctrl_value(1'b1, 1'b0, refresh));
     meas_wait_dfi_init();
@@ -920,6 +949,165 @@
     osc_finish(32'h1 << `FMP_ERR_RD_RETURN);
   endtask
 
+  // votes taken at one set point never count toward a step at another
+  localparam int FSP_VOTE_THRESHOLD = 20;
+
+  // every word of a set point as the boot set point holds it, with one RD code for every bit
+  task automatic meas_fsp_fill(int fsp, int rd_code);
+    logic [71:0] word;
+    for (int l = 0; l < meas_lanes(); l++)
+      for (int g = 0; g < 3; g++) begin
+        word = upd_ref.pending[meas_fsp][l][g];
+        if (g == `FMP_GROUP_RD) word = {9{rd_code[7:0]}};
+        code_write(fsp[1:0], l[3:0], g[1:0], word);
+      end
+  endtask
+
+  task automatic meas_expect_rd(int fsp, int rd_code, string what);
+    logic [71:0] word;
+    for (int l = 0; l < meas_lanes(); l++) begin
+      code_read(fsp[1:0], l[3:0], `FMP_GROUP_RD, 1'b0, word);
+      if (word !== {9{rd_code[7:0]}})
+        test_fail($sformatf("%s: pending RD word of lane %0d at set point %0d is %h, every code should be %0d", what, l,
+                            fsp, word, rd_code));
+    end
+  endtask
+
+  // Without edge noise every bit gains 8 votes per clean measurement (four beats, two captures), so
+  // two measurements leave 16 of 20 at the first set point. A step at the second set point must
+  // wait for its third measurement there, where votes kept across the change would step at the first.
+  task automatic meas_rdc_fsp(bit by_switch);
+    int other;
+    logic [31:0] value;
+    set_watchdog(400000);
+    other = (meas_fsp + 1) % NF;
+    meas_setup(128, 0.0, 5.0, 1'b0, 1'b0, !by_switch);
+    phy.edge_sigma = 0.0;
+    apb_write(`FMP_REG_RDC_VOTE, (rdc_ref.quiet << 16) | FSP_VOTE_THRESHOLD);
+    rdc_ref.threshold = FSP_VOTE_THRESHOLD;
+
+    // a stepped lane is served long before the next measurement
+    apb_write(`FMP_REG_AGE_SOFT, 32'd200);
+    apb_write(`FMP_REG_AGE_HARD, 32'd300);
+    apb_write(`FMP_REG_AGE_MAX, 32'd1000);
+    meas_fsp_fill(other, 127);
+    if (!by_switch) begin
+      value = '0;
+      value[2*5+:2] = meas_fsp[1:0];
+      value[2*6+:2] = other[1:0];
+      apb_write(`FMP_REG_FREQ_MAP, value);
+      apb_write(`FMP_REG_FREQ_VALID, (32'h1 << 5) | (32'h1 << 6));
+    end
+    meas_commit();
+    wait_cycles(upd_ref.land_slack);
+    if (by_switch) begin
+      apb_write(`FMP_REG_CTRL, meas_ctrl_value(1'b0, 1'b1, 1'b0));
+      rdc_ref.arm();
+    end else begin
+      meas_enable();
+    end
+
+    meas_wait_clean(2, 20000);
+    if (rdc_ref.steps_total != 0) test_fail("the reference stepped below the threshold");
+    wait_cycles(64);
+    if (by_switch) begin
+      apb_write(`FMP_REG_FSP_SWITCH, other);
+      apb_write(`FMP_REG_FSP_SWITCH, other | `FMP_FSP_SWITCH_GO_MASK);
+      upd_ref.freq_switch(other, apb_done_cycle);
+      meas_wait_reg(`FMP_REG_FSP_SWITCH, `FMP_FSP_SWITCH_GO_MASK, 32'h0, 2000, "FSP_SWITCH.GO done");
+    end else begin
+      upd_ref.pending_switch = other;
+      ctrl.freq_change(6, 40);
+    end
+    apb_read(`FMP_REG_STATUS, value);
+    if (int'(value[`FMP_STATUS_CUR_FSP_LSB+:`FMP_STATUS_CUR_FSP_W]) != other)
+      test_fail($sformatf("current set point %0d after the change to %0d", value[`FMP_STATUS_CUR_FSP_LSB+:2], other));
+    if (rdc_ref.set_point_changes != 1) test_fail("the reference did not see the set point change");
+    $display("meas: set point %0d current at cycle %0d, %0d clean measurements before", other, cyc,
+             rdc_ref.clean_measurements);
+
+    for (int n = 1; n <= 2; n++) begin
+      meas_wait_clean(1, 20000);
+      wait_cycles(by_switch ? 100 : 400);
+      if (rdc_ref.steps_total != 0) test_fail("the reference stepped below the threshold");
+      meas_expect_rd(other, 127, $sformatf("after measurement %0d at the new set point", n));
+    end
+    meas_wait_clean(1, 20000);
+    if (rdc_ref.steps_total != 9 * meas_lanes())
+      test_fail($sformatf("the reference predicts %0d steps, expected one per bit", rdc_ref.steps_total));
+    for (int i = 0; i < 200 && rdc_ref.applied_total < 9 * meas_lanes(); i++) wait_cycles(32);
+    if (rdc_ref.applied_total != 9 * meas_lanes())
+      test_fail($sformatf("%0d of %0d steps reached the PHY", rdc_ref.applied_total, 9 * meas_lanes()));
+    meas_expect_rd(other, 128, "after the third measurement at the new set point");
+    $display("RESULT rdc_fsp_votes_steps %0d", rdc_ref.applied_total);
+    if (by_switch) begin
+      apb_write(`FMP_REG_CTRL, meas_ctrl_value(1'b1, 1'b1, 1'b0));
+      meas_wait_dfi_init();
+    end
+    meas_finish('0);
+  endtask
+
+  // WORST_LATENCY cleared at every offset around the last beats of a ctrlupd batch
+  task automatic meas_worst_clear();
+    int lanes;
+    int seen[7];
+    int offset;
+    int latency;
+    longint ack_cycle;
+    longint done;
+    logic [31:0] word;
+    logic [71:0] value;
+    string beats;
+    set_watchdog(200000);
+    meas_setup(128, 0.5, 0.0, 1'b0);
+    lanes = meas_lanes() < 4 ? meas_lanes() : 4;
+    for (int o = 0; o < 7; o++) seen[o] = 0;
+    for (int round = 0; round < 24; round++) begin
+      // the lowest lane has the oldest change, so the record tells which lanes it holds
+      for (int l = 0; l < lanes; l++) begin
+        value = upd_ref.pending[meas_fsp][l][`FMP_GROUP_WR];
+        value[7:0] = value[7:0] + 8'd1;
+        code_write(meas_fsp[1:0], l[3:0], `FMP_GROUP_WR, value);
+        wait_cycles(40);
+      end
+      wait_cycles(upd_ref.land_slack);
+      fork
+        ctrl.ctrlupd(ctrl.ctrlupd_min);
+      join_none
+      for (int i = 0; i < 64 && !dfi_ctrlupd_ack; i++) @(posedge clk);
+      if (!dfi_ctrlupd_ack) test_fail("ctrlupd not acknowledged with lanes dirty");
+      ack_cycle = cyc;
+      wait_cycles(round);
+      apb_write(`FMP_REG_WORST_LATENCY, `FMP_WORST_LATENCY_CLEAR_MASK);
+      done = apb_done_cycle;
+      upd_ref.clear_worst_at(done);
+      while (ctrl.ctrlupd_busy) @(posedge clk);
+      wait_cycles(8);
+      beats = "";
+      foreach (upd_ref.recent_served[i])
+        if (upd_ref.recent_served[i].cycle >= ack_cycle && upd_ref.recent_served[i].high > 0) begin
+          offset = int'(done - upd_ref.recent_served[i].cycle);
+          if (offset >= -3 && offset <= 3) seen[offset+3]++;
+          beats = {beats, $sformatf(" %0d (%0d to %0d)", offset, upd_ref.recent_served[i].low,
+                                    upd_ref.recent_served[i].high)};
+        end
+      apb_read(`FMP_REG_WORST_LATENCY, word);
+      latency = int'(word[`FMP_WORST_LATENCY_CYCLES_LSB+:`FMP_WORST_LATENCY_CYCLES_W]);
+      $display("meas: clear done %0d cycles after the acknowledge, WORST_LATENCY %0d, reference %0d to %0d, last beats before the clear:%s",
+               done - ack_cycle, latency, upd_ref.worst_latency_low, upd_ref.worst_latency_high, beats);
+      if (upd_ref.worst_latency_high == 0 && latency != 0)
+        test_fail($sformatf("WORST_LATENCY %0d after a clear that followed every last beat by three cycles or more",
+                            latency));
+      if (upd_ref.worst_latency_high != 0 &&
+          (latency + 2 < upd_ref.worst_latency_low || latency > upd_ref.worst_latency_high + 2))
+        test_fail($sformatf("WORST_LATENCY %0d after the clear completed at cycle %0d, reference %0d to %0d", latency,
+                            done, upd_ref.worst_latency_low, upd_ref.worst_latency_high));
+    end
+    for (int o = 0; o < 7; o++)
+      if (seen[o] == 0) test_fail($sformatf("no lane had its last beat %0d cycles before the clear", 3 - o));
+    meas_finish('0);
+  endtask
+
   task automatic run_meas_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -940,6 +1128,9 @@
       "meas_rdc_interval": meas_rdc_interval();
       "meas_init_race": meas_init_race();
       "meas_rd_late_stray": meas_rd_late_stray();
+      "meas_rdc_fsp_freq": meas_rdc_fsp(1'b0);
+      "meas_rdc_fsp_switch": meas_rdc_fsp(1'b1);
+      "meas_worst_clear": meas_worst_clear();
       default: found = 1'b0;
     endcase
   endtask
