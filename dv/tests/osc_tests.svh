@@ -971,6 +971,160 @@
     osc_finish('0);
   endtask
 
+  // Oscillator need against the ctrlupd window. Each sequence takes its whole declared length: the
+  // start entry idles to the end of it and the read-back's return comes in its last cycle.
+  localparam int NEED_START_LENGTH = 6;
+  localparam int NEED_READ_LATENCY = 16;
+  localparam int NEED_INTERVAL = 14;
+
+  int need_starts = 0;
+  int need_reads = 0;
+
+  always @(posedge clk) begin : need_commands
+    logic [3:0] op;
+    if (rst_n && m_cmd_valid[0]) begin
+      op = m_cmd_data[ENC_OP_LSB+:ENC_OP_W];
+      if (op == ENC_OSC_START) need_starts++;
+      if (op == ENC_OSC_READ) need_reads++;
+    end
+  end
+
+  task automatic need_ctrlupd_max(int cycles);
+    apb_write(`FMP_REG_T_CTRLUPD, {cycles[15:0], 16'(ctrl.ctrlupd_min)});
+    meas_commit();
+    ctrl.ctrlupd_max = cycles;
+    inv.ctrlupd_max = cycles;
+  endtask
+
+  // one ctrlupd request; returns whether it was acknowledged
+  task automatic need_request(output bit acked, output longint ack_cycle);
+    int acked_before;
+    acked_before = ctrl.ctrlupd_acked;
+    ack_cycle = 0;
+    fork
+      ctrl.ctrlupd(ctrl.ctrlupd_min);
+    join_none
+    @(posedge clk);
+    while (ctrl.ctrlupd_busy) begin
+      if (dfi_ctrlupd_ack && ack_cycle == 0) ack_cycle = cyc;
+      @(posedge clk);
+    end
+    acked = ctrl.ctrlupd_acked != acked_before;
+  endtask
+
+  // the smallest T_CTRLUPD.MAX that takes the due measurement, which must then play every sequence
+  // of its need; every smaller window is refused before the first sequence
+  task automatic need_scan(int need, bit open_run, int period_end, output int fit, output longint fit_cycle);
+    bit acked;
+    longint ack_cycle;
+    int used_before[4][2];
+    fit = -1;
+    for (int window = need - 2; window <= need + 64 && fit < 0; window++) begin
+      need_ctrlupd_max(window);
+      need_starts = 0;
+      need_reads = 0;
+      used_before = osc_ref.used;
+      need_request(acked, ack_cycle);
+      wait_cycles(8);
+      if (!acked) begin
+        if (need_starts + need_reads != 0)
+          test_fail($sformatf("oscillator commands in an unacknowledged ctrlupd of %0d cycles", window));
+        continue;
+      end
+      fit = window;
+      fit_cycle = ack_cycle;
+      if (window < need)
+        test_fail($sformatf("ctrlupd of %0d cycles acknowledged for an oscillator need of %0d", window, need));
+      if (need_reads != NR)
+        test_fail($sformatf("window of %0d cycles (%s): %0d OSC_READ and %0d OSC_START sequences, expected %0d read-backs",
+                            window, open_run ? "run open" : "no run", need_reads, need_starts, NR));
+      if (need_starts < NR || (open_run && need_starts != NR))
+        test_fail($sformatf("window of %0d cycles (%s): %0d OSC_START sequences", window,
+                            open_run ? "run open" : "no run", need_starts));
+      if (ack_cycle >= period_end)
+        test_fail("the measurement refused before was not taken within its interval");
+      wait_cycles(256);
+      for (int c = 0; c < NC; c++)
+        for (int r = 0; r < NR; r++)
+          if (osc_ref.used[c][r] != used_before[c][r] + 1)
+            test_fail($sformatf("window of %0d cycles: channel %0d rank %0d count not used", window, c, r));
+    end
+    if (fit < 0) test_fail($sformatf("no ctrlupd up to %0d cycles took the oscillator measurement", need + 64));
+  endtask
+
+  task automatic osc_need_fit();
+    logic [31:0] slot;
+    bit acked;
+    longint ack_cycle;
+    longint probe;
+    longint period_start;
+    longint fit_cycle;
+    int read_length;
+    int sequences;
+    int need_open;
+    int need_fresh;
+    int fit_open;
+    int fit_fresh;
+    int period;
+    set_watchdog(200000);
+    osc_setup();
+    read_length = NEED_READ_LATENCY + 1;
+    sequences = NR * (NEED_START_LENGTH + 3 + read_length + 3);
+    need_open = sequences;
+    need_fresh = sequences + osc_run;
+    period = 1 << NEED_INTERVAL;
+    meas_ind_write(`FMP_IND_CMDTAB, OSC_ENTRY_START,
+                   {13'd0, enc_entry(enc_osc_start(), NEED_START_LENGTH - 1, 1'b1, 1'b0, 1'b0, 0, 1'b1, 1'b0, 0)});
+    slot = '0;
+    slot[`FMP_SLOT_START_LSB+:`FMP_SLOT_START_W] = OSC_ENTRY_START;
+    slot[`FMP_SLOT_LENGTH_LSB+:`FMP_SLOT_LENGTH_W] = NEED_START_LENGTH;
+    apb_write(`FMP_REG_SLOT + 4 * `FMP_SLOT_OSC_START, slot);
+    slot[`FMP_SLOT_START_LSB+:`FMP_SLOT_START_W] = OSC_ENTRY_READ;
+    slot[`FMP_SLOT_LENGTH_LSB+:`FMP_SLOT_LENGTH_W] = 16'(read_length);
+    apb_write(`FMP_REG_SLOT + 4 * `FMP_SLOT_OSC_READ, slot);
+    apb_write(`FMP_REG_READ_TIMING, (2 << `FMP_READ_TIMING_TOLERANCE_LSB) | NEED_READ_LATENCY);
+    phy.read_latency = NEED_READ_LATENCY;
+
+    // only ctrlupd windows: the measurement age never reaches its hard age within the scans
+    apb_write(`FMP_REG_MEAS_AGE_HARD, 32'd8190);
+    osc_min = NEED_INTERVAL;
+    osc_max = NEED_INTERVAL;
+    osc_reprogram();
+    need_ctrlupd_max(need_fresh + 96);
+    osc_enable();
+
+    // the first measurement fixes the phase of the interval and leaves a run open
+    probe = 0;
+    for (int i = 0; i < 2 * period / 64 && probe == 0; i++) begin
+      need_request(acked, ack_cycle);
+      if (acked) probe = ack_cycle;
+      else wait_cycles(48);
+    end
+    if (probe == 0) test_fail("no oscillator measurement in a large ctrlupd window");
+    wait_cycles(256);
+
+    // steady state: the run has long ended, so none of it is left to wait
+    period_start = probe + period;
+    while (cyc < period_start + 64) @(posedge clk);
+    need_scan(need_open, 1'b1, period_start + period - 64, fit_open, fit_cycle);
+
+    // a residency discards the run that measurement started
+    wait_cycles(64);
+    ctrl.lp_request(1'b1, 1'b1, 4'd0, 40);
+    while (ctrl.lp_busy || dfi_lp_ctrl_ack || dfi_lp_data_ack) @(posedge clk);
+    period_start += period;
+    while (cyc < period_start + 64) @(posedge clk);
+    need_scan(need_fresh, 1'b0, period_start + period - 64, fit_fresh, fit_cycle);
+
+    $display("meas: need %0d with a run open fits from T_CTRLUPD.MAX %0d, need %0d with no run from %0d", need_open,
+             fit_open, need_fresh, fit_fresh);
+    $display("RESULT osc_need_ctrlupd_overhead %0d", fit_open - need_open);
+    if (fit_fresh - need_fresh != fit_open - need_open)
+      test_fail($sformatf("window beyond the need %0d cycles with a run open, %0d with none", fit_open - need_open,
+                          fit_fresh - need_fresh));
+    osc_finish('0);
+  endtask
+
   task automatic run_osc_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -988,6 +1142,7 @@
       "osc_zero_count": osc_zero_count();
       "osc_start_budget": osc_start_budget();
       "osc_train_reload": osc_train_reload();
+      "osc_need_fit": osc_need_fit();
       default: found = 1'b0;
     endcase
   endtask
