@@ -745,8 +745,11 @@ A frequency change follows DFI order. The controller raises
        table defers the change.
    * - within ``T_INIT.START``
      - ``dfi_init_complete`` falls. Open measurements are discarded after
-       the trackers have delivered their deltas. The current set point's
-       dirty and in-flight lanes count as served.
+       the trackers have delivered their deltas. Those deltas, including the
+       ones of a measurement whose arithmetic was still running when
+       ``dfi_init_start`` rose, land in the current set point's pending copy
+       before the current set point changes, so none of them is stale. The
+       current set point's dirty and in-flight lanes count as served.
    * - while ``dfi_init_start`` is high and after
      - The target set point's pending copy is streamed to the PHY, every lane
        and every valid group, and written to its active copy in the same
