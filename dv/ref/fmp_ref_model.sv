@@ -287,12 +287,13 @@ package fmp_ref_model_pkg;
       served_upto[lane][group] = cycle;
     endfunction
 
-    // delta from a tracker: per-code signed step with saturation, stale set points dropped
+    // delta from a tracker: per-code signed step with saturation; a set point no longer current or a
+    // word not valid drops it as stale
     function bit apply_delta(int fsp, int lane, int group, int steps[CODES], longint cycle);
       logic [71:0] word;
       int code;
       if (fsp != current_fsp) return 1'b0;
-      if (!lane_present(lane)) return 1'b0;
+      if (!lane_present(lane) || !valid[fsp][lane][group]) return 1'b0;
       word = pending[fsp][lane][group];
       for (int c = 0; c < CODES; c++) begin
         code = int'(word[c*8 +: 8]) + steps[c];

@@ -13,6 +13,8 @@
   bit meas_window_prev = 1'b0;
   int meas_fsp = 0;
   int meas_slot_length = 40;
+  // a lane whose BYTE word the boot leaves not valid
+  int meas_skip_byte = -1;
 
   // window events counted at the ports: raised phyupd and phymstr, acknowledged ctrlupd
   int meas_win_events = 0;
@@ -354,7 +356,7 @@
     for (int l = 0; l < meas_lanes(); l++) begin
       code_write(meas_fsp[1:0], l[3:0], `FMP_GROUP_RD, rd);
       code_write(meas_fsp[1:0], l[3:0], `FMP_GROUP_WR, wr);
-      code_write(meas_fsp[1:0], l[3:0], `FMP_GROUP_BYTE, byte_codes);
+      if (l != meas_skip_byte) code_write(meas_fsp[1:0], l[3:0], `FMP_GROUP_BYTE, byte_codes);
     end
     wait_cycles(64);
     meas_wait_reg(`FMP_REG_LANE_STATE, 32'hffff_ffff, 32'h0, 20000, "initial code stream");

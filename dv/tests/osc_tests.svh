@@ -29,6 +29,7 @@
   // cycles a predicted delta may take to land after its window closed
   int osc_land_slack = 1024;
 
+
   // port events and predictions
   int osc_windows_closed = 0;
   longint osc_last_close = 0;
@@ -74,7 +75,7 @@
     int slack;
     for (int k = 0; k < 9; k++) steps[k] = 0;
     steps[`FMP_BYTE_WDQ] = delta.step;
-    if (delta.fsp == upd_ref.current_fsp) begin
+    if (delta.fsp == upd_ref.current_fsp && upd_ref.valid[delta.fsp][delta.lane][`FMP_GROUP_BYTE]) begin
       code = int'(upd_ref.pending[delta.fsp][delta.lane][`FMP_GROUP_BYTE][8*`FMP_BYTE_WDQ+:8]) + delta.step;
       if (code < 0 || code > 255) begin
         osc_sat_predicted[delta.lane]++;
@@ -1125,6 +1126,83 @@
     osc_finish('0);
   endtask
 
+  // A step for a lane whose BYTE word is not valid is dropped as stale: no beat for it and
+  // ERR_STATUS.DELTA_STALE, while the other lane of the channel and rank takes the same step.
+  task automatic osc_stale_step();
+    logic [31:0] status;
+    int code_before;
+    set_watchdog(300000);
+    meas_skip_byte = 1;
+    osc_setup();
+    meas_skip_byte = -1;
+    osc_min = 11;
+    osc_max = 12;
+    osc_reprogram();
+    osc_enable();
+    osc_wait_used(2, 100000, "first counts");
+    apb_read(`FMP_REG_ERR_STATUS, status);
+    if (status[`FMP_ERR_DELTA_STALE]) test_fail("ERR_STATUS.DELTA_STALE set before any step");
+    code_before = osc_code(0);
+    osc_set_ramp(0, 0, 0.0);
+    phy.osc_delay[0][0] += 6.0;
+    for (int i = 0; i < 2000 && osc_ref.drops == 0; i++) wait_cycles(64);
+    if (osc_ref.drops == 0) test_fail("no step predicted for the lane without a BYTE word");
+    meas_wait_reg(`FMP_REG_ERR_STATUS, 32'h1 << `FMP_ERR_DELTA_STALE, 32'h1 << `FMP_ERR_DELTA_STALE, 2000,
+                  "ERR_STATUS.DELTA_STALE");
+    wait_served(20000, "the step of the lane with a BYTE word");
+    $display("osc: %0d steps, %0d dropped as stale, lane 0 write DQ byte code %0d to %0d", osc_ref.steps_total,
+             osc_ref.drops, code_before, osc_code(0));
+    if (osc_code(0) == code_before) test_fail("lane 0 did not take the step");
+    osc_finish(32'h1 << `FMP_ERR_DELTA_STALE);
+  endtask
+
+  // A frequency change requested right after a read-back, while the tracker still computes: the
+  // change waits for the deltas, which land in the old set point's pending copy and are not stale.
+  // The old set point's stream carries them once it is current again.
+  task automatic osc_freq_after_read();
+    logic [31:0] value;
+    int other;
+    int target;
+    int steps;
+    set_watchdog(500000);
+    osc_setup();
+    osc_min = 11;
+    osc_max = 12;
+    osc_reprogram();
+    other = (meas_fsp + 1) % NF;
+    for (int l = 0; l < meas_lanes(); l++)
+      for (int g = 0; g < 3; g++) code_write(other[1:0], l[3:0], g[1:0], upd_ref.pending[meas_fsp][l][g]);
+    value = '0;
+    value[2*5+:2] = meas_fsp[1:0];
+    value[2*6+:2] = other[1:0];
+    apb_write(`FMP_REG_FREQ_MAP, value);
+    apb_write(`FMP_REG_FREQ_VALID, (32'h1 << 5) | (32'h1 << 6));
+    for (int c = 0; c < NC; c++) for (int r = 0; r < NR; r++) phy.osc_delay_ramp[c][r] = 1.0 / 4096.0;
+    osc_enable();
+    osc_wait_used(2, 100000, "first counts");
+    for (int n = 0; n < 4; n++) begin
+      target = n % 2 == 0 ? other : meas_fsp;
+
+      // the change follows the window at once, and the handshake's end is all it waits for
+      do begin
+        steps = osc_ref.steps_total;
+        osc_wait_window_close();
+      end while (osc_ref.steps_total == steps);
+      osc_wait_quiet();
+      $display("osc: change to set point %0d at cycle %0d, %0d cycles after a read-back window with %0d steps", target,
+               cyc, cyc - osc_last_close, osc_ref.steps_total - steps);
+      upd_ref.pending_switch = target;
+      ctrl.freq_change(target == meas_fsp ? 5 : 6, 40);
+      apb_read(`FMP_REG_STATUS, value);
+      if (int'(value[`FMP_STATUS_CUR_FSP_LSB+:`FMP_STATUS_CUR_FSP_W]) != target)
+        test_fail($sformatf("current set point %0d after the change to %0d", value[`FMP_STATUS_CUR_FSP_LSB+:2], target));
+      apb_read(`FMP_REG_ERR_STATUS, value);
+      if (value[`FMP_ERR_DELTA_STALE]) test_fail("ERR_STATUS.DELTA_STALE after the change: a delivered delta was dropped");
+      osc_wait_used(2, 100000, "after the change");
+    end
+    osc_finish('0);
+  endtask
+
   task automatic run_osc_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -1143,6 +1221,8 @@
       "osc_start_budget": osc_start_budget();
       "osc_train_reload": osc_train_reload();
       "osc_need_fit": osc_need_fit();
+      "osc_stale_step": osc_stale_step();
+      "osc_freq_after_read": osc_freq_after_read();
       default: found = 1'b0;
     endcase
   endtask
