@@ -1110,6 +1110,90 @@
     meas_finish('0);
   endtask
 
+  // Writes during a residency: each one reaches the PHY with its value in a later batch of the same
+  // residency, before the deadline of a landing plus two full streams.
+  typedef struct {
+    int lane;
+    int group;
+    logic [71:0] value;
+    longint done;
+    longint sent;
+  } lp_write_t;
+
+  lp_write_t lp_writes[$];
+  bit lp_writes_on = 1'b0;
+  int lp_write_deadline = 0;
+  int lp_write_worst = 0;
+
+  always @(posedge clk) begin : lp_write_watch
+    int lane;
+    if (rst_n && lp_writes_on) begin
+      if (m_code_valid) begin
+        lane = (int'(m_code_channel) * NR + int'(m_code_rank)) * 2 + int'(m_code_byte);
+        foreach (lp_writes[i])
+          if (lp_writes[i].sent < 0 && lp_writes[i].lane == lane && lp_writes[i].group == int'(m_code_group) &&
+              lp_writes[i].value === m_code_data) begin
+            lp_writes[i].sent = cyc;
+            if (int'(cyc - lp_writes[i].done) > lp_write_worst) lp_write_worst = int'(cyc - lp_writes[i].done);
+            if (!dfi_lp_data_ack) test_fail($sformatf("lane %0d group %0d written at %0d sent outside the residency", lane,
+                                                      lp_writes[i].group, lp_writes[i].done));
+          end
+      end
+      foreach (lp_writes[i])
+        if (lp_writes[i].sent < 0 && cyc > lp_writes[i].done + lp_write_deadline)
+          test_fail($sformatf("lane %0d group %0d written in the residency at cycle %0d not sent by cycle %0d",
+                              lp_writes[i].lane, lp_writes[i].group, lp_writes[i].done, cyc));
+    end
+  end
+
+  task automatic meas_lp_writes();
+    int lane;
+    int group;
+    int residency;
+    longint entered;
+    lp_write_t entry;
+    logic [71:0] value;
+    set_watchdog(200000);
+    meas_setup(128, 0.5, 0.0, 1'b0);
+    lp_write_deadline = upd_ref.land_slack + 8 + 2 * meas_lanes() * (3 + 3);
+    residency = 12000;
+    for (int round = 0; round < 2; round++) begin
+      fork
+        ctrl.lp_request(1'b0, 1'b1, 4'd2, residency);
+      join_none
+      for (int i = 0; i < 64 && !dfi_lp_data_ack; i++) @(posedge clk);
+      if (!dfi_lp_data_ack) test_fail("lp_data not acknowledged");
+      entered = cyc;
+      lp_writes.delete();
+      lp_writes_on = 1'b1;
+
+      // bursts to one lane, to neighbours and to random words, the last well before the exit
+      while (cyc < entered + residency - 4 * lp_write_deadline) begin
+        lane = $urandom_range(meas_lanes() - 1, 0);
+        group = $urandom_range(2, 0);
+        value = upd_ref.pending[meas_fsp][lane][group];
+        for (int k = 0; k < 9; k++) value[8*k+:8] = 8'($urandom_range(160, 96));
+        code_write(meas_fsp[1:0], lane[3:0], group[1:0], value);
+        foreach (lp_writes[i])
+          if (lp_writes[i].sent < 0 && lp_writes[i].lane == lane && lp_writes[i].group == group) lp_writes[i].sent = 0;
+        entry = '{lane, group, value, apb_done_cycle, -1};
+        lp_writes.push_back(entry);
+        wait_cycles($urandom_range(3, 0) == 0 ? $urandom_range(4, 0) : $urandom_range(200, 20));
+      end
+      while (ctrl.lp_busy) @(posedge clk);
+      lp_writes_on = 1'b0;
+      foreach (lp_writes[i])
+        if (lp_writes[i].sent < 0) test_fail($sformatf("lane %0d group %0d written at %0d not sent in the residency",
+                                                       lp_writes[i].lane, lp_writes[i].group, lp_writes[i].done));
+      $display("meas: residency %0d, %0d writes, latest sent %0d cycles after its write", round, lp_writes.size(),
+               lp_write_worst);
+      wait_cycles(200);
+    end
+    $display("RESULT lp_write_to_beat_cycles %0d", lp_write_worst);
+    wait_served(2000, "after the residencies");
+    meas_finish('0);
+  endtask
+
   task automatic run_meas_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -1133,6 +1217,7 @@
       "meas_rdc_fsp_freq": meas_rdc_fsp(1'b0);
       "meas_rdc_fsp_switch": meas_rdc_fsp(1'b1);
       "meas_worst_clear": meas_worst_clear();
+      "meas_lp_writes": meas_lp_writes();
       default: found = 1'b0;
     endcase
   endtask
