@@ -144,6 +144,40 @@ Measurement path
        ramp.
      - R9
      - exists
+   * - ``meas_rdc_fsp_freq``
+     - No edge noise and the eye late by five taps at one set point and six
+       at another, so that every clean measurement adds 8 votes per bit, with
+       ``RDC_VOTE.THRESHOLD`` 20. Two measurements at the first set point,
+       then a frequency change: no step after the first and second
+       measurements at the new set point (pending RD words read back), every
+       bit steps once after the third, and the read-center reference clears
+       its votes at the change.
+     - Read-center tracker, votes per set point
+     - exists
+   * - ``meas_rdc_fsp_switch``
+     - As ``meas_rdc_fsp_freq``, with tracking on during initialization and
+       ``FSP_SWITCH`` in place of the frequency change. The measurements of
+       initialization are told apart by their read count.
+     - Read-center tracker, votes per set point
+     - exists
+   * - ``meas_worst_clear``
+     - ``WORST_LATENCY.CLEAR`` written at every offset from 2 to 25 cycles
+       after the acknowledge of a ctrlupd that serves two or four lanes of
+       distinct ages: after the window the register holds the largest latency
+       of the lanes whose last beat came two cycles before the write
+       completed or later, or zero, as the update reference computes it.
+       Every offset from three cycles before to three after a last beat is
+       reached.
+     - Ages and latency, worst-latency clear
+     - exists
+   * - ``meas_lp_writes``
+     - Two lp_data residencies of 12,000 cycles with APB code writes to
+       random words every 20 to 200 cycles and in bursts: every write reaches
+       the PHY with its value in a later batch of the same residency, within
+       the landing time plus two streams of every lane, checked write by
+       write while the residency lasts (``RESULT lp_write_to_beat_cycles``).
+     - Low power, batches in a residency
+     - exists
 
 Oscillator tracker
 ------------------
@@ -236,6 +270,30 @@ rank, with an optional ramp, Gaussian count noise and count faults.
      - ``OSC_RUN`` of 400 cycles in a measurement window of 512: a start and
        read-back of both ranks fits and measurements complete.
      - start and read-back budget
+     - exists
+   * - ``osc_need_fit``
+     - Sequences that take their whole declared lengths and only ctrlupd
+       windows: ``T_CTRLUPD.MAX`` is raised one cycle per request from two
+       below the need. No window below the need is acknowledged, the first
+       acknowledged one plays every sequence of the need and uses every
+       count, the refused requests leave the measurement due in the same
+       interval, and the window beyond the need is the same with a run open
+       and with none (``RESULT osc_need_ctrlupd_overhead``).
+     - Oscillator tracker, need
+     - exists
+   * - ``osc_stale_step``
+     - One lane booted without a BYTE word: the steps of its channel and rank
+       reach the other lane, while its own are dropped as stale with
+       ``ERR_STATUS.DELTA_STALE`` and no beat, and the reference takes them
+       back.
+     - stale delta
+     - exists
+   * - ``osc_freq_after_read``
+     - A frequency change requested in the cycle after a measurement
+       handshake whose read-back predicts steps: no
+       ``ERR_STATUS.DELTA_STALE``, the steps land in the old set point and
+       its stream carries them when it is current again.
+     - frequency change after a read-back
      - exists
    * - ``osc_lost_count``
      - A lost and a late count return: ``ERR_STATUS.RD_RETURN``, no delta
