@@ -271,14 +271,16 @@ rank, with an optional ramp, Gaussian count noise and count faults.
        read-back of both ranks fits and measurements complete.
      - start and read-back budget
      - exists
-   * - ``osc_need_fit``
-     - Sequences that take their whole declared lengths and only ctrlupd
-       windows: ``T_CTRLUPD.MAX`` is raised one cycle per request from two
-       below the need. No window below the need is acknowledged, the first
+   * - ``osc_need_fit``, ``osc_need_fit_phyupd``
+     - Sequences that take about their declared lengths and only ctrlupd
+       windows, or only measurement phyupd windows: ``T_CTRLUPD.MAX`` or
+       ``T_PHYUPD_TYPE`` of the measurement type is raised one cycle per
+       window from two below the need. No window below the need is acknowledged, the first
        acknowledged one plays every sequence of the need and uses every
        count, the refused requests leave the measurement due in the same
        interval, and the window beyond the need is the same with a run open
-       and with none (``RESULT osc_need_ctrlupd_overhead``).
+       and with none (``RESULT osc_need_ctrlupd_overhead``,
+       ``RESULT osc_need_phyupd_overhead``).
      - Oscillator tracker, need
      - exists
    * - ``osc_stale_step``

@@ -972,8 +972,9 @@
     osc_finish('0);
   endtask
 
-  // Oscillator need against the ctrlupd window. Each sequence takes its whole declared length: the
-  // start entry idles to the end of it and the read-back's return comes in its last cycle.
+  // Oscillator need against the window. The sequences take about their declared lengths: the start
+  // entry idles to the end of its length, and the read-back's return comes four cycles before the
+  // end of its length, which is as late as the block takes it without an overrun.
   localparam int NEED_START_LENGTH = 6;
   localparam int NEED_READ_LATENCY = 16;
   localparam int NEED_INTERVAL = 14;
@@ -997,6 +998,17 @@
     inv.ctrlupd_max = cycles;
   endtask
 
+  // the measurement phyupd window of the next raise after the commit of its size; a window that
+  // plays no oscillator sequence counts as refused
+  task automatic need_meas_window(output bit acked, output longint ack_cycle);
+    while (!(dfi_phyupd_req && dfi_phyupd_ack && dfi_phyupd_type == cfg_meas_type[1:0])) @(posedge clk);
+    ack_cycle = cyc;
+    need_starts = 0;
+    need_reads = 0;
+    while (dfi_phyupd_req) @(posedge clk);
+    acked = need_starts + need_reads != 0;
+  endtask
+
   // one ctrlupd request; returns whether it was acknowledged
   task automatic need_request(output bit acked, output longint ack_cycle);
     int acked_before;
@@ -1015,18 +1027,28 @@
 
   // the smallest T_CTRLUPD.MAX that takes the due measurement, which must then play every sequence
   // of its need; every smaller window is refused before the first sequence
-  task automatic need_scan(int need, bit open_run, int period_end, output int fit, output longint fit_cycle);
+  task automatic need_scan(int need, bit open_run, bit by_phyupd, int period_end, output int fit,
+                           output longint fit_cycle);
     bit acked;
     longint ack_cycle;
     int used_before[4][2];
     fit = -1;
     for (int window = need - 2; window <= need + 64 && fit < 0; window++) begin
-      need_ctrlupd_max(window);
-      need_starts = 0;
-      need_reads = 0;
       used_before = osc_ref.used;
-      need_request(acked, ack_cycle);
+      if (by_phyupd) begin
+        apb_write(`FMP_REG_T_PHYUPD_TYPE + 4 * cfg_meas_type, window);
+        meas_commit();
+        need_meas_window(acked, ack_cycle);
+      end else begin
+        need_ctrlupd_max(window);
+        need_starts = 0;
+        need_reads = 0;
+        need_request(acked, ack_cycle);
+      end
       wait_cycles(8);
+      if (osc_trace)
+        $display("trace %0d: window of %0d cycles from %0d, %0d OSC_START and %0d OSC_READ sequences", cyc, window,
+                 ack_cycle, need_starts, need_reads);
       if (!acked) begin
         if (need_starts + need_reads != 0)
           test_fail($sformatf("oscillator commands in an unacknowledged ctrlupd of %0d cycles", window));
@@ -1035,7 +1057,8 @@
       fit = window;
       fit_cycle = ack_cycle;
       if (window < need)
-        test_fail($sformatf("ctrlupd of %0d cycles acknowledged for an oscillator need of %0d", window, need));
+        test_fail($sformatf("%s of %0d cycles for an oscillator need of %0d", by_phyupd ?
+                            "oscillator sequences in a measurement phyupd window" : "acknowledged ctrlupd", window, need));
       if (need_reads != NR)
         test_fail($sformatf("window of %0d cycles (%s): %0d OSC_READ and %0d OSC_START sequences, expected %0d read-backs",
                             window, open_run ? "run open" : "no run", need_reads, need_starts, NR));
@@ -1050,10 +1073,10 @@
           if (osc_ref.used[c][r] != used_before[c][r] + 1)
             test_fail($sformatf("window of %0d cycles: channel %0d rank %0d count not used", window, c, r));
     end
-    if (fit < 0) test_fail($sformatf("no ctrlupd up to %0d cycles took the oscillator measurement", need + 64));
+    if (fit < 0) test_fail($sformatf("no window up to %0d cycles took the oscillator measurement", need + 64));
   endtask
 
-  task automatic osc_need_fit();
+  task automatic osc_need_fit(bit by_phyupd);
     logic [31:0] slot;
     bit acked;
     longint ack_cycle;
@@ -1069,7 +1092,7 @@
     int period;
     set_watchdog(200000);
     osc_setup();
-    read_length = NEED_READ_LATENCY + 1;
+    read_length = NEED_READ_LATENCY + 4;
     sequences = NR * (NEED_START_LENGTH + 3 + read_length + 3);
     need_open = sequences;
     need_fresh = sequences + osc_run;
@@ -1086,8 +1109,9 @@
     apb_write(`FMP_REG_READ_TIMING, (2 << `FMP_READ_TIMING_TOLERANCE_LSB) | NEED_READ_LATENCY);
     phy.read_latency = NEED_READ_LATENCY;
 
-    // only ctrlupd windows: the measurement age never reaches its hard age within the scans
-    apb_write(`FMP_REG_MEAS_AGE_HARD, 32'd8190);
+    // only ctrlupd windows, where the measurement age never reaches its hard age within the scans,
+    // or only measurement phyupd windows, raised soon after the measurement falls due
+    apb_write(`FMP_REG_MEAS_AGE_HARD, by_phyupd ? 32'd64 : 32'd8190);
     osc_min = NEED_INTERVAL;
     osc_max = NEED_INTERVAL;
     osc_reprogram();
@@ -1097,29 +1121,39 @@
     // the first measurement fixes the phase of the interval and leaves a run open
     probe = 0;
     for (int i = 0; i < 2 * period / 64 && probe == 0; i++) begin
-      need_request(acked, ack_cycle);
+      if (by_phyupd) need_meas_window(acked, ack_cycle);
+      else need_request(acked, ack_cycle);
       if (acked) probe = ack_cycle;
-      else wait_cycles(48);
+      else if (!by_phyupd) wait_cycles(48);
     end
     if (probe == 0) test_fail("no oscillator measurement in a large ctrlupd window");
     wait_cycles(256);
 
-    // steady state: the run has long ended, so none of it is left to wait
+    // Steady state: the run has long ended, so none of it is left to wait. The test asks for a
+    // ctrlupd only once the measurement is due again, and a measurement phyupd comes by itself.
     period_start = probe + period;
-    while (cyc < period_start + 64) @(posedge clk);
-    need_scan(need_open, 1'b1, period_start + period - 64, fit_open, fit_cycle);
+    if (by_phyupd) begin
+      apb_write(`FMP_REG_T_PHYUPD_TYPE + 4 * cfg_meas_type, need_open - 2);
+      meas_commit();
+    end
+    while (!by_phyupd && cyc < period_start + 64) @(posedge clk);
+    need_scan(need_open, 1'b1, by_phyupd, period_start + period - 64, fit_open, fit_cycle);
 
     // a residency discards the run that measurement started
     wait_cycles(64);
     ctrl.lp_request(1'b1, 1'b1, 4'd0, 40);
     while (ctrl.lp_busy || dfi_lp_ctrl_ack || dfi_lp_data_ack) @(posedge clk);
     period_start += period;
-    while (cyc < period_start + 64) @(posedge clk);
-    need_scan(need_fresh, 1'b0, period_start + period - 64, fit_fresh, fit_cycle);
+    if (by_phyupd) begin
+      apb_write(`FMP_REG_T_PHYUPD_TYPE + 4 * cfg_meas_type, need_fresh - 2);
+      meas_commit();
+    end
+    while (!by_phyupd && cyc < period_start + 64) @(posedge clk);
+    need_scan(need_fresh, 1'b0, by_phyupd, period_start + period - 64, fit_fresh, fit_cycle);
 
-    $display("meas: need %0d with a run open fits from T_CTRLUPD.MAX %0d, need %0d with no run from %0d", need_open,
-             fit_open, need_fresh, fit_fresh);
-    $display("RESULT osc_need_ctrlupd_overhead %0d", fit_open - need_open);
+    $display("osc: need %0d with a run open fits a %s of %0d cycles, need %0d with no run one of %0d", need_open,
+             by_phyupd ? "measurement phyupd window" : "ctrlupd", fit_open, need_fresh, fit_fresh);
+    $display("RESULT osc_need_%s_overhead %0d", by_phyupd ? "phyupd" : "ctrlupd", fit_open - need_open);
     if (fit_fresh - need_fresh != fit_open - need_open)
       test_fail($sformatf("window beyond the need %0d cycles with a run open, %0d with none", fit_open - need_open,
                           fit_fresh - need_fresh));
@@ -1220,7 +1254,8 @@
       "osc_zero_count": osc_zero_count();
       "osc_start_budget": osc_start_budget();
       "osc_train_reload": osc_train_reload();
-      "osc_need_fit": osc_need_fit();
+      "osc_need_fit": osc_need_fit(1'b0);
+      "osc_need_fit_phyupd": osc_need_fit(1'b1);
       "osc_stale_step": osc_stale_step();
       "osc_freq_after_read": osc_freq_after_read();
       default: found = 1'b0;
