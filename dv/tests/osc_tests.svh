@@ -977,7 +977,7 @@
   // end of its length, which is as late as the block takes it without an overrun.
   localparam int NEED_START_LENGTH = 6;
   localparam int NEED_READ_LATENCY = 16;
-  localparam int NEED_INTERVAL = 14;
+  localparam int NEED_INTERVAL = 13;
 
   int need_starts = 0;
   int need_reads = 0;
@@ -1032,6 +1032,8 @@
     bit acked;
     longint ack_cycle;
     int used_before[4][2];
+    string kind;
+    kind = by_phyupd ? "oscillator sequences in a measurement phyupd window" : "acknowledged ctrlupd";
     fit = -1;
     for (int window = need - 2; window <= need + 64 && fit < 0; window++) begin
       used_before = osc_ref.used;
@@ -1057,8 +1059,7 @@
       fit = window;
       fit_cycle = ack_cycle;
       if (window < need)
-        test_fail($sformatf("%s of %0d cycles for an oscillator need of %0d", by_phyupd ?
-                            "oscillator sequences in a measurement phyupd window" : "acknowledged ctrlupd", window, need));
+        test_fail($sformatf("%s of %0d cycles for an oscillator need of %0d", kind, window, need));
       if (need_reads != NR)
         test_fail($sformatf("window of %0d cycles (%s): %0d OSC_READ and %0d OSC_START sequences, expected %0d read-backs",
                             window, open_run ? "run open" : "no run", need_reads, need_starts, NR));
@@ -1090,6 +1091,7 @@
     int fit_open;
     int fit_fresh;
     int period;
+    string kind;
     set_watchdog(200000);
     osc_setup();
     read_length = NEED_READ_LATENCY + 4;
@@ -1151,9 +1153,10 @@
     while (!by_phyupd && cyc < period_start + 64) @(posedge clk);
     need_scan(need_fresh, 1'b0, by_phyupd, period_start + period - 64, fit_fresh, fit_cycle);
 
-    $display("osc: need %0d with a run open fits a %s of %0d cycles, need %0d with no run one of %0d", need_open,
-             by_phyupd ? "measurement phyupd window" : "ctrlupd", fit_open, need_fresh, fit_fresh);
-    $display("RESULT osc_need_%s_overhead %0d", by_phyupd ? "phyupd" : "ctrlupd", fit_open - need_open);
+    kind = by_phyupd ? "phyupd" : "ctrlupd";
+    $display("osc: need %0d with a run open fits a %s window of %0d cycles, need %0d with no run one of %0d", need_open,
+             kind, fit_open, need_fresh, fit_fresh);
+    $display("RESULT osc_need_%s_overhead %0d", kind, fit_open - need_open);
     if (fit_fresh - need_fresh != fit_open - need_open)
       test_fail($sformatf("window beyond the need %0d cycles with a run open, %0d with none", fit_open - need_open,
                           fit_fresh - need_fresh));
