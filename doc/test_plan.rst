@@ -280,7 +280,10 @@ rank, with an optional ramp, Gaussian count noise and count faults.
        count, the refused requests leave the measurement due in the same
        interval, and the window beyond the need is the same with a run open
        and with none (``RESULT osc_need_ctrlupd_overhead``,
-       ``RESULT osc_need_phyupd_overhead``).
+       ``RESULT osc_need_phyupd_overhead``). The interface specification
+       does not give the cycle in which the need is compared with the
+       remaining budget, so the size of that overhead is printed and not
+       checked.
      - Oscillator tracker, need
      - exists
    * - ``osc_stale_step``
