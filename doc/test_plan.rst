@@ -171,11 +171,13 @@ Measurement path
      - Ages and latency, worst-latency clear
      - exists
    * - ``meas_lp_writes``
-     - Two lp_data residencies of 12,000 cycles with APB code writes to
-       random words every 20 to 200 cycles and in bursts: every write reaches
-       the PHY with its value in a later batch of the same residency, within
-       the landing time plus two streams of every lane, checked write by
-       write while the residency lasts (``RESULT lp_write_to_beat_cycles``).
+     - An lp_data residency and an lp_ctrl residency of 12,000 cycles each,
+       with APB code writes to random words every 20 to 200 cycles and in
+       bursts: every write reaches the PHY with its value in a later batch of
+       the same residency, within the landing time plus two streams of every
+       lane from the write or from the end of the drain time, checked write
+       by write while the residency lasts
+       (``RESULT lp_write_to_beat_cycles``).
      - Low power, batches in a residency
      - exists
 

@@ -1122,6 +1122,7 @@
 
   lp_write_t lp_writes[$];
   bit lp_writes_on = 1'b0;
+  longint lp_idle_from = 0;
   int lp_write_deadline = 0;
   int lp_write_worst = 0;
 
@@ -1135,12 +1136,14 @@
               lp_writes[i].value === m_code_data) begin
             lp_writes[i].sent = cyc;
             if (int'(cyc - lp_writes[i].done) > lp_write_worst) lp_write_worst = int'(cyc - lp_writes[i].done);
-            if (!dfi_lp_data_ack) test_fail($sformatf("lane %0d group %0d written at %0d sent outside the residency", lane,
-                                                      lp_writes[i].group, lp_writes[i].done));
+            if (!dfi_lp_data_ack && !dfi_lp_ctrl_ack)
+              test_fail($sformatf("lane %0d group %0d written at %0d sent outside the residency", lane,
+                                  lp_writes[i].group, lp_writes[i].done));
           end
       end
       foreach (lp_writes[i])
-        if (lp_writes[i].sent < 0 && cyc > lp_writes[i].done + lp_write_deadline)
+        if (lp_writes[i].sent < 0 &&
+            cyc > (lp_writes[i].done > lp_idle_from ? lp_writes[i].done : lp_idle_from) + lp_write_deadline)
           test_fail($sformatf("lane %0d group %0d written in the residency at cycle %0d not sent by cycle %0d",
                               lp_writes[i].lane, lp_writes[i].group, lp_writes[i].done, cyc));
     end
@@ -1157,13 +1160,15 @@
     meas_setup(128, 0.5, 0.0, 1'b0);
     lp_write_deadline = upd_ref.land_slack + 8 + 2 * meas_lanes() * (3 + 3);
     residency = 12000;
+    // lp_data, then lp_ctrl alone, whose data path is idle only after the drain time
     for (int round = 0; round < 2; round++) begin
       fork
-        ctrl.lp_request(1'b0, 1'b1, 4'd2, residency);
+        ctrl.lp_request(round == 1, round == 0, 4'd2, residency);
       join_none
-      for (int i = 0; i < 64 && !dfi_lp_data_ack; i++) @(posedge clk);
-      if (!dfi_lp_data_ack) test_fail("lp_data not acknowledged");
+      for (int i = 0; i < 64 && !(dfi_lp_data_ack || dfi_lp_ctrl_ack); i++) @(posedge clk);
+      if (!(dfi_lp_data_ack || dfi_lp_ctrl_ack)) test_fail("low power not acknowledged");
       entered = cyc;
+      lp_idle_from = round == 0 ? entered : entered + upd_ref.lp_drain;
       lp_writes.delete();
       lp_writes_on = 1'b1;
 
