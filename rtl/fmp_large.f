@@ -1,7 +1,6 @@
 +incdir+.
 fmp_reset_sync.v
 fmp_clock_gate.v
-fmp_fifo.v
 fmp_ram_sp.v
 fmp_csr_shadow_word.v
 fmp_csr_shadow.v
@@ -12,10 +11,13 @@ fmp_csr.v
 fmp_phyupd.v
 fmp_ctrlupd.v
 fmp_latency_timers.v
+fmp_upd_policy.v
 fmp_upd_arbiter.v
 fmp_lp_handshake.v
+fmp_lp_admit.v
 fmp_lp_clock_enables.v
 fmp_lp_freq.v
+fmp_code_stream.v
 fmp_code_file.v
 fmp_cmd_inject.v
 fmp_rdc_tracker.v
