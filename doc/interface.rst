@@ -423,7 +423,8 @@ starts no new work in it until it has finished.
 The block raises ``dfi_phyupd_req`` or ``dfi_phymstr_req`` only while the
 owner is NONE and no controller request is high. While the hard-age
 condition holds (see Low power), a low-power request does not count as high
-here. The block
+here, and a ctrlupd request past its release bound (see ctrlupd) never does.
+The block
 acknowledges a controller request only while the owner is NONE or, for the
 second low-power request, LOWPOWER. Collisions resolve as follows.
 
@@ -489,6 +490,8 @@ second low-power request, LOWPOWER. Collisions resolve as follows.
      - ``ERR_STATUS.PROTOCOL`` (phyupd, phymstr), ``ERR_STATUS.CTRLUPD`` or
        ``ERR_STATUS.LP_PROTOCOL``. The event is ignored and the handshake
        returns to idle. A window in progress finishes its lane and closes.
+       A PHY acknowledge with no request holds off no low-power request,
+       which is decided as if the acknowledge were low.
    * - a low-power request whose decision cycle is the cycle in which the
        block decides to acknowledge ``dfi_ctrlupd_req`` or the cycle after it
        (the two cycles before ``dfi_ctrlupd_ack`` rises)
@@ -745,8 +748,11 @@ A frequency change follows DFI order. The controller raises
        table defers the change.
    * - within ``T_INIT.START``
      - ``dfi_init_complete`` falls. Open measurements are discarded after
-       the trackers have delivered their deltas. The current set point's
-       dirty and in-flight lanes count as served.
+       the trackers have delivered their deltas. Those deltas, including the
+       ones of a measurement whose arithmetic was still running when
+       ``dfi_init_start`` rose, land in the current set point's pending copy
+       before the current set point changes, so none of them is stale. The
+       current set point's dirty and in-flight lanes count as served.
    * - while ``dfi_init_start`` is high and after
      - The target set point's pending copy is streamed to the PHY, every lane
        and every valid group, and written to its active copy in the same

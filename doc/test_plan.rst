@@ -144,6 +144,42 @@ Measurement path
        ramp.
      - R9
      - exists
+   * - ``meas_rdc_fsp_freq``
+     - No edge noise and the eye late by five taps at one set point and six
+       at another, so that every clean measurement adds 8 votes per bit, with
+       ``RDC_VOTE.THRESHOLD`` 20. Two measurements at the first set point,
+       then a frequency change: no step after the first and second
+       measurements at the new set point (pending RD words read back), every
+       bit steps once after the third, and the read-center reference clears
+       its votes at the change.
+     - Read-center tracker, votes per set point
+     - exists
+   * - ``meas_rdc_fsp_switch``
+     - As ``meas_rdc_fsp_freq``, with tracking on during initialization and
+       ``FSP_SWITCH`` in place of the frequency change. The measurements of
+       initialization are told apart by their read count.
+     - Read-center tracker, votes per set point
+     - exists
+   * - ``meas_worst_clear``
+     - ``WORST_LATENCY.CLEAR`` written at every offset from 2 to 25 cycles
+       after the acknowledge of a ctrlupd that serves two or four lanes of
+       distinct ages: after the window the register holds the largest latency
+       of the lanes whose last beat came two cycles before the write
+       completed or later, or zero, as the update reference computes it.
+       Every offset from three cycles before to three after a last beat is
+       reached.
+     - Ages and latency, worst-latency clear
+     - exists
+   * - ``meas_lp_writes``
+     - An lp_data residency and an lp_ctrl residency of 12,000 cycles each,
+       with APB code writes to random words every 20 to 200 cycles and in
+       bursts: every write reaches the PHY with its value in a later batch of
+       the same residency, within the landing time plus two streams of every
+       lane from the write or from the end of the drain time, checked write
+       by write while the residency lasts
+       (``RESULT lp_write_to_beat_cycles``).
+     - Low power, batches in a residency
+     - exists
 
 Oscillator tracker
 ------------------
@@ -236,6 +272,35 @@ rank, with an optional ramp, Gaussian count noise and count faults.
      - ``OSC_RUN`` of 400 cycles in a measurement window of 512: a start and
        read-back of both ranks fits and measurements complete.
      - start and read-back budget
+     - exists
+   * - ``osc_need_fit``, ``osc_need_fit_phyupd``
+     - Sequences that take about their declared lengths and only ctrlupd
+       windows, or only measurement phyupd windows: ``T_CTRLUPD.MAX`` or
+       ``T_PHYUPD_TYPE`` of the measurement type is raised one cycle per
+       window from two below the need. No window below the need is acknowledged, the first
+       acknowledged one plays every sequence of the need and uses every
+       count, the refused requests leave the measurement due in the same
+       interval, and the window beyond the need is the same with a run open
+       and with none (``RESULT osc_need_ctrlupd_overhead``,
+       ``RESULT osc_need_phyupd_overhead``). The interface specification
+       does not give the cycle in which the need is compared with the
+       remaining budget, so the size of that overhead is printed and not
+       checked.
+     - Oscillator tracker, need
+     - exists
+   * - ``osc_stale_step``
+     - One lane booted without a BYTE word: the steps of its channel and rank
+       reach the other lane, while its own are dropped as stale with
+       ``ERR_STATUS.DELTA_STALE`` and no beat, and the reference takes them
+       back.
+     - stale delta
+     - exists
+   * - ``osc_freq_after_read``
+     - A frequency change requested in the cycle after a measurement
+       handshake whose read-back predicts steps: no
+       ``ERR_STATUS.DELTA_STALE``, the steps land in the old set point and
+       its stream carries them when it is current again.
+     - frequency change after a read-back
      - exists
    * - ``osc_lost_count``
      - A lost and a late count return: ``ERR_STATUS.RD_RETURN``, no delta
@@ -364,12 +429,35 @@ ended. A low-power request whose cycle 1 finds the oldest lane past
 ``AGE_HARD`` by more than that must be refused, one that cannot meet
 ``AGE_HARD`` before its cycle ``T_LP.RESP`` must be acknowledged, and one in
 between may go either way. A PHY request may rise over a high,
-unacknowledged low-power request only while a lane can be at ``AGE_HARD``.
+unacknowledged low-power request only while a lane can be at ``AGE_HARD``,
+a measurement can be due (measurement phyupd) or a training start can wait
+(phymstr).
+
+The other two cases of the hard-age rule are followed in the same way. With
+the trackers' interval exponents and ``MEAS_AGE_HARD`` given by the test, the
+reference takes the pacing counter from the end of reset, within five
+cycles, and counts the measurement age in every cycle that low power does
+not own, from the first cycle a tracker can be due, and from the first it
+must be due. A window that injects commands ends the measurement. The
+ports give the age within four cycles of lag. A request decided at or past
+``MEAS_AGE_HARD`` for certain, with the room rule and the retry gap of
+phyupd met, must be refused, and the measurement phyupd must rise in the
+cycle after its decision cycle. A request decided near that age may go
+either way, but a refusal must come with the measurement phyupd in that
+cycle, and a measurement phyupd must not rise before the age can have been
+reached. A training start is taken as waiting from ``TRAIN_CTRL.START`` and
+for certain 12,000 cycles later, until its phymstr window opens. Without
+exponents from the test a measurement counts as possibly due whenever a
+tracker is on.
 
 The reference also follows the interface owner from the ports, with the first
 and last owned cycle of every handshake as the interface specification gives
-them (section Interface ownership). It does not know the owner after a stray
-PHY acknowledge, which can hide a hold, after an acknowledge left high for
+them (section Interface ownership). A ctrlupd request still high in the
+16th cycle after its acknowledge fell ends its handshake in that cycle, sets
+``CTRLUPD`` and counts as low until it falls, and a second acknowledge of it
+is a mismatch. It does not know the owner after a stray PHY acknowledge
+while the block may have PHY work, which can hide a hold, after an
+acknowledge left high for
 more than one cycle after its request, or when two handshakes claim one cycle,
 as a deferred frequency change does, until the interface has been quiet for
 two cycles. Every ``STATUS`` read completing in a low-power test is compared
@@ -524,8 +612,9 @@ cycle.
        ``MAX``, within four cycles of a request dropped under it; requests
        kept 1 to 22 cycles after the acknowledge fell, with the error, the
        claim's end and the ignored request at the release bound; a request
-       raised again under the acknowledge; room and remaining counts with
-       their clamps, and a request held past 65,535 cycles.
+       raised again under the acknowledge; a commit of a new ``MAX`` in the
+       first three cycles of a request; room and remaining counts with their
+       clamps, and a request held past 65,535 cycles.
      - ctrlupd
      - exists
    * - ``lp_latency_mixed``
@@ -595,6 +684,49 @@ cycle.
        and an lp_data request rising in the last cycle of the wait is
        acknowledged in its cycle 3. ``ERR_STATUS.PROTOCOL`` is set.
      - phyupd, low-power decision cycle
+     - exists
+   * - ``lp_hard_meas``
+     - Both trackers on at a fixed interval of 2^11, ``MEAS_AGE_HARD`` 48, no
+       lane dirty and a noise-free eye. The controller model enters lp_ctrl
+       residencies shorter than ``T_LP.DRAIN`` back to back and holds a
+       refused request through the PHY handshake it lets through. In each of
+       three rounds a request is refused once the measurement age, counted
+       outside low power, reaches ``MEAS_AGE_HARD``, the measurement phyupd
+       rises over it in the next cycle and is served, and both trackers
+       measure. Requests decided before the measurement can be due are
+       acknowledged in their cycle 2.
+     - hard-age rule, measurement age
+     - exists
+   * - ``lp_hard_train``
+     - The same controller with ``TRAIN_CTRL.START`` (write leveling, step
+       8) after ``INIT_DONE``: the training phymstr rises over a held,
+       refused request and is answered while it is held, the program's
+       points, results and restore match the training reference.
+     - hard-age rule, phymstr under a refused request
+     - exists
+   * - ``lp_stray_ack``
+     - ``dfi_phyupd_ack``, then ``dfi_phymstr_ack``, raised with no request
+       zero to three cycles before an lp_ctrl or lp_data request rises and
+       held one to 40 cycles: the request is acknowledged in its cycle 2,
+       ``STATUS.OWNER`` reads NONE meanwhile, ``ERR_STATUS.PROTOCOL`` is set.
+     - collision table
+     - exists
+   * - ``lp_ctrlupd_release_bound``
+     - ctrlupd request held 14 to 600 cycles after its acknowledge fell,
+       ``STATUS`` read back to back. Up to 15 cycles: no error, last owned
+       cycle the first with both low. From 16: last owned cycle the 16th, so
+       ``STATUS.OWNER`` reads NONE from the 17th, ``irq`` of
+       ``ERR_STATUS.CTRLUPD`` from the 18th, no second acknowledge, a
+       low-power request rising in the 16th cycle acknowledged in its cycle
+       3 and later ones in their cycle 2, and a code-batch phyupd at
+       ``AGE_HARD`` raised and served while the request is still high.
+     - ctrlupd, Interface ownership
+     - exists
+   * - ``lp_ctrlupd_min3``
+     - ``T_CTRLUPD.MIN`` at its lower limit of 3: every request with dirty
+       lanes acknowledged by its cycle 3 and served, an idle block's
+       request not acknowledged.
+     - ctrlupd
      - exists
    * - ``lp_reset_mid_residency``
      - Reset in a residency stream and in a residency, then a DFI request
@@ -1026,6 +1158,9 @@ section Interface ownership, are reached where the point is hit.
      - a phyupd or phymstr acknowledge rises in the cycle the request falls
    * - ``fmp_tb_cover.c_ack_without_request``
      - a phyupd or phymstr acknowledge rises with no request
+   * - ``fmp_tb_cover.c_served_past_ctrlupd_bound``
+     - a low-power acknowledge or a PHY request rises while a ctrlupd request
+       past its release bound is still high
    * - ``fmp_tb_cover.c_ctrlupd_with_lp_request``
      - ``dfi_ctrlupd_req`` and a low-power request rise in the same cycle
        with the owner NONE
@@ -1105,8 +1240,14 @@ branches missed in ``fmp_ctrlupd.v`` are the saturation of the request-cycle
 count, a claim that loses the interface or its time (both arms), a request
 still high at the end of a cut, and the clamps to zero of the
 remaining-window and room counts. In ``fmp_osc_need.v`` it is the saturation
-of the summed need. The three branches missed in ``fmp_lp_handshake.v`` were
-not examined one by one. No test drives these cases.
+of the summed need. No test drives these cases. Of the three branches missed in
+``fmp_lp_handshake.v``, two could not be reached and have been removed: a
+request waiting more than one cycle behind a release tail (the tail is the
+previous owner's last owned cycle alone) and the saturation of the count
+after a request falls (the acknowledge falls when the count reaches the
+wakeup time). The third, the saturation of the count of cycles with the
+acknowledge high, is reached by the low-power unit test with an lp_ctrl
+residency of more than 65,536 cycles.
 
 The testbenches were all built after 196 s and the 263 runs were done after
 284 s. The whole CI run (``make lint elab test formal coverage``) took

@@ -29,6 +29,7 @@
   // cycles a predicted delta may take to land after its window closed
   int osc_land_slack = 1024;
 
+
   // port events and predictions
   int osc_windows_closed = 0;
   longint osc_last_close = 0;
@@ -74,7 +75,7 @@
     int slack;
     for (int k = 0; k < 9; k++) steps[k] = 0;
     steps[`FMP_BYTE_WDQ] = delta.step;
-    if (delta.fsp == upd_ref.current_fsp) begin
+    if (delta.fsp == upd_ref.current_fsp && upd_ref.valid[delta.fsp][delta.lane][`FMP_GROUP_BYTE]) begin
       code = int'(upd_ref.pending[delta.fsp][delta.lane][`FMP_GROUP_BYTE][8*`FMP_BYTE_WDQ+:8]) + delta.step;
       if (code < 0 || code > 255) begin
         osc_sat_predicted[delta.lane]++;
@@ -971,6 +972,274 @@
     osc_finish('0);
   endtask
 
+  // Oscillator need against the window. The sequences take about their declared lengths: the start
+  // entry idles to the end of its length, and the read-back's return comes four cycles before the
+  // end of its length, which is as late as the block takes it without an overrun.
+  localparam int NEED_START_LENGTH = 6;
+  localparam int NEED_READ_LATENCY = 16;
+  localparam int NEED_INTERVAL = 13;
+
+  int need_starts = 0;
+  int need_reads = 0;
+
+  always @(posedge clk) begin : need_commands
+    logic [3:0] op;
+    if (rst_n && m_cmd_valid[0]) begin
+      op = m_cmd_data[ENC_OP_LSB+:ENC_OP_W];
+      if (op == ENC_OSC_START) need_starts++;
+      if (op == ENC_OSC_READ) need_reads++;
+    end
+  end
+
+  task automatic need_ctrlupd_max(int cycles);
+    apb_write(`FMP_REG_T_CTRLUPD, {cycles[15:0], 16'(ctrl.ctrlupd_min)});
+    meas_commit();
+    ctrl.ctrlupd_max = cycles;
+    inv.ctrlupd_max = cycles;
+  endtask
+
+  // the measurement phyupd window of the next raise after the commit of its size; a window that
+  // plays no oscillator sequence counts as refused
+  task automatic need_meas_window(output bit acked, output longint ack_cycle);
+    while (!(dfi_phyupd_req && dfi_phyupd_ack && dfi_phyupd_type == cfg_meas_type[1:0])) @(posedge clk);
+    ack_cycle = cyc;
+    need_starts = 0;
+    need_reads = 0;
+    while (dfi_phyupd_req) @(posedge clk);
+    acked = need_starts + need_reads != 0;
+  endtask
+
+  // one ctrlupd request; returns whether it was acknowledged
+  task automatic need_request(output bit acked, output longint ack_cycle);
+    int acked_before;
+    acked_before = ctrl.ctrlupd_acked;
+    ack_cycle = 0;
+    fork
+      ctrl.ctrlupd(ctrl.ctrlupd_min);
+    join_none
+    @(posedge clk);
+    while (ctrl.ctrlupd_busy) begin
+      if (dfi_ctrlupd_ack && ack_cycle == 0) ack_cycle = cyc;
+      @(posedge clk);
+    end
+    acked = ctrl.ctrlupd_acked != acked_before;
+  endtask
+
+  // the smallest T_CTRLUPD.MAX that takes the due measurement, which must then play every sequence
+  // of its need; every smaller window is refused before the first sequence
+  task automatic need_scan(int need, bit open_run, bit by_phyupd, int period_end, output int fit,
+                           output longint fit_cycle);
+    bit acked;
+    longint ack_cycle;
+    int used_before[4][2];
+    string kind;
+    kind = by_phyupd ? "oscillator sequences in a measurement phyupd window" : "acknowledged ctrlupd";
+    fit = -1;
+    for (int window = need - 2; window <= need + 64 && fit < 0; window++) begin
+      used_before = osc_ref.used;
+      if (by_phyupd) begin
+        apb_write(`FMP_REG_T_PHYUPD_TYPE + 4 * cfg_meas_type, window);
+        meas_commit();
+        need_meas_window(acked, ack_cycle);
+      end else begin
+        need_ctrlupd_max(window);
+        need_starts = 0;
+        need_reads = 0;
+        need_request(acked, ack_cycle);
+      end
+      wait_cycles(8);
+      if (osc_trace)
+        $display("trace %0d: window of %0d cycles from %0d, %0d OSC_START and %0d OSC_READ sequences", cyc, window,
+                 ack_cycle, need_starts, need_reads);
+      if (!acked) begin
+        if (need_starts + need_reads != 0)
+          test_fail($sformatf("oscillator commands in an unacknowledged ctrlupd of %0d cycles", window));
+        continue;
+      end
+      fit = window;
+      fit_cycle = ack_cycle;
+      if (window < need)
+        test_fail($sformatf("%s of %0d cycles for an oscillator need of %0d", kind, window, need));
+      if (need_reads != NR)
+        test_fail($sformatf("window of %0d cycles (%s): %0d OSC_READ and %0d OSC_START sequences, expected %0d read-backs",
+                            window, open_run ? "run open" : "no run", need_reads, need_starts, NR));
+      if (need_starts < NR || (open_run && need_starts != NR))
+        test_fail($sformatf("window of %0d cycles (%s): %0d OSC_START sequences", window,
+                            open_run ? "run open" : "no run", need_starts));
+      if (ack_cycle >= period_end)
+        test_fail("the measurement refused before was not taken within its interval");
+      wait_cycles(256);
+      for (int c = 0; c < NC; c++)
+        for (int r = 0; r < NR; r++)
+          if (osc_ref.used[c][r] != used_before[c][r] + 1)
+            test_fail($sformatf("window of %0d cycles: channel %0d rank %0d count not used", window, c, r));
+    end
+    if (fit < 0) test_fail($sformatf("no window up to %0d cycles took the oscillator measurement", need + 64));
+  endtask
+
+  task automatic osc_need_fit(bit by_phyupd);
+    logic [31:0] slot;
+    bit acked;
+    longint ack_cycle;
+    longint probe;
+    longint period_start;
+    longint fit_cycle;
+    int read_length;
+    int sequences;
+    int need_open;
+    int need_fresh;
+    int fit_open;
+    int fit_fresh;
+    int period;
+    string kind;
+    set_watchdog(200000);
+    osc_setup();
+    read_length = NEED_READ_LATENCY + 4;
+    sequences = NR * (NEED_START_LENGTH + 3 + read_length + 3);
+    need_open = sequences;
+    need_fresh = sequences + osc_run;
+    period = 1 << NEED_INTERVAL;
+    meas_ind_write(`FMP_IND_CMDTAB, OSC_ENTRY_START,
+                   {13'd0, enc_entry(enc_osc_start(), NEED_START_LENGTH - 1, 1'b1, 1'b0, 1'b0, 0, 1'b1, 1'b0, 0)});
+    slot = '0;
+    slot[`FMP_SLOT_START_LSB+:`FMP_SLOT_START_W] = OSC_ENTRY_START;
+    slot[`FMP_SLOT_LENGTH_LSB+:`FMP_SLOT_LENGTH_W] = NEED_START_LENGTH;
+    apb_write(`FMP_REG_SLOT + 4 * `FMP_SLOT_OSC_START, slot);
+    slot[`FMP_SLOT_START_LSB+:`FMP_SLOT_START_W] = OSC_ENTRY_READ;
+    slot[`FMP_SLOT_LENGTH_LSB+:`FMP_SLOT_LENGTH_W] = 16'(read_length);
+    apb_write(`FMP_REG_SLOT + 4 * `FMP_SLOT_OSC_READ, slot);
+    apb_write(`FMP_REG_READ_TIMING, (2 << `FMP_READ_TIMING_TOLERANCE_LSB) | NEED_READ_LATENCY);
+    phy.read_latency = NEED_READ_LATENCY;
+
+    // only ctrlupd windows, where the measurement age never reaches its hard age within the scans,
+    // or only measurement phyupd windows, raised soon after the measurement falls due
+    apb_write(`FMP_REG_MEAS_AGE_HARD, by_phyupd ? 32'd64 : 32'd8190);
+    osc_min = NEED_INTERVAL;
+    osc_max = NEED_INTERVAL;
+    osc_reprogram();
+    need_ctrlupd_max(need_fresh + 96);
+    osc_enable();
+
+    // the first measurement fixes the phase of the interval and leaves a run open
+    probe = 0;
+    for (int i = 0; i < 2 * period / 64 && probe == 0; i++) begin
+      if (by_phyupd) need_meas_window(acked, ack_cycle);
+      else need_request(acked, ack_cycle);
+      if (acked) probe = ack_cycle;
+      else if (!by_phyupd) wait_cycles(48);
+    end
+    if (probe == 0) test_fail("no oscillator measurement in a large ctrlupd window");
+    wait_cycles(256);
+
+    // Steady state: the run has long ended, so none of it is left to wait. The test asks for a
+    // ctrlupd only once the measurement is due again, and a measurement phyupd comes by itself.
+    period_start = probe + period;
+    if (by_phyupd) begin
+      apb_write(`FMP_REG_T_PHYUPD_TYPE + 4 * cfg_meas_type, need_open - 2);
+      meas_commit();
+    end
+    while (!by_phyupd && cyc < period_start + 64) @(posedge clk);
+    need_scan(need_open, 1'b1, by_phyupd, period_start + period - 64, fit_open, fit_cycle);
+
+    // a residency discards the run that measurement started
+    wait_cycles(64);
+    ctrl.lp_request(1'b1, 1'b1, 4'd0, 40);
+    while (ctrl.lp_busy || dfi_lp_ctrl_ack || dfi_lp_data_ack) @(posedge clk);
+    period_start += period;
+    if (by_phyupd) begin
+      apb_write(`FMP_REG_T_PHYUPD_TYPE + 4 * cfg_meas_type, need_fresh - 2);
+      meas_commit();
+    end
+    while (!by_phyupd && cyc < period_start + 64) @(posedge clk);
+    need_scan(need_fresh, 1'b0, by_phyupd, period_start + period - 64, fit_fresh, fit_cycle);
+
+    kind = by_phyupd ? "phyupd" : "ctrlupd";
+    $display("osc: need %0d with a run open fits a %s window of %0d cycles, need %0d with no run one of %0d", need_open,
+             kind, fit_open, need_fresh, fit_fresh);
+    $display("RESULT osc_need_%s_overhead %0d", kind, fit_open - need_open);
+    if (fit_fresh - need_fresh != fit_open - need_open)
+      test_fail($sformatf("window beyond the need %0d cycles with a run open, %0d with none", fit_open - need_open,
+                          fit_fresh - need_fresh));
+    osc_finish('0);
+  endtask
+
+  // A step for a lane whose BYTE word is not valid is dropped as stale: no beat for it and
+  // ERR_STATUS.DELTA_STALE, while the other lane of the channel and rank takes the same step.
+  task automatic osc_stale_step();
+    logic [31:0] status;
+    int code_before;
+    set_watchdog(300000);
+    meas_skip_byte = 1;
+    osc_setup();
+    meas_skip_byte = -1;
+    osc_min = 11;
+    osc_max = 12;
+    osc_reprogram();
+    osc_enable();
+    osc_wait_used(2, 100000, "first counts");
+    apb_read(`FMP_REG_ERR_STATUS, status);
+    if (status[`FMP_ERR_DELTA_STALE]) test_fail("ERR_STATUS.DELTA_STALE set before any step");
+    code_before = osc_code(0);
+    osc_set_ramp(0, 0, 0.0);
+    phy.osc_delay[0][0] += 6.0;
+    for (int i = 0; i < 2000 && osc_ref.drops == 0; i++) wait_cycles(64);
+    if (osc_ref.drops == 0) test_fail("no step predicted for the lane without a BYTE word");
+    meas_wait_reg(`FMP_REG_ERR_STATUS, 32'h1 << `FMP_ERR_DELTA_STALE, 32'h1 << `FMP_ERR_DELTA_STALE, 2000,
+                  "ERR_STATUS.DELTA_STALE");
+    wait_served(20000, "the step of the lane with a BYTE word");
+    $display("osc: %0d steps, %0d dropped as stale, lane 0 write DQ byte code %0d to %0d", osc_ref.steps_total,
+             osc_ref.drops, code_before, osc_code(0));
+    if (osc_code(0) == code_before) test_fail("lane 0 did not take the step");
+    osc_finish(32'h1 << `FMP_ERR_DELTA_STALE);
+  endtask
+
+  // A frequency change requested right after a read-back, while the tracker still computes: the
+  // change waits for the deltas, which land in the old set point's pending copy and are not stale.
+  // The old set point's stream carries them once it is current again.
+  task automatic osc_freq_after_read();
+    logic [31:0] value;
+    int other;
+    int target;
+    int steps;
+    set_watchdog(500000);
+    osc_setup();
+    osc_min = 11;
+    osc_max = 12;
+    osc_reprogram();
+    other = (meas_fsp + 1) % NF;
+    for (int l = 0; l < meas_lanes(); l++)
+      for (int g = 0; g < 3; g++) code_write(other[1:0], l[3:0], g[1:0], upd_ref.pending[meas_fsp][l][g]);
+    value = '0;
+    value[2*5+:2] = meas_fsp[1:0];
+    value[2*6+:2] = other[1:0];
+    apb_write(`FMP_REG_FREQ_MAP, value);
+    apb_write(`FMP_REG_FREQ_VALID, (32'h1 << 5) | (32'h1 << 6));
+    for (int c = 0; c < NC; c++) for (int r = 0; r < NR; r++) phy.osc_delay_ramp[c][r] = 1.0 / 4096.0;
+    osc_enable();
+    osc_wait_used(2, 100000, "first counts");
+    for (int n = 0; n < 4; n++) begin
+      target = n % 2 == 0 ? other : meas_fsp;
+
+      // the change follows the window at once, and the handshake's end is all it waits for
+      do begin
+        steps = osc_ref.steps_total;
+        osc_wait_window_close();
+      end while (osc_ref.steps_total == steps);
+      osc_wait_quiet();
+      $display("osc: change to set point %0d at cycle %0d, %0d cycles after a read-back window with %0d steps", target,
+               cyc, cyc - osc_last_close, osc_ref.steps_total - steps);
+      upd_ref.pending_switch = target;
+      ctrl.freq_change(target == meas_fsp ? 5 : 6, 40);
+      apb_read(`FMP_REG_STATUS, value);
+      if (int'(value[`FMP_STATUS_CUR_FSP_LSB+:`FMP_STATUS_CUR_FSP_W]) != target)
+        test_fail($sformatf("current set point %0d after the change to %0d", value[`FMP_STATUS_CUR_FSP_LSB+:2], target));
+      apb_read(`FMP_REG_ERR_STATUS, value);
+      if (value[`FMP_ERR_DELTA_STALE]) test_fail("ERR_STATUS.DELTA_STALE after the change: a delivered delta was dropped");
+      osc_wait_used(2, 100000, "after the change");
+    end
+    osc_finish('0);
+  endtask
+
   task automatic run_osc_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -988,6 +1257,10 @@
       "osc_zero_count": osc_zero_count();
       "osc_start_budget": osc_start_budget();
       "osc_train_reload": osc_train_reload();
+      "osc_need_fit": osc_need_fit(1'b0);
+      "osc_need_fit_phyupd": osc_need_fit(1'b1);
+      "osc_stale_step": osc_stale_step();
+      "osc_freq_after_read": osc_freq_after_read();
       default: found = 1'b0;
     endcase
   endtask
