@@ -40,6 +40,18 @@ handshake, whatever the window's work is doing then. A ctrlupd owner is
 granted one cycle before ``dfi_ctrlupd_ack`` rises, and the ``owner`` output
 (and ``STATUS.OWNER``) reads NONE until the acknowledge.
 
+Its submodule ``fmp_upd_policy`` takes the lane ages, the measurement age and
+the configuration and decides which PHY request is wanted. It finds the
+oldest dirty or in-flight age in two register stages (groups of four lanes,
+then the four group maxima), derives the measurement limit from
+``AGE_HARD``, ``T_PHYUPD_RESP``, the measurement window and the retry gap,
+and registers the threshold flags in a third stage. It also holds the ctrlupd
+fit (``ctrlupd_work``). The arbiter gives it the tracker and sequencer states
+(``rdc_ready``, ``osc_ready``, ``train_due``) and ``phy_free`` (no PHY engine
+busy and no ``ctrl_request``), and takes back ``code_wanted``,
+``meas_wanted`` and ``esc_wanted``, which its idle phase turns into start
+pulses in the order phymstr, code-batch phyupd, measurement phyupd.
+
 .. list-table::
    :header-rows: 1
 
@@ -129,10 +141,13 @@ granted one cycle before ``dfi_ctrlupd_ack`` rises, and the ``owner`` output
        nothing.
    * - ``hard_age``
      - arbiter
-     - registered: a dirty or in-flight lane has reached ``AGE_HARD``, the
-       flag that raises the code-batch phyupd at once. The low-power
-       controller takes no request while it is high, and it removes the
-       low-power requests from ``ctrl_request`` in the same cycle.
+     - registered: the hard-age condition. A dirty or in-flight lane has
+       reached ``AGE_HARD``, or a measurement phyupd is due (measurement age
+       at ``MEAS_AGE_HARD``, the room rule met, a tracker free and
+       ``upd_ready`` high), or a training program waits for phymstr with
+       ``mstr_ready`` high. The low-power controller takes no request while it
+       is high, and it removes the low-power requests from ``ctrl_request`` in
+       the same cycle.
    * - ``*_claim``, ``*_grant``
      - ctrlupd, low-power and frequency engines; arbiter
      - a claim is a level, held from wanting the interface until the engine's
@@ -149,8 +164,10 @@ granted one cycle before ``dfi_ctrlupd_ack`` rises, and the ``owner`` output
        ``WIN_COUNT``.
    * - ``ctrlupd_work``
      - arbiter
-     - registered: a ctrlupd window acknowledged for a claim made in this
-       cycle has room for some waiting work (see ctrlupd engine).
+     - level: a ctrlupd window acknowledged for a claim made in this cycle
+       has room for some waiting work (see ctrlupd engine). Compared from
+       registers in this cycle, so a ``T_CTRLUPD.MAX`` committed in the cycle
+       before the request rises counts for its claim.
    * - ``ctrlupd_room``
      - ctrlupd engine
      - registered: ``T_CTRLUPD.MAX`` minus the cycle in which an
@@ -170,7 +187,8 @@ granted one cycle before ``dfi_ctrlupd_ack`` rises, and the ``owner`` output
      - level: the training phase of a phymstr window or of initialization,
        with the window open. Falls when the window is lost, or one cycle
        after ``train_end``. The sequencer is busy from ``train_go`` to
-       ``train_end``. Training is not started while it or a tracker is busy.
+       ``train_end``. Training is not started while it or a tracker is busy,
+       and no measurement starts or is raised while it is busy.
    * - ``train_end``
      - training sequencer
      - pulse: the sequencer has finished with the window, its restore
@@ -276,6 +294,24 @@ acknowledges are low, even while a batch taken late in the residency is still
 settling. That batch keeps the stream busy, so no batch, measurement or
 training starts in a later window until it has settled.
 
+Hard-age condition. The policy registers three flags with the same lag after
+the ages: the lane flag (oldest age at ``AGE_HARD``), the measurement flag
+(measurement age at ``MEAS_AGE_HARD`` and room for the measurement window,
+both as for the raise, and in the previous cycle a free due tracker, no lane
+blocking a negative limit, and ``upd_ready``), and the training flag (in the
+previous cycle a program waiting with ``mstr_ready``). ``hard_age`` is their
+OR, registered in its own flop from the same terms. A code-batch phyupd
+rises on the lane flag (or a refresh with the soft flag), a measurement
+phyupd only while the measurement flag and the same terms in the current
+cycle hold, and a training phymstr only while the training flag and the
+program still waiting hold. A measurement or training request therefore
+never rises in a cycle in which ``hard_age`` is low, so a low-power request
+acknowledged in that cycle is never overtaken, and in a cycle in which it is
+high every low-power request decided then is refused and none holds the raise
+off. The flags cost one cycle against the unregistered terms, so a
+measurement phyupd rises one cycle after the tracker becomes due or the
+retry gap ends, and a training phymstr one cycle after ``train_req``.
+
 Low power and ctrlupd. ``lp_claim`` is granted from NONE after ``ctrlupd_claim``
 in priority, and never in the cycle ``dfi_ctrlupd_req`` rises, so a ctrlupd
 request and a low-power request that rise together never give low power the
@@ -342,6 +378,15 @@ reads CTRLUPD from the cycle before the acknowledge rises and returns to
 NONE in the cycle after the first cycle with request and acknowledge low, as
 for a PHY request.
 
+Limits and the fit. ``ctrlupd_work`` rests on ``ctrlupd_room`` of the cycle
+before, which was computed with the limits of the cycle before that. The
+engine therefore decides a claim, and in CLAIM an acknowledge, only in a
+cycle whose ``T_CTRLUPD`` limits equal those of the two cycles before
+(``limits_prev_reg``, ``limits_held_reg``). A commit of new limits as a
+request rises delays its claim by two cycles, and one in the cycle of a claim
+drops that claim, so no acknowledge is given on a fit taken with other
+limits.
+
 Release bound. After the acknowledge falls the engine counts the cycles of
 DROP (``drop_reg``). A request still high in the 16th cycle with the
 acknowledge low finds the engine in LAST, whose claim is low, so the owner is
@@ -352,10 +397,11 @@ without an error, because IDLE takes only a rising request. A request that
 rose again under the acknowledge after falling in CUT is in DROP when the
 acknowledge falls and has the same bound.
 
-Fit rule. The arbiter registers ``ctrlupd_work`` as the OR of the following,
-each against ``ctrlupd_room``, which the engine registers as ``T_CTRLUPD.MAX``
-minus the cycle of the acknowledge decision that a claim in the next cycle
-would lead to.
+Fit rule. ``ctrlupd_work`` is the OR of the following, each compared in the
+claim's own cycle against ``ctrlupd_room``, which the engine registers as
+``T_CTRLUPD.MAX`` minus the cycle of the acknowledge decision that a claim in
+the next cycle would lead to. A claim in the first cycle of a request
+therefore sees a ``T_CTRLUPD.MAX`` committed in the cycle before.
 
 .. list-table::
    :header-rows: 1
@@ -372,8 +418,9 @@ would lead to.
      - ``osc_meas_need + 12``
 
 The slot length and ``osc_meas_need`` are registered one stage ahead of the
-compare, so the path from the lane bits and due flags to ``ctrlupd_work`` is
-one 18-bit compare and an OR. With no dirty lane and no due measurement the
+compare, so ``ctrlupd_work`` is one 18-bit compare of two registers and an OR.
+It meets the claim in the ctrlupd engine well before the request input does,
+which arrives after its input delay. With no dirty lane and no due measurement the
 claim never rises, so an idle block never takes a ctrlupd window.
 
 Low-power and frequency-change controller
@@ -465,26 +512,30 @@ the enables come from ``fmp_lp_clock_enables``.
      - CSR
      - registered pulses.
 
-Low-power handshake. A request is taken in its first cycle when the owner is
-NONE, ``ctrlupd_claim`` is low, ``dfi_ctrlupd_req`` is not rising and the PHY
-requests, their acknowledges and ``dfi_init_start`` are low, or when the owner
-is already LOWPOWER (second request), and never during a frequency change or
-while ``hard_age`` is high. A PHY acknowledge marked stale counts as low here,
-in the release tail below and in the window close that a frequency change
-waits for, so an acknowledge that the controller holds past the bound holds
-off nothing once its handshake has ended. An acknowledge that falls and rises
-again without a request is not marked and is flagged by the PHY engine.
-The arbiter grants LOWPOWER in the same edge, so
-the acknowledge and the owner are seen together in the next cycle. The arbiter
-returns the owner to NONE in the cycle after a PHY or ctrlupd handshake's last
-owned cycle, so a request that rises in that last cycle (the old owner's
-request and acknowledge low, no ctrlupd request) waits one cycle and is taken
-in the first cycle the owner is NONE, as long as its acknowledge then comes by
-cycle ``T_LP.RESP`` and ``hard_age`` is low in that cycle. Any other request
-not taken in its first cycle is never acknowledged. The take and ``ctrl_request`` use the same registered
-``hard_age``, so the arbiter never grants LOWPOWER and starts a phyupd in the
-same edge, and a refused request holds off no PHY request while the flag stays
-high. The wakeup time of the request's code is registered from the active
+Low-power handshake. ``fmp_lp_admit`` decides which requests may be taken
+(``eligible``) and which wait behind a release (``tail_ok``). A request is
+taken in its first cycle when the owner is NONE, ``ctrlupd_claim`` is low,
+``dfi_ctrlupd_req`` is not rising and the PHY requests and ``dfi_init_start``
+are low, or when the owner is already LOWPOWER (second request), and never
+during a frequency change or while ``hard_age`` is high. With the owner NONE
+a PHY acknowledge belongs to no handshake: it is stale, or it rose with no
+request, which the PHY engine flags. Either way it holds off no request. A
+PHY acknowledge marked stale also counts as low in the release tail below and
+in the window close that a frequency change waits for, so an acknowledge that
+the controller holds past the bound holds off nothing once its handshake has
+ended. In the release tail a live acknowledge still holds a waiting request
+off. The arbiter grants LOWPOWER in the same edge, so the acknowledge and the
+owner are seen together in the next cycle. The arbiter returns the owner to
+NONE in the cycle after a PHY or ctrlupd handshake's last owned cycle, so a
+request that rises in that last cycle (the old owner's request and
+acknowledge low, no ctrlupd request) waits one cycle and is taken in the
+first cycle the owner is NONE, as long as its acknowledge then comes by cycle
+``T_LP.RESP`` and ``hard_age`` is low in that cycle. Any other request not
+taken in its first cycle is never acknowledged. The take and
+``ctrl_request`` use the same registered ``hard_age``, so the arbiter never
+grants LOWPOWER and starts a PHY request in the same edge, and a refused
+request holds off no PHY request while the condition holds (see the
+hard-age condition under Interface owner and windows). The wakeup time of the request's code is registered from the active
 ``T_LP_WAKEUP`` in the first cycle of the acknowledge.
 
 The data path is idle while lp_data is held, or while lp_ctrl is held and its
@@ -1406,8 +1457,9 @@ other input free.
        and a record kept by a clear reached in depth 12
    * - ``fmp_lp_freq.sby``
      - one low-power handshake: a take only while allowed, with the
-       acknowledge low, in the request's first cycle or later in time for an
-       acknowledge by cycle ``T_LP.RESP``; the acknowledge rising exactly one
+       acknowledge low, in the request's first cycle or, behind a release
+       tail, in its second cycle in time for an acknowledge by cycle
+       ``T_LP.RESP``; the acknowledge rising exactly one
        cycle after a take and no later than cycle ``T_LP.RESP``; held until
        its request first falls; a request neither taken nor waiting behind a
        release (as one refused at the hard age) never taken before it falls;
@@ -1416,10 +1468,18 @@ other input free.
        through the residency; the drain count equal to the cycles the
        acknowledge has been high; ``proto_err`` exactly for a request raised
        over a high acknowledge; the residency flags; outputs low after
-       reset. ``T_LP.RESP`` 2 to 5, wakeup times 2 to 6, every other input
-       free.
-     - proved unbounded (PDR), BMC to depth 40, five covers reached by
-       depth 8
+       reset. An eligible request taken in its first cycle unless its
+       acknowledge is high. ``fmp_lp_admit`` against the PHY engine, with the
+       owner, the claims and the hard-age condition free: every request with
+       the owner NONE, no ctrlupd claim or rising ctrlupd request, no PHY
+       request, no frequency change and ``hard_age`` low eligible whatever the
+       PHY acknowledges do; none eligible under ``hard_age`` or with another
+       owner; the release tail exactly when the old owner's requests and live
+       acknowledges are low. ``T_LP.RESP`` 2 to 5, wakeup times 2 to 6, every
+       other input free.
+     - proved unbounded (PDR), BMC to depth 40, eight covers reached by
+       depth 8, among them a request admitted beside an acknowledge with no
+       request
    * - ``fmp_upd_arbiter.sby``
      - one owner with the ctrlupd, low-power, frequency and training claims;
        owner left only for NONE; PHY requests only from NONE with no
@@ -1430,10 +1490,16 @@ other input free.
        open and budget left for the next cycle; releases only to the owner's
        engine; owner NONE in the cycle after the last owned cycle of a PHY or
        ctrlupd handshake; ctrlupd shown as owner only from its acknowledge;
-       no go rising for a tracker or the sequencer still busy. Two lanes, one
-       rank, the ctrlupd window and cut assumed only with its acknowledge
-       high.
-     - proved unbounded (PDR), BMC to depth 30
+       no go rising for a tracker or the sequencer still busy, nor for a
+       tracker while the sequencer is busy; a measurement
+       phyupd only with ``hard_age`` high, a phymstr only with it or an
+       escalation, a code-batch phyupd only with it or a refresh. Two lanes,
+       one rank, the ctrlupd window and cut assumed only with its
+       acknowledge high, and a low-power request counted in ``ctrl_request``
+       unless ``hard_age`` is high.
+     - proved unbounded (PDR), BMC to depth 30, covers of a measurement
+       phyupd and of a training phymstr raised over a refused low-power
+       request reached by depth 5
 
 The sequencer's clock (``u_seq_clock_gate``) runs while ``train_busy``,
 ``train_drain_busy`` or ``train_wake`` is high, so the ``START`` pulse and an

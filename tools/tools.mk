@@ -38,3 +38,10 @@ SIM_ELAB_TEMPLATE := poppy elab --top {top} {files}
 LAYOUT_SYNTH_CMD := gatesyn tools/layout_synth.tcl
 LAYOUT_FLOW_VARIABLES := OPENROAD_EXE=$(LAYOUT_EXE) LAYOUT_CHECKS_TCL=tools/layout_checks.tcl
 EQUIV_CHECK_CMD = $(PYTHON) tools/equiv_check.py
+
+# gate-level run of a netlist with the ASAP7 RVT cell models: four-state, so every register and RAM word
+# starts unknown, and zero-delay cells with specify paths and timing checks off; the runner fills {top},
+# {seed}, {files} and {plusargs}
+SIM_GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+SIM_GATE_CELLS = $(sort $(wildcard $(SIM_GATE_CELL_DIR)/*RVT*.v)) $(SIM_GATE_CELL_DIR)/empty.v
+SIM_GATE_TEMPLATE = poppy sim --top {top} --seed {seed} -nospecify --timescale 1ns/1ps $(SIM_GATE_CELLS) {files} {plusargs}

@@ -240,7 +240,7 @@ module tb_arbiter;
   logic prev_upd_start;
   logic prev_mstr_start;
   logic prev_owner_none;
-  logic prev_work;
+  logic work_model;
   int prev_rdc_need;
   int prev_osc_need;
   logic ctrl_opened;
@@ -659,6 +659,10 @@ module tb_arbiter;
   int model_osc_quiet;
   wire model_rdc_free = !model_rdc_busy && model_rdc_quiet == 0;
   wire model_osc_free = !model_osc_busy && model_osc_quiet == 0;
+  // nor while the sequencer is still busy from its window
+  wire model_train_running;
+  wire model_rdc_ready = model_rdc_free && !model_train_running;
+  wire model_osc_ready = model_osc_free && !model_train_running;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -893,6 +897,7 @@ module tb_arbiter;
     if (!rst_n) model_train_busy <= 1'b0;
     else model_train_busy <= !train_end && (model_train_busy || train_go);
   end
+  assign model_train_running = model_train_busy && !train_end;
 
   // room of a ctrlupd window if acknowledged now, and the oscillator's need
   always @(posedge clk) begin
@@ -1188,7 +1193,7 @@ module tb_arbiter;
     // hard-age condition: a lane at AGE_HARD, a due measurement phyupd or a
     // training program waiting for phymstr, the last two judged on the
     // previous cycle's terms
-    meas_ready = ((rdc_due && model_rdc_free) || (osc_due && model_osc_free))
+    meas_ready = ((rdc_due && model_rdc_ready) || (osc_due && model_osc_ready))
         && !(meas_limit < 0 && (|(lane_dirty | lane_inflight))) && upd_ready;
     meas_hold = due_prev && meas_age_prev >= cfg_meas_age_hard && meas_flag_ok && meas_ready_prev;
     train_ready = train_wanted_model && mstr_ready;
@@ -1576,7 +1581,7 @@ module tb_arbiter;
       if (owner == `FMP_OWNER_FREQ && safe_point
           && !(init_only && !inj_busy && !apply_busy && !rdc_win_go && !osc_win_go))
         fail("safe_point in FREQ outside a quiet initialization");
-      if (ctrlupd_work != prev_work) fail("ctrlupd_work differs from the fit model");
+      if (ctrlupd_work != work_model) fail("ctrlupd_work differs from the fit model");
       if (owner == `FMP_OWNER_FREQ && win_budget != {`FMP_BUDGET_W{1'b1}}) fail("budget in FREQ");
       if (owner_phy && int'(win_budget) > prev_remaining - `FMP_RELEASE_MARGIN - 1 && win_budget != 0)
         fail("phy window budget above the remaining time less the margin");
@@ -1586,9 +1591,6 @@ module tb_arbiter;
     prev_upd_start <= upd_start;
     prev_mstr_start <= mstr_start;
     prev_owner_none <= (owner == `FMP_OWNER_NONE);
-    prev_work <= ((|lane_dirty) && int'(ctrlupd_room) >= CODE_NEED)
-        || (rdc_due && model_rdc_free && prev_rdc_need >= 0 && int'(ctrlupd_room) >= prev_rdc_need)
-        || (osc_due && model_osc_free && prev_osc_need != 0 && int'(ctrlupd_room) >= prev_osc_need + MEAS_LAG);
     prev_rdc_need <= (cfg_rdc_len == 0) ? -1 : NUM_RANKS * int'(cfg_rdc_len) + MEAS_LAG;
     prev_osc_need <= int'(osc_meas_need);
     ctrl_req_prev <= ctrl_req;
@@ -1596,6 +1598,12 @@ module tb_arbiter;
     ctrl_opened <= owner == `FMP_OWNER_CTRLUPD && (ctrl_opened || ctrlupd_win_open);
     prev_remaining <= int'(phy_win_remaining);
   end
+
+  // ctrlupd fit against the room of this cycle, so that a commit of
+  // T_CTRLUPD.MAX just before a request is seen by its claim
+  assign work_model = ((|lane_dirty) && int'(ctrlupd_room) >= CODE_NEED)
+      || (rdc_due && model_rdc_ready && prev_rdc_need >= 0 && int'(ctrlupd_room) >= prev_rdc_need)
+      || (osc_due && model_osc_ready && prev_osc_need != 0 && int'(ctrlupd_room) >= prev_osc_need + MEAS_LAG);
 
   // the start-up of a batch (its first beat at most six cycles after
   // batch_start) is over before any new batch, measurement or training,
