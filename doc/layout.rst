@@ -168,7 +168,383 @@ There is no timing exception.
 Results
 -------
 
-Figures to be filled from the run.
+All figures were measured by ``make pnr`` with ``PNR_CORES=4`` on commit
+``cd22cdb``, on a machine shared with other jobs. Every unit passes: no
+negative setup or hold slack at either corner, no router DRC violation, every
+net routed and no fault of the wiring check, and the routed netlist proved
+equal to the RTL. The run took 25 minutes for the 26 layouts.
+
+Cells are the standard cells of the finished layout, buffers and hold cells
+included, taps and fillers left out. Area is that of the cells and macros in
+square micrometres, and slack is in picoseconds after extraction of the
+routed wires. Minutes count synthesis, layout and the equivalence check of the
+unit. A unit's cell count differs from its share in ``syn/README.rst``,
+because it is synthesized without the constants of its neighbours and layout
+adds buffers for hold and at the ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Build
+     - Cells
+     - Macros
+     - Area
+     - Setup WC
+     - Hold WC
+     - Setup BC
+     - Hold BC
+     - DRC
+     - Unrouted
+     - Equivalence
+     - Minutes
+   * - ``csr``
+     - large
+     - 15,231
+     - 0
+     - 2,026.4
+     - 626.7
+     - 44.6
+     - 852.8
+     - 17.7
+     - 0
+     - 0
+     - equal
+     - 1.1
+   * - ``phyupd``
+     - large
+     - 717
+     - 0
+     - 77.6
+     - 775.5
+     - 56.5
+     - 921.7
+     - 29.7
+     - 0
+     - 0
+     - equal
+     - 0.6
+   * - ``ctrlupd``
+     - large
+     - 501
+     - 0
+     - 57.5
+     - 644.9
+     - 73.8
+     - 930.4
+     - 21.8
+     - 0
+     - 0
+     - equal
+     - 0.6
+   * - ``latency_timers``
+     - large
+     - 3,312
+     - 0
+     - 413.9
+     - 1,386.8
+     - 62.0
+     - 1,645.6
+     - 20.4
+     - 0
+     - 0
+     - equal
+     - 0.7
+   * - ``upd_arbiter``
+     - large
+     - 2,329
+     - 0
+     - 259.3
+     - 437.4
+     - 73.5
+     - 761.1
+     - 21.5
+     - 0
+     - 0
+     - equal
+     - 0.7
+   * - ``lp_freq``
+     - large
+     - 2,026
+     - 0
+     - 229.9
+     - 305.3
+     - 56.7
+     - 701.2
+     - 15.3
+     - 0
+     - 0
+     - equal
+     - 0.7
+   * - ``code_file``
+     - large
+     - 11,961
+     - 6
+     - 3,751.2
+     - 820.9
+     - 41.2
+     - 943.0
+     - 7.5
+     - 0
+     - 0
+     - equal
+     - 1.3
+   * - ``cmd_inject``
+     - large
+     - 25,298
+     - 3
+     - 4,126.7
+     - 793.5
+     - 23.9
+     - 974.4
+     - 15.8
+     - 0
+     - 0
+     - equal
+     - 1.7
+   * - ``rdc_tracker``
+     - large
+     - 30,091
+     - 0
+     - 3,937.3
+     - 425.5
+     - 29.0
+     - 757.7
+     - 10.1
+     - 0
+     - 0
+     - equal
+     - 1.6
+   * - ``osc_tracker``
+     - large
+     - 10,548
+     - 0
+     - 1,496.5
+     - 488.6
+     - 40.8
+     - 784.0
+     - 7.6
+     - 0
+     - 0
+     - equal
+     - 1.1
+   * - ``train_ucode``
+     - large
+     - 381
+     - 0
+     - 31.1
+     - 287.3
+     - 340.6
+     - 686.6
+     - 298.1
+     - 0
+     - 0
+     - equal
+     - 0.7
+   * - ``train_cost``
+     - large
+     - 1,672
+     - 0
+     - 198.2
+     - 493.9
+     - 65.9
+     - 789.0
+     - 20.0
+     - 0
+     - 0
+     - equal
+     - 0.7
+   * - ``train_ctrl``
+     - large
+     - 1,169
+     - 0
+     - 123.4
+     - 242.6
+     - 72.9
+     - 666.6
+     - 21.3
+     - 0
+     - 0
+     - equal
+     - 0.7
+   * - ``train_word``
+     - large
+     - 10,441
+     - 0
+     - 1,493.4
+     - 1,362.0
+     - 40.7
+     - 1,650.0
+     - 20.3
+     - 0
+     - 0
+     - equal
+     - 1.0
+   * - ``train_eval``
+     - large
+     - 32,957
+     - 0
+     - 4,592.8
+     - 704.8
+     - 38.2
+     - 886.2
+     - 10.8
+     - 0
+     - 0
+     - equal
+     - 1.7
+   * - ``train_results``
+     - large
+     - 596
+     - 3
+     - 1,116.2
+     - 913.3
+     - 72.5
+     - 992.7
+     - 22.2
+     - 0
+     - 0
+     - equal
+     - 0.7
+   * - ``train_seq_2ch``
+     - large
+     - 26,143
+     - 3
+     - 4,656.4
+     - 879.8
+     - 36.3
+     - 976.4
+     - 11.3
+     - 0
+     - 0
+     - equal
+     - 1.4
+   * - ``csr``
+     - small
+     - 13,618
+     - 0
+     - 1,775.5
+     - 594.8
+     - 40.7
+     - 837.5
+     - 17.6
+     - 0
+     - 0
+     - equal
+     - 1.0
+   * - ``latency_timers``
+     - small
+     - 786
+     - 0
+     - 106.3
+     - 1,522.3
+     - 55.6
+     - 1,724.5
+     - 14.5
+     - 0
+     - 0
+     - equal
+     - 0.8
+   * - ``upd_arbiter``
+     - small
+     - 1,475
+     - 0
+     - 169.0
+     - 391.4
+     - 48.4
+     - 741.7
+     - 11.8
+     - 0
+     - 0
+     - equal
+     - 0.7
+   * - ``lp_freq``
+     - small
+     - 1,820
+     - 0
+     - 206.7
+     - 419.2
+     - 65.2
+     - 757.1
+     - 18.5
+     - 0
+     - 0
+     - equal
+     - 0.7
+   * - ``code_file``
+     - small
+     - 16,386
+     - 0
+     - 2,317.6
+     - 761.7
+     - 35.6
+     - 917.7
+     - 8.8
+     - 0
+     - 0
+     - equal
+     - 1.3
+   * - ``cmd_inject``
+     - small
+     - 14,517
+     - 3
+     - 2,935.0
+     - 923.8
+     - 33.9
+     - 1,001.9
+     - 15.9
+     - 0
+     - 0
+     - equal
+     - 1.1
+   * - ``rdc_tracker``
+     - small
+     - 5,126
+     - 0
+     - 675.2
+     - 465.3
+     - 62.4
+     - 773.4
+     - 17.0
+     - 0
+     - 0
+     - equal
+     - 0.8
+   * - ``osc_tracker``
+     - small
+     - 3,329
+     - 0
+     - 470.7
+     - 461.9
+     - 37.5
+     - 769.9
+     - 6.5
+     - 0
+     - 0
+     - equal
+     - 0.7
+   * - ``train_seq``
+     - small
+     - 13,308
+     - 0
+     - 1,827.2
+     - 860.4
+     - 16.1
+     - 965.7
+     - 8.2
+     - 0
+     - 0
+     - equal
+     - 0.9
+
+The worst setup slack is 242.6 ps (``train_ctrl``, WC), and the worst hold
+slack is 6.5 ps (``osc_tracker`` of the small build, BC). No path failed, so
+no RTL change was needed.
+
+An earlier run with a hold margin of 50 ps failed hold in ``cmd_inject`` of
+the large build by 2.5 ps at BC (a register that feeds itself, with 36 ps of
+clock-to-output and one gate), after the repair had reached its limit of hold
+buffers. That was a matter of the margin, not of the RTL (see Constraints).
 
 Notes
 -----
