@@ -98,7 +98,8 @@ read are failures too.
        the router's rule check of the finished layout
        (``6_route_drc_final.rpt``)
    * - Equivalence
-     - any exit status of the equivalence checker but 0
+     - any exit status of the equivalence checker but 0, with the RTL's x
+       values free and, where that fails, taken as any value
 
 Settings
 --------
@@ -160,8 +161,9 @@ compares two paths from the same clock edge, so the period jitter that fills
 most of the setup margin does not enter it. The clock tree and its skew are
 timed from the extracted layout at both corners, and the 20 ps cover
 variation and coupling that static timing does not see. With 50 ps for hold
-as well, the first runs needed 2,400 to 7,100 hold buffers in each large unit
-and ``cmd_inject`` of the large build still failed hold at BC by 2.5 ps.
+as well, the first runs needed 2,400 to 7,100 hold buffers in each of the
+larger units, and ``cmd_inject`` of the large build still failed hold at BC
+by 2.5 ps.
 
 There is no timing exception.
 
@@ -169,10 +171,10 @@ Results
 -------
 
 All figures were measured by ``make pnr`` with ``PNR_CORES=4`` on commit
-``cd22cdb``, on a machine shared with other jobs. Every unit passes: no
+``ac2278f``, on a machine shared with other jobs. Every unit passes: no
 negative setup or hold slack at either corner, no router DRC violation, every
 net routed and no fault of the wiring check, and the routed netlist proved
-equal to the RTL. The run took 25 minutes for the 26 layouts.
+equal to the RTL. The run took 21 minutes for the 26 layouts.
 
 Cells are the standard cells of the finished layout, buffers and hold cells
 included, taps and fillers left out. Area is that of the cells and macros in
@@ -210,7 +212,7 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 1.1
+     - 0.9
    * - ``phyupd``
      - large
      - 717
@@ -223,20 +225,20 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.6
+     - 0.5
    * - ``ctrlupd``
      - large
-     - 501
+     - 627
      - 0
-     - 57.5
-     - 644.9
-     - 73.8
-     - 930.4
-     - 21.8
+     - 77.6
+     - 537.3
+     - 64.6
+     - 815.4
+     - 17.5
      - 0
      - 0
      - equal
-     - 0.6
+     - 0.5
    * - ``latency_timers``
      - large
      - 3,312
@@ -252,26 +254,26 @@ adds buffers for hold and at the ports.
      - 0.7
    * - ``upd_arbiter``
      - large
-     - 2,329
+     - 2,366
      - 0
-     - 259.3
-     - 437.4
-     - 73.5
-     - 761.1
-     - 21.5
+     - 259.6
+     - 417.8
+     - 61.2
+     - 751.4
+     - 16.8
      - 0
      - 0
      - equal
      - 0.7
    * - ``lp_freq``
      - large
-     - 2,026
+     - 1,787
      - 0
-     - 229.9
-     - 305.3
-     - 56.7
-     - 701.2
-     - 15.3
+     - 201.5
+     - 500.0
+     - 51.5
+     - 777.5
+     - 12.9
      - 0
      - 0
      - equal
@@ -288,7 +290,7 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 1.3
+     - 1.0
    * - ``cmd_inject``
      - large
      - 25,298
@@ -301,7 +303,7 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 1.7
+     - 1.3
    * - ``rdc_tracker``
      - large
      - 30,091
@@ -314,7 +316,7 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 1.6
+     - 1.2
    * - ``osc_tracker``
      - large
      - 10,548
@@ -327,7 +329,7 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 1.1
+     - 0.8
    * - ``train_ucode``
      - large
      - 381
@@ -340,7 +342,7 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.7
+     - 0.5
    * - ``train_cost``
      - large
      - 1,672
@@ -353,7 +355,7 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.7
+     - 0.5
    * - ``train_ctrl``
      - large
      - 1,169
@@ -366,7 +368,7 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.7
+     - 0.6
    * - ``train_word``
      - large
      - 10,441
@@ -379,7 +381,7 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 1.0
+     - 0.8
    * - ``train_eval``
      - large
      - 32,957
@@ -392,7 +394,7 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 1.7
+     - 1.3
    * - ``train_results``
      - large
      - 596
@@ -405,7 +407,7 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.7
+     - 0.6
    * - ``train_seq_2ch``
      - large
      - 26,143
@@ -418,7 +420,7 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 1.4
+     - 1.3
    * - ``csr``
      - small
      - 13,618
@@ -431,7 +433,7 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 1.0
+     - 0.8
    * - ``latency_timers``
      - small
      - 786
@@ -444,29 +446,29 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.8
+     - 0.6
    * - ``upd_arbiter``
      - small
-     - 1,475
+     - 1,478
      - 0
-     - 169.0
-     - 391.4
-     - 48.4
-     - 741.7
-     - 11.8
+     - 168.3
+     - 503.2
+     - 45.9
+     - 786.0
+     - 10.5
      - 0
      - 0
      - equal
      - 0.7
    * - ``lp_freq``
      - small
-     - 1,820
+     - 1,580
      - 0
-     - 206.7
-     - 419.2
-     - 65.2
-     - 757.1
-     - 18.5
+     - 177.2
+     - 497.9
+     - 77.0
+     - 779.3
+     - 23.9
      - 0
      - 0
      - equal
@@ -483,7 +485,7 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 1.3
+     - 1.1
    * - ``cmd_inject``
      - small
      - 14,517
@@ -496,7 +498,7 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 1.1
+     - 1.0
    * - ``rdc_tracker``
      - small
      - 5,126
@@ -535,7 +537,7 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.9
+     - 1.0
 
 The worst setup slack is 242.6 ps (``train_ctrl``, WC), and the worst hold
 slack is 6.5 ps (``osc_tracker`` of the small build, BC). No path failed, so
@@ -563,3 +565,8 @@ Notes
   netlist must act as one of the RTL. For ``osc_tracker``, which has two
   clocks, the check of pulses on clocks and resets is off, as the tool needs
   for more than one clock.
+- Twelve units hold x values in their RTL as the equivalence checker reads
+  it. The check first requires the netlist to agree whatever such an x holds,
+  and only where that finds a difference lets the x take any value. The
+  summary then says ``equal, x any``. In the run above every unit was proved
+  with its x values free.
