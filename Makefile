@@ -138,7 +138,8 @@ synth:
 	done
 
 # layout of every unit of pnr/units.txt, timed at the slow and fast corners, and the equivalence of
-# each routed netlist with its RTL (release only, not in CI); one layout at a time on PNR_CORES threads
+# each routed netlist with its RTL, then make gate-sim (release only, not in CI); one layout at a time on
+# PNR_CORES threads
 PNR_CORES ?= 4
 
 .PHONY: pnr
@@ -146,6 +147,7 @@ pnr:
 	$(PYTHON) pnr/run_pnr.py --work $(BUILD)/pnr --cores $(PNR_CORES) --synth-cmd '$(LAYOUT_SYNTH_CMD)' \
 	  --equiv-cmd '$(EQUIV_CHECK_CMD)' $(foreach variable,$(LAYOUT_FLOW_VARIABLES),--flow-var $(variable)) \
 	  $(if $(ONLY),--only '$(ONLY)')
+	@$(if $(ONLY),echo "gate-level simulation not run: ONLY selects units",$(MAKE) --no-print-directory gate-sim BUILD=$(BUILD) JOBS=$(JOBS))
 
 # gate-level simulation of both netlists, synthesized first where one is missing or older than its
 # sources: each test of the lists in GATE_LIST beside its RTL run, and the reset from unknown state

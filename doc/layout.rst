@@ -8,7 +8,9 @@ parameters that ``fmp_top`` gives it, and then placed, routed and finished
 under the stock OpenROAD flow scripts on ASAP7. Every unit takes its settings
 from one ``pnr/config.mk`` and its constraints from one ``pnr/unit.sdc``. The
 routed netlist of each unit is then proved equal to the unit's RTL. ``make
-pnr`` runs all of this and is a release check, not part of CI.
+pnr`` runs all of this and then ``make gate-sim``, the gate-level simulation
+of both synthesized netlists (test plan, section Gate-level simulation). It
+is a release check, not part of CI.
 
 The tools that run each step, and their versions, are listed in
 ``tools/README.rst``.
