@@ -68,6 +68,7 @@ module fmp_code_file #(
     output wire [`FMP_CODES_PER_GROUP-1:0] delta_resp_mask,
     output wire [`FMP_CODES_PER_GROUP-1:0] delta_resp_sat,
     output wire delta_resp_stale,
+    output wire delta_busy,
 
     output wire [NUM_LANES-1:0] lane_dirty,
     output wire [NUM_LANES-1:0] lane_inflight,
@@ -225,6 +226,7 @@ module fmp_code_file #(
   wire [`FMP_GROUP_W-1:0] head_data;
   wire [CODES-1:0] head_touched;
   wire queue_empty;
+  wire queue_holds_delta;
 
   fmp_delta_queue #(
       .ADDR_W(ADDR_W),
@@ -250,7 +252,8 @@ module fmp_code_file #(
       .m_addr(head_addr),
       .m_data(head_data),
       .m_touched(head_touched),
-      .empty(queue_empty)
+      .empty(queue_empty),
+      .holds_delta(queue_holds_delta)
   );
 
   // landing, two entries every four cycles on the one port
@@ -354,6 +357,21 @@ module fmp_code_file #(
   assign delta_resp_mask = s2_mask_reg;
   assign delta_resp_sat = s2_sat_reg;
   assign delta_resp_stale = s2_stale_reg;
+
+  // a tracker delta taken and not yet answered, registered; the set point
+  // must not change under it, or it lands as stale
+  reg delta_busy_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      delta_busy_reg <= 1'b0;
+    end else begin
+      delta_busy_reg <= rdc_take || osc_take || queue_holds_delta || (s1_valid_reg && s1_delta) ||
+          s2_delta_reg;
+    end
+  end
+
+  assign delta_busy = delta_busy_reg;
 
   assign word_set_valid = s2_valid_reg && s2_write_reg && !s2_delta_reg;
   assign word_set_lane = s2_lane_reg;

@@ -27,7 +27,8 @@ module fmp_delta_queue #(
     output wire [`FMP_GROUP_W-1:0] m_data,
     output wire [`FMP_CODES_PER_GROUP-1:0] m_touched,
 
-    output wire empty
+    output wire empty,
+    output wire holds_delta
 );
 
   localparam CODES = `FMP_CODES_PER_GROUP;
@@ -98,6 +99,20 @@ module fmp_delta_queue #(
   assign m_data = entry_data_reg[head_reg];
   assign m_touched = entry_touched_reg[head_reg];
   assign empty = (count_reg == {(PTR_W + 1) {1'b0}}) && !stage_valid_reg;
+
+  // tracker deltas staged or queued
+  reg [DEPTH-1:0] slot_delta;
+
+  always @(*) begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      slot_delta[i] = slot_valid_reg[i] &&
+          ((entry_source_reg[i] == `FMP_SRC_RDC) || (entry_source_reg[i] == `FMP_SRC_OSC));
+    end
+  end
+
+  wire stage_delta = stage_valid_reg &&
+      ((stage_source_reg == `FMP_SRC_RDC) || (stage_source_reg == `FMP_SRC_OSC));
+  assign holds_delta = stage_delta || (|slot_delta);
 
   // codes with a nonzero step
   always @(*) begin

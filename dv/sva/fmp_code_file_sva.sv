@@ -74,6 +74,10 @@ module fmp_code_file_sva #(
   input logic [`FMP_LANE_W-1:0] word_set_lane,
   input logic [`FMP_GROUP_SEL_W-1:0] word_set_group,
   input logic queue_empty,
+  input logic [`FMP_SRC_W-1:0] queue_stage_source,
+  input logic [`FMP_SRC_W-1:0] queue_entry_source[16],
+  input logic [`FMP_SRC_W-1:0] s1_source,
+  input logic delta_busy,
   input logic s2_write,
   input logic s2_delta,
   input logic [`FMP_LANE_W-1:0] s2_lane,
@@ -259,6 +263,24 @@ module fmp_code_file_sva #(
   a_word_set_all_landed :
   assert property (queue_empty && !s1_valid && !s2_valid |-> words_pending == '0);
 
+  // delta_busy: a tracker delta taken, staged, queued or landing in the cycle before
+  function automatic logic is_delta(input logic [`FMP_SRC_W-1:0] source);
+    return source == `FMP_SRC_RDC || source == `FMP_SRC_OSC;
+  endfunction
+
+  logic delta_held;
+  always_comb begin
+    delta_held = (rdc_delta_valid && rdc_delta_ready) || (osc_delta_valid && osc_delta_ready) ||
+        (queue_stage_valid && is_delta(queue_stage_source)) || (s1_valid && is_delta(s1_source)) ||
+        (s2_valid && s2_delta);
+    for (int i = 0; i < QueueDepth; i++) begin
+      if (queue_slot_valid[i] && is_delta(queue_entry_source[i])) delta_held = 1'b1;
+    end
+  end
+
+  a_delta_busy :
+  assert property (1'b1 |=> delta_busy == $past(delta_held));
+
   // batches
   a_batch_start_idle :
   assert property (batch_start |-> !apply_busy);
@@ -355,6 +377,10 @@ bind fmp_code_file fmp_code_file_sva #(
   .word_set_lane(word_set_lane),
   .word_set_group(word_set_group),
   .queue_empty(queue_empty),
+  .queue_stage_source(u_queue.stage_source_reg),
+  .queue_entry_source(u_queue.entry_source_reg),
+  .s1_source(s1_source_reg),
+  .delta_busy(delta_busy_reg),
   .s2_write(s2_write_reg),
   .s2_delta(s2_delta_reg),
   .s2_lane(s2_lane_reg),

@@ -116,6 +116,7 @@ module tb_code_file;
   logic [Codes-1:0] delta_resp_mask;
   logic [Codes-1:0] delta_resp_sat;
   logic delta_resp_stale;
+  logic delta_busy;
   logic [NumLanes-1:0] lane_dirty;
   logic [NumLanes-1:0] lane_inflight;
   logic [NumLanes-1:0] lane_served;
@@ -187,6 +188,7 @@ module tb_code_file;
     .delta_resp_mask(delta_resp_mask),
     .delta_resp_sat(delta_resp_sat),
     .delta_resp_stale(delta_resp_stale),
+    .delta_busy(delta_busy),
     .lane_dirty(lane_dirty),
     .lane_inflight(lane_inflight),
     .lane_served(lane_served),
@@ -289,6 +291,8 @@ module tb_code_file;
   int stale_responses;
   int saturations;
   int forwarded;
+  bit delta_busy_expected;
+  int delta_busy_cycles;
 
   function automatic int index_of(input int fsp, input int lane, input int group);
     return fsp * 64 + lane * 4 + group;
@@ -409,7 +413,16 @@ module tb_code_file;
       bit rdc_ready_expected;
       bit osc_ready_expected;
       bit train_beat_now;
+      bit delta_held;
       int beat_lane;
+
+      // a delta staged, queued or awaiting its response, or taken in the cycle before
+      if (delta_busy !== delta_busy_expected) begin
+        fail($sformatf("delta_busy %b, expected %b", delta_busy, delta_busy_expected));
+      end
+      if (delta_busy) delta_busy_cycles++;
+      delta_held = (stage_model_valid && is_delta(stage_model.source)) || response_model.size() != 0;
+      foreach (queue_model[i]) if (is_delta(queue_model[i].source)) delta_held = 1'b1;
 
       budget_history[cycle%HistoryDepth] = int'(win_budget);
       close_history[cycle%HistoryDepth] = win_close;
@@ -445,6 +458,7 @@ module tb_code_file;
       end
       rdc_taken = rdc_delta_valid && rdc_delta_ready;
       osc_taken = osc_delta_valid && osc_delta_ready;
+      delta_busy_expected = delta_held || rdc_taken || osc_taken;
       train_taken = train_wr_valid && train_wr_ready;
       ind_taken = ind_valid && ind_code_done;
       if (apb_write && ind_code_done) begin
@@ -687,6 +701,7 @@ module tb_code_file;
       osc_taken = 1'b0;
       train_taken = 1'b0;
       ind_taken = 1'b0;
+      delta_busy_expected = 1'b0;
       for (int f = 0; f < NumFsp; f++)
       for (int l = 0; l < NumLanes; l++)
       for (int g = 0; g < Groups; g++) begin
@@ -1378,11 +1393,12 @@ module tb_code_file;
     $display("RESULT code_file_full_batch_cycles %0d", worst_full_batch);
     $display("merges %0d, stale %0d, saturated %0d, forwarded %0d, full-queue cycles %0d, withdrawn %0d",
              merges, stale_responses, saturations, forwarded, queue_full_cycles, lanes_withdrawn);
+    $display("delta_busy high in %0d cycles", delta_busy_cycles);
     $display("training reads %0d (%0d cycles beside an APB read), beats %0d sent %0d dropped, word sets %0d",
              train_reads, reads_both_waiting, train_beats_seen, train_beats_dropped, word_sets);
     if (merges == 0 || stale_responses == 0 || saturations == 0 || forwarded == 0 ||
         queue_full_cycles == 0 || lanes_withdrawn == 0 || train_reads == 0 || reads_both_waiting == 0 ||
-        train_beats_seen == 0 || train_beats_dropped == 0 || word_sets == 0) begin
+        train_beats_seen == 0 || train_beats_dropped == 0 || word_sets == 0 || delta_busy_cycles == 0) begin
       fail("a case was not reached");
     end
     if (errors == 0) $display("TEST PASSED");
