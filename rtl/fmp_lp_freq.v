@@ -64,6 +64,7 @@ module fmp_lp_freq #(
     input wire [NUM_LANES-1:0] lane_inflight,
     input wire [NUM_LANES-1:0] lane_served,
     input wire apply_busy,
+    input wire delta_busy,
     input wire delta_resp_valid,
     input wire [`FMP_SRC_W-1:0] delta_resp_source,
     input wire word_set_valid,
@@ -365,8 +366,9 @@ module fmp_lp_freq #(
         end
       end
 
+      // deltas still queued in the code file land in the old set point first
       `FMP_FREQ_DRAIN: begin
-        if (drains_idle && stream_idle) begin
+        if (drains_idle && stream_idle && !delta_busy) begin
           discard_now = 1'b1;
           count_next  = 2'd1;
           state_next  = `FMP_FREQ_SWITCH;

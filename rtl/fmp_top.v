@@ -277,6 +277,7 @@ module fmp_top #(
   wire [`FMP_CODES_PER_GROUP-1:0] delta_resp_mask;
   wire [`FMP_CODES_PER_GROUP-1:0] delta_resp_sat;
   wire delta_resp_stale;
+  wire delta_busy;
 
   // errors
   wire err_phyupd_timeout;
@@ -560,6 +561,7 @@ module fmp_top #(
       .lane_inflight(lane_inflight),
       .lane_served(lane_served),
       .apply_busy(apply_busy),
+      .delta_busy(delta_busy),
       .delta_resp_valid(delta_resp_valid),
       .delta_resp_source(delta_resp_source),
       .word_set_valid(word_set_valid),
@@ -803,6 +805,7 @@ module fmp_top #(
       .delta_resp_mask(delta_resp_mask),
       .delta_resp_sat(delta_resp_sat),
       .delta_resp_stale(delta_resp_stale),
+      .delta_busy(delta_busy),
       .lane_dirty(lane_dirty),
       .lane_inflight(lane_inflight),
       .lane_served(lane_served),

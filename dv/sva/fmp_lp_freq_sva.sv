@@ -102,6 +102,7 @@ module fmp_lp_freq_sva #(
   input wire [NUM_LANES-1:0] lane_dirty,
   input wire [NUM_LANES-1:0] lane_inflight,
   input wire apply_busy,
+  input wire delta_busy,
   input wire rdc_drain_busy,
   input wire osc_drain_busy,
   input wire train_drain_busy,
@@ -304,6 +305,15 @@ module fmp_lp_freq_sva #(
                                           !apply_busy))
   else $error("measurements discarded before the trackers delivered their deltas");
 
+  a_discard_landed :
+  assert property (meas_discard |-> $past(!delta_busy))
+  else $error("set point changed while a delta of the old set point was still in the code file");
+
+  // the change held back only by a delta still in the code file
+  c_drain_waits_for_delta :
+  cover property (state_reg == `FMP_FREQ_DRAIN && !rdc_drain_busy && !osc_drain_busy && !train_drain_busy &&
+                  !apply_busy && lane_inflight == '0 && delta_busy);
+
   a_switch_busy :
   assert property (fsp_switch_busy |-> switch_reg && state_reg != `FMP_FREQ_IDLE)
   else $error("FSP_SWITCH busy outside a switch");
@@ -393,6 +403,7 @@ bind fmp_lp_freq fmp_lp_freq_sva #(
   .lane_dirty(lane_dirty),
   .lane_inflight(lane_inflight),
   .apply_busy(apply_busy),
+  .delta_busy(delta_busy),
   .rdc_drain_busy(rdc_drain_busy),
   .osc_drain_busy(osc_drain_busy),
   .train_drain_busy(train_drain_busy),

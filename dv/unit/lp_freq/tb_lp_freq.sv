@@ -16,6 +16,7 @@ module tb_lp_freq;
   localparam int FREQ_GOOD = 3;
   localparam int FREQ_INVALID = 5;
   localparam int FREQ_UNMAPPED = 7;
+  localparam int FREQ_FIRST = 9;
 
   logic clk;
   // starts high, so that the power-up reset is a falling edge also in a simulator without X
@@ -795,6 +796,66 @@ module tb_lp_freq;
     check(data == 32'd0, $sformatf("LANE_STATE %h after the long residency", data));
   endtask
 
+  // a delta still in the code file when the drains end holds the set point:
+  // the code file's status is forced high for a while, as a stub of queued deltas
+  task automatic test_freq_delta_wait();
+    localparam int HOLD = 40;
+    logic [31:0] data;
+    int count = 0;
+    int fall = -1;
+    longint start_beats;
+    wait_owner_none(1000);
+
+    // set point 0 gets a full record, written to both copies while it is not current
+    for (int lane = 0; lane < NL; lane++)
+      for (int group = 0; group < 3; group++) code_write(0, lane, group, word_of(0, lane, group));
+    write_reg(`FMP_REG_FREQ_MAP, (32'(NF - 1) << (2 * FREQ_GOOD)) | (32'd0 << (2 * FREQ_FIRST)));
+    write_reg(`FMP_REG_FREQ_VALID, (32'd1 << FREQ_GOOD) | (32'd1 << FREQ_FIRST));
+    repeat (40) @(posedge clk);
+    check(dut.cur_fsp == NF - 1, "delta wait case not set up on the last set point");
+
+    @(negedge clk);
+    force dut.u_lp_freq.delta_busy = 1'b1;
+    start_beats = beats;
+    dfi_frequency = 5'(FREQ_FIRST);
+    dfi_init_start = 1'b1;
+    while (count < HOLD) begin
+      @(posedge clk);
+      #1;
+      count++;
+      if (fall < 0 && !dfi_init_complete) fall = count;
+      check(dut.cur_fsp == NF - 1, "current set point changed while a delta was held in the code file");
+      check(!dut.meas_discard, "measurements discarded while a delta was held in the code file");
+    end
+    check(fall == 1, $sformatf("dfi_init_complete fell in cycle %0d of the change", fall + 1));
+    check(beats == start_beats, "stream started while a delta was held in the code file");
+
+    @(negedge clk);
+    release dut.u_lp_freq.delta_busy;
+    count = 0;
+    while (dut.cur_fsp != 0 && count < 8) begin
+      @(posedge clk);
+      #1;
+      count++;
+    end
+    check(dut.cur_fsp == 0 && count <= 2, $sformatf("set point changed %0d cycles after the delta landed", count));
+    repeat (HOLD) @(posedge clk);
+    @(negedge clk);
+    dfi_init_start = 1'b0;
+    count = 0;
+    while (!dfi_init_complete && count < 2000) begin
+      @(posedge clk);
+      count++;
+    end
+    check(dfi_init_complete, "change after a held delta did not complete");
+    check(beats - start_beats == 3 * NL, $sformatf("change after a held delta streamed %0d beats",
+                                                   beats - start_beats));
+    expect_phy(0, NL, "after the change behind a held delta");
+    read_reg(`FMP_REG_STATUS, data);
+    check(status_fsp(data) == 0, "change behind a held delta did not make the target current");
+    expect_err(`FMP_ERR_DELTA_STALE, 1'b0, "change behind a held delta");
+  endtask
+
   initial begin
     logic [31:0] data;
     psel = 1'b0;
@@ -837,6 +898,7 @@ module tb_lp_freq;
     test_lp_stale_ack();
     test_lp_meas_due();
     test_lp_ctrl_long();
+    test_freq_delta_wait();
 
     repeat (20) @(posedge clk);
     if (errors == 0) $display("TEST PASSED");
