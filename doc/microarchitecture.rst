@@ -501,6 +501,10 @@ the enables come from ``fmp_lp_clock_enables``.
      - from the units
      - level: arithmetic in progress or a delta or code write not yet
        accepted.
+   * - ``delta_busy``
+     - from the code file
+     - register: a tracker delta was taken, staged, queued or in the
+       read-modify-write in the cycle before.
    * - ``upd_ack_stale``, ``mstr_ack_stale``
      - from the PHY engine
      - level: the acknowledge was still high in the last cycle of its
@@ -581,8 +585,8 @@ gives ``err_lp_protocol`` and is not taken.
      - the grant (DRAIN)
    * - DRAIN
      - high, low, low
-     - the three drains and the stream idle: ``meas_discard``, ``cur_fsp``
-       takes the target (SWITCH)
+     - the three drains, the stream idle and ``delta_busy`` low:
+       ``meas_discard``, ``cur_fsp`` takes the target (SWITCH)
    * - SWITCH
      - high, low, low
      - two cycles, so that ``lane_dirty`` shows the new record (STREAM)
@@ -593,6 +597,17 @@ gives ``err_lp_protocol`` and is not taken.
    * - END
      - low, low, low
      - the owner leaves FREQ, in which cycle ``dfi_init_complete`` rises
+
+Deltas that a tracker handed over before its drain ended can still sit in
+the update queue, where the stream or earlier entries hold them back. DRAIN
+therefore also waits for ``delta_busy`` to fall, so that they land in the old
+set point's pending copy and none is dropped as stale. Once the drains are
+low no new delta enters the queue, and the queue then holds at most 16
+entries ahead of the last delta. Landing takes two entries every four cycles,
+so ``delta_busy`` falls within 36 cycles of the drains and the stream. The wait comes after ``dfi_init_complete`` has fallen, so
+``T_INIT.START`` (reset value 16, minimum 2) does not bound it. It delays
+the stream of the target and counts against ``T_INIT.COMPLETE`` (reset value
+1024, minimum 64) when the controller drops ``dfi_init_start`` early.
 
 A taken change lowers ``dfi_init_complete`` in the next cycle. When a PHY
 window or an acknowledged ctrlupd is open it gives ``err_lp_protocol``, and
@@ -661,7 +676,8 @@ with the data path idle, the tracker enables not rising again in a
 residency, ``dfi_init_complete`` rising only with
 ``dfi_init_start`` and ``init_window`` low and after the stream, low through
 a change, high through a refusal, ``cur_fsp`` moving only at a switch after
-the drains, and each enable high while its drain busy is high and in reset.
+the drains and never in the cycle after ``delta_busy`` was high, and each
+enable high while its drain busy is high and in reset.
 
 Update path
 -----------
@@ -691,6 +707,12 @@ Update path
      - level: from the cycle after ``batch_start`` until no lane is in flight
        and no beat is in the pipeline. If the budget runs short it stays high
        until ``win_close``.
+   * - ``delta_busy``
+     - code file
+     - register: high from the cycle after a tracker delta is taken through
+       the cycle after its ``delta_resp_valid``, so while it is staged,
+       queued or in the read-modify-write. The frequency controller holds
+       ``cur_fsp`` while it is high.
    * - ``win_lost``
      - arbiter, phyupd engine
      - level: the window has been cut (an acknowledge lost, a ctrlupd
