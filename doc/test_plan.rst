@@ -1194,6 +1194,9 @@ section Interface ownership, are reached where the point is hit.
      - a training read and an APB code read in the same cycle
    * - ``fmp_code_file_sva.c_budget_refused``
      - a lane refused for lack of window budget while lanes are in flight
+   * - ``fmp_lp_freq_sva.c_drain_waits_for_delta``
+     - a set-point change held back only by a tracker delta still in the
+       update queue
    * - ``fmp_rdc_tracker_sva.c_step_up``
      - a read-center step of plus one taken
    * - ``fmp_rdc_tracker_sva.c_step_down``
