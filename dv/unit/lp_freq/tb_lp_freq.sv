@@ -796,6 +796,67 @@ module tb_lp_freq;
     check(data == 32'd0, $sformatf("LANE_STATE %h after the long residency", data));
   endtask
 
+  // lp_data released in the first beat of a lane: the lane finishes, its
+  // acknowledge stays high until then, and the next lane stays dirty
+  task automatic test_lp_release_in_lane();
+    localparam logic [71:0] FLIP = 72'h5a;
+    longint ack_cycle;
+    longint start_beats;
+    int count = 0;
+    int held = 0;
+    logic [31:0] data;
+    logic [71:0] last_word[3];
+    wait_owner_none(1000);
+    for (int group = 0; group < 3; group++) last_word[group] = phy[NL-1][group];
+    for (int group = 0; group < 3; group++) begin
+      code_write(NF - 1, 0, group, word_of(NF - 1, 0, group) ^ FLIP);
+      code_write(NF - 1, NL - 1, group, word_of(NF - 1, NL - 1, group) ^ FLIP);
+    end
+    @(negedge clk);
+    wait_owner_none(1000);
+    @(negedge clk);
+    lp_enter(1'b0, 1'b1, 0, ack_cycle);
+    while (!m_code_valid && count < 40) begin
+      @(posedge clk);
+      #1;
+      count++;
+    end
+    check(m_code_valid, "lp_data residency sent no beat");
+    // low from the cycle after the first beat
+    @(posedge clk);
+    @(negedge clk);
+    start_beats = beats;
+    dfi_lp_data_req = 1'b0;
+    count = 0;
+    do begin
+      @(posedge clk);
+      #1;
+      count++;
+      if (dfi_lp_data_ack) held++;
+    end while (dfi_lp_data_ack && count < 40);
+    check(!dfi_lp_data_ack && count <= 16, $sformatf("acknowledge fell %0d cycles after the request", count));
+    check(held >= 1, "acknowledge fell before the lane in progress finished");
+    repeat (8) @(posedge clk);
+    check(beats - start_beats == 2, $sformatf("lane in progress sent %0d beats in all", beats - start_beats + 1));
+    for (int group = 0; group < 3; group++) begin
+      check(phy[0][group] === (word_of(NF - 1, 0, group) ^ FLIP), "lane in progress not finished");
+      check(phy[NL-1][group] === last_word[group], "lane started after the request fell");
+    end
+    wait_owner_none(16);
+    read_reg(`FMP_REG_LANE_STATE, data);
+    check(data == 32'(1) << (NL - 1), $sformatf("LANE_STATE %h after the release", data));
+
+    // the lane left dirty is applied in the next residency
+    @(negedge clk);
+    lp_enter(1'b0, 1'b1, 0, ack_cycle);
+    repeat (20) @(posedge clk);
+    lp_exit(32);
+    for (int group = 0; group < 3; group++)
+      check(phy[NL-1][group] === (word_of(NF - 1, NL - 1, group) ^ FLIP), "dirty lane not applied later");
+    read_reg(`FMP_REG_LANE_STATE, data);
+    check(data == 32'd0, $sformatf("LANE_STATE %h after the second residency", data));
+  endtask
+
   // a delta still in the code file when the drains end holds the set point:
   // the code file's status is forced high for a while, as a stub of queued deltas
   task automatic test_freq_delta_wait();
@@ -898,6 +959,7 @@ module tb_lp_freq;
     test_lp_stale_ack();
     test_lp_meas_due();
     test_lp_ctrl_long();
+    test_lp_release_in_lane();
     test_freq_delta_wait();
 
     repeat (20) @(posedge clk);
