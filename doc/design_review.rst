@@ -333,3 +333,85 @@ then stood.
        high until the request is withdrawn, as for a window that must close
        first.
      - ``lp_init_against_phy_request``
+
+Later findings
+--------------
+
+Reviews and tests after the code review found the cases below. Each was
+fixed in the RTL, and its test was written from the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - K13
+     - The controller enters lp_ctrl residencies shorter than ``T_LP.DRAIN``
+       back to back with no lane dirty. The owner is NONE only in cycles in
+       which the next low-power request is already high, so a due
+       measurement phyupd and a training phymstr never rise.
+     - medium
+     - The hard-age condition also holds while a measurement phyupd is due
+       or a training start waits for its phymstr, so the low-power request
+       decided then is refused and the PHY request rises under it.
+     - ``lp_hard_meas``, ``lp_hard_train``
+   * - K14
+     - The controller raises a PHY acknowledge with no request while a
+       low-power request rises. The acknowledge refuses low power, although
+       the event is to be ignored.
+     - low
+     - With the owner NONE a PHY acknowledge holds off no low-power request.
+     - ``lp_stray_ack``
+   * - K15
+     - The controller keeps ``dfi_ctrlupd_req`` high after the acknowledge
+       falls. The owner stays CTRLUPD for as long, no error is set, and no
+       other handshake is served.
+     - medium
+     - A request still high 16 cycles after the acknowledge fell sets
+       ``ERR_STATUS.CTRLUPD``, releases the owner and is ignored until it
+       falls.
+     - ``lp_ctrlupd_release_bound``
+   * - K16
+     - Read-center votes taken against one set point's codes count toward a
+       step at the next set point after a frequency change.
+     - medium
+     - The accumulators and staged votes are cleared when the current set
+       point changes.
+     - ``meas_rdc_fsp_freq``, ``meas_rdc_fsp_switch``
+   * - K17
+     - The oscillator need counts declared sequence lengths only. A window
+       sized to it refuses the last sequence, and the measurement is lost.
+     - low
+     - The need adds three cycles per sequence for its request and
+       completion, and the tracker requests its read-back as soon as the
+       run's wait is over.
+     - ``osc_need_fit``, ``osc_need_fit_phyupd``
+   * - K18
+     - A commit that lowers ``T_CTRLUPD.MAX`` just before a ctrlupd request.
+       The fit is judged against the old limit, and the window is
+       acknowledged with nothing in it.
+     - low
+     - No claim or acknowledge is decided unless the limits are those of the
+       two cycles before, and the fit is compared in the claim's own cycle.
+     - ``osc_need_fit``, unit test ``ctrlupd``
+   * - K19
+     - A ``WORST_LATENCY.CLEAR`` write two cycles after a lane's last beat.
+       The lane's latency is lost from both the old and the new record.
+     - low
+     - The clear reaches the timer bank in the cycle the write completes,
+       and the new record takes the latency that shows in the next cycle.
+     - ``meas_worst_clear``, unit test ``latency_timers``, proof
+       ``fmp_latency_timers.sby``
+   * - K20
+     - ``dfi_init_start`` rises just after an oscillator read-back. The set
+       point changes while the code file still queues one of the two
+       deltas of a channel and rank, which is then dropped as stale, so the
+       two byte lanes of the pair part.
+     - medium
+     - The set point changes only once no tracker delta is staged, queued or
+       landing in the code file.
+     - ``osc_freq_after_read``
