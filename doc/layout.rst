@@ -1,7 +1,7 @@
 Layout
 ======
 
-Both builds are past 40,000 cells (127,065 in the large build and 58,854 in
+Both builds are past 40,000 cells (126,753 in the large build and 58,613 in
 the small one by ``make synth``), so the layout is run unit by unit. Each unit
 of ``fmp_top`` is synthesized on its own as the top module, with the
 parameters that ``fmp_top`` gives it, and then placed, routed and finished
@@ -173,10 +173,11 @@ Results
 -------
 
 All figures were measured by ``make pnr`` with ``PNR_CORES=4`` on commit
-``ac2278f``, on a machine shared with other jobs. Every unit passes: no
+``b089a1a``, on a machine shared with other jobs. Every unit passes: no
 negative setup or hold slack at either corner, no router DRC violation, every
 net routed and no fault of the wiring check, and the routed netlist proved
-equal to the RTL. The run took 21 minutes for the 26 layouts.
+equal to the RTL. The run took 30 minutes for the 26 layouts and the gate-level simulation
+that follows them.
 
 Cells are the standard cells of the finished layout, buffers and hold cells
 included, taps and fillers left out. Area is that of the cells and macros in
@@ -214,7 +215,7 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.9
+     - 3.4
    * - ``phyupd``
      - large
      - 717
@@ -227,7 +228,7 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.5
+     - 0.8
    * - ``ctrlupd``
      - large
      - 627
@@ -240,7 +241,7 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.5
+     - 0.7
    * - ``latency_timers``
      - large
      - 3,312
@@ -253,7 +254,7 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.7
+     - 1.2
    * - ``upd_arbiter``
      - large
      - 2,366
@@ -266,33 +267,33 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.7
+     - 1.1
    * - ``lp_freq``
      - large
-     - 1,787
+     - 1,789
      - 0
-     - 201.5
-     - 500.0
-     - 51.5
-     - 777.5
-     - 12.9
-     - 0
-     - 0
-     - equal
-     - 0.7
-   * - ``code_file``
-     - large
-     - 11,961
-     - 6
-     - 3,751.2
-     - 820.9
-     - 41.2
-     - 943.0
-     - 7.5
+     - 200.9
+     - 467.4
+     - 77.4
+     - 769.8
+     - 24.7
      - 0
      - 0
      - equal
      - 1.0
+   * - ``code_file``
+     - large
+     - 12,410
+     - 6
+     - 3,784.7
+     - 810.4
+     - 42.1
+     - 936.6
+     - 7.0
+     - 0
+     - 0
+     - equal
+     - 1.6
    * - ``cmd_inject``
      - large
      - 25,298
@@ -305,7 +306,7 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 1.3
+     - 2.0
    * - ``rdc_tracker``
      - large
      - 30,091
@@ -318,7 +319,7 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 1.2
+     - 1.5
    * - ``osc_tracker``
      - large
      - 10,548
@@ -331,7 +332,7 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.8
+     - 1.1
    * - ``train_ucode``
      - large
      - 381
@@ -344,7 +345,7 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.5
+     - 0.7
    * - ``train_cost``
      - large
      - 1,672
@@ -357,7 +358,7 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.5
+     - 0.7
    * - ``train_ctrl``
      - large
      - 1,169
@@ -370,7 +371,7 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.6
+     - 0.7
    * - ``train_word``
      - large
      - 10,441
@@ -383,7 +384,7 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.8
+     - 0.9
    * - ``train_eval``
      - large
      - 32,957
@@ -422,7 +423,7 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 1.3
+     - 1.5
    * - ``csr``
      - small
      - 13,618
@@ -435,7 +436,7 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.8
+     - 1.0
    * - ``latency_timers``
      - small
      - 786
@@ -448,7 +449,7 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.6
+     - 0.7
    * - ``upd_arbiter``
      - small
      - 1,478
@@ -461,33 +462,33 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.7
+     - 0.8
    * - ``lp_freq``
      - small
-     - 1,580
+     - 1,565
      - 0
-     - 177.2
-     - 497.9
-     - 77.0
-     - 779.3
-     - 23.9
+     - 176.5
+     - 416.8
+     - 73.0
+     - 745.5
+     - 21.4
      - 0
      - 0
      - equal
      - 0.7
    * - ``code_file``
      - small
-     - 16,386
+     - 16,417
      - 0
-     - 2,317.6
-     - 761.7
-     - 35.6
-     - 917.7
-     - 8.8
+     - 2,320.4
+     - 799.6
+     - 42.9
+     - 933.9
+     - 8.3
      - 0
      - 0
      - equal
-     - 1.1
+     - 1.0
    * - ``cmd_inject``
      - small
      - 14,517
@@ -526,7 +527,7 @@ adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.7
+     - 0.8
    * - ``train_seq``
      - small
      - 13,308

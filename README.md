@@ -137,11 +137,13 @@ Figures from the last full run; each names the make target and the test run
 | oscillator tracking of a delay ramp | change of the write DQ byte code within HYSTERESIS plus one tap (3) of the true change | 2.02 taps (large), 2.00 (small) | `make test`, `osc_ramp.large.64`, `osc_ramp.small.64` |
 | training results | every bit's edges and center as the reference predicts, best VREF chosen | all five programs, both builds, both periods | `make test`, `train_*` |
 | filter reference against floating point | within the bound of the specification | worst error 99.8% of the bound | `make test`, `dv/python/test_filter_ref.py` |
-| setup slack at the ASAP7 slow corner, 360 MHz | no negative slack | 252 ps ideal clock, 109 ps layout estimate (large); 299 and 201 ps (small) | `make synth` |
+| setup slack at the ASAP7 slow corner, 360 MHz, whole design | no negative slack | 175 ps ideal clock, 90 ps layout estimate (large); 314 and 79 ps (small) | `make synth` |
+| layout of every unit at the WC and BC corners | no negative setup or hold slack, no router DRC violation, every net routed, routed netlist equal to the RTL | all 26 unit layouts pass (17 large, 9 small); worst setup slack 242.6 ps (`train_ctrl`, WC), worst hold slack 6.5 ps (`osc_tracker` small, BC) | `make pnr` (`doc/layout.rst`) |
+| gate-level simulation | netlist passes one top-level test, and leaves reset from unknown state with every control output known | both builds pass `upd_latency_stress` with port traces equal to the RTL run (2,075 and 1,142 lines); reset from unknown state with 8 cycles and with 1 passes | `make pnr` (`make gate-sim`), `upd_latency_stress.large.56`, `upd_latency_stress.small.56` |
 | planted faults (deliberate test bugs in `mutants/mutants.tsv`) | each killed, or proved equivalent, at most two waived | 46 drawn: 39 killed, 5 shown equivalent by bounded checks (M21, M33, M38, M42, M45), 2 waived (M15, M17) | `make test` (`make mutants`) |
 | proofs | every task passes | ctrlupd, latency timers, lp_freq, phyupd and arbiter: prove, bounded check (depth 20 to 40) and cover pass | `make formal` |
 | RTL coverage in Verilator, all 290 runs | at least 90% of lines and branches, every named cover point hit | 99.4% of lines (685 of 689), 99.3% of branches (1,331 of 1,340); 36 of 36 cover points | `make coverage` |
-| cells and area | | 127,065 cells, 22,030 um2 (large); 58,854 cells, 9,524 um2 (small) | `make synth` |
+| cells and area | | 126,753 cells, 22,003 um2 (large); 58,613 cells, 9,519 um2 (small) | `make synth` |
 
 `make test` also prints the other `RESULT` lines of the tests (window lengths
 by type, ages at measurement raise, training program lengths) in its summary.
