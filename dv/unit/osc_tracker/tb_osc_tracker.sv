@@ -209,6 +209,7 @@ module tb_osc_tracker;
   int holds_set = 0;
   int holds_blocked = 0;
   int holds_released = 0;
+  int lane_releases[NUM_LANES];
   int saturated_delays = 0;
   int halvings = 0;
   int doublings = 0;
@@ -294,7 +295,10 @@ module tb_osc_tracker;
           if (size >= threshold && !blocked) begin
             delta_t entry;
             int step;
-            if (model_held_high[fsp][lane] || model_held_low[fsp][lane]) holds_released++;
+            if (model_held_high[fsp][lane] || model_held_low[fsp][lane]) begin
+              holds_released++;
+              lane_releases[lane]++;
+            end
             model_held_high[fsp][lane] = 0;
             model_held_low[fsp][lane] = 0;
             step = (distance > 7) ? 7 : (distance < -8) ? -8 : int'(distance);
@@ -490,9 +494,11 @@ module tb_osc_tracker;
   int drift = 1;
   int fixed_fsp = -1;
   int since_turn = 0;
+  bit steady = 0;
 
   function automatic longint next_count(input int channel, input int rank);
     longint value = base_count[channel][rank];
+    if (steady) return value;
     if (quiet) return (value >= 65535) ? 65534 : value + $urandom_range(2) - 1;
     value += (fixed_fsp >= 0) ? drift * (200 + $urandom_range(400)) : drift * ($urandom_range(300) - 50);
     if ($urandom_range(19) == 0) value += $urandom_range(4000) - 2000;
@@ -795,6 +801,68 @@ module tb_osc_tracker;
     if (int'(meas_need) != expected) fail($sformatf("need %0d, expected %0d", meas_need, expected));
   endtask
 
+  // every enabled channel and rank counts as if its delay were the given taps
+  task automatic set_delay(input int taps);
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int r = 0; r < NUM_RANKS; r++) base_count[c][r] = longint'(cfg_osc_scale) / (taps * 256);
+    end
+  endtask
+
+  task automatic hold_windows(input int count);
+    repeat (count) begin
+      quiesce();
+      check_need();
+      window(WIN_NORMAL);
+      quiesce();
+      check_need();
+      tick(int'(cfg_osc_run) + $urandom_range(100));
+    end
+  endtask
+
+  // A clamp, steps blocked toward the limit, then a swing well past the
+  // reference that must release the hold. The random clamp stretch cannot
+  // promise the swing back, because a reference loaded from an outlier count
+  // can sit beyond any delay the stretch produces.
+  task automatic hold_release();
+    int fsp;
+    int released[NUM_LANES];
+    if (fixed_fsp < 0) fixed_fsp = $urandom_range(NUM_FSP - 1);
+    fsp = fixed_fsp;
+    quiet = 0;
+    steady = 1;
+    since_turn = 0;
+    stale_rate = 0;
+
+    // fresh references at 30 taps
+    sat_rate = 0;
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (cfg_ch_en[p/NUM_RANKS]) word_write(2 * p, `FMP_GROUP_BYTE);
+    end
+    set_delay(30);
+    hold_windows(2);
+
+    // every step up is clamped
+    sat_rate = 100;
+    set_delay(60);
+    hold_windows(4);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (!cfg_ch_en[lane/(2*NUM_RANKS)]) continue;
+      if (!model_held_high[fsp][lane]) fail($sformatf("hold phase: lane %0d is not held at the upper limit", lane));
+      released[lane] = lane_releases[lane];
+    end
+
+    // the swing down passes the reference by far more than the hysteresis
+    sat_rate = 0;
+    set_delay(10);
+    hold_windows(10);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (!cfg_ch_en[lane/(2*NUM_RANKS)]) continue;
+      if (lane_releases[lane] == released[lane] || model_held_high[fsp][lane])
+        fail($sformatf("hold phase: lane %0d was not released by a step down", lane));
+    end
+    steady = 0;
+  endtask
+
   int num_windows = 200;
 
   initial begin
@@ -823,6 +891,7 @@ module tb_osc_tracker;
       for (int r = 0; r < NUM_RANKS; r++) base_count[c][r] = 300 + $urandom_range(6000);
     end
     model_clear();
+    for (int lane = 0; lane < NUM_LANES; lane++) lane_releases[lane] = 0;
 
     rst_n = 1'b0;
     tick(6);
@@ -896,6 +965,7 @@ module tb_osc_tracker;
       else tick($urandom_range(20));
     end
     quiesce();
+    hold_release();
 
     // a need past the timer's width reads as its largest value
     begin

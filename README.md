@@ -267,8 +267,6 @@ Weaknesses found by review or tests:
   - `meas_worst_clear` checks exactly which lanes the record holds, but their
     latencies only within the 20-cycle landing span. The read-center reference
     does not model a `CTRL.BOOT_FSP` write during initialization.
-  - The oscillator unit test's check that a lane's hold is released passes on
-    the CI seeds but misses on small-build seeds 6, 9 and 11.
   - Edge noise is used only in the deskew training test, and the exact fit
     boundary of a training program is checked only in the unit testbench.
   - The training tests set the reference's code words directly after a
