@@ -607,7 +607,7 @@ entries ahead of the last delta. Landing takes two entries every four cycles,
 so ``delta_busy`` falls within 36 cycles of the drains and the stream. The wait comes after ``dfi_init_complete`` has fallen, so
 ``T_INIT.START`` (reset value 16, minimum 2) does not bound it. It delays
 the stream of the target and counts against ``T_INIT.COMPLETE`` (reset value
-1024, minimum 64) when the controller drops ``dfi_init_start`` early.
+1024, minimum 244) when the controller drops ``dfi_init_start`` early.
 
 A taken change lowers ``dfi_init_complete`` in the next cycle. When a PHY
 window or an acknowledged ctrlupd is open it gives ``err_lp_protocol``, and
