@@ -728,6 +728,17 @@ cycle.
        request not acknowledged.
      - ctrlupd
      - exists
+   * - ``lp_init_complete_min``
+     - ``T_INIT.COMPLETE`` and ``T_INIT.START`` at their lower limits, every
+       lane dirty at the old set point, every group valid at the target, and
+       a one-cycle ``dfi_init_start`` zero to three cycles after a
+       measurement window in which both trackers stepped, so that their
+       deltas are still computed or queued. In eight changes the rise of
+       ``dfi_init_complete`` is checked against ``T_INIT.COMPLETE``
+       (``RESULT init_complete_low_after_start_fell``) and the target's whole
+       code set at the PHY against the reference.
+     - Initialization and frequency change
+     - exists
    * - ``lp_reset_mid_residency``
      - Reset in a residency stream and in a residency, then a DFI request
        and an APB access in the first cycle after reset.

@@ -2692,6 +2692,97 @@
     lp_finish(8192, '0, '0);
   endtask
 
+  // tinit_complete at its lower limit: every lane dirty at the old set point, every group valid at the
+  // target, deltas of both trackers computed or queued when dfi_init_start rises, and dfi_init_start
+  // high for one cycle only
+  task automatic lp_init_complete_min();
+    int limit;
+    int other;
+    int value;
+    int offset;
+    int delay;
+    int worst = 0;
+    int rdc_steps;
+    int osc_steps;
+    real center;
+    logic [31:0] state;
+    limit = int'(`FMP_T_INIT_COMPLETE_MIN);
+    set_watchdog(600000);
+    lp_map_reset();
+    osc_setup();
+    osc_min = 11;
+    osc_max = 12;
+    osc_reprogram();
+    lp_config(.init_start(int'(`FMP_T_INIT_START_MIN)), .init_complete(limit));
+    lp_quiet_phyupd();
+
+    // read eye six taps above the codes, so that every measurement steps most bits
+    for (int lane = 0; lane < meas_lanes(); lane++)
+      for (int k = 0; k < 9; k++) begin
+        center = 134.0 + 0.5 * (2.0 * real'($urandom_range(1000, 0)) / 1000.0 - 1.0);
+        phy.set_center(lane, k, center);
+      end
+    for (int c = 0; c < NC; c++) for (int r = 0; r < NR; r++) phy.osc_delay_ramp[c][r] = 1.0 / 4096.0;
+
+    other = (meas_fsp + 1) % NF;
+    for (int lane = 0; lane < NL; lane++)
+      for (int group = 0; group < 3; group++)
+        code_write(other[1:0], lane[3:0], group[1:0], upd_ref.pending[meas_fsp][lane][group]);
+    lp_map(3, other, 1'b1);
+    lp_map(4, meas_fsp, 1'b1);
+    osc_enable(1'b1);
+    osc_wait_used(2, 100000, "first counts");
+
+    for (int round = 0; round < 8; round++) begin
+      value = round % 2 == 0 ? 3 : 4;
+      offset = round % 4;
+
+      // every lane dirty: the read group written back unchanged, so that neither tracker reloads
+      for (int lane = 0; lane < NL; lane++)
+        lp_code_write(lane, `FMP_GROUP_RD, upd_ref.pending[upd_ref.current_fsp][lane][`FMP_GROUP_RD]);
+      wait_cycles(upd_ref.land_slack);
+      apb_read(`FMP_REG_LANE_STATE, state);
+      if (state[`FMP_LANE_STATE_DIRTY_LSB+:NL] != {NL{1'b1}})
+        test_fail($sformatf("LANE_STATE 0x%08h: not every lane dirty before the change", state));
+
+      // the change just after a measurement window whose deltas are still computed or queued
+      ctrl.freq_busy = 1'b1;
+      do begin
+        rdc_steps = rdc_ref.steps_total;
+        osc_steps = osc_ref.steps_total;
+        osc_wait_window_close();
+      end while (osc_ref.steps_total == osc_steps || rdc_ref.steps_total == rdc_steps);
+      wait_cycles(offset);
+
+      ctrl.dfi_frequency <= value[`FMP_FREQ_W-1:0];
+      ctrl.dfi_init_start <= 1'b1;
+      @(posedge clk);
+      ctrl.dfi_init_start <= 1'b0;
+
+      // cycles with dfi_init_start low and dfi_init_complete still low
+      delay = 0;
+      @(posedge clk);
+      while (!dfi_init_complete) begin
+        if (++delay > limit + 400) test_fail("dfi_init_complete did not rise after a one-cycle dfi_init_start");
+        @(posedge clk);
+      end
+      if (delay > worst) worst = delay;
+      $display("lp: round %0d, offset %0d, %0d read-center and %0d oscillator steps: set point %0d, dfi_init_complete low %0d cycles after dfi_init_start fell",
+               round, offset, rdc_ref.steps_total - rdc_steps, osc_ref.steps_total - osc_steps, upd_ref.current_fsp,
+               delay);
+      ctrl.freq_busy = 1'b0;
+      wait_cycles(4);
+      lp_check_phy($sformatf("after the change to value %0d", value));
+      lp_check_status($sformatf("after the change to value %0d", value));
+      meas_fsp = upd_ref.current_fsp;
+    end
+    $display("RESULT init_complete_low_after_start_fell %0d", worst);
+    if (worst > limit)
+      test_fail($sformatf("dfi_init_complete low %0d cycles after dfi_init_start fell, tinit_complete %0d", worst, limit));
+    osc_finish(`FMP_ERR_STATUS_RD_RETURN_MASK);
+    lp_finish(8192, '0, `FMP_ERR_STATUS_RD_RETURN_MASK);
+  endtask
+
   task automatic run_lp_test(input string name, output bit found);
     found = 1'b1;
     if (name.substr(0, 2) != "lp_" && name.substr(0, 3) != "own_") begin
@@ -2736,6 +2827,7 @@
       "lp_stray_ack": lp_stray_ack();
       "lp_ctrlupd_release_bound": lp_ctrlupd_release_bound();
       "lp_ctrlupd_min3": lp_ctrlupd_min3();
+      "lp_init_complete_min": lp_init_complete_min();
       default: found = 1'b0;
     endcase
   endtask
