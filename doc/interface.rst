@@ -929,12 +929,21 @@ word is ``(cmd & ~RANK_MASK) | (RANKr_SEL & RANK_MASK)``. With operand
 insertion it is ``(cmd & ~OPERAND_MASK) | ((operand << OPERAND_SHIFT) &
 OPERAND_MASK)``. A write entry drives ``m_cmd_wrdata_valid`` and the pattern
 in the same cycle as its command. Commands are sent only in an owned window
-that allows DRAM commands, and only while the sequence's declared length
-(``SLOT`` n ``LENGTH``, including the last read return) fits the remaining
-window budget. A slot of length zero is never started. A sequence still
-playing, or still waiting for a capture, when its declared length has passed
-is aborted with ``ERR_STATUS.SEQ_OVERRUN``: no further entry is sent, its
-outstanding tags are failed and its measurement is discarded.
+that allows DRAM commands.
+
+A sequence is started only when it fits the remaining window budget. The fit
+is decided four cycles before the first command, against the budget remaining
+in that cycle, which must be at least the declared length (``SLOT`` n
+``LENGTH``) plus seven cycles. A rank 0 request of a measurement needs
+``NUM_RANKS`` times the declared length plus seven. A slot of length zero is
+never started. The declared length counts from the cycle after the fit
+decision, so the first command is sent in the fourth of its ``LENGTH``
+cycles, and it covers every entry and the last read return. Firmware must
+therefore include those three cycles of start-up in ``LENGTH``. A sequence still playing, or still waiting for a capture, after the
+last of its ``LENGTH`` cycles is aborted with ``ERR_STATUS.SEQ_OVERRUN``: no
+further entry is sent, its outstanding tags are failed and its measurement
+is discarded. A return accepted in the last cycle ends the sequence
+cleanly.
 
 Command monitor
 ~~~~~~~~~~~~~~~

@@ -128,6 +128,7 @@ Figures from the last full run; each names the make target and the test run
 | update latency with short low-power residencies back to back | below AGE_MAX | 4,051 cycles (large), 4,004 (small), counted from the APB write | `make test`, `lp_short_residencies.large.128`, `lp_short_residencies.small.128` |
 | update latency with measurement phyupds raised near the hard age | below AGE_MAX | 4,011 cycles (large), 3,979 (small) | `make test`, `meas_r8.large.31`, `meas_r8.small.31` |
 | update latency with random ctrlupd, low-power and frequency-change traffic | below AGE_MAX | 1,353 cycles (large), 1,501 (small) | `make test`, `lp_latency_mixed.large.122`, `lp_latency_mixed.small.122` |
+| `dfi_init_complete` after a one-cycle `dfi_init_start` that follows a measurement window of both trackers | within `T_INIT.COMPLETE` at its lower limit (244 cycles) | 227 cycles (large), 47 (small) | `make test`, `lp_init_complete_min.large.139`, `lp_init_complete_min.small.139` |
 | phyupd window serving all 16 lanes | at most 64 cycles | 56 cycles with APB changes during every window, 57 with tracker deltas | `make test`, `r12_window_length.large.3`, `meas_r12.large.32` |
 | tracking accuracy, ramp of 2^-15 taps per cycle with Gaussian edge noise | applied center within two taps in at least 99% of samples | 99.89% (large), 99.96% (small) | `make test`, `meas_tracking_accuracy.large.22`, `meas_tracking_accuracy.small.22` |
 | idle windows with noise and no drift, read-center tracker | at most one per 65,536 cycles | 0.75 (large), 0.62 (small) | `make test`, `meas_idle_noise.large.23`, `meas_idle_noise.small.23` |
@@ -222,10 +223,10 @@ Weaknesses found by review or tests:
   a genuine extra return of a later sequence is dropped without an error, and
   the top-level reference model does not predict a return later than the
   window.
-- The specification does not say in which cycle a sequence's declared length
-  starts. The block counts it from about three cycles before the first
-  command, so a capture's return must come at least four cycles before the
-  end of `LENGTH`.
+- The lower limit of `T_INIT.COMPLETE` is 244 cycles, because the oscillator
+  tracker's steps of all eight channel and rank pairs land before the target
+  set point's stream. `lp_init_complete_min.large.139` needs 227 of them. The
+  limit is a sum of specified terms, not a proved bound.
 - The oscillator tracker takes a clamped step back from the lane's reference and
   holds the lane at its limit, because it cannot tell how far the clamped step
   moved the code. After the drift turns, such a lane's code can stand up to
