@@ -1226,7 +1226,7 @@ Figures
 ~~~~~~~
 
 Figures of ``make coverage`` with eight jobs in a CI run of ``.ci/run`` on a
-clean clone: 263 runs (224 top-level and 39 unit runs) from 27 testbench
+clean clone: 296 runs (252 top-level and 44 unit runs) from 28 testbench
 builds, all passing in Verilator and merged.
 
 .. list-table::
@@ -1237,38 +1237,42 @@ builds, all passing in Verilator and merged.
      - Line points hit
      - Branch points hit
    * - ``rtl/*.v``, total
-     - 682 of 686 (99.4%)
-     - 1,326 of 1,346 (98.5%)
-   * - ``fmp_ctrlupd.v``
-     - 14 of 14
-     - 33 of 39 (84.6%)
-   * - ``fmp_lp_handshake.v``
-     - 3 of 3
-     - 17 of 20 (85.0%)
-   * - ``fmp_osc_need.v``
-     - 2 of 2
-     - 5 of 6 (83.3%)
+     - 685 of 689 (99.4%)
+     - 1,331 of 1,340 (99.3%)
+   * - ``fmp_lp_freq.v``
+     - 25 of 27 (92.6%)
+     - 52 of 54 (96.3%)
+   * - ``fmp_train_ctrl.v``
+     - 42 of 44 (95.5%)
+     - 105 of 108 (97.2%)
+   * - ``fmp_osc_filter.v``
+     - 12 of 12
+     - 21 of 22 (95.5%)
+   * - ``fmp_rdc_tracker.v``
+     - 51 of 51
+     - 116 of 118 (98.3%)
+   * - ``fmp_osc_tracker.v``
+     - 35 of 35
+     - 75 of 76 (98.7%)
    * - cover points of the test plan
-     - 34 of 34 hit
+     - 36 of 36 hit
      -
 
-Both totals are above 90%, and every other file is at 90% or above. The
-branches missed in ``fmp_ctrlupd.v`` are the saturation of the request-cycle
-count, a claim that loses the interface or its time (both arms), a request
-still high at the end of a cut, and the clamps to zero of the
-remaining-window and room counts. In ``fmp_osc_need.v`` it is the saturation
-of the summed need. No test drives these cases. Of the three branches missed in
+Both totals are above 90%, and every file not listed is at 100%. The
+branches once missed in ``fmp_ctrlupd.v`` and ``fmp_osc_need.v`` are now
+reached by their unit tests. Of the three branches once missed in
 ``fmp_lp_handshake.v``, two could not be reached and have been removed: a
 request waiting more than one cycle behind a release tail (the tail is the
 previous owner's last owned cycle alone) and the saturation of the count
 after a request falls (the acknowledge falls when the count reaches the
 wakeup time). The third, the saturation of the count of cycles with the
 acknowledge high, is reached by the low-power unit test with an lp_ctrl
-residency of more than 65,536 cycles.
+residency of more than 65,536 cycles. The points still missed in the files
+listed above were not examined one by one.
 
-The testbenches were all built after 196 s and the 263 runs were done after
-284 s. The whole CI run (``make lint elab test formal coverage``) took
-10 min 0 s.
+The testbenches were all built after 221 s and the 296 runs were done after
+363 s. The whole CI run (``make lint elab test formal coverage``) took
+11 min 57 s.
 
 Every run of the suites passes in both simulators, and
 ``dv/coverage/known_failures.txt`` lists no run. Two checkers were changed

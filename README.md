@@ -143,7 +143,7 @@ Figures from the last full run; each names the make target and the test run
 | gate-level simulation | netlist passes one top-level test, and leaves reset from unknown state with every control output known | both builds pass `upd_latency_stress` with port traces equal to the RTL run (2,075 and 1,142 lines); reset from unknown state with 8 cycles and with 1 passes | `make pnr` (`make gate-sim`), `upd_latency_stress.large.56`, `upd_latency_stress.small.56` |
 | planted faults (deliberate test bugs in `mutants/mutants.tsv`) | each killed, or proved equivalent, at most two waived | 46 drawn: 39 killed, 5 shown equivalent by bounded checks (M21, M33, M38, M42, M45), 2 waived (M15, M17) | `make test` (`make mutants`) |
 | proofs | every task passes | ctrlupd, latency timers, lp_freq, phyupd and arbiter: prove, bounded check (depth 20 to 40) and cover pass | `make formal` |
-| RTL coverage in Verilator, all 290 runs | at least 90% of lines and branches, every named cover point hit | 99.4% of lines (685 of 689), 99.3% of branches (1,331 of 1,340); 36 of 36 cover points | `make coverage` |
+| RTL coverage in Verilator, all 296 runs | at least 90% of lines and branches, every named cover point hit | 99.4% of lines (685 of 689), 99.3% of branches (1,331 of 1,340); 36 of 36 cover points | `make coverage` |
 | cells and area | | 126,753 cells, 22,003 um2 (large); 58,613 cells, 9,519 um2 (small) | `make synth` |
 
 `make test` also prints the other `RESULT` lines of the tests (window lengths
