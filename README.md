@@ -155,7 +155,7 @@ Each entry is a failing test, a missed or unmeasured target, a check not run,
 or a weakness found by a review or a test, each with its reason.
 
 Failing tests (listed in `dv/tests/known_failures.txt`, which keeps them in the
-suite without failing CI): @FAILING@
+suite without failing CI): none.
 
 Targets and checks not run or not met:
 
