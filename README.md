@@ -175,10 +175,12 @@ Targets and checks not run or not met:
   testbench wrapper so that the testbench samples them as it samples the RTL.
   Registers on the gated clocks sample correctly there only by the
   simulator's order of evaluation.
-- The tightest paths of the large build at synthesis run from the DFI request
-  inputs into the ctrlupd engine and the code file (`syn/README.rst`). The
-  cut of lanes when a window is lost is combinational from those requests,
-  because no lane may have its first beat after a request falls.
+- The tightest paths of the large build at synthesis are the oscillator
+  filter's coefficient multiply (175 ps of slack) and the DFI request inputs
+  into the ctrlupd engine, the training sequencer and the code stream (216 to
+  392 ps, `syn/README.rst`). The cut of lanes when a window is lost is
+  combinational from those requests, because no lane may have its first beat
+  after a request falls.
 
 Weaknesses found by review or tests:
 
