@@ -1345,6 +1345,57 @@ is raised again after the retry gap. ``TRAIN_CTRL.START`` reads 1, and
 ``STATUS.TRAIN_BUSY`` is high, from the write that sets it until the program
 has ended; a write of 1 while it runs is ignored.
 
+Start wait. A start waits for its saved words, its cost and a phymstr window.
+The wait of a start is the number of counted cycles from the cycle after its
+``START`` write to the fit decision, the first cycle of the window's training
+phase. A cycle counts when low power does not own the interface. While a
+frequency change or initialization owns it the count is held at zero, so a
+frequency change during the wait starts the count again, and a start written
+before ``CTRL.INIT_DONE`` is counted only from the end of initialization.
+Residencies and frequency changes are left out because the controller alone
+decides their length. A start that ends before any window (``PROGRAM`` 5 to 7,
+a zero slot length, no taking lane) has no wait. With a controller within its
+legal times and no APB code write during the wait, the wait is at most
+
+``T_START_WAIT = F + N*P + T_RETRY_GAP + T_CTRLUPD.MAX + 4*T_PHYUPD_RESP + 2*T_PHYUPD_MAX + T_PHYMSTR_RESP``
+
+where ``N`` is the number of saved-word reads (``2*L`` for program 2 and ``L``
+for the others, ``L`` taking lanes), ``T_PHYUPD_MAX`` is the larger of
+``T_PHYUPD_TYPE`` of ``PHYUPD_SEL.CODE_TYPE`` and of ``MEAS_TYPE``, and the
+constants depend on the build:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 35 35
+
+   * - Build
+     - ``F``
+     - ``P``
+   * - large
+     - 304
+     - 80
+   * - small
+     - 262
+     - 38
+
+``F`` covers the delivery of the start, the cost (150 cycles), the raise and
+the code batch of the window. ``P`` covers one code stream and the drain of a
+full update queue ahead of each saved-word read. The other terms are the
+active copies of their registers. They cover a phymstr retry gap, one ctrlupd
+request or window, two phyupd handshakes that hold off the raise (response,
+window and the fall of the acknowledge each) and the response to the phymstr.
+The bound assumes that ``T_PHYMSTR_WINDOW`` covers the code batch of every
+lane (64 cycles in the large build), because a window whose batch runs out of
+budget skips training.
+
+When the count passes ``T_START_WAIT`` before the fit decision,
+``ERR_STATUS.TRAIN_WAIT`` is set within four cycles, once per start, and the
+start keeps waiting. A wait of at most ``T_START_WAIT`` never sets it. The
+bound is computed from the active copies in use, and a commit during the wait
+reaches it within four cycles. The fit decision follows the acknowledge of the
+phymstr window that carries the program by the window's code batch, so the
+wait up to that acknowledge is within the same bound.
+
 Errors and aborts. A program whose ``PROGRAM`` value is 5 to 7, that does
 not fit its window, or whose sequence slot (or slot 7 or 8 for program 3) has
 a length of zero is not started: every taking lane sets its ``TRAIN_ERR``
@@ -1415,6 +1466,9 @@ Errors
    * - training sweep failed or aborted
      - TRAIN
      - saved codes restored
+   * - training start waiting longer than ``T_START_WAIT``
+     - TRAIN_WAIT
+     - none, the start keeps waiting
    * - low-power or frequency-change protocol violation
      - LP_PROTOCOL
      - ignored or deferred as in the collision table
