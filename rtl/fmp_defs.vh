@@ -181,6 +181,7 @@
 `define FMP_ERR_TRAIN 11
 `define FMP_ERR_LP_PROTOCOL 12
 `define FMP_ERR_CTRLUPD 13
+`define FMP_ERR_TRAIN_WAIT 14
 
 // training programs
 `define FMP_TRAIN_PROG_W 3
@@ -286,6 +287,7 @@
 // results word 2
 `define FMP_RESULT_PROG_LSB 8
 `define FMP_RESULT_FAIL 16
+`define FMP_RESULT_VREF_UNKNOWN 17
 
 // ctrlupd release bound: cycles the controller has to drop dfi_ctrlupd_req,
 // counted from the first cycle with the acknowledge low

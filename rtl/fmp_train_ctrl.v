@@ -27,6 +27,7 @@ module fmp_train_ctrl #(
     input wire [`FMP_UC_W-1:0] instr_ahead,
     /* verilator lint_on UNUSEDSIGNAL */
     input wire prog_valid,
+    input wire prog_vref_dram,
     input wire [`FMP_UC_ADDR_W-1:0] prog_entry,
     input wire [`FMP_UC_ADDR_W-1:0] prog_restore,
     input wire [`FMP_UC_ADDR_W-1:0] prog_tail,
@@ -89,7 +90,8 @@ module fmp_train_ctrl #(
     input wire [NUM_RANKS*`FMP_CODE_W-1:0] restore_vref,
     output wire aborted,
     output wire lost,
-    output wire [NUM_RANKS-1:0] vref_fail,
+    output wire [NUM_RANKS-1:0] vref_unknown,
+    output wire [NUM_RANKS-1:0] vref_saved,
 
     // errors
     output wire err_train,
@@ -146,8 +148,10 @@ module fmp_train_ctrl #(
   reg refused_next;
   reg dram_known_reg;
   reg dram_known_next;
-  reg [NUM_RANKS-1:0] vref_fail_reg;
-  reg [NUM_RANKS-1:0] vref_fail_next;
+  reg [NUM_RANKS-1:0] restore_ok_reg;
+  reg [NUM_RANKS-1:0] restore_ok_next;
+  reg [NUM_RANKS-1:0] vref_saved_reg;
+  reg [NUM_RANKS-1:0] vref_saved_next;
 
   // handshakes
   reg seq_valid_reg;
@@ -257,12 +261,13 @@ module fmp_train_ctrl #(
   wire [`FMP_OPERAND_W-1:0] operand_next_rank = (op_operand == `FMP_UOPND_RESTORE) ?
       {{(`FMP_OPERAND_W - CW) {1'b0}}, rank1_restore_vref} : operand;
 
-  // lanes of a rank whose restore VREF_WRITE failed
+  // the DRAM VREF of a rank is known only after its restore VREF_WRITE ended cleanly
+  wire [NUM_RANKS-1:0] vref_unknown_ranks = {NUM_RANKS{prog_vref_dram}} & ~restore_ok_reg;
   wire [NUM_LANES-1:0] rank_lanes_failed;
   genvar lane_index;
   generate
     for (lane_index = 0; lane_index < NUM_LANES; lane_index = lane_index + 1) begin : g_rank_failed
-      assign rank_lanes_failed[lane_index] = vref_fail_reg[((lane_index>>1)%NUM_RANKS)];
+      assign rank_lanes_failed[lane_index] = vref_unknown_ranks[((lane_index>>1)%NUM_RANKS)];
     end
   endgenerate
 
@@ -286,7 +291,8 @@ module fmp_train_ctrl #(
     lost_next = lost_reg;
     refused_next = refused_reg;
     dram_known_next = dram_known_reg;
-    vref_fail_next = vref_fail_reg;
+    restore_ok_next = restore_ok_reg;
+    vref_saved_next = vref_saved_reg;
     seq_valid_next = seq_valid_reg;
     seq_rank_next = seq_rank_reg;
     seq_slot_next = seq_slot_reg;
@@ -328,7 +334,8 @@ module fmp_train_ctrl #(
           lost_next = 1'b0;
           refused_next = 1'b0;
           dram_known_next = 1'b0;
-          vref_fail_next = {NUM_RANKS{1'b0}};
+          restore_ok_next = {NUM_RANKS{1'b0}};
+          vref_saved_next = {NUM_RANKS{1'b0}};
         end
       end
 
@@ -442,6 +449,12 @@ module fmp_train_ctrl #(
                 PHASE_2: begin
                   if (seq_done) begin
                     phase_next = seq_ok ? PHASE_0 : PHASE_3;
+                    if (seq_ok && (op_mode == `FMP_UMODE_MODE_REG)) begin
+                      vref_saved_next = vref_saved_reg | rank_onehot;
+                    end
+                    if (seq_ok && (op_operand == `FMP_UOPND_RESTORE)) begin
+                      restore_ok_next = restore_ok_reg | rank_onehot;
+                    end
                     if (seq_ok) begin
                       if ((NUM_RANKS > 1) && !rank_reg && !lost_now && !abort_now) begin
                         rank_next = 1'b1;
@@ -465,7 +478,6 @@ module fmp_train_ctrl #(
                 default: begin
                   // failed or refused
                   if (op_restore) begin
-                    vref_fail_next = vref_fail_reg | rank_onehot;
                     if ((NUM_RANKS > 1) && !rank_reg) begin
                       rank_next  = 1'b1;
                       phase_next = PHASE_0;
@@ -616,7 +628,8 @@ module fmp_train_ctrl #(
       lost_reg <= 1'b0;
       refused_reg <= 1'b0;
       dram_known_reg <= 1'b0;
-      vref_fail_reg <= {NUM_RANKS{1'b0}};
+      restore_ok_reg <= {NUM_RANKS{1'b0}};
+      vref_saved_reg <= {NUM_RANKS{1'b0}};
       seq_valid_reg <= 1'b0;
       seq_shown_reg <= 1'b0;
       rd_valid_reg <= 1'b0;
@@ -634,7 +647,8 @@ module fmp_train_ctrl #(
       lost_reg <= lost_next;
       refused_reg <= refused_next;
       dram_known_reg <= dram_known_next;
-      vref_fail_reg <= vref_fail_next;
+      restore_ok_reg <= restore_ok_next;
+      vref_saved_reg <= vref_saved_next;
       seq_valid_reg <= seq_valid_next;
       seq_shown_reg <= seq_req_valid & ~seq_req_ready & ~seq_refused;
       rd_valid_reg <= rd_valid_next;
@@ -667,7 +681,8 @@ module fmp_train_ctrl #(
   assign vref_value = vref_reg;
   assign aborted = aborted_reg;
   assign lost = lost_reg;
-  assign vref_fail = vref_fail_reg;
+  assign vref_unknown = vref_unknown_ranks;
+  assign vref_saved = vref_saved_reg;
 
   // a request first shows with train_go and is then held until its answer
   assign seq_req_valid = seq_valid_reg & (train_go | seq_shown_reg);

@@ -47,6 +47,7 @@ module fmp_train_eval #(
 
     output wire [NUM_LANES-1:0] lane_failed,
     output wire [NUM_RANKS*`FMP_CODE_W-1:0] restore_vref,
+    output wire [NUM_RANKS*`FMP_CODE_W-1:0] dram_vref,
     output wire busy
 );
 
@@ -419,6 +420,7 @@ module fmp_train_eval #(
   assign sel_seen = sel_seen_reg;
   assign sel_vref = sel_vref_reg;
   assign sel_failed = abort_all | ~(&sel_seen_reg);
+  assign dram_vref = dram_vref_reg;
 
   assign busy = (|c1_valid_reg) | c1_mr_valid_reg | (|stage_reg);
 

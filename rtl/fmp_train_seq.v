@@ -245,7 +245,9 @@ module fmp_train_seq #(
   wire [NUM_RANKS*`FMP_CODE_W-1:0] restore_vref;
   wire aborted;
   wire lost;
-  wire [NUM_RANKS-1:0] vref_fail;
+  wire [NUM_RANKS-1:0] vref_unknown;
+  wire [NUM_RANKS-1:0] vref_saved;
+  wire [NUM_RANKS*`FMP_CODE_W-1:0] dram_vref;
   wire [NUM_LANES-1:0] err_lanes;
 
   fmp_train_ctrl #(
@@ -267,6 +269,7 @@ module fmp_train_seq #(
       .instr(instr),
       .instr_ahead(instr_ahead),
       .prog_valid(prog_valid),
+      .prog_vref_dram(prog_vref_dram),
       .prog_entry(prog_entry),
       .prog_restore(prog_restore),
       .prog_tail(prog_tail),
@@ -317,7 +320,8 @@ module fmp_train_seq #(
       .restore_vref(restore_vref),
       .aborted(aborted),
       .lost(lost),
-      .vref_fail(vref_fail),
+      .vref_unknown(vref_unknown),
+      .vref_saved(vref_saved),
       .err_train(err_train),
       .err_lanes(err_lanes)
   );
@@ -369,6 +373,7 @@ module fmp_train_seq #(
       .sel_failed(sel_failed),
       .lane_failed(lane_failed),
       .restore_vref(restore_vref),
+      .dram_vref(dram_vref),
       .busy(eval_busy)
   );
 
@@ -409,7 +414,9 @@ module fmp_train_seq #(
       .sel_vref(sel_vref),
       .sel_failed(sel_failed),
       .restore_vref(restore_vref),
-      .vref_fail(vref_fail),
+      .dram_vref(dram_vref),
+      .vref_unknown(vref_unknown),
+      .vref_saved(vref_saved),
       .beat_valid(beat_valid),
       .beat_lane(train_beat_lane),
       .beat_group(train_beat_group),

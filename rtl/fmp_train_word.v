@@ -44,7 +44,9 @@ module fmp_train_word #(
     input wire [`FMP_CODE_W-1:0] sel_vref,
     input wire sel_failed,
     input wire [NUM_RANKS*`FMP_CODE_W-1:0] restore_vref,
-    input wire [NUM_RANKS-1:0] vref_fail,
+    input wire [NUM_RANKS*`FMP_CODE_W-1:0] dram_vref,
+    input wire [NUM_RANKS-1:0] vref_unknown,
+    input wire [NUM_RANKS-1:0] vref_saved,
 
     // sweep beat
     output wire beat_valid,
@@ -147,16 +149,26 @@ module fmp_train_word #(
 
   // rank of the selected lane
   wire [CW-1:0] lane_restore_vref;
-  wire lane_vref_failed;
+  wire [CW-1:0] lane_dram_vref;
+  wire lane_vref_unknown;
+  wire lane_vref_saved;
   generate
     if (NUM_RANKS > 1) begin : g_ranks
       assign lane_restore_vref = s1_lane_reg[1] ? restore_vref[2*CW-1:CW] : restore_vref[CW-1:0];
-      assign lane_vref_failed  = s1_lane_reg[1] ? vref_fail[1] : vref_fail[0];
+      assign lane_dram_vref = s1_lane_reg[1] ? dram_vref[2*CW-1:CW] : dram_vref[CW-1:0];
+      assign lane_vref_unknown = s1_lane_reg[1] ? vref_unknown[1] : vref_unknown[0];
+      assign lane_vref_saved = s1_lane_reg[1] ? vref_saved[1] : vref_saved[0];
     end else begin : g_one_rank
       assign lane_restore_vref = restore_vref[CW-1:0];
-      assign lane_vref_failed  = vref_fail[0];
+      assign lane_dram_vref = dram_vref[CW-1:0];
+      assign lane_vref_unknown = vref_unknown[0];
+      assign lane_vref_saved = vref_saved[0];
     end
   endgenerate
+
+  // with the DRAM VREF unknown, the saved one is reported for firmware to write back
+  wire [CW-1:0] rank_result_vref = ~lane_vref_unknown ? lane_restore_vref :
+      lane_vref_saved ? lane_dram_vref : {CW{1'b0}};
 
   // results words of the selected lane
   reg [`FMP_GROUP_W-1:0] result_left;
@@ -172,13 +184,16 @@ module fmp_train_word #(
   always @(*) begin
     case (op_mode)
       `FMP_UMODE_LANE: result_vref = sel_failed ? saved_word[`FMP_BYTE_RD_VREF*CW+:CW] : sel_vref;
-      `FMP_UMODE_RANK: result_vref = lane_restore_vref;
+      `FMP_UMODE_RANK: result_vref = rank_result_vref;
       default: result_vref = {CW{1'b0}};
     endcase
   end
 
-  wire result_failed = sel_failed | lane_vref_failed;
-  wire [`FMP_GROUP_W-1:0] result_info = {
+  wire result_failed = sel_failed | lane_vref_unknown;
+  wire [`FMP_GROUP_W-1:0] result_flags = {
+    {(`FMP_GROUP_W - `FMP_RESULT_VREF_UNKNOWN - 1) {1'b0}}, lane_vref_unknown, {`FMP_RESULT_VREF_UNKNOWN{1'b0}}
+  };
+  wire [`FMP_GROUP_W-1:0] result_info = result_flags | {
     {(`FMP_GROUP_W - `FMP_RESULT_FAIL - 1) {1'b0}},
     result_failed,
     {(`FMP_RESULT_FAIL - `FMP_RESULT_PROG_LSB - `FMP_TRAIN_PROG_W) {1'b0}},
