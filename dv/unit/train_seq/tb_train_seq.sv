@@ -165,9 +165,13 @@ module tb_train_seq;
   int lanes_failed = 0;
   int run_kinds[8];
   int restore_cuts = 0;
+  int unknown_slot8 = 0;
+  int unknown_sweep = 0;
+  int unknown_restore = 0;
   longint cycle = 0;
   bit verbose = 1'b0;
   bit freq_early = 1'b0;
+  bit vref_lost = 1'b0;
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -245,6 +249,12 @@ module tb_train_seq;
       train_wr_ready <= int'($urandom_range(99, 0)) < wr_ready_percent;
     end
   end
+
+  // beats sent, counted without a race against the injector model
+  int beat_count = 0;
+  int beat_base;
+
+  always @(posedge clk) if (rst_n && train_beat_valid) beat_count <= beat_count + 1;
 
   // window model: initialization gives go at once with no budget limit, a phymstr window opens after a
   // delay with a budget that counts down
@@ -332,6 +342,7 @@ module tb_train_seq;
     int rank;
     int delay;
     int vref;
+    int beats;
     bit clean;
   } event_t;
   event_t events[$];
@@ -467,6 +478,7 @@ module tb_train_seq;
           entry.slot = slot;
           entry.rank = sequence_rank;
           entry.clean = 1'b0;
+          entry.beats = beat_count + int'(train_beat_valid) - beat_base;
           point_of(slot, sequence_rank, entry.delay, entry.vref);
           if (slot == `FMP_SLOT_VREF_WRITE) entry.vref = play_operand;
           events.push_back(entry);
@@ -588,6 +600,43 @@ module tb_train_seq;
     end
   endfunction
 
+  // Program 3 reports the DRAM VREF of a rank as unknown unless its restore VREF_WRITE ended cleanly.
+  // A restore VREF_WRITE is a slot 7 sequence that no beat follows; a lost window plays none.
+  function automatic void vref_unknown_expected(bit lost, int saved[2], string what);
+    bit restore_clean;
+    bit slot8_clean;
+    bit sweep_played;
+    int beats;
+    int value;
+    beats = beat_count - beat_base;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      restore_clean = 1'b0;
+      slot8_clean = 1'b0;
+      sweep_played = 1'b0;
+      foreach (events[i]) begin
+        if (events[i].rank != r) continue;
+        if (events[i].slot == `FMP_SLOT_VREF_READ && events[i].clean) slot8_clean = 1'b1;
+        if (events[i].slot == `FMP_SLOT_VREF_WRITE && !lost && beats > 0 && events[i].beats == beats && events[i].clean)
+          restore_clean = 1'b1;
+        if (events[i].slot == `FMP_SLOT_VREF_WRITE && (lost || events[i].beats < beats)) sweep_played = 1'b1;
+      end
+      if (restore_clean) continue;
+      if (lost && !slot8_clean) unknown_slot8++;
+      else if (lost && sweep_played) unknown_sweep++;
+      else if (!lost) unknown_restore++;
+      value = slot8_clean ? saved[r] : 0;
+      if (verbose) $display("%0d: %s: rank %0d VREF unknown, reported %0d", cycle, what, r, value);
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (!ref_model.taking[l] || rank_of(l) != r) continue;
+        ref_model.train_err[l] = 1'b1;
+        ref_model.err_train = 1'b1;
+        ref_model.results_entry[l][2][`FMP_RESULT_FAIL] = 1'b1;
+        ref_model.results_entry[l][2][`FMP_RESULT_VREF_UNKNOWN] = 1'b1;
+        ref_model.results_entry[l][2][7:0] = 8'(value);
+      end
+    end
+  endfunction
+
   function automatic int full_beats();
     int lanes;
     int points;
@@ -700,6 +749,7 @@ module tb_train_seq;
     bit aborted;
     bit restore_cut;
     bit expect_run;
+    int saved_dram[2];
     logic [15:0] lanes;
     logic [`FMP_IND_DATA_W-1:0] data;
     longint start;
@@ -711,6 +761,7 @@ module tb_train_seq;
     cur_fsp = fsp[`FMP_FSP_W-1:0];
     draw_model(fsp);
     prog = kind == END_REFUSED ? $urandom_range(7, 0) : $urandom_range(4, 0);
+    if (vref_lost) prog = 3;
     in_window = kind == END_FREQ || kind == END_WINDOW || kind == END_NO_FIT || $urandom_range(1, 0);
     init_window = !in_window;
     lanes = $urandom_range(3, 0) == 0 ? 16'($urandom) : 16'hffff;
@@ -763,6 +814,7 @@ module tb_train_seq;
     err_lanes = '0;
     err_pulses = 0;
     beats_seen = 0;
+    beat_base = beat_count;
     beats_outside = 0;
     writes_clean = 0;
     writes_dirty = 0;
@@ -790,7 +842,11 @@ module tb_train_seq;
 
       // half of the lost windows close around the last restore beat, drawn apart from $urandom
       close_seed = window_close_at + 7919 * runs;
-      if ($random(close_seed) & 1) begin
+
+      // +vref_lost also closes a third of them while slot 8 plays
+      if (vref_lost && $urandom_range(2, 0) == 0) begin
+        window_close_at = $urandom_range(NUM_RANKS * (ref_model.slot_length[`FMP_SLOT_VREF_READ] + 3), 1);
+      end else if ($random(close_seed) & 1) begin
         window_close_at = -1;
         window_close_beats = full_beats() - (($random(close_seed) & 3) == 0 ? 1 : 0);
         window_close_delay = int'($unsigned($random(close_seed)) %
@@ -813,6 +869,10 @@ module tb_train_seq;
       for (int l = 0; l < NUM_LANES; l++) if (ref_model.taking[l]) lanes_failed += ref_model.lane_failed[l];
     end
     run_kinds[kind]++;
+    for (int r = 0; r < 2; r++) begin
+      saved_dram[r] = dram_vref[0][r];
+      for (int c = NUM_CHANNELS - 1; c >= 0; c--) if (cfg_ch_en[c]) saved_dram[r] = dram_vref[c][r];
+    end
     what = $sformatf("run %0d program %0d kind %0d lanes %04h%s", runs, prog, kind, lanes, in_window ? " window" : " init");
     if (verbose) $display("%0d: %s, %0d delay and %0d vref points, cost %0d, budget %0d", cycle, what,
                           ref_model.delay_points.size(), ref_model.vref_points.size(), cost, window_budget);
@@ -876,6 +936,7 @@ module tb_train_seq;
     end
 
     // results
+    if (prog == 3 && expect_run) vref_unknown_expected(kind == END_WINDOW, saved_dram, what);
     if (beats_outside > 0) fail($sformatf("%s: %0d beats without go", what, beats_outside));
     if (err_lanes !== ref_model.train_err)
       fail($sformatf("%s: failed lanes %04h, expected %04h", what, err_lanes, ref_model.train_err));
@@ -896,11 +957,16 @@ module tb_train_seq;
       for (int k = 0; k < 3; k++) begin
         ind_read(fsp * 64 + l * 4 + k, data);
 
-        // a window lost before slot 8 returned leaves the saved DRAM VREF unknown
-        if (kind == END_WINDOW && prog == 3 && k == 2 && events.size() <= NUM_RANKS) data[7:0] = ref_model.results_entry[l][k][7:0];
         if (data[71:0] !== ref_model.results_entry[l][k])
           fail($sformatf("%s: results lane %0d word %0d %h, expected %h", what, l, k, data[71:0],
                          ref_model.results_entry[l][k]));
+
+        // a VREF not marked unknown is the one the DRAM model holds
+        if (prog == 3 && k == 2 && !data[`FMP_RESULT_VREF_UNKNOWN])
+          for (int c = 0; c < NUM_CHANNELS; c++)
+            if (cfg_ch_en[c] && dram_vref[c][rank_of(l)] != int'(data[7:0]))
+              fail($sformatf("%s: lane %0d reports DRAM VREF %0d, channel %0d holds %0d", what, l, data[7:0], c,
+                             dram_vref[c][rank_of(l)]));
       end
     end
     for (int l = 0; l < NUM_LANES; l++)
@@ -940,6 +1006,7 @@ module tb_train_seq;
     if (!$value$plusargs("runs=%d", iterations)) iterations = 60;
     verbose = $test$plusargs("verbose");
     freq_early = $test$plusargs("freq_early");
+    vref_lost = $test$plusargs("vref_lost");
     cfg_ch_en = '1;
     cfg_train_range = '0;
     cfg_train_vref = '0;
@@ -978,6 +1045,7 @@ module tb_train_seq;
       else if (kind < 95 || NUM_FSP < 2) kind = END_REFUSED;
       else kind = END_FSP_MOVED;
       if (freq_early) kind = END_FREQ;
+      if (vref_lost) kind = END_WINDOW;
       one_run(kind);
       repeat ($urandom_range(20, 2)) @(posedge clk);
     end
@@ -986,6 +1054,10 @@ module tb_train_seq;
              run_kinds[7]);
     $display("clean runs: %0d lanes trained, %0d failed, %0d restores of program 3 cut by the window", lanes_trained,
              lanes_failed, restore_cuts);
+    $display("ranks with the DRAM VREF unknown: %0d lost before slot 8 returned, %0d lost after a sweep VREF_WRITE, %0d restores not clean",
+             unknown_slot8, unknown_sweep, unknown_restore);
+    if (vref_lost && (unknown_slot8 == 0 || unknown_sweep == 0 || unknown_restore == 0))
+      fail("a case of the unknown DRAM VREF was not reached");
     if (errors == 0) $display("TEST PASSED tb_train_seq");
     else $display("TEST FAILED tb_train_seq: %0d errors", errors);
     $finish;
