@@ -35,6 +35,7 @@ fmp_train_ucode.v
 fmp_train_eval.v
 fmp_train_cost.v
 fmp_train_results.v
+fmp_train_wait.v
 fmp_delta_queue.v
 fmp_read_tags.v
 fmp_seq_player.v

@@ -283,6 +283,7 @@ module fmp_top #(
   wire err_phyupd_timeout;
   wire err_meas_timeout;
   wire [`FMP_ERR_W-1:0] err_set;
+  wire err_train_wait;
   wire [`FMP_MAX_LANES-1:0] train_err_set;
   wire [`FMP_MAX_LANES-1:0] lane_dirty_status;
   wire [`FMP_MAX_LANES-1:0] lane_inflight_status;
@@ -479,7 +480,8 @@ module fmp_top #(
   assign err_set[`FMP_ERR_TRAIN] = err_train;
   assign err_set[`FMP_ERR_LP_PROTOCOL] = err_lp_protocol;
   assign err_set[`FMP_ERR_CTRLUPD] = err_ctrlupd;
-  assign err_set[`FMP_ERR_W-1:`FMP_ERR_CTRLUPD+1] = {(`FMP_ERR_W - `FMP_ERR_CTRLUPD - 1) {1'b0}};
+  assign err_set[`FMP_ERR_TRAIN_WAIT] = err_train_wait;
+  assign err_set[`FMP_ERR_W-1:`FMP_ERR_TRAIN_WAIT+1] = {(`FMP_ERR_W - `FMP_ERR_TRAIN_WAIT - 1) {1'b0}};
 
   // ctrlupd handshake
   wire ctrlupd_release;
@@ -1012,6 +1014,31 @@ module fmp_top #(
       .delta_resp_mask(delta_resp_mask),
       .delta_resp_sat(delta_resp_sat),
       .delta_resp_stale(delta_resp_stale)
+  );
+
+  // wait of a training start for its window, on the free-running clock
+  fmp_train_wait #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_LANES(NUM_LANES)
+  ) u_train_wait (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .cfg_ch_en(cfg_ch_en[NUM_CHANNELS-1:0]),
+      .cfg_train_program(cfg_train_program),
+      .cfg_train_lanes(cfg_train_lanes),
+      .cfg_retry_gap(cfg_retry_gap),
+      .cfg_tctrlupd_max(cfg_tctrlupd_max),
+      .cfg_tphyupd_resp(cfg_tphyupd_resp),
+      .cfg_tphyupd_window(cfg_tphyupd_window),
+      .cfg_phyupd_code_type(cfg_phyupd_code_type),
+      .cfg_phyupd_meas_type(cfg_phyupd_meas_type),
+      .cfg_tphymstr_resp(cfg_tphymstr_resp),
+      .train_start(train_start),
+      .train_running(train_busy | train_start_held),
+      .train_busy(train_busy),
+      .train_go(train_go),
+      .owner(owner),
+      .err_train_wait(err_train_wait)
   );
 
   fmp_clock_gate u_seq_clock_gate (
