@@ -31,7 +31,10 @@ module fmp_train_seq_sva (
     input wire [3:0] op,
     input wire cost_done,
     input wire refuse_now,
-    input wire [`FMP_COST_W-1:0] cost
+    input wire [`FMP_COST_W-1:0] cost,
+    input wire result_valid,
+    input wire [1:0] result_word,
+    input wire [`FMP_GROUP_W-1:0] result_data
 );
 
   default clocking cb @(posedge clk);
@@ -102,6 +105,13 @@ module fmp_train_seq_sva (
   assert property (err_train |=> !err_train)
   else $error("err_train longer than one cycle");
 
+  // an unknown DRAM VREF is reported by program 3 only, on a failed lane
+  a_vref_unknown_failed :
+  assert property (result_valid && result_word == 2'd2 && result_data[`FMP_RESULT_VREF_UNKNOWN] |->
+      result_data[`FMP_RESULT_FAIL] &&
+      result_data[`FMP_RESULT_PROG_LSB+:`FMP_TRAIN_PROG_W] == `FMP_TRAIN_WRITE_2D)
+  else $error("results word with the DRAM VREF unknown on a passing lane or another program");
+
   // the program started in a window ends within the cost it was checked against
   logic counting;
   logic [`FMP_COST_W-1:0] used;
@@ -129,3 +139,35 @@ module fmp_train_seq_sva (
 endmodule
 
 bind fmp_train_seq fmp_train_seq_sva u_train_seq_sva (.*);
+
+module fmp_train_wait_sva (
+    input wire clk,
+    input wire rst_n,
+    input wire [`FMP_OWNER_W-1:0] owner,
+    input wire start_now,
+    input wire waiting_reg,
+    input wire flagged_reg,
+    input wire [19:0] count_reg,
+    input wire err_train_wait
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  a_flag_pulse :
+  assert property (err_train_wait |=> !err_train_wait)
+  else $error("TRAIN_WAIT set for more than one cycle");
+
+  a_flag_once :
+  assert property (err_train_wait |-> $past(waiting_reg) && !$past(flagged_reg))
+  else $error("TRAIN_WAIT set twice for one start or without a waiting start");
+
+  a_count_held_in_freq :
+  assert property (owner == `FMP_OWNER_FREQ && !start_now |=> count_reg == 20'd0)
+  else $error("start wait counted while a frequency change owns the interface");
+
+endmodule
+
+bind fmp_train_wait fmp_train_wait_sva u_train_wait_sva (.*);
