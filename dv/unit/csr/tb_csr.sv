@@ -358,13 +358,13 @@ module tb_csr;
         `RST(ERR_STATUS, SEQ_OVERRUN) | `RST(ERR_STATUS, PROTOCOL) |
         `RST(ERR_STATUS, FREQ_UNMAPPED) | `RST(ERR_STATUS, FSP_INVALID) |
         `RST(ERR_STATUS, MEAS_TIMEOUT) | `RST(ERR_STATUS, DELTA_STALE) | `RST(ERR_STATUS, TRAIN) |
-        `RST(ERR_STATUS, LP_PROTOCOL) | `RST(ERR_STATUS, CTRLUPD),
+        `RST(ERR_STATUS, LP_PROTOCOL) | `RST(ERR_STATUS, CTRLUPD) | `RST(ERR_STATUS, TRAIN_WAIT),
         `MSK(ERR_STATUS, PHYUPD_TIMEOUT) | `MSK(ERR_STATUS, PHYMSTR_TIMEOUT) |
         `MSK(ERR_STATUS, LATENCY) | `MSK(ERR_STATUS, SATURATION) | `MSK(ERR_STATUS, RD_RETURN) |
         `MSK(ERR_STATUS, SEQ_OVERRUN) | `MSK(ERR_STATUS, PROTOCOL) |
         `MSK(ERR_STATUS, FREQ_UNMAPPED) | `MSK(ERR_STATUS, FSP_INVALID) |
         `MSK(ERR_STATUS, MEAS_TIMEOUT) | `MSK(ERR_STATUS, DELTA_STALE) | `MSK(ERR_STATUS, TRAIN) |
-        `MSK(ERR_STATUS, LP_PROTOCOL) | `MSK(ERR_STATUS, CTRLUPD),
+        `MSK(ERR_STATUS, LP_PROTOCOL) | `MSK(ERR_STATUS, CTRLUPD) | `MSK(ERR_STATUS, TRAIN_WAIT),
         K_W1C);
     add("ERR_IRQ_EN", `FMP_REG_ERR_IRQ_EN, `RST(ERR_IRQ_EN, EN), `MSK(ERR_IRQ_EN, EN), K_RW);
     add("WORST_LATENCY", `FMP_REG_WORST_LATENCY,
@@ -1244,12 +1244,12 @@ module tb_csr;
     expected = err_mask;
 
     // interrupt follows the enabled bits one cycle later
-    for (int bit_index = 0; bit_index < 14; bit_index++) begin
+    for (int bit_index = 0; bit_index < `FMP_ERR_IRQ_EN_EN_W; bit_index++) begin
       write_reg(`FMP_REG_ERR_STATUS, 32'hffff_ffff, "ERR_STATUS clear all");
       write_reg(`FMP_REG_ERR_IRQ_EN, 32'd1 << bit_index, "ERR_IRQ_EN");
       idle(2);
       check(!irq, "irq with no status");
-      err_set = one << ((bit_index + 1) % 14);
+      err_set = one << ((bit_index + 1) % `FMP_ERR_IRQ_EN_EN_W);
       @(negedge clk);
       err_set = '0;
       idle(3);
