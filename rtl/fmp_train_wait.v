@@ -111,7 +111,7 @@ module fmp_train_wait #(
   // wait of a start, up to its fit decision or its end without a window
   reg waiting_reg;
   wire start_now = train_start & ~train_running & ~waiting_reg;
-  wire counted = (owner != `FMP_OWNER_LOWPOWER) & ~train_go;
+  wire counted = (owner != `FMP_OWNER_LOWPOWER) & (owner != `FMP_OWNER_CTRLUPD) & ~train_go;
 
   reg busy_seen_reg;
   reg flagged_reg;

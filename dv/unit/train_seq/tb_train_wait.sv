@@ -176,7 +176,7 @@ module tb_train_wait;
       if (owner == `FMP_OWNER_FREQ) begin
         if (count > 0) freq_restarts++;
         count = 0;
-      end else if (owner != `FMP_OWNER_LOWPOWER && !train_go) begin
+      end else if (owner != `FMP_OWNER_LOWPOWER && owner != `FMP_OWNER_CTRLUPD && !train_go) begin
         count++;
         if (count == bound + 1 && !passed) crossed = cycle - 1;
         if (count > bound && kind == END_GO) passed = 1'b1;
@@ -208,7 +208,8 @@ module tb_train_wait;
         what = $sformatf("%s, then %0d", what, bound);
       end
       owner = next_owner(count < 100 ? freq_percent : 0);
-      train_go = kind == END_GO && count == target && owner != `FMP_OWNER_LOWPOWER && owner != `FMP_OWNER_FREQ;
+      train_go = kind == END_GO && count == target && owner != `FMP_OWNER_LOWPOWER && owner != `FMP_OWNER_CTRLUPD &&
+          owner != `FMP_OWNER_FREQ;
       if (train_go) owner = `FMP_OWNER_PHYMSTR;
     end
 
