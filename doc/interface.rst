@@ -1283,29 +1283,41 @@ groups in that time to be lost.
 Restore. Every program ends with the restore step. For each taking lane it
 sends the result words on the code bus (the centers, with code 5 set to the
 chosen read VREF for program 2), or the saved words for a failed lane, and
-writes the same words to both copies of the current set point. Program 3
-then plays slot 7 once per rank with the chosen DRAM VREF, or with the saved
-one if every taking lane of the rank failed. It does so after any abort that
-follows the return of slot 8 on every rank. A program that ends before that
-has written no DRAM VREF and plays no restore VREF_WRITE. A failed lane sets its
+writes the same words to both copies of the current set point. Program 3 then
+plays slot 7 once per rank with the chosen DRAM VREF, or with the saved one if
+every taking lane of the rank failed. It does so after any abort that follows
+the return of slot 8 on every rank. A program that ends before that has
+written no DRAM VREF and plays no restore VREF_WRITE. A failed lane sets its
 ``TRAIN_ERR`` bit and ``ERR_STATUS.TRAIN``. For every taking lane the program
 writes its results to the results store: index ``fsp * 64 + lane * 4 + k``
 (``IND_CTRL.READ`` of target 4), with k 0 the left edges and k 1 the right
 edges (code ``k`` of the word for bit ``k``, the lane's edge in all nine codes
-for programs 0 and 1, zero for a failed bit), and k 2 holding the chosen or
-saved VREF in bits 7:0, the program in bits 10:8 and the lane's failure in
-bit 16. The VREF is the one in use after the restore: the lane's BYTE code 5
-for program 2 and the value slot 7 wrote to the lane's rank for program 3.
-After a lost window (below) program 3 reports the saved DRAM VREF, which is
-undefined if the window was lost before slot 8 returned it.
-Programs 0, 1 and 4 write zero in bits 7:0. An aborted program writes zero
-left and right edges for every taking lane. A restore VREF_WRITE that does
-not end cleanly, or is not played because the window ended after the last
-restore beat, sets the ``TRAIN_ERR`` bit and results bit 16 of every taking
-lane of its rank and ``ERR_STATUS.TRAIN``, and the codes stay as restored. Entries not written by a program
-read back undefined. The restore's writes to the two copies set the words'
-valid bits as APB code writes do, so training can make a set point's record
-valid. They make no lane dirty, because the PHY already holds the words.
+for programs 0 and 1, zero for a failed bit), and k 2 holding the VREF in bits
+7:0, the program in bits 10:8, the lane's failure in bit 16 and
+``VREF_UNKNOWN`` in bit 17. The VREF is the one in use after the restore: the
+lane's BYTE code 5 for program 2 and the value slot 7 wrote to the lane's rank
+for program 3. Programs 0, 1 and 4 write zero in bits 7:0. An aborted program
+writes zero left and right edges for every taking lane. Entries not written by
+a program read back undefined. The restore's writes to the two copies set the
+words' valid bits as APB code writes do, so training can make a set point's
+record valid. They make no lane dirty, because the PHY already holds the
+words.
+
+Unknown DRAM VREF. After program 3 the DRAM VREF of a rank is known only when
+the rank's restore VREF_WRITE ended cleanly. It is unknown when the window was
+lost before slot 8 of the rank ended cleanly or after a VREF_WRITE of the
+sweep had been played to the rank (a lost window skips the restore), when the
+restore VREF_WRITE of the rank was cut, was not played or did not end cleanly,
+and when it was not played because slot 8 did not end cleanly on every rank.
+The DRAM can then hold the saved VREF, a sweep VREF or neither. Every taking
+lane of such a rank sets bit 17 and bit 16 of its results word 2 and its
+``TRAIN_ERR`` bit, and ``ERR_STATUS.TRAIN`` is set. Bits 7:0 of that word then
+hold the saved DRAM VREF of the rank if slot 8 of the rank ended cleanly, and
+zero otherwise. Firmware must write the DRAM VREF of that rank again, with the
+saved value where bits 7:0 are not zero. The codes stay as restored. Bit 17 is
+zero for programs 0, 1, 2 and 4, for a program 3 not started, and for every
+rank whose restore VREF_WRITE ended cleanly, and bits 7:0 are then the value
+that VREF_WRITE wrote.
 
 Windows. Before ``CTRL.INIT_DONE`` a program runs in the initialization
 period with no budget limit, on the set point made current by ``BOOT_FSP``
@@ -1347,15 +1359,17 @@ has ended; a write of 1 while it runs is ignored.
 
 Start wait. A start waits for its saved words, its cost and a phymstr window.
 The wait of a start is the number of counted cycles from the cycle after its
-``START`` write to the fit decision, the first cycle of the window's training
-phase. A cycle counts when low power does not own the interface. While a
-frequency change or initialization owns it the count is held at zero, so a
-frequency change during the wait starts the count again, and a start written
-before ``CTRL.INIT_DONE`` is counted only from the end of initialization.
-Residencies and frequency changes are left out because the controller alone
-decides their length. A start that ends before any window (``PROGRAM`` 5 to 7,
-a zero slot length, no taking lane) has no wait. With a controller within its
-legal times and no APB code write during the wait, the wait is at most
+``START`` write up to the fit decision, the first cycle of the window's
+training phase, which is not counted. A cycle counts when neither low power nor ctrlupd owns the interface.
+While a frequency change or initialization owns it the count is held at zero,
+so a frequency change during the wait starts the count again, and a start
+written before ``CTRL.INIT_DONE`` is counted only from the end of
+initialization. Residencies, ctrlupd windows and frequency changes are left
+out because the controller decides how many of them it asks for, and how long
+residencies and frequency changes last. A start that ends before any window
+(``PROGRAM`` 5 to 7, a zero slot length, no taking lane) has no wait. With a
+controller within its legal times and no APB code write during the wait, the
+wait is at most
 
 ``T_START_WAIT = F + N*P + T_RETRY_GAP + T_CTRLUPD.MAX + 4*T_PHYUPD_RESP + 2*T_PHYUPD_MAX + T_PHYMSTR_RESP``
 
@@ -1378,23 +1392,25 @@ constants depend on the build:
      - 262
      - 38
 
-``F`` covers the delivery of the start, the cost (150 cycles), the raise and
-the code batch of the window. ``P`` covers one code stream and the drain of a
-full update queue ahead of each saved-word read. The other terms are the
-active copies of their registers. They cover a phymstr retry gap, one ctrlupd
-request or window, two phyupd handshakes that hold off the raise (response,
-window and the fall of the acknowledge each) and the response to the phymstr.
-The bound assumes that ``T_PHYMSTR_WINDOW`` covers the code batch of every
-lane (64 cycles in the large build), because a window whose batch runs out of
-budget skips training.
+``F`` covers the delivery of the start, the cost (150 cycles), the gaps
+between ctrlupd windows, the raise and the code batch of the window. ``P``
+covers one code stream and the drain of a full update queue ahead of each
+saved-word read. The other terms are the active copies of their registers.
+They cover a phymstr retry gap, one ctrlupd request that is not acknowledged,
+two phyupd handshakes that hold off the raise (response, window and the fall
+of the acknowledge each) and the response to the phymstr. The bound assumes
+that ``T_PHYMSTR_WINDOW`` covers the code batch of every lane (64 cycles in
+the large build), because a window whose batch runs out of budget skips
+training.
 
 When the count passes ``T_START_WAIT`` before the fit decision,
-``ERR_STATUS.TRAIN_WAIT`` is set within four cycles, once per start, and the
-start keeps waiting. A wait of at most ``T_START_WAIT`` never sets it. The
-bound is computed from the active copies in use, and a commit during the wait
-reaches it within four cycles. The fit decision follows the acknowledge of the
-phymstr window that carries the program by the window's code batch, so the
-wait up to that acknowledge is within the same bound.
+``ERR_STATUS.TRAIN_WAIT`` is set no later than the fourth cycle after the
+counted cycle that took it past, once per start, and the start keeps waiting.
+A wait of at most ``T_START_WAIT`` never sets it. The bound is computed from
+the active copies in use, and a commit during the wait reaches it within four
+cycles. The fit decision follows the acknowledge of the phymstr window that
+carries the program by the window's code batch, so the wait up to that
+acknowledge is within the same bound.
 
 Errors and aborts. A program whose ``PROGRAM`` value is 5 to 7, that does
 not fit its window, or whose sequence slot (or slot 7 or 8 for program 3) has
@@ -1411,9 +1427,9 @@ taking lane failed, and the restore finishes before the window closes. If
 the window ends before the restore's last beat has been sent (the controller
 dropped its acknowledge, a protocol error), the saved words are written back
 to the pending copy with their lanes made dirty, so the next window that carries
-codes replaces the sweep codes at the PHY, and the DRAM VREF of program 3 is
-left for firmware to restore. Such a program ends as an abort: every taking
-lane sets its ``TRAIN_ERR`` bit and its results hold zero edges. A reset ends a program at once, and no code of
+codes replaces the sweep codes at the PHY. Program 3 then reports the DRAM VREF
+of every rank as unknown (see above). Such a program ends as an abort: every
+taking lane sets its ``TRAIN_ERR`` bit and its results hold zero edges. A reset ends a program at once, and no code of
 it is used after the reset. After any program that changed the WR or BYTE
 group of a lane, the oscillator tracker reloads the filter state of that
 lane's channel and rank (see Oscillator tracker). With ``LANES`` selecting no
