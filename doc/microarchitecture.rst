@@ -1398,6 +1398,18 @@ Results. ``fmp_train_results`` stores ``NUM_FSP * NUM_LANES * 3`` words at
 they are built and have the port; an indirect read of target 4 issues when no
 write is in progress and is done one cycle after the RAM read.
 
+DRAM VREF state. The sequencer keeps two flags per rank, cleared when a
+program starts: ``vref_saved`` (slot 8 of the rank ended with ``seq_ok``) and
+``restore_ok`` (the restore VREF_WRITE of the rank ended with ``seq_ok``). For
+program 3 ``vref_unknown`` is the inverse of ``restore_ok``, and for the other
+programs it is low. It replaces the failure mark of a cut restore, so a lost
+window, a skipped or cut restore and a restore that did not end cleanly all
+take one path: DONE fails the taking lanes of the rank, and STORE sets results
+bits 16 and 17 and writes the rank's saved DRAM VREF from ``fmp_train_eval``
+when ``vref_saved`` is set, or zero. With ``vref_unknown`` low the reported
+VREF is ``restore_vref``, the operand of the restore VREF_WRITE. Both flags
+are read only after the restore, so the sweep needs no further state.
+
 Timing. The request of a sweep sequence rises in the cycle after its last beat
 is sent. A request and its sequence take at most the declared length plus three
 cycles: the decision cycle, ``seq_req_ready``, and ``seq_done`` after the
@@ -1407,11 +1419,32 @@ previous one. A delay point costs its beats, its sequences and three cycles
 (FIT, VSTART, DSTART, the last PICK and ENDWIN).
 
 The checker ``fmp_train_seq_sva`` asserts beats and sequence requests only
-while ``train_req`` is high, beats only with ``train_go``, requests raised only
-with ``train_go``, held requests, reads and writes, saved-word reads before
-``train_req`` and code writes after it, ``train_req`` held until a single
-``train_end`` pulse, and, for a program started in a window, ``train_end``
-within its cost of the decision.
+while ``train_req`` is high, beats only with ``train_go``, requests raised
+only with ``train_go``, held requests, reads and writes, saved-word reads
+before ``train_req`` and code writes after it, ``train_req`` held until a
+single ``train_end`` pulse, and, for a program started in a window,
+``train_end`` within its cost of the decision. It also asserts that a results
+word with bit 17 set has bit 16 set and program 3. ``fmp_train_wait_sva``
+asserts that the wait flag is a single pulse, once per waiting start, and that
+the count stays at zero while a frequency change owns the interface.
+
+Start wait. ``fmp_train_wait``, in ``fmp_top`` on the free-running clock,
+measures the wait of a start for its window and raises ``err_train_wait`` for
+``ERR_STATUS.TRAIN_WAIT``. It sits outside the sequencer because the wait
+starts at the ``START`` write, which a sequencer stopped in a residency sees
+only after the residency. A ``train_start`` pulse from the register block with
+neither ``train_busy`` nor ``train_start_held`` high starts the wait. The wait
+ends at the first cycle of ``train_go``, or when ``train_busy`` falls after it
+was seen high (a program refused at its start). A 20-bit saturating counter
+counts the cycles with the owner neither LOWPOWER nor CTRLUPD and without
+``train_go``, and is held at zero while the owner is FREQ. The bound is built
+from the active copies in three register stages, one adder level each: the
+larger of the two phyupd windows, ``T_RETRY_GAP + T_CTRLUPD.MAX``,
+``4*T_PHYUPD_RESP + T_PHYMSTR_RESP`` and the read term; then two partial sums;
+then the bound. The read term is the number of saved-word reads, counted from
+``TRAIN_CTRL.LANES``, ``CTRL.CH_EN`` and ``PROGRAM`` in the cycle of the
+start, times the constant ``P``. One compare of the counter against the
+registered bound, once per start, sets the error pulse in the next cycle.
 
 Clock gating
 ------------
