@@ -848,8 +848,30 @@ must equal the reference exactly.
        change, reset and a lost window at random points. One run raises
        ``dfi_init_start`` while slot 8 plays or early in the sweep. Half of
        the lost windows close just after the last restore beats, and for
-       program 3 inside its restore VREF_WRITEs.
-     - Training sequencer
+       program 3 inside its restore VREF_WRITEs. Two runs (``+vref_lost``)
+       lose the window of program 3 only, a third of them while slot 8
+       plays. For program 3 the testbench marks a rank's DRAM VREF unknown
+       unless a VREF_WRITE of that rank that no beat follows ended cleanly,
+       and then expects results bits 16 and 17, ``TRAIN_ERR`` of the rank's
+       taking lanes, and bits 7:0 equal to the value slot 8 returned for the
+       rank, or zero. A VREF reported as known must equal the DRAM model's.
+       The ``+vref_lost`` runs fail unless all three cases (lost before slot 8
+       returned, lost after a sweep VREF_WRITE, restore not clean) occur.
+     - Training sequencer, unknown DRAM VREF
+     - exists
+   * - ``train_wait`` (unit)
+     - ``fmp_train_wait`` alone, with random register values (one in 40
+       runs up to 65,535), owners in runs of up to 40 cycles, starts held
+       in a residency, refused starts and starts written while a program
+       runs. The testbench counts the cycles the specification counts,
+       computes ``T_START_WAIT`` from its formula, and raises ``train_go``
+       at a drawn wait: at the bound, one past it, just under it, far under
+       and far past it. A wait past the bound must give exactly one flag, no
+       later than three cycles after the counted cycle that passed it, and
+       any other run none. Some runs change two limits early in the wait,
+       and frequency changes restart the count. The largest bound must fit
+       the counter.
+     - Start wait
      - exists
 
 Unit tests of the structure
