@@ -1304,20 +1304,26 @@ record valid. They make no lane dirty, because the PHY already holds the
 words.
 
 Unknown DRAM VREF. After program 3 the DRAM VREF of a rank is known only when
-the rank's restore VREF_WRITE ended cleanly. It is unknown when the window was
-lost before slot 8 of the rank ended cleanly or after a VREF_WRITE of the
-sweep had been played to the rank (a lost window skips the restore), when the
-restore VREF_WRITE of the rank was cut, was not played or did not end cleanly,
-and when it was not played because slot 8 did not end cleanly on every rank.
+the rank's restore VREF_WRITE ended cleanly. It is unknown in these cases:
+
+* the window was lost before the last restore beat, which skips the restore,
+  also before slot 8 of the rank had ended or before any VREF_WRITE of the
+  sweep
+* the window ended after the last restore beat and cut the restore VREF_WRITE
+  of the rank or kept it from playing
+* the restore VREF_WRITE of the rank did not end cleanly
+* the restore VREF_WRITE was not played because slot 8 did not end cleanly on
+  every rank.
+
 The DRAM can then hold the saved VREF, a sweep VREF or neither. Every taking
 lane of such a rank sets bit 17 and bit 16 of its results word 2 and its
 ``TRAIN_ERR`` bit, and ``ERR_STATUS.TRAIN`` is set. Bits 7:0 of that word then
 hold the saved DRAM VREF of the rank if slot 8 of the rank ended cleanly, and
 zero otherwise. Firmware must write the DRAM VREF of that rank again, with the
-saved value where bits 7:0 are not zero. The codes stay as restored. Bit 17 is
-zero for programs 0, 1, 2 and 4, for a program 3 not started, and for every
-rank whose restore VREF_WRITE ended cleanly, and bits 7:0 are then the value
-that VREF_WRITE wrote.
+saved value where bits 7:0 are not zero. Bit 17 is zero for programs 0, 1, 2
+and 4, for a program 3 not started, and for every rank whose restore
+VREF_WRITE ended cleanly, and bits 7:0 are then the value that VREF_WRITE
+wrote.
 
 Windows. Before ``CTRL.INIT_DONE`` a program runs in the initialization
 period with no budget limit, on the set point made current by ``BOOT_FSP``
