@@ -35,10 +35,13 @@ module fmp_train_wait #(
   localparam TW = `FMP_TIMER_W;
   localparam COUNT_W = 20;
   localparam LANES_PER_CH = NUM_LANES / NUM_CHANNELS;
-  localparam integer FIXED = 256 + 3 * NUM_LANES;
+  localparam PAIRS = NUM_LANES / `FMP_BYTES_PER_CH;
+
+  // fixed steps, a code batch of every lane, an oscillator walk of every channel and rank
+  localparam integer FIXED = 256 + 3 * NUM_LANES + 18 * PAIRS;
   localparam integer PER_READ = 32 + 3 * NUM_LANES;
 
-  // lanes of the program, counted one cycle after the start
+  // lanes of the program, taken at the start
   integer lane;
   reg [5:0] lane_count;
   always @(*) begin

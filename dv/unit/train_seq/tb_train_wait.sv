@@ -97,7 +97,7 @@ module tb_train_wait;
     code_window = int'(cfg_tphyupd_window[cfg_phyupd_code_type*TW+:TW]);
     meas_window = int'(cfg_tphyupd_window[cfg_phyupd_meas_type*TW+:TW]);
     window_max = code_window > meas_window ? code_window : meas_window;
-    return (256 + 3 * NUM_LANES) + reads * (32 + 3 * NUM_LANES) + int'(cfg_retry_gap) + int'(cfg_tctrlupd_max) +
+    return (256 + 3 * NUM_LANES + 18 * NUM_CHANNELS * NUM_RANKS) + reads * (32 + 3 * NUM_LANES) + int'(cfg_retry_gap) + int'(cfg_tctrlupd_max) +
         4 * int'(cfg_tphyupd_resp) + 2 * window_max + int'(cfg_tphymstr_resp);
   endfunction
 
