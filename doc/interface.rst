@@ -1392,22 +1392,23 @@ constants depend on the build:
      - ``F``
      - ``P``
    * - large
-     - 304
+     - 448
      - 80
    * - small
-     - 262
+     - 280
      - 38
 
 ``F`` covers the delivery of the start, the cost (150 cycles), the gaps
-between ctrlupd windows, the raise and the code batch of the window. ``P``
-covers one code stream and the drain of a full update queue ahead of each
-saved-word read. The other terms are the active copies of their registers.
-They cover a phymstr retry gap, one ctrlupd request that is not acknowledged,
-two phyupd handshakes that hold off the raise (response, window and the fall
-of the acknowledge each) and the response to the phymstr. The bound assumes
-that ``T_PHYMSTR_WINDOW`` covers the code batch of every lane (64 cycles in
-the large build), because a window whose batch runs out of budget skips
-training.
+between ctrlupd windows, an oscillator measurement that finishes after its
+window (18 cycles per channel and rank), the raise and the code batch of the
+window. ``P`` covers one code stream and the drain of a full update queue
+ahead of each saved-word read. The other terms are the active copies of their
+registers. They cover a phymstr retry gap, one ctrlupd request that is not
+acknowledged, two phyupd handshakes that hold off the raise (response, window
+and the fall of the acknowledge each) and the response to the phymstr. The
+bound assumes that ``T_PHYMSTR_WINDOW`` covers the code batch of every lane
+(64 cycles in the large build), because a window whose batch runs out of
+budget skips training.
 
 When the count passes ``T_START_WAIT`` before the fit decision,
 ``ERR_STATUS.TRAIN_WAIT`` is set no later than the fourth cycle after the
