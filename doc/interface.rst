@@ -71,6 +71,17 @@ build in parentheses. Per-channel buses pack channel ``c`` in bits
      - in
      - 1
      - Asynchronous active-low reset, synchronized inside the block.
+   * - ``test_enable``
+     - in
+     - 1
+     - Scan enable of the clock gates. Must be low in functional mode. While
+       it is high the clocks of the read-center tracker, the oscillator
+       tracker and the training sequencer run in every cycle, so that a scan
+       chain through these units can be shifted, and the function of the
+       block is not specified. It does not change the clock enables, so
+       ``RDC_CG_LOW``, ``OSC_CG_LOW`` and ``SEQ_CG_LOW`` still count the
+       cycles in which the enables are low. It bypasses no reset and selects
+       no scan chain.
    * - ``s_apb_psel``
      - in
      - 1

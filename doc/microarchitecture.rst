@@ -1427,6 +1427,12 @@ clock runs only for the unit's drain, and the events meant for a stopped unit
 are held and given to it after the residency (see the low-power and
 frequency-change controller). Reset enables every gated clock.
 
+The input ``test_enable`` of ``fmp_top`` drives the test enable of all three
+gates (the SE pin of the ICG cell), which opens a gate whatever its enable,
+so that scan chains through the gated units can be shifted. It is low in
+functional mode. The enables do not see it, and neither do the residency
+counters, which count the enables.
+
 The RTL model of ``fmp_clock_gate`` latches the enable while ``clk`` is low and
 drives ``gclk`` as a continuous AND of ``clk`` and the latch, so both edges
 happen in the same time step before any nonblocking update. A flop on a gated

@@ -866,10 +866,11 @@ Unit tests of the structure
    * - ``clock_gate`` (unit)
      - Values move from flops on ``clk`` to flops on the gated clock and
        back while the enable and the test enable toggle, and a busy flag on
-       the gated clock feeds the enable. Every cycle is checked against a
-       model of which cycle each value is taken, the number of gated edges,
-       and that the gated clock is never high while ``clk`` is low. Run in
-       the simulator and in Verilator.
+       the gated clock feeds the enable. Stretches of 250 cycles with the
+       enable low and the test enable high, as in scan shift, must pass every
+       edge. Every cycle is checked against a model of which cycle each value
+       is taken, the number of gated edges, and that the gated clock is never
+       high while ``clk`` is low. Run in the simulator and in Verilator.
      - Clock gating (microarchitecture)
      - exists
    * - ``cmd_inject`` (unit)

@@ -7,6 +7,7 @@ module fmp_top #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire test_enable,
 
     // apb3
     input wire s_apb_psel,
@@ -888,7 +889,7 @@ module fmp_top #(
   fmp_clock_gate u_rdc_clock_gate (
       .clk(clk),
       .enable(rdc_clk_en),
-      .test_enable(1'b0),
+      .test_enable(test_enable),
       .gclk(rdc_clk)
   );
 
@@ -948,7 +949,7 @@ module fmp_top #(
   fmp_clock_gate u_osc_clock_gate (
       .clk(clk),
       .enable(osc_clk_en),
-      .test_enable(1'b0),
+      .test_enable(test_enable),
       .gclk(osc_clk)
   );
 
@@ -1017,7 +1018,7 @@ module fmp_top #(
   fmp_clock_gate u_seq_clock_gate (
       .clk(clk),
       .enable(seq_clk_en),
-      .test_enable(1'b0),
+      .test_enable(test_enable),
       .gclk(seq_clk)
   );
 

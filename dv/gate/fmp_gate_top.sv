@@ -8,6 +8,7 @@ module fmp_gate_top #(
 ) (
     input wire clk,
     input wire rst_n,
+    input wire test_enable,
 
     input wire s_apb_psel,
     input wire s_apb_penable,
@@ -91,6 +92,7 @@ module fmp_gate_top #(
   fmp_top u_netlist (
       .clk(clk),
       .rst_n(rst_n),
+      .test_enable(test_enable),
       .s_apb_psel(s_apb_psel),
       .s_apb_penable(s_apb_penable),
       .s_apb_pwrite(s_apb_pwrite),

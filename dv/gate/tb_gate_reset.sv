@@ -34,6 +34,7 @@ module tb_gate_reset;
   fmp_top dut (
       .clk(clk),
       .rst_n(rst_n),
+      .test_enable(1'b0),
       .s_apb_psel(1'b0),
       .s_apb_penable(1'b0),
       .s_apb_pwrite(1'b0),

@@ -16,6 +16,8 @@ module tb_top;
   // starts high, so that the power-up reset is a falling edge also in a simulator without X
   logic rst_n = 1'b1;
   longint cyc;
+  // scan mode of the clock gates, low unless a test drives it
+  logic scan_test_enable = 1'b0;
 
   // apb
   logic apb_psel;
@@ -77,6 +79,7 @@ module tb_top;
   ) dut (
     .clk(clk),
     .rst_n(rst_n),
+    .test_enable(scan_test_enable),
     .s_apb_psel(apb_psel),
     .s_apb_penable(apb_penable),
     .s_apb_pwrite(apb_pwrite),

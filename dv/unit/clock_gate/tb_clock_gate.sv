@@ -76,6 +76,7 @@ module tb_clock_gate;
   logic [31:0] model_back_cycle;
   int model_taken;
   int model_skipped;
+  int model_scan_taken;
 
   initial begin
     clk = 1'b0;
@@ -138,18 +139,20 @@ module tb_clock_gate;
     end
   end
 
-  // stimulus phases: enable mostly on, mostly off, toggling every cycle, and random
+  // stimulus phases: enable mostly on, mostly off, toggling every cycle, random, and off with the
+  // scan enable held high, as in scan shift
   task automatic fill_tables();
     for (int k = 0; k < CYCLES; k++) begin
       int phase;
-      phase = (k / 250) % 4;
+      phase = (k / 250) % 5;
       case (phase)
         0: en_table[k] = ($urandom_range(99, 0) < 85);
         1: en_table[k] = ($urandom_range(99, 0) < 15);
         2: en_table[k] = k[0];
-        default: en_table[k] = $urandom_range(1, 0);
+        3: en_table[k] = $urandom_range(1, 0);
+        default: en_table[k] = 1'b0;
       endcase
-      te_table[k]   = ($urandom_range(99, 0) < 5);
+      te_table[k]   = (phase == 4) || ($urandom_range(99, 0) < 5);
       busy_table[k] = ($urandom_range(99, 0) < 20);
       data_table[k] = 16'($urandom);
     end
@@ -159,8 +162,10 @@ module tb_clock_gate;
   // before the edge, and a flop on clk takes what the gated flop held before it
   task automatic model_edge();
     logic open;
+    logic by_scan;
     logic [31:0] previous;
     open = model_en | model_te | model_gated_busy;
+    by_scan = model_te & ~model_en & ~model_gated_busy;
     previous = model_cycle;
     model_back_data = model_gated_data;
     model_back_cycle = model_gated_cycle;
@@ -170,6 +175,7 @@ module tb_clock_gate;
       model_gated_busy  = busy_table[previous%CYCLES];
       model_gated_edges++;
       model_taken++;
+      if (by_scan) model_scan_taken++;
     end else begin
       model_skipped++;
     end
@@ -226,6 +232,7 @@ module tb_clock_gate;
     gclk_rises = 0;
     model_taken = 0;
     model_skipped = 0;
+    model_scan_taken = 0;
     fill_tables();
     reset = 1'b1;
     repeat (4) @(negedge clk);
@@ -238,8 +245,9 @@ module tb_clock_gate;
       compare();
     end
 
-    $display("%0d checks, %0d gated edges taken, %0d skipped", checks, model_taken, model_skipped);
-    if (errors == 0 && model_taken > CYCLES / 4 && model_skipped > CYCLES / 10) begin
+    $display("%0d checks, %0d gated edges taken, %0d of them by the scan enable alone, %0d skipped",
+             checks, model_taken, model_scan_taken, model_skipped);
+    if (errors == 0 && model_taken > CYCLES / 4 && model_skipped > CYCLES / 10 && model_scan_taken > CYCLES / 10) begin
       $display("TEST PASSED");
     end else begin
       $display("TEST FAILED (%0d errors)", errors);

@@ -66,6 +66,7 @@ module tb_lp_freq;
   ) dut (
       .clk(clk),
       .rst_n(rst_n),
+      .test_enable(1'b0),
       .s_apb_psel(psel),
       .s_apb_penable(penable),
       .s_apb_pwrite(pwrite),
