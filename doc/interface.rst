@@ -1047,10 +1047,15 @@ is still pulled back while one edge sample remains inside it.
 
 A measurement's votes are staged and added to the bits' 8-bit signed accumulators (saturating
 at -128 and 127) only when every sequence of the measurement ended cleanly.
-The accumulators are cleared when the current set point changes (a frequency
-change or ``FSP_SWITCH``), because votes taken against one set point's codes
-say nothing about another's. The staged votes of a measurement open at that
-time are discarded with it.
+The accumulators are cleared at every change of the current set point (a
+frequency change, ``FSP_SWITCH``, or a write of ``CTRL.BOOT_FSP`` before the
+first of these), because votes taken against one set point's codes say
+nothing about another's. Each change clears them, also one made during a
+low-power residency and one that returns to the earlier set point before the
+next measurement, for example two writes of ``CTRL.BOOT_FSP`` during
+initialization. A frequency change or switch to the set point already current
+clears nothing. The staged votes of a measurement open at a change are
+discarded with it.
 After a measurement is added, a bit whose accumulator has reached
 ``RDC_VOTE.THRESHOLD`` in size steps its RD code by one tap in the
 accumulator's direction, and its accumulator is cleared. All steps of one

@@ -483,7 +483,8 @@ the enables come from ``fmp_lp_clock_enables``.
      - pulse with ``meas_discard`` when the target is the set point already
        current: its whole record is marked dirty as on a change of
        ``cur_fsp``.
-   * - ``rdc_lane_served``, ``osc_word_set_*``, ``seq_train_start``
+   * - ``rdc_lane_served``, ``rdc_fsp_change``, ``osc_word_set_*``,
+       ``seq_train_start``
      - trackers, sequencer
      - always-on events as the gated units see them (see Clock enables).
    * - ``train_start_held``
@@ -644,8 +645,9 @@ first cycle after the residency, with a wake that runs its clock.
    * - read-center tracker
      - a delta response with source RDC; a ``lane_served`` pulse while
        ``rdc_busy``; ``meas_discard``; ``CTRL.RDC_EN`` fallen, until
-       ``rdc_busy`` is low
-     - ``lane_served`` per lane, given as one ``rdc_lane_served`` pulse
+       ``rdc_busy`` is low; a change of ``cur_fsp``
+     - ``lane_served`` per lane, given as one ``rdc_lane_served`` pulse; a
+       change of ``cur_fsp``, given as ``rdc_fsp_change``
    * - oscillator tracker
      - a delta response with source OSC; ``word_set_valid``;
        ``meas_discard``; ``CTRL.OSC_EN`` fallen, until ``osc_busy`` is low
@@ -1001,18 +1003,20 @@ tracking off clears votes, holds and staged data and restarts the interval at
 its minimum; the top keeps the gated clock running until the tracker has seen
 the enable fall.
 
-Votes per set point. The tracker keeps the set point of its votes
-(``vote_fsp_reg``, a copy of ``cur_fsp`` taken on every edge of its gated
-clock). In an edge at which ``cur_fsp`` differs from it, the votes, the staged
-votes and the summed vote are cleared, and a measurement that is open then is
-marked (``moved_reg``) and discarded at its end like a failed one: it is
-served and changes no vote, exponent or quiet count. Because ``cur_fsp`` is
-held in the always-on controller, a change made while the tracker's clock is
-stopped is seen at the clock's first edge, before any measurement can add
-to the votes. Frequency changes and ``FSP_SWITCH`` reach the tracker through
-``meas_discard`` anyway, which also wakes its clock, so only a write of
-``CTRL.BOOT_FSP`` before the first switch can change ``cur_fsp`` while the
-clock stays stopped. A change to the set point that is already current
+Votes per set point. Every change of ``cur_fsp`` reaches the tracker as the
+event ``rdc_fsp_change`` of ``fmp_lp_clock_enables``, which compares
+``cur_fsp`` with its value of the cycle before. Outside a residency the event
+is a wake, so the tracker sees it at the next edge. In a residency it is held
+in an always-on register (``fsp_held_reg``) until a cycle with the enable
+high, the drain or the first cycle after the residency. A comparison on the
+tracker's own edges would miss a change that is undone while its clock is
+stopped, such as two writes of ``CTRL.BOOT_FSP`` before the first switch. At
+an edge with ``fsp_change`` high the votes, the staged votes and the summed
+vote are cleared, and a measurement that is open then is marked
+(``moved_reg``) and discarded at its end like a failed one: it is served and
+changes no vote, exponent or quiet count. Frequency changes and
+``FSP_SWITCH`` also give ``meas_discard`` in the cycle of the change. A switch
+or change to the set point already current leaves ``cur_fsp`` as it is and
 clears nothing. Holds are not touched by a set point change: the holds that
 ``meas_discard`` drops are those it dropped before.
 

@@ -891,6 +891,18 @@ Unit tests of the structure
        lane's latency saturates.
      - Update path, Ages and latency
      - exists
+   * - ``rdc_tracker`` (unit)
+     - The tracker on its gated clock, with the clock enables of the top
+       level, against a vote model that predicts every delta and the
+       interval after every measurement: steps before and after a hold ends,
+       saturated and stale responses, refusals and failed sequences, the
+       interval limits, disable, votes per set point and random traffic. A
+       set point left and taken again while the clock is stopped, once for
+       one cycle outside a residency and once inside a residency, in which
+       the clock must stay stopped: the votes of three measurements are
+       cleared, or the lowered threshold steps every bit.
+     - Read-center tracker
+     - exists
 
 Gate-level simulation
 ---------------------

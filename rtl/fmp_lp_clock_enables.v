@@ -8,6 +8,7 @@ module fmp_lp_clock_enables #(
 
     input wire lowpower_active,
     input wire meas_discard,
+    input wire [`FMP_FSP_W-1:0] cur_fsp,
     input wire delta_resp_valid,
     input wire [`FMP_SRC_W-1:0] delta_resp_source,
     input wire [NUM_LANES-1:0] lane_served,
@@ -38,6 +39,7 @@ module fmp_lp_clock_enables #(
 
     // always-on events as the gated units see them
     output wire [NUM_LANES-1:0] rdc_lane_served,
+    output wire rdc_fsp_change,
     output wire osc_word_set_valid,
     output wire [`FMP_LANE_W-1:0] osc_word_set_lane,
     output wire [`FMP_GROUP_SEL_W-1:0] osc_word_set_group,
@@ -51,6 +53,8 @@ module fmp_lp_clock_enables #(
   reg [NUM_LANES-1:0] served_held_reg;
   reg [NUM_LANES-1:0] word_set_held_reg;
   reg start_held_reg;
+  reg [`FMP_FSP_W-1:0] fsp_prev_reg;
+  reg fsp_held_reg;
 
   // a disable while the clock is stopped must still reach the tracker, so
   // the clock runs until the tracker has seen the enable fall
@@ -66,6 +70,19 @@ module fmp_lp_clock_enables #(
     end
   end
 
+  // every change of the current set point clears the read-center votes. The
+  // tracker cannot see a change that is undone while its clock is stopped,
+  // so the change is an event of its own, held until the tracker's next edge.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      fsp_prev_reg <= {`FMP_FSP_W{1'b0}};
+    end else begin
+      fsp_prev_reg <= cur_fsp;
+    end
+  end
+
+  wire fsp_event = (cur_fsp != fsp_prev_reg) | fsp_held_reg;
+
   wire lowpower_entry = lowpower_active & ~lowpower_prev_reg;
   wire rdc_disable = rdc_en_seen_reg & ~cfg_rdc_en;
   wire osc_disable = osc_en_seen_reg & ~cfg_osc_en;
@@ -74,7 +91,7 @@ module fmp_lp_clock_enables #(
 
   // single-cycle wakes for events of the always-on logic, outside a residency
   wire rdc_wake = (delta_resp_valid & (delta_resp_source == `FMP_SRC_RDC)) |
-      ((|lane_served) & rdc_busy) | rdc_disable | meas_discard | rdc_held;
+      ((|lane_served) & rdc_busy) | rdc_disable | meas_discard | rdc_held | fsp_event;
   wire osc_wake = (delta_resp_valid & (delta_resp_source == `FMP_SRC_OSC)) |
       word_set_valid | osc_disable | meas_discard | osc_held;
   wire seq_wake = train_start | start_held_reg;
@@ -122,6 +139,7 @@ module fmp_lp_clock_enables #(
       served_held_reg <= {NUM_LANES{1'b0}};
       word_set_held_reg <= {NUM_LANES{1'b0}};
       start_held_reg <= 1'b0;
+      fsp_held_reg <= 1'b0;
     end else begin
       if (!lowpower_active) begin
         served_held_reg <= {NUM_LANES{1'b0}};
@@ -135,6 +153,8 @@ module fmp_lp_clock_enables #(
         word_set_held_reg <= word_set_held_reg | word_set_select;
       end
 
+      fsp_held_reg <= fsp_event & ~rdc_enable;
+
       if (!lowpower_active) begin
         start_held_reg <= 1'b0;
       end else if (!seq_enable && train_start) begin
@@ -147,6 +167,7 @@ module fmp_lp_clock_enables #(
   assign osc_clk_en = osc_enable;
   assign seq_clk_en = seq_enable;
   assign rdc_lane_served = lane_served | (served_held_reg & {NUM_LANES{~lowpower_active}});
+  assign rdc_fsp_change = fsp_event;
   assign osc_word_set_valid = word_set_valid | replay;
   assign osc_word_set_lane = word_set_valid ? word_set_lane : replay_lane;
   assign osc_word_set_group = word_set_valid ? word_set_group : `FMP_GROUP_BYTE;

@@ -16,6 +16,7 @@ module fmp_rdc_tracker #(
     input wire [`FMP_INTERVAL_EXP_W-1:0] cfg_rdc_int_max,
     input wire [15:0] cfg_rdc_high_mark,
     input wire [`FMP_FSP_W-1:0] cur_fsp,
+    input wire fsp_change,
 
     input wire meas_go,
     output wire meas_end,
@@ -121,7 +122,6 @@ module fmp_rdc_tracker #(
   reg meas_served_reg;
   reg meas_served_next;
   reg [`FMP_FSP_W-1:0] fsp_reg;
-  reg [`FMP_FSP_W-1:0] vote_fsp_reg;
   reg moved_reg;
 
   reg [NUM_LANES-1:0] pend_lane_reg;
@@ -131,10 +131,6 @@ module fmp_rdc_tracker #(
 
   wire pend_any = |pend_lane_reg;
   wire clear_all = (state_reg == STATE_IDLE) & ~cfg_rdc_en & ~delta_valid_reg;
-
-  // the votes belong to the set point of their measurements. A change made
-  // while the clock is stopped is seen at its first edge, before any add.
-  wire fsp_change = (cur_fsp != vote_fsp_reg);
 
   wire discard = (state_reg == STATE_DRAIN) && (count_reg == {DRAIN_W{1'b0}}) &&
     ((outcome_reg != OUTCOME_COMMIT) || !cfg_rdc_en || moved_reg);
@@ -262,10 +258,8 @@ module fmp_rdc_tracker #(
   // a measurement open when the set point changes is discarded
   always @(posedge clk) begin
     if (!rst_n) begin
-      vote_fsp_reg <= {`FMP_FSP_W{1'b0}};
       moved_reg <= 1'b0;
     end else begin
-      vote_fsp_reg <= cur_fsp;
       moved_reg <= (state_reg != STATE_IDLE) & (moved_reg | fsp_change);
     end
   end

@@ -189,6 +189,7 @@ module fmp_top #(
   wire lp_win_lost;
   wire fsp_reload;
   wire [NUM_LANES-1:0] rdc_lane_served;
+  wire rdc_fsp_change;
   wire osc_word_set_valid;
   wire [`FMP_LANE_W-1:0] osc_word_set_lane;
   wire [`FMP_GROUP_SEL_W-1:0] osc_word_set_group;
@@ -588,6 +589,7 @@ module fmp_top #(
       .osc_clk_en(osc_clk_en),
       .seq_clk_en(seq_clk_en),
       .rdc_lane_served(rdc_lane_served),
+      .rdc_fsp_change(rdc_fsp_change),
       .osc_word_set_valid(osc_word_set_valid),
       .osc_word_set_lane(osc_word_set_lane),
       .osc_word_set_group(osc_word_set_group),
@@ -908,6 +910,7 @@ module fmp_top #(
       .cfg_rdc_int_max(cfg_rdc_int_max),
       .cfg_rdc_high_mark(cfg_rdc_high_mark),
       .cur_fsp(cur_fsp),
+      .fsp_change(rdc_fsp_change),
       .meas_go(rdc_meas_go),
       .meas_end(rdc_meas_end),
       .meas_served(rdc_meas_served),

@@ -28,6 +28,7 @@ module fmp_rdc_tracker_sva #(
   input wire [`FMP_DELTA_VEC_W-1:0] delta_step,
   input wire [NUM_LANES*`FMP_CODES_PER_GROUP-1:0] hold,
   input wire [`FMP_FSP_W-1:0] cur_fsp,
+  input wire fsp_change,
   input wire add
 );
 
@@ -171,8 +172,8 @@ module fmp_rdc_tracker_sva #(
     interval_exp >= cfg_rdc_int_min && interval_exp <= cfg_rdc_int_max)
   else $error("interval exponent outside its limits");
 
-  // a measurement open across a set point change adds no votes; the set point
-  // is compared on the tracker's own edges, as the tracker does
+  // a measurement open across a set point change adds no votes; a change is
+  // the held event or a set point that differs between two edges of the tracker
   logic [`FMP_FSP_W-1:0] fsp_prev;
   logic go_prev;
   logic moved;
@@ -180,7 +181,8 @@ module fmp_rdc_tracker_sva #(
   always_ff @(posedge clk) begin
     fsp_prev <= cur_fsp;
     go_prev <= rst_n && meas_go;
-    moved <= rst_n && meas_go && !meas_end && (moved || (go_prev && cur_fsp != fsp_prev));
+    moved <= rst_n && meas_go && !meas_end &&
+      (moved || (go_prev && (fsp_change || cur_fsp != fsp_prev)));
   end
 
   a_moved_not_added :
@@ -238,6 +240,7 @@ bind fmp_rdc_tracker fmp_rdc_tracker_sva #(
   .delta_step(delta_step),
   .hold(hold),
   .cur_fsp(cur_fsp),
+  .fsp_change(fsp_change),
   .add(add)
 );
 

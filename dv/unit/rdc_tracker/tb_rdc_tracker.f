@@ -1,5 +1,6 @@
 +incdir+rtl
 rtl/fmp_clock_gate.v
+rtl/fmp_lp_clock_enables.v
 rtl/fmp_rdc_sample.v
 rtl/fmp_rdc_tracker.v
 dv/sva/fmp_rdc_tracker_sva.sv

@@ -77,9 +77,52 @@ module tb_rdc_tracker;
   logic delta_resp_stale;
   logic [NUM_LANES-1:0] lane_served;
 
-  // gated clock with the enable used at the top level
-  wire clk_en = ~rst_n | due | meas_go | busy;
+  // gated clock, with the enables and held events of the top level
+  logic lowpower;
+  wire clk_en;
   wire gclk;
+  wire [NUM_LANES-1:0] tracker_lane_served;
+  wire fsp_change;
+
+  fmp_lp_clock_enables #(
+    .NUM_LANES(NUM_LANES)
+  ) u_clock_enables (
+    .clk(clk),
+    .rst_n(rst_n),
+    .lowpower_active(lowpower),
+    .meas_discard(1'b0),
+    .cur_fsp(cur_fsp),
+    .delta_resp_valid(delta_resp_valid),
+    .delta_resp_source(delta_resp_source),
+    .lane_served(lane_served),
+    .word_set_valid(1'b0),
+    .word_set_lane('0),
+    .word_set_group('0),
+    .cfg_rdc_en(cfg_rdc_en),
+    .rdc_due(due),
+    .rdc_meas_go(meas_go),
+    .rdc_busy(busy),
+    .rdc_drain_busy(drain_busy),
+    .cfg_osc_en(1'b0),
+    .osc_due(1'b0),
+    .osc_meas_go(1'b0),
+    .osc_busy(1'b0),
+    .osc_drain_busy(1'b0),
+    .train_busy(1'b0),
+    .train_wake(1'b0),
+    .train_start(1'b0),
+    .train_drain_busy(1'b0),
+    .rdc_clk_en(clk_en),
+    .osc_clk_en(),
+    .seq_clk_en(),
+    .rdc_lane_served(tracker_lane_served),
+    .rdc_fsp_change(fsp_change),
+    .osc_word_set_valid(),
+    .osc_word_set_lane(),
+    .osc_word_set_group(),
+    .seq_train_start(),
+    .train_start_held()
+  );
 
   fmp_clock_gate u_clock_gate (
     .clk(clk),
@@ -103,6 +146,7 @@ module tb_rdc_tracker;
     .cfg_rdc_int_max(cfg_rdc_int_max),
     .cfg_rdc_high_mark(cfg_rdc_high_mark),
     .cur_fsp(cur_fsp),
+    .fsp_change(fsp_change),
     .meas_go(meas_go),
     .meas_end(meas_end),
     .meas_served(meas_served),
@@ -138,7 +182,7 @@ module tb_rdc_tracker;
     .delta_resp_mask(delta_resp_mask),
     .delta_resp_sat(delta_resp_sat),
     .delta_resp_stale(delta_resp_stale),
-    .lane_served(lane_served)
+    .lane_served(tracker_lane_served)
   );
 
   int errors = 0;
@@ -193,6 +237,7 @@ module tb_rdc_tracker;
   int doublings = 0;
   int set_point_clears = 0;
   int moved_measurements = 0;
+  int stopped_clears = 0;
 
   function automatic int saturate(input int value);
     if (value > 127) return 127;
@@ -968,6 +1013,53 @@ module tb_rdc_tracker;
     tick();
   endtask
 
+  // a set point left and taken again while the clock is stopped, once outside a
+  // residency, where the change wakes the clock, and once inside one, where it is held
+  task automatic scenario_set_point_stopped();
+    int first;
+    int clears_before;
+    $display("a set point left and taken again while the clock is stopped clears the votes");
+    for (int b = 0; b < NUM_BITS; b++) set_bias(100, 0, b);
+    fsp_keep = 1;
+    for (int pass = 0; pass < 2; pass++) begin
+      cfg_rdc_threshold = 120;
+      tick();
+      repeat (3) measure(KIND_OK);
+      check_quiet();
+      if (clk_en) fail("clock running before the set point change");
+      clears_before = set_point_clears;
+      first = int'(cur_fsp);
+      if (pass == 1) begin
+        lowpower = 1'b1;
+        tick(2);
+      end
+      cur_fsp = cur_fsp + 1'b1;
+      model_set_point(int'(cur_fsp));
+      tick((pass == 0) ? 1 : 4);
+      cur_fsp = first[`FMP_FSP_W-1:0];
+      model_set_point(first);
+      if (pass == 1) begin
+        repeat (6) begin
+          tick();
+          if (clk_en) fail("clock running for a set point change in a residency");
+        end
+        lowpower = 1'b0;
+      end
+      tick(4);
+      stopped_clears += set_point_clears - clears_before;
+      // three measurements of votes left over would step every bit here
+      cfg_rdc_threshold = 8'(BEATS * 3 + 1);
+      tick();
+      measure(KIND_OK);
+      drain_deltas();
+      respond(accepted.size(), 0, 0);
+      serve_all();
+      check_quiet();
+    end
+    cfg_rdc_threshold = 6;
+    tick();
+  endtask
+
   task automatic scenario_random(input int rounds);
     $display("random measurements, responses and served lanes, %0d rounds", rounds);
     fsp_keep = 0;
@@ -1015,6 +1107,7 @@ module tb_rdc_tracker;
     $display("tb_rdc_tracker: %0d channels, %0d ranks, %0d lanes", NUM_CHANNELS, NUM_RANKS,
              NUM_LANES);
     idle_inputs();
+    lowpower = 1'b0;
     cfg_rdc_en = 1'b1;
     cfg_ch_en = '1;
     cfg_rdc_threshold = 6;
@@ -1044,6 +1137,7 @@ module tb_rdc_tracker;
     scenario_interval();
     scenario_disable();
     scenario_set_point();
+    scenario_set_point_stopped();
     scenario_random(120);
 
     tick(20);
@@ -1056,9 +1150,10 @@ module tb_rdc_tracker;
              gated_cycles);
     $display("set point changes that cleared votes %0d, measurements discarded by a change %0d",
              set_point_clears, moved_measurements);
+    $display("clears across a stopped clock %0d", stopped_clears);
     if (steps_up == 0 || steps_down == 0 || holds_ended_sat == 0 || holds_ended_stale == 0 ||
         halvings == 0 || doublings == 0 || gated_cycles == 0 || set_point_clears == 0 ||
-        moved_measurements == 0) begin
+        moved_measurements == 0 || stopped_clears < 2) begin
       fail("a scenario did not reach its case");
     end
     if (errors == 0) $display("TEST PASSED tb_rdc_tracker");
