@@ -1071,13 +1071,20 @@ hold ends when the code file reports the clamp. A dropped (stale) delta ends
 the hold of its bits in the same way.
 
 Interval. The tracker's exponent starts at ``RDC_INTERVAL.MIN`` when tracking
-is enabled. After every clean measurement the signed votes of the bits counted
-in that measurement are summed (a bit on hold is not counted). If the size of the sum
-exceeds ``HIGH_MARK`` the exponent decreases by one, no lower than ``MIN``,
-and the quiet count clears. Otherwise the quiet count increments, and on
-reaching ``RDC_VOTE.QUIET`` the exponent increases by one, no higher than
-``MAX``, and the quiet count clears. A failed measurement changes no vote,
-exponent or quiet count. ``STATUS.RDC_INTERVAL`` shows the exponent.
+is enabled. The bits of a measurement are the nine bits of every lane of every
+enabled channel, of both ranks in the large build (144 bits with every channel
+enabled, 18 in the small build). A bit is free in a measurement when it is not
+on hold as the measurement's last sequence ends, once its last read has
+returned. After every clean measurement the signed votes of the samples taken
+while their bit was not on hold are summed. A measurement in which fewer than
+half of its bits are free changes neither the exponent nor the quiet count,
+so that a common ramp that steps every bit at once is not taken for quiet.
+In any other clean measurement, if the size of the sum exceeds ``HIGH_MARK``
+the exponent decreases by one, no lower than ``MIN``, and the quiet count
+clears. Otherwise the quiet count increments, and on reaching
+``RDC_VOTE.QUIET`` the exponent increases by one, no higher than ``MAX``, and
+the quiet count clears. A failed measurement changes no vote, exponent or
+quiet count. ``STATUS.RDC_INTERVAL`` shows the exponent.
 
 Thresholds are sized for this eye at the PHY: width 32 taps, each edge
 displaced per sample by independent Gaussian noise of sigma 1.25 taps, true

@@ -1020,6 +1020,19 @@ or change to the set point already current leaves ``cur_fsp`` as it is and
 clears nothing. Holds are not touched by a set point change: the holds that
 ``meas_discard`` drops are those it dropped before.
 
+Interval. The summed vote of a measurement is the sum of the channel sums of
+the sample pipelines, in which a sample of a bit on hold counts zero. At the
+add its size is registered with the exponent in use, and the decide halves,
+doubles or counts quiet from them. The share of free bits is found in two
+registered stages that run on every edge: for each lane twice its count of
+free bits minus nine, or zero for a lane of a disabled channel, and then the
+sum over the lanes, which is negative when fewer than half the bits of the
+enabled channels are free. The sign taken in the second drain cycle
+(``few_free_reg``) is that of the holds in the cycle of the last
+``seq_done``. A decide with it set changes neither ``interval_reg`` nor
+``quiet_reg``. No hold starts between that cycle and the decide, because
+steps are taken only at the decide.
+
 Oscillator tracker
 ~~~~~~~~~~~~~~~~~~
 

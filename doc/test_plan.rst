@@ -900,7 +900,10 @@ Unit tests of the structure
        set point left and taken again while the clock is stopped, once for
        one cycle outside a residency and once inside a residency, in which
        the clock must stay stopped: the votes of three measurements are
-       cleared, or the lowered threshold steps every bit.
+       cleared, or the lowered threshold steps every bit. Every bit stepped
+       and held: three measurements leave the interval as it is, and the
+       first after the holds end moves it. With exactly half the bits held a
+       measurement still moves the interval.
      - Read-center tracker
      - exists
 

@@ -75,6 +75,9 @@ module fmp_rdc_tracker #(
   localparam CAPTURE_SUM_W = 12;
   localparam EXP_W = `FMP_INTERVAL_EXP_W;
   localparam POINTER_W = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
+  localparam BALANCE_W = 5;
+  localparam BALANCE_SUM_W = BALANCE_W + POINTER_W;
+  localparam [BALANCE_W-1:0] LANE_BITS = CODES;
   localparam [31:0] LAST_LANE = NUM_LANES - 1;
 
   localparam [VOTE_W-1:0] VOTE_MAX = {1'b0, {(VOTE_W - 1) {1'b1}}};
@@ -341,6 +344,69 @@ module fmp_rdc_tracker #(
     end
   end
 
+  // free bits against held bits of the enabled channels, per lane and then
+  // summed; a negative balance means that fewer than half were free
+  wire [NUM_LANES*BALANCE_W-1:0] lane_balance;
+
+  genvar lane_index;
+  generate
+    for (lane_index = 0; lane_index < NUM_LANES; lane_index = lane_index + 1) begin : g_balance
+      localparam BALANCE_CHANNEL = lane_index / (NUM_RANKS * `FMP_BYTES_PER_CH);
+
+      reg [BALANCE_W-1:0] free_count;
+      reg [BALANCE_W-1:0] balance_reg;
+      integer f;
+
+      always @(*) begin
+        free_count = {BALANCE_W{1'b0}};
+        for (f = 0; f < CODES; f = f + 1) begin
+          free_count = free_count + {{(BALANCE_W - 1) {1'b0}}, ~hold[lane_index*CODES+f]};
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) begin
+          balance_reg <= {BALANCE_W{1'b0}};
+        end else begin
+          balance_reg <= cfg_ch_en[BALANCE_CHANNEL] ?
+            ({free_count[BALANCE_W-2:0], 1'b0} - LANE_BITS) : {BALANCE_W{1'b0}};
+        end
+      end
+
+      assign lane_balance[lane_index*BALANCE_W+:BALANCE_W] = balance_reg;
+    end
+  endgenerate
+
+  reg [BALANCE_SUM_W-1:0] balance_sum;
+  reg [BALANCE_SUM_W-1:0] balance_sum_reg;
+  reg few_free_reg;
+  integer n;
+
+  always @(*) begin
+    balance_sum = {BALANCE_SUM_W{1'b0}};
+    for (n = 0; n < NUM_LANES; n = n + 1) begin
+      balance_sum = balance_sum + {{(BALANCE_SUM_W - BALANCE_W) {
+        lane_balance[n*BALANCE_W+BALANCE_W-1]
+      }}, lane_balance[n*BALANCE_W+:BALANCE_W]};
+    end
+  end
+
+  // the balance of the holds in the cycle of the last seq_done reaches the
+  // sum register two edges later, in the second drain cycle
+  wire balance_taken = (state_reg == STATE_DRAIN) && (count_reg == DRAIN_CYCLES - 1'b1);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      balance_sum_reg <= {BALANCE_SUM_W{1'b0}};
+      few_free_reg <= 1'b0;
+    end else begin
+      balance_sum_reg <= balance_sum;
+      if (balance_taken) begin
+        few_free_reg <= balance_sum_reg[BALANCE_SUM_W-1];
+      end
+    end
+  end
+
   // interval exponent
   reg [EXP_W-1:0] interval_reg;
   reg [EXP_W-1:0] exp_used_reg;
@@ -378,7 +444,8 @@ module fmp_rdc_tracker #(
       if (add) begin
         exp_used_reg <= interval_exp;
       end
-      if (decide) begin
+      // a measurement with fewer than half the bits free leaves the interval
+      if (decide && !few_free_reg) begin
         if (sum_high) begin
           interval_reg <= clamp_exp(exp_down, cfg_rdc_int_min, cfg_rdc_int_max);
           quiet_reg <= 8'd0;

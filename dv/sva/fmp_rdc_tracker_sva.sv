@@ -29,7 +29,12 @@ module fmp_rdc_tracker_sva #(
   input wire [NUM_LANES*`FMP_CODES_PER_GROUP-1:0] hold,
   input wire [`FMP_FSP_W-1:0] cur_fsp,
   input wire fsp_change,
-  input wire add
+  input wire add,
+  input wire decide,
+  input wire clear_all,
+  input wire few_free,
+  input wire [`FMP_INTERVAL_EXP_W-1:0] interval,
+  input wire [7:0] quiet
 );
 
   localparam CODES = `FMP_CODES_PER_GROUP;
@@ -189,6 +194,11 @@ module fmp_rdc_tracker_sva #(
   assert property (add |-> !moved)
   else $error("votes of a measurement added after the set point changed under it");
 
+  // a measurement with fewer than half the bits free leaves the interval
+  a_few_free_interval :
+  assert property (decide && few_free && !clear_all |=> $stable(interval) && $stable(quiet))
+  else $error("interval or quiet count moved by a measurement with too few free bits");
+
   // coverage of the main events
   c_step_up :
   cover property (delta_valid && delta_ready && delta_step[3:0] == 4'b0001);
@@ -241,7 +251,12 @@ bind fmp_rdc_tracker fmp_rdc_tracker_sva #(
   .hold(hold),
   .cur_fsp(cur_fsp),
   .fsp_change(fsp_change),
-  .add(add)
+  .add(add),
+  .decide(decide),
+  .clear_all(clear_all),
+  .few_free(few_free_reg),
+  .interval(interval_reg),
+  .quiet(quiet_reg)
 );
 
 module fmp_rdc_sample_sva (

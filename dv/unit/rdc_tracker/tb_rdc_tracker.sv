@@ -237,6 +237,7 @@ module tb_rdc_tracker;
   int doublings = 0;
   int set_point_clears = 0;
   int moved_measurements = 0;
+  int held_measurements = 0;
   int stopped_clears = 0;
 
   function automatic int saturate(input int value);
@@ -314,6 +315,16 @@ module tb_rdc_tracker;
     int threshold = (cfg_rdc_threshold == 0) ? 1 : int'(cfg_rdc_threshold);
     int exp_used = clamp_interval(model_exp);
     int size = (model_sum < 0) ? -model_sum : model_sum;
+    int free_bits = 0;
+    int all_bits = 0;
+    // the bits of the enabled channels, free when not on hold as the last sequence ends
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (!cfg_ch_en[lane/(NUM_RANKS*`FMP_BYTES_PER_CH)]) continue;
+      for (int k = 0; k < CODES; k++) begin
+        all_bits++;
+        if (!model_hold[lane*CODES+k]) free_bits++;
+      end
+    end
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       logic [`FMP_DELTA_VEC_W-1:0] step = '0;
       for (int k = 0; k < CODES; k++) begin
@@ -346,7 +357,9 @@ module tb_rdc_tracker;
       end
     end
     for (int b = 0; b < NUM_BITS; b++) model_staged[b] = 0;
-    if (size > cfg_rdc_high_mark) begin
+    if (2 * free_bits < all_bits) begin
+      held_measurements++;
+    end else if (size > cfg_rdc_high_mark) begin
       model_exp = clamp_interval(exp_used - 1);
       model_quiet = 0;
       halvings++;
@@ -1060,6 +1073,48 @@ module tb_rdc_tracker;
     tick();
   endtask
 
+  // every bit steps at once and is held, so the next measurements leave the interval
+  task automatic scenario_common_step();
+    int exp_before;
+    int held_before;
+    $display("a common step holds the interval until half the bits are free again");
+    cfg_rdc_quiet = 1;
+    cfg_rdc_threshold = 3;
+    for (int b = 0; b < NUM_BITS; b++) set_bias(100, 0, b);
+    tick();
+    measure(KIND_OK);
+    drain_deltas();
+    for (int b = 0; b < NUM_BITS; b++) begin
+      if (!model_hold[b]) fail("a biased bit did not step");
+    end
+    for (int b = 0; b < NUM_BITS; b++) set_bias(0, 0, b);
+    exp_before = int'(interval_exp);
+    held_before = held_measurements;
+    repeat (3) measure(KIND_OK);
+    if (int'(interval_exp) != exp_before) fail("interval moved while every bit was held");
+    if (held_measurements != held_before + 3) fail("model counted a held measurement");
+    respond(accepted.size(), 0, 0);
+    serve_all();
+    measure(KIND_OK);
+    if (int'(interval_exp) == exp_before) fail("interval did not move once the holds ended");
+    // exactly half the bits held still counts
+    for (int b = 0; b < NUM_BITS; b++) set_bias((b % 2 == 0) ? 100 : 0, 0, b);
+    measure(KIND_OK);
+    drain_deltas();
+    for (int b = 0; b < NUM_BITS; b++) set_bias(0, 0, b);
+    held_before = held_measurements;
+    exp_before = int'(interval_exp);
+    measure(KIND_OK);
+    if (held_measurements != held_before) fail("half the bits free taken as too few");
+    if (int'(interval_exp) == exp_before) fail("interval did not move with half the bits free");
+    respond(accepted.size(), 0, 0);
+    serve_all();
+    check_quiet();
+    cfg_rdc_quiet = 4;
+    cfg_rdc_threshold = 6;
+    tick();
+  endtask
+
   task automatic scenario_random(input int rounds);
     $display("random measurements, responses and served lanes, %0d rounds", rounds);
     fsp_keep = 0;
@@ -1138,6 +1193,7 @@ module tb_rdc_tracker;
     scenario_disable();
     scenario_set_point();
     scenario_set_point_stopped();
+    scenario_common_step();
     scenario_random(120);
 
     tick(20);
@@ -1150,10 +1206,11 @@ module tb_rdc_tracker;
              gated_cycles);
     $display("set point changes that cleared votes %0d, measurements discarded by a change %0d",
              set_point_clears, moved_measurements);
-    $display("clears across a stopped clock %0d", stopped_clears);
+    $display("clears across a stopped clock %0d, measurements with too few free bits %0d",
+             stopped_clears, held_measurements);
     if (steps_up == 0 || steps_down == 0 || holds_ended_sat == 0 || holds_ended_stale == 0 ||
         halvings == 0 || doublings == 0 || gated_cycles == 0 || set_point_clears == 0 ||
-        moved_measurements == 0 || stopped_clears < 2) begin
+        moved_measurements == 0 || stopped_clears < 2 || held_measurements == 0) begin
       fail("a scenario did not reach its case");
     end
     if (errors == 0) $display("TEST PASSED tb_rdc_tracker");
