@@ -1074,7 +1074,7 @@ Interval. The tracker's exponent starts at ``RDC_INTERVAL.MIN`` when tracking
 is enabled. The bits of a measurement are the nine bits of every lane of every
 enabled channel, of both ranks in the large build (144 bits with every channel
 enabled, 18 in the small build). A bit is free in a measurement when it is not
-on hold as the measurement's last sequence ends, once its last read has
+on hold at the end of the measurement's last sequence, after its last read has
 returned. After every clean measurement the signed votes of the samples taken
 while their bit was not on hold are summed. A measurement in which fewer than
 half of its bits are free changes neither the exponent nor the quiet count,
