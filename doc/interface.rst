@@ -71,6 +71,17 @@ build in parentheses. Per-channel buses pack channel ``c`` in bits
      - in
      - 1
      - Asynchronous active-low reset, synchronized inside the block.
+   * - ``test_enable``
+     - in
+     - 1
+     - Scan enable of the clock gates. Must be low in functional mode. While
+       it is high the clocks of the read-center tracker, the oscillator
+       tracker and the training sequencer run in every cycle, so that a scan
+       chain through these units can be shifted, and the function of the
+       block is not specified. It does not change the clock enables, so
+       ``RDC_CG_LOW``, ``OSC_CG_LOW`` and ``SEQ_CG_LOW`` still count the
+       cycles in which the enables are low. It bypasses no reset and selects
+       no scan chain.
    * - ``s_apb_psel``
      - in
      - 1
@@ -1036,10 +1047,15 @@ is still pulled back while one edge sample remains inside it.
 
 A measurement's votes are staged and added to the bits' 8-bit signed accumulators (saturating
 at -128 and 127) only when every sequence of the measurement ended cleanly.
-The accumulators are cleared when the current set point changes (a frequency
-change or ``FSP_SWITCH``), because votes taken against one set point's codes
-say nothing about another's. The staged votes of a measurement open at that
-time are discarded with it.
+The accumulators are cleared at every change of the current set point (a
+frequency change, ``FSP_SWITCH``, or a write of ``CTRL.BOOT_FSP`` before the
+first of these), because votes taken against one set point's codes say
+nothing about another's. Each change clears them, also one made during a
+low-power residency and one that returns to the earlier set point before the
+next measurement, for example two writes of ``CTRL.BOOT_FSP`` during
+initialization. A frequency change or switch to the set point already current
+clears nothing. The staged votes of a measurement open at a change are
+discarded with it.
 After a measurement is added, a bit whose accumulator has reached
 ``RDC_VOTE.THRESHOLD`` in size steps its RD code by one tap in the
 accumulator's direction, and its accumulator is cleared. All steps of one
@@ -1055,13 +1071,20 @@ hold ends when the code file reports the clamp. A dropped (stale) delta ends
 the hold of its bits in the same way.
 
 Interval. The tracker's exponent starts at ``RDC_INTERVAL.MIN`` when tracking
-is enabled. After every clean measurement the signed votes of the bits counted
-in that measurement are summed (a bit on hold is not counted). If the size of the sum
-exceeds ``HIGH_MARK`` the exponent decreases by one, no lower than ``MIN``,
-and the quiet count clears. Otherwise the quiet count increments, and on
-reaching ``RDC_VOTE.QUIET`` the exponent increases by one, no higher than
-``MAX``, and the quiet count clears. A failed measurement changes no vote,
-exponent or quiet count. ``STATUS.RDC_INTERVAL`` shows the exponent.
+is enabled. The bits of a measurement are the nine bits of every lane of every
+enabled channel, of both ranks in the large build (144 bits with every channel
+enabled, 18 in the small build). A bit is free in a measurement when it is not
+on hold at the end of the measurement's last sequence, after its last read has
+returned. After every clean measurement the signed votes of the samples taken
+while their bit was not on hold are summed. A measurement in which fewer than
+half of its bits are free changes neither the exponent nor the quiet count,
+so that a common ramp that steps every bit at once is not taken for quiet.
+In any other clean measurement, if the size of the sum exceeds ``HIGH_MARK``
+the exponent decreases by one, no lower than ``MIN``, and the quiet count
+clears. Otherwise the quiet count increments, and on reaching
+``RDC_VOTE.QUIET`` the exponent increases by one, no higher than ``MAX``, and
+the quiet count clears. A failed measurement changes no vote, exponent or
+quiet count. ``STATUS.RDC_INTERVAL`` shows the exponent.
 
 Thresholds are sized for this eye at the PHY: width 32 taps, each edge
 displaced per sample by independent Gaussian noise of sigma 1.25 taps, true

@@ -888,10 +888,11 @@ Unit tests of the structure
    * - ``clock_gate`` (unit)
      - Values move from flops on ``clk`` to flops on the gated clock and
        back while the enable and the test enable toggle, and a busy flag on
-       the gated clock feeds the enable. Every cycle is checked against a
-       model of which cycle each value is taken, the number of gated edges,
-       and that the gated clock is never high while ``clk`` is low. Run in
-       the simulator and in Verilator.
+       the gated clock feeds the enable. Stretches of 250 cycles with the
+       enable low and the test enable high, as in scan shift, must pass every
+       edge. Every cycle is checked against a model of which cycle each value
+       is taken, the number of gated edges, and that the gated clock is never
+       high while ``clk`` is low. Run in the simulator and in Verilator.
      - Clock gating (microarchitecture)
      - exists
    * - ``cmd_inject`` (unit)
@@ -911,6 +912,21 @@ Unit tests of the structure
        a clear and checks that it is kept from two cycles before on, and one
        lane's latency saturates.
      - Update path, Ages and latency
+     - exists
+   * - ``rdc_tracker`` (unit)
+     - The tracker on its gated clock, with the clock enables of the top
+       level, against a vote model that predicts every delta and the
+       interval after every measurement: steps before and after a hold ends,
+       saturated and stale responses, refusals and failed sequences, the
+       interval limits, disable, votes per set point and random traffic. A
+       set point left and taken again while the clock is stopped, once for
+       one cycle outside a residency and once inside a residency, in which
+       the clock must stay stopped: the votes of three measurements are
+       cleared, or the lowered threshold steps every bit. Every bit stepped
+       and held: three measurements leave the interval as it is, and the
+       first after the holds end moves it. With exactly half the bits held a
+       measurement still moves the interval.
+     - Read-center tracker
      - exists
 
 Gate-level simulation

@@ -28,7 +28,13 @@ module fmp_rdc_tracker_sva #(
   input wire [`FMP_DELTA_VEC_W-1:0] delta_step,
   input wire [NUM_LANES*`FMP_CODES_PER_GROUP-1:0] hold,
   input wire [`FMP_FSP_W-1:0] cur_fsp,
-  input wire add
+  input wire fsp_change,
+  input wire add,
+  input wire decide,
+  input wire clear_all,
+  input wire few_free,
+  input wire [`FMP_INTERVAL_EXP_W-1:0] interval,
+  input wire [7:0] quiet
 );
 
   localparam CODES = `FMP_CODES_PER_GROUP;
@@ -171,8 +177,8 @@ module fmp_rdc_tracker_sva #(
     interval_exp >= cfg_rdc_int_min && interval_exp <= cfg_rdc_int_max)
   else $error("interval exponent outside its limits");
 
-  // a measurement open across a set point change adds no votes; the set point
-  // is compared on the tracker's own edges, as the tracker does
+  // a measurement open across a set point change adds no votes; a change is
+  // the held event or a set point that differs between two edges of the tracker
   logic [`FMP_FSP_W-1:0] fsp_prev;
   logic go_prev;
   logic moved;
@@ -180,12 +186,18 @@ module fmp_rdc_tracker_sva #(
   always_ff @(posedge clk) begin
     fsp_prev <= cur_fsp;
     go_prev <= rst_n && meas_go;
-    moved <= rst_n && meas_go && !meas_end && (moved || (go_prev && cur_fsp != fsp_prev));
+    moved <= rst_n && meas_go && !meas_end &&
+      (moved || (go_prev && (fsp_change || cur_fsp != fsp_prev)));
   end
 
   a_moved_not_added :
   assert property (add |-> !moved)
   else $error("votes of a measurement added after the set point changed under it");
+
+  // a measurement with fewer than half the bits free leaves the interval
+  a_few_free_interval :
+  assert property (decide && few_free && !clear_all |=> $stable(interval) && $stable(quiet))
+  else $error("interval or quiet count moved by a measurement with too few free bits");
 
   // coverage of the main events
   c_step_up :
@@ -238,7 +250,13 @@ bind fmp_rdc_tracker fmp_rdc_tracker_sva #(
   .delta_step(delta_step),
   .hold(hold),
   .cur_fsp(cur_fsp),
-  .add(add)
+  .fsp_change(fsp_change),
+  .add(add),
+  .decide(decide),
+  .clear_all(clear_all),
+  .few_free(few_free_reg),
+  .interval(interval_reg),
+  .quiet(quiet_reg)
 );
 
 module fmp_rdc_sample_sva (

@@ -77,9 +77,52 @@ module tb_rdc_tracker;
   logic delta_resp_stale;
   logic [NUM_LANES-1:0] lane_served;
 
-  // gated clock with the enable used at the top level
-  wire clk_en = ~rst_n | due | meas_go | busy;
+  // gated clock, with the enables and held events of the top level
+  logic lowpower;
+  wire clk_en;
   wire gclk;
+  wire [NUM_LANES-1:0] tracker_lane_served;
+  wire fsp_change;
+
+  fmp_lp_clock_enables #(
+    .NUM_LANES(NUM_LANES)
+  ) u_clock_enables (
+    .clk(clk),
+    .rst_n(rst_n),
+    .lowpower_active(lowpower),
+    .meas_discard(1'b0),
+    .cur_fsp(cur_fsp),
+    .delta_resp_valid(delta_resp_valid),
+    .delta_resp_source(delta_resp_source),
+    .lane_served(lane_served),
+    .word_set_valid(1'b0),
+    .word_set_lane('0),
+    .word_set_group('0),
+    .cfg_rdc_en(cfg_rdc_en),
+    .rdc_due(due),
+    .rdc_meas_go(meas_go),
+    .rdc_busy(busy),
+    .rdc_drain_busy(drain_busy),
+    .cfg_osc_en(1'b0),
+    .osc_due(1'b0),
+    .osc_meas_go(1'b0),
+    .osc_busy(1'b0),
+    .osc_drain_busy(1'b0),
+    .train_busy(1'b0),
+    .train_wake(1'b0),
+    .train_start(1'b0),
+    .train_drain_busy(1'b0),
+    .rdc_clk_en(clk_en),
+    .osc_clk_en(),
+    .seq_clk_en(),
+    .rdc_lane_served(tracker_lane_served),
+    .rdc_fsp_change(fsp_change),
+    .osc_word_set_valid(),
+    .osc_word_set_lane(),
+    .osc_word_set_group(),
+    .seq_train_start(),
+    .train_start_held()
+  );
 
   fmp_clock_gate u_clock_gate (
     .clk(clk),
@@ -103,6 +146,7 @@ module tb_rdc_tracker;
     .cfg_rdc_int_max(cfg_rdc_int_max),
     .cfg_rdc_high_mark(cfg_rdc_high_mark),
     .cur_fsp(cur_fsp),
+    .fsp_change(fsp_change),
     .meas_go(meas_go),
     .meas_end(meas_end),
     .meas_served(meas_served),
@@ -138,7 +182,7 @@ module tb_rdc_tracker;
     .delta_resp_mask(delta_resp_mask),
     .delta_resp_sat(delta_resp_sat),
     .delta_resp_stale(delta_resp_stale),
-    .lane_served(lane_served)
+    .lane_served(tracker_lane_served)
   );
 
   int errors = 0;
@@ -193,6 +237,8 @@ module tb_rdc_tracker;
   int doublings = 0;
   int set_point_clears = 0;
   int moved_measurements = 0;
+  int held_measurements = 0;
+  int stopped_clears = 0;
 
   function automatic int saturate(input int value);
     if (value > 127) return 127;
@@ -269,6 +315,16 @@ module tb_rdc_tracker;
     int threshold = (cfg_rdc_threshold == 0) ? 1 : int'(cfg_rdc_threshold);
     int exp_used = clamp_interval(model_exp);
     int size = (model_sum < 0) ? -model_sum : model_sum;
+    int free_bits = 0;
+    int all_bits = 0;
+    // the bits of the enabled channels, free when not on hold as the last sequence ends
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      if (!cfg_ch_en[lane/(NUM_RANKS*`FMP_BYTES_PER_CH)]) continue;
+      for (int k = 0; k < CODES; k++) begin
+        all_bits++;
+        if (!model_hold[lane*CODES+k]) free_bits++;
+      end
+    end
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       logic [`FMP_DELTA_VEC_W-1:0] step = '0;
       for (int k = 0; k < CODES; k++) begin
@@ -301,7 +357,9 @@ module tb_rdc_tracker;
       end
     end
     for (int b = 0; b < NUM_BITS; b++) model_staged[b] = 0;
-    if (size > cfg_rdc_high_mark) begin
+    if (2 * free_bits < all_bits) begin
+      held_measurements++;
+    end else if (size > cfg_rdc_high_mark) begin
       model_exp = clamp_interval(exp_used - 1);
       model_quiet = 0;
       halvings++;
@@ -968,6 +1026,95 @@ module tb_rdc_tracker;
     tick();
   endtask
 
+  // a set point left and taken again while the clock is stopped, once outside a
+  // residency, where the change wakes the clock, and once inside one, where it is held
+  task automatic scenario_set_point_stopped();
+    int first;
+    int clears_before;
+    $display("a set point left and taken again while the clock is stopped clears the votes");
+    for (int b = 0; b < NUM_BITS; b++) set_bias(100, 0, b);
+    fsp_keep = 1;
+    for (int pass = 0; pass < 2; pass++) begin
+      cfg_rdc_threshold = 120;
+      tick();
+      repeat (3) measure(KIND_OK);
+      check_quiet();
+      if (clk_en) fail("clock running before the set point change");
+      clears_before = set_point_clears;
+      first = int'(cur_fsp);
+      if (pass == 1) begin
+        lowpower = 1'b1;
+        tick(2);
+      end
+      cur_fsp = cur_fsp + 1'b1;
+      model_set_point(int'(cur_fsp));
+      tick((pass == 0) ? 1 : 4);
+      cur_fsp = first[`FMP_FSP_W-1:0];
+      model_set_point(first);
+      if (pass == 1) begin
+        repeat (6) begin
+          tick();
+          if (clk_en) fail("clock running for a set point change in a residency");
+        end
+        lowpower = 1'b0;
+      end
+      tick(4);
+      stopped_clears += set_point_clears - clears_before;
+      // three measurements of votes left over would step every bit here
+      cfg_rdc_threshold = 8'(BEATS * 3 + 1);
+      tick();
+      measure(KIND_OK);
+      drain_deltas();
+      respond(accepted.size(), 0, 0);
+      serve_all();
+      check_quiet();
+    end
+    cfg_rdc_threshold = 6;
+    tick();
+  endtask
+
+  // every bit steps at once and is held, so the next measurements leave the interval
+  task automatic scenario_common_step();
+    int exp_before;
+    int held_before;
+    $display("a common step holds the interval until half the bits are free again");
+    cfg_rdc_quiet = 1;
+    cfg_rdc_threshold = 3;
+    for (int b = 0; b < NUM_BITS; b++) set_bias(100, 0, b);
+    tick();
+    measure(KIND_OK);
+    drain_deltas();
+    for (int b = 0; b < NUM_BITS; b++) begin
+      if (!model_hold[b]) fail("a biased bit did not step");
+    end
+    for (int b = 0; b < NUM_BITS; b++) set_bias(0, 0, b);
+    exp_before = int'(interval_exp);
+    held_before = held_measurements;
+    repeat (3) measure(KIND_OK);
+    if (int'(interval_exp) != exp_before) fail("interval moved while every bit was held");
+    if (held_measurements != held_before + 3) fail("model counted a held measurement");
+    respond(accepted.size(), 0, 0);
+    serve_all();
+    measure(KIND_OK);
+    if (int'(interval_exp) == exp_before) fail("interval did not move once the holds ended");
+    // exactly half the bits held still counts
+    for (int b = 0; b < NUM_BITS; b++) set_bias((b % 2 == 0) ? 100 : 0, 0, b);
+    measure(KIND_OK);
+    drain_deltas();
+    for (int b = 0; b < NUM_BITS; b++) set_bias(0, 0, b);
+    held_before = held_measurements;
+    exp_before = int'(interval_exp);
+    measure(KIND_OK);
+    if (held_measurements != held_before) fail("half the bits free taken as too few");
+    if (int'(interval_exp) == exp_before) fail("interval did not move with half the bits free");
+    respond(accepted.size(), 0, 0);
+    serve_all();
+    check_quiet();
+    cfg_rdc_quiet = 4;
+    cfg_rdc_threshold = 6;
+    tick();
+  endtask
+
   task automatic scenario_random(input int rounds);
     $display("random measurements, responses and served lanes, %0d rounds", rounds);
     fsp_keep = 0;
@@ -1015,6 +1162,7 @@ module tb_rdc_tracker;
     $display("tb_rdc_tracker: %0d channels, %0d ranks, %0d lanes", NUM_CHANNELS, NUM_RANKS,
              NUM_LANES);
     idle_inputs();
+    lowpower = 1'b0;
     cfg_rdc_en = 1'b1;
     cfg_ch_en = '1;
     cfg_rdc_threshold = 6;
@@ -1044,6 +1192,8 @@ module tb_rdc_tracker;
     scenario_interval();
     scenario_disable();
     scenario_set_point();
+    scenario_set_point_stopped();
+    scenario_common_step();
     scenario_random(120);
 
     tick(20);
@@ -1056,9 +1206,11 @@ module tb_rdc_tracker;
              gated_cycles);
     $display("set point changes that cleared votes %0d, measurements discarded by a change %0d",
              set_point_clears, moved_measurements);
+    $display("clears across a stopped clock %0d, measurements with too few free bits %0d",
+             stopped_clears, held_measurements);
     if (steps_up == 0 || steps_down == 0 || holds_ended_sat == 0 || holds_ended_stale == 0 ||
         halvings == 0 || doublings == 0 || gated_cycles == 0 || set_point_clears == 0 ||
-        moved_measurements == 0) begin
+        moved_measurements == 0 || stopped_clears < 2 || held_measurements == 0) begin
       fail("a scenario did not reach its case");
     end
     if (errors == 0) $display("TEST PASSED tb_rdc_tracker");
