@@ -116,6 +116,8 @@ module fmp_tb_dfi_ctrl #(
   int mixed_freq_weight = 1;
   // the testbench holds frequency changes off around its code writes
   longint freq_block_until = 0;
+  // no frequency change while a PHY request or acknowledge is high, so that none can meet a granted window
+  bit freq_outside_phy = 1'b0;
 
   logic ctrl_read_pulse;
 
@@ -582,7 +584,8 @@ module fmp_tb_dfi_ctrl #(
     mixed_requests++;
     if (pick < mixed_ctrlupd_weight) ctrlupd(ctrlupd_min);
     else if (pick < mixed_ctrlupd_weight + mixed_lp_weight) lp_random();
-    else if (cycle_count >= freq_block_until)
+    else if (cycle_count >= freq_block_until &&
+             !(freq_outside_phy && (dfi_phyupd_req || dfi_phyupd_ack || dfi_phymstr_req || dfi_phymstr_ack)))
       freq_change(freq_values[$urandom_range(freq_values.size() - 1, 0)], int'($urandom_range(freq_hold_max, 0)));
   endtask
 
