@@ -836,11 +836,18 @@ module tb_top;
     test_list = -1;
   end
 
+  initial begin
+    wait (test_list == 5);
+    run_rel_test(test_name, test_found);
+    test_list = -1;
+  end
+
   `include "upd_tests.svh"
   `include "meas_tests.svh"
   `include "lp_tests.svh"
   `include "osc_tests.svh"
   `include "train_tests.svh"
+  `include "rel_tests.svh"
 
   initial begin
     int powerup_delay;
@@ -865,7 +872,7 @@ module tb_top;
     // block in the first cycle after the power-up reset
     if (test_name != "upd_powerup_access") repeat (4) @(posedge clk);
     else if ($value$plusargs("POWERUP_DELAY=%d", powerup_delay)) repeat (powerup_delay) @(posedge clk);
-    for (int list = 0; list < 5 && !test_found; list++) begin
+    for (int list = 0; list < 6 && !test_found; list++) begin
       test_list = list;
       wait (test_list < 0);
     end

@@ -1,0 +1,357 @@
+  // oscillator interval of the random latency test, fixed so that a retrain can be placed between due points
+  localparam int REL_OSC_EXPONENT = 14;
+  localparam int REL_PHASE_CYCLES = 30000;
+  localparam int REL_DELTA_SLACK = 64;
+
+  // beats of the update path while a retrain runs: the batch of the training window reaches the update
+  // reference, the sweep and the restore do not
+  bit rel_filter_on = 1'b0;
+  bit rel_train_window = 1'b0;
+  bit rel_train_commands = 1'b0;
+  bit rel_beat_taken = 1'b0;
+  longint rel_beat_cycle;
+  int rel_beat_channel;
+  int rel_beat_rank;
+  int rel_beat_byte;
+  int rel_beat_group;
+  logic [71:0] rel_beat_data;
+  int rel_sweep_beats = 0;
+  longint rel_window_cycle = -1;
+  longint rel_window_end = -1;
+
+  always @(posedge clk) begin : rel_beat_capture
+    rel_beat_taken = 1'b0;
+    if (!rst_n) begin
+      rel_train_window = 1'b0;
+      rel_train_commands = 1'b0;
+    end else if (rel_filter_on) begin
+      if (train_active && dfi_phymstr_req && dfi_phymstr_ack) begin
+        if (!rel_train_window && rel_window_cycle < 0) rel_window_cycle = cyc;
+        rel_train_window = 1'b1;
+        if (m_cmd_valid != '0) rel_train_commands = 1'b1;
+      end else if (rel_train_window && !dfi_phymstr_req) begin
+        rel_train_window = 1'b0;
+        rel_train_commands = 1'b0;
+        rel_window_end = cyc;
+      end
+      if (m_code_valid) begin
+        if (rel_train_window && rel_train_commands) begin
+          rel_sweep_beats++;
+        end else begin
+          rel_beat_taken = 1'b1;
+          rel_beat_cycle = cyc;
+          rel_beat_channel = int'(m_code_channel);
+          rel_beat_rank = int'(m_code_rank);
+          rel_beat_byte = int'(m_code_byte);
+          rel_beat_group = int'(m_code_group);
+          rel_beat_data = m_code_data;
+        end
+      end
+    end
+  end
+
+  // Beats reach the reference after the window events of their cycle. The codes at the PHY are taken
+  // as the state before the sweep until the training window injects its first command.
+  always @(negedge clk) begin : rel_beat_feed
+    if (rel_filter_on && rst_n) begin
+      if (rel_beat_taken)
+        upd_ref.beat(rel_beat_cycle, rel_beat_channel, rel_beat_rank, rel_beat_byte, rel_beat_group, rel_beat_data);
+      if (train_active && !rel_train_commands)
+        for (int l = 0; l < NL; l++)
+          for (int g = 0; g < 3; g++) train_phy_before[l][g] = phy.code_rf[l][g];
+    end
+  end
+
+  // settings of the random latency test
+  bit rel_writes_on = 1'b0;
+  bit rel_training = 1'b0;
+  bit rel_writer_busy = 1'b0;
+  int rel_writes = 0;
+  int rel_retrains = 0;
+  longint rel_train_wait_worst = 0;
+
+  // write-group changes at random lanes; a retrain holds them off
+  task automatic rel_writer(int gap_min, int gap_max);
+    logic [71:0] value;
+    while (!traffic_stop) begin
+      wait_cycles(int'($urandom_range(gap_max, gap_min)));
+      if (!rel_writes_on || rel_training || traffic_stop) continue;
+      rel_writer_busy = 1'b1;
+      for (int k = 0; k < 9; k++) value[8*k+:8] = 8'($urandom_range(140, 116));
+      lp_code_write(random_lane(), `FMP_GROUP_WR, value);
+      rel_writes++;
+      rel_writer_busy = 1'b0;
+    end
+  endtask
+
+  // both trackers drift one way, then back, so that codes stay in range
+  task automatic rel_drift_turn(bit first);
+    real sign;
+    for (int l = 0; l < NL; l++)
+      for (int k = 0; k < 9; k++) phy.set_center(l, k, phy.true_center(l / (2 * NR), l * 9 + k));
+    phy.ramp = first ? 1.0 / 8192.0 : -phy.ramp;
+    phy.ramp_start = phy.cycle;
+    for (int c = 0; c < NC; c++)
+      for (int r = 0; r < NR; r++) begin
+        phy.osc_delay[c][r] = phy.osc_true_delay(c, r, phy.cycle);
+        sign = (c + r) % 2 ? -1.0 : 1.0;
+        phy.osc_delay_ramp[c][r] = first ? sign / 4096.0 : -phy.osc_delay_ramp[c][r];
+      end
+    phy.osc_ramp_start = phy.cycle;
+  endtask
+
+  // training eyes around the codes now at the PHY: the read eye of each bit centered on its RD code at
+  // the lane's read VREF, the write eyes as drawn, and gate and leveling regions that hold any code
+  task automatic rel_train_eyes();
+    int code;
+    for (int l = 0; l < NL; l++) begin
+      phy.train_gate_lo[l] = 0;
+      phy.train_gate_hi[l] = 255;
+      phy.train_wrlvl_lo[l] = 0;
+      phy.train_wrlvl_hi[l] = 255;
+      for (int k = 0; k < 9; k++) begin
+        code = phy.code_of(l, `FMP_GROUP_RD, k);
+        phy.train_rd_lo[l*9+k] = code - 18 - int'($urandom_range(6, 0));
+        phy.train_rd_hi[l*9+k] = code + 18 + int'($urandom_range(6, 0));
+        phy.train_rd_best[l*9+k] = phy.code_of(l, `FMP_GROUP_BYTE, `FMP_BYTE_RD_VREF);
+      end
+    end
+    train_copy_eyes();
+  endtask
+
+  // A write DQ 2D retrain in a phymstr window while traffic goes on. It starts just after an oscillator
+  // measurement, so that none is due in the training window: whether a measurement after the program in
+  // that window sees the reload of its channel and rank is not specified.
+  task automatic rel_retrain();
+    int cost;
+    int measured;
+    int phase;
+    longint start;
+    longint wait_cycles_seen;
+    logic [31:0] value;
+
+    do begin
+      measured = osc_ref.measurements;
+      while (osc_ref.measurements == measured && !traffic_stop) @(posedge clk);
+      osc_wait_quiet();
+      wait_cycles(200);
+      phase = int'((cyc - lp_reset_release) % (longint'(1) << REL_OSC_EXPONENT));
+    end while (phase > (1 << REL_OSC_EXPONENT) - 8000 && !traffic_stop);
+    if (traffic_stop) return;
+
+    // no frequency change and no code write of a taking lane until the program has ended
+    rel_training = 1'b1;
+    ctrl.freq_block_until = cyc + 64'd1000000000;
+    while (rel_writer_busy || ctrl.freq_busy || dfi_init_start || !dfi_init_complete) @(posedge clk);
+    wait_cycles(upd_ref.land_slack);
+
+    train_fsp = upd_ref.current_fsp;
+    for (int l = 0; l < NL; l++)
+      for (int g = 0; g < 3; g++) train_pending[train_fsp][l][g] = upd_ref.pending[train_fsp][l][g];
+    rel_train_eyes();
+    train_step = 12;
+    train_ref.range_start = 92;
+    train_ref.range_stop = 164;
+    train_ref.range_step = train_step;
+    train_ref.vref_start = 48;
+    train_ref.vref_stop = 80;
+    train_ref.vref_step = 16;
+    apb_write(`FMP_REG_TRAIN_RANGE, train_sweep_reg(92, 164, train_step));
+    apb_write(`FMP_REG_TRAIN_VREF, train_sweep_reg(48, 80, 16));
+    train_prepare(3, 16'hffff);
+    cost = train_ref.cost();
+    apb_write(`FMP_REG_T_PHYMSTR_WINDOW, cost + 128);
+    meas_commit();
+    train_ref.run();
+    if (train_ref.train_err != 0) test_fail($sformatf("reference: lanes 0x%04h fail the retrain", train_ref.train_err));
+
+    rel_window_cycle = -1;
+    rel_window_end = -1;
+    rel_sweep_beats = 0;
+    train_phymstr_raised = 0;
+    phy.train_on = 1'b1;
+    train_start(3, 16'hffff);
+    start = apb_done_cycle;
+    lp_ref.train_started(start, 12000);
+    train_wait_end(4 * cost + 40000);
+    while (rel_window_end < 0) @(posedge clk);
+    if (rel_window_cycle < 0) test_fail("no phymstr window for the retrain");
+    wait_cycles_seen = rel_window_cycle - start;
+    if (wait_cycles_seen > rel_train_wait_worst) rel_train_wait_worst = wait_cycles_seen;
+    $display("rel: retrain %0d at cycle %0d, cost %0d, window %0d cycles after START, closed at %0d", rel_retrains,
+             start, cost, wait_cycles_seen, rel_window_end);
+
+    // the restore reaches both copies as the window closes and reloads the oscillator filters it touched
+    for (int l = 0; l < NL; l++)
+      for (int g = 0; g < 3; g++)
+        if (train_ref.taking[l] && train_ref.result_written[l][g]) begin
+          train_pending[train_fsp][l][g] = train_ref.word_after(l, g);
+          upd_ref.trained_word(train_fsp, l, g, train_pending[train_fsp][l][g], rel_window_end);
+        end
+    for (int l = 0; l < NL; l += 2)
+      if (train_ref.taking[l]) osc_ref.invalidate(train_channel_of(l), train_rank_of(l));
+    phy.train_on = 1'b0;
+
+    train_check_events(1'b0);
+    if (rel_sweep_beats != train_expected_beats())
+      test_fail($sformatf("%0d sweep and restore beats in the training window, %0d expected", rel_sweep_beats,
+                          train_expected_beats()));
+    if (train_phymstr_raised != 1) test_fail($sformatf("%0d phymstr requests for one retrain", train_phymstr_raised));
+    train_check_results('0);
+    apb_read(`FMP_REG_ERR_STATUS, value);
+    if (value != 0) test_fail($sformatf("ERR_STATUS 0x%04h after the retrain", value));
+    rel_retrains++;
+    ctrl.freq_block_until = cyc;
+    rel_training = 1'b0;
+  endtask
+
+  // one controller phase: sparse or dense windows, early or late phyupd acknowledges
+  task automatic rel_phase(int phase);
+    bit sparse;
+    bit late;
+    sparse = $urandom_range(2, 0) != 0;
+    late = $urandom_range(1, 0);
+    ctrl.background_gap_min = sparse ? 3000 : 200;
+    ctrl.background_gap_max = sparse ? 9000 : 2000;
+    ctrl.phyupd_delay_min = late ? ctrl.phyupd_resp - 1 : 1;
+    ctrl.phymstr_delay_min = late ? ctrl.phymstr_resp / 2 : 1;
+    rel_writes_on = phase < 3 || $urandom_range(3, 0) == 0;
+    $display("rel: phase %0d at cycle %0d: %s windows, %s acknowledges, code writes %s", phase, cyc,
+             sparse ? "sparse" : "dense", late ? "late" : "random", rel_writes_on ? "on" : "off");
+  endtask
+
+  // The update latency under random legal ctrlupd, low-power and frequency-change traffic with sparse
+  // windows and late acknowledges, both trackers stepping, code writes and a retrain after INIT_DONE.
+  task automatic rel_latency_random();
+    int phases;
+    int latency;
+    int near;
+    int retrain_phase;
+    logic [31:0] word;
+    set_watchdog(2000000);
+    phases = 12;
+    near = cfg_age_max - cfg_age_max / 10;
+
+    // trackers, then the training firmware and eyes beside them
+    lp_map_reset();
+    osc_setup();
+    train_ref = new(NC, NR);
+    train_monitor_on = 1'b1;
+    train_lowest_ch = 0;
+    train_ch_en = 4'((1 << NC) - 1);
+    train_draw_eyes(6, 18);
+    meas_write64(`FMP_REG_OPERAND_MASK, ENC_OPERAND_MASK);
+    apb_write(`FMP_REG_OPERAND_SHIFT, ENC_OPERAND_SHIFT);
+    train_firmware();
+    train_slot(`FMP_SLOT_OSC_START, OSC_ENTRY_START, OSC_START_LENGTH);
+    train_slot(`FMP_SLOT_OSC_READ, OSC_ENTRY_READ, OSC_READ_LENGTH);
+    for (int fsp = 0; fsp < NF; fsp++)
+      if (fsp != meas_fsp) meas_fsp_fill(fsp, 128);
+    for (int value = 0; value < 8; value++) lp_map(value, value % NF, 1'b1);
+    lp_config(8, 128, 8, 32, 16, 1024);
+    osc_coef = 'h8000;
+    osc_min = REL_OSC_EXPONENT;
+    osc_max = REL_OSC_EXPONENT;
+    osc_reprogram();
+    wait_cycles(upd_ref.land_slack);
+
+    // The specification bounds the landing of an APB code write, not of a tracker delta. The deltas of a
+    // measurement that steps every lane were seen to land up to 31 cycles after the window closed.
+    upd_ref.land_slack = REL_DELTA_SLACK;
+
+    // the update reference takes its beats from the filter above
+    upd_ref_paused = 1'b1;
+    rel_filter_on = 1'b1;
+    ctrl.phyupd_resp = cfg_phyupd_resp - 1;
+    ctrl.phymstr_resp = cfg_phymstr_resp - 1;
+    ctrl.freq_values.delete();
+    for (int value = 0; value < 8; value++) ctrl.freq_values.push_back(value[`FMP_FREQ_W-1:0]);
+    ctrl.freq_outside_phy = 1'b1;
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    ctrl.phymstr_mode = CTRL_RANDOM;
+    ctrl.ctrlupd_extra_max = 16;
+    ctrl.lp_second_percent = 25;
+    ctrl.lp_residency_min = 10;
+    ctrl.lp_residency_max = 600;
+    osc_enable(1'b1);
+    rel_drift_turn(1'b1);
+    lp_ref.meas_possible = 1'b1;
+    upd_ref.clear_worst();
+    apb_write(`FMP_REG_WORST_LATENCY, `FMP_WORST_LATENCY_CLEAR_MASK);
+    upd_ref.clear_worst_at(apb_done_cycle);
+
+    retrain_phase = int'($urandom_range(phases - 4, 2));
+    traffic_stop = 1'b0;
+    ctrl.background_mixed = 1'b1;
+    fork
+      rel_writer(1500, 5000);
+    join_none
+    for (int phase = 0; phase < phases; phase++) begin
+      rel_phase(phase);
+      if (phase == phases / 2) rel_drift_turn(1'b0);
+      if (phase == retrain_phase) begin
+        fork
+          rel_retrain();
+        join_none
+      end
+      wait_cycles(REL_PHASE_CYCLES);
+    end
+    wait (!rel_training);
+    traffic_stop = 1'b1;
+    ctrl.background_mixed = 1'b0;
+    ctrl.phyupd_delay_min = 1;
+    ctrl.phymstr_delay_min = 1;
+    wait fork;
+    lp_wait_idle(200000, "end of random traffic");
+    wait_served(3 * cfg_age_max, "final drain");
+    wait_cycles(8);
+
+    apb_read(`FMP_REG_WORST_LATENCY, word);
+    latency = word[`FMP_WORST_LATENCY_CYCLES_LSB+:`FMP_WORST_LATENCY_CYCLES_W];
+    $display("RESULT worst_update_latency_random %0d", upd_ref.worst_latency);
+    $display("RESULT train_start_wait_random %0d", rel_train_wait_worst);
+    $display("rel: worst latency %0d cycles from the APB transfer, %0d to %0d from landing, WORST_LATENCY reads %0d",
+             upd_ref.worst_latency, upd_ref.worst_latency_low, upd_ref.worst_latency_high, latency);
+    $display("rel: %0d mixed requests, %0d ctrlupd acknowledged, %0d residencies, %0d frequency changes, %0d phyupd requests",
+             ctrl.mixed_requests, ctrl.ctrlupd_acked, lp_residencies, lp_ref.freq_accepted, ctrl.phyupd_requests);
+    $display("rel: %0d code writes, %0d retrains, %0d read-center steps applied, %0d oscillator steps", rel_writes,
+             rel_retrains, rdc_ref.applied_total, osc_ref.steps_total);
+    $display("rel: oscillator %s", osc_ref.summary());
+    apb_read(`FMP_REG_ERR_STATUS, word);
+    if (word[`FMP_ERR_LATENCY]) test_fail("ERR_STATUS.LATENCY set under a legal controller");
+    if (word[`FMP_ERR_PHYUPD_TIMEOUT]) test_fail("ERR_STATUS.PHYUPD_TIMEOUT set under a legal controller");
+    if (upd_ref.worst_latency_low >= cfg_age_max)
+      test_fail($sformatf("update latency %0d (%0d from the latest landing) reaches AGE_MAX %0d", upd_ref.worst_latency,
+                          upd_ref.worst_latency_low, cfg_age_max));
+    if (latency >= cfg_age_max) test_fail($sformatf("WORST_LATENCY %0d reaches AGE_MAX %0d", latency, cfg_age_max));
+    if (latency + 2 < upd_ref.worst_latency_low || latency > upd_ref.worst_latency_high + 2)
+      test_fail($sformatf("WORST_LATENCY %0d outside %0d to %0d seen at the ports", latency, upd_ref.worst_latency_low,
+                          upd_ref.worst_latency_high));
+    if (upd_ref.worst_latency < near)
+      test_fail($sformatf("worst latency %0d, the traffic did not come within 10%% of AGE_MAX (%0d)",
+                          upd_ref.worst_latency, near));
+    if (rel_retrains != 1) test_fail("the retrain did not run");
+    if (rdc_ref.applied_total == 0) test_fail("no read-center step applied");
+    if (osc_ref.steps_total == 0) test_fail("no oscillator step");
+    if (lp_ref.freq_accepted == 0) test_fail("no frequency change");
+
+    // trackers off just after a window, then every change delivered and the references settled
+    meas_wait_window_end();
+    wait_cycles(64);
+    osc_finish('0);
+    train_finish();
+    lp_check_errors('0, '0, "end of test");
+    lp_ref.report();
+    if (lp_ref.errors > 0) test_fail(lp_ref.first_error);
+  endtask
+
+  task automatic run_rel_test(input string name, output bit found);
+    found = 1'b1;
+    lp_ref = new(upd_ref);
+    lp_ref.trace = trace;
+    traffic_stop = 1'b0;
+    case (name)
+      "rel_latency_random": rel_latency_random();
+      default: found = 1'b0;
+    endcase
+  endtask
