@@ -25,7 +25,8 @@
 //                               per train_rd_slope of VREF distance
 //   train_wr_lo/hi[bit], train_wr_best[bit], train_wr_slope
 //                               write eye against the DRAM VREF in mode register train_vref_mr
-//   train_sigma                 Gaussian edge noise of the training eyes, in taps
+//   train_sigma                 Gaussian edge noise of the training eyes and of the gate and leveling
+//                               regions, in taps, drawn per beat
 module fmp_tb_phy_dram #(
     parameter NUM_CHANNELS = `FMP_DEFAULT_CHANNELS,
     parameter NUM_RANKS = `FMP_DEFAULT_RANKS
@@ -471,20 +472,20 @@ module fmp_tb_phy_dram #(
     int offset;
     int position;
     int index;
-    bit gate_ok;
+    bit gate_ok[`FMP_READ_BEATS];
     for (int y = 0; y < 2; y++) begin
       lane = lane_of(channel, rank, y);
       gate = code_of(lane, 2, `FMP_BYTE_RGATE_FINE);
-      gate_ok = gate >= train_gate_lo[lane] && gate <= train_gate_hi[lane];
+      for (int b = 0; b < `FMP_READ_BEATS; b++) gate_ok[b] = train_inside(gate, train_gate_lo[lane], train_gate_hi[lane]);
       offset = code_of(lane, 2, `FMP_BYTE_EDGE_OFFSET);
       for (int k = 0; k < 9; k++) begin
         position = code_of(lane, 0, k);
         for (int b = 0; b < `FMP_READ_BEATS; b++) begin
           index = 18 * b + 9 * y + k;
-          center[index] = (gate_ok && !bad[index] && train_read_bit(lane, k, position)) ? data[index] : ~data[index];
-          early[index] = (gate_ok && !bad[index] && train_read_bit(lane, k, position - offset)) ? data[index] :
+          center[index] = (gate_ok[b] && !bad[index] && train_read_bit(lane, k, position)) ? data[index] : ~data[index];
+          early[index] = (gate_ok[b] && !bad[index] && train_read_bit(lane, k, position - offset)) ? data[index] :
               ~data[index];
-          late[index] = (gate_ok && !bad[index] && train_read_bit(lane, k, position + offset)) ? data[index] :
+          late[index] = (gate_ok[b] && !bad[index] && train_read_bit(lane, k, position + offset)) ? data[index] :
               ~data[index];
         end
       end
@@ -499,21 +500,22 @@ module fmp_tb_phy_dram #(
     int level;
     int vref;
     int index;
-    bit level_ok;
+    bit level_ok[`FMP_READ_BEATS];
     train_stores++;
     vref = int'(mode_reg[channel][rank][train_vref_mr]);
     train_stored[channel][rank][pattern] = wrdata;
     for (int y = 0; y < 2; y++) begin
       lane = lane_of(channel, rank, y);
       level = code_of(lane, 2, `FMP_BYTE_WRLVL);
-      level_ok = valid && level >= train_wrlvl_lo[lane] && level <= train_wrlvl_hi[lane];
+      for (int beat = 0; beat < `FMP_READ_BEATS; beat++)
+        level_ok[beat] = valid && train_inside(level, train_wrlvl_lo[lane], train_wrlvl_hi[lane]);
       for (int k = 0; k < 9; k++) begin
         b = lane * 9 + k;
         s = train_shrink(vref, train_wr_best[b], train_wr_slope);
         for (int beat = 0; beat < `FMP_READ_BEATS; beat++) begin
           index = 18 * beat + 9 * y + k;
           train_stored_bad[channel][rank][pattern][index] =
-              !(level_ok && train_inside(code_of(lane, 1, k), train_wr_lo[b] + s, train_wr_hi[b] - s));
+              !(level_ok[beat] && train_inside(code_of(lane, 1, k), train_wr_lo[b] + s, train_wr_hi[b] - s));
         end
       end
     end
