@@ -345,6 +345,276 @@
     if (lp_ref.errors > 0) test_fail(lp_ref.first_error);
   endtask
 
+  // Training with Gaussian edge noise. Each sample moves both edges of the model's region by its own
+  // draw, and a point passes only when every sample of the sequence passes, so the found edges lie
+  // inside the true ones by a spread that follows from sigma and the samples per point. The bounds
+  // below hold for each edge with a probability of at least 1 - 1e-9 (test plan, section Training).
+  localparam real NOISE_EDGE_RISK = 1.0e-9;
+
+  // complementary error function, fractional error below 1.2e-7
+  function automatic real noise_erfc(real x);
+    real z;
+    real t;
+    real value;
+    z = x < 0.0 ? -x : x;
+    t = 1.0 / (1.0 + 0.5 * z);
+    value = t * $exp(-z * z - 1.26551223 + t * (1.00002368 + t * (0.37409196 + t * (0.09678418 +
+            t * (-0.18628806 + t * (0.27886807 + t * (-1.13520398 + t * (1.48851587 +
+            t * (-0.82215223 + t * 0.17087277)))))))));
+    return x >= 0.0 ? value : 2.0 - value;
+  endfunction
+
+  // probability that one sample at distance d inside an edge passes
+  function automatic real noise_pass(real distance, real sigma);
+    return 1.0 - 0.5 * noise_erfc(distance / (sigma * $sqrt(2.0)));
+  endfunction
+
+  // samples per bit and point: four beats of every capture of slot 5, of the one write of slots 3 and 6,
+  // or of the one capture of slot 4
+  function automatic int noise_samples(int prog);
+    return `FMP_READ_BEATS * (prog == 2 || prog == 4 ? 2 : 1);
+  endfunction
+
+  // taps an edge may lie inside the true one: every point from the edge to that many taps in fails
+  function automatic int noise_inward(real sigma, int samples);
+    real risk;
+    for (int k = 0; k < 64; k++) begin
+      risk = 1.0;
+      for (int j = 0; j <= k; j++) risk *= 1.0 - noise_pass(real'(j) + 0.5, sigma) ** samples;
+      if (risk <= NOISE_EDGE_RISK) return k;
+    end
+    return 64;
+  endfunction
+
+  // taps an edge may lie outside the true one: some point further out passes every sample
+  function automatic int noise_outward(real sigma, int samples);
+    real risk;
+    for (int k = 0; k < 64; k++) begin
+      risk = 0.0;
+      for (int j = k + 1; j < k + 64; j++) risk += (1.0 - noise_pass(real'(j) - 0.5, sigma)) ** samples;
+      if (risk <= NOISE_EDGE_RISK) return k;
+    end
+    return 64;
+  endfunction
+
+  function automatic int noise_code_of(int prog);
+    case (prog)
+      0: return `FMP_BYTE_WRLVL;
+      1: return `FMP_BYTE_RGATE_FINE;
+      default: return -1;
+    endcase
+  endfunction
+
+  // smallest noise-free width of a lane's bits at a VREF point
+  function automatic int noise_lane_width(int vi, int lane);
+    int width;
+    int smallest;
+    smallest = 1 << 30;
+    for (int k = 0; k < 9; k++) begin
+      width = train_ref.left_at[vi][lane][k] < 0 ? 0 : train_ref.right_at[vi][lane][k] - train_ref.left_at[vi][lane][k] + 1;
+      if (width < smallest) smallest = width;
+    end
+    return smallest;
+  endfunction
+
+  function automatic int noise_rank_width(int vi, int rank);
+    int smallest;
+    int width;
+    smallest = 1 << 30;
+    for (int l = 0; l < NL; l++)
+      if (train_ref.taking[l] && train_rank_of(l) == rank) begin
+        width = noise_lane_width(vi, l);
+        if (width < smallest) smallest = width;
+      end
+    return smallest;
+  endfunction
+
+  // the block's edges, centers and VREF against the noise-free eye of the reference
+  task automatic noise_check_results(int inward, int outward);
+    logic [95:0] entry[3];
+    logic [71:0] expected;
+    logic [71:0] word;
+    logic [31:0] value;
+    int group;
+    int vref;
+    int vi;
+    int best;
+    int left;
+    int right;
+    int found_left;
+    int found_right;
+    int center;
+    int center_slack;
+    int rank_vref[2];
+    int worst_in;
+    int worst_out;
+    int worst_center;
+    center_slack = (inward + outward + 1) / 2;
+    worst_in = 0;
+    worst_out = 0;
+    worst_center = 0;
+    rank_vref = '{-1, -1};
+    apb_read(`FMP_REG_TRAIN_ERR, value);
+    if (value[15:0] != 0) test_fail($sformatf("TRAIN_ERR 0x%04h with every eye open", value[15:0]));
+    apb_read(`FMP_REG_ERR_STATUS, value);
+    if (value != 0) test_fail($sformatf("ERR_STATUS 0x%04h after a clean program", value));
+    group = train_program == 2 || train_program == 4 ? `FMP_GROUP_RD : train_program == 3 ? `FMP_GROUP_WR :
+            `FMP_GROUP_BYTE;
+
+    for (int l = 0; l < NL; l++) begin
+      if (!train_ref.taking[l]) continue;
+      for (int k = 0; k < 3; k++) meas_ind_read(`FMP_IND_RESULTS, train_fsp * 64 + l * 4 + k, entry[k]);
+      if (int'(entry[2][10:8]) != train_program || entry[2][16])
+        test_fail($sformatf("results lane %0d word 2: %h, program %0d and no failure expected", l, entry[2][71:0],
+                            train_program));
+
+      // the VREF point chosen, no narrower than the best by more than the noise can explain
+      vi = 0;
+      if (train_ref.is_2d()) begin
+        vref = int'(entry[2][7:0]);
+        vi = -1;
+        foreach (train_ref.vref_points[i]) if (train_ref.vref_points[i] == vref) vi = i;
+        if (vi < 0) test_fail($sformatf("lane %0d: VREF %0d is not a sweep point", l, vref));
+        best = 0;
+        foreach (train_ref.vref_points[i]) begin
+          if (train_program == 2 && noise_lane_width(i, l) > best) best = noise_lane_width(i, l);
+          if (train_program == 3 && noise_rank_width(i, train_rank_of(l)) > best)
+            best = noise_rank_width(i, train_rank_of(l));
+        end
+        if (train_program == 2 && noise_lane_width(vi, l) < best - 2 * (inward + outward))
+          test_fail($sformatf("lane %0d: read VREF %0d gives a smallest width of %0d, the best point %0d", l, vref,
+                              noise_lane_width(vi, l), best));
+        if (train_program == 3) begin
+          if (noise_rank_width(vi, train_rank_of(l)) < best - 2 * (inward + outward))
+            test_fail($sformatf("rank %0d: DRAM VREF %0d gives a smallest width of %0d, the best point %0d",
+                                train_rank_of(l), vref, noise_rank_width(vi, train_rank_of(l)), best));
+          if (rank_vref[train_rank_of(l)] >= 0 && rank_vref[train_rank_of(l)] != vref)
+            test_fail($sformatf("lane %0d reports DRAM VREF %0d, another lane of its rank %0d", l, vref,
+                                rank_vref[train_rank_of(l)]));
+          rank_vref[train_rank_of(l)] = vref;
+        end
+      end else if (entry[2][7:0] != 0) begin
+        test_fail($sformatf("lane %0d: VREF field %0d in a one-dimensional program", l, entry[2][7:0]));
+      end
+
+      // edges within the bounds, centers from the edges found, other codes as saved
+      expected = train_ref.saved_word[l][group];
+      if (train_program == 2) expected[8*`FMP_BYTE_RD_VREF+:8] = entry[2][7:0];
+      for (int k = 0; k < 9; k++) begin
+        left = train_ref.left_at[vi][l][k];
+        right = train_ref.right_at[vi][l][k];
+        found_left = int'(entry[0][8*k+:8]);
+        found_right = int'(entry[1][8*k+:8]);
+        if (left < 0) test_fail($sformatf("lane %0d bit %0d: the reference has no passing point", l, k));
+        if (found_left > left + inward || found_left < left - outward || found_right < right - inward ||
+            found_right > right + outward)
+          test_fail($sformatf("lane %0d bit %0d: edges %0d to %0d, true %0d to %0d, allowed %0d in and %0d out", l, k,
+                              found_left, found_right, left, right, inward, outward));
+        if (found_left - left > worst_in) worst_in = found_left - left;
+        if (right - found_right > worst_in) worst_in = right - found_right;
+        if (left - found_left > worst_out) worst_out = left - found_left;
+        if (found_right - right > worst_out) worst_out = found_right - right;
+        center = (found_left + found_right) >> 1;
+        if (!train_close(center, (left + right) >> 1, center_slack))
+          test_fail($sformatf("lane %0d bit %0d: center %0d, true %0d", l, k, center, (left + right) >> 1));
+        if (center - ((left + right) >> 1) > worst_center) worst_center = center - ((left + right) >> 1);
+        if (((left + right) >> 1) - center > worst_center) worst_center = ((left + right) >> 1) - center;
+        if (group == `FMP_GROUP_BYTE) begin
+          if (k == 0) expected[8*noise_code_of(train_program)+:8] = center[7:0];
+          if (entry[0][8*k+:8] != entry[0][7:0] || entry[1][8*k+:8] != entry[1][7:0])
+            test_fail($sformatf("lane %0d: lane edges differ between codes", l));
+        end else begin
+          expected[8*k+:8] = center[7:0];
+        end
+      end
+      for (int copy = 0; copy < 3; copy++) begin
+        if (copy < 2) code_read(train_fsp[1:0], l[3:0], group[1:0], copy == 1, word);
+        else word = phy.code_rf[l][group];
+        if (word !== expected)
+          test_fail($sformatf("%s lane %0d group %0d: %h, expected %h", copy == 0 ? "pending" : copy == 1 ? "active" :
+                              "PHY", l, group, word, expected));
+      end
+      if (train_program == 2) begin
+        expected = train_ref.saved_word[l][`FMP_GROUP_BYTE];
+        expected[8*`FMP_BYTE_RD_VREF+:8] = entry[2][7:0];
+        if (phy.code_rf[l][`FMP_GROUP_BYTE] !== expected)
+          test_fail($sformatf("PHY lane %0d BYTE: %h, expected %h", l, phy.code_rf[l][`FMP_GROUP_BYTE], expected));
+      end
+      train_pending[train_fsp][l][group] = phy.code_rf[l][group];
+      if (train_program == 2) train_pending[train_fsp][l][`FMP_GROUP_BYTE] = phy.code_rf[l][`FMP_GROUP_BYTE];
+    end
+
+    if (train_program == 3)
+      for (int c = 0; c < NC; c++)
+        for (int r = 0; r < NR; r++)
+          if (train_ch_en[c] && int'(phy.mode_reg[c][r][TRAIN_VREF_MR]) != rank_vref[r])
+            test_fail($sformatf("DRAM VREF channel %0d rank %0d: %0d, the results report %0d", c, r,
+                                phy.mode_reg[c][r][TRAIN_VREF_MR], rank_vref[r]));
+    $display("RESULT train_noise_program%0d_edge_inward %0d", train_program, worst_in);
+    $display("train: edges at most %0d taps inside and %0d outside (allowed %0d and %0d), centers within %0d (allowed %0d)",
+             worst_in, worst_out, inward, outward, worst_center, center_slack);
+  endtask
+
+  // the checked words reach the update reference, as the restore wrote them
+  function automatic void noise_sync_update_ref();
+    for (int l = 0; l < NL; l++)
+      for (int g = 0; g < 3; g++) begin
+        if (!train_ref.taking[l] || !train_ref.result_written[l][g]) continue;
+        upd_ref.pending[train_fsp][l][g] = train_pending[train_fsp][l][g];
+        upd_ref.active[train_fsp][l][g] = train_pending[train_fsp][l][g];
+        upd_ref.valid[train_fsp][l][g] = 1'b1;
+        upd_ref.phy[l][g] = train_pending[train_fsp][l][g];
+        upd_ref.phy_known[l][g] = 1'b1;
+      end
+    upd_ref_paused = 1'b0;
+  endfunction
+
+  // one program with edge noise, before INIT_DONE or in a phymstr window
+  task automatic train_noise_test(int prog);
+    bit in_phymstr;
+    int cost;
+    int inward;
+    int outward;
+    logic [31:0] value;
+    in_phymstr = $test$plusargs("TRAIN_PHYMSTR");
+    set_watchdog(600000);
+    train_setup(in_phymstr);
+    if (train_sigma <= 0.0) test_fail("no edge noise given (+TRAIN_SIGMA)");
+    inward = noise_inward(train_sigma, noise_samples(prog));
+    outward = noise_outward(train_sigma, noise_samples(prog));
+    train_program_ranges(prog);
+    train_prepare(prog, train_lanes);
+    cost = train_ref.cost();
+    if (in_phymstr) begin
+      apb_write(`FMP_REG_T_PHYMSTR_WINDOW, cost + 256 > 65535 ? 65535 : cost + 256);
+      apb_write(`FMP_REG_T_PHYMSTR_RESP, 64);
+    end
+    meas_commit();
+    ctrl.phymstr_resp = cfg_phymstr_resp - 1;
+    train_ref.run();
+    $display("train: program %0d with edge noise of sigma %0.2f, %0d samples per point: edges within %0d taps in and %0d out",
+             prog, train_sigma, noise_samples(prog), inward, outward);
+    train_start(prog, train_lanes);
+    train_wait_end(4 * cost + 20000);
+    train_check_events(1'b0);
+    if (in_phymstr && train_window_beats != train_expected_beats())
+      test_fail($sformatf("%0d beats in the phymstr window, %0d expected", train_window_beats, train_expected_beats()));
+    if (!in_phymstr && train_beats != train_expected_beats())
+      test_fail($sformatf("%0d beats while the program ran, %0d expected", train_beats, train_expected_beats()));
+    noise_check_results(inward, outward);
+    noise_sync_update_ref();
+    if (in_phymstr) begin
+      apb_read(`FMP_REG_LANE_STATE, value);
+      if (value != 0) test_fail($sformatf("LANE_STATE 0x%08h after the restore", value));
+    end else begin
+      apb_write(`FMP_REG_CTRL, train_ctrl_reg(1'b1, 1'b0, 1'b0));
+      meas_wait_dfi_init();
+      wait_cycles(200);
+      upd_ref.check_delivered("after INIT_DONE");
+    end
+    train_finish();
+  endtask
+
   task automatic run_rel_test(input string name, output bit found);
     found = 1'b1;
     lp_ref = new(upd_ref);
@@ -352,6 +622,11 @@
     traffic_stop = 1'b0;
     case (name)
       "rel_latency_random": rel_latency_random();
+      "train_noise_wrlvl": train_noise_test(0);
+      "train_noise_rgate": train_noise_test(1);
+      "train_noise_read_2d": train_noise_test(2);
+      "train_noise_write_2d": train_noise_test(3);
+      "train_noise_deskew": train_noise_test(4);
       default: found = 1'b0;
     endcase
   endtask
