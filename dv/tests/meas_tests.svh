@@ -204,9 +204,13 @@
     end
   end
 
+  // cycles a predicted delta may take to land after its window closed
+  int meas_land_slack = 20;
+
   // a measurement ends: votes into the reference, predicted deltas into the update reference
   function automatic void meas_measurement_end();
     fmp_ref_rdc::delta_t delta;
+    int slack;
     rdc_ref.measurement_end(cyc, meas_discard_all);
     if (meas_trace)
       $display("trace %0d: sum %0d, exponent %0d, quiet %0d", cyc, rdc_ref.last_sum, rdc_ref.exponent,
@@ -214,7 +218,10 @@
     while (rdc_ref.deltas.size() > 0) begin
       delta = rdc_ref.deltas.pop_front();
       if (meas_trace) $display("trace %0d: delta lane %0d steps %p", cyc, delta.lane, delta.steps);
+      slack = upd_ref.land_slack;
+      upd_ref.land_slack = meas_land_slack;
       void'(upd_ref.apply_delta(upd_ref.current_fsp, delta.lane, 0, delta.steps, delta.cycle));
+      upd_ref.land_slack = slack;
     end
   endfunction
 

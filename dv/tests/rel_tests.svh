@@ -256,8 +256,8 @@
     wait_cycles(upd_ref.land_slack);
 
     // The specification bounds the landing of an APB code write, not of a tracker delta. The deltas of a
-    // measurement that steps every lane were seen to land up to 31 cycles after the window closed.
-    upd_ref.land_slack = REL_DELTA_SLACK;
+    // measurement were seen to land one every two cycles from about 13 cycles after its window closed.
+    meas_land_slack = REL_DELTA_SLACK;
 
     // the update reference takes its beats from the filter above
     upd_ref_paused = 1'b1;
