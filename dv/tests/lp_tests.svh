@@ -2403,6 +2403,8 @@
   // held, refused request and the program runs in its window
   task automatic lp_hard_train();
     int drain = 32;
+    int counted;
+    longint written;
     int cost;
     int acked;
     int must_before;
@@ -2426,7 +2428,9 @@
     wait_cycles(200);
     must_before = lp_ref.lp_must;
     acked = ctrl.short_acked;
+    start_wait_arm();
     train_start(0, train_lanes);
+    written = apb_done_cycle;
     // The sequencer's work before its request runs only while its clock does, mostly in the one cycle
     // between residencies, so its wait for the phymstr starts late: about 3,000 cycles after the
     // start here, against under 200 with an idle controller.
@@ -2437,6 +2441,9 @@
       if (cyc - start > 12000) test_fail("no phymstr raised over a low-power request within 12000 cycles of the start");
     end
     $display("lp: training phymstr raised %0d cycles after the start", cyc - start);
+    while (!start_wait_acked && cyc - start < 12000) @(posedge clk);
+    start_wait_check(written, 0, train_ref.taking_count(), "lp", counted);
+    $display("RESULT train_start_wait_counted_short_residencies %0d", counted);
     train_wait_end(4 * cost + 20000);
     wait_cycles(400);
     hard_short_stop();

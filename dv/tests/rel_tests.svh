@@ -62,13 +62,95 @@
     end
   end
 
+  // Wait of a training start at the ports, counted as the specification counts it: from the cycle after
+  // the START write to the acknowledge of the phymstr window, without the cycles that low power owns,
+  // and from zero again after a frequency change. Each cycle's kind is kept until the write's cycle is known.
+  localparam int WAIT_COUNTED = 0;
+  localparam int WAIT_LOW_POWER = 1;
+  localparam int WAIT_FREQ = 2;
+
+  bit start_wait_armed = 1'b0;
+  bit start_wait_acked = 1'b0;
+  longint start_wait_ack_cycle;
+  longint start_wait_cycles[$];
+  int start_wait_kinds[$];
+  logic start_wait_lp_prev = 1'b0;
+
+  always @(posedge clk) begin : start_wait_monitor
+    int kind;
+    if (!rst_n) begin
+      start_wait_armed = 1'b0;
+      start_wait_lp_prev = 1'b0;
+    end else begin
+      if (start_wait_armed && !start_wait_acked) begin
+        if (dfi_phymstr_req && dfi_phymstr_ack) begin
+          start_wait_acked = 1'b1;
+          start_wait_ack_cycle = cyc;
+        end else begin
+          // the first cycle with both acknowledges low is still owned by low power
+          kind = WAIT_COUNTED;
+          if (dfi_lp_ctrl_ack || dfi_lp_data_ack || start_wait_lp_prev) kind = WAIT_LOW_POWER;
+          if (dfi_init_start || !dfi_init_complete) kind = WAIT_FREQ;
+          start_wait_cycles.push_back(cyc);
+          start_wait_kinds.push_back(kind);
+        end
+      end
+      start_wait_lp_prev = dfi_lp_ctrl_ack || dfi_lp_data_ack;
+    end
+  end
+
+  function automatic void start_wait_arm();
+    start_wait_cycles.delete();
+    start_wait_kinds.delete();
+    start_wait_acked = 1'b0;
+    start_wait_armed = 1'b1;
+  endfunction
+
+  // T_START_WAIT of the specification from the active copies (section Training sequencer)
+  function automatic int start_wait_bound(int prog, int lanes);
+    int fixed;
+    int per_read;
+    int reads;
+    fixed = NC == 1 ? 262 : 304;
+    per_read = NC == 1 ? 38 : 80;
+    reads = prog == 2 ? 2 * lanes : lanes;
+    return fixed + reads * per_read + cfg_retry_gap + cfg_ctrlupd_max + 4 * cfg_phyupd_resp +
+           2 * larger(cfg_type_window[cfg_code_type], cfg_type_window[cfg_meas_type]) + cfg_phymstr_resp;
+  endfunction
+
+  // counted cycles of the start written in cycle written, against the bound; TRAIN_WAIT stays clear
+  task automatic start_wait_check(longint written, int prog, int lanes, string what, output int counted);
+    int bound;
+    int elapsed;
+    logic [31:0] status;
+    counted = 0;
+    if (!start_wait_acked) test_fail($sformatf("%s: no phymstr acknowledge after the START write", what));
+    foreach (start_wait_cycles[i]) begin
+      if (start_wait_cycles[i] <= written) continue;
+      if (start_wait_kinds[i] == WAIT_FREQ) counted = 0;
+      else if (start_wait_kinds[i] == WAIT_COUNTED) counted++;
+    end
+    start_wait_armed = 1'b0;
+    elapsed = int'(start_wait_ack_cycle - written - 1);
+    bound = start_wait_bound(prog, lanes);
+    $display("%s: training start waited %0d counted cycles (%0d in all) up to the phymstr acknowledge, bound %0d", what,
+             counted, elapsed, bound);
+    if (counted > bound)
+      test_fail($sformatf("%s: training start waited %0d counted cycles, T_START_WAIT is %0d", what, counted, bound));
+    apb_read(`FMP_REG_ERR_STATUS, status);
+`ifdef FMP_ERR_TRAIN_WAIT
+    if (status[`FMP_ERR_TRAIN_WAIT]) test_fail($sformatf("%s: ERR_STATUS.TRAIN_WAIT set", what));
+`endif
+    if (status != 0) test_fail($sformatf("%s: ERR_STATUS 0x%04h during the training start", what, status));
+  endtask
+
   // settings of the random latency test
   bit rel_writes_on = 1'b0;
   bit rel_training = 1'b0;
   bit rel_writer_busy = 1'b0;
   int rel_writes = 0;
   int rel_retrains = 0;
-  longint rel_train_wait_worst = 0;
+  int rel_train_wait_worst = 0;
 
   // write-group changes at random lanes; a retrain holds them off
   task automatic rel_writer(int gap_min, int gap_max);
@@ -126,8 +208,8 @@
     int cost;
     int measured;
     int phase;
+    int counted;
     longint start;
-    longint wait_cycles_seen;
     logic [31:0] value;
 
     do begin
@@ -170,16 +252,18 @@
     rel_sweep_beats = 0;
     train_phymstr_raised = 0;
     phy.train_on = 1'b1;
+    start_wait_arm();
     train_start(3, 16'hffff);
     start = apb_done_cycle;
     lp_ref.train_started(start, 12000);
+    while (!start_wait_acked) @(posedge clk);
+    start_wait_check(start, 3, train_ref.taking_count(), "rel", counted);
+    if (counted > rel_train_wait_worst) rel_train_wait_worst = counted;
     train_wait_end(4 * cost + 40000);
     while (rel_window_end < 0) @(posedge clk);
     if (rel_window_cycle < 0) test_fail("no phymstr window for the retrain");
-    wait_cycles_seen = rel_window_cycle - start;
-    if (wait_cycles_seen > rel_train_wait_worst) rel_train_wait_worst = wait_cycles_seen;
     $display("rel: retrain %0d at cycle %0d, cost %0d, window %0d cycles after START, closed at %0d", rel_retrains,
-             start, cost, wait_cycles_seen, rel_window_end);
+             start, cost, rel_window_cycle - start, rel_window_end);
 
     // the restore reaches both copies as the window closes and reloads the oscillator filters it touched
     for (int l = 0; l < NL; l++)
@@ -309,7 +393,7 @@
     apb_read(`FMP_REG_WORST_LATENCY, word);
     latency = word[`FMP_WORST_LATENCY_CYCLES_LSB+:`FMP_WORST_LATENCY_CYCLES_W];
     $display("RESULT worst_update_latency_random %0d", upd_ref.worst_latency);
-    $display("RESULT train_start_wait_random %0d", rel_train_wait_worst);
+    $display("RESULT train_start_wait_counted_random %0d", rel_train_wait_worst);
     $display("rel: worst latency %0d cycles from the APB transfer, %0d to %0d from landing, WORST_LATENCY reads %0d",
              upd_ref.worst_latency, upd_ref.worst_latency_low, upd_ref.worst_latency_high, latency);
     $display("rel: %0d mixed requests, %0d ctrlupd acknowledged, %0d residencies, %0d frequency changes, %0d phyupd requests",
