@@ -433,6 +433,21 @@ unacknowledged low-power request only while a lane can be at ``AGE_HARD``,
 a measurement can be due (measurement phyupd) or a training start can wait
 (phymstr).
 
+The update reference takes a read-center delta as landed within 20 cycles of
+the close of its window. ``rel_latency_random`` allows 64, because its
+measurements step up to every lane at once and such deltas were seen to land
+one every two cycles from about 13 cycles after the close. The specification
+bounds only the landing of APB code writes.
+
+The wait of a training start is counted at the ports as the interface
+specification counts it (section Training sequencer), from the cycle after
+the ``START`` write to the acknowledge of the phymstr window, which the fit
+decision follows. Cycles from the first low-power acknowledge to the first
+cycle with both acknowledges low are not counted, and the count restarts
+from zero while ``dfi_init_start`` is high or ``dfi_init_complete`` is low.
+The bound is ``T_START_WAIT`` of the active copies, and no APB code write is
+made during the wait.
+
 The other two cases of the hard-age rule are followed in the same way. With
 the trackers' interval exponents and ``MEAS_AGE_HARD`` given by the test, the
 reference takes the pacing counter from the end of reset, within five
@@ -701,8 +716,31 @@ cycle.
      - The same controller with ``TRAIN_CTRL.START`` (write leveling, step
        8) after ``INIT_DONE``: the training phymstr rises over a held,
        refused request and is answered while it is held, the program's
-       points, results and restore match the training reference.
-     - hard-age rule, phymstr under a refused request
+       points, results and restore match the training reference. The wait
+       of the start, counted at the ports up to the phymstr acknowledge, is
+       at most ``T_START_WAIT`` and ``ERR_STATUS.TRAIN_WAIT`` stays clear
+       (``RESULT train_start_wait_counted_short_residencies``).
+     - hard-age rule, phymstr under a refused request, start wait
+     - exists
+   * - ``rel_latency_random``
+     - Random legal ctrlupd, low-power and frequency-change traffic in
+       phases of 30,000 cycles, two of three with requests 3,000 to 9,000
+       cycles apart and half with every phyupd acknowledged in its last
+       legal cycle. Both trackers step on a drifting eye and oscillator
+       delay that turn back halfway, write-group code writes come in some
+       phases, and one write DQ 2D retrain (step 12, three VREF points) runs
+       in a phymstr window after ``INIT_DONE``. No lane reaches
+       ``AGE_MAX``: ``ERR_STATUS.LATENCY`` clear, the reference's latencies
+       from landing below ``AGE_MAX``, ``WORST_LATENCY`` within two cycles
+       of the reference's span, and the worst latency at least
+       ``AGE_MAX - AGE_MAX / 10`` (3,687 cycles) so that the traffic is
+       known to press (``RESULT worst_update_latency_random``). The retrain
+       matches the training reference, and its start wait is checked as in
+       ``lp_hard_train`` (``RESULT train_start_wait_counted_random``). Every
+       delta, beat, handshake verdict and ``ERR_STATUS`` bit is checked by
+       the update, read-center, oscillator and low-power references. Two
+       seeds per build.
+     - latency target, start wait
      - exists
    * - ``lp_stray_ack``
      - ``dfi_phyupd_ack``, then ``dfi_phymstr_ack``, raised with no request
@@ -792,6 +830,23 @@ must equal the reference exactly.
        disabled channel, and edge noise of 0.25 taps (edges within one tap).
      - Training sequencer
      - exists
+   * - ``train_noise_wrlvl``, ``train_noise_rgate``,
+       ``train_noise_read_2d``, ``train_noise_write_2d``,
+       ``train_noise_deskew``
+     - Every program on both builds, before ``INIT_DONE`` or in a phymstr
+       window, with edge noise of sigma 0.5 taps, and programs 2 and 3 on
+       the large build also with 1.0. Each found edge within the bounds
+       below of the reference's noise-free edge at the VREF that the block
+       chose, each center equal to ``(left + right) >> 1`` of the found
+       edges and within the center bound of the true center, the restored
+       words at the PHY and in both copies, no lane failed and no
+       ``ERR_STATUS`` bit. The chosen VREF is a sweep point whose smallest
+       noise-free width is within ``2 * (inward + outward)`` of the best
+       point's, the same for every lane of a rank in program 3 and equal
+       to the DRAM VREF that the restore wrote. The largest inward error
+       is reported (``RESULT train_noise_program<N>_edge_inward``).
+     - Training sequencer, pass rule under noise
+     - exists
    * - ``train_closed_eye``
      - One bit with no passing point: its lane's ``TRAIN_ERR`` bit,
        ``ERR_STATUS.TRAIN`` and ``irq``, saved words at the PHY and in both
@@ -851,6 +906,56 @@ must equal the reference exactly.
        program 3 inside its restore VREF_WRITEs.
      - Training sequencer
      - exists
+
+Edge noise in the training eyes. The PHY and DRAM model moves each edge of
+a pass region by its own Gaussian draw of sigma ``s`` per sample: the read and
+write eyes per bit and beat, the read gate and write leveling regions per lane
+and beat. A region ``lo`` to ``hi`` then passes a sample at ``p`` near its
+left edge with probability ``Phi((p - lo + 0.5) / s)``. A point passes only
+when all ``n`` samples of its sequence pass (interface specification, section
+Training sequencer), so it passes with ``Phi(d / s) ** n`` at a distance
+``d`` inside the edge. Here ``n`` is four beats times the captures or writes
+that decide the point: 8 for programs 2 and 4 (two captures of slot 5) and 4
+for programs 0, 1 and 3 (one write of slots 3 and 6, one capture of slot 4).
+Draws of edges more than ten taps from the swept point are neglected. With a
+sweep step of one tap, the found left edge lies more than ``k`` taps inside
+the true one only when every point from the edge to ``k`` taps in fails,
+which has the probability ``prod(j = 0..k) (1 - Phi((j + 0.5) / s) ** n)``.
+It lies more than ``k`` taps outside only when a point further out passes
+every sample, with at most ``sum(j > k) (1 - Phi((j - 0.5) / s)) ** n``. The
+inward and outward bounds are the smallest ``k`` that take these below
+10^-9, computed in the testbench from ``s`` and ``n``. The right edge is
+bounded in the same way, and the center ``(left + right) >> 1`` lies within
+``(inward + outward + 1) / 2`` of the true center.
+
+.. list-table::
+   :header-rows: 1
+
+   * - sigma
+     - ``n``
+     - inward
+     - outward
+     - center
+   * - 0.5
+     - 4
+     - 3
+     - 1
+     - 2
+   * - 0.5
+     - 8
+     - 3
+     - 1
+     - 2
+   * - 1.0
+     - 4
+     - 4
+     - 3
+     - 4
+   * - 1.0
+     - 8
+     - 4
+     - 1
+     - 3
 
 Unit tests of the structure
 ---------------------------
