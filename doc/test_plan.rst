@@ -738,7 +738,7 @@ cycle.
        matches the training reference, and its start wait is checked as in
        ``lp_hard_train`` (``RESULT train_start_wait_counted_random``). Every
        delta, beat, handshake verdict and ``ERR_STATUS`` bit is checked by
-       the update, read-center, oscillator and low-power references. Two
+       the update, read-center, oscillator and low-power references. Three
        seeds per build.
      - latency target, start wait
      - exists
