@@ -443,8 +443,11 @@ The wait of a training start is counted at the ports as the interface
 specification counts it (section Training sequencer), from the cycle after
 the ``START`` write to the acknowledge of the phymstr window, which the fit
 decision follows. Cycles from the first low-power acknowledge to the first
-cycle with both acknowledges low are not counted, and the count restarts
-from zero while ``dfi_init_start`` is high or ``dfi_init_complete`` is low.
+cycle with both acknowledges low are not counted, nor cycles with
+``dfi_ctrlupd_ack`` high, and the count restarts from zero while
+``dfi_init_start`` is high or ``dfi_init_complete`` is low. A ctrlupd claim
+before its acknowledge is counted, so the count at the ports is never below
+the block's own.
 The bound is ``T_START_WAIT`` of the active copies, and no APB code write is
 made during the wait.
 

@@ -63,11 +63,13 @@
   end
 
   // Wait of a training start at the ports, counted as the specification counts it: from the cycle after
-  // the START write to the acknowledge of the phymstr window, without the cycles that low power owns,
-  // and from zero again after a frequency change. Each cycle's kind is kept until the write's cycle is known.
+  // the START write to the acknowledge of the phymstr window, without the cycles that low power owns or
+  // that an acknowledged ctrlupd holds, and from zero again after a frequency change. The ctrlupd claim
+  // before its acknowledge is counted, so the count here is never below the block's own. Each cycle's kind is kept until the write's cycle is known.
   localparam int WAIT_COUNTED = 0;
   localparam int WAIT_LOW_POWER = 1;
   localparam int WAIT_FREQ = 2;
+  localparam int WAIT_CTRLUPD = 3;
 
   bit start_wait_armed = 1'b0;
   bit start_wait_acked = 1'b0;
@@ -90,6 +92,7 @@
           // the first cycle with both acknowledges low is still owned by low power
           kind = WAIT_COUNTED;
           if (dfi_lp_ctrl_ack || dfi_lp_data_ack || start_wait_lp_prev) kind = WAIT_LOW_POWER;
+          if (dfi_ctrlupd_ack) kind = WAIT_CTRLUPD;
           if (dfi_init_start || !dfi_init_complete) kind = WAIT_FREQ;
           start_wait_cycles.push_back(cyc);
           start_wait_kinds.push_back(kind);
@@ -111,7 +114,7 @@
     int fixed;
     int per_read;
     int reads;
-    fixed = NC == 1 ? 262 : 304;
+    fixed = NC == 1 ? 280 : 448;
     per_read = NC == 1 ? 38 : 80;
     reads = prog == 2 ? 2 * lanes : lanes;
     return fixed + reads * per_read + cfg_retry_gap + cfg_ctrlupd_max + 4 * cfg_phyupd_resp +
