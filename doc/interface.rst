@@ -1386,6 +1386,14 @@ is raised again after the retry gap. ``TRAIN_CTRL.START`` reads 1, and
 ``STATUS.TRAIN_BUSY`` is high, from the write that sets it until the program
 has ended; a write of 1 while it runs is ignored.
 
+A lane that becomes dirty after the code batch of a training window is
+served only by a later window, so it waits for the rest of the program. The
+update-latency bound of Ages and latency holds only for programs whose cost
+is below ``AGE_HARD``. A longer retraining program can leave a lane unserved
+at ``AGE_MAX``, which sets ``ERR_STATUS.LATENCY`` as for any lane. Firmware
+that runs such a program after ``CTRL.INIT_DONE`` must split its range into
+several programs or accept the error.
+
 Start wait. A start waits for its saved words, its cost and a phymstr window.
 The wait of a start is the number of counted cycles from the cycle after its
 ``START`` write up to the fit decision, the first cycle of the window's
