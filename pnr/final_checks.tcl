@@ -62,8 +62,47 @@ proc unit_check_lines {} {
   lappend lines [format "area %.1f" $area]
   set die [$block getDieArea]
   lappend lines [format "die_area %.1f" [expr {double([$die dx]) * [$die dy] / ($units * $units)}]]
+  set core [$block getCoreArea]
+  lappend lines [format "core_area %.1f" [expr {double([$core dx]) * [$core dy] / ($units * $units)}]]
   return $lines
 }
+
+# cells on a path after its startpoint, buffers and hold cells included
+proc path_cells {path_end} {
+  set cells {}
+  foreach point [get_property $path_end points] {
+    set pin [get_property $point pin]
+    if {![get_property $pin is_port] && [get_property $pin direction] eq "output"} {
+      lappend cells [get_full_name [get_property $pin instance]]
+    }
+  }
+  set count [llength [lsort -unique $cells]]
+  if {![get_property [get_property $path_end startpoint] is_port]} {
+    incr count -1
+  }
+  return $count
+}
+
+# worst endpoints by corner, one line each: slack, cells, startpoint, endpoint
+proc worst_path_lines {} {
+  set lines {}
+  foreach corner $::env(CORNERS) {
+    foreach {kind delay} {setup max hold min} {
+      lappend lines "$kind $corner"
+      foreach path_end [find_timing_paths -path_delay $delay -corner $corner -group_path_count 10 \
+                            -endpoint_path_count 1] {
+        lappend lines [format "  %8.1f %3d %s -> %s" [get_property $path_end slack] [path_cells $path_end] \
+                           [get_full_name [get_property $path_end startpoint]] \
+                           [get_full_name [get_property $path_end endpoint]]]
+      }
+    }
+  }
+  return $lines
+}
+
+set channel [open [file join $::env(REPORTS_DIR) worst_paths.txt] w]
+puts $channel [join [worst_path_lines] "\n"]
+close $channel
 
 set channel [open [file join $::env(REPORTS_DIR) unit_checks.txt] w]
 puts $channel [join [unit_check_lines] "\n"]

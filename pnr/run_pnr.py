@@ -12,7 +12,7 @@ import time
 REPO = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 CORNERS = ("WC", "BC")
 CHECK_KEYS = ["setup_WC", "hold_WC", "setup_BC", "hold_BC", "signal_nets", "unrouted_nets",
-              "cells", "macros", "area", "die_area"]
+              "cells", "macros", "area", "die_area", "core_area"]
 CLOCK_PORTS = ("clk", "free_clk")
 
 
@@ -45,9 +45,15 @@ def read_units(path):
                 continue
             words = line.split()
             if len(words) < 3 or words[1] not in ("large", "small"):
-                sys.exit(f"{path}:{number}: expected 'name build module [NAME=VALUE ..] [flow:NAME=VALUE ..]'")
-            unit = {"name": words[0], "build": words[1], "module": words[2], "params": [], "flow": []}
+                sys.exit(f"{path}:{number}: expected 'name build module [NAME=VALUE ..] [flow:NAME=VALUE ..] [sdc:FILE]'")
+            unit = {"name": words[0], "build": words[1], "module": words[2], "params": [], "flow": [],
+                    "sdc": "unit.sdc"}
             for word in words[3:]:
+                if re.fullmatch(r"sdc:[\w.-]+\.sdc", word):
+                    unit["sdc"] = word[4:]
+                    if not os.path.isfile(os.path.join(os.path.dirname(os.path.abspath(path)), unit["sdc"])):
+                        sys.exit(f"{path}:{number}: no constraint file {unit['sdc']}")
+                    continue
                 if not re.fullmatch(r"(flow:)?[A-Z_][A-Z0-9_]*=\S+", word):
                     sys.exit(f"{path}:{number}: cannot read '{word}'")
                 if word.startswith("flow:"):
@@ -119,7 +125,7 @@ def lay_out(unit, args, home, libraries):
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     file_list = os.path.join(REPO, "rtl", f"fmp_{unit['build']}.f")
-    sdc = os.path.join(REPO, "pnr", "unit.sdc")
+    sdc = os.path.join(os.path.dirname(os.path.abspath(args.units)), unit["sdc"])
     row = {"unit": unit["name"], "build": unit["build"], "failures": [], "times": {}}
     failures = row["failures"]
 
@@ -235,12 +241,16 @@ def source_state():
 
 
 def summary_lines(rows, state):
-    header = ("unit", "build", "cells", "macros", "area um2", "setup WC", "hold WC", "setup BC", "hold BC", "DRC",
+    header = ("unit", "build", "cells", "macros", "area um2", "util %", "setup WC", "hold WC", "setup BC", "hold BC", "DRC",
               "unrouted", "equivalence", "minutes", "result")
     table = [header]
     for row in rows:
         minutes = sum(row["times"].values()) / 60.0
+        utilization = None
+        if row.get("area") is not None and row.get("core_area"):
+            utilization = 100.0 * row["area"] / row["core_area"]
         table.append((row["unit"], row["build"], figure(row, "cells"), figure(row, "macros"), figure(row, "area", 1),
+                      figure({"utilization": utilization}, "utilization", 1),
                       figure(row, "setup_WC", 1), figure(row, "hold_WC", 1), figure(row, "setup_BC", 1),
                       figure(row, "hold_BC", 1), figure(row, "drc"), figure(row, "unrouted_nets"),
                       row.get("equivalence", "-"), f"{minutes:.1f}", "FAIL" if row["failures"] else "pass"))
