@@ -286,6 +286,30 @@ Beat ``b`` sits in bits ``18b+17:18b``. Within a beat, bits 8:0 are byte 0
 (DQ0 to DQ7, then DMI0) and bits 17:9 are byte 1, so bit ``k`` of byte ``y``
 in beat ``b`` is bit ``18b + 9y + k``.
 
+Port timing
+-----------
+
+The controller, the PHY and the APB bridge hold their ends of every port in
+registers of ``clk``, clocked when ``clk`` reaches the block's own ``clk``
+pin. The block leaves them the following shares of the period (2,778 ps).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Ports
+     - Outside the block
+   * - every input but ``clk`` and ``rst_n``
+     - changes no earlier than 2% (56 ps) and settles no later than 30%
+       (833 ps) of the period after the rising edge
+   * - every output
+     - 30% of the period before the next rising edge, for the wire and the
+       setup time of the far register; the output holds its old value for
+       at least 2% of the period after the edge
+
+A path from an input to an output of the same cycle therefore has 40% of the
+period inside the block. ``rst_n`` may change at any time; its release
+reaches the block's registers only through the reset synchronizer.
+
 Reset
 -----
 
