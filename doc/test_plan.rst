@@ -1063,6 +1063,19 @@ flip-flops on ``clk`` have changed only because of the order of evaluation.
 The traces of the tests on the gated clocks matched the RTL runs, but this
 is no check of hold at the gate cells.
 
+Layout
+------
+
+Timing of the finished design is checked by ``make pnr`` on the routed
+layout of the whole block in both builds, at the slow (WC) and fast (BC)
+corners, with the port timing of the interface specification (section Port
+timing). The check fails on negative setup or hold slack at either corner,
+including the paths from the DFI inputs through several units, the paths
+between units, the gated clocks and the enables of their clock gates. It
+also fails on an unrouted net, a router DRC violation, or a routed netlist
+that the equivalence check does not prove equal to the RTL. The settings,
+constraints and results are given in the layout manual.
+
 Coverage
 --------
 
