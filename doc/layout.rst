@@ -1,16 +1,17 @@
 Layout
 ======
 
-Both builds are past 40,000 cells (126,753 in the large build and 58,613 in
-the small one by ``make synth``), so the layout is run unit by unit. Each unit
-of ``fmp_top`` is synthesized on its own as the top module, with the
-parameters that ``fmp_top`` gives it, and then placed, routed and finished
-under the stock OpenROAD flow scripts on ASAP7. Every unit takes its settings
-from one ``pnr/config.mk`` and its constraints from one ``pnr/unit.sdc``. The
-routed netlist of each unit is then proved equal to the unit's RTL. ``make
-pnr`` runs all of this and then ``make gate-sim``, the gate-level simulation
-of both synthesized netlists (test plan, section Gate-level simulation). It
-is a release check, not part of CI.
+The whole block (``fmp_top``) is laid out in both builds at full size, and
+each of its units is laid out on its own beside it. Every layout is
+synthesized, placed, routed and finished under the stock OpenROAD flow
+scripts on ASAP7, with the settings of one ``pnr/config.mk``. The whole block
+is timed against ``pnr/top.sdc``, which applies the port timing of the
+interface specification (section Port timing), and each unit against
+``pnr/unit.sdc``, which gives every unit port one share of the period. The
+routed netlist of each layout is then proved equal to its RTL. ``make pnr``
+runs all of this and then ``make gate-sim``, the gate-level simulation of
+both synthesized netlists (test plan, section Gate-level simulation). It is a
+release check, not part of CI.
 
 The tools that run each step, and their versions, are listed in
 ``tools/README.rst``.
@@ -18,67 +19,75 @@ The tools that run each step, and their versions, are listed in
 Scope
 -----
 
-The units are listed in ``pnr/units.txt``, one line each with the build, the
-module and its parameters.
+The layouts are listed in ``pnr/units.txt``, one line each with the build,
+the module, its parameters and, for the whole block, its constraint file.
 
 .. list-table::
    :header-rows: 1
 
    * - Build
-     - Units laid out
+     - Layouts
    * - large
-     - ``csr``, ``phyupd``, ``ctrlupd``, ``latency_timers``, ``upd_arbiter``,
-       ``lp_freq``, ``code_file``, ``cmd_inject``, ``rdc_tracker``,
-       ``osc_tracker``; of the training sequencer, its blocks ``train_ucode``,
-       ``train_cost``, ``train_ctrl``, ``train_word``, ``train_eval`` and
-       ``train_results`` at full size, and the whole sequencer at two channels
-       (``train_seq_2ch``)
+     - the whole block (``top``); the units ``csr``, ``phyupd``, ``ctrlupd``,
+       ``latency_timers``, ``upd_arbiter``, ``lp_freq``, ``code_file``,
+       ``cmd_inject``, ``rdc_tracker``, ``osc_tracker``; of the training
+       sequencer, its blocks ``train_ucode``, ``train_cost``, ``train_ctrl``,
+       ``train_word``, ``train_eval`` and ``train_results`` at full size, and
+       the whole sequencer at two channels (``train_seq_2ch``)
    * - small
-     - ``csr``, ``latency_timers``, ``upd_arbiter``, ``lp_freq``,
-       ``code_file``, ``cmd_inject``, ``rdc_tracker``, ``osc_tracker``,
-       ``train_seq``
+     - the whole block (``top``); the units ``csr``, ``latency_timers``,
+       ``upd_arbiter``, ``lp_freq``, ``code_file``, ``cmd_inject``,
+       ``rdc_tracker``, ``osc_tracker``, ``train_seq``
 
-The training sequencer of the large build has 42,894 cells when synthesized
-alone, so it is split one level further. Its six blocks are laid out at full
-size. The logic of ``fmp_train_seq`` itself, which joins them, is laid out
-only with the sequencer reduced to two channels (``NUM_CHANNELS=2``, eight
-lanes), which keeps every block and every line of its RTL at a smaller width.
+The whole block is ``fmp_top`` read from the build's file list
+(``rtl/fmp_large.f`` or ``rtl/fmp_small.f``). It holds the top level, every
+unit, the three clock gates (``fmp_clock_gate``, one ``ICGx1_ASAP7_75t_R``
+each, as ``FMP_ASAP7_CELLS`` selects) and the reset synchronizer
+(``fmp_reset_sync``). The large build closed at full size, with its 12 RAM
+tiles, so no reduced size of the whole block is laid out.
+
+The unit layouts remain because each one closes in a minute or two and
+points at the unit when one fails. The training sequencer of the large build
+has 42,894 cells when synthesized alone, so it is split one level further.
+Its six blocks are laid out at full size. The logic of ``fmp_train_seq``
+itself, which joins them, is laid out as a unit only with the sequencer
+reduced to two channels (``NUM_CHANNELS=2``, eight lanes), which keeps every
+block and every line of its RTL at a smaller width.
 
 In the small build only the units whose logic depends on the build's
 parameters are laid out again. ``fmp_phyupd`` and ``fmp_ctrlupd`` have no
 parameters and read no build define, so their large-build layouts stand for
 both builds.
 
-The three clock gates (``fmp_clock_gate``, one ICG cell each) and the reset
-synchronizer (``fmp_reset_sync``, two flip-flops) have no layout of their
-own. Neither has the top level, which holds these wrappers, the port buffers
-and the logic that synthesis of the whole design moves between units.
-
 Running
 -------
 
 ``make pnr BUILD=<folder>`` needs ``FLOW_HOME`` to point at the OpenROAD
 flow scripts, as ``make synth`` does. ``PNR_CORES`` (4 by default) sets the
-threads of synthesis, layout and the equivalence check. Units run one after
-the other. ``ONLY='regex'`` selects units by ``name.build``, for example
-``make pnr ONLY='^rdc_tracker\.'``.
+threads of synthesis, layout and the equivalence check. Layouts run one after
+the other, the whole block last. ``ONLY='regex'`` selects layouts by
+``name.build``, for example ``make pnr ONLY='^rdc_tracker\.'``, or
+``make pnr ONLY='^top\.'`` for the whole block of both builds.
 
-For each unit the runner (``pnr/run_pnr.py``) takes these steps in
+For each layout the runner (``pnr/run_pnr.py``) takes these steps in
 ``<BUILD>/pnr/<name>.<build>/``:
 
-#. synthesis of the unit at the slow corner against ``pnr/unit.sdc``, which
+#. synthesis at the slow corner against the layout's constraint file, which
    also writes the intermediate stages that guide the equivalence check;
 #. the flow's ``route`` and then ``finish`` targets, with the netlist put in
    place of the flow's own synthesis result so that make does not build it
    again;
 #. the checks below, from the figures that ``pnr/final_checks.tcl`` writes
    after the flow's final report;
-#. the equivalence check of ``6_final.v`` against the unit's RTL.
+#. the equivalence check of ``6_final.v`` against the RTL.
 
-``<BUILD>/pnr/summary.txt`` holds one row per unit and the reason of every
-failure, and ``make pnr`` prints it at the end.
+``<BUILD>/pnr/summary.txt`` holds one row per layout and the reason of every
+failure, and ``make pnr`` prints it at the end. The ten worst endpoints of
+each layout for setup and hold at each corner, with the number of cells on
+the path (buffers and hold cells included), are written to
+``worst_paths.txt`` in the layout's reports folder.
 
-A unit fails, and with it the target, on any of the following. A step that
+A layout fails, and with it the target, on any of the following. A step that
 does not run, a report that is missing and a line of a report that cannot be
 read are failures too.
 
@@ -118,7 +127,7 @@ Settings
        25 C) timed beside it
    * - RAM tiles
      - ``fakeram7_256x32`` through ``ADDITIONAL_LEFS`` and
-       ``ADDITIONAL_LIBS``, halo of 2 um
+       ``ADDITIONAL_LIBS``, halo of 2 um, placed by the flow's macro placer
    * - Core utilization
      - 45%, 36% for ``cmd_inject`` of the large build, whose 3,968 port bits
        need a longer die edge
@@ -127,8 +136,71 @@ Settings
    * - Core margin, aspect ratio
      - 2 um, 1
 
+The die of each layout follows from its cell area and the core utilization.
+The square die of the large whole block, 225.6 um on a side, holds its 12
+RAM tiles (8.36 by 42 um each) with room to spare.
+
 Constraints
 -----------
+
+Whole block
+~~~~~~~~~~~
+
+``pnr/top.sdc`` times ``fmp_top`` against the 360 MHz clock on ``clk``. The
+clock is propagated through the tree that the layout builds, the three clock
+gates included, so the gated registers of the trackers and the sequencer are
+timed like every other register. The port delays are those of the interface
+specification (section Port timing).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constraint
+     - Value
+   * - Clock ``clk``
+     - 2,778 ps
+   * - Clock uncertainty
+     - 50 ps for setup, 20 ps for hold, for the reasons given under Units
+   * - Input delay, every input but ``clk``, ``rst_n`` and ``test_enable``
+     - 833 ps maximum, 56 ps minimum (0.30 and 0.02 of the period)
+   * - Output delay, every output
+     - 833 ps maximum, -56 ps minimum
+   * - ``rst_n``
+     - no timed path (see below)
+   * - ``test_enable``, where the top level has it
+     - held at 0 by case analysis
+   * - Input drive, output load
+     - ``BUFx2_ASAP7_75t_R``, 2 fF
+
+The controller, the PHY and the APB bridge hold their ends of the ports in
+registers of ``clk``. The 30% left outside the block covers the far
+register's clock-to-output time, any gates after it and the wire. The
+minimum input delay is the clock-to-output time of a bare register at the
+fast corner with no wire, and the negative minimum output delay is a hold
+time of the far register of the same size, with no credit for the wire. The
+far registers are taken to be clocked when ``clk`` reaches the block's pin,
+so the minimum delays do not include the insertion delay of the block's own
+tree (155 to 320 ps in the large build at WC). Hold repair therefore delays
+many input paths, which is the pessimistic side for hold.
+
+``rst_n`` drives only the asynchronous clear of the two flip-flops of the
+reset synchronizer. Its assertion is asynchronous by design, and its release
+reaches every other register only through those two flip-flops, which
+resolve a release that comes close to the clock edge. Paths from ``rst_n``
+are therefore false paths, including the recovery and removal checks of the
+two flip-flops. The delays set on ``rst_n`` stand for the pad side and time
+nothing. The output of the synchronizer, which drives the synchronous reset
+of every register, is timed like any other data path.
+
+``test_enable`` forces the three clock gates open for scan. It is a static
+input, low in functional mode, so it is held at 0 while the functional clock
+is timed. Scan shift runs at its own slower clock, which is not timed here.
+The constraint file looks the port up with ``-quiet``, so it serves a top
+level with or without it. Case analysis changes timing only, and the
+equivalence check still compares both values of the input.
+
+Units
+~~~~~
 
 ``pnr/unit.sdc`` times every unit against the one 360 MHz clock. A unit's
 ports face registers or logic of other units in the same clock domain, so
@@ -172,20 +244,181 @@ There is no timing exception.
 Results
 -------
 
-All figures were measured by ``make pnr`` with ``PNR_CORES=4`` on commit
-``b089a1a``, on a machine shared with other jobs. Every unit passes: no
-negative setup or hold slack at either corner, no router DRC violation, every
-net routed and no fault of the wiring check, and the routed netlist proved
-equal to the RTL. The run took 30 minutes for the 26 layouts and the gate-level simulation
-that follows them.
-
 Cells are the standard cells of the finished layout, buffers and hold cells
 included, taps and fillers left out. Area is that of the cells and macros in
-square micrometres, and slack is in picoseconds after extraction of the
-routed wires. Minutes count synthesis, layout and the equivalence check of the
-unit. A unit's cell count differs from its share in ``syn/README.rst``,
-because it is synthesized without the constants of its neighbours and layout
-adds buffers for hold and at the ports.
+square micrometres, utilization is that area over the core area, and slack
+is in picoseconds after extraction of the routed wires. Minutes count
+synthesis, layout and the equivalence check, on a machine shared with other
+jobs.
+
+Whole block
+~~~~~~~~~~~
+
+Measured by ``make pnr ONLY='^top\.' PNR_CORES=4`` on commit ``8360646``,
+whose RTL is that of commit ``4cd0318``. Both builds pass every check: no
+negative setup or hold slack at either corner, no router DRC violation,
+every net routed and no fault of the wiring check, and the routed netlist
+proved equal to the RTL with its x values free. The call took 15 minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure
+     - Small build
+     - Large build
+   * - Cells before layout (synthesis)
+     - 58,613
+     - 126,753
+   * - Cells of the finished layout
+     - 66,391
+     - 150,695
+   * - of which hold cells
+     - 4,665
+     - 16,725
+   * - RAM tiles
+     - 3
+     - 12
+   * - Area
+     - 10,269.3
+     - 24,333.0
+   * - Die
+     - 149.6 um square
+     - 225.6 um square
+   * - Core utilization
+     - 48.6%
+     - 49.7%
+   * - Setup slack, WC
+     - 155.3
+     - 199.2
+   * - Hold slack, WC
+     - 37.7
+     - 35.3
+   * - Setup slack, BC
+     - 632.4
+     - 654.5
+   * - Hold slack, BC
+     - 5.8
+     - 5.0
+   * - Router DRC violations
+     - 0
+     - 0
+   * - Unrouted nets
+     - 0
+     - 0
+   * - Equivalence
+     - equal
+     - equal
+   * - Minutes
+     - 6.1
+     - 8.7
+
+.. list-table:: Worst paths of the whole block, WC
+   :header-rows: 1
+
+   * - Build
+     - Check
+     - Slack
+     - Cells
+     - Start
+     - End
+   * - small
+     - setup
+     - 155.3
+     - 26
+     - ``dfi_lp_data_req``
+     - ``m_cmd_wrdata_valid[0]``
+   * - small
+     - setup
+     - 391.6
+     - 40
+     - ``dfi_ctrlupd_req``
+     - ``u_ctrlupd/room_reg[14]``
+   * - small
+     - setup
+     - 677.6
+     - 37
+     - ``u_osc_tracker/u_filter/coef_reg[2]``
+     - ``u_osc_tracker/u_filter/shifted2_reg[15]``
+   * - small
+     - setup
+     - 858.2
+     - 38
+     - ``u_upd_arbiter/owner_reg[1]``
+     - ``u_train_seq/u_ctrl/seq_operand_reg[5]``
+   * - small
+     - hold
+     - 37.7
+     - 1
+     - ``u_osc_tracker/u_filter/delay1_reg[3]``
+     - ``u_osc_tracker/u_filter/delay2_reg[3]``
+   * - large
+     - setup
+     - 199.2
+     - 22
+     - ``dfi_lp_ctrl_req``
+     - ``m_cmd_wrdata_valid[3]``
+   * - large
+     - setup
+     - 228.7
+     - 22
+     - ``dfi_phyupd_ack``
+     - ``m_code_valid``
+   * - large
+     - setup
+     - 462.1
+     - 36
+     - ``dfi_ctrlupd_req``
+     - ``u_ctrlupd/room_reg[1]``
+   * - large
+     - setup
+     - 513.8
+     - 41
+     - ``u_osc_tracker/u_filter/coef_reg[2]``
+     - ``u_osc_tracker/u_filter/shifted2_reg[15]``
+   * - large
+     - setup
+     - 731.4
+     - 39
+     - ``u_upd_arbiter/owner_reg[0]``
+     - ``u_train_seq/u_ctrl/seq_operand_reg[4]``
+   * - large
+     - hold
+     - 35.3
+     - 1
+     - ``u_osc_tracker/u_filter/filter1_reg[3]``
+     - ``u_osc_tracker/u_filter/filter2_reg[3]``
+
+The worst hold slack of both builds is at BC, 5.8 ps (small) and 5.0 ps
+(large), between neighbouring registers of the oscillator filter. In the
+large build the write data of the training results tile follows at 5.1 ps.
+
+The latest paths run from the low-power and update inputs of DFI to the
+valid outputs of the command and code buses within the same cycle. Such a path has 40% of the
+period inside the block. The latest register-to-register paths are the
+coefficient multiply of the oscillator filter and the path from the
+interface owner of the arbiter into the sequencer, the latter across two
+units. The enables of the three clock gates have over 1.6 ns of setup slack
+and over 170 ps of hold slack in the large build.
+
+Every path met its constraints, so no RTL change was needed. Of the hold
+cells, 705 (small build) and 8,232 (large build) form chains directly after
+an input port (see Constraints). The others lie further along input paths or
+between registers, where the clock skew reaches 132 ps (small) and 163 ps
+(large) at WC.
+
+Units
+~~~~~
+
+Measured by ``make pnr`` with ``PNR_CORES=4`` on commit ``b089a1a``. Every
+unit passes: no negative setup or hold slack at either corner, no router DRC
+violation, every net routed and no fault of the wiring check, and the routed
+netlist proved equal to the RTL. The run took 30 minutes for the 26 layouts
+and the gate-level simulation that follows them. Of the unit layouts only
+``ctrlupd`` was run again on the current RTL, with the same figures.
+
+A unit's cell count differs from its share in the synthesis of the whole
+design, because it is synthesized without the constants of its neighbours
+and layout adds buffers for hold and at the ports.
 
 .. list-table::
    :header-rows: 1
@@ -554,20 +787,23 @@ buffers. That was a matter of the margin, not of the RTL (see Constraints).
 Notes
 -----
 
-- The port budgets are one guess for every unit. A path that runs through
-  several units in the whole design is timed here in pieces, each against
-  its own budget, and the top level and the wires between units are not laid
-  out. The synthesis of the whole design (``syn/README.rst``) is the only
-  timing of such paths.
-- At the fast corner the library of ``XOR2x2_ASAP7_75t_R`` has one more
-  timing group from ``A`` to ``Y`` than the slow corner's, and static timing
-  passes that group by (warning STA-1122). The other arcs of the cell are
-  timed.
+- The port budgets of the unit layouts are one guess for every unit. Paths
+  that cross units, and the top level with its wires, are timed in the
+  layouts of the whole block.
+- The minimum port delays of the whole block take no clock insertion delay
+  on the far side. With a far side on the same balanced tree, most of the
+  hold cells on input paths would not be needed.
+- At the fast corner the libraries of ``XOR2x2_ASAP7_75t_R``,
+  ``XNOR2x1_ASAP7_75t_R`` and ``XNOR2x2_ASAP7_75t_R`` have one more timing
+  group from ``A`` to ``Y`` than the slow corner's, and static timing passes
+  that group by (warning STA-1122). The other arcs of these cells are timed.
 - The equivalence check runs in mode ``replace`` with registers free: the
   netlist may merge, copy or move registers, and every power-up state of the
   netlist must act as one of the RTL. For ``osc_tracker``, which has two
   clocks, the check of pulses on clocks and resets is off, as the tool needs
   for more than one clock.
+- The whole block names only ``clk`` to the equivalence check. Its gated
+  clocks leave the clock gate cells, which the check compares as cells.
 - Twelve units hold x values in their RTL as the equivalence checker reads
   it. The check first requires the netlist to agree whatever such an x holds,
   and only where that finds a difference lets the x take any value. The
