@@ -790,6 +790,12 @@ Notes
 - The port budgets of the unit layouts are one guess for every unit. Paths
   that cross units, and the top level with its wires, are timed in the
   layouts of the whole block.
+- A copy of the small build's top level with ``test_enable`` as a port,
+  wired to the three clock gates, passed every check with the same
+  constraint file (103.0 ps of setup slack at WC, 6.0 ps of hold slack at
+  BC). Its latest path (``dfi_lp_ctrl_req`` to ``m_code_valid``) does not
+  pass through the port, and its slack moved from 155.3 ps with the
+  placement.
 - The minimum port delays of the whole block take no clock insertion delay
   on the far side. With a far side on the same balanced tree, most of the
   hold cells on input paths would not be needed.
