@@ -15,7 +15,6 @@ class fmp_ref_filter;
   bit loaded[4][4][2];
   int state[4][4][2];
   int reference[4][4][2][2];
-  int hold[4][4][2][2];
   int exponent;
 
   // last step's values, for dumps and checks
@@ -78,7 +77,6 @@ class fmp_ref_filter;
       state[fsp][channel][rank] = delay;
       for (int y = 0; y < 2; y++) begin
         reference[fsp][channel][rank][y] = (delay + 128) >>> 8;
-        hold[fsp][channel][rank][y] = 0;
       end
       loaded[fsp][channel][rank] = 1'b1;
       last_loaded = 1'b1;
@@ -94,9 +92,6 @@ class fmp_ref_filter;
     for (int y = 0; y < 2; y++) begin
       diff = taps - reference[fsp][channel][rank][y];
       if (diff >= hysteresis || -diff >= hysteresis) begin
-        if (hold[fsp][channel][rank][y] > 0 && diff > 0) continue;
-        if (hold[fsp][channel][rank][y] < 0 && diff < 0) continue;
-        hold[fsp][channel][rank][y] = 0;
         last_step[y] = diff > 7 ? 7 : (diff < -8 ? -8 : diff);
         last_sent[y] = 1'b1;
         reference[fsp][channel][rank][y] += last_step[y];
@@ -106,16 +101,9 @@ class fmp_ref_filter;
     return last_sent[0] || last_sent[1];
   endfunction
 
-  // the code file clamped a lane's step: the step is taken back and the lane holds at that limit
-  function void clamped(int fsp, int channel, int rank, int byte_index, int step);
-    if (!loaded[fsp][channel][rank]) return;
-    reference[fsp][channel][rank][byte_index] -= step;
-    hold[fsp][channel][rank][byte_index] = step > 0 ? 1 : -1;
-  endfunction
-
-  // a step dropped as stale is taken back with no hold
-  function void dropped(int fsp, int channel, int rank, int byte_index, int step);
-    if (loaded[fsp][channel][rank]) reference[fsp][channel][rank][byte_index] -= step;
+  // the code file answered a step with the step it applied (zero when dropped), which the reference follows
+  function void applied(int fsp, int channel, int rank, int byte_index, int step, int applied_step);
+    if (loaded[fsp][channel][rank]) reference[fsp][channel][rank][byte_index] += applied_step - step;
   endfunction
 
   // once per measurement, on the largest filter change of the filters it updated

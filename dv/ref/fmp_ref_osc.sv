@@ -142,15 +142,15 @@ class fmp_ref_osc;
         end
   endfunction
 
-  // the update path clamped a predicted step at 0 or 255, or dropped it as stale
-  function void clamped(int fsp, int lane, int step);
+  // the update path clamped a predicted step at 0 or 255 and applied only part of it, or dropped it as stale
+  function void clamped(int fsp, int lane, int step, int applied_step);
     clamps++;
-    filter.clamped(fsp, lane / (2 * num_ranks), (lane / 2) % num_ranks, lane % 2, step);
+    filter.applied(fsp, lane / (2 * num_ranks), (lane / 2) % num_ranks, lane % 2, step, applied_step);
   endfunction
 
   function void dropped(int fsp, int lane, int step);
     drops++;
-    filter.dropped(fsp, lane / (2 * num_ranks), (lane / 2) % num_ranks, lane % 2, step);
+    filter.applied(fsp, lane / (2 * num_ranks), (lane / 2) % num_ranks, lane % 2, step, 0);
   endfunction
 
   // no run stays open after a failed measurement or one with a zero count

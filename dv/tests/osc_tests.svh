@@ -79,7 +79,7 @@
       code = int'(upd_ref.pending[delta.fsp][delta.lane][`FMP_GROUP_BYTE][8*`FMP_BYTE_WDQ+:8]) + delta.step;
       if (code < 0 || code > 255) begin
         osc_sat_predicted[delta.lane]++;
-        osc_ref.clamped(delta.fsp, delta.lane, delta.step);
+        osc_ref.clamped(delta.fsp, delta.lane, delta.step, delta.step - (code < 0 ? code : code - 255));
       end
     end else begin
       osc_ref.dropped(delta.fsp, delta.lane, delta.step);
