@@ -118,6 +118,21 @@ class fmp_ref_rdc;
     set_point_changes++;
   endfunction
 
+  // CTRL.BOOT_FSP written in initialization. A change of the current set point clears the votes and
+  // discards an open measurement, also when the tracker's clock is stopped and a second write brings the
+  // old set point back. No words are streamed, so holds and known codes stay.
+  function void boot_fsp_written(int old_fsp, int new_fsp);
+    if (old_fsp == new_fsp) return;
+    for (int l = 0; l < 16; l++)
+      for (int k = 0; k < 9; k++) vote[l][k] = 0;
+    if (staged_reads > 0 || staged_fault) begin
+      measurements++;
+      discarded++;
+    end
+    clear_staged();
+    set_point_changes++;
+  endfunction
+
   // one logged pattern read of a measurement
   function void add_read(int channel, int rank, int fault, logic [71:0] data, logic [71:0] center,
                          logic [71:0] early, logic [71:0] late);
