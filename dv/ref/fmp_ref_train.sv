@@ -476,6 +476,20 @@ class fmp_ref_train;
     end
   endfunction
 
+  // Program 3 lost its window before slot 8 returned for the rank or after a sweep VREF_WRITE reached it,
+  // or the rank's restore VREF_WRITE was cut: the DRAM VREF is unknown. Every taking lane of the rank is
+  // flagged, and bits 7:0 hold the saved VREF when slot 8 returned it. The codes stay as restored.
+  function void vref_unknown(int rank, bit saved_known);
+    for (int l = 0; l < num_lanes; l++) begin
+      if (!taking[l] || rank_of(l) != rank) continue;
+      train_err[l] = 1'b1;
+      results_entry[l][2][7:0] = saved_known ? 8'(saved_rank_vref(rank)) : 8'd0;
+      results_entry[l][2][16] = 1'b1;
+      results_entry[l][2][17] = 1'b1;
+    end
+    err_train = train_err != '0;
+  endfunction
+
   // codes of a lane after the restore, for a group the program did not write the saved word
   function logic [71:0] word_after(int lane, int group);
     if (taking[lane] && result_written[lane][group]) return result_word[lane][group];

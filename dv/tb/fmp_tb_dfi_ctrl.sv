@@ -162,6 +162,9 @@ module fmp_tb_dfi_ctrl #(
   bit phymstr_seen;
   logic phyupd_ack_reg;
   logic phymstr_ack_reg;
+  // a test sets this to drop the acknowledge of an open phymstr window (a protocol error), once
+  bit phymstr_cut = 1'b0;
+  bit phymstr_dropped;
   logic phyupd_ack_force;
   logic phymstr_ack_force;
   bit ctrlupd_busy;
@@ -235,11 +238,13 @@ module fmp_tb_dfi_ctrl #(
       phymstr_seen <= 1'b0;
       phymstr_wait <= 0;
       phymstr_delay <= 0;
+      phymstr_dropped <= 1'b0;
     end else if (!dfi_phymstr_req) begin
-      if (phymstr_seen && !phymstr_ack_reg) phymstr_withdrawn <= phymstr_withdrawn + 1;
+      if (phymstr_seen && !phymstr_ack_reg && !phymstr_dropped) phymstr_withdrawn <= phymstr_withdrawn + 1;
       phymstr_ack_reg <= 1'b0;
       phymstr_seen <= 1'b0;
       phymstr_wait <= 0;
+      phymstr_dropped <= 1'b0;
     end else if (!phymstr_seen) begin
       delay = pick_delay(phymstr_mode, phymstr_fixed_delay, phymstr_delay_min, phymstr_resp);
       phymstr_seen <= 1'b1;
@@ -250,7 +255,14 @@ module fmp_tb_dfi_ctrl #(
         phymstr_ack_reg <= 1'b1;
         phymstr_acks <= phymstr_acks + 1;
       end
-    end else if (!phymstr_ack_reg) begin
+    end else if (phymstr_ack_reg) begin
+      if (phymstr_cut) begin
+        phymstr_ack_reg <= 1'b0;
+        phymstr_dropped <= 1'b1;
+        phymstr_cut <= 1'b0;
+        protocol_events <= protocol_events + 1;
+      end
+    end else if (!phymstr_dropped) begin
       phymstr_wait <= phymstr_wait + 1;
       if (phymstr_mode != MODE_NEVER && phymstr_wait + 1 >= phymstr_delay && !(phy_hold_in_freq && dfi_init_start)) begin
         phymstr_ack_reg <= 1'b1;
