@@ -16,6 +16,8 @@ module tb_top;
   // starts high, so that the power-up reset is a falling edge also in a simulator without X
   logic rst_n = 1'b1;
   longint cyc;
+  // scan mode of the clock gates, low unless a test drives it
+  logic scan_test_enable = 1'b0;
 
   // apb
   logic apb_psel;
@@ -836,11 +838,18 @@ module tb_top;
     test_list = -1;
   end
 
+  initial begin
+    wait (test_list == 5);
+    run_rev_test(test_name, test_found);
+    test_list = -1;
+  end
+
   `include "upd_tests.svh"
   `include "meas_tests.svh"
   `include "lp_tests.svh"
   `include "osc_tests.svh"
   `include "train_tests.svh"
+  `include "rev_tests.svh"
 
   initial begin
     int powerup_delay;
@@ -865,7 +874,7 @@ module tb_top;
     // block in the first cycle after the power-up reset
     if (test_name != "upd_powerup_access") repeat (4) @(posedge clk);
     else if ($value$plusargs("POWERUP_DELAY=%d", powerup_delay)) repeat (powerup_delay) @(posedge clk);
-    for (int list = 0; list < 5 && !test_found; list++) begin
+    for (int list = 0; list < 6 && !test_found; list++) begin
       test_list = list;
       wait (test_list < 0);
     end

@@ -1,0 +1,414 @@
+  localparam logic [15:0] REV_IND_MASK = 16'h0314;
+  localparam logic [8:0] REV_MASK_ALL = 9'h1ff;
+
+  // oscillator steps into 255 or 0 and back
+
+  // a lane's write DQ byte code against the change of the true delay since its filter loaded, clamped as the code is
+  function automatic real rev_osc_error(int channel, int rank, int lane, int code);
+    real ideal;
+    ideal = real'(osc_load_code[channel][rank]) + phy.osc_true_delay(channel, rank, phy.cycle) -
+        osc_load_delay[channel][rank];
+    if (ideal > 255.0) ideal = 255.0;
+    if (ideal < 0.0) ideal = 0.0;
+    ideal = real'(code) - ideal;
+    return ideal < 0.0 ? -ideal : ideal;
+  endfunction
+
+  task automatic rev_osc_clamp_turn(bit high);
+    logic [71:0] word;
+    logic [31:0] sat;
+    int limit;
+    int start_code;
+    int previous[16];
+    int code;
+    int lane;
+    real error;
+    real worst_before;
+    real worst_after;
+    real worst_predicted;
+    real ramp;
+    bit turned;
+    set_watchdog(400000);
+    osc_setup();
+    osc_coef = 'h8000;
+    osc_hysteresis = 2;
+    osc_min = 11;
+    osc_max = 11;
+    osc_reprogram();
+    phy.osc_sigma = 0.0;
+
+    // an odd distance to the limit, so that the last step of two taps is clamped after one
+    limit = high ? 255 : 0;
+    start_code = high ? 250 : 5;
+    for (int l = 0; l < meas_lanes(); l++) begin
+      word = upd_ref.pending[meas_fsp][l][`FMP_GROUP_BYTE];
+      word[8*`FMP_BYTE_WDQ+:8] = start_code[7:0];
+      code_write(meas_fsp[1:0], l[3:0], `FMP_GROUP_BYTE, word);
+    end
+    wait_served(20000, "write DQ byte codes");
+    for (int l = 0; l < meas_lanes(); l++) previous[l] = osc_code(l);
+    for (int c = 0; c < NC; c++)
+      for (int r = 0; r < NR; r++) begin
+        ramp = (1.0 - 0.04 * real'(c * NR + r)) / 4096.0;
+        phy.osc_delay_ramp[c][r] = high ? ramp : -ramp;
+      end
+    osc_enable();
+
+    worst_before = 0.0;
+    worst_after = 0.0;
+    worst_predicted = 0.0;
+    turned = 1'b0;
+    fork
+      begin : clamp_watch
+        forever begin
+          @(posedge clk);
+          for (int l = 0; l < meas_lanes(); l++) begin
+            code = osc_code(l);
+            if (code - previous[l] > 100 || previous[l] - code > 100)
+              test_fail($sformatf("lane %0d write DQ byte code jumped from %0d to %0d", l, previous[l], code));
+            previous[l] = code;
+          end
+          if (cyc % 61 != 0) continue;
+          for (int c = 0; c < NC; c++)
+            for (int r = 0; r < NR; r++) begin
+              if (!osc_load_seen[c][r]) continue;
+              for (int y = 0; y < 2; y++) begin
+                lane = (c * NR + r) * 2 + y;
+                error = rev_osc_error(c, r, lane, osc_code(lane));
+                if (turned && error > worst_after) worst_after = error;
+                if (!turned && error > worst_before) worst_before = error;
+                error = rev_osc_error(c, r, lane, int'(upd_ref.pending[meas_fsp][lane][`FMP_GROUP_BYTE][8*`FMP_BYTE_WDQ+:8]));
+                if (turned && error > worst_predicted) worst_predicted = error;
+              end
+            end
+        end
+      end
+    join_none
+
+    // past the limit, then back well inside the range
+    meas_wait_reg(`FMP_REG_ERR_STATUS, 32'h1 << `FMP_ERR_SATURATION, 32'h1 << `FMP_ERR_SATURATION, 200000,
+                  "ERR_STATUS.SATURATION");
+    wait_cycles(24000);
+    for (int l = 0; l < meas_lanes(); l++)
+      if (osc_code(l) != limit)
+        test_fail($sformatf("lane %0d write DQ byte code %0d past the limit, expected %0d", l, osc_code(l), limit));
+    for (int l = 0; l < meas_lanes(); l++) begin
+      apb_read(`FMP_REG_SAT_LANE + 4 * l, sat);
+      if (!sat[OSC_SAT_BIT]) test_fail($sformatf("SAT_LANE%0d 0x%08h at the limit, write DQ bit clear", l, sat));
+    end
+    for (int c = 0; c < NC; c++)
+      for (int r = 0; r < NR; r++) osc_set_ramp(c, r, -phy.osc_delay_ramp[c][r]);
+    turned = 1'b1;
+    wait_cycles(80000);
+    disable clamp_watch;
+
+    for (int l = 0; l < meas_lanes(); l++) begin
+      apb_read(`FMP_REG_SAT_LANE + 4 * l, sat);
+      if (sat[OSC_SAT_BIT] != (osc_sat_predicted[l] > 0))
+        test_fail($sformatf("SAT_LANE%0d 0x%08h, %0d clamps predicted", l, sat, osc_sat_predicted[l]));
+      if ((sat & ~(32'h1 << OSC_SAT_BIT)) != 0) test_fail($sformatf("SAT_LANE%0d 0x%08h flags another code", l, sat));
+      if (osc_sat_predicted[l] == 0) test_fail($sformatf("no clamp predicted on lane %0d", l));
+      code = osc_code(l);
+      if (high ? code > start_code : code < start_code)
+        test_fail($sformatf("lane %0d write DQ byte code %0d did not come back from the limit", l, code));
+    end
+    $display("osc: worst distance to the true change %0.2f taps before the turn, %0.2f after (%0.2f by the reference), %0d clamps",
+             worst_before, worst_after, worst_predicted, osc_ref.clamps);
+    $display("RESULT rev_osc_turn_error_taps_%0d %0.2f", limit, worst_after);
+    if (worst_after > real'(osc_hysteresis + 1))
+      test_fail($sformatf("write DQ byte code %0.2f taps from the true change after the turn, bound %0d", worst_after,
+                          osc_hysteresis + 1));
+    osc_finish(32'h1 << `FMP_ERR_SATURATION);
+  endtask
+
+  // read-center votes across CTRL.BOOT_FSP writes in initialization
+
+  // Without edge noise every bit gains 8 votes per clean measurement, so 16 of 20 stand before the writes.
+  // Votes kept across the writes would step at the next measurement, cleared ones at the third.
+  task automatic rev_rdc_boot_fsp();
+    int other;
+    int reads;
+    int measurements;
+    logic [31:0] value;
+    set_watchdog(300000);
+    other = (meas_fsp + 1) % NF;
+    meas_setup(128, 0.0, 5.0, 1'b0, 1'b0, 1'b0);
+    phy.edge_sigma = 0.0;
+    apb_write(`FMP_REG_RDC_VOTE, (rdc_ref.quiet << 16) | FSP_VOTE_THRESHOLD);
+    rdc_ref.threshold = FSP_VOTE_THRESHOLD;
+    apb_write(`FMP_REG_AGE_SOFT, 32'd200);
+    apb_write(`FMP_REG_AGE_HARD, 32'd300);
+    apb_write(`FMP_REG_AGE_MAX, 32'd1000);
+    meas_commit();
+    wait_cycles(upd_ref.land_slack);
+    apb_write(`FMP_REG_CTRL, meas_ctrl_value(1'b0, 1'b1, 1'b0));
+    rdc_ref.arm();
+    meas_wait_clean(2, 20000);
+    if (rdc_ref.steps_total != 0) test_fail("the reference stepped below the threshold");
+
+    // away and back between two measurements, while the tracker waits for its next due point
+    wait_cycles(64);
+    reads = phy.reads;
+    measurements = rdc_ref.measurements;
+    if (rdc_ref.staged_reads != 0) test_fail("a measurement is open before the set-point writes");
+    value = meas_ctrl_value(1'b0, 1'b1, 1'b0);
+    value[`FMP_CTRL_BOOT_FSP_LSB+:2] = other[1:0];
+    apb_write(`FMP_REG_CTRL, value);
+    rdc_ref.boot_fsp_written(meas_fsp, other);
+    apb_write(`FMP_REG_CTRL, meas_ctrl_value(1'b0, 1'b1, 1'b0));
+    rdc_ref.boot_fsp_written(other, meas_fsp);
+    if (phy.reads != reads || rdc_ref.measurements != measurements)
+      test_fail("a measurement ran between the set-point writes, so the tracker was not idle");
+    apb_read(`FMP_REG_STATUS, value);
+    if (int'(value[`FMP_STATUS_CUR_FSP_LSB+:`FMP_STATUS_CUR_FSP_W]) != meas_fsp)
+      test_fail($sformatf("current set point %0d after writing BOOT_FSP back to %0d",
+                          value[`FMP_STATUS_CUR_FSP_LSB+:`FMP_STATUS_CUR_FSP_W], meas_fsp));
+
+    for (int n = 1; n <= 2; n++) begin
+      meas_wait_clean(1, 20000);
+      wait_cycles(100);
+      if (rdc_ref.steps_total != 0) test_fail("the reference stepped below the threshold");
+      meas_expect_rd(meas_fsp, 128, $sformatf("after measurement %0d since the set-point writes", n));
+    end
+    meas_wait_clean(1, 20000);
+    if (rdc_ref.steps_total != 9 * meas_lanes())
+      test_fail($sformatf("the reference predicts %0d steps, expected one per bit", rdc_ref.steps_total));
+    for (int i = 0; i < 200 && rdc_ref.applied_total < 9 * meas_lanes(); i++) wait_cycles(32);
+    if (rdc_ref.applied_total != 9 * meas_lanes())
+      test_fail($sformatf("%0d of %0d steps reached the PHY", rdc_ref.applied_total, 9 * meas_lanes()));
+    meas_expect_rd(meas_fsp, 129, "after the third measurement since the set-point writes");
+    apb_write(`FMP_REG_CTRL, meas_ctrl_value(1'b1, 1'b1, 1'b0));
+    meas_wait_dfi_init();
+    meas_finish('0);
+  endtask
+
+  // program 3 with its phymstr window lost
+
+  // every taking lane's codes and results; the DRAM VREF is checked by the caller
+  task automatic rev_train_check(logic [31:0] allowed_errors);
+    int saved_program;
+    saved_program = train_program;
+    train_program = 0;
+    train_check_results(allowed_errors);
+    train_program = saved_program;
+  endtask
+
+  // The controller drops its acknowledge right after the first VREF_READ command, before the read returns,
+  // or right after the first restore VREF_WRITE command, which then cannot end cleanly.
+  task automatic rev_vref_cut(bit at_restore);
+    int sweep;
+    int expected_vref;
+    logic [31:0] value;
+    set_watchdog(400000);
+    train_setup(1'b1);
+    train_program_ranges(3);
+    train_prepare(3, train_lanes);
+    apb_write(`FMP_REG_T_PHYMSTR_WINDOW, train_ref.cost() + 256);
+    meas_commit();
+    apb_write(`FMP_REG_ERR_STATUS, 32'hffffffff);
+    if (at_restore) train_ref.run();
+    else train_ref.abort();
+    sweep = train_ref.sequences(`FMP_SLOT_VREF_READ) * NR + train_ref.sequences(`FMP_SLOT_TRAIN_WRITE) * NR +
+        (train_ref.sequences(`FMP_SLOT_VREF_WRITE) - 1) * NR;
+    train_start(3, train_lanes);
+    while (train_events.size() < (at_restore ? sweep + 1 : 1)) @(posedge clk);
+    ctrl.phymstr_cut = 1'b1;
+    $display("train: acknowledge dropped at cycle %0d after %s", cyc,
+             train_event_text(train_events[train_events.size()-1]));
+    for (int r = 0; r < NR; r++) train_ref.vref_unknown(r, at_restore);
+    train_wait_end(4 * train_ref.cost() + 20000);
+
+    // the sequences played
+    if (train_events.size() != (at_restore ? sweep + 1 : 1))
+      test_fail($sformatf("%0d training sequences played, %0d expected", train_events.size(), at_restore ? sweep + 1 : 1));
+    if (at_restore && (train_events[sweep].slot != 7 || train_events[sweep].rank != 0 ||
+                       train_events[sweep].vref != train_ref.rank_vref[0]))
+      test_fail($sformatf("restore sequence %s, expected slot 7 rank 0 vref %0d", train_event_text(train_events[sweep]),
+                          train_ref.rank_vref[0]));
+
+    // a window lost before the last restore beat leaves the saved words to a later window
+    wait_cycles(200);
+    if (!at_restore) meas_wait_reg(`FMP_REG_LANE_STATE, 32'hffff_ffff, 32'h0, 40000, "saved words streamed");
+    apb_read(`FMP_REG_ERR_STATUS, value);
+    if (!value[`FMP_ERR_PROTOCOL]) test_fail("ERR_STATUS.PROTOCOL clear after the acknowledge fell");
+    rev_train_check(32'h1 << `FMP_ERR_PROTOCOL);
+
+    // the restore write of rank 0 went out before the cut and no other VREF_WRITE followed
+    for (int c = 0; c < NC; c++)
+      for (int r = 0; r < NR; r++) begin
+        expected_vref = train_ref.dram_vref[c][r];
+        if (at_restore && train_ch_en[c])
+          expected_vref = r == 0 ? train_ref.rank_vref[0] : train_ref.vref_points[train_ref.vref_points.size()-1];
+        if (int'(phy.mode_reg[c][r][TRAIN_VREF_MR]) != expected_vref)
+          test_fail($sformatf("DRAM VREF channel %0d rank %0d: %0d, expected %0d", c, r,
+                              phy.mode_reg[c][r][TRAIN_VREF_MR], expected_vref));
+      end
+    train_sync_update_ref();
+    train_finish();
+  endtask
+
+  // APB code writes by IND_MASK
+
+  // a code write that carries other values in the codes outside the mask; the reference keeps those codes
+  task automatic rev_masked_write(int fsp, int lane, int group, logic [71:0] data, logic [8:0] mask);
+    logic [71:0] merged;
+    apb_write(REV_IND_MASK, {23'd0, mask});
+    meas_ind_write(`FMP_IND_CODE_PENDING, fsp * 64 + lane * 4 + group, {24'd0, data});
+    merged = upd_ref.pending[fsp][lane][group];
+    for (int k = 0; k < 9; k++) if (mask[k]) merged[8*k+:8] = data[8*k+:8];
+    upd_ref.code_write(fsp, lane, group, merged, cyc);
+    osc_code_written(lane, group);
+    apb_write(REV_IND_MASK, {23'd0, REV_MASK_ALL});
+  endtask
+
+  // edge-monitor offset written by mask while the oscillator tracker steps the write DQ byte delay
+  task automatic rev_mask_osc();
+    logic [31:0] value;
+    logic [71:0] data;
+    logic [71:0] word;
+    int lane;
+    int offset;
+    int steps;
+    set_watchdog(600000);
+    osc_setup();
+    osc_coef = 'h8000;
+    osc_min = 11;
+    osc_max = 11;
+    osc_reprogram();
+    apb_read(REV_IND_MASK, value);
+    if (value != 32'h1ff) test_fail($sformatf("IND_MASK reads 0x%08h after reset, expected 0x000001ff", value));
+    for (int c = 0; c < NC; c++)
+      for (int r = 0; r < NR; r++) phy.osc_delay_ramp[c][r] = ((c + r) % 2 == 0 ? 1.0 : -1.0) / 4096.0;
+    osc_enable();
+    osc_wait_used(2, 100000, "first counts");
+
+    for (int i = 0; i < 6; i++) begin
+      osc_wait_window_close();
+      wait_cycles($urandom_range(200, 0));
+      lane = $urandom_range(meas_lanes() - 1, 0);
+      offset = $urandom_range(20, 8);
+      data = {$urandom, $urandom, $urandom};
+      data[8*`FMP_BYTE_EDGE_OFFSET+:8] = offset[7:0];
+      steps = osc_ref.steps_total;
+      rev_masked_write(meas_fsp, lane, `FMP_GROUP_BYTE, data, 9'h1 << `FMP_BYTE_EDGE_OFFSET);
+      osc_wait_used(2, 100000, "counts after a masked write");
+      code_read(meas_fsp[1:0], lane[3:0], `FMP_GROUP_BYTE, 1'b0, word);
+      if (int'(word[8*`FMP_BYTE_EDGE_OFFSET+:8]) != offset)
+        test_fail($sformatf("lane %0d edge-monitor offset %0d after the masked write of %0d", lane,
+                            word[8*`FMP_BYTE_EDGE_OFFSET+:8], offset));
+      if (word[8*`FMP_BYTE_WDQ+:8] == data[8*`FMP_BYTE_WDQ+:8] &&
+          upd_ref.pending[meas_fsp][lane][`FMP_GROUP_BYTE][8*`FMP_BYTE_WDQ+:8] != data[8*`FMP_BYTE_WDQ+:8])
+        test_fail($sformatf("lane %0d write DQ byte code took the value %0d outside the mask", lane,
+                            word[8*`FMP_BYTE_WDQ+:8]));
+    end
+    if (osc_ref.steps_total == 0) test_fail("no oscillator step around the masked writes");
+    osc_finish('0);
+  endtask
+
+  // test_enable forces the gated clocks on
+
+  // edges of the gated clocks in low-power cycles; the flat netlist has no such hierarchy
+  longint rev_lp_cycles = 0;
+  longint rev_lp_edges[3] = '{0, 0, 0};
+  longint rev_edges[3] = '{0, 0, 0};
+
+`ifndef FMP_GATE_LEVEL
+  always @(posedge clk) if (lp_owner) rev_lp_cycles++;
+
+  always @(posedge dut.u_rdc_clock_gate.gclk) begin
+    rev_edges[0]++;
+    if (lp_owner) rev_lp_edges[0]++;
+  end
+
+  always @(posedge dut.u_osc_clock_gate.gclk) begin
+    rev_edges[1]++;
+    if (lp_owner) rev_lp_edges[1]++;
+  end
+
+  always @(posedge dut.u_seq_clock_gate.gclk) begin
+    rev_edges[2]++;
+    if (lp_owner) rev_lp_edges[2]++;
+  end
+`endif
+
+  // edges of each gated clock over a number of cycles
+  task automatic rev_count_edges(int cycles, output longint counted[3]);
+    longint start[3];
+    start = rev_edges;
+    wait_cycles(cycles);
+    for (int i = 0; i < 3; i++) counted[i] = rev_edges[i] - start[i];
+  endtask
+
+  // A self-refresh residency with test_enable low, high and low again, and idle periods between them. Both
+  // trackers track with the references checking every port, also while test_enable is high.
+  task automatic rev_test_enable();
+    string names[3] = '{"read-center", "oscillator", "sequencer"};
+    longint counted[3];
+    longint cycles;
+    longint edges[3];
+    bit forced;
+    set_watchdog(500000);
+    lp_map_reset();
+    osc_setup();
+    lp_config(8, 128, 8, 32);
+    osc_enable(1'b1);
+    lp_ref.meas_possible = 1'b1;
+    lp_ref.meas_arm(apb_done_cycle, lp_reset_release, rdc_ref.int_min < osc_min ? rdc_ref.int_min : osc_min,
+                    rdc_ref.int_max < osc_max ? rdc_ref.int_max : osc_max, `FMP_MEAS_AGE_HARD_CYCLES_RESET);
+    meas_wait_clean(1, 200000);
+
+    for (int phase = 0; phase < 3; phase++) begin
+      forced = phase == 1;
+      meas_wait_window_end();
+      wait_cycles(16);
+      lp_wait_idle(20000, "before self-refresh");
+
+      // idle: the sequencer's clock stops unless forced
+      scan_test_enable = forced;
+      rev_count_edges(64, counted);
+      if (forced && (counted[0] != 64 || counted[1] != 64 || counted[2] != 64))
+        test_fail($sformatf("test_enable high: %0d, %0d and %0d edges of the gated clocks in 64 cycles", counted[0],
+                            counted[1], counted[2]));
+      if (!forced && counted[2] != 0)
+        test_fail($sformatf("test_enable low: %0d edges of the idle sequencer's clock in 64 cycles", counted[2]));
+
+      cycles = rev_lp_cycles;
+      edges = rev_lp_edges;
+      lp_enter(1'b1, 1'b1, 4'd2, 6000);
+      cycles = rev_lp_cycles - cycles;
+      for (int i = 0; i < 3; i++) begin
+        edges[i] = rev_lp_edges[i] - edges[i];
+        $display("rev: test_enable %0d, %s clock %0d edges in %0d low-power cycles", forced, names[i], edges[i], cycles);
+        if (forced && edges[i] != cycles)
+          test_fail($sformatf("test_enable high: %s clock ran %0d of %0d low-power cycles", names[i], edges[i], cycles));
+        if (!forced && 20 * edges[i] > cycles)
+          test_fail($sformatf("test_enable low: %s clock ran %0d of %0d low-power cycles", names[i], edges[i], cycles));
+      end
+      if (cycles < 1000) test_fail($sformatf("residency of %0d cycles", cycles));
+
+      // tracking goes on as the references predict
+      meas_wait_clean(2, 100000);
+    end
+    scan_test_enable = 1'b0;
+    osc_finish('0);
+    lp_finish(8192, '0, '0);
+  endtask
+
+  task automatic run_rev_test(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "rev_osc_clamp_high": rev_osc_clamp_turn(1'b1);
+      "rev_osc_clamp_low": rev_osc_clamp_turn(1'b0);
+      "rev_rdc_boot_fsp": rev_rdc_boot_fsp();
+      "rev_vref_lost_read": rev_vref_cut(1'b0);
+      "rev_vref_restore_cut": rev_vref_cut(1'b1);
+      "rev_mask_osc": rev_mask_osc();
+      "rev_test_enable": begin
+        lp_ref = new(upd_ref);
+        lp_ref.trace = trace;
+        traffic_stop = 1'b0;
+        rev_test_enable();
+      end
+      default: found = 1'b0;
+    endcase
+  endtask
