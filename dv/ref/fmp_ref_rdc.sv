@@ -133,6 +133,12 @@ class fmp_ref_rdc;
     set_point_changes++;
   endfunction
 
+  // a delta dropped as stale ends the hold of its bits; their votes restart from zero
+  function void dropped(int lane, int steps[9]);
+    for (int k = 0; k < 9; k++)
+      if (steps[k] != 0) pending_step[lane][k] = 0;
+  endfunction
+
   // one logged pattern read of a measurement
   function void add_read(int channel, int rank, int fault, logic [71:0] data, logic [71:0] center,
                          logic [71:0] early, logic [71:0] late);

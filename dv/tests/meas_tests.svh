@@ -147,7 +147,7 @@
         end
         meas_fsp_seen = upd_ref.current_fsp;
 
-        if (m_code_valid && m_code_group == `FMP_GROUP_RD) begin
+        if (m_code_valid && m_code_group == `FMP_GROUP_RD && !upd_ref_paused) begin
           lane = (int'(m_code_channel) * NR + int'(m_code_rank)) * 2 + int'(m_code_byte);
           if (meas_trace) $display("trace %0d: RD beat lane %0d %h", cyc, lane, m_code_data);
           rdc_ref.rd_beat(cyc, lane, m_code_data);
@@ -214,7 +214,8 @@
     while (rdc_ref.deltas.size() > 0) begin
       delta = rdc_ref.deltas.pop_front();
       if (meas_trace) $display("trace %0d: delta lane %0d steps %p", cyc, delta.lane, delta.steps);
-      void'(upd_ref.apply_delta(upd_ref.current_fsp, delta.lane, 0, delta.steps, delta.cycle));
+      if (rev_guarded(delta.lane, `FMP_GROUP_RD)) rdc_ref.dropped(delta.lane, delta.steps);
+      else void'(upd_ref.apply_delta(upd_ref.current_fsp, delta.lane, 0, delta.steps, delta.cycle));
     end
   endfunction
 

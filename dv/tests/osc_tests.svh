@@ -73,6 +73,10 @@
     int steps[9];
     int code;
     int slack;
+    if (rev_guarded(delta.lane, `FMP_GROUP_BYTE)) begin
+      osc_ref.dropped(delta.fsp, delta.lane, delta.step);
+      return;
+    end
     for (int k = 0; k < 9; k++) steps[k] = 0;
     steps[`FMP_BYTE_WDQ] = delta.step;
     if (delta.fsp == upd_ref.current_fsp && upd_ref.valid[delta.fsp][delta.lane][`FMP_GROUP_BYTE]) begin

@@ -182,6 +182,180 @@
     meas_finish('0);
   endtask
 
+  // tracker deltas during training
+
+  // from the START write until the program's window has closed, the words a program saved are guarded
+  bit rev_guard = 1'b0;
+  int rev_guard_dropped[2] = '{0, 0};
+
+  function automatic bit rev_guarded(int lane, int group);
+    int swept;
+    if (!rev_guard || train_ref == null || !train_ref.taking[lane]) return 1'b0;
+    swept = train_program == 3 ? `FMP_GROUP_WR : (train_program <= 1 ? `FMP_GROUP_BYTE : `FMP_GROUP_RD);
+    if (group == swept || (train_program <= 2 && group == `FMP_GROUP_BYTE)) begin
+      rev_guard_dropped[group == `FMP_GROUP_RD ? 0 : 1]++;
+      return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // The restore reaches the references as the program's window closes: the update reference takes the
+  // restored words, the read-center reference their RD codes, and the oscillator reference reloads every
+  // channel and rank whose write path the program wrote.
+  bit rev_window_done = 1'b0;
+  int rev_phy_errors = 0;
+
+  task automatic rev_train_window_watch();
+    logic [71:0] word;
+    while (!(dfi_phymstr_req && dfi_phymstr_ack)) @(posedge clk);
+    while (dfi_phymstr_req) @(posedge clk);
+    rev_guard = 1'b0;
+    for (int l = 0; l < NL; l++)
+      for (int g = 0; g < 3; g++) begin
+        word = train_ref.word_after(l, g);
+        if (train_ref.taking[l] && phy.code_rf[l][g] !== word) begin
+          rev_phy_errors++;
+          $display("rev: PHY lane %0d group %0d %h after the restore, expected %h", l, g, phy.code_rf[l][g], word);
+        end
+        if (!train_ref.taking[l] || !train_ref.result_written[l][g]) continue;
+        train_pending[train_fsp][l][g] = word;
+        upd_ref.trained_word(train_fsp, l, g, word, cyc);
+        if (g == `FMP_GROUP_RD) begin
+          for (int k = 0; k < 9; k++) rdc_ref.phy_code[l][k] = int'(word[8*k+:8]);
+          rdc_ref.phy_known[l] = 1'b1;
+        end
+        if (g != `FMP_GROUP_RD) osc_ref.invalidate(train_channel_of(l), train_rank_of(l));
+      end
+    upd_ref_paused = 1'b0;
+    rev_window_done = 1'b1;
+  endtask
+
+  // Program 2 is started inside a measurement window after one lane's read eye has moved by more than the
+  // edge-monitor offset, so that every open bit steps at each measurement, and after one of its
+  // bits has closed, and after the oscillator delay of its channel and rank has stepped. Both trackers'
+  // deltas of that window reach guarded words and are dropped, the lane fails and keeps its saved codes, and
+  // the read-center tracker steps the lane again after training.
+  task automatic rev_train_guard();
+    int lane;
+    int cost;
+    int steps_before;
+    int applied_before;
+    logic [31:0] value;
+    logic [95:0] entry;
+    logic [71:0] saved_rd;
+    logic [71:0] word;
+    set_watchdog(900000);
+    train_setup(1'b0);
+    train_step = 2;
+
+    // both trackers on the training firmware's slots, measuring together every 2^11 cycles
+    osc_ref = new(NC, NR);
+    rdc_ref = new(NC, NR);
+    rdc_ref.int_min = 11;
+    rdc_ref.int_max = 11;
+    rdc_ref.channels_enabled = NC;
+    if (NL == 2) rdc_ref.high_mark = 4;
+    apb_write(`FMP_REG_RDC_INTERVAL, {16'(rdc_ref.high_mark), 8'd11, 8'd11});
+    osc_coef = 'h8000;
+    osc_min = 11;
+    osc_max = 11;
+    osc_program();
+    apb_write(`FMP_REG_T_PHYUPD_TYPE + 4 * cfg_meas_type, 32'd512);
+    train_leave_init();
+    osc_settings_to_models();
+    for (int c = 0; c < NC; c++)
+      for (int r = 0; r < NR; r++) begin
+        phy.osc_delay[c][r] = OSC_DELAY_BASE + real'(c * NR + r);
+        phy.osc_delay_ramp[c][r] = 0.0;
+      end
+    phy.osc_sigma = 0.0;
+    phy.osc_ramp_start = phy.cycle;
+    phy.osc_log_enable = 1'b1;
+    osc_monitor_on = 1'b1;
+    meas_monitor_on = 1'b1;
+    osc_enable(1'b1);
+    osc_wait_used(3, 100000, "first counts");
+    meas_wait_clean(8, 100000);
+
+    // the program's window holds the program and no measurement
+    lane = $urandom_range(NL - 1, 0);
+    train_program_ranges(2);
+    train_prepare(2, 16'hffff);
+    cost = train_ref.cost();
+    apb_write(`FMP_REG_T_PHYMSTR_WINDOW, cost + 32);
+    meas_commit();
+
+    // after the code batch of a measurement window
+    osc_wait_quiet();
+    while (!(dfi_phyupd_req && dfi_phyupd_ack && dfi_phyupd_type == cfg_meas_type[1:0] && m_cmd_valid != '0))
+      @(posedge clk);
+    for (int k = 0; k < 9; k++) begin
+      phy.train_rd_lo[lane*9+k] = k == 0 ? 200 : phy.train_rd_lo[lane*9+k] + 20;
+      phy.train_rd_hi[lane*9+k] = k == 0 ? 199 : phy.train_rd_hi[lane*9+k] + 20;
+    end
+    train_copy_eyes();
+    phy.osc_delay[train_channel_of(lane)][train_rank_of(lane)] += 6.0;
+    for (int l = 0; l < NL; l++)
+      for (int g = 0; g < 3; g++) train_pending[train_fsp][l][g] = upd_ref.pending[train_fsp][l][g];
+    train_prepare(2, 16'hffff);
+    train_ref.run();
+    if (!train_ref.lane_failed[lane]) test_fail("reference: the lane with a closed bit passes");
+    saved_rd = train_ref.saved_word[lane][`FMP_GROUP_RD];
+    rev_window_done = 1'b0;
+    rev_guard = 1'b1;
+    fork
+      rev_train_window_watch();
+    join_none
+    train_start(2, 16'hffff);
+    $display("rev: program 2 started at cycle %0d, lane %0d fails", cyc, lane);
+
+    // the deltas of the window are due in the pending copy well before the program ends, and none lands
+    while (dfi_phyupd_req) @(posedge clk);
+    wait_cycles(200);
+    apb_read(`FMP_REG_STATUS, value);
+    if (!value[`FMP_STATUS_TRAIN_BUSY_LSB]) test_fail("training ended before the pending copy was read");
+    for (int g = 0; g < 3; g += 2) begin
+      code_read(train_fsp[1:0], lane[3:0], g[1:0], 1'b0, word);
+      if (word !== train_ref.saved_word[lane][g])
+        test_fail($sformatf("pending lane %0d group %0d %h while training runs, saved %h", lane, g, word,
+                            train_ref.saved_word[lane][g]));
+    end
+    train_wait_end(4 * cost + 40000);
+    while (!rev_window_done) @(posedge clk);
+    $display("rev: %0d read-center and %0d oscillator deltas to guarded words", rev_guard_dropped[0],
+             rev_guard_dropped[1]);
+    if (rev_guard_dropped[0] == 0 || rev_guard_dropped[1] == 0)
+      test_fail("the reference predicts no delta of one of the trackers in the guarded time");
+    if (rev_phy_errors > 0) test_fail("the PHY does not hold the restored words after the program");
+    train_check_events(1'b0);
+
+    // results and errors; the codes are checked at the end, after the trackers' later steps
+    apb_read(`FMP_REG_TRAIN_ERR, value);
+    if (value[15:0] !== train_ref.train_err)
+      test_fail($sformatf("TRAIN_ERR 0x%04h, expected 0x%04h", value[15:0], train_ref.train_err));
+    for (int k = 0; k < 3; k++) begin
+      meas_ind_read(`FMP_IND_RESULTS, train_fsp * 64 + lane * 4 + k, entry);
+      if (entry[71:0] !== train_ref.results_entry[lane][k])
+        test_fail($sformatf("results store lane %0d word %0d: %h, expected %h", lane, k, entry[71:0],
+                            train_ref.results_entry[lane][k]));
+    end
+
+    // the read-center tracker steps the failed lane again from its saved codes
+    steps_before = rdc_ref.steps_total;
+    applied_before = rdc_ref.applied_total;
+    meas_wait_clean(1, 100000);
+    for (int i = 0; i < 2000 && rdc_ref.applied_total < applied_before + 8; i++) wait_cycles(32);
+    if (rdc_ref.steps_total < steps_before + 8 || rdc_ref.applied_total < applied_before + 8)
+      test_fail($sformatf("%0d read-center steps predicted and %0d applied after training, expected 8 or more",
+                          rdc_ref.steps_total - steps_before, rdc_ref.applied_total - applied_before));
+    for (int k = 1; k < 9; k++)
+      if (phy.code_of(lane, `FMP_GROUP_RD, k) <= int'(saved_rd[8*k+:8]))
+        test_fail($sformatf("lane %0d RD code %0d is %0d at the PHY, saved %0d, and was not stepped after training",
+                            lane, k, phy.code_of(lane, `FMP_GROUP_RD, k), saved_rd[8*k+:8]));
+    train_finish();
+    osc_finish((32'h1 << `FMP_ERR_TRAIN) | (32'h1 << `FMP_ERR_DELTA_STALE));
+  endtask
+
   // program 3 with its phymstr window lost
 
   // every taking lane's codes and results; the DRAM VREF is checked by the caller
@@ -403,6 +577,7 @@
       "rev_vref_lost_read": rev_vref_cut(1'b0);
       "rev_vref_restore_cut": rev_vref_cut(1'b1);
       "rev_mask_osc": rev_mask_osc();
+      "rev_train_guard": rev_train_guard();
       "rev_test_enable": begin
         lp_ref = new(upd_ref);
         lp_ref.trace = trace;
