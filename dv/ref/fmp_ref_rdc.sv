@@ -31,6 +31,7 @@ class fmp_ref_rdc;
   int pending_step[16][9];
   longint step_cycle[16][9];
   int phy_code[16][9];
+  int written_code[16][9];
   bit phy_known[16];
   bit armed;
 
@@ -72,6 +73,7 @@ class fmp_ref_rdc;
         pending_step[l][k] = 0;
         step_cycle[l][k] = 0;
         phy_code[l][k] = 0;
+        written_code[l][k] = -1;
         staged[l][k] = 0;
       end
     end
@@ -131,6 +133,13 @@ class fmp_ref_rdc;
     end
     clear_staged();
     set_point_changes++;
+  endfunction
+
+  // An APB write of one RD code cancels the bit's step not yet landed, or replaces it, so the bit's hold
+  // ends and its next beat carries the written value.
+  function void code_written(int lane, int k, int value);
+    pending_step[lane][k] = 0;
+    written_code[lane][k] = value;
   endfunction
 
   // a delta dropped as stale ends the hold of its bits; their votes restart from zero
@@ -239,6 +248,11 @@ class fmp_ref_rdc;
     end
     for (int k = 0; k < 9; k++) begin
       code = int'(data[8*k+:8]);
+      if (written_code[lane][k] >= 0 && code == written_code[lane][k]) begin
+        phy_code[lane][k] = code;
+        written_code[lane][k] = -1;
+        continue;
+      end
       if (pending_step[lane][k] != 0) begin
         expect_code = phy_code[lane][k] + pending_step[lane][k];
         if (expect_code > 255) expect_code = 255;

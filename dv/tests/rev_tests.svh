@@ -432,6 +432,8 @@
     for (int k = 0; k < 9; k++) if (mask[k]) merged[8*k+:8] = data[8*k+:8];
     upd_ref.code_write(fsp, lane, group, merged, cyc);
     osc_code_written(lane, group);
+    if (rdc_ref != null && group == `FMP_GROUP_RD && fsp == upd_ref.current_fsp)
+      for (int k = 0; k < 9; k++) if (mask[k]) rdc_ref.code_written(lane, k, int'(data[8*k+:8]));
     apb_write(REV_IND_MASK, {23'd0, REV_MASK_ALL});
   endtask
 
@@ -568,6 +570,58 @@
     lp_finish(8192, '0, '0);
   endtask
 
+  // One RD code written by mask as the read-center step of that code is delivered, with a ctrlupd window
+  // streaming the lanes the measurement dirtied. The step is cancelled or overwritten, the bit's vote starts
+  // again, and the next step moves the written code.
+  task automatic rev_mask_queued();
+    int lane;
+    int k;
+    int written;
+    int clean;
+    longint ended;
+    logic [71:0] data;
+    logic [71:0] word;
+    set_watchdog(400000);
+    meas_setup(128, 0.0, 5.0, 1'b0);
+    phy.edge_sigma = 0.0;
+    apb_write(`FMP_REG_AGE_SOFT, 32'd200);
+    apb_write(`FMP_REG_AGE_HARD, 32'd300);
+    apb_write(`FMP_REG_AGE_MAX, 32'd1000);
+    meas_commit();
+    meas_enable();
+    lane = $urandom_range(meas_lanes() - 1, 0);
+    k = $urandom_range(8, 0);
+    written = 120;
+
+    // a measurement that steps the bit
+    do begin
+      clean = rdc_ref.clean_measurements;
+      while (rdc_ref.clean_measurements == clean) @(posedge clk);
+    end while (rdc_ref.pending_step[lane][k] == 0);
+    ended = cyc;
+    fork
+      ctrl.ctrlupd(64);
+    join_none
+    data = {$urandom, $urandom, $urandom};
+    data[8*k+:8] = written[7:0];
+    rev_masked_write(meas_fsp, lane, `FMP_GROUP_RD, data, 9'h1 << k);
+    $display("rev: lane %0d RD code %0d written to %0d at cycle %0d, %0d cycles after the measurement", lane, k, written,
+             cyc, cyc - ended);
+
+    // the next step of the bit starts from the written value
+    for (int i = 0; i < 4000 && phy.code_of(lane, `FMP_GROUP_RD, k) != written + 1; i++) wait_cycles(16);
+    if (phy.code_of(lane, `FMP_GROUP_RD, k) != written + 1)
+      test_fail($sformatf("lane %0d RD code %0d is %0d at the PHY, expected %0d after the written %0d and one step",
+                          lane, k, phy.code_of(lane, `FMP_GROUP_RD, k), written + 1, written));
+    if (int'(upd_ref.pending[meas_fsp][lane][`FMP_GROUP_RD][8*k+:8]) < written + 1)
+      test_fail("the reference did not step the written code");
+    code_read(meas_fsp[1:0], lane[3:0], `FMP_GROUP_RD, 1'b0, word);
+    if (int'(word[8*k+:8]) < written + 1)
+      test_fail($sformatf("pending RD code %0d of lane %0d is %0d after its step", k, lane, word[8*k+:8]));
+    meas_finish(32'h1 << `FMP_ERR_DELTA_STALE);
+    upd_finish(40000);
+  endtask
+
   task automatic run_rev_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -577,6 +631,7 @@
       "rev_vref_lost_read": rev_vref_cut(1'b0);
       "rev_vref_restore_cut": rev_vref_cut(1'b1);
       "rev_mask_osc": rev_mask_osc();
+      "rev_mask_queued": rev_mask_queued();
       "rev_train_guard": rev_train_guard();
       "rev_test_enable": begin
         lp_ref = new(upd_ref);
