@@ -160,6 +160,28 @@ Measurement path
        initialization are told apart by their read count.
      - Read-center tracker, votes per set point
      - exists
+   * - ``rev_rdc_boot_fsp``
+     - As ``meas_rdc_fsp_switch``, with ``CTRL.BOOT_FSP`` written to another
+       set point and back between two measurements of initialization, while
+       the tracker waits for its next due point. No read is seen between the
+       writes. The read-center reference clears its votes at each write, so
+       no bit steps after the first and second measurements (pending RD words
+       read back) and every bit steps once after the third. Votes kept across
+       the writes would step at the first.
+     - Read-center tracker, votes per set point
+     - exists
+   * - ``rev_mask_queued``
+     - The eye late by five taps without noise, so that every measurement
+       steps each bit. As the read-center reference predicts a step of one
+       random RD code, a ctrlupd is requested and that code is written to 120
+       with ``IND_MASK`` selecting it alone and other values in the other
+       codes. The reference cancels the code's step and ends its hold, keeps
+       the other codes, and predicts the next step from 120: the PHY and the
+       pending copy then hold 121, and every beat and both copies agree with
+       the update reference at the end. Whether the step was still queued or
+       had landed is not observed, because both lead to the same codes.
+     - Update path, masked code writes
+     - exists
    * - ``meas_worst_clear``
      - ``WORST_LATENCY.CLEAR`` written at every offset from 2 to 25 cycles
        after the acknowledge of a ctrlupd that serves two or four lanes of
@@ -310,9 +332,33 @@ rank, with an optional ramp, Gaussian count noise and count faults.
    * - ``osc_saturation``
      - Drift past 255 and 0 and back: BYTE code 4 clamps and never wraps,
        ``SAT_LANE`` bit 22 and ``ERR_STATUS.SATURATION`` set, and the later
-       codes follow the reference, which takes a clamped step back from the
-       lane's ``A`` and holds the lane at that limit until the drift turns.
+       codes follow the reference, which moves the lane's ``A`` by the step
+       the code file applied, so a clamped lane is not held at its limit.
      - drift beyond range
+     - exists
+   * - ``rev_osc_clamp_high``, ``rev_osc_clamp_low``
+     - Every write DQ byte code starts at 250 (or 5), and the delay of every
+       channel and rank ramps at about 2^-12 taps per cycle towards the limit,
+       with no count noise, ``COEF`` 0x8000, ``HYSTERESIS`` 2 and a fixed
+       interval of 2^11 cycles. The last step of two taps is clamped after
+       one. At the limit every code holds 255 (or 0) and its ``SAT_LANE``
+       bit 22 is set. The ramps then turn for 80,000 cycles. Every delta is
+       checked against the oscillator reference, which sets ``A`` from the
+       applied step, and after the turn every code stays within
+       ``HYSTERESIS`` plus one tap of the true change since its filter loaded,
+       clamped to the code range (``RESULT rev_osc_turn_error_taps_255``,
+       ``_0``). No code jumps by more than 100 between two cycles.
+     - drift beyond range, applied step
+     - exists
+   * - ``rev_mask_osc``
+     - ``IND_MASK`` reads 0x1FF after reset. With the oscillator tracker
+       stepping the write DQ byte codes on a ramp, a random lane's BYTE word
+       is written six times, each time after a window, with ``IND_MASK``
+       selecting code 6 alone and random values in the other codes. Code 6
+       reads back as written, code 4 keeps its value and steps, and every
+       beat and both copies agree with the update reference, which takes only
+       code 6 from the write.
+     - Update path, masked code writes
      - exists
    * - ``osc_zero_count``
      - A zero count on one channel and rank, then on all: those runs are
@@ -586,6 +632,17 @@ cycle.
        (``RESULT cg_low_<unit>_percent``).
      - clock-gating target
      - exists
+   * - ``rev_test_enable``
+     - Three self-refresh residencies of 6,000 cycles with both trackers on,
+       ``test_enable`` low, high and low again, with 64 idle cycles before
+       each. The test counts the edges of the three gated clocks inside the
+       top, the only test that looks there. With ``test_enable`` high every
+       gated clock has an edge in every idle and low-power cycle. With it low
+       each clock runs in at most 5% of the residency and the idle
+       sequencer's clock has no edge. The references check every port
+       throughout, so the block behaves the same either way.
+     - scan mode of the clock gates
+     - exists
    * - ``lp_ctrlupd_drop_sweep``
      - ctrlupd request dropped under the acknowledge at every offset of a
        full batch window: lane in progress finished, acknowledge low within
@@ -850,6 +907,40 @@ must equal the reference exactly.
        the lost windows close just after the last restore beats, and for
        program 3 inside its restore VREF_WRITEs.
      - Training sequencer
+     - exists
+   * - ``rev_vref_lost_read``
+     - Program 3 on every lane. The controller drops its phymstr acknowledge
+       in the cycle after the first VREF_READ command, before its return. The
+       program ends as an abort with ``ERR_STATUS.PROTOCOL`` and
+       ``ERR_STATUS.TRAIN``, only that sequence is played, and the saved
+       words reach the PHY and both copies in a later window. Every taking
+       lane of every rank has its ``TRAIN_ERR`` bit and results bits 16 and
+       17 set, zero edges and zero in bits 7:0. No DRAM VREF changes.
+     - Training sequencer, unknown DRAM VREF
+     - exists
+   * - ``rev_vref_restore_cut``
+     - Program 3 with open eyes. The controller drops its acknowledge in the
+       cycle after the first restore VREF_WRITE command. The edges, centers
+       and restored codes are as the reference predicts for a normal end,
+       and every taking lane of every rank has its ``TRAIN_ERR`` bit and
+       results bits 16 and 17 set, with the saved DRAM VREF in bits 7:0. Rank
+       0 holds the chosen VREF, and rank 1 the last VREF of the sweep,
+       because its restore VREF_WRITE is not played.
+     - Training sequencer, unknown DRAM VREF
+     - exists
+   * - ``rev_train_guard``
+     - Both trackers on, measuring every 2^11 cycles. After the code batch of
+       a measurement window, one lane's read eye moves 20 taps later with one
+       bit closed, its oscillator delay steps by six taps, and program 2 is
+       started on every lane. The read-center and oscillator deltas of that
+       window reach guarded words and are dropped in the references. The
+       pending RD and BYTE words of the lane, read back while the program
+       runs, are the saved words. The lane fails and the PHY holds the
+       restored words when the window closes. The read-center tracker steps
+       the lane again from its saved codes, and every later code follows the
+       references. The oscillator filters reload because the program wrote
+       the BYTE groups.
+     - Training sequencer, guarded words
      - exists
 
 Unit tests of the structure
