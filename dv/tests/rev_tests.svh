@@ -367,13 +367,22 @@
     train_program = saved_program;
   endtask
 
-  // The controller drops its acknowledge right after the first VREF_READ command, before the read returns,
-  // or right after the first restore VREF_WRITE command, which then cannot end cleanly.
-  task automatic rev_vref_cut(bit at_restore);
+  // Where the controller drops its acknowledge: right after the first VREF_READ command, whose return is
+  // then lost; right after the last restore beat, so that no restore VREF_WRITE is played; or right after
+  // the restore VREF_WRITE command of rank 0, which ends cleanly, so that only the later ranks lose theirs.
+  localparam int REV_CUT_READ = 0;
+  localparam int REV_CUT_RESTORE = 1;
+  localparam int REV_CUT_LATE = 2;
+
+  task automatic rev_vref_cut(int cut);
     int sweep;
+    int played;
     int expected_vref;
+    bit at_restore;
     logic [31:0] value;
+    logic [31:0] allowed;
     set_watchdog(400000);
+    at_restore = cut != REV_CUT_READ;
     train_setup(1'b1);
     train_program_ranges(3);
     train_prepare(3, train_lanes);
@@ -384,19 +393,23 @@
     else train_ref.abort();
     sweep = train_ref.sequences(`FMP_SLOT_VREF_READ) * NR + train_ref.sequences(`FMP_SLOT_TRAIN_WRITE) * NR +
         (train_ref.sequences(`FMP_SLOT_VREF_WRITE) - 1) * NR;
+    played = cut == REV_CUT_READ ? 1 : (cut == REV_CUT_LATE ? sweep + 1 : sweep);
     train_start(3, train_lanes);
-    while (train_events.size() < (at_restore ? sweep + 1 : 1)) @(posedge clk);
+    if (cut == REV_CUT_RESTORE) while (train_beats < train_expected_beats()) @(posedge clk);
+    else while (train_events.size() < played) @(posedge clk);
     ctrl.phymstr_cut = 1'b1;
-    $display("train: acknowledge dropped at cycle %0d after %s", cyc,
+    if (cut == REV_CUT_READ) phy.drop_next[train_lowest_ch] = 1;
+    $display("train: acknowledge dropped at cycle %0d after %s", cyc, cut == REV_CUT_RESTORE ? "the last restore beat" :
              train_event_text(train_events[train_events.size()-1]));
-    for (int r = 0; r < NR; r++) train_ref.vref_unknown(r, at_restore);
+    for (int r = 0; r < NR; r++)
+      if (cut != REV_CUT_LATE || r > 0) train_ref.vref_unknown(r, at_restore);
     train_wait_end(4 * train_ref.cost() + 20000);
 
     // the sequences played
-    if (train_events.size() != (at_restore ? sweep + 1 : 1))
-      test_fail($sformatf("%0d training sequences played, %0d expected", train_events.size(), at_restore ? sweep + 1 : 1));
-    if (at_restore && (train_events[sweep].slot != 7 || train_events[sweep].rank != 0 ||
-                       train_events[sweep].vref != train_ref.rank_vref[0]))
+    if (train_events.size() != played)
+      test_fail($sformatf("%0d training sequences played, %0d expected", train_events.size(), played));
+    if (cut == REV_CUT_LATE && (train_events[sweep].slot != 7 || train_events[sweep].rank != 0 ||
+                                train_events[sweep].vref != train_ref.rank_vref[0]))
       test_fail($sformatf("restore sequence %s, expected slot 7 rank 0 vref %0d", train_event_text(train_events[sweep]),
                           train_ref.rank_vref[0]));
 
@@ -405,14 +418,17 @@
     if (!at_restore) meas_wait_reg(`FMP_REG_LANE_STATE, 32'hffff_ffff, 32'h0, 40000, "saved words streamed");
     apb_read(`FMP_REG_ERR_STATUS, value);
     if (!value[`FMP_ERR_PROTOCOL]) test_fail("ERR_STATUS.PROTOCOL clear after the acknowledge fell");
-    rev_train_check(32'h1 << `FMP_ERR_PROTOCOL);
+    allowed = 32'h1 << `FMP_ERR_PROTOCOL;
+    if (cut == REV_CUT_READ) allowed |= 32'h1 << `FMP_ERR_RD_RETURN;
+    rev_train_check(allowed);
 
-    // the restore write of rank 0 went out before the cut and no other VREF_WRITE followed
+    // the DRAM VREF after the sweep, and the restore write of rank 0 where it was played
     for (int c = 0; c < NC; c++)
       for (int r = 0; r < NR; r++) begin
         expected_vref = train_ref.dram_vref[c][r];
         if (at_restore && train_ch_en[c])
-          expected_vref = r == 0 ? train_ref.rank_vref[0] : train_ref.vref_points[train_ref.vref_points.size()-1];
+          expected_vref = r == 0 && cut == REV_CUT_LATE ? train_ref.rank_vref[0] :
+              train_ref.vref_points[train_ref.vref_points.size()-1];
         if (int'(phy.mode_reg[c][r][TRAIN_VREF_MR]) != expected_vref)
           test_fail($sformatf("DRAM VREF channel %0d rank %0d: %0d, expected %0d", c, r,
                               phy.mode_reg[c][r][TRAIN_VREF_MR], expected_vref));
@@ -458,16 +474,17 @@
     osc_enable();
     osc_wait_used(2, 100000, "first counts");
 
+    // each write comes as the deltas of the last measurement are computed or just after
     for (int i = 0; i < 6; i++) begin
       osc_wait_window_close();
-      wait_cycles($urandom_range(200, 0));
+      wait_cycles($urandom_range(40, 0));
       lane = $urandom_range(meas_lanes() - 1, 0);
       offset = $urandom_range(20, 8);
       data = {$urandom, $urandom, $urandom};
       data[8*`FMP_BYTE_EDGE_OFFSET+:8] = offset[7:0];
       steps = osc_ref.steps_total;
       rev_masked_write(meas_fsp, lane, `FMP_GROUP_BYTE, data, 9'h1 << `FMP_BYTE_EDGE_OFFSET);
-      osc_wait_used(2, 100000, "counts after a masked write");
+      osc_wait_used(8, 100000, "counts after a masked write");
       code_read(meas_fsp[1:0], lane[3:0], `FMP_GROUP_BYTE, 1'b0, word);
       if (int'(word[8*`FMP_BYTE_EDGE_OFFSET+:8]) != offset)
         test_fail($sformatf("lane %0d edge-monitor offset %0d after the masked write of %0d", lane,
@@ -541,6 +558,7 @@
 
       // idle: the sequencer's clock stops unless forced
       scan_test_enable = forced;
+      wait_cycles(2);
       rev_count_edges(64, counted);
       if (forced && (counted[0] != 64 || counted[1] != 64 || counted[2] != 64))
         test_fail($sformatf("test_enable high: %0d, %0d and %0d edges of the gated clocks in 64 cycles", counted[0],
@@ -628,8 +646,9 @@
       "rev_osc_clamp_high": rev_osc_clamp_turn(1'b1);
       "rev_osc_clamp_low": rev_osc_clamp_turn(1'b0);
       "rev_rdc_boot_fsp": rev_rdc_boot_fsp();
-      "rev_vref_lost_read": rev_vref_cut(1'b0);
-      "rev_vref_restore_cut": rev_vref_cut(1'b1);
+      "rev_vref_lost_read": rev_vref_cut(REV_CUT_READ);
+      "rev_vref_restore_cut": rev_vref_cut(REV_CUT_RESTORE);
+      "rev_vref_restore_late": rev_vref_cut(REV_CUT_LATE);
       "rev_mask_osc": rev_mask_osc();
       "rev_mask_queued": rev_mask_queued();
       "rev_train_guard": rev_train_guard();
