@@ -367,8 +367,8 @@
     train_program = saved_program;
   endtask
 
-  // Where the controller drops its acknowledge: right after the first VREF_READ command, whose return is
-  // then lost; right after the last restore beat, so that no restore VREF_WRITE is played; or right after
+  // Where the controller drops its acknowledge: right after the first VREF_READ command, whose return the
+  // DRAM model drops; right after the last restore beat, so that no restore VREF_WRITE is played; or right after
   // the restore VREF_WRITE command of rank 0, which ends cleanly, so that only the later ranks lose theirs.
   localparam int REV_CUT_READ = 0;
   localparam int REV_CUT_RESTORE = 1;
@@ -394,11 +394,13 @@
     sweep = train_ref.sequences(`FMP_SLOT_VREF_READ) * NR + train_ref.sequences(`FMP_SLOT_TRAIN_WRITE) * NR +
         (train_ref.sequences(`FMP_SLOT_VREF_WRITE) - 1) * NR;
     played = cut == REV_CUT_READ ? 1 : (cut == REV_CUT_LATE ? sweep + 1 : sweep);
+
+    // the first return of the program is the VREF_READ of rank 0 on the lowest channel
+    if (cut == REV_CUT_READ) phy.drop_next[train_lowest_ch] = 1;
     train_start(3, train_lanes);
     if (cut == REV_CUT_RESTORE) while (train_beats < train_expected_beats()) @(posedge clk);
     else while (train_events.size() < played) @(posedge clk);
     ctrl.phymstr_cut = 1'b1;
-    if (cut == REV_CUT_READ) phy.drop_next[train_lowest_ch] = 1;
     $display("train: acknowledge dropped at cycle %0d after %s", cyc, cut == REV_CUT_RESTORE ? "the last restore beat" :
              train_event_text(train_events[train_events.size()-1]));
     for (int r = 0; r < NR; r++)
