@@ -338,11 +338,12 @@ rank, with an optional ramp, Gaussian count noise and count faults.
      - exists
    * - ``rev_osc_clamp_high``, ``rev_osc_clamp_low``
      - Every write DQ byte code starts at 250 (or 5), and the delay of every
-       channel and rank ramps at about 2^-12 taps per cycle towards the limit,
-       with no count noise, ``COEF`` 0x8000, ``HYSTERESIS`` 2 and a fixed
-       interval of 2^11 cycles. The last step of two taps is clamped after
-       one. At the limit every code holds 255 (or 0) and its ``SAT_LANE``
-       bit 22 is set. The ramps then turn for 80,000 cycles. Every delta is
+       channel and rank ramps at about 2^-14 taps per cycle towards the limit,
+       with no count noise, ``COEF`` 0x8000, ``HYSTERESIS`` 2, a fixed
+       interval of 2^11 cycles and ``AGE_HARD`` 300. The last step of two
+       taps is clamped after one. At the limit every code holds 255 (or 0)
+       and its ``SAT_LANE`` bit 22 is set. The ramps then turn for 280,000
+       cycles. Every delta is
        checked against the oscillator reference, which sets ``A`` from the
        applied step, and after the turn every code stays within
        ``HYSTERESIS`` plus one tap of the true change since its filter loaded,

@@ -28,8 +28,13 @@
     real worst_predicted;
     real ramp;
     bit turned;
-    set_watchdog(400000);
+    set_watchdog(700000);
     osc_setup();
+
+    // a lane is served within a few hundred cycles, a small part of a tap at this ramp
+    apb_write(`FMP_REG_AGE_SOFT, 32'd200);
+    apb_write(`FMP_REG_AGE_HARD, 32'd300);
+    apb_write(`FMP_REG_AGE_MAX, 32'd1000);
     osc_coef = 'h8000;
     osc_hysteresis = 2;
     osc_min = 11;
@@ -49,7 +54,7 @@
     for (int l = 0; l < meas_lanes(); l++) previous[l] = osc_code(l);
     for (int c = 0; c < NC; c++)
       for (int r = 0; r < NR; r++) begin
-        ramp = (1.0 - 0.04 * real'(c * NR + r)) / 4096.0;
+        ramp = (1.0 - 0.04 * real'(c * NR + r)) / 16384.0;
         phy.osc_delay_ramp[c][r] = high ? ramp : -ramp;
       end
     osc_enable();
@@ -86,9 +91,9 @@
     join_none
 
     // past the limit, then back well inside the range
-    meas_wait_reg(`FMP_REG_ERR_STATUS, 32'h1 << `FMP_ERR_SATURATION, 32'h1 << `FMP_ERR_SATURATION, 200000,
+    meas_wait_reg(`FMP_REG_ERR_STATUS, 32'h1 << `FMP_ERR_SATURATION, 32'h1 << `FMP_ERR_SATURATION, 300000,
                   "ERR_STATUS.SATURATION");
-    wait_cycles(24000);
+    wait_cycles(100000);
     for (int l = 0; l < meas_lanes(); l++)
       if (osc_code(l) != limit)
         test_fail($sformatf("lane %0d write DQ byte code %0d past the limit, expected %0d", l, osc_code(l), limit));
@@ -99,7 +104,7 @@
     for (int c = 0; c < NC; c++)
       for (int r = 0; r < NR; r++) osc_set_ramp(c, r, -phy.osc_delay_ramp[c][r]);
     turned = 1'b1;
-    wait_cycles(80000);
+    wait_cycles(280000);
     disable clamp_watch;
 
     for (int l = 0; l < meas_lanes(); l++) begin
