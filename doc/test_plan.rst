@@ -178,8 +178,9 @@ Measurement path
        codes. The reference cancels the code's step and ends its hold, keeps
        the other codes, and predicts the next step from 120: the PHY and the
        pending copy then hold 121, and every beat and both copies agree with
-       the update reference at the end. Whether the step was still queued or
-       had landed is not observed, because both lead to the same codes.
+       the update reference at the end, with no ``ERR_STATUS`` bit set.
+       Whether the step was still queued or had landed is not observed,
+       because both lead to the same codes.
      - Update path, masked code writes
      - exists
    * - ``meas_worst_clear``
@@ -358,7 +359,9 @@ rank, with an optional ramp, Gaussian count noise and count faults.
        selecting code 6 alone and random values in the other codes. Code 6
        reads back as written, code 4 keeps its value and steps, and every
        beat and both copies agree with the update reference, which takes only
-       code 6 from the write.
+       code 6 from the write. A WR write with an empty mask changes no code
+       and its lane is sent. A write of codes 0, 2, 5 and 7 to another set
+       point leaves the other codes in both copies.
      - Update path, masked code writes
      - exists
    * - ``osc_zero_count``
@@ -939,7 +942,7 @@ must equal the reference exactly.
        runs, are the saved words. The lane fails and the PHY holds the
        restored words when the window closes. The read-center tracker steps
        the lane again from its saved codes, and every later code follows the
-       references. The oscillator filters reload because the program wrote
+       references. ``ERR_STATUS.DELTA_STALE`` stays clear. The oscillator filters reload because the program wrote
        the BYTE groups.
      - Training sequencer, guarded words
      - exists

@@ -358,7 +358,7 @@
         test_fail($sformatf("lane %0d RD code %0d is %0d at the PHY, saved %0d, and was not stepped after training",
                             lane, k, phy.code_of(lane, `FMP_GROUP_RD, k), saved_rd[8*k+:8]));
     train_finish();
-    osc_finish((32'h1 << `FMP_ERR_TRAIN) | (32'h1 << `FMP_ERR_DELTA_STALE));
+    osc_finish(32'h1 << `FMP_ERR_TRAIN);
   endtask
 
   // program 3 with its phymstr window lost
@@ -468,6 +468,7 @@
     int lane;
     int offset;
     int steps;
+    int other;
     set_watchdog(600000);
     osc_setup();
     osc_coef = 'h8000;
@@ -502,6 +503,24 @@
                             word[8*`FMP_BYTE_WDQ+:8]));
     end
     if (osc_ref.steps_total == 0) test_fail("no oscillator step around the masked writes");
+
+    // an empty mask changes no code and still sends the lane
+    lane = $urandom_range(meas_lanes() - 1, 0);
+    rev_masked_write(meas_fsp, lane, `FMP_GROUP_WR, {$urandom, $urandom, $urandom}, 9'h0);
+    wait_served(20000, "lane of a write with an empty mask");
+
+    // another set point keeps the codes outside the mask in both copies
+    other = (meas_fsp + 1) % NF;
+    data = {$urandom, $urandom, $urandom};
+    code_write(other[1:0], lane[3:0], `FMP_GROUP_RD, data);
+    rev_masked_write(other, lane, `FMP_GROUP_RD, ~data, 9'h0a5);
+    for (int k = 0; k < 9; k++) if (9'h0a5 & (9'h1 << k)) data[8*k+:8] = ~data[8*k+:8];
+    for (int copy = 0; copy < 2; copy++) begin
+      code_read(other[1:0], lane[3:0], `FMP_GROUP_RD, copy == 1, word);
+      if (word !== data)
+        test_fail($sformatf("%s RD word of lane %0d at set point %0d is %h after a masked write, expected %h",
+                            copy == 1 ? "active" : "pending", lane, other, word, data));
+    end
     osc_finish('0);
   endtask
 
@@ -643,7 +662,7 @@
     code_read(meas_fsp[1:0], lane[3:0], `FMP_GROUP_RD, 1'b0, word);
     if (int'(word[8*k+:8]) < written + 1)
       test_fail($sformatf("pending RD code %0d of lane %0d is %0d after its step", k, lane, word[8*k+:8]));
-    meas_finish(32'h1 << `FMP_ERR_DELTA_STALE);
+    meas_finish('0);
     upd_finish(40000);
   endtask
 
