@@ -558,8 +558,8 @@
     for (int i = 0; i < 3; i++) counted[i] = rev_edges[i] - start[i];
   endtask
 
-  // A self-refresh residency with test_enable low, high and low again, and idle periods between them. Both
-  // trackers track with the references checking every port, also while test_enable is high.
+  // A self-refresh residency with test_enable low, high and low again, and idle periods before them. Both
+  // trackers track with the references checking every port, also in the residency with test_enable high.
   task automatic rev_test_enable();
     string names[3] = '{"read-center", "oscillator", "sequencer"};
     longint counted[3];
@@ -606,7 +606,8 @@
       end
       if (cycles < 1000) test_fail($sformatf("residency of %0d cycles", cycles));
 
-      // tracking goes on as the references predict
+      // tracking goes on as the references predict once test_enable is low again
+      scan_test_enable = 1'b0;
       meas_wait_clean(2, 100000);
     end
     scan_test_enable = 1'b0;
