@@ -82,7 +82,8 @@
                 error = rev_osc_error(c, r, lane, osc_code(lane));
                 if (turned && error > worst_after) worst_after = error;
                 if (!turned && error > worst_before) worst_before = error;
-                error = rev_osc_error(c, r, lane, int'(upd_ref.pending[meas_fsp][lane][`FMP_GROUP_BYTE][8*`FMP_BYTE_WDQ+:8]));
+                code = int'(upd_ref.pending[meas_fsp][lane][`FMP_GROUP_BYTE][8*`FMP_BYTE_WDQ+:8]);
+                error = rev_osc_error(c, r, lane, code);
                 if (turned && error > worst_predicted) worst_predicted = error;
               end
             end
@@ -117,8 +118,10 @@
       if (high ? code > start_code : code < start_code)
         test_fail($sformatf("lane %0d write DQ byte code %0d did not come back from the limit", l, code));
     end
-    $display("osc: worst distance to the true change %0.2f taps before the turn, %0.2f after (%0.2f by the reference), %0d clamps",
-             worst_before, worst_after, worst_predicted, osc_ref.clamps);
+    $display("osc: worst distance to the true change %0.2f taps before the turn, %0.2f after", worst_before,
+             worst_after);
+    $display("osc: %0.2f after the turn in the reference's pending codes, %0d clamps", worst_predicted,
+             osc_ref.clamps);
     $display("RESULT rev_osc_turn_error_taps_%0d %0.2f", limit, worst_after);
     if (worst_after > real'(osc_hysteresis + 1))
       test_fail($sformatf("write DQ byte code %0.2f taps from the true change after the turn, bound %0d", worst_after,
@@ -598,9 +601,11 @@
       cycles = rev_lp_cycles - cycles;
       for (int i = 0; i < 3; i++) begin
         edges[i] = rev_lp_edges[i] - edges[i];
-        $display("rev: test_enable %0d, %s clock %0d edges in %0d low-power cycles", forced, names[i], edges[i], cycles);
+        $display("rev: test_enable %0d, %s clock %0d edges in %0d low-power cycles", forced, names[i], edges[i],
+                 cycles);
         if (forced && edges[i] != cycles)
-          test_fail($sformatf("test_enable high: %s clock ran %0d of %0d low-power cycles", names[i], edges[i], cycles));
+          test_fail($sformatf("test_enable high: %s clock ran %0d of %0d low-power cycles", names[i], edges[i],
+                              cycles));
         if (!forced && 20 * edges[i] > cycles)
           test_fail($sformatf("test_enable low: %s clock ran %0d of %0d low-power cycles", names[i], edges[i], cycles));
       end
@@ -650,8 +655,8 @@
     data = {$urandom, $urandom, $urandom};
     data[8*k+:8] = written[7:0];
     rev_masked_write(meas_fsp, lane, `FMP_GROUP_RD, data, 9'h1 << k);
-    $display("rev: lane %0d RD code %0d written to %0d at cycle %0d, %0d cycles after the measurement", lane, k, written,
-             cyc, cyc - ended);
+    $display("rev: lane %0d RD code %0d written to %0d at cycle %0d, %0d cycles after the measurement", lane, k,
+             written, cyc, cyc - ended);
 
     // the next step of the bit starts from the written value
     for (int i = 0; i < 4000 && phy.code_of(lane, `FMP_GROUP_RD, k) != written + 1; i++) wait_cycles(16);
