@@ -31,6 +31,7 @@ class fmp_ref_rdc;
   int pending_step[16][9];
   longint step_cycle[16][9];
   int phy_code[16][9];
+  int written_code[16][9];
   bit phy_known[16];
   bit armed;
 
@@ -72,6 +73,7 @@ class fmp_ref_rdc;
         pending_step[l][k] = 0;
         step_cycle[l][k] = 0;
         phy_code[l][k] = 0;
+        written_code[l][k] = -1;
         staged[l][k] = 0;
       end
     end
@@ -116,6 +118,34 @@ class fmp_ref_rdc;
     end
     clear_staged();
     set_point_changes++;
+  endfunction
+
+  // CTRL.BOOT_FSP written in initialization. A change of the current set point clears the votes and
+  // discards an open measurement, also when the tracker's clock is stopped and a second write brings the
+  // old set point back. No words are streamed, so holds and known codes stay.
+  function void boot_fsp_written(int old_fsp, int new_fsp);
+    if (old_fsp == new_fsp) return;
+    for (int l = 0; l < 16; l++)
+      for (int k = 0; k < 9; k++) vote[l][k] = 0;
+    if (staged_reads > 0 || staged_fault) begin
+      measurements++;
+      discarded++;
+    end
+    clear_staged();
+    set_point_changes++;
+  endfunction
+
+  // An APB write of one RD code cancels the bit's step not yet landed, or replaces it, so the bit's hold
+  // ends and its next beat carries the written value.
+  function void code_written(int lane, int k, int value);
+    pending_step[lane][k] = 0;
+    written_code[lane][k] = value;
+  endfunction
+
+  // a delta dropped as stale ends the hold of its bits; their votes restart from zero
+  function void dropped(int lane, int steps[9]);
+    for (int k = 0; k < 9; k++)
+      if (steps[k] != 0) pending_step[lane][k] = 0;
   endfunction
 
   // one logged pattern read of a measurement
@@ -218,6 +248,11 @@ class fmp_ref_rdc;
     end
     for (int k = 0; k < 9; k++) begin
       code = int'(data[8*k+:8]);
+      if (written_code[lane][k] >= 0 && code == written_code[lane][k]) begin
+        phy_code[lane][k] = code;
+        written_code[lane][k] = -1;
+        continue;
+      end
       if (pending_step[lane][k] != 0) begin
         expect_code = phy_code[lane][k] + pending_step[lane][k];
         if (expect_code > 255) expect_code = 255;

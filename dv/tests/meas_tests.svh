@@ -147,7 +147,7 @@
         end
         meas_fsp_seen = upd_ref.current_fsp;
 
-        if (m_code_valid && m_code_group == `FMP_GROUP_RD) begin
+        if (m_code_valid && m_code_group == `FMP_GROUP_RD && !upd_ref_paused) begin
           lane = (int'(m_code_channel) * NR + int'(m_code_rank)) * 2 + int'(m_code_byte);
           if (meas_trace) $display("trace %0d: RD beat lane %0d %h", cyc, lane, m_code_data);
           rdc_ref.rd_beat(cyc, lane, m_code_data);
@@ -218,10 +218,14 @@
     while (rdc_ref.deltas.size() > 0) begin
       delta = rdc_ref.deltas.pop_front();
       if (meas_trace) $display("trace %0d: delta lane %0d steps %p", cyc, delta.lane, delta.steps);
-      slack = upd_ref.land_slack;
-      upd_ref.land_slack = meas_land_slack;
-      void'(upd_ref.apply_delta(upd_ref.current_fsp, delta.lane, 0, delta.steps, delta.cycle));
-      upd_ref.land_slack = slack;
+      if (rev_guarded(delta.lane, `FMP_GROUP_RD)) begin
+        rdc_ref.dropped(delta.lane, delta.steps);
+      end else begin
+        slack = upd_ref.land_slack;
+        upd_ref.land_slack = meas_land_slack;
+        void'(upd_ref.apply_delta(upd_ref.current_fsp, delta.lane, 0, delta.steps, delta.cycle));
+        upd_ref.land_slack = slack;
+      end
     end
   endfunction
 

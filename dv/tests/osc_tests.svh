@@ -73,13 +73,17 @@
     int steps[9];
     int code;
     int slack;
+    if (rev_guarded(delta.lane, `FMP_GROUP_BYTE)) begin
+      osc_ref.dropped(delta.fsp, delta.lane, delta.step);
+      return;
+    end
     for (int k = 0; k < 9; k++) steps[k] = 0;
     steps[`FMP_BYTE_WDQ] = delta.step;
     if (delta.fsp == upd_ref.current_fsp && upd_ref.valid[delta.fsp][delta.lane][`FMP_GROUP_BYTE]) begin
       code = int'(upd_ref.pending[delta.fsp][delta.lane][`FMP_GROUP_BYTE][8*`FMP_BYTE_WDQ+:8]) + delta.step;
       if (code < 0 || code > 255) begin
         osc_sat_predicted[delta.lane]++;
-        osc_ref.clamped(delta.fsp, delta.lane, delta.step);
+        osc_ref.clamped(delta.fsp, delta.lane, delta.step, delta.step - (code < 0 ? code : code - 255));
       end
     end else begin
       osc_ref.dropped(delta.fsp, delta.lane, delta.step);
