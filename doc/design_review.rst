@@ -415,3 +415,136 @@ fixed in the RTL, and its test was written from the specification.
      - The set point changes only once no tracker delta is staged, queued or
        landing in the code file.
      - ``osc_freq_after_read``
+
+Release review
+--------------
+
+A code review of the complete block before the release found the cases
+below. Each fix is in the interface specification, and each covering test
+was written from it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - K21
+     - A ramp drives the write DQ byte code into 255 and then turns back.
+       The oscillator tracker took the clamped step back from the lane's
+       reference and held the lane, so after the turn the code stood up to
+       seven taps from where the reference put it.
+     - high
+     - The code file returns with every delta response the step it
+       applied to each code. The tracker moves each lane's reference by that
+       step, so the reference minus the code stays constant. A lane whose
+       step was clamped is marked with the direction, and no further step
+       in that direction is sent until the drift turns.
+     - ``rev_osc_clamp_high``, ``rev_osc_clamp_low``, ``osc_saturation``,
+       unit tests ``osc_tracker`` and ``code_file``
+   * - K22
+     - A read-center or oscillator step lands on a word that a training
+       program saved at ``TRAIN_CTRL.START``. The lane fails, the restore
+       writes the saved word over the step, and the tracker believes the
+       step applied.
+     - high
+     - From ``START`` to the end of the program every tracker delta to a
+       word that the program restores is dropped and reported to its source
+       as stale, also when it was queued before ``START``. The tracker keeps
+       its reference and sends the step again after training.
+     - ``rev_train_guard``, unit test ``code_file``
+   * - K23
+     - Program 3 loses its window before slot 8 returns or after a sweep
+       VREF_WRITE, or its restore VREF_WRITE is cut. The results showed an
+       undefined VREF or one that was only tried, with no flag.
+     - medium
+     - Results word 2 bit 17 (``VREF_UNKNOWN``) is set for every taking lane
+       of a rank whose restore VREF_WRITE did not end cleanly, with bit 16,
+       ``TRAIN_ERR`` and ``ERR_STATUS.TRAIN``. Bits 7:0 then hold the saved
+       DRAM VREF if slot 8 of the rank ended cleanly, and zero otherwise.
+     - ``rev_vref_lost_read``, ``rev_vref_restore_cut``,
+       ``rev_vref_restore_late``, unit test ``train_seq`` (``+vref_lost``)
+   * - K24
+     - ``CTRL.BOOT_FSP`` is written twice during initialization, back to the
+       first set point, while the read-center tracker's clock is stopped.
+       The votes of the first set point survive and a step comes early.
+     - medium
+     - A change of the current set point is an always-on event that wakes
+       the tracker, is held through a residency, and clears the votes at the
+       tracker's next edge.
+     - ``rev_rdc_boot_fsp``, unit test ``rdc_tracker``
+   * - K25
+     - Under back-to-back short residencies a training start waits 2,874
+       cycles (``lp_hard_train``, large build), and the specification gives
+       no bound.
+     - medium
+     - The bound ``T_START_WAIT`` is stated as a sum of register values and
+       build constants. A wait counter outside residencies, ctrlupd windows
+       and frequency changes sets ``ERR_STATUS.TRAIN_WAIT`` with its
+       interrupt when a start passes it.
+     - ``lp_hard_train``, ``rel_latency_random``, unit test ``train_wait``
+   * - K26
+     - Three planted faults (M33, M38, M42) were called equivalent after a
+       check of 12 to 20 cycles from reset, which does not show that they
+       can never change an output.
+     - medium
+     - PENDING
+     - PENDING
+   * - K27
+     - No layout of the whole block. Paths between units, and the DFI inputs
+       that reach 20 to 27 logic levels into five units, were timed only by
+       synthesis with ideal wires and no hold check.
+     - high
+     - The whole block of both builds is laid out at full size against the
+       port timing of the specification, with the clock gates and the reset
+       synchronizer. Both close at both corners with no RTL change.
+     - ``make pnr`` rows ``top.small`` and ``top.large``
+   * - K28
+     - The test enables of the three clock gates were tied low inside
+       ``fmp_top``, so a scan chain through the gated units could not shift.
+     - low
+     - A top-level input ``test_enable`` forces all three gates on. It must
+       be low in functional mode, and the testbenches hold it low.
+     - ``rev_test_enable``, unit test ``clock_gate``
+   * - K29
+     - The test that mixes all controller traffic stayed below 1,501 cycles
+       of latency, and the runs near ``AGE_MAX`` each used one kind of
+       pressure.
+     - medium
+     - A random test combines sparse and late legal windows, ctrlupd, low
+       power, frequency changes, both trackers stepping, code writes and a
+       retrain, and drives lanes to within 10% of ``AGE_MAX``.
+     - ``rel_latency_random``
+   * - K30
+     - Gaussian edge noise was used only in the deskew training test.
+     - low
+     - Every training program runs with noise on both builds, and each edge
+       and center is checked against the model's eye within a bound derived
+       from sigma and the pass rule (test plan, section Training).
+     - ``train_noise_wrlvl``, ``train_noise_rgate``, ``train_noise_read_2d``,
+       ``train_noise_write_2d``, ``train_noise_deskew``
+   * - K31
+     - Firmware changes BYTE code 6 by read-modify-write while tracking runs.
+       The whole-word write erases an oscillator step on code 4 that landed
+       between its read and its write, and a step still queued lands on top
+       of the value just written.
+     - medium
+     - ``IND_MASK`` selects the codes that an APB code write sets. A write to
+       the current set point cancels the masked codes' steps of every delta
+       for the word that has not landed, and reports them to their source as
+       dropped.
+     - ``rev_mask_osc``, ``rev_mask_queued``, unit tests ``code_file`` and
+       ``csr``
+   * - K32
+     - Under a common ramp every read-center bit steps at once and is held.
+       The next measurements sum to zero, count as quiet, and double the
+       interval while the drift is fastest.
+     - low
+     - ``HIGH_MARK`` and ``QUIET`` count only bits not on hold, and a
+       measurement with fewer than half its bits free leaves the exponent
+       and the quiet count unchanged.
+     - ``meas_rdc_interval``, ``meas_rdc_common_ramp``, unit test
+       ``rdc_tracker``
