@@ -94,6 +94,7 @@ module fmp_csr #(
     output wire [`FMP_IND_TARGET_W-1:0] ind_target,
     output wire [`FMP_IND_INDEX_W-1:0] ind_index,
     output wire [`FMP_IND_DATA_W-1:0] ind_wdata,
+    output wire [`FMP_CODES_PER_GROUP-1:0] ind_mask,
     input wire ind_cmd_done,
     input wire [`FMP_IND_DATA_W-1:0] ind_cmd_rdata,
     input wire ind_code_done,
@@ -268,6 +269,33 @@ module fmp_csr #(
       .rd_data(ind_addr_data),
       .value(ind_addr)
   );
+
+  // code write mask
+  wire ind_mask_hit;
+  wire [31:0] ind_mask_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // bits outside the field are constant zero
+  wire [31:0] ind_mask_value;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  fmp_csr_array #(
+      .COUNT (1),
+      .BASE  (`FMP_REG_IND_MASK_WORD),
+      .RESETS(`FMP_IND_MASK_RESET),
+      .MASK  (`FMP_IND_MASK_RW_MASK)
+  ) u_ind_mask (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write(reg_write),
+      .capture(capture),
+      .capture_addr(capture_addr),
+      .wdata(wdata),
+      .rd_hit(ind_mask_hit),
+      .rd_data(ind_mask_data),
+      .value(ind_mask_value)
+  );
+
+  assign ind_mask = ind_mask_value[`FMP_IND_MASK_CODES_LSB+:`FMP_IND_MASK_CODES_W];
 
   assign ind_target = ind_addr[`FMP_IND_ADDR_TARGET_LSB+:`FMP_IND_ADDR_TARGET_W];
   assign ind_index  = ind_addr[`FMP_IND_ADDR_INDEX_LSB+:`FMP_IND_ADDR_INDEX_W];
@@ -505,7 +533,7 @@ module fmp_csr #(
 
   // the indirect bits read 0 because the bus is held while an access runs
   wire local_hit = read_only_hit | commit_hit | worst_hit | ind_ctrl_hit | ind_data_hit |
-      ind_addr_hit;
+      ind_addr_hit | ind_mask_hit;
   wire [31:0] local_data =
       ({32{id_hit}} & `FMP_ID_RESET) |
       ({32{build_hit}} & build_value) |
@@ -514,7 +542,7 @@ module fmp_csr #(
       ({32{worst_hit}} & worst_value) |
       ({32{commit_hit}} & commit_value) |
       ({32{fsp_switch_hit}} & switch_value) |
-      ind_addr_data | ind_data_value;
+      ind_addr_data | ind_mask_data | ind_data_value;
 
   wire [31:0] read_value = local_data | config_data | shadow_data | sticky_data;
   wire mapped = local_hit | config_hit | shadow_hit | sticky_hit;
