@@ -21,6 +21,7 @@ module fmp_code_file #(
     input wire [`FMP_IND_INDEX_W-1:0] ind_index,
     input wire [`FMP_IND_DATA_W-1:0] ind_wdata,
     /* verilator lint_on UNUSEDSIGNAL */
+    input wire [`FMP_CODES_PER_GROUP-1:0] ind_mask,
     output wire ind_code_done,
     output wire [`FMP_IND_DATA_W-1:0] ind_code_rdata,
 
@@ -52,6 +53,10 @@ module fmp_code_file #(
     output wire train_rd_done,
     output wire [`FMP_GROUP_W-1:0] train_rd_data,
 
+    input wire [`FMP_FSP_W-1:0] guard_fsp,
+    input wire [`FMP_MAX_LANES-1:0] guard_lanes,
+    input wire [`FMP_NUM_GROUPS-1:0] guard_groups,
+
     input wire train_beat_valid,
     input wire [`FMP_LANE_W-1:0] train_beat_lane,
     input wire [`FMP_GROUP_SEL_W-1:0] train_beat_group,
@@ -68,6 +73,7 @@ module fmp_code_file #(
     output wire [`FMP_CODES_PER_GROUP-1:0] delta_resp_mask,
     output wire [`FMP_CODES_PER_GROUP-1:0] delta_resp_sat,
     output wire delta_resp_stale,
+    output wire delta_resp_cancel,
     output wire delta_busy,
 
     output wire [NUM_LANES-1:0] lane_dirty,
@@ -129,6 +135,7 @@ module fmp_code_file #(
   reg [`FMP_GROUP_W-1:0] s1_data_reg;
   reg [CODES-1:0] s1_touched_reg;
   reg s1_forward_reg;
+  reg s1_cancel_reg;
 
   reg s2_valid_reg;
   reg s2_write_reg;
@@ -136,6 +143,8 @@ module fmp_code_file #(
   reg s2_set_dirty_reg;
   reg s2_delta_reg;
   reg s2_stale_reg;
+  reg s2_cancel_reg;
+  reg [`FMP_GROUP_W-1:0] s2_active_result_reg;
   reg [`FMP_SRC_W-1:0] s2_source_reg;
   reg [`FMP_LANE_W-1:0] s2_lane_reg;
   reg [`FMP_GROUP_SEL_W-1:0] s2_group_reg;
@@ -225,6 +234,7 @@ module fmp_code_file #(
   wire [ADDR_W-1:0] head_addr;
   wire [`FMP_GROUP_W-1:0] head_data;
   wire [CODES-1:0] head_touched;
+  wire head_cancelled;
   wire queue_empty;
   wire queue_holds_delta;
 
@@ -243,6 +253,11 @@ module fmp_code_file #(
       .s_group(in_group),
       .s_addr(word_address(in_fsp, in_lane, in_group)),
       .s_data(in_data),
+      .s_mask(apb_write_request ? ind_mask : {CODES{1'b1}}),
+      .s_cancels(apb_write_request && (ind_index[7:6] == cur_fsp)),
+      .guard_fsp(guard_fsp),
+      .guard_lanes(guard_lanes),
+      .guard_groups(guard_groups),
       .m_valid(head_valid),
       .m_ready(head_ready),
       .m_source(head_source),
@@ -252,6 +267,7 @@ module fmp_code_file #(
       .m_addr(head_addr),
       .m_data(head_data),
       .m_touched(head_touched),
+      .m_cancelled(head_cancelled),
       .empty(queue_empty),
       .holds_delta(queue_holds_delta)
   );
@@ -261,7 +277,10 @@ module fmp_code_file #(
   wire landing_open = !apply_busy;
   wire landing_pop = head_valid && landing_open && !s2_valid_reg;
   wire head_delta = (head_source == `FMP_SRC_RDC) || (head_source == `FMP_SRC_OSC);
-  wire landing_read = landing_pop && head_delta;
+  // a write of part of a word merges into both copies
+  wire head_part = !head_delta && !(&head_touched);
+  wire landing_read = landing_pop && (head_delta || head_part);
+  wire landing_active_read = landing_pop && head_part;
   assign head_ready = landing_open && !s2_valid_reg;
 
   always @(posedge clk) begin
@@ -282,6 +301,7 @@ module fmp_code_file #(
       s1_data_reg <= head_data;
       s1_touched_reg <= head_touched;
       s1_forward_reg <= s1_valid_reg && (s1_addr_reg == head_addr);
+      s1_cancel_reg <= head_cancelled;
     end
   end
 
@@ -293,6 +313,25 @@ module fmp_code_file #(
   wire s2_same_word = s2_valid_reg && s2_write_reg && (s2_addr_reg == s1_addr_reg);
   wire s1_word_valid = word_valid_span[s1_addr_reg] || s2_same_word;
   wire s1_stale = s1_delta && (!s1_current || !s1_word_valid);
+
+  // guarded deltas and cancelled steps are dropped, not stale
+  wire [`FMP_NUM_GROUPS:0] s1_guard_groups = {1'b0, guard_groups};
+  wire s1_guarded = guard_lanes[s1_lane_reg] && s1_guard_groups[s1_group_reg] && (s1_fsp_reg == guard_fsp);
+  wire s1_drop = s1_delta && (s1_cancel_reg || s1_guarded);
+  wire s1_lost = s1_stale || s1_drop;
+
+  // codes outside the mask of a word write keep their value in each copy
+  reg [`FMP_GROUP_W-1:0] code_mask;
+
+  always @(*) begin
+    for (k = 0; k < CODES; k = k + 1) begin
+      code_mask[k*CODE_W+:CODE_W] = {CODE_W{s1_touched_reg[k]}};
+    end
+  end
+
+  wire [`FMP_GROUP_W-1:0] active_base =
+      (s1_forward_reg && s2_valid_reg && s2_write_active_reg) ? s2_active_result_reg : active_read_data;
+  wire [`FMP_GROUP_W-1:0] active_result = (active_base & ~code_mask) | (s1_data_reg & code_mask);
   wire [`FMP_GROUP_W-1:0] modify_base =
       (s1_forward_reg && s2_valid_reg && s2_write_reg) ? s2_result_reg : pending_read_data;
 
@@ -301,7 +340,7 @@ module fmp_code_file #(
   reg [CODE_W+1:0] code_sum;
 
   always @(*) begin
-    modify_result = s1_data_reg;
+    modify_result = (modify_base & ~code_mask) | (s1_data_reg & code_mask);
     modify_sat = {CODES{1'b0}};
     code_sum = {(CODE_W + 2) {1'b0}};
     if (s1_delta) begin
@@ -330,23 +369,25 @@ module fmp_code_file #(
       s2_delta_reg <= 1'b0;
     end else begin
       s2_valid_reg <= s1_valid_reg;
-      s2_write_reg <= s1_valid_reg && !s1_stale;
+      s2_write_reg <= s1_valid_reg && !s1_lost;
       s2_write_active_reg <= s1_valid_reg && !s1_delta && (!s1_current || s1_train);
-      s2_set_dirty_reg <= s1_valid_reg && !s1_stale && s1_current && !s1_train;
+      s2_set_dirty_reg <= s1_valid_reg && !s1_lost && s1_current && !s1_train;
       s2_delta_reg <= s1_valid_reg && s1_delta;
     end
   end
 
   always @(posedge clk) begin
     if (s1_valid_reg) begin
-      s2_stale_reg <= s1_stale;
+      s2_stale_reg <= s1_lost;
+      s2_cancel_reg <= s1_drop;
       s2_source_reg <= s1_source_reg;
       s2_lane_reg <= s1_lane_reg;
       s2_group_reg <= s1_group_reg;
       s2_addr_reg <= s1_addr_reg;
       s2_result_reg <= modify_result;
+      s2_active_result_reg <= active_result;
       s2_mask_reg <= s1_touched_reg;
-      s2_sat_reg <= s1_stale ? {CODES{1'b0}} : modify_sat;
+      s2_sat_reg <= s1_lost ? {CODES{1'b0}} : modify_sat;
     end
   end
 
@@ -357,6 +398,7 @@ module fmp_code_file #(
   assign delta_resp_mask = s2_mask_reg;
   assign delta_resp_sat = s2_sat_reg;
   assign delta_resp_stale = s2_stale_reg;
+  assign delta_resp_cancel = s2_cancel_reg;
 
   // a tracker delta taken and not yet answered, registered; the set point
   // must not change under it, or it lands as stale
@@ -505,9 +547,10 @@ module fmp_code_file #(
   // active copy
   wire landing_active_write = s2_valid_reg && s2_write_active_reg;
   assign active_write = landing_active_write || beat_active_write;
-  assign active_enable = active_write || (read_issue && read_active);
-  assign active_addr = landing_active_write ? s2_addr_reg : beat_active_write ? beat_active_addr : read_addr;
-  assign active_write_data = landing_active_write ? s2_result_reg : beat_active_data;
+  assign active_enable = active_write || landing_active_read || (read_issue && read_active);
+  assign active_addr = landing_active_write ? s2_addr_reg : beat_active_write ? beat_active_addr :
+      landing_active_read ? head_addr : read_addr;
+  assign active_write_data = landing_active_write ? s2_active_result_reg : beat_active_data;
 
   fmp_ram_sp #(
       .DEPTH (WORDS),

@@ -16,6 +16,12 @@ module fmp_delta_queue #(
     input wire [`FMP_GROUP_SEL_W-1:0] s_group,
     input wire [ADDR_W-1:0] s_addr,
     input wire [`FMP_GROUP_W-1:0] s_data,
+    input wire [`FMP_CODES_PER_GROUP-1:0] s_mask,
+    input wire s_cancels,
+
+    input wire [`FMP_FSP_W-1:0] guard_fsp,
+    input wire [`FMP_MAX_LANES-1:0] guard_lanes,
+    input wire [`FMP_NUM_GROUPS-1:0] guard_groups,
 
     output wire m_valid,
     input wire m_ready,
@@ -26,6 +32,7 @@ module fmp_delta_queue #(
     output wire [ADDR_W-1:0] m_addr,
     output wire [`FMP_GROUP_W-1:0] m_data,
     output wire [`FMP_CODES_PER_GROUP-1:0] m_touched,
+    output wire m_cancelled,
 
     output wire empty,
     output wire holds_delta
@@ -48,6 +55,7 @@ module fmp_delta_queue #(
   reg [ADDR_W-1:0] stage_addr_reg;
   reg [`FMP_GROUP_W-1:0] stage_data_reg;
   reg [CODES-1:0] stage_touched_reg;
+  reg stage_cancels_reg;
 
   // entries
   reg [DEPTH-1:0] slot_valid_reg;
@@ -59,6 +67,7 @@ module fmp_delta_queue #(
   reg [ADDR_W-1:0] entry_addr_reg[0:DEPTH-1];
   reg [`FMP_GROUP_W-1:0] entry_data_reg[0:DEPTH-1];
   reg [CODES-1:0] entry_touched_reg[0:DEPTH-1];
+  reg [CODES-1:0] entry_cancel_reg[0:DEPTH-1];
 
   reg [PTR_W-1:0] head_reg;
   reg [PTR_W-1:0] tail_reg;
@@ -76,7 +85,9 @@ module fmp_delta_queue #(
   reg merged_fits;
   reg [STEP_W:0] step_sum;
 
-  wire pop = m_valid && m_ready;
+  wire take = m_valid && m_ready;
+  wire split;
+  wire pop = take && !split;
   wire [DEPTH-1:0] head_select = {{(DEPTH - 1) {1'b0}}, 1'b1} << head_reg;
   wire [DEPTH-1:0] tail_select = {{(DEPTH - 1) {1'b0}}, 1'b1} << tail_reg;
   wire push = s_valid && s_ready;
@@ -87,17 +98,20 @@ module fmp_delta_queue #(
   wire do_merge;
   wire do_append;
 
+  // a code write to the current set point cancels, on its mask, the deltas of its word queued ahead
+  wire write_cancel = stage_valid_reg && stage_cancels_reg;
+
   // the staged entry counts against the depth, so the stage never waits
   assign s_ready = (count_reg < LAST_COUNT) || ((count_reg == LAST_COUNT) && !stage_valid_reg);
 
-  assign m_valid = slot_valid_reg[head_reg];
+  // the head waits one cycle while a code write of its word cancels behind it
+  assign m_valid = slot_valid_reg[head_reg] && !(write_cancel && stage_match_reg[head_reg]);
   assign m_source = entry_source_reg[head_reg];
   assign m_fsp = entry_fsp_reg[head_reg];
   assign m_lane = entry_lane_reg[head_reg];
   assign m_group = entry_group_reg[head_reg];
   assign m_addr = entry_addr_reg[head_reg];
   assign m_data = entry_data_reg[head_reg];
-  assign m_touched = entry_touched_reg[head_reg];
   assign empty = (count_reg == {(PTR_W + 1) {1'b0}}) && !stage_valid_reg;
 
   // tracker deltas staged or queued
@@ -114,12 +128,50 @@ module fmp_delta_queue #(
       ((stage_source_reg == `FMP_SRC_RDC) || (stage_source_reg == `FMP_SRC_OSC));
   assign holds_delta = stage_delta || (|slot_delta);
 
-  // codes with a nonzero step
+  // codes with a nonzero step, or the codes a whole-word write sets
   always @(*) begin
     for (k = 0; k < CODES; k = k + 1) begin
-      input_touched[k] = |s_data[k*STEP_W+:STEP_W];
+      input_touched[k] = input_is_delta ? (|s_data[k*STEP_W+:STEP_W]) : s_mask[k];
     end
   end
+
+  // guarded words
+  function guarded;
+    input [`FMP_FSP_W-1:0] word_fsp;
+    input [`FMP_LANE_W-1:0] word_lane;
+    input [`FMP_GROUP_SEL_W-1:0] word_group;
+    input [`FMP_FSP_W-1:0] fsp;
+    input [`FMP_MAX_LANES-1:0] lanes;
+    input [`FMP_NUM_GROUPS:0] groups;
+    begin
+      guarded = lanes[word_lane] && groups[word_group] && (word_fsp == fsp);
+    end
+  endfunction
+
+  wire [`FMP_NUM_GROUPS:0] guard_group_select = {1'b0, guard_groups};
+
+  reg [DEPTH-1:0] entry_guarded;
+  reg [DEPTH-1:0] entry_cancelling;
+
+  always @(*) begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      entry_guarded[i] = slot_delta[i] && guarded(
+          entry_fsp_reg[i], entry_lane_reg[i], entry_group_reg[i], guard_fsp, guard_lanes, guard_group_select);
+      entry_cancelling[i] = |entry_cancel_reg[i];
+    end
+  end
+
+  wire stage_guarded = stage_delta &&
+      guarded(stage_fsp_reg, stage_lane_reg, stage_group_reg, guard_fsp, guard_lanes, guard_group_select);
+
+  // a head with cancelled and live steps is taken twice: first its cancelled codes alone, then the
+  // rest, so that each part gets its own response
+  wire [CODES-1:0] head_cancel = entry_cancel_reg[head_reg];
+  wire [CODES-1:0] head_touched = entry_touched_reg[head_reg];
+  wire head_cancelling = |head_cancel;
+  assign split = head_cancelling && |(head_touched & ~head_cancel);
+  assign m_touched = head_cancelling ? head_cancel : head_touched;
+  assign m_cancelled = head_cancelling || entry_guarded[head_reg];
 
   // entries holding the incoming word after this cycle's pop and append
   always @(*) begin
@@ -164,9 +216,9 @@ module fmp_delta_queue #(
     end
   end
 
-  // the head is never merged into while it may leave
+  // the head is never merged into while it may leave, and no entry with cancelled steps is
   assign do_merge = stage_valid_reg && (|stage_candidate_reg) && merged_fits &&
-      !(m_ready && candidate_at_head);
+      !(m_ready && candidate_at_head) && !(|(stage_candidate_reg & entry_cancelling));
   assign do_append = stage_valid_reg && !do_merge;
 
   // stage
@@ -187,6 +239,7 @@ module fmp_delta_queue #(
       stage_addr_reg <= s_addr;
       stage_data_reg <= s_data;
       stage_touched_reg <= input_touched;
+      stage_cancels_reg <= s_cancels;
     end
   end
 
@@ -226,12 +279,52 @@ module fmp_delta_queue #(
     end
   end
 
+  // touched and cancelled codes
+  reg [CODES-1:0] touched_next[0:DEPTH-1];
+  reg [CODES-1:0] cancel_next[0:DEPTH-1];
+  reg [CODES-1:0] cancel_kept;
+  reg guard_now;
+  reg write_now;
+
+  always @(*) begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      touched_next[i] = entry_touched_reg[i];
+      cancel_kept = entry_cancel_reg[i];
+      guard_now = entry_guarded[i];
+      write_now = write_cancel && stage_match_reg[i] && slot_delta[i];
+      if (do_append && tail_select[i]) begin
+        touched_next[i] = stage_touched_reg;
+        cancel_kept = {CODES{1'b0}};
+        guard_now = stage_guarded;
+        write_now = 1'b0;
+      end else if (do_merge && stage_candidate_reg[i]) begin
+        touched_next[i] = entry_touched_reg[i] | stage_touched_reg;
+      end else if (take && split && head_select[i]) begin
+        touched_next[i] = entry_touched_reg[i] & ~entry_cancel_reg[i];
+        cancel_kept = {CODES{1'b0}};
+      end
+      cancel_next[i] = cancel_kept | (touched_next[i] & {CODES{guard_now}}) |
+          (touched_next[i] & stage_touched_reg & {CODES{write_now}});
+    end
+  end
+
+  always @(posedge clk) begin
+    for (i = 0; i < DEPTH; i = i + 1) begin
+      entry_touched_reg[i] <= touched_next[i];
+      entry_cancel_reg[i]  <= cancel_next[i];
+    end
+  end
+
   // entry contents
   always @(posedge clk) begin
     for (i = 0; i < DEPTH; i = i + 1) begin
       if (do_merge && stage_candidate_reg[i]) begin
         entry_data_reg[i][STEPS_W-1:0] <= merged_steps;
-        entry_touched_reg[i] <= entry_touched_reg[i] | stage_touched_reg;
+      end
+      for (k = 0; k < CODES; k = k + 1) begin
+        if (take && split && head_select[i] && head_cancel[k]) begin
+          entry_data_reg[i][k*STEP_W+:STEP_W] <= {STEP_W{1'b0}};
+        end
       end
     end
     if (do_append) begin
@@ -241,7 +334,6 @@ module fmp_delta_queue #(
       entry_group_reg[tail_reg] <= stage_group_reg;
       entry_addr_reg[tail_reg] <= stage_addr_reg;
       entry_data_reg[tail_reg] <= stage_data_reg;
-      entry_touched_reg[tail_reg] <= stage_touched_reg;
     end
   end
 

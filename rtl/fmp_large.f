@@ -19,6 +19,7 @@ fmp_lp_clock_enables.v
 fmp_lp_freq.v
 fmp_code_stream.v
 fmp_code_file.v
+fmp_train_guard.v
 fmp_cmd_inject.v
 fmp_rdc_tracker.v
 fmp_rdc_sample.v

@@ -136,6 +136,7 @@ module fmp_top #(
   wire [`FMP_IND_TARGET_W-1:0] ind_target;
   wire [`FMP_IND_INDEX_W-1:0] ind_index;
   wire [`FMP_IND_DATA_W-1:0] ind_wdata;
+  wire [`FMP_CODES_PER_GROUP-1:0] ind_mask;
   wire ind_cmd_done;
   wire [`FMP_IND_DATA_W-1:0] ind_cmd_rdata;
   wire ind_code_done;
@@ -277,6 +278,7 @@ module fmp_top #(
   wire [`FMP_CODES_PER_GROUP-1:0] delta_resp_mask;
   wire [`FMP_CODES_PER_GROUP-1:0] delta_resp_sat;
   wire delta_resp_stale;
+  wire delta_resp_cancel;
   wire delta_busy;
 
   // errors
@@ -418,6 +420,7 @@ module fmp_top #(
       .ind_target(ind_target),
       .ind_index(ind_index),
       .ind_wdata(ind_wdata),
+      .ind_mask(ind_mask),
       .ind_cmd_done(ind_cmd_done),
       .ind_cmd_rdata(ind_cmd_rdata),
       .ind_code_done(ind_code_done),
@@ -475,7 +478,7 @@ module fmp_top #(
   assign err_set[`FMP_ERR_FREQ_UNMAPPED] = err_freq_unmapped;
   assign err_set[`FMP_ERR_FSP_INVALID] = err_fsp_invalid;
   assign err_set[`FMP_ERR_MEAS_TIMEOUT] = err_meas_timeout;
-  assign err_set[`FMP_ERR_DELTA_STALE] = delta_resp_valid & delta_resp_stale;
+  assign err_set[`FMP_ERR_DELTA_STALE] = delta_resp_valid & delta_resp_stale & ~delta_resp_cancel;
   assign err_set[`FMP_ERR_TRAIN] = err_train;
   assign err_set[`FMP_ERR_LP_PROTOCOL] = err_lp_protocol;
   assign err_set[`FMP_ERR_CTRLUPD] = err_ctrlupd;
@@ -748,6 +751,31 @@ module fmp_top #(
       .meas_age(meas_age)
   );
 
+  // words that a running training program will replace
+  wire [`FMP_FSP_W-1:0] guard_fsp;
+  wire [`FMP_MAX_LANES-1:0] guard_lanes;
+  wire [`FMP_NUM_GROUPS-1:0] guard_groups;
+
+  fmp_train_guard #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_RANKS(NUM_RANKS),
+      .NUM_LANES(NUM_LANES)
+  ) u_train_guard (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .cfg_ch_en(cfg_ch_en[NUM_CHANNELS-1:0]),
+      .cfg_train_program(cfg_train_program),
+      .cfg_train_lanes(cfg_train_lanes),
+      .cur_fsp(cur_fsp),
+      .train_start(train_start),
+      .seq_train_start(seq_train_start),
+      .train_start_held(train_start_held),
+      .train_busy(train_busy),
+      .guard_fsp(guard_fsp),
+      .guard_lanes(guard_lanes),
+      .guard_groups(guard_groups)
+  );
+
   // code storage and apply stream
   fmp_code_file #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -765,6 +793,7 @@ module fmp_top #(
       .ind_target(ind_target),
       .ind_index(ind_index),
       .ind_wdata(ind_wdata),
+      .ind_mask(ind_mask),
       .ind_code_done(ind_code_done),
       .ind_code_rdata(ind_code_rdata),
       .rdc_delta_valid(rdc_delta_valid),
@@ -791,6 +820,9 @@ module fmp_top #(
       .train_rd_group(train_rd_group),
       .train_rd_done(train_rd_done),
       .train_rd_data(train_rd_data),
+      .guard_fsp(guard_fsp),
+      .guard_lanes(guard_lanes),
+      .guard_groups(guard_groups),
       .train_beat_valid(train_beat_valid),
       .train_beat_lane(train_beat_lane),
       .train_beat_group(train_beat_group),
@@ -805,6 +837,7 @@ module fmp_top #(
       .delta_resp_mask(delta_resp_mask),
       .delta_resp_sat(delta_resp_sat),
       .delta_resp_stale(delta_resp_stale),
+      .delta_resp_cancel(delta_resp_cancel),
       .delta_busy(delta_busy),
       .lane_dirty(lane_dirty),
       .lane_inflight(lane_inflight),

@@ -41,6 +41,7 @@ module tb_code_file;
     int group;
     word_t data;
     logic [Codes-1:0] touched;
+    logic [Codes-1:0] cancel;
     bit dirty;
   } entry_t;
 
@@ -51,6 +52,7 @@ module tb_code_file;
     int lane;
     int group;
     word_t data;
+    logic [Codes-1:0] mask;
   } ind_item_t;
 
   typedef struct {
@@ -60,6 +62,7 @@ module tb_code_file;
     logic [Codes-1:0] mask;
     logic [Codes-1:0] sat;
     bit stale;
+    bit cancel;
   } response_t;
 
   // clock and reset
@@ -76,6 +79,7 @@ module tb_code_file;
   logic [`FMP_IND_TARGET_W-1:0] ind_target;
   logic [`FMP_IND_INDEX_W-1:0] ind_index;
   logic [`FMP_IND_DATA_W-1:0] ind_wdata;
+  logic [Codes-1:0] ind_mask;
   logic ind_code_done;
   logic [`FMP_IND_DATA_W-1:0] ind_code_rdata;
   logic rdc_delta_valid;
@@ -116,6 +120,7 @@ module tb_code_file;
   logic [Codes-1:0] delta_resp_mask;
   logic [Codes-1:0] delta_resp_sat;
   logic delta_resp_stale;
+  logic delta_resp_cancel;
   logic delta_busy;
   logic [NumLanes-1:0] lane_dirty;
   logic [NumLanes-1:0] lane_inflight;
@@ -131,6 +136,38 @@ module tb_code_file;
   logic [`FMP_BYTE_W-1:0] m_code_byte;
   logic [`FMP_GROUP_SEL_W-1:0] m_code_group;
   logic [`FMP_GROUP_W-1:0] m_code_data;
+
+  // training state seen by the guard
+  logic [NumChannels-1:0] cfg_ch_en;
+  logic [`FMP_TRAIN_PROG_W-1:0] cfg_train_program;
+  logic [`FMP_MAX_LANES-1:0] cfg_train_lanes;
+  logic train_start;
+  logic seq_train_start;
+  logic train_start_held;
+  logic train_busy;
+  logic [`FMP_FSP_W-1:0] guard_fsp;
+  logic [`FMP_MAX_LANES-1:0] guard_lanes;
+  logic [`FMP_NUM_GROUPS-1:0] guard_groups;
+
+  fmp_train_guard #(
+    .NUM_CHANNELS(NumChannels),
+    .NUM_RANKS(NumRanks),
+    .NUM_LANES(NumLanes)
+  ) u_guard (
+    .clk(clk),
+    .rst_n(rst_n),
+    .cfg_ch_en(cfg_ch_en),
+    .cfg_train_program(cfg_train_program),
+    .cfg_train_lanes(cfg_train_lanes),
+    .cur_fsp(cur_fsp),
+    .train_start(train_start),
+    .seq_train_start(seq_train_start),
+    .train_start_held(train_start_held),
+    .train_busy(train_busy),
+    .guard_fsp(guard_fsp),
+    .guard_lanes(guard_lanes),
+    .guard_groups(guard_groups)
+  );
 
   fmp_code_file #(
     .NUM_CHANNELS(NumChannels),
@@ -148,6 +185,7 @@ module tb_code_file;
     .ind_target(ind_target),
     .ind_index(ind_index),
     .ind_wdata(ind_wdata),
+    .ind_mask(ind_mask),
     .ind_code_done(ind_code_done),
     .ind_code_rdata(ind_code_rdata),
     .rdc_delta_valid(rdc_delta_valid),
@@ -174,6 +212,9 @@ module tb_code_file;
     .train_rd_group(train_rd_group),
     .train_rd_done(train_rd_done),
     .train_rd_data(train_rd_data),
+    .guard_fsp(guard_fsp),
+    .guard_lanes(guard_lanes),
+    .guard_groups(guard_groups),
     .train_beat_valid(train_beat_valid),
     .train_beat_lane(train_beat_lane),
     .train_beat_group(train_beat_group),
@@ -188,6 +229,7 @@ module tb_code_file;
     .delta_resp_mask(delta_resp_mask),
     .delta_resp_sat(delta_resp_sat),
     .delta_resp_stale(delta_resp_stale),
+    .delta_resp_cancel(delta_resp_cancel),
     .delta_busy(delta_busy),
     .lane_dirty(lane_dirty),
     .lane_inflight(lane_inflight),
@@ -231,6 +273,19 @@ module tb_code_file;
   entry_t stage_model;
   bit stage_model_valid;
   response_t response_model[$];
+
+  // entry in the read-modify-write, and whether its steps were dropped before it left the queue
+  entry_t s1_model;
+  bit s1_model_valid;
+  bit s1_model_cancelled;
+  bit split_this_cycle;
+  // the batch snapshot waits for an entry that left the queue in the batch_start cycle
+  bit snapshot_late;
+
+  // guard model: the words that a running training program replaces
+  int guard_fsp_model;
+  bit [NumLanes-1:0] guard_lanes_model;
+  bit [Groups-1:0] guard_groups_model;
 
   // training port model
   typedef struct {
@@ -293,6 +348,13 @@ module tb_code_file;
   int forwarded;
   bit delta_busy_expected;
   int delta_busy_cycles;
+  int masked_writes;
+  int write_cancels;
+  int splits;
+  int cancel_responses;
+  int guard_drops;
+  int guard_queued_drops;
+  int guard_unguarded;
 
   function automatic int index_of(input int fsp, input int lane, input int group);
     return fsp * 64 + lane * 4 + group;
@@ -312,17 +374,52 @@ module tb_code_file;
     return int'($signed(steps[4*k+:4]));
   endfunction
 
-  // queue model: merge or append
+  function automatic word_t code_mask(input logic [Codes-1:0] mask);
+    word_t expanded;
+    for (int k = 0; k < Codes; k++) expanded[8*k+:8] = {8{mask[k]}};
+    return expanded;
+  endfunction
+
+  // groups that each program's restore and result writes replace
+  function automatic bit [Groups-1:0] replaced_groups(input int program_number);
+    case (program_number)
+      0, 1: return 3'b100;
+      2: return 3'b101;
+      3: return 3'b010;
+      4: return 3'b001;
+      default: return 3'b000;
+    endcase
+  endfunction
+
+  function automatic bit [NumLanes-1:0] taking_lanes();
+    bit [NumLanes-1:0] lanes;
+    for (int l = 0; l < NumLanes; l++) lanes[l] = cfg_train_lanes[l] && cfg_ch_en[l/(NumRanks*2)];
+    return lanes;
+  endfunction
+
+  function automatic bit training_running();
+    return train_busy || train_start_held;
+  endfunction
+
+  // a delta to a word that a running program replaces, in the current cycle
+  function automatic bit guard_hit(input entry_t entry);
+    return is_delta(entry.source) && training_running() && guard_lanes_model[entry.lane] &&
+        guard_groups_model[entry.group] && entry.fsp == guard_fsp_model;
+  endfunction
+
+  // queue model: merge or append; no delta merges into an entry with cancelled steps
   task automatic model_enqueue(input entry_t entry);
     int young;
     young = -1;
+    entry.cancel = '0;
     for (int i = 0; i < queue_model.size(); i++) begin
       if (queue_model[i].fsp == entry.fsp && queue_model[i].lane == entry.lane &&
           queue_model[i].group == entry.group) begin
         young = i;
       end
     end
-    if (young >= 0 && is_delta(entry.source) && queue_model[young].source == entry.source) begin
+    if (young >= 0 && is_delta(entry.source) && queue_model[young].source == entry.source &&
+        queue_model[young].cancel == '0 && !(young == 0 && split_this_cycle)) begin
       bit fits;
       word_t merged;
       fits = 1'b1;
@@ -343,15 +440,17 @@ module tb_code_file;
     queue_model.push_back(entry);
   endtask
 
-  // landing of the oldest entry
+  // the oldest entry leaves the queue; an entry with cancelled and live steps leaves its cancelled
+  // codes first and stays
   task automatic model_land();
     entry_t entry;
-    response_t response;
+    entry_t view;
+    bit cancelled;
     if (queue_model.size() == 0) begin
       fail("landing with an empty model queue");
       return;
     end
-    entry = queue_model.pop_front();
+    entry = queue_model[0];
     if (u_dut.head_source != entry.source[`FMP_SRC_W-1:0] ||
         u_dut.head_fsp != entry.fsp[`FMP_FSP_W-1:0] ||
         u_dut.head_lane != entry.lane[`FMP_LANE_W-1:0] ||
@@ -360,19 +459,61 @@ module tb_code_file;
                      u_dut.head_source, u_dut.head_fsp, u_dut.head_lane, u_dut.head_group,
                      entry.source, entry.fsp, entry.lane, entry.group));
     end
+    view = entry;
+    if (entry.cancel != '0 && (entry.touched & ~entry.cancel) != '0) begin
+      view.touched = entry.cancel;
+      cancelled = 1'b1;
+      queue_model[0].touched = entry.touched & ~entry.cancel;
+      for (int k = 0; k < Codes; k++) if (entry.cancel[k]) queue_model[0].data[4*k+:4] = 4'd0;
+      queue_model[0].cancel = '0;
+      split_this_cycle = 1'b1;
+      splits++;
+    end else begin
+      void'(queue_model.pop_front());
+      cancelled = entry.cancel != '0 || guard_hit(entry);
+      if (guard_hit(entry)) guard_drops++;
+    end
+    if (u_dut.head_touched !== view.touched || u_dut.head_cancelled !== cancelled) begin
+      fail($sformatf("leaving entry codes %h cancelled %b, expected %h %b", u_dut.head_touched,
+                     u_dut.head_cancelled, view.touched, cancelled));
+    end
+    s1_model = view;
+    s1_model_cancelled = cancelled;
+    s1_model_valid = 1'b1;
+  endtask
+
+  task automatic model_dirty(input int lane);
+    if (snapshot_late) begin
+      inflight_model[lane] = 1'b1;
+      queued_model[lane] = 1'b1;
+    end else begin
+      dirty_model[lane] = 1'b1;
+    end
+  endtask
+
+  // read-modify-write, one cycle after the entry left the queue
+  task automatic model_modify();
+    entry_t entry;
+    response_t response;
+    word_t mask;
+    entry = s1_model;
+    s1_model_valid = 1'b0;
     if (!is_delta(entry.source)) begin
       word_ref_t landed;
       landed.lane = entry.lane;
       landed.group = entry.group;
       landed.data = entry.data;
       word_set_model.push_back(landed);
-      pending_model[entry.fsp][entry.lane][entry.group] = entry.data;
+      mask = code_mask(entry.touched);
+      pending_model[entry.fsp][entry.lane][entry.group] =
+          (pending_model[entry.fsp][entry.lane][entry.group] & ~mask) | (entry.data & mask);
       valid_model[entry.fsp][entry.lane][entry.group] = 1'b1;
       if (entry.fsp == int'(cur_fsp) && entry.source != SrcTrain) begin
-        dirty_model[entry.lane] = 1'b1;
+        model_dirty(entry.lane);
       end else begin
-        active_model[entry.fsp][entry.lane][entry.group] = entry.data;
-        active_known[entry.fsp][entry.lane][entry.group] = 1'b1;
+        active_model[entry.fsp][entry.lane][entry.group] =
+            (active_model[entry.fsp][entry.lane][entry.group] & ~mask) | (entry.data & mask);
+        if (entry.touched == '1) active_known[entry.fsp][entry.lane][entry.group] = 1'b1;
       end
       return;
     end
@@ -381,7 +522,11 @@ module tb_code_file;
     response.group = entry.group;
     response.mask = entry.touched;
     response.sat = '0;
-    response.stale = entry.fsp != int'(cur_fsp) || !valid_model[entry.fsp][entry.lane][entry.group];
+    response.cancel = s1_model_cancelled || guard_hit(entry);
+    response.stale = response.cancel || entry.fsp != int'(cur_fsp) ||
+        !valid_model[entry.fsp][entry.lane][entry.group];
+    if (response.cancel) cancel_responses++;
+    if (guard_hit(entry)) guard_drops++;
     if (!response.stale) begin
       word_t word;
       word = pending_model[entry.fsp][entry.lane][entry.group];
@@ -398,9 +543,45 @@ module tb_code_file;
         word[8*k+:8] = 8'(code);
       end
       pending_model[entry.fsp][entry.lane][entry.group] = word;
-      dirty_model[entry.lane] = 1'b1;
+      model_dirty(entry.lane);
+      if (training_running()) guard_unguarded++;
     end
     response_model.push_back(response);
+  endtask
+
+  // cancels of the current cycle, after this cycle's entry has joined the queue
+  task automatic model_cancel(input bit write_taken, input entry_t write);
+    foreach (queue_model[i]) begin
+      if (guard_hit(queue_model[i]) && queue_model[i].cancel != queue_model[i].touched) begin
+        queue_model[i].cancel = queue_model[i].touched;
+        guard_queued_drops++;
+      end
+      if (write_taken && is_delta(queue_model[i].source) && write.fsp == int'(cur_fsp) &&
+          queue_model[i].fsp == write.fsp && queue_model[i].lane == write.lane &&
+          queue_model[i].group == write.group && (queue_model[i].touched & write.touched) != '0) begin
+        queue_model[i].cancel |= queue_model[i].touched & write.touched;
+        write_cancels++;
+      end
+    end
+  endtask
+
+  // guard registers, updated at the edge
+  task automatic model_guard();
+    if (guard_lanes !== (training_running() ? `FMP_MAX_LANES'(guard_lanes_model) : '0) ||
+        guard_groups !== (training_running() ? guard_groups_model : '0) ||
+        (training_running() && int'(guard_fsp) != guard_fsp_model)) begin
+      fail($sformatf("guard lanes %h groups %b fsp %0d, expected %h %b %0d", guard_lanes, guard_groups,
+                     guard_fsp, guard_lanes_model, guard_groups_model, guard_fsp_model));
+    end
+    if (train_start && !training_running()) begin
+      guard_fsp_model = int'(cur_fsp);
+      guard_lanes_model = taking_lanes();
+      guard_groups_model = replaced_groups(int'(cfg_train_program));
+    end else if (seq_train_start && train_start_held && !train_busy) begin
+      guard_fsp_model = int'(cur_fsp);
+      guard_lanes_model |= taking_lanes();
+      guard_groups_model |= replaced_groups(int'(cfg_train_program));
+    end
   endtask
 
   // monitor and model, on values before the edge
@@ -421,7 +602,8 @@ module tb_code_file;
         fail($sformatf("delta_busy %b, expected %b", delta_busy, delta_busy_expected));
       end
       if (delta_busy) delta_busy_cycles++;
-      delta_held = (stage_model_valid && is_delta(stage_model.source)) || response_model.size() != 0;
+      delta_held = (stage_model_valid && is_delta(stage_model.source)) || response_model.size() != 0 ||
+          (s1_model_valid && is_delta(s1_model.source));
       foreach (queue_model[i]) if (is_delta(queue_model[i].source)) delta_held = 1'b1;
 
       budget_history[cycle%HistoryDepth] = int'(win_budget);
@@ -448,6 +630,9 @@ module tb_code_file;
       end
 
       // landing, then the entry taken last cycle, then this cycle's entry
+      split_this_cycle = 1'b0;
+      if (s1_model_valid) model_modify();
+      snapshot_late = 1'b0;
       if (u_dut.landing_pop) begin
         if (u_dut.s1_valid_reg && u_dut.s1_addr_reg == u_dut.head_addr) forwarded++;
         model_land();
@@ -467,8 +652,9 @@ module tb_code_file;
         stage_model.lane = int'(ind_index[5:2]);
         stage_model.group = int'(ind_index[1:0]);
         stage_model.data = ind_wdata[`FMP_GROUP_W-1:0];
-        stage_model.touched = '0;
+        stage_model.touched = ind_mask;
         stage_model_valid = 1'b1;
+        if (ind_mask != '1) masked_writes++;
       end else if (train_taken) begin
         stage_model = train_items[0];
         // a dirtying training write lands as a code write
@@ -481,6 +667,8 @@ module tb_code_file;
         stage_model = osc_items[0];
         stage_model_valid = 1'b1;
       end
+      model_cancel(apb_write && ind_code_done, stage_model);
+      model_guard();
       if (ind_taken && !ind_write) begin
         read_results.push_back(ind_code_rdata[`FMP_GROUP_W-1:0]);
         if (ind_code_rdata[`FMP_IND_DATA_W-1:`FMP_GROUP_W] != '0) fail("upper read data bits set");
@@ -495,12 +683,13 @@ module tb_code_file;
           expected = response_model.pop_front();
           if (int'(delta_resp_source) != expected.source || int'(delta_resp_lane) != expected.lane ||
               int'(delta_resp_group) != expected.group || delta_resp_mask != expected.mask ||
-              delta_resp_sat != expected.sat || delta_resp_stale != expected.stale) begin
+              delta_resp_sat != expected.sat || delta_resp_stale != expected.stale ||
+              delta_resp_cancel != expected.cancel) begin
             fail($sformatf(
-                 "response src %0d lane %0d group %0d mask %h sat %h stale %b, expected %0d %0d %0d %h %h %b",
+                 "response src %0d lane %0d group %0d mask %h sat %h stale %b cancel %b, expected %0d %0d %0d %h %h %b %b",
                  delta_resp_source, delta_resp_lane, delta_resp_group, delta_resp_mask,
-                 delta_resp_sat, delta_resp_stale, expected.source, expected.lane,
-                 expected.group, expected.mask, expected.sat, expected.stale));
+                 delta_resp_sat, delta_resp_stale, delta_resp_cancel, expected.source, expected.lane,
+                 expected.group, expected.mask, expected.sat, expected.stale, expected.cancel));
           end
           if (expected.stale) stale_responses++;
           if (expected.sat != '0) saturations++;
@@ -553,6 +742,7 @@ module tb_code_file;
         inflight_model = dirty_model;
         queued_model = dirty_model;
         dirty_model = '0;
+        snapshot_late = s1_model_valid;
         current_lane = -1;
         expect_next_lane = 1'b0;
         beats_in_batch = 0;
@@ -684,6 +874,10 @@ module tb_code_file;
       end
       queue_model.delete();
       response_model.delete();
+      s1_model_valid = 1'b0;
+      guard_fsp_model = 0;
+      guard_lanes_model = '0;
+      guard_groups_model = '0;
       word_set_model.delete();
       train_beat_expect = 1'b0;
       stage_model_valid = 1'b0;
@@ -766,6 +960,7 @@ module tb_code_file;
       ind_target = ind_items[0].target[`FMP_IND_TARGET_W-1:0];
       ind_index = `FMP_IND_INDEX_W'(index_of(ind_items[0].fsp, ind_items[0].lane, ind_items[0].group));
       ind_wdata = {{(`FMP_IND_DATA_W - `FMP_GROUP_W) {1'b0}}, ind_items[0].data};
+      ind_mask = ind_items[0].mask;
     end
 
     if (budget_countdown && win_budget != '0) win_budget = win_budget - 1'b1;
@@ -794,7 +989,8 @@ module tb_code_file;
     return steps;
   endfunction
 
-  task automatic apb_write(input int fsp, input int lane, input int group, input word_t data);
+  task automatic apb_write(input int fsp, input int lane, input int group, input word_t data,
+                           input logic [Codes-1:0] mask = '1);
     ind_item_t item;
     item.is_read = 1'b0;
     item.target = TargetPending;
@@ -802,6 +998,7 @@ module tb_code_file;
     item.lane = lane;
     item.group = group;
     item.data = data;
+    item.mask = mask;
     ind_items.push_back(item);
   endtask
 
@@ -814,7 +1011,7 @@ module tb_code_file;
     item.lane = lane;
     item.group = group;
     item.data = data;
-    item.touched = '0;
+    item.touched = '1;
     train_items.push_back(item);
   endtask
 
@@ -832,6 +1029,15 @@ module tb_code_file;
     else osc_items.push_back(item);
   endtask
 
+  // a random mask where the codes outside it are known in every copy the write reaches
+  function automatic logic [Codes-1:0] write_mask(input int fsp, input int lane, input int group);
+    if (!valid_model[fsp][lane][group] || (fsp != int'(cur_fsp) && !active_known[fsp][lane][group]) ||
+        $urandom_range(0, 1) == 0) begin
+      return '1;
+    end
+    return Codes'($urandom);
+  endfunction
+
   task automatic random_change(input bit any_fsp, input int lane_limit);
     int fsp;
     int lane;
@@ -840,7 +1046,7 @@ module tb_code_file;
     lane = $urandom_range(0, lane_limit - 1);
     group = $urandom_range(0, Groups - 1);
     case ($urandom_range(0, 9))
-      0: apb_write(fsp, lane, group, random_word());
+      0: apb_write(fsp, lane, group, random_word(), write_mask(fsp, lane, group));
       1: train_write(fsp, lane, group, random_word(), $urandom_range(0, 1) != 0);
       2, 3, 4, 5: delta(SrcRdc, fsp, lane, group, random_steps($urandom_range(0, 3) == 0));
       default: delta(SrcOsc, fsp, lane, group, random_steps($urandom_range(0, 3) == 0));
@@ -851,6 +1057,60 @@ module tb_code_file;
     return rdc_items.size() == 0 && osc_items.size() == 0 && train_items.size() == 0 &&
         ind_items.size() == 0 && train_read_items.size() == 0 && train_beat_items.size() == 0;
   endfunction
+
+  task automatic wait_taken();
+    while (!sources_idle()) @(negedge clk);
+  endtask
+
+  // a training program as the guard sees it: START, an optional hold through a residency in which
+  // the registers may change, then the sequencer busy
+  task automatic train_program(input int program_number, input logic [`FMP_MAX_LANES-1:0] lanes, input int busy_cycles,
+                               input int held_cycles);
+    cfg_train_program = `FMP_TRAIN_PROG_W'(program_number);
+    cfg_train_lanes = lanes;
+    train_start = 1'b1;
+    seq_train_start = held_cycles == 0;
+    @(negedge clk);
+    train_start = 1'b0;
+    seq_train_start = 1'b0;
+    if (held_cycles > 0) begin
+      train_start_held = 1'b1;
+      repeat (held_cycles) @(negedge clk);
+      cfg_train_program = `FMP_TRAIN_PROG_W'($urandom_range(0, 4));
+      cfg_train_lanes = `FMP_MAX_LANES'($urandom);
+      seq_train_start = 1'b1;
+      @(negedge clk);
+      seq_train_start = 1'b0;
+      train_start_held = 1'b0;
+    end
+    train_busy = 1'b1;
+    repeat (busy_cycles) begin
+      // a START while the program runs is ignored
+      train_start = $urandom_range(0, 15) == 0;
+      cfg_train_lanes = `FMP_MAX_LANES'($urandom);
+      @(negedge clk);
+    end
+    train_start = 1'b0;
+    train_busy = 1'b0;
+  endtask
+
+  // a tracker delta to a valid word of the current set point
+  task automatic valid_delta();
+    int lane;
+    int group;
+    pick_valid_word(lane, group);
+    if (lane >= 0) begin
+      delta($urandom_range(0, 1) != 0 ? SrcRdc : SrcOsc, int'(cur_fsp), lane, group,
+            random_steps($urandom_range(0, 1) != 0));
+    end
+  endtask
+
+  // every lane dirty, then a window whose budget starts no lane, so the stream holds the landing
+  task automatic hold_landing();
+    for (int l = 0; l < NumLanes; l++) apb_write(int'(cur_fsp), l, 0, random_word());
+    check_state("before a held landing");
+    pulse_batch(`FMP_APPLY_DRAIN + 2, 1'b0);
+  endtask
 
   task automatic train_read(input int lane, input int group);
     word_ref_t item;
@@ -942,6 +1202,7 @@ module tb_code_file;
     item.lane = lane;
     item.group = group;
     item.data = '0;
+    item.mask = Codes'($urandom);
     ind_items.push_back(item);
     while (read_results.size() == 0) @(negedge clk);
     data = read_results.pop_front();
@@ -1007,6 +1268,21 @@ module tb_code_file;
 
     cur_fsp = '0;
     fsp_reload = 1'b0;
+    ind_mask = '1;
+    cfg_ch_en = '1;
+    cfg_train_program = '0;
+    cfg_train_lanes = '0;
+    train_start = 1'b0;
+    seq_train_start = 1'b0;
+    train_start_held = 1'b0;
+    train_busy = 1'b0;
+    masked_writes = 0;
+    write_cancels = 0;
+    splits = 0;
+    cancel_responses = 0;
+    guard_drops = 0;
+    guard_queued_drops = 0;
+    guard_unguarded = 0;
     ind_valid = 1'b0;
     ind_write = 1'b0;
     ind_target = '0;
@@ -1214,6 +1490,7 @@ module tb_code_file;
         item.fsp = int'(cur_fsp);
         pick_valid_word(item.lane, item.group);
         item.data = '0;
+        item.mask = Codes'($urandom);
         if (item.lane >= 0) ind_items.push_back(item);
       end
       repeat ($urandom_range(0, 4)) @(negedge clk);
@@ -1230,6 +1507,7 @@ module tb_code_file;
       item.fsp = int'(cur_fsp);
       pick_valid_word(item.lane, item.group);
       item.data = '0;
+      item.mask = Codes'($urandom);
       if (item.lane >= 0) ind_items.push_back(item);
     end
     for (int i = 0; i < 10; i++) begin
@@ -1302,6 +1580,90 @@ module tb_code_file;
     end
     flush_batch("after lost acknowledges", 1'b0);
     check_state("after lost acknowledges");
+
+    // masked code writes change only the codes in the mask, in the pending copy and, for another set
+    // point, in both copies; training writes take whole words whatever the mask
+    for (int i = 0; i < 160; i++) begin
+      int fsp;
+      int lane;
+      int group;
+      fsp = $urandom_range(0, NumFsp - 1);
+      lane = $urandom_range(0, NumLanes - 1);
+      group = $urandom_range(0, Groups - 1);
+      apb_write(fsp, lane, group, random_word(), write_mask(fsp, lane, group));
+      if (i % 5 == 0) train_write(fsp, lane, group, random_word(), $urandom_range(0, 1) != 0);
+      if (i % 3 == 0) valid_delta();
+      if (i % 20 == 0) wait_quiet();
+    end
+    check_state("masked writes");
+    flush_batch("masked writes", 1'b0);
+    check_state("masked writes batch");
+
+    // a code write cancels, on its mask, the steps of its word queued ahead of it
+    for (int trial = 0; trial < 24; trial++) begin
+      int lane;
+      int group;
+      logic [Codes-1:0] mask;
+      if (trial % 2 == 0) hold_landing();
+      pick_valid_word(lane, group);
+      if (lane < 0) continue;
+      delta(SrcRdc, int'(cur_fsp), lane, group, random_steps(1'b1));
+      delta(SrcOsc, int'(cur_fsp), lane, group, random_steps(1'b1));
+      wait_taken();
+      repeat (trial % 4) @(negedge clk);
+      mask = Codes'($urandom);
+      apb_write(int'(cur_fsp), lane, group, random_word(), trial % 6 == 5 ? '1 : mask);
+      wait_taken();
+      delta(SrcRdc, int'(cur_fsp), lane, group, random_steps(1'b1));
+      wait_taken();
+      if (trial % 3 == 0) apb_write(int'(cur_fsp), lane, group, random_word(), ~mask);
+      delta(SrcRdc, int'(cur_fsp), lane, group, random_steps(1'b1));
+      wait_taken();
+      if (trial % 2 == 0) begin
+        repeat (10) @(negedge clk);
+        pulse_close();
+      end
+      check_state("cancelled steps");
+      flush_batch("cancelled steps", 1'b0);
+    end
+    check_state("after cancelled steps");
+
+    // a running training program drops every delta to the words it replaces
+    for (int trial = 0; trial < 36; trial++) begin
+      int program_number;
+      int held;
+      bit hold;
+      program_number = trial % 6;
+      held = (trial % 3 == 2) ? int'($urandom_range(1, 6)) : 0;
+      hold = trial % 2 == 0;
+      if (hold) hold_landing();
+      for (int i = 0; i < 6; i++) valid_delta();
+      wait_taken();
+      fork
+        train_program(program_number, `FMP_MAX_LANES'($urandom), $urandom_range(1, 80), held);
+        begin
+          if (hold) begin
+            repeat ($urandom_range(1, 6)) @(negedge clk);
+            pulse_close();
+          end
+        end
+        begin
+          for (int i = 0; i < 60; i++) begin
+            if ($urandom_range(0, 2) == 0) valid_delta();
+            if ($urandom_range(0, 9) == 0) begin
+              int lane;
+              int group;
+              pick_valid_word(lane, group);
+              if (lane >= 0) apb_write(int'(cur_fsp), lane, group, random_word(), write_mask(int'(cur_fsp), lane, group));
+            end
+            @(negedge clk);
+          end
+        end
+      join
+      check_state("training guard");
+      flush_batch("training guard", 1'b0);
+    end
+    check_state("after training guard");
 
     // random traffic with random windows
     for (int round = 0; round < 30; round++) begin
@@ -1396,6 +1758,13 @@ module tb_code_file;
     $display("delta_busy high in %0d cycles", delta_busy_cycles);
     $display("training reads %0d (%0d cycles beside an APB read), beats %0d sent %0d dropped, word sets %0d",
              train_reads, reads_both_waiting, train_beats_seen, train_beats_dropped, word_sets);
+    $display("masked writes %0d, cancels %0d, splits %0d, dropped responses %0d, guard drops %0d (%0d queued), unguarded during training %0d",
+             masked_writes, write_cancels, splits, cancel_responses, guard_drops, guard_queued_drops,
+             guard_unguarded);
+    if (masked_writes == 0 || write_cancels == 0 || splits == 0 || cancel_responses == 0 || guard_drops == 0 ||
+        guard_queued_drops == 0 || guard_unguarded == 0) begin
+      fail("a case of the mask, the cancel or the guard was not reached");
+    end
     if (merges == 0 || stale_responses == 0 || saturations == 0 || forwarded == 0 ||
         queue_full_cycles == 0 || lanes_withdrawn == 0 || train_reads == 0 || reads_both_waiting == 0 ||
         train_beats_seen == 0 || train_beats_dropped == 0 || word_sets == 0 || delta_busy_cycles == 0) begin
