@@ -387,3 +387,175 @@ bind fmp_code_file fmp_code_file_sva #(
   .s2_group(s2_group_reg),
   .beat_active_write(beat_active_write)
 );
+
+// cancelled and guarded steps
+module fmp_code_file_drop_sva #(
+  parameter int CODES = `FMP_CODES_PER_GROUP,
+  parameter int DEPTH = 16
+) (
+  input logic clk,
+  input logic rst_n,
+
+  input logic [DEPTH-1:0] slot_delta,
+  input logic [DEPTH-1:0] head_select,
+  input logic [DEPTH-1:0] match,
+  input logic [DEPTH-1:0] candidate,
+  input logic [DEPTH-1:0] entry_guarded,
+  input logic [CODES-1:0] entry_touched[DEPTH],
+  input logic [CODES-1:0] entry_cancel[DEPTH],
+  input logic [CODES-1:0] stage_touched,
+  input logic write_cancel,
+  input logic queue_take,
+  input logic queue_split,
+  input logic queue_merge,
+  input logic queue_append,
+  input logic [DEPTH-1:0] tail_select,
+
+  input logic landing_pop,
+  input logic s1_valid,
+  input logic s1_delta,
+  input logic s1_cancel,
+  input logic s1_guarded,
+  input logic s2_valid,
+  input logic s2_write,
+  input logic s2_delta,
+
+  input logic delta_resp_valid,
+  input logic delta_resp_stale,
+  input logic delta_resp_cancel,
+  input logic [CODES-1:0] delta_resp_mask,
+  input logic [CODES-1:0] delta_resp_sat
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  logic [DEPTH-1:0] entry_cancelling;
+  always_comb begin
+    for (int i = 0; i < DEPTH; i++) entry_cancelling[i] = entry_cancel[i] != '0;
+  end
+
+  // cancelled codes are codes of the delta, and only deltas have them
+  for (genvar i = 0; i < DEPTH; i++) begin : g_entry
+    a_cancel_within_touched :
+    assert property (slot_delta[i] |-> (entry_cancel[i] & ~entry_touched[i]) == '0);
+
+    // a guarded entry has every step cancelled from the next cycle, unless it leaves now
+    a_guard_marks_queued :
+    assert property (entry_guarded[i] && !(queue_take && head_select[i]) |=>
+                     entry_cancel[i] == entry_touched[i]);
+
+    // a cancelling code write marks the deltas of its word queued ahead of it
+    a_write_cancel_marks :
+    assert property (write_cancel && match[i] && slot_delta[i] |=>
+                     (entry_touched[i] & $past(stage_touched) & ~entry_cancel[i]) == '0);
+  end
+
+  a_head_waits_for_cancel :
+  assert property (write_cancel && (match & head_select & slot_delta) != '0 |-> !landing_pop);
+  a_no_merge_into_cancelled :
+  assert property (queue_merge |-> (candidate & entry_cancelling) == '0);
+  a_split_keeps_head :
+  assert property (queue_split |-> queue_take);
+
+  // dropped deltas never write the pending copy, and report as stale without a clamp
+  a_dropped_no_write :
+  assert property (s1_valid && s1_delta && (s1_cancel || s1_guarded) |=> s2_valid && !s2_write);
+  a_drop_reported_stale :
+  assert property (delta_resp_valid && delta_resp_cancel |-> delta_resp_stale && delta_resp_sat == '0);
+  a_drop_only_deltas :
+  assert property (s2_valid && !s2_delta |-> !delta_resp_cancel || !delta_resp_valid);
+
+  c_write_cancel :
+  cover property (write_cancel && (match & slot_delta) != '0);
+  c_head_waits_for_cancel :
+  cover property (write_cancel && (match & head_select & slot_delta) != '0);
+  c_split :
+  cover property (queue_split);
+  c_guard_marks_queued :
+  cover property ((entry_guarded & ~entry_cancelling) != '0);
+  c_guard_at_modify :
+  cover property (s1_valid && s1_guarded && !s1_cancel);
+  c_guard_partial_response :
+  cover property (delta_resp_valid && delta_resp_cancel && delta_resp_mask != '0);
+
+endmodule
+
+bind fmp_code_file fmp_code_file_drop_sva u_code_file_drop_sva (
+  .clk(clk),
+  .rst_n(rst_n),
+  .slot_delta(u_queue.slot_delta),
+  .head_select(u_queue.head_select),
+  .match(u_queue.stage_match_reg),
+  .candidate(u_queue.stage_candidate_reg),
+  .entry_guarded(u_queue.entry_guarded),
+  .entry_touched(u_queue.entry_touched_reg),
+  .entry_cancel(u_queue.entry_cancel_reg),
+  .stage_touched(u_queue.stage_touched_reg),
+  .write_cancel(u_queue.write_cancel),
+  .queue_take(u_queue.take),
+  .queue_split(u_queue.take && u_queue.split),
+  .queue_merge(u_queue.do_merge),
+  .queue_append(u_queue.do_append),
+  .tail_select(u_queue.tail_select),
+  .landing_pop(landing_pop),
+  .s1_valid(s1_valid_reg),
+  .s1_delta(s1_delta),
+  .s1_cancel(s1_cancel_reg),
+  .s1_guarded(s1_guarded),
+  .s2_valid(s2_valid_reg),
+  .s2_write(s2_write_reg),
+  .s2_delta(s2_delta_reg),
+  .delta_resp_valid(delta_resp_valid),
+  .delta_resp_stale(delta_resp_stale),
+  .delta_resp_cancel(delta_resp_cancel),
+  .delta_resp_mask(delta_resp_mask),
+  .delta_resp_sat(delta_resp_sat)
+);
+
+// the guard follows the training program from START until the sequencer is idle
+module fmp_train_guard_sva (
+  input logic clk,
+  input logic rst_n,
+  input logic running,
+  input logic taken,
+  input logic joined,
+  input logic [`FMP_FSP_W-1:0] guard_fsp,
+  input logic [`FMP_MAX_LANES-1:0] guard_lanes,
+  input logic [`FMP_NUM_GROUPS-1:0] guard_groups
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  a_guard_off_when_idle :
+  assert property (!running |-> guard_lanes == '0 && guard_groups == '0);
+  a_guard_steady :
+  assert property (running && $past(running) && !$past(joined) && !$past(taken) |->
+                   $stable(guard_lanes) && $stable(guard_groups) && $stable(guard_fsp));
+  a_guard_grows_only :
+  assert property (running && $past(running) |->
+                   (guard_lanes & $past(guard_lanes)) == $past(guard_lanes) &&
+                   (guard_groups & $past(guard_groups)) == $past(guard_groups));
+  a_guard_from_start :
+  assert property (taken |=> running);
+
+  c_guard_joined :
+  cover property (joined);
+
+endmodule
+
+bind fmp_train_guard fmp_train_guard_sva u_train_guard_sva (
+  .clk(clk),
+  .rst_n(rst_n),
+  .running(running),
+  .taken(taken),
+  .joined(joined),
+  .guard_fsp(guard_fsp),
+  .guard_lanes(guard_lanes),
+  .guard_groups(guard_groups)
+);
