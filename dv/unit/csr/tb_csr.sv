@@ -157,6 +157,7 @@ module tb_csr;
   logic [`FMP_IND_TARGET_W-1:0] ind_target;
   logic [`FMP_IND_INDEX_W-1:0] ind_index;
   logic [`FMP_IND_DATA_W-1:0] ind_wdata;
+  logic [`FMP_CODES_PER_GROUP-1:0] ind_mask;
   logic worst_latency_clear;
 
   fmp_csr #(
@@ -241,6 +242,7 @@ module tb_csr;
     .ind_target(ind_target),
     .ind_index(ind_index),
     .ind_wdata(ind_wdata),
+    .ind_mask(ind_mask),
     .ind_cmd_done(ind_cmd_done),
     .ind_cmd_rdata(ind_cmd_rdata),
     .ind_code_done(ind_code_done),
@@ -284,7 +286,7 @@ module tb_csr;
     cfg_train_range, cfg_train_vref, cfg_train_program, cfg_train_lanes, cfg_freq_map,
     cfg_freq_valid, cfg_refresh_match, cfg_refresh_mask, cfg_rank_mask, cfg_rank0_sel,
     cfg_rank1_sel, cfg_operand_mask, cfg_operand_shift, cfg_slot_start, cfg_slot_len,
-    ind_target, ind_index, ind_wdata, irq
+    ind_target, ind_index, ind_wdata, ind_mask, irq
   };
 
   // bookkeeping
@@ -458,6 +460,7 @@ module tb_csr;
       add($sformatf("IND_DATA%0d", i), `FMP_REG_IND_DATA + i * `FMP_REG_IND_DATA_STRIDE,
           `RST(IND_DATA, DATA), `MSK(IND_DATA, DATA), K_RW);
     end
+    add("IND_MASK", `FMP_REG_IND_MASK, `RST(IND_MASK, CODES), `MSK(IND_MASK, CODES), K_RW);
     add("IND_CTRL", `FMP_REG_IND_CTRL, `RST(IND_CTRL, WRITE) | `RST(IND_CTRL, READ), 32'd0, K_SPECIAL);
     for (int i = 0; i < NUM_LANES; i++) begin
       add($sformatf("SAT_LANE%0d", i), `FMP_REG_SAT_LANE + i * `FMP_REG_SAT_LANE_STRIDE,
@@ -715,6 +718,7 @@ module tb_csr;
     for (int i = 0; i < 3; i++) begin
       check_value(ind_wdata[32*i+:32], model(`FMP_REG_IND_DATA + 4 * i), $sformatf("%s ind_wdata %0d", when, i));
     end
+    check_value(32'(ind_mask), `FLD(model(`FMP_REG_IND_MASK), IND_MASK, CODES), {when, " ind_mask"});
   endtask
 
   // behavioural indirect targets
@@ -722,6 +726,7 @@ module tb_csr;
   logic [`FMP_IND_DATA_W-1:0] pattern_mem[`FMP_PAT_DEPTH];
   logic [`FMP_IND_DATA_W-1:0] pending_mem[256];
   logic [`FMP_IND_DATA_W-1:0] active_mem[256];
+  logic [`FMP_CODES_PER_GROUP-1:0] code_write_mask;
   logic [`FMP_IND_DATA_W-1:0] results_mem[256];
   int target_delay = 0;
   int target_wait = 0;
@@ -764,7 +769,10 @@ module tb_csr;
           end
           `FMP_IND_CODE_PENDING: begin
             ind_code_done = 1'b1;
-            if (ind_write) pending_mem[ind_index] = ind_wdata;
+            if (ind_write) begin
+              pending_mem[ind_index] = ind_wdata;
+              code_write_mask = ind_mask;
+            end
             else ind_code_rdata = pending_mem[ind_index];
           end
           `FMP_IND_CODE_ACTIVE: begin
@@ -894,6 +902,9 @@ module tb_csr;
     end
     check_outputs("reset");
     check(!irq, "irq after reset");
+    // every code of a word is written until firmware narrows the mask
+    expect_reg(`FMP_REG_IND_MASK, 32'h0000_01ff, "IND_MASK reset selects all nine codes");
+    check_value(32'(ind_mask), 32'h1ff, "ind_mask after reset");
   endtask
 
   task automatic test_read_back(input int rounds);
@@ -1158,6 +1169,11 @@ module tb_csr;
             $urandom_range(0, 2);
       endcase
       word = random_word();
+      if (i % 3 == 0) begin
+        prog[`FMP_REG_IND_MASK] = 32'($urandom_range(0, 511));
+        write_reg(`FMP_REG_IND_MASK, prog[`FMP_REG_IND_MASK], "IND_MASK");
+      end
+      code_write_mask = 'x;
       starts = ind_starts;
       indirect(write, target, index, word, waits, err);
       check(!err, $sformatf("indirect %s of target %0d index %0d refused", write ? "write" : "read",
@@ -1170,7 +1186,10 @@ module tb_csr;
         case (target)
           `FMP_IND_CMDTAB: check(cmd_mem[index] === word, "command table word");
           `FMP_IND_PATTERN: check(pattern_mem[index] === word, "pattern word");
-          default: check(pending_mem[index] === word, "code word");
+          default: begin
+            check(pending_mem[index] === word, "code word");
+            check_value(32'(code_write_mask), prog[`FMP_REG_IND_MASK], "mask of a code write");
+          end
         endcase
       end else begin
         case (target)
@@ -1186,6 +1205,7 @@ module tb_csr;
         end
       end
       expect_reg(`FMP_REG_IND_CTRL, 32'd0, "IND_CTRL after the access");
+      expect_reg(`FMP_REG_IND_MASK, prog[`FMP_REG_IND_MASK], "IND_MASK after the access");
     end
 
     // table reads are allowed while tracking
