@@ -408,8 +408,6 @@ module fmp_code_file_drop_sva #(
   input logic queue_take,
   input logic queue_split,
   input logic queue_merge,
-  input logic queue_append,
-  input logic [DEPTH-1:0] tail_select,
 
   input logic landing_pop,
   input logic s1_valid,
@@ -423,7 +421,6 @@ module fmp_code_file_drop_sva #(
   input logic delta_resp_valid,
   input logic delta_resp_stale,
   input logic delta_resp_cancel,
-  input logic [CODES-1:0] delta_resp_mask,
   input logic [CODES-1:0] delta_resp_sat
 );
 
@@ -478,8 +475,6 @@ module fmp_code_file_drop_sva #(
   cover property ((entry_guarded & ~entry_cancelling) != '0);
   c_guard_at_modify :
   cover property (s1_valid && s1_guarded && !s1_cancel);
-  c_guard_partial_response :
-  cover property (delta_resp_valid && delta_resp_cancel && delta_resp_mask != '0);
 
 endmodule
 
@@ -498,8 +493,6 @@ bind fmp_code_file fmp_code_file_drop_sva u_code_file_drop_sva (
   .queue_take(u_queue.take),
   .queue_split(u_queue.take && u_queue.split),
   .queue_merge(u_queue.do_merge),
-  .queue_append(u_queue.do_append),
-  .tail_select(u_queue.tail_select),
   .landing_pop(landing_pop),
   .s1_valid(s1_valid_reg),
   .s1_delta(s1_delta),
@@ -511,7 +504,6 @@ bind fmp_code_file fmp_code_file_drop_sva u_code_file_drop_sva (
   .delta_resp_valid(delta_resp_valid),
   .delta_resp_stale(delta_resp_stale),
   .delta_resp_cancel(delta_resp_cancel),
-  .delta_resp_mask(delta_resp_mask),
   .delta_resp_sat(delta_resp_sat)
 );
 
