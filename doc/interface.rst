@@ -797,18 +797,22 @@ frequency change.
 
 Sources of change are the read-center tracker, the oscillator tracker,
 training and APB code writes (``IND_CTRL.WRITE`` to target 2). A change is
-a delta (a signed step per code, from a tracker) or a whole word (APB or
+a delta (a signed step per code, from a tracker) or a word write (APB or
 training). They
 enter one update queue of 16 entries in arrival order and land in the
-pending copy by read-modify-write. A delta merges into the youngest queued
-entry for the same word when that entry is a delta from the same tracker and
-every summed step still fits in -8 to 7. Two changes to one word land in arrival order, both
-take effect, and the later one wins where both set a code. A delta is applied
+pending copy by read-modify-write. A change enters the queue in the cycle in
+which it is taken, is held in it from the next cycle, and leaves it in order.
+Its result is in the pending copy two cycles after it leaves. A delta merges
+into the youngest queued entry for the same word when that entry is a delta
+from the same tracker, every summed step still fits in -8 to 7 and no step of
+that entry has been cancelled (below). Two changes to one word land in arrival
+order, both take effect, and the later one wins where both set a code. A delta is applied
 with saturation at 0 and 255. Every delta that lands makes its lane dirty,
 even when saturation leaves the word unchanged. A clamped code sets its bit in ``SAT_LANE``
 (RD bits 8:0, WR bits 17:9, BYTE bits 26:18) and ``ERR_STATUS.SATURATION``.
 A delta whose set point is no longer current, or whose word is not valid, is
-dropped with ``ERR_STATUS.DELTA_STALE``.
+dropped with ``ERR_STATUS.DELTA_STALE``. The same drop without the error
+follows from a code write or from training (below).
 
 An APB code write to the current set point goes to the pending copy and makes
 its lane dirty. An APB write to another set point goes to both its copies,
@@ -820,6 +824,56 @@ The write-back after a lost window lands as an APB code write does. The beats
 that training sends during a program change neither copy. A set point's record
 is valid when all its words are valid (``STATUS.FSP_VALID``). Only lanes of
 the current set point are ever dirty.
+
+An APB code write sets only the codes whose bit is set in ``IND_MASK``
+(bit ``k`` for code ``k``). The other codes keep their value in the pending
+copy and, for a write to another set point, in each of its two copies. The
+reset value 0x1FF selects all nine codes. A write with an empty mask changes
+no code and otherwise acts as any code write: it sets the valid bit, dirties
+its lane and counts as a write of its word for the oscillator tracker. The
+codes outside the mask of a word that was not valid stay undefined.
+``IND_MASK`` takes no part in reads, in the other targets or in training
+writes, which always set all nine codes.
+
+Code writes and deltas to one word. An APB code write enters the queue in
+the cycle before its APB transfer completes, and that cycle decides its order
+against the deltas of its word:
+
+* A delta that enters the queue after the write lands on the written value.
+* A delta that left the queue in or before the cycle in which the write
+  enters it has landed before the write, which overwrites its masked codes.
+* For a write to the current set point, every delta of the word that is still
+  held in the queue after that cycle has its steps on the codes of the
+  write's mask cancelled. They are never applied, and its other steps land as
+  usual. A write to another set point cancels nothing.
+
+A delta with cancelled steps is answered to its tracker with the stale
+response, listing the cancelled codes, so the tracker keeps its reference
+and sends the step again. When the same delta also has steps that land, it
+is answered twice, first for the cancelled codes and then for the others. A
+cancel is expected behaviour and does not set ``ERR_STATUS.DELTA_STALE``.
+
+Training guard. The restore and the result writes of a training program
+replace whole words (see Training sequencer), so a tracker step that landed
+in one of them after the program read its saved words would be lost. While a
+program runs, deltas to these words are therefore dropped. A guarded word
+belongs to the set point current when ``TRAIN_CTRL.START`` is taken and to a
+taking lane (its bit set in ``LANES``, the lane present in the build and its
+channel enabled in ``CTRL.CH_EN``, all as taken at ``START``), and is in the
+group that the program sweeps (BYTE for programs 0 and 1, RD for programs 2
+and 4, WR for program 3) or, for programs 0, 1 and 2, in the BYTE group.
+Programs 5 to 7 guard no word. The guard holds in every cycle in which
+``STATUS.TRAIN_BUSY`` is high, the first of which is the second cycle after
+the APB write of ``START`` completes. A delta to a guarded word is dropped
+when it is in the queue in any of these cycles, or leaves it in the cycle
+before the first of them. It is answered with the stale response for all its
+codes and does not set ``ERR_STATUS.DELTA_STALE``, and the tracker sends the
+step again after the program. Deltas to other words land as usual, and the
+program's own writes are not affected. A ``START`` written in a low-power
+residency may reach the sequencer only when the residency ends. The words of
+the registers as the sequencer takes them then are guarded from that cycle
+on as well. APB code writes to guarded words are not held off, and firmware
+must not make them while ``STATUS.TRAIN_BUSY`` is high.
 
 Batches and the code bus stream. When a window that carries codes opens, the
 lanes dirty at that point form the batch and are no longer dirty. No change
@@ -863,6 +917,9 @@ served before its age reaches ``AGE_MAX``. The landing of an APB code write
 can follow the completion of its APB transfer by up to 20 cycles (a full
 queue plus the read-modify-write), counted from the end of any stream that
 holds the pending copy at that time, which a checker of the bound allows for.
+A delta ahead of the write whose steps were partly cancelled leaves the queue
+twice, and the head of the queue waits one cycle while a write cancels its
+steps, so each such delta can add two cycles to that bound.
 
 Code bus
 ~~~~~~~~
@@ -1151,8 +1208,9 @@ a lane's step clamped at 0 or 255 (``SAT_LANE``, ``ERR_STATUS.SATURATION``),
 the step is taken back from that lane's reference (``A = A - s``) and the lane
 is held at that limit: it is sent no further step in the same direction until
 a step in the other direction is sent or its reference is loaded again. A step
-dropped as stale (``ERR_STATUS.DELTA_STALE``) is taken back in the same way,
-with no hold. A clamped step may have moved the code part of the way, so after
+that the code file drops (a stale delta, a step cancelled by a code write, or
+a delta to a word that training guards, see Update path) is taken back in the
+same way, with no hold. A clamped step may have moved the code part of the way, so after
 the drift turns the lane's code can stand up to ``|s| - 1`` taps from where the
 reference puts it. Every response to the deltas of a measurement is taken
 into account before the next measurement's counts are used.
@@ -1172,7 +1230,7 @@ every set point) and reloads them from the next clean measurement without
 sending a delta. The write path is set by a whole-word write (APB or
 training) of the BYTE group or the WR group of either lane of that channel
 and rank, in any set point. Every accepted APB write of such a word counts,
-whatever value code 4 takes. The invalidation applies to every measurement
+whatever value code 4 takes and whatever ``IND_MASK`` holds. The invalidation applies to every measurement
 that ends after the write has landed in the code store (see Update path). A
 measurement that ended before takes its deltas as computed. Setting
 ``CTRL.OSC_EN`` invalidates every filter.
@@ -1273,12 +1331,13 @@ per rank as the first action in its window and saves the value in center bits
 7:0 of beat 0 of the lowest enabled channel as the rank's DRAM VREF.
 
 The saved words are read only once. The restore and the result writes replace
-whole words, so a change that lands in the pending copy of a taking lane's
-swept group, or of its BYTE group for programs 0, 1 and 2, after that read and
-before the program ends is lost. Such a change is a tracker delta or an APB
-code write. Firmware must not write the codes of taking lanes while
-``STATUS.TRAIN_BUSY`` is high, and must expect a tracker step of those
-groups in that time to be lost.
+whole words, so an APB code write that lands in the pending copy of a taking
+lane's swept group, or of its BYTE group for programs 0, 1 and 2, after that
+read and before the program ends is lost. Firmware must not write the codes
+of taking lanes while ``STATUS.TRAIN_BUSY`` is high. Tracker deltas to these
+words are dropped from ``START`` until the program has ended, and the
+trackers send their steps again afterwards (see Update path, training
+guard).
 
 Restore. Every program ends with the restore step. For each taking lane it
 sends the result words on the code bus (the centers, with code 5 set to the

@@ -796,10 +796,55 @@ entry that holds a delta gives one ``delta_resp_valid`` pulse with its source,
 lane, group, ``delta_resp_mask`` (codes with a nonzero step),
 ``delta_resp_sat`` (codes clamped, zero for a stale entry) and
 ``delta_resp_stale``. For a merged entry the mask is the OR of the merged
-steps. An APB write to
-the current set point goes to the pending copy and sets the lane dirty. An APB
-write to any other set point goes to both copies. Either write sets the
-word's valid bit. ``fsp_valid`` is high for a set point whose every word is
+steps. ``delta_resp_cancel`` marks a stale response for steps that were
+cancelled or guarded, and keeps ``ERR_STATUS.DELTA_STALE`` clear for it. An
+APB write to the current set point goes to the pending copy and sets the lane
+dirty. An APB write to any other set point goes to both copies. Either write
+sets the word's valid bit.
+
+Masked writes. Each queue entry carries a code mask: the nonzero steps of a
+delta, ``ind_mask`` for an APB write, and all ones for a training write. An
+entry of a word write whose mask is not full reads the pending copy, and the
+active copy too, when it leaves the queue, and merges its masked codes into
+both words. Only the copy or copies that the write reaches are written. A
+second entry to the same word takes the first one's results for both copies
+from the last stage. The RAM reads need no new port, because an entry leaves
+the queue only while no stream holds the RAMs.
+
+Cancelled steps. Each queue entry also holds a cancel mask. An APB write
+taken for the current set point is marked in the queue's stage
+(``stage_cancels_reg``), and in the cycle it is appended every delta entry of
+its word in ``stage_match_reg`` adds the write's mask to its cancel mask. The
+head waits that cycle if it is such an entry, so the decision rests only on
+the entries still queued. A head whose steps are all cancelled leaves as a
+cancelled entry. A head with cancelled and live steps is taken twice: the
+first take presents the cancelled codes alone, marked cancelled, and leaves
+the entry in place with those codes and their steps cleared, and the second
+take lands the rest. No delta merges into an entry with cancelled steps, so
+a delta that arrives after a cancel is never lost in it. A cancelled entry
+reads the RAM like any delta and writes nothing.
+
+Training guard. ``fmp_train_guard`` keeps the set point, the taking lanes and
+the groups of the program taken at ``train_start`` while ``train_busy`` and
+``train_start_held`` are low, the same condition under which the sequencer
+takes ``START``. A start held through a residency adds the lanes and groups of
+the registers as they stand when ``seq_train_start`` reaches the sequencer.
+The guard outputs (``guard_fsp``, ``guard_lanes``, ``guard_groups``) are zero
+unless ``train_busy`` or ``train_start_held`` is high. The queue compares every
+delta entry and the stage with them in every cycle and cancels every step of
+a match, so an entry queued in any guarded cycle is dropped even if it lands
+after the program. A head that matches leaves as cancelled, and the landing
+stage compares the entry in its read-modify-write once more, so a delta that
+left the queue in the cycle before the guard rose is dropped too. The
+lookup is a 16-to-1 bit select, a group select and a 2-bit compare per entry,
+all from registers. The checker ``fmp_code_file_drop_sva`` asserts that cancelled codes
+are codes of the delta, that a guarded entry has every step cancelled in the
+next cycle, that a cancelling write marks the deltas of its word, that the
+head never leaves behind such a write, that no delta merges into an entry
+with cancelled steps, and that a dropped delta writes nothing and is
+answered as stale with no clamp. ``fmp_train_guard_sva`` asserts that the
+guard is empty while no program runs, holds still while one runs except at a
+held start, and only grows. ``fsp_valid`` is high for a set point whose every word is
 valid. When ``cur_fsp`` changes, the dirty bits clear, and one cycle later
 every lane with a valid word in the new set point becomes dirty, so the new
 record is sent in the next window that carries codes. A ``fsp_reload`` pulse
@@ -825,7 +870,11 @@ active copies are two ``fmp_ram_sp`` of ``NUM_FSP * NUM_LANES * 3`` words.
        valid bits and ``fsp_valid``, indirect and training reads, and the
        port order of both RAMs
    * - ``fmp_delta_queue``
-     - the update queue of 16 entries with its merge
+     - the update queue of 16 entries with its merge, the code masks, the
+       cancels and the guard compare
+   * - ``fmp_train_guard``
+     - the words that a running training program replaces, placed beside the
+       code file in ``fmp_top``
    * - ``fmp_code_stream``
      - batch control, the dirty, in-flight and queued lanes, the lane issue,
        the withdrawal of lanes on ``win_lost`` and the beat pipeline to the

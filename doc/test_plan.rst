@@ -879,6 +879,33 @@ Unit tests of the structure
        at once, a return past the window, and duplicated returns.
      - Read return
      - exists
+   * - ``code_file`` (unit)
+     - The code file against a cycle model of the update queue, the landing,
+       both copies and the stream: APB, training and delta traffic with merges,
+       saturation, stale deltas, full queues and windows closed and lost at
+       every offset. APB code writes carry random ``IND_MASK`` values on valid
+       words and training writes come with any mask on the register. A held
+       stream keeps deltas queued while writes of their word arrive, so that
+       steps are cancelled in part and in whole, a delta leaves twice, and the
+       head waits behind a cancelling write. Training programs 0 to 5, some
+       with a start held and registers changed before it reaches the
+       sequencer, run over queued deltas and new ones. The model derives the
+       guarded words from the registers and the cancels from the rules of the
+       specification, and checks each response, its stale and cancel flags,
+       both copies, the guard outputs and the landing order. The run fails
+       unless masked writes, cancels, two-part deltas, guard drops of queued
+       and of new deltas, and unguarded deltas landing during training were
+       all reached.
+     - Update path
+     - exists
+   * - ``csr`` (unit)
+     - Every register's reset, read-back and access kind from the register
+       map, commits, refusals, indirect accesses to every target, sticky
+       bits and counters. ``IND_MASK`` reads 0x1FF after reset, drives
+       ``ind_mask`` with the programmed value, reaches a code write with the
+       value last written, and is not changed by indirect accesses.
+     - Registers
+     - exists
    * - ``latency_timers`` (unit)
      - Lanes go from clean to dirty, in flight and served, some turning
        dirty again in flight, while ``WORST_LATENCY.CLEAR`` comes at random,
@@ -1208,6 +1235,19 @@ section Interface ownership, are reached where the point is hit.
      - a training read and an APB code read in the same cycle
    * - ``fmp_code_file_sva.c_budget_refused``
      - a lane refused for lack of window budget while lanes are in flight
+   * - ``fmp_code_file_drop_sva.c_write_cancel``
+     - a code write cancels steps of a queued delta
+   * - ``fmp_code_file_drop_sva.c_head_waits_for_cancel``
+     - the head of the queue waits behind a code write of its word
+   * - ``fmp_code_file_drop_sva.c_split``
+     - a delta with cancelled and live steps leaves the queue in two parts
+   * - ``fmp_code_file_drop_sva.c_guard_marks_queued``
+     - a queued delta to a word that training guards
+   * - ``fmp_code_file_drop_sva.c_guard_at_modify``
+     - a delta dropped by the guard in its read-modify-write
+   * - ``fmp_train_guard_sva.c_guard_joined``
+     - a held training start adds the words taken when it reaches the
+       sequencer
    * - ``fmp_lp_freq_sva.c_drain_waits_for_delta``
      - a set-point change held back only by a tracker delta still in the
        update queue
