@@ -295,7 +295,7 @@ module fmp_csr #(
       .value(ind_mask_value)
   );
 
-  assign ind_mask = ind_mask_value[`FMP_IND_MASK_CODES_LSB+:`FMP_IND_MASK_CODES_W];
+  assign ind_mask   = ind_mask_value[`FMP_IND_MASK_CODES_LSB+:`FMP_IND_MASK_CODES_W];
 
   assign ind_target = ind_addr[`FMP_IND_ADDR_TARGET_LSB+:`FMP_IND_ADDR_TARGET_W];
   assign ind_index  = ind_addr[`FMP_IND_ADDR_INDEX_LSB+:`FMP_IND_ADDR_INDEX_W];

@@ -156,13 +156,20 @@ module fmp_delta_queue #(
   always @(*) begin
     for (i = 0; i < DEPTH; i = i + 1) begin
       entry_guarded[i] = slot_delta[i] && guarded(
-          entry_fsp_reg[i], entry_lane_reg[i], entry_group_reg[i], guard_fsp, guard_lanes, guard_group_select);
+        entry_fsp_reg[i],
+        entry_lane_reg[i],
+        entry_group_reg[i],
+        guard_fsp,
+        guard_lanes,
+        guard_group_select
+      );
       entry_cancelling[i] = |entry_cancel_reg[i];
     end
   end
 
-  wire stage_guarded = stage_delta &&
-      guarded(stage_fsp_reg, stage_lane_reg, stage_group_reg, guard_fsp, guard_lanes, guard_group_select);
+  wire stage_guarded = stage_delta && guarded(
+      stage_fsp_reg, stage_lane_reg, stage_group_reg, guard_fsp, guard_lanes, guard_group_select
+  );
 
   // a head with cancelled and live steps is taken twice: first its cancelled codes alone, then the
   // rest, so that each part gets its own response
