@@ -1235,17 +1235,17 @@ section Interface ownership, are reached where the point is hit.
      - a training read and an APB code read in the same cycle
    * - ``fmp_code_file_sva.c_budget_refused``
      - a lane refused for lack of window budget while lanes are in flight
-   * - ``fmp_code_file_drop_sva.c_write_cancel``
+   * - ``fmp_code_file_sva.c_write_cancel``
      - a code write cancels steps of a queued delta
-   * - ``fmp_code_file_drop_sva.c_head_waits_for_cancel``
+   * - ``fmp_code_file_sva.c_head_waits_for_cancel``
      - the head of the queue waits behind a code write of its word
-   * - ``fmp_code_file_drop_sva.c_split``
+   * - ``fmp_code_file_sva.c_split``
      - a delta with cancelled and live steps leaves the queue in two parts
-   * - ``fmp_code_file_drop_sva.c_guard_marks_queued``
+   * - ``fmp_code_file_sva.c_guard_marks_queued``
      - a queued delta to a word that training guards
-   * - ``fmp_code_file_drop_sva.c_guard_at_modify``
+   * - ``fmp_code_file_sva.c_guard_at_modify``
      - a delta dropped by the guard in its read-modify-write
-   * - ``fmp_train_guard_sva.c_guard_joined``
+   * - ``fmp_code_file_sva.c_guard_joined``
      - a held training start adds the words taken when it reaches the
        sequencer
    * - ``fmp_lp_freq_sva.c_drain_waits_for_delta``
