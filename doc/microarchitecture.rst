@@ -800,7 +800,13 @@ steps. ``delta_resp_cancel`` marks a stale response for steps that were
 cancelled or guarded, and keeps ``ERR_STATUS.DELTA_STALE`` clear for it. An
 APB write to the current set point goes to the pending copy and sets the lane
 dirty. An APB write to any other set point goes to both copies. Either write
-sets the word's valid bit.
+sets the word's valid bit. ``fsp_valid`` is high for a set point whose every
+word is valid. When ``cur_fsp`` changes, the dirty bits clear, and one cycle
+later every lane with a valid word in the new set point becomes dirty, so the
+new record is sent in the next window that carries codes. A ``fsp_reload``
+pulse from the low-power and frequency controller, given when a frequency
+change targets the set point that is already current, does the same for that
+set point.
 
 Masked writes. Each queue entry carries a code mask: the nonzero steps of a
 delta, ``ind_mask`` for an APB write, and all ones for a training write. An
@@ -837,20 +843,16 @@ after the program. A head that matches leaves as cancelled, and the landing
 stage compares the entry in its read-modify-write once more, so a delta that
 left the queue in the cycle before the guard rose is dropped too. The
 lookup is a 16-to-1 bit select, a group select and a 2-bit compare per entry,
-all from registers. The checker ``fmp_code_file_drop_sva`` asserts that cancelled codes
-are codes of the delta, that a guarded entry has every step cancelled in the
+all from registers.
+
+The checker ``fmp_code_file_drop_sva`` asserts that cancelled codes are codes
+of the delta, that a guarded entry has every step cancelled in the
 next cycle, that a cancelling write marks the deltas of its word, that the
 head never leaves behind such a write, that no delta merges into an entry
 with cancelled steps, and that a dropped delta writes nothing and is
 answered as stale with no clamp. ``fmp_train_guard_sva`` asserts that the
 guard is empty while no program runs, holds still while one runs except at a
-held start, and only grows. ``fsp_valid`` is high for a set point whose every word is
-valid. When ``cur_fsp`` changes, the dirty bits clear, and one cycle later
-every lane with a valid word in the new set point becomes dirty, so the new
-record is sent in the next window that carries codes. A ``fsp_reload`` pulse
-from the low-power and frequency controller, given when a frequency change
-targets the set point that is already current, does the same for that set
-point.
+held start, and only grows.
 
 Indirect access. ``ind_valid`` is held until the target's done pulse. A code
 write is done in the cycle it enters the queue; a code read waits until the
