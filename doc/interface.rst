@@ -865,7 +865,7 @@ and 4, WR for program 3) or, for programs 0, 1 and 2, in the BYTE group.
 Programs 5 to 7 guard no word. The guard holds in every cycle in which
 ``STATUS.TRAIN_BUSY`` is high, the first of which is the second cycle after
 the APB write of ``START`` completes. A delta to a guarded word is dropped
-when it is in the queue in any of these cycles, or leaves it in the cycle
+when it is held in the queue in any of these cycles, or leaves it in the cycle
 before the first of them. It is answered with the stale response for all its
 codes and does not set ``ERR_STATUS.DELTA_STALE``, and the tracker sends the
 step again after the program. Deltas to other words land as usual, and the
