@@ -994,7 +994,7 @@
            pslv_span(addr, `FMP_REG_FREQ_MAP, `FMP_REG_FREQ_VALID) ||
            pslv_span(addr, `FMP_REG_REFRESH_MATCH, `FMP_REG_OPERAND_SHIFT) ||
            pslv_span(addr, `FMP_REG_SLOT, `FMP_REG_SLOT + 4 * (`FMP_REG_SLOT_COUNT - 1)) ||
-           pslv_span(addr, `FMP_REG_IND_ADDR, `FMP_REG_IND_CTRL) ||
+           pslv_span(addr, `FMP_REG_IND_ADDR, `FMP_REG_IND_MASK) ||
            pslv_span(addr, `FMP_REG_SAT_LANE, `FMP_REG_SAT_LANE + 4 * (`FMP_REG_SAT_LANE_COUNT - 1)) ||
            pslv_span(addr, `FMP_REG_TRAIN_CTRL, `FMP_REG_FSP_SWITCH);
   endfunction
