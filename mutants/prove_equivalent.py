@@ -3,13 +3,22 @@
 
 The unit is read twice, once as committed and once with the fault applied, in
 the small build. By default eqy compares every partition of the two netlists
-with a bounded proof. A fault in a reset value changes the next-state logic of
+by k-induction of depth 10, and a pass of every partition is unbounded. A fault in a reset value changes the next-state logic of
 a register that eqy matches by name, so such rows are checked with --from-reset
 instead: both copies start from the same all-zero state, reset is held in the
 first cycle, and a bounded check compares every output from the second cycle on.
+
+With --prove the comparison from reset is unbounded: a miter of the two copies,
+reset in its first cycle and compared from the second, is proved by SymbiYosys
+(abc pdr by default, or k-induction with --engine smtbmc). Both copies start
+from one arbitrary state, as a power-up would leave them, so registers without
+a reset need not agree with the reset. The RAM macros are read as their
+simulation models, because two boxes would give the two copies different read
+data.
 """
 
 import argparse
+import json
 import os
 import shutil
 import subprocess
@@ -69,6 +78,145 @@ sat -verify -seq {depth} -set-init-zero -set-at 1 in_rst_n 0 -prove trigger 0 -p
 """
 
 
+PREPARE_SCRIPT = """read_verilog -sv -DFMP_BUILD_SMALL -DSYNTHESIS -I{incdir} {macros} {files}
+prep -top {top}
+flatten
+memory_map
+opt_clean
+write_json {ports}
+expose -dff
+rename {top} {name}
+write_json {registers}
+write_rtlil {netlist}
+"""
+
+PROVE_CONFIG = """[options]
+mode prove
+{depth}
+[engines]
+{engine}
+
+[script]
+read_rtlil {gold}
+read_rtlil {gate}
+read_verilog -formal {miter}
+prep -top fmp_equiv_miter
+"""
+
+
+def prepare(work, side, top, files, macros):
+    """Flatten one copy and expose its registers; return its ports and its registers."""
+    paths = {key: os.path.join(work, f"{side}_{key}.{ext}")
+             for key, ext in (("ports", "json"), ("registers", "json"), ("netlist", "il"))}
+    script = os.path.join(work, f"{side}.ys")
+    with open(script, "w") as handle:
+        handle.write(PREPARE_SCRIPT.format(incdir=os.path.join(ROOT, "rtl"), macros=macros, top=top,
+                                           files=" ".join(files), name=f"fmp_equiv_{side}", **paths))
+    subprocess.run(["yosys", "-q", "-l", os.path.join(work, f"{side}.log"), script], check=True,
+                   stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL)
+    with open(paths["ports"]) as handle:
+        ports = json.load(handle)["modules"][top]["ports"]
+    with open(paths["registers"]) as handle:
+        exposed = json.load(handle)["modules"][f"fmp_equiv_{side}"]["ports"]
+    ports = [(name, port["direction"], len(port["bits"])) for name, port in ports.items()]
+    names = {name for name, _, _ in ports}
+    registers = {name: len(port["bits"]) for name, port in exposed.items() if name not in names}
+    return ports, registers, paths["netlist"]
+
+
+def escape(name):
+    """A flattened name as a Verilog identifier."""
+    return name if name.replace("_", "a").isalnum() and not name[0].isdigit() else f"\\{name} "
+
+
+def write_miter(path, ports, registers, clock, reset):
+    """Both copies on shared inputs from one initial state, reset in the first cycle, outputs compared after it."""
+    inputs = [(name, width) for name, direction, width in ports if direction == "input"]
+    outputs = [(name, width) for name, direction, width in ports if direction == "output"]
+    lines = ["module fmp_equiv_miter ("]
+    lines.append(",\n".join(f"    input wire [{width - 1}:0] {name}" for name, width in inputs))
+    lines.append(");")
+    lines.append("")
+    for side in ("gold", "gate"):
+        for name, width in outputs:
+            lines.append(f"  wire [{width - 1}:0] {side}_{name};")
+        for index, (name, width) in enumerate(registers):
+            lines.append(f"  wire [{width - 1}:0] {side}_register_{index};")
+    lines.append("")
+    for side in ("gold", "gate"):
+        connections = [f"      .{name}({name})" for name, _ in inputs]
+        connections += [f"      .{name}({side}_{name})" for name, _ in outputs]
+        connections += [f"      .{escape(name)}({side}_register_{index})"
+                        for index, (name, _) in enumerate(registers)]
+        lines.append(f"  fmp_equiv_{side} {side} (")
+        lines.append(",\n".join(connections))
+        lines.append("  );")
+        lines.append("")
+    lines.append("  reg reset_seen = 1'b0;")
+    lines.append("")
+    lines.append(f"  always @(posedge {clock}) begin")
+    lines.append(f"    if (!{reset}) begin")
+    lines.append("      reset_seen <= 1'b1;")
+    lines.append("    end")
+    lines.append("  end")
+    lines.append("")
+    lines.append("  always @(*) begin")
+    lines.append("    if ($initstate) begin")
+    for index in range(len(registers)):
+        lines.append(f"      assume (gold_register_{index} == gate_register_{index});")
+    lines.append("    end")
+    lines.append("    if (!reset_seen) begin")
+    lines.append(f"      assume (!{reset});")
+    lines.append("    end")
+    lines.append("    if (reset_seen) begin")
+    for name, _ in outputs:
+        lines.append(f"      assert (gold_{name} == gate_{name});")
+    lines.append("    end")
+    lines.append("  end")
+    lines.append("")
+    lines.append("endmodule")
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines) + "\n")
+
+
+def prove(args, work, top, files):
+    macros = os.path.join(ROOT, "dv/models/fakeram7_256x32.v")
+    gold_ports, gold_registers, gold = prepare(
+        work, "gold", top, [os.path.join(work, "gold", os.path.basename(name)) for name in files], macros)
+    gate_ports, gate_registers, gate = prepare(
+        work, "gate", top, [os.path.join(work, "gate", os.path.basename(name)) for name in files], macros)
+    if gold_ports != gate_ports:
+        sys.exit(f"{args.row}: the fault changes the ports of {top}")
+    names = [name for name, _, _ in gold_ports]
+    if "clk" not in names or "rst_n" not in names:
+        sys.exit(f"{top} has no clk and rst_n to prove from reset")
+    registers = sorted((name, width) for name, width in gold_registers.items()
+                       if gate_registers.get(name) == width)
+    miter = os.path.join(work, "miter.v")
+    write_miter(miter, gold_ports, registers, "clk", "rst_n")
+    if args.engine == "smtbmc":
+        engine = "smtbmc yices"
+        depth = f"depth {args.depth}"
+    else:
+        engine = "abc pdr"
+        depth = ""
+    job = os.path.join(work, "miter.sby")
+    with open(job, "w") as handle:
+        handle.write(PROVE_CONFIG.format(depth=depth, engine=engine, gold=gold, gate=gate, miter=miter))
+    log = os.path.join(work, "miter.log")
+    with open(log, "w") as handle:
+        result = subprocess.run(["sby", "-f", "-d", os.path.join(work, "run"), job], stdout=handle,
+                                stderr=subprocess.STDOUT)
+    with open(log) as handle:
+        status = [line.strip() for line in handle if "DONE" in line]
+    proved = result.returncode == 0 and any("PASS" in line for line in status)
+    what = "abc pdr" if args.engine == "pdr" else f"k-induction of depth {args.depth}"
+    print(f"{args.row}: {'proved equivalent' if proved else 'not proved'} "
+          f"(outputs of {top} from reset, unbounded, {what}, {len(registers)} registers in one initial state); "
+          f"{status[-1].split('] ')[-1] if status else 'no result'}")
+    return 0 if proved else 1
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("row", help="fault id, e.g. M21")
@@ -78,6 +226,10 @@ def main():
     parser.add_argument("--top", help="module to compare instead of the unit's top, one that holds the fault")
     parser.add_argument("--from-reset", action="store_true",
                         help="compare the outputs from reset with a bounded check instead of eqy")
+    parser.add_argument("--prove", action="store_true",
+                        help="compare the outputs from reset with an unbounded proof instead of eqy")
+    parser.add_argument("--engine", choices=["pdr", "smtbmc"], default="pdr",
+                        help="engine of --prove: abc pdr, or k-induction of --depth steps")
     args = parser.parse_args()
 
     rows = {}
@@ -111,6 +263,9 @@ def main():
     lines[index] = lines[index].replace(old, new, 1)
     with open(target, "w") as handle:
         handle.writelines(lines)
+
+    if args.prove:
+        return prove(args, work, top, files)
 
     if args.from_reset:
         script = RESET_TEMPLATE.format(
