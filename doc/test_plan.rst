@@ -891,6 +891,89 @@ Unit tests of the structure
      - Update path, Ages and latency
      - exists
 
+Planted faults
+--------------
+
+``make mutants``, which ``make test`` runs, applies each row of
+``mutants/mutants.tsv`` whose unit is listed in ``mutants/active_units.txt``
+to a copy of the tree under ``build/mutants`` and runs the tests the row
+names. A run that fails a check, an assertion or the cycle watchdog kills the
+fault. A copy that does not build, or a wall-clock time-out, is no kill. A
+fault that survives fails the target unless ``mutants/equivalent.txt`` gives
+the proof that it is equivalent to the original RTL, or
+``mutants/waivers.txt`` waives it with a reason. At most two faults may be
+waived. The table only grows, and a row leaves it only when it no longer
+builds or its line is gone.
+
+Equivalence is proved in the small build with the fault applied to a copy of
+the unit's files under ``build/``:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Command
+     - Method
+   * - ``mutants/prove_equivalent.py ID``
+     - eqy pairs the signals of the two netlists by name and proves every
+       partition by k-induction of depth 10. The result is unbounded only
+       when every partition passes.
+   * - ``mutants/prove_equivalent.py ID --prove``
+     - For a fault in a reset value, whose register eqy cannot pair. A miter
+       holds both copies from one arbitrary initial state, asserts reset in
+       its first cycle and compares every output in every later cycle.
+       SymbiYosys proves it with abc pdr, which is unbounded, or by
+       k-induction with ``--engine smtbmc``. With ``--top`` the miter holds
+       only the module that contains the fault, with every input free, so the
+       result carries over to every design around it.
+   * - ``mutants/prove_unread.py UNIT --input X --unless Y``
+     - Proves that a unit ignores input ``X`` while ``Y`` is low. The unit is
+       compared with a copy that reads ``X`` only under ``Y``. Every register
+       is paired, so the result holds for gated clocks.
+
+The ``--from-reset`` mode of ``prove_equivalent.py`` is a bounded check and
+is no longer the record of any fault. The methods were checked against live
+faults: ``--prove`` fails with a counterexample on M34, M35 and M41, and
+``prove_unread.py`` fails on ``osc_tracker`` for ``cfg_osc_run`` against
+``meas_go``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 28 44 20
+
+   * - Fault
+     - Compared
+     - Proof
+     - Result
+   * - M21
+     - ``fmp_code_file``, RAM macros as boxes
+     - eqy, 907 partitions
+     - pass, unbounded
+   * - M33
+     - ``fmp_ctrlupd``
+     - ``--prove``, abc pdr (k-induction of depth 20 is undecided)
+     - pass, unbounded
+   * - M38
+     - ``fmp_lp_clock_enables`` through the view in ``mutants/views/``,
+       which masks the word-set lane while its valid is low
+     - ``--prove``, abc pdr, and ``prove_unread.py`` for
+       ``word_set_lane`` of ``osc_tracker`` under ``word_set_valid``
+     - pass, unbounded
+   * - M42
+     - ``fmp_osc_meas``
+     - ``--prove --top fmp_osc_meas``, abc pdr
+     - pass, unbounded
+   * - M45
+     - ``fmp_train_word``
+     - eqy, 446 partitions
+     - pass, unbounded
+
+The proof of M38 also rests on ``fmp_top`` connecting the oscillator word-set
+lane to the oscillator tracker alone. The ``--prove`` and ``prove_unread.py``
+runs take 3 to 4 s each. The eqy runs took 11 min (M21) and 4.5 min (M45) on a
+machine shared with other jobs. None of these proofs runs in CI, so CI time is
+unchanged. They must be run again when the file of a fault changes.
+
 Gate-level simulation
 ---------------------
 
