@@ -37,6 +37,10 @@ class fmp_ref_rdc;
   // interval
   int exponent;
   int quiet_count;
+  int free_sum;
+  int last_free;
+  int last_bits;
+  int held_measurements;
 
   // staged measurement
   int staged[16][9];
@@ -139,13 +143,13 @@ class fmp_ref_rdc;
         late_wrong  = late[index] != data[index];
         if (early_wrong && !late_wrong) staged[lane][k] += 1;
         if (late_wrong && !early_wrong) staged[lane][k] -= 1;
+        if (pending_step[lane][k] == 0 && early_wrong != late_wrong) free_sum += early_wrong ? 1 : -1;
       end
     end
   endfunction
 
   // the window holding the measurement closed; commit it if it is complete and clean
   function void measurement_end(longint cycle, bit force_discard);
-    int sum;
     int expected;
     delta_t delta;
     bit any;
@@ -159,13 +163,20 @@ class fmp_ref_rdc;
     end
     clean_measurements++;
 
-    sum = 0;
+    // bits free as the last sequence ends, before this measurement's own steps
+    last_bits = 0;
+    last_free = 0;
+    for (int l = 0; l < channels_enabled * num_ranks * 2; l++)
+    for (int k = 0; k < 9; k++) begin
+      last_bits++;
+      if (pending_step[l][k] == 0) last_free++;
+    end
+
     for (int l = 0; l < num_lanes; l++) begin
       any = 1'b0;
       delta.cycle = cycle;
       delta.lane = l;
       for (int k = 0; k < 9; k++) begin
-        sum += staged[l][k];
         delta.steps[k] = 0;
         if (pending_step[l][k] != 0) begin
           locked_skips++;
@@ -186,8 +197,11 @@ class fmp_ref_rdc;
       if (any) deltas.push_back(delta);
     end
 
-    last_sum = sum;
-    if (sum > high_mark || -sum > high_mark) begin
+    // fewer than half the bits free: a common step, not quiet
+    last_sum = free_sum;
+    if (2 * last_free < last_bits) begin
+      held_measurements++;
+    end else if (free_sum > high_mark || -free_sum > high_mark) begin
       if (exponent > int_min) exponent--;
       quiet_count = 0;
     end else begin
@@ -204,6 +218,7 @@ class fmp_ref_rdc;
     for (int l = 0; l < 16; l++) for (int k = 0; k < 9; k++) staged[l][k] = 0;
     staged_reads = 0;
     staged_fault = 1'b0;
+    free_sum = 0;
   endfunction
 
   // an RD group beat at the PHY: a pending step must arrive whole, nothing else may move
