@@ -792,7 +792,107 @@
     end
     $display("meas: %0d exponent checks, highest %0d without drift, lowest %0d on the ramp", checks, highest,
              lowest_after);
+    $display("meas: %0d clean measurements with fewer than half the bits free", rdc_ref.held_measurements);
     if (highest <= 10 || lowest_after >= highest) test_fail("the interval did not both grow and shrink");
+    meas_finish('0);
+  endtask
+
+  // A noise-free eye common to every bit, with an edge-monitor offset of 15 taps, gives every bit
+  // the same votes, so every bit steps in the same measurement once the center is a tap or more
+  // past its code. A code batch only at AGE_HARD and a measurement at every due point keep every
+  // bit on hold for several measurements after each common step.
+  localparam int RAMP_EDGE_OFFSET = 15;
+  localparam int RAMP_AGE_HARD = 7000;
+
+  task automatic meas_rdc_common_ramp();
+    logic [31:0] status;
+    logic [71:0] word;
+    int cycles;
+    int exponent;
+    int previous;
+    int measured;
+    int steps;
+    int held;
+    int held_run;
+    int longest_run;
+    int common_steps;
+    int partial_steps;
+    real percent;
+    longint finish;
+    cycles = meas_plusarg_cycles(393216);
+    set_watchdog(cycles + 100000);
+    meas_setup(128, 0.0, 0.0, 1'b0);
+    phy.edge_sigma = 0.0;
+    for (int l = 0; l < meas_lanes(); l++) begin
+      word = upd_ref.pending[meas_fsp][l][`FMP_GROUP_BYTE];
+      word[8*`FMP_BYTE_EDGE_OFFSET+:8] = RAMP_EDGE_OFFSET[7:0];
+      code_write(meas_fsp[1:0], l[3:0], `FMP_GROUP_BYTE, word);
+    end
+    wait_served(10000, "edge-monitor offsets");
+    apb_write(`FMP_REG_AGE_SOFT, RAMP_AGE_HARD - 1000);
+    apb_write(`FMP_REG_AGE_HARD, RAMP_AGE_HARD);
+    apb_write(`FMP_REG_AGE_MAX, 8190);
+    apb_write(`FMP_REG_MEAS_AGE_HARD, 16);
+    meas_commit();
+    meas_enable();
+    phy.ramp = 1.0 / 16384.0;
+    phy.accuracy_period = 61;
+    phy.accuracy_clear();
+
+    held = 0;
+    held_run = 0;
+    longest_run = 0;
+    common_steps = 0;
+    partial_steps = 0;
+    apb_read(`FMP_REG_STATUS, status);
+    previous = int'(status[`FMP_STATUS_RDC_INTERVAL_LSB+:5]);
+    finish = cyc + cycles;
+    while (cyc < finish) begin
+      measured = rdc_ref.clean_measurements;
+      steps = rdc_ref.steps_total;
+      meas_wait_window_end();
+      wait_cycles(8);
+      apb_read(`FMP_REG_STATUS, status);
+      exponent = int'(status[`FMP_STATUS_RDC_INTERVAL_LSB+:5]);
+      if (exponent != rdc_ref.exponent)
+        test_fail($sformatf("interval exponent %0d, reference %0d after %0d measurements", exponent,
+                            rdc_ref.exponent, rdc_ref.measurements));
+
+      // one measurement since the last read
+      if (rdc_ref.clean_measurements > measured + 1) held_run = 0;
+      if (rdc_ref.clean_measurements == measured + 1) begin
+        steps = rdc_ref.steps_total - steps;
+        if (steps == rdc_ref.last_bits) common_steps++;
+        else if (steps != 0) partial_steps++;
+        if (rdc_ref.last_free == 0) begin
+          held++;
+          held_run++;
+          if (held_run > longest_run) longest_run = held_run;
+          if (exponent > previous)
+            test_fail($sformatf("interval exponent %0d to %0d in measurement %0d with every bit on hold", previous,
+                                exponent, rdc_ref.measurements));
+        end else begin
+          held_run = 0;
+        end
+      end
+      previous = exponent;
+    end
+
+    percent = phy.accuracy_samples > 0 ? 100.0 * real'(phy.accuracy_within) / real'(phy.accuracy_samples) : 0.0;
+    $display("RESULT common_ramp_accuracy %0.2f", percent);
+    $display("RESULT common_ramp_held_measurements %0d", held);
+    $display("meas: %0d common steps, %0d partial, %0d measurements with every bit on hold, at most %0d in a row",
+             common_steps, partial_steps, held, longest_run);
+    $display("meas: %0d samples, worst error %0.2f taps", phy.accuracy_samples, phy.accuracy_worst);
+    if (common_steps < 4) test_fail($sformatf("every bit stepped at once in only %0d measurements", common_steps));
+    if (partial_steps > 0) test_fail($sformatf("%0d measurements stepped only some of the bits", partial_steps));
+    if (longest_run <= rdc_ref.quiet)
+      test_fail($sformatf("at most %0d measurements in a row with every bit on hold, RDC_VOTE.QUIET %0d", longest_run,
+                          rdc_ref.quiet));
+    if (phy.accuracy_samples == 0) test_fail("no accuracy sample");
+    if (phy.accuracy_within != phy.accuracy_samples)
+      test_fail($sformatf("applied center more than two taps from the true center in %0d of %0d samples",
+                          phy.accuracy_samples - phy.accuracy_within, phy.accuracy_samples));
     meas_finish('0);
   endtask
 
@@ -1224,6 +1324,7 @@
       "meas_one_tap": meas_one_tap();
       "meas_init_commit": meas_init_commit();
       "meas_rdc_interval": meas_rdc_interval();
+      "meas_rdc_common_ramp": meas_rdc_common_ramp();
       "meas_init_race": meas_init_race();
       "meas_rd_late_stray": meas_rd_late_stray();
       "meas_rdc_fsp_freq": meas_rdc_fsp(1'b0);
