@@ -141,8 +141,23 @@ Measurement path
    * - ``meas_rdc_interval``
      - After every measurement ``STATUS.RDC_INTERVAL`` equals the reference
        model's exponent, through back-off without drift and halving on a
-       ramp.
+       ramp of 2^-13 taps per cycle, on which some measurements find fewer
+       than half of their bits free.
      - R9
+     - exists
+   * - ``meas_rdc_common_ramp``
+     - A noise-free eye with one center for every bit, an edge-monitor offset
+       of 15 taps, ``MEAS_AGE_HARD`` 16 and ``AGE_HARD`` 7,000, on a ramp of
+       2^-14 taps per cycle. Every bit then steps in the same measurement and
+       stays on hold for up to six measurements. After every measurement
+       ``STATUS.RDC_INTERVAL`` equals the reference model's exponent, and it
+       never grows in a measurement with every bit on hold. The run fails
+       unless every step is common to all bits, at least four common steps
+       occur, and some run of held measurements is longer than
+       ``RDC_VOTE.QUIET``. Every accuracy sample, taken as in
+       ``meas_tracking_accuracy``, is within two taps
+       (``RESULT common_ramp_accuracy``).
+     - Read-center tracker, interval
      - exists
    * - ``meas_rdc_fsp_freq``
      - No edge noise and the eye late by five taps at one set point and six
