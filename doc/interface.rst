@@ -1175,9 +1175,11 @@ taps, and two captures per rank in RDC_READ. With ``THRESHOLD`` 8,
 interval backs off from 2^10 to 2^17 in about 530,000 cycles without drift.
 Noise alone then steps a bit about once in 300 of its measurements, which adds
 about a quarter of a window per 65,536 cycles to the half window that the
-measurement itself costs. A common ramp of the eye center of 2^-15 taps per
-cycle is followed within two taps in more than 99.9% of samples, and a ramp of
-2^-14 in more than 99.5%. The small build's firmware sets ``HIGH_MARK`` to 4,
+measurement itself costs. They are chosen so that a common ramp of the eye
+center of 2^-15 taps per cycle is followed within two taps in at least 99% of
+samples, the tracking-accuracy target. A faster ramp is followed only with a
+lower ``MEAS_AGE_HARD``, because measurements at the minimum interval wait for
+the measurement age. The small build's firmware sets ``HIGH_MARK`` to 4,
 because its sum covers 18 bits instead of 144.
 
 Oscillator tracker
