@@ -67,6 +67,7 @@ module fmp_code_file #(
     output wire [`FMP_GROUP_SEL_W-1:0] delta_resp_group,
     output wire [`FMP_CODES_PER_GROUP-1:0] delta_resp_mask,
     output wire [`FMP_CODES_PER_GROUP-1:0] delta_resp_sat,
+    output wire [`FMP_DELTA_VEC_W-1:0] delta_resp_applied,
     output wire delta_resp_stale,
     output wire delta_busy,
 
@@ -95,6 +96,7 @@ module fmp_code_file #(
   localparam CODES = `FMP_CODES_PER_GROUP;
   localparam CODE_W = `FMP_CODE_W;
   localparam STEP_W = `FMP_DELTA_W;
+  localparam [CODE_W-1:0] CODE_MAX = `FMP_CODE_MAX;
   localparam QUEUE_DEPTH = 16;
   localparam QUEUE_PTR_W = 4;
 
@@ -143,6 +145,7 @@ module fmp_code_file #(
   reg [`FMP_GROUP_W-1:0] s2_result_reg;
   reg [CODES-1:0] s2_mask_reg;
   reg [CODES-1:0] s2_sat_reg;
+  reg [`FMP_DELTA_VEC_W-1:0] s2_applied_reg;
 
   // indirect read
   reg read_pending_reg;
@@ -298,11 +301,15 @@ module fmp_code_file #(
 
   reg [`FMP_GROUP_W-1:0] modify_result;
   reg [CODES-1:0] modify_sat;
+  reg [`FMP_DELTA_VEC_W-1:0] modify_applied;
   reg [CODE_W+1:0] code_sum;
 
+  // a clamped step is smaller than the step asked for, so the low bits of the
+  // new code minus the old hold the step applied
   always @(*) begin
     modify_result = s1_data_reg;
     modify_sat = {CODES{1'b0}};
+    modify_applied = {`FMP_DELTA_VEC_W{1'b0}};
     code_sum = {(CODE_W + 2) {1'b0}};
     if (s1_delta) begin
       for (k = 0; k < CODES; k = k + 1) begin
@@ -311,11 +318,14 @@ module fmp_code_file #(
         if (code_sum[CODE_W+1]) begin
           modify_result[k*CODE_W+:CODE_W] = {CODE_W{1'b0}};
           modify_sat[k] = 1'b1;
+          modify_applied[k*STEP_W+:STEP_W] = {STEP_W{1'b0}} - modify_base[k*CODE_W+:STEP_W];
         end else if (code_sum[CODE_W]) begin
           modify_result[k*CODE_W+:CODE_W] = `FMP_CODE_MAX;
           modify_sat[k] = 1'b1;
+          modify_applied[k*STEP_W+:STEP_W] = CODE_MAX[STEP_W-1:0] - modify_base[k*CODE_W+:STEP_W];
         end else begin
-          modify_result[k*CODE_W+:CODE_W] = code_sum[CODE_W-1:0];
+          modify_result[k*CODE_W+:CODE_W]  = code_sum[CODE_W-1:0];
+          modify_applied[k*STEP_W+:STEP_W] = s1_data_reg[k*STEP_W+:STEP_W];
         end
       end
     end
@@ -347,6 +357,7 @@ module fmp_code_file #(
       s2_result_reg <= modify_result;
       s2_mask_reg <= s1_touched_reg;
       s2_sat_reg <= s1_stale ? {CODES{1'b0}} : modify_sat;
+      s2_applied_reg <= s1_stale ? {`FMP_DELTA_VEC_W{1'b0}} : modify_applied;
     end
   end
 
@@ -356,6 +367,7 @@ module fmp_code_file #(
   assign delta_resp_group = s2_group_reg;
   assign delta_resp_mask = s2_mask_reg;
   assign delta_resp_sat = s2_sat_reg;
+  assign delta_resp_applied = s2_applied_reg;
   assign delta_resp_stale = s2_stale_reg;
 
   // a tracker delta taken and not yet answered, registered; the set point

@@ -18,8 +18,6 @@ module fmp_osc_filter #(
     input wire in_loaded,
     input wire [`FMP_OSC_DELAY_W-1:0] in_filter,
     input wire [2*`FMP_OSC_REF_W-1:0] in_ref,
-    // per lane: bit 0 held at the upper limit, bit 1 at the lower
-    input wire [3:0] in_hold,
 
     output wire busy,
     output wire out_valid,
@@ -27,8 +25,7 @@ module fmp_osc_filter #(
     output wire out_update,
     output wire [`FMP_OSC_DELAY_W-1:0] out_filter,
     output wire [`FMP_OSC_DELAY_W-1:0] out_change,
-    output wire [2*`FMP_OSC_REF_W-1:0] out_ref,
-    output wire [3:0] out_hold,
+    output wire [`FMP_OSC_REF_W-1:0] out_taps,
     output wire [1:0] out_send,
     output wire [2*`FMP_DELTA_W-1:0] out_step
 );
@@ -48,8 +45,7 @@ module fmp_osc_filter #(
   reg [STAGES-1:0] valid_reg;
   reg [PAIR_W-1:0] pair_reg[0:STAGES-1];
   reg [STAGES-1:0] update_reg;
-  reg [2*REF_W-1:0] ref_reg[0:STAGES-1];
-  reg [3:0] hold_reg[0:STAGES-1];
+  reg [2*REF_W-1:0] ref_reg[0:STAGES-2];
 
   wire [STAGES-1:0] stage_valid = {valid_reg[STAGES-2:0], in_valid} & {STAGES{~flush}};
 
@@ -68,12 +64,12 @@ module fmp_osc_filter #(
     pair_reg[0]   <= in_pair;
     update_reg[0] <= in_loaded;
     ref_reg[0]    <= in_ref;
-    hold_reg[0]   <= in_hold;
     for (s = 1; s < STAGES; s = s + 1) begin
       pair_reg[s]   <= pair_reg[s-1];
       update_reg[s] <= update_reg[s-1];
-      ref_reg[s]    <= ref_reg[s-1];
-      hold_reg[s]   <= hold_reg[s-1];
+    end
+    for (s = 1; s < STAGES - 1; s = s + 1) begin
+      ref_reg[s] <= ref_reg[s-1];
     end
   end
 
@@ -141,20 +137,16 @@ module fmp_osc_filter #(
     filter4_reg <= filter3_reg;
   end
 
-  // stage 5: hysteresis and step per lane against its own reference; a lane
-  // held at a limit takes no step toward it
+  // stage 5: hysteresis and step per lane against its own reference
   wire [DIST_W-1:0] threshold = (cfg_osc_hysteresis == 8'd0) ? {{(DIST_W - 1) {1'b0}}, 1'b1} :
       {{(DIST_W - 8) {1'b0}}, cfg_osc_hysteresis};
 
-  reg [2*REF_W-1:0] ref5_next;
-  reg [3:0] hold5_next;
   reg [1:0] send5_next;
   reg [2*`FMP_DELTA_W-1:0] step5_next;
   reg signed [DIST_W-1:0] distance;
   reg [DIST_W-1:0] distance_size;
   reg [`FMP_DELTA_W-1:0] step;
   reg [REF_W-1:0] lane_ref;
-  reg blocked;
   integer y;
 
   always @(*) begin
@@ -164,28 +156,21 @@ module fmp_osc_filter #(
       distance_size = distance[DIST_W-1] ? (~distance + 1'b1) : distance;
       step = (distance > STEP_MAX) ? STEP_MAX_CODE : (distance < STEP_MIN) ? STEP_MIN_CODE :
           distance[`FMP_DELTA_W-1:0];
-      blocked = (hold_reg[4][2*y] && !distance[DIST_W-1]) || (hold_reg[4][2*y+1] && distance[DIST_W-1]);
-      send5_next[y] = update_reg[4] && (distance_size >= threshold) && !blocked;
-      hold5_next[2*y+:2] = (!update_reg[4] || send5_next[y]) ? 2'b00 : hold_reg[4][2*y+:2];
+      send5_next[y] = update_reg[4] && (distance_size >= threshold);
       step5_next[y*`FMP_DELTA_W+:`FMP_DELTA_W] = send5_next[y] ? step : {`FMP_DELTA_W{1'b0}};
-      ref5_next[y*REF_W+:REF_W] = !update_reg[4] ? taps4_reg :
-          send5_next[y] ? (lane_ref + {{(REF_W - `FMP_DELTA_W) {step[`FMP_DELTA_W-1]}}, step}) :
-          lane_ref;
     end
   end
 
   reg [DELAY_W-1:0] filter5_reg;
   reg [DELAY_W-1:0] change5_reg;
-  reg [2*REF_W-1:0] ref5_reg;
-  reg [3:0] hold5_reg;
+  reg [REF_W-1:0] taps5_reg;
   reg [1:0] send5_reg;
   reg [2*`FMP_DELTA_W-1:0] step5_reg;
 
   always @(posedge clk) begin
     filter5_reg <= filter4_reg;
     change5_reg <= change4_reg;
-    ref5_reg    <= ref5_next;
-    hold5_reg   <= hold5_next;
+    taps5_reg   <= taps4_reg;
     send5_reg   <= send5_next;
     step5_reg   <= step5_next;
   end
@@ -196,8 +181,7 @@ module fmp_osc_filter #(
   assign out_update = update_reg[STAGES-1];
   assign out_filter = filter5_reg;
   assign out_change = change5_reg;
-  assign out_ref = ref5_reg;
-  assign out_hold = hold5_reg;
+  assign out_taps = taps5_reg;
   assign out_send = send5_reg;
   assign out_step = step5_reg;
 

@@ -75,9 +75,8 @@ module fmp_osc_tracker #(
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`FMP_LANE_W-1:0] delta_resp_lane,
     input wire [`FMP_CODES_PER_GROUP-1:0] delta_resp_mask,
-    input wire [`FMP_CODES_PER_GROUP-1:0] delta_resp_sat,
+    input wire [`FMP_DELTA_VEC_W-1:0] delta_resp_applied
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire delta_resp_stale
 );
 
   localparam NUM_PAIRS = NUM_CHANNELS * NUM_RANKS;
@@ -246,7 +245,7 @@ module fmp_osc_tracker #(
   wire walk_end = walk_active_reg && !walk_more && !recip_busy && !filter_busy;
   // a walk starts after its measurement has ended and once every delta of the
   // previous walk has been answered, so the references it reads hold every
-  // withdrawal
+  // applied step
   wire walk_start = cfg_osc_en && stage_full && !meas_active && !walk_active_reg && !pend_any &&
       !out_any && !delta_valid_reg;
 
@@ -294,7 +293,6 @@ module fmp_osc_tracker #(
   wire [ENTRY_SPACE*DELAY_W-1:0] filter_flat;
   wire [ENTRY_SPACE-1:0] loaded;
   wire [ENTRY_SPACE*2*REF_W-1:0] ref_flat;
-  wire [ENTRY_SPACE*4-1:0] hold_flat;
 
   wire [ENTRY_W-1:0] read_entry = {{PAIR_W{1'b0}}, walk_fsp_reg} * PAIRS_SIZED +
       {{`FMP_FSP_W{1'b0}}, divide_pair_reg};
@@ -320,8 +318,7 @@ module fmp_osc_tracker #(
   wire out_update;
   wire [DELAY_W-1:0] out_filter;
   wire [DELAY_W-1:0] out_change;
-  wire [2*REF_W-1:0] out_ref;
-  wire [3:0] out_hold;
+  wire [REF_W-1:0] out_taps;
   wire [1:0] out_send;
   wire [2*STEP_W-1:0] out_step;
 
@@ -339,32 +336,28 @@ module fmp_osc_tracker #(
       .in_loaded(loaded[read_entry]),
       .in_filter(filter_flat[read_entry*DELAY_W+:DELAY_W]),
       .in_ref(ref_flat[read_entry*2*REF_W+:2*REF_W]),
-      .in_hold(hold_flat[read_entry*4+:4]),
       .busy(filter_busy),
       .out_valid(out_valid),
       .out_pair(out_pair),
       .out_update(out_update),
       .out_filter(out_filter),
       .out_change(out_change),
-      .out_ref(out_ref),
-      .out_hold(out_hold),
+      .out_taps(out_taps),
       .out_send(out_send),
       .out_step(out_step)
   );
 
   wire write_back = out_valid && !clear_all;
 
-  // responses, and withdrawal of a step that did not move the code
+  // responses: a lane's reference moves by the step the code file applied to
+  // its code, which is zero for a stale delta
   wire [LANE_PTR_W-1:0] resp_lane = delta_resp_lane[LANE_PTR_W-1:0];
   wire resp_own = delta_resp_valid && (delta_resp_source == `FMP_SRC_OSC) &&
       (delta_resp_group == `FMP_GROUP_BYTE) && delta_resp_mask[`FMP_OSC_CODE];
-  wire resp_clamped = delta_resp_sat[`FMP_OSC_CODE] && !delta_resp_stale;
-  wire resp_miss = delta_resp_stale || delta_resp_sat[`FMP_OSC_CODE];
+  wire [STEP_W-1:0] resp_applied = delta_resp_applied[`FMP_OSC_CODE*STEP_W+:STEP_W];
 
   wire [NUM_LANES-1:0] sent_lane;
-  wire [NUM_LANES*STEP_W-1:0] sent_step;
-  wire withdraw = resp_own && sent_lane[resp_lane] && resp_miss;
-  wire [STEP_W-1:0] withdraw_step = sent_step[resp_lane*STEP_W+:STEP_W];
+  wire settle = resp_own && sent_lane[resp_lane];
 
   genvar entry;
   generate
@@ -402,38 +395,25 @@ module fmp_osc_tracker #(
       localparam [`FMP_FSP_W-1:0] FSP_ID = REF_FSP[`FMP_FSP_W-1:0];
       localparam [PAIR_W-1:0] PAIR_ID = REF_PAIR[PAIR_W-1:0];
       localparam [LANE_PTR_W-1:0] LANE_ID = REF_LANE[LANE_PTR_W-1:0];
-      localparam BYTE = REF_LANE % 2;
-      wire write = write_back && (walk_fsp_reg == FSP_ID) && (out_pair == PAIR_ID);
-      wire pull = withdraw && (walk_fsp_reg == FSP_ID) && (resp_lane == LANE_ID);
+      wire load = write_back && !out_update && (walk_fsp_reg == FSP_ID) && (out_pair == PAIR_ID);
+      wire move = settle && (walk_fsp_reg == FSP_ID) && (resp_lane == LANE_ID);
       reg [REF_W-1:0] ref_reg;
-      reg [1:0] hold_reg;
 
       always @(posedge clk) begin
-        if (write) begin
-          ref_reg <= out_ref[BYTE*REF_W+:REF_W];
-        end else if (pull) begin
-          ref_reg <= ref_reg - {{(REF_W - STEP_W) {withdraw_step[STEP_W-1]}}, withdraw_step};
-        end
-      end
-
-      // a clamped step holds the lane at the limit it hit
-      always @(posedge clk) begin
-        if (write) begin
-          hold_reg <= out_hold[BYTE*2+:2];
-        end else if (pull && resp_clamped) begin
-          hold_reg <= withdraw_step[STEP_W-1] ? 2'b10 : 2'b01;
+        if (load) begin
+          ref_reg <= out_taps;
+        end else if (move) begin
+          ref_reg <= ref_reg + {{(REF_W - STEP_W) {resp_applied[STEP_W-1]}}, resp_applied};
         end
       end
 
       assign ref_flat[entry*REF_W+:REF_W] = ref_reg;
-      assign hold_flat[entry*2+:2] = hold_reg;
     end
 
     if (ENTRY_SPACE > NUM_ENTRIES) begin : g_pad
       assign filter_flat[ENTRY_SPACE*DELAY_W-1:NUM_ENTRIES*DELAY_W] = {((ENTRY_SPACE - NUM_ENTRIES) * DELAY_W) {1'b0}};
       assign loaded[ENTRY_SPACE-1:NUM_ENTRIES] = {(ENTRY_SPACE - NUM_ENTRIES) {1'b0}};
       assign ref_flat[ENTRY_SPACE*2*REF_W-1:NUM_REFS*REF_W] = {((ENTRY_SPACE - NUM_ENTRIES) * 2 * REF_W) {1'b0}};
-      assign hold_flat[ENTRY_SPACE*4-1:NUM_REFS*2] = {((ENTRY_SPACE - NUM_ENTRIES) * 4) {1'b0}};
     end
   endgenerate
 
@@ -482,7 +462,7 @@ module fmp_osc_tracker #(
     end
   end
 
-  // pending steps, one delta per lane, and sent steps waiting for their response
+  // pending steps, one delta per lane, and sent deltas waiting for their response
   wire [NUM_LANES-1:0] pend_lane;
   wire [NUM_LANES*STEP_W-1:0] pend_step;
   reg [LANE_PTR_W-1:0] pointer_reg;
@@ -510,7 +490,6 @@ module fmp_osc_tracker #(
       reg pend_reg;
       reg [STEP_W-1:0] pend_step_reg;
       reg sent_reg;
-      reg [STEP_W-1:0] sent_step_reg;
 
       always @(posedge clk) begin
         if (!rst_n || clear_all) begin
@@ -538,16 +517,9 @@ module fmp_osc_tracker #(
         end
       end
 
-      always @(posedge clk) begin
-        if (taken && (delta_lane_reg == LANE_ID)) begin
-          sent_step_reg <= delta_code_reg;
-        end
-      end
-
       assign pend_lane[lane] = pend_reg;
       assign pend_step[lane*STEP_W+:STEP_W] = pend_step_reg;
       assign sent_lane[lane] = sent_reg;
-      assign sent_step[lane*STEP_W+:STEP_W] = sent_step_reg;
     end
   endgenerate
 

@@ -276,6 +276,7 @@ module fmp_top #(
   wire [`FMP_GROUP_SEL_W-1:0] delta_resp_group;
   wire [`FMP_CODES_PER_GROUP-1:0] delta_resp_mask;
   wire [`FMP_CODES_PER_GROUP-1:0] delta_resp_sat;
+  wire [`FMP_DELTA_VEC_W-1:0] delta_resp_applied;
   wire delta_resp_stale;
   wire delta_busy;
 
@@ -804,6 +805,7 @@ module fmp_top #(
       .delta_resp_group(delta_resp_group),
       .delta_resp_mask(delta_resp_mask),
       .delta_resp_sat(delta_resp_sat),
+      .delta_resp_applied(delta_resp_applied),
       .delta_resp_stale(delta_resp_stale),
       .delta_busy(delta_busy),
       .lane_dirty(lane_dirty),
@@ -1010,8 +1012,7 @@ module fmp_top #(
       .delta_resp_lane(delta_resp_lane),
       .delta_resp_group(delta_resp_group),
       .delta_resp_mask(delta_resp_mask),
-      .delta_resp_sat(delta_resp_sat),
-      .delta_resp_stale(delta_resp_stale)
+      .delta_resp_applied(delta_resp_applied)
   );
 
   fmp_clock_gate u_seq_clock_gate (
