@@ -82,7 +82,14 @@ module fmp_code_file_sva #(
   input logic s2_delta,
   input logic [`FMP_LANE_W-1:0] s2_lane,
   input logic [`FMP_GROUP_SEL_W-1:0] s2_group,
-  input logic beat_active_write
+  input logic beat_active_write,
+
+  input logic [`FMP_GROUP_W-1:0] s1_data,
+  input logic delta_resp_valid,
+  input logic [`FMP_CODES_PER_GROUP-1:0] delta_resp_mask,
+  input logic [`FMP_CODES_PER_GROUP-1:0] delta_resp_sat,
+  input logic [`FMP_DELTA_VEC_W-1:0] delta_resp_applied,
+  input logic delta_resp_stale
 );
 
   localparam int QueueDepth = 16;
@@ -281,6 +288,34 @@ module fmp_code_file_sva #(
   a_delta_busy :
   assert property (1'b1 |=> delta_busy == $past(delta_held));
 
+  // applied steps: the step asked for unless clamped, then smaller and of the
+  // same sign, and none for a stale entry
+  logic [`FMP_DELTA_VEC_W-1:0] asked;
+  logic [`FMP_CODES_PER_GROUP-1:0] applied_as_asked;
+  logic [`FMP_CODES_PER_GROUP-1:0] applied_short;
+  logic [`FMP_CODES_PER_GROUP-1:0] applied_partial;
+
+  always_comb begin
+    for (int k = 0; k < `FMP_CODES_PER_GROUP; k++) begin
+      int step;
+      int applied;
+      step = int'($signed(asked[k*`FMP_DELTA_W+:`FMP_DELTA_W]));
+      applied = int'($signed(delta_resp_applied[k*`FMP_DELTA_W+:`FMP_DELTA_W]));
+      applied_as_asked[k] = applied == step;
+      applied_short[k] = (step > 0) ? (applied >= 0 && applied < step) : (applied <= 0 && applied > step);
+      applied_partial[k] = delta_resp_sat[k] && applied != 0;
+    end
+  end
+
+  always_ff @(posedge clk) asked <= s1_data[`FMP_DELTA_VEC_W-1:0];
+
+  a_applied_stale :
+  assert property (delta_resp_valid && delta_resp_stale |-> delta_resp_applied == '0);
+  a_applied_unclamped :
+  assert property (delta_resp_valid && !delta_resp_stale |-> (applied_as_asked | delta_resp_sat) == '1);
+  a_applied_clamped :
+  assert property (delta_resp_valid && !delta_resp_stale |-> (applied_short | ~delta_resp_sat) == '1);
+
   // batches
   a_batch_start_idle :
   assert property (batch_start |-> !apply_busy);
@@ -302,6 +337,10 @@ module fmp_code_file_sva #(
   cover property (train_beat_valid ##1 win_lost);
   c_train_read_beside_apb_read :
   cover property (train_rd_valid && ind_code_done);
+  c_applied_partial :
+  cover property (delta_resp_valid && applied_partial != '0);
+  c_applied_none :
+  cover property (delta_resp_valid && !delta_resp_stale && (delta_resp_sat & ~applied_partial) != '0);
   c_budget_refused :
   cover property (state == StateStream && int'(win_budget) < (Groups + `FMP_APPLY_DRAIN) && lane_inflight != '0);
 
@@ -385,5 +424,11 @@ bind fmp_code_file fmp_code_file_sva #(
   .s2_delta(s2_delta_reg),
   .s2_lane(s2_lane_reg),
   .s2_group(s2_group_reg),
-  .beat_active_write(beat_active_write)
+  .beat_active_write(beat_active_write),
+  .s1_data(s1_data_reg),
+  .delta_resp_valid(delta_resp_valid),
+  .delta_resp_mask(delta_resp_mask),
+  .delta_resp_sat(delta_resp_sat),
+  .delta_resp_applied(delta_resp_applied),
+  .delta_resp_stale(delta_resp_stale)
 );

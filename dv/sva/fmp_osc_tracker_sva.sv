@@ -29,7 +29,8 @@ module fmp_osc_tracker_sva #(
   input wire [`FMP_OSC_DELAY_W-1:0] recip_quotient,
   input wire [`FMP_OSC_COUNT_W-1:0] recip_count,
   input wire busy,
-  input wire pipeline_busy
+  input wire pipeline_busy,
+  input wire [NUM_LANES-1:0] sent_lane
 );
 
   localparam CODES = `FMP_CODES_PER_GROUP;
@@ -77,6 +78,13 @@ module fmp_osc_tracker_sva #(
   a_delta_lane :
   assert property (reset_seen && delta_valid |-> 32'(delta_lane) < NUM_LANES)
   else $error("delta for an absent lane");
+
+  // a lane's reference moves by the applied step of its one unanswered delta,
+  // so a second delta must wait for that response
+  a_one_delta_per_lane :
+  assert property (reset_seen && delta_valid && delta_ready && 32'(delta_lane) < NUM_LANES |->
+      !sent_lane[delta_lane])
+  else $error("second delta for lane %0d before the first was answered", delta_lane);
 
   // requests only inside the tracker's own window, for its two slots, without operand
   a_request_window :
@@ -174,5 +182,6 @@ bind fmp_osc_tracker fmp_osc_tracker_sva #(
   .recip_quotient(recip_quotient),
   .recip_count(u_recip.count),
   .busy(busy),
-  .pipeline_busy(drain_reg)
+  .pipeline_busy(drain_reg),
+  .sent_lane(sent_lane)
 );
