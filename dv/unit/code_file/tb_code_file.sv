@@ -42,6 +42,7 @@ module tb_code_file;
     word_t data;
     logic [Codes-1:0] touched;
     bit dirty;
+    bit merged;
   } entry_t;
 
   typedef struct {
@@ -59,7 +60,9 @@ module tb_code_file;
     int group;
     logic [Codes-1:0] mask;
     logic [Codes-1:0] sat;
+    logic [`FMP_DELTA_VEC_W-1:0] applied;
     bit stale;
+    bit merged;
   } response_t;
 
   // clock and reset
@@ -115,6 +118,7 @@ module tb_code_file;
   logic [`FMP_GROUP_SEL_W-1:0] delta_resp_group;
   logic [Codes-1:0] delta_resp_mask;
   logic [Codes-1:0] delta_resp_sat;
+  logic [`FMP_DELTA_VEC_W-1:0] delta_resp_applied;
   logic delta_resp_stale;
   logic delta_busy;
   logic [NumLanes-1:0] lane_dirty;
@@ -187,6 +191,7 @@ module tb_code_file;
     .delta_resp_group(delta_resp_group),
     .delta_resp_mask(delta_resp_mask),
     .delta_resp_sat(delta_resp_sat),
+    .delta_resp_applied(delta_resp_applied),
     .delta_resp_stale(delta_resp_stale),
     .delta_busy(delta_busy),
     .lane_dirty(lane_dirty),
@@ -290,6 +295,9 @@ module tb_code_file;
   int merges;
   int stale_responses;
   int saturations;
+  int partial_clamps;
+  int merged_applied;
+  int merged_clamps;
   int forwarded;
   bit delta_busy_expected;
   int delta_busy_cycles;
@@ -336,6 +344,7 @@ module tb_code_file;
       if (fits) begin
         queue_model[young].data = merged;
         queue_model[young].touched |= entry.touched;
+        queue_model[young].merged = 1'b1;
         merges++;
         return;
       end
@@ -381,6 +390,8 @@ module tb_code_file;
     response.group = entry.group;
     response.mask = entry.touched;
     response.sat = '0;
+    response.applied = '0;
+    response.merged = entry.merged;
     response.stale = entry.fsp != int'(cur_fsp) || !valid_model[entry.fsp][entry.lane][entry.group];
     if (!response.stale) begin
       word_t word;
@@ -395,6 +406,7 @@ module tb_code_file;
           code = 255;
           response.sat[k] = 1'b1;
         end
+        response.applied[4*k+:4] = 4'(code - int'(word[8*k+:8]));
         word[8*k+:8] = 8'(code);
       end
       pending_model[entry.fsp][entry.lane][entry.group] = word;
@@ -468,6 +480,7 @@ module tb_code_file;
         stage_model.group = int'(ind_index[1:0]);
         stage_model.data = ind_wdata[`FMP_GROUP_W-1:0];
         stage_model.touched = '0;
+        stage_model.merged = 1'b0;
         stage_model_valid = 1'b1;
       end else if (train_taken) begin
         stage_model = train_items[0];
@@ -495,15 +508,21 @@ module tb_code_file;
           expected = response_model.pop_front();
           if (int'(delta_resp_source) != expected.source || int'(delta_resp_lane) != expected.lane ||
               int'(delta_resp_group) != expected.group || delta_resp_mask != expected.mask ||
-              delta_resp_sat != expected.sat || delta_resp_stale != expected.stale) begin
+              delta_resp_sat != expected.sat || delta_resp_applied != expected.applied ||
+              delta_resp_stale != expected.stale) begin
             fail($sformatf(
-                 "response src %0d lane %0d group %0d mask %h sat %h stale %b, expected %0d %0d %0d %h %h %b",
+                 "response src %0d lane %0d group %0d mask %h sat %h applied %h stale %b, expected %0d %0d %0d %h %h %h %b",
                  delta_resp_source, delta_resp_lane, delta_resp_group, delta_resp_mask,
-                 delta_resp_sat, delta_resp_stale, expected.source, expected.lane,
-                 expected.group, expected.mask, expected.sat, expected.stale));
+                 delta_resp_sat, delta_resp_applied, delta_resp_stale, expected.source, expected.lane,
+                 expected.group, expected.mask, expected.sat, expected.applied, expected.stale));
           end
           if (expected.stale) stale_responses++;
           if (expected.sat != '0) saturations++;
+          for (int k = 0; k < Codes; k++) begin
+            if (expected.sat[k] && expected.applied[4*k+:4] != 4'd0) partial_clamps++;
+          end
+          if (expected.merged && expected.applied != '0) merged_applied++;
+          if (expected.merged && expected.sat != '0) merged_clamps++;
         end
       end
 
@@ -815,6 +834,7 @@ module tb_code_file;
     item.group = group;
     item.data = data;
     item.touched = '0;
+    item.merged = 1'b0;
     train_items.push_back(item);
   endtask
 
@@ -828,6 +848,7 @@ module tb_code_file;
     item.data = steps;
     item.touched = nonzero_steps(steps);
     item.dirty = 1'b0;
+    item.merged = 1'b0;
     if (source == SrcRdc) rdc_items.push_back(item);
     else osc_items.push_back(item);
   endtask
@@ -1393,12 +1414,15 @@ module tb_code_file;
     $display("RESULT code_file_full_batch_cycles %0d", worst_full_batch);
     $display("merges %0d, stale %0d, saturated %0d, forwarded %0d, full-queue cycles %0d, withdrawn %0d",
              merges, stale_responses, saturations, forwarded, queue_full_cycles, lanes_withdrawn);
+    $display("clamps that moved the code %0d, merged responses with a step applied %0d, with a clamp %0d",
+             partial_clamps, merged_applied, merged_clamps);
     $display("delta_busy high in %0d cycles", delta_busy_cycles);
     $display("training reads %0d (%0d cycles beside an APB read), beats %0d sent %0d dropped, word sets %0d",
              train_reads, reads_both_waiting, train_beats_seen, train_beats_dropped, word_sets);
     if (merges == 0 || stale_responses == 0 || saturations == 0 || forwarded == 0 ||
         queue_full_cycles == 0 || lanes_withdrawn == 0 || train_reads == 0 || reads_both_waiting == 0 ||
-        train_beats_seen == 0 || train_beats_dropped == 0 || word_sets == 0 || delta_busy_cycles == 0) begin
+        train_beats_seen == 0 || train_beats_dropped == 0 || word_sets == 0 || delta_busy_cycles == 0 ||
+        partial_clamps == 0 || merged_applied == 0 || merged_clamps == 0) begin
       fail("a case was not reached");
     end
     if (errors == 0) $display("TEST PASSED");

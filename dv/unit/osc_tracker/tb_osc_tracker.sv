@@ -83,8 +83,7 @@ module tb_osc_tracker;
   logic [`FMP_LANE_W-1:0] delta_resp_lane;
   logic [`FMP_GROUP_SEL_W-1:0] delta_resp_group;
   logic [CODES-1:0] delta_resp_mask;
-  logic [CODES-1:0] delta_resp_sat;
-  logic delta_resp_stale;
+  logic [`FMP_DELTA_VEC_W-1:0] delta_resp_applied;
 
   // gated clock with the enable the top uses until the low-power controller drives it
   logic en_seen;
@@ -163,8 +162,7 @@ module tb_osc_tracker;
       .delta_resp_lane(delta_resp_lane),
       .delta_resp_group(delta_resp_group),
       .delta_resp_mask(delta_resp_mask),
-      .delta_resp_sat(delta_resp_sat),
-      .delta_resp_stale(delta_resp_stale)
+      .delta_resp_applied(delta_resp_applied)
   );
 
   int errors = 0;
@@ -182,8 +180,6 @@ module tb_osc_tracker;
   bit model_loaded[NUM_FSP][NUM_PAIRS];
   longint model_filter[NUM_FSP][NUM_PAIRS];
   longint model_ref[NUM_FSP][NUM_LANES];
-  bit model_held_high[NUM_FSP][NUM_LANES];
-  bit model_held_low[NUM_FSP][NUM_LANES];
   int model_exp;
   bit model_run_open;
   longint model_run_cycle;
@@ -205,11 +201,14 @@ module tb_osc_tracker;
   int deltas_seen = 0;
   int loads = 0;
   int updates = 0;
-  int withdrawals = 0;
-  int holds_set = 0;
-  int holds_blocked = 0;
-  int holds_released = 0;
-  int lane_releases[NUM_LANES];
+  // the code file: write DQ byte code of every set point and lane, and the
+  // direction of a lane's last clamp (1 up, -1 down, 0 none since)
+  int code[NUM_FSP][NUM_LANES];
+  int clamp_side[NUM_FSP][NUM_LANES];
+  int stale_steps = 0;
+  int clamps = 0;
+  int partial_clamps = 0;
+  int turn_backs = 0;
   int saturated_delays = 0;
   int halvings = 0;
   int doublings = 0;
@@ -217,8 +216,11 @@ module tb_osc_tracker;
   int windows_served = 0;
   int fresh_windows = 0;
   int steady_windows = 0;
-  int sat_rate = 10;
   int stale_rate = 5;
+
+  function automatic longint threshold();
+    return (cfg_osc_hysteresis == 0) ? 1 : longint'(cfg_osc_hysteresis);
+  endfunction
 
   function automatic int clamp_interval(input int value);
     if (value > int'(cfg_osc_int_max)) value = int'(cfg_osc_int_max);
@@ -265,11 +267,7 @@ module tb_osc_tracker;
       if (!model_loaded[fsp][p]) begin
         model_filter[fsp][p] = delay;
         if (verbose) $display("%0t load fsp %0d pair %0d count %0d delay %0d", $time, fsp, p, count[p], delay);
-        for (int y = 0; y < 2; y++) begin
-          model_ref[fsp][2*p+y] = rounded(delay);
-          model_held_high[fsp][2*p+y] = 0;
-          model_held_low[fsp][2*p+y] = 0;
-        end
+        for (int y = 0; y < 2; y++) model_ref[fsp][2*p+y] = rounded(delay);
         model_loaded[fsp][p] = 1;
         loads++;
       end else begin
@@ -288,21 +286,10 @@ module tb_osc_tracker;
           int lane = 2 * p + y;
           longint distance = rounded(model_filter[fsp][p]) - model_ref[fsp][lane];
           longint size = (distance < 0) ? -distance : distance;
-          longint threshold = (cfg_osc_hysteresis == 0) ? 1 : longint'(cfg_osc_hysteresis);
-          bit blocked = (model_held_high[fsp][lane] && distance > 0) ||
-              (model_held_low[fsp][lane] && distance < 0);
-          if (size >= threshold && blocked) holds_blocked++;
-          if (size >= threshold && !blocked) begin
+          if (size >= threshold()) begin
             delta_t entry;
             int step;
-            if (model_held_high[fsp][lane] || model_held_low[fsp][lane]) begin
-              holds_released++;
-              lane_releases[lane]++;
-            end
-            model_held_high[fsp][lane] = 0;
-            model_held_low[fsp][lane] = 0;
             step = (distance > 7) ? 7 : (distance < -8) ? -8 : int'(distance);
-            model_ref[fsp][lane] += step;
             entry.fsp = fsp;
             entry.step = step;
             expected_delta[lane].push_back(entry);
@@ -380,6 +367,7 @@ module tb_osc_tracker;
           fail($sformatf("lane %0d delta step %0d fsp %0d, expected %0d fsp %0d", lane, step,
                          delta_fsp, entry.step, entry.fsp));
         end
+        if (clamp_side[entry.fsp][lane] * step < 0) turn_backs++;
         response.lane = lane;
         response.fsp = entry.fsp;
         response.step = entry.step;
@@ -397,39 +385,44 @@ module tb_osc_tracker;
     delta_resp_lane = '0;
     delta_resp_group = '0;
     delta_resp_mask = '0;
-    delta_resp_sat = '0;
-    delta_resp_stale = 1'b0;
+    delta_resp_applied = '0;
     if (rst_n && responses.size() != 0 && responses[0].due_cycle <= cycle) begin
       response_t response;
-      bit sat;
-      bit stale;
+      int applied;
+      int landed;
       response = responses.pop_front();
-      // in the clamp stretch a clamp comes early in a swing, so the swing back passes the hold
-      sat = ($urandom_range(99) < sat_rate) && (fixed_fsp < 0 || since_turn < 2);
-      stale = !sat && ($urandom_range(99) < stale_rate);
+      applied = 0;
+      if ($urandom_range(99) < stale_rate) begin
+        stale_steps++;
+      end else begin
+        landed = code[response.fsp][response.lane] + response.step;
+        if (landed < 0) landed = 0;
+        if (landed > 255) landed = 255;
+        applied = landed - code[response.fsp][response.lane];
+        code[response.fsp][response.lane] = landed;
+        if (applied != response.step) begin
+          clamps++;
+          if (applied != 0) partial_clamps++;
+          clamp_side[response.fsp][response.lane] = (response.step > 0) ? 1 : -1;
+        end else begin
+          clamp_side[response.fsp][response.lane] = 0;
+        end
+      end
       delta_resp_valid = 1'b1;
       delta_resp_source = `FMP_SRC_OSC;
       delta_resp_lane = response.lane[`FMP_LANE_W-1:0];
       delta_resp_group = `FMP_GROUP_BYTE;
       delta_resp_mask[`FMP_OSC_CODE] = 1'b1;
-      delta_resp_sat[`FMP_OSC_CODE] = sat;
-      delta_resp_stale = stale;
-      if (sat || stale) begin
-        if (model_loaded[response.fsp][response.lane/2]) withdrawals++;
-        model_ref[response.fsp][response.lane] -= response.step;
-      end
-      if (sat) begin
-        holds_set++;
-        model_held_high[response.fsp][response.lane] = (response.step > 0);
-        model_held_low[response.fsp][response.lane] = (response.step < 0);
-      end
+      delta_resp_applied[`FMP_OSC_CODE*`FMP_DELTA_W+:`FMP_DELTA_W] = `FMP_DELTA_W'(applied);
+      // the reference moves with the code
+      model_ref[response.fsp][response.lane] += applied;
     end else if (rst_n && $urandom_range(19) == 0) begin
       delta_resp_valid = 1'b1;
       delta_resp_source = `FMP_SRC_RDC;
       delta_resp_lane = `FMP_LANE_W'($urandom_range(NUM_LANES - 1));
       delta_resp_group = `FMP_GROUP_RD;
       delta_resp_mask = CODES'($urandom);
-      delta_resp_sat = CODES'($urandom);
+      delta_resp_applied = {$urandom, $urandom};
     end
   end
 
@@ -493,7 +486,6 @@ module tb_osc_tracker;
   bit quiet = 0;
   int drift = 1;
   int fixed_fsp = -1;
-  int since_turn = 0;
   bit steady = 0;
 
   function automatic longint next_count(input int channel, input int rank);
@@ -819,46 +811,71 @@ module tb_osc_tracker;
     end
   endtask
 
-  // A clamp, steps blocked toward the limit, then a swing well past the
-  // reference that must release the hold. The random clamp stretch cannot
-  // promise the swing back, because a reference loaded from an outlier count
-  // can sit beyond any delay the stretch produces.
-  task automatic hold_release();
+  // filter of every enabled pair within a quarter tap of its steady delay
+  function automatic bit filters_settled(input int fsp);
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      longint target;
+      if (!cfg_ch_en[p/NUM_RANKS]) continue;
+      target = longint'(cfg_osc_scale) / base_count[p/NUM_RANKS][p%NUM_RANKS];
+      if (model_filter[fsp][p] > target + 64 || model_filter[fsp][p] < target - 64) return 0;
+    end
+    return 1;
+  endfunction
+
+  // Byte 0 of every pair starts near a limit of its code and byte 1 in the
+  // middle. The delay drives byte 0 into the limit and then turns, and every
+  // code must end within the hysteresis of its load value plus the filter's
+  // change since the load.
+  task automatic clamp_turn(input bit upper);
     int fsp;
-    int released[NUM_LANES];
+    int offset[NUM_LANES];
+    int windows;
+    int limit = upper ? 255 : 0;
+    int clamps_before;
     if (fixed_fsp < 0) fixed_fsp = $urandom_range(NUM_FSP - 1);
     fsp = fixed_fsp;
     quiet = 0;
     steady = 1;
-    since_turn = 0;
     stale_rate = 0;
 
     // fresh references at 30 taps
-    sat_rate = 0;
     for (int p = 0; p < NUM_PAIRS; p++) begin
-      if (cfg_ch_en[p/NUM_RANKS]) word_write(2 * p, `FMP_GROUP_BYTE);
+      if (!cfg_ch_en[p/NUM_RANKS]) continue;
+      word_write(2 * p, `FMP_GROUP_BYTE);
+      code[fsp][2*p] = upper ? 250 : 5;
+      code[fsp][2*p+1] = 128;
     end
     set_delay(30);
     hold_windows(2);
+    for (int lane = 0; lane < NUM_LANES; lane++) offset[lane] = code[fsp][lane] - int'(model_ref[fsp][lane]);
 
-    // every step up is clamped
-    sat_rate = 100;
-    set_delay(60);
-    hold_windows(4);
-    for (int lane = 0; lane < NUM_LANES; lane++) begin
+    // past the limit
+    clamps_before = clamps;
+    set_delay(upper ? 60 : 12);
+    hold_windows(8);
+    if (clamps == clamps_before) fail("clamp phase: no step was clamped");
+    for (int lane = 0; lane < NUM_LANES; lane += 2) begin
       if (!cfg_ch_en[lane/(2*NUM_RANKS)]) continue;
-      if (!model_held_high[fsp][lane]) fail($sformatf("hold phase: lane %0d is not held at the upper limit", lane));
-      released[lane] = lane_releases[lane];
+      if (code[fsp][lane] != limit) fail($sformatf("clamp phase: lane %0d code %0d, expected %0d", lane,
+                                                   code[fsp][lane], limit));
     end
 
-    // the swing down passes the reference by far more than the hysteresis
-    sat_rate = 0;
-    set_delay(10);
-    hold_windows(10);
+    // and back
+    set_delay(upper ? 10 : 40);
+    windows = 0;
+    while (!filters_settled(fsp) && windows < 150) begin
+      hold_windows(1);
+      windows++;
+    end
+    hold_windows(2);
+    if (!filters_settled(fsp)) fail("clamp phase: the filters did not settle");
     for (int lane = 0; lane < NUM_LANES; lane++) begin
+      int expected;
       if (!cfg_ch_en[lane/(2*NUM_RANKS)]) continue;
-      if (lane_releases[lane] == released[lane] || model_held_high[fsp][lane])
-        fail($sformatf("hold phase: lane %0d was not released by a step down", lane));
+      expected = offset[lane] + int'(rounded(model_filter[fsp][lane/2]));
+      if (code[fsp][lane] - expected >= threshold() || expected - code[fsp][lane] >= threshold())
+        fail($sformatf("clamp phase: lane %0d code %0d after the turn, expected %0d within %0d", lane,
+                       code[fsp][lane], expected, threshold() - 1));
     end
     steady = 0;
   endtask
@@ -891,7 +908,12 @@ module tb_osc_tracker;
       for (int r = 0; r < NUM_RANKS; r++) base_count[c][r] = 300 + $urandom_range(6000);
     end
     model_clear();
-    for (int lane = 0; lane < NUM_LANES; lane++) lane_releases[lane] = 0;
+    for (int f = 0; f < NUM_FSP; f++) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        code[f][lane] = ($urandom_range(3) == 0) ? $urandom_range(6) : 20 + $urandom_range(215);
+        clamp_side[f][lane] = 0;
+      end
+    end
 
     rst_n = 1'b0;
     tick(6);
@@ -906,22 +928,20 @@ module tb_osc_tracker;
       if (w % 40 == 20) quiet = 1;
       if (w % 40 == 0) quiet = 0;
       if (w % 20 == 10) drift = -drift;
-      // a stretch on one set point with frequent clamps and quick turns
+      // a stretch on one set point with codes near a limit and quick turns
       if (w == num_windows - 100) begin
         fixed_fsp = $urandom_range(NUM_FSP - 1);
-        sat_rate = 70;
         stale_rate = 0;
+        for (int lane = 0; lane < NUM_LANES; lane++) begin
+          code[fixed_fsp][lane] = (drift > 0) ? $urandom_range(5) : 250 + $urandom_range(5);
+        end
       end
-      since_turn++;
-      if (w >= num_windows - 100 && w % 8 == 0) begin
-        drift = -drift;
-        since_turn = 0;
-      end
+      if (w >= num_windows - 100 && w % 8 == 0) drift = -drift;
       pick = $urandom_range(99);
       variant = (pick < 70) ? WIN_NORMAL : (pick < 74) ? WIN_REFUSE_FIRST :
           (pick < 78) ? WIN_REFUSE_LATER : (pick < 83) ? WIN_FAIL : (pick < 88) ? WIN_ZERO :
           (pick < 93) ? WIN_SHORT : WIN_DISCARD;
-      // the clamp stretch needs whole measurements to swing back past its holds
+      // the clamp stretch takes whole measurements, so that its codes swing back
       if (fixed_fsp >= 0) variant = WIN_NORMAL;
       quiesce();
       check_need();
@@ -939,7 +959,7 @@ module tb_osc_tracker;
       check_need();
 
       // events between windows; the clamp stretch keeps its references, so
-      // that its holds end only by a step the other way
+      // that a clamped lane turns back from the reference it clamped at
       pick = $urandom_range(99);
       if (fixed_fsp >= 0 && (pick < 10 || (pick >= 20 && pick < 22))) pick = 99;
       if (pick < 10) begin
@@ -965,7 +985,8 @@ module tb_osc_tracker;
       else tick($urandom_range(20));
     end
     quiesce();
-    hold_release();
+    clamp_turn(1'b1);
+    clamp_turn(1'b0);
 
     // a need past the timer's width reads as its largest value
     begin
@@ -985,14 +1006,14 @@ module tb_osc_tracker;
 
     $display("osc tracker: %0d windows served (%0d fresh, %0d steady), %0d loads, %0d updates, %0d deltas",
              windows_served, fresh_windows, steady_windows, loads, updates, deltas_seen);
-    $display("osc tracker: %0d withdrawals, %0d saturated delays, %0d halvings, %0d doublings, %0d gated cycles",
-             withdrawals, saturated_delays, halvings, doublings, gated_cycles);
-    $display("osc tracker: holds %0d set, %0d steps blocked, %0d released", holds_set, holds_blocked,
-             holds_released);
+    $display("osc tracker: %0d stale steps, %0d saturated delays, %0d halvings, %0d doublings, %0d gated cycles",
+             stale_steps, saturated_delays, halvings, doublings, gated_cycles);
+    $display("osc tracker: %0d clamped steps (%0d moved the code), %0d turn-backs after a clamp", clamps,
+             partial_clamps, turn_backs);
     $display("osc tracker: windows sized exactly to the need %0d fresh, %0d steady", exact_fresh, exact_steady);
-    if (deltas_seen == 0 || updates == 0 || loads == 0 || withdrawals == 0 || halvings == 0 ||
+    if (deltas_seen == 0 || updates == 0 || loads == 0 || stale_steps == 0 || halvings == 0 ||
         doublings == 0 || saturated_delays == 0 || fresh_windows == 0 || steady_windows == 0 ||
-        holds_set == 0 || holds_blocked == 0 || holds_released == 0 || exact_fresh == 0 || exact_steady == 0 ||
+        clamps == partial_clamps || partial_clamps == 0 || turn_backs == 0 || exact_fresh == 0 || exact_steady == 0 ||
         gated_cycles == 0) begin
       fail("a case was not reached");
     end
