@@ -810,6 +810,13 @@ even when saturation leaves the word unchanged. A clamped code sets its bit in `
 A delta whose set point is no longer current, or whose word is not valid, is
 dropped with ``ERR_STATUS.DELTA_STALE``.
 
+The update path tells the tracker that sent a delta which step it applied to
+each code: the new code in the pending copy minus the old one. That is the
+requested step, or a smaller step of the same sign (possibly zero) for a code
+clamped at 0 or 255, and zero for a code with no step and for a dropped
+delta. For merged deltas it is the step applied for their sum, which is the
+only step the word received.
+
 An APB code write to the current set point goes to the pending copy and makes
 its lane dirty. An APB write to another set point goes to both its copies,
 never dirties a lane, and is sent to the PHY when that set point becomes
@@ -1135,27 +1142,31 @@ when the measurement started. The deltas carry that set point.
 * otherwise ``F = F + ((OSC_FILTER.COEF * (D - F)) >>> 16)``, where the
   product is signed and the shift is arithmetic (it rounds toward minus
   infinity);
-* each of the two lanes of the channel and rank keeps its own reference ``A``,
-  and both hold the same value unless a step was clamped or dropped (below).
+* each of the two lanes of the channel and rank keeps its own reference ``A``.
   For each lane ``d = ((F + 128) >> 8) - A``. When ``|d| >= HYSTERESIS`` the
   tracker sends the step ``s = clamp(d, -8, 7)`` to BYTE code 4 (write DQ byte
-  delay) of that lane and sets ``A = A + s``. In normal operation both lanes
-  therefore receive the same step.
+  delay) of that lane;
+* when the update path reports the step ``t`` that it applied to that code
+  (see Update path), the tracker sets ``A = A + t``. ``t`` equals ``s`` unless
+  the code was clamped at 0 or 255, and is zero for a delta dropped as stale.
 
 With a coefficient ``a = COEF / 65536``, the fixed-point ``F`` stays within
 ``(1 + a) / a`` Q8.8 units (for the default 0x2000, 9 units or 0.035 taps)
 of the same filter computed exactly in floating point on the exact quotient.
 
-The reference follows what the code file applied. When the code file reports
-a lane's step clamped at 0 or 255 (``SAT_LANE``, ``ERR_STATUS.SATURATION``),
-the step is taken back from that lane's reference (``A = A - s``) and the lane
-is held at that limit: it is sent no further step in the same direction until
-a step in the other direction is sent or its reference is loaded again. A step
-dropped as stale (``ERR_STATUS.DELTA_STALE``) is taken back in the same way,
-with no hold. A clamped step may have moved the code part of the way, so after
-the drift turns the lane's code can stand up to ``|s| - 1`` taps from where the
-reference puts it. Every response to the deltas of a measurement is taken
-into account before the next measurement's counts are used.
+A lane's reference therefore moves exactly as the lane's BYTE code 4 in the
+pending copy does, and ``A`` minus that code stays constant from a load to
+the next invalidation. The two lanes of a channel and rank hold the same
+reference until a step of one of them is clamped or dropped. A clamped lane
+is not held at its limit. While the drift goes on past the limit, the lane is
+sent a step at every measurement whose ``|d|`` reaches the hysteresis, and
+each of these steps is applied as zero, makes the lane dirty and sets
+``SAT_LANE`` and ``ERR_STATUS.SATURATION`` again. Once the drift turns, the next step moves
+the code back from the limit. When the steps have caught up, the code differs
+from its value at the load plus the change of ``(F + 128) >> 8`` since the
+load by less than ``HYSTERESIS`` (at least one), as for a lane that never
+clamped. Every response to the deltas of a measurement is taken into account
+before the next measurement's counts are used.
 
 The tracker has one interval exponent, shown in ``STATUS.OSC_INTERVAL``. It
 starts at ``OSC_INTERVAL.MIN`` when ``CTRL.OSC_EN`` is set and changes at most

@@ -794,12 +794,22 @@ full queue holds ``ready`` low. A delta whose set point is not current when
 it is applied, or whose word is not valid, is dropped. Each applied or dropped
 entry that holds a delta gives one ``delta_resp_valid`` pulse with its source,
 lane, group, ``delta_resp_mask`` (codes with a nonzero step),
-``delta_resp_sat`` (codes clamped, zero for a stale entry) and
-``delta_resp_stale``. For a merged entry the mask is the OR of the merged
-steps. An APB write to
-the current set point goes to the pending copy and sets the lane dirty. An APB
-write to any other set point goes to both copies. Either write sets the
-word's valid bit. ``fsp_valid`` is high for a set point whose every word is
+``delta_resp_sat`` (codes clamped, zero for a stale entry),
+``delta_resp_applied`` and ``delta_resp_stale``. For a merged entry the mask
+is the OR of the merged steps.
+
+``delta_resp_applied`` has the layout of ``delta_step`` and holds, per code,
+the new code minus the old one (zero for a stale entry). It is formed in
+parallel with the saturation, not from its result: the entry's step for an
+unclamped code, and the low four bits of ``0 - old`` or ``255 - old`` for a
+code clamped at 0 or 255. Four bits are exact because a clamped step is
+smaller than the step asked for. A merged entry gets the applied step of its
+summed steps, and the old code is the forwarded result when the entry ahead
+wrote the same word. The read-center tracker leaves it unused.
+
+An APB write to the current set point goes to the pending copy and sets the
+lane dirty. An APB write to any other set point goes to both copies. Either
+write sets the word's valid bit. ``fsp_valid`` is high for a set point whose every word is
 valid. When ``cur_fsp`` changes, the dirty bits clear, and one cycle later
 every lane with a valid word in the new set point becomes dirty, so the new
 record is sent in the next window that carries codes. A ``fsp_reload`` pulse
@@ -1104,8 +1114,8 @@ stages:
    * - stage
      - work
    * - 0
-     - entry registered with ``F``, the loaded flag, both references and hold
-       bits read from the state flops
+     - entry registered with ``F``, the loaded flag and both references read
+       from the state flops
    * - 1
      - ``D - F``, 17 bits signed
    * - 2
@@ -1116,26 +1126,30 @@ stages:
    * - 4
      - rounded taps ``F[15:8] + F[7]`` and ``|F_new - F_old|``
    * - 5
-     - per lane: distance to the reference, hysteresis, clamp to -8 to 7,
-       hold check, new reference
+     - per lane: distance to the reference, hysteresis, clamp to -8 to 7
 
-Write-back follows stage 5. Because a pair spends 18 cycles in the
-reciprocal, at most one entry is in the filter and no entry can read state
-that an earlier one has not yet written. The state is held in flops:
+Write-back follows stage 5 and writes ``F`` and, for a load, both
+references. Because a pair spends 18 cycles in the reciprocal, at most one
+entry is in the filter and no entry can read state that an earlier one has
+not yet written. The state is held in flops:
 ``F`` and a loaded flag per set point, channel and rank (4 x 4 x 2 x 17 bits
-in the large build), and a 9-bit reference and two hold bits per set point and
-lane (64 x 11 bits), 1,248 bits in all, below the 4,096 bits at which an
-array moves behind the RAM wrapper.
+in the large build), and a 9-bit reference per set point and lane (64 x 9
+bits), 1,120 bits in all, below the 4,096 bits at which an array moves behind
+the RAM wrapper.
 
 Deltas and responses. Write-back marks each stepping lane pending with its
 4-bit step. A pointer visits the lanes and sends one delta at a time on the
 valid and ready port with the walk's set point. An accepted delta is kept as
-sent until its ``delta_resp`` (source OSC, group BYTE, mask bit 4). A
-response with the stale flag or bit 4 of ``delta_resp_sat`` takes the step
-back from the lane's reference, and a clamp also sets the hold bit of its
-direction. No walk starts while a delta is pending, presented or unanswered,
-so the code file never merges two oscillator deltas and the next walk reads
-references that hold every withdrawal.
+sent until its ``delta_resp`` (source OSC, group BYTE, mask bit 4). Sending
+leaves the reference as it is. The response adds code 4 of
+``delta_resp_applied`` to the reference of the walk's set point and the
+response's lane, so the reference moves only when and as far as the code
+does, whether the step was applied whole, clamped or dropped. The tracker
+therefore needs neither the saturation nor the stale flag. No walk starts
+while a delta is pending, presented or unanswered, so a lane has at most one
+delta in the update path (which its checker asserts), the code file never
+merges two oscillator deltas, and the next walk reads references that hold
+every applied step.
 
 Invalidation. A WR or BYTE ``word_set_valid`` clears the loaded flags of the
 lane's channel and rank in every set point. While counts of an ended

@@ -879,6 +879,19 @@ Unit tests of the structure
        at once, a return past the window, and duplicated returns.
      - Read return
      - exists
+   * - ``code_file`` (unit)
+     - Random APB, training and tracker changes through the update queue,
+       many of them to codes near 0 and 255 and merged in the queue, against
+       a model of the queue, the pending and active copies and the stream.
+       Every delta response is checked against the model, including the
+       applied step of each code (the model's new code minus its old one).
+       The run fails unless clamps that moved the code part of the way,
+       merged entries with an applied step and merged entries with a clamp
+       were all reached. The checker asserts that the applied step is the
+       requested one for an unclamped code, smaller and of the same sign for
+       a clamped one, and zero for a stale entry.
+     - Update path
+     - exists
    * - ``latency_timers`` (unit)
      - Lanes go from clean to dirty, in flight and served, some turning
        dirty again in flight, while ``WORST_LATENCY.CLEAR`` comes at random,
@@ -889,6 +902,23 @@ Unit tests of the structure
        a clear and checks that it is kept from two cycles before on, and one
        lane's latency saturates.
      - Update path, Ages and latency
+     - exists
+   * - ``osc_tracker`` (unit)
+     - Measurements against a model of the filter arithmetic, with a code
+       file model that keeps the write DQ byte code of every set point and
+       lane, clamps each step at 0 and 255, drops some as stale and answers
+       with the applied step. Every delta is checked against the model. A
+       stretch on one set point starts every code within five taps of a
+       limit and turns the drift every eight measurements. Two directed
+       parts start byte 0 of every channel and rank at 250 (then at 5) and
+       byte 1 at 128, drive the delay from 30 taps to 60 (then 12), check
+       byte 0 at the limit, turn the delay to 10 (then 40) and check, once
+       the filters have settled, that every code is within the hysteresis
+       of its value at the load plus the filter's change since the load.
+       The run fails unless clamps that moved the code, clamps that did
+       not, stale steps and steps back after a clamp were all reached. The
+       checker asserts one unanswered delta per lane at most.
+     - Oscillator tracker
      - exists
 
 Gate-level simulation
