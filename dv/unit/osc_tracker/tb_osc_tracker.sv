@@ -216,7 +216,7 @@ module tb_osc_tracker;
   int windows_served = 0;
   int fresh_windows = 0;
   int steady_windows = 0;
-  int stale_rate = 5;
+  int stale_rate = 10;
 
   function automatic longint threshold();
     return (cfg_osc_hysteresis == 0) ? 1 : longint'(cfg_osc_hysteresis);
@@ -830,6 +830,7 @@ module tb_osc_tracker;
     int fsp;
     int offset[NUM_LANES];
     int windows;
+    bit quiet_window;
     int limit = upper ? 255 : 0;
     int clamps_before;
     if (fixed_fsp < 0) fixed_fsp = $urandom_range(NUM_FSP - 1);
@@ -860,15 +861,16 @@ module tb_osc_tracker;
                                                    code[fsp][lane], limit));
     end
 
-    // and back
+    // and back, until the filters have settled and a measurement sends no delta
     set_delay(upper ? 10 : 40);
     windows = 0;
-    while (!filters_settled(fsp) && windows < 150) begin
+    do begin
+      int deltas_before = deltas_seen;
       hold_windows(1);
       windows++;
-    end
-    hold_windows(2);
-    if (!filters_settled(fsp)) fail("clamp phase: the filters did not settle");
+      quiet_window = (deltas_seen == deltas_before);
+    end while (!(filters_settled(fsp) && quiet_window) && windows < 150);
+    if (!quiet_window || !filters_settled(fsp)) fail("clamp phase: the codes did not settle");
     for (int lane = 0; lane < NUM_LANES; lane++) begin
       int expected;
       if (!cfg_ch_en[lane/(2*NUM_RANKS)]) continue;
