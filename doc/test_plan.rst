@@ -913,8 +913,9 @@ Unit tests of the structure
        parts start byte 0 of every channel and rank at 250 (then at 5) and
        byte 1 at 128, drive the delay from 30 taps to 60 (then 12), check
        byte 0 at the limit, turn the delay to 10 (then 40) and check, once
-       the filters have settled, that every code is within the hysteresis
-       of its value at the load plus the filter's change since the load.
+       the filters have settled and a measurement sends no delta, that every
+       code is within the hysteresis of its value at the load plus the
+       filter's change since the load.
        The run fails unless clamps that moved the code, clamps that did
        not, stale steps and steps back after a clamp were all reached. The
        checker asserts one unanswered delta per lane at most.
