@@ -1239,6 +1239,10 @@ section Interface ownership, are reached where the point is hit.
      - a training read and an APB code read in the same cycle
    * - ``fmp_code_file_sva.c_budget_refused``
      - a lane refused for lack of window budget while lanes are in flight
+   * - ``fmp_code_file_sva.c_applied_partial``
+     - a delta clamped at 0 or 255 after moving its code part of the way
+   * - ``fmp_code_file_sva.c_applied_none``
+     - a delta clamped at a code already at its limit, applied as zero
    * - ``fmp_lp_freq_sva.c_drain_waits_for_delta``
      - a set-point change held back only by a tracker delta still in the
        update queue
