@@ -1136,7 +1136,13 @@ Unit tests of the structure
        both copies, the guard outputs and the landing order. The run fails
        unless masked writes, cancels, two-part deltas, guard drops of queued
        and of new deltas, and unguarded deltas landing during training were
-       all reached.
+       all reached. Every delta response is checked against the model, including the
+       applied step of each code (the model's new code minus its old one).
+       The run fails unless clamps that moved the code part of the way,
+       merged entries with an applied step and merged entries with a clamp
+       were all reached. The checker asserts that the applied step is the
+       requested one for an unclamped code, smaller and of the same sign for
+       a clamped one, and zero for a stale entry.
      - Update path
      - exists
    * - ``csr`` (unit)
@@ -1157,6 +1163,24 @@ Unit tests of the structure
        a clear and checks that it is kept from two cycles before on, and one
        lane's latency saturates.
      - Update path, Ages and latency
+     - exists
+   * - ``osc_tracker`` (unit)
+     - Measurements against a model of the filter arithmetic, with a code
+       file model that keeps the write DQ byte code of every set point and
+       lane, clamps each step at 0 and 255, drops some as stale and answers
+       with the applied step. Every delta is checked against the model. A
+       stretch on one set point starts every code within five taps of a
+       limit and turns the drift every eight measurements. Two directed
+       parts start byte 0 of every channel and rank at 250 (then at 5) and
+       byte 1 at 128, drive the delay from 30 taps to 60 (then 12), check
+       byte 0 at the limit, turn the delay to 10 (then 40) and check, once
+       the filters have settled and a measurement sends no delta, that every
+       code is within the hysteresis of its value at the load plus the
+       filter's change since the load.
+       The run fails unless clamps that moved the code, clamps that did
+       not, stale steps and steps back after a clamp were all reached. The
+       checker asserts one unanswered delta per lane at most.
+     - Oscillator tracker
      - exists
    * - ``rdc_tracker`` (unit)
      - The tracker on its gated clock, with the clock enables of the top
@@ -1600,6 +1624,10 @@ section Interface ownership, are reached where the point is hit.
    * - ``fmp_code_file_sva.c_guard_joined``
      - a held training start adds the words taken when it reaches the
        sequencer
+   * - ``fmp_code_file_sva.c_applied_partial``
+     - a delta clamped at 0 or 255 after moving its code part of the way
+   * - ``fmp_code_file_sva.c_applied_none``
+     - a delta clamped at a code already at its limit, applied as zero
    * - ``fmp_lp_freq_sva.c_drain_waits_for_delta``
      - a set-point change held back only by a tracker delta still in the
        update queue

@@ -279,6 +279,7 @@ module fmp_top #(
   wire [`FMP_GROUP_SEL_W-1:0] delta_resp_group;
   wire [`FMP_CODES_PER_GROUP-1:0] delta_resp_mask;
   wire [`FMP_CODES_PER_GROUP-1:0] delta_resp_sat;
+  wire [`FMP_DELTA_VEC_W-1:0] delta_resp_applied;
   wire delta_resp_stale;
   wire delta_resp_cancel;
   wire delta_busy;
@@ -841,6 +842,7 @@ module fmp_top #(
       .delta_resp_group(delta_resp_group),
       .delta_resp_mask(delta_resp_mask),
       .delta_resp_sat(delta_resp_sat),
+      .delta_resp_applied(delta_resp_applied),
       .delta_resp_stale(delta_resp_stale),
       .delta_resp_cancel(delta_resp_cancel),
       .delta_busy(delta_busy),
@@ -1049,8 +1051,7 @@ module fmp_top #(
       .delta_resp_lane(delta_resp_lane),
       .delta_resp_group(delta_resp_group),
       .delta_resp_mask(delta_resp_mask),
-      .delta_resp_sat(delta_resp_sat),
-      .delta_resp_stale(delta_resp_stale)
+      .delta_resp_applied(delta_resp_applied)
   );
 
   // wait of a training start for its window, on the free-running clock
