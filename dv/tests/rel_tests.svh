@@ -56,6 +56,10 @@
     if (rel_filter_on && rst_n) begin
       if (rel_beat_taken)
         upd_ref.beat(rel_beat_cycle, rel_beat_channel, rel_beat_rank, rel_beat_byte, rel_beat_group, rel_beat_data);
+
+      // the read-center reference ends its holds on these beats, since its own monitor skips them while paused
+      if (rel_beat_taken && rel_beat_group == `FMP_GROUP_RD && upd_ref_paused && meas_monitor_on && rdc_ref != null)
+        rdc_ref.rd_beat(rel_beat_cycle, (rel_beat_channel * NR + rel_beat_rank) * 2 + rel_beat_byte, rel_beat_data);
       if (train_active && !rel_train_commands)
         for (int l = 0; l < NL; l++)
           for (int g = 0; g < 3; g++) train_phy_before[l][g] = phy.code_rf[l][g];
