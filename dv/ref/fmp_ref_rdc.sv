@@ -254,11 +254,14 @@ class fmp_ref_rdc;
         continue;
       end
       if (pending_step[lane][k] != 0) begin
-        expect_code = phy_code[lane][k] + pending_step[lane][k];
+        // a step taken after a code write moves the written value, which may reach the PHY in the same beat
+        expect_code = written_code[lane][k] >= 0 ? written_code[lane][k] : phy_code[lane][k];
+        expect_code += pending_step[lane][k];
         if (expect_code > 255) expect_code = 255;
         if (expect_code < 0) expect_code = 0;
         if (code == expect_code) begin
           phy_code[lane][k] = code;
+          written_code[lane][k] = -1;
           pending_step[lane][k] = 0;
           vote[lane][k] = 0;
           applied_total++;
