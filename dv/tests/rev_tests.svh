@@ -620,54 +620,133 @@
     lp_finish(8192, '0, '0);
   endtask
 
-  // One RD code written by mask as the read-center step of that code is delivered, with a ctrlupd window
-  // streaming the lanes the measurement dirtied. The step is cancelled or overwritten, the bit's vote starts
-  // again, and the next step moves the written code.
+  // One RD code written by mask while the read-center step of that code waits in the queue behind a ctrlupd
+  // stream. The step is cancelled, the bit's hold ends, and the next measurement steps the written code.
   task automatic rev_mask_queued();
     int lane;
     int k;
     int written;
+    int last_lane;
+    int beat_lane;
+    int steps_before;
     int clean;
-    longint ended;
+    longint closed;
+    longint acked;
+    longint entered;
+    longint stream_end;
     logic [71:0] data;
+    logic [71:0] merged;
     logic [71:0] word;
+    logic [31:0] value;
     set_watchdog(400000);
-    meas_setup(128, 0.0, 5.0, 1'b0);
+    meas_setup(128, 0.0, 0.0, 1'b0);
     phy.edge_sigma = 0.0;
-    apb_write(`FMP_REG_AGE_SOFT, 32'd200);
-    apb_write(`FMP_REG_AGE_HARD, 32'd300);
-    apb_write(`FMP_REG_AGE_MAX, 32'd1000);
-    meas_commit();
-    meas_enable();
     lane = $urandom_range(meas_lanes() - 1, 0);
     k = $urandom_range(8, 0);
     written = 120;
+    last_lane = meas_lanes() - 1;
 
-    // a measurement that steps the bit
-    do begin
-      clean = rdc_ref.clean_measurements;
-      while (rdc_ref.clean_measurements == clean) @(posedge clk);
-    end while (rdc_ref.pending_step[lane][k] == 0);
-    ended = cyc;
+    // only the chosen bit sits off its eye center, so its measurement gives one delta of one step
+    phy.set_center(lane, k, 133.0);
+    apb_write(`FMP_REG_AGE_SOFT, 32'd3000);
+    apb_write(`FMP_REG_AGE_HARD, 32'd3500);
+    apb_write(`FMP_REG_AGE_MAX, 32'd4000);
+    apb_write(`FMP_REG_RDC_INTERVAL, {16'(NL > 2 ? 24 : 4), 3'd0, 5'd11, 3'd0, 5'd11});
+    rdc_ref.int_min = 11;
+    rdc_ref.int_max = 11;
+    meas_commit();
+
+    // every lane dirty ahead of the measurement phyupd, which streams none of them
+    for (int l = 0; l < meas_lanes(); l++)
+      rev_masked_write(meas_fsp, l, `FMP_GROUP_WR, {$urandom, $urandom, $urandom}, 9'h0);
+    meas_enable();
+
+    // the write is staged in the measurement window, all but its control write
+    wait (dfi_phyupd_req && dfi_phyupd_ack && dfi_phyupd_type == cfg_meas_type[1:0]);
+    data = {$urandom, $urandom, $urandom};
+    data[8*k+:8] = written[7:0];
+    apb_write(REV_IND_MASK, {23'd0, 9'h1 << k});
+    meas_ind_addr(`FMP_IND_CODE_PENDING, meas_fsp * 64 + lane * 4 + `FMP_GROUP_RD);
+    apb_write(`FMP_REG_IND_DATA, data[31:0]);
+    apb_write(`FMP_REG_IND_DATA + 4, data[63:32]);
+    apb_write(`FMP_REG_IND_DATA + 8, {24'd0, data[71:64]});
+    if (!(dfi_phyupd_req && dfi_phyupd_ack)) test_fail("the measurement window closed before the write was staged");
+
+    // a ctrlupd as soon as the measurement window closes streams every lane
+    while (dfi_phyupd_req) @(posedge clk);
+    closed = cyc;
+    while (dfi_phyupd_ack) @(posedge clk);
     fork
       ctrl.ctrlupd(64);
     join_none
-    data = {$urandom, $urandom, $urandom};
-    data[8*k+:8] = written[7:0];
-    rev_masked_write(meas_fsp, lane, `FMP_GROUP_RD, data, 9'h1 << k);
-    $display("rev: lane %0d RD code %0d written to %0d at cycle %0d, %0d cycles after the measurement", lane, k,
-             written, cyc, cyc - ended);
+    while (!dfi_ctrlupd_ack && cyc - closed < 64) @(posedge clk);
+    if (!dfi_ctrlupd_ack) test_fail("the ctrlupd after the measurement was not acknowledged");
+    acked = cyc;
+    if (rdc_ref.pending_step[lane][k] != 1 || rdc_ref.steps_total != 1)
+      test_fail($sformatf("the measurement gave %0d steps, expected one on lane %0d bit %0d", rdc_ref.steps_total,
+                          lane, k));
 
-    // the next step of the bit starts from the written value
-    for (int i = 0; i < 4000 && phy.code_of(lane, `FMP_GROUP_RD, k) != written + 1; i++) wait_cycles(16);
+    // the control write goes out with the first beat of the lane before the last, so it enters the queue inside
+    // the stream
+    beat_lane = -1;
+    while (beat_lane != last_lane - 1 && dfi_ctrlupd_ack) begin
+      @(posedge clk);
+      if (m_code_valid) begin
+        beat_lane = (int'(m_code_channel) * NR + int'(m_code_rank)) * 2 + int'(m_code_byte);
+        if (beat_lane == lane && m_code_group == `FMP_GROUP_RD && int'(m_code_data[8*k+:8]) != 128)
+          test_fail($sformatf("lane %0d RD code %0d is %0d in the batch, so its step landed before the stream",
+                              lane, k, m_code_data[8*k+:8]));
+      end
+    end
+    if (beat_lane != last_lane - 1) test_fail("the ctrlupd window ended before its last lanes");
+    fork
+      begin
+        stream_end = cyc;
+        while (dfi_ctrlupd_ack) begin
+          if (m_code_valid) stream_end = cyc;
+          @(posedge clk);
+        end
+      end
+    join_none
+    apb_write(`FMP_REG_IND_CTRL, `FMP_IND_CTRL_WRITE_MASK);
+    entered = apb_done_cycle - 1;
+    merged = upd_ref.pending[meas_fsp][lane][`FMP_GROUP_RD];
+    merged[8*k+:8] = written[7:0];
+    upd_ref.code_write(meas_fsp, lane, `FMP_GROUP_RD, merged, apb_done_cycle);
+    rdc_ref.code_written(lane, k, written);
+    apb_write(REV_IND_MASK, {23'd0, REV_MASK_ALL});
+    while (dfi_ctrlupd_ack) @(posedge clk);
+    $display("rev: lane %0d RD code %0d written to %0d, window closed %0d, ctrlupd %0d, write in queue %0d, last beat %0d",
+             lane, k, written, closed, acked, entered, stream_end);
+    if (entered > stream_end)
+      test_fail($sformatf("the write entered the queue at cycle %0d, after the stream ended at %0d", entered,
+                          stream_end));
+
+    // the written value alone reaches the PHY before the next measurement
+    wait_cycles(upd_ref.land_slack);
+    while (ctrl.ctrlupd_busy) @(posedge clk);
+    ctrl.ctrlupd(64);
+    if (phy.code_of(lane, `FMP_GROUP_RD, k) != written)
+      test_fail($sformatf("lane %0d RD code %0d is %0d at the PHY after the write, expected %0d", lane, k,
+                          phy.code_of(lane, `FMP_GROUP_RD, k), written));
+
+    // the next measurement steps the written code, and a ctrlupd sends it
+    clean = rdc_ref.clean_measurements;
+    steps_before = rdc_ref.steps_total;
+    while (rdc_ref.clean_measurements == clean) @(posedge clk);
+    if (rdc_ref.steps_total != steps_before + 1) test_fail("the measurement after the write did not step the bit again");
+    wait_cycles(meas_land_slack);
+    while (ctrl.ctrlupd_busy) @(posedge clk);
+    ctrl.ctrlupd(64);
+    for (int i = 0; i < 400 && phy.code_of(lane, `FMP_GROUP_RD, k) != written + 1; i++) wait_cycles(16);
     if (phy.code_of(lane, `FMP_GROUP_RD, k) != written + 1)
       test_fail($sformatf("lane %0d RD code %0d is %0d at the PHY, expected %0d after the written %0d and one step",
                           lane, k, phy.code_of(lane, `FMP_GROUP_RD, k), written + 1, written));
-    if (int'(upd_ref.pending[meas_fsp][lane][`FMP_GROUP_RD][8*k+:8]) < written + 1)
-      test_fail("the reference did not step the written code");
     code_read(meas_fsp[1:0], lane[3:0], `FMP_GROUP_RD, 1'b0, word);
-    if (int'(word[8*k+:8]) < written + 1)
-      test_fail($sformatf("pending RD code %0d of lane %0d is %0d after its step", k, lane, word[8*k+:8]));
+    if (int'(word[8*k+:8]) != written + 1)
+      test_fail($sformatf("pending RD code %0d of lane %0d is %0d, expected %0d", k, lane, word[8*k+:8], written + 1));
+    apb_read(`FMP_REG_ERR_STATUS, value);
+    if (value[`FMP_ERR_STATUS_DELTA_STALE_LSB]) test_fail("the cancelled step set ERR_STATUS.DELTA_STALE");
     meas_finish('0);
     upd_finish(40000);
   endtask
