@@ -452,10 +452,28 @@
   // a code write that carries other values in the codes outside the mask; the reference keeps those codes
   task automatic rev_masked_write(int fsp, int lane, int group, logic [71:0] data, logic [8:0] mask);
     logic [71:0] merged;
+    logic [71:0] without;
+    int size;
+    bit apart;
     apb_write(REV_IND_MASK, {23'd0, mask});
     meas_ind_write(`FMP_IND_CODE_PENDING, fsp * 64 + lane * 4 + group, {24'd0, data});
     merged = upd_ref.pending[fsp][lane][group];
     for (int k = 0; k < 9; k++) if (mask[k]) merged[8*k+:8] = data[8*k+:8];
+
+    // A tracker change that may still land can enter the queue behind the write. When it moves no masked
+    // code, both orders end in the same word, and the PHY may be sent the write without it in between.
+    size = fsp == upd_ref.current_fsp ? upd_ref.history[lane][group].size() : 0;
+    if (size >= 2 && upd_ref.may_land_after(upd_ref.history[lane][group][size-1], cyc)) begin
+      without = upd_ref.history[lane][group][size-2].value;
+      apart = 1'b1;
+      for (int k = 0; k < 9; k++)
+        if (mask[k] && without[8*k+:8] !== upd_ref.history[lane][group][size-1].value[8*k+:8]) apart = 1'b0;
+      if (apart) begin
+        for (int k = 0; k < 9; k++) if (mask[k]) without[8*k+:8] = data[8*k+:8];
+        upd_ref.code_write(fsp, lane, group, without, cyc);
+      end
+    end
+
     upd_ref.code_write(fsp, lane, group, merged, cyc);
     osc_code_written(lane, group);
     if (rdc_ref != null && group == `FMP_GROUP_RD && fsp == upd_ref.current_fsp)
