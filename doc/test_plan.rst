@@ -171,16 +171,25 @@ Measurement path
      - Read-center tracker, votes per set point
      - exists
    * - ``rev_mask_queued``
-     - The eye late by five taps without noise, so that every measurement
-       steps each bit. As the read-center reference predicts a step of one
-       random RD code, a ctrlupd is requested and that code is written to 120
-       with ``IND_MASK`` selecting it alone and other values in the other
-       codes. The reference cancels the code's step and ends its hold, keeps
-       the other codes, and predicts the next step from 120: the PHY and the
-       pending copy then hold 121, and every beat and both copies agree with
-       the update reference at the end, with no ``ERR_STATUS`` bit set.
-       Whether the step was still queued or had landed is not observed,
-       because both lead to the same codes.
+     - Every bit at its eye center without noise but one random RD bit five
+       taps late, so that the first measurement steps that bit alone, and
+       ``RDC_INTERVAL`` fixed at 2^11. Every lane is made dirty by a WR write
+       with an empty mask before that measurement, whose phyupd window carries
+       no code. A ctrlupd is requested as the window closes, and the code is
+       written to 120 by ``IND_MASK``, with other values in the other codes,
+       so that the write enters the queue at the first beat of the lane before
+       the last. The test fails unless the ctrlupd is acknowledged, the bit's
+       RD beat in that stream still carries 128 and the write entered the
+       queue before the last beat, so the step was held in the queue and is
+       cancelled. The read-center reference ends the bit's hold at the write.
+       After the stream a ctrlupd sends 120 to the PHY, the next measurement
+       steps the bit from 120, and the PHY and the pending copy then hold 121,
+       with every beat agreeing with the update and read-center references
+       and no ``ERR_STATUS`` bit set. A step that landed on the written code
+       would show 121 before that measurement. The specification does not
+       bound when a delta enters the queue after its window, so the test
+       relies on the step being queued before the write enters, 11 cycles
+       after the close in the small build and 53 in the large one.
      - Update path, masked code writes
      - exists
    * - ``meas_worst_clear``
@@ -359,7 +368,9 @@ rank, with an optional ramp, Gaussian count noise and count faults.
        selecting code 6 alone and random values in the other codes. Code 6
        reads back as written, code 4 keeps its value and steps, and every
        beat and both copies agree with the update reference, which takes only
-       code 6 from the write. A WR write with an empty mask changes no code
+       code 6 from the write. Because an oscillator delta not yet landed may
+       enter the queue after the write, the reference also accepts the
+       written word without that step in between. A WR write with an empty mask changes no code
        and its lane is sent. A write of codes 0, 2, 5 and 7 to another set
        point leaves the other codes in both copies.
      - Update path, masked code writes
@@ -802,8 +813,9 @@ cycle.
        matches the training reference, and its start wait is checked as in
        ``lp_hard_train`` (``RESULT train_start_wait_counted_random``). Every
        delta, beat, handshake verdict and ``ERR_STATUS`` bit is checked by
-       the update, read-center, oscillator and low-power references. Three
-       seeds per build.
+       the update, read-center, oscillator and low-power references, and the
+       read-center reference ends its holds on the RD beats that the update
+       reference is given. Three seeds per build.
      - latency target, start wait
      - exists
    * - ``lp_stray_ack``
