@@ -638,6 +638,10 @@
     lp_finish(8192, '0, '0);
   endtask
 
+  function automatic int rev_beat_lane();
+    return (int'(m_code_channel) * NR + int'(m_code_rank)) * 2 + int'(m_code_byte);
+  endfunction
+
   // One RD code written by mask while the read-center step of that code waits in the queue behind a ctrlupd
   // stream. The step is cancelled, the bit's hold ends, and the next measurement steps the written code.
   task automatic rev_mask_queued();
@@ -645,7 +649,6 @@
     int k;
     int written;
     int last_lane;
-    int beat_lane;
     int steps_before;
     int clean;
     longint closed;
@@ -704,28 +707,26 @@
       test_fail($sformatf("the measurement gave %0d steps, expected one on lane %0d bit %0d", rdc_ref.steps_total,
                           lane, k));
 
-    // the control write goes out with the first beat of the lane before the last, so it enters the queue inside
-    // the stream
-    beat_lane = -1;
-    while (beat_lane != last_lane - 1 && dfi_ctrlupd_ack) begin
-      @(posedge clk);
-      if (m_code_valid) begin
-        beat_lane = (int'(m_code_channel) * NR + int'(m_code_rank)) * 2 + int'(m_code_byte);
-        if (beat_lane == lane && m_code_group == `FMP_GROUP_RD && int'(m_code_data[8*k+:8]) != 128)
-          test_fail($sformatf("lane %0d RD code %0d is %0d in the batch, so its step landed before the stream",
-                              lane, k, m_code_data[8*k+:8]));
-      end
-    end
-    if (beat_lane != last_lane - 1) test_fail("the ctrlupd window ended before its last lanes");
+    // nothing lands during the stream, so the bit's beat in it carries the code from before the step
     fork
       begin
         stream_end = cyc;
         while (dfi_ctrlupd_ack) begin
-          if (m_code_valid) stream_end = cyc;
+          if (m_code_valid) begin
+            stream_end = cyc;
+            if (rev_beat_lane() == lane && m_code_group == `FMP_GROUP_RD && int'(m_code_data[8*k+:8]) != 128)
+              test_fail($sformatf("lane %0d RD code %0d is %0d in the batch, so its step landed before the stream",
+                                  lane, k, m_code_data[8*k+:8]));
+          end
           @(posedge clk);
         end
       end
     join_none
+
+    // the control write goes out with the first beat of the lane before the last, so it enters the queue inside
+    // the stream
+    do @(posedge clk); while (!(m_code_valid && rev_beat_lane() == last_lane - 1) && dfi_ctrlupd_ack);
+    if (!dfi_ctrlupd_ack) test_fail("the ctrlupd window ended before its last lanes");
     apb_write(`FMP_REG_IND_CTRL, `FMP_IND_CTRL_WRITE_MASK);
     entered = apb_done_cycle - 1;
     merged = upd_ref.pending[meas_fsp][lane][`FMP_GROUP_RD];
