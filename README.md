@@ -29,7 +29,8 @@ is hand-written Verilog-2005 with a SystemVerilog testbench.
 - APB3 register block with a programmed and an active copy of every timer and
   threshold, committed at a safe point; sticky errors with interrupt enables;
   indirect access to the command table, the pattern store, both code copies
-  and the training results.
+  and the training results; code writes limited to the codes of a mask
+  (`IND_MASK`), which cancel the queued tracker steps of those codes.
 - One interface-owner register for phyupd (all four types), phymstr, ctrlupd,
   low power and the frequency change, with response and window limits, clean
   withdrawal, a bound on a stuck acknowledge, and a retry gap.
@@ -50,22 +51,29 @@ is hand-written Verilog-2005 with a SystemVerilog testbench.
   its pipeline and deltas before its clock stops for a residency, and the
   events meant for it are held until it runs again.
 - Code file with pending and active copies per set point in RAM macros, a
-  16-entry merging update queue, saturation flags, stale-delta drop and valid
-  bits per word.
+  16-entry merging update queue, saturation flags, the step actually applied
+  returned to each tracker, stale-delta drop, a guard that drops tracker steps
+  to the words a running training program will restore, and valid bits per
+  word.
 - Command injector that plays firmware-loaded sequences on all enabled channels
   in owned windows, with rank and operand insertion, write data from a pattern
   store, and per-channel read tags that fail stray, late and missing returns
   and then drop the returns of the failed tags for a bounded window.
 - Read-center tracker that votes per bit on early and late edge-monitor
   samples, steps one tap at a time, holds a stepped bit until its step has
-  reached the PHY, and adapts its interval on the summed vote.
+  reached the PHY, adapts its interval on the summed vote of the bits not on
+  hold, and clears its votes at every change of the set point.
 - Oscillator drift tracker with a shared shift-and-subtract reciprocal, a
-  pipelined IIR filter per set point, channel and rank, hysteresis, and an
-  interval that follows the drift rate.
+  pipelined IIR filter per set point, channel and rank, hysteresis, a
+  reference per lane that follows the step the code file applied, no steps
+  into a limit already reached, and an interval that follows the drift rate.
 - Microcoded training sequencer running write leveling, read gate, read and
   write DQ 2D eye sweeps and per-bit deskew for all taking lanes in parallel,
-  with a restore step that leaves no sweep code behind, and results per set
-  point.
+  with a restore step that leaves no sweep code behind, results per set
+  point, a flag for a DRAM VREF left unknown by a lost window, and a bound on
+  the wait of a training start (`ERR_STATUS.TRAIN_WAIT`).
+- A `test_enable` input that forces the three clock gates on for scan; it must
+  be low in functional mode.
 
 ## Builds
 
