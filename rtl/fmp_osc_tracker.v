@@ -75,6 +75,7 @@ module fmp_osc_tracker #(
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`FMP_LANE_W-1:0] delta_resp_lane,
     input wire [`FMP_CODES_PER_GROUP-1:0] delta_resp_mask,
+    input wire [`FMP_CODES_PER_GROUP-1:0] delta_resp_sat,
     input wire [`FMP_DELTA_VEC_W-1:0] delta_resp_applied
     /* verilator lint_on UNUSEDSIGNAL */
 );
@@ -355,9 +356,19 @@ module fmp_osc_tracker #(
   wire resp_own = delta_resp_valid && (delta_resp_source == `FMP_SRC_OSC) &&
       (delta_resp_group == `FMP_GROUP_BYTE) && delta_resp_mask[`FMP_OSC_CODE];
   wire [STEP_W-1:0] resp_applied = delta_resp_applied[`FMP_OSC_CODE*STEP_W+:STEP_W];
+  wire resp_clamped = delta_resp_sat[`FMP_OSC_CODE];
+  wire resp_moved = (resp_applied != {STEP_W{1'b0}});
 
   wire [NUM_LANES-1:0] sent_lane;
   wire settle = resp_own && sent_lane[resp_lane];
+
+  // set-point changes, seen by the tracker's own clock
+  reg [`FMP_FSP_W-1:0] fsp_seen_reg;
+  wire fsp_change = (cur_fsp != fsp_seen_reg);
+
+  always @(posedge clk) begin
+    fsp_seen_reg <= cur_fsp;
+  end
 
   genvar entry;
   generate
@@ -465,6 +476,11 @@ module fmp_osc_tracker #(
   // pending steps, one delta per lane, and sent deltas waiting for their response
   wire [NUM_LANES-1:0] pend_lane;
   wire [NUM_LANES*STEP_W-1:0] pend_step;
+  wire [NUM_LANES-1:0] answer_lane;
+  wire [NUM_LANES-1:0] sent_down;
+  wire [NUM_LANES-1:0] load_lane;
+  reg [NUM_LANES-1:0] mark_up_reg;
+  reg [NUM_LANES-1:0] mark_down_reg;
   reg [LANE_PTR_W-1:0] pointer_reg;
   reg [LANE_PTR_W-1:0] delta_lane_reg;
   reg [STEP_W-1:0] delta_code_reg;
@@ -486,7 +502,9 @@ module fmp_osc_tracker #(
       localparam LANE_BYTE = lane % 2;
       localparam [PAIR_W-1:0] PAIR_ID = LANE_PAIR[PAIR_W-1:0];
       localparam [LANE_PTR_W-1:0] LANE_ID = lane;
-      wire post = write_back && out_update && out_send[LANE_BYTE] && (out_pair == PAIR_ID);
+      wire [STEP_W-1:0] lane_step = out_step[LANE_BYTE*STEP_W+:STEP_W];
+      wire held = (mark_up_reg[lane] && !lane_step[STEP_W-1]) || (mark_down_reg[lane] && lane_step[STEP_W-1]);
+      wire post = write_back && out_update && out_send[LANE_BYTE] && (out_pair == PAIR_ID) && !held;
       reg pend_reg;
       reg [STEP_W-1:0] pend_step_reg;
       reg sent_reg;
@@ -520,8 +538,36 @@ module fmp_osc_tracker #(
       assign pend_lane[lane] = pend_reg;
       assign pend_step[lane*STEP_W+:STEP_W] = pend_step_reg;
       assign sent_lane[lane] = sent_reg;
+
+      // the pending step is not written again before the response, so it
+      // still gives the direction of the step sent
+      assign answer_lane[lane] = resp_own && sent_reg && (resp_lane == LANE_ID);
+      assign sent_down[lane] = pend_step_reg[STEP_W-1];
+      assign load_lane[lane] = write_back && !out_update && (out_pair == PAIR_ID);
     end
   endgenerate
+
+  // limit marks: a clamped step marks its lane and direction, no further step
+  // is sent that way, and a step applied the other way clears the mark.
+  // Invalidation and disable clear no mark themselves, because the load that
+  // must come before the pair's next step does.
+  wire mark_new = resp_clamped && (walk_fsp_reg == cur_fsp);
+  integer m;
+
+  always @(posedge clk) begin
+    for (m = 0; m < NUM_LANES; m = m + 1) begin
+      if (!rst_n || fsp_change || load_lane[m]) begin
+        mark_up_reg[m]   <= 1'b0;
+        mark_down_reg[m] <= 1'b0;
+      end else if (answer_lane[m] && mark_new) begin
+        mark_up_reg[m]   <= ~sent_down[m];
+        mark_down_reg[m] <= sent_down[m];
+      end else if (answer_lane[m] && resp_moved) begin
+        mark_up_reg[m]   <= 1'b0;
+        mark_down_reg[m] <= 1'b0;
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n || clear_all) begin

@@ -1012,6 +1012,7 @@ module fmp_top #(
       .delta_resp_lane(delta_resp_lane),
       .delta_resp_group(delta_resp_group),
       .delta_resp_mask(delta_resp_mask),
+      .delta_resp_sat(delta_resp_sat),
       .delta_resp_applied(delta_resp_applied)
   );
 
