@@ -30,7 +30,16 @@ module fmp_osc_tracker_sva #(
   input wire [`FMP_OSC_COUNT_W-1:0] recip_count,
   input wire busy,
   input wire pipeline_busy,
-  input wire [NUM_LANES-1:0] sent_lane
+  input wire [NUM_LANES-1:0] sent_lane,
+  input wire delta_resp_valid,
+  input wire [`FMP_SRC_W-1:0] delta_resp_source,
+  input wire [`FMP_LANE_W-1:0] delta_resp_lane,
+  input wire [`FMP_GROUP_SEL_W-1:0] delta_resp_group,
+  input wire [`FMP_CODES_PER_GROUP-1:0] delta_resp_mask,
+  input wire [`FMP_CODES_PER_GROUP-1:0] delta_resp_sat,
+  input wire [`FMP_DELTA_VEC_W-1:0] delta_resp_applied,
+  input wire [NUM_LANES-1:0] mark_up,
+  input wire [NUM_LANES-1:0] mark_down
 );
 
   localparam CODES = `FMP_CODES_PER_GROUP;
@@ -85,6 +94,58 @@ module fmp_osc_tracker_sva #(
   assert property (reset_seen && delta_valid && delta_ready && 32'(delta_lane) < NUM_LANES |->
       !sent_lane[delta_lane])
   else $error("second delta for lane %0d before the first was answered", delta_lane);
+
+  // limit marks: never a delta toward the limit a lane is marked at, and a
+  // mark only from a clamped response to a step sent that way
+  logic [NUM_LANES-1:0] sent_down_seen;
+  logic [NUM_LANES-1:0] clamp_up;
+  logic [NUM_LANES-1:0] clamp_down;
+  logic [NUM_LANES-1:0] moved;
+  logic own_response;
+
+  always @(posedge clk) begin
+    if (delta_valid && delta_ready && 32'(delta_lane) < NUM_LANES) sent_down_seen[delta_lane] <= step[`FMP_DELTA_W-1];
+  end
+
+  always_comb begin
+    own_response = delta_resp_valid && delta_resp_source == `FMP_SRC_OSC && delta_resp_group == `FMP_GROUP_BYTE &&
+        delta_resp_mask[`FMP_OSC_CODE];
+    clamp_up = '0;
+    clamp_down = '0;
+    moved = '0;
+    if (own_response && 32'(delta_resp_lane) < NUM_LANES && sent_lane[delta_resp_lane]) begin
+      clamp_up[delta_resp_lane] = delta_resp_sat[`FMP_OSC_CODE] && !sent_down_seen[delta_resp_lane];
+      clamp_down[delta_resp_lane] = delta_resp_sat[`FMP_OSC_CODE] && sent_down_seen[delta_resp_lane];
+      moved[delta_resp_lane] = delta_resp_applied[STEP_LSB+:`FMP_DELTA_W] != '0;
+    end
+  end
+
+  a_no_delta_toward_mark :
+  assert property (reset_seen && delta_valid && 32'(delta_lane) < NUM_LANES |->
+      !(mark_up[delta_lane] && !step[`FMP_DELTA_W-1]) && !(mark_down[delta_lane] && step[`FMP_DELTA_W-1]))
+  else $error("delta for lane %0d toward the limit it is marked at", delta_lane);
+
+  a_mark_one_side :
+  assert property (reset_seen |-> (mark_up & mark_down) == '0)
+  else $error("lane marked at both limits");
+
+  a_mark_up_from_clamp :
+  assert property (reset_seen |=> (mark_up & ~$past(mark_up) & ~$past(clamp_up)) == '0)
+  else $error("upper mark without a clamped step up");
+
+  a_mark_down_from_clamp :
+  assert property (reset_seen |=> (mark_down & ~$past(mark_down) & ~$past(clamp_down)) == '0)
+  else $error("lower mark without a clamped step down");
+
+  c_mark_up :
+  cover property (reset_seen && (clamp_up & ~mark_up) != '0);
+  c_mark_down :
+  cover property (reset_seen && (clamp_down & ~mark_down) != '0);
+  c_mark_released :
+  cover property (reset_seen && (moved & (mark_up | mark_down)) != '0);
+  c_mark_beside_step :
+  cover property (reset_seen && delta_valid && delta_ready && 32'(delta_lane) < NUM_LANES &&
+      (mark_up[delta_lane ^ 1'b1] || mark_down[delta_lane ^ 1'b1]));
 
   // requests only inside the tracker's own window, for its two slots, without operand
   a_request_window :
@@ -183,5 +244,14 @@ bind fmp_osc_tracker fmp_osc_tracker_sva #(
   .recip_count(u_recip.count),
   .busy(busy),
   .pipeline_busy(drain_reg),
-  .sent_lane(sent_lane)
+  .sent_lane(sent_lane),
+  .delta_resp_valid(delta_resp_valid),
+  .delta_resp_source(delta_resp_source),
+  .delta_resp_lane(delta_resp_lane),
+  .delta_resp_group(delta_resp_group),
+  .delta_resp_mask(delta_resp_mask),
+  .delta_resp_sat(delta_resp_sat),
+  .delta_resp_applied(delta_resp_applied),
+  .mark_up(mark_up_reg),
+  .mark_down(mark_down_reg)
 );
