@@ -83,6 +83,7 @@ module tb_osc_tracker;
   logic [`FMP_LANE_W-1:0] delta_resp_lane;
   logic [`FMP_GROUP_SEL_W-1:0] delta_resp_group;
   logic [CODES-1:0] delta_resp_mask;
+  logic [CODES-1:0] delta_resp_sat;
   logic [`FMP_DELTA_VEC_W-1:0] delta_resp_applied;
 
   // gated clock with the enable the top uses until the low-power controller drives it
@@ -162,6 +163,7 @@ module tb_osc_tracker;
       .delta_resp_lane(delta_resp_lane),
       .delta_resp_group(delta_resp_group),
       .delta_resp_mask(delta_resp_mask),
+      .delta_resp_sat(delta_resp_sat),
       .delta_resp_applied(delta_resp_applied)
   );
 
@@ -183,6 +185,9 @@ module tb_osc_tracker;
   int model_exp;
   bit model_run_open;
   longint model_run_cycle;
+  // limit mark per lane (1 at 255, -1 at 0, 0 none), cleared by a load of its pair
+  int model_mark[NUM_LANES];
+  logic [`FMP_FSP_W-1:0] model_fsp_seen;
 
   typedef struct {
     int fsp;
@@ -209,6 +214,12 @@ module tb_osc_tracker;
   int clamps = 0;
   int partial_clamps = 0;
   int turn_backs = 0;
+  int held_steps = 0;
+  int marks_set = 0;
+  int marks_released = 0;
+  int lane_deltas[NUM_LANES];
+  int lane_clamps[NUM_LANES];
+  int lane_held[NUM_LANES];
   int saturated_delays = 0;
   int halvings = 0;
   int doublings = 0;
@@ -226,6 +237,10 @@ module tb_osc_tracker;
     if (value > int'(cfg_osc_int_max)) value = int'(cfg_osc_int_max);
     if (value < int'(cfg_osc_int_min)) value = int'(cfg_osc_int_min);
     return value;
+  endfunction
+
+  function automatic void model_unmark_all();
+    for (int lane = 0; lane < NUM_LANES; lane++) model_mark[lane] = 0;
   endfunction
 
   function automatic void model_clear();
@@ -267,7 +282,10 @@ module tb_osc_tracker;
       if (!model_loaded[fsp][p]) begin
         model_filter[fsp][p] = delay;
         if (verbose) $display("%0t load fsp %0d pair %0d count %0d delay %0d", $time, fsp, p, count[p], delay);
-        for (int y = 0; y < 2; y++) model_ref[fsp][2*p+y] = rounded(delay);
+        for (int y = 0; y < 2; y++) begin
+          model_ref[fsp][2*p+y] = rounded(delay);
+          model_mark[2*p+y] = 0;
+        end
         model_loaded[fsp][p] = 1;
         loads++;
       end else begin
@@ -290,6 +308,11 @@ module tb_osc_tracker;
             delta_t entry;
             int step;
             step = (distance > 7) ? 7 : (distance < -8) ? -8 : int'(distance);
+            if ((step > 0 && model_mark[lane] > 0) || (step < 0 && model_mark[lane] < 0)) begin
+              held_steps++;
+              lane_held[lane]++;
+              continue;
+            end
             entry.fsp = fsp;
             entry.step = step;
             expected_delta[lane].push_back(entry);
@@ -313,6 +336,17 @@ module tb_osc_tracker;
     if (group != `FMP_GROUP_WR && group != `FMP_GROUP_BYTE) return;
     for (int f = 0; f < NUM_FSP; f++) model_loaded[f][lane/2] = 0;
   endfunction
+
+  // every mark goes when the current set point changes
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_fsp_seen <= cur_fsp;
+    end else if (cur_fsp != model_fsp_seen) begin
+      model_fsp_seen <= cur_fsp;
+      if (responses.size() != 0) fail("set point changed with responses due");
+      model_unmark_all();
+    end
+  end
 
   // OSC_START and OSC_READ of every rank, each with three cycles for its
   // request and completion (interface specification, Oscillator tracker)
@@ -368,6 +402,7 @@ module tb_osc_tracker;
                          delta_fsp, entry.step, entry.fsp));
         end
         if (clamp_side[entry.fsp][lane] * step < 0) turn_backs++;
+        lane_deltas[lane]++;
         response.lane = lane;
         response.fsp = entry.fsp;
         response.step = entry.step;
@@ -385,6 +420,7 @@ module tb_osc_tracker;
     delta_resp_lane = '0;
     delta_resp_group = '0;
     delta_resp_mask = '0;
+    delta_resp_sat = '0;
     delta_resp_applied = '0;
     if (rst_n && responses.size() != 0 && responses[0].due_cycle <= cycle) begin
       response_t response;
@@ -402,10 +438,20 @@ module tb_osc_tracker;
         code[response.fsp][response.lane] = landed;
         if (applied != response.step) begin
           clamps++;
+          lane_clamps[response.lane]++;
           if (applied != 0) partial_clamps++;
           clamp_side[response.fsp][response.lane] = (response.step > 0) ? 1 : -1;
+          delta_resp_sat[`FMP_OSC_CODE] = 1'b1;
         end else begin
           clamp_side[response.fsp][response.lane] = 0;
+        end
+        // a clamp in the current set point marks the lane, and a step that moved the code clears it
+        if (applied != response.step && response.fsp == int'(cur_fsp)) begin
+          model_mark[response.lane] = (response.step > 0) ? 1 : -1;
+          marks_set++;
+        end else if (applied != 0) begin
+          if (model_mark[response.lane] != 0) marks_released++;
+          model_mark[response.lane] = 0;
         end
       end
       delta_resp_valid = 1'b1;
@@ -422,6 +468,7 @@ module tb_osc_tracker;
       delta_resp_lane = `FMP_LANE_W'($urandom_range(NUM_LANES - 1));
       delta_resp_group = `FMP_GROUP_RD;
       delta_resp_mask = CODES'($urandom);
+      delta_resp_sat = CODES'($urandom);
       delta_resp_applied = {$urandom, $urandom};
     end
   end
@@ -823,16 +870,29 @@ module tb_osc_tracker;
   endfunction
 
   // Byte 0 of every pair starts near a limit of its code and byte 1 in the
-  // middle. The delay drives byte 0 into the limit and then turns, and every
-  // code must end within the hysteresis of its load value plus the filter's
-  // change since the load.
+  // middle. The delay drives byte 0 into the limit and on past it, where the
+  // lane's mark must hold back every further step while byte 1 goes on
+  // stepping. A set-point change drops the marks, so byte 0 is sent one more
+  // step, which clamps again. A whole-word write then moves byte 0 back from
+  // the limit, and the reload drops the mark, so byte 0 must step on as the
+  // delay pushes further, until it clamps again. Then the delay turns, byte 0
+  // must leave the limit
+  // in the first measurement that puts the filter the hysteresis inside it,
+  // and every code must end within the hysteresis of its load value plus the
+  // filter's change since the load.
   task automatic clamp_turn(input bit upper);
     int fsp;
     int offset[NUM_LANES];
     int windows;
     bit quiet_window;
     int limit = upper ? 255 : 0;
-    int clamps_before;
+    int side = upper ? 1 : -1;
+    int clamps_before[NUM_LANES];
+    int held_before[NUM_LANES];
+    int deltas_before[NUM_LANES];
+    int own_at_clamp[NUM_LANES];
+    int other_at_clamp[NUM_LANES];
+    bit marked[NUM_LANES];
     if (fixed_fsp < 0) fixed_fsp = $urandom_range(NUM_FSP - 1);
     fsp = fixed_fsp;
     quiet = 0;
@@ -851,14 +911,93 @@ module tb_osc_tracker;
     for (int lane = 0; lane < NUM_LANES; lane++) offset[lane] = code[fsp][lane] - int'(model_ref[fsp][lane]);
 
     // past the limit
-    clamps_before = clamps;
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      clamps_before[lane] = lane_clamps[lane];
+      held_before[lane] = lane_held[lane];
+      marked[lane] = 0;
+    end
     set_delay(upper ? 60 : 12);
-    hold_windows(8);
-    if (clamps == clamps_before) fail("clamp phase: no step was clamped");
+    repeat (8) begin
+      hold_windows(1);
+      for (int lane = 0; lane < NUM_LANES; lane += 2) begin
+        if (marked[lane] || lane_clamps[lane] == clamps_before[lane]) continue;
+        marked[lane] = 1;
+        own_at_clamp[lane] = lane_deltas[lane];
+        other_at_clamp[lane] = lane_deltas[lane+1];
+      end
+    end
     for (int lane = 0; lane < NUM_LANES; lane += 2) begin
       if (!cfg_ch_en[lane/(2*NUM_RANKS)]) continue;
       if (code[fsp][lane] != limit) fail($sformatf("clamp phase: lane %0d code %0d, expected %0d", lane,
                                                    code[fsp][lane], limit));
+      if (!marked[lane]) begin
+        fail($sformatf("clamp phase: lane %0d never clamped", lane));
+        continue;
+      end
+      if (lane_clamps[lane] != clamps_before[lane] + 1)
+        fail($sformatf("clamp phase: lane %0d clamped %0d times, expected once", lane,
+                       lane_clamps[lane] - clamps_before[lane]));
+      if (lane_deltas[lane] != own_at_clamp[lane])
+        fail($sformatf("clamp phase: lane %0d sent %0d deltas after its clamp", lane,
+                       lane_deltas[lane] - own_at_clamp[lane]));
+      if (lane_held[lane] == held_before[lane])
+        fail($sformatf("clamp phase: the drift never pushed lane %0d past its limit", lane));
+      if (lane_deltas[lane+1] == other_at_clamp[lane])
+        fail($sformatf("clamp phase: lane %0d took no step while lane %0d was marked", lane + 1, lane));
+    end
+
+    // a set-point change, as a frequency change makes it, drops every mark
+    if (NUM_FSP > 1) begin
+      for (int lane = 0; lane < NUM_LANES; lane++) clamps_before[lane] = lane_clamps[lane];
+      due = 1'b1;
+      cur_fsp = `FMP_FSP_W'((fsp + 1) % NUM_FSP);
+      meas_discard = 1'b1;
+      tick();
+      meas_discard = 1'b0;
+      model_run_open = 0;
+      tick(2);
+      cur_fsp = `FMP_FSP_W'(fsp);
+      tick(3);
+      due = 1'b0;
+      hold_windows(1);
+      for (int lane = 0; lane < NUM_LANES; lane += 2) begin
+        int beyond;
+        if (!cfg_ch_en[lane/(2*NUM_RANKS)]) continue;
+        beyond = side * (offset[lane] + int'(rounded(model_filter[fsp][lane/2])) - limit);
+        if (beyond >= threshold() && lane_clamps[lane] != clamps_before[lane] + 1)
+          fail($sformatf("set-point change: lane %0d clamped %0d times, expected once", lane,
+                         lane_clamps[lane] - clamps_before[lane]));
+      end
+    end
+
+    // a write of byte 0 and the reload that follows drop the mark
+    for (int p = 0; p < NUM_PAIRS; p++) begin
+      if (!cfg_ch_en[p/NUM_RANKS]) continue;
+      word_write(2 * p, `FMP_GROUP_BYTE);
+      code[fsp][2*p] = limit - side * 6;
+    end
+    hold_windows(1);
+    for (int lane = 0; lane < NUM_LANES; lane++) begin
+      offset[lane] = code[fsp][lane] - int'(model_ref[fsp][lane]);
+      deltas_before[lane] = lane_deltas[lane];
+      clamps_before[lane] = lane_clamps[lane];
+    end
+    set_delay(upper ? 80 : 1);
+    windows = 0;
+    do begin
+      hold_windows(1);
+      windows++;
+      quiet_window = 1;
+      for (int lane = 0; lane < NUM_LANES; lane += 2) begin
+        if (cfg_ch_en[lane/(2*NUM_RANKS)] && lane_clamps[lane] == clamps_before[lane]) quiet_window = 0;
+      end
+    end while (!quiet_window && windows < 40);
+    for (int lane = 0; lane < NUM_LANES; lane += 2) begin
+      if (!cfg_ch_en[lane/(2*NUM_RANKS)]) continue;
+      if (lane_deltas[lane] == deltas_before[lane])
+        fail($sformatf("rewrite: lane %0d took no step after its reload", lane));
+      if (lane_clamps[lane] == clamps_before[lane])
+        fail($sformatf("rewrite: lane %0d did not reach its limit again", lane));
     end
 
     // and back, until the filters have settled and a measurement sends no delta
@@ -869,6 +1008,13 @@ module tb_osc_tracker;
       hold_windows(1);
       windows++;
       quiet_window = (deltas_seen == deltas_before);
+      for (int lane = 0; lane < NUM_LANES; lane += 2) begin
+        int margin;
+        if (!cfg_ch_en[lane/(2*NUM_RANKS)] || code[fsp][lane] != limit) continue;
+        margin = side * (limit - offset[lane] - int'(rounded(model_filter[fsp][lane/2])));
+        if (margin >= threshold())
+          fail($sformatf("turn: lane %0d held at %0d with the filter %0d taps inside", lane, limit, margin));
+      end
     end while (!(filters_settled(fsp) && quiet_window) && windows < 150);
     if (!quiet_window || !filters_settled(fsp)) fail("clamp phase: the codes did not settle");
     for (int lane = 0; lane < NUM_LANES; lane++) begin
@@ -910,6 +1056,7 @@ module tb_osc_tracker;
       for (int r = 0; r < NUM_RANKS; r++) base_count[c][r] = 300 + $urandom_range(6000);
     end
     model_clear();
+    model_unmark_all();
     for (int f = 0; f < NUM_FSP; f++) begin
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         code[f][lane] = ($urandom_range(3) == 0) ? $urandom_range(6) : 20 + $urandom_range(215);
@@ -1012,10 +1159,13 @@ module tb_osc_tracker;
              stale_steps, saturated_delays, halvings, doublings, gated_cycles);
     $display("osc tracker: %0d clamped steps (%0d moved the code), %0d turn-backs after a clamp", clamps,
              partial_clamps, turn_backs);
+    $display("osc tracker: %0d marks set, %0d released by a step back, %0d steps held back by a mark", marks_set,
+             marks_released, held_steps);
     $display("osc tracker: windows sized exactly to the need %0d fresh, %0d steady", exact_fresh, exact_steady);
     if (deltas_seen == 0 || updates == 0 || loads == 0 || stale_steps == 0 || halvings == 0 ||
         doublings == 0 || saturated_delays == 0 || fresh_windows == 0 || steady_windows == 0 ||
         clamps == partial_clamps || partial_clamps == 0 || turn_backs == 0 || exact_fresh == 0 || exact_steady == 0 ||
+        marks_set == 0 || marks_released == 0 || held_steps == 0 ||
         gated_cycles == 0) begin
       fail("a case was not reached");
     end
