@@ -1157,16 +1157,40 @@ of the same filter computed exactly in floating point on the exact quotient.
 A lane's reference therefore moves exactly as the lane's BYTE code 4 in the
 pending copy does, and ``A`` minus that code stays constant from a load to
 the next invalidation. The two lanes of a channel and rank hold the same
-reference until a step of one of them is clamped or dropped. A clamped lane
-is not held at its limit. While the drift goes on past the limit, the lane is
-sent a step at every measurement whose ``|d|`` reaches the hysteresis, and
-each of these steps is applied as zero, makes the lane dirty and sets
-``SAT_LANE`` and ``ERR_STATUS.SATURATION`` again. Once the drift turns, the next step moves
-the code back from the limit. When the steps have caught up, the code differs
-from its value at the load plus the change of ``(F + 128) >> 8`` since the
-load by less than ``HYSTERESIS`` (at least one), as for a lane that never
-clamped. Every response to the deltas of a measurement is taken into account
-before the next measurement's counts are used.
+reference until a step of one of them is clamped or dropped. Every response
+to the deltas of a measurement is taken into account before the next
+measurement's counts are used.
+
+Limit marks. Each lane has a limit mark, which records that its code in the
+current set point stands at 255 (upper mark) or at 0 (lower mark). The
+response to a step sets the mark when it shows the step clamped (``t``
+smaller in size than ``s``) and the step's set point is still current. A
+positive step sets the upper mark and a negative step the lower one. While a
+lane is marked, a step toward its mark is not sent. Nothing enters the update
+path, the lane is not made dirty, no window is requested for it, and
+``SAT_LANE`` and ``ERR_STATUS.SATURATION`` are not set again. The other lane
+of the channel and rank is stepped as usual. A step away from the mark is
+sent as usual, and its response clears the mark when ``t`` is not zero. A
+dropped step leaves the mark as it is.
+
+The mark never changes ``A``. When the drift turns, the code therefore leaves
+the limit at the first measurement whose ``d`` reaches ``HYSTERESIS`` in the
+other direction, which is the first measurement that puts the code's value at
+the load plus the change of ``(F + 128) >> 8`` since the load ``HYSTERESIS``
+or more inside the range. When the steps have caught up,
+the code differs from its value at the load plus the change of
+``(F + 128) >> 8`` since the load by less than ``HYSTERESIS`` (at least one),
+as for a lane that never clamped.
+
+The marks of both lanes of a channel and rank are cleared when their
+references are loaded. That load comes before any further step of the pair
+after a reset, the setting of ``CTRL.OSC_EN``, a whole-word write that
+invalidates the pair and a training program that changed its write path (see
+below), so no mark outlives the reference it was set against. Every mark is
+cleared when the current set point changes. A lane whose drift still pushes
+past its limit after a set-point change is therefore sent one more step,
+which is applied as zero, sets ``SAT_LANE`` and ``ERR_STATUS.SATURATION``
+and marks the lane again.
 
 The tracker has one interval exponent, shown in ``STATUS.OSC_INTERVAL``. It
 starts at ``OSC_INTERVAL.MIN`` when ``CTRL.OSC_EN`` is set and changes at most

@@ -1133,9 +1133,9 @@ references. Because a pair spends 18 cycles in the reciprocal, at most one
 entry is in the filter and no entry can read state that an earlier one has
 not yet written. The state is held in flops:
 ``F`` and a loaded flag per set point, channel and rank (4 x 4 x 2 x 17 bits
-in the large build), and a 9-bit reference per set point and lane (64 x 9
-bits), 1,120 bits in all, below the 4,096 bits at which an array moves behind
-the RAM wrapper.
+in the large build), a 9-bit reference per set point and lane (64 x 9 bits)
+and two mark bits per lane (16 x 2 bits), 1,152 bits in all, below the 4,096
+bits at which an array moves behind the RAM wrapper.
 
 Deltas and responses. Write-back marks each stepping lane pending with its
 4-bit step. A pointer visits the lanes and sends one delta at a time on the
@@ -1144,12 +1144,33 @@ sent until its ``delta_resp`` (source OSC, group BYTE, mask bit 4). Sending
 leaves the reference as it is. The response adds code 4 of
 ``delta_resp_applied`` to the reference of the walk's set point and the
 response's lane, so the reference moves only when and as far as the code
-does, whether the step was applied whole, clamped or dropped. The tracker
-therefore needs neither the saturation nor the stale flag. No walk starts
+does, whether the step was applied whole, clamped or dropped. No walk starts
 while a delta is pending, presented or unanswered, so a lane has at most one
 delta in the update path (which its checker asserts), the code file never
 merges two oscillator deltas, and the next walk reads references that hold
 every applied step.
+
+Limit marks. Each lane has an upper and a lower mark bit, for the current set
+point only. A response with bit 4 of ``delta_resp_sat`` set, for a walk whose
+set point equals ``cur_fsp``, sets the bit of the step's direction and clears
+the other. The direction is the sign bit of the lane's pending-step register,
+which still holds the step sent because write-back only happens in a walk and
+no walk starts before every response is in. The stale flag is not needed,
+since ``delta_resp_sat`` is zero for a dropped delta. A response with a
+nonzero applied step and no mark to set clears both bits. Write-back leaves a
+lane out of the pending set when its step points toward a set mark bit, which
+is one AND term on registered signals (``out_step`` and the marks). The
+other lane of the pair is decided on its own bits.
+
+The marks are cleared by reset, by the load of their pair in any set point,
+and by a change of ``cur_fsp``, seen as a difference from a copy registered on
+the tracker's clock. Invalidation and clearing ``CTRL.OSC_EN`` clear the
+loaded flags, so the pair is loaded before it can step again and the load
+clears its marks. They need no clear of their own, and a mark set in between
+by a late response is cleared with the rest. A set point that changes and
+changes back while the tracker's clock is stopped leaves the marks as they
+were, which is correct because the codes of that set point cannot change in
+the meantime without an invalidating write.
 
 Invalidation. A WR or BYTE ``word_set_valid`` clears the loaded flags of the
 lane's channel and rank in every set point. While counts of an ended

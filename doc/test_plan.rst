@@ -309,9 +309,10 @@ rank, with an optional ramp, Gaussian count noise and count faults.
      - exists
    * - ``osc_saturation``
      - Drift past 255 and 0 and back: BYTE code 4 clamps and never wraps,
-       ``SAT_LANE`` bit 22 and ``ERR_STATUS.SATURATION`` set, and the later
-       codes follow the reference, which takes a clamped step back from the
-       lane's ``A`` and holds the lane at that limit until the drift turns.
+       ``SAT_LANE`` bit 22 and ``ERR_STATUS.SATURATION`` set. Once the lane
+       is marked, the drift past the limit sends it no delta and leaves it
+       clean, and after the turn the codes follow the reference, which moved
+       only by the applied steps.
      - drift beyond range
      - exists
    * - ``osc_zero_count``
@@ -907,18 +908,28 @@ Unit tests of the structure
      - Measurements against a model of the filter arithmetic, with a code
        file model that keeps the write DQ byte code of every set point and
        lane, clamps each step at 0 and 255, drops some as stale and answers
-       with the applied step. Every delta is checked against the model. A
+       with the applied step. The model keeps the limit marks, and every
+       delta, and every step held back by a mark, is checked against it. A
        stretch on one set point starts every code within five taps of a
        limit and turns the drift every eight measurements. Two directed
        parts start byte 0 of every channel and rank at 250 (then at 5) and
-       byte 1 at 128, drive the delay from 30 taps to 60 (then 12), check
-       byte 0 at the limit, turn the delay to 10 (then 40) and check, once
-       the filters have settled and a measurement sends no delta, that every
-       code is within the hysteresis of its value at the load plus the
-       filter's change since the load.
-       The run fails unless clamps that moved the code, clamps that did
-       not, stale steps and steps back after a clamp were all reached. The
-       checker asserts one unanswered delta per lane at most.
+       byte 1 at 128 and drive the delay from 30 taps to 60 (then 12) for
+       eight measurements. Each byte 0 must reach the limit with exactly one
+       clamp and get no delta after it, although the drift pushes on, while
+       byte 1 of the same pair still steps. A set-point change must then
+       cost each byte 0 exactly one more clamped step. A whole-word write
+       moves byte 0 six taps back from the limit, and after the reload byte
+       0 must step again until it clamps, with the delay at 80 taps (then
+       1). The delay then turns to 10 taps (then 40). While byte 0 stays at
+       the limit, its value at the load plus the filter's change since the
+       load must lie less than the hysteresis inside the range. Once the
+       filters have settled and a measurement sends no delta, every code
+       must be within the hysteresis of that value. The run fails unless
+       clamps that moved the code, clamps that did not, stale steps, steps
+       back after a clamp, marks set, marks released and steps held back
+       were all reached. The checker asserts one unanswered delta per lane
+       at most, no delta toward a lane's mark, marks on one side only, and
+       no mark without a clamped response to a step in its direction.
      - Oscillator tracker
      - exists
 
@@ -1256,6 +1267,15 @@ section Interface ownership, are reached where the point is hit.
      - a measurement sequence refused
    * - ``fmp_rdc_tracker_sva.c_end_unserved``
      - a measurement interval ends unserved with the tracker enabled
+   * - ``fmp_osc_tracker_sva.c_mark_up``
+     - an oscillator lane marked at 255 by a clamped step
+   * - ``fmp_osc_tracker_sva.c_mark_down``
+     - an oscillator lane marked at 0 by a clamped step
+   * - ``fmp_osc_tracker_sva.c_mark_released``
+     - a marked oscillator lane cleared by a step applied the other way
+   * - ``fmp_osc_tracker_sva.c_mark_beside_step``
+     - an oscillator delta taken for a lane whose pair's other lane is
+       marked
 
 Figures
 ~~~~~~~
