@@ -367,7 +367,11 @@ module fmp_osc_tracker #(
   wire fsp_change = (cur_fsp != fsp_seen_reg);
 
   always @(posedge clk) begin
-    fsp_seen_reg <= cur_fsp;
+    if (!rst_n) begin
+      fsp_seen_reg <= {`FMP_FSP_W{1'b0}};
+    end else begin
+      fsp_seen_reg <= cur_fsp;
+    end
   end
 
   genvar entry;
