@@ -167,15 +167,12 @@ suite without failing CI): none.
 
 Targets and checks not run or not met:
 
-- The layout runs unit by unit (`make pnr`, `doc/layout.rst`), because both
-  builds are past 40,000 cells. The top level, the clock gates and the reset
-  synchronizer are not laid out. The large build's training sequencer is laid
-  out as its six blocks at full size and as a whole at two channels. Every
-  unit port is timed against one budget (30% of the period for the maximum,
-  5% for the minimum), so paths across units and the wires between them are
-  timed only by `make synth`, with an ideal clock and no hold check. The hold
-  uncertainty of the layout is 20 ps, against 50 ps for setup, because a hold
-  check compares two paths launched by the same clock edge.
+- Both builds are laid out whole at full size (`make pnr`, rows `top.small`
+  and `top.large`), beside the 26 unit layouts. The hold slack of the whole
+  block at the fast corner is thin (about 5 ps in both builds), and the
+  minimum port delays leave out the far side's clock insertion delay, so hold
+  repair adds many delay cells behind the inputs. Timing with `test_enable`
+  high (scan shift) is not checked; the constraints hold it at 0.
 - Gate-level simulation (`make gate-sim`) runs on the synthesized netlists
   with zero-delay cells, so it checks function and reset, not timing. The
   bound checkers and the clock-enable counts of the low-power tests are left
@@ -183,21 +180,29 @@ Targets and checks not run or not met:
   testbench wrapper so that the testbench samples them as it samples the RTL.
   Registers on the gated clocks sample correctly there only by the
   simulator's order of evaluation.
-- The tightest paths of the large build at synthesis are the oscillator
-  filter's coefficient multiply (175 ps of slack) and the DFI request inputs
-  into the ctrlupd engine, the training sequencer and the code stream (216 to
-  392 ps, `syn/README.rst`). The cut of lanes when a window is lost is
-  combinational from those requests, because no lane may have its first beat
-  after a request falls.
+- The least setup margin of the whole-block layout is on paths from the DFI
+  requests and acknowledges to `m_cmd_valid`, `m_cmd_wrdata_valid` and
+  `m_code_valid` in the same cycle (`doc/layout.rst`). The cut of lanes when
+  a window is lost is combinational from those requests, because no lane may
+  have its first beat after a request falls.
+- The proofs that five planted faults are equivalent (`mutants/equivalent.txt`)
+  run by hand, not in CI, and must be run again when the file of a fault
+  changes.
 
 Weaknesses found by review or tests:
 
 - A controller that holds `dfi_init_start` high without an acknowledge holds
-  off phyupd. Under back-to-back short residencies a training start's work
-  before its phymstr runs only outside residencies, so its phymstr came 2,874
-  cycles after `TRAIN_CTRL.START` in `lp_hard_train.large.135` (3,429 in the
-  small build), against 174 with an idle controller. The specification gives
-  no bound on that wait.
+  off phyupd.
+- The wait of a training start is bounded by `T_START_WAIT` only over counted
+  cycles: residencies, ctrlupd windows and frequency changes are left out, so
+  a controller that asks for such windows back to back can delay a start
+  without `ERR_STATUS.TRAIN_WAIT`. The bound is a sum of modelled worst cases,
+  not a proof; the longest measured wait is 350 counted cycles.
+- A lane that becomes dirty after the code batch of a retraining window waits
+  for the rest of the program. A program whose cost is over `AGE_HARD` can
+  leave such a lane unserved at `AGE_MAX`, which sets `ERR_STATUS.LATENCY`
+  (the specification says so). A read DQ 2D retrain of eight lanes in the
+  large build costs about 37,000 cycles.
 - Under the hard-age rule every low-power request decided while a measurement
   phyupd is due is refused. If `T_PHYUPD_TYPE` of the measurement type is too
   short for the read-center sequences of both ranks, every measurement phyupd
@@ -222,9 +227,6 @@ Weaknesses found by review or tests:
   and phymstr is raised again for it.
 - The first batch of a residency is taken when the data path turns idle, not
   at the acknowledge.
-- If `CTRL.BOOT_FSP` is written twice during initialization, back to the first
-  set point while the read-center tracker's clock is stopped, its votes are not
-  cleared. Frequency changes and `FSP_SWITCH` always wake the tracker.
 - Captures of one sequence closer than twice `READ_TIMING.TOLERANCE` can take a
   late or extra return for the next tag. Firmware must space them, as the
   specification says. A return of a failed tag that comes after its drop window
@@ -235,36 +237,41 @@ Weaknesses found by review or tests:
   window.
 - The lower limit of `T_INIT.COMPLETE` is 244 cycles, because the oscillator
   tracker's steps of all eight channel and rank pairs land before the target
-  set point's stream. `lp_init_complete_min.large.139` needs 227 of them. The
-  limit is a sum of specified terms, not a proved bound.
-- The oscillator tracker takes a clamped step back from the lane's reference and
-  holds the lane at its limit, because it cannot tell how far the clamped step
-  moved the code. After the drift turns, such a lane's code can stand up to
-  seven taps from where its reference puts it. What happens to an oscillator
-  delta still in the pipeline when tracking is turned off is not specified or
-  tested. Whether an oscillator measurement in the same phymstr window as a
-  training program sees that program's reload is not specified;
-  `osc_train_reload` sizes its window so that it does not arise.
-- The training sequencer saves the codes of its taking lanes at `START`. A
-  tracker step that lands on those groups before the window is lost when a lane
-  fails and is restored, so firmware must not write those codes while
-  `TRAIN_BUSY` is high (the specification says so). A training read of the code
-  file waits as long as the update queue is busy. Program 3's VREF result is
-  undefined when the window is lost before the VREF read returns, and its VREF
-  choice uses all eight cycles allowed per VREF point with two ranks. For a
-  rank whose restore VREF_WRITE was cut by the window, the results report the
-  VREF that the sequencer tried to write.
+  set point's stream. The limit is a sum of specified terms, not a proved
+  bound.
+- Oscillator limit marks are kept for the current set point only. After a
+  set-point change a lane whose drift still pushes past its limit is sent one
+  more step, applied as zero, which sets `ERR_STATUS.SATURATION` and costs a
+  window. What happens to an oscillator delta still in the pipeline when
+  tracking is turned off is not specified or tested. Whether an oscillator
+  measurement in the same phymstr window as a training program sees that
+  program's reload is not specified; `osc_train_reload` sizes its window so
+  that it does not arise.
+- Any APB write of a WR or BYTE word invalidates the oscillator filter of its
+  channel and rank, whatever its `IND_MASK`, so a write of code 6 alone still
+  costs a reload.
+- A delta ahead of an APB code write whose steps are partly cancelled can add
+  two cycles to the 20-cycle landing bound of the write. The top-level
+  reference allows exactly 20. The specification gives no bound on when a
+  measurement's delta enters the update queue.
+- For a training start held through a low-power residency, the guard covers
+  the words of the registers both at `START` and at the release, so it drops
+  more steps than needed if `LANES` or `PROGRAM` change in the residency.
+- A read-center measurement with fewer than half its bits free does not halve
+  the interval even when its sum is over `HIGH_MARK`, so after a common step
+  on a fast ramp the first halving can come one measurement later. The
+  common-ramp interval test uses a noise-free eye, because with the
+  specified edge noise the bits never all step at once.
+- A training read of the code file waits as long as the update queue is busy.
+  Program 3's VREF choice uses all eight cycles allowed per VREF point with two
+  ranks. Results bit 17 (`VREF_UNKNOWN`) is also set when the DRAM still holds
+  the saved VREF (a window lost between slot 8 and the first sweep
+  VREF_WRITE); writing bits 7:0 back is then harmless.
 - Test weaknesses:
-  - `lp_latency_mixed` does not push lanes near `AGE_MAX` (its worst is 1,501
-    cycles) and `upd_latency.large` reaches 1,695 cycles; `upd_latency_stress`,
-    `lp_short_residencies`, `meas_r8` and `upd_latency.small` come within 135
-    cycles of `AGE_MAX`.
   - The low-power reference is certain of a lane's age only to within about 28
     cycles, so most refusals near `AGE_HARD` in `lp_short_residencies` are
-    counted but not checked one by one. It knows the measurement age exactly
-    only when a test fixes the interval exponents, takes a window that
-    injected commands as finishing every due measurement, and takes a
-    training start as certainly waiting only 12,000 cycles after `START`.
+    counted but not checked one by one. Low-power verdicts in
+    `rel_latency_random` stay mostly open.
   - The invariant checker lets any measurement phyupd, and any phymstr once
     `START` has been written, rise over an unacknowledged low-power request.
     Only the low-power reference checks that rule exactly.
@@ -276,16 +283,26 @@ Weaknesses found by review or tests:
     The oscillator reference takes a window's deltas as delivered when the
     window closes at the ports.
   - `meas_worst_clear` checks exactly which lanes the record holds, but their
-    latencies only within the 20-cycle landing span. The read-center reference
-    does not model a `CTRL.BOOT_FSP` write during initialization.
-  - Edge noise is used only in the deskew training test, and the exact fit
-    boundary of a training program is checked only in the unit testbench.
+    latencies only within the 20-cycle landing span.
+  - The training start wait is checked at the ports up to the phymstr
+    acknowledge, because the fit decision is not visible there. No test comes
+    near `T_START_WAIT`. The retrain of `rel_latency_random` is a write DQ 2D
+    program placed so that no oscillator measurement follows it in its window.
+  - The training noise bounds assume a sweep step of one tap, and every noise
+    run uses it. The exact fit boundary of a training program is checked only
+    in the unit testbench.
   - The training tests set the reference's code words directly after a
     program, so a later code-bus beat of a retrained lane would be reported as
     a mismatch. No test produces one.
+  - `rev_mask_queued` relies on the step of a measurement entering the update
+    queue within about 11 cycles of the window's end (small build), which the
+    specification does not bound. The guard case of a delta still queued
+    when `START` is taken has a unit test only.
+  - The read-center reference ends a bit's hold at a masked write of its code
+    even when the step had already landed; no test reaches that case.
+  - `rev_test_enable` observes the gated clocks inside the design, because
+    they are not at the ports.
   - `upd_pslverr` checks refused code writes with an out-of-range set point
     against the current set point's words only.
 - Two planted faults (M15, M17) survive and are waived with reasons in
-  `mutants/waivers.txt`. Five (M21, M33, M38, M42, M45) are shown equivalent
-  by bounded checks of depth 10 to 20 (`mutants/equivalent.txt`), not by
-  unbounded proofs.
+  `mutants/waivers.txt`.
