@@ -489,10 +489,16 @@ was written from it.
    * - K26
      - Three planted faults (M33, M38, M42) were called equivalent after a
        check of 12 to 20 cycles from reset, which does not show that they
-       can never change an output.
+       can never change an output. Two more (M21, M45) were described as
+       bounded although their proofs were inductive.
      - medium
-     - PENDING
-     - PENDING
+     - Each is proved equivalent without a depth bound in the small build:
+       M33 and M42 by property-directed reachability on a miter that starts
+       from reset, M38 the same way through the clock-enable view together
+       with a proof that the oscillator tracker ignores the word-set lane
+       while its valid is low, and M21 and M45 by partitioned induction.
+     - the commands in ``mutants/equivalent.txt`` (run by hand), ``make
+       mutants``
    * - K27
      - No layout of the whole block. Paths between units, and the DFI inputs
        that reach 20 to 27 logic levels into five units, were timed only by
