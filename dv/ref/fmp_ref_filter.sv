@@ -17,12 +17,16 @@ class fmp_ref_filter;
   int reference[4][4][2][2];
   int exponent;
 
+  // limit mark per lane of the current set point: 1 at 255, -1 at 0, 0 none
+  int mark[4][2][2];
+
   // last step's values, for dumps and checks
   int last_delay;
   int last_change;
   bit last_loaded;
   bit last_sent[2];
   int last_step[2];
+  bit last_held[2];
 
   function new();
     invalidate_all();
@@ -32,6 +36,10 @@ class fmp_ref_filter;
   function void invalidate_all();
     for (int f = 0; f < 4; f++)
     for (int c = 0; c < 4; c++) for (int r = 0; r < 2; r++) loaded[f][c][r] = 1'b0;
+  endfunction
+
+  function void clear_marks();
+    for (int c = 0; c < 4; c++) for (int r = 0; r < 2; r++) for (int y = 0; y < 2; y++) mark[c][r][y] = 0;
   endfunction
 
   // a write DQ byte delay code was set: every set point of that channel and rank reloads
@@ -69,6 +77,7 @@ class fmp_ref_filter;
     for (int y = 0; y < 2; y++) begin
       last_sent[y] = 1'b0;
       last_step[y] = 0;
+      last_held[y] = 1'b0;
     end
     if (count <= 0) return 1'b0;
     delay = reciprocal(longint'(unsigned'(scale)), count);
@@ -77,6 +86,7 @@ class fmp_ref_filter;
       state[fsp][channel][rank] = delay;
       for (int y = 0; y < 2; y++) begin
         reference[fsp][channel][rank][y] = (delay + 128) >>> 8;
+        mark[channel][rank][y] = 0;
       end
       loaded[fsp][channel][rank] = 1'b1;
       last_loaded = 1'b1;
@@ -93,8 +103,13 @@ class fmp_ref_filter;
       diff = taps - reference[fsp][channel][rank][y];
       if (diff >= hysteresis || -diff >= hysteresis) begin
         last_step[y] = diff > 7 ? 7 : (diff < -8 ? -8 : diff);
-        last_sent[y] = 1'b1;
-        reference[fsp][channel][rank][y] += last_step[y];
+        if (mark[channel][rank][y] * last_step[y] > 0) begin
+          last_held[y] = 1'b1;
+          last_step[y] = 0;
+        end else begin
+          last_sent[y] = 1'b1;
+          reference[fsp][channel][rank][y] += last_step[y];
+        end
       end
     end
     step = last_step[0];
@@ -104,6 +119,14 @@ class fmp_ref_filter;
   // the code file answered a step with the step it applied (zero when dropped), which the reference follows
   function void applied(int fsp, int channel, int rank, int byte_index, int step, int applied_step);
     if (loaded[fsp][channel][rank]) reference[fsp][channel][rank][byte_index] += applied_step - step;
+  endfunction
+
+  // a response that landed in the current set point; a dropped step never comes here
+  function void landed(int channel, int rank, int byte_index, int step, int applied_step);
+    int size;
+    size = applied_step < 0 ? -applied_step : applied_step;
+    if (size < (step < 0 ? -step : step)) mark[channel][rank][byte_index] = step > 0 ? 1 : -1;
+    else if (applied_step != 0 && mark[channel][rank][byte_index] * step < 0) mark[channel][rank][byte_index] = 0;
   endfunction
 
   // once per measurement, on the largest filter change of the filters it updated

@@ -64,6 +64,10 @@ class fmp_ref_osc;
   int steps_total;
   int clamps;
   int drops;
+  int marks_set;
+  int marks_released;
+  int held[16];
+  longint last_clamp_cycle;
   int interrupts;
   int runs_interrupted;
   int used[4][2];
@@ -108,6 +112,7 @@ class fmp_ref_osc;
     staged.delete();
     staged_fault = 1'b0;
     deltas.delete();
+    filter.clear_marks();
     exponent = filter.int_min;
   endfunction
 
@@ -142,10 +147,34 @@ class fmp_ref_osc;
         end
   endfunction
 
-  // the update path clamped a predicted step at 0 or 255 and applied only part of it, or dropped it as stale
-  function void clamped(int fsp, int lane, int step, int applied_step);
+  function int mark_of(int lane);
+    return filter.mark[lane / (2 * num_ranks)][(lane / 2) % num_ranks][lane % 2];
+  endfunction
+
+  // a step that landed in the current set point, whole or clamped, sets or releases the lane's limit mark
+  function void landed(int lane, int step, int applied_step);
+    int previous;
+    previous = mark_of(lane);
+    filter.landed(lane / (2 * num_ranks), (lane / 2) % num_ranks, lane % 2, step, applied_step);
+    if (mark_of(lane) != 0 && mark_of(lane) != previous) marks_set++;
+    if (mark_of(lane) == 0 && previous != 0) marks_released++;
+  endfunction
+
+  // the update path clamped a predicted step at 0 or 255 and applied only part of it
+  function void clamped(longint cycle, int fsp, int lane, int step, int applied_step);
     clamps++;
+    last_clamp_cycle = cycle;
     filter.applied(fsp, lane / (2 * num_ranks), (lane / 2) % num_ranks, lane % 2, step, applied_step);
+    landed(lane, step, applied_step);
+  endfunction
+
+  function void applied_whole(int lane, int step);
+    landed(lane, step, step);
+  endfunction
+
+  // every mark belongs to the set point that was current
+  function void set_point_changed();
+    filter.clear_marks();
   endfunction
 
   function void dropped(int fsp, int lane, int step);
@@ -254,6 +283,8 @@ class fmp_ref_osc;
         if (!last_updated || change > last_largest) last_largest = change;
         last_updated = 1'b1;
       end
+      for (int y = 0; y < 2; y++)
+        if (filter.last_held[y]) held[lane_of(entry.channel, entry.rank, y)]++;
       if (sent) begin
         steps_total++;
         delta_count[entry.channel][entry.rank]++;
@@ -277,9 +308,13 @@ class fmp_ref_osc;
   endfunction
 
   function string summary();
-    return $sformatf("%0d measurements (%0d clean, %0d failed), %0d counts used, %0d loads, %0d runs interrupted, %0d read back and %0d more discarded (%0d zero), %0d steps, exponent %0d",
+    int held_total;
+    held_total = 0;
+    foreach (held[l]) held_total += held[l];
+    return $sformatf("%0d measurements (%0d clean, %0d failed), %0d counts used, %0d loads, %0d runs interrupted, %0d read back and %0d more discarded (%0d zero), %0d steps, %0d clamps, %0d marks set, %0d released, %0d steps held, exponent %0d",
                      measurements, clean_measurements, failed_measurements, counts_used, loads, runs_interrupted,
-                     tainted_reads, runs_discarded - tainted_reads, zero_counts, steps_total, exponent);
+                     tainted_reads, runs_discarded - tainted_reads, zero_counts, steps_total, clamps, marks_set,
+                     marks_released, held_total, exponent);
   endfunction
 
 endclass

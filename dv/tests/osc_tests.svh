@@ -17,6 +17,7 @@
   logic osc_window_prev;
   logic osc_lp_prev;
   logic osc_init_start_prev;
+  int osc_fsp_seen;
 
   // settings as programmed and committed
   int osc_run = OSC_RUN_DEFAULT;
@@ -83,7 +84,9 @@
       code = int'(upd_ref.pending[delta.fsp][delta.lane][`FMP_GROUP_BYTE][8*`FMP_BYTE_WDQ+:8]) + delta.step;
       if (code < 0 || code > 255) begin
         osc_sat_predicted[delta.lane]++;
-        osc_ref.clamped(delta.fsp, delta.lane, delta.step, delta.step - (code < 0 ? code : code - 255));
+        osc_ref.clamped(delta.cycle, delta.fsp, delta.lane, delta.step, delta.step - (code < 0 ? code : code - 255));
+      end else begin
+        osc_ref.applied_whole(delta.lane, delta.step);
       end
     end else begin
       osc_ref.dropped(delta.fsp, delta.lane, delta.step);
@@ -125,6 +128,11 @@
           if (osc_trace) $display("trace %0d: osc runs interrupted (%s)", cyc, lp_now ? "low power" : "frequency");
           osc_ref.interrupt();
           phy.osc_interrupt();
+        end
+        if (upd_ref.current_fsp != osc_fsp_seen) begin
+          if (osc_trace) $display("trace %0d: osc limit marks cleared, set point %0d", cyc, upd_ref.current_fsp);
+          osc_ref.set_point_changed();
+          osc_fsp_seen = upd_ref.current_fsp;
         end
         if (open && !osc_window_prev) osc_ref.window_opened(cyc, upd_ref.current_fsp);
 
@@ -238,6 +246,7 @@
     phy.osc_log_fault.delete();
     phy.osc_log_delay.delete();
     phy.osc_log_enable = 1'b1;
+    osc_fsp_seen = upd_ref.current_fsp;
     osc_monitor_on = 1'b1;
   endtask
 
@@ -949,6 +958,7 @@
     phy.osc_sigma = 0.0;
     phy.osc_ramp_start = phy.cycle;
     phy.osc_log_enable = 1'b1;
+    osc_fsp_seen = upd_ref.current_fsp;
     osc_monitor_on = 1'b1;
     osc_enable();
     osc_wait_used(3, 100000, "first counts");
