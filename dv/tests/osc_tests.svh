@@ -37,6 +37,11 @@
   int osc_lp_entries = 0;
   int osc_freq_entries = 0;
   int osc_sat_predicted[16];
+  int osc_sat_cleared[16];
+  int osc_lane_deltas[16];
+  int osc_lane_beats[16];
+  int osc_code_requests = 0;
+  logic osc_code_request_prev;
   int osc_interval_checks = 0;
   real osc_load_delay[4][2];
   real osc_read_delay[4][2];
@@ -91,6 +96,7 @@
     end else begin
       osc_ref.dropped(delta.fsp, delta.lane, delta.step);
     end
+    osc_lane_deltas[delta.lane]++;
     if (osc_trace)
       $display("trace %0d: osc delta fsp %0d lane %0d step %0d", delta.cycle, delta.fsp, delta.lane, delta.step);
     slack = upd_ref.land_slack;
@@ -177,6 +183,19 @@
     end
   end
 
+  // code-bus beats per lane, and requests of a window that carries codes
+  always @(posedge clk) begin : osc_code_watch
+    bit request;
+    if (!rst_n) begin
+      osc_code_request_prev <= 1'b0;
+    end else begin
+      if (m_code_valid) osc_lane_beats[(int'(m_code_channel) * NR + int'(m_code_rank)) * 2 + int'(m_code_byte)]++;
+      request = (dfi_phyupd_req && dfi_phyupd_type == cfg_code_type[1:0]) || dfi_phymstr_req;
+      if (request && !osc_code_request_prev) osc_code_requests++;
+      osc_code_request_prev <= request;
+    end
+  end
+
   // active settings into the reference and the DRAM model
   function automatic void osc_settings_to_models();
     osc_ref.run_cycles = osc_run;
@@ -235,7 +254,11 @@
         phy.osc_delay_ramp[c][r] = 0.0;
         osc_load_seen[c][r] = 1'b0;
       end
-    for (int l = 0; l < 16; l++) osc_sat_predicted[l] = 0;
+    for (int l = 0; l < 16; l++) begin
+      osc_sat_predicted[l] = 0;
+      osc_sat_cleared[l] = 0;
+      osc_lane_deltas[l] = 0;
+    end
     phy.osc_sigma = 0.0;
     phy.osc_ramp_start = phy.cycle;
     phy.osc_log_cycle.delete();
@@ -355,6 +378,100 @@
   function automatic int osc_code(int lane);
     return phy.code_of(lane, `FMP_GROUP_BYTE, `FMP_BYTE_WDQ);
   endfunction
+
+  // a lane's write DQ byte code against the change of the true delay since its filter loaded, clamped as the code is
+  function automatic real osc_follow_error(int channel, int rank, int code);
+    real ideal;
+    ideal = real'(osc_load_code[channel][rank]) + phy.osc_true_delay(channel, rank, phy.cycle) -
+        osc_load_delay[channel][rank];
+    if (ideal > 255.0) ideal = 255.0;
+    if (ideal < 0.0) ideal = 0.0;
+    ideal = real'(code) - ideal;
+    return ideal < 0.0 ? -ideal : ideal;
+  endfunction
+
+  // Lanes whose drift pushes on past their limit. Once each is marked and its clamped step has been sent,
+  // the saturation flags are cleared and the drift must then leave the lanes alone for the given cycles.
+  task automatic osc_limit_hold(logic [15:0] lanes, int cycles);
+    logic [31:0] value;
+    longint start;
+    bit ready;
+    int beats[16];
+    int held[16];
+    int deltas[16];
+    int steps;
+    int requests;
+    int polls;
+
+    // every lane marked, with its clamped step landed and streamed
+    start = cyc;
+    do begin
+      ready = 1'b1;
+      for (int l = 0; l < meas_lanes(); l++)
+        if (lanes[l] && (osc_ref.mark_of(l) == 0 || upd_ref.has_unserved(l))) ready = 1'b0;
+      if (cyc - osc_ref.last_clamp_cycle < osc_land_slack || osc_window_now()) ready = 1'b0;
+      if (!ready) begin
+        if (cyc - start > 200000)
+          test_fail($sformatf("lanes 0x%04h not all marked and served within 200000 cycles (%s)", lanes,
+                              osc_ref.summary()));
+        wait_cycles(64);
+      end
+    end while (!ready);
+
+    // the clamps were flagged, then the flags are cleared
+    apb_read(`FMP_REG_ERR_STATUS, value);
+    if (!value[`FMP_ERR_SATURATION]) test_fail("ERR_STATUS.SATURATION clear with every lane at its limit");
+    if (!irq) test_fail("irq low with SATURATION set and enabled");
+    for (int l = 0; l < meas_lanes(); l++) begin
+      if (!lanes[l]) continue;
+      apb_read(`FMP_REG_SAT_LANE + 4 * l, value);
+      if (!value[OSC_SAT_BIT]) test_fail($sformatf("SAT_LANE%0d 0x%08h at the limit, write DQ bit clear", l, value));
+    end
+    apb_write(`FMP_REG_ERR_STATUS, 32'h1 << `FMP_ERR_SATURATION);
+    for (int l = 0; l < meas_lanes(); l++) apb_write(`FMP_REG_SAT_LANE + 4 * l, 32'h1 << OSC_SAT_BIT);
+    osc_sat_cleared = osc_sat_predicted;
+    beats = osc_lane_beats;
+    held = osc_ref.held;
+    deltas = osc_lane_deltas;
+    steps = osc_ref.steps_total;
+    requests = osc_code_requests;
+    $display("osc: lanes 0x%04h marked at cycle %0d, flags cleared", lanes, cyc);
+
+    // the drift pushes on: no delta, dirty lane, beat, window or saturation for the marked lanes
+    start = cyc;
+    polls = 0;
+    while (cyc - start < cycles) begin
+      wait_cycles(500);
+      apb_read(`FMP_REG_LANE_STATE, value);
+      polls++;
+      for (int l = 0; l < meas_lanes(); l++) begin
+        if (!lanes[l]) continue;
+        if (osc_ref.mark_of(l) == 0 || osc_lane_deltas[l] != deltas[l])
+          test_fail($sformatf("the reference released lane %0d from its limit while the drift pushes on", l));
+        if (value[`FMP_LANE_STATE_DIRTY_LSB+l])
+          test_fail($sformatf("lane %0d dirty at its limit (LANE_STATE 0x%08h)", l, value));
+        if (osc_lane_beats[l] != beats[l]) test_fail($sformatf("lane %0d sent at its limit", l));
+      end
+      apb_read(`FMP_REG_ERR_STATUS, value);
+      if (value[`FMP_ERR_SATURATION]) test_fail("ERR_STATUS.SATURATION set again at the limit");
+    end
+    if (osc_ref.steps_total != steps)
+      test_fail($sformatf("%0d deltas predicted at the limit", osc_ref.steps_total - steps));
+    if (osc_code_requests != requests)
+      test_fail($sformatf("%0d code windows requested with every stepping lane at its limit",
+                          osc_code_requests - requests));
+    for (int l = 0; l < meas_lanes(); l++) begin
+      apb_read(`FMP_REG_SAT_LANE + 4 * l, value);
+      if (value != 0) test_fail($sformatf("SAT_LANE%0d 0x%08h set again at the limit", l, value));
+      if (lanes[l] && osc_ref.held[l] == held[l])
+        test_fail($sformatf("lane %0d: no step held back at its limit, the drift did not push on", l));
+      if (lanes[l] && osc_code(l) != (osc_ref.mark_of(l) > 0 ? 255 : 0))
+        test_fail($sformatf("lane %0d write DQ byte code %0d at its limit", l, osc_code(l)));
+    end
+    if (irq) test_fail("irq high at the limit after the flags were cleared");
+    $display("osc: %0d cycles at the limit, %0d register polls, %0d steps held back", cyc - start, polls,
+             osc_ref.held.sum() - held.sum());
+  endtask
 
   // tests
 
@@ -752,8 +869,8 @@
   task automatic osc_saturation();
     logic [71:0] word;
     logic [31:0] sat;
+    logic [15:0] lanes;
     int low_pair;
-    int lane;
     int previous[16];
     int code;
     set_watchdog(900000);
@@ -764,6 +881,8 @@
 
     // channel 0 rank 0 starts near 255; the last pair, if it is another one, near 0
     low_pair = osc_pairs() - 1;
+    lanes = 16'h0003;
+    if (low_pair > 0) lanes |= 16'h0003 << (2 * low_pair);
     for (int l = 0; l < meas_lanes(); l++) begin
       word = upd_ref.pending[meas_fsp][l][`FMP_GROUP_BYTE];
       if (l / 2 == 0) word[8*`FMP_BYTE_WDQ+:8] = 8'd250;
@@ -789,30 +908,30 @@
       end
     join_none
 
-    // drift past both ends, then back
+    // drift past both ends, held there, then back
     meas_wait_reg(`FMP_REG_ERR_STATUS, 32'h1 << `FMP_ERR_SATURATION, 32'h1 << `FMP_ERR_SATURATION, 300000,
                   "ERR_STATUS.SATURATION");
-    wait_cycles(30000);
-    if (osc_code(0) != 255) test_fail($sformatf("lane 0 write DQ byte code %0d, expected 255", osc_code(0)));
-    if (low_pair > 0 && osc_code(2 * low_pair) != 0)
-      test_fail($sformatf("lane %0d write DQ byte code %0d, expected 0", 2 * low_pair, osc_code(2 * low_pair)));
+    osc_limit_hold(lanes, 30000);
     osc_set_ramp(0, 0, -1.0 / 4096.0);
     if (low_pair > 0) osc_set_ramp(low_pair / NR, low_pair % NR, 1.0 / 4096.0);
-    wait_cycles(80000);
+    wait_cycles(100000);
     disable wrap_watch;
 
-    wait_cycles(2);
-    if (!irq) test_fail("irq low with SATURATION set and enabled");
     for (int l = 0; l < meas_lanes(); l++) begin
       apb_read(`FMP_REG_SAT_LANE + 4 * l, sat);
-      if (sat[OSC_SAT_BIT] != (osc_sat_predicted[l] > 0))
-        test_fail($sformatf("SAT_LANE%0d 0x%08h, %0d clamps predicted", l, sat, osc_sat_predicted[l]));
+      if (sat[OSC_SAT_BIT] != (osc_sat_predicted[l] > osc_sat_cleared[l]))
+        test_fail($sformatf("SAT_LANE%0d 0x%08h, %0d clamps predicted since it was cleared", l, sat,
+                            osc_sat_predicted[l] - osc_sat_cleared[l]));
       if ((sat & ~(32'h1 << OSC_SAT_BIT)) != 0) test_fail($sformatf("SAT_LANE%0d 0x%08h flags another code", l, sat));
+      if (!lanes[l]) continue;
+      if (osc_sat_predicted[l] == 0) test_fail($sformatf("no clamp predicted on lane %0d", l));
+      if (osc_ref.mark_of(l) != 0) test_fail($sformatf("the reference keeps lane %0d marked after the turn", l));
+      code = osc_code(l);
+      if (code == 0 || code == 255)
+        test_fail($sformatf("lane %0d write DQ byte code %0d did not come back from the limit", l, code));
     end
-    for (int l = 0; l < 2; l++) begin
-      lane = l == 0 ? 0 : 2 * low_pair;
-      if (osc_sat_predicted[lane] == 0) test_fail($sformatf("no clamp predicted on lane %0d", lane));
-    end
+    $display("osc: %0d marks set, %0d released, codes after the turn %0d and %0d", osc_ref.marks_set,
+             osc_ref.marks_released, osc_code(0), osc_code(2 * low_pair));
     osc_finish(32'h1 << `FMP_ERR_SATURATION);
   endtask
 

@@ -3,17 +3,6 @@
 
   // oscillator steps into 255 or 0 and back
 
-  // a lane's write DQ byte code against the change of the true delay since its filter loaded, clamped as the code is
-  function automatic real rev_osc_error(int channel, int rank, int lane, int code);
-    real ideal;
-    ideal = real'(osc_load_code[channel][rank]) + phy.osc_true_delay(channel, rank, phy.cycle) -
-        osc_load_delay[channel][rank];
-    if (ideal > 255.0) ideal = 255.0;
-    if (ideal < 0.0) ideal = 0.0;
-    ideal = real'(code) - ideal;
-    return ideal < 0.0 ? -ideal : ideal;
-  endfunction
-
   task automatic rev_osc_clamp_turn(bit high);
     logic [71:0] word;
     logic [31:0] sat;
@@ -79,11 +68,11 @@
               if (!osc_load_seen[c][r]) continue;
               for (int y = 0; y < 2; y++) begin
                 lane = (c * NR + r) * 2 + y;
-                error = rev_osc_error(c, r, lane, osc_code(lane));
+                error = osc_follow_error(c, r, osc_code(lane));
                 if (turned && error > worst_after) worst_after = error;
                 if (!turned && error > worst_before) worst_before = error;
                 code = int'(upd_ref.pending[meas_fsp][lane][`FMP_GROUP_BYTE][8*`FMP_BYTE_WDQ+:8]);
-                error = rev_osc_error(c, r, lane, code);
+                error = osc_follow_error(c, r, code);
                 if (turned && error > worst_predicted) worst_predicted = error;
               end
             end
@@ -91,17 +80,12 @@
       end
     join_none
 
-    // past the limit, then back well inside the range
+    // past the limit, held there, then back well inside the range
     meas_wait_reg(`FMP_REG_ERR_STATUS, 32'h1 << `FMP_ERR_SATURATION, 32'h1 << `FMP_ERR_SATURATION, 300000,
                   "ERR_STATUS.SATURATION");
-    wait_cycles(100000);
+    osc_limit_hold(16'((32'h1 << meas_lanes()) - 1), 60000);
     for (int l = 0; l < meas_lanes(); l++)
-      if (osc_code(l) != limit)
-        test_fail($sformatf("lane %0d write DQ byte code %0d past the limit, expected %0d", l, osc_code(l), limit));
-    for (int l = 0; l < meas_lanes(); l++) begin
-      apb_read(`FMP_REG_SAT_LANE + 4 * l, sat);
-      if (!sat[OSC_SAT_BIT]) test_fail($sformatf("SAT_LANE%0d 0x%08h at the limit, write DQ bit clear", l, sat));
-    end
+      if (osc_ref.mark_of(l) != (high ? 1 : -1)) test_fail($sformatf("lane %0d marked on the wrong side", l));
     for (int c = 0; c < NC; c++)
       for (int r = 0; r < NR; r++) osc_set_ramp(c, r, -phy.osc_delay_ramp[c][r]);
     turned = 1'b1;
@@ -110,8 +94,9 @@
 
     for (int l = 0; l < meas_lanes(); l++) begin
       apb_read(`FMP_REG_SAT_LANE + 4 * l, sat);
-      if (sat[OSC_SAT_BIT] != (osc_sat_predicted[l] > 0))
-        test_fail($sformatf("SAT_LANE%0d 0x%08h, %0d clamps predicted", l, sat, osc_sat_predicted[l]));
+      if (sat[OSC_SAT_BIT] != (osc_sat_predicted[l] > osc_sat_cleared[l]))
+        test_fail($sformatf("SAT_LANE%0d 0x%08h, %0d clamps predicted since it was cleared", l, sat,
+                            osc_sat_predicted[l] - osc_sat_cleared[l]));
       if ((sat & ~(32'h1 << OSC_SAT_BIT)) != 0) test_fail($sformatf("SAT_LANE%0d 0x%08h flags another code", l, sat));
       if (osc_sat_predicted[l] == 0) test_fail($sformatf("no clamp predicted on lane %0d", l));
       code = osc_code(l);
