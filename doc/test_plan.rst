@@ -235,8 +235,11 @@ The oscillator tests check every delta against the oscillator reference model
 (``dv/ref/fmp_ref_osc.sv``), which pairs each OSC_READ that the DRAM model
 decoded with the run it reads, discards runs and measurements by the rules of
 the specification, and feeds its predicted deltas to the update-path
-scoreboard. The DRAM model's counts come from a true delay per channel and
-rank, with an optional ramp, Gaussian count noise and count faults.
+scoreboard. It takes back the part of a step that the update path would clamp
+or drop, and keeps the limit mark of every lane from those responses, so a
+step toward a mark is held back and never predicted. The DRAM model's counts
+come from a true delay per channel and rank, with an optional ramp, Gaussian
+count noise and count faults.
 
 .. list-table::
    :header-rows: 1
@@ -355,27 +358,39 @@ rank, with an optional ramp, Gaussian count noise and count faults.
      - R10
      - exists
    * - ``osc_saturation``
-     - Drift past 255 and 0 and back: BYTE code 4 clamps and never wraps,
-       ``SAT_LANE`` bit 22 and ``ERR_STATUS.SATURATION`` set. Once the lane
-       is marked, the drift past the limit sends it no delta and leaves it
-       clean, and after the turn the codes follow the reference, which moved
-       only by the applied steps.
-     - drift beyond range
+     - Channel 0 rank 0 starts at 250 and drifts up at 2^-12 taps per
+       cycle, and the last channel and rank (large build) starts at 5 and
+       drifts down. BYTE code 4 clamps and never wraps. Once the reference
+       marks every drifting lane and its clamped step has been sent,
+       ``SAT_LANE`` bit 22, ``ERR_STATUS.SATURATION`` and ``irq`` must be
+       set, and the flags are then cleared. For the next 30,000 cycles the
+       drift pushes on, and every 500 cycles ``LANE_STATE.DIRTY`` of the
+       marked lanes and ``ERR_STATUS.SATURATION`` must read 0. At the end
+       of that stretch no beat must have reached a marked lane, no window
+       that carries codes must have been requested, ``SAT_LANE`` must read
+       0, ``irq`` must be low, the codes must hold 255 and 0 and the
+       reference must have held back a step of every marked lane. The drift
+       then turns for 100,000 cycles, after which every marked lane must
+       have left its limit and its mark. Every delta and beat is checked
+       against the oscillator and update references throughout.
+     - drift beyond range, limit marks
      - exists
    * - ``rev_osc_clamp_high``, ``rev_osc_clamp_low``
      - Every write DQ byte code starts at 250 (or 5), and the delay of every
        channel and rank ramps at about 2^-14 taps per cycle towards the limit,
        with no count noise, ``COEF`` 0x8000, ``HYSTERESIS`` 2, a fixed
        interval of 2^11 cycles and ``AGE_HARD`` 300. The last step of two
-       taps is clamped after one. At the limit every code holds 255 (or 0)
-       and its ``SAT_LANE`` bit 22 is set. The ramps then turn for 280,000
-       cycles. Every delta is
-       checked against the oscillator reference, which sets ``A`` from the
-       applied step, and after the turn every code stays within
-       ``HYSTERESIS`` plus one tap of the true change since its filter loaded,
-       clamped to the code range (``RESULT rev_osc_turn_error_taps_255``,
-       ``_0``). No code jumps by more than 100 between two cycles.
-     - drift beyond range, applied step
+       taps is clamped after one. Once every lane is marked on the side of
+       its limit and has been sent, the flags are checked and cleared as in
+       ``osc_saturation``, and the same checks hold for 60,000 cycles while
+       the drift pushes on. The ramps then turn for 280,000 cycles. Every
+       delta is checked against the oscillator reference, which sets ``A``
+       from the applied step and sends no step toward a mark, and after the
+       turn every code stays within ``HYSTERESIS`` plus one tap of the true
+       change since its filter loaded, clamped to the code range
+       (``RESULT rev_osc_turn_error_taps_255``, ``_0``). ``SAT_LANE`` is not
+       set again. No code jumps by more than 100 between two cycles.
+     - drift beyond range, applied step, limit marks
      - exists
    * - ``rev_mask_osc``
      - ``IND_MASK`` reads 0x1FF after reset. With the oscillator tracker
