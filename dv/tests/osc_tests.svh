@@ -866,12 +866,33 @@
     osc_finish(32'h1 << `FMP_ERR_RD_RETURN);
   endtask
 
+  // a frequency change to a set point of FREQ_MAP entries 5 and 6, once the last window's deltas have landed
+  task automatic osc_switch_to(int target);
+    int fell;
+    osc_wait_window_close();
+    wait_cycles(100);
+    upd_ref.pending_switch = target;
+    fork
+      ctrl.freq_change(target == meas_fsp ? 5 : 6, 40);
+    join_none
+    fell = 0;
+    for (int i = 0; i < 200 && !fell; i++) begin
+      @(posedge clk);
+      if (!dfi_init_complete) fell = 1;
+    end
+    if (!fell) test_fail("dfi_init_complete did not fall on dfi_init_start");
+    while (!dfi_init_complete || dfi_init_start) @(posedge clk);
+  endtask
+
   task automatic osc_saturation();
     logic [71:0] word;
     logic [31:0] sat;
+    logic [31:0] value;
     logic [15:0] lanes;
     int low_pair;
+    int other;
     int previous[16];
+    int clamps[16];
     int code;
     set_watchdog(900000);
     osc_setup();
@@ -890,6 +911,17 @@
       code_write(meas_fsp[1:0], l[3:0], `FMP_GROUP_BYTE, word);
     end
     wait_served(20000, "byte codes");
+
+    // the same codes in a second set point
+    other = (meas_fsp + 1) % NF;
+    for (int l = 0; l < meas_lanes(); l++)
+      for (int g = 0; g < 3; g++) code_write(other[1:0], l[3:0], g[1:0], upd_ref.pending[meas_fsp][l][g]);
+    value = '0;
+    value[2*5+:2] = meas_fsp[1:0];
+    value[2*6+:2] = other[1:0];
+    apb_write(`FMP_REG_FREQ_MAP, value);
+    apb_write(`FMP_REG_FREQ_VALID, (32'h1 << 5) | (32'h1 << 6));
+
     for (int l = 0; l < meas_lanes(); l++) previous[l] = osc_code(l);
     phy.osc_delay_ramp[0][0] = 1.0 / 4096.0;
     if (low_pair > 0) phy.osc_delay_ramp[low_pair / NR][low_pair % NR] = -1.0 / 4096.0;
@@ -912,9 +944,21 @@
     meas_wait_reg(`FMP_REG_ERR_STATUS, 32'h1 << `FMP_ERR_SATURATION, 32'h1 << `FMP_ERR_SATURATION, 300000,
                   "ERR_STATUS.SATURATION");
     osc_limit_hold(lanes, 30000);
+
+    // away and back: the marks are cleared, so every marked lane costs one more clamped step
+    osc_switch_to(other);
+    osc_wait_used(2, 100000, "in the other set point");
+    osc_switch_to(meas_fsp);
+    clamps = osc_sat_predicted;
+    osc_limit_hold(lanes, 10000);
+    for (int l = 0; l < meas_lanes(); l++)
+      if (lanes[l] && osc_sat_predicted[l] != clamps[l] + 1)
+        test_fail($sformatf("lane %0d: %0d clamps predicted after the set point came back, expected one", l,
+                            osc_sat_predicted[l] - clamps[l]));
+
     osc_set_ramp(0, 0, -1.0 / 4096.0);
     if (low_pair > 0) osc_set_ramp(low_pair / NR, low_pair % NR, 1.0 / 4096.0);
-    wait_cycles(100000);
+    wait_cycles(150000);
     disable wrap_watch;
 
     for (int l = 0; l < meas_lanes(); l++) begin
