@@ -369,11 +369,16 @@ count noise and count faults.
        of that stretch no beat must have reached a marked lane, no window
        that carries codes must have been requested, ``SAT_LANE`` must read
        0, ``irq`` must be low, the codes must hold 255 and 0 and the
-       reference must have held back a step of every marked lane. The drift
-       then turns for 100,000 cycles, after which every marked lane must
-       have left its limit and its mark. Every delta and beat is checked
+       reference must have held back a step of every marked lane. A
+       frequency change then moves to a second set point holding the same
+       codes and, after two counts per channel and rank, back again. That
+       clears the marks, so every marked lane must be sent exactly one more
+       step, which sets ``SAT_LANE`` and ``ERR_STATUS.SATURATION`` again and
+       marks the lane, and the checks above then hold for 10,000 cycles. The
+       drift then turns for 150,000 cycles, after which every marked lane
+       must have left its limit and its mark. Every delta and beat is checked
        against the oscillator and update references throughout.
-     - drift beyond range, limit marks
+     - drift beyond range, limit marks, set-point change
      - exists
    * - ``rev_osc_clamp_high``, ``rev_osc_clamp_low``
      - Every write DQ byte code starts at 250 (or 5), and the delay of every
