@@ -923,8 +923,12 @@
     apb_write(`FMP_REG_FREQ_VALID, (32'h1 << 5) | (32'h1 << 6));
 
     for (int l = 0; l < meas_lanes(); l++) previous[l] = osc_code(l);
+    // the falling delay starts high enough to stay well above zero until the turn
     phy.osc_delay_ramp[0][0] = 1.0 / 4096.0;
-    if (low_pair > 0) phy.osc_delay_ramp[low_pair / NR][low_pair % NR] = -1.0 / 4096.0;
+    if (low_pair > 0) begin
+      phy.osc_delay[low_pair / NR][low_pair % NR] = 100.0;
+      phy.osc_delay_ramp[low_pair / NR][low_pair % NR] = -1.0 / 4096.0;
+    end
     osc_enable();
     fork
       begin : wrap_watch
@@ -956,9 +960,22 @@
         test_fail($sformatf("lane %0d: %0d clamps predicted after the set point came back, expected one", l,
                             osc_sat_predicted[l] - clamps[l]));
 
+    // lane 0 written six taps back: the reload clears the marks of its pair, which step up and clamp once more
+    osc_wait_window_close();
+    osc_wait_quiet();
+    word = upd_ref.pending[meas_fsp][0][`FMP_GROUP_BYTE];
+    word[8*`FMP_BYTE_WDQ+:8] = 8'd249;
+    code_write(meas_fsp[1:0], 4'd0, `FMP_GROUP_BYTE, word);
+    clamps = osc_sat_predicted;
+    osc_limit_hold(16'h0003, 10000);
+    for (int l = 0; l < 2; l++)
+      if (osc_sat_predicted[l] != clamps[l] + 1)
+        test_fail($sformatf("lane %0d: %0d clamps predicted after the reload, expected one", l,
+                            osc_sat_predicted[l] - clamps[l]));
+
     osc_set_ramp(0, 0, -1.0 / 4096.0);
     if (low_pair > 0) osc_set_ramp(low_pair / NR, low_pair % NR, 1.0 / 4096.0);
-    wait_cycles(150000);
+    wait_cycles(200000);
     disable wrap_watch;
 
     for (int l = 0; l < meas_lanes(); l++) begin
@@ -974,8 +991,9 @@
       if (code == 0 || code == 255)
         test_fail($sformatf("lane %0d write DQ byte code %0d did not come back from the limit", l, code));
     end
-    $display("osc: %0d marks set, %0d released, codes after the turn %0d and %0d", osc_ref.marks_set,
-             osc_ref.marks_released, osc_code(0), osc_code(2 * low_pair));
+    $display("osc: %0d marks set, %0d released, codes after the turn %0d and %0d, delays %0.1f and %0.1f taps",
+             osc_ref.marks_set, osc_ref.marks_released, osc_code(0), osc_code(2 * low_pair),
+             phy.osc_true_delay(0, 0, phy.cycle), phy.osc_true_delay(low_pair / NR, low_pair % NR, phy.cycle));
     osc_finish(32'h1 << `FMP_ERR_SATURATION);
   endtask
 
