@@ -358,12 +358,13 @@ count noise and count faults.
      - R10
      - exists
    * - ``osc_saturation``
-     - Channel 0 rank 0 starts at 250 and drifts up at 2^-12 taps per
-       cycle, and the last channel and rank (large build) starts at 5 and
-       drifts down. BYTE code 4 clamps and never wraps. Once the reference
-       marks every drifting lane and its clamped step has been sent,
-       ``SAT_LANE`` bit 22, ``ERR_STATUS.SATURATION`` and ``irq`` must be
-       set, and the flags are then cleared. For the next 30,000 cycles the
+     - Channel 0 rank 0 starts at 250 and its delay drifts up from 40 taps
+       at 2^-12 taps per cycle, and the last channel and rank (large build)
+       starts at 5 and its delay drifts down from 100 taps. BYTE code 4
+       clamps and never wraps. Once the reference marks every drifting lane
+       and its clamped step has been sent, ``SAT_LANE`` bit 22,
+       ``ERR_STATUS.SATURATION`` and ``irq`` must be set, and the flags are
+       then cleared. For the next 30,000 cycles the
        drift pushes on, and every 500 cycles ``LANE_STATE.DIRTY`` of the
        marked lanes and ``ERR_STATUS.SATURATION`` must read 0. At the end
        of that stretch no beat must have reached a marked lane, no window
@@ -374,11 +375,15 @@ count noise and count faults.
        codes and, after two counts per channel and rank, back again. That
        clears the marks, so every marked lane must be sent exactly one more
        step, which sets ``SAT_LANE`` and ``ERR_STATUS.SATURATION`` again and
-       marks the lane, and the checks above then hold for 10,000 cycles. The
-       drift then turns for 150,000 cycles, after which every marked lane
-       must have left its limit and its mark. Every delta and beat is checked
-       against the oscillator and update references throughout.
-     - drift beyond range, limit marks, set-point change
+       marks the lane, and the checks above then hold for 10,000 cycles.
+       Lane 0 is then written six taps back from 255 with a whole BYTE word.
+       The reload clears the marks of its channel and rank, so both of its
+       lanes must step up and clamp exactly once more, and the checks hold
+       again for 10,000 cycles. The drift then turns for 200,000 cycles,
+       after which every marked lane must have left its limit and its mark.
+       Every delta and beat is checked against the oscillator and update
+       references throughout.
+     - drift beyond range, limit marks, set-point change, reload
      - exists
    * - ``rev_osc_clamp_high``, ``rev_osc_clamp_low``
      - Every write DQ byte code starts at 250 (or 5), and the delay of every
