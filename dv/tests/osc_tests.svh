@@ -17,6 +17,7 @@
   logic osc_window_prev;
   logic osc_lp_prev;
   logic osc_init_start_prev;
+  int osc_fsp_seen;
 
   // settings as programmed and committed
   int osc_run = OSC_RUN_DEFAULT;
@@ -36,6 +37,11 @@
   int osc_lp_entries = 0;
   int osc_freq_entries = 0;
   int osc_sat_predicted[16];
+  int osc_sat_cleared[16];
+  int osc_lane_deltas[16];
+  int osc_lane_beats[16];
+  int osc_code_requests = 0;
+  logic osc_code_request_prev;
   int osc_interval_checks = 0;
   real osc_load_delay[4][2];
   real osc_read_delay[4][2];
@@ -83,11 +89,14 @@
       code = int'(upd_ref.pending[delta.fsp][delta.lane][`FMP_GROUP_BYTE][8*`FMP_BYTE_WDQ+:8]) + delta.step;
       if (code < 0 || code > 255) begin
         osc_sat_predicted[delta.lane]++;
-        osc_ref.clamped(delta.fsp, delta.lane, delta.step, delta.step - (code < 0 ? code : code - 255));
+        osc_ref.clamped(delta.cycle, delta.fsp, delta.lane, delta.step, delta.step - (code < 0 ? code : code - 255));
+      end else begin
+        osc_ref.applied_whole(delta.lane, delta.step);
       end
     end else begin
       osc_ref.dropped(delta.fsp, delta.lane, delta.step);
     end
+    osc_lane_deltas[delta.lane]++;
     if (osc_trace)
       $display("trace %0d: osc delta fsp %0d lane %0d step %0d", delta.cycle, delta.fsp, delta.lane, delta.step);
     slack = upd_ref.land_slack;
@@ -125,6 +134,11 @@
           if (osc_trace) $display("trace %0d: osc runs interrupted (%s)", cyc, lp_now ? "low power" : "frequency");
           osc_ref.interrupt();
           phy.osc_interrupt();
+        end
+        if (upd_ref.current_fsp != osc_fsp_seen) begin
+          if (osc_trace) $display("trace %0d: osc limit marks cleared, set point %0d", cyc, upd_ref.current_fsp);
+          osc_ref.set_point_changed();
+          osc_fsp_seen = upd_ref.current_fsp;
         end
         if (open && !osc_window_prev) osc_ref.window_opened(cyc, upd_ref.current_fsp);
 
@@ -166,6 +180,19 @@
         end
         if (osc_ref.errors > 0) test_fail(osc_ref.first_error);
       end
+    end
+  end
+
+  // code-bus beats per lane, and requests of a window that carries codes
+  always @(posedge clk) begin : osc_code_watch
+    bit request;
+    if (!rst_n) begin
+      osc_code_request_prev <= 1'b0;
+    end else begin
+      if (m_code_valid) osc_lane_beats[(int'(m_code_channel) * NR + int'(m_code_rank)) * 2 + int'(m_code_byte)]++;
+      request = (dfi_phyupd_req && dfi_phyupd_type == cfg_code_type[1:0]) || dfi_phymstr_req;
+      if (request && !osc_code_request_prev) osc_code_requests++;
+      osc_code_request_prev <= request;
     end
   end
 
@@ -227,7 +254,11 @@
         phy.osc_delay_ramp[c][r] = 0.0;
         osc_load_seen[c][r] = 1'b0;
       end
-    for (int l = 0; l < 16; l++) osc_sat_predicted[l] = 0;
+    for (int l = 0; l < 16; l++) begin
+      osc_sat_predicted[l] = 0;
+      osc_sat_cleared[l] = 0;
+      osc_lane_deltas[l] = 0;
+    end
     phy.osc_sigma = 0.0;
     phy.osc_ramp_start = phy.cycle;
     phy.osc_log_cycle.delete();
@@ -238,6 +269,7 @@
     phy.osc_log_fault.delete();
     phy.osc_log_delay.delete();
     phy.osc_log_enable = 1'b1;
+    osc_fsp_seen = upd_ref.current_fsp;
     osc_monitor_on = 1'b1;
   endtask
 
@@ -346,6 +378,100 @@
   function automatic int osc_code(int lane);
     return phy.code_of(lane, `FMP_GROUP_BYTE, `FMP_BYTE_WDQ);
   endfunction
+
+  // a lane's write DQ byte code against the change of the true delay since its filter loaded, clamped as the code is
+  function automatic real osc_follow_error(int channel, int rank, int code);
+    real ideal;
+    ideal = real'(osc_load_code[channel][rank]) + phy.osc_true_delay(channel, rank, phy.cycle) -
+        osc_load_delay[channel][rank];
+    if (ideal > 255.0) ideal = 255.0;
+    if (ideal < 0.0) ideal = 0.0;
+    ideal = real'(code) - ideal;
+    return ideal < 0.0 ? -ideal : ideal;
+  endfunction
+
+  // Lanes whose drift pushes on past their limit. Once each is marked and its clamped step has been sent,
+  // the saturation flags are cleared and the drift must then leave the lanes alone for the given cycles.
+  task automatic osc_limit_hold(logic [15:0] lanes, int cycles);
+    logic [31:0] value;
+    longint start;
+    bit ready;
+    int beats[16];
+    int held[16];
+    int deltas[16];
+    int steps;
+    int requests;
+    int polls;
+
+    // every lane marked, with its clamped step landed and streamed
+    start = cyc;
+    do begin
+      ready = 1'b1;
+      for (int l = 0; l < meas_lanes(); l++)
+        if (lanes[l] && (osc_ref.mark_of(l) == 0 || upd_ref.has_unserved(l))) ready = 1'b0;
+      if (cyc - osc_ref.last_clamp_cycle < osc_land_slack || osc_window_now()) ready = 1'b0;
+      if (!ready) begin
+        if (cyc - start > 200000)
+          test_fail($sformatf("lanes 0x%04h not all marked and served within 200000 cycles (%s)", lanes,
+                              osc_ref.summary()));
+        wait_cycles(64);
+      end
+    end while (!ready);
+
+    // the clamps were flagged, then the flags are cleared
+    apb_read(`FMP_REG_ERR_STATUS, value);
+    if (!value[`FMP_ERR_SATURATION]) test_fail("ERR_STATUS.SATURATION clear with every lane at its limit");
+    if (!irq) test_fail("irq low with SATURATION set and enabled");
+    for (int l = 0; l < meas_lanes(); l++) begin
+      if (!lanes[l]) continue;
+      apb_read(`FMP_REG_SAT_LANE + 4 * l, value);
+      if (!value[OSC_SAT_BIT]) test_fail($sformatf("SAT_LANE%0d 0x%08h at the limit, write DQ bit clear", l, value));
+    end
+    apb_write(`FMP_REG_ERR_STATUS, 32'h1 << `FMP_ERR_SATURATION);
+    for (int l = 0; l < meas_lanes(); l++) apb_write(`FMP_REG_SAT_LANE + 4 * l, 32'h1 << OSC_SAT_BIT);
+    osc_sat_cleared = osc_sat_predicted;
+    beats = osc_lane_beats;
+    held = osc_ref.held;
+    deltas = osc_lane_deltas;
+    steps = osc_ref.steps_total;
+    requests = osc_code_requests;
+    $display("osc: lanes 0x%04h marked at cycle %0d, flags cleared", lanes, cyc);
+
+    // the drift pushes on: no delta, dirty lane, beat, window or saturation for the marked lanes
+    start = cyc;
+    polls = 0;
+    while (cyc - start < cycles) begin
+      wait_cycles(500);
+      apb_read(`FMP_REG_LANE_STATE, value);
+      polls++;
+      for (int l = 0; l < meas_lanes(); l++) begin
+        if (!lanes[l]) continue;
+        if (osc_ref.mark_of(l) == 0 || osc_lane_deltas[l] != deltas[l])
+          test_fail($sformatf("the reference released lane %0d from its limit while the drift pushes on", l));
+        if (value[`FMP_LANE_STATE_DIRTY_LSB+l])
+          test_fail($sformatf("lane %0d dirty at its limit (LANE_STATE 0x%08h)", l, value));
+        if (osc_lane_beats[l] != beats[l]) test_fail($sformatf("lane %0d sent at its limit", l));
+      end
+      apb_read(`FMP_REG_ERR_STATUS, value);
+      if (value[`FMP_ERR_SATURATION]) test_fail("ERR_STATUS.SATURATION set again at the limit");
+    end
+    if (osc_ref.steps_total != steps)
+      test_fail($sformatf("%0d deltas predicted at the limit", osc_ref.steps_total - steps));
+    if (osc_code_requests != requests)
+      test_fail($sformatf("%0d code windows requested with every stepping lane at its limit",
+                          osc_code_requests - requests));
+    for (int l = 0; l < meas_lanes(); l++) begin
+      apb_read(`FMP_REG_SAT_LANE + 4 * l, value);
+      if (value != 0) test_fail($sformatf("SAT_LANE%0d 0x%08h set again at the limit", l, value));
+      if (lanes[l] && osc_ref.held[l] == held[l])
+        test_fail($sformatf("lane %0d: no step held back at its limit, the drift did not push on", l));
+      if (lanes[l] && osc_code(l) != (osc_ref.mark_of(l) > 0 ? 255 : 0))
+        test_fail($sformatf("lane %0d write DQ byte code %0d at its limit", l, osc_code(l)));
+    end
+    if (irq) test_fail("irq high at the limit after the flags were cleared");
+    $display("osc: %0d cycles at the limit, %0d register polls, %0d steps held back", cyc - start, polls,
+             osc_ref.held.sum() - held.sum());
+  endtask
 
   // tests
 
@@ -740,12 +866,33 @@
     osc_finish(32'h1 << `FMP_ERR_RD_RETURN);
   endtask
 
+  // a frequency change to a set point of FREQ_MAP entries 5 and 6, once the last window's deltas have landed
+  task automatic osc_switch_to(int target);
+    int fell;
+    osc_wait_window_close();
+    wait_cycles(100);
+    upd_ref.pending_switch = target;
+    fork
+      ctrl.freq_change(target == meas_fsp ? 5 : 6, 40);
+    join_none
+    fell = 0;
+    for (int i = 0; i < 200 && !fell; i++) begin
+      @(posedge clk);
+      if (!dfi_init_complete) fell = 1;
+    end
+    if (!fell) test_fail("dfi_init_complete did not fall on dfi_init_start");
+    while (!dfi_init_complete || dfi_init_start) @(posedge clk);
+  endtask
+
   task automatic osc_saturation();
     logic [71:0] word;
     logic [31:0] sat;
+    logic [31:0] value;
+    logic [15:0] lanes;
     int low_pair;
-    int lane;
+    int other;
     int previous[16];
+    int clamps[16];
     int code;
     set_watchdog(900000);
     osc_setup();
@@ -755,6 +902,8 @@
 
     // channel 0 rank 0 starts near 255; the last pair, if it is another one, near 0
     low_pair = osc_pairs() - 1;
+    lanes = 16'h0003;
+    if (low_pair > 0) lanes |= 16'h0003 << (2 * low_pair);
     for (int l = 0; l < meas_lanes(); l++) begin
       word = upd_ref.pending[meas_fsp][l][`FMP_GROUP_BYTE];
       if (l / 2 == 0) word[8*`FMP_BYTE_WDQ+:8] = 8'd250;
@@ -762,9 +911,24 @@
       code_write(meas_fsp[1:0], l[3:0], `FMP_GROUP_BYTE, word);
     end
     wait_served(20000, "byte codes");
+
+    // the same codes in a second set point
+    other = (meas_fsp + 1) % NF;
+    for (int l = 0; l < meas_lanes(); l++)
+      for (int g = 0; g < 3; g++) code_write(other[1:0], l[3:0], g[1:0], upd_ref.pending[meas_fsp][l][g]);
+    value = '0;
+    value[2*5+:2] = meas_fsp[1:0];
+    value[2*6+:2] = other[1:0];
+    apb_write(`FMP_REG_FREQ_MAP, value);
+    apb_write(`FMP_REG_FREQ_VALID, (32'h1 << 5) | (32'h1 << 6));
+
     for (int l = 0; l < meas_lanes(); l++) previous[l] = osc_code(l);
+    // the falling delay starts high enough to stay well above zero until the turn
     phy.osc_delay_ramp[0][0] = 1.0 / 4096.0;
-    if (low_pair > 0) phy.osc_delay_ramp[low_pair / NR][low_pair % NR] = -1.0 / 4096.0;
+    if (low_pair > 0) begin
+      phy.osc_delay[low_pair / NR][low_pair % NR] = 100.0;
+      phy.osc_delay_ramp[low_pair / NR][low_pair % NR] = -1.0 / 4096.0;
+    end
     osc_enable();
     fork
       begin : wrap_watch
@@ -780,30 +944,56 @@
       end
     join_none
 
-    // drift past both ends, then back
+    // drift past both ends, held there, then back
     meas_wait_reg(`FMP_REG_ERR_STATUS, 32'h1 << `FMP_ERR_SATURATION, 32'h1 << `FMP_ERR_SATURATION, 300000,
                   "ERR_STATUS.SATURATION");
-    wait_cycles(30000);
-    if (osc_code(0) != 255) test_fail($sformatf("lane 0 write DQ byte code %0d, expected 255", osc_code(0)));
-    if (low_pair > 0 && osc_code(2 * low_pair) != 0)
-      test_fail($sformatf("lane %0d write DQ byte code %0d, expected 0", 2 * low_pair, osc_code(2 * low_pair)));
+    osc_limit_hold(lanes, 30000);
+
+    // away and back: the marks are cleared, so every marked lane costs one more clamped step
+    osc_switch_to(other);
+    osc_wait_used(2, 100000, "in the other set point");
+    osc_switch_to(meas_fsp);
+    clamps = osc_sat_predicted;
+    osc_limit_hold(lanes, 10000);
+    for (int l = 0; l < meas_lanes(); l++)
+      if (lanes[l] && osc_sat_predicted[l] != clamps[l] + 1)
+        test_fail($sformatf("lane %0d: %0d clamps predicted after the set point came back, expected one", l,
+                            osc_sat_predicted[l] - clamps[l]));
+
+    // lane 0 written six taps back: the reload clears the marks of its pair, which step up and clamp once more
+    osc_wait_window_close();
+    osc_wait_quiet();
+    word = upd_ref.pending[meas_fsp][0][`FMP_GROUP_BYTE];
+    word[8*`FMP_BYTE_WDQ+:8] = 8'd249;
+    code_write(meas_fsp[1:0], 4'd0, `FMP_GROUP_BYTE, word);
+    clamps = osc_sat_predicted;
+    osc_limit_hold(16'h0003, 10000);
+    for (int l = 0; l < 2; l++)
+      if (osc_sat_predicted[l] != clamps[l] + 1)
+        test_fail($sformatf("lane %0d: %0d clamps predicted after the reload, expected one", l,
+                            osc_sat_predicted[l] - clamps[l]));
+
     osc_set_ramp(0, 0, -1.0 / 4096.0);
     if (low_pair > 0) osc_set_ramp(low_pair / NR, low_pair % NR, 1.0 / 4096.0);
-    wait_cycles(80000);
+    wait_cycles(200000);
     disable wrap_watch;
 
-    wait_cycles(2);
-    if (!irq) test_fail("irq low with SATURATION set and enabled");
     for (int l = 0; l < meas_lanes(); l++) begin
       apb_read(`FMP_REG_SAT_LANE + 4 * l, sat);
-      if (sat[OSC_SAT_BIT] != (osc_sat_predicted[l] > 0))
-        test_fail($sformatf("SAT_LANE%0d 0x%08h, %0d clamps predicted", l, sat, osc_sat_predicted[l]));
+      if (sat[OSC_SAT_BIT] != (osc_sat_predicted[l] > osc_sat_cleared[l]))
+        test_fail($sformatf("SAT_LANE%0d 0x%08h, %0d clamps predicted since it was cleared", l, sat,
+                            osc_sat_predicted[l] - osc_sat_cleared[l]));
       if ((sat & ~(32'h1 << OSC_SAT_BIT)) != 0) test_fail($sformatf("SAT_LANE%0d 0x%08h flags another code", l, sat));
+      if (!lanes[l]) continue;
+      if (osc_sat_predicted[l] == 0) test_fail($sformatf("no clamp predicted on lane %0d", l));
+      if (osc_ref.mark_of(l) != 0) test_fail($sformatf("the reference keeps lane %0d marked after the turn", l));
+      code = osc_code(l);
+      if (code == 0 || code == 255)
+        test_fail($sformatf("lane %0d write DQ byte code %0d did not come back from the limit", l, code));
     end
-    for (int l = 0; l < 2; l++) begin
-      lane = l == 0 ? 0 : 2 * low_pair;
-      if (osc_sat_predicted[lane] == 0) test_fail($sformatf("no clamp predicted on lane %0d", lane));
-    end
+    $display("osc: %0d marks set, %0d released, codes after the turn %0d and %0d, delays %0.1f and %0.1f taps",
+             osc_ref.marks_set, osc_ref.marks_released, osc_code(0), osc_code(2 * low_pair),
+             phy.osc_true_delay(0, 0, phy.cycle), phy.osc_true_delay(low_pair / NR, low_pair % NR, phy.cycle));
     osc_finish(32'h1 << `FMP_ERR_SATURATION);
   endtask
 
@@ -949,6 +1139,7 @@
     phy.osc_sigma = 0.0;
     phy.osc_ramp_start = phy.cycle;
     phy.osc_log_enable = 1'b1;
+    osc_fsp_seen = upd_ref.current_fsp;
     osc_monitor_on = 1'b1;
     osc_enable();
     osc_wait_used(3, 100000, "first counts");
