@@ -96,7 +96,7 @@ ASAP7 `fakeram7_256x32` tiles; `dv/models/` holds their simulation models.
 | `doc/design_review.rst` | findings of the design review and the tests that cover them |
 | `doc/test_plan.rst` | test plan |
 | `syn/README.rst` | synthesis setup and results |
-| `doc/layout.rst` | layout scope, settings, constraints and results by unit |
+| `doc/layout.rst` | layout scope, settings, constraints and results of the whole block and by unit |
 | `sw/fmp_regs.h` | register header for software, generated from `regs/fmp_regs.toml` |
 | `tools/README.rst` | the tools, their versions and the steps each one runs |
 
@@ -117,7 +117,7 @@ make lint elab test formal coverage
 | `make coverage` | line, branch and cover-point coverage of the RTL in Verilator from every top-level and unit run; fails on a failing run not in the known lists, a named cover point not hit, or a total below 90% (test plan, section Coverage) |
 | `make test-unit-verilator` | the clock-gate unit test alone in Verilator (`make coverage` runs it too) |
 | `make synth` | synthesis and setup timing of both builds at the ASAP7 slow corner (not in CI) |
-| `make pnr` | synthesis, layout and equivalence check of every unit at the slow and fast corners, then `make gate-sim` (release only, not in CI) |
+| `make pnr` | synthesis, layout and equivalence check of the whole block of both builds and of every unit, at the slow and fast corners, then `make gate-sim` (release only, not in CI) |
 | `make gate-sim` | gate-level simulation of both synthesized netlists (synthesized first when stale): `upd_latency_stress` on each netlist beside its RTL run with equal port traces, and the reset from unknown state with every control output known (test plan, section Gate-level simulation; not in CI) |
 | `make regs` | regenerate the register header, RTL map and register table |
 
