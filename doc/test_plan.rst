@@ -1302,7 +1302,7 @@ faults: ``--prove`` fails with a counterexample on M34, M35 and M41, and
      - Result
    * - M21
      - ``fmp_code_file``, RAM macros as boxes
-     - eqy, 907 partitions
+     - eqy, every partition by k-induction
      - pass, unbounded
    * - M33
      - ``fmp_ctrlupd``
@@ -1320,13 +1320,13 @@ faults: ``--prove`` fails with a counterexample on M34, M35 and M41, and
      - pass, unbounded
    * - M45
      - ``fmp_train_word``
-     - eqy, 446 partitions
+     - eqy, every partition by k-induction
      - pass, unbounded
 
 The proof of M38 also rests on ``fmp_top`` connecting the oscillator word-set
 lane to the oscillator tracker alone. The ``--prove`` and ``prove_unread.py``
-runs take 3 to 4 s each. The eqy runs took 11 min (M21) and 4.5 min (M45) on a
-machine shared with other jobs. None of these proofs runs in CI, so CI time is
+runs take 3 to 4 s each. On the RTL of release 1.0 the eqy runs took 16 min
+(M21) and 4.5 min (M45) on a machine shared with other jobs. None of these proofs runs in CI, so CI time is
 unchanged. They must be run again when the file of a fault changes.
 
 Gate-level simulation
