@@ -1765,9 +1765,13 @@
   localparam int OWN_MEAS_CTRLUPD = 5;
   localparam int OWN_KINDS = 6;
   localparam int OWN_SPAN = 3;
+  localparam int OWN_RETRIES = 8;
 
   bit own_reading = 1'b0;
   bit own_covered[OWN_KINDS][2*OWN_SPAN+1];
+  bit own_fresh[OWN_KINDS];
+  int own_shift[OWN_KINDS];
+  longint own_read_start;
   int own_requests[OWN_KINDS][4];
   string own_names[OWN_KINDS] = '{"phyupd", "phymstr", "ctrlupd", "low power", "measurement phyupd",
                                   "measurement ctrlupd"};
@@ -1782,6 +1786,7 @@
   task automatic own_reader(int delay);
     logic [31:0] word;
     repeat (delay) @(posedge clk);
+    own_read_start = cyc;
     while (own_reading) apb_read(`FMP_REG_STATUS, word);
   endtask
 
@@ -1849,11 +1854,36 @@
 
   // reads of the finished round against its last owned cycle
   task automatic own_cover(int kind, longint last_owned);
+    int o;
+    own_fresh[kind] = 1'b0;
     for (int r = lp_ref.status_log.size() - 1; r >= 0; r--) begin
       if (lp_ref.status_log[r] < last_owned - OWN_SPAN) break;
-      if (lp_ref.status_log[r] <= last_owned + OWN_SPAN) own_covered[kind][lp_ref.status_log[r]-last_owned+OWN_SPAN] = 1'b1;
+      if (lp_ref.status_log[r] <= last_owned + OWN_SPAN) begin
+        o = int'(lp_ref.status_log[r] - last_owned) + OWN_SPAN;
+        if (!own_covered[kind][o]) own_fresh[kind] = 1'b1;
+        own_covered[kind][o] = 1'b1;
+      end
     end
   endtask
+
+  function automatic bit own_missing(int kind);
+    for (int o = 0; o <= 2 * OWN_SPAN; o++)
+      if (!own_covered[kind][o]) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The reads repeat at a fixed period from a start set by the aim, and the window length, which the
+  // work in it decides, moves the last owned cycle against them. After the planned rounds, a round that
+  // reached no new offset shifts the start of the next one by a cycle.
+  function automatic int own_aim(int kind, int round, int planned);
+    if (round < planned) return round / 4;
+    if (!own_fresh[kind]) own_shift[kind] = (own_shift[kind] + 1) % 4;
+    return own_shift[kind];
+  endfunction
+
+  function automatic bit own_more(int kind, int round, int planned);
+    return round < planned || (own_missing(kind) && round < planned + OWN_RETRIES);
+  endfunction
 
   // one PHY-initiated handshake, found by its request, then a low-power request after its end
   task automatic own_phy_round(int kind, int offset, int parity);
@@ -1890,6 +1920,8 @@
       test_fail($sformatf("%s: request low from cycle %0d, last owned cycle %0d", own_names[kind], x, last_owned));
     own_request_after(kind, offset, data_path, last_owned, rise, ack_cycle);
     own_cover(kind, last_owned);
+    $display("own: %s round at offset %0d, reads from %0d, request low from %0d, last owned cycle %0d",
+             own_names[kind], offset, own_read_start, x, last_owned);
     if (ack_cycle >= 0) own_cover(OWN_LOWPOWER, own_last_end(`FMP_OWNER_LOWPOWER, rise));
   endtask
 
@@ -1899,6 +1931,7 @@
     longint rise;
     longint ack_cycle;
     longint released;
+    longint ack_rise;
     int count = 0;
     bit data_path;
     data_path = parity[0] ^ offset[0];
@@ -1915,6 +1948,7 @@
       own_step();
       if (++count > 200) test_fail($sformatf("%s: ctrlupd with work not acknowledged", own_names[kind]));
     end
+    ack_rise = cyc;
     while (dfi_ctrlupd_ack) begin
       own_step();
       if (++count > 1000) test_fail($sformatf("%s: ctrlupd acknowledge did not fall", own_names[kind]));
@@ -1932,6 +1966,8 @@
                           last_owned));
     own_request_after(kind, offset, data_path, last_owned, rise, ack_cycle);
     own_cover(kind, last_owned);
+    $display("own: %s round at offset %0d, reads from %0d, acknowledge %0d to %0d, last owned cycle %0d",
+             own_names[kind], offset, own_read_start, ack_rise, y - 1, last_owned);
   endtask
 
   // a residency, then a second one that rises offset cycles after the first one's last owned cycle
@@ -1975,26 +2011,31 @@
     lp_config(8, 512, 8, 32);
     lp_ref.owner_check = 1'b1;
     ctrl.lp_busy = 1'b1;
-    for (int k = 0; k < OWN_KINDS; k++)
+    for (int k = 0; k < OWN_KINDS; k++) begin
+      own_fresh[k] = 1'b0;
+      own_shift[k] = 0;
       for (int o = 0; o <= 2 * OWN_SPAN; o++) own_covered[k][o] = 1'b0;
+    end
 
     // code-batch phyupd
     upd_config(64, 128, 4096, 64, 64);
     ctrl.phyupd_mode = CTRL_FIXED;
     ctrl.phyupd_fixed_delay = 2;
-    for (int round = 0; round < rounds; round++) begin
+    for (int round = 0; own_more(OWN_PHYUPD, round, rounds); round++) begin
       lp_code_write(random_lane(), int'($urandom_range(2, 0)), random_word());
-      own_phy_round(OWN_PHYUPD, round % 4 - 1, round / 4);
+      own_phy_round(OWN_PHYUPD, round % 4 - 1, own_aim(OWN_PHYUPD, round, rounds));
       wait_served(4096, "phyupd round");
     end
 
     // acknowledged ctrlupd
     lp_quiet_phyupd();
-    for (int round = 0; round < rounds; round++) own_ctrlupd_round(OWN_CTRLUPD, round % 4 - 1, round / 4);
+    for (int round = 0; own_more(OWN_CTRLUPD, round, rounds); round++)
+      own_ctrlupd_round(OWN_CTRLUPD, round % 4 - 1, own_aim(OWN_CTRLUPD, round, rounds));
     wait_served(4096, "ctrlupd rounds");
 
     // low power after low power; rising in the first cycle with everything low would extend the residency
-    for (int round = 0; round < rounds; round++) own_lp_round(round % 2 + 1, round / 2 % 2);
+    for (int round = 0; own_more(OWN_LOWPOWER, round, rounds); round++)
+      own_lp_round(round % 2 + 1, round < rounds ? round / 2 % 2 : own_aim(OWN_LOWPOWER, round, rounds));
 
     // phymstr escalation, with phyupd never answered
     upd_config(100, 200, 500, 32, 64);
@@ -2002,9 +2043,9 @@
     ctrl.phymstr_mode = CTRL_FIXED;
     ctrl.phymstr_fixed_delay = 2;
     inv.escalation_check = 1'b0;
-    for (int round = 0; round < rounds; round++) begin
+    for (int round = 0; own_more(OWN_PHYMSTR, round, rounds); round++) begin
       lp_code_write(random_lane(), int'($urandom_range(2, 0)), random_word());
-      own_phy_round(OWN_PHYMSTR, round % 4 - 1, round / 4);
+      own_phy_round(OWN_PHYMSTR, round % 4 - 1, own_aim(OWN_PHYMSTR, round, rounds));
       wait_served(4096, "phymstr round");
     end
     lp_check_errors(`FMP_ERR_STATUS_PHYUPD_TIMEOUT_MASK | `FMP_ERR_STATUS_LATENCY_MASK, '0, "phymstr escalation");
@@ -2030,7 +2071,8 @@
     lp_ref.meas_arm(apb_done_cycle, lp_reset_release, exponent, exponent, meas_age);
     rdc_before = rdc_ref.measurements;
     osc_before = osc_ref.measurements;
-    for (int round = 0; round < rounds; round++) own_phy_round(OWN_MEAS, round % 4 - 1, round / 4);
+    for (int round = 0; own_more(OWN_MEAS, round, rounds); round++)
+      own_phy_round(OWN_MEAS, round % 4 - 1, own_aim(OWN_MEAS, round, rounds));
     $display("own: %0d read-center and %0d oscillator measurements in %0d measurement rounds",
              rdc_ref.measurements - rdc_before, osc_ref.measurements - osc_before, rounds);
     if (rdc_ref.measurements - rdc_before < rounds - 1 || osc_ref.measurements - osc_before < rounds - 1)
@@ -2040,10 +2082,10 @@
     due = lp_meas_raises[lp_meas_raises.size()-1] - meas_age;
     rdc_before = rdc_ref.measurements;
     osc_before = osc_ref.measurements;
-    for (int round = 0; round < rounds; round++) begin
+    for (int round = 0; own_more(OWN_MEAS_CTRLUPD, round, rounds); round++) begin
       while (due < cyc) due += longint'(1) << exponent;
       while (cyc < due + 32) @(posedge clk);
-      own_ctrlupd_round(OWN_MEAS_CTRLUPD, round % 4 - 1, round / 4);
+      own_ctrlupd_round(OWN_MEAS_CTRLUPD, round % 4 - 1, own_aim(OWN_MEAS_CTRLUPD, round, rounds));
     end
     $display("own: %0d read-center and %0d oscillator measurements in %0d ctrlupd rounds",
              rdc_ref.measurements - rdc_before, osc_ref.measurements - osc_before, rounds);
