@@ -782,9 +782,9 @@ cycle.
      - hard-age rule
      - exists
    * - ``own_status_cycles``
-     - ``STATUS`` read back to back through eight handshakes of each kind,
-       so that every cycle from three before to three after the last owned
-       cycle is read at least once: a code-batch phyupd, a phymstr
+     - ``STATUS`` read back to back through at least eight handshakes of
+       each kind, so that every cycle from three before to three after the
+       last owned cycle is read at least once: a code-batch phyupd, a phymstr
        escalation, an acknowledged ctrlupd, a residency, and a measurement
        phyupd and a ctrlupd that each carry both trackers with read-center
        steps in flight. Each read is compared with the
@@ -792,7 +792,11 @@ cycle.
        low-power request rising in the cycle before the last owned cycle
        (refused), in it (acknowledged in cycle 3) and in the two cycles after
        it (acknowledged in cycle 2), and after a residency in the two cycles
-       after its last owned cycle.
+       after its last owned cycle. The reads of a round start in a cycle the
+       round sets, and the work of a window moves its last owned cycle
+       against them, so up to eight more rounds of a kind are run while an
+       offset is unread, each one that reached no new offset moving the start
+       of the next by a cycle. The test fails if an offset is still unread.
      - Interface ownership, low-power decision cycle
      - exists
    * - ``lp_init_against_phy_request``
