@@ -23,12 +23,14 @@ package fmp_ref_model_pkg;
   localparam int GAP_ALLOWANCE = 3;
 
   // a change completes at cycle and lands in the pending copy between land_min and settle; settle
-  // is zero while a stream defers the landing to an end not yet known
+  // is zero while a stream defers the landing to an end not yet known, and is then set from the
+  // change's own slack
   typedef struct {
     longint cycle;
     logic [71:0] value;
     longint land_min;
     longint settle;
+    int slack;
   } write_t;
 
   // latency of a served lane, as its last beat went out
@@ -215,6 +217,7 @@ package fmp_ref_model_pkg;
           entry.value = pending[fsp][l][g];
           entry.land_min = cycle;
           entry.settle = cycle;
+          entry.slack = land_slack;
           history[l][g].push_back(entry);
           last_change[l] = cycle;
         end
@@ -251,6 +254,7 @@ package fmp_ref_model_pkg;
       entry.value = value;
       entry.land_min = cycle;
       entry.settle = window_is_open && window_kind != WIN_INIT ? 0 : cycle + land_slack;
+      entry.slack = land_slack;
       history[lane][group].push_back(entry);
       if (history[lane][group].size() > HISTORY) begin
         if (history[lane][group][0].cycle > served_upto[lane][group])
@@ -282,6 +286,7 @@ package fmp_ref_model_pkg;
       entry.value = value;
       entry.land_min = cycle;
       entry.settle = cycle;
+      entry.slack = land_slack;
       history[lane][group].push_back(entry);
       if (history[lane][group].size() > HISTORY) void'(history[lane][group].pop_front());
       served_upto[lane][group] = cycle;
@@ -429,12 +434,17 @@ package fmp_ref_model_pkg;
       if (!window_is_open) return;
       window_is_open = 1'b0;
 
-      // changes held back by the stream land after its last beat
+      // Changes held back by the stream settle a land slack after its end, or later where the slack
+      // a change was made with ends later. A tracker delta made in the cycle its window closes is
+      // held back or not depending on which monitor the simulator runs first, and must settle at
+      // the same cycle either way.
       for (int l = 0; l < num_lanes; l++)
         for (int g = 0; g < NUM_GROUPS; g++)
           for (int i = 0; i < history[l][g].size(); i++)
             if (history[l][g][i].settle == 0) begin
               history[l][g][i].settle = cycle + land_slack;
+              if (history[l][g][i].cycle + history[l][g][i].slack > history[l][g][i].settle)
+                history[l][g][i].settle = history[l][g][i].cycle + history[l][g][i].slack;
               if (history[l][g][i].cycle >= window_open_cycle && last_lane_end != NEVER &&
                   history[l][g][i].land_min <= last_lane_end)
                 history[l][g][i].land_min = last_lane_end + 1;
