@@ -538,8 +538,16 @@ a measurement can be due (measurement phyupd) or a training start can wait
 The update reference takes a read-center delta as landed within 20 cycles of
 the close of its window. ``rel_latency_random`` allows 64, because its
 measurements step up to every lane at once and such deltas were seen to land
-one every two cycles from about 13 cycles after the close. The specification
-bounds only the landing of APB code writes.
+one every two cycles from about 13 cycles after the close. An oscillator
+delta is allowed 1,024 cycles, because the tracker computes one channel and
+rank after another once the window has closed. The specification bounds only
+the landing of APB code writes.
+
+Each change keeps the slack it was made with. A change held back by an open
+window settles 20 cycles after that window closes, or at the end of its own
+slack if that comes later. A delta predicted in the cycle its window closes
+therefore gets the same bound whether or not the window monitor has already
+seen the close.
 
 The wait of a training start is counted at the ports as the interface
 specification counts it (section Training sequencer), from the cycle after
@@ -1752,8 +1760,9 @@ The testbenches were all built after 221 s and the 296 runs were done after
 11 min 57 s.
 
 Every run of the suites passes in both simulators, and
-``dv/coverage/known_failures.txt`` lists no run. Two checkers were changed
-for Verilator, and the changes hold in both simulators:
+``dv/coverage/known_failures.txt`` lists no run. Two checkers and the
+update-path reference were changed for Verilator, and the changes hold in both
+simulators:
 
 .. list-table::
    :header-rows: 1
@@ -1769,3 +1778,11 @@ for Verilator, and the changes hold in both simulators:
    * - ``fmp_cmd_inject_sva``, ``a_drop_length``, ``a_drop_countdown``
      - ``$past`` of a slice inside the channel loop reads zero in every
        channel but the first. The values a cycle back are kept in registers.
+   * - update-path reference, landing of a tracker delta
+     - Verilator runs the oscillator monitor before the window monitor, so a
+       delta predicted in the cycle its measurement window closed was taken
+       as held back by that window and given the 20 cycles of an APB write
+       after the close. ``rel_latency_random.large.301`` and ``.302`` then
+       failed on a code window that opened 94 and 54 cycles after the close,
+       before the design's delta to a later channel and rank had landed. The
+       delta now keeps its own slack in either order.
