@@ -855,7 +855,8 @@ cycle.
        phases of 30,000 cycles, two of three with requests 3,000 to 9,000
        cycles apart and half with every phyupd acknowledged in its last
        legal cycle. Both trackers step on a drifting eye and oscillator
-       delay that turn back halfway, write-group code writes come in some
+       delay that turn back halfway (the delay by 2^-13 taps per cycle, so
+       that it stays above zero), write-group code writes come in some
        phases, and one write DQ 2D retrain (step 12, three VREF points) runs
        in a phymstr window after ``INIT_DONE``. No lane reaches
        ``AGE_MAX``: ``ERR_STATUS.LATENCY`` clear, the reference's latencies

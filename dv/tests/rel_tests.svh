@@ -184,7 +184,7 @@
       for (int r = 0; r < NR; r++) begin
         phy.osc_delay[c][r] = phy.osc_true_delay(c, r, phy.cycle);
         sign = (c + r) % 2 ? -1.0 : 1.0;
-        phy.osc_delay_ramp[c][r] = first ? sign / 4096.0 : -phy.osc_delay_ramp[c][r];
+        phy.osc_delay_ramp[c][r] = first ? sign / 8192.0 : -phy.osc_delay_ramp[c][r];
       end
     phy.osc_ramp_start = phy.cycle;
   endtask
