@@ -254,11 +254,11 @@ jobs.
 Whole block
 ~~~~~~~~~~~
 
-Measured by ``make pnr ONLY='^top\.' PNR_CORES=4`` on commit ``8360646``,
-whose RTL is that of commit ``4cd0318``. Both builds pass every check: no
-negative setup or hold slack at either corner, no router DRC violation,
-every net routed and no fault of the wiring check, and the routed netlist
-proved equal to the RTL with its x values free. The call took 15 minutes.
+Measured by ``make pnr PNR_CORES=3`` on the RTL of commit ``0843b33``, the
+RTL of release 1.0. Both builds pass every check: no negative setup or hold
+slack at either corner, no router DRC violation, every net routed and no
+fault of the wiring check, and the routed netlist proved equal to the RTL
+with its x values free.
 
 .. list-table::
    :header-rows: 1
@@ -266,39 +266,39 @@ proved equal to the RTL with its x values free. The call took 15 minutes.
    * - Figure
      - Small build
      - Large build
-   * - Cells before layout (synthesis)
-     - 58,613
-     - 126,753
+   * - Cells before layout (``make synth``)
+     - 60,771
+     - 130,142
    * - Cells of the finished layout
-     - 66,391
-     - 150,695
-   * - of which hold cells
-     - 4,665
-     - 16,725
+     - 67,739
+     - 159,793
+   * - Hold buffers inserted
+     - 2,760
+     - 17,287
    * - RAM tiles
      - 3
      - 12
    * - Area
-     - 10,269.3
-     - 24,333.0
+     - 10,485.7
+     - 25,132.8
    * - Die
-     - 149.6 um square
-     - 225.6 um square
+     - 152.0 um square
+     - 227.6 um square
    * - Core utilization
-     - 48.6%
-     - 49.7%
+     - 48.0%
+     - 50.3%
    * - Setup slack, WC
-     - 155.3
-     - 199.2
+     - 237.9
+     - 127.8
    * - Hold slack, WC
-     - 37.7
-     - 35.3
+     - 35.8
+     - 37.8
    * - Setup slack, BC
-     - 632.4
-     - 654.5
+     - 672.7
+     - 631.3
    * - Hold slack, BC
-     - 5.8
-     - 5.0
+     - 5.3
+     - 7.0
    * - Router DRC violations
      - 0
      - 0
@@ -309,8 +309,8 @@ proved equal to the RTL with its x values free. The call took 15 minutes.
      - equal
      - equal
    * - Minutes
-     - 6.1
-     - 8.7
+     - 2.4
+     - 8.9
 
 .. list-table:: Worst paths of the whole block, WC
    :header-rows: 1
@@ -323,98 +323,81 @@ proved equal to the RTL with its x values free. The call took 15 minutes.
      - End
    * - small
      - setup
-     - 155.3
-     - 26
-     - ``dfi_lp_data_req``
+     - 237.9
+     - 25
+     - ``dfi_phymstr_ack``
+     - ``m_code_valid``
+   * - small
+     - setup
+     - 307.2
+     - 21
+     - ``dfi_lp_ctrl_req``
      - ``m_cmd_wrdata_valid[0]``
    * - small
      - setup
-     - 391.6
-     - 40
+     - 577.9
+     - 36
      - ``dfi_ctrlupd_req``
-     - ``u_ctrlupd/room_reg[14]``
-   * - small
-     - setup
-     - 677.6
-     - 37
-     - ``u_osc_tracker/u_filter/coef_reg[2]``
-     - ``u_osc_tracker/u_filter/shifted2_reg[15]``
-   * - small
-     - setup
-     - 858.2
-     - 38
-     - ``u_upd_arbiter/owner_reg[1]``
-     - ``u_train_seq/u_ctrl/seq_operand_reg[5]``
+     - ``u_ctrlupd/room_reg[11]``
    * - small
      - hold
-     - 37.7
+     - 35.8
      - 1
-     - ``u_osc_tracker/u_filter/delay1_reg[3]``
-     - ``u_osc_tracker/u_filter/delay2_reg[3]``
+     - ``u_osc_tracker/u_filter/filter1_reg[9]``
+     - ``u_osc_tracker/u_filter/filter2_reg[9]``
    * - large
      - setup
-     - 199.2
-     - 22
-     - ``dfi_lp_ctrl_req``
-     - ``m_cmd_wrdata_valid[3]``
+     - 127.8
+     - 50
+     - ``s_rd_valid[3]``
+     - ``u_cmd_inject/u_read_tags/g_channel[3].ret_center_reg[40]``
    * - large
      - setup
-     - 228.7
-     - 22
-     - ``dfi_phyupd_ack``
+     - 149.5
+     - 26
+     - ``dfi_lp_data_req``
      - ``m_code_valid``
    * - large
      - setup
-     - 462.1
-     - 36
+     - 179.9
+     - 46
      - ``dfi_ctrlupd_req``
      - ``u_ctrlupd/room_reg[1]``
    * - large
      - setup
-     - 513.8
-     - 41
-     - ``u_osc_tracker/u_filter/coef_reg[2]``
-     - ``u_osc_tracker/u_filter/shifted2_reg[15]``
-   * - large
-     - setup
-     - 731.4
-     - 39
-     - ``u_upd_arbiter/owner_reg[0]``
-     - ``u_train_seq/u_ctrl/seq_operand_reg[4]``
+     - 194.5
+     - 24
+     - ``dfi_ctrlupd_req``
+     - ``m_cmd_valid[2]``
    * - large
      - hold
-     - 35.3
+     - 37.8
      - 1
-     - ``u_osc_tracker/u_filter/filter1_reg[3]``
-     - ``u_osc_tracker/u_filter/filter2_reg[3]``
+     - ``u_osc_tracker/u_filter/ref_reg[2][13]``
+     - ``u_osc_tracker/u_filter/ref_reg[3][13]``
 
-The worst hold slack of both builds is at BC, 5.8 ps (small) and 5.0 ps
-(large), between neighbouring registers of the oscillator filter. In the
-large build the write data of the training results tile follows at 5.1 ps.
+The worst hold slack of both builds is at BC, 5.3 ps (small) and 7.0 ps
+(large), between neighbouring registers of the oscillator filter.
 
-The latest paths run from the low-power and update inputs of DFI to the
-valid outputs of the command and code buses within the same cycle. Such a path has 40% of the
-period inside the block. The latest register-to-register paths are the
-coefficient multiply of the oscillator filter and the path from the
-interface owner of the arbiter into the sequencer, the latter across two
-units. The enables of the three clock gates have over 1.6 ns of setup slack
-and over 170 ps of hold slack in the large build.
+The latest paths run from an input to a register or an output in the same
+cycle: the read-return valid of a channel into its read tag, and the DFI
+requests and acknowledges to the valid outputs of the command and code
+buses. A path from an input to an output has 40% of the period inside the
+block.
 
-Every path met its constraints, so no RTL change was needed. Of the hold
-cells, 705 (small build) and 8,232 (large build) form chains directly after
-an input port (see Constraints). The others lie further along input paths or
-between registers, where the clock skew reaches 132 ps (small) and 163 ps
-(large) at WC.
+Every path met its constraints, so no RTL change was needed. Most hold
+buffers form chains directly after the input ports (see Constraints), and
+the others lie further along input paths or between registers.
 
 Units
 ~~~~~
 
-Measured by ``make pnr`` with ``PNR_CORES=4`` on commit ``b089a1a``. Every
-unit passes: no negative setup or hold slack at either corner, no router DRC
-violation, every net routed and no fault of the wiring check, and the routed
-netlist proved equal to the RTL. The run took 30 minutes for the 26 layouts
-and the gate-level simulation that follows them. Of the unit layouts only
-``ctrlupd`` was run again on the current RTL, with the same figures.
+Measured by ``make pnr PNR_CORES=3`` on the RTL of commit ``0843b33``, in the
+same run as the whole block. Every unit passes: no negative setup or hold
+slack at either corner, no router DRC violation, every net routed and no
+fault of the wiring check, and the routed netlist proved equal to the RTL.
+The run took 37 minutes for the 28 layouts and the gate-level simulation that
+follows them.
 
 A unit's cell count differs from its share in the synthesis of the whole
 design, because it is synthesized without the constants of its neighbours
@@ -438,17 +421,17 @@ and layout adds buffers for hold and at the ports.
      - Minutes
    * - ``csr``
      - large
-     - 15,231
+     - 15,399
      - 0
-     - 2,026.4
-     - 626.7
-     - 44.6
-     - 852.8
-     - 17.7
+     - 2,035.2
+     - 600.3
+     - 35.0
+     - 831.2
+     - 16.7
      - 0
      - 0
      - equal
-     - 3.4
+     - 2.2
    * - ``phyupd``
      - large
      - 717
@@ -461,7 +444,7 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.8
+     - 1.2
    * - ``ctrlupd``
      - large
      - 627
@@ -474,7 +457,7 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.7
+     - 0.8
    * - ``latency_timers``
      - large
      - 3,312
@@ -487,7 +470,7 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 1.2
+     - 0.7
    * - ``upd_arbiter``
      - large
      - 2,366
@@ -500,33 +483,33 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 1.1
+     - 0.7
    * - ``lp_freq``
      - large
-     - 1,789
+     - 1,796
      - 0
-     - 200.9
-     - 467.4
-     - 77.4
-     - 769.8
-     - 24.7
+     - 202.1
+     - 488.7
+     - 72.2
+     - 773.9
+     - 21.1
      - 0
      - 0
      - equal
-     - 1.0
+     - 0.7
    * - ``code_file``
      - large
-     - 12,410
+     - 14,288
      - 6
-     - 3,784.7
-     - 810.4
-     - 42.1
-     - 936.6
-     - 7.0
+     - 4,055.8
+     - 756.0
+     - 38.3
+     - 911.1
+     - 7.5
      - 0
      - 0
      - equal
-     - 1.6
+     - 1.3
    * - ``cmd_inject``
      - large
      - 25,298
@@ -539,33 +522,33 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 2.0
+     - 1.5
    * - ``rdc_tracker``
      - large
-     - 30,091
+     - 30,142
      - 0
-     - 3,937.3
-     - 425.5
-     - 29.0
-     - 757.7
-     - 10.1
+     - 3,993.7
+     - 448.0
+     - 29.5
+     - 768.1
+     - 13.7
      - 0
      - 0
      - equal
-     - 1.5
+     - 1.3
    * - ``osc_tracker``
      - large
-     - 10,548
+     - 9,655
      - 0
-     - 1,496.5
-     - 488.6
-     - 40.8
-     - 784.0
-     - 7.6
+     - 1,363.1
+     - 483.1
+     - 24.2
+     - 783.2
+     - 6.1
      - 0
      - 0
      - equal
-     - 1.1
+     - 0.9
    * - ``train_ucode``
      - large
      - 381
@@ -591,46 +574,46 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.7
+     - 0.6
    * - ``train_ctrl``
      - large
-     - 1,169
+     - 1,187
      - 0
-     - 123.4
-     - 242.6
-     - 72.9
-     - 666.6
-     - 21.3
+     - 125.1
+     - 246.4
+     - 67.5
+     - 667.7
+     - 18.7
      - 0
      - 0
      - equal
      - 0.7
    * - ``train_word``
      - large
-     - 10,441
+     - 10,496
      - 0
-     - 1,493.4
-     - 1,362.0
-     - 40.7
-     - 1,650.0
-     - 20.3
+     - 1,494.7
+     - 1,297.0
+     - 41.1
+     - 1,618.2
+     - 21.6
      - 0
      - 0
      - equal
      - 0.9
    * - ``train_eval``
      - large
-     - 32,957
+     - 33,128
      - 0
-     - 4,592.8
-     - 704.8
-     - 38.2
-     - 886.2
-     - 10.8
+     - 4,599.1
+     - 683.3
+     - 40.9
+     - 879.0
+     - 14.5
      - 0
      - 0
      - equal
-     - 1.3
+     - 1.2
    * - ``train_results``
      - large
      - 596
@@ -646,30 +629,30 @@ and layout adds buffers for hold and at the ports.
      - 0.6
    * - ``train_seq_2ch``
      - large
-     - 26,143
+     - 25,975
      - 3
-     - 4,656.4
-     - 879.8
-     - 36.3
-     - 976.4
-     - 11.3
+     - 4,630.2
+     - 827.5
+     - 35.3
+     - 954.6
+     - 14.5
      - 0
      - 0
      - equal
-     - 1.5
+     - 1.2
    * - ``csr``
      - small
-     - 13,618
+     - 13,668
      - 0
-     - 1,775.5
-     - 594.8
-     - 40.7
-     - 837.5
-     - 17.6
+     - 1,783.3
+     - 655.6
+     - 29.0
+     - 862.8
+     - 20.8
      - 0
      - 0
      - equal
-     - 1.0
+     - 0.9
    * - ``latency_timers``
      - small
      - 786
@@ -682,7 +665,7 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.7
+     - 0.6
    * - ``upd_arbiter``
      - small
      - 1,478
@@ -695,33 +678,33 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.8
+     - 0.7
    * - ``lp_freq``
      - small
-     - 1,565
+     - 1,582
      - 0
-     - 176.5
-     - 416.8
-     - 73.0
-     - 745.5
-     - 21.4
+     - 179.3
+     - 398.2
+     - 57.4
+     - 742.9
+     - 16.2
      - 0
      - 0
      - equal
-     - 0.7
+     - 0.6
    * - ``code_file``
      - small
-     - 16,417
+     - 18,394
      - 0
-     - 2,320.4
-     - 799.6
-     - 42.9
-     - 933.9
-     - 8.3
+     - 2,610.0
+     - 726.1
+     - 41.8
+     - 900.8
+     - 8.2
      - 0
      - 0
      - equal
-     - 1.0
+     - 1.2
    * - ``cmd_inject``
      - small
      - 14,517
@@ -734,49 +717,49 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 1.0
+     - 1.1
    * - ``rdc_tracker``
      - small
-     - 5,126
+     - 5,157
      - 0
-     - 675.2
-     - 465.3
-     - 62.4
-     - 773.4
-     - 17.0
+     - 678.9
+     - 492.8
+     - 63.7
+     - 790.4
+     - 17.3
      - 0
      - 0
      - equal
      - 0.8
    * - ``osc_tracker``
      - small
-     - 3,329
+     - 3,199
      - 0
-     - 470.7
-     - 461.9
-     - 37.5
-     - 769.9
-     - 6.5
+     - 448.8
+     - 463.8
+     - 33.2
+     - 773.9
+     - 4.6
      - 0
      - 0
      - equal
-     - 0.8
+     - 0.7
    * - ``train_seq``
      - small
-     - 13,308
+     - 13,305
      - 0
-     - 1,827.2
-     - 860.4
-     - 16.1
-     - 965.7
-     - 8.2
+     - 1,828.3
+     - 802.0
+     - 18.7
+     - 960.9
+     - 9.2
      - 0
      - 0
      - equal
      - 1.0
 
-The worst setup slack is 242.6 ps (``train_ctrl``, WC), and the worst hold
-slack is 6.5 ps (``osc_tracker`` of the small build, BC). No path failed, so
+The worst setup slack is 246.4 ps (``train_ctrl``, WC), and the worst hold
+slack is 4.6 ps (``osc_tracker`` of the small build, BC). No path failed, so
 no RTL change was needed.
 
 An earlier run with a hold margin of 50 ps failed hold in ``cmd_inject`` of
@@ -790,15 +773,11 @@ Notes
 - The port budgets of the unit layouts are one guess for every unit. Paths
   that cross units, and the top level with its wires, are timed in the
   layouts of the whole block.
-- A copy of the small build's top level with ``test_enable`` as a port,
-  wired to the three clock gates, passed every check with the same
-  constraint file (103.0 ps of setup slack at WC, 6.0 ps of hold slack at
-  BC). Its latest path (``dfi_lp_ctrl_req`` to ``m_code_valid``) does not
-  pass through the port, and its slack moved from 155.3 ps with the
-  placement.
+- ``test_enable`` is held at 0 by case analysis, so the layouts time the
+  functional mode only. Scan shift is not timed.
 - The minimum port delays of the whole block take no clock insertion delay
   on the far side. With a far side on the same balanced tree, most of the
-  hold cells on input paths would not be needed.
+  hold buffers on input paths would not be needed.
 - At the fast corner the libraries of ``XOR2x2_ASAP7_75t_R``,
   ``XNOR2x1_ASAP7_75t_R`` and ``XNOR2x2_ASAP7_75t_R`` have one more timing
   group from ``A`` to ``Y`` than the slow corner's, and static timing passes
