@@ -124,35 +124,48 @@ make lint elab test formal coverage
 `ONLY='regex'` selects test runs by their id (`name.build.seed`). The tools and
 their versions are listed in `tools/README.rst`.
 
+## Release
+
+This is release 1.0. Every figure below was measured on the RTL of commit
+`0843b33`: `make synth`, `make pnr` and `make gate-sim` on that commit, and
+`make lint elab test formal coverage` on commit `d498893`, which holds the
+same RTL and the final testbench. Later commits change documents only.
+
 ## Measured results
 
-Figures from the last full run; each names the make target and the test run
-(`name.build.seed`) that measured it.
+Each figure names the make target and the test run (`name.build.seed`) that
+measured it.
 
 | target | requirement | measured | make target, run |
 |---|---|---|---|
 | update latency, worst case over random legal phyupd delays with background ctrlupd and low power | below AGE_MAX (4,096 cycles) | 1,695 cycles (large), 3,965 (small) | `make test`, `upd_latency.large.1`, `upd_latency.small.1` |
 | update latency with sparse controller windows and late legal acknowledges | below AGE_MAX | 3,991 cycles (large), 3,982 (small) | `make test`, `upd_latency_stress.large.56`, `upd_latency_stress.small.56` |
-| update latency with short low-power residencies back to back | below AGE_MAX | 4,051 cycles (large), 4,004 (small), counted from the APB write | `make test`, `lp_short_residencies.large.128`, `lp_short_residencies.small.128` |
+| update latency with short low-power residencies back to back | below AGE_MAX | 4,051 cycles (large), 4,003 (small), counted from the APB write | `make test`, `lp_short_residencies.large.128`, `lp_short_residencies.small.128` |
 | update latency with measurement phyupds raised near the hard age | below AGE_MAX | 4,011 cycles (large), 3,979 (small) | `make test`, `meas_r8.large.31`, `meas_r8.small.31` |
 | update latency with random ctrlupd, low-power and frequency-change traffic | below AGE_MAX | 1,353 cycles (large), 1,501 (small) | `make test`, `lp_latency_mixed.large.122`, `lp_latency_mixed.small.122` |
+| update latency with sparse and late windows, ctrlupd, low-power and frequency-change traffic, both trackers stepping and a retrain | below AGE_MAX, and within 10% of it so that the traffic is known to press | 4,065 cycles (large), 3,993 (small), counted from the change | `make test`, `rel_latency_random.large.303`, `rel_latency_random.small.303` |
+| wait of a training start, counted cycles | at most `T_START_WAIT` of the specification | 350 cycles against a bound of 3,456 (large), 350 against 2,084 (small); 184 against 2,752 and 212 against 1,380 with short residencies back to back (2,916 and 3,471 cycles in all) | `make test`, `rel_latency_random.large.302`, `rel_latency_random.small.302`, `lp_hard_train.large.135`, `lp_hard_train.small.135` |
 | `dfi_init_complete` after a one-cycle `dfi_init_start` that follows a measurement window of both trackers | within `T_INIT.COMPLETE` at its lower limit (244 cycles) | 227 cycles (large), 47 (small) | `make test`, `lp_init_complete_min.large.139`, `lp_init_complete_min.small.139` |
 | phyupd window serving all 16 lanes | at most 64 cycles | 56 cycles with APB changes during every window, 57 with tracker deltas | `make test`, `r12_window_length.large.3`, `meas_r12.large.32` |
 | tracking accuracy, ramp of 2^-15 taps per cycle with Gaussian edge noise | applied center within two taps in at least 99% of samples | 99.89% (large), 99.96% (small) | `make test`, `meas_tracking_accuracy.large.22`, `meas_tracking_accuracy.small.22` |
+| tracking accuracy, common ramp of 2^-14 taps per cycle that steps every bit at once, no noise | applied center within two taps in at least 99% of samples | 100% in both builds, with 135 measurements in which every bit was held | `make test`, `meas_rdc_common_ramp.large.41`, `meas_rdc_common_ramp.small.41` |
 | idle windows with noise and no drift, read-center tracker | at most one per 65,536 cycles | 0.75 (large), 0.62 (small) | `make test`, `meas_idle_noise.large.23`, `meas_idle_noise.small.23` |
 | idle windows with both trackers enabled | at most one per 65,536 cycles | 0.88 (large), 0.62 (small) | `make test`, `osc_idle_windows.large.66`, `osc_idle_windows.small.66` |
-| idle windows with random ctrlupd requests | at most one per 65,536 cycles | 0.50 (both builds) | `make test`, `lp_r7_idle_windows.large.108` |
+| idle windows with random ctrlupd requests | at most one per 65,536 cycles | 0.50 (both builds) | `make test`, `lp_r7_idle_windows.large.108`, `lp_r7_idle_windows.small.108` |
 | clock enables low in a self-refresh residency | at least 95% of low-power cycles | read-center 100%, oscillator 99.79%, sequencer 100% (large); 100% each (small) | `make test`, `lp_selfrefresh_gating.large.116`, `lp_selfrefresh_gating.small.116` |
 | oscillator tracking of a delay ramp | change of the write DQ byte code within HYSTERESIS plus one tap (3) of the true change | 2.02 taps (large), 2.00 (small) | `make test`, `osc_ramp.large.64`, `osc_ramp.small.64` |
+| oscillator drift beyond the code range and back | after the turn, code within HYSTERESIS plus one tap (3) of the true change | 2.00 taps at 255 and at 0 (large), 2.01 (small) | `make test`, `rev_osc_clamp_high.*.201`, `rev_osc_clamp_low.*.202` |
 | training results | every bit's edges and center as the reference predicts, best VREF chosen | all five programs, both builds, both periods | `make test`, `train_*` |
+| training with Gaussian edge noise | each edge within the bound derived from sigma (test plan, section Training) | every program on both builds; worst edge 3 taps inside the true edge at sigma 1.0, none past the outward bound | `make test`, `train_noise_*` |
 | filter reference against floating point | within the bound of the specification | worst error 99.8% of the bound | `make test`, `dv/python/test_filter_ref.py` |
-| setup slack at the ASAP7 slow corner, 360 MHz, whole design | no negative slack | 175 ps ideal clock, 90 ps layout estimate (large); 314 and 79 ps (small) | `make synth` |
-| layout of every unit at the WC and BC corners | no negative setup or hold slack, no router DRC violation, every net routed, routed netlist equal to the RTL | all 26 unit layouts pass (17 large, 9 small); worst setup slack 242.6 ps (`train_ctrl`, WC), worst hold slack 6.5 ps (`osc_tracker` small, BC) | `make pnr` (`doc/layout.rst`) |
+| setup slack at the ASAP7 slow corner, 360 MHz, whole design | no negative slack | 244 ps ideal clock, 119 ps layout estimate (large); 233 and 273 ps (small) | `make synth` |
+| layout of the whole block at the WC and BC corners | no negative setup or hold slack, no router DRC violation, every net routed, routed netlist equal to the RTL | both builds pass at full size; setup slack 127.8 ps (large) and 237.9 ps (small) at WC, hold slack 7.0 and 5.3 ps at BC | `make pnr`, rows `top.large`, `top.small` (`doc/layout.rst`) |
+| layout of every unit at the WC and BC corners | as above | all 26 unit layouts pass (17 large, 9 small); worst setup slack 246.4 ps (`train_ctrl`, WC), worst hold slack 4.6 ps (`osc_tracker` small, BC) | `make pnr` (`doc/layout.rst`) |
 | gate-level simulation | netlist passes one top-level test, and leaves reset from unknown state with every control output known | both builds pass `upd_latency_stress` with port traces equal to the RTL run (2,075 and 1,142 lines); reset from unknown state with 8 cycles and with 1 passes | `make pnr` (`make gate-sim`), `upd_latency_stress.large.56`, `upd_latency_stress.small.56` |
-| planted faults (deliberate test bugs in `mutants/mutants.tsv`) | each killed, or proved equivalent, at most two waived | 46 drawn: 39 killed, 5 shown equivalent by bounded checks (M21, M33, M38, M42, M45), 2 waived (M15, M17) | `make test` (`make mutants`) |
+| planted faults (deliberate test bugs in `mutants/mutants.tsv`) | each killed, or proved equivalent, at most two waived | 46 drawn: 39 killed, 5 proved equivalent without a depth bound (M21, M33, M38, M42, M45, `mutants/equivalent.txt`), 2 waived (M15, M17) | `make test` (`make mutants`) |
 | proofs | every task passes | ctrlupd, latency timers, lp_freq, phyupd and arbiter: prove, bounded check (depth 20 to 40) and cover pass | `make formal` |
-| RTL coverage in Verilator, all 296 runs | at least 90% of lines and branches, every named cover point hit | 99.4% of lines (685 of 689), 99.3% of branches (1,331 of 1,340); 36 of 36 cover points | `make coverage` |
-| cells and area | | 126,753 cells, 22,003 um2 (large); 58,613 cells, 9,519 um2 (small) | `make synth` |
+| RTL coverage in Verilator, all COVRUNS runs | at least 90% of lines and branches, every named cover point hit | COVLINES; COVBRANCHES; COVPOINTS | `make coverage` |
+| cells and area | | 130,142 cells, 22,416 um2 (large); 60,771 cells, 9,833 um2 (small) | `make synth` |
 
 `make test` also prints the other `RESULT` lines of the tests (window lengths
 by type, ages at measurement raise, training program lengths) in its summary.
@@ -172,7 +185,9 @@ Targets and checks not run or not met:
   block at the fast corner is thin (about 5 ps in both builds), and the
   minimum port delays leave out the far side's clock insertion delay, so hold
   repair adds many delay cells behind the inputs. Timing with `test_enable`
-  high (scan shift) is not checked; the constraints hold it at 0.
+  high (scan shift) is not checked; the constraints hold it at 0. The layout
+  checks report setup and hold slack, router faults and unrouted nets, not
+  slew or capacitance limits.
 - Gate-level simulation (`make gate-sim`) runs on the synthesized netlists
   with zero-delay cells, so it checks function and reset, not timing. The
   bound checkers and the clock-enable counts of the low-power tests are left
@@ -302,6 +317,13 @@ Weaknesses found by review or tests:
     even when the step had already landed; no test reaches that case.
   - `rev_test_enable` observes the gated clocks inside the design, because
     they are not at the ports.
+  - No top-level test covers a dropped step on a lane with an oscillator
+    limit mark, a clamp response that arrives after a set-point change, or a
+    step away from one limit clamped at the other. The oscillator reference
+    answers every step at the window's close, not when the response arrives.
+  - The rule that a ctrlupd acknowledge falls no later than eight cycles
+    after the last sequence's declared length is checked only in windows
+    with no measurement.
   - `upd_pslverr` checks refused code writes with an out-of-range set point
     against the current set point's words only.
 - Two planted faults (M15, M17) survive and are waived with reasons in
