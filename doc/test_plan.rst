@@ -1715,9 +1715,9 @@ section Interface ownership, are reached where the point is hit.
 Figures
 ~~~~~~~
 
-Figures of ``make coverage`` with eight jobs in a CI run of ``.ci/run`` on a
-clean clone: 296 runs (252 top-level and 44 unit runs) from 28 testbench
-builds, all passing in Verilator and merged.
+Figures of ``make coverage`` with eight jobs in a run of ``.ci/run`` on a
+clean clone of the release 1.0 tree: 342 runs (294 top-level and 48 unit
+runs) from 30 testbench builds, all passing in Verilator and merged.
 
 .. list-table::
    :header-rows: 1
@@ -1727,25 +1727,25 @@ builds, all passing in Verilator and merged.
      - Line points hit
      - Branch points hit
    * - ``rtl/*.v``, total
-     - 685 of 689 (99.4%)
-     - 1,331 of 1,340 (99.3%)
+     - 724 of 728 (99.5%)
+     - 1,388 of 1,397 (99.4%)
    * - ``fmp_lp_freq.v``
      - 25 of 27 (92.6%)
      - 52 of 54 (96.3%)
    * - ``fmp_train_ctrl.v``
      - 42 of 44 (95.5%)
-     - 105 of 108 (97.2%)
+     - 109 of 112 (97.3%)
    * - ``fmp_osc_filter.v``
-     - 12 of 12
-     - 21 of 22 (95.5%)
+     - 13 of 13
+     - 15 of 16 (93.8%)
    * - ``fmp_rdc_tracker.v``
-     - 51 of 51
-     - 116 of 118 (98.3%)
+     - 57 of 57
+     - 124 of 126 (98.4%)
    * - ``fmp_osc_tracker.v``
-     - 35 of 35
-     - 75 of 76 (98.7%)
+     - 37 of 37
+     - 74 of 75 (98.7%)
    * - cover points of the test plan
-     - 36 of 36 hit
+     - 48 of 48 hit
      -
 
 Both totals are above 90%, and every file not listed is at 100%. The
@@ -1760,9 +1760,9 @@ acknowledge high, is reached by the low-power unit test with an lp_ctrl
 residency of more than 65,536 cycles. The points still missed in the files
 listed above were not examined one by one.
 
-The testbenches were all built after 221 s and the 296 runs were done after
-363 s. The whole CI run (``make lint elab test formal coverage``) took
-11 min 57 s.
+The testbenches were all built after 243 s and the 342 runs were done after
+419 s. The whole CI run (``.ci/run``, which runs ``make lint elab test formal
+coverage``) took 13 min 50 s.
 
 Every run of the suites passes in both simulators, and
 ``dv/coverage/known_failures.txt`` lists no run. Two checkers and the

@@ -164,7 +164,7 @@ measured it.
 | gate-level simulation | netlist passes one top-level test, and leaves reset from unknown state with every control output known | both builds pass `upd_latency_stress` with port traces equal to the RTL run (2,075 and 1,142 lines); reset from unknown state with 8 cycles and with 1 passes | `make pnr` (`make gate-sim`), `upd_latency_stress.large.56`, `upd_latency_stress.small.56` |
 | planted faults (deliberate test bugs in `mutants/mutants.tsv`) | each killed, or proved equivalent, at most two waived | 46 drawn: 39 killed, 5 proved equivalent without a depth bound (M21, M33, M38, M42, M45, `mutants/equivalent.txt`), 2 waived (M15, M17) | `make test` (`make mutants`) |
 | proofs | every task passes | ctrlupd, latency timers, lp_freq, phyupd and arbiter: prove, bounded check (depth 20 to 40) and cover pass | `make formal` |
-| RTL coverage in Verilator, all COVRUNS runs | at least 90% of lines and branches, every named cover point hit | COVLINES; COVBRANCHES; COVPOINTS | `make coverage` |
+| RTL coverage in Verilator, all 342 runs | at least 90% of lines and branches, every named cover point hit | 99.5% of lines (724 of 728), 99.4% of branches (1,388 of 1,397); 48 of 48 cover points of the test plan | `make coverage` |
 | cells and area | | 130,142 cells, 22,416 um2 (large); 60,771 cells, 9,833 um2 (small) | `make synth` |
 
 `make test` also prints the other `RESULT` lines of the tests (window lengths
