@@ -254,8 +254,7 @@ jobs.
 Whole block
 ~~~~~~~~~~~
 
-Measured by ``make pnr PNR_CORES=3`` on the RTL of commit ``0843b33``, the
-RTL of release 1.0. Both builds pass every check: no negative setup or hold
+Measured by ``make pnr PNR_CORES=4`` on commit ``3db180e``, release 1.0. Both builds pass every check: no negative setup or hold
 slack at either corner, no router DRC violation, every net routed and no
 fault of the wiring check, and the routed netlist proved equal to the RTL
 with its x values free.
@@ -309,8 +308,8 @@ with its x values free.
      - equal
      - equal
    * - Minutes
-     - 2.4
-     - 8.9
+     - 2.6
+     - 7.7
 
 .. list-table:: Worst paths of the whole block, WC
    :header-rows: 1
@@ -392,12 +391,12 @@ the others lie further along input paths or between registers.
 Units
 ~~~~~
 
-Measured by ``make pnr PNR_CORES=3`` on the RTL of commit ``0843b33``, in the
-same run as the whole block. Every unit passes: no negative setup or hold
+Measured by ``make pnr PNR_CORES=4`` on commit ``3db180e``, in the same run as
+the whole block. Every unit passes: no negative setup or hold
 slack at either corner, no router DRC violation, every net routed and no
 fault of the wiring check, and the routed netlist proved equal to the RTL.
-The run took 37 minutes for the 28 layouts and the gate-level simulation that
-follows them.
+The run took 39 minutes for the 28 layouts and the gate-level simulation that
+follows them, beside a CI run on the same machine.
 
 A unit's cell count differs from its share in the synthesis of the whole
 design, because it is synthesized without the constants of its neighbours
@@ -431,7 +430,7 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 2.2
+     - 3.3
    * - ``phyupd``
      - large
      - 717
@@ -457,7 +456,7 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.8
+     - 0.7
    * - ``latency_timers``
      - large
      - 3,312
@@ -483,7 +482,7 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.7
+     - 0.9
    * - ``lp_freq``
      - large
      - 1,796
@@ -496,7 +495,7 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.7
+     - 0.9
    * - ``code_file``
      - large
      - 14,288
@@ -509,7 +508,7 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 1.3
+     - 1.8
    * - ``cmd_inject``
      - large
      - 25,298
@@ -522,7 +521,7 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 1.5
+     - 2.0
    * - ``rdc_tracker``
      - large
      - 30,142
@@ -535,7 +534,7 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 1.3
+     - 2.0
    * - ``osc_tracker``
      - large
      - 9,655
@@ -574,7 +573,7 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.6
+     - 0.7
    * - ``train_ctrl``
      - large
      - 1,187
@@ -613,7 +612,7 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 1.2
+     - 1.3
    * - ``train_results``
      - large
      - 596
@@ -639,7 +638,7 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 1.2
+     - 1.4
    * - ``csr``
      - small
      - 13,668
@@ -652,7 +651,7 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.9
+     - 1.0
    * - ``latency_timers``
      - small
      - 786
@@ -665,7 +664,7 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.6
+     - 0.7
    * - ``upd_arbiter``
      - small
      - 1,478
@@ -678,7 +677,7 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.7
+     - 0.6
    * - ``lp_freq``
      - small
      - 1,582
@@ -691,7 +690,7 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.6
+     - 0.7
    * - ``code_file``
      - small
      - 18,394
@@ -704,7 +703,7 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 1.2
+     - 1.3
    * - ``cmd_inject``
      - small
      - 14,517
@@ -717,7 +716,7 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 1.1
+     - 1.0
    * - ``rdc_tracker``
      - small
      - 5,157
@@ -730,7 +729,7 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.8
+     - 0.7
    * - ``osc_tracker``
      - small
      - 3,199
@@ -743,7 +742,7 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.7
+     - 0.8
    * - ``train_seq``
      - small
      - 13,305
@@ -756,7 +755,7 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 1.0
+     - 1.1
 
 The worst setup slack is 246.4 ps (``train_ctrl``, WC), and the worst hold
 slack is 4.6 ps (``osc_tracker`` of the small build, BC). No path failed, so

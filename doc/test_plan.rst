@@ -1434,8 +1434,8 @@ Results
 Measured by ``make gate-sim BUILD=build-gate JOBS=2`` on commit ``038a455``,
 with both netlists synthesized in the same call. Times are wall-clock, two
 runs at a time, on a machine that other jobs kept loaded. ``make pnr`` ran
-the same list again on commit ``0843b33``, the RTL of release 1.0 (three runs
-at a time), with the same results: both traces equal to the RTL runs (2,075
+the same list again on commit ``3db180e``, release 1.0 (four runs at a time),
+with the same results: both traces equal to the RTL runs (2,075
 and 1,142 lines) and every reset check passed.
 
 .. list-table::
@@ -1716,7 +1716,7 @@ Figures
 ~~~~~~~
 
 Figures of ``make coverage`` with eight jobs in a run of ``.ci/run`` on a
-clean clone of the release 1.0 tree: 342 runs (294 top-level and 48 unit
+clean clone of commit ``3db180e``, release 1.0: 342 runs (294 top-level and 48 unit
 runs) from 30 testbench builds, all passing in Verilator and merged.
 
 .. list-table::
@@ -1760,9 +1760,11 @@ acknowledge high, is reached by the low-power unit test with an lp_ctrl
 residency of more than 65,536 cycles. The points still missed in the files
 listed above were not examined one by one.
 
-The testbenches were all built after 243 s and the 342 runs were done after
-419 s. The whole CI run (``.ci/run``, which runs ``make lint elab test formal
-coverage``) took 13 min 50 s.
+In an earlier run on the same RTL and testbench with the machine otherwise
+idle, the testbenches were all built after 243 s and the 342 runs were done
+after 419 s, and the whole CI run (``.ci/run``, which runs ``make lint elab
+test formal coverage``) took 13 min 50 s. On ``3db180e`` it took 14 min 56 s
+beside a layout run.
 
 Every run of the suites passes in both simulators, and
 ``dv/coverage/known_failures.txt`` lists no run. Two checkers and the

@@ -126,10 +126,11 @@ their versions are listed in `tools/README.rst`.
 
 ## Release
 
-This is release 1.0. Every figure below was measured on the RTL of commit
-`0843b33`: `make synth`, `make pnr` and `make gate-sim` on that commit, and
-`make lint elab test formal coverage` on commit `d498893`, which holds the
-same RTL and the final testbench. Later commits change documents only.
+This is release 1.0, measured on commit `3db180e`: `make lint elab test
+formal coverage` (through `.ci/run` on a clean clone with an empty HOME),
+`make synth`, `make pnr` and `make gate-sim` all ran on that commit and
+passed, and every figure below comes from those runs. Later commits change
+documents only.
 
 ## Measured results
 
