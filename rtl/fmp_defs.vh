@@ -10,19 +10,6 @@
 `define FMP_DEFAULT_CHANNELS 4
 `define FMP_DEFAULT_RANKS 2
 `define FMP_DEFAULT_FSP 4
-// training programs
-`define FMP_TRAIN_PROG_W 3
-`define FMP_TRAIN_WRLVL 3'd0
-`define FMP_TRAIN_RGATE 3'd1
-`define FMP_TRAIN_READ_2D 3'd2
-`define FMP_TRAIN_WRITE_2D 3'd3
-`define FMP_TRAIN_DESKEW 3'd4
-
-// training results store
-`define FMP_RESULT_LEFT 2'd0
-`define FMP_RESULT_RIGHT 2'd1
-`define FMP_RESULT_VREF 2'd2
-
 `endif
 
 // upper bounds of the parameters
@@ -58,17 +45,18 @@
 `define FMP_BYTE_WDQ 4
 `define FMP_BYTE_RD_VREF 5
 `define FMP_BYTE_EDGE_OFFSET 6
-`define FMP_BYTE_SPARE0 7
-`define FMP_BYTE_SPARE1 8
+`define FMP_BYTE_VREF_OFFSET 7
+`define FMP_BYTE_SPARE 8
 
 // delta updates: one signed step per code
 `define FMP_DELTA_W 4
 `define FMP_DELTA_VEC_W 36
-`define FMP_SRC_W 2
-`define FMP_SRC_RDC 2'd0
-`define FMP_SRC_OSC 2'd1
-`define FMP_SRC_TRAIN 2'd2
-`define FMP_SRC_APB 2'd3
+`define FMP_SRC_W 3
+`define FMP_SRC_RDC 3'd0
+`define FMP_SRC_OSC 3'd1
+`define FMP_SRC_TRAIN 3'd2
+`define FMP_SRC_APB 3'd3
+`define FMP_SRC_VREF 3'd4
 
 // ages and timers
 `define FMP_AGE_W 13
@@ -117,7 +105,7 @@
 `define FMP_OPERAND_W 16
 
 // command table entry
-`define FMP_ENTRY_W 83
+`define FMP_ENTRY_W 84
 `define FMP_ENTRY_CMD_LSB 0
 `define FMP_ENTRY_WAIT_LSB 64
 `define FMP_ENTRY_WAIT_W 8
@@ -128,6 +116,7 @@
 `define FMP_ENTRY_RANK_INS 79
 `define FMP_ENTRY_OPERAND_INS 80
 `define FMP_ENTRY_KIND_LSB 81
+`define FMP_ENTRY_VERTICAL 83
 `define FMP_KIND_W 2
 `define FMP_KIND_PATTERN 2'd0
 `define FMP_KIND_MODE_REG 2'd1
@@ -143,17 +132,24 @@
 `define FMP_SLOT_TRAIN_WRITE 4'd6
 `define FMP_SLOT_VREF_WRITE 4'd7
 `define FMP_SLOT_VREF_READ 4'd8
+`define FMP_SLOT_VREF_TRACK 4'd9
 
 // sequence requesters
-`define FMP_NUM_REQ 3
+`define FMP_NUM_REQ 4
 `define FMP_REQ_W 2
 `define FMP_REQ_RDC 2'd0
 `define FMP_REQ_OSC 2'd1
 `define FMP_REQ_TRAIN 2'd2
+`define FMP_REQ_VREF 2'd3
 
 // read-center tracker
 `define FMP_VOTE_W 8
 `define FMP_VOTE_SUM_W 16
+
+// read VREF tracker
+`define FMP_VREF_CODE `FMP_BYTE_RD_VREF
+`define FMP_VREF_STAGE_W 12
+`define FMP_VREF_ACC_W 8
 
 // indirect access targets
 `define FMP_IND_TARGET_W 4
