@@ -53,6 +53,7 @@ module fmp_top #(
     // command injection, per channel
     output wire [NUM_CHANNELS-1:0] m_cmd_valid,
     output wire [NUM_CHANNELS*`FMP_CMD_W-1:0] m_cmd_data,
+    output wire [NUM_CHANNELS-1:0] m_cmd_vertical,
     output wire [NUM_CHANNELS-1:0] m_cmd_wrdata_valid,
     output wire [NUM_CHANNELS*`FMP_WRDATA_W-1:0] m_cmd_wrdata,
 
@@ -78,6 +79,7 @@ module fmp_top #(
   wire cfg_init_done;
   wire cfg_rdc_en;
   wire cfg_osc_en;
+  wire cfg_vref_en;
   wire [`FMP_MAX_CHANNELS-1:0] cfg_ch_en;
   wire [`FMP_FSP_W-1:0] cfg_boot_fsp;
   wire cfg_phymstr_esc_en;
@@ -114,6 +116,11 @@ module fmp_top #(
   wire [`FMP_INTERVAL_EXP_W-1:0] cfg_osc_int_min;
   wire [`FMP_INTERVAL_EXP_W-1:0] cfg_osc_int_max;
   wire [15:0] cfg_osc_rate_mark;
+  wire [7:0] cfg_vref_threshold;
+  wire [7:0] cfg_vref_quiet;
+  wire [`FMP_INTERVAL_EXP_W-1:0] cfg_vref_int_min;
+  wire [`FMP_INTERVAL_EXP_W-1:0] cfg_vref_int_max;
+  wire [15:0] cfg_vref_high_mark;
   wire [23:0] cfg_train_range;
   wire [23:0] cfg_train_vref;
   wire [2:0] cfg_train_program;
@@ -215,6 +222,7 @@ module fmp_top #(
   // measurements
   wire rdc_due;
   wire osc_due;
+  wire vref_due;
   wire [`FMP_AGE_W-1:0] meas_age;
   wire rdc_meas_go;
   wire rdc_meas_end;
@@ -222,13 +230,21 @@ module fmp_top #(
   wire osc_meas_go;
   wire osc_meas_end;
   wire osc_meas_served;
+  wire vref_meas_go;
+  wire vref_meas_end;
+  wire vref_meas_served;
   wire [`FMP_INTERVAL_EXP_W-1:0] rdc_interval_exp;
   wire [`FMP_INTERVAL_EXP_W-1:0] osc_interval_exp;
+  wire [`FMP_INTERVAL_EXP_W-1:0] vref_interval_exp;
   wire rdc_busy;
   wire rdc_clk_en;
   wire rdc_clk;
   wire osc_clk_en;
   wire seq_clk_en;
+  wire vref_busy;
+  wire vref_drain_busy;
+  wire vref_clk_en;
+  wire vref_clk;
   wire train_busy;
 
   // sequence requests, one per requester
@@ -245,6 +261,7 @@ module fmp_top #(
   wire [NUM_CHANNELS-1:0] ret_valid;
   wire [RET_REQ_W-1:0] ret_req;
   wire [NUM_CHANNELS-1:0] ret_rank;
+  wire [NUM_CHANNELS-1:0] ret_vertical;
   wire [NUM_CHANNELS*`FMP_KIND_W-1:0] ret_kind;
   wire [NUM_CHANNELS*`FMP_FSP_W-1:0] ret_fsp;
   wire [RET_DATA_W-1:0] ret_center;
@@ -267,6 +284,12 @@ module fmp_top #(
   wire [`FMP_LANE_W-1:0] osc_delta_lane;
   wire [`FMP_GROUP_SEL_W-1:0] osc_delta_group;
   wire [`FMP_DELTA_VEC_W-1:0] osc_delta_step;
+  wire vref_delta_valid;
+  wire vref_delta_ready;
+  wire [`FMP_FSP_W-1:0] vref_delta_fsp;
+  wire [`FMP_LANE_W-1:0] vref_delta_lane;
+  wire [`FMP_GROUP_SEL_W-1:0] vref_delta_group;
+  wire [`FMP_DELTA_VEC_W-1:0] vref_delta_step;
   wire train_wr_valid;
   wire train_wr_ready;
   wire [`FMP_FSP_W-1:0] train_wr_fsp;
@@ -312,10 +335,19 @@ module fmp_top #(
   wire train_wr_dirty;
   wire err_train;
 
-  // whole-word code writes, for the oscillator tracker's invalidation
+  // code writes by training and APB, for the oscillator tracker's
+  // invalidation and the VREF holds
   wire word_set_valid;
+  wire [`FMP_FSP_W-1:0] word_set_fsp;
   wire [`FMP_LANE_W-1:0] word_set_lane;
   wire [`FMP_GROUP_SEL_W-1:0] word_set_group;
+  wire [`FMP_CODES_PER_GROUP-1:0] word_set_codes;
+
+  // read VREF holds, always on
+  wire [NUM_LANES-1:0] vref_lane_hold;
+  wire [NUM_LANES-1:0] vref_lane_clear;
+  wire vref_fsp_change;
+  wire [`FMP_MAX_LANES-1:0] vref_hold_status;
 
   // oscillator tracker state seen by the low-power controller and the ctrlupd engine
   wire osc_busy;
@@ -363,6 +395,7 @@ module fmp_top #(
       .cfg_init_done(cfg_init_done),
       .cfg_rdc_en(cfg_rdc_en),
       .cfg_osc_en(cfg_osc_en),
+      .cfg_vref_en(cfg_vref_en),
       .cfg_ch_en(cfg_ch_en),
       .cfg_boot_fsp(cfg_boot_fsp),
       .cfg_phymstr_esc_en(cfg_phymstr_esc_en),
@@ -399,6 +432,11 @@ module fmp_top #(
       .cfg_osc_int_min(cfg_osc_int_min),
       .cfg_osc_int_max(cfg_osc_int_max),
       .cfg_osc_rate_mark(cfg_osc_rate_mark),
+      .cfg_vref_threshold(cfg_vref_threshold),
+      .cfg_vref_quiet(cfg_vref_quiet),
+      .cfg_vref_int_min(cfg_vref_int_min),
+      .cfg_vref_int_max(cfg_vref_int_max),
+      .cfg_vref_high_mark(cfg_vref_high_mark),
       .cfg_train_range(cfg_train_range),
       .cfg_train_vref(cfg_train_vref),
       .cfg_train_program(cfg_train_program),
@@ -438,6 +476,8 @@ module fmp_top #(
       .inj_busy(inj_busy),
       .rdc_interval(rdc_interval_exp),
       .osc_interval(osc_interval_exp),
+      .vref_interval(vref_interval_exp),
+      .vref_hold(vref_hold_status),
       .lane_dirty(lane_dirty_status),
       .lane_inflight(lane_inflight_status),
       .worst_latency(worst_latency),
@@ -447,6 +487,7 @@ module fmp_top #(
       .rdc_clk_en(rdc_clk_en),
       .osc_clk_en(osc_clk_en),
       .seq_clk_en(seq_clk_en),
+      .vref_clk_en(vref_clk_en),
       .err_set(err_set),
       .sat_valid(delta_resp_valid),
       .sat_lane(delta_resp_lane),
@@ -460,9 +501,11 @@ module fmp_top #(
     if (NUM_LANES < `FMP_MAX_LANES) begin : g_lane_pad
       assign lane_dirty_status = {{(`FMP_MAX_LANES - NUM_LANES) {1'b0}}, lane_dirty};
       assign lane_inflight_status = {{(`FMP_MAX_LANES - NUM_LANES) {1'b0}}, lane_inflight};
+      assign vref_hold_status = {{(`FMP_MAX_LANES - NUM_LANES) {1'b0}}, vref_lane_hold};
     end else begin : g_lane_full
       assign lane_dirty_status = lane_dirty;
       assign lane_inflight_status = lane_inflight;
+      assign vref_hold_status = vref_lane_hold;
     end
     if (NUM_FSP < `FMP_MAX_FSP) begin : g_fsp_pad
       assign fsp_valid_status = {{(`FMP_MAX_FSP - NUM_FSP) {1'b0}}, fsp_valid};
@@ -528,6 +571,7 @@ module fmp_top #(
       .cfg_boot_fsp(cfg_boot_fsp),
       .cfg_rdc_en(cfg_rdc_en),
       .cfg_osc_en(cfg_osc_en),
+      .cfg_vref_en(cfg_vref_en),
       .cfg_tlp_resp(cfg_tlp_resp),
       .cfg_tinit_start(cfg_tinit_start),
       .cfg_tinit_complete(cfg_tinit_complete),
@@ -587,6 +631,10 @@ module fmp_top #(
       .osc_meas_go(osc_meas_go),
       .osc_busy(osc_busy),
       .osc_drain_busy(osc_drain_busy),
+      .vref_due(vref_due),
+      .vref_meas_go(vref_meas_go),
+      .vref_busy(vref_busy),
+      .vref_drain_busy(vref_drain_busy),
       .train_busy(train_busy),
       .train_wake(train_wake),
       .train_start(train_start),
@@ -594,6 +642,7 @@ module fmp_top #(
       .rdc_clk_en(rdc_clk_en),
       .osc_clk_en(osc_clk_en),
       .seq_clk_en(seq_clk_en),
+      .vref_clk_en(vref_clk_en),
       .rdc_lane_served(rdc_lane_served),
       .rdc_fsp_change(rdc_fsp_change),
       .osc_word_set_valid(osc_word_set_valid),
@@ -631,12 +680,14 @@ module fmp_top #(
       .cfg_phymstr_esc_en(cfg_phymstr_esc_en),
       .cfg_refresh_align_en(cfg_refresh_align_en),
       .cfg_rdc_len(cfg_slot_len[`FMP_SLOT_RDC_READ*`FMP_SEQ_LEN_W+:`FMP_SEQ_LEN_W]),
+      .cfg_vref_len(cfg_slot_len[`FMP_SLOT_VREF_TRACK*`FMP_SEQ_LEN_W+:`FMP_SEQ_LEN_W]),
       .lane_dirty(lane_dirty),
       .lane_inflight(lane_inflight),
       .lane_age(lane_age),
       .lane_at_max(lane_at_max),
       .rdc_due(rdc_due),
       .osc_due(osc_due),
+      .vref_due(vref_due),
       .meas_age(meas_age),
       .osc_meas_need(osc_meas_need),
       .refresh_seen(refresh_seen),
@@ -654,6 +705,11 @@ module fmp_top #(
       .rdc_seq_refused(seq_refused[`FMP_REQ_RDC]),
       .osc_meas_go(osc_meas_go),
       .osc_meas_end(osc_meas_end),
+      .vref_meas_go(vref_meas_go),
+      .vref_meas_end(vref_meas_end),
+      .vref_seq_done(seq_done[`FMP_REQ_VREF]),
+      .vref_seq_ok(seq_ok[`FMP_REQ_VREF]),
+      .vref_seq_refused(seq_refused[`FMP_REQ_VREF]),
       .train_req(train_req),
       .train_go(train_go),
       .train_end(train_end),
@@ -739,6 +795,7 @@ module fmp_top #(
       .cfg_age_max(cfg_age_max),
       .cfg_rdc_en(cfg_rdc_en),
       .cfg_osc_en(cfg_osc_en),
+      .cfg_vref_en(cfg_vref_en),
       .lane_dirty(lane_dirty),
       .lane_inflight(lane_inflight),
       .lane_served(lane_served),
@@ -750,10 +807,13 @@ module fmp_top #(
       .lowpower_active(lowpower_active),
       .rdc_interval_exp(rdc_interval_exp),
       .osc_interval_exp(osc_interval_exp),
+      .vref_interval_exp(vref_interval_exp),
       .rdc_meas_served(rdc_meas_served),
       .osc_meas_served(osc_meas_served),
+      .vref_meas_served(vref_meas_served),
       .rdc_due(rdc_due),
       .osc_due(osc_due),
+      .vref_due(vref_due),
       .meas_age(meas_age)
   );
 
@@ -814,6 +874,12 @@ module fmp_top #(
       .osc_delta_lane(osc_delta_lane),
       .osc_delta_group(osc_delta_group),
       .osc_delta_step(osc_delta_step),
+      .vref_delta_valid(vref_delta_valid),
+      .vref_delta_ready(vref_delta_ready),
+      .vref_delta_fsp(vref_delta_fsp),
+      .vref_delta_lane(vref_delta_lane),
+      .vref_delta_group(vref_delta_group),
+      .vref_delta_step(vref_delta_step),
       .train_wr_valid(train_wr_valid),
       .train_wr_ready(train_wr_ready),
       .train_wr_fsp(train_wr_fsp),
@@ -834,8 +900,10 @@ module fmp_top #(
       .train_beat_group(train_beat_group),
       .train_beat_data(train_beat_data),
       .word_set_valid(word_set_valid),
+      .word_set_fsp(word_set_fsp),
       .word_set_lane(word_set_lane),
       .word_set_group(word_set_group),
+      .word_set_codes(word_set_codes),
       .delta_resp_valid(delta_resp_valid),
       .delta_resp_source(delta_resp_source),
       .delta_resp_lane(delta_resp_lane),
@@ -904,6 +972,7 @@ module fmp_top #(
       .ret_valid(ret_valid),
       .ret_req(ret_req),
       .ret_rank(ret_rank),
+      .ret_vertical(ret_vertical),
       .ret_kind(ret_kind),
       .ret_fsp(ret_fsp),
       .ret_center(ret_center),
@@ -914,6 +983,7 @@ module fmp_top #(
       .err_seq_overrun(err_seq_overrun),
       .m_cmd_valid(m_cmd_valid),
       .m_cmd_data(m_cmd_data),
+      .m_cmd_vertical(m_cmd_vertical),
       .m_cmd_wrdata_valid(m_cmd_wrdata_valid),
       .m_cmd_wrdata(m_cmd_wrdata),
       .s_mon_valid(s_mon_valid),
@@ -1053,6 +1123,93 @@ module fmp_top #(
       .delta_resp_mask(delta_resp_mask),
       .delta_resp_sat(delta_resp_sat),
       .delta_resp_applied(delta_resp_applied)
+  );
+
+  // read VREF tracker on its own gated clock, with its holds always on
+  fmp_vref_hold #(
+      .NUM_LANES(NUM_LANES)
+  ) u_vref_hold (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .cfg_vref_en(cfg_vref_en),
+      .cur_fsp(cur_fsp),
+      .vref_clk_en(vref_clk_en),
+      .step_valid(vref_delta_valid & vref_delta_ready),
+      .step_lane(vref_delta_lane),
+      .delta_resp_valid(delta_resp_valid),
+      .delta_resp_source(delta_resp_source),
+      .delta_resp_lane(delta_resp_lane),
+      .delta_resp_group(delta_resp_group),
+      .delta_resp_mask(delta_resp_mask),
+      .delta_resp_sat(delta_resp_sat),
+      .delta_resp_stale(delta_resp_stale),
+      .delta_resp_cancel(delta_resp_cancel),
+      .word_set_valid(word_set_valid),
+      .word_set_fsp(word_set_fsp),
+      .word_set_lane(word_set_lane),
+      .word_set_group(word_set_group),
+      .word_set_codes(word_set_codes),
+      .lane_inflight(lane_inflight),
+      .lane_served(lane_served),
+      .lane_hold(vref_lane_hold),
+      .lane_clear(vref_lane_clear),
+      .fsp_change(vref_fsp_change)
+  );
+
+  fmp_clock_gate u_vref_clock_gate (
+      .clk(clk),
+      .enable(vref_clk_en),
+      .test_enable(test_enable),
+      .gclk(vref_clk)
+  );
+
+  fmp_vref_tracker #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_RANKS(NUM_RANKS),
+      .NUM_LANES(NUM_LANES)
+  ) u_vref_tracker (
+      .clk(vref_clk),
+      .rst_n(rst_sync_n),
+      .cfg_vref_en(cfg_vref_en),
+      .cfg_ch_en(cfg_ch_en[NUM_CHANNELS-1:0]),
+      .cfg_vref_threshold(cfg_vref_threshold),
+      .cfg_vref_quiet(cfg_vref_quiet),
+      .cfg_vref_int_min(cfg_vref_int_min),
+      .cfg_vref_int_max(cfg_vref_int_max),
+      .cfg_vref_high_mark(cfg_vref_high_mark),
+      .cur_fsp(cur_fsp),
+      .fsp_change(vref_fsp_change),
+      .lane_clear(vref_lane_clear),
+      .lane_hold(vref_lane_hold),
+      .meas_go(vref_meas_go),
+      .meas_end(vref_meas_end),
+      .meas_served(vref_meas_served),
+      .interval_exp(vref_interval_exp),
+      .busy(vref_busy),
+      .drain_busy(vref_drain_busy),
+      .meas_discard(meas_discard),
+      .seq_req_valid(seq_req_valid[`FMP_REQ_VREF]),
+      .seq_req_slot(seq_req_slot[`FMP_REQ_VREF*`FMP_SLOT_W+:`FMP_SLOT_W]),
+      .seq_req_rank(seq_req_rank[`FMP_REQ_VREF]),
+      .seq_req_operand(seq_req_operand[`FMP_REQ_VREF*`FMP_OPERAND_W+:`FMP_OPERAND_W]),
+      .seq_req_ready(seq_req_ready[`FMP_REQ_VREF]),
+      .seq_done(seq_done[`FMP_REQ_VREF]),
+      .seq_ok(seq_ok[`FMP_REQ_VREF]),
+      .seq_refused(seq_refused[`FMP_REQ_VREF]),
+      .ret_valid(ret_valid),
+      .ret_req(ret_req),
+      .ret_rank(ret_rank),
+      .ret_vertical(ret_vertical),
+      .ret_kind(ret_kind),
+      .ret_early(ret_early),
+      .ret_late(ret_late),
+      .ret_expected(ret_expected),
+      .delta_valid(vref_delta_valid),
+      .delta_ready(vref_delta_ready),
+      .delta_fsp(vref_delta_fsp),
+      .delta_lane(vref_delta_lane),
+      .delta_group(vref_delta_group),
+      .delta_step(vref_delta_step)
   );
 
   // wait of a training start for its window, on the free-running clock
