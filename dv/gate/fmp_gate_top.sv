@@ -48,6 +48,7 @@ module fmp_gate_top #(
 
     output wire [NUM_CHANNELS-1:0] m_cmd_valid,
     output wire [NUM_CHANNELS*`FMP_CMD_W-1:0] m_cmd_data,
+    output wire [NUM_CHANNELS-1:0] m_cmd_vertical,
     output wire [NUM_CHANNELS-1:0] m_cmd_wrdata_valid,
     output wire [NUM_CHANNELS*`FMP_WRDATA_W-1:0] m_cmd_wrdata,
 
@@ -86,6 +87,7 @@ module fmp_gate_top #(
   wire [`FMP_GROUP_W-1:0] netlist_code_data;
   wire [NUM_CHANNELS-1:0] netlist_cmd_valid;
   wire [NUM_CHANNELS*`FMP_CMD_W-1:0] netlist_cmd_data;
+  wire [NUM_CHANNELS-1:0] netlist_cmd_vertical;
   wire [NUM_CHANNELS-1:0] netlist_cmd_wrdata_valid;
   wire [NUM_CHANNELS*`FMP_WRDATA_W-1:0] netlist_cmd_wrdata;
 
@@ -126,6 +128,7 @@ module fmp_gate_top #(
       .m_code_data(netlist_code_data),
       .m_cmd_valid(netlist_cmd_valid),
       .m_cmd_data(netlist_cmd_data),
+      .m_cmd_vertical(netlist_cmd_vertical),
       .m_cmd_wrdata_valid(netlist_cmd_wrdata_valid),
       .m_cmd_wrdata(netlist_cmd_wrdata),
       .s_mon_valid(s_mon_valid),
@@ -159,6 +162,7 @@ module fmp_gate_top #(
   assign #(OUTPUT_DELAY) m_code_data = netlist_code_data;
   assign #(OUTPUT_DELAY) m_cmd_valid = netlist_cmd_valid;
   assign #(OUTPUT_DELAY) m_cmd_data = netlist_cmd_data;
+  assign #(OUTPUT_DELAY) m_cmd_vertical = netlist_cmd_vertical;
   assign #(OUTPUT_DELAY) m_cmd_wrdata_valid = netlist_cmd_wrdata_valid;
   assign #(OUTPUT_DELAY) m_cmd_wrdata = netlist_cmd_wrdata;
 

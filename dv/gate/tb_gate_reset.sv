@@ -28,6 +28,7 @@ module tb_gate_reset;
   wire [`FMP_GROUP_W-1:0] m_code_data;
   wire [NC-1:0] m_cmd_valid;
   wire [NC*`FMP_CMD_W-1:0] m_cmd_data;
+  wire [NC-1:0] m_cmd_vertical;
   wire [NC-1:0] m_cmd_wrdata_valid;
   wire [NC*`FMP_WRDATA_W-1:0] m_cmd_wrdata;
 
@@ -68,6 +69,7 @@ module tb_gate_reset;
       .m_code_data(m_code_data),
       .m_cmd_valid(m_cmd_valid),
       .m_cmd_data(m_cmd_data),
+      .m_cmd_vertical(m_cmd_vertical),
       .m_cmd_wrdata_valid(m_cmd_wrdata_valid),
       .m_cmd_wrdata(m_cmd_wrdata),
       .s_mon_valid({NC{1'b0}}),
@@ -128,6 +130,7 @@ module tb_gate_reset;
     expect_known("m_code_valid", m_code_valid, 1);
     for (int c = 0; c < NC; c++) begin
       expect_known($sformatf("m_cmd_valid[%0d]", c), m_cmd_valid[c], 1);
+      expect_known($sformatf("m_cmd_vertical[%0d]", c), m_cmd_vertical[c], 1);
       expect_known($sformatf("m_cmd_wrdata_valid[%0d]", c), m_cmd_wrdata_valid[c], 1);
     end
   endtask
@@ -166,6 +169,7 @@ module tb_gate_reset;
     expect_low("dfi_init_complete", dfi_init_complete, 1);
     expect_low("m_code_valid", m_code_valid, 1);
     expect_low("m_cmd_valid", m_cmd_valid, NC);
+    expect_low("m_cmd_vertical", m_cmd_vertical, NC);
     expect_low("m_cmd_wrdata_valid", m_cmd_wrdata_valid, NC);
   endtask
 
