@@ -76,12 +76,12 @@ build in parentheses. Per-channel buses pack channel ``c`` in bits
      - 1
      - Scan enable of the clock gates. Must be low in functional mode. While
        it is high the clocks of the read-center tracker, the oscillator
-       tracker and the training sequencer run in every cycle, so that a scan
-       chain through these units can be shifted, and the function of the
-       block is not specified. It does not change the clock enables, so
-       ``RDC_CG_LOW``, ``OSC_CG_LOW`` and ``SEQ_CG_LOW`` still count the
-       cycles in which the enables are low. It bypasses no reset and selects
-       no scan chain.
+       tracker, the read VREF tracker and the training sequencer run in every
+       cycle, so that a scan chain through these units can be shifted, and
+       the function of the block is not specified. It does not change the
+       clock enables, so ``RDC_CG_LOW``, ``OSC_CG_LOW``, ``VREF_CG_LOW`` and
+       ``SEQ_CG_LOW`` still count the cycles in which the enables are low.
+       It bypasses no reset and selects no scan chain.
    * - ``s_apb_psel``
      - in
      - 1
@@ -215,6 +215,11 @@ build in parentheses. Per-channel buses pack channel ``c`` in bits
      - out
      - 256 (64)
      - Per channel, the 64-bit command word.
+   * - ``m_cmd_vertical``
+     - out
+     - 4 (1)
+     - Per channel, the command of this cycle asks for vertical samples
+       (see Command injection).
    * - ``m_cmd_wrdata_valid``
      - out
      - 4 (1)
@@ -281,11 +286,14 @@ belongs to DQ bit ``k`` and code 8 to DMI. The BYTE group holds these codes:
      - oscillator tracker, training
    * - 5
      - read VREF
-     - training
+     - read VREF tracker, training
    * - 6
      - edge-monitor offset
      - firmware
-   * - 7, 8
+   * - 7
+     - VREF monitor offset
+     - firmware
+   * - 8
      - spare
      - firmware
 
@@ -335,8 +343,8 @@ of its rising edge. While the internal reset is asserted:
 
 After reset every register holds its reset value and every active copy of a
 shadowed register equals its reset value. Every lane is clean, no word of the
-code store is valid, votes, filter states and due flags are clear, and the
-block is in initialization: the interface owner is FREQ (``STATUS.OWNER``
+code store is valid, votes, holds, filter states and due flags are clear, and
+the block is in initialization: the interface owner is FREQ (``STATUS.OWNER``
 reads 5) and ``dfi_init_complete`` is low until firmware sets
 ``CTRL.INIT_DONE`` (see Initialization and frequency change). RAM contents
 are not reset and read back undefined until written. An access in the first
@@ -367,7 +375,7 @@ then changes no state (a refused read returns zero), in these cases:
    * - ``paddr[1:0]`` not zero
      - any read or write
    * - register whose every field is read only (``ID``, ``BUILD``,
-       ``STATUS``, ``LANE_STATE``)
+       ``STATUS``, ``LANE_STATE``, ``VREF_STATUS``)
      - write
    * - ``SAT_LANE`` n with n at or above the number of lanes
      - read or write
@@ -383,7 +391,8 @@ then changes no state (a refused read returns zero), in these cases:
    * - ``IND_CTRL.WRITE`` to target 3 (active codes) or 4 (training results)
      - write
    * - ``IND_CTRL.WRITE`` to target 0 (command table) or 1 (pattern store)
-       while ``CTRL.RDC_EN`` or ``CTRL.OSC_EN`` is set or training runs
+       while ``CTRL.RDC_EN``, ``CTRL.OSC_EN`` or ``CTRL.VREF_EN`` is set or
+       training runs
        (``STATUS.TRAIN_BUSY``)
      - write
    * - ``FSP_SWITCH.GO`` while ``CTRL.INIT_DONE`` is set, or with
@@ -638,9 +647,10 @@ The controller raises ``dfi_ctrlupd_req`` and holds it at least
 ``T_CTRLUPD.MIN`` cycles. The block acknowledges in one of cycles 1 to
 ``T_CTRLUPD.MIN`` or not at all. It acknowledges only when the owner is NONE,
 no PHY request is raised, and it has work that fits: a dirty lane of the
-current set point, or a due measurement whose sequence length fits the
-window. Once acknowledged, the block drops ``dfi_ctrlupd_ack`` when its work
-is finished and no later than cycle ``T_CTRLUPD.MAX``. The controller keeps
+current set point, or due measurements whose whole need (see Measurement
+path) fits the window. Once acknowledged, the block drops
+``dfi_ctrlupd_ack`` when its work is finished and no later than cycle
+``T_CTRLUPD.MAX``. The controller keeps
 the request high while the acknowledge is high and drops it within 16 cycles
 of the acknowledge falling, the first cycle with the acknowledge low being the
 first of them. A request still high in the last of these cycles sets
@@ -753,8 +763,8 @@ While low power owns the interface:
   after the residency. Every delta is taken exactly once.
 
 The residency counters (``LP_CYCLES``, ``RDC_CG_LOW``, ``OSC_CG_LOW``,
-``SEQ_CG_LOW``) measure the target that each clock enable is low in at least
-95% of the low-power cycles of a self-refresh residency.
+``VREF_CG_LOW``, ``SEQ_CG_LOW``) measure the target that each clock enable
+is low in at least 95% of the low-power cycles of a self-refresh residency.
 
 Initialization and frequency change
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -830,22 +840,22 @@ changes: an acknowledged phyupd (code type), phymstr or ctrlupd window, a
 low-power residency with the data path idle, and initialization or a
 frequency change.
 
-Sources of change are the read-center tracker, the oscillator tracker,
-training and APB code writes (``IND_CTRL.WRITE`` to target 2). A change is
-a delta (a signed step per code, from a tracker) or a word write (APB or
-training). They
-enter one update queue of 16 entries in arrival order and land in the
-pending copy by read-modify-write. A change enters the queue in the cycle in
-which it is taken, is held in it from the next cycle, and leaves it in order.
-Its result is in the pending copy two cycles after it leaves. A delta merges
-into the youngest queued entry for the same word when that entry is a delta
-from the same tracker, every summed step still fits in -8 to 7 and no step of
-that entry has been cancelled (below). Two changes to one word land in arrival
-order, both take effect, and the later one wins where both set a code. A delta is applied
-with saturation at 0 and 255. Every delta that lands makes its lane dirty,
-even when saturation leaves the word unchanged. A clamped code sets its bit in ``SAT_LANE``
-(RD bits 8:0, WR bits 17:9, BYTE bits 26:18) and ``ERR_STATUS.SATURATION``.
-A delta whose set point is no longer current, or whose word is not valid, is
+Sources of change are the read-center tracker, the oscillator tracker, the
+read VREF tracker, training and APB code writes (``IND_CTRL.WRITE`` to
+target 2). A change is a delta (a signed step per code, from a tracker) or a
+word write (APB or training). They enter one update queue of 16 entries in
+arrival order and land in the pending copy by read-modify-write. A change
+enters the queue in the cycle in which it is taken, is held in it from the
+next cycle, and leaves it in order. Its result is in the pending copy two
+cycles after it leaves. A delta merges into the youngest queued entry for the
+same word when that entry is a delta from the same tracker, every summed step
+still fits in -8 to 7 and no step of that entry has been cancelled (below).
+Two changes to one word land in arrival order, both take effect, and the
+later one wins where both set a code. A delta is applied with saturation at 0
+and 255. Every delta that lands makes its lane dirty, even when saturation
+leaves the word unchanged. A clamped code sets its bit in ``SAT_LANE`` (RD
+bits 8:0, WR bits 17:9, BYTE bits 26:18) and ``ERR_STATUS.SATURATION``. A
+delta whose set point is no longer current, or whose word is not valid, is
 dropped with ``ERR_STATUS.DELTA_STALE``. The same drop without the error
 follows from a code write or from training (below).
 
@@ -977,17 +987,44 @@ Measurement path
 Pacing. One pacing counter of 24 bits runs from reset and never stops. A
 tracker is due when it is enabled and the low E bits of the counter roll over
 to zero, E being its interval exponent, so every shorter interval is due
-whenever a longer one is. The measurement age counts while any tracker is
-due, holds during low power, and restarts at zero when no tracker is due.
+whenever a longer one is. There are three trackers: read-center,
+oscillator and read VREF. The measurement age counts while any of them is
+due, holds during low power, and restarts at zero when none is due. The
+measurement phyupd raised at ``MEAS_AGE_HARD`` serves all three.
 Measurements never raise ``ERR_STATUS.LATENCY``.
 
 Measurements run in ctrlupd, measurement phyupd and phymstr windows after the
 code batch and during initialization, never in low power. In a window the
-read-center measurement runs first and the oscillator measurement second.
-Each measurement plays its sequence on every channel enabled in
-``CTRL.CH_EN`` in parallel, rank 0 first, then rank 1. A measurement starts
-only when the declared lengths of the sequences of all its ranks fit the
-remaining window budget, so it never spans two windows.
+read-center measurement runs first, the oscillator measurement second and
+the read VREF measurement third. Each measurement plays its sequences on
+every channel enabled in ``CTRL.CH_EN`` in parallel, rank 0 first, then
+rank 1.
+
+The measurements due at a window are started as a whole. When the window's
+measurement phase begins, the need of every due measurement is added up:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Due measurement
+     - Need in cycles
+   * - read-center
+     - ``NUM_RANKS * (SLOT0.LENGTH + 3)``
+   * - oscillator
+     - its need (see Oscillator tracker)
+   * - read VREF
+     - ``NUM_RANKS * (SLOT9.LENGTH + 3)``
+
+The three cycles per sequence are its request and completion, as in the
+oscillator need. The window starts the due measurements only when the sum
+fits the budget remaining at that point. Otherwise it starts none of them,
+and they stay due for a window that holds them all, so one due point costs
+one window. Each sequence of a started measurement is still started only
+under the fit of Command injection, so a measurement never spans two windows,
+and a measurement refused there stays due. Firmware must set
+``T_PHYUPD_TYPE`` of ``PHYUPD_SEL.MEAS_TYPE`` to hold the whole due point,
+because a measurement phyupd whose window cannot hold it carries no
+measurement.
 
 Command injection
 ~~~~~~~~~~~~~~~~~
@@ -995,8 +1032,8 @@ Command injection
 A sequence is a run of command table entries starting at ``SLOT`` n's
 ``START`` and ending with the entry whose last flag is set. Slots are 0
 RDC_READ, 1 OSC_START, 2 OSC_READ, 3 to 6 training (write leveling, read
-gate, read, write), 7 VREF_WRITE, 8 VREF_READ. An entry (83 bits, ``IND_DATA`` bits 82:0)
-holds:
+gate, read, write), 7 VREF_WRITE, 8 VREF_READ, 9 VREF_TRACK. An entry (84
+bits, ``IND_DATA`` bits 83:0) holds:
 
 .. list-table::
    :header-rows: 1
@@ -1021,14 +1058,18 @@ holds:
      - insert the operand
    * - 82:81
      - kind of a capture: 0 pattern, 1 mode register, 2 oscillator count
+   * - 83
+     - vertical: the PHY returns vertical samples for this read
 
 The injector sends one entry in one cycle with ``m_cmd_valid`` high on every
 enabled channel, then waits the entry's idle cycles. With rank insertion the
 word is ``(cmd & ~RANK_MASK) | (RANKr_SEL & RANK_MASK)``. With operand
 insertion it is ``(cmd & ~OPERAND_MASK) | ((operand << OPERAND_SHIFT) &
 OPERAND_MASK)``. A write entry drives ``m_cmd_wrdata_valid`` and the pattern
-in the same cycle as its command. Commands are sent only in an owned window
-that allows DRAM commands.
+in the same cycle as its command. ``m_cmd_vertical`` of a channel is high
+in exactly the cycles in which its ``m_cmd_valid`` is high for an entry with
+the vertical bit set, and low in every other cycle. Commands are sent only
+in an owned window that allows DRAM commands.
 
 A sequence is started only when it fits the remaining window budget. The fit
 is decided four cycles before the first command, against the budget remaining
@@ -1101,6 +1142,16 @@ beat 0. An oscillator count capture returns a 16-bit count in center bits
 7:0 (count bits 7:0) and 16:9 (count bits 15:8) of beat 0. Pattern captures
 are compared per bit with the pattern store entry of the capture's pattern
 index.
+
+The tag of a capture records its entry's vertical bit, which decides how the
+return is used. For a vertical capture the PHY returns each bit sampled at
+its RD code on all three buses, with the receiver reference at the lane's
+read VREF (BYTE code 5) minus its VREF monitor offset (BYTE code 7) on
+``s_rd_early``, at the read VREF plus the offset on ``s_rd_late``, and at the
+read VREF on ``s_rd_center``, which thus carries the normal sample. The
+codes are those the PHY holds. The bit changes the meaning of no other
+return. The read-center tracker does not look at it, so firmware must leave
+it clear in RDC_READ.
 
 Read-center tracker
 ~~~~~~~~~~~~~~~~~~~
@@ -1188,6 +1239,142 @@ samples, the tracking-accuracy target. A faster ramp is followed only with a
 lower ``MEAS_AGE_HARD``, because measurements at the minimum interval wait for
 the measurement age. The small build's firmware sets ``HIGH_MARK`` to 4,
 because its sum covers 18 bits instead of 144.
+
+Read VREF tracker
+~~~~~~~~~~~~~~~~~
+
+The read VREF tracker keeps each lane's read VREF (BYTE code 5) at the
+vertical center of the lane's read eye. Its measurement plays VREF_TRACK
+(slot 9) for each rank. Votes come only from pattern captures of these
+sequences whose entry has the vertical bit set (see Read return). A return
+to the tracker without the vertical bit, or of another kind, gives no vote
+and sets no error.
+
+In such a return every beat of every bit of each lane of the rank has a low
+sample (``s_rd_early``, read VREF minus the offset) and a high sample
+(``s_rd_late``, read VREF plus the offset). A sample is right when it equals
+the expected pattern bit. Each pair casts one vote for its lane:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Low
+     - High
+     - Vote
+   * - wrong
+     - right
+     - +1 (the eye lies higher)
+   * - right
+     - wrong
+     - -1 (the eye lies lower)
+   * - right
+     - right
+     - 0
+   * - wrong
+     - wrong
+     - 0
+
+A lane has one read VREF for its nine bits, so the votes of all its bits and
+beats go to one lane vote. A measurement stages the votes of each lane in a
+signed sum that saturates at -2048 and 2047. When every sequence of the
+measurement has ended cleanly, each staged vote is added to the lane's
+accumulator, a signed count that saturates at -128 and 127. A measurement
+with a sequence that did not end cleanly or was refused, or one discarded by
+a frequency change, ``FSP_SWITCH``, a low-power entry or a reset, drops its
+staged votes and changes nothing else.
+
+After the add, a lane whose accumulator is ``VREF_VOTE.THRESHOLD`` or more
+steps its read VREF by +1, and one at ``-THRESHOLD`` or less steps it by -1.
+The stepped lane's accumulator is cleared. Every step is a delta of its own:
+BYTE group, the lane, the set point current when the measurement started, a
+step of +1 or -1 on code 5 and zero on every other code.
+
+One step per applied update. A stepped lane is on hold from the cycle in
+which the update path takes its step. The samples of a lane are ignored in
+every return accepted while it is on hold, so they add nothing to its staged
+vote or to the summed vote of the interval rule. The hold ends at the first
+of these events:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Event
+     - End of the hold
+   * - The step has landed in the pending copy, and a code-bus stream (a
+       batch or the stream of a frequency change) takes the lane after the
+       landing
+     - the lane's last beat in that stream. A stream that took the lane
+       before the step landed does not end the hold.
+   * - The step is clamped at 0 or 255
+     - the landing. ``SAT_LANE`` bit 23 and ``ERR_STATUS.SATURATION`` are
+       set as for any clamp.
+   * - The step is dropped as stale or by the training guard (see Update
+       path)
+     - the drop
+   * - A training write, or an APB write with ``IND_MASK`` bit 5 set, of
+       the lane's BYTE word in the current set point
+     - the landing of the write
+   * - The current set point changes
+     - the change, for every lane
+   * - ``CTRL.VREF_EN`` is set
+     - the cycle in which the setting takes effect, for every lane
+
+A lane therefore receives no second step before its first has reached the
+PHY, unless a write, a set-point change or a new enable has ended the hold. A
+step that was dropped or cancelled is not sent again, and the lane votes
+afresh. ``VREF_STATUS.HOLD`` bit ``16 + n`` shows the hold of lane ``n``.
+
+The tracker keeps no limit mark. A lane whose eye lies beyond the code range
+steps into the limit again at every threshold crossing, and each such step
+makes the lane dirty and sets ``ERR_STATUS.SATURATION`` again.
+
+Clears. Besides the clear at a step, a lane's accumulator is cleared when a
+write of its code 5 as in the table above lands. Every accumulator is cleared
+at every change of the current set point, in the same cases as the read-center
+tracker's votes, and a measurement open at such a change adds nothing. Votes
+already staged by a running measurement when a write of code 5 lands are kept
+and added at its end. The landing of an APB write can follow its transfer by
+up to the bound of Ages and latency, so the samples of the lane in returns
+accepted within that span may be counted or ignored. A clear or the end of a
+hold that falls while the tracker's clock is stopped takes effect before its
+next measurement.
+
+Enable. While ``CTRL.VREF_EN`` is low the tracker is never due, and its
+accumulators and staged votes are cleared and stay clear, so a measurement
+still running adds nothing. A step decided before the enable fell is still
+sent. Holds stay as they are and end as above. Whether a measurement that is
+still running when ``VREF_EN`` is set again adds the votes of its later
+returns is not specified.
+
+Interval. The exponent starts at ``VREF_INTERVAL.MIN`` when tracking is
+enabled and is shown in ``VREF_STATUS.INTERVAL``. The lanes of a measurement
+are those of both ranks of every enabled channel (16 with every channel
+enabled, 2 in the small build). A lane is free in a measurement when it is not
+on hold at the end of the measurement's last sequence, after its last read has
+returned. After every clean measurement the staged votes of all its lanes are
+summed, and the exponent and the quiet count change as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Measurement
+     - Exponent
+     - Quiet count
+   * - fewer than half of its lanes free
+     - unchanged
+     - unchanged
+   * - otherwise, size of the sum above ``HIGH_MARK``
+     - minus one, no lower than ``MIN``
+     - cleared
+   * - otherwise
+     - plus one, no higher than ``MAX``, when the quiet count reaches
+       ``VREF_VOTE.QUIET``
+     - plus one, and cleared on reaching ``QUIET``
+
+The defaults are the reset values of ``VREF_VOTE`` and ``VREF_INTERVAL``:
+``THRESHOLD`` 32, ``QUIET`` 4, ``MIN`` 10, ``MAX`` 17 and ``HIGH_MARK`` 96.
 
 Oscillator tracker
 ~~~~~~~~~~~~~~~~~~
@@ -1613,7 +1800,7 @@ Errors
    * - lane unserved at AGE_MAX
      - LATENCY
      - phymstr escalation when enabled
-   * - code clamped at 0 or 255
+   * - code clamped at 0 or 255, read VREF steps included
      - SATURATION
      - code clamped, never wrapped, ``SAT_LANE`` bit set
    * - read return stray, outside its range or missing
@@ -1668,16 +1855,20 @@ Targets
        controller within its legal times
    * - window length
      - a phyupd window serving all 16 lanes holds the interface at most 64
-       cycles
+       cycles, also with all three trackers stepping
    * - tracking accuracy
      - applied read center within two taps of the true center in at least
        99% of samples, with the eye above and a ramp of 2^-15 taps per cycle
+   * - read VREF tracking accuracy
+     - applied read VREF within two codes of the true vertical center in at
+       least 99% of samples, with a slow ramp of the vertical center and
+       Gaussian noise on the sampled level
    * - idle windows
-     - with noise and no drift, at most one window per 65,536 cycles once
-       the interval has backed off
+     - with noise and no drift and all three trackers enabled, at most one
+       window per 65,536 cycles once the intervals have backed off
    * - clock enables in self-refresh
-     - each tracker and sequencer enable low in at least 95% of low-power
-       cycles
+     - with all three trackers enabled, each tracker and sequencer enable
+       low in at least 95% of low-power cycles
 
 Current build
 -------------
