@@ -23,6 +23,9 @@ fmp_train_guard.v
 fmp_cmd_inject.v
 fmp_rdc_tracker.v
 fmp_rdc_sample.v
+fmp_vref_tracker.v
+fmp_vref_sample.v
+fmp_vref_hold.v
 fmp_osc_tracker.v
 fmp_osc_meas.v
 fmp_osc_need.v
