@@ -9,3 +9,5 @@ dv/sva/fmp_upd_arbiter_sva.sv
 dv/sva/fmp_lp_freq_sva.sv
 dv/sva/fmp_osc_tracker_sva.sv
 dv/sva/fmp_train_seq_sva.sv
+dv/sva/fmp_vref_tracker_sva.sv
+dv/sva/fmp_vref_hold_sva.sv
