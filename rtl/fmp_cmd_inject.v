@@ -54,6 +54,7 @@ module fmp_cmd_inject #(
     output wire [NUM_CHANNELS-1:0] ret_valid,
     output wire [NUM_CHANNELS*`FMP_REQ_W-1:0] ret_req,
     output wire [NUM_CHANNELS-1:0] ret_rank,
+    output wire [NUM_CHANNELS-1:0] ret_vertical,
     output wire [NUM_CHANNELS*`FMP_KIND_W-1:0] ret_kind,
     output wire [NUM_CHANNELS*`FMP_FSP_W-1:0] ret_fsp,
     output wire [NUM_CHANNELS*`FMP_RD_W-1:0] ret_center,
@@ -67,6 +68,7 @@ module fmp_cmd_inject #(
     // command port and monitor
     output wire [NUM_CHANNELS-1:0] m_cmd_valid,
     output wire [NUM_CHANNELS*`FMP_CMD_W-1:0] m_cmd_data,
+    output wire [NUM_CHANNELS-1:0] m_cmd_vertical,
     output wire [NUM_CHANNELS-1:0] m_cmd_wrdata_valid,
     output wire [NUM_CHANNELS*`FMP_WRDATA_W-1:0] m_cmd_wrdata,
     input wire [NUM_CHANNELS-1:0] s_mon_valid,
@@ -82,7 +84,8 @@ module fmp_cmd_inject #(
   localparam [`FMP_SEQ_LEN_W-1:0] LEN_ZERO = {`FMP_SEQ_LEN_W{1'b0}};
 
   // requesters whose rank 0 request opens a measurement over every rank
-  localparam [`FMP_NUM_REQ-1:0] MEAS_REQ = (1 << `FMP_REQ_RDC) | (1 << `FMP_REQ_OSC);
+  localparam [`FMP_NUM_REQ-1:0] MEAS_REQ = (1 << `FMP_REQ_RDC) | (1 << `FMP_REQ_OSC) |
+      (1 << `FMP_REQ_VREF);
 
   // pattern store
   reg [`FMP_WRDATA_W-1:0] pattern_reg[0:`FMP_PAT_DEPTH-1];
@@ -122,6 +125,7 @@ module fmp_cmd_inject #(
   wire push_valid;
   wire [`FMP_PAT_ADDR_W-1:0] push_pat;
   wire [`FMP_KIND_W-1:0] push_kind;
+  wire push_vertical;
   wire tag_full;
   wire tags_empty;
   wire tag_fail;
@@ -348,8 +352,10 @@ module fmp_cmd_inject #(
       .push_valid(push_valid),
       .push_pat(push_pat),
       .push_kind(push_kind),
+      .push_vertical(push_vertical),
       .m_cmd_valid(m_cmd_valid),
       .m_cmd_data(m_cmd_data),
+      .m_cmd_vertical(m_cmd_vertical),
       .m_cmd_wrdata_valid(m_cmd_wrdata_valid),
       .m_cmd_wrdata(m_cmd_wrdata)
   );
@@ -369,6 +375,7 @@ module fmp_cmd_inject #(
       .push_kind(push_kind),
       .push_fsp(seq_fsp_reg),
       .push_pat(push_pat),
+      .push_vertical(push_vertical),
       .flush_all(seq_abort),
       .tag_full(tag_full),
       .tags_empty(tags_empty),
@@ -381,6 +388,7 @@ module fmp_cmd_inject #(
       .ret_valid(ret_valid),
       .ret_req(ret_req),
       .ret_rank(ret_rank),
+      .ret_vertical(ret_vertical),
       .ret_kind(ret_kind),
       .ret_fsp(ret_fsp),
       .ret_center(ret_center),

@@ -18,6 +18,7 @@ module fmp_read_tags #(
     input wire [`FMP_KIND_W-1:0] push_kind,
     input wire [`FMP_FSP_W-1:0] push_fsp,
     input wire [`FMP_PAT_ADDR_W-1:0] push_pat,
+    input wire push_vertical,
     input wire flush_all,
 
     output wire tag_full,
@@ -33,6 +34,7 @@ module fmp_read_tags #(
     output wire [NUM_CHANNELS-1:0] ret_valid,
     output wire [NUM_CHANNELS*`FMP_REQ_W-1:0] ret_req,
     output wire [NUM_CHANNELS-1:0] ret_rank,
+    output wire [NUM_CHANNELS-1:0] ret_vertical,
     output wire [NUM_CHANNELS*`FMP_KIND_W-1:0] ret_kind,
     output wire [NUM_CHANNELS*`FMP_FSP_W-1:0] ret_fsp,
     output wire [NUM_CHANNELS*`FMP_RD_W-1:0] ret_center,
@@ -59,7 +61,8 @@ module fmp_read_tags #(
   localparam TAG_FSP_LSB = TAG_KIND_LSB + `FMP_KIND_W;
   localparam TAG_RANK = TAG_FSP_LSB + `FMP_FSP_W;
   localparam TAG_REQ_LSB = TAG_RANK + 1;
-  localparam TAG_W = TAG_REQ_LSB + `FMP_REQ_W;
+  localparam TAG_VERTICAL = TAG_REQ_LSB + `FMP_REQ_W;
+  localparam TAG_W = TAG_VERTICAL + 1;
 
   reg [CYCLE_W-1:0] cycle_reg;
   reg [CYCLE_W-1:0] expected_base_reg;
@@ -101,7 +104,7 @@ module fmp_read_tags #(
   wire drop_length_zero = (drop_length == {DROP_W{1'b0}});
 
   wire [TAG_W-1:0] push_tag = {
-    push_req, push_rank, push_fsp, push_kind, push_pat, expected_base_reg
+    push_vertical, push_req, push_rank, push_fsp, push_kind, push_pat, expected_base_reg
   };
 
   wire [`FMP_RD_W-1:0] pattern_word[0:`FMP_PAT_DEPTH-1];
@@ -170,6 +173,7 @@ module fmp_read_tags #(
       reg ret_valid_reg;
       reg [`FMP_REQ_W-1:0] ret_req_reg;
       reg ret_rank_reg;
+      reg ret_vertical_reg;
       reg [`FMP_KIND_W-1:0] ret_kind_reg;
       reg [`FMP_FSP_W-1:0] ret_fsp_reg;
       reg [`FMP_RD_W-1:0] ret_center_reg;
@@ -212,6 +216,7 @@ module fmp_read_tags #(
         if (accept) begin
           ret_req_reg <= head_tag[TAG_REQ_LSB+:`FMP_REQ_W];
           ret_rank_reg <= head_tag[TAG_RANK];
+          ret_vertical_reg <= head_tag[TAG_VERTICAL];
           ret_kind_reg <= head_tag[TAG_KIND_LSB+:`FMP_KIND_W];
           ret_fsp_reg <= head_tag[TAG_FSP_LSB+:`FMP_FSP_W];
           ret_center_reg <= s_rd_center[ch*`FMP_RD_W+:`FMP_RD_W];
@@ -224,6 +229,7 @@ module fmp_read_tags #(
       assign ret_valid[ch] = ret_valid_reg;
       assign ret_req[ch*`FMP_REQ_W+:`FMP_REQ_W] = ret_req_reg;
       assign ret_rank[ch] = ret_rank_reg;
+      assign ret_vertical[ch] = ret_vertical_reg;
       assign ret_kind[ch*`FMP_KIND_W+:`FMP_KIND_W] = ret_kind_reg;
       assign ret_fsp[ch*`FMP_FSP_W+:`FMP_FSP_W] = ret_fsp_reg;
       assign ret_center[ch*`FMP_RD_W+:`FMP_RD_W] = ret_center_reg;

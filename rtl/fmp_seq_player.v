@@ -28,9 +28,11 @@ module fmp_seq_player #(
     output wire push_valid,
     output wire [`FMP_PAT_ADDR_W-1:0] push_pat,
     output wire [`FMP_KIND_W-1:0] push_kind,
+    output wire push_vertical,
 
     output wire [NUM_CHANNELS-1:0] m_cmd_valid,
     output wire [NUM_CHANNELS*`FMP_CMD_W-1:0] m_cmd_data,
+    output wire [NUM_CHANNELS-1:0] m_cmd_vertical,
     output wire [NUM_CHANNELS-1:0] m_cmd_wrdata_valid,
     output wire [NUM_CHANNELS*`FMP_WRDATA_W-1:0] m_cmd_wrdata
 );
@@ -52,6 +54,7 @@ module fmp_seq_player #(
   reg issue_valid_reg;
   reg issue_write_reg;
   reg issue_capture_reg;
+  reg issue_vertical_reg;
   reg [`FMP_PAT_ADDR_W-1:0] issue_pat_reg;
   reg [`FMP_KIND_W-1:0] issue_kind_reg;
   reg [`FMP_CMD_W-1:0] issue_word_reg;
@@ -66,6 +69,7 @@ module fmp_seq_player #(
   wire head_rank_insert = buffer0_reg[`FMP_ENTRY_RANK_INS];
   wire head_operand_insert = buffer0_reg[`FMP_ENTRY_OPERAND_INS];
   wire [`FMP_KIND_W-1:0] head_kind = buffer0_reg[`FMP_ENTRY_KIND_LSB+:`FMP_KIND_W];
+  wire head_vertical = buffer0_reg[`FMP_ENTRY_VERTICAL];
 
   wire head_valid = (buffer_count_reg != 2'd0);
   wire issue = playing_reg & ~abort & head_valid & (wait_reg == WAIT_NONE) &
@@ -159,13 +163,15 @@ module fmp_seq_player #(
   // issue stage
   always @(posedge clk) begin
     if (!rst_n) begin
-      issue_valid_reg   <= 1'b0;
-      issue_write_reg   <= 1'b0;
+      issue_valid_reg <= 1'b0;
+      issue_write_reg <= 1'b0;
       issue_capture_reg <= 1'b0;
+      issue_vertical_reg <= 1'b0;
     end else begin
-      issue_valid_reg   <= issue;
-      issue_write_reg   <= issue & head_write;
+      issue_valid_reg <= issue;
+      issue_write_reg <= issue & head_write;
       issue_capture_reg <= issue & head_capture;
+      issue_vertical_reg <= issue & head_vertical;
     end
   end
 
@@ -185,10 +191,12 @@ module fmp_seq_player #(
   assign push_valid = issue_capture_reg;
   assign push_pat = issue_pat_reg;
   assign push_kind = issue_kind_reg;
+  assign push_vertical = issue_vertical_reg;
 
   // the abort follows a grant loss by a cycle, so the live grant gates the port
   assign m_cmd_valid = {NUM_CHANNELS{issue_valid_reg & port_enable}} & cfg_ch_en;
   assign m_cmd_data = {NUM_CHANNELS{issue_word_reg}};
+  assign m_cmd_vertical = {NUM_CHANNELS{issue_vertical_reg & port_enable}} & cfg_ch_en;
   assign m_cmd_wrdata_valid = {NUM_CHANNELS{issue_write_reg & port_enable}} & cfg_ch_en;
   assign m_cmd_wrdata = {NUM_CHANNELS{issue_wrdata_reg}};
 
