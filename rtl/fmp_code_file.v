@@ -39,6 +39,13 @@ module fmp_code_file #(
     input wire [`FMP_GROUP_SEL_W-1:0] osc_delta_group,
     input wire [`FMP_DELTA_VEC_W-1:0] osc_delta_step,
 
+    input wire vref_delta_valid,
+    output wire vref_delta_ready,
+    input wire [`FMP_FSP_W-1:0] vref_delta_fsp,
+    input wire [`FMP_LANE_W-1:0] vref_delta_lane,
+    input wire [`FMP_GROUP_SEL_W-1:0] vref_delta_group,
+    input wire [`FMP_DELTA_VEC_W-1:0] vref_delta_step,
+
     input wire train_wr_valid,
     output wire train_wr_ready,
     input wire [`FMP_FSP_W-1:0] train_wr_fsp,
@@ -65,6 +72,8 @@ module fmp_code_file #(
     output wire word_set_valid,
     output wire [`FMP_LANE_W-1:0] word_set_lane,
     output wire [`FMP_GROUP_SEL_W-1:0] word_set_group,
+    output wire [`FMP_FSP_W-1:0] word_set_fsp,
+    output wire [`FMP_CODES_PER_GROUP-1:0] word_set_codes,
 
     output wire delta_resp_valid,
     output wire [`FMP_SRC_W-1:0] delta_resp_source,
@@ -123,6 +132,13 @@ module fmp_code_file #(
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  function is_delta;
+    input [`FMP_SRC_W-1:0] source;
+    begin
+      is_delta = (source == `FMP_SRC_RDC) || (source == `FMP_SRC_OSC) || (source == `FMP_SRC_VREF);
+    end
+  endfunction
+
   // valid bits
   reg [WORDS-1:0] word_valid_reg;
   reg [NUM_FSP-1:0] fsp_valid_reg;
@@ -150,11 +166,15 @@ module fmp_code_file #(
   reg [`FMP_SRC_W-1:0] s2_source_reg;
   reg [`FMP_LANE_W-1:0] s2_lane_reg;
   reg [`FMP_GROUP_SEL_W-1:0] s2_group_reg;
+  reg [`FMP_FSP_W-1:0] s2_fsp_reg;
   reg [ADDR_W-1:0] s2_addr_reg;
   reg [`FMP_GROUP_W-1:0] s2_result_reg;
   reg [CODES-1:0] s2_mask_reg;
   reg [CODES-1:0] s2_sat_reg;
   reg [`FMP_DELTA_VEC_W-1:0] s2_applied_reg;
+
+  // tracker port arbitration
+  reg vref_first_reg;
 
   // indirect read
   reg read_pending_reg;
@@ -184,13 +204,28 @@ module fmp_code_file #(
   wire apb_take = apb_write_request && queue_ready;
 
   // reads wait for an empty queue, so other sources are held off meanwhile
-  assign train_wr_ready  = queue_ready && !apb_write_request && !read_request && !train_rd_valid;
-  assign rdc_delta_ready = train_wr_ready && !train_wr_valid;
+  assign train_wr_ready = queue_ready && !apb_write_request && !read_request && !train_rd_valid;
+  wire tracker_slot = train_wr_ready && !train_wr_valid;
+
+  // tracker ports in the order rdc, osc, vref, except that a vref delta passed over once goes first
+  wire vref_ahead = vref_first_reg && vref_delta_valid;
+
+  assign rdc_delta_ready = tracker_slot && !vref_ahead;
   assign osc_delta_ready = rdc_delta_ready && !rdc_delta_valid;
+  assign vref_delta_ready = tracker_slot && (vref_first_reg || (!rdc_delta_valid && !osc_delta_valid));
 
   wire train_take = train_wr_valid && train_wr_ready;
   wire rdc_take = rdc_delta_valid && rdc_delta_ready;
   wire osc_take = osc_delta_valid && osc_delta_ready;
+  wire vref_take = vref_delta_valid && vref_delta_ready;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      vref_first_reg <= 1'b0;
+    end else begin
+      vref_first_reg <= vref_delta_valid && !vref_take && (vref_first_reg || rdc_take || osc_take);
+    end
+  end
 
   reg [`FMP_SRC_W-1:0] in_source;
   reg [`FMP_FSP_W-1:0] in_fsp;
@@ -212,18 +247,24 @@ module fmp_code_file #(
       in_lane = train_wr_lane;
       in_group = train_wr_group;
       in_data = train_wr_data;
-    end else if (rdc_delta_valid) begin
+    end else if (rdc_delta_valid && !vref_ahead) begin
       in_source = `FMP_SRC_RDC;
       in_fsp = rdc_delta_fsp;
       in_lane = rdc_delta_lane;
       in_group = rdc_delta_group;
       in_data = {{(`FMP_GROUP_W - `FMP_DELTA_VEC_W) {1'b0}}, rdc_delta_step};
-    end else begin
+    end else if (osc_delta_valid && !vref_ahead) begin
       in_source = `FMP_SRC_OSC;
       in_fsp = osc_delta_fsp;
       in_lane = osc_delta_lane;
       in_group = osc_delta_group;
       in_data = {{(`FMP_GROUP_W - `FMP_DELTA_VEC_W) {1'b0}}, osc_delta_step};
+    end else begin
+      in_source = `FMP_SRC_VREF;
+      in_fsp = vref_delta_fsp;
+      in_lane = vref_delta_lane;
+      in_group = vref_delta_group;
+      in_data = {{(`FMP_GROUP_W - `FMP_DELTA_VEC_W) {1'b0}}, vref_delta_step};
     end
   end
 
@@ -248,7 +289,7 @@ module fmp_code_file #(
   ) u_queue (
       .clk(clk),
       .rst_n(rst_n),
-      .s_valid(apb_take || train_take || rdc_take || osc_take),
+      .s_valid(apb_take || train_take || rdc_take || osc_take || vref_take),
       .s_ready(queue_room),
       .s_source(in_source),
       .s_fsp(in_fsp),
@@ -279,7 +320,7 @@ module fmp_code_file #(
   // an entry taken in the batch_start cycle still lands, and the snapshot waits for it
   wire landing_open = !apply_busy;
   wire landing_pop = head_valid && landing_open && !s2_valid_reg;
-  wire head_delta = (head_source == `FMP_SRC_RDC) || (head_source == `FMP_SRC_OSC);
+  wire head_delta = is_delta(head_source);
   // a write of part of a word merges into both copies
   wire head_part = !head_delta && !(&head_touched);
   wire landing_read = landing_pop && (head_delta || head_part);
@@ -310,7 +351,7 @@ module fmp_code_file #(
 
   // modify: the entry ahead may still be writing the same word
   wire [ADDR_SPAN-1:0] word_valid_span = {{(ADDR_SPAN - WORDS) {1'b0}}, word_valid_reg};
-  wire s1_delta = (s1_source_reg == `FMP_SRC_RDC) || (s1_source_reg == `FMP_SRC_OSC);
+  wire s1_delta = is_delta(s1_source_reg);
   wire s1_train = (s1_source_reg == `FMP_SRC_TRAIN);
   wire s1_current = (s1_fsp_reg == cur_fsp);
   wire s2_same_word = s2_valid_reg && s2_write_reg && (s2_addr_reg == s1_addr_reg);
@@ -393,6 +434,7 @@ module fmp_code_file #(
       s2_source_reg <= s1_source_reg;
       s2_lane_reg <= s1_lane_reg;
       s2_group_reg <= s1_group_reg;
+      s2_fsp_reg <= s1_fsp_reg;
       s2_addr_reg <= s1_addr_reg;
       s2_result_reg <= modify_result;
       s2_active_result_reg <= active_result;
@@ -420,8 +462,8 @@ module fmp_code_file #(
     if (!rst_n) begin
       delta_busy_reg <= 1'b0;
     end else begin
-      delta_busy_reg <= rdc_take || osc_take || queue_holds_delta || (s1_valid_reg && s1_delta) ||
-          s2_delta_reg;
+      delta_busy_reg <= rdc_take || osc_take || vref_take || queue_holds_delta ||
+          (s1_valid_reg && s1_delta) || s2_delta_reg;
     end
   end
 
@@ -430,6 +472,8 @@ module fmp_code_file #(
   assign word_set_valid = s2_valid_reg && s2_write_reg && !s2_delta_reg;
   assign word_set_lane = s2_lane_reg;
   assign word_set_group = s2_group_reg;
+  assign word_set_fsp = s2_fsp_reg;
+  assign word_set_codes = s2_mask_reg;
 
   // write: valid bits and set point records
   always @(posedge clk) begin

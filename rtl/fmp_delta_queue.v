@@ -46,6 +46,13 @@ module fmp_delta_queue #(
   integer i;
   integer k;
 
+  function is_delta;
+    input [`FMP_SRC_W-1:0] source;
+    begin
+      is_delta = (source == `FMP_SRC_RDC) || (source == `FMP_SRC_OSC) || (source == `FMP_SRC_VREF);
+    end
+  endfunction
+
   // input stage
   reg stage_valid_reg;
   reg [`FMP_SRC_W-1:0] stage_source_reg;
@@ -91,7 +98,7 @@ module fmp_delta_queue #(
   wire [DEPTH-1:0] head_select = {{(DEPTH - 1) {1'b0}}, 1'b1} << head_reg;
   wire [DEPTH-1:0] tail_select = {{(DEPTH - 1) {1'b0}}, 1'b1} << tail_reg;
   wire push = s_valid && s_ready;
-  wire input_is_delta = (s_source == `FMP_SRC_RDC) || (s_source == `FMP_SRC_OSC);
+  wire input_is_delta = is_delta(s_source);
   wire input_same_word = (s_addr == stage_addr_reg);
   wire input_same_source = (s_source == stage_source_reg);
   wire candidate_at_head = |(stage_candidate_reg & head_select);
@@ -119,13 +126,11 @@ module fmp_delta_queue #(
 
   always @(*) begin
     for (i = 0; i < DEPTH; i = i + 1) begin
-      slot_delta[i] = slot_valid_reg[i] &&
-          ((entry_source_reg[i] == `FMP_SRC_RDC) || (entry_source_reg[i] == `FMP_SRC_OSC));
+      slot_delta[i] = slot_valid_reg[i] && is_delta(entry_source_reg[i]);
     end
   end
 
-  wire stage_delta = stage_valid_reg &&
-      ((stage_source_reg == `FMP_SRC_RDC) || (stage_source_reg == `FMP_SRC_OSC));
+  wire stage_delta = stage_valid_reg && is_delta(stage_source_reg);
   assign holds_delta = stage_delta || (|slot_delta);
 
   // codes with a nonzero step, or the codes a whole-word write sets
