@@ -1,9 +1,11 @@
+`include "fmp_defs.vh"
+
 module fmp_cmd_inject_sva #(
     parameter int NUM_CHANNELS = 4,
-    parameter int NUM_REQ = 3,
+    parameter int NUM_REQ = 4,
     parameter int TAG_DEPTH = 16,
     parameter int TAG_ADDR_W = 4,
-    parameter int TAG_W = 21,
+    parameter int TAG_W = 22,
     parameter int CYCLE_W = 10,
     parameter int TOL_W = 4,
     parameter int LAT_W = 8,
@@ -19,6 +21,7 @@ module fmp_cmd_inject_sva #(
     input logic [NUM_REQ-1:0] seq_done,
     input logic [NUM_REQ-1:0] seq_ok,
     input logic [NUM_CHANNELS-1:0] m_cmd_valid,
+    input logic [NUM_CHANNELS-1:0] m_cmd_vertical,
     input logic [NUM_CHANNELS-1:0] m_cmd_wrdata_valid,
     input logic [NUM_CHANNELS-1:0] s_rd_valid,
     input logic [NUM_CHANNELS-1:0] ret_valid,
@@ -120,6 +123,8 @@ module fmp_cmd_inject_sva #(
   assert property (|m_cmd_valid |-> $past(meas_grant));
   a_wrdata_with_cmd :
   assert property ((m_cmd_wrdata_valid & ~m_cmd_valid) == '0);
+  a_vertical_with_cmd :
+  assert property ((m_cmd_vertical & ~m_cmd_valid) == '0);
   a_busy_with_sequence :
   assert property (inj_busy == (|seq_req_ready || (outstanding == 1 && !(|seq_done))));
 
@@ -140,6 +145,8 @@ module fmp_cmd_inject_sva #(
   cover property (overrun);
   c_back_to_back :
   cover property (|m_cmd_valid [* 3]);
+  c_vertical :
+  cover property (|m_cmd_vertical);
 
   // indirect access
   a_ind_done_requested :
@@ -219,7 +226,8 @@ module fmp_cmd_inject_sva #(
 endmodule
 
 bind fmp_cmd_inject fmp_cmd_inject_sva #(
-    .NUM_CHANNELS(NUM_CHANNELS)
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .NUM_REQ(`FMP_NUM_REQ)
 ) u_fmp_cmd_inject_sva (
     .clk(clk),
     .rst_n(rst_n),
@@ -231,6 +239,7 @@ bind fmp_cmd_inject fmp_cmd_inject_sva #(
     .seq_done(seq_done),
     .seq_ok(seq_ok),
     .m_cmd_valid(m_cmd_valid),
+    .m_cmd_vertical(m_cmd_vertical),
     .m_cmd_wrdata_valid(m_cmd_wrdata_valid),
     .s_rd_valid(s_rd_valid),
     .ret_valid(ret_valid),

@@ -58,6 +58,7 @@ module tb_cmd_inject;
   logic [NUM_CHANNELS-1:0] ret_valid;
   logic [NUM_CHANNELS*`FMP_REQ_W-1:0] ret_req;
   logic [NUM_CHANNELS-1:0] ret_rank;
+  logic [NUM_CHANNELS-1:0] ret_vertical;
   logic [NUM_CHANNELS*`FMP_KIND_W-1:0] ret_kind;
   logic [NUM_CHANNELS*`FMP_FSP_W-1:0] ret_fsp;
   logic [NUM_CHANNELS*RD_W-1:0] ret_center;
@@ -68,6 +69,7 @@ module tb_cmd_inject;
   logic err_seq_overrun;
   logic [NUM_CHANNELS-1:0] m_cmd_valid;
   logic [NUM_CHANNELS*64-1:0] m_cmd_data;
+  logic [NUM_CHANNELS-1:0] m_cmd_vertical;
   logic [NUM_CHANNELS-1:0] m_cmd_wrdata_valid;
   logic [NUM_CHANNELS*72-1:0] m_cmd_wrdata;
   logic [NUM_CHANNELS-1:0] s_mon_valid;
@@ -118,6 +120,7 @@ module tb_cmd_inject;
       .ret_valid(ret_valid),
       .ret_req(ret_req),
       .ret_rank(ret_rank),
+      .ret_vertical(ret_vertical),
       .ret_kind(ret_kind),
       .ret_fsp(ret_fsp),
       .ret_center(ret_center),
@@ -128,6 +131,7 @@ module tb_cmd_inject;
       .err_seq_overrun(err_seq_overrun),
       .m_cmd_valid(m_cmd_valid),
       .m_cmd_data(m_cmd_data),
+      .m_cmd_vertical(m_cmd_vertical),
       .m_cmd_wrdata_valid(m_cmd_wrdata_valid),
       .m_cmd_wrdata(m_cmd_wrdata),
       .s_mon_valid(s_mon_valid),
@@ -153,7 +157,7 @@ module tb_cmd_inject;
   function automatic logic [ENTRY_W-1:0] make_entry(
       input logic [63:0] word, input int wait_count, input bit last, input bit write,
       input bit capture, input int pat, input bit rank_insert, input bit operand_insert,
-      input int kind);
+      input int kind, input bit vertical = 0);
     logic [ENTRY_W-1:0] entry;
     entry = '0;
     entry[`FMP_ENTRY_CMD_LSB+:64] = word;
@@ -165,6 +169,7 @@ module tb_cmd_inject;
     entry[`FMP_ENTRY_RANK_INS] = rank_insert;
     entry[`FMP_ENTRY_OPERAND_INS] = operand_insert;
     entry[`FMP_ENTRY_KIND_LSB+:2] = 2'(kind);
+    entry[`FMP_ENTRY_VERTICAL] = vertical;
     return entry;
   endfunction
 
@@ -243,6 +248,7 @@ module tb_cmd_inject;
   typedef struct packed {
     logic [1:0] req;
     logic rank;
+    logic vertical;
     logic [1:0] kind;
     logic [1:0] fsp;
     logic [3:0] pat;
@@ -297,6 +303,9 @@ module tb_cmd_inject;
   int count_refused = 0;
   int count_stall = 0;
   int count_dropped = 0;
+  int count_vertical_cmd = 0;
+  int count_vertical_ret = 0;
+  int count_vref_ret = 0;
   bit check_routing = 1;
 
   function automatic bit all_queues_empty();
@@ -363,6 +372,11 @@ module tb_cmd_inject;
         if (ret_req[ch*2+:2] !== expect_ret_tag[ch].req || ret_rank[ch] !== expect_ret_tag[ch].rank ||
             ret_kind[ch*2+:2] !== expect_ret_tag[ch].kind || ret_fsp[ch*2+:2] !== expect_ret_tag[ch].fsp)
           fail($sformatf("channel %0d return tag fields", ch));
+        if (ret_vertical[ch] !== expect_ret_tag[ch].vertical)
+          fail($sformatf("channel %0d ret_vertical %b, expected %b", ch, ret_vertical[ch],
+                         expect_ret_tag[ch].vertical));
+        count_vertical_ret += int'(expect_ret_tag[ch].vertical);
+        count_vref_ret += int'(expect_ret_tag[ch].req == `FMP_REQ_VREF);
         if ({ret_late[ch*RD_W+:RD_W], ret_early[ch*RD_W+:RD_W], ret_center[ch*RD_W+:RD_W]} !==
             expect_ret_data[ch])
           fail($sformatf("channel %0d return samples", ch));
@@ -420,6 +434,9 @@ module tb_cmd_inject;
       end else begin
         entry = model_entries[model_index];
         if (m_cmd_valid !== cfg_ch_en) fail($sformatf("command on channels %b", m_cmd_valid));
+        if (m_cmd_vertical !== (entry[`FMP_ENTRY_VERTICAL] ? cfg_ch_en : '0))
+          fail($sformatf("m_cmd_vertical %b for entry %0d", m_cmd_vertical, model_index));
+        count_vertical_cmd += int'(entry[`FMP_ENTRY_VERTICAL]);
         for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
           if (!cfg_ch_en[ch]) continue;
           if (m_cmd_data[ch*64+:64] !== inserted_word(entry, model_rank, model_operand))
@@ -457,6 +474,8 @@ module tb_cmd_inject;
       end
     end else if (m_cmd_wrdata_valid != '0) begin
       fail("write data without a command");
+    end else if (m_cmd_vertical != '0) begin
+      fail("m_cmd_vertical without a command");
     end else if (model_active && !model_aborted && !abort_now && !model_last_done &&
                  model_index > 0 && !model_stalled &&
                  now > model_prev_cmd + model_prev_wait + 1) begin
@@ -496,6 +515,7 @@ module tb_cmd_inject;
       if (capture && cfg_ch_en[ch]) begin
         tag.req = 2'(model_owner);
         tag.rank = model_rank;
+        tag.vertical = entry[`FMP_ENTRY_VERTICAL];
         tag.kind = entry[`FMP_ENTRY_KIND_LSB+:2];
         tag.fsp = model_fsp;
         tag.pat = entry[`FMP_ENTRY_PAT_LSB+:4];
@@ -728,7 +748,7 @@ module tb_cmd_inject;
       entry = {$urandom, $urandom, $urandom};
       write_entry(index, entry);
       ind_access(0, `FMP_IND_CMDTAB, index, '0, rdata);
-      expect_true(rdata === {13'h0, entry}, $sformatf("entry %0d read back", index));
+      expect_true(rdata === {{(96 - ENTRY_W) {1'b0}}, entry}, $sformatf("entry %0d read back", index));
     end
     // other targets belong to other units
     ind_valid  = 1'b1;
@@ -762,7 +782,7 @@ module tb_cmd_inject;
             for (int n = 0; n < 3; n++) begin
               index = (n * 2 + r) % 6;
               ind_access(0, `FMP_IND_CMDTAB, index, '0, rdata);
-              expect_true(rdata === {13'h0, table_model[index]}, $sformatf(
+              expect_true(rdata === {{(96 - ENTRY_W) {1'b0}}, table_model[index]}, $sformatf(
                           "table read %0d during playback: %h", index, rdata));
             end
           end
@@ -813,8 +833,8 @@ module tb_cmd_inject;
       join_none
     end
     wait fork;
-    expect_true(order.size() == NUM_REQ && order[0] == 0 && order[1] == 1 && order[2] == 2,
-                "fixed priority order");
+    expect_true(order.size() == NUM_REQ, "priority sequences");
+    foreach (order[n]) expect_true(order[n] == n, $sformatf("priority order %0d at %0d", order[n], n));
     wait_quiet(2);
   endtask
 
@@ -1182,6 +1202,56 @@ module tb_cmd_inject;
     cfg_read_tolerance = 4'd2;
   endtask
 
+  // vertical reads of the VREF requester on every rank, beside normal reads and a vertical entry with
+  // no capture; the flag goes with the entry whatever the requester
+  task automatic test_vertical();
+    bit started;
+    bit ok;
+    int vertical_before;
+    int cmd_before;
+    int err_before;
+    write_entry(140, make_entry(64'h0000_0000_0000_0041, 1, 0, 0, 0, 0, 1, 0, 0, 1));
+    for (int n = 0; n < 4; n++) begin
+      write_entry(141 + n, make_entry(
+                  {48'h0, 8'(n + 32), READ_OP}, n % 2, 0, 0, 1, 6 + n, 1, 0, `FMP_KIND_PATTERN, n != 2));
+    end
+    write_entry(145, make_entry(64'h0000_0000_0000_0042, 0, 1, 0, 0, 0, 0, 0, 0, 0));
+    set_slot(`FMP_SLOT_VREF_TRACK, 140, 120);
+    for (int rank = 0; rank < NUM_RANKS; rank++) begin
+      vertical_before = count_vertical_ret;
+      cmd_before = count_vertical_cmd;
+      run_sequence(`FMP_REQ_VREF, `FMP_SLOT_VREF_TRACK, rank[0], 16'h0707, started, ok);
+      expect_true(started && ok, $sformatf("vertical sequence, rank %0d", rank));
+      wait_quiet(2);
+      expect_true(count_vertical_ret - vertical_before == 3 * $countones(cfg_ch_en), $sformatf(
+                  "%0d vertical returns", count_vertical_ret - vertical_before));
+      expect_true(count_vertical_cmd - cmd_before == 4, "vertical commands");
+    end
+    vertical_before = count_vertical_ret;
+    run_sequence(`FMP_REQ_RDC, `FMP_SLOT_VREF_TRACK, 1, 0, started, ok);
+    expect_true(started && ok, "vertical entries of another requester");
+    wait_quiet(2);
+    expect_true(count_vertical_ret - vertical_before == 3 * $countones(cfg_ch_en),
+                "vertical returns of another requester");
+
+    // a vertical capture that fails drops its returns as any other; the windows of these captures
+    // overlap, so the return behind a missing one may be taken for it
+    check_routing = 0;
+    clear_faults();
+    fault_kind[NUM_CHANNELS-1] = FAULT_DROP;
+    fault_reads[NUM_CHANNELS-1] = 1;
+    err_before = count_err_rd;
+    run_sequence(`FMP_REQ_VREF, `FMP_SLOT_VREF_TRACK, 0, 0, started, ok);
+    expect_true(started && !ok, "missing vertical return not failed");
+    expect_true(count_err_rd > err_before, "missing vertical return not flagged");
+    wait_quiet(2);
+    clear_faults();
+    check_routing = 1;
+    run_sequence(`FMP_REQ_VREF, `FMP_SLOT_VREF_TRACK, 0, 0, started, ok);
+    expect_true(started && ok, "vertical sequence after a failure");
+    wait_quiet(2);
+  endtask
+
   task automatic test_tag_full();
     bit started;
     bit ok;
@@ -1244,7 +1314,7 @@ module tb_cmd_inject;
       repeat (2) begin
         step();
         expect_true(
-            m_cmd_valid == '0 && m_cmd_wrdata_valid == '0 && ret_valid == '0 &&
+            m_cmd_valid == '0 && m_cmd_vertical == '0 && m_cmd_wrdata_valid == '0 && ret_valid == '0 &&
                     seq_req_ready == '0 && seq_refused == '0 && seq_done == '0 &&
                     !ind_cmd_done && !inj_busy && !err_rd_return && !err_seq_overrun,
             "outputs active in reset");
@@ -1311,7 +1381,9 @@ module tb_cmd_inject;
                         0, 1
                     ),
                     $urandom_range(
-                        0, 2)
+                        0, 2),
+                    $urandom_range(
+                        0, 1)
                     ));
       end
       set_slot(slot, base, $urandom_range(0, 7) == 0 ? $urandom_range(0, 30) : 400);
@@ -1443,12 +1515,14 @@ module tb_cmd_inject;
     test_length_boundary();
     test_faults();
     test_late_return();
+    test_vertical();
     test_tag_full();
     test_refresh();
     if (NUM_CHANNELS > 1) begin
       cfg_ch_en = 4'b1010;
       test_basic();
       test_faults();
+      test_vertical();
       cfg_ch_en = '1;
     end
     test_reset();
@@ -1459,6 +1533,10 @@ module tb_cmd_inject;
     $display("RESULT cmd_inject_returns %0d", count_ret);
     $display("RESULT cmd_inject_read_errors %0d", count_err_rd);
     $display("RESULT cmd_inject_overruns %0d", count_overrun);
+    $display("vertical commands %0d, vertical returns %0d, returns to the VREF requester %0d",
+             count_vertical_cmd, count_vertical_ret, count_vref_ret);
+    expect_true(count_vertical_cmd != 0 && count_vertical_ret != 0 && count_vref_ret != 0,
+                "no vertical command or return");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
