@@ -16,6 +16,12 @@ module fmp_code_file_sva #(
   input logic rdc_delta_ready,
   input logic osc_delta_valid,
   input logic osc_delta_ready,
+  input logic vref_delta_valid,
+  input logic vref_delta_ready,
+  input logic [`FMP_FSP_W-1:0] vref_delta_fsp,
+  input logic [`FMP_LANE_W-1:0] vref_delta_lane,
+  input logic [`FMP_GROUP_SEL_W-1:0] vref_delta_group,
+  input logic [`FMP_DELTA_VEC_W-1:0] vref_delta_step,
   input logic train_wr_valid,
   input logic train_wr_ready,
   input logic apb_take,
@@ -73,6 +79,10 @@ module fmp_code_file_sva #(
   input logic word_set_valid,
   input logic [`FMP_LANE_W-1:0] word_set_lane,
   input logic [`FMP_GROUP_SEL_W-1:0] word_set_group,
+  input logic [`FMP_FSP_W-1:0] word_set_fsp,
+  input logic [`FMP_CODES_PER_GROUP-1:0] word_set_codes,
+  input logic [`FMP_FSP_W-1:0] s2_fsp,
+  input logic [`FMP_CODES_PER_GROUP-1:0] s2_mask,
   input logic queue_empty,
   input logic [`FMP_SRC_W-1:0] queue_stage_source,
   input logic [`FMP_SRC_W-1:0] queue_entry_source[16],
@@ -157,7 +167,7 @@ module fmp_code_file_sva #(
   assert property (queue_stage_valid |-> int'(queue_count) < QueueDepth);
   a_ready_low_full :
   assert property ((int'(queue_count) + int'(queue_stage_valid) >= QueueDepth) |->
-                   !rdc_delta_ready && !osc_delta_ready && !train_wr_ready && !apb_take);
+                   !rdc_delta_ready && !osc_delta_ready && !vref_delta_ready && !train_wr_ready && !apb_take);
   // the match taken at the push agrees with a compare of the staged word
   logic [QueueDepth-1:0] stage_word_match;
   always_comb begin
@@ -180,8 +190,34 @@ module fmp_code_file_sva #(
   a_one_entry_per_cycle :
   assert property ($onehot0(
       {apb_take, train_wr_valid && train_wr_ready, rdc_delta_valid && rdc_delta_ready,
-       osc_delta_valid && osc_delta_ready}
+       osc_delta_valid && osc_delta_ready, vref_delta_valid && vref_delta_ready}
   ));
+
+  // tracker ports: the vref port waits behind at most one delta of another port, and a waiting rdc or
+  // osc delta behind at most one vref delta
+  logic rdc_take;
+  logic osc_take;
+  logic vref_take;
+  assign rdc_take = rdc_delta_valid && rdc_delta_ready;
+  assign osc_take = osc_delta_valid && osc_delta_ready;
+  assign vref_take = vref_delta_valid && vref_delta_ready;
+
+  a_vref_passed_once :
+  assert property (vref_delta_valid && !vref_take && (rdc_take || osc_take) |=>
+                   !(rdc_take || osc_take));
+  a_others_passed_once :
+  assert property (((rdc_delta_valid && !rdc_take) || (osc_delta_valid && !osc_take)) && vref_take |=>
+                   !vref_take);
+  c_vref_passed :
+  cover property (vref_delta_valid && !vref_take && (rdc_take || osc_take) ##1 vref_take);
+  c_vref_ahead :
+  cover property (rdc_delta_valid && vref_take);
+
+  // the vref port holds its delta until it is taken
+  a_vref_held :
+  assert property (vref_delta_valid && !vref_delta_ready |=>
+                   vref_delta_valid && $stable(vref_delta_fsp) && $stable(vref_delta_lane) &&
+                   $stable(vref_delta_group) && $stable(vref_delta_step));
 
   // landing
   a_no_landing_in_stream :
@@ -248,7 +284,8 @@ module fmp_code_file_sva #(
   a_train_rd_quiet :
   assert property (train_rd_done |-> $past(state == 2'd0 && queue_empty && !s1_valid && !s2_valid));
   a_train_rd_holds_queue :
-  assert property (train_rd_valid |-> !train_wr_ready && !rdc_delta_ready && !osc_delta_ready);
+  assert property (train_rd_valid |-> !train_wr_ready && !rdc_delta_ready && !osc_delta_ready &&
+                   !vref_delta_ready);
 
   // one word_set pulse per whole-word write taken, in the cycle it is written
   logic [5:0] words_pending;
@@ -264,7 +301,8 @@ module fmp_code_file_sva #(
   a_word_set_landing :
   assert property (word_set_valid == (s2_valid && s2_write && !s2_delta));
   a_word_set_fields :
-  assert property (word_set_valid |-> word_set_lane == s2_lane && word_set_group == s2_group);
+  assert property (word_set_valid |-> word_set_lane == s2_lane && word_set_group == s2_group &&
+                   word_set_fsp == s2_fsp && word_set_codes == s2_mask);
   a_word_set_taken :
   assert property (word_set_valid |-> words_pending != '0);
   a_word_set_all_landed :
@@ -272,12 +310,12 @@ module fmp_code_file_sva #(
 
   // delta_busy: a tracker delta taken, staged, queued or landing in the cycle before
   function automatic logic is_delta(input logic [`FMP_SRC_W-1:0] source);
-    return source == `FMP_SRC_RDC || source == `FMP_SRC_OSC;
+    return source == `FMP_SRC_RDC || source == `FMP_SRC_OSC || source == `FMP_SRC_VREF;
   endfunction
 
   logic delta_held;
   always_comb begin
-    delta_held = (rdc_delta_valid && rdc_delta_ready) || (osc_delta_valid && osc_delta_ready) ||
+    delta_held = rdc_take || osc_take || vref_take ||
         (queue_stage_valid && is_delta(queue_stage_source)) || (s1_valid && is_delta(s1_source)) ||
         (s2_valid && s2_delta);
     for (int i = 0; i < QueueDepth; i++) begin
@@ -361,6 +399,12 @@ bind fmp_code_file fmp_code_file_sva #(
   .rdc_delta_ready(rdc_delta_ready),
   .osc_delta_valid(osc_delta_valid),
   .osc_delta_ready(osc_delta_ready),
+  .vref_delta_valid(vref_delta_valid),
+  .vref_delta_ready(vref_delta_ready),
+  .vref_delta_fsp(vref_delta_fsp),
+  .vref_delta_lane(vref_delta_lane),
+  .vref_delta_group(vref_delta_group),
+  .vref_delta_step(vref_delta_step),
   .train_wr_valid(train_wr_valid),
   .train_wr_ready(train_wr_ready),
   .apb_take(apb_take),
@@ -415,6 +459,10 @@ bind fmp_code_file fmp_code_file_sva #(
   .word_set_valid(word_set_valid),
   .word_set_lane(word_set_lane),
   .word_set_group(word_set_group),
+  .word_set_fsp(word_set_fsp),
+  .word_set_codes(word_set_codes),
+  .s2_fsp(s2_fsp_reg),
+  .s2_mask(s2_mask_reg),
   .queue_empty(queue_empty),
   .queue_stage_source(u_queue.stage_source_reg),
   .queue_entry_source(u_queue.entry_source_reg),

@@ -26,6 +26,8 @@ module tb_code_file;
 
   localparam int SrcRdc = int'(`FMP_SRC_RDC);
   localparam int SrcOsc = int'(`FMP_SRC_OSC);
+  localparam int SrcVref = int'(`FMP_SRC_VREF);
+  localparam int VrefCode = `FMP_VREF_CODE;
   localparam int SrcTrain = int'(`FMP_SRC_TRAIN);
   localparam int SrcApb = int'(`FMP_SRC_APB);
   localparam int TargetPending = int'(`FMP_IND_CODE_PENDING);
@@ -97,6 +99,12 @@ module tb_code_file;
   logic [`FMP_LANE_W-1:0] osc_delta_lane;
   logic [`FMP_GROUP_SEL_W-1:0] osc_delta_group;
   logic [`FMP_DELTA_VEC_W-1:0] osc_delta_step;
+  logic vref_delta_valid;
+  logic vref_delta_ready;
+  logic [`FMP_FSP_W-1:0] vref_delta_fsp;
+  logic [`FMP_LANE_W-1:0] vref_delta_lane;
+  logic [`FMP_GROUP_SEL_W-1:0] vref_delta_group;
+  logic [`FMP_DELTA_VEC_W-1:0] vref_delta_step;
   logic train_wr_valid;
   logic train_wr_ready;
   logic [`FMP_FSP_W-1:0] train_wr_fsp;
@@ -116,6 +124,8 @@ module tb_code_file;
   logic word_set_valid;
   logic [`FMP_LANE_W-1:0] word_set_lane;
   logic [`FMP_GROUP_SEL_W-1:0] word_set_group;
+  logic [`FMP_FSP_W-1:0] word_set_fsp;
+  logic [Codes-1:0] word_set_codes;
   logic delta_resp_valid;
   logic [`FMP_SRC_W-1:0] delta_resp_source;
   logic [`FMP_LANE_W-1:0] delta_resp_lane;
@@ -204,6 +214,12 @@ module tb_code_file;
     .osc_delta_lane(osc_delta_lane),
     .osc_delta_group(osc_delta_group),
     .osc_delta_step(osc_delta_step),
+    .vref_delta_valid(vref_delta_valid),
+    .vref_delta_ready(vref_delta_ready),
+    .vref_delta_fsp(vref_delta_fsp),
+    .vref_delta_lane(vref_delta_lane),
+    .vref_delta_group(vref_delta_group),
+    .vref_delta_step(vref_delta_step),
     .train_wr_valid(train_wr_valid),
     .train_wr_ready(train_wr_ready),
     .train_wr_fsp(train_wr_fsp),
@@ -226,6 +242,8 @@ module tb_code_file;
     .word_set_valid(word_set_valid),
     .word_set_lane(word_set_lane),
     .word_set_group(word_set_group),
+    .word_set_fsp(word_set_fsp),
+    .word_set_codes(word_set_codes),
     .delta_resp_valid(delta_resp_valid),
     .delta_resp_source(delta_resp_source),
     .delta_resp_lane(delta_resp_lane),
@@ -294,9 +312,11 @@ module tb_code_file;
 
   // training port model
   typedef struct {
+    int fsp;
     int lane;
     int group;
     word_t data;
+    logic [Codes-1:0] codes;
   } word_ref_t;
 
   word_ref_t word_set_model[$];
@@ -314,12 +334,16 @@ module tb_code_file;
   // stimulus queues
   entry_t rdc_items[$];
   entry_t osc_items[$];
+  entry_t vref_items[$];
   entry_t train_items[$];
   ind_item_t ind_items[$];
   word_t read_results[$];
 
   bit rdc_taken;
   bit osc_taken;
+  bit vref_taken;
+  // a vref delta passed over by another tracker port goes first
+  bit vref_first_model;
   bit train_taken;
   bit ind_taken;
 
@@ -363,13 +387,22 @@ module tb_code_file;
   int guard_drops;
   int guard_queued_drops;
   int guard_unguarded;
+  int vref_responses;
+  int vref_clamps;
+  int vref_cancels;
+  int vref_write_cancels;
+  int vref_guard_drops;
+  int vref_guard_queued;
+  int vref_passed;
+  int vref_ahead_takes;
+  int partial_word_sets;
 
   function automatic int index_of(input int fsp, input int lane, input int group);
     return fsp * 64 + lane * 4 + group;
   endfunction
 
   function automatic bit is_delta(input int source);
-    return source == SrcRdc || source == SrcOsc;
+    return source == SrcRdc || source == SrcOsc || source == SrcVref;
   endfunction
 
   function automatic logic [Codes-1:0] nonzero_steps(input word_t steps);
@@ -481,6 +514,7 @@ module tb_code_file;
       void'(queue_model.pop_front());
       cancelled = entry.cancel != '0 || guard_hit(entry);
       if (guard_hit(entry)) guard_drops++;
+      if (guard_hit(entry) && entry.source == SrcVref) vref_guard_drops++;
     end
     if (u_dut.head_touched !== view.touched || u_dut.head_cancelled !== cancelled) begin
       fail($sformatf("leaving entry codes %h cancelled %b, expected %h %b", u_dut.head_touched,
@@ -509,9 +543,11 @@ module tb_code_file;
     s1_model_valid = 1'b0;
     if (!is_delta(entry.source)) begin
       word_ref_t landed;
+      landed.fsp = entry.fsp;
       landed.lane = entry.lane;
       landed.group = entry.group;
       landed.data = entry.data;
+      landed.codes = entry.touched;
       word_set_model.push_back(landed);
       mask = code_mask(entry.touched);
       pending_model[entry.fsp][entry.lane][entry.group] =
@@ -538,6 +574,7 @@ module tb_code_file;
         !valid_model[entry.fsp][entry.lane][entry.group];
     if (response.cancel) cancel_responses++;
     if (guard_hit(entry)) guard_drops++;
+    if (guard_hit(entry) && entry.source == SrcVref) vref_guard_drops++;
     if (!response.stale) begin
       word_t word;
       word = pending_model[entry.fsp][entry.lane][entry.group];
@@ -567,12 +604,14 @@ module tb_code_file;
       if (guard_hit(queue_model[i]) && queue_model[i].cancel != queue_model[i].touched) begin
         queue_model[i].cancel = queue_model[i].touched;
         guard_queued_drops++;
+        if (queue_model[i].source == SrcVref) vref_guard_queued++;
       end
       if (write_taken && is_delta(queue_model[i].source) && write.fsp == int'(cur_fsp) &&
           queue_model[i].fsp == write.fsp && queue_model[i].lane == write.lane &&
           queue_model[i].group == write.group && (queue_model[i].touched & write.touched) != '0) begin
         queue_model[i].cancel |= queue_model[i].touched & write.touched;
         write_cancels++;
+        if (queue_model[i].source == SrcVref) vref_write_cancels++;
       end
     end
   endtask
@@ -605,6 +644,9 @@ module tb_code_file;
       bit train_ready_expected;
       bit rdc_ready_expected;
       bit osc_ready_expected;
+      bit vref_ready_expected;
+      bit tracker_slot;
+      bit vref_ahead;
       bit train_beat_now;
       bit delta_held;
       int beat_lane;
@@ -629,13 +671,18 @@ module tb_code_file;
           (int'(ind_target) == TargetPending || int'(ind_target) == TargetActive);
       train_ready_expected = room && !apb_write && !read_request && !train_rd_valid;
       if (read_request && train_rd_valid) reads_both_waiting++;
-      rdc_ready_expected = train_ready_expected && !train_wr_valid;
-      osc_ready_expected = rdc_ready_expected && !rdc_delta_valid;
+      // tracker ports in the order rdc, osc, vref, with a vref delta that was passed over first
+      tracker_slot = train_ready_expected && !train_wr_valid;
+      vref_ahead = vref_first_model && vref_delta_valid;
+      rdc_ready_expected = tracker_slot && !vref_ahead;
+      osc_ready_expected = tracker_slot && !vref_ahead && !rdc_delta_valid;
+      vref_ready_expected = tracker_slot && (vref_first_model || (!rdc_delta_valid && !osc_delta_valid));
       if (train_wr_ready !== train_ready_expected || rdc_delta_ready !== rdc_ready_expected ||
-          osc_delta_ready !== osc_ready_expected) begin
-        fail($sformatf("ready train %b rdc %b osc %b, expected %b %b %b (queue %0d)",
-                       train_wr_ready, rdc_delta_ready, osc_delta_ready, train_ready_expected,
-                       rdc_ready_expected, osc_ready_expected, queue_model.size()));
+          osc_delta_ready !== osc_ready_expected || vref_delta_ready !== vref_ready_expected) begin
+        fail($sformatf("ready train %b rdc %b osc %b vref %b, expected %b %b %b %b (queue %0d)",
+                       train_wr_ready, rdc_delta_ready, osc_delta_ready, vref_delta_ready,
+                       train_ready_expected, rdc_ready_expected, osc_ready_expected,
+                       vref_ready_expected, queue_model.size()));
       end
       if (apb_write && (ind_code_done !== room)) begin
         fail($sformatf("code write done %b with room %b", ind_code_done, room));
@@ -655,7 +702,11 @@ module tb_code_file;
       end
       rdc_taken = rdc_delta_valid && rdc_delta_ready;
       osc_taken = osc_delta_valid && osc_delta_ready;
-      delta_busy_expected = delta_held || rdc_taken || osc_taken;
+      vref_taken = vref_delta_valid && vref_delta_ready;
+      if (vref_delta_valid && !vref_taken && (rdc_taken || osc_taken)) vref_passed++;
+      if (vref_taken && (rdc_delta_valid || osc_delta_valid)) vref_ahead_takes++;
+      vref_first_model = vref_delta_valid && !vref_taken && (vref_first_model || rdc_taken || osc_taken);
+      delta_busy_expected = delta_held || rdc_taken || osc_taken || vref_taken;
       train_taken = train_wr_valid && train_wr_ready;
       ind_taken = ind_valid && ind_code_done;
       if (apb_write && ind_code_done) begin
@@ -678,6 +729,9 @@ module tb_code_file;
         stage_model_valid = 1'b1;
       end else if (osc_taken) begin
         stage_model = osc_items[0];
+        stage_model_valid = 1'b1;
+      end else if (vref_taken) begin
+        stage_model = vref_items[0];
         stage_model_valid = 1'b1;
       end
       model_cancel(apb_write && ind_code_done, stage_model);
@@ -706,6 +760,11 @@ module tb_code_file;
                  expected.cancel));
           end
           if (expected.stale) stale_responses++;
+          if (expected.source == SrcVref) begin
+            vref_responses++;
+            if (expected.sat[VrefCode]) vref_clamps++;
+            if (expected.cancel) vref_cancels++;
+          end
           if (expected.sat != '0) saturations++;
           for (int k = 0; k < Codes; k++) begin
             if (expected.sat[k] && expected.applied[4*k+:4] != 4'd0) partial_clamps++;
@@ -723,10 +782,13 @@ module tb_code_file;
         end else begin
           word_ref_t landed;
           landed = word_set_model.pop_front();
-          if (int'(word_set_lane) != landed.lane || int'(word_set_group) != landed.group) begin
-            fail($sformatf("word_set lane %0d group %0d, expected %0d %0d", word_set_lane, word_set_group,
-                           landed.lane, landed.group));
+          if (int'(word_set_lane) != landed.lane || int'(word_set_group) != landed.group ||
+              int'(word_set_fsp) != landed.fsp || word_set_codes !== landed.codes) begin
+            fail($sformatf("word_set fsp %0d lane %0d group %0d codes %h, expected %0d %0d %0d %h",
+                           word_set_fsp, word_set_lane, word_set_group, word_set_codes, landed.fsp,
+                           landed.lane, landed.group, landed.codes));
           end
+          if (landed.codes != '1) partial_word_sets++;
         end
       end
 
@@ -888,7 +950,7 @@ module tb_code_file;
       end
     end else begin
       // reset: nothing is taken, and the model starts over
-      if (rdc_delta_ready || osc_delta_ready || train_wr_ready || ind_code_done) begin
+      if (rdc_delta_ready || osc_delta_ready || vref_delta_ready || train_wr_ready || ind_code_done) begin
         fail("a port took a transfer in reset");
       end
       queue_model.delete();
@@ -912,6 +974,8 @@ module tb_code_file;
       expect_next_lane = 1'b0;
       rdc_taken = 1'b0;
       osc_taken = 1'b0;
+      vref_taken = 1'b0;
+      vref_first_model = 1'b0;
       train_taken = 1'b0;
       ind_taken = 1'b0;
       delta_busy_expected = 1'b0;
@@ -929,10 +993,12 @@ module tb_code_file;
   always @(negedge clk) begin
     if (rdc_taken) void'(rdc_items.pop_front());
     if (osc_taken) void'(osc_items.pop_front());
+    if (vref_taken) void'(vref_items.pop_front());
     if (train_taken) void'(train_items.pop_front());
     if (ind_taken) void'(ind_items.pop_front());
     rdc_taken = 1'b0;
     osc_taken = 1'b0;
+    vref_taken = 1'b0;
     train_taken = 1'b0;
     ind_taken = 1'b0;
 
@@ -949,6 +1015,13 @@ module tb_code_file;
       osc_delta_lane = osc_items[0].lane[`FMP_LANE_W-1:0];
       osc_delta_group = osc_items[0].group[`FMP_GROUP_SEL_W-1:0];
       osc_delta_step = osc_items[0].data[`FMP_DELTA_VEC_W-1:0];
+    end
+    vref_delta_valid = vref_items.size() != 0;
+    if (vref_delta_valid) begin
+      vref_delta_fsp = vref_items[0].fsp[`FMP_FSP_W-1:0];
+      vref_delta_lane = vref_items[0].lane[`FMP_LANE_W-1:0];
+      vref_delta_group = vref_items[0].group[`FMP_GROUP_SEL_W-1:0];
+      vref_delta_step = vref_items[0].data[`FMP_DELTA_VEC_W-1:0];
     end
     train_wr_valid = train_items.size() != 0;
     if (train_wr_valid) begin
@@ -1047,6 +1120,7 @@ module tb_code_file;
     item.dirty = 1'b0;
     item.merged = 1'b0;
     if (source == SrcRdc) rdc_items.push_back(item);
+    else if (source == SrcVref) vref_items.push_back(item);
     else osc_items.push_back(item);
   endtask
 
@@ -1066,16 +1140,26 @@ module tb_code_file;
     fsp = any_fsp ? $urandom_range(0, NumFsp - 1) : int'(cur_fsp);
     lane = $urandom_range(0, lane_limit - 1);
     group = $urandom_range(0, Groups - 1);
-    case ($urandom_range(0, 9))
+    case ($urandom_range(0, 11))
       0: apb_write(fsp, lane, group, random_word(), write_mask(fsp, lane, group));
       1: train_write(fsp, lane, group, random_word(), $urandom_range(0, 1) != 0);
       2, 3, 4, 5: delta(SrcRdc, fsp, lane, group, random_steps($urandom_range(0, 3) == 0));
-      default: delta(SrcOsc, fsp, lane, group, random_steps($urandom_range(0, 3) == 0));
+      6, 7, 8: delta(SrcOsc, fsp, lane, group, random_steps($urandom_range(0, 3) == 0));
+      9: delta(SrcVref, fsp, lane, group, random_steps($urandom_range(0, 3) == 0));
+      default: vref_step(fsp, lane, $urandom_range(0, 1) != 0);
     endcase
   endtask
 
+  // a read VREF step as the tracker sends it: BYTE group, code 5 up or down by one
+  task automatic vref_step(input int fsp, input int lane, input bit up);
+    word_t steps;
+    steps = '0;
+    steps[4*VrefCode+:4] = up ? 4'd1 : 4'hf;
+    delta(SrcVref, fsp, lane, int'(`FMP_GROUP_BYTE), steps);
+  endtask
+
   function automatic bit sources_idle();
-    return rdc_items.size() == 0 && osc_items.size() == 0 && train_items.size() == 0 &&
+    return rdc_items.size() == 0 && osc_items.size() == 0 && vref_items.size() == 0 && train_items.size() == 0 &&
         ind_items.size() == 0 && train_read_items.size() == 0 && train_beat_items.size() == 0;
   endfunction
 
@@ -1120,7 +1204,9 @@ module tb_code_file;
     int lane;
     int group;
     pick_valid_word(lane, group);
-    if (lane >= 0) begin
+    if (lane >= 0 && group == int'(`FMP_GROUP_BYTE) && $urandom_range(0, 2) == 0) begin
+      vref_step(int'(cur_fsp), lane, $urandom_range(0, 1) != 0);
+    end else if (lane >= 0) begin
       delta($urandom_range(0, 1) != 0 ? SrcRdc : SrcOsc, int'(cur_fsp), lane, group,
             random_steps($urandom_range(0, 1) != 0));
     end
@@ -1304,6 +1390,15 @@ module tb_code_file;
     guard_drops = 0;
     guard_queued_drops = 0;
     guard_unguarded = 0;
+    vref_responses = 0;
+    vref_clamps = 0;
+    vref_cancels = 0;
+    vref_write_cancels = 0;
+    vref_guard_drops = 0;
+    vref_guard_queued = 0;
+    vref_passed = 0;
+    vref_ahead_takes = 0;
+    partial_word_sets = 0;
     ind_valid = 1'b0;
     ind_write = 1'b0;
     ind_target = '0;
@@ -1311,6 +1406,8 @@ module tb_code_file;
     ind_wdata = '0;
     rdc_delta_valid = 1'b0;
     osc_delta_valid = 1'b0;
+    vref_delta_valid = 1'b0;
+    vref_first_model = 1'b0;
     train_wr_valid = 1'b0;
     rdc_delta_fsp = '0;
     rdc_delta_lane = '0;
@@ -1320,6 +1417,10 @@ module tb_code_file;
     osc_delta_lane = '0;
     osc_delta_group = '0;
     osc_delta_step = '0;
+    vref_delta_fsp = '0;
+    vref_delta_lane = '0;
+    vref_delta_group = '0;
+    vref_delta_step = '0;
     train_wr_fsp = '0;
     train_wr_lane = '0;
     train_wr_group = '0;
@@ -1370,7 +1471,7 @@ module tb_code_file;
 
     // stale deltas: no word is valid yet
     for (int i = 0; i < 12; i++) begin
-      delta((i % 2) != 0 ? SrcOsc : SrcRdc, $urandom_range(0, NumFsp - 1),
+      delta((i % 3 == 2) ? SrcVref : (i % 3 == 1) ? SrcOsc : SrcRdc, $urandom_range(0, NumFsp - 1),
             $urandom_range(0, NumLanes - 1), $urandom_range(0, Groups - 1), random_steps(1'b1));
     end
     check_state("stale deltas");
@@ -1400,7 +1501,7 @@ module tb_code_file;
     for (int i = 0; i < 400; i++) begin
       int lane;
       lane = $urandom_range(0, NumLanes - 1);
-      delta($urandom_range(0, 1) != 0 ? SrcRdc : SrcOsc, int'(cur_fsp), lane % 2,
+      delta($urandom_range(0, 2) == 0 ? SrcVref : $urandom_range(0, 1) != 0 ? SrcRdc : SrcOsc, int'(cur_fsp), lane % 2,
             $urandom_range(0, Groups - 1), random_steps($urandom_range(0, 1) != 0));
       if (i % 7 == 0) apb_write(int'(cur_fsp), lane % 2, $urandom_range(0, Groups - 1), random_word());
       if (i % 40 == 0) repeat (3) @(negedge clk);
@@ -1686,6 +1787,78 @@ module tb_code_file;
     end
     check_state("after training guard");
 
+    // read VREF steps: clamped at either end of code 5, cancelled by a masked write of code 5, kept by
+    // a masked write of code 7 alone
+    for (int trial = 0; trial < 16; trial++) begin
+      int lane;
+      word_t word;
+      logic [Codes-1:0] mask;
+      lane = $urandom_range(0, NumLanes - 1);
+      word = random_word();
+      word[8*VrefCode+:8] = (trial % 2 == 0) ? 8'd255 : 8'd0;
+      apb_write(int'(cur_fsp), lane, int'(`FMP_GROUP_BYTE), word);
+      vref_step(int'(cur_fsp), lane, trial % 2 == 0);
+      wait_quiet();
+      if (trial % 4 < 2) hold_landing();
+      vref_step(int'(cur_fsp), lane, trial % 2 != 0);
+      wait_taken();
+      mask = '0;
+      mask[(trial % 4 == 1) ? 7 : VrefCode] = 1'b1;
+      apb_write(int'(cur_fsp), lane, int'(`FMP_GROUP_BYTE), random_word(), mask);
+      vref_step(int'(cur_fsp), lane, $urandom_range(0, 1) != 0);
+      wait_taken();
+      if (trial % 4 < 2) begin
+        repeat (4) @(negedge clk);
+        pulse_close();
+      end
+      check_state("read VREF steps");
+      flush_batch("read VREF steps", 1'b0);
+    end
+    check_state("after read VREF steps");
+
+    // a read DQ 2D program drops the VREF steps to its lanes from START to its end, one queued before
+    // START included, and VREF steps to other lanes land
+    for (int trial = 0; trial < 12; trial++) begin
+      logic [`FMP_MAX_LANES-1:0] lanes;
+      lanes = `FMP_MAX_LANES'($urandom) | `FMP_MAX_LANES'(1);
+      hold_landing();
+      for (int l = 0; l < NumLanes; l++) vref_step(int'(cur_fsp), l, $urandom_range(0, 1) != 0);
+      wait_taken();
+      fork
+        train_program(2, lanes, $urandom_range(10, 60), (trial % 3 == 2) ? int'($urandom_range(1, 4)) : 0);
+        begin
+          repeat ($urandom_range(2, 8)) @(negedge clk);
+          pulse_close();
+        end
+        begin
+          for (int i = 0; i < 40; i++) begin
+            if ($urandom_range(0, 3) == 0) vref_step(int'(cur_fsp), $urandom_range(0, NumLanes - 1), $urandom_range(0, 1) != 0);
+            @(negedge clk);
+          end
+        end
+      join
+      check_state("read DQ 2D guard");
+      flush_batch("read DQ 2D guard", 1'b0);
+    end
+    check_state("after read DQ 2D guard");
+
+    // all three tracker ports busy at once, with code writes taking turns
+    for (int i = 0; i < 400; i++) begin
+      int lane;
+      int group;
+      if (rdc_items.size() < 3) random_change(1'b0, NumLanes);
+      pick_valid_word(lane, group);
+      if (lane >= 0 && rdc_items.size() < 3) delta(SrcRdc, int'(cur_fsp), lane, group, random_steps(1'b0));
+      if (lane >= 0 && osc_items.size() < 3) delta(SrcOsc, int'(cur_fsp), lane, group, random_steps(1'b0));
+      if (lane >= 0 && vref_items.size() < 3) vref_step(int'(cur_fsp), lane, $urandom_range(0, 1) != 0);
+      if (i % 16 == 0) apb_write(int'(cur_fsp), $urandom_range(0, NumLanes - 1), $urandom_range(0, Groups - 1),
+                                 random_word(), '1);
+      @(negedge clk);
+    end
+    check_state("three tracker ports");
+    flush_batch("three tracker ports", 1'b0);
+    check_state("after three tracker ports");
+
     // random traffic with random windows
     for (int round = 0; round < 30; round++) begin
       int length;
@@ -1756,6 +1929,7 @@ module tb_code_file;
     win_budget = '0;
     rdc_items.delete();
     osc_items.delete();
+    vref_items.delete();
     train_items.delete();
     ind_items.delete();
     repeat (2) @(negedge clk);
@@ -1784,6 +1958,14 @@ module tb_code_file;
     $display("masked writes %0d, cancels %0d, splits %0d, dropped responses %0d, guard drops %0d (%0d queued), unguarded during training %0d",
              masked_writes, write_cancels, splits, cancel_responses, guard_drops, guard_queued_drops,
              guard_unguarded);
+    $display("vref responses %0d, clamped %0d, dropped %0d, cancelled by writes %0d, guard drops %0d (%0d queued), passed over %0d, taken ahead %0d, partial word sets %0d",
+             vref_responses, vref_clamps, vref_cancels, vref_write_cancels, vref_guard_drops,
+             vref_guard_queued, vref_passed, vref_ahead_takes, partial_word_sets);
+    if (vref_responses == 0 || vref_clamps == 0 || vref_cancels == 0 || vref_write_cancels == 0 ||
+        vref_guard_drops == 0 || vref_guard_queued == 0 || vref_passed == 0 || vref_ahead_takes == 0 ||
+        partial_word_sets == 0) begin
+      fail("a case of the read VREF port was not reached");
+    end
     if (masked_writes == 0 || write_cancels == 0 || splits == 0 || cancel_responses == 0 || guard_drops == 0 ||
         guard_queued_drops == 0 || guard_unguarded == 0) begin
       fail("a case of the mask, the cancel or the guard was not reached");

@@ -58,7 +58,7 @@ module tb_ram_sp;
 
   `FMP_RAM_CASE(small, 12, 72, 4)
   `FMP_RAM_CASE(code, 192, 72, 8)
-  `FMP_RAM_CASE(table, 256, 83, 8)
+  `FMP_RAM_CASE(table, 256, 84, 8)
   `FMP_RAM_CASE(banked, 600, 40, 10)
 
   initial begin
