@@ -9,6 +9,7 @@ module fmp_latency_timers #(
     input wire [`FMP_AGE_W-1:0] cfg_age_max,
     input wire cfg_rdc_en,
     input wire cfg_osc_en,
+    input wire cfg_vref_en,
 
     input wire [NUM_LANES-1:0] lane_dirty,
     input wire [NUM_LANES-1:0] lane_inflight,
@@ -22,10 +23,13 @@ module fmp_latency_timers #(
     input wire lowpower_active,
     input wire [`FMP_INTERVAL_EXP_W-1:0] rdc_interval_exp,
     input wire [`FMP_INTERVAL_EXP_W-1:0] osc_interval_exp,
+    input wire [`FMP_INTERVAL_EXP_W-1:0] vref_interval_exp,
     input wire rdc_meas_served,
     input wire osc_meas_served,
+    input wire vref_meas_served,
     output wire rdc_due,
     output wire osc_due,
+    output wire vref_due,
     output wire [`FMP_AGE_W-1:0] meas_age
 );
 
@@ -137,19 +141,24 @@ module fmp_latency_timers #(
   reg [`FMP_PACE_W-1:0] pace_reg;
   reg [`FMP_PACE_W-1:0] rdc_mask_reg;
   reg [`FMP_PACE_W-1:0] osc_mask_reg;
+  reg [`FMP_PACE_W-1:0] vref_mask_reg;
   reg rdc_tick_reg;
   reg osc_tick_reg;
+  reg vref_tick_reg;
   reg rdc_due_reg;
   reg osc_due_reg;
+  reg vref_due_reg;
   reg [`FMP_AGE_W-1:0] meas_age_reg;
   reg [`FMP_PACE_W-1:0] rdc_mask_next;
   reg [`FMP_PACE_W-1:0] osc_mask_next;
+  reg [`FMP_PACE_W-1:0] vref_mask_next;
   integer b;
 
   always @(*) begin
     for (b = 0; b < `FMP_PACE_W; b = b + 1) begin
-      rdc_mask_next[b] = (b < rdc_interval_exp);
-      osc_mask_next[b] = (b < osc_interval_exp);
+      rdc_mask_next[b]  = (b < rdc_interval_exp);
+      osc_mask_next[b]  = (b < osc_interval_exp);
+      vref_mask_next[b] = (b < vref_interval_exp);
     end
   end
 
@@ -158,24 +167,29 @@ module fmp_latency_timers #(
       pace_reg <= {`FMP_PACE_W{1'b0}};
       rdc_mask_reg <= {`FMP_PACE_W{1'b0}};
       osc_mask_reg <= {`FMP_PACE_W{1'b0}};
+      vref_mask_reg <= {`FMP_PACE_W{1'b0}};
       rdc_tick_reg <= 1'b0;
       osc_tick_reg <= 1'b0;
+      vref_tick_reg <= 1'b0;
     end else begin
       pace_reg <= pace_reg + PACE_ONE;
       rdc_mask_reg <= rdc_mask_next;
       osc_mask_reg <= osc_mask_next;
+      vref_mask_reg <= vref_mask_next;
       rdc_tick_reg <= ((pace_reg & rdc_mask_reg) == {`FMP_PACE_W{1'b0}});
       osc_tick_reg <= ((pace_reg & osc_mask_reg) == {`FMP_PACE_W{1'b0}});
+      vref_tick_reg <= ((pace_reg & vref_mask_reg) == {`FMP_PACE_W{1'b0}});
     end
   end
 
   // due flags and measurement age
-  wire any_due = rdc_due_reg | osc_due_reg;
+  wire any_due = rdc_due_reg | osc_due_reg | vref_due_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       rdc_due_reg  <= 1'b0;
       osc_due_reg  <= 1'b0;
+      vref_due_reg <= 1'b0;
       meas_age_reg <= AGE_ZERO;
     end else begin
       if (!cfg_rdc_en) begin
@@ -194,6 +208,14 @@ module fmp_latency_timers #(
         osc_due_reg <= 1'b0;
       end
 
+      if (!cfg_vref_en) begin
+        vref_due_reg <= 1'b0;
+      end else if (vref_tick_reg) begin
+        vref_due_reg <= 1'b1;
+      end else if (vref_meas_served) begin
+        vref_due_reg <= 1'b0;
+      end
+
       // held, not cleared, while low power owns the interface
       if (!any_due) begin
         meas_age_reg <= AGE_ZERO;
@@ -205,6 +227,7 @@ module fmp_latency_timers #(
 
   assign rdc_due  = rdc_due_reg;
   assign osc_due  = osc_due_reg;
+  assign vref_due = vref_due_reg;
   assign meas_age = meas_age_reg;
 
 endmodule

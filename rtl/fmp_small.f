@@ -13,6 +13,7 @@ fmp_phyupd.v
 fmp_ctrlupd.v
 fmp_latency_timers.v
 fmp_upd_policy.v
+fmp_meas_sched.v
 fmp_upd_arbiter.v
 fmp_lp_handshake.v
 fmp_lp_admit.v

@@ -18,6 +18,7 @@ module fmp_upd_arbiter #(
     input wire cfg_phymstr_esc_en,
     input wire cfg_refresh_align_en,
     input wire [`FMP_SEQ_LEN_W-1:0] cfg_rdc_len,
+    input wire [`FMP_SEQ_LEN_W-1:0] cfg_vref_len,
 
     input wire [NUM_LANES-1:0] lane_dirty,
     input wire [NUM_LANES-1:0] lane_inflight,
@@ -25,6 +26,7 @@ module fmp_upd_arbiter #(
     input wire [NUM_LANES-1:0] lane_at_max,
     input wire rdc_due,
     input wire osc_due,
+    input wire vref_due,
     input wire [`FMP_AGE_W-1:0] meas_age,
     input wire [`FMP_TIMER_W-1:0] osc_meas_need,
     input wire refresh_seen,
@@ -43,6 +45,11 @@ module fmp_upd_arbiter #(
     input wire rdc_seq_refused,
     output wire osc_meas_go,
     input wire osc_meas_end,
+    output wire vref_meas_go,
+    input wire vref_meas_end,
+    input wire vref_seq_done,
+    input wire vref_seq_ok,
+    input wire vref_seq_refused,
     input wire train_req,
     output wire train_go,
     input wire train_end,
@@ -88,16 +95,15 @@ module fmp_upd_arbiter #(
 );
 
   // window phases
-  localparam PHASE_W = 4;
-  localparam [PHASE_W-1:0] PHASE_IDLE = 4'd0;
-  localparam [PHASE_W-1:0] PHASE_WAIT = 4'd1;
-  localparam [PHASE_W-1:0] PHASE_BATCH = 4'd2;
-  localparam [PHASE_W-1:0] PHASE_MEAS_RDC = 4'd3;
-  localparam [PHASE_W-1:0] PHASE_MEAS_OSC = 4'd4;
-  localparam [PHASE_W-1:0] PHASE_MEAS_DRAIN = 4'd5;
-  localparam [PHASE_W-1:0] PHASE_RELEASE = 4'd6;
-  localparam [PHASE_W-1:0] PHASE_LOOP = 4'd7;
-  localparam [PHASE_W-1:0] PHASE_TRAIN = 4'd8;
+  localparam PHASE_W = 3;
+  localparam [PHASE_W-1:0] PHASE_IDLE = 3'd0;
+  localparam [PHASE_W-1:0] PHASE_WAIT = 3'd1;
+  localparam [PHASE_W-1:0] PHASE_BATCH = 3'd2;
+  localparam [PHASE_W-1:0] PHASE_MEAS = 3'd3;
+  localparam [PHASE_W-1:0] PHASE_MEAS_DRAIN = 3'd4;
+  localparam [PHASE_W-1:0] PHASE_RELEASE = 3'd5;
+  localparam [PHASE_W-1:0] PHASE_LOOP = 3'd6;
+  localparam [PHASE_W-1:0] PHASE_TRAIN = 3'd7;
 
   // a lane's budget is judged at its first beat on the code bus, which
   // follows the code file's start decision by three cycles, and the budget
@@ -107,10 +113,6 @@ module fmp_upd_arbiter #(
   localparam SETTLE_W = 3;
   localparam [SETTLE_W-1:0] BATCH_SETTLE = 3'd7;
   localparam LANE_COST = 3 + `FMP_APPLY_DRAIN;
-  // a tracker settles for two cycles after its end pulse and ignores a go
-  // meanwhile, so a new go waits for this count
-  localparam QUIET_W = 3;
-  localparam [QUIET_W-1:0] TRACKER_QUIET = 3'd4;
 
   localparam [`FMP_BUDGET_W:0] BUDGET_TAKE = `FMP_RELEASE_MARGIN + BUDGET_LAG;
 
@@ -125,18 +127,10 @@ module fmp_upd_arbiter #(
 
   // a tracker or the sequencer keeps running after its window closes, so
   // the owner can move on while the unit is still busy
-  reg rdc_busy_reg;
-  reg osc_busy_reg;
   reg train_busy_reg;
-  reg [QUIET_W-1:0] rdc_quiet_reg;
-  reg [QUIET_W-1:0] osc_quiet_reg;
-  wire rdc_free = ~rdc_busy_reg & (rdc_quiet_reg == {QUIET_W{1'b0}});
-  wire osc_free = ~osc_busy_reg & (osc_quiet_reg == {QUIET_W{1'b0}});
   // a measurement waits for the sequencer, which can still be finishing
   // after its window was lost, as training waits for the trackers
   wire train_running = train_busy_reg & ~train_end;
-  wire rdc_ready = rdc_due & rdc_free & ~train_running;
-  wire osc_ready = osc_due & osc_free & ~train_running;
 
   wire phy_busy = upd_busy | mstr_busy;
   wire freq_wanted = init_window | freq_claim;
@@ -169,8 +163,6 @@ module fmp_upd_arbiter #(
   reg [SETTLE_W-1:0] settle_next;
   reg [`FMP_BUDGET_W-1:0] budget_reg;
   reg [`FMP_BUDGET_W-1:0] budget_next;
-  reg rdc_tried_reg;
-  reg osc_tried_reg;
   reg train_tried_reg;
   reg train_seen_reg;
 
@@ -178,7 +170,15 @@ module fmp_upd_arbiter #(
   // per program
   // training shares the injector and the read path with the trackers, so it
   // waits until neither is finishing an earlier measurement
-  wire train_due = train_req & ~train_tried_reg & ~train_busy_reg & ~rdc_busy_reg & ~osc_busy_reg;
+  wire trackers_busy;
+  wire train_due = train_req & ~train_tried_reg & ~train_busy_reg & ~trackers_busy;
+
+  // measurement scheduling
+  wire rdc_ready;
+  wire osc_ready;
+  wire vref_ready;
+  wire [`FMP_TIMER_W+2:0] need_sum;
+  wire need_valid;
 
   // ages, thresholds and the requests they call for
   wire code_wanted;
@@ -186,8 +186,7 @@ module fmp_upd_arbiter #(
   wire esc_wanted;
 
   fmp_upd_policy #(
-      .NUM_LANES(NUM_LANES),
-      .NUM_RANKS(NUM_RANKS)
+      .NUM_LANES(NUM_LANES)
   ) u_policy (
       .clk(clk),
       .rst_n(rst_n),
@@ -200,18 +199,20 @@ module fmp_upd_arbiter #(
       .cfg_retry_gap(cfg_retry_gap),
       .cfg_phymstr_esc_en(cfg_phymstr_esc_en),
       .cfg_refresh_align_en(cfg_refresh_align_en),
-      .cfg_rdc_len(cfg_rdc_len),
       .lane_dirty(lane_dirty),
       .lane_inflight(lane_inflight),
       .lane_age(lane_age),
       .lane_at_max(lane_at_max),
       .rdc_due(rdc_due),
       .osc_due(osc_due),
+      .vref_due(vref_due),
       .meas_age(meas_age),
-      .osc_meas_need(osc_meas_need),
       .refresh_seen(refresh_seen),
       .rdc_ready(rdc_ready),
       .osc_ready(osc_ready),
+      .vref_ready(vref_ready),
+      .need_sum(need_sum),
+      .need_valid(need_valid),
       .train_due(train_due),
       .upd_ready(upd_ready),
       .mstr_ready(mstr_ready),
@@ -239,11 +240,7 @@ module fmp_upd_arbiter #(
 
   // initialization with no frequency change, where measurements also run
   wire init_only = (owner_reg == `FMP_OWNER_FREQ) & init_window & ~freq_claim;
-  // one pass per due flag, so that a refused measurement is not replayed
-  // until its flag has been served
-  wire rdc_init_due = rdc_ready & ~rdc_tried_reg;
-  wire osc_init_due = osc_ready & ~osc_tried_reg;
-  wire meas_phase = (phase_reg == PHASE_MEAS_RDC) | (phase_reg == PHASE_MEAS_OSC);
+  wire meas_phase = (phase_reg == PHASE_MEAS);
   wire train_phase = (phase_reg == PHASE_TRAIN);
 
   // a frequency change closes an open PHY or ctrlupd window once its lane in
@@ -304,36 +301,19 @@ module fmp_upd_arbiter #(
   wire meas_room = win_open & ~closed_reg
       & ((owner_reg == `FMP_OWNER_FREQ) | ({1'b0, owner_remaining} > BUDGET_TAKE));
 
-  // a read-center measurement is over at the PHY once its last sequence is
-  // done, so the window is released then if no oscillator measurement
-  // follows; the tracker's own drain then runs after the window
-  localparam RANK_COUNT_W = 2;
-  localparam [RANK_COUNT_W-1:0] RANKS_LAST = NUM_RANKS - 1;
-  reg [RANK_COUNT_W-1:0] rdc_seq_count_reg;
-  reg rdc_seqs_over_reg;
+  // the window is released as soon as the last measurement's sequences are
+  // over; the tracker's own drain then runs after the window
   reg released_reg;
-  wire osc_follows = osc_ready & meas_room & ~short_reg & ~freq_claim;
-  wire rdc_release = (phase_reg == PHASE_MEAS_RDC) & rdc_seqs_over_reg & ~inj_busy & ~osc_follows;
-
-  always @(posedge clk) begin
-    if (!rst_n || phase_reg != PHASE_MEAS_RDC) begin
-      rdc_seq_count_reg <= {RANK_COUNT_W{1'b0}};
-      rdc_seqs_over_reg <= 1'b0;
-    end else begin
-      if (rdc_seq_done) begin
-        rdc_seq_count_reg <= rdc_seq_count_reg + 1'b1;
-      end
-      if (rdc_seq_refused || (rdc_seq_done && (!rdc_seq_ok || rdc_seq_count_reg == RANKS_LAST))) begin
-        rdc_seqs_over_reg <= 1'b1;
-      end
-    end
-  end
+  wire point_go;
+  wire meas_over;
+  wire meas_release;
+  wire follow_ok = meas_room & ~short_reg & ~freq_claim;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       released_reg <= 1'b0;
     end else begin
-      released_reg <= (phase_reg != PHASE_IDLE) & (released_reg | rdc_release);
+      released_reg <= (phase_reg != PHASE_IDLE) & (released_reg | meas_release);
     end
   end
 
@@ -440,26 +420,12 @@ module fmp_upd_arbiter #(
         end
       end
 
-      PHASE_MEAS_RDC: begin
+      PHASE_MEAS: begin
         if (win_fell) begin
           close_now   = 1'b1;
           closed_next = 1'b1;
         end
-        if (rdc_meas_end) begin
-          if (osc_ready && meas_room && !short_reg && !freq_claim && !released_reg) begin
-            phase_next = PHASE_MEAS_OSC;
-          end else begin
-            phase_next = PHASE_MEAS_DRAIN;
-          end
-        end
-      end
-
-      PHASE_MEAS_OSC: begin
-        if (win_fell) begin
-          close_now   = 1'b1;
-          closed_next = 1'b1;
-        end
-        if (osc_meas_end) begin
+        if (meas_over) begin
           phase_next = PHASE_MEAS_DRAIN;
         end
       end
@@ -492,8 +458,8 @@ module fmp_upd_arbiter #(
             batch_now = 1'b1;
           end else if (init_only && apply_idle && train_due) begin
             phase_next = PHASE_TRAIN;
-          end else if (init_only && apply_idle && (rdc_init_due || osc_init_due)) begin
-            phase_next = rdc_init_due ? PHASE_MEAS_RDC : PHASE_MEAS_OSC;
+          end else if (init_only && apply_idle && point_go) begin
+            phase_next = PHASE_MEAS;
           end
         end else if (opened_reg && !closed_reg && (owner_reg != `FMP_OWNER_FREQ || apply_idle)) begin
           // low power ends its window at once so that unstarted lanes
@@ -526,10 +492,8 @@ module fmp_upd_arbiter #(
       if (carry_train_reg && train_due && !train_phase && win_open && !closed_next && !short_next
           && !abort) begin
         phase_next = PHASE_TRAIN;
-      end else if (carry_meas_reg && meas_room && !closed_next && !short_next && !abort && rdc_ready) begin
-        phase_next = PHASE_MEAS_RDC;
-      end else if (carry_meas_reg && meas_room && !closed_next && !short_next && !abort && osc_ready) begin
-        phase_next = PHASE_MEAS_OSC;
+      end else if (carry_meas_reg && meas_room && !closed_next && !short_next && !abort && point_go) begin
+        phase_next = PHASE_MEAS;
       end else if (train_phase) begin
         // the sequencer's last sequence may still hold the injector
         phase_next = PHASE_MEAS_DRAIN;
@@ -552,30 +516,60 @@ module fmp_upd_arbiter #(
     end
   end
 
-  // busy units after their window
+  // the sequencer after its window
   always @(posedge clk) begin
     if (!rst_n) begin
-      rdc_busy_reg   <= 1'b0;
-      osc_busy_reg   <= 1'b0;
       train_busy_reg <= 1'b0;
-      rdc_quiet_reg  <= {QUIET_W{1'b0}};
-      osc_quiet_reg  <= {QUIET_W{1'b0}};
     end else begin
-      rdc_busy_reg   <= ~rdc_meas_end & (rdc_busy_reg | (phase_reg == PHASE_MEAS_RDC));
-      osc_busy_reg   <= ~osc_meas_end & (osc_busy_reg | (phase_reg == PHASE_MEAS_OSC));
       train_busy_reg <= ~train_end & (train_busy_reg | train_go_now);
-      if (rdc_meas_end) begin
-        rdc_quiet_reg <= TRACKER_QUIET;
-      end else if (rdc_quiet_reg != {QUIET_W{1'b0}}) begin
-        rdc_quiet_reg <= rdc_quiet_reg - 1'b1;
-      end
-      if (osc_meas_end) begin
-        osc_quiet_reg <= TRACKER_QUIET;
-      end else if (osc_quiet_reg != {QUIET_W{1'b0}}) begin
-        osc_quiet_reg <= osc_quiet_reg - 1'b1;
-      end
     end
   end
+
+  // the measurements of a due point start together or not at all
+  wire meas_begin = (phase_next == PHASE_MEAS) & ~meas_phase;
+
+  fmp_meas_sched #(
+      .NUM_RANKS(NUM_RANKS)
+  ) u_meas_sched (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cfg_rdc_len(cfg_rdc_len),
+      .cfg_vref_len(cfg_vref_len),
+      .osc_meas_need(osc_meas_need),
+      .rdc_due(rdc_due),
+      .osc_due(osc_due),
+      .vref_due(vref_due),
+      .train_running(train_running),
+      .init_only(init_only),
+      .start(meas_begin),
+      .meas_phase(meas_phase),
+      .follow_ok(follow_ok),
+      .released(released_reg),
+      .unlimited(owner_reg == `FMP_OWNER_FREQ),
+      .remaining(owner_remaining),
+      .inj_busy(inj_busy),
+      .point_go(point_go),
+      .meas_over(meas_over),
+      .meas_release(meas_release),
+      .units_busy(trackers_busy),
+      .rdc_ready(rdc_ready),
+      .osc_ready(osc_ready),
+      .vref_ready(vref_ready),
+      .need_sum(need_sum),
+      .need_valid(need_valid),
+      .rdc_meas_go(rdc_meas_go),
+      .rdc_meas_end(rdc_meas_end),
+      .rdc_seq_done(rdc_seq_done),
+      .rdc_seq_ok(rdc_seq_ok),
+      .rdc_seq_refused(rdc_seq_refused),
+      .osc_meas_go(osc_meas_go),
+      .osc_meas_end(osc_meas_end),
+      .vref_meas_go(vref_meas_go),
+      .vref_meas_end(vref_meas_end),
+      .vref_seq_done(vref_seq_done),
+      .vref_seq_ok(vref_seq_ok),
+      .vref_seq_refused(vref_seq_refused)
+  );
 
   // window budget
   always @(*) begin
@@ -628,8 +622,6 @@ module fmp_upd_arbiter #(
       ctrlupd_acked_reg <= 1'b0;
       settle_reg <= {SETTLE_W{1'b0}};
       budget_reg <= {`FMP_BUDGET_W{1'b0}};
-      rdc_tried_reg <= 1'b0;
-      osc_tried_reg <= 1'b0;
       train_tried_reg <= 1'b0;
       train_seen_reg <= 1'b0;
       win_event_reg <= 1'b0;
@@ -648,8 +640,6 @@ module fmp_upd_arbiter #(
       ctrlupd_acked_reg <= owner_ctrlupd & (ctrlupd_acked_reg | ctrlupd_ack);
       settle_reg <= settle_next;
       budget_reg <= budget_next;
-      rdc_tried_reg <= rdc_due & (rdc_tried_reg | (init_only & (phase_reg == PHASE_MEAS_RDC)));
-      osc_tried_reg <= osc_due & (osc_tried_reg | (init_only & (phase_reg == PHASE_MEAS_OSC)));
       train_tried_reg <= train_req & (train_tried_reg | ((train_phase | train_busy_reg) & train_end));
       train_seen_reg <= (phase_next == PHASE_TRAIN) & (train_seen_reg | train_go_now);
       win_event_reg <= upd_start_now | mstr_start_now | ctrlupd_opened;
@@ -675,9 +665,6 @@ module fmp_upd_arbiter #(
       (owner_reg == `FMP_OWNER_NONE) ? {`FMP_BUDGET_W{1'b0}} : budget_reg;
   assign meas_grant = win_open & ~closed_reg & ((meas_phase & ~freq_claim) | train_phase);
   assign train_go = train_go_now;
-  // a go holds through the tracker's end pulse, also after its window
-  assign rdc_meas_go = (phase_reg == PHASE_MEAS_RDC) | rdc_busy_reg;
-  assign osc_meas_go = (phase_reg == PHASE_MEAS_OSC) | osc_busy_reg;
   assign ctrlupd_grant = owner_ctrlupd;
   // a frequency change between the grant and the acknowledge drops the
   // claim, so the engine does not acknowledge

@@ -1,8 +1,7 @@
 `include "fmp_defs.vh"
 
 module fmp_upd_policy #(
-    parameter NUM_LANES = 16,
-    parameter NUM_RANKS = 2
+    parameter NUM_LANES = 16
 ) (
     input wire clk,
     input wire rst_n,
@@ -16,7 +15,6 @@ module fmp_upd_policy #(
     input wire [`FMP_TIMER_W-1:0] cfg_retry_gap,
     input wire cfg_phymstr_esc_en,
     input wire cfg_refresh_align_en,
-    input wire [`FMP_SEQ_LEN_W-1:0] cfg_rdc_len,
 
     input wire [NUM_LANES-1:0] lane_dirty,
     input wire [NUM_LANES-1:0] lane_inflight,
@@ -24,12 +22,15 @@ module fmp_upd_policy #(
     input wire [NUM_LANES-1:0] lane_at_max,
     input wire rdc_due,
     input wire osc_due,
+    input wire vref_due,
     input wire [`FMP_AGE_W-1:0] meas_age,
-    input wire [`FMP_TIMER_W-1:0] osc_meas_need,
     input wire refresh_seen,
 
     input wire rdc_ready,
     input wire osc_ready,
+    input wire vref_ready,
+    input wire [`FMP_TIMER_W+2:0] need_sum,
+    input wire need_valid,
     input wire train_due,
     input wire upd_ready,
     input wire mstr_ready,
@@ -55,11 +56,10 @@ module fmp_upd_policy #(
   localparam [LIMIT_W-1:0] LIMIT_FIXED = 2 * `FMP_RELEASE_MARGIN + AGE_PIPE_LAG;
   localparam [`FMP_AGE_W-1:0] AGE_ZERO = {`FMP_AGE_W{1'b0}};
 
-  // room a ctrlupd window needs for one lane or one measurement, counted
-  // from the acknowledge decision
-  localparam NEED_W = `FMP_TIMER_W + 2;
-  localparam [NEED_W-1:0] CODE_NEED = LANE_COST + `FMP_RELEASE_MARGIN + `FMP_CTRLUPD_BATCH_LAG;
-  localparam [NEED_W-1:0] MEAS_LAG = `FMP_CTRLUPD_MEAS_LAG;
+  // room a ctrlupd window needs for one lane, counted from the acknowledge
+  // decision
+  localparam SUM_W = `FMP_TIMER_W + 3;
+  localparam [SUM_W-1:0] CODE_NEED = LANE_COST + `FMP_RELEASE_MARGIN + `FMP_CTRLUPD_BATCH_LAG;
 
   function [`FMP_AGE_W-1:0] age_max;
     input [`FMP_AGE_W-1:0] first;
@@ -163,14 +163,26 @@ module fmp_upd_policy #(
     end
   end
 
+  // a measurement window that cannot hold the whole due point would open
+  // empty, and the measurement age would raise it again at once
+  reg point_fits_window_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      point_fits_window_reg <= 1'b0;
+    end else begin
+      point_fits_window_reg <= ({3'b000, meas_window} > need_sum);
+    end
+  end
+
   // terms of a measurement phyupd and a training phymstr that are not ages;
   // with no room at all, a lane that turned dirty after the flags sampled
   // it still blocks the measurement
-  wire any_due = rdc_ready | osc_ready;
-  wire meas_ready = any_due & ~(limit_neg_reg & (|pending)) & upd_ready;
+  wire any_due = rdc_ready | osc_ready | vref_ready;
+  wire meas_ready = any_due & point_fits_window_reg & ~(limit_neg_reg & (|pending)) & upd_ready;
   wire train_ready = train_due & mstr_ready;
   wire hard_next = any_pending_reg && (oldest_reg >= cfg_age_hard);
-  wire meas_hard_next = (rdc_due || osc_due) && (meas_age >= cfg_meas_age_hard);
+  wire meas_hard_next = (rdc_due || osc_due || vref_due) && (meas_age >= cfg_meas_age_hard);
   wire meas_room_next = !any_pending_reg || (!limit_neg_reg && (oldest_reg < limit_reg));
   wire meas_hold_next = meas_hard_next && meas_room_next && meas_ready;
 
@@ -212,34 +224,14 @@ module fmp_upd_policy #(
   assign esc_wanted  = (at_max_reg | (train_hold_reg & train_due)) & mstr_ready & phy_free;
 
   // ctrlupd fit: the room of a window acknowledged for a claim made now
-  // against the cheapest work that is waiting. The room is compared in the
-  // cycle of the claim, so that a T_CTRLUPD.MAX committed in the cycle before
-  // the request rises is already taken into account.
-  reg [NEED_W-1:0] rdc_need_reg;
-  reg [NEED_W-1:0] osc_need_reg;
-  reg rdc_len_ok_reg;
-  reg osc_need_ok_reg;
-  wire [`FMP_SEQ_LEN_W:0] rdc_all_ranks = (NUM_RANKS > 1) ? {cfg_rdc_len, 1'b0} : {1'b0, cfg_rdc_len};
-  wire [NEED_W-1:0] room_ext = {2'b00, ctrlupd_room};
+  // against the code batch or the whole due point. The room is compared in
+  // the cycle of the claim, so that a T_CTRLUPD.MAX committed in the cycle
+  // before the request rises is already taken into account.
+  wire [SUM_W-1:0] room_ext = {3'b000, ctrlupd_room};
   wire code_fits = (|lane_dirty) & (room_ext >= CODE_NEED);
-  wire rdc_fits = rdc_ready & rdc_len_ok_reg & (room_ext >= rdc_need_reg);
-  wire osc_fits = osc_ready & osc_need_ok_reg & (room_ext >= osc_need_reg);
+  wire point_fits = need_valid & (room_ext >= need_sum);
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      rdc_need_reg <= {NEED_W{1'b1}};
-      osc_need_reg <= {NEED_W{1'b1}};
-      rdc_len_ok_reg <= 1'b0;
-      osc_need_ok_reg <= 1'b0;
-    end else begin
-      rdc_need_reg <= {{(NEED_W - `FMP_SEQ_LEN_W - 1) {1'b0}}, rdc_all_ranks} + MEAS_LAG;
-      osc_need_reg <= {2'b00, osc_meas_need} + MEAS_LAG;
-      rdc_len_ok_reg <= (cfg_rdc_len != {`FMP_SEQ_LEN_W{1'b0}});
-      osc_need_ok_reg <= (osc_meas_need != {`FMP_TIMER_W{1'b0}});
-    end
-  end
-
-  assign ctrlupd_work = code_fits | rdc_fits | osc_fits;
+  assign ctrlupd_work = code_fits | point_fits;
   assign hard_age = hard_age_reg;
 
 endmodule
