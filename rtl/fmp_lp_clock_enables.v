@@ -28,6 +28,12 @@ module fmp_lp_clock_enables #(
     input wire osc_busy,
     input wire osc_drain_busy,
 
+    input wire cfg_vref_en,
+    input wire vref_due,
+    input wire vref_meas_go,
+    input wire vref_busy,
+    input wire vref_drain_busy,
+
     input wire train_busy,
     input wire train_wake,
     input wire train_start,
@@ -36,6 +42,7 @@ module fmp_lp_clock_enables #(
     output wire rdc_clk_en,
     output wire osc_clk_en,
     output wire seq_clk_en,
+    output wire vref_clk_en,
 
     // always-on events as the gated units see them
     output wire [NUM_LANES-1:0] rdc_lane_served,
@@ -49,23 +56,29 @@ module fmp_lp_clock_enables #(
 
   reg rdc_en_seen_reg;
   reg osc_en_seen_reg;
+  reg vref_en_seen_reg;
   reg lowpower_prev_reg;
   reg [NUM_LANES-1:0] served_held_reg;
   reg [NUM_LANES-1:0] word_set_held_reg;
   reg start_held_reg;
   reg [`FMP_FSP_W-1:0] fsp_prev_reg;
   reg fsp_held_reg;
+  wire vref_enable;
 
   // a disable while the clock is stopped must still reach the tracker, so
-  // the clock runs until the tracker has seen the enable fall
+  // the clock runs until the tracker has seen the enable fall. The VREF
+  // tracker's disable is also kept while its clock is stopped, so that a
+  // disable written in a residency reaches the tracker after it.
   always @(posedge clk) begin
     if (!rst_n) begin
       rdc_en_seen_reg   <= 1'b0;
       osc_en_seen_reg   <= 1'b0;
+      vref_en_seen_reg  <= 1'b0;
       lowpower_prev_reg <= 1'b0;
     end else begin
       rdc_en_seen_reg   <= cfg_rdc_en | (rdc_en_seen_reg & rdc_busy);
       osc_en_seen_reg   <= cfg_osc_en | (osc_en_seen_reg & osc_busy);
+      vref_en_seen_reg  <= cfg_vref_en | (vref_en_seen_reg & (vref_busy | ~vref_enable));
       lowpower_prev_reg <= lowpower_active;
     end
   end
@@ -86,6 +99,7 @@ module fmp_lp_clock_enables #(
   wire lowpower_entry = lowpower_active & ~lowpower_prev_reg;
   wire rdc_disable = rdc_en_seen_reg & ~cfg_rdc_en;
   wire osc_disable = osc_en_seen_reg & ~cfg_osc_en;
+  wire vref_disable = vref_en_seen_reg & ~cfg_vref_en;
   wire rdc_held = |served_held_reg;
   wire osc_held = |word_set_held_reg;
 
@@ -94,11 +108,13 @@ module fmp_lp_clock_enables #(
       ((|lane_served) & rdc_busy) | rdc_disable | meas_discard | rdc_held | fsp_event;
   wire osc_wake = (delta_resp_valid & (delta_resp_source == `FMP_SRC_OSC)) |
       word_set_valid | osc_disable | meas_discard | osc_held;
+  wire vref_wake = vref_disable | meas_discard;
   wire seq_wake = train_start | start_held_reg;
 
   // own demand outside a residency
   wire rdc_want = rdc_due | rdc_meas_go | rdc_busy;
   wire osc_want = osc_due | osc_meas_go | osc_busy;
+  wire vref_want = vref_due | vref_meas_go | vref_busy;
   wire seq_want = train_busy | train_wake;
 
   // in a residency only the drain keeps a clock running; the oscillator
@@ -110,6 +126,7 @@ module fmp_lp_clock_enables #(
   wire osc_enable = ~rst_n | osc_drain_busy | lowpower_entry | (lowpower_active & osc_busy) |
       (~lowpower_active & (osc_want | osc_wake));
   wire seq_enable = ~rst_n | train_drain_busy | (~lowpower_active & (seq_want | seq_wake));
+  assign vref_enable = ~rst_n | vref_drain_busy | (~lowpower_active & (vref_want | vref_wake));
 
   // events that arrive while a unit is stopped in a residency are held and
   // given to it in the first cycle its clock runs again
@@ -166,6 +183,7 @@ module fmp_lp_clock_enables #(
   assign rdc_clk_en = rdc_enable;
   assign osc_clk_en = osc_enable;
   assign seq_clk_en = seq_enable;
+  assign vref_clk_en = vref_enable;
   assign rdc_lane_served = lane_served | (served_held_reg & {NUM_LANES{~lowpower_active}});
   assign rdc_fsp_change = fsp_event;
   assign osc_word_set_valid = word_set_valid | replay;

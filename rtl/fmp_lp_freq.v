@@ -11,6 +11,7 @@ module fmp_lp_freq #(
     input wire [`FMP_FSP_W-1:0] cfg_boot_fsp,
     input wire cfg_rdc_en,
     input wire cfg_osc_en,
+    input wire cfg_vref_en,
     input wire [`FMP_TIMER_W-1:0] cfg_tlp_resp,
     // dfi_init_complete falls in cycle 2 or right after the close of a
     // window, the earliest legal cycles, so these limits bound nothing here
@@ -86,6 +87,10 @@ module fmp_lp_freq #(
     input wire osc_meas_go,
     input wire osc_busy,
     input wire osc_drain_busy,
+    input wire vref_due,
+    input wire vref_meas_go,
+    input wire vref_busy,
+    input wire vref_drain_busy,
     input wire train_busy,
     input wire train_wake,
     input wire train_start,
@@ -93,6 +98,7 @@ module fmp_lp_freq #(
     output wire rdc_clk_en,
     output wire osc_clk_en,
     output wire seq_clk_en,
+    output wire vref_clk_en,
     output wire [NUM_LANES-1:0] rdc_lane_served,
     output wire rdc_fsp_change,
     output wire osc_word_set_valid,
@@ -113,7 +119,7 @@ module fmp_lp_freq #(
   wire freq_grant = (owner == `FMP_OWNER_FREQ);
   wire stream_idle = ~apply_busy & ~(|lane_inflight);
   wire stream_done = stream_idle & ~(|lane_dirty);
-  wire drains_idle = ~rdc_drain_busy & ~osc_drain_busy & ~train_drain_busy;
+  wire drains_idle = ~rdc_drain_busy & ~osc_drain_busy & ~vref_drain_busy & ~train_drain_busy;
 
   // frequency states
   reg [`FMP_FREQ_STATE_W-1:0] state_reg;
@@ -519,6 +525,11 @@ module fmp_lp_freq #(
       .osc_meas_go(osc_meas_go),
       .osc_busy(osc_busy),
       .osc_drain_busy(osc_drain_busy),
+      .cfg_vref_en(cfg_vref_en),
+      .vref_due(vref_due),
+      .vref_meas_go(vref_meas_go),
+      .vref_busy(vref_busy),
+      .vref_drain_busy(vref_drain_busy),
       .train_busy(train_busy),
       .train_wake(train_wake),
       .train_start(train_start),
@@ -526,6 +537,7 @@ module fmp_lp_freq #(
       .rdc_clk_en(rdc_clk_en),
       .osc_clk_en(osc_clk_en),
       .seq_clk_en(seq_clk_en),
+      .vref_clk_en(vref_clk_en),
       .rdc_lane_served(rdc_lane_served),
       .rdc_fsp_change(rdc_fsp_change),
       .osc_word_set_valid(osc_word_set_valid),
