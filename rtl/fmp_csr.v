@@ -31,6 +31,7 @@ module fmp_csr #(
     output wire cfg_init_done,
     output wire cfg_rdc_en,
     output wire cfg_osc_en,
+    output wire cfg_vref_en,
     output wire [`FMP_MAX_CHANNELS-1:0] cfg_ch_en,
     output wire [`FMP_FSP_W-1:0] cfg_boot_fsp,
     output wire cfg_phymstr_esc_en,
@@ -67,6 +68,11 @@ module fmp_csr #(
     output wire [`FMP_INTERVAL_EXP_W-1:0] cfg_osc_int_min,
     output wire [`FMP_INTERVAL_EXP_W-1:0] cfg_osc_int_max,
     output wire [15:0] cfg_osc_rate_mark,
+    output wire [7:0] cfg_vref_threshold,
+    output wire [7:0] cfg_vref_quiet,
+    output wire [`FMP_INTERVAL_EXP_W-1:0] cfg_vref_int_min,
+    output wire [`FMP_INTERVAL_EXP_W-1:0] cfg_vref_int_max,
+    output wire [15:0] cfg_vref_high_mark,
     output wire [23:0] cfg_train_range,
     output wire [23:0] cfg_train_vref,
     output wire [2:0] cfg_train_program,
@@ -110,6 +116,8 @@ module fmp_csr #(
     input wire inj_busy,
     input wire [`FMP_INTERVAL_EXP_W-1:0] rdc_interval,
     input wire [`FMP_INTERVAL_EXP_W-1:0] osc_interval,
+    input wire [`FMP_INTERVAL_EXP_W-1:0] vref_interval,
+    input wire [`FMP_MAX_LANES-1:0] vref_hold,
     input wire [`FMP_MAX_LANES-1:0] lane_dirty,
     input wire [`FMP_MAX_LANES-1:0] lane_inflight,
     input wire [`FMP_AGE_W-1:0] worst_latency,
@@ -121,6 +129,7 @@ module fmp_csr #(
     input wire rdc_clk_en,
     input wire osc_clk_en,
     input wire seq_clk_en,
+    input wire vref_clk_en,
 
     // errors
     input wire [`FMP_ERR_W-1:0] err_set,
@@ -177,7 +186,7 @@ module fmp_csr #(
   wire reg_write = answer_reg & write_reg & ~access_error;
 
   // local decode at capture
-  localparam NUM_LOCAL = 8;
+  localparam NUM_LOCAL = 9;
   localparam L_ID = 0;
   localparam L_BUILD = 1;
   localparam L_COMMIT = 2;
@@ -186,8 +195,10 @@ module fmp_csr #(
   localparam L_LANE_STATE = 5;
   localparam L_IND_CTRL = 6;
   localparam L_FSP_SWITCH = 7;
+  localparam L_VREF_STATUS = 8;
 
   wire [NUM_LOCAL-1:0] local_next = {
+    capture_addr == `FMP_REG_VREF_STATUS_WORD,
     capture_addr == `FMP_REG_FSP_SWITCH_WORD,
     capture_addr == `FMP_REG_IND_CTRL_WORD,
     capture_addr == `FMP_REG_LANE_STATE_WORD,
@@ -222,9 +233,10 @@ module fmp_csr #(
   wire lane_state_hit = local_select_reg[L_LANE_STATE];
   wire ind_ctrl_hit = local_select_reg[L_IND_CTRL];
   wire fsp_switch_hit = local_select_reg[L_FSP_SWITCH];
+  wire vref_status_hit = local_select_reg[L_VREF_STATUS];
   wire ind_data_hit = |ind_data_select_reg;
   wire [IND_WORDS-1:0] ind_data_select = ind_data_select_reg;
-  wire read_only_hit = id_hit | build_hit | status_hit | lane_state_hit;
+  wire read_only_hit = id_hit | build_hit | status_hit | lane_state_hit | vref_status_hit;
 
   // commit request
   reg commit_pending_reg;
@@ -327,7 +339,7 @@ module fmp_csr #(
 
   // a START held for the sequencer while its clock is stopped counts as running
   wire train_running = train_busy | train_start_held;
-  wire table_locked = cfg_rdc_en | cfg_osc_en | train_running;
+  wire table_locked = cfg_rdc_en | cfg_osc_en | cfg_vref_en | train_running;
   wire ind_refused = (ind_start_write & ind_start_read) |
       ~(ind_to_cmd | ind_to_code | ind_to_train) |
       ind_index_bad |
@@ -383,6 +395,7 @@ module fmp_csr #(
       .cfg_init_done(cfg_init_done),
       .cfg_rdc_en(cfg_rdc_en),
       .cfg_osc_en(cfg_osc_en),
+      .cfg_vref_en(cfg_vref_en),
       .cfg_ch_en(cfg_ch_en),
       .cfg_boot_fsp(cfg_boot_fsp),
       .cfg_phymstr_esc_en(cfg_phymstr_esc_en),
@@ -449,6 +462,11 @@ module fmp_csr #(
       .cfg_osc_int_min(cfg_osc_int_min),
       .cfg_osc_int_max(cfg_osc_int_max),
       .cfg_osc_rate_mark(cfg_osc_rate_mark),
+      .cfg_vref_threshold(cfg_vref_threshold),
+      .cfg_vref_quiet(cfg_vref_quiet),
+      .cfg_vref_int_min(cfg_vref_int_min),
+      .cfg_vref_int_max(cfg_vref_int_max),
+      .cfg_vref_high_mark(cfg_vref_high_mark),
       .cfg_train_range(cfg_train_range),
       .cfg_train_vref(cfg_train_vref)
   );
@@ -475,6 +493,7 @@ module fmp_csr #(
       .rdc_clk_en(rdc_clk_en),
       .osc_clk_en(osc_clk_en),
       .seq_clk_en(seq_clk_en),
+      .vref_clk_en(vref_clk_en),
       .sat_valid(sat_valid),
       .sat_lane(sat_lane),
       .sat_group(sat_group),
@@ -518,6 +537,9 @@ module fmp_csr #(
   wire [31:0] lane_state_value =
       ({16'd0, lane_dirty} << `FMP_LANE_STATE_DIRTY_LSB) |
       ({16'd0, lane_inflight} << `FMP_LANE_STATE_IN_FLIGHT_LSB);
+  wire [31:0] vref_status_value =
+      ({27'd0, vref_interval} << `FMP_VREF_STATUS_INTERVAL_LSB) |
+      ({16'd0, vref_hold} << `FMP_VREF_STATUS_HOLD_LSB);
   wire [31:0] worst_value = {19'd0, worst_latency} << `FMP_WORST_LATENCY_CYCLES_LSB;
   wire [31:0] commit_value = {31'd0, commit_pending_reg} << `FMP_COMMIT_COMMIT_LSB;
   wire [31:0] switch_value = {31'd0, fsp_switch_busy | switch_start_reg} << `FMP_FSP_SWITCH_GO_LSB;
@@ -539,6 +561,7 @@ module fmp_csr #(
       ({32{build_hit}} & build_value) |
       ({32{status_hit}} & status_value) |
       ({32{lane_state_hit}} & lane_state_value) |
+      ({32{vref_status_hit}} & vref_status_value) |
       ({32{worst_hit}} & worst_value) |
       ({32{commit_hit}} & commit_value) |
       ({32{fsp_switch_hit}} & switch_value) |

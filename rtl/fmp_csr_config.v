@@ -16,6 +16,7 @@ module fmp_csr_config #(
     output wire cfg_init_done,
     output wire cfg_rdc_en,
     output wire cfg_osc_en,
+    output wire cfg_vref_en,
     output wire [`FMP_MAX_CHANNELS-1:0] cfg_ch_en,
     output wire [`FMP_FSP_W-1:0] cfg_boot_fsp,
     output wire cfg_phymstr_esc_en,
@@ -325,6 +326,7 @@ module fmp_csr_config #(
   assign cfg_init_done = ctrl[`FMP_CTRL_INIT_DONE_LSB];
   assign cfg_rdc_en = ctrl[`FMP_CTRL_RDC_EN_LSB];
   assign cfg_osc_en = ctrl[`FMP_CTRL_OSC_EN_LSB];
+  assign cfg_vref_en = ctrl[`FMP_CTRL_VREF_EN_LSB];
   assign cfg_ch_en = ctrl[`FMP_CTRL_CH_EN_LSB+:`FMP_CTRL_CH_EN_W];
   assign cfg_boot_fsp = ctrl[`FMP_CTRL_BOOT_FSP_LSB+:`FMP_CTRL_BOOT_FSP_W];
   assign cfg_phymstr_esc_en = ctrl[`FMP_CTRL_PHYMSTR_ESC_EN_LSB];

@@ -43,11 +43,16 @@ module fmp_csr_shadow (
     output wire [`FMP_INTERVAL_EXP_W-1:0] cfg_osc_int_min,
     output wire [`FMP_INTERVAL_EXP_W-1:0] cfg_osc_int_max,
     output wire [16-1:0] cfg_osc_rate_mark,
+    output wire [8-1:0] cfg_vref_threshold,
+    output wire [8-1:0] cfg_vref_quiet,
+    output wire [`FMP_INTERVAL_EXP_W-1:0] cfg_vref_int_min,
+    output wire [`FMP_INTERVAL_EXP_W-1:0] cfg_vref_int_max,
+    output wire [16-1:0] cfg_vref_high_mark,
     output wire [23:0] cfg_train_range,
     output wire [23:0] cfg_train_vref
 );
 
-  localparam NUM_SINGLES = 21;
+  localparam NUM_SINGLES = 23;
   localparam S_T_PHYUPD_RESP = 0;
   localparam S_PHYUPD_SEL = 1;
   localparam S_T_PHYMSTR_RESP = 2;
@@ -69,6 +74,8 @@ module fmp_csr_shadow (
   localparam S_OSC_INTERVAL = 18;
   localparam S_TRAIN_RANGE = 19;
   localparam S_TRAIN_VREF = 20;
+  localparam S_VREF_VOTE = 21;
+  localparam S_VREF_INTERVAL = 22;
 
   // bits outside the fields are constant zero and never used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -82,6 +89,8 @@ module fmp_csr_shadow (
 
   // decode at capture
   wire [NUM_SINGLES-1:0] single_hit = {
+    capture_addr == `FMP_REG_VREF_INTERVAL_WORD,
+    capture_addr == `FMP_REG_VREF_VOTE_WORD,
     capture_addr == `FMP_REG_TRAIN_VREF_WORD,
     capture_addr == `FMP_REG_TRAIN_RANGE_WORD,
     capture_addr == `FMP_REG_OSC_INTERVAL_WORD,
@@ -399,6 +408,32 @@ module fmp_csr_shadow (
       .active(active[32*S_TRAIN_VREF+:32])
   );
 
+  fmp_csr_shadow_word #(
+      .RESET(`FMP_VREF_VOTE_RESET),
+      .MASK (`FMP_VREF_VOTE_RW_MASK)
+  ) u_vref_vote (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write(write && single_select_reg[S_VREF_VOTE]),
+      .wdata(wdata),
+      .commit(commit),
+      .programmed(programmed[32*S_VREF_VOTE+:32]),
+      .active(active[32*S_VREF_VOTE+:32])
+  );
+
+  fmp_csr_shadow_word #(
+      .RESET(`FMP_VREF_INTERVAL_RESET),
+      .MASK (`FMP_VREF_INTERVAL_RW_MASK)
+  ) u_vref_interval (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write(write && single_select_reg[S_VREF_INTERVAL]),
+      .wdata(wdata),
+      .commit(commit),
+      .programmed(programmed[32*S_VREF_INTERVAL+:32]),
+      .active(active[32*S_VREF_INTERVAL+:32])
+  );
+
   // register arrays
   genvar i;
 
@@ -479,6 +514,11 @@ module fmp_csr_shadow (
   assign cfg_osc_int_min = active[32*S_OSC_INTERVAL+`FMP_OSC_INTERVAL_MIN_LSB+:`FMP_OSC_INTERVAL_MIN_W];
   assign cfg_osc_int_max = active[32*S_OSC_INTERVAL+`FMP_OSC_INTERVAL_MAX_LSB+:`FMP_OSC_INTERVAL_MAX_W];
   assign cfg_osc_rate_mark = active[32*S_OSC_INTERVAL+`FMP_OSC_INTERVAL_RATE_MARK_LSB+:`FMP_OSC_INTERVAL_RATE_MARK_W];
+  assign cfg_vref_threshold = active[32*S_VREF_VOTE+`FMP_VREF_VOTE_THRESHOLD_LSB+:`FMP_VREF_VOTE_THRESHOLD_W];
+  assign cfg_vref_quiet = active[32*S_VREF_VOTE+`FMP_VREF_VOTE_QUIET_LSB+:`FMP_VREF_VOTE_QUIET_W];
+  assign cfg_vref_int_min = active[32*S_VREF_INTERVAL+`FMP_VREF_INTERVAL_MIN_LSB+:`FMP_VREF_INTERVAL_MIN_W];
+  assign cfg_vref_int_max = active[32*S_VREF_INTERVAL+`FMP_VREF_INTERVAL_MAX_LSB+:`FMP_VREF_INTERVAL_MAX_W];
+  assign cfg_vref_high_mark = active[32*S_VREF_INTERVAL+`FMP_VREF_INTERVAL_HIGH_MARK_LSB+:`FMP_VREF_INTERVAL_HIGH_MARK_W];
   assign cfg_train_range = {
     active[32*S_TRAIN_RANGE+`FMP_TRAIN_RANGE_STEP_LSB+:`FMP_TRAIN_RANGE_STEP_W],
     active[32*S_TRAIN_RANGE+`FMP_TRAIN_RANGE_STOP_LSB+:`FMP_TRAIN_RANGE_STOP_W],

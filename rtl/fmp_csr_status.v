@@ -19,6 +19,7 @@ module fmp_csr_status #(
     input wire rdc_clk_en,
     input wire osc_clk_en,
     input wire seq_clk_en,
+    input wire vref_clk_en,
     input wire sat_valid,
     input wire [`FMP_LANE_W-1:0] sat_lane,
     input wire [`FMP_GROUP_SEL_W-1:0] sat_group,
@@ -27,12 +28,13 @@ module fmp_csr_status #(
 );
 
   localparam ERR_BITS = `FMP_ERR_IRQ_EN_EN_W;
-  localparam NUM_COUNTERS = 5;
+  localparam NUM_COUNTERS = 6;
   localparam SAT_W = `FMP_SAT_LANE_BYTE_LSB + `FMP_SAT_LANE_BYTE_W;
   localparam TRAIN_W = `FMP_TRAIN_ERR_LANES_W;
 
   // decode at capture
   wire [NUM_COUNTERS-1:0] counter_next = {
+    capture_addr == `FMP_REG_VREF_CG_LOW_WORD,
     capture_addr == `FMP_REG_SEQ_CG_LOW_WORD,
     capture_addr == `FMP_REG_OSC_CG_LOW_WORD,
     capture_addr == `FMP_REG_RDC_CG_LOW_WORD,
@@ -108,6 +110,7 @@ module fmp_csr_status #(
 
   // residency and window counters
   wire [NUM_COUNTERS-1:0] counter_event = {
+    lowpower_active & ~vref_clk_en,
     lowpower_active & ~seq_clk_en,
     lowpower_active & ~osc_clk_en,
     lowpower_active & ~rdc_clk_en,
