@@ -141,9 +141,9 @@ module fmp_csr_sva #(
 
 endmodule
 
-// active is every output of a shadowed register, 736 bits
+// active is every output of a shadowed register, 778 bits
 bind fmp_csr fmp_csr_sva #(
-  .ACTIVE_W(736)
+  .ACTIVE_W(778)
 ) u_fmp_csr_sva (
   .clk(clk),
   .rst_n(rst_n),
@@ -191,6 +191,11 @@ bind fmp_csr fmp_csr_sva #(
     cfg_osc_int_min,
     cfg_osc_int_max,
     cfg_osc_rate_mark,
+    cfg_vref_threshold,
+    cfg_vref_quiet,
+    cfg_vref_int_min,
+    cfg_vref_int_max,
+    cfg_vref_high_mark,
     cfg_train_range,
     cfg_train_vref
   }),

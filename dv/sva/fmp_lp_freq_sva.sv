@@ -105,10 +105,12 @@ module fmp_lp_freq_sva #(
   input wire delta_busy,
   input wire rdc_drain_busy,
   input wire osc_drain_busy,
+  input wire vref_drain_busy,
   input wire train_drain_busy,
   input wire rdc_clk_en,
   input wire osc_clk_en,
   input wire seq_clk_en,
+  input wire vref_clk_en,
   input wire lowpower_active,
   input wire [`FMP_FREQ_STATE_W-1:0] state_reg,
   input wire switch_reg,
@@ -301,8 +303,8 @@ module fmp_lp_freq_sva #(
   else $error("current set point changed outside a switch");
 
   a_discard_drained :
-  assert property (meas_discard |-> $past(!rdc_drain_busy && !osc_drain_busy && !train_drain_busy &&
-                                          !apply_busy))
+  assert property (meas_discard |-> $past(!rdc_drain_busy && !osc_drain_busy && !vref_drain_busy &&
+                                          !train_drain_busy && !apply_busy))
   else $error("measurements discarded before the trackers delivered their deltas");
 
   a_discard_landed :
@@ -311,8 +313,8 @@ module fmp_lp_freq_sva #(
 
   // the change held back only by a delta still in the code file
   c_drain_waits_for_delta :
-  cover property (state_reg == `FMP_FREQ_DRAIN && !rdc_drain_busy && !osc_drain_busy && !train_drain_busy &&
-                  !apply_busy && lane_inflight == '0 && delta_busy);
+  cover property (state_reg == `FMP_FREQ_DRAIN && !rdc_drain_busy && !osc_drain_busy && !vref_drain_busy &&
+                  !train_drain_busy && !apply_busy && lane_inflight == '0 && delta_busy);
 
   a_switch_busy :
   assert property (fsp_switch_busy |-> switch_reg && state_reg != `FMP_FREQ_IDLE)
@@ -331,6 +333,10 @@ module fmp_lp_freq_sva #(
   assert property (train_drain_busy |-> seq_clk_en)
   else $error("sequencer clock stopped while it drains");
 
+  a_vref_enable :
+  assert property (vref_drain_busy |-> vref_clk_en)
+  else $error("read VREF clock stopped while it drains");
+
   // once stopped in a residency, a tracker clock stays stopped until it ends
   a_rdc_stays_low :
   assert property (lowpower_active && $past(lowpower_active) && !$past(rdc_clk_en) |-> !rdc_clk_en)
@@ -340,8 +346,13 @@ module fmp_lp_freq_sva #(
   assert property (lowpower_active && $past(lowpower_active) && !$past(osc_clk_en) |-> !osc_clk_en)
   else $error("oscillator clock enable rose again in a residency");
 
+  a_vref_stays_low :
+  assert property (lowpower_active && $past(lowpower_active) && !$past(vref_clk_en) |-> !vref_clk_en)
+  else $error("read VREF clock enable rose again in a residency");
+
   a_reset_enables :
-  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> rdc_clk_en && osc_clk_en && seq_clk_en)
+  assert property (@(posedge clk) disable iff (1'b0) !rst_n |-> rdc_clk_en && osc_clk_en && seq_clk_en &&
+                   vref_clk_en)
   else $error("gated clock stopped in reset");
 
   // reset is applied at the clock edge, so the check starts in its second cycle
@@ -406,10 +417,12 @@ bind fmp_lp_freq fmp_lp_freq_sva #(
   .delta_busy(delta_busy),
   .rdc_drain_busy(rdc_drain_busy),
   .osc_drain_busy(osc_drain_busy),
+  .vref_drain_busy(vref_drain_busy),
   .train_drain_busy(train_drain_busy),
   .rdc_clk_en(rdc_clk_en),
   .osc_clk_en(osc_clk_en),
   .seq_clk_en(seq_clk_en),
+  .vref_clk_en(vref_clk_en),
   .lowpower_active(lowpower_active),
   .state_reg(state_reg),
   .switch_reg(switch_reg),
