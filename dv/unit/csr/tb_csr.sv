@@ -77,6 +77,8 @@ module tb_csr;
   logic inj_busy = 1'b0;
   logic [`FMP_INTERVAL_EXP_W-1:0] rdc_interval = '0;
   logic [`FMP_INTERVAL_EXP_W-1:0] osc_interval = '0;
+  logic [`FMP_INTERVAL_EXP_W-1:0] vref_interval = '0;
+  logic [`FMP_MAX_LANES-1:0] vref_hold = '0;
   logic [`FMP_MAX_LANES-1:0] lane_dirty = '0;
   logic [`FMP_MAX_LANES-1:0] lane_inflight = '0;
   logic [`FMP_AGE_W-1:0] worst_latency = '0;
@@ -85,6 +87,7 @@ module tb_csr;
   logic rdc_clk_en = 1'b1;
   logic osc_clk_en = 1'b1;
   logic seq_clk_en = 1'b1;
+  logic vref_clk_en = 1'b1;
   logic [`FMP_ERR_W-1:0] err_set = '0;
   logic sat_valid = 1'b0;
   logic [`FMP_LANE_W-1:0] sat_lane = '0;
@@ -96,6 +99,7 @@ module tb_csr;
   logic cfg_init_done;
   logic cfg_rdc_en;
   logic cfg_osc_en;
+  logic cfg_vref_en;
   logic [`FMP_MAX_CHANNELS-1:0] cfg_ch_en;
   logic [`FMP_FSP_W-1:0] cfg_boot_fsp;
   logic cfg_phymstr_esc_en;
@@ -132,6 +136,11 @@ module tb_csr;
   logic [`FMP_INTERVAL_EXP_W-1:0] cfg_osc_int_min;
   logic [`FMP_INTERVAL_EXP_W-1:0] cfg_osc_int_max;
   logic [15:0] cfg_osc_rate_mark;
+  logic [7:0] cfg_vref_threshold;
+  logic [7:0] cfg_vref_quiet;
+  logic [`FMP_INTERVAL_EXP_W-1:0] cfg_vref_int_min;
+  logic [`FMP_INTERVAL_EXP_W-1:0] cfg_vref_int_max;
+  logic [15:0] cfg_vref_high_mark;
   logic [23:0] cfg_train_range;
   logic [23:0] cfg_train_vref;
   logic [2:0] cfg_train_program;
@@ -181,6 +190,7 @@ module tb_csr;
     .cfg_init_done(cfg_init_done),
     .cfg_rdc_en(cfg_rdc_en),
     .cfg_osc_en(cfg_osc_en),
+    .cfg_vref_en(cfg_vref_en),
     .cfg_ch_en(cfg_ch_en),
     .cfg_boot_fsp(cfg_boot_fsp),
     .cfg_phymstr_esc_en(cfg_phymstr_esc_en),
@@ -217,6 +227,11 @@ module tb_csr;
     .cfg_osc_int_min(cfg_osc_int_min),
     .cfg_osc_int_max(cfg_osc_int_max),
     .cfg_osc_rate_mark(cfg_osc_rate_mark),
+    .cfg_vref_threshold(cfg_vref_threshold),
+    .cfg_vref_quiet(cfg_vref_quiet),
+    .cfg_vref_int_min(cfg_vref_int_min),
+    .cfg_vref_int_max(cfg_vref_int_max),
+    .cfg_vref_high_mark(cfg_vref_high_mark),
     .cfg_train_range(cfg_train_range),
     .cfg_train_vref(cfg_train_vref),
     .cfg_train_program(cfg_train_program),
@@ -256,6 +271,8 @@ module tb_csr;
     .inj_busy(inj_busy),
     .rdc_interval(rdc_interval),
     .osc_interval(osc_interval),
+    .vref_interval(vref_interval),
+    .vref_hold(vref_hold),
     .lane_dirty(lane_dirty),
     .lane_inflight(lane_inflight),
     .worst_latency(worst_latency),
@@ -265,6 +282,7 @@ module tb_csr;
     .rdc_clk_en(rdc_clk_en),
     .osc_clk_en(osc_clk_en),
     .seq_clk_en(seq_clk_en),
+    .vref_clk_en(vref_clk_en),
     .err_set(err_set),
     .sat_valid(sat_valid),
     .sat_lane(sat_lane),
@@ -283,6 +301,7 @@ module tb_csr;
     cfg_meas_age_hard, cfg_read_latency, cfg_read_tolerance, cfg_rdc_threshold, cfg_rdc_quiet,
     cfg_rdc_int_min, cfg_rdc_int_max, cfg_rdc_high_mark, cfg_osc_run, cfg_osc_scale,
     cfg_osc_coef, cfg_osc_hysteresis, cfg_osc_int_min, cfg_osc_int_max, cfg_osc_rate_mark,
+    cfg_vref_en, cfg_vref_threshold, cfg_vref_quiet, cfg_vref_int_min, cfg_vref_int_max, cfg_vref_high_mark,
     cfg_train_range, cfg_train_vref, cfg_train_program, cfg_train_lanes, cfg_freq_map,
     cfg_freq_valid, cfg_refresh_match, cfg_refresh_mask, cfg_rank_mask, cfg_rank0_sel,
     cfg_rank1_sel, cfg_operand_mask, cfg_operand_shift, cfg_slot_start, cfg_slot_len,
@@ -341,10 +360,10 @@ module tb_csr;
         (32'(NUM_FSP) << `FMP_BUILD_FSPS_LSB) | (32'(NUM_LANES) << `FMP_BUILD_LANES_LSB),
         32'd0, K_RO);
     add("CTRL", `FMP_REG_CTRL,
-        `RST(CTRL, INIT_DONE) | `RST(CTRL, RDC_EN) | `RST(CTRL, OSC_EN) |
+        `RST(CTRL, INIT_DONE) | `RST(CTRL, RDC_EN) | `RST(CTRL, OSC_EN) | `RST(CTRL, VREF_EN) |
         (CH_PRESENT << `FMP_CTRL_CH_EN_LSB) | `RST(CTRL, BOOT_FSP) |
         `RST(CTRL, PHYMSTR_ESC_EN) | `RST(CTRL, REFRESH_ALIGN_EN),
-        `MSK(CTRL, INIT_DONE) | `MSK(CTRL, RDC_EN) | `MSK(CTRL, OSC_EN) |
+        `MSK(CTRL, INIT_DONE) | `MSK(CTRL, RDC_EN) | `MSK(CTRL, OSC_EN) | `MSK(CTRL, VREF_EN) |
         (CH_PRESENT << `FMP_CTRL_CH_EN_LSB) | `MSK(CTRL, BOOT_FSP) |
         `MSK(CTRL, PHYMSTR_ESC_EN) | `MSK(CTRL, REFRESH_ALIGN_EN),
         K_RW);
@@ -376,6 +395,8 @@ module tb_csr;
     add("RDC_CG_LOW", `FMP_REG_RDC_CG_LOW, `RST(RDC_CG_LOW, COUNT), 32'd0, K_WC);
     add("OSC_CG_LOW", `FMP_REG_OSC_CG_LOW, `RST(OSC_CG_LOW, COUNT), 32'd0, K_WC);
     add("SEQ_CG_LOW", `FMP_REG_SEQ_CG_LOW, `RST(SEQ_CG_LOW, COUNT), 32'd0, K_WC);
+    add("VREF_CG_LOW", `FMP_REG_VREF_CG_LOW, `RST(VREF_CG_LOW, COUNT), 32'd0, K_WC);
+    add("VREF_STATUS", `FMP_REG_VREF_STATUS, `RST(VREF_STATUS, INTERVAL) | `RST(VREF_STATUS, HOLD), 32'd0, K_RO);
     add("LANE_STATE", `FMP_REG_LANE_STATE,
         `RST(LANE_STATE, DIRTY) | `RST(LANE_STATE, IN_FLIGHT), 32'd0, K_RO);
 
@@ -424,6 +445,11 @@ module tb_csr;
     add("TRAIN_VREF", `FMP_REG_TRAIN_VREF,
         `RST(TRAIN_VREF, START) | `RST(TRAIN_VREF, STOP) | `RST(TRAIN_VREF, STEP),
         `MSK(TRAIN_VREF, START) | `MSK(TRAIN_VREF, STOP) | `MSK(TRAIN_VREF, STEP), K_SHADOW);
+    add("VREF_VOTE", `FMP_REG_VREF_VOTE, `RST(VREF_VOTE, THRESHOLD) | `RST(VREF_VOTE, QUIET),
+        `MSK(VREF_VOTE, THRESHOLD) | `MSK(VREF_VOTE, QUIET), K_SHADOW);
+    add("VREF_INTERVAL", `FMP_REG_VREF_INTERVAL,
+        `RST(VREF_INTERVAL, MIN) | `RST(VREF_INTERVAL, MAX) | `RST(VREF_INTERVAL, HIGH_MARK),
+        `MSK(VREF_INTERVAL, MIN) | `MSK(VREF_INTERVAL, MAX) | `MSK(VREF_INTERVAL, HIGH_MARK), K_SHADOW);
     for (int i = 0; i < `FMP_REG_T_LP_WAKEUP_COUNT; i++) begin
       add($sformatf("T_LP_WAKEUP%0d", i), `FMP_REG_T_LP_WAKEUP + i * `FMP_REG_T_LP_WAKEUP_STRIDE,
           `VEC(T_LP_WAKEUP, CYCLES, i), `MSK(T_LP_WAKEUP, CYCLES), K_SHADOW);
@@ -503,6 +529,7 @@ module tb_csr;
         rdc_clk_en = 1'b0;
         osc_clk_en = 1'b0;
         seq_clk_en = 1'b0;
+        vref_clk_en = 1'b0;
       end
       default: ;
     endcase
@@ -518,6 +545,7 @@ module tb_csr;
     rdc_clk_en = 1'b1;
     osc_clk_en = 1'b1;
     seq_clk_en = 1'b1;
+    vref_clk_en = 1'b1;
   endtask
 
   task automatic apb(input bit write, input int addr, input logic [31:0] data,
@@ -604,6 +632,7 @@ module tb_csr;
     train = model(`FMP_REG_TRAIN_CTRL);
     check_value(32'(cfg_init_done), `FLD(ctrl, CTRL, INIT_DONE), {when, " cfg_init_done"});
     check_value(32'(cfg_rdc_en), `FLD(ctrl, CTRL, RDC_EN), {when, " cfg_rdc_en"});
+    check_value(32'(cfg_vref_en), `FLD(ctrl, CTRL, VREF_EN), {when, " cfg_vref_en"});
     check_value(32'(cfg_osc_en), `FLD(ctrl, CTRL, OSC_EN), {when, " cfg_osc_en"});
     check_value(32'(cfg_ch_en), `FLD(ctrl, CTRL, CH_EN), {when, " cfg_ch_en"});
     check_value(32'(cfg_boot_fsp), `FLD(ctrl, CTRL, BOOT_FSP), {when, " cfg_boot_fsp"});
@@ -667,6 +696,16 @@ module tb_csr;
                 {when, " cfg_rdc_int_max"});
     check_value(32'(cfg_rdc_high_mark), `FLD(model(`FMP_REG_RDC_INTERVAL), RDC_INTERVAL, HIGH_MARK),
                 {when, " cfg_rdc_high_mark"});
+    check_value(32'(cfg_vref_threshold), `FLD(model(`FMP_REG_VREF_VOTE), VREF_VOTE, THRESHOLD),
+                {when, " cfg_vref_threshold"});
+    check_value(32'(cfg_vref_quiet), `FLD(model(`FMP_REG_VREF_VOTE), VREF_VOTE, QUIET),
+                {when, " cfg_vref_quiet"});
+    check_value(32'(cfg_vref_int_min), `FLD(model(`FMP_REG_VREF_INTERVAL), VREF_INTERVAL, MIN),
+                {when, " cfg_vref_int_min"});
+    check_value(32'(cfg_vref_int_max), `FLD(model(`FMP_REG_VREF_INTERVAL), VREF_INTERVAL, MAX),
+                {when, " cfg_vref_int_max"});
+    check_value(32'(cfg_vref_high_mark), `FLD(model(`FMP_REG_VREF_INTERVAL), VREF_INTERVAL, HIGH_MARK),
+                {when, " cfg_vref_high_mark"});
     check_value(32'(cfg_osc_run), `FLD(model(`FMP_REG_OSC_RUN), OSC_RUN, CYCLES), {when, " cfg_osc_run"});
     check_value(cfg_osc_scale, `FLD(model(`FMP_REG_OSC_SCALE), OSC_SCALE, K), {when, " cfg_osc_scale"});
     check_value(32'(cfg_osc_coef), `FLD(model(`FMP_REG_OSC_FILTER), OSC_FILTER, COEF),
@@ -1020,9 +1059,9 @@ module tb_csr;
     logic [`FMP_IND_DATA_W-1:0] word;
     int holes[12];
 
-    prog[`FMP_REG_CTRL] &= ~(`MSK(CTRL, RDC_EN) | `MSK(CTRL, OSC_EN));
+    prog[`FMP_REG_CTRL] &= ~(`MSK(CTRL, RDC_EN) | `MSK(CTRL, OSC_EN) | `MSK(CTRL, VREF_EN));
     write_reg(`FMP_REG_CTRL, prog[`FMP_REG_CTRL], "CTRL");
-    holes = '{16'h0038, 16'h00fc, 16'h0164, 16'h017c, 16'h01c0, 16'h020c, 16'h0244, 16'h02c0,
+    holes = '{16'h0040, 16'h00fc, 16'h016c, 16'h017c, 16'h01c0, 16'h020c, 16'h0244, 16'h02c0,
               16'h0314, 16'h044c, 16'h0500, 16'hfffc};
     snapshot();
     starts = ind_starts;
@@ -1103,13 +1142,14 @@ module tb_csr;
     check(err && waits == 0, "write to the training results not refused");
 
     // table writes while tracking or training
-    for (int cause = 0; cause < 3; cause++) begin
+    for (int cause = 0; cause < 4; cause++) begin
       for (int target = `FMP_IND_CMDTAB; target <= `FMP_IND_PATTERN; target++) begin
-        if (cause == 2) train_busy = 1'b1;
-        else begin
-          write_reg(`FMP_REG_CTRL, prog[`FMP_REG_CTRL] |
-                    (cause == 0 ? `MSK(CTRL, RDC_EN) : `MSK(CTRL, OSC_EN)), "CTRL");
-        end
+        case (cause)
+          0: write_reg(`FMP_REG_CTRL, prog[`FMP_REG_CTRL] | `MSK(CTRL, RDC_EN), "CTRL");
+          1: write_reg(`FMP_REG_CTRL, prog[`FMP_REG_CTRL] | `MSK(CTRL, OSC_EN), "CTRL");
+          2: write_reg(`FMP_REG_CTRL, prog[`FMP_REG_CTRL] | `MSK(CTRL, VREF_EN), "CTRL");
+          default: train_busy = 1'b1;
+        endcase
         indirect(1'b1, target, 1, random_word(), waits, err);
         check(err && waits == 0, $sformatf("table write refused for cause %0d target %0d", cause, target));
         train_busy = 1'b0;
@@ -1146,7 +1186,7 @@ module tb_csr;
     int index;
     int starts;
 
-    prog[`FMP_REG_CTRL] &= ~(`MSK(CTRL, RDC_EN) | `MSK(CTRL, OSC_EN));
+    prog[`FMP_REG_CTRL] &= ~(`MSK(CTRL, RDC_EN) | `MSK(CTRL, OSC_EN) | `MSK(CTRL, VREF_EN));
     write_reg(`FMP_REG_CTRL, prog[`FMP_REG_CTRL], "CTRL");
     for (int i = 0; i < `FMP_CMDTAB_DEPTH; i++) cmd_mem[i] = random_word();
     for (int i = 0; i < `FMP_PAT_DEPTH; i++) pattern_mem[i] = random_word();
@@ -1351,15 +1391,15 @@ module tb_csr;
   endtask
 
   task automatic test_counters();
-    int count[5];
-    int addr[5];
+    int count[6];
+    int addr[6];
     logic [31:0] rdata;
     bit err;
     int waits;
 
     addr = '{`FMP_REG_WIN_COUNT, `FMP_REG_LP_CYCLES, `FMP_REG_RDC_CG_LOW, `FMP_REG_OSC_CG_LOW,
-             `FMP_REG_SEQ_CG_LOW};
-    for (int i = 0; i < 5; i++) begin
+             `FMP_REG_SEQ_CG_LOW, `FMP_REG_VREF_CG_LOW};
+    for (int i = 0; i < 6; i++) begin
       write_reg(addr[i], $urandom(), "counter clear");
       count[i] = 0;
     end
@@ -1370,24 +1410,26 @@ module tb_csr;
       rdc_clk_en = $urandom_range(0, 1);
       osc_clk_en = $urandom_range(0, 1);
       seq_clk_en = $urandom_range(0, 1);
+      vref_clk_en = $urandom_range(0, 1);
       count[0] += win_event;
       count[1] += lowpower_active;
       count[2] += lowpower_active & !rdc_clk_en;
       count[3] += lowpower_active & !osc_clk_en;
       count[4] += lowpower_active & !seq_clk_en;
+      count[5] += lowpower_active & !vref_clk_en;
     end
     @(negedge clk);
     hook_off();
-    for (int i = 0; i < 5; i++) expect_reg(addr[i], count[i], $sformatf("counter %0d", i));
+    for (int i = 0; i < 6; i++) expect_reg(addr[i], count[i], $sformatf("counter %0d", i));
 
     // any write clears, an event in the same cycle included
     apb(1'b1, addr[0], 32'd0, rdata, err, waits, H_WIN_EVENT);
     expect_reg(addr[0], 32'd0, "WIN_COUNT cleared with an event");
-    for (int i = 1; i < 5; i++) begin
+    for (int i = 1; i < 6; i++) begin
       apb(1'b1, addr[i], $urandom(), rdata, err, waits, H_LOWPOWER);
       expect_reg(addr[i], 32'd0, $sformatf("counter %0d cleared with an event", i));
     end
-    for (int i = 0; i < 5; i++) begin
+    for (int i = 0; i < 6; i++) begin
       if (i == 0) expect_reg(addr[i], 32'd0, "WIN_COUNT");
     end
 
@@ -1398,7 +1440,7 @@ module tb_csr;
 
     // saturation
     @(negedge clk);
-    force dut.u_status.counter_reg = {5{32'hffff_fffd}};
+    force dut.u_status.counter_reg = {6{32'hffff_fffd}};
     @(negedge clk);
     release dut.u_status.counter_reg;
     for (int i = 0; i < 6; i++) begin
@@ -1408,8 +1450,8 @@ module tb_csr;
       @(negedge clk);
       hook_off();
     end
-    for (int i = 0; i < 5; i++) expect_reg(addr[i], 32'hffff_ffff, $sformatf("counter %0d saturated", i));
-    for (int i = 0; i < 5; i++) write_reg(addr[i], 32'd0, "counter clear");
+    for (int i = 0; i < 6; i++) expect_reg(addr[i], 32'hffff_ffff, $sformatf("counter %0d saturated", i));
+    for (int i = 0; i < 6; i++) write_reg(addr[i], 32'd0, "counter clear");
   endtask
 
   task automatic test_live();
@@ -1429,6 +1471,8 @@ module tb_csr;
       inj_busy = $urandom();
       rdc_interval = $urandom();
       osc_interval = $urandom();
+      vref_interval = $urandom();
+      vref_hold = $urandom();
       lane_dirty = $urandom();
       lane_inflight = $urandom();
       worst_latency = $urandom();
@@ -1439,6 +1483,8 @@ module tb_csr;
           (32'(rdc_interval) << `FMP_STATUS_RDC_INTERVAL_LSB) |
           (32'(osc_interval) << `FMP_STATUS_OSC_INTERVAL_LSB);
       expect_reg(`FMP_REG_STATUS, expected, "STATUS");
+      expect_reg(`FMP_REG_VREF_STATUS, (32'(vref_interval) << `FMP_VREF_STATUS_INTERVAL_LSB) |
+                 (32'(vref_hold) << `FMP_VREF_STATUS_HOLD_LSB), "VREF_STATUS");
       expect_reg(`FMP_REG_LANE_STATE, (32'(lane_inflight) << `FMP_LANE_STATE_IN_FLIGHT_LSB) |
                  (32'(lane_dirty) << `FMP_LANE_STATE_DIRTY_LSB), "LANE_STATE");
       expect_reg(`FMP_REG_WORST_LATENCY, 32'(worst_latency) << `FMP_WORST_LATENCY_CYCLES_LSB,
@@ -1453,6 +1499,8 @@ module tb_csr;
     inj_busy = 1'b0;
     rdc_interval = '0;
     osc_interval = '0;
+    vref_interval = '0;
+    vref_hold = '0;
     lane_dirty = '0;
     lane_inflight = '0;
 
