@@ -1,0 +1,3 @@
++incdir+rtl
+rtl/fmp_lp_clock_enables.v
+dv/unit/lp_freq/tb_lp_clock_enables.sv
