@@ -517,12 +517,13 @@ module tb_lp_freq;
   task automatic test_selfrefresh();
     longint ack_cycle;
     logic [31:0] lp_cycles;
-    logic [31:0] low[3];
+    logic [31:0] low[4];
     wait_owner_none(1000);
     write_reg(`FMP_REG_LP_CYCLES, 32'd0);
     write_reg(`FMP_REG_RDC_CG_LOW, 32'd0);
     write_reg(`FMP_REG_OSC_CG_LOW, 32'd0);
     write_reg(`FMP_REG_SEQ_CG_LOW, 32'd0);
+    write_reg(`FMP_REG_VREF_CG_LOW, 32'd0);
     @(negedge clk);
     lp_enter(1'b1, 1'b1, 3, ack_cycle);
     repeat (20000) @(posedge clk);
@@ -531,10 +532,12 @@ module tb_lp_freq;
     read_reg(`FMP_REG_RDC_CG_LOW, low[0]);
     read_reg(`FMP_REG_OSC_CG_LOW, low[1]);
     read_reg(`FMP_REG_SEQ_CG_LOW, low[2]);
+    read_reg(`FMP_REG_VREF_CG_LOW, low[3]);
     check(lp_cycles >= 20000, $sformatf("LP_CYCLES %0d", lp_cycles));
-    for (int k = 0; k < 3; k++)
+    for (int k = 0; k < 4; k++)
       check(low[k] * 100 >= lp_cycles * 95, $sformatf("clock enable %0d low in %0d of %0d cycles", k, low[k], lp_cycles));
     $display("RESULT lp_selfrefresh enables low %0d %0d %0d of %0d cycles", low[0], low[1], low[2], lp_cycles);
+    $display("RESULT lp_selfrefresh vref enable low %0d of %0d cycles", low[3], lp_cycles);
   endtask
 
   // low-power requests at the hard age: refused in their cycle 1, never
@@ -918,6 +921,114 @@ module tb_lp_freq;
     expect_err(`FMP_ERR_DELTA_STALE, 1'b0, "change behind a held delta");
   endtask
 
+  // the VREF tracker's clock runs in every discard and in reset
+  always @(posedge clk) begin
+    if (dut.u_lp_freq.meas_discard) check(dut.u_lp_freq.vref_clk_en, "read VREF clock stopped at a discard");
+    if (!dut.u_lp_freq.rst_n) check(dut.u_lp_freq.vref_clk_en, "read VREF clock stopped in reset");
+  end
+
+  // a read VREF tracker that drains at the entry of a residency keeps its clock until the
+  // drain ends, then stays stopped to the end although it is still busy
+  task automatic test_vref_gate();
+    localparam int DRAIN_HOLD = 50;
+    localparam int GATED = 600;
+    longint ack_cycle;
+    logic [31:0] lp_cycles;
+    logic [31:0] low;
+    int drained = 0;
+    int count = 0;
+    wait_owner_none(1000);
+    write_reg(`FMP_REG_LP_CYCLES, 32'd0);
+    write_reg(`FMP_REG_VREF_CG_LOW, 32'd0);
+
+    @(negedge clk);
+    force dut.u_lp_freq.vref_busy = 1'b1;
+    force dut.u_lp_freq.vref_drain_busy = 1'b1;
+    #1;
+    check(dut.u_lp_freq.vref_clk_en, "read VREF clock stopped while busy outside a residency");
+    lp_enter(1'b1, 1'b1, 3, ack_cycle);
+    repeat (DRAIN_HOLD) begin
+      check(dut.u_lp_freq.vref_clk_en, "read VREF clock stopped while it drains in a residency");
+      if (dut.u_lp_freq.lowpower_active) drained++;
+      @(posedge clk);
+      #1;
+    end
+    @(negedge clk);
+    force dut.u_lp_freq.vref_drain_busy = 1'b0;
+    #1;
+    repeat (GATED) begin
+      check(!dut.u_lp_freq.vref_clk_en, "read VREF clock running in a residency after its drain");
+      @(posedge clk);
+      #1;
+    end
+    lp_exit(128);
+    while (!dut.u_lp_freq.vref_clk_en && count < 8) begin
+      @(posedge clk);
+      #1;
+      count++;
+    end
+    check(dut.u_lp_freq.vref_clk_en, "busy read VREF tracker not clocked after the residency");
+    @(negedge clk);
+    release dut.u_lp_freq.vref_busy;
+    release dut.u_lp_freq.vref_drain_busy;
+
+    read_reg(`FMP_REG_LP_CYCLES, lp_cycles);
+    read_reg(`FMP_REG_VREF_CG_LOW, low);
+    check(lp_cycles >= DRAIN_HOLD + GATED, $sformatf("LP_CYCLES %0d", lp_cycles));
+    check(low == lp_cycles - 32'(drained), $sformatf("VREF_CG_LOW %0d, expected %0d of %0d cycles less %0d drained",
+                                                     low, lp_cycles - 32'(drained), lp_cycles, drained));
+    $display("RESULT lp_vref_gate drained %0d cycles, enable low %0d of %0d", drained, low, lp_cycles);
+  endtask
+
+  // a frequency change waits for the read VREF tracker's drain, like the others
+  task automatic test_vref_freq_drain();
+    localparam int HOLD = 40;
+    logic [31:0] data;
+    int count = 0;
+    longint start_beats;
+    wait_owner_none(1000);
+    read_reg(`FMP_REG_STATUS, data);
+    check(status_fsp(data) == 0, "VREF drain case not set up on set point 0");
+
+    @(negedge clk);
+    force dut.u_lp_freq.vref_drain_busy = 1'b1;
+    start_beats = beats;
+    dfi_frequency = 5'(FREQ_GOOD);
+    dfi_init_start = 1'b1;
+    while (count < HOLD) begin
+      @(posedge clk);
+      #1;
+      count++;
+      check(dut.cur_fsp == 0, "current set point changed while the read VREF tracker drains");
+      check(!dut.meas_discard, "measurements discarded while the read VREF tracker drains");
+    end
+    check(beats == start_beats, "stream started while the read VREF tracker drains");
+
+    @(negedge clk);
+    release dut.u_lp_freq.vref_drain_busy;
+    count = 0;
+    while (dut.cur_fsp != NF - 1 && count < 8) begin
+      @(posedge clk);
+      #1;
+      count++;
+    end
+    check(dut.cur_fsp == NF - 1 && count <= 2,
+          $sformatf("set point changed %0d cycles after the read VREF drain ended", count));
+    repeat (HOLD) @(posedge clk);
+    @(negedge clk);
+    dfi_init_start = 1'b0;
+    count = 0;
+    while (!dfi_init_complete && count < 2000) begin
+      @(posedge clk);
+      count++;
+    end
+    check(dfi_init_complete, "change after the read VREF drain did not complete");
+    check(beats - start_beats == 3 * NL, $sformatf("change after the read VREF drain streamed %0d beats",
+                                                   beats - start_beats));
+    read_reg(`FMP_REG_STATUS, data);
+    check(status_fsp(data) == NF - 1, "change behind the read VREF drain did not make the target current");
+  endtask
+
   initial begin
     logic [31:0] data;
     psel = 1'b0;
@@ -962,6 +1073,8 @@ module tb_lp_freq;
     test_lp_ctrl_long();
     test_lp_release_in_lane();
     test_freq_delta_wait();
+    test_vref_gate();
+    test_vref_freq_drain();
 
     repeat (20) @(posedge clk);
     if (errors == 0) $display("TEST PASSED");
