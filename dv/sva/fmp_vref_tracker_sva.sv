@@ -140,11 +140,14 @@ module fmp_vref_tracker_sva #(
     interval_exp >= cfg_vref_int_min && interval_exp <= cfg_vref_int_max)
   else $error("interval exponent outside its limits");
 
-  // a measurement open across a set point change or a discard adds no votes
+  // a measurement open across a set point change or a discard adds no votes;
+  // one taken at the first edge of a window comes before any vote
+  logic go_prev;
   logic moved;
 
   always_ff @(posedge clk) begin
-    moved <= rst_n && meas_go && !meas_end && (moved || fsp_change || meas_discard);
+    go_prev <= rst_n && meas_go;
+    moved <= rst_n && meas_go && !meas_end && (moved || (go_prev && (fsp_change || meas_discard)));
   end
 
   a_moved_not_added :
