@@ -460,6 +460,7 @@ module tb_vref_tracker;
   end
 
   // stimulus, driven right after the falling edge
+  bit random_clears = 0;
   int early_rate[NUM_LANES];
   int late_rate[NUM_LANES];
   int forced_vote[NUM_LANES];
@@ -613,7 +614,7 @@ module tb_vref_tracker;
             stop = 1;
             break;
           end
-          if ($urandom_range(3) == 0 && !steps_outstanding()) clear_request = $urandom();
+          if (random_clears && $urandom_range(3) == 0 && !steps_outstanding()) clear_request = $urandom();
         end
         if (n < returns - 1) next_cycle();
       end
@@ -820,6 +821,35 @@ module tb_vref_tracker;
     cfg_vref_high_mark = 16'd96;
   endtask
 
+  // the interval at the ends of its range: a halving at exponent 0 and a
+  // doubling at 31 stay where they are
+  task automatic set_limits(input int low, input int high);
+    cfg_vref_int_min = low;
+    cfg_vref_int_max = high;
+    model_exp = clamp_interval(model_exp);
+  endtask
+
+  task automatic directed_limits();
+    int halved = halvings;
+    int doubled = doublings;
+    wait_idle();
+    repeat (hold_max + 5) next_cycle();
+    cfg_vref_threshold = 8'd255;
+    set_limits(0, 0);
+    cfg_vref_high_mark = 16'd0;
+    set_exact(0, 10);
+    measure(KIND_OK, 1, 1);
+    set_limits(31, 31);
+    cfg_vref_high_mark = 16'hffff;
+    cfg_vref_quiet = 8'd1;
+    measure(KIND_OK, 1, 1);
+    set_limits(3, 8);
+    measure(KIND_OK, 1, 1);
+    if (halvings != halved + 1 || doublings != doubled + 2) fail("interval limits not reached");
+    cfg_vref_high_mark = 16'd96;
+    cfg_vref_quiet = 8'd3;
+  endtask
+
   task automatic random_measurements(input int count);
     for (int n = 0; n < count; n++) begin
       int pick = $urandom_range(99);
@@ -905,6 +935,8 @@ module tb_vref_tracker;
     directed_saturation();
     directed_clears();
     directed_ramp();
+    directed_limits();
+    random_clears = 1;
     random_measurements(measurements);
     wait_idle();
 
