@@ -1189,6 +1189,85 @@ lower ``MEAS_AGE_HARD``, because measurements at the minimum interval wait for
 the measurement age. The small build's firmware sets ``HIGH_MARK`` to 4,
 because its sum covers 18 bits instead of 144.
 
+Read VREF tracker
+~~~~~~~~~~~~~~~~~
+
+Each capture of the VREF_TRACK sequence (slot 9) whose command had the
+vertical flag gives, for every bit of every lane of the rank and every beat,
+a low sample on ``s_rd_early`` taken with the receiver reference at the
+lane's read VREF (BYTE code 5) minus its VREF monitor offset (BYTE code 7),
+and a high sample on ``s_rd_late`` at the read VREF plus the offset, both at
+the bit's RD code. The votes of a lane are summed over its nine bits and four
+beats:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Low sample
+     - High sample
+     - Vote
+   * - wrong
+     - right
+     - +1 (the eye lies higher)
+   * - right
+     - wrong
+     - -1 (the eye lies lower)
+   * - right or wrong
+     - the same
+     - 0
+
+Only returns routed to the VREF requester with the vertical flag and the
+pattern capture kind vote. A return to the VREF requester without the flag
+casts no vote and sets no error bit. The samples of a lane on hold in the
+cycle of its return are ignored.
+
+A measurement's votes are staged per lane (signed, saturating at -2048 and
+2047) and added to the lane's 8-bit signed accumulator (saturating at -128
+and 127) only when every sequence of the measurement, all ranks, ended
+cleanly. A failed, refused or discarded measurement changes nothing else. A
+lane that is on hold when the measurement is added keeps its accumulator, and
+its staged votes are dropped. After the add, a lane not on hold whose
+accumulator is at least ``VREF_VOTE.THRESHOLD`` steps its BYTE code 5 by +1,
+one at most minus the threshold steps it by -1, and the accumulator clears.
+A threshold of zero acts as one. Each stepped lane sends one delta (group
+BYTE, the set point current at the measurement's start, code 5 alone).
+
+One step per applied update. A lane is on hold from the cycle after the code
+file accepts its delta until one of these ends it:
+
+* The step has landed (not stale, not cancelled, not clamped) and the lane
+  is then served by a stream whose in-flight bit for the lane rose after the
+  landing. The served report of a stream that held the lane before the
+  landing does not end the hold.
+* The step is clamped at 0 or 255. The code file sets ``SAT_LANE`` and
+  ``ERR_STATUS.SATURATION``.
+* The step is dropped as stale, by the training guard, or by a masked APB
+  write that cancels it.
+* Training or APB writes the lane's code 5 in the current set point.
+* The current set point changes (every lane).
+* ``CTRL.VREF_EN`` rises (every lane).
+
+``VREF_STATUS.HOLD`` shows the holds. A write of a lane's code 5 in the
+current set point clears its accumulator, and a change of the current set
+point clears every accumulator and discards an open measurement. A clear
+that arrives while the tracker's clock is stopped is kept until it runs. A
+clear that reaches the tracker together with its decision wins over the
+lane's step, and a step of that lane not yet offered to the code file is
+dropped. With ``CTRL.VREF_EN`` low no measurement is raised, and the
+accumulators and staged votes are cleared.
+
+Interval. The exponent starts at ``VREF_INTERVAL.MIN`` when tracking is
+enabled. The lanes of a measurement are those of every enabled channel, both
+ranks. A lane is free when it is not on hold at the end of the measurement's
+last sequence. After every clean measurement the staged votes of all lanes
+are summed. If fewer than half of the measurement's lanes are free, the
+exponent and the quiet count are unchanged. Otherwise, if the size of the
+sum exceeds ``VREF_INTERVAL.HIGH_MARK`` the exponent decreases by one, no
+lower than ``MIN``, and the quiet count clears. Else the quiet count
+increments, and on reaching ``VREF_VOTE.QUIET`` the exponent increases by
+one, no higher than ``MAX``, and the quiet count clears. A failed measurement
+changes nothing. ``VREF_STATUS.INTERVAL`` shows the exponent.
+
 Oscillator tracker
 ~~~~~~~~~~~~~~~~~~
 

@@ -1095,6 +1095,179 @@ enabled channels are free. The sign taken in the second drain cycle
 ``quiet_reg``. No hold starts between that cycle and the decide, because
 steps are taken only at the decide.
 
+Read VREF tracker
+~~~~~~~~~~~~~~~~~
+
+``fmp_vref_tracker`` runs on the gated clock ``vref_clk`` and holds one
+``fmp_vref_sample`` pipeline per channel. The per-lane holds and the clears
+meant for it are kept in ``fmp_vref_hold`` on the free-running clock, beside
+the dirty and in-flight bits of the code file, so that no response, served
+report or code write is missed while the tracker's clock is stopped.
+
+Measurement sequencing is that of the read-center tracker: ``FMP_SLOT_VREF_TRACK``
+once per rank on all enabled channels, votes staged per measurement,
+committed only when every sequence ended with ``seq_ok``, and dropped at a
+failure, a refusal, ``meas_discard`` or a set point change. ``meas_end``,
+``meas_served``, ``busy`` and ``drain_busy`` have the same meaning. A
+measurement is added only after every delta of the previous commit has been
+accepted, not only sent, because the holds that those deltas start come back
+from ``fmp_vref_hold`` and must be seen by the add and the decision.
+
+Vote pipeline. A return counts when it is routed to ``FMP_REQ_VREF`` with
+``ret_vertical`` set and the pattern kind, on an enabled channel, while the
+tracker waits for a sequence.
+
+.. list-table::
+   :header-rows: 1
+
+   * - edge
+     - register
+     - content
+   * - 1
+     - ``early_err_reg``, ``late_err_reg``, ``err_hold_reg``
+     - early and late sample against the expected bit (72 bits each), the
+       rank, and ``lane_hold`` of the return's two lanes in the cycle of the
+       return
+   * - 2
+     - ``diff_reg``
+     - per byte and beat, the nine-bit count of low wrong and high right
+       minus the count of low right and high wrong (5 bits, signed)
+   * - 3
+     - ``vote_reg``
+     - per byte, the sum of its four beats (7 bits, -36 to 36), zero for a
+       lane on hold
+   * - 4
+     - ``staged_reg``
+     - per lane, the staged vote of the measurement (``FMP_VREF_STAGE_W``,
+       saturating)
+   * - 5, 6
+     - ``channel_sum_reg``, ``sum_reg``
+     - sum of the staged votes of each channel (14 bits), then of the
+       measurement (16 bits)
+
+A return in the cycle of the last ``seq_done`` reaches the staged votes four
+edges later and the summed vote six edges later. The drain of four cycles
+after ``seq_done`` covers both, so the add reads final values.
+
+Add and decision. At the add every lane not on hold adds its staged vote to
+its accumulator (``FMP_VREF_ACC_W``, saturating at -128 and 127), and the
+size of the summed vote is registered. A lane on hold at the add keeps its
+accumulator and loses its staged vote. Such votes were taken before its step
+of the previous measurement was accepted, so they describe the code before
+that step. At the decision a lane not on hold steps up when its accumulator
+is at least ``VREF_VOTE.THRESHOLD`` and down when it is at most minus the
+threshold, and its accumulator clears. A threshold of zero acts as one. The
+steps are loaded into pending up and down masks and sent one lane per cycle
+by a round-robin pointer as registered deltas (group BYTE, field 5 of
+``delta_step``, set point of the measurement's start).
+
+Clears. ``lane_clear`` clears the accumulator of its lanes, and
+``fsp_change`` clears every accumulator and the staged votes and marks an
+open measurement (``moved_reg``) so that it is discarded at its end, as
+``meas_discard`` does. A clear at the edge of the decision wins, so that lane
+does not step. A cleared lane also drops a pending step that is not yet on
+the delta port, because the written code or the new set point replaces what
+the votes were measured against. A delta already offered stays until it is
+accepted. With ``CTRL.VREF_EN`` low and the tracker idle, the accumulators,
+staged votes, pending steps and interval state are cleared.
+
+Interval. The free lanes are registered from ``lane_hold`` and ``CTRL.CH_EN``
+in the cycle of the last ``seq_done``. The next edge registers the sign of
+the count of free lanes minus held lanes of the enabled channels
+(``few_free_reg``). A decision with it set leaves ``interval_reg`` and
+``quiet_reg`` as they are. Otherwise the exponent in use is halved, doubled
+or counted quiet from the registered size, as in the read-center tracker.
+
+``busy`` and ``drain_busy`` are the same register: a measurement is running
+or a step is pending or offered. Holds and clears need no tracker clock.
+
+Hold unit. ``fmp_vref_hold`` keeps per lane ``hold_reg``, ``landed_reg`` (the
+step landed) and ``taken_reg`` (a stream took the lane after the landing).
+``step_valid`` sets the hold and clears the other two. A response of source
+``FMP_SRC_VREF``, group BYTE and the lane with mask bit 5, neither stale nor
+cancelled and with ``delta_resp_sat`` bit 5 clear, sets ``landed_reg``. A
+rise of ``lane_inflight`` while ``landed_reg`` is set sets ``taken_reg``. The
+code file reports the landing in the cycle it writes the pending copy, and a
+snapshot in that cycle raises the in-flight bit one edge later, so that
+stream is counted and reads the new word. A stream that already held the lane
+at the landing gives no rise, and its served report leaves the hold.
+
+.. list-table::
+   :header-rows: 1
+
+   * - exit
+     - signal
+     - condition, with the lane on hold
+   * - served
+     - ``hold_end_served``
+     - ``lane_served`` with ``taken_reg`` set
+   * - clamp
+     - ``hold_end_clamp``
+     - own response for the lane with ``delta_resp_sat`` bit 5
+   * - drop
+     - ``hold_end_drop``
+     - own response for the lane, stale or cancelled
+   * - write
+     - ``hold_end_write``
+     - ``word_set_valid`` of the lane, group BYTE, ``word_set_codes`` bit 5,
+       ``word_set_fsp`` equal to ``cur_fsp``
+   * - set point
+     - ``hold_end_fsp``
+     - ``cur_fsp`` differs from its value of the cycle before (every lane)
+   * - enable
+     - ``hold_end_enable``
+     - ``cfg_vref_en`` rises (every lane)
+
+A step accepted in the cycle of an exit starts a new hold. A write as in the
+table also raises the lane's ``lane_clear``, and a change of ``cur_fsp``
+raises ``fsp_change``. Both are registers that stay high until a cycle with
+``vref_clk_en`` high, whose tracker edge takes them. ``VREF_STATUS.HOLD`` is
+``lane_hold``. The checker ``fmp_vref_hold_sva`` asserts that no step is
+accepted for a lane on hold, that a hold starts at each accepted step and
+ends exactly at an exit, and that a clear is kept until the tracker's clock
+has run. It has one cover point per exit and one for a served report that
+leaves a hold.
+
+Synthesized alone with the unit constraints at the slow corner, 360 MHz:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - build
+     - cells
+     - registers
+     - area (um²)
+     - worst slack (ps)
+   * - ``fmp_vref_tracker``
+     - large
+     - 8,094
+     - 1,358
+     - 1,149
+     - 500
+   * - ``fmp_vref_tracker``
+     - small
+     - 1,954
+     - 336
+     - 270
+     - 438
+   * - ``fmp_vref_hold``
+     - large
+     - 388
+     - 84
+     - 51
+     - 1,357
+   * - ``fmp_vref_hold``
+     - small
+     - 76
+     - 14
+     - 9
+     - 1,455
+
+The worst path of the tracker runs from ``cfg_vref_int_max`` to
+``interval_exp`` through the clamp of the exponent, port to port. The worst
+path between registers of the large build has 1,343 ps of slack.
+
 Oscillator tracker
 ~~~~~~~~~~~~~~~~~~
 

@@ -1258,6 +1258,43 @@ Unit tests of the structure
        measurement still moves the interval.
      - Read-center tracker
      - exists
+   * - ``vref_tracker`` (unit)
+     - The tracker on its gated clock against a model of the vote, the
+       accumulators and the interval that predicts every delta, its lane,
+       direction and set point, ``meas_served`` of every measurement and the
+       exponent in every cycle. Returns carry random data with a bias per
+       lane, or an exact vote per lane, on every channel including disabled
+       ones, among returns of other requesters, without the vertical flag or
+       of another kind, and returns outside a measurement. Holds start the
+       cycle after a delta is taken and end after a random time, so samples
+       are masked in mid-sequence. Measurements end cleanly, fail, are
+       refused, discarded, moved by a set point change, disabled or cut by a
+       reset. Clears and set point changes arrive while the clock is stopped.
+       Directed parts saturate each accumulator both ways (127 - 130 steps
+       down at a threshold of 3, -128 + 135 steps up) and a staged vote
+       (60 returns of +36 stay below a high mark of 2100 and leave the
+       accumulator at 127), clear a lane at the edge of the decision, drop
+       unsent steps at a clear and a set point change with deltas held back,
+       step every lane together so that held lanes freeze the interval, and
+       halve at exponent 0 and double at 31. The run fails unless steps both
+       ways, halvings, doublings, measurements with too few free lanes,
+       masked samples, both saturations, delta stalls and clears kept while
+       the clock was stopped were all reached.
+     - Read VREF tracker
+     - exists
+   * - ``vref_hold`` (unit)
+     - The hold unit against a model of every lane's hold, clear and set
+       point change, compared every cycle, under random steps, responses of
+       every kind and source, streams that take lanes and serve them one a
+       cycle, writes of any group, set point and codes, set point changes,
+       enable changes, a stopped tracker clock and resets. A directed part
+       lands a step while a stream holds the lane and checks that its served
+       report keeps the hold and the next stream's ends it, then takes each
+       other exit in turn and checks that foreign responses and writes of
+       other codes, groups or set points keep the hold. The run fails unless
+       every exit and a kept served report were reached.
+     - Read VREF tracker
+     - exists
 
 Planted faults
 --------------
@@ -1702,6 +1739,36 @@ section Interface ownership, are reached where the point is hit.
      - a measurement sequence refused
    * - ``fmp_rdc_tracker_sva.c_end_unserved``
      - a measurement interval ends unserved with the tracker enabled
+   * - ``fmp_vref_tracker_sva.c_step_up``
+     - a VREF step of plus one taken
+   * - ``fmp_vref_tracker_sva.c_step_down``
+     - a VREF step of minus one taken
+   * - ``fmp_vref_tracker_sva.c_delta_stall``
+     - a VREF delta held back by the update path
+   * - ``fmp_vref_tracker_sva.c_refused``
+     - a VREF measurement sequence refused
+   * - ``fmp_vref_tracker_sva.c_end_unserved``
+     - a VREF measurement interval ends unserved with tracking enabled
+   * - ``fmp_vref_tracker_sva.c_few_free``
+     - a decision with fewer than half the lanes free
+   * - ``fmp_vref_tracker_sva.c_clear_at_decide``
+     - a lane clear or set point change at the edge of a decision
+   * - ``fmp_vref_hold_sva.c_end_served``
+     - a VREF hold ended by a stream that took the lane after the landing
+   * - ``fmp_vref_hold_sva.c_end_clamp``
+     - a VREF hold ended by a clamped step
+   * - ``fmp_vref_hold_sva.c_end_drop``
+     - a VREF hold ended by a stale or cancelled step
+   * - ``fmp_vref_hold_sva.c_end_write``
+     - a VREF hold ended by a write of code 5
+   * - ``fmp_vref_hold_sva.c_end_fsp``
+     - VREF holds ended by a set point change
+   * - ``fmp_vref_hold_sva.c_end_enable``
+     - VREF holds ended by the rise of ``CTRL.VREF_EN``
+   * - ``fmp_vref_hold_sva.c_served_kept``
+     - a served report that leaves a VREF hold
+   * - ``fmp_vref_hold_sva.c_clear_waits``
+     - a VREF clear kept while the tracker clock is stopped
    * - ``fmp_osc_tracker_sva.c_mark_up``
      - an oscillator lane marked at 255 by a clamped step
    * - ``fmp_osc_tracker_sva.c_mark_down``
