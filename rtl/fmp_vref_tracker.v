@@ -348,8 +348,8 @@ module fmp_vref_tracker #(
       wire [ACC_W:0] acc_signed = {acc_reg[ACC_W-1], acc_reg};
       wire [ACC_W:0] acc_negated = {(ACC_W + 1) {1'b0}} - acc_signed;
 
-      // a lane cleared at the decide edge does not step: the write of its
-      // code 5 or the new set point takes precedence over the old votes
+      // a lane cleared at the decide edge does not step, because the write of
+      // its code 5 or the new set point replaces what the votes measured
       wire stepping = decide && !lane_hold[lane] && !lane_clear[lane] && !fsp_change;
 
       assign step_up[lane]   = stepping && !acc_reg[ACC_W-1] && (acc_signed >= threshold);
@@ -510,7 +510,7 @@ module fmp_vref_tracker #(
     end
   end
 
-  // pending steps, one delta per lane; a cleared lane drops its unsent step
+  // pending steps, one delta per lane, less those of cleared lanes
   reg [NUM_LANES-1:0] pend_up_reg;
   reg [NUM_LANES-1:0] pend_down_reg;
   reg [`FMP_FSP_W-1:0] pend_fsp_reg;
@@ -581,8 +581,8 @@ module fmp_vref_tracker #(
   assign delta_group = `FMP_GROUP_BYTE;
   assign delta_step  = delta_step_reg;
 
-  // clock request; the holds and the clears are kept by the always-on side,
-  // so only work in progress and unsent steps keep the clock
+  // clock request. Holds and clears are kept on the always-on side, so only
+  // work in progress and unsent steps keep the clock.
   reg  busy_reg;
   wire draining = (state_reg != STATE_IDLE) || delta_valid_reg || pend_load_reg || pend_any;
 
