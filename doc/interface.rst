@@ -215,6 +215,10 @@ build in parentheses. Per-channel buses pack channel ``c`` in bits
      - out
      - 256 (64)
      - Per channel, the 64-bit command word.
+   * - ``m_cmd_vertical``
+     - out
+     - 4 (1)
+     - Per channel, the command of this cycle is a vertical-monitor read.
    * - ``m_cmd_wrdata_valid``
      - out
      - 4 (1)
@@ -830,8 +834,8 @@ changes: an acknowledged phyupd (code type), phymstr or ctrlupd window, a
 low-power residency with the data path idle, and initialization or a
 frequency change.
 
-Sources of change are the read-center tracker, the oscillator tracker,
-training and APB code writes (``IND_CTRL.WRITE`` to target 2). A change is
+Sources of change are the read-center tracker, the oscillator tracker, the
+read VREF tracker, training and APB code writes (``IND_CTRL.WRITE`` to target 2). A change is
 a delta (a signed step per code, from a tracker) or a word write (APB or
 training). They
 enter one update queue of 16 entries in arrival order and land in the
@@ -995,8 +999,8 @@ Command injection
 A sequence is a run of command table entries starting at ``SLOT`` n's
 ``START`` and ending with the entry whose last flag is set. Slots are 0
 RDC_READ, 1 OSC_START, 2 OSC_READ, 3 to 6 training (write leveling, read
-gate, read, write), 7 VREF_WRITE, 8 VREF_READ. An entry (83 bits, ``IND_DATA`` bits 82:0)
-holds:
+gate, read, write), 7 VREF_WRITE, 8 VREF_READ, 9 VREF_TRACK. An entry (84
+bits, ``IND_DATA`` bits 83:0) holds:
 
 .. list-table::
    :header-rows: 1
@@ -1021,13 +1025,17 @@ holds:
      - insert the operand
    * - 82:81
      - kind of a capture: 0 pattern, 1 mode register, 2 oscillator count
+   * - 83
+     - vertical: the PHY samples this read with its vertical monitor
 
 The injector sends one entry in one cycle with ``m_cmd_valid`` high on every
 enabled channel, then waits the entry's idle cycles. With rank insertion the
 word is ``(cmd & ~RANK_MASK) | (RANKr_SEL & RANK_MASK)``. With operand
 insertion it is ``(cmd & ~OPERAND_MASK) | ((operand << OPERAND_SHIFT) &
 OPERAND_MASK)``. A write entry drives ``m_cmd_wrdata_valid`` and the pattern
-in the same cycle as its command. Commands are sent only in an owned window
+in the same cycle as its command. A vertical entry drives ``m_cmd_vertical``
+in the cycle of its command on the channels whose ``m_cmd_valid`` is high, and
+``m_cmd_vertical`` is low in every other cycle. Commands are sent only in an owned window
 that allows DRAM commands.
 
 A sequence is started only when it fits the remaining window budget. The fit
@@ -1095,6 +1103,14 @@ with no tag, is a stray again. It sets ``ERR_STATUS.RD_RETURN``, fails the
 channel's tags and starts a new window. One late or extra return therefore
 costs only the measurement during which its tag was failed, as long as it
 arrives within the window.
+
+The tag of a capture records the vertical flag of its entry, and the return
+is routed with it. For a vertical read the PHY returns on ``s_rd_early`` each
+bit sampled at its RD code with the receiver reference at the lane's read
+VREF (BYTE code 5) minus its VREF monitor offset (BYTE code 7), and on
+``s_rd_late`` the same with the reference at read VREF plus the offset, both
+codes of the current set point. ``s_rd_center`` carries the normal sample.
+Nothing else about a return changes with the flag.
 
 A mode-register capture returns the register value in center bits 7:0 of
 beat 0. An oscillator count capture returns a 16-bit count in center bits

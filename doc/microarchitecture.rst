@@ -782,19 +782,21 @@ served in the cycle before the write, and a lane served in the write cycle
 is compared one cycle later as usual. A latency whose last beat came up to
 two cycles before the write is kept.
 
-Delta port. A source holds ``*_delta_valid`` with its fields until
-``*_delta_ready``. ``delta_step`` holds nine signed 4-bit steps, code ``k``
-in bits ``4k+3:4k``. ``delta_fsp`` is the set point current when the
-measurement started. The code file queues deltas and APB code writes in one
-queue of 16 entries in arrival order and applies them by read-modify-write
-with saturation at 0 and 255 when the stream does not hold the RAM. A delta
-merges into the youngest queued entry for the same word when that entry is a
-delta from the same source and every merged step still fits in 4 bits;
-otherwise it is appended. Landing takes two entries every four cycles; a
-second entry to the same word takes the first one's result. A
-full queue holds ``ready`` low. A delta whose set point is not current when
-it is applied, or whose word is not valid, is dropped. Each applied or dropped
-entry that holds a delta gives one ``delta_resp_valid`` pulse with its source,
+Delta port. The code file has one delta port per tracker (``rdc_delta_*``,
+``osc_delta_*``, ``vref_delta_*``), reported as sources RDC, OSC and VREF. A
+source holds ``*_delta_valid`` with its fields until ``*_delta_ready``.
+``delta_step`` holds nine signed 4-bit steps, code ``k`` in bits ``4k+3:4k``.
+``delta_fsp`` is the set point current when the measurement started. The code
+file queues deltas and APB code writes in one queue of 16 entries in arrival
+order and applies them by read-modify-write with saturation at 0 and 255 when
+the stream does not hold the RAM. A delta merges into the youngest queued
+entry for the same word when that entry is a delta from the same source and
+every merged step still fits in 4 bits; otherwise it is appended. Landing
+takes two entries every four cycles; a second entry to the same word takes the
+first one's result. A full queue holds ``ready`` low. A delta whose set point
+is not current when it is applied, or whose word is not valid, is dropped.
+Each applied or dropped entry that holds a delta gives one
+``delta_resp_valid`` pulse with its source (``delta_resp_source``, 3 bits),
 lane, group, ``delta_resp_mask`` (codes with a nonzero step),
 ``delta_resp_sat`` (codes clamped, zero for a stale entry),
 ``delta_resp_applied`` and ``delta_resp_stale``. For a merged entry the mask
@@ -809,7 +811,18 @@ unclamped code, and the low four bits of ``0 - old`` or ``255 - old`` for a
 code clamped at 0 or 255. Four bits are exact because a clamped step is
 smaller than the step asked for. A merged entry gets the applied step of its
 summed steps, and the old code is the forwarded result when the entry ahead
-wrote the same word. The read-center tracker leaves it unused.
+wrote the same word. The read-center tracker and the VREF hold leave it unused.
+
+Port order. The code file takes at most one change per cycle: an APB code
+write first, then a training write, then one tracker delta. Among the tracker
+ports RDC goes before OSC and OSC before VREF, except that a VREF delta passed
+over by an RDC or OSC take goes first at the next take (``vref_first_reg``,
+cleared when the VREF delta is taken or withdrawn). So the VREF port waits
+behind at most one delta of another tracker, and an RDC or OSC delta behind
+at most one VREF delta. RDC keeps its precedence over OSC, and with the VREF
+port idle the order is that of the two older ports alone. Each ready depends
+on the valids of the ports ahead of it and on ``vref_first_reg``, never on its
+own valid.
 
 An APB write to the current set point goes to the pending copy and sets the
 lane dirty. An APB write to any other set point goes to both copies. Either
@@ -849,23 +862,28 @@ the groups of the program taken at ``train_start`` while ``train_busy`` and
 takes ``START``. A start held through a residency adds the lanes and groups of
 the registers as they stand when ``seq_train_start`` reaches the sequencer.
 The guard outputs (``guard_fsp``, ``guard_lanes``, ``guard_groups``) are zero
-unless ``train_busy`` or ``train_start_held`` is high. The queue compares every
-delta entry and the stage with them in every cycle and cancels every step of
-a match, so an entry queued in any guarded cycle is dropped even if it lands
-after the program. A head that matches leaves as cancelled, and the landing
-stage compares the entry in its read-modify-write once more, so a delta that
-left the queue in the cycle before the guard rose is dropped too. The
-lookup is a 16-to-1 bit select, a group select and a 2-bit compare per entry,
-all from registers.
+unless ``train_busy`` or ``train_start_held`` is high. Programs 0, 1 and 2
+guard the BYTE word of their lanes, program 2 because its VREF choice sets
+BYTE code 5, so a VREF step is dropped there like any other delta. The queue
+compares every delta entry (sources RDC, OSC and VREF) and the stage with them
+in every cycle and cancels every step of a match, so an entry queued in any
+guarded cycle is dropped even if it lands after the program. A head that
+matches leaves as cancelled, and the landing stage compares the entry in its
+read-modify-write once more, so a delta that left the queue in the cycle
+before the guard rose is dropped too. The lookup is a 16-to-1 bit select, a
+group select and a 2-bit compare per entry, all from registers.
 
 The checker ``fmp_code_file_drop_sva`` asserts that cancelled codes are codes
-of the delta, that a guarded entry has every step cancelled in the
-next cycle, that a cancelling write marks the deltas of its word, that the
-head never leaves behind such a write, that no delta merges into an entry
-with cancelled steps, and that a dropped delta writes nothing and is
-answered as stale with no clamp. ``fmp_train_guard_sva`` asserts that the
-guard is empty while no program runs, holds still while one runs except at a
-held start, and only grows.
+of the delta, that a guarded entry has every step cancelled in the next cycle,
+that a cancelling write marks the deltas of its word, that the head never
+leaves behind such a write, that no delta merges into an entry with cancelled
+steps, and that a dropped delta writes nothing and is answered as stale with
+no clamp. ``fmp_code_file_sva`` asserts that the VREF port waits behind at
+most one take of another tracker port and the RDC and OSC ports behind at most
+one VREF take, that a waiting VREF delta is held with its fields, and that
+``word_set_fsp`` and ``word_set_codes`` are those of the landed write.
+``fmp_train_guard_sva`` asserts that the guard is empty while no program runs,
+holds still while one runs except at a held start, and only grows.
 
 Indirect access. ``ind_valid`` is held until the target's done pulse. A code
 write is done in the cycle it enters the queue; a code read waits until the
@@ -961,10 +979,13 @@ code bus pipeline with the apply stream.
        it high it lands exactly as an APB code write: the pending copy and a
        dirty lane for the current set point, both copies for another set
        point.
-   * - ``word_set_valid``, ``word_set_lane``, ``word_set_group``
+   * - ``word_set_valid``, ``word_set_lane``, ``word_set_group``,
+       ``word_set_fsp``, ``word_set_codes``
      - code file
-     - pulse in the cycle a whole-word write from APB or training is written
-       to the pending copy, once per write, in any set point.
+     - pulse in the cycle a word write from APB or training is written to the
+       pending copy, once per write, in any set point. ``word_set_codes`` holds
+       the codes the write set: ``IND_MASK`` for an APB write, all nine for a
+       training write.
 
 Measurement path
 ----------------
@@ -1005,15 +1026,15 @@ each of these.
      - level: the injector may start sequences. High during the measurement
        phase of a window.
    * - ``seq_req_*``
-     - tracker
+     - tracker, sequencer
      - a request to play ``slot`` for ``rank`` with ``operand``, held until
        ``seq_req_ready`` (started) or ``seq_refused`` (not started: no
-       ``meas_grant``, a length of zero, or too little budget). A request for
-       rank 0 needs ``NUM_RANKS`` times the slot's declared length, so a
-       measurement never spans two windows; rank 1 needs its own length.
-       ``win_budget`` and ``cur_fsp`` are taken in the decision cycle, the
-       answer comes one cycle later and the first command three cycles after
-       ``seq_req_ready``.
+       ``meas_grant``, a length of zero, or too little budget). A rank 0
+       request of a measurement requester (RDC, OSC, VREF) needs ``NUM_RANKS``
+       times the slot's declared length, so a measurement never spans two
+       windows. Every other request needs its own length. ``win_budget`` and
+       ``cur_fsp`` are taken in the decision cycle, the answer comes one cycle
+       later and the first command three cycles after ``seq_req_ready``.
    * - ``seq_done``, ``seq_ok``
      - injector
      - pulse after the last entry has played and every capture of the
@@ -1028,6 +1049,9 @@ each of these.
      - injector
      - per channel: an accepted read return, routed by its tag, with the
        expected pattern from the pattern store for the tag's pattern index.
+       ``ret_req``, ``ret_rank``, ``ret_kind``, ``ret_fsp`` and
+       ``ret_vertical`` are fields of the tag and mean something only with
+       ``ret_valid``.
    * - ``inj_busy``
      - injector
      - level: a sequence is playing or a tag is outstanding.
@@ -1036,18 +1060,34 @@ each of these.
      - pulse: the command monitor of some channel saw a word that matches
        ``REFRESH_MATCH`` under ``REFRESH_MASK`` (a zero mask never matches).
 
+Requesters. The injector takes requests from four requesters, numbered by
+``FMP_REQ_*``: RDC 0, OSC 1, TRAIN 2 and VREF 3. When several are valid in the
+decision cycle, the lowest number starts. RDC, OSC and VREF are the
+measurement requesters of ``MEAS_REQ``, whose rank 0 request is judged against
+the length of every rank. Abort, overrun and refusal are the same for all
+four.
+
+Vertical entries. ``fmp_seq_player`` registers bit 83 of the head entry beside
+``m_cmd_valid`` (``issue_vertical_reg``), and ``m_cmd_vertical`` is that
+register gated by the same port enable and channel enables, so it is high only
+in a cycle in which ``m_cmd_valid`` is high. A capture pushes the flag into
+its tag with the requester and rank, so the routing of a return never depends
+on the entry or the PHY after the command left.
+
 The injector's read tags (``fmp_read_tags``) share one store of 16 tags among
-the channels, with a read pointer and a count per channel. A tag holds its
-requester, rank, kind, set point, pattern index and expected cycle on a free
-running counter two bits wider than the latency. The open and late flags of
-each channel's head tag are registered a cycle ahead, so the check of a return
-is a few gates deep. Every failure on a channel (a stray, a missing head tag,
-or ``flush_all`` at an abort) loads the channel's drop counter with
-``LATENCY + TOLERANCE``. While it is not zero, a return outside the head's
-range is dropped instead of flagged. A registered flag mirrors the counter, so
-the error path gains one gate. The checker ``fmp_cmd_inject_sva`` asserts the
-loaded length, the countdown, and that a stray is flagged exactly when no drop
-window is open or the head tag is missing.
+the channels, with a read pointer and a count per channel. A tag of 22 bits
+holds its vertical flag, requester, rank, set point, kind, pattern index and
+expected cycle on a free running counter two bits wider than the latency. The
+open and late flags of each channel's head tag are registered a cycle ahead,
+so the check of a return is a few gates deep. Every failure on a channel (a
+stray, a missing head tag, or ``flush_all`` at an abort) loads the channel's
+drop counter with ``LATENCY + TOLERANCE``. While it is not zero, a return
+outside the head's range is dropped instead of flagged. A registered flag
+mirrors the counter, so the error path gains one gate. The checker
+``fmp_cmd_inject_sva`` asserts the loaded length, the countdown, and that a
+stray is flagged exactly when no drop window is open or the head tag is
+missing. It also asserts that ``m_cmd_vertical`` is never high on a channel
+without ``m_cmd_valid``.
 
 The read-center tracker plays ``FMP_SLOT_RDC_READ`` once per rank, rank 0
 first, on all enabled channels in parallel. It keeps its votes staged per

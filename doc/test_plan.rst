@@ -1168,8 +1168,17 @@ Unit tests of the structure
      - The command injector and read tags against a cycle model, including
        the drop window: returns delayed by 4, ``LATENCY`` and
        ``LATENCY + 2 * TOLERANCE + 1`` cycles with the next sequence started
-       at once, a return past the window, and duplicated returns.
-     - Read return
+       at once, a return past the window, and duplicated returns. All four
+       requesters play in turn and together (lowest number first), and the
+       rank 0 budget of every rank is checked for RDC, OSC and VREF. Entries
+       with the vertical flag, among them one with no capture, are played by
+       the VREF requester on every rank and by another requester, and random
+       sequences set the flag at random. The model checks ``m_cmd_vertical``
+       on every command and low in every other cycle, ``ret_vertical`` of
+       every return, and a failed vertical capture. The run fails unless
+       vertical commands, vertical returns and returns to the VREF requester
+       were reached.
+     - Command injection, Read return
      - exists
    * - ``code_file`` (unit)
      - The code file against a cycle model of the update queue, the landing,
@@ -1193,7 +1202,17 @@ Unit tests of the structure
        merged entries with an applied step and merged entries with a clamp
        were all reached. The checker asserts that the applied step is the
        requested one for an unclamped code, smaller and of the same sign for
-       a clamped one, and zero for a stale entry.
+       a clamped one, and zero for a stale entry. VREF deltas (BYTE code 5 by
+       one, and random steps in any group) join the random traffic. The model
+       predicts the ready of every port from the port order, and a run with
+       all three tracker ports loaded checks it under contention. VREF steps
+       are clamped at 0 and 255, cancelled by a masked write of code 5 and
+       kept by one of code 7, and read DQ 2D programs run over VREF steps
+       queued before ``START`` and sent during the program. ``word_set_fsp``
+       and ``word_set_codes`` are checked on every word write. The run fails
+       unless VREF responses, clamps, cancels by a write and by the guard
+       (queued and new), a VREF delta passed over, a VREF delta taken ahead
+       of another port and a masked word write were all reached.
      - Update path
      - exists
    * - ``csr`` (unit)
@@ -1654,6 +1673,8 @@ section Interface ownership, are reached where the point is hit.
      - commands in three consecutive cycles
    * - ``fmp_cmd_inject_sva.c_flush_with_tags``
      - a channel's tag queue flushed while it holds tags
+   * - ``fmp_cmd_inject_sva.c_vertical``
+     - a vertical command on the command port
    * - ``fmp_code_file_sva.c_landing_at_batch_start``
      - a word lands in the cycle a batch starts
    * - ``fmp_code_file_sva.c_queue_full``
@@ -1689,6 +1710,10 @@ section Interface ownership, are reached where the point is hit.
      - a delta clamped at 0 or 255 after moving its code part of the way
    * - ``fmp_code_file_sva.c_applied_none``
      - a delta clamped at a code already at its limit, applied as zero
+   * - ``fmp_code_file_sva.c_vref_passed``
+     - a VREF delta passed over by another tracker port, then taken
+   * - ``fmp_code_file_sva.c_vref_ahead``
+     - a VREF delta taken while an RDC delta waits
    * - ``fmp_lp_freq_sva.c_drain_waits_for_delta``
      - a set-point change held back only by a tracker delta still in the
        update queue
