@@ -1210,9 +1210,9 @@ Unit tests of the structure
        kept by one of code 7, and read DQ 2D programs run over VREF steps
        queued before ``START`` and sent during the program. ``word_set_fsp``
        and ``word_set_codes`` are checked on every word write. The run fails
-       unless VREF responses, clamps, cancels by a write and by the guard
-       (queued and new), a VREF delta passed over, a VREF delta taken ahead
-       of another port and a masked word write were all reached.
+       unless VREF responses, merges, clamps, cancels by a write and by the
+       guard (queued and new), a VREF delta passed over, a VREF delta taken
+       ahead of another port and a masked word write were all reached.
      - Update path
      - exists
    * - ``csr`` (unit)

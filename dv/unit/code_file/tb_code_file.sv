@@ -388,6 +388,7 @@ module tb_code_file;
   int guard_queued_drops;
   int guard_unguarded;
   int vref_responses;
+  int vref_merges;
   int vref_clamps;
   int vref_cancels;
   int vref_write_cancels;
@@ -476,6 +477,7 @@ module tb_code_file;
         queue_model[young].touched |= entry.touched;
         queue_model[young].merged = 1'b1;
         merges++;
+        if (entry.source == SrcVref) vref_merges++;
         return;
       end
     end
@@ -1391,6 +1393,7 @@ module tb_code_file;
     guard_queued_drops = 0;
     guard_unguarded = 0;
     vref_responses = 0;
+    vref_merges = 0;
     vref_clamps = 0;
     vref_cancels = 0;
     vref_write_cancels = 0;
@@ -1958,10 +1961,11 @@ module tb_code_file;
     $display("masked writes %0d, cancels %0d, splits %0d, dropped responses %0d, guard drops %0d (%0d queued), unguarded during training %0d",
              masked_writes, write_cancels, splits, cancel_responses, guard_drops, guard_queued_drops,
              guard_unguarded);
+    $display("vref merges %0d", vref_merges);
     $display("vref responses %0d, clamped %0d, dropped %0d, cancelled by writes %0d, guard drops %0d (%0d queued), passed over %0d, taken ahead %0d, partial word sets %0d",
              vref_responses, vref_clamps, vref_cancels, vref_write_cancels, vref_guard_drops,
              vref_guard_queued, vref_passed, vref_ahead_takes, partial_word_sets);
-    if (vref_responses == 0 || vref_clamps == 0 || vref_cancels == 0 || vref_write_cancels == 0 ||
+    if (vref_responses == 0 || vref_merges == 0 || vref_clamps == 0 || vref_cancels == 0 || vref_write_cancels == 0 ||
         vref_guard_drops == 0 || vref_guard_queued == 0 || vref_passed == 0 || vref_ahead_takes == 0 ||
         partial_word_sets == 0) begin
       fail("a case of the read VREF port was not reached");
