@@ -817,12 +817,12 @@ Port order. The code file takes at most one change per cycle: an APB code
 write first, then a training write, then one tracker delta. Among the tracker
 ports RDC goes before OSC and OSC before VREF, except that a VREF delta passed
 over by an RDC or OSC take goes first at the next take (``vref_first_reg``,
-cleared when the VREF delta is taken or withdrawn). So the VREF port waits
+cleared when the VREF delta is taken or withdrawn). The VREF port thus waits
 behind at most one delta of another tracker, and an RDC or OSC delta behind
 at most one VREF delta. RDC keeps its precedence over OSC, and with the VREF
 port idle the order is that of the two older ports alone. Each ready depends
-on the valids of the ports ahead of it and on ``vref_first_reg``, never on its
-own valid.
+on the valids of the ports that can go ahead of it and on ``vref_first_reg``,
+never on its own valid.
 
 An APB write to the current set point goes to the pending copy and sets the
 lane dirty. An APB write to any other set point goes to both copies. Either
