@@ -1137,6 +1137,14 @@ channel's tags and starts a new window. One late or extra return therefore
 costs only the measurement during which its tag was failed, as long as it
 arrives within the window.
 
+The tag of a capture records the vertical flag of its entry, and the return
+is routed with it. For a vertical read the PHY returns on ``s_rd_early`` each
+bit sampled at its RD code with the receiver reference at the lane's read
+VREF (BYTE code 5) minus its VREF monitor offset (BYTE code 7), and on
+``s_rd_late`` the same with the reference at read VREF plus the offset, both
+codes of the current set point. ``s_rd_center`` carries the normal sample.
+Nothing else about a return changes with the flag.
+
 A mode-register capture returns the register value in center bits 7:0 of
 beat 0. An oscillator count capture returns a 16-bit count in center bits
 7:0 (count bits 7:0) and 16:9 (count bits 15:8) of beat 0. Pattern captures
