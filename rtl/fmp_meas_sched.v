@@ -82,7 +82,8 @@ module fmp_meas_sched #(
     quiet_reg[OSC] == {QUIET_W{1'b0}},
     quiet_reg[RDC] == {QUIET_W{1'b0}}
   };
-  wire [TRACKERS-1:0] ready = due & ~busy_reg & quiet_zero & {TRACKERS{~train_running}};
+  wire [TRACKERS-1:0] free = due & ~busy_reg & quiet_zero;
+  wire [TRACKERS-1:0] ready = free & {TRACKERS{~train_running}};
 
   // stage 1: each measurement's need over all ranks
   reg [NEED_W-1:0] need_reg[0:TRACKERS-1];
@@ -108,19 +109,21 @@ module fmp_meas_sched #(
     end
   end
 
-  // stage 2: the due point, the ready trackers and the sum of their needs
+  // stage 2: the due point and the sum of its needs. The point takes every
+  // free tracker, also while the sequencer runs, so that a phymstr window
+  // can start the point in the cycle its program ends.
   reg [TRACKERS-1:0] point_reg;
   reg [SUM_W-1:0] sum_reg;
-  wire [SUM_W-1:0] rdc_part = ready[RDC] ? {1'b0, need_reg[RDC]} : {SUM_W{1'b0}};
-  wire [SUM_W-1:0] osc_part = ready[OSC] ? {1'b0, need_reg[OSC]} : {SUM_W{1'b0}};
-  wire [SUM_W-1:0] vref_part = ready[VREF] ? {1'b0, need_reg[VREF]} : {SUM_W{1'b0}};
+  wire [SUM_W-1:0] rdc_part = free[RDC] ? {1'b0, need_reg[RDC]} : {SUM_W{1'b0}};
+  wire [SUM_W-1:0] osc_part = free[OSC] ? {1'b0, need_reg[OSC]} : {SUM_W{1'b0}};
+  wire [SUM_W-1:0] vref_part = free[VREF] ? {1'b0, need_reg[VREF]} : {SUM_W{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       point_reg <= {TRACKERS{1'b0}};
       sum_reg   <= {SUM_W{1'b0}};
     end else begin
-      point_reg <= ready;
+      point_reg <= free;
       sum_reg   <= rdc_part + osc_part + vref_part;
     end
   end

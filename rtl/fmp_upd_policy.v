@@ -163,23 +163,11 @@ module fmp_upd_policy #(
     end
   end
 
-  // a measurement window that cannot hold the whole due point would open
-  // empty, and the measurement age would raise it again at once
-  reg point_fits_window_reg;
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      point_fits_window_reg <= 1'b0;
-    end else begin
-      point_fits_window_reg <= ({3'b000, meas_window} > need_sum);
-    end
-  end
-
   // terms of a measurement phyupd and a training phymstr that are not ages;
   // with no room at all, a lane that turned dirty after the flags sampled
   // it still blocks the measurement
   wire any_due = rdc_ready | osc_ready | vref_ready;
-  wire meas_ready = any_due & point_fits_window_reg & ~(limit_neg_reg & (|pending)) & upd_ready;
+  wire meas_ready = any_due & ~(limit_neg_reg & (|pending)) & upd_ready;
   wire train_ready = train_due & mstr_ready;
   wire hard_next = any_pending_reg && (oldest_reg >= cfg_age_hard);
   wire meas_hard_next = (rdc_due || osc_due || vref_due) && (meas_age >= cfg_meas_age_hard);
