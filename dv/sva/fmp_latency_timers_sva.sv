@@ -8,6 +8,7 @@ module fmp_latency_timers_sva #(
     input wire [`FMP_AGE_W-1:0] cfg_age_max,
     input wire cfg_rdc_en,
     input wire cfg_osc_en,
+    input wire cfg_vref_en,
     input wire [NUM_LANES-1:0] lane_dirty,
     input wire [NUM_LANES-1:0] lane_inflight,
     input wire [NUM_LANES-1:0] lane_served,
@@ -20,12 +21,15 @@ module fmp_latency_timers_sva #(
     input wire lowpower_active,
     input wire rdc_meas_served,
     input wire osc_meas_served,
+    input wire vref_meas_served,
     input wire rdc_due,
     input wire osc_due,
+    input wire vref_due,
     input wire [`FMP_AGE_W-1:0] meas_age,
     input wire [`FMP_PACE_W-1:0] pace_reg,
     input wire rdc_tick_reg,
-    input wire osc_tick_reg
+    input wire osc_tick_reg,
+    input wire vref_tick_reg
 );
 
   wire [NUM_LANES-1:0] pending = lane_dirty | lane_inflight;
@@ -113,6 +117,11 @@ module fmp_latency_timers_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) !cfg_rdc_en |=> !rdc_due);
   a_osc_off :
   assert property (@(posedge clk) disable iff (!rst_n) !cfg_osc_en |=> !osc_due);
+  a_vref_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      vref_due && cfg_vref_en && !vref_meas_served |=> vref_due);
+  a_vref_off :
+  assert property (@(posedge clk) disable iff (!rst_n) !cfg_vref_en |=> !vref_due);
 
   // the pacing counter and the due ticks run through low power
   a_pace_runs :
@@ -123,18 +132,20 @@ module fmp_latency_timers_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) rdc_tick_reg && cfg_rdc_en |=> rdc_due);
   a_osc_due_in_lp :
   assert property (@(posedge clk) disable iff (!rst_n) osc_tick_reg && cfg_osc_en |=> osc_due);
+  a_vref_due_in_lp :
+  assert property (@(posedge clk) disable iff (!rst_n) vref_tick_reg && cfg_vref_en |=> vref_due);
 
   // measurement age
   a_meas_age_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lowpower_active && (rdc_due || osc_due) |=> meas_age == $past(
+      lowpower_active && (rdc_due || osc_due || vref_due) |=> meas_age == $past(
       meas_age
   ));
   a_meas_age_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rdc_due || osc_due) |=> meas_age == 0);
+  assert property (@(posedge clk) disable iff (!rst_n) !(rdc_due || osc_due || vref_due) |=> meas_age == 0);
   a_meas_age_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !lowpower_active && (rdc_due || osc_due) && meas_age !=
+      !lowpower_active && (rdc_due || osc_due || vref_due) && meas_age !=
   `FMP_AGE_SAT
   |=> meas_age == $past(
       meas_age

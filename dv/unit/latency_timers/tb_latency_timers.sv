@@ -12,6 +12,7 @@ module tb_latency_timers;
   // a latency shows in WORST_LATENCY from the third cycle after the lane's last beat
   localparam int ShowDelay = 3;
   localparam int WatchdogCycles = 400000;
+  localparam int Trackers = 3;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -28,7 +29,12 @@ module tb_latency_timers;
   logic worst_latency_clear;
   logic rdc_due;
   logic osc_due;
+  logic vref_due;
   logic [`FMP_AGE_W-1:0] meas_age;
+  logic lowpower_active;
+  logic [Trackers-1:0] enable;
+  logic [Trackers-1:0] served;
+  logic [`FMP_INTERVAL_EXP_W-1:0] exponent[Trackers];
 
   fmp_latency_timers #(
       .NUM_LANES(NumLanes)
@@ -36,8 +42,9 @@ module tb_latency_timers;
       .clk(clk),
       .rst_n(rst_n),
       .cfg_age_max(13'd4096),
-      .cfg_rdc_en(1'b0),
-      .cfg_osc_en(1'b0),
+      .cfg_rdc_en(enable[0]),
+      .cfg_osc_en(enable[1]),
+      .cfg_vref_en(enable[2]),
       .lane_dirty(lane_dirty),
       .lane_inflight(lane_inflight),
       .lane_served(lane_served),
@@ -46,13 +53,16 @@ module tb_latency_timers;
       .latency_err(latency_err),
       .worst_latency(worst_latency),
       .worst_latency_clear(worst_latency_clear),
-      .lowpower_active(1'b0),
-      .rdc_interval_exp(5'd10),
-      .osc_interval_exp(5'd10),
-      .rdc_meas_served(1'b0),
-      .osc_meas_served(1'b0),
+      .lowpower_active(lowpower_active),
+      .rdc_interval_exp(exponent[0]),
+      .osc_interval_exp(exponent[1]),
+      .vref_interval_exp(exponent[2]),
+      .rdc_meas_served(served[0]),
+      .osc_meas_served(served[1]),
+      .vref_meas_served(served[2]),
       .rdc_due(rdc_due),
       .osc_due(osc_due),
+      .vref_due(vref_due),
       .meas_age(meas_age)
   );
 
@@ -89,6 +99,71 @@ module tb_latency_timers;
   int finish_pct;
   int redirty_pct;
   int clear_per_mille;
+
+  // reference of the due flags and the measurement age. The pacing counter
+  // is zero in the first cycle out of reset, a tracker's tick is taken from
+  // the counter and the exponent of the cycles before, and the flag follows
+  // in the next cycle.
+  longint pace;
+  logic [Trackers-1:0] model_due;
+  int model_meas_age;
+  int exponent_hist[Trackers][2];
+  longint pace_hist;
+  int due_rises[Trackers];
+  int due_serves[Trackers];
+  int due_offs[Trackers];
+  int lp_holds;
+  bit meas_age_saturated;
+  int enable_pct;
+  int serve_pct;
+  int lowpower_pct;
+  int exponent_pct;
+
+  function automatic bit tick_of(longint counter, int exp_value);
+    longint mask;
+    mask = (exp_value >= `FMP_PACE_W) ? ((64'd1 << `FMP_PACE_W) - 1) : ((64'd1 << exp_value) - 1);
+    return ((counter & mask) == 0);
+  endfunction
+
+  task automatic due_inputs();
+    for (int t = 0; t < Trackers; t++) begin
+      if ($urandom_range(9999, 0) < enable_pct) enable[t] = !enable[t];
+      if ($urandom_range(9999, 0) < exponent_pct) exponent[t] = 5'($urandom_range(8, 0));
+      served[t] = ($urandom_range(999, 0) < serve_pct);
+    end
+    if ($urandom_range(9999, 0) < lowpower_pct) lowpower_active = !lowpower_active;
+  endtask
+
+  task automatic due_check_and_advance();
+    logic [Trackers-1:0] due_now;
+    due_now = {vref_due, osc_due, rdc_due};
+    if (due_now !== model_due) fail($sformatf("due flags %b, expected %b", due_now, model_due));
+    if (int'(meas_age) != model_meas_age)
+      fail($sformatf("measurement age %0d, expected %0d", meas_age, model_meas_age));
+
+    if (model_meas_age == AgeSat) meas_age_saturated = 1'b1;
+    if ((|model_due) && lowpower_active && model_meas_age != 0) lp_holds++;
+    if (|model_due == 1'b0) model_meas_age = 0;
+    else if (!lowpower_active && model_meas_age < AgeSat) model_meas_age++;
+    for (int t = 0; t < Trackers; t++) begin
+      bit tick;
+      tick = (pace >= 1) && tick_of(pace_hist, exponent_hist[t][1]);
+      if (!enable[t]) begin
+        if (model_due[t]) due_offs[t]++;
+        model_due[t] = 1'b0;
+      end else if (tick) begin
+        if (!model_due[t]) due_rises[t]++;
+        model_due[t] = 1'b1;
+      end else if (served[t]) begin
+        if (model_due[t]) due_serves[t]++;
+        model_due[t] = 1'b0;
+      end
+      exponent_hist[t][1] = exponent_hist[t][0];
+      exponent_hist[t][0] = exponent[t];
+    end
+    pace_hist = pace;
+    pace++;
+  endtask
 
   function automatic int expected_record(longint at);
     int best;
@@ -134,6 +209,8 @@ module tb_latency_timers;
 
     worst_latency_clear = clear;
     drive();
+    due_inputs();
+    due_check_and_advance();
     for (int lane = 0; lane < NumLanes; lane++) begin
       if (lane_served[lane]) begin
         shown.push_back('{show: cycle + ShowDelay - 1, latency: saturate(cycle - start[lane])});
@@ -262,6 +339,27 @@ module tb_latency_timers;
     clears = 0;
     clears_near_serve = 0;
     worst_latency_clear = 1'b0;
+    lowpower_active = 1'b0;
+    enable = '1;
+    served = '0;
+    model_due = '0;
+    model_meas_age = 0;
+    pace = 0;
+    pace_hist = 0;
+    lp_holds = 0;
+    meas_age_saturated = 1'b0;
+    enable_pct = 20;
+    serve_pct = 20;
+    lowpower_pct = 30;
+    exponent_pct = 10;
+    for (int t = 0; t < Trackers; t++) begin
+      exponent[t] = 5'(4 + t);
+      exponent_hist[t][0] = exponent[t];
+      exponent_hist[t][1] = exponent[t];
+      due_rises[t] = 0;
+      due_serves[t] = 0;
+      due_offs[t] = 0;
+    end
     for (int lane = 0; lane < NumLanes; lane++) begin
       state[lane] = LaneClean;
       redirty[lane] = 1'b0;
@@ -291,6 +389,17 @@ module tb_latency_timers;
     clear_per_mille = 5;
     finish_pct = 60;
     run_random(20000);
+
+    // due flags never served, so that the measurement age saturates
+    serve_pct = 0;
+    lowpower_pct = 0;
+    lowpower_active = 1'b0;
+    enable_pct = 0;
+    enable = '1;
+    quiet(AgeSat + 100);
+    serve_pct = 20;
+    lowpower_pct = 30;
+    enable_pct = 20;
 
     // lanes past saturation, one of them dirty again in flight all that time
     for (int lane = 0; lane < NumLanes; lane++) begin
@@ -323,6 +432,15 @@ module tb_latency_timers;
     $display("%0d lanes served, %0d clears, %0d of them beside a serve, %0d checks", served_count,
              clears, clears_near_serve, checks);
     if (clears_near_serve == 0) fail("no clear beside a serve");
+    for (int t = 0; t < Trackers; t++) begin
+      $display("tracker %0d: due %0d times, served %0d, disabled while due %0d", t, due_rises[t],
+               due_serves[t], due_offs[t]);
+      if (due_rises[t] == 0 || due_serves[t] == 0 || due_offs[t] == 0)
+        fail($sformatf("tracker %0d: a due flag path never taken", t));
+    end
+    $display("measurement age held in low power %0d cycles", lp_holds);
+    if (lp_holds == 0) fail("measurement age never held in low power");
+    if (!meas_age_saturated) fail("measurement age never saturated");
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED with %0d errors", errors);
     $finish;
