@@ -53,11 +53,14 @@ module tb_arbiter;
   logic cfg_phymstr_esc_en;
   logic cfg_refresh_align_en;
   logic [`FMP_SEQ_LEN_W-1:0] cfg_rdc_len;
+  logic [`FMP_SEQ_LEN_W-1:0] cfg_vref_len;
   logic [`FMP_TIMER_W-1:0] osc_meas_need;
   logic cfg_rdc_en;
   logic cfg_osc_en;
+  logic cfg_vref_en;
   logic [`FMP_INTERVAL_EXP_W-1:0] rdc_interval_exp;
   logic [`FMP_INTERVAL_EXP_W-1:0] osc_interval_exp;
+  logic [`FMP_INTERVAL_EXP_W-1:0] vref_interval_exp;
   int mstr_resp;
   int mstr_window;
   int retry_gap;
@@ -75,8 +78,10 @@ module tb_arbiter;
   logic lowpower_active;
   logic rdc_meas_served;
   logic osc_meas_served;
+  logic vref_meas_served;
   logic rdc_due;
   logic osc_due;
+  logic vref_due;
   logic [AGE_W-1:0] meas_age;
   logic refresh_seen;
   logic batch_start;
@@ -90,6 +95,8 @@ module tb_arbiter;
   logic rdc_meas_end;
   logic osc_meas_go;
   logic osc_meas_end;
+  logic vref_meas_go;
+  logic vref_meas_end;
   logic upd_start;
   logic [`FMP_PHYUPD_TYPE_W-1:0] upd_type;
   logic mstr_start;
@@ -163,16 +170,11 @@ module tb_arbiter;
   int count_lanes_served;
   int served_late;
   logic late_served_mode;
-  logic rdc_active;
-  logic osc_active;
-  int rdc_wait;
-  int osc_wait;
   int play_left;
   int play_tail;
   logic playing;
-  logic play_for_osc;
-  int count_rdc_served;
-  int count_osc_served;
+  int play_for;
+  int count_served[3];
   int count_refused;
   logic ctrl_req;
   int ctrl_len;
@@ -223,6 +225,7 @@ module tb_arbiter;
   longint pace_start;
   logic model_rdc_due;
   logic model_osc_due;
+  logic model_vref_due;
   int model_meas_age;
   int hist_oldest[HIST];
   logic hist_any[HIST];
@@ -237,12 +240,11 @@ module tb_arbiter;
   logic [`FMP_OWNER_W-1:0] owner_prev;
   logic prev_rdc_go;
   logic prev_osc_go;
+  logic prev_vref_go;
   logic prev_upd_start;
   logic prev_mstr_start;
   logic prev_owner_none;
   logic work_model;
-  int prev_rdc_need;
-  int prev_osc_need;
   logic ctrl_opened;
   logic prev_ctrl_open_event;
   logic train_active;
@@ -260,9 +262,9 @@ module tb_arbiter;
   logic win_trained;
   logic freq_prev;
   logic rdc_seq_done;
-  logic rdc_tail;
-  int rdc_done_left;
-  int rdc_drain_left;
+  logic rdc_seq_refused;
+  logic vref_seq_done;
+  logic vref_seq_refused;
   int count_early_release;
   logic ctrl_req_prev;
   int prev_remaining;
@@ -316,12 +318,14 @@ module tb_arbiter;
       .cfg_phymstr_esc_en(cfg_phymstr_esc_en),
       .cfg_refresh_align_en(cfg_refresh_align_en),
       .cfg_rdc_len(cfg_rdc_len),
+      .cfg_vref_len(cfg_vref_len),
       .lane_dirty(lane_dirty),
       .lane_inflight(lane_inflight),
       .lane_age(lane_age),
       .lane_at_max(lane_at_max),
       .rdc_due(rdc_due),
       .osc_due(osc_due),
+      .vref_due(vref_due),
       .meas_age(meas_age),
       .osc_meas_need(osc_meas_need),
       .refresh_seen(refresh_seen),
@@ -336,9 +340,14 @@ module tb_arbiter;
       .rdc_meas_end(rdc_meas_end),
       .rdc_seq_done(rdc_seq_done),
       .rdc_seq_ok(1'b1),
-      .rdc_seq_refused(1'b0),
+      .rdc_seq_refused(rdc_seq_refused),
       .osc_meas_go(osc_meas_go),
       .osc_meas_end(osc_meas_end),
+      .vref_meas_go(vref_meas_go),
+      .vref_meas_end(vref_meas_end),
+      .vref_seq_done(vref_seq_done),
+      .vref_seq_ok(1'b1),
+      .vref_seq_refused(vref_seq_refused),
       .train_req(train_req),
       .train_go(train_go),
       .train_end(train_end),
@@ -388,6 +397,7 @@ module tb_arbiter;
       .cfg_age_max(cfg_age_max),
       .cfg_rdc_en(cfg_rdc_en),
       .cfg_osc_en(cfg_osc_en),
+      .cfg_vref_en(cfg_vref_en),
       .lane_dirty(lane_dirty),
       .lane_inflight(lane_inflight),
       .lane_served(lane_served),
@@ -399,10 +409,13 @@ module tb_arbiter;
       .lowpower_active(lowpower_active),
       .rdc_interval_exp(rdc_interval_exp),
       .osc_interval_exp(osc_interval_exp),
+      .vref_interval_exp(vref_interval_exp),
       .rdc_meas_served(rdc_meas_served),
       .osc_meas_served(osc_meas_served),
+      .vref_meas_served(vref_meas_served),
       .rdc_due(rdc_due),
       .osc_due(osc_due),
+      .vref_due(vref_due),
       .meas_age(meas_age)
   );
 
@@ -506,7 +519,7 @@ module tb_arbiter;
         end
         ENG_WINDOW: begin
           if (!win_release && eng_timer <= 1) fail("window ran out before the release");
-          if (mode == MODE_RUDE && !win_release && (rdc_win_go || osc_win_go || train_go) && chance(20)) begin
+          if (mode == MODE_RUDE && !win_release && (any_win_go || train_go) && chance(20)) begin
             // the acknowledge falls in the middle of a measurement
             eng_state <= ENG_WAIT;
             eng_drop <= $urandom_range(0, 3);
@@ -655,28 +668,39 @@ module tb_arbiter;
   // cycles more; no go may reach it meanwhile
   logic model_rdc_busy;
   logic model_osc_busy;
+  logic model_vref_busy;
   int model_rdc_quiet;
   int model_osc_quiet;
+  int model_vref_quiet;
   wire model_rdc_free = !model_rdc_busy && model_rdc_quiet == 0;
   wire model_osc_free = !model_osc_busy && model_osc_quiet == 0;
+  wire model_vref_free = !model_vref_busy && model_vref_quiet == 0;
   // nor while the sequencer is still busy from its window
   wire model_train_running;
   wire model_rdc_ready = model_rdc_free && !model_train_running;
   wire model_osc_ready = model_osc_free && !model_train_running;
+  wire model_vref_ready = model_vref_free && !model_train_running;
+  wire [2:0] model_free = {vref_due && model_vref_free, osc_due && model_osc_free, rdc_due && model_rdc_free};
+  wire [2:0] model_ready = model_free & {3{!model_train_running}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      model_rdc_busy  <= 1'b0;
-      model_osc_busy  <= 1'b0;
-      model_rdc_quiet <= 0;
-      model_osc_quiet <= 0;
+      model_rdc_busy   <= 1'b0;
+      model_osc_busy   <= 1'b0;
+      model_vref_busy  <= 1'b0;
+      model_rdc_quiet  <= 0;
+      model_osc_quiet  <= 0;
+      model_vref_quiet <= 0;
     end else begin
       if (rdc_meas_go && !model_rdc_busy && !model_rdc_free) fail("read-center go while its tracker is busy");
       if (osc_meas_go && !model_osc_busy && !model_osc_free) fail("oscillator go while its tracker is busy");
-      model_rdc_busy  <= !rdc_meas_end && (model_rdc_busy || rdc_meas_go);
-      model_osc_busy  <= !osc_meas_end && (model_osc_busy || osc_meas_go);
-      model_rdc_quiet <= rdc_meas_end ? 4 : (model_rdc_quiet > 0 ? model_rdc_quiet - 1 : 0);
-      model_osc_quiet <= osc_meas_end ? 4 : (model_osc_quiet > 0 ? model_osc_quiet - 1 : 0);
+      if (vref_meas_go && !model_vref_busy && !model_vref_free) fail("VREF go while its tracker is busy");
+      model_rdc_busy   <= !rdc_meas_end && (model_rdc_busy || rdc_meas_go);
+      model_osc_busy   <= !osc_meas_end && (model_osc_busy || osc_meas_go);
+      model_vref_busy  <= !vref_meas_end && (model_vref_busy || vref_meas_go);
+      model_rdc_quiet  <= rdc_meas_end ? 4 : (model_rdc_quiet > 0 ? model_rdc_quiet - 1 : 0);
+      model_osc_quiet  <= osc_meas_end ? 4 : (model_osc_quiet > 0 ? model_osc_quiet - 1 : 0);
+      model_vref_quiet <= vref_meas_end ? 4 : (model_vref_quiet > 0 ? model_vref_quiet - 1 : 0);
     end
   end
 
@@ -685,20 +709,26 @@ module tb_arbiter;
   int win_serial;
   int rdc_go_serial;
   int osc_go_serial;
+  int vref_go_serial;
   wire owner_changed = owner != owner_prev;
   wire [31:0] cur_serial = win_serial + (owner_changed ? 1 : 0);
   wire rdc_win_go = rdc_meas_go && (!prev_rdc_go || rdc_go_serial == cur_serial);
   wire osc_win_go = osc_meas_go && (!prev_osc_go || osc_go_serial == cur_serial);
+  wire vref_win_go = vref_meas_go && (!prev_vref_go || vref_go_serial == cur_serial);
+  wire any_win_go = rdc_win_go || osc_win_go || vref_win_go;
+  wire [2:0] go_rise = {vref_meas_go && !prev_vref_go, osc_meas_go && !prev_osc_go, rdc_meas_go && !prev_rdc_go};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       win_serial <= 0;
       rdc_go_serial <= 0;
       osc_go_serial <= 0;
+      vref_go_serial <= 0;
     end else begin
       win_serial <= cur_serial;
       if (rdc_meas_go && !prev_rdc_go) rdc_go_serial <= cur_serial;
       if (osc_meas_go && !prev_osc_go) osc_go_serial <= cur_serial;
+      if (vref_meas_go && !prev_vref_go) vref_go_serial <= cur_serial;
     end
   end
 
@@ -734,30 +764,59 @@ module tb_arbiter;
 
   assign inj_busy = playing || (play_tail > 0);
 
+  // trackers by index: 0 read-center, 1 oscillator, 2 VREF. The read-center
+  // and VREF trackers report one done pulse per rank and then drain. A
+  // sequence plays for at most its declared length, and the injector refuses
+  // one whose declared length does not fit the budget.
+  wire [2:0] meas_go = {vref_meas_go, osc_meas_go, rdc_meas_go};
+  logic [2:0] meas_end;
+  logic [2:0] meas_served;
+  logic [2:0] active;
+  int wait_left[3];
+  logic tail_on;
+  int tail_for;
+  logic tail_ok;
+  int tail_done;
+  int tail_drain;
+  logic [2:0] seq_done;
+  logic [2:0] seq_refused;
+  assign {vref_meas_end, osc_meas_end, rdc_meas_end} = meas_end;
+  assign {vref_meas_served, osc_meas_served, rdc_meas_served} = meas_served;
+  assign rdc_seq_done = seq_done[0];
+  assign vref_seq_done = seq_done[2];
+  assign rdc_seq_refused = seq_refused[0];
+  assign vref_seq_refused = seq_refused[2];
+
+  function automatic int declared_need(input int tracker);
+    case (tracker)
+      0: return NUM_RANKS * int'(cfg_rdc_len);
+      1: return int'(osc_meas_need);
+      default: return NUM_RANKS * int'(cfg_vref_len);
+    endcase
+  endfunction
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      rdc_active <= 1'b0;
-      osc_active <= 1'b0;
-      rdc_wait <= 0;
-      osc_wait <= 0;
+      active <= '0;
       play_left <= 0;
       play_tail <= 0;
       playing <= 1'b0;
-      play_for_osc <= 1'b0;
-      rdc_meas_end <= 1'b0;
-      osc_meas_end <= 1'b0;
-      rdc_meas_served <= 1'b0;
-      osc_meas_served <= 1'b0;
-      rdc_seq_done <= 1'b0;
-      rdc_tail <= 1'b0;
-      rdc_done_left <= 0;
-      rdc_drain_left <= 0;
+      play_for <= 0;
+      meas_end <= '0;
+      meas_served <= '0;
+      seq_done <= '0;
+      seq_refused <= '0;
+      tail_on <= 1'b0;
+      tail_for <= 0;
+      tail_ok <= 1'b0;
+      tail_done <= 0;
+      tail_drain <= 0;
+      for (int t = 0; t < 3; t++) wait_left[t] <= 0;
     end else begin
-      rdc_meas_end <= 1'b0;
-      osc_meas_end <= 1'b0;
-      rdc_meas_served <= 1'b0;
-      osc_meas_served <= 1'b0;
-      rdc_seq_done <= 1'b0;
+      meas_end <= '0;
+      meas_served <= '0;
+      seq_done <= '0;
+      seq_refused <= '0;
       if (play_tail > 0) play_tail <= play_tail - 1;
 
       if (playing && !dram_window && !cut_seen)
@@ -765,72 +824,75 @@ module tb_arbiter;
       if (playing && (!dram_window || !meas_grant)) begin
         // the window fell under the sequence, or a frequency change took the
         // grant, and the sequence is aborted
-        playing   <= 1'b0;
+        playing <= 1'b0;
         play_tail <= $urandom_range(0, 3);
-        if (play_for_osc) begin
-          osc_meas_end <= 1'b1;
-          osc_active   <= 1'b0;
-        end else begin
-          rdc_meas_end <= 1'b1;
-          rdc_active   <= 1'b0;
-        end
+        meas_end[play_for] <= 1'b1;
+        active[play_for] <= 1'b0;
       end else if (playing) begin
         if (play_left > 1) begin
           play_left <= play_left - 1;
         end else begin
           playing   <= 1'b0;
           play_tail <= $urandom_range(0, 3);
-          if (play_for_osc) begin
-            osc_meas_end <= 1'b1;
-            osc_meas_served <= 1'b1;
-            osc_active <= 1'b0;
-            count_osc_served <= count_osc_served + 1;
+          if (play_for == 1) begin
+            meas_end[1] <= 1'b1;
+            meas_served[1] <= 1'b1;
+            active[1] <= 1'b0;
+            count_served[1] <= count_served[1] + 1;
           end else begin
-            // one done pulse per rank, then the tracker's own drain
-            rdc_done_left  <= NUM_RANKS;
-            rdc_drain_left <= $urandom_range(0, 8);
-            rdc_tail <= 1'b1;
+            tail_on <= 1'b1;
+            tail_for <= play_for;
+            tail_ok <= 1'b1;
+            tail_done <= NUM_RANKS;
+            tail_drain <= $urandom_range(0, 8);
           end
         end
-      end else if (rdc_tail) begin
-        if (rdc_done_left > 0) begin
-          rdc_seq_done  <= 1'b1;
-          rdc_done_left <= rdc_done_left - 1;
-        end else if (rdc_drain_left > 0) begin
-          rdc_drain_left <= rdc_drain_left - 1;
+      end else if (tail_on) begin
+        if (tail_done > 0) begin
+          seq_done[tail_for] <= 1'b1;
+          tail_done <= tail_done - 1;
+        end else if (tail_drain > 0) begin
+          tail_drain <= tail_drain - 1;
         end else begin
-          rdc_tail <= 1'b0;
-          rdc_meas_end <= 1'b1;
-          rdc_meas_served <= 1'b1;
-          rdc_active <= 1'b0;
-          count_rdc_served <= count_rdc_served + 1;
+          tail_on <= 1'b0;
+          meas_end[tail_for] <= 1'b1;
+          meas_served[tail_for] <= tail_ok;
+          active[tail_for] <= 1'b0;
+          if (tail_ok) count_served[tail_for] <= count_served[tail_for] + 1;
         end
-      end else if (rdc_meas_go && !rdc_active && !rdc_meas_end) begin
-        rdc_active <= 1'b1;
-        rdc_wait   <= $urandom_range(1, 4);
-      end else if (osc_meas_go && !osc_active && !osc_meas_end) begin
-        osc_active <= 1'b1;
-        osc_wait   <= $urandom_range(1, 4);
-      end else if (rdc_active || osc_active) begin
-        if ((rdc_active ? rdc_wait : osc_wait) > 1) begin
-          if (rdc_active) rdc_wait <= rdc_wait - 1;
-          else osc_wait <= osc_wait - 1;
+      end else begin
+        int starting;
+        starting = -1;
+        for (int t = 0; t < 3; t++) begin
+          if (starting < 0 && meas_go[t] && !active[t] && !meas_end[t]) starting = t;
+        end
+        if (starting >= 0) begin
+          active[starting] <= 1'b1;
+          wait_left[starting] <= $urandom_range(1, 4);
         end else begin
-          int length;
-          length = $urandom_range(8, 30);
-          // the injector refuses a sequence that does not fit
-          if (meas_grant && win_budget >= length) begin
-            playing <= 1'b1;
-            play_left <= length;
-            play_for_osc <= osc_active;
-          end else begin
-            count_refused <= count_refused + 1;
-            if (rdc_active) begin
-              rdc_meas_end <= 1'b1;
-              rdc_active   <= 1'b0;
-            end else begin
-              osc_meas_end <= 1'b1;
-              osc_active   <= 1'b0;
+          for (int t = 0; t < 3; t++) begin
+            if (active[t] && starting < 0) begin
+              starting = t;
+              if (wait_left[t] > 1) begin
+                wait_left[t] <= wait_left[t] - 1;
+              end else if (meas_grant && declared_need(t) != 0 && int'(win_budget) >= declared_need(t)) begin
+                playing <= 1'b1;
+                play_left <= $urandom_range(1, declared_need(t));
+                play_for <= t;
+              end else begin
+                count_refused <= count_refused + 1;
+                if (t == 1) begin
+                  meas_end[1] <= 1'b1;
+                  active[1] <= 1'b0;
+                end else begin
+                  seq_refused[t] <= 1'b1;
+                  tail_on <= 1'b1;
+                  tail_for <= t;
+                  tail_ok <= 1'b0;
+                  tail_done <= 0;
+                  tail_drain <= $urandom_range(0, 4);
+                end
+              end
             end
           end
         end
@@ -891,7 +953,7 @@ module tb_arbiter;
   // the sequencer is busy from its go to its end pulse, also after the window
   logic model_train_busy;
   wire  train_wanted_model = train_req && !train_tried_model && !model_train_busy
-      && !model_rdc_busy && !model_osc_busy;
+      && !model_rdc_busy && !model_osc_busy && !model_vref_busy;
 
   always @(posedge clk) begin
     if (!rst_n) model_train_busy <= 1'b0;
@@ -905,9 +967,9 @@ module tb_arbiter;
       ctrlupd_room  <= '0;
       osc_meas_need <= 16'd30;
     end else begin
-      if (chance(200)) ctrlupd_room <= `FMP_TIMER_W'($urandom_range(0, 90));
+      if (chance(200)) ctrlupd_room <= `FMP_TIMER_W'($urandom_range(0, ctrlupd_max - 10));
       else if (ctrlupd_room != 0) ctrlupd_room <= ctrlupd_room - 1'b1;
-      if (chance(2)) osc_meas_need <= `FMP_TIMER_W'($urandom_range(0, 60));
+      if (chance(2)) osc_meas_need <= `FMP_TIMER_W'($urandom_range(0, 40));
     end
   end
 
@@ -1141,9 +1203,11 @@ module tb_arbiter;
       cfg_refresh_align_en <= !cfg_refresh_align_en;
       if (mode == MODE_RUDE) cfg_phymstr_esc_en <= !cfg_phymstr_esc_en;
       if (mode == MODE_LEGAL) begin
-        cfg_rdc_len <= chance(100) ? 16'd0 : 16'($urandom_range(4, 40));
+        cfg_rdc_len <= chance(100) ? 16'd0 : 16'($urandom_range(4, 20));
+        cfg_vref_len <= chance(100) ? 16'd0 : 16'($urandom_range(4, 20));
         cfg_rdc_en <= 1'($urandom_range(0, 1));
         cfg_osc_en <= 1'($urandom_range(0, 1));
+        cfg_vref_en <= 1'($urandom_range(0, 1));
       end
     end
   end
@@ -1193,8 +1257,7 @@ module tb_arbiter;
     // hard-age condition: a lane at AGE_HARD, a due measurement phyupd or a
     // training program waiting for phymstr, the last two judged on the
     // previous cycle's terms
-    meas_ready = ((rdc_due && model_rdc_ready) || (osc_due && model_osc_ready))
-        && !(meas_limit < 0 && (|(lane_dirty | lane_inflight))) && upd_ready;
+    meas_ready = (|model_ready) && !(meas_limit < 0 && (|(lane_dirty | lane_inflight))) && upd_ready;
     meas_hold = due_prev && meas_age_prev >= cfg_meas_age_hard && meas_flag_ok && meas_ready_prev;
     train_ready = train_wanted_model && mstr_ready;
     train_hold = train_ready_prev;
@@ -1304,6 +1367,7 @@ module tb_arbiter;
       pace_start = cycle + 1;
       model_rdc_due = 1'b0;
       model_osc_due = 1'b0;
+      model_vref_due = 1'b0;
       model_meas_age = 0;
       for (int h = 0; h < HIST; h++) begin
         hist_oldest[h] = 0;
@@ -1339,6 +1403,7 @@ module tb_arbiter;
       if (latency_err != model_latency_err) fail("latency_err differs from the model");
       if (rdc_due != model_rdc_due) fail("rdc_due differs from the model");
       if (osc_due != model_osc_due) fail("osc_due differs from the model");
+      if (vref_due != model_vref_due) fail("vref_due differs from the model");
       if (meas_age != model_meas_age)
         fail($sformatf("meas_age %0d, model %0d", meas_age, model_meas_age));
       if (cycle - last_served_or_clear > 5 && worst_latency != model_worst
@@ -1401,10 +1466,10 @@ module tb_arbiter;
       refresh_prev = refresh_seen;
       esc_en_prev = cfg_phymstr_esc_en;
       align_en_prev = cfg_refresh_align_en;
-      due_prev = rdc_due || osc_due;
+      due_prev = rdc_due || osc_due || vref_due;
       meas_age_prev = meas_age;
 
-      if (!(model_rdc_due || model_osc_due)) model_meas_age = 0;
+      if (!(model_rdc_due || model_osc_due || model_vref_due)) model_meas_age = 0;
       else if (!lowpower_active && model_meas_age < AGE_SAT) model_meas_age++;
       // the rollover is seen two cycles after the counter passes zero
       if (!cfg_rdc_en) model_rdc_due = 1'b0;
@@ -1415,6 +1480,10 @@ module tb_arbiter;
       else if (cycle - 1 >= pace_start && tick(cycle - 1 - pace_start, osc_interval_exp))
         model_osc_due = 1'b1;
       else if (osc_meas_served) model_osc_due = 1'b0;
+      if (!cfg_vref_en) model_vref_due = 1'b0;
+      else if (cycle - 1 >= pace_start && tick(cycle - 1 - pace_start, vref_interval_exp))
+        model_vref_due = 1'b1;
+      else if (vref_meas_served) model_vref_due = 1'b0;
     end
   end
 
@@ -1446,13 +1515,12 @@ module tb_arbiter;
         // events of that cycle count
         win_batches <= batch_start ? 1 : 0;
         win_closes <= win_close ? 1 : 0;
-        win_meas <= ((rdc_meas_go && !prev_rdc_go) || (osc_meas_go && !prev_osc_go)) ? 1 : 0;
+        win_meas <= (|go_rise) ? 1 : 0;
         win_opened <= ctrlupd_win_open;
       end else begin
         if (batch_start) win_batches <= win_batches + 1;
         if (win_close) win_closes <= win_closes + 1;
-        if ((rdc_meas_go && !prev_rdc_go) || (osc_meas_go && !prev_osc_go))
-          win_meas <= win_meas + 1;
+        if (|go_rise) win_meas <= win_meas + 1;
         // a window acknowledged after the withdrawal carries no work
         if ((owner_phy && phy_win_open && !win_release) || ctrlupd_win_open) win_opened <= 1'b1;
       end
@@ -1460,7 +1528,7 @@ module tb_arbiter;
       case (owner)
         `FMP_OWNER_PHYUPD: begin
           if (win_meas_kind && batch_start) fail("code batch in a measurement phyupd");
-          if (!win_meas_kind && (rdc_win_go || osc_win_go))
+          if (!win_meas_kind && any_win_go)
             fail("measurement in a code-batch phyupd");
           if (!win_meas_kind && batch_start && win_batches != 0) fail("second batch in a phyupd");
         end
@@ -1469,23 +1537,23 @@ module tb_arbiter;
           if (batch_start && win_batches != 0) fail("second batch in one window");
         end
         `FMP_OWNER_LOWPOWER: begin
-          if (rdc_win_go || osc_win_go || meas_grant) fail("measurement in a low-power window");
+          if (any_win_go || meas_grant) fail("measurement in a low-power window");
         end
         `FMP_OWNER_FREQ: begin
           // measurements during initialization, none in a frequency change
           if (meas_grant && !init_only && !train_active && !train_go)
             fail("measurement grant outside initialization");
-          if ((rdc_win_go || osc_win_go) && (freq_claim || freq_active))
+          if (any_win_go && (freq_claim || freq_active))
             fail("measurement in a frequency change");
-          if (batch_start && (rdc_win_go || osc_win_go)) fail("code batch during a measurement");
-          if (rdc_meas_go && !prev_rdc_go) count_init_meas <= count_init_meas + 1;
+          if (batch_start && any_win_go) fail("code batch during a measurement");
+          if (|go_rise) count_init_meas <= count_init_meas + 1;
         end
         default: ;
       endcase
 
       // release once the work of a phyupd window is done
       if (owner_phy && phy_win_open && !win_release && !apply_busy && !inj_busy
-          && !rdc_win_go && !osc_win_go && !train_go && !train_active && win_batches > 0)
+          && !any_win_go && !train_go && !train_active && win_batches > 0)
         release_wait <= release_wait + 1;
       else release_wait <= 0;
       if (release_wait > 12) fail("window work done but not released");
@@ -1504,11 +1572,11 @@ module tb_arbiter;
         if (lane_age[i*AGE_W+:AGE_W] == AGE_SAT) seen_age_sat <= 1'b1;
       end
       if (meas_age == AGE_SAT) seen_meas_sat <= 1'b1;
-      if (!cfg_rdc_en || !cfg_osc_en) seen_due_off <= 1'b1;
+      if (!cfg_rdc_en || !cfg_osc_en || !cfg_vref_en) seen_due_off <= 1'b1;
       if (latency_err && cfg_phymstr_esc_en) count_latency_err_esc <= count_latency_err_esc + 1;
 
       // measurements start only in an open window and end before the release
-      if ((rdc_meas_go && !prev_rdc_go) || (osc_meas_go && !prev_osc_go)) begin
+      if (|go_rise) begin
         if (!dram_window && !cut_seen) fail("measurement started outside an open window");
       end
       // a frequency change releases the window under an aborted sequence
@@ -1529,11 +1597,11 @@ module tb_arbiter;
         if (!((owner == `FMP_OWNER_PHYMSTR && phy_win_open) || (owner == `FMP_OWNER_FREQ && init_window)))
           fail("train_go outside a phymstr window or initialization");
         if (apply_busy) fail("train_go while the apply stream runs");
-        if (rdc_win_go || osc_win_go) fail("train_go during a measurement");
+        if (any_win_go) fail("train_go during a measurement");
         if (freq_claim && freq_prev && !train_active && !train_end) fail("training started under a frequency change");
       end
       if ((train_active || train_go) && batch_start) fail("code batch during training");
-      if (train_active && ((rdc_meas_go && !prev_rdc_go) || (osc_meas_go && !prev_osc_go)))
+      if (train_active && (|go_rise))
         fail("measurement started during training");
       if (owner == `FMP_OWNER_PHYMSTR && win_trained && batch_start) fail("code batch after training");
       if (owner == `FMP_OWNER_PHYMSTR && train_go && !win_trained && win_meas != 0)
@@ -1546,7 +1614,7 @@ module tb_arbiter;
       // in progress has stopped
       if (freq_claim && ((owner_phy && phy_win_open && !win_release)
           || (owner == `FMP_OWNER_CTRLUPD && ctrlupd_win_open && !ctrlupd_release))
-          && !apply_busy && !train_active && !train_go && !playing && !rdc_win_go && !osc_win_go)
+          && !apply_busy && !train_active && !train_go && !playing && !any_win_go)
         abort_wait <= abort_wait + 1;
       else abort_wait <= 0;
       if (abort_wait > 8)
@@ -1554,7 +1622,7 @@ module tb_arbiter;
                        owner, u_upd_arbiter.phase_reg));
       if (freq_claim && !freq_prev && ((owner_phy && phy_win_open) || ctrlupd_win_open))
         count_freq_abort <= count_freq_abort + 1;
-      if (freq_claim && freq_prev && (batch_start || (rdc_meas_go && !prev_rdc_go) || (osc_meas_go && !prev_osc_go))
+      if (freq_claim && freq_prev && (batch_start || (|go_rise))
           && owner != `FMP_OWNER_FREQ && owner != `FMP_OWNER_LOWPOWER)
         fail($sformatf("window work started under a frequency change, owner %0d phase %0d batch %0d",
                        owner, u_upd_arbiter.phase_reg, batch_start));
@@ -1579,7 +1647,7 @@ module tb_arbiter;
               (owner == `FMP_OWNER_NONE && !upd_busy && !mstr_busy && !inj_busy && !apply_busy))
         fail("safe_point");
       if (owner == `FMP_OWNER_FREQ && safe_point
-          && !(init_only && !inj_busy && !apply_busy && !rdc_win_go && !osc_win_go))
+          && !(init_only && !inj_busy && !apply_busy && !any_win_go))
         fail("safe_point in FREQ outside a quiet initialization");
       if (ctrlupd_work != work_model) fail("ctrlupd_work differs from the fit model");
       if (owner == `FMP_OWNER_FREQ && win_budget != {`FMP_BUDGET_W{1'b1}}) fail("budget in FREQ");
@@ -1588,22 +1656,127 @@ module tb_arbiter;
     end
     prev_rdc_go <= rdc_meas_go;
     prev_osc_go <= osc_meas_go;
+    prev_vref_go <= vref_meas_go;
     prev_upd_start <= upd_start;
     prev_mstr_start <= mstr_start;
     prev_owner_none <= (owner == `FMP_OWNER_NONE);
-    prev_rdc_need <= (cfg_rdc_len == 0) ? -1 : NUM_RANKS * int'(cfg_rdc_len) + MEAS_LAG;
-    prev_osc_need <= int'(osc_meas_need);
     ctrl_req_prev <= ctrl_req;
     prev_ctrl_open_event <= owner == `FMP_OWNER_CTRLUPD && ctrlupd_win_open && !ctrl_opened;
     ctrl_opened <= owner == `FMP_OWNER_CTRLUPD && (ctrl_opened || ctrlupd_win_open);
     prev_remaining <= int'(phy_win_remaining);
   end
 
+  // due point: each measurement's need over all ranks and its start-up, one
+  // cycle after the configuration, then the set of ready trackers and the
+  // sum of their needs, one cycle after that
+  int need_model[3];
+  logic [2:0] need_ok_model;
+  int sum_model;
+  logic [2:0] point_model;
+  wire [2:0] point_ready = model_ready & point_model;
+  wire [2:0] point_first = point_ready & (~point_ready + 3'd1);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int t = 0; t < 3; t++) need_model[t] <= (1 << (`FMP_TIMER_W + 2)) - 1;
+      need_ok_model <= '0;
+      sum_model <= 0;
+      point_model <= '0;
+    end else begin
+      int sum;
+      need_model[0] <= NUM_RANKS * int'(cfg_rdc_len) + MEAS_LAG;
+      need_model[1] <= int'(osc_meas_need) + MEAS_LAG;
+      need_model[2] <= NUM_RANKS * int'(cfg_vref_len) + MEAS_LAG;
+      need_ok_model <= {cfg_vref_len != 0, osc_meas_need != 0, cfg_rdc_len != 0};
+      sum = 0;
+      for (int t = 0; t < 3; t++) if (model_free[t]) sum += need_model[t];
+      point_model <= model_free;
+      sum_model <= sum;
+    end
+  end
+
   // ctrlupd fit against the room of this cycle, so that a commit of
   // T_CTRLUPD.MAX just before a request is seen by its claim
   assign work_model = ((|lane_dirty) && int'(ctrlupd_room) >= CODE_NEED)
-      || (rdc_due && model_rdc_ready && prev_rdc_need >= 0 && int'(ctrlupd_room) >= prev_rdc_need)
-      || (osc_due && model_osc_ready && prev_osc_need != 0 && int'(ctrlupd_room) >= prev_osc_need + MEAS_LAG);
+      || ((|(point_ready & need_ok_model)) && int'(ctrlupd_room) >= sum_model);
+
+  // whole due point: the first measurement of a window starts only when the
+  // sum of the due point fits the remaining window, and each tracker of the
+  // point follows the one before as long as the window can take it
+  int remaining_now;
+  assign remaining_now = (owner == `FMP_OWNER_CTRLUPD) ? int'(ctrlupd_remaining) : int'(phy_win_remaining);
+  logic [2:0] owed;
+  int running_for;
+  logic [2:0] point_ready_q;
+  logic [2:0] point_first_q;
+  int sum_q;
+  int remaining_q;
+  logic follow_due;
+  logic [2:0] follow_which;
+  int points_started;
+  int points_whole[4];
+  int points_cut;
+  int ran_in_window;
+
+  function automatic int index_of(input logic [2:0] onehot);
+    return onehot[0] ? 0 : onehot[1] ? 1 : 2;
+  endfunction
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      owed <= '0;
+      running_for <= -1;
+      follow_due <= 1'b0;
+      follow_which <= '0;
+      ran_in_window <= 0;
+    end else begin
+      logic [2:0] owed_next;
+      logic [2:0] waiting;
+      int running_next;
+      owed_next = owed;
+      running_next = running_for;
+      if (owner_changed) begin
+        if (running_for >= 0 && ran_in_window > 0) points_whole[ran_in_window]++;
+        if (owed != 0) points_cut++;
+        owed_next = '0;
+        running_next = -1;
+        ran_in_window <= 0;
+      end else if (owner != `FMP_OWNER_FREQ && (|go_rise)) begin
+        if (running_for < 0) begin
+          points_started++;
+          if (go_rise != point_first_q)
+            fail($sformatf("first measurement %b of a window, due point %b", go_rise, point_ready_q));
+          if (sum_q > remaining_q)
+            fail($sformatf("due point of need %0d started with %0d cycles left", sum_q, remaining_q));
+          owed_next = point_ready_q & ~go_rise;
+        end else begin
+          if (!follow_due || go_rise != follow_which)
+            fail($sformatf("measurement %b started, expected %b (follow %0d)", go_rise, follow_which, follow_due));
+          owed_next = owed & ~go_rise;
+        end
+        running_next = index_of(go_rise);
+        ran_in_window <= ran_in_window + 1;
+      end else if (follow_due) begin
+        fail($sformatf("measurement %b of the due point did not follow", follow_which));
+      end
+
+      // the running measurement ends; the next one of the point follows at once
+      waiting = owed_next & model_ready;
+      follow_due <= 1'b0;
+      if (!owner_changed && owner != `FMP_OWNER_FREQ && running_next >= 0 && meas_end[running_next]
+          && (|waiting) && dram_window && remaining_now > `FMP_RELEASE_MARGIN + 4 && !freq_claim
+          && !win_release && !ctrlupd_release) begin
+        follow_due <= 1'b1;
+        follow_which <= waiting & (~waiting + 3'd1);
+      end
+      owed <= owed_next;
+      running_for <= running_next;
+    end
+    point_ready_q <= point_ready;
+    point_first_q <= point_first;
+    sum_q <= sum_model;
+    remaining_q <= remaining_now;
+  end
 
   // the start-up of a batch (its first beat at most six cycles after
   // batch_start) is over before any new batch, measurement or training,
@@ -1616,8 +1789,7 @@ module tb_arbiter;
       since_batch <= batch_start ? 1 : (since_batch < 1000 ? since_batch + 1 : since_batch);
       prev_train_go <= train_go;
       if (since_batch <= 6 && batch_start) fail("batch_start while the previous batch starts up");
-      if (since_batch <= 6 && ((rdc_meas_go && !prev_rdc_go) || (osc_meas_go && !prev_osc_go)
-          || (train_go && !prev_train_go)))
+      if (since_batch <= 6 && ((|go_rise) || (train_go && !prev_train_go)))
         fail("measurement or training started while a batch starts up");
       if (owner == `FMP_OWNER_CTRLUPD && ctrlupd_win_open && !ctrl_opened
           && (apply_busy || since_batch <= 7))
@@ -1673,16 +1845,19 @@ module tb_arbiter;
     cfg_refresh_align_en = 1'b1;
     cfg_rdc_en = 1'b1;
     cfg_osc_en = 1'b1;
-    cfg_rdc_len = 16'd20;
+    cfg_vref_en = 1'b1;
+    cfg_rdc_len = 16'd12;
+    cfg_vref_len = 16'd10;
     rdc_interval_exp = (mode == MODE_CLAIMS) ? 6 : 9;
     osc_interval_exp = 10;
+    vref_interval_exp = 11;
     mstr_resp = 32;
     mstr_window = 160;
     // a retry gap above the measurement window in the legal mode, so that
     // the gap sets the measurement limit
     retry_gap = (mode == MODE_LEGAL) ? 180 : 16;
     cfg_retry_gap = `FMP_TIMER_W'(retry_gap);
-    ctrlupd_max = 100;
+    ctrlupd_max = 140;
     change_rate = 40;
     if (mode == MODE_NEGLIMIT) begin
       cfg_age_hard = 140;
@@ -1696,8 +1871,10 @@ module tb_arbiter;
     count_withdraw = 0;
     count_returned = 0;
     count_lanes_served = 0;
-    count_rdc_served = 0;
-    count_osc_served = 0;
+    for (int t = 0; t < 3; t++) count_served[t] = 0;
+    points_started = 0;
+    points_cut = 0;
+    for (int k = 0; k < 4; k++) points_whole[k] = 0;
     count_refused = 0;
     count_ctrl_grants = 0;
     count_ctrl_refused = 0;
@@ -1737,9 +1914,11 @@ module tb_arbiter;
     $display("decisions: freq %0d mstr %0d code %0d meas %0d ctrlupd %0d lp %0d",
              count_dec[DEC_FREQ], count_dec[DEC_MSTR], count_dec[DEC_CODE], count_dec[DEC_MEAS],
              count_dec[DEC_CTRL], count_dec[DEC_LP]);
-    $display("refresh-aligned %0d, lanes served %0d, returned %0d, rdc %0d, osc %0d, refused %0d",
-             count_refresh_raise, count_lanes_served, count_returned, count_rdc_served,
-             count_osc_served, count_refused);
+    $display("refresh-aligned %0d, lanes served %0d, returned %0d, rdc %0d, osc %0d, vref %0d, refused %0d",
+             count_refresh_raise, count_lanes_served, count_returned, count_served[0], count_served[1],
+             count_served[2], count_refused);
+    $display("due points started in a window %0d: one measurement %0d, two %0d, three %0d; cut %0d",
+             points_started, points_whole[1], points_whole[2], points_whole[3], points_cut);
     $display("timeouts code %0d meas %0d, withdrawals %0d, escalations %0d, snipes %0d",
              count_timeouts_code, count_timeouts_meas, count_withdraw, count_escalations,
              count_snipe_hits);
@@ -1760,6 +1939,8 @@ module tb_arbiter;
     if (mode != MODE_STALL && count_lanes_served == 0) fail("no lane served");
     if (count_init_safe == 0) fail("no safe point during initialization");
     if (count_init_meas == 0) fail("no measurement during initialization");
+    if (mode != MODE_STALL && points_whole[3] == 0) fail("no window ran all three measurements");
+    if (mode != MODE_STALL && points_whole[2] == 0) fail("no window ran two measurements");
     if (mode != MODE_STALL && mode != MODE_CLAIMS && count_blocked == 0)
       fail("no raise held by a controller request");
     if (mode == MODE_RUDE && count_ack_cut == 0) fail("no acknowledge fell under a measurement");
