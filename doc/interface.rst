@@ -367,7 +367,7 @@ then changes no state (a refused read returns zero), in these cases:
    * - ``paddr[1:0]`` not zero
      - any read or write
    * - register whose every field is read only (``ID``, ``BUILD``,
-       ``STATUS``, ``LANE_STATE``)
+       ``STATUS``, ``LANE_STATE``, ``VREF_STATUS``)
      - write
    * - ``SAT_LANE`` n with n at or above the number of lanes
      - read or write
@@ -383,7 +383,8 @@ then changes no state (a refused read returns zero), in these cases:
    * - ``IND_CTRL.WRITE`` to target 3 (active codes) or 4 (training results)
      - write
    * - ``IND_CTRL.WRITE`` to target 0 (command table) or 1 (pattern store)
-       while ``CTRL.RDC_EN`` or ``CTRL.OSC_EN`` is set or training runs
+       while ``CTRL.RDC_EN``, ``CTRL.OSC_EN`` or ``CTRL.VREF_EN`` is set or
+       training runs
        (``STATUS.TRAIN_BUSY``)
      - write
    * - ``FSP_SWITCH.GO`` while ``CTRL.INIT_DONE`` is set, or with
@@ -753,8 +754,8 @@ While low power owns the interface:
   after the residency. Every delta is taken exactly once.
 
 The residency counters (``LP_CYCLES``, ``RDC_CG_LOW``, ``OSC_CG_LOW``,
-``SEQ_CG_LOW``) measure the target that each clock enable is low in at least
-95% of the low-power cycles of a self-refresh residency.
+``SEQ_CG_LOW``, ``VREF_CG_LOW``) measure the target that each clock enable is
+low in at least 95% of the low-power cycles of a self-refresh residency.
 
 Initialization and frequency change
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

@@ -423,6 +423,55 @@ It meets the claim in the ctrlupd engine well before the request input does,
 which arrives after its input delay. With no dirty lane and no due measurement the
 claim never rises, so an idle block never takes a ctrlupd window.
 
+Register block
+--------------
+
+``fmp_csr`` decodes the address of a transfer in its setup cycle into one
+select register per word and answers in the first access cycle from an
+AND-OR of the selected words, so every read path starts at a flop. The
+non-shadowed configuration is kept in ``fmp_csr_config``, the shadowed timers
+and thresholds in ``fmp_csr_shadow`` (one ``fmp_csr_shadow_word`` with a
+programmed and an active copy per word), and the sticky bits and counters in
+``fmp_csr_status``. The read-only status words are decoded in ``fmp_csr``
+itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - to or from
+     - meaning
+   * - ``cfg_vref_en``
+     - VREF tracker, timers, clock enables, VREF holds
+     - register: ``CTRL.VREF_EN``, in effect in the cycle after the write.
+   * - ``cfg_vref_threshold``, ``cfg_vref_quiet``
+     - VREF tracker
+     - register: active ``VREF_VOTE.THRESHOLD`` and ``VREF_VOTE.QUIET``.
+   * - ``cfg_vref_int_min``, ``cfg_vref_int_max``, ``cfg_vref_high_mark``
+     - VREF tracker
+     - register: active ``VREF_INTERVAL.MIN``, ``MAX`` and ``HIGH_MARK``.
+   * - ``vref_interval``
+     - from the VREF tracker
+     - register: interval exponent in use, read as ``VREF_STATUS.INTERVAL``.
+   * - ``vref_hold``
+     - from the VREF holds
+     - register: one bit per lane, padded with zeros to 16 bits at the top
+       level, read as ``VREF_STATUS.HOLD``.
+   * - ``vref_clk_en``
+     - from the clock enables
+     - level: ``VREF_CG_LOW`` counts the cycles with ``lowpower_active``
+       high and this enable low.
+
+The active copies of ``VREF_VOTE`` and ``VREF_INTERVAL`` are loaded at the
+commit point with every other shadowed word. ``VREF_STATUS`` is a read-only
+word beside ``STATUS``, so a write to it is refused. ``VREF_CG_LOW`` is the
+sixth counter of ``fmp_csr_status``. It saturates at all ones, and a write
+clears it even when a count falls in the same cycle. The command table and
+the pattern store also refuse writes while ``CTRL.VREF_EN`` is set, because
+the VREF tracker plays slot 9 from the table. The status word adds one term
+to the read AND-OR, and its inputs are registers of the tracker and of the
+hold unit.
+
 Low-power and frequency-change controller
 -----------------------------------------
 
@@ -498,7 +547,8 @@ the enables come from ``fmp_lp_clock_enables``.
    * - ``fsp_switch_busy``
      - CSR
      - level: a switch runs; ``GO`` reads it (ORed with the pulse).
-   * - ``rdc_drain_busy``, ``osc_drain_busy``, ``train_drain_busy``
+   * - ``rdc_drain_busy``, ``osc_drain_busy``, ``vref_drain_busy``,
+       ``train_drain_busy``
      - from the units
      - level: arithmetic in progress or a delta or code write not yet
        accepted.
@@ -586,7 +636,7 @@ gives ``err_lp_protocol`` and is not taken.
      - the grant (DRAIN)
    * - DRAIN
      - high, low, low
-     - the three drains, the stream idle and ``delta_busy`` low:
+     - the four drains, the stream idle and ``delta_busy`` low:
        ``meas_discard``, ``cur_fsp`` takes the target (SWITCH)
    * - SWITCH
      - high, low, low
@@ -623,7 +673,7 @@ valid word of that set point dirty, so the whole record is streamed as for a
 change of set point.
 
 Clock enables. Outside a residency an enable is the unit's own demand: due
-flag, ``meas_go`` and ``busy`` for the read-center and oscillator trackers,
+flag, ``meas_go`` and ``busy`` for the three trackers,
 ``train_busy`` and ``train_wake`` for the sequencer, with single-cycle wakes
 for the always-on events below. While low power owns the interface the
 demand and the wakes are ignored and an enable is only the unit's drain busy,
@@ -653,9 +703,25 @@ first cycle after the residency, with a wake that runs its clock.
        ``meas_discard``; ``CTRL.OSC_EN`` fallen, until ``osc_busy`` is low
      - ``word_set`` of a WR or BYTE word, per lane, replayed one lane per
        cycle as a BYTE ``osc_word_set``
+   * - read VREF tracker
+     - ``meas_discard``; ``CTRL.VREF_EN`` fallen, until the tracker has
+       taken an edge with the enable low and ``vref_busy`` low
+     - the fall of ``CTRL.VREF_EN``
    * - training sequencer
      - ``train_start``
      - ``train_start``, given as ``seq_train_start``
+
+The read VREF tracker needs no other wake. Its holds and the clears of its
+accumulators are kept by ``fmp_vref_hold`` on ``clk``, which raises each clear
+as a level until the tracker's clock has run one edge. The fall of
+``CTRL.VREF_EN`` is kept in ``vref_en_seen_reg`` for as long as the clock is
+stopped, so a disable written during a residency still reaches the tracker
+in the first cycle after it. For the read-center and oscillator trackers
+the wake lasts one cycle when they are idle, so a disable written in a
+residency reaches them only with their next wake. A clear of ``CTRL.VREF_EN``
+that is set again within one residency is never seen by the tracker, which
+keeps its accumulators, while the hold unit still ends every hold on the
+rise.
 
 Every enable is high in reset. The enable never falls while the unit's drain
 busy is high, which the checker asserts, so every delta is taken exactly

@@ -1201,7 +1201,15 @@ Unit tests of the structure
        map, commits, refusals, indirect accesses to every target, sticky
        bits and counters. ``IND_MASK`` reads 0x1FF after reset, drives
        ``ind_mask`` with the programmed value, reaches a code write with the
-       value last written, and is not changed by indirect accesses.
+       value last written, and is not changed by indirect accesses. The read
+       VREF registers are in the same table: ``CTRL.VREF_EN`` drives
+       ``cfg_vref_en`` in the cycle after the write, ``VREF_VOTE`` and
+       ``VREF_INTERVAL`` reach their outputs only at a commit point,
+       ``VREF_STATUS`` reads random ``vref_interval`` and ``vref_hold`` values
+       and refuses writes, ``VREF_CG_LOW`` counts random cycles of
+       ``lowpower_active`` high with ``vref_clk_en`` low, saturates, and is
+       cleared by any write, a count in the same cycle included. Command
+       table and pattern writes are refused with ``CTRL.VREF_EN`` set.
      - Registers
      - exists
    * - ``latency_timers`` (unit)
@@ -1214,6 +1222,35 @@ Unit tests of the structure
        a clear and checks that it is kept from two cycles before on, and one
        lane's latency saturates.
      - Update path, Ages and latency
+     - exists
+   * - ``lp_clock_enables`` (unit)
+     - The clock enables alone for 200,000 cycles, with a stand-in of the
+       read VREF tracker that starts a measurement on ``vref_meas_go``, drains
+       and stays busy for random lengths, and moves only on edges its enable
+       lets through. Residencies of 1 to 300 cycles, ``CTRL.VREF_EN``
+       toggled at random and inside residencies, due flags, discards outside
+       residencies and resets, and every input of the other units at random.
+       ``vref_clk_en`` is checked every cycle against the rule of the
+       specification, and the stand-in must take every discard and every
+       fall of the enable whose low time reaches a cycle outside a
+       residency. The run fails unless 20 residencies were entered while the
+       tracker drained and gated after the drain, 20 falls were owed and 5
+       of them delivered after a residency, and 20 discards were reached.
+     - Low-power and frequency-change controller (microarchitecture)
+     - exists
+   * - ``lp_freq`` (unit)
+     - The low-power and frequency-change controller through the ports of
+       ``fmp_top``: switches, initialization, both handshakes, frequency
+       changes and refusals, residency counters and the hard-age rule. For
+       the read VREF tracker its busy and drain busy inputs are forced: the
+       enable stays high through 50 drain cycles of a residency, falls when
+       the drain ends and stays low for 600 cycles although the tracker is
+       still busy, and runs again after the exit, with ``VREF_CG_LOW`` equal
+       to ``LP_CYCLES`` less the drain cycles. A frequency change waits
+       while the VREF drain busy is held and makes the target current within
+       two cycles of its release. The enable is high in every discard and in
+       reset.
+     - Low power, Initialization and frequency change
      - exists
    * - ``osc_tracker`` (unit)
      - Measurements against a model of the filter arithmetic, with a code
