@@ -988,8 +988,8 @@
   // word addresses of the register map
   function automatic bit pslv_mapped(logic [15:0] addr);
     if (addr[1:0] != 2'd0) return 1'b0;
-    return pslv_span(addr, `FMP_REG_ID, `FMP_REG_LANE_STATE) ||
-           pslv_span(addr, `FMP_REG_T_PHYUPD_RESP, `FMP_REG_TRAIN_VREF) ||
+    return pslv_span(addr, `FMP_REG_ID, `FMP_REG_VREF_STATUS) ||
+           pslv_span(addr, `FMP_REG_T_PHYUPD_RESP, `FMP_REG_VREF_INTERVAL) ||
            pslv_span(addr, `FMP_REG_T_LP_WAKEUP, `FMP_REG_T_LP_WAKEUP + 4 * (`FMP_REG_T_LP_WAKEUP_COUNT - 1)) ||
            pslv_span(addr, `FMP_REG_FREQ_MAP, `FMP_REG_FREQ_VALID) ||
            pslv_span(addr, `FMP_REG_REFRESH_MATCH, `FMP_REG_OPERAND_SHIFT) ||
@@ -1005,14 +1005,15 @@
   endfunction
 
   function automatic bit pslv_read_only(logic [15:0] addr);
-    return addr == `FMP_REG_ID || addr == `FMP_REG_BUILD || addr == `FMP_REG_STATUS || addr == `FMP_REG_LANE_STATE;
+    return addr == `FMP_REG_ID || addr == `FMP_REG_BUILD || addr == `FMP_REG_STATUS || addr == `FMP_REG_LANE_STATE ||
+           addr == `FMP_REG_VREF_STATUS;
   endfunction
 
   // registers that hold still while tracking and code traffic run
   function automatic bit pslv_steady(logic [15:0] addr);
     return addr == `FMP_REG_ID || addr == `FMP_REG_BUILD || addr == `FMP_REG_CTRL || addr == `FMP_REG_ERR_IRQ_EN ||
            addr == `FMP_REG_TRAIN_ERR || addr == `FMP_REG_TRAIN_CTRL || addr == `FMP_REG_FSP_SWITCH ||
-           addr == `FMP_REG_COMMIT || pslv_span(addr, `FMP_REG_T_PHYUPD_RESP, `FMP_REG_TRAIN_VREF) ||
+           addr == `FMP_REG_COMMIT || pslv_span(addr, `FMP_REG_T_PHYUPD_RESP, `FMP_REG_VREF_INTERVAL) ||
            pslv_span(addr, `FMP_REG_T_LP_WAKEUP, `FMP_REG_T_LP_WAKEUP + 4 * (`FMP_REG_T_LP_WAKEUP_COUNT - 1)) ||
            pslv_span(addr, `FMP_REG_FREQ_MAP, `FMP_REG_FREQ_VALID) ||
            pslv_span(addr, `FMP_REG_REFRESH_MATCH, `FMP_REG_OPERAND_SHIFT) ||
@@ -1349,7 +1350,7 @@
     for (int delay = 0; delay < 4; delay++) begin
       tb_reset(4 + delay);
       wait_cycles(delay);
-      if (delay % 2 == 0) pslv_refuse(1'b0, `FMP_REG_LANE_STATE + 16'd4, '0, "first access after reset");
+      if (delay % 2 == 0) pslv_refuse(1'b0, `FMP_REG_VREF_STATUS + 16'd4, '0, "first access after reset");
       else pslv_refuse(1'b1, `FMP_REG_ID, 32'hffff_ffff, "first access after reset");
       pslv_accept(1'b0, `FMP_REG_ID, '0, rdata, "ID after reset");
       if (rdata !== `FMP_ID_RESET) test_fail($sformatf("ID reads 0x%08h after a refused first access", rdata));
