@@ -347,6 +347,7 @@ module fmp_top #(
   wire [NUM_LANES-1:0] vref_lane_hold;
   wire [NUM_LANES-1:0] vref_lane_clear;
   wire vref_fsp_change;
+  wire vref_restart;
   wire [`FMP_MAX_LANES-1:0] vref_hold_status;
 
   // oscillator tracker state seen by the low-power controller and the ctrlupd engine
@@ -1153,7 +1154,8 @@ module fmp_top #(
       .lane_served(lane_served),
       .lane_hold(vref_lane_hold),
       .lane_clear(vref_lane_clear),
-      .fsp_change(vref_fsp_change)
+      .fsp_change(vref_fsp_change),
+      .restart(vref_restart)
   );
 
   fmp_clock_gate u_vref_clock_gate (
@@ -1179,6 +1181,7 @@ module fmp_top #(
       .cfg_vref_high_mark(cfg_vref_high_mark),
       .cur_fsp(cur_fsp),
       .fsp_change(vref_fsp_change),
+      .restart(vref_restart),
       .lane_clear(vref_lane_clear),
       .lane_hold(vref_lane_hold),
       .meas_go(vref_meas_go),

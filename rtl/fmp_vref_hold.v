@@ -32,7 +32,8 @@ module fmp_vref_hold #(
 
     output wire [NUM_LANES-1:0] lane_hold,
     output wire [NUM_LANES-1:0] lane_clear,
-    output wire fsp_change
+    output wire fsp_change,
+    output wire restart
 );
 
   localparam CODE = `FMP_VREF_CODE;
@@ -133,18 +134,24 @@ module fmp_vref_hold #(
   // clears for the tracker, kept until its clock has run an edge
   reg [NUM_LANES-1:0] clear_reg;
   reg fsp_change_reg;
+  reg restart_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       clear_reg <= {NUM_LANES{1'b0}};
       fsp_change_reg <= 1'b0;
+      restart_reg <= 1'b0;
     end else begin
       clear_reg <= clear_event | (clear_reg & {NUM_LANES{!vref_clk_en}});
       fsp_change_reg <= fsp_moved || (fsp_change_reg && !vref_clk_en);
+      // an enable that falls and rises again while the tracker is stopped
+      // still restarts it
+      restart_reg <= enable_rose || (restart_reg && !vref_clk_en);
     end
   end
 
   assign lane_clear = clear_reg;
   assign fsp_change = fsp_change_reg;
+  assign restart = restart_reg;
 
 endmodule

@@ -17,6 +17,7 @@ module fmp_vref_tracker #(
     input wire [15:0] cfg_vref_high_mark,
     input wire [`FMP_FSP_W-1:0] cur_fsp,
     input wire fsp_change,
+    input wire restart,
     input wire [NUM_LANES-1:0] lane_clear,
     input wire [NUM_LANES-1:0] lane_hold,
 
@@ -122,7 +123,7 @@ module fmp_vref_tracker #(
   reg [`FMP_DELTA_VEC_W-1:0] delta_step_reg;
 
   wire pend_any = |pend_lane_reg;
-  wire clear_all = (state_reg == STATE_IDLE) && !cfg_vref_en && !delta_valid_reg;
+  wire clear_all = ((state_reg == STATE_IDLE) && !cfg_vref_en && !delta_valid_reg) || restart;
 
   // the deltas of the last commit must be taken first, so that the holds they
   // start are seen by the add and the decide
@@ -256,7 +257,7 @@ module fmp_vref_tracker #(
     if (!rst_n) begin
       moved_reg <= 1'b0;
     end else begin
-      moved_reg <= (state_reg != STATE_IDLE) && (moved_reg || fsp_change || meas_discard);
+      moved_reg <= (state_reg != STATE_IDLE) && (moved_reg || fsp_change || meas_discard || restart);
     end
   end
 
@@ -350,7 +351,7 @@ module fmp_vref_tracker #(
 
       // a lane cleared at the decide edge does not step, because the write of
       // its code 5 or the new set point replaces what the votes measured
-      wire stepping = decide && !lane_hold[lane] && !lane_clear[lane] && !fsp_change;
+      wire stepping = decide && !lane_hold[lane] && !lane_clear[lane] && !fsp_change && !restart;
 
       assign step_up[lane]   = stepping && !acc_reg[ACC_W-1] && (acc_signed >= threshold);
       assign step_down[lane] = stepping && acc_reg[ACC_W-1] && (acc_negated >= threshold);

@@ -106,6 +106,7 @@ module tb_vref_tracker;
     .cfg_vref_high_mark(cfg_vref_high_mark),
     .cur_fsp(cur_fsp),
     .fsp_change(fsp_change),
+    .restart(1'b0),
     .lane_clear(lane_clear),
     .lane_hold(lane_hold),
     .meas_go(meas_go),
