@@ -990,7 +990,9 @@ module tb_lp_freq;
     read_reg(`FMP_REG_STATUS, data);
     check(status_fsp(data) == 0, "VREF drain case not set up on set point 0");
 
+    // busy is forced with the drain, as the tracker never drains while idle
     @(negedge clk);
+    force dut.u_lp_freq.vref_busy = 1'b1;
     force dut.u_lp_freq.vref_drain_busy = 1'b1;
     start_beats = beats;
     dfi_frequency = 5'(FREQ_GOOD);
@@ -1005,6 +1007,7 @@ module tb_lp_freq;
     check(beats == start_beats, "stream started while the read VREF tracker drains");
 
     @(negedge clk);
+    release dut.u_lp_freq.vref_busy;
     release dut.u_lp_freq.vref_drain_busy;
     count = 0;
     while (dut.cur_fsp != NF - 1 && count < 8) begin
