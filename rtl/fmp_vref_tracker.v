@@ -128,8 +128,11 @@ module fmp_vref_tracker #(
   // the deltas of the last commit must be taken first, so that the holds they
   // start are seen by the add and the decide
   wire deltas_taken = !pend_any && !pend_load_reg && !delta_valid_reg;
+  // a change that arrives after the last return but before the decide still
+  // cancels the measurement, because the summed vote is already in flight
+  wire late_cancel = fsp_change || meas_discard || restart;
   wire discard = (state_reg == STATE_DRAIN) && (count_reg == {DRAIN_W{1'b0}}) &&
-    ((outcome_reg != OUTCOME_COMMIT) || !cfg_vref_en || moved_reg);
+    ((outcome_reg != OUTCOME_COMMIT) || !cfg_vref_en || moved_reg || late_cancel);
   wire add = (state_reg == STATE_ADD);
   wire decide = (state_reg == STATE_DECIDE);
   wire accept = (state_reg == STATE_REQ) || (state_reg == STATE_WAIT);
@@ -204,7 +207,14 @@ module fmp_vref_tracker #(
       end
 
       STATE_ADD: begin
-        state_next = STATE_DECIDE;
+        if (late_cancel) begin
+          state_next = STATE_SETTLE;
+          count_next = SETTLE_CYCLES;
+          meas_end_next = 1'b1;
+          meas_served_next = cfg_vref_en;
+        end else begin
+          state_next = STATE_DECIDE;
+        end
       end
 
       STATE_DECIDE: begin
@@ -359,7 +369,7 @@ module fmp_vref_tracker #(
       always @(posedge clk) begin
         if (!rst_n || clear_all || fsp_change || lane_clear[lane]) begin
           acc_reg <= {ACC_W{1'b0}};
-        end else if (add && !lane_hold[lane]) begin
+        end else if (add && !lane_hold[lane] && !meas_discard) begin
           acc_reg <= acc_sat;
         end else if (step_up[lane] || step_down[lane]) begin
           acc_reg <= {ACC_W{1'b0}};
