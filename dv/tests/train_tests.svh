@@ -417,8 +417,8 @@
       word[8*`FMP_BYTE_WDQ+:8] = 8'd64;
       word[8*`FMP_BYTE_RD_VREF+:8] = 8'(train_lane_vref[l]);
       word[8*`FMP_BYTE_EDGE_OFFSET+:8] = MEAS_EDGE_OFFSET[7:0];
-      word[8*`FMP_BYTE_SPARE0+:8] = 8'h5a;
-      word[8*`FMP_BYTE_SPARE1+:8] = 8'(l);
+      word[8*`FMP_BYTE_VREF_OFFSET+:8] = 8'h5a;
+      word[8*`FMP_BYTE_SPARE+:8] = 8'(l);
       train_pending[fsp][l][2] = word;
       if (rd) code_write(fsp[1:0], l[3:0], `FMP_GROUP_RD, train_pending[fsp][l][0]);
       if (wr) code_write(fsp[1:0], l[3:0], `FMP_GROUP_WR, train_pending[fsp][l][1]);

@@ -1086,8 +1086,8 @@
         if (group == `FMP_GROUP_WR) for (int k = 0; k < 9; k++) word[8*k+:8] = 8'($urandom_range(140, 116));
         if (group == `FMP_GROUP_BYTE) begin
           word[8*`FMP_BYTE_WDQ+:8] = 8'($urandom_range(70, 58));
-          word[8*`FMP_BYTE_SPARE0+:8] = 8'($urandom);
-          word[8*`FMP_BYTE_SPARE1+:8] = 8'($urandom);
+          word[8*`FMP_BYTE_VREF_OFFSET+:8] = 8'($urandom);
+          word[8*`FMP_BYTE_SPARE+:8] = 8'($urandom);
         end
         code_write(upd_ref.current_fsp, lane[3:0], group[1:0], word);
       end
