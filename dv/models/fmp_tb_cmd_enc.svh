@@ -93,3 +93,8 @@ function automatic logic [82:0] enc_entry(logic [63:0] word, int wait_cycles, bi
   entry[82:81] = kind[1:0];
   return entry;
 endfunction
+
+// entry whose reads return vertical samples (bit 83)
+function automatic logic [83:0] enc_vertical(logic [82:0] entry);
+  return {1'b1, entry};
+endfunction

@@ -16,7 +16,13 @@
 //   osc_sigma                   Gaussian noise of a count
 //   osc_zero_next, osc_drop_next, osc_late_next  count faults on the next oscillator reads
 //   accuracy_period, accuracy_lanes             sampling of |RD code - true center| <= 2
-// Tasks: load_pattern, set_center, clear_faults, accuracy_clear, osc_interrupt.
+// Vertical eye of each lane, in VREF codes, seen by reads whose command came with m_cmd_vertical:
+//   vertical_base[lane], vertical_height[lane]  center at vertical_ramp_start and full height
+//   vertical_ramp, vertical_ramp_scale[lane]    drift of the center, codes per cycle, and its per-lane multiplier
+//   vertical_sigma                              Gaussian noise on the sampled level, drawn per sample
+//   vertical_accuracy_period                    sampling of |BYTE code 5 - true center| <= 2
+//   vertical_log_enable                         log of vertical reads, popped by the testbench
+// Tasks: load_pattern, set_center, set_vertical, set_vertical_ramp, clear_faults, accuracy_clear, osc_interrupt.
 // Training eyes (train_on set), see the training part at the end of the module:
 //   train_gate_lo/hi[lane]      read gate pass region of BYTE code 2
 //   train_wrlvl_lo/hi[lane]     write leveling pass region of BYTE code 3
@@ -43,6 +49,7 @@ module fmp_tb_phy_dram #(
 
     input wire [NUM_CHANNELS-1:0] m_cmd_valid,
     input wire [NUM_CHANNELS*`FMP_CMD_W-1:0] m_cmd_data,
+    input wire [NUM_CHANNELS-1:0] m_cmd_vertical,
     input wire [NUM_CHANNELS-1:0] m_cmd_wrdata_valid,
     input wire [NUM_CHANNELS*`FMP_WRDATA_W-1:0] m_cmd_wrdata,
 
@@ -108,9 +115,27 @@ module fmp_tb_phy_dram #(
   longint accuracy_within = 0;
   real accuracy_worst = 0.0;
 
+  // vertical eye
+  real vertical_base[NUM_LANES];
+  real vertical_height[NUM_LANES];
+  real vertical_ramp = 0.0;
+  real vertical_ramp_scale[NUM_LANES];
+  longint vertical_ramp_start = 0;
+  real vertical_sigma = 1.0;
+
+  // vertical accuracy sampling
+  int vertical_accuracy_period = 0;
+  logic [NUM_LANES-1:0] vertical_accuracy_lanes = '1;
+  longint vertical_accuracy_samples = 0;
+  longint vertical_accuracy_within = 0;
+  real vertical_accuracy_worst = 0.0;
+
   // statistics
   int code_beats = 0;
   int reads = 0;
+  int vertical_reads = 0;
+  int vertical_not_read = 0;
+  int vertical_without_valid = 0;
   int writes = 0;
   int write_errors = 0;
   int mode_writes = 0;
@@ -160,6 +185,17 @@ module fmp_tb_phy_dram #(
   logic [`FMP_RD_W-1:0] log_late[$];
   bit log_enable = 1'b1;
 
+  // log of vertical reads; they stay out of the log above, which feeds the read-center reference
+  longint vertical_log_cycle[$];
+  int vertical_log_channel[$];
+  int vertical_log_rank[$];
+  int vertical_log_fault[$];
+  logic [`FMP_RD_W-1:0] vertical_log_data[$];
+  logic [`FMP_RD_W-1:0] vertical_log_center[$];
+  logic [`FMP_RD_W-1:0] vertical_log_early[$];
+  logic [`FMP_RD_W-1:0] vertical_log_late[$];
+  bit vertical_log_enable = 1'b0;
+
   // returns waiting for their cycle
   typedef struct {
     longint due;
@@ -195,6 +231,13 @@ module fmp_tb_phy_dram #(
       code_rf[l][g] = '0;
       code_known[l][g] = 1'b0;
     end
+
+    // heights differ per lane, drawn from no random stream so that no other draw moves
+    for (int l = 0; l < NUM_LANES; l++) begin
+      vertical_base[l] = 64.0;
+      vertical_height[l] = 48.0 + 2.0 * real'((5 * l) % 7);
+      vertical_ramp_scale[l] = 1.0;
+    end
   end
 
   function automatic int lane_of(int channel, int rank, int byte_index);
@@ -214,6 +257,21 @@ module fmp_tb_phy_dram #(
     real elapsed;
     elapsed = cycle > ramp_start ? real'(cycle - ramp_start) : 0.0;
     return center_base[bit_index] + ramp * ramp_scale[channel] * elapsed;
+  endfunction
+
+  function automatic real vertical_center(int lane);
+    real elapsed;
+    elapsed = cycle > vertical_ramp_start ? real'(cycle - vertical_ramp_start) : 0.0;
+    return vertical_base[lane] + vertical_ramp * vertical_ramp_scale[lane] * elapsed;
+  endfunction
+
+  // a sample at reference level is right when the level plus its noise lies inside the vertical eye
+  function automatic bit vertical_inside(int lane, real level);
+    real distance;
+    distance = level - vertical_center(lane);
+    if (vertical_sigma > 0.0) distance += vertical_sigma * gauss();
+    if (distance < 0.0) distance = -distance;
+    return distance < vertical_height[lane] / 2.0;
   endfunction
 
   function automatic real osc_true_delay(int channel, int rank, longint at_cycle);
@@ -276,6 +334,19 @@ module fmp_tb_phy_dram #(
     center_base[lane*9+k] = center;
   endtask
 
+  // a new ramp continues from the center every lane has reached
+  task automatic set_vertical_ramp(real codes_per_cycle);
+    for (int l = 0; l < NUM_LANES; l++) vertical_base[l] = vertical_center(l);
+    vertical_ramp_start = cycle;
+    vertical_ramp = codes_per_cycle;
+  endtask
+
+  task automatic set_vertical(int lane, real center, real height);
+    set_vertical_ramp(vertical_ramp);
+    vertical_base[lane] = center;
+    vertical_height[lane] = height;
+  endtask
+
   task automatic clear_faults();
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       drop_next[c]  = 0;
@@ -291,6 +362,9 @@ module fmp_tb_phy_dram #(
     accuracy_samples = 0;
     accuracy_within  = 0;
     accuracy_worst   = 0.0;
+    vertical_accuracy_samples = 0;
+    vertical_accuracy_within = 0;
+    vertical_accuracy_worst = 0.0;
   endtask
 
   // one pattern read through the eye: each beat draws both edges once for its three samplers
@@ -324,6 +398,40 @@ module fmp_tb_phy_dram #(
     end
   endtask
 
+  // A vertical read samples each bit at its RD code through the same horizontal eye, and at read VREF
+  // (BYTE code 5) for the center, minus and plus the VREF monitor offset (BYTE code 7) for early and late.
+  task automatic sample_vertical_read(int channel, int rank, logic [`FMP_RD_W-1:0] data,
+                                      output logic [`FMP_RD_W-1:0] center,
+                                      output logic [`FMP_RD_W-1:0] early, output logic [`FMP_RD_W-1:0] late);
+    int  lane;
+    int  position;
+    int  index;
+    real vref;
+    real offset;
+    real middle;
+    real left;
+    real right;
+    bit  in_eye;
+    for (int y = 0; y < 2; y++) begin
+      lane   = lane_of(channel, rank, y);
+      vref   = real'(code_of(lane, 2, `FMP_BYTE_RD_VREF));
+      offset = real'(code_of(lane, 2, `FMP_BYTE_VREF_OFFSET));
+      for (int k = 0; k < 9; k++) begin
+        position = code_of(lane, 0, k);
+        middle   = true_center(channel, lane * 9 + k);
+        for (int b = 0; b < `FMP_READ_BEATS; b++) begin
+          index = 18 * b + 9 * y + k;
+          left = middle - eye_width / 2.0 + edge_sigma * gauss();
+          right = middle + eye_width / 2.0 + edge_sigma * gauss();
+          in_eye = real'(position) > left && real'(position) < right;
+          center[index] = in_eye && vertical_inside(lane, vref) ? data[index] : ~data[index];
+          early[index] = in_eye && vertical_inside(lane, vref - offset) ? data[index] : ~data[index];
+          late[index] = in_eye && vertical_inside(lane, vref + offset) ? data[index] : ~data[index];
+        end
+      end
+    end
+  endtask
+
   function automatic bit chance(int percent);
     return percent > 0 && int'($urandom_range(99, 0)) < percent;
   endfunction
@@ -331,7 +439,7 @@ module fmp_tb_phy_dram #(
   // a return with its faults
   task automatic schedule_return(int channel, int rank, int op, logic [`FMP_RD_W-1:0] data,
                                  logic [`FMP_RD_W-1:0] center, logic [`FMP_RD_W-1:0] early,
-                                 logic [`FMP_RD_W-1:0] late);
+                                 logic [`FMP_RD_W-1:0] late, bit vertical = 1'b0);
     ret_t entry;
     int   fault;
     fault = FAULT_NONE;
@@ -367,7 +475,18 @@ module fmp_tb_phy_dram #(
       default: ret_queue[channel].push_back(entry);
     endcase
 
-    if (log_enable) begin
+    if (vertical) begin
+      if (vertical_log_enable) begin
+        vertical_log_cycle.push_back(cycle);
+        vertical_log_channel.push_back(channel);
+        vertical_log_rank.push_back(rank);
+        vertical_log_fault.push_back(fault);
+        vertical_log_data.push_back(data);
+        vertical_log_center.push_back(center);
+        vertical_log_early.push_back(early);
+        vertical_log_late.push_back(late);
+      end
+    end else if (log_enable) begin
       log_cycle.push_back(cycle);
       log_channel.push_back(channel);
       log_rank.push_back(rank);
@@ -522,7 +641,7 @@ module fmp_tb_phy_dram #(
   endtask
 
   // dram command decoder
-  task automatic dram_command(int channel, logic [63:0] word, bit wrdata_valid,
+  task automatic dram_command(int channel, logic [63:0] word, bit vertical, bit wrdata_valid,
                               logic [`FMP_WRDATA_W-1:0] wrdata);
     int rank;
     int pattern;
@@ -539,14 +658,21 @@ module fmp_tb_phy_dram #(
     op = word[ENC_OP_LSB+:ENC_OP_W];
     rank = NUM_RANKS > 1 ? int'(word[ENC_RANK_BIT]) : 0;
     pattern = int'(word[ENC_PAT_LSB+:ENC_PAT_W]);
+    if (vertical && op != ENC_READ) vertical_not_read++;
     case (op)
       ENC_NOP: ;
       ENC_READ: begin
         reads++;
         data = pattern_of(channel, rank, pattern);
-        if (train_on) train_sample_read(channel, rank, data, '0, center, early, late);
-        else sample_read(channel, rank, data, center, early, late);
-        schedule_return(channel, rank, int'(op), data, center, early, late);
+        if (vertical) begin
+          vertical_reads++;
+          sample_vertical_read(channel, rank, data, center, early, late);
+        end else if (train_on) begin
+          train_sample_read(channel, rank, data, '0, center, early, late);
+        end else begin
+          sample_read(channel, rank, data, center, early, late);
+        end
+        schedule_return(channel, rank, int'(op), data, center, early, late, vertical);
       end
       ENC_WRITE: begin
         writes++;
@@ -618,6 +744,18 @@ module fmp_tb_phy_dram #(
     end
   endtask
 
+  task automatic vertical_accuracy_sample();
+    real error;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (!vertical_accuracy_lanes[l] || !code_known[l][2]) continue;
+      error = real'(code_of(l, 2, `FMP_BYTE_RD_VREF)) - vertical_center(l);
+      if (error < 0.0) error = -error;
+      vertical_accuracy_samples++;
+      if (error <= 2.0) vertical_accuracy_within++;
+      if (error > vertical_accuracy_worst) vertical_accuracy_worst = error;
+    end
+  endtask
+
   // code bus
   always @(posedge clk) begin
     int lane;
@@ -644,12 +782,14 @@ module fmp_tb_phy_dram #(
         word = m_cmd_valid[c] ? m_cmd_data[c*`FMP_CMD_W+:`FMP_CMD_W] : ctrl_cmd_data[c*`FMP_CMD_W+:`FMP_CMD_W];
         s_mon_data[c*`FMP_CMD_W+:`FMP_CMD_W] <= (m_cmd_valid[c] || ctrl_cmd_valid[c]) ? word : '0;
         if (m_cmd_valid[c] && ctrl_cmd_valid[c]) command_collisions++;
+        if (m_cmd_vertical[c] === 1'b1 && !m_cmd_valid[c]) vertical_without_valid++;
         if (m_cmd_valid[c] || ctrl_cmd_valid[c])
-          dram_command(c, word, m_cmd_valid[c] && m_cmd_wrdata_valid[c],
+          dram_command(c, word, m_cmd_valid[c] && m_cmd_vertical[c] === 1'b1, m_cmd_valid[c] && m_cmd_wrdata_valid[c],
                        m_cmd_wrdata[c*`FMP_WRDATA_W+:`FMP_WRDATA_W]);
         else if (m_cmd_wrdata_valid[c]) write_errors++;
       end
       if (accuracy_period > 0 && cycle % accuracy_period == 0) accuracy_sample();
+      if (vertical_accuracy_period > 0 && cycle % vertical_accuracy_period == 0) vertical_accuracy_sample();
     end
   end
 
