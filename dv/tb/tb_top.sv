@@ -57,6 +57,7 @@ module tb_top;
   wire [`FMP_GROUP_W-1:0] m_code_data;
   wire [NC-1:0] m_cmd_valid;
   wire [NC*`FMP_CMD_W-1:0] m_cmd_data;
+  wire [NC-1:0] m_cmd_vertical;
   wire [NC-1:0] m_cmd_wrdata_valid;
   wire [NC*`FMP_WRDATA_W-1:0] m_cmd_wrdata;
   wire [NC-1:0] ctrl_cmd_valid;
@@ -162,6 +163,7 @@ module tb_top;
     .m_code_data(m_code_data),
     .m_cmd_valid(m_cmd_valid),
     .m_cmd_data(m_cmd_data),
+    .m_cmd_vertical(m_cmd_vertical),
     .m_cmd_wrdata_valid(m_cmd_wrdata_valid),
     .m_cmd_wrdata(m_cmd_wrdata),
     .ctrl_cmd_valid(ctrl_cmd_valid),
@@ -234,6 +236,17 @@ module tb_top;
 
   initial cyc = 0;
   always @(posedge clk) cyc <= cyc + 1;
+
+  // read VREF tracking follows the read-center enable of every CTRL value the tests write, once a test
+  // has loaded its firmware
+  bit vref_tracking = 1'b0;
+
+  // VREF_TRACK: two vertical captures per rank, spaced and sized like RDC_READ
+  localparam int VREF_ENTRY = 28;
+  localparam int VREF_SLOT_LENGTH = 40;
+  localparam int VREF_START = 64;
+  localparam int VREF_MARGIN = 2;
+  localparam int VREF_HIGH_MARK_SMALL = 12;
 
   // test state
   string test_name = "";
@@ -851,6 +864,12 @@ module tb_top;
     test_list = -1;
   end
 
+  initial begin
+    wait (test_list == 7);
+    run_vtarget_test(test_name, test_found);
+    test_list = -1;
+  end
+
   `include "upd_tests.svh"
   `include "meas_tests.svh"
   `include "lp_tests.svh"
@@ -858,6 +877,46 @@ module tb_top;
   `include "train_tests.svh"
   `include "rel_tests.svh"
   `include "rev_tests.svh"
+
+  // read VREF firmware
+
+  // the monitor offset sits VREF_MARGIN codes inside the half height of the lane's eye
+  function automatic int vref_monitor_offset(int lane);
+    return int'(phy.vertical_height[lane]) / 2 - VREF_MARGIN;
+  endfunction
+
+  task automatic vref_firmware();
+    logic [31:0] slot;
+    meas_ind_write(`FMP_IND_CMDTAB, VREF_ENTRY,
+                   {12'd0, enc_vertical(enc_entry(enc_read(0), MEAS_CAPTURE_GAP - 1, 1'b0, 1'b0, 1'b1, 0, 1'b1, 1'b0,
+                                                  int'(`FMP_KIND_PATTERN)))});
+    meas_ind_write(`FMP_IND_CMDTAB, VREF_ENTRY + 1,
+                   {12'd0, enc_vertical(enc_entry(enc_read(0), 0, 1'b1, 1'b0, 1'b1, 0, 1'b1, 1'b0,
+                                                  int'(`FMP_KIND_PATTERN)))});
+    slot = '0;
+    slot[`FMP_SLOT_START_LSB+:`FMP_SLOT_START_W] = VREF_ENTRY;
+    slot[`FMP_SLOT_LENGTH_LSB+:`FMP_SLOT_LENGTH_W] = VREF_SLOT_LENGTH;
+    apb_write(`FMP_REG_SLOT + 4 * `FMP_SLOT_VREF_TRACK, slot);
+
+    // the sum of the small build covers two lanes instead of sixteen
+    if (NL == 2) begin
+      apb_write(`FMP_REG_VREF_INTERVAL, vref_interval_word(`FMP_VREF_INTERVAL_MIN_RESET,
+                                                           `FMP_VREF_INTERVAL_MAX_RESET, VREF_HIGH_MARK_SMALL));
+      meas_commit();
+    end
+    vref_tracking = 1'b1;
+  endtask
+
+  function automatic logic [31:0] vref_interval_word(int exp_min, int exp_max, int high_mark);
+    logic [31:0] word;
+    word = '0;
+    word[`FMP_VREF_INTERVAL_MIN_LSB+:`FMP_VREF_INTERVAL_MIN_W] = exp_min;
+    word[`FMP_VREF_INTERVAL_MAX_LSB+:`FMP_VREF_INTERVAL_MAX_W] = exp_max;
+    word[`FMP_VREF_INTERVAL_HIGH_MARK_LSB+:`FMP_VREF_INTERVAL_HIGH_MARK_W] = high_mark;
+    return word;
+  endfunction
+
+  `include "vtarget_tests.svh"
 
   initial begin
     int powerup_delay;
@@ -882,7 +941,7 @@ module tb_top;
     // block in the first cycle after the power-up reset
     if (test_name != "upd_powerup_access") repeat (4) @(posedge clk);
     else if ($value$plusargs("POWERUP_DELAY=%d", powerup_delay)) repeat (powerup_delay) @(posedge clk);
-    for (int list = 0; list < 7 && !test_found; list++) begin
+    for (int list = 0; list < 8 && !test_found; list++) begin
       test_list = list;
       wait (test_list < 0);
     end

@@ -66,6 +66,7 @@
     value = meas_ch_en();
     value[`FMP_CTRL_INIT_DONE_LSB] = init_done;
     value[`FMP_CTRL_RDC_EN_LSB] = rdc_en;
+    value[`FMP_CTRL_VREF_EN_LSB] = rdc_en && vref_tracking;
     value[`FMP_CTRL_PHYMSTR_ESC_EN_LSB] = 1'b1;
     value[`FMP_CTRL_REFRESH_ALIGN_EN_LSB] = refresh_align;
     value[`FMP_CTRL_BOOT_FSP_LSB+:2] = meas_fsp[1:0];
@@ -365,6 +366,8 @@
     end
     byte_codes[8*`FMP_BYTE_EDGE_OFFSET+:8] = MEAS_EDGE_OFFSET[7:0];
     for (int l = 0; l < meas_lanes(); l++) begin
+      byte_codes[8*`FMP_BYTE_RD_VREF+:8] = VREF_START[7:0];
+      byte_codes[8*`FMP_BYTE_VREF_OFFSET+:8] = 8'(vref_monitor_offset(l));
       code_write(meas_fsp[1:0], l[3:0], `FMP_GROUP_RD, rd);
       code_write(meas_fsp[1:0], l[3:0], `FMP_GROUP_WR, wr);
       if (l != meas_skip_byte) code_write(meas_fsp[1:0], l[3:0], `FMP_GROUP_BYTE, byte_codes);
