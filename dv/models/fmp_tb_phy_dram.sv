@@ -121,7 +121,7 @@ module fmp_tb_phy_dram #(
   real vertical_ramp = 0.0;
   real vertical_ramp_scale[NUM_LANES];
   longint vertical_ramp_start = 0;
-  real vertical_sigma = 1.0;
+  real vertical_sigma = 0.8;
 
   // vertical accuracy sampling
   int vertical_accuracy_period = 0;

@@ -79,16 +79,17 @@
     return NR * (VREF_SLOT_LENGTH + VTARGET_SEQ_OVERHEAD);
   endfunction
 
-  // true vertical centers up to 0.4 codes from the starting VREF, different per lane
-  task automatic vtarget_vertical_eye();
+  // true vertical centers up to 0.4 codes from the starting VREF, different per lane; the model's own
+  // eye is centered on it
+  task automatic vtarget_spread_eye();
     phy.set_vertical_ramp(0.0);
     for (int l = 0; l < NL; l++)
       phy.set_vertical(l, real'(VREF_START) + 0.2 * real'((3 * l) % 5 - 2), phy.vertical_height[l]);
   endtask
 
   // the block up with all three trackers' firmware; tracking starts with osc_enable(1'b1)
-  task automatic vtarget_setup();
-    vtarget_vertical_eye();
+  task automatic vtarget_setup(bit spread = 1'b0);
+    if (spread) vtarget_spread_eye();
     osc_setup();
     vref_firmware();
   endtask
@@ -146,7 +147,7 @@
     real percent;
     cycles = meas_plusarg_cycles(786432);
     set_watchdog(cycles + 200000);
-    vtarget_setup();
+    vtarget_setup(1'b1);
     osc_enable(1'b1);
     phy.set_vertical_ramp(VTARGET_RAMP);
     phy.vertical_accuracy_period = VTARGET_SAMPLE_PERIOD;
@@ -304,7 +305,7 @@
 
   // the random latency test of the release with read VREF tracking beside the other two trackers
   task automatic vtarget_latency_random();
-    vtarget_vertical_eye();
+    vtarget_spread_eye();
     vref_firmware();
     phy.set_vertical_ramp(VTARGET_RAMP);
     rel_latency_random();
