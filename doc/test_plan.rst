@@ -1143,6 +1143,122 @@ bounded in the same way, and the center ``(left + right) >> 1`` lies within
      - 1
      - 3
 
+Read VREF targets
+-----------------
+
+The PHY model gives every lane a vertical eye in VREF codes, next to the
+horizontal eye of its bits. A read whose command came with
+``m_cmd_vertical`` samples each bit at its RD code through the horizontal eye
+as usual, and at three reference levels: the lane's BYTE code 5 for
+``s_rd_center``, and code 5 minus and plus BYTE code 7 for ``s_rd_early`` and
+``s_rd_late``. A sample is right when it lies inside the horizontal eye and
+its level, plus Gaussian noise drawn for that sample alone, lies less than
+half the eye height from the lane's true vertical center. Codes are taken as
+the code bus delivered them. Vertical reads are logged apart from the other
+reads, so they never reach the read-center reference. Any other read draws
+exactly as before, so no earlier test changes its random sequence.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Model setting
+     - Value
+   * - eye height of lane ``l``
+     - 48 + 2 ((5 l) mod 7) codes, 48 to 60
+   * - true vertical center
+     - code 64 at rest, an optional ramp common to every lane with a
+       multiplier per lane
+   * - noise on the sampled level
+     - sigma 0.8 codes
+   * - BYTE code 5 at boot
+     - 64
+   * - BYTE code 7 of lane ``l`` at boot
+     - half the eye height less 2 codes (22 to 28)
+
+The testbench firmware loads VREF_TRACK at command table entries 28 and 29:
+two vertical pattern captures per rank, seven cycles apart as in RDC_READ,
+with a declared length of 40 cycles. The boot codes of every lane carry codes
+5 and 7, and other set points copy them. VREF tracking stays off in every
+test that does not load this firmware. Once it is loaded, ``CTRL.VREF_EN``
+follows ``CTRL.RDC_EN`` in every control word the tests write. The small
+build's firmware sets ``VREF_INTERVAL.HIGH_MARK`` to 12, because its sum
+covers two lanes instead of 16.
+
+With the noise above and the monitor offset 2 codes inside the half height,
+the expected vote of a lane in one measurement (72 samples) pulls its VREF
+toward the true center by about 2 at half a code off, 8 at one code and 36 at
+two codes. A lane whose true center lies between two codes can therefore step
+back and forth at idle, which is why the idle tests use an eye centered on
+code 64.
+
+Every test runs all three trackers (read-center, oscillator and VREF) and
+every code beat is checked by the update scoreboard. The target tests are
+listed in ``dv/tests/vtarget_tests.txt`` and run on both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 15 15
+
+   * - Test
+     - Checks
+     - Covers
+     - Status
+   * - ``vref_accuracy``
+     - The vertical center of every lane ramps at 2^-15 codes per cycle,
+       every lane together, from rest positions up to 0.4 codes off code 64.
+       BYTE code 5 at the PHY is sampled on every lane every 61 cycles for
+       786,432 cycles and must be within two codes of the true center in at
+       least 99% of samples (``RESULT vref_accuracy``). Fails also when no
+       code 5 moved.
+     - VREF accuracy target, interval under a common ramp
+     - exists
+   * - ``vref_idle``
+     - Centered eye, no drift, level, edge and count noise: once the
+       read-center, oscillator and VREF intervals are all at 2^17, the
+       windows of 8 x 65,536 cycles at the ports are counted against
+       ``WIN_COUNT`` and must be at most one per 65,536 cycles
+       (``RESULT vref_idle_windows_per_65536``). Every window that runs a
+       measurement must run all three.
+     - idle target with three trackers
+     - exists
+   * - ``vref_idle_ctrlupd_two``
+     - As ``vref_idle`` with every interval fixed at 2^17 and random ctrlupd
+       requests every 50 to 1,500 cycles. ``T_CTRLUPD.MAX`` is set halfway
+       between the largest pair of measurement needs and the need of all
+       three (declared lengths of both ranks, seven cycles of overhead per
+       sequence, three per oscillator sequence), plus the eight cycles the
+       acknowledge may take. The rate must be at most one per 65,536 cycles
+       (``RESULT vref_idle_ctrlupd_two_windows_per_65536``), and no window
+       may run part of a due point.
+     - whole due point in ctrlupd windows
+     - exists
+   * - ``vref_cg_selfref``
+     - A self-refresh residency of 60,000 cycles after a measurement of all
+       three trackers: ``LP_CYCLES`` matches the low-power cycles at the
+       ports, ``RDC_CG_LOW``, ``OSC_CG_LOW`` and ``SEQ_CG_LOW`` match the
+       enables counted in the testbench, ``VREF_CG_LOW`` is at most
+       ``LP_CYCLES``, and each is at least 95% of the residency
+       (``RESULT vref_cg_low_<unit>_percent``).
+     - clock-enable target
+     - exists
+   * - ``vref_window_len``
+     - As ``meas_r12``, with the oscillator delay and the vertical centers
+       ramping at 2^-13 per cycle beside the read eye and WR writes every 20
+       to 200 cycles: at least one window serves every lane, some code 5
+       moves, and no code-batch phyupd window holds the interface for more
+       than 64 cycles (``RESULT vref_max_code_window``).
+     - window-length target
+     - exists
+   * - ``vref_latency_random``
+     - ``rel_latency_random`` with VREF tracking beside the other two
+       trackers and the vertical centers ramping at 2^-15 codes per cycle:
+       worst update latency below ``AGE_MAX`` and all the checks of that
+       test (``RESULT vref_worst_update_latency_random``). Fails also when
+       no vertical read or no code 5 step was seen.
+     - latency target with three trackers
+     - exists
+
 Unit tests of the structure
 ---------------------------
 
