@@ -114,6 +114,7 @@ module tb_top;
     .m_code_data(m_code_data),
     .m_cmd_valid(m_cmd_valid),
     .m_cmd_data(m_cmd_data),
+    .m_cmd_vertical(m_cmd_vertical),
     .m_cmd_wrdata_valid(m_cmd_wrdata_valid),
     .m_cmd_wrdata(m_cmd_wrdata),
     .s_mon_valid(s_mon_valid),
