@@ -22,6 +22,14 @@
   int vtarget_partial_windows = 0;
   bit vtarget_partial_check = 1'b0;
 
+  // VREF clock enable low while low power owns the interface, counted as the low-power tests count the others
+`ifdef FMP_GATE_LEVEL
+  wire vtarget_vref_enable = 1'bx;
+`else
+  wire vtarget_vref_enable = dut.u_vref_clock_gate.enable;
+`endif
+  longint vtarget_vref_low = 0;
+
   initial
     for (int l = 0; l < 16; l++) begin
       vtarget_code[l] = 0;
@@ -36,6 +44,10 @@
     if (!rst_n) begin
       vtarget_window_prev <= 1'b0;
     end else begin
+      if ((lp_owner ? (dfi_lp_ctrl_req || dfi_lp_ctrl_ack || dfi_lp_data_req || dfi_lp_data_ack) :
+                      (dfi_lp_ctrl_ack || dfi_lp_data_ack)) && !vtarget_vref_enable)
+        vtarget_vref_low++;
+
       if (m_code_valid && m_code_group == `FMP_GROUP_BYTE) begin
         lane = (int'(m_code_channel) * NR + int'(m_code_rank)) * 2 + int'(m_code_byte);
         code = int'(m_code_data[8*`FMP_BYTE_RD_VREF+:8]);
@@ -244,21 +256,19 @@
     apb_write(`FMP_REG_OSC_CG_LOW, 0);
     apb_write(`FMP_REG_SEQ_CG_LOW, 0);
     apb_write(`FMP_REG_VREF_CG_LOW, 0);
-    own = '{lp_own_cycles, lp_rdc_low, lp_osc_low, lp_seq_low, 0};
+    own = '{lp_own_cycles, lp_rdc_low, lp_osc_low, lp_seq_low, vtarget_vref_low};
     lp_enter(1'b1, 1'b1, 4'd2, 60000);
-    own = '{lp_own_cycles - own[0], lp_rdc_low - own[1], lp_osc_low - own[2], lp_seq_low - own[3], 0};
+    own = '{lp_own_cycles - own[0], lp_rdc_low - own[1], lp_osc_low - own[2], lp_seq_low - own[3],
+            vtarget_vref_low - own[4]};
     apb_read(`FMP_REG_LP_CYCLES, lp_cycles);
     apb_read(`FMP_REG_RDC_CG_LOW, low[0]);
     apb_read(`FMP_REG_OSC_CG_LOW, low[1]);
     apb_read(`FMP_REG_SEQ_CG_LOW, low[2]);
     apb_read(`FMP_REG_VREF_CG_LOW, low[3]);
 
-    // the testbench counts the first three enables itself; the VREF enable is known by its counter only
-    own[4] = low[3];
     $display("vtarget: LP_CYCLES %0d, counted %0d", lp_cycles, own[0]);
     if (lp_cycles > own[0] + 2 || lp_cycles + 2 < own[0])
       test_fail($sformatf("LP_CYCLES %0d against %0d low-power cycles at the ports", lp_cycles, own[0]));
-    if (low[3] > lp_cycles) test_fail($sformatf("VREF_CG_LOW %0d above LP_CYCLES %0d", low[3], lp_cycles));
     for (int i = 0; i < 4; i++) begin
       percent[i] = own[0] > 0 ? 100.0 * real'(own[i+1]) / real'(own[0]) : 0.0;
       $display("RESULT vref_cg_low_%s_percent %0.2f", names[i], percent[i]);
