@@ -157,6 +157,7 @@
   task automatic vtarget_accuracy();
     int cycles;
     real percent;
+    logic [31:0] vref_status;
     cycles = meas_plusarg_cycles(786432);
     set_watchdog(cycles + 200000);
     vtarget_setup(1'b1);
@@ -168,8 +169,10 @@
     percent = phy.vertical_accuracy_samples > 0 ?
         100.0 * real'(phy.vertical_accuracy_within) / real'(phy.vertical_accuracy_samples) : 0.0;
     $display("RESULT vref_accuracy %0.2f", percent);
-    $display("vtarget: %0d samples, worst error %0.2f codes, %0d VREF code moves, %0d vertical reads",
-             phy.vertical_accuracy_samples, phy.vertical_accuracy_worst, vtarget_vref_moves, phy.vertical_reads);
+    apb_read(`FMP_REG_VREF_STATUS, vref_status);
+    $display("vtarget: %0d samples, worst error %0.2f codes, %0d VREF code moves, %0d vertical reads, VREF_STATUS 0x%08h",
+             phy.vertical_accuracy_samples, phy.vertical_accuracy_worst, vtarget_vref_moves, phy.vertical_reads,
+             vref_status);
     if (vtarget_vref_moves == 0) test_fail("the ramp moved no read VREF");
     if (percent < 99.0) test_fail($sformatf("read VREF accuracy %0.2f%% below 99%%", percent));
     phy.vertical_accuracy_period = 0;
