@@ -1,4 +1,4 @@
-  // read VREF accuracy: common ramp of the vertical centers, sampled like the read-center accuracy
+  // ramp of every vertical center, and sampling as in the read-center accuracy test
   localparam real VTARGET_RAMP = 1.0 / 32768.0;
   localparam int VTARGET_SAMPLE_PERIOD = 61;
 
@@ -12,8 +12,7 @@
   bit vtarget_code_known[16];
   int vtarget_vref_moves = 0;
 
-  // commands of each kind in the open window; a window with some but not all of the due kinds ran part
-  // of a due point
+  // commands of each kind in the open window, to find a window that ran only part of a due point
   bit vtarget_window_prev = 1'b0;
   int vtarget_window_reads;
   int vtarget_window_osc;
@@ -91,8 +90,7 @@
     return NR * (VREF_SLOT_LENGTH + VTARGET_SEQ_OVERHEAD);
   endfunction
 
-  // true vertical centers up to 0.4 codes from the starting VREF, different per lane; the model's own
-  // eye is centered on it
+  // true vertical centers up to 0.4 codes off the boot VREF, where the model's default eye is centered
   task automatic vtarget_spread_eye();
     phy.set_vertical_ramp(0.0);
     for (int l = 0; l < NL; l++)
