@@ -179,7 +179,7 @@
 
   task automatic vtarget_idle();
     set_watchdog(meas_plusarg_cycles(1400000) + 1000000);
-    vtarget_setup();
+    vtarget_setup($test$plusargs("VREF_SPREAD"));
     osc_max = 17;
     osc_reprogram();
     phy.osc_sigma = 4.0;
