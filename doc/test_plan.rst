@@ -1284,8 +1284,17 @@ Unit tests of the structure
      - The command injector and read tags against a cycle model, including
        the drop window: returns delayed by 4, ``LATENCY`` and
        ``LATENCY + 2 * TOLERANCE + 1`` cycles with the next sequence started
-       at once, a return past the window, and duplicated returns.
-     - Read return
+       at once, a return past the window, and duplicated returns. All four
+       requesters play in turn and together (lowest number first), and the
+       rank 0 budget of every rank is checked for RDC, OSC and VREF. Entries
+       with the vertical flag, among them one with no capture, are played by
+       the VREF requester on every rank and by another requester, and random
+       sequences set the flag at random. The model checks ``m_cmd_vertical``
+       on every command and low in every other cycle, ``ret_vertical`` of
+       every return, and a failed vertical capture. The run fails unless
+       vertical commands, vertical returns and returns to the VREF requester
+       were reached.
+     - Command injection, Read return
      - exists
    * - ``code_file`` (unit)
      - The code file against a cycle model of the update queue, the landing,
@@ -1309,7 +1318,17 @@ Unit tests of the structure
        merged entries with an applied step and merged entries with a clamp
        were all reached. The checker asserts that the applied step is the
        requested one for an unclamped code, smaller and of the same sign for
-       a clamped one, and zero for a stale entry.
+       a clamped one, and zero for a stale entry. VREF deltas (BYTE code 5 by
+       one, and random steps in any group) join the random traffic. The model
+       predicts the ready of every port from the port order, and a run with
+       all three tracker ports loaded checks it under contention. VREF steps
+       are clamped at 0 and 255, cancelled by a masked write of code 5 and
+       kept by one of code 7, and read DQ 2D programs run over VREF steps
+       queued before ``START`` and sent during the program. ``word_set_fsp``
+       and ``word_set_codes`` are checked on every word write. The run fails
+       unless VREF responses, merges, clamps, cancels by a write and by the
+       guard (queued and new), a VREF delta passed over, a VREF delta taken
+       ahead of another port and a masked word write were all reached.
      - Update path
      - exists
    * - ``csr`` (unit)
@@ -1317,7 +1336,15 @@ Unit tests of the structure
        map, commits, refusals, indirect accesses to every target, sticky
        bits and counters. ``IND_MASK`` reads 0x1FF after reset, drives
        ``ind_mask`` with the programmed value, reaches a code write with the
-       value last written, and is not changed by indirect accesses.
+       value last written, and is not changed by indirect accesses. The read
+       VREF registers are in the same table: ``CTRL.VREF_EN`` drives
+       ``cfg_vref_en`` in the cycle after the write, ``VREF_VOTE`` and
+       ``VREF_INTERVAL`` reach their outputs only at a commit point,
+       ``VREF_STATUS`` reads random ``vref_interval`` and ``vref_hold`` values
+       and refuses writes, ``VREF_CG_LOW`` counts random cycles of
+       ``lowpower_active`` high with ``vref_clk_en`` low, saturates, and is
+       cleared by any write, a count in the same cycle included. Command
+       table and pattern writes are refused with ``CTRL.VREF_EN`` set.
      - Registers
      - exists
    * - ``latency_timers`` (unit)
@@ -1330,6 +1357,35 @@ Unit tests of the structure
        a clear and checks that it is kept from two cycles before on, and one
        lane's latency saturates.
      - Update path, Ages and latency
+     - exists
+   * - ``lp_clock_enables`` (unit)
+     - The clock enables alone for 200,000 cycles, with a stand-in of the
+       read VREF tracker that starts a measurement on ``vref_meas_go``, drains
+       and stays busy for random lengths, and moves only on edges its enable
+       lets through. Residencies of 1 to 300 cycles, ``CTRL.VREF_EN``
+       toggled at random and inside residencies, due flags, discards outside
+       residencies and resets, and every input of the other units at random.
+       ``vref_clk_en`` is checked every cycle against the rule of the
+       specification, and the stand-in must take every discard and every
+       fall of the enable whose low time reaches a cycle outside a
+       residency. The run fails unless 20 residencies were entered while the
+       tracker drained and gated after the drain, 20 falls were owed and 5
+       of them delivered after a residency, and 20 discards were reached.
+     - Low-power and frequency-change controller (microarchitecture)
+     - exists
+   * - ``lp_freq`` (unit)
+     - The low-power and frequency-change controller through the ports of
+       ``fmp_top``: switches, initialization, both handshakes, frequency
+       changes and refusals, residency counters and the hard-age rule. For
+       the read VREF tracker its busy and drain busy inputs are forced: the
+       enable stays high through 50 drain cycles of a residency, falls when
+       the drain ends and stays low for 600 cycles although the tracker is
+       still busy, and runs again after the exit, with ``VREF_CG_LOW`` equal
+       to ``LP_CYCLES`` less the drain cycles. A frequency change waits
+       while the VREF drain busy is held and makes the target current within
+       two cycles of its release. The enable is high in every discard and in
+       reset.
+     - Low power, Initialization and frequency change
      - exists
    * - ``osc_tracker`` (unit)
      - Measurements against a model of the filter arithmetic, with a code
@@ -1373,6 +1429,43 @@ Unit tests of the structure
        first after the holds end moves it. With exactly half the bits held a
        measurement still moves the interval.
      - Read-center tracker
+     - exists
+   * - ``vref_tracker`` (unit)
+     - The tracker on its gated clock against a model of the vote, the
+       accumulators and the interval that predicts every delta, its lane,
+       direction and set point, ``meas_served`` of every measurement and the
+       exponent in every cycle. Returns carry random data with a bias per
+       lane, or an exact vote per lane, on every channel including disabled
+       ones, among returns of other requesters, without the vertical flag or
+       of another kind, and returns outside a measurement. Holds start the
+       cycle after a delta is taken and end after a random time, so samples
+       are masked in mid-sequence. Measurements end cleanly, fail, are
+       refused, discarded, moved by a set point change, disabled or cut by a
+       reset. Clears and set point changes arrive while the clock is stopped.
+       Directed parts saturate each accumulator both ways (127 - 130 steps
+       down at a threshold of 3, -128 + 135 steps up) and a staged vote
+       (60 returns of +36 stay below a high mark of 2100 and leave the
+       accumulator at 127), clear a lane at the edge of the decision, drop
+       unsent steps at a clear and a set point change with deltas held back,
+       step every lane together so that held lanes freeze the interval, and
+       halve at exponent 0 and double at 31. The run fails unless steps both
+       ways, halvings, doublings, measurements with too few free lanes,
+       masked samples, both saturations, delta stalls and clears kept while
+       the clock was stopped were all reached.
+     - Read VREF tracker
+     - exists
+   * - ``vref_hold`` (unit)
+     - The hold unit against a model of every lane's hold, clear and set
+       point change, compared every cycle, under random steps, responses of
+       every kind and source, streams that take lanes and serve them one a
+       cycle, writes of any group, set point and codes, set point changes,
+       enable changes, a stopped tracker clock and resets. A directed part
+       lands a step while a stream holds the lane and checks that its served
+       report keeps the hold and the next stream's ends it, then takes each
+       other exit in turn and checks that foreign responses and writes of
+       other codes, groups or set points keep the hold. The run fails unless
+       every exit and a kept served report were reached.
+     - Read VREF tracker
      - exists
 
 Planted faults
@@ -1770,6 +1863,8 @@ section Interface ownership, are reached where the point is hit.
      - commands in three consecutive cycles
    * - ``fmp_cmd_inject_sva.c_flush_with_tags``
      - a channel's tag queue flushed while it holds tags
+   * - ``fmp_cmd_inject_sva.c_vertical``
+     - a vertical command on the command port
    * - ``fmp_code_file_sva.c_landing_at_batch_start``
      - a word lands in the cycle a batch starts
    * - ``fmp_code_file_sva.c_queue_full``
@@ -1805,6 +1900,10 @@ section Interface ownership, are reached where the point is hit.
      - a delta clamped at 0 or 255 after moving its code part of the way
    * - ``fmp_code_file_sva.c_applied_none``
      - a delta clamped at a code already at its limit, applied as zero
+   * - ``fmp_code_file_sva.c_vref_passed``
+     - a VREF delta passed over by another tracker port, then taken
+   * - ``fmp_code_file_sva.c_vref_ahead``
+     - a VREF delta taken while an RDC delta waits
    * - ``fmp_lp_freq_sva.c_drain_waits_for_delta``
      - a set-point change held back only by a tracker delta still in the
        update queue
@@ -1818,6 +1917,36 @@ section Interface ownership, are reached where the point is hit.
      - a measurement sequence refused
    * - ``fmp_rdc_tracker_sva.c_end_unserved``
      - a measurement interval ends unserved with the tracker enabled
+   * - ``fmp_vref_tracker_sva.c_step_up``
+     - a VREF step of plus one taken
+   * - ``fmp_vref_tracker_sva.c_step_down``
+     - a VREF step of minus one taken
+   * - ``fmp_vref_tracker_sva.c_delta_stall``
+     - a VREF delta held back by the update path
+   * - ``fmp_vref_tracker_sva.c_refused``
+     - a VREF measurement sequence refused
+   * - ``fmp_vref_tracker_sva.c_end_unserved``
+     - a VREF measurement interval ends unserved with tracking enabled
+   * - ``fmp_vref_tracker_sva.c_few_free``
+     - a decision with fewer than half the lanes free
+   * - ``fmp_vref_tracker_sva.c_clear_at_decide``
+     - a lane clear or set point change at the edge of a decision
+   * - ``fmp_vref_hold_sva.c_end_served``
+     - a VREF hold ended by a stream that took the lane after the landing
+   * - ``fmp_vref_hold_sva.c_end_clamp``
+     - a VREF hold ended by a clamped step
+   * - ``fmp_vref_hold_sva.c_end_drop``
+     - a VREF hold ended by a stale or cancelled step
+   * - ``fmp_vref_hold_sva.c_end_write``
+     - a VREF hold ended by a write of code 5
+   * - ``fmp_vref_hold_sva.c_end_fsp``
+     - VREF holds ended by a set point change
+   * - ``fmp_vref_hold_sva.c_end_enable``
+     - VREF holds ended by the rise of ``CTRL.VREF_EN``
+   * - ``fmp_vref_hold_sva.c_served_kept``
+     - a served report that leaves a VREF hold
+   * - ``fmp_vref_hold_sva.c_clear_waits``
+     - a VREF clear kept while the tracker clock is stopped
    * - ``fmp_osc_tracker_sva.c_mark_up``
      - an oscillator lane marked at 255 by a clamped step
    * - ``fmp_osc_tracker_sva.c_mark_down``
