@@ -326,6 +326,13 @@
     if (vtarget_vref_moves == 0) test_fail("no read VREF step");
   endtask
 
+  // the vertical flag came only with a read command of the VREF_TRACK firmware
+  task automatic vtarget_check_vertical();
+    if (phy.vertical_without_valid > 0)
+      test_fail($sformatf("m_cmd_vertical high without m_cmd_valid in %0d cycles", phy.vertical_without_valid));
+    if (phy.vertical_not_read > 0) test_fail($sformatf("%0d commands other than reads flagged vertical", phy.vertical_not_read));
+  endtask
+
   task automatic run_vtarget_test(input string name, output bit found);
     found = 1'b1;
     lp_ref = new(upd_ref);
@@ -340,4 +347,5 @@
       "vref_latency_random": vtarget_latency_random();
       default: found = 1'b0;
     endcase
+    if (found) vtarget_check_vertical();
   endtask
