@@ -1192,9 +1192,10 @@ two codes. A lane whose true center lies between two codes can therefore step
 back and forth at idle, which is why the idle tests use an eye centered on
 code 64.
 
-Every test runs all three trackers (read-center, oscillator and VREF) and
-every code beat is checked by the update scoreboard. The target tests are
-listed in ``dv/tests/vtarget_tests.txt`` and run on both builds.
+Every test runs all three trackers (read-center, oscillator and VREF), every
+code beat is checked by the update scoreboard, and ``m_cmd_vertical`` must be
+high only with ``m_cmd_valid`` and a read command. The target tests are listed
+in ``dv/tests/vtarget_tests.txt`` and run on both builds.
 
 .. list-table::
    :header-rows: 1
@@ -1219,7 +1220,9 @@ listed in ``dv/tests/vtarget_tests.txt`` and run on both builds.
        windows of 8 x 65,536 cycles at the ports are counted against
        ``WIN_COUNT`` and must be at most one per 65,536 cycles
        (``RESULT vref_idle_windows_per_65536``). Every window that runs a
-       measurement must run all three.
+       measurement must run all three. The runs with ``+VREF_SPREAD`` put
+       the true centers up to 0.4 codes off code 64, as in
+       ``vref_accuracy``, so that some lanes step back and forth.
      - idle target with three trackers
      - exists
    * - ``vref_idle_ctrlupd_two``
