@@ -1179,7 +1179,7 @@ exactly as before, so no earlier test changes its random sequence.
 The testbench firmware loads VREF_TRACK at command table entries 28 and 29:
 two vertical pattern captures per rank, seven cycles apart as in RDC_READ,
 with a declared length of 40 cycles. The boot codes of every lane carry codes
-5 and 7, and other set points copy them. VREF tracking stays off in every
+5 and 7, and the random latency test copies them to the other set points. VREF tracking stays off in every
 test that does not load this firmware. Once it is loaded, ``CTRL.VREF_EN``
 follows ``CTRL.RDC_EN`` in every control word the tests write. The small
 build's firmware sets ``VREF_INTERVAL.HIGH_MARK`` to 12, because its sum
