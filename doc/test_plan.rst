@@ -1179,18 +1179,18 @@ exactly as before, so no earlier test changes its random sequence.
 The testbench firmware loads VREF_TRACK at command table entries 28 and 29:
 two vertical pattern captures per rank, seven cycles apart as in RDC_READ,
 with a declared length of 40 cycles. The boot codes of every lane carry codes
-5 and 7, and the random latency test copies them to the other set points. VREF tracking stays off in every
-test that does not load this firmware. Once it is loaded, ``CTRL.VREF_EN``
-follows ``CTRL.RDC_EN`` in every control word the tests write. The small
-build's firmware sets ``VREF_INTERVAL.HIGH_MARK`` to 12, because its sum
-covers two lanes instead of 16.
+5 and 7, and the random latency test copies them to the other set points.
+VREF tracking stays off in every test that does not load this firmware. Once
+it is loaded, ``CTRL.VREF_EN`` follows ``CTRL.RDC_EN`` in every control word
+the tests write. The small build's firmware sets ``VREF_INTERVAL.HIGH_MARK``
+to 12, because its sum covers two lanes instead of 16.
 
 With the noise above and the monitor offset 2 codes inside the half height,
 the expected vote of a lane in one measurement (72 samples) pulls its VREF
 toward the true center by about 2 at half a code off, 8 at one code and 36 at
 two codes. A lane whose true center lies between two codes can therefore step
-back and forth at idle, which is why the idle tests use an eye centered on
-code 64.
+back and forth at idle. The idle tests use an eye centered on code 64, and
+``vref_idle`` is also run with the centers between codes.
 
 Every test runs all three trackers (read-center, oscillator and VREF), every
 code beat is checked by the update scoreboard, and ``m_cmd_vertical`` must be
