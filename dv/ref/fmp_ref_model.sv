@@ -4,6 +4,7 @@ package fmp_ref_model_pkg;
   localparam int MAX_LANES = 16;
   localparam int NUM_GROUPS = 3;
   localparam int CODES = 9;
+  localparam int GROUP_BYTE = 2;
   localparam int HISTORY = 32;
   localparam longint NEVER = -1000000;
 
@@ -40,6 +41,8 @@ package fmp_ref_model_pkg;
     longint high;
     longint low;
   } served_t;
+
+  `include "fmp_ref_vref.sv"
 
   class fmp_ref_model;
 
@@ -111,6 +114,9 @@ package fmp_ref_model_pkg;
     int windows_with_beats;
     int max_lanes_per_window;
     served_t recent_served[$];
+
+    // read VREF reference of the tests that track it
+    fmp_ref_vref vref;
 
     function new(int channels, int ranks, int fsps);
       num_channels = channels;
@@ -280,6 +286,7 @@ package fmp_ref_model_pkg;
       active[fsp][lane][group] = value;
       valid[fsp][lane][group] = 1'b1;
       if (fsp != current_fsp) return;
+      if (vref != null && group == GROUP_BYTE) vref.code_set(lane, 1'b1, cycle);
       phy[lane][group] = value;
       phy_known[lane][group] = 1'b1;
       entry.cycle = cycle;
