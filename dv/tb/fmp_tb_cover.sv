@@ -14,7 +14,10 @@ module fmp_tb_cover (
   input wire dfi_lp_data_ack,
   input wire dfi_init_start,
 
-  input wire m_code_valid
+  input wire m_code_valid,
+
+  // hold exits of the read VREF reference, one cycle each
+  input wire [7:0] vref_hold_exit
 );
 
   default clocking cb @(posedge clk);
@@ -74,5 +77,23 @@ module fmp_tb_cover (
   c_served_past_ctrlupd_bound :
   cover property (dfi_ctrlupd_req && ctrlupd_tail > 16 &&
                   ($rose(lp_ack) || $rose(dfi_phyupd_req) || $rose(dfi_phymstr_req)));
+
+  // read VREF hold exits
+  c_vref_exit_served :
+  cover property (vref_hold_exit[0]);
+  c_vref_exit_clamp :
+  cover property (vref_hold_exit[1]);
+  c_vref_exit_stale :
+  cover property (vref_hold_exit[2]);
+  c_vref_exit_train_drop :
+  cover property (vref_hold_exit[3]);
+  c_vref_exit_train_write :
+  cover property (vref_hold_exit[4]);
+  c_vref_exit_apb_write :
+  cover property (vref_hold_exit[5]);
+  c_vref_exit_fsp :
+  cover property (vref_hold_exit[6]);
+  c_vref_exit_enable :
+  cover property (vref_hold_exit[7]);
 
 endmodule

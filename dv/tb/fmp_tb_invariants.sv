@@ -1,7 +1,8 @@
 `include "fmp_defs.vh"
 
 module fmp_tb_invariants #(
-  parameter NUM_CHANNELS = `FMP_DEFAULT_CHANNELS
+  parameter NUM_CHANNELS = `FMP_DEFAULT_CHANNELS,
+  parameter NUM_RANKS = `FMP_DEFAULT_RANKS
 ) (
   input wire clk,
   input wire rst_n,
@@ -31,6 +32,11 @@ module fmp_tb_invariants #(
   input wire dfi_init_complete,
 
   input wire m_code_valid,
+  input wire [`FMP_CH_W-1:0] m_code_channel,
+  input wire [`FMP_RANK_W-1:0] m_code_rank,
+  input wire [`FMP_BYTE_W-1:0] m_code_byte,
+  input wire [`FMP_GROUP_SEL_W-1:0] m_code_group,
+  input wire [`FMP_GROUP_W-1:0] m_code_data,
   input wire [NUM_CHANNELS-1:0] m_cmd_valid,
   input wire [NUM_CHANNELS-1:0] m_cmd_wrdata_valid,
 
@@ -403,5 +409,49 @@ module fmp_tb_invariants #(
   a_reset_pready: assert property (@(posedge clk)
     in_reset |-> !s_apb_pready)
     else $error("pready high in reset");
+
+  // Read VREF moves by one code per applied update. The testbench names the code a write of code 5
+  // brings (-2 for any code, after training or a set-point change) and counts the steps its reference
+  // predicts, which exceed one only after a hold ended without a stream. Training beats sweep code 5,
+  // so the check pauses while a program runs.
+  int vref_written[16];
+  int vref_steps[16];
+  bit vref_pause = 1'b0;
+  int vref_last[16];
+  int vref_lane;
+  int vref_code;
+  int vref_allowed;
+  bit vref_jump;
+
+  function automatic int distance(int a, int b);
+    return a > b ? a - b : b - a;
+  endfunction
+
+  initial
+    for (int l = 0; l < 16; l++) begin
+      vref_written[l] = -2;
+      vref_steps[l] = 0;
+    end
+
+  always @(posedge clk) begin
+    vref_jump = 1'b0;
+    if (!rst_n) begin
+      for (int l = 0; l < 16; l++) vref_last[l] = -1;
+    end else if (m_code_valid && m_code_group == `FMP_GROUP_BYTE) begin
+      vref_lane = (int'(m_code_channel) * NUM_RANKS + int'(m_code_rank)) * 2 + int'(m_code_byte);
+      vref_code = int'(m_code_data[8*`FMP_VREF_CODE+:8]);
+      vref_allowed = vref_steps[vref_lane] > 1 ? vref_steps[vref_lane] : 1;
+      if (!vref_pause && dfi_init_complete && vref_last[vref_lane] >= 0 && vref_written[vref_lane] != -2 &&
+          distance(vref_code, vref_last[vref_lane]) > vref_allowed &&
+          !(vref_written[vref_lane] >= 0 && distance(vref_code, vref_written[vref_lane]) <= vref_allowed))
+        vref_jump = 1'b1;
+      if (vref_jump)
+        $error("lane %0d read VREF moved from %0d to %0d with %0d steps predicted", vref_lane, vref_last[vref_lane],
+               vref_code, vref_steps[vref_lane]);
+      if (vref_written[vref_lane] == -2 || vref_code == vref_written[vref_lane]) vref_written[vref_lane] = -1;
+      vref_last[vref_lane] = vref_code;
+      vref_steps[vref_lane] = 0;
+    end
+  end
 
 endmodule
