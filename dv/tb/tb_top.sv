@@ -57,6 +57,7 @@ module tb_top;
   wire [`FMP_GROUP_W-1:0] m_code_data;
   wire [NC-1:0] m_cmd_valid;
   wire [NC*`FMP_CMD_W-1:0] m_cmd_data;
+  wire [NC-1:0] m_cmd_vertical;
   wire [NC-1:0] m_cmd_wrdata_valid;
   wire [NC*`FMP_WRDATA_W-1:0] m_cmd_wrdata;
   wire [NC-1:0] ctrl_cmd_valid;
@@ -113,6 +114,7 @@ module tb_top;
     .m_code_data(m_code_data),
     .m_cmd_valid(m_cmd_valid),
     .m_cmd_data(m_cmd_data),
+    .m_cmd_vertical(m_cmd_vertical),
     .m_cmd_wrdata_valid(m_cmd_wrdata_valid),
     .m_cmd_wrdata(m_cmd_wrdata),
     .s_mon_valid(s_mon_valid),
@@ -204,10 +206,17 @@ module tb_top;
     .dfi_init_start(dfi_init_start),
     .dfi_init_complete(dfi_init_complete),
     .m_code_valid(m_code_valid),
+    .m_code_channel(m_code_channel),
+    .m_code_rank(m_code_rank),
+    .m_code_byte(m_code_byte),
+    .m_code_group(m_code_group),
+    .m_code_data(m_code_data),
     .m_cmd_valid(m_cmd_valid),
     .m_cmd_wrdata_valid(m_cmd_wrdata_valid),
     .oldest_age(oldest_age)
   );
+
+  logic [7:0] vref_hold_exit;
 
   fmp_tb_cover cover_points (
     .clk(clk),
@@ -223,7 +232,8 @@ module tb_top;
     .dfi_lp_data_req(dfi_lp_data_req),
     .dfi_lp_data_ack(dfi_lp_data_ack),
     .dfi_init_start(dfi_init_start),
-    .m_code_valid(m_code_valid)
+    .m_code_valid(m_code_valid),
+    .vref_hold_exit(vref_hold_exit)
   );
 
   // clock, cycle count
@@ -851,6 +861,12 @@ module tb_top;
     test_list = -1;
   end
 
+  initial begin
+    wait (test_list == 7);
+    run_vref_test(test_name, test_found);
+    test_list = -1;
+  end
+
   `include "upd_tests.svh"
   `include "meas_tests.svh"
   `include "lp_tests.svh"
@@ -858,6 +874,7 @@ module tb_top;
   `include "train_tests.svh"
   `include "rel_tests.svh"
   `include "rev_tests.svh"
+  `include "vref_tests.svh"
 
   initial begin
     int powerup_delay;
@@ -882,7 +899,7 @@ module tb_top;
     // block in the first cycle after the power-up reset
     if (test_name != "upd_powerup_access") repeat (4) @(posedge clk);
     else if ($value$plusargs("POWERUP_DELAY=%d", powerup_delay)) repeat (powerup_delay) @(posedge clk);
-    for (int list = 0; list < 7 && !test_found; list++) begin
+    for (int list = 0; list < 8 && !test_found; list++) begin
       test_list = list;
       wait (test_list < 0);
     end
