@@ -422,6 +422,164 @@ count noise and count faults.
      - zero count
      - exists
 
+Read VREF tracker
+-----------------
+
+The read VREF tests check the tracker against the read VREF reference model
+(``dv/ref/fmp_ref_vref.sv``), which is fed from the ports alone. A monitor
+pushes a read tag for every injected read, mode-register read and oscillator
+read with the ``m_cmd_vertical`` flag of its cycle, matches ``s_rd_valid``
+to the tags by ``READ_TIMING`` as the interface specification, section Read
+return, orders them, and fails the tags of a channel on a stray or missing
+return, with the drop window that follows. The accepted vertical returns cast
+the votes, the window that carried the measurement ends it (initialization
+ends it by its read count), and the steps of a clean measurement go to the
+update-path scoreboard as BYTE deltas of code 5. The monitor takes the
+registers from the APB writes it sees, the shadowed ones at the commit, and
+an APB code write of code 5 from ``IND_ADDR``, ``IND_DATA`` and
+``IND_MASK``. The reference keeps the hold of every lane and ends it for the
+exits of the specification: the BYTE beat that carries the step, a clamp at
+0 or 255, a stale or guarded drop, a write of code 5 by training or APB, a
+change of the current set point and a rise of ``CTRL.VREF_EN``. A BYTE beat
+with the old code shows a stream that read the lane before its step landed,
+which leaves the hold in place.
+
+Every test runs the read VREF tracker alone, with its sequence (slot 9, two
+vertical pattern captures per rank) on every channel and rank, ``VREF_INTERVAL``
+fixed at 2^11 and ages high enough that a stepped lane waits for the ctrlupd a
+test requests. The PHY model's vertical eye has no noise and a height of twice
+the monitor offset (BYTE code 7, 12 codes) plus five, so that a lane three or
+more codes below its eye center gains 72 votes in a measurement (nine bits,
+four beats, two captures) and steps at once with ``THRESHOLD`` 32, and a lane
+within two codes gains none. ``VREF_STATUS`` is read at quiet points and
+``HOLD`` and ``INTERVAL`` must equal the reference. At the end ``SAT_LANE``
+(bit 23) and ``ERR_STATUS.SATURATION`` must equal the clamps the reference
+predicted, ``ERR_STATUS.RD_RETURN`` must be set exactly when the monitor failed
+a tag, and the PHY model and both code copies must hold the update reference's
+words.
+
+The invariant of ``fmp_tb_invariants`` checks in every test that code 5 of a
+lane moves by at most one code between two BYTE beats of the lane, or by the
+number of steps the reference predicted in between where a hold ended without
+a stream. The code an APB write of code 5 brings is accepted, training beats
+are skipped and a change of the set point lets the next beat take any code.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 15 15
+
+   * - Test
+     - Checks
+     - Covers
+     - Status
+   * - ``vref_hold_served``
+     - One random lane four codes below its eye steps once, casts no vote
+       and steps no more in two measurements on hold, and its step does not
+       reach the PHY before a window. A ctrlupd sends it and ends the hold,
+       and the next measurement steps the lane again. Then every lane is made
+       dirty and a ctrlupd is requested as each measurement window closes, up
+       to eight rounds, until a stream reads the stepped lane before its step
+       lands. ``HOLD`` must stay set after that stream and clear after the
+       next (``RESULT vref_early_stream_rounds``).
+     - hold exit served
+     - exists
+   * - ``vref_hold_clamp``
+     - A lane at 254 below an eye at 280 steps to 255, is sent, and its next
+       step is clamped: the hold ends with no stream, ``SAT_LANE`` bit 23
+       and ``ERR_STATUS.SATURATION`` are set, and the code stays at 255
+       through further clamped steps.
+     - hold exit clamp
+     - exists
+   * - ``vref_hold_stale``
+     - Tracking in initialization. After a measurement that steps a lane,
+       ``CTRL.BOOT_FSP`` moves the current set point to a copy of the words,
+       0 cycles after the measurement ends in the first round and one more in
+       each next round, up to 23, and back again. The hold ends at every
+       change. A round with ``ERR_STATUS.DELTA_STALE`` must leave code 5 of
+       the old set point's pending copy as it was, any other round must show
+       the step there. The test fails unless a round drops the step as stale
+       (``RESULT vref_stale_delay``). The streams of initialization during
+       the rounds are not checked, and every BYTE word is written again
+       before the update reference checks beats again.
+     - hold exit stale
+     - exists
+   * - ``vref_hold_train_drop``
+     - Read DQ 2D retraining (program 2, every lane) started inside a VREF
+       measurement window that steps one lane, so that the step reaches a
+       guarded word. The step is dropped and the hold ends before the
+       program's window, the program's results are as the training reference
+       predicts, and code 5 is then the trained VREF. This is also the case
+       of read DQ 2D retraining while the tracker runs.
+     - hold exit training drop
+     - exists
+   * - ``vref_hold_train_write``
+     - Program 2 on one lane in initialization, started 0 to 15 cycles after
+       a measurement that steps the lane, until a round in which the step
+       landed and the lane was not yet sent when the restore wrote code 5.
+       That write ends the hold (``RESULT vref_train_write_delay``).
+     - hold exit training write
+     - exists
+   * - ``vref_hold_apb_write``
+     - On a lane on hold, an ``IND_MASK`` write of code 7 alone leaves the
+       hold and the step in place, and a masked write of code 5 to 120 ends
+       the hold and clears the lane's votes. The next measurement steps the
+       lane from 120, and the PHY then holds 121.
+     - hold exit APB write
+     - exists
+   * - ``vref_hold_fsp``
+     - ``THRESHOLD`` 100, so a lane needs two measurements to step. One lane
+       is on hold and another has voted once when a frequency change moves to
+       a set point with the same words. The hold ends, no lane steps at the
+       first measurement after the change and both step at the second, with
+       the pending copy read back after each.
+     - hold exit set-point change, votes per set point
+     - exists
+   * - ``vref_hold_reenable``
+     - ``CTRL.VREF_EN`` cleared and set while a step waits for its stream:
+       the hold ends, ``INTERVAL`` restarts at ``MIN``, and the lane may step
+       again before the first step is sent, which the invariant allows by the
+       reference's count.
+     - hold exit enable
+     - exists
+   * - ``vref_saturate``
+     - Every eye drifts up at 2^-10 codes per cycle from 250, then, after a
+       write of code 5 to 5, down from 5. At each limit ``SAT_LANE`` bit 23
+       and ``ERR_STATUS.SATURATION`` are set and no code wraps. The drift
+       then turns, and over 40,000 cycles every code at the PHY stays within
+       four codes of its eye center (``RESULT vref_saturate_follow_255``,
+       ``RESULT vref_saturate_follow_0``).
+     - drift beyond range
+     - exists
+   * - ``vref_freq_mid_meas``
+     - A frequency change a few cycles into a VREF measurement window, twice:
+       the measurement is discarded and steps nothing, and the next clean one
+       steps the lane.
+     - measurement discard
+     - exists
+   * - ``vref_lp_pending``
+     - A low-power request as each of three measurement windows that step a
+       lane closes (lp_data with and without lp_ctrl): the step is taken
+       once, lands and is sent in the residency, whose stream ends the hold.
+       ``VREF_CG_LOW`` counts (``RESULT vref_cg_low_cycles``).
+     - low power, drain before gating
+     - exists
+   * - ``vref_stray_return``
+     - A duplicated vertical return, twice: ``ERR_STATUS.RD_RETURN``, the
+       measurement discarded, no code moves, the next measurement steps.
+     - read return
+     - exists
+   * - ``vref_missing_return``
+     - As ``vref_stray_return`` with a dropped vertical return.
+     - read return
+     - exists
+   * - ``vref_reset_mid_meas``
+     - Reset while the VREF sequence plays, twice, and an APB read of
+       ``VREF_STATUS`` in the first cycle after reset: the registers read
+       their reset values, and tracking set up again steps as the reference
+       predicts.
+     - reset
+     - exists
+
 Update path and handshakes
 --------------------------
 
@@ -1642,6 +1800,22 @@ section Interface ownership, are reached where the point is hit.
    * - ``fmp_tb_cover.c_ctrlupd_with_lp_request``
      - ``dfi_ctrlupd_req`` and a low-power request rise in the same cycle
        with the owner NONE
+   * - ``fmp_tb_cover.c_vref_exit_served``
+     - a read VREF hold ends at the beat that carries its step
+   * - ``fmp_tb_cover.c_vref_exit_clamp``
+     - a read VREF hold ends at a clamped step
+   * - ``fmp_tb_cover.c_vref_exit_stale``
+     - a read VREF step is dropped as stale
+   * - ``fmp_tb_cover.c_vref_exit_train_drop``
+     - a read VREF step is dropped by the training guard
+   * - ``fmp_tb_cover.c_vref_exit_train_write``
+     - a read VREF hold ends at a training write of code 5
+   * - ``fmp_tb_cover.c_vref_exit_apb_write``
+     - a read VREF hold ends at an APB write of code 5
+   * - ``fmp_tb_cover.c_vref_exit_fsp``
+     - read VREF holds end at a change of the current set point
+   * - ``fmp_tb_cover.c_vref_exit_enable``
+     - read VREF holds end at a rise of ``CTRL.VREF_EN``
    * - ``fmp_cmd_inject_sva.c_table_read_waits``
      - the sequence player waits for a command table read
    * - ``fmp_cmd_inject_sva.c_tag_full``

@@ -410,45 +410,55 @@ module fmp_tb_invariants #(
     in_reset |-> !s_apb_pready)
     else $error("pready high in reset");
 
-  // Read VREF moves by one code per applied update. The testbench names the code a write of code 5
-  // brings (-2 for any code, after training or a set-point change) and counts the steps its reference
-  // predicts, which exceed one only after a hold ended without a stream. Training beats sweep code 5,
-  // so the check pauses while a program runs.
-  int vref_written[16];
+  // Read VREF moves by one code per applied update. The testbench lists the codes that writes of code
+  // 5 bring, lets the next beat take any code after training or a set-point change, and counts the
+  // steps its reference predicts, which exceed one only after a hold ended without a stream. Training
+  // beats sweep code 5, so the check pauses while a program runs.
+  int vref_written[16][$];
+  bit vref_any[16];
   int vref_steps[16];
   bit vref_pause = 1'b0;
   int vref_last[16];
   int vref_lane;
   int vref_code;
   int vref_allowed;
-  bit vref_jump;
+  int vref_match;
 
   function automatic int distance(int a, int b);
     return a > b ? a - b : b - a;
   endfunction
 
-  initial
-    for (int l = 0; l < 16; l++) begin
-      vref_written[l] = -2;
-      vref_steps[l] = 0;
-    end
+  // a later write replaces an earlier one, so only the newest few can still reach the PHY
+  function automatic void vref_write_seen(int lane, int code);
+    vref_written[lane].push_back(code);
+    if (vref_written[lane].size() > 4) void'(vref_written[lane].pop_front());
+  endfunction
+
+  function automatic void vref_rebase(int lane);
+    vref_any[lane] = 1'b1;
+    vref_written[lane].delete();
+    vref_steps[lane] = 0;
+  endfunction
 
   always @(posedge clk) begin
-    vref_jump = 1'b0;
     if (!rst_n) begin
-      for (int l = 0; l < 16; l++) vref_last[l] = -1;
+      for (int l = 0; l < 16; l++) begin
+        vref_last[l] = -1;
+        vref_rebase(l);
+      end
     end else if (m_code_valid && m_code_group == `FMP_GROUP_BYTE) begin
       vref_lane = (int'(m_code_channel) * NUM_RANKS + int'(m_code_rank)) * 2 + int'(m_code_byte);
       vref_code = int'(m_code_data[8*`FMP_VREF_CODE+:8]);
       vref_allowed = vref_steps[vref_lane] > 1 ? vref_steps[vref_lane] : 1;
-      if (!vref_pause && dfi_init_complete && vref_last[vref_lane] >= 0 && vref_written[vref_lane] != -2 &&
-          distance(vref_code, vref_last[vref_lane]) > vref_allowed &&
-          !(vref_written[vref_lane] >= 0 && distance(vref_code, vref_written[vref_lane]) <= vref_allowed))
-        vref_jump = 1'b1;
-      if (vref_jump)
+      vref_match = -1;
+      foreach (vref_written[vref_lane][i])
+        if (distance(vref_code, vref_written[vref_lane][i]) <= vref_allowed) vref_match = i;
+      if (!vref_pause && dfi_init_complete && vref_last[vref_lane] >= 0 && !vref_any[vref_lane] && vref_match < 0 &&
+          distance(vref_code, vref_last[vref_lane]) > vref_allowed)
         $error("lane %0d read VREF moved from %0d to %0d with %0d steps predicted", vref_lane, vref_last[vref_lane],
                vref_code, vref_steps[vref_lane]);
-      if (vref_written[vref_lane] == -2 || vref_code == vref_written[vref_lane]) vref_written[vref_lane] = -1;
+      for (int i = 0; i < vref_match; i++) void'(vref_written[vref_lane].pop_front());
+      vref_any[vref_lane] = 1'b0;
       vref_last[vref_lane] = vref_code;
       vref_steps[vref_lane] = 0;
     end

@@ -69,7 +69,7 @@
       if (vref_fsp_seen >= 0 && upd_ref.current_fsp != vref_fsp_seen) begin
         if (vref_trace) $display("vref %0d: set point %0d to %0d", cyc, vref_fsp_seen, upd_ref.current_fsp);
         if (vref_monitor_on) vref_ref.set_point_changed(cyc);
-        for (int l = 0; l < NL; l++) inv.vref_written[l] = -2;
+        for (int l = 0; l < NL; l++) inv.vref_rebase(l);
       end
       vref_fsp_seen = upd_ref.current_fsp;
 
@@ -156,10 +156,7 @@
     vref_commit_pending = 1'b0;
     vref_window_prev = 1'b0;
     vref_discard = 1'b0;
-    for (int l = 0; l < 16; l++) begin
-      inv.vref_written[l] = -2;
-      inv.vref_steps[l] = 0;
-    end
+    for (int l = 0; l < 16; l++) inv.vref_rebase(l);
     if (vref_ref != null) begin
       vref_ref.reset();
       vref_settings_active();
@@ -214,7 +211,7 @@
         lane = (index / 4) % 16;
         if (index % 4 != `FMP_GROUP_BYTE || !vref_ind_mask[`FMP_VREF_CODE] || fsp != upd_ref.current_fsp || lane >= NL)
           return;
-        inv.vref_written[lane] = int'(vref_ind_data[8*`FMP_VREF_CODE+:8]);
+        inv.vref_write_seen(lane, int'(vref_ind_data[8*`FMP_VREF_CODE+:8]));
         if (vref_monitor_on) vref_ref.code_set(lane, 1'b0, cyc);
       end
       default: ;
@@ -273,6 +270,10 @@
   // the PHY model's vertical eye, centred on a read VREF code
   function automatic void vref_eye_center(int lane, real center);
     phy.vref_center[lane] = center;
+  endfunction
+
+  function automatic real vref_eye_now(int lane);
+    return phy.vref_center[lane];
   endfunction
 
   function automatic void vref_eye_shape(real height, real sigma, real ramp);
@@ -427,11 +428,18 @@
     return phy.code_of(lane, `FMP_GROUP_BYTE, `FMP_VREF_CODE);
   endfunction
 
-  // a ctrlupd that serves every dirty lane
+  // A ctrlupd that serves every dirty lane. A due measurement can run in its window after the batch, and
+  // a PHY request raised first refuses it, so it is asked again.
   task automatic vref_serve();
-    while (ctrl.ctrlupd_busy || dfi_phyupd_req || dfi_phymstr_req) @(posedge clk);
-    ctrl.ctrlupd(64);
-    wait_cycles(8);
+    int acked;
+    for (int attempt = 0; attempt < 8; attempt++) begin
+      while (ctrl.ctrlupd_busy || dfi_phyupd_req || dfi_phymstr_req) @(posedge clk);
+      acked = ctrl.ctrlupd_acked;
+      ctrl.ctrlupd(64);
+      wait_cycles(8);
+      if (ctrl.ctrlupd_acked != acked) return;
+    end
+    test_fail("no ctrlupd acknowledged in eight attempts");
   endtask
 
   task automatic vref_wait_window();
@@ -510,13 +518,13 @@
     vref_check_status("two measurements on hold");
     if (vref_phy_code(lane) != vref_pending(lane) - 1) test_fail("the step reached the PHY without a window");
 
-    // served: the hold ends, the next measurement steps again
+    // served: the hold ends, and the lane steps again at the next measurement, which may be the one of
+    // the ctrlupd window
     vref_serve();
     vref_settle();
-    if (vref_ref.hold[lane]) test_fail("the stream that carried the step left the lane on hold");
-    vref_check_status("after the stream");
     vref_expect_exits(fmp_ref_vref::EXIT_SERVED, 1, "served");
-    vref_wait_clean(1, 20000);
+    vref_check_status("after the stream");
+    if (vref_ref.steps_total == steps) vref_wait_clean(1, 20000);
     vref_settle();
     if (vref_ref.steps_total != steps + 1) test_fail("the served lane did not step again");
     vref_serve();
@@ -530,9 +538,7 @@
       vref_wait_window();
       while (dfi_phyupd_req) @(posedge clk);
       while (dfi_phyupd_ack) @(posedge clk);
-      fork
-        ctrl.ctrlupd(64);
-      join_none
+      ctrl.ctrlupd(64);
       vref_settle();
       vref_check_status($sformatf("round %0d after the first stream", rounds));
       vref_serve();
@@ -679,8 +685,10 @@
   // the restore wrote code 5 of every taking lane
   function automatic void vref_train_restored();
     for (int l = 0; l < NL; l++)
-      if (train_ref.taking[l] && train_ref.result_written[l][`FMP_GROUP_BYTE])
+      if (train_ref.taking[l] && train_ref.result_written[l][`FMP_GROUP_BYTE]) begin
         vref_ref.code_set(l, 1'b1, cyc);
+        inv.vref_rebase(l);
+      end
   endfunction
 
   // Program 2 is started inside a VREF measurement window that steps one lane. The step reaches a guarded
@@ -938,7 +946,7 @@
       worst = 0.0;
       for (int i = 0; i < 40; i++) begin
         for (int l = 0; l < NL; l++) begin
-          error = real'(vref_phy_code(l)) - phy.vref_center[l];
+          error = real'(vref_phy_code(l)) - vref_eye_now(l);
           if (error < 0.0) error = -error;
           if (error > worst) worst = error;
         end
