@@ -13,6 +13,7 @@ fmp_phyupd.v
 fmp_ctrlupd.v
 fmp_latency_timers.v
 fmp_upd_policy.v
+fmp_meas_sched.v
 fmp_upd_arbiter.v
 fmp_lp_handshake.v
 fmp_lp_admit.v
@@ -24,6 +25,9 @@ fmp_train_guard.v
 fmp_cmd_inject.v
 fmp_rdc_tracker.v
 fmp_rdc_sample.v
+fmp_vref_tracker.v
+fmp_vref_sample.v
+fmp_vref_hold.v
 fmp_osc_tracker.v
 fmp_osc_meas.v
 fmp_osc_need.v
