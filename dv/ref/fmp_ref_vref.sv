@@ -172,7 +172,9 @@ class fmp_ref_vref;
       for (int l = 0; l < 16; l++) end_hold(l, EXIT_REENABLE, cycle);
     end
     enabled = value;
-    if (!value) for (int l = 0; l < 16; l++) accumulator[l] = 0;
+    if (value) return;
+    for (int l = 0; l < 16; l++) accumulator[l] = 0;
+    if (open) fault = 1'b1;
   endfunction
 
   // a change of the current set point ends every hold, clears every accumulator and discards the
@@ -225,7 +227,6 @@ class fmp_ref_vref;
         staged[lane] += vote;
         if (staged[lane] > 2047) staged[lane] = 2047;
         if (staged[lane] < -2048) staged[lane] = -2048;
-        free_sum += vote;
       end
     end
   endfunction
@@ -281,6 +282,8 @@ class fmp_ref_vref;
     end
 
     // fewer than half the lanes free: a common step, not quiet
+    free_sum = 0;
+    for (int l = 0; l < num_lanes; l++) free_sum += staged[l];
     last_sum = free_sum;
     if (2 * last_free < last_lanes) begin
       held_measurements++;

@@ -451,7 +451,7 @@ module fmp_tb_invariants #(
       vref_code = int'(m_code_data[8*`FMP_VREF_CODE+:8]);
       vref_allowed = vref_steps[vref_lane] > 1 ? vref_steps[vref_lane] : 1;
       vref_match = -1;
-      foreach (vref_written[vref_lane][i])
+      for (int i = 0; i < vref_written[vref_lane].size(); i++)
         if (distance(vref_code, vref_written[vref_lane][i]) <= vref_allowed) vref_match = i;
       if (!vref_pause && dfi_init_complete && vref_last[vref_lane] >= 0 && !vref_any[vref_lane] && vref_match < 0 &&
           distance(vref_code, vref_last[vref_lane]) > vref_allowed)

@@ -2,7 +2,6 @@
   localparam int VREF_PATTERN_INDEX = 1;
   localparam int VREF_TABLE_START = 48;
   localparam int VREF_CAPTURE_GAP = 7;
-  localparam int VREF_SLOT_LENGTH = 40;
   localparam int VREF_OFFSET = 12;
   localparam int VREF_EXPONENT = 11;
   localparam int VREF_FREQ_HOME = 5;
@@ -268,19 +267,19 @@
   endfunction
 
   // the PHY model's vertical eye, centred on a read VREF code
-  function automatic void vref_eye_center(int lane, real center);
-    phy.vref_center[lane] = center;
-  endfunction
+  task automatic vref_eye_center(int lane, real center);
+    phy.set_vertical(lane, center, phy.vertical_height[lane]);
+  endtask
 
   function automatic real vref_eye_now(int lane);
-    return phy.vref_center[lane];
+    return phy.vertical_center(lane);
   endfunction
 
-  function automatic void vref_eye_shape(real height, real sigma, real ramp);
-    phy.vref_height = height;
-    phy.vref_sigma = sigma;
-    phy.vref_ramp = ramp;
-  endfunction
+  task automatic vref_eye_shape(real height, real sigma, real ramp);
+    for (int l = 0; l < NL; l++) phy.vertical_height[l] = height;
+    phy.vertical_sigma = sigma;
+    phy.set_vertical_ramp(ramp);
+  endtask
 
   // firmware and registers
 
@@ -447,10 +446,10 @@
   endtask
 
   // one lane off its eye centre by more than the vote needs; every other lane centred
-  function automatic void vref_offset_lane(int lane, real distance);
+  task automatic vref_offset_lane(int lane, real distance);
     for (int l = 0; l < NL; l++) vref_eye_center(l, real'(vref_pending(l)));
     vref_eye_center(lane, real'(vref_pending(lane)) + distance);
-  endfunction
+  endtask
 
   task automatic vref_finish(logic [31:0] allowed_errors);
     logic [31:0] status;
@@ -888,6 +887,8 @@
     if (!vref_ref.hold[lane]) test_fail("the lane was not stepped");
     vref_check_status("before the disable");
 
+    // no measurement open across the toggle, whose later votes the specification leaves open
+    while (vref_ref.open || dfi_phyupd_req || dfi_ctrlupd_ack) @(posedge clk);
     apb_write(`FMP_REG_CTRL, vref_ctrl_value(1'b1, 1'b0));
     wait_cycles(64);
     apb_write(`FMP_REG_CTRL, vref_ctrl_value(1'b1, 1'b1));
