@@ -320,10 +320,41 @@ class fmp_ref_vref;
     end
   endfunction
 
+  // The monitor ended the measurement at its last return, and a set-point change came before the
+  // tracker ended it, so it was discarded and its step never sent.
+  function void measurement_withdrawn(int lane);
+    steps_total--;
+    clean_measurements--;
+    discarded++;
+  endfunction
+
+  // a step that the ports showed was never taken: its measurement was discarded in the tracker
+  function void step_forgotten(int lane);
+    steps_total--;
+    hold[lane] = 1'b0;
+  endfunction
+
+  // a step dropped by the training guard
+  function void step_dropped(int lane, longint cycle);
+    drops++;
+    end_hold(lane, EXIT_TRAIN_DROP, cycle);
+  endfunction
+
   // a step dropped as stale in the code file
   function void step_stale(int lane, longint cycle);
+    exit_event_t entry;
     drops++;
-    end_hold(lane, EXIT_STALE, cycle);
+    if (hold[lane]) begin
+      end_hold(lane, EXIT_STALE, cycle);
+      return;
+    end
+
+    // the set-point change that made the step stale has ended the hold already; the drop still counts
+    exits[EXIT_STALE]++;
+    entry.cycle = cycle;
+    entry.lane = lane;
+    entry.kind = EXIT_STALE;
+    exit_events.push_back(entry);
   endfunction
 
   // A BYTE beat of the lane: the stepped code ends the hold, the old code shows a stream that read the

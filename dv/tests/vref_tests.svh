@@ -11,6 +11,7 @@
   bit vref_monitor_on = 1'b0;
   bit vref_trace = 1'b0;
   initial vref_trace = $test$plusargs("VREF_TRACE");
+  bit vref_fsp_trace = 1'b0;
 
   // registers as the APB port wrote them; shadowed ones take effect at the commit
   logic [31:0] vref_ind_addr = '0;
@@ -66,7 +67,8 @@
 
       // a new current set point
       if (vref_fsp_seen >= 0 && upd_ref.current_fsp != vref_fsp_seen) begin
-        if (vref_trace) $display("vref %0d: set point %0d to %0d", cyc, vref_fsp_seen, upd_ref.current_fsp);
+        if (vref_trace || vref_fsp_trace)
+        $display("vref %0d: set point %0d to %0d", cyc, vref_fsp_seen, upd_ref.current_fsp);
         if (vref_monitor_on) vref_ref.set_point_changed(cyc);
         for (int l = 0; l < NL; l++) inv.vref_rebase(l);
       end
@@ -580,8 +582,10 @@
   endtask
 
   // In initialization, CTRL.BOOT_FSP moves the current set point just after a measurement that stepped
-  // a lane. A step still queued at the change is stale. Either way the hold ends at the change, and the
-  // test repeats with the write later each round until a step was dropped as stale.
+  // a lane. A change before the tracker has ended the measurement discards it, a step still queued at
+  // the change is stale, and a later one has landed. The monitor ends the measurement at its last return,
+  // a few cycles before the tracker does, so all three are legal. The hold ends at the change in each
+  // case, and the write comes one cycle later each round until a step was dropped as stale.
   task automatic vref_hold_stale();
     int lane;
     int other;
@@ -590,8 +594,10 @@
     int code;
     logic [31:0] value;
     logic [71:0] word;
+    logic [71:0] other_word;
     bit stale_seen;
-    set_watchdog(800000);
+    int rounds[3] = '{0, 0, 0};
+    set_watchdog(1200000);
     home = meas_fsp;
     other = (meas_fsp + 1) % NF;
     vref_setup(128, 32, 1'b0, 1'b0);
@@ -601,7 +607,7 @@
     lane = $urandom_range(NL - 1, 0);
     stale_seen = 1'b0;
     apb_write(`FMP_REG_CTRL, vref_ctrl_value(1'b0, 1'b1));
-    for (delay = 0; delay < 24 && !stale_seen; delay++) begin
+    for (delay = 0; delay < 48 && !stale_seen; delay++) begin
       apb_write(`FMP_REG_ERR_STATUS, 32'hffffffff);
       vref_offset_lane(lane, 4.0);
       code = vref_pending(lane);
@@ -616,25 +622,45 @@
       value[`FMP_CTRL_BOOT_FSP_LSB+:2] = other[1:0];
       apb_write(`FMP_REG_CTRL, value);
       upd_ref.set_current_fsp(other);
+
+      // A step taken after the change holds its lane until the stale drop, which came about 60 cycles
+      // after the change in the large build, so the reads wait well past that.
       vref_settle();
-      vref_check_status($sformatf("delay %0d, at the other set point", delay));
+      wait_cycles(400);
       apb_read(`FMP_REG_ERR_STATUS, value);
       code_read(home[1:0], lane[3:0], `FMP_GROUP_BYTE, 1'b0, word);
+      code_read(other[1:0], lane[3:0], `FMP_GROUP_BYTE, 1'b0, other_word);
+      $display("vref: delay %0d, DELTA_STALE %0d, read VREF %0d at the old set point and %0d at the new one", delay,
+               value[`FMP_ERR_STATUS_DELTA_STALE_LSB], word[8*`FMP_VREF_CODE+:8], other_word[8*`FMP_VREF_CODE+:8]);
+      if (other_word[8*`FMP_VREF_CODE+:8] !== upd_ref.pending[other][lane][`FMP_GROUP_BYTE][8*`FMP_VREF_CODE+:8])
+        test_fail($sformatf("a step of a measurement started at set point %0d moved read VREF of lane %0d at set point %0d",
+                            home, lane, other));
+      vref_check_status($sformatf("delay %0d, at the other set point", delay));
       if (value[`FMP_ERR_STATUS_DELTA_STALE_LSB]) begin
         if (int'(word[8*`FMP_VREF_CODE+:8]) != code)
           test_fail($sformatf("stale step moved read VREF of lane %0d to %0d", lane, word[8*`FMP_VREF_CODE+:8]));
         upd_ref.pending[home][lane][`FMP_GROUP_BYTE][8*`FMP_VREF_CODE+:8] = code[7:0];
         vref_ref.step_stale(lane, cyc);
         stale_seen = 1'b1;
-      end else if (int'(word[8*`FMP_VREF_CODE+:8]) != code + 1) begin
-        test_fail($sformatf("read VREF of lane %0d is %0d, the step neither landed nor was dropped", lane,
-                            word[8*`FMP_VREF_CODE+:8]));
+        rounds[1]++;
+      end else if (int'(word[8*`FMP_VREF_CODE+:8]) == code) begin
+        upd_ref.pending[home][lane][`FMP_GROUP_BYTE][8*`FMP_VREF_CODE+:8] = code[7:0];
+        vref_ref.measurement_withdrawn(lane);
+        rounds[0]++;
+      end else if (int'(word[8*`FMP_VREF_CODE+:8]) == code + 1) begin
+        rounds[2]++;
+      end else begin
+        test_fail($sformatf("read VREF of lane %0d is %0d, expected %0d or %0d", lane, word[8*`FMP_VREF_CODE+:8],
+                            code, code + 1));
       end
       apb_write(`FMP_REG_CTRL, vref_ctrl_value(1'b0, 1'b1));
       upd_ref.set_current_fsp(home);
       wait_cycles(upd_ref.land_slack);
+      for (int g = 0; g < 3; g++)
+        if (upd_ref.history[lane][g].size() > 0) upd_ref.served_upto[lane][g] = upd_ref.history[lane][g][$].cycle;
     end
     $display("RESULT vref_stale_delay %0d", delay - 1);
+    $display("vref: %0d rounds discarded at the change, %0d stale, %0d landed", rounds[0], rounds[1], rounds[2]);
     if (!stale_seen) test_fail("no step was still queued at the set-point change");
     vref_expect_exits(fmp_ref_vref::EXIT_FSP, 1, "set-point change");
 
@@ -675,20 +701,39 @@
       vref_eye_center(l, real'(train_lane_vref[l]));
     end
     wait_served(20000, "read VREF offsets");
+
+    // short sweeps, and a phymstr window that holds the longest program
+    train_step = 8;
+    train_program_ranges(2);
+    train_prepare(2, 16'hffff);
+    apb_write(`FMP_REG_T_PHYMSTR_WINDOW, train_ref.cost() + 256);
+    apb_write(`FMP_REG_T_PHYMSTR_RESP, 64);
     vref_program(32, VREF_EXPONENT, NL > 2 ? 96 : 12);
     apb_write(`FMP_REG_AGE_SOFT, 32'd8000);
     apb_write(`FMP_REG_AGE_HARD, 32'd8100);
     apb_write(`FMP_REG_AGE_MAX, 32'd8190);
   endtask
 
-  // the restore wrote code 5 of every taking lane
-  function automatic void vref_train_restored();
-    for (int l = 0; l < NL; l++)
-      if (train_ref.taking[l] && train_ref.result_written[l][`FMP_GROUP_BYTE]) begin
-        vref_ref.code_set(l, 1'b1, cyc);
-        inv.vref_rebase(l);
-      end
-  endfunction
+  task automatic vref_train_run(logic [15:0] lanes);
+    train_program_ranges(2);
+    train_prepare(2, lanes);
+    ctrl.phymstr_resp = cfg_phymstr_resp - 1;
+    train_ref.run();
+    train_start(2, lanes);
+  endtask
+
+  // The restore wrote the words of every taking lane, which ends the hold of a lane on hold. The update
+  // reference takes them as training writes, served with the beats it did not check.
+  task automatic vref_train_restored();
+    train_check_results('0);
+    train_sync_update_ref();
+    for (int l = 0; l < NL; l++) begin
+      if (!train_ref.taking[l]) continue;
+      for (int g = 0; g < 3; g++)
+        if (train_ref.result_written[l][g]) upd_ref.trained_word(train_fsp, l, g, train_ref.word_after(l, g), cyc);
+      inv.vref_rebase(l);
+    end
+  endtask
 
   // Program 2 is started inside a VREF measurement window that steps one lane. The step reaches a guarded
   // word, is dropped and answered, so the hold ends before the program's window, and the program's
@@ -705,19 +750,20 @@
     vref_offset_lane(lane, 4.0);
 
     vref_wait_window();
-    train_program_ranges(2);
-    train_prepare(2, 16'hffff);
     vref_guard_lanes = 16'((1 << NL) - 1);
-    train_start(2, 16'hffff);
+    vref_train_run(16'hffff);
     vref_wait_measurement(4000);
     vref_settle();
     if (vref_ref.drops != 1) test_fail($sformatf("%0d steps dropped by the guard, expected one", vref_ref.drops));
     vref_check_status("after the guarded step");
+
+    // no measurement around the restore, whose words the update reference takes only after the program
+    apb_write(`FMP_REG_CTRL, train_ctrl_reg(1'b1, 1'b0, 1'b0));
     train_wait_end(400000);
     vref_guard_lanes = '0;
-    train_check_results('0);
-    train_sync_update_ref();
     vref_train_restored();
+    apb_write(`FMP_REG_CTRL, train_ctrl_reg(1'b1, 1'b0, 1'b0) | `FMP_CTRL_VREF_EN_MASK);
+    vref_wait_clean(1, 20000);
     vref_expect_exits(fmp_ref_vref::EXIT_TRAIN_DROP, 1, "training guard");
     vref_settle();
     vref_check_status("after training");
@@ -725,39 +771,96 @@
     vref_finish('0);
   endtask
 
-  // A step lands and its lane waits for a stream while program 2 starts in initialization. The
-  // program's restore writes code 5 of the lane, which ends the hold. START follows the measurement
-  // by a growing number of cycles until a round ends that way.
+  // the hold of one lane and its BYTE beats while a program runs
+  int vref_watch_lane = -1;
+  int vref_watch_code = -1;
+  longint vref_watch_restore;
+  longint vref_watch_stepped;
+
+  always @(posedge clk) begin : vref_beat_watch
+    int lane;
+    if (rst_n && vref_watch_lane >= 0 && m_code_valid && m_code_group == `FMP_GROUP_BYTE) begin
+      lane = (int'(m_code_channel) * NR + int'(m_code_rank)) * 2 + int'(m_code_byte);
+      if (lane == vref_watch_lane) begin
+        if (train_active) vref_watch_restore = cyc;
+        if (int'(m_code_data[8*`FMP_VREF_CODE+:8]) == vref_watch_code && vref_watch_stepped < 0) vref_watch_stepped = cyc;
+      end
+    end
+  end
+
+  // A step of one lane and program 2 on that lane in initialization, started 0 to 15 cycles after the
+  // measurement, with tracking switched off at the start so that no measurement runs with the program.
+  // Which event ends the hold depends on when the step is taken, lands and is streamed against the
+  // program's start, guard and restore, none of which the specification fixes. The test tells them apart
+  // by VREF_STATUS.HOLD, read without pause while the program runs, and the lane's beats, and repeats
+  // until the hold outlives the restore beat and ends at the restore's write.
   task automatic vref_hold_train_write();
     int lane;
     int delay;
-    int exits;
-    set_watchdog(1500000);
+    int outcome[4] = '{0, 0, 0, 0};
+    bit polling;
+    longint set_last;
+    longint clear_first;
+    logic [31:0] value;
+    set_watchdog(2000000);
     vref_train_setup();
     meas_commit();
-    apb_write(`FMP_REG_CTRL, train_ctrl_reg(1'b0, 1'b0, 1'b0) | `FMP_CTRL_VREF_EN_MASK);
     lane = $urandom_range(NL - 1, 0);
-    exits = vref_ref.exits[fmp_ref_vref::EXIT_TRAIN_WRITE];
-    for (delay = 0; delay < 16 && vref_ref.exits[fmp_ref_vref::EXIT_TRAIN_WRITE] == exits; delay++) begin
+    vref_watch_lane = lane;
+    for (delay = 0; delay < 16 && outcome[3] == 0; delay++) begin
+      apb_write(`FMP_REG_CTRL, train_ctrl_reg(1'b0, 1'b0, 1'b0) | `FMP_CTRL_VREF_EN_MASK);
       vref_offset_lane(lane, 4.0);
       while (!vref_ref.open) @(posedge clk);
       while (vref_ref.open) @(posedge clk);
+      vref_watch_code = vref_ref.step_to[lane];
+      vref_watch_restore = -1;
+      vref_watch_stepped = -1;
+      set_last = -1;
+      clear_first = -1;
       wait_cycles(delay);
-      train_program_ranges(2);
-      train_prepare(2, 16'(1 << lane));
-      if (!vref_ref.hold[lane]) vref_guard_lanes = 16'(1 << lane);
-      train_start(2, 16'(1 << lane));
+      vref_train_run(16'(1 << lane));
+      apb_write(`FMP_REG_CTRL, train_ctrl_reg(1'b0, 1'b0, 1'b0));
+      polling = 1'b1;
+      fork
+        while (polling) begin
+          apb_read(`FMP_REG_VREF_STATUS, value);
+          if (value[`FMP_VREF_STATUS_HOLD_LSB+lane]) set_last = apb_done_cycle;
+          else if (set_last >= 0 && clear_first < 0) clear_first = apb_done_cycle;
+
+          // a free cycle on the bus, so that the wait for the program's end is not starved
+          wait_cycles(2);
+        end
+      join_none
       train_wait_end(400000);
-      vref_guard_lanes = '0;
-      train_check_results('0);
-      train_sync_update_ref();
+      wait_cycles(vref_land_slack);
+      polling = 1'b0;
+      wait_cycles(8);
+
+      // the reference learns the exit from what the ports showed
+      if (set_last >= 0 && vref_watch_restore >= 0 && set_last >= vref_watch_restore) begin
+        outcome[3]++;
+      end else if (vref_watch_stepped >= 0) begin
+        outcome[1]++;
+        vref_ref.end_hold(lane, fmp_ref_vref::EXIT_SERVED, cyc);
+      end else if (set_last >= 0) begin
+        outcome[2]++;
+        vref_ref.step_dropped(lane, cyc);
+      end else begin
+        outcome[0]++;
+        vref_ref.step_forgotten(lane);
+      end
+      $display("vref: delay %0d, hold seen until %0d, clear from %0d, restore beat %0d, stepped beat %0d", delay,
+               set_last, clear_first, vref_watch_restore, vref_watch_stepped);
       vref_train_restored();
       vref_settle();
       vref_check_status($sformatf("delay %0d", delay));
     end
+    vref_watch_lane = -1;
     $display("RESULT vref_train_write_delay %0d", delay - 1);
-    vref_expect_exits(fmp_ref_vref::EXIT_TRAIN_WRITE, exits + 1, "training write");
-    apb_write(`FMP_REG_CTRL, train_ctrl_reg(1'b1, 1'b0, 1'b0) | `FMP_CTRL_VREF_EN_MASK);
+    $display("vref: %0d rounds without a hold seen, %0d served, %0d dropped, %0d ended by the restore", outcome[0],
+             outcome[1], outcome[2], outcome[3]);
+    vref_expect_exits(fmp_ref_vref::EXIT_TRAIN_WRITE, 1, "training write");
+    apb_write(`FMP_REG_CTRL, train_ctrl_reg(1'b1, 1'b0, 1'b0));
     meas_wait_dfi_init();
     vref_finish('0);
   endtask
@@ -920,6 +1023,7 @@
     apb_write(`FMP_REG_AGE_HARD, 32'd300);
     apb_write(`FMP_REG_AGE_MAX, 32'd1000);
     apb_write(`FMP_REG_VREF_INTERVAL, {16'(NL > 2 ? 96 : 12), 3'd0, 5'd9, 3'd0, 5'd9});
+    apb_write(`FMP_REG_MEAS_AGE_HARD, 16);
     meas_commit();
     for (int side = 0; side < 2; side++) begin
       start_code = side == 0 ? 250 : 5;
