@@ -442,7 +442,8 @@ exits of the specification: the BYTE beat that carries the step, a clamp at
 0 or 255, a stale or guarded drop, a write of code 5 by training or APB, a
 change of the current set point and a rise of ``CTRL.VREF_EN``. A BYTE beat
 with the old code shows a stream that read the lane before its step landed,
-which leaves the hold in place.
+which leaves the hold in place. The reference also checks every test of
+other lists that loads the read VREF firmware of the testbench.
 
 Every test runs the read VREF tracker alone, with its sequence (slot 9, two
 vertical pattern captures per rank) on every channel and rank, ``VREF_INTERVAL``
@@ -493,11 +494,16 @@ are skipped and a change of the set point lets the next beat take any code.
    * - ``vref_hold_stale``
      - Tracking in initialization. After a measurement that steps a lane,
        ``CTRL.BOOT_FSP`` moves the current set point to a copy of the words,
-       0 cycles after the measurement ends in the first round and one more in
-       each next round, up to 23, and back again. The hold ends at every
-       change. A round with ``ERR_STATUS.DELTA_STALE`` must leave code 5 of
-       the old set point's pending copy as it was, any other round must show
-       the step there. The test fails unless a round drops the step as stale
+       0 cycles after the monitor ends the measurement in the first round and
+       one more in each next round, up to 47, and back again 400 cycles
+       later. The monitor ends a measurement at its last return, a few cycles
+       before the tracker does, so a round may end in one of three ways. A
+       change before the tracker's end discards the measurement and leaves
+       both copies as they were, a step taken later is dropped with
+       ``ERR_STATUS.DELTA_STALE``, and a step that landed first shows in the
+       old set point's pending copy. The new set point's copy never moves,
+       and ``HOLD`` must be clear 400 cycles after each change. The test
+       fails unless a round drops the step as stale
        (``RESULT vref_stale_delay``). The streams of initialization during
        the rounds are not checked, and every BYTE word is written again
        before the update reference checks beats again.
@@ -514,9 +520,13 @@ are skipped and a change of the set point lets the next beat take any code.
      - exists
    * - ``vref_hold_train_write``
      - Program 2 on one lane in initialization, started 0 to 15 cycles after
-       a measurement that steps the lane, until a round in which the step
-       landed and the lane was not yet sent when the restore wrote code 5.
-       That write ends the hold (``RESULT vref_train_write_delay``).
+       a measurement that steps the lane, with tracking switched off as it
+       starts. ``VREF_STATUS.HOLD`` is read without pause while the program
+       runs, and the lane's BYTE beats are watched. A round ends the hold by
+       a stream (a beat with the stepped code came first), by the training
+       guard (the hold fell with no such beat) or by the restore's write (the
+       hold outlived the restore beat). The test fails unless a round reaches
+       the last case (``RESULT vref_train_write_delay``).
      - hold exit training write
      - exists
    * - ``vref_hold_apb_write``

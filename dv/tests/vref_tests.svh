@@ -24,6 +24,7 @@
   int vref_latency = `FMP_READ_TIMING_LATENCY_RESET;
   int vref_tolerance = `FMP_READ_TIMING_TOLERANCE_RESET;
   bit vref_commit_pending = 1'b0;
+  logic [31:0] vref_ctrl_seen = `FMP_CTRL_RESET_FIXED;
   int vref_fsp_seen = -1;
 
   // read tags per channel, as the specification's read return section orders them
@@ -57,7 +58,8 @@
       vref_monitor_reset();
     end else begin
       vref_hold_exit <= '0;
-      inv.vref_pause = upd_ref_paused || train_active;
+      inv.vref_pause = train_active;
+      if (vref_tracking && !vref_monitor_on) vref_attach();
 
       // register traffic
       if (apb_psel && apb_penable && s_apb_pready && !s_apb_pslverr) begin
@@ -124,7 +126,7 @@
       vref_window_prev = window_now;
 
       // read VREF at the PHY
-      if (m_code_valid && m_code_group == `FMP_GROUP_BYTE && !upd_ref_paused && vref_monitor_on) begin
+      if (m_code_valid && m_code_group == `FMP_GROUP_BYTE && !train_active && vref_monitor_on) begin
         lane = (int'(m_code_channel) * NR + int'(m_code_rank)) * 2 + int'(m_code_byte);
         vref_ref.byte_beat(lane, int'(m_code_data[8*`FMP_VREF_CODE+:8]), cyc);
       end
@@ -155,6 +157,7 @@
     vref_latency = `FMP_READ_TIMING_LATENCY_RESET;
     vref_tolerance = `FMP_READ_TIMING_TOLERANCE_RESET;
     vref_commit_pending = 1'b0;
+    vref_ctrl_seen = `FMP_CTRL_RESET_FIXED;
     vref_window_prev = 1'b0;
     vref_discard = 1'b0;
     for (int l = 0; l < 16; l++) inv.vref_rebase(l);
@@ -163,6 +166,16 @@
       vref_settings_active();
       vref_ref.channels_enabled = 4'((1 << NC) - 1);
     end
+  endfunction
+
+  // the tests of other lists that load the read VREF firmware are checked by the same reference
+  function automatic void vref_attach();
+    vref_ref = new(NC, NR);
+    upd_ref.vref = vref_ref;
+    vref_settings_active();
+    vref_ref.channels_enabled = vref_ctrl_seen[`FMP_CTRL_CH_EN_LSB+:4] & 4'((1 << NC) - 1);
+    vref_monitor_on = 1'b1;
+    vref_ref.set_enable(vref_ctrl_seen[`FMP_CTRL_VREF_EN_LSB], cyc);
   endfunction
 
   function automatic void vref_settings_active();
@@ -188,6 +201,7 @@
     int lane;
     case (addr)
       `FMP_REG_CTRL: begin
+        vref_ctrl_seen = data;
         if (vref_ref != null) begin
           vref_ref.channels_enabled = data[`FMP_CTRL_CH_EN_LSB+:4] & 4'((1 << NC) - 1);
           if (vref_monitor_on) vref_ref.set_enable(data[`FMP_CTRL_VREF_EN_LSB], cyc);
