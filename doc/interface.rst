@@ -1137,6 +1137,14 @@ channel's tags and starts a new window. One late or extra return therefore
 costs only the measurement during which its tag was failed, as long as it
 arrives within the window.
 
+The tag of a capture records the vertical flag of its entry, and the return
+is routed with it. For a vertical read the PHY returns on ``s_rd_early`` each
+bit sampled at its RD code with the receiver reference at the lane's read
+VREF (BYTE code 5) minus its VREF monitor offset (BYTE code 7), and on
+``s_rd_late`` the same with the reference at read VREF plus the offset, both
+codes of the current set point. ``s_rd_center`` carries the normal sample.
+Nothing else about a return changes with the flag.
+
 A mode-register capture returns the register value in center bits 7:0 of
 beat 0. An oscillator count capture returns a 16-bit count in center bits
 7:0 (count bits 7:0) and 16:9 (count bits 15:8) of beat 0. Pattern captures
@@ -1283,9 +1291,11 @@ with a sequence that did not end cleanly or was refused, or one discarded by
 a frequency change, ``FSP_SWITCH``, a low-power entry or a reset, drops its
 staged votes and changes nothing else.
 
-After the add, a lane whose accumulator is ``VREF_VOTE.THRESHOLD`` or more
-steps its read VREF by +1, and one at ``-THRESHOLD`` or less steps it by -1.
-The stepped lane's accumulator is cleared. Every step is a delta of its own:
+A lane that is on hold when the measurement is added keeps its accumulator,
+and its staged vote is dropped. After the add, a lane not on hold whose
+accumulator is ``VREF_VOTE.THRESHOLD`` or more steps its read VREF by +1, and
+one at ``-THRESHOLD`` or less steps it by -1. A threshold of zero acts as
+one. The stepped lane's accumulator is cleared. Every step is a delta of its own:
 BYTE group, the lane, the set point current when the measurement started, a
 step of +1 or -1 on code 5 and zero on every other code.
 
@@ -1338,12 +1348,14 @@ and added at its end. The landing of an APB write can follow its transfer by
 up to the bound of Ages and latency, so the samples of the lane in returns
 accepted within that span may be counted or ignored. A clear or the end of a
 hold that falls while the tracker's clock is stopped takes effect before its
-next measurement.
+next measurement. A clear that reaches the tracker in the cycle of its step
+decision wins, so the lane does not step, and a clear or a set-point change
+drops a step of the lane that has not yet been offered to the update path.
 
 Enable. While ``CTRL.VREF_EN`` is low the tracker is never due, and its
 accumulators and staged votes are cleared and stay clear, so a measurement
-still running adds nothing. A step decided before the enable fell is still
-sent. Holds stay as they are and end as above. Whether a measurement that is
+still running adds nothing. A step already offered to the update path when the
+enable falls is still taken, and steps not yet offered are dropped. Holds stay as they are and end as above. Whether a measurement that is
 still running when ``VREF_EN`` is set again adds the votes of its later
 returns is not specified.
 

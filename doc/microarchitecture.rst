@@ -423,6 +423,55 @@ It meets the claim in the ctrlupd engine well before the request input does,
 which arrives after its input delay. With no dirty lane and no due measurement the
 claim never rises, so an idle block never takes a ctrlupd window.
 
+Register block
+--------------
+
+``fmp_csr`` decodes the address of a transfer in its setup cycle into one
+select register per word and answers in the first access cycle from an
+AND-OR of the selected words, so every read path starts at a flop. The
+non-shadowed configuration is kept in ``fmp_csr_config``, the shadowed timers
+and thresholds in ``fmp_csr_shadow`` (one ``fmp_csr_shadow_word`` with a
+programmed and an active copy per word), and the sticky bits and counters in
+``fmp_csr_status``. The read-only status words are decoded in ``fmp_csr``
+itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - to or from
+     - meaning
+   * - ``cfg_vref_en``
+     - VREF tracker, timers, clock enables, VREF holds
+     - register: ``CTRL.VREF_EN``, in effect in the cycle after the write.
+   * - ``cfg_vref_threshold``, ``cfg_vref_quiet``
+     - VREF tracker
+     - register: active ``VREF_VOTE.THRESHOLD`` and ``VREF_VOTE.QUIET``.
+   * - ``cfg_vref_int_min``, ``cfg_vref_int_max``, ``cfg_vref_high_mark``
+     - VREF tracker
+     - register: active ``VREF_INTERVAL.MIN``, ``MAX`` and ``HIGH_MARK``.
+   * - ``vref_interval``
+     - from the VREF tracker
+     - register: interval exponent in use, read as ``VREF_STATUS.INTERVAL``.
+   * - ``vref_hold``
+     - from the VREF holds
+     - register: one bit per lane, padded with zeros to 16 bits at the top
+       level, read as ``VREF_STATUS.HOLD``.
+   * - ``vref_clk_en``
+     - from the clock enables
+     - level: ``VREF_CG_LOW`` counts the cycles with ``lowpower_active``
+       high and this enable low.
+
+The active copies of ``VREF_VOTE`` and ``VREF_INTERVAL`` are loaded at the
+commit point with every other shadowed word. ``VREF_STATUS`` is a read-only
+word beside ``STATUS``, so a write to it is refused. ``VREF_CG_LOW`` is the
+sixth counter of ``fmp_csr_status``. It saturates at all ones, and a write
+clears it even when a count falls in the same cycle. The command table and
+the pattern store also refuse writes while ``CTRL.VREF_EN`` is set, because
+the VREF tracker plays slot 9 from the table. The status word adds one term
+to the read AND-OR, and its inputs are registers of the tracker and of the
+hold unit.
+
 Low-power and frequency-change controller
 -----------------------------------------
 
@@ -498,7 +547,8 @@ the enables come from ``fmp_lp_clock_enables``.
    * - ``fsp_switch_busy``
      - CSR
      - level: a switch runs; ``GO`` reads it (ORed with the pulse).
-   * - ``rdc_drain_busy``, ``osc_drain_busy``, ``train_drain_busy``
+   * - ``rdc_drain_busy``, ``osc_drain_busy``, ``vref_drain_busy``,
+       ``train_drain_busy``
      - from the units
      - level: arithmetic in progress or a delta or code write not yet
        accepted.
@@ -586,7 +636,7 @@ gives ``err_lp_protocol`` and is not taken.
      - the grant (DRAIN)
    * - DRAIN
      - high, low, low
-     - the three drains, the stream idle and ``delta_busy`` low:
+     - the four drains, the stream idle and ``delta_busy`` low:
        ``meas_discard``, ``cur_fsp`` takes the target (SWITCH)
    * - SWITCH
      - high, low, low
@@ -623,7 +673,7 @@ valid word of that set point dirty, so the whole record is streamed as for a
 change of set point.
 
 Clock enables. Outside a residency an enable is the unit's own demand: due
-flag, ``meas_go`` and ``busy`` for the read-center and oscillator trackers,
+flag, ``meas_go`` and ``busy`` for the three trackers,
 ``train_busy`` and ``train_wake`` for the sequencer, with single-cycle wakes
 for the always-on events below. While low power owns the interface the
 demand and the wakes are ignored and an enable is only the unit's drain busy,
@@ -653,9 +703,25 @@ first cycle after the residency, with a wake that runs its clock.
        ``meas_discard``; ``CTRL.OSC_EN`` fallen, until ``osc_busy`` is low
      - ``word_set`` of a WR or BYTE word, per lane, replayed one lane per
        cycle as a BYTE ``osc_word_set``
+   * - read VREF tracker
+     - ``meas_discard``; ``CTRL.VREF_EN`` fallen, until the tracker has
+       taken an edge with the enable low and ``vref_busy`` low
+     - the fall of ``CTRL.VREF_EN``
    * - training sequencer
      - ``train_start``
      - ``train_start``, given as ``seq_train_start``
+
+The read VREF tracker needs no other wake. Its holds and the clears of its
+accumulators are kept by ``fmp_vref_hold`` on ``clk``, which raises each clear
+as a level until the tracker's clock has run one edge. The fall of
+``CTRL.VREF_EN`` is kept in ``vref_en_seen_reg`` for as long as the clock is
+stopped, so a disable written during a residency still reaches the tracker
+in the first cycle after it. For the read-center and oscillator trackers
+the wake lasts one cycle when they are idle, so a disable written in a
+residency reaches them only with their next wake. A clear of ``CTRL.VREF_EN``
+that is set again within one residency is never seen by the tracker, which
+keeps its accumulators, while the hold unit still ends every hold on the
+rise.
 
 Every enable is high in reset. The enable never falls while the unit's drain
 busy is high, which the checker asserts, so every delta is taken exactly
@@ -782,19 +848,21 @@ served in the cycle before the write, and a lane served in the write cycle
 is compared one cycle later as usual. A latency whose last beat came up to
 two cycles before the write is kept.
 
-Delta port. A source holds ``*_delta_valid`` with its fields until
-``*_delta_ready``. ``delta_step`` holds nine signed 4-bit steps, code ``k``
-in bits ``4k+3:4k``. ``delta_fsp`` is the set point current when the
-measurement started. The code file queues deltas and APB code writes in one
-queue of 16 entries in arrival order and applies them by read-modify-write
-with saturation at 0 and 255 when the stream does not hold the RAM. A delta
-merges into the youngest queued entry for the same word when that entry is a
-delta from the same source and every merged step still fits in 4 bits;
-otherwise it is appended. Landing takes two entries every four cycles; a
-second entry to the same word takes the first one's result. A
-full queue holds ``ready`` low. A delta whose set point is not current when
-it is applied, or whose word is not valid, is dropped. Each applied or dropped
-entry that holds a delta gives one ``delta_resp_valid`` pulse with its source,
+Delta port. The code file has one delta port per tracker (``rdc_delta_*``,
+``osc_delta_*``, ``vref_delta_*``), reported as sources RDC, OSC and VREF. A
+source holds ``*_delta_valid`` with its fields until ``*_delta_ready``.
+``delta_step`` holds nine signed 4-bit steps, code ``k`` in bits ``4k+3:4k``.
+``delta_fsp`` is the set point current when the measurement started. The code
+file queues deltas and APB code writes in one queue of 16 entries in arrival
+order and applies them by read-modify-write with saturation at 0 and 255 when
+the stream does not hold the RAM. A delta merges into the youngest queued
+entry for the same word when that entry is a delta from the same source and
+every merged step still fits in 4 bits; otherwise it is appended. Landing
+takes two entries every four cycles; a second entry to the same word takes the
+first one's result. A full queue holds ``ready`` low. A delta whose set point
+is not current when it is applied, or whose word is not valid, is dropped.
+Each applied or dropped entry that holds a delta gives one
+``delta_resp_valid`` pulse with its source (``delta_resp_source``, 3 bits),
 lane, group, ``delta_resp_mask`` (codes with a nonzero step),
 ``delta_resp_sat`` (codes clamped, zero for a stale entry),
 ``delta_resp_applied`` and ``delta_resp_stale``. For a merged entry the mask
@@ -809,7 +877,18 @@ unclamped code, and the low four bits of ``0 - old`` or ``255 - old`` for a
 code clamped at 0 or 255. Four bits are exact because a clamped step is
 smaller than the step asked for. A merged entry gets the applied step of its
 summed steps, and the old code is the forwarded result when the entry ahead
-wrote the same word. The read-center tracker leaves it unused.
+wrote the same word. The read-center tracker and the VREF hold leave it unused.
+
+Port order. The code file takes at most one change per cycle: an APB code
+write first, then a training write, then one tracker delta. Among the tracker
+ports RDC goes before OSC and OSC before VREF, except that a VREF delta passed
+over by an RDC or OSC take goes first at the next take (``vref_first_reg``,
+cleared when the VREF delta is taken or withdrawn). The VREF port thus waits
+behind at most one delta of another tracker, and an RDC or OSC delta behind
+at most one VREF delta. RDC keeps its precedence over OSC, and with the VREF
+port idle the order is that of the two older ports alone. Each ready depends
+on the valids of the ports that can go ahead of it and on ``vref_first_reg``,
+never on its own valid.
 
 An APB write to the current set point goes to the pending copy and sets the
 lane dirty. An APB write to any other set point goes to both copies. Either
@@ -849,23 +928,28 @@ the groups of the program taken at ``train_start`` while ``train_busy`` and
 takes ``START``. A start held through a residency adds the lanes and groups of
 the registers as they stand when ``seq_train_start`` reaches the sequencer.
 The guard outputs (``guard_fsp``, ``guard_lanes``, ``guard_groups``) are zero
-unless ``train_busy`` or ``train_start_held`` is high. The queue compares every
-delta entry and the stage with them in every cycle and cancels every step of
-a match, so an entry queued in any guarded cycle is dropped even if it lands
-after the program. A head that matches leaves as cancelled, and the landing
-stage compares the entry in its read-modify-write once more, so a delta that
-left the queue in the cycle before the guard rose is dropped too. The
-lookup is a 16-to-1 bit select, a group select and a 2-bit compare per entry,
-all from registers.
+unless ``train_busy`` or ``train_start_held`` is high. Programs 0, 1 and 2
+guard the BYTE word of their lanes, program 2 because its VREF choice sets
+BYTE code 5, so a VREF step is dropped there like any other delta. The queue
+compares every delta entry (sources RDC, OSC and VREF) and the stage with them
+in every cycle and cancels every step of a match, so an entry queued in any
+guarded cycle is dropped even if it lands after the program. A head that
+matches leaves as cancelled, and the landing stage compares the entry in its
+read-modify-write once more, so a delta that left the queue in the cycle
+before the guard rose is dropped too. The lookup is a 16-to-1 bit select, a
+group select and a 2-bit compare per entry, all from registers.
 
 The checker ``fmp_code_file_drop_sva`` asserts that cancelled codes are codes
-of the delta, that a guarded entry has every step cancelled in the
-next cycle, that a cancelling write marks the deltas of its word, that the
-head never leaves behind such a write, that no delta merges into an entry
-with cancelled steps, and that a dropped delta writes nothing and is
-answered as stale with no clamp. ``fmp_train_guard_sva`` asserts that the
-guard is empty while no program runs, holds still while one runs except at a
-held start, and only grows.
+of the delta, that a guarded entry has every step cancelled in the next cycle,
+that a cancelling write marks the deltas of its word, that the head never
+leaves behind such a write, that no delta merges into an entry with cancelled
+steps, and that a dropped delta writes nothing and is answered as stale with
+no clamp. ``fmp_code_file_sva`` asserts that the VREF port waits behind at
+most one take of another tracker port and the RDC and OSC ports behind at most
+one VREF take, that a waiting VREF delta is held with its fields, and that
+``word_set_fsp`` and ``word_set_codes`` are those of the landed write.
+``fmp_train_guard_sva`` asserts that the guard is empty while no program runs,
+holds still while one runs except at a held start, and only grows.
 
 Indirect access. ``ind_valid`` is held until the target's done pulse. A code
 write is done in the cycle it enters the queue; a code read waits until the
@@ -961,10 +1045,13 @@ code bus pipeline with the apply stream.
        it high it lands exactly as an APB code write: the pending copy and a
        dirty lane for the current set point, both copies for another set
        point.
-   * - ``word_set_valid``, ``word_set_lane``, ``word_set_group``
+   * - ``word_set_valid``, ``word_set_lane``, ``word_set_group``,
+       ``word_set_fsp``, ``word_set_codes``
      - code file
-     - pulse in the cycle a whole-word write from APB or training is written
-       to the pending copy, once per write, in any set point.
+     - pulse in the cycle a word write from APB or training is written to the
+       pending copy, once per write, in any set point. ``word_set_codes`` holds
+       the codes the write set: ``IND_MASK`` for an APB write, all nine for a
+       training write.
 
 Measurement path
 ----------------
@@ -1005,15 +1092,15 @@ each of these.
      - level: the injector may start sequences. High during the measurement
        phase of a window.
    * - ``seq_req_*``
-     - tracker
+     - tracker, sequencer
      - a request to play ``slot`` for ``rank`` with ``operand``, held until
        ``seq_req_ready`` (started) or ``seq_refused`` (not started: no
-       ``meas_grant``, a length of zero, or too little budget). A request for
-       rank 0 needs ``NUM_RANKS`` times the slot's declared length, so a
-       measurement never spans two windows; rank 1 needs its own length.
-       ``win_budget`` and ``cur_fsp`` are taken in the decision cycle, the
-       answer comes one cycle later and the first command three cycles after
-       ``seq_req_ready``.
+       ``meas_grant``, a length of zero, or too little budget). A rank 0
+       request of a measurement requester (RDC, OSC, VREF) needs ``NUM_RANKS``
+       times the slot's declared length, so a measurement never spans two
+       windows. Every other request needs its own length. ``win_budget`` and
+       ``cur_fsp`` are taken in the decision cycle, the answer comes one cycle
+       later and the first command three cycles after ``seq_req_ready``.
    * - ``seq_done``, ``seq_ok``
      - injector
      - pulse after the last entry has played and every capture of the
@@ -1028,6 +1115,9 @@ each of these.
      - injector
      - per channel: an accepted read return, routed by its tag, with the
        expected pattern from the pattern store for the tag's pattern index.
+       ``ret_req``, ``ret_rank``, ``ret_kind``, ``ret_fsp`` and
+       ``ret_vertical`` are fields of the tag and mean something only with
+       ``ret_valid``.
    * - ``inj_busy``
      - injector
      - level: a sequence is playing or a tag is outstanding.
@@ -1036,18 +1126,34 @@ each of these.
      - pulse: the command monitor of some channel saw a word that matches
        ``REFRESH_MATCH`` under ``REFRESH_MASK`` (a zero mask never matches).
 
+Requesters. The injector takes requests from four requesters, numbered by
+``FMP_REQ_*``: RDC 0, OSC 1, TRAIN 2 and VREF 3. When several are valid in the
+decision cycle, the lowest number starts. RDC, OSC and VREF are the
+measurement requesters of ``MEAS_REQ``, whose rank 0 request is judged against
+the length of every rank. Abort, overrun and refusal are the same for all
+four.
+
+Vertical entries. ``fmp_seq_player`` registers bit 83 of the head entry beside
+``m_cmd_valid`` (``issue_vertical_reg``), and ``m_cmd_vertical`` is that
+register gated by the same port enable and channel enables, so it is high only
+in a cycle in which ``m_cmd_valid`` is high. A capture pushes the flag into
+its tag with the requester and rank, so the routing of a return never depends
+on the entry or the PHY after the command left.
+
 The injector's read tags (``fmp_read_tags``) share one store of 16 tags among
-the channels, with a read pointer and a count per channel. A tag holds its
-requester, rank, kind, set point, pattern index and expected cycle on a free
-running counter two bits wider than the latency. The open and late flags of
-each channel's head tag are registered a cycle ahead, so the check of a return
-is a few gates deep. Every failure on a channel (a stray, a missing head tag,
-or ``flush_all`` at an abort) loads the channel's drop counter with
-``LATENCY + TOLERANCE``. While it is not zero, a return outside the head's
-range is dropped instead of flagged. A registered flag mirrors the counter, so
-the error path gains one gate. The checker ``fmp_cmd_inject_sva`` asserts the
-loaded length, the countdown, and that a stray is flagged exactly when no drop
-window is open or the head tag is missing.
+the channels, with a read pointer and a count per channel. A tag of 22 bits
+holds its vertical flag, requester, rank, set point, kind, pattern index and
+expected cycle on a free running counter two bits wider than the latency. The
+open and late flags of each channel's head tag are registered a cycle ahead,
+so the check of a return is a few gates deep. Every failure on a channel (a
+stray, a missing head tag, or ``flush_all`` at an abort) loads the channel's
+drop counter with ``LATENCY + TOLERANCE``. While it is not zero, a return
+outside the head's range is dropped instead of flagged. A registered flag
+mirrors the counter, so the error path gains one gate. The checker
+``fmp_cmd_inject_sva`` asserts the loaded length, the countdown, and that a
+stray is flagged exactly when no drop window is open or the head tag is
+missing. It also asserts that ``m_cmd_vertical`` is never high on a channel
+without ``m_cmd_valid``.
 
 The read-center tracker plays ``FMP_SLOT_RDC_READ`` once per rank, rank 0
 first, on all enabled channels in parallel. It keeps its votes staged per
@@ -1094,6 +1200,179 @@ enabled channels are free. The sign taken in the second drain cycle
 ``seq_done``. A decide with it set changes neither ``interval_reg`` nor
 ``quiet_reg``. No hold starts between that cycle and the decide, because
 steps are taken only at the decide.
+
+Read VREF tracker
+~~~~~~~~~~~~~~~~~
+
+``fmp_vref_tracker`` runs on the gated clock ``vref_clk`` and holds one
+``fmp_vref_sample`` pipeline per channel. The per-lane holds and the clears
+meant for it are kept in ``fmp_vref_hold`` on the free-running clock, beside
+the dirty and in-flight bits of the code file, so that no response, served
+report or code write is missed while the tracker's clock is stopped.
+
+Measurement sequencing is that of the read-center tracker: ``FMP_SLOT_VREF_TRACK``
+once per rank on all enabled channels, votes staged per measurement,
+committed only when every sequence ended with ``seq_ok``, and dropped at a
+failure, a refusal, ``meas_discard`` or a set point change. ``meas_end``,
+``meas_served``, ``busy`` and ``drain_busy`` have the same meaning. A
+measurement is added only after every delta of the previous commit has been
+accepted, not only sent, because the holds that those deltas start come back
+from ``fmp_vref_hold`` and must be seen by the add and the decision.
+
+Vote pipeline. A return counts when it is routed to ``FMP_REQ_VREF`` with
+``ret_vertical`` set and the pattern kind, on an enabled channel, while the
+tracker waits for a sequence.
+
+.. list-table::
+   :header-rows: 1
+
+   * - edge
+     - register
+     - content
+   * - 1
+     - ``early_err_reg``, ``late_err_reg``, ``err_hold_reg``
+     - early and late sample against the expected bit (72 bits each), the
+       rank, and ``lane_hold`` of the return's two lanes in the cycle of the
+       return
+   * - 2
+     - ``diff_reg``
+     - per byte and beat, the nine-bit count of low wrong and high right
+       minus the count of low right and high wrong (5 bits, signed)
+   * - 3
+     - ``vote_reg``
+     - per byte, the sum of its four beats (7 bits, -36 to 36), zero for a
+       lane on hold
+   * - 4
+     - ``staged_reg``
+     - per lane, the staged vote of the measurement (``FMP_VREF_STAGE_W``,
+       saturating)
+   * - 5, 6
+     - ``channel_sum_reg``, ``sum_reg``
+     - sum of the staged votes of each channel (14 bits), then of the
+       measurement (16 bits)
+
+A return in the cycle of the last ``seq_done`` reaches the staged votes four
+edges later and the summed vote six edges later. The drain of four cycles
+after ``seq_done`` covers both, so the add reads final values.
+
+Add and decision. At the add every lane not on hold adds its staged vote to
+its accumulator (``FMP_VREF_ACC_W``, saturating at -128 and 127), and the
+size of the summed vote is registered. A lane on hold at the add keeps its
+accumulator and loses its staged vote. Such votes were taken before its step
+of the previous measurement was accepted, so they describe the code before
+that step. At the decision a lane not on hold steps up when its accumulator
+is at least ``VREF_VOTE.THRESHOLD`` and down when it is at most minus the
+threshold, and its accumulator clears. A threshold of zero acts as one. The
+steps are loaded into pending up and down masks and sent one lane per cycle
+by a round-robin pointer as registered deltas (group BYTE, field 5 of
+``delta_step``, set point of the measurement's start).
+
+Clears. ``lane_clear`` clears the accumulator of its lanes, and
+``fsp_change`` clears every accumulator and the staged votes and marks an
+open measurement (``moved_reg``) so that it is discarded at its end, as
+``meas_discard`` does. A clear at the edge of the decision wins, so that lane
+does not step. A cleared lane also drops a pending step that is not yet on
+the delta port, because the written code or the new set point replaces what
+the votes were measured against. A delta already offered stays until it is
+accepted. With ``CTRL.VREF_EN`` low and the tracker idle, the accumulators,
+staged votes, pending steps and interval state are cleared.
+
+Interval. The free lanes are registered from ``lane_hold`` and ``CTRL.CH_EN``
+in the cycle of the last ``seq_done``. The next edge registers the sign of
+the count of free lanes minus held lanes of the enabled channels
+(``few_free_reg``). A decision with it set leaves ``interval_reg`` and
+``quiet_reg`` as they are. Otherwise the exponent in use is halved, doubled
+or counted quiet from the registered size, as in the read-center tracker.
+
+``busy`` and ``drain_busy`` are the same register: a measurement is running
+or a step is pending or offered. Holds and clears need no tracker clock.
+
+Hold unit. ``fmp_vref_hold`` keeps per lane ``hold_reg``, ``landed_reg`` (the
+step landed) and ``taken_reg`` (a stream took the lane after the landing).
+``step_valid`` sets the hold and clears the other two. A response of source
+``FMP_SRC_VREF``, group BYTE and the lane with mask bit 5, neither stale nor
+cancelled and with ``delta_resp_sat`` bit 5 clear, sets ``landed_reg``. A
+rise of ``lane_inflight`` while ``landed_reg`` is set sets ``taken_reg``. The
+code file reports the landing in the cycle it writes the pending copy, and a
+snapshot in that cycle raises the in-flight bit one edge later, so that
+stream is counted and reads the new word. A stream that already held the lane
+at the landing gives no rise, and its served report leaves the hold.
+
+.. list-table::
+   :header-rows: 1
+
+   * - exit
+     - signal
+     - condition, with the lane on hold
+   * - served
+     - ``hold_end_served``
+     - ``lane_served`` with ``taken_reg`` set
+   * - clamp
+     - ``hold_end_clamp``
+     - own response for the lane with ``delta_resp_sat`` bit 5
+   * - drop
+     - ``hold_end_drop``
+     - own response for the lane, stale or cancelled
+   * - write
+     - ``hold_end_write``
+     - ``word_set_valid`` of the lane, group BYTE, ``word_set_codes`` bit 5,
+       ``word_set_fsp`` equal to ``cur_fsp``
+   * - set point
+     - ``hold_end_fsp``
+     - ``cur_fsp`` differs from its value of the cycle before (every lane)
+   * - enable
+     - ``hold_end_enable``
+     - ``cfg_vref_en`` rises (every lane)
+
+A step accepted in the cycle of an exit starts a new hold. A write as in the
+table also raises the lane's ``lane_clear``, and a change of ``cur_fsp``
+raises ``fsp_change``. Both are registers that stay high until a cycle with
+``vref_clk_en`` high, whose tracker edge takes them. ``VREF_STATUS.HOLD`` is
+``lane_hold``. The checker ``fmp_vref_hold_sva`` asserts that no step is
+accepted for a lane on hold, that a hold starts at each accepted step and
+ends exactly at an exit, and that a clear is kept until the tracker's clock
+has run. It has one cover point per exit and one for a served report that
+leaves a hold.
+
+Synthesized alone with the unit constraints at the slow corner, 360 MHz:
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - build
+     - cells
+     - registers
+     - area (um²)
+     - worst slack (ps)
+   * - ``fmp_vref_tracker``
+     - large
+     - 8,094
+     - 1,358
+     - 1,149
+     - 500
+   * - ``fmp_vref_tracker``
+     - small
+     - 1,954
+     - 336
+     - 270
+     - 438
+   * - ``fmp_vref_hold``
+     - large
+     - 388
+     - 84
+     - 51
+     - 1,357
+   * - ``fmp_vref_hold``
+     - small
+     - 76
+     - 14
+     - 9
+     - 1,455
+
+The worst path of the tracker runs from ``cfg_vref_int_max`` to
+``interval_exp`` through the clamp of the exponent, port to port. The worst
+path between registers of the large build has 1,343 ps of slack.
 
 Oscillator tracker
 ~~~~~~~~~~~~~~~~~~

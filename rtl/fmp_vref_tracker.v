@@ -17,6 +17,7 @@ module fmp_vref_tracker #(
     input wire [15:0] cfg_vref_high_mark,
     input wire [`FMP_FSP_W-1:0] cur_fsp,
     input wire fsp_change,
+    input wire restart,
     input wire [NUM_LANES-1:0] lane_clear,
     input wire [NUM_LANES-1:0] lane_hold,
 
@@ -122,13 +123,16 @@ module fmp_vref_tracker #(
   reg [`FMP_DELTA_VEC_W-1:0] delta_step_reg;
 
   wire pend_any = |pend_lane_reg;
-  wire clear_all = (state_reg == STATE_IDLE) && !cfg_vref_en && !delta_valid_reg;
+  wire clear_all = ((state_reg == STATE_IDLE) && !cfg_vref_en && !delta_valid_reg) || restart;
 
   // the deltas of the last commit must be taken first, so that the holds they
   // start are seen by the add and the decide
   wire deltas_taken = !pend_any && !pend_load_reg && !delta_valid_reg;
+  // a change that arrives after the last return but before the decide still
+  // cancels the measurement, because the summed vote is already in flight
+  wire late_cancel = fsp_change || meas_discard || restart;
   wire discard = (state_reg == STATE_DRAIN) && (count_reg == {DRAIN_W{1'b0}}) &&
-    ((outcome_reg != OUTCOME_COMMIT) || !cfg_vref_en || moved_reg);
+    ((outcome_reg != OUTCOME_COMMIT) || !cfg_vref_en || moved_reg || late_cancel);
   wire add = (state_reg == STATE_ADD);
   wire decide = (state_reg == STATE_DECIDE);
   wire accept = (state_reg == STATE_REQ) || (state_reg == STATE_WAIT);
@@ -203,7 +207,14 @@ module fmp_vref_tracker #(
       end
 
       STATE_ADD: begin
-        state_next = STATE_DECIDE;
+        if (late_cancel) begin
+          state_next = STATE_SETTLE;
+          count_next = SETTLE_CYCLES;
+          meas_end_next = 1'b1;
+          meas_served_next = cfg_vref_en;
+        end else begin
+          state_next = STATE_DECIDE;
+        end
       end
 
       STATE_DECIDE: begin
@@ -256,7 +267,7 @@ module fmp_vref_tracker #(
     if (!rst_n) begin
       moved_reg <= 1'b0;
     end else begin
-      moved_reg <= (state_reg != STATE_IDLE) && (moved_reg || fsp_change || meas_discard);
+      moved_reg <= (state_reg != STATE_IDLE) && (moved_reg || fsp_change || meas_discard || restart);
     end
   end
 
@@ -348,9 +359,9 @@ module fmp_vref_tracker #(
       wire [ACC_W:0] acc_signed = {acc_reg[ACC_W-1], acc_reg};
       wire [ACC_W:0] acc_negated = {(ACC_W + 1) {1'b0}} - acc_signed;
 
-      // a lane cleared at the decide edge does not step: the write of its
-      // code 5 or the new set point takes precedence over the old votes
-      wire stepping = decide && !lane_hold[lane] && !lane_clear[lane] && !fsp_change;
+      // a lane cleared at the decide edge does not step, because the write of
+      // its code 5 or the new set point replaces what the votes measured
+      wire stepping = decide && !lane_hold[lane] && !lane_clear[lane] && !fsp_change && !restart;
 
       assign step_up[lane]   = stepping && !acc_reg[ACC_W-1] && (acc_signed >= threshold);
       assign step_down[lane] = stepping && acc_reg[ACC_W-1] && (acc_negated >= threshold);
@@ -358,7 +369,7 @@ module fmp_vref_tracker #(
       always @(posedge clk) begin
         if (!rst_n || clear_all || fsp_change || lane_clear[lane]) begin
           acc_reg <= {ACC_W{1'b0}};
-        end else if (add && !lane_hold[lane]) begin
+        end else if (add && !lane_hold[lane] && !meas_discard) begin
           acc_reg <= acc_sat;
         end else if (step_up[lane] || step_down[lane]) begin
           acc_reg <= {ACC_W{1'b0}};
@@ -510,7 +521,7 @@ module fmp_vref_tracker #(
     end
   end
 
-  // pending steps, one delta per lane; a cleared lane drops its unsent step
+  // pending steps, one delta per lane, less those of cleared lanes
   reg [NUM_LANES-1:0] pend_up_reg;
   reg [NUM_LANES-1:0] pend_down_reg;
   reg [`FMP_FSP_W-1:0] pend_fsp_reg;
@@ -581,8 +592,8 @@ module fmp_vref_tracker #(
   assign delta_group = `FMP_GROUP_BYTE;
   assign delta_step  = delta_step_reg;
 
-  // clock request; the holds and the clears are kept by the always-on side,
-  // so only work in progress and unsent steps keep the clock
+  // clock request. Holds and clears are kept on the always-on side, so only
+  // work in progress and unsent steps keep the clock.
   reg  busy_reg;
   wire draining = (state_reg != STATE_IDLE) || delta_valid_reg || pend_load_reg || pend_any;
 
