@@ -1,4 +1,4 @@
-  // read VREF accuracy: common ramp of the vertical centers, sampled like the read-center accuracy
+  // ramp of every vertical center, and sampling as in the read-center accuracy test
   localparam real VTARGET_RAMP = 1.0 / 32768.0;
   localparam int VTARGET_SAMPLE_PERIOD = 61;
 
@@ -12,8 +12,7 @@
   bit vtarget_code_known[16];
   int vtarget_vref_moves = 0;
 
-  // commands of each kind in the open window; a window with some but not all of the due kinds ran part
-  // of a due point
+  // commands of each kind in the open window, to find a window that ran only part of a due point
   bit vtarget_window_prev = 1'b0;
   int vtarget_window_reads;
   int vtarget_window_osc;
@@ -21,6 +20,14 @@
   int vtarget_measure_windows = 0;
   int vtarget_partial_windows = 0;
   bit vtarget_partial_check = 1'b0;
+
+  // VREF clock enable low while low power owns the interface, counted as the low-power tests count the others
+`ifdef FMP_GATE_LEVEL
+  wire vtarget_vref_enable = 1'bx;
+`else
+  wire vtarget_vref_enable = dut.u_vref_clock_gate.enable;
+`endif
+  longint vtarget_vref_low = 0;
 
   initial
     for (int l = 0; l < 16; l++) begin
@@ -36,6 +43,10 @@
     if (!rst_n) begin
       vtarget_window_prev <= 1'b0;
     end else begin
+      if ((lp_owner ? (dfi_lp_ctrl_req || dfi_lp_ctrl_ack || dfi_lp_data_req || dfi_lp_data_ack) :
+                      (dfi_lp_ctrl_ack || dfi_lp_data_ack)) && !vtarget_vref_enable)
+        vtarget_vref_low++;
+
       if (m_code_valid && m_code_group == `FMP_GROUP_BYTE) begin
         lane = (int'(m_code_channel) * NR + int'(m_code_rank)) * 2 + int'(m_code_byte);
         code = int'(m_code_data[8*`FMP_BYTE_RD_VREF+:8]);
@@ -79,8 +90,7 @@
     return NR * (VREF_SLOT_LENGTH + VTARGET_SEQ_OVERHEAD);
   endfunction
 
-  // true vertical centers up to 0.4 codes from the starting VREF, different per lane; the model's own
-  // eye is centered on it
+  // true vertical centers up to 0.4 codes off the boot VREF, where the model's default eye is centered
   task automatic vtarget_spread_eye();
     phy.set_vertical_ramp(0.0);
     for (int l = 0; l < NL; l++)
@@ -145,6 +155,7 @@
   task automatic vtarget_accuracy();
     int cycles;
     real percent;
+    logic [31:0] vref_status;
     cycles = meas_plusarg_cycles(786432);
     set_watchdog(cycles + 200000);
     vtarget_setup(1'b1);
@@ -156,8 +167,10 @@
     percent = phy.vertical_accuracy_samples > 0 ?
         100.0 * real'(phy.vertical_accuracy_within) / real'(phy.vertical_accuracy_samples) : 0.0;
     $display("RESULT vref_accuracy %0.2f", percent);
-    $display("vtarget: %0d samples, worst error %0.2f codes, %0d VREF code moves, %0d vertical reads",
-             phy.vertical_accuracy_samples, phy.vertical_accuracy_worst, vtarget_vref_moves, phy.vertical_reads);
+    apb_read(`FMP_REG_VREF_STATUS, vref_status);
+    $display("vtarget: %0d samples, worst error %0.2f codes, %0d VREF code moves, %0d vertical reads, VREF_STATUS 0x%08h",
+             phy.vertical_accuracy_samples, phy.vertical_accuracy_worst, vtarget_vref_moves, phy.vertical_reads,
+             vref_status);
     if (vtarget_vref_moves == 0) test_fail("the ramp moved no read VREF");
     if (percent < 99.0) test_fail($sformatf("read VREF accuracy %0.2f%% below 99%%", percent));
     phy.vertical_accuracy_period = 0;
@@ -166,7 +179,7 @@
 
   task automatic vtarget_idle();
     set_watchdog(meas_plusarg_cycles(1400000) + 1000000);
-    vtarget_setup();
+    vtarget_setup($test$plusargs("VREF_SPREAD"));
     osc_max = 17;
     osc_reprogram();
     phy.osc_sigma = 4.0;
@@ -244,21 +257,19 @@
     apb_write(`FMP_REG_OSC_CG_LOW, 0);
     apb_write(`FMP_REG_SEQ_CG_LOW, 0);
     apb_write(`FMP_REG_VREF_CG_LOW, 0);
-    own = '{lp_own_cycles, lp_rdc_low, lp_osc_low, lp_seq_low, 0};
+    own = '{lp_own_cycles, lp_rdc_low, lp_osc_low, lp_seq_low, vtarget_vref_low};
     lp_enter(1'b1, 1'b1, 4'd2, 60000);
-    own = '{lp_own_cycles - own[0], lp_rdc_low - own[1], lp_osc_low - own[2], lp_seq_low - own[3], 0};
+    own = '{lp_own_cycles - own[0], lp_rdc_low - own[1], lp_osc_low - own[2], lp_seq_low - own[3],
+            vtarget_vref_low - own[4]};
     apb_read(`FMP_REG_LP_CYCLES, lp_cycles);
     apb_read(`FMP_REG_RDC_CG_LOW, low[0]);
     apb_read(`FMP_REG_OSC_CG_LOW, low[1]);
     apb_read(`FMP_REG_SEQ_CG_LOW, low[2]);
     apb_read(`FMP_REG_VREF_CG_LOW, low[3]);
 
-    // the testbench counts the first three enables itself; the VREF enable is known by its counter only
-    own[4] = low[3];
     $display("vtarget: LP_CYCLES %0d, counted %0d", lp_cycles, own[0]);
     if (lp_cycles > own[0] + 2 || lp_cycles + 2 < own[0])
       test_fail($sformatf("LP_CYCLES %0d against %0d low-power cycles at the ports", lp_cycles, own[0]));
-    if (low[3] > lp_cycles) test_fail($sformatf("VREF_CG_LOW %0d above LP_CYCLES %0d", low[3], lp_cycles));
     for (int i = 0; i < 4; i++) begin
       percent[i] = own[0] > 0 ? 100.0 * real'(own[i+1]) / real'(own[0]) : 0.0;
       $display("RESULT vref_cg_low_%s_percent %0.2f", names[i], percent[i]);
@@ -315,6 +326,13 @@
     if (vtarget_vref_moves == 0) test_fail("no read VREF step");
   endtask
 
+  // the vertical flag came only with a read command of the VREF_TRACK firmware
+  task automatic vtarget_check_vertical();
+    if (phy.vertical_without_valid > 0)
+      test_fail($sformatf("m_cmd_vertical high without m_cmd_valid in %0d cycles", phy.vertical_without_valid));
+    if (phy.vertical_not_read > 0) test_fail($sformatf("%0d commands other than reads flagged vertical", phy.vertical_not_read));
+  endtask
+
   task automatic run_vtarget_test(input string name, output bit found);
     found = 1'b1;
     lp_ref = new(upd_ref);
@@ -329,4 +347,5 @@
       "vref_latency_random": vtarget_latency_random();
       default: found = 1'b0;
     endcase
+    if (found) vtarget_check_vertical();
   endtask
