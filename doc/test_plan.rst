@@ -519,9 +519,9 @@ are skipped and a change of the set point lets the next beat take any code.
      - hold exit training drop
      - exists
    * - ``vref_hold_train_write``
-     - Program 2 on one lane in initialization, started 0 to 15 cycles after
-       a measurement that steps the lane, with tracking switched off as it
-       starts. ``VREF_STATUS.HOLD`` is read without pause while the program
+     - Program 2 on one lane in initialization, started 0 to 31 cycles after
+       a measurement that steps the lane, with tracking switched off 200
+       cycles later. ``VREF_STATUS.HOLD`` is read without pause while the program
        runs, and the lane's BYTE beats are watched. A round ends the hold by
        a stream (a beat with the stepped code came first), by the training
        guard (the hold fell with no such beat) or by the restore's write (the

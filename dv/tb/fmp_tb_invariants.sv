@@ -419,10 +419,6 @@ module fmp_tb_invariants #(
   int vref_steps[16];
   bit vref_pause = 1'b0;
   int vref_last[16];
-  int vref_lane;
-  int vref_code;
-  int vref_allowed;
-  int vref_match;
 
   function automatic int distance(int a, int b);
     return a > b ? a - b : b - a;
@@ -440,7 +436,11 @@ module fmp_tb_invariants #(
     vref_steps[lane] = 0;
   endfunction
 
-  always @(posedge clk) begin
+  always @(posedge clk) begin : vref_step_check
+    int vref_lane;
+    int vref_code;
+    int vref_allowed;
+    int vref_match;
     if (!rst_n) begin
       for (int l = 0; l < 16; l++) begin
         vref_last[l] = -1;

@@ -741,6 +741,9 @@
   task automatic vref_train_restored();
     train_check_results('0);
     train_sync_update_ref();
+
+    // a stream of initialization cut by the pause at START leaves a lane half sent in the update reference
+    upd_ref.lane_in_progress = -1;
     for (int l = 0; l < NL; l++) begin
       if (!train_ref.taking[l]) continue;
       for (int g = 0; g < 3; g++)
@@ -802,8 +805,9 @@
     end
   end
 
-  // A step of one lane and program 2 on that lane in initialization, started 0 to 15 cycles after the
-  // measurement, with tracking switched off at the start so that no measurement runs with the program.
+  // A step of one lane and program 2 on that lane in initialization, started 0 to 31 cycles after the
+  // measurement, with tracking switched off 200 cycles later so that no measurement runs with the
+  // program.
   // Which event ends the hold depends on when the step is taken, lands and is streamed against the
   // program's start, guard and restore, none of which the specification fixes. The test tells them apart
   // by VREF_STATUS.HOLD, read without pause while the program runs, and the lane's beats, and repeats
@@ -821,7 +825,7 @@
     meas_commit();
     lane = $urandom_range(NL - 1, 0);
     vref_watch_lane = lane;
-    for (delay = 0; delay < 16 && outcome[3] == 0; delay++) begin
+    for (delay = 0; delay < 32 && outcome[3] == 0; delay++) begin
       apb_write(`FMP_REG_CTRL, train_ctrl_reg(1'b0, 1'b0, 1'b0) | `FMP_CTRL_VREF_EN_MASK);
       vref_offset_lane(lane, 4.0);
       while (!vref_ref.open) @(posedge clk);
@@ -833,9 +837,12 @@
       clear_first = -1;
       wait_cycles(delay);
       vref_train_run(16'(1 << lane));
-      apb_write(`FMP_REG_CTRL, train_ctrl_reg(1'b0, 1'b0, 1'b0));
       polling = 1'b1;
       fork
+        begin
+          wait_cycles(200);
+          apb_write(`FMP_REG_CTRL, train_ctrl_reg(1'b0, 1'b0, 1'b0));
+        end
         while (polling) begin
           apb_read(`FMP_REG_VREF_STATUS, value);
           if (value[`FMP_VREF_STATUS_HOLD_LSB+lane]) set_last = apb_done_cycle;
@@ -1197,7 +1204,9 @@
       wait_cycles(int'($urandom_range(20, 2)));
       tb_reset(4 + round);
       apb_read(`FMP_REG_VREF_STATUS, value);
-      if (value != 0) test_fail($sformatf("VREF_STATUS 0x%08h in the first access after reset", value));
+      if (value != `FMP_VREF_STATUS_RESET)
+        test_fail($sformatf("VREF_STATUS 0x%08h in the first access after reset, reset value 0x%08h", value,
+                            `FMP_VREF_STATUS_RESET));
       expect_reg(`FMP_REG_VREF_VOTE, 32'hffffffff, `FMP_VREF_VOTE_RESET, "VREF_VOTE after reset");
       expect_reg(`FMP_REG_VREF_INTERVAL, 32'hffffffff, `FMP_VREF_INTERVAL_RESET, "VREF_INTERVAL after reset");
       expect_reg(`FMP_REG_CTRL, `FMP_CTRL_VREF_EN_MASK, 0, "CTRL.VREF_EN after reset");
