@@ -552,8 +552,10 @@ are skipped and a change of the set point lets the next beat take any code.
      - hold exit enable
      - exists
    * - ``vref_saturate``
-     - Every eye drifts up at 2^-10 codes per cycle from 250, then, after a
-       write of code 5 to 5, down from 5. At each limit ``SAT_LANE`` bit 23
+     - ``VREF_INTERVAL`` at 2^9, ``MEAS_AGE_HARD`` 16 and ``AGE_HARD`` 300,
+       so that every due point measures and every step is sent soon. Every
+       eye drifts up at 2^-10 codes per cycle from 250, then, after a write of
+       code 5 to 5, down from 5. At each limit ``SAT_LANE`` bit 23
        and ``ERR_STATUS.SATURATION`` are set and no code wraps. The drift
        then turns, and over 40,000 cycles every code at the PHY stays within
        four codes of its eye center (``RESULT vref_saturate_follow_255``,
