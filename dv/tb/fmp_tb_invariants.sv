@@ -1,7 +1,8 @@
 `include "fmp_defs.vh"
 
 module fmp_tb_invariants #(
-  parameter NUM_CHANNELS = `FMP_DEFAULT_CHANNELS
+  parameter NUM_CHANNELS = `FMP_DEFAULT_CHANNELS,
+  parameter NUM_RANKS = `FMP_DEFAULT_RANKS
 ) (
   input wire clk,
   input wire rst_n,
@@ -31,6 +32,11 @@ module fmp_tb_invariants #(
   input wire dfi_init_complete,
 
   input wire m_code_valid,
+  input wire [`FMP_CH_W-1:0] m_code_channel,
+  input wire [`FMP_RANK_W-1:0] m_code_rank,
+  input wire [`FMP_BYTE_W-1:0] m_code_byte,
+  input wire [`FMP_GROUP_SEL_W-1:0] m_code_group,
+  input wire [`FMP_GROUP_W-1:0] m_code_data,
   input wire [NUM_CHANNELS-1:0] m_cmd_valid,
   input wire [NUM_CHANNELS-1:0] m_cmd_wrdata_valid,
 
@@ -403,5 +409,59 @@ module fmp_tb_invariants #(
   a_reset_pready: assert property (@(posedge clk)
     in_reset |-> !s_apb_pready)
     else $error("pready high in reset");
+
+  // Read VREF moves by one code per applied update. The testbench lists the codes that writes of code
+  // 5 bring, lets the next beat take any code after training or a set-point change, and counts the
+  // steps its reference predicts, which exceed one only after a hold ended without a stream. Training
+  // beats sweep code 5, so the check pauses while a program runs.
+  int vref_written[16][$];
+  bit vref_any[16];
+  int vref_steps[16];
+  bit vref_pause = 1'b0;
+  int vref_last[16];
+
+  function automatic int distance(int a, int b);
+    return a > b ? a - b : b - a;
+  endfunction
+
+  // a later write replaces an earlier one, so only the newest few can still reach the PHY
+  function automatic void vref_write_seen(int lane, int code);
+    vref_written[lane].push_back(code);
+    if (vref_written[lane].size() > 4) void'(vref_written[lane].pop_front());
+  endfunction
+
+  function automatic void vref_rebase(int lane);
+    vref_any[lane] = 1'b1;
+    vref_written[lane].delete();
+    vref_steps[lane] = 0;
+  endfunction
+
+  always @(posedge clk) begin : vref_step_check
+    int vref_lane;
+    int vref_code;
+    int vref_allowed;
+    int vref_match;
+    if (!rst_n) begin
+      for (int l = 0; l < 16; l++) begin
+        vref_last[l] = -1;
+        vref_rebase(l);
+      end
+    end else if (m_code_valid && m_code_group == `FMP_GROUP_BYTE) begin
+      vref_lane = (int'(m_code_channel) * NUM_RANKS + int'(m_code_rank)) * 2 + int'(m_code_byte);
+      vref_code = int'(m_code_data[8*`FMP_VREF_CODE+:8]);
+      vref_allowed = vref_steps[vref_lane] > 1 ? vref_steps[vref_lane] : 1;
+      vref_match = -1;
+      for (int i = 0; i < vref_written[vref_lane].size(); i++)
+        if (distance(vref_code, vref_written[vref_lane][i]) <= vref_allowed) vref_match = i;
+      if (!vref_pause && dfi_init_complete && vref_last[vref_lane] >= 0 && !vref_any[vref_lane] && vref_match < 0 &&
+          distance(vref_code, vref_last[vref_lane]) > vref_allowed)
+        $error("lane %0d read VREF moved from %0d to %0d with %0d steps predicted", vref_lane, vref_last[vref_lane],
+               vref_code, vref_steps[vref_lane]);
+      for (int i = 0; i < vref_match; i++) void'(vref_written[vref_lane].pop_front());
+      vref_any[vref_lane] = 1'b0;
+      vref_last[vref_lane] = vref_code;
+      vref_steps[vref_lane] = 0;
+    end
+  end
 
 endmodule

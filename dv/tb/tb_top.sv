@@ -207,10 +207,17 @@ module tb_top;
     .dfi_init_start(dfi_init_start),
     .dfi_init_complete(dfi_init_complete),
     .m_code_valid(m_code_valid),
+    .m_code_channel(m_code_channel),
+    .m_code_rank(m_code_rank),
+    .m_code_byte(m_code_byte),
+    .m_code_group(m_code_group),
+    .m_code_data(m_code_data),
     .m_cmd_valid(m_cmd_valid),
     .m_cmd_wrdata_valid(m_cmd_wrdata_valid),
     .oldest_age(oldest_age)
   );
+
+  logic [7:0] vref_hold_exit;
 
   fmp_tb_cover cover_points (
     .clk(clk),
@@ -226,7 +233,8 @@ module tb_top;
     .dfi_lp_data_req(dfi_lp_data_req),
     .dfi_lp_data_ack(dfi_lp_data_ack),
     .dfi_init_start(dfi_init_start),
-    .m_code_valid(m_code_valid)
+    .m_code_valid(m_code_valid),
+    .vref_hold_exit(vref_hold_exit)
   );
 
   // clock, cycle count
@@ -871,6 +879,12 @@ module tb_top;
     test_list = -1;
   end
 
+  initial begin
+    wait (test_list == 8);
+    run_vref_test(test_name, test_found);
+    test_list = -1;
+  end
+
   `include "upd_tests.svh"
   `include "meas_tests.svh"
   `include "lp_tests.svh"
@@ -918,6 +932,7 @@ module tb_top;
   endfunction
 
   `include "vtarget_tests.svh"
+  `include "vref_tests.svh"
 
   initial begin
     int powerup_delay;
@@ -942,7 +957,7 @@ module tb_top;
     // block in the first cycle after the power-up reset
     if (test_name != "upd_powerup_access") repeat (4) @(posedge clk);
     else if ($value$plusargs("POWERUP_DELAY=%d", powerup_delay)) repeat (powerup_delay) @(posedge clk);
-    for (int list = 0; list < 8 && !test_found; list++) begin
+    for (int list = 0; list < 9 && !test_found; list++) begin
       test_list = list;
       wait (test_list < 0);
     end
