@@ -638,8 +638,8 @@ The controller raises ``dfi_ctrlupd_req`` and holds it at least
 ``T_CTRLUPD.MIN`` cycles. The block acknowledges in one of cycles 1 to
 ``T_CTRLUPD.MIN`` or not at all. It acknowledges only when the owner is NONE,
 no PHY request is raised, and it has work that fits: a dirty lane of the
-current set point, or a due measurement whose sequence length fits the
-window. Once acknowledged, the block drops ``dfi_ctrlupd_ack`` when its work
+current set point, or a due point whose measurements together fit the
+window (see Measurement path). Once acknowledged, the block drops ``dfi_ctrlupd_ack`` when its work
 is finished and no later than cycle ``T_CTRLUPD.MAX``. The controller keeps
 the request high while the acknowledge is high and drops it within 16 cycles
 of the acknowledge falling, the first cycle with the acknowledge low being the
@@ -983,11 +983,41 @@ Measurements never raise ``ERR_STATUS.LATENCY``.
 
 Measurements run in ctrlupd, measurement phyupd and phymstr windows after the
 code batch and during initialization, never in low power. In a window the
-read-center measurement runs first and the oscillator measurement second.
-Each measurement plays its sequence on every channel enabled in
-``CTRL.CH_EN`` in parallel, rank 0 first, then rank 1. A measurement starts
-only when the declared lengths of the sequences of all its ranks fit the
-remaining window budget, so it never spans two windows.
+read-center measurement runs first, the oscillator measurement second and
+the VREF measurement third. Each measurement plays its sequence on every
+channel enabled in ``CTRL.CH_EN`` in parallel, rank 0 first, then rank 1. A
+measurement starts only when the declared lengths of the sequences of all its
+ranks fit the remaining window budget, so it never spans two windows.
+
+Each tracker keeps its own due flag, and the trackers that are due and free
+when a window reaches its measurements form a due point. The window starts
+the point's measurements only as a whole: only when the sum of their needs
+fits the cycles left in the window, and otherwise none of them, which leaves
+the point to a window that holds it. The needs are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - measurement
+     - need in cycles
+   * - read-center
+     - ``NUM_RANKS * SLOT[0].LENGTH + 12``
+   * - oscillator
+     - its own need (see Oscillator tracker) ``+ 12``
+   * - VREF
+     - ``NUM_RANKS * SLOT[9].LENGTH + 12``
+
+The cycles left are ``T_CTRLUPD.MAX`` minus the current cycle of the request,
+or the window length of the PHY request minus the cycles since its
+acknowledge. The ctrlupd acknowledge compares the same sum with the cycles
+that its window will have left when it opens. Once a point has started, each
+of its measurements follows the one before as long as the window is open and
+has budget left. A tracker that falls due while a window runs its point waits
+for the next window. During initialization every due measurement runs with
+no limit. A measurement phyupd is raised on the measurement age whatever the
+point needs, so ``T_PHYUPD_TYPE[MEAS_TYPE]`` must exceed the largest point
+that firmware can make due. A shorter window starts nothing, and the request
+is raised again at once.
 
 Command injection
 ~~~~~~~~~~~~~~~~~

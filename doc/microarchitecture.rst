@@ -47,10 +47,13 @@ then the four group maxima), derives the measurement limit from
 ``AGE_HARD``, ``T_PHYUPD_RESP``, the measurement window and the retry gap,
 and registers the threshold flags in a third stage. It also holds the ctrlupd
 fit (``ctrlupd_work``). The arbiter gives it the tracker and sequencer states
-(``rdc_ready``, ``osc_ready``, ``train_due``) and ``phy_free`` (no PHY engine
+(``rdc_ready``, ``osc_ready``, ``vref_ready``, ``train_due``), the need of
+the due point (``need_sum``, ``need_valid``) and ``phy_free`` (no PHY engine
 busy and no ``ctrl_request``), and takes back ``code_wanted``,
 ``meas_wanted`` and ``esc_wanted``, which its idle phase turns into start
-pulses in the order phymstr, code-batch phyupd, measurement phyupd.
+pulses in the order phymstr, code-batch phyupd, measurement phyupd. A second
+submodule, ``fmp_meas_sched``, keeps the trackers' busy state and runs the
+measurement phase (see Due points).
 
 .. list-table::
    :header-rows: 1
@@ -243,8 +246,9 @@ every cover statement. ``make formal`` runs it with the other proofs in CI.
 
 A window's work runs in a fixed order: the code batch (if the window allows
 code changes and the window kind carries codes), then training (phymstr and
-initialization only, while ``train_req`` is high), then due measurements (if
-the window allows DRAM commands and carries measurements), then release. A
+initialization only, while ``train_req`` is high), then the measurements of
+the due point (if the window allows DRAM commands and carries measurements),
+then release. A
 code-batch phyupd carries codes only and a measurement phyupd carries
 measurements only. ctrlupd windows carry codes and measurements, and phymstr
 windows carry all three. During initialization the loop streams the dirty
@@ -256,18 +260,79 @@ budget, and a later phymstr window carries it.
 is open, because the sequencer plays its sequences through the injector.
 
 A window is released once its work is over at the PHY: after the batch when
-the stream is idle, and after a read-center measurement when the tracker's
-last sequence is done (``seq_done`` of the last rank, a failed sequence or a
-refusal) and the injector is idle, provided no oscillator measurement
-follows. An oscillator measurement follows only while it is due and the
-window still has budget, so a window whose budget has run out is not held
-for one. The tracker's own drain and vote update then run while the
-handshake closes. After an oscillator measurement or training the release
-waits for the unit's end pulse while the window is open. Once the handshake
+the stream is idle, and after a read-center or VREF measurement when the
+tracker's last sequence is done (``seq_done`` of the last rank, a failed
+sequence or a refusal) and the injector is idle, provided no further
+measurement of the point follows. A measurement follows only while its
+tracker is ready and the window still has budget, so a window whose budget
+has run out is not held for one. The tracker's own drain and vote update then
+run while the handshake closes. After an oscillator measurement or training
+the release waits for the unit's end pulse while the window is open. Once the handshake
 has ended, the owner returns to NONE even if a unit is still finishing. The
 unit stays busy from its go to its end pulse (and a tracker for four cycles
 more, while it settles), and no go reaches a busy unit, so the next window
 skips its measurement or training until the unit is free.
+
+Due points. ``fmp_meas_sched`` starts the measurements that are due
+together only as a whole, so that one due point costs one window. It takes
+the need of each tracker, as the table below gives it, in three register
+stages:
+
+1. each need from the configuration, one adder per tracker;
+2. the point, the trackers that are due and neither busy nor settling, and
+   the sum of their needs, 19 bits wide from three 18-bit terms;
+3. in the decision cycle, the compare of the registered sum with the cycles
+   left in the window (``ctrlupd_remaining`` or ``phy_win_remaining``), and
+   with ``ctrlupd_room`` for ``ctrlupd_work``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - tracker
+     - need
+   * - read-center
+     - ``NUM_RANKS * SLOT[0].LENGTH + FMP_CTRLUPD_MEAS_LAG``
+   * - oscillator
+     - ``osc_meas_need + FMP_CTRLUPD_MEAS_LAG``
+   * - VREF
+     - ``NUM_RANKS * SLOT[9].LENGTH + FMP_CTRLUPD_MEAS_LAG``
+
+``FMP_CTRLUPD_MEAS_LAG`` (12) is the start-up that the ctrlupd fit already
+counts for one measurement. For the second and third measurements of a point
+it covers the drain of the tracker before and the start of the next one.
+
+The point is registered over the free trackers whether or not the sequencer
+runs, because a phymstr window decides its measurements in the cycle its
+program ends, when the trackers have just become ready. In the decision cycle
+the measurement phase starts when the registered sum fits the cycles left and
+some tracker of the registered point is ready (``point_go``). The trackers
+that run are those of the registered point that are ready in that cycle. A
+tracker that becomes due or free later, also in the decision cycle itself, is
+not part of the point and waits for the next window. A tracker that stops
+being ready drops out, and the sum still counts it, which only makes the fit
+err on the safe side.
+
+The point runs in the order read-center, oscillator, VREF. The measurement
+phase holds one tracker at a time in ``active_reg`` and the rest of the point
+in ``pending_reg``. At the active tracker's end pulse the next pending tracker
+that is still ready gets its go in the next cycle, provided the window is
+open and not closed, its cycles left exceed ``FMP_RELEASE_MARGIN + 4``, no
+frequency change is claimed and the window has not been released. Otherwise
+the phase moves on to the drain and the rest of the point stays due. The
+early release counts the done pulses of the active read-center or VREF
+tracker, rank by rank, and releases once they are over, the injector is idle
+and nothing follows.
+
+In initialization the budget is unlimited, and every due tracker runs once
+per due flag (``tried_reg``), so a refused measurement is not replayed until
+its flag has been served. A measurement phyupd rises on the measurement age
+as before. A window too short for the point opens, starts nothing and is
+released, and the measurement age raises it again at once, so the window of
+``PHYUPD_SEL.MEAS_TYPE`` must exceed the largest point. The default type 2
+window of 512 cycles holds a point of read-center and VREF slots of 40
+cycles and an oscillator measurement with no run open (OSC_START 4,
+OSC_READ 24, ``OSC_RUN`` 64), which needs 92 + 144 + 92 = 328 cycles in the
+large build. The type 1 window of 256 cycles would not.
 
 Frequency change against an open window. When ``freq_claim`` rises while a
 phyupd, phymstr or ctrlupd window is open, no new lane, sequence or training
@@ -411,14 +476,14 @@ therefore sees a ``T_CTRLUPD.MAX`` committed in the cycle before.
    * - a dirty lane
      - 18 cycles: one lane's three beats and drain, the release margin, and
        seven cycles from the decision to the batch's first beat
-   * - read-center due, ``SLOT`` 0 ``LENGTH`` not zero
-     - ``NUM_RANKS * LENGTH + 12``: twelve cycles from the decision to the
-       injector's start decision, two of them spare
-   * - oscillator due, ``osc_meas_need`` not zero
-     - ``osc_meas_need + 12``
+   * - a due point with a ready tracker whose need is not zero
+       (``need_valid``)
+     - ``need_sum``, the sum over the point (see Due points). For one
+       measurement the twelve cycles of start-up run from the decision to
+       the injector's start decision, two of them spare.
 
-The slot length and ``osc_meas_need`` are registered one stage ahead of the
-compare, so ``ctrlupd_work`` is one 18-bit compare of two registers and an OR.
+The sum is registered two stages ahead of the compare, so ``ctrlupd_work`` is
+one 19-bit compare of two registers and an OR.
 It meets the claim in the ctrlupd engine well before the request input does,
 which arrives after its input delay. With no dirty lane and no due measurement the
 claim never rises, so an idle block never takes a ctrlupd window.
@@ -969,7 +1034,8 @@ code bus pipeline with the apply stream.
 Measurement path
 ----------------
 
-The timer bank runs the always-on pacing counter. A tracker is due when its
+The timer bank runs the always-on pacing counter. A tracker (read-center,
+oscillator or VREF, each with its own enable and exponent) is due when its
 enable is set and the low ``interval_exp`` bits of the counter roll over to
 zero. The due flag stays set until the tracker's ``meas_served`` pulse. The
 measurement age counts while any tracker is due, except while
@@ -985,13 +1051,14 @@ each of these.
    * - signal
      - from
      - meaning
-   * - ``rdc_meas_go``
+   * - ``rdc_meas_go``, ``osc_meas_go``, ``vref_meas_go``
      - arbiter
      - level: the window allows a measurement now. It rises only after a
        cycle in which the window was open with ``win_budget`` of the next
        cycle above zero, so the tracker sees it inside the window unless the
        acknowledge was lost. Held through ``rdc_meas_end``, also after the
-       window has closed, so it no longer marks the measurement phase.
+       window has closed, so it no longer marks the measurement phase. The
+       same for each tracker, one at a time.
    * - ``rdc_meas_end``
      - tracker
      - pulse: the tracker is finished with this window, having measured, failed

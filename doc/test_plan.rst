@@ -1212,8 +1212,40 @@ Unit tests of the structure
        shows and keeps those that show after the last clear. A directed part
        puts a lane's last beat from four cycles before to four cycles after
        a clear and checks that it is kept from two cycles before on, and one
-       lane's latency saturates.
-     - Update path, Ages and latency
+       lane's latency saturates. Throughout, the read-center, oscillator and
+       VREF enables, exponents (0 to 8) and served pulses and
+       ``lowpower_active`` change at random, and the three due flags and the
+       measurement age are checked every cycle against a model of the
+       pacing counter. The run fails unless every flag rose, was served and
+       was cleared by its enable, the age held in low power and saturated.
+     - Update path, Measurement path
+     - exists
+   * - ``arbiter_legal``, ``arbiter_rude``, ``arbiter_neglimit``,
+       ``arbiter_claims``, ``arbiter_stall`` (unit)
+     - The arbiter and the timer bank with models of the PHY engine, the
+       ctrlupd and low-power controllers, the code file, the sequencer and
+       three trackers, whose sequences play at most their declared lengths
+       and are refused when these do not fit ``win_budget``. The model keeps
+       the registered due point and its sum, and checks ``ctrlupd_work``
+       every cycle, that the first measurement of a window is the first
+       tracker of the point and starts only when the sum fits the cycles
+       left, and that each tracker of the point follows in the cycle after
+       the one before ends while the window can take it. The run fails
+       unless windows ran two and three measurements of one point.
+     - Interface owner and windows, Measurement path
+     - exists
+   * - ``arbiter_point`` (unit)
+     - The arbiter with the ctrlupd engine, with read-center and VREF
+       slots of 40 and 36 cycles and an oscillator need of 60. In
+       initialization all three run. A ctrlupd request with room for two of
+       the three is not acknowledged. One with room for all three runs them
+       in order in one window. A dirty lane with room for the batch and two of
+       three gets the batch and no measurement, and with more room the batch
+       and all three. A VREF due flag that rises during the window waits for
+       the next. A measurement window one cycle short of the point opens
+       empty and is raised again, one that holds it runs all three. No
+       measurement of a started point may be refused.
+     - Measurement path
      - exists
    * - ``osc_tracker`` (unit)
      - Measurements against a model of the filter arithmetic, with a code

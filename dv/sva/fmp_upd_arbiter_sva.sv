@@ -24,6 +24,21 @@ module fmp_upd_arbiter_sva #(
     input wire rdc_meas_end,
     input wire osc_meas_go,
     input wire osc_meas_end,
+    input wire vref_meas_go,
+    input wire vref_meas_end,
+    input wire rdc_ready,
+    input wire osc_ready,
+    input wire vref_ready,
+    input wire [`FMP_TIMER_W+2:0] need_sum,
+    input wire [`FMP_TIMER_W-1:0] owner_remaining,
+    input wire [`FMP_OWNER_W-1:0] owner_reg,
+    input wire meas_begin,
+    input wire meas_phase,
+    input wire follow_ok,
+    input wire released_reg,
+    input wire [2:0] point_run_set,
+    input wire [2:0] point_active,
+    input wire [2:0] point_pending,
     input wire train_req,
     input wire train_go,
     input wire train_end,
@@ -143,7 +158,7 @@ module fmp_upd_arbiter_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) train_go |-> train_window);
   a_train_exclusive :
   assert property (@(posedge clk) disable iff (!rst_n)
-      train_go |-> !apply_busy && !batch_start && !rdc_meas_go && !osc_meas_go);
+      train_go |-> !apply_busy && !batch_start && !rdc_meas_go && !osc_meas_go && !vref_meas_go);
   a_train_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       train_go && !train_end |=> train_go || !train_window);
@@ -154,7 +169,7 @@ module fmp_upd_arbiter_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) freq_abort |-> !batch_start);
   a_freq_no_meas :
   assert property (@(posedge clk) disable iff (!rst_n)
-      freq_abort && $past(freq_abort) |-> !$rose(rdc_meas_go) && !$rose(osc_meas_go));
+      freq_abort && $past(freq_abort) |-> !$rose(rdc_meas_go) && !$rose(osc_meas_go) && !$rose(vref_meas_go));
 
   // window work
   a_batch_owned :
@@ -171,8 +186,44 @@ module fmp_upd_arbiter_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) rdc_meas_go && !rdc_meas_end |=> rdc_meas_go);
   a_osc_go_held :
   assert property (@(posedge clk) disable iff (!rst_n) osc_meas_go && !osc_meas_end |=> osc_meas_go);
+  a_vref_go_held :
+  assert property (@(posedge clk) disable iff (!rst_n) vref_meas_go && !vref_meas_end |=> vref_meas_go);
   a_one_go :
-  assert property (@(posedge clk) disable iff (!rst_n) !($rose(rdc_meas_go) && $rose(osc_meas_go)));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(go_rise));
+
+  // whole due point: a window starts the first measurement of a point only
+  // when the sum of the point's needs fits its remaining cycles, then runs
+  // the trackers of the point in order, each one in the cycle after the one
+  // before ends, while the window can take it, and starts no other
+  wire [2:0] gos = {vref_meas_go, osc_meas_go, rdc_meas_go};
+  reg [2:0] gos_prev;
+  wire [2:0] go_rise = gos & ~gos_prev;
+
+  always @(posedge clk) begin
+    gos_prev <= rst_n ? gos : 3'b000;
+  end
+  wire [2:0] ends = {vref_meas_end, osc_meas_end, rdc_meas_end};
+  wire [2:0] waiting = point_pending & {vref_ready, osc_ready, rdc_ready};
+  wire active_end = meas_phase && (|(point_active & ends));
+  wire follows = active_end && (|waiting) && follow_ok && !released_reg;
+
+  function automatic [2:0] first_of(input [2:0] set);
+    first_of = set & (~set + 3'd1);
+  endfunction
+
+  a_point_fits :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      meas_begin && owner_reg != `FMP_OWNER_FREQ |-> {3'b000, owner_remaining} >= need_sum);
+  a_point_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      meas_begin |=> go_rise == first_of($past(point_run_set)));
+  a_point_follows :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      follows |=> meas_phase && go_rise == first_of($past(waiting)));
+  a_point_over :
+  assert property (@(posedge clk) disable iff (!rst_n) active_end && !follows |=> !meas_phase);
+  a_point_no_other :
+  assert property (@(posedge clk) disable iff (!rst_n) |go_rise |-> $past(meas_begin || follows));
   a_release_owned :
   assert property (@(posedge clk) disable iff (!rst_n) win_release |-> owner_phy);
   a_release_held :
@@ -217,7 +268,7 @@ module fmp_upd_arbiter_sva #(
 
   a_batch_startup :
   assert property (@(posedge clk) disable iff (!rst_n)
-      batch_start || $rose(rdc_meas_go) || $rose(osc_meas_go) || $rose(train_go) |-> batch_age == 3'd7);
+      batch_start || (|go_rise) || $rose(train_go) |-> batch_age == 3'd7);
 
   a_budget_idle :
   assert property (@(posedge clk) disable iff (!rst_n) owner_none |-> win_budget == 0);
@@ -274,4 +325,11 @@ module fmp_upd_arbiter_sva #(
 
 endmodule
 
-bind fmp_upd_arbiter fmp_upd_arbiter_sva #(.NUM_LANES(NUM_LANES)) u_upd_arbiter_sva (.*);
+bind fmp_upd_arbiter fmp_upd_arbiter_sva #(
+    .NUM_LANES(NUM_LANES)
+) u_upd_arbiter_sva (
+    .point_run_set(u_meas_sched.run_set),
+    .point_active(u_meas_sched.active_reg),
+    .point_pending(u_meas_sched.pending_reg),
+    .*
+);
