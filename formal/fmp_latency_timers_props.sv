@@ -9,7 +9,8 @@ module fmp_latency_timers_props (
   input logic worst_latency_clear,
   input logic lowpower_active,
   input logic rdc_meas_served,
-  input logic osc_meas_served
+  input logic osc_meas_served,
+  input logic vref_meas_served
 );
 
   localparam int Lanes = 2;
@@ -21,6 +22,7 @@ module fmp_latency_timers_props (
   logic [AgeW-1:0] worst_latency;
   logic rdc_due;
   logic osc_due;
+  logic vref_due;
   logic [AgeW-1:0] meas_age;
 
   fmp_latency_timers #(
@@ -31,6 +33,7 @@ module fmp_latency_timers_props (
     .cfg_age_max(13'd4096),
     .cfg_rdc_en(1'b1),
     .cfg_osc_en(1'b1),
+    .cfg_vref_en(1'b1),
     .lane_dirty(lane_dirty),
     .lane_inflight(lane_inflight),
     .lane_served(lane_served),
@@ -42,10 +45,13 @@ module fmp_latency_timers_props (
     .lowpower_active(lowpower_active),
     .rdc_interval_exp(5'd2),
     .osc_interval_exp(5'd3),
+    .vref_interval_exp(5'd4),
     .rdc_meas_served(rdc_meas_served),
     .osc_meas_served(osc_meas_served),
+    .vref_meas_served(vref_meas_served),
     .rdc_due(rdc_due),
     .osc_due(osc_due),
+    .vref_due(vref_due),
     .meas_age(meas_age)
   );
 
