@@ -996,35 +996,40 @@ Measurements never raise ``ERR_STATUS.LATENCY``.
 Measurements run in ctrlupd, measurement phyupd and phymstr windows after the
 code batch and during initialization, never in low power. In a window the
 read-center measurement runs first, the oscillator measurement second and
-the read VREF measurement third. Each measurement plays its sequences on
-every channel enabled in ``CTRL.CH_EN`` in parallel, rank 0 first, then
-rank 1.
+the VREF measurement third. Each measurement plays its sequence on every
+channel enabled in ``CTRL.CH_EN`` in parallel, rank 0 first, then rank 1. A
+measurement starts only when the declared lengths of the sequences of all its
+ranks fit the remaining window budget, so it never spans two windows.
 
-The measurements due at a window are started as a whole. When the window's
-measurement phase begins, the need of every due measurement is added up:
+Each tracker keeps its own due flag, and the trackers that are due and free
+when a window reaches its measurements form a due point. The window starts
+the point's measurements only as a whole: only when the sum of their needs
+fits the cycles left in the window, and otherwise none of them, which leaves
+the point to a window that holds it. The needs are:
 
 .. list-table::
    :header-rows: 1
 
-   * - Due measurement
-     - Need in cycles
+   * - measurement
+     - need in cycles
    * - read-center
-     - ``NUM_RANKS * (SLOT0.LENGTH + 3)``
+     - ``NUM_RANKS * SLOT[0].LENGTH + 12``
    * - oscillator
-     - its need (see Oscillator tracker)
-   * - read VREF
-     - ``NUM_RANKS * (SLOT9.LENGTH + 3)``
+     - its own need (see Oscillator tracker) ``+ 12``
+   * - VREF
+     - ``NUM_RANKS * SLOT[9].LENGTH + 12``
 
-The three cycles per sequence are its request and completion, as in the
-oscillator need. The window starts the due measurements only when the sum
-fits the budget remaining at that point. Otherwise it starts none of them,
-and they stay due for a window that holds them all, so one due point costs
-one window. Each sequence of a started measurement is still started only
-under the fit of Command injection, so a measurement never spans two windows,
-and a measurement refused there stays due. Firmware must set
-``T_PHYUPD_TYPE`` of ``PHYUPD_SEL.MEAS_TYPE`` to hold the whole due point,
-because a measurement phyupd whose window cannot hold it carries no
-measurement.
+The cycles left are ``T_CTRLUPD.MAX`` minus the current cycle of the request,
+or the window length of the PHY request minus the cycles since its
+acknowledge. The ctrlupd acknowledge compares the same sum with the cycles
+that its window will have left when it opens. Once a point has started, each
+of its measurements follows the one before as long as the window is open and
+has budget left. A tracker that falls due while a window runs its point waits
+for the next window. During initialization every due measurement runs with
+no limit. A measurement phyupd is raised on the measurement age whatever the
+point needs, so ``T_PHYUPD_TYPE[MEAS_TYPE]`` must exceed the largest point
+that firmware can make due. A shorter window starts nothing, and the request
+is raised again at once.
 
 Command injection
 ~~~~~~~~~~~~~~~~~
