@@ -40,6 +40,9 @@ UNITS = {
     "train_seq": (["rtl/fmp_train_seq.v", "rtl/fmp_train_ctrl.v", "rtl/fmp_train_word.v",
                    "rtl/fmp_train_eval.v", "rtl/fmp_train_cost.v", "rtl/fmp_train_results.v"], 4, 2,
                   "unit:train_seq.large+top:train_read_2d.large+top:train_write_2d.large"),
+    "vref_tracker": (["rtl/fmp_vref_tracker.v", "rtl/fmp_vref_sample.v", "rtl/fmp_vref_hold.v"], 4, 2,
+                     "unit:vref_tracker.large+unit:vref_hold.large+top:vref_hold_served.large"
+                     "+top:vref_accuracy.large"),
 }
 
 # fixed operator list, tried in this order

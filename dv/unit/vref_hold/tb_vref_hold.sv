@@ -36,6 +36,7 @@ module tb_vref_hold;
   wire [NUM_LANES-1:0] lane_hold;
   wire [NUM_LANES-1:0] lane_clear;
   wire fsp_change;
+  wire restart;
 
   fmp_vref_hold #(
     .NUM_LANES(NUM_LANES)
@@ -64,7 +65,8 @@ module tb_vref_hold;
     .lane_served(lane_served),
     .lane_hold(lane_hold),
     .lane_clear(lane_clear),
-    .fsp_change(fsp_change)
+    .fsp_change(fsp_change),
+    .restart(restart)
   );
 
   int errors = 0;
@@ -80,6 +82,7 @@ module tb_vref_hold;
   bit model_taken[NUM_LANES];
   bit model_clear[NUM_LANES];
   bit model_fsp_change;
+  bit model_restart;
   int model_prev_fsp;
   bit model_prev_en;
   bit model_prev_inflight[NUM_LANES];
@@ -103,6 +106,7 @@ module tb_vref_hold;
       model_prev_inflight[l] = 0;
     end
     model_fsp_change = 0;
+    model_restart = 0;
     model_prev_fsp = cur_fsp;
     model_prev_en = 0;
   endfunction
@@ -153,6 +157,7 @@ module tb_vref_hold;
       model_prev_inflight[l] = lane_inflight[l];
     end
     model_fsp_change = fsp_moved || (model_fsp_change && !vref_clk_en);
+    model_restart = enable_rose || (model_restart && !vref_clk_en);
     model_prev_fsp = cur_fsp;
     model_prev_en = cfg_vref_en;
   endfunction
@@ -168,6 +173,9 @@ module tb_vref_hold;
     end
     if (fsp_change !== model_fsp_change) begin
       fail($sformatf("%s: fsp_change %b, expected %b", where, fsp_change, model_fsp_change));
+    end
+    if (restart !== model_restart) begin
+      fail($sformatf("%s: restart %b, expected %b", where, restart, model_restart));
     end
   endtask
 
