@@ -37,6 +37,7 @@
   // phyupd response: cycle of the acknowledge and of a withdrawal, cycle 1 being the request's first
   int meas_req_cycle = 0;
   bit meas_req_acked = 1'b0;
+  bit meas_req_freq = 1'b0;
   int meas_ack_cycle_max = 0;
   int meas_withdrawals = 0;
   int meas_withdraw_cycle = 0;
@@ -106,6 +107,8 @@
 
       if (dfi_phyupd_req) begin
         meas_req_cycle++;
+        // a frequency change withdraws an unacknowledged request at once
+        if (dfi_init_start && !meas_req_acked) meas_req_freq = 1'b1;
         if (dfi_phyupd_ack && !meas_req_acked) begin
           meas_req_acked = 1'b1;
           if (meas_req_cycle > meas_ack_cycle_max) meas_ack_cycle_max = meas_req_cycle;
@@ -114,10 +117,11 @@
         if (meas_req_cycle > 0 && !meas_req_acked) begin
           meas_withdrawals++;
           meas_withdraw_cycle = meas_req_cycle + 1;
-          if (meas_withdraw_cycle != cfg_phyupd_resp + 1) meas_withdraw_wrong++;
+          if (meas_withdraw_cycle != cfg_phyupd_resp + 1 && !meas_req_freq) meas_withdraw_wrong++;
         end
         meas_req_cycle = 0;
         meas_req_acked = 1'b0;
+        meas_req_freq = 1'b0;
       end
 
       open = (dfi_phyupd_req && dfi_phyupd_ack) || (dfi_phymstr_req && dfi_phymstr_ack) ||
