@@ -23,8 +23,10 @@ class fmp_ref_rdc;
   int captures_per_rank = 2;
   int channels_enabled = 4;
 
-  // cycles a landed step may wait before its lane is sent without it
-  int land_limit = 64;
+  // cycles a step may take from its measurement's end until a beat must carry
+  // it: 64 to enter the update queue and land, plus 56 for a batch stream,
+  // which holds the queue while it reads the pending copy
+  int land_limit = 120;
 
   // per bit state
   int vote[16][9];
