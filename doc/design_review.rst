@@ -554,3 +554,93 @@ was written from it.
        and the quiet count unchanged.
      - ``meas_rdc_interval``, ``meas_rdc_common_ramp``, unit test
        ``rdc_tracker``
+
+Read VREF tracking review
+-------------------------
+
+The plan of read VREF tracking and of the low-voltage set point was reviewed
+against the requirements and the plan alone, before their design work. Read
+VREF tracking is built, and its covering tests were written from the
+interface specification. The low-voltage set point is not built yet, so the
+rows that belong to it name no test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - L1
+     - A VREF step is dropped by training or as stale and nothing ends the
+       lane's hold, so the lane never votes again. A served report sent
+       while the tracker's clock is stopped is missed, with the same result.
+       A served report of a stream that read the lane before the step landed
+       ends the hold early, so two codes move in one update.
+     - high
+     - The holds live in ``fmp_vref_hold`` on the free-running clock. A hold
+       starts when the code file takes the step. After the landing it ends
+       only at the last beat of a stream that took the lane after the
+       landing. It also ends at a clamp, a stale, guard or cancel drop, a
+       training or APB write of code 5 in the current set point, every
+       change of the current set point and every rise of ``CTRL.VREF_EN``.
+       Clears and restarts meant for the tracker are held until its clock
+       has run.
+     - ``vref_hold_served``, ``vref_hold_clamp``, ``vref_hold_stale``,
+       ``vref_hold_train_drop``, ``vref_hold_train_write`` (a listed known
+       failure, see below), ``vref_hold_apb_write``, ``vref_hold_fsp``,
+       ``vref_hold_reenable``, one cover point each, the one-code-per-update
+       invariant, unit tests ``vref_hold`` and ``vref_tracker``
+   * - L2
+     - Three measurements do not fit a ctrlupd window that fits two, so the
+       third takes a second window per due point, which spends the margin
+       of the idle target. Restarting the oscillator interval at ``MIN`` on
+       every change between a nominal and a low-voltage bank adds six
+       windows per change.
+     - medium
+     - Each tracker keeps its own due flag, and a window starts the
+       measurements of a due point only when the sum of their needs fits
+       its remaining budget, in ctrlupd, measurement phyupd and phymstr
+       windows alike, and otherwise none of them. The oscillator interval
+       per bank belongs to the low-voltage set point, which is not built.
+     - ``vref_idle_ctrlupd_two``, ``vref_idle``, unit test
+       ``arbiter_point``, proof ``fmp_meas_sched``
+   * - L3
+     - Marking a set point low-voltage, or committing a new ``OSC_SCALE``
+       for a bank in use, makes the next read-back of an unchanged count
+       larger, and the filter walks the write DQ byte delay with no drift.
+     - medium
+     - Belongs to the low-voltage set point, which is not built. The block
+       has one bank of oscillator parameters, so the case cannot arise yet.
+     - none yet
+   * - L4
+     - Firmware rewrites a whole BYTE word to change code 7 and erases an
+       oscillator step on code 4 and a VREF step on code 5 that landed
+       between its read and its write. A VREF step stalled in the queue
+       lands after a firmware write of code 5 and moves the new value.
+     - medium
+     - APB code writes carry a per-code mask (``IND_MASK``), and a write
+       cancels the queued deltas to the codes it overwrites, VREF steps
+       included, and reports them as dropped. The training guard drops the
+       steps of every tracker to the words a program restores.
+     - ``vref_hold_apb_write``, ``vref_hold_train_drop``,
+       ``rev_mask_osc``, ``rev_mask_queued``, unit test ``code_file``
+   * - L5
+     - Under a common ramp every lane steps together and is held. The
+       following measurements sum to zero and count as quiet, so the
+       interval doubles while the drift is fastest.
+     - medium
+     - ``HIGH_MARK`` and ``QUIET`` count only lanes not on hold, and a
+       measurement with fewer than half its lanes free leaves the exponent
+       and the quiet count unchanged.
+     - ``vref_accuracy`` (a ramp of every lane's vertical center),
+       unit test ``vref_tracker``
+
+The training-write exit of L1 is not reached at the ports. From
+``TRAIN_CTRL.START`` the training guard drops every VREF step to the lanes of
+a read DQ 2D program, and a step that landed before ``START`` is sent by the
+code batch that comes before the program in its window. The exit stays in
+the hold unit as a safety case and is checked by its unit test, and
+``vref_hold_train_write`` remains in the suite as a known failure.
