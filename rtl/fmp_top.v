@@ -116,6 +116,14 @@ module fmp_top #(
   wire [`FMP_INTERVAL_EXP_W-1:0] cfg_osc_int_min;
   wire [`FMP_INTERVAL_EXP_W-1:0] cfg_osc_int_max;
   wire [15:0] cfg_osc_rate_mark;
+  wire [`FMP_MAX_FSP-1:0] cfg_osc_lv_fsp;
+  wire [31:0] cfg_osc_lv_scale;
+  wire [15:0] cfg_osc_lv_coef;
+  wire [7:0] cfg_osc_lv_hysteresis;
+  wire [15:0] cfg_osc_lv_rate_mark;
+  wire osc_bank_change;
+  wire [`FMP_MAX_FSP-1:0] osc_bank_fsp;
+  wire osc_pipe_idle;
   wire [7:0] cfg_vref_threshold;
   wire [7:0] cfg_vref_quiet;
   wire [`FMP_INTERVAL_EXP_W-1:0] cfg_vref_int_min;
@@ -392,7 +400,7 @@ module fmp_top #(
       .s_apb_pready(s_apb_pready),
       .s_apb_pslverr(s_apb_pslverr),
       .irq(irq),
-      .safe_point(safe_point),
+      .safe_point(safe_point & osc_pipe_idle),
       .cfg_init_done(cfg_init_done),
       .cfg_rdc_en(cfg_rdc_en),
       .cfg_osc_en(cfg_osc_en),
@@ -433,6 +441,14 @@ module fmp_top #(
       .cfg_osc_int_min(cfg_osc_int_min),
       .cfg_osc_int_max(cfg_osc_int_max),
       .cfg_osc_rate_mark(cfg_osc_rate_mark),
+      .cfg_osc_lv_fsp(cfg_osc_lv_fsp),
+      .cfg_osc_lv_scale(cfg_osc_lv_scale),
+      .cfg_osc_lv_coef(cfg_osc_lv_coef),
+      .cfg_osc_lv_hysteresis(cfg_osc_lv_hysteresis),
+      .cfg_osc_lv_rate_mark(cfg_osc_lv_rate_mark),
+      .osc_bank_change(osc_bank_change),
+      .osc_bank_fsp(osc_bank_fsp),
+      .osc_clk_en(osc_clk_en),
       .cfg_vref_threshold(cfg_vref_threshold),
       .cfg_vref_quiet(cfg_vref_quiet),
       .cfg_vref_int_min(cfg_vref_int_min),
@@ -1082,6 +1098,14 @@ module fmp_top #(
       .cfg_osc_int_min(cfg_osc_int_min),
       .cfg_osc_int_max(cfg_osc_int_max),
       .cfg_osc_rate_mark(cfg_osc_rate_mark),
+      .cfg_osc_lv_fsp(cfg_osc_lv_fsp),
+      .cfg_osc_lv_scale(cfg_osc_lv_scale),
+      .cfg_osc_lv_coef(cfg_osc_lv_coef),
+      .cfg_osc_lv_hysteresis(cfg_osc_lv_hysteresis),
+      .cfg_osc_lv_rate_mark(cfg_osc_lv_rate_mark),
+      .bank_change(osc_bank_change),
+      .bank_fsp(osc_bank_fsp),
+      .pipe_idle(osc_pipe_idle),
       .cfg_start_len(cfg_slot_len[`FMP_SLOT_OSC_START*`FMP_SEQ_LEN_W+:`FMP_SEQ_LEN_W]),
       .cfg_read_len(cfg_slot_len[`FMP_SLOT_OSC_READ*`FMP_SEQ_LEN_W+:`FMP_SEQ_LEN_W]),
       .cur_fsp(cur_fsp),
