@@ -406,13 +406,16 @@ map below) has a programmed copy, which software reads and writes, and an
 active copy, which the logic uses. Writing 1 to ``COMMIT`` requests a commit.
 ``COMMIT`` reads 1 until the commit cycle, the first cycle in which the
 interface owner is NONE (or the block is in initialization with no frequency
-change in progress), no PHY-initiated request is raised, no sequence plays,
-no read tag is outstanding and no apply stream runs. In that cycle
-every active copy takes the programmed value as it stood at the start of the
-cycle, so a write completing in the same cycle waits for the next commit.
-Legal ranges are listed in the map as limits. A value outside its range is
-stored and read back as written, and the block's behaviour with it is not
-specified.
+change in progress), no PHY-initiated request is raised, no sequence plays, no
+read tag is outstanding, no apply stream runs and the oscillator pipeline is
+idle. The pipeline is idle when the oscillator tracker has no count left to
+compute and no delta left to send, and the update path has answered every
+delta that the tracker sent. An open oscillator run does not hold a commit
+back. In the commit cycle every active copy takes the programmed value as it
+stood at the start of the cycle, so a write completing in the same cycle waits
+for the next commit. Legal ranges are listed in the map as limits. A value
+outside its range is stored and read back as written, and the block's
+behaviour with it is not specified.
 
 Non-shadowed registers take effect in the cycle after the write completes,
 except ``SLOT`` n, which a sequence reads at its start, and the refresh,
@@ -1431,25 +1434,52 @@ stays due.
 
 A run is discarded, and its count is never used, when one of these falls
 between its OSC_START and its OSC_READ: a low-power acknowledge, a rise of
-``dfi_init_start``, a reset, or clearing ``CTRL.OSC_EN``. A sequence of the
-measurement that does not end cleanly (``seq_ok`` low, see Read return and
-Command injection), or a refusal after the first sequence, ends the
-measurement at once. The counts of its read-back are then not used unless
-the read-back of every rank had ended cleanly, and no run stays open. A
-count of zero is not used and no run stays open after its measurement, so
-the next measurement starts afresh. The other counts of that measurement are
-used. After a discarded run the next measurement always starts, waits and
-reads back inside one window.
+``dfi_init_start``, a reset, clearing ``CTRL.OSC_EN``, or a commit that
+invalidates a set point (see below). A sequence of the measurement that does
+not end cleanly (``seq_ok`` low, see Read return and Command injection), or a
+refusal after the first sequence, ends the measurement at once. The counts of
+its read-back are then not used unless the read-back of every rank had ended
+cleanly, and no run stays open. A count of zero is not used and no run stays
+open after its measurement, so the next measurement starts afresh. The other
+counts of that measurement are used. After a discarded run the next
+measurement always starts, waits and reads back inside one window.
 
 The arithmetic is per set point, channel and rank, on the set point current
-when the measurement started. The deltas carry that set point.
+when the measurement started. The deltas carry that set point, and its flag
+in ``OSC_LV.FSP`` chooses the bank of parameters for the whole measurement.
+A set point whose flag is set uses the low-voltage bank, and any other set
+point uses the nominal bank, so a frequency change never mixes the two banks
+in one filter step.
 
-* delay ``D = min(floor(OSC_SCALE / count), 65535)``, unsigned Q8.8 taps,
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Nominal bank
+     - Low-voltage bank
+   * - ``K``
+     - ``OSC_SCALE.K``
+     - ``OSC_SCALE_LV.K``
+   * - ``COEF``
+     - ``OSC_FILTER.COEF``
+     - ``OSC_FILTER_LV.COEF``
+   * - ``HYSTERESIS``
+     - ``OSC_FILTER.HYSTERESIS``
+     - ``OSC_FILTER_LV.HYSTERESIS``
+   * - ``RATE_MARK``
+     - ``OSC_INTERVAL.RATE_MARK``
+     - ``OSC_RATE_LV.RATE_MARK``
+
+``OSC_INTERVAL.MIN`` and ``OSC_INTERVAL.MAX`` serve both banks. In the rest
+of this section ``K``, ``COEF``, ``HYSTERESIS`` and ``RATE_MARK`` are those of
+the measurement's bank.
+
+* delay ``D = min(floor(K / count), 65535)``, unsigned Q8.8 taps,
   computed by shift and subtract;
 * filter state ``F`` (unsigned Q8.8). The first clean count after reset, an
   enable or an invalidation loads ``F = D`` and the references of both lanes
   ``A = (F + 128) >> 8`` and sends no delta;
-* otherwise ``F = F + ((OSC_FILTER.COEF * (D - F)) >>> 16)``, where the
+* otherwise ``F = F + ((COEF * (D - F)) >>> 16)``, where the
   product is signed and the shift is arithmetic (it rounds toward minus
   infinity);
 * each of the two lanes of the channel and rank keeps its own reference ``A``.
@@ -1462,7 +1492,9 @@ when the measurement started. The deltas carry that set point.
 
 With a coefficient ``a = COEF / 65536``, the fixed-point ``F`` stays within
 ``(1 + a) / a`` Q8.8 units (for the default 0x2000, 9 units or 0.035 taps)
-of the same filter computed exactly in floating point on the exact quotient.
+of the same filter computed exactly in floating point on the exact quotient
+``K / count``, in either bank. When a commit changes the bank's ``COEF`` after
+the load, the bound holds with the smallest ``COEF`` used since the load.
 
 A lane's reference therefore moves exactly as the lane's BYTE code 4 in the
 pending copy does, and ``A`` minus that code stays constant from a load to
@@ -1497,21 +1529,25 @@ as for a lane that never clamped.
 The marks of both lanes of a channel and rank are cleared when their
 references are loaded. That load comes before any further step of the pair
 after a reset, the setting of ``CTRL.OSC_EN``, a whole-word write that
-invalidates the pair and a training program that changed its write path (see
-below), so no mark outlives the reference it was set against. Every mark is
-cleared when the current set point changes. A lane whose drift still pushes
-past its limit after a set-point change is therefore sent one more step,
-which is applied as zero, sets ``SAT_LANE`` and ``ERR_STATUS.SATURATION``
-and marks the lane again.
+invalidates the pair, a training program that changed its write path and a
+commit that invalidates the current set point (see below), so no mark outlives
+the reference it was set against. Every mark is cleared when the current set
+point changes. A lane whose drift still pushes past its limit after a
+set-point change is therefore sent one more step, which is applied as zero,
+sets ``SAT_LANE`` and ``ERR_STATUS.SATURATION`` and marks the lane again.
 
-The tracker has one interval exponent, shown in ``STATUS.OSC_INTERVAL``. It
-starts at ``OSC_INTERVAL.MIN`` when ``CTRL.OSC_EN`` is set and changes at most
-once per measurement, on the largest ``|F_new - F_old|`` over the filters that
-the measurement updated. It decreases by one (the interval halves) when that
-change exceeds ``RATE_MARK`` and increases by one when four times the change
-is at most ``RATE_MARK``, between ``MIN`` and ``MAX``. A count that loads
-``F`` takes no part, so a measurement that updated no filter leaves the
-exponent as it is.
+The tracker keeps one interval exponent per bank. Both start at
+``OSC_INTERVAL.MIN`` when ``CTRL.OSC_EN`` is set. A measurement changes the
+exponent of its bank at most once, on the largest ``|F_new - F_old|`` over the
+filters that it updated. The exponent decreases by one (the interval halves)
+when that change exceeds ``RATE_MARK`` and increases by one when four times
+the change is at most ``RATE_MARK``, between ``MIN`` and ``MAX``. A count that
+loads ``F`` takes no part, so a measurement that updated no filter leaves the
+exponent as it is. The exponent in use is that of the bank of the current set
+point. It paces the tracker (see Measurement path) and is shown in
+``STATUS.OSC_INTERVAL``. When the current set point moves to the other bank,
+the interval continues from that bank's exponent as it was left. An
+invalidation by a code write or a commit leaves both exponents as they are.
 
 When an APB write or training sets the write path of a channel and rank, the
 tracker invalidates that channel and rank's filter state and references (in
@@ -1523,6 +1559,20 @@ whatever value code 4 takes and whatever ``IND_MASK`` holds. The invalidation ap
 that ends after the write has landed in the code store (see Update path). A
 measurement that ended before takes its deltas as computed. Setting
 ``CTRL.OSC_EN`` invalidates every filter.
+
+A commit that changes what a count means invalidates the filter state and
+references of the set points concerned, in all channels and ranks, and
+discards the open run. The set points concerned are those present in the build
+whose flag in ``OSC_LV.FSP`` the commit changes, and those that use, by the
+flags after the commit, a bank whose ``K`` the commit changes. A change is a
+difference between the active copy before the commit cycle and after it. With
+every flag clear, a new ``OSC_SCALE.K`` therefore concerns every set point and
+a new ``OSC_SCALE_LV.K`` concerns none. The next clean count of an invalidated
+set point loads ``F`` and both references and sends no delta. A commit that
+concerns no set point invalidates nothing and leaves the open run as it is.
+This includes every commit that changes only ``COEF``, ``HYSTERESIS`` or
+``RATE_MARK`` of either bank, or only flags of set points absent from the
+build.
 
 Training sequencer
 ~~~~~~~~~~~~~~~~~~
