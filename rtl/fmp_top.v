@@ -448,7 +448,6 @@ module fmp_top #(
       .cfg_osc_lv_rate_mark(cfg_osc_lv_rate_mark),
       .osc_bank_change(osc_bank_change),
       .osc_bank_fsp(osc_bank_fsp),
-      .osc_clk_en(osc_clk_en),
       .cfg_vref_threshold(cfg_vref_threshold),
       .cfg_vref_quiet(cfg_vref_quiet),
       .cfg_vref_int_min(cfg_vref_int_min),
