@@ -68,6 +68,13 @@ module fmp_csr #(
     output wire [`FMP_INTERVAL_EXP_W-1:0] cfg_osc_int_min,
     output wire [`FMP_INTERVAL_EXP_W-1:0] cfg_osc_int_max,
     output wire [15:0] cfg_osc_rate_mark,
+    output wire [`FMP_MAX_FSP-1:0] cfg_osc_lv_fsp,
+    output wire [31:0] cfg_osc_lv_scale,
+    output wire [15:0] cfg_osc_lv_coef,
+    output wire [7:0] cfg_osc_lv_hysteresis,
+    output wire [15:0] cfg_osc_lv_rate_mark,
+    output wire osc_bank_change,
+    output wire [`FMP_MAX_FSP-1:0] osc_bank_fsp,
     output wire [7:0] cfg_vref_threshold,
     output wire [7:0] cfg_vref_quiet,
     output wire [`FMP_INTERVAL_EXP_W-1:0] cfg_vref_int_min,
@@ -420,7 +427,9 @@ module fmp_csr #(
   wire shadow_hit;
   wire [31:0] shadow_data;
 
-  fmp_csr_shadow u_shadow (
+  fmp_csr_shadow #(
+      .NUM_FSP(NUM_FSP)
+  ) u_shadow (
       .clk(clk),
       .rst_n(rst_n),
       .write(reg_write),
@@ -462,6 +471,14 @@ module fmp_csr #(
       .cfg_osc_int_min(cfg_osc_int_min),
       .cfg_osc_int_max(cfg_osc_int_max),
       .cfg_osc_rate_mark(cfg_osc_rate_mark),
+      .cfg_osc_lv_fsp(cfg_osc_lv_fsp),
+      .cfg_osc_lv_scale(cfg_osc_lv_scale),
+      .cfg_osc_lv_coef(cfg_osc_lv_coef),
+      .cfg_osc_lv_hysteresis(cfg_osc_lv_hysteresis),
+      .cfg_osc_lv_rate_mark(cfg_osc_lv_rate_mark),
+      .osc_clk_en(osc_clk_en),
+      .osc_bank_change(osc_bank_change),
+      .osc_bank_fsp(osc_bank_fsp),
       .cfg_vref_threshold(cfg_vref_threshold),
       .cfg_vref_quiet(cfg_vref_quiet),
       .cfg_vref_int_min(cfg_vref_int_min),

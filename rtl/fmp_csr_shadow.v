@@ -1,7 +1,9 @@
 `include "fmp_defs.vh"
 `include "fmp_regs.vh"
 
-module fmp_csr_shadow (
+module fmp_csr_shadow #(
+    parameter NUM_FSP = `FMP_DEFAULT_FSP
+) (
     input wire clk,
     input wire rst_n,
     input wire capture,
@@ -43,6 +45,14 @@ module fmp_csr_shadow (
     output wire [`FMP_INTERVAL_EXP_W-1:0] cfg_osc_int_min,
     output wire [`FMP_INTERVAL_EXP_W-1:0] cfg_osc_int_max,
     output wire [16-1:0] cfg_osc_rate_mark,
+    output wire [`FMP_MAX_FSP-1:0] cfg_osc_lv_fsp,
+    output wire [32-1:0] cfg_osc_lv_scale,
+    output wire [16-1:0] cfg_osc_lv_coef,
+    output wire [8-1:0] cfg_osc_lv_hysteresis,
+    output wire [16-1:0] cfg_osc_lv_rate_mark,
+    input wire osc_clk_en,
+    output wire osc_bank_change,
+    output wire [`FMP_MAX_FSP-1:0] osc_bank_fsp,
     output wire [8-1:0] cfg_vref_threshold,
     output wire [8-1:0] cfg_vref_quiet,
     output wire [`FMP_INTERVAL_EXP_W-1:0] cfg_vref_int_min,
@@ -52,7 +62,7 @@ module fmp_csr_shadow (
     output wire [23:0] cfg_train_vref
 );
 
-  localparam NUM_SINGLES = 23;
+  localparam NUM_SINGLES = 27;
   localparam S_T_PHYUPD_RESP = 0;
   localparam S_PHYUPD_SEL = 1;
   localparam S_T_PHYMSTR_RESP = 2;
@@ -76,6 +86,10 @@ module fmp_csr_shadow (
   localparam S_TRAIN_VREF = 20;
   localparam S_VREF_VOTE = 21;
   localparam S_VREF_INTERVAL = 22;
+  localparam S_OSC_LV = 23;
+  localparam S_OSC_SCALE_LV = 24;
+  localparam S_OSC_FILTER_LV = 25;
+  localparam S_OSC_RATE_LV = 26;
 
   // bits outside the fields are constant zero and never used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -89,6 +103,10 @@ module fmp_csr_shadow (
 
   // decode at capture
   wire [NUM_SINGLES-1:0] single_hit = {
+    capture_addr == `FMP_REG_OSC_RATE_LV_WORD,
+    capture_addr == `FMP_REG_OSC_FILTER_LV_WORD,
+    capture_addr == `FMP_REG_OSC_SCALE_LV_WORD,
+    capture_addr == `FMP_REG_OSC_LV_WORD,
     capture_addr == `FMP_REG_VREF_INTERVAL_WORD,
     capture_addr == `FMP_REG_VREF_VOTE_WORD,
     capture_addr == `FMP_REG_TRAIN_VREF_WORD,
@@ -434,6 +452,58 @@ module fmp_csr_shadow (
       .active(active[32*S_VREF_INTERVAL+:32])
   );
 
+  fmp_csr_shadow_word #(
+      .RESET(`FMP_OSC_LV_RESET),
+      .MASK (`FMP_OSC_LV_RW_MASK)
+  ) u_osc_lv (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write(write && single_select_reg[S_OSC_LV]),
+      .wdata(wdata),
+      .commit(commit),
+      .programmed(programmed[32*S_OSC_LV+:32]),
+      .active(active[32*S_OSC_LV+:32])
+  );
+
+  fmp_csr_shadow_word #(
+      .RESET(`FMP_OSC_SCALE_LV_RESET),
+      .MASK (`FMP_OSC_SCALE_LV_RW_MASK)
+  ) u_osc_scale_lv (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write(write && single_select_reg[S_OSC_SCALE_LV]),
+      .wdata(wdata),
+      .commit(commit),
+      .programmed(programmed[32*S_OSC_SCALE_LV+:32]),
+      .active(active[32*S_OSC_SCALE_LV+:32])
+  );
+
+  fmp_csr_shadow_word #(
+      .RESET(`FMP_OSC_FILTER_LV_RESET),
+      .MASK (`FMP_OSC_FILTER_LV_RW_MASK)
+  ) u_osc_filter_lv (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write(write && single_select_reg[S_OSC_FILTER_LV]),
+      .wdata(wdata),
+      .commit(commit),
+      .programmed(programmed[32*S_OSC_FILTER_LV+:32]),
+      .active(active[32*S_OSC_FILTER_LV+:32])
+  );
+
+  fmp_csr_shadow_word #(
+      .RESET(`FMP_OSC_RATE_LV_RESET),
+      .MASK (`FMP_OSC_RATE_LV_RW_MASK)
+  ) u_osc_rate_lv (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write(write && single_select_reg[S_OSC_RATE_LV]),
+      .wdata(wdata),
+      .commit(commit),
+      .programmed(programmed[32*S_OSC_RATE_LV+:32]),
+      .active(active[32*S_OSC_RATE_LV+:32])
+  );
+
   // register arrays
   genvar i;
 
@@ -514,6 +584,11 @@ module fmp_csr_shadow (
   assign cfg_osc_int_min = active[32*S_OSC_INTERVAL+`FMP_OSC_INTERVAL_MIN_LSB+:`FMP_OSC_INTERVAL_MIN_W];
   assign cfg_osc_int_max = active[32*S_OSC_INTERVAL+`FMP_OSC_INTERVAL_MAX_LSB+:`FMP_OSC_INTERVAL_MAX_W];
   assign cfg_osc_rate_mark = active[32*S_OSC_INTERVAL+`FMP_OSC_INTERVAL_RATE_MARK_LSB+:`FMP_OSC_INTERVAL_RATE_MARK_W];
+  assign cfg_osc_lv_fsp = active[32*S_OSC_LV+`FMP_OSC_LV_FSP_LSB+:`FMP_OSC_LV_FSP_W];
+  assign cfg_osc_lv_scale = active[32*S_OSC_SCALE_LV+`FMP_OSC_SCALE_LV_K_LSB+:`FMP_OSC_SCALE_LV_K_W];
+  assign cfg_osc_lv_coef = active[32*S_OSC_FILTER_LV+`FMP_OSC_FILTER_LV_COEF_LSB+:`FMP_OSC_FILTER_LV_COEF_W];
+  assign cfg_osc_lv_hysteresis = active[32*S_OSC_FILTER_LV+`FMP_OSC_FILTER_LV_HYSTERESIS_LSB+:`FMP_OSC_FILTER_LV_HYSTERESIS_W];
+  assign cfg_osc_lv_rate_mark = active[32*S_OSC_RATE_LV+`FMP_OSC_RATE_LV_RATE_MARK_LSB+:`FMP_OSC_RATE_LV_RATE_MARK_W];
   assign cfg_vref_threshold = active[32*S_VREF_VOTE+`FMP_VREF_VOTE_THRESHOLD_LSB+:`FMP_VREF_VOTE_THRESHOLD_W];
   assign cfg_vref_quiet = active[32*S_VREF_VOTE+`FMP_VREF_VOTE_QUIET_LSB+:`FMP_VREF_VOTE_QUIET_W];
   assign cfg_vref_int_min = active[32*S_VREF_INTERVAL+`FMP_VREF_INTERVAL_MIN_LSB+:`FMP_VREF_INTERVAL_MIN_W];
@@ -529,6 +604,44 @@ module fmp_csr_shadow (
     active[32*S_TRAIN_VREF+`FMP_TRAIN_VREF_STOP_LSB+:`FMP_TRAIN_VREF_STOP_W],
     active[32*S_TRAIN_VREF+`FMP_TRAIN_VREF_START_LSB+:`FMP_TRAIN_VREF_START_W]
   };
+
+  // oscillator set points invalidated by a commit
+  localparam [31:0] FSP_ONES = ~(32'hffff_ffff << NUM_FSP);
+  localparam [`FMP_MAX_FSP-1:0] FSP_PRESENT = FSP_ONES[`FMP_MAX_FSP-1:0];
+
+  wire [`FMP_MAX_FSP-1:0] lv_programmed = programmed[32*S_OSC_LV+`FMP_OSC_LV_FSP_LSB+:`FMP_OSC_LV_FSP_W];
+  wire nominal_scale_change =
+      programmed[32*S_OSC_SCALE+`FMP_OSC_SCALE_K_LSB+:`FMP_OSC_SCALE_K_W] != cfg_osc_scale;
+  wire lv_scale_change =
+      programmed[32*S_OSC_SCALE_LV+`FMP_OSC_SCALE_LV_K_LSB+:`FMP_OSC_SCALE_LV_K_W] != cfg_osc_lv_scale;
+  wire [`FMP_MAX_FSP-1:0] bank_concerned = FSP_PRESENT & ((lv_programmed ^ cfg_osc_lv_fsp) |
+      (lv_programmed & {`FMP_MAX_FSP{lv_scale_change}}) |
+      (~lv_programmed & {`FMP_MAX_FSP{nominal_scale_change}}));
+
+  // The comparison is registered in every cycle and taken in the cycle after the commit, when it
+  // still holds the copies the commit loaded. The mask then shows with the new active copies.
+  reg [`FMP_MAX_FSP-1:0] bank_concerned_reg;
+  reg bank_commit_reg;
+  reg [`FMP_MAX_FSP-1:0] bank_pending_reg;
+
+  wire [`FMP_MAX_FSP-1:0] bank_pending =
+      bank_pending_reg | (bank_concerned_reg & {`FMP_MAX_FSP{bank_commit_reg}});
+
+  // held until the first cycle of the oscillator clock
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bank_concerned_reg <= {`FMP_MAX_FSP{1'b0}};
+      bank_commit_reg <= 1'b0;
+      bank_pending_reg <= {`FMP_MAX_FSP{1'b0}};
+    end else begin
+      bank_concerned_reg <= bank_concerned;
+      bank_commit_reg <= commit;
+      bank_pending_reg <= bank_pending & {`FMP_MAX_FSP{~osc_clk_en}};
+    end
+  end
+
+  assign osc_bank_fsp = bank_pending;
+  assign osc_bank_change = |bank_pending;
 
   // programmed copy read
   integer k;
