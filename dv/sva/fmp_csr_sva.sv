@@ -2,7 +2,8 @@
 `include "fmp_regs.vh"
 
 module fmp_csr_sva #(
-  parameter int ACTIVE_W = 32
+  parameter int ACTIVE_W = 32,
+  parameter int NUM_FSP = `FMP_MAX_FSP
 ) (
   input logic clk,
   input logic rst_n,
@@ -18,6 +19,9 @@ module fmp_csr_sva #(
   input logic commit_pending,
   input logic commit_request,
   input logic [ACTIVE_W-1:0] active,
+  input logic osc_clk_en,
+  input logic osc_bank_change,
+  input logic [`FMP_MAX_FSP-1:0] osc_bank_fsp,
   input logic ind_valid,
   input logic ind_write,
   input logic [`FMP_IND_TARGET_W-1:0] ind_target,
@@ -125,6 +129,35 @@ module fmp_csr_sva #(
     commit_pending && !safe_point |=> commit_pending)
   else $error("COMMIT dropped without a commit point");
 
+  // oscillator invalidation mask
+  logic commit;
+  logic [`FMP_MAX_FSP-1:0] fsp_absent;
+
+  assign commit = commit_pending && safe_point;
+  assign fsp_absent = ~((`FMP_MAX_FSP)'((1 << NUM_FSP) - 1));
+
+  a_bank_any :
+  assert property (@(posedge clk) disable iff (!rst_n) osc_bank_change == |osc_bank_fsp)
+  else $error("osc_bank_change does not follow osc_bank_fsp");
+
+  a_bank_absent :
+  assert property (@(posedge clk) disable iff (!rst_n) (osc_bank_fsp & fsp_absent) == '0)
+  else $error("osc_bank_fsp names a set point outside the build");
+
+  a_bank_rise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !commit |=> (osc_bank_fsp & ~$past(osc_bank_fsp)) == '0)
+  else $error("osc_bank_fsp rose without a commit");
+
+  a_bank_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !osc_clk_en |=> ($past(osc_bank_fsp) & ~osc_bank_fsp) == '0)
+  else $error("osc_bank_fsp dropped while the oscillator clock was stopped");
+
+  a_bank_consumed :
+  assert property (@(posedge clk) disable iff (!rst_n) osc_clk_en && !commit |=> !osc_bank_change)
+  else $error("osc_bank_fsp still pending after a cycle of the oscillator clock");
+
   // pulses
   a_clear_pulse :
   assert property (@(posedge clk) disable iff (!rst_n) worst_latency_clear |=> !worst_latency_clear)
@@ -141,9 +174,10 @@ module fmp_csr_sva #(
 
 endmodule
 
-// active is every output of a shadowed register, 778 bits
+// active is every output of a shadowed register, 854 bits
 bind fmp_csr fmp_csr_sva #(
-  .ACTIVE_W(778)
+  .ACTIVE_W(854),
+  .NUM_FSP(NUM_FSP)
 ) u_fmp_csr_sva (
   .clk(clk),
   .rst_n(rst_n),
@@ -197,8 +231,16 @@ bind fmp_csr fmp_csr_sva #(
     cfg_vref_int_max,
     cfg_vref_high_mark,
     cfg_train_range,
-    cfg_train_vref
+    cfg_train_vref,
+    cfg_osc_lv_fsp,
+    cfg_osc_lv_scale,
+    cfg_osc_lv_coef,
+    cfg_osc_lv_hysteresis,
+    cfg_osc_lv_rate_mark
   }),
+  .osc_clk_en(osc_clk_en),
+  .osc_bank_change(osc_bank_change),
+  .osc_bank_fsp(osc_bank_fsp),
   .ind_valid(ind_valid),
   .ind_write(ind_write),
   .ind_target(ind_target),
