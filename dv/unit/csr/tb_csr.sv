@@ -136,6 +136,13 @@ module tb_csr;
   logic [`FMP_INTERVAL_EXP_W-1:0] cfg_osc_int_min;
   logic [`FMP_INTERVAL_EXP_W-1:0] cfg_osc_int_max;
   logic [15:0] cfg_osc_rate_mark;
+  logic [`FMP_MAX_FSP-1:0] cfg_osc_lv_fsp;
+  logic [31:0] cfg_osc_lv_scale;
+  logic [15:0] cfg_osc_lv_coef;
+  logic [7:0] cfg_osc_lv_hysteresis;
+  logic [15:0] cfg_osc_lv_rate_mark;
+  logic osc_bank_change;
+  logic [`FMP_MAX_FSP-1:0] osc_bank_fsp;
   logic [7:0] cfg_vref_threshold;
   logic [7:0] cfg_vref_quiet;
   logic [`FMP_INTERVAL_EXP_W-1:0] cfg_vref_int_min;
@@ -227,6 +234,13 @@ module tb_csr;
     .cfg_osc_int_min(cfg_osc_int_min),
     .cfg_osc_int_max(cfg_osc_int_max),
     .cfg_osc_rate_mark(cfg_osc_rate_mark),
+    .cfg_osc_lv_fsp(cfg_osc_lv_fsp),
+    .cfg_osc_lv_scale(cfg_osc_lv_scale),
+    .cfg_osc_lv_coef(cfg_osc_lv_coef),
+    .cfg_osc_lv_hysteresis(cfg_osc_lv_hysteresis),
+    .cfg_osc_lv_rate_mark(cfg_osc_lv_rate_mark),
+    .osc_bank_change(osc_bank_change),
+    .osc_bank_fsp(osc_bank_fsp),
     .cfg_vref_threshold(cfg_vref_threshold),
     .cfg_vref_quiet(cfg_vref_quiet),
     .cfg_vref_int_min(cfg_vref_int_min),
@@ -301,6 +315,7 @@ module tb_csr;
     cfg_meas_age_hard, cfg_read_latency, cfg_read_tolerance, cfg_rdc_threshold, cfg_rdc_quiet,
     cfg_rdc_int_min, cfg_rdc_int_max, cfg_rdc_high_mark, cfg_osc_run, cfg_osc_scale,
     cfg_osc_coef, cfg_osc_hysteresis, cfg_osc_int_min, cfg_osc_int_max, cfg_osc_rate_mark,
+    cfg_osc_lv_fsp, cfg_osc_lv_scale, cfg_osc_lv_coef, cfg_osc_lv_hysteresis, cfg_osc_lv_rate_mark,
     cfg_vref_en, cfg_vref_threshold, cfg_vref_quiet, cfg_vref_int_min, cfg_vref_int_max, cfg_vref_high_mark,
     cfg_train_range, cfg_train_vref, cfg_train_program, cfg_train_lanes, cfg_freq_map,
     cfg_freq_valid, cfg_refresh_match, cfg_refresh_mask, cfg_rank_mask, cfg_rank0_sel,
@@ -439,6 +454,13 @@ module tb_csr;
     add("OSC_INTERVAL", `FMP_REG_OSC_INTERVAL,
         `RST(OSC_INTERVAL, MIN) | `RST(OSC_INTERVAL, MAX) | `RST(OSC_INTERVAL, RATE_MARK),
         `MSK(OSC_INTERVAL, MIN) | `MSK(OSC_INTERVAL, MAX) | `MSK(OSC_INTERVAL, RATE_MARK), K_SHADOW);
+    add("OSC_LV", `FMP_REG_OSC_LV, `RST(OSC_LV, FSP), `MSK(OSC_LV, FSP), K_SHADOW);
+    add("OSC_SCALE_LV", `FMP_REG_OSC_SCALE_LV, `RST(OSC_SCALE_LV, K), `MSK(OSC_SCALE_LV, K), K_SHADOW);
+    add("OSC_FILTER_LV", `FMP_REG_OSC_FILTER_LV,
+        `RST(OSC_FILTER_LV, COEF) | `RST(OSC_FILTER_LV, HYSTERESIS),
+        `MSK(OSC_FILTER_LV, COEF) | `MSK(OSC_FILTER_LV, HYSTERESIS), K_SHADOW);
+    add("OSC_RATE_LV", `FMP_REG_OSC_RATE_LV, `RST(OSC_RATE_LV, RATE_MARK), `MSK(OSC_RATE_LV, RATE_MARK),
+        K_SHADOW);
     add("TRAIN_RANGE", `FMP_REG_TRAIN_RANGE,
         `RST(TRAIN_RANGE, START) | `RST(TRAIN_RANGE, STOP) | `RST(TRAIN_RANGE, STEP),
         `MSK(TRAIN_RANGE, START) | `MSK(TRAIN_RANGE, STOP) | `MSK(TRAIN_RANGE, STEP), K_SHADOW);
@@ -718,6 +740,15 @@ module tb_csr;
                 {when, " cfg_osc_int_max"});
     check_value(32'(cfg_osc_rate_mark), `FLD(model(`FMP_REG_OSC_INTERVAL), OSC_INTERVAL, RATE_MARK),
                 {when, " cfg_osc_rate_mark"});
+    check_value(32'(cfg_osc_lv_fsp), `FLD(model(`FMP_REG_OSC_LV), OSC_LV, FSP), {when, " cfg_osc_lv_fsp"});
+    check_value(cfg_osc_lv_scale, `FLD(model(`FMP_REG_OSC_SCALE_LV), OSC_SCALE_LV, K),
+                {when, " cfg_osc_lv_scale"});
+    check_value(32'(cfg_osc_lv_coef), `FLD(model(`FMP_REG_OSC_FILTER_LV), OSC_FILTER_LV, COEF),
+                {when, " cfg_osc_lv_coef"});
+    check_value(32'(cfg_osc_lv_hysteresis), `FLD(model(`FMP_REG_OSC_FILTER_LV), OSC_FILTER_LV, HYSTERESIS),
+                {when, " cfg_osc_lv_hysteresis"});
+    check_value(32'(cfg_osc_lv_rate_mark), `FLD(model(`FMP_REG_OSC_RATE_LV), OSC_RATE_LV, RATE_MARK),
+                {when, " cfg_osc_lv_rate_mark"});
     check_value(32'(cfg_train_range),
                 {8'd0, 8'(`FLD(model(`FMP_REG_TRAIN_RANGE), TRAIN_RANGE, STEP)),
                  8'(`FLD(model(`FMP_REG_TRAIN_RANGE), TRAIN_RANGE, STOP)),
@@ -1061,7 +1092,7 @@ module tb_csr;
 
     prog[`FMP_REG_CTRL] &= ~(`MSK(CTRL, RDC_EN) | `MSK(CTRL, OSC_EN) | `MSK(CTRL, VREF_EN));
     write_reg(`FMP_REG_CTRL, prog[`FMP_REG_CTRL], "CTRL");
-    holes = '{16'h0040, 16'h00fc, 16'h016c, 16'h017c, 16'h01c0, 16'h020c, 16'h0244, 16'h02c0,
+    holes = '{16'h0040, 16'h00fc, 16'h01fc, 16'h017c, 16'h01c0, 16'h020c, 16'h0244, 16'h02c0,
               16'h0314, 16'h044c, 16'h0500, 16'hfffc};
     snapshot();
     starts = ind_starts;
