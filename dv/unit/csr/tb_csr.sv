@@ -907,6 +907,103 @@ module tb_csr;
     check(outputs_all === snap_outputs, $sformatf("%s changed an output", what));
   endtask
 
+  // invalidation mask model, kept from the bus, safe_point and osc_clk_en by the commit rule
+  localparam logic [`FMP_MAX_FSP-1:0] FSP_PRESENT = `FMP_MAX_FSP'((1 << NUM_FSP) - 1);
+
+  typedef enum int {
+    B_FLAG,
+    B_NOMINAL,
+    B_LOW_VOLTAGE,
+    B_NOMINAL_UNUSED,
+    B_LOW_VOLTAGE_UNUSED,
+    B_EMPTY,
+    B_ADDED,
+    B_HELD,
+    B_CONSUMED,
+    B_COUNT
+  } bank_event_t;
+
+  logic [`FMP_MAX_FSP-1:0] bank_expected;
+  logic [31:0] lv_programmed;
+  logic [31:0] lv_active;
+  logic [31:0] scale_programmed;
+  logic [31:0] scale_active;
+  logic [31:0] lv_scale_programmed;
+  logic [31:0] lv_scale_active;
+  bit commit_wanted;
+  int bank_seen[B_COUNT];
+  int bank_checks = 0;
+
+  // per set point: a flag change, or a K change of the bank the new flag names
+  function automatic logic [`FMP_MAX_FSP-1:0] bank_rule(
+      input logic [31:0] flags_old, input logic [31:0] flags_new, input bit nominal_change,
+      input bit low_voltage_change);
+    logic [`FMP_MAX_FSP-1:0] result;
+    result = '0;
+    for (int fsp = 0; fsp < NUM_FSP; fsp++) begin
+      if (flags_new[fsp] != flags_old[fsp]) result[fsp] = 1'b1;
+      else if (flags_new[fsp] && low_voltage_change) result[fsp] = 1'b1;
+      else if (!flags_new[fsp] && nominal_change) result[fsp] = 1'b1;
+    end
+    return result;
+  endfunction
+
+  always @(posedge clk) begin
+    logic [`FMP_MAX_FSP-1:0] next;
+    logic [`FMP_MAX_FSP-1:0] flags;
+    logic [`FMP_MAX_FSP-1:0] concerned;
+    bit commit;
+    bit written;
+    if (!rst_n) begin
+      bank_expected = '0;
+      lv_programmed = `FMP_OSC_LV_RESET;
+      scale_programmed = `FMP_OSC_SCALE_RESET;
+      lv_scale_programmed = `FMP_OSC_SCALE_LV_RESET;
+      lv_active = lv_programmed;
+      scale_active = scale_programmed;
+      lv_scale_active = lv_scale_programmed;
+      commit_wanted = 1'b0;
+    end else begin
+      bank_checks++;
+      if (osc_bank_fsp !== bank_expected || osc_bank_change !== (bank_expected != '0)) begin
+        errors++;
+        $display("ERROR at cycle %0d: osc_bank_fsp %b osc_bank_change %b, expected %b", cycle,
+                 osc_bank_fsp, osc_bank_change, bank_expected);
+      end
+      if (bank_expected != '0) bank_seen[osc_clk_en ? B_CONSUMED : B_HELD]++;
+
+      commit = commit_wanted && safe_point;
+      next = osc_clk_en ? '0 : bank_expected;
+      if (commit) begin
+        flags = lv_programmed[`FMP_MAX_FSP-1:0] & FSP_PRESENT;
+        concerned = bank_rule(lv_active, lv_programmed, scale_programmed != scale_active,
+                              lv_scale_programmed != lv_scale_active);
+        if (((lv_programmed ^ lv_active) & FSP_PRESENT) != '0) bank_seen[B_FLAG]++;
+        if (scale_programmed != scale_active) bank_seen[(flags != FSP_PRESENT) ? B_NOMINAL : B_NOMINAL_UNUSED]++;
+        if (lv_scale_programmed != lv_scale_active) bank_seen[(flags != '0) ? B_LOW_VOLTAGE : B_LOW_VOLTAGE_UNUSED]++;
+        if (concerned == '0) bank_seen[B_EMPTY]++;
+        if (next != '0 && (concerned & ~next) != '0) bank_seen[B_ADDED]++;
+        next |= concerned;
+        lv_active = lv_programmed;
+        scale_active = scale_programmed;
+        lv_scale_active = lv_scale_programmed;
+        commit_wanted = 1'b0;
+      end
+
+      written = psel && penable && pready && pwrite && !pslverr;
+      if (written) begin
+        case (paddr)
+          `FMP_REG_OSC_LV: lv_programmed = pwdata & `FMP_OSC_LV_RW_MASK;
+          `FMP_REG_OSC_SCALE: scale_programmed = pwdata & `FMP_OSC_SCALE_RW_MASK;
+          `FMP_REG_OSC_SCALE_LV: lv_scale_programmed = pwdata & `FMP_OSC_SCALE_LV_RW_MASK;
+          `FMP_REG_COMMIT: if (pwdata[`FMP_COMMIT_COMMIT_LSB]) commit_wanted = 1'b1;
+          default: ;
+        endcase
+      end
+      bank_expected = next;
+    end
+  end
+
   // tests
   task automatic test_reset();
     logic [31:0] data;
@@ -1638,6 +1735,246 @@ module tb_csr;
     check_outputs("after random traffic");
   endtask
 
+  // oscillator invalidation mask
+  task automatic write_model(input int addr, input logic [31:0] data, input string what);
+    write_reg(addr, data, what);
+    foreach (regs[i]) if (regs[i].addr == addr) prog[addr] = data & regs[i].rw;
+  endtask
+
+  task automatic expect_bank(input logic [`FMP_MAX_FSP-1:0] want, input string what);
+    check_value(32'(osc_bank_fsp), 32'(want), {what, " osc_bank_fsp"});
+    check_value(32'(osc_bank_change), 32'(want != '0), {what, " osc_bank_change"});
+  endtask
+
+  // commit with the oscillator clock stopped, then hold, one enabled cycle and the clear
+  task automatic bank_commit(input logic [`FMP_MAX_FSP-1:0] want, input string what);
+    osc_clk_en = 1'b0;
+    write_reg(`FMP_REG_COMMIT, `MSK(COMMIT, COMMIT), "COMMIT");
+    safe_point = 1'b1;
+    @(negedge clk);
+    safe_point = 1'b0;
+    foreach (act[addr]) act[addr] = prog[addr];
+    check_outputs(what);
+    expect_bank(want, {what, " with the new active copies"});
+    repeat ($urandom_range(1, 12)) begin
+      @(negedge clk);
+      expect_bank(want, {what, " held"});
+    end
+    osc_clk_en = 1'b1;
+    @(negedge clk);
+    osc_clk_en = 1'b0;
+    expect_bank('0, {what, " after the clock ran"});
+  endtask
+
+  task automatic test_bank();
+    logic [31:0] scale;
+    logic [31:0] lv_scale;
+    logic [31:0] rdata;
+    logic [`FMP_MAX_FSP-1:0] absent;
+    bit err;
+    int waits;
+
+    absent = ~FSP_PRESENT;
+    osc_clk_en = 1'b1;
+    @(negedge clk);
+    write_model(`FMP_REG_OSC_LV, 32'd0, "OSC_LV");
+    bank_commit(FSP_PRESENT & `FMP_MAX_FSP'(act[`FMP_REG_OSC_LV]), "flags cleared");
+    scale = prog[`FMP_REG_OSC_SCALE];
+    lv_scale = prog[`FMP_REG_OSC_SCALE_LV];
+
+    // nothing changed
+    bank_commit('0, "empty commit");
+    write_model(`FMP_REG_OSC_LV, 32'd0, "OSC_LV");
+    write_model(`FMP_REG_OSC_SCALE, scale, "OSC_SCALE");
+    write_model(`FMP_REG_OSC_SCALE_LV, lv_scale, "OSC_SCALE_LV");
+    bank_commit('0, "same values written");
+    write_model(`FMP_REG_OSC_SCALE, ~scale, "OSC_SCALE");
+    write_model(`FMP_REG_OSC_LV, 32'hf, "OSC_LV");
+    write_model(`FMP_REG_OSC_SCALE, scale, "OSC_SCALE");
+    write_model(`FMP_REG_OSC_LV, 32'd0, "OSC_LV");
+    bank_commit('0, "changed and written back");
+
+    // filter, hysteresis and rate marks of both banks
+    write_model(`FMP_REG_OSC_FILTER, prog[`FMP_REG_OSC_FILTER] ^ 32'h0000_1234, "OSC_FILTER COEF");
+    bank_commit('0, "nominal COEF");
+    write_model(`FMP_REG_OSC_FILTER, prog[`FMP_REG_OSC_FILTER] ^ 32'h0005_0000, "OSC_FILTER HYSTERESIS");
+    bank_commit('0, "nominal HYSTERESIS");
+    write_model(`FMP_REG_OSC_INTERVAL, prog[`FMP_REG_OSC_INTERVAL] ^ `MSK(OSC_INTERVAL, RATE_MARK),
+                "OSC_INTERVAL RATE_MARK");
+    bank_commit('0, "nominal RATE_MARK");
+    write_model(`FMP_REG_OSC_FILTER_LV, $urandom(), "OSC_FILTER_LV");
+    write_model(`FMP_REG_OSC_RATE_LV, $urandom(), "OSC_RATE_LV");
+    write_model(`FMP_REG_OSC_INTERVAL, $urandom(), "OSC_INTERVAL");
+    write_model(`FMP_REG_OSC_RUN, $urandom(), "OSC_RUN");
+    bank_commit('0, "low-voltage COEF, HYSTERESIS and RATE_MARK");
+
+    // K of the nominal bank with every set point in it, then of the unused bank
+    scale = scale + 32'd1;
+    write_model(`FMP_REG_OSC_SCALE, scale, "OSC_SCALE");
+    bank_commit(FSP_PRESENT, "nominal K, all set points nominal");
+    lv_scale = lv_scale ^ 32'h8000_0000;
+    write_model(`FMP_REG_OSC_SCALE_LV, lv_scale, "OSC_SCALE_LV");
+    bank_commit('0, "low-voltage K, no low-voltage set point");
+
+    // one low-voltage set point
+    write_model(`FMP_REG_OSC_LV, 32'b0010, "OSC_LV");
+    bank_commit(4'b0010, "set point 1 flagged");
+    lv_scale = lv_scale + 32'd7;
+    write_model(`FMP_REG_OSC_SCALE_LV, lv_scale, "OSC_SCALE_LV");
+    bank_commit(4'b0010, "low-voltage K, set point 1 low-voltage");
+    scale = scale ^ 32'h0001_0000;
+    write_model(`FMP_REG_OSC_SCALE, scale, "OSC_SCALE");
+    bank_commit(FSP_PRESENT & 4'b1101, "nominal K, set point 1 low-voltage");
+    write_model(`FMP_REG_OSC_LV, 32'b0001, "OSC_LV");
+    lv_scale = lv_scale - 32'd3;
+    write_model(`FMP_REG_OSC_SCALE_LV, lv_scale, "OSC_SCALE_LV");
+    bank_commit(4'b0011, "flag moved to set point 0 with a low-voltage K");
+    write_model(`FMP_REG_OSC_LV, 32'b0000, "OSC_LV");
+    lv_scale = lv_scale ^ 32'h0000_00f0;
+    write_model(`FMP_REG_OSC_SCALE_LV, lv_scale, "OSC_SCALE_LV");
+    bank_commit(4'b0001, "flag cleared with a low-voltage K");
+
+    // every set point low-voltage, so the nominal bank is unused
+    write_model(`FMP_REG_OSC_LV, 32'hf, "OSC_LV");
+    bank_commit(FSP_PRESENT, "every set point flagged");
+    scale = scale + 32'd100;
+    write_model(`FMP_REG_OSC_SCALE, scale, "OSC_SCALE");
+    bank_commit('0, "nominal K, no nominal set point");
+    write_model(`FMP_REG_OSC_LV, FSP_PRESENT, "OSC_LV");
+    bank_commit('0, "flags of absent set points cleared");
+    write_model(`FMP_REG_OSC_LV, 32'hf, "OSC_LV");
+    bank_commit('0, "flags of absent set points set");
+    check(absent != '0 || NUM_FSP == `FMP_MAX_FSP, "absent set points");
+
+    // a write in the cycle before the commit cycle is committed
+    osc_clk_en = 1'b0;
+    write_reg(`FMP_REG_COMMIT, `MSK(COMMIT, COMMIT), "COMMIT");
+    write_model(`FMP_REG_OSC_LV, 32'hb, "OSC_LV");
+    safe_point = 1'b1;
+    @(negedge clk);
+    safe_point = 1'b0;
+    foreach (act[addr]) act[addr] = prog[addr];
+    check_outputs("write before the commit cycle");
+    expect_bank(FSP_PRESENT & 4'b0100, "write before the commit cycle");
+    osc_clk_en = 1'b1;
+    @(negedge clk);
+    expect_bank('0, "write before the commit cycle, consumed");
+
+    // a write in the commit cycle waits for the next commit
+    osc_clk_en = 1'b0;
+    write_reg(`FMP_REG_COMMIT, `MSK(COMMIT, COMMIT), "COMMIT");
+    lv_scale = lv_scale + 32'd1;
+    apb(1'b1, `FMP_REG_OSC_SCALE_LV, lv_scale, rdata, err, waits, H_SAFE_POINT);
+    check(!err && waits == 0, "OSC_SCALE_LV write in the commit cycle");
+    osc_clk_en = 1'b0;
+    prog[`FMP_REG_OSC_SCALE_LV] = lv_scale;
+    check_outputs("OSC_SCALE_LV written in the commit cycle");
+    expect_bank('0, "OSC_SCALE_LV written in the commit cycle");
+    bank_commit(FSP_PRESENT & 4'b1011, "OSC_SCALE_LV at the next commit");
+
+    // commits while the clock is stopped add up
+    osc_clk_en = 1'b0;
+    write_model(`FMP_REG_OSC_LV, 32'ha, "OSC_LV");
+    write_reg(`FMP_REG_COMMIT, `MSK(COMMIT, COMMIT), "COMMIT");
+    safe_point = 1'b1;
+    @(negedge clk);
+    safe_point = 1'b0;
+    foreach (act[addr]) act[addr] = prog[addr];
+    expect_bank(FSP_PRESENT & 4'b0001, "first of two commits");
+    lv_scale = lv_scale - 32'd1;
+    write_model(`FMP_REG_OSC_SCALE_LV, lv_scale, "OSC_SCALE_LV");
+    idle(5);
+    expect_bank(FSP_PRESENT & 4'b0001, "between two commits");
+    bank_commit(FSP_PRESENT & 4'b1011, "second of two commits");
+
+    // the clock running in the commit cycle does not take the new mask
+    write_model(`FMP_REG_OSC_LV, 32'h0, "OSC_LV");
+    write_reg(`FMP_REG_COMMIT, `MSK(COMMIT, COMMIT), "COMMIT");
+    osc_clk_en = 1'b1;
+    safe_point = 1'b1;
+    @(negedge clk);
+    safe_point = 1'b0;
+    osc_clk_en = 1'b0;
+    foreach (act[addr]) act[addr] = prog[addr];
+    expect_bank(FSP_PRESENT & 4'b1010, "clock running in the commit cycle");
+    idle(3);
+    expect_bank(FSP_PRESENT & 4'b1010, "clock running in the commit cycle, held");
+    osc_clk_en = 1'b1;
+    @(negedge clk);
+    expect_bank('0, "clock running in the commit cycle, consumed");
+
+    // with the clock running the mask shows for one cycle
+    scale = scale ^ 32'h0f00_0000;
+    write_model(`FMP_REG_OSC_SCALE, scale, "OSC_SCALE");
+    write_reg(`FMP_REG_COMMIT, `MSK(COMMIT, COMMIT), "COMMIT");
+    safe_point = 1'b1;
+    @(negedge clk);
+    safe_point = 1'b0;
+    foreach (act[addr]) act[addr] = prog[addr];
+    expect_bank(FSP_PRESENT, "clock running");
+    @(negedge clk);
+    expect_bank('0, "clock running, next cycle");
+
+    // reset clears a pending mask
+    osc_clk_en = 1'b0;
+    write_model(`FMP_REG_OSC_LV, 32'h1, "OSC_LV");
+    write_reg(`FMP_REG_COMMIT, `MSK(COMMIT, COMMIT), "COMMIT");
+    safe_point = 1'b1;
+    @(negedge clk);
+    safe_point = 1'b0;
+    expect_bank(4'b0001, "before reset");
+    rst_n = 1'b0;
+    @(negedge clk);
+    rst_n = 1'b1;
+    expect_bank('0, "after reset");
+    foreach (regs[i]) begin
+      if (regs[i].kind == K_RW || regs[i].kind == K_SHADOW) prog[regs[i].addr] = regs[i].reset;
+      if (regs[i].kind == K_SHADOW) act[regs[i].addr] = regs[i].reset;
+    end
+    check_outputs("after reset");
+    osc_clk_en = 1'b1;
+  endtask
+
+  // random writes of the oscillator words, with safe_point and osc_clk_en random in every cycle
+  task automatic test_bank_random(input int count);
+    int addrs[7];
+    int addr;
+    bit running;
+    logic [31:0] data;
+
+    addrs = '{`FMP_REG_OSC_LV, `FMP_REG_OSC_SCALE, `FMP_REG_OSC_SCALE_LV, `FMP_REG_OSC_FILTER,
+              `FMP_REG_OSC_FILTER_LV, `FMP_REG_OSC_RATE_LV, `FMP_REG_OSC_INTERVAL};
+    running = 1'b1;
+    fork
+      while (running) begin
+        @(negedge clk);
+        safe_point = $urandom_range(0, 3) == 0;
+        osc_clk_en = $urandom_range(0, 4) == 0;
+      end
+      begin
+        for (int i = 0; i < count; i++) begin
+          addr = addrs[$urandom_range(0, 6)];
+          case ($urandom_range(0, 3))
+            0: data = prog[addr];
+            1: data = prog[addr] ^ (32'd1 << $urandom_range(0, 31));
+            default: data = $urandom();
+          endcase
+          write_model(addr, data, "oscillator word");
+          if ($urandom_range(0, 2) == 0) write_reg(`FMP_REG_COMMIT, `MSK(COMMIT, COMMIT), "COMMIT");
+          if ($urandom_range(0, 3) == 0) idle($urandom_range(1, 20));
+        end
+        running = 1'b0;
+      end
+    join
+    @(negedge clk);
+    safe_point = 1'b0;
+    osc_clk_en = 1'b1;
+    commit_now();
+    check_outputs("after random oscillator words");
+    idle(2);
+    expect_bank('0, "after random oscillator words");
+  endtask
+
   int seed;
 
   initial begin
@@ -1658,6 +1995,14 @@ module tb_csr;
     test_counters();
     test_live();
     test_random(400);
+    test_bank();
+    test_bank_random(300);
+    for (int i = 0; i < B_COUNT; i++) begin
+      bank_event_t event_kind;
+      event_kind = bank_event_t'(i);
+      check(bank_seen[i] > 0, $sformatf("invalidation case %s not reached", event_kind.name()));
+    end
+    check(bank_checks > 0, "invalidation mask never compared");
     $display("%0d checks: %0d passed, %0d failed", checks, checks - errors, errors);
     if (errors == 0) begin
       $display("TEST PASSED");
