@@ -526,6 +526,32 @@ itself.
      - from the clock enables
      - level: ``VREF_CG_LOW`` counts the cycles with ``lowpower_active``
        high and this enable low.
+   * - ``safe_point``
+     - from the top
+     - level: the arbiter's ``safe_point`` ANDed with the oscillator
+       tracker's ``pipe_idle``. A pending commit is taken in the first cycle
+       it is high.
+   * - ``cfg_osc_lv_fsp``
+     - oscillator tracker
+     - register: active ``OSC_LV.FSP``, one low-voltage flag per set point.
+       Flags of absent set points are passed on as stored.
+   * - ``cfg_osc_lv_scale``, ``cfg_osc_lv_coef``,
+       ``cfg_osc_lv_hysteresis``, ``cfg_osc_lv_rate_mark``
+     - oscillator tracker
+     - register: active ``OSC_SCALE_LV.K``, ``OSC_FILTER_LV.COEF`` and
+       ``HYSTERESIS``, and ``OSC_RATE_LV.RATE_MARK``.
+   * - ``osc_bank_fsp``
+     - oscillator tracker
+     - level: one bit per set point whose filter state and references a
+       commit has invalidated, held until the tracker's clock has run. Zero
+       at and above ``NUM_FSP``.
+   * - ``osc_bank_change``
+     - oscillator tracker
+     - level: ``osc_bank_fsp`` is not zero.
+   * - ``osc_clk_en``
+     - from the clock enables
+     - level: counted in ``OSC_CG_LOW``, and clears ``osc_bank_fsp`` at the
+       end of a cycle in which it is high.
 
 The active copies of ``VREF_VOTE`` and ``VREF_INTERVAL`` are loaded at the
 commit point with every other shadowed word. ``VREF_STATUS`` is a read-only
@@ -536,6 +562,50 @@ the pattern store also refuse writes while ``CTRL.VREF_EN`` is set, because
 the VREF tracker plays slot 9 from the table. The status word adds one term
 to the read AND-OR, and its inputs are registers of the tracker and of the
 hold unit.
+
+The low-voltage bank (``OSC_LV``, ``OSC_SCALE_LV``, ``OSC_FILTER_LV`` and
+``OSC_RATE_LV``) is four more shadowed words, committed with all the others.
+``OSC_INTERVAL.MIN`` and ``MAX`` serve both banks and have no second copy.
+
+Invalidation mask. A commit that changes what an oscillator count means
+must reach the tracker before the tracker computes with the new copies.
+``fmp_csr_shadow`` compares the programmed and active copies of
+``OSC_LV``, ``OSC_SCALE`` and ``OSC_SCALE_LV`` in every cycle and registers
+the set points concerned by a commit in that cycle. A set point is concerned
+when its ``OSC_LV.FSP`` bit differs, or when its programmed flag names a bank
+whose K differs (``OSC_SCALE`` for a clear flag, ``OSC_SCALE_LV`` for a set
+one). The commit is registered beside the comparison, and in the cycle
+after the commit the registered set points are ORed onto ``osc_bank_fsp``.
+Both registers are loaded at the edge that loads the active copies, so they
+hold the commit's own set points. The compare of the 32-bit words gets a
+cycle of its own (over 2 ns of slack at the slow corner in synthesis of the
+register block alone), and the mask is still seen in the first cycle with
+the new active copies.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - ``osc_bank_fsp``
+   * - commit cycle N
+     - earlier set points still pending
+   * - N + 1 and later
+     - pending set points ORed with those of the commit at N
+   * - after a cycle with ``osc_clk_en`` high, from N + 1 on
+     - zero, unless a further commit adds set points
+
+``osc_clk_en`` high in the commit cycle itself does not clear the new set
+points. The oscillator tracker runs on a gated clock, so its first edge at
+or after N + 1 is the one that samples the mask, and the mask stays up until
+that edge has passed. A commit that changes only ``COEF``, ``HYSTERESIS`` or
+``RATE_MARK`` of either bank, ``OSC_INTERVAL.MIN`` or ``MAX``, or nothing,
+adds no set point. Flags of set points at or above ``NUM_FSP`` are stored
+and read back but are masked out of the comparison, so changing them
+discards no run.
+
+The commit point includes an idle oscillator pipeline, which can delay a
+commit for as long as the pipeline is busy. The register block holds
+``COMMIT`` pending for as long as that takes and relies on no bound on it.
 
 Low-power and frequency-change controller
 -----------------------------------------
