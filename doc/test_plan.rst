@@ -1518,6 +1518,20 @@ Unit tests of the structure
        ``lowpower_active`` high with ``vref_clk_en`` low, saturates, and is
        cleared by any write, a count in the same cycle included. Command
        table and pattern writes are refused with ``CTRL.VREF_EN`` set.
+       The low-voltage registers are in the table too. A model kept from the
+       bus, ``safe_point`` and ``osc_clk_en`` predicts ``osc_bank_fsp`` and
+       ``osc_bank_change`` in every cycle of the run. Directed commits change
+       a flag, the K of a bank in use and of an unused bank (each bank),
+       ``COEF``, ``HYSTERESIS`` or ``RATE_MARK`` alone, nothing, values
+       written back, and flags of absent set points. They also place a
+       write in the cycle before the commit and in the commit cycle, add two
+       commits together, raise ``osc_clk_en`` in the commit cycle, hold the
+       mask for 1 to 12 cycles with ``osc_clk_en`` low, clear it with one
+       cycle high, and reset it. A random part writes the oscillator words
+       with ``safe_point`` and ``osc_clk_en`` random in every cycle. The run
+       fails unless a flag change, a K change of a used and of an unused bank
+       of each kind, an empty commit, a commit adding to a pending mask, a
+       held mask and a consumed one were all reached.
      - Registers
      - exists
    * - ``latency_timers`` (unit)
