@@ -618,8 +618,8 @@ module fmp_csr_shadow #(
       (lv_programmed & {`FMP_MAX_FSP{lv_scale_change}}) |
       (~lv_programmed & {`FMP_MAX_FSP{nominal_scale_change}}));
 
-  // The comparison is registered in every cycle and taken in the cycle after the commit, when it
-  // still holds the copies the commit loaded. The mask then shows with the new active copies.
+  // The comparison is registered in every cycle and used in the cycle after the commit, where it
+  // still holds what the commit compared, so the mask shows together with the new active copies.
   reg [`FMP_MAX_FSP-1:0] bank_concerned_reg;
   reg bank_commit_reg;
   reg [`FMP_MAX_FSP-1:0] bank_pending_reg;
