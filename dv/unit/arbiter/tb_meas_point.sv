@@ -460,6 +460,9 @@ module tb_meas_point;
     return text;
   endfunction
 
+  // an empty order, for windows that must run no measurement
+  int none[$];
+
   task automatic expect_order(input string name, input int expected[$], input bit one_window);
     bit same;
     same = (go_order.size() == expected.size());
@@ -527,7 +530,7 @@ module tb_meas_point;
     ctrlupd_window(40, acked);
     if (acked) fail("ctrlupd acknowledged with room for two of three due measurements");
     if (work_seen != 0) fail("ctrlupd_work with room for two of three due measurements");
-    expect_order("ctrlupd fitting two of three", {}, 1'b0);
+    expect_order("ctrlupd fitting two of three", none, 1'b0);
 
     // one that fits all three runs them in order in the same window
     cfg_tctrlupd_max = 16'(sum_three + 8);
@@ -546,7 +549,7 @@ module tb_meas_point;
     ctrlupd_window(40, acked);
     if (!acked) fail("ctrlupd not acknowledged for a dirty lane");
     if (lane_dirty != 0 || lane_inflight != 0) fail("lane not served in the ctrlupd window");
-    expect_order("ctrlupd batch then two of three", {}, 1'b0);
+    expect_order("ctrlupd batch then two of three", none, 1'b0);
     if (due != 3'b111) fail("due flags served without a measurement");
 
     // the same with room for the batch and the whole point
@@ -579,7 +582,7 @@ module tb_meas_point;
     phy_windows = 0;
     settle(300);
     if (phy_windows < 2) fail("measurement phyupd not raised again after an empty window");
-    expect_order("measurement window one cycle short", {}, 1'b0);
+    expect_order("measurement window one cycle short", none, 1'b0);
     cfg_tphyupd_window[MEAS_TYPE*`FMP_TIMER_W+:`FMP_TIMER_W] = 16'(sum_three + 1);
     wait (phy_state == PHY_IDLE);
     phy_windows = 0;
