@@ -18,8 +18,8 @@ is hand-written Verilog-2005 with a SystemVerilog testbench.
                   apply batch  measure  train                                    |
                         v          v      v                                      |
   code bus <---- fmp_code_file <-- deltas, words -- fmp_rdc_tracker  fmp_osc_tracker  fmp_train_seq
-                 (pending/active RAMs,                  (gated clocks)               |
-                  update queue)                          ^ routed read data          |
+                 (pending/active RAMs,              fmp_vref_tracker (gated clocks)  |
+                  update queue)      fmp_vref_hold (always on)  ^ routed read data   |
   command injection <-------------------- fmp_cmd_inject (command table, tags) <---+
   command monitor, read return ---------> fmp_cmd_inject
 ```
@@ -47,7 +47,17 @@ is hand-written Verilog-2005 with a SystemVerilog testbench.
   target set point streamed to the PHY and the active copy in one pass,
   refusal of unmapped and untrained set points, a training set-point switch
   before initialization ends.
-- Clock gating of both trackers and the training sequencer: each unit drains
+- Read VREF tracker that keeps each lane's read VREF (BYTE code 5) at the
+  vertical center of its read eye: vertical-monitor reads flagged in the
+  command table and at the port (`m_cmd_vertical`), a vote per lane over
+  every bit and beat of a clean measurement, a one-code step at the
+  threshold, a hold per lane on the always-on side that ends only when the
+  step has reached the PHY or is dropped, clamped, overwritten or made
+  void by a set-point change or a new enable, and an interval that adapts
+  on the lanes not on hold.
+- Measurements of one due point (read-center, oscillator, read VREF) started
+  in a window only as a whole, so one due point costs one window.
+- Clock gating of the three trackers and the training sequencer: each unit drains
   its pipeline and deltas before its clock stops for a residency, and the
   events meant for it are held until it runs again.
 - Code file with pending and active copies per set point in RAM macros, a
@@ -72,7 +82,7 @@ is hand-written Verilog-2005 with a SystemVerilog testbench.
   with a restore step that leaves no sweep code behind, results per set
   point, a flag for a DRAM VREF left unknown by a lost window, and a bound on
   the wait of a training start (`ERR_STATUS.TRAIN_WAIT`).
-- A `test_enable` input that forces the three clock gates on for scan; it must
+- A `test_enable` input that forces the four clock gates on for scan; it must
   be low in functional mode.
 
 ## Builds
