@@ -1725,13 +1725,35 @@ other input free.
        no go rising for a tracker or the sequencer still busy, nor for a
        tracker while the sequencer is busy; a measurement
        phyupd only with ``hard_age`` high, a phymstr only with it or an
-       escalation, a code-batch phyupd only with it or a refresh. Two lanes,
-       one rank, the ctrlupd window and cut assumed only with its
-       acknowledge high, and a low-power request counted in ``ctrl_request``
-       unless ``hard_age`` is high.
+       escalation, a code-batch phyupd only with it or a refresh. The whole
+       due point, against a model that registers the point over the free
+       trackers one cycle ahead: the first measurement of a window is the
+       first ready tracker of that point and follows a decision cycle in
+       which the scheduler's ``need_sum`` was at most the cycles left; each
+       further tracker of the point starts in the cycle after the one before
+       ends, while the window is open, not closed or released, has more than
+       ``FMP_RELEASE_MARGIN + 4`` cycles left and meets no frequency change;
+       no tracker outside the point starts in its window. Two lanes, one
+       rank, the ctrlupd window and cut assumed only with its acknowledge
+       high, and a low-power request counted in ``ctrl_request`` unless
+       ``hard_age`` is high.
      - proved unbounded (PDR), BMC to depth 30, covers of a measurement
        phyupd and of a training phymstr raised over a refused low-power
-       request reached by depth 5
+       request reached by depth 5, and of a ctrlupd window that runs all
+       three measurements of one point
+   * - ``fmp_meas_sched.sby``
+     - the scheduler alone, two ranks, every input free except that the
+       start comes outside the measurement phase: ``need_sum`` equal in
+       every cycle to the sum of the needs (``NUM_RANKS * LENGTH + 12`` for
+       the read-center and VREF slots, ``osc_meas_need + 12``) of the trackers
+       that were due, not busy and not settling in the cycle before, each
+       need taken from the configuration of the cycle before that;
+       ``need_valid`` and the ready flags as the model has them; ``point_go``
+       outside initialization only with a ready tracker of the point and the
+       sum within the cycles left; one go rising at a time and only in the
+       measurement phase.
+     - proved unbounded (PDR), BMC to depth 10, a point of all three
+       measurements that fits reached
 
 The sequencer's clock (``u_seq_clock_gate``) runs while ``train_busy``,
 ``train_drain_busy`` or ``train_wake`` is high, so the ``START`` pulse and an

@@ -17,12 +17,14 @@ module fmp_upd_arbiter_props #(
     input logic cfg_phymstr_esc_en,
     input logic cfg_refresh_align_en,
     input logic [`FMP_SEQ_LEN_W-1:0] cfg_rdc_len,
+    input logic [`FMP_SEQ_LEN_W-1:0] cfg_vref_len,
     input logic [NUM_LANES-1:0] lane_dirty,
     input logic [NUM_LANES-1:0] lane_inflight,
     input logic [NUM_LANES*`FMP_AGE_W-1:0] lane_age,
     input logic [NUM_LANES-1:0] lane_at_max,
     input logic rdc_due,
     input logic osc_due,
+    input logic vref_due,
     input logic [`FMP_AGE_W-1:0] meas_age,
     input logic [`FMP_TIMER_W-1:0] osc_meas_need,
     input logic refresh_seen,
@@ -33,6 +35,10 @@ module fmp_upd_arbiter_props #(
     input logic rdc_seq_ok,
     input logic rdc_seq_refused,
     input logic osc_meas_end,
+    input logic vref_meas_end,
+    input logic vref_seq_done,
+    input logic vref_seq_ok,
+    input logic vref_seq_refused,
     input logic train_req,
     input logic train_end,
     input logic upd_busy,
@@ -66,6 +72,7 @@ module fmp_upd_arbiter_props #(
   logic meas_grant;
   logic rdc_meas_go;
   logic osc_meas_go;
+  logic vref_meas_go;
   logic upd_start;
   logic [`FMP_PHYUPD_TYPE_W-1:0] upd_type;
   logic mstr_start;
@@ -100,12 +107,14 @@ module fmp_upd_arbiter_props #(
       .cfg_phymstr_esc_en(cfg_phymstr_esc_en),
       .cfg_refresh_align_en(cfg_refresh_align_en),
       .cfg_rdc_len(cfg_rdc_len),
+      .cfg_vref_len(cfg_vref_len),
       .lane_dirty(lane_dirty),
       .lane_inflight(lane_inflight),
       .lane_age(lane_age),
       .lane_at_max(lane_at_max),
       .rdc_due(rdc_due),
       .osc_due(osc_due),
+      .vref_due(vref_due),
       .meas_age(meas_age),
       .osc_meas_need(osc_meas_need),
       .refresh_seen(refresh_seen),
@@ -123,6 +132,11 @@ module fmp_upd_arbiter_props #(
       .rdc_seq_refused(rdc_seq_refused),
       .osc_meas_go(osc_meas_go),
       .osc_meas_end(osc_meas_end),
+      .vref_meas_go(vref_meas_go),
+      .vref_meas_end(vref_meas_end),
+      .vref_seq_done(vref_seq_done),
+      .vref_seq_ok(vref_seq_ok),
+      .vref_seq_refused(vref_seq_refused),
       .train_req(train_req),
       .train_go(train_go),
       .train_end(train_end),
@@ -253,7 +267,7 @@ module fmp_upd_arbiter_props #(
     if (started) assert (!train_go || (owner == `FMP_OWNER_PHYMSTR && phy_win_open) || init_train);
   end
   always @(posedge clk) begin
-    if (started) assert (!train_go || (!batch_start && !rdc_meas_go && !osc_meas_go));
+    if (started) assert (!train_go || (!batch_start && !rdc_meas_go && !osc_meas_go && !vref_meas_go));
   end
 
   // a frequency change starts no work in an open PHY or ctrlupd window
@@ -271,15 +285,18 @@ module fmp_upd_arbiter_props #(
   logic meas_room_q;
   logic rdc_go_q;
   logic osc_go_q;
+  logic vref_go_q;
+  wire go_rise_any = (rdc_meas_go && !rdc_go_q) || (osc_meas_go && !osc_go_q) || (vref_meas_go && !vref_go_q);
 
   always @(posedge clk) begin
     meas_room_q <= meas_room;
     rdc_go_q <= rdc_meas_go;
     osc_go_q <= osc_meas_go;
+    vref_go_q <= vref_meas_go;
   end
 
   always @(posedge clk) begin
-    if (running) assert (!((rdc_meas_go && !rdc_go_q) || (osc_meas_go && !osc_go_q)) || meas_room_q);
+    if (running) assert (!go_rise_any || meas_room_q);
   end
 
   // owner cycle rule: NONE in the cycle after a handshake's last owned
@@ -312,12 +329,14 @@ module fmp_upd_arbiter_props #(
   // no go reaches a tracker or the sequencer still busy from an earlier window
   logic rdc_busy_q;
   logic osc_busy_q;
+  logic vref_busy_q;
   logic train_busy_q;
   logic train_go_q;
 
   always @(posedge clk) begin
     rdc_busy_q <= rst_n && !rdc_meas_end && (rdc_busy_q || rdc_meas_go);
     osc_busy_q <= rst_n && !osc_meas_end && (osc_busy_q || osc_meas_go);
+    vref_busy_q <= rst_n && !vref_meas_end && (vref_busy_q || vref_meas_go);
     train_busy_q <= rst_n && !train_end && (train_busy_q || train_go);
     train_go_q <= train_go;
   end
@@ -329,11 +348,14 @@ module fmp_upd_arbiter_props #(
     if (running) assert (!(osc_meas_go && !osc_go_q) || !osc_busy_q);
   end
   always @(posedge clk) begin
+    if (running) assert (!(vref_meas_go && !vref_go_q) || !vref_busy_q);
+  end
+  always @(posedge clk) begin
     if (running) assert (!(train_go && !train_go_q) || !train_busy_q);
   end
   // nor a tracker go while the sequencer is still busy
   always @(posedge clk) begin
-    if (running) assert (!((rdc_meas_go && !rdc_go_q) || (osc_meas_go && !osc_go_q)) || !train_busy_q);
+    if (running) assert (!go_rise_any || !train_busy_q);
   end
 
   // one window event per ctrlupd window, in the cycle after it opens
@@ -365,8 +387,7 @@ module fmp_upd_arbiter_props #(
 
   always @(posedge clk) begin
     if (running)
-      assert (!(batch_start || (rdc_meas_go && !rdc_go_q) || (osc_meas_go && !osc_go_q)
-        || (train_go && !train_go_q)) || batch_age_q == 3'd7);
+      assert (!(batch_start || go_rise_any || (train_go && !train_go_q)) || batch_age_q == 3'd7);
   end
 
   // hard-age rule: a measurement phyupd and a training phymstr rise only
@@ -405,6 +426,117 @@ module fmp_upd_arbiter_props #(
   end
   always @(posedge clk) begin
     if (running) cover (lp_refused_q && lp_request && mstr_start && train_req && !esc_q);
+  end
+
+  // whole due point. The model registers the point over the free trackers
+  // one cycle ahead, as the scheduler does; that its registered sum is the
+  // sum of the point's needs is proved in the scheduler's own job.
+  localparam SUM_W = `FMP_TIMER_W + 3;
+  wire [2:0] due_now = {vref_due, osc_due, rdc_due};
+  wire [2:0] end_now = {vref_meas_end, osc_meas_end, rdc_meas_end};
+  wire [2:0] busy_now = {vref_busy_q, osc_busy_q, rdc_busy_q};
+  wire [2:0] go_rise = {vref_meas_go && !vref_go_q, osc_meas_go && !osc_go_q, rdc_meas_go && !rdc_go_q};
+  logic [2:0] quiet_q[0:2];
+  logic [2:0] point_q;
+  wire [2:0] free_now = due_now & ~busy_now
+      & {quiet_q[2] == 3'd0, quiet_q[1] == 3'd0, quiet_q[0] == 3'd0};
+  wire [2:0] ready_now = free_now & {3{!(train_busy_q && !train_end)}};
+  wire [2:0] point_ready = ready_now & point_q;
+  wire [2:0] point_first = point_ready & (~point_ready + 3'd1);
+  wire [SUM_W-1:0] remaining_now = {3'b000, ctrlupd_grant ? ctrlupd_remaining : phy_win_remaining};
+
+  always @(posedge clk) begin
+    for (int t = 0; t < 3; t++) begin
+      if (!rst_n) quiet_q[t] <= 3'd0;
+      else if (end_now[t]) quiet_q[t] <= 3'd4;
+      else if (quiet_q[t] != 3'd0) quiet_q[t] <= quiet_q[t] - 1'b1;
+    end
+    point_q <= rst_n ? free_now : 3'b000;
+  end
+
+  // the first measurement of a window starts only when the registered sum of
+  // the due point fits the remaining window, and it is the first tracker of
+  // that point
+  logic [`FMP_OWNER_W-1:0] point_owner_q;
+  logic point_started_q;
+  logic [2:0] owed_q;
+  logic [2:0] running_q;
+  logic [2:0] ran_q;
+  logic begin_past;
+  logic [2:0] point_ready_past;
+  logic [2:0] point_first_past;
+  logic closed_q;
+  wire same_window = (owner == point_owner_q);
+  wire window_start = running && same_window && !point_started_q && (owner != `FMP_OWNER_FREQ) && (|go_rise);
+  wire point_started_now = point_started_q || window_start;
+  wire [2:0] owed_now = window_start ? (point_ready_past & ~go_rise) : (owed_q & ~go_rise);
+  wire [2:0] running_now = (point_started_now && (|go_rise)) ? go_rise : running_q;
+
+  // once a point has started, each of its trackers follows in the cycle
+  // after the one before ends, unless the window is closed, lost or has no
+  // budget left
+  wire [2:0] waiting = owed_now & ready_now;
+  wire running_end = point_started_now && (|(running_now & end_now));
+  wire follow_due = running && same_window && running_end && (|waiting)
+      && !closed_q && !freq_claim && !win_release && !ctrlupd_release
+      && ((owner_phy && phy_win_open) || (ctrlupd_grant && ctrlupd_win_open))
+      && (remaining_now > ROOM_LEFT);
+
+  always @(posedge clk) begin
+    begin_past <= u_upd_arbiter.meas_begin;
+    point_ready_past <= point_ready;
+    point_first_past <= point_first;
+    point_owner_q <= owner;
+    if (!rst_n || !same_window) begin
+      point_started_q <= 1'b0;
+      owed_q <= 3'b000;
+      running_q <= 3'b000;
+      ran_q <= 3'b000;
+      closed_q <= 1'b0;
+    end else begin
+      if (win_close) closed_q <= 1'b1;
+      ran_q <= ran_q | go_rise;
+      point_started_q <= point_started_now;
+      if (point_started_now) begin
+        owed_q <= owed_now;
+        running_q <= running_end ? 3'b000 : running_now;
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (window_start) assert (begin_past);
+  end
+  always @(posedge clk) begin
+    if (running && rst_n && u_upd_arbiter.meas_begin && (u_upd_arbiter.owner_reg != `FMP_OWNER_FREQ))
+      assert (u_upd_arbiter.need_sum <= {3'b000, u_upd_arbiter.owner_remaining});
+  end
+  always @(posedge clk) begin
+    if (window_start) assert (go_rise == point_first_past);
+  end
+
+  logic follow_due_q;
+  logic [2:0] follow_which_q;
+
+  always @(posedge clk) begin
+    follow_due_q <= rst_n && follow_due;
+    follow_which_q <= waiting & (~waiting + 3'd1);
+  end
+
+  always @(posedge clk) begin
+    if (running && rst_n && follow_due_q && same_window) assert (go_rise == follow_which_q);
+  end
+
+  // and no tracker outside the point starts in its window
+  always @(posedge clk) begin
+    if (running && same_window && point_started_q && (owner != `FMP_OWNER_FREQ))
+      assert ((go_rise & ~owed_q) == 3'b000);
+  end
+
+  // a window that runs all three measurements of one due point
+  always @(posedge clk) begin
+    if (running) cover (point_started_q && same_window && ran_q == 3'b011 && go_rise == 3'b100
+      && (owner == `FMP_OWNER_CTRLUPD));
   end
 
   // releases go to the owner's engine only

@@ -1,0 +1,25 @@
+[tasks]
+prove
+bmc
+cover
+
+[options]
+prove: mode prove
+bmc: mode bmc
+bmc: depth 10
+cover: mode cover
+cover: depth 12
+
+[engines]
+prove: abc pdr
+bmc: smtbmc yices
+cover: smtbmc yices
+
+[script]
+read_slang -I. fmp_meas_sched.v fmp_meas_sched_props.sv --top fmp_meas_sched_props
+prep -top fmp_meas_sched_props
+
+[files]
+../rtl/fmp_defs.vh
+../rtl/fmp_meas_sched.v
+fmp_meas_sched_props.sv
