@@ -248,9 +248,8 @@ A window's work runs in a fixed order: the code batch (if the window allows
 code changes and the window kind carries codes), then training (phymstr and
 initialization only, while ``train_req`` is high), then the measurements of
 the due point (if the window allows DRAM commands and carries measurements),
-then release. A
-code-batch phyupd carries codes only and a measurement phyupd carries
-measurements only. ctrlupd windows carry codes and measurements, and phymstr
+then release. A code-batch phyupd carries codes only and a measurement phyupd
+carries measurements only. ctrlupd windows carry codes and measurements, and phymstr
 windows carry all three. During initialization the loop streams the dirty
 lanes, then runs training, then the due measurements, and starts over when a
 lane turns dirty again. Training is skipped in a window whose batch ran out of
@@ -267,11 +266,11 @@ measurement of the point follows. A measurement follows only while its
 tracker is ready and the window still has budget, so a window whose budget
 has run out is not held for one. The tracker's own drain and vote update then
 run while the handshake closes. After an oscillator measurement or training
-the release waits for the unit's end pulse while the window is open. Once the handshake
-has ended, the owner returns to NONE even if a unit is still finishing. The
-unit stays busy from its go to its end pulse (and a tracker for four cycles
-more, while it settles), and no go reaches a busy unit, so the next window
-skips its measurement or training until the unit is free.
+the release waits for the unit's end pulse while the window is open. Once the
+handshake has ended, the owner returns to NONE even if a unit is still
+finishing. The unit stays busy from its go to its end pulse (and a tracker
+for four cycles more, while it settles), and no go reaches a busy unit, so
+the next window skips its measurement or training until the unit is free.
 
 Due points. ``fmp_meas_sched`` starts the measurements that are due
 together only as a whole, so that one due point costs one window. It takes
@@ -1737,10 +1736,10 @@ other input free.
        rank, the ctrlupd window and cut assumed only with its acknowledge
        high, and a low-power request counted in ``ctrl_request`` unless
        ``hard_age`` is high.
-     - proved unbounded (PDR), BMC to depth 30, covers of a measurement
-       phyupd and of a training phymstr raised over a refused low-power
-       request reached by depth 5, and of a ctrlupd window that runs all
-       three measurements of one point
+     - proved unbounded (PDR), BMC to depth 30 (Boolector), covers of a
+       measurement phyupd and of a training phymstr raised over a refused
+       low-power request reached by depth 5, and of a ctrlupd window that
+       runs all three measurements of one point by depth 7
    * - ``fmp_meas_sched.sby``
      - the scheduler alone, two ranks, every input free except that the
        start comes outside the measurement phase: ``need_sum`` equal in
@@ -1752,8 +1751,8 @@ other input free.
        outside initialization only with a ready tracker of the point and the
        sum within the cycles left; one go rising at a time and only in the
        measurement phase.
-     - proved unbounded (PDR), BMC to depth 10, a point of all three
-       measurements that fits reached
+     - proved unbounded (PDR), BMC to depth 20 (Boolector), a point of all
+       three measurements that fits reached by depth 4
 
 The sequencer's clock (``u_seq_clock_gate``) runs while ``train_busy``,
 ``train_drain_busy`` or ``train_wake`` is high, so the ``START`` pulse and an

@@ -6,13 +6,13 @@ cover
 [options]
 prove: mode prove
 bmc: mode bmc
-bmc: depth 10
+bmc: depth 20
 cover: mode cover
 cover: depth 12
 
 [engines]
 prove: abc pdr
-bmc: smtbmc yices
+bmc: smtbmc boolector
 cover: smtbmc yices
 
 [script]

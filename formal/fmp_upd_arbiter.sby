@@ -12,7 +12,7 @@ cover: depth 16
 
 [engines]
 prove: abc pdr
-bmc: smtbmc yices
+bmc: smtbmc boolector
 cover: smtbmc yices
 
 [script]
