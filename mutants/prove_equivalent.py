@@ -29,7 +29,7 @@ ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 UNIT_FILES = {
     "code_file": ("fmp_code_file", ["rtl/fmp_ram_sp.v", "rtl/fmp_delta_queue.v", "rtl/fmp_code_stream.v",
                   "rtl/fmp_code_file.v"]),
-    "upd_arbiter": ("fmp_upd_arbiter", ["rtl/fmp_upd_policy.v", "rtl/fmp_upd_arbiter.v"]),
+    "upd_arbiter": ("fmp_upd_arbiter", ["rtl/fmp_upd_policy.v", "rtl/fmp_meas_sched.v", "rtl/fmp_upd_arbiter.v"]),
     "ctrlupd": ("fmp_ctrlupd", ["rtl/fmp_ctrlupd.v"]),
     "osc_tracker": ("fmp_osc_tracker", ["rtl/fmp_clock_gate.v", "rtl/fmp_osc_recip.v", "rtl/fmp_osc_filter.v",
                                         "rtl/fmp_osc_meas.v", "rtl/fmp_osc_need.v", "rtl/fmp_osc_tracker.v"]),
