@@ -248,9 +248,8 @@ A window's work runs in a fixed order: the code batch (if the window allows
 code changes and the window kind carries codes), then training (phymstr and
 initialization only, while ``train_req`` is high), then the measurements of
 the due point (if the window allows DRAM commands and carries measurements),
-then release. A
-code-batch phyupd carries codes only and a measurement phyupd carries
-measurements only. ctrlupd windows carry codes and measurements, and phymstr
+then release. A code-batch phyupd carries codes only and a measurement phyupd
+carries measurements only. ctrlupd windows carry codes and measurements, and phymstr
 windows carry all three. During initialization the loop streams the dirty
 lanes, then runs training, then the due measurements, and starts over when a
 lane turns dirty again. Training is skipped in a window whose batch ran out of
@@ -267,11 +266,11 @@ measurement of the point follows. A measurement follows only while its
 tracker is ready and the window still has budget, so a window whose budget
 has run out is not held for one. The tracker's own drain and vote update then
 run while the handshake closes. After an oscillator measurement or training
-the release waits for the unit's end pulse while the window is open. Once the handshake
-has ended, the owner returns to NONE even if a unit is still finishing. The
-unit stays busy from its go to its end pulse (and a tracker for four cycles
-more, while it settles), and no go reaches a busy unit, so the next window
-skips its measurement or training until the unit is free.
+the release waits for the unit's end pulse while the window is open. Once the
+handshake has ended, the owner returns to NONE even if a unit is still
+finishing. The unit stays busy from its go to its end pulse (and a tracker
+for four cycles more, while it settles), and no go reaches a busy unit, so
+the next window skips its measurement or training until the unit is free.
 
 Due points. ``fmp_meas_sched`` starts the measurements that are due
 together only as a whole, so that one due point costs one window. It takes
@@ -2004,13 +2003,35 @@ other input free.
        no go rising for a tracker or the sequencer still busy, nor for a
        tracker while the sequencer is busy; a measurement
        phyupd only with ``hard_age`` high, a phymstr only with it or an
-       escalation, a code-batch phyupd only with it or a refresh. Two lanes,
-       one rank, the ctrlupd window and cut assumed only with its
-       acknowledge high, and a low-power request counted in ``ctrl_request``
-       unless ``hard_age`` is high.
-     - proved unbounded (PDR), BMC to depth 30, covers of a measurement
-       phyupd and of a training phymstr raised over a refused low-power
-       request reached by depth 5
+       escalation, a code-batch phyupd only with it or a refresh. The whole
+       due point, against a model that registers the point over the free
+       trackers one cycle ahead: the first measurement of a window is the
+       first ready tracker of that point and follows a decision cycle in
+       which the scheduler's ``need_sum`` was at most the cycles left; each
+       further tracker of the point starts in the cycle after the one before
+       ends, while the window is open, not closed or released, has more than
+       ``FMP_RELEASE_MARGIN + 4`` cycles left and meets no frequency change;
+       no tracker outside the point starts in its window. Two lanes, one
+       rank, the ctrlupd window and cut assumed only with its acknowledge
+       high, and a low-power request counted in ``ctrl_request`` unless
+       ``hard_age`` is high.
+     - proved unbounded (PDR), BMC to depth 30 (Boolector), covers of a
+       measurement phyupd and of a training phymstr raised over a refused
+       low-power request reached by depth 5, and of a ctrlupd window that
+       runs all three measurements of one point by depth 7
+   * - ``fmp_meas_sched.sby``
+     - the scheduler alone, two ranks, every input free except that the
+       start comes outside the measurement phase: ``need_sum`` equal in
+       every cycle to the sum of the needs (``NUM_RANKS * LENGTH + 12`` for
+       the read-center and VREF slots, ``osc_meas_need + 12``) of the trackers
+       that were due, not busy and not settling in the cycle before, each
+       need taken from the configuration of the cycle before that;
+       ``need_valid`` and the ready flags as the model has them; ``point_go``
+       outside initialization only with a ready tracker of the point and the
+       sum within the cycles left; one go rising at a time and only in the
+       measurement phase.
+     - proved unbounded (PDR), BMC to depth 20 (Boolector), a point of all
+       three measurements that fits reached by depth 4
 
 The sequencer's clock (``u_seq_clock_gate``) runs while ``train_busy``,
 ``train_drain_busy`` or ``train_wake`` is high, so the ``START`` pulse and an
