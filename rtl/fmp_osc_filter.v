@@ -6,8 +6,9 @@ module fmp_osc_filter #(
     input wire clk,
     input wire rst_n,
 
-    input wire [15:0] cfg_osc_coef,
-    input wire [ 7:0] cfg_osc_hysteresis,
+    // held for the whole walk
+    input wire [15:0] coef,
+    input wire [ 7:0] hysteresis,
 
     // drops every entry in the pipeline
     input wire flush,
@@ -92,14 +93,7 @@ module fmp_osc_filter #(
   end
 
   // stage 2: signed product, kept from bit 16 up, which is the arithmetic shift
-  // the coefficient is registered here so that the product starts at a local flop
-  reg [15:0] coef_reg;
-
-  always @(posedge clk) begin
-    coef_reg <= cfg_osc_coef;
-  end
-
-  wire signed [16:0] coef_signed = $signed({1'b0, coef_reg});
+  wire signed [16:0] coef_signed = $signed({1'b0, coef});
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [PRODUCT_W-1:0] product = diff1_reg * coef_signed;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -138,8 +132,8 @@ module fmp_osc_filter #(
   end
 
   // stage 5: hysteresis and step per lane against its own reference
-  wire [DIST_W-1:0] threshold = (cfg_osc_hysteresis == 8'd0) ? {{(DIST_W - 1) {1'b0}}, 1'b1} :
-      {{(DIST_W - 8) {1'b0}}, cfg_osc_hysteresis};
+  wire [DIST_W-1:0] threshold = (hysteresis == 8'd0) ? {{(DIST_W - 1) {1'b0}}, 1'b1} :
+      {{(DIST_W - 8) {1'b0}}, hysteresis};
 
   reg [1:0] send5_next;
   reg [2*`FMP_DELTA_W-1:0] step5_next;

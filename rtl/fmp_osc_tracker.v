@@ -20,6 +20,17 @@ module fmp_osc_tracker #(
     input wire [`FMP_INTERVAL_EXP_W-1:0] cfg_osc_int_min,
     input wire [`FMP_INTERVAL_EXP_W-1:0] cfg_osc_int_max,
     input wire [15:0] cfg_osc_rate_mark,
+    input wire [`FMP_MAX_FSP-1:0] cfg_osc_lv_fsp,
+    input wire [31:0] cfg_osc_lv_scale,
+    input wire [15:0] cfg_osc_lv_coef,
+    input wire [7:0] cfg_osc_lv_hysteresis,
+    input wire [15:0] cfg_osc_lv_rate_mark,
+    // set points invalidated by a commit, held until this clock runs
+    input wire bank_change,
+    // the small build has no entries for the upper two set points
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [`FMP_MAX_FSP-1:0] bank_fsp,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [`FMP_SEQ_LEN_W-1:0] cfg_start_len,
     input wire [`FMP_SEQ_LEN_W-1:0] cfg_read_len,
     input wire [`FMP_FSP_W-1:0] cur_fsp,
@@ -32,6 +43,7 @@ module fmp_osc_tracker #(
     output wire [`FMP_TIMER_W-1:0] meas_need,
     output wire busy,
     output wire drain_busy,
+    output wire pipe_idle,
 
     input wire meas_discard,
     input wire lowpower_active,
@@ -107,7 +119,7 @@ module fmp_osc_tracker #(
   wire [`FMP_TIMER_W-1:0] run_wait;
   wire run_waiting = (run_wait != {`FMP_TIMER_W{1'b0}});
   wire lowpower_entry = lowpower_active & ~lowpower_seen_reg;
-  wire discard = meas_discard | lowpower_entry;
+  wire discard = meas_discard | lowpower_entry | bank_change;
   wire clear_all = ~cfg_osc_en & ~meas_active;
 
   always @(posedge clk) begin
@@ -193,6 +205,8 @@ module fmp_osc_tracker #(
       .run_wait(run_wait)
   );
 
+  // a pending bank change discards the run at this clock's next edge, so the
+  // need already counts a fresh run while the clock is stopped
   fmp_osc_need #(
       .NUM_RANKS(NUM_RANKS)
   ) u_need (
@@ -201,12 +215,38 @@ module fmp_osc_tracker #(
       .cfg_osc_run(cfg_osc_run),
       .cfg_start_len(cfg_start_len),
       .cfg_read_len(cfg_read_len),
-      .run_open(run_open),
+      .run_open(run_open & ~bank_change),
       .run_wait(run_wait),
       .meas_need(meas_need)
   );
 
   assign seq_req_operand = {`FMP_OPERAND_W{1'b0}};
+
+  // bank operands, taken when a measurement starts and held through its walk
+  wire bank_hold = meas_active | stage_full;
+  reg bank_lv_reg;
+  reg [`FMP_OSC_SCALE_W-1:0] scale_reg;
+  reg [15:0] coef_reg;
+  reg [7:0] hysteresis_reg;
+  reg [15:0] rate_mark_reg;
+  wire current_lv = cfg_osc_lv_fsp[cur_fsp];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      bank_lv_reg <= 1'b0;
+    end else if (!bank_hold) begin
+      bank_lv_reg <= current_lv;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!bank_hold) begin
+      scale_reg <= current_lv ? cfg_osc_lv_scale : cfg_osc_scale;
+      coef_reg <= current_lv ? cfg_osc_lv_coef : cfg_osc_coef;
+      hysteresis_reg <= current_lv ? cfg_osc_lv_hysteresis : cfg_osc_hysteresis;
+      rate_mark_reg <= current_lv ? cfg_osc_lv_rate_mark : cfg_osc_rate_mark;
+    end
+  end
 
   // walk over the staged pairs, one reciprocal at a time
   reg walk_active_reg;
@@ -282,7 +322,7 @@ module fmp_osc_tracker #(
       .clk(clk),
       .rst_n(rst_n),
       .start(recip_start),
-      .scale(cfg_osc_scale),
+      .scale(scale_reg),
       .count(stage_count_space[walk_pair*COUNT_W+:COUNT_W]),
       .busy(recip_busy),
       .done(recip_done),
@@ -328,8 +368,8 @@ module fmp_osc_tracker #(
   ) u_filter (
       .clk(clk),
       .rst_n(rst_n),
-      .cfg_osc_coef(cfg_osc_coef),
-      .cfg_osc_hysteresis(cfg_osc_hysteresis),
+      .coef(coef_reg),
+      .hysteresis(hysteresis_reg),
       .flush(clear_all),
       .in_valid(recip_done),
       .in_pair(divide_pair_reg),
@@ -382,11 +422,12 @@ module fmp_osc_tracker #(
       localparam [`FMP_FSP_W-1:0] FSP_ID = ENTRY_FSP[`FMP_FSP_W-1:0];
       localparam [PAIR_W-1:0] PAIR_ID = ENTRY_PAIR[PAIR_W-1:0];
       wire write = write_back && (walk_fsp_reg == FSP_ID) && (out_pair == PAIR_ID);
+      wire invalid_bank = bank_change && bank_fsp[ENTRY_FSP];
       reg loaded_reg;
       reg [DELAY_W-1:0] filter_reg;
 
       always @(posedge clk) begin
-        if (!rst_n || clear_all || invalid_pair[ENTRY_PAIR]) begin
+        if (!rst_n || clear_all || invalid_pair[ENTRY_PAIR] || invalid_bank) begin
           loaded_reg <= 1'b0;
         end else if (write) begin
           loaded_reg <= 1'b1;
@@ -445,7 +486,9 @@ module fmp_osc_tracker #(
     end
   end
 
-  reg [EXP_W-1:0] interval_reg;
+  // interval exponent per bank; the current set point's bank gives the one in use
+  reg [EXP_W-1:0] interval_nominal_reg;
+  reg [EXP_W-1:0] interval_lv_reg;
 
   function [EXP_W-1:0] clamp_exp;
     input [EXP_W-1:0] value;
@@ -458,21 +501,27 @@ module fmp_osc_tracker #(
     end
   endfunction
 
-  assign interval_exp = clamp_exp(interval_reg, cfg_osc_int_min, cfg_osc_int_max);
+  assign interval_exp = clamp_exp(current_lv ? interval_lv_reg : interval_nominal_reg, cfg_osc_int_min,
+                                  cfg_osc_int_max);
 
-  wire [EXP_W-1:0] exp_down = (interval_exp == {EXP_W{1'b0}}) ? {EXP_W{1'b0}} : interval_exp - 1'b1;
-  wire [EXP_W-1:0] exp_up = (interval_exp == {EXP_W{1'b1}}) ? {EXP_W{1'b1}} : interval_exp + 1'b1;
-  wire rate_high = (walk_change_reg > cfg_osc_rate_mark);
-  wire rate_low = ({walk_change_reg, 2'b00} <= {2'b00, cfg_osc_rate_mark});
+  wire [EXP_W-1:0] walk_exp = clamp_exp(bank_lv_reg ? interval_lv_reg : interval_nominal_reg, cfg_osc_int_min,
+                                        cfg_osc_int_max);
+  wire [EXP_W-1:0] exp_down = (walk_exp == {EXP_W{1'b0}}) ? {EXP_W{1'b0}} : walk_exp - 1'b1;
+  wire [EXP_W-1:0] exp_up = (walk_exp == {EXP_W{1'b1}}) ? {EXP_W{1'b1}} : walk_exp + 1'b1;
+  wire rate_high = (walk_change_reg > rate_mark_reg);
+  wire rate_low = ({walk_change_reg, 2'b00} <= {2'b00, rate_mark_reg});
+  wire rate_step = walk_end && walk_update_reg && (rate_high || rate_low);
+  wire [EXP_W-1:0] exp_new = clamp_exp(rate_high ? exp_down : exp_up, cfg_osc_int_min, cfg_osc_int_max);
 
   always @(posedge clk) begin
     if (!rst_n || clear_all) begin
-      interval_reg <= {EXP_W{1'b0}};
-    end else if (walk_end && walk_update_reg) begin
-      if (rate_high) begin
-        interval_reg <= clamp_exp(exp_down, cfg_osc_int_min, cfg_osc_int_max);
-      end else if (rate_low) begin
-        interval_reg <= clamp_exp(exp_up, cfg_osc_int_min, cfg_osc_int_max);
+      interval_nominal_reg <= {EXP_W{1'b0}};
+      interval_lv_reg <= {EXP_W{1'b0}};
+    end else if (rate_step) begin
+      if (bank_lv_reg) begin
+        interval_lv_reg <= exp_new;
+      end else begin
+        interval_nominal_reg <= exp_new;
       end
     end
   end
@@ -609,15 +658,22 @@ module fmp_osc_tracker #(
     {(`FMP_OSC_CODE * STEP_W) {1'b0}}
   };
 
-  // clock requests
+  // clock requests and the commit point
   reg busy_reg;
   reg drain_reg;
+  reg pipe_idle_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       busy_reg  <= 1'b0;
       drain_reg <= 1'b0;
+      pipe_idle_reg <= 1'b1;
     end else begin
+      // Registered, since work enters the pipeline only through a running
+      // measurement, which is counted here. The clock stops only with busy low,
+      // so the flop reads idle whenever the clock is stopped.
+      pipe_idle_reg <= !(meas_active || stage_full || walk_active_reg || recip_busy || filter_busy ||
+          pend_any || delta_valid_reg || out_any);
       drain_reg <= stage_full || walk_active_reg || recip_busy || filter_busy || pend_any ||
           delta_valid_reg;
       busy_reg <= meas_active || run_waiting || stage_full || walk_active_reg || recip_busy ||
@@ -626,6 +682,7 @@ module fmp_osc_tracker #(
   end
 
   assign busy = busy_reg;
+  assign pipe_idle = pipe_idle_reg;
   // a low-power entry must reach an open run before the clock stops
   assign drain_busy = drain_reg | (lowpower_entry & run_open);
 

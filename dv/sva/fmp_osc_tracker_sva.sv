@@ -25,11 +25,23 @@ module fmp_osc_tracker_sva #(
   input wire [`FMP_DELTA_VEC_W-1:0] delta_step,
   input wire recip_start,
   input wire recip_done,
-  input wire [`FMP_OSC_SCALE_W-1:0] cfg_osc_scale,
+  input wire [`FMP_OSC_SCALE_W-1:0] scale,
   input wire [`FMP_OSC_DELAY_W-1:0] recip_quotient,
   input wire [`FMP_OSC_COUNT_W-1:0] recip_count,
   input wire busy,
   input wire pipeline_busy,
+  input wire pipe_idle,
+  input wire meas_active,
+  input wire stage_full,
+  input wire walk_active,
+  input wire walk_start,
+  input wire bank_lv,
+  input wire recip_busy,
+  input wire filter_busy,
+  input wire pend_any,
+  input wire run_open,
+  input wire bank_change,
+  input wire current_lv,
   input wire [NUM_LANES-1:0] sent_lane,
   input wire delta_resp_valid,
   input wire [`FMP_SRC_W-1:0] delta_resp_source,
@@ -189,7 +201,7 @@ module fmp_osc_tracker_sva #(
     end else if (recip_start) begin
       taken_valid <= 1'b1;
       count_taken <= recip_count;
-      scale_taken <= cfg_osc_scale;
+      scale_taken <= scale;
     end else if (recip_done) begin
       taken_valid <= 1'b0;
     end
@@ -211,6 +223,39 @@ module fmp_osc_tracker_sva #(
   a_drain_busy :
   assert property (reset_seen && pipeline_busy |-> busy)
   else $error("pipeline busy while the tracker reports itself idle");
+
+  // commit point
+  logic pipe_work;
+
+  always_comb begin
+    pipe_work = stage_full || walk_active || recip_busy || filter_busy || pend_any || delta_valid ||
+        (sent_lane != '0);
+  end
+
+  a_pipe_idle :
+  assert property (reset_seen && pipe_idle |-> !pipe_work)
+  else $error("pipe_idle with counts or deltas in the pipeline");
+
+  // the clock runs while busy, so pipe_idle never stays low behind a stopped clock
+  a_pipe_idle_busy :
+  assert property (reset_seen && !pipe_idle |-> busy)
+  else $error("pipe_idle low while the tracker may stop its clock");
+
+  // a commit needs an idle pipeline, so a bank change never meets a walk
+  a_bank_change_idle :
+  assert property (reset_seen && bank_change |-> !pipe_work)
+  else $error("bank change while counts or deltas are in the pipeline");
+
+  a_operands_held :
+  assert property (reset_seen && walk_active |=> $stable(scale) && $stable(bank_lv))
+  else $error("bank operands changed during a walk");
+
+  c_bank_change_run :
+  cover property (reset_seen && bank_change && run_open);
+  c_walk_lv :
+  cover property (reset_seen && walk_start && bank_lv);
+  c_bank_switch :
+  cover property (reset_seen && current_lv != $past(current_lv) && !meas_active);
 
 endmodule
 
@@ -239,11 +284,23 @@ bind fmp_osc_tracker fmp_osc_tracker_sva #(
   .delta_step(delta_step),
   .recip_start(recip_start),
   .recip_done(recip_done),
-  .cfg_osc_scale(cfg_osc_scale),
+  .scale(scale_reg),
   .recip_quotient(recip_quotient),
   .recip_count(u_recip.count),
   .busy(busy),
   .pipeline_busy(drain_reg),
+  .pipe_idle(pipe_idle),
+  .meas_active(meas_active),
+  .stage_full(stage_full),
+  .walk_active(walk_active_reg),
+  .walk_start(walk_start),
+  .bank_lv(bank_lv_reg),
+  .recip_busy(recip_busy),
+  .filter_busy(filter_busy),
+  .pend_any(pend_any),
+  .run_open(run_open),
+  .bank_change(bank_change),
+  .current_lv(current_lv),
   .sent_lane(sent_lane),
   .delta_resp_valid(delta_resp_valid),
   .delta_resp_source(delta_resp_source),
