@@ -36,6 +36,11 @@ module tb_osc_tracker;
   logic [`FMP_INTERVAL_EXP_W-1:0] cfg_osc_int_min;
   logic [`FMP_INTERVAL_EXP_W-1:0] cfg_osc_int_max;
   logic [15:0] cfg_osc_rate_mark;
+  logic [`FMP_MAX_FSP-1:0] cfg_osc_lv_fsp;
+  logic [31:0] cfg_osc_lv_scale;
+  logic [15:0] cfg_osc_lv_coef;
+  logic [7:0] cfg_osc_lv_hysteresis;
+  logic [15:0] cfg_osc_lv_rate_mark;
   logic [15:0] cfg_start_len;
   logic [15:0] cfg_read_len;
   logic [`FMP_FSP_W-1:0] cur_fsp;
@@ -50,6 +55,7 @@ module tb_osc_tracker;
   wire [15:0] meas_need;
   wire busy;
   wire drain_busy;
+  wire pipe_idle;
   logic meas_discard;
   logic lowpower_active;
   logic word_set_valid;
@@ -94,6 +100,11 @@ module tb_osc_tracker;
     else en_seen <= cfg_osc_en | (en_seen & busy);
   end
 
+  // set points of a commit, pending until the tracker's clock runs, as the register block keeps them
+  logic [`FMP_MAX_FSP-1:0] bank_commit_mask;
+  logic [`FMP_MAX_FSP-1:0] bank_pending;
+  wire bank_change = (bank_pending != '0);
+
   wire clk_en = ~rst_n | due | meas_go | busy | drain_busy | meas_discard | word_set_valid |
       (delta_resp_valid & (delta_resp_source == `FMP_SRC_OSC)) | (en_seen & ~cfg_osc_en);
   wire gclk;
@@ -104,6 +115,11 @@ module tb_osc_tracker;
       .test_enable(1'b0),
       .gclk(gclk)
   );
+
+  always @(posedge clk) begin
+    if (!rst_n) bank_pending <= '0;
+    else bank_pending <= (clk_en ? '0 : bank_pending) | bank_commit_mask;
+  end
 
   fmp_osc_tracker #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -123,6 +139,13 @@ module tb_osc_tracker;
       .cfg_osc_int_min(cfg_osc_int_min),
       .cfg_osc_int_max(cfg_osc_int_max),
       .cfg_osc_rate_mark(cfg_osc_rate_mark),
+      .cfg_osc_lv_fsp(cfg_osc_lv_fsp),
+      .cfg_osc_lv_scale(cfg_osc_lv_scale),
+      .cfg_osc_lv_coef(cfg_osc_lv_coef),
+      .cfg_osc_lv_hysteresis(cfg_osc_lv_hysteresis),
+      .cfg_osc_lv_rate_mark(cfg_osc_lv_rate_mark),
+      .bank_change(bank_change),
+      .bank_fsp(bank_pending),
       .cfg_start_len(cfg_start_len),
       .cfg_read_len(cfg_read_len),
       .cur_fsp(cur_fsp),
@@ -134,6 +157,7 @@ module tb_osc_tracker;
       .meas_need(meas_need),
       .busy(busy),
       .drain_busy(drain_busy),
+      .pipe_idle(pipe_idle),
       .meas_discard(meas_discard),
       .lowpower_active(lowpower_active),
       .word_set_valid(word_set_valid),
@@ -182,7 +206,8 @@ module tb_osc_tracker;
   bit model_loaded[NUM_FSP][NUM_PAIRS];
   longint model_filter[NUM_FSP][NUM_PAIRS];
   longint model_ref[NUM_FSP][NUM_LANES];
-  int model_exp;
+  // interval exponent per bank, 0 nominal and 1 low-voltage
+  int model_exp[2];
   bit model_run_open;
   longint model_run_cycle;
   // limit mark per lane (1 at 255, -1 at 0, 0 none), cleared by a load of its pair
@@ -206,6 +231,8 @@ module tb_osc_tracker;
   int deltas_seen = 0;
   int loads = 0;
   int updates = 0;
+  int bank_loads[2] = '{0, 0};
+  int bank_updates[2] = '{0, 0};
   // the code file: write DQ byte code of every set point and lane, and the
   // direction of a lane's last clamp (1 up, -1 down, 0 none since)
   int code[NUM_FSP][NUM_LANES];
@@ -229,8 +256,31 @@ module tb_osc_tracker;
   int steady_windows = 0;
   int stale_rate = 10;
 
-  function automatic longint threshold();
-    return (cfg_osc_hysteresis == 0) ? 1 : longint'(cfg_osc_hysteresis);
+  // parameters of a set point's bank, as a measurement takes them at its start
+  typedef struct {
+    int lv;
+    longint scale;
+    longint coef;
+    longint hysteresis;
+    longint rate_mark;
+  } bank_t;
+
+  function automatic int lv_of(input int fsp);
+    return int'(cfg_osc_lv_fsp[fsp]);
+  endfunction
+
+  function automatic bank_t bank_of(input int fsp);
+    bank_t bank;
+    bank.lv = lv_of(fsp);
+    bank.scale = longint'(bank.lv ? cfg_osc_lv_scale : cfg_osc_scale);
+    bank.coef = longint'(bank.lv ? cfg_osc_lv_coef : cfg_osc_coef);
+    bank.hysteresis = longint'(bank.lv ? cfg_osc_lv_hysteresis : cfg_osc_hysteresis);
+    bank.rate_mark = longint'(bank.lv ? cfg_osc_lv_rate_mark : cfg_osc_rate_mark);
+    return bank;
+  endfunction
+
+  function automatic longint threshold(input bank_t bank);
+    return (bank.hysteresis == 0) ? 1 : bank.hysteresis;
   endfunction
 
   function automatic int clamp_interval(input int value);
@@ -247,12 +297,13 @@ module tb_osc_tracker;
     for (int f = 0; f < NUM_FSP; f++) begin
       for (int p = 0; p < NUM_PAIRS; p++) model_loaded[f][p] = 0;
     end
-    model_exp = 0;
+    model_exp[0] = 0;
+    model_exp[1] = 0;
     model_run_open = 0;
   endfunction
 
-  function automatic longint delay_of(input longint count);
-    longint quotient = longint'(cfg_osc_scale) / count;
+  function automatic longint delay_of(input longint scale, input longint count);
+    longint quotient = scale / count;
     if (quotient > 65535) begin
       saturated_delays++;
       return 65535;
@@ -271,14 +322,14 @@ module tb_osc_tracker;
   endfunction
 
   // one measurement's counts, in ascending pair order
-  function automatic void model_commit(input int fsp, input bit valid[NUM_PAIRS],
+  function automatic void model_commit(input int fsp, input bank_t bank, input bit valid[NUM_PAIRS],
                                        input longint count[NUM_PAIRS]);
     longint largest = 0;
     bit any_update = 0;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       longint delay;
       if (!valid[p]) continue;
-      delay = delay_of(count[p]);
+      delay = delay_of(bank.scale, count[p]);
       if (!model_loaded[fsp][p]) begin
         model_filter[fsp][p] = delay;
         if (verbose) $display("%0t load fsp %0d pair %0d count %0d delay %0d", $time, fsp, p, count[p], delay);
@@ -288,11 +339,12 @@ module tb_osc_tracker;
         end
         model_loaded[fsp][p] = 1;
         loads++;
+        bank_loads[bank.lv]++;
       end else begin
         longint old_filter = model_filter[fsp][p];
         longint change;
         model_filter[fsp][p] = old_filter +
-            shift_down(longint'(cfg_osc_coef) * (delay - old_filter));
+            shift_down(bank.coef * (delay - old_filter));
         if (model_filter[fsp][p] < 0 || model_filter[fsp][p] > 65535) fail("model filter out of range");
         change = model_filter[fsp][p] - old_filter;
         if (verbose) $display("%0t update fsp %0d pair %0d count %0d delay %0d filter %0d -> %0d refs %0d %0d", $time, fsp, p, count[p], delay, old_filter, model_filter[fsp][p], model_ref[fsp][2*p], model_ref[fsp][2*p+1]);
@@ -300,11 +352,12 @@ module tb_osc_tracker;
         if (change > largest) largest = change;
         any_update = 1;
         updates++;
+        bank_updates[bank.lv]++;
         for (int y = 0; y < 2; y++) begin
           int lane = 2 * p + y;
           longint distance = rounded(model_filter[fsp][p]) - model_ref[fsp][lane];
           longint size = (distance < 0) ? -distance : distance;
-          if (size >= threshold()) begin
+          if (size >= threshold(bank)) begin
             delta_t entry;
             int step;
             step = (distance > 7) ? 7 : (distance < -8) ? -8 : int'(distance);
@@ -316,17 +369,18 @@ module tb_osc_tracker;
             entry.fsp = fsp;
             entry.step = step;
             expected_delta[lane].push_back(entry);
+            if (verbose) $display("%0t expect lane %0d step %0d fsp %0d", $time, lane, step, fsp);
           end
         end
       end
     end
     if (any_update) begin
-      int used = clamp_interval(model_exp);
-      if (largest > longint'(cfg_osc_rate_mark)) begin
-        model_exp = clamp_interval(used - 1);
+      int used = clamp_interval(model_exp[bank.lv]);
+      if (largest > bank.rate_mark) begin
+        model_exp[bank.lv] = clamp_interval(used - 1);
         halvings++;
-      end else if (4 * largest <= longint'(cfg_osc_rate_mark)) begin
-        model_exp = clamp_interval(used + 1);
+      end else if (4 * largest <= bank.rate_mark) begin
+        model_exp[bank.lv] = clamp_interval(used + 1);
         doublings++;
       end
     end
@@ -489,6 +543,23 @@ module tb_osc_tracker;
   always @(negedge clk) begin
     if (rst_n && seq_req_valid && !meas_go) fail("sequence request outside a window");
     if (rst_n && seq_req_valid && seq_req_operand !== '0) fail("request with an operand");
+  end
+
+  // pipe_idle: never with a delta expected, presented or unanswered, and never low behind a stopped clock
+  int idle_with_run = 0;
+  int busy_cycles = 0;
+
+  always @(negedge clk) begin
+    if (rst_n) begin
+      bit deltas_due = (responses.size() != 0) || delta_valid;
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (expected_delta[lane].size() != 0) deltas_due = 1;
+      end
+      if (pipe_idle && deltas_due) fail($sformatf("pipe_idle with a delta expected or unanswered (%0d %0d)", responses.size(), delta_valid));
+      if (!pipe_idle && !clk_en) fail("pipe_idle low while the tracker's clock is stopped");
+      if (pipe_idle && model_run_open) idle_with_run++;
+      if (!pipe_idle) busy_cycles++;
+    end
   end
 
   // stimulus changes shortly after the edge, never at it
@@ -663,6 +734,7 @@ module tb_osc_tracker;
     int served_before = served_count;
     int need = model_need();
     int fsp;
+    bank_t bank;
     int parts[$];
     int chosen_part;
     int chosen_rank = $urandom_range(NUM_RANKS - 1);
@@ -687,6 +759,7 @@ module tb_osc_tracker;
 
     cur_fsp = (fixed_fsp >= 0) ? `FMP_FSP_W'(fixed_fsp) : `FMP_FSP_W'($urandom_range(NUM_FSP - 1));
     fsp = int'(cur_fsp);
+    bank = bank_of(fsp);
     // a short window stays short while an open run's wait counts down to the decision
     win_budget = (variant == WIN_SHORT) ? 16'(need - 6 - $urandom_range(need / 2)) :
         ($urandom_range(1) != 0) ? 16'hffff : 16'(need + $urandom_range(50));
@@ -737,7 +810,7 @@ module tb_osc_tracker;
             seq_refused = 1'b0;
             model_run_open = 0;
             wait_end(ends_before, 1, served_before);
-            if (commit_due) model_commit(fsp, stage_valid, stage_count);
+            if (commit_due) model_commit(fsp, bank, stage_valid, stage_count);
             meas_go = 1'b0;
             due = 1'b0;
             windows_served++;
@@ -761,7 +834,7 @@ module tb_osc_tracker;
           seq_refused = 1'b0;
           if (!first) model_run_open = 0;
           wait_end(ends_before, !first && (part == parts.size() - 1), served_before);
-          if (commit_due) model_commit(fsp, stage_valid, stage_count);
+          if (commit_due) model_commit(fsp, bank, stage_valid, stage_count);
           meas_go = 1'b0;
           due = (first || part != parts.size() - 1);
           return;
@@ -772,7 +845,7 @@ module tb_osc_tracker;
         if ((variant == WIN_FAIL || variant == WIN_DISCARD) && chosen) begin
           model_run_open = 0;
           wait_end(ends_before, 1, served_before);
-          if (commit_due) model_commit(fsp, stage_valid, stage_count);
+          if (commit_due) model_commit(fsp, bank, stage_valid, stage_count);
           meas_go = 1'b0;
           due = 1'b0;
           windows_served++;
@@ -789,7 +862,7 @@ module tb_osc_tracker;
         if (any_zero) begin
           model_run_open = 0;
           wait_end(ends_before, 1, served_before);
-          model_commit(fsp, stage_valid, stage_count);
+          model_commit(fsp, bank, stage_valid, stage_count);
           meas_go = 1'b0;
           due = 1'b0;
           windows_served++;
@@ -800,10 +873,19 @@ module tb_osc_tracker;
     model_run_open = 1;
     model_run_cycle = last_start;
     wait_end(ends_before, 1, served_before);
-    model_commit(fsp, stage_valid, stage_count);
+    model_commit(fsp, bank, stage_valid, stage_count);
     meas_go = 1'b0;
     due = 1'b0;
     windows_served++;
+  endtask
+
+  // the exponent of the current set point's bank
+  task automatic check_interval();
+    int lv = lv_of(int'(cur_fsp));
+    if (int'(interval_exp) != clamp_interval(model_exp[lv])) begin
+      fail($sformatf("interval %0d, expected %0d (bank %0d)", interval_exp, clamp_interval(model_exp[lv]), lv));
+      model_exp[lv] = int'(interval_exp);
+    end
   endtask
 
   // settle: every delta taken and answered, the pipeline empty
@@ -828,9 +910,14 @@ module tb_osc_tracker;
       end
     end
     tick(3);
-    if (int'(interval_exp) != clamp_interval(model_exp)) begin
-      fail($sformatf("interval %0d, expected %0d", interval_exp, clamp_interval(model_exp)));
-      model_exp = int'(interval_exp);
+    check_interval();
+    cycles = 0;
+    while (!pipe_idle) begin
+      tick();
+      if (++cycles > 8) begin
+        fail("pipe_idle low with the tracker drained");
+        break;
+      end
     end
   endtask
 
@@ -841,9 +928,9 @@ module tb_osc_tracker;
   endtask
 
   // every enabled channel and rank counts as if its delay were the given taps
-  task automatic set_delay(input int taps);
+  task automatic set_delay(input int fsp, input int taps);
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      for (int r = 0; r < NUM_RANKS; r++) base_count[c][r] = longint'(cfg_osc_scale) / (taps * 256);
+      for (int r = 0; r < NUM_RANKS; r++) base_count[c][r] = bank_of(fsp).scale / (taps * 256);
     end
   endtask
 
@@ -863,7 +950,7 @@ module tb_osc_tracker;
     for (int p = 0; p < NUM_PAIRS; p++) begin
       longint target;
       if (!cfg_ch_en[p/NUM_RANKS]) continue;
-      target = longint'(cfg_osc_scale) / base_count[p/NUM_RANKS][p%NUM_RANKS];
+      target = bank_of(fsp).scale / base_count[p/NUM_RANKS][p%NUM_RANKS];
       if (model_filter[fsp][p] > target + 64 || model_filter[fsp][p] < target - 64) return 0;
     end
     return 1;
@@ -887,6 +974,7 @@ module tb_osc_tracker;
     bit quiet_window;
     int limit = upper ? 255 : 0;
     int side = upper ? 1 : -1;
+    longint hysteresis;
     int clamps_before[NUM_LANES];
     int held_before[NUM_LANES];
     int deltas_before[NUM_LANES];
@@ -895,6 +983,7 @@ module tb_osc_tracker;
     bit marked[NUM_LANES];
     if (fixed_fsp < 0) fixed_fsp = $urandom_range(NUM_FSP - 1);
     fsp = fixed_fsp;
+    hysteresis = threshold(bank_of(fsp));
     quiet = 0;
     steady = 1;
     stale_rate = 0;
@@ -906,7 +995,7 @@ module tb_osc_tracker;
       code[fsp][2*p] = upper ? 250 : 5;
       code[fsp][2*p+1] = 128;
     end
-    set_delay(30);
+    set_delay(fsp, 30);
     hold_windows(2);
     for (int lane = 0; lane < NUM_LANES; lane++) offset[lane] = code[fsp][lane] - int'(model_ref[fsp][lane]);
 
@@ -916,7 +1005,7 @@ module tb_osc_tracker;
       held_before[lane] = lane_held[lane];
       marked[lane] = 0;
     end
-    set_delay(upper ? 60 : 12);
+    set_delay(fsp, upper ? 60 : 12);
     repeat (8) begin
       hold_windows(1);
       for (int lane = 0; lane < NUM_LANES; lane += 2) begin
@@ -964,7 +1053,7 @@ module tb_osc_tracker;
         int beyond;
         if (!cfg_ch_en[lane/(2*NUM_RANKS)]) continue;
         beyond = side * (offset[lane] + int'(rounded(model_filter[fsp][lane/2])) - limit);
-        if (beyond >= threshold() && lane_clamps[lane] != clamps_before[lane] + 1)
+        if (beyond >= hysteresis && lane_clamps[lane] != clamps_before[lane] + 1)
           fail($sformatf("set-point change: lane %0d clamped %0d times, expected once", lane,
                          lane_clamps[lane] - clamps_before[lane]));
       end
@@ -982,7 +1071,7 @@ module tb_osc_tracker;
       deltas_before[lane] = lane_deltas[lane];
       clamps_before[lane] = lane_clamps[lane];
     end
-    set_delay(upper ? 80 : 1);
+    set_delay(fsp, upper ? 80 : 1);
     windows = 0;
     do begin
       hold_windows(1);
@@ -1001,7 +1090,7 @@ module tb_osc_tracker;
     end
 
     // and back, until the filters have settled and a measurement sends no delta
-    set_delay(upper ? 10 : 40);
+    set_delay(fsp, upper ? 10 : 40);
     windows = 0;
     do begin
       int deltas_before = deltas_seen;
@@ -1012,7 +1101,7 @@ module tb_osc_tracker;
         int margin;
         if (!cfg_ch_en[lane/(2*NUM_RANKS)] || code[fsp][lane] != limit) continue;
         margin = side * (limit - offset[lane] - int'(rounded(model_filter[fsp][lane/2])));
-        if (margin >= threshold())
+        if (margin >= hysteresis)
           fail($sformatf("turn: lane %0d held at %0d with the filter %0d taps inside", lane, limit, margin));
       end
     end while (!(filters_settled(fsp) && quiet_window) && windows < 150);
@@ -1021,11 +1110,227 @@ module tb_osc_tracker;
       int expected;
       if (!cfg_ch_en[lane/(2*NUM_RANKS)]) continue;
       expected = offset[lane] + int'(rounded(model_filter[fsp][lane/2]));
-      if (code[fsp][lane] - expected >= threshold() || expected - code[fsp][lane] >= threshold())
+      if (code[fsp][lane] - expected >= hysteresis || expected - code[fsp][lane] >= hysteresis)
         fail($sformatf("clamp phase: lane %0d code %0d after the turn, expected %0d within %0d", lane,
-                       code[fsp][lane], expected, threshold() - 1));
+                       code[fsp][lane], expected, hysteresis - 1));
     end
     steady = 0;
+  endtask
+
+  // A commit of the bank registers at an idle pipeline, as the register block
+  // makes it: every set point whose flag changes, and every set point (by the
+  // new flags) of a bank whose K changes, is invalidated and the open run is
+  // discarded. Other changes invalidate nothing.
+  int csr_commits = 0;
+  int bank_invalidations = 0;
+  int gated_pending = 0;
+
+  task automatic csr_commit(input logic [`FMP_MAX_FSP-1:0] lv_fsp, input logic [31:0] scale,
+                            input logic [31:0] lv_scale, input bit retune);
+    logic [`FMP_MAX_FSP-1:0] concerned = '0;
+    int cycles = 0;
+    while (!pipe_idle) begin
+      tick();
+      if (++cycles > TIMEOUT) begin
+        fail("pipe_idle never rose for a commit");
+        break;
+      end
+    end
+    for (int f = 0; f < NUM_FSP; f++) begin
+      if (lv_fsp[f] != cfg_osc_lv_fsp[f]) concerned[f] = 1'b1;
+      if (lv_fsp[f] && lv_scale != cfg_osc_lv_scale) concerned[f] = 1'b1;
+      if (!lv_fsp[f] && scale != cfg_osc_scale) concerned[f] = 1'b1;
+    end
+    if (verbose) $display("%0t commit flags %b -> %b, set points %b", $time, cfg_osc_lv_fsp, lv_fsp, concerned);
+    cfg_osc_lv_fsp = lv_fsp;
+    cfg_osc_scale = scale;
+    cfg_osc_lv_scale = lv_scale;
+    if (retune) begin
+      cfg_osc_coef = 16'(16'h2000 + $urandom_range(16'hd000));
+      cfg_osc_lv_coef = 16'(16'h2000 + $urandom_range(16'hd000));
+      cfg_osc_hysteresis = 8'(1 + $urandom_range(2));
+      cfg_osc_lv_hysteresis = 8'(1 + $urandom_range(2));
+      cfg_osc_rate_mark = 16'(32 + $urandom_range(200));
+      cfg_osc_lv_rate_mark = 16'(32 + $urandom_range(200));
+    end
+    csr_commits++;
+    bank_commit_mask = concerned;
+    tick();
+    bank_commit_mask = '0;
+    for (int f = 0; f < NUM_FSP; f++) begin
+      if (!concerned[f]) continue;
+      for (int p = 0; p < NUM_PAIRS; p++) model_loaded[f][p] = 0;
+    end
+    if (concerned != '0) begin
+      bank_invalidations++;
+      model_run_open = 0;
+      tick();
+      if (!clk_en && bank_change) gated_pending++;
+    end
+  endtask
+
+  function automatic logic [31:0] random_scale(input bit lv);
+    return lv ? 32'h0050_0000 + 32'($urandom_range(32'h004f_ffff)) :
+        32'h0040_0000 + 32'($urandom_range(32'h003f_ffff));
+  endfunction
+
+  // random flags with at least one set point in each bank
+  function automatic logic [`FMP_MAX_FSP-1:0] random_flags();
+    logic [`FMP_MAX_FSP-1:0] flags = '0;
+    int lv = $urandom_range(NUM_FSP - 1);
+    int nominal;
+    do nominal = $urandom_range(NUM_FSP - 1); while (nominal == lv);
+    for (int f = 0; f < NUM_FSP; f++) flags[f] = $urandom_range(1);
+    flags[lv] = 1'b1;
+    flags[nominal] = 1'b0;
+    return flags;
+  endfunction
+
+  task automatic random_commit();
+    logic [`FMP_MAX_FSP-1:0] flags = cfg_osc_lv_fsp;
+    logic [31:0] scale = cfg_osc_scale;
+    logic [31:0] lv_scale = cfg_osc_lv_scale;
+    bit retune = 0;
+    case ($urandom_range(4))
+      0: flags[$urandom_range(NUM_FSP - 1)] ^= 1'b1;
+      1: scale = random_scale(0);
+      2: lv_scale = random_scale(1);
+      3: retune = 1;
+      default: ;
+    endcase
+    csr_commit(flags, scale, lv_scale, retune);
+  endtask
+
+  // first set point of a bank
+  function automatic int fsp_in_bank(input int lv);
+    for (int f = 0; f < NUM_FSP; f++) begin
+      if (lv_of(f) == lv) return f;
+    end
+    return -1;
+  endfunction
+
+  // A nominal and a low-voltage set point take turns, each on its own bank.
+  // Still counts on the nominal one back its exponent off to MAX, and a delay
+  // that swings by 40 taps on the other holds its own at MIN. Every switch, with a run open
+  // and with or without the discard of a frequency change, must show the
+  // exponent of the new set point's bank at once.
+  int exp_restores = 0;
+
+  task automatic switch_fsp(input int fsp, input bit with_discard);
+    int exp_before = int'(interval_exp);
+    fixed_fsp = fsp;
+    cur_fsp = `FMP_FSP_W'(fsp);
+    if (with_discard) begin
+      meas_discard = 1'b1;
+      tick();
+      meas_discard = 1'b0;
+      model_run_open = 0;
+    end
+    tick(2);
+    check_interval();
+    if (int'(interval_exp) != exp_before) exp_restores++;
+  endtask
+
+  task automatic bank_turns();
+    int nominal;
+    int low;
+    csr_commit(random_flags(), cfg_osc_scale, cfg_osc_lv_scale, 0);
+    nominal = fsp_in_bank(0);
+    low = fsp_in_bank(1);
+    stale_rate = 0;
+    steady = 1;
+    for (int turn = 0; turn < 4; turn++) begin
+      switch_fsp(nominal, turn[0]);
+      if (turn > 0 && int'(interval_exp) != int'(cfg_osc_int_max)) fail("nominal exponent not restored");
+      set_delay(nominal, 30);
+      // at least one measurement, so that the tracker's clock sees the change
+      for (int w = 0; w == 0 || (w < 80 && int'(interval_exp) != int'(cfg_osc_int_max)); w++) hold_windows(1);
+      if (int'(interval_exp) != int'(cfg_osc_int_max))
+        fail($sformatf("nominal exponent %0d after still counts", interval_exp));
+      switch_fsp(low, turn[1]);
+      if (turn > 0 && int'(interval_exp) != int'(cfg_osc_int_min)) fail("low-voltage exponent not restored");
+      for (int w = 0; w < 12; w++) begin
+        set_delay(low, (w % 2 == 0) ? 60 : 20);
+        hold_windows(1);
+      end
+      if (int'(interval_exp) != int'(cfg_osc_int_min))
+        fail($sformatf("low-voltage exponent %0d after a fast drift", interval_exp));
+    end
+    switch_fsp(nominal, 1);
+    if (int'(interval_exp) != int'(cfg_osc_int_max)) fail("nominal exponent not restored");
+    steady = 0;
+    fixed_fsp = -1;
+  endtask
+
+  // With counts held still, a commit of each kind: the ones that concern the
+  // measured set point reload it without a delta and restart the run, the
+  // others leave it and the run alone. No code may move.
+  task automatic bank_commits();
+    int fsp;
+    int codes[NUM_LANES];
+    int loads_before;
+    int pairs = 0;
+    logic [15:0] run_before = cfg_osc_run;
+    for (int p = 0; p < NUM_PAIRS; p++) pairs += cfg_ch_en[p/NUM_RANKS];
+    // a run time long enough for a commit while it counts; the open run goes first
+    meas_discard = 1'b1;
+    tick();
+    meas_discard = 1'b0;
+    model_run_open = 0;
+    cfg_osc_run = 16'd400;
+    fsp = $urandom_range(NUM_FSP - 1);
+    fixed_fsp = fsp;
+    cur_fsp = `FMP_FSP_W'(fsp);
+    steady = 1;
+    stale_rate = 0;
+    // a reload puts every filter exactly on its delay
+    for (int p = 0; p < NUM_PAIRS; p++) word_write(2 * p, `FMP_GROUP_BYTE);
+    hold_windows(2);
+    for (int kind = 0; kind < 7; kind++) begin
+      logic [`FMP_MAX_FSP-1:0] flags = cfg_osc_lv_fsp;
+      logic [31:0] scale = cfg_osc_scale;
+      logic [31:0] lv_scale = cfg_osc_lv_scale;
+      bit own;
+      bit clock_stopped;
+      case (kind)
+        0: flags[fsp] ^= 1'b1;
+        1: if (flags[fsp]) lv_scale = lv_scale + (lv_scale >> 3); else scale = scale + (scale >> 3);
+        2: if (flags[fsp]) scale = scale + (scale >> 3); else lv_scale = lv_scale + (lv_scale >> 3);
+        3: flags[fsp] ^= 1'b1;
+        default: ;
+      endcase
+      own = (kind <= 1) || (kind == 3);
+      // half the commits come while the run timer keeps the clock running,
+      // the others once it has stopped
+      clock_stopped = (kind % 2 == 0);
+      quiesce();
+      window(WIN_NORMAL);
+      quiesce();
+      if (clock_stopped) tick(int'(cfg_osc_run) + 20);
+      for (int lane = 0; lane < NUM_LANES; lane++) codes[lane] = code[fsp][lane];
+      loads_before = bank_loads[0] + bank_loads[1];
+      if (!model_run_open) fail("no run open before the commit");
+      if (clock_stopped == clk_en) fail($sformatf("commit kind %0d: clock enable %0d", kind, clk_en));
+      csr_commit(flags, scale, lv_scale, kind == 4);
+      if (kind != 2 && model_run_open == own) fail($sformatf("commit kind %0d: run left %0d", kind, model_run_open));
+      tick(4);
+      check_need();
+      tick(int'(cfg_osc_run));
+      hold_windows(2);
+      if ((bank_loads[0] + bank_loads[1] - loads_before) != (own ? pairs : 0))
+        fail($sformatf("commit kind %0d: %0d loads, expected %0d", kind, bank_loads[0] + bank_loads[1] - loads_before,
+                       own ? pairs : 0));
+      for (int lane = 0; lane < NUM_LANES; lane++) begin
+        if (code[fsp][lane] != codes[lane]) fail($sformatf("commit kind %0d: lane %0d code moved", kind, lane));
+      end
+    end
+    meas_discard = 1'b1;
+    tick();
+    meas_discard = 1'b0;
+    model_run_open = 0;
+    cfg_osc_run = run_before;
+    steady = 0;
+    fixed_fsp = -1;
   endtask
 
   int num_windows = 200;
@@ -1042,12 +1347,18 @@ module tb_osc_tracker;
     cfg_ch_en = '1;
     if (NUM_CHANNELS > 1) cfg_ch_en[$urandom_range(NUM_CHANNELS - 1)] = 1'b0;
     cfg_osc_run = 16'(40 + $urandom_range(200));
-    cfg_osc_scale = 32'h0040_0000 + 32'($urandom_range(32'h003f_ffff));
+    cfg_osc_scale = random_scale(0);
     cfg_osc_coef = 16'(16'h2000 + $urandom_range(16'hd000));
     cfg_osc_hysteresis = 8'(1 + $urandom_range(2));
     cfg_osc_int_min = 5'd12;
     cfg_osc_int_max = 5'd18;
     cfg_osc_rate_mark = 16'(32 + $urandom_range(200));
+    cfg_osc_lv_fsp = random_flags();
+    cfg_osc_lv_scale = random_scale(1);
+    cfg_osc_lv_coef = 16'(16'h2000 + $urandom_range(16'hd000));
+    cfg_osc_lv_hysteresis = 8'(1 + $urandom_range(2));
+    cfg_osc_lv_rate_mark = 16'(32 + $urandom_range(200));
+    bank_commit_mask = '0;
     cfg_start_len = 16'(8 + $urandom_range(24));
     cfg_read_len = 16'(16 + $urandom_range(24));
     cur_fsp = '0;
@@ -1110,7 +1421,7 @@ module tb_osc_tracker;
       // events between windows; the clamp stretch keeps its references, so
       // that a clamped lane turns back from the reference it clamped at
       pick = $urandom_range(99);
-      if (fixed_fsp >= 0 && (pick < 10 || (pick >= 20 && pick < 22))) pick = 99;
+      if (fixed_fsp >= 0 && (pick < 10 || (pick >= 20 && pick < 30))) pick = 99;
       if (pick < 10) begin
         word_write($urandom_range(NUM_LANES - 1), $urandom_range(2));
       end else if (pick < 15) begin
@@ -1126,14 +1437,19 @@ module tb_osc_tracker;
       end else if (pick < 22) begin
         cfg_osc_en = 1'b0;
         tick(4 + $urandom_range(10));
+        if (!pipe_idle) fail("pipe_idle low with tracking off");
         cfg_osc_en = 1'b1;
         model_clear();
+      end else if (pick < 30) begin
+        random_commit();
       end
       // start the next window early now and then, inside the run
       if ($urandom_range(3) != 0) tick(int'(cfg_osc_run) + $urandom_range(100));
       else tick($urandom_range(20));
     end
     quiesce();
+    bank_turns();
+    bank_commits();
     clamp_turn(1'b1);
     clamp_turn(1'b0);
 
@@ -1162,11 +1478,19 @@ module tb_osc_tracker;
     $display("osc tracker: %0d marks set, %0d released by a step back, %0d steps held back by a mark", marks_set,
              marks_released, held_steps);
     $display("osc tracker: windows sized exactly to the need %0d fresh, %0d steady", exact_fresh, exact_steady);
+    $display("osc tracker: loads %0d nominal, %0d low-voltage; updates %0d nominal, %0d low-voltage", bank_loads[0],
+             bank_loads[1], bank_updates[0], bank_updates[1]);
+    $display("osc tracker: %0d commits, %0d invalidating (%0d pending behind a stopped clock), %0d exponent restores",
+             csr_commits, bank_invalidations, gated_pending, exp_restores);
+    $display("osc tracker: %0d cycles idle with a run open, %0d cycles with the pipeline busy", idle_with_run,
+             busy_cycles);
     if (deltas_seen == 0 || updates == 0 || loads == 0 || stale_steps == 0 || halvings == 0 ||
         doublings == 0 || saturated_delays == 0 || fresh_windows == 0 || steady_windows == 0 ||
         clamps == partial_clamps || partial_clamps == 0 || turn_backs == 0 || exact_fresh == 0 || exact_steady == 0 ||
         marks_set == 0 || marks_released == 0 || held_steps == 0 ||
-        gated_cycles == 0) begin
+        gated_cycles == 0 || bank_loads[0] == 0 || bank_loads[1] == 0 || bank_updates[0] == 0 ||
+        bank_updates[1] == 0 || bank_invalidations == 0 || gated_pending == 0 || exp_restores == 0 ||
+        idle_with_run == 0 || busy_cycles == 0) begin
       fail("a case was not reached");
     end
     if (errors == 0) begin
