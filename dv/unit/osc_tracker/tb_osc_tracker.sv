@@ -1145,14 +1145,7 @@ module tb_osc_tracker;
     cfg_osc_lv_fsp = lv_fsp;
     cfg_osc_scale = scale;
     cfg_osc_lv_scale = lv_scale;
-    if (retune) begin
-      cfg_osc_coef = 16'(16'h2000 + $urandom_range(16'hd000));
-      cfg_osc_lv_coef = 16'(16'h2000 + $urandom_range(16'hd000));
-      cfg_osc_hysteresis = 8'(1 + $urandom_range(2));
-      cfg_osc_lv_hysteresis = 8'(1 + $urandom_range(2));
-      cfg_osc_rate_mark = 16'(32 + $urandom_range(200));
-      cfg_osc_lv_rate_mark = 16'(32 + $urandom_range(200));
-    end
+    if (retune) random_filters();
     csr_commits++;
     bank_commit_mask = concerned;
     tick();
@@ -1168,6 +1161,16 @@ module tb_osc_tracker;
       if (!clk_en && bank_change) gated_pending++;
     end
   endtask
+
+  // filter parameters, different in the two banks
+  function automatic void random_filters();
+    cfg_osc_coef = 16'(16'h2000 + $urandom_range(16'hd000));
+    do cfg_osc_lv_coef = 16'(16'h2000 + $urandom_range(16'hd000)); while (cfg_osc_lv_coef == cfg_osc_coef);
+    cfg_osc_hysteresis = 8'(1 + $urandom_range(2));
+    cfg_osc_lv_hysteresis = 8'(1 + cfg_osc_hysteresis % 3);
+    cfg_osc_rate_mark = 16'(32 + $urandom_range(200));
+    do cfg_osc_lv_rate_mark = 16'(32 + $urandom_range(200)); while (cfg_osc_lv_rate_mark == cfg_osc_rate_mark);
+  endfunction
 
   function automatic logic [31:0] random_scale(input bit lv);
     return lv ? 32'h0050_0000 + 32'($urandom_range(32'h004f_ffff)) :
@@ -1348,16 +1351,11 @@ module tb_osc_tracker;
     if (NUM_CHANNELS > 1) cfg_ch_en[$urandom_range(NUM_CHANNELS - 1)] = 1'b0;
     cfg_osc_run = 16'(40 + $urandom_range(200));
     cfg_osc_scale = random_scale(0);
-    cfg_osc_coef = 16'(16'h2000 + $urandom_range(16'hd000));
-    cfg_osc_hysteresis = 8'(1 + $urandom_range(2));
+    random_filters();
     cfg_osc_int_min = 5'd12;
     cfg_osc_int_max = 5'd18;
-    cfg_osc_rate_mark = 16'(32 + $urandom_range(200));
     cfg_osc_lv_fsp = random_flags();
     cfg_osc_lv_scale = random_scale(1);
-    cfg_osc_lv_coef = 16'(16'h2000 + $urandom_range(16'hd000));
-    cfg_osc_lv_hysteresis = 8'(1 + $urandom_range(2));
-    cfg_osc_lv_rate_mark = 16'(32 + $urandom_range(200));
     bank_commit_mask = '0;
     cfg_start_len = 16'(8 + $urandom_range(24));
     cfg_read_len = 16'(16 + $urandom_range(24));
