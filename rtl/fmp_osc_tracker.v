@@ -27,7 +27,7 @@ module fmp_osc_tracker #(
     input wire [15:0] cfg_osc_lv_rate_mark,
     // set points invalidated by a commit, held until this clock runs
     input wire bank_change,
-    // the small build has no entries for the upper two set points
+    // the small build has no state for the upper two set points
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [`FMP_MAX_FSP-1:0] bank_fsp,
     /* verilator lint_on UNUSEDSIGNAL */
@@ -119,7 +119,9 @@ module fmp_osc_tracker #(
   wire [`FMP_TIMER_W-1:0] run_wait;
   wire run_waiting = (run_wait != {`FMP_TIMER_W{1'b0}});
   wire lowpower_entry = lowpower_active & ~lowpower_seen_reg;
-  wire discard = meas_discard | lowpower_entry | bank_change;
+  // flags of absent set points may reach the pending mask and must not cost the run
+  wire bank_discard = bank_change && (bank_fsp[NUM_FSP-1:0] != {NUM_FSP{1'b0}});
+  wire discard = meas_discard | lowpower_entry | bank_discard;
   wire clear_all = ~cfg_osc_en & ~meas_active;
 
   always @(posedge clk) begin
@@ -205,7 +207,7 @@ module fmp_osc_tracker #(
       .run_wait(run_wait)
   );
 
-  // a pending bank change discards the run at this clock's next edge, so the
+  // a pending bank discard takes the run at this clock's next edge, so the
   // need already counts a fresh run while the clock is stopped
   fmp_osc_need #(
       .NUM_RANKS(NUM_RANKS)
@@ -215,7 +217,7 @@ module fmp_osc_tracker #(
       .cfg_osc_run(cfg_osc_run),
       .cfg_start_len(cfg_start_len),
       .cfg_read_len(cfg_read_len),
-      .run_open(run_open & ~bank_change),
+      .run_open(run_open & ~bank_discard),
       .run_wait(run_wait),
       .meas_need(meas_need)
   );

@@ -1120,14 +1120,18 @@ module tb_osc_tracker;
   // A commit of the bank registers at an idle pipeline, as the register block
   // makes it: every set point whose flag changes, and every set point (by the
   // new flags) of a bank whose K changes, is invalidated and the open run is
-  // discarded. Other changes invalidate nothing.
+  // discarded. Other changes invalidate nothing. The flag of an absent set
+  // point is passed on as pending, as an unmasked register block would, and
+  // must change nothing.
   int csr_commits = 0;
   int bank_invalidations = 0;
   int gated_pending = 0;
+  int absent_commits = 0;
 
   task automatic csr_commit(input logic [`FMP_MAX_FSP-1:0] lv_fsp, input logic [31:0] scale,
                             input logic [31:0] lv_scale, input bit retune);
     logic [`FMP_MAX_FSP-1:0] concerned = '0;
+    logic [`FMP_MAX_FSP-1:0] pending;
     int cycles = 0;
     while (!pipe_idle) begin
       tick();
@@ -1141,13 +1145,20 @@ module tb_osc_tracker;
       if (lv_fsp[f] && lv_scale != cfg_osc_lv_scale) concerned[f] = 1'b1;
       if (!lv_fsp[f] && scale != cfg_osc_scale) concerned[f] = 1'b1;
     end
+    pending = concerned;
+    for (int f = NUM_FSP; f < `FMP_MAX_FSP; f++) begin
+      if (lv_fsp[f] != cfg_osc_lv_fsp[f]) begin
+        pending[f] = 1'b1;
+        absent_commits++;
+      end
+    end
     if (verbose) $display("%0t commit flags %b -> %b, set points %b", $time, cfg_osc_lv_fsp, lv_fsp, concerned);
     cfg_osc_lv_fsp = lv_fsp;
     cfg_osc_scale = scale;
     cfg_osc_lv_scale = lv_scale;
     if (retune) random_filters();
     csr_commits++;
-    bank_commit_mask = concerned;
+    bank_commit_mask = pending;
     tick();
     bank_commit_mask = '0;
     for (int f = 0; f < NUM_FSP; f++) begin
@@ -1194,8 +1205,9 @@ module tb_osc_tracker;
     logic [31:0] scale = cfg_osc_scale;
     logic [31:0] lv_scale = cfg_osc_lv_scale;
     bit retune = 0;
-    case ($urandom_range(4))
+    case ($urandom_range(5))
       0: flags[$urandom_range(NUM_FSP - 1)] ^= 1'b1;
+      5: flags[$urandom_range(`FMP_MAX_FSP - 1)] ^= 1'b1;
       1: scale = random_scale(0);
       2: lv_scale = random_scale(1);
       3: retune = 1;
@@ -1289,7 +1301,7 @@ module tb_osc_tracker;
     // a reload puts every filter exactly on its delay
     for (int p = 0; p < NUM_PAIRS; p++) word_write(2 * p, `FMP_GROUP_BYTE);
     hold_windows(2);
-    for (int kind = 0; kind < 7; kind++) begin
+    for (int kind = 0; kind < 8; kind++) begin
       logic [`FMP_MAX_FSP-1:0] flags = cfg_osc_lv_fsp;
       logic [31:0] scale = cfg_osc_scale;
       logic [31:0] lv_scale = cfg_osc_lv_scale;
@@ -1300,6 +1312,7 @@ module tb_osc_tracker;
         1: if (flags[fsp]) lv_scale = lv_scale + (lv_scale >> 3); else scale = scale + (scale >> 3);
         2: if (flags[fsp]) scale = scale + (scale >> 3); else lv_scale = lv_scale + (lv_scale >> 3);
         3: flags[fsp] ^= 1'b1;
+        7: if (NUM_FSP < `FMP_MAX_FSP) flags[`FMP_MAX_FSP-1] ^= 1'b1;
         default: ;
       endcase
       own = (kind <= 1) || (kind == 3);
@@ -1480,6 +1493,7 @@ module tb_osc_tracker;
              bank_loads[1], bank_updates[0], bank_updates[1]);
     $display("osc tracker: %0d commits, %0d invalidating (%0d pending behind a stopped clock), %0d exponent restores",
              csr_commits, bank_invalidations, gated_pending, exp_restores);
+    $display("osc tracker: %0d commits of an absent set point's flag", absent_commits);
     $display("osc tracker: %0d cycles idle with a run open, %0d cycles with the pipeline busy", idle_with_run,
              busy_cycles);
     if (deltas_seen == 0 || updates == 0 || loads == 0 || stale_steps == 0 || halvings == 0 ||
@@ -1488,7 +1502,7 @@ module tb_osc_tracker;
         marks_set == 0 || marks_released == 0 || held_steps == 0 ||
         gated_cycles == 0 || bank_loads[0] == 0 || bank_loads[1] == 0 || bank_updates[0] == 0 ||
         bank_updates[1] == 0 || bank_invalidations == 0 || gated_pending == 0 || exp_restores == 0 ||
-        idle_with_run == 0 || busy_cycles == 0) begin
+        idle_with_run == 0 || busy_cycles == 0 || (NUM_FSP < `FMP_MAX_FSP && absent_commits == 0)) begin
       fail("a case was not reached");
     end
     if (errors == 0) begin
