@@ -1489,6 +1489,15 @@ the tracker's clock is stopped.
      - low-power controller
      - a pulse, and a level whose first cycle the tracker must see: either
        discards the open run.
+   * - ``osc_pipe_idle``
+     - tracker
+     - registered: no measurement runs, no count is staged, walked or in the
+       arithmetic, no delta is pending, presented or unanswered. An open run
+       alone leaves it high. The top ANDs it into the commit point.
+   * - ``osc_bank_change``, ``osc_bank_fsp``
+     - register block
+     - level and mask: set points invalidated by a commit, held by the
+       register block until the first cycle with ``osc_clk_en`` high.
 
 Measurement. The sequencer moves through IDLE, CHECK, REQ, PLAY, WAIT, SEAL
 and SETTLE. In CHECK it compares ``osc_meas_need`` with ``win_budget`` and
@@ -1504,6 +1513,16 @@ last count is staged one cycle before ``seq_done`` at the latest, so SEAL
 closes the stage in its one cycle and requests the next OSC_START.
 A discard pulse during a measurement marks it failed at its next step.
 
+Bank. While no measurement runs and no counts are staged, a set of operand
+registers follows the bank of ``cur_fsp`` (its bit in ``cfg_osc_lv_fsp``): the
+bank bit, ``K``, ``COEF``, ``HYSTERESIS`` and ``RATE_MARK``. They stop at the
+edge on which a measurement leaves IDLE, which is the edge at which the
+sequencer takes its set point, and hold until the walk of its counts has
+ended. The reciprocal, the filter, the hysteresis and the interval rule read
+only these registers, so the bank multiplexers sit in front of flops and
+never inside the divider or the multiplier. A commit while the measurement
+runs cannot change its bank or its parameters.
+
 Need and timing. The injector answers a request one cycle after its decision
 and gives ``seq_done`` no later than ``LENGTH + 2`` cycles after it, so a
 sequence followed by the next request from PLAY uses ``LENGTH + 3`` cycles of
@@ -1518,8 +1537,8 @@ exactly to the need.
 Arithmetic. After the measurement has ended and every delta of the previous
 walk has been answered, a walk visits the staged pairs in ascending order of
 ``channel * NUM_RANKS + rank``. The reciprocal is a restoring divider with one
-17-bit compare and subtract per cycle: it loads the upper half of
-``OSC_SCALE``, which also decides the saturation at 65,535, and produces the
+17-bit compare and subtract per cycle: it loads the upper half of the held
+``K``, which also decides the saturation at 65,535, and produces the
 16 quotient bits in 16 cycles, so a pair takes 18 cycles. The filter has six
 stages:
 
@@ -1550,7 +1569,8 @@ not yet written. The state is held in flops:
 ``F`` and a loaded flag per set point, channel and rank (4 x 4 x 2 x 17 bits
 in the large build), a 9-bit reference per set point and lane (64 x 9 bits)
 and two mark bits per lane (16 x 2 bits), 1,152 bits in all, below the 4,096
-bits at which an array moves behind the RAM wrapper.
+bits at which an array moves behind the RAM wrapper. The held bank operands
+add 73 flops and the second exponent 5.
 
 Deltas and responses. Write-back marks each stepping lane pending with its
 4-bit step. A pointer visits the lanes and sends one delta at a time on the
@@ -1592,10 +1612,34 @@ lane's channel and rank in every set point. While counts of an ended
 measurement are staged or being walked, the clear waits in a per-pair
 register until the walk ends, so that measurement is used as computed.
 Clearing ``CTRL.OSC_EN`` clears every loaded flag, the stage, the walk, the
-pipeline, pending and sent deltas and the interval once the sequencer is idle;
-a presented delta is still held until it is accepted. The interval exponent
-changes once at the end of a walk that updated a filter, from the largest
-change of that walk.
+pipeline, pending and sent deltas and both interval exponents once the
+sequencer is idle. A presented delta is still held until it is accepted.
+
+An edge with ``osc_bank_change`` high clears the loaded flags of every
+channel and rank of each set point in ``osc_bank_fsp``. When a bit of a set
+point present in the build is set, the same edge also discards the open run
+as ``meas_discard`` does. No clear has to wait for a walk here, because a
+commit needs ``osc_pipe_idle`` and the mask reaches the tracker no later than
+its next edge with the clock running, before any new count can be staged.
+The checker asserts this. While the mask waits behind a stopped clock,
+``osc_meas_need`` already treats the run as closed, so that the window
+granted for the next measurement holds a fresh run.
+
+Commit point. ``osc_pipe_idle`` is registered from the measurement's active
+state, the stage, the walk, the reciprocal and filter, and the pending and
+sent deltas. Work reaches the pipeline only through a running measurement,
+which the flop counts, so the cycle of delay never shows an idle pipeline
+that holds work. Every term is also in ``osc_busy``, which keeps the clock
+running, so the flop reads high whenever the clock is stopped and a stopped
+or disabled tracker never holds a commit back. A measurement still running
+after its window has closed holds the commit back until it ends.
+
+Interval. The tracker keeps one exponent per bank. A walk that updated a
+filter changes the exponent of the held bank once at its end, from the
+largest change of that walk and the held ``RATE_MARK``. ``interval_exp`` is
+the exponent of the bank of ``cur_fsp``, clamped to ``MIN`` and ``MAX``. It is
+combinational from ``cur_fsp`` and ``cfg_osc_lv_fsp``, so it follows a change
+of set point while the clock is stopped.
 
 Training sequencer
 ------------------

@@ -1618,6 +1618,34 @@ Unit tests of the structure
        were all reached. The checker asserts one unanswered delta per lane
        at most, no delta toward a lane's mark, marks on one side only, and
        no mark without a clamped response to a step in its direction.
+       Every run flags at least one set point low-voltage and one nominal,
+       with ``K``, ``COEF``, ``HYSTERESIS`` and ``RATE_MARK`` different in the
+       two banks, and the model computes each measurement with the bank of
+       the set point current at its start, while the set point still changes
+       in the middle of measurements. The testbench plays the register
+       block for commits: at an idle pipeline it commits random flags, ``K``
+       of either bank, the other parameters, or nothing, invalidates the set
+       points the interface specification names, closes the run when any is
+       concerned, and holds the mask until the tracker's clock runs. In the
+       small build it also passes on flags of absent set points, which must
+       change nothing. A directed part alternates a nominal and a
+       low-voltage set point four times, with a run open and with and
+       without a discard: still counts take the nominal exponent to
+       ``MAX``, a delay that swings by 40 taps takes the other to ``MIN``,
+       and ``interval_exp`` must show the new bank's exponent at every
+       switch. A second part holds the counts still and commits, half of
+       them while the tracker's clock is stopped: a flag change, a new
+       ``K`` of the measured set point's bank, of the other bank, the flag
+       back, the other parameters only, nothing, and an absent flag. Each
+       must reload exactly the concerned pairs with no delta, close the run
+       only when a set point is concerned (the next window must then start
+       afresh, and ``meas_need`` must count the whole run at once) and move
+       no code. ``pipe_idle`` must never be high while a delta is expected,
+       presented or unanswered, never low while the clock is stopped or
+       tracking is off, and must rise within eight cycles of a drain. The
+       checker asserts that ``pipe_idle`` implies an empty pipeline, that
+       ``bank_change`` only meets an empty pipeline, and that the bank
+       operands hold through a walk.
      - Oscillator tracker
      - exists
    * - ``rdc_tracker`` (unit)
@@ -2177,6 +2205,14 @@ section Interface ownership, are reached where the point is hit.
    * - ``fmp_osc_tracker_sva.c_mark_beside_step``
      - an oscillator delta taken for a lane whose pair's other lane is
        marked
+   * - ``fmp_osc_tracker_sva.c_bank_change_run``
+     - a commit's invalidation reaching the oscillator tracker with a run
+       open
+   * - ``fmp_osc_tracker_sva.c_walk_lv``
+     - an oscillator walk on the low-voltage bank
+   * - ``fmp_osc_tracker_sva.c_bank_switch``
+     - the current set point moving between banks with no measurement
+       running
 
 Figures
 ~~~~~~~

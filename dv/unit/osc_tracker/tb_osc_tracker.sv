@@ -551,7 +551,8 @@ module tb_osc_tracker;
 
   always @(negedge clk) begin
     if (rst_n) begin
-      bit deltas_due = (responses.size() != 0) || delta_valid;
+      bit deltas_due;
+      deltas_due = (responses.size() != 0) || delta_valid;
       for (int lane = 0; lane < NUM_LANES; lane++) begin
         if (expected_delta[lane].size() != 0) deltas_due = 1;
       end
