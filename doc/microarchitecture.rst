@@ -1688,10 +1688,11 @@ sequencer is idle. A presented delta is still held until it is accepted.
 An edge with ``osc_bank_change`` high clears the loaded flags of every
 channel and rank of each set point in ``osc_bank_fsp``. When a bit of a set
 point present in the build is set, the same edge also discards the open run
-as ``meas_discard`` does. No clear has to wait for a walk here, because a
-commit needs ``osc_pipe_idle`` and the mask reaches the tracker no later than
-its next edge with the clock running, before any new count can be staged.
-The checker asserts this. While the mask waits behind a stopped clock,
+as ``meas_discard`` does. No clear has to wait for a walk here. A commit
+needs ``osc_pipe_idle``, and the register block presents the mask from the
+cycle after the commit until the tracker's first edge in that time, which
+comes at most two edges after the commit and so before any new count can be
+staged. The checker asserts that the pipeline is empty at that edge. While the mask waits behind a stopped clock,
 ``osc_meas_need`` already treats the run as closed, so that the window
 granted for the next measurement holds a fresh run.
 
@@ -1709,7 +1710,10 @@ filter changes the exponent of the held bank once at its end, from the
 largest change of that walk and the held ``RATE_MARK``. ``interval_exp`` is
 the exponent of the bank of ``cur_fsp``, clamped to ``MIN`` and ``MAX``. It is
 combinational from ``cur_fsp`` and ``cfg_osc_lv_fsp``, so it follows a change
-of set point while the clock is stopped.
+of set point while the clock is stopped. In synthesis of the tracker alone at
+the slow corner (unit constraints of the layout), this port-to-port path is
+the worst of the small build with 200 ps of slack. The worst of the large
+build runs from ``delta_resp_applied`` to a reference, with 144 ps.
 
 Training sequencer
 ------------------
