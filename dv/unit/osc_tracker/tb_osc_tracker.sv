@@ -1227,9 +1227,9 @@ module tb_osc_tracker;
 
   // A nominal and a low-voltage set point take turns, each on its own bank.
   // Still counts on the nominal one back its exponent off to MAX, and a delay
-  // that swings by 40 taps on the other holds its own at MIN. Every switch, with a run open
-  // and with or without the discard of a frequency change, must show the
-  // exponent of the new set point's bank at once.
+  // that swings by 40 taps on the other holds its own at MIN. Every switch,
+  // with a run open and with or without the discard of a frequency change,
+  // must show the exponent of the new set point's bank at once.
   int exp_restores = 0;
 
   task automatic switch_fsp(input int fsp, input bit with_discard);
@@ -1280,7 +1280,7 @@ module tb_osc_tracker;
 
   // With counts held still, a commit of each kind: the ones that concern the
   // measured set point reload it without a delta and restart the run, the
-  // others leave it and the run alone. No code may move.
+  // others leave it loaded. No code may move.
   task automatic bank_commits();
     int fsp;
     int codes[NUM_LANES];
