@@ -1708,12 +1708,14 @@ after its window has closed holds the commit back until it ends.
 Interval. The tracker keeps one exponent per bank. A walk that updated a
 filter changes the exponent of the held bank once at its end, from the
 largest change of that walk and the held ``RATE_MARK``. ``interval_exp`` is
-the exponent of the bank of ``cur_fsp``, clamped to ``MIN`` and ``MAX``. It is
-combinational from ``cur_fsp`` and ``cfg_osc_lv_fsp``, so it follows a change
-of set point while the clock is stopped. In synthesis of the tracker alone at
-the slow corner (unit constraints of the layout), this port-to-port path is
-the worst of the small build with 200 ps of slack. The worst of the large
-build runs from ``delta_resp_applied`` to a reference, with 144 ps.
+the exponent of the bank of ``cur_fsp``, clamped to ``MIN`` and ``MAX``. The
+bank of ``cur_fsp`` is registered on ``free_clk``, so the exponent in use
+follows a change of set point one cycle later, also while the clock is
+stopped. Without that register the path from ``cur_fsp`` through the flags,
+the exponent multiplexer and the clamp to ``s_apb_prdata`` (through
+``STATUS.OSC_INTERVAL``) had no slack left in the layout estimate of the
+large build's synthesis. The bank operands are taken from the unregistered
+flag, because a measurement must start on the bank of its own set point.
 
 Training sequencer
 ------------------

@@ -503,7 +503,20 @@ module fmp_osc_tracker #(
     end
   endfunction
 
-  assign interval_exp = clamp_exp(current_lv ? interval_lv_reg : interval_nominal_reg, cfg_osc_int_min,
+  // The bank of the current set point is registered on the free-running clock
+  // for the exponent in use, which reaches the APB read data through the
+  // status word. The exponent then follows a set-point change one cycle late.
+  reg current_lv_reg;
+
+  always @(posedge free_clk) begin
+    if (!rst_n) begin
+      current_lv_reg <= 1'b0;
+    end else begin
+      current_lv_reg <= current_lv;
+    end
+  end
+
+  assign interval_exp = clamp_exp(current_lv_reg ? interval_lv_reg : interval_nominal_reg, cfg_osc_int_min,
                                   cfg_osc_int_max);
 
   wire [EXP_W-1:0] walk_exp = clamp_exp(bank_lv_reg ? interval_lv_reg : interval_nominal_reg, cfg_osc_int_min,
