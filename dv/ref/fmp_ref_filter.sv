@@ -2,20 +2,32 @@
 `define FMP_REF_FILTER_SV
 
 // oscillator tracker arithmetic of the interface specification, one filter per set point, channel and rank and
-// one reference per lane of it
+// one reference per lane of it; a set point flagged low-voltage computes with the second bank
 class fmp_ref_filter;
 
+  // nominal bank
   int scale = 32'h0040_0000;
   int coef = 16'h2000;
   int hysteresis = 2;
   int rate_mark = 64;
+
+  // low-voltage bank and the flags that select it
+  int scale_lv = 32'h0040_0000;
+  int coef_lv = 16'h2000;
+  int hysteresis_lv = 2;
+  int rate_mark_lv = 64;
+  bit lv[4];
+
   int int_min = 12;
   int int_max = 18;
 
   bit loaded[4][4][2];
   int state[4][4][2];
   int reference[4][4][2][2];
+
+  // interval exponent of each bank
   int exponent;
+  int exponent_lv;
 
   // limit mark per lane of the current set point: 1 at 255, -1 at 0, 0 none
   int mark[4][2][2];
@@ -30,7 +42,42 @@ class fmp_ref_filter;
 
   function new();
     invalidate_all();
+    for (int f = 0; f < 4; f++) lv[f] = 1'b0;
+    restart_interval();
+  endfunction
+
+  // bank 1 is the low-voltage bank
+  function int bank_of(int fsp);
+    return lv[fsp] ? 1 : 0;
+  endfunction
+
+  function bit any_low_voltage();
+    return lv[0] || lv[1] || lv[2] || lv[3];
+  endfunction
+
+  function int scale_of(int bank);
+    return bank != 0 ? scale_lv : scale;
+  endfunction
+
+  function int coef_of(int bank);
+    return bank != 0 ? coef_lv : coef;
+  endfunction
+
+  function int hysteresis_of(int bank);
+    return bank != 0 ? hysteresis_lv : hysteresis;
+  endfunction
+
+  function int rate_mark_of(int bank);
+    return bank != 0 ? rate_mark_lv : rate_mark;
+  endfunction
+
+  function int exponent_of(int bank);
+    return bank != 0 ? exponent_lv : exponent;
+  endfunction
+
+  function void restart_interval();
     exponent = int_min;
+    exponent_lv = int_min;
   endfunction
 
   function void invalidate_all();
@@ -45,6 +92,11 @@ class fmp_ref_filter;
   // a write DQ byte delay code was set: every set point of that channel and rank reloads
   function void invalidate(int channel, int rank);
     for (int f = 0; f < 4; f++) loaded[f][channel][rank] = 1'b0;
+  endfunction
+
+  // a commit changed what a count of this set point means: every channel and rank of it reloads
+  function void invalidate_fsp(int fsp);
+    for (int c = 0; c < 4; c++) for (int r = 0; r < 2; r++) loaded[fsp][c][r] = 1'b0;
   endfunction
 
   // restoring shift-subtract division, one quotient bit per step; saturates at 16 bits
@@ -64,8 +116,9 @@ class fmp_ref_filter;
     return quotient > 65535 ? 65535 : int'(quotient);
   endfunction
 
-  // one clean count; returns 1 when a delta is sent to either lane, with lane 0's step
-  function bit update(int fsp, int channel, int rank, int count, output int step);
+  // one clean count with the bank latched at the measurement's start; returns 1 when a delta is sent to
+  // either lane, with lane 0's step
+  function bit update(int fsp, int bank, int channel, int rank, int count, output int step);
     int delay;
     longint product;
     int taps;
@@ -80,7 +133,7 @@ class fmp_ref_filter;
       last_held[y] = 1'b0;
     end
     if (count <= 0) return 1'b0;
-    delay = reciprocal(longint'(unsigned'(scale)), count);
+    delay = reciprocal(longint'(unsigned'(scale_of(bank))), count);
     last_delay = delay;
     if (!loaded[fsp][channel][rank]) begin
       state[fsp][channel][rank] = delay;
@@ -94,14 +147,14 @@ class fmp_ref_filter;
     end
 
     previous = state[fsp][channel][rank];
-    product = longint'(coef) * longint'(delay - previous);
+    product = longint'(coef_of(bank)) * longint'(delay - previous);
     state[fsp][channel][rank] = previous + int'(product >>> 16);
     last_change = state[fsp][channel][rank] - previous;
 
     taps = (state[fsp][channel][rank] + 128) >>> 8;
     for (int y = 0; y < 2; y++) begin
       diff = taps - reference[fsp][channel][rank][y];
-      if (diff >= hysteresis || -diff >= hysteresis) begin
+      if (diff >= hysteresis_of(bank) || -diff >= hysteresis_of(bank)) begin
         last_step[y] = diff > 7 ? 7 : (diff < -8 ? -8 : diff);
         if (mark[channel][rank][y] * last_step[y] > 0) begin
           last_held[y] = 1'b1;
@@ -129,22 +182,26 @@ class fmp_ref_filter;
     else if (applied_step != 0 && mark[channel][rank][byte_index] * step < 0) mark[channel][rank][byte_index] = 0;
   endfunction
 
-  // once per measurement, on the largest filter change of the filters it updated
-  function void interval(int largest_change);
+  // once per measurement, on the largest filter change of the filters it updated, in the measurement's bank
+  function void interval(int bank, int largest_change);
+    int value;
+    value = exponent_of(bank);
     if (largest_change < 0) largest_change = -largest_change;
-    if (largest_change > rate_mark) begin
-      if (exponent > int_min) exponent--;
-    end else if (4 * largest_change <= rate_mark) begin
-      if (exponent < int_max) exponent++;
+    if (largest_change > rate_mark_of(bank)) begin
+      if (value > int_min) value--;
+    end else if (4 * largest_change <= rate_mark_of(bank)) begin
+      if (value < int_max) value++;
     end
+    if (bank != 0) exponent_lv = value;
+    else exponent = value;
   endfunction
 
 endclass
 
 `ifdef FMP_REF_FILTER_RUN
 
-// runs vector files through the model: each line "sequence scale coef hysteresis count", one count per
-// measurement, with the default rate mark and interval limits
+// runs vector files through the model, one count per measurement with the default interval limits; each line
+// "sequence flags fsp scale coef hysteresis rate_mark scale_lv coef_lv hysteresis_lv rate_mark_lv count"
 module fmp_ref_filter_run;
 
   initial begin
@@ -157,9 +214,10 @@ module fmp_ref_filter_run;
     int sequence_id;
     int current;
     int index;
-    int scale;
-    int coef;
-    int hysteresis;
+    int flags;
+    int fsp;
+    int bank;
+    int setting[8];
     int count;
     int step;
     bit sent;
@@ -180,20 +238,29 @@ module fmp_ref_filter_run;
         line, in_file
     )) begin
       if (line.len() == 0 || line[0] == "#") continue;
-      if ($sscanf(line, "%d %d %d %d %d", sequence_id, scale, coef, hysteresis, count) != 5)
+      if ($sscanf(line, "%d %d %d %d %d %d %d %d %d %d %d %d", sequence_id, flags, fsp, setting[0], setting[1],
+                  setting[2], setting[3], setting[4], setting[5], setting[6], setting[7], count) != 12)
         continue;
       if (sequence_id != current) begin
         model   = new();
         current = sequence_id;
         index   = 0;
       end
-      model.scale = scale;
-      model.coef = coef;
-      model.hysteresis = hysteresis;
-      sent = model.update(0, 0, 0, count, step);
-      if (count > 0 && !model.last_loaded) model.interval(model.last_change);
-      $fdisplay(out_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d", sequence_id, index, count,
-                model.last_delay, model.state[0][0][0], model.reference[0][0][0][0], step, sent, model.exponent);
+      model.scale = setting[0];
+      model.coef = setting[1];
+      model.hysteresis = setting[2];
+      model.rate_mark = setting[3];
+      model.scale_lv = setting[4];
+      model.coef_lv = setting[5];
+      model.hysteresis_lv = setting[6];
+      model.rate_mark_lv = setting[7];
+      for (int f = 0; f < 4; f++) model.lv[f] = flags[f];
+      bank = model.bank_of(fsp);
+      sent = model.update(fsp, bank, 0, 0, count, step);
+      if (count > 0 && !model.last_loaded) model.interval(bank, model.last_change);
+      $fdisplay(out_file, "%0d %0d %0d %0d %0d %0d %0d %0d %0d %0d %0d", sequence_id, index, fsp, count,
+                model.last_delay, model.state[fsp][0][0], model.reference[fsp][0][0][0], step, sent, model.exponent,
+                model.exponent_lv);
       index++;
     end
     $fclose(in_file);

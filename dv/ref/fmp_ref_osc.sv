@@ -27,6 +27,7 @@ class fmp_ref_osc;
 
   int num_channels;
   int num_ranks;
+  int num_fsp;
   fmp_ref_filter filter;
 
   // active OSC_RUN
@@ -43,11 +44,13 @@ class fmp_ref_osc;
   bit window_open;
   longint window_start;
   int window_fsp;
+  int window_bank;
   count_t staged[$];
   bit staged_fault;
 
-  // predictions
+  // predictions; the exponent is the one of the current set point's bank
   delta_t deltas[$];
+  int current_fsp;
   int exponent;
   int last_largest;
   bit last_updated;
@@ -70,6 +73,9 @@ class fmp_ref_osc;
   longint last_clamp_cycle;
   int interrupts;
   int runs_interrupted;
+  int carried_runs;
+  int bank_commits;
+  int bank_discards;
   int used[4][2];
   int load_count[4][2];
   int delta_count[4][2];
@@ -77,10 +83,12 @@ class fmp_ref_osc;
   int errors;
   string first_error;
 
-  function new(int channels, int ranks);
+  function new(int channels, int ranks, int fsps = 4);
     num_channels = channels;
     num_ranks = ranks;
+    num_fsp = fsps;
     filter = new();
+    current_fsp = 0;
     reset();
   endfunction
 
@@ -113,15 +121,16 @@ class fmp_ref_osc;
     staged_fault = 1'b0;
     deltas.delete();
     filter.clear_marks();
+    filter.restart_interval();
     exponent = filter.int_min;
   endfunction
 
-  // CTRL.OSC_EN set: every filter reloads and the interval restarts at its minimum
+  // CTRL.OSC_EN set: every filter reloads and the interval of both banks restarts at its minimum
   function void arm();
     armed = 1'b1;
     abandon_runs();
     filter.invalidate_all();
-    filter.exponent = filter.int_min;
+    filter.restart_interval();
     exponent = filter.int_min;
   endfunction
 
@@ -177,6 +186,42 @@ class fmp_ref_osc;
     filter.clear_marks();
   endfunction
 
+  // the exponent in use follows the bank of the current set point
+  function void set_current_fsp(int fsp);
+    current_fsp = fsp;
+    exponent = filter.exponent_of(filter.bank_of(fsp));
+  endfunction
+
+  // A commit of the flags and the two scales. Every present set point whose flag changed, or whose bank
+  // (by the new flags) got a new scale, reloads on every channel and rank, and any such set point
+  // discards the open runs. Returns the mask of those set points.
+  // A commit never falls inside a window, so a window seen open here opened after the commit, with
+  // the new bank and with runs of its own.
+  function int commit_banks(logic [3:0] flags, int scale_nominal, int scale_low);
+    int concerned;
+    concerned = 0;
+    for (int f = 0; f < num_fsp; f++)
+      if (flags[f] != filter.lv[f] || (flags[f] ? scale_low != filter.scale_lv : scale_nominal != filter.scale))
+        concerned |= 1 << f;
+    for (int f = 0; f < 4; f++) filter.lv[f] = flags[f];
+    filter.scale = scale_nominal;
+    filter.scale_lv = scale_low;
+    if (concerned != 0) begin
+      bank_commits++;
+      for (int f = 0; f < num_fsp; f++) if (concerned[f]) filter.invalidate_fsp(f);
+      for (int c = 0; c < num_channels; c++)
+        for (int r = 0; r < num_ranks; r++)
+          if (started[c][r] && !(window_open && start_cycle[c][r] >= window_start)) begin
+            if (!tainted[c][r]) bank_discards++;
+            tainted[c][r] = 1'b1;
+            fresh_needed[c][r] = 1'b1;
+          end
+    end
+    if (window_open) window_bank = filter.bank_of(window_fsp);
+    exponent = filter.exponent_of(filter.bank_of(current_fsp));
+    return concerned;
+  endfunction
+
   function void dropped(int fsp, int lane, int step);
     drops++;
     filter.applied(fsp, lane / (2 * num_ranks), (lane / 2) % num_ranks, lane % 2, step, 0);
@@ -196,6 +241,7 @@ class fmp_ref_osc;
     window_open = 1'b1;
     window_start = cycle;
     window_fsp = fsp;
+    window_bank = filter.bank_of(fsp);
   endfunction
 
   function void start(longint cycle, int channel, int rank);
@@ -272,8 +318,9 @@ class fmp_ref_osc;
         continue;
       end
 
-      sent = filter.update(window_fsp, entry.channel, entry.rank, entry.count, step);
+      sent = filter.update(window_fsp, window_bank, entry.channel, entry.rank, entry.count, step);
       counts_used++;
+      if (!entry.fresh) carried_runs++;
       used[entry.channel][entry.rank]++;
       if (filter.last_loaded) begin
         loads++;
@@ -301,20 +348,25 @@ class fmp_ref_osc;
         end
       end
     end
-    if (last_updated) filter.interval(last_largest);
-    exponent = filter.exponent;
+    if (last_updated) filter.interval(window_bank, last_largest);
+    exponent = filter.exponent_of(filter.bank_of(current_fsp));
     if (zero_seen) close_runs();
     staged.delete();
   endfunction
 
   function string summary();
     int held_total;
+    string banks;
     held_total = 0;
     foreach (held[l]) held_total += held[l];
-    return $sformatf("%0d measurements (%0d clean, %0d failed), %0d counts used, %0d loads, %0d runs interrupted, %0d read back and %0d more discarded (%0d zero), %0d steps, %0d clamps, %0d marks set, %0d released, %0d steps held, exponent %0d",
-                     measurements, clean_measurements, failed_measurements, counts_used, loads, runs_interrupted,
-                     tainted_reads, runs_discarded - tainted_reads, zero_counts, steps_total, clamps, marks_set,
-                     marks_released, held_total, exponent);
+    banks = "";
+    if (bank_commits > 0 || filter.any_low_voltage())
+      banks = $sformatf(", nominal exponent %0d, low-voltage %0d, %0d reloading commits", filter.exponent,
+                        filter.exponent_lv, bank_commits);
+    return {$sformatf("%0d measurements (%0d clean, %0d failed), %0d counts used, %0d loads, %0d runs interrupted, %0d read back and %0d more discarded (%0d zero), %0d steps, %0d clamps, %0d marks set, %0d released, %0d steps held, exponent %0d",
+                      measurements, clean_measurements, failed_measurements, counts_used, loads, runs_interrupted,
+                      tainted_reads, runs_discarded - tainted_reads, zero_counts, steps_total, clamps, marks_set,
+                      marks_released, held_total, exponent), banks};
   endfunction
 
 endclass
@@ -322,8 +374,9 @@ endclass
 `ifdef FMP_REF_OSC_RUN
 
 // runs an event file through the model; lines: "set scale coef hysteresis rate_mark min max run",
-// "arm", "open fsp cycle", "close cycle", "start ch rank cycle", "read ch rank cycle count fault",
-// "interrupt", "invalidate ch rank"
+// "bank scale_lv coef_lv hysteresis_lv rate_mark_lv flags", "arm", "open fsp cycle", "close cycle",
+// "start ch rank cycle", "read ch rank cycle count fault", "interrupt", "invalidate ch rank", "fsp fsp",
+// "commit flags scale scale_lv"
 module fmp_ref_osc_run;
 
   initial begin
@@ -362,6 +415,16 @@ module fmp_ref_osc_run;
           model.filter.int_max = a[5];
           model.run_cycles = a[6];
         end
+        "bank": begin
+          model.filter.scale_lv = a[0];
+          model.filter.coef_lv = a[1];
+          model.filter.hysteresis_lv = a[2];
+          model.filter.rate_mark_lv = a[3];
+          for (int f = 0; f < 4; f++) model.filter.lv[f] = a[4][f];
+          model.set_current_fsp(model.current_fsp);
+        end
+        "fsp": model.set_current_fsp(a[0]);
+        "commit": $fdisplay(out_file, "commit %0d", model.commit_banks(a[0][3:0], a[1], a[2]));
         "arm": model.arm();
         "open": model.window_opened(longint'(a[1]), a[0]);
         "close": begin
@@ -370,7 +433,8 @@ module fmp_ref_osc_run;
             delta = model.deltas.pop_front();
             $fdisplay(out_file, "delta %0d %0d %0d", delta.fsp, delta.lane, delta.step);
           end
-          $fdisplay(out_file, "close %0d %0d %0d", model.measurements, model.counts_used, model.exponent);
+          $fdisplay(out_file, "close %0d %0d %0d %0d %0d", model.measurements, model.counts_used, model.exponent,
+                    model.filter.exponent, model.filter.exponent_lv);
         end
         "start": model.start(longint'(a[2]), a[0], a[1]);
         "read": begin
