@@ -14,6 +14,10 @@
 //   osc_delay, osc_delay_ramp [channel][rank]   true delay in taps at osc_ramp_start and its ramp per cycle;
 //                               a nonzero delay gives counts of osc_gain * run / delay instead of osc_rate
 //   osc_sigma                   Gaussian noise of a count
+//   osc_fsp                     set point the DRAM runs at; a run counts with the set point of its start
+//   osc_fsp_offset, osc_fsp_ramp_scale, osc_fsp_gain_scale [fsp]
+//                               per set point: delay added to every channel and rank, multiplier of the
+//                               ramps and of osc_gain (0, 1 and 1 leave every set point alike)
 //   osc_zero_next, osc_drop_next, osc_late_next  count faults on the next oscillator reads
 //   accuracy_period, accuracy_lanes             sampling of |RD code - true center| <= 2
 // Vertical eye of each lane, in VREF codes, seen by reads whose command came with m_cmd_vertical:
@@ -107,6 +111,10 @@ module fmp_tb_phy_dram #(
   int osc_drop_next[NUM_CHANNELS];
   int osc_late_next[NUM_CHANNELS];
   int osc_interrupts = 0;
+  int osc_fsp = 0;
+  real osc_fsp_offset[4];
+  real osc_fsp_ramp_scale[4];
+  real osc_fsp_gain_scale[4];
 
   // accuracy sampling
   int accuracy_period = 0;
@@ -160,6 +168,7 @@ module fmp_tb_phy_dram #(
   longint osc_start_cycle[NUM_CHANNELS][NUM_RANKS];
   longint osc_stop_cycle[NUM_CHANNELS][NUM_RANKS];
   bit osc_running[NUM_CHANNELS][NUM_RANKS];
+  int osc_start_fsp[NUM_CHANNELS][NUM_RANKS];
 
   // oscillator starts and reads as decoded, popped by the testbench; a read logs the delay its count stands for
   longint osc_log_cycle[$];
@@ -209,6 +218,11 @@ module fmp_tb_phy_dram #(
 
   initial begin
     for (int b = 0; b < NUM_BITS; b++) center_base[b] = 128.0;
+    for (int f = 0; f < 4; f++) begin
+      osc_fsp_offset[f] = 0.0;
+      osc_fsp_ramp_scale[f] = 1.0;
+      osc_fsp_gain_scale[f] = 1.0;
+    end
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       ramp_scale[c] = 1.0;
       osc_drop_next[c] = 0;
@@ -223,6 +237,7 @@ module fmp_tb_phy_dram #(
         osc_delay_ramp[c][r] = 0.0;
         osc_zero_next[c][r] = 0;
         osc_running[c][r] = 1'b0;
+        osc_start_fsp[c][r] = 0;
         for (int a = 0; a < 256; a++) mode_reg[c][r][a] = 8'h00;
       end
     end
@@ -274,10 +289,15 @@ module fmp_tb_phy_dram #(
     return distance < vertical_height[lane] / 2.0;
   endfunction
 
-  function automatic real osc_true_delay(int channel, int rank, longint at_cycle);
+  function automatic real osc_fsp_true_delay(int fsp, int channel, int rank, longint at_cycle);
     real elapsed;
     elapsed = at_cycle > osc_ramp_start ? real'(at_cycle - osc_ramp_start) : 0.0;
-    return osc_delay[channel][rank] + osc_delay_ramp[channel][rank] * elapsed;
+    return osc_delay[channel][rank] + osc_fsp_offset[fsp] +
+        osc_delay_ramp[channel][rank] * osc_fsp_ramp_scale[fsp] * elapsed;
+  endfunction
+
+  function automatic real osc_true_delay(int channel, int rank, longint at_cycle);
+    return osc_fsp_true_delay(osc_fsp, channel, rank, at_cycle);
   endfunction
 
   // self-refresh or a clock change stops every running oscillator where it is
@@ -294,10 +314,13 @@ module fmp_tb_phy_dram #(
     longint stop;
     real elapsed;
     real value;
+    int fsp;
+    fsp = osc_start_fsp[channel][rank];
     stop = osc_stop_cycle[channel][rank] < cycle ? osc_stop_cycle[channel][rank] : cycle;
     elapsed = real'(stop - osc_start_cycle[channel][rank]);
-    osc_count_delay = osc_true_delay(channel, rank, osc_start_cycle[channel][rank] + longint'(elapsed / 2.0));
-    if (osc_delay[channel][rank] > 0.0) value = osc_gain * elapsed / osc_count_delay;
+    osc_count_delay = osc_fsp_true_delay(fsp, channel, rank,
+                                         osc_start_cycle[channel][rank] + longint'(elapsed / 2.0));
+    if (osc_delay[channel][rank] > 0.0) value = osc_gain * osc_fsp_gain_scale[fsp] * elapsed / osc_count_delay;
     else value = (osc_rate[channel][rank] + osc_rate_drift[channel][rank] * real'(cycle)) * elapsed;
     if (osc_sigma > 0.0) value += osc_sigma * gauss();
     if (value > 65535.0) return 65535;
@@ -700,6 +723,7 @@ module fmp_tb_phy_dram #(
         osc_start_cycle[channel][rank] = cycle;
         osc_stop_cycle[channel][rank] = osc_run_cycles > 0 ? cycle + longint'(osc_run_cycles) : 64'h7fff_ffff_ffff;
         osc_running[channel][rank] = 1'b1;
+        osc_start_fsp[channel][rank] = osc_fsp;
         if (osc_log_enable) osc_log_push(channel, rank, 1'b0, 0, 0, osc_true_delay(channel, rank, cycle));
       end
       ENC_OSC_READ: begin
