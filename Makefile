@@ -78,7 +78,7 @@ test-unit:
 	$(PYTHON) dv/run_tests.py --unit-list dv/unit/units.txt --jobs $(JOBS) --work $(BUILD)/unit $(if $(ONLY),--only '$(ONLY)')
 
 test-top:
-	$(PYTHON) dv/run_tests.py --top-list dv/tests/tests.txt --top-list dv/tests/lp_tests.txt --top-list dv/tests/osc_tests.txt --top-list dv/tests/train_tests.txt --top-list dv/tests/rel_tests.txt --top-list dv/tests/rev_tests.txt --top-list dv/tests/vtarget_tests.txt --top-list dv/tests/vref_tests.txt --jobs $(JOBS) --work $(BUILD)/top $(if $(ONLY),--only '$(ONLY)')
+	$(PYTHON) dv/run_tests.py --top-list dv/tests/tests.txt --top-list dv/tests/lp_tests.txt --top-list dv/tests/osc_tests.txt --top-list dv/tests/train_tests.txt --top-list dv/tests/rel_tests.txt --top-list dv/tests/rev_tests.txt --top-list dv/tests/vtarget_tests.txt --top-list dv/tests/vref_tests.txt --top-list dv/tests/lv_tests.txt --jobs $(JOBS) --work $(BUILD)/top $(if $(ONLY),--only '$(ONLY)')
 
 # unit runs of dv/unit/units.txt in Verilator too, for the units whose result may hang on how the
 # simulator orders a gated clock against its source
@@ -181,7 +181,8 @@ formal:
 # test plan is missing or never hit, or when the total is below 90% of lines or of branches
 COVERAGE_LISTS := --top-list dv/tests/tests.txt --top-list dv/tests/lp_tests.txt --top-list dv/tests/osc_tests.txt \
 	--top-list dv/tests/train_tests.txt --top-list dv/tests/rel_tests.txt --top-list dv/tests/rev_tests.txt \
-	--top-list dv/tests/vtarget_tests.txt --top-list dv/tests/vref_tests.txt --unit-list dv/unit/units.txt \
+	--top-list dv/tests/vtarget_tests.txt --top-list dv/tests/vref_tests.txt --top-list dv/tests/lv_tests.txt \
+	--unit-list dv/unit/units.txt \
 	--known dv/tests/known_failures.txt --known dv/coverage/known_failures.txt
 
 .PHONY: coverage

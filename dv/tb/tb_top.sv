@@ -885,6 +885,12 @@ module tb_top;
     test_list = -1;
   end
 
+  initial begin
+    wait (test_list == 9);
+    run_lv_test(test_name, test_found);
+    test_list = -1;
+  end
+
   `include "upd_tests.svh"
   `include "meas_tests.svh"
   `include "lp_tests.svh"
@@ -933,6 +939,7 @@ module tb_top;
 
   `include "vtarget_tests.svh"
   `include "vref_tests.svh"
+  `include "lv_tests.svh"
 
   initial begin
     int powerup_delay;
@@ -957,7 +964,7 @@ module tb_top;
     // block in the first cycle after the power-up reset
     if (test_name != "upd_powerup_access") repeat (4) @(posedge clk);
     else if ($value$plusargs("POWERUP_DELAY=%d", powerup_delay)) repeat (powerup_delay) @(posedge clk);
-    for (int list = 0; list < 9 && !test_found; list++) begin
+    for (int list = 0; list < 10 && !test_found; list++) begin
       test_list = list;
       wait (test_list < 0);
     end

@@ -1,0 +1,574 @@
+  // a low-voltage set point counts slower over a longer delay
+  localparam real LV_GAIN_SCALE = 0.75;
+  localparam real LV_DELAY_OFFSET = 16.0;
+  localparam int LV_FREQ_NOMINAL = 5;
+  localparam int LV_FREQ_OTHER = 6;
+
+  // programmed banks and flags
+  logic [3:0] lv_flags = '0;
+  int lv_scale_nominal;
+  int lv_scale;
+  int lv_coef = 'h2000;
+  int lv_hysteresis = 2;
+  int lv_rate_mark = 64;
+  int lv_other;
+
+  // the set point of the DRAM's counts and of the reference's exponent follows the current one
+  bit lv_monitor_on = 1'b0;
+  bit lv_switching = 1'b0;
+  bit lv_switcher_busy = 1'b0;
+
+  // code and true delay at the last load, per set point
+  int lv_loads_seen[4][2];
+  bit lv_load_seen[4][4][2];
+  int lv_load_code[4][4][2];
+  real lv_load_delay[4][4][2];
+
+  always @(posedge clk) begin : lv_set_point_watch
+    if (rst_n && lv_monitor_on) begin
+      phy.osc_fsp = upd_ref.current_fsp;
+      if (osc_ref != null && osc_ref.current_fsp != upd_ref.current_fsp) osc_ref.set_current_fsp(upd_ref.current_fsp);
+    end
+  end
+
+  // on the falling edge, once the oscillator monitor has taken the window's loads
+  always @(negedge clk) begin : lv_load_watch
+    if (lv_monitor_on && osc_ref != null)
+      for (int c = 0; c < NC; c++)
+        for (int r = 0; r < NR; r++)
+          if (osc_ref.load_count[c][r] != lv_loads_seen[c][r]) begin
+            lv_loads_seen[c][r] = osc_ref.load_count[c][r];
+            lv_load_seen[osc_ref.window_fsp][c][r] = 1'b1;
+            lv_load_code[osc_ref.window_fsp][c][r] = osc_load_code[c][r];
+            lv_load_delay[osc_ref.window_fsp][c][r] = osc_load_delay[c][r];
+          end
+  end
+
+  function automatic int lv_scale_for(real gain_scale);
+    return int'(longint'(256.0 * OSC_GAIN * gain_scale * real'(osc_run)));
+  endfunction
+
+  function automatic int lv_freq_of(int fsp);
+    return fsp == meas_fsp ? LV_FREQ_NOMINAL : LV_FREQ_OTHER;
+  endfunction
+
+  // low-voltage oscillators, with a drift of ramp_scale times the nominal
+  function automatic void lv_dram_low_voltage(int fsp, real ramp_scale);
+    phy.osc_fsp_offset[fsp] = LV_DELAY_OFFSET;
+    phy.osc_fsp_gain_scale[fsp] = LV_GAIN_SCALE;
+    phy.osc_fsp_ramp_scale[fsp] = ramp_scale;
+  endfunction
+
+  task automatic lv_program();
+    logic [31:0] value;
+    apb_write(`FMP_REG_OSC_SCALE, lv_scale_nominal);
+    value = '0;
+    value[`FMP_OSC_FILTER_COEF_LSB+:16] = osc_coef[15:0];
+    value[`FMP_OSC_FILTER_HYSTERESIS_LSB+:8] = osc_hysteresis[7:0];
+    apb_write(`FMP_REG_OSC_FILTER, value);
+    value = '0;
+    value[31:16] = osc_rate_mark[15:0];
+    value[12:8] = osc_max[4:0];
+    value[4:0] = osc_min[4:0];
+    apb_write(`FMP_REG_OSC_INTERVAL, value);
+    apb_write(`FMP_REG_OSC_LV, 32'(lv_flags));
+    apb_write(`FMP_REG_OSC_SCALE_LV, lv_scale);
+    value = '0;
+    value[`FMP_OSC_FILTER_LV_COEF_LSB+:`FMP_OSC_FILTER_LV_COEF_W] = lv_coef[15:0];
+    value[`FMP_OSC_FILTER_LV_HYSTERESIS_LSB+:`FMP_OSC_FILTER_LV_HYSTERESIS_W] = lv_hysteresis[7:0];
+    apb_write(`FMP_REG_OSC_FILTER_LV, value);
+    apb_write(`FMP_REG_OSC_RATE_LV, lv_rate_mark << `FMP_OSC_RATE_LV_RATE_MARK_LSB);
+  endtask
+
+  // committed banks into the reference
+  function automatic int lv_settings_to_models();
+    osc_ref.filter.coef = osc_coef;
+    osc_ref.filter.hysteresis = osc_hysteresis;
+    osc_ref.filter.rate_mark = osc_rate_mark;
+    osc_ref.filter.int_min = osc_min;
+    osc_ref.filter.int_max = osc_max;
+    osc_ref.filter.coef_lv = lv_coef;
+    osc_ref.filter.hysteresis_lv = lv_hysteresis;
+    osc_ref.filter.rate_mark_lv = lv_rate_mark;
+    return osc_ref.commit_banks(lv_flags, lv_scale_nominal, lv_scale);
+  endfunction
+
+  task automatic lv_commit(output int concerned);
+    lv_program();
+    meas_commit();
+    concerned = lv_settings_to_models();
+    if (osc_trace) $display("trace %0d: osc banks committed, flags 0x%0h, set points 0x%0h reload", cyc, lv_flags, concerned);
+  endtask
+
+  // osc_setup, plus a second set point with the same codes for frequency changes
+  task automatic lv_setup(logic [3:0] flags, int lv_coefficient);
+    logic [31:0] value;
+    int concerned;
+    osc_setup();
+    osc_ref.num_fsp = NF;
+    lv_other = (meas_fsp + 1) % NF;
+    for (int l = 0; l < meas_lanes(); l++)
+      for (int g = 0; g < 3; g++) code_write(lv_other[1:0], l[3:0], g[1:0], upd_ref.pending[meas_fsp][l][g]);
+    value = '0;
+    value[2*LV_FREQ_NOMINAL+:2] = meas_fsp[1:0];
+    value[2*LV_FREQ_OTHER+:2] = lv_other[1:0];
+    apb_write(`FMP_REG_FREQ_MAP, value);
+    apb_write(`FMP_REG_FREQ_VALID, (32'h1 << LV_FREQ_NOMINAL) | (32'h1 << LV_FREQ_OTHER));
+
+    for (int f = 0; f < 4; f++) begin
+      phy.osc_fsp_offset[f] = 0.0;
+      phy.osc_fsp_gain_scale[f] = 1.0;
+      phy.osc_fsp_ramp_scale[f] = 1.0;
+    end
+    phy.osc_fsp = upd_ref.current_fsp;
+    lv_flags = flags;
+    lv_scale_nominal = lv_scale_for(1.0);
+    lv_scale = lv_scale_for(LV_GAIN_SCALE);
+    lv_coef = lv_coefficient;
+    lv_hysteresis = 2;
+    lv_rate_mark = 64;
+    lv_commit(concerned);
+
+    for (int c = 0; c < 4; c++)
+      for (int r = 0; r < 2; r++) begin
+        lv_loads_seen[c][r] = 0;
+        for (int f = 0; f < 4; f++) lv_load_seen[f][c][r] = 1'b0;
+      end
+    osc_ref.set_current_fsp(upd_ref.current_fsp);
+    lv_monitor_on = 1'b1;
+  endtask
+
+  // nominal settings changed after lv_setup, with the banks as they stand
+  task automatic lv_reprogram();
+    int concerned;
+    lv_commit(concerned);
+  endtask
+
+  task automatic lv_wait_measurement(int limit, string what);
+    int clean;
+    longint start;
+    clean = osc_ref.clean_measurements;
+    start = cyc;
+    while (osc_ref.clean_measurements == clean) begin
+      if (cyc - start > limit) test_fail($sformatf("%s: no oscillator measurement within %0d cycles", what, limit));
+      @(posedge clk);
+    end
+  endtask
+
+  function automatic bit lv_run_open();
+    for (int c = 0; c < NC; c++)
+      for (int r = 0; r < NR; r++)
+        if (!osc_ref.started[c][r] || osc_ref.tainted[c][r]) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  task automatic lv_check_interval(string what);
+    logic [31:0] status;
+    apb_read(`FMP_REG_STATUS, status);
+    if (int'(status[`FMP_STATUS_OSC_INTERVAL_LSB+:`FMP_STATUS_OSC_INTERVAL_W]) != osc_ref.exponent)
+      test_fail($sformatf("%s: STATUS.OSC_INTERVAL %0d, reference %0d (nominal bank %0d, low-voltage bank %0d)", what,
+                          status[`FMP_STATUS_OSC_INTERVAL_LSB+:`FMP_STATUS_OSC_INTERVAL_W], osc_ref.exponent,
+                          osc_ref.filter.exponent, osc_ref.filter.exponent_lv));
+  endtask
+
+  // a frequency change in DFI order to the target, which must then be current
+  task automatic lv_change_to(int target);
+    logic [31:0] status;
+    int fell;
+    upd_ref.pending_switch = target;
+    fork
+      ctrl.freq_change(lv_freq_of(target), 40);
+    join_none
+    fell = 0;
+    for (int i = 0; i < 200 && !fell; i++) begin
+      @(posedge clk);
+      if (!dfi_init_complete) fell = 1;
+    end
+    if (!fell) test_fail("dfi_init_complete did not fall on dfi_init_start");
+    while (!dfi_init_complete || dfi_init_start) @(posedge clk);
+    apb_read(`FMP_REG_STATUS, status);
+    if (int'(status[`FMP_STATUS_CUR_FSP_LSB+:`FMP_STATUS_CUR_FSP_W]) != target)
+      test_fail($sformatf("current set point %0d after the change to %0d", status[`FMP_STATUS_CUR_FSP_LSB+:2], target));
+  endtask
+
+  // A change while the runs of the last measurement are open: at the close of its window, while the
+  // tracker may still compute, or 100 cycles later. The runs must be interrupted.
+  task automatic lv_switch_mid_run(int target, bit at_close);
+    int interrupted;
+    lv_wait_measurement(200000, "before a frequency change");
+    if (!at_close) wait_cycles(100);
+    if (!lv_run_open()) test_fail("no oscillator run open before the frequency change");
+    interrupted = osc_ref.runs_interrupted;
+    if (osc_trace) $display("trace %0d: change to set point %0d, %0d cycles after the window", cyc, target, cyc - osc_last_close);
+    lv_change_to(target);
+    if (osc_ref.runs_interrupted == interrupted) test_fail($sformatf("the change to set point %0d interrupted no run", target));
+  endtask
+
+  function automatic real lv_follow_error(int fsp, int lane);
+    int channel;
+    int rank;
+    real ideal;
+    channel = lane / (2 * NR);
+    rank = (lane / 2) % NR;
+    ideal = real'(lv_load_code[fsp][channel][rank]) + phy.osc_fsp_true_delay(fsp, channel, rank, phy.cycle) -
+        lv_load_delay[fsp][channel][rank];
+    if (ideal > 255.0) ideal = 255.0;
+    if (ideal < 0.0) ideal = 0.0;
+    ideal = real'(osc_code(lane)) - ideal;
+    return ideal < 0.0 ? -ideal : ideal;
+  endfunction
+
+  function automatic int lv_pending_code(int fsp, int lane);
+    return int'(upd_ref.pending[fsp][lane][`FMP_GROUP_BYTE][8*`FMP_BYTE_WDQ+:8]);
+  endfunction
+
+  // tests
+
+  localparam int LV_STAY = 60000;
+  localparam int LV_SETTLE = 30000;
+
+  task automatic lv_freq_banks();
+    real worst[2];
+    real error;
+    longint stay_start;
+    int target;
+    int fsp;
+    int bank;
+    int moved[2];
+    set_watchdog(700000);
+    lv_setup('0, 'h6000);
+    lv_flags[lv_other] = 1'b1;
+    osc_coef = 'h4000;
+    osc_min = 11;
+    osc_max = 13;
+    lv_reprogram();
+    lv_dram_low_voltage(lv_other, 5.0);
+    phy.osc_sigma = 1.0;
+    for (int c = 0; c < NC; c++)
+      for (int r = 0; r < NR; r++) begin
+        phy.osc_delay[c][r] = OSC_DELAY_BASE + real'(c * NR + r);
+        phy.osc_delay_ramp[c][r] = 0.5 / 32768.0;
+      end
+    phy.osc_ramp_start = phy.cycle;
+    $display("lv: set point %0d nominal (coefficient 0x%04h), set point %0d low-voltage (coefficient 0x%04h, scale 0x%08h)",
+             meas_fsp, osc_coef, lv_other, lv_coef, lv_scale);
+    osc_enable();
+    fork
+      begin : interval_watch
+        osc_interval_watch();
+      end
+    join_none
+
+    // away and back three times, each set point checked once caught up
+    worst = '{0.0, 0.0};
+    for (int n = 0; n <= 6; n++) begin
+      stay_start = cyc;
+      fsp = upd_ref.current_fsp;
+      bank = osc_ref.filter.bank_of(fsp);
+      while (cyc - stay_start < LV_STAY) begin
+        wait_cycles(61);
+        if (cyc - stay_start < LV_SETTLE) continue;
+        for (int l = 0; l < meas_lanes(); l++) begin
+          if (!lv_load_seen[fsp][l / (2 * NR)][(l / 2) % NR]) continue;
+          error = lv_follow_error(fsp, l);
+          if (error > worst[bank]) worst[bank] = error;
+        end
+      end
+      $display("lv: set point %0d for %0d cycles, lane 0 code %0d, delay moved %0.2f taps since its load", fsp,
+               cyc - stay_start, osc_code(0), phy.osc_fsp_true_delay(fsp, 0, 0, phy.cycle) - lv_load_delay[fsp][0][0]);
+      if (n == 6) break;
+      target = fsp == meas_fsp ? lv_other : meas_fsp;
+      lv_switch_mid_run(target, n % 4 == 0 || n % 4 == 3);
+    end
+    disable interval_watch;
+
+    for (int b = 0; b < 2; b++) begin
+      fsp = b == 0 ? meas_fsp : lv_other;
+      moved[b] = lv_pending_code(fsp, 0) - 64;
+      $display("RESULT lv_freq_banks_worst_error_taps_%s %0.2f", b == 0 ? "nominal" : "low_voltage", worst[b]);
+      if (worst[b] > real'(osc_ref.filter.hysteresis_of(b) + 1))
+        test_fail($sformatf("set point %0d: write DQ byte code %0.2f taps from its own delay change, bound %0d", fsp,
+                            worst[b], osc_ref.filter.hysteresis_of(b) + 1));
+    end
+    $display("lv: write DQ byte code of lane 0 moved %0d taps in set point %0d and %0d in set point %0d", moved[0],
+             meas_fsp, moved[1], lv_other);
+    if (moved[0] < 1 || moved[1] < 2 * moved[0])
+      test_fail("the set points did not follow their own drifts");
+    if (osc_interval_checks < 10) test_fail($sformatf("only %0d interval checks", osc_interval_checks));
+    osc_finish('0);
+  endtask
+
+  // One commit of the banks in the middle of a run, with no drift. The set points it concerns reload
+  // from fresh runs and no code moves; a commit that concerns none keeps the run open.
+  task automatic lv_commit_mid_run(int expected, string what);
+    int concerned;
+    int loads[4][2];
+    int carried;
+    int discards;
+    lv_wait_measurement(100000, what);
+    wait_cycles(200);
+    if (!lv_run_open()) test_fail($sformatf("%s: no oscillator run open at the commit", what));
+    loads = osc_ref.load_count;
+    discards = osc_ref.bank_discards;
+    lv_commit(concerned);
+    if (concerned != expected)
+      test_fail($sformatf("%s: the reference reloads set points 0x%0h, the test expects 0x%0h", what, concerned, expected));
+    lv_check_interval(what);
+    carried = osc_ref.carried_runs;
+    lv_wait_measurement(100000, what);
+    if (concerned != 0 && (osc_ref.bank_discards == discards || osc_ref.carried_runs != carried))
+      test_fail($sformatf("%s: the first measurement after the commit read runs started before it", what));
+    if (concerned == 0 && osc_ref.carried_runs != carried + osc_pairs())
+      test_fail($sformatf("%s: %0d of %0d runs kept over a commit that changes no bank", what,
+                          osc_ref.carried_runs - carried, osc_pairs()));
+    osc_wait_used(2, 100000, what);
+    for (int c = 0; c < NC; c++)
+      for (int r = 0; r < NR; r++)
+        if (osc_ref.load_count[c][r] - loads[c][r] != int'(concerned[upd_ref.current_fsp]))
+          test_fail($sformatf("%s: channel %0d rank %0d loaded %0d times", what, c, r,
+                              osc_ref.load_count[c][r] - loads[c][r]));
+    lv_check_interval(what);
+    $display("lv: %s, set points 0x%0h reloaded, exponent in use %0d", what, concerned, osc_ref.exponent);
+  endtask
+
+  task automatic lv_commit_no_drift();
+    logic [31:0] value;
+    int codes[16];
+    int present;
+    int concerned;
+    int entries;
+    longint start;
+    set_watchdog(600000);
+    lv_setup('0, 'h2000);
+    osc_min = 11;
+    osc_max = 12;
+    lv_reprogram();
+    present = (1 << NF) - 1;
+    osc_enable();
+    osc_wait_used(4, 100000, "first counts");
+    for (int l = 0; l < meas_lanes(); l++) codes[l] = osc_code(l);
+
+    // new OSC_SCALE, every set point nominal
+    lv_scale_nominal = lv_scale_for(0.8);
+    lv_commit_mid_run(present, "new OSC_SCALE, every set point nominal");
+
+    // the current set point marked low-voltage, whose exponent then starts from MIN
+    lv_flags[meas_fsp] = 1'b1;
+    lv_commit_mid_run(1 << meas_fsp, "flag of the current set point set");
+    if (osc_ref.filter.exponent == osc_ref.filter.exponent_lv)
+      $display("lv: both exponents at %0d, the change of the exponent in use was not seen", osc_ref.exponent);
+
+    lv_scale = lv_scale_for(1.25);
+    lv_commit_mid_run(1 << meas_fsp, "new OSC_SCALE_LV, current set point low-voltage");
+    lv_scale_nominal = lv_scale_for(1.0);
+    lv_commit_mid_run(present & ~(1 << meas_fsp), "new OSC_SCALE, current set point low-voltage");
+
+    // filter settings alone change what a count means in neither bank
+    osc_coef = 'h4000;
+    osc_hysteresis = 3;
+    osc_rate_mark = 32;
+    lv_coef = 'h6000;
+    lv_hysteresis = 3;
+    lv_rate_mark = 32;
+    lv_commit_mid_run(0, "new COEF, HYSTERESIS and RATE_MARK in both banks");
+
+    // A commit requested in a residency waits for its end, when the tracker's clock may still be
+    // stopped. The reload must reach it all the same.
+    lv_wait_measurement(100000, "before the residency");
+    wait_cycles(200);
+    entries = osc_lp_entries;
+    fork
+      ctrl.lp_request(1'b1, 1'b1, 4'd0, 600);
+    join_none
+    start = cyc;
+    while (!(dfi_lp_ctrl_ack || dfi_lp_data_ack)) begin
+      if (cyc - start > 2000) test_fail("low power not acknowledged");
+      @(posedge clk);
+    end
+    lv_scale = lv_scale_for(LV_GAIN_SCALE);
+    lv_program();
+    apb_write(`FMP_REG_COMMIT, 32'h1);
+    wait_cycles(100);
+    apb_read(`FMP_REG_COMMIT, value);
+    if (!(dfi_lp_ctrl_ack || dfi_lp_data_ack)) test_fail("the residency ended before the commit could be checked");
+    if (!value[0]) test_fail("a commit took place during a low-power residency");
+    start = cyc;
+    do begin
+      wait_cycles(4);
+      apb_read(`FMP_REG_COMMIT, value);
+      if (cyc - start > 20000) test_fail("COMMIT never reached a commit point after the residency");
+    end while (value[0]);
+    limits_settled();
+    concerned = lv_settings_to_models();
+    if (osc_lp_entries == entries) test_fail("the residency was not seen by the oscillator monitor");
+    if (concerned != 1 << meas_fsp) test_fail($sformatf("commit after the residency reloads set points 0x%0h", concerned));
+    osc_wait_used(3, 100000, "after the commit at the end of the residency");
+    lv_check_interval("after the commit at the end of the residency");
+
+    for (int l = 0; l < meas_lanes(); l++)
+      if (osc_code(l) != codes[l])
+        test_fail($sformatf("lane %0d write DQ byte code moved from %0d to %0d with no drift", l, codes[l], osc_code(l)));
+    if (osc_ref.steps_total != 0) test_fail($sformatf("the reference predicts %0d steps with no drift", osc_ref.steps_total));
+    $display("lv: %0d reloading commits, %0d runs discarded by them", osc_ref.bank_commits, osc_ref.bank_discards);
+    osc_finish('0);
+  endtask
+
+  task automatic lv_idle_bank_switch();
+    logic [31:0] status;
+    logic [31:0] count;
+    int events;
+    int switches;
+    int switches_before;
+    int span;
+    real rate;
+    longint start;
+    set_watchdog(meas_plusarg_cycles(1400000) + 900000);
+    lv_setup('0, 'h2000);
+    lv_flags[lv_other] = 1'b1;
+    osc_max = 17;
+    lv_reprogram();
+    lv_dram_low_voltage(lv_other, 1.0);
+    phy.osc_sigma = 4.0;
+    osc_enable(1'b1);
+    fork
+      begin : interval_watch
+        osc_interval_watch();
+      end
+    join_none
+
+    // a change between the banks every 100,000 cycles, outside windows
+    switches = 0;
+    lv_switching = 1'b1;
+    lv_switcher_busy = 1'b1;
+    fork
+      begin
+        longint next;
+        next = cyc + 100000;
+        while (lv_switching) begin
+          @(posedge clk);
+          if (cyc < next) continue;
+          osc_wait_quiet();
+          lv_change_to(upd_ref.current_fsp == meas_fsp ? lv_other : meas_fsp);
+          switches++;
+          next += 100000;
+        end
+        lv_switcher_busy = 1'b0;
+      end
+    join_none
+
+    // the read-center interval and both oscillator banks' intervals at their maximum
+    start = cyc;
+    forever begin
+      apb_read(`FMP_REG_STATUS, status);
+      if (status[`FMP_STATUS_RDC_INTERVAL_LSB+:5] == 5'd17 && osc_ref.filter.exponent == osc_max &&
+          osc_ref.filter.exponent_lv == osc_max)
+        break;
+      if (cyc - start > meas_plusarg_cycles(1400000))
+        test_fail($sformatf("intervals did not back off: STATUS 0x%08h, oscillator banks %0d and %0d", status,
+                            osc_ref.filter.exponent, osc_ref.filter.exponent_lv));
+      wait_cycles(4096);
+    end
+    $display("lv: every interval at its maximum after %0d cycles and %0d set-point changes", cyc - start, switches);
+
+    span = 8 * 65536;
+    apb_write(`FMP_REG_WIN_COUNT, 32'h0);
+    events = meas_win_events;
+    switches_before = switches;
+    wait_cycles(span);
+    events = meas_win_events - events;
+    apb_read(`FMP_REG_WIN_COUNT, count);
+    lv_switching = 1'b0;
+    while (lv_switcher_busy) @(posedge clk);
+    rate = real'(events) * 65536.0 / real'(span);
+    $display("RESULT lv_idle_bank_switch_windows_per_65536 %0.2f", rate);
+    $display("lv: %0d windows and %0d set-point changes in %0d cycles, WIN_COUNT %0d", events,
+             switches - switches_before, span, count);
+    if (count > events + 1 || count + 1 < events)
+      test_fail($sformatf("WIN_COUNT %0d against %0d windows at the ports", count, events));
+    if (switches - switches_before < 5) test_fail("too few set-point changes in the span");
+    if (rate > 1.0) test_fail($sformatf("%0.2f windows per 65,536 cycles at idle with set-point changes", rate));
+    if (osc_ref.exponent != osc_max || osc_ref.filter.exponent_lv != osc_max)
+      test_fail("an oscillator interval left its maximum on noise");
+    disable interval_watch;
+    osc_finish('0);
+  endtask
+
+  // A reset while a measurement of a low-voltage set point plays, then the first access in the cycle
+  // after the reset. The banks read their reset values, and tracking starts afresh on the same settings.
+  task automatic lv_reset_mid_meas();
+    logic [31:0] value;
+    int reads;
+    int steps;
+    longint start;
+    set_watchdog(700000);
+    for (int round = 0; round < 2; round++) begin
+      lv_setup('0, 'h4000);
+      lv_flags[meas_fsp] = 1'b1;
+      osc_min = 11;
+      osc_max = 12;
+      lv_reprogram();
+      lv_dram_low_voltage(meas_fsp, 1.0);
+      osc_enable();
+      osc_wait_used(2, 100000, "first counts");
+
+      // a window whose oscillator sequences have started, cut during the wait or the read-back
+      lv_wait_measurement(100000, "before the reset");
+      reads = phy.osc_reads;
+      start = cyc;
+      while (!(osc_window_now() && phy.osc_reads != reads)) begin
+        if (cyc - start > 100000) test_fail("no oscillator read-back before the reset");
+        @(posedge clk);
+      end
+      wait_cycles(int'($urandom_range(20, 0)));
+      if (!osc_window_now()) test_fail("the measurement window closed before the reset");
+      $display("lv: reset at cycle %0d, %0d cycles after the first read-back of the window", cyc, cyc - start);
+      osc_monitor_on = 1'b0;
+      lv_monitor_on = 1'b0;
+      tb_reset(4 + round);
+
+      apb_read(`FMP_REG_OSC_LV, value);
+      if (value != `FMP_OSC_LV_RESET)
+        test_fail($sformatf("OSC_LV 0x%08h in the first access after reset, reset value 0x%08h", value,
+                            `FMP_OSC_LV_RESET));
+      expect_reg(`FMP_REG_OSC_SCALE_LV, 32'hffffffff, `FMP_OSC_SCALE_LV_RESET, "OSC_SCALE_LV after reset");
+      expect_reg(`FMP_REG_OSC_FILTER_LV, 32'hffffffff, `FMP_OSC_FILTER_LV_RESET, "OSC_FILTER_LV after reset");
+      expect_reg(`FMP_REG_OSC_RATE_LV, 32'hffffffff, `FMP_OSC_RATE_LV_RESET, "OSC_RATE_LV after reset");
+      expect_reg(`FMP_REG_STATUS, `FMP_STATUS_OSC_INTERVAL_MASK,
+                 32'(`FMP_STATUS_OSC_INTERVAL_RESET) << `FMP_STATUS_OSC_INTERVAL_LSB, "STATUS.OSC_INTERVAL after reset");
+      expect_reg(`FMP_REG_CTRL, `FMP_CTRL_OSC_EN_MASK, 0, "CTRL.OSC_EN after reset");
+
+      // Returns of the cut sequence arrive after the reset with no tag. Their error is not predicted,
+      // because the synchronizer hides the first cycles from the block.
+      wait_cycles(64);
+      apb_write(`FMP_REG_ERR_STATUS, 32'hffffffff);
+    end
+
+    // tracking after the resets, on a drift of the low-voltage set point
+    lv_setup('0, 'h4000);
+    lv_flags[meas_fsp] = 1'b1;
+    osc_min = 11;
+    osc_max = 12;
+    lv_reprogram();
+    lv_dram_low_voltage(meas_fsp, 1.0);
+    for (int c = 0; c < NC; c++) for (int r = 0; r < NR; r++) phy.osc_delay_ramp[c][r] = 1.0 / 8192.0;
+    phy.osc_ramp_start = phy.cycle;
+    osc_enable();
+    osc_wait_used(2, 100000, "first counts after the resets");
+    steps = osc_ref.steps_total;
+    osc_wait_used(8, 200000, "tracking after the resets");
+    if (osc_ref.steps_total == steps) test_fail("tracking after the resets sent no step on the drift");
+    if (osc_ref.loads != osc_pairs()) test_fail($sformatf("%0d filter loads after the resets", osc_ref.loads));
+    lv_check_interval("after the resets");
+    osc_finish('0);
+  endtask
+
+  task automatic run_lv_test(input string name, output bit found);
+    found = 1'b1;
+    case (name)
+      "lv_freq_banks": lv_freq_banks();
+      "lv_commit_no_drift": lv_commit_no_drift();
+      "lv_idle_bank_switch": lv_idle_bank_switch();
+      "lv_reset_mid_meas": lv_reset_mid_meas();
+      default: found = 1'b0;
+    endcase
+  endtask
