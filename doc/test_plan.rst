@@ -26,8 +26,8 @@ The model and the arithmetic of the oscillator filter are also checked
 outside the simulator: ``python3 dv/python/test_filter_ref.py`` runs the
 filter reference model in the simulator over the committed vectors in
 ``dv/tests/cases`` and compares it with a floating-point model within the
-bound the specification states, and its state, steps and interval exponent
-with an integer model of the specification.
+bound the specification states, and its state, steps and interval exponents
+with an integer model of the specification, for both filter banks.
 
 Status "exists" means the test is in the suite. Whether it passes on the
 current RTL is recorded in the known-issues list, not here.
@@ -239,7 +239,9 @@ scoreboard. It takes back the part of a step that the update path would clamp
 or drop, and keeps the limit mark of every lane from those responses, so a
 step toward a mark is held back and never predicted. The DRAM model's counts
 come from a true delay per channel and rank, with an optional ramp, Gaussian
-count noise and count faults.
+count noise and count faults. The reference computes each measurement with the
+filter bank of its set point and keeps one interval exponent per bank, so with
+every ``OSC_LV`` flag clear it behaves as a single-bank tracker.
 
 .. list-table::
    :header-rows: 1
@@ -420,6 +422,112 @@ count noise and count faults.
      - A zero count on one channel and rank, then on all: those runs are
        discarded with no error, the others are used.
      - zero count
+     - exists
+
+Low-voltage set point
+---------------------
+
+The low-voltage tests run the oscillator block of the oscillator tests with a
+second set point that holds the same codes and is reached by frequency
+changes (``FREQ_MAP`` entries 5 and 6 map to set points 0 and 1). The
+oscillator reference latches the bank of a measurement when its window opens
+and shows the exponent of the current set point's bank as the one in use. At
+a commit it reloads every set point whose flag changed or whose bank (by the
+new flags) received a new ``OSC_SCALE``, and it discards the open runs when
+any set point is reloaded. The reference takes the commit once ``COMMIT``
+reads 0, which orders it exactly against the windows because a commit never
+falls inside a window.
+
+The DRAM model counts each run with the set point that was current at its
+start. Per set point it adds a delay, scales the ramp of every channel and
+rank and scales the count gain. A low-voltage set point of these tests has a
+true delay 16 taps longer than the nominal one and counts 0.75 times as fast,
+so ``OSC_SCALE_LV`` is 0x01800000 against ``OSC_SCALE`` 0x02000000 with
+``OSC_RUN`` 64. With those knobs at their defaults every set point counts as
+before, which leaves the other tests unchanged. The tests are listed in
+``dv/tests/lv_tests.txt`` and run on both builds.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 15 15
+
+   * - Test
+     - Checks
+     - Covers
+     - Status
+   * - ``lv_filter_banks``
+     - Part of ``make test-python``. Besides the single-bank sequences, the
+       vectors hold six pairs of bank settings in which two set points are
+       measured in turn, in runs of 1 to 12 counts with their own count
+       shapes. The flags put the two set points in different banks, or both
+       in the low-voltage bank, and also use set points 2 and 3. The filter
+       reference's delay, state, reference, step and both exponents must
+       equal the integer model, and the state of each set point must stay
+       within ``(1 + a) / a`` of the floating-point filter of its own bank.
+       The oscillator reference also runs six scenarios with both banks,
+       set-point changes and commits of flags and scales, compared exactly
+       with the Python model of the specification.
+     - filter banks, interval per bank, invalidation at a commit
+     - exists
+   * - ``lv_freq_banks``
+     - Set point 0 is nominal (``COEF`` 0x4000) and set point 1 low-voltage
+       (``COEF`` 0x6000), both with ``HYSTERESIS`` 2 and an interval from
+       2^11 to 2^13. Every delay ramps at 2^-16 taps per cycle in the nominal
+       set point and five times as fast in the low-voltage one. Six
+       frequency changes alternate between the two every 60,000 cycles, each
+       with the runs of the last measurement open, either at the close of
+       its window or 100 cycles later, and each must interrupt the runs. From
+       30,000 cycles after a change until the next one, the write DQ byte
+       code of every lane at the PHY is sampled every 61 cycles against the
+       change of its own set point's delay since that filter loaded, and
+       must be within ``HYSTERESIS`` plus one tap
+       (``RESULT lv_freq_banks_worst_error_taps_nominal``,
+       ``_low_voltage``). ``STATUS.OSC_INTERVAL`` is compared with the
+       reference after every window. The low-voltage code must move at least
+       twice as far as the nominal one.
+     - bank choice, drift per set point, frequency change in a run,
+       interval per bank
+     - exists
+   * - ``lv_commit_no_drift``
+     - Constant delay, no count noise, interval from 2^11 to 2^12. Five
+       commits, each 200 cycles after a measurement with its runs open: a
+       new ``OSC_SCALE`` with every set point nominal, the flag of the
+       current set point, a new ``OSC_SCALE_LV``, a new ``OSC_SCALE`` with
+       the current set point low-voltage, and new ``COEF``, ``HYSTERESIS``
+       and ``RATE_MARK`` in both banks. A commit that reloads any set point
+       must be followed by a measurement that starts fresh runs, and it must
+       reload every channel and rank of the current set point exactly when
+       that set point is concerned. After the filter settings alone the open
+       runs must be read back and nothing reloaded. ``STATUS.OSC_INTERVAL``
+       must show the exponent of the current set point's bank right after
+       each commit. A sixth commit, of a new ``OSC_SCALE_LV``, is written
+       during a low-power residency. ``COMMIT`` must read 1 until the
+       residency has ended, and the reload must still reach the tracker. No
+       write DQ byte code may move and no step may be predicted.
+     - invalidation at a commit, safe point, bank change held for a gated
+       clock
+     - exists
+   * - ``lv_idle_bank_switch``
+     - As ``osc_idle_windows``, with set point 1 low-voltage and a frequency
+       change between the two set points every 100,000 cycles, outside
+       windows. Once the read-center interval and the exponents of both
+       oscillator banks are at 2^17, the windows of 8 x 65,536 cycles at the
+       ports are counted against ``WIN_COUNT`` and must be at most one per
+       65,536 cycles (``RESULT lv_idle_bank_switch_windows_per_65536``), with
+       at least five changes in that span. ``STATUS.OSC_INTERVAL`` is
+       compared with the reference after every window.
+     - idle target with set-point changes between banks
+     - exists
+   * - ``lv_reset_mid_meas``
+     - Set point 0 is low-voltage. Twice, a reset of 4 and then 5 cycles cuts
+       a measurement window up to 20 cycles after its first OSC_READ. The
+       first access in the cycle after the reset must read ``OSC_LV`` at its
+       reset value, and ``OSC_SCALE_LV``, ``OSC_FILTER_LV``,
+       ``OSC_RATE_LV``, ``STATUS.OSC_INTERVAL`` and ``CTRL.OSC_EN`` must then
+       read theirs. After the resets the same settings are programmed again
+       with a ramp of 2^-13 taps per cycle: every channel and rank loads
+       once, and the steps follow the reference.
+     - reset in a measurement, access after reset
      - exists
 
 Read VREF tracker
