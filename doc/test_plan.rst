@@ -473,7 +473,7 @@ before, which leaves the other tests unchanged. The tests are listed in
      - Set point 0 is nominal (``COEF`` 0x4000) and set point 1 low-voltage
        (``COEF`` 0x6000), both with ``HYSTERESIS`` 2 and an interval from
        2^11 to 2^13. Every delay ramps at 2^-16 taps per cycle in the nominal
-       set point and five times as fast in the low-voltage one. Six
+       set point and three times as fast in the low-voltage one. Six
        frequency changes alternate between the two every 60,000 cycles, each
        with the runs of the last measurement open, either at the close of
        its window or 100 cycles later, and each must interrupt the runs. From

@@ -242,7 +242,7 @@
     osc_min = 11;
     osc_max = 13;
     lv_reprogram();
-    lv_dram_low_voltage(lv_other, 5.0);
+    lv_dram_low_voltage(lv_other, 3.0);
     phy.osc_sigma = 1.0;
     for (int c = 0; c < NC; c++)
       for (int r = 0; r < NR; r++) begin
@@ -519,6 +519,7 @@
         if (cyc - start > 100000) test_fail("no oscillator read-back before the reset");
         @(posedge clk);
       end
+      start = cyc;
       wait_cycles(int'($urandom_range(20, 0)));
       if (!osc_window_now()) test_fail("the measurement window closed before the reset");
       $display("lv: reset at cycle %0d, %0d cycles after the first read-back of the window", cyc, cyc - start);
