@@ -337,6 +337,7 @@
     int present;
     int concerned;
     int entries;
+    int loads[4][2];
     longint start;
     set_watchdog(600000);
     lv_setup('0, 'h2000);
@@ -385,6 +386,7 @@
       if (cyc - start > 2000) test_fail("low power not acknowledged");
       @(posedge clk);
     end
+    loads = osc_ref.load_count;
     lv_scale = lv_scale_for(LV_GAIN_SCALE);
     lv_program();
     apb_write(`FMP_REG_COMMIT, 32'h1);
@@ -404,6 +406,11 @@
     if (concerned != 1 << meas_fsp) test_fail($sformatf("commit after the residency reloads set points 0x%0h", concerned));
     osc_wait_used(3, 100000, "after the commit at the end of the residency");
     lv_check_interval("after the commit at the end of the residency");
+    for (int c = 0; c < NC; c++)
+      for (int r = 0; r < NR; r++)
+        if (osc_ref.load_count[c][r] != loads[c][r] + 1)
+          test_fail($sformatf("channel %0d rank %0d loaded %0d times after the commit at the end of the residency", c, r,
+                              osc_ref.load_count[c][r] - loads[c][r]));
 
     for (int l = 0; l < meas_lanes(); l++)
       if (osc_code(l) != codes[l])
