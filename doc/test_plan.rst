@@ -500,7 +500,8 @@ before, which leaves the other tests unchanged. The tests are listed in
        that set point is concerned. After the filter settings alone the open
        runs must be read back and nothing reloaded. ``STATUS.OSC_INTERVAL``
        must show the exponent of the current set point's bank right after
-       each commit. A sixth commit, of a new ``OSC_SCALE_LV``, is written
+       each commit, which for the flag is the low-voltage exponent at
+       ``MIN`` while the nominal one has backed off. A sixth commit, of a new ``OSC_SCALE_LV``, is written
        during a low-power residency. ``COMMIT`` must read 1 until the
        residency has ended, and the reload must still reach the tracker. No
        write DQ byte code may move and no step may be predicted.

@@ -300,6 +300,8 @@
 
   // One commit of the banks in the middle of a run, with no drift. The set points it concerns reload
   // from fresh runs and no code moves; a commit that concerns none keeps the run open.
+  int lv_exponent_at_commit;
+
   task automatic lv_commit_mid_run(int expected, string what);
     int concerned;
     int loads[4][2];
@@ -314,6 +316,7 @@
     if (concerned != expected)
       test_fail($sformatf("%s: the reference reloads set points 0x%0h, the test expects 0x%0h", what, concerned, expected));
     lv_check_interval(what);
+    lv_exponent_at_commit = osc_ref.exponent;
     carried = osc_ref.carried_runs;
     lv_wait_measurement(100000, what);
     if (concerned != 0 && (osc_ref.bank_discards == discards || osc_ref.carried_runs != carried))
@@ -328,7 +331,8 @@
           test_fail($sformatf("%s: channel %0d rank %0d loaded %0d times", what, c, r,
                               osc_ref.load_count[c][r] - loads[c][r]));
     lv_check_interval(what);
-    $display("lv: %s, set points 0x%0h reloaded, exponent in use %0d", what, concerned, osc_ref.exponent);
+    $display("lv: %s, set points 0x%0h reloaded, exponent in use %0d after the commit", what, concerned,
+             lv_exponent_at_commit);
   endtask
 
   task automatic lv_commit_no_drift();
@@ -356,8 +360,8 @@
     // the current set point marked low-voltage, whose exponent then starts from MIN
     lv_flags[meas_fsp] = 1'b1;
     lv_commit_mid_run(1 << meas_fsp, "flag of the current set point set");
-    if (osc_ref.filter.exponent == osc_ref.filter.exponent_lv)
-      $display("lv: both exponents at %0d, the change of the exponent in use was not seen", osc_ref.exponent);
+    if (lv_exponent_at_commit != osc_min || osc_ref.filter.exponent == osc_min)
+      test_fail("the nominal exponent had not left MIN, so the flag did not change the exponent in use");
 
     lv_scale = lv_scale_for(1.25);
     lv_commit_mid_run(1 << meas_fsp, "new OSC_SCALE_LV, current set point low-voltage");
