@@ -15,6 +15,8 @@
 
   // the set point of the DRAM's counts and of the reference's exponent follows the current one
   bit lv_monitor_on = 1'b0;
+
+  // set-point changes of the idle test
   bit lv_switching = 1'b0;
   bit lv_switcher_busy = 1'b0;
 
@@ -101,7 +103,7 @@
   endtask
 
   // osc_setup, plus a second set point with the same codes for frequency changes
-  task automatic lv_setup(logic [3:0] flags, int lv_coefficient);
+  task automatic lv_setup(int lv_coefficient);
     logic [31:0] value;
     int concerned;
     osc_setup();
@@ -121,7 +123,7 @@
       phy.osc_fsp_ramp_scale[f] = 1.0;
     end
     phy.osc_fsp = upd_ref.current_fsp;
-    lv_flags = flags;
+    lv_flags = '0;
     lv_scale_nominal = lv_scale_for(1.0);
     lv_scale = lv_scale_for(LV_GAIN_SCALE);
     lv_coef = lv_coefficient;
@@ -235,8 +237,9 @@
     int fsp;
     int bank;
     int moved[2];
+    int samples[2];
     set_watchdog(700000);
-    lv_setup('0, 'h6000);
+    lv_setup('h6000);
     lv_flags[lv_other] = 1'b1;
     osc_coef = 'h4000;
     osc_min = 11;
@@ -261,6 +264,7 @@
 
     // away and back three times, each set point checked once caught up
     worst = '{0.0, 0.0};
+    samples = '{0, 0};
     for (int n = 0; n <= 6; n++) begin
       stay_start = cyc;
       fsp = upd_ref.current_fsp;
@@ -271,6 +275,7 @@
         for (int l = 0; l < meas_lanes(); l++) begin
           if (!lv_load_seen[fsp][l / (2 * NR)][(l / 2) % NR]) continue;
           error = lv_follow_error(fsp, l);
+          samples[bank]++;
           if (error > worst[bank]) worst[bank] = error;
         end
       end
@@ -286,6 +291,7 @@
       fsp = b == 0 ? meas_fsp : lv_other;
       moved[b] = lv_pending_code(fsp, 0) - 64;
       $display("RESULT lv_freq_banks_worst_error_taps_%s %0.2f", b == 0 ? "nominal" : "low_voltage", worst[b]);
+      if (samples[b] < 1000) test_fail($sformatf("set point %0d: only %0d code samples after a load", fsp, samples[b]));
       if (worst[b] > real'(osc_ref.filter.hysteresis_of(b) + 1))
         test_fail($sformatf("set point %0d: write DQ byte code %0.2f taps from its own delay change, bound %0d", fsp,
                             worst[b], osc_ref.filter.hysteresis_of(b) + 1));
@@ -299,7 +305,7 @@
   endtask
 
   // One commit of the banks in the middle of a run, with no drift. The set points it concerns reload
-  // from fresh runs and no code moves; a commit that concerns none keeps the run open.
+  // from fresh runs, and a commit that concerns none keeps the runs open.
   int lv_exponent_at_commit;
 
   task automatic lv_commit_mid_run(int expected, string what);
@@ -344,7 +350,7 @@
     int loads[4][2];
     longint start;
     set_watchdog(600000);
-    lv_setup('0, 'h2000);
+    lv_setup('h2000);
     osc_min = 11;
     osc_max = 12;
     lv_reprogram();
@@ -434,7 +440,7 @@
     real rate;
     longint start;
     set_watchdog(meas_plusarg_cycles(1400000) + 900000);
-    lv_setup('0, 'h2000);
+    lv_setup('h2000);
     lv_flags[lv_other] = 1'b1;
     osc_max = 17;
     lv_reprogram();
@@ -513,7 +519,7 @@
     longint start;
     set_watchdog(700000);
     for (int round = 0; round < 2; round++) begin
-      lv_setup('0, 'h4000);
+      lv_setup('h4000);
       lv_flags[meas_fsp] = 1'b1;
       osc_min = 11;
       osc_max = 12;
@@ -556,7 +562,7 @@
     end
 
     // tracking after the resets, on a drift of the low-voltage set point
-    lv_setup('0, 'h4000);
+    lv_setup('h4000);
     lv_flags[meas_fsp] = 1'b1;
     osc_min = 11;
     osc_max = 12;
