@@ -124,6 +124,16 @@ def write_vectors(path):
                     lines.append(f"{sequence} {flags} {fsp} {banks} {streams[fsp].pop(0)}")
                 turn += 1
             sequence += 1
+
+    # COEF committed anew in the middle of a sequence, with no reload, in either bank
+    for flags in (0b0000, 0b0001):
+        for shape in shapes:
+            for n, count in enumerate(count_shape(rng, shape, 150)):
+                coef = (0x8000, 0x1000, 0x4000)[n // 50]
+                setting = (0x00400000, coef, 2, 64)
+                banks = " ".join(str(value) for value in (setting + RESET_BANK if flags == 0 else RESET_BANK + setting))
+                lines.append(f"{sequence} {flags} 0 {banks} {count}")
+            sequence += 1
     with open(path, "w") as handle:
         handle.write("\n".join(lines) + "\n")
 
@@ -187,7 +197,9 @@ def integer_model(rows):
 
 
 def float_bound_check(rows, dump):
-    """Fixed-point state of each set point against the exact filter of its bank on the exact quotient."""
+    """Fixed-point state of each set point against the exact filter of its bank on the exact quotient.
+
+    The coefficient may change within a sequence, and the bound then takes the smallest one so far."""
     failures = []
     worst_ratio = [0.0, 0.0]
     checked = [0, 0]
@@ -196,24 +208,25 @@ def float_bound_check(rows, dump):
         by_filter.setdefault((row[0], row[2]), []).append((row, got))
     for (sequence, fsp), items in by_filter.items():
         bank = bank_of(items[0][0][1], fsp)
-        scale, coef = vector_bank(items[0][0])[:2]
+        scale = vector_bank(items[0][0])[0]
         counts = np.array([item[0][11] for item in items], dtype=np.float64)
+        a = np.array([vector_bank(item[0])[1] for item in items], dtype=np.float64) / 65536.0
         exact = scale / counts
-        a = coef / 65536.0
         filtered = np.empty_like(exact)
         filtered[0] = exact[0]
         for n in range(1, len(exact)):
-            filtered[n] = filtered[n - 1] + a * (exact[n] - filtered[n - 1])
+            filtered[n] = filtered[n - 1] + a[n] * (exact[n] - filtered[n - 1])
         fixed = np.array([item[1][5] for item in items], dtype=np.float64)
-        bound = (1.0 + a) / a
+        smallest = np.minimum.accumulate(a)
+        bound = (1.0 + smallest) / smallest
         error = np.abs(fixed - filtered)
-        worst = float(error.max())
-        worst_ratio[bank] = max(worst_ratio[bank], worst / bound)
+        ratio = error / bound
+        worst_ratio[bank] = max(worst_ratio[bank], float(ratio.max()))
         checked[bank] += len(items)
-        if worst > bound:
-            n = int(error.argmax())
+        if ratio.max() > 1.0:
+            n = int(ratio.argmax())
             failures.append(f"sequence {sequence} set point {fsp}: state {fixed[n]:.0f} against {filtered[n]:.3f} "
-                            f"at its count {n}, error {worst:.3f} over the bound {bound:.3f}")
+                            f"at its count {n}, error {error[n]:.3f} over the bound {bound[n]:.3f}")
     for bank, name in enumerate(("nominal", "low-voltage")):
         if checked[bank] == 0:
             failures.append(f"no vector computes in the {name} bank")
