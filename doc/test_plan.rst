@@ -460,10 +460,12 @@ before, which leaves the other tests unchanged. The tests are listed in
        vectors hold six pairs of bank settings in which two set points are
        measured in turn, in runs of 1 to 12 counts with their own count
        shapes. The flags put the two set points in different banks, or both
-       in the low-voltage bank, and also use set points 2 and 3. The filter
-       reference's delay, state, reference, step and both exponents must
-       equal the integer model, and the state of each set point must stay
-       within ``(1 + a) / a`` of the floating-point filter of its own bank.
+       in the low-voltage bank, and also use set points 2 and 3. Eight more
+       sequences commit a new ``COEF`` twice without a reload, in either
+       bank. The filter reference's delay, state, reference, step and both
+       exponents must equal the integer model, and the state of each set
+       point must stay within ``(1 + a) / a`` of the floating-point filter of
+       its own bank, with ``a`` the smallest coefficient since the load.
        The oscillator reference also runs six scenarios with both banks,
        set-point changes and commits of flags and scales, compared exactly
        with the Python model of the specification.

@@ -11,7 +11,8 @@ point, computed with the bank its low-voltage flag selects, so the interval
 exponent of that bank follows the once-per-measurement rule with the register
 defaults. Sequences that measure two set points in turn check that each keeps
 its own state and each bank its own exponent, and the bound is checked for
-both banks.
+both banks, also where COEF changes within a sequence (with the smallest
+coefficient since the load).
 
 The oscillator reference model (dv/ref/fmp_ref_osc.sv) is run over the
 committed event streams in dv/tests/cases/osc_events.txt (runs, reads, windows,
