@@ -50,6 +50,7 @@ prep -top {top}
 read_verilog -lib {macros}
 read_verilog -sv -DFMP_BUILD_SMALL -DSYNTHESIS -I{incdir} {gate}
 prep -top {top}
+{gate_renames}
 
 [strategy sby]
 use sby
@@ -225,6 +226,9 @@ def main():
     parser.add_argument("--work", default="build/mutants-eqy")
     parser.add_argument("--depth", type=int, default=10)
     parser.add_argument("--top", help="module to compare instead of the unit's top, one that holds the fault")
+    parser.add_argument("--unmatch", action="append", default=[],
+                        help="register of the faulty copy that eqy must not pair with the original's, because "
+                             "the fault changes its value but not what is read from it")
     parser.add_argument("--from-reset", action="store_true",
                         help="compare the outputs from reset with a bounded check instead of eqy")
     parser.add_argument("--prove", action="store_true",
@@ -287,6 +291,7 @@ def main():
         macros=os.path.join(ROOT, "dv/models/fakeram7_256x32.v"), incdir=os.path.join(ROOT, "rtl"), top=top,
         gold=" ".join(os.path.join(work, "gold", os.path.basename(name)) for name in files),
         gate=" ".join(os.path.join(work, "gate", os.path.basename(name)) for name in files),
+        gate_renames="".join(f"cd {top}\nrename {name} {name}_faulty\ncd ..\n" for name in args.unmatch),
         depth=args.depth)
     job = os.path.join(work, "job.eqy")
     with open(job, "w") as handle:
