@@ -30,23 +30,24 @@ the module, its parameters and, for the whole block, its constraint file.
    * - large
      - the whole block (``top``); the units ``csr``, ``phyupd``, ``ctrlupd``,
        ``latency_timers``, ``upd_arbiter``, ``lp_freq``, ``code_file``,
-       ``cmd_inject``, ``rdc_tracker``, ``osc_tracker``; of the training
+       ``cmd_inject``, ``rdc_tracker``, ``osc_tracker``, ``vref_tracker``; of
+       the training
        sequencer, its blocks ``train_ucode``, ``train_cost``, ``train_ctrl``,
        ``train_word``, ``train_eval`` and ``train_results`` at full size, and
        the whole sequencer at two channels (``train_seq_2ch``)
    * - small
      - the whole block (``top``); the units ``csr``, ``latency_timers``,
        ``upd_arbiter``, ``lp_freq``, ``code_file``, ``cmd_inject``,
-       ``rdc_tracker``, ``osc_tracker``, ``train_seq``
+       ``rdc_tracker``, ``osc_tracker``, ``vref_tracker``, ``train_seq``
 
 The whole block is ``fmp_top`` read from the build's file list
 (``rtl/fmp_large.f`` or ``rtl/fmp_small.f``). It holds the top level, every
-unit, the three clock gates (``fmp_clock_gate``, one ``ICGx1_ASAP7_75t_R``
+unit, the four clock gates (``fmp_clock_gate``, one ``ICGx1_ASAP7_75t_R``
 each, as ``FMP_ASAP7_CELLS`` selects) and the reset synchronizer
 (``fmp_reset_sync``). The large build closed at full size, with its 12 RAM
 tiles, so no reduced size of the whole block is laid out.
 
-The unit layouts remain because each one closes in a minute or two and
+The unit layouts remain because each one closes in a few minutes and
 points at the unit when one fails. The training sequencer of the large build
 has 42,894 cells when synthesized alone, so it is split one level further.
 Its six blocks are laid out at full size. The logic of ``fmp_train_seq``
@@ -129,7 +130,7 @@ Settings
      - ``fakeram7_256x32`` through ``ADDITIONAL_LEFS`` and
        ``ADDITIONAL_LIBS``, halo of 2 um, placed by the flow's macro placer
    * - Core utilization
-     - 45%, 36% for ``cmd_inject`` of the large build, whose 3,968 port bits
+     - 45%, 36% for ``cmd_inject`` of the large build, whose 4,002 port bits
        need a longer die edge
    * - Placement density
      - 0.60
@@ -137,7 +138,7 @@ Settings
      - 2 um, 1
 
 The die of each layout follows from its cell area and the core utilization.
-The square die of the large whole block, 225.6 um on a side, holds its 12
+The square die of the large whole block, 234.0 um on a side, holds its 12
 RAM tiles (8.36 by 42 um each) with room to spare.
 
 Constraints
@@ -147,7 +148,7 @@ Whole block
 ~~~~~~~~~~~
 
 ``pnr/top.sdc`` times ``fmp_top`` against the 360 MHz clock on ``clk``. The
-clock is propagated through the tree that the layout builds, the three clock
+clock is propagated through the tree that the layout builds, the four clock
 gates included, so the gated registers of the trackers and the sequencer are
 timed like every other register. The port delays are those of the interface
 specification (section Port timing).
@@ -180,7 +181,7 @@ fast corner with no wire, and the negative minimum output delay is a hold
 time of the far register of the same size, with no credit for the wire. The
 far registers are taken to be clocked when ``clk`` reaches the block's pin,
 so the minimum delays do not include the insertion delay of the block's own
-tree (155 to 320 ps in the large build at WC). Hold repair therefore delays
+tree (166 to 412 ps in the large build at WC). Hold repair therefore delays
 many input paths, which is the pessimistic side for hold.
 
 ``rst_n`` drives only the asynchronous clear of the two flip-flops of the
@@ -192,7 +193,7 @@ two flip-flops. The delays set on ``rst_n`` stand for the pad side and time
 nothing. The output of the synchronizer, which drives the synchronous reset
 of every register, is timed like any other data path.
 
-``test_enable`` forces the three clock gates open for scan. It is a static
+``test_enable`` forces the four clock gates open for scan. It is a static
 input, low in functional mode, so it is held at 0 while the functional clock
 is timed. Scan shift runs at its own slower clock, which is not timed here.
 The constraint file looks the port up with ``-quiet``, so it serves a top
@@ -254,8 +255,9 @@ jobs.
 Whole block
 ~~~~~~~~~~~
 
-Measured by ``make pnr PNR_CORES=4`` on commit ``3db180e``, release 1.0. Both builds pass every check: no negative setup or hold
-slack at either corner, no router DRC violation, every net routed and no
+Measured by ``make pnr PNR_CORES=4`` on commit ``f043482``, the RTL with read
+VREF tracking. Both builds pass every check: no negative setup or hold slack
+at either corner, no router DRC violation, every net routed and no
 fault of the wiring check, and the routed netlist proved equal to the RTL
 with its x values free.
 
@@ -266,38 +268,38 @@ with its x values free.
      - Small build
      - Large build
    * - Cells before layout (``make synth``)
-     - 60,771
-     - 130,142
+     - 63,381
+     - 138,775
    * - Cells of the finished layout
-     - 67,739
-     - 159,793
+     - 70,875
+     - 166,422
    * - Hold buffers inserted
-     - 2,760
-     - 17,287
+     - 3,873
+     - 18,651
    * - RAM tiles
      - 3
      - 12
    * - Area
-     - 10,485.7
-     - 25,132.8
+     - 10,938.5
+     - 26,334.6
    * - Die
-     - 152.0 um square
-     - 227.6 um square
+     - 155.0 um square
+     - 234.0 um square
    * - Core utilization
-     - 48.0%
-     - 50.3%
+     - 48.1%
+     - 49.8%
    * - Setup slack, WC
-     - 237.9
-     - 127.8
+     - 214.7
+     - 132.1
    * - Hold slack, WC
-     - 35.8
-     - 37.8
+     - 37.2
+     - 39.0
    * - Setup slack, BC
-     - 672.7
-     - 631.3
+     - 651.5
+     - 610.9
    * - Hold slack, BC
-     - 5.3
-     - 7.0
+     - 6.6
+     - 6.0
    * - Router DRC violations
      - 0
      - 0
@@ -308,8 +310,8 @@ with its x values free.
      - equal
      - equal
    * - Minutes
-     - 2.6
-     - 7.7
+     - 2.5
+     - 8.3
 
 .. list-table:: Worst paths of the whole block, WC
    :header-rows: 1
@@ -322,81 +324,92 @@ with its x values free.
      - End
    * - small
      - setup
-     - 237.9
+     - 214.7
      - 25
-     - ``dfi_phymstr_ack``
+     - ``dfi_phyupd_ack``
      - ``m_code_valid``
    * - small
      - setup
-     - 307.2
-     - 21
-     - ``dfi_lp_ctrl_req``
-     - ``m_cmd_wrdata_valid[0]``
+     - 226.7
+     - 28
+     - ``dfi_lp_data_req``
+     - ``m_cmd_valid[0]``
    * - small
      - setup
-     - 577.9
-     - 36
+     - 260.4
+     - 26
+     - ``dfi_lp_data_req``
+     - ``m_cmd_vertical[0]``
+   * - small
+     - setup
+     - 491.3
+     - 35
      - ``dfi_ctrlupd_req``
-     - ``u_ctrlupd/room_reg[11]``
+     - ``u_ctrlupd/room_reg[0]``
    * - small
      - hold
-     - 35.8
+     - 37.2
      - 1
-     - ``u_osc_tracker/u_filter/filter1_reg[9]``
-     - ``u_osc_tracker/u_filter/filter2_reg[9]``
+     - ``u_csr/u_shadow/u_osc_filter/active_reg[4]``
+     - ``u_osc_tracker/u_filter/coef_reg[4]``
    * - large
      - setup
-     - 127.8
-     - 50
-     - ``s_rd_valid[3]``
-     - ``u_cmd_inject/u_read_tags/g_channel[3].ret_center_reg[40]``
-   * - large
-     - setup
-     - 149.5
-     - 26
+     - 132.1
+     - 28
      - ``dfi_lp_data_req``
      - ``m_code_valid``
    * - large
      - setup
-     - 179.9
-     - 46
-     - ``dfi_ctrlupd_req``
-     - ``u_ctrlupd/room_reg[1]``
+     - 136.3
+     - 28
+     - ``dfi_lp_ctrl_req``
+     - ``m_cmd_wrdata_valid[3]``
    * - large
      - setup
-     - 194.5
-     - 24
-     - ``dfi_ctrlupd_req``
-     - ``m_cmd_valid[2]``
+     - 165.5
+     - 28
+     - ``dfi_lp_ctrl_req``
+     - ``m_cmd_valid[0]``
+   * - large
+     - setup
+     - 167.1
+     - 28
+     - ``dfi_lp_ctrl_req``
+     - ``m_cmd_vertical[1]``
    * - large
      - hold
-     - 37.8
+     - 39.0
      - 1
-     - ``u_osc_tracker/u_filter/ref_reg[2][13]``
-     - ``u_osc_tracker/u_filter/ref_reg[3][13]``
+     - ``u_osc_tracker/u_filter/change4_reg[7]``
+     - ``u_osc_tracker/u_filter/change5_reg[7]``
 
-The worst hold slack of both builds is at BC, 5.3 ps (small) and 7.0 ps
-(large), between neighbouring registers of the oscillator filter.
+The worst hold slack of both builds is at BC. In the small build it is 6.6 ps,
+between neighbouring registers of the oscillator filter. In the large build it
+is 6.0 ps, between two registers of the sample stage of the read VREF tracker
+(``u_vref_tracker/g_channel[1].u_sample/err_rank_reg`` to ``diff_rank_reg``),
+and the oscillator filter follows at 7.1 ps.
 
-The latest paths run from an input to a register or an output in the same
-cycle: the read-return valid of a channel into its read tag, and the DFI
-requests and acknowledges to the valid outputs of the command and code
-buses. A path from an input to an output has 40% of the period inside the
-block.
+The latest paths run from an input to an output in the same cycle, from the
+low-power requests (``dfi_lp_data_req``, ``dfi_lp_ctrl_req``) and, in the small
+build, the PHY update acknowledge (``dfi_phyupd_ack``) to the valid outputs of
+the code and command buses. A path from an input to an output has 40% of the
+period inside the block. All ten worst setup paths of the large build are of
+this kind. In the small build the latest path into a register runs from
+``dfi_ctrlupd_req`` to the room flag of ``fmp_ctrlupd``.
 
-Every path met its constraints, so no RTL change was needed. Most hold
+Every path met its constraints, so no RTL change was needed. Many hold
 buffers form chains directly after the input ports (see Constraints), and
-the others lie further along input paths or between registers.
+the others follow gates or registers, further along input paths or between
+registers.
 
 Units
 ~~~~~
 
-Measured by ``make pnr PNR_CORES=4`` on commit ``3db180e``, in the same run as
-the whole block. Every unit passes: no negative setup or hold
-slack at either corner, no router DRC violation, every net routed and no
-fault of the wiring check, and the routed netlist proved equal to the RTL.
-The run took 39 minutes for the 28 layouts and the gate-level simulation that
-follows them, beside a CI run on the same machine.
+Measured by ``make pnr PNR_CORES=4`` on commit ``f043482``, in the same run as
+the whole block. Every unit passes: no negative setup or hold slack at either
+corner, no router DRC violation, every net routed and no fault of the wiring
+check, and the routed netlist proved equal to the RTL. The run took 50
+minutes for the 30 layouts and the gate-level simulation that follows them.
 
 A unit's cell count differs from its share in the synthesis of the whole
 design, because it is synthesized without the constants of its neighbours
@@ -420,17 +433,17 @@ and layout adds buffers for hold and at the ports.
      - Minutes
    * - ``csr``
      - large
-     - 15,399
+     - 15,940
      - 0
-     - 2,035.2
-     - 600.3
-     - 35.0
-     - 831.2
-     - 16.7
+     - 2,113.6
+     - 607.2
+     - 46.0
+     - 837.2
+     - 14.5
      - 0
      - 0
      - equal
-     - 3.3
+     - 1.0
    * - ``phyupd``
      - large
      - 717
@@ -443,7 +456,7 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 1.2
+     - 0.7
    * - ``ctrlupd``
      - large
      - 627
@@ -459,95 +472,108 @@ and layout adds buffers for hold and at the ports.
      - 0.7
    * - ``latency_timers``
      - large
-     - 3,312
+     - 3,378
      - 0
-     - 413.9
-     - 1,386.8
-     - 62.0
-     - 1,645.6
-     - 20.4
+     - 426.6
+     - 1,442.3
+     - 61.4
+     - 1,676.4
+     - 18.5
+     - 0
+     - 0
+     - equal
+     - 0.8
+   * - ``upd_arbiter``
+     - large
+     - 2,680
+     - 0
+     - 300.4
+     - 277.1
+     - 66.8
+     - 673.7
+     - 21.9
      - 0
      - 0
      - equal
      - 0.7
-   * - ``upd_arbiter``
-     - large
-     - 2,366
-     - 0
-     - 259.6
-     - 417.8
-     - 61.2
-     - 751.4
-     - 16.8
-     - 0
-     - 0
-     - equal
-     - 0.9
    * - ``lp_freq``
      - large
-     - 1,796
+     - 1,814
      - 0
-     - 202.1
-     - 488.7
-     - 72.2
-     - 773.9
-     - 21.1
+     - 205.3
+     - 480.8
+     - 67.7
+     - 769.2
+     - 22.2
      - 0
      - 0
      - equal
-     - 0.9
+     - 0.7
    * - ``code_file``
      - large
-     - 14,288
+     - 14,574
      - 6
-     - 4,055.8
-     - 756.0
-     - 38.3
+     - 4,093.8
+     - 751.0
+     - 39.3
      - 911.1
-     - 7.5
+     - 6.8
      - 0
      - 0
      - equal
-     - 1.8
+     - 1.3
    * - ``cmd_inject``
      - large
-     - 25,298
+     - 28,499
      - 3
-     - 4,126.7
-     - 793.5
-     - 23.9
+     - 4,401.5
+     - 803.2
+     - 32.9
      - 974.4
-     - 15.8
+     - 7.3
      - 0
      - 0
      - equal
-     - 2.0
+     - 4.0
    * - ``rdc_tracker``
      - large
-     - 30,142
+     - 30,119
      - 0
-     - 3,993.7
-     - 448.0
-     - 29.5
-     - 768.1
-     - 13.7
+     - 3,990.0
+     - 423.6
+     - 31.6
+     - 757.8
+     - 10.6
+     - 0
+     - 0
+     - equal
+     - 4.7
+   * - ``osc_tracker``
+     - large
+     - 9,667
+     - 0
+     - 1,363.1
+     - 473.4
+     - 20.0
+     - 776.3
+     - 3.5
      - 0
      - 0
      - equal
      - 2.0
-   * - ``osc_tracker``
+   * - ``vref_tracker``
      - large
-     - 9,655
+     - 9,194
      - 0
-     - 1,363.1
-     - 483.1
-     - 24.2
-     - 783.2
-     - 6.1
+     - 1,234.9
+     - 495.7
+     - 49.3
+     - 788.5
+     - 10.8
      - 0
      - 0
      - equal
-     - 0.9
+     - 2.2
    * - ``train_ucode``
      - large
      - 381
@@ -560,7 +586,7 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.7
+     - 2.1
    * - ``train_cost``
      - large
      - 1,672
@@ -573,7 +599,7 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.7
+     - 2.1
    * - ``train_ctrl``
      - large
      - 1,187
@@ -586,7 +612,7 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.7
+     - 1.4
    * - ``train_word``
      - large
      - 10,496
@@ -599,7 +625,7 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.9
+     - 1.1
    * - ``train_eval``
      - large
      - 33,128
@@ -612,7 +638,7 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 1.3
+     - 1.2
    * - ``train_results``
      - large
      - 596
@@ -638,107 +664,120 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 1.4
+     - 1.6
    * - ``csr``
      - small
-     - 13,668
+     - 14,296
      - 0
-     - 1,783.3
-     - 655.6
-     - 29.0
-     - 862.8
-     - 20.8
+     - 1,859.8
+     - 614.0
+     - 34.6
+     - 838.7
+     - 17.7
      - 0
      - 0
      - equal
-     - 1.0
+     - 1.1
    * - ``latency_timers``
      - small
-     - 786
+     - 866
      - 0
-     - 106.3
-     - 1,522.3
-     - 55.6
-     - 1,724.5
-     - 14.5
-     - 0
-     - 0
-     - equal
-     - 0.7
-   * - ``upd_arbiter``
-     - small
-     - 1,478
-     - 0
-     - 168.3
-     - 503.2
-     - 45.9
-     - 786.0
-     - 10.5
+     - 119.0
+     - 1,525.5
+     - 55.5
+     - 1,726.0
+     - 14.4
      - 0
      - 0
      - equal
      - 0.6
+   * - ``upd_arbiter``
+     - small
+     - 1,789
+     - 0
+     - 209.4
+     - 290.6
+     - 47.4
+     - 684.3
+     - 10.7
+     - 0
+     - 0
+     - equal
+     - 0.7
    * - ``lp_freq``
      - small
-     - 1,582
+     - 1,583
      - 0
-     - 179.3
-     - 398.2
-     - 57.4
-     - 742.9
-     - 16.2
+     - 180.2
+     - 511.1
+     - 73.3
+     - 788.3
+     - 22.0
      - 0
      - 0
      - equal
-     - 0.7
+     - 0.8
    * - ``code_file``
      - small
-     - 18,394
+     - 18,350
      - 0
-     - 2,610.0
-     - 726.1
-     - 41.8
-     - 900.8
-     - 8.2
+     - 2,626.5
+     - 744.0
+     - 42.8
+     - 905.6
+     - 8.3
      - 0
      - 0
      - equal
-     - 1.3
+     - 1.1
    * - ``cmd_inject``
      - small
-     - 14,517
+     - 15,466
      - 3
-     - 2,935.0
-     - 923.8
-     - 33.9
-     - 1,001.9
-     - 15.9
+     - 3,025.8
+     - 857.4
+     - 29.2
+     - 971.3
+     - 14.4
      - 0
      - 0
      - equal
-     - 1.0
+     - 1.2
    * - ``rdc_tracker``
      - small
-     - 5,157
+     - 5,226
      - 0
-     - 678.9
-     - 492.8
-     - 63.7
-     - 790.4
-     - 17.3
+     - 679.8
+     - 464.9
+     - 66.2
+     - 776.5
+     - 18.1
      - 0
      - 0
      - equal
-     - 0.7
+     - 1.1
    * - ``osc_tracker``
      - small
-     - 3,199
+     - 3,209
      - 0
-     - 448.8
-     - 463.8
-     - 33.2
-     - 773.9
-     - 4.6
+     - 448.9
+     - 469.6
+     - 35.3
+     - 776.6
+     - 5.3
+     - 0
+     - 0
+     - equal
+     - 0.9
+   * - ``vref_tracker``
+     - small
+     - 2,273
+     - 0
+     - 294.0
+     - 391.5
+     - 48.0
+     - 741.2
+     - 11.6
      - 0
      - 0
      - equal
@@ -758,7 +797,7 @@ and layout adds buffers for hold and at the ports.
      - 1.1
 
 The worst setup slack is 246.4 ps (``train_ctrl``, WC), and the worst hold
-slack is 4.6 ps (``osc_tracker`` of the small build, BC). No path failed, so
+slack is 3.5 ps (``osc_tracker`` of the large build, BC). No path failed, so
 no RTL change was needed.
 
 An earlier run with a hold margin of 50 ps failed hold in ``cmd_inject`` of
