@@ -136,11 +136,12 @@ their versions are listed in `tools/README.rst`.
 
 ## Release
 
-This is release 1.0, measured on commit `3db180e`: `make lint elab test
-formal coverage` (through `.ci/run` on a clean clone with an empty HOME),
-`make synth`, `make pnr` and `make gate-sim` all ran on that commit and
-passed, and every figure below comes from those runs. Later commits change
-documents only.
+Release 1.0 was measured on commit `3db180e`. Read VREF tracking has been
+added to it since. The RTL of this tree was synthesized (`make synth`) and
+laid out (`make pnr`, with `make gate-sim`) on commit `f043482`, and later
+commits change no RTL, constraint or flow setting. The test command ran on a
+clean clone of commit @CICOMMIT@ (through `.ci/run` with an empty HOME) and
+passed. Every figure below comes from those runs.
 
 ## Measured results
 
@@ -187,7 +188,14 @@ Each entry is a failing test, a missed or unmeasured target, a check not run,
 or a weakness found by a review or a test, each with its reason.
 
 Failing tests (listed in `dv/tests/known_failures.txt`, which keeps them in the
-suite without failing CI): none.
+suite without failing CI):
+
+- `vref_hold_train_write` (both builds) does not reach the end of a read VREF
+  hold by a training write of code 5. From `TRAIN_CTRL.START` the training
+  guard drops every VREF step to the lanes of a read DQ 2D program, and a step
+  that landed before `START` is sent by the code batch ahead of the program,
+  so the exit cannot be reached at the ports. The hold unit's own unit test
+  covers it, and its cover point is listed as an exclusion.
 
 Targets and checks not run or not met:
 
@@ -337,5 +345,33 @@ Weaknesses found by review or tests:
     with no measurement.
   - `upd_pslverr` checks refused code writes with an out-of-range set point
     against the current set point's words only.
+- Read VREF tracking:
+  - The hold of a lane cannot tell one VREF delta from another. A late
+    response to an older delta, whose hold a write, a set-point change or a
+    new enable had already ended while it was queued, would count as the
+    landing of a newer step. A new step needs a new measurement and window,
+    so no test reaches this.
+  - A lane whose vertical eye lies beyond the code range is stepped into
+    the limit again at every threshold crossing, which costs a window and
+    sets `ERR_STATUS.SATURATION` each time (the tracker keeps no limit mark).
+  - A training program that sweeps no BYTE word (write DQ 2D, deskew) lets
+    VREF steps land while it runs.
+  - The oscillator need leaves out the final OSC_START of a measurement with
+    no open run, so after such a measurement the VREF measurement of the same
+    due point can be refused by the injector's fit in a window that just
+    holds the sum, and waits for the next window.
+  - A tracker that falls due in the cycle in which a window decides its due
+    point waits for the next window, which can cost one more window.
+  - A measurement phyupd whose window is shorter than the due point opens
+    empty and is raised again. The default measurement type is now 2 (512
+    cycles), because a due point of all three measurements with slots of 40
+    cycles needs 328; firmware must keep `T_PHYUPD_TYPE` of that type above
+    its largest due point.
+  - The thresholds of the read VREF vote (`VREF_VOTE`, `VREF_INTERVAL`) are
+    sized for the testbench's vertical eye (heights 48 to 60 codes, level
+    noise of 0.8 codes, monitor offset of half the height less two), not for
+    silicon.
+  - The top-level tests take the VREF monitor offset (BYTE code 7) from the
+    model's eye height instead of from a trained value.
 - Two planted faults (M15, M17) survive and are waived with reasons in
   `mutants/waivers.txt`.
