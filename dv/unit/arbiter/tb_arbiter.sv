@@ -1045,6 +1045,10 @@ module tb_arbiter;
   wire lp_first = lp_req && !lp_ack && !lp_refused && lp_age == 0;
   assign lp_claim = lp_claim_q && !lp_refused && !(lp_first && hard_age);
   wire lp_held_refused = lp_req && !lp_ack && (lp_refused || (lp_first && hard_age));
+  // a request timed to meet a training program's hard-age condition in its
+  // first cycle, so that phymstr is raised over the refused request
+  wire lp_train_aim = (mode == MODE_RUDE || mode == MODE_CLAIMS) && train_wanted_model && mstr_ready
+      && !init_window && !freq_claim;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1066,7 +1070,7 @@ module tb_arbiter;
       ctrl_chase <= 1'b0;
       if (!lp_req && !lp_ack && !lp_claim_q && !lp_grant) begin
         if (mode != MODE_STALL && ((chance(mode == MODE_CLAIMS ? 2 : 1) && chance(400))
-                                   || (lp_aim && chance(100)))) begin
+                                   || (lp_aim && chance(100)) || (lp_train_aim && chance(300)))) begin
           lp_req <= 1'b1;
           lp_len <= $urandom_range(60, 1200);
           lp_age <= 0;
@@ -1106,16 +1110,18 @@ module tb_arbiter;
           if (lp_age >= lp_len) begin
             lp_req  <= 1'b0;
             lp_open <= 1'b0;
-            lp_wake <= lp_late ? $urandom_range(0, 2) : $urandom_range(8, 16);
+            lp_wake <= lp_late ? (chance(500) ? 0 : $urandom_range(1, 2)) : $urandom_range(8, 16);
           end else if (lp_age >= lp_drain) begin
             lp_open <= 1'b1;
           end
         end
 
         // the request sometimes falls a few cycles after a batch and its
-        // acknowledge soon after, while the batch still starts up
+        // acknowledge soon after, while the batch still starts up. Half of
+        // them fall in the next cycle and wake at once, which lets the
+        // chasing ctrlupd open inside the start-up.
         if (lp_open && lp_req && batch_start && !lp_late && chance(600)) begin
-          lp_len  <= lp_age + $urandom_range(1, 4);
+          lp_len  <= lp_age + (chance(500) ? 1 : $urandom_range(2, 4));
           lp_late <= 1'b1;
         end
 
