@@ -256,6 +256,34 @@
     return $sformatf("slot %0d rank %0d delay %0d vref %0d", entry.slot, entry.rank, entry.delay, entry.vref);
   endfunction
 
+  // rank width that edge noise can take off the chosen DRAM VREF against the best point, as in the results
+  function automatic int train_vref_slack();
+    int samples;
+    if (train_sigma <= 0.0) return 0;
+    samples = noise_samples(train_program);
+    return 2 * (noise_inward(train_sigma, samples) + noise_outward(train_sigma, samples));
+  endfunction
+
+  // DRAM VREF of a rank's restore: the reference's point, or under edge noise any sweep point of a trained
+  // rank whose noise-free width is within the slack of the best point's
+  function automatic bit train_restore_vref_ok(int rank, int vref);
+    int index;
+    int best;
+    bit trained;
+    if (vref == train_ref.rank_vref[rank]) return 1'b1;
+    if (train_vref_slack() == 0 || train_ref.aborted || !train_ref.started) return 1'b0;
+    trained = 1'b0;
+    for (int l = 0; l < train_lane_count(); l++)
+      if (train_ref.taking[l] && train_rank_of(l) == rank && !train_ref.lane_failed[l]) trained = 1'b1;
+    if (!trained) return 1'b0;
+    index = -1;
+    foreach (train_ref.vref_points[i]) if (train_ref.vref_points[i] == vref) index = i;
+    if (index < 0) return 1'b0;
+    best = 0;
+    foreach (train_ref.vref_points[i]) if (noise_rank_width(i, rank) > best) best = noise_rank_width(i, rank);
+    return noise_rank_width(index, rank) >= best - train_vref_slack();
+  endfunction
+
   // observed sequences against the grid; an aborted program shows a prefix and then its restore
   task automatic train_check_events(bit aborted);
     train_event_t expected[$];
@@ -270,10 +298,12 @@
       sweep = restore_first;
       for (int i = restore_first; i < train_events.size(); i++)
         if (train_events[i].slot != 7 || train_events[i].rank != i - restore_first ||
-            train_events[i].vref != train_ref.rank_vref[i-restore_first])
-          test_fail($sformatf("restore sequence %0d: %s, expected slot 7 rank %0d vref %0d", i - restore_first,
+            !train_restore_vref_ok(i - restore_first, train_events[i].vref))
+          test_fail($sformatf("restore sequence %0d: %s, expected slot 7 rank %0d vref %0d%s", i - restore_first,
                               train_event_text(train_events[i]), i - restore_first,
-                              train_ref.rank_vref[i-restore_first]));
+                              train_ref.rank_vref[i-restore_first],
+                              train_vref_slack() > 0 ? $sformatf(" or a point at most %0d taps narrower",
+                                                                 train_vref_slack()) : ""));
     end
     if (!aborted && sweep != expected.size())
       test_fail($sformatf("%0d sweep sequences played, %0d expected", sweep, expected.size()));
