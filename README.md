@@ -196,6 +196,12 @@ suite without failing CI):
   that landed before `START` is sent by the code batch ahead of the program,
   so the exit cannot be reached at the ports. The hold unit's own unit test
   covers it, and its cover point is listed as an exclusion.
+- `arbiter_claims.large.97` (unit test of the arbiter): an acknowledged
+  ctrlupd window that waits behind a batch still settling from a low-power
+  residency, and is then cut by a frequency change, is released without its
+  window-close pulse. No lane had started in the window, so no code is lost,
+  but the pulse that the microarchitecture gives every window is missing.
+  About 2 to 4% of the random seeds of that mode reach the case.
 
 Targets and checks not run or not met:
 
