@@ -126,7 +126,7 @@
       vref_window_prev = window_now;
 
       // read VREF at the PHY
-      if (m_code_valid && m_code_group == `FMP_GROUP_BYTE && !train_active && vref_monitor_on) begin
+      if (m_code_valid && m_code_group == `FMP_GROUP_BYTE && !train_active && !rel_filter_on && vref_monitor_on) begin
         lane = (int'(m_code_channel) * NR + int'(m_code_rank)) * 2 + int'(m_code_byte);
         vref_ref.byte_beat(lane, int'(m_code_data[8*`FMP_VREF_CODE+:8]), cyc);
       end
@@ -143,6 +143,15 @@
         if (vref_ref.errors > 0) test_fail(vref_ref.first_error);
       end
     end
+  end
+
+  // With the training-window filter of the random latency test on, BYTE beats come from it, at the
+  // falling edge after the monitor's own events of the cycle. The batch that opens a retrain's window
+  // can serve a stepped lane and end its hold, while the sweep and restore beats are left out.
+  always @(negedge clk) begin : vref_filtered_beat
+    if (rst_n && rel_filter_on && vref_monitor_on && rel_beat_taken && rel_beat_group == `FMP_GROUP_BYTE)
+      vref_ref.byte_beat((rel_beat_channel * NR + rel_beat_rank) * 2 + rel_beat_byte,
+                         int'(rel_beat_data[8*`FMP_VREF_CODE+:8]), rel_beat_cycle);
   end
 
   function automatic void vref_monitor_reset();
