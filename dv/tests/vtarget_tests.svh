@@ -17,6 +17,7 @@
   int vtarget_window_reads;
   int vtarget_window_osc;
   int vtarget_window_vertical;
+  int vtarget_window_exponent[3];
   int vtarget_measure_windows = 0;
   int vtarget_partial_windows = 0;
   bit vtarget_partial_check = 1'b0;
@@ -39,6 +40,8 @@
     int lane;
     int code;
     int kinds;
+    bit ran[3];
+    bit partial;
     bit open;
     if (!rst_n) begin
       vtarget_window_prev <= 1'b0;
@@ -57,20 +60,31 @@
 
       open = (dfi_phyupd_req && dfi_phyupd_ack) || (dfi_phymstr_req && dfi_phymstr_ack) ||
              (dfi_ctrlupd_req && dfi_ctrlupd_ack);
+      // The intervals in use at the window's due point, from the references. Every tracker whose
+      // exponent is at most that of one that ran was due with it, so it must have run too.
       if (open && !vtarget_window_prev) begin
         vtarget_window_reads = phy.reads - phy.vertical_reads;
         vtarget_window_osc = phy.osc_starts + phy.osc_reads;
         vtarget_window_vertical = phy.vertical_reads;
+        vtarget_window_exponent = '{rdc_ref != null ? rdc_ref.exponent : 0, osc_ref != null ? osc_ref.exponent : 0,
+                                    vref_ref != null ? vref_ref.exponent : 0};
       end
       if (!open && vtarget_window_prev) begin
+        ran = '{phy.reads - phy.vertical_reads != vtarget_window_reads, phy.osc_starts + phy.osc_reads != vtarget_window_osc,
+                phy.vertical_reads != vtarget_window_vertical};
         kinds = 0;
-        if (phy.reads - phy.vertical_reads != vtarget_window_reads) kinds++;
-        if (phy.osc_starts + phy.osc_reads != vtarget_window_osc) kinds++;
-        if (phy.vertical_reads != vtarget_window_vertical) kinds++;
+        partial = 1'b0;
+        for (int k = 0; k < 3; k++) begin
+          if (ran[k]) kinds++;
+          for (int j = 0; j < 3; j++)
+            if (ran[k] && !ran[j] && vtarget_window_exponent[j] <= vtarget_window_exponent[k]) partial = 1'b1;
+        end
         if (kinds > 0) vtarget_measure_windows++;
-        if (vtarget_partial_check && kinds > 0 && kinds < 3) begin
+        if (vtarget_partial_check && partial) begin
           vtarget_partial_windows++;
-          $display("vtarget: window closing at %0d ran %0d of the three measurements", cyc, kinds);
+          $display("vtarget: window closing at %0d ran read-center %0b, oscillator %0b, VREF %0b at exponents %0d, %0d, %0d",
+                   cyc, ran[0], ran[1], ran[2], vtarget_window_exponent[0], vtarget_window_exponent[1],
+                   vtarget_window_exponent[2]);
         end
       end
       vtarget_window_prev <= open;
