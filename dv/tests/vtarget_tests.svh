@@ -91,6 +91,20 @@
     end
   end
 
+  // last cycle with a window or a PHY request, taken after the posedge processes of the cycle
+  longint vtarget_busy_cycle = 0;
+
+  always @(negedge clk)
+    if (osc_window_now() || dfi_phyupd_req || dfi_phymstr_req) vtarget_busy_cycle = cyc;
+
+  // Tracking is turned off only once the window of the last measurement lies the oscillator's landing
+  // slack behind, so the steps of all three trackers have been offered. The wait in osc_finish reads the
+  // close of that window in the cycle its monitor writes it, which the simulators order differently.
+  task automatic vtarget_quiet();
+    do @(posedge clk);
+    while (cyc - vtarget_busy_cycle <= longint'(osc_land_slack) + 2);
+  endtask
+
   // declared need of each measurement of both ranks
   function automatic int vtarget_rdc_need();
     return NR * (meas_slot_length + VTARGET_SEQ_OVERHEAD);
@@ -188,6 +202,7 @@
     if (vtarget_vref_moves == 0) test_fail("the ramp moved no read VREF");
     if (percent < 99.0) test_fail($sformatf("read VREF accuracy %0.2f%% below 99%%", percent));
     phy.vertical_accuracy_period = 0;
+    vtarget_quiet();
     osc_finish('0);
   endtask
 
@@ -201,6 +216,7 @@
     vtarget_wait_intervals(meas_plusarg_cycles(1400000));
     vtarget_count_windows(8 * 65536, "vref_idle_windows_per_65536");
     if (osc_ref.clean_measurements < 4) test_fail("too few oscillator measurements");
+    vtarget_quiet();
     osc_finish('0);
   endtask
 
@@ -243,6 +259,7 @@
     ctrl.background_ctrlupd = 1'b0;
     $display("vtarget: %0d ctrlupd requests, %0d acknowledged", ctrl.ctrlupd_requests, ctrl.ctrlupd_acked);
     if (ctrl.ctrlupd_requests < span / 1500) test_fail("too few ctrlupd requests");
+    vtarget_quiet();
     osc_finish('0);
     lp_finish(8192, '0, '0);
   endtask
@@ -292,6 +309,7 @@
         test_fail($sformatf("%s enable low %0d cycles by the register, %0d counted", names[i], low[i], own[i+1]));
       if (percent[i] < 95.0) test_fail($sformatf("%s enable low in %0.2f%% of the residency", names[i], percent[i]));
     end
+    vtarget_quiet();
     osc_finish('0);
     lp_finish(8192, '0, '0);
   endtask
@@ -325,6 +343,7 @@
     if (upd_ref.max_lanes_per_window < NL) test_fail("no window served every lane");
     if (vtarget_vref_moves == 0) test_fail("no read VREF step");
     if (code_window > 64) test_fail($sformatf("code-batch window of %0d cycles", code_window));
+    vtarget_quiet();
     osc_finish('0);
   endtask
 
