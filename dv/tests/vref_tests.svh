@@ -40,6 +40,10 @@
   int vref_rd_failures = 0;
   longint vref_last_vertical = -1000000;
   longint vref_last_end = -1000000;
+  longint vref_last_step_end = -1000000;
+
+  // cycles a predicted step may take to land after its measurement ended
+  int vref_land_slack = 24;
   bit vref_window_prev = 1'b0;
   bit vref_discard = 1'b0;
   logic vref_init_start_prev = 1'b0;
@@ -211,6 +215,12 @@
     case (addr)
       `FMP_REG_CTRL: begin
         vref_ctrl_seen = data;
+
+        // the steps of a measurement are dropped if the enable falls before the tracker offers them
+        if (vref_monitor_on && vref_ref.enabled && !data[`FMP_CTRL_VREF_EN_LSB] &&
+            cyc - vref_last_step_end <= longint'(vref_land_slack))
+          vref_ref.fail($sformatf("CTRL.VREF_EN cleared %0d cycles after a measurement that stepped, so its steps may or may not be taken",
+                                  cyc - vref_last_step_end));
         if (vref_ref != null) begin
           vref_ref.channels_enabled = data[`FMP_CTRL_CH_EN_LSB+:4] & 4'((1 << NC) - 1);
           if (vref_monitor_on) vref_ref.set_enable(data[`FMP_CTRL_VREF_EN_LSB], cyc);
@@ -257,9 +267,6 @@
     if (vref_monitor_on) vref_ref.add_fault();
   endfunction
 
-  // cycles a predicted step may take to land after its measurement ended
-  int vref_land_slack = 24;
-
   // the measurement ends: votes into the reference, its steps into the update reference
   function automatic void vref_end_measurement();
     fmp_ref_vref::step_t step;
@@ -270,6 +277,7 @@
     vref_ref.measurement_end(cyc, vref_discard);
     vref_discard = 1'b0;
     vref_last_end = cyc;
+    if (vref_ref.steps.size() > 0) vref_last_step_end = cyc;
     if (vref_trace)
       $display("vref %0d: measurement %0d ends, clean %0d, sum %0d, exponent %0d, quiet %0d, holds %h", cyc,
                vref_ref.measurements, vref_ref.clean_measurements, vref_ref.last_sum, vref_ref.exponent,
