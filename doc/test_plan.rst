@@ -1389,8 +1389,12 @@ in ``dv/tests/vtarget_tests.txt`` and run on both builds.
        read-center, oscillator and VREF intervals are all at 2^17, the
        windows of 8 x 65,536 cycles at the ports are counted against
        ``WIN_COUNT`` and must be at most one per 65,536 cycles
-       (``RESULT vref_idle_windows_per_65536``). Every window that runs a
-       measurement must run all three. The runs with ``+VREF_SPREAD`` put
+       (``RESULT vref_idle_windows_per_65536``). A window that runs a
+       measurement must also run every other tracker whose exponent in its
+       reference, as the window opened, is at most that of a tracker it ran,
+       because such a tracker was due at the same point. An interval may
+       fall back from 2^17 in the span when a summed vote passes its high
+       mark. The runs with ``+VREF_SPREAD`` put
        the true centers up to 0.4 codes off code 64, as in
        ``vref_accuracy``, so that some lanes step back and forth.
      - idle target with three trackers
