@@ -379,5 +379,11 @@ Weaknesses found by review or tests:
     silicon.
   - The top-level tests take the VREF monitor offset (BYTE code 7) from the
     model's eye height instead of from a trained value.
+  - The oscillator tests' finish step reads the cycle of the last window
+    close in the same time step in which the monitor writes it, so under
+    Verilator it can turn tracking off a few cycles early. The read VREF
+    target tests wait for a quiet interface first, and the VREF reference
+    fails a run that turns tracking off while steps may still be unoffered,
+    instead of predicting them.
 - Two planted faults (M15, M17) survive and are waived with reasons in
   `mutants/waivers.txt`.
