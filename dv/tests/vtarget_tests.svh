@@ -17,6 +17,7 @@
   int vtarget_window_reads;
   int vtarget_window_osc;
   int vtarget_window_vertical;
+  int vtarget_window_exponent[3];
   int vtarget_measure_windows = 0;
   int vtarget_partial_windows = 0;
   bit vtarget_partial_check = 1'b0;
@@ -39,6 +40,8 @@
     int lane;
     int code;
     int kinds;
+    bit ran[3];
+    bit partial;
     bit open;
     if (!rst_n) begin
       vtarget_window_prev <= 1'b0;
@@ -57,25 +60,50 @@
 
       open = (dfi_phyupd_req && dfi_phyupd_ack) || (dfi_phymstr_req && dfi_phymstr_ack) ||
              (dfi_ctrlupd_req && dfi_ctrlupd_ack);
+      // The intervals in use at the window's due point, from the references. Every tracker whose
+      // exponent is at most that of one that ran was due with it, so it must have run too.
       if (open && !vtarget_window_prev) begin
         vtarget_window_reads = phy.reads - phy.vertical_reads;
         vtarget_window_osc = phy.osc_starts + phy.osc_reads;
         vtarget_window_vertical = phy.vertical_reads;
+        vtarget_window_exponent = '{rdc_ref != null ? rdc_ref.exponent : 0, osc_ref != null ? osc_ref.exponent : 0,
+                                    vref_ref != null ? vref_ref.exponent : 0};
       end
       if (!open && vtarget_window_prev) begin
+        ran = '{phy.reads - phy.vertical_reads != vtarget_window_reads, phy.osc_starts + phy.osc_reads != vtarget_window_osc,
+                phy.vertical_reads != vtarget_window_vertical};
         kinds = 0;
-        if (phy.reads - phy.vertical_reads != vtarget_window_reads) kinds++;
-        if (phy.osc_starts + phy.osc_reads != vtarget_window_osc) kinds++;
-        if (phy.vertical_reads != vtarget_window_vertical) kinds++;
+        partial = 1'b0;
+        for (int k = 0; k < 3; k++) begin
+          if (ran[k]) kinds++;
+          for (int j = 0; j < 3; j++)
+            if (ran[k] && !ran[j] && vtarget_window_exponent[j] <= vtarget_window_exponent[k]) partial = 1'b1;
+        end
         if (kinds > 0) vtarget_measure_windows++;
-        if (vtarget_partial_check && kinds > 0 && kinds < 3) begin
+        if (vtarget_partial_check && partial) begin
           vtarget_partial_windows++;
-          $display("vtarget: window closing at %0d ran %0d of the three measurements", cyc, kinds);
+          $display("vtarget: window closing at %0d ran read-center %0b, oscillator %0b, VREF %0b at exponents %0d, %0d, %0d",
+                   cyc, ran[0], ran[1], ran[2], vtarget_window_exponent[0], vtarget_window_exponent[1],
+                   vtarget_window_exponent[2]);
         end
       end
       vtarget_window_prev <= open;
     end
   end
+
+  // last cycle with a window or a PHY request, taken after the posedge processes of the cycle
+  longint vtarget_busy_cycle = 0;
+
+  always @(negedge clk)
+    if (osc_window_now() || dfi_phyupd_req || dfi_phymstr_req) vtarget_busy_cycle = cyc;
+
+  // Tracking is turned off only once the window of the last measurement lies the oscillator's landing
+  // slack behind, so the steps of all three trackers have been offered. The wait in osc_finish reads the
+  // close of that window in the cycle its monitor writes it, which the simulators order differently.
+  task automatic vtarget_quiet();
+    do @(posedge clk);
+    while (cyc - vtarget_busy_cycle <= longint'(osc_land_slack) + 2);
+  endtask
 
   // declared need of each measurement of both ranks
   function automatic int vtarget_rdc_need();
@@ -174,6 +202,7 @@
     if (vtarget_vref_moves == 0) test_fail("the ramp moved no read VREF");
     if (percent < 99.0) test_fail($sformatf("read VREF accuracy %0.2f%% below 99%%", percent));
     phy.vertical_accuracy_period = 0;
+    vtarget_quiet();
     osc_finish('0);
   endtask
 
@@ -187,6 +216,7 @@
     vtarget_wait_intervals(meas_plusarg_cycles(1400000));
     vtarget_count_windows(8 * 65536, "vref_idle_windows_per_65536");
     if (osc_ref.clean_measurements < 4) test_fail("too few oscillator measurements");
+    vtarget_quiet();
     osc_finish('0);
   endtask
 
@@ -229,6 +259,7 @@
     ctrl.background_ctrlupd = 1'b0;
     $display("vtarget: %0d ctrlupd requests, %0d acknowledged", ctrl.ctrlupd_requests, ctrl.ctrlupd_acked);
     if (ctrl.ctrlupd_requests < span / 1500) test_fail("too few ctrlupd requests");
+    vtarget_quiet();
     osc_finish('0);
     lp_finish(8192, '0, '0);
   endtask
@@ -278,6 +309,7 @@
         test_fail($sformatf("%s enable low %0d cycles by the register, %0d counted", names[i], low[i], own[i+1]));
       if (percent[i] < 95.0) test_fail($sformatf("%s enable low in %0.2f%% of the residency", names[i], percent[i]));
     end
+    vtarget_quiet();
     osc_finish('0);
     lp_finish(8192, '0, '0);
   endtask
@@ -311,6 +343,7 @@
     if (upd_ref.max_lanes_per_window < NL) test_fail("no window served every lane");
     if (vtarget_vref_moves == 0) test_fail("no read VREF step");
     if (code_window > 64) test_fail($sformatf("code-batch window of %0d cycles", code_window));
+    vtarget_quiet();
     osc_finish('0);
   endtask
 
