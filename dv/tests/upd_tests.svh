@@ -989,7 +989,7 @@
   function automatic bit pslv_mapped(logic [15:0] addr);
     if (addr[1:0] != 2'd0) return 1'b0;
     return pslv_span(addr, `FMP_REG_ID, `FMP_REG_VREF_STATUS) ||
-           pslv_span(addr, `FMP_REG_T_PHYUPD_RESP, `FMP_REG_VREF_INTERVAL) ||
+           pslv_span(addr, `FMP_REG_T_PHYUPD_RESP, `FMP_REG_OSC_RATE_LV) ||
            pslv_span(addr, `FMP_REG_T_LP_WAKEUP, `FMP_REG_T_LP_WAKEUP + 4 * (`FMP_REG_T_LP_WAKEUP_COUNT - 1)) ||
            pslv_span(addr, `FMP_REG_FREQ_MAP, `FMP_REG_FREQ_VALID) ||
            pslv_span(addr, `FMP_REG_REFRESH_MATCH, `FMP_REG_OPERAND_SHIFT) ||
