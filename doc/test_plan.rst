@@ -1852,9 +1852,10 @@ Results
 Measured by ``make gate-sim BUILD=build-gate JOBS=2`` on commit ``038a455``,
 with both netlists synthesized in the same call. Times are wall-clock, two
 runs at a time, on a machine that other jobs kept loaded. ``make pnr`` ran
-the same list again on commit ``3db180e``, release 1.0 (four runs at a time),
-with the same results: both traces equal to the RTL runs (2,075
-and 1,142 lines) and every reset check passed.
+the same list again on commit ``3db180e``, release 1.0, and on commit
+``f043482``, with read VREF tracking (four runs at a time), with the same
+results each time: both traces equal to the RTL runs (2,075 and 1,142 lines)
+and every reset check passed.
 
 .. list-table::
    :header-rows: 1
