@@ -152,10 +152,10 @@ measured it.
 |---|---|---|---|
 | update latency, worst case over random legal phyupd delays with background ctrlupd and low power | below AGE_MAX (4,096 cycles) | 1,695 cycles (large), 3,965 (small) | `make test`, `upd_latency.large.1`, `upd_latency.small.1` |
 | update latency with sparse controller windows and late legal acknowledges | below AGE_MAX | 3,991 cycles (large), 3,982 (small) | `make test`, `upd_latency_stress.large.56`, `upd_latency_stress.small.56` |
-| update latency with short low-power residencies back to back | below AGE_MAX | 4,051 cycles (large), 4,003 (small), counted from the APB write | `make test`, `lp_short_residencies.large.128`, `lp_short_residencies.small.128` |
+| update latency with short low-power residencies back to back | below AGE_MAX | 4,054 cycles (large), 4,003 (small), counted from the APB write | `make test`, `lp_short_residencies.large.128`, `lp_short_residencies.small.128` |
 | update latency with measurement phyupds raised near the hard age | below AGE_MAX | 4,011 cycles (large), 3,979 (small) | `make test`, `meas_r8.large.31`, `meas_r8.small.31` |
 | update latency with random ctrlupd, low-power and frequency-change traffic | below AGE_MAX | 1,353 cycles (large), 1,501 (small) | `make test`, `lp_latency_mixed.large.122`, `lp_latency_mixed.small.122` |
-| update latency with sparse and late windows, ctrlupd, low-power and frequency-change traffic, both trackers stepping and a retrain | below AGE_MAX, and within 10% of it so that the traffic is known to press | 4,065 cycles (large), 3,993 (small), counted from the change | `make test`, `rel_latency_random.large.303`, `rel_latency_random.small.303` |
+| update latency with sparse and late windows, ctrlupd, low-power and frequency-change traffic, both trackers stepping and a retrain | below AGE_MAX, and within 10% of it so that the traffic is known to press | `WORST_LATENCY` 4,019 cycles (large), 3,981 (small); at the ports 3,997 to 4,158 (large) and 3,964 to 3,993 (small) from the landing of the write, which the testbench sees only within that span (see Known issues) | `make test`, `rel_latency_random.large.303`, `rel_latency_random.small.303` |
 | wait of a training start, counted cycles | at most `T_START_WAIT` of the specification | 350 cycles against a bound of 3,456 (large), 350 against 2,084 (small); 184 against 2,752 and 212 against 1,380 with short residencies back to back (2,916 and 3,471 cycles in all) | `make test`, `rel_latency_random.large.302`, `rel_latency_random.small.302`, `lp_hard_train.large.135`, `lp_hard_train.small.135` |
 | `dfi_init_complete` after a one-cycle `dfi_init_start` that follows a measurement window of both trackers | within `T_INIT.COMPLETE` at its lower limit (244 cycles) | 227 cycles (large), 47 (small) | `make test`, `lp_init_complete_min.large.139`, `lp_init_complete_min.small.139` |
 | phyupd window serving all 16 lanes | at most 64 cycles | 56 cycles with APB changes during every window, 57 with tracker deltas | `make test`, `r12_window_length.large.3`, `meas_r12.large.32` |
@@ -165,19 +165,26 @@ measured it.
 | idle windows with both trackers enabled | at most one per 65,536 cycles | 0.88 (large), 0.62 (small) | `make test`, `osc_idle_windows.large.66`, `osc_idle_windows.small.66` |
 | idle windows with random ctrlupd requests | at most one per 65,536 cycles | 0.50 (both builds) | `make test`, `lp_r7_idle_windows.large.108`, `lp_r7_idle_windows.small.108` |
 | clock enables low in a self-refresh residency | at least 95% of low-power cycles | read-center 100%, oscillator 99.79%, sequencer 100% (large); 100% each (small) | `make test`, `lp_selfrefresh_gating.large.116`, `lp_selfrefresh_gating.small.116` |
+| read VREF tracking accuracy, ramp of every lane's vertical center of 2^-15 codes per cycle with Gaussian noise of 0.8 codes on the sampled level | applied read VREF within two codes of the true vertical center in at least 99% of samples | 100.00% (both builds) | `make test`, `vref_accuracy.large.401`, `vref_accuracy.small.401` |
+| idle windows with all three trackers enabled, noise and no drift | at most one per 65,536 cycles | 0.62 (large), 0.50 (small); with true vertical centers between codes 1.00 (large), 0.50 (small) | `make test`, `vref_idle.*.402`, `vref_idle.*.407` |
+| idle windows with all three trackers when the ctrlupd windows fit two measurements but not three | at most one per 65,536 cycles, and no window running part of a due point | 0.50 (both builds), no partial due point | `make test`, `vref_idle_ctrlupd_two.large.403`, `vref_idle_ctrlupd_two.small.403` |
+| clock enables low in a self-refresh residency, three trackers | at least 95% of low-power cycles | read-center 100%, oscillator 99.89% (large) and 100% (small), read VREF 100%, sequencer 100% | `make test`, `vref_cg_selfref.large.404`, `vref_cg_selfref.small.404` |
+| phyupd window serving all 16 lanes with all three trackers stepping | at most 64 cycles | 58 cycles (large), 15 (small) | `make test`, `vref_window_len.large.405`, `vref_window_len.small.405` |
+| update latency with all three trackers and random controller traffic | below AGE_MAX | 4,049 cycles (large), 3,996 (small), counted from the APB write; `WORST_LATENCY` 4,023 and 3,981 | `make test`, `vref_latency_random.large.406`, `vref_latency_random.small.406` |
+| read VREF drift past 255 and past 0 and back | saturation flags set, no wrap, code follows the center after the turn | flags set at both ends, no wrap; after the turn within 3.36 codes at 255 and 3.04 at 0 (large), 3.31 and 2.94 (small) of the true center | `make test`, `vref_saturate.large.417`, `vref_saturate.small.418` |
 | oscillator tracking of a delay ramp | change of the write DQ byte code within HYSTERESIS plus one tap (3) of the true change | 2.02 taps (large), 2.00 (small) | `make test`, `osc_ramp.large.64`, `osc_ramp.small.64` |
 | oscillator drift beyond the code range and back | after the turn, code within HYSTERESIS plus one tap (3) of the true change | 2.00 taps at 255 and at 0 (large), 2.01 (small) | `make test`, `rev_osc_clamp_high.*.201`, `rev_osc_clamp_low.*.202` |
 | training results | every bit's edges and center as the reference predicts, best VREF chosen | all five programs, both builds, both periods | `make test`, `train_*` |
 | training with Gaussian edge noise | each edge within the bound derived from sigma (test plan, section Training) | every program on both builds; worst edge 3 taps inside the true edge at sigma 1.0, none past the outward bound | `make test`, `train_noise_*` |
 | filter reference against floating point | within the bound of the specification | worst error 99.8% of the bound | `make test`, `dv/python/test_filter_ref.py` |
-| setup slack at the ASAP7 slow corner, 360 MHz, whole design | no negative slack | 244 ps ideal clock, 119 ps layout estimate (large); 233 and 273 ps (small) | `make synth` |
-| layout of the whole block at the WC and BC corners | no negative setup or hold slack, no router DRC violation, every net routed, routed netlist equal to the RTL | both builds pass at full size; setup slack 127.8 ps (large) and 237.9 ps (small) at WC, hold slack 7.0 and 5.3 ps at BC | `make pnr`, rows `top.large`, `top.small` (`doc/layout.rst`) |
-| layout of every unit at the WC and BC corners | as above | all 26 unit layouts pass (17 large, 9 small); worst setup slack 246.4 ps (`train_ctrl`, WC), worst hold slack 4.6 ps (`osc_tracker` small, BC) | `make pnr` (`doc/layout.rst`) |
+| setup slack at the ASAP7 slow corner, 360 MHz, whole design | no negative slack | 200 ps ideal clock, 239 ps layout estimate (large); 232 and 220 ps (small) | `make synth` |
+| layout of the whole block at the WC and BC corners | no negative setup or hold slack, no router DRC violation, every net routed, routed netlist equal to the RTL | both builds pass at full size; setup slack 132.1 ps (large) and 214.7 ps (small) at WC, hold slack 6.0 and 6.6 ps at BC | `make pnr`, rows `top.large`, `top.small` (`doc/layout.rst`) |
+| layout of every unit at the WC and BC corners | as above | all 28 unit layouts pass (18 large, 10 small), the read VREF tracker included; worst setup slack 246.4 ps (`train_ctrl`, WC), worst hold slack 3.5 ps (`osc_tracker` large, BC) | `make pnr` (`doc/layout.rst`) |
 | gate-level simulation | netlist passes one top-level test, and leaves reset from unknown state with every control output known | both builds pass `upd_latency_stress` with port traces equal to the RTL run (2,075 and 1,142 lines); reset from unknown state with 8 cycles and with 1 passes | `make pnr` (`make gate-sim`), `upd_latency_stress.large.56`, `upd_latency_stress.small.56` |
-| planted faults (deliberate test bugs in `mutants/mutants.tsv`) | each killed, or proved equivalent, at most two waived | 46 drawn: 39 killed, 5 proved equivalent without a depth bound (M21, M33, M38, M42, M45, `mutants/equivalent.txt`), 2 waived (M15, M17) | `make test` (`make mutants`) |
-| proofs | every task passes | ctrlupd, latency timers, lp_freq, phyupd and arbiter: prove, bounded check (depth 20 to 40) and cover pass | `make formal` |
+| planted faults (deliberate test bugs in `mutants/mutants.tsv`) | each killed, or proved equivalent, at most two waived | 50 drawn: 44 killed, 6 proved equivalent without a depth bound (M21, M33, M38, M42, M45, M50, `mutants/equivalent.txt`), none waived | `make test` (`make mutants`) |
+| proofs | every task passes | ctrlupd, latency timers, lp_freq, phyupd, arbiter and the due-point scheduler: prove, bounded check (depth 20 to 40) and cover pass | `make formal` |
 | RTL coverage in Verilator, all 342 runs | at least 90% of lines and branches, every named cover point hit | 99.5% of lines (724 of 728), 99.4% of branches (1,388 of 1,397); 48 of 48 cover points of the test plan | `make coverage` |
-| cells and area | | 130,142 cells, 22,416 um2 (large); 60,771 cells, 9,833 um2 (small) | `make synth` |
+| cells and area | | 138,775 cells, 23,718 um2 (large); 63,381 cells, 10,245 um2 (small) | `make synth` |
 
 `make test` also prints the other `RESULT` lines of the tests (window lengths
 by type, ages at measurement raise, training program lengths) in its summary.
@@ -385,5 +392,15 @@ Weaknesses found by review or tests:
     target tests wait for a quiet interface first, and the VREF reference
     fails a run that turns tracking off while steps may still be unoffered,
     instead of predicting them.
-- Two planted faults (M15, M17) survive and are waived with reasons in
-  `mutants/waivers.txt`.
+- Six planted faults survive and are proved equivalent (`mutants/equivalent.txt`);
+  no fault is waived. M15 and M17, waived before, are now killed by the
+  arbiter's unit tests.
+- In `rel_latency_random.large.303` the worst latency seen at the ports is
+  between 3,997 cycles (from the latest cycle at which the write can have
+  landed) and 4,158 cycles (from the APB transfer), while `WORST_LATENCY`
+  reads 4,019. The upper figure passes `AGE_MAX`, because the write waits at
+  the APB port while the update queue is full. The testbench does not see
+  when the write lands, so it checks the lower figure and the register.
+- `vref_idle.large.407`, with true vertical centers up to 0.4 codes between
+  codes, uses exactly one window per 65,536 cycles: the idle target is met
+  with no margin there, because such a lane steps back and forth at idle.
