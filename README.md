@@ -123,7 +123,7 @@ make lint elab test formal coverage
 | `make lint` | register outputs up to date, Verilator `-Wall` and slang on both builds (waivers with reasons in `lint/verilator.vlt`) |
 | `make elab` | synthesis lint of both builds: no latch other than the clock gate cell, no loop, no undriven or multiply driven net, and no warning that `lint/elab_waivers.txt` does not list |
 | `make test` | NumPy check of the filter reference, unit tests, top-level tests on both builds, planted faults |
-| `make formal` | SymbiYosys proofs of the phyupd, ctrlupd and low-power engines, the arbiter and the worst-latency record (`formal/*.sby`, prove, bounded check and cover tasks) |
+| `make formal` | SymbiYosys proofs of the phyupd, ctrlupd and low-power engines, the arbiter, its due-point scheduler and the worst-latency record (`formal/*.sby`, prove, bounded check and cover tasks) |
 | `make coverage` | line, branch and cover-point coverage of the RTL in Verilator from every top-level and unit run; fails on a failing run not in the known lists, a named cover point not hit, or a total below 90% (test plan, section Coverage) |
 | `make test-unit-verilator` | the clock-gate unit test alone in Verilator (`make coverage` runs it too) |
 | `make synth` | synthesis and setup timing of both builds at the ASAP7 slow corner (not in CI) |
