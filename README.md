@@ -140,7 +140,7 @@ Release 1.0 was measured on commit `3db180e`. Read VREF tracking has been
 added to it since. The RTL of this tree was synthesized (`make synth`) and
 laid out (`make pnr`, with `make gate-sim`) on commit `f043482`, and later
 commits change no RTL, constraint or flow setting. The test command ran on a
-clean clone of commit @CICOMMIT@ (through `.ci/run` with an empty HOME) and
+clean clone of commit `ea919f9` (through `.ci/run` with an empty HOME) and
 passed. Every figure below comes from those runs.
 
 ## Measured results
