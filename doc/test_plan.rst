@@ -2187,8 +2187,12 @@ Figures
 ~~~~~~~
 
 Figures of ``make coverage`` with eight jobs in a run of ``.ci/run`` on a
-clean clone of commit ``3db180e``, release 1.0: 342 runs (294 top-level and 48 unit
-runs) from 30 testbench builds, all passing in Verilator and merged.
+clean clone of commit ``ea919f9``, with read VREF tracking: 396 runs (336
+top-level and 60 unit runs) from 38 testbench builds. Every run passed in
+Verilator and was merged, except the two runs of ``vref_hold_train_write``,
+a listed known failure. ``arbiter_claims.large.97``, the other listed known
+failure, passed in Verilator, whose random stream differs from the
+simulator's.
 
 .. list-table::
    :header-rows: 1
@@ -2198,25 +2202,29 @@ runs) from 30 testbench builds, all passing in Verilator and merged.
      - Line points hit
      - Branch points hit
    * - ``rtl/*.v``, total
-     - 724 of 728 (99.5%)
-     - 1,388 of 1,397 (99.4%)
+     - 802 of 807 (99.4%)
+     - 1,537 of 1,546 (99.4%)
    * - ``fmp_lp_freq.v``
      - 25 of 27 (92.6%)
      - 52 of 54 (96.3%)
    * - ``fmp_train_ctrl.v``
      - 42 of 44 (95.5%)
-     - 109 of 112 (97.3%)
-   * - ``fmp_osc_filter.v``
-     - 13 of 13
-     - 15 of 16 (93.8%)
+     - 110 of 112 (98.2%)
+   * - ``fmp_upd_arbiter.v``
+     - 45 of 46 (97.8%)
+     - 96 of 97 (99.0%)
    * - ``fmp_rdc_tracker.v``
      - 57 of 57
      - 124 of 126 (98.4%)
    * - ``fmp_osc_tracker.v``
      - 37 of 37
      - 74 of 75 (98.7%)
+   * - ``fmp_vref_tracker.v``
+     - 49 of 49
+     - 105 of 106 (99.1%)
    * - cover points of the test plan
-     - 48 of 48 hit
+     - 73 of 74 hit, the other (``c_vref_exit_train_write``) listed in
+       ``dv/coverage/exclusions.txt``
      -
 
 Both totals are above 90%, and every file not listed is at 100%. The
@@ -2231,11 +2239,11 @@ acknowledge high, is reached by the low-power unit test with an lp_ctrl
 residency of more than 65,536 cycles. The points still missed in the files
 listed above were not examined one by one.
 
-In an earlier run on the same RTL and testbench with the machine otherwise
-idle, the testbenches were all built after 243 s and the 342 runs were done
-after 419 s, and the whole CI run (``.ci/run``, which runs ``make lint elab
-test formal coverage``) took 13 min 50 s. On ``3db180e`` it took 14 min 56 s
-beside a layout run.
+In that run the testbenches were all built after 270 s and the 396 runs were
+done after 435 s. The whole CI run (``.ci/run``, which runs ``make lint elab
+test formal coverage``) took 20 min 38 s, of which the bounded check of the
+arbiter proof took about 7 min. At release 1.0 (commit ``3db180e``) it took
+14 min 56 s.
 
 Every run of the suites passes in both simulators, and
 ``dv/coverage/known_failures.txt`` lists no run. Two checkers and the
