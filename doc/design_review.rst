@@ -559,10 +559,9 @@ Read VREF tracking review
 -------------------------
 
 The plan of read VREF tracking and of the low-voltage set point was reviewed
-against the requirements and the plan alone, before their design work. Read
-VREF tracking is built, and its covering tests were written from the
-interface specification. The low-voltage set point is not built yet, so the
-rows that belong to it name no test.
+against the requirements and the plan alone, before their design work. Both
+are built, and the covering tests were written from the interface
+specification.
 
 .. list-table::
    :header-rows: 1
@@ -603,18 +602,29 @@ rows that belong to it name no test.
      - Each tracker keeps its own due flag, and a window starts the
        measurements of a due point only when the sum of their needs fits
        its remaining budget, in ctrlupd, measurement phyupd and phymstr
-       windows alike, and otherwise none of them. The oscillator interval
-       per bank belongs to the low-voltage set point, which is not built.
+       windows alike, and otherwise none of them. The oscillator tracker
+       keeps one interval exponent per bank. A measurement steps the
+       exponent of its own bank, and the exponent in use is that of the
+       current set point's bank, so a return to a bank resumes its back-off.
      - ``vref_idle_ctrlupd_two``, ``vref_idle``, unit test
-       ``arbiter_point``, proof ``fmp_meas_sched``
+       ``arbiter_point``, proof ``fmp_meas_sched``; ``lv_idle_bank_switch``
+       (idle target with a change between the banks every 100,000 cycles),
+       ``lv_freq_banks`` (each bank's exponent against the reference), unit
+       test ``osc_tracker``
    * - L3
      - Marking a set point low-voltage, or committing a new ``OSC_SCALE``
        for a bank in use, makes the next read-back of an unchanged count
        larger, and the filter walks the write DQ byte delay with no drift.
      - medium
-     - Belongs to the low-voltage set point, which is not built. The block
-       has one bank of oscillator parameters, so the case cannot arise yet.
-     - none yet
+     - The flags (``OSC_LV``) and both banks are shadowed, and the commit
+       also waits for an idle oscillator pipeline. A commit that changes a
+       set point's flag, or the ``OSC_SCALE`` of a bank that a set point
+       uses, discards the open run and invalidates the filter state and
+       references of every set point concerned, so their next clean count
+       reloads them and sends no step. The set points concerned are held
+       on the free-running side until the tracker's clock runs.
+     - ``lv_commit_no_drift``, ``lv_reset_mid_meas``, unit tests
+       ``osc_tracker`` and ``csr``
    * - L4
      - Firmware rewrites a whole BYTE word to change code 7 and erases an
        oscillator step on code 4 and a VREF step on code 5 that landed
