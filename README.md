@@ -77,6 +77,15 @@ is hand-written Verilog-2005 with a SystemVerilog testbench.
   pipelined IIR filter per set point, channel and rank, hysteresis, a
   reference per lane that follows the step the code file applied, no steps
   into a limit already reached, and an interval that follows the drift rate.
+- Low-voltage set points: a flag per set point (`OSC_LV`) selects a second
+  bank of oscillator parameters (`OSC_SCALE_LV`, `OSC_FILTER_LV`,
+  `OSC_RATE_LV`). A measurement uses the bank of the set point it started on
+  for every step it computes, and each bank keeps its own interval, which
+  the tracker resumes when the current set point returns to that bank. The
+  flags and both banks are committed only while the oscillator pipeline is
+  idle, and a commit that changes what a count means (a flag, or the scale
+  of a bank in use) discards the open run and reloads the filters of the set
+  points concerned, so no code moves without drift.
 - Microcoded training sequencer running write leveling, read gate, read and
   write DQ 2D eye sweeps and per-bit deskew for all taking lanes in parallel,
   with a restore step that leaves no sweep code behind, results per set
@@ -174,9 +183,12 @@ measured it.
 | read VREF drift past 255 and past 0 and back | saturation flags set, no wrap, code follows the center after the turn | flags set at both ends, no wrap; after the turn within 3.36 codes at 255 and 3.04 at 0 (large), 3.31 and 2.94 (small) of the true center | `make test`, `vref_saturate.large.417`, `vref_saturate.small.418` |
 | oscillator tracking of a delay ramp | change of the write DQ byte code within HYSTERESIS plus one tap (3) of the true change | 2.02 taps (large), 2.00 (small) | `make test`, `osc_ramp.large.64`, `osc_ramp.small.64` |
 | oscillator drift beyond the code range and back | after the turn, code within HYSTERESIS plus one tap (3) of the true change | 2.00 taps at 255 and at 0 (large), 2.01 (small) | `make test`, `rev_osc_clamp_high.*.201`, `rev_osc_clamp_low.*.202` |
+| oscillator tracking across frequency changes between a nominal and a low-voltage set point, each drifting at its own rate, with a run open at every change | each set point's write DQ byte code within HYSTERESIS plus one tap (3) of its own delay change | low-voltage set point 2.06 taps, nominal 0.89 (large); 2.15 and 0.87 (small) | `make test`, `lv_freq_banks.large.451`, `lv_freq_banks.small.452` |
+| idle windows with a set-point change between the two banks every 100,000 cycles, noise and no drift | at most one per 65,536 cycles | 0.50 (both builds) | `make test`, `lv_idle_bank_switch.large.455`, `lv_idle_bank_switch.small.456` |
+| commit of a new low-voltage flag and of a new scale in the middle of a run, no drift | no code moves | no code moved, and the reference predicts no step (both builds) | `make test`, `lv_commit_no_drift.large.453`, `lv_commit_no_drift.small.454` |
 | training results | every bit's edges and center as the reference predicts, best VREF chosen | all five programs, both builds, both periods | `make test`, `train_*` |
 | training with Gaussian edge noise | each edge within the bound derived from sigma (test plan, section Training) | every program on both builds; worst edge 3 taps inside the true edge at sigma 1.0, none past the outward bound | `make test`, `train_noise_*` |
-| filter reference against floating point | within the bound of the specification | worst error 99.8% of the bound | `make test`, `dv/python/test_filter_ref.py` |
+| filter reference against floating point | within the bound of the specification | worst error 99.8% of the bound in the nominal bank and 99.8% in the low-voltage bank | `make test`, `dv/python/test_filter_ref.py` |
 | setup slack at the ASAP7 slow corner, 360 MHz, whole design | no negative slack | 200 ps ideal clock, 239 ps layout estimate (large); 232 and 220 ps (small) | `make synth` |
 | layout of the whole block at the WC and BC corners | no negative setup or hold slack, no router DRC violation, every net routed, routed netlist equal to the RTL | both builds pass at full size; setup slack 132.1 ps (large) and 214.7 ps (small) at WC, hold slack 6.0 and 6.6 ps at BC | `make pnr`, rows `top.large`, `top.small` (`doc/layout.rst`) |
 | layout of every unit at the WC and BC corners | as above | all 28 unit layouts pass (18 large, 10 small), the read VREF tracker included; worst setup slack 246.4 ps (`train_ctrl`, WC), worst hold slack 3.5 ps (`osc_tracker` large, BC) | `make pnr` (`doc/layout.rst`) |
@@ -392,6 +404,17 @@ Weaknesses found by review or tests:
     target tests wait for a quiet interface first, and the VREF reference
     fails a run that turns tracking off while steps may still be unoffered,
     instead of predicting them.
+- Low-voltage set points:
+  - The interval in use follows a change of the current set point between
+    the banks one cycle late, because the bank of the current set point is
+    registered before it selects the exponent shown in
+    `STATUS.OSC_INTERVAL`.
+  - A commit waits for an idle oscillator pipeline, so `COMMIT` can read 1
+    until a measurement that outlives its window has been computed and its
+    deltas answered.
+  - `lv_freq_banks` checks each set point's code from 30,000 cycles after
+    each change on. How quickly a set point catches up on the drift it
+    missed while another was current is not bounded by a test.
 - Six planted faults survive and are proved equivalent (`mutants/equivalent.txt`);
   no fault is waived. M15 and M17, waived before, are now killed by the
   arbiter's unit tests.
