@@ -119,7 +119,7 @@ module fmp_osc_tracker #(
   wire [`FMP_TIMER_W-1:0] run_wait;
   wire run_waiting = (run_wait != {`FMP_TIMER_W{1'b0}});
   wire lowpower_entry = lowpower_active & ~lowpower_seen_reg;
-  // flags of absent set points may reach the pending mask and must not cost the run
+  // only set points of this build discard the run
   wire bank_discard = bank_change && (bank_fsp[NUM_FSP-1:0] != {NUM_FSP{1'b0}});
   wire discard = meas_discard | lowpower_entry | bank_discard;
   wire clear_all = ~cfg_osc_en & ~meas_active;
@@ -488,7 +488,7 @@ module fmp_osc_tracker #(
     end
   end
 
-  // interval exponent per bank; the current set point's bank gives the one in use
+  // interval exponent per bank
   reg [EXP_W-1:0] interval_nominal_reg;
   reg [EXP_W-1:0] interval_lv_reg;
 
@@ -503,9 +503,8 @@ module fmp_osc_tracker #(
     end
   endfunction
 
-  // The bank of the current set point is registered on the free-running clock
-  // for the exponent in use, which reaches the APB read data through the
-  // status word. The exponent then follows a set-point change one cycle late.
+  // The bank of the current set point is registered on the free-running clock, because the
+  // exponent in use reaches the APB read data. It follows a set-point change a cycle late.
   reg current_lv_reg;
 
   always @(posedge free_clk) begin
@@ -516,17 +515,19 @@ module fmp_osc_tracker #(
     end
   end
 
-  assign interval_exp = clamp_exp(current_lv_reg ? interval_lv_reg : interval_nominal_reg, cfg_osc_int_min,
-                                  cfg_osc_int_max);
+  wire [EXP_W-1:0] current_bank_exp = current_lv_reg ? interval_lv_reg : interval_nominal_reg;
+  assign interval_exp = clamp_exp(current_bank_exp, cfg_osc_int_min, cfg_osc_int_max);
 
-  wire [EXP_W-1:0] walk_exp = clamp_exp(bank_lv_reg ? interval_lv_reg : interval_nominal_reg, cfg_osc_int_min,
-                                        cfg_osc_int_max);
+  wire [EXP_W-1:0] walk_bank_exp = bank_lv_reg ? interval_lv_reg : interval_nominal_reg;
+  wire [EXP_W-1:0] walk_exp = clamp_exp(walk_bank_exp, cfg_osc_int_min, cfg_osc_int_max);
   wire [EXP_W-1:0] exp_down = (walk_exp == {EXP_W{1'b0}}) ? {EXP_W{1'b0}} : walk_exp - 1'b1;
   wire [EXP_W-1:0] exp_up = (walk_exp == {EXP_W{1'b1}}) ? {EXP_W{1'b1}} : walk_exp + 1'b1;
   wire rate_high = (walk_change_reg > rate_mark_reg);
   wire rate_low = ({walk_change_reg, 2'b00} <= {2'b00, rate_mark_reg});
   wire rate_step = walk_end && walk_update_reg && (rate_high || rate_low);
-  wire [EXP_W-1:0] exp_new = clamp_exp(rate_high ? exp_down : exp_up, cfg_osc_int_min, cfg_osc_int_max);
+  wire [EXP_W-1:0] exp_new = clamp_exp(
+      rate_high ? exp_down : exp_up, cfg_osc_int_min, cfg_osc_int_max
+  );
 
   always @(posedge clk) begin
     if (!rst_n || clear_all) begin
@@ -680,13 +681,12 @@ module fmp_osc_tracker #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      busy_reg  <= 1'b0;
+      busy_reg <= 1'b0;
       drain_reg <= 1'b0;
       pipe_idle_reg <= 1'b1;
     end else begin
-      // Registered, since work enters the pipeline only through a running
-      // measurement, which is counted here. The clock stops only with busy low,
-      // so the flop reads idle whenever the clock is stopped.
+      // Registered, since work enters the pipeline only through a running measurement, which is
+      // counted here. The clock stops only with busy low, so the flop reads idle while stopped.
       pipe_idle_reg <= !(meas_active || stage_full || walk_active_reg || recip_busy || filter_busy ||
           pend_any || delta_valid_reg || out_any);
       drain_reg <= stage_full || walk_active_reg || recip_busy || filter_busy || pend_any ||
