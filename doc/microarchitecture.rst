@@ -1639,7 +1639,8 @@ not yet written. The state is held in flops:
 in the large build), a 9-bit reference per set point and lane (64 x 9 bits)
 and two mark bits per lane (16 x 2 bits), 1,152 bits in all, below the 4,096
 bits at which an array moves behind the RAM wrapper. The held bank operands
-add 73 flops and the second exponent 5.
+add 73 flops, the second exponent 5, and the registered bank of ``cur_fsp``
+and ``osc_pipe_idle`` one each.
 
 Deltas and responses. Write-back marks each stepping lane pending with its
 4-bit step. A pointer visits the lanes and sends one delta at a time on the
@@ -1689,9 +1690,11 @@ channel and rank of each set point in ``osc_bank_fsp``. When a bit of a set
 point present in the build is set, the same edge also discards the open run
 as ``meas_discard`` does. No clear has to wait for a walk here. A commit
 needs ``osc_pipe_idle``, and the register block presents the mask from the
-cycle after the commit until the tracker's first edge in that time, which
-comes at most two edges after the commit and so before any new count can be
-staged. The checker asserts that the pipeline is empty at that edge. While the mask waits behind a stopped clock,
+cycle after the commit until the tracker's first edge in that time. That
+edge is at the latest the second edge of the tracker's clock from the commit
+cycle on, however long the clock stays stopped in between, so the mask
+arrives before any new count can be staged. The checker asserts that the
+pipeline is empty at that edge. While the mask waits behind a stopped clock,
 ``osc_meas_need`` already treats the run as closed, so that the window
 granted for the next measurement holds a fresh run.
 
@@ -1699,10 +1702,12 @@ Commit point. ``osc_pipe_idle`` is registered from the measurement's active
 state, the stage, the walk, the reciprocal and filter, and the pending and
 sent deltas. Work reaches the pipeline only through a running measurement,
 which the flop counts, so the cycle of delay never shows an idle pipeline
-that holds work. Every term is also in ``osc_busy``, which keeps the clock
+that holds work. The flop still reads idle in the first cycle of a
+measurement, which is safe only because ``meas_go`` comes in a measurement
+phase, where the arbiter's ``safe_point`` is low. Every term is also in ``osc_busy``, which keeps the clock
 running, so the flop reads high whenever the clock is stopped and a stopped
-or disabled tracker never holds a commit back. A measurement still running
-after its window has closed holds the commit back until it ends.
+tracker never holds a commit back. A measurement still running after its
+window has closed holds the commit back until it ends.
 
 Interval. The tracker keeps one exponent per bank. A walk that updated a
 filter changes the exponent of the held bank once at its end, from the
