@@ -408,12 +408,13 @@ active copy, which the logic uses. Writing 1 to ``COMMIT`` requests a commit.
 interface owner is NONE (or the block is in initialization with no frequency
 change in progress), no PHY-initiated request is raised, no sequence plays, no
 read tag is outstanding, no apply stream runs and the oscillator pipeline is
-idle. The pipeline is idle when the oscillator tracker has no count left to
-compute and no delta left to send, and the update path has answered every
-delta that the tracker sent. An open oscillator run does not hold a commit
-back. In the commit cycle every active copy takes the programmed value as it
-stood at the start of the cycle, so a write completing in the same cycle waits
-for the next commit. Legal ranges are listed in the map as limits. A value
+idle. The pipeline counts as idle from the cycle after the oscillator tracker
+has no measurement in progress, no count left to compute and no delta left
+to send, and the update path has answered every delta that the tracker sent.
+An open oscillator run between measurements does not hold a commit back. In
+the commit cycle every active copy takes the programmed value as it stood at
+the start of the cycle, so a write completing in the same cycle waits for the
+next commit. Legal ranges are listed in the map as limits. A value
 outside its range is stored and read back as written, and the block's
 behaviour with it is not specified.
 
