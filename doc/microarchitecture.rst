@@ -1703,10 +1703,11 @@ state, the stage, the walk, the reciprocal and filter, and the pending and
 sent deltas. Work reaches the pipeline only through a running measurement,
 which the flop counts, so the cycle of delay never shows an idle pipeline
 that holds work. The flop still reads idle in the first cycle of a
-measurement, which is safe only because ``meas_go`` comes in a measurement
-phase, where the arbiter's ``safe_point`` is low. Every term is also in ``osc_busy``, which keeps the clock
-running, so the flop reads high whenever the clock is stopped and a stopped
-tracker never holds a commit back. A measurement still running after its
+measurement. No commit falls in that cycle, because ``meas_go`` comes only in
+a measurement phase, where the arbiter's ``safe_point`` is low. Every term is
+also in ``osc_busy``, which keeps the clock running, so the flop reads high
+whenever the clock is stopped and a stopped tracker never holds a commit
+back. A measurement still running after its
 window has closed holds the commit back until it ends.
 
 Interval. The tracker keeps one exponent per bank. A walk that updated a
