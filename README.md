@@ -412,6 +412,14 @@ Weaknesses found by review or tests:
   - A commit waits for an idle oscillator pipeline, so `COMMIT` can read 1
     until a measurement that outlives its window has been computed and its
     deltas answered.
+  - A run discarded by a commit reaches the oscillator need two cycles
+    late, so a window chosen in those cycles can be sized on the need of
+    the old run. The tracker then declines its measurement and the window
+    is spent with no oscillator measurement. This was found by reading the
+    RTL, and no test reaches it.
+  - The oscillator pipeline reads idle in the first cycle of a measurement.
+    No commit can fall there, because the arbiter's safe point is low
+    whenever a measurement can start.
   - `lv_freq_banks` checks each set point's code from 30,000 cycles after
     each change on. How quickly a set point catches up on the drift it
     missed while another was current is not bounded by a test.
