@@ -580,6 +580,318 @@
     osc_finish('0);
   endtask
 
+  // every set point reached by a frequency change of its own, dfi_frequency LV_UPPER_FREQ plus the set point
+  localparam int LV_UPPER_FREQ = 8;
+
+  task automatic lv_map_all();
+    logic [31:0] map;
+    logic [31:0] valid;
+    map = '0;
+    map[2*LV_FREQ_NOMINAL+:2] = meas_fsp[1:0];
+    map[2*LV_FREQ_OTHER+:2] = lv_other[1:0];
+    valid = (32'h1 << LV_FREQ_NOMINAL) | (32'h1 << LV_FREQ_OTHER);
+    for (int f = 0; f < NF; f++) begin
+      map[2*(LV_UPPER_FREQ+f)+:2] = f[1:0];
+      valid[LV_UPPER_FREQ+f] = 1'b1;
+    end
+    apb_write(`FMP_REG_FREQ_MAP, map);
+    apb_write(`FMP_REG_FREQ_VALID, valid);
+    if (lp_ref != null)
+      for (int v = 0; v < 16; v++) lp_ref.map_frequency(v, int'(map[2*v+:2]), valid[v]);
+  endtask
+
+  task automatic lv_change_any(int target);
+    logic [31:0] status;
+    int fell;
+    upd_ref.pending_switch = target;
+    fork
+      ctrl.freq_change(LV_UPPER_FREQ + target, 40);
+    join_none
+    fell = 0;
+    for (int i = 0; i < 200 && !fell; i++) begin
+      @(posedge clk);
+      if (!dfi_init_complete) fell = 1;
+    end
+    if (!fell) test_fail("dfi_init_complete did not fall on dfi_init_start");
+    while (!dfi_init_complete || dfi_init_start) @(posedge clk);
+    apb_read(`FMP_REG_STATUS, status);
+    if (int'(status[`FMP_STATUS_CUR_FSP_LSB+:`FMP_STATUS_CUR_FSP_W]) != target)
+      test_fail($sformatf("current set point %0d after the change to %0d", status[`FMP_STATUS_CUR_FSP_LSB+:2], target));
+  endtask
+
+  // pending copies of the set points that are not current, read back against the update reference
+  task automatic lv_check_other_copies(string what);
+    logic [71:0] data;
+    for (int f = 0; f < NF; f++) begin
+      if (f == upd_ref.current_fsp) continue;
+      for (int l = 0; l < meas_lanes(); l++) begin
+        if (!upd_ref.valid[f][l][`FMP_GROUP_BYTE]) continue;
+        code_read(f[1:0], l[3:0], `FMP_GROUP_BYTE, 1'b0, data);
+        if (data !== upd_ref.pending[f][l][`FMP_GROUP_BYTE])
+          test_fail($sformatf("%s: set point %0d lane %0d BYTE pending copy reads %h, expected %h", what, f, l, data,
+                              upd_ref.pending[f][l][`FMP_GROUP_BYTE]));
+      end
+    end
+  endtask
+
+  // Set points 2 and 3 low-voltage with their own drifts, visited in an order that crosses every pair of
+  // banks, each change with the runs of the last measurement open.
+  localparam int LV_UPPER_STAY = 80000;
+  localparam int LV_UPPER_SETTLE = 40000;
+
+  task automatic lv_upper_fsp();
+    int order[8] = '{0, 2, 3, 1, 0, 3, 2, 1};
+    real ramp_scale[4] = '{1.0, 2.0, 3.0, 4.0};
+    real worst[4];
+    real error;
+    int samples[4];
+    int visits[4];
+    int moved;
+    int bank;
+    int fsp;
+    int interrupted;
+    longint stay_start;
+    set_watchdog(1100000);
+    if (NF < 4) test_fail("lv_upper_fsp needs four set points");
+    lv_setup('h6000);
+    for (int f = 0; f < NF; f++) begin
+      if (f == meas_fsp || f == lv_other) continue;
+      for (int l = 0; l < meas_lanes(); l++)
+        for (int g = 0; g < 3; g++) code_write(f[1:0], l[3:0], g[1:0], upd_ref.pending[meas_fsp][l][g]);
+    end
+    lv_map_all();
+    lv_flags = 4'b1100;
+    osc_coef = 'h4000;
+    osc_min = 11;
+    osc_max = 13;
+    lv_hysteresis = 3;
+    lv_reprogram();
+    for (int f = 0; f < 4; f++) begin
+      if (lv_flags[f]) lv_dram_low_voltage(f, ramp_scale[f]);
+      else phy.osc_fsp_ramp_scale[f] = ramp_scale[f];
+    end
+    phy.osc_fsp_offset[3] = 24.0;
+    phy.osc_sigma = 1.0;
+    for (int c = 0; c < NC; c++)
+      for (int r = 0; r < NR; r++) begin
+        phy.osc_delay[c][r] = OSC_DELAY_BASE + real'(c * NR + r);
+        phy.osc_delay_ramp[c][r] = 0.5 / 32768.0;
+      end
+    phy.osc_ramp_start = phy.cycle;
+    $display("lv: set points 0 and 1 nominal (coefficient 0x%04h, scale 0x%08h, hysteresis %0d), 2 and 3 low-voltage (coefficient 0x%04h, scale 0x%08h, hysteresis %0d)",
+             osc_coef, lv_scale_nominal, osc_hysteresis, lv_coef, lv_scale, lv_hysteresis);
+    osc_enable();
+    fork
+      begin : interval_watch
+        osc_interval_watch();
+      end
+    join_none
+
+    for (int f = 0; f < 4; f++) begin
+      worst[f] = 0.0;
+      samples[f] = 0;
+      visits[f] = 0;
+    end
+    for (int n = 0; n < 8; n++) begin
+      fsp = order[n];
+      if (upd_ref.current_fsp != fsp) test_fail($sformatf("set point %0d current, %0d expected", upd_ref.current_fsp, fsp));
+      bank = osc_ref.filter.bank_of(fsp);
+      visits[fsp]++;
+      stay_start = cyc;
+      while (cyc - stay_start < LV_UPPER_STAY) begin
+        wait_cycles(61);
+        if (cyc - stay_start < LV_UPPER_SETTLE) continue;
+        for (int l = 0; l < meas_lanes(); l++) begin
+          if (!lv_load_seen[fsp][l / (2 * NR)][(l / 2) % NR]) continue;
+          error = lv_follow_error(fsp, l);
+          samples[fsp]++;
+          if (error > worst[fsp]) worst[fsp] = error;
+        end
+      end
+      $display("lv: set point %0d (bank %0d) for %0d cycles, lane 0 code %0d, delay moved %0.2f taps since its load",
+               fsp, bank, cyc - stay_start, osc_code(0),
+               phy.osc_fsp_true_delay(fsp, 0, 0, phy.cycle) - lv_load_delay[fsp][0][0]);
+      if (n == 7) break;
+
+      // the change falls at the close of a window or 100 cycles later
+      lv_wait_measurement(200000, "before a frequency change");
+      if (n % 2 == 1) wait_cycles(100);
+      if (!lv_run_open()) test_fail("no oscillator run open before the frequency change");
+      interrupted = osc_ref.runs_interrupted;
+      lv_change_any(order[n+1]);
+      if (osc_ref.runs_interrupted == interrupted)
+        test_fail($sformatf("the change to set point %0d interrupted no run", order[n+1]));
+    end
+    disable interval_watch;
+
+    for (int f = 0; f < 4; f++) begin
+      bank = osc_ref.filter.bank_of(f);
+      $display("RESULT lv_upper_fsp_worst_error_taps_fsp%0d %0.2f", f, worst[f]);
+      if (visits[f] != 2) test_fail($sformatf("set point %0d visited %0d times", f, visits[f]));
+      if (samples[f] < 1000) test_fail($sformatf("set point %0d: only %0d code samples after a load", f, samples[f]));
+      if (worst[f] > real'(osc_ref.filter.hysteresis_of(bank) + 1))
+        test_fail($sformatf("set point %0d: write DQ byte code %0.2f taps from its own delay change, bound %0d", f,
+                            worst[f], osc_ref.filter.hysteresis_of(bank) + 1));
+      for (int l = 0; l < meas_lanes(); l++) begin
+        moved = lv_pending_code(f, l) - 64;
+        if (moved < 2) test_fail($sformatf("set point %0d lane %0d: write DQ byte code moved %0d taps", f, l, moved));
+      end
+      $display("lv: set point %0d, lane 0 write DQ byte code moved %0d taps", f, lv_pending_code(f, 0) - 64);
+    end
+    if (osc_interval_checks < 10) test_fail($sformatf("only %0d interval checks", osc_interval_checks));
+    lv_check_other_copies("end of test");
+    osc_finish('0);
+  endtask
+
+  // Commits with the runs of a measurement open, and changes between the two banks' set points, each
+  // followed by a jump of the true delay. The first clean count of a set point that a commit invalidated
+  // must reload it with no delta, and that of any other set point must send a delta.
+  int lv_clean_before;
+  int lv_loads_before[4][2];
+  int lv_deltas_before[4][2];
+  int lv_codes_before[16];
+
+  function automatic void lv_jump(real taps);
+    for (int c = 0; c < NC; c++)
+      for (int r = 0; r < NR; r++) phy.osc_delay[c][r] += taps;
+  endfunction
+
+  function automatic void lv_count_snapshot();
+    lv_clean_before = osc_ref.clean_measurements;
+    lv_loads_before = osc_ref.load_count;
+    lv_deltas_before = osc_ref.delta_count;
+    for (int l = 0; l < meas_lanes(); l++) lv_codes_before[l] = lv_pending_code(upd_ref.current_fsp, l);
+  endfunction
+
+  task automatic lv_check_first_count(bit reload, string what);
+    longint start;
+    int moved;
+    start = cyc;
+    while (osc_ref.clean_measurements == lv_clean_before) begin
+      if (cyc - start > 100000) test_fail($sformatf("%s: no oscillator measurement within 100000 cycles", what));
+      @(posedge clk);
+    end
+    for (int c = 0; c < NC; c++)
+      for (int r = 0; r < NR; r++)
+        if (osc_ref.load_count[c][r] - lv_loads_before[c][r] != int'(reload) ||
+            osc_ref.delta_count[c][r] - lv_deltas_before[c][r] != int'(!reload))
+          test_fail($sformatf("%s: channel %0d rank %0d first count gives %0d loads and %0d deltas, the test needs %s",
+                              what, c, r, osc_ref.load_count[c][r] - lv_loads_before[c][r],
+                              osc_ref.delta_count[c][r] - lv_deltas_before[c][r], reload ? "a reload" : "a delta"));
+    wait_cycles(osc_land_slack);
+    wait_served(40000, what);
+    moved = 0;
+    for (int l = 0; l < meas_lanes(); l++) begin
+      if (osc_code(l) != lv_pending_code(upd_ref.current_fsp, l))
+        test_fail($sformatf("%s: lane %0d write DQ byte code %0d at the PHY, reference %0d", what, l, osc_code(l),
+                            lv_pending_code(upd_ref.current_fsp, l)));
+      if (osc_code(l) != lv_codes_before[l]) moved++;
+    end
+    $display("lv: %s, set point %0d %s, %0d lanes moved", what, upd_ref.current_fsp, reload ? "reloaded" : "stepped",
+             moved);
+    if (reload && moved != 0) test_fail($sformatf("%s: a write DQ byte code moved on a reload", what));
+    if (!reload && moved == 0) test_fail($sformatf("%s: no write DQ byte code moved on the delta", what));
+    osc_wait_used(4, 100000, what);
+  endtask
+
+  task automatic lv_commit_jump(int expected, real jump, string what);
+    int concerned;
+    int carried;
+    lv_wait_measurement(100000, what);
+    wait_cycles(200);
+    if (!lv_run_open()) test_fail($sformatf("%s: no oscillator run open at the commit", what));
+    carried = osc_ref.carried_runs;
+    lv_count_snapshot();
+    lv_commit(concerned);
+    if (concerned != expected)
+      test_fail($sformatf("%s: the reference reloads set points 0x%0h, the test expects 0x%0h", what, concerned, expected));
+    lv_jump(jump);
+    lv_check_first_count(concerned[upd_ref.current_fsp], what);
+    if (concerned == 0 && osc_ref.carried_runs < carried + osc_pairs())
+      test_fail($sformatf("%s: %0d of %0d runs kept over a commit that concerns no set point", what,
+                          osc_ref.carried_runs - carried, osc_pairs()));
+  endtask
+
+  task automatic lv_visit(int target, bit reload, real jump, string what);
+    osc_wait_quiet();
+    lv_change_to(target);
+    lv_count_snapshot();
+    lv_jump(jump);
+    lv_check_first_count(reload, what);
+  endtask
+
+  task automatic lv_scale_commit();
+    int present;
+    int nominal;
+    int low;
+    set_watchdog(900000);
+    lv_setup('h8000);
+    if (lp_ref != null) begin
+      lp_ref.map_frequency(LV_FREQ_NOMINAL, meas_fsp, 1'b1);
+      lp_ref.map_frequency(LV_FREQ_OTHER, lv_other, 1'b1);
+    end
+    lv_flags[lv_other] = 1'b1;
+    osc_coef = 'h6000;
+    osc_min = 11;
+    osc_max = 12;
+    lv_reprogram();
+    lv_dram_low_voltage(lv_other, 1.0);
+    present = (1 << NF) - 1;
+    nominal = 1 << meas_fsp;
+    low = 1 << lv_other;
+    osc_enable();
+    fork
+      begin : interval_watch
+        osc_interval_watch();
+      end
+    join_none
+
+    // both set points loaded, and a change of set point reloads neither
+    osc_wait_used(2, 100000, "first counts");
+    lv_visit(lv_other, 1'b1, 0.0, "first visit of the low-voltage set point");
+    lv_visit(meas_fsp, 1'b0, 12.0, "back to the nominal set point");
+
+    // a new K of the bank that the current set point does not use
+    lv_scale = lv_scale_for(0.9);
+    lv_commit_jump(low, 12.0, "new OSC_SCALE_LV, nominal set point current");
+    lv_visit(lv_other, 1'b1, 12.0, "low-voltage set point after its new OSC_SCALE_LV");
+    lv_count_snapshot();
+    lv_jump(-12.0);
+    lv_check_first_count(1'b0, "low-voltage set point on its new OSC_SCALE_LV");
+    lv_scale_nominal = lv_scale_for(1.2);
+    lv_commit_jump(present & ~low, -12.0, "new OSC_SCALE, low-voltage set point current");
+    lv_visit(meas_fsp, 1'b1, -12.0, "nominal set point after its new OSC_SCALE");
+    lv_count_snapshot();
+    lv_jump(12.0);
+    lv_check_first_count(1'b0, "nominal set point on its new OSC_SCALE");
+
+    // COEF, HYSTERESIS and RATE_MARK of one bank at a time
+    lv_coef = 'hE000;
+    lv_hysteresis = 3;
+    lv_rate_mark = 32;
+    lv_commit_jump(0, -12.0, "new low-voltage filter settings, nominal set point current");
+    lv_visit(lv_other, 1'b0, 24.0, "low-voltage set point on its new filter settings");
+    osc_coef = 'hC000;
+    osc_hysteresis = 3;
+    osc_rate_mark = 32;
+    lv_commit_jump(0, -12.0, "new nominal filter settings, low-voltage set point current");
+    lv_visit(meas_fsp, 1'b0, 12.0, "nominal set point on its new filter settings");
+
+    // flags of set points absent from the build
+    if (NF < 4) begin
+      for (int f = NF; f < 4; f++) lv_flags[f] = 1'b1;
+      lv_commit_jump(0, -12.0, "flags of the absent set points set");
+      lv_flags[lv_other] = 1'b0;
+      lv_commit_jump(low, 12.0, "low-voltage flag cleared, absent set points flagged");
+      lv_scale = lv_scale_for(0.75);
+      lv_commit_jump(0, -12.0, "new OSC_SCALE_LV with only absent set points low-voltage");
+    end
+    disable interval_watch;
+    $display("lv: %0d reloading commits, %0d runs discarded by them", osc_ref.bank_commits, osc_ref.bank_discards);
+    lv_check_other_copies("end of test");
+    osc_finish('0);
+  endtask
+
   task automatic run_lv_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -587,6 +899,8 @@
       "lv_commit_no_drift": lv_commit_no_drift();
       "lv_idle_bank_switch": lv_idle_bank_switch();
       "lv_reset_mid_meas": lv_reset_mid_meas();
+      "lv_upper_fsp": lv_upper_fsp();
+      "lv_scale_commit": lv_scale_commit();
       default: found = 1'b0;
     endcase
   endtask
