@@ -815,6 +815,7 @@
   task automatic lv_visit(int target, bit reload, real jump, string what);
     osc_wait_quiet();
     lv_change_to(target);
+    lv_check_interval(what);
     lv_count_snapshot();
     lv_jump(jump);
     lv_check_first_count(reload, what);
@@ -877,15 +878,35 @@
     lv_commit_jump(0, -12.0, "new nominal filter settings, low-voltage set point current");
     lv_visit(meas_fsp, 1'b0, 12.0, "nominal set point on its new filter settings");
 
-    // flags of set points absent from the build
+    // tracking enabled again: both exponents restart at MIN and every filter reloads
+    lv_wait_measurement(100000, "before tracking is turned off");
+    wait_cycles(osc_land_slack);
+    osc_wait_quiet();
+    wait_served(40000, "before tracking is turned off");
+    if (osc_ref.filter.exponent == osc_min || osc_ref.filter.exponent_lv == osc_min)
+      test_fail($sformatf("exponents %0d and %0d before tracking is turned off, so a restart at MIN cannot show",
+                          osc_ref.filter.exponent, osc_ref.filter.exponent_lv));
+    apb_write(`FMP_REG_CTRL, osc_ctrl_value(1'b0, 1'b0));
+    osc_ref.disarm();
+    wait_cycles(200);
+    lv_count_snapshot();
+    osc_enable();
+    lv_check_interval("tracking enabled again");
+    lv_jump(12.0);
+    lv_check_first_count(1'b1, "nominal set point after tracking is enabled again");
+    lv_visit(lv_other, 1'b1, -12.0, "low-voltage set point after tracking is enabled again");
+    lv_visit(meas_fsp, 1'b0, -24.0, "nominal set point tracking again");
+
+    // flags: the low-voltage one cleared, then flags of set points absent from the build
+    lv_flags[lv_other] = 1'b0;
+    lv_commit_jump(low, 12.0, "low-voltage flag cleared, nominal set point current");
     if (NF < 4) begin
       for (int f = NF; f < 4; f++) lv_flags[f] = 1'b1;
       lv_commit_jump(0, -12.0, "flags of the absent set points set");
-      lv_flags[lv_other] = 1'b0;
-      lv_commit_jump(low, 12.0, "low-voltage flag cleared, absent set points flagged");
       lv_scale = lv_scale_for(0.75);
-      lv_commit_jump(0, -12.0, "new OSC_SCALE_LV with only absent set points low-voltage");
+      lv_commit_jump(0, 12.0, "new OSC_SCALE_LV with only absent set points low-voltage");
     end
+    lv_visit(lv_other, 1'b1, -24.0, "set point 1 after its flag was cleared");
     disable interval_watch;
     $display("lv: %0d reloading commits, %0d runs discarded by them", osc_ref.bank_commits, osc_ref.bank_discards);
     lv_check_other_copies("end of test");
