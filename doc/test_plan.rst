@@ -445,7 +445,8 @@ true delay 16 taps longer than the nominal one and counts 0.75 times as fast,
 so ``OSC_SCALE_LV`` is 0x01800000 against ``OSC_SCALE`` 0x02000000 with
 ``OSC_RUN`` 64. With those knobs at their defaults every set point counts as
 before, which leaves the other tests unchanged. The tests are listed in
-``dv/tests/lv_tests.txt`` and run on both builds.
+``dv/tests/lv_tests.txt`` and run on both builds, except ``lv_upper_fsp``,
+which needs four set points.
 
 .. list-table::
    :header-rows: 1
@@ -531,6 +532,57 @@ before, which leaves the other tests unchanged. The tests are listed in
        with a ramp of 2^-13 taps per cycle: every channel and rank loads
        once, and the steps follow the reference.
      - reset in a measurement, access after reset
+     - exists
+   * - ``lv_upper_fsp``
+     - Large build. Set points 2 and 3 are low-voltage (``COEF`` 0x6000,
+       ``HYSTERESIS`` 3) and set points 0 and 1 nominal (``COEF`` 0x4000,
+       ``HYSTERESIS`` 2), with an interval from 2^11 to 2^13. ``FREQ_MAP``
+       entries 8 to 11 map to set points 0 to 3. Every delay ramps at 2^-16
+       taps per cycle times 1, 2, 3 and 4 in set points 0 to 3, and set point
+       3 is 8 taps longer than set point 2. The set points are visited for
+       80,000 cycles each in the order 0, 2, 3, 1, 0, 3, 2, 1, so changes
+       stay within a bank and cross it both ways. Each change comes with the
+       runs of the last measurement open, at the close of its window or 100
+       cycles later, and must interrupt them. From 40,000 cycles into each
+       stay the write DQ byte code of every lane is sampled every 61 cycles
+       against the change of its own set point's delay since that filter
+       loaded, and must be within the bank's ``HYSTERESIS`` plus one tap
+       (``RESULT lv_upper_fsp_worst_error_taps_fsp0`` to ``_fsp3``). Every
+       delta goes to the update-path scoreboard, the code of every lane must
+       have moved at least two taps in every set point, and
+       ``STATUS.OSC_INTERVAL`` is compared with the reference after every
+       window. At the end the BYTE pending copies of the set points that are
+       not current are read back against the scoreboard.
+     - bank choice of set points 2 and 3, drift per set point, changes
+       within and between banks
+     - exists
+   * - ``lv_scale_commit``
+     - Constant delays with no count noise, set point 1 low-voltage
+       (``COEF`` 0x8000, nominal 0x6000) and an interval from 2^11 to 2^12.
+       After each commit or frequency change below, the true delay of every
+       channel and rank jumps by 12 or 24 taps. The first clean count of the
+       current set point on every channel and rank must then either reload
+       the filter with no delta or send a delta, as the reference predicts
+       and the test expects. The steps must reach the PHY, and no code may
+       move on a reload. A change to set point 1 loads it and a change back
+       to set point 0 sends a delta. A new ``OSC_SCALE_LV`` committed with
+       set point 0 current discards the open runs and leaves set point 0
+       stepping, and set point 1 reloads when it is next current. Its
+       following step must use the new ``K``. A new ``OSC_SCALE`` committed
+       from set point 1 is checked the same way. New ``COEF``,
+       ``HYSTERESIS`` and ``RATE_MARK`` of the other bank, committed from
+       each set point in turn, must keep the open runs and reload neither
+       set point. ``CTRL.OSC_EN`` is then cleared and set again with both
+       exponents above ``MIN``. ``STATUS.OSC_INTERVAL`` must read ``MIN`` in
+       both set points, and both reload. Last, the flag of set point 1 is
+       cleared from set point 0, which must step on while set point 1
+       reloads when it is next current. The small build also sets the flags
+       of set points 2 and 3 and then commits a new ``OSC_SCALE_LV`` with
+       only those flagged. Neither commit may reload a set point or discard
+       a run. ``STATUS.OSC_INTERVAL`` is compared with the reference after
+       every window and every change.
+     - invalidation per bank at a commit, filter settings alone, tracking
+       enabled again, flags of absent set points
      - exists
 
 Read VREF tracker

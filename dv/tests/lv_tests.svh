@@ -678,8 +678,10 @@
         phy.osc_delay_ramp[c][r] = 0.5 / 32768.0;
       end
     phy.osc_ramp_start = phy.cycle;
-    $display("lv: set points 0 and 1 nominal (coefficient 0x%04h, scale 0x%08h, hysteresis %0d), 2 and 3 low-voltage (coefficient 0x%04h, scale 0x%08h, hysteresis %0d)",
-             osc_coef, lv_scale_nominal, osc_hysteresis, lv_coef, lv_scale, lv_hysteresis);
+    $display("lv: set points 0 and 1 nominal (coefficient 0x%04h, scale 0x%08h, hysteresis %0d)", osc_coef,
+             lv_scale_nominal, osc_hysteresis);
+    $display("lv: set points 2 and 3 low-voltage (coefficient 0x%04h, scale 0x%08h, hysteresis %0d)", lv_coef, lv_scale,
+             lv_hysteresis);
     osc_enable();
     fork
       begin : interval_watch
@@ -694,7 +696,8 @@
     end
     for (int n = 0; n < 8; n++) begin
       fsp = order[n];
-      if (upd_ref.current_fsp != fsp) test_fail($sformatf("set point %0d current, %0d expected", upd_ref.current_fsp, fsp));
+      if (upd_ref.current_fsp != fsp)
+        test_fail($sformatf("set point %0d current, %0d expected", upd_ref.current_fsp, fsp));
       bank = osc_ref.filter.bank_of(fsp);
       visits[fsp]++;
       stay_start = cyc;
@@ -804,7 +807,8 @@
     lv_count_snapshot();
     lv_commit(concerned);
     if (concerned != expected)
-      test_fail($sformatf("%s: the reference reloads set points 0x%0h, the test expects 0x%0h", what, concerned, expected));
+      test_fail($sformatf("%s: the reference reloads set points 0x%0h, the test expects 0x%0h", what, concerned,
+                          expected));
     lv_jump(jump);
     lv_check_first_count(concerned[upd_ref.current_fsp], what);
     if (concerned == 0 && osc_ref.carried_runs < carried + osc_pairs())
@@ -823,7 +827,6 @@
 
   task automatic lv_scale_commit();
     int present;
-    int nominal;
     int low;
     set_watchdog(900000);
     lv_setup('h8000);
@@ -838,7 +841,6 @@
     lv_reprogram();
     lv_dram_low_voltage(lv_other, 1.0);
     present = (1 << NF) - 1;
-    nominal = 1 << meas_fsp;
     low = 1 << lv_other;
     osc_enable();
     fork
@@ -906,7 +908,7 @@
       lv_scale = lv_scale_for(0.75);
       lv_commit_jump(0, 12.0, "new OSC_SCALE_LV with only absent set points low-voltage");
     end
-    lv_visit(lv_other, 1'b1, -24.0, "set point 1 after its flag was cleared");
+    lv_visit(lv_other, 1'b1, -24.0, "former low-voltage set point after its flag was cleared");
     disable interval_watch;
     $display("lv: %0d reloading commits, %0d runs discarded by them", osc_ref.bank_commits, osc_ref.bank_discards);
     lv_check_other_copies("end of test");
