@@ -116,6 +116,10 @@
     value[2*LV_FREQ_OTHER+:2] = lv_other[1:0];
     apb_write(`FMP_REG_FREQ_MAP, value);
     apb_write(`FMP_REG_FREQ_VALID, (32'h1 << LV_FREQ_NOMINAL) | (32'h1 << LV_FREQ_OTHER));
+    if (lp_ref != null) begin
+      lp_ref.map_frequency(LV_FREQ_NOMINAL, meas_fsp, 1'b1);
+      lp_ref.map_frequency(LV_FREQ_OTHER, lv_other, 1'b1);
+    end
 
     for (int f = 0; f < 4; f++) begin
       phy.osc_fsp_offset[f] = 0.0;
@@ -830,10 +834,6 @@
     int low;
     set_watchdog(900000);
     lv_setup('h8000);
-    if (lp_ref != null) begin
-      lp_ref.map_frequency(LV_FREQ_NOMINAL, meas_fsp, 1'b1);
-      lp_ref.map_frequency(LV_FREQ_OTHER, lv_other, 1'b1);
-    end
     lv_flags[lv_other] = 1'b1;
     osc_coef = 'h6000;
     osc_min = 11;
