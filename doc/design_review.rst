@@ -623,8 +623,8 @@ specification.
        references of every set point concerned, so their next clean count
        reloads them and sends no step. The set points concerned are held
        on the free-running side until the tracker's clock runs.
-     - ``lv_commit_no_drift``, ``lv_reset_mid_meas``, unit tests
-       ``osc_tracker`` and ``csr``
+     - ``lv_commit_no_drift``, ``lv_scale_commit``, ``lv_reset_mid_meas``,
+       unit tests ``osc_tracker`` and ``csr``
    * - L4
      - Firmware rewrites a whole BYTE word to change code 7 and erases an
        oscillator step on code 4 and a VREF step on code 5 that landed

@@ -184,6 +184,7 @@ measured it.
 | oscillator tracking of a delay ramp | change of the write DQ byte code within HYSTERESIS plus one tap (3) of the true change | 2.02 taps (large), 2.00 (small) | `make test`, `osc_ramp.large.64`, `osc_ramp.small.64` |
 | oscillator drift beyond the code range and back | after the turn, code within HYSTERESIS plus one tap (3) of the true change | 2.00 taps at 255 and at 0 (large), 2.01 (small) | `make test`, `rev_osc_clamp_high.*.201`, `rev_osc_clamp_low.*.202` |
 | oscillator tracking across frequency changes between a nominal and a low-voltage set point, each drifting at its own rate, with a run open at every change | each set point's write DQ byte code within HYSTERESIS plus one tap (3) of its own delay change | low-voltage set point 2.06 taps, nominal 0.89 (large); 2.15 and 0.87 (small) | `make test`, `lv_freq_banks.large.451`, `lv_freq_banks.small.452` |
+| oscillator tracking with set points 2 and 3 low-voltage and 0 and 1 nominal, each drifting at its own rate, visited in turn across both banks | each set point's write DQ byte code within its bank's HYSTERESIS plus one tap (3 nominal, 4 low-voltage) of its own delay change | 2.00, 2.25, 3.47 and 3.00 taps in set points 0 to 3 (large) | `make test`, `lv_upper_fsp.large.459` |
 | idle windows with a set-point change between the two banks every 100,000 cycles, noise and no drift | at most one per 65,536 cycles | 0.50 (both builds) | `make test`, `lv_idle_bank_switch.large.455`, `lv_idle_bank_switch.small.456` |
 | commit of a new low-voltage flag and of a new scale in the middle of a run, no drift | no code moves | no code moved, and the reference predicts no step (both builds) | `make test`, `lv_commit_no_drift.large.453`, `lv_commit_no_drift.small.454` |
 | training results | every bit's edges and center as the reference predicts, best VREF chosen | all five programs, both builds, both periods | `make test`, `train_*` |
@@ -421,8 +422,16 @@ Weaknesses found by review or tests:
     No commit can fall there, because the arbiter's safe point is low
     whenever a measurement can start.
   - `lv_freq_banks` checks each set point's code from 30,000 cycles after
-    each change on. How quickly a set point catches up on the drift it
-    missed while another was current is not bounded by a test.
+    each change on, and `lv_upper_fsp` from 40,000 cycles on. How quickly a
+    set point catches up on the drift it missed while another was current
+    is not bounded by a test. In `lv_upper_fsp.large.459` set point 2 is
+    3.47 taps from its drift against a bound of 4.
+  - No top-level test requests a commit while an oscillator delta is still
+    unanswered. The tracker's unit test checks that its pipeline never
+    reads idle then. No top-level test checks that a whole-word write
+    reloads the same channel and rank of a low-voltage set point that is
+    not current, or that a commit which invalidates the current set point
+    clears its limit marks.
 - Six planted faults survive and are proved equivalent (`mutants/equivalent.txt`);
   no fault is waived. M15 and M17, waived before, are now killed by the
   arbiter's unit tests.
