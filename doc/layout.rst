@@ -68,7 +68,9 @@ flow scripts, as ``make synth`` does. ``PNR_CORES`` (4 by default) sets the
 threads of synthesis, layout and the equivalence check. Layouts run one after
 the other, the whole block last. ``ONLY='regex'`` selects layouts by
 ``name.build``, for example ``make pnr ONLY='^rdc_tracker\.'``, or
-``make pnr ONLY='^top\.'`` for the whole block of both builds.
+``make pnr ONLY='^top\.'`` for the whole block of both builds. With ``ONLY``
+set, the gate-level simulation is left out and must be run as
+``make gate-sim``.
 
 For each layout the runner (``pnr/run_pnr.py``) takes these steps in
 ``<BUILD>/pnr/<name>.<build>/``:
@@ -138,7 +140,7 @@ Settings
      - 2 um, 1
 
 The die of each layout follows from its cell area and the core utilization.
-The square die of the large whole block, 234.0 um on a side, holds its 12
+The square die of the large whole block, 234.5 um on a side, holds its 12
 RAM tiles (8.36 by 42 um each) with room to spare.
 
 Constraints
@@ -255,11 +257,13 @@ jobs.
 Whole block
 ~~~~~~~~~~~
 
-Measured by ``make pnr PNR_CORES=4`` on commit ``f043482``, the RTL with read
-VREF tracking. Both builds pass every check: no negative setup or hold slack
-at either corner, no router DRC violation, every net routed and no
-fault of the wiring check, and the routed netlist proved equal to the RTL
-with its x values free.
+Measured by ``make pnr PNR_CORES=4 ONLY='^(top|csr|osc_tracker)\.'`` on
+commit ``8a8f1f2``, the RTL with the low-voltage set point. Later commits
+change only the formatting and some internal names of ``fmp_osc_tracker``.
+Both builds pass every check: no negative setup or hold slack at either
+corner, no router DRC violation, every net routed and no fault of the wiring
+check, and the routed netlist proved equal to the RTL with its x values
+free.
 
 .. list-table::
    :header-rows: 1
@@ -268,38 +272,38 @@ with its x values free.
      - Small build
      - Large build
    * - Cells before layout (``make synth``)
-     - 63,381
-     - 138,775
+     - 64,342
+     - 139,497
    * - Cells of the finished layout
-     - 70,875
-     - 166,422
+     - 72,590
+     - 168,445
    * - Hold buffers inserted
-     - 3,873
-     - 18,651
+     - 5,016
+     - 23,978
    * - RAM tiles
      - 3
      - 12
    * - Area
-     - 10,938.5
-     - 26,334.6
+     - 11,169.2
+     - 26,585.6
    * - Die
-     - 155.0 um square
-     - 234.0 um square
+     - 156.0 um square
+     - 234.5 um square
    * - Core utilization
-     - 48.1%
-     - 49.8%
+     - 48.4%
+     - 50.1%
    * - Setup slack, WC
-     - 214.7
-     - 132.1
+     - 328.3
+     - 134.0
    * - Hold slack, WC
-     - 37.2
-     - 39.0
+     - 35.1
+     - 36.4
    * - Setup slack, BC
-     - 651.5
-     - 610.9
+     - 702.1
+     - 616.8
    * - Hold slack, BC
-     - 6.6
-     - 6.0
+     - 5.4
+     - 6.3
    * - Router DRC violations
      - 0
      - 0
@@ -310,8 +314,8 @@ with its x values free.
      - equal
      - equal
    * - Minutes
-     - 2.5
-     - 8.3
+     - 3.3
+     - 7.8
 
 .. list-table:: Worst paths of the whole block, WC
    :header-rows: 1
@@ -324,92 +328,107 @@ with its x values free.
      - End
    * - small
      - setup
-     - 214.7
-     - 25
-     - ``dfi_phyupd_ack``
+     - 328.3
+     - 19
+     - ``dfi_lp_data_req``
      - ``m_code_valid``
    * - small
      - setup
-     - 226.7
-     - 28
-     - ``dfi_lp_data_req``
+     - 369.5
+     - 21
+     - ``dfi_ctrlupd_req``
      - ``m_cmd_valid[0]``
    * - small
      - setup
-     - 260.4
-     - 26
-     - ``dfi_lp_data_req``
+     - 404.6
+     - 19
+     - ``dfi_ctrlupd_req``
      - ``m_cmd_vertical[0]``
    * - small
      - setup
-     - 491.3
-     - 35
+     - 416.9
+     - 43
      - ``dfi_ctrlupd_req``
-     - ``u_ctrlupd/room_reg[0]``
+     - ``u_ctrlupd/room_reg[1]``
    * - small
      - hold
-     - 37.2
+     - 35.1
      - 1
-     - ``u_csr/u_shadow/u_osc_filter/active_reg[4]``
-     - ``u_osc_tracker/u_filter/coef_reg[4]``
+     - ``u_osc_tracker/u_filter/change4_reg[8]``
+     - ``u_osc_tracker/u_filter/change5_reg[8]``
    * - large
      - setup
-     - 132.1
-     - 28
-     - ``dfi_lp_data_req``
+     - 134.0
+     - 26
+     - ``dfi_lp_ctrl_req``
      - ``m_code_valid``
    * - large
      - setup
-     - 136.3
-     - 28
+     - 137.4
+     - 26
      - ``dfi_lp_ctrl_req``
-     - ``m_cmd_wrdata_valid[3]``
+     - ``m_cmd_wrdata_valid[1]``
    * - large
      - setup
-     - 165.5
-     - 28
+     - 147.1
+     - 26
      - ``dfi_lp_ctrl_req``
-     - ``m_cmd_valid[0]``
+     - ``m_cmd_valid[3]``
    * - large
      - setup
-     - 167.1
-     - 28
+     - 151.1
+     - 26
      - ``dfi_lp_ctrl_req``
      - ``m_cmd_vertical[1]``
    * - large
      - hold
-     - 39.0
+     - 36.4
      - 1
-     - ``u_osc_tracker/u_filter/change4_reg[7]``
-     - ``u_osc_tracker/u_filter/change5_reg[7]``
+     - ``u_osc_tracker/u_filter/pair_reg[4][0]``
+     - ``u_osc_tracker/u_filter/pair_reg[5][0]``
 
-The worst hold slack of both builds is at BC. In the small build it is 6.6 ps,
-between neighbouring registers of the oscillator filter. In the large build it
-is 6.0 ps, between two registers of the sample stage of the read VREF tracker
-(``u_vref_tracker/g_channel[1].u_sample/err_rank_reg`` to ``diff_rank_reg``),
-and the oscillator filter follows at 7.1 ps.
+The worst hold slack of both builds is at BC, between neighbouring registers
+of the oscillator filter. It is 5.4 ps in the small build
+(``change4_reg[12]`` to ``change5_reg[12]``) and 6.3 ps in the large build
+(``filter1_reg[14]`` to ``filter2_reg[14]``). All ten worst hold paths of
+both builds at both corners lie in the oscillator filter.
 
 The latest paths run from an input to an output in the same cycle, from the
-low-power requests (``dfi_lp_data_req``, ``dfi_lp_ctrl_req``) and, in the small
-build, the PHY update acknowledge (``dfi_phyupd_ack``) to the valid outputs of
+low-power requests (``dfi_lp_data_req``, ``dfi_lp_ctrl_req``) and, in the
+small build, the update request (``dfi_ctrlupd_req``) to the valid outputs of
 the code and command buses. A path from an input to an output has 40% of the
 period inside the block. All ten worst setup paths of the large build are of
 this kind. In the small build the latest path into a register runs from
-``dfi_ctrlupd_req`` to the room flag of ``fmp_ctrlupd``.
+``dfi_ctrlupd_req`` to the room flag of ``fmp_ctrlupd``. The path from the
+reset synchronizer to ``s_apb_prdata``, the latest by the layout estimate of
+synthesis (Synthesis, section Critical logic), is not among the ten worst
+setup paths of either build at either corner.
 
 Every path met its constraints, so no RTL change was needed. Many hold
 buffers form chains directly after the input ports (see Constraints), and
 the others follow gates or registers, further along input paths or between
 registers.
 
+The large build needed 5,327 more hold buffers than at ``f043482``, most of
+them in the repair after global routing (5,703 against 1,174), and the cause
+was not analysed. In the repair after clock-tree synthesis, making room for
+the hold buffers first took 12 endpoints below zero setup slack (-32.8 ps at
+the worst), and the same repair recovered them.
+
 Units
 ~~~~~
 
-Measured by ``make pnr PNR_CORES=4`` on commit ``f043482``, in the same run as
-the whole block. Every unit passes: no negative setup or hold slack at either
-corner, no router DRC violation, every net routed and no fault of the wiring
-check, and the routed netlist proved equal to the RTL. The run took 50
-minutes for the 30 layouts and the gate-level simulation that follows them.
+The rows of ``csr`` and ``osc_tracker`` of both builds were measured in the
+run of the whole block above, on commit ``8a8f1f2``. The other rows were
+measured by ``make pnr PNR_CORES=4`` on commit ``f043482``, the RTL with read
+VREF tracking, and stand for ``8a8f1f2`` as well, because the RTL of those
+units and the layout settings did not change between the two commits. The
+last column gives the commit of each row. Every unit passes: no negative
+setup or hold slack at either corner, no router DRC violation, every net
+routed and no fault of the wiring check, and the routed netlist proved equal
+to the RTL. The run on ``f043482`` took 50 minutes for its 30 layouts and the
+gate-level simulation that follows them, and the six layouts on ``8a8f1f2``
+took 15.2 minutes together.
 
 A unit's cell count differs from its share in the synthesis of the whole
 design, because it is synthesized without the constants of its neighbours
@@ -423,6 +442,7 @@ and layout adds buffers for hold and at the ports.
      - Cells
      - Macros
      - Area
+     - Utilization
      - Setup WC
      - Hold WC
      - Setup BC
@@ -431,24 +451,28 @@ and layout adds buffers for hold and at the ports.
      - Unrouted
      - Equivalence
      - Minutes
+     - Commit
    * - ``csr``
      - large
-     - 15,940
+     - 16,761
      - 0
-     - 2,113.6
-     - 607.2
+     - 2,216.5
+     - 51.7%
+     - 594.6
      - 46.0
-     - 837.2
-     - 14.5
+     - 833.5
+     - 18.1
      - 0
      - 0
      - equal
-     - 1.0
+     - 1.3
+     - ``8a8f1f2``
    * - ``phyupd``
      - large
      - 717
      - 0
      - 77.6
+     - 56.3%
      - 775.5
      - 56.5
      - 921.7
@@ -457,11 +481,13 @@ and layout adds buffers for hold and at the ports.
      - 0
      - equal
      - 0.7
+     - ``f043482``
    * - ``ctrlupd``
      - large
      - 627
      - 0
      - 77.6
+     - 51.2%
      - 537.3
      - 64.6
      - 815.4
@@ -470,11 +496,13 @@ and layout adds buffers for hold and at the ports.
      - 0
      - equal
      - 0.7
+     - ``f043482``
    * - ``latency_timers``
      - large
      - 3,378
      - 0
      - 426.6
+     - 49.0%
      - 1,442.3
      - 61.4
      - 1,676.4
@@ -483,11 +511,13 @@ and layout adds buffers for hold and at the ports.
      - 0
      - equal
      - 0.8
+     - ``f043482``
    * - ``upd_arbiter``
      - large
      - 2,680
      - 0
      - 300.4
+     - 54.1%
      - 277.1
      - 66.8
      - 673.7
@@ -496,11 +526,13 @@ and layout adds buffers for hold and at the ports.
      - 0
      - equal
      - 0.7
+     - ``f043482``
    * - ``lp_freq``
      - large
      - 1,814
      - 0
      - 205.3
+     - 58.5%
      - 480.8
      - 67.7
      - 769.2
@@ -509,11 +541,13 @@ and layout adds buffers for hold and at the ports.
      - 0
      - equal
      - 0.7
+     - ``f043482``
    * - ``code_file``
      - large
      - 14,574
      - 6
      - 4,093.8
+     - 47.3%
      - 751.0
      - 39.3
      - 911.1
@@ -522,11 +556,13 @@ and layout adds buffers for hold and at the ports.
      - 0
      - equal
      - 1.3
+     - ``f043482``
    * - ``cmd_inject``
      - large
      - 28,499
      - 3
      - 4,401.5
+     - 44.8%
      - 803.2
      - 32.9
      - 974.4
@@ -535,11 +571,13 @@ and layout adds buffers for hold and at the ports.
      - 0
      - equal
      - 4.0
+     - ``f043482``
    * - ``rdc_tracker``
      - large
      - 30,119
      - 0
      - 3,990.0
+     - 47.6%
      - 423.6
      - 31.6
      - 757.8
@@ -548,24 +586,28 @@ and layout adds buffers for hold and at the ports.
      - 0
      - equal
      - 4.7
+     - ``f043482``
    * - ``osc_tracker``
      - large
-     - 9,667
+     - 10,331
      - 0
-     - 1,363.1
-     - 473.4
-     - 20.0
-     - 776.3
-     - 3.5
+     - 1,438.9
+     - 47.7%
+     - 456.3
+     - 30.3
+     - 769.6
+     - 4.0
      - 0
      - 0
      - equal
-     - 2.0
+     - 1.0
+     - ``8a8f1f2``
    * - ``vref_tracker``
      - large
      - 9,194
      - 0
      - 1,234.9
+     - 48.9%
      - 495.7
      - 49.3
      - 788.5
@@ -574,11 +616,13 @@ and layout adds buffers for hold and at the ports.
      - 0
      - equal
      - 2.2
+     - ``f043482``
    * - ``train_ucode``
      - large
      - 381
      - 0
      - 31.1
+     - 60.3%
      - 287.3
      - 340.6
      - 686.6
@@ -587,11 +631,13 @@ and layout adds buffers for hold and at the ports.
      - 0
      - equal
      - 2.1
+     - ``f043482``
    * - ``train_cost``
      - large
      - 1,672
      - 0
      - 198.2
+     - 53.6%
      - 493.9
      - 65.9
      - 789.0
@@ -600,11 +646,13 @@ and layout adds buffers for hold and at the ports.
      - 0
      - equal
      - 2.1
+     - ``f043482``
    * - ``train_ctrl``
      - large
      - 1,187
      - 0
      - 125.1
+     - 57.8%
      - 246.4
      - 67.5
      - 667.7
@@ -613,11 +661,13 @@ and layout adds buffers for hold and at the ports.
      - 0
      - equal
      - 1.4
+     - ``f043482``
    * - ``train_word``
      - large
      - 10,496
      - 0
      - 1,494.7
+     - 48.6%
      - 1,297.0
      - 41.1
      - 1,618.2
@@ -626,11 +676,13 @@ and layout adds buffers for hold and at the ports.
      - 0
      - equal
      - 1.1
+     - ``f043482``
    * - ``train_eval``
      - large
      - 33,128
      - 0
      - 4,599.1
+     - 47.5%
      - 683.3
      - 40.9
      - 879.0
@@ -639,11 +691,13 @@ and layout adds buffers for hold and at the ports.
      - 0
      - equal
      - 1.2
+     - ``f043482``
    * - ``train_results``
      - large
      - 596
      - 3
      - 1,116.2
+     - 46.4%
      - 913.3
      - 72.5
      - 992.7
@@ -652,11 +706,13 @@ and layout adds buffers for hold and at the ports.
      - 0
      - equal
      - 0.6
+     - ``f043482``
    * - ``train_seq_2ch``
      - large
      - 25,975
      - 3
      - 4,630.2
+     - 47.3%
      - 827.5
      - 35.3
      - 954.6
@@ -665,24 +721,28 @@ and layout adds buffers for hold and at the ports.
      - 0
      - equal
      - 1.6
+     - ``f043482``
    * - ``csr``
      - small
-     - 14,296
+     - 15,015
      - 0
-     - 1,859.8
-     - 614.0
-     - 34.6
-     - 838.7
-     - 17.7
+     - 1,958.8
+     - 52.1%
+     - 571.9
+     - 43.2
+     - 816.6
+     - 18.7
      - 0
      - 0
      - equal
-     - 1.1
+     - 1.0
+     - ``8a8f1f2``
    * - ``latency_timers``
      - small
      - 866
      - 0
      - 119.0
+     - 49.7%
      - 1,525.5
      - 55.5
      - 1,726.0
@@ -691,11 +751,13 @@ and layout adds buffers for hold and at the ports.
      - 0
      - equal
      - 0.6
+     - ``f043482``
    * - ``upd_arbiter``
      - small
      - 1,789
      - 0
      - 209.4
+     - 53.5%
      - 290.6
      - 47.4
      - 684.3
@@ -704,11 +766,13 @@ and layout adds buffers for hold and at the ports.
      - 0
      - equal
      - 0.7
+     - ``f043482``
    * - ``lp_freq``
      - small
      - 1,583
      - 0
      - 180.2
+     - 59.2%
      - 511.1
      - 73.3
      - 788.3
@@ -717,11 +781,13 @@ and layout adds buffers for hold and at the ports.
      - 0
      - equal
      - 0.8
+     - ``f043482``
    * - ``code_file``
      - small
      - 18,350
      - 0
      - 2,626.5
+     - 48.3%
      - 744.0
      - 42.8
      - 905.6
@@ -730,11 +796,13 @@ and layout adds buffers for hold and at the ports.
      - 0
      - equal
      - 1.1
+     - ``f043482``
    * - ``cmd_inject``
      - small
      - 15,466
      - 3
      - 3,025.8
+     - 51.0%
      - 857.4
      - 29.2
      - 971.3
@@ -743,11 +811,13 @@ and layout adds buffers for hold and at the ports.
      - 0
      - equal
      - 1.2
+     - ``f043482``
    * - ``rdc_tracker``
      - small
      - 5,226
      - 0
      - 679.8
+     - 48.0%
      - 464.9
      - 66.2
      - 776.5
@@ -756,24 +826,28 @@ and layout adds buffers for hold and at the ports.
      - 0
      - equal
      - 1.1
+     - ``f043482``
    * - ``osc_tracker``
      - small
-     - 3,209
+     - 3,569
      - 0
-     - 448.9
-     - 469.6
-     - 35.3
-     - 776.6
-     - 5.3
+     - 496.6
+     - 48.7%
+     - 453.1
+     - 42.1
+     - 767.3
+     - 7.6
      - 0
      - 0
      - equal
-     - 0.9
+     - 0.8
+     - ``8a8f1f2``
    * - ``vref_tracker``
      - small
      - 2,273
      - 0
      - 294.0
+     - 49.5%
      - 391.5
      - 48.0
      - 741.2
@@ -782,11 +856,13 @@ and layout adds buffers for hold and at the ports.
      - 0
      - equal
      - 0.8
+     - ``f043482``
    * - ``train_seq``
      - small
      - 13,305
      - 0
      - 1,828.3
+     - 48.1%
      - 802.0
      - 18.7
      - 960.9
@@ -795,9 +871,10 @@ and layout adds buffers for hold and at the ports.
      - 0
      - equal
      - 1.1
+     - ``f043482``
 
 The worst setup slack is 246.4 ps (``train_ctrl``, WC), and the worst hold
-slack is 3.5 ps (``osc_tracker`` of the large build, BC). No path failed, so
+slack is 4.0 ps (``osc_tracker`` of the large build, BC). No path failed, so
 no RTL change was needed.
 
 An earlier run with a hold margin of 50 ps failed hold in ``cmd_inject`` of
