@@ -257,7 +257,7 @@ jobs.
 Whole block
 ~~~~~~~~~~~
 
-Measured by ``make pnr PNR_CORES=4 ONLY='^(top|csr|osc_tracker)\.'`` on
+Measured by ``make pnr ONLY='^(top|csr|osc_tracker)\.'`` (four threads) on
 commit ``8a8f1f2``, the RTL with the low-voltage set point. Later commits
 change only the formatting and some internal names of ``fmp_osc_tracker``.
 Both builds pass every check: no negative setup or hold slack at either
