@@ -882,6 +882,56 @@ the large build by 2.5 ps at BC (a register that feeds itself, with 36 ps of
 clock-to-output and one gate), after the repair had reached its limit of hold
 buffers. That was a matter of the margin, not of the RTL (see Constraints).
 
+Gate-level simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+The layouts on ``8a8f1f2`` ran with ``ONLY`` set, so ``make gate-sim JOBS=2``
+was run after them on its own, on the netlists that ``make synth`` built from
+commit ``2f12cdc``. It ran the default list of the test plan (section
+Gate-level simulation), and all eight runs passed. The port traces of
+``upd_latency_stress`` on the netlists equal those of the RTL runs, and the
+counts of beats, lanes and windows are the same as at ``f043482``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Build
+     - Result
+     - Seconds
+   * - ``upd_latency_stress``, seed 56, netlist
+     - large
+     - passed: 477 beats, 175 lanes, 50 windows (17 phyupd and 17 ctrlupd
+       requests), trace of 2,075 lines equal to the RTL run
+     - 38.3
+   * - ``upd_latency_stress``, seed 56, RTL
+     - large
+     - passed
+     - 6.4
+   * - ``upd_latency_stress``, seed 56, netlist
+     - small
+     - passed: 234 beats, 80 lanes, 50 windows (16 phyupd and 18 ctrlupd
+       requests), trace of 1,142 lines equal to the RTL run
+     - 20.9
+   * - ``upd_latency_stress``, seed 56, RTL
+     - small
+     - passed
+     - 4.7
+   * - reset from X, 8 cycles and 1 cycle
+     - large
+     - passed both, 10 of 12 control outputs unknown before the first edge
+     - 0.8, 0.7
+   * - reset from X, 8 cycles and 1 cycle
+     - small
+     - passed both, 10 of 12 control outputs unknown before the first edge
+     - 0.4, 0.5
+
+The second list (``GATE_LIST=dv/gate/gate_more_tests.txt``), whose
+``osc_smoke`` runs the oscillator tracker on its gated clock, was not run on
+these netlists. No gate-level test programs ``OSC_LV``, so no run on a
+netlist exercises the low-voltage bank. The routed netlists were proved equal
+to the RTL by the equivalence check (see Whole block and Units).
+
 Notes
 -----
 
