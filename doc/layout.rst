@@ -926,11 +926,15 @@ counts of beats, lanes and windows are the same as at ``f043482``.
      - passed both, 10 of 12 control outputs unknown before the first edge
      - 0.4, 0.5
 
-The second list (``GATE_LIST=dv/gate/gate_more_tests.txt``), whose
-``osc_smoke`` runs the oscillator tracker on its gated clock, was not run on
-these netlists. No gate-level test programs ``OSC_LV``, so no run on a
-netlist exercises the low-voltage bank. The routed netlists were proved equal
-to the RTL by the equivalence check (see Whole block and Units).
+The second list (``make gate-sim GATE_LIST=dv/gate/gate_more_tests.txt``)
+ran on the same netlists, beside the RTL of commit ``1d6a7ea``, which
+differs from theirs in the formatting and names of the oscillator tracker
+only. All 24 runs passed, and every trace matched its RTL run. Among them
+``osc_smoke`` runs the oscillator tracker on its gated clock, and
+``lv_scale_commit`` programs ``OSC_LV`` and commits both banks (traces of
+3,434 lines in the large build and 1,203 in the small). The routed netlists
+were proved equal to the RTL by the equivalence check (see Whole block and
+Units).
 
 Notes
 -----

@@ -2058,7 +2058,8 @@ Measured by ``make gate-sim BUILD=build-gate JOBS=2`` on commit ``038a455``,
 with both netlists synthesized in the same call. Times are wall-clock, two
 runs at a time, on a machine that other jobs kept loaded. ``make pnr`` ran
 the same list again on commit ``3db180e``, release 1.0, and on commit
-``f043482``, with read VREF tracking (four runs at a time), with the same
+``f043482``, with read VREF tracking (four runs at a time), and on the
+netlists of commit ``2f12cdc``, with low-voltage set points, with the same
 results each time: both traces equal to the RTL runs (2,075 and 1,142 lines)
 and every reset check passed.
 
@@ -2102,7 +2103,9 @@ The whole call took 1 min 39 s, synthesis of both builds included. With
 all 20 runs passed in 50.4 s, and the traces of ``meas_smoke``,
 ``osc_smoke``, ``train_wrlvl`` and ``train_rgate`` matched the RTL runs in
 both builds. The longest of these was ``osc_smoke`` on the large netlist
-(19.5 s).
+(19.5 s). The list now also holds ``lv_scale_commit`` on both builds, and
+all 24 runs passed on the netlists of commit ``2f12cdc`` with every trace
+equal to the RTL run.
 
 ``GATE_LIST`` can name several lists. On the same commit and netlists, every
 top-level list (``GATE_LIST="dv/tests/tests.txt dv/tests/lp_tests.txt
