@@ -145,11 +145,16 @@ their versions are listed in `tools/README.rst`.
 
 ## Release
 
-Release 1.0 was measured on commit `3db180e`. Read VREF tracking has been
-added to it since. The RTL of this tree was synthesized (`make synth`) and
-laid out (`make pnr`, with `make gate-sim`) on commit `f043482`, and later
-commits change no RTL, constraint or flow setting. The test command ran on a
-clean clone of commit `ea919f9` (through `.ci/run` with an empty HOME) and
+Release 1.0 was measured on commit `3db180e`. Read VREF tracking and
+low-voltage set points have been added to it since. The RTL of this tree was
+synthesized (`make synth`) on commit `2f12cdc`. The whole block of both
+builds and the two units whose RTL changed since commit `f043482` (the
+register block and the oscillator tracker) were laid out (`make pnr`) on
+commit `8a8f1f2`, which has the same RTL, and both netlists were simulated
+(`make gate-sim`). The other 24 unit layouts are those of commit `f043482`,
+whose RTL is the same for them. Later commits change only the formatting
+and names of the oscillator tracker, which an equivalence check of its old
+and new RTL found equal, and no constraint or flow setting. The test command ran on a clean clone of commit `ea919f9` (through `.ci/run` with an empty HOME) and
 passed. Every figure below comes from those runs.
 
 ## Measured results
@@ -190,14 +195,14 @@ measured it.
 | training results | every bit's edges and center as the reference predicts, best VREF chosen | all five programs, both builds, both periods | `make test`, `train_*` |
 | training with Gaussian edge noise | each edge within the bound derived from sigma (test plan, section Training) | every program on both builds; worst edge 3 taps inside the true edge at sigma 1.0, none past the outward bound | `make test`, `train_noise_*` |
 | filter reference against floating point | within the bound of the specification | worst error 99.8% of the bound in the nominal bank and 99.8% in the low-voltage bank | `make test`, `dv/python/test_filter_ref.py` |
-| setup slack at the ASAP7 slow corner, 360 MHz, whole design | no negative slack | 200 ps ideal clock, 239 ps layout estimate (large); 232 and 220 ps (small) | `make synth` |
-| layout of the whole block at the WC and BC corners | no negative setup or hold slack, no router DRC violation, every net routed, routed netlist equal to the RTL | both builds pass at full size; setup slack 132.1 ps (large) and 214.7 ps (small) at WC, hold slack 6.0 and 6.6 ps at BC | `make pnr`, rows `top.large`, `top.small` (`doc/layout.rst`) |
-| layout of every unit at the WC and BC corners | as above | all 28 unit layouts pass (18 large, 10 small), the read VREF tracker included; worst setup slack 246.4 ps (`train_ctrl`, WC), worst hold slack 3.5 ps (`osc_tracker` large, BC) | `make pnr` (`doc/layout.rst`) |
-| gate-level simulation | netlist passes one top-level test, and leaves reset from unknown state with every control output known | both builds pass `upd_latency_stress` with port traces equal to the RTL run (2,075 and 1,142 lines); reset from unknown state with 8 cycles and with 1 passes | `make pnr` (`make gate-sim`), `upd_latency_stress.large.56`, `upd_latency_stress.small.56` |
+| setup slack at the ASAP7 slow corner, 360 MHz, whole design | no negative slack | 242 ps ideal clock, 171 ps layout estimate (large); 246 and 97 ps (small) | `make synth` |
+| layout of the whole block at the WC and BC corners | no negative setup or hold slack, no router DRC violation, every net routed, routed netlist equal to the RTL | both builds pass at full size; setup slack 134.0 ps (large) and 328.3 ps (small) at WC, hold slack 6.3 and 5.4 ps at BC | `make pnr`, rows `top.large`, `top.small` (`doc/layout.rst`) |
+| layout of every unit at the WC and BC corners | as above | all 28 unit layouts pass (18 large, 10 small), the read VREF tracker included; worst setup slack 246.4 ps (`train_ctrl`, WC), worst hold slack 4.0 ps (`osc_tracker` large, BC) | `make pnr` (`doc/layout.rst`) |
+| gate-level simulation | netlist passes one top-level test, and leaves reset from unknown state with every control output known | both builds pass `upd_latency_stress` with port traces equal to the RTL run (2,075 and 1,142 lines); reset from unknown state with 8 cycles and with 1 passes; the second list, `lv_scale_commit` included, passes all 24 runs with equal traces | `make pnr` (`make gate-sim`), `upd_latency_stress.large.56`, `upd_latency_stress.small.56`; `make gate-sim GATE_LIST=dv/gate/gate_more_tests.txt` |
 | planted faults (deliberate test bugs in `mutants/mutants.tsv`) | each killed, or proved equivalent, at most two waived | 50 drawn: 44 killed, 6 proved equivalent without a depth bound (M21, M33, M38, M42, M45, M50, `mutants/equivalent.txt`), none waived | `make test` (`make mutants`) |
 | proofs | every task passes | ctrlupd, latency timers, lp_freq, phyupd, arbiter and the due-point scheduler: prove, bounded check (depth 20 to 40) and cover pass | `make formal` |
 | RTL coverage in Verilator, 396 runs (the two of `vref_hold_train_write` left out as a known failure) | at least 90% of lines and branches, every named cover point hit | 99.4% of lines (802 of 807), 99.4% of branches (1,537 of 1,546); 73 of 74 cover points of the test plan, the other (`c_vref_exit_train_write`) listed as an exclusion with its reason | `make coverage` |
-| cells and area | | 138,775 cells, 23,718 um2 (large); 63,381 cells, 10,245 um2 (small) | `make synth` |
+| cells and area | | 139,497 cells, 23,832 um2 (large); 64,342 cells, 10,379 um2 (small) | `make synth` |
 
 `make test` also prints the other `RESULT` lines of the tests (window lengths
 by type, ages at measurement raise, training program lengths) in its summary.
@@ -226,7 +231,7 @@ suite without failing CI):
 Targets and checks not run or not met:
 
 - Both builds are laid out whole at full size (`make pnr`, rows `top.small`
-  and `top.large`), beside the 26 unit layouts. The hold slack of the whole
+  and `top.large`), beside the 28 unit layouts. The hold slack of the whole
   block at the fast corner is thin (about 5 ps in both builds), and the
   minimum port delays leave out the far side's clock insertion delay, so hold
   repair adds many delay cells behind the inputs. Timing with `test_enable`
@@ -240,6 +245,16 @@ Targets and checks not run or not met:
   testbench wrapper so that the testbench samples them as it samples the RTL.
   Registers on the gated clocks sample correctly there only by the
   simulator's order of evaluation.
+- By the synthesis estimate the latest path of both builds now runs from
+  the reset synchronizer to `s_apb_prdata` (171 ps in the large build and
+  97 ps in the small), where the latest paths had 239 and 220 ps before the
+  low-voltage set points. Most of the drop lies in the reset buffer tree
+  that synthesis built, and why it built the tree differently was not
+  analysed. The path is not among the ten worst setup paths of either
+  whole-block layout (`syn/README.rst`, `doc/layout.rst`).
+- The large whole-block layout needed 5,327 more hold buffers than at
+  commit `f043482`, most of them in the repair after global routing. The
+  cause was not analysed.
 - The least setup margin of the whole-block layout is on paths from the DFI
   requests and acknowledges to `m_cmd_valid`, `m_cmd_wrdata_valid` and
   `m_code_valid` in the same cycle (`doc/layout.rst`). The cut of lanes when
