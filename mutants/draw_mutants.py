@@ -3,7 +3,8 @@
 
 Lines are drawn with shuf from a fixed random source, half from control logic,
 and each line gets the first operator of the fixed list that applies to it.
-Rows already in the table are kept; a unit is drawn only once.
+Rows already in the table are kept; a unit is drawn only once. A unit with a
+base commit draws only from the lines its files added or changed since it.
 """
 
 import argparse
@@ -14,7 +15,7 @@ import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
 
-# unit: (files, faults, control faults, test that must catch them)
+# unit: (files, faults, control faults, test that must catch them[, base commit])
 UNITS = {
     "csr": (["rtl/fmp_csr.v", "rtl/fmp_csr_shadow.v", "rtl/fmp_csr_status.v", "rtl/fmp_csr_config.v"],
             4, 2, "unit:csr.large"),
@@ -43,6 +44,9 @@ UNITS = {
     "vref_tracker": (["rtl/fmp_vref_tracker.v", "rtl/fmp_vref_sample.v", "rtl/fmp_vref_hold.v"], 4, 2,
                      "unit:vref_tracker.large+unit:vref_hold.large+top:vref_hold_served.large"
                      "+top:vref_accuracy.large"),
+    "osc_lv": (["rtl/fmp_osc_tracker.v", "rtl/fmp_osc_filter.v", "rtl/fmp_csr_shadow.v"], 5, 3,
+               "unit:osc_tracker.large+unit:csr.large+top:lv_freq_banks.large+top:lv_commit_no_drift.large",
+               "0884ab759f049886d9cf28fb7bf128b1c7ea5696"),
 }
 
 # fixed operator list, tried in this order
@@ -71,11 +75,27 @@ SKIP = re.compile(
     r"integer|genvar|for \(|\.[a-z_0-9]+\()")
 
 
-def candidates(path):
+def changed_lines(path, base):
+    """Line numbers of the working file that were added or changed since base."""
+    result = subprocess.run(["git", "diff", "--no-color", "--unified=0", base, "--", path], cwd=ROOT,
+                            stdout=subprocess.PIPE, text=True, check=True)
+    numbers = set()
+    for line in result.stdout.splitlines():
+        match = re.match(r"@@ -\S+ \+(\d+)(?:,(\d+))? @@", line)
+        if match:
+            first = int(match.group(1))
+            count = 1 if match.group(2) is None else int(match.group(2))
+            numbers.update(range(first, first + count))
+    return numbers
+
+
+def candidates(path, lines=None):
     rows = []
     with open(os.path.join(ROOT, path)) as handle:
         for number, line in enumerate(handle, 1):
             text = line.rstrip("\n")
+            if lines is not None and number not in lines:
+                continue
             if not text.strip() or SKIP.search(text):
                 continue
             code = text.split("//", 1)[0]
@@ -107,6 +127,8 @@ def main():
     parser.add_argument("--table", required=True)
     parser.add_argument("--units", default=",".join(UNITS))
     parser.add_argument("--seed", default="formia-phy mutants")
+    parser.add_argument("--changed-since", metavar="COMMIT",
+                        help="draw only from lines changed since COMMIT (default: the unit's own base, if any)")
     args = parser.parse_args()
 
     table = os.path.join(ROOT, args.table)
@@ -122,12 +144,15 @@ def main():
         if unit in drawn_units:
             print(f"{unit}: already drawn, kept")
             continue
-        files, total, control, test = UNITS[unit]
+        files, total, control, test = UNITS[unit][:4]
+        base = args.changed_since or (UNITS[unit][4] if len(UNITS[unit]) > 4 else None)
         pool = []
         for path in files:
             if not os.path.exists(os.path.join(ROOT, path)):
                 sys.exit(f"{path} does not exist")
-            pool += candidates(path)
+            pool += candidates(path, changed_lines(path, base) if base else None)
+        if base:
+            added.append(f"# {unit}: lines changed since {base}")
         control_pool = [row for row in pool if row[5] == "control"]
         data_pool = [row for row in pool if row[5] == "data"]
         picked = shuffled(control_pool, control, args.seed + unit + "control")
@@ -146,7 +171,7 @@ def main():
             handle.write(line + "\n")
         for line in added:
             handle.write(line + "\n")
-    print(f"{len(added)} rows added to {args.table}")
+    print(f"{sum(1 for line in added if not line.startswith('#'))} rows added to {args.table}")
     return 0
 
 
