@@ -107,6 +107,7 @@ def main():
     parser.add_argument("--work", default="build/mutants")
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=600)
+    parser.add_argument("--only", metavar="IDS", help="comma-separated row ids to run, for example M51,M52")
     args = parser.parse_args()
 
     rows = read_rows(os.path.join(ROOT, args.table))
@@ -116,6 +117,13 @@ def main():
     selected = [row for row in rows if row["unit"] in active]
     print(f"{len(rows)} planted faults in the table, {len(selected)} in units that have joined: "
           f"{', '.join(sorted(active)) or 'none'}")
+    if args.only:
+        wanted = set(args.only.split(","))
+        unknown = wanted - {row["id"] for row in selected}
+        if unknown:
+            sys.exit(f"not in a joined unit of the table: {', '.join(sorted(unknown))}")
+        selected = [row for row in selected if row["id"] in wanted]
+        print(f"running {len(selected)} of them: {', '.join(row['id'] for row in selected)}")
     if not selected:
         return 0
     work_root = os.path.join(ROOT, args.work)
