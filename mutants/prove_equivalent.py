@@ -33,6 +33,9 @@ UNIT_FILES = {
     "ctrlupd": ("fmp_ctrlupd", ["rtl/fmp_ctrlupd.v"]),
     "osc_tracker": ("fmp_osc_tracker", ["rtl/fmp_clock_gate.v", "rtl/fmp_osc_recip.v", "rtl/fmp_osc_filter.v",
                                         "rtl/fmp_osc_meas.v", "rtl/fmp_osc_need.v", "rtl/fmp_osc_tracker.v"]),
+    "osc_lv": ("fmp_osc_tracker", ["rtl/fmp_clock_gate.v", "rtl/fmp_osc_recip.v", "rtl/fmp_osc_filter.v",
+                                   "rtl/fmp_osc_meas.v", "rtl/fmp_osc_need.v", "rtl/fmp_osc_tracker.v",
+                                   "rtl/fmp_csr_shadow_word.v", "rtl/fmp_csr_shadow.v"]),
     "lp_freq": ("fmp_lp_clock_enables_seen", ["rtl/fmp_lp_clock_enables.v",
                                               "mutants/views/fmp_lp_clock_enables_seen.v"]),
     "vref_tracker": ("fmp_vref_tracker", ["rtl/fmp_vref_sample.v", "rtl/fmp_vref_tracker.v"]),
@@ -233,6 +236,7 @@ def main():
                         help="compare the outputs from reset with a bounded check instead of eqy")
     parser.add_argument("--prove", action="store_true",
                         help="compare the outputs from reset with an unbounded proof instead of eqy")
+    parser.add_argument("--jobs", type=int, help="partitions eqy proves at once (default: its own)")
     parser.add_argument("--engine", choices=["pdr", "smtbmc"], default="pdr",
                         help="engine of --prove: abc pdr, or k-induction of --depth steps")
     args = parser.parse_args()
@@ -296,7 +300,8 @@ def main():
     job = os.path.join(work, "job.eqy")
     with open(job, "w") as handle:
         handle.write(config)
-    result = subprocess.run(["eqy", "-f", job, "-d", os.path.join(work, "run")])
+    jobs = ["-j", str(args.jobs)] if args.jobs else []
+    result = subprocess.run(["eqy", "-f", job, "-d", os.path.join(work, "run")] + jobs)
     print(f"{args.row}: {'proved equivalent' if result.returncode == 0 else 'not proved'}")
     return result.returncode
 
