@@ -1894,7 +1894,11 @@ fault that survives fails the target unless ``mutants/equivalent.txt`` gives
 the proof that it is equivalent to the original RTL, or
 ``mutants/waivers.txt`` waives it with a reason. At most two faults may be
 waived. The table only grows, and a row leaves it only when it no longer
-builds or its line is gone.
+builds or its line is gone. The rows of unit ``osc_lv`` were drawn only from
+the lines that the low-voltage set point added or changed in
+``fmp_osc_tracker.v``, ``fmp_osc_filter.v`` and ``fmp_csr_shadow.v``. The
+unit's entry in ``mutants/draw_mutants.py`` holds the base commit, so the draw
+can be repeated.
 
 Equivalence is proved in the small build with the fault applied to a copy of
 the unit's files under ``build/``:
@@ -1926,7 +1930,8 @@ The ``--from-reset`` mode of ``prove_equivalent.py`` is a bounded check and
 is no longer the record of any fault. The methods were checked against live
 faults: ``--prove`` fails with a counterexample on M34, M35 and M41, and
 ``prove_unread.py`` fails on ``osc_tracker`` for ``cfg_osc_run`` against
-``meas_go``.
+``meas_go``. The eqy set-up of M54 and M55 fails on a copy whose commit flag
+is set in every cycle.
 
 .. list-table::
    :header-rows: 1
@@ -1958,12 +1963,21 @@ faults: ``--prove`` fails with a counterexample on M34, M35 and M41, and
      - ``fmp_train_word``
      - eqy, every partition by k-induction
      - pass, unbounded
+   * - M54, M55
+     - ``fmp_csr_shadow``, with the registered set-point mask and commit
+       flag of the bank change left unpaired
+     - eqy, every partition by k-induction
+     - pass, unbounded
 
 The proof of M38 also rests on ``fmp_top`` connecting the oscillator word-set
 lane to the oscillator tracker alone. The ``--prove`` and ``prove_unread.py``
 runs take 3 to 4 s each. On the RTL of release 1.0 the eqy runs took 16 min
-(M21) and 4.5 min (M45) on a machine shared with other jobs. None of these proofs runs in CI, so CI time is
-unchanged. They must be run again when the file of a fault changes.
+(M21) and 4.5 min (M45) on a machine shared with other jobs, and on the
+low-voltage RTL 22 min (M54, two eqy jobs) and 40 min (M55, one job). A
+``--prove`` miter of the whole shadow block, about 3,500 registers, did not
+pass the first frame of abc pdr in 2 min, which is why M54 and M55 use eqy.
+None of these proofs runs in CI, so CI time is unchanged. They must be run
+again when the file of a fault changes.
 
 Gate-level simulation
 ---------------------
