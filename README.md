@@ -199,7 +199,7 @@ measured it.
 | layout of the whole block at the WC and BC corners | no negative setup or hold slack, no router DRC violation, every net routed, routed netlist equal to the RTL | both builds pass at full size; setup slack 134.0 ps (large) and 328.3 ps (small) at WC, hold slack 6.3 and 5.4 ps at BC | `make pnr`, rows `top.large`, `top.small` (`doc/layout.rst`) |
 | layout of every unit at the WC and BC corners | as above | all 28 unit layouts pass (18 large, 10 small), the read VREF tracker included; worst setup slack 246.4 ps (`train_ctrl`, WC), worst hold slack 4.0 ps (`osc_tracker` large, BC) | `make pnr` (`doc/layout.rst`) |
 | gate-level simulation | netlist passes one top-level test, and leaves reset from unknown state with every control output known | both builds pass `upd_latency_stress` with port traces equal to the RTL run (2,075 and 1,142 lines); reset from unknown state with 8 cycles and with 1 passes; the second list, `lv_scale_commit` included, passes all 24 runs with equal traces | `make pnr` (`make gate-sim`), `upd_latency_stress.large.56`, `upd_latency_stress.small.56`; `make gate-sim GATE_LIST=dv/gate/gate_more_tests.txt` |
-| planted faults (deliberate test bugs in `mutants/mutants.tsv`) | each killed, or proved equivalent, at most two waived | 50 drawn: 44 killed, 6 proved equivalent without a depth bound (M21, M33, M38, M42, M45, M50, `mutants/equivalent.txt`), none waived | `make test` (`make mutants`) |
+| planted faults (deliberate test bugs in `mutants/mutants.tsv`) | each killed, or proved equivalent, at most two waived | 55 drawn: 47 killed, 8 proved equivalent without a depth bound (M21, M33, M38, M42, M45, M50, M54, M55, `mutants/equivalent.txt`), none waived; M51 to M55 drawn from the lines that the low-voltage set points changed | `make test` (`make mutants`) |
 | proofs | every task passes | ctrlupd, latency timers, lp_freq, phyupd, arbiter and the due-point scheduler: prove, bounded check (depth 20 to 40) and cover pass | `make formal` |
 | RTL coverage in Verilator, 396 runs (the two of `vref_hold_train_write` left out as a known failure) | at least 90% of lines and branches, every named cover point hit | 99.4% of lines (802 of 807), 99.4% of branches (1,537 of 1,546); 73 of 74 cover points of the test plan, the other (`c_vref_exit_train_write`) listed as an exclusion with its reason | `make coverage` |
 | cells and area | | 139,497 cells, 23,832 um2 (large); 64,342 cells, 10,379 um2 (small) | `make synth` |
@@ -260,9 +260,10 @@ Targets and checks not run or not met:
   `m_code_valid` in the same cycle (`doc/layout.rst`). The cut of lanes when
   a window is lost is combinational from those requests, because no lane may
   have its first beat after a request falls.
-- The proofs that five planted faults are equivalent (`mutants/equivalent.txt`)
+- The proofs that eight planted faults are equivalent (`mutants/equivalent.txt`)
   run by hand, not in CI, and must be run again when the file of a fault
-  changes.
+  changes. Those of M54 and M55 ran on the small build only and take 22 and
+  40 minutes.
 
 Weaknesses found by review or tests:
 
@@ -447,9 +448,10 @@ Weaknesses found by review or tests:
     reloads the same channel and rank of a low-voltage set point that is
     not current, or that a commit which invalidates the current set point
     clears its limit marks.
-- Six planted faults survive and are proved equivalent (`mutants/equivalent.txt`);
+- Eight planted faults survive and are proved equivalent (`mutants/equivalent.txt`);
   no fault is waived. M15 and M17, waived before, are now killed by the
-  arbiter's unit tests.
+  arbiter's unit tests. M53 (the filter state kept when tracking is turned
+  off) is killed by one seed of the oscillator tracker's unit test only.
 - In `rel_latency_random.large.303` the worst latency seen at the ports is
   between 3,997 cycles (from the latest cycle at which the write can have
   landed) and 4,158 cycles (from the APB transfer), while `WORST_LATENCY`
