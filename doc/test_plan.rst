@@ -2343,6 +2343,17 @@ section Interface ownership, are reached where the point is hit.
    * - ``fmp_osc_tracker_sva.c_bank_switch``
      - the current set point moving between banks with no measurement
        running
+   * - ``fmp_osc_tracker_sva.c_bank_invalidate``
+     - a commit's invalidation reaching the oscillator tracker while a set
+       point it concerns holds loaded filter state
+   * - ``fmp_osc_tracker_sva.c_filter_lv``
+     - a count of the low-voltage bank filtered into loaded state
+   * - ``fmp_osc_tracker_sva.c_interval_lv``
+     - the interval exponent of the low-voltage bank halved or doubled by a
+       measurement
+   * - ``fmp_osc_tracker_sva.c_exponent_restored``
+     - a set-point change between banks whose exponents differ, so the
+       exponent in use becomes the other bank's
 
 Figures
 ~~~~~~~

@@ -1,6 +1,7 @@
 `include "fmp_defs.vh"
 
 module fmp_osc_tracker_sva #(
+  parameter NUM_FSP = 4,
   parameter NUM_LANES = 16
 ) (
   input wire clk,
@@ -41,7 +42,16 @@ module fmp_osc_tracker_sva #(
   input wire pend_any,
   input wire run_open,
   input wire bank_change,
+  input wire [`FMP_MAX_FSP-1:0] bank_fsp,
+  input wire [NUM_FSP*NUM_LANES/2-1:0] loaded,
+  input wire filter_loaded,
+  input wire rate_step,
+  input wire [`FMP_INTERVAL_EXP_W-1:0] walk_exp,
+  input wire [`FMP_INTERVAL_EXP_W-1:0] exp_new,
   input wire current_lv,
+  input wire current_lv_used,
+  input wire [`FMP_INTERVAL_EXP_W-1:0] interval_nominal,
+  input wire [`FMP_INTERVAL_EXP_W-1:0] interval_lv,
   input wire [NUM_LANES-1:0] sent_lane,
   input wire delta_resp_valid,
   input wire [`FMP_SRC_W-1:0] delta_resp_source,
@@ -257,9 +267,36 @@ module fmp_osc_tracker_sva #(
   c_bank_switch :
   cover property (reset_seen && current_lv != $past(current_lv) && !meas_active);
 
+  // low-voltage bank at work
+  localparam NUM_PAIRS = NUM_LANES / 2;
+  logic invalidates_loaded;
+  logic [`FMP_INTERVAL_EXP_W-1:0] used_nominal;
+  logic [`FMP_INTERVAL_EXP_W-1:0] used_lv;
+
+  always_comb begin
+    invalidates_loaded = 1'b0;
+    for (int entry = 0; entry < NUM_FSP * NUM_PAIRS; entry++) begin
+      if (loaded[entry] && bank_fsp[entry/NUM_PAIRS]) invalidates_loaded = 1'b1;
+    end
+    used_nominal = (interval_nominal > cfg_osc_int_max) ? cfg_osc_int_max : interval_nominal;
+    used_nominal = (used_nominal < cfg_osc_int_min) ? cfg_osc_int_min : used_nominal;
+    used_lv = (interval_lv > cfg_osc_int_max) ? cfg_osc_int_max : interval_lv;
+    used_lv = (used_lv < cfg_osc_int_min) ? cfg_osc_int_min : used_lv;
+  end
+
+  c_bank_invalidate :
+  cover property (reset_seen && bank_change && invalidates_loaded);
+  c_filter_lv :
+  cover property (reset_seen && recip_done && bank_lv && filter_loaded);
+  c_interval_lv :
+  cover property (reset_seen && rate_step && bank_lv && exp_new != walk_exp);
+  c_exponent_restored :
+  cover property (reset_seen && current_lv_used != $past(current_lv_used) && used_nominal != used_lv);
+
 endmodule
 
 bind fmp_osc_tracker fmp_osc_tracker_sva #(
+  .NUM_FSP(NUM_FSP),
   .NUM_LANES(NUM_LANES)
 ) u_osc_tracker_sva (
   .clk(clk),
@@ -300,7 +337,16 @@ bind fmp_osc_tracker fmp_osc_tracker_sva #(
   .pend_any(pend_any),
   .run_open(run_open),
   .bank_change(bank_change),
+  .bank_fsp(bank_fsp),
+  .loaded(loaded[NUM_FSP*NUM_LANES/2-1:0]),
+  .filter_loaded(u_filter.in_loaded),
+  .rate_step(rate_step),
+  .walk_exp(walk_exp),
+  .exp_new(exp_new),
   .current_lv(current_lv),
+  .current_lv_used(current_lv_reg),
+  .interval_nominal(interval_nominal_reg),
+  .interval_lv(interval_lv_reg),
   .sent_lane(sent_lane),
   .delta_resp_valid(delta_resp_valid),
   .delta_resp_source(delta_resp_source),
