@@ -67,9 +67,11 @@ def read_exclusions(path):
             if len(words) == 3 and words[0] == "cover":
                 exclusions.append(("cover", words[1], words[2], number))
                 continue
-            if len(words) < 3 or not words[1].isdigit():
-                sys.exit(f"{path}:{number}: expected 'file line reason' or 'cover name reason'")
-            exclusions.append((words[0], int(words[1]), words[2], number))
+            match = re.fullmatch(r"(\d+)(?::(\d+))?", words[1]) if len(words) == 3 else None
+            if not match:
+                sys.exit(f"{path}:{number}: expected 'file line[:column] reason' or 'cover name reason'")
+            column = int(match.group(2)) if match.group(2) else None
+            exclusions.append((words[0], (int(match.group(1)), column), words[2], number))
     return exclusions
 
 
@@ -140,23 +142,26 @@ def main():
     region_starts = {(path, first) for path, first, _, _ in regions}
     region_reasons = {}
     unreached = {}
-    for path, line, reason, number in exclusions:
+    for path, place, reason, number in exclusions:
         if path == "cover":
-            unreached[line] = (reason, number)
+            unreached[place] = (reason, number)
             continue
-        if (path, line) in region_starts:
+        line, column = place
+        where = f"{path}:{line}" if column is None else f"{path}:{line}:{column}"
+        if column is None and (path, line) in region_starts:
             region_reasons[(path, line)] = reason
             continue
-        matched = [key for key in rtl if key[0] == path and key[1] == line]
+        matched = [key for key in rtl
+                   if key[0] == path and key[1] == line and (column is None or key[2] == column)]
         if not matched:
-            print(f"  ERROR line {number}: no coverage point at {path}:{line}")
+            print(f"  ERROR line {number}: no coverage point at {where}")
             status = 1
             continue
         if any(rtl[key] for key in matched):
-            print(f"  ERROR line {number}: {path}:{line} is excluded but was hit")
+            print(f"  ERROR line {number}: {where} is excluded but was hit")
             status = 1
         excluded.update(matched)
-        print(f"  {path}:{line}  {len(matched)} points  {reason}")
+        print(f"  {where}  {len(matched)} points  {reason}")
     print("exclusions by coverage_off pragma in the RTL (no point is made):")
     for path, first, last, comment in regions:
         reason = comment or region_reasons.get((path, first), "")
