@@ -2161,10 +2161,29 @@ Exclusions
 ~~~~~~~~~~
 
 The ``coverage_off`` pragmas of the RTL enclose the default arms of the
-state machines of ``fmp_code_stream``, ``fmp_ctrlupd`` and ``fmp_phyupd``,
-which are unreachable from reset. The reason is given in a comment below the
-pragma or, for ``fmp_ctrlupd``, in ``dv/coverage/exclusions.txt``. That file
-excludes no line or branch point and lists no cover point as not reached.
+state machines of ``fmp_code_stream`` and ``fmp_phyupd``, which are
+unreachable from reset. The reason is given in a comment below each pragma.
+
+``dv/coverage/exclusions.txt`` leaves out a source line, or only the points
+of one column of it (``524:67``) where the other points of the line are
+reached. It also lists the cover points of this plan that no test reaches
+yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Point left out
+     - Reason
+   * - ``fmp_osc_tracker.v`` line 524, column 67, the ``then`` side of the
+       guard that keeps ``exp_down`` at zero
+     - The exponent of a walk is clamped to at least ``OSC_INTERVAL.MIN``,
+       whose limits are 4 to 23, so it is zero only with a ``MIN`` outside
+       its limits.
+   * - cover point ``fmp_tb_cover.c_vref_exit_train_write``, not reached
+     - ``vref_hold_train_write`` reaches no training write that ends a read
+       VREF hold, because a step taken before the training guard starts is
+       streamed before the restore.
 
 Cover points
 ~~~~~~~~~~~~
@@ -2352,19 +2371,20 @@ section Interface ownership, are reached where the point is hit.
      - the interval exponent of the low-voltage bank halved or doubled by a
        measurement
    * - ``fmp_osc_tracker_sva.c_exponent_restored``
-     - a set-point change between banks whose exponents differ, so the
+     - the current set point moving to the other bank, by a set-point change
+       or a commit of its flag, while the two exponents differ, so the
        exponent in use becomes the other bank's
 
 Figures
 ~~~~~~~
 
-Figures of ``make coverage`` with eight jobs in a run of ``.ci/run`` on a
-clean clone of commit ``ea919f9``, with read VREF tracking: 396 runs (336
-top-level and 60 unit runs) from 38 testbench builds. Every run passed in
-Verilator and was merged, except the two runs of ``vref_hold_train_write``,
-a listed known failure. ``arbiter_claims.large.97``, the other listed known
-failure, passed in Verilator, whose random stream differs from the
-simulator's.
+Figures of ``make coverage`` with three jobs on commit ``eaa7b05``, with the
+low-voltage set point: 404 runs (344 top-level and 60 unit runs) from 38
+testbench builds. Every run passed in Verilator and was merged, except the
+two runs of ``vref_hold_train_write``, a listed known failure that also
+fails in the simulator of ``make test``. ``arbiter_claims.large.97``, the
+other listed known failure, fails in that simulator and passed in Verilator,
+whose random stream differs.
 
 .. list-table::
    :header-rows: 1
@@ -2374,8 +2394,8 @@ simulator's.
      - Line points hit
      - Branch points hit
    * - ``rtl/*.v``, total
-     - 802 of 807 (99.4%)
-     - 1,537 of 1,546 (99.4%)
+     - 805 of 810 (99.4%)
+     - 1,553 of 1,561 (99.5%)
    * - ``fmp_lp_freq.v``
      - 25 of 27 (92.6%)
      - 52 of 54 (96.3%)
@@ -2388,19 +2408,29 @@ simulator's.
    * - ``fmp_rdc_tracker.v``
      - 57 of 57
      - 124 of 126 (98.4%)
-   * - ``fmp_osc_tracker.v``
-     - 37 of 37
-     - 74 of 75 (98.7%)
    * - ``fmp_vref_tracker.v``
      - 49 of 49
      - 105 of 106 (99.1%)
+   * - ``fmp_osc_tracker.v``
+     - 40 of 40
+     - 88 of 88, one more left out (section Exclusions)
    * - cover points of the test plan
-     - 73 of 74 hit, the other (``c_vref_exit_train_write``) listed in
+     - 80 of 81 hit, the other (``c_vref_exit_train_write``) listed in
        ``dv/coverage/exclusions.txt``
      -
 
-Both totals are above 90%, and every file not listed is at 100%. The
-branches once missed in ``fmp_ctrlupd.v`` and ``fmp_osc_need.v`` are now
+Both totals are above 90%, and every file not listed is at 100%. Every point
+of the files that the low-voltage set point changed (``fmp_osc_tracker.v``,
+``fmp_osc_filter.v``, ``fmp_csr.v``, ``fmp_csr_shadow.v``, ``fmp_top.v``) was
+examined. All are hit except the guard of ``exp_down`` that is left out. The
+eleven cover points of ``fmp_osc_tracker_sva`` are hit by every run of the
+oscillator unit test on both builds. At the top level the seven points of
+the low-voltage bank are hit by the ``lv_`` tests on both builds, the bank
+change with a run open and the invalidation by ``lv_commit_no_drift`` alone.
+The points still missed in the other files listed above were not examined
+one by one.
+
+The branches once missed in ``fmp_ctrlupd.v`` and ``fmp_osc_need.v`` are
 reached by their unit tests. Of the three branches once missed in
 ``fmp_lp_handshake.v``, two could not be reached and have been removed: a
 request waiting more than one cycle behind a release tail (the tail is the
@@ -2408,17 +2438,17 @@ previous owner's last owned cycle alone) and the saturation of the count
 after a request falls (the acknowledge falls when the count reaches the
 wakeup time). The third, the saturation of the count of cycles with the
 acknowledge high, is reached by the low-power unit test with an lp_ctrl
-residency of more than 65,536 cycles. The points still missed in the files
-listed above were not examined one by one.
+residency of more than 65,536 cycles.
 
-In that run the testbenches were all built after 270 s and the 396 runs were
-done after 435 s. The whole CI run (``.ci/run``, which runs ``make lint elab
-test formal coverage``) took 20 min 38 s, of which the bounded check of the
-arbiter proof took about 7 min. At release 1.0 (commit ``3db180e``) it took
-14 min 56 s.
+In that run, on a machine shared with other work, the testbenches were all
+built after 859 s and the 404 runs were done after 1,490 s. The whole CI run
+(``.ci/run``, which runs ``make lint elab test formal coverage``) was last
+timed on commit ``ea919f9``, with eight jobs. It took 20 min 38 s, of which
+the bounded check of the arbiter proof took about 7 min. At release 1.0
+(commit ``3db180e``) it took 14 min 56 s.
 
-Every run of the suites passes in both simulators, and
-``dv/coverage/known_failures.txt`` lists no run. Two checkers and the
+No run fails in Verilator that passes in the simulator of ``make test``,
+so ``dv/coverage/known_failures.txt`` lists no run. Two checkers and the
 update-path reference were changed for Verilator, and the changes hold in both
 simulators:
 
