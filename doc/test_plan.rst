@@ -2447,9 +2447,9 @@ section Interface ownership, are reached where the point is hit.
 Figures
 ~~~~~~~
 
-Figures of ``make coverage`` with three jobs on commit ``eaa7b05``, with the
-low-voltage set point: 404 runs (344 top-level and 60 unit runs) from 38
-testbench builds. Every run passed in Verilator and was merged, except the
+Figures of ``make coverage`` in ``.ci/run`` on a clean clone of commit
+``d69b60b``, with the low-voltage set point: 407 runs (347 top-level and 60
+unit runs) from 38 testbench builds. Every run passed in Verilator and was merged, except the
 two runs of ``vref_hold_train_write``, a listed known failure that also
 fails in the simulator of ``make test``. ``arbiter_claims.large.97``, the
 other listed known failure, fails in that simulator and passed in Verilator,
@@ -2464,7 +2464,7 @@ whose random stream differs.
      - Branch points hit
    * - ``rtl/*.v``, total
      - 805 of 810 (99.4%)
-     - 1,553 of 1,561 (99.5%)
+     - 1,557 of 1,565 (99.5%)
    * - ``fmp_lp_freq.v``
      - 25 of 27 (92.6%)
      - 52 of 54 (96.3%)
@@ -2482,7 +2482,7 @@ whose random stream differs.
      - 105 of 106 (99.1%)
    * - ``fmp_osc_tracker.v``
      - 40 of 40
-     - 88 of 88, one more left out (section Exclusions)
+     - 92 of 92, one more left out (section Exclusions)
    * - cover points of the test plan
      - 80 of 81 hit, the other (``c_vref_exit_train_write``) listed in
        ``dv/coverage/exclusions.txt``
@@ -2509,11 +2509,12 @@ wakeup time). The third, the saturation of the count of cycles with the
 acknowledge high, is reached by the low-power unit test with an lp_ctrl
 residency of more than 65,536 cycles.
 
-In that run, on a machine shared with other work, the testbenches were all
-built after 859 s and the 404 runs were done after 1,490 s. The whole CI run
-(``.ci/run``, which runs ``make lint elab test formal coverage``) was last
-timed on commit ``ea919f9``, with eight jobs. It took 20 min 38 s, of which
-the bounded check of the arbiter proof took about 7 min. At release 1.0
+The whole CI run (``.ci/run``, which runs ``make lint elab test formal
+coverage``) was last timed on that clone of commit ``d69b60b``, with eight
+jobs on a machine shared with other work. It took 23 min 34 s, and the
+Verilator build of ``tb_top`` took 328 s. On commit ``ea919f9`` it took
+20 min 38 s, of which the bounded check of the arbiter proof took about
+7 min. At release 1.0
 (commit ``3db180e``) it took 14 min 56 s.
 
 No run fails in Verilator that passes in the simulator of ``make test``,

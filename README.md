@@ -154,8 +154,10 @@ commit `8a8f1f2`, which has the same RTL, and both netlists were simulated
 (`make gate-sim`). The other 24 unit layouts are those of commit `f043482`,
 whose RTL is the same for them. Later commits change only the formatting
 and names of the oscillator tracker, which an equivalence check of its old
-and new RTL found equal, and no constraint or flow setting. The test command ran on a clean clone of commit `ea919f9` (through `.ci/run` with an empty HOME) and
-passed. Every figure below comes from those runs.
+and new RTL found equal, and no constraint or flow setting. The test
+command ran on a clean clone of commit `d69b60b` (through `.ci/run` with an
+empty HOME) and passed in 23 min 34 s. Every figure below comes from those
+runs.
 
 ## Measured results
 
@@ -201,7 +203,7 @@ measured it.
 | gate-level simulation | netlist passes one top-level test, and leaves reset from unknown state with every control output known | both builds pass `upd_latency_stress` with port traces equal to the RTL run (2,075 and 1,142 lines); reset from unknown state with 8 cycles and with 1 passes; the second list, `lv_scale_commit` included, passes all 24 runs with equal traces | `make pnr` (`make gate-sim`), `upd_latency_stress.large.56`, `upd_latency_stress.small.56`; `make gate-sim GATE_LIST=dv/gate/gate_more_tests.txt` |
 | planted faults (deliberate test bugs in `mutants/mutants.tsv`) | each killed, or proved equivalent, at most two waived | 55 drawn: 47 killed, 8 proved equivalent without a depth bound (M21, M33, M38, M42, M45, M50, M54, M55, `mutants/equivalent.txt`), none waived; M51 to M55 drawn from the lines that the low-voltage set points changed | `make test` (`make mutants`) |
 | proofs | every task passes | ctrlupd, latency timers, lp_freq, phyupd, arbiter and the due-point scheduler: prove, bounded check (depth 20 to 40) and cover pass | `make formal` |
-| RTL coverage in Verilator, 396 runs (the two of `vref_hold_train_write` left out as a known failure) | at least 90% of lines and branches, every named cover point hit | 99.4% of lines (802 of 807), 99.4% of branches (1,537 of 1,546); 73 of 74 cover points of the test plan, the other (`c_vref_exit_train_write`) listed as an exclusion with its reason | `make coverage` |
+| RTL coverage in Verilator, 407 runs (the two of `vref_hold_train_write` left out as a known failure) | at least 90% of lines and branches, every named cover point hit | 99.4% of lines (805 of 810), 99.5% of branches (1,557 of 1,565); 80 of 81 cover points of the test plan, the other (`c_vref_exit_train_write`) listed as an exclusion with its reason; one branch of the oscillator tracker, reachable only with `OSC_INTERVAL.MIN` outside its limits, left out | `make coverage` |
 | cells and area | | 139,497 cells, 23,832 um2 (large); 64,342 cells, 10,379 um2 (small) | `make synth` |
 
 `make test` also prints the other `RESULT` lines of the tests (window lengths
