@@ -11,7 +11,7 @@ is the one now in the interface specification.
 A covering test named here is in a test list (``dv/tests/tests.txt``,
 ``lp_tests.txt``, ``osc_tests.txt`` or ``train_tests.txt``), unless the row
 says otherwise. Whether it passes on the current design is recorded in the
-known-issues list of the README, not here. Every unit of the plan is built.
+known-issues list, not here. Every unit of the plan is built.
 
 .. list-table::
    :header-rows: 1
@@ -186,9 +186,9 @@ known-issues list of the README, not here. Every unit of the plan is built.
      - Such a write invalidates that channel and rank's filter state and
        reference, which reload from the next clean measurement without a
        delta.
-     - ``osc_case5_reload`` (APB writes of the BYTE and WR groups); the
-       reload after training has no test of its own (see the README's known
-       issues)
+     - ``osc_case5_reload`` (APB writes of the BYTE and WR groups),
+       ``osc_train_reload`` (training programs that write the BYTE and WR
+       groups)
    * - C6
      - A read-center bit votes again before its step has reached the PHY, so
        one update moves it several taps.

@@ -466,7 +466,8 @@ A controller request that the block does not acknowledge owns nothing, and
 ``STATUS.OWNER`` reads NONE in the cycles before ``dfi_ctrlupd_ack`` rises.
 Work that a unit still does after its window has closed (read returns, the
 filter, deltas) does not hold the owner. Such a unit is busy, and the block
-starts no new work in it until it has finished.
+starts no new work in it until it has finished. No measurement starts while
+the training sequencer is busy.
 
 The block raises ``dfi_phyupd_req`` or ``dfi_phymstr_req`` only while the
 owner is NONE and no controller request is high. While the hard-age
@@ -1943,4 +1944,4 @@ Current build
 -------------
 
 Every unit described in this manual is built. Deviations of the current
-build from this manual are listed in the known issues of the README.
+build from this manual are recorded in the known-issues list.

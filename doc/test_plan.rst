@@ -156,7 +156,8 @@ Measurement path
        occur, and some run of held measurements is longer than
        ``RDC_VOTE.QUIET``. Every accuracy sample, taken as in
        ``meas_tracking_accuracy``, is within two taps
-       (``RESULT common_ramp_accuracy``).
+       (``RESULT common_ramp_accuracy``). The eye is noise-free because with
+       the specified edge noise the bits never all step at once.
      - Read-center tracker, interval
      - exists
    * - ``meas_rdc_fsp_freq``
@@ -1978,6 +1979,8 @@ low-voltage RTL 22 min (M54, two eqy jobs) and 40 min (M55, one job). A
 pass the first frame of abc pdr in 2 min, which is why M54 and M55 use eqy.
 None of these proofs runs in CI, so CI time is unchanged. They must be run
 again when the file of a fault changes.
+
+M15 and M17 are killed by the unit tests of the arbiter, so neither is waived.
 
 Gate-level simulation
 ---------------------

@@ -1,0 +1,289 @@
+Formia-PHY known issues
+=======================
+
+This list holds every test that fails, every target of the requirements that
+is not met or not measured, every check that is not run, and every weakness
+of the design or of its tests that a review or a test has found. Each entry
+names the item and gives its reason. A failing test stays in the suite and is
+listed in ``dv/tests/known_failures.txt``, which lets ``make test`` and
+``make coverage`` report the run without failing CI. A run that fails and is
+not listed there fails CI.
+
+Failing tests
+-------------
+
+* ``vref_hold_train_write`` (both builds) fails, because a training write of
+  code 5 cannot end a read VREF hold as seen from the ports. From
+  ``TRAIN_CTRL.START`` the training guard drops every VREF step to the lanes
+  of the program, and a step that landed earlier is sent by the code batch
+  ahead of the program.
+* ``arbiter_claims.large.97`` (arbiter unit test) fails, because an
+  acknowledged ctrlupd window that waits behind a settling batch and is then
+  cut by a frequency change is released without its window-close pulse. No
+  lane had started, so no code is lost, and about 2 to 4% of the seeds of
+  that mode reach the case.
+
+Targets and checks not run or not met
+-------------------------------------
+
+* The worst latency of ``rel_latency_random.large.303`` at the ports lies
+  between 3,997 and 4,158 cycles (``WORST_LATENCY`` 4,019), because the
+  testbench does not see when the write lands, so it checks the lower figure
+  and the register. The upper figure, counted from the APB transfer, passes
+  ``AGE_MAX`` because the write waits at the APB port while the update queue
+  is full.
+* ``vref_idle.large.407`` meets the idle-window target with no margin
+  (exactly one window per 65,536 cycles), because a lane whose true vertical
+  center lies between codes steps back and forth at idle.
+* The hold slack of the whole-block layout at the fast corner is only 6.3 ps
+  (large) and 5.4 ps (small), so it leaves little margin for a later change.
+* Hold repair places many delay cells behind the inputs, because the minimum
+  port delays of the whole block leave out the far side's clock insertion
+  delay.
+* The large whole-block layout needed 5,327 more hold buffers than at commit
+  ``f043482``, most of them in the repair after global routing, and the cause
+  was not analysed.
+* Timing with ``test_enable`` high (scan shift) is not checked, because the
+  constraints hold ``test_enable`` at 0.
+* Slew and capacitance limits are not checked after layout, because the
+  layout checks report only slack, router faults and unrouted nets.
+* By the synthesis estimate the latest path of both builds runs from the
+  reset synchronizer to ``s_apb_prdata`` (171 ps large, 97 ps small, against
+  239 and 220 ps before the low-voltage set points). Most of the drop lies in
+  the reset buffer tree, and why synthesis built it differently was not
+  analysed.
+* The least setup margin of the whole-block layout is on paths from the DFI
+  requests and acknowledges to ``m_cmd_valid``, ``m_cmd_wrdata_valid`` and
+  ``m_code_valid``, because the cut of lanes when a window is lost must be
+  combinational so that no lane starts after a request falls.
+* Gate-level simulation checks function and reset but not timing, because
+  the netlist cells have zero delay and no SDF is loaded.
+* The bound checkers and the clock-enable counts of the low-power tests are
+  not run at gate level, because the checkers read internal RTL signals and
+  the netlist has no clock-gate wrappers.
+* The testbench wrapper delays every netlist output by 0.1 ns, so that the
+  testbench samples the netlist as it samples the RTL.
+* Registers on the gated clocks sample correctly in gate-level simulation
+  only by the simulator's order of evaluation, so those runs check no hold
+  at the clock gates.
+* The proofs of the eight equivalent planted faults are not run in CI,
+  because M54 and M55 take 22 and 40 minutes, and they must be run again by
+  hand when the file of a fault changes.
+
+Weaknesses found by review or tests
+-----------------------------------
+
+* A controller that holds ``dfi_init_start`` high without an acknowledge
+  holds off phyupd, because the owner stays FREQ until ``dfi_init_start``
+  falls.
+* ``T_START_WAIT`` bounds only counted cycles, so a controller that asks for
+  residencies, ctrlupd windows or frequency changes back to back can delay a
+  start without ``ERR_STATUS.TRAIN_WAIT``. The bound is a sum of modelled
+  worst cases, not a proof, and the longest wait measured is 350 counted
+  cycles.
+* A lane that becomes dirty after the code batch of a retraining window waits
+  for the whole program, so a program costing more than ``AGE_HARD`` (a read
+  DQ 2D retrain of eight lanes in the large build costs about 37,000 cycles)
+  can set ``ERR_STATUS.LATENCY``.
+* Low power is refused again and again when ``T_PHYUPD_TYPE`` of the
+  measurement type is too short for the read-center sequences of both ranks,
+  because the hard-age rule refuses low power while a measurement phyupd is
+  due and the block's own fit refuses every such window.
+* While a phyupd acknowledge is stuck high, other handshakes get only the
+  retry gaps, because each attempt holds the owner at PHYUPD for
+  ``T_PHYUPD_RESP`` cycles.
+* The rule that the ctrlupd engine takes no claim in the two cycles after a
+  commit of new ``T_CTRLUPD`` limits is checked only by the unit test and the
+  checker, because the ctrlupd proof holds the limits constant after reset.
+* A window that follows at once on one whose tracker or sequencer is still
+  finishing skips that measurement or training, because no new work starts
+  in a busy unit.
+* A low-power request that rises while a ctrlupd request is dropped during
+  its own claim is refused. Only a controller error leads to that case.
+* A batch still settling when its residency ends holds no owner and delays
+  new work until it is idle, and no top-level test reaches the case, which
+  only the arbiter's unit test and proof cover.
+* Training is skipped in a phymstr window whose code batch runs out of budget
+  and phymstr is raised again, so ``T_PHYMSTR_WINDOW`` must cover the code
+  batch of every lane (64 cycles in the large build).
+* The first code batch of a residency is taken when the data path turns
+  idle, not at the acknowledge, because no code may change while read data is
+  in flight (design review, finding R2).
+* Captures of one sequence closer than ``2 * READ_TIMING.TOLERANCE`` can take
+  a late or extra return for the next tag, so firmware must space them as
+  the specification requires.
+* A return of a failed tag that comes after its drop window is a stray again
+  and fails the tags of a later sequence on that channel, because the drop
+  window ends ``LATENCY + TOLERANCE`` cycles after the failure.
+* Inside a drop window a genuine extra return of a later sequence is dropped
+  without an error, because the window drops every return outside the oldest
+  tag's range. The top-level reference predicts no return later than the
+  window, so such a return is not checked at the top level.
+* The lower limit of ``T_INIT.COMPLETE`` is 244 cycles, because the
+  oscillator steps of all eight channel and rank pairs land before the
+  target's stream, and it is a sum of specified terms, not a proved bound.
+* After a set-point change a lane whose oscillator drift still pushes past
+  its limit is sent one more step, applied as zero, which sets
+  ``ERR_STATUS.SATURATION`` and costs a window, because limit marks are kept
+  for the current set point only.
+* What happens to an oscillator delta still in the pipeline when tracking is
+  turned off is neither specified nor tested.
+* Whether an oscillator measurement sees the reload of a training program in
+  the same phymstr window is not specified, so ``osc_train_reload`` sizes its
+  window to avoid the case.
+* A write of code 6 alone still costs an oscillator reload, because any APB
+  write of a WR or BYTE word invalidates the filter of its channel and rank
+  whatever ``IND_MASK`` holds.
+* A delta ahead of an APB code write whose steps are partly cancelled can add
+  two cycles to the write's 20-cycle landing bound, while the top-level
+  reference allows exactly 20.
+* The specification gives no bound on when a measurement's delta enters the
+  update queue, so no test can check it.
+* For a training start held through a residency the guard covers the words
+  of ``LANES`` and ``PROGRAM`` both at ``START`` and at the release, so it
+  drops more steps than needed if they change in the residency.
+* After a common step on a fast ramp the read-center interval can halve one
+  measurement late, because a measurement with fewer than half its bits free
+  does not halve it even above ``HIGH_MARK``.
+* A training read of the code file waits as long as the update queue is
+  busy, so each saved-word read can be delayed by the drain of a full queue.
+* Program 3's VREF choice uses all eight cycles that the cost allows per VREF
+  point with two ranks, so it has no margin.
+* Results bit 17 (``VREF_UNKNOWN``) is also set when a window lost between
+  slot 8 and the first sweep VREF_WRITE leaves the saved VREF in the DRAM,
+  which is harmless because writing bits 7:0 back restores the same value.
+
+Test weaknesses
+---------------
+
+* Most low-power refusals near ``AGE_HARD`` in ``lp_short_residencies`` are
+  counted but not checked one by one, and most low-power verdicts in
+  ``rel_latency_random`` stay open, because the low-power reference knows a
+  lane's age only to within about 28 cycles.
+* The invariant checker lets any measurement phyupd, and any phymstr once
+  ``START`` has been written, rise over an unacknowledged low-power request,
+  so only the low-power reference checks that rule exactly.
+* No cover point tells a stray PHY acknowledge from a stale one under a
+  low-power request, so coverage cannot show that both are reached.
+* The oscillator-need tests check that the margin beyond the need is the same
+  with and without an open run but not its size (16 cycles for ctrlupd, 10
+  for phyupd), because the specification does not give the cycle of the
+  comparison.
+* The oscillator reference takes a window's deltas as delivered when the
+  window closes at the ports, and it answers every step then rather than when
+  the response arrives.
+* ``meas_worst_clear`` checks the latencies of the lanes in the record only
+  within the 20-cycle landing span, because the testbench does not see when
+  a write lands.
+* The training start wait is checked at the ports only up to the phymstr
+  acknowledge, because the fit decision is not visible there, and no test
+  comes near ``T_START_WAIT``.
+* The retrain of ``rel_latency_random`` is a write DQ 2D program placed so
+  that no oscillator measurement follows it in its window, because that case
+  is not specified.
+* The training noise bounds assume a sweep step of one tap, so every noise
+  run uses that step and a larger step is not checked under noise.
+* The exact fit boundary of a training program is checked only in the unit
+  testbench, because the top level cannot see the fit decision.
+* A later code-bus beat of a retrained lane would be reported as a mismatch,
+  because the training tests set the reference's code words directly after a
+  program, and no test produces such a beat.
+* ``rev_mask_queued`` relies on a measurement's step entering the update
+  queue within about 11 cycles of the window's end (small build), which the
+  specification does not bound.
+* The training guard's case of a tracker delta still queued when ``START``
+  is taken has only a unit test, because no top-level test reaches it.
+* The read-center reference ends a bit's hold at a masked write of its code
+  even when the step had already landed, and no test reaches that case.
+* ``rev_test_enable`` observes the gated clocks inside the design, because
+  they are not at the ports.
+* No top-level test covers a dropped step on a lane with an oscillator limit
+  mark, a clamp response that arrives after a set-point change, or a step
+  away from one limit clamped at the other, because no test was written for
+  them.
+* The rule that a ctrlupd acknowledge falls no later than eight cycles after
+  the last sequence's declared length is checked only in windows with no
+  measurement, so with measurements the fall is bounded only by
+  ``T_CTRLUPD.MAX``.
+* ``upd_pslverr`` checks refused code writes with an out-of-range set point
+  against the current set point's words only, so a write into another set
+  point would go unseen.
+
+Read VREF tracking
+------------------
+
+* A late response to an older VREF delta whose hold had already ended would
+  count as the landing of a newer step, because a lane's hold cannot tell one
+  delta from another. A new step needs a new measurement and window, so no
+  test reaches the case.
+* A lane whose vertical eye lies beyond the code range is stepped into the
+  limit again at every threshold crossing, costing a window and setting
+  ``ERR_STATUS.SATURATION`` each time, because the tracker keeps no limit
+  mark.
+* A training program that sweeps no BYTE word (write DQ 2D, deskew) lets VREF
+  steps land while it runs, because the guard covers only the words that the
+  program restores.
+* After a measurement with no open run, the VREF measurement of the same due
+  point can be refused by the injector's fit in a window that just holds the
+  sum, because the oscillator need leaves out that measurement's final
+  OSC_START.
+* A tracker that falls due in the cycle in which a window decides its due
+  point waits for the next window, which can cost one more window.
+* A measurement phyupd whose window is shorter than its due point opens empty
+  and is raised again, so firmware must keep ``T_PHYUPD_TYPE`` of the
+  measurement type above its largest due point (the default type 2 gives
+  512 cycles, and a due point of all three measurements needs 328 in the
+  large build).
+* The read VREF vote thresholds (``VREF_VOTE``, ``VREF_INTERVAL``) are sized
+  for the testbench's vertical eye (test plan, section Read VREF targets),
+  not for silicon, and must be sized again for silicon.
+* The top-level tests take the VREF monitor offset (BYTE code 7) from the
+  model's eye height instead of from a trained value, because code 7 is set
+  by firmware, which the testbench does not model.
+* Under Verilator the oscillator tests can turn tracking off a few cycles
+  early, because their finish step reads the cycle of the last window close
+  in the same time step in which the monitor writes it.
+* The read VREF target tests wait for a quiet interface before they finish,
+  because the VREF reference fails a run that turns tracking off while steps
+  may still be unoffered instead of predicting them.
+
+Low-voltage set points
+----------------------
+
+* The interval in use follows a change of the current set point between the
+  banks one cycle late, because the bank of the current set point is
+  registered before it selects the exponent shown in
+  ``STATUS.OSC_INTERVAL``.
+* ``COMMIT`` can read 1 until a measurement that outlives its window has been
+  computed and its deltas answered, because a commit waits for an idle
+  oscillator pipeline.
+* A window chosen in the two cycles after a commit discards a run can be
+  sized on the old run's need and then pass with no oscillator measurement,
+  because the discard reaches the need two cycles late. This was found by
+  reading the RTL, and no test reaches it.
+* The oscillator pipeline reads idle in the first cycle of a measurement,
+  which is harmless because the arbiter's safe point is low whenever a
+  measurement can start, so no commit falls there.
+* How quickly a set point catches up on the drift it missed while another was
+  current is not bounded by a test, because ``lv_freq_banks`` and
+  ``lv_upper_fsp`` check only from 30,000 and 40,000 cycles after each change.
+  In ``lv_upper_fsp.large.459`` set point 2 is 3.47 taps from its drift
+  against a bound of 4.
+* No top-level test requests a commit while an oscillator delta is still
+  unanswered, so only the tracker's unit test checks that the pipeline never
+  reads idle then.
+* No top-level test checks that a whole-word write reloads the same channel
+  and rank of a low-voltage set point that is not current, because no test
+  was written for it.
+* No top-level test checks that a commit which invalidates the current set
+  point clears its limit marks, because no test was written for it.
+
+Planted faults
+--------------
+
+* Eight planted faults survive (M21, M33, M38, M42, M45, M50, M54, M55), and
+  each is proved equivalent to the RTL without a depth bound, so none needs a
+  waiver.
+* M53 (the filter state kept when tracking is turned off) is killed by one
+  seed of the oscillator tracker's unit test only, so a change to that test
+  can leave it alive.
