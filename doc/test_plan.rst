@@ -1600,6 +1600,84 @@ in ``dv/tests/vtarget_tests.txt`` and run on both builds.
      - latency target with three trackers
      - exists
 
+Measured figures
+----------------
+
+The figures below are measured by ``make test`` but are not targets of the
+interface specification (section Targets), whose results the README gives
+under Measured results. They come from the CI run named in the README,
+section Release, and each names the run (``name.build.seed``) that measured
+it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 22 30 20
+
+   * - Figure
+     - Bound
+     - Measured
+     - Make target, run
+   * - wait of a training start, counted cycles
+     - at most ``T_START_WAIT`` (interface specification, section Training
+       sequencer)
+     - 350 cycles against a bound of 3,456 (large), 350 against 2,084 (small);
+       184 against 2,752 and 212 against 1,380 with short residencies back to
+       back (2,916 and 3,471 cycles in all)
+     - ``make test``, ``rel_latency_random.large.302``,
+       ``rel_latency_random.small.302``, ``lp_hard_train.large.135``,
+       ``lp_hard_train.small.135``
+   * - ``dfi_init_complete`` after a one-cycle ``dfi_init_start`` that follows
+       a measurement window of both trackers
+     - within ``T_INIT.COMPLETE`` at its lower limit (244 cycles)
+     - 227 cycles (large), 47 (small)
+     - ``make test``, ``lp_init_complete_min.large.139``,
+       ``lp_init_complete_min.small.139``
+   * - read VREF drift past 255 and past 0 and back
+     - saturation flags set, no wrap, code follows the center after the turn
+     - flags set at both ends, no wrap; after the turn within 3.36 codes at 255
+       and 3.04 at 0 (large), 3.31 and 2.94 (small) of the true center
+     - ``make test``, ``vref_saturate.large.417``, ``vref_saturate.small.418``
+   * - oscillator tracking of a delay ramp
+     - change of the write DQ byte code within HYSTERESIS plus one tap (3) of
+       the true change
+     - 2.02 taps (large), 2.00 (small)
+     - ``make test``, ``osc_ramp.large.64``, ``osc_ramp.small.64``
+   * - oscillator drift beyond the code range and back
+     - after the turn, code within HYSTERESIS plus one tap (3) of the true
+       change
+     - 2.00 taps at 255 and at 0 (large), 2.01 (small)
+     - ``make test``, ``rev_osc_clamp_high.*.201``, ``rev_osc_clamp_low.*.202``
+   * - oscillator tracking across frequency changes between a nominal and a
+       low-voltage set point, each drifting at its own rate, with a run open at
+       every change
+     - each set point's write DQ byte code within HYSTERESIS plus one tap (3)
+       of its own delay change
+     - low-voltage set point 2.06 taps, nominal 0.89 (large); 2.15 and 0.87
+       (small)
+     - ``make test``, ``lv_freq_banks.large.451``, ``lv_freq_banks.small.452``
+   * - oscillator tracking with set points 2 and 3 low-voltage and 0 and 1
+       nominal, each drifting at its own rate, visited in turn across both
+       banks
+     - each set point's write DQ byte code within its bank's HYSTERESIS plus
+       one tap (3 nominal, 4 low-voltage) of its own delay change
+     - 2.00, 2.25, 3.47 and 3.00 taps in set points 0 to 3 (large)
+     - ``make test``, ``lv_upper_fsp.large.459``
+   * - commit of a new low-voltage flag and of a new scale in the middle of a
+       run, no drift
+     - no code moves
+     - no code moved, and the reference predicts no step (both builds)
+     - ``make test``, ``lv_commit_no_drift.large.453``,
+       ``lv_commit_no_drift.small.454``
+   * - training results
+     - every bit's edges and center as the reference predicts, best VREF chosen
+     - all five programs, both builds, both periods
+     - ``make test``, ``train_*``
+   * - training with Gaussian edge noise
+     - each edge within the bound derived from sigma (section Training)
+     - every program on both builds; worst edge 3 taps inside the true edge at
+       sigma 1.0, none past the outward bound
+     - ``make test``, ``train_noise_*``
+
 Unit tests of the structure
 ---------------------------
 
