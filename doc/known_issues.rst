@@ -34,7 +34,7 @@ Targets and checks not run or not met
   is full.
 * ``vref_idle.large.407`` meets the idle-window target with no margin
   (exactly one window per 65,536 cycles), because a lane whose true vertical
-  center lies between codes steps back and forth at idle.
+  center lies up to 0.4 codes between codes steps back and forth at idle.
 * The hold slack of the whole-block layout at the fast corner is only 6.3 ps
   (large) and 5.4 ps (small), so it leaves little margin for a later change.
 * Hold repair places many delay cells behind the inputs, because the minimum
