@@ -915,6 +915,458 @@
     osc_finish('0);
   endtask
 
+  // lanes whose write DQ byte delta the reference predicted since the given counts
+  function automatic logic [15:0] lv_lanes_stepped(int deltas[16]);
+    logic [15:0] lanes;
+    lanes = '0;
+    for (int l = 0; l < meas_lanes(); l++) lanes[l] = osc_lane_deltas[l] != deltas[l];
+    return lanes;
+  endfunction
+
+  // no step in two measurements in a row, and every change at the PHY
+  task automatic lv_settle(string what);
+    int steps;
+    do begin
+      steps = osc_ref.steps_total;
+      osc_wait_used(2, 100000, what);
+    end while (osc_ref.steps_total != steps);
+    wait_cycles(osc_land_slack);
+    osc_wait_quiet();
+    wait_served(40000, what);
+  endtask
+
+  // when COMMIT is written against the deltas of a measurement
+  localparam int LV_IN_WINDOW = 0;
+  localparam int LV_FIRST_LANDED = 1;
+  localparam int LV_BEHIND_STREAM = 2;
+
+  int lv_commit_cycle;
+
+  // The ctrlupd whose stream the later deltas of the window meet: in the large build once the first step
+  // has landed, while the walk still visits the other pairs, and in the small build 22 cycles after the
+  // close, a few cycles before its one pair's steps land.
+  localparam int LV_STREAM_DELAY_SMALL = 22;
+
+  task automatic lv_stream_at_step(int deltas[16]);
+    logic [31:0] state;
+    logic [15:0] lanes;
+    longint start;
+    start = cyc;
+    lanes = lv_lanes_stepped(deltas);
+    if (osc_pairs() > 1) begin
+      do begin
+        apb_read(`FMP_REG_LANE_STATE, state);
+        if (cyc - start > 2000) test_fail("no step landed after the window");
+      end while ((state[`FMP_LANE_STATE_DIRTY_LSB+:16] & lanes) == 0);
+    end else begin
+      wait_cycles(LV_STREAM_DELAY_SMALL);
+    end
+    fork
+      ctrl.ctrlupd(ctrl.ctrlupd_min);
+    join_none
+  endtask
+
+  // A commit of the programmed banks while the deltas of a measurement are on their way. A delta that
+  // lands dirties its lane and nothing serves the lanes in between, so every lane the reference stepped
+  // must read dirty once COMMIT reads 0.
+  task automatic lv_commit_with_deltas(int expected, int timing, real jump, string what);
+    logic [31:0] value;
+    logic [31:0] state;
+    logic [71:0] word;
+    logic [15:0] lanes;
+    int deltas[16];
+    int codes_before[16];
+    int codes_after[16];
+    int closes;
+    int reads;
+    int acked;
+    int stream_lane;
+    int stream_beats;
+    int concerned;
+    int clean;
+    int fsp;
+    bit closed;
+    bit open_seen;
+    longint close_cycle;
+    longint start;
+
+    lv_settle(what);
+    lv_wait_measurement(100000, what);
+    wait_cycles(100);
+    if (!lv_run_open()) test_fail($sformatf("%s: no oscillator run open before the measurement", what));
+    apb_read(`FMP_REG_LANE_STATE, state);
+    if (state[`FMP_LANE_STATE_DIRTY_LSB+:16] != 0)
+      test_fail($sformatf("%s: LANE_STATE 0x%08h before the measurement", what, state));
+    fsp = upd_ref.current_fsp;
+    lv_program();
+
+    // a lane dirty in its RD word, for the ctrlupd after the window to stream
+    stream_lane = meas_lanes() - 1;
+    if (timing == LV_BEHIND_STREAM)
+      code_write(fsp[1:0], stream_lane[3:0], `FMP_GROUP_RD, upd_ref.pending[fsp][stream_lane][`FMP_GROUP_RD]);
+    stream_beats = osc_lane_beats[stream_lane];
+    acked = ctrl.ctrlupd_acked;
+
+    deltas = osc_lane_deltas;
+    for (int l = 0; l < meas_lanes(); l++) codes_before[l] = lv_pending_code(fsp, l);
+    closes = osc_windows_closed;
+    reads = phy.osc_reads;
+    lv_jump(jump);
+
+    start = cyc;
+    close_cycle = 0;
+    if (timing == LV_FIRST_LANDED) begin
+      osc_wait_window_close();
+      close_cycle = osc_last_close;
+      lanes = lv_lanes_stepped(deltas);
+      if (lanes == 0) test_fail($sformatf("%s: the jump of %0.1f taps gave no step", what, jump));
+      do begin
+        apb_read(`FMP_REG_LANE_STATE, state);
+        if (cyc - start > 200000) test_fail($sformatf("%s: no step landed after the window", what));
+      end while ((state[`FMP_LANE_STATE_DIRTY_LSB+:16] & lanes) == 0);
+      if ((state[`FMP_LANE_STATE_DIRTY_LSB+:16] & lanes) == lanes)
+        test_fail($sformatf("%s: every step had landed at the first LANE_STATE read (0x%08h)", what, state));
+    end else begin
+      while (phy.osc_reads < reads + osc_pairs()) begin
+        if (cyc - start > 200000) test_fail($sformatf("%s: no oscillator read-back", what));
+        @(posedge clk);
+      end
+    end
+    apb_write(`FMP_REG_COMMIT, 32'h1);
+    if (timing != LV_FIRST_LANDED && osc_windows_closed != closes)
+      test_fail($sformatf("%s: the window closed before COMMIT was written", what));
+    if (timing == LV_BEHIND_STREAM) begin
+      osc_wait_window_close();
+      close_cycle = osc_last_close;
+      lv_stream_at_step(deltas);
+    end
+
+    // COMMIT and LANE_STATE in turn until the commit has taken place
+    open_seen = 1'b0;
+    forever begin
+      apb_read(`FMP_REG_COMMIT, value);
+      closed = osc_windows_closed != closes;
+      if (closed && close_cycle == 0) close_cycle = osc_last_close;
+      if (!value[0]) break;
+      if (closed) begin
+        lanes = lv_lanes_stepped(deltas);
+        apb_read(`FMP_REG_LANE_STATE, state);
+        if ((state[`FMP_LANE_STATE_DIRTY_LSB+:16] & lanes) != lanes) open_seen = 1'b1;
+      end
+      if (cyc - start > 20000) test_fail($sformatf("%s: COMMIT still 1 after %0d cycles", what, cyc - start));
+    end
+    lv_commit_cycle = int'(cyc);
+    if (!closed) test_fail($sformatf("%s: the commit took place before the measurement window closed", what));
+    apb_read(`FMP_REG_LANE_STATE, state);
+    lanes = lv_lanes_stepped(deltas);
+    if (lanes == 0) test_fail($sformatf("%s: the jump of %0.1f taps gave no step", what, jump));
+    if (timing == LV_BEHIND_STREAM) begin
+      if (ctrl.ctrlupd_acked == acked || osc_lane_beats[stream_lane] == stream_beats)
+        test_fail($sformatf("%s: the ctrlupd at the close was not acknowledged or streamed no beat", what));
+      if (dfi_ctrlupd_ack) test_fail($sformatf("%s: COMMIT read 0 inside the ctrlupd window", what));
+    end else begin
+      if ((state[`FMP_LANE_STATE_DIRTY_LSB+:16] & lanes) != lanes)
+        test_fail($sformatf("%s: COMMIT read 0 with the steps of lanes 0x%04h not landed (LANE_STATE 0x%08h)", what,
+                            lanes & ~state[`FMP_LANE_STATE_DIRTY_LSB+:16], state));
+      if (!open_seen) test_fail($sformatf("%s: every step had landed before COMMIT could be read", what));
+    end
+    limits_settled();
+    concerned = lv_settings_to_models();
+    if (concerned != expected)
+      test_fail($sformatf("%s: the reference reloads set points 0x%0h, the test expects 0x%0h", what, concerned,
+                          expected));
+    lv_check_interval(what);
+
+    // each step once in the pending copy, before the next measurement can add to it
+    clean = osc_ref.clean_measurements;
+    for (int l = 0; l < meas_lanes(); l++) begin
+      codes_after[l] = lv_pending_code(fsp, l);
+      if (lanes[l] == (codes_after[l] == codes_before[l]))
+        test_fail($sformatf("%s: lane %0d predicted %s but its code goes from %0d to %0d", what, l,
+                            lanes[l] ? "a step" : "no step", codes_before[l], codes_after[l]));
+      code_read(fsp[1:0], l[3:0], `FMP_GROUP_BYTE, 1'b0, word);
+      if (int'(word[8*`FMP_BYTE_WDQ+:8]) != codes_after[l])
+        test_fail($sformatf("%s: lane %0d write DQ byte pending code %0d after the commit, reference %0d", what, l,
+                            word[8*`FMP_BYTE_WDQ+:8], codes_after[l]));
+    end
+    if (osc_ref.clean_measurements != clean)
+      test_fail($sformatf("%s: a measurement ran before the pending copy was read", what));
+    $display("lv: %s, COMMIT read 0 %0d cycles after the measurement window, lanes 0x%04h stepped by %0d, set points 0x%0h reloaded",
+             what, lv_commit_cycle - close_cycle, lanes, codes_after[0] - codes_before[0], concerned);
+  endtask
+
+  task automatic lv_commit_delta_open();
+    int steps;
+    int codes[16];
+    int carried;
+    set_watchdog(900000);
+    lv_setup('h2000);
+
+    // A fixed interval of 2^11, so that the measurement comes before the code window that the age of a
+    // lane dirtied after the previous one would raise.
+    osc_min = 11;
+    osc_max = 11;
+    lv_reprogram();
+    osc_enable();
+    osc_wait_used(2, 100000, "first counts");
+
+    // filter settings alone: the runs stay open and the next step uses the new COEF
+    osc_coef = 'h8000;
+    osc_hysteresis = 3;
+    osc_rate_mark = 32;
+    lv_coef = 'h8000;
+    lv_hysteresis = 3;
+    lv_rate_mark = 32;
+    lv_commit_with_deltas(0, NC > 1 ? LV_FIRST_LANDED : LV_IN_WINDOW, 24.0, "new filter settings in both banks");
+    carried = osc_ref.carried_runs;
+    lv_count_snapshot();
+    lv_check_first_count(1'b0, "first count after the new filter settings");
+    if (osc_ref.carried_runs < carried + osc_pairs())
+      test_fail($sformatf("%0d of %0d runs kept over the new filter settings", osc_ref.carried_runs - carried,
+                          osc_pairs()));
+
+    // the flag of the current set point: a reload from fresh runs, and no step after it
+    lv_flags[meas_fsp] = 1'b1;
+    lv_commit_with_deltas(1 << meas_fsp, LV_IN_WINDOW, -24.0, "flag of the current set point set");
+    steps = osc_ref.steps_total;
+    lv_count_snapshot();
+    lv_check_first_count(1'b1, "first count after the flag");
+    for (int l = 0; l < meas_lanes(); l++) codes[l] = osc_code(l);
+    osc_wait_used(3, 100000, "after the flag");
+    if (osc_ref.steps_total != steps) test_fail("the reference predicts steps after the reload with no drift");
+    for (int l = 0; l < meas_lanes(); l++)
+      if (osc_code(l) != codes[l])
+        test_fail($sformatf("lane %0d write DQ byte code moved from %0d to %0d after the reload", l, codes[l],
+                            osc_code(l)));
+
+    // a new K of the bank in use, with the deltas behind the stream of a ctrlupd window
+    lv_scale = lv_scale_for(0.9);
+    lv_commit_with_deltas(1 << meas_fsp, LV_BEHIND_STREAM, 24.0, "new OSC_SCALE_LV behind a ctrlupd stream");
+    steps = osc_ref.steps_total;
+    lv_count_snapshot();
+    lv_check_first_count(1'b1, "first count after the new OSC_SCALE_LV");
+    if (osc_ref.steps_total != steps) test_fail("the reference predicts steps after the reload with no drift");
+    $display("lv: %0d reloading commits, %0d runs discarded by them", osc_ref.bank_commits, osc_ref.bank_discards);
+    osc_finish('0);
+  endtask
+
+  // per channel and rank, the first clean count after lv_count_snapshot loads the pairs in reload and steps
+  // every other pair
+  task automatic lv_check_first_pairs(logic [7:0] reload, string what);
+    longint start;
+    int pair;
+    start = cyc;
+    while (osc_ref.clean_measurements == lv_clean_before) begin
+      if (cyc - start > 100000) test_fail($sformatf("%s: no oscillator measurement within 100000 cycles", what));
+      @(posedge clk);
+    end
+    for (int c = 0; c < NC; c++)
+      for (int r = 0; r < NR; r++) begin
+        pair = c * NR + r;
+        if (osc_ref.load_count[c][r] - lv_loads_before[c][r] != int'(reload[pair]) ||
+            osc_ref.delta_count[c][r] - lv_deltas_before[c][r] != int'(!reload[pair]))
+          test_fail($sformatf("%s: channel %0d rank %0d first count gives %0d loads and %0d deltas, the test needs %s",
+                              what, c, r, osc_ref.load_count[c][r] - lv_loads_before[c][r],
+                              osc_ref.delta_count[c][r] - lv_deltas_before[c][r], reload[pair] ? "a reload" : "a delta"));
+      end
+    wait_cycles(osc_land_slack);
+    wait_served(40000, what);
+    for (int l = 0; l < meas_lanes(); l++) begin
+      if (osc_code(l) != lv_pending_code(upd_ref.current_fsp, l))
+        test_fail($sformatf("%s: lane %0d write DQ byte code %0d at the PHY, reference %0d", what, l, osc_code(l),
+                            lv_pending_code(upd_ref.current_fsp, l)));
+      if (reload[l/2] && osc_code(l) != lv_codes_before[l])
+        test_fail($sformatf("%s: lane %0d write DQ byte code moved on its reload", what, l));
+      if (!reload[l/2] && osc_code(l) == lv_codes_before[l])
+        test_fail($sformatf("%s: lane %0d write DQ byte code did not move on its delta", what, l));
+    end
+    $display("lv: %s, set point %0d, pairs 0x%02h reloaded, the others stepped", what, upd_ref.current_fsp, reload);
+    osc_wait_used(2, 100000, what);
+  endtask
+
+  // a whole word of a lane of the set point that is not current, with its write DQ byte code moved
+  task automatic lv_write_other(int fsp, int lane, int group, string what);
+    logic [71:0] word;
+    int code;
+    osc_wait_window_close();
+    osc_wait_quiet();
+    word = upd_ref.pending[fsp][lane][group];
+    if (group == `FMP_GROUP_BYTE) begin
+      code = int'(word[8*`FMP_BYTE_WDQ+:8]) + 5;
+      word[8*`FMP_BYTE_WDQ+:8] = code[7:0];
+    end
+    code_write(fsp[1:0], lane[3:0], group[1:0], word);
+    $display("lv: %s, set point %0d lane %0d group %0d written with set point %0d current", what, fsp, lane, group,
+             upd_ref.current_fsp);
+  endtask
+
+  task automatic lv_write_reload_other();
+    logic [31:0] value;
+    int pair;
+    int lane;
+    set_watchdog(900000);
+    lv_setup('h4000);
+    lv_flags[lv_other] = 1'b1;
+    osc_coef = 'h4000;
+    osc_min = 11;
+    osc_max = 12;
+    lv_reprogram();
+    lv_dram_low_voltage(lv_other, 1.0);
+    osc_enable();
+    fork
+      begin : interval_watch
+        osc_interval_watch();
+      end
+    join_none
+    apb_write(`FMP_REG_IND_MASK, `FMP_IND_MASK_RW_MASK);
+    apb_read(`FMP_REG_IND_MASK, value);
+    if (value != `FMP_IND_MASK_RW_MASK) test_fail($sformatf("IND_MASK reads 0x%08h", value));
+
+    // both set points loaded, each stepping on a jump
+    osc_wait_used(2, 100000, "first counts");
+    lv_visit(lv_other, 1'b1, 0.0, "first visit of the low-voltage set point");
+    lv_visit(meas_fsp, 1'b0, 16.0, "back to the nominal set point");
+
+    // a BYTE word of the low-voltage set point: that pair reloads in both set points, the others step
+    pair = osc_pairs() > 1 ? osc_pairs() - 2 : 0;
+    lane = 2 * pair + 1;
+    lv_write_other(lv_other, lane, `FMP_GROUP_BYTE, "BYTE word of the low-voltage set point");
+    lv_count_snapshot();
+    lv_jump(16.0);
+    lv_check_first_pairs(8'h1 << pair, "nominal set point after the BYTE write");
+    osc_wait_quiet();
+    lv_change_to(lv_other);
+    lv_check_interval("change to the low-voltage set point after the BYTE write");
+    lv_count_snapshot();
+    lv_jump(16.0);
+    lv_check_first_pairs(8'h1 << pair, "low-voltage set point after its BYTE write");
+
+    // a WR word, of another pair in the large build
+    lv_visit(meas_fsp, 1'b0, 16.0, "nominal set point before the WR write");
+    pair = 0;
+    lane = 0;
+    lv_write_other(lv_other, lane, `FMP_GROUP_WR, "WR word of the low-voltage set point");
+    lv_count_snapshot();
+    lv_jump(16.0);
+    lv_check_first_pairs(8'h1 << pair, "nominal set point after the WR write");
+    osc_wait_quiet();
+    lv_change_to(lv_other);
+    lv_check_interval("change to the low-voltage set point after the WR write");
+    lv_count_snapshot();
+    lv_jump(16.0);
+    lv_check_first_pairs(8'h1 << pair, "low-voltage set point after its WR write");
+    disable interval_watch;
+    lv_check_other_copies("end of test");
+    osc_finish('0);
+  endtask
+
+  // A commit that invalidates the current set point while lanes stand marked at their limits. The load
+  // that follows clears the marks, so each marked lane is sent one more step toward its limit, which is
+  // applied as zero and marks it again.
+  task automatic lv_marks_commit(logic [15:0] lanes, string what);
+    int clamps[16];
+    int loads[4][2];
+    int clean;
+    int concerned;
+    osc_wait_window_close();
+    osc_wait_quiet();
+    clamps = osc_sat_predicted;
+    loads = osc_ref.load_count;
+    lv_commit(concerned);
+    if (!concerned[upd_ref.current_fsp])
+      test_fail($sformatf("%s: the reference reloads set points 0x%0h, not the current one", what, concerned));
+    clean = osc_ref.clean_measurements;
+    while (osc_ref.clean_measurements == clean) @(posedge clk);
+    for (int l = 0; l < meas_lanes(); l++) begin
+      if (!lanes[l]) continue;
+      if (osc_ref.load_count[l / (2 * NR)][(l / 2) % NR] != loads[l / (2 * NR)][(l / 2) % NR] + 1)
+        test_fail($sformatf("%s: the pair of lane %0d did not reload at the first count", what, l));
+      if (osc_ref.mark_of(l) != 0) test_fail($sformatf("%s: the reference keeps lane %0d marked after the reload", what, l));
+    end
+    osc_limit_hold(lanes, 10000);
+    for (int l = 0; l < meas_lanes(); l++)
+      if (lanes[l] && osc_sat_predicted[l] != clamps[l] + 1)
+        test_fail($sformatf("%s: lane %0d: %0d clamps predicted after the commit, expected one", what, l,
+                            osc_sat_predicted[l] - clamps[l]));
+    $display("lv: %s, every marked lane clamped once more and marked again", what);
+  endtask
+
+  task automatic lv_commit_clears_marks();
+    logic [71:0] word;
+    logic [31:0] sat;
+    logic [15:0] lanes;
+    int low_pair;
+    int released;
+    int clamps[16];
+    longint start;
+    bit away;
+    set_watchdog(1200000);
+    lv_setup('h2000);
+    osc_min = 11;
+    osc_max = 12;
+    lv_reprogram();
+
+    // channel 0 rank 0 starts near 255, the last pair of the large build near 0
+    low_pair = osc_pairs() - 1;
+    lanes = 16'h0003;
+    if (low_pair > 0) lanes |= 16'h0003 << (2 * low_pair);
+    for (int l = 0; l < meas_lanes(); l++) begin
+      if (!lanes[l]) continue;
+      word = upd_ref.pending[meas_fsp][l][`FMP_GROUP_BYTE];
+      word[8*`FMP_BYTE_WDQ+:8] = l / 2 == 0 ? 8'd250 : 8'd5;
+      code_write(meas_fsp[1:0], l[3:0], `FMP_GROUP_BYTE, word);
+    end
+    wait_served(20000, "byte codes");
+    phy.osc_delay_ramp[0][0] = 1.0 / 4096.0;
+    if (low_pair > 0) begin
+      phy.osc_delay[low_pair / NR][low_pair % NR] = 100.0;
+      phy.osc_delay_ramp[low_pair / NR][low_pair % NR] = -1.0 / 4096.0;
+    end
+    osc_enable();
+    fork
+      begin : interval_watch
+        osc_interval_watch();
+      end
+    join_none
+
+    meas_wait_reg(`FMP_REG_ERR_STATUS, 32'h1 << `FMP_ERR_SATURATION, 32'h1 << `FMP_ERR_SATURATION, 300000,
+                  "ERR_STATUS.SATURATION");
+    osc_limit_hold(lanes, 10000);
+
+    // the flag of the current set point, then a new K of the bank it now uses
+    lv_flags[meas_fsp] = 1'b1;
+    lv_marks_commit(lanes, "flag of the current set point set");
+    lv_scale = lv_scale_for(0.9);
+    lv_marks_commit(lanes, "new OSC_SCALE_LV, current set point low-voltage");
+
+    // the drift turns: the first step away is applied and releases the mark
+    clamps = osc_sat_predicted;
+    released = osc_ref.marks_released;
+    osc_set_ramp(0, 0, -1.0 / 4096.0);
+    if (low_pair > 0) osc_set_ramp(low_pair / NR, low_pair % NR, 1.0 / 4096.0);
+    start = cyc;
+    do begin
+      wait_cycles(1000);
+      away = 1'b1;
+      for (int l = 0; l < meas_lanes(); l++)
+        if (lanes[l] && (osc_ref.mark_of(l) != 0 || osc_code(l) == 0 || osc_code(l) == 255)) away = 1'b0;
+      if (cyc - start > 200000) test_fail("the marked lanes did not leave their limits after the turn");
+    end while (!away);
+    $display("lv: every marked lane left its limit %0d cycles after the turn, %0d marks released", cyc - start,
+             osc_ref.marks_released - released);
+    if (osc_ref.marks_released - released < $countones(lanes))
+      test_fail($sformatf("%0d marks released for %0d marked lanes", osc_ref.marks_released - released,
+                          $countones(lanes)));
+    for (int l = 0; l < meas_lanes(); l++) begin
+      if (osc_sat_predicted[l] != clamps[l])
+        test_fail($sformatf("lane %0d: %0d clamps predicted after the turn", l, osc_sat_predicted[l] - clamps[l]));
+      apb_read(`FMP_REG_SAT_LANE + 4 * l, sat);
+      if (sat != 0) test_fail($sformatf("SAT_LANE%0d 0x%08h after the turn", l, sat));
+    end
+    disable interval_watch;
+    osc_finish(32'h1 << `FMP_ERR_SATURATION);
+  endtask
+
   task automatic run_lv_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -924,6 +1376,9 @@
       "lv_reset_mid_meas": lv_reset_mid_meas();
       "lv_upper_fsp": lv_upper_fsp();
       "lv_scale_commit": lv_scale_commit();
+      "lv_commit_delta_open": lv_commit_delta_open();
+      "lv_write_reload_other": lv_write_reload_other();
+      "lv_commit_clears_marks": lv_commit_clears_marks();
       default: found = 1'b0;
     endcase
   endtask
