@@ -584,6 +584,67 @@ which needs four set points.
      - invalidation per bank at a commit, filter settings alone, tracking
        enabled again, flags of absent set points
      - exists
+   * - ``lv_commit_delta_open``
+     - Constant delays with no count noise and a fixed interval of 2^11.
+       Before each of three commits the true delay of every channel and rank
+       jumps by 24 taps, so that the next measurement steps every lane, and
+       ``COMMIT`` is written while the deltas of that measurement are on
+       their way: in the window after the last read-back or, in the large
+       build, once the first step has made its lane dirty while the walk
+       still visits the other pairs. ``COMMIT`` and ``LANE_STATE`` are then
+       read in turn. ``COMMIT`` must read 1 while a stepped lane is still
+       clean, and may read 0 only after the window has closed and every
+       stepped lane is dirty. The pending copy must then hold each step
+       exactly once. The first commit carries new ``COEF``, ``HYSTERESIS``
+       and ``RATE_MARK`` in both banks: the open runs must be kept and the
+       next count must step every pair with the new ``COEF``. The second
+       sets the flag of the current set point. The third commits a new
+       ``OSC_SCALE_LV`` of the bank now in use, and a ctrlupd is requested
+       once the first step has landed (22 cycles after the close in the small
+       build), so that the later deltas meet its code stream. ``COMMIT`` must
+       then read 0 only after that window, which must have sent beats. After
+       either reloading commit the next count must reload every channel and
+       rank with no delta, and for three more counts no code may move and no
+       step may be predicted. ``STATUS.OSC_INTERVAL`` is compared with the
+       reference after every commit.
+     - commit with oscillator deltas unanswered, safe point
+     - exists
+   * - ``lv_write_reload_other``
+     - Set point 1 low-voltage, ``COEF`` 0x4000 in both banks, constant
+       delays, an interval from 2^11 to 2^12 and ``IND_MASK`` written to
+       0x1FF. Both set points are loaded and stepped first. With set point 0
+       current, a whole BYTE word of one lane of set point 1 (channel 3
+       rank 0 in the large build) is written with its write DQ byte code
+       moved by 5, and the true delays jump by 16 taps. The first clean count
+       of set point 0 must reload that channel and rank, because the write
+       invalidates it in every set point, and step every other pair. After a
+       change to set point 1 and another jump, the first count there must
+       reload that channel and rank with no delta and no code move, where
+       its old filter state would have stepped, and must step every other
+       pair from its kept state. The same sequence is then run with a whole
+       WR word of lane 0. The codes at the PHY must follow the update
+       reference, including the written code streamed at the change, and the
+       pending copies of the set point that is not current are read back at
+       the end. In the small build the written pair is the only one, so both
+       set points reload and nothing steps at those counts.
+     - whole-word write to a low-voltage set point that is not current
+     - exists
+   * - ``lv_commit_clears_marks``
+     - The codes and drifts of ``osc_saturation``, in one set point with an
+       interval from 2^11 to 2^12. Once every drifting lane is marked, the
+       flags are checked and cleared and the drift pushes on for 10,000
+       cycles with no step. The flag of the current set point is then
+       committed, and later a new ``OSC_SCALE_LV`` of the bank it now uses.
+       After each commit the first clean count must reload every marked pair
+       and leave no mark in the reference. Every marked lane must then be
+       sent exactly one more step toward its limit, which is applied as zero,
+       sets ``SAT_LANE`` and ``ERR_STATUS.SATURATION`` and marks the lane
+       again, and the checks of ``osc_saturation`` hold for 10,000 cycles.
+       The drift then turns, and within 200,000 cycles every marked lane must
+       have left its limit and its mark with no further clamp, while
+       ``SAT_LANE`` reads 0.
+     - limit marks cleared by a commit
+     - exists
 
 Read VREF tracker
 -----------------
