@@ -12,6 +12,7 @@ module fmp_osc_need #(
 
     input wire run_open,
     input wire [`FMP_TIMER_W-1:0] run_wait,
+    input wire settle,
 
     output wire [`FMP_TIMER_W-1:0] meas_need
 );
@@ -27,6 +28,7 @@ module fmp_osc_need #(
   reg [`FMP_TIMER_W-1:0] wait_part_reg;
   reg open_part_reg;
   reg [`FMP_TIMER_W-1:0] need_reg;
+  reg [`FMP_TIMER_W-1:0] fresh_need_reg;
 
   always @(posedge clk) begin
     sequence_part_reg <= RANKS * ({{(NEED_W - `FMP_SEQ_LEN_W) {1'b0}}, cfg_start_len} +
@@ -39,16 +41,26 @@ module fmp_osc_need #(
   // a fresh measurement needs the whole run time, a steady one what is left of it
   wire [`FMP_TIMER_W-1:0] wait_part = open_part_reg ? wait_part_reg : run_part_reg;
   wire [NEED_W-1:0] need_sum = sequence_part_reg + {{(NEED_W - `FMP_TIMER_W) {1'b0}}, wait_part};
+  wire [NEED_W-1:0] fresh_sum = sequence_part_reg + {{(NEED_W - `FMP_TIMER_W) {1'b0}}, run_part_reg};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       need_reg <= {`FMP_TIMER_W{1'b1}};
+      fresh_need_reg <= {`FMP_TIMER_W{1'b1}};
     end else begin
       need_reg <= (need_sum[NEED_W-1:`FMP_TIMER_W] != 3'd0) ? {`FMP_TIMER_W{1'b1}} :
           need_sum[`FMP_TIMER_W-1:0];
+      fresh_need_reg <= (fresh_sum[NEED_W-1:`FMP_TIMER_W] != 3'd0) ? {`FMP_TIMER_W{1'b1}} :
+          fresh_sum[`FMP_TIMER_W-1:0];
     end
   end
 
-  assign meas_need = need_reg;
+  // The stages lag the run by two cycles, so a run that has just closed or
+  // opened, or been restarted by the measurement now settling, shows the need
+  // of a fresh run, which is never smaller. The select is a few gates on
+  // registers and keeps the adders off the path.
+  wire steady = run_open && open_part_reg && !settle;
+
+  assign meas_need = steady ? need_reg : fresh_need_reg;
 
 endmodule

@@ -207,8 +207,8 @@ module fmp_osc_tracker #(
       .run_wait(run_wait)
   );
 
-  // a pending bank discard takes the run at this clock's next edge, so the
-  // need already counts a fresh run while the clock is stopped
+  // a discard takes the run at this clock's next edge, so the need counts a
+  // fresh run from the discard's first cycle, also while the clock is stopped
   fmp_osc_need #(
       .NUM_RANKS(NUM_RANKS)
   ) u_need (
@@ -217,8 +217,9 @@ module fmp_osc_tracker #(
       .cfg_osc_run(cfg_osc_run),
       .cfg_start_len(cfg_start_len),
       .cfg_read_len(cfg_read_len),
-      .run_open(run_open & ~bank_discard),
+      .run_open(run_open & ~discard),
       .run_wait(run_wait),
+      .settle(meas_active & meas_ended),
       .meas_need(meas_need)
   );
 

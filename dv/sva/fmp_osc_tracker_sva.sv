@@ -1,11 +1,19 @@
 `include "fmp_defs.vh"
 
 module fmp_osc_tracker_sva #(
+  parameter NUM_RANKS = 2,
   parameter NUM_FSP = 4,
   parameter NUM_LANES = 16
 ) (
   input wire clk,
+  input wire free_clk,
   input wire rst_n,
+  input wire [`FMP_TIMER_W-1:0] cfg_osc_run,
+  input wire [`FMP_SEQ_LEN_W-1:0] cfg_start_len,
+  input wire [`FMP_SEQ_LEN_W-1:0] cfg_read_len,
+  input wire discard,
+  input wire [`FMP_TIMER_W-1:0] run_wait,
+  input wire [`FMP_TIMER_W-1:0] meas_need,
   input wire [`FMP_INTERVAL_EXP_W-1:0] cfg_osc_int_min,
   input wire [`FMP_INTERVAL_EXP_W-1:0] cfg_osc_int_max,
   input wire meas_go,
@@ -293,14 +301,70 @@ module fmp_osc_tracker_sva #(
   c_exponent_restored :
   cover property (reset_seen && current_lv_used != $past(current_lv_used) && used_nominal != used_lv);
 
+  // checks on the free-running clock, which also see a stopped tracker
+  reg free_reset_seen;
+  initial free_reset_seen = 1'b0;
+  always @(posedge free_clk) if (!rst_n) free_reset_seen <= 1'b1;
+
+  // The need is never below what the run will leave the next measurement. A
+  // discard leaves no run from its first cycle on. The need lags a change of
+  // the lengths or the run time by two cycles, which are left out.
+  localparam NEED_W = `FMP_TIMER_W + 3;
+  localparam [NEED_W-1:0] RANKS_WIDE = NUM_RANKS;
+  logic [NEED_W-1:0] sequences_need;
+  logic [NEED_W-1:0] required_wide;
+  logic [`FMP_TIMER_W-1:0] required_need;
+  logic [`FMP_TIMER_W-1:0] fresh_need;
+  logic [NEED_W-1:0] fresh_wide;
+  logic need_config_stable;
+
+  always_comb begin
+    sequences_need = RANKS_WIDE * (NEED_W'(cfg_start_len) + NEED_W'(cfg_read_len) + NEED_W'(6));
+    fresh_wide = sequences_need + NEED_W'(cfg_osc_run);
+    required_wide = (run_open && !discard) ? sequences_need + NEED_W'(run_wait) : fresh_wide;
+    fresh_need = (fresh_wide > NEED_W'(16'hffff)) ? 16'hffff : fresh_wide[`FMP_TIMER_W-1:0];
+    required_need = (required_wide > NEED_W'(16'hffff)) ? 16'hffff : required_wide[`FMP_TIMER_W-1:0];
+  end
+
+  localparam CONFIG_W = `FMP_TIMER_W + 2 * `FMP_SEQ_LEN_W;
+  logic [CONFIG_W-1:0] need_config;
+  logic [CONFIG_W-1:0] need_config_last[2];
+
+  always @(posedge free_clk) begin
+    need_config_last[0] <= need_config;
+    need_config_last[1] <= need_config_last[0];
+  end
+
+  always_comb begin
+    need_config = {cfg_osc_run, cfg_start_len, cfg_read_len};
+    need_config_stable = (need_config == need_config_last[0]) && (need_config == need_config_last[1]);
+  end
+
+  a_need_covers_run :
+  assert property (@(posedge free_clk) free_reset_seen && need_config_stable |-> meas_need >= required_need)
+  else $error("need %0d below the %0d of the run the next measurement finds", meas_need, required_need);
+
+  a_need_fresh_after_discard :
+  assert property (@(posedge free_clk) free_reset_seen && need_config_stable && discard && run_open |->
+      meas_need >= fresh_need)
+  else $error("need %0d below a fresh run's %0d after a discard", meas_need, fresh_need);
+
 endmodule
 
 bind fmp_osc_tracker fmp_osc_tracker_sva #(
+  .NUM_RANKS(NUM_RANKS),
   .NUM_FSP(NUM_FSP),
   .NUM_LANES(NUM_LANES)
 ) u_osc_tracker_sva (
   .clk(clk),
+  .free_clk(free_clk),
   .rst_n(rst_n),
+  .cfg_osc_run(cfg_osc_run),
+  .cfg_start_len(cfg_start_len),
+  .cfg_read_len(cfg_read_len),
+  .discard(discard),
+  .run_wait(run_wait),
+  .meas_need(meas_need),
   .cfg_osc_int_min(cfg_osc_int_min),
   .cfg_osc_int_max(cfg_osc_int_max),
   .meas_go(meas_go),

@@ -415,6 +415,11 @@ module tb_osc_tracker;
     return (total > 65535) ? 65535 : total;
   endfunction
 
+  function automatic int model_fresh_need();
+    int total = NUM_RANKS * ((int'(cfg_start_len) + 3) + (int'(cfg_read_len) + 3)) + int'(cfg_osc_run);
+    return (total > 65535) ? 65535 : total;
+  endfunction
+
   // a whole-word write; WR and BYTE words invalidate their channel and rank
   task automatic word_write(input int lane, input int group);
     word_set_valid = 1'b1;
@@ -561,6 +566,36 @@ module tb_osc_tracker;
       if (pipe_idle && model_run_open) idle_with_run++;
       if (!pipe_idle) busy_cycles++;
     end
+  end
+
+  // Between windows the need is never below what the next measurement will
+  // find. A discard (frequency change, low-power entry, or a commit that
+  // concerns a set point of the build) leaves no run from its first cycle on,
+  // also while the tracker's clock is stopped. The need lags a change of the
+  // lengths or the run time by two cycles, so those cycles are left out.
+  int need_checks = 0;
+  int discard_need_checks = 0;
+  int commit_need_checks = 0;
+  logic [48:0] need_config_before[2];
+
+  always @(negedge clk) begin
+    logic [48:0] need_config;
+    need_config = {cfg_osc_en, cfg_osc_run, cfg_start_len, cfg_read_len};
+    if (rst_n && cfg_osc_en && !meas_go && need_config == need_config_before[0] &&
+        need_config == need_config_before[1]) begin
+      bit discarding;
+      int required;
+      discarding = meas_discard || lowpower_active || (bank_pending[NUM_FSP-1:0] != '0);
+      required = (model_run_open && !discarding) ? model_need() : model_fresh_need();
+      need_checks++;
+      if (model_run_open && discarding) discard_need_checks++;
+      if (bank_pending[NUM_FSP-1:0] != '0) commit_need_checks++;
+      if (int'(meas_need) < required)
+        fail($sformatf("need %0d below the %0d of the run the next measurement finds (discard %0d)", meas_need,
+                       required, discarding));
+    end
+    need_config_before[1] = need_config_before[0];
+    need_config_before[0] = need_config;
   end
 
   // stimulus changes shortly after the edge, never at it
@@ -1497,13 +1532,16 @@ module tb_osc_tracker;
     $display("osc tracker: %0d commits of an absent set point's flag", absent_commits);
     $display("osc tracker: %0d cycles idle with a run open, %0d cycles with the pipeline busy", idle_with_run,
              busy_cycles);
+    $display("osc tracker: need checked in %0d cycles, %0d discarding an open run, %0d with a commit pending",
+             need_checks, discard_need_checks, commit_need_checks);
     if (deltas_seen == 0 || updates == 0 || loads == 0 || stale_steps == 0 || halvings == 0 ||
         doublings == 0 || saturated_delays == 0 || fresh_windows == 0 || steady_windows == 0 ||
         clamps == partial_clamps || partial_clamps == 0 || turn_backs == 0 || exact_fresh == 0 || exact_steady == 0 ||
         marks_set == 0 || marks_released == 0 || held_steps == 0 ||
         gated_cycles == 0 || bank_loads[0] == 0 || bank_loads[1] == 0 || bank_updates[0] == 0 ||
         bank_updates[1] == 0 || bank_invalidations == 0 || gated_pending == 0 || exp_restores == 0 ||
-        idle_with_run == 0 || busy_cycles == 0 || (NUM_FSP < `FMP_MAX_FSP && absent_commits == 0)) begin
+        idle_with_run == 0 || busy_cycles == 0 || discard_need_checks == 0 || commit_need_checks == 0 ||
+        (NUM_FSP < `FMP_MAX_FSP && absent_commits == 0)) begin
       fail("a case was not reached");
     end
     if (errors == 0) begin
