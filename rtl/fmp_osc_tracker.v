@@ -504,23 +504,14 @@ module fmp_osc_tracker #(
     end
   endfunction
 
-  // The bank of the current set point is registered on the free-running clock, because the
-  // exponent in use reaches the APB read data. It follows a set-point change a cycle late.
-  reg current_lv_reg;
+  // Both exponents are clamped ahead of the bank select, so the path from
+  // cur_fsp through the flags to the APB read data stays shorter than the clamp.
+  wire [EXP_W-1:0] nominal_exp = clamp_exp(interval_nominal_reg, cfg_osc_int_min, cfg_osc_int_max);
+  wire [EXP_W-1:0] lv_exp = clamp_exp(interval_lv_reg, cfg_osc_int_min, cfg_osc_int_max);
 
-  always @(posedge free_clk) begin
-    if (!rst_n) begin
-      current_lv_reg <= 1'b0;
-    end else begin
-      current_lv_reg <= current_lv;
-    end
-  end
+  assign interval_exp = current_lv ? lv_exp : nominal_exp;
 
-  wire [EXP_W-1:0] current_bank_exp = current_lv_reg ? interval_lv_reg : interval_nominal_reg;
-  assign interval_exp = clamp_exp(current_bank_exp, cfg_osc_int_min, cfg_osc_int_max);
-
-  wire [EXP_W-1:0] walk_bank_exp = bank_lv_reg ? interval_lv_reg : interval_nominal_reg;
-  wire [EXP_W-1:0] walk_exp = clamp_exp(walk_bank_exp, cfg_osc_int_min, cfg_osc_int_max);
+  wire [EXP_W-1:0] walk_exp = bank_lv_reg ? lv_exp : nominal_exp;
   wire [EXP_W-1:0] exp_down = (walk_exp == {EXP_W{1'b0}}) ? {EXP_W{1'b0}} : walk_exp - 1'b1;
   wire [EXP_W-1:0] exp_up = (walk_exp == {EXP_W{1'b1}}) ? {EXP_W{1'b1}} : walk_exp + 1'b1;
   wire rate_high = (walk_change_reg > rate_mark_reg);

@@ -11,6 +11,8 @@ module fmp_osc_tracker_sva #(
   input wire [`FMP_TIMER_W-1:0] cfg_osc_run,
   input wire [`FMP_SEQ_LEN_W-1:0] cfg_start_len,
   input wire [`FMP_SEQ_LEN_W-1:0] cfg_read_len,
+  input wire [`FMP_MAX_FSP-1:0] cfg_osc_lv_fsp,
+  input wire [`FMP_FSP_W-1:0] cur_fsp,
   input wire discard,
   input wire [`FMP_TIMER_W-1:0] run_wait,
   input wire [`FMP_TIMER_W-1:0] meas_need,
@@ -57,7 +59,6 @@ module fmp_osc_tracker_sva #(
   input wire [`FMP_INTERVAL_EXP_W-1:0] walk_exp,
   input wire [`FMP_INTERVAL_EXP_W-1:0] exp_new,
   input wire current_lv,
-  input wire current_lv_used,
   input wire [`FMP_INTERVAL_EXP_W-1:0] interval_nominal,
   input wire [`FMP_INTERVAL_EXP_W-1:0] interval_lv,
   input wire [NUM_LANES-1:0] sent_lane,
@@ -299,12 +300,18 @@ module fmp_osc_tracker_sva #(
   c_interval_lv :
   cover property (reset_seen && rate_step && bank_lv && exp_new != walk_exp);
   c_exponent_restored :
-  cover property (reset_seen && current_lv_used != $past(current_lv_used) && used_nominal != used_lv);
+  cover property (reset_seen && current_lv != $past(current_lv) && used_nominal != used_lv);
 
   // checks on the free-running clock, which also see a stopped tracker
   reg free_reset_seen;
   initial free_reset_seen = 1'b0;
   always @(posedge free_clk) if (!rst_n) free_reset_seen <= 1'b1;
+
+  // the exponent in use belongs to the current set point's bank in every cycle
+  a_interval_current_bank :
+  assert property (@(posedge free_clk) free_reset_seen |->
+      interval_exp == (cfg_osc_lv_fsp[cur_fsp] ? used_lv : used_nominal))
+  else $error("interval exponent %0d is not that of the bank of set point %0d", interval_exp, cur_fsp);
 
   // The need is never below what the run will leave the next measurement. A
   // discard leaves no run from its first cycle on. The need lags a change of
@@ -362,6 +369,8 @@ bind fmp_osc_tracker fmp_osc_tracker_sva #(
   .cfg_osc_run(cfg_osc_run),
   .cfg_start_len(cfg_start_len),
   .cfg_read_len(cfg_read_len),
+  .cfg_osc_lv_fsp(cfg_osc_lv_fsp),
+  .cur_fsp(cur_fsp),
   .discard(discard),
   .run_wait(run_wait),
   .meas_need(meas_need),
@@ -408,7 +417,6 @@ bind fmp_osc_tracker fmp_osc_tracker_sva #(
   .walk_exp(walk_exp),
   .exp_new(exp_new),
   .current_lv(current_lv),
-  .current_lv_used(current_lv_reg),
   .interval_nominal(interval_nominal_reg),
   .interval_lv(interval_lv_reg),
   .sent_lane(sent_lane),

@@ -598,6 +598,23 @@ module tb_osc_tracker;
     need_config_before[0] = need_config;
   end
 
+  // The exponent in use is the current set point's bank's from the cycle in
+  // which the set point or its flag moves to the other bank.
+  int interval_switch_checks = 0;
+  int lv_before = -1;
+
+  always @(negedge clk) begin
+    int lv;
+    lv = lv_of(int'(cur_fsp));
+    if (rst_n && cfg_osc_en && lv_before >= 0 && lv != lv_before && pipe_idle && !meas_go) begin
+      interval_switch_checks++;
+      if (int'(interval_exp) != clamp_interval(model_exp[lv]))
+        fail($sformatf("interval %0d in the cycle of the switch to bank %0d, expected %0d", interval_exp, lv,
+                       clamp_interval(model_exp[lv])));
+    end
+    lv_before = rst_n ? lv : -1;
+  end
+
   // stimulus changes shortly after the edge, never at it
   // A window sized exactly to the need, whose budget falls by one every cycle
   // while the injector takes every sequence to its full declared length: the
@@ -1534,6 +1551,7 @@ module tb_osc_tracker;
              busy_cycles);
     $display("osc tracker: need checked in %0d cycles, %0d discarding an open run, %0d with a commit pending",
              need_checks, discard_need_checks, commit_need_checks);
+    $display("osc tracker: exponent checked in the cycle of %0d bank switches", interval_switch_checks);
     if (deltas_seen == 0 || updates == 0 || loads == 0 || stale_steps == 0 || halvings == 0 ||
         doublings == 0 || saturated_delays == 0 || fresh_windows == 0 || steady_windows == 0 ||
         clamps == partial_clamps || partial_clamps == 0 || turn_backs == 0 || exact_fresh == 0 || exact_steady == 0 ||
@@ -1541,7 +1559,7 @@ module tb_osc_tracker;
         gated_cycles == 0 || bank_loads[0] == 0 || bank_loads[1] == 0 || bank_updates[0] == 0 ||
         bank_updates[1] == 0 || bank_invalidations == 0 || gated_pending == 0 || exp_restores == 0 ||
         idle_with_run == 0 || busy_cycles == 0 || discard_need_checks == 0 || commit_need_checks == 0 ||
-        (NUM_FSP < `FMP_MAX_FSP && absent_commits == 0)) begin
+        interval_switch_checks == 0 || (NUM_FSP < `FMP_MAX_FSP && absent_commits == 0)) begin
       fail("a case was not reached");
     end
     if (errors == 0) begin
