@@ -1545,8 +1545,8 @@ when that change exceeds ``RATE_MARK`` and increases by one when four times
 the change is at most ``RATE_MARK``, between ``MIN`` and ``MAX``. A count that
 loads ``F`` takes no part, so a measurement that updated no filter leaves the
 exponent as it is. The exponent in use is that of the bank of the current set
-point, and it follows a change of the current set point or of its flag one
-cycle later. It paces the tracker (see Measurement path) and is shown in
+point in every cycle, including the cycle in which the current set point or
+its flag changes. It paces the tracker (see Measurement path) and is shown in
 ``STATUS.OSC_INTERVAL``. When the current set point moves to the other bank,
 the interval continues from that bank's exponent as it was left. An
 invalidation by a code write or a commit leaves both exponents as they are.

@@ -1533,12 +1533,14 @@ the tracker's clock is stopped.
        or any failed sequence, never a refusal before the first sequence.
    * - ``osc_meas_need``
      - tracker
-     - registered, free-running clock:
+     - free-running clock:
        ``NUM_RANKS * (LENGTH[1] + 3 + LENGTH[2] + 3)`` plus ``OSC_RUN`` with
        no open run, or plus the part of the run still to wait. The three
        cycles per sequence are its request and completion
        (``FMP_TRAIN_SEQ_COST``, as in the training cost). Two register stages
-       behind the slot lengths and the run timer, saturating at 65,535.
+       behind the slot lengths and the run timer, saturating at 65,535, and
+       a select on register outputs that shows the need of a fresh run while
+       the run state is newer than the stages (see Need and timing).
    * - ``osc_busy``
      - tracker
      - registered: a measurement is running, the run timer counts, counts are
@@ -1603,6 +1605,23 @@ sequence of the need still finds its length (twice it for rank 0 of the
 large build) in the budget. The unit test checks this with windows sized
 exactly to the need.
 
+``fmp_osc_need`` registers the slot lengths, ``OSC_RUN``, the run timer and
+the open flag, then adds them into two registered sums, the need of the run
+as it was two cycles earlier and the need of a fresh run. The output selects
+the first only when the run is open in the current cycle and was open in the
+one before, no discard is present, and the sequencer is not in SETTLE. In
+every other cycle it selects the fresh run's need. A discard (``meas_discard``,
+the first cycle of ``lowpower_active``, or ``osc_bank_change`` for a set point
+of the build) therefore shows the fresh need from its own cycle on, also while
+the clock is stopped, and a run restarted by the last OSC_START of a
+measurement is covered until the stages have seen the reload. The need is
+then never below what the next measurement will find, as long as the slot
+lengths and ``OSC_RUN`` have not changed in the last two cycles. The select
+puts the discard terms, the open flags and the SETTLE decode, all from
+registers, and a 2:1 multiplexer in front of the adder of ``fmp_meas_sched``
+and the compare in CHECK, about eight gate levels, and no adder. The checker
+asserts the bound in every cycle on the free-running clock.
+
 Arithmetic. After the measurement has ended and every delta of the previous
 walk has been answered, a walk visits the staged pairs in ascending order of
 ``channel * NUM_RANKS + rank``. The reciprocal is a restoring divider with one
@@ -1639,8 +1658,8 @@ not yet written. The state is held in flops:
 in the large build), a 9-bit reference per set point and lane (64 x 9 bits)
 and two mark bits per lane (16 x 2 bits), 1,152 bits in all, below the 4,096
 bits at which an array moves behind the RAM wrapper. The held bank operands
-add 73 flops, the second exponent 5, and the registered bank of ``cur_fsp``
-and ``osc_pipe_idle`` one each.
+add 73 flops, the second exponent 5, the fresh run's need 16, and
+``osc_pipe_idle`` one.
 
 Deltas and responses. Write-back marks each stepping lane pending with its
 4-bit step. A pointer visits the lanes and sends one delta at a time on the
@@ -1694,9 +1713,9 @@ cycle after the commit until the tracker's first edge in that time. That
 edge is at the latest the second edge of the tracker's clock from the commit
 cycle on, however long the clock stays stopped in between, so the mask
 arrives before any new count can be staged. The checker asserts that the
-pipeline is empty at that edge. While the mask waits behind a stopped clock,
-``osc_meas_need`` already treats the run as closed, so that the window
-granted for the next measurement holds a fresh run.
+pipeline is empty at that edge. From the first cycle of the mask, also while
+it waits behind a stopped clock, ``osc_meas_need`` treats the run as closed,
+so that the window granted for the next measurement holds a fresh run.
 
 Commit point. ``osc_pipe_idle`` is registered from the measurement's active
 state, the stage, the walk, the reciprocal and filter, and the pending and
@@ -1713,14 +1732,17 @@ window has closed holds the commit back until it ends.
 Interval. The tracker keeps one exponent per bank. A walk that updated a
 filter changes the exponent of the held bank once at its end, from the
 largest change of that walk and the held ``RATE_MARK``. ``interval_exp`` is
-the exponent of the bank of ``cur_fsp``, clamped to ``MIN`` and ``MAX``. The
-bank of ``cur_fsp`` is registered on ``free_clk``, so the exponent in use
-follows a change of set point one cycle later, also while the clock is
-stopped. Without that register the path from ``cur_fsp`` through the flags,
-the exponent multiplexer and the clamp to ``s_apb_prdata`` (through
-``STATUS.OSC_INTERVAL``) had no slack left in the layout estimate of the
-large build's synthesis. The bank operands are taken from the unregistered
-flag, because a measurement must start on the bank of its own set point.
+the exponent of the bank of ``cur_fsp``, clamped to ``MIN`` and ``MAX``, in
+the same cycle as ``cur_fsp`` and the flags, also while the clock is stopped.
+Both exponents are clamped first, and the flag of ``cur_fsp`` then selects
+one of the two clamped values. ``cur_fsp`` and ``cfg_osc_lv_fsp`` are register
+outputs, so the path from them to ``s_apb_prdata`` (through
+``STATUS.OSC_INTERVAL``) is a 4:1 multiplexer of one bit and a 2:1
+multiplexer, shorter than the clamp. A path through the flags and the clamp
+in series had no slack left in the layout estimate of the large build's
+synthesis. The walk uses the same clamped values, selected by the held bank
+bit. The bank operands are taken from the current flag, because a
+measurement must start on the bank of its own set point.
 
 Training sequencer
 ------------------
