@@ -2038,7 +2038,9 @@ builds or its line is gone. The rows of unit ``osc_lv`` were drawn only from
 the lines that the low-voltage set point added or changed in
 ``fmp_osc_tracker.v``, ``fmp_osc_filter.v`` and ``fmp_csr_shadow.v``. The
 unit's entry in ``mutants/draw_mutants.py`` holds the base commit, so the draw
-can be repeated.
+can be repeated. M51 has left the table, because its line (the reset of the
+registered bank of the current set point) is gone now that the exponent in
+use is selected by the current set point itself.
 
 Equivalence is proved in the small build with the fault applied to a copy of
 the unit's files under ``build/``:
@@ -2376,7 +2378,7 @@ state machines of ``fmp_code_stream`` and ``fmp_phyupd``, which are
 unreachable from reset. The reason is given in a comment below each pragma.
 
 ``dv/coverage/exclusions.txt`` leaves out a source line, or only the points
-of one column of it (``523:67``) where the other points of the line are
+of one column of it (``515:67``) where the other points of the line are
 reached. It also lists the cover points of this plan that no test reaches
 yet.
 
@@ -2386,7 +2388,7 @@ yet.
 
    * - Point left out
      - Reason
-   * - ``fmp_osc_tracker.v`` line 523, column 67, the ``then`` side of the
+   * - ``fmp_osc_tracker.v`` line 515, column 67, the ``then`` side of the
        guard that keeps ``exp_down`` at zero
      - The exponent of a walk is clamped to at least ``OSC_INTERVAL.MIN``,
        whose limits are 4 to 23, so it is zero only with a ``MIN`` outside
