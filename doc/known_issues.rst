@@ -250,10 +250,6 @@ Read VREF tracking
 Low-voltage set points
 ----------------------
 
-* The interval in use follows a change of the current set point between the
-  banks one cycle late, because the bank of the current set point is
-  registered before it selects the exponent shown in
-  ``STATUS.OSC_INTERVAL``.
 * ``COMMIT`` can read 1 until a measurement that outlives its window has been
   computed and its deltas answered, because a commit waits for an idle
   oscillator pipeline.
@@ -269,14 +265,17 @@ Low-voltage set points
   ``lv_upper_fsp`` check only from 30,000 and 40,000 cycles after each change.
   In ``lv_upper_fsp.large.459`` set point 2 is 3.47 taps from its drift
   against a bound of 4.
-* No top-level test requests a commit while an oscillator delta is still
-  unanswered, so only the tracker's unit test checks that the pipeline never
-  reads idle then.
-* No top-level test checks that a whole-word write reloads the same channel
-  and rank of a low-voltage set point that is not current, because no test
-  was written for it.
-* No top-level test checks that a commit which invalidates the current set
-  point clears its limit marks, because no test was written for it.
+* ``lv_commit_delta_open`` sees a step land only through
+  ``LANE_STATE.DIRTY``, read every few cycles, so a commit up to about four
+  cycles before the last landing, or between a landing and its answer to the
+  tracker, is caught only by the tracker's unit test.
+* ``lv_commit_clears_marks`` catches limit marks kept over a reload only
+  through its 200,000-cycle watchdog, because such a lane never leaves its
+  limit and the test then waits for a mark that does not come.
+* A commit that lengthens the slot lengths or ``OSC_RUN`` reaches the
+  oscillator need two cycles late, so a window chosen in those cycles can be
+  sized on the shorter need. This was found by reading the RTL, and no test
+  reaches it.
 
 Planted faults
 --------------
@@ -284,6 +283,6 @@ Planted faults
 * Eight planted faults survive (M21, M33, M38, M42, M45, M50, M54, M55), and
   each is proved equivalent to the RTL without a depth bound, so none needs a
   waiver.
-* M53 (the filter state kept when tracking is turned off) is killed by one
-  seed of the oscillator tracker's unit test only, so a change to that test
-  can leave it alive.
+* M53 (the filter state kept when tracking is turned off) is killed by the
+  oscillator tracker's unit test only, so a change to that test can leave it
+  alive.
