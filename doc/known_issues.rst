@@ -272,6 +272,9 @@ Low-voltage set points
 * ``lv_commit_clears_marks`` catches limit marks kept over a reload only
   through its 200,000-cycle watchdog, because such a lane never leaves its
   limit and the test then waits for a mark that does not come.
+* ``lv_write_reload_other.small.465`` cannot check that the other channels
+  and ranks keep their filter state, because the small build has only the
+  written pair.
 * A commit that lengthens the slot lengths or ``OSC_RUN`` reaches the
   oscillator need two cycles late, so a window chosen in those cycles can be
   sized on the shorter need. This was found by reading the RTL, and no test
