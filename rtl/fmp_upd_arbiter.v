@@ -262,6 +262,11 @@ module fmp_upd_arbiter #(
   reg ctrlupd_acked_reg;
   wire ctrlupd_reserved = owner_ctrlupd & ~ctrlupd_ack & ~ctrlupd_acked_reg;
 
+  // acknowledged while the stream still holds the wait phase
+  reg wait_acked_reg;
+  // initialization window open again after its close, outside the loop phase
+  reg reopened_reg;
+
   always @(*) begin
     case (owner_reg)
       `FMP_OWNER_PHYUPD: begin
@@ -385,9 +390,13 @@ module fmp_upd_arbiter #(
         if (win_open && apply_idle) begin
           opened_next = 1'b1;
           work_start  = 1'b1;
-        end else if (abort) begin
-          // a frequency change takes over a request not yet acknowledged
-          phase_next = PHASE_RELEASE;
+        end else if (abort || (wait_acked_reg && !win_open)) begin
+          // a frequency change takes over a request not yet acknowledged. A
+          // window acknowledged while the stream is still busy has no work
+          // phase to close it, so it closes here when it is cut or falls.
+          phase_next  = PHASE_RELEASE;
+          close_now   = win_open | wait_acked_reg;
+          closed_next = 1'b1;
         end else if (handshake_idle) begin
           owner_next = `FMP_OWNER_NONE;
           phase_next = PHASE_IDLE;
@@ -508,6 +517,13 @@ module fmp_upd_arbiter #(
       settle_next = BATCH_SETTLE;
     end
 
+    // a set-point switch can reopen the initialization window while a
+    // measurement or training phase drains, and that window gets its own
+    // close when it falls
+    if (reopened_reg && !win_open) begin
+      close_now = 1'b1;
+    end
+
     // a handshake owner ends with its handshake in any phase. A batch still
     // settling keeps apply_idle low, which holds off every new start.
     if ((owner_phy || owner_ctrlupd || owner_lowpower) && handshake_idle) begin
@@ -620,6 +636,8 @@ module fmp_upd_arbiter #(
       closed_reg <= 1'b0;
       short_reg <= 1'b0;
       ctrlupd_acked_reg <= 1'b0;
+      wait_acked_reg <= 1'b0;
+      reopened_reg <= 1'b0;
       settle_reg <= {SETTLE_W{1'b0}};
       budget_reg <= {`FMP_BUDGET_W{1'b0}};
       train_tried_reg <= 1'b0;
@@ -638,6 +656,8 @@ module fmp_upd_arbiter #(
       closed_reg <= closed_next;
       short_reg <= short_next;
       ctrlupd_acked_reg <= owner_ctrlupd & (ctrlupd_acked_reg | ctrlupd_ack);
+      wait_acked_reg <= (phase_reg == PHASE_WAIT) & (wait_acked_reg | win_open);
+      reopened_reg <= (owner_reg == `FMP_OWNER_FREQ) & win_open & closed_next & (closed_reg | reopened_reg);
       settle_reg <= settle_next;
       budget_reg <= budget_next;
       train_tried_reg <= train_req & (train_tried_reg | ((train_phase | train_busy_reg) & train_end));
