@@ -202,6 +202,26 @@ module fmp_upd_arbiter_props #(
     assume (!(ctrlupd_win_open || ctrlupd_lost) || ctrlupd_ack);
   end
 
+  // the phyupd engine's last cycle is never a window cycle
+  always @(*) begin
+    assume (!(phy_last && phy_win_open));
+  end
+
+  // the ctrlupd window and its cut never meet, and no window opens after a
+  // cut in the same grant
+  logic ctrl_cut_q;
+
+  always @(posedge clk) begin
+    ctrl_cut_q <= rst_n && ctrlupd_grant && (ctrl_cut_q || ctrlupd_lost);
+  end
+
+  always @(*) begin
+    assume (!(ctrlupd_win_open && ctrlupd_lost));
+  end
+  always @(*) begin
+    assume (!(ctrl_cut_q && ctrlupd_win_open));
+  end
+
   // a low-power request counts as a controller request unless the hard-age
   // condition holds, as the block combines them
   always @(*) begin
@@ -537,6 +557,72 @@ module fmp_upd_arbiter_props #(
   always @(posedge clk) begin
     if (running) cover (point_started_q && same_window && ran_q == 3'b011 && go_rise == 3'b100
       && (owner == `FMP_OWNER_CTRLUPD));
+  end
+
+  // one close per acknowledged window, on every way out of it. A PHY or
+  // ctrlupd window is taken once per grant, in its first open cycle unless a
+  // release came first. A residency or initialization window is taken
+  // again after each close. An initialization window seen from NONE is
+  // taken there and carried into the frequency grant of the next cycle.
+  wire [4:0] grant_now = {
+    owner == `FMP_OWNER_PHYUPD, owner == `FMP_OWNER_PHYMSTR, ctrlupd_grant, lp_grant, freq_grant
+  };
+  wire any_release = win_release || ctrlupd_release;
+  wire handshake_open = (owner_phy && phy_win_open) || (ctrlupd_grant && ctrlupd_win_open);
+  wire idle_init = owner_none && !ctrlupd_grant && init_window;
+  wire loop_open = (lp_grant && lp_win_open) || (freq_grant && init_window) || idle_init;
+  logic [4:0] grant_q;
+  logic init_q;
+  logic taken_q;
+  logic withdrawn_q;
+  logic pending_q;
+  wire same_grant = running && (grant_now == grant_q);
+  wire carried = running && init_q && (grant_now == 5'b00001) && (grant_q == 5'b00000);
+  wire taken_before = same_grant && taken_q;
+  wire withdrawn_before = same_grant && withdrawn_q;
+  wire pending_before = (same_grant || carried) && pending_q;
+  wire take_now = (handshake_open && !any_release && !taken_before && !withdrawn_before)
+      || (loop_open && !pending_before);
+  wire pending_now = pending_before || take_now;
+
+  always @(posedge clk) begin
+    grant_q <= grant_now;
+    init_q <= rst_n && idle_init;
+    if (!rst_n) begin
+      taken_q <= 1'b0;
+      withdrawn_q <= 1'b0;
+      pending_q <= 1'b0;
+    end else begin
+      taken_q <= taken_before || (take_now && handshake_open);
+      withdrawn_q <= withdrawn_before || (any_release && !taken_before && !take_now);
+      pending_q <= pending_now && !win_close;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (running && rst_n) assert (!win_close || pending_now);
+  end
+  always @(posedge clk) begin
+    if (running && rst_n && !same_grant && !carried) assert (!pending_q);
+  end
+
+  // a ctrlupd window acknowledged behind a busy stream and cut by a
+  // frequency change in the arbiter's wait phase
+  localparam [2:0] PHASE_WAIT = 3'd1;
+
+  always @(posedge clk) begin
+    if (running && rst_n)
+      cover (win_close && freq_claim && ctrlupd_grant && (u_upd_arbiter.phase_reg == PHASE_WAIT));
+  end
+
+  // the same wait ended by the window's own fall, and an initialization
+  // window reopened after its close and falling outside the loop phase
+  always @(posedge clk) begin
+    if (running && rst_n)
+      cover (win_close && !freq_claim && owner_phy && (u_upd_arbiter.phase_reg == PHASE_WAIT));
+  end
+  always @(posedge clk) begin
+    if (running && rst_n) cover (win_close && freq_grant && u_upd_arbiter.reopened_reg);
   end
 
   // releases go to the owner's engine only
