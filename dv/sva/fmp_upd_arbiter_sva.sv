@@ -252,6 +252,72 @@ module fmp_upd_arbiter_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       ctrlupd_grant && ctrlupd_win_open && !ctrlupd_seen_open && !ctrlupd_release |=> win_event);
 
+  // one close per acknowledged window, on every way out of it. A PHY or
+  // ctrlupd window is taken once per grant, in its first open cycle unless a
+  // release came first. A residency or initialization window is taken again
+  // after each close, and one seen from NONE is carried into the frequency
+  // grant of the next cycle.
+  wire [4:0] grant_now = {
+    owner == `FMP_OWNER_PHYUPD, owner == `FMP_OWNER_PHYMSTR, ctrlupd_grant, lp_grant, freq_grant
+  };
+  wire any_release = win_release || ctrlupd_release;
+  wire handshake_open = (owner_phy && phy_win_open) || (ctrlupd_grant && ctrlupd_win_open);
+  wire idle_init = owner_none && !ctrlupd_grant && init_window;
+  wire loop_open = (lp_grant && lp_win_open) || (freq_grant && init_window) || idle_init;
+  reg [4:0] grant_prev;
+  reg init_prev;
+  reg window_taken;
+  reg window_withdrawn;
+  reg window_pending;
+  wire same_grant = (grant_now == grant_prev);
+  wire carried = init_prev && (grant_now == 5'b00001) && (grant_prev == 5'b00000);
+  wire taken_before = same_grant && window_taken;
+  wire withdrawn_before = same_grant && window_withdrawn;
+  wire pending_before = (same_grant || carried) && window_pending;
+  wire take_now = (handshake_open && !any_release && !taken_before && !withdrawn_before)
+      || (loop_open && !pending_before);
+  wire pending_now = pending_before || take_now;
+
+  always @(posedge clk) begin
+    grant_prev <= grant_now;
+    if (!rst_n) begin
+      init_prev <= 1'b0;
+      window_taken <= 1'b0;
+      window_withdrawn <= 1'b0;
+      window_pending <= 1'b0;
+    end else begin
+      init_prev <= idle_init;
+      window_taken <= taken_before || (take_now && handshake_open);
+      window_withdrawn <= withdrawn_before || (any_release && !taken_before && !take_now);
+      window_pending <= pending_now && !win_close;
+    end
+  end
+
+  a_close_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) win_close |-> pending_now);
+  a_close_before_leaving :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !same_grant && !carried |-> !window_pending);
+
+  // a closed PHY or ctrlupd window gives no budget from the second cycle on,
+  // because the budget register lags the close by one cycle
+  reg close_seen;
+  reg close_settled;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      close_seen <= 1'b0;
+      close_settled <= 1'b0;
+    end else begin
+      close_seen <= (owner_phy || ctrlupd_grant) && ((same_grant && close_seen) || win_close);
+      close_settled <= same_grant && close_seen;
+    end
+  end
+
+  a_budget_after_close :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (owner_phy || ctrlupd_grant) && same_grant && close_settled |-> win_budget == 0);
+
   // the start-up of a batch, up to its first beat six cycles on, is over
   // before the next batch, measurement or training starts
   reg [2:0] batch_age;
