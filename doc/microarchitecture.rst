@@ -932,7 +932,11 @@ Update path
        half, because a lane is started only when ``win_budget`` is at least
        ``3 + FMP_APPLY_DRAIN``. A lane's first beat comes three cycles after
        its start decision, and the first beat of a batch at most six cycles
-       after ``batch_start``.
+       after ``batch_start``. Every window that opens gets exactly one
+       close. A window acknowledged while the stream of an earlier window
+       still holds the wait phase gets it when a frequency change or its own
+       fall ends the wait, and an initialization window that a set-point
+       switch reopens outside the loop phase gets it when it falls.
    * - ``win_lost``
      - top
      - ``phy_win_lost``, ``dfi_ctrlupd_ack`` high with
