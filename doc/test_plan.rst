@@ -2121,7 +2121,7 @@ pass the first frame of abc pdr in 2 min, which is why M54 and M55 use eqy.
 None of these proofs runs in CI, so CI time is unchanged. They must be run
 again when the file of a fault changes.
 
-M15 and M17 are killed by the unit tests of the arbiter, so neither is waived.
+M15 is killed by the arbiter's bound checker (a closed window gives no budget from its second cycle on) in its unit tests. M17 survives and is proved equivalent. Both had been counted as killed only through a known-failing seed of the arbiter's unit test, because the fault runs do not consult the known-failure list.
 
 Gate-level simulation
 ---------------------
