@@ -17,15 +17,19 @@ Failing tests
   ``TRAIN_CTRL.START`` the training guard drops every VREF step to the lanes
   of the program, and a step that landed earlier is sent by the code batch
   ahead of the program.
-* ``arbiter_claims.large.97`` (arbiter unit test) fails, because an
-  acknowledged ctrlupd window that waits behind a settling batch and is then
-  cut by a frequency change is released without its window-close pulse. No
-  lane had started, so no code is lost, and about 2 to 4% of the seeds of
-  that mode reach the case.
 
 Targets and checks not run or not met
 -------------------------------------
 
+* The arbiter's proof of one close per window assumes that the phyupd
+  engine's last-cycle flag never falls in a window cycle and that a ctrlupd
+  window never meets its cut or opens after one, because those rules follow
+  from the engines' output logic but are not proved by the engines' own
+  proofs.
+* The close of an initialization window that a set-point switch reopens
+  while a measurement or training drains, and the close of a ctrlupd window
+  cut while it waits for the stream, are reached only by the arbiter's proof,
+  because no simulation reaches them.
 * The worst latency of ``rel_latency_random.large.303`` at the ports lies
   between 3,997 and 4,158 cycles (``WORST_LATENCY`` 4,019), because the
   testbench does not see when the write lands, so it checks the lower figure
