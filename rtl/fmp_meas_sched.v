@@ -128,13 +128,32 @@ module fmp_meas_sched #(
     end
   end
 
+  // The sum holds the oscillator need of two cycles back, which only errs on
+  // the safe side while a run stays open. A discard or a closed run raises
+  // the need at once, so a point that holds the oscillator is neither fitted
+  // nor shown valid in the cycle of a rise and the next one.
+  reg [`FMP_TIMER_W-1:0] osc_need_last_reg;
+  reg osc_rise_reg;
+  wire osc_rise = (osc_meas_need > osc_need_last_reg);
+  wire osc_stale = point_reg[OSC] & (osc_rise | osc_rise_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      osc_need_last_reg <= {`FMP_TIMER_W{1'b1}};
+      osc_rise_reg <= 1'b0;
+    end else begin
+      osc_need_last_reg <= osc_meas_need;
+      osc_rise_reg <= osc_rise;
+    end
+  end
+
   // stage 3: the due point against the window. Initialization has no budget
   // and runs every due tracker once per due flag, so that a refused
   // measurement is not replayed until its flag has been served. A tracker
   // that turned ready after the sum was taken waits for the next window.
   reg [TRACKERS-1:0] tried_reg;
   wire [TRACKERS-1:0] run_set = init_only ? (ready & ~tried_reg) : (ready & point_reg);
-  wire fits = unlimited | ({{(SUM_W - `FMP_TIMER_W) {1'b0}}, remaining} >= sum_reg);
+  wire fits = unlimited | (~osc_stale & ({{(SUM_W - `FMP_TIMER_W) {1'b0}}, remaining} >= sum_reg));
 
   // measurements of the window, one at a time
   reg [TRACKERS-1:0] active_reg;
@@ -217,7 +236,7 @@ module fmp_meas_sched #(
   assign need_sum = sum_reg;
   // a tracker that has stopped being ready since the sum was taken is no
   // work, although the sum still counts it
-  assign need_valid = |(ready & point_reg & need_ok_reg);
+  assign need_valid = (|(ready & point_reg & need_ok_reg)) & ~osc_stale;
 
   // a go holds through the tracker's end pulse, also after its window
   assign rdc_meas_go = phase_go[RDC] | busy_reg[RDC];
