@@ -483,6 +483,78 @@ module tb_meas_point;
   int work_seen;
   bit acked;
 
+  // A discard raises the oscillator need at once. Whenever the point holds
+  // every tracker, the sum that sizes a window must hold the need of now.
+  localparam logic [`FMP_TIMER_W-1:0] OSC_NEED_LOW = 16'd60;
+  localparam logic [`FMP_TIMER_W-1:0] OSC_NEED_HIGH = 16'd160;
+  bit rise_watch;
+  int whole_point_cycles;
+  int rise_violations;
+  int point_now;
+
+  always_comb point_now = need_of(RDC) + need_of(OSC) + need_of(VREF);
+
+  always @(posedge clk) begin
+    if (due == 3'b111 && trk_state[RDC] == TRK_IDLE && trk_state[OSC] == TRK_IDLE
+        && trk_state[VREF] == TRK_IDLE)
+      whole_point_cycles <= whole_point_cycles + 1;
+    else whole_point_cycles <= 0;
+  end
+
+  always @(posedge clk) begin
+    if (rise_watch && whole_point_cycles >= 8) begin
+      if (ctrlupd_work && lane_dirty == '0 && int'(ctrlupd_room) < point_now) begin
+        rise_violations++;
+        fail($sformatf("ctrlupd work with room %0d for a point needing %0d", ctrlupd_room, point_now));
+      end
+      if (u_upd_arbiter.u_meas_sched.need_valid && int'(u_upd_arbiter.u_meas_sched.need_sum) < point_now) begin
+        rise_violations++;
+        fail($sformatf("need_valid with sum %0d for a point needing %0d",
+                       u_upd_arbiter.u_meas_sched.need_sum, point_now));
+      end
+      if (u_upd_arbiter.u_meas_sched.start && !u_upd_arbiter.u_meas_sched.unlimited
+          && int'(u_upd_arbiter.u_meas_sched.need_sum) < point_now) begin
+        rise_violations++;
+        fail($sformatf("point started on sum %0d, needing %0d", u_upd_arbiter.u_meas_sched.need_sum,
+                       point_now));
+      end
+    end
+  end
+
+  // the need rises offset cycles after the cycle in which a ctrlupd request
+  // is first seen (negative: before it)
+  task automatic ctrlupd_rise(input int offset, output bit acked);
+    osc_meas_need = OSC_NEED_LOW;
+    due <= 3'b111;
+    settle(12);
+    if (offset < 0) begin
+      osc_meas_need <= OSC_NEED_HIGH;
+      repeat (-offset - 1) @(posedge clk);
+    end
+    fork
+      ctrlupd_window(40, acked);
+      if (offset >= 0) begin
+        @(posedge clk);
+        repeat (offset) @(posedge clk);
+        osc_meas_need <= OSC_NEED_HIGH;
+      end
+    join
+  endtask
+
+  // the same around the decision of a measurement phyupd window, offset
+  // cycles after the cycle of its raise
+  task automatic phyupd_rise(input int offset);
+    osc_meas_need = OSC_NEED_LOW;
+    due <= 3'b111;
+    settle(12);
+    meas_age = 13'd200;
+    @(posedge clk iff upd_start);
+    meas_age = 13'd0;
+    repeat (offset) @(posedge clk);
+    osc_meas_need <= OSC_NEED_HIGH;
+    wait_idle();
+  endtask
+
   always @(posedge clk) if (ctrlupd_work) work_seen++;
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -500,6 +572,8 @@ module tb_meas_point;
     dfi_ctrlupd_req = 1'b0;
     lane_dirty = '0;
     refusals = 0;
+    whole_point_cycles = 0;
+    rise_watch = 1'b0;
     window_serial = 0;
     phy_windows = 0;
     lanes_served = 0;
@@ -591,6 +665,52 @@ module tb_meas_point;
     wait_idle();
     if (phy_windows != 1) fail($sformatf("%0d measurement phyupd windows for one due point", phy_windows));
     expect_order("measurement window holding the point", {RDC, OSC, VREF}, 1'b1);
+
+    // a discard in each cycle around a window decision, with a window that
+    // fits the point on the old need and not on the new one
+    rise_violations = 0;
+    rise_watch = 1'b1;
+    begin
+      int low_sum;
+      int high_sum;
+      int saved_refusals;
+
+      saved_refusals = refusals;
+      low_sum = sum_three;
+      high_sum = sum_three - int'(OSC_NEED_LOW) + int'(OSC_NEED_HIGH);
+      cfg_tctrlupd_max = 16'(low_sum + 8);
+      settle(4);
+      for (int offset = -3; offset <= 6; offset++) begin
+        ctrlupd_rise(offset, acked);
+        $display("ctrlupd, need rising at cycle %0d: %s, started %s", offset, acked ? "acknowledged" : "refused",
+                 go_order.size() == 0 ? "none" : order_text());
+        go_order.delete();
+      end
+
+      // a rise in the request's first cycle costs no acknowledge when the
+      // new need fits too
+      cfg_tctrlupd_max = 16'(high_sum + 8);
+      settle(4);
+      ctrlupd_rise(0, acked);
+      if (!acked) fail("ctrlupd not acknowledged after a need rise, with room for the new need");
+      expect_order("ctrlupd after a need rise", {RDC, OSC, VREF}, 1'b1);
+      cfg_tctrlupd_max = 16'd1000;
+
+      cfg_tphyupd_window[MEAS_TYPE*`FMP_TIMER_W+:`FMP_TIMER_W] = 16'(low_sum + 1);
+      for (int offset = 0; offset <= 8; offset++) begin
+        phyupd_rise(offset);
+        $display("measurement phyupd, need rising at cycle %0d: started %s", offset,
+                 go_order.size() == 0 ? "none" : order_text());
+        go_order.delete();
+      end
+
+      // a rise after the decision leaves the oscillator to refuse in its window
+      $display("oscillator refusals after a need rise %0d", refusals - saved_refusals);
+      refusals = saved_refusals;
+    end
+    rise_watch = 1'b0;
+    osc_meas_need = OSC_NEED_LOW;
+    if (rise_violations != 0) $display("%0d decisions on a need below the need now", rise_violations);
 
     $display("refusals %0d, lanes served %0d, runs rdc %0d osc %0d vref %0d", refusals, lanes_served,
              runs[RDC], runs[OSC], runs[VREF]);
