@@ -5,6 +5,7 @@ cover
 
 [options]
 prove: mode prove
+prove: timeout 1200
 bmc: mode bmc
 bmc: depth 20
 cover: mode cover

@@ -155,12 +155,57 @@ module fmp_meas_sched_props #(
     end
   end
 
+  // a rise of the oscillator need, now or one cycle back, while the point
+  // holds the oscillator
+  logic [`FMP_TIMER_W-1:0] osc_need_q;
+  logic osc_rise_q;
+  wire osc_rise_now = (osc_meas_need > osc_need_q);
+  wire osc_stale = point_q[1] & (osc_rise_now | osc_rise_q);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      osc_need_q <= '1;
+      osc_rise_q <= 1'b0;
+    end else begin
+      osc_need_q <= osc_meas_need;
+      osc_rise_q <= osc_rise_now;
+    end
+  end
+
   // the registered sum and the ctrlupd work flag are those of the point
   always @(posedge clk) begin
     if (running && rst_n) assert (need_sum == sum_q);
   end
   always @(posedge clk) begin
-    if (running && rst_n) assert (need_valid == (|(point_q & ready_now & need_ok_q)));
+    if (running && rst_n) assert (need_valid == ((|(point_q & ready_now & need_ok_q)) && !osc_stale));
+  end
+
+  // invariants that carry the bound through the stages: the needs leave their
+  // reset value together and then stay below the wrap of the sum, and the sum
+  // of a point with the oscillator holds the need of the cycle before unless
+  // that need rose
+  localparam [SUM_W-1:0] NEED_RESET = {1'b0, {(SUM_W - 1) {1'b1}}};
+  localparam [SUM_W-1:0] SLOT_NEED_MAX = RANKS * {3'b000, {`FMP_SEQ_LEN_W{1'b1}}} + MEAS_LAG;
+  wire needs_reset = (need_q[1] == NEED_RESET);
+
+  always @(posedge clk) begin
+    if (running && rst_n)
+      assert (((need_q[0] == NEED_RESET) == needs_reset) && ((need_q[2] == NEED_RESET) == needs_reset));
+  end
+  always @(posedge clk) begin
+    if (running && rst_n)
+      assert (needs_reset ? (osc_need_q == '1) : ((need_q[1] == {3'b000, osc_need_q} + MEAS_LAG)
+          && (need_q[0] <= SLOT_NEED_MAX) && (need_q[2] <= SLOT_NEED_MAX)));
+  end
+  always @(posedge clk) begin
+    if (running && rst_n && point_q[1] && !osc_rise_q) assert (sum_q >= {3'b000, osc_need_q} + MEAS_LAG);
+  end
+
+  // a point that holds the oscillator is never sized on a need below the
+  // tracker's need now
+  always @(posedge clk) begin
+    if (running && rst_n && point_q[1] && ((point_go && !unlimited && !init_only) || need_valid))
+      assert (need_sum >= {3'b000, osc_meas_need} + MEAS_LAG);
   end
 
   // a window's point starts only when it fits, and only with a tracker of the
@@ -193,6 +238,12 @@ module fmp_meas_sched_props #(
   // a point of all three measurements that fits
   always @(posedge clk) begin
     if (running && rst_n) cover (point_go && !unlimited && !init_only && point_q == 3'b111 && ready_now == 3'b111);
+  end
+
+  // a point held back by a rise that would have fitted on the older need
+  always @(posedge clk) begin
+    if (running && rst_n)
+      cover (osc_stale && !unlimited && !init_only && ready_now[1] && {3'b000, remaining} >= sum_q);
   end
 
 endmodule
