@@ -653,7 +653,9 @@ The controller raises ``dfi_ctrlupd_req`` and holds it at least
 ``T_CTRLUPD.MIN`` or not at all. It acknowledges only when the owner is NONE,
 no PHY request is raised, and it has work that fits: a dirty lane of the
 current set point, or due measurements whose whole need (see Measurement
-path) fits the window. Once acknowledged, the block drops
+path) fits the window. In the cycle in which the oscillator's need rises (a
+discarded or closed run) and the next one, due measurements that include the
+oscillator count as no work. Once acknowledged, the block drops
 ``dfi_ctrlupd_ack`` when its work is finished and no later than cycle
 ``T_CTRLUPD.MAX``. The controller keeps
 the request high while the acknowledge is high and drops it within 16 cycles

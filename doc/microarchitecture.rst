@@ -311,6 +311,21 @@ not part of the point and waits for the next window. A tracker that stops
 being ready drops out, and the sum still counts it, which only makes the fit
 err on the safe side.
 
+The sum holds the oscillator need of two cycles back. That need only falls
+while a run stays open, so the older value errs on the safe side, but a
+discard or a closed run raises it at once. The scheduler therefore compares
+``osc_meas_need`` with its value of the cycle before, and in the cycle of a
+rise and the next one a point that holds the oscillator gives neither
+``point_go`` nor ``need_valid``. In the third cycle the sum holds the new
+need. The check is a 16-bit compare of the input with a register, an OR
+with the registered rise and an AND into each output, and it runs beside the
+compare of the sum, so ``point_go`` and ``need_valid`` each gain one gate.
+A ctrlupd request is decided again in a later cycle of its
+``T_CTRLUPD.MIN``, but a window that has already opened decides only once,
+so it is released without the point, which stays due. A rise cannot recur
+every cycle, because the need falls only once a measurement has opened a
+new run, and a discard leaves it at the need of a fresh run.
+
 The point runs in the order read-center, oscillator, VREF. The measurement
 phase holds one tracker at a time in ``active_reg`` and the rest of the point
 in ``pending_reg``. At the active tracker's end pulse the next pending tracker
@@ -482,7 +497,8 @@ therefore sees a ``T_CTRLUPD.MAX`` committed in the cycle before.
        the injector's start decision, two of them spare.
 
 The sum is registered two stages ahead of the compare, so ``ctrlupd_work`` is
-one 19-bit compare of two registers and an OR.
+one 19-bit compare of two registers and an OR, with the oscillator's rise
+check (see Due points) in ``need_valid`` beside the compare.
 It meets the claim in the ctrlupd engine well before the request input does,
 which arrives after its input delay. With no dirty lane and no due measurement the
 claim never rises, so an idle block never takes a ctrlupd window.
@@ -2176,10 +2192,16 @@ other input free.
        need taken from the configuration of the cycle before that;
        ``need_valid`` and the ready flags as the model has them; ``point_go``
        outside initialization only with a ready tracker of the point and the
-       sum within the cycles left; one go rising at a time and only in the
-       measurement phase.
-     - proved unbounded (PDR), BMC to depth 20 (Boolector), a point of all
-       three measurements that fits reached by depth 4
+       sum within the cycles left; a point that holds the oscillator neither
+       started outside initialization nor shown valid with ``need_sum`` below
+       ``osc_meas_need + 12`` of the same cycle; one go rising at a time and
+       only in the measurement phase.
+     - BMC to depth 20 (Boolector), a point of all three measurements that
+       fits reached by depth 4. PDR proves every property but two helper
+       invariants of the oscillator bound (the registered need against its
+       copy, and the sum against the need of the cycle before), which it
+       does not decide within the task's time-out of 1,200 s, so the
+       ``prove`` task fails.
 
 The sequencer's clock (``u_seq_clock_gate``) runs while ``train_busy``,
 ``train_drain_busy`` or ``train_wake`` is high, so the ``START`` pulse and an
