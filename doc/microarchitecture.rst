@@ -2196,12 +2196,12 @@ other input free.
        started outside initialization nor shown valid with ``need_sum`` below
        ``osc_meas_need + 12`` of the same cycle; one go rising at a time and
        only in the measurement phase.
-     - BMC to depth 20 (Boolector), a point of all three measurements that
-       fits reached by depth 4. PDR proves every property but two helper
-       invariants of the oscillator bound (the registered need against its
-       copy, and the sum against the need of the cycle before), which it
-       does not decide within the task's time-out of 1,200 s, so the
-       ``prove`` task fails.
+     - proved unbounded (PDR) except the oscillator bound, BMC to depth 20
+       (Boolector) with the bound, a point of all three measurements that
+       fits reached by depth 4. The bound and its two helper invariants (the
+       registered need against its copy, and the sum against the need of the
+       cycle before) are compiled into the BMC task alone, because PDR does
+       not decide the invariants, so the bound is shown to depth 20 only.
 
 The sequencer's clock (``u_seq_clock_gate``) runs while ``train_busy``,
 ``train_drain_busy`` or ``train_wake`` is high, so the ``START`` pulse and an

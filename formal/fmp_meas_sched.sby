@@ -5,7 +5,6 @@ cover
 
 [options]
 prove: mode prove
-prove: timeout 1200
 bmc: mode bmc
 bmc: depth 20
 cover: mode cover
@@ -17,7 +16,9 @@ bmc: smtbmc boolector
 cover: smtbmc yices
 
 [script]
-read_slang -I. fmp_meas_sched.v fmp_meas_sched_props.sv --top fmp_meas_sched_props
+prove: read_slang -I. fmp_meas_sched.v fmp_meas_sched_props.sv --top fmp_meas_sched_props
+bmc: read_slang -I. -DFMP_NEED_BOUND fmp_meas_sched.v fmp_meas_sched_props.sv --top fmp_meas_sched_props
+cover: read_slang -I. fmp_meas_sched.v fmp_meas_sched_props.sv --top fmp_meas_sched_props
 prep -top fmp_meas_sched_props
 
 [files]

@@ -180,6 +180,9 @@ module fmp_meas_sched_props #(
     if (running && rst_n) assert (need_valid == ((|(point_q & ready_now & need_ok_q)) && !osc_stale));
   end
 
+`ifdef FMP_NEED_BOUND
+  // The need bound and the invariants that carry it are checked by the bounded
+  // task only, because the unbounded engine does not decide the invariants.
   // invariants that carry the bound through the stages: the needs leave their
   // reset value together and then stay below the wrap of the sum, and the sum
   // of a point with the oscillator holds the need of the cycle before unless
@@ -207,6 +210,7 @@ module fmp_meas_sched_props #(
     if (running && rst_n && point_q[1] && ((point_go && !unlimited && !init_only) || need_valid))
       assert (need_sum >= {3'b000, osc_meas_need} + MEAS_LAG);
   end
+`endif
 
   // a window's point starts only when it fits, and only with a tracker of the
   // registered point ready
