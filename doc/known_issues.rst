@@ -257,10 +257,22 @@ Low-voltage set points
 * ``COMMIT`` can read 1 until a measurement that outlives its window has been
   computed and its deltas answered, because a commit waits for an idle
   oscillator pipeline.
-* A window chosen in the two cycles after a commit discards a run can be
-  sized on the old run's need and then pass with no oscillator measurement,
-  because the discard reaches the need two cycles late. This was found by
-  reading the RTL, and no test reaches it.
+* A measurement phyupd or phymstr window that opens in the two cycles after
+  the oscillator need rises (a discard or a closed run) is released without
+  its due point, because the arbiter decides a window's measurements once and
+  the scheduler holds the point back while its sum is older than the rise.
+  The point stays due and takes a later window. A ctrlupd request is decided
+  again within ``T_CTRLUPD.MIN`` instead.
+* A commit in the cycle of a ctrlupd claim can raise the oscillator need after
+  the acknowledge, because the safe point does not exclude that cycle, so the
+  window is then released without its due point and costs the controller an
+  idle window.
+* The scheduler's bound that no point is sized on an oscillator need older
+  than its rise is shown by BMC to depth 20 and by the unit test only,
+  because PDR does not decide two helper invariants of it.
+* The scheduler's need registers reset to all ones, so their sum wraps in the
+  first cycle after reset. The wrapped value is still larger than any window,
+  which keeps it harmless, but the sum is not saturated.
 * The oscillator pipeline reads idle in the first cycle of a measurement,
   which is harmless because the arbiter's safe point is low whenever a
   measurement can start, so no commit falls there.
