@@ -654,3 +654,77 @@ a read DQ 2D program, and a step that landed before ``START`` is sent by the
 code batch that comes before the program in its window. The exit stays in
 the hold unit as a safety case and is checked by its unit test, and
 ``vref_hold_train_write`` remains in the suite as a known failure.
+
+Review after the low-voltage set points
+---------------------------------------
+
+A review of the RTL, the top-level VREF tests, the constraints and the
+known-issues list after read VREF tracking and the low-voltage set points,
+with a clean run of the test command, found the cases below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - C7
+     - The test command took 291 CPU-minutes, so on a two-core machine it
+       would run for about two and a half hours, past the two hours allowed
+       to a landing. Every run was simulated twice, once in ``make test`` and
+       again with coverage.
+     - high
+     - CI_FIX_TEXT
+     - CI_RUN_TEXT
+   * - C8
+     - An acknowledged ctrlupd window that waits behind a batch still
+       settling from a residency, and is then cut by a frequency change, is
+       released without its close pulse. A window acknowledged in the wait
+       phase that then falls by itself, and an initialization window that a
+       set-point switch reopens while a measurement drains, miss it too.
+     - medium
+     - The arbiter remembers an acknowledge seen in the wait phase and
+       closes the window when it is cut or falls, and a reopened
+       initialization window gets its own close. One close per acknowledged
+       window is a property of the arbiter's proof and of its bound checker.
+     - ``arbiter_claims`` seeds 97, 110 and 116, ``upd_ack_drop``, arbiter
+       proof (PDR, unbounded)
+   * - C9
+     - A commit that discards the oscillator run reaches the oscillator need
+       two cycles late, and the due-point sum two cycles later again, so a
+       window can be sized on the old run's need and spent with no
+       oscillator measurement.
+     - low
+     - The tracker shows a fresh run's need from the first cycle of any
+       discard. The scheduler holds back a point that holds the oscillator
+       in the cycle of a rise of its need and the next, until the sum holds
+       the new need.
+     - unit tests ``osc_tracker`` and ``arbiter_point``, scheduler proof
+       (BMC to depth 20)
+   * - C10
+     - The interval exponent in use follows a change of the current set
+       point between the banks one cycle late.
+     - low
+     - The exponent in use is selected by the flag of the current set point
+       itself, from both banks' clamped exponents.
+     - unit test ``osc_tracker``, ``lv_idle_bank_switch``
+   * - C11
+     - No top-level test covers a commit requested while an oscillator delta
+       is unanswered, a whole-word write to a low-voltage set point that is
+       not current, or a commit that invalidates the current set point while
+       it holds limit marks.
+     - low
+     - Three top-level tests, checked against the reference model on both
+       builds.
+     - ``lv_commit_delta_open``, ``lv_write_reload_other``,
+       ``lv_commit_clears_marks``
+   * - C12
+     - The README ran past 400 lines, and most known issues were paragraphs.
+     - low
+     - The README keeps the diagram, features, builds, documents, test
+       command, release and measured results. The known issues are a list of
+       their own, one line and a reason each.
+     - the known-issues list
