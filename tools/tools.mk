@@ -5,7 +5,9 @@ SIM_NAME := poppy
 SIM_VERSION_CMD := poppy --version
 
 # one compile-and-run of a testbench; the runner fills {top}, {dut}, {seed}, {files}, {plusargs} and {work}; the design under test starts from random state
-SIM_RUN_TEMPLATE := poppy sim --top {top} --seed {seed} --two-state=random:{seed} --two-state-module {dut} {files} {plusargs}
+# The build of each run is held to one thread, because the runner already starts JOBS runs side by side
+# and the extra build threads only add CPU time.
+SIM_RUN_TEMPLATE := poppy sim --build-threads 1 --top {top} --seed {seed} --two-state=random:{seed} --two-state-module {dut} {files} {plusargs}
 
 ELAB_NAME := gatesyn
 ELAB_VERSION_CMD := gatesyn --version
