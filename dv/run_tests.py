@@ -101,6 +101,29 @@ def unit_runs(path):
     return runs
 
 
+def read_seconds(path):
+    """Lines: run id, then its measured seconds."""
+    seconds = {}
+    if not path or not os.path.exists(path):
+        return seconds
+    with open(path) as handle:
+        for number, line in enumerate(handle, 1):
+            line = line.split("#", 1)[0].strip()
+            if not line:
+                continue
+            words = line.split()
+            try:
+                seconds[words[0]] = float(words[1])
+            except (IndexError, ValueError):
+                sys.exit(f"{path}:{number}: expected 'run-id seconds'")
+    return seconds
+
+
+def longest_first(runs, seconds):
+    """Runs with no recorded time go first, then the others from the longest down."""
+    return sorted(runs, key=lambda run: -seconds.get(run["id"], float("inf")))
+
+
 def run_one(run, template, work_root, timeout):
     work = os.path.join(work_root, run["id"])
     os.makedirs(work, exist_ok=True)
@@ -139,6 +162,18 @@ def run_one(run, template, work_root, timeout):
     return run, verdict, reason, seconds, log_path, results
 
 
+def finished_runs(runs, template, work_root, args):
+    """Results in the order the runs finish, or one run at a time in list order with --stop-at-failure."""
+    if args.stop_at_failure:
+        for run in runs:
+            yield run_one(run, template, work_root, args.timeout)
+        return
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        futures = [pool.submit(run_one, run, template, work_root, args.timeout) for run in runs]
+        for future in concurrent.futures.as_completed(futures):
+            yield future.result()
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--top-list", action="append", default=[])
@@ -151,6 +186,10 @@ def main():
     parser.add_argument("--only", default=None, help="regular expression on the run id")
     parser.add_argument("--compile-only", action="store_true",
                         help="only compile the selected runs; exit 1 if one does not build")
+    parser.add_argument("--seconds", default="dv/run_seconds.txt",
+                        help="measured seconds of each run, to start the longest first")
+    parser.add_argument("--stop-at-failure", action="store_true",
+                        help="run one at a time in list order and stop at the first failing run")
     args = parser.parse_args()
 
     template = os.environ.get("SIM_RUN_TEMPLATE")
@@ -184,35 +223,42 @@ def main():
         return status
 
     work_root = os.path.join(ROOT, args.work)
+    os.makedirs(work_root, exist_ok=True)
+    if not args.stop_at_failure:
+        runs = longest_first(runs, read_seconds(os.path.join(ROOT, args.seconds)))
     failures, known_failures, newly_passing = [], [], []
-    collected = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, run, template, work_root, args.timeout) for run in runs]
-        for future in concurrent.futures.as_completed(futures):
-            run, verdict, reason, seconds, log_path, results = future.result()
-            is_known = run["name"] in known or run["id"] in known
-            if verdict:
-                status = "PASS"
-                if is_known:
-                    newly_passing.append(run["id"])
-            elif is_known:
-                status = "KNOWN"
-                known_failures.append(run["id"])
-            else:
-                status = "FAIL"
-                failures.append((run["id"], reason, log_path))
-            print(f"{status:5} {run['id']:45} {seconds:7.1f} s  {reason}", flush=True)
-            for key, value in results:
-                collected.append(f"{key} {value} {run['id']}")
+    collected, measured = [], []
+    for run, verdict, reason, seconds, log_path, results in finished_runs(runs, template, work_root, args):
+        measured.append(f"{run['id']} {seconds:.1f}")
+        is_known = run["name"] in known or run["id"] in known
+        if verdict:
+            status = "PASS"
+            if is_known:
+                newly_passing.append(run["id"])
+        elif is_known:
+            status = "KNOWN"
+            known_failures.append(run["id"])
+        else:
+            status = "FAIL"
+            failures.append((run["id"], reason, log_path))
+        print(f"{status:5} {run['id']:45} {seconds:7.1f} s  {reason}", flush=True)
+        for key, value in results:
+            collected.append(f"{key} {value} {run['id']}")
+        if args.stop_at_failure and status == "FAIL":
+            break
 
+    skipped = len(runs) - len(measured)
+    with open(os.path.join(work_root, "seconds.txt"), "w") as handle:
+        handle.write("\n".join(sorted(measured)) + "\n")
     os.makedirs(os.path.dirname(os.path.join(ROOT, args.results)), exist_ok=True)
     with open(os.path.join(ROOT, args.results), "a") as handle:
         for line in sorted(collected):
             handle.write(line + "\n")
     for line in sorted(collected):
         print(f"RESULT {line}")
-    print(f"{len(runs)} runs: {len(runs) - len(failures) - len(known_failures)} passed, "
-          f"{len(known_failures)} known failures, {len(failures)} failed")
+    print(f"{len(runs)} runs: {len(measured) - len(failures) - len(known_failures)} passed, "
+          f"{len(known_failures)} known failures, {len(failures)} failed"
+          + (f", {skipped} not run after the first failure" if skipped else ""))
     for run_id in newly_passing:
         print(f"note: {run_id} is listed as a known failure but passed")
     for run_id, reason, log_path in failures:
