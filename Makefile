@@ -115,7 +115,7 @@ results:
 
 # planted faults; the table is drawn once and only grows
 mutants:
-	$(PYTHON) mutants/run_mutants.py --table mutants/mutants.tsv --jobs $(JOBS)
+	$(PYTHON) mutants/run_mutants.py --table mutants/mutants.tsv --jobs $(JOBS) --work $(BUILD)/mutants
 
 mutants-draw:
 	$(PYTHON) mutants/draw_mutants.py --table mutants/mutants.tsv

@@ -1887,10 +1887,14 @@ Planted faults
 
 ``make mutants``, which ``make test`` runs, applies each row of
 ``mutants/mutants.tsv`` whose unit is listed in ``mutants/active_units.txt``
-to a copy of the tree under ``build/mutants`` and runs the tests the row
-names. A run that fails a check, an assertion or the cycle watchdog kills the
-fault. A copy that does not build, or a wall-clock time-out, is no kill. A
-fault that survives fails the target unless ``mutants/equivalent.txt`` gives
+to a copy of the tree under ``<BUILD>/mutants`` and runs the tests the row
+names. The runs of a row go one at a time in the order the row names them,
+and the first failing run ends the row. A run that fails a check, an
+assertion or the cycle watchdog kills the fault. A wall-clock time-out is no
+kill. After any other failure the copy is compiled once more without a run,
+and a copy that does not compile is no kill either. The rows with the longest
+runs start first, by the seconds in ``dv/run_seconds.txt``. A fault that
+survives fails the target unless ``mutants/equivalent.txt`` gives
 the proof that it is equivalent to the original RTL, or
 ``mutants/waivers.txt`` waives it with a reason. At most two faults may be
 waived. The table only grows, and a row leaves it only when it no longer

@@ -2,18 +2,22 @@
 """Apply each planted fault of the active units to a copy of the tree and run its test.
 
 A run that fails its test (a check, an assertion or the cycle watchdog) kills the
-fault. A copy that does not build, or a wall-clock time-out, is not a kill.
+fault. A copy that does not build, or a wall-clock time-out, is not a kill. The
+runs of a row go one at a time in the order the row names them and stop at the
+first failure.
 """
 
 import argparse
 import concurrent.futures
 import os
-import shlex
+import re
 import shutil
 import subprocess
 import sys
 
 ROOT = os.path.dirname(os.path.dirname(os.path.abspath(__file__)))
+sys.path.insert(0, os.path.join(ROOT, "dv"))
+import run_tests  # noqa: E402
 COPIED = ["rtl", "dv", "regs"]
 
 
@@ -48,7 +52,17 @@ def read_words(path):
     return words
 
 
-def run_row(row, work_root, elab_template, timeout):
+def expected_seconds(row, seconds):
+    """Sum of the measured seconds of every run the row names."""
+    total = 0.0
+    for test in row["test"].split("+"):
+        name = test.split(":", 1)[1]
+        pattern = re.compile("^" + re.escape(name) + r"\.")
+        total += sum(value for run_id, value in seconds.items() if pattern.match(run_id))
+    return total
+
+
+def run_row(row, work_root, timeout):
     copy = os.path.join(work_root, row["id"])
     shutil.rmtree(copy, ignore_errors=True)
     os.makedirs(copy)
@@ -65,7 +79,6 @@ def run_row(row, work_root, elab_template, timeout):
         handle.writelines(lines)
 
     outputs = []
-    failed = False
     for test in row["test"].split("+"):
         kind, name = test.split(":", 1)
         if kind == "unit":
@@ -76,26 +89,26 @@ def run_row(row, work_root, elab_template, timeout):
                 lists += ["--top-list", test_list]
         command = [sys.executable, "dv/run_tests.py"] + lists + [
                    "--only", "^" + name.replace(".", r"\.") + r"\.",
-                   "--jobs", "1", "--work", "work", "--results", "work/results.txt",
+                   "--work", "work", "--results", "work/results.txt",
                    "--known", "none", "--timeout", str(timeout)]
+        result = subprocess.run(command + ["--stop-at-failure"], cwd=copy, stdout=subprocess.PIPE,
+                                stderr=subprocess.STDOUT, text=True)
+        outputs.append(result.stdout)
+        if result.returncode == 0:
+            continue
+
+        # the runs are not compiled apart, so a failing run is a kill only once the copy is known to build
+        output = "".join(outputs)
+        if "no runs selected" in result.stdout:
+            return row, "no test", output
+        if "wall-clock time-out" in result.stdout:
+            return row, "time-out", output
         build = subprocess.run(command + ["--compile-only"], cwd=copy, stdout=subprocess.PIPE,
                                stderr=subprocess.STDOUT, text=True)
         if build.returncode != 0:
-            return row, "no build", build.stdout
-        result = subprocess.run(command, cwd=copy, stdout=subprocess.PIPE, stderr=subprocess.STDOUT,
-                                text=True)
-        outputs.append(result.stdout)
-        if result.returncode != 0:
-            failed = True
-            break
-    output = "".join(outputs)
-    if not failed:
-        return row, "survived", output
-    if "wall-clock time-out" in output:
-        return row, "time-out", output
-    if "no runs selected" in output:
-        return row, "no test", output
-    return row, "killed", output
+            return row, "no build", output + build.stdout
+        return row, "killed", output
+    return row, "survived", "".join(outputs)
 
 
 def main():
@@ -108,6 +121,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--only", metavar="IDS", help="comma-separated row ids to run, for example M51,M52")
+    parser.add_argument("--seconds", default="dv/run_seconds.txt",
+                        help="measured seconds of each run, to start the longest rows first")
     args = parser.parse_args()
 
     rows = read_rows(os.path.join(ROOT, args.table))
@@ -128,9 +143,11 @@ def main():
         return 0
     work_root = os.path.join(ROOT, args.work)
     os.makedirs(work_root, exist_ok=True)
+    seconds = run_tests.read_seconds(os.path.join(ROOT, args.seconds))
+    selected.sort(key=lambda row: -expected_seconds(row, seconds))
     bad = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_row, row, work_root, None, args.timeout) for row in selected]
+        futures = [pool.submit(run_row, row, work_root, args.timeout) for row in selected]
         for future in concurrent.futures.as_completed(futures):
             row, verdict, output = future.result()
             waived = row["id"] in waivers
