@@ -176,23 +176,39 @@ formal:
 	  grep -h "DONE" $(BUILD)/formal/$$job.log; \
 	done; exit $$status
 
-# line, branch and cover-point coverage of the RTL in Verilator, from every top-level and unit run of
-# make test; fails when a run fails that neither known-failure list holds, when a cover point of the
-# test plan is missing or never hit, or when the total is below 90% of lines or of branches
-COVERAGE_LISTS := --top-list dv/tests/tests.txt --top-list dv/tests/lp_tests.txt --top-list dv/tests/osc_tests.txt \
+# line, branch and cover-point coverage of the RTL in Verilator, from the runs of the coverage list
+# dv/coverage/coverage_runs.txt, each a run of the test lists; fails when a listed run is not in the
+# test lists, when a run fails that neither known-failure list holds, when a cover point of the test
+# plan is missing or never hit, or when the total is below 90% of lines or of branches
+COVERAGE_TESTS := --top-list dv/tests/tests.txt --top-list dv/tests/lp_tests.txt --top-list dv/tests/osc_tests.txt \
 	--top-list dv/tests/train_tests.txt --top-list dv/tests/rel_tests.txt --top-list dv/tests/rev_tests.txt \
 	--top-list dv/tests/vtarget_tests.txt --top-list dv/tests/vref_tests.txt --top-list dv/tests/lv_tests.txt \
-	--unit-list dv/unit/units.txt \
-	--known dv/tests/known_failures.txt --known dv/coverage/known_failures.txt
+	--unit-list dv/unit/units.txt
+COVERAGE_LISTS := $(COVERAGE_TESTS) --known dv/tests/known_failures.txt --known dv/coverage/known_failures.txt
+COVERAGE_RUNS := dv/coverage/coverage_runs.txt
 
-.PHONY: coverage
-coverage:
-	@mkdir -p $(BUILD)/coverage
+# the coverage runs and the report; $(1) is the work folder, $(2) the selection of runs
+define coverage_recipe
+	@mkdir -p $(1)
 	@status=0; \
-	$(PYTHON) dv/coverage/run_coverage.py $(COVERAGE_LISTS) --jobs $(JOBS) --work $(BUILD)/coverage \
+	$(PYTHON) dv/coverage/run_coverage.py $(COVERAGE_LISTS) $(2) --jobs $(JOBS) --work $(1) \
 	  $(if $(ONLY),--only '$(ONLY)') || status=1; \
-	$(PYTHON) dv/coverage/report.py $(BUILD)/coverage/coverage.dat --exclusions dv/coverage/exclusions.txt \
-	  --plan doc/test_plan.rst \
-	  --missed $(BUILD)/coverage/missed.txt > $(BUILD)/coverage/report.txt 2>&1 || status=1; \
-	cat $(BUILD)/coverage/report.txt; \
+	$(PYTHON) dv/coverage/report.py $(1)/coverage.dat --exclusions dv/coverage/exclusions.txt \
+	  --plan doc/test_plan.rst --missed $(1)/missed.txt > $(1)/report.txt 2>&1 || status=1; \
+	cat $(1)/report.txt; \
 	if [ $$status -ne 0 ]; then echo "coverage failed"; fi; exit $$status
+endef
+
+.PHONY: coverage coverage-all coverage-list
+coverage:
+	$(call coverage_recipe,$(BUILD)/coverage,--select $(COVERAGE_RUNS))
+
+# every run of the test lists, to choose the coverage list again (not in CI)
+coverage-all:
+	$(call coverage_recipe,$(BUILD)/coverage-all,)
+
+# the coverage list chosen again from the data of make coverage-all
+coverage-list:
+	$(PYTHON) dv/coverage/choose_runs.py $(COVERAGE_TESTS) --work $(BUILD)/coverage-all --plan doc/test_plan.rst \
+	  > $(BUILD)/coverage_runs.txt
+	mv $(BUILD)/coverage_runs.txt $(COVERAGE_RUNS)

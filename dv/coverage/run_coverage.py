@@ -1,11 +1,13 @@
 #!/usr/bin/env python3
 """Build the test lists in Verilator with coverage, run them and merge the coverage data.
 
-The lists and the verdict of a run are those of dv/run_tests.py. Each distinct
-testbench is verilated once per build; every run gets its seed, its plusargs
-and a design started from random register state. One make with the job count
-drives all of it, so the C++ compiles of every testbench share the job slots
-and the runs of a testbench start as soon as it is linked.
+The lists and the verdict of a run are those of dv/run_tests.py. With --select
+only the runs of the coverage list are made, each of which must be a run of the
+test lists. Each distinct testbench is verilated once per build; every run gets
+its seed, its plusargs and a design started from random register state. One
+make with the job count drives all of it, so the C++ compiles of every
+testbench share the job slots and the runs of a testbench start as soon as it
+is linked.
 """
 
 import argparse
@@ -56,6 +58,21 @@ def read_known(path):
                 sys.exit(f"{path}:{number}: expected 'run-id reason'")
             known[name] = reason.strip()
     return known
+
+
+def read_selection(path):
+    """Lines: name build seed, in the order the runs are to start."""
+    selected = []
+    for number, words in run_tests.read_list(path):
+        if len(words) != 3:
+            sys.exit(f"{path}:{number}: expected 'name build seed'")
+        run_id = ".".join(words)
+        if run_id in selected:
+            sys.exit(f"{path}:{number}: {run_id} is listed twice")
+        selected.append(run_id)
+    if not selected:
+        sys.exit(f"{path}: no run listed")
+    return selected
 
 
 def write_command(path, words):
@@ -152,6 +169,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock limit of one run, seconds")
     parser.add_argument("--only", default=None, help="regular expression on the run id")
+    parser.add_argument("--select", help="coverage list: the runs of the test lists to make, one per line")
     args = parser.parse_args()
 
     for tool in ("verilator", "verilator_coverage", "make", "timeout"):
@@ -163,6 +181,14 @@ def main():
         runs += run_tests.top_runs(os.path.join(ROOT, path))
     for path in args.unit_list:
         runs += run_tests.unit_runs(os.path.join(ROOT, path))
+    if args.select:
+        by_id = {run["id"]: run for run in runs}
+        selected = read_selection(os.path.join(ROOT, args.select))
+        missing = [run_id for run_id in selected if run_id not in by_id]
+        if missing:
+            sys.exit(f"not a run of the test lists, in {args.select}: {', '.join(missing)}")
+        runs = [by_id[run_id] for run_id in selected]
+        print(f"{len(runs)} runs of {len(by_id)} from {args.select}")
     if args.only:
         runs = [run for run in runs if re.search(args.only, run["id"])]
     if not runs:
