@@ -93,7 +93,8 @@ def write_makefile(path, builds, runs, work, timeout):
         f"\t@printf 'module fmp_cov_runtime;\\nendmodule\\n' > {runtime}/fmp_cov_runtime.sv",
         f"\t@verilator {shell_words(VERILATOR_OPTIONS)} {runtime}/fmp_cov_runtime.sv "
         f"--top-module fmp_cov_runtime -Mdir {runtime} -o sim > {runtime}.log 2>&1",
-        f"\t@$(MAKE) -C {runtime} -f {ROOT}/{SPEED_MAKEFILE} PREFIX=Vfmp_cov_runtime sim >> {runtime}.log 2>&1",
+        f"\t@$(MAKE) -C {runtime} -f {ROOT}/{SPEED_MAKEFILE} PREFIX=Vfmp_cov_runtime OPT_FAST=-O1 OPT_GLOBAL=-O1 sim "
+        f">> {runtime}.log 2>&1",
         f"\t@touch $@",
         "",
     ]

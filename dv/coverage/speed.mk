@@ -15,3 +15,10 @@ $(COLD_OBJECTS): private VK_PCH_I_FAST =
 # the cold objects take longest, so they are started first
 .PHONY: cold
 cold: $(COLD_OBJECTS)
+
+# a testbench without such files is a unit testbench, whose runs take seconds, so it is compiled without
+# optimization; that halves its compile and costs less run time than it saves
+ifeq ($(COLD_OBJECTS),)
+OPT_FAST = -O0
+OPT_GLOBAL = -O0
+endif
