@@ -2176,24 +2176,34 @@ Coverage
 --------
 
 Line, branch and cover-point coverage of the RTL is measured in Verilator,
-because the simulator of ``make test`` counts none. ``make coverage``
-verilates the top-level testbench of both builds and every unit testbench
-once, with ``--coverage-line --coverage-user``, and runs every test of
-``dv/tests/*.txt`` and ``dv/unit/units.txt`` with the seeds and plusargs of
-``make test`` and the design started from random register state. The data
-of the passing runs are merged with ``verilator_coverage --write`` and read
-by ``dv/coverage/report.py``. The testbench carries no line points
+because the simulator of ``make test`` counts none. ``make coverage`` runs
+the runs of the coverage list ``dv/coverage/coverage_runs.txt``. Each line of
+the list names a run of the test lists (``dv/tests/*.txt`` or
+``dv/unit/units.txt``) by name, build and seed, and the run takes its
+testbench, plusargs and seed from there, with the design started from random
+register state. The testbench of each listed run is verilated once per build,
+with ``--coverage-line --coverage-user``. The data of the passing runs are
+merged with ``verilator_coverage --write`` and read by
+``dv/coverage/report.py``. The testbench carries no line points
 (``dv/coverage/coverage.vlt``).
 
 One make with ``JOBS`` slots drives the whole target, so the C++ compiles of
 all testbenches share the slots and the runs of a testbench start once it is
 linked. The Verilator run-time library is compiled once. The C++ files of
-the test processes (over 2 MB) are compiled without optimization and all
-others with ``-O1`` and a precompiled header. Every run has a wall-clock
-limit of 600 s.
+the test processes of ``tb_top`` (over 2 MB) are compiled without
+optimization and its other files with ``-O1`` and a precompiled header. The
+compile of ``tb_top`` is set by those large files. Without optimization for
+every file it took 5% less CPU time and the runs took 2.7 times as long, and
+with the limit lowered to 400 KB it took 1% less. A unit testbench has no
+such file and is compiled without optimization throughout. That halved the
+compile of ``tb_code_file`` (39 s of CPU time against 86 s) while its run
+grew from 3 s to 27 s, and over the 15 unit testbenches of the coverage list
+it saved 1.8 min of the 40.6 min of CPU time of the target. Every run has a
+wall-clock limit of 600 s.
 
 The target fails when:
 
+* a run of the coverage list is not a run of the test lists,
 * a testbench does not build,
 * a run fails that is not listed in ``dv/tests/known_failures.txt`` or in
   ``dv/coverage/known_failures.txt``, which holds the runs that fail in
@@ -2229,6 +2239,50 @@ passes is reported.
 
 A point is counted once, whatever the number of instances and builds it
 appears in, and it is hit when any passing run hit it.
+
+Coverage list
+~~~~~~~~~~~~~
+
+Every test of the lists runs in the simulator in ``make test``. The coverage
+list holds only the runs that the figures need, because a second run of every
+test in Verilator more than doubled the CPU time of CI. It was chosen by
+``dv/coverage/choose_runs.py`` from the data of ``make coverage-all``, which
+builds and runs every test of the lists in Verilator, writes the data of each
+run to ``<BUILD>/coverage-all/runs`` and reports on all of them. The chosen
+runs together keep every point that all the runs keep:
+
+* every line and branch point of ``rtl/*.v`` that some run hits,
+* every bin of every cover point of this plan that some run hits,
+* every point of ``rtl/*.v`` that some run makes, hit or not, so that no
+  point drops out of the totals because its build or testbench is missing.
+
+The runs are taken one at a time, each time the run with the most new points
+per second, where a run's seconds are its own time in Verilator plus the
+build of its testbench while no run of that testbench has been taken. A run
+of more than 20 s is taken only for points that no shorter run hits. A run
+whose points the later choices all hold is then dropped, the longest first.
+The long runs of the targets (latency, accuracy and idle windows) are left
+out, except ``lp_r7_idle_windows.small.108`` (30 s). Only the runs of that
+test hit the branch that turns a read-center threshold of zero into one
+(``fmp_rdc_tracker.v``, line 467). The two runs of the clock-gate unit test
+are always kept, so that ``make coverage`` still runs them in Verilator
+(``make test-unit-verilator``).
+The list gives, for each run, its seconds and the number of points that no
+other listed run hits.
+
+To choose the list again, run ``make coverage-all`` and then
+``make coverage-list``, which rewrites ``dv/coverage/coverage_runs.txt``. The
+figures below must then be taken again from ``make coverage``.
+``make coverage-all`` is not part of CI. Its former place in CI took 146 min
+of CPU time at eight jobs, against 39 min for ``make coverage`` from the list
+at three jobs, most of it in the two builds of ``tb_top``.
+
+A test added to a list runs in ``make test`` at once, but in
+``make coverage`` only once the coverage list names one of its runs. A new
+feature must therefore add runs of its tests to the coverage list, or have
+the list chosen again, in the same change. ``make coverage`` fails when a
+named cover point is missed or a total falls below 90%, but new lines that no
+listed run reaches only lower the totals.
 
 Exclusions
 ~~~~~~~~~~
@@ -2451,13 +2505,16 @@ section Interface ownership, are reached where the point is hit.
 Figures
 ~~~~~~~
 
-Figures of ``make coverage`` in ``.ci/run`` on a clean clone of commit
-``d69b60b``, with the low-voltage set point: 407 runs (347 top-level and 60
-unit runs) from 38 testbench builds. Every run passed in Verilator and was merged, except the
-two runs of ``vref_hold_train_write``, a listed known failure that also
-fails in the simulator of ``make test``. ``arbiter_claims.large.97``, the
-other listed known failure, fails in that simulator and passed in Verilator,
-whose random stream differs.
+Figures of ``make coverage`` from the coverage list: 39 runs (24 top-level
+runs and 15 unit runs) from 17 testbench builds, both builds of ``tb_top``
+among them. Every run passed in Verilator and was merged. The figures equal
+those of every run of the test lists in every file. Those came from 407 runs
+from 38 testbench builds, on a clean clone of commit ``b1a3bba`` whose
+``make coverage`` ran every test as ``make coverage-all`` does now. In that
+run the two runs of ``vref_hold_train_write``, a listed known failure
+that also fails in the simulator of ``make test``, were not merged, and
+``arbiter_claims.large.97``, the other listed known failure, passed in
+Verilator, whose random stream differs.
 
 .. list-table::
    :header-rows: 1
@@ -2514,8 +2571,9 @@ acknowledge high, is reached by the low-power unit test with an lp_ctrl
 residency of more than 65,536 cycles.
 
 The whole CI run (``.ci/run``, which runs ``make lint elab test formal
-coverage``) was last timed on that clone of commit ``d69b60b``, with eight
-jobs on a machine shared with other work. It took 23 min 34 s, and the
+coverage``) was timed on a clean clone of commit ``d69b60b``, with eight
+jobs on a machine shared with other work, when ``make coverage`` still ran
+every test. It took 23 min 34 s, and the
 Verilator build of ``tb_top`` took 328 s. On commit ``ea919f9`` it took
 20 min 38 s, of which the bounded check of the arbiter proof took about
 7 min. At release 1.0

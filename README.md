@@ -133,7 +133,7 @@ make lint elab test formal coverage
 | `make elab` | synthesis lint of both builds: no latch other than the clock gate cell, no loop, no undriven or multiply driven net, and no warning that `lint/elab_waivers.txt` does not list |
 | `make test` | NumPy check of the filter reference, unit tests, top-level tests on both builds, planted faults |
 | `make formal` | SymbiYosys proofs of the phyupd, ctrlupd and low-power engines, the arbiter, its due-point scheduler and the worst-latency record (`formal/*.sby`, prove, bounded check and cover tasks) |
-| `make coverage` | line, branch and cover-point coverage of the RTL in Verilator from every top-level and unit run; fails on a failing run not in the known lists, a named cover point not hit, or a total below 90% (test plan, section Coverage) |
+| `make coverage` | line, branch and cover-point coverage of the RTL in Verilator from the runs of the coverage list `dv/coverage/coverage_runs.txt`, each a run of the test lists, chosen to hit every point that all the runs hit; fails on a listed run that is not in the test lists, a failing run not in the known lists, a named cover point not hit, or a total below 90% (test plan, section Coverage, which tells how the list is chosen again) |
 | `make test-unit-verilator` | the clock-gate unit test alone in Verilator (`make coverage` runs it too) |
 | `make synth` | synthesis and setup timing of both builds at the ASAP7 slow corner (not in CI) |
 | `make pnr` | synthesis, layout and equivalence check of the whole block of both builds and of every unit, at the slow and fast corners, then `make gate-sim` (release only, not in CI) |
@@ -203,7 +203,7 @@ measured it.
 | gate-level simulation | netlist passes one top-level test, and leaves reset from unknown state with every control output known | both builds pass `upd_latency_stress` with port traces equal to the RTL run (2,075 and 1,142 lines); reset from unknown state with 8 cycles and with 1 passes; the second list, `lv_scale_commit` included, passes all 24 runs with equal traces | `make pnr` (`make gate-sim`), `upd_latency_stress.large.56`, `upd_latency_stress.small.56`; `make gate-sim GATE_LIST=dv/gate/gate_more_tests.txt` |
 | planted faults (deliberate test bugs in `mutants/mutants.tsv`) | each killed, or proved equivalent, at most two waived | 55 drawn: 47 killed, 8 proved equivalent without a depth bound (M21, M33, M38, M42, M45, M50, M54, M55, `mutants/equivalent.txt`), none waived; M51 to M55 drawn from the lines that the low-voltage set points changed | `make test` (`make mutants`) |
 | proofs | every task passes | ctrlupd, latency timers, lp_freq, phyupd, arbiter and the due-point scheduler: prove, bounded check (depth 20 to 40) and cover pass | `make formal` |
-| RTL coverage in Verilator, 407 runs (the two of `vref_hold_train_write` left out as a known failure) | at least 90% of lines and branches, every named cover point hit | 99.4% of lines (805 of 810), 99.5% of branches (1,557 of 1,565); 80 of 81 cover points of the test plan, the other (`c_vref_exit_train_write`) listed as an exclusion with its reason; one branch of the oscillator tracker, reachable only with `OSC_INTERVAL.MIN` outside its limits, left out | `make coverage` |
+| RTL coverage in Verilator, the 39 runs of the coverage list `dv/coverage/coverage_runs.txt` (24 top-level, 15 unit) | at least 90% of lines and branches, every named cover point hit | 99.4% of lines (805 of 810), 99.5% of branches (1,557 of 1,565), the same as from all 407 runs of the test lists; 80 of 81 cover points of the test plan, the other (`c_vref_exit_train_write`) listed as an exclusion with its reason; one branch of the oscillator tracker, reachable only with `OSC_INTERVAL.MIN` outside its limits, left out | `make coverage` |
 | cells and area | | 139,497 cells, 23,832 um2 (large); 64,342 cells, 10,379 um2 (small) | `make synth` |
 
 `make test` also prints the other `RESULT` lines of the tests (window lengths
