@@ -75,10 +75,10 @@ test-python:
 
 test-unit:
 	@rm -f $(BUILD)/results.txt
-	$(PYTHON) dv/run_tests.py --unit-list dv/unit/units.txt --jobs $(JOBS) --work $(BUILD)/unit --results $(BUILD)/results.txt $(if $(ONLY),--only '$(ONLY)')
+	$(PYTHON) dv/run_tests.py --unit-list dv/unit/units.txt --jobs $(JOBS) --cpus all --work $(BUILD)/unit --results $(BUILD)/results.txt $(if $(ONLY),--only '$(ONLY)')
 
 test-top:
-	$(PYTHON) dv/run_tests.py --top-list dv/tests/tests.txt --top-list dv/tests/lp_tests.txt --top-list dv/tests/osc_tests.txt --top-list dv/tests/train_tests.txt --top-list dv/tests/rel_tests.txt --top-list dv/tests/rev_tests.txt --top-list dv/tests/vtarget_tests.txt --top-list dv/tests/vref_tests.txt --top-list dv/tests/lv_tests.txt --jobs $(JOBS) --work $(BUILD)/top --results $(BUILD)/results.txt $(if $(ONLY),--only '$(ONLY)')
+	$(PYTHON) dv/run_tests.py --top-list dv/tests/tests.txt --top-list dv/tests/lp_tests.txt --top-list dv/tests/osc_tests.txt --top-list dv/tests/train_tests.txt --top-list dv/tests/rel_tests.txt --top-list dv/tests/rev_tests.txt --top-list dv/tests/vtarget_tests.txt --top-list dv/tests/vref_tests.txt --top-list dv/tests/lv_tests.txt --jobs $(JOBS) --cpus all --work $(BUILD)/top --results $(BUILD)/results.txt $(if $(ONLY),--only '$(ONLY)')
 
 # unit runs of dv/unit/units.txt in Verilator too, for the units whose result may hang on how the
 # simulator orders a gated clock against its source
@@ -115,7 +115,7 @@ results:
 
 # planted faults; the table is drawn once and only grows
 mutants:
-	$(PYTHON) mutants/run_mutants.py --table mutants/mutants.tsv --jobs $(JOBS) --work $(BUILD)/mutants
+	$(PYTHON) mutants/run_mutants.py --table mutants/mutants.tsv --jobs $(JOBS) --pin --work $(BUILD)/mutants
 
 mutants-draw:
 	$(PYTHON) mutants/draw_mutants.py --table mutants/mutants.tsv
@@ -167,13 +167,21 @@ $(GATE_NETLISTS) &: $(GATE_SOURCES)
 
 # proofs of the handshake engines and the arbiter, every task of every job; a task that
 # fails or does not finish fails the target
+# JOBS proofs run side by side, the arbiter's first because it takes longest; a job whose exit status
+# is missing or not zero fails the target
+FORMAL_ORDER := $(filter fmp_upd_arbiter,$(FORMAL_JOBS)) $(filter-out fmp_upd_arbiter,$(FORMAL_JOBS))
+FORMAL_DIR = $(abspath $(BUILD))/formal
+
 formal:
 	@rm -rf $(BUILD)/formal; mkdir -p $(BUILD)/formal
+	@printf '%s\n' $(FORMAL_ORDER) | xargs -P $(JOBS) -I{} sh -c \
+	  'cd formal && sby -f --prefix $(FORMAL_DIR)/{} {}.sby > $(FORMAL_DIR)/{}.log 2>&1; echo $$? > $(FORMAL_DIR)/{}.rc'
 	@status=0; for job in $(FORMAL_JOBS); do \
 	  echo "proof $$job"; \
-	  (cd formal && sby -f --prefix $(abspath $(BUILD))/formal/$$job $$job.sby) > $(BUILD)/formal/$$job.log 2>&1 \
-	    || { status=1; tail -n 20 $(BUILD)/formal/$$job.log; echo "proof failed: $$job"; }; \
 	  grep -h "DONE" $(BUILD)/formal/$$job.log; \
+	  if [ "$$(cat $(BUILD)/formal/$$job.rc 2>/dev/null)" != 0 ]; then \
+	    status=1; tail -n 20 $(BUILD)/formal/$$job.log; echo "proof failed: $$job"; \
+	  fi; \
 	done; exit $$status
 
 # line, branch and cover-point coverage of the RTL in Verilator, from the runs of the coverage list

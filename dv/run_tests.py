@@ -8,8 +8,10 @@ which the Makefile takes from the tool include.
 import argparse
 import concurrent.futures
 import os
+import queue
 import re
 import shlex
+import shutil
 import subprocess
 import sys
 import time
@@ -124,16 +126,39 @@ def longest_first(runs, seconds):
     return sorted(runs, key=lambda run: -seconds.get(run["id"], float("inf")))
 
 
-def run_one(run, template, work_root, timeout):
+def cpu_slots(option, jobs):
+    """One CPU per job slot, from --cpus: 'all' takes the CPUs this process may use in turn."""
+    if not option:
+        return None
+    if option == "all":
+        cpus = sorted(os.sched_getaffinity(0))
+    else:
+        try:
+            cpus = [int(word) for word in option.split(",")]
+        except ValueError:
+            sys.exit(f"--cpus: expected 'all' or a comma-separated list of CPU numbers, got {option!r}")
+    if shutil.which("taskset") is None:
+        sys.exit("missing tool: taskset (needed by --cpus)")
+    slots = queue.Queue()
+    for index in range(max(jobs, 1)):
+        slots.put(cpus[index % len(cpus)])
+    return slots
+
+
+def run_one(run, template, work_root, timeout, slots=None):
     work = os.path.join(work_root, run["id"])
     os.makedirs(work, exist_ok=True)
     command = template.format(top=run["top"], dut=run["dut"], seed=run["seed"],
                               files=run["files"], plusargs=run["plusargs"],
                               work=os.path.join(work, "cache"))
+    words = shlex.split(command)
+    cpu = slots.get() if slots else None
+    if cpu is not None:
+        words = ["taskset", "-c", str(cpu)] + words
     log_path = os.path.join(work, "run.log")
     start = time.time()
     try:
-        result = subprocess.run(shlex.split(command), cwd=ROOT, stdout=subprocess.PIPE,
+        result = subprocess.run(words, cwd=ROOT, stdout=subprocess.PIPE,
                                 stderr=subprocess.STDOUT, timeout=timeout, text=True,
                                 errors="replace")
         output = result.stdout
@@ -146,6 +171,8 @@ def run_one(run, template, work_root, timeout):
         code = -1
         timed_out = True
     seconds = time.time() - start
+    if cpu is not None:
+        slots.put(cpu)
     with open(log_path, "w") as handle:
         handle.write(f"$ {command}\n{output}")
     passed_line = re.search(r"^TEST PASSED", output, re.M) is not None
@@ -164,12 +191,13 @@ def run_one(run, template, work_root, timeout):
 
 def finished_runs(runs, template, work_root, args):
     """Results in the order the runs finish, or one run at a time in list order with --stop-at-failure."""
+    slots = cpu_slots(args.cpus, 1 if args.stop_at_failure else args.jobs)
     if args.stop_at_failure:
         for run in runs:
-            yield run_one(run, template, work_root, args.timeout)
+            yield run_one(run, template, work_root, args.timeout, slots)
         return
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, run, template, work_root, args.timeout) for run in runs]
+        futures = [pool.submit(run_one, run, template, work_root, args.timeout, slots) for run in runs]
         for future in concurrent.futures.as_completed(futures):
             yield future.result()
 
@@ -188,6 +216,8 @@ def main():
                         help="only compile the selected runs; exit 1 if one does not build")
     parser.add_argument("--seconds", default="dv/run_seconds.txt",
                         help="measured seconds of each run, to start the longest first")
+    parser.add_argument("--cpus", default=None,
+                        help="run each job slot on one CPU: 'all' (the CPUs this process may use) or a list")
     parser.add_argument("--stop-at-failure", action="store_true",
                         help="run one at a time in list order and stop at the first failing run")
     args = parser.parse_args()

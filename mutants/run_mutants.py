@@ -10,6 +10,7 @@ first failure.
 import argparse
 import concurrent.futures
 import os
+import queue
 import re
 import shutil
 import subprocess
@@ -62,7 +63,7 @@ def expected_seconds(row, seconds):
     return total
 
 
-def run_row(row, work_root, timeout):
+def run_row(row, work_root, timeout, cpu=None):
     copy = os.path.join(work_root, row["id"])
     shutil.rmtree(copy, ignore_errors=True)
     os.makedirs(copy)
@@ -91,7 +92,8 @@ def run_row(row, work_root, timeout):
                    "--only", "^" + name.replace(".", r"\.") + r"\.",
                    "--work", "work", "--results", "work/results.txt",
                    "--known", "none", "--timeout", str(timeout)]
-        result = subprocess.run(command + ["--stop-at-failure"], cwd=copy, stdout=subprocess.PIPE,
+        pinned = ["--cpus", str(cpu)] if cpu is not None else []
+        result = subprocess.run(command + pinned + ["--stop-at-failure"], cwd=copy, stdout=subprocess.PIPE,
                                 stderr=subprocess.STDOUT, text=True)
         outputs.append(result.stdout)
         if result.returncode == 0:
@@ -121,6 +123,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--timeout", type=int, default=600)
     parser.add_argument("--only", metavar="IDS", help="comma-separated row ids to run, for example M51,M52")
+    parser.add_argument("--pin", action="store_true",
+                        help="run the rows of each job slot on one CPU of those this process may use")
     parser.add_argument("--seconds", default="dv/run_seconds.txt",
                         help="measured seconds of each run, to start the longest rows first")
     args = parser.parse_args()
@@ -146,8 +150,23 @@ def main():
     seconds = run_tests.read_seconds(os.path.join(ROOT, args.seconds))
     selected.sort(key=lambda row: -expected_seconds(row, seconds))
     bad = []
+    slots = None
+    if args.pin:
+        slots = queue.Queue()
+        cpus = sorted(os.sched_getaffinity(0))
+        for index in range(args.jobs):
+            slots.put(cpus[index % len(cpus)])
+
+    def pinned_row(row):
+        cpu = slots.get() if slots else None
+        try:
+            return run_row(row, work_root, args.timeout, cpu)
+        finally:
+            if slots:
+                slots.put(cpu)
+
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_row, row, work_root, args.timeout) for row in selected]
+        futures = [pool.submit(pinned_row, row) for row in selected]
         for future in concurrent.futures.as_completed(futures):
             row, verdict, output = future.result()
             waived = row["id"] in waivers
