@@ -2098,7 +2098,8 @@ Formal proofs
 -------------
 
 ``make formal`` runs every SymbiYosys proof in ``formal/`` with all its tasks,
-and CI runs it; a task that fails or does not finish fails the target. The
+``JOBS`` proofs side by side with the arbiter's first, and CI runs it; a task
+that fails or does not finish fails the target. The
 phyupd proof is described with the phyupd engine above.
 Each file sets a small configuration through assumptions and leaves every
 other input free.
@@ -2182,11 +2183,18 @@ other input free.
        no tracker outside the point starts in its window. Two lanes, one
        rank, the ctrlupd window and cut assumed only with its acknowledge
        high, and a low-power request counted in ``ctrl_request`` unless
-       ``hard_age`` is high.
+       ``hard_age`` is high. Exactly one ``win_close`` per window taken
+       (PHY, ctrlupd, low-power and initialization windows, a reopened
+       initialization window included): every close ends a window that was
+       taken, and no grant ends with one still open. For this the phyupd
+       engine's last-cycle flag is assumed never to come in a window cycle,
+       and the ctrlupd window never to meet its cut or open after one.
      - proved unbounded (PDR), BMC to depth 30 (Boolector), covers of a
        measurement phyupd and of a training phymstr raised over a refused
-       low-power request reached by depth 5, and of a ctrlupd window that
-       runs all three measurements of one point by depth 7
+       low-power request reached by depth 5, of a ctrlupd window that
+       runs all three measurements of one point by depth 7, and of the
+       close of a window acknowledged in the wait phase on a frequency
+       change and on its fall, and of a reopened initialization window
    * - ``fmp_meas_sched.sby``
      - the scheduler alone, two ranks, every input free except that the
        start comes outside the measurement phase: ``need_sum`` equal in
