@@ -1701,10 +1701,27 @@ module tb_arbiter;
     end
   end
 
+  // a rise of the oscillator need makes a point with the oscillator no work
+  // in the cycle of the rise and the next one
+  logic [`FMP_TIMER_W-1:0] osc_need_prev;
+  logic osc_rise_prev;
+  wire osc_rise_now = osc_meas_need > osc_need_prev;
+  wire osc_stale = point_model[1] && (osc_rise_now || osc_rise_prev);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      osc_need_prev <= '1;
+      osc_rise_prev <= 1'b0;
+    end else begin
+      osc_need_prev <= osc_meas_need;
+      osc_rise_prev <= osc_rise_now;
+    end
+  end
+
   // ctrlupd fit against the room of this cycle, so that a commit of
   // T_CTRLUPD.MAX just before a request is seen by its claim
   assign work_model = ((|lane_dirty) && int'(ctrlupd_room) >= CODE_NEED)
-      || ((|(point_ready & need_ok_model)) && int'(ctrlupd_room) >= sum_model);
+      || ((|(point_ready & need_ok_model)) && !osc_stale && int'(ctrlupd_room) >= sum_model);
 
   // whole due point: the first measurement of a window starts only when the
   // sum of the due point fits the remaining window, and each tracker of the
