@@ -299,7 +299,7 @@ Low-voltage set points
 Planted faults
 --------------
 
-* Eight planted faults survive (M21, M33, M38, M42, M45, M50, M54, M55), and
+* Nine planted faults survive (M17, M21, M33, M38, M42, M45, M50, M54, M55), and
   each is proved equivalent to the RTL without a depth bound, so none needs a
   waiver.
 * M53 (the filter state kept when tracking is turned off) is killed by the
