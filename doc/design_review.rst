@@ -677,7 +677,11 @@ with a clean run of the test command, found the cases below.
        to a landing. Every run was simulated twice, once in ``make test`` and
        again with coverage.
      - high
-     - CI_FIX_TEXT
+     - Coverage is measured from a list of runs chosen to make and hit every
+       point that all the runs make and hit, and every run still passes in
+       ``make test``. Simulator builds use one thread, each run is held to
+       one CPU, the longest runs start first, planted faults compile once
+       and stop at their first failing run, and the proofs run side by side.
      - CI_RUN_TEXT
    * - C8
      - An acknowledged ctrlupd window that waits behind a batch still

@@ -21,6 +21,10 @@ Failing tests
 Targets and checks not run or not met
 -------------------------------------
 
+* The layouts (``make pnr``) and gate-level runs (``make gate-sim``) were
+  not repeated after the changes to the arbiter, the due-point scheduler and
+  the oscillator tracker, because a release layout runs outside CI, so their
+  figures are those of the RTL before those changes.
 * The arbiter's proof of one close per window assumes that the phyupd
   engine's last-cycle flag never falls in a window cycle and that a ctrlupd
   window never meets its cut or opens after one, because those rules follow
