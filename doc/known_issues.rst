@@ -56,10 +56,12 @@ Targets and checks not run or not met
 * Slew and capacitance limits are not checked after layout, because the
   layout checks report only slack, router faults and unrouted nets.
 * By the synthesis estimate the latest path of both builds runs from the
-  reset synchronizer to ``s_apb_prdata`` (171 ps large, 97 ps small, against
-  239 and 220 ps before the low-voltage set points). Most of the drop lies in
-  the reset buffer tree, and why synthesis built it differently was not
-  analysed.
+  reset synchronizer to ``s_apb_prdata`` (132 ps large, 139 ps small, against
+  239 and 220 ps before the low-voltage set points), because of the reset
+  buffer tree that synthesis builds, and why that tree changes from run to
+  run was not analysed. The next latest runs from the arbiter's owner
+  through the due-point scheduler's fit to its active and pending registers
+  (199 ps large, 230 ps small, 42 to 46 levels).
 * The least setup margin of the whole-block layout is on paths from the DFI
   requests and acknowledges to ``m_cmd_valid``, ``m_cmd_wrdata_valid`` and
   ``m_code_valid``, because the cut of lanes when a window is lost must be
