@@ -2649,10 +2649,18 @@ section Interface ownership, are reached where the point is hit.
 Figures
 ~~~~~~~
 
-Figures of ``make coverage`` from the coverage list: 39 runs (24 top-level
-runs and 15 unit runs) from 17 testbench builds, both builds of ``tb_top``
-among them. Every run passed in Verilator and was merged. The figures equal
-those of every run of the test lists in every file. Those came from 407 runs
+Figures of ``make coverage`` from the coverage list on commit ``4c5330e``:
+39 runs (24 top-level runs and 15 unit runs) from 17 testbench builds, both
+builds of ``tb_top`` among them. Every run passed in Verilator and was merged.
+The list was chosen on commit ``b1a3bba``, before the arbiter's window close
+and the scheduler's hold after a rise of the oscillator need, and on that
+commit its figures equalled those of every run of the test lists in every
+file. The line of ``fmp_upd_arbiter.v`` that the list does not reach is the
+default arm of the phase case (line 484). The close of an initialization
+window reopened by a set-point switch counts as reached only in reset cycles,
+while the registers still hold their random start values. No run reaches it
+after reset, and the arbiter's proof covers it. The figures of every run
+came from 407 runs
 from 38 testbench builds, on a clean clone of commit ``b1a3bba`` whose
 ``make coverage`` ran every test as ``make coverage-all`` does now. In that
 run the two runs of ``vref_hold_train_write``, a listed known failure
@@ -2669,7 +2677,7 @@ Verilator, whose random stream differs.
      - Branch points hit
    * - ``rtl/*.v``, total
      - 805 of 810 (99.4%)
-     - 1,557 of 1,565 (99.5%)
+     - 1,563 of 1,571 (99.5%)
    * - ``fmp_lp_freq.v``
      - 25 of 27 (92.6%)
      - 52 of 54 (96.3%)
@@ -2678,7 +2686,7 @@ Verilator, whose random stream differs.
      - 110 of 112 (98.2%)
    * - ``fmp_upd_arbiter.v``
      - 45 of 46 (97.8%)
-     - 96 of 97 (99.0%)
+     - 98 of 99 (99.0%)
    * - ``fmp_rdc_tracker.v``
      - 57 of 57
      - 124 of 126 (98.4%)
@@ -2686,8 +2694,8 @@ Verilator, whose random stream differs.
      - 49 of 49
      - 105 of 106 (99.1%)
    * - ``fmp_osc_tracker.v``
-     - 40 of 40
-     - 92 of 92, one more left out (section Exclusions)
+     - 39 of 39
+     - 90 of 90, one more left out (section Exclusions)
    * - cover points of the test plan
      - 80 of 81 hit, the other (``c_vref_exit_train_write``) listed in
        ``dv/coverage/exclusions.txt``
