@@ -682,7 +682,9 @@ with a clean run of the test command, found the cases below.
        ``make test``. Simulator builds use one thread, each run is held to
        one CPU, the longest runs start first, planted faults compile once
        and stop at their first failing run, and the proofs run side by side.
-     - CI_RUN_TEXT
+     - ``.ci/run`` on a clean clone: 137 CPU-minutes and 40 min wall on six
+       cores, 70 min 56 s wall with ``JOBS=2`` on two cores (README, section
+       Release)
    * - C8
      - An acknowledged ctrlupd window that waits behind a batch still
        settling from a residency, and is then cut by a frequency change, is

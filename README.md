@@ -114,16 +114,17 @@ their versions are listed in `tools/README.rst`.
 ## Release
 
 Release 1.0 was measured on commit `3db180e`, and read VREF tracking and
-low-voltage set points have been added since. The current RTL was
-synthesized (`make synth`) on commit `2f12cdc`. The whole block of both
-builds and the register block and oscillator tracker units were laid out
-(`make pnr`) and simulated at gate level (`make gate-sim`) on commit
-`8a8f1f2`, which has the same RTL. The other 24 unit layouts come from commit `f043482`, whose RTL is
-the same for those units. Later commits change only the formatting and
-names of the oscillator tracker, which the equivalence check found equal,
-and no constraint or flow setting. The test command passed on a clean clone
-of commit `d69b60b` (through `.ci/run` with an empty HOME) in 23 min 34 s.
-Every figure below comes from these runs.
+low-voltage set points have been added since. The layouts (`make pnr`) and
+gate-level runs (`make gate-sim`) come from commit `8a8f1f2` for the whole
+block of both builds and the register block and oscillator tracker units,
+and from commit `f043482` for the other 24 units. The arbiter, its due-point
+scheduler and the oscillator tracker have changed since. That RTL was
+synthesized (`make synth`) on commit `4be5872` but not laid out again. The
+test command passed on clean clones of commit `4c5330e` through `.ci/run`
+with an empty HOME: on six cores (`taskset -c 2-7`) in 40 min 4 s wall time with
+137 CPU-minutes (user plus system), and with `JOBS=2` on two cores
+(`taskset -c 0,1`) in 70 min 56 s wall time with 126 CPU-minutes. Every other
+figure below comes from these runs.
 
 ## Measured results
 
@@ -159,7 +160,7 @@ measured it.
 | gate-level simulation | netlist passes one top-level test, and leaves reset from unknown state with every control output known | both builds pass `upd_latency_stress` with port traces equal to the RTL run (2,075 and 1,142 lines); reset from unknown state with 8 cycles and with 1 passes; the second list, `lv_scale_commit` included, passes all 24 runs with equal traces | `make pnr` (`make gate-sim`), `upd_latency_stress.large.56`, `upd_latency_stress.small.56`; `make gate-sim GATE_LIST=dv/gate/gate_more_tests.txt` |
 | planted faults (deliberate test bugs in `mutants/mutants.tsv`) | each killed, or proved equivalent, at most two waived | 54 rows: 45 killed, 9 proved equivalent without a depth bound (M17, M21, M33, M38, M42, M45, M50, M54, M55, `mutants/equivalent.txt`), none waived; M52 to M55 drawn from the lines that the low-voltage set points changed, M51 left the table with its line | `make test` (`make mutants`) |
 | proofs | every task passes | ctrlupd, latency timers, lp_freq, phyupd, arbiter and the due-point scheduler: prove, bounded check (depth 20 to 40) and cover pass; the arbiter's one close per window proved unbounded, the scheduler's bound on the oscillator need by the bounded check to depth 20 only | `make formal` |
-| RTL coverage in Verilator, the 39 runs of the coverage list `dv/coverage/coverage_runs.txt` (24 top-level, 15 unit) | at least 90% of lines and branches, every named cover point hit | 99.4% of lines (805 of 810), 99.5% of branches (1,557 of 1,565), the same as from all 407 runs of the test lists; 80 of 81 cover points of the test plan, the other (`c_vref_exit_train_write`) listed as an exclusion with its reason; one branch of the oscillator tracker, reachable only with `OSC_INTERVAL.MIN` outside its limits, left out | `make coverage` |
+| RTL coverage in Verilator, the 39 runs of the coverage list `dv/coverage/coverage_runs.txt` (24 top-level, 15 unit) | at least 90% of lines and branches, every named cover point hit | 99.4% of lines (805 of 810), 99.5% of branches (1,563 of 1,571); 80 of 81 cover points of the test plan, the other (`c_vref_exit_train_write`) listed as an exclusion with its reason; one branch of the oscillator tracker, reachable only with `OSC_INTERVAL.MIN` outside its limits, left out | `make coverage` |
 | cells and area | | 140,098 cells, 23,883 um2 (large); 64,559 cells, 10,401 um2 (small) | `make synth` |
 
 The figures that are not targets (training, oscillator tracking, read VREF
