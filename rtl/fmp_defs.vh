@@ -36,6 +36,20 @@
 `define FMP_GROUP_RD 2'd0
 `define FMP_GROUP_WR 2'd1
 `define FMP_GROUP_BYTE 2'd2
+// command/address group: one word per channel and set point, named at every
+// internal port by the channel's rank 0 byte 0 lane and group 3
+`define FMP_GROUP_CA 2'd3
+// groups that a training program can guard: RD, WR, BYTE and CA
+`define FMP_GUARD_W 4
+
+// codes of the CA group
+`define FMP_CA_BITS 7
+`define FMP_CA_CS0 7
+`define FMP_CA_CS1 8
+
+// update units: the lanes, then one CA unit per channel
+`define FMP_MAX_UNITS 20
+`define FMP_UNIT_W 5
 
 // code slots of the BYTE group
 `define FMP_BYTE_RDQS 0
@@ -133,6 +147,9 @@
 `define FMP_SLOT_VREF_WRITE 4'd7
 `define FMP_SLOT_VREF_READ 4'd8
 `define FMP_SLOT_VREF_TRACK 4'd9
+`define FMP_SLOT_CA_ENTER 4'd10
+`define FMP_SLOT_CA_PATTERN 4'd11
+`define FMP_SLOT_CA_EXIT 4'd12
 
 // sequence requesters
 `define FMP_NUM_REQ 4
@@ -162,7 +179,7 @@
 `define FMP_IND_DATA_W 96
 
 // error status bits
-`define FMP_ERR_W 16
+`define FMP_ERR_W 18
 `define FMP_ERR_PHYUPD_TIMEOUT 0
 `define FMP_ERR_PHYMSTR_TIMEOUT 1
 `define FMP_ERR_LATENCY 2
@@ -178,6 +195,9 @@
 `define FMP_ERR_LP_PROTOCOL 12
 `define FMP_ERR_CTRLUPD 13
 `define FMP_ERR_TRAIN_WAIT 14
+`define FMP_ERR_RETRAIN 15
+`define FMP_ERR_RETRAIN_LATE 16
+`define FMP_ERR_CONFIG 17
 
 // training programs
 `define FMP_TRAIN_PROG_W 3
@@ -186,6 +206,7 @@
 `define FMP_TRAIN_READ_2D 3'd2
 `define FMP_TRAIN_WRITE_2D 3'd3
 `define FMP_TRAIN_DESKEW 3'd4
+`define FMP_TRAIN_CA 3'd5
 
 // training results store
 `define FMP_RESULT_LEFT 2'd0
@@ -284,6 +305,19 @@
 `define FMP_RESULT_PROG_LSB 8
 `define FMP_RESULT_FAIL 16
 `define FMP_RESULT_VREF_UNKNOWN 17
+`define FMP_RESULT_CA_UNKNOWN 18
+
+// command/address drift tracking and the retrain scheduler
+// filtered oscillator delay in whole taps, (F + 128) >> 8 of the Q8.8 state
+`define FMP_OSC_TAPS_W 9
+// drift of a channel from its CA reference, signed taps, saturating
+`define FMP_CA_DRIFT_W 10
+`define FMP_STRIKE_W 4
+`define FMP_BACKOFF_W 16
+`define FMP_RETRAIN_AGE_W 24
+// cycles of the phymstr handshake left out of a retrain's raise limit:
+// AGE_HARD - T_PHYMSTR_RESP - FMP_PHYMSTR_HANDSHAKE
+`define FMP_PHYMSTR_HANDSHAKE 8
 
 // ctrlupd release bound: cycles the controller has to drop dfi_ctrlupd_req,
 // counted from the first cycle with the acknowledge low
