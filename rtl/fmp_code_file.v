@@ -62,7 +62,7 @@ module fmp_code_file #(
 
     input wire [`FMP_FSP_W-1:0] guard_fsp,
     input wire [`FMP_MAX_LANES-1:0] guard_lanes,
-    input wire [`FMP_NUM_GROUPS-1:0] guard_groups,
+    input wire [`FMP_GUARD_W-1:0] guard_groups,
 
     input wire train_beat_valid,
     input wire [`FMP_LANE_W-1:0] train_beat_lane,
@@ -70,6 +70,7 @@ module fmp_code_file #(
     input wire [`FMP_GROUP_W-1:0] train_beat_data,
 
     output wire word_set_valid,
+    output wire word_set_apb,
     output wire [`FMP_LANE_W-1:0] word_set_lane,
     output wire [`FMP_GROUP_SEL_W-1:0] word_set_group,
     output wire [`FMP_FSP_W-1:0] word_set_fsp,
@@ -89,8 +90,12 @@ module fmp_code_file #(
     output wire [NUM_LANES-1:0] lane_dirty,
     output wire [NUM_LANES-1:0] lane_inflight,
     output wire [NUM_LANES-1:0] lane_served,
+    output wire [NUM_CHANNELS-1:0] ca_dirty,
+    output wire [NUM_CHANNELS-1:0] ca_inflight,
+    output wire [NUM_CHANNELS-1:0] ca_served,
 
     input wire batch_start,
+    input wire batch_lanes_only,
     input wire win_close,
     input wire win_lost,
     input wire [`FMP_BUDGET_W-1:0] win_budget,
@@ -114,6 +119,8 @@ module fmp_code_file #(
   localparam [CODE_W-1:0] CODE_MAX = `FMP_CODE_MAX;
   localparam QUEUE_DEPTH = 16;
   localparam QUEUE_PTR_W = 4;
+  // a training write that dirties its word, landed as an APB write
+  localparam [`FMP_SRC_W-1:0] SRC_TRAIN_DIRTY = 3'd5;
 
   integer k;
   integer fsp;
@@ -242,7 +249,7 @@ module fmp_code_file #(
       in_data = ind_wdata[`FMP_GROUP_W-1:0];
     end else if (train_wr_valid) begin
       // a training write that dirties its lane lands exactly as a code write from APB
-      in_source = train_wr_dirty ? `FMP_SRC_APB : `FMP_SRC_TRAIN;
+      in_source = train_wr_dirty ? SRC_TRAIN_DIRTY : `FMP_SRC_TRAIN;
       in_fsp = train_wr_fsp;
       in_lane = train_wr_lane;
       in_group = train_wr_group;
@@ -359,8 +366,7 @@ module fmp_code_file #(
   wire s1_stale = s1_delta && (!s1_current || !s1_word_valid);
 
   // guarded deltas and cancelled steps are dropped, not stale
-  wire [`FMP_NUM_GROUPS:0] s1_guard_groups = {1'b0, guard_groups};
-  wire s1_guarded = guard_lanes[s1_lane_reg] && s1_guard_groups[s1_group_reg] && (s1_fsp_reg == guard_fsp);
+  wire s1_guarded = guard_lanes[s1_lane_reg] && guard_groups[s1_group_reg] && (s1_fsp_reg == guard_fsp);
   wire s1_drop = s1_delta && (s1_cancel_reg || s1_guarded);
   wire s1_lost = s1_stale || s1_drop;
 
@@ -470,6 +476,7 @@ module fmp_code_file #(
   assign delta_busy = delta_busy_reg;
 
   assign word_set_valid = s2_valid_reg && s2_write_reg && !s2_delta_reg;
+  assign word_set_apb = (s2_source_reg == `FMP_SRC_APB);
   assign word_set_lane = s2_lane_reg;
   assign word_set_group = s2_group_reg;
   assign word_set_fsp = s2_fsp_reg;
@@ -491,6 +498,14 @@ module fmp_code_file #(
   end
 
   assign fsp_valid = fsp_valid_reg;
+
+  assign ca_dirty = {NUM_CHANNELS{1'b0}};
+  assign ca_inflight = {NUM_CHANNELS{1'b0}};
+  assign ca_served = {NUM_CHANNELS{1'b0}};
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire unused_lanes_only = batch_lanes_only;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // batch control, lane state and the code bus
   wire stream_read;

@@ -21,7 +21,7 @@ module fmp_delta_queue #(
 
     input wire [`FMP_FSP_W-1:0] guard_fsp,
     input wire [`FMP_MAX_LANES-1:0] guard_lanes,
-    input wire [`FMP_NUM_GROUPS-1:0] guard_groups,
+    input wire [`FMP_GUARD_W-1:0] guard_groups,
 
     output wire m_valid,
     input wire m_ready,
@@ -147,13 +147,11 @@ module fmp_delta_queue #(
     input [`FMP_GROUP_SEL_W-1:0] word_group;
     input [`FMP_FSP_W-1:0] fsp;
     input [`FMP_MAX_LANES-1:0] lanes;
-    input [`FMP_NUM_GROUPS:0] groups;
+    input [`FMP_GUARD_W-1:0] groups;
     begin
       guarded = lanes[word_lane] && groups[word_group] && (word_fsp == fsp);
     end
   endfunction
-
-  wire [`FMP_NUM_GROUPS:0] guard_group_select = {1'b0, guard_groups};
 
   reg [DEPTH-1:0] entry_guarded;
   reg [DEPTH-1:0] entry_cancelling;
@@ -166,14 +164,14 @@ module fmp_delta_queue #(
         entry_group_reg[i],
         guard_fsp,
         guard_lanes,
-        guard_group_select
+        guard_groups
       );
       entry_cancelling[i] = |entry_cancel_reg[i];
     end
   end
 
   wire stage_guarded = stage_delta && guarded(
-      stage_fsp_reg, stage_lane_reg, stage_group_reg, guard_fsp, guard_lanes, guard_group_select
+      stage_fsp_reg, stage_lane_reg, stage_group_reg, guard_fsp, guard_lanes, guard_groups
   );
 
   // a head with cancelled and live steps is taken twice: first its cancelled codes alone, then the

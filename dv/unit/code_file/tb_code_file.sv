@@ -14,6 +14,7 @@ module tb_code_file;
 `endif
   localparam int NumLanes = NumChannels * NumRanks * `FMP_BYTES_PER_CH;
   localparam int Groups = `FMP_NUM_GROUPS;
+  localparam int GuardGroups = `FMP_GUARD_W;
   localparam int Codes = `FMP_CODES_PER_GROUP;
   localparam int QueueEntries = 16;
   localparam int LaneBudget = Groups + `FMP_APPLY_DRAIN;
@@ -30,6 +31,8 @@ module tb_code_file;
   localparam int VrefCode = `FMP_VREF_CODE;
   localparam int SrcTrain = int'(`FMP_SRC_TRAIN);
   localparam int SrcApb = int'(`FMP_SRC_APB);
+  // a dirtying training write lands as a code write under a source of its own
+  localparam int SrcTrainDirty = 5;
   localparam int TargetPending = int'(`FMP_IND_CODE_PENDING);
   localparam int TargetActive = int'(`FMP_IND_CODE_ACTIVE);
   localparam int AllOnes = 'hffff;
@@ -161,7 +164,7 @@ module tb_code_file;
   logic train_busy;
   logic [`FMP_FSP_W-1:0] guard_fsp;
   logic [`FMP_MAX_LANES-1:0] guard_lanes;
-  logic [`FMP_NUM_GROUPS-1:0] guard_groups;
+  logic [`FMP_GUARD_W-1:0] guard_groups;
 
   fmp_train_guard #(
     .NUM_CHANNELS(NumChannels),
@@ -308,7 +311,7 @@ module tb_code_file;
   // guard model: the words that a running training program replaces
   int guard_fsp_model;
   bit [NumLanes-1:0] guard_lanes_model;
-  bit [Groups-1:0] guard_groups_model;
+  bit [GuardGroups-1:0] guard_groups_model;
 
   // training port model
   typedef struct {
@@ -423,20 +426,26 @@ module tb_code_file;
   endfunction
 
   // groups that each program's restore and result writes replace
-  function automatic bit [Groups-1:0] replaced_groups(input int program_number);
+  function automatic bit [GuardGroups-1:0] replaced_groups(input int program_number);
     case (program_number)
-      0, 1: return 3'b100;
-      2: return 3'b101;
-      3: return 3'b010;
-      4: return 3'b001;
-      default: return 3'b000;
+      0, 1: return 4'b0100;
+      2: return 4'b0101;
+      3: return 4'b0010;
+      4: return 4'b0001;
+      5: return 4'b1000;
+      default: return 4'b0000;
     endcase
   endfunction
 
+  // program 5 names each taking channel by its first lane
   function automatic bit [NumLanes-1:0] taking_lanes();
     bit [NumLanes-1:0] lanes;
+    bit [NumLanes-1:0] channel_lanes;
     for (int l = 0; l < NumLanes; l++) lanes[l] = cfg_train_lanes[l] && cfg_ch_en[l/(NumRanks*2)];
-    return lanes;
+    if (int'(cfg_train_program) != 5) return lanes;
+    channel_lanes = '0;
+    for (int l = 0; l < NumLanes; l++) if (lanes[l]) channel_lanes[l-l%(NumRanks*2)] = 1'b1;
+    return channel_lanes;
   endfunction
 
   function automatic bit training_running();
@@ -723,8 +732,7 @@ module tb_code_file;
         if (ind_mask != '1) masked_writes++;
       end else if (train_taken) begin
         stage_model = train_items[0];
-        // a dirtying training write lands as a code write
-        if (stage_model.dirty) stage_model.source = SrcApb;
+        if (stage_model.dirty) stage_model.source = SrcTrainDirty;
         stage_model_valid = 1'b1;
       end else if (rdc_taken) begin
         stage_model = rdc_items[0];
