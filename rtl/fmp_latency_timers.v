@@ -1,7 +1,8 @@
 `include "fmp_defs.vh"
 
 module fmp_latency_timers #(
-    parameter NUM_LANES = 16
+    parameter NUM_LANES = 16,
+    parameter NUM_CHANNELS = `FMP_DEFAULT_CHANNELS
 ) (
     input wire clk,
     input wire rst_n,
@@ -16,6 +17,11 @@ module fmp_latency_timers #(
     input wire [NUM_LANES-1:0] lane_served,
     output wire [NUM_LANES*`FMP_AGE_W-1:0] lane_age,
     output wire [NUM_LANES-1:0] lane_at_max,
+    input wire [NUM_CHANNELS-1:0] ca_dirty,
+    input wire [NUM_CHANNELS-1:0] ca_inflight,
+    input wire [NUM_CHANNELS-1:0] ca_served,
+    output wire [NUM_CHANNELS*`FMP_AGE_W-1:0] ca_age,
+    output wire [NUM_CHANNELS-1:0] ca_at_max,
     output wire latency_err,
     output wire [`FMP_AGE_W-1:0] worst_latency,
     input wire worst_latency_clear,
@@ -30,7 +36,8 @@ module fmp_latency_timers #(
     output wire rdc_due,
     output wire osc_due,
     output wire vref_due,
-    output wire [`FMP_AGE_W-1:0] meas_age
+    output wire [`FMP_AGE_W-1:0] meas_age,
+    output wire [`FMP_PACE_W-1:0] pace_count
 );
 
 
@@ -38,23 +45,30 @@ module fmp_latency_timers #(
   localparam [`FMP_AGE_W-1:0] AGE_ONE = {{(`FMP_AGE_W - 1) {1'b0}}, 1'b1};
   localparam [`FMP_PACE_W-1:0] PACE_ONE = {{(`FMP_PACE_W - 1) {1'b0}}, 1'b1};
 
-  // per-lane ages
-  reg [`FMP_AGE_W-1:0] age_reg[0:NUM_LANES-1];
-  reg [`FMP_AGE_W-1:0] age_next[0:NUM_LANES-1];
-  reg [`FMP_AGE_W-1:0] redirty_reg[0:NUM_LANES-1];
-  reg [`FMP_AGE_W-1:0] redirty_next[0:NUM_LANES-1];
-  reg [`FMP_AGE_W-1:0] redirty_inc[0:NUM_LANES-1];
-  reg [NUM_LANES-1:0] at_max_reg;
-  reg [NUM_LANES-1:0] at_max_next;
+  // lanes first, then one CA unit per channel
+  localparam NUM_UNITS = NUM_LANES + NUM_CHANNELS;
+
+  wire [NUM_UNITS-1:0] unit_dirty = {ca_dirty, lane_dirty};
+  wire [NUM_UNITS-1:0] unit_inflight = {ca_inflight, lane_inflight};
+  wire [NUM_UNITS-1:0] unit_served = {ca_served, lane_served};
+
+  // per-unit ages
+  reg [`FMP_AGE_W-1:0] age_reg[0:NUM_UNITS-1];
+  reg [`FMP_AGE_W-1:0] age_next[0:NUM_UNITS-1];
+  reg [`FMP_AGE_W-1:0] redirty_reg[0:NUM_UNITS-1];
+  reg [`FMP_AGE_W-1:0] redirty_next[0:NUM_UNITS-1];
+  reg [`FMP_AGE_W-1:0] redirty_inc[0:NUM_UNITS-1];
+  reg [NUM_UNITS-1:0] at_max_reg;
+  reg [NUM_UNITS-1:0] at_max_next;
   reg latency_err_reg;
 
-  wire [NUM_LANES-1:0] pending = lane_dirty | lane_inflight;
-  wire [NUM_LANES-1:0] redirty = lane_dirty & lane_inflight;
+  wire [NUM_UNITS-1:0] pending = unit_dirty | unit_inflight;
+  wire [NUM_UNITS-1:0] redirty = unit_dirty & unit_inflight;
 
   integer i;
 
   always @(*) begin
-    for (i = 0; i < NUM_LANES; i = i + 1) begin
+    for (i = 0; i < NUM_UNITS; i = i + 1) begin
       if (redirty_reg[i] == `FMP_AGE_SAT) begin
         redirty_inc[i] = redirty_reg[i];
       end else begin
@@ -62,13 +76,13 @@ module fmp_latency_timers #(
       end
       redirty_next[i] = redirty[i] ? redirty_inc[i] : AGE_ZERO;
 
-      // the served pulse may follow the fall of lane_inflight by a cycle,
-      // so a change that landed behind the stream is aged from the
+      // the served pulse may follow the fall of the in-flight bit by a
+      // cycle, so a change that landed behind the stream is aged from the
       // redirty counter of the cycle before
       if (!pending[i]) begin
         age_next[i] = AGE_ZERO;
-      end else if (lane_served[i]) begin
-        age_next[i] = lane_dirty[i] ? redirty_inc[i] : AGE_ZERO;
+      end else if (unit_served[i]) begin
+        age_next[i] = unit_dirty[i] ? redirty_inc[i] : AGE_ZERO;
       end else if (age_reg[i] == `FMP_AGE_SAT) begin
         age_next[i] = age_reg[i];
       end else begin
@@ -81,14 +95,14 @@ module fmp_latency_timers #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (i = 0; i < NUM_LANES; i = i + 1) begin
+      for (i = 0; i < NUM_UNITS; i = i + 1) begin
         age_reg[i] <= AGE_ZERO;
         redirty_reg[i] <= AGE_ZERO;
       end
-      at_max_reg <= {NUM_LANES{1'b0}};
+      at_max_reg <= {NUM_UNITS{1'b0}};
       latency_err_reg <= 1'b0;
     end else begin
-      for (i = 0; i < NUM_LANES; i = i + 1) begin
+      for (i = 0; i < NUM_UNITS; i = i + 1) begin
         age_reg[i] <= age_next[i];
         redirty_reg[i] <= redirty_next[i];
       end
@@ -97,17 +111,21 @@ module fmp_latency_timers #(
     end
   end
 
-  genvar lane;
+  genvar unit;
   generate
-    for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_age_out
-      assign lane_age[lane*`FMP_AGE_W+:`FMP_AGE_W] = age_reg[lane];
+    for (unit = 0; unit < NUM_LANES; unit = unit + 1) begin : g_age_out
+      assign lane_age[unit*`FMP_AGE_W+:`FMP_AGE_W] = age_reg[unit];
+    end
+    for (unit = 0; unit < NUM_CHANNELS; unit = unit + 1) begin : g_ca_age_out
+      assign ca_age[unit*`FMP_AGE_W+:`FMP_AGE_W] = age_reg[NUM_LANES+unit];
     end
   endgenerate
 
-  assign lane_at_max = at_max_reg;
+  assign lane_at_max = at_max_reg[NUM_LANES-1:0];
+  assign ca_at_max   = at_max_reg[NUM_UNITS-1:NUM_LANES];
   assign latency_err = latency_err_reg;
 
-  // worst served latency; the stream serves at most one lane per cycle,
+  // worst served latency; the stream serves at most one unit per cycle,
   // so the served age is an or of the masked ages
   reg [`FMP_AGE_W-1:0] served_age;
   reg [`FMP_AGE_W-1:0] served_age_reg;
@@ -115,8 +133,8 @@ module fmp_latency_timers #(
 
   always @(*) begin
     served_age = AGE_ZERO;
-    for (i = 0; i < NUM_LANES; i = i + 1) begin
-      served_age = served_age | (lane_served[i] ? age_reg[i] : AGE_ZERO);
+    for (i = 0; i < NUM_UNITS; i = i + 1) begin
+      served_age = served_age | (unit_served[i] ? age_reg[i] : AGE_ZERO);
     end
   end
 
@@ -225,9 +243,10 @@ module fmp_latency_timers #(
     end
   end
 
-  assign rdc_due  = rdc_due_reg;
-  assign osc_due  = osc_due_reg;
+  assign rdc_due = rdc_due_reg;
+  assign osc_due = osc_due_reg;
   assign vref_due = vref_due_reg;
   assign meas_age = meas_age_reg;
+  assign pace_count = pace_reg;
 
 endmodule

@@ -64,6 +64,8 @@ module fmp_lp_freq #(
     input wire [NUM_LANES-1:0] lane_dirty,
     input wire [NUM_LANES-1:0] lane_inflight,
     input wire [NUM_LANES-1:0] lane_served,
+    input wire ca_dirty_any,
+    input wire ca_inflight_any,
     input wire apply_busy,
     input wire delta_busy,
     input wire delta_resp_valid,
@@ -117,8 +119,8 @@ module fmp_lp_freq #(
 
   wire lp_grant = (owner == `FMP_OWNER_LOWPOWER);
   wire freq_grant = (owner == `FMP_OWNER_FREQ);
-  wire stream_idle = ~apply_busy & ~(|lane_inflight);
-  wire stream_done = stream_idle & ~(|lane_dirty);
+  wire stream_idle = ~apply_busy & ~(|lane_inflight) & ~ca_inflight_any;
+  wire stream_done = stream_idle & ~(|lane_dirty) & ~ca_dirty_any;
   wire drains_idle = ~rdc_drain_busy & ~osc_drain_busy & ~vref_drain_busy & ~train_drain_busy;
 
   // frequency states
@@ -133,12 +135,16 @@ module fmp_lp_freq #(
   wire lp_eligible;
   wire lp_tail_ok;
 
+  // a CA unit is never served in a residency, so a dirty one refuses low
+  // power as the hard age does
+  wire lp_refused = hard_age | ca_dirty_any;
+
   fmp_lp_admit u_admit (
       .clk(clk),
       .rst_n(rst_n),
       .owner(owner),
       .ctrlupd_claim(ctrlupd_claim),
-      .hard_age(hard_age),
+      .hard_age(lp_refused),
       .freq_quiet(freq_quiet),
       .dfi_init_start(dfi_init_start),
       .dfi_ctrlupd_req(dfi_ctrlupd_req),

@@ -2,7 +2,8 @@
 
 module fmp_upd_arbiter #(
     parameter NUM_LANES = 16,
-    parameter NUM_RANKS = 2
+    parameter NUM_RANKS = 2,
+    parameter NUM_CHANNELS = `FMP_DEFAULT_CHANNELS
 ) (
     input wire clk,
     input wire rst_n,
@@ -15,6 +16,7 @@ module fmp_upd_arbiter #(
     input wire [`FMP_TIMER_W-1:0] cfg_tphyupd_resp,
     input wire [4*`FMP_TIMER_W-1:0] cfg_tphyupd_window,
     input wire [`FMP_TIMER_W-1:0] cfg_retry_gap,
+    input wire [`FMP_TIMER_W-1:0] cfg_tphymstr_resp,
     input wire cfg_phymstr_esc_en,
     input wire cfg_refresh_align_en,
     input wire [`FMP_SEQ_LEN_W-1:0] cfg_rdc_len,
@@ -24,6 +26,10 @@ module fmp_upd_arbiter #(
     input wire [NUM_LANES-1:0] lane_inflight,
     input wire [NUM_LANES*`FMP_AGE_W-1:0] lane_age,
     input wire [NUM_LANES-1:0] lane_at_max,
+    input wire [NUM_CHANNELS-1:0] ca_dirty,
+    input wire [NUM_CHANNELS-1:0] ca_inflight,
+    input wire [NUM_CHANNELS*`FMP_AGE_W-1:0] ca_age,
+    input wire [NUM_CHANNELS-1:0] ca_at_max,
     input wire rdc_due,
     input wire osc_due,
     input wire vref_due,
@@ -51,6 +57,7 @@ module fmp_upd_arbiter #(
     input wire vref_seq_ok,
     input wire vref_seq_refused,
     input wire train_req,
+    input wire retrain_active,
     output wire train_go,
     input wire train_end,
 
@@ -113,6 +120,7 @@ module fmp_upd_arbiter #(
   localparam SETTLE_W = 3;
   localparam [SETTLE_W-1:0] BATCH_SETTLE = 3'd7;
   localparam LANE_COST = 3 + `FMP_APPLY_DRAIN;
+  localparam CA_COST = 1 + `FMP_APPLY_DRAIN;
 
   localparam [`FMP_BUDGET_W:0] BUDGET_TAKE = `FMP_RELEASE_MARGIN + BUDGET_LAG;
 
@@ -186,7 +194,8 @@ module fmp_upd_arbiter #(
   wire esc_wanted;
 
   fmp_upd_policy #(
-      .NUM_LANES(NUM_LANES)
+      .NUM_LANES(NUM_LANES),
+      .NUM_CHANNELS(NUM_CHANNELS)
   ) u_policy (
       .clk(clk),
       .rst_n(rst_n),
@@ -197,12 +206,17 @@ module fmp_upd_arbiter #(
       .cfg_tphyupd_resp(cfg_tphyupd_resp),
       .cfg_tphyupd_window(cfg_tphyupd_window),
       .cfg_retry_gap(cfg_retry_gap),
+      .cfg_tphymstr_resp(cfg_tphymstr_resp),
       .cfg_phymstr_esc_en(cfg_phymstr_esc_en),
       .cfg_refresh_align_en(cfg_refresh_align_en),
       .lane_dirty(lane_dirty),
       .lane_inflight(lane_inflight),
       .lane_age(lane_age),
       .lane_at_max(lane_at_max),
+      .ca_dirty(ca_dirty),
+      .ca_inflight(ca_inflight),
+      .ca_age(ca_age),
+      .ca_at_max(ca_at_max),
       .rdc_due(rdc_due),
       .osc_due(osc_due),
       .vref_due(vref_due),
@@ -214,6 +228,7 @@ module fmp_upd_arbiter #(
       .need_sum(need_sum),
       .need_valid(need_valid),
       .train_due(train_due),
+      .retrain_active(retrain_active),
       .upd_ready(upd_ready),
       .mstr_ready(mstr_ready),
       .phy_free(phy_free),
@@ -235,8 +250,16 @@ module fmp_upd_arbiter #(
 
   wire owner_phy = (owner_reg == `FMP_OWNER_PHYUPD) || (owner_reg == `FMP_OWNER_PHYMSTR);
   wire owner_lowpower = (owner_reg == `FMP_OWNER_LOWPOWER);
-  wire apply_idle = ~apply_busy & ~(|lane_inflight) & (settle_reg == {SETTLE_W{1'b0}});
+  wire units_inflight = (|lane_inflight) | (|ca_inflight);
+  wire apply_idle = ~apply_busy & ~units_inflight & (settle_reg == {SETTLE_W{1'b0}});
   wire budget_short = (budget_reg < LANE_COST);
+  // once no lane is left in the batch, its CA units still fit a budget too
+  // short for a lane
+  wire batch_short = (budget_reg < CA_COST) | (budget_short & ((|lane_inflight) | ~(|ca_inflight)));
+
+  // a residency batch takes lanes only, so CA units count there for no batch
+  wire batch_dirty = (|lane_dirty) | (|ca_dirty);
+  wire loop_dirty = (|lane_dirty) | ((owner_reg == `FMP_OWNER_FREQ) & (|ca_dirty));
 
   // initialization with no frequency change, where measurements also run
   wire init_only = (owner_reg == `FMP_OWNER_FREQ) & init_window & ~freq_claim;
@@ -253,7 +276,7 @@ module fmp_upd_arbiter #(
   // the grant
   wire ctrlupd_cut = owner_ctrlupd & ctrlupd_lost;
   wire abort_release = ((abort & ~train_phase & (phase_reg != PHASE_WAIT)) | ctrlupd_cut)
-      & ~(|lane_inflight) & ((phase_reg != PHASE_BATCH) | closed_reg);
+      & ~units_inflight & ((phase_reg != PHASE_BATCH) | closed_reg);
 
   reg win_open;
   reg handshake_idle;
@@ -405,7 +428,7 @@ module fmp_upd_arbiter #(
 
       PHASE_BATCH: begin
         if (win_fell || (abort && !closed_reg)
-            || (settle_reg == {SETTLE_W{1'b0}} && budget_short && !closed_reg && !apply_idle)) begin
+            || (settle_reg == {SETTLE_W{1'b0}} && batch_short && !closed_reg && !apply_idle)) begin
           close_now   = 1'b1;
           closed_next = 1'b1;
           short_next  = 1'b1;
@@ -463,7 +486,7 @@ module fmp_upd_arbiter #(
         if (win_open) begin
           opened_next = 1'b1;
           closed_next = 1'b0;
-          if ((|lane_dirty) && apply_idle && (owner_reg == `FMP_OWNER_FREQ || !budget_short)) begin
+          if (loop_dirty && apply_idle && (owner_reg == `FMP_OWNER_FREQ || !budget_short)) begin
             batch_now = 1'b1;
           end else if (init_only && apply_idle && train_due) begin
             phase_next = PHASE_TRAIN;
@@ -489,7 +512,7 @@ module fmp_upd_arbiter #(
 
     // window work: code batch, training, measurements, then release
     if (work_start) begin
-      if (carry_codes_reg && (|lane_dirty) && !abort) begin
+      if (carry_codes_reg && batch_dirty && !abort) begin
         batch_now  = 1'b1;
         phase_next = PHASE_BATCH;
       end else begin

@@ -1,7 +1,8 @@
 `include "fmp_defs.vh"
 
 module fmp_upd_policy #(
-    parameter NUM_LANES = 16
+    parameter NUM_LANES = 16,
+    parameter NUM_CHANNELS = `FMP_DEFAULT_CHANNELS
 ) (
     input wire clk,
     input wire rst_n,
@@ -13,6 +14,7 @@ module fmp_upd_policy #(
     input wire [`FMP_TIMER_W-1:0] cfg_tphyupd_resp,
     input wire [4*`FMP_TIMER_W-1:0] cfg_tphyupd_window,
     input wire [`FMP_TIMER_W-1:0] cfg_retry_gap,
+    input wire [`FMP_TIMER_W-1:0] cfg_tphymstr_resp,
     input wire cfg_phymstr_esc_en,
     input wire cfg_refresh_align_en,
 
@@ -20,6 +22,10 @@ module fmp_upd_policy #(
     input wire [NUM_LANES-1:0] lane_inflight,
     input wire [NUM_LANES*`FMP_AGE_W-1:0] lane_age,
     input wire [NUM_LANES-1:0] lane_at_max,
+    input wire [NUM_CHANNELS-1:0] ca_dirty,
+    input wire [NUM_CHANNELS-1:0] ca_inflight,
+    input wire [NUM_CHANNELS*`FMP_AGE_W-1:0] ca_age,
+    input wire [NUM_CHANNELS-1:0] ca_at_max,
     input wire rdc_due,
     input wire osc_due,
     input wire vref_due,
@@ -32,6 +38,7 @@ module fmp_upd_policy #(
     input wire [`FMP_TIMER_W+2:0] need_sum,
     input wire need_valid,
     input wire train_due,
+    input wire retrain_active,
     input wire upd_ready,
     input wire mstr_ready,
     input wire phy_free,
@@ -60,6 +67,12 @@ module fmp_upd_policy #(
   // decision
   localparam SUM_W = `FMP_TIMER_W + 3;
   localparam [SUM_W-1:0] CODE_NEED = LANE_COST + `FMP_RELEASE_MARGIN + `FMP_CTRLUPD_BATCH_LAG;
+  localparam CA_COST = 1 + `FMP_APPLY_DRAIN;
+  localparam [SUM_W-1:0] CA_NEED = CA_COST + `FMP_RELEASE_MARGIN + `FMP_CTRLUPD_BATCH_LAG;
+
+  // retrain limit, AGE_HARD - T_PHYMSTR_RESP - FMP_PHYMSTR_HANDSHAKE, taken
+  // in by the flag lag as the measurement limit is
+  localparam [LIMIT_W-1:0] RETRAIN_FIXED = `FMP_PHYMSTR_HANDSHAKE + AGE_PIPE_LAG;
 
   function [`FMP_AGE_W-1:0] age_max;
     input [`FMP_AGE_W-1:0] first;
@@ -71,6 +84,8 @@ module fmp_upd_policy #(
 
   // oldest pending age, stage 1: groups of four lanes
   wire [NUM_LANES-1:0] pending = lane_dirty | lane_inflight;
+  wire [NUM_CHANNELS-1:0] ca_pending = ca_dirty | ca_inflight;
+  wire any_pending_now = (|pending) | (|ca_pending);
   reg [4*GROUPS-1:0] pending_pad;
   reg [4*GROUPS*`FMP_AGE_W-1:0] age_pad;
   reg [`FMP_AGE_W-1:0] masked_age[0:4*GROUPS-1];
@@ -163,28 +178,98 @@ module fmp_upd_policy #(
     end
   end
 
+  reg [LIMIT_W-1:0] retrain_sum_reg;
+  reg [`FMP_AGE_W-1:0] retrain_limit_reg;
+  reg retrain_none_reg;
+  wire [LIMIT_W-1:0] retrain_diff = {{(LIMIT_W - `FMP_AGE_W) {1'b0}}, cfg_age_hard} - retrain_sum_reg;
+
+  // a limit at or below zero admits no pending unit at all
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retrain_sum_reg   <= {LIMIT_W{1'b0}};
+      retrain_limit_reg <= AGE_ZERO;
+      retrain_none_reg  <= 1'b1;
+    end else begin
+      retrain_sum_reg   <= {3'b000, cfg_tphymstr_resp} + RETRAIN_FIXED;
+      retrain_limit_reg <= retrain_diff[`FMP_AGE_W-1:0];
+      retrain_none_reg  <= retrain_diff[LIMIT_W-1] || (retrain_diff == {LIMIT_W{1'b0}});
+    end
+  end
+
+  // CA units: per-unit threshold flags, then their reduction, so that they
+  // join the lane flags in stage 3 with the same lag
+  reg [NUM_CHANNELS-1:0] ca_soft_reg;
+  reg [NUM_CHANNELS-1:0] ca_hard_reg;
+  reg [NUM_CHANNELS-1:0] ca_room_reg;
+  reg [NUM_CHANNELS-1:0] ca_retrain_reg;
+  reg ca_soft_any_reg;
+  reg ca_hard_any_reg;
+  reg ca_room_all_reg;
+  reg ca_retrain_all_reg;
+  reg [NUM_CHANNELS-1:0] ca_soft_next;
+  reg [NUM_CHANNELS-1:0] ca_hard_next;
+  reg [NUM_CHANNELS-1:0] ca_room_next;
+  reg [NUM_CHANNELS-1:0] ca_retrain_next;
+  reg [`FMP_AGE_W-1:0] unit_age;
+  integer c;
+
+  always @(*) begin
+    for (c = 0; c < NUM_CHANNELS; c = c + 1) begin
+      unit_age = ca_age[c*`FMP_AGE_W+:`FMP_AGE_W];
+      ca_soft_next[c] = ca_pending[c] && (unit_age >= cfg_age_soft);
+      ca_hard_next[c] = ca_pending[c] && (unit_age >= cfg_age_hard);
+      ca_room_next[c] = !ca_pending[c] || (!limit_neg_reg && (unit_age < limit_reg));
+      ca_retrain_next[c] = !ca_pending[c] || (!retrain_none_reg && (unit_age < retrain_limit_reg));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ca_soft_reg <= {NUM_CHANNELS{1'b0}};
+      ca_hard_reg <= {NUM_CHANNELS{1'b0}};
+      ca_room_reg <= {NUM_CHANNELS{1'b1}};
+      ca_retrain_reg <= {NUM_CHANNELS{1'b1}};
+      ca_soft_any_reg <= 1'b0;
+      ca_hard_any_reg <= 1'b0;
+      ca_room_all_reg <= 1'b1;
+      ca_retrain_all_reg <= 1'b1;
+    end else begin
+      ca_soft_reg <= ca_soft_next;
+      ca_hard_reg <= ca_hard_next;
+      ca_room_reg <= ca_room_next;
+      ca_retrain_reg <= ca_retrain_next;
+      ca_soft_any_reg <= |ca_soft_reg;
+      ca_hard_any_reg <= |ca_hard_reg;
+      ca_room_all_reg <= &ca_room_reg;
+      ca_retrain_all_reg <= &ca_retrain_reg;
+    end
+  end
+
   // terms of a measurement phyupd and a training phymstr that are not ages;
   // with no room at all, a lane that turned dirty after the flags sampled
   // it still blocks the measurement
   wire any_due = rdc_ready | osc_ready | vref_ready;
-  wire meas_ready = any_due & ~(limit_neg_reg & (|pending)) & upd_ready;
+  wire meas_ready = any_due & ~(limit_neg_reg & any_pending_now) & upd_ready;
   wire train_ready = train_due & mstr_ready;
-  wire hard_next = any_pending_reg && (oldest_reg >= cfg_age_hard);
+  wire hard_next = (any_pending_reg && (oldest_reg >= cfg_age_hard)) || ca_hard_any_reg;
   wire meas_hard_next = (rdc_due || osc_due || vref_due) && (meas_age >= cfg_meas_age_hard);
-  wire meas_room_next = !any_pending_reg || (!limit_neg_reg && (oldest_reg < limit_reg));
+  wire meas_room_next = (!any_pending_reg || (!limit_neg_reg && (oldest_reg < limit_reg))) && ca_room_all_reg;
+  wire retrain_ok_next = (!any_pending_reg || (!retrain_none_reg && (oldest_reg < retrain_limit_reg)))
+      && ca_retrain_all_reg;
   wire meas_hold_next = meas_hard_next && meas_room_next && meas_ready;
 
   // stage 3: registered threshold flags. A measurement or training request
   // rises only while its own flag is set, so low power, refused on the OR of
   // the flags, is never acknowledged in a cycle that raises one. The OR has a
   // flop of its own to keep the low-power decision shallow.
-  reg  soft_flag_reg;
-  reg  hard_flag_reg;
-  reg  meas_hold_reg;
-  reg  train_hold_reg;
-  reg  hard_age_reg;
-  reg  at_max_reg;
-  reg  refresh_reg;
+  reg soft_flag_reg;
+  reg hard_flag_reg;
+  reg meas_hold_reg;
+  reg train_hold_reg;
+  reg hard_age_reg;
+  reg at_max_reg;
+  reg refresh_reg;
+  reg retrain_age_ok_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -195,28 +280,39 @@ module fmp_upd_policy #(
       hard_age_reg <= 1'b0;
       at_max_reg <= 1'b0;
       refresh_reg <= 1'b0;
+      retrain_age_ok_reg <= 1'b0;
     end else begin
-      soft_flag_reg <= any_pending_reg && (oldest_reg >= cfg_age_soft);
+      soft_flag_reg <= (any_pending_reg && (oldest_reg >= cfg_age_soft)) || ca_soft_any_reg;
       hard_flag_reg <= hard_next;
       meas_hold_reg <= meas_hold_next;
       train_hold_reg <= train_ready;
       hard_age_reg <= hard_next || meas_hold_next || train_ready;
-      at_max_reg <= cfg_phymstr_esc_en && (|lane_at_max);
+      at_max_reg <= cfg_phymstr_esc_en && ((|lane_at_max) || (|ca_at_max));
       refresh_reg <= cfg_refresh_align_en && refresh_seen;
+      retrain_age_ok_reg <= retrain_ok_next;
     end
   end
 
+  // A retrain raises its phymstr only below the retrain limit. With no
+  // limit left, a unit that turned dirty after the flags sampled it still
+  // holds the raise off.
+  wire retrain_ok = ~retrain_active | (retrain_age_ok_reg & ~(retrain_none_reg & any_pending_now));
+
+  // a dirty CA unit is never served in a residency, so it raises the code
+  // batch at once
+  wire ca_dirty_any = |ca_dirty;
+
   // requests wanted
-  assign code_wanted = (hard_flag_reg | (refresh_reg & soft_flag_reg)) & upd_ready & phy_free;
+  assign code_wanted = (hard_flag_reg | ca_dirty_any | (refresh_reg & soft_flag_reg)) & upd_ready & phy_free;
   assign meas_wanted = meas_hold_reg & meas_ready & phy_free;
-  assign esc_wanted  = (at_max_reg | (train_hold_reg & train_due)) & mstr_ready & phy_free;
+  assign esc_wanted  = (at_max_reg | (train_hold_reg & train_due & retrain_ok)) & mstr_ready & phy_free;
 
   // ctrlupd fit: the room of a window acknowledged for a claim made now
   // against the code batch or the whole due point. The room is compared in
   // the cycle of the claim, so that a T_CTRLUPD.MAX committed in the cycle
   // before the request rises is already taken into account.
   wire [SUM_W-1:0] room_ext = {3'b000, ctrlupd_room};
-  wire code_fits = (|lane_dirty) & (room_ext >= CODE_NEED);
+  wire code_fits = ((|lane_dirty) & (room_ext >= CODE_NEED)) | (ca_dirty_any & (room_ext >= CA_NEED));
   wire point_fits = need_valid & (room_ext >= need_sum);
 
   assign ctrlupd_work = code_fits | point_fits;
