@@ -20,6 +20,11 @@ module fmp_train_seq #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [`FMP_NUM_SLOTS*`FMP_SEQ_LEN_W-1:0] cfg_slot_len,
     input wire train_start,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire train_relative,
+    input wire [7:0] cfg_ca_span,
+    input wire [3:0] cfg_ca_step,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [`FMP_FSP_W-1:0] cur_fsp,
     input wire init_window,
     input wire init_start,
@@ -30,6 +35,7 @@ module fmp_train_seq #(
     input wire [`FMP_BUDGET_W-1:0] win_budget,
     output wire train_end,
     output wire train_busy,
+    output wire train_clean,
     output wire train_drain_busy,
     output wire train_wake,
 
@@ -460,6 +466,7 @@ module fmp_train_seq #(
 
   // ports
   assign train_busy = busy;
+  assign train_clean = 1'b0;
   assign train_drain_busy = s1_valid | beat_valid | wr_valid | result_valid | seq_pending | rd_valid |
       train_end | err_train | eval_busy | results_busy | results_wanted;
   assign train_wake = train_start | results_wanted;
