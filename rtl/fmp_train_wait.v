@@ -51,6 +51,17 @@ module fmp_train_wait #(
     end
   end
 
+  // the CA program reads one word per channel with any lane selected
+  integer channel;
+  reg [5:0] channel_count;
+  always @(*) begin
+    channel_count = 6'd0;
+    for (channel = 0; channel < NUM_CHANNELS; channel = channel + 1) begin
+      channel_count = channel_count + {5'd0, cfg_ch_en[channel] &
+          (|cfg_train_lanes[channel*LANES_PER_CH+:LANES_PER_CH])};
+    end
+  end
+
   reg start_seen_reg;
   reg [5:0] lane_count_reg;
   reg two_reads_reg;
@@ -65,7 +76,7 @@ module fmp_train_wait #(
     end else begin
       start_seen_reg <= train_start;
       if (train_start) begin
-        lane_count_reg <= lane_count;
+        lane_count_reg <= (cfg_train_program == `FMP_TRAIN_CA) ? channel_count : lane_count;
         two_reads_reg  <= (cfg_train_program == `FMP_TRAIN_READ_2D);
       end
 

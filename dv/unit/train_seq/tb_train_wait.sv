@@ -94,6 +94,13 @@ module tb_train_wait;
     lanes = 0;
     for (int l = 0; l < NUM_LANES; l++) if (cfg_train_lanes[l] && cfg_ch_en[l/(2*NUM_RANKS)]) lanes++;
     reads = cfg_train_program == 2 ? 2 * lanes : lanes;
+
+    // program 5 reads one CA word per enabled channel with a lane selected
+    if (cfg_train_program == 5) begin
+      reads = 0;
+      for (int c = 0; c < NUM_CHANNELS; c++)
+        if (cfg_ch_en[c] && cfg_train_lanes[c*2*NUM_RANKS+:2*NUM_RANKS] != 0) reads++;
+    end
     code_window = int'(cfg_tphyupd_window[cfg_phyupd_code_type*TW+:TW]);
     meas_window = int'(cfg_tphyupd_window[cfg_phyupd_meas_type*TW+:TW]);
     window_max = code_window > meas_window ? code_window : meas_window;
@@ -108,7 +115,7 @@ module tb_train_wait;
   task automatic draw_config(bit wide);
     cfg_ch_en = NUM_CHANNELS'($urandom);
     if (cfg_ch_en == 0) cfg_ch_en[0] = 1'b1;
-    cfg_train_program = 3'($urandom_range(4, 0));
+    cfg_train_program = 3'($urandom_range(5, 0));
     cfg_train_lanes = 16'($urandom);
     if ($urandom_range(3, 0) == 0) cfg_train_lanes = 16'hffff;
     cfg_retry_gap = TW'(timer(wide));
