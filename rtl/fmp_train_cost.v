@@ -15,6 +15,10 @@ module fmp_train_cost #(
     input wire vref_beat,
     input wire vref_dram,
     input wire restore_two,
+    input wire ca,
+    input wire relative,
+    input wire [7:0] ca_span,
+    input wire [3:0] ca_step,
     input wire [`FMP_NUM_SLOTS*`FMP_SEQ_LEN_W-1:0] cfg_slot_len,
 
     output wire slot_zero,
@@ -42,9 +46,12 @@ module fmp_train_cost #(
   wire [LW-1:0] sweep_len = cfg_slot_len[slot*LW+:LW];
   wire [LW-1:0] vref_write_len = cfg_slot_len[`FMP_SLOT_VREF_WRITE*LW+:LW];
   wire [LW-1:0] vref_read_len = cfg_slot_len[`FMP_SLOT_VREF_READ*LW+:LW];
+  wire [LW-1:0] enter_len = cfg_slot_len[`FMP_SLOT_CA_ENTER*LW+:LW];
+  wire [LW-1:0] exit_len = cfg_slot_len[`FMP_SLOT_CA_EXIT*LW+:LW];
 
   assign slot_zero = (sweep_len == {LW{1'b0}}) |
-      (vref_dram & ((vref_write_len == {LW{1'b0}}) | (vref_read_len == {LW{1'b0}})));
+      (vref_dram & ((vref_write_len == {LW{1'b0}}) | (vref_read_len == {LW{1'b0}}))) |
+      (ca & ((enter_len == {LW{1'b0}}) | (exit_len == {LW{1'b0}})));
 
   // steps of one cost term
   localparam PHASE_W = 2;
@@ -75,6 +82,7 @@ module fmp_train_cost #(
   reg [CW-1:0] vref_rem_reg;
   reg [CW-1:0] delay_quot_reg;
   reg [CW-1:0] vref_quot_reg;
+  reg relative_reg;
 
   wire [CW-1:0] range_start = range[7:0];
   wire [CW-1:0] range_stop = range[15:8];
@@ -100,7 +108,12 @@ module fmp_train_cost #(
   reg [AW-1:0] sum_reg;
   reg add_product;
 
-  wire [8:0] delay_count = {1'b0, delay_quot_reg} + 1'b1;
+  // a relative sweep has floor(2 * SPAN / STEP) + 1 points, from the quotient and remainder of
+  // SPAN / STEP
+  wire [CW:0] twice_rem = {delay_rem_reg, 1'b0};
+  wire [8:0] relative_count = {delay_quot_reg, 1'b0} +
+      {8'd0, twice_rem >= {1'b0, delay_step_reg}} + 1'b1;
+  wire [8:0] delay_count = relative_reg ? relative_count : {1'b0, delay_quot_reg} + 1'b1;
   wire [8:0] vref_count = two_d ? ({1'b0, vref_quot_reg} + 1'b1) : 9'd1;
   wire [MW-1:0] delay_count_ext = {{(MW - 9) {1'b0}}, delay_count};
   wire [MW-1:0] vref_count_ext = {{(MW - 9) {1'b0}}, vref_count};
@@ -113,7 +126,7 @@ module fmp_train_cost #(
     case (count_reg)
       3'd0: begin
         mul_a = delay_count_ext;
-        mul_b = vref_count_ext;
+        mul_b = ca ? 17'd2 : vref_count_ext;
         add_product = 1'b0;
       end
       3'd1: begin
@@ -121,14 +134,14 @@ module fmp_train_cost #(
         mul_b = points_reg;
       end
       3'd2: begin
-        mul_a = {1'b0, vref_write_len} + SEQ_EXTRA;
-        mul_b = vref_count_ext + 1'b1;
-        add_product = vref_dram;
+        mul_a = {1'b0, ca ? enter_len : vref_write_len} + SEQ_EXTRA;
+        mul_b = ca ? 17'd1 : vref_count_ext + 1'b1;
+        add_product = vref_dram | ca;
       end
       3'd3: begin
-        mul_a = {1'b0, vref_read_len} + SEQ_EXTRA;
+        mul_a = {1'b0, ca ? exit_len : vref_read_len} + SEQ_EXTRA;
         mul_b = 17'd1;
-        add_product = vref_dram;
+        add_product = vref_dram | ca;
       end
       3'd4: begin
         add_product = 1'b0;
@@ -139,7 +152,7 @@ module fmp_train_cost #(
       end
       default: begin
         mul_a = POINT_EXTRA;
-        mul_b = points_reg + vref_count_ext;
+        mul_b = points_reg + (ca ? 17'd1 : vref_count_ext);
       end
     endcase
   end
@@ -193,12 +206,18 @@ module fmp_train_cost #(
 
   always @(posedge clk) begin
     if (start) begin
-      delay_span_reg <= (range_stop >= range_start) ? range_stop - range_start : {CW{1'b0}};
-      vref_span_reg  <= (vref_stop >= vref_start) ? vref_stop - vref_start : {CW{1'b0}};
-      delay_step_reg <= range[23:16];
-      vref_step_reg  <= vref[23:16];
-      delay_rem_reg  <= {CW{1'b0}};
-      vref_rem_reg   <= {CW{1'b0}};
+      relative_reg <= relative;
+      if (relative) begin
+        delay_span_reg <= ca_span;
+        delay_step_reg <= (ca_step == 4'd0) ? 8'd1 : {4'd0, ca_step};
+      end else begin
+        delay_span_reg <= (range_stop >= range_start) ? range_stop - range_start : {CW{1'b0}};
+        delay_step_reg <= range[23:16];
+      end
+      vref_span_reg <= (vref_stop >= vref_start) ? vref_stop - vref_start : {CW{1'b0}};
+      vref_step_reg <= vref[23:16];
+      delay_rem_reg <= {CW{1'b0}};
+      vref_rem_reg  <= {CW{1'b0}};
     end else if (state_reg == STATE_DIVIDE) begin
       delay_span_reg <= {delay_span_reg[CW-2:0], 1'b0};
       vref_span_reg  <= {vref_span_reg[CW-2:0], 1'b0};

@@ -14,6 +14,8 @@ module fmp_train_ctrl #(
     input wire [`FMP_CODE_W-1:0] delay_step,
     input wire [`FMP_CODE_W-1:0] vref_start,
     input wire [`FMP_CODE_W-1:0] vref_step,
+    input wire [8:0] offset_start,
+    input wire [3:0] offset_step,
     input wire init_window,
     input wire init_start,
 
@@ -28,6 +30,7 @@ module fmp_train_ctrl #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire prog_valid,
     input wire prog_vref_dram,
+    input wire prog_ca,
     input wire [`FMP_UC_ADDR_W-1:0] prog_entry,
     input wire [`FMP_UC_ADDR_W-1:0] prog_restore,
     input wire [`FMP_UC_ADDR_W-1:0] prog_tail,
@@ -49,6 +52,7 @@ module fmp_train_ctrl #(
     input wire [`FMP_BUDGET_W-1:0] win_budget,
     output wire train_end,
     output wire train_busy,
+    output wire train_clean,
     output wire running,
 
     // sequence requests
@@ -80,6 +84,7 @@ module fmp_train_ctrl #(
 
     // evaluation datapath
     output wire [`FMP_CODE_W-1:0] point_code,
+    output wire [8:0] point_offset,
     output wire [`FMP_CODE_W-1:0] vref_value,
     output reg clear_edges,
     output reg fold,
@@ -92,6 +97,7 @@ module fmp_train_ctrl #(
     output wire lost,
     output wire [NUM_RANKS-1:0] vref_unknown,
     output wire [NUM_RANKS-1:0] vref_saved,
+    output wire ca_unknown,
 
     // errors
     output wire err_train,
@@ -118,6 +124,8 @@ module fmp_train_ctrl #(
   reg [STATE_W-1:0] state_next;
   reg busy_reg;
   reg busy_next;
+  reg clean_reg;
+  reg clean_next;
   reg req_reg;
   reg req_next;
   reg end_reg;
@@ -134,6 +142,8 @@ module fmp_train_ctrl #(
   reg rank_next;
   reg [CW-1:0] code_reg;
   reg [CW-1:0] code_next;
+  reg [8:0] offset_reg;
+  reg [8:0] offset_next;
   reg [CW-1:0] vref_reg;
   reg [CW-1:0] vref_next;
   reg [8:0] delay_left_reg;
@@ -152,6 +162,8 @@ module fmp_train_ctrl #(
   reg [NUM_RANKS-1:0] restore_ok_next;
   reg [NUM_RANKS-1:0] vref_saved_reg;
   reg [NUM_RANKS-1:0] vref_saved_next;
+  reg [NUM_RANKS-1:0] exit_ok_reg;
+  reg [NUM_RANKS-1:0] exit_ok_next;
 
   // handshakes
   reg seq_valid_reg;
@@ -264,6 +276,9 @@ module fmp_train_ctrl #(
   // the DRAM VREF of a rank is known only after its restore VREF_WRITE ended cleanly
   wire [NUM_RANKS-1:0] vref_unknown_ranks = {NUM_RANKS{prog_vref_dram}} & ~restore_ok_reg;
   wire [NUM_LANES-1:0] rank_lanes_failed;
+
+  // a CA program leaves a rank in command-bus training unless its exit ended cleanly
+  wire ca_unknown_now = prog_ca & ~(&exit_ok_reg);
   genvar lane_index;
   generate
     for (lane_index = 0; lane_index < NUM_LANES; lane_index = lane_index + 1) begin : g_rank_failed
@@ -277,6 +292,7 @@ module fmp_train_ctrl #(
   always @(*) begin
     state_next = state_reg;
     busy_next = busy_reg;
+    clean_next = clean_reg;
     req_next = req_reg;
     end_next = 1'b0;
     pc_next = pc_reg;
@@ -284,6 +300,7 @@ module fmp_train_ctrl #(
     todo_next = todo_reg;
     rank_next = rank_reg;
     code_next = code_reg;
+    offset_next = offset_reg;
     vref_next = vref_reg;
     delay_left_next = delay_left_reg;
     vref_left_next = vref_left_reg;
@@ -293,6 +310,7 @@ module fmp_train_ctrl #(
     dram_known_next = dram_known_reg;
     restore_ok_next = restore_ok_reg;
     vref_saved_next = vref_saved_reg;
+    exit_ok_next = exit_ok_reg;
     seq_valid_next = seq_valid_reg;
     seq_rank_next = seq_rank_reg;
     seq_slot_next = seq_slot_reg;
@@ -321,9 +339,11 @@ module fmp_train_ctrl #(
         if (taking == {NUM_LANES{1'b0}}) begin
           state_next = STATE_IDLE;
           busy_next  = 1'b0;
+          clean_next = 1'b0;
         end else if (!prog_valid || slot_zero) begin
           state_next = STATE_IDLE;
           busy_next = 1'b0;
+          clean_next = 1'b0;
           err_next = 1'b1;
           err_lanes_next = taking;
         end else begin
@@ -336,6 +356,7 @@ module fmp_train_ctrl #(
           dram_known_next = 1'b0;
           restore_ok_next = {NUM_RANKS{1'b0}};
           vref_saved_next = {NUM_RANKS{1'b0}};
+          exit_ok_next = {NUM_RANKS{1'b0}};
         end
       end
 
@@ -397,6 +418,7 @@ module fmp_train_ctrl #(
 
             `FMP_UOP_DSTART: begin
               code_next = delay_start;
+              offset_next = offset_start;
               delay_left_next = delay_points - 1'b1;
               clear_edges = 1'b1;
               pc_next = pc_ahead;
@@ -455,6 +477,9 @@ module fmp_train_ctrl #(
                     if (seq_ok && (op_operand == `FMP_UOPND_RESTORE)) begin
                       restore_ok_next = restore_ok_reg | rank_onehot;
                     end
+                    if (seq_ok && (op_slot == `FMP_SLOT_CA_EXIT)) begin
+                      exit_ok_next = exit_ok_reg | rank_onehot;
+                    end
                     if (seq_ok) begin
                       if ((NUM_RANKS > 1) && !rank_reg && !lost_now && !abort_now) begin
                         rank_next = 1'b1;
@@ -503,6 +528,7 @@ module fmp_train_ctrl #(
             `FMP_UOP_FOLD: begin
               fold = 1'b1;
               code_next = code_reg + delay_step;
+              offset_next = offset_reg + {5'd0, offset_step};
               enter = 1'b1;
               if (delay_left_reg != 9'd0) begin
                 delay_left_next = delay_left_reg - 1'b1;
@@ -584,8 +610,9 @@ module fmp_train_ctrl #(
               state_next = STATE_IDLE;
               busy_next = 1'b0;
               err_lanes_next = taking & ((refused_reg ? {NUM_LANES{1'b1}} : lane_failed) |
-                  rank_lanes_failed);
+                  rank_lanes_failed | {NUM_LANES{ca_unknown_now}});
               err_next = |err_lanes_next;
+              clean_next = ~refused_reg & ~aborted_reg & ~err_next;
             end
           endcase
         end
@@ -620,6 +647,7 @@ module fmp_train_ctrl #(
     if (!rst_n) begin
       state_reg <= STATE_IDLE;
       busy_reg <= 1'b0;
+      clean_reg <= 1'b0;
       req_reg <= 1'b0;
       end_reg <= 1'b0;
       pc_reg <= {AW{1'b0}};
@@ -630,6 +658,7 @@ module fmp_train_ctrl #(
       dram_known_reg <= 1'b0;
       restore_ok_reg <= {NUM_RANKS{1'b0}};
       vref_saved_reg <= {NUM_RANKS{1'b0}};
+      exit_ok_reg <= {NUM_RANKS{1'b0}};
       seq_valid_reg <= 1'b0;
       seq_shown_reg <= 1'b0;
       rd_valid_reg <= 1'b0;
@@ -639,6 +668,7 @@ module fmp_train_ctrl #(
     end else begin
       state_reg <= state_next;
       busy_reg <= busy_next;
+      clean_reg <= clean_next;
       req_reg <= req_next;
       end_reg <= end_next;
       pc_reg <= pc_next;
@@ -649,6 +679,7 @@ module fmp_train_ctrl #(
       dram_known_reg <= dram_known_next;
       restore_ok_reg <= restore_ok_next;
       vref_saved_reg <= vref_saved_next;
+      exit_ok_reg <= exit_ok_next;
       seq_valid_reg <= seq_valid_next;
       seq_shown_reg <= seq_req_valid & ~seq_req_ready & ~seq_refused;
       rd_valid_reg <= rd_valid_next;
@@ -662,6 +693,7 @@ module fmp_train_ctrl #(
     todo_reg <= todo_next;
     rank_reg <= rank_next;
     code_reg <= code_next;
+    offset_reg <= offset_next;
     vref_reg <= vref_next;
     delay_left_reg <= delay_left_next;
     vref_left_reg <= vref_left_next;
@@ -677,12 +709,15 @@ module fmp_train_ctrl #(
   assign train_req = req_reg;
   assign train_end = end_reg;
   assign train_busy = busy_reg;
+  assign train_clean = clean_reg;
   assign point_code = code_reg;
+  assign point_offset = offset_reg;
   assign vref_value = vref_reg;
   assign aborted = aborted_reg;
   assign lost = lost_reg;
   assign vref_unknown = vref_unknown_ranks;
   assign vref_saved = vref_saved_reg;
+  assign ca_unknown = ca_unknown_now;
 
   // a request first shows with train_go and is then held until its answer
   assign seq_req_valid = seq_valid_reg & (train_go | seq_shown_reg);

@@ -12,6 +12,14 @@ module fmp_train_eval #(
     input wire [NUM_LANES-1:0] taking,
     input wire abort_all,
 
+    // CA program: one word per channel at lane c * NUM_RANKS * 2, swept relative to its saved codes
+    input wire ca,
+    input wire relative,
+    input wire [8:0] point_offset,
+    input wire saved_write,
+    input wire [`FMP_LANE_W-1:0] saved_lane,
+    input wire [`FMP_GROUP_W-1:0] saved_data,
+
     // routed read returns
     input wire [NUM_CHANNELS-1:0] ret_valid,
     input wire [NUM_CHANNELS*`FMP_REQ_W-1:0] ret_req,
@@ -58,6 +66,14 @@ module fmp_train_eval #(
   localparam BEAT_W = `FMP_BEAT_W;
   localparam CH_BITS = `FMP_BYTES_PER_CH * CODES;
   localparam LANE_BITS = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
+  localparam LANES_PER_CH = NUM_RANKS * `FMP_BYTES_PER_CH;
+  localparam CA_BITS = `FMP_CA_BITS;
+  localparam [CODES-1:0] CA_MASK = (1 << CA_BITS) - 1;
+  localparam [CODES-1:0] CS_MASK = ~CA_MASK;
+
+  // with one rank the CS1 code is not trained and never fails a channel
+  localparam [CODES-1:0] CA_IDLE = (NUM_RANKS > 1) ? {CODES{1'b0}} : (1 << `FMP_CA_CS1);
+  localparam [1:0] PICK_CS = 2'd3;
 
   function [WW-1:0] min2;
     input [WW-1:0] a;
@@ -78,6 +94,7 @@ module fmp_train_eval #(
   reg [NUM_CHANNELS-1:0] c1_valid_reg;
   reg [NUM_CHANNELS-1:0] c1_rank_reg;
   reg [NUM_CHANNELS*CH_BITS-1:0] c1_miss_reg;
+  reg [NUM_CHANNELS-1:0] c1_ca_miss_reg;
   reg c1_mr_valid_reg;
   reg c1_mr_rank_reg;
   reg [CW-1:0] c1_mr_value_reg;
@@ -130,9 +147,18 @@ module fmp_train_eval #(
     end
   end
 
+  // any CA bit of byte 0 missed, for the CS of the capture's rank
+  wire [NUM_CHANNELS-1:0] ca_miss;
+  generate
+    for (ch = 0; ch < NUM_CHANNELS; ch = ch + 1) begin : g_ca_miss
+      assign ca_miss[ch] = |miss[ch*CH_BITS+:CA_BITS];
+    end
+  endgenerate
+
   always @(posedge clk) begin
     c1_rank_reg <= ret_rank;
     c1_miss_reg <= miss;
+    c1_ca_miss_reg <= ca_miss;
     c1_mr_rank_reg <= mr_rank;
     c1_mr_value_reg <= mr_value;
   end
@@ -157,13 +183,29 @@ module fmp_train_eval #(
     end
   end
 
+  // CA program: a CA bit misses on any rank, a CS code when any CA bit misses on its rank
+  reg [NUM_BITS-1:0] ca_fail_add;
+  integer ca_ch;
+  always @(*) begin
+    ca_fail_add = {NUM_BITS{1'b0}};
+    for (ca_ch = 0; ca_ch < NUM_CHANNELS; ca_ch = ca_ch + 1) begin
+      if (c1_valid_reg[ca_ch]) begin
+        ca_fail_add[ca_ch*LANES_PER_CH*CODES+:CA_BITS] = c1_miss_reg[ca_ch*CH_BITS+:CA_BITS];
+        ca_fail_add[ca_ch*LANES_PER_CH*CODES+`FMP_CA_CS0] = c1_ca_miss_reg[ca_ch] &
+            ((NUM_RANKS == 1) || !c1_rank_reg[ca_ch]);
+        ca_fail_add[ca_ch*LANES_PER_CH*CODES+`FMP_CA_CS1] = c1_ca_miss_reg[ca_ch] &
+            ((NUM_RANKS > 1) && c1_rank_reg[ca_ch]);
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       fail_reg <= {NUM_BITS{1'b0}};
     end else if (clear_edges || fold) begin
       fail_reg <= {NUM_BITS{1'b0}};
     end else begin
-      fail_reg <= fail_reg | fail_add;
+      fail_reg <= fail_reg | (ca ? ca_fail_add : fail_add);
     end
   end
 
@@ -179,7 +221,51 @@ module fmp_train_eval #(
   end
 
   // a return still in the adder counts at the fold, so the fold may follow seq_done at once
-  wire [NUM_BITS-1:0] fail_now = fail_reg | fail_add;
+  wire [NUM_BITS-1:0] fail_now = fail_reg | (ca ? ca_fail_add : fail_add);
+
+  // saved CA words, and each CA code's point value of a relative sweep
+  reg [NUM_CHANNELS*`FMP_GROUP_W-1:0] ca_base_reg;
+  reg [NUM_CHANNELS*CODES*CW-1:0] ca_point_reg;
+  reg [NUM_CHANNELS*CODES*CW-1:0] ca_point;
+  reg signed [CW+1:0] ca_sum;
+  integer ca_code;
+  integer point_bit;
+  integer point_ch;
+  integer base_ch;
+
+  always @(posedge clk) begin
+    for (base_ch = 0; base_ch < NUM_CHANNELS; base_ch = base_ch + 1) begin
+      if (saved_write && ca && ({28'd0, saved_lane} == base_ch * LANES_PER_CH)) begin
+        ca_base_reg[base_ch*`FMP_GROUP_W+:`FMP_GROUP_W] <= saved_data;
+      end
+    end
+  end
+
+  always @(*) begin
+    for (ca_code = 0; ca_code < NUM_CHANNELS * CODES; ca_code = ca_code + 1) begin
+      ca_sum = $signed({2'b00, ca_base_reg[ca_code*CW+:CW]}) +
+          $signed({point_offset[8], point_offset});
+      ca_point[ca_code*CW+:CW] = ca_sum[CW+1] ? {CW{1'b0}} : ca_sum[CW] ? {CW{1'b1}} : ca_sum[CW-1:0];
+    end
+  end
+
+  // the offset moves at the fold only, so the registered values are ready by the next one
+  always @(posedge clk) begin
+    ca_point_reg <= ca_point;
+  end
+
+  // value of each bit at the point: the sweep code, or for a relative CA sweep its own code
+  reg [NUM_BITS*CW-1:0] point_value;
+  always @(*) begin
+    for (point_bit = 0; point_bit < NUM_BITS; point_bit = point_bit + 1) begin
+      point_value[point_bit*CW+:CW] = point_code;
+    end
+    if (relative) begin
+      for (point_ch = 0; point_ch < NUM_CHANNELS; point_ch = point_ch + 1) begin
+        point_value[point_ch*LANES_PER_CH*CODES*CW+:CODES*CW] = ca_point_reg[point_ch*CODES*CW+:CODES*CW];
+      end
+    end
+  end
 
   // edges of the current VREF point
   reg [NUM_BITS-1:0] seen_reg;
@@ -191,6 +277,9 @@ module fmp_train_eval #(
     for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
       for (k = 0; k < CODES; k = k + 1) begin
         pass[lane*CODES+k] = fold_lane ? ~(|fail_now[lane*CODES+:CODES]) : ~fail_now[lane*CODES+k];
+        if (ca && CA_IDLE[k]) begin
+          pass[lane*CODES+k] = 1'b0;
+        end
       end
     end
   end
@@ -208,9 +297,9 @@ module fmp_train_eval #(
     if (fold) begin
       for (b = 0; b < NUM_BITS; b = b + 1) begin
         if (pass[b]) begin
-          right_reg[b*CW+:CW] <= point_code;
+          right_reg[b*CW+:CW] <= point_value[b*CW+:CW];
           if (!seen_reg[b]) begin
-            left_reg[b*CW+:CW] <= point_code;
+            left_reg[b*CW+:CW] <= point_value[b*CW+:CW];
           end
         end
       end
@@ -318,7 +407,16 @@ module fmp_train_eval #(
   reg [NUM_LANES-1:0] lane_take;
   reg [NUM_RANKS-1:0] rank_take;
 
-  wire take_all = first_reg | (pick_mode == `FMP_UMODE_SINGLE);
+  wire take_all = first_reg | (pick_mode == `FMP_UMODE_SINGLE) | (pick_mode == PICK_CS);
+
+  // the CS pick keeps the CA codes of the first one
+  wire [CODES-1:0] code_take = (pick_mode == PICK_CS) ? CS_MASK : {CODES{1'b1}};
+  reg [CODES*CW-1:0] code_take_wide;
+  always @(*) begin
+    for (k = 0; k < CODES; k = k + 1) begin
+      code_take_wide[k*CW+:CW] = {CW{code_take[k]}};
+    end
+  end
 
   always @(*) begin
     for (r = 0; r < NUM_RANKS; r = r + 1) begin
@@ -349,7 +447,8 @@ module fmp_train_eval #(
     end else if (stage_reg[3]) begin
       for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
         if (lane_take[lane]) begin
-          best_seen_reg[lane*CODES+:CODES] <= seen_reg[lane*CODES+:CODES];
+          best_seen_reg[lane*CODES+:CODES] <= (seen_reg[lane*CODES+:CODES] & code_take) |
+              (best_seen_reg[lane*CODES+:CODES] & ~code_take);
         end
       end
     end
@@ -359,8 +458,12 @@ module fmp_train_eval #(
     if (stage_reg[3]) begin
       for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
         if (lane_take[lane]) begin
-          best_left_reg[lane*CODES*CW+:CODES*CW] <= left_reg[lane*CODES*CW+:CODES*CW];
-          best_right_reg[lane*CODES*CW+:CODES*CW] <= right_reg[lane*CODES*CW+:CODES*CW];
+          best_left_reg[lane*CODES*CW+:CODES*CW] <=
+              (left_reg[lane*CODES*CW+:CODES*CW] & code_take_wide) |
+              (best_left_reg[lane*CODES*CW+:CODES*CW] & ~code_take_wide);
+          best_right_reg[lane*CODES*CW+:CODES*CW] <=
+              (right_reg[lane*CODES*CW+:CODES*CW] & code_take_wide) |
+              (best_right_reg[lane*CODES*CW+:CODES*CW] & ~code_take_wide);
           best_lane_min_reg[lane*WW+:WW] <= lane_min_reg[lane*WW+:WW];
           chosen_lane_reg[lane*CW+:CW] <= vref_value;
         end
@@ -380,7 +483,8 @@ module fmp_train_eval #(
   genvar lane_index;
   generate
     for (lane_index = 0; lane_index < NUM_LANES; lane_index = lane_index + 1) begin : g_failed
-      assign lane_failed[lane_index] = abort_all | ~(&best_seen_reg[lane_index*CODES+:CODES]);
+      assign lane_failed[lane_index] = abort_all |
+          ~(&(best_seen_reg[lane_index*CODES+:CODES] | (ca ? CA_IDLE : {CODES{1'b0}})));
     end
   endgenerate
 
@@ -419,7 +523,7 @@ module fmp_train_eval #(
   assign sel_right = sel_right_reg;
   assign sel_seen = sel_seen_reg;
   assign sel_vref = sel_vref_reg;
-  assign sel_failed = abort_all | ~(&sel_seen_reg);
+  assign sel_failed = abort_all | ~(&(sel_seen_reg | (ca ? CA_IDLE : {CODES{1'b0}})));
   assign dram_vref = dram_vref_reg;
 
   assign busy = (|c1_valid_reg) | c1_mr_valid_reg | (|stage_reg);

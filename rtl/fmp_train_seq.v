@@ -20,11 +20,9 @@ module fmp_train_seq #(
     /* verilator lint_on UNUSEDSIGNAL */
     input wire [`FMP_NUM_SLOTS*`FMP_SEQ_LEN_W-1:0] cfg_slot_len,
     input wire train_start,
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire train_relative,
     input wire [7:0] cfg_ca_span,
     input wire [3:0] cfg_ca_step,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [`FMP_FSP_W-1:0] cur_fsp,
     input wire init_window,
     input wire init_start,
@@ -101,6 +99,9 @@ module fmp_train_seq #(
   reg [23:0] vref_cfg_reg;
   reg [`FMP_FSP_W-1:0] fsp_reg;
   reg [4:0] lane_count_reg;
+  reg relative_reg;
+  reg [7:0] ca_span_reg;
+  reg [3:0] ca_step_reg;
 
   // taking lanes: selected, present and on an enabled channel
   wire [NUM_LANES-1:0] lane_present;
@@ -112,12 +113,27 @@ module fmp_train_seq #(
     end
   endgenerate
 
+  // the CA program takes a channel with any lane selected, named by its rank 0 byte 0 lane
+  wire start_ca = (cfg_train_program == `FMP_TRAIN_CA);
+  wire [NUM_LANES-1:0] channel_present;
+  generate
+    for (lane_index = 0; lane_index < NUM_LANES; lane_index = lane_index + 1) begin : g_channel
+      if (lane_index % LANES_PER_CH == 0) begin : g_first
+        assign channel_present[lane_index] = |lane_present[lane_index+:LANES_PER_CH];
+      end else begin : g_other
+        assign channel_present[lane_index] = 1'b0;
+      end
+    end
+  endgenerate
+
+  wire [NUM_LANES-1:0] start_taking = start_ca ? channel_present : lane_present;
+
   integer lane;
   reg [4:0] present_count;
   always @(*) begin
     present_count = 5'd0;
     for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
-      present_count = present_count + {4'd0, lane_present[lane]};
+      present_count = present_count + {4'd0, start_taking[lane]};
     end
   end
 
@@ -140,8 +156,11 @@ module fmp_train_seq #(
   always @(posedge clk) begin
     if (idle && train_start) begin
       program_reg <= cfg_train_program;
-      taking_reg <= lane_present;
+      taking_reg <= start_taking;
       lane_count_reg <= present_count;
+      relative_reg <= train_relative & start_ca;
+      ca_span_reg <= cfg_ca_span;
+      ca_step_reg <= cfg_ca_step;
       range_reg <= cfg_train_range;
       vref_cfg_reg <= cfg_train_vref;
       fsp_reg <= cur_fsp;
@@ -162,6 +181,7 @@ module fmp_train_seq #(
   wire prog_vref_beat;
   wire prog_vref_dram;
   wire prog_restore_two;
+  wire prog_ca;
   wire [`FMP_UC_ADDR_W-1:0] refuse_entry;
 
   fmp_train_ucode u_ucode (
@@ -179,6 +199,7 @@ module fmp_train_seq #(
       .prog_vref_beat(prog_vref_beat),
       .prog_vref_dram(prog_vref_dram),
       .prog_restore_two(prog_restore_two),
+      .prog_ca(prog_ca),
       .refuse_entry(refuse_entry)
   );
 
@@ -191,6 +212,7 @@ module fmp_train_seq #(
   wire [`FMP_CODES_PER_GROUP-1:0] op_mask = instr_fields[`FMP_UC_MASK_LSB+:`FMP_CODES_PER_GROUP];
   wire [1:0] op_src = instr_fields[`FMP_UC_SRC_LSB+:`FMP_UC_SRC_W];
   wire [1:0] op_mode = instr_fields[`FMP_UC_MODE_LSB+:`FMP_UC_MODE_W];
+  wire [1:0] op_operand = instr_fields[`FMP_UC_OPND_LSB+:`FMP_UC_OPND_W];
   wire op_restore = instr_fields[`FMP_UC_RESTORE];
 
   // cost of the program
@@ -215,6 +237,10 @@ module fmp_train_seq #(
       .vref_beat(prog_vref_beat),
       .vref_dram(prog_vref_dram),
       .restore_two(prog_restore_two),
+      .ca(prog_ca),
+      .relative(relative_reg),
+      .ca_span(ca_span_reg),
+      .ca_step(ca_step_reg),
       .cfg_slot_len(cfg_slot_len),
       .slot_zero(slot_zero),
       .done(cost_done),
@@ -241,6 +267,9 @@ module fmp_train_seq #(
   wire store_write;
   wire [1:0] store_word;
   wire [`FMP_CODE_W-1:0] point_code;
+  wire [8:0] point_offset;
+  wire ca_unknown;
+  wire clean;
   wire [`FMP_CODE_W-1:0] vref_value;
   wire clear_edges;
   wire fold;
@@ -268,6 +297,8 @@ module fmp_train_seq #(
       .delay_step(range_reg[23:16]),
       .vref_start(vref_cfg_reg[7:0]),
       .vref_step(vref_cfg_reg[23:16]),
+      .offset_start(-{1'b0, ca_span_reg}),
+      .offset_step((ca_step_reg == 4'd0) ? 4'd1 : ca_step_reg),
       .init_window(init_window),
       .init_start(init_start),
       .pc(pc),
@@ -276,6 +307,7 @@ module fmp_train_seq #(
       .instr_ahead(instr_ahead),
       .prog_valid(prog_valid),
       .prog_vref_dram(prog_vref_dram),
+      .prog_ca(prog_ca),
       .prog_entry(prog_entry),
       .prog_restore(prog_restore),
       .prog_tail(prog_tail),
@@ -293,6 +325,7 @@ module fmp_train_seq #(
       .win_budget(win_budget),
       .train_end(train_end),
       .train_busy(busy),
+      .train_clean(clean),
       .running(running),
       .seq_req_valid(seq_req_valid),
       .seq_pending(seq_pending),
@@ -316,6 +349,7 @@ module fmp_train_seq #(
       .store_write(store_write),
       .store_word(store_word),
       .point_code(point_code),
+      .point_offset(point_offset),
       .vref_value(vref_value),
       .clear_edges(clear_edges),
       .fold(fold),
@@ -328,6 +362,7 @@ module fmp_train_seq #(
       .lost(lost),
       .vref_unknown(vref_unknown),
       .vref_saved(vref_saved),
+      .ca_unknown(ca_unknown),
       .err_train(err_train),
       .err_lanes(err_lanes)
   );
@@ -353,6 +388,12 @@ module fmp_train_seq #(
       .cfg_ch_en(cfg_ch_en),
       .taking(taking_reg),
       .abort_all(aborted),
+      .ca(prog_ca),
+      .relative(relative_reg),
+      .point_offset(point_offset),
+      .saved_write(saved_write),
+      .saved_lane(rd_lane),
+      .saved_data(train_rd_data),
       .ret_valid(ret_valid),
       .ret_req(ret_req),
       .ret_rank(ret_rank),
@@ -401,11 +442,15 @@ module fmp_train_seq #(
       .op_mask(op_mask),
       .op_src(op_src),
       .op_mode(op_mode),
+      .op_operand(op_operand),
       .op_restore(op_restore),
       .program_select(program_reg),
       .lost(lost),
       .aborted(aborted),
       .point_code(point_code),
+      .point_offset(point_offset),
+      .relative(relative_reg),
+      .ca_unknown(ca_unknown),
       .vref_value(vref_value),
       .saved_write(saved_write),
       .saved_lane(rd_lane),
@@ -466,7 +511,7 @@ module fmp_train_seq #(
 
   // ports
   assign train_busy = busy;
-  assign train_clean = 1'b0;
+  assign train_clean = clean;
   assign train_drain_busy = s1_valid | beat_valid | wr_valid | result_valid | seq_pending | rd_valid |
       train_end | err_train | eval_busy | results_busy | results_wanted;
   assign train_wake = train_start | results_wanted;

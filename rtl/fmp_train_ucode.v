@@ -16,6 +16,7 @@ module fmp_train_ucode (
     output reg prog_vref_beat,
     output reg prog_vref_dram,
     output reg prog_restore_two,
+    output reg prog_ca,
     output wire [`FMP_UC_ADDR_W-1:0] refuse_entry
 );
 
@@ -37,12 +38,15 @@ module fmp_train_ucode (
   localparam [1:0] RD = `FMP_GROUP_RD;
   localparam [1:0] WR = `FMP_GROUP_WR;
   localparam [1:0] BY = `FMP_GROUP_BYTE;
+  localparam [1:0] CA = `FMP_GROUP_CA;
 
   localparam [8:0] ALL = 9'h1ff;
   localparam [8:0] WRLVL = 9'h001 << `FMP_BYTE_WRLVL;
   localparam [8:0] RGATE = 9'h001 << `FMP_BYTE_RGATE_FINE;
   localparam [8:0] RVREF = 9'h001 << `FMP_BYTE_RD_VREF;
   localparam [8:0] NONE = 9'h000;
+  localparam [8:0] CA_BITS = (9'h001 << `FMP_CA_BITS) - 1'b1;
+  localparam [8:0] CS_BITS = ALL & ~CA_BITS;
 
   localparam [1:0] POINT = `FMP_USRC_POINT;
   localparam [1:0] VREF = `FMP_USRC_VREF;
@@ -57,6 +61,9 @@ module fmp_train_ucode (
   localparam [1:0] M_RANK = `FMP_UMODE_RANK;
   localparam [1:0] M_SINGLE = `FMP_UMODE_SINGLE;
   localparam [1:0] M_SWEEP = `FMP_UMODE_SWEEP;
+  // pick of the chip-select codes only, and a beat with the unmasked codes at their centers
+  localparam [1:0] M_CS = 2'd3;
+  localparam [1:0] O_CENTER = 2'd1;
 
   localparam [1:0] O_ZERO = `FMP_UOPND_ZERO;
   localparam [1:0] O_VREF = `FMP_UOPND_VREF;
@@ -93,6 +100,11 @@ module fmp_train_ucode (
   localparam [AW-1:0] P4_LOOP = 7'd65;
   localparam [AW-1:0] P4_RESTORE = 7'd69;
   localparam [AW-1:0] P4_TAIL = 7'd70;
+  localparam [AW-1:0] P5 = 7'd74;
+  localparam [AW-1:0] P5_CA = 7'd79;
+  localparam [AW-1:0] P5_CS = 7'd84;
+  localparam [AW-1:0] P5_RESTORE = 7'd88;
+  localparam [AW-1:0] P5_TAIL = 7'd90;
 
   function [`FMP_UC_W-1:0] uc;
     input [3:0] op;
@@ -209,6 +221,34 @@ module fmp_train_ucode (
         7'd72: rom = uc(STORE, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
         7'd73: rom = uc(DONE, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
 
+        // CA training: CA bits swept with both CS codes kept, then both CS codes with the CA
+        // bits at their centers
+        7'd74: rom = uc(SAVE, CA, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+        7'd75: rom = uc(FIT, CA, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+        7'd76: rom = uc(PLAY, CA, NONE, POINT, `FMP_SLOT_CA_ENTER, M_NONE, O_ZERO, F_SWEEP, REFUSE);
+        7'd77: rom = uc(VSTART, CA, NONE, POINT, 4'd0, M_SINGLE, O_ZERO, F_SWEEP, REFUSE);
+        7'd78: rom = uc(DSTART, CA, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
+        7'd79: rom = uc(BEAT, CA, CA_BITS, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
+        7'd80:
+        rom = uc(PLAY, CA, NONE, POINT, `FMP_SLOT_CA_PATTERN, M_COMPARE, O_ZERO, F_SWEEP, REFUSE);
+        7'd81: rom = uc(FOLD, CA, NONE, POINT, 4'd0, M_BIT, O_ZERO, F_SWEEP, P5_CA);
+        7'd82: rom = uc(PICK, CA, NONE, POINT, 4'd0, M_SINGLE, O_ZERO, F_SWEEP, REFUSE);
+        7'd83: rom = uc(DSTART, CA, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_SWEEP, REFUSE);
+        7'd84: rom = uc(BEAT, CA, CS_BITS, POINT, 4'd0, M_NONE, O_CENTER, F_SWEEP, REFUSE);
+        7'd85:
+        rom = uc(PLAY, CA, NONE, POINT, `FMP_SLOT_CA_PATTERN, M_COMPARE, O_ZERO, F_SWEEP, REFUSE);
+        7'd86: rom = uc(FOLD, CA, NONE, POINT, 4'd0, M_BIT, O_ZERO, F_SWEEP, P5_CS);
+        7'd87: rom = uc(PICK, CA, NONE, POINT, 4'd0, M_CS, O_ZERO, F_SWEEP, REFUSE);
+        7'd88: rom = uc(BEAT, CA, ALL, CENTER, 4'd0, M_NONE, O_ZERO, F_RESTORE, REFUSE);
+        // the exits are played after the restore beat, because the DRAM takes them through the
+        // restored codes; a failed exit leaves its rank in training and moves on
+        7'd89:
+        rom = uc(PLAY, CA, NONE, POINT, `FMP_SLOT_CA_EXIT, M_NONE, O_ZERO, F_RESTORE, REFUSE);
+        7'd90: rom = uc(ENDWIN, CA, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+        7'd91: rom = uc(WRITE, CA, ALL, CENTER, 4'd0, M_NONE, O_ZERO, F_LATE, REFUSE);
+        7'd92: rom = uc(STORE, CA, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+        7'd93: rom = uc(DONE, CA, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
+
         default: rom = uc(DONE, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
       endcase
     end
@@ -224,6 +264,7 @@ module fmp_train_ucode (
     prog_vref_beat = 1'b0;
     prog_vref_dram = 1'b0;
     prog_restore_two = 1'b0;
+    prog_ca = 1'b0;
     case (prog_select)
       `FMP_TRAIN_WRLVL: begin
         prog_entry = P0;
@@ -259,6 +300,13 @@ module fmp_train_ucode (
         prog_restore = P4_RESTORE;
         prog_tail = P4_TAIL;
         prog_slot = `FMP_SLOT_TRAIN_READ;
+      end
+      `FMP_TRAIN_CA: begin
+        prog_entry = P5;
+        prog_restore = P5_RESTORE;
+        prog_tail = P5_TAIL;
+        prog_slot = `FMP_SLOT_CA_PATTERN;
+        prog_ca = 1'b1;
       end
       default: begin
         prog_valid = 1'b0;

@@ -13,11 +13,15 @@ module fmp_train_word #(
     input wire [`FMP_CODES_PER_GROUP-1:0] op_mask,
     input wire [1:0] op_src,
     input wire [1:0] op_mode,
+    input wire [1:0] op_operand,
     input wire op_restore,
     input wire [`FMP_TRAIN_PROG_W-1:0] program_select,
     input wire lost,
     input wire aborted,
     input wire [`FMP_CODE_W-1:0] point_code,
+    input wire [8:0] point_offset,
+    input wire relative,
+    input wire ca_unknown,
     input wire [`FMP_CODE_W-1:0] vref_value,
 
     // saved-word writes from the code file
@@ -74,6 +78,11 @@ module fmp_train_word #(
   localparam LW = `FMP_LANE_W;
   localparam LANE_BITS = (NUM_LANES > 1) ? $clog2(NUM_LANES) : 1;
   localparam SAVED_ADDR_W = LANE_BITS + 1;
+  localparam CA_BITS = `FMP_CA_BITS;
+  localparam [CODES-1:0] CA_IDLE = (NUM_RANKS > 1) ? {CODES{1'b0}} : (1 << `FMP_CA_CS1);
+  localparam [1:0] OPND_CENTER = 2'd1;
+
+  wire ca = (program_select == `FMP_TRAIN_CA);
 
   // lane-pipeline users
   localparam [1:0] USE_BEAT = 2'd0;
@@ -87,6 +96,7 @@ module fmp_train_word #(
   reg [CODES-1:0] s1_mask_reg;
   reg [1:0] s1_src_reg;
   reg s1_restore_reg;
+  reg s1_center_reg;
   reg beat_valid_reg;
   reg [LW-1:0] beat_lane_reg;
   reg [`FMP_GROUP_SEL_W-1:0] beat_group_reg;
@@ -123,28 +133,41 @@ module fmp_train_word #(
   );
 
   // stage 1: the saved word with the masked codes replaced
+  wire [CODES-1:0] s1_mask = s1_mask_reg & ~(ca ? CA_IDLE : {CODES{1'b0}});
+  wire ca_centered = s1_center_reg & (&sel_seen[CA_BITS-1:0]);
   reg [`FMP_GROUP_W-1:0] built_word;
   reg [CW-1:0] left_code;
   reg [CW-1:0] right_code;
+  reg [CW-1:0] center_code;
+  reg [CW-1:0] relative_code;
+  reg signed [CW+1:0] relative_sum;
   reg [CW-1:0] value;
+  reg [CW-1:0] base;
   integer k;
   always @(*) begin
     for (k = 0; k < CODES; k = k + 1) begin
-      left_code  = sel_left[k*CW+:CW];
+      left_code = sel_left[k*CW+:CW];
       right_code = sel_right[k*CW+:CW];
+      center_code = {1'b0, left_code[CW-1:1]} + {1'b0, right_code[CW-1:1]} +
+          {{(CW - 1) {1'b0}}, left_code[0] & right_code[0]};
+      relative_sum = $signed({2'b00, saved_word[k*CW+:CW]}) +
+          $signed({point_offset[8], point_offset});
+      relative_code = relative_sum[CW+1] ? {CW{1'b0}} :
+          relative_sum[CW] ? {CW{1'b1}} : relative_sum[CW-1:0];
       case (s1_src_reg)
-        `FMP_USRC_POINT: value = point_code;
+        `FMP_USRC_POINT: value = relative ? relative_code : point_code;
         `FMP_USRC_VREF: value = vref_value;
-        `FMP_USRC_CENTER:
-        value = {1'b0, left_code[CW-1:1]} + {1'b0, right_code[CW-1:1]} +
-            {{(CW - 1) {1'b0}}, left_code[0] & right_code[0]};
+        `FMP_USRC_CENTER: value = center_code;
         default: value = sel_vref;
       endcase
-      built_word[k*CW+:CW] = s1_mask_reg[k] ? value : saved_word[k*CW+:CW];
+
+      // the CS sweep carries the CA bits at their new centers when every one of them passed
+      base = (ca_centered && k < CA_BITS) ? center_code : saved_word[k*CW+:CW];
+      built_word[k*CW+:CW] = s1_mask[k] ? value : base;
     end
   end
 
-  wire use_saved = lost | (s1_restore_reg & sel_failed);
+  wire use_saved = lost | (s1_restore_reg & sel_failed) | ((s1_use_reg == USE_WRITE) & ca_unknown);
   wire [`FMP_GROUP_W-1:0] s1_word = use_saved ? saved_word : built_word;
 
   // rank of the selected lane
@@ -189,9 +212,12 @@ module fmp_train_word #(
     endcase
   end
 
-  wire result_failed = sel_failed | lane_vref_unknown;
+  wire result_failed = sel_failed | lane_vref_unknown | ca_unknown;
   wire [`FMP_GROUP_W-1:0] result_flags = {
-    {(`FMP_GROUP_W - `FMP_RESULT_VREF_UNKNOWN - 1) {1'b0}}, lane_vref_unknown, {`FMP_RESULT_VREF_UNKNOWN{1'b0}}
+    {(`FMP_GROUP_W - `FMP_RESULT_CA_UNKNOWN - 1) {1'b0}},
+    ca_unknown,
+    lane_vref_unknown,
+    {`FMP_RESULT_VREF_UNKNOWN{1'b0}}
   };
   wire [`FMP_GROUP_W-1:0] result_info = result_flags | {
     {(`FMP_GROUP_W - `FMP_RESULT_FAIL - 1) {1'b0}},
@@ -224,6 +250,7 @@ module fmp_train_word #(
       s1_mask_reg <= op_mask;
       s1_src_reg <= op_src;
       s1_restore_reg <= op_restore;
+      s1_center_reg <= (op == `FMP_UOP_BEAT) & (op_operand == OPND_CENTER);
       s1_use_reg <= (op == `FMP_UOP_BEAT) ? USE_BEAT : (op == `FMP_UOP_WRITE) ? USE_WRITE :
           USE_STORE;
     end
@@ -236,7 +263,7 @@ module fmp_train_word #(
       wr_lane_reg  <= s1_lane_reg;
       wr_group_reg <= s1_group_reg;
       wr_data_reg  <= s1_word;
-      wr_dirty_reg <= lost;
+      wr_dirty_reg <= lost | ca_unknown;
     end
     if (store_write) begin
       result_lane_reg <= s1_lane_reg;

@@ -98,6 +98,9 @@ module tb_train_seq_smoke;
       .cfg_train_lanes(cfg_train_lanes),
       .cfg_slot_len(cfg_slot_len),
       .train_start(train_start),
+      .train_relative(1'b0),
+      .cfg_ca_span(8'd4),
+      .cfg_ca_step(4'd1),
       .cur_fsp(cur_fsp),
       .init_window(init_window),
       .init_start(init_start),
@@ -106,6 +109,7 @@ module tb_train_seq_smoke;
       .win_budget(win_budget),
       .train_end(train_end),
       .train_busy(train_busy),
+      .train_clean(),
       .train_drain_busy(train_drain_busy),
       .train_wake(train_wake),
       .seq_req_valid(seq_req_valid),
@@ -845,8 +849,8 @@ module tb_train_seq_smoke;
     run_program(4, 16'hffff, 3, 1'b1, 0);
     lost_at = -1;
 
-    // program 5 is not started
-    run_program(5, 16'hffff, 4, 1'b1, 0);
+    // program 6 does not exist and is not started
+    run_program(6, 16'hffff, 4, 1'b1, 0);
 
     // a reset in the middle of a sweep
     fork
