@@ -25,7 +25,8 @@ module fmp_csr #(
     output wire irq,
 
     // commit point
-    input wire safe_point,
+    input  wire safe_point,
+    output wire commit_done,
 
     // configuration
     output wire cfg_init_done,
@@ -36,6 +37,14 @@ module fmp_csr #(
     output wire [`FMP_FSP_W-1:0] cfg_boot_fsp,
     output wire cfg_phymstr_esc_en,
     output wire cfg_refresh_align_en,
+    output wire cfg_ca_track_en,
+    output wire [7:0] cfg_ca_drift,
+    output wire [4:0] cfg_ca_max_exp,
+    output wire [7:0] cfg_ca_span,
+    output wire [3:0] cfg_ca_step,
+    output wire [`FMP_BACKOFF_W-1:0] cfg_retrain_backoff,
+    output wire [`FMP_STRIKE_W-1:0] cfg_retrain_strikes,
+    output wire [`FMP_RETRAIN_AGE_W-1:0] cfg_retrain_age_max,
     output wire [`FMP_TIMER_W-1:0] cfg_tphyupd_resp,
     output wire [4*`FMP_TIMER_W-1:0] cfg_tphyupd_window,
     output wire [`FMP_PHYUPD_TYPE_W-1:0] cfg_phyupd_code_type,
@@ -86,6 +95,8 @@ module fmp_csr #(
     output wire [`FMP_MAX_LANES-1:0] cfg_train_lanes,
     output wire train_start,
     input wire train_start_held,
+    output wire [`FMP_MAX_CHANNELS-1:0] retrain_req,
+    output wire [`FMP_MAX_CHANNELS-1:0] retrain_arm,
     output wire fsp_switch_go,
     output wire [`FMP_FSP_W-1:0] fsp_switch_fsp,
     input wire fsp_switch_busy,
@@ -127,6 +138,15 @@ module fmp_csr #(
     input wire [`FMP_MAX_LANES-1:0] vref_hold,
     input wire [`FMP_MAX_LANES-1:0] lane_dirty,
     input wire [`FMP_MAX_LANES-1:0] lane_inflight,
+    input wire [`FMP_MAX_CHANNELS-1:0] ca_dirty,
+    input wire [`FMP_MAX_CHANNELS-1:0] ca_inflight,
+    input wire retrain_active,
+    input wire retrain_fw_held,
+    input wire retrain_busy,
+    input wire retrain_nofit,
+    input wire [`FMP_MAX_CHANNELS-1:0] retrain_due,
+    input wire [`FMP_MAX_CHANNELS-1:0] retrain_disarmed,
+    input wire [`FMP_MAX_CHANNELS*`FMP_STRIKE_W-1:0] retrain_strikes,
     input wire [`FMP_AGE_W-1:0] worst_latency,
     output wire worst_latency_clear,
 
@@ -158,6 +178,8 @@ module fmp_csr #(
   reg start_read_reg;
   reg switch_go_reg;
   reg [`FMP_FSP_SWITCH_FSP_W-1:0] switch_fsp_reg;
+  reg [`FMP_MAX_CHANNELS-1:0] req_bits_reg;
+  reg [`FMP_MAX_CHANNELS-1:0] arm_bits_reg;
   reg ind_valid_reg;
   reg ind_write_reg;
   reg ind_ready_reg;
@@ -174,6 +196,8 @@ module fmp_csr #(
       start_read_reg <= 1'b0;
       switch_go_reg <= 1'b0;
       switch_fsp_reg <= {`FMP_FSP_SWITCH_FSP_W{1'b0}};
+      req_bits_reg <= {`FMP_MAX_CHANNELS{1'b0}};
+      arm_bits_reg <= {`FMP_MAX_CHANNELS{1'b0}};
     end else if (capture) begin
       misaligned_reg <= |s_apb_paddr[1:0];
       write_reg <= s_apb_pwrite;
@@ -181,6 +205,8 @@ module fmp_csr #(
       start_read_reg <= s_apb_pwdata[`FMP_IND_CTRL_READ_LSB];
       switch_go_reg <= s_apb_pwdata[`FMP_FSP_SWITCH_GO_LSB];
       switch_fsp_reg <= s_apb_pwdata[`FMP_FSP_SWITCH_FSP_LSB+:`FMP_FSP_SWITCH_FSP_W];
+      req_bits_reg <= s_apb_pwdata[`FMP_RETRAIN_CTRL_REQ_LSB+:`FMP_RETRAIN_CTRL_REQ_W];
+      arm_bits_reg <= s_apb_pwdata[`FMP_RETRAIN_CTRL_ARM_LSB+:`FMP_RETRAIN_CTRL_ARM_W];
     end
   end
 
@@ -193,7 +219,7 @@ module fmp_csr #(
   wire reg_write = answer_reg & write_reg & ~access_error;
 
   // local decode at capture
-  localparam NUM_LOCAL = 9;
+  localparam NUM_LOCAL = 13;
   localparam L_ID = 0;
   localparam L_BUILD = 1;
   localparam L_COMMIT = 2;
@@ -203,8 +229,16 @@ module fmp_csr #(
   localparam L_IND_CTRL = 6;
   localparam L_FSP_SWITCH = 7;
   localparam L_VREF_STATUS = 8;
+  localparam L_CA_STATE = 9;
+  localparam L_RETRAIN_STATUS = 10;
+  localparam L_STRIKE_COUNT = 11;
+  localparam L_RETRAIN_CTRL = 12;
 
   wire [NUM_LOCAL-1:0] local_next = {
+    capture_addr == `FMP_REG_RETRAIN_CTRL_WORD,
+    capture_addr == `FMP_REG_STRIKE_COUNT_WORD,
+    capture_addr == `FMP_REG_RETRAIN_STATUS_WORD,
+    capture_addr == `FMP_REG_CA_STATE_WORD,
     capture_addr == `FMP_REG_VREF_STATUS_WORD,
     capture_addr == `FMP_REG_FSP_SWITCH_WORD,
     capture_addr == `FMP_REG_IND_CTRL_WORD,
@@ -241,12 +275,18 @@ module fmp_csr #(
   wire ind_ctrl_hit = local_select_reg[L_IND_CTRL];
   wire fsp_switch_hit = local_select_reg[L_FSP_SWITCH];
   wire vref_status_hit = local_select_reg[L_VREF_STATUS];
+  wire ca_state_hit = local_select_reg[L_CA_STATE];
+  wire retrain_status_hit = local_select_reg[L_RETRAIN_STATUS];
+  wire strike_count_hit = local_select_reg[L_STRIKE_COUNT];
+  wire retrain_ctrl_hit = local_select_reg[L_RETRAIN_CTRL];
   wire ind_data_hit = |ind_data_select_reg;
   wire [IND_WORDS-1:0] ind_data_select = ind_data_select_reg;
-  wire read_only_hit = id_hit | build_hit | status_hit | lane_state_hit | vref_status_hit;
+  wire read_only_hit = id_hit | build_hit | status_hit | lane_state_hit | vref_status_hit |
+      ca_state_hit | retrain_status_hit | strike_count_hit;
 
   // commit request
   reg commit_pending_reg;
+  reg commit_done_reg;
   wire commit_load = commit_pending_reg & safe_point;
   wire commit_request = reg_write & commit_hit & wdata[`FMP_COMMIT_COMMIT_LSB];
 
@@ -259,6 +299,34 @@ module fmp_csr #(
       commit_pending_reg <= 1'b0;
     end
   end
+
+  // first cycle with the committed values on the active outputs
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      commit_done_reg <= 1'b0;
+    end else begin
+      commit_done_reg <= commit_load;
+    end
+  end
+
+  assign commit_done = commit_done_reg;
+
+  // retrain requests and re-arms
+  reg [`FMP_MAX_CHANNELS-1:0] retrain_req_reg;
+  reg [`FMP_MAX_CHANNELS-1:0] retrain_arm_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      retrain_req_reg <= {`FMP_MAX_CHANNELS{1'b0}};
+      retrain_arm_reg <= {`FMP_MAX_CHANNELS{1'b0}};
+    end else begin
+      retrain_req_reg <= {`FMP_MAX_CHANNELS{reg_write & retrain_ctrl_hit}} & req_bits_reg;
+      retrain_arm_reg <= {`FMP_MAX_CHANNELS{reg_write & retrain_ctrl_hit}} & arm_bits_reg;
+    end
+  end
+
+  assign retrain_req = retrain_req_reg;
+  assign retrain_arm = retrain_arm_reg;
 
   // worst latency clear, given in the cycle the write completes so that the record is zero in the
   // next cycle, as any other register written then
@@ -330,8 +398,13 @@ module fmp_csr #(
   wire [`FMP_IND_INDEX_W-7:0] code_fsp = ind_index[`FMP_IND_INDEX_W-1:6];
   wire [3:0] code_lane = ind_index[5:2];
   wire [1:0] code_group = ind_index[1:0];
+  // a CA word sits at group 3 of its channel's rank 0 byte 0 lane, and results have no group 3
+  localparam LANES_PER_CH = NUM_RANKS * `FMP_BYTES_PER_CH;
+  localparam [3:0] CA_LANE_MASK = LANES_PER_CH[3:0] - 4'd1;
+  wire ca_lane = (code_lane & CA_LANE_MASK) == 4'd0;
+  wire code_group_bad = (code_group == `FMP_GROUP_CA) & (~ca_lane | ind_to_train);
   wire code_index_bad = (code_fsp >= NUM_FSP[`FMP_IND_INDEX_W-7:0]) |
-      ({1'b0, code_lane} >= NUM_LANES[4:0]) | (code_group == 2'd3);
+      ({1'b0, code_lane} >= NUM_LANES[4:0]) | code_group_bad;
 
   reg ind_index_bad;
 
@@ -346,6 +419,8 @@ module fmp_csr #(
 
   // a START held for the sequencer while its clock is stopped counts as running
   wire train_running = train_busy | train_start_held;
+  // a retrain alone leaves START at 0, while a firmware START held behind it reads 1
+  wire fw_train_running = retrain_fw_held | (train_running & ~retrain_active);
   wire table_locked = cfg_rdc_en | cfg_osc_en | cfg_vref_en | train_running;
   wire ind_refused = (ind_start_write & ind_start_read) |
       ~(ind_to_cmd | ind_to_code | ind_to_train) |
@@ -398,7 +473,7 @@ module fmp_csr #(
       .wdata(wdata),
       .rd_hit(config_hit),
       .rd_data(config_data),
-      .train_busy(train_running),
+      .train_busy(fw_train_running),
       .cfg_init_done(cfg_init_done),
       .cfg_rdc_en(cfg_rdc_en),
       .cfg_osc_en(cfg_osc_en),
@@ -407,6 +482,7 @@ module fmp_csr #(
       .cfg_boot_fsp(cfg_boot_fsp),
       .cfg_phymstr_esc_en(cfg_phymstr_esc_en),
       .cfg_refresh_align_en(cfg_refresh_align_en),
+      .cfg_ca_track_en(cfg_ca_track_en),
       .cfg_train_program(cfg_train_program),
       .cfg_train_lanes(cfg_train_lanes),
       .train_start(train_start),
@@ -485,7 +561,14 @@ module fmp_csr #(
       .cfg_vref_int_max(cfg_vref_int_max),
       .cfg_vref_high_mark(cfg_vref_high_mark),
       .cfg_train_range(cfg_train_range),
-      .cfg_train_vref(cfg_train_vref)
+      .cfg_train_vref(cfg_train_vref),
+      .cfg_ca_drift(cfg_ca_drift),
+      .cfg_ca_max_exp(cfg_ca_max_exp),
+      .cfg_ca_span(cfg_ca_span),
+      .cfg_ca_step(cfg_ca_step),
+      .cfg_retrain_backoff(cfg_retrain_backoff),
+      .cfg_retrain_strikes(cfg_retrain_strikes),
+      .cfg_retrain_age_max(cfg_retrain_age_max)
   );
 
   // sticky status and counters
@@ -557,6 +640,16 @@ module fmp_csr #(
   wire [31:0] vref_status_value =
       ({27'd0, vref_interval} << `FMP_VREF_STATUS_INTERVAL_LSB) |
       ({16'd0, vref_hold} << `FMP_VREF_STATUS_HOLD_LSB);
+  wire [31:0] ca_state_value =
+      ({28'd0, ca_dirty} << `FMP_CA_STATE_DIRTY_LSB) |
+      ({28'd0, ca_inflight} << `FMP_CA_STATE_IN_FLIGHT_LSB);
+  wire [31:0] retrain_status_value =
+      ({28'd0, retrain_due} << `FMP_RETRAIN_STATUS_DUE_LSB) |
+      ({28'd0, retrain_disarmed} << `FMP_RETRAIN_STATUS_DISARMED_LSB) |
+      ({31'd0, retrain_busy} << `FMP_RETRAIN_STATUS_BUSY_LSB) |
+      ({31'd0, retrain_nofit} << `FMP_RETRAIN_STATUS_NOFIT_LSB) |
+      ({31'd0, retrain_fw_held} << `FMP_RETRAIN_STATUS_FW_HELD_LSB);
+  wire [31:0] strike_count_value = {16'd0, retrain_strikes} << `FMP_STRIKE_COUNT_CH0_LSB;
   wire [31:0] worst_value = {19'd0, worst_latency} << `FMP_WORST_LATENCY_CYCLES_LSB;
   wire [31:0] commit_value = {31'd0, commit_pending_reg} << `FMP_COMMIT_COMMIT_LSB;
   wire [31:0] switch_value = {31'd0, fsp_switch_busy | switch_start_reg} << `FMP_FSP_SWITCH_GO_LSB;
@@ -572,13 +665,16 @@ module fmp_csr #(
 
   // the indirect bits read 0 because the bus is held while an access runs
   wire local_hit = read_only_hit | commit_hit | worst_hit | ind_ctrl_hit | ind_data_hit |
-      ind_addr_hit | ind_mask_hit;
+      ind_addr_hit | ind_mask_hit | retrain_ctrl_hit;
   wire [31:0] local_data =
       ({32{id_hit}} & `FMP_ID_RESET) |
       ({32{build_hit}} & build_value) |
       ({32{status_hit}} & status_value) |
       ({32{lane_state_hit}} & lane_state_value) |
       ({32{vref_status_hit}} & vref_status_value) |
+      ({32{ca_state_hit}} & ca_state_value) |
+      ({32{retrain_status_hit}} & retrain_status_value) |
+      ({32{strike_count_hit}} & strike_count_value) |
       ({32{worst_hit}} & worst_value) |
       ({32{commit_hit}} & commit_value) |
       ({32{fsp_switch_hit}} & switch_value) |

@@ -21,6 +21,7 @@ module fmp_csr_config #(
     output wire [`FMP_FSP_W-1:0] cfg_boot_fsp,
     output wire cfg_phymstr_esc_en,
     output wire cfg_refresh_align_en,
+    output wire cfg_ca_track_en,
     output wire [2:0] cfg_train_program,
     output wire [`FMP_MAX_LANES-1:0] cfg_train_lanes,
     output wire train_start,
@@ -319,7 +320,8 @@ module fmp_csr_config #(
     end
   end
 
-  // START reads the sequencer, and the pulse covers the cycle before busy rises
+  // START reads a firmware program held or running, and the pulse covers the cycle before busy
+  // rises
   wire [31:0] train_running = {31'd0, train_busy | train_start_reg} << `FMP_TRAIN_CTRL_START_LSB;
 
   // control
@@ -331,6 +333,7 @@ module fmp_csr_config #(
   assign cfg_boot_fsp = ctrl[`FMP_CTRL_BOOT_FSP_LSB+:`FMP_CTRL_BOOT_FSP_W];
   assign cfg_phymstr_esc_en = ctrl[`FMP_CTRL_PHYMSTR_ESC_EN_LSB];
   assign cfg_refresh_align_en = ctrl[`FMP_CTRL_REFRESH_ALIGN_EN_LSB];
+  assign cfg_ca_track_en = ctrl[`FMP_CTRL_CA_TRACK_EN_LSB];
   assign cfg_train_program = train_ctrl[`FMP_TRAIN_CTRL_PROGRAM_LSB+:`FMP_TRAIN_CTRL_PROGRAM_W];
   assign cfg_train_lanes = train_ctrl[`FMP_TRAIN_CTRL_LANES_LSB+:`FMP_TRAIN_CTRL_LANES_W];
   assign train_start = train_start_reg;

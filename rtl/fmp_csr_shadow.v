@@ -59,10 +59,17 @@ module fmp_csr_shadow #(
     output wire [`FMP_INTERVAL_EXP_W-1:0] cfg_vref_int_max,
     output wire [16-1:0] cfg_vref_high_mark,
     output wire [23:0] cfg_train_range,
-    output wire [23:0] cfg_train_vref
+    output wire [23:0] cfg_train_vref,
+    output wire [7:0] cfg_ca_drift,
+    output wire [4:0] cfg_ca_max_exp,
+    output wire [7:0] cfg_ca_span,
+    output wire [3:0] cfg_ca_step,
+    output wire [`FMP_BACKOFF_W-1:0] cfg_retrain_backoff,
+    output wire [`FMP_STRIKE_W-1:0] cfg_retrain_strikes,
+    output wire [`FMP_RETRAIN_AGE_W-1:0] cfg_retrain_age_max
 );
 
-  localparam NUM_SINGLES = 27;
+  localparam NUM_SINGLES = 30;
   localparam S_T_PHYUPD_RESP = 0;
   localparam S_PHYUPD_SEL = 1;
   localparam S_T_PHYMSTR_RESP = 2;
@@ -90,6 +97,9 @@ module fmp_csr_shadow #(
   localparam S_OSC_SCALE_LV = 24;
   localparam S_OSC_FILTER_LV = 25;
   localparam S_OSC_RATE_LV = 26;
+  localparam S_CA_TRACK = 27;
+  localparam S_RETRAIN = 28;
+  localparam S_RETRAIN_AGE = 29;
 
   // bits outside the fields are constant zero and never used
   /* verilator lint_off UNUSEDSIGNAL */
@@ -103,6 +113,9 @@ module fmp_csr_shadow #(
 
   // decode at capture
   wire [NUM_SINGLES-1:0] single_hit = {
+    capture_addr == `FMP_REG_RETRAIN_AGE_WORD,
+    capture_addr == `FMP_REG_RETRAIN_WORD,
+    capture_addr == `FMP_REG_CA_TRACK_WORD,
     capture_addr == `FMP_REG_OSC_RATE_LV_WORD,
     capture_addr == `FMP_REG_OSC_FILTER_LV_WORD,
     capture_addr == `FMP_REG_OSC_SCALE_LV_WORD,
@@ -504,6 +517,45 @@ module fmp_csr_shadow #(
       .active(active[32*S_OSC_RATE_LV+:32])
   );
 
+  fmp_csr_shadow_word #(
+      .RESET(`FMP_CA_TRACK_RESET),
+      .MASK (`FMP_CA_TRACK_RW_MASK)
+  ) u_ca_track (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write(write && single_select_reg[S_CA_TRACK]),
+      .wdata(wdata),
+      .commit(commit),
+      .programmed(programmed[32*S_CA_TRACK+:32]),
+      .active(active[32*S_CA_TRACK+:32])
+  );
+
+  fmp_csr_shadow_word #(
+      .RESET(`FMP_RETRAIN_RESET),
+      .MASK (`FMP_RETRAIN_RW_MASK)
+  ) u_retrain (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write(write && single_select_reg[S_RETRAIN]),
+      .wdata(wdata),
+      .commit(commit),
+      .programmed(programmed[32*S_RETRAIN+:32]),
+      .active(active[32*S_RETRAIN+:32])
+  );
+
+  fmp_csr_shadow_word #(
+      .RESET(`FMP_RETRAIN_AGE_RESET),
+      .MASK (`FMP_RETRAIN_AGE_RW_MASK)
+  ) u_retrain_age (
+      .clk(clk),
+      .rst_n(rst_n),
+      .write(write && single_select_reg[S_RETRAIN_AGE]),
+      .wdata(wdata),
+      .commit(commit),
+      .programmed(programmed[32*S_RETRAIN_AGE+:32]),
+      .active(active[32*S_RETRAIN_AGE+:32])
+  );
+
   // register arrays
   genvar i;
 
@@ -604,6 +656,14 @@ module fmp_csr_shadow #(
     active[32*S_TRAIN_VREF+`FMP_TRAIN_VREF_STOP_LSB+:`FMP_TRAIN_VREF_STOP_W],
     active[32*S_TRAIN_VREF+`FMP_TRAIN_VREF_START_LSB+:`FMP_TRAIN_VREF_START_W]
   };
+
+  assign cfg_ca_drift = active[32*S_CA_TRACK+`FMP_CA_TRACK_DRIFT_LSB+:`FMP_CA_TRACK_DRIFT_W];
+  assign cfg_ca_max_exp = active[32*S_CA_TRACK+`FMP_CA_TRACK_MAX_EXP_LSB+:`FMP_CA_TRACK_MAX_EXP_W];
+  assign cfg_ca_span = active[32*S_CA_TRACK+`FMP_CA_TRACK_SPAN_LSB+:`FMP_CA_TRACK_SPAN_W];
+  assign cfg_ca_step = active[32*S_CA_TRACK+`FMP_CA_TRACK_STEP_LSB+:`FMP_CA_TRACK_STEP_W];
+  assign cfg_retrain_backoff = active[32*S_RETRAIN+`FMP_RETRAIN_BACKOFF_LSB+:`FMP_RETRAIN_BACKOFF_W];
+  assign cfg_retrain_strikes = active[32*S_RETRAIN+`FMP_RETRAIN_STRIKES_LSB+:`FMP_RETRAIN_STRIKES_W];
+  assign cfg_retrain_age_max = active[32*S_RETRAIN_AGE+`FMP_RETRAIN_AGE_MAX_LSB+:`FMP_RETRAIN_AGE_MAX_W];
 
   // oscillator set points invalidated by a commit
   localparam [31:0] FSP_ONES = ~(32'hffff_ffff << NUM_FSP);
