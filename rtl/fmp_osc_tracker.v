@@ -88,8 +88,16 @@ module fmp_osc_tracker #(
     input wire [`FMP_LANE_W-1:0] delta_resp_lane,
     input wire [`FMP_CODES_PER_GROUP-1:0] delta_resp_mask,
     input wire [`FMP_CODES_PER_GROUP-1:0] delta_resp_sat,
-    input wire [`FMP_DELTA_VEC_W-1:0] delta_resp_applied
+    input wire [`FMP_DELTA_VEC_W-1:0] delta_resp_applied,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // filter events for the drift trigger
+    output wire filt_toggle,
+    output wire [`FMP_FSP_W-1:0] filt_fsp,
+    output wire [`FMP_CH_W-1:0] filt_ch,
+    output wire [`FMP_RANK_W-1:0] filt_rank,
+    output wire [`FMP_OSC_TAPS_W-1:0] filt_taps,
+    output wire filt_load
 );
 
   localparam NUM_PAIRS = NUM_CHANNELS * NUM_RANKS;
@@ -475,6 +483,48 @@ module fmp_osc_tracker #(
       assign ref_flat[ENTRY_SPACE*2*REF_W-1:NUM_REFS*REF_W] = {((ENTRY_SPACE - NUM_ENTRIES) * 2 * REF_W) {1'b0}};
     end
   endgenerate
+
+  // filter event export, read on the free-running clock by the toggle
+  localparam [31:0] RANKS_WIDE = NUM_RANKS;
+  localparam [PAIR_W:0] RANKS_SIZED = RANKS_WIDE[PAIR_W:0];
+
+  wire [PAIR_W:0] out_pair_wide = {1'b0, out_pair};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [PAIR_W:0] out_channel = out_pair_wide / RANKS_SIZED;
+  wire [PAIR_W:0] out_rank = out_pair_wide % RANKS_SIZED;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg filt_toggle_reg;
+  reg [`FMP_FSP_W-1:0] filt_fsp_reg;
+  reg [`FMP_CH_W-1:0] filt_ch_reg;
+  reg [`FMP_RANK_W-1:0] filt_rank_reg;
+  reg [`FMP_OSC_TAPS_W-1:0] filt_taps_reg;
+  reg filt_load_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      filt_toggle_reg <= 1'b0;
+      filt_fsp_reg <= {`FMP_FSP_W{1'b0}};
+      filt_ch_reg <= {`FMP_CH_W{1'b0}};
+      filt_rank_reg <= {`FMP_RANK_W{1'b0}};
+      filt_taps_reg <= {`FMP_OSC_TAPS_W{1'b0}};
+      filt_load_reg <= 1'b0;
+    end else if (write_back) begin
+      filt_toggle_reg <= ~filt_toggle_reg;
+      filt_fsp_reg <= walk_fsp_reg;
+      filt_ch_reg <= out_channel[`FMP_CH_W-1:0];
+      filt_rank_reg <= out_rank[`FMP_RANK_W-1:0];
+      filt_taps_reg <= out_taps;
+      filt_load_reg <= ~out_update;
+    end
+  end
+
+  assign filt_toggle = filt_toggle_reg;
+  assign filt_fsp = filt_fsp_reg;
+  assign filt_ch = filt_ch_reg;
+  assign filt_rank = filt_rank_reg;
+  assign filt_taps = filt_taps_reg;
+  assign filt_load = filt_load_reg;
 
   // change of the measurement, for the interval
   always @(posedge clk) begin
