@@ -32,6 +32,7 @@ fmp_osc_meas.v
 fmp_osc_need.v
 fmp_osc_recip.v
 fmp_osc_filter.v
+fmp_retrain.v
 fmp_train_seq.v
 fmp_train_ctrl.v
 fmp_train_word.v
