@@ -134,6 +134,17 @@ module fmp_top #(
   wire [2:0] cfg_train_program;
   wire [`FMP_MAX_LANES-1:0] cfg_train_lanes;
   wire train_start;
+  wire cfg_ca_track_en;
+  wire [7:0] cfg_ca_drift;
+  wire [4:0] cfg_ca_max_exp;
+  wire [7:0] cfg_ca_span;
+  wire [3:0] cfg_ca_step;
+  wire [`FMP_BACKOFF_W-1:0] cfg_retrain_backoff;
+  wire [`FMP_STRIKE_W-1:0] cfg_retrain_strikes;
+  wire [`FMP_RETRAIN_AGE_W-1:0] cfg_retrain_age_max;
+  wire commit_done;
+  wire [`FMP_MAX_CHANNELS-1:0] retrain_req;
+  wire [`FMP_MAX_CHANNELS-1:0] retrain_arm;
   wire [2*`FMP_NUM_FREQ-1:0] cfg_freq_map;
   wire [`FMP_NUM_FREQ-1:0] cfg_freq_valid;
   wire [`FMP_CMD_W-1:0] cfg_refresh_match;
@@ -226,6 +237,37 @@ module fmp_top #(
   wire [`FMP_AGE_W-1:0] worst_latency;
   wire worst_latency_clear;
   wire [NUM_FSP-1:0] fsp_valid;
+  wire [NUM_CHANNELS-1:0] ca_dirty;
+  wire [NUM_CHANNELS-1:0] ca_inflight;
+  wire [NUM_CHANNELS-1:0] ca_served;
+  wire [NUM_CHANNELS*`FMP_AGE_W-1:0] ca_age;
+  wire [NUM_CHANNELS-1:0] ca_at_max;
+  wire [`FMP_MAX_CHANNELS-1:0] ca_dirty_status;
+  wire [`FMP_MAX_CHANNELS-1:0] ca_inflight_status;
+  wire [`FMP_PACE_W-1:0] pace_count;
+
+  // command/address retraining: start path, drift events and status
+  wire start_pulse;
+  wire [`FMP_TRAIN_PROG_W-1:0] start_program;
+  wire [`FMP_MAX_LANES-1:0] start_lanes;
+  wire start_relative;
+  wire retrain_active;
+  wire retrain_fw_held;
+  wire [`FMP_MAX_CHANNELS-1:0] retrain_due;
+  wire [`FMP_MAX_CHANNELS-1:0] retrain_disarmed;
+  wire [`FMP_MAX_CHANNELS*`FMP_STRIKE_W-1:0] retrain_strikes;
+  wire retrain_busy;
+  wire retrain_nofit;
+  wire err_retrain;
+  wire err_retrain_late;
+  wire err_config;
+  wire train_clean;
+  wire filt_toggle;
+  wire [`FMP_FSP_W-1:0] filt_fsp;
+  wire [`FMP_CH_W-1:0] filt_ch;
+  wire [`FMP_RANK_W-1:0] filt_rank;
+  wire [`FMP_OSC_TAPS_W-1:0] filt_taps;
+  wire filt_load;
 
   // measurements
   wire rdc_due;
@@ -350,6 +392,7 @@ module fmp_top #(
   wire [`FMP_LANE_W-1:0] word_set_lane;
   wire [`FMP_GROUP_SEL_W-1:0] word_set_group;
   wire [`FMP_CODES_PER_GROUP-1:0] word_set_codes;
+  wire word_set_apb;
 
   // read VREF holds, always on
   wire [NUM_LANES-1:0] vref_lane_hold;
@@ -401,6 +444,26 @@ module fmp_top #(
       .s_apb_pslverr(s_apb_pslverr),
       .irq(irq),
       .safe_point(safe_point & osc_pipe_idle),
+      .commit_done(commit_done),
+      .cfg_ca_track_en(cfg_ca_track_en),
+      .cfg_ca_drift(cfg_ca_drift),
+      .cfg_ca_max_exp(cfg_ca_max_exp),
+      .cfg_ca_span(cfg_ca_span),
+      .cfg_ca_step(cfg_ca_step),
+      .cfg_retrain_backoff(cfg_retrain_backoff),
+      .cfg_retrain_strikes(cfg_retrain_strikes),
+      .cfg_retrain_age_max(cfg_retrain_age_max),
+      .retrain_req(retrain_req),
+      .retrain_arm(retrain_arm),
+      .ca_dirty(ca_dirty_status),
+      .ca_inflight(ca_inflight_status),
+      .retrain_active(retrain_active),
+      .retrain_fw_held(retrain_fw_held),
+      .retrain_busy(retrain_busy),
+      .retrain_nofit(retrain_nofit),
+      .retrain_due(retrain_due),
+      .retrain_disarmed(retrain_disarmed),
+      .retrain_strikes(retrain_strikes),
       .cfg_init_done(cfg_init_done),
       .cfg_rdc_en(cfg_rdc_en),
       .cfg_osc_en(cfg_osc_en),
@@ -523,6 +586,13 @@ module fmp_top #(
       assign lane_inflight_status = lane_inflight;
       assign vref_hold_status = vref_lane_hold;
     end
+    if (NUM_CHANNELS < `FMP_MAX_CHANNELS) begin : g_channel_pad
+      assign ca_dirty_status = {{(`FMP_MAX_CHANNELS - NUM_CHANNELS) {1'b0}}, ca_dirty};
+      assign ca_inflight_status = {{(`FMP_MAX_CHANNELS - NUM_CHANNELS) {1'b0}}, ca_inflight};
+    end else begin : g_channel_full
+      assign ca_dirty_status = ca_dirty;
+      assign ca_inflight_status = ca_inflight;
+    end
     if (NUM_FSP < `FMP_MAX_FSP) begin : g_fsp_pad
       assign fsp_valid_status = {{(`FMP_MAX_FSP - NUM_FSP) {1'b0}}, fsp_valid};
     end else begin : g_fsp_full
@@ -546,7 +616,9 @@ module fmp_top #(
   assign err_set[`FMP_ERR_LP_PROTOCOL] = err_lp_protocol;
   assign err_set[`FMP_ERR_CTRLUPD] = err_ctrlupd;
   assign err_set[`FMP_ERR_TRAIN_WAIT] = err_train_wait;
-  assign err_set[`FMP_ERR_W-1:`FMP_ERR_TRAIN_WAIT+1] = {(`FMP_ERR_W - `FMP_ERR_TRAIN_WAIT - 1) {1'b0}};
+  assign err_set[`FMP_ERR_RETRAIN] = err_retrain;
+  assign err_set[`FMP_ERR_RETRAIN_LATE] = err_retrain_late;
+  assign err_set[`FMP_ERR_CONFIG] = err_config;
 
   // ctrlupd handshake
   wire ctrlupd_release;
@@ -628,6 +700,8 @@ module fmp_top #(
       .lane_dirty(lane_dirty),
       .lane_inflight(lane_inflight),
       .lane_served(lane_served),
+      .ca_dirty_any(|ca_dirty),
+      .ca_inflight_any(|ca_inflight),
       .apply_busy(apply_busy),
       .delta_busy(delta_busy),
       .delta_resp_valid(delta_resp_valid),
@@ -653,7 +727,7 @@ module fmp_top #(
       .vref_drain_busy(vref_drain_busy),
       .train_busy(train_busy),
       .train_wake(train_wake),
-      .train_start(train_start),
+      .train_start(start_pulse),
       .train_drain_busy(train_drain_busy),
       .rdc_clk_en(rdc_clk_en),
       .osc_clk_en(osc_clk_en),
@@ -677,11 +751,12 @@ module fmp_top #(
   // a low-power request at the hard age is refused in the same cycle, so it
   // holds off no phyupd, and neither does a ctrlupd request past its release
   // bound
-  wire ctrl_request = ctrlupd_req_live | ((dfi_lp_ctrl_req | dfi_lp_data_req) & ~hard_age) | dfi_init_start;
+  wire ctrl_request = ctrlupd_req_live | ((dfi_lp_ctrl_req | dfi_lp_data_req) & ~hard_age & ~(|ca_dirty)) | dfi_init_start;
 
   fmp_upd_arbiter #(
       .NUM_LANES(NUM_LANES),
-      .NUM_RANKS(NUM_RANKS)
+      .NUM_RANKS(NUM_RANKS),
+      .NUM_CHANNELS(NUM_CHANNELS)
   ) u_upd_arbiter (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -701,6 +776,12 @@ module fmp_top #(
       .lane_inflight(lane_inflight),
       .lane_age(lane_age),
       .lane_at_max(lane_at_max),
+      .cfg_tphymstr_resp(cfg_tphymstr_resp),
+      .ca_dirty(ca_dirty),
+      .ca_inflight(ca_inflight),
+      .ca_age(ca_age),
+      .ca_at_max(ca_at_max),
+      .retrain_active(retrain_active),
       .rdc_due(rdc_due),
       .osc_due(osc_due),
       .vref_due(vref_due),
@@ -804,7 +885,8 @@ module fmp_top #(
 
   // ages, measurement due and pacing
   fmp_latency_timers #(
-      .NUM_LANES(NUM_LANES)
+      .NUM_LANES(NUM_LANES),
+      .NUM_CHANNELS(NUM_CHANNELS)
   ) u_latency_timers (
       .clk(clk),
       .rst_n(rst_sync_n),
@@ -817,6 +899,11 @@ module fmp_top #(
       .lane_served(lane_served),
       .lane_age(lane_age),
       .lane_at_max(lane_at_max),
+      .ca_dirty(ca_dirty),
+      .ca_inflight(ca_inflight),
+      .ca_served(ca_served),
+      .ca_age(ca_age),
+      .ca_at_max(ca_at_max),
       .latency_err(latency_err),
       .worst_latency(worst_latency),
       .worst_latency_clear(worst_latency_clear),
@@ -830,13 +917,14 @@ module fmp_top #(
       .rdc_due(rdc_due),
       .osc_due(osc_due),
       .vref_due(vref_due),
-      .meas_age(meas_age)
+      .meas_age(meas_age),
+      .pace_count(pace_count)
   );
 
   // words that a running training program will replace
   wire [`FMP_FSP_W-1:0] guard_fsp;
   wire [`FMP_MAX_LANES-1:0] guard_lanes;
-  wire [`FMP_NUM_GROUPS-1:0] guard_groups;
+  wire [`FMP_GUARD_W-1:0] guard_groups;
 
   fmp_train_guard #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -846,10 +934,10 @@ module fmp_top #(
       .clk(clk),
       .rst_n(rst_sync_n),
       .cfg_ch_en(cfg_ch_en[NUM_CHANNELS-1:0]),
-      .cfg_train_program(cfg_train_program),
-      .cfg_train_lanes(cfg_train_lanes),
+      .cfg_train_program(start_program),
+      .cfg_train_lanes(start_lanes),
       .cur_fsp(cur_fsp),
-      .train_start(train_start),
+      .train_start(start_pulse),
       .seq_train_start(seq_train_start),
       .train_start_held(train_start_held),
       .train_busy(train_busy),
@@ -920,6 +1008,7 @@ module fmp_top #(
       .word_set_lane(word_set_lane),
       .word_set_group(word_set_group),
       .word_set_codes(word_set_codes),
+      .word_set_apb(word_set_apb),
       .delta_resp_valid(delta_resp_valid),
       .delta_resp_source(delta_resp_source),
       .delta_resp_lane(delta_resp_lane),
@@ -933,6 +1022,10 @@ module fmp_top #(
       .lane_dirty(lane_dirty),
       .lane_inflight(lane_inflight),
       .lane_served(lane_served),
+      .ca_dirty(ca_dirty),
+      .ca_inflight(ca_inflight),
+      .ca_served(ca_served),
+      .batch_lanes_only(owner == `FMP_OWNER_LOWPOWER),
       .batch_start(batch_start),
       .win_close(win_close),
       .win_lost(phy_win_lost | win_lost | lp_win_lost),
@@ -1146,7 +1239,13 @@ module fmp_top #(
       .delta_resp_group(delta_resp_group),
       .delta_resp_mask(delta_resp_mask),
       .delta_resp_sat(delta_resp_sat),
-      .delta_resp_applied(delta_resp_applied)
+      .delta_resp_applied(delta_resp_applied),
+      .filt_toggle(filt_toggle),
+      .filt_fsp(filt_fsp),
+      .filt_ch(filt_ch),
+      .filt_rank(filt_rank),
+      .filt_taps(filt_taps),
+      .filt_load(filt_load)
   );
 
   // read VREF tracker on its own gated clock, with its holds always on
@@ -1238,6 +1337,64 @@ module fmp_top #(
       .delta_step(vref_delta_step)
   );
 
+  // command/address drift trigger and retrain scheduler, always on
+  fmp_retrain #(
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_RANKS(NUM_RANKS),
+      .NUM_FSP(NUM_FSP),
+      .NUM_LANES(NUM_LANES)
+  ) u_retrain (
+      .clk(clk),
+      .rst_n(rst_sync_n),
+      .cfg_ca_track_en(cfg_ca_track_en),
+      .cfg_ca_drift(cfg_ca_drift),
+      .cfg_ca_max_exp(cfg_ca_max_exp),
+      .cfg_ca_span(cfg_ca_span),
+      .cfg_ca_step(cfg_ca_step),
+      .cfg_retrain_backoff(cfg_retrain_backoff),
+      .cfg_retrain_strikes(cfg_retrain_strikes),
+      .cfg_retrain_age_max(cfg_retrain_age_max),
+      .cfg_tphymstr_window(cfg_tphymstr_window),
+      .cfg_slot_len(cfg_slot_len),
+      .cfg_ch_en(cfg_ch_en[NUM_CHANNELS-1:0]),
+      .commit_done(commit_done),
+      .req_set(retrain_req),
+      .arm_set(retrain_arm),
+      .cur_fsp(cur_fsp),
+      .pace_count(pace_count),
+      .filt_toggle(filt_toggle),
+      .filt_fsp(filt_fsp),
+      .filt_ch(filt_ch),
+      .filt_rank(filt_rank),
+      .filt_taps(filt_taps),
+      .filt_load(filt_load),
+      .word_set_valid(word_set_valid),
+      .word_set_apb(word_set_apb),
+      .word_set_fsp(word_set_fsp),
+      .word_set_lane(word_set_lane),
+      .word_set_group(word_set_group),
+      .fw_start(train_start),
+      .fw_program(cfg_train_program),
+      .fw_lanes(cfg_train_lanes),
+      .train_busy(train_busy),
+      .train_start_held(train_start_held),
+      .train_clean(train_clean),
+      .start_pulse(start_pulse),
+      .start_program(start_program),
+      .start_lanes(start_lanes),
+      .start_relative(start_relative),
+      .retrain_active(retrain_active),
+      .fw_held(retrain_fw_held),
+      .due(retrain_due),
+      .disarmed(retrain_disarmed),
+      .strikes(retrain_strikes),
+      .busy(retrain_busy),
+      .nofit(retrain_nofit),
+      .err_retrain(err_retrain),
+      .err_retrain_late(err_retrain_late),
+      .err_config(err_config)
+  );
+
   // wait of a training start for its window, on the free-running clock
   fmp_train_wait #(
       .NUM_CHANNELS(NUM_CHANNELS),
@@ -1246,8 +1403,8 @@ module fmp_top #(
       .clk(clk),
       .rst_n(rst_sync_n),
       .cfg_ch_en(cfg_ch_en[NUM_CHANNELS-1:0]),
-      .cfg_train_program(cfg_train_program),
-      .cfg_train_lanes(cfg_train_lanes),
+      .cfg_train_program(start_program),
+      .cfg_train_lanes(start_lanes),
       .cfg_retry_gap(cfg_retry_gap),
       .cfg_tctrlupd_max(cfg_tctrlupd_max),
       .cfg_tphyupd_resp(cfg_tphyupd_resp),
@@ -1255,7 +1412,7 @@ module fmp_top #(
       .cfg_phyupd_code_type(cfg_phyupd_code_type),
       .cfg_phyupd_meas_type(cfg_phyupd_meas_type),
       .cfg_tphymstr_resp(cfg_tphymstr_resp),
-      .train_start(train_start),
+      .train_start(start_pulse),
       .train_running(train_busy | train_start_held),
       .train_busy(train_busy),
       .train_go(train_go),
@@ -1281,10 +1438,14 @@ module fmp_top #(
       .cfg_ch_en(cfg_ch_en[NUM_CHANNELS-1:0]),
       .cfg_train_range(cfg_train_range),
       .cfg_train_vref(cfg_train_vref),
-      .cfg_train_program(cfg_train_program),
-      .cfg_train_lanes(cfg_train_lanes),
+      .cfg_train_program(start_program),
+      .cfg_train_lanes(start_lanes),
       .cfg_slot_len(cfg_slot_len),
       .train_start(seq_train_start),
+      .train_relative(start_relative),
+      .cfg_ca_span(cfg_ca_span),
+      .cfg_ca_step(cfg_ca_step),
+      .train_clean(train_clean),
       .cur_fsp(cur_fsp),
       .init_window(init_window),
       .init_start(dfi_init_start),
