@@ -94,6 +94,15 @@ module tb_csr;
   logic [`FMP_GROUP_SEL_W-1:0] sat_group = '0;
   logic [`FMP_CODES_PER_GROUP-1:0] sat_codes = '0;
   logic [`FMP_MAX_LANES-1:0] train_err_set = '0;
+  logic [`FMP_MAX_CHANNELS-1:0] ca_dirty = '0;
+  logic [`FMP_MAX_CHANNELS-1:0] ca_inflight = '0;
+  logic retrain_active = 1'b0;
+  logic retrain_fw_held = 1'b0;
+  logic retrain_busy = 1'b0;
+  logic retrain_nofit = 1'b0;
+  logic [`FMP_MAX_CHANNELS-1:0] retrain_due = '0;
+  logic [`FMP_MAX_CHANNELS-1:0] retrain_disarmed = '0;
+  logic [`FMP_MAX_CHANNELS*`FMP_STRIKE_W-1:0] retrain_strikes = '0;
 
   // outputs
   logic cfg_init_done;
@@ -104,6 +113,17 @@ module tb_csr;
   logic [`FMP_FSP_W-1:0] cfg_boot_fsp;
   logic cfg_phymstr_esc_en;
   logic cfg_refresh_align_en;
+  logic cfg_ca_track_en;
+  logic [7:0] cfg_ca_drift;
+  logic [4:0] cfg_ca_max_exp;
+  logic [7:0] cfg_ca_span;
+  logic [3:0] cfg_ca_step;
+  logic [`FMP_BACKOFF_W-1:0] cfg_retrain_backoff;
+  logic [`FMP_STRIKE_W-1:0] cfg_retrain_strikes;
+  logic [`FMP_RETRAIN_AGE_W-1:0] cfg_retrain_age_max;
+  logic commit_done;
+  logic [`FMP_MAX_CHANNELS-1:0] retrain_req;
+  logic [`FMP_MAX_CHANNELS-1:0] retrain_arm;
   logic [`FMP_TIMER_W-1:0] cfg_tphyupd_resp;
   logic [4*`FMP_TIMER_W-1:0] cfg_tphyupd_window;
   logic [`FMP_PHYUPD_TYPE_W-1:0] cfg_phyupd_code_type;
@@ -194,6 +214,26 @@ module tb_csr;
     .s_apb_pslverr(pslverr),
     .irq(irq),
     .safe_point(safe_point),
+    .commit_done(commit_done),
+    .cfg_ca_track_en(cfg_ca_track_en),
+    .cfg_ca_drift(cfg_ca_drift),
+    .cfg_ca_max_exp(cfg_ca_max_exp),
+    .cfg_ca_span(cfg_ca_span),
+    .cfg_ca_step(cfg_ca_step),
+    .cfg_retrain_backoff(cfg_retrain_backoff),
+    .cfg_retrain_strikes(cfg_retrain_strikes),
+    .cfg_retrain_age_max(cfg_retrain_age_max),
+    .retrain_req(retrain_req),
+    .retrain_arm(retrain_arm),
+    .ca_dirty(ca_dirty),
+    .ca_inflight(ca_inflight),
+    .retrain_active(retrain_active),
+    .retrain_fw_held(retrain_fw_held),
+    .retrain_busy(retrain_busy),
+    .retrain_nofit(retrain_nofit),
+    .retrain_due(retrain_due),
+    .retrain_disarmed(retrain_disarmed),
+    .retrain_strikes(retrain_strikes),
     .cfg_init_done(cfg_init_done),
     .cfg_rdc_en(cfg_rdc_en),
     .cfg_osc_en(cfg_osc_en),
@@ -317,6 +357,8 @@ module tb_csr;
     cfg_osc_coef, cfg_osc_hysteresis, cfg_osc_int_min, cfg_osc_int_max, cfg_osc_rate_mark,
     cfg_osc_lv_fsp, cfg_osc_lv_scale, cfg_osc_lv_coef, cfg_osc_lv_hysteresis, cfg_osc_lv_rate_mark,
     cfg_vref_en, cfg_vref_threshold, cfg_vref_quiet, cfg_vref_int_min, cfg_vref_int_max, cfg_vref_high_mark,
+    cfg_ca_track_en, cfg_ca_drift, cfg_ca_max_exp, cfg_ca_span, cfg_ca_step, cfg_retrain_backoff,
+    cfg_retrain_strikes, cfg_retrain_age_max,
     cfg_train_range, cfg_train_vref, cfg_train_program, cfg_train_lanes, cfg_freq_map,
     cfg_freq_valid, cfg_refresh_match, cfg_refresh_mask, cfg_rank_mask, cfg_rank0_sel,
     cfg_rank1_sel, cfg_operand_mask, cfg_operand_shift, cfg_slot_start, cfg_slot_len,
@@ -377,10 +419,10 @@ module tb_csr;
     add("CTRL", `FMP_REG_CTRL,
         `RST(CTRL, INIT_DONE) | `RST(CTRL, RDC_EN) | `RST(CTRL, OSC_EN) | `RST(CTRL, VREF_EN) |
         (CH_PRESENT << `FMP_CTRL_CH_EN_LSB) | `RST(CTRL, BOOT_FSP) |
-        `RST(CTRL, PHYMSTR_ESC_EN) | `RST(CTRL, REFRESH_ALIGN_EN),
+        `RST(CTRL, PHYMSTR_ESC_EN) | `RST(CTRL, REFRESH_ALIGN_EN) | `RST(CTRL, CA_TRACK_EN),
         `MSK(CTRL, INIT_DONE) | `MSK(CTRL, RDC_EN) | `MSK(CTRL, OSC_EN) | `MSK(CTRL, VREF_EN) |
         (CH_PRESENT << `FMP_CTRL_CH_EN_LSB) | `MSK(CTRL, BOOT_FSP) |
-        `MSK(CTRL, PHYMSTR_ESC_EN) | `MSK(CTRL, REFRESH_ALIGN_EN),
+        `MSK(CTRL, PHYMSTR_ESC_EN) | `MSK(CTRL, REFRESH_ALIGN_EN) | `MSK(CTRL, CA_TRACK_EN),
         K_RW);
     add("COMMIT", `FMP_REG_COMMIT, `RST(COMMIT, COMMIT), 32'd0, K_SPECIAL);
     add("STATUS", `FMP_REG_STATUS,
@@ -394,13 +436,15 @@ module tb_csr;
         `RST(ERR_STATUS, SEQ_OVERRUN) | `RST(ERR_STATUS, PROTOCOL) |
         `RST(ERR_STATUS, FREQ_UNMAPPED) | `RST(ERR_STATUS, FSP_INVALID) |
         `RST(ERR_STATUS, MEAS_TIMEOUT) | `RST(ERR_STATUS, DELTA_STALE) | `RST(ERR_STATUS, TRAIN) |
-        `RST(ERR_STATUS, LP_PROTOCOL) | `RST(ERR_STATUS, CTRLUPD) | `RST(ERR_STATUS, TRAIN_WAIT),
+        `RST(ERR_STATUS, LP_PROTOCOL) | `RST(ERR_STATUS, CTRLUPD) | `RST(ERR_STATUS, TRAIN_WAIT) |
+        `RST(ERR_STATUS, RETRAIN) | `RST(ERR_STATUS, RETRAIN_LATE) | `RST(ERR_STATUS, CONFIG),
         `MSK(ERR_STATUS, PHYUPD_TIMEOUT) | `MSK(ERR_STATUS, PHYMSTR_TIMEOUT) |
         `MSK(ERR_STATUS, LATENCY) | `MSK(ERR_STATUS, SATURATION) | `MSK(ERR_STATUS, RD_RETURN) |
         `MSK(ERR_STATUS, SEQ_OVERRUN) | `MSK(ERR_STATUS, PROTOCOL) |
         `MSK(ERR_STATUS, FREQ_UNMAPPED) | `MSK(ERR_STATUS, FSP_INVALID) |
         `MSK(ERR_STATUS, MEAS_TIMEOUT) | `MSK(ERR_STATUS, DELTA_STALE) | `MSK(ERR_STATUS, TRAIN) |
-        `MSK(ERR_STATUS, LP_PROTOCOL) | `MSK(ERR_STATUS, CTRLUPD) | `MSK(ERR_STATUS, TRAIN_WAIT),
+        `MSK(ERR_STATUS, LP_PROTOCOL) | `MSK(ERR_STATUS, CTRLUPD) | `MSK(ERR_STATUS, TRAIN_WAIT) |
+        `MSK(ERR_STATUS, RETRAIN) | `MSK(ERR_STATUS, RETRAIN_LATE) | `MSK(ERR_STATUS, CONFIG),
         K_W1C);
     add("ERR_IRQ_EN", `FMP_REG_ERR_IRQ_EN, `RST(ERR_IRQ_EN, EN), `MSK(ERR_IRQ_EN, EN), K_RW);
     add("WORST_LATENCY", `FMP_REG_WORST_LATENCY,
@@ -414,6 +458,15 @@ module tb_csr;
     add("VREF_STATUS", `FMP_REG_VREF_STATUS, `RST(VREF_STATUS, INTERVAL) | `RST(VREF_STATUS, HOLD), 32'd0, K_RO);
     add("LANE_STATE", `FMP_REG_LANE_STATE,
         `RST(LANE_STATE, DIRTY) | `RST(LANE_STATE, IN_FLIGHT), 32'd0, K_RO);
+    add("CA_STATE", `FMP_REG_CA_STATE, `RST(CA_STATE, DIRTY) | `RST(CA_STATE, IN_FLIGHT), 32'd0, K_RO);
+    add("RETRAIN_STATUS", `FMP_REG_RETRAIN_STATUS,
+        `RST(RETRAIN_STATUS, DUE) | `RST(RETRAIN_STATUS, DISARMED) | `RST(RETRAIN_STATUS, BUSY) |
+        `RST(RETRAIN_STATUS, NOFIT) | `RST(RETRAIN_STATUS, FW_HELD), 32'd0, K_RO);
+    add("STRIKE_COUNT", `FMP_REG_STRIKE_COUNT,
+        `RST(STRIKE_COUNT, CH0) | `RST(STRIKE_COUNT, CH1) | `RST(STRIKE_COUNT, CH2) |
+        `RST(STRIKE_COUNT, CH3), 32'd0, K_RO);
+    add("RETRAIN_CTRL", `FMP_REG_RETRAIN_CTRL, `RST(RETRAIN_CTRL, REQ) | `RST(RETRAIN_CTRL, ARM), 32'd0,
+        K_SPECIAL);
 
     add("T_PHYUPD_RESP", `FMP_REG_T_PHYUPD_RESP, `RST(T_PHYUPD_RESP, CYCLES),
         `MSK(T_PHYUPD_RESP, CYCLES), K_SHADOW);
@@ -461,6 +514,13 @@ module tb_csr;
         `MSK(OSC_FILTER_LV, COEF) | `MSK(OSC_FILTER_LV, HYSTERESIS), K_SHADOW);
     add("OSC_RATE_LV", `FMP_REG_OSC_RATE_LV, `RST(OSC_RATE_LV, RATE_MARK), `MSK(OSC_RATE_LV, RATE_MARK),
         K_SHADOW);
+    add("CA_TRACK", `FMP_REG_CA_TRACK,
+        `RST(CA_TRACK, DRIFT) | `RST(CA_TRACK, MAX_EXP) | `RST(CA_TRACK, SPAN) | `RST(CA_TRACK, STEP),
+        `MSK(CA_TRACK, DRIFT) | `MSK(CA_TRACK, MAX_EXP) | `MSK(CA_TRACK, SPAN) | `MSK(CA_TRACK, STEP),
+        K_SHADOW);
+    add("RETRAIN", `FMP_REG_RETRAIN, `RST(RETRAIN, BACKOFF) | `RST(RETRAIN, STRIKES),
+        `MSK(RETRAIN, BACKOFF) | `MSK(RETRAIN, STRIKES), K_SHADOW);
+    add("RETRAIN_AGE", `FMP_REG_RETRAIN_AGE, `RST(RETRAIN_AGE, MAX), `MSK(RETRAIN_AGE, MAX), K_SHADOW);
     add("TRAIN_RANGE", `FMP_REG_TRAIN_RANGE,
         `RST(TRAIN_RANGE, START) | `RST(TRAIN_RANGE, STOP) | `RST(TRAIN_RANGE, STEP),
         `MSK(TRAIN_RANGE, START) | `MSK(TRAIN_RANGE, STOP) | `MSK(TRAIN_RANGE, STEP), K_SHADOW);
@@ -661,6 +721,18 @@ module tb_csr;
     check_value(32'(cfg_phymstr_esc_en), `FLD(ctrl, CTRL, PHYMSTR_ESC_EN), {when, " cfg_phymstr_esc_en"});
     check_value(32'(cfg_refresh_align_en), `FLD(ctrl, CTRL, REFRESH_ALIGN_EN),
                 {when, " cfg_refresh_align_en"});
+    check_value(32'(cfg_ca_track_en), `FLD(ctrl, CTRL, CA_TRACK_EN), {when, " cfg_ca_track_en"});
+    check_value(32'(cfg_ca_drift), `FLD(model(`FMP_REG_CA_TRACK), CA_TRACK, DRIFT), {when, " cfg_ca_drift"});
+    check_value(32'(cfg_ca_max_exp), `FLD(model(`FMP_REG_CA_TRACK), CA_TRACK, MAX_EXP),
+                {when, " cfg_ca_max_exp"});
+    check_value(32'(cfg_ca_span), `FLD(model(`FMP_REG_CA_TRACK), CA_TRACK, SPAN), {when, " cfg_ca_span"});
+    check_value(32'(cfg_ca_step), `FLD(model(`FMP_REG_CA_TRACK), CA_TRACK, STEP), {when, " cfg_ca_step"});
+    check_value(32'(cfg_retrain_backoff), `FLD(model(`FMP_REG_RETRAIN), RETRAIN, BACKOFF),
+                {when, " cfg_retrain_backoff"});
+    check_value(32'(cfg_retrain_strikes), `FLD(model(`FMP_REG_RETRAIN), RETRAIN, STRIKES),
+                {when, " cfg_retrain_strikes"});
+    check_value(32'(cfg_retrain_age_max), `FLD(model(`FMP_REG_RETRAIN_AGE), RETRAIN_AGE, MAX),
+                {when, " cfg_retrain_age_max"});
     check_value(32'(cfg_train_program), `FLD(train, TRAIN_CTRL, PROGRAM), {when, " cfg_train_program"});
     check_value(32'(cfg_train_lanes), `FLD(train, TRAIN_CTRL, LANES), {when, " cfg_train_lanes"});
 
@@ -1252,7 +1324,11 @@ module tb_csr;
       case (target)
         `FMP_IND_CMDTAB: bad = index >= `FMP_CMDTAB_DEPTH;
         `FMP_IND_PATTERN: bad = index >= `FMP_PAT_DEPTH;
-        default: bad = (index / 64 >= NUM_FSP) || ((index / 4) % 16 >= NUM_LANES) || (index % 4 == 3);
+        // group 3 is the CA word of the channel's first lane, for the code targets only
+        default:
+        bad = (index / 64 >= NUM_FSP) || ((index / 4) % 16 >= NUM_LANES) ||
+            ((index % 4 == 3) && ((target == `FMP_IND_RESULTS) ||
+                                  (((index / 4) % 16) % (NUM_RANKS * `FMP_BYTES_PER_CH) != 0)));
       endcase
       if (!bad) continue;
       indirect(1'b0, target, index, '0, waits, err);
@@ -1709,6 +1785,134 @@ module tb_csr;
     expect_reg(`FMP_REG_FSP_SWITCH, prog[`FMP_REG_FSP_SWITCH], "FSP_SWITCH");
   endtask
 
+  // command/address tracking: live status, request pulses, commit_done, START with a retrain
+  task automatic test_retrain();
+    logic [31:0] data;
+    logic [31:0] want;
+    int seen;
+    int waits;
+    bit err;
+    logic [3:0] bits;
+
+    for (int i = 0; i < 20; i++) begin
+      ca_dirty = 4'($urandom);
+      ca_inflight = 4'($urandom);
+      retrain_due = 4'($urandom);
+      retrain_disarmed = 4'($urandom);
+      retrain_strikes = 16'($urandom);
+      retrain_busy = 1'($urandom);
+      retrain_nofit = 1'($urandom);
+      retrain_fw_held = 1'($urandom);
+      expect_reg(`FMP_REG_CA_STATE, (32'(ca_dirty) << `FMP_CA_STATE_DIRTY_LSB) |
+                 (32'(ca_inflight) << `FMP_CA_STATE_IN_FLIGHT_LSB), "CA_STATE");
+      want = (32'(retrain_due) << `FMP_RETRAIN_STATUS_DUE_LSB) |
+          (32'(retrain_disarmed) << `FMP_RETRAIN_STATUS_DISARMED_LSB) |
+          (32'(retrain_busy) << `FMP_RETRAIN_STATUS_BUSY_LSB) |
+          (32'(retrain_nofit) << `FMP_RETRAIN_STATUS_NOFIT_LSB) |
+          (32'(retrain_fw_held) << `FMP_RETRAIN_STATUS_FW_HELD_LSB);
+      expect_reg(`FMP_REG_RETRAIN_STATUS, want, "RETRAIN_STATUS");
+      expect_reg(`FMP_REG_STRIKE_COUNT, 32'(retrain_strikes), "STRIKE_COUNT");
+    end
+    ca_dirty = '0;
+    ca_inflight = '0;
+    retrain_due = '0;
+    retrain_disarmed = '0;
+    retrain_strikes = '0;
+    retrain_busy = 1'b0;
+    retrain_nofit = 1'b0;
+    retrain_fw_held = 1'b0;
+
+    // REQ and ARM pulse once with the written bits and read 0
+    for (int i = 0; i < 8; i++) begin
+      logic [3:0] req_seen = '0;
+      logic [3:0] arm_seen = '0;
+      data = 32'($urandom);
+      seen = 0;
+      fork
+        begin
+          repeat (6) begin
+            @(negedge clk);
+            if (retrain_req != 0 || retrain_arm != 0) begin
+              seen++;
+              req_seen = retrain_req;
+              arm_seen = retrain_arm;
+            end
+          end
+        end
+        write_reg(`FMP_REG_RETRAIN_CTRL, data, "RETRAIN_CTRL");
+      join
+      bits = 4'(data >> `FMP_RETRAIN_CTRL_REQ_LSB) | 4'(data >> `FMP_RETRAIN_CTRL_ARM_LSB);
+      check(seen == (bits != 0), $sformatf("RETRAIN_CTRL pulses %0d", seen));
+      check(req_seen == 4'(data >> `FMP_RETRAIN_CTRL_REQ_LSB) &&
+            arm_seen == 4'(data >> `FMP_RETRAIN_CTRL_ARM_LSB), "RETRAIN_CTRL pulse bits");
+      expect_reg(`FMP_REG_RETRAIN_CTRL, 32'd0, "RETRAIN_CTRL reads 0");
+    end
+
+    // commit_done: once, in the first cycle the new active values show
+    write_model(`FMP_REG_CA_TRACK, $urandom(), "CA_TRACK");
+    write_reg(`FMP_REG_COMMIT, `MSK(COMMIT, COMMIT), "COMMIT");
+    seen = 0;
+    repeat (3) begin
+      @(negedge clk);
+      check(!commit_done, "commit_done before the safe point");
+    end
+    check(!commit_done, "commit_done in the load cycle");
+    safe_point = 1'b1;
+    foreach (act[addr]) act[addr] = prog[addr];
+    repeat (4) begin
+      @(negedge clk);
+      safe_point = 1'b0;
+      if (commit_done) begin
+        seen++;
+        check_value(32'(cfg_ca_span), `FLD(act[`FMP_REG_CA_TRACK], CA_TRACK, SPAN),
+                    "cfg_ca_span with commit_done");
+      end
+    end
+    check(seen == 1, $sformatf("commit_done pulsed %0d cycles", seen));
+
+    // START reads a firmware program, not a retrain alone
+    data = prog[`FMP_REG_TRAIN_CTRL];
+    train_busy = 1'b1;
+    retrain_active = 1'b1;
+    expect_reg(`FMP_REG_TRAIN_CTRL, data, "TRAIN_CTRL during a retrain");
+    retrain_fw_held = 1'b1;
+    expect_reg(`FMP_REG_TRAIN_CTRL, data | `MSK(TRAIN_CTRL, START), "TRAIN_CTRL with a held START");
+    retrain_fw_held = 1'b0;
+    retrain_active = 1'b0;
+    expect_reg(`FMP_REG_TRAIN_CTRL, data | `MSK(TRAIN_CTRL, START), "TRAIN_CTRL firmware program");
+    train_busy = 1'b0;
+    expect_reg(`FMP_REG_TRAIN_CTRL, data, "TRAIN_CTRL idle");
+
+    // a START written during a retrain is still given to the scheduler
+    retrain_active = 1'b1;
+    train_busy = 1'b1;
+    seen = 0;
+    fork
+      begin
+        repeat (6) begin
+          @(negedge clk);
+          if (train_start) seen++;
+        end
+      end
+      write_reg(`FMP_REG_TRAIN_CTRL, data | `MSK(TRAIN_CTRL, START), "TRAIN_CTRL start in a retrain");
+    join
+    check(seen == 1, "START during a retrain not passed on");
+    retrain_active = 1'b0;
+    train_busy = 1'b0;
+
+    // CA words are indexed at their channel's first lane only
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      for (int offset = 0; offset < 2; offset++) begin
+        int index = (ch * NUM_RANKS * `FMP_BYTES_PER_CH + offset) * 4 + 3;
+        indirect(1'b0, `FMP_IND_CODE_PENDING, index, '0, waits, err);
+        check(err == (offset != 0), $sformatf("CA index %0d refused %0d", index, err));
+        if (!err) begin
+          for (int w = 0; w < 3; w++) prog[`FMP_REG_IND_DATA + 4 * w] = pending_mem[index][32*w+:32];
+        end
+      end
+    end
+  endtask
+
   task automatic test_random(input int count);
     logic [31:0] data;
     logic [31:0] rdata;
@@ -1994,6 +2198,7 @@ module tb_csr;
     test_sticky();
     test_counters();
     test_live();
+    test_retrain();
     test_random(400);
     test_bank();
     test_bank_random(300);
