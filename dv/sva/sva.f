@@ -11,3 +11,4 @@ dv/sva/fmp_osc_tracker_sva.sv
 dv/sva/fmp_train_seq_sva.sv
 dv/sva/fmp_vref_tracker_sva.sv
 dv/sva/fmp_vref_hold_sva.sv
+dv/sva/fmp_retrain_sva.sv
