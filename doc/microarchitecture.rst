@@ -567,6 +567,47 @@ itself.
      - from the clock enables
      - level: counted in ``OSC_CG_LOW``, and clears ``osc_bank_fsp`` at the
        end of a cycle in which it is high.
+   * - ``cfg_ca_track_en``
+     - retrain scheduler
+     - register: ``CTRL.CA_TRACK_EN``, not shadowed.
+   * - ``cfg_ca_drift``, ``cfg_ca_max_exp``, ``cfg_ca_span``, ``cfg_ca_step``
+     - retrain scheduler, sequencer
+     - register: active ``CA_TRACK`` fields.
+   * - ``cfg_retrain_backoff``, ``cfg_retrain_strikes``,
+       ``cfg_retrain_age_max``
+     - retrain scheduler
+     - register: active ``RETRAIN.BACKOFF``, ``RETRAIN.STRIKES`` and
+       ``RETRAIN_AGE.MAX``.
+   * - ``commit_done``
+     - retrain scheduler
+     - pulse: the first cycle in which the active copies show a commit,
+       registered from the load.
+   * - ``retrain_req``, ``retrain_arm``
+     - retrain scheduler
+     - pulse: the ``REQ`` and ``ARM`` bits of a ``RETRAIN_CTRL`` write, one
+       cycle after the write's access cycle. The fields read 0.
+   * - ``ca_dirty``, ``ca_inflight``
+     - from the code file
+     - register: read as ``CA_STATE.DIRTY`` and ``IN_FLIGHT``.
+   * - ``retrain_due``, ``retrain_disarmed``, ``retrain_strikes``,
+       ``retrain_busy``, ``retrain_nofit``, ``retrain_fw_held``
+     - from the retrain scheduler
+     - register: read as ``RETRAIN_STATUS`` and ``STRIKE_COUNT``.
+   * - ``retrain_active``
+     - from the retrain scheduler
+     - register: a retrain is presented on the start path.
+
+``TRAIN_CTRL.START`` reads 1 while a firmware start is held behind a retrain
+(``retrain_fw_held``), in the cycle after its write, and while the sequencer
+runs or holds a start that is not a retrain. A retrain alone reads 0. Every
+``START`` write still gives ``train_start``, also during a retrain, because the
+retrain scheduler decides whether it is held, passed on or ignored.
+``CA_STATE``, ``RETRAIN_STATUS`` and ``STRIKE_COUNT`` are read-only words
+decoded in ``fmp_csr``, and ``RETRAIN_CTRL`` is decoded there too. The
+indirect index of a code word accepts group 3 for the pending and active
+copies when the lane is the first lane of its channel
+(``lane % (NUM_RANKS * 2) == 0``). Group 3 at any other lane, and group 3 of
+the training results, is refused as before.
 
 The active copies of ``VREF_VOTE`` and ``VREF_INTERVAL`` are loaded at the
 commit point with every other shadowed word. ``VREF_STATUS`` is a read-only
@@ -1737,6 +1778,30 @@ pipeline is empty at that edge. From the first cycle of the mask, also while
 it waits behind a stopped clock, ``osc_meas_need`` treats the run as closed,
 so that the window granted for the next measurement holds a fresh run.
 
+Filter events. Every write-back of a filter entry, an update or a load, is
+exported to the retrain scheduler through registers on the tracker's clock
+that hold until the next write-back.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - meaning
+   * - ``filt_toggle``
+     - inverts at every write-back
+   * - ``filt_fsp``, ``filt_ch``, ``filt_rank``
+     - set point, channel and rank of the entry
+   * - ``filt_taps``
+     - ``(F + 128) >> 8`` of the new state, the value the lane references use
+   * - ``filt_load``
+     - the write-back loaded ``F`` (first count after reset, enable or
+       invalidation)
+
+The scheduler compares ``filt_toggle`` with a copy on the free-running clock,
+so it sees each event once while the tracker's clock is stopped. The filter
+pipeline writes back at most once per cycle. The export adds no logic to any
+other path of the tracker.
+
 Commit point. ``osc_pipe_idle`` is registered from the measurement's active
 state, the stage, the walk, the reciprocal and filter, and the pending and
 sent deltas. Work reaches the pipeline only through a running measurement,
@@ -2063,6 +2128,131 @@ then the bound. The read term is the number of saved-word reads, counted from
 start, times the constant ``P``. One compare of the counter against the
 registered bound, once per start, sets the error pulse in the next cycle.
 
+Retrain scheduler
+-----------------
+
+``fmp_retrain`` runs on ``clk`` and is never gated. It keeps a CA reference per
+set point and channel, makes channels due for CA training, and owns the start
+path of the sequencer: ``start_pulse``, ``start_program``, ``start_lanes`` and
+``start_relative`` drive ``fmp_lp_freq``, ``fmp_train_wait``,
+``fmp_train_guard`` and ``fmp_train_seq``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - to or from
+     - meaning
+   * - ``fw_start``, ``fw_program``, ``fw_lanes``
+     - from the register block
+     - pulse and registers: ``TRAIN_CTRL.START``, ``PROGRAM`` and ``LANES``.
+   * - ``train_busy``, ``train_start_held``, ``train_clean``
+     - from the sequencer and the clock enables
+     - level: a program runs while either of the first two is high.
+       ``train_clean`` is sampled in the first cycle both are low.
+   * - ``filt_*``
+     - from the oscillator tracker
+     - filter events, see the oscillator tracker.
+   * - ``word_set_valid``, ``word_set_apb``, ``word_set_fsp``,
+       ``word_set_lane``, ``word_set_group``
+     - from the code file
+     - an APB write of a CA word retakes its reference.
+   * - ``pace_count``
+     - from the latency timers
+     - register: the pacing counter.
+   * - ``start_pulse``, ``start_program``, ``start_lanes``, ``start_relative``
+     - sequencer, training wait, guard, clock enables
+     - the start path.
+   * - ``retrain_active``
+     - arbiter, register block
+     - register: a retrain is presented and its program has not ended.
+   * - ``fw_held``
+     - register block
+     - level: a firmware start is held, and the cycle it is presented.
+   * - ``due``, ``disarmed``, ``strikes``, ``busy``, ``nofit``
+     - register block
+     - register: ``RETRAIN_STATUS`` and ``STRIKE_COUNT``. ``due`` shows the
+       current set point.
+   * - ``err_retrain``, ``err_retrain_late``, ``err_config``
+     - error status
+     - pulse: ``ERR_STATUS.RETRAIN``, ``RETRAIN_LATE`` and ``CONFIG``.
+
+References. Each entry holds the last filtered taps of rank 0, a signed drift
+(``FMP_CA_DRIFT_W`` bits, saturating) and two flags. After reset an entry has
+no reference. A clean end of program 5 that took the channel (firmware or
+retrain) or an APB write of the CA word marks the entry for a retake and
+clears its drift, and the next filter event of rank 0 of that set point and
+channel takes the reference. An update event adds the change of the taps to
+the drift. A load event only replaces the stored taps and keeps the drift, so
+a reload after an invalidation carries the drift measured so far. Events of
+other ranks are ignored. The event is registered first, and the entry is
+written in the next cycle.
+
+Due. An entry becomes due when tracking is on and its channel is enabled in
+``CH_EN``, and one of these holds: it has no reference; it has a reference,
+no retake pending and ``|drift| >= CA_TRACK.DRIFT`` (registered per entry);
+it belongs to the current set point and ``req_set`` names its channel; it
+belongs to the current set point and the periodic tick comes. The tick is
+high one cycle in every ``2^MAX_EXP`` cycles of ``pace_count``, from a
+registered mask, and never with ``MAX_EXP`` of 0. A due bit is kept until a
+clean end of program 5 on its channel and set point, and every due bit is
+cleared while ``CA_TRACK_EN`` is low or the channel is disabled. A disabled
+channel is never due, because the sequencer would not take it.
+
+Start path. With nothing presented, the start path is ``fw_start``,
+``fw_program`` and ``fw_lanes`` combinationally and ``start_relative`` is low,
+so a block with tracking off behaves as before. A retrain is decided in a cycle
+with tracking on, no pending cost check, ``nofit`` low, the backoff count at
+zero, no program in flight, nothing held, the sequencer idle and no
+``fw_start``, when some due channel of the current set point is armed and
+enabled. In the next cycle the scheduler presents program 5, every lane of
+those channels and ``start_relative`` high, with one cycle of
+``start_pulse``, and holds them until the program ends. A program ends in the
+first cycle with ``train_busy | train_start_held`` low after it has been high
+for that start.
+
+A firmware start written while a retrain is presented (from its
+``start_pulse`` cycle to its end cycle) is held with the ``PROGRAM`` and
+``LANES`` of the write. In the cycle after the retrain's end it is presented
+with one ``start_pulse``, ``start_relative`` low and the held values, which
+stay until its own program ends. A second start while one is held, and a start
+while a held start's program runs, are ignored, as a start during a firmware
+program has always been. A start written in the end cycle of a presented
+program is presented in the next cycle in the same way, because the sequencer
+would have taken it then. A firmware start that is passed through starts a
+program in flight for the scheduler, so a retrain waits for its end.
+
+End of a program. A clean end of a retrain clears the due bits of its
+channels in the set point it started in, marks their references for a retake
+and clears their strikes. Any other end of a retrain (failed, aborted, or
+refused for cost) adds a saturating strike to each of its channels and loads
+the backoff count with ``RETRAIN.BACKOFF``. A channel whose strikes reach
+``RETRAIN.STRIKES`` is disarmed and ``err_retrain`` pulses once. A disarmed
+channel keeps its due bit and is not started until ``arm_set`` clears its
+strikes and its disarm. A clean end of a firmware program 5 also clears the
+due bits and retakes the references of the channels it took.
+
+Request age. A 24-bit count runs while any channel of the current set point
+is due and is cleared when none is. When it reaches ``RETRAIN_AGE.MAX``,
+``err_retrain_late`` pulses once, and not again until the count has been
+cleared.
+
+Cost check. ``commit_done`` starts a check of the largest retrain against
+``T_PHYMSTR_WINDOW``. It captures ``SPAN``, ``STEP``, the window and the
+lengths of slots 10 to 12, divides ``2 * SPAN`` by ``STEP`` (restoring, one
+bit per cycle), adds the point at offset zero and multiplies the point count
+by ``C + R * S11 + 8`` (shift and add, one bit per cycle), with C the build's
+channels, R its ranks and S the slot length plus 3. The cost
+``R * S10 + 2 * D * (C + R * S11 + 8) + C + 8 + R * S12`` is compared in a
+last cycle, about 20 cycles after the commit. A cost above the window, or a
+``STEP`` of zero, sets ``nofit`` and pulses ``err_config``. ``nofit`` is kept
+until a commit that fits, and no retrain is decided while it is set or a
+check runs. Before the first commit ``nofit`` is low.
+
+Timing. Every output is a register or the start multiplexer with a register
+select. The longest paths are the entry write (a 16:1 read of 19 bits, an
+11-bit add and the saturation) and the 30-bit add of the multiplier.
+
 Clock gating
 ------------
 
@@ -2214,6 +2404,19 @@ other input free.
        registered need against its copy, and the sum against the need of the
        cycle before) are compiled into the BMC task alone, because PDR does
        not decide the invariants, so the bound is shown to depth 20 only.
+
+   * - ``fmp_retrain.sby``
+     - the scheduler of a two-channel, one-rank, one-set-point build, with a
+       sequencer model that takes a start when idle, is busy from the next
+       cycle and ends freely: a start presented while a program runs is only
+       a firmware start passed on (which the sequencer ignores); a
+       ``start_relative`` start is program 5; a firmware start written while
+       a retrain is presented keeps ``fw_held`` high until the retrain ends
+       and is presented in the next cycle with the program and lanes of its
+       write; with tracking never on, the start path equals the firmware
+       start in every cycle. Every other input free.
+     - proved unbounded (PDR) in seconds, covers of a retrain start, of a held
+       start presented after a retrain and of a disarm reached by depth 7
 
 The sequencer's clock (``u_seq_clock_gate``) runs while ``train_busy``,
 ``train_drain_busy`` or ``train_wake`` is high, so the ``START`` pulse and an
