@@ -496,6 +496,11 @@ module fmp_retrain #(
   reg [`FMP_TIMER_W-1:0] window_reg;
   reg step_zero_reg;
   reg err_config_reg;
+  reg track_en_prev_reg;
+
+  // the check also runs when tracking is turned on, and reports only while it is on, so that a
+  // block with tracking off never flags a setting it does not use
+  wire check_start = commit_done | (cfg_ca_track_en & ~track_en_prev_reg);
 
   wire [LEN_W-1:0] len_enter = cfg_slot_len[`FMP_SLOT_CA_ENTER*LEN_W+:LEN_W];
   wire [LEN_W-1:0] len_pattern = cfg_slot_len[`FMP_SLOT_CA_PATTERN*LEN_W+:LEN_W];
@@ -519,9 +524,11 @@ module fmp_retrain #(
       check_busy_reg <= 1'b0;
       nofit_reg <= 1'b0;
       err_config_reg <= 1'b0;
+      track_en_prev_reg <= 1'b0;
     end else begin
       err_config_reg <= 1'b0;
-      if (commit_done) begin
+      track_en_prev_reg <= cfg_ca_track_en;
+      if (check_start) begin
         check_state_reg <= CHECK_DIVIDE;
         check_busy_reg  <= 1'b1;
       end else begin
@@ -540,7 +547,7 @@ module fmp_retrain #(
             check_state_reg <= CHECK_IDLE;
             check_busy_reg <= 1'b0;
             nofit_reg <= cost_over;
-            err_config_reg <= cost_over;
+            err_config_reg <= cost_over & cfg_ca_track_en;
           end
           default: begin
             check_busy_reg <= 1'b0;
@@ -551,7 +558,7 @@ module fmp_retrain #(
   end
 
   always @(posedge clk) begin
-    if (commit_done) begin
+    if (check_start) begin
       check_count_reg <= POINTS_W[3:0] - 4'd1;
       dividend_reg <= {cfg_ca_span, 1'b0};
       divisor_reg <= cfg_ca_step;

@@ -807,7 +807,8 @@ module tb_retrain;
     #0.1;
     check(nofit == want, $sformatf("span %0d step %0d slots %0d %0d %0d window %0d: nofit %0d",
                                    span, step, s10, s11, s12, window, nofit));
-    check(config_errors - errors_before == int'(want), "err_config pulses");
+    // the error is reported only while tracking is on
+    check(config_errors - errors_before == int'(want && cfg_ca_track_en), "err_config pulses");
   endtask
 
   task automatic test_cost();
@@ -828,8 +829,12 @@ module tb_retrain;
 
     // nothing starts while nofit holds, and a fitting commit releases it
     commit_check(100, 1, 100, 100, 100, 100);
-    cfg_ca_track_en = 1'b1;
-    expect_no_start("nofit", 100);
+    begin
+      int errors_before = config_errors;
+      cfg_ca_track_en = 1'b1;
+      expect_no_start("nofit", 100);
+      check(config_errors - errors_before == 1, "err_config when tracking is turned on with nofit");
+    end
     commit_check(4, 1, 0, 0, 0, 2048);
     expect_start("fits again", `FMP_TRAIN_CA, lanes_of(CH_ALL), 1'b1);
     wait_idle();
