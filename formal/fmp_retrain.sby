@@ -5,7 +5,7 @@ cover
 [options]
 prove: mode prove
 cover: mode cover
-cover: depth 24
+cover: depth 48
 
 [engines]
 prove: abc pdr
