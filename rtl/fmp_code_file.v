@@ -109,10 +109,16 @@ module fmp_code_file #(
     output wire [`FMP_GROUP_W-1:0] m_code_data
 );
 
-  localparam WORDS = NUM_FSP * NUM_LANES * `FMP_NUM_GROUPS;
+  localparam LANES_PER_CH = NUM_RANKS * `FMP_BYTES_PER_CH;
+  localparam LANE_WORDS = NUM_LANES * `FMP_NUM_GROUPS;
+  localparam FSP_WORDS = LANE_WORDS + NUM_CHANNELS;
+  localparam WORDS = NUM_FSP * FSP_WORDS;
   localparam ADDR_W = $clog2(WORDS);
   localparam ADDR_SPAN = 1 << ADDR_W;
-  localparam LANE_WORDS = NUM_LANES * `FMP_NUM_GROUPS;
+  localparam RECORD_W = ADDR_W + 4;
+  localparam [RECORD_W-1:0] FSP_WORDS_R = FSP_WORDS[RECORD_W-1:0];
+  localparam [RECORD_W-1:0] LANE_WORDS_R = LANE_WORDS[RECORD_W-1:0];
+  localparam [RECORD_W-1:0] LANES_PER_CH_R = LANES_PER_CH[RECORD_W-1:0];
   localparam CODES = `FMP_CODES_PER_GROUP;
   localparam CODE_W = `FMP_CODE_W;
   localparam STEP_W = `FMP_DELTA_W;
@@ -126,15 +132,21 @@ module fmp_code_file #(
   integer fsp;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // the upper bits of the record number are zero for every legal word
+  // the upper bits of the word number are zero for every legal word
   function [ADDR_W-1:0] word_address;
     input [`FMP_FSP_W-1:0] word_fsp;
     input [`FMP_LANE_W-1:0] word_lane;
     input [`FMP_GROUP_SEL_W-1:0] word_group;
-    reg [ADDR_W+1:0] record;
+    reg [RECORD_W-1:0] record;
     begin
-      record = {{ADDR_W{1'b0}}, word_fsp} * NUM_LANES[ADDR_W+1:0] + {{(ADDR_W - 2) {1'b0}}, word_lane};
-      word_address = record[ADDR_W-1:0] * 2'd3 + {{(ADDR_W - 2) {1'b0}}, word_group};
+      record = {{(RECORD_W - `FMP_FSP_W) {1'b0}}, word_fsp} * FSP_WORDS_R;
+      if (word_group == `FMP_GROUP_CA) begin
+        record = record + LANE_WORDS_R + {{(RECORD_W - `FMP_LANE_W) {1'b0}}, word_lane} / LANES_PER_CH_R;
+      end else begin
+        record = record + {{(RECORD_W - `FMP_LANE_W) {1'b0}}, word_lane} * 3'd3 +
+            {{(RECORD_W - `FMP_GROUP_SEL_W) {1'b0}}, word_group};
+      end
+      word_address = record[ADDR_W-1:0];
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -200,11 +212,21 @@ module fmp_code_file #(
   wire [`FMP_GROUP_W-1:0] active_write_data;
   wire [`FMP_GROUP_W-1:0] active_read_data;
 
+  // a CA index names the first lane of a channel present in the build; any other is answered at
+  // once with zero and changes nothing
+  wire ind_to_code = (ind_target == `FMP_IND_CODE_PENDING) || (ind_target == `FMP_IND_CODE_ACTIVE);
+  wire [`FMP_LANE_W-1:0] ind_lane = ind_index[5:2];
+  wire ind_unmapped = (ind_index[1:0] == `FMP_GROUP_CA) &&
+      (((ind_lane % LANES_PER_CH[`FMP_LANE_W-1:0]) != {`FMP_LANE_W{1'b0}}) ||
+      ((ind_lane / LANES_PER_CH[`FMP_LANE_W-1:0]) >= NUM_CHANNELS[`FMP_LANE_W-1:0]));
+  wire ind_refused = rst_n && ind_valid && ind_to_code && ind_unmapped;
+
   // source selection
-  wire apb_write_request = ind_valid && ind_write && (ind_target == `FMP_IND_CODE_PENDING);
-  wire apb_active_write = rst_n && ind_valid && ind_write && (ind_target == `FMP_IND_CODE_ACTIVE);
-  wire read_request = ind_valid && !ind_write &&
-      ((ind_target == `FMP_IND_CODE_PENDING) || (ind_target == `FMP_IND_CODE_ACTIVE));
+  wire apb_write_request = ind_valid && ind_write && (ind_target == `FMP_IND_CODE_PENDING) &&
+      !ind_unmapped;
+  wire apb_active_write = rst_n && ind_valid && ind_write && (ind_target == `FMP_IND_CODE_ACTIVE) &&
+      !ind_unmapped;
+  wire read_request = ind_valid && !ind_write && ind_to_code && !ind_unmapped;
   wire queue_room;
   // nothing is taken while in reset
   wire queue_ready = rst_n && queue_room;
@@ -363,11 +385,13 @@ module fmp_code_file #(
   wire s1_current = (s1_fsp_reg == cur_fsp);
   wire s2_same_word = s2_valid_reg && s2_write_reg && (s2_addr_reg == s1_addr_reg);
   wire s1_word_valid = word_valid_span[s1_addr_reg] || s2_same_word;
-  wire s1_stale = s1_delta && (!s1_current || !s1_word_valid);
+  // no tracker owns a CA word, so a delta naming one is stale
+  wire s1_ca = (s1_group_reg == `FMP_GROUP_CA);
+  wire s1_stale = s1_delta && (!s1_current || !s1_word_valid || s1_ca);
 
   // guarded deltas and cancelled steps are dropped, not stale
   wire s1_guarded = guard_lanes[s1_lane_reg] && guard_groups[s1_group_reg] && (s1_fsp_reg == guard_fsp);
-  wire s1_drop = s1_delta && (s1_cancel_reg || s1_guarded);
+  wire s1_drop = s1_delta && !s1_ca && (s1_cancel_reg || s1_guarded);
   wire s1_lost = s1_stale || s1_drop;
 
   // codes outside the mask of a word write keep their value in each copy
@@ -492,20 +516,12 @@ module fmp_code_file #(
         word_valid_reg[s2_addr_reg] <= 1'b1;
       end
       for (fsp = 0; fsp < NUM_FSP; fsp = fsp + 1) begin
-        fsp_valid_reg[fsp] <= &word_valid_reg[fsp*LANE_WORDS+:LANE_WORDS];
+        fsp_valid_reg[fsp] <= &word_valid_reg[fsp*FSP_WORDS+:LANE_WORDS];
       end
     end
   end
 
   assign fsp_valid = fsp_valid_reg;
-
-  assign ca_dirty = {NUM_CHANNELS{1'b0}};
-  assign ca_inflight = {NUM_CHANNELS{1'b0}};
-  assign ca_served = {NUM_CHANNELS{1'b0}};
-
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_lanes_only = batch_lanes_only;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // batch control, lane state and the code bus
   wire stream_read;
@@ -515,6 +531,7 @@ module fmp_code_file #(
   wire [`FMP_GROUP_W-1:0] beat_active_data;
 
   fmp_code_stream #(
+      .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_RANKS(NUM_RANKS),
       .NUM_FSP(NUM_FSP),
       .NUM_LANES(NUM_LANES),
@@ -529,7 +546,9 @@ module fmp_code_file #(
       .landing_busy(s1_valid_reg || landing_pop),
       .land_dirty_valid(s2_valid_reg && s2_set_dirty_reg),
       .land_dirty_lane(s2_lane_reg),
+      .land_dirty_group(s2_group_reg),
       .batch_start(batch_start),
+      .batch_lanes_only(batch_lanes_only),
       .win_close(win_close),
       .win_lost(win_lost),
       .win_budget(win_budget),
@@ -537,6 +556,9 @@ module fmp_code_file #(
       .lane_dirty(lane_dirty),
       .lane_inflight(lane_inflight),
       .lane_served(lane_served),
+      .ca_dirty(ca_dirty),
+      .ca_inflight(ca_inflight),
+      .ca_served(ca_served),
       .read_enable(stream_read),
       .read_addr(stream_read_addr),
       .read_data(pending_read_data),
@@ -588,8 +610,9 @@ module fmp_code_file #(
     end
   end
 
-  assign ind_code_done = rst_n && (apb_take || apb_active_write || (read_pending_reg && !read_train_reg));
-  assign ind_code_rdata = {
+  assign ind_code_done = rst_n &&
+      (apb_take || apb_active_write || (read_pending_reg && !read_train_reg) || ind_refused);
+  assign ind_code_rdata = ind_refused ? {`FMP_IND_DATA_W{1'b0}} : {
     {(`FMP_IND_DATA_W - `FMP_GROUP_W) {1'b0}},
     read_active_reg ? active_read_data : pending_read_data
   };
