@@ -1,11 +1,12 @@
 `include "fmp_defs.vh"
 
 module fmp_code_file_sva #(
+  parameter int NUM_CHANNELS = 4,
   parameter int NUM_RANKS = 2,
   parameter int NUM_FSP = 4,
   parameter int NUM_LANES = 16,
   parameter int ADDR_W = 8,
-  parameter int WORDS = 192
+  parameter int WORDS = 208
 ) (
   input logic clk,
   input logic rst_n,
@@ -29,7 +30,12 @@ module fmp_code_file_sva #(
   input logic [NUM_LANES-1:0] lane_dirty,
   input logic [NUM_LANES-1:0] lane_inflight,
   input logic [NUM_LANES-1:0] lane_served,
+  input logic [NUM_CHANNELS-1:0] ca_dirty,
+  input logic [NUM_CHANNELS-1:0] ca_inflight,
+  input logic [NUM_CHANNELS-1:0] ca_served,
   input logic batch_start,
+  input logic batch_lanes_only,
+  input logic snapshot,
   input logic win_close,
   input logic [`FMP_BUDGET_W-1:0] win_budget,
   input logic apply_busy,
@@ -62,7 +68,7 @@ module fmp_code_file_sva #(
   input logic s2_valid,
   input logic s2_set_dirty,
   input logic b2_last,
-  input logic [`FMP_LANE_W-1:0] b2_lane,
+  input logic [`FMP_UNIT_W-1:0] b2_unit,
   input logic b2_stream,
   input logic kill_b2,
 
@@ -96,6 +102,8 @@ module fmp_code_file_sva #(
 
   input logic [`FMP_GROUP_W-1:0] s1_data,
   input logic delta_resp_valid,
+  input logic [`FMP_GROUP_SEL_W-1:0] delta_resp_group,
+  input logic delta_resp_cancel,
   input logic [`FMP_CODES_PER_GROUP-1:0] delta_resp_mask,
   input logic [`FMP_CODES_PER_GROUP-1:0] delta_resp_sat,
   input logic [`FMP_DELTA_VEC_W-1:0] delta_resp_applied,
@@ -104,6 +112,10 @@ module fmp_code_file_sva #(
 
   localparam int QueueDepth = 16;
   localparam int Groups = `FMP_NUM_GROUPS;
+  localparam int Slots = `FMP_GUARD_W;
+  localparam int CaGroup = int'(`FMP_GROUP_CA);
+  localparam int NumUnits = NUM_LANES + NUM_CHANNELS;
+  localparam int FspWords = NUM_LANES * Groups + NUM_CHANNELS;
   localparam logic [1:0] StateStream = 2'd2;
 
   default clocking cb @(posedge clk);
@@ -111,12 +123,20 @@ module fmp_code_file_sva #(
 
   default disable iff (!rst_n);
 
-  // lane of the beat from its channel, rank and byte
+  // unit of the beat: its lane from channel, rank and byte, or the channel's CA unit for group 3
   logic [`FMP_LANE_W-1:0] beat_lane;
-  logic [Groups-1:0] beat_lane_groups;
+  int beat_unit;
+  logic [Slots-1:0] beat_unit_groups;
   logic has_next_group;
   logic [`FMP_GROUP_SEL_W-1:0] next_group;
   logic [`FMP_GROUP_SEL_W-1:0] first_group;
+  logic [NumUnits-1:0] units_dirty;
+  logic [NumUnits-1:0] units_inflight;
+  logic [NumUnits-1:0] units_served;
+
+  assign units_dirty = {ca_dirty, lane_dirty};
+  assign units_inflight = {ca_inflight, lane_inflight};
+  assign units_served = {ca_served, lane_served};
 
   always_comb begin
     if (NUM_RANKS > 1) begin
@@ -124,23 +144,31 @@ module fmp_code_file_sva #(
     end else begin
       beat_lane = `FMP_LANE_W'({m_code_channel, m_code_byte});
     end
-    beat_lane_groups = '0;
-    for (int g = 0; g < Groups; g++) begin
+    beat_unit_groups = '0;
+    if (int'(m_code_group) == CaGroup) begin
       int word;
-      word = (int'(stream_fsp) * NUM_LANES + int'(beat_lane)) * Groups + g;
-      if (word < WORDS) beat_lane_groups[g] = word_valid[word];
+      beat_unit = NUM_LANES + int'(m_code_channel);
+      word = int'(stream_fsp) * FspWords + NUM_LANES * Groups + int'(m_code_channel);
+      if (word < WORDS && int'(m_code_channel) < NUM_CHANNELS) beat_unit_groups[CaGroup] = word_valid[word];
+    end else begin
+      beat_unit = int'(beat_lane);
+      for (int g = 0; g < Groups; g++) begin
+        int word;
+        word = int'(stream_fsp) * FspWords + int'(beat_lane) * Groups + g;
+        if (word < WORDS) beat_unit_groups[g] = word_valid[word];
+      end
     end
     has_next_group = 1'b0;
     next_group = '0;
-    for (int g = Groups - 1; g >= 0; g--) begin
-      if (g > int'(m_code_group) && beat_lane_groups[g]) begin
+    for (int g = Slots - 1; g >= 0; g--) begin
+      if (g > int'(m_code_group) && beat_unit_groups[g]) begin
         has_next_group = 1'b1;
         next_group = g[`FMP_GROUP_SEL_W-1:0];
       end
     end
     first_group = '0;
-    for (int g = Groups - 1; g >= 0; g--) begin
-      if (beat_lane_groups[g]) first_group = g[`FMP_GROUP_SEL_W-1:0];
+    for (int g = Slots - 1; g >= 0; g--) begin
+      if (beat_unit_groups[g]) first_group = g[`FMP_GROUP_SEL_W-1:0];
     end
   end
 
@@ -225,7 +253,7 @@ module fmp_code_file_sva #(
   a_dirty_current_fsp :
   assert property (s2_valid && s2_set_dirty |-> $past(s1_valid && s1_fsp == cur_fsp));
   a_fsp_change_clears_dirty :
-  assert property (cur_fsp != $past(cur_fsp) |=> lane_dirty == '0);
+  assert property (cur_fsp != $past(cur_fsp) |=> units_dirty == '0);
 
   // stream
   logic stream_beat;
@@ -233,30 +261,53 @@ module fmp_code_file_sva #(
 
   a_beat_in_stream :
   assert property (stream_beat |-> state == StateStream && apply_busy && batch_open);
-  a_beat_lane_in_flight :
-  assert property (stream_beat |-> (lane_inflight & (NUM_LANES'(1) << beat_lane)) != '0);
+  a_beat_unit_in_flight :
+  assert property (stream_beat |-> beat_unit < NumUnits && units_inflight[beat_unit]);
   a_beat_word_valid :
-  assert property (stream_beat |-> beat_lane_groups[m_code_group]);
-  a_lane_first_group :
-  assert property (stream_beat && !($past(stream_beat) && $past(beat_lane) == beat_lane) |->
+  assert property (stream_beat |-> beat_unit_groups[m_code_group]);
+  a_unit_first_group :
+  assert property (stream_beat && !($past(stream_beat) && $past(beat_unit) == beat_unit) |->
                    m_code_group == first_group);
-  a_lane_consecutive :
+  a_unit_consecutive :
   assert property (stream_beat && has_next_group |=>
-                   stream_beat && beat_lane == $past(beat_lane) && m_code_group == $past(next_group));
-  a_lanes_ascending :
-  assert property (stream_beat && $past(stream_beat) |-> beat_lane >= $past(beat_lane));
+                   stream_beat && beat_unit == $past(beat_unit) && m_code_group == $past(next_group));
+  a_units_ascending :
+  assert property (stream_beat && $past(stream_beat) |-> beat_unit >= $past(beat_unit));
+  a_ca_beat_fields :
+  assert property (m_code_valid && int'(m_code_group) == CaGroup |->
+                   m_code_rank == '0 && m_code_byte == '0 && int'(m_code_channel) < NUM_CHANNELS);
   a_served_after_last_beat :
-  assert property (b2_last && !kill_b2 |=> lane_served == (NUM_LANES'(1) << $past(b2_lane)));
+  assert property (b2_last && !kill_b2 |=> units_served == (NumUnits'(1) << $past(b2_unit)));
   a_served_in_flight :
-  assert property (lane_served != '0 |-> $onehot(lane_served) && ((lane_served & $past(lane_inflight)) == lane_served));
+  assert property (units_served != '0 |-> $onehot(units_served) &&
+                   ((units_served & $past(units_inflight)) == units_served));
   a_served_clears :
-  assert property ((lane_served & lane_inflight) == '0);
+  assert property ((units_served & units_inflight) == '0);
   a_busy_until_served :
   assert property (b2_last |-> apply_busy);
   a_dirty_or_in_flight :
-  assert property ((lane_inflight & lane_dirty) == '0);
+  assert property ((units_inflight & units_dirty) == '0);
   a_idle_nothing_in_flight :
-  assert property (state == 2'd0 |-> lane_inflight == '0);
+  assert property (state == 2'd0 |-> units_inflight == '0);
+
+  // a residency batch takes the lanes only, and the CA units keep their dirty bits
+  a_lanes_only_snapshot :
+  assert property (snapshot && batch_lanes_only |=>
+                   ca_inflight == '0 && (ca_dirty & $past(ca_dirty)) == $past(ca_dirty));
+  a_ca_beat_budget :
+  assert property (stream_beat && int'(m_code_group) == CaGroup |->
+                   int'($past(win_budget, 3)) >= 1 + `FMP_APPLY_DRAIN);
+
+  // no tracker owns a CA word
+  a_ca_delta_stale :
+  assert property (delta_resp_valid && int'(delta_resp_group) == CaGroup |->
+                   delta_resp_stale && !delta_resp_cancel);
+  c_ca_beat :
+  cover property (stream_beat && int'(m_code_group) == CaGroup);
+  c_ca_after_lane :
+  cover property (stream_beat && int'(m_code_group) != CaGroup ##1 stream_beat && int'(m_code_group) == CaGroup);
+  c_lanes_only_kept :
+  cover property (snapshot && batch_lanes_only && ca_dirty != '0);
 
   // training beats: only while no stream runs, on the bus one cycle later unless the
   // acknowledge is lost, and never into the active copy
@@ -371,6 +422,8 @@ module fmp_code_file_sva #(
   cover property (landing_pop ##1 landing_pop);
   c_stream_full_batch :
   cover property (stream_beat && int'(beat_lane) == NUM_LANES - 1 && m_code_group == `FMP_GROUP_BYTE);
+  c_stream_full_ca_batch :
+  cover property (stream_beat && beat_unit == NumUnits - 1);
   c_train_beat_lost :
   cover property (train_beat_valid ##1 win_lost);
   c_train_read_beside_apb_read :
@@ -381,10 +434,13 @@ module fmp_code_file_sva #(
   cover property (delta_resp_valid && !delta_resp_stale && (delta_resp_sat & ~applied_partial) != '0);
   c_budget_refused :
   cover property (state == StateStream && int'(win_budget) < (Groups + `FMP_APPLY_DRAIN) && lane_inflight != '0);
+  c_ca_budget_refused :
+  cover property (state == StateStream && int'(win_budget) < (1 + `FMP_APPLY_DRAIN) && ca_inflight != '0);
 
 endmodule
 
 bind fmp_code_file fmp_code_file_sva #(
+  .NUM_CHANNELS(NUM_CHANNELS),
   .NUM_RANKS(NUM_RANKS),
   .NUM_FSP(NUM_FSP),
   .NUM_LANES(NUM_LANES),
@@ -411,7 +467,12 @@ bind fmp_code_file fmp_code_file_sva #(
   .lane_dirty(lane_dirty),
   .lane_inflight(lane_inflight),
   .lane_served(lane_served),
+  .ca_dirty(ca_dirty),
+  .ca_inflight(ca_inflight),
+  .ca_served(ca_served),
   .batch_start(batch_start),
+  .batch_lanes_only(batch_lanes_only),
+  .snapshot(u_stream.snapshot),
   .win_close(win_close),
   .win_budget(win_budget),
   .apply_busy(apply_busy),
@@ -443,7 +504,7 @@ bind fmp_code_file fmp_code_file_sva #(
   .s2_valid(s2_valid_reg),
   .s2_set_dirty(s2_set_dirty_reg),
   .b2_last(u_stream.b2_last_reg),
-  .b2_lane(u_stream.b2_lane_reg),
+  .b2_unit(u_stream.b2_unit_reg),
   .b2_stream(u_stream.b2_stream_reg),
   .kill_b2(u_stream.kill_b2),
   .win_lost(win_lost),
@@ -475,6 +536,8 @@ bind fmp_code_file fmp_code_file_sva #(
   .beat_active_write(beat_active_write),
   .s1_data(s1_data_reg),
   .delta_resp_valid(delta_resp_valid),
+  .delta_resp_group(delta_resp_group),
+  .delta_resp_cancel(delta_resp_cancel),
   .delta_resp_mask(delta_resp_mask),
   .delta_resp_sat(delta_resp_sat),
   .delta_resp_applied(delta_resp_applied),

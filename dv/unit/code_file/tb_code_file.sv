@@ -18,9 +18,17 @@ module tb_code_file;
   localparam int Codes = `FMP_CODES_PER_GROUP;
   localparam int QueueEntries = 16;
   localparam int LaneBudget = Groups + `FMP_APPLY_DRAIN;
+  localparam int CaBudget = 1 + `FMP_APPLY_DRAIN;
+  // word slots of a lane: RD, WR, BYTE, and CA at the first lane of each channel
+  localparam int Slots = Groups + 1;
+  localparam int CaGroup = int'(`FMP_GROUP_CA);
+  localparam int LanesPerChannel = NumRanks * `FMP_BYTES_PER_CH;
+  localparam int NumUnits = NumLanes + NumChannels;
   // cycles from a lane's start, where the budget is sampled, to its first beat
   localparam int StartToBeat = 3;
   localparam int MaxBatchCycles = 56;
+  // a window may hold the code bus for this many cycles from batch_start
+  localparam int WindowCycles = 64;
   // latest first beat after batch_start, with a landing to finish first
   localparam int FirstBeatLimit = 6;
   localparam int HistoryDepth = 1 << 16;
@@ -142,6 +150,11 @@ module tb_code_file;
   logic [NumLanes-1:0] lane_dirty;
   logic [NumLanes-1:0] lane_inflight;
   logic [NumLanes-1:0] lane_served;
+  logic [NumChannels-1:0] ca_dirty;
+  logic [NumChannels-1:0] ca_inflight;
+  logic [NumChannels-1:0] ca_served;
+  logic batch_lanes_only;
+  logic word_set_apb;
   logic batch_start;
   logic win_close;
   logic win_lost;
@@ -243,6 +256,7 @@ module tb_code_file;
     .train_beat_group(train_beat_group),
     .train_beat_data(train_beat_data),
     .word_set_valid(word_set_valid),
+    .word_set_apb(word_set_apb),
     .word_set_lane(word_set_lane),
     .word_set_group(word_set_group),
     .word_set_fsp(word_set_fsp),
@@ -260,7 +274,11 @@ module tb_code_file;
     .lane_dirty(lane_dirty),
     .lane_inflight(lane_inflight),
     .lane_served(lane_served),
+    .ca_dirty(ca_dirty),
+    .ca_inflight(ca_inflight),
+    .ca_served(ca_served),
     .batch_start(batch_start),
+    .batch_lanes_only(batch_lanes_only),
     .win_close(win_close),
     .win_lost(win_lost),
     .win_budget(win_budget),
@@ -287,13 +305,14 @@ module tb_code_file;
   endtask
 
   // reference copies
-  word_t pending_model[NumFsp][NumLanes][Groups];
-  word_t active_model[NumFsp][NumLanes][Groups];
-  bit valid_model[NumFsp][NumLanes][Groups];
-  bit active_known[NumFsp][NumLanes][Groups];
-  bit [NumLanes-1:0] dirty_model;
-  bit [NumLanes-1:0] inflight_model;
-  bit [NumLanes-1:0] queued_model;
+  word_t pending_model[NumFsp][NumLanes][Slots];
+  word_t active_model[NumFsp][NumLanes][Slots];
+  bit valid_model[NumFsp][NumLanes][Slots];
+  bit active_known[NumFsp][NumLanes][Slots];
+  // update units: the lanes, then the CA unit of each channel
+  bit [NumUnits-1:0] dirty_model;
+  bit [NumUnits-1:0] inflight_model;
+  bit [NumUnits-1:0] queued_model;
 
   entry_t queue_model[$];
   entry_t stage_model;
@@ -320,6 +339,7 @@ module tb_code_file;
     int group;
     word_t data;
     logic [Codes-1:0] codes;
+    bit apb;
   } word_ref_t;
 
   word_ref_t word_set_model[$];
@@ -365,12 +385,13 @@ module tb_code_file;
   int lost_cycle;
   int lanes_withdrawn;
   int current_lane;
-  bit [Groups-1:0] current_groups;
+  bit [Slots-1:0] current_groups;
   int last_beat_cycle;
   int last_lane_end;
   bit expect_next_lane;
-  bit [NumLanes-1:0] served_expected;
+  bit [NumUnits-1:0] served_expected;
   int beats_in_batch;
+  int first_beat_offset;
   int batch_length;
   int worst_full_batch;
   int queue_full_cycles;
@@ -400,9 +421,45 @@ module tb_code_file;
   int vref_passed;
   int vref_ahead_takes;
   int partial_word_sets;
+  int ca_stale_responses;
+  int ca_word_sets;
+  int ca_served_count;
+  int ca_kept_dirty;
+  int ca_withdrawn;
+  int ca_beats;
+  int ca_refused;
+  bit ca_mode;
+  int worst_ca_batch;
+  int worst_ca_first_beat;
 
   function automatic int index_of(input int fsp, input int lane, input int group);
     return fsp * 64 + lane * 4 + group;
+  endfunction
+
+  function automatic int unit_of(input int lane, input int group);
+    return (group == CaGroup) ? NumLanes + lane / LanesPerChannel : lane;
+  endfunction
+
+  function automatic int unit_lane(input int unit);
+    return (unit < NumLanes) ? unit : (unit - NumLanes) * LanesPerChannel;
+  endfunction
+
+  // an index the code file serves: any lane group, or the CA group at the first lane of a channel
+  function automatic bit word_exists(input int lane, input int group);
+    if (group != CaGroup) return 1'b1;
+    return (lane % LanesPerChannel) == 0 && lane / LanesPerChannel < NumChannels;
+  endfunction
+
+  // valid words of a unit in slot order
+  function automatic bit [Slots-1:0] unit_slots(input int fsp, input int unit);
+    bit [Slots-1:0] slots;
+    slots = '0;
+    if (unit < NumLanes) begin
+      for (int g = 0; g < Groups; g++) slots[g] = valid_model[fsp][unit][g];
+    end else begin
+      slots[CaGroup] = valid_model[fsp][unit_lane(unit)][CaGroup];
+    end
+    return slots;
   endfunction
 
   function automatic bit is_delta(input int source);
@@ -446,6 +503,23 @@ module tb_code_file;
     channel_lanes = '0;
     for (int l = 0; l < NumLanes; l++) if (lanes[l]) channel_lanes[l-l%(NumRanks*2)] = 1'b1;
     return channel_lanes;
+  endfunction
+
+  // lowest queued unit, so lanes before CA units
+  function automatic int next_unit();
+    for (int u = 0; u < NumUnits; u++) if (queued_model[u]) return u;
+    return -1;
+  endfunction
+
+  function automatic int unit_budget(input int unit);
+    return (unit >= NumLanes) ? CaBudget : LaneBudget;
+  endfunction
+
+  function automatic bit [NumUnits-1:0] batch_mask(input bit lanes_only);
+    bit [NumUnits-1:0] mask;
+    mask = '1;
+    if (lanes_only) for (int u = NumLanes; u < NumUnits; u++) mask[u] = 1'b0;
+    return mask;
   endfunction
 
   function automatic bit training_running();
@@ -559,13 +633,14 @@ module tb_code_file;
       landed.group = entry.group;
       landed.data = entry.data;
       landed.codes = entry.touched;
+      landed.apb = entry.source == SrcApb;
       word_set_model.push_back(landed);
       mask = code_mask(entry.touched);
       pending_model[entry.fsp][entry.lane][entry.group] =
           (pending_model[entry.fsp][entry.lane][entry.group] & ~mask) | (entry.data & mask);
       valid_model[entry.fsp][entry.lane][entry.group] = 1'b1;
       if (entry.fsp == int'(cur_fsp) && entry.source != SrcTrain) begin
-        model_dirty(entry.lane);
+        model_dirty(unit_of(entry.lane, entry.group));
       end else begin
         active_model[entry.fsp][entry.lane][entry.group] =
             (active_model[entry.fsp][entry.lane][entry.group] & ~mask) | (entry.data & mask);
@@ -580,12 +655,14 @@ module tb_code_file;
     response.sat = '0;
     response.applied = '0;
     response.merged = entry.merged;
-    response.cancel = s1_model_cancelled || guard_hit(entry);
-    response.stale = response.cancel || entry.fsp != int'(cur_fsp) ||
+    // no tracker owns a CA word: a delta naming one is stale and never counts as dropped
+    response.cancel = entry.group != CaGroup && (s1_model_cancelled || guard_hit(entry));
+    response.stale = response.cancel || entry.fsp != int'(cur_fsp) || entry.group == CaGroup ||
         !valid_model[entry.fsp][entry.lane][entry.group];
+    if (entry.group == CaGroup) ca_stale_responses++;
     if (response.cancel) cancel_responses++;
-    if (guard_hit(entry)) guard_drops++;
-    if (guard_hit(entry) && entry.source == SrcVref) vref_guard_drops++;
+    if (response.cancel && guard_hit(entry)) guard_drops++;
+    if (response.cancel && guard_hit(entry) && entry.source == SrcVref) vref_guard_drops++;
     if (!response.stale) begin
       word_t word;
       word = pending_model[entry.fsp][entry.lane][entry.group];
@@ -651,6 +728,7 @@ module tb_code_file;
     if (rst_n) begin
       bit room;
       bit apb_write;
+      bit ind_mapped;
       bit read_request;
       bit train_ready_expected;
       bit rdc_ready_expected;
@@ -677,8 +755,16 @@ module tb_code_file;
       // back-pressure
       room = (queue_model.size() + int'(stage_model_valid)) < QueueEntries;
       if (!room) queue_full_cycles++;
-      apb_write = ind_valid && ind_write && int'(ind_target) == TargetPending;
-      read_request = ind_valid && !ind_write &&
+      // an index naming no word of the build is answered at once and changes nothing
+      ind_mapped = word_exists(int'(ind_index[5:2]), int'(ind_index[1:0]));
+      if (ind_valid && !ind_mapped) begin
+        ca_refused++;
+        if (ind_code_done !== 1'b1 || ind_code_rdata !== '0) begin
+          fail($sformatf("unmapped index %h: done %b data %h", ind_index, ind_code_done, ind_code_rdata));
+        end
+      end
+      apb_write = ind_valid && ind_write && int'(ind_target) == TargetPending && ind_mapped;
+      read_request = ind_valid && !ind_write && ind_mapped &&
           (int'(ind_target) == TargetPending || int'(ind_target) == TargetActive);
       train_ready_expected = room && !apb_write && !read_request && !train_rd_valid;
       if (read_request && train_rd_valid) reads_both_waiting++;
@@ -793,11 +879,13 @@ module tb_code_file;
           word_ref_t landed;
           landed = word_set_model.pop_front();
           if (int'(word_set_lane) != landed.lane || int'(word_set_group) != landed.group ||
-              int'(word_set_fsp) != landed.fsp || word_set_codes !== landed.codes) begin
-            fail($sformatf("word_set fsp %0d lane %0d group %0d codes %h, expected %0d %0d %0d %h",
-                           word_set_fsp, word_set_lane, word_set_group, word_set_codes, landed.fsp,
-                           landed.lane, landed.group, landed.codes));
+              int'(word_set_fsp) != landed.fsp || word_set_codes !== landed.codes ||
+              word_set_apb !== landed.apb) begin
+            fail($sformatf("word_set fsp %0d lane %0d group %0d codes %h apb %b, expected %0d %0d %0d %h %b",
+                           word_set_fsp, word_set_lane, word_set_group, word_set_codes, word_set_apb,
+                           landed.fsp, landed.lane, landed.group, landed.codes, landed.apb));
           end
+          if (landed.group == CaGroup) ca_word_sets++;
           if (landed.codes != '1) partial_word_sets++;
         end
       end
@@ -815,10 +903,11 @@ module tb_code_file;
         train_read_taken = 1'b1;
       end
 
-      // served lanes, one cycle after their last beat
-      if (lane_served !== served_expected) begin
-        fail($sformatf("lane_served %b, expected %b", lane_served, served_expected));
+      // served units, one cycle after their last beat
+      if ({ca_served, lane_served} !== served_expected) begin
+        fail($sformatf("served CA %b lanes %b, expected %b", ca_served, lane_served, served_expected));
       end
+      if (ca_served != '0) ca_served_count++;
       inflight_model &= ~served_expected;
       served_expected = '0;
 
@@ -830,9 +919,11 @@ module tb_code_file;
         close_seen = 1'b0;
         close_pending = 1'b0;
         lost_seen = 1'b0;
-        inflight_model = dirty_model;
-        queued_model = dirty_model;
-        dirty_model = '0;
+        // a residency batch leaves the CA units dirty
+        inflight_model = dirty_model & batch_mask(batch_lanes_only);
+        queued_model = inflight_model;
+        dirty_model &= ~batch_mask(batch_lanes_only);
+        if (batch_lanes_only && dirty_model != '0) ca_kept_dirty++;
         snapshot_late = s1_model_valid;
         current_lane = -1;
         expect_next_lane = 1'b0;
@@ -843,7 +934,8 @@ module tb_code_file;
       if (win_lost && batch_active && !lost_seen) begin
         lost_seen = 1'b1;
         lost_cycle = cycle;
-        for (int l = 0; l < NumLanes; l++) if (queued_model[l]) lanes_withdrawn++;
+        for (int u = 0; u < NumUnits; u++) if (queued_model[u]) lanes_withdrawn++;
+        for (int u = NumLanes; u < NumUnits; u++) if (queued_model[u]) ca_withdrawn++;
       end
       if (win_close && batch_active && !close_seen) begin
         close_seen = 1'b1;
@@ -886,51 +978,58 @@ module tb_code_file;
         int group;
         if (!batch_active) fail("beat outside a batch");
         if (!apply_busy) fail("beat without apply_busy");
+        // current_lane holds the unit: a CA beat names group 3 at the first lane of its channel
         if (current_lane < 0) begin
           int start;
-          int expected_lane;
-          expected_lane = -1;
-          for (int l = NumLanes - 1; l >= 0; l--) if (queued_model[l]) expected_lane = l;
-          if (beat_lane != expected_lane) begin
-            fail($sformatf("lane %0d started, expected %0d", beat_lane, expected_lane));
+          int expected_unit;
+          int unit;
+          unit = (int'(m_code_group) == CaGroup) ? NumLanes + int'(m_code_channel) : beat_lane;
+          if (int'(m_code_group) == CaGroup && (m_code_rank !== '0 || m_code_byte !== '0)) begin
+            fail($sformatf("CA beat with rank %0d byte %0d", m_code_rank, m_code_byte));
+          end
+          expected_unit = next_unit();
+          if (unit != expected_unit) begin
+            fail($sformatf("unit %0d started, expected %0d", unit, expected_unit));
           end
           start = cycle - StartToBeat;
-          if (budget_history[start%HistoryDepth] < LaneBudget) begin
-            fail($sformatf("lane %0d started with budget %0d", beat_lane,
-                           budget_history[start%HistoryDepth]));
+          if (budget_history[start%HistoryDepth] < unit_budget(unit)) begin
+            fail($sformatf("unit %0d started with budget %0d", unit, budget_history[start%HistoryDepth]));
           end
-          if (close_seen && start >= close_cycle) fail("lane started after win_close");
-          if (lost_seen) fail($sformatf("lane %0d started at or after the lost acknowledge", beat_lane));
-          if (beat_lane >= 0 && beat_lane < NumLanes) begin
-            queued_model[beat_lane] = 1'b0;
-            current_lane = beat_lane;
-            for (int g = 0; g < Groups; g++) begin
-              current_groups[g] = valid_model[int'(cur_fsp)][beat_lane][g];
-            end
+          if (close_seen && start >= close_cycle) fail("unit started after win_close");
+          if (lost_seen) fail($sformatf("unit %0d started at or after the lost acknowledge", unit));
+          if (unit >= 0 && unit < NumUnits) begin
+            queued_model[unit] = 1'b0;
+            current_lane = unit;
+            current_groups = unit_slots(int'(cur_fsp), unit);
+            if (unit >= NumLanes) ca_beats++;
           end
-        end else if (beat_lane != current_lane) begin
-          fail($sformatf("beat for lane %0d inside lane %0d", beat_lane, current_lane));
+        end else if ((current_lane < NumLanes && (beat_lane != current_lane || int'(m_code_group) == CaGroup)) ||
+                     (current_lane >= NumLanes && int'(m_code_group) != CaGroup)) begin
+          fail($sformatf("beat for lane %0d group %0d inside unit %0d", beat_lane, m_code_group, current_lane));
         end
         group = -1;
-        for (int g = Groups - 1; g >= 0; g--) if (current_groups[g]) group = g;
-        if (group < 0 || int'(m_code_group) != group) begin
+        for (int g = Slots - 1; g >= 0; g--) if (current_groups[g]) group = g;
+        if (group < 0 || int'(m_code_group) != group || current_lane < 0) begin
           fail($sformatf("lane %0d group %0d, expected %0d", beat_lane, m_code_group, group));
         end else begin
-          if (m_code_data !== pending_model[int'(cur_fsp)][current_lane][group]) begin
-            fail($sformatf("lane %0d group %0d data %h, expected %h", current_lane, group,
-                           m_code_data, pending_model[int'(cur_fsp)][current_lane][group]));
+          int lane;
+          lane = unit_lane(current_lane);
+          if (m_code_data !== pending_model[int'(cur_fsp)][lane][group]) begin
+            fail($sformatf("lane %0d group %0d data %h, expected %h", lane, group,
+                           m_code_data, pending_model[int'(cur_fsp)][lane][group]));
           end
-          active_model[int'(cur_fsp)][current_lane][group] = pending_model[int'(cur_fsp)][current_lane][group];
-          active_known[int'(cur_fsp)][current_lane][group] = 1'b1;
+          active_model[int'(cur_fsp)][lane][group] = pending_model[int'(cur_fsp)][lane][group];
+          active_known[int'(cur_fsp)][lane][group] = 1'b1;
           current_groups[group] = 1'b0;
         end
         beats_in_batch++;
+        if (beats_in_batch == 1) first_beat_offset = cycle - batch_cycle;
         batch_length = cycle - batch_cycle;
-        if (current_groups == '0) begin
+        if (current_groups == '0 && current_lane >= 0) begin
           served_expected[current_lane] = 1'b1;
           last_lane_end = cycle;
           if (queued_model != '0 && !lost_seen &&
-              budget_history[(cycle - 2)%HistoryDepth] >= LaneBudget &&
+              budget_history[(cycle - 2)%HistoryDepth] >= unit_budget(next_unit()) &&
               !(close_seen && close_cycle <= cycle - 2)) begin
             expect_next_lane = 1'b1;
           end
@@ -939,9 +1038,9 @@ module tb_code_file;
       end
       if (batch_active && current_lane < 0 && beats_in_batch == 0 &&
           cycle == batch_cycle + FirstBeatLimit + 1 && queued_model != '0 &&
-          budget_history[(batch_cycle + FirstBeatLimit - StartToBeat)%HistoryDepth] >= LaneBudget &&
+          budget_history[(batch_cycle + FirstBeatLimit - StartToBeat)%HistoryDepth] >= unit_budget(next_unit()) &&
           !close_seen && !lost_seen) begin
-        fail("first lane late");
+        fail("first unit late");
       end
 
       // lanes not started return to dirty when the window closes
@@ -991,7 +1090,7 @@ module tb_code_file;
       delta_busy_expected = 1'b0;
       for (int f = 0; f < NumFsp; f++)
       for (int l = 0; l < NumLanes; l++)
-      for (int g = 0; g < Groups; g++) begin
+      for (int g = 0; g < Slots; g++) begin
         valid_model[f][l][g] = 1'b0;
         active_known[f][l][g] = 1'b0;
       end
@@ -1143,10 +1242,29 @@ module tb_code_file;
     return Codes'($urandom);
   endfunction
 
+  // a change of a CA word: a code write, a training write, or a tracker delta that must come back stale
+  task automatic ca_change(input bit any_fsp);
+    int fsp;
+    int lane;
+    fsp = any_fsp ? $urandom_range(0, NumFsp - 1) : int'(cur_fsp);
+    lane = $urandom_range(0, NumChannels - 1) * LanesPerChannel;
+    case ($urandom_range(0, 5))
+      0, 1: apb_write(fsp, lane, CaGroup, random_word(), write_mask(fsp, lane, CaGroup));
+      2: train_write(fsp, lane, CaGroup, random_word(), $urandom_range(0, 1) != 0);
+      3: delta(SrcRdc, fsp, lane, CaGroup, random_steps(1'b1));
+      4: delta(SrcOsc, fsp, lane, CaGroup, random_steps(1'b1));
+      default: delta(SrcVref, fsp, lane, CaGroup, random_steps(1'b1));
+    endcase
+  endtask
+
   task automatic random_change(input bit any_fsp, input int lane_limit);
     int fsp;
     int lane;
     int group;
+    if (ca_mode && $urandom_range(0, 5) == 0) begin
+      ca_change(any_fsp);
+      return;
+    end
     fsp = any_fsp ? $urandom_range(0, NumFsp - 1) : int'(cur_fsp);
     lane = $urandom_range(0, lane_limit - 1);
     group = $urandom_range(0, Groups - 1);
@@ -1329,10 +1447,12 @@ module tb_code_file;
     bit [NumFsp-1:0] fsp_expected;
     word_t data;
     wait_quiet();
-    if (lane_dirty !== dirty_model) begin
-      fail($sformatf("%s: lane_dirty %b, expected %b", label, lane_dirty, dirty_model));
+    if ({ca_dirty, lane_dirty} !== dirty_model) begin
+      fail($sformatf("%s: dirty CA %b lanes %b, expected %b", label, ca_dirty, lane_dirty, dirty_model));
     end
-    if (lane_inflight !== '0) fail($sformatf("%s: lane_inflight %b", label, lane_inflight));
+    if (lane_inflight !== '0 || ca_inflight !== '0) begin
+      fail($sformatf("%s: in flight CA %b lanes %b", label, ca_inflight, lane_inflight));
+    end
     if (response_model.size() != 0) fail($sformatf("%s: responses missing", label));
     if (word_set_model.size() != 0) fail($sformatf("%s: word_set pulses missing", label));
     for (int f = 0; f < NumFsp; f++) begin
@@ -1345,8 +1465,8 @@ module tb_code_file;
     end
     for (int f = 0; f < NumFsp; f++) begin
       for (int l = 0; l < NumLanes; l++) begin
-        for (int g = 0; g < Groups; g++) begin
-          if (valid_model[f][l][g]) begin
+        for (int g = 0; g < Slots; g++) begin
+          if (valid_model[f][l][g] && word_exists(l, g)) begin
             read_word(TargetPending, f, l, g, data);
             if (data !== pending_model[f][l][g]) begin
               fail($sformatf("%s: pending %0d/%0d/%0d reads %h, expected %h", label, f, l, g, data,
@@ -1410,6 +1530,17 @@ module tb_code_file;
     vref_passed = 0;
     vref_ahead_takes = 0;
     partial_word_sets = 0;
+    ca_stale_responses = 0;
+    ca_word_sets = 0;
+    ca_served_count = 0;
+    ca_kept_dirty = 0;
+    ca_withdrawn = 0;
+    ca_beats = 0;
+    ca_refused = 0;
+    batch_lanes_only = 1'b0;
+    ca_mode = $test$plusargs("ca");
+    worst_ca_batch = 0;
+    worst_ca_first_beat = 0;
     ind_valid = 1'b0;
     ind_write = 1'b0;
     ind_target = '0;
@@ -1467,7 +1598,7 @@ module tb_code_file;
     train_beat_expect = 1'b0;
     for (int f = 0; f < NumFsp; f++)
     for (int l = 0; l < NumLanes; l++)
-    for (int g = 0; g < Groups; g++) begin
+    for (int g = 0; g < Slots; g++) begin
       valid_model[f][l][g] = 1'b0;
       active_known[f][l][g] = 1'b0;
     end
@@ -1879,6 +2010,7 @@ module tb_code_file;
         @(negedge clk);
       end
       if (!batch_active && !apply_busy) begin
+        batch_lanes_only = ca_mode && $urandom_range(0, 3) == 0;
         pulse_batch($urandom_range(0, 1) != 0 ? AllOnes : int'($urandom_range(0, 40)),
                     $urandom_range(0, 1) != 0);
         for (int i = 0; i < $urandom_range(4, 70); i++) begin
@@ -1886,9 +2018,129 @@ module tb_code_file;
           @(negedge clk);
         end
         pulse_close();
+        batch_lanes_only = 1'b0;
       end
     end
     check_state("random traffic");
+
+    if (ca_mode) begin
+      // CA words of every channel and set point, the current one last
+      for (int f = NumFsp - 1; f >= 0; f--) begin
+        for (int c = 0; c < NumChannels; c++) begin
+          if (c % 2 == 0) apb_write(f, c * LanesPerChannel, CaGroup, random_word());
+          else train_write(f, c * LanesPerChannel, CaGroup, random_word(), f == int'(cur_fsp));
+        end
+      end
+      check_state("CA words loaded");
+      flush_batch("CA words loaded", 1'b0);
+      check_state("CA batch");
+
+      // every lane word and every CA word in one window of 64 cycles
+      for (int trial = 0; trial < 4; trial++) begin
+        for (int l = 0; l < NumLanes; l++) begin
+          for (int g = 0; g < Groups; g++) apb_write(int'(cur_fsp), l, g, random_word());
+        end
+        for (int c = 0; c < NumChannels; c++) apb_write(int'(cur_fsp), c * LanesPerChannel, CaGroup, random_word());
+        check_state("every unit dirty");
+        if (dirty_model != '1) fail("not every unit dirty before the full window");
+        pulse_batch(WindowCycles, 1'b1);
+        wait_stream_end(200);
+        if (beats_in_batch != NumLanes * Groups + NumChannels) begin
+          fail($sformatf("full window sent %0d beats", beats_in_batch));
+        end
+        if (first_beat_offset > FirstBeatLimit) fail($sformatf("first beat %0d cycles after batch_start", first_beat_offset));
+        if (batch_length >= WindowCycles) fail($sformatf("full window took %0d cycles", batch_length + 1));
+        if (batch_length > worst_ca_batch) worst_ca_batch = batch_length;
+        if (first_beat_offset > worst_ca_first_beat) worst_ca_first_beat = first_beat_offset;
+        pulse_close();
+        check_state("full window");
+        if (dirty_model != '0) fail("a unit missed the full window");
+      end
+
+      // a residency window takes the lanes only
+      for (int trial = 0; trial < 4; trial++) begin
+        for (int c = 0; c < NumChannels; c++) apb_write(int'(cur_fsp), c * LanesPerChannel, CaGroup, random_word());
+        for (int l = 0; l < NumLanes; l += 3) apb_write(int'(cur_fsp), l, trial % Groups, random_word());
+        check_state("before a residency batch");
+        batch_lanes_only = 1'b1;
+        pulse_batch(AllOnes, 1'b0);
+        wait_stream_end(200);
+        pulse_close();
+        batch_lanes_only = 1'b0;
+        check_state("residency batch");
+        if (ca_dirty != '1 || lane_dirty != '0) fail("a residency batch did not leave exactly the CA units");
+        flush_batch("after a residency batch", 1'b0);
+        check_state("after a residency batch");
+      end
+
+      // budgets: a CA unit starts with room for its beat and the drain, a lane needs more
+      for (int trial = 0; trial < 10; trial++) begin
+        int budget;
+        budget = (trial < 8) ? CaBudget - 1 + trial % 4 : CaBudget + NumChannels - 1;
+        for (int c = 0; c < NumChannels; c++) apb_write(int'(cur_fsp), c * LanesPerChannel, CaGroup, random_word());
+        if (trial % 8 >= 4) apb_write(int'(cur_fsp), NumLanes - 1, 0, random_word());
+        check_state("before a small budget");
+        pulse_batch(budget, trial >= 8);
+        repeat (20) @(negedge clk);
+        pulse_close();
+        wait_stream_end(200);
+        check_state("small budget");
+        flush_batch("after a small budget", 1'b0);
+      end
+      flush_batch("after small budgets", 1'b0);
+      check_state("after small budgets");
+
+      // lost acknowledges at every offset into the CA part of a batch
+      for (int trial = 0; trial < 3 * NumChannels + 6; trial++) begin
+        for (int c = 0; c < NumChannels; c++) apb_write(int'(cur_fsp), c * LanesPerChannel, CaGroup, random_word());
+        apb_write(int'(cur_fsp), 0, trial % Groups, random_word());
+        check_state("CA dirty before a lost acknowledge");
+        pulse_batch(AllOnes, 1'b0);
+        repeat (trial) @(negedge clk);
+        pulse_lost();
+        wait_stream_end(200);
+        check_state("CA lost acknowledge");
+      end
+      flush_batch("after CA lost acknowledges", 1'b0);
+      check_state("after CA lost acknowledges");
+
+      // tracker deltas naming a CA word come back stale
+      for (int i = 0; i < 24; i++) begin
+        delta(i % 3 == 0 ? SrcRdc : i % 3 == 1 ? SrcOsc : SrcVref, int'(cur_fsp),
+              $urandom_range(0, NumChannels - 1) * LanesPerChannel, CaGroup, random_steps(1'b1));
+      end
+      check_state("CA deltas");
+
+      // training reads, beats and writes of CA words
+      for (int i = 0; i < 40; i++) begin
+        int lane;
+        lane = $urandom_range(0, NumChannels - 1) * LanesPerChannel;
+        case (i % 4)
+          0: train_read(lane, CaGroup);
+          1: train_beat(lane, CaGroup, random_word());
+          2: train_write(int'(cur_fsp), lane, CaGroup, random_word(), 1'b0);
+          default: train_write($urandom_range(0, NumFsp - 1), lane, CaGroup, random_word(), i % 8 == 7);
+        endcase
+        if (i % 5 == 0) random_change(1'b0, NumLanes);
+        @(negedge clk);
+      end
+      check_state("CA training traffic");
+      flush_batch("after CA training traffic", 1'b0);
+      for (int c = 0; c < NumChannels; c++) train_write(int'(cur_fsp), c * LanesPerChannel, CaGroup, random_word());
+      check_state("CA training restore");
+      if (ca_dirty !== '0) fail("a training write without dirty made a CA unit dirty");
+
+      // an index naming group 3 at any other lane is refused
+      for (int l = 0; l < `FMP_MAX_LANES; l++) begin
+        if (!word_exists(l, CaGroup)) begin
+          word_t data;
+          apb_write(int'(cur_fsp), l, CaGroup, random_word());
+          read_word(TargetPending, int'(cur_fsp), l, CaGroup, data);
+          if (data !== '0) fail($sformatf("unmapped CA index at lane %0d read %h", l, data));
+        end
+      end
+      check_state("unmapped CA indexes");
+    end
 
     // a set point switch sends the whole record of the new set point
     for (int l = 0; l < NumLanes; l++) apb_write(int'(cur_fsp), l, 2, random_word());
@@ -1896,12 +2148,12 @@ module tb_code_file;
     cur_fsp = `FMP_FSP_W'((int'(cur_fsp) + 1) % NumFsp);
     dirty_model = '0;
     @(negedge clk);
-    if (lane_dirty !== '0) fail("old set point still dirty after the switch");
-    for (int l = 0; l < NumLanes; l++)
-    for (int g = 0; g < Groups; g++) if (valid_model[int'(cur_fsp)][l][g]) dirty_model[l] = 1'b1;
+    if (lane_dirty !== '0 || ca_dirty !== '0) fail("old set point still dirty after the switch");
+    for (int u = 0; u < NumUnits; u++) dirty_model[u] = unit_slots(int'(cur_fsp), u) != '0;
     repeat (3) @(negedge clk);
-    if (lane_dirty !== dirty_model) begin
-      fail($sformatf("lanes dirty after the switch %b, expected %b", lane_dirty, dirty_model));
+    if ({ca_dirty, lane_dirty} !== dirty_model) begin
+      fail($sformatf("units dirty after the switch CA %b lanes %b, expected %b", ca_dirty, lane_dirty,
+                     dirty_model));
     end
     for (int i = 0; i < 30; i++) random_change(1'b0, NumLanes);
     check_state("new set point");
@@ -1915,12 +2167,12 @@ module tb_code_file;
     dirty_model = '0;
     @(negedge clk);
     fsp_reload = 1'b0;
-    if (lane_dirty !== '0) fail("dirty lanes not cleared by the reload");
-    for (int l = 0; l < NumLanes; l++)
-    for (int g = 0; g < Groups; g++) if (valid_model[int'(cur_fsp)][l][g]) dirty_model[l] = 1'b1;
+    if (lane_dirty !== '0 || ca_dirty !== '0) fail("dirty units not cleared by the reload");
+    for (int u = 0; u < NumUnits; u++) dirty_model[u] = unit_slots(int'(cur_fsp), u) != '0;
     repeat (3) @(negedge clk);
-    if (lane_dirty !== dirty_model) begin
-      fail($sformatf("lanes dirty after the reload %b, expected %b", lane_dirty, dirty_model));
+    if ({ca_dirty, lane_dirty} !== dirty_model) begin
+      fail($sformatf("units dirty after the reload CA %b lanes %b, expected %b", ca_dirty, lane_dirty,
+                     dirty_model));
     end
     check_state("reload");
     flush_batch("reload", 1'b0);
@@ -1959,6 +2211,17 @@ module tb_code_file;
     check_state("after reset batch");
 
     $display("RESULT code_file_full_batch_cycles %0d", worst_full_batch);
+    if (ca_mode) begin
+      $display("RESULT code_file_ca_window_cycles %0d", worst_ca_batch + 1);
+      $display("RESULT code_file_ca_first_beat_cycles %0d", worst_ca_first_beat);
+      $display("CA: stale deltas %0d, word sets %0d, served %0d, kept dirty by a residency %0d, withdrawn %0d, units started %0d, refused indexes %0d",
+               ca_stale_responses, ca_word_sets, ca_served_count, ca_kept_dirty, ca_withdrawn, ca_beats,
+               ca_refused);
+      if (ca_stale_responses == 0 || ca_word_sets == 0 || ca_served_count == 0 || ca_kept_dirty == 0 ||
+          ca_withdrawn == 0 || ca_beats == 0 || ca_refused == 0) begin
+        fail("a case of the CA units was not reached");
+      end
+    end
     $display("merges %0d, stale %0d, saturated %0d, forwarded %0d, full-queue cycles %0d, withdrawn %0d",
              merges, stale_responses, saturations, forwarded, queue_full_cycles, lanes_withdrawn);
     $display("clamps that moved the code %0d, merged responses with a step applied %0d, with a clamp %0d",
