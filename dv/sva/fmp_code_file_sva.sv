@@ -664,7 +664,9 @@ bind fmp_code_file fmp_code_file_drop_sva u_code_file_drop_sva (
 );
 
 // the guard follows the training program from START until the sequencer is idle
-module fmp_train_guard_sva (
+module fmp_train_guard_sva #(
+  parameter int LANES_PER_CH = 4
+) (
   input logic clk,
   input logic rst_n,
   input logic running,
@@ -672,7 +674,7 @@ module fmp_train_guard_sva (
   input logic joined,
   input logic [`FMP_FSP_W-1:0] guard_fsp,
   input logic [`FMP_MAX_LANES-1:0] guard_lanes,
-  input logic [`FMP_NUM_GROUPS-1:0] guard_groups
+  input logic [`FMP_GUARD_W-1:0] guard_groups
 );
 
   default clocking cb @(posedge clk);
@@ -692,12 +694,25 @@ module fmp_train_guard_sva (
   a_guard_from_start :
   assert property (taken |=> running);
 
+  // a CA program alone names each channel by its first lane
+  logic [`FMP_MAX_LANES-1:0] channel_lanes;
+  always_comb begin
+    for (int l = 0; l < `FMP_MAX_LANES; l++) channel_lanes[l] = (l % LANES_PER_CH) == 0;
+  end
+
+  a_guard_ca_channel_lanes :
+  assert property (guard_groups == (`FMP_GUARD_W'(1) << `FMP_GROUP_CA) |-> (guard_lanes & ~channel_lanes) == '0);
+  c_guard_ca :
+  cover property (guard_groups[`FMP_GROUP_CA] && guard_lanes != '0);
+
   c_guard_joined :
   cover property (joined);
 
 endmodule
 
-bind fmp_train_guard fmp_train_guard_sva u_train_guard_sva (
+bind fmp_train_guard fmp_train_guard_sva #(
+  .LANES_PER_CH(LANES_PER_CH)
+) u_train_guard_sva (
   .clk(clk),
   .rst_n(rst_n),
   .running(running),
