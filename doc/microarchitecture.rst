@@ -19,9 +19,18 @@ nine 8-bit codes (72 bits). Code ``k`` of a group sits in bits ``8k+7:8k``.
 In the RD and WR groups code ``k`` belongs to DQ bit ``k`` of the byte, and
 code 8 to DMI. The BYTE group holds the codes listed as ``FMP_BYTE_*``.
 
+Each channel also has one CA word per set point in group 3 (``FMP_GROUP_CA``).
+Codes 0 to 6 are CA0 to CA6, code 7 is CS of rank 0 and code 8 is CS of
+rank 1, which the one-rank build leaves unused. At every internal port the CA
+word of channel ``c`` is named by lane ``c * NUM_RANKS * 2`` (rank 0, byte 0)
+and group 3. Group 3 at any other lane names no word.
+
 A code word is addressed by ``{fsp, lane, group}``. The indirect index of a code
-word is ``fsp * 64 + lane * 4 + group``. The code RAMs are addressed by
-``(fsp * NUM_LANES + lane) * 3 + group``.
+word is ``fsp * 64 + lane * 4 + group``. A set point holds
+``WPF = NUM_LANES * 3 + NUM_CHANNELS`` words, the lane words first. The code
+RAMs are addressed by ``fsp * WPF + lane * 3 + group`` for a lane word and by
+``fsp * WPF + NUM_LANES * 3 + c`` for the CA word of channel ``c``, so the
+large build has 208 words and the small build 14.
 
 Read data
 ---------
@@ -913,13 +922,21 @@ Update path
    * - ``lane_inflight``
      - code file
      - level per lane: in the batch of the open window, not yet sent.
+   * - ``ca_dirty``, ``ca_inflight``
+     - code file
+     - the same levels for the CA unit of each channel.
    * - ``batch_start``
      - arbiter
      - pulse: start a batch. The code file stops taking queued entries,
        lets any read-modify-write in progress finish (at most three cycles),
-       then copies ``lane_dirty`` into ``lane_inflight``, clears
-       ``lane_dirty`` and streams. From that snapshot to the end of the stream
-       no entry lands in the pending copy.
+       then copies the dirty bits into the in-flight bits, clears the dirty
+       bits and streams. From that snapshot to the end of the stream no entry
+       lands in the pending copy.
+   * - ``batch_lanes_only``
+     - top
+     - level, high while the window is a low-power residency. The snapshot
+       then takes the lanes only, and every CA unit keeps its dirty bit and
+       its age, because the DRAM holds its CS pins in the residency.
    * - ``apply_busy``
      - code file
      - level: from the cycle after ``batch_start`` until no lane is in flight
@@ -971,6 +988,9 @@ Update path
      - code file
      - pulse per lane, one cycle after the lane's last beat, in the cycle
        ``lane_inflight`` falls.
+   * - ``ca_served``
+     - code file
+     - the same pulse per CA unit, one cycle after the CA word's beat.
    * - ``lane_age``, ``lane_at_max``
      - latency timers
      - age of the oldest unserved change per lane, saturating at
@@ -984,6 +1004,20 @@ Update path
    * - ``worst_latency_clear``
      - register block
      - pulse in the cycle an APB write of ``WORST_LATENCY.CLEAR`` completes.
+
+Update units. A CA word is an update unit of its own beside the lanes. Unit
+``u < NUM_LANES`` is lane ``u`` and unit ``NUM_LANES + c`` is the CA unit of
+channel ``c``. A CA unit behaves as a lane with one group. It is made dirty by
+an APB write or a dirtying training write of its word in the current set
+point, batched at the snapshot (unless ``batch_lanes_only``), withdrawn by
+``win_lost``, returned to dirty by ``win_close``, and cleared and made dirty
+again by a set-point change or ``fsp_reload`` when its word is valid. A batch
+streams the lanes in ascending order and then the CA units, one beat per
+cycle. A CA unit is started only when ``win_budget`` is at least
+``1 + FMP_APPLY_DRAIN``. A batch of 16 lanes with three words each and four
+CA words is 52 beats, and its last beat comes 55 cycles after
+``batch_start``, inside the 64-cycle window. The beat of a CA word carries
+``m_code_group = 3``, ``m_code_channel = c`` and rank and byte zero.
 
 Age rules. A lane's age starts at zero when the lane goes from clean (neither
 dirty nor in flight) to dirty. It counts while the lane is dirty or in flight.
@@ -1014,7 +1048,9 @@ entry for the same word when that entry is a delta from the same source and
 every merged step still fits in 4 bits; otherwise it is appended. Landing
 takes two entries every four cycles; a second entry to the same word takes the
 first one's result. A full queue holds ``ready`` low. A delta whose set point
-is not current when it is applied, or whose word is not valid, is dropped.
+is not current when it is applied, or whose word is not valid, is dropped. No
+tracker owns a CA word, so a delta naming group 3 is dropped the same way, and
+its response is stale without ``delta_resp_cancel``.
 Each applied or dropped entry that holds a delta gives one
 ``delta_resp_valid`` pulse with its source (``delta_resp_source``, 3 bits),
 lane, group, ``delta_resp_mask`` (codes with a nonzero step),
@@ -1047,8 +1083,10 @@ never on its own valid.
 An APB write to the current set point goes to the pending copy and sets the
 lane dirty. An APB write to any other set point goes to both copies. Either
 write sets the word's valid bit. ``fsp_valid`` is high for a set point whose every
-word is valid. When ``cur_fsp`` changes, the dirty bits clear, and one cycle
-later every lane with a valid word in the new set point becomes dirty, so the
+lane word is valid. The CA words are left out, so a set point stays valid for
+firmware that never writes group 3. A CA word is streamed only when its valid
+bit is set. When ``cur_fsp`` changes, the dirty bits clear, and one cycle
+later every unit with a valid word in the new set point becomes dirty, so the
 new record is sent in the next window that carries codes. A ``fsp_reload``
 pulse from the low-power and frequency controller, given when a frequency
 change targets the set point that is already current, does the same for that
@@ -1084,7 +1122,11 @@ the registers as they stand when ``seq_train_start`` reaches the sequencer.
 The guard outputs (``guard_fsp``, ``guard_lanes``, ``guard_groups``) are zero
 unless ``train_busy`` or ``train_start_held`` is high. Programs 0, 1 and 2
 guard the BYTE word of their lanes, program 2 because its VREF choice sets
-BYTE code 5, so a VREF step is dropped there like any other delta. The queue
+BYTE code 5, so a VREF step is dropped there like any other delta. Program 5
+guards group 3 (bit 3 of ``guard_groups``, ``FMP_GUARD_W`` bits) at lane
+``c * NUM_RANKS * 2`` of each taking channel, which is one that is enabled in
+``CH_EN`` and has a lane set in the program's lanes. Its program and lane
+inputs come from the retrain start path in ``fmp_top``. The queue
 compares every delta entry (sources RDC, OSC and VREF) and the stage with them
 in every cycle and cancels every step of a match, so an entry queued in any
 guarded cycle is dropped even if it lands after the program. A head that
@@ -1101,17 +1143,26 @@ steps, and that a dropped delta writes nothing and is answered as stale with
 no clamp. ``fmp_code_file_sva`` asserts that the VREF port waits behind at
 most one take of another tracker port and the RDC and OSC ports behind at most
 one VREF take, that a waiting VREF delta is held with its fields, and that
-``word_set_fsp`` and ``word_set_codes`` are those of the landed write.
+``word_set_fsp`` and ``word_set_codes`` are those of the landed write. It also
+asserts that a CA beat goes out as rank 0 and byte 0 of a channel in the build
+after at least ``1 + FMP_APPLY_DRAIN`` of budget, that units are streamed in
+ascending order with their groups consecutive, that a lanes-only snapshot
+leaves no CA unit in flight, and that a delta naming group 3 is stale.
 ``fmp_train_guard_sva`` asserts that the guard is empty while no program runs,
-holds still while one runs except at a held start, and only grows.
+holds still while one runs except at a held start, only grows, and names only
+first lanes of channels when it guards the CA group alone.
 
 Indirect access. ``ind_valid`` is held until the target's done pulse. A code
 write is done in the cycle it enters the queue; a code read waits until the
 queue is empty and no stream runs, and is done one cycle after the RAM read.
-Nothing is done while ``rst_n`` is low.
+An index with group 3 at a lane that is not the first lane of a channel in the
+build names no word. The register block refuses it, and should one reach the
+code file it is done at once with zero data and changes nothing. Nothing is
+done while ``rst_n`` is low.
 
 Code file parts. ``fmp_code_file`` connects the parts below. The pending and
-active copies are two ``fmp_ram_sp`` of ``NUM_FSP * NUM_LANES * 3`` words.
+active copies are two ``fmp_ram_sp`` of ``NUM_FSP * WPF`` words, three tiles
+of 256 words by 32 bits each in the large build and flops in the small one.
 
 .. list-table::
    :header-rows: 1
@@ -1129,8 +1180,8 @@ active copies are two ``fmp_ram_sp`` of ``NUM_FSP * NUM_LANES * 3`` words.
      - the words that a running training program replaces, placed beside the
        code file in ``fmp_top``
    * - ``fmp_code_stream``
-     - batch control, the dirty, in-flight and queued lanes, the lane issue,
-       the withdrawal of lanes on ``win_lost`` and the beat pipeline to the
+     - batch control, the dirty, in-flight and queued units, the unit issue,
+       the withdrawal of units on ``win_lost`` and the beat pipeline to the
        code bus, which training beats share
 
 The signals between ``fmp_code_file`` and ``fmp_code_stream`` are these.
@@ -1143,16 +1194,17 @@ The signals between ``fmp_code_file`` and ``fmp_code_stream`` are these.
      - meaning
    * - ``word_valid``
      - code file
-     - valid bit per word, which selects the groups streamed and the lanes
+     - valid bit per word, which selects the groups streamed and the units
        made dirty by a set point change.
    * - ``landing_busy``
      - code file
      - level: an entry is leaving the queue or is in the read-modify-write,
        so the snapshot waits.
-   * - ``land_dirty_valid``, ``land_dirty_lane``
+   * - ``land_dirty_valid``, ``land_dirty_lane``, ``land_dirty_group``
      - code file
      - pulse: a change to the current set point is written to the pending
-       copy in this cycle and makes its lane dirty.
+       copy in this cycle and makes its unit dirty (the channel's CA unit
+       for group 3).
    * - ``read_enable``, ``read_addr``, ``read_data``
      - code stream
      - read of the pending copy for a stream beat, whose word returns one
@@ -1165,7 +1217,9 @@ The signals between ``fmp_code_file`` and ``fmp_code_stream`` are these.
 Training ports. The training sequencer reads, sends and writes code words
 through the code file. Its reads and writes use the update queue and the RAM
 port under the same rules as APB, and its beats share the last stage of the
-code bus pipeline with the apply stream.
+code bus pipeline with the apply stream. Reads, beats and writes accept
+group 3 at the first lane of a channel, and a beat of group 3 goes out with
+that channel, rank 0 and byte 0.
 
 .. list-table::
    :header-rows: 1
@@ -1206,6 +1260,12 @@ code bus pipeline with the apply stream.
        pending copy, once per write, in any set point. ``word_set_codes`` holds
        the codes the write set: ``IND_MASK`` for an APB write, all nine for a
        training write.
+   * - ``word_set_apb``
+     - code file
+     - with ``word_set_valid``: the write came from APB. It is low for every
+       training write, also one with ``train_wr_dirty`` high, which the code
+       file queues under a source code of its own (5) so that it lands as an
+       APB write.
 
 Measurement path
 ----------------
