@@ -1,6 +1,8 @@
 `include "fmp_defs.vh"
 
-module fmp_train_seq_sva (
+module fmp_train_seq_sva #(
+    parameter NUM_RANKS = `FMP_DEFAULT_RANKS
+) (
     input wire clk,
     input wire rst_n,
     input wire init_window,
@@ -8,6 +10,8 @@ module fmp_train_seq_sva (
     input wire train_go,
     input wire train_end,
     input wire train_busy,
+    input wire train_clean,
+    input wire prog_ca,
     input wire seq_req_valid,
     input wire [`FMP_SLOT_W-1:0] seq_req_slot,
     input wire seq_req_rank,
@@ -19,6 +23,8 @@ module fmp_train_seq_sva (
     input wire [`FMP_GROUP_SEL_W-1:0] train_rd_group,
     input wire train_rd_done,
     input wire train_beat_valid,
+    input wire [`FMP_LANE_W-1:0] train_beat_lane,
+    input wire [`FMP_GROUP_SEL_W-1:0] train_beat_group,
     input wire train_wr_valid,
     input wire train_wr_ready,
     input wire [`FMP_FSP_W-1:0] train_wr_fsp,
@@ -112,6 +118,45 @@ module fmp_train_seq_sva (
       result_data[`FMP_RESULT_PROG_LSB+:`FMP_TRAIN_PROG_W] == `FMP_TRAIN_WRITE_2D)
   else $error("results word with the DRAM VREF unknown on a passing lane or another program");
 
+  // the CA program works on group 3 of the channels' rank 0 byte 0 lanes only, and no other
+  // program touches group 3
+  function automatic bit ca_word(input [`FMP_LANE_W-1:0] lane, input [`FMP_GROUP_SEL_W-1:0] group);
+    ca_word = (group == `FMP_GROUP_CA) && (lane % (2 * NUM_RANKS) == 0);
+  endfunction
+
+  a_ca_read :
+  assert property (train_rd_valid |-> ca_word(train_rd_lane, train_rd_group) == prog_ca)
+  else $error("saved-word read of lane %0d group %0d by the wrong program", train_rd_lane, train_rd_group);
+
+  a_ca_beat :
+  assert property (train_beat_valid |-> ca_word(train_beat_lane, train_beat_group) == prog_ca)
+  else $error("beat to lane %0d group %0d by the wrong program", train_beat_lane, train_beat_group);
+
+  a_ca_write :
+  assert property (train_wr_valid |-> ca_word(train_wr_lane, train_wr_group) == prog_ca)
+  else $error("code write to lane %0d group %0d by the wrong program", train_wr_lane, train_wr_group);
+
+  a_ca_slots :
+  assert property (seq_req_valid && prog_ca |->
+      seq_req_slot >= `FMP_SLOT_CA_ENTER && seq_req_slot <= `FMP_SLOT_CA_EXIT)
+  else $error("slot %0d requested by the CA program", seq_req_slot);
+
+  // a rank left in command-bus training is reported on a failed channel of the CA program
+  a_ca_unknown_failed :
+  assert property (result_valid && result_word == 2'd2 && result_data[`FMP_RESULT_CA_UNKNOWN] |->
+      result_data[`FMP_RESULT_FAIL] &&
+      result_data[`FMP_RESULT_PROG_LSB+:`FMP_TRAIN_PROG_W] == `FMP_TRAIN_CA)
+  else $error("results word with CA_MODE_UNKNOWN on a passing channel or another program");
+
+  // the outcome moves only as a program ends
+  a_clean_at_end :
+  assert property ($changed(train_clean) |-> $fell(train_busy))
+  else $error("train_clean changed while the sequencer was not ending a program");
+
+  a_clean_no_error :
+  assert property ($fell(train_busy) && train_clean |-> !err_train)
+  else $error("train_clean with a training error");
+
   // the program started in a window ends within the cost it was checked against
   logic counting;
   logic [`FMP_COST_W-1:0] used;
@@ -138,7 +183,7 @@ module fmp_train_seq_sva (
 
 endmodule
 
-bind fmp_train_seq fmp_train_seq_sva u_train_seq_sva (.*);
+bind fmp_train_seq fmp_train_seq_sva #(.NUM_RANKS(NUM_RANKS)) u_train_seq_sva (.*);
 
 module fmp_train_wait_sva (
     input wire clk,

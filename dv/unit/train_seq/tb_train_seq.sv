@@ -34,6 +34,9 @@ module tb_train_seq;
   logic [`FMP_MAX_LANES-1:0] cfg_train_lanes;
   logic [`FMP_NUM_SLOTS*`FMP_SEQ_LEN_W-1:0] cfg_slot_len;
   logic train_start;
+  logic train_relative;
+  logic [7:0] cfg_ca_span;
+  logic [3:0] cfg_ca_step;
   logic [`FMP_FSP_W-1:0] cur_fsp;
   logic init_window;
   logic init_start;
@@ -44,6 +47,7 @@ module tb_train_seq;
   logic [`FMP_BUDGET_W-1:0] win_budget;
   wire train_end;
   wire train_busy;
+  wire train_clean;
   wire train_drain_busy;
   wire train_wake;
 
@@ -107,6 +111,9 @@ module tb_train_seq;
     .cfg_train_lanes(cfg_train_lanes),
     .cfg_slot_len(cfg_slot_len),
     .train_start(train_start),
+    .train_relative(train_relative),
+    .cfg_ca_span(cfg_ca_span),
+    .cfg_ca_step(cfg_ca_step),
     .cur_fsp(cur_fsp),
     .init_window(init_window),
     .init_start(init_start),
@@ -115,6 +122,7 @@ module tb_train_seq;
     .win_budget(win_budget),
     .train_end(train_end),
     .train_busy(train_busy),
+    .train_clean(train_clean),
     .train_drain_busy(train_drain_busy),
     .train_wake(train_wake),
     .seq_req_valid(seq_req_valid),
@@ -195,6 +203,18 @@ module tb_train_seq;
   logic [GROUP_W-1:0] phy[16][3];
   bit dirty[16];
   bit word_valid[4][16][3];
+  logic [GROUP_W-1:0] ca_pending[4][4];
+  logic [GROUP_W-1:0] ca_active[4][4];
+  logic [GROUP_W-1:0] ca_phy[4];
+  bit ca_dirty[4];
+  int ca_beats[4];
+  int ca_writes_clean;
+  int ca_writes_dirty;
+
+  // group 3 exists only at the rank 0 byte 0 lane of a channel
+  function automatic bit ca_lane(int lane);
+    return lane < NUM_LANES && lane % (2 * NUM_RANKS) == 0;
+  endfunction
   int rd_wait;
   int wr_ready_percent = 70;
   int beats_seen;
@@ -215,9 +235,14 @@ module tb_train_seq;
       if (train_rd_valid && !train_rd_done) begin
         if (rd_wait >= 2) begin
           train_rd_done <= 1'b1;
-          train_rd_data <= pending[cur_fsp][train_rd_lane][train_rd_group];
           rd_wait <= 0;
-          if (train_rd_lane >= NUM_LANES || train_rd_group > 2) fail("read of an absent lane or group");
+          if (train_rd_group == 3) begin
+            train_rd_data <= ca_pending[cur_fsp][channel_of(train_rd_lane)];
+            if (!ca_lane(train_rd_lane)) fail($sformatf("read of group 3 at lane %0d", train_rd_lane));
+          end else begin
+            train_rd_data <= pending[cur_fsp][train_rd_lane][train_rd_group];
+          end
+          if (train_rd_lane >= NUM_LANES) fail("read of an absent lane or group");
         end else begin
           rd_wait <= rd_wait + 1;
         end
@@ -225,13 +250,32 @@ module tb_train_seq;
       if (train_beat_valid) begin
         beats_seen++;
         if (!train_go) beats_outside++;
-        if (train_beat_lane >= NUM_LANES || train_beat_group > 2) fail("beat to an absent lane or group");
+        if (train_beat_group == 3) begin
+          if (!ca_lane(train_beat_lane)) fail($sformatf("beat of group 3 at lane %0d", train_beat_lane));
+          else begin
+            ca_phy[channel_of(train_beat_lane)] <= train_beat_data;
+            ca_beats[channel_of(train_beat_lane)]++;
+          end
+        end else if (train_beat_lane >= NUM_LANES) fail("beat to an absent lane or group");
         else phy[train_beat_lane][train_beat_group] <= train_beat_data;
         if (first_action < 0) first_action = cycle;
         last_action = cycle;
       end
-      if (train_wr_valid && train_wr_ready) begin
-        if (train_wr_lane >= NUM_LANES || train_wr_group > 2) fail("write to an absent lane or group");
+      if (train_wr_valid && train_wr_ready && train_wr_group == 3) begin
+        if (!ca_lane(train_wr_lane)) fail($sformatf("write of group 3 at lane %0d", train_wr_lane));
+        else if (train_wr_dirty) begin
+          ca_writes_dirty++;
+          ca_pending[train_wr_fsp][channel_of(train_wr_lane)] <= train_wr_data;
+          if (train_wr_fsp == cur_fsp) ca_dirty[channel_of(train_wr_lane)] <= 1'b1;
+          else ca_active[train_wr_fsp][channel_of(train_wr_lane)] <= train_wr_data;
+        end else begin
+          ca_writes_clean++;
+          ca_pending[train_wr_fsp][channel_of(train_wr_lane)] <= train_wr_data;
+          ca_active[train_wr_fsp][channel_of(train_wr_lane)] <= train_wr_data;
+        end
+        if (train_wr_fsp != cur_fsp) fail($sformatf("write to set point %0d, current %0d", train_wr_fsp, cur_fsp));
+      end else if (train_wr_valid && train_wr_ready) begin
+        if (train_wr_lane >= NUM_LANES) fail("write to an absent lane or group");
         else if (train_wr_dirty) begin
           writes_dirty++;
           pending[train_wr_fsp][train_wr_lane][train_wr_group] <= train_wr_data;
@@ -262,6 +306,8 @@ module tb_train_seq;
   int window_close_at = -1;
   int window_close_beats = -1;
   int window_close_delay;
+  int window_close_seq = -1;
+  int sequences;
   int window_beats;
   int close_wait;
   bit window_used;
@@ -293,6 +339,10 @@ module tb_train_seq;
           train_go <= 1'b0;
           win_budget <= '0;
           go_fell_early = 1'b1;
+        end else if (window_close_seq >= 0 && sequences >= window_close_seq && close_wait >= window_close_delay) begin
+          train_go <= 1'b0;
+          win_budget <= '0;
+          go_fell_early = 1'b1;
         end else if (window_close_beats >= 0 && window_beats + int'(train_beat_valid) >= window_close_beats &&
                      close_wait >= window_close_delay) begin
           train_go <= 1'b0;
@@ -309,6 +359,7 @@ module tb_train_seq;
         end
         if (window_close_beats >= 0 && window_beats + int'(train_beat_valid) >= window_close_beats)
           close_wait <= close_wait + 1;
+        if (window_close_seq >= 0 && sequences >= window_close_seq) close_wait <= close_wait + 1;
       end else if (!train_go && train_req && !window_used && $urandom_range(3, 0) == 0) begin
         train_go <= 1'b1;
         window_used = 1'b1;
@@ -322,12 +373,28 @@ module tb_train_seq;
     end
   end
 
+  // CA eye of the DRAM model per channel, rank and CA bit, and CS eye per channel and rank: a
+  // command is decoded only with its rank's CS code inside the CS eye, and a CA bit is then
+  // right when its code lies inside its own eye
+  int ca_lo[4][2][7];
+  int ca_hi[4][2][7];
+  int cs_lo[4][2];
+  int cs_hi[4][2];
+  bit ca_program = 1'b0;
+
+  function automatic bit ca_bit_ok(int c, int r, int i, logic [GROUP_W-1:0] word);
+    int code;
+    int cs;
+    code = int'(word[8*i+:8]);
+    cs = int'(word[8*(`FMP_CA_CS0 + r)+:8]);
+    return cs >= cs_lo[c][r] && cs <= cs_hi[c][r] && code >= ca_lo[c][r][i] && code <= ca_hi[c][r][i];
+  endfunction
+
   // injector model: the sequence's captures see the PHY model's codes and the DRAM VREF
   int dram_vref[4][2];
   int fail_sequence = -1;
   int freq_sequence = -1;
   int reset_sequence = -1;
-  int sequences;
   int sequence_slot;
   int sequence_rank;
   int play_left;
@@ -344,6 +411,7 @@ module tb_train_seq;
     int vref;
     int beats;
     bit clean;
+    logic [GROUP_W-1:0] ca_word[4];
   } event_t;
   event_t events[$];
   bit restore_failed[2];
@@ -352,6 +420,9 @@ module tb_train_seq;
     case (slot)
       `FMP_SLOT_TRAIN_READ: return 2;
       `FMP_SLOT_VREF_WRITE: return 0;
+      `FMP_SLOT_CA_ENTER: return 0;
+      `FMP_SLOT_CA_EXIT: return 0;
+      `FMP_SLOT_CA_PATTERN: return 2;
       default: return 1;
     endcase
   endfunction
@@ -369,7 +440,7 @@ module tb_train_seq;
     int code;
     delay = -1;
     vref = -1;
-    if (slot == `FMP_SLOT_VREF_WRITE || slot == `FMP_SLOT_VREF_READ) return;
+    if (slot == `FMP_SLOT_VREF_WRITE || slot == `FMP_SLOT_VREF_READ || slot >= `FMP_SLOT_CA_ENTER) return;
     group = slot == `FMP_SLOT_TRAIN_WRITE ? 1 : (slot == `FMP_SLOT_TRAIN_READ ? 0 : 2);
     code = slot == `FMP_SLOT_TRAIN_WRLVL ? `FMP_BYTE_WRLVL : `FMP_BYTE_RGATE_FINE;
     for (int l = 0; l < NUM_LANES; l++) begin
@@ -394,7 +465,13 @@ module tb_train_seq;
       ret_rank[c] <= rank[0];
       expected = random_pattern();
       center = ~expected;
-      if (slot == `FMP_SLOT_VREF_READ) begin
+      if (slot == `FMP_SLOT_CA_PATTERN) begin
+        ret_kind[c*`FMP_KIND_W+:`FMP_KIND_W] <= `FMP_KIND_PATTERN;
+        center = random_pattern();
+        for (int b = 0; b < 4; b++)
+          for (int i = 0; i < `FMP_CA_BITS; i++)
+            center[18*b+i] = ca_bit_ok(c, rank, i, ca_phy[c]) ? expected[18*b+i] : ~expected[18*b+i];
+      end else if (slot == `FMP_SLOT_VREF_READ) begin
         ret_kind[c*`FMP_KIND_W+:`FMP_KIND_W] <= `FMP_KIND_MODE_REG;
         center = '0;
         center[7:0] = 8'(dram_vref[c][rank]);
@@ -460,7 +537,9 @@ module tb_train_seq;
       end else if (seq_req_valid && !seq_req_ready && !seq_refused && !seq_done) begin
         slot = int'(seq_req_slot);
         if (!train_go) fail($sformatf("sequence of slot %0d requested without go", slot));
-        if (slot < 3 || slot > 8) fail($sformatf("request of slot %0d", slot));
+        if (!ca_program && (slot < 3 || slot > 8)) fail($sformatf("request of slot %0d", slot));
+        if (ca_program && (slot < `FMP_SLOT_CA_ENTER || slot > `FMP_SLOT_CA_EXIT))
+          fail($sformatf("request of slot %0d in the CA program", slot));
         if (int'(seq_req_rank) >= NUM_RANKS) fail("request of an absent rank");
         if (!train_go || ref_model.slot_length[slot] == 0 || int'(win_budget) < ref_model.slot_length[slot]) begin
           seq_refused <= 1'b1;
@@ -480,6 +559,7 @@ module tb_train_seq;
           entry.clean = 1'b0;
           entry.beats = beat_count + int'(train_beat_valid) - beat_base;
           point_of(slot, sequence_rank, entry.delay, entry.vref);
+          for (int c = 0; c < 4; c++) entry.ca_word[c] = ca_phy[c];
           if (slot == `FMP_SLOT_VREF_WRITE) entry.vref = play_operand;
           events.push_back(entry);
           if (first_action < 0) first_action = cycle;
@@ -761,6 +841,7 @@ module tb_train_seq;
     cur_fsp = fsp[`FMP_FSP_W-1:0];
     draw_model(fsp);
     prog = kind == END_REFUSED ? $urandom_range(7, 0) : $urandom_range(4, 0);
+    if (prog == `FMP_TRAIN_CA) prog = 6;
     if (vref_lost) prog = 3;
     in_window = kind == END_FREQ || kind == END_WINDOW || kind == END_NO_FIT || $urandom_range(1, 0);
     init_window = !in_window;
@@ -799,6 +880,7 @@ module tb_train_seq;
     if (window_budget > 65535) window_budget = 65535;
     window_close_at = -1;
     window_close_beats = -1;
+    window_close_seq = -1;
     window_close_delay = 0;
     restore_cut = 1'b0;
     restore_failed = '{default: 1'b0};
@@ -1000,13 +1082,483 @@ module tb_train_seq;
     runs++;
   endtask
 
+  // CA training: the expected sweep, edges, result words and results, written from the
+  // interface specification
+  bit ca_taking[4];
+  int ca_taking_count;
+  int ca_offsets[$];
+  logic [GROUP_W-1:0] ca_saved[4];
+  logic [GROUP_W-1:0] ca_result[4];
+  logic [GROUP_W-1:0] ca_cs_base[4];
+  int ca_left[4][9];
+  int ca_right[4][9];
+  bit ca_seen[4][9];
+  bit ca_failed[4];
+  int ca_runs_done[8];
+  int ca_channels_failed;
+  int ca_unknown_runs;
+  int ca_exit_cuts;
+  int ca_clamped;
+
+  function automatic int clamp_code(int value);
+    return value < 0 ? 0 : (value > 255 ? 255 : value);
+  endfunction
+
+  // code k of channel c at sweep point p
+  function automatic int ca_point_code(bit relative, int c, int k, int p);
+    if (relative) return clamp_code(int'(ca_saved[c][8*k+:8]) + ca_offsets[p]);
+    return ca_offsets[p];
+  endfunction
+
+  // beat of a CA sweep point and of a CS sweep point
+  function automatic logic [GROUP_W-1:0] ca_sweep_word(bit relative, int c, int p);
+    logic [GROUP_W-1:0] word;
+    word = ca_saved[c];
+    for (int k = 0; k < `FMP_CA_BITS; k++) word[8*k+:8] = 8'(ca_point_code(relative, c, k, p));
+    return word;
+  endfunction
+
+  function automatic logic [GROUP_W-1:0] cs_sweep_word(bit relative, int c, int p);
+    logic [GROUP_W-1:0] word;
+    word = ca_cs_base[c];
+    for (int r = 0; r < NUM_RANKS; r++)
+      word[8*(`FMP_CA_CS0 + r)+:8] = 8'(ca_point_code(relative, c, `FMP_CA_CS0 + r, p));
+    return word;
+  endfunction
+
+  function automatic void ca_record(int c, int k, int value);
+    if (!ca_seen[c][k]) ca_left[c][k] = value;
+    ca_right[c][k] = value;
+    ca_seen[c][k] = 1'b1;
+  endfunction
+
+  // both sweeps and the result word of every taking channel
+  function automatic void ca_predict(bit relative);
+    logic [GROUP_W-1:0] word;
+    bit pass;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      for (int k = 0; k < 9; k++) begin
+        ca_seen[c][k] = 1'b0;
+        ca_left[c][k] = 0;
+        ca_right[c][k] = 0;
+      end
+      ca_result[c] = ca_saved[c];
+      ca_cs_base[c] = ca_saved[c];
+      ca_failed[c] = 1'b0;
+      if (!ca_taking[c]) continue;
+
+      // a CA bit passes at a point when it is right on every rank
+      foreach (ca_offsets[p]) begin
+        word = ca_sweep_word(relative, c, p);
+        for (int i = 0; i < `FMP_CA_BITS; i++) begin
+          pass = 1'b1;
+          for (int r = 0; r < NUM_RANKS; r++) pass &= ca_bit_ok(c, r, i, word);
+          if (pass) ca_record(c, i, int'(word[8*i+:8]));
+        end
+      end
+      pass = 1'b1;
+      for (int i = 0; i < `FMP_CA_BITS; i++) pass &= ca_seen[c][i];
+      if (pass)
+        for (int i = 0; i < `FMP_CA_BITS; i++) ca_cs_base[c][8*i+:8] = 8'((ca_left[c][i] + ca_right[c][i]) / 2);
+
+      // a CS code passes when all seven bits are right on its rank
+      foreach (ca_offsets[p]) begin
+        word = cs_sweep_word(relative, c, p);
+        for (int r = 0; r < NUM_RANKS; r++) begin
+          pass = 1'b1;
+          for (int i = 0; i < `FMP_CA_BITS; i++) pass &= ca_bit_ok(c, r, i, word);
+          if (pass) ca_record(c, `FMP_CA_CS0 + r, int'(word[8*(`FMP_CA_CS0 + r)+:8]));
+        end
+      end
+      for (int k = 0; k < `FMP_CA_BITS + NUM_RANKS; k++) ca_failed[c] |= !ca_seen[c][k];
+      if (!ca_failed[c])
+        for (int k = 0; k < `FMP_CA_BITS + NUM_RANKS; k++) ca_result[c][8*k+:8] = 8'((ca_left[c][k] + ca_right[c][k]) / 2);
+    end
+  endfunction
+
+  // the specification's cost of program 5
+  function automatic int ca_cost();
+    int s10;
+    int s11;
+    int s12;
+    int d;
+    s10 = ref_model.slot_length[`FMP_SLOT_CA_ENTER] + 3;
+    s11 = ref_model.slot_length[`FMP_SLOT_CA_PATTERN] + 3;
+    s12 = ref_model.slot_length[`FMP_SLOT_CA_EXIT] + 3;
+    d = ca_offsets.size();
+    return NUM_RANKS * s10 + 2 * d * (ca_taking_count + NUM_RANKS * s11 + 8) + ca_taking_count + 8 + NUM_RANKS * s12;
+  endfunction
+
+  // eyes around the saved codes, a few bits closed, a few eyes against a range end
+  function automatic void draw_ca_model(int fsp, bit relative, int span, int first, int last);
+    int middle;
+    int half;
+    int shift;
+    for (int c = 0; c < 4; c++) begin
+      for (int k = 0; k < 9; k++) ca_saved[c][8*k+:8] = 8'($urandom);
+      for (int r = 0; r < 2; r++) begin
+        middle = $urandom_range(last, first);
+        half = $urandom_range(20, 8);
+        if (relative) half = $urandom_range(span + 2, 1);
+        cs_lo[c][r] = middle - half;
+        cs_hi[c][r] = middle + half;
+        if (r < NUM_RANKS) ca_saved[c][8*(`FMP_CA_CS0 + r)+:8] = 8'(middle + (relative ? $urandom_range(2, 0) - 1 : 0));
+      end
+      for (int i = 0; i < `FMP_CA_BITS; i++) begin
+        middle = $urandom_range(last, first);
+        if (relative && $urandom_range(9, 0) == 0) middle = $urandom_range(1, 0) ? $urandom_range(3, 0) : 255 - $urandom_range(3, 0);
+        ca_saved[c][8*i+:8] = 8'(middle);
+        for (int r = 0; r < 2; r++) begin
+          half = relative ? $urandom_range(span, 1) : $urandom_range(20, 4);
+          shift = relative ? $urandom_range(3, 0) - 1 : $urandom_range(6, 0) - 3;
+          ca_lo[c][r][i] = middle + shift - half;
+          ca_hi[c][r][i] = middle + shift + half;
+          if ($urandom_range(80, 0) == 0) ca_hi[c][r][i] = ca_lo[c][r][i] - 1;
+        end
+      end
+      ca_pending[fsp][c] = ca_saved[c];
+      ca_active[fsp][c] = ca_saved[c];
+      ca_phy[c] = ca_saved[c];
+      ca_dirty[c] = 1'b0;
+      ca_beats[c] = 0;
+    end
+  endfunction
+
+  function automatic int ca_event_rank(int index);
+    return index % NUM_RANKS;
+  endfunction
+
+  // sequences in order, and the CA word at the PHY at every pattern
+  function automatic void ca_check_events(bit relative, bit full, string what);
+    int index;
+    int points;
+    logic [GROUP_W-1:0] word;
+    points = ca_offsets.size();
+    index = 0;
+    for (int i = 0; i < events.size(); i++) begin
+      int slot;
+      int rank;
+      if (i < NUM_RANKS) slot = `FMP_SLOT_CA_ENTER;
+      else if (i < NUM_RANKS + 2 * points * NUM_RANKS) slot = `FMP_SLOT_CA_PATTERN;
+      else slot = `FMP_SLOT_CA_EXIT;
+      rank = i % NUM_RANKS;
+      if (events[i].slot != slot || events[i].rank != rank) begin
+        fail($sformatf("%s: sequence %0d slot %0d rank %0d, expected slot %0d rank %0d", what, i, events[i].slot,
+                       events[i].rank, slot, rank));
+        return;
+      end
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (!ca_taking[c]) continue;
+        if (slot == `FMP_SLOT_CA_PATTERN) begin
+          index = (i - NUM_RANKS) / NUM_RANKS;
+          word = index < points ? ca_sweep_word(relative, c, index) : cs_sweep_word(relative, c, index - points);
+        end else if (slot == `FMP_SLOT_CA_ENTER) begin
+          word = ca_saved[c];
+        end else begin
+          word = ca_result[c];
+          if (!full) word = ca_saved[c];
+        end
+        if (events[i].ca_word[c] !== word) begin
+          fail($sformatf("%s: sequence %0d slot %0d rank %0d, channel %0d CA word %h, expected %h", what, i, slot,
+                         rank, c, events[i].ca_word[c], word));
+          return;
+        end
+      end
+    end
+    if (full && events.size() != 2 * NUM_RANKS + 2 * points * NUM_RANKS)
+      fail($sformatf("%s: %0d sequences, expected %0d", what, events.size(), 2 * NUM_RANKS + 2 * points * NUM_RANKS));
+  endfunction
+
+  // one CA training run
+  task automatic ca_run(int kind);
+    int fsp;
+    int first;
+    int last;
+    int step;
+    int span;
+    int cost;
+    int limit;
+    int points;
+    int exits_clean;
+    int exits_played;
+    int failed_count;
+    bit relative;
+    bit in_window;
+    bit expect_run;
+    bit aborted;
+    bit unknown;
+    bit sweep_cut;
+    bit expect_clean;
+    logic [15:0] lanes;
+    logic [15:0] expect_err;
+    logic [GROUP_W-1:0] expected_word;
+    logic [GROUP_W-1:0] results[3];
+    logic [`FMP_IND_DATA_W-1:0] data;
+    longint start;
+    string what;
+
+    @(negedge clk);
+    fsp = $urandom_range(NUM_FSP - 1, 0);
+    cur_fsp = fsp[`FMP_FSP_W-1:0];
+    draw_model(fsp);
+    ca_program = 1'b1;
+    relative = $urandom_range(1, 0);
+    in_window = kind != END_CLEAN || relative || $urandom_range(1, 0);
+    init_window = !in_window;
+    lanes = $urandom_range(2, 0) == 0 ? 16'($urandom) : 16'hffff;
+    cfg_ch_en = NUM_CHANNELS'((1 << NUM_CHANNELS) - 1);
+    if (NUM_CHANNELS > 1 && $urandom_range(3, 0) == 0) cfg_ch_en[$urandom_range(NUM_CHANNELS - 1, 0)] = 1'b0;
+    ca_taking_count = 0;
+    for (int c = 0; c < 4; c++) begin
+      ca_taking[c] = c < NUM_CHANNELS && cfg_ch_en[c] && lanes[c*2*NUM_RANKS+:2*NUM_RANKS] != 0;
+      ca_taking_count += ca_taking[c];
+    end
+
+    // sweep grid: TRAIN_RANGE, or SPAN taps either side in steps of STEP
+    step = $urandom_range(3, 0) == 0 ? $urandom_range(4, 2) : 1;
+    first = $urandom_range(100, 70);
+    last = first + step * $urandom_range(40, 12);
+    if ($urandom_range(9, 0) == 0) last = first + step * $urandom_range(3, 0);
+    if (last > 255) last = 255;
+    span = $urandom_range(3, 0) == 0 ? $urandom_range(20, 0) : $urandom_range(8, 2);
+    cfg_ca_span = 8'(span);
+    cfg_ca_step = 4'($urandom_range(3, 0) == 0 ? $urandom_range(15, 0) : $urandom_range(2, 1));
+    if ($urandom_range(15, 0) == 0) begin
+      cfg_ca_span = 8'($urandom_range(255, 200));
+      cfg_ca_step = 4'($urandom_range(15, 8));
+    end
+    ca_offsets.delete();
+    if (relative)
+      for (int o = -int'(cfg_ca_span); o <= int'(cfg_ca_span); o += (cfg_ca_step == 0 ? 1 : int'(cfg_ca_step))) ca_offsets.push_back(o);
+    else
+      for (int v = first; v <= last; v += step) ca_offsets.push_back(v);
+    points = ca_offsets.size();
+    draw_ca_model(fsp, relative, span, first, last);
+    cfg_train_range = {8'(step), 8'(last), 8'(first)};
+    cfg_train_vref = {8'($urandom_range(10, 1)), 8'($urandom), 8'($urandom)};
+    cfg_train_program = 3'(`FMP_TRAIN_CA);
+    cfg_train_lanes = lanes;
+    train_relative = relative;
+    for (int s = 0; s < 16; s++) begin
+      ref_model.slot_length[s] = 24 + $urandom_range(16, 0);
+      cfg_slot_len[s*16+:16] = 16'(ref_model.slot_length[s]);
+    end
+    if (kind == END_REFUSED) begin
+      int zero_slot;
+      zero_slot = `FMP_SLOT_CA_ENTER + $urandom_range(2, 0);
+      ref_model.slot_length[zero_slot] = 0;
+      cfg_slot_len[zero_slot*16+:16] = '0;
+    end
+    ref_model.select(`FMP_TRAIN_CA, lanes, cfg_ch_en);
+    cost = ca_cost();
+    window_budget = kind == END_NO_FIT ? cost - 1 - ($urandom_range(1, 0) ? 0 : $urandom_range(cost / 4, 0)) :
+        cost + ($urandom_range(2, 0) == 0 ? 0 : $urandom_range(200, 0));
+    full_length = $urandom_range(2, 0) == 0;
+    if (window_budget > 65535) window_budget = 65535;
+    window_close_at = -1;
+    window_close_beats = -1;
+    window_close_seq = -1;
+    window_close_delay = 0;
+    window_used = 1'b0;
+    windows_opened = 0;
+    go_fell_early = 1'b0;
+    req_rises = 0;
+    fail_sequence = -1;
+    freq_sequence = -1;
+    reset_sequence = -1;
+    sequences = 0;
+    events.delete();
+    err_lanes = '0;
+    err_pulses = 0;
+    beats_seen = 0;
+    beat_base = beat_count;
+    beats_outside = 0;
+    writes_clean = 0;
+    writes_dirty = 0;
+    ca_writes_clean = 0;
+    ca_writes_dirty = 0;
+    first_action = -1;
+    last_action = -1;
+    ca_predict(relative);
+    failed_count = 0;
+    for (int c = 0; c < NUM_CHANNELS; c++) failed_count += ca_taking[c] && ca_failed[c];
+    for (int c = 0; c < NUM_CHANNELS; c++)
+      for (int k = 0; k < 9; k++)
+        if (relative && ca_taking[c] && (int'(ca_saved[c][8*k+:8]) < span || int'(ca_saved[c][8*k+:8]) > 255 - span)) ca_clamped++;
+
+    // the end of the run
+    expect_run = ca_taking_count > 0 && kind != END_REFUSED && kind != END_NO_FIT && kind != END_FSP_MOVED;
+    if (ca_taking_count == 0 && kind != END_RESET) kind = END_CLEAN;
+    if (kind == END_WINDOW) begin
+      case ($urandom_range(3, 0))
+        0: window_close_at = $urandom_range(cost - 1, 1);
+        1, 2: begin
+          window_close_seq = NUM_RANKS + 2 * points * NUM_RANKS - 1 + $urandom_range(NUM_RANKS, 0);
+          window_close_delay = $urandom_range(ref_model.slot_length[`FMP_SLOT_CA_EXIT] + 6, 0);
+        end
+        default: begin
+          window_close_seq = $urandom_range(NUM_RANKS + 2 * points * NUM_RANKS, 0);
+          window_close_delay = $urandom_range(40, 0);
+        end
+      endcase
+    end
+    limit = NUM_RANKS + 2 * points * NUM_RANKS;
+    if (kind == END_SEQ_FAIL) fail_sequence = $urandom_range(limit - 1, 0);
+    if (kind == END_FREQ) freq_sequence = $urandom_range(limit - 1, 1);
+    if (kind == END_RESET) reset_sequence = $urandom_range(limit - 1, 0);
+    ca_runs_done[kind]++;
+    what = $sformatf("run %0d CA program kind %0d lanes %04h%s%s, %0d points", runs, kind, lanes,
+                     relative ? " relative" : " absolute", in_window ? " window" : " init", points);
+    if (verbose) $display("%0d: %s, cost %0d, budget %0d, %0d of %0d channels fail", cycle, what, cost, window_budget,
+                          failed_count, ca_taking_count);
+
+    @(negedge clk);
+    train_start = 1'b1;
+    @(negedge clk);
+    train_start = 1'b0;
+    if (kind == END_FSP_MOVED) begin
+      repeat ($urandom_range(12, 0)) @(negedge clk);
+      cur_fsp = `FMP_FSP_W'((fsp + 1) % NUM_FSP);
+    end
+
+    start = cycle;
+    limit = 4 * cost + 2000;
+    while (train_busy || train_go || cycle - start < 4) begin
+      @(posedge clk);
+      #0.1;
+      if (freq_sequence >= 0 && sequences >= freq_sequence && !init_start) init_start = 1'b1;
+      if (reset_sequence >= 0 && sequences >= reset_sequence) begin
+        pulse_reset();
+        break;
+      end
+      if (cycle - start > limit) begin
+        fail($sformatf("%s: did not end within %0d cycles", what, limit));
+        break;
+      end
+    end
+    init_start = 1'b0;
+    repeat (4) @(posedge clk);
+    ca_program = 1'b0;
+    train_relative = 1'b0;
+
+    if (kind == END_RESET) begin
+      int beats;
+      beats = beats_seen;
+      repeat (200) @(posedge clk);
+      if (beats_seen != beats || seq_req_valid || train_wr_valid || train_req || train_busy)
+        fail($sformatf("%s: activity after reset", what));
+      if (train_clean) fail($sformatf("%s: clean after a reset", what));
+      runs++;
+      return;
+    end
+
+    // outcome: a window lost before every exit played leaves the ranks in training
+    exits_clean = 0;
+    exits_played = 0;
+    foreach (events[i])
+      if (events[i].slot == `FMP_SLOT_CA_EXIT) begin
+        exits_played++;
+        exits_clean += events[i].clean;
+      end
+    aborted = kind == END_SEQ_FAIL || kind == END_FREQ;
+    unknown = expect_run && exits_clean != NUM_RANKS;
+    sweep_cut = aborted || (kind == END_WINDOW && exits_played == 0);
+    if (kind == END_WINDOW && unknown) ca_unknown_runs++;
+    if (kind == END_WINDOW && unknown && exits_played > 0) ca_exit_cuts++;
+    if (kind != END_WINDOW && go_fell_early)
+      fail($sformatf("%s: the window closed before the program ended, budget %0d, cost %0d", what, window_budget, cost));
+    if (beats_outside > 0) fail($sformatf("%s: %0d beats without go", what, beats_outside));
+
+    // errors
+    expect_err = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++)
+      if (ca_taking[c] && (!expect_run || aborted || unknown || ca_failed[c])) expect_err[c*2*NUM_RANKS] = 1'b1;
+    if (err_lanes !== expect_err) fail($sformatf("%s: failed lanes %04h, expected %04h", what, err_lanes, expect_err));
+    if ((err_pulses > 0) != (expect_err != 0)) fail($sformatf("%s: %0d training error pulses", what, err_pulses));
+    expect_clean = expect_run && !aborted && !unknown && expect_err == 0;
+    if (train_clean !== expect_clean) fail($sformatf("%s: train_clean %b, expected %b", what, train_clean, expect_clean));
+
+    if (!expect_run) begin
+      if (kind == END_REFUSED && req_rises != 0) fail($sformatf("%s: window requested for a program refused at START", what));
+      if (events.size() != 0 || beats_seen != 0 || writes_clean + writes_dirty + ca_writes_clean + ca_writes_dirty != 0)
+        fail($sformatf("%s: %0d sequences, %0d beats, %0d writes of a program not started", what, events.size(),
+                       beats_seen, writes_clean + writes_dirty + ca_writes_clean + ca_writes_dirty));
+      runs++;
+      return;
+    end
+    if (writes_clean + writes_dirty != 0) fail($sformatf("%s: %0d lane writes", what, writes_clean + writes_dirty));
+
+    // sequences and the PHY's words at them; the window fit bounds the time used
+    if (!aborted && !unknown) ca_check_events(relative, 1'b1, what);
+    if (kind == END_CLEAN && first_action >= 0 && last_action - first_action + 1 > cost)
+      fail($sformatf("%s: ran %0d cycles, cost %0d", what, last_action - first_action + 1, cost));
+    if (aborted) begin
+      for (int i = 0; i < events.size(); i++)
+        if (events[i].slot == `FMP_SLOT_CA_EXIT) begin
+          for (int c = 0; c < NUM_CHANNELS; c++)
+            if (ca_taking[c] && events[i].ca_word[c] !== ca_saved[c])
+              fail($sformatf("%s: exit after an abort with channel %0d at %h, saved %h", what, c, events[i].ca_word[c], ca_saved[c]));
+        end
+      if (exits_played != NUM_RANKS) fail($sformatf("%s: %0d exits after an abort", what, exits_played));
+    end
+
+    // results, code words and the PHY
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (!ca_taking[c]) begin
+        if (ca_pending[fsp][c] !== ca_saved[c] || ca_phy[c] !== ca_saved[c] || ca_beats[c] != 0)
+          fail($sformatf("%s: channel %0d not taking, yet changed", what, c));
+        continue;
+      end
+      results[0] = '0;
+      results[1] = '0;
+      results[2] = '0;
+      for (int k = 0; k < 9; k++) begin
+        if (sweep_cut || !ca_seen[c][k]) continue;
+        results[0][8*k+:8] = 8'(ca_left[c][k]);
+        results[1][8*k+:8] = 8'(ca_right[c][k]);
+      end
+      results[2][`FMP_RESULT_PROG_LSB+:`FMP_TRAIN_PROG_W] = `FMP_TRAIN_CA;
+      results[2][`FMP_RESULT_FAIL] = sweep_cut || unknown || ca_failed[c];
+      results[2][`FMP_RESULT_CA_UNKNOWN] = unknown;
+      for (int k = 0; k < 3; k++) begin
+        ind_read(fsp * 64 + c * 2 * NUM_RANKS * 4 + k, data);
+        if (data[71:0] !== results[k])
+          fail($sformatf("%s: results channel %0d word %0d %h, expected %h", what, c, k, data[71:0], results[k]));
+      end
+      expected_word = (sweep_cut || ca_failed[c]) ? ca_saved[c] : ca_result[c];
+      if (unknown) begin
+        if (ca_pending[fsp][c] !== ca_saved[c] || !ca_dirty[c])
+          fail($sformatf("%s: channel %0d pending %h dirty %b with a rank left in training, saved %h", what, c,
+                         ca_pending[fsp][c], ca_dirty[c], ca_saved[c]));
+        if (exits_played > 0 && ca_phy[c] !== expected_word)
+          fail($sformatf("%s: channel %0d PHY %h at the exits, expected %h", what, c, ca_phy[c], expected_word));
+      end else if (ca_pending[fsp][c] !== expected_word || ca_active[fsp][c] !== expected_word ||
+                   ca_phy[c] !== expected_word || ca_dirty[c]) begin
+        fail($sformatf("%s: channel %0d pending %h active %h PHY %h dirty %b, expected %h", what, c,
+                       ca_pending[fsp][c], ca_active[fsp][c], ca_phy[c], ca_dirty[c], expected_word));
+      end
+      if (kind == END_CLEAN) ca_channels_failed += ca_failed[c];
+    end
+    if (unknown ? (ca_writes_dirty != ca_taking_count || ca_writes_clean != 0) :
+        (ca_writes_clean != ca_taking_count || ca_writes_dirty != 0))
+      fail($sformatf("%s: %0d clean and %0d dirty CA writes", what, ca_writes_clean, ca_writes_dirty));
+    runs++;
+  endtask
+
   initial begin
     int iterations;
     int kind;
+    int ca_percent;
     if (!$value$plusargs("runs=%d", iterations)) iterations = 60;
     verbose = $test$plusargs("verbose");
     freq_early = $test$plusargs("freq_early");
     vref_lost = $test$plusargs("vref_lost");
+    ca_percent = (freq_early || vref_lost) ? 0 : 20;
+    if ($test$plusargs("ca")) ca_percent = 100;
+    if ($test$plusargs("no_ca")) ca_percent = 0;
+    train_relative = 1'b0;
+    cfg_ca_span = 8'd4;
+    cfg_ca_step = 4'd1;
     cfg_ch_en = '1;
     cfg_train_range = '0;
     cfg_train_vref = '0;
@@ -1046,7 +1598,9 @@ module tb_train_seq;
       else kind = END_FSP_MOVED;
       if (freq_early) kind = END_FREQ;
       if (vref_lost) kind = END_WINDOW;
-      one_run(kind);
+      if (ca_percent == 100 && $urandom_range(3, 0) == 0) kind = END_WINDOW;
+      if (int'($urandom_range(99, 0)) < ca_percent) ca_run(kind);
+      else one_run(kind);
       repeat ($urandom_range(20, 2)) @(posedge clk);
     end
     $display("%0d runs: %0d clean, %0d sequence failures, %0d frequency changes, %0d resets, %0d lost windows, %0d not fitting, %0d refused, %0d set point moved",
@@ -1056,6 +1610,13 @@ module tb_train_seq;
              lanes_failed, restore_cuts);
     $display("ranks with the DRAM VREF unknown: %0d lost before slot 8 returned, %0d lost after a sweep VREF_WRITE, %0d restores not clean",
              unknown_slot8, unknown_sweep, unknown_restore);
+    $display("CA runs: %0d clean, %0d sequence failures, %0d frequency changes, %0d resets, %0d lost windows, %0d not fitting, %0d refused, %0d set point moved",
+             ca_runs_done[0], ca_runs_done[1], ca_runs_done[2], ca_runs_done[3], ca_runs_done[4], ca_runs_done[5],
+             ca_runs_done[6], ca_runs_done[7]);
+    $display("CA runs: %0d channels failed in clean runs, %0d lost windows left a rank in training (%0d during the exits), %0d codes near a range end",
+             ca_channels_failed, ca_unknown_runs, ca_exit_cuts, ca_clamped);
+    if (ca_percent == 100 && (ca_runs_done[END_CLEAN] == 0 || ca_unknown_runs == 0 || ca_exit_cuts == 0))
+      fail("a case of the CA program was not reached");
     if (vref_lost && (unknown_slot8 == 0 || unknown_sweep == 0 || unknown_restore == 0))
       fail("a case of the unknown DRAM VREF was not reached");
     if (errors == 0) $display("TEST PASSED tb_train_seq");
