@@ -1767,7 +1767,7 @@ measurement must start on the bank of its own set point.
 Training sequencer
 ------------------
 
-``fmp_train_seq`` runs the five training programs as routines of one
+``fmp_train_seq`` runs the six training programs as routines of one
 microcode table (``fmp_train_ucode``) over one datapath (``fmp_train_eval``).
 It takes the program's registers at ``START`` and connects the parts below.
 
@@ -1784,7 +1784,8 @@ It takes the program's registers at ``START`` and connects the parts below.
      - the saved words and the lane pipeline that builds beats, code writes
        and results words from them
    * - ``fmp_train_eval``
-     - compare, fold, edges and the choice of the VREF point
+     - compare, fold, edges and the choice of the VREF point, and the CA
+       misses and point values of program 5
    * - ``fmp_train_cost``
      - point counts and the cost
    * - ``fmp_train_results``
@@ -1793,7 +1794,13 @@ It takes the program's registers at ``START`` and connects the parts below.
 Every operation that touches lanes handles all taking lanes in turn, one per
 cycle, so a sweep point costs one sequence per rank whatever the number of
 lanes. The saved words sit in a ``fmp_ram_sp`` of two words per lane (the
-swept RD or WR word and the BYTE word).
+swept RD, WR or CA word and the BYTE word).
+
+Program 5 (CA training) works on one word per channel. Its taking lanes are
+the lanes ``c * NUM_RANKS * 2`` of the channels that exist, are enabled in
+``CH_EN`` and have any lane set in ``LANES``, so every lane operation below
+handles one CA word (group 3) per taking channel, and the error bit and the
+results of a channel sit at that lane.
 
 .. list-table::
    :header-rows: 1
@@ -1822,11 +1829,26 @@ swept RD or WR word and the BYTE word).
    * - ``train_wr_*``
      - sequencer
      - whole-word writes after ``train_end``, valid held until ready;
-       ``train_wr_dirty`` only after a lost window.
+       ``train_wr_dirty`` only after a lost window, or in program 5 when a
+       rank may be left in command-bus training.
    * - ``train_busy``
      - sequencer
      - level: from the cycle after ``train_start`` until the program has
        ended, its writes accepted and its results stored.
+   * - ``train_clean``
+     - sequencer
+     - level: the last program that ended was started, fit its window, ran
+       without an abort and failed no taking lane or channel. It changes
+       only in the cycle ``train_busy`` falls, and a start refused at its
+       checks leaves it low.
+   * - ``train_relative``
+     - start mux
+     - level, taken with the program: program 5 sweeps ``CA_TRACK.SPAN``
+       either side of each code in use instead of ``TRAIN_RANGE``. Other
+       programs ignore it.
+   * - ``cfg_ca_span``, ``cfg_ca_step``
+     - registers
+     - the active ``CA_TRACK.SPAN`` and ``STEP``, taken at the start.
    * - ``train_drain_busy``
      - sequencer
      - level: a request, read, beat, write or result-store access is in
@@ -1867,11 +1889,12 @@ follows is requested without an idle cycle.
    * - 22:21
      - mode
      - capture of PLAY (none, compare, mode register), fold of FOLD (bit,
-       lane), choice of PICK (single, lane, rank), points of VSTART, VREF
-       field of STORE
+       lane), choice of PICK (single, lane, rank, CS codes), points of
+       VSTART, VREF field of STORE
    * - 24:23
      - operand
-     - operand of PLAY: zero, VREF, restore VREF of the rank
+     - operand of PLAY: zero, VREF, restore VREF of the rank. A BEAT with
+       operand 1 sends the codes outside its mask at their centers.
    * - 25
      - restore
      - a failed lane gets its saved word; a failed PLAY marks its rank
@@ -1931,8 +1954,9 @@ follows is requested without an idle cycle.
      - pulse the error bits of the failed lanes and release
 
 Routines. Each program is a routine: SAVE of its groups, FIT, then the sweep
-(program 3 plays slot 8 first), the restore beats (and program 3's restore
-VREF_WRITE), ENDWIN, WRITE, STORE and DONE. The descriptor of a program gives
+(program 3 plays slot 8 first, program 5 slot 10), the restore beats (and
+program 3's restore VREF_WRITE or program 5's CA_EXIT), ENDWIN, WRITE, STORE
+and DONE. The descriptor of a program gives
 its entry, its restore and its tail (the ENDWIN after the restore) and the
 shape used by the cost. The refusal routine is ENDWIN and DONE.
 
@@ -1956,6 +1980,11 @@ shape used by the cost. The refusal routine is ENDWIN and DONE.
    * - 4
      - BEAT RD (all codes), PLAY slot 5, FOLD per bit
      - BEAT RD centers
+   * - 5
+     - PLAY slot 10; per point: BEAT CA (codes 0 to 6), PLAY slot 11, FOLD
+       per bit; PICK single; per point: BEAT CA (codes 7 and 8, the others
+       at their centers), PLAY slot 11, FOLD per bit; PICK of the CS codes
+     - BEAT CA centers, PLAY slot 12
 
 Divert rules. A windowed operation that sees ``train_go`` low, outside a
 sequence handshake, marks the program lost and aborted and jumps to the tail,
@@ -1973,6 +2002,19 @@ the cycle the last restore beat leaves, and its ENDWIN does not check it, so a
 window lost after the last restore beat fails only the ranks whose VREF_WRITE
 was not played and keeps the restored codes.
 
+Program 5 plays CA_EXIT after its restore beats, because the DRAM takes the
+exit through the codes just restored. Slot 10 and the patterns are windowed
+and abortable, so a failed sequence or ``dfi_init_start`` leads to the
+restore, which sends the saved words and still plays every exit. CA_EXIT has
+the restore flag, so a failed exit moves on to the next rank. The sequencer
+keeps one ``exit_ok`` flag per rank, cleared at the start and set when the
+rank's CA_EXIT ends with ``seq_ok``. Unless every rank has it at the end,
+``ca_unknown`` is high: DONE fails every taking channel, STORE sets results
+bits 16 and 18, and WRITE sends the saved words with ``train_wr_dirty`` set,
+so the next window's batch carries them. A window lost before the exits
+leads there through the tail. One lost during an exit keeps the edges of
+the sweep in the results.
+
 Datapath
 ~~~~~~~~
 
@@ -1988,6 +2030,24 @@ its lane missed); the registered misses and those still in the adder both
 count. A passing bit sets its left edge at its first pass and its right edge
 at every pass. The miss vector clears.
 
+CA misses. In program 5 the miss vector takes, for the CA lane of each
+channel, bits 0 to 6 of byte 0 of every capture on any rank as CA0 to CA6,
+and the OR of those seven bits, registered in the compare stage, as the CS
+code of the capture's rank. So a CA bit passes a point only when it passed on
+every rank, and a CS code when all seven bits passed on its rank. With one
+rank, code 8 never passes and is left out of every beat, write and failure
+test.
+
+Point values. In an absolute sweep every code of a point takes the point
+code. A relative sweep of program 5 steps a 9-bit signed offset from
+``-SPAN`` by ``STEP`` (a step of zero counts as one), and each code's point
+value is its saved code plus the offset, clamped to 0 and 255. The word
+builder adds the offset to the saved word for the beats, and
+``fmp_train_eval`` keeps the saved CA word of each channel and registers the
+nine sums of each channel every cycle, so the edges it records are codes. The
+offset moves only at FOLD and DSTART, several cycles before the next fold reads
+the sums.
+
 Choice. PICK runs five stages: the width of every bit (``right - left + 1``,
 zero without a pass), the minimum of three bits, the lane minimum together
 with the minimum of the taking lanes of each channel and rank, the minimum
@@ -1995,16 +2055,26 @@ over the channels of each rank, and the take: a lane takes the
 point when it is the first VREF point, when the mode is single, or when its
 lane minimum (mode lane) or its rank's minimum (mode rank) is strictly larger
 than the best so far. A taking lane copies its edges, pass flags, minimum and
-VREF into the best point.
+VREF into the best point. The CS pick of program 5 copies codes 7 and 8 only,
+so the best point holds the CA edges of the first sweep and the CS edges of
+the second.
 
 Words. The selected lane's best edges and VREF are registered with the saved
 word, and the word is built in the next stage: masked codes replaced by the
 point, the VREF, the center ``(left >> 1) + (right >> 1) + (left & right & 1)``
 or the chosen VREF; a failed lane with the restore flag keeps its saved word.
+The CS beats of program 5 carry CA0 to CA6 at their centers when all seven
+passed, and at their saved values otherwise.
 
 Cost. ``fmp_train_cost`` divides each range by its step with an 8-step
 restoring division (a step of zero gives 256 points) and adds seven cost
-terms. Each term takes 20 cycles: its operands are registered, multiplied by
+terms. A relative sweep divides ``SPAN`` by ``STEP`` and counts
+``2q + (2r >= STEP) + 1`` points from the quotient ``q`` and remainder ``r``.
+For program 5 the terms give
+``R*S10 + 2*D*(C + R*S11 + 8) + C + 8 + R*S12``, where ``C`` is the number
+of taking channels, ``D`` the points and ``S10`` to ``S12`` the slot lengths
+plus three. A zero length of slot 10, 11 or 12 refuses the program at its
+start. Each term takes 20 cycles: its operands are registered, multiplied by
 shift and add over 17 cycles, and added to the sum in two 20-bit halves. A
 17x17 multiplier or a 40-bit adder in one cycle does not meet the clock at the
 slow corner. The cost is ready 150 cycles after ``START``, and ``train_req``
@@ -2014,6 +2084,11 @@ Results. ``fmp_train_results`` stores ``NUM_FSP * NUM_LANES * 3`` words at
 ``(fsp * NUM_LANES + lane) * 3 + k``. STORE writes reach it one cycle after
 they are built and have the port; an indirect read of target 4 issues when no
 write is in progress and is done one cycle after the RAM read.
+
+Results of program 5 are stored at the channel's lane: word 0 holds the left
+edges of codes 0 to 8, word 1 the right edges (zero for a code without a pass
+and after an abort), word 2 the program, bit 16 (fail) and bit 18
+(CA_MODE_UNKNOWN).
 
 DRAM VREF state. The sequencer keeps two flags per rank, cleared when a
 program starts: ``vref_saved`` (slot 8 of the rank ended with ``seq_ok``) and
@@ -2033,7 +2108,8 @@ cycles: the decision cycle, ``seq_req_ready``, and ``seq_done`` after the
 last return. A rank's following request rises with the ``seq_done`` of the
 previous one. A delay point costs its beats, its sequences and three cycles
 (two waiting for the last beat, one for FOLD), so the specified eight per point cover the fixed steps
-(FIT, VSTART, DSTART, the last PICK and ENDWIN).
+(FIT, VSTART, DSTART, the last PICK and ENDWIN). Program 5 has two sweeps of
+``D`` points, whose spare cycles cover its second DSTART and PICK.
 
 The checker ``fmp_train_seq_sva`` asserts beats and sequence requests only
 while ``train_req`` is high, beats only with ``train_go``, requests raised
@@ -2041,7 +2117,11 @@ only with ``train_go``, held requests, reads and writes, saved-word reads
 before ``train_req`` and code writes after it, ``train_req`` held until a
 single ``train_end`` pulse, and, for a program started in a window,
 ``train_end`` within its cost of the decision. It also asserts that a results
-word with bit 17 set has bit 16 set and program 3. ``fmp_train_wait_sva``
+word with bit 17 set has bit 16 set and program 3, that one with bit 18 set
+has bit 16 set and program 5, that reads, beats and writes name group 3 at a
+channel's CA lane exactly when program 5 runs, that program 5 requests slots
+10 to 12 only, and that ``train_clean`` changes only as ``train_busy`` falls
+and is never high with a training error. ``fmp_train_wait_sva``
 asserts that the wait flag is a single pulse, once per waiting start, and that
 the count stays at zero while a frequency change owns the interface.
 
@@ -2060,7 +2140,8 @@ larger of the two phyupd windows, ``T_RETRY_GAP + T_CTRLUPD.MAX``,
 ``4*T_PHYUPD_RESP + T_PHYMSTR_RESP`` and the read term; then two partial sums;
 then the bound. The read term is the number of saved-word reads, counted from
 ``TRAIN_CTRL.LANES``, ``CTRL.CH_EN`` and ``PROGRAM`` in the cycle of the
-start, times the constant ``P``. One compare of the counter against the
+start, times the constant ``P``. Program 5 reads one word per enabled channel
+with a lane set. One compare of the counter against the
 registered bound, once per start, sets the error pulse in the next cycle.
 
 Clock gating
