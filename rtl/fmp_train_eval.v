@@ -12,7 +12,7 @@ module fmp_train_eval #(
     input wire [NUM_LANES-1:0] taking,
     input wire abort_all,
 
-    // CA program: one word per channel at lane c * NUM_RANKS * 2, swept relative to its saved codes
+    // CA program, one word per channel at lane c * NUM_RANKS * 2
     input wire ca,
     input wire relative,
     input wire [8:0] point_offset,
@@ -183,7 +183,7 @@ module fmp_train_eval #(
     end
   end
 
-  // CA program: a CA bit misses on any rank, a CS code when any CA bit misses on its rank
+  // CA misses, a CA bit on any rank and a CS code when any CA bit of its rank missed
   reg [NUM_BITS-1:0] ca_fail_add;
   integer ca_ch;
   always @(*) begin
@@ -249,12 +249,12 @@ module fmp_train_eval #(
     end
   end
 
-  // the offset moves at the fold only, so the registered values are ready by the next one
+  // the offset moves only at DSTART and FOLD, so the registered sums are ready by the next fold
   always @(posedge clk) begin
     ca_point_reg <= ca_point;
   end
 
-  // value of each bit at the point: the sweep code, or for a relative CA sweep its own code
+  // value of each bit at the point, its own code in a relative CA sweep
   reg [NUM_BITS*CW-1:0] point_value;
   always @(*) begin
     for (point_bit = 0; point_bit < NUM_BITS; point_bit = point_bit + 1) begin

@@ -221,8 +221,7 @@ module fmp_train_ucode (
         7'd72: rom = uc(STORE, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
         7'd73: rom = uc(DONE, RD, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
 
-        // CA training: CA bits swept with both CS codes kept, then both CS codes with the CA
-        // bits at their centers
+        // CA training, CA bits first, then both CS codes with the CA bits at their centers
         7'd74: rom = uc(SAVE, CA, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
         7'd75: rom = uc(FIT, CA, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
         7'd76: rom = uc(PLAY, CA, NONE, POINT, `FMP_SLOT_CA_ENTER, M_NONE, O_ZERO, F_SWEEP, REFUSE);
@@ -240,8 +239,8 @@ module fmp_train_ucode (
         7'd86: rom = uc(FOLD, CA, NONE, POINT, 4'd0, M_BIT, O_ZERO, F_SWEEP, P5_CS);
         7'd87: rom = uc(PICK, CA, NONE, POINT, 4'd0, M_CS, O_ZERO, F_SWEEP, REFUSE);
         7'd88: rom = uc(BEAT, CA, ALL, CENTER, 4'd0, M_NONE, O_ZERO, F_RESTORE, REFUSE);
-        // the exits are played after the restore beat, because the DRAM takes them through the
-        // restored codes; a failed exit leaves its rank in training and moves on
+        // the exits follow the restore beat, because the DRAM takes them through the restored
+        // codes. A failed exit leaves its rank in training and moves on to the next rank.
         7'd89:
         rom = uc(PLAY, CA, NONE, POINT, `FMP_SLOT_CA_EXIT, M_NONE, O_ZERO, F_RESTORE, REFUSE);
         7'd90: rom = uc(ENDWIN, CA, NONE, POINT, 4'd0, M_NONE, O_ZERO, F_NONE, REFUSE);
