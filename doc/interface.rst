@@ -202,7 +202,7 @@ build in parentheses. Per-channel buses pack channel ``c`` in bits
    * - ``m_code_group``
      - out
      - 2
-     - Code group: 0 RD, 1 WR, 2 BYTE.
+     - Code group: 0 RD, 1 WR, 2 BYTE, 3 CA.
    * - ``m_code_data``
      - out
      - 72
@@ -300,6 +300,38 @@ belongs to DQ bit ``k`` and code 8 to DMI. The BYTE group holds these codes:
 A code word is addressed by set point, lane and group. Its indirect index is
 ``fsp * 64 + lane * 4 + group``. A larger code moves the sampling point later.
 
+The command/address (CA) bus of a channel is shared by its ranks and has one
+chip select per rank. Its delay codes form code group 3 (CA), which holds one
+word per channel and set point:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+   * - 0 to 6
+     - CA0 to CA6
+   * - 7
+     - CS of rank 0
+   * - 8
+     - CS of rank 1, unused with one rank
+
+The CA word of channel ``c`` is named by group 3 at the lane of the channel's
+rank 0 and byte 0, lane ``c * NUM_RANKS * 2`` (lanes 0, 4, 8 and 12 in the
+large build, lane 0 in the small build). Its indirect index is therefore
+``fsp * 64 + (c * NUM_RANKS * 2) * 4 + 3``. Group 3 exists at no other lane,
+and an index that names it elsewhere is refused (see Registers). On the code
+bus the CA word of channel ``c`` is one beat with ``m_code_group`` 3,
+``m_code_channel`` c, ``m_code_rank`` 0, ``m_code_byte`` 0 and the whole word
+on ``m_code_data``.
+
+A CA word is held in the pending and active copies beside the lane words, has
+a valid bit of its own and is written under ``IND_MASK`` as any word. It is
+changed only by APB code writes and by training program 5, because no tracker
+sends deltas to group 3. CA words take no part in a set point's record:
+``STATUS.FSP_VALID`` covers the lane words only, so a set point whose CA words
+were never written is still valid.
+
 A read return and a write-data beat group are 72 bits: four beats of 18 bits.
 Beat ``b`` sits in bits ``18b+17:18b``. Within a beat, bits 8:0 are byte 0
 (DQ0 to DQ7, then DMI0) and bits 17:9 are byte 1, so bit ``k`` of byte ``y``
@@ -342,9 +374,10 @@ of its rising edge. While the internal reset is asserted:
 * ``s_mon_*`` and ``s_rd_*`` are ignored, so no port accepts a transfer.
 
 After reset every register holds its reset value and every active copy of a
-shadowed register equals its reset value. Every lane is clean, no word of the
-code store is valid, votes, holds, filter states and due flags are clear, and
-the block is in initialization: the interface owner is FREQ (``STATUS.OWNER``
+shadowed register equals its reset value. Every lane and CA unit is clean, no
+word of the code store is valid, votes, holds, filter states and due flags are
+clear, no CA reference is held, every strike count is zero, no channel is
+disarmed, no training start is held, and the block is in initialization: the interface owner is FREQ (``STATUS.OWNER``
 reads 5) and ``dfi_init_complete`` is low until firmware sets
 ``CTRL.INIT_DONE`` (see Initialization and frequency change). RAM contents
 are not reset and read back undefined until written. An access in the first
@@ -375,7 +408,8 @@ then changes no state (a refused read returns zero), in these cases:
    * - ``paddr[1:0]`` not zero
      - any read or write
    * - register whose every field is read only (``ID``, ``BUILD``,
-       ``STATUS``, ``LANE_STATE``, ``VREF_STATUS``)
+       ``STATUS``, ``LANE_STATE``, ``VREF_STATUS``, ``CA_STATE``,
+       ``RETRAIN_STATUS``, ``STRIKE_COUNT``)
      - write
    * - ``SAT_LANE`` n with n at or above the number of lanes
      - read or write
@@ -386,7 +420,9 @@ then changes no state (a refused read returns zero), in these cases:
    * - ``IND_CTRL`` with ``IND_ADDR.INDEX`` out of range: command table
        index 256 or more, pattern index 16 or more, code index whose set point
        is at or above ``NUM_FSP``, whose lane is at or above the number of
-       lanes, or whose group is 3 (the same rule for training results)
+       lanes, or whose group is 3 at a lane other than the rank 0, byte 0
+       lane of a channel (the same rule for training results, except that
+       group 3 is refused at every lane there)
      - write setting ``WRITE`` or ``READ``
    * - ``IND_CTRL.WRITE`` to target 3 (active codes) or 4 (training results)
      - write
@@ -496,12 +532,12 @@ second low-power request, LOWPOWER. Collisions resolve as follows.
        frequency change is open
      - not acknowledged
    * - a low-power request while lanes are dirty, none has reached
-       ``AGE_HARD`` and no request is raised
+       ``AGE_HARD``, no CA unit is dirty and no request is raised
      - acknowledged within tlp_resp. Dirty lanes are applied during the
        residency once the data path is idle.
    * - a low-power request whose decision cycle finds a dirty lane at
-       ``AGE_HARD`` or older, a due measurement phyupd or a waiting training
-       phymstr (hard-age rule, see Low power)
+       ``AGE_HARD`` or older, a dirty CA unit, a due measurement phyupd or a
+       waiting training phymstr (hard-age rule, see Low power)
      - not acknowledged. The request owns nothing and holds off no PHY
        request, so the PHY request is raised while it is high. The
        controller must answer it within its response time while it
@@ -602,7 +638,7 @@ The acknowledge must stay high until the request has fallen. An acknowledge
 that falls while the request is high is a protocol error
 (``ERR_STATUS.PROTOCOL``). The lane in progress, whose first beat was sent
 before the first cycle with the acknowledge low, finishes on the code bus. No
-other beat is sent from that cycle on, and the unsent lanes of the batch
+other beat is sent from that cycle on, and the unsent units of the batch
 return to dirty with their original age. The request stays high through the
 last beat of that lane and falls in the third cycle after the first cycle
 with the acknowledge low, or earlier when the window ends, so within four
@@ -618,19 +654,21 @@ acknowledge that rises again. If the acknowledge is still high in the
 ``ERR_STATUS.PROTOCOL`` is set, the owner returns to NONE and the retry gap
 applies.
 
-A code-batch phyupd is raised when a lane's age reaches ``AGE_HARD``, or, from
+A code-batch phyupd is raised when a unit's age reaches ``AGE_HARD``, or, from
 ``AGE_SOFT`` with ``CTRL.REFRESH_ALIGN_EN`` set, within four cycles after the
-command monitor of any channel shows a refresh (see Command monitor). A
-measurement phyupd is raised when the measurement age reaches
-``MEAS_AGE_HARD``, but only while every dirty lane's age is below
+command monitor of any channel shows a refresh (see Command monitor). It is
+also raised at once while any CA unit is dirty, whatever its age (see Ages and
+latency). A measurement phyupd is raised when the measurement age reaches
+``MEAS_AGE_HARD``, but only while every dirty unit's age is below
 ``AGE_HARD - (T_PHYUPD_RESP + max(T_PHYUPD_TYPE[MEAS_TYPE], T_RETRY_GAP) + 8)``,
 so that a measurement window, or its withdrawal and retry gap, never delays a
 code batch past its bound.
 
 Window lengths. A code-batch window serving all 16 lanes with all three
-groups valid holds the interface for at most 64 cycles from the first
-acknowledged cycle to the request falling. This is the specification's window
-limit, and it holds with the default ``T_PHYUPD_TYPE0`` of 64.
+groups valid and the four CA words holds the interface for at most 64 cycles
+from the first acknowledged cycle to the request falling. The batch is then 52
+beats, sent one per cycle after a start-up of at most six cycles. This is the specification's window limit, and it holds with the
+default ``T_PHYUPD_TYPE0`` of 64.
 
 phymstr
 ~~~~~~~
@@ -640,9 +678,10 @@ phymstr
 ``T_PHYMSTR_RESP`` also limits the wait for the acknowledge to fall and the
 hold of a request over an acknowledge still high.
 A withdrawal sets ``ERR_STATUS.PHYMSTR_TIMEOUT``, and the retry gap applies
-to phymstr. The block raises phymstr when a lane reaches ``AGE_MAX`` unserved
-with ``CTRL.PHYMSTR_ESC_EN`` set, and for retraining started by
-``TRAIN_CTRL.START`` after ``CTRL.INIT_DONE``. A phymstr window carries the
+to phymstr. The block raises phymstr when a unit reaches ``AGE_MAX`` unserved
+with ``CTRL.PHYMSTR_ESC_EN`` set, and for a training program started after
+``CTRL.INIT_DONE`` by ``TRAIN_CTRL.START`` or by the retrain scheduler (see
+Command/address drift tracking). A phymstr window carries the
 code batch, then training, then due measurements.
 
 ctrlupd
@@ -651,8 +690,8 @@ ctrlupd
 The controller raises ``dfi_ctrlupd_req`` and holds it at least
 ``T_CTRLUPD.MIN`` cycles. The block acknowledges in one of cycles 1 to
 ``T_CTRLUPD.MIN`` or not at all. It acknowledges only when the owner is NONE,
-no PHY request is raised, and it has work that fits: a dirty lane of the
-current set point, or due measurements whose whole need (see Measurement
+no PHY request is raised, and it has work that fits: a dirty lane or CA unit
+of the current set point, or due measurements whose whole need (see Measurement
 path) fits the window. In the cycle in which the oscillator's need rises (a
 discarded or closed run) and the next one, due measurements that include the
 oscillator count as no work. Once acknowledged, the block drops
@@ -710,16 +749,19 @@ before its acknowledge has fallen sets ``ERR_STATUS.LP_PROTOCOL`` and is not
 acknowledged, and its acknowledge falls as for the released request.
 
 Hard-age rule. A low-power request whose decision cycle finds the hard-age
-condition is refused. The condition holds in three cases:
+condition is refused. The condition holds in four cases:
 
-* a dirty lane, or a lane of a batch still being streamed, has reached
+* a dirty unit, or a unit of a batch still being streamed, has reached
   ``AGE_HARD`` (see Ages and latency), which raises the code-batch phyupd at
   once;
+* a CA unit of the current set point is dirty, which also raises the
+  code-batch phyupd at once, because a CA unit is never served in a residency;
 * a measurement phyupd is due: the measurement age has reached
   ``MEAS_AGE_HARD``, the room rule of phyupd holds, and the retry gap of
   phyupd has passed;
-* a training program started by ``TRAIN_CTRL.START`` waits for its phymstr and
-  the retry gap of phymstr has passed.
+* a training program started by ``TRAIN_CTRL.START`` or by the retrain
+  scheduler waits for its phymstr, the retry gap of phymstr has passed and,
+  for a retrain, the raise rule of Command/address drift tracking holds.
 
 In each case the condition is the one that raises the PHY request when no
 controller request is high. The block evaluates it once per
@@ -754,11 +796,19 @@ finishes, and no other lane starts from that cycle on. Lanes of a batch not
 sent return to dirty with their original age. No command is injected during a
 residency.
 
+CA units are never applied in a residency, because the DRAM there is held in
+power-down by its CS pins. A CA unit that is dirty during a residency, for
+example after an APB write of a CA word of the current set point, stays dirty
+with its age running until a window after the residency serves it. Its age
+can therefore reach ``AGE_MAX`` in a long residency and set
+``ERR_STATUS.LATENCY``, so firmware must not write CA words of the current set
+point while the owner is LOWPOWER.
+
 While low power owns the interface:
 
 * the pacing counter keeps running and tracker intervals keep falling due;
-* the measurement age holds its accumulated value, and lane ages keep
-  counting;
+* the measurement age holds its accumulated value, and the ages of lanes and
+  CA units keep counting;
 * after exit a measurement is raised only when its interval has elapsed, as
   at any other time, and a measurement already due before entry continues
   with its held age;
@@ -780,7 +830,7 @@ From reset until ``CTRL.INIT_DONE`` is set the block is in initialization.
 Code writes, training and the training set-point switch are allowed and codes
 are streamed to the PHY with no budget limit. The current set point is
 ``CTRL.BOOT_FSP`` or the last ``FSP_SWITCH`` target. ``dfi_init_complete``
-rises within 16 cycles of ``CTRL.INIT_DONE`` being set, once the dirty lanes
+rises within 16 cycles of ``CTRL.INIT_DONE`` being set, once the dirty lanes and CA units
 of the current set point have been streamed and while ``dfi_init_start`` is
 low. ``dfi_init_start`` before that is held off and served afterwards.
 
@@ -804,11 +854,13 @@ A frequency change follows DFI order. The controller raises
        ones of a measurement whose arithmetic was still running when
        ``dfi_init_start`` rose, land in the current set point's pending copy
        before the current set point changes, so none of them is stale. The
-       current set point's dirty and in-flight lanes count as served.
+       current set point's dirty and in-flight lanes and CA units count as
+       served.
    * - while ``dfi_init_start`` is high and after
      - The target set point's pending copy is streamed to the PHY, every lane
-       and every valid group, and written to its active copy in the same
-       pass. Its beats fall only in cycles with ``dfi_init_complete`` low.
+       and every valid group, then every valid CA word, and written to its
+       active copy in the same pass. A CA word that is not valid is not
+       sent, so the PHY keeps the CA codes it holds. Its beats fall only in cycles with ``dfi_init_complete`` low.
        The current set point becomes the target.
    * - within ``T_INIT.COMPLETE`` of ``dfi_init_start`` falling
      - ``dfi_init_complete`` rises, no earlier than the cycle after
@@ -822,7 +874,9 @@ walk of every channel and rank (18 cycles a pair, 8 pairs in the large build)
 and its six filter stages, the queued deltas (36), the set-point switch (2),
 the lead of the first beat (6), three beats for every lane (48 in the large
 build) and the cycle in which ``dfi_init_complete`` rises. The small build
-needs 76 cycles.
+needs 76 cycles. Each valid CA word of the target adds one beat, so with every
+CA word valid the limit is 248 cycles in the large build and 77 in the small
+build.
 
 A change is refused when ``dfi_frequency`` has no valid mapping
 (``ERR_STATUS.FREQ_UNMAPPED``; a mapping to a set point at or above
@@ -846,6 +900,14 @@ Codes change at the PHY only inside an owned window that allows code
 changes: an acknowledged phyupd (code type), phymstr or ctrlupd window, a
 low-power residency with the data path idle, and initialization or a
 frequency change.
+
+Changes are sent per update unit. Each lane is a unit with its three words,
+and the CA word of each channel is a unit of its own (CA unit), so the large
+build has 20 units and the small build three. A unit has a dirty bit, an
+in-flight bit and an age, and a CA unit behaves as a lane with one word except
+where this manual says otherwise. ``LANE_STATE`` and ``CA_STATE`` show the
+dirty and in-flight bits of the current set point's lanes and CA units, bit
+``c`` of ``CA_STATE.DIRTY`` and ``CA_STATE.IN_FLIGHT`` for channel ``c``.
 
 Sources of change are the read-center tracker, the oscillator tracker, the
 read VREF tracker, training and APB code writes (``IND_CTRL.WRITE`` to
@@ -874,22 +936,22 @@ delta. For merged deltas it is the step applied for their sum, which is the
 only step the word received.
 
 An APB code write to the current set point goes to the pending copy and makes
-its lane dirty. An APB write to another set point goes to both its copies,
-never dirties a lane, and is sent to the PHY when that set point becomes
+its unit dirty. An APB write to another set point goes to both its copies,
+never dirties a unit, and is sent to the PHY when that set point becomes
 current. Every APB code write sets the word's valid bit. A training write of
 result or saved words goes to both copies of its set point, sets the word's
-valid bit and dirties no lane, because its beat has already reached the PHY.
+valid bit and dirties no unit, because its beat has already reached the PHY.
 The write-back after a lost window lands as an APB code write does. The beats
 that training sends during a program change neither copy. A set point's record
-is valid when all its words are valid (``STATUS.FSP_VALID``). Only lanes of
-the current set point are ever dirty.
+is valid when all its lane words are valid (``STATUS.FSP_VALID``). Only units
+of the current set point are ever dirty.
 
 An APB code write sets only the codes whose bit is set in ``IND_MASK``
 (bit ``k`` for code ``k``). The other codes keep their value in the pending
 copy and, for a write to another set point, in each of its two copies. The
 reset value 0x1FF selects all nine codes. A write with an empty mask changes
 no code and otherwise acts as any code write: it sets the valid bit, dirties
-its lane and counts as a write of its word for the oscillator tracker. The
+its unit and counts as a write of its word for the oscillator tracker. The
 codes outside the mask of a word that was not valid stay undefined.
 ``IND_MASK`` takes no part in reads, in the other targets or in training
 writes, which always set all nine codes.
@@ -921,9 +983,11 @@ taking lane (its bit set in ``LANES``, the lane present in the build and its
 channel enabled in ``CTRL.CH_EN``, all as taken at ``START``), and is in the
 group that the program sweeps (BYTE for programs 0 and 1, RD for programs 2
 and 4, WR for program 3) or, for programs 0, 1 and 2, in the BYTE group.
-Programs 5 to 7 guard no word. The guard holds in every cycle in which
-``STATUS.TRAIN_BUSY`` is high, the first of which is the second cycle after
-the APB write of ``START`` completes. A delta to a guarded word is dropped
+Program 5 guards the CA word of each taking channel, which no delta targets,
+so its guard drops nothing. Programs 6 and 7 guard no word. The guard holds in
+every cycle in which ``STATUS.TRAIN_BUSY`` is high, the first of which is the
+second cycle after the APB write of ``START`` completes, or after the retrain
+scheduler issues its start. A delta to a guarded word is dropped
 when it is held in the queue in any of these cycles, or leaves it in the cycle
 before the first of them. It is answered with the stale response for all its
 codes and does not set ``ERR_STATUS.DELTA_STALE``, and the tracker sends the
@@ -935,20 +999,23 @@ on as well. APB code writes to guarded words are not held off, and firmware
 must not make them while ``STATUS.TRAIN_BUSY`` is high.
 
 Batches and the code bus stream. When a window that carries codes opens, the
-lanes dirty at that point form the batch and are no longer dirty. No change
-lands in the pending copy from that point to the end of the stream. The batch
-is streamed in ascending lane order, and within a lane as RD, WR, BYTE, with
-words that are not valid skipped. A lane is started only when the remaining
-window budget covers its three beats plus the drain of four cycles and the
-release margin of four cycles. A lane is never cut: its beats are sent in
-consecutive cycles. Lanes of the batch not sent when the window closes return
+units dirty at that point form the batch and are no longer dirty. The batch of
+a low-power residency takes lanes only, and its CA units stay dirty with their
+ages. No change lands in the pending copy from that point to the end of the
+stream. The batch is streamed in ascending lane order, within a lane as RD,
+WR, BYTE, and then the CA words in ascending channel order, with words that
+are not valid skipped. A lane is started only when the remaining window
+budget covers its three beats plus the drain of four cycles and the release
+margin of four cycles, and a CA word only when the budget covers its one beat
+plus the same eight cycles. A lane is never cut: its beats are sent in
+consecutive cycles. Units of the batch not sent when the window closes return
 to dirty with their original age. A change that lands after the stream read a
-lane makes that lane dirty again with a fresh age and is sent in a later
+unit makes that unit dirty again with a fresh age and is sent in a later
 window.
 
-Ages and latency. A lane's age starts at zero in the cycle a change lands in
-a clean lane and counts every cycle until the lane's last beat is sent. A
-further change to a dirty lane keeps the age. The latency of a served lane is
+Ages and latency. A unit's age starts at zero in the cycle a change lands in
+a clean unit and counts every cycle until the unit's last beat is sent. A
+further change to a dirty unit keeps the age. The latency of a served unit is
 its age one cycle after its last beat, and ``WORST_LATENCY`` shows it from the
 third cycle after that beat. ``WORST_LATENCY`` holds the largest latency, and
 ages saturate at 8,191. A write of ``WORST_LATENCY.CLEAR`` sets the record to
@@ -960,7 +1027,7 @@ beat came up to two cycles before the clear.
    :header-rows: 1
    :widths: 30 70
 
-   * - Oldest lane age
+   * - Oldest unit age
      - Action
    * - below ``AGE_SOFT``
      - served by an acknowledged ctrlupd, a phymstr or a low-power residency
@@ -971,8 +1038,17 @@ beat came up to two cycles before the clear.
    * - ``AGE_MAX`` (default 4,096) unserved
      - ``ERR_STATUS.LATENCY``, escalation to phymstr
 
-With a controller that answers within its legal response times, every lane is
-served before its age reaches ``AGE_MAX``. The landing of an APB code write
+A dirty CA unit raises a code-batch phyupd at once, whatever its age, under the
+same conditions that let a unit at ``AGE_HARD`` raise one, and it holds off
+low power (see Low power). CA units are served by ctrlupd, phyupd and phymstr
+windows, in initialization and by the frequency change, and never in a
+low-power residency. Outside initialization and the frequency change a CA
+unit becomes dirty only through an APB write of a CA word of the current set point or the write-back
+after a lost program 5 window, so in normal operation it costs no window.
+
+With a controller that answers within its legal response times, every unit is
+served before its age reaches ``AGE_MAX``, also with retrains under the budget
+rules of Command/address drift tracking. The landing of an APB code write
 can follow the completion of its APB transfer by up to 20 cycles (a full
 queue plus the read-modify-write), counted from the end of any stream that
 holds the pending copy at that time, which a checker of the bound allows for.
@@ -983,8 +1059,8 @@ steps, so each such delta can add two cycles to that bound.
 Code bus
 ~~~~~~~~
 
-One beat per cycle with ``m_code_valid`` high writes one group of one lane in
-the PHY's code register file. There is no back-pressure. The PHY uses the new
+One beat per cycle with ``m_code_valid`` high writes one group of one lane, or
+the CA word of one channel, in the PHY's code register file. There is no back-pressure. The PHY uses the new
 codes for every read issued after the beat. Beats appear only inside an owned
 window that allows code changes.
 
@@ -1044,7 +1120,8 @@ Command injection
 A sequence is a run of command table entries starting at ``SLOT`` n's
 ``START`` and ending with the entry whose last flag is set. Slots are 0
 RDC_READ, 1 OSC_START, 2 OSC_READ, 3 to 6 training (write leveling, read
-gate, read, write), 7 VREF_WRITE, 8 VREF_READ, 9 VREF_TRACK. An entry (84
+gate, read, write), 7 VREF_WRITE, 8 VREF_READ, 9 VREF_TRACK, 10 CA_ENTER,
+11 CA_PATTERN and 12 CA_EXIT. Slots 13 to 15 are spare. An entry (84
 bits, ``IND_DATA`` bits 83:0) holds:
 
 .. list-table::
