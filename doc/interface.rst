@@ -1660,7 +1660,7 @@ Training sequencer
 ~~~~~~~~~~~~~~~~~~
 
 The training sequencer finds the delay codes and VREF values of the lanes in
-``TRAIN_CTRL.LANES`` by sweeping a code, playing a firmware sequence at each
+``TRAIN_CTRL.LANES``, or the CA codes of their channels, by sweeping a code, playing a firmware sequence at each
 point and comparing the returned data with the pattern store. A lane takes
 part when its bit in ``LANES`` is set, the lane exists in the build and its
 channel is enabled in ``CTRL.CH_EN``. Every program sweeps all taking lanes
@@ -1704,8 +1704,15 @@ program that runs.
      - RD codes 0 to 8 at the lane's read VREF in use
      - slot 5
      - per bit
+   * - 5
+     - CA training
+     - CA codes 0 to 6, then CS codes 7 and 8
+     - slots 10, 11, 12
+     - per CA bit, per rank for CS
 
-``PROGRAM`` values 5 to 7 are not started (see Errors below).
+``PROGRAM`` values 6 and 7 are not started (see Errors below). Program 5
+differs from the others in its steps, results and costs, which are given
+under CA training below. The rules up to there describe programs 0 to 4.
 
 Sweep points. The delay points are ``TRAIN_RANGE.START``,
 ``START + STEP`` and so on, up to the last value not above ``STOP`` and not
@@ -1805,6 +1812,73 @@ and 4, for a program 3 not started, and for every rank whose restore
 VREF_WRITE ended cleanly, and bits 7:0 are then the value that VREF_WRITE
 wrote.
 
+CA training. Program 5 trains the CA word of every taking channel, on all of
+them in parallel. A channel takes part when it exists in the build, is enabled
+in ``CTRL.CH_EN`` and any of its lanes is set in ``LANES``. The program runs
+these steps:
+
+1. Save. The CA word of each taking channel is read from the pending copy of
+   the current set point, before the program asks for its window.
+2. Enter. Slot 10 (CA_ENTER) is played once per rank. Firmware loads there
+   the commands that put a rank into command-bus training.
+3. CA sweep. At each delay point one beat per taking channel sets CA0 to CA6
+   to their point values and keeps both CS codes at their saved values. Slot
+   11 (CA_PATTERN) is then played once per rank.
+4. CS sweep. At each delay point one beat per taking channel holds CA0 to CA6
+   at their new centers, or at their saved values in a channel with a failed
+   CA bit, and sets both CS codes to their point values. Slot 11 is then
+   played once per rank.
+5. Restore. For each taking channel the result word, or the saved word of a
+   failed channel, is sent on the code bus and written to both copies of the
+   current set point. Only then is slot 12 (CA_EXIT) played once per rank,
+   because the DRAM takes its exit command through the restored codes.
+
+CA bit ``i`` passes at a point on a rank when center bit ``i`` of byte 0 of
+every beat of every pattern capture of the rank's slot 11 equals the expected
+pattern, and it passes at the point when it passes on every rank. In the CS
+sweep a point passes for the CS code of rank ``r`` when all seven CA bits pass
+on rank ``r``. Left edge, right edge and center of each CA bit and each CS
+code follow the rule of the other programs. A channel fails when a CA bit or
+the CS code of a rank present in the build has no passing point. With one
+rank, code 8 is swept with code 7 but has no pass rule, and the result word
+keeps its saved code 8.
+
+A program 5 started by ``TRAIN_CTRL.START`` sweeps the absolute range of
+``TRAIN_RANGE``, so every swept code takes the point's value. A program 5
+started by the retrain scheduler sweeps relative to the codes in use, with the
+active ``CA_TRACK.SPAN`` and ``CA_TRACK.STEP`` taken at its start. Its offsets
+are ``-SPAN``, ``-SPAN + STEP`` and so on, up to the last offset not above
+``+SPAN``, which gives ``D = floor(2 * SPAN / STEP) + 1`` points. The point
+value of a code is its saved value plus the offset, clamped to 0 and 255, and
+its edges and center are point values of that code. ``TRAIN_VREF`` takes no
+part in program 5.
+
+For each taking channel ``c`` the program writes its results at index
+``fsp * 64 + (c * NUM_RANKS * 2) * 4 + k``, where k 0 holds the left edges and
+k 1 the right edges (codes 0 to 8 in the order of the CA word, zero for a
+failed code and for code 8 with one rank), and k 2 holds zero in bits 7:0, the
+program in bits 10:8, the channel's failure in bit 16 and ``CA_MODE_UNKNOWN``
+in bit 18. These are the entries of lane ``c * NUM_RANKS * 2``, so program 5
+replaces what a program of that lane wrote there and is replaced by the next
+one, and bits 10:8 tell which program wrote them. Program 5 reports every
+failure, a refusal included, in the ``TRAIN_ERR`` bit of lane
+``c * NUM_RANKS * 2`` of each channel concerned and sets no other
+``TRAIN_ERR`` bit. A failed channel also sets ``ERR_STATUS.TRAIN``.
+
+Unknown CA mode. From its first CA_ENTER to the end of its last CA_EXIT the
+program keeps ranks in command-bus training, where they take no ordinary
+command. When the window ends after the fit decision and before slot 12 has
+been played to its end on every rank, every taking channel sets bits 18 and 16 of its
+results word 2 and its ``TRAIN_ERR`` bit, and ``ERR_STATUS.TRAIN`` is set. The
+saved CA words are then written back to the pending copy with their CA units
+made dirty, replacing any result word that the restore had written, so a
+code-batch phyupd is raised at once and its window sends them. A CA_EXIT that
+is played but does not end cleanly sets the same bits and errors and leaves
+the restored words as they are. In both cases firmware must bring the ranks
+out of command-bus training. A frequency change while program 5 runs aborts it
+as any program, and its restore, slot 12 on every rank included, is played
+before the window closes.
+
 Windows. Before ``CTRL.INIT_DONE`` a program runs in the initialization
 period with no budget limit, on the set point made current by ``BOOT_FSP``
 or ``FSP_SWITCH``. After it, ``TRAIN_CTRL.START`` raises
@@ -1816,9 +1890,10 @@ budget remaining in that cycle. The cost is the sum over every sequence the
 program plays (per rank) of its declared length plus three cycles for the
 request and its completion, one cycle per code-bus beat, and eight cycles per
 delay point and per VREF point for the pipeline. With ``D`` delay points,
-``V`` VREF points (1 for programs 0, 1 and 4), ``L`` taking lanes, ``R`` =
-``NUM_RANKS`` and ``S``, ``S7`` and ``S8`` the ``LENGTH`` of the program's
-slot, slot 7 and slot 8 plus three, the cost in cycles is:
+``V`` VREF points (1 for programs 0, 1 and 4), ``L`` taking lanes, ``C``
+taking channels, ``R`` = ``NUM_RANKS`` and ``S``, ``S7``, ``S8``, ``S10``,
+``S11`` and ``S12`` the ``LENGTH`` of the program's slot and of slots 7, 8,
+10, 11 and 12 plus three, the cost in cycles is:
 
 .. list-table::
    :header-rows: 1
@@ -1832,22 +1907,30 @@ slot, slot 7 and slot 8 plus three, the cost in cycles is:
      - ``V * (L + 8 + D * (L + R*S + 8)) + 2*L``
    * - 3
      - ``R*S8 + V * (R*S7 + 8 + D * (L + R*S + 8)) + L + R*S7``
+   * - 5
+     - ``R*S10 + 2*D*(C + R*S11 + 8) + C + 8 + R*S12``
+
+For example, a program 5 with slots 10 to 12 of 40 cycles and nine points on
+four channels of two ranks costs 1,948 cycles, and on the one channel and rank
+of the small build 1,031 cycles.
 
 The program's use of the window, from the cycle of the fit decision to its
-last restore beat and, for program 3, the end of its last restore VREF_WRITE,
-takes no more cycles than its cost, also when every sequence runs to its
+last restore beat and, for program 3, the end of its last restore VREF_WRITE
+or, for program 5, the end of its last CA_EXIT, takes no more cycles than its cost, also when every sequence runs to its
 declared length. The restore's writes to the code store follow outside the
 window and are not part of the cost. A program that does not fit is not started and
 ends as an error (below). A phymstr request for training that is withdrawn
 is raised again after the retry gap. ``TRAIN_CTRL.START`` reads 1, and
 ``STATUS.TRAIN_BUSY`` is high, from the write that sets it until the program
-has ended; a write of 1 while it runs is ignored.
+has ended; a write of 1 while it runs is ignored. Starts held behind a retrain
+and the starts of the retrain scheduler follow Command/address drift tracking.
 
-A lane that becomes dirty after the code batch of a training window is
+A unit that becomes dirty after the code batch of a training window is
 served only by a later window, so it waits for the rest of the program. The
 update-latency bound of Ages and latency holds only for programs whose cost
-is below ``AGE_HARD``. A longer retraining program can leave a lane unserved
-at ``AGE_MAX``, which sets ``ERR_STATUS.LATENCY`` as for any lane. Firmware
+is below ``AGE_HARD``, and for retrains under the budget rules of
+Command/address drift tracking. A longer retraining program can leave a unit
+unserved at ``AGE_MAX``, which sets ``ERR_STATUS.LATENCY`` as for any unit. Firmware
 that runs such a program after ``CTRL.INIT_DONE`` must split its range into
 several programs or accept the error.
 
@@ -1860,15 +1943,18 @@ so a frequency change during the wait starts the count again, and a start
 written before ``CTRL.INIT_DONE`` is counted only from the end of
 initialization. Residencies, ctrlupd windows and frequency changes are left
 out because the controller decides how many of them it asks for, and how long
-residencies and frequency changes last. A start that ends before any window
-(``PROGRAM`` 5 to 7, a zero slot length, no taking lane) has no wait. With a
-controller within its legal times and no APB code write during the wait, the
-wait is at most
+residencies and frequency changes last. A start issued by the retrain
+scheduler, or a ``START`` held behind a retrain, is counted from the cycle
+after it is issued. A start that ends before any window (``PROGRAM`` 6 or 7, a
+zero slot length, no taking lane or channel) has no wait. With a controller
+within its legal times, no APB code write during the wait and no CA unit
+dirty when the wait begins, the wait is at most
 
 ``T_START_WAIT = F + N*P + T_RETRY_GAP + T_CTRLUPD.MAX + 4*T_PHYUPD_RESP + 2*T_PHYUPD_MAX + T_PHYMSTR_RESP``
 
-where ``N`` is the number of saved-word reads (``2*L`` for program 2 and ``L``
-for the others, ``L`` taking lanes), ``T_PHYUPD_MAX`` is the larger of
+where ``N`` is the number of saved-word reads (``2*L`` for program 2, ``C``
+for program 5 and ``L`` for the others, with ``L`` taking lanes and ``C``
+taking channels), ``T_PHYUPD_MAX`` is the larger of
 ``T_PHYUPD_TYPE`` of ``PHYUPD_SEL.CODE_TYPE`` and of ``MEAS_TYPE``, and the
 constants depend on the build:
 
@@ -1907,9 +1993,9 @@ cycles. The fit decision follows the acknowledge of the phymstr window that
 carries the program by the window's code batch, so the wait up to that
 acknowledge is within the same bound.
 
-Errors and aborts. A program whose ``PROGRAM`` value is 5 to 7, that does
-not fit its window, or whose sequence slot (or slot 7 or 8 for program 3) has
-a length of zero is not started: every taking lane sets its ``TRAIN_ERR``
+Errors and aborts. A program whose ``PROGRAM`` value is 6 or 7, that does
+not fit its window, or whose sequence slot (slot 7 or 8 as well for program 3,
+slot 10, 11 or 12 for program 5) has a length of zero is not started: every taking lane sets its ``TRAIN_ERR``
 bit, ``ERR_STATUS.TRAIN`` is set and nothing else changes. The ``PROGRAM``
 and slot-length checks are made when ``START`` is written, so no phymstr
 request is raised for them. The fit is checked in the window. A program whose
