@@ -2007,14 +2007,278 @@ by a sequence that does not end cleanly, or by a frequency change
 taking lane failed, and the restore finishes before the window closes. If
 the window ends before the restore's last beat has been sent (the controller
 dropped its acknowledge, a protocol error), the saved words are written back
-to the pending copy with their lanes made dirty, so the next window that carries
+to the pending copy with their units made dirty, so the next window that carries
 codes replaces the sweep codes at the PHY. Program 3 then reports the DRAM VREF
 of every rank as unknown (see above). Such a program ends as an abort: every
 taking lane sets its ``TRAIN_ERR`` bit and its results hold zero edges. A reset ends a program at once, and no code of
 it is used after the reset. After any program that changed the WR or BYTE
 group of a lane, the oscillator tracker reloads the filter state of that
 lane's channel and rank (see Oscillator tracker). With ``LANES`` selecting no
-taking lane, a program ends at once with no error.
+taking lane, or for program 5 no taking channel, a program ends at once with
+no error.
+
+Command/address drift tracking
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The CA and CS delays of a channel drift with temperature and supply as its
+write path does, but the DRAM offers no way to sample them while it takes
+ordinary commands. The block therefore follows the drift of each channel
+through the oscillator tracker's filtered delay of rank 0 and, when a channel
+has drifted far enough, retrains its CA word with program 5 over a narrow
+range around the codes in use, in a phymstr window. The retrain scheduler
+issues these programs through the same start path as ``TRAIN_CTRL.START``.
+Tracking is controlled by these registers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register
+     - Use
+   * - ``CTRL.CA_TRACK_EN``
+     - Channels become due only while it is set. While it is low every due
+       bit is clear.
+   * - ``CA_TRACK``
+     - ``DRIFT``, the drift in taps that makes a channel due, ``MAX_EXP``,
+       the exponent of the periodic retrain (0 turns it off), and ``SPAN``
+       and ``STEP``, the relative sweep of a retrain
+   * - ``RETRAIN``
+     - ``BACKOFF``, the pause after a retrain that did not end cleanly, and
+       ``STRIKES``, the number of such retrains in a row that disarms a
+       channel
+   * - ``RETRAIN_AGE``
+     - ``MAX``, the age at which a waiting request sets
+       ``ERR_STATUS.RETRAIN_LATE``
+   * - ``RETRAIN_CTRL``
+     - ``REQ`` bit ``c`` makes channel ``c`` due, ``ARM`` bit ``c`` re-arms
+       it and clears its strike count
+   * - ``RETRAIN_STATUS``
+     - ``DUE`` per channel of the current set point, ``DISARMED`` per
+       channel, ``BUSY`` while a retrain is issued and has not ended,
+       ``NOFIT`` and ``FW_HELD``
+   * - ``STRIKE_COUNT``
+     - strikes per channel
+
+References. The block keeps a CA reference and a drift per set point and
+channel, in taps of the filtered delay of the channel's rank 0. A filter
+update or load of rank 0 of channel ``c`` in set point ``f`` (see Oscillator
+tracker) gives the value ``T = (F + 128) >> 8`` of the new filter state ``F``,
+and acts on the reference of ``c`` in ``f`` as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Event
+     - Reference and drift
+   * - a program 5 on set point ``f`` that takes the channel ends cleanly,
+       started by firmware or by the scheduler
+     - marked to be retaken
+   * - an APB write of the channel's CA word in ``f`` is accepted, whatever
+       ``IND_MASK`` holds
+     - marked to be retaken
+   * - first rank 0 update or load while marked
+     - reference ``T``, drift zero, mark cleared
+   * - rank 0 load (after a reset, an enable or an invalidation) with a
+       reference held
+     - reference ``T``, drift kept, so an invalidation does not discard the
+       drift measured so far
+   * - any other rank 0 update with a reference held
+     - drift is the drift kept at the last load or retake, plus ``T``,
+       minus the reference
+
+A program ends cleanly when it was started, fitted its window, was not
+aborted and none of its taking channels failed. The drift saturates at -512
+and 511. Filter events of rank 1 take no part. From reset a channel has
+neither a reference nor a mark in any set point, and its drift counts as zero
+until a reference is taken and while a mark waits. References and drifts
+follow the filter events whether tracking is enabled or not.
+
+Due rules. While ``CTRL.CA_TRACK_EN`` is set, a channel of the current set
+point that is present in the build and enabled in ``CTRL.CH_EN`` becomes due
+in these cases:
+
+* it has neither a reference nor a mark in the current set point;
+* the size of its drift is ``CA_TRACK.DRIFT`` or more;
+* ``CA_TRACK.MAX_EXP`` is not zero and the low ``MAX_EXP`` bits of the pacing
+  counter roll over to zero, which makes every such channel due;
+* firmware writes 1 to its bit of ``RETRAIN_CTRL.REQ``.
+
+A due bit is set no later than the eighth cycle after its cause and stays set
+until a retrain of the channel ends cleanly or ``CTRL.CA_TRACK_EN`` is cleared,
+which clears every due bit of every set point. A REQ write while tracking is
+off, or for a channel absent or disabled, is ignored. Due bits are kept per set
+point, so those of another set point wait until it is current again.
+``RETRAIN_STATUS.DUE`` shows those of the current set point. Firmware must set
+every CA word of a set point, by training or by APB writes, before it enables
+tracking, because a channel with neither a reference nor a mark is due at once
+and a retrain sweeps around the codes in use.
+
+Retrain scheduler. The scheduler issues a retrain when tracking is enabled, a
+channel of the current set point is due and armed, no program is issued or
+running, no ``START`` is held, ``RETRAIN_STATUS.NOFIT`` is clear and no backoff
+runs. The retrain is one program 5 for every channel of the current set point
+that is due, armed and enabled, with all lanes of these channels in place of
+``LANES`` and the relative sweep. The sequencer takes it as a ``START``: its
+set point, ``CTRL.CH_EN`` and the active copies are taken when it is issued,
+it reads its saved words, raises ``dfi_phymstr_req`` (or runs in the
+initialization period before ``CTRL.INIT_DONE``), is fitted and restores, and
+it is guarded, counted for ``T_START_WAIT`` and refused as a firmware start
+is. ``STATUS.TRAIN_BUSY`` is high while it runs, ``RETRAIN_STATUS.BUSY`` is set
+from its issue until its program has ended, and ``TRAIN_CTRL.START`` does not
+read 1 for it. Only one program is issued or runs at a time. Once issued, a
+retrain runs to its end, also when ``CTRL.CA_TRACK_EN`` is cleared meanwhile.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - End of a retrain
+     - Due bits of its channels
+     - References
+     - Strike counts
+     - Next retrain
+   * - clean
+     - cleared
+     - marked to be retaken
+     - zero
+     - as soon as a channel is due
+   * - failed, aborted, or not started (refused at ``START`` or at the fit,
+       or its set point no longer current)
+     - kept
+     - unchanged
+     - one more for each of its channels
+     - no earlier than ``RETRAIN.BACKOFF`` cycles after the end
+
+A retrain is judged as a whole, so a channel that passed in a retrain that
+did not end cleanly keeps its due bit and takes a strike as well. A channel
+whose strike count at the end of a retrain is ``RETRAIN.STRIKES`` or more is
+disarmed: its
+``RETRAIN_STATUS.DISARMED`` bit and ``ERR_STATUS.RETRAIN`` are set, and it is
+left out of every retrain, with its due bits kept, until firmware writes 1 to
+its bit of ``RETRAIN_CTRL.ARM``, which clears the bit and the strike count.
+Strikes count per channel over every set point, and only retrains count them.
+The due bits of a channel change only at the end of a retrain, so a clean
+firmware program 5 retakes the references of its channels but leaves their
+due bits as they are.
+
+Firmware starts. With no retrain issued, a ``TRAIN_CTRL.START`` write passes
+to the sequencer in the same cycle as before, so a block with tracking off
+behaves exactly as one without the scheduler. A ``START`` written in the cycle
+in which a retrain would be issued goes first, and the retrain waits for its
+end. A ``START`` written while a retrain is issued and has not ended is held:
+``PROGRAM`` and ``LANES`` are taken at the write, ``TRAIN_CTRL.START`` reads 1
+and ``RETRAIN_STATUS.FW_HELD`` is set. The held start is issued no later than
+the second cycle after the retrain's program has ended (``STATUS.TRAIN_BUSY``
+low), ahead of any further retrain, and its set point, ``CTRL.CH_EN``, the
+active copies and the checks made at ``START`` are taken then. A write of 1 to
+``START`` while a start is held or a firmware program runs is ignored. Only a
+reset drops a held start.
+
+Request age. A retrain request has an age, which counts every cycle while
+``RETRAIN_STATUS.DUE`` is not zero, also in residencies, backoffs and
+retrains, and restarts at zero in every cycle in which ``DUE`` is zero. When the
+age reaches ``RETRAIN_AGE.MAX``, ``ERR_STATUS.RETRAIN_LATE`` is set, no later
+than the fourth cycle after, once until ``DUE`` has been zero again.
+
+Budgets. At every commit the block computes the cost of the largest retrain,
+program 5 with ``C = NUM_CHANNELS``, ``R = NUM_RANKS``, ``D`` from the new
+active ``CA_TRACK.SPAN`` and ``STEP``, and the lengths of slots 10 to 12 as
+they stand in the commit cycle. When that cost exceeds the new active
+``T_PHYMSTR_WINDOW``, ``RETRAIN_STATUS.NOFIT`` and ``ERR_STATUS.CONFIG`` are
+set no later than 64 cycles after the commit cycle, and no retrain is issued
+while ``NOFIT`` is set. ``NOFIT`` is cleared by the first commit whose check
+fits, within the same 64 cycles. The check is made at every commit, whether
+tracking is on or not. Slot lengths written after a commit are not checked
+until the next one, and the check leaves out the code batch that precedes the
+program in its window, so firmware should keep the largest retrain at least
+64 cycles below ``T_PHYMSTR_WINDOW`` to avoid a retrain that does not fit.
+
+A retrain raises ``dfi_phymstr_req`` only while every dirty or in-flight
+unit's age is below ``AGE_HARD - T_PHYMSTR_RESP - 8`` (zero when that is
+negative). The rule is checked when the request would rise. A request already
+raised stays up when a unit passes the limit. The phymstr of a firmware start
+is raised without this rule. Firmware must also keep ``T_PHYMSTR_WINDOW + T_PHYMSTR_RESP`` below
+``AGE_HARD``, which the block does not check. Together these keep the
+update-latency bound with retraining on, because every phymstr window begins
+with the code batch. A unit dirty when a retrain's request rises is then
+served in that window's batch, and a unit that becomes dirty after the batch
+is still below ``AGE_HARD`` when the window and its handshake have ended. The
+default ``T_PHYMSTR_WINDOW`` is 2,048 cycles, twice its earlier value, so that
+the retrain of the example under Training sequencer fits. With the defaults
+(``AGE_HARD`` 3,904, ``T_PHYMSTR_RESP`` 256, ``T_PHYMSTR_WINDOW`` 2,048 and
+``AGE_MAX`` 4,096):
+
+* a retrain is raised only while every unit is younger than
+  3,904 - 256 - 8 = 3,640 cycles, so the window opens before such a unit
+  reaches 3,640 + 256 + 8 = 3,904 cycles, and its batch of at most 64 cycles
+  serves it before 3,968 cycles, below 4,096;
+* a unit that becomes dirty after the batch is at most
+  2,048 + 256 = 2,304 cycles old when the window and the acknowledge have
+  ended, below 3,904, and is then served by the rules of Ages and latency.
+
+Events that meet a retrain resolve as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Event
+     - Outcome
+   * - ``TRAIN_CTRL.START`` while a retrain waits for its window or runs
+     - held and issued after the retrain's program has ended (see Firmware
+       starts above)
+   * - ``TRAIN_CTRL.START`` while channels are due but no retrain is
+       issued (a backoff, ``NOFIT``, a running firmware program)
+     - taken as usual, or ignored while a firmware program runs. A retrain
+       is issued only after the firmware program has ended.
+   * - frequency change before the fit decision
+     - the retrain is not started, because its set point stopped being
+       current (see Training sequencer, Errors and aborts). It ends as not
+       started: ``TRAIN_ERR``, ``ERR_STATUS.TRAIN``, a strike and the
+       backoff. The due bits of the earlier set point are kept for its
+       return.
+   * - frequency change while the program runs
+     - the program is aborted, its restore and slot 12 on every rank are
+       played before the window closes, and it ends as aborted, with a
+       strike and the backoff
+   * - low-power request while the retrain waits for its window
+     - refused by the hard-age rule once the retry gap of phymstr has passed
+       and the raise rule above holds. Otherwise acknowledged, and a retrain
+       issued during the residency reaches the sequencer after it.
+   * - low-power request while the retrain's window is open
+     - not acknowledged, as for any open window
+   * - APB write of a CA word of a taking channel while the retrain waits
+     - a write that lands before the program reads its saved word is swept
+       around. A later write makes the CA unit dirty and is sent by the next
+       batch, but the restore replaces it in both copies, so it is lost as
+       for any program. In both cases the write marks the channel's
+       reference to be retaken, and a clean end marks it again.
+   * - APB write of a CA word of a taking channel while the program runs
+     - lost to the restore in the same way, because the saved word is read
+       only once. The CA unit is dirty from the write and its next batch
+       sends the restored word. The reference is marked by the write and
+       again by a clean end, and is retaken at the first rank 0 filter event
+       after the later mark.
+   * - commit while a retrain waits or runs
+     - the retrain keeps the ``SPAN`` and ``STEP`` taken at its issue. A
+       ``NOFIT`` from the commit holds back only later retrains.
+   * - ``RETRAIN_CTRL.REQ`` or ``ARM`` while a retrain waits or runs
+     - a due bit set by ``REQ`` for a channel of the retrain is cleared by
+       its clean end. ``ARM`` clears the strike count and the disarm at
+       once, and the end of the retrain then counts from zero.
+   * - ``CTRL.CA_TRACK_EN`` cleared while a retrain waits or runs
+     - every due bit is cleared, and the retrain runs to its end, which
+       changes strikes and backoff as usual
+   * - reset
+     - the program ends at once, and references, drifts, due bits, strikes,
+       the backoff, a held start and ``NOFIT`` are cleared. A rank left in
+       command-bus training is not known to the block, so firmware
+       initializes the DRAM again as after any reset.
+
+To change a CA word safely while tracking is enabled, firmware clears
+``CTRL.CA_TRACK_EN``, waits for ``RETRAIN_STATUS.BUSY`` to fall, writes the
+word and sets the enable again.
 
 Errors
 ------
@@ -2032,7 +2296,7 @@ Errors
    * - phymstr not acknowledged within its response time
      - PHYMSTR_TIMEOUT
      - withdrawal, retry after the gap
-   * - lane unserved at AGE_MAX
+   * - lane or CA unit unserved at AGE_MAX
      - LATENCY
      - phymstr escalation when enabled
    * - code clamped at 0 or 255, read VREF steps included
@@ -2063,6 +2327,12 @@ Errors
    * - training sweep failed or aborted
      - TRAIN
      - saved codes restored
+   * - program 5 window ended before slot 12 was played on every rank, or a
+       CA_EXIT did not end cleanly (``CA_MODE_UNKNOWN``)
+     - TRAIN
+     - results word 2 bits 18 and 16 and ``TRAIN_ERR`` of each taking
+       channel, saved CA words written back dirty after a lost window,
+       firmware recovers the ranks
    * - training start waiting longer than ``T_START_WAIT``
      - TRAIN_WAIT
      - none, the start keeps waiting
@@ -2072,6 +2342,16 @@ Errors
    * - ctrlupd protocol violation
      - CTRLUPD
      - ignored
+   * - a channel reached ``RETRAIN.STRIKES`` retrains in a row that did not
+       end cleanly
+     - RETRAIN
+     - channel disarmed with its due bits kept until ``RETRAIN_CTRL.ARM``
+   * - retrain request waiting ``RETRAIN_AGE.MAX`` cycles
+     - RETRAIN_LATE
+     - none, set once per request
+   * - commit leaves the largest retrain above ``T_PHYMSTR_WINDOW``
+     - CONFIG
+     - ``RETRAIN_STATUS.NOFIT``, no retrain until a commit that fits
 
 ``irq`` is high in the cycle after an enabled bit is set and stays high until
 the bit is cleared or disabled.
@@ -2086,11 +2366,12 @@ Targets
    * - Target
      - Bound
    * - update latency
-     - every lane served before ``AGE_MAX`` (default 4,096 cycles) with a
-       controller within its legal times
+     - every lane and CA unit served before ``AGE_MAX`` (default 4,096
+       cycles) with a controller within its legal times, also with CA
+       tracking on and retrains raised while units are dirty
    * - window length
-     - a phyupd window serving all 16 lanes holds the interface at most 64
-       cycles, also with all three trackers stepping
+     - a phyupd window serving all 16 lanes and the four CA words holds the
+       interface at most 64 cycles, also with all three trackers stepping
    * - tracking accuracy
      - applied read center within two taps of the true center in at least
        99% of samples, with the eye above and a ramp of 2^-15 taps per cycle
@@ -2099,11 +2380,12 @@ Targets
        least 99% of samples, with a slow ramp of the vertical center and
        Gaussian noise on the sampled level
    * - idle windows
-     - with noise and no drift and all three trackers enabled, at most one
-       window per 65,536 cycles once the intervals have backed off
+     - with noise and no drift, all three trackers and CA tracking enabled
+       (``CA_TRACK`` at its reset value), at most one window per 65,536
+       cycles once the intervals have backed off
    * - clock enables in self-refresh
-     - with all three trackers enabled, each tracker and sequencer enable
-       low in at least 95% of low-power cycles
+     - with all three trackers and CA tracking enabled, each tracker and
+       sequencer enable low in at least 95% of low-power cycles
 
 Current build
 -------------
