@@ -377,11 +377,11 @@ After reset every register holds its reset value and every active copy of a
 shadowed register equals its reset value. Every lane and CA unit is clean, no
 word of the code store is valid, votes, holds, filter states and due flags are
 clear, no CA reference is held, every strike count is zero, no channel is
-disarmed, no training start is held, and the block is in initialization: the interface owner is FREQ (``STATUS.OWNER``
-reads 5) and ``dfi_init_complete`` is low until firmware sets
-``CTRL.INIT_DONE`` (see Initialization and frequency change). RAM contents
-are not reset and read back undefined until written. An access in the first
-cycle after reset ends is served normally.
+disarmed, no training start is held, and the block is in initialization: the
+interface owner is FREQ (``STATUS.OWNER`` reads 5) and ``dfi_init_complete``
+is low until firmware sets ``CTRL.INIT_DONE`` (see Initialization and
+frequency change). RAM contents are not reset and read back undefined until
+written. An access in the first cycle after reset ends is served normally.
 
 Registers
 ---------
@@ -664,11 +664,12 @@ latency). A measurement phyupd is raised when the measurement age reaches
 so that a measurement window, or its withdrawal and retry gap, never delays a
 code batch past its bound.
 
-Window lengths. A code-batch window serving all 16 lanes with all three
-groups valid and the four CA words holds the interface for at most 64 cycles
-from the first acknowledged cycle to the request falling. The batch is then 52
-beats, sent one per cycle after a start-up of at most six cycles. This is the specification's window limit, and it holds with the
-default ``T_PHYUPD_TYPE0`` of 64.
+Window lengths. A code-batch window serving all 16 lanes with all three groups
+valid and the four CA words holds the interface for at most 64 cycles from the
+first acknowledged cycle to the request falling. The batch is then 52 beats,
+sent one per cycle after a start-up of at most six cycles. This is the
+specification's window limit, and it holds with the default ``T_PHYUPD_TYPE0``
+of 64.
 
 phymstr
 ~~~~~~~
@@ -830,9 +831,10 @@ From reset until ``CTRL.INIT_DONE`` is set the block is in initialization.
 Code writes, training and the training set-point switch are allowed and codes
 are streamed to the PHY with no budget limit. The current set point is
 ``CTRL.BOOT_FSP`` or the last ``FSP_SWITCH`` target. ``dfi_init_complete``
-rises within 16 cycles of ``CTRL.INIT_DONE`` being set, once the dirty lanes and CA units
-of the current set point have been streamed and while ``dfi_init_start`` is
-low. ``dfi_init_start`` before that is held off and served afterwards.
+rises within 16 cycles of ``CTRL.INIT_DONE`` being set, once the dirty lanes
+and CA units of the current set point have been streamed and while
+``dfi_init_start`` is low. ``dfi_init_start`` before that is held off and
+served afterwards.
 
 A frequency change follows DFI order. The controller raises
 ``dfi_init_start`` with ``dfi_frequency`` and holds both until it drops
@@ -859,9 +861,10 @@ A frequency change follows DFI order. The controller raises
    * - while ``dfi_init_start`` is high and after
      - The target set point's pending copy is streamed to the PHY, every lane
        and every valid group, then every valid CA word, and written to its
-       active copy in the same pass. A CA word that is not valid is not
-       sent, so the PHY keeps the CA codes it holds. Its beats fall only in cycles with ``dfi_init_complete`` low.
-       The current set point becomes the target.
+       active copy in the same pass. A CA word that is not valid is not sent,
+       so the PHY keeps the CA codes it holds. Its beats fall only in cycles
+       with ``dfi_init_complete`` low. The current set point becomes the
+       target.
    * - within ``T_INIT.COMPLETE`` of ``dfi_init_start`` falling
      - ``dfi_init_complete`` rises, no earlier than the cycle after
        ``dfi_init_start`` is low and the stream has finished. The owner
@@ -1038,13 +1041,14 @@ beat came up to two cycles before the clear.
    * - ``AGE_MAX`` (default 4,096) unserved
      - ``ERR_STATUS.LATENCY``, escalation to phymstr
 
-A dirty CA unit raises a code-batch phyupd at once, whatever its age, under the
-same conditions that let a unit at ``AGE_HARD`` raise one, and it holds off
-low power (see Low power). CA units are served by ctrlupd, phyupd and phymstr
-windows, in initialization and by the frequency change, and never in a
-low-power residency. Outside initialization and the frequency change a CA
-unit becomes dirty only through an APB write of a CA word of the current set point or the write-back
-after a lost program 5 window, so in normal operation it costs no window.
+A dirty CA unit raises a code-batch phyupd at once, whatever its age, under
+the same conditions that let a unit at ``AGE_HARD`` raise one, and it holds
+off low power (see Low power). CA units are served by ctrlupd, phyupd and
+phymstr windows, in initialization and by the frequency change, and never in a
+low-power residency. Outside initialization and the frequency change a CA unit
+becomes dirty only through an APB write of a CA word of the current set point
+or the write-back after a lost program 5 window, so in normal operation it
+costs no window.
 
 With a controller that answers within its legal response times, every unit is
 served before its age reaches ``AGE_MAX``, also with retrains under the budget
@@ -1060,9 +1064,9 @@ Code bus
 ~~~~~~~~
 
 One beat per cycle with ``m_code_valid`` high writes one group of one lane, or
-the CA word of one channel, in the PHY's code register file. There is no back-pressure. The PHY uses the new
-codes for every read issued after the beat. Beats appear only inside an owned
-window that allows code changes.
+the CA word of one channel, in the PHY's code register file. There is no
+back-pressure. The PHY uses the new codes for every read issued after the
+beat. Beats appear only inside an owned window that allows code changes.
 
 Measurement path
 ----------------
@@ -1660,15 +1664,15 @@ Training sequencer
 ~~~~~~~~~~~~~~~~~~
 
 The training sequencer finds the delay codes and VREF values of the lanes in
-``TRAIN_CTRL.LANES``, or the CA codes of their channels, by sweeping a code, playing a firmware sequence at each
-point and comparing the returned data with the pattern store. A lane takes
-part when its bit in ``LANES`` is set, the lane exists in the build and its
-channel is enabled in ``CTRL.CH_EN``. Every program sweeps all taking lanes
-together, so one point costs one sequence per rank, whatever the number of
-lanes. ``PROGRAM``, ``LANES``, ``CH_EN``, the active copies of
-``TRAIN_RANGE`` and ``TRAIN_VREF`` and the current set point are taken when
-``START`` is written. A later write or commit changes the registers but not the
-program that runs.
+``TRAIN_CTRL.LANES``, or the CA codes of their channels, by sweeping a code,
+playing a firmware sequence at each point and comparing the returned data with
+the pattern store. A lane takes part when its bit in ``LANES`` is set, the
+lane exists in the build and its channel is enabled in ``CTRL.CH_EN``. Every
+program sweeps all taking lanes together, so one point costs one sequence per
+rank, whatever the number of lanes. ``PROGRAM``, ``LANES``, ``CH_EN``, the
+active copies of ``TRAIN_RANGE`` and ``TRAIN_VREF`` and the current set point
+are taken when ``START`` is written. A later write or commit changes the
+registers but not the program that runs.
 
 .. list-table::
    :header-rows: 1
@@ -1868,16 +1872,16 @@ failure, a refusal included, in the ``TRAIN_ERR`` bit of lane
 Unknown CA mode. From its first CA_ENTER to the end of its last CA_EXIT the
 program keeps ranks in command-bus training, where they take no ordinary
 command. When the window ends after the fit decision and before slot 12 has
-been played to its end on every rank, every taking channel sets bits 18 and 16 of its
-results word 2 and its ``TRAIN_ERR`` bit, and ``ERR_STATUS.TRAIN`` is set. The
-saved CA words are then written back to the pending copy with their CA units
-made dirty, replacing any result word that the restore had written, so a
-code-batch phyupd is raised at once and its window sends them. A CA_EXIT that
-is played but does not end cleanly sets the same bits and errors and leaves
-the restored words as they are. In both cases firmware must bring the ranks
-out of command-bus training. A frequency change while program 5 runs aborts it
-as any program, and its restore, slot 12 on every rank included, is played
-before the window closes.
+been played to its end on every rank, every taking channel sets bits 18 and 16
+of its results word 2 and its ``TRAIN_ERR`` bit, and ``ERR_STATUS.TRAIN`` is
+set. The saved CA words are then written back to the pending copy with their
+CA units made dirty, replacing any result word that the restore had written,
+so a code-batch phyupd is raised at once and its window sends them. A CA_EXIT
+that is played but does not end cleanly sets the same bits and errors and
+leaves the restored words as they are. In both cases firmware must bring the
+ranks out of command-bus training. A frequency change while program 5 runs
+aborts it as any program, and its restore, slot 12 on every rank included, is
+played before the window closes.
 
 Windows. Before ``CTRL.INIT_DONE`` a program runs in the initialization
 period with no budget limit, on the set point made current by ``BOOT_FSP``
@@ -1910,9 +1914,10 @@ taking channels, ``R`` = ``NUM_RANKS`` and ``S``, ``S7``, ``S8``, ``S10``,
    * - 5
      - ``R*S10 + 2*D*(C + R*S11 + 8) + C + 8 + R*S12``
 
-For example, a program 5 with slots 10 to 12 of 40 cycles and nine points on
-four channels of two ranks costs 1,948 cycles, and on the one channel and rank
-of the small build 1,031 cycles.
+For example, a program 5 with slots 10 to 12 of 40 cycles and nine points
+(a retrain with ``SPAN`` 4 and ``STEP`` 1) on four channels of two ranks costs
+1,948 cycles, and on the one channel and rank of the small build 1,031
+cycles.
 
 The program's use of the window, from the cycle of the fit decision to its
 last restore beat and, for program 3, the end of its last restore VREF_WRITE
