@@ -202,7 +202,7 @@ build in parentheses. Per-channel buses pack channel ``c`` in bits
    * - ``m_code_group``
      - out
      - 2
-     - Code group: 0 RD, 1 WR, 2 BYTE.
+     - Code group: 0 RD, 1 WR, 2 BYTE, 3 CA.
    * - ``m_code_data``
      - out
      - 72
@@ -300,6 +300,38 @@ belongs to DQ bit ``k`` and code 8 to DMI. The BYTE group holds these codes:
 A code word is addressed by set point, lane and group. Its indirect index is
 ``fsp * 64 + lane * 4 + group``. A larger code moves the sampling point later.
 
+The command/address (CA) bus of a channel is shared by its ranks and has one
+chip select per rank. Its delay codes form code group 3 (CA), which holds one
+word per channel and set point:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Name
+   * - 0 to 6
+     - CA0 to CA6
+   * - 7
+     - CS of rank 0
+   * - 8
+     - CS of rank 1, unused with one rank
+
+The CA word of channel ``c`` is named by group 3 at the lane of the channel's
+rank 0 and byte 0, lane ``c * NUM_RANKS * 2`` (lanes 0, 4, 8 and 12 in the
+large build, lane 0 in the small build). Its indirect index is therefore
+``fsp * 64 + (c * NUM_RANKS * 2) * 4 + 3``. Group 3 exists at no other lane,
+and an index that names it elsewhere is refused (see Registers). On the code
+bus the CA word of channel ``c`` is one beat with ``m_code_group`` 3,
+``m_code_channel`` c, ``m_code_rank`` 0, ``m_code_byte`` 0 and the whole word
+on ``m_code_data``.
+
+A CA word is held in the pending and active copies beside the lane words, has
+a valid bit of its own and is written under ``IND_MASK`` as any word. It is
+changed only by APB code writes and by training program 5, because no tracker
+sends deltas to group 3. CA words take no part in a set point's record:
+``STATUS.FSP_VALID`` covers the lane words only, so a set point whose CA words
+were never written is still valid.
+
 A read return and a write-data beat group are 72 bits: four beats of 18 bits.
 Beat ``b`` sits in bits ``18b+17:18b``. Within a beat, bits 8:0 are byte 0
 (DQ0 to DQ7, then DMI0) and bits 17:9 are byte 1, so bit ``k`` of byte ``y``
@@ -342,13 +374,14 @@ of its rising edge. While the internal reset is asserted:
 * ``s_mon_*`` and ``s_rd_*`` are ignored, so no port accepts a transfer.
 
 After reset every register holds its reset value and every active copy of a
-shadowed register equals its reset value. Every lane is clean, no word of the
-code store is valid, votes, holds, filter states and due flags are clear, and
-the block is in initialization: the interface owner is FREQ (``STATUS.OWNER``
-reads 5) and ``dfi_init_complete`` is low until firmware sets
-``CTRL.INIT_DONE`` (see Initialization and frequency change). RAM contents
-are not reset and read back undefined until written. An access in the first
-cycle after reset ends is served normally.
+shadowed register equals its reset value. Every lane and CA unit is clean, no
+word of the code store is valid, votes, holds, filter states and due flags are
+clear, no CA reference is held, every strike count is zero, no channel is
+disarmed, no training start is held, and the block is in initialization: the
+interface owner is FREQ (``STATUS.OWNER`` reads 5) and ``dfi_init_complete``
+is low until firmware sets ``CTRL.INIT_DONE`` (see Initialization and
+frequency change). RAM contents are not reset and read back undefined until
+written. An access in the first cycle after reset ends is served normally.
 
 Registers
 ---------
@@ -375,7 +408,8 @@ then changes no state (a refused read returns zero), in these cases:
    * - ``paddr[1:0]`` not zero
      - any read or write
    * - register whose every field is read only (``ID``, ``BUILD``,
-       ``STATUS``, ``LANE_STATE``, ``VREF_STATUS``)
+       ``STATUS``, ``LANE_STATE``, ``VREF_STATUS``, ``CA_STATE``,
+       ``RETRAIN_STATUS``, ``STRIKE_COUNT``)
      - write
    * - ``SAT_LANE`` n with n at or above the number of lanes
      - read or write
@@ -386,7 +420,9 @@ then changes no state (a refused read returns zero), in these cases:
    * - ``IND_CTRL`` with ``IND_ADDR.INDEX`` out of range: command table
        index 256 or more, pattern index 16 or more, code index whose set point
        is at or above ``NUM_FSP``, whose lane is at or above the number of
-       lanes, or whose group is 3 (the same rule for training results)
+       lanes, or whose group is 3 at a lane other than the rank 0, byte 0
+       lane of a channel (the same rule for training results, except that
+       group 3 is refused at every lane there)
      - write setting ``WRITE`` or ``READ``
    * - ``IND_CTRL.WRITE`` to target 3 (active codes) or 4 (training results)
      - write
@@ -496,12 +532,12 @@ second low-power request, LOWPOWER. Collisions resolve as follows.
        frequency change is open
      - not acknowledged
    * - a low-power request while lanes are dirty, none has reached
-       ``AGE_HARD`` and no request is raised
+       ``AGE_HARD``, no CA unit is dirty and no request is raised
      - acknowledged within tlp_resp. Dirty lanes are applied during the
        residency once the data path is idle.
    * - a low-power request whose decision cycle finds a dirty lane at
-       ``AGE_HARD`` or older, a due measurement phyupd or a waiting training
-       phymstr (hard-age rule, see Low power)
+       ``AGE_HARD`` or older, a dirty CA unit, a due measurement phyupd or a
+       waiting training phymstr (hard-age rule, see Low power)
      - not acknowledged. The request owns nothing and holds off no PHY
        request, so the PHY request is raised while it is high. The
        controller must answer it within its response time while it
@@ -602,7 +638,7 @@ The acknowledge must stay high until the request has fallen. An acknowledge
 that falls while the request is high is a protocol error
 (``ERR_STATUS.PROTOCOL``). The lane in progress, whose first beat was sent
 before the first cycle with the acknowledge low, finishes on the code bus. No
-other beat is sent from that cycle on, and the unsent lanes of the batch
+other beat is sent from that cycle on, and the unsent units of the batch
 return to dirty with their original age. The request stays high through the
 last beat of that lane and falls in the third cycle after the first cycle
 with the acknowledge low, or earlier when the window ends, so within four
@@ -618,19 +654,22 @@ acknowledge that rises again. If the acknowledge is still high in the
 ``ERR_STATUS.PROTOCOL`` is set, the owner returns to NONE and the retry gap
 applies.
 
-A code-batch phyupd is raised when a lane's age reaches ``AGE_HARD``, or, from
+A code-batch phyupd is raised when a unit's age reaches ``AGE_HARD``, or, from
 ``AGE_SOFT`` with ``CTRL.REFRESH_ALIGN_EN`` set, within four cycles after the
-command monitor of any channel shows a refresh (see Command monitor). A
-measurement phyupd is raised when the measurement age reaches
-``MEAS_AGE_HARD``, but only while every dirty lane's age is below
+command monitor of any channel shows a refresh (see Command monitor). It is
+also raised at once while any CA unit is dirty, whatever its age (see Ages and
+latency). A measurement phyupd is raised when the measurement age reaches
+``MEAS_AGE_HARD``, but only while every dirty unit's age is below
 ``AGE_HARD - (T_PHYUPD_RESP + max(T_PHYUPD_TYPE[MEAS_TYPE], T_RETRY_GAP) + 8)``,
 so that a measurement window, or its withdrawal and retry gap, never delays a
 code batch past its bound.
 
-Window lengths. A code-batch window serving all 16 lanes with all three
-groups valid holds the interface for at most 64 cycles from the first
-acknowledged cycle to the request falling. This is the specification's window
-limit, and it holds with the default ``T_PHYUPD_TYPE0`` of 64.
+Window lengths. A code-batch window serving all 16 lanes with all three groups
+valid and the four CA words holds the interface for at most 64 cycles from the
+first acknowledged cycle to the request falling. The batch is then 52 beats,
+sent one per cycle after a start-up of at most six cycles. This is the
+specification's window limit, and it holds with the default ``T_PHYUPD_TYPE0``
+of 64.
 
 phymstr
 ~~~~~~~
@@ -640,9 +679,10 @@ phymstr
 ``T_PHYMSTR_RESP`` also limits the wait for the acknowledge to fall and the
 hold of a request over an acknowledge still high.
 A withdrawal sets ``ERR_STATUS.PHYMSTR_TIMEOUT``, and the retry gap applies
-to phymstr. The block raises phymstr when a lane reaches ``AGE_MAX`` unserved
-with ``CTRL.PHYMSTR_ESC_EN`` set, and for retraining started by
-``TRAIN_CTRL.START`` after ``CTRL.INIT_DONE``. A phymstr window carries the
+to phymstr. The block raises phymstr when a unit reaches ``AGE_MAX`` unserved
+with ``CTRL.PHYMSTR_ESC_EN`` set, and for a training program started after
+``CTRL.INIT_DONE`` by ``TRAIN_CTRL.START`` or by the retrain scheduler (see
+Command/address drift tracking). A phymstr window carries the
 code batch, then training, then due measurements.
 
 ctrlupd
@@ -651,8 +691,8 @@ ctrlupd
 The controller raises ``dfi_ctrlupd_req`` and holds it at least
 ``T_CTRLUPD.MIN`` cycles. The block acknowledges in one of cycles 1 to
 ``T_CTRLUPD.MIN`` or not at all. It acknowledges only when the owner is NONE,
-no PHY request is raised, and it has work that fits: a dirty lane of the
-current set point, or due measurements whose whole need (see Measurement
+no PHY request is raised, and it has work that fits: a dirty lane or CA unit
+of the current set point, or due measurements whose whole need (see Measurement
 path) fits the window. In the cycle in which the oscillator's need rises (a
 discarded or closed run) and the next one, due measurements that include the
 oscillator count as no work. Once acknowledged, the block drops
@@ -710,16 +750,19 @@ before its acknowledge has fallen sets ``ERR_STATUS.LP_PROTOCOL`` and is not
 acknowledged, and its acknowledge falls as for the released request.
 
 Hard-age rule. A low-power request whose decision cycle finds the hard-age
-condition is refused. The condition holds in three cases:
+condition is refused. The condition holds in four cases:
 
-* a dirty lane, or a lane of a batch still being streamed, has reached
+* a dirty unit, or a unit of a batch still being streamed, has reached
   ``AGE_HARD`` (see Ages and latency), which raises the code-batch phyupd at
   once;
+* a CA unit of the current set point is dirty, which also raises the
+  code-batch phyupd at once, because a CA unit is never served in a residency;
 * a measurement phyupd is due: the measurement age has reached
   ``MEAS_AGE_HARD``, the room rule of phyupd holds, and the retry gap of
   phyupd has passed;
-* a training program started by ``TRAIN_CTRL.START`` waits for its phymstr and
-  the retry gap of phymstr has passed.
+* a training program started by ``TRAIN_CTRL.START`` or by the retrain
+  scheduler waits for its phymstr, the retry gap of phymstr has passed and,
+  for a retrain, the raise rule of Command/address drift tracking holds.
 
 In each case the condition is the one that raises the PHY request when no
 controller request is high. The block evaluates it once per
@@ -754,11 +797,19 @@ finishes, and no other lane starts from that cycle on. Lanes of a batch not
 sent return to dirty with their original age. No command is injected during a
 residency.
 
+CA units are never applied in a residency, because the DRAM there is held in
+power-down by its CS pins. A CA unit that is dirty during a residency, for
+example after an APB write of a CA word of the current set point, stays dirty
+with its age running until a window after the residency serves it. Its age
+can therefore reach ``AGE_MAX`` in a long residency and set
+``ERR_STATUS.LATENCY``, so firmware must not write CA words of the current set
+point while the owner is LOWPOWER.
+
 While low power owns the interface:
 
 * the pacing counter keeps running and tracker intervals keep falling due;
-* the measurement age holds its accumulated value, and lane ages keep
-  counting;
+* the measurement age holds its accumulated value, and the ages of lanes and
+  CA units keep counting;
 * after exit a measurement is raised only when its interval has elapsed, as
   at any other time, and a measurement already due before entry continues
   with its held age;
@@ -781,8 +832,9 @@ Code writes, training and the training set-point switch are allowed and codes
 are streamed to the PHY with no budget limit. The current set point is
 ``CTRL.BOOT_FSP`` or the last ``FSP_SWITCH`` target. ``dfi_init_complete``
 rises within 16 cycles of ``CTRL.INIT_DONE`` being set, once the dirty lanes
-of the current set point have been streamed and while ``dfi_init_start`` is
-low. ``dfi_init_start`` before that is held off and served afterwards.
+and CA units of the current set point have been streamed and while
+``dfi_init_start`` is low. ``dfi_init_start`` before that is held off and
+served afterwards.
 
 A frequency change follows DFI order. The controller raises
 ``dfi_init_start`` with ``dfi_frequency`` and holds both until it drops
@@ -804,12 +856,15 @@ A frequency change follows DFI order. The controller raises
        ones of a measurement whose arithmetic was still running when
        ``dfi_init_start`` rose, land in the current set point's pending copy
        before the current set point changes, so none of them is stale. The
-       current set point's dirty and in-flight lanes count as served.
+       current set point's dirty and in-flight lanes and CA units count as
+       served.
    * - while ``dfi_init_start`` is high and after
      - The target set point's pending copy is streamed to the PHY, every lane
-       and every valid group, and written to its active copy in the same
-       pass. Its beats fall only in cycles with ``dfi_init_complete`` low.
-       The current set point becomes the target.
+       and every valid group, then every valid CA word, and written to its
+       active copy in the same pass. A CA word that is not valid is not sent,
+       so the PHY keeps the CA codes it holds. Its beats fall only in cycles
+       with ``dfi_init_complete`` low. The current set point becomes the
+       target.
    * - within ``T_INIT.COMPLETE`` of ``dfi_init_start`` falling
      - ``dfi_init_complete`` rises, no earlier than the cycle after
        ``dfi_init_start`` is low and the stream has finished. The owner
@@ -822,7 +877,9 @@ walk of every channel and rank (18 cycles a pair, 8 pairs in the large build)
 and its six filter stages, the queued deltas (36), the set-point switch (2),
 the lead of the first beat (6), three beats for every lane (48 in the large
 build) and the cycle in which ``dfi_init_complete`` rises. The small build
-needs 76 cycles.
+needs 76 cycles. Each valid CA word of the target adds one beat, so with every
+CA word valid the limit is 248 cycles in the large build and 77 in the small
+build.
 
 A change is refused when ``dfi_frequency`` has no valid mapping
 (``ERR_STATUS.FREQ_UNMAPPED``; a mapping to a set point at or above
@@ -846,6 +903,14 @@ Codes change at the PHY only inside an owned window that allows code
 changes: an acknowledged phyupd (code type), phymstr or ctrlupd window, a
 low-power residency with the data path idle, and initialization or a
 frequency change.
+
+Changes are sent per update unit. Each lane is a unit with its three words,
+and the CA word of each channel is a unit of its own (CA unit), so the large
+build has 20 units and the small build three. A unit has a dirty bit, an
+in-flight bit and an age, and a CA unit behaves as a lane with one word except
+where this manual says otherwise. ``LANE_STATE`` and ``CA_STATE`` show the
+dirty and in-flight bits of the current set point's lanes and CA units, bit
+``c`` of ``CA_STATE.DIRTY`` and ``CA_STATE.IN_FLIGHT`` for channel ``c``.
 
 Sources of change are the read-center tracker, the oscillator tracker, the
 read VREF tracker, training and APB code writes (``IND_CTRL.WRITE`` to
@@ -874,22 +939,22 @@ delta. For merged deltas it is the step applied for their sum, which is the
 only step the word received.
 
 An APB code write to the current set point goes to the pending copy and makes
-its lane dirty. An APB write to another set point goes to both its copies,
-never dirties a lane, and is sent to the PHY when that set point becomes
+its unit dirty. An APB write to another set point goes to both its copies,
+never dirties a unit, and is sent to the PHY when that set point becomes
 current. Every APB code write sets the word's valid bit. A training write of
 result or saved words goes to both copies of its set point, sets the word's
-valid bit and dirties no lane, because its beat has already reached the PHY.
+valid bit and dirties no unit, because its beat has already reached the PHY.
 The write-back after a lost window lands as an APB code write does. The beats
 that training sends during a program change neither copy. A set point's record
-is valid when all its words are valid (``STATUS.FSP_VALID``). Only lanes of
-the current set point are ever dirty.
+is valid when all its lane words are valid (``STATUS.FSP_VALID``). Only units
+of the current set point are ever dirty.
 
 An APB code write sets only the codes whose bit is set in ``IND_MASK``
 (bit ``k`` for code ``k``). The other codes keep their value in the pending
 copy and, for a write to another set point, in each of its two copies. The
 reset value 0x1FF selects all nine codes. A write with an empty mask changes
 no code and otherwise acts as any code write: it sets the valid bit, dirties
-its lane and counts as a write of its word for the oscillator tracker. The
+its unit and counts as a write of its word for the oscillator tracker. The
 codes outside the mask of a word that was not valid stay undefined.
 ``IND_MASK`` takes no part in reads, in the other targets or in training
 writes, which always set all nine codes.
@@ -921,9 +986,11 @@ taking lane (its bit set in ``LANES``, the lane present in the build and its
 channel enabled in ``CTRL.CH_EN``, all as taken at ``START``), and is in the
 group that the program sweeps (BYTE for programs 0 and 1, RD for programs 2
 and 4, WR for program 3) or, for programs 0, 1 and 2, in the BYTE group.
-Programs 5 to 7 guard no word. The guard holds in every cycle in which
-``STATUS.TRAIN_BUSY`` is high, the first of which is the second cycle after
-the APB write of ``START`` completes. A delta to a guarded word is dropped
+Program 5 guards the CA word of each taking channel, which no delta targets,
+so its guard drops nothing. Programs 6 and 7 guard no word. The guard holds in
+every cycle in which ``STATUS.TRAIN_BUSY`` is high, the first of which is the
+second cycle after the APB write of ``START`` completes, or after the retrain
+scheduler issues its start. A delta to a guarded word is dropped
 when it is held in the queue in any of these cycles, or leaves it in the cycle
 before the first of them. It is answered with the stale response for all its
 codes and does not set ``ERR_STATUS.DELTA_STALE``, and the tracker sends the
@@ -935,20 +1002,23 @@ on as well. APB code writes to guarded words are not held off, and firmware
 must not make them while ``STATUS.TRAIN_BUSY`` is high.
 
 Batches and the code bus stream. When a window that carries codes opens, the
-lanes dirty at that point form the batch and are no longer dirty. No change
-lands in the pending copy from that point to the end of the stream. The batch
-is streamed in ascending lane order, and within a lane as RD, WR, BYTE, with
-words that are not valid skipped. A lane is started only when the remaining
-window budget covers its three beats plus the drain of four cycles and the
-release margin of four cycles. A lane is never cut: its beats are sent in
-consecutive cycles. Lanes of the batch not sent when the window closes return
+units dirty at that point form the batch and are no longer dirty. The batch of
+a low-power residency takes lanes only, and its CA units stay dirty with their
+ages. No change lands in the pending copy from that point to the end of the
+stream. The batch is streamed in ascending lane order, within a lane as RD,
+WR, BYTE, and then the CA words in ascending channel order, with words that
+are not valid skipped. A lane is started only when the remaining window
+budget covers its three beats plus the drain of four cycles and the release
+margin of four cycles, and a CA word only when the budget covers its one beat
+plus the same eight cycles. A lane is never cut: its beats are sent in
+consecutive cycles. Units of the batch not sent when the window closes return
 to dirty with their original age. A change that lands after the stream read a
-lane makes that lane dirty again with a fresh age and is sent in a later
+unit makes that unit dirty again with a fresh age and is sent in a later
 window.
 
-Ages and latency. A lane's age starts at zero in the cycle a change lands in
-a clean lane and counts every cycle until the lane's last beat is sent. A
-further change to a dirty lane keeps the age. The latency of a served lane is
+Ages and latency. A unit's age starts at zero in the cycle a change lands in
+a clean unit and counts every cycle until the unit's last beat is sent. A
+further change to a dirty unit keeps the age. The latency of a served unit is
 its age one cycle after its last beat, and ``WORST_LATENCY`` shows it from the
 third cycle after that beat. ``WORST_LATENCY`` holds the largest latency, and
 ages saturate at 8,191. A write of ``WORST_LATENCY.CLEAR`` sets the record to
@@ -960,7 +1030,7 @@ beat came up to two cycles before the clear.
    :header-rows: 1
    :widths: 30 70
 
-   * - Oldest lane age
+   * - Oldest unit age
      - Action
    * - below ``AGE_SOFT``
      - served by an acknowledged ctrlupd, a phymstr or a low-power residency
@@ -971,8 +1041,18 @@ beat came up to two cycles before the clear.
    * - ``AGE_MAX`` (default 4,096) unserved
      - ``ERR_STATUS.LATENCY``, escalation to phymstr
 
-With a controller that answers within its legal response times, every lane is
-served before its age reaches ``AGE_MAX``. The landing of an APB code write
+A dirty CA unit raises a code-batch phyupd at once, whatever its age, under
+the same conditions that let a unit at ``AGE_HARD`` raise one, and it holds
+off low power (see Low power). CA units are served by ctrlupd, phyupd and
+phymstr windows, in initialization and by the frequency change, and never in a
+low-power residency. Outside initialization and the frequency change a CA unit
+becomes dirty only through an APB write of a CA word of the current set point
+or the write-back after a lost program 5 window, so in normal operation it
+costs no window.
+
+With a controller that answers within its legal response times, every unit is
+served before its age reaches ``AGE_MAX``, also with retrains under the budget
+rules of Command/address drift tracking. The landing of an APB code write
 can follow the completion of its APB transfer by up to 20 cycles (a full
 queue plus the read-modify-write), counted from the end of any stream that
 holds the pending copy at that time, which a checker of the bound allows for.
@@ -983,10 +1063,10 @@ steps, so each such delta can add two cycles to that bound.
 Code bus
 ~~~~~~~~
 
-One beat per cycle with ``m_code_valid`` high writes one group of one lane in
-the PHY's code register file. There is no back-pressure. The PHY uses the new
-codes for every read issued after the beat. Beats appear only inside an owned
-window that allows code changes.
+One beat per cycle with ``m_code_valid`` high writes one group of one lane, or
+the CA word of one channel, in the PHY's code register file. There is no
+back-pressure. The PHY uses the new codes for every read issued after the
+beat. Beats appear only inside an owned window that allows code changes.
 
 Measurement path
 ----------------
@@ -1044,7 +1124,8 @@ Command injection
 A sequence is a run of command table entries starting at ``SLOT`` n's
 ``START`` and ending with the entry whose last flag is set. Slots are 0
 RDC_READ, 1 OSC_START, 2 OSC_READ, 3 to 6 training (write leveling, read
-gate, read, write), 7 VREF_WRITE, 8 VREF_READ, 9 VREF_TRACK. An entry (84
+gate, read, write), 7 VREF_WRITE, 8 VREF_READ, 9 VREF_TRACK, 10 CA_ENTER,
+11 CA_PATTERN and 12 CA_EXIT. Slots 13 to 15 are spare. An entry (84
 bits, ``IND_DATA`` bits 83:0) holds:
 
 .. list-table::
@@ -1583,15 +1664,15 @@ Training sequencer
 ~~~~~~~~~~~~~~~~~~
 
 The training sequencer finds the delay codes and VREF values of the lanes in
-``TRAIN_CTRL.LANES`` by sweeping a code, playing a firmware sequence at each
-point and comparing the returned data with the pattern store. A lane takes
-part when its bit in ``LANES`` is set, the lane exists in the build and its
-channel is enabled in ``CTRL.CH_EN``. Every program sweeps all taking lanes
-together, so one point costs one sequence per rank, whatever the number of
-lanes. ``PROGRAM``, ``LANES``, ``CH_EN``, the active copies of
-``TRAIN_RANGE`` and ``TRAIN_VREF`` and the current set point are taken when
-``START`` is written. A later write or commit changes the registers but not the
-program that runs.
+``TRAIN_CTRL.LANES``, or the CA codes of their channels, by sweeping a code,
+playing a firmware sequence at each point and comparing the returned data with
+the pattern store. A lane takes part when its bit in ``LANES`` is set, the
+lane exists in the build and its channel is enabled in ``CTRL.CH_EN``. Every
+program sweeps all taking lanes together, so one point costs one sequence per
+rank, whatever the number of lanes. ``PROGRAM``, ``LANES``, ``CH_EN``, the
+active copies of ``TRAIN_RANGE`` and ``TRAIN_VREF`` and the current set point
+are taken when ``START`` is written. A later write or commit changes the
+registers but not the program that runs.
 
 .. list-table::
    :header-rows: 1
@@ -1627,8 +1708,15 @@ program that runs.
      - RD codes 0 to 8 at the lane's read VREF in use
      - slot 5
      - per bit
+   * - 5
+     - CA training
+     - CA codes 0 to 6, then CS codes 7 and 8
+     - slots 10, 11, 12
+     - per CA bit, per rank for CS
 
-``PROGRAM`` values 5 to 7 are not started (see Errors below).
+``PROGRAM`` values 6 and 7 are not started (see Errors below). Program 5
+differs from the others in its steps, results and costs, which are given
+under CA training below. The rules up to there describe programs 0 to 4.
 
 Sweep points. The delay points are ``TRAIN_RANGE.START``,
 ``START + STEP`` and so on, up to the last value not above ``STOP`` and not
@@ -1728,6 +1816,73 @@ and 4, for a program 3 not started, and for every rank whose restore
 VREF_WRITE ended cleanly, and bits 7:0 are then the value that VREF_WRITE
 wrote.
 
+CA training. Program 5 trains the CA word of every taking channel, on all of
+them in parallel. A channel takes part when it exists in the build, is enabled
+in ``CTRL.CH_EN`` and any of its lanes is set in ``LANES``. The program runs
+these steps:
+
+1. Save. The CA word of each taking channel is read from the pending copy of
+   the current set point, before the program asks for its window.
+2. Enter. Slot 10 (CA_ENTER) is played once per rank. Firmware loads there
+   the commands that put a rank into command-bus training.
+3. CA sweep. At each delay point one beat per taking channel sets CA0 to CA6
+   to their point values and keeps both CS codes at their saved values. Slot
+   11 (CA_PATTERN) is then played once per rank.
+4. CS sweep. At each delay point one beat per taking channel holds CA0 to CA6
+   at their new centers, or at their saved values in a channel with a failed
+   CA bit, and sets both CS codes to their point values. Slot 11 is then
+   played once per rank.
+5. Restore. For each taking channel the result word, or the saved word of a
+   failed channel, is sent on the code bus and written to both copies of the
+   current set point. Only then is slot 12 (CA_EXIT) played once per rank,
+   because the DRAM takes its exit command through the restored codes.
+
+CA bit ``i`` passes at a point on a rank when center bit ``i`` of byte 0 of
+every beat of every pattern capture of the rank's slot 11 equals the expected
+pattern, and it passes at the point when it passes on every rank. In the CS
+sweep a point passes for the CS code of rank ``r`` when all seven CA bits pass
+on rank ``r``. Left edge, right edge and center of each CA bit and each CS
+code follow the rule of the other programs. A channel fails when a CA bit or
+the CS code of a rank present in the build has no passing point. With one
+rank, code 8 is swept with code 7 but has no pass rule, and the result word
+keeps its saved code 8.
+
+A program 5 started by ``TRAIN_CTRL.START`` sweeps the absolute range of
+``TRAIN_RANGE``, so every swept code takes the point's value. A program 5
+started by the retrain scheduler sweeps relative to the codes in use, with the
+active ``CA_TRACK.SPAN`` and ``CA_TRACK.STEP`` taken at its start. Its offsets
+are ``-SPAN``, ``-SPAN + STEP`` and so on, up to the last offset not above
+``+SPAN``, which gives ``D = floor(2 * SPAN / STEP) + 1`` points. The point
+value of a code is its saved value plus the offset, clamped to 0 and 255, and
+its edges and center are point values of that code. ``TRAIN_VREF`` takes no
+part in program 5.
+
+For each taking channel ``c`` the program writes its results at index
+``fsp * 64 + (c * NUM_RANKS * 2) * 4 + k``, where k 0 holds the left edges and
+k 1 the right edges (codes 0 to 8 in the order of the CA word, zero for a
+failed code and for code 8 with one rank), and k 2 holds zero in bits 7:0, the
+program in bits 10:8, the channel's failure in bit 16 and ``CA_MODE_UNKNOWN``
+in bit 18. These are the entries of lane ``c * NUM_RANKS * 2``, so program 5
+replaces what a program of that lane wrote there and is replaced by the next
+one, and bits 10:8 tell which program wrote them. Program 5 reports every
+failure, a refusal included, in the ``TRAIN_ERR`` bit of lane
+``c * NUM_RANKS * 2`` of each channel concerned and sets no other
+``TRAIN_ERR`` bit. A failed channel also sets ``ERR_STATUS.TRAIN``.
+
+Unknown CA mode. From its first CA_ENTER to the end of its last CA_EXIT the
+program keeps ranks in command-bus training, where they take no ordinary
+command. When the window ends after the fit decision and before slot 12 has
+been played to its end on every rank, every taking channel sets bits 18 and 16
+of its results word 2 and its ``TRAIN_ERR`` bit, and ``ERR_STATUS.TRAIN`` is
+set. The saved CA words are then written back to the pending copy with their
+CA units made dirty, replacing any result word that the restore had written,
+so a code-batch phyupd is raised at once and its window sends them. A CA_EXIT
+that is played but does not end cleanly sets the same bits and errors and
+leaves the restored words as they are. In both cases firmware must bring the
+ranks out of command-bus training. A frequency change while program 5 runs
+aborts it as any program, and its restore, slot 12 on every rank included, is
+played before the window closes.
+
 Windows. Before ``CTRL.INIT_DONE`` a program runs in the initialization
 period with no budget limit, on the set point made current by ``BOOT_FSP``
 or ``FSP_SWITCH``. After it, ``TRAIN_CTRL.START`` raises
@@ -1739,9 +1894,10 @@ budget remaining in that cycle. The cost is the sum over every sequence the
 program plays (per rank) of its declared length plus three cycles for the
 request and its completion, one cycle per code-bus beat, and eight cycles per
 delay point and per VREF point for the pipeline. With ``D`` delay points,
-``V`` VREF points (1 for programs 0, 1 and 4), ``L`` taking lanes, ``R`` =
-``NUM_RANKS`` and ``S``, ``S7`` and ``S8`` the ``LENGTH`` of the program's
-slot, slot 7 and slot 8 plus three, the cost in cycles is:
+``V`` VREF points (1 for programs 0, 1 and 4), ``L`` taking lanes, ``C``
+taking channels, ``R`` = ``NUM_RANKS`` and ``S``, ``S7``, ``S8``, ``S10``,
+``S11`` and ``S12`` the ``LENGTH`` of the program's slot and of slots 7, 8,
+10, 11 and 12 plus three, the cost in cycles is:
 
 .. list-table::
    :header-rows: 1
@@ -1755,22 +1911,31 @@ slot, slot 7 and slot 8 plus three, the cost in cycles is:
      - ``V * (L + 8 + D * (L + R*S + 8)) + 2*L``
    * - 3
      - ``R*S8 + V * (R*S7 + 8 + D * (L + R*S + 8)) + L + R*S7``
+   * - 5
+     - ``R*S10 + 2*D*(C + R*S11 + 8) + C + 8 + R*S12``
+
+For example, a program 5 with slots 10 to 12 of 40 cycles and nine points
+(a retrain with ``SPAN`` 4 and ``STEP`` 1) on four channels of two ranks costs
+1,948 cycles, and on the one channel and rank of the small build 1,031
+cycles.
 
 The program's use of the window, from the cycle of the fit decision to its
-last restore beat and, for program 3, the end of its last restore VREF_WRITE,
-takes no more cycles than its cost, also when every sequence runs to its
+last restore beat and, for program 3, the end of its last restore VREF_WRITE
+or, for program 5, the end of its last CA_EXIT, takes no more cycles than its cost, also when every sequence runs to its
 declared length. The restore's writes to the code store follow outside the
 window and are not part of the cost. A program that does not fit is not started and
 ends as an error (below). A phymstr request for training that is withdrawn
 is raised again after the retry gap. ``TRAIN_CTRL.START`` reads 1, and
 ``STATUS.TRAIN_BUSY`` is high, from the write that sets it until the program
-has ended; a write of 1 while it runs is ignored.
+has ended; a write of 1 while it runs is ignored. Starts held behind a retrain
+and the starts of the retrain scheduler follow Command/address drift tracking.
 
-A lane that becomes dirty after the code batch of a training window is
+A unit that becomes dirty after the code batch of a training window is
 served only by a later window, so it waits for the rest of the program. The
 update-latency bound of Ages and latency holds only for programs whose cost
-is below ``AGE_HARD``. A longer retraining program can leave a lane unserved
-at ``AGE_MAX``, which sets ``ERR_STATUS.LATENCY`` as for any lane. Firmware
+is below ``AGE_HARD``, and for retrains under the budget rules of
+Command/address drift tracking. A longer retraining program can leave a unit
+unserved at ``AGE_MAX``, which sets ``ERR_STATUS.LATENCY`` as for any unit. Firmware
 that runs such a program after ``CTRL.INIT_DONE`` must split its range into
 several programs or accept the error.
 
@@ -1783,15 +1948,18 @@ so a frequency change during the wait starts the count again, and a start
 written before ``CTRL.INIT_DONE`` is counted only from the end of
 initialization. Residencies, ctrlupd windows and frequency changes are left
 out because the controller decides how many of them it asks for, and how long
-residencies and frequency changes last. A start that ends before any window
-(``PROGRAM`` 5 to 7, a zero slot length, no taking lane) has no wait. With a
-controller within its legal times and no APB code write during the wait, the
-wait is at most
+residencies and frequency changes last. A start issued by the retrain
+scheduler, or a ``START`` held behind a retrain, is counted from the cycle
+after it is issued. A start that ends before any window (``PROGRAM`` 6 or 7, a
+zero slot length, no taking lane or channel) has no wait. With a controller
+within its legal times, no APB code write during the wait and no CA unit
+dirty when the wait begins, the wait is at most
 
 ``T_START_WAIT = F + N*P + T_RETRY_GAP + T_CTRLUPD.MAX + 4*T_PHYUPD_RESP + 2*T_PHYUPD_MAX + T_PHYMSTR_RESP``
 
-where ``N`` is the number of saved-word reads (``2*L`` for program 2 and ``L``
-for the others, ``L`` taking lanes), ``T_PHYUPD_MAX`` is the larger of
+where ``N`` is the number of saved-word reads (``2*L`` for program 2, ``C``
+for program 5 and ``L`` for the others, with ``L`` taking lanes and ``C``
+taking channels), ``T_PHYUPD_MAX`` is the larger of
 ``T_PHYUPD_TYPE`` of ``PHYUPD_SEL.CODE_TYPE`` and of ``MEAS_TYPE``, and the
 constants depend on the build:
 
@@ -1830,9 +1998,9 @@ cycles. The fit decision follows the acknowledge of the phymstr window that
 carries the program by the window's code batch, so the wait up to that
 acknowledge is within the same bound.
 
-Errors and aborts. A program whose ``PROGRAM`` value is 5 to 7, that does
-not fit its window, or whose sequence slot (or slot 7 or 8 for program 3) has
-a length of zero is not started: every taking lane sets its ``TRAIN_ERR``
+Errors and aborts. A program whose ``PROGRAM`` value is 6 or 7, that does
+not fit its window, or whose sequence slot (slot 7 or 8 as well for program 3,
+slot 10, 11 or 12 for program 5) has a length of zero is not started: every taking lane sets its ``TRAIN_ERR``
 bit, ``ERR_STATUS.TRAIN`` is set and nothing else changes. The ``PROGRAM``
 and slot-length checks are made when ``START`` is written, so no phymstr
 request is raised for them. The fit is checked in the window. A program whose
@@ -1844,14 +2012,278 @@ by a sequence that does not end cleanly, or by a frequency change
 taking lane failed, and the restore finishes before the window closes. If
 the window ends before the restore's last beat has been sent (the controller
 dropped its acknowledge, a protocol error), the saved words are written back
-to the pending copy with their lanes made dirty, so the next window that carries
+to the pending copy with their units made dirty, so the next window that carries
 codes replaces the sweep codes at the PHY. Program 3 then reports the DRAM VREF
 of every rank as unknown (see above). Such a program ends as an abort: every
 taking lane sets its ``TRAIN_ERR`` bit and its results hold zero edges. A reset ends a program at once, and no code of
 it is used after the reset. After any program that changed the WR or BYTE
 group of a lane, the oscillator tracker reloads the filter state of that
 lane's channel and rank (see Oscillator tracker). With ``LANES`` selecting no
-taking lane, a program ends at once with no error.
+taking lane, or for program 5 no taking channel, a program ends at once with
+no error.
+
+Command/address drift tracking
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The CA and CS delays of a channel drift with temperature and supply as its
+write path does, but the DRAM offers no way to sample them while it takes
+ordinary commands. The block therefore follows the drift of each channel
+through the oscillator tracker's filtered delay of rank 0 and, when a channel
+has drifted far enough, retrains its CA word with program 5 over a narrow
+range around the codes in use, in a phymstr window. The retrain scheduler
+issues these programs through the same start path as ``TRAIN_CTRL.START``.
+Tracking is controlled by these registers:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Register
+     - Use
+   * - ``CTRL.CA_TRACK_EN``
+     - Channels become due only while it is set. While it is low every due
+       bit is clear.
+   * - ``CA_TRACK``
+     - ``DRIFT``, the drift in taps that makes a channel due, ``MAX_EXP``,
+       the exponent of the periodic retrain (0 turns it off), and ``SPAN``
+       and ``STEP``, the relative sweep of a retrain
+   * - ``RETRAIN``
+     - ``BACKOFF``, the pause after a retrain that did not end cleanly, and
+       ``STRIKES``, the number of such retrains in a row that disarms a
+       channel
+   * - ``RETRAIN_AGE``
+     - ``MAX``, the age at which a waiting request sets
+       ``ERR_STATUS.RETRAIN_LATE``
+   * - ``RETRAIN_CTRL``
+     - ``REQ`` bit ``c`` makes channel ``c`` due, ``ARM`` bit ``c`` re-arms
+       it and clears its strike count
+   * - ``RETRAIN_STATUS``
+     - ``DUE`` per channel of the current set point, ``DISARMED`` per
+       channel, ``BUSY`` while a retrain is issued and has not ended,
+       ``NOFIT`` and ``FW_HELD``
+   * - ``STRIKE_COUNT``
+     - strikes per channel
+
+References. The block keeps a CA reference and a drift per set point and
+channel, in taps of the filtered delay of the channel's rank 0. A filter
+update or load of rank 0 of channel ``c`` in set point ``f`` (see Oscillator
+tracker) gives the value ``T = (F + 128) >> 8`` of the new filter state ``F``,
+and acts on the reference of ``c`` in ``f`` as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Event
+     - Reference and drift
+   * - a program 5 on set point ``f`` that takes the channel ends cleanly,
+       started by firmware or by the scheduler
+     - marked to be retaken
+   * - an APB write of the channel's CA word in ``f`` is accepted, whatever
+       ``IND_MASK`` holds
+     - marked to be retaken
+   * - first rank 0 update or load while marked
+     - reference ``T``, drift zero, mark cleared
+   * - rank 0 load (after a reset, an enable or an invalidation) with a
+       reference held
+     - reference ``T``, drift kept, so an invalidation does not discard the
+       drift measured so far
+   * - any other rank 0 update with a reference held
+     - drift is the drift kept at the last load or retake, plus ``T``,
+       minus the reference
+
+A program ends cleanly when it was started, fitted its window, was not
+aborted and none of its taking channels failed. The drift saturates at -512
+and 511. Filter events of rank 1 take no part. From reset a channel has
+neither a reference nor a mark in any set point, and its drift counts as zero
+until a reference is taken and while a mark waits. References and drifts
+follow the filter events whether tracking is enabled or not.
+
+Due rules. While ``CTRL.CA_TRACK_EN`` is set, a channel of the current set
+point that is present in the build and enabled in ``CTRL.CH_EN`` becomes due
+in these cases:
+
+* it has neither a reference nor a mark in the current set point;
+* the size of its drift is ``CA_TRACK.DRIFT`` or more;
+* ``CA_TRACK.MAX_EXP`` is not zero and the low ``MAX_EXP`` bits of the pacing
+  counter roll over to zero, which makes every such channel due;
+* firmware writes 1 to its bit of ``RETRAIN_CTRL.REQ``.
+
+A due bit is set no later than the eighth cycle after its cause and stays set
+until a retrain of the channel ends cleanly or ``CTRL.CA_TRACK_EN`` is cleared,
+which clears every due bit of every set point. A REQ write while tracking is
+off, or for a channel absent or disabled, is ignored. Due bits are kept per set
+point, so those of another set point wait until it is current again.
+``RETRAIN_STATUS.DUE`` shows those of the current set point. Firmware must set
+every CA word of a set point, by training or by APB writes, before it enables
+tracking, because a channel with neither a reference nor a mark is due at once
+and a retrain sweeps around the codes in use.
+
+Retrain scheduler. The scheduler issues a retrain when tracking is enabled, a
+channel of the current set point is due and armed, no program is issued or
+running, no ``START`` is held, ``RETRAIN_STATUS.NOFIT`` is clear and no backoff
+runs. The retrain is one program 5 for every channel of the current set point
+that is due, armed and enabled, with all lanes of these channels in place of
+``LANES`` and the relative sweep. The sequencer takes it as a ``START``: its
+set point, ``CTRL.CH_EN`` and the active copies are taken when it is issued,
+it reads its saved words, raises ``dfi_phymstr_req`` (or runs in the
+initialization period before ``CTRL.INIT_DONE``), is fitted and restores, and
+it is guarded, counted for ``T_START_WAIT`` and refused as a firmware start
+is. ``STATUS.TRAIN_BUSY`` is high while it runs, ``RETRAIN_STATUS.BUSY`` is set
+from its issue until its program has ended, and ``TRAIN_CTRL.START`` does not
+read 1 for it. Only one program is issued or runs at a time. Once issued, a
+retrain runs to its end, also when ``CTRL.CA_TRACK_EN`` is cleared meanwhile.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - End of a retrain
+     - Due bits of its channels
+     - References
+     - Strike counts
+     - Next retrain
+   * - clean
+     - cleared
+     - marked to be retaken
+     - zero
+     - as soon as a channel is due
+   * - failed, aborted, or not started (refused at ``START`` or at the fit,
+       or its set point no longer current)
+     - kept
+     - unchanged
+     - one more for each of its channels
+     - no earlier than ``RETRAIN.BACKOFF`` cycles after the end
+
+A retrain is judged as a whole, so a channel that passed in a retrain that
+did not end cleanly keeps its due bit and takes a strike as well. A channel
+whose strike count at the end of a retrain is ``RETRAIN.STRIKES`` or more is
+disarmed: its
+``RETRAIN_STATUS.DISARMED`` bit and ``ERR_STATUS.RETRAIN`` are set, and it is
+left out of every retrain, with its due bits kept, until firmware writes 1 to
+its bit of ``RETRAIN_CTRL.ARM``, which clears the bit and the strike count.
+Strikes count per channel over every set point, and only retrains count them.
+The due bits of a channel change only at the end of a retrain, so a clean
+firmware program 5 retakes the references of its channels but leaves their
+due bits as they are.
+
+Firmware starts. With no retrain issued, a ``TRAIN_CTRL.START`` write passes
+to the sequencer in the same cycle as before, so a block with tracking off
+behaves exactly as one without the scheduler. A ``START`` written in the cycle
+in which a retrain would be issued goes first, and the retrain waits for its
+end. A ``START`` written while a retrain is issued and has not ended is held:
+``PROGRAM`` and ``LANES`` are taken at the write, ``TRAIN_CTRL.START`` reads 1
+and ``RETRAIN_STATUS.FW_HELD`` is set. The held start is issued no later than
+the second cycle after the retrain's program has ended (``STATUS.TRAIN_BUSY``
+low), ahead of any further retrain, and its set point, ``CTRL.CH_EN``, the
+active copies and the checks made at ``START`` are taken then. A write of 1 to
+``START`` while a start is held or a firmware program runs is ignored. Only a
+reset drops a held start.
+
+Request age. A retrain request has an age, which counts every cycle while
+``RETRAIN_STATUS.DUE`` is not zero, also in residencies, backoffs and
+retrains, and restarts at zero in every cycle in which ``DUE`` is zero. When the
+age reaches ``RETRAIN_AGE.MAX``, ``ERR_STATUS.RETRAIN_LATE`` is set, no later
+than the fourth cycle after, once until ``DUE`` has been zero again.
+
+Budgets. At every commit the block computes the cost of the largest retrain,
+program 5 with ``C = NUM_CHANNELS``, ``R = NUM_RANKS``, ``D`` from the new
+active ``CA_TRACK.SPAN`` and ``STEP``, and the lengths of slots 10 to 12 as
+they stand in the commit cycle. When that cost exceeds the new active
+``T_PHYMSTR_WINDOW``, ``RETRAIN_STATUS.NOFIT`` and ``ERR_STATUS.CONFIG`` are
+set no later than 64 cycles after the commit cycle, and no retrain is issued
+while ``NOFIT`` is set. ``NOFIT`` is cleared by the first commit whose check
+fits, within the same 64 cycles. The check is made at every commit, whether
+tracking is on or not. Slot lengths written after a commit are not checked
+until the next one, and the check leaves out the code batch that precedes the
+program in its window, so firmware should keep the largest retrain at least
+64 cycles below ``T_PHYMSTR_WINDOW`` to avoid a retrain that does not fit.
+
+A retrain raises ``dfi_phymstr_req`` only while every dirty or in-flight
+unit's age is below ``AGE_HARD - T_PHYMSTR_RESP - 8`` (zero when that is
+negative). The rule is checked when the request would rise. A request already
+raised stays up when a unit passes the limit. The phymstr of a firmware start
+is raised without this rule. Firmware must also keep ``T_PHYMSTR_WINDOW + T_PHYMSTR_RESP`` below
+``AGE_HARD``, which the block does not check. Together these keep the
+update-latency bound with retraining on, because every phymstr window begins
+with the code batch. A unit dirty when a retrain's request rises is then
+served in that window's batch, and a unit that becomes dirty after the batch
+is still below ``AGE_HARD`` when the window and its handshake have ended. The
+default ``T_PHYMSTR_WINDOW`` is 2,048 cycles, twice its earlier value, so that
+the retrain of the example under Training sequencer fits. With the defaults
+(``AGE_HARD`` 3,904, ``T_PHYMSTR_RESP`` 256, ``T_PHYMSTR_WINDOW`` 2,048 and
+``AGE_MAX`` 4,096):
+
+* a retrain is raised only while every unit is younger than
+  3,904 - 256 - 8 = 3,640 cycles, so the window opens before such a unit
+  reaches 3,640 + 256 + 8 = 3,904 cycles, and its batch of at most 64 cycles
+  serves it before 3,968 cycles, below 4,096;
+* a unit that becomes dirty after the batch is at most
+  2,048 + 256 = 2,304 cycles old when the window and the acknowledge have
+  ended, below 3,904, and is then served by the rules of Ages and latency.
+
+Events that meet a retrain resolve as follows:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Event
+     - Outcome
+   * - ``TRAIN_CTRL.START`` while a retrain waits for its window or runs
+     - held and issued after the retrain's program has ended (see Firmware
+       starts above)
+   * - ``TRAIN_CTRL.START`` while channels are due but no retrain is
+       issued (a backoff, ``NOFIT``, a running firmware program)
+     - taken as usual, or ignored while a firmware program runs. A retrain
+       is issued only after the firmware program has ended.
+   * - frequency change before the fit decision
+     - the retrain is not started, because its set point stopped being
+       current (see Training sequencer, Errors and aborts). It ends as not
+       started: ``TRAIN_ERR``, ``ERR_STATUS.TRAIN``, a strike and the
+       backoff. The due bits of the earlier set point are kept for its
+       return.
+   * - frequency change while the program runs
+     - the program is aborted, its restore and slot 12 on every rank are
+       played before the window closes, and it ends as aborted, with a
+       strike and the backoff
+   * - low-power request while the retrain waits for its window
+     - refused by the hard-age rule once the retry gap of phymstr has passed
+       and the raise rule above holds. Otherwise acknowledged, and a retrain
+       issued during the residency reaches the sequencer after it.
+   * - low-power request while the retrain's window is open
+     - not acknowledged, as for any open window
+   * - APB write of a CA word of a taking channel while the retrain waits
+     - a write that lands before the program reads its saved word is swept
+       around. A later write makes the CA unit dirty and is sent by the next
+       batch, but the restore replaces it in both copies, so it is lost as
+       for any program. In both cases the write marks the channel's
+       reference to be retaken, and a clean end marks it again.
+   * - APB write of a CA word of a taking channel while the program runs
+     - lost to the restore in the same way, because the saved word is read
+       only once. The CA unit is dirty from the write and its next batch
+       sends the restored word. The reference is marked by the write and
+       again by a clean end, and is retaken at the first rank 0 filter event
+       after the later mark.
+   * - commit while a retrain waits or runs
+     - the retrain keeps the ``SPAN`` and ``STEP`` taken at its issue. A
+       ``NOFIT`` from the commit holds back only later retrains.
+   * - ``RETRAIN_CTRL.REQ`` or ``ARM`` while a retrain waits or runs
+     - a due bit set by ``REQ`` for a channel of the retrain is cleared by
+       its clean end. ``ARM`` clears the strike count and the disarm at
+       once, and the end of the retrain then counts from zero.
+   * - ``CTRL.CA_TRACK_EN`` cleared while a retrain waits or runs
+     - every due bit is cleared, and the retrain runs to its end, which
+       changes strikes and backoff as usual
+   * - reset
+     - the program ends at once, and references, drifts, due bits, strikes,
+       the backoff, a held start and ``NOFIT`` are cleared. A rank left in
+       command-bus training is not known to the block, so firmware
+       initializes the DRAM again as after any reset.
+
+To change a CA word safely while tracking is enabled, firmware clears
+``CTRL.CA_TRACK_EN``, waits for ``RETRAIN_STATUS.BUSY`` to fall, writes the
+word and sets the enable again.
 
 Errors
 ------
@@ -1869,7 +2301,7 @@ Errors
    * - phymstr not acknowledged within its response time
      - PHYMSTR_TIMEOUT
      - withdrawal, retry after the gap
-   * - lane unserved at AGE_MAX
+   * - lane or CA unit unserved at AGE_MAX
      - LATENCY
      - phymstr escalation when enabled
    * - code clamped at 0 or 255, read VREF steps included
@@ -1900,6 +2332,12 @@ Errors
    * - training sweep failed or aborted
      - TRAIN
      - saved codes restored
+   * - program 5 window ended before slot 12 was played on every rank, or a
+       CA_EXIT did not end cleanly (``CA_MODE_UNKNOWN``)
+     - TRAIN
+     - results word 2 bits 18 and 16 and ``TRAIN_ERR`` of each taking
+       channel, saved CA words written back dirty after a lost window,
+       firmware recovers the ranks
    * - training start waiting longer than ``T_START_WAIT``
      - TRAIN_WAIT
      - none, the start keeps waiting
@@ -1909,6 +2347,16 @@ Errors
    * - ctrlupd protocol violation
      - CTRLUPD
      - ignored
+   * - a channel reached ``RETRAIN.STRIKES`` retrains in a row that did not
+       end cleanly
+     - RETRAIN
+     - channel disarmed with its due bits kept until ``RETRAIN_CTRL.ARM``
+   * - retrain request waiting ``RETRAIN_AGE.MAX`` cycles
+     - RETRAIN_LATE
+     - none, set once per request
+   * - commit leaves the largest retrain above ``T_PHYMSTR_WINDOW``
+     - CONFIG
+     - ``RETRAIN_STATUS.NOFIT``, no retrain until a commit that fits
 
 ``irq`` is high in the cycle after an enabled bit is set and stays high until
 the bit is cleared or disabled.
@@ -1923,11 +2371,12 @@ Targets
    * - Target
      - Bound
    * - update latency
-     - every lane served before ``AGE_MAX`` (default 4,096 cycles) with a
-       controller within its legal times
+     - every lane and CA unit served before ``AGE_MAX`` (default 4,096
+       cycles) with a controller within its legal times, also with CA
+       tracking on and retrains raised while units are dirty
    * - window length
-     - a phyupd window serving all 16 lanes holds the interface at most 64
-       cycles, also with all three trackers stepping
+     - a phyupd window serving all 16 lanes and the four CA words holds the
+       interface at most 64 cycles, also with all three trackers stepping
    * - tracking accuracy
      - applied read center within two taps of the true center in at least
        99% of samples, with the eye above and a ramp of 2^-15 taps per cycle
@@ -1936,11 +2385,12 @@ Targets
        least 99% of samples, with a slow ramp of the vertical center and
        Gaussian noise on the sampled level
    * - idle windows
-     - with noise and no drift and all three trackers enabled, at most one
-       window per 65,536 cycles once the intervals have backed off
+     - with noise and no drift, all three trackers and CA tracking enabled
+       (``CA_TRACK`` at its reset value), at most one window per 65,536
+       cycles once the intervals have backed off
    * - clock enables in self-refresh
-     - with all three trackers enabled, each tracker and sequencer enable
-       low in at least 95% of low-power cycles
+     - with all three trackers and CA tracking enabled, each tracker and
+       sequencer enable low in at least 95% of low-power cycles
 
 Current build
 -------------
