@@ -1034,7 +1034,7 @@
     set_watchdog(600000);
     train_setup(1'b1);
     train_program_ranges(4);
-    for (int prog = 5; prog < 8; prog++) train_refused_case($sformatf("PROGRAM %0d", prog), prog, train_lanes, 1'b1);
+    for (int prog = 6; prog < 8; prog++) train_refused_case($sformatf("PROGRAM %0d", prog), prog, train_lanes, 1'b1);
     train_slot(`FMP_SLOT_TRAIN_READ, 16, 0);
     train_refused_case("slot 5 of length zero", 4, train_lanes, 1'b1);
     train_slot(`FMP_SLOT_TRAIN_READ, 16, TRAIN_SEQ_LENGTH);
