@@ -98,3 +98,20 @@ endfunction
 function automatic logic [83:0] enc_vertical(logic [82:0] entry);
   return {1'b1, entry};
 endfunction
+
+// command-bus training: enter and exit per rank, and a capture of a pattern over the CA pins
+localparam logic [3:0] ENC_CA_ENTER = 4'd9;
+localparam logic [3:0] ENC_CA_EXIT = 4'd10;
+localparam logic [3:0] ENC_CA_PATTERN = 4'd11;
+
+function automatic logic [63:0] enc_ca_enter();
+  return enc_word(ENC_CA_ENTER, 0, 0, 0, 0);
+endfunction
+
+function automatic logic [63:0] enc_ca_exit();
+  return enc_word(ENC_CA_EXIT, 0, 0, 0, 0);
+endfunction
+
+function automatic logic [63:0] enc_ca_pattern(int pattern);
+  return enc_word(ENC_CA_PATTERN, 0, pattern, 0, 0);
+endfunction

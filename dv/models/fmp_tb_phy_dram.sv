@@ -37,6 +37,11 @@
 //                               write eye against the DRAM VREF in mode register train_vref_mr
 //   train_sigma                 Gaussian edge noise of the training eyes and of the gate and leveling
 //                               regions, in taps, drawn per beat
+// Command bus (ca_check set), see the command-bus part before the command decoder:
+//   ca_base[channel][rank][k], ca_width[channel][rank][k]
+//                               eye of CA bit k (0..6) and of the rank's CS (k = 7) at ca_anchor, in taps
+//   ca_gain                     eye movement per tap of the oscillator delay of the channel's rank 0
+//   ca_shift[channel]           extra offset of every eye of a channel
 module fmp_tb_phy_dram #(
     parameter NUM_CHANNELS = `FMP_DEFAULT_CHANNELS,
     parameter NUM_RANKS = `FMP_DEFAULT_RANKS
@@ -663,6 +668,133 @@ module fmp_tb_phy_dram #(
     end
   endtask
 
+  // command bus
+
+  localparam int CA_CODES = 9;
+  localparam int CA_CS0 = 7;
+
+  bit ca_check = 1'b0;
+  real ca_base[NUM_CHANNELS][NUM_RANKS][8];
+  real ca_width[NUM_CHANNELS][NUM_RANKS][8];
+  real ca_gain = 1.0;
+  real ca_shift[NUM_CHANNELS];
+  real ca_anchor[NUM_CHANNELS];
+
+  logic [`FMP_GROUP_W-1:0] ca_word[NUM_CHANNELS];
+  bit ca_known[NUM_CHANNELS];
+  bit ca_mode[NUM_CHANNELS][NUM_RANKS];
+
+  int ca_beats = 0;
+  int ca_bad_beats = 0;
+  int ca_misdecodes[NUM_CHANNELS];
+  int ca_enters[NUM_CHANNELS][NUM_RANKS];
+  int ca_exits[NUM_CHANNELS][NUM_RANKS];
+  int ca_patterns[NUM_CHANNELS][NUM_RANKS];
+  int ca_mode_commands = 0;
+  longint ca_last_exit[NUM_CHANNELS];
+  longint ca_last_enter[NUM_CHANNELS];
+
+  initial begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      ca_word[c] = '0;
+      ca_known[c] = 1'b0;
+      ca_shift[c] = 0.0;
+      ca_anchor[c] = 0.0;
+      ca_misdecodes[c] = 0;
+      ca_last_exit[c] = -1;
+      ca_last_enter[c] = -1;
+      for (int r = 0; r < NUM_RANKS; r++) begin
+        ca_mode[c][r] = 1'b0;
+        ca_enters[c][r] = 0;
+        ca_exits[c][r] = 0;
+        ca_patterns[c][r] = 0;
+        for (int k = 0; k < 8; k++) begin
+          ca_base[c][r][k] = 128.0;
+          ca_width[c][r][k] = 7.0;
+        end
+      end
+    end
+  end
+
+  // the eyes move with the delay the oscillator of rank 0 sees, from the value it had at the anchor
+  task automatic ca_anchor_now();
+    for (int c = 0; c < NUM_CHANNELS; c++) ca_anchor[c] = osc_true_delay(c, 0, cycle);
+  endtask
+
+  function automatic real ca_center(int channel, int rank, int k);
+    return ca_base[channel][rank][k] + ca_shift[channel] + ca_gain * (osc_true_delay(channel, 0, cycle) - ca_anchor[channel]);
+  endfunction
+
+  function automatic int ca_code(int channel, int k);
+    return int'(ca_word[channel][8*k+:8]);
+  endfunction
+
+  // CA bit k (0..6) or the CS of rank (k = 7) at a code
+  function automatic bit ca_inside(int channel, int rank, int k, int code);
+    real distance;
+    distance = real'(code) - ca_center(channel, rank, k);
+    if (distance < 0.0) distance = -distance;
+    return distance < ca_width[channel][rank][k] / 2.0;
+  endfunction
+
+  function automatic bit ca_cs_inside(int channel, int rank);
+    return ca_inside(channel, rank, CA_CS0, ca_code(channel, CA_CS0 + rank));
+  endfunction
+
+  // a command is taken as sent only when every CA code and the rank's CS code sit inside their eyes
+  function automatic bit ca_decoded(int channel, int rank);
+    if (!ca_check) return 1'b1;
+    if (!ca_known[channel] || !ca_cs_inside(channel, rank)) return 1'b0;
+    for (int k = 0; k < 7; k++) if (!ca_inside(channel, rank, k, ca_code(channel, k))) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // center of the passing region common to every rank, the point a sweep of CA bit k finds
+  function automatic real ca_common_center(int channel, int k);
+    real lo;
+    real hi;
+    lo = -1.0e9;
+    hi = 1.0e9;
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      if (ca_center(channel, r, k) - ca_width[channel][r][k] / 2.0 > lo)
+        lo = ca_center(channel, r, k) - ca_width[channel][r][k] / 2.0;
+      if (ca_center(channel, r, k) + ca_width[channel][r][k] / 2.0 < hi)
+        hi = ca_center(channel, r, k) + ca_width[channel][r][k] / 2.0;
+    end
+    return (lo + hi) / 2.0;
+  endfunction
+
+  // worst distance of a channel's codes from the centers a sweep finds
+  function automatic real ca_worst_error(int channel);
+    real worst;
+    real error;
+    worst = 0.0;
+    for (int k = 0; k < 7; k++) begin
+      error = real'(ca_code(channel, k)) - ca_common_center(channel, k);
+      if (error < 0.0) error = -error;
+      if (error > worst) worst = error;
+    end
+    for (int r = 0; r < NUM_RANKS; r++) begin
+      error = real'(ca_code(channel, CA_CS0 + r)) - ca_center(channel, r, CA_CS0);
+      if (error < 0.0) error = -error;
+      if (error > worst) worst = error;
+    end
+    return worst;
+  endfunction
+
+  // In training mode a capture returns the pattern on byte 0 center bit k of each beat where CA bit k
+  // and the rank's CS are inside their eyes, and its inverse where not.
+  function automatic logic [`FMP_RD_W-1:0] ca_capture(int channel, int rank, logic [`FMP_RD_W-1:0] data);
+    logic [`FMP_RD_W-1:0] center;
+    bit cs_ok;
+    center = data;
+    cs_ok = ca_known[channel] && ca_cs_inside(channel, rank);
+    for (int k = 0; k < 7; k++)
+      if (!(cs_ok && ca_inside(channel, rank, k, ca_code(channel, k))))
+        for (int b = 0; b < `FMP_READ_BEATS; b++) center[18*b+k] = ~data[18*b+k];
+    return center;
+  endfunction
+
   // dram command decoder
   task automatic dram_command(int channel, logic [63:0] word, bit vertical, bit wrdata_valid,
                               logic [`FMP_WRDATA_W-1:0] wrdata);
@@ -682,6 +814,39 @@ module fmp_tb_phy_dram #(
     rank = NUM_RANKS > 1 ? int'(word[ENC_RANK_BIT]) : 0;
     pattern = int'(word[ENC_PAT_LSB+:ENC_PAT_W]);
     if (vertical && op != ENC_READ) vertical_not_read++;
+
+    // a rank in training mode samples the CA pins of a capture without decoding them
+    if (op == ENC_CA_PATTERN && ca_mode[channel][rank]) begin
+      ca_patterns[channel][rank]++;
+      data = pattern_of(channel, rank, pattern);
+      center = ca_capture(channel, rank, data);
+      schedule_return(channel, rank, int'(op), data, center, center, center);
+      return;
+    end
+    if (ca_mode[channel][rank] && op != ENC_CA_EXIT) ca_mode_commands++;
+
+    // a command outside the eyes is taken wrongly: a read returns the inverse, a count is halved,
+    // anything else is lost
+    if (!ca_decoded(channel, rank)) begin
+      ca_misdecodes[channel]++;
+      if (op == ENC_READ) begin
+        reads++;
+        data = pattern_of(channel, rank, pattern);
+        schedule_return(channel, rank, int'(op), data, ~data, ~data, ~data, vertical);
+      end else if (op == ENC_OSC_READ) begin
+        osc_reads++;
+        count = osc_running[channel][rank] ? osc_count(channel, rank) / 2 : 0;
+        data = '0;
+        data[7:0] = count[7:0];
+        data[16:9] = count[15:8];
+        schedule_return(channel, rank, int'(op), data, data, data, data);
+      end else if (op == ENC_WRITE) begin
+        writes++;
+        write_errors++;
+      end
+      return;
+    end
+
     case (op)
       ENC_NOP: ;
       ENC_READ: begin
@@ -748,6 +913,17 @@ module fmp_tb_phy_dram #(
         if (osc_log_enable) osc_log_push(channel, rank, 1'b1, count, last_fault, osc_count_delay);
       end
       ENC_REFRESH: refreshes++;
+      ENC_CA_ENTER: begin
+        ca_enters[channel][rank]++;
+        ca_mode[channel][rank] = 1'b1;
+        ca_last_enter[channel] = cycle;
+      end
+      ENC_CA_EXIT: begin
+        ca_exits[channel][rank]++;
+        ca_mode[channel][rank] = 1'b0;
+        ca_last_exit[channel] = cycle;
+      end
+      ENC_CA_PATTERN: ca_mode_commands++;
       default: unknown_commands++;
     endcase
   endtask
@@ -789,6 +965,15 @@ module fmp_tb_phy_dram #(
       if (lane < NUM_LANES && m_code_group < 3) begin
         code_rf[lane][m_code_group] <= m_code_data;
         code_known[lane][m_code_group] <= 1'b1;
+      end
+      if (m_code_group == `FMP_GROUP_CA) begin
+        ca_beats++;
+        if (m_code_rank != 0 || m_code_byte != 0 || m_code_channel >= NUM_CHANNELS) begin
+          ca_bad_beats++;
+        end else begin
+          ca_word[m_code_channel] <= m_code_data;
+          ca_known[m_code_channel] <= 1'b1;
+        end
       end
     end
   end
