@@ -83,6 +83,19 @@ class fmp_ref_osc;
   int errors;
   string first_error;
 
+  // filter events in taps, (F + 128) >> 8, for the command/address drift reference
+  typedef struct {
+    longint cycle;
+    int fsp;
+    int channel;
+    int rank;
+    int taps;
+    bit load;
+  } filter_event_t;
+
+  filter_event_t filter_events[$];
+  bit filter_log = 1'b0;
+
   function new(int channels, int ranks, int fsps = 4);
     num_channels = channels;
     num_ranks = ranks;
@@ -319,6 +332,16 @@ class fmp_ref_osc;
       end
 
       sent = filter.update(window_fsp, window_bank, entry.channel, entry.rank, entry.count, step);
+      if (filter_log) begin
+        filter_event_t event_entry;
+        event_entry.cycle = cycle;
+        event_entry.fsp = window_fsp;
+        event_entry.channel = entry.channel;
+        event_entry.rank = entry.rank;
+        event_entry.taps = (filter.state[window_fsp][entry.channel][entry.rank] + 128) >>> 8;
+        event_entry.load = filter.last_loaded;
+        filter_events.push_back(event_entry);
+      end
       counts_used++;
       if (!entry.fresh) carried_runs++;
       used[entry.channel][entry.rank]++;
