@@ -17,7 +17,10 @@ module fmp_tb_cover (
   input wire m_code_valid,
 
   // hold exits of the read VREF reference, one cycle each
-  input wire [7:0] vref_hold_exit
+  input wire [7:0] vref_hold_exit,
+
+  // command/address events of the testbench monitor, one cycle each
+  input wire [9:0] ca_events
 );
 
   default clocking cb @(posedge clk);
@@ -95,5 +98,27 @@ module fmp_tb_cover (
   cover property (vref_hold_exit[6]);
   c_vref_exit_enable :
   cover property (vref_hold_exit[7]);
+
+  // command/address drift tracking
+  c_ca_update_phyupd :
+  cover property (ca_events[0]);
+  c_ca_update_phymstr :
+  cover property (ca_events[1]);
+  c_ca_retrain_start :
+  cover property (ca_events[2]);
+  c_ca_retrain_clean :
+  cover property (ca_events[3]);
+  c_ca_retrain_failed :
+  cover property (ca_events[4]);
+  c_ca_mode_unknown :
+  cover property (ca_events[5]);
+  c_ca_fw_start_held :
+  cover property (ca_events[6]);
+  c_ca_lp_refused_dirty :
+  cover property (ca_events[7]);
+  c_ca_freq_stream :
+  cover property (ca_events[8]);
+  c_ca_disarmed :
+  cover property (ca_events[9]);
 
 endmodule

@@ -159,9 +159,12 @@ module fmp_tb_invariants #(
   // age seen here counts from the APB completion and is scanned every eighth cycle, hence the margin.
   // The same holds for a due measurement and a training start; the low-power reference checks those.
   wire hard_age_prev = oldest_age_prev + 16 >= age_hard;
-  wire phy_raise_ok = !controller_req_prev || (lp_refusable_prev && hard_age_prev);
+  // a dirty CA unit raises phyupd at once, and a retrain raises phymstr, over a refused low-power request
+  bit ca_dirty = 1'b0;
+  bit retrain_on = 1'b0;
+  wire phy_raise_ok = !controller_req_prev || (lp_refusable_prev && (hard_age_prev || ca_dirty));
   wire phyupd_raise_ok = phy_raise_ok || (lp_refusable_prev && dfi_phyupd_type == meas_type);
-  wire phymstr_raise_ok = phy_raise_ok || (lp_refusable_prev && train_started);
+  wire phymstr_raise_ok = phy_raise_ok || (lp_refusable_prev && (train_started || retrain_on));
 
   wire in_reset = !rst_n && reset_low >= reset_entry;
   logic phyupd_held;

@@ -218,6 +218,7 @@ module tb_top;
   );
 
   logic [7:0] vref_hold_exit;
+  logic [9:0] ca_cover_events = '0;
 
   fmp_tb_cover cover_points (
     .clk(clk),
@@ -234,7 +235,8 @@ module tb_top;
     .dfi_lp_data_ack(dfi_lp_data_ack),
     .dfi_init_start(dfi_init_start),
     .m_code_valid(m_code_valid),
-    .vref_hold_exit(vref_hold_exit)
+    .vref_hold_exit(vref_hold_exit),
+    .ca_events(ca_cover_events)
   );
 
   // clock, cycle count
@@ -264,6 +266,9 @@ module tb_top;
   bit watchdog_from_plusarg = 1'b0;
   longint watchdog_start = 0;
   fmp_ref_model upd_ref;
+
+  `include "fmp_ref_ca.sv"
+  fmp_ref_ca ca_ref;
 
   // programmed limits, as the tests wrote them
   int cfg_phyupd_resp = `FMP_T_PHYUPD_RESP_CYCLES_RESET;
@@ -641,6 +646,7 @@ module tb_top;
     apb_penable = 1'b0;
     repeat (cycles) @(posedge clk);
     upd_ref.reset_all();
+    ca_reset_seen();
     limits_reset();
     limits_settled();
     rst_n <= 1'b1;
@@ -714,7 +720,9 @@ module tb_top;
         upd_ref.ack_lost = 1'b1;
 
       // beats after the window events of the same cycle
-      if (m_code_valid && !upd_ref_paused) upd_ref.beat(cyc, m_code_channel, m_code_rank, m_code_byte, m_code_group, m_code_data);
+      // CA words have a scoreboard of their own
+      if (m_code_valid && m_code_group == `FMP_GROUP_CA) ca_beat(cyc, m_code_channel, m_code_rank, m_code_byte, m_code_data);
+      else if (m_code_valid && !upd_ref_paused) upd_ref.beat(cyc, m_code_channel, m_code_rank, m_code_byte, m_code_group, m_code_data);
     end
   end
 
@@ -814,7 +822,7 @@ module tb_top;
   // the age scan is costly, so it runs every eighth cycle and the checker allows for that
   always @(posedge clk) begin
     if (upd_ref == null) oldest_age <= 0;
-    else if (cyc % 8 == 0) oldest_age <= 32'(upd_ref.oldest_unserved(cyc));
+    else if (cyc % 8 == 0) oldest_age <= 32'(larger(int'(upd_ref.oldest_unserved(cyc)), int'(ca_ref.oldest_unserved(cyc))));
     else if (oldest_age != 0) oldest_age <= oldest_age + 1;
   end
 
@@ -891,6 +899,12 @@ module tb_top;
     test_list = -1;
   end
 
+  initial begin
+    wait (test_list == 10);
+    run_ca_test(test_name, test_found);
+    test_list = -1;
+  end
+
   `include "upd_tests.svh"
   `include "meas_tests.svh"
   `include "lp_tests.svh"
@@ -940,6 +954,7 @@ module tb_top;
   `include "vtarget_tests.svh"
   `include "vref_tests.svh"
   `include "lv_tests.svh"
+  `include "ca_tests.svh"
 
   initial begin
     int powerup_delay;
@@ -950,6 +965,7 @@ module tb_top;
     apb_pwdata = '0;
     rst_n = 1'b0;
     upd_ref = new(NC, NR, NF);
+    ca_ref = new(NC, NR, NF);
     limits_reset();
     if ($value$plusargs("WATCHDOG=%d", watchdog_limit)) watchdog_from_plusarg = 1'b1;
     if (!$value$plusargs("TEST=%s", test_name)) begin
@@ -964,7 +980,7 @@ module tb_top;
     // block in the first cycle after the power-up reset
     if (test_name != "upd_powerup_access") repeat (4) @(posedge clk);
     else if ($value$plusargs("POWERUP_DELAY=%d", powerup_delay)) repeat (powerup_delay) @(posedge clk);
-    for (int list = 0; list < 10 && !test_found; list++) begin
+    for (int list = 0; list < 11 && !test_found; list++) begin
       test_list = list;
       wait (test_list < 0);
     end
