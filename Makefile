@@ -78,7 +78,7 @@ test-unit:
 	$(PYTHON) dv/run_tests.py --unit-list dv/unit/units.txt --jobs $(JOBS) --cpus all --work $(BUILD)/unit --results $(BUILD)/results.txt $(if $(ONLY),--only '$(ONLY)')
 
 test-top:
-	$(PYTHON) dv/run_tests.py --top-list dv/tests/tests.txt --top-list dv/tests/lp_tests.txt --top-list dv/tests/osc_tests.txt --top-list dv/tests/train_tests.txt --top-list dv/tests/rel_tests.txt --top-list dv/tests/rev_tests.txt --top-list dv/tests/vtarget_tests.txt --top-list dv/tests/vref_tests.txt --top-list dv/tests/lv_tests.txt --jobs $(JOBS) --cpus all --work $(BUILD)/top --results $(BUILD)/results.txt $(if $(ONLY),--only '$(ONLY)')
+	$(PYTHON) dv/run_tests.py --top-list dv/tests/tests.txt --top-list dv/tests/lp_tests.txt --top-list dv/tests/osc_tests.txt --top-list dv/tests/train_tests.txt --top-list dv/tests/rel_tests.txt --top-list dv/tests/rev_tests.txt --top-list dv/tests/vtarget_tests.txt --top-list dv/tests/vref_tests.txt --top-list dv/tests/lv_tests.txt --top-list dv/tests/ca_tests.txt --jobs $(JOBS) --cpus all --work $(BUILD)/top --results $(BUILD)/results.txt $(if $(ONLY),--only '$(ONLY)')
 
 # unit runs of dv/unit/units.txt in Verilator too, for the units whose result may hang on how the
 # simulator orders a gated clock against its source
