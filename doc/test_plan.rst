@@ -1661,6 +1661,239 @@ in ``dv/tests/vtarget_tests.txt`` and run on both builds.
      - latency target with three trackers
      - exists
 
+Command/address drift tracking
+------------------------------
+
+The PHY model keeps one CA word per channel from the group-3 beats of the code
+bus, which must name rank 0 and byte 0. The DRAM model gives every CA bit of a
+rank an eye and every rank a CS eye. Their centers move by the change of the
+true oscillator delay of the channel's rank 0 since the test anchored them, so
+the temperature ramp that moves the oscillator count moves the command bus by
+the same number of taps. Once a test has applied its CA words it turns on the
+decode check. A command sent while any CA code, or the CS code of its rank,
+lies outside its eye is then misdecoded and counted per channel. A misdecoded
+read returns the inverse of the pattern, an oscillator read returns half the
+count, a write counts as a write error, and any other command is lost. With
+the check off (the default) the model behaves as before, so the other tests
+are unchanged.
+
+The testbench command encoding has three commands for command-bus training:
+``CA_ENTER`` and ``CA_EXIT`` move a rank in and out of training mode, and
+``CA_PATTERN`` captures a pattern. In training mode the capture is taken
+without decoding. It returns on byte 0 center bit i of every beat the pattern
+bit where CA bit i and the rank's CS sit inside their eyes at the codes in use,
+and the inverse where they do not. The firmware of the tests loads the three
+commands at command table entries 48, 50 and 52 under the rank select and
+points slots 10, 11 and 12 at them (lengths 8, 24 and 8, or 40 each for the
+default-size run). The pattern is pattern register 5.
+
+The reference model (``fmp_ref_ca``) is written from the interface
+specification. It keeps the CA words as update units (pending word per set
+point, unserved writes with their ages, served beats) and computes program 5
+for a channel from the eyes as they stood when its ``CA_ENTER`` reached the
+port. Both sweeps, the pass rule per rank, the edges and centers, the restore
+word, the results words (``CA_MODE_UNKNOWN`` in bit 18) and the cost formula
+follow the specification. Its scheduler takes the filter events of the
+oscillator reference in taps, ``(F + 128) >> 8``, keeps a reference per set
+point and channel, carries the drift over a reload, and keeps the due bits,
+strikes, disarming, re-arming and the commit-time fit of the largest retrain.
+
+The group-3 beats leave the lane scoreboard and go to the CA scoreboard. A
+beat is a training beat while a firmware program 5 runs, while any rank of its
+channel is in training mode, or after a ``CA_ENTER`` in the same window.
+Otherwise it is an update beat and must carry a word written since the
+channel was last served (or the pending word), never inside the beats of a
+lane, never in a residency or a measurement window, and never ahead of a lane
+of the same batch. The age of the oldest unserved CA write joins the lane ages
+in the latency invariant. The invariants let a dirty CA unit raise phyupd, and
+a retrain raise phymstr, over a refused low-power request.
+
+A retrain is seen at the command port: it starts with ``CA_ENTER`` to rank 0
+and ends four cycles after ``CA_EXIT`` to the last rank. At its start the
+channel must be due in the reference (or requested through ``REQ``, or the
+run uses the periodic trigger), armed, and the setting must fit. At its end
+every code of the CA word at the PHY must lie within one tap of the
+reference's result, and in the tracking runs every CA and CS code must lie
+within one step (plus half a tap of rounding) of the modelled center. A due
+channel left without a retrain for 60,000 cycles fails the run. The PHY word
+after a clean end becomes the expected word of both copies.
+
+The tracking runs use eyes seven taps wide, ``CA_TRACK.DRIFT`` 2, ``SPAN`` 6
+and ``STEP`` 1, so that a sweep reaches both edges of an eye that has drifted
+by the trigger distance. The oscillator filter runs with coefficient 0x8000
+at the shortest interval there, which keeps its lag under a tap at a ramp of
+one tap per 16,384 cycles. The other runs use the default sizes and eyes 16
+taps wide. The tests are listed in ``dv/tests/ca_tests.txt`` and run on both
+builds, seeds 501 onwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 15 15
+
+   * - Test
+     - Checks
+     - Covers
+     - Status
+   * - ``ca_track_ramp``
+     - Oscillator tracker on, ramp of one tap per 16,384 cycles. The first
+       retrain comes from the missing reference, then four per channel from
+       the drift. Every retrain is due in the reference, every code ends
+       within one step of its modelled center and no command is misdecoded.
+     - tracking
+     - exists
+   * - ``ca_track_periodic``
+     - As above with the oscillator tracker disabled and ``MAX_EXP`` 14. The
+       retrains of channel 0 are 16,384 cycles apart within 4,096 cycles.
+     - periodic trigger
+     - exists
+   * - ``ca_dirty_selfrefresh``
+     - A CA word written, then a self-refresh request, three times. The word
+       is applied in a phyupd window, low power is never acknowledged while a
+       CA unit is dirty, and no latency error is set.
+     - L6
+     - exists
+   * - ``ca_default_sizes``
+     - Slots of 40 cycles and the default ``CA_TRACK``, ``RETRAIN`` and
+       ``T_PHYMSTR_WINDOW``. The reference's largest retrain fits, a retrain
+       follows a drift of ``DRIFT``, the phymstr window stays within
+       ``T_PHYMSTR_WINDOW`` and the results words match the reference within
+       one tap.
+     - L12
+     - exists
+   * - ``ca_nofit``
+     - Slot 11 of 200 cycles. The commit sets ``RETRAIN_STATUS.NOFIT`` and
+       ``ERR_STATUS.CONFIG``, and no phymstr request or retrain follows in
+       30,000 cycles with tracking on. A commit that fits clears ``NOFIT``
+       and the retrains follow.
+     - L12
+     - exists
+   * - ``ca_strikes``
+     - Channel 0's eyes moved 12 taps, beyond ``SPAN``, and ``REQ`` written.
+       Exactly ``RETRAIN.STRIKES`` retrains, then ``ERR_STATUS.RETRAIN``, the
+       interrupt, ``DISARMED`` and ``DUE`` of channel 0 and ``STRIKE_COUNT``
+       3. With the eyes back, ``ARM`` gives a clean retrain and clears both.
+     - L13
+     - exists
+   * - ``ca_scale_commit``
+     - A new ``OSC_SCALE`` committed after half the drift. The retrain comes
+       after ``DRIFT`` taps of true delay since the last one, within 1.5
+       taps.
+     - L16
+     - exists
+   * - ``ca_fw_start``
+     - A program 5 ``START`` written while a retrain waits for its
+       acknowledge and while one runs. ``FW_HELD`` and ``START`` read 1, and
+       the firmware program runs after the retrain.
+     - held start
+     - exists
+   * - ``ca_freq_mid``, ``ca_cut_before_exit``
+     - A frequency change to the same set point after the third capture, or
+       after the last capture before the restore. ``CA_MODE_UNKNOWN`` and
+       the fail bit are set exactly for the channels whose ranks the DRAM
+       model still holds in training mode, with ``ERR_STATUS.TRAIN``, one
+       strike, and the saved word back at the PHY.
+     - lost window
+     - exists
+   * - ``ca_reset_mid``
+     - A reset in a retrain. ``RETRAIN_STATUS`` and ``STRIKE_COUNT`` read 0
+       and no phymstr request follows.
+     - reset
+     - exists
+   * - ``ca_no_phymstr_ack``
+     - A controller that never acknowledges phymstr. The requests stay
+       bounded, no ``CA_ENTER`` is sent and no CA unit turns dirty. After
+       ``ARM`` and with acknowledges, every channel retrains.
+     - no acknowledge
+     - exists
+   * - ``ca_init_program``
+     - Program 5 started by firmware in initialization over ``TRAIN_RANGE``
+       116 to 140. Results word 2 matches the reference and every code ends
+       within one step of its modelled center.
+     - absolute range
+     - exists
+   * - ``ca_apb_words``
+     - CA words read back from the pending copy, an ``IND_MASK`` write, a
+       refused group-3 write at every lane that is not a channel's rank 0
+       byte 0 lane, and a frequency change that streams the target's CA
+       words.
+     - APB access
+     - exists
+   * - ``ca_disabled``
+     - Random traffic and mixed controller requests with ``CA_TRACK_EN``
+       low and no CA word written. No group-3 beat, no training command, no
+       phymstr request, and ``RETRAIN_STATUS``, ``CA_STATE`` and
+       ``STRIKE_COUNT`` read 0.
+     - global rule
+     - exists
+   * - ``ca_model_check``
+     - The models alone: 40 sweeps of program 5 played through the DRAM
+       model's captures, relative and absolute, with eyes moved beyond the
+       span in four of them, must equal the reference's results. A word four
+       taps off a seven-tap eye is misdecoded. It needs nothing of the block.
+     - models
+     - exists
+
+Targets of command/address drift tracking
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Run
+     - Target
+     - Result line
+   * - ``ca_upd_latency``
+     - Random code writes with retrains raised every 8,192 cycles while lanes
+       are dirty. The worst latency of lanes and CA units stays below
+       ``AGE_MAX``.
+     - ``ca_worst_update_latency``
+   * - ``ca_idle``
+     - No drift, CA tracking on after the first retrains. At most one window
+       per 65,536 cycles over 262,144 cycles.
+     - ``ca_idle_windows_per_65536``
+   * - ``ca_selfrefresh_gating``
+     - A residency of 40,000 cycles with CA tracking on. Each of the
+       read-center, oscillator and sequencer clock enables low in at least
+       95% of it, by the block's counters.
+     - ``ca_cg_low_<unit>_percent``
+   * - ``ca_window_64``
+     - Large build. Every lane group and every CA word written at once. The
+       phyupd code window lasts at most 64 cycles.
+     - ``ca_code_window_max``
+
+Cover points of command/address drift tracking
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench monitor raises these events for one cycle each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Cover point
+     - Case reached
+   * - ``fmp_tb_cover.c_ca_update_phyupd``
+     - a CA update beat in a phyupd window
+   * - ``fmp_tb_cover.c_ca_update_phymstr``
+     - a CA update beat in a phymstr window
+   * - ``fmp_tb_cover.c_ca_retrain_start``
+     - a retrain started
+   * - ``fmp_tb_cover.c_ca_retrain_clean``
+     - a retrain ended cleanly
+   * - ``fmp_tb_cover.c_ca_retrain_failed``
+     - a retrain ended with a failed channel
+   * - ``fmp_tb_cover.c_ca_mode_unknown``
+     - a window lost with a rank left in training mode
+   * - ``fmp_tb_cover.c_ca_fw_start_held``
+     - a firmware ``START`` held behind a retrain
+   * - ``fmp_tb_cover.c_ca_lp_refused_dirty``
+     - a low-power request while a CA unit is dirty
+   * - ``fmp_tb_cover.c_ca_freq_stream``
+     - a CA word streamed by a frequency change
+   * - ``fmp_tb_cover.c_ca_disarmed``
+     - a channel disarmed at ``RETRAIN.STRIKES``
+
 Measured figures
 ----------------
 
