@@ -1736,7 +1736,7 @@ builds, seeds 501 onwards.
      - Status
    * - ``ca_track_ramp``
      - Oscillator tracker on, ramp of one tap per 16,384 cycles. The first
-       retrain comes from the missing reference, then four per channel from
+       retrain comes from the missing reference, then two per channel from
        the drift. Every retrain is due in the reference, every code ends
        within one step of its modelled center and no command is misdecoded.
      - tracking

@@ -56,6 +56,7 @@ class fmp_ref_ca;
   bit due[4];
   longint due_since[4];
   bit late_flagged[4];
+  bit err_retrain_late;
   int strikes[4];
   bit disarmed[4];
   bit nofit;
@@ -94,6 +95,7 @@ class fmp_ref_ca;
     window = 2048;
     nofit = 1'b0;
     err_retrain = 1'b0;
+    err_retrain_late = 1'b0;
     err_config = 1'b0;
     worst_latency = 0;
     for (int c = 0; c < 4; c++) begin
@@ -139,16 +141,6 @@ class fmp_ref_ca;
   function void trained_word(int fsp, int channel, logic [71:0] value);
     pending[fsp][channel] = value;
     valid[fsp][channel] = 1'b1;
-  endfunction
-
-  // a window lost before every exit writes the saved word back dirty
-  function void written_back(int fsp, int channel, logic [71:0] value, longint cycle);
-    ca_write_t entry;
-    pending[fsp][channel] = value;
-    valid[fsp][channel] = 1'b1;
-    entry.cycle = cycle;
-    entry.value = value;
-    if (fsp == current_fsp) unserved[channel].push_back(entry);
   endfunction
 
   function bit dirty(int channel);
@@ -416,18 +408,19 @@ class fmp_ref_ca;
     end
   endfunction
 
+  // a request unserved for RETRAIN_AGE.MAX cycles from its first due bit is late, once
+  function void age_check(longint now);
+    for (int c = 0; c < num_channels; c++)
+      if (due[c] && !late_flagged[c] && now - due_since[c] >= age_max) begin
+        late_flagged[c] = 1'b1;
+        err_retrain_late = 1'b1;
+      end
+  endfunction
+
   function logic [3:0] due_mask();
     logic [3:0] mask;
     mask = '0;
     for (int c = 0; c < num_channels; c++) mask[c] = due[c];
-    return mask;
-  endfunction
-
-  function logic [3:0] startable();
-    logic [3:0] mask;
-    mask = '0;
-    if (nofit || !track_en) return mask;
-    for (int c = 0; c < num_channels; c++) mask[c] = due[c] && !disarmed[c];
     return mask;
   endfunction
 

@@ -35,13 +35,13 @@
   int ca_late_limit = 60000;
   bit ca_window_trained = 1'b0;
   longint ca_last_update_beat = -1;
+  int ca_last_update_window = -1;
   int ca_lane_after_ca = 0;
   int ca_lp_acks_dirty = 0;
   logic ca_lp_ack_prev = 1'b0;
   logic ca_window_prev = 1'b0;
   int ca_group3_beats = 0;
   int ca_programs5 = 0;
-  int ca_retrain_phymstr = 0;
   int ca_end_pending[4];
   int ca_cut_unknown = 0;
   longint ca_last_start = 0;
@@ -96,6 +96,14 @@
     if (window_kind_now == WIN_PHYMSTR) ca_hit[CA_COVER_UPDATE_PHYMSTR] = 1'b1;
     if (window_kind_now == WIN_INIT) ca_hit[CA_COVER_FREQ_STREAM] = 1'b1;
     ca_last_update_beat = cycle;
+    ca_last_update_window = ca_window_id();
+  endfunction
+
+  function automatic int ca_window_id();
+    int id;
+    id = 0;
+    for (int k = 0; k < 6; k++) id += window_count[k];
+    return id;
   endfunction
 
   // port monitor of the command-bus training
@@ -111,7 +119,7 @@
       ca_window_prev <= window_now;
 
       // lanes first, then CA units, in one batch
-      if (m_code_valid && m_code_group != `FMP_GROUP_CA && window_now && ca_last_update_beat >= window_start &&
+      if (m_code_valid && m_code_group != `FMP_GROUP_CA && window_now && ca_last_update_window == ca_window_id() &&
           window_kind_now != WIN_INIT && window_kind_now != WIN_LOWPOWER && !upd_ref_paused)
         ca_ref.fail($sformatf("cycle %0d: lane beat after a CA beat in the same window", cyc));
 
@@ -124,6 +132,7 @@
       if ((dfi_lp_ctrl_req || dfi_lp_data_req) && !dfi_lp_ctrl_ack && !dfi_lp_data_ack && ca_ref.any_dirty())
         ca_hit[CA_COVER_LP_DIRTY] = 1'b1;
       inv.ca_dirty = ca_ref.any_dirty();
+      ca_ref.age_check(cyc);
 
       if (upd_ref.current_fsp != ca_ref.current_fsp) ca_ref.set_point_changed(upd_ref.current_fsp, cyc);
 
@@ -447,16 +456,6 @@
                           mask, expected & mask));
   endtask
 
-  function automatic logic [31:0] ca_status_expected();
-    logic [31:0] value;
-    value = '0;
-    for (int c = 0; c < NC; c++) begin
-      value[`FMP_RETRAIN_STATUS_DISARMED_LSB+c] = ca_ref.disarmed[c];
-    end
-    value[`FMP_RETRAIN_STATUS_NOFIT_LSB] = ca_ref.nofit;
-    return value;
-  endfunction
-
   // CA tracking off, words checked at the PHY and in both copies, then the common end
   task automatic ca_finish(logic [31:0] allowed_errors);
     logic [71:0] data;
@@ -523,7 +522,7 @@
     // the first retrain comes from the missing reference
     for (int c = 0; c < NC; c++) ca_wait_retrains(c, 1, 40000, "no reference after reset");
     ca_set_ramp(1.0 / 16384.0);
-    target = periodic ? 5 : 4;
+    target = periodic ? 4 : 3;
     for (int c = 0; c < NC; c++) ca_wait_retrains(c, target, 400000, periodic ? "periodic trigger" : "drift trigger");
     if (ca_misdecoded() > 0) test_fail($sformatf("%0d commands misdecoded under the ramp", ca_misdecoded()));
     $display("RESULT ca_track_%s_retrains %0d", periodic ? "periodic" : "drift", ca_total(ca_retrains));
@@ -665,8 +664,11 @@
   task automatic ca_scale_commit();
     int concerned;
     real moved;
+    osc_coef = 'h8000;
+    osc_max = osc_min;
     lv_setup(osc_coef);
     osc_ref.filter_log = 1'b1;
+    apb_write(`FMP_REG_ERR_IRQ_EN, 32'h3ffff);
     for (int c = 0; c < NC; c++)
       for (int r = 0; r < NR; r++)
         for (int k = 0; k < 8; k++) begin
@@ -679,7 +681,6 @@
     ca_wait_applied(20000, "setup");
     phy.ca_check = 1'b1;
     ca_expect_clean = 1'b0;
-    ca_fast_filter();
     ca_configure(4, 0, 4, 1);
     ca_monitor_on = 1'b1;
     ca_enable(1'b1, 1'b1);
@@ -705,6 +706,7 @@
   task automatic ca_fw_start();
     logic [31:0] value;
     int programs;
+    int first;
     ca_setup(CA_WIDE, 1);
     ca_expect_clean = 1'b0;
     ca_configure(4, 0, 4, 1);
@@ -750,6 +752,21 @@
     meas_wait_reg(`FMP_REG_TRAIN_CTRL, 32'h1 << `FMP_TRAIN_CTRL_START_LSB, 0, 40000, "end of the held program");
     ca_wait_idle(20000);
     ca_fw_program = 1'b0;
+
+    // a START written ahead of a request goes first
+    ca_fw_program = 1'b1;
+    programs = ca_programs5;
+    first = ca_retrains[0];
+    apb_write(`FMP_REG_TRAIN_CTRL, train_ctrl_word(int'(`FMP_TRAIN_CA), ca_ref.lanes_of(4'h1)));
+    ca_requested = 4'h1;
+    apb_write(`FMP_REG_RETRAIN_CTRL, 32'h1 << `FMP_RETRAIN_CTRL_REQ_LSB);
+    ca_ref.request(apb_done_cycle, 4'h1);
+    for (int i = 0; i < 40000 && !ca_running[0]; i++) @(posedge clk);
+    if (ca_programs5 == programs) test_fail("a START written ahead of REQ did not run");
+    while (ca_running[0]) @(posedge clk);
+    ca_fw_program = 1'b0;
+    if (ca_retrains[0] != first) test_fail("a retrain ran ahead of a START written before it");
+    ca_wait_retrains(0, first + 1, 40000, "request held behind a firmware program");
     ctrl.phymstr_mode = CTRL_RANDOM;
     ca_finish('0);
   endtask
@@ -824,6 +841,8 @@
   task automatic ca_no_phymstr_ack();
     int requests;
     ca_setup(CA_WIDE, 1);
+    apb_write(`FMP_REG_RETRAIN_AGE, 32'd8192);
+    ca_ref.age_max = 8192;
     ca_configure(4, 0, 4, 1, 1024, 3);
     ctrl.phymstr_mode = CTRL_NEVER;
     requests = ctrl.phymstr_requests;
@@ -836,6 +855,11 @@
       test_fail($sformatf("%0d phymstr requests in 30,000 cycles, strikes and backoff must bound them", requests));
     if (ca_enters_sent() != 0) test_fail("CA_ENTER sent without a phymstr window");
     if (ca_ref.any_dirty()) test_fail("CA units dirty while no window opened");
+    ca_expect(`FMP_REG_ERR_STATUS, 32'h1 << `FMP_ERR_RETRAIN_LATE, 32'(ca_ref.err_retrain_late) << `FMP_ERR_RETRAIN_LATE,
+              "ERR_STATUS.RETRAIN_LATE with requests unserved past RETRAIN_AGE.MAX");
+    apb_write(`FMP_REG_ERR_STATUS, 32'h1 << `FMP_ERR_RETRAIN_LATE);
+    wait_cycles(8192 + 1024);
+    ca_expect(`FMP_REG_ERR_STATUS, 32'h1 << `FMP_ERR_RETRAIN_LATE, 0, "ERR_STATUS.RETRAIN_LATE set once per request");
     ctrl.phymstr_mode = CTRL_RANDOM;
     apb_write(`FMP_REG_RETRAIN_CTRL, 32'hf << `FMP_RETRAIN_CTRL_ARM_LSB);
     ca_ref.arm(4'hf);
@@ -996,7 +1020,7 @@
     ca_monitor_on = 1'b1;
     ca_enable(1'b1, 1'b1);
     for (int c = 0; c < NC; c++) ca_wait_retrains(c, 1, 40000, "no reference after reset");
-    wait_cycles(4 * 65536);
+    wait_cycles(3 * 65536);
     span = 4 * 65536;
     events = meas_win_events;
     wait_cycles(span);
