@@ -1783,7 +1783,8 @@ builds, seeds 501 onwards.
    * - ``ca_fw_start``
      - A program 5 ``START`` written while a retrain waits for its
        acknowledge and while one runs. ``FW_HELD`` and ``START`` read 1, and
-       the firmware program runs after the retrain.
+       the firmware program runs after the retrain. A ``START`` written just
+       ahead of a ``REQ`` runs first and the retrain follows it.
      - held start
      - exists
    * - ``ca_freq_mid``, ``ca_cut_before_exit``
@@ -1800,9 +1801,11 @@ builds, seeds 501 onwards.
      - reset
      - exists
    * - ``ca_no_phymstr_ack``
-     - A controller that never acknowledges phymstr. The requests stay
-       bounded, no ``CA_ENTER`` is sent and no CA unit turns dirty. After
-       ``ARM`` and with acknowledges, every channel retrains.
+     - A controller that never acknowledges phymstr, with ``RETRAIN_AGE.MAX``
+       8,192. The requests stay bounded, no ``CA_ENTER`` is sent, no CA unit
+       turns dirty, and ``ERR_STATUS.RETRAIN_LATE`` is set as the reference
+       predicts and not again once cleared. After ``ARM`` and with
+       acknowledges, every channel retrains.
      - no acknowledge
      - exists
    * - ``ca_init_program``
