@@ -93,6 +93,7 @@ module fmp_code_file #(
     output wire [NUM_CHANNELS-1:0] ca_dirty,
     output wire [NUM_CHANNELS-1:0] ca_inflight,
     output wire [NUM_CHANNELS-1:0] ca_served,
+    output wire ca_write_queued,
 
     input wire batch_start,
     input wire batch_lanes_only,
@@ -310,6 +311,7 @@ module fmp_code_file #(
   wire head_cancelled;
   wire queue_empty;
   wire queue_holds_delta;
+  wire [`FMP_MAX_FSP-1:0] queue_ca_write_fsps;
 
   fmp_delta_queue #(
       .ADDR_W(ADDR_W),
@@ -342,7 +344,8 @@ module fmp_code_file #(
       .m_touched(head_touched),
       .m_cancelled(head_cancelled),
       .empty(queue_empty),
-      .holds_delta(queue_holds_delta)
+      .holds_delta(queue_holds_delta),
+      .ca_write_fsps(queue_ca_write_fsps)
   );
 
   // landing, two entries every four cycles on the one port
@@ -503,6 +506,23 @@ module fmp_code_file #(
   assign word_set_apb = (s2_source_reg == `FMP_SRC_APB);
   assign word_set_lane = s2_lane_reg;
   assign word_set_group = s2_group_reg;
+
+  // A CA write of the current set point refuses low power from the cycle after it is queued
+  // until it has landed and made its unit dirty, because a CA unit is never served in a
+  // residency.
+  reg ca_write_queued_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ca_write_queued_reg <= 1'b0;
+    end else begin
+      ca_write_queued_reg <= queue_ca_write_fsps[cur_fsp] ||
+          (s1_valid_reg && s1_ca && s1_current && !s1_train) ||
+          (s2_valid_reg && s2_set_dirty_reg && (s2_group_reg == `FMP_GROUP_CA));
+    end
+  end
+
+  assign ca_write_queued = ca_write_queued_reg;
   assign word_set_fsp = s2_fsp_reg;
   assign word_set_codes = s2_mask_reg;
 

@@ -35,7 +35,8 @@ module fmp_delta_queue #(
     output wire m_cancelled,
 
     output wire empty,
-    output wire holds_delta
+    output wire holds_delta,
+    output reg [`FMP_MAX_FSP-1:0] ca_write_fsps
 );
 
   localparam CODES = `FMP_CODES_PER_GROUP;
@@ -120,6 +121,30 @@ module fmp_delta_queue #(
   assign m_addr = entry_addr_reg[head_reg];
   assign m_data = entry_data_reg[head_reg];
   assign empty = (count_reg == {(PTR_W + 1) {1'b0}}) && !stage_valid_reg;
+
+  // set points with a queued word write of a CA word that will make it dirty
+  function ca_dirtying;
+    input valid;
+    input [`FMP_SRC_W-1:0] source;
+    input [`FMP_GROUP_SEL_W-1:0] group;
+    begin
+      ca_dirtying = valid && !is_delta(source) && (source != `FMP_SRC_TRAIN) && (group == `FMP_GROUP_CA);
+    end
+  endfunction
+
+  integer ca_slot;
+
+  always @(*) begin
+    ca_write_fsps = {`FMP_MAX_FSP{1'b0}};
+    if (ca_dirtying(stage_valid_reg, stage_source_reg, stage_group_reg)) begin
+      ca_write_fsps[stage_fsp_reg] = 1'b1;
+    end
+    for (ca_slot = 0; ca_slot < DEPTH; ca_slot = ca_slot + 1) begin
+      if (ca_dirtying(slot_valid_reg[ca_slot], entry_source_reg[ca_slot], entry_group_reg[ca_slot])) begin
+        ca_write_fsps[entry_fsp_reg[ca_slot]] = 1'b1;
+      end
+    end
+  end
 
   // tracker deltas staged or queued
   reg [DEPTH-1:0] slot_delta;

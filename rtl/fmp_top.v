@@ -240,6 +240,9 @@ module fmp_top #(
   wire [NUM_CHANNELS-1:0] ca_dirty;
   wire [NUM_CHANNELS-1:0] ca_inflight;
   wire [NUM_CHANNELS-1:0] ca_served;
+  wire ca_write_queued;
+  // a dirty CA unit, or a queued write that will make one dirty, refuses low power
+  wire ca_lp_hold = (|ca_dirty) | ca_write_queued;
   wire [NUM_CHANNELS*`FMP_AGE_W-1:0] ca_age;
   wire [NUM_CHANNELS-1:0] ca_at_max;
   wire [`FMP_MAX_CHANNELS-1:0] ca_dirty_status;
@@ -700,7 +703,7 @@ module fmp_top #(
       .lane_dirty(lane_dirty),
       .lane_inflight(lane_inflight),
       .lane_served(lane_served),
-      .ca_dirty_any(|ca_dirty),
+      .ca_dirty_any(ca_lp_hold),
       .ca_inflight_any(|ca_inflight),
       .apply_busy(apply_busy),
       .delta_busy(delta_busy),
@@ -751,7 +754,7 @@ module fmp_top #(
   // a low-power request at the hard age is refused in the same cycle, so it
   // holds off no phyupd, and neither does a ctrlupd request past its release
   // bound
-  wire ctrl_request = ctrlupd_req_live | ((dfi_lp_ctrl_req | dfi_lp_data_req) & ~hard_age & ~(|ca_dirty)) | dfi_init_start;
+  wire ctrl_request = ctrlupd_req_live | ((dfi_lp_ctrl_req | dfi_lp_data_req) & ~hard_age & ~ca_lp_hold) | dfi_init_start;
 
   fmp_upd_arbiter #(
       .NUM_LANES(NUM_LANES),
@@ -1025,6 +1028,7 @@ module fmp_top #(
       .ca_dirty(ca_dirty),
       .ca_inflight(ca_inflight),
       .ca_served(ca_served),
+      .ca_write_queued(ca_write_queued),
       .batch_lanes_only(owner == `FMP_OWNER_LOWPOWER),
       .batch_start(batch_start),
       .win_close(win_close),
