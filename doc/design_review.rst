@@ -734,3 +734,69 @@ with a clean run of the test command, found the cases below.
        command, release and measured results. The known issues are a list of
        their own, one line and a reason each.
      - the known-issues list
+
+Review of the remaining later-work plan
+---------------------------------------
+
+Three reviewers worked cases through the plan of command/address drift
+tracking, per-bit write-side tracking, DRAM write VREF tracking and the
+link-ECC retraining trigger, one in ordinary operation, one at limits, errors
+and mode changes, and one against the budgets. The rows below are those of
+the features built so far. Each fix is in the specification.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 33 8 30 24
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - L6
+     - Firmware writes a CA word and the controller enters self-refresh. A
+       CA unit is never served in a residency, but its age runs, so a long
+       residency ends in a latency error.
+     - high
+     - A dirty CA unit raises the code-batch phyupd at once, and a low-power
+       request is refused while a CA unit is dirty or a write that makes one
+       dirty is queued.
+     - ``ca_dirty_selfrefresh``, unit tests ``code_file_ca`` and
+       ``arbiter_*``
+   * - L12
+     - A CA retrain that reaches both edges of a drifted eye costs more than
+       a phymstr window of 1,024 cycles, so the fit fails every time and no
+       CA code ever moves.
+     - high
+     - Retrains sweep ``CA_TRACK.SPAN`` around the codes in use in steps of
+       ``CA_TRACK.STEP``, both CS codes in one beat. The cost is a formula of
+       the specification, a commit checks the largest retrain against
+       ``T_PHYMSTR_WINDOW`` (default now 2,048), and a retrain's phymstr is
+       raised only while every pending unit's age is below ``AGE_HARD`` less
+       ``T_PHYMSTR_RESP`` and the handshake.
+     - ``ca_default_sizes``, ``ca_nofit``, ``ca_upd_latency``, unit test
+       ``retrain``, arbiter proof
+   * - L13
+     - A CA eye further than the span from the codes in use fails every
+       retrain, which is retried after every backoff without end, each time
+       with a phymstr window.
+     - medium
+     - Every failed, aborted or unfitting retrain counts a strike, and at
+       ``RETRAIN.STRIKES`` the channel is disarmed with
+       ``ERR_STATUS.RETRAIN`` until firmware re-arms it.
+     - ``ca_strikes``, unit test ``retrain``
+   * - L16
+     - A low-voltage commit invalidates the oscillator filter, and a CA
+       reference retaken at the present delay forgets the drift so far, so
+       the bus can drift nearly twice ``CA_TRACK.DRIFT`` before a retrain.
+     - medium
+     - A filter reload keeps the drift measured so far, and a channel with no
+       reference after reset is due as soon as tracking is on.
+     - ``ca_scale_commit``, unit test ``retrain``
+   * - L17
+     - The oldest-age selection over 20 units needs five compare levels,
+       which do not fit two stages at 360 MHz.
+     - low
+     - The 16-lane tree keeps its two stages, and the CA units have
+       registered threshold flags of their own that join at the flag stage.
+     - ``make synth``, ``make pnr``
