@@ -1350,7 +1350,7 @@
     for (int delay = 0; delay < 4; delay++) begin
       tb_reset(4 + delay);
       wait_cycles(delay);
-      if (delay % 2 == 0) pslv_refuse(1'b0, `FMP_REG_VREF_STATUS + 16'd4, '0, "first access after reset");
+      if (delay % 2 == 0) pslv_refuse(1'b0, `FMP_REG_STRIKE_COUNT + 16'd4, '0, "first access after reset");
       else pslv_refuse(1'b1, `FMP_REG_ID, 32'hffff_ffff, "first access after reset");
       pslv_accept(1'b0, `FMP_REG_ID, '0, rdata, "ID after reset");
       if (rdata !== `FMP_ID_RESET) test_fail($sformatf("ID reads 0x%08h after a refused first access", rdata));
