@@ -6,6 +6,9 @@ module fmp_latency_timers_props (
   input logic [1:0] lane_dirty,
   input logic [1:0] lane_inflight,
   input logic [1:0] lane_served,
+  input logic ca_dirty,
+  input logic ca_inflight,
+  input logic ca_served,
   input logic worst_latency_clear,
   input logic lowpower_active,
   input logic rdc_meas_served,
@@ -14,6 +17,7 @@ module fmp_latency_timers_props (
 );
 
   localparam int Lanes = 2;
+  localparam int Units = Lanes + 1;
   localparam int AgeW = `FMP_AGE_W;
 
   logic [Lanes*AgeW-1:0] lane_age;
@@ -24,9 +28,13 @@ module fmp_latency_timers_props (
   logic osc_due;
   logic vref_due;
   logic [AgeW-1:0] meas_age;
+  logic [AgeW-1:0] ca_age;
+  logic ca_at_max;
+  logic [`FMP_PACE_W-1:0] pace_count;
 
   fmp_latency_timers #(
-    .NUM_LANES(Lanes)
+    .NUM_LANES(Lanes),
+    .NUM_CHANNELS(1)
   ) u_timers (
     .clk(clk),
     .rst_n(rst_n),
@@ -39,6 +47,11 @@ module fmp_latency_timers_props (
     .lane_served(lane_served),
     .lane_age(lane_age),
     .lane_at_max(lane_at_max),
+    .ca_dirty(ca_dirty),
+    .ca_inflight(ca_inflight),
+    .ca_served(ca_served),
+    .ca_age(ca_age),
+    .ca_at_max(ca_at_max),
     .latency_err(latency_err),
     .worst_latency(worst_latency),
     .worst_latency_clear(worst_latency_clear),
@@ -52,10 +65,16 @@ module fmp_latency_timers_props (
     .rdc_due(rdc_due),
     .osc_due(osc_due),
     .vref_due(vref_due),
-    .meas_age(meas_age)
+    .meas_age(meas_age),
+    .pace_count(pace_count)
   );
 
-  // reset first; the code file serves at most one lane per cycle
+  // lanes, then the CA unit
+  wire [Units-1:0] unit_served = {ca_served, lane_served};
+  wire [Units-1:0] unit_pending = {ca_dirty | ca_inflight, lane_dirty | lane_inflight};
+  wire [Units*AgeW-1:0] unit_age = {ca_age, lane_age};
+
+  // reset first; the code file serves at most one unit per cycle
   logic started;
   initial started = 1'b0;
 
@@ -65,16 +84,16 @@ module fmp_latency_timers_props (
 
   always @(*) begin
     if (!started) assume (!rst_n);
-    assume ((lane_served & (lane_served - 1'b1)) == '0);
+    assume ((unit_served & (unit_served - 1'b1)) == '0);
   end
 
-  // the latency of a served lane is its age in the served cycle, one cycle after its last beat
+  // the latency of a served unit is its age in the served cycle, one cycle after its last beat
   logic [AgeW-1:0] served_latency;
 
   always @(*) begin
     served_latency = '0;
-    for (int lane = 0; lane < Lanes; lane++) begin
-      if (lane_served[lane]) served_latency = lane_age[lane*AgeW+:AgeW];
+    for (int unit = 0; unit < Units; unit++) begin
+      if (unit_served[unit]) served_latency = unit_age[unit*AgeW+:AgeW];
     end
   end
 
@@ -103,13 +122,20 @@ module fmp_latency_timers_props (
     end
   end
 
+  always @(posedge clk) begin
+    if (started && rst_n && $past(rst_n)) begin
+      a_pace : assert (pace_count == $past(pace_count) + 1'b1);
+    end
+  end
+
   // a clear beside serves on both sides
   logic served_q;
-  always @(posedge clk) served_q <= rst_n && (lane_served != '0);
+  always @(posedge clk) served_q <= rst_n && (unit_served != '0);
 
   always @(posedge clk) begin
     if (started && rst_n) begin
-      c_clear_after_serve : cover (worst_latency_clear && served_q && lane_served != '0);
+      c_clear_after_serve : cover (worst_latency_clear && served_q && unit_served != '0);
+      c_ca_served_old : cover (ca_served && ca_age > 13'd2 && worst_latency == '0);
       c_clear_keeps : cover ($past(worst_latency_clear) && worst_latency != '0);
     end
   end

@@ -1,7 +1,8 @@
 `include "fmp_defs.vh"
 
 module fmp_latency_timers_sva #(
-    parameter NUM_LANES = 16
+    parameter NUM_LANES = 16,
+    parameter NUM_CHANNELS = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -14,6 +15,11 @@ module fmp_latency_timers_sva #(
     input wire [NUM_LANES-1:0] lane_served,
     input wire [NUM_LANES*`FMP_AGE_W-1:0] lane_age,
     input wire [NUM_LANES-1:0] lane_at_max,
+    input wire [NUM_CHANNELS-1:0] ca_dirty,
+    input wire [NUM_CHANNELS-1:0] ca_inflight,
+    input wire [NUM_CHANNELS-1:0] ca_served,
+    input wire [NUM_CHANNELS*`FMP_AGE_W-1:0] ca_age,
+    input wire [NUM_CHANNELS-1:0] ca_at_max,
     input wire latency_err,
     input wire [`FMP_AGE_W-1:0] worst_latency,
     input wire worst_latency_clear,
@@ -27,17 +33,24 @@ module fmp_latency_timers_sva #(
     input wire vref_due,
     input wire [`FMP_AGE_W-1:0] meas_age,
     input wire [`FMP_PACE_W-1:0] pace_reg,
+    input wire [`FMP_PACE_W-1:0] pace_count,
     input wire rdc_tick_reg,
     input wire osc_tick_reg,
     input wire vref_tick_reg
 );
 
-  wire [NUM_LANES-1:0] pending = lane_dirty | lane_inflight;
+  // lanes, then the CA units
+  localparam NUM_UNITS = NUM_LANES + NUM_CHANNELS;
+  wire [NUM_UNITS-1:0] unit_dirty = {ca_dirty, lane_dirty};
+  wire [NUM_UNITS-1:0] unit_served = {ca_served, lane_served};
+  wire [NUM_UNITS-1:0] unit_at_max = {ca_at_max, lane_at_max};
+  wire [NUM_UNITS*`FMP_AGE_W-1:0] unit_age = {ca_age, lane_age};
+  wire [NUM_UNITS-1:0] pending = unit_dirty | {ca_inflight, lane_inflight};
 
   genvar lane;
   generate
-    for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin : g_lane
-      wire [`FMP_AGE_W-1:0] age = lane_age[lane*`FMP_AGE_W+:`FMP_AGE_W];
+    for (lane = 0; lane < NUM_UNITS; lane = lane + 1) begin : g_lane
+      wire [`FMP_AGE_W-1:0] age = unit_age[lane*`FMP_AGE_W+:`FMP_AGE_W];
 
       // age counting and saturation
       a_idle_zero :
@@ -47,7 +60,7 @@ module fmp_latency_timers_sva #(
 
       always @(posedge clk) begin
         age_prev <= age;
-        counting_prev <= rst_n && pending[lane] && !lane_served[lane] && age != `FMP_AGE_SAT;
+        counting_prev <= rst_n && pending[lane] && !unit_served[lane] && age != `FMP_AGE_SAT;
       end
 
       a_count :
@@ -55,27 +68,30 @@ module fmp_latency_timers_sva #(
           counting_prev |-> age == age_prev + 1'b1);
       a_saturate :
       assert property (@(posedge clk) disable iff (!rst_n)
-          pending[lane] && !lane_served[lane] && age == `FMP_AGE_SAT |=> age == `FMP_AGE_SAT);
+          pending[lane] && !unit_served[lane] && age == `FMP_AGE_SAT |=> age == `FMP_AGE_SAT);
       a_served_clean :
       assert property (@(posedge clk) disable iff (!rst_n)
-          lane_served[lane] && !lane_dirty[lane] |=> age == 0);
+          unit_served[lane] && !unit_dirty[lane] |=> age == 0);
 
       // maximum age flag
       a_at_max_set :
       assert property (@(posedge clk) disable iff (!rst_n)
-          pending[lane] && age >= cfg_age_max |=> lane_at_max[lane]);
+          pending[lane] && age >= cfg_age_max |=> unit_at_max[lane]);
       a_at_max_clear :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !(pending[lane] && age >= cfg_age_max) |=> !lane_at_max[lane]);
+          !(pending[lane] && age >= cfg_age_max) |=> !unit_at_max[lane]);
     end
   endgenerate
 
   a_err_has_lane :
-  assert property (@(posedge clk) disable iff (!rst_n) latency_err |-> |lane_at_max);
+  assert property (@(posedge clk) disable iff (!rst_n) latency_err |-> |unit_at_max);
   a_err_on_rise :
-  assert property (@(posedge clk) disable iff (!rst_n) latency_err |-> |(lane_at_max & ~$past(
-      lane_at_max
+  assert property (@(posedge clk) disable iff (!rst_n) latency_err |-> |(unit_at_max & ~$past(
+      unit_at_max
   )));
+  a_err_every_rise :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && (|(unit_at_max & ~$past(unit_at_max))) |-> latency_err);
 
   // worst latency
   a_worst_monotonic :
@@ -102,9 +118,9 @@ module fmp_latency_timers_sva #(
       worst_latency
   )));
 
-  // the worst-latency record takes one served lane per cycle
+  // the worst-latency record takes one served unit per cycle
   a_served_one :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(lane_served));
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(unit_served));
 
   // due flags held until served
   a_rdc_held :
@@ -128,6 +144,8 @@ module fmp_latency_timers_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> pace_reg == $past(
       pace_reg
   ) + 1'b1);
+  a_pace_out :
+  assert property (@(posedge clk) disable iff (!rst_n) pace_count == pace_reg);
   a_rdc_due_in_lp :
   assert property (@(posedge clk) disable iff (!rst_n) rdc_tick_reg && cfg_rdc_en |=> rdc_due);
   a_osc_due_in_lp :
@@ -153,4 +171,9 @@ module fmp_latency_timers_sva #(
 
 endmodule
 
-bind fmp_latency_timers fmp_latency_timers_sva #(.NUM_LANES(NUM_LANES)) u_latency_timers_sva (.*);
+bind fmp_latency_timers fmp_latency_timers_sva #(
+    .NUM_LANES(NUM_LANES),
+    .NUM_CHANNELS(NUM_CHANNELS)
+) u_latency_timers_sva (
+    .*
+);

@@ -8,6 +8,10 @@ module tb_latency_timers;
 `else
   localparam int NumLanes = 16;
 `endif
+  localparam int NumChannels = `FMP_DEFAULT_CHANNELS;
+  // lanes first, then one CA unit per channel
+  localparam int NumUnits = NumLanes + NumChannels;
+  localparam int AgeMax = 4096;
   localparam int AgeSat = int'(`FMP_AGE_SAT);
   // a latency shows in WORST_LATENCY from the third cycle after the lane's last beat
   localparam int ShowDelay = 3;
@@ -24,6 +28,12 @@ module tb_latency_timers;
   logic [NumLanes-1:0] lane_served;
   logic [NumLanes*`FMP_AGE_W-1:0] lane_age;
   logic [NumLanes-1:0] lane_at_max;
+  logic [NumChannels-1:0] ca_dirty;
+  logic [NumChannels-1:0] ca_inflight;
+  logic [NumChannels-1:0] ca_served;
+  logic [NumChannels*`FMP_AGE_W-1:0] ca_age;
+  logic [NumChannels-1:0] ca_at_max;
+  logic [`FMP_PACE_W-1:0] pace_count;
   logic latency_err;
   logic [`FMP_AGE_W-1:0] worst_latency;
   logic worst_latency_clear;
@@ -37,7 +47,8 @@ module tb_latency_timers;
   logic [`FMP_INTERVAL_EXP_W-1:0] exponent[Trackers];
 
   fmp_latency_timers #(
-      .NUM_LANES(NumLanes)
+      .NUM_LANES(NumLanes),
+      .NUM_CHANNELS(NumChannels)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -50,6 +61,11 @@ module tb_latency_timers;
       .lane_served(lane_served),
       .lane_age(lane_age),
       .lane_at_max(lane_at_max),
+      .ca_dirty(ca_dirty),
+      .ca_inflight(ca_inflight),
+      .ca_served(ca_served),
+      .ca_age(ca_age),
+      .ca_at_max(ca_at_max),
       .latency_err(latency_err),
       .worst_latency(worst_latency),
       .worst_latency_clear(worst_latency_clear),
@@ -63,22 +79,33 @@ module tb_latency_timers;
       .rdc_due(rdc_due),
       .osc_due(osc_due),
       .vref_due(vref_due),
-      .meas_age(meas_age)
+      .meas_age(meas_age),
+      .pace_count(pace_count)
   );
 
-  // lane protocol of the code file: clean, dirty, in flight, served one cycle after the last
-  // beat; a change that lands while the lane is in flight makes it dirty again
+  // unit protocol of the code file, the same for lanes and CA units: clean, dirty, in flight,
+  // served one cycle after the last beat; a change that lands while the unit is in flight makes
+  // it dirty again
   typedef enum int {
     LaneClean,
     LaneDirty,
     LaneInflight
   } lane_state_t;
 
-  lane_state_t state[NumLanes];
-  bit redirty[NumLanes];
-  longint start[NumLanes];
-  longint redirty_start[NumLanes];
-  bit finish_next[NumLanes];
+  lane_state_t state[NumUnits];
+  bit redirty[NumUnits];
+  longint start[NumUnits];
+  longint redirty_start[NumUnits];
+  bit finish_next[NumUnits];
+
+  // reference of the ages and the maximum-age flags
+  bit pending_prev[NumUnits];
+  int age_prev[NumUnits];
+  bit [NumUnits-1:0] model_at_max;
+  bit [NumUnits-1:0] at_max_prev;
+  int ca_served_count;
+  int ca_at_max_count;
+  int latency_err_count;
 
   // reference of the record: latencies in the order they show, and the last clear
   typedef struct {
@@ -189,13 +216,50 @@ module tb_latency_timers;
     end
   endtask
 
-  // drive the current lane values
+  // drive the current unit values
   task automatic drive();
-    for (int lane = 0; lane < NumLanes; lane++) begin
-      lane_dirty[lane] = (state[lane] == LaneDirty) || redirty[lane];
-      lane_inflight[lane] = (state[lane] == LaneInflight) && !finish_next[lane];
-      lane_served[lane] = finish_next[lane];
+    for (int unit = 0; unit < NumUnits; unit++) begin
+      if (unit < NumLanes) begin
+        lane_dirty[unit] = (state[unit] == LaneDirty) || redirty[unit];
+        lane_inflight[unit] = (state[unit] == LaneInflight) && !finish_next[unit];
+        lane_served[unit] = finish_next[unit];
+      end else begin
+        ca_dirty[unit-NumLanes] = (state[unit] == LaneDirty) || redirty[unit];
+        ca_inflight[unit-NumLanes] = (state[unit] == LaneInflight) && !finish_next[unit];
+        ca_served[unit-NumLanes] = finish_next[unit];
+      end
     end
+  endtask
+
+  function automatic int age_of(int unit);
+    if (unit < NumLanes) return int'(lane_age[unit*`FMP_AGE_W+:`FMP_AGE_W]);
+    return int'(ca_age[(unit-NumLanes)*`FMP_AGE_W+:`FMP_AGE_W]);
+  endfunction
+
+  // ages count from the cycle a unit turned dirty (or dirty again in flight), the flags
+  // follow the age of the cycle before, and the error pulses on each new flag
+  task automatic age_check();
+    bit pending_now;
+    bit [NumUnits-1:0] at_max_now;
+    at_max_now = {ca_at_max, lane_at_max};
+    for (int unit = 0; unit < NumUnits; unit++) begin
+      pending_now = (state[unit] == LaneDirty) || redirty[unit] || (state[unit] == LaneInflight && !finish_next[unit]);
+      if (pending_now && age_of(unit) != saturate(cycle - start[unit]))
+        fail($sformatf("unit %0d age %0d, expected %0d", unit, age_of(unit), saturate(cycle - start[unit])));
+      if (!pending_now && !pending_prev[unit] && age_of(unit) != 0)
+        fail($sformatf("clean unit %0d age %0d", unit, age_of(unit)));
+      model_at_max[unit] = pending_prev[unit] && age_prev[unit] >= AgeMax;
+      pending_prev[unit] = pending_now;
+      age_prev[unit] = age_of(unit);
+      if (finish_next[unit] && unit >= NumLanes) ca_served_count++;
+    end
+    if (at_max_now != model_at_max) fail($sformatf("at-max flags %h, expected %h", at_max_now, model_at_max));
+    if (latency_err != (|(model_at_max & ~at_max_prev)))
+      fail($sformatf("latency_err %0d with flags %h after %h", latency_err, model_at_max, at_max_prev));
+    if (|(model_at_max[NumUnits-1:NumLanes] & ~at_max_prev[NumUnits-1:NumLanes])) ca_at_max_count++;
+    if (latency_err) latency_err_count++;
+    at_max_prev = model_at_max;
+    if (pace_count != pace[`FMP_PACE_W-1:0]) fail($sformatf("pace_count %0d, expected %0d", pace_count, pace));
   endtask
 
   // compare, record this cycle's events, and move on to the next cycle
@@ -209,10 +273,11 @@ module tb_latency_timers;
 
     worst_latency_clear = clear;
     drive();
+    age_check();
     due_inputs();
     due_check_and_advance();
-    for (int lane = 0; lane < NumLanes; lane++) begin
-      if (lane_served[lane]) begin
+    for (int lane = 0; lane < NumUnits; lane++) begin
+      if (finish_next[lane]) begin
         shown.push_back('{show: cycle + ShowDelay - 1, latency: saturate(cycle - start[lane])});
         served_count++;
       end
@@ -231,8 +296,8 @@ module tb_latency_timers;
       $fatal(1, "cycle watchdog");
     end
 
-    // lane transitions for the next cycle
-    for (int lane = 0; lane < NumLanes; lane++) begin
+    // unit transitions for the next cycle
+    for (int lane = 0; lane < NumUnits; lane++) begin
       if (finish_next[lane]) begin
         finish_next[lane] = 1'b0;
         if (redirty[lane]) begin
@@ -246,11 +311,11 @@ module tb_latency_timers;
     end
   endtask
 
-  // random lane traffic, one lane served per cycle at most
+  // random unit traffic, one unit served per cycle at most
   task automatic random_moves();
     bit finishing;
     finishing = 1'b0;
-    for (int lane = 0; lane < NumLanes; lane++) begin
+    for (int lane = 0; lane < NumUnits; lane++) begin
       case (state[lane])
         LaneClean: begin
           if ($urandom_range(99, 0) < dirty_pct) begin
@@ -279,7 +344,7 @@ module tb_latency_timers;
     repeat (cycles) begin
       random_moves();
       clear = ($urandom_range(999, 0) < clear_per_mille);
-      for (int lane = 0; lane < NumLanes; lane++) begin
+      for (int lane = 0; lane < NumUnits; lane++) begin
         if (clear && finish_next[lane]) clears_near_serve++;
       end
       step(clear);
@@ -360,12 +425,18 @@ module tb_latency_timers;
       due_serves[t] = 0;
       due_offs[t] = 0;
     end
-    for (int lane = 0; lane < NumLanes; lane++) begin
+    ca_served_count = 0;
+    ca_at_max_count = 0;
+    latency_err_count = 0;
+    at_max_prev = '0;
+    for (int lane = 0; lane < NumUnits; lane++) begin
       state[lane] = LaneClean;
       redirty[lane] = 1'b0;
       finish_next[lane] = 1'b0;
       start[lane] = 0;
       redirty_start[lane] = 0;
+      pending_prev[lane] = 1'b0;
+      age_prev[lane] = 0;
     end
     drive();
     repeat (4) @(posedge clk);
@@ -401,8 +472,8 @@ module tb_latency_timers;
     lowpower_pct = 30;
     enable_pct = 20;
 
-    // lanes past saturation, one of them dirty again in flight all that time
-    for (int lane = 0; lane < NumLanes; lane++) begin
+    // units past saturation, one of them dirty again in flight all that time
+    for (int lane = 0; lane < NumUnits; lane++) begin
       state[lane] = LaneClean;
       redirty[lane] = 1'b0;
       finish_next[lane] = 1'b0;
@@ -412,10 +483,16 @@ module tb_latency_timers;
     start[0] = cycle;
     state[1] = LaneInflight;
     start[1] = cycle;
+    state[NumUnits-1] = LaneDirty;
+    start[NumUnits-1] = cycle;
     quiet(1);
     redirty[1] = 1'b1;
     redirty_start[1] = cycle;
     quiet(AgeSat + 100);
+    state[NumUnits-1] = LaneInflight;
+    quiet(1);
+    finish_next[NumUnits-1] = 1'b1;
+    quiet(1);
     state[0] = LaneInflight;
     quiet(1);
     finish_next[0] = 1'b1;
@@ -429,9 +506,12 @@ module tb_latency_timers;
     quiet(ShowDelay + 2);
     if (int'(worst_latency) != AgeSat) fail($sformatf("saturated record %0d", worst_latency));
 
-    $display("%0d lanes served, %0d clears, %0d of them beside a serve, %0d checks", served_count,
-             clears, clears_near_serve, checks);
+    $display("%0d units served (%0d CA), %0d clears, %0d of them beside a serve, %0d checks", served_count,
+             ca_served_count, clears, clears_near_serve, checks);
+    $display("latency errors %0d, CA units at the maximum age %0d", latency_err_count, ca_at_max_count);
     if (clears_near_serve == 0) fail("no clear beside a serve");
+    if (ca_served_count == 0) fail("no CA unit served");
+    if (ca_at_max_count == 0) fail("no CA unit reached the maximum age");
     for (int t = 0; t < Trackers; t++) begin
       $display("tracker %0d: due %0d times, served %0d, disabled while due %0d", t, due_rises[t],
                due_serves[t], due_offs[t]);
