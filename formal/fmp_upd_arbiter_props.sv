@@ -2,7 +2,8 @@
 
 module fmp_upd_arbiter_props #(
     parameter NUM_LANES = 2,
-    parameter NUM_RANKS = 1
+    parameter NUM_RANKS = 1,
+    parameter NUM_CHANNELS = 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -14,6 +15,7 @@ module fmp_upd_arbiter_props #(
     input logic [`FMP_TIMER_W-1:0] cfg_tphyupd_resp,
     input logic [4*`FMP_TIMER_W-1:0] cfg_tphyupd_window,
     input logic [`FMP_TIMER_W-1:0] cfg_retry_gap,
+    input logic [`FMP_TIMER_W-1:0] cfg_tphymstr_resp,
     input logic cfg_phymstr_esc_en,
     input logic cfg_refresh_align_en,
     input logic [`FMP_SEQ_LEN_W-1:0] cfg_rdc_len,
@@ -22,6 +24,10 @@ module fmp_upd_arbiter_props #(
     input logic [NUM_LANES-1:0] lane_inflight,
     input logic [NUM_LANES*`FMP_AGE_W-1:0] lane_age,
     input logic [NUM_LANES-1:0] lane_at_max,
+    input logic [NUM_CHANNELS-1:0] ca_dirty,
+    input logic [NUM_CHANNELS-1:0] ca_inflight,
+    input logic [NUM_CHANNELS*`FMP_AGE_W-1:0] ca_age,
+    input logic [NUM_CHANNELS-1:0] ca_at_max,
     input logic rdc_due,
     input logic osc_due,
     input logic vref_due,
@@ -40,6 +46,7 @@ module fmp_upd_arbiter_props #(
     input logic vref_seq_ok,
     input logic vref_seq_refused,
     input logic train_req,
+    input logic retrain_active,
     input logic train_end,
     input logic upd_busy,
     input logic mstr_busy,
@@ -92,7 +99,8 @@ module fmp_upd_arbiter_props #(
 
   fmp_upd_arbiter #(
       .NUM_LANES(NUM_LANES),
-      .NUM_RANKS(NUM_RANKS)
+      .NUM_RANKS(NUM_RANKS),
+      .NUM_CHANNELS(NUM_CHANNELS)
   ) u_upd_arbiter (
       .clk(clk),
       .rst_n(rst_n),
@@ -104,6 +112,7 @@ module fmp_upd_arbiter_props #(
       .cfg_tphyupd_resp(cfg_tphyupd_resp),
       .cfg_tphyupd_window(cfg_tphyupd_window),
       .cfg_retry_gap(cfg_retry_gap),
+      .cfg_tphymstr_resp(cfg_tphymstr_resp),
       .cfg_phymstr_esc_en(cfg_phymstr_esc_en),
       .cfg_refresh_align_en(cfg_refresh_align_en),
       .cfg_rdc_len(cfg_rdc_len),
@@ -112,6 +121,10 @@ module fmp_upd_arbiter_props #(
       .lane_inflight(lane_inflight),
       .lane_age(lane_age),
       .lane_at_max(lane_at_max),
+      .ca_dirty(ca_dirty),
+      .ca_inflight(ca_inflight),
+      .ca_age(ca_age),
+      .ca_at_max(ca_at_max),
       .rdc_due(rdc_due),
       .osc_due(osc_due),
       .vref_due(vref_due),
@@ -138,6 +151,7 @@ module fmp_upd_arbiter_props #(
       .vref_seq_ok(vref_seq_ok),
       .vref_seq_refused(vref_seq_refused),
       .train_req(train_req),
+      .retrain_active(retrain_active),
       .train_go(train_go),
       .train_end(train_end),
       .upd_start(upd_start),
@@ -223,9 +237,11 @@ module fmp_upd_arbiter_props #(
   end
 
   // a low-power request counts as a controller request unless the hard-age
-  // condition holds, as the block combines them
+  // condition holds or a CA unit is dirty, as the block combines them
+  wire ca_dirty_any = |ca_dirty;
+
   always @(*) begin
-    assume (!lp_request || hard_age || ctrl_request);
+    assume (!lp_request || hard_age || ca_dirty_any || ctrl_request);
   end
 
   wire owner_none = (owner == `FMP_OWNER_NONE);
@@ -423,7 +439,7 @@ module fmp_upd_arbiter_props #(
   wire code_start = upd_start && types_apart && (upd_type == cfg_phyupd_code_type);
 
   always @(posedge clk) begin
-    esc_q <= cfg_phymstr_esc_en && (|lane_at_max);
+    esc_q <= cfg_phymstr_esc_en && ((|lane_at_max) || (|ca_at_max));
     refresh_q <= cfg_refresh_align_en && refresh_seen;
     lp_request_q <= rst_n && lp_request;
     lp_refused_q <= rst_n && lp_request && (lp_refused_q || (!lp_request_q && hard_age));
@@ -436,16 +452,23 @@ module fmp_upd_arbiter_props #(
     if (running) assert (!mstr_start || hard_age || esc_q);
   end
   always @(posedge clk) begin
-    if (running) assert (!code_start || hard_age || refresh_q);
+    if (running) assert (!code_start || hard_age || refresh_q || ca_dirty_any);
   end
 
-  // a refused request still high, then the measurement phyupd or the
-  // training phymstr raised over it
+  // a dirty CA unit raises the code batch at once while the interface is
+  // free, unless a phymstr goes first
+  wire interface_free = owner_none && !ctrlupd_grant && !upd_busy && !mstr_busy && !ctrl_request
+      && !init_window && !freq_claim;
+
   always @(posedge clk) begin
-    if (running) cover (lp_refused_q && lp_request && meas_start);
+    if (running && rst_n && ca_dirty_any && interface_free && upd_ready)
+      assert (mstr_start || (upd_start && !u_upd_arbiter.upd_meas_now));
   end
+
+  // a phymstr is raised only on the policy's request, whose raise rule for a
+  // retrain is proved on the policy alone (fmp_upd_arbiter_policy.sby)
   always @(posedge clk) begin
-    if (running) cover (lp_refused_q && lp_request && mstr_start && train_req && !esc_q);
+    if (running) assert (!mstr_start || u_upd_arbiter.u_policy.esc_wanted);
   end
 
   // whole due point. The model registers the point over the free trackers

@@ -183,10 +183,11 @@ module fmp_upd_policy #(
   reg retrain_none_reg;
   wire [LIMIT_W-1:0] retrain_diff = {{(LIMIT_W - `FMP_AGE_W) {1'b0}}, cfg_age_hard} - retrain_sum_reg;
 
-  // a limit at or below zero admits no pending unit at all
+  // a limit at or below zero admits no pending unit at all. The sum starts
+  // at its maximum, so the limit admits none until the configuration is in.
   always @(posedge clk) begin
     if (!rst_n) begin
-      retrain_sum_reg   <= {LIMIT_W{1'b0}};
+      retrain_sum_reg   <= {1'b0, {(LIMIT_W - 1) {1'b1}}};
       retrain_limit_reg <= AGE_ZERO;
       retrain_none_reg  <= 1'b1;
     end else begin

@@ -1,7 +1,8 @@
 `include "fmp_defs.vh"
 
 module fmp_upd_arbiter_sva #(
-    parameter NUM_LANES = 16
+    parameter NUM_LANES = 16,
+    parameter NUM_CHANNELS = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -10,10 +11,16 @@ module fmp_upd_arbiter_sva #(
     input wire [`FMP_TIMER_W-1:0] cfg_tphyupd_resp,
     input wire [4*`FMP_TIMER_W-1:0] cfg_tphyupd_window,
     input wire [`FMP_TIMER_W-1:0] cfg_retry_gap,
+    input wire [`FMP_TIMER_W-1:0] cfg_tphymstr_resp,
     input wire [NUM_LANES-1:0] lane_dirty,
     input wire [NUM_LANES-1:0] lane_inflight,
     input wire [NUM_LANES*`FMP_AGE_W-1:0] lane_age,
     input wire [NUM_LANES-1:0] lane_at_max,
+    input wire [NUM_CHANNELS-1:0] ca_dirty,
+    input wire [NUM_CHANNELS-1:0] ca_inflight,
+    input wire [NUM_CHANNELS*`FMP_AGE_W-1:0] ca_age,
+    input wire [NUM_CHANNELS-1:0] ca_at_max,
+    input wire retrain_active,
     input wire cfg_phymstr_esc_en,
     input wire batch_start,
     input wire win_close,
@@ -114,7 +121,7 @@ module fmp_upd_arbiter_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) upd_start && upd_meas_now |-> hard_age);
   a_train_hard_age :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mstr_start |-> hard_age || $past(cfg_phymstr_esc_en && (|lane_at_max)));
+      mstr_start |-> hard_age || $past(cfg_phymstr_esc_en && ((|lane_at_max) || (|ca_at_max))));
   a_upd_owner :
   assert property (@(posedge clk) disable iff (!rst_n) upd_start |=> owner == `FMP_OWNER_PHYUPD);
   a_mstr_owner :
@@ -342,10 +349,15 @@ module fmp_upd_arbiter_sva #(
   assert property (@(posedge clk) disable iff (!rst_n)
       safe_point |-> (owner_none || init_only) && !upd_busy && !mstr_busy);
 
-  // measurement phyupd only below its limit
+  // measurement phyupd only below its limit; lanes and CA units alike
+  localparam NUM_UNITS = NUM_LANES + NUM_CHANNELS;
+  wire [NUM_UNITS-1:0] unit_dirty = {ca_dirty, lane_dirty};
+  wire [NUM_UNITS-1:0] unit_pending = unit_dirty | {ca_inflight, lane_inflight};
+  wire [NUM_UNITS*`FMP_AGE_W-1:0] unit_age = {ca_age, lane_age};
   reg [`FMP_AGE_W+5:0] limit;
   reg [`FMP_TIMER_W-1:0] meas_span;
   reg [`FMP_AGE_W-1:0] oldest_dirty;
+  reg [`FMP_AGE_W-1:0] oldest_pending;
   reg any_dirty;
   integer lane;
 
@@ -354,13 +366,17 @@ module fmp_upd_arbiter_sva #(
     if (cfg_retry_gap > meas_span) meas_span = cfg_retry_gap;
     limit = {6'b0, cfg_age_hard} - cfg_tphyupd_resp - meas_span - 2 * `FMP_RELEASE_MARGIN;
     oldest_dirty = 0;
+    oldest_pending = 0;
     any_dirty = 1'b0;
-    for (lane = 0; lane < NUM_LANES; lane = lane + 1) begin
-      if (lane_dirty[lane]) begin
+    for (lane = 0; lane < NUM_UNITS; lane = lane + 1) begin
+      if (unit_dirty[lane]) begin
         any_dirty = 1'b1;
-        if (lane_age[lane*`FMP_AGE_W+:`FMP_AGE_W] > oldest_dirty) begin
-          oldest_dirty = lane_age[lane*`FMP_AGE_W+:`FMP_AGE_W];
+        if (unit_age[lane*`FMP_AGE_W+:`FMP_AGE_W] > oldest_dirty) begin
+          oldest_dirty = unit_age[lane*`FMP_AGE_W+:`FMP_AGE_W];
         end
+      end
+      if (unit_pending[lane] && unit_age[lane*`FMP_AGE_W+:`FMP_AGE_W] > oldest_pending) begin
+        oldest_pending = unit_age[lane*`FMP_AGE_W+:`FMP_AGE_W];
       end
     end
   end
@@ -389,10 +405,36 @@ module fmp_upd_arbiter_sva #(
   a_hard_served :
   assert property (@(posedge clk) disable iff (!rst_n) hard_wait <= RESPONSE_BOUND);
 
+  // a dirty CA unit raises the code batch in the first cycle the interface
+  // is free for it, unless a phymstr goes first
+  wire ca_waiting = (|ca_dirty) && owner_none && !ctrlupd_grant && upd_ready && !upd_busy && !mstr_busy
+      && !init_window && !freq_claim && !ctrl_request;
+
+  a_ca_raises :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ca_waiting |-> mstr_start || (upd_start && !upd_meas_now));
+
+  // a residency batches lanes only, so it never starts a batch for CA units
+  a_lp_batch_lanes :
+  assert property (@(posedge clk) disable iff (!rst_n) batch_start && lp_grant |-> |lane_dirty);
+
+  // a retrain raises its phymstr only while every dirty or in-flight unit is
+  // below AGE_HARD - T_PHYMSTR_RESP - FMP_PHYMSTR_HANDSHAKE
+  wire signed [`FMP_AGE_W+17:0] retrain_limit = $signed({18'd0, cfg_age_hard})
+      - $signed({{(`FMP_AGE_W + 2) {1'b0}}, cfg_tphymstr_resp}) - `FMP_PHYMSTR_HANDSHAKE;
+  wire retrain_over = (|unit_pending) && (retrain_limit <= $signed({18'd0, oldest_pending}));
+
+  a_retrain_limit :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mstr_start && retrain_active && !$past(
+      cfg_phymstr_esc_en && ((|lane_at_max) || (|ca_at_max))
+  ) |-> !retrain_over);
+
 endmodule
 
 bind fmp_upd_arbiter fmp_upd_arbiter_sva #(
-    .NUM_LANES(NUM_LANES)
+    .NUM_LANES(NUM_LANES),
+    .NUM_CHANNELS(NUM_CHANNELS)
 ) u_upd_arbiter_sva (
     .point_run_set(u_meas_sched.run_set),
     .point_active(u_meas_sched.active_reg),

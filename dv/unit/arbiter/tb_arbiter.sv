@@ -5,6 +5,12 @@ module tb_arbiter;
 
   localparam NUM_LANES = `FMP_DEFAULT_CHANNELS * `FMP_DEFAULT_RANKS * `FMP_BYTES_PER_CH;
   localparam NUM_RANKS = `FMP_DEFAULT_RANKS;
+  localparam NUM_CHANNELS = `FMP_DEFAULT_CHANNELS;
+  // update units: the lanes, then one CA unit per channel
+  localparam NUM_UNITS = NUM_LANES + NUM_CHANNELS;
+  localparam int CA_BEATS = 1;
+  localparam int CA_COST = 1 + `FMP_APPLY_DRAIN;
+  localparam int CA_NEED = CA_COST + `FMP_RELEASE_MARGIN + 7;
   localparam AGE_W = `FMP_AGE_W;
   localparam int AGE_SAT = `FMP_AGE_SAT;
   localparam int LANE_BEATS = 3;
@@ -62,6 +68,7 @@ module tb_arbiter;
   logic [`FMP_INTERVAL_EXP_W-1:0] osc_interval_exp;
   logic [`FMP_INTERVAL_EXP_W-1:0] vref_interval_exp;
   int mstr_resp;
+  logic [`FMP_TIMER_W-1:0] cfg_tphymstr_resp;
   int mstr_window;
   int retry_gap;
   int ctrlupd_max;
@@ -72,6 +79,13 @@ module tb_arbiter;
   logic [NUM_LANES-1:0] lane_served;
   logic [NUM_LANES*AGE_W-1:0] lane_age;
   logic [NUM_LANES-1:0] lane_at_max;
+  logic [NUM_CHANNELS-1:0] ca_dirty;
+  logic [NUM_CHANNELS-1:0] ca_inflight;
+  logic [NUM_CHANNELS-1:0] ca_served;
+  logic [NUM_CHANNELS*AGE_W-1:0] ca_age;
+  logic [NUM_CHANNELS-1:0] ca_at_max;
+  logic [`FMP_PACE_W-1:0] pace_count;
+  logic retrain_active;
   logic latency_err;
   logic [AGE_W-1:0] worst_latency;
   logic worst_latency_clear;
@@ -158,7 +172,20 @@ module tb_arbiter;
   int count_timeouts_meas;
   int count_withdraw;
   logic [`FMP_PHYUPD_TYPE_W-1:0] upd_type_reg;
-  logic [NUM_LANES-1:0] started;
+  logic [NUM_UNITS-1:0] started;
+  logic init_window_prev;
+  logic [NUM_UNITS-1:0] unit_dirty;
+  logic [NUM_UNITS-1:0] unit_inflight;
+  logic [NUM_UNITS-1:0] unit_served;
+  int ca_rate;
+  int retrain_pct;
+  int count_ca_raise;
+  int count_ca_served[8];
+  int count_ca_lp_left;
+  int count_retrain_raise;
+  int count_retrain_held;
+  int count_retrain_over;
+  int count_ca_returned;
   int stream_lane;
   int stream_count;
   int landing_wait;
@@ -203,18 +230,18 @@ module tb_arbiter;
   logic align_en_prev;
   logic due_prev;
   int meas_age_prev;
-  logic [NUM_LANES-1:0] at_max_prev;
+  logic [NUM_UNITS-1:0] at_max_prev;
   int decision;
   int count_dec[7];
   int count_refresh_raise;
   int meas_limit;
   logic snipe;
   int count_snipe_hits;
-  longint start_cycle[NUM_LANES];
-  longint redirty_cycle[NUM_LANES];
-  logic [NUM_LANES-1:0] redirty_run;
-  int model_age[NUM_LANES];
-  logic [NUM_LANES-1:0] model_at_max;
+  longint start_cycle[NUM_UNITS];
+  longint redirty_cycle[NUM_UNITS];
+  logic [NUM_UNITS-1:0] redirty_run;
+  int model_age[NUM_UNITS];
+  logic [NUM_UNITS-1:0] model_at_max;
   logic model_latency_err;
   int model_worst;
   int model_worst_low;
@@ -222,6 +249,13 @@ module tb_arbiter;
   int served_hist[2];
   longint last_served_or_clear;
   int max_served_latency;
+  // a CA unit left dirty in a residency ages there, because a residency
+  // serves lanes only; its latency is kept apart unless the strict check
+  // is asked for
+  logic [NUM_UNITS-1:0] waited_lp;
+  logic ca_lp_strict;
+  int max_lp_latency;
+  int count_esc_lp;
   longint pace_start;
   logic model_rdc_due;
   logic model_osc_due;
@@ -303,7 +337,8 @@ module tb_arbiter;
 
   fmp_upd_arbiter #(
       .NUM_LANES(NUM_LANES),
-      .NUM_RANKS(NUM_RANKS)
+      .NUM_RANKS(NUM_RANKS),
+      .NUM_CHANNELS(NUM_CHANNELS)
   ) u_upd_arbiter (
       .clk(clk),
       .rst_n(rst_n),
@@ -315,6 +350,7 @@ module tb_arbiter;
       .cfg_tphyupd_resp(cfg_tphyupd_resp),
       .cfg_tphyupd_window(cfg_tphyupd_window),
       .cfg_retry_gap(cfg_retry_gap),
+      .cfg_tphymstr_resp(cfg_tphymstr_resp),
       .cfg_phymstr_esc_en(cfg_phymstr_esc_en),
       .cfg_refresh_align_en(cfg_refresh_align_en),
       .cfg_rdc_len(cfg_rdc_len),
@@ -323,6 +359,10 @@ module tb_arbiter;
       .lane_inflight(lane_inflight),
       .lane_age(lane_age),
       .lane_at_max(lane_at_max),
+      .ca_dirty(ca_dirty),
+      .ca_inflight(ca_inflight),
+      .ca_age(ca_age),
+      .ca_at_max(ca_at_max),
       .rdc_due(rdc_due),
       .osc_due(osc_due),
       .vref_due(vref_due),
@@ -349,6 +389,7 @@ module tb_arbiter;
       .vref_seq_ok(1'b1),
       .vref_seq_refused(vref_seq_refused),
       .train_req(train_req),
+      .retrain_active(retrain_active),
       .train_go(train_go),
       .train_end(train_end),
       .upd_start(upd_start),
@@ -390,7 +431,8 @@ module tb_arbiter;
   );
 
   fmp_latency_timers #(
-      .NUM_LANES(NUM_LANES)
+      .NUM_LANES(NUM_LANES),
+      .NUM_CHANNELS(NUM_CHANNELS)
   ) u_latency_timers (
       .clk(clk),
       .rst_n(rst_n),
@@ -403,6 +445,11 @@ module tb_arbiter;
       .lane_served(lane_served),
       .lane_age(lane_age),
       .lane_at_max(lane_at_max),
+      .ca_dirty(ca_dirty),
+      .ca_inflight(ca_inflight),
+      .ca_served(ca_served),
+      .ca_age(ca_age),
+      .ca_at_max(ca_at_max),
       .latency_err(latency_err),
       .worst_latency(worst_latency),
       .worst_latency_clear(worst_latency_clear),
@@ -416,8 +463,16 @@ module tb_arbiter;
       .rdc_due(rdc_due),
       .osc_due(osc_due),
       .vref_due(vref_due),
-      .meas_age(meas_age)
+      .meas_age(meas_age),
+      .pace_count(pace_count)
   );
+
+  assign {ca_dirty, lane_dirty} = unit_dirty;
+  assign {ca_inflight, lane_inflight} = unit_inflight;
+  assign {ca_served, lane_served} = unit_served;
+  wire [NUM_UNITS*AGE_W-1:0] unit_age = {ca_age, lane_age};
+  wire [NUM_UNITS-1:0] unit_at_max = {ca_at_max, lane_at_max};
+  wire ca_dirty_any = |ca_dirty;
 
   assign lowpower_active = (owner == `FMP_OWNER_LOWPOWER);
 
@@ -432,8 +487,9 @@ module tb_arbiter;
       || init_only;
 
   // controller requests at the DFI: ctrlupd, low power and frequency change;
-  // under the hard-age condition a low-power request holds off nothing
-  assign ctrl_request = ctrl_req || (lp_req && !hard_age) || freq_claim || bare_req;
+  // under the hard-age condition or with a CA unit dirty a low-power request
+  // holds off nothing
+  assign ctrl_request = ctrl_req || (lp_req && !(hard_age || ca_dirty_any)) || freq_claim || bare_req;
   wire cut_seen = ack_cut || init_cut;
 
   // phyupd and phymstr engine with the controller answering it
@@ -550,18 +606,27 @@ module tb_arbiter;
 
   always @(posedge clk) if (upd_start) upd_type_reg <= upd_type;
 
-  // code file: dirty and in-flight lanes, lane-atomic stream
+  // code file: dirty and in-flight units, unit-atomic stream; a residency
+  // snapshot takes lanes only
+  function automatic int unit_beats(input int unit);
+    return (unit < NUM_LANES) ? LANE_BEATS : CA_BEATS;
+  endfunction
 
-  assign apply_busy = (|lane_inflight) || (stream_lane >= 0) || (drain_left > 0)
+  function automatic int unit_cost(input int unit);
+    return (unit < NUM_LANES) ? LANE_COST : CA_COST;
+  endfunction
+
+  assign apply_busy = (|unit_inflight) || (stream_lane >= 0) || (drain_left > 0)
       || (snapshot_pending && landing_busy);
 
   always @(posedge clk) begin
-    logic [NUM_LANES-1:0] dirty_next;
-    logic [NUM_LANES-1:0] inflight_next;
+    logic [NUM_UNITS-1:0] dirty_next;
+    logic [NUM_UNITS-1:0] inflight_next;
+    logic [NUM_UNITS-1:0] take;
     if (!rst_n) begin
-      lane_dirty <= '0;
-      lane_inflight <= '0;
-      lane_served <= '0;
+      unit_dirty <= '0;
+      unit_inflight <= '0;
+      unit_served <= '0;
       started <= '0;
       stream_lane <= -1;
       served_late <= -1;
@@ -571,10 +636,11 @@ module tb_arbiter;
       landing_busy <= 1'b0;
       snapshot_pending <= 1'b0;
       beat <= 1'b0;
+      init_window_prev <= 1'b0;
     end else begin
-      dirty_next = lane_dirty;
-      inflight_next = lane_inflight;
-      lane_served <= '0;
+      dirty_next = unit_dirty;
+      inflight_next = unit_inflight;
+      unit_served <= '0;
       beat <= 1'b0;
       served_late <= -1;
       if (served_late >= 0) begin
@@ -582,19 +648,20 @@ module tb_arbiter;
         started[served_late] <= 1'b0;
       end
 
-      // lanes left unstarted go back to dirty and keep their age
+      // units left unstarted go back to dirty and keep their age
       if (win_close) begin
-        for (int i = 0; i < NUM_LANES; i++) begin
-          if (lane_inflight[i] && !started[i]) begin
+        for (int i = 0; i < NUM_UNITS; i++) begin
+          if (unit_inflight[i] && !started[i]) begin
             inflight_next[i] = 1'b0;
             dirty_next[i] = 1'b1;
             count_returned <= count_returned + 1;
+            if (i >= NUM_LANES) count_ca_returned <= count_ca_returned + 1;
           end
         end
       end
 
       if (win_close && snapshot_pending) begin
-        // a window closed before the snapshot takes no lanes
+        // a window closed before the snapshot takes no units
         snapshot_pending <= 1'b0;
       end else if (batch_start) begin
         if (snapshot_pending) fail("batch_start while a batch is still landing");
@@ -606,31 +673,35 @@ module tb_arbiter;
           landing_wait <= landing_wait - 1;
         end else begin
           snapshot_pending <= 1'b0;
-          inflight_next = inflight_next | dirty_next;
-          dirty_next = '0;
+          take = dirty_next;
+          if (owner == `FMP_OWNER_LOWPOWER) take[NUM_UNITS-1:NUM_LANES] = '0;
+          inflight_next = inflight_next | take;
+          dirty_next = dirty_next & ~take;
         end
       end
 
-      // lanes streamed back to back, each started only with budget for it
+      // units streamed back to back, each started only with budget for it
       if (drain_left > 0) drain_left <= drain_left - 1;
       if (stream_lane >= 0) begin
         beat <= 1'b1;
-        if (stream_count == LANE_BEATS - 1) begin
+        if (stream_count == unit_beats(stream_lane) - 1) begin
           // either the served pulse follows the in-flight bit, as in the
           // code file, or it comes in the last in-flight cycle
-          lane_served[stream_lane] <= 1'b1;
+          unit_served[stream_lane] <= 1'b1;
           if (late_served_mode) inflight_next[stream_lane] = 1'b0;
           else served_late <= stream_lane;
           if (late_served_mode) started[stream_lane] <= 1'b0;
           stream_lane <= -1;
           drain_left <= `FMP_APPLY_DRAIN;
           count_lanes_served <= count_lanes_served + 1;
+          if (stream_lane >= NUM_LANES) count_ca_served[owner] <= count_ca_served[owner] + 1;
         end
         stream_count <= stream_count + 1;
       end
-      if ((stream_lane < 0 || stream_count == LANE_BEATS - 1) && !snapshot_pending && !win_close) begin
-        for (int i = 0; i < NUM_LANES; i++) begin
-          if (lane_inflight[i] && !started[i] && i != stream_lane && win_budget >= LANE_COST) begin
+      if ((stream_lane < 0 || stream_count == unit_beats(stream_lane) - 1) && !snapshot_pending
+          && !win_close) begin
+        for (int i = 0; i < NUM_UNITS; i++) begin
+          if (unit_inflight[i] && !started[i] && i != stream_lane && win_budget >= unit_cost(i)) begin
             stream_lane  <= i;
             stream_count <= 0;
             started[i]   <= 1'b1;
@@ -643,9 +714,18 @@ module tb_arbiter;
       for (int i = 0; i < NUM_LANES; i++) begin
         if ($urandom_range(0, 99999) < change_rate) dirty_next[i] = 1'b1;
       end
+      if (ca_rate > 0) begin
+        for (int i = NUM_LANES; i < NUM_UNITS; i++) begin
+          if ($urandom_range(0, 99999) < ca_rate) dirty_next[i] = 1'b1;
+        end
+        // a set point's record, CA words included, is sent in each
+        // initialization or frequency-change window
+        if (init_window && !init_window_prev) dirty_next[NUM_UNITS-1:NUM_LANES] = '1;
+      end
+      init_window_prev <= init_window;
 
-      lane_dirty <= dirty_next;
-      lane_inflight <= inflight_next;
+      unit_dirty <= dirty_next;
+      unit_inflight <= inflight_next;
     end
   end
 
@@ -985,7 +1065,9 @@ module tb_arbiter;
       train_left <= 0;
       train_tried_model <= 1'b0;
       train_hold <= 0;
+      retrain_active <= 1'b0;
     end else begin
+      if (!train_req) retrain_active <= 1'b0;
       train_end <= 1'b0;
       train_tried_model <= train_req && (train_tried_model || train_end);
       if (train_hold > 0) begin
@@ -1015,8 +1097,9 @@ module tb_arbiter;
         if (owner == `FMP_OWNER_PHYMSTR) count_train_mstr <= count_train_mstr + 1;
         else count_train_init <= count_train_init + 1;
       end else if (!train_req && train_hold == 0 && mode != MODE_STALL
-                   && chance(init_window ? 100 : 1) && chance(100)) begin
+                   && chance(init_window ? 100 : (retrain_pct > 0 ? 5 : 1)) && chance(100)) begin
         train_req <= 1'b1;
+        if (retrain_pct > 0) retrain_active <= chance(retrain_pct) != 0;
       end
     end
   end
@@ -1040,11 +1123,12 @@ module tb_arbiter;
 
   assign lp_win_open  = lp_open;
   assign lp_remaining = lp_open ? `FMP_TIMER_W'(lp_room) : '0;
-  // a request whose first cycle meets the hard-age condition is refused and
-  // claims nothing until it falls
+  // a request whose first cycle meets the hard-age condition or a dirty CA
+  // unit is refused and claims nothing until it falls
   wire lp_first = lp_req && !lp_ack && !lp_refused && lp_age == 0;
-  assign lp_claim = lp_claim_q && !lp_refused && !(lp_first && hard_age);
-  wire lp_held_refused = lp_req && !lp_ack && (lp_refused || (lp_first && hard_age));
+  wire lp_refuse_now = lp_first && (hard_age || ca_dirty_any);
+  assign lp_claim = lp_claim_q && !lp_refused && !lp_refuse_now;
+  wire lp_held_refused = lp_req && !lp_ack && (lp_refused || lp_refuse_now);
   // a request timed to meet a training program's hard-age condition in its
   // first cycle, so that phymstr is raised over the refused request
   wire lp_train_aim = (mode == MODE_RUDE || mode == MODE_CLAIMS) && train_wanted_model && mstr_ready
@@ -1083,7 +1167,8 @@ module tb_arbiter;
         lp_age <= lp_age + 1;
         // held for a while after a refusal, as a controller that waits for
         // its acknowledge until tlp_resp and then gives up
-        if (lp_first && hard_age) begin
+        if (lp_refuse_now) begin
+          if (ca_dirty_any && !hard_age) count_ca_lp_left <= count_ca_lp_left + 1;
           lp_refused <= 1'b1;
           lp_refuse_left <= $urandom_range(1, 60);
           count_lp_refused <= count_lp_refused + 1;
@@ -1243,6 +1328,9 @@ module tb_arbiter;
     logic meas_hold;
     logic train_ready;
     logic train_hold;
+    logic retrain_ok;
+    logic retrain_flag_ok;
+    int   retrain_limit;
     int   meas_span;
     int   flag_age;
     logic flag_any;
@@ -1256,14 +1344,21 @@ module tb_arbiter;
     `FMP_RELEASE_MARGIN
     - LIMIT_MARGIN;
     meas_flag_ok = !flag_any || (meas_limit >= 0 && flag_age < meas_limit);
-    meas_ok = meas_flag_ok && !(meas_limit < 0 && (|(lane_dirty | lane_inflight)));
+    meas_ok = meas_flag_ok && !(meas_limit < 0 && (|(unit_dirty | unit_inflight)));
     esc = esc_en_prev && (|at_max_prev);
+
+    // a retrain's phymstr waits for every pending unit below the retrain
+    // limit, taken in by the flag lag as the measurement limit is
+    retrain_limit = int'(cfg_age_hard) - int'(cfg_tphymstr_resp) - `FMP_PHYMSTR_HANDSHAKE - LIMIT_MARGIN;
+    retrain_flag_ok = !flag_any || (retrain_limit > 0 && flag_age < retrain_limit);
+    retrain_ok = !retrain_active
+        || (retrain_flag_ok && !(retrain_limit <= 0 && (|(unit_dirty | unit_inflight))));
     busy = upd_busy || mstr_busy || ctrl_request;
 
     // hard-age condition: a lane at AGE_HARD, a due measurement phyupd or a
     // training program waiting for phymstr, the last two judged on the
     // previous cycle's terms
-    meas_ready = (|model_ready) && !(meas_limit < 0 && (|(lane_dirty | lane_inflight))) && upd_ready;
+    meas_ready = (|model_ready) && !(meas_limit < 0 && (|(unit_dirty | unit_inflight))) && upd_ready;
     meas_hold = due_prev && meas_age_prev >= cfg_meas_age_hard && meas_flag_ok && meas_ready_prev;
     train_ready = train_wanted_model && mstr_ready;
     train_hold = train_ready_prev;
@@ -1284,8 +1379,9 @@ module tb_arbiter;
     decision = DEC_NONE;
     if (owner == `FMP_OWNER_NONE && !ctrlupd_grant) begin
       if (init_window || freq_claim) decision = DEC_FREQ;
-      else if ((esc || (train_wanted_model && train_hold)) && mstr_ready && !busy) decision = DEC_MSTR;
-      else if ((hard_hit || (refresh_prev && align_en_prev && soft_hit)) && upd_ready && !busy)
+      else if ((esc || (train_wanted_model && train_hold && retrain_ok)) && mstr_ready && !busy)
+        decision = DEC_MSTR;
+      else if ((hard_hit || ca_dirty_any || (refresh_prev && align_en_prev && soft_hit)) && upd_ready && !busy)
         decision = DEC_CODE;
       else if (meas_hold && meas_ready && !busy) decision = DEC_MEAS;
       else if (ctrlupd_claim && !upd_busy && !mstr_busy) decision = DEC_CTRL;
@@ -1300,7 +1396,9 @@ module tb_arbiter;
         fail($sformatf("mstr_start %0d, model decision %0d", mstr_start, decision));
       if (decision == DEC_CODE && upd_type != cfg_phyupd_code_type) fail("code phyupd type");
       if (decision == DEC_MEAS && upd_type != cfg_phyupd_meas_type) fail("measurement phyupd type");
-      if (decision == DEC_CODE && !hard_hit) count_refresh_raise++;
+      if (decision == DEC_CODE && !hard_hit && !ca_dirty_any) count_refresh_raise++;
+      if (decision == DEC_CODE && !hard_hit && ca_dirty_any) count_ca_raise++;
+      if (!esc && train_wanted_model && train_hold && !retrain_ok && mstr_ready && !busy) count_retrain_held++;
       if (lp_held_refused && decision == DEC_CODE) count_code_over_lp++;
       if (lp_held_refused && decision == DEC_MEAS) count_meas_over_lp++;
       if (lp_held_refused && decision == DEC_MSTR && !esc) count_train_over_lp++;
@@ -1329,9 +1427,9 @@ module tb_arbiter;
         500
     );
 
-    // low-power requests aimed at the hard-age condition while another
-    // request or owner holds the raise back
-    lp_aim <= hard_age_model && owner != `FMP_OWNER_LOWPOWER
+    // low-power requests aimed at the hard-age condition or a dirty CA unit
+    // while another request or owner holds the raise back
+    lp_aim <= (hard_age_model || ca_dirty_any) && owner != `FMP_OWNER_LOWPOWER
         && (owner != `FMP_OWNER_NONE || ctrl_req || bare_req) && !init_window && !freq_claim;
 
     // a ctrlupd request timed to rise in the cycle the phyupd request rises,
@@ -1357,7 +1455,7 @@ module tb_arbiter;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      for (int i = 0; i < NUM_LANES; i++) begin
+      for (int i = 0; i < NUM_UNITS; i++) begin
         start_cycle[i] = cycle + 1;
         redirty_cycle[i] = cycle + 1;
         redirty_run[i] = 1'b0;
@@ -1392,20 +1490,37 @@ module tb_arbiter;
       meas_ready_prev = 1'b0;
       train_ready_prev = 1'b0;
     end else begin
-      logic [NUM_LANES-1:0] pending;
-      logic [NUM_LANES-1:0] at_max_next;
+      logic [NUM_UNITS-1:0] pending;
+      logic [NUM_UNITS-1:0] at_max_next;
       int oldest;
       logic any;
-      pending = lane_dirty | lane_inflight;
+      pending = unit_dirty | unit_inflight;
 
       // compare this cycle's outputs
-      for (int i = 0; i < NUM_LANES; i++) begin
+      for (int i = 0; i < NUM_UNITS; i++) begin
         model_age[i] = sat_age(cycle - start_cycle[i]);
-        if (lane_age[i*AGE_W+:AGE_W] != model_age[i])
-          fail($sformatf("lane %0d age %0d, model %0d", i, lane_age[i*AGE_W+:AGE_W], model_age[i]));
+        if (unit_age[i*AGE_W+:AGE_W] != model_age[i])
+          fail($sformatf("unit %0d age %0d, model %0d", i, unit_age[i*AGE_W+:AGE_W], model_age[i]));
       end
-      if (lane_at_max != model_at_max)
-        fail($sformatf("lane_at_max %h, model %h", lane_at_max, model_at_max));
+      if (unit_at_max != model_at_max)
+        fail($sformatf("at-max flags %h, model %h", unit_at_max, model_at_max));
+      if (pace_count != `FMP_PACE_W'(cycle - pace_start))
+        fail($sformatf("pace_count %0d, model %0d", pace_count, cycle - pace_start));
+
+      // escalations, apart from those of CA units left dirty in a residency
+      if (mstr_start && !train_wanted_model && !ca_lp_strict && (at_max_prev & ~waited_lp) == '0)
+        count_esc_lp++;
+      else if (mstr_start && !train_wanted_model) count_escalations++;
+
+      // the raise rule of a retrain, on the ages themselves
+      if (mstr_start && retrain_active && !(esc_en_prev && (|at_max_prev))) begin
+        count_retrain_raise++;
+        if (|pending) count_retrain_over++;
+        for (int i = 0; i < NUM_UNITS; i++) begin
+          if (pending[i] && model_age[i] >= int'(cfg_age_hard) - int'(cfg_tphymstr_resp) - `FMP_PHYMSTR_HANDSHAKE)
+            fail($sformatf("retrain raised with unit %0d at age %0d", i, model_age[i]));
+        end
+      end
       if (latency_err != model_latency_err) fail("latency_err differs from the model");
       if (rdc_due != model_rdc_due) fail("rdc_due differs from the model");
       if (osc_due != model_osc_due) fail("osc_due differs from the model");
@@ -1420,7 +1535,7 @@ module tb_arbiter;
       // oldest pending age, kept for the policy model
       oldest = 0;
       any = 1'b0;
-      for (int i = 0; i < NUM_LANES; i++) begin
+      for (int i = 0; i < NUM_UNITS; i++) begin
         if (pending[i]) begin
           any = 1'b1;
           if (model_age[i] > oldest) oldest = model_age[i];
@@ -1437,21 +1552,27 @@ module tb_arbiter;
       // advance to the next cycle
       at_max_next = '0;
       served_now  = 0;
-      for (int i = 0; i < NUM_LANES; i++) begin
+      for (int i = 0; i < NUM_UNITS; i++) begin
         longint redirty_from;
         redirty_from = redirty_run[i] ? redirty_cycle[i] : cycle;
-        if (lane_dirty[i] && lane_inflight[i] && !redirty_run[i]) redirty_cycle[i] = cycle;
-        redirty_run[i] = lane_dirty[i] && lane_inflight[i];
+        if (unit_dirty[i] && unit_inflight[i] && !redirty_run[i]) redirty_cycle[i] = cycle;
+        redirty_run[i] = unit_dirty[i] && unit_inflight[i];
         at_max_next[i] = pending[i] && model_age[i] >= cfg_age_max;
-        if (lane_served[i]) begin
+        if (unit_served[i]) begin
           if (model_age[i] > served_now) served_now = model_age[i];
-          if (model_age[i] > max_served_latency) max_served_latency = model_age[i];
+          if (waited_lp[i] && !ca_lp_strict) begin
+            if (model_age[i] > max_lp_latency) max_lp_latency = model_age[i];
+          end else if (model_age[i] > max_served_latency) begin
+            max_served_latency = model_age[i];
+          end
           if (debug && model_age[i] > debug)
             $display("cycle %0d served lane %0d age %0d owner %0d", cycle, i, model_age[i], owner);
           last_served_or_clear = cycle;
         end
         if (!pending[i]) start_cycle[i] = cycle + 1;
-        else if (lane_served[i]) start_cycle[i] = lane_dirty[i] ? redirty_from : cycle + 1;
+        else if (unit_served[i]) start_cycle[i] = unit_dirty[i] ? redirty_from : cycle + 1;
+        if (!pending[i] || unit_served[i]) waited_lp[i] = 1'b0;
+        if (i >= NUM_LANES && unit_dirty[i] && owner == `FMP_OWNER_LOWPOWER) waited_lp[i] = 1'b1;
       end
       // a clear comes with its write and keeps the latencies served in that
       // cycle and the one before, which show from the next cycle on
@@ -1571,11 +1692,9 @@ module tb_arbiter;
       else withdraw_wait <= 0;
       if (withdraw_wait > 2) fail("unacknowledged request not withdrawn for a frequency change");
 
-      if (mstr_start && !train_wanted_model)
-        count_escalations <= count_escalations + 1;
       if (latency_err) count_latency_err <= count_latency_err + 1;
-      for (int i = 0; i < NUM_LANES; i++) begin
-        if (lane_age[i*AGE_W+:AGE_W] == AGE_SAT) seen_age_sat <= 1'b1;
+      for (int i = 0; i < NUM_UNITS; i++) begin
+        if (unit_age[i*AGE_W+:AGE_W] == AGE_SAT) seen_age_sat <= 1'b1;
       end
       if (meas_age == AGE_SAT) seen_meas_sat <= 1'b1;
       if (!cfg_rdc_en || !cfg_osc_en || !cfg_vref_en) seen_due_off <= 1'b1;
@@ -1721,6 +1840,7 @@ module tb_arbiter;
   // ctrlupd fit against the room of this cycle, so that a commit of
   // T_CTRLUPD.MAX just before a request is seen by its claim
   assign work_model = ((|lane_dirty) && int'(ctrlupd_room) >= CODE_NEED)
+      || (ca_dirty_any && int'(ctrlupd_room) >= CA_NEED)
       || ((|(point_ready & need_ok_model)) && !osc_stale && int'(ctrlupd_room) >= sum_model);
 
   // whole due point: the first measurement of a window starts only when the
@@ -1840,7 +1960,7 @@ module tb_arbiter;
   // escalation at AGE_MAX
   always @(posedge clk) begin
     if (!rst_n) esc_wait <= 0;
-    else if (((cfg_phymstr_esc_en && (|lane_at_max)) || train_wanted_model)
+    else if (((cfg_phymstr_esc_en && (|unit_at_max)) || (train_wanted_model && !retrain_active))
              && owner == `FMP_OWNER_NONE && mstr_ready
              && !init_window && !freq_claim && !ctrl_request)
       esc_wait <= esc_wait + 1;
@@ -1875,6 +1995,16 @@ module tb_arbiter;
     osc_interval_exp = 10;
     vref_interval_exp = 11;
     mstr_resp = 32;
+    cfg_tphymstr_resp = `FMP_TIMER_W'(mstr_resp);
+    if (!$value$plusargs("ca_rate=%d", ca_rate)) ca_rate = 0;
+    if (!$value$plusargs("retrain=%d", retrain_pct)) retrain_pct = 0;
+    count_ca_raise = 0;
+    for (int k = 0; k < 8; k++) count_ca_served[k] = 0;
+    count_ca_lp_left = 0;
+    count_retrain_raise = 0;
+    count_retrain_held = 0;
+    count_retrain_over = 0;
+    count_ca_returned = 0;
     mstr_window = 160;
     // a retry gap above the measurement window in the legal mode, so that
     // the gap sets the measurement limit
@@ -1925,6 +2055,10 @@ module tb_arbiter;
     count_train_over_lp = 0;
     count_code_over_lp = 0;
     max_served_latency = 0;
+    max_lp_latency = 0;
+    count_esc_lp = 0;
+    waited_lp = '0;
+    ca_lp_strict = $test$plusargs("ca_lp_strict");
     for (int d = 0; d < 7; d++) count_dec[d] = 0;
 
     rst_n = 1'b0;
@@ -1988,7 +2122,7 @@ module tb_arbiter;
     end
     if (mode == MODE_LEGAL && !seen_due_off) fail("tracker enables never switched off");
     if (mode == MODE_LEGAL || mode == MODE_NEGLIMIT) begin
-      if (max_served_latency >= cfg_age_max) fail("a lane was served at or after AGE_MAX");
+      if (max_served_latency >= cfg_age_max) fail("a unit was served at or after AGE_MAX");
       if (count_escalations != 0) fail("escalation with a legal controller");
     end
     if (mode == MODE_RUDE) begin
@@ -2011,6 +2145,32 @@ module tb_arbiter;
       if (count_refresh_raise == 0) fail("no refresh-aligned phyupd");
     end
 
+    if (ca_rate > 0 || retrain_pct > 0) begin
+      $display("CA raises %0d, CA served: phyupd %0d phymstr %0d ctrlupd %0d init %0d, returned %0d",
+               count_ca_raise, count_ca_served[`FMP_OWNER_PHYUPD], count_ca_served[`FMP_OWNER_PHYMSTR],
+               count_ca_served[`FMP_OWNER_CTRLUPD], count_ca_served[`FMP_OWNER_FREQ], count_ca_returned);
+      $display("low-power requests refused for a dirty CA unit alone %0d", count_ca_lp_left);
+      $display("CA units left dirty in a residency: worst latency %0d, escalations %0d", max_lp_latency,
+               count_esc_lp);
+      $display("retrain phymstr raised %0d (%0d with units pending), held by the age rule %0d cycles",
+               count_retrain_raise, count_retrain_over, count_retrain_held);
+      if (count_ca_served[`FMP_OWNER_LOWPOWER] != 0) fail("CA unit served in a residency");
+    end
+    if (ca_rate > 0 && mode != MODE_STALL) begin
+      if (count_ca_raise == 0) fail("no code-batch phyupd raised for a dirty CA unit alone");
+      if (count_ca_served[`FMP_OWNER_PHYUPD] == 0) fail("no CA unit served in a phyupd window");
+      if (count_ca_served[`FMP_OWNER_CTRLUPD] == 0 && mode != MODE_NEGLIMIT)
+        fail("no CA unit served in a ctrlupd window");
+      if (count_ca_served[`FMP_OWNER_FREQ] == 0) fail("no CA unit served in initialization");
+      if (count_ca_lp_left == 0) fail("no low-power request refused for a dirty CA unit alone");
+    end
+    if (retrain_pct > 0 && mode != MODE_STALL) begin
+      if (count_retrain_raise == 0) fail("no retrain phymstr");
+      if (count_retrain_over == 0) fail("no retrain phymstr with units pending");
+      // ctrlupd windows in the claims mode serve lanes long before the limit
+      if (count_retrain_held == 0 && mode != MODE_CLAIMS) fail("no retrain phymstr held by the age rule");
+    end
+
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED (%0d errors)", errors);
     $finish;
@@ -2024,8 +2184,8 @@ module tb_arbiter;
           cycle,
           owner,
           u_upd_arbiter.phase_reg,
-          lane_dirty,
-          lane_inflight,
+          unit_dirty,
+          unit_inflight,
           lp_win_open,
           lp_claim,
           win_budget,

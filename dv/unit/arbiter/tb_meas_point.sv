@@ -87,7 +87,8 @@ module tb_meas_point;
 
   fmp_upd_arbiter #(
       .NUM_LANES(NUM_LANES),
-      .NUM_RANKS(NUM_RANKS)
+      .NUM_RANKS(NUM_RANKS),
+      .NUM_CHANNELS(1)
   ) u_upd_arbiter (
       .clk(clk),
       .rst_n(rst_n),
@@ -99,6 +100,7 @@ module tb_meas_point;
       .cfg_tphyupd_resp(16'd16),
       .cfg_tphyupd_window(cfg_tphyupd_window),
       .cfg_retry_gap(16'd8),
+      .cfg_tphymstr_resp(16'd16),
       .cfg_phymstr_esc_en(1'b0),
       .cfg_refresh_align_en(1'b0),
       .cfg_rdc_len(cfg_rdc_len),
@@ -107,6 +109,10 @@ module tb_meas_point;
       .lane_inflight(lane_inflight),
       .lane_age({NUM_LANES * `FMP_AGE_W{1'b0}}),
       .lane_at_max({NUM_LANES{1'b0}}),
+      .ca_dirty(1'b0),
+      .ca_inflight(1'b0),
+      .ca_age({`FMP_AGE_W{1'b0}}),
+      .ca_at_max(1'b0),
       .rdc_due(due[RDC]),
       .osc_due(due[OSC]),
       .vref_due(due[VREF]),
@@ -133,6 +139,7 @@ module tb_meas_point;
       .vref_seq_ok(1'b1),
       .vref_seq_refused(seq_refused[VREF]),
       .train_req(1'b0),
+      .retrain_active(1'b0),
       .train_go(train_go),
       .train_end(1'b0),
       .upd_start(upd_start),
