@@ -40,13 +40,17 @@ handshake, whatever the window's work is doing then. A ctrlupd owner is
 granted one cycle before ``dfi_ctrlupd_ack`` rises, and the ``owner`` output
 (and ``STATUS.OWNER``) reads NONE until the acknowledge.
 
-Its submodule ``fmp_upd_policy`` takes the lane ages, the measurement age and
-the configuration and decides which PHY request is wanted. It finds the
-oldest dirty or in-flight age in two register stages (groups of four lanes,
+Its submodule ``fmp_upd_policy`` takes the ages of the update units (the
+lanes and one CA unit per channel), the measurement age and the
+configuration and decides which PHY request is wanted. It finds the oldest
+dirty or in-flight lane age in two register stages (groups of four lanes,
 then the four group maxima), derives the measurement limit from
 ``AGE_HARD``, ``T_PHYUPD_RESP``, the measurement window and the retry gap,
-and registers the threshold flags in a third stage. It also holds the ctrlupd
-fit (``ctrlupd_work``). The arbiter gives it the tracker and sequencer states
+and registers the threshold flags in a third stage. The CA units are kept out
+of the lane tree, so its timing is unchanged. Each CA unit has its own
+threshold flags, registered in the first stage and reduced in the second,
+which join the lane flags in the third with the same lag. It also holds the
+ctrlupd fit (``ctrlupd_work``). The arbiter gives it the tracker and sequencer states
 (``rdc_ready``, ``osc_ready``, ``vref_ready``, ``train_due``), the need of
 the due point (``need_sum``, ``need_valid``) and ``phy_free`` (no PHY engine
 busy and no ``ctrl_request``), and takes back ``code_wanted``,
@@ -127,14 +131,14 @@ measurement phase (see Due points).
      - arbiter
      - level: owner NONE, or owner FREQ because of ``init_window`` with no
        frequency change claimed and no measurement running; in both cases no
-       request outstanding, ``inj_busy`` and ``apply_busy`` low and no lane in
+       request outstanding, ``inj_busy`` and ``apply_busy`` low and no unit in
        flight. The CSR block commits shadow copies here.
    * - ``ctrl_request``
      - top
      - level: ``ctrlupd_req_live``, either low-power request or
        ``dfi_init_start`` is high. The low-power requests count only while
-       ``hard_age`` is low. The arbiter raises no phyupd or phymstr while it
-       is high.
+       ``hard_age`` and ``ca_dirty_any`` are low. The arbiter raises no phyupd
+       or phymstr while it is high.
    * - ``ctrlupd_req_live``
      - ctrlupd engine
      - level: ``dfi_ctrlupd_req``, except from the last cycle of the release
@@ -144,8 +148,8 @@ measurement phase (see Due points).
        nothing.
    * - ``hard_age``
      - arbiter
-     - registered: the hard-age condition. A dirty or in-flight lane has
-       reached ``AGE_HARD``, or a measurement phyupd is due (measurement age
+     - registered: the hard-age condition. A dirty or in-flight lane or CA
+       unit has reached ``AGE_HARD``, or a measurement phyupd is due (measurement age
        at ``MEAS_AGE_HARD``, the room rule met, a tracker free and
        ``upd_ready`` high), or a training program waits for phymstr with
        ``mstr_ready`` high. The low-power controller takes no request while it
@@ -196,6 +200,19 @@ measurement phase (see Due points).
      - training sequencer
      - pulse: the sequencer has finished with the window, its restore
        included. Awaited also after ``train_go`` fell.
+   * - ``retrain_active``
+     - retrain scheduler
+     - level: the program that waits for or holds a window was started by
+       the retrain scheduler. Its phymstr then follows the retrain raise
+       rule (see Hard-age condition).
+   * - ``ca_dirty``, ``ca_inflight``
+     - code file
+     - level per channel: the CA unit of the current set point, as
+       ``lane_dirty`` and ``lane_inflight`` for a lane.
+   * - ``ca_age``, ``ca_at_max``
+     - latency timers
+     - per channel: the CA unit's age and at-max flag, as ``lane_age`` and
+       ``lane_at_max``.
 
 phyupd engine. ``fmp_phyupd`` runs one handshake at a time, phyupd or
 phymstr, through the states below. Its timer holds the response time, then
@@ -365,7 +382,13 @@ grants FREQ.
 
 Low-power residency. While ``lp_win_open`` is high and the budget covers a
 lane, the arbiter takes a batch whenever lanes are dirty and the stream is
-idle, so lanes dirtied during the residency form further batches. When
+idle, so lanes dirtied during the residency form further batches. The DRAM
+sits in power-down held by its CS pins, so a residency serves lanes only
+(``batch_lanes_only``): a CA unit stays dirty with its age, and a dirty CA
+unit alone starts no batch. Such a unit raises the code-batch phyupd as soon
+as the owner is NONE again. Its age keeps counting through the residency, so
+a residency longer than ``AGE_MAX`` after a CA word was written sets the
+latency error. When
 ``lp_win_open`` falls the window closes, lanes whose first beat has not been
 sent are withdrawn through ``win_lost``, and unstarted lanes return to dirty
 with their ages. The owner returns to NONE in the cycle after both
@@ -390,6 +413,34 @@ high every low-power request decided then is refused and none holds the raise
 off. The flags cost one cycle against the unregistered terms, so a
 measurement phyupd rises one cycle after the tracker becomes due or the
 retry gap ends, and a training phymstr one cycle after ``train_req``.
+
+CA units. A dirty CA unit raises a code-batch phyupd at once, whatever its
+age, under the same conditions as a lane at ``AGE_HARD`` (``upd_ready`` high,
+no PHY engine busy and no ``ctrl_request``). The term is taken from
+``ca_dirty`` unregistered, and the top removes the low-power requests from
+``ctrl_request`` and the low-power controller refuses them while any CA unit
+is dirty, so such a phyupd never meets an acknowledged residency. CA units
+count in every age rule of the lanes: the soft and hard flags, the room rule
+of a measurement phyupd and the escalation at ``AGE_MAX``. Every window that
+carries codes, initialization and a frequency change included, batches a
+dirty CA unit with the lanes.
+
+Retrain raise rule. A phymstr holds the interface for up to
+``T_PHYMSTR_WINDOW`` cycles and is acknowledged up to ``T_PHYMSTR_RESP``
+cycles after it is raised, so a unit already old when a retrain raises its
+phymstr could pass ``AGE_HARD`` before the window's batch serves it. The
+policy therefore keeps the registered flag ``retrain_age_ok``: every dirty or
+in-flight unit's age is below the retrain limit, ``AGE_HARD -
+T_PHYMSTR_RESP - FMP_PHYMSTR_HANDSHAKE - 4``, where the 4 covers the three
+cycles by which the flags lag the ages and one more. While
+``retrain_active`` is high, a training phymstr rises only while that flag is
+high. A limit at or below zero admits no pending unit, and then a unit that
+turned pending after the flags sampled it also holds the raise off. The
+limit register starts out at that state after reset until the configuration
+has passed its two stages. A firmware program (``retrain_active`` low) and
+the escalation at ``AGE_MAX`` keep their rules. The hard-age condition still
+includes a waiting retrain, so low power is refused while it waits for the
+ages to fall.
 
 Low power and ctrlupd. ``lp_claim`` is granted from NONE after ``ctrlupd_claim``
 in priority, and never in the cycle ``dfi_ctrlupd_req`` rises, so a ctrlupd
@@ -490,6 +541,9 @@ therefore sees a ``T_CTRLUPD.MAX`` committed in the cycle before.
    * - a dirty lane
      - 18 cycles: one lane's three beats and drain, the release margin, and
        seven cycles from the decision to the batch's first beat
+   * - a dirty CA unit
+     - 16 cycles: its one beat and drain, the release margin and the seven
+       cycles to the first beat
    * - a due point with a ready tracker whose need is not zero
        (``need_valid``)
      - ``need_sum``, the sum over the point (see Due points). For one
@@ -706,6 +760,11 @@ the enables come from ``fmp_lp_clock_enables``.
      - from the code file
      - register: a tracker delta was taken, staged, queued or in the
        read-modify-write in the cycle before.
+   * - ``ca_dirty_any``, ``ca_inflight_any``
+     - from the code file (OR at the top)
+     - level: some CA unit of the current set point is dirty, or in flight.
+       A dirty one refuses low power. Initialization and a set-point stream
+       end only with both low, as with the lanes.
    * - ``upd_ack_stale``, ``mstr_ack_stale``
      - from the PHY engine
      - level: the acknowledge was still high in the last cycle of its
@@ -722,7 +781,9 @@ Low-power handshake. ``fmp_lp_admit`` decides which requests may be taken
 taken in its first cycle when the owner is NONE, ``ctrlupd_claim`` is low,
 ``dfi_ctrlupd_req`` is not rising and the PHY requests and ``dfi_init_start``
 are low, or when the owner is already LOWPOWER (second request), and never
-during a frequency change or while ``hard_age`` is high. With the owner NONE
+during a frequency change or while ``hard_age`` or ``ca_dirty_any`` is high.
+A CA unit is never served in a residency, so a dirty one refuses a request
+as the hard age does. With the owner NONE
 a PHY acknowledge belongs to no handshake: it is stale, or it rose with no
 request, which the PHY engine flags. Either way it holds off no request. A
 PHY acknowledge marked stale also counts as low in the release tail below and
@@ -793,8 +854,8 @@ gives ``err_lp_protocol`` and is not taken.
      - two cycles, so that ``lane_dirty`` shows the new record (STREAM)
    * - STREAM
      - high, high, low
-     - no lane dirty or in flight and the stream idle, and for a change
-       ``dfi_init_start`` low (END); a switch returns to INIT
+     - no lane or CA unit dirty or in flight and the stream idle, and for a
+       change ``dfi_init_start`` low (END); a switch returns to INIT
    * - END
      - low, low, low
      - the owner leaves FREQ, in which cycle ``dfi_init_complete`` rises
@@ -942,8 +1003,10 @@ Update path
    * - ``win_close``
      - arbiter
      - pulse: the window ends, or a batch's budget fell below
-       ``3 + FMP_APPLY_DRAIN`` with lanes still in flight (measurements are
-       then skipped in that window). Every lane still in flight that was not
+       ``3 + FMP_APPLY_DRAIN`` with units still in flight (measurements are
+       then skipped in that window). Once no lane is left in the batch, its
+       CA units keep the window open down to ``1 + FMP_APPLY_DRAIN``, the
+       budget of one CA beat. Every lane still in flight that was not
        started returns to dirty and keeps its age. No lane is ever cut in
        half, because a lane is started only when ``win_budget`` is at least
        ``3 + FMP_APPLY_DRAIN``. A lane's first beat comes three cycles after
@@ -975,12 +1038,17 @@ Update path
      - latency timers
      - age of the oldest unserved change per lane, saturating at
        ``FMP_AGE_SAT``, and the registered flag ``age >= AGE_MAX``.
+   * - ``ca_age``, ``ca_at_max``
+     - latency timers
+     - the same per CA unit, from ``ca_dirty``, ``ca_inflight`` and
+       ``ca_served``.
    * - ``latency_err``
      - latency timers
-     - pulse: a lane's age reached AGE_MAX unserved.
+     - pulse: a lane's or CA unit's age reached AGE_MAX unserved.
    * - ``worst_latency``
      - latency timers
-     - the largest served latency since reset or the last clear.
+     - the largest served latency since reset or the last clear, over lanes
+       and CA units.
    * - ``worst_latency_clear``
      - register block
      - pulse in the cycle an APB write of ``WORST_LATENCY.CLEAR`` completes.
@@ -991,7 +1059,9 @@ When the lane is served its age is recorded as a latency (``worst_latency``
 keeps the largest). If a change landed after the stream read the lane (the
 lane is dirty again at the served pulse), the age continues from the cycle
 that change landed, which a second counter per lane keeps. A lane returned to
-dirty by ``win_close`` keeps its age.
+dirty by ``win_close`` keeps its age. A CA unit follows the same rules with
+its own counters, and the stream serves at most one unit of either kind per
+cycle.
 
 Worst latency. The age of a served lane is held for one cycle after its
 ``lane_served`` pulse and then compared with the record, so a latency shows
@@ -1210,7 +1280,9 @@ code bus pipeline with the apply stream.
 Measurement path
 ----------------
 
-The timer bank runs the always-on pacing counter. A tracker (read-center,
+The timer bank runs the always-on pacing counter and exports its value as
+``pace_count``, from which the retrain scheduler derives its periodic
+trigger. A tracker (read-center,
 oscillator or VREF, each with its own enable and exponent) is due when its
 enable is set and the low ``interval_exp`` bits of the counter roll over to
 zero. The due flag stays set until the tracker's ``meas_served`` pulse. The
@@ -2128,12 +2200,22 @@ other input free.
        of 3
    * - ``fmp_latency_timers.sby``
      - ``worst_latency`` equal in every cycle to a reference that takes each
-       served lane's age as its latency, shows it three cycles after the last
+       served unit's age as its latency, shows it three cycles after the last
        beat, and after a clear keeps only what shows from the cycle after the
-       write. Two lanes, at most one served per cycle, every other input
-       free.
-     - proved unbounded (PDR), BMC to depth 20, a clear between two serves
-       and a record kept by a clear reached in depth 12
+       write; ``pace_count`` up by one in every cycle. Two lanes and a CA
+       unit, at most one unit served per cycle, every other input free.
+     - proved unbounded (PDR), BMC to depth 20, a clear between two serves,
+       a record kept by a clear and a CA unit served at an age above 2
+       reached in depth 12
+   * - ``fmp_latency_timers_ages.sby``
+     - every age zero in the cycle after its unit was clean or in reset, up
+       by at most one per cycle otherwise, the redirty count never above the
+       age; the at-max flags and ``latency_err`` as the ages of the cycle
+       before give them. Two lanes and a CA unit, ``AGE_MAX`` and every unit
+       input free.
+     - proved by k-induction (smtbmc with Yices, depth 3), BMC to depth 12,
+       a CA unit at ``AGE_MAX`` alone and a CA unit served dirty again
+       reached by depth 6
    * - ``fmp_lp_freq.sby``
      - one low-power handshake: a take only while allowed, with the
        acknowledge low, in the request's first cycle or, behind a release
@@ -2172,7 +2254,10 @@ other input free.
        no go rising for a tracker or the sequencer still busy, nor for a
        tracker while the sequencer is busy; a measurement
        phyupd only with ``hard_age`` high, a phymstr only with it or an
-       escalation, a code-batch phyupd only with it or a refresh. The whole
+       escalation, a code-batch phyupd only with it, a refresh or a dirty CA
+       unit; a dirty CA unit raising a code-batch phyupd (or a phymstr going
+       first) in every cycle with the interface free and ``upd_ready`` high;
+       a phymstr only on the policy's ``esc_wanted``. The whole
        due point, against a model that registers the point over the free
        trackers one cycle ahead: the first measurement of a window is the
        first ready tracker of that point and follows a decision cycle in
@@ -2181,9 +2266,9 @@ other input free.
        ends, while the window is open, not closed or released, has more than
        ``FMP_RELEASE_MARGIN + 4`` cycles left and meets no frequency change;
        no tracker outside the point starts in its window. Two lanes, one
-       rank, the ctrlupd window and cut assumed only with its acknowledge
-       high, and a low-power request counted in ``ctrl_request`` unless
-       ``hard_age`` is high. Exactly one ``win_close`` per window taken
+       rank, one CA unit, the ctrlupd window and cut assumed only with its
+       acknowledge high, and a low-power request counted in
+       ``ctrl_request`` unless ``hard_age`` is high or a CA unit is dirty. Exactly one ``win_close`` per window taken
        (PHY, ctrlupd, low-power and initialization windows, a reopened
        initialization window included): every close ends a window that was
        taken, and no grant ends with one still open. For this the phyupd
@@ -2195,6 +2280,18 @@ other input free.
        runs all three measurements of one point by depth 7, and of the
        close of a window acknowledged in the wait phase on a frequency
        change and on its fall, and of a reopened initialization window
+   * - ``fmp_upd_arbiter_policy.sby``
+     - the policy alone, two lanes and a CA unit, with ages that behave as
+       ``fmp_latency_timers_ages.sby`` proves and ``AGE_HARD`` and
+       ``T_PHYMSTR_RESP`` held: ``esc_wanted`` with ``retrain_active`` high
+       and no escalation only while every dirty or in-flight unit's age is
+       below ``AGE_HARD - T_PHYMSTR_RESP - FMP_PHYMSTR_HANDSHAKE`` (no pending
+       unit when that is zero or less); ``code_wanted`` whenever a CA unit is
+       dirty with ``upd_ready`` and ``phy_free`` high. Every other input
+       free.
+     - proved by k-induction (smtbmc with Yices, depth 6), BMC to depth 20,
+       a retrain wanted with a unit pending and a firmware program wanted
+       with a unit over the retrain limit reached by depth 4
    * - ``fmp_meas_sched.sby``
      - the scheduler alone, two ranks, every input free except that the
        start comes outside the measurement phase: ``need_sum`` equal in
@@ -2214,6 +2311,12 @@ other input free.
        registered need against its copy, and the sum against the need of the
        cycle before) are compiled into the BMC task alone, because PDR does
        not decide the invariants, so the bound is shown to depth 20 only.
+
+The age and policy proofs use k-induction with Yices, because PDR does not
+decide their arithmetic invariants (the redirty count below the age, the flag
+pipeline against ages that grow by one per cycle) in reasonable time. The
+arbiter's proof leaves the ages free and takes the retrain raise rule from the
+policy's proof through ``esc_wanted``.
 
 The sequencer's clock (``u_seq_clock_gate``) runs while ``train_busy``,
 ``train_drain_busy`` or ``train_wake`` is high, so the ``START`` pulse and an
