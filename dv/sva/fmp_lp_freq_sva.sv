@@ -101,6 +101,8 @@ module fmp_lp_freq_sva #(
   input wire fsp_switch_busy,
   input wire [NUM_LANES-1:0] lane_dirty,
   input wire [NUM_LANES-1:0] lane_inflight,
+  input wire ca_dirty_any,
+  input wire ca_inflight_any,
   input wire apply_busy,
   input wire delta_busy,
   input wire rdc_drain_busy,
@@ -132,7 +134,9 @@ module fmp_lp_freq_sva #(
   always @(posedge clk) reset_cycle <= !rst_n;
 
   wire lp_acked = dfi_lp_ctrl_ack | dfi_lp_data_ack;
-  wire stream_done = ~apply_busy & ~(|lane_inflight) & ~(|lane_dirty);
+  wire stream_done = ~apply_busy & ~(|lane_inflight) & ~(|lane_dirty) & ~ca_inflight_any & ~ca_dirty_any;
+  // a dirty CA unit refuses low power as the hard age does
+  wire refused_now = hard_age | ca_dirty_any;
   wire changing = (state_reg == `FMP_FREQ_DRAIN) | (state_reg == `FMP_FREQ_SWITCH) |
       (state_reg == `FMP_FREQ_STREAM);
 
@@ -199,7 +203,7 @@ module fmp_lp_freq_sva #(
   // a request whose first cycle finds the interface free apart from a PHY
   // acknowledge, stale or with no request, is acknowledged in its second cycle
   wire lp_free = (owner == `FMP_OWNER_NONE) & ~dfi_phyupd_req & ~dfi_phymstr_req & ~dfi_ctrlupd_req &
-      ~dfi_init_start & ~hard_age & ~lp_acked & (state_reg == `FMP_FREQ_IDLE) & (dfi_phyupd_ack | dfi_phymstr_ack);
+      ~dfi_init_start & ~refused_now & ~lp_acked & (state_reg == `FMP_FREQ_IDLE) & (dfi_phyupd_ack | dfi_phymstr_ack);
 
   a_phy_ack_ctrl :
   assert property (past_valid && lp_free && dfi_lp_ctrl_req && !$past(dfi_lp_ctrl_req) |=> dfi_lp_ctrl_ack)
@@ -209,8 +213,8 @@ module fmp_lp_freq_sva #(
   assert property (past_valid && lp_free && dfi_lp_data_req && !$past(dfi_lp_data_req) |=> dfi_lp_data_ack)
   else $error("lp_data request beside a stale or unrequested PHY acknowledge not acknowledged");
 
-  // hard-age rule: no take at the hard age, and a request refused for it is
-  // never taken before it falls
+  // hard-age rule: no take at the hard age or with a CA unit dirty, and a
+  // request refused for either is never taken before it falls
   reg ctrl_refused_reg;
   reg data_refused_reg;
   wire decision_owner = (owner == `FMP_OWNER_NONE) | (owner == `FMP_OWNER_LOWPOWER);
@@ -220,14 +224,14 @@ module fmp_lp_freq_sva #(
       ctrl_refused_reg <= 1'b0;
       data_refused_reg <= 1'b0;
     end else begin
-      ctrl_refused_reg <= dfi_lp_ctrl_req & (ctrl_refused_reg | (~dfi_lp_ctrl_ack & hard_age & decision_owner));
-      data_refused_reg <= dfi_lp_data_req & (data_refused_reg | (~dfi_lp_data_ack & hard_age & decision_owner));
+      ctrl_refused_reg <= dfi_lp_ctrl_req & (ctrl_refused_reg | (~dfi_lp_ctrl_ack & refused_now & decision_owner));
+      data_refused_reg <= dfi_lp_data_req & (data_refused_reg | (~dfi_lp_data_ack & refused_now & decision_owner));
     end
   end
 
   a_hard_no_take :
-  assert property (hard_age |-> !ctrl_take && !data_take)
-  else $error("low-power request taken under the hard-age condition");
+  assert property (refused_now |-> !ctrl_take && !data_take)
+  else $error("low-power request taken under the hard-age condition or with a CA unit dirty");
 
   a_hard_refused_ctrl :
   assert property (ctrl_refused_reg |-> !ctrl_take)
@@ -413,6 +417,8 @@ bind fmp_lp_freq fmp_lp_freq_sva #(
   .fsp_switch_busy(fsp_switch_busy),
   .lane_dirty(lane_dirty),
   .lane_inflight(lane_inflight),
+  .ca_dirty_any(ca_dirty_any),
+  .ca_inflight_any(ca_inflight_any),
   .apply_busy(apply_busy),
   .delta_busy(delta_busy),
   .rdc_drain_busy(rdc_drain_busy),
