@@ -12,7 +12,7 @@ cover: depth 20
 
 [engines]
 prove: abc pdr
-bmc: smtbmc yices
+bmc: abc bmc3
 cover: smtbmc yices
 
 [script]

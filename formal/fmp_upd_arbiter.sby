@@ -12,7 +12,7 @@ cover: depth 16
 
 [engines]
 prove: abc pdr
-bmc: smtbmc boolector
+bmc: abc bmc3
 cover: smtbmc yices
 
 [script]
