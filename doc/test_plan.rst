@@ -10,6 +10,12 @@ and starts the design from random register state. A test is selected with
 ``+TEST=<name>`` and ends with ``TEST PASSED`` or ``TEST FAILED``. Measured
 targets are printed as ``RESULT <name> <value>`` lines.
 
+Each run of ``make test`` compiles the testbench for itself and draws the
+random start state from its own seed. The simulator keeps no compiled model
+of a design that starts from random two-state values, and its batch mode
+refuses such a start, so the compile cannot be shared by the runs of a build
+without giving up the random start.
+
 The invariants are checked in every test by bound checkers: no code bus beat
 outside an owned window, one interface owner at a time, withdrawal within the
 response time, window length per type, every change served or escalated
