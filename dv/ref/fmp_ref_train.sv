@@ -151,6 +151,7 @@ class fmp_ref_train;
       0: return `FMP_SLOT_TRAIN_WRLVL;
       1: return `FMP_SLOT_TRAIN_RGATE;
       3: return `FMP_SLOT_TRAIN_WRITE;
+      5: return `FMP_SLOT_CA_PATTERN;
       default: return `FMP_SLOT_TRAIN_READ;
     endcase
   endfunction
@@ -248,8 +249,9 @@ class fmp_ref_train;
 
   // refused at START or in the window
   function bit refused_at_start();
-    if (program_id > 4) return 1'b1;
+    if (program_id > 5) return 1'b1;
     if (slot_length[program_slot(program_id)] == 0) return 1'b1;
+    if (program_id == 5 && (slot_length[`FMP_SLOT_CA_ENTER] == 0 || slot_length[`FMP_SLOT_CA_EXIT] == 0)) return 1'b1;
     if (program_id == 3 && (slot_length[`FMP_SLOT_VREF_WRITE] == 0 || slot_length[`FMP_SLOT_VREF_READ] == 0)) return 1'b1;
     return 1'b0;
   endfunction
@@ -259,7 +261,11 @@ class fmp_ref_train;
     started = 1'b0;
     for (int r = 0; r < 2; r++) rank_vref[r] = saved_rank_vref(r);
     train_err = '0;
-    for (int l = 0; l < num_lanes; l++) train_err[l] = taking[l];
+    for (int l = 0; l < num_lanes; l++)
+      if (taking[l]) begin
+        if (program_id == 5) train_err[channel_of(l) * num_ranks * 2] = 1'b1;
+        else train_err[l] = 1'b1;
+      end
     err_train = train_err != '0;
     for (int l = 0; l < 16; l++)
       for (int g = 0; g < 3; g++) result_written[l][g] = 1'b0;

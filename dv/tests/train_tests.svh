@@ -1041,6 +1041,13 @@
     train_slot(`FMP_SLOT_VREF_READ, 26, 0);
     train_refused_case("slot 8 of length zero", 3, train_lanes, 1'b1);
     train_slot(`FMP_SLOT_VREF_READ, 26, TRAIN_VREF_LENGTH);
+
+    // program 5 with one of its slots empty, reported at the channel's rank 0 byte 0 lane alone
+    for (int empty = `FMP_SLOT_CA_ENTER; empty <= `FMP_SLOT_CA_EXIT; empty++) begin
+      for (int slot = `FMP_SLOT_CA_ENTER; slot <= `FMP_SLOT_CA_EXIT; slot++) train_slot(slot, 16, slot == empty ? 0 : 8);
+      train_refused_case($sformatf("program 5, slot %0d of length zero", empty), int'(`FMP_TRAIN_CA), 16'h0162, 1'b1);
+    end
+    for (int slot = `FMP_SLOT_CA_ENTER; slot <= `FMP_SLOT_CA_EXIT; slot++) train_slot(slot, 0, 0);
     train_refused_case("no lane", 4, 16'h0000, 1'b0);
     absent = ~16'((1 << train_lane_count()) - 1);
     if (absent != 0) train_refused_case("only absent lanes", 4, absent, 1'b0);
