@@ -51,8 +51,8 @@ class fmp_ref_ca;
   bit has_ref[4][4];
   bit retake[4][4];
   int ref_taps[4][4];
-  int last_taps[4][4];
-  bit seen_taps[4][4];
+  int kept_drift[4][4];
+  int drift_now[4][4];
   bit due[4];
   longint due_since[4];
   bit late_flagged[4];
@@ -111,7 +111,8 @@ class fmp_ref_ca;
         valid[f][c] = 1'b0;
         has_ref[f][c] = 1'b0;
         retake[f][c] = 1'b0;
-        seen_taps[f][c] = 1'b0;
+        kept_drift[f][c] = 0;
+        drift_now[f][c] = 0;
       end
     end
   endfunction
@@ -332,25 +333,30 @@ class fmp_ref_ca;
 
   // an event of the oscillator filter; only rank 0 of a channel counts
   function void filter_event(longint cycle, int fsp, int channel, int rank, int taps, bit load);
-    int carried;
     if (rank != 0 || channel >= num_channels) return;
     events++;
-    if (load && seen_taps[fsp][channel] && has_ref[fsp][channel] && !retake[fsp][channel]) begin
-      carried = last_taps[fsp][channel] - ref_taps[fsp][channel];
-      ref_taps[fsp][channel] = taps - carried;
-    end
     if (retake[fsp][channel]) begin
       ref_taps[fsp][channel] = taps;
+      kept_drift[fsp][channel] = 0;
+      drift_now[fsp][channel] = 0;
       has_ref[fsp][channel] = 1'b1;
       retake[fsp][channel] = 1'b0;
+    end else if (has_ref[fsp][channel] && load) begin
+      kept_drift[fsp][channel] = drift_now[fsp][channel];
+      ref_taps[fsp][channel] = taps;
+    end else if (has_ref[fsp][channel]) begin
+      drift_now[fsp][channel] = saturate(kept_drift[fsp][channel] + taps - ref_taps[fsp][channel]);
     end
-    last_taps[fsp][channel] = taps;
-    seen_taps[fsp][channel] = 1'b1;
     if (fsp == current_fsp) evaluate(cycle, channel);
   endfunction
 
+  function int saturate(int value);
+    return value < -512 ? -512 : (value > 511 ? 511 : value);
+  endfunction
+
+  // zero with no reference and while a mark waits
   function int drift_of(int fsp, int channel);
-    return has_ref[fsp][channel] ? last_taps[fsp][channel] - ref_taps[fsp][channel] : 0;
+    return has_ref[fsp][channel] && !retake[fsp][channel] ? drift_now[fsp][channel] : 0;
   endfunction
 
   function void make_due(longint cycle, int channel);
@@ -362,7 +368,7 @@ class fmp_ref_ca;
   function void evaluate(longint cycle, int channel);
     int d;
     if (!track_en) return;
-    if (!has_ref[current_fsp][channel]) begin
+    if (!has_ref[current_fsp][channel] && !retake[current_fsp][channel]) begin
       make_due(cycle, channel);
       return;
     end
@@ -406,6 +412,11 @@ class fmp_ref_ca;
         end
       end
     end
+  endfunction
+
+  // a clean firmware program 5 marks the references of its channels and leaves their due bits
+  function void program_clean(logic [3:0] channels);
+    for (int c = 0; c < num_channels; c++) if (channels[c]) retake[current_fsp][c] = 1'b1;
   endfunction
 
   // a request unserved for RETRAIN_AGE.MAX cycles from its first due bit is late, once
