@@ -1709,14 +1709,22 @@ in the latency invariant. The invariants let a dirty CA unit raise phyupd, and
 a retrain raise phymstr, over a refused low-power request.
 
 A retrain is seen at the command port: it starts with ``CA_ENTER`` to rank 0
-and ends four cycles after ``CA_EXIT`` to the last rank. At its start the
-channel must be due in the reference (or requested through ``REQ``, or the
-run uses the periodic trigger), armed, and the setting must fit. At its end
+and ends four cycles after ``CA_EXIT`` to the last rank. The injector sends
+these commands on every enabled channel, so a channel counts as taking part
+only once a group-3 training beat names it. At that beat the channel must be
+due in the reference (or requested through ``REQ``, or the run uses the
+periodic trigger), armed, and the setting must fit. The reference judges the
+retrain as a whole: it is clean only when no taking channel failed. At its end
 every code of the CA word at the PHY must lie within one tap of the
 reference's result, and in the tracking runs every CA and CS code must lie
 within one step (plus half a tap of rounding) of the modelled center. A due
 channel left without a retrain for 60,000 cycles fails the run. The PHY word
 after a clean end becomes the expected word of both copies.
+
+The APB writes of the CA words in the setup mark every channel's reference,
+so no channel is due for want of one. Most runs therefore ask for their
+first retrain with ``REQ``. The fit check of a commit is allowed 64 cycles
+before ``NOFIT`` and ``ERR_STATUS.CONFIG`` are read.
 
 The tracking runs use eyes seven taps wide, ``CA_TRACK.DRIFT`` 2, ``SPAN`` 6
 and ``STEP`` 1, so that a sweep reaches both edges of an eye that has drifted
@@ -1736,7 +1744,7 @@ builds, seeds 501 onwards.
      - Status
    * - ``ca_track_ramp``
      - Oscillator tracker on, ramp of one tap per 16,384 cycles. The first
-       retrain comes from the missing reference, then two per channel from
+       retrain is asked for with ``REQ``, then two per channel follow from
        the drift. Every retrain is due in the reference, every code ends
        within one step of its modelled center and no command is misdecoded.
      - tracking
@@ -1761,34 +1769,43 @@ builds, seeds 501 onwards.
      - L12
      - exists
    * - ``ca_nofit``
-     - Slot 11 of 200 cycles. The commit sets ``RETRAIN_STATUS.NOFIT`` and
-       ``ERR_STATUS.CONFIG``, and no phymstr request or retrain follows in
-       30,000 cycles with tracking on. A commit that fits clears ``NOFIT``
+     - Tracking on, then slot 11 of 200 cycles committed. The commit sets
+       ``RETRAIN_STATUS.NOFIT`` and ``ERR_STATUS.CONFIG``, and after ``REQ``
+       of every channel ``DUE`` reads set while no phymstr request or
+       retrain follows in 8,000 cycles. A commit that fits clears ``NOFIT``
        and the retrains follow.
      - L12
      - exists
    * - ``ca_strikes``
-     - Channel 0's eyes moved 12 taps, beyond ``SPAN``, and ``REQ`` written.
+     - After a clean retrain of every channel ``DUE`` and ``STRIKE_COUNT``
+       read 0. Channel 0's eyes moved 12 taps, beyond ``SPAN``, and ``REQ``
+       of channel 0 written, after which ``DUE`` reads 1.
        Exactly ``RETRAIN.STRIKES`` retrains, then ``ERR_STATUS.RETRAIN``, the
        interrupt, ``DISARMED`` and ``DUE`` of channel 0 and ``STRIKE_COUNT``
        3. With the eyes back, ``ARM`` gives a clean retrain and clears both.
      - L13
      - exists
    * - ``ca_scale_commit``
-     - A new ``OSC_SCALE`` committed after half the drift. The retrain comes
-       after ``DRIFT`` taps of true delay since the last one, within 1.5
-       taps.
+     - A new ``OSC_SCALE`` committed after half the drift. The retrain
+       starts within 4,096 cycles of the reference's due bit, which carries
+       the drift over the reload. The true delay moved since the last retrain
+       lies within 1.5 taps below and three taps above ``DRIFT``, because the
+       filtered delay lags the ramp by up to two taps at this setting.
      - L16
      - exists
    * - ``ca_fw_start``
      - A program 5 ``START`` written while a retrain waits for its
        acknowledge and while one runs. ``FW_HELD`` and ``START`` read 1, and
        the firmware program runs after the retrain. A ``START`` written just
-       ahead of a ``REQ`` runs first and the retrain follows it.
+       ahead of a ``REQ`` runs first, ``DUE`` reads 1 before and after it,
+       and the retrain follows it. The absolute range takes every second
+       point from 116 to 140, so that the program fits the window with two
+       ranks.
      - held start
      - exists
    * - ``ca_freq_mid``, ``ca_cut_before_exit``
-     - A frequency change to the same set point after the third capture, or
+     - With tracking on and every channel marked, no channel is due and no
+       ``CA_ENTER`` is sent for 1,000 cycles before ``REQ``. A frequency change to the same set point after the third capture, or
        after the last capture before the restore. ``CA_MODE_UNKNOWN`` and
        the fail bit are set exactly for the channels whose ranks the DRAM
        model still holds in training mode, with ``ERR_STATUS.TRAIN``, one
@@ -1797,19 +1814,28 @@ builds, seeds 501 onwards.
      - exists
    * - ``ca_reset_mid``
      - A reset in a retrain. ``RETRAIN_STATUS`` and ``STRIKE_COUNT`` read 0
-       and no phymstr request follows.
+       and no phymstr request follows in 4,000 cycles. Tracking is then
+       enabled with no CA word written since the reset, so every channel is
+       due for want of a reference within eight cycles. The slots are empty
+       after the reset, so the retrain is refused at ``START``: one strike
+       per channel, the ``TRAIN_ERR`` bit of each channel's rank 0 byte 0
+       lane, ``ERR_STATUS.TRAIN``, no phymstr request and no ``CA_ENTER``.
      - reset
      - exists
    * - ``ca_no_phymstr_ack``
      - A controller that never acknowledges phymstr, with ``RETRAIN_AGE.MAX``
-       8,192. The requests stay bounded, no ``CA_ENTER`` is sent, no CA unit
+       8,192. The retrain keeps waiting and raises phymstr again after each
+       retry gap, so the requests follow ``T_PHYMSTR_RESP`` and
+       ``T_RETRY_GAP``. ``BUSY`` and ``DUE`` stay set, no strike is counted,
+       no ``CA_ENTER`` is sent, no CA unit
        turns dirty, and ``ERR_STATUS.RETRAIN_LATE`` is set as the reference
        predicts and not again once cleared. After ``ARM`` and with
        acknowledges, every channel retrains.
      - no acknowledge
      - exists
    * - ``ca_init_program``
-     - Program 5 started by firmware in initialization over ``TRAIN_RANGE``
+     - Program 5 started by firmware in initialization, which the run never
+       leaves before it, over ``TRAIN_RANGE``
        116 to 140. Results word 2 matches the reference and every code ends
        within one step of its modelled center.
      - absolute range
@@ -1822,8 +1848,8 @@ builds, seeds 501 onwards.
      - APB access
      - exists
    * - ``ca_disabled``
-     - Random traffic and mixed controller requests with ``CA_TRACK_EN``
-       low and no CA word written. No group-3 beat, no training command, no
+     - 30,000 cycles of random traffic and mixed controller requests with
+       ``CA_TRACK_EN`` low and no CA word written. No group-3 beat, no training command, no
        phymstr request, and ``RETRAIN_STATUS``, ``CA_STATE`` and
        ``STRIKE_COUNT`` read 0.
      - global rule

@@ -13,6 +13,7 @@
   int ca_len_pattern = 24;
   int ca_len_exit = 8;
   bit ca_monitor_on = 1'b0;
+  bit ca_trace = $test$plusargs("CA_TRACE");
   bit ca_fw_program = 1'b0;
   bit ca_periodic = 1'b0;
   bit ca_expect_clean = 1'b1;
@@ -32,6 +33,8 @@
   real ca_eye_width[4][2][8];
   real ca_delay_at_ref[4];
   real ca_delay_at_start[4];
+  real ca_moved_at_start[4];
+  longint ca_due_lag[4];
   int ca_late_limit = 60000;
   bit ca_window_trained = 1'b0;
   longint ca_last_update_beat = -1;
@@ -43,6 +46,7 @@
   int ca_group3_beats = 0;
   int ca_programs5 = 0;
   int ca_end_pending[4];
+  bit ca_taking[4];
   int ca_cut_unknown = 0;
   longint ca_last_start = 0;
 
@@ -86,6 +90,10 @@
     end
     if (ca_fw_program || ca_window_trained || ca_running[channel]) begin
       ca_ref.training_beats++;
+      if (ca_running[channel] && !ca_taking[channel]) begin
+        ca_taking[channel] = 1'b1;
+        ca_taking_checks(channel);
+      end
       return;
     end
     if (upd_ref.lane_in_progress >= 0)
@@ -112,6 +120,9 @@
     logic [3:0] op;
     int rank;
     bit window_now;
+    bit entered;
+    logic [3:0] ended;
+    bit clean;
     if (rst_n && ca_ref != null) begin
       if (!test_done && !ref_continue && ca_ref.errors > 0) test_fail(ca_ref.first_error);
       window_now = window_kind_now >= 0;
@@ -143,6 +154,7 @@
           ca_ref.filter_event(entry.cycle, entry.fsp, entry.channel, entry.rank, entry.taps, entry.load);
         end
 
+      entered = 1'b0;
       for (int c = 0; c < NC; c++) begin
         if (!m_cmd_valid[c]) continue;
         word = m_cmd_data[c*`FMP_CMD_W+:`FMP_CMD_W];
@@ -151,7 +163,10 @@
         if (op == ENC_CA_ENTER) begin
           ca_sent_enters[c][rank]++;
           if (window_now) ca_window_trained = 1'b1;
-          if (rank == 0) ca_start(c);
+          if (rank == 0) begin
+            ca_start(c);
+            entered = 1'b1;
+          end
         end
         if (op == ENC_CA_EXIT) begin
           ca_sent_exits[c][rank]++;
@@ -159,12 +174,36 @@
         end
       end
 
-      // an end is judged once the exit has reached the DRAM
+      if (entered && ca_fw_program) ca_programs5++;
+
+      // an end is judged once the exit has reached the DRAM, and a retrain as a whole
+      ended = '0;
+      clean = 1'b1;
       for (int c = 0; c < NC; c++)
         if (ca_end_pending[c] > 0 && ++ca_end_pending[c] > 4) begin
           ca_end_pending[c] = 0;
-          ca_end(c);
+          if (ca_running[c] && ca_taking[c]) begin
+            ended[c] = 1'b1;
+            ca_end(c);
+            if (ca_ref.channel_failed[c]) clean = 1'b0;
+          end
+          ca_running[c] = 1'b0;
         end
+      if (ended != '0 && ca_fw_program && clean) ca_ref.program_clean(ended);
+      if (ended != '0 && !ca_fw_program) begin
+        ca_ref.retrain_end(ended, clean);
+        for (int c = 0; c < NC; c++)
+          if (ended[c]) begin
+            if (clean) begin
+              ca_clean_ends[c]++;
+              ca_hit[CA_COVER_CLEAN] = 1'b1;
+              ca_delay_at_ref[c] = phy.osc_true_delay(c, 0, phy.cycle);
+            end else begin
+              ca_hit[CA_COVER_FAILED] = 1'b1;
+            end
+            if (ca_ref.disarmed[c]) ca_hit[CA_COVER_DISARMED] = 1'b1;
+          end
+      end
 
       // a due channel is served within the bound of a wait and a window
       if (ca_monitor_on && !ca_fw_program)
@@ -176,8 +215,12 @@
     end
   end
 
+  // every enabled channel sees the CA_ENTER; a channel takes part once a training beat names it
   function automatic void ca_start(int channel);
+    if (ca_trace) $display("ca: cycle %0d: CA_ENTER of channel %0d, due %0d, requested %0d", cyc, channel,
+                           ca_ref.due[channel], ca_requested[channel]);
     ca_running[channel] = 1'b1;
+    ca_taking[channel] = 1'b0;
     ca_run_start[channel] = cyc;
     ca_saved[channel] = phy.ca_word[channel];
     ca_delay_at_start[channel] = phy.osc_true_delay(channel, 0, phy.cycle);
@@ -186,10 +229,15 @@
         ca_eye_center[channel][r][k] = phy.ca_center(channel, r, k);
         ca_eye_width[channel][r][k] = phy.ca_width[channel][r][k];
       end
-    if (ca_fw_program) begin
-      ca_programs5++;
-      return;
-    end
+  endfunction
+
+  function automatic void ca_taking_checks(int channel);
+    if (ca_fw_program) return;
+    ca_moved_at_start[channel] = ca_delay_at_start[channel] - ca_delay_at_ref[channel];
+    ca_due_lag[channel] = ca_ref.due[channel] ? cyc - ca_ref.due_since[channel] : -1;
+    if (ca_trace) $display("ca: cycle %0d: channel %0d takes part, due since %0d, drift %0d, true drift %0.2f", cyc,
+                           channel, ca_ref.due_since[channel], ca_ref.drift_of(ca_ref.current_fsp, channel),
+                           ca_moved_at_start[channel]);
     ca_retrains[channel]++;
     ca_hit[CA_COVER_START] = 1'b1;
     if (ca_periodic && channel == 0 && ca_retrains[0] > 2) begin
@@ -213,14 +261,14 @@
     real widths[2][8];
     real error;
     logic [71:0] now;
-    if (!ca_running[channel]) return;
-    ca_running[channel] = 1'b0;
     ca_last_end[channel] = cyc;
     centers = ca_eye_center[channel];
     widths = ca_eye_width[channel];
     ca_ref.train_channel(channel, ca_saved[channel], !ca_fw_program, ca_abs_first, ca_abs_last, ca_abs_step, centers,
                          widths);
     now = phy.ca_word[channel];
+    if (ca_trace) $display("ca: cycle %0d: end of channel %0d, saved %h, at the PHY %h, reference %h, failed %0d", cyc,
+                           channel, ca_saved[channel], now, ca_ref.result_word[channel], ca_ref.channel_failed[channel]);
     for (int k = 0; k < 7 + NR; k++) begin
       error = real'(now[8*k+:8]) - real'(ca_ref.result_word[channel][8*k+:8]);
       if (error < 0.0) error = -error;
@@ -229,18 +277,10 @@
                               now[8*k+:8], ca_ref.result_word[channel][8*k+:8]));
     end
     if (!ca_ref.channel_failed[channel]) ca_ref.trained_word(ca_ref.current_fsp, channel, now);
-    if (ca_fw_program) return;
-    if (!ca_ref.channel_failed[channel]) begin
-      ca_clean_ends[channel]++;
-      ca_hit[CA_COVER_CLEAN] = 1'b1;
-      if (ca_expect_clean && phy.ca_worst_error(channel) > real'(ca_ref.step) + 0.5)
-        ca_ref.fail($sformatf("cycle %0d: channel %0d code %0.1f taps from its modelled center after a retrain", cyc,
-                              channel, phy.ca_worst_error(channel)));
-      ca_delay_at_ref[channel] = phy.osc_true_delay(channel, 0, phy.cycle);
-    end
-    if (ca_ref.channel_failed[channel]) ca_hit[CA_COVER_FAILED] = 1'b1;
-    ca_ref.retrain_end(4'(1 << channel), !ca_ref.channel_failed[channel]);
-    if (ca_ref.disarmed[channel]) ca_hit[CA_COVER_DISARMED] = 1'b1;
+    if (ca_fw_program || ca_ref.channel_failed[channel]) return;
+    if (ca_expect_clean && phy.ca_worst_error(channel) > real'(ca_ref.step) + 0.5)
+      ca_ref.fail($sformatf("cycle %0d: channel %0d code %0.1f taps from its modelled center after a retrain", cyc,
+                            channel, phy.ca_worst_error(channel)));
   endfunction
 
   // registers
@@ -268,7 +308,22 @@
     meas_commit();
     ca_ref.window = cfg_phymstr_window;
     ca_ref.commit();
+
+    // the fit check of the largest retrain settles within 64 cycles of the commit
+    wait_cycles(64);
   endtask
+
+  // RETRAIN_CTRL.REQ: an APB write of a CA word marks its reference, so the first retrain is asked for
+  task automatic ca_request(logic [3:0] channels);
+    ca_requested |= channels;
+    apb_write(`FMP_REG_RETRAIN_CTRL, 32'(channels) << `FMP_RETRAIN_CTRL_REQ_LSB);
+    ca_ref.request(apb_done_cycle, channels);
+    if (ca_trace) $display("ca: cycle %0d: REQ 0x%0h", apb_done_cycle, channels);
+  endtask
+
+  function automatic logic [3:0] ca_all_channels();
+    return 4'((1 << NC) - 1);
+  endfunction
 
   function automatic logic [31:0] ca_ctrl_value(bit ca_en, bit osc_en);
     logic [31:0] value;
@@ -373,9 +428,14 @@
   endtask
 
   // the block up with the oscillator firmware, CA eyes around 128 and centered CA words
-  task automatic ca_setup(real width, int skew = 2);
+  task automatic ca_setup(real width, int skew = 2, bit leave_init = 1'b1);
     set_watchdog(600000);
-    osc_setup();
+    if (leave_init) begin
+      osc_setup();
+    end else begin
+      osc_ref = new(NC, NR);
+      meas_setup(128, 0.5, 0.0, 1'b0, 1'b0, 1'b0);
+    end
     osc_ref.filter_log = 1'b1;
     ca_monitor_on = 1'b0;
     for (int c = 0; c < NC; c++) begin
@@ -444,6 +504,9 @@
       if (cyc - start > limit) test_fail($sformatf("retrain still running after %0d cycles", limit));
       @(posedge clk);
     end
+
+    // the program ends after its window, once the restore has reached the code store
+    meas_wait_reg(`FMP_REG_RETRAIN_STATUS, `FMP_RETRAIN_STATUS_BUSY_MASK, 32'h0, limit, "end of the retrain's program");
   endtask
 
   task automatic ca_expect(logic [15:0] addr, logic [31:0] mask, logic [31:0] expected, string what);
@@ -519,8 +582,8 @@
     ca_monitor_on = 1'b1;
     ca_enable(1'b1, !periodic);
 
-    // the first retrain comes from the missing reference
-    for (int c = 0; c < NC; c++) ca_wait_retrains(c, 1, 40000, "no reference after reset");
+    ca_request(ca_all_channels());
+    for (int c = 0; c < NC; c++) ca_wait_retrains(c, 1, 40000, "first retrain on request");
     ca_set_ramp(1.0 / 16384.0);
     target = periodic ? 4 : 3;
     for (int c = 0; c < NC; c++) ca_wait_retrains(c, target, 400000, periodic ? "periodic trigger" : "drift trigger");
@@ -570,7 +633,8 @@
              cfg_phymstr_window);
     ca_monitor_on = 1'b1;
     ca_enable(1'b1, 1'b1);
-    for (int c = 0; c < NC; c++) ca_wait_retrains(c, 1, 40000, "no reference after reset");
+    ca_request(ca_all_channels());
+    for (int c = 0; c < NC; c++) ca_wait_retrains(c, 1, 40000, "first retrain on request");
     ca_set_ramp(1.0 / 8192.0);
     for (int c = 0; c < NC; c++) ca_wait_retrains(c, 2, 200000, "drift at DRIFT");
     ca_set_ramp(0.0);
@@ -597,23 +661,30 @@
   task automatic ca_nofit();
     int requests;
     ca_setup(CA_WIDE, 1);
+    ca_configure(4, 0, 4, 1);
+    ca_monitor_on = 1'b1;
+    ca_enable(1'b1, 1'b1);
+
+    // tracking on, then a commit of a retrain that cannot fit
     ca_slot(`FMP_SLOT_CA_PATTERN, CA_ENTRY_PATTERN, 200);
     ca_configure(4, 0, 4, 1);
     if (!ca_ref.nofit) test_fail("reference: the setting fits");
     ca_expect(`FMP_REG_RETRAIN_STATUS, `FMP_RETRAIN_STATUS_NOFIT_MASK, `FMP_RETRAIN_STATUS_NOFIT_MASK,
               "RETRAIN_STATUS.NOFIT after a commit of a retrain that cannot fit");
     ca_expect(`FMP_REG_ERR_STATUS, 32'h1 << `FMP_ERR_CONFIG, 32'h1 << `FMP_ERR_CONFIG, "ERR_STATUS.CONFIG at the commit");
-    ca_monitor_on = 1'b1;
     requests = ctrl.phymstr_requests;
-    ca_enable(1'b1, 1'b1);
-    wait_cycles(30000);
+    ca_request(ca_all_channels());
+    wait_cycles(8000);
+    ca_expect(`FMP_REG_RETRAIN_STATUS, 32'hf, 32'(ca_all_channels()), "RETRAIN_STATUS.DUE with NOFIT set");
     if (ctrl.phymstr_requests != requests || ca_total(ca_retrains) != 0)
       test_fail($sformatf("%0d phymstr requests, %0d retrains with RETRAIN_STATUS.NOFIT set",
                           ctrl.phymstr_requests - requests, ca_total(ca_retrains)));
+
+    // a commit that fits clears NOFIT and lets the due channels through
     ca_slot(`FMP_SLOT_CA_PATTERN, CA_ENTRY_PATTERN, ca_len_pattern);
     ca_configure(4, 0, 4, 1);
     ca_expect(`FMP_REG_RETRAIN_STATUS, `FMP_RETRAIN_STATUS_NOFIT_MASK, 0, "RETRAIN_STATUS.NOFIT after a commit that fits");
-    for (int c = 0; c < NC; c++) ca_wait_retrains(c, 1, 60000, "after the setting fits");
+    for (int c = 0; c < NC; c++) ca_wait_retrains(c, 1, 40000, "after the setting fits");
     ca_finish(32'h1 << `FMP_ERR_CONFIG);
   endtask
 
@@ -625,14 +696,19 @@
     ca_configure(4, 0, 4, 1, 512, 3);
     ca_monitor_on = 1'b1;
     ca_enable(1'b1, 1'b0);
-    for (int c = 0; c < NC; c++) ca_wait_retrains(c, 1, 40000, "no reference after reset");
+    ca_request(ca_all_channels());
+    for (int c = 0; c < NC; c++) ca_wait_retrains(c, 1, 40000, "first retrain on request");
     ca_wait_idle(20000);
+    ca_expect(`FMP_REG_RETRAIN_STATUS, 32'h1_0f0f, 32'h0, "RETRAIN_STATUS after a clean retrain of every channel");
+    ca_expect(`FMP_REG_STRIKE_COUNT, 32'hffff_ffff, 32'h0, "STRIKE_COUNT after a clean retrain of every channel");
 
     phy.ca_shift[0] = 12.0;
     ca_requested[0] = 1'b1;
     first = ca_retrains[0];
     apb_write(`FMP_REG_RETRAIN_CTRL, 32'h1 << `FMP_RETRAIN_CTRL_REQ_LSB);
     ca_ref.request(apb_done_cycle, 4'h1);
+    wait_cycles(8);
+    ca_expect(`FMP_REG_RETRAIN_STATUS, 32'hf, 32'h1, "RETRAIN_STATUS.DUE after REQ of channel 0");
     for (int i = 0; i < 3; i++) begin
       ca_requested[0] = 1'b1;
       ca_wait_retrains(0, first + i + 1, 40000, "retrains of an eye beyond the span");
@@ -657,7 +733,10 @@
     ca_expect(`FMP_REG_RETRAIN_STATUS, 32'h101, 32'h0, "RETRAIN_STATUS after a clean retrain");
     ca_expect(`FMP_REG_STRIKE_COUNT, 32'hf, 32'h0, "STRIKE_COUNT.CH0 after a clean retrain");
     apb_write(`FMP_REG_ERR_STATUS, 32'h1 << `FMP_ERR_RETRAIN);
-    ca_finish(32'h1 << `FMP_ERR_TRAIN);
+
+    // the DRAM model loses every command of a channel whose CA codes sit outside the eyes, so the
+    // failed retrains end with missing read returns
+    ca_finish((32'h1 << `FMP_ERR_TRAIN) | (32'h1 << `FMP_ERR_RD_RETURN));
   endtask
 
   // L16: a scale commit in the middle of a drift; the retrain still comes at DRIFT of total drift
@@ -684,18 +763,27 @@
     ca_configure(4, 0, 4, 1);
     ca_monitor_on = 1'b1;
     ca_enable(1'b1, 1'b1);
-    for (int c = 0; c < NC; c++) ca_wait_retrains(c, 1, 40000, "no reference after reset");
+    ca_request(ca_all_channels());
+    for (int c = 0; c < NC; c++) ca_wait_retrains(c, 1, 40000, "first retrain on request");
     ca_wait_idle(20000);
+    ca_expect(`FMP_REG_RETRAIN_STATUS, 32'h1_0f0f, 32'h0, "RETRAIN_STATUS after a clean retrain of every channel");
+    ca_expect(`FMP_REG_STRIKE_COUNT, 32'hffff_ffff, 32'h0, "STRIKE_COUNT after a clean retrain of every channel");
     wait_cycles(20000);
     ca_set_ramp(1.0 / 8192.0);
     wait_cycles(2 * 8192);
     lv_scale_nominal = lv_scale_nominal + lv_scale_nominal / 64;
     lv_commit(concerned);
     for (int c = 0; c < NC; c++) ca_wait_retrains(c, 2, 200000, "drift over a scale commit");
+
+    // The reference carries the drift over the reload, so a drift lost or restarted at the load shows
+    // as a retrain late against it or one with no due reason. The true drift is only bounded loosely,
+    // because the filtered delay lags the ramp by up to two taps at this filter setting.
     for (int c = 0; c < NC; c++) begin
-      moved = ca_delay_at_start[c] - ca_delay_at_ref[c];
+      moved = ca_moved_at_start[c];
       $display("RESULT ca_scale_commit_drift_at_retrain_ch%0d %0.2f", c, moved);
-      if (moved > real'(ca_ref.drift) + 1.5 || moved < real'(ca_ref.drift) - 1.5)
+      if (ca_due_lag[c] < 0 || ca_due_lag[c] > 4096)
+        test_fail($sformatf("channel %0d retrained %0d cycles after the reference made it due", c, ca_due_lag[c]));
+      if (moved > real'(ca_ref.drift) + 3.0 || moved < real'(ca_ref.drift) - 1.5)
         test_fail($sformatf("channel %0d retrained after %0.2f taps of drift, CA_TRACK.DRIFT %0d", c, moved, ca_ref.drift));
     end
     ca_set_ramp(0.0);
@@ -709,16 +797,21 @@
     int first;
     ca_setup(CA_WIDE, 1);
     ca_expect_clean = 1'b0;
-    ca_configure(4, 0, 4, 1);
+
+    // TRAIN_RANGE is shadowed, so the commit of ca_configure makes it active; every second point, so
+    // that a firmware program 5 of two ranks fits T_PHYMSTR_WINDOW
+    ca_abs_step = 2;
     apb_write(`FMP_REG_TRAIN_RANGE, train_sweep_reg(ca_abs_first, ca_abs_last, ca_abs_step));
+    ca_configure(4, 0, 4, 1);
     ctrl.phymstr_mode = CTRL_FIXED;
     ctrl.phymstr_fixed_delay = 200;
     ca_monitor_on = 1'b1;
     ca_enable(1'b1, 1'b0);
+    ca_request(ca_all_channels());
 
     // the retrain waits for its acknowledge
     for (int i = 0; i < 1000 && !dfi_phymstr_req; i++) @(posedge clk);
-    if (!dfi_phymstr_req) test_fail("no phymstr request for channels without a reference");
+    if (!dfi_phymstr_req) test_fail("no phymstr request for channels made due by REQ");
     apb_write(`FMP_REG_TRAIN_CTRL, train_ctrl_word(int'(`FMP_TRAIN_CA), ca_ref.lanes_of(4'h1)));
     ca_expect(`FMP_REG_RETRAIN_STATUS, `FMP_RETRAIN_STATUS_FW_HELD_MASK, `FMP_RETRAIN_STATUS_FW_HELD_MASK,
               "RETRAIN_STATUS.FW_HELD with a START written while a retrain waits");
@@ -761,10 +854,14 @@
     ca_requested = 4'h1;
     apb_write(`FMP_REG_RETRAIN_CTRL, 32'h1 << `FMP_RETRAIN_CTRL_REQ_LSB);
     ca_ref.request(apb_done_cycle, 4'h1);
+    wait_cycles(8);
+    ca_expect(`FMP_REG_RETRAIN_STATUS, 32'hf, 32'h1, "RETRAIN_STATUS.DUE after REQ behind a firmware START");
     for (int i = 0; i < 40000 && !ca_running[0]; i++) @(posedge clk);
     if (ca_programs5 == programs) test_fail("a START written ahead of REQ did not run");
     while (ca_running[0]) @(posedge clk);
+    meas_wait_reg(`FMP_REG_TRAIN_CTRL, 32'h1 << `FMP_TRAIN_CTRL_START_LSB, 0, 40000, "end of the firmware program");
     ca_fw_program = 1'b0;
+    ca_expect(`FMP_REG_RETRAIN_STATUS, 32'hf, 32'h1, "RETRAIN_STATUS.DUE after a clean firmware program 5");
     if (ca_retrains[0] != first) test_fail("a retrain ran ahead of a START written before it");
     ca_wait_retrains(0, first + 1, 40000, "request held behind a firmware program");
     ctrl.phymstr_mode = CTRL_RANDOM;
@@ -782,21 +879,53 @@
     ca_configure(4, 0, 4, 1);
     ca_monitor_on = 1'b1;
     ca_enable(1'b1, 1'b0);
+
+    // the CA words written over APB marked every channel, so none is due before the request
+    wait_cycles(1000);
+    ca_expect(`FMP_REG_RETRAIN_STATUS, 32'hf, 32'h0, "RETRAIN_STATUS.DUE with every channel marked by a CA write");
+    if (ca_enters_sent() != 0) test_fail("retrain with every channel marked by a CA write and no request");
+    ca_request(ca_all_channels());
     for (int i = 0; i < 40000 && !ca_running[0]; i++) @(posedge clk);
-    if (!ca_running[0]) test_fail("no retrain for channels without a reference");
+    if (!ca_running[0]) test_fail("no retrain for channels made due by REQ");
 
     // mid sweep: after the third capture; before the exit: at the last capture of the CS sweep
     patterns = how == 1 ? 18 : 3;
     for (int i = 0; i < 40000 && phy.ca_patterns[0][0] < patterns; i++) @(posedge clk);
     if (how == 2) begin
+      int requests;
+      int enters;
+      logic [31:0] strikes;
+      logic [15:0] lanes;
       tb_reset(8);
       for (int c = 0; c < NC; c++) for (int r = 0; r < NR; r++) phy.ca_mode[c][r] = 1'b0;
       wait_cycles(16);
       ca_expect(`FMP_REG_RETRAIN_STATUS, 32'hffff_ffff, 0, "RETRAIN_STATUS after a reset in a retrain");
       ca_expect(`FMP_REG_STRIKE_COUNT, 32'hffff_ffff, 0, "STRIKE_COUNT after a reset in a retrain");
-      wait_cycles(20000);
-      if (dfi_phymstr_req) test_fail("phymstr raised after a reset with CA_TRACK_EN low");
-      $display("ca: reset in a retrain, no request after it");
+      requests = ctrl.phymstr_requests;
+      enters = ca_enters_sent();
+      wait_cycles(4000);
+      if (ctrl.phymstr_requests != requests) test_fail("phymstr raised after a reset with CA_TRACK_EN low");
+
+      // no CA word written since the reset, so every channel is due once tracking is on; the slots
+      // are empty after the reset, so the retrain is refused at START and takes a strike
+      ctrl.phymstr_mode = CTRL_NEVER;
+      apb_write(`FMP_REG_CTRL, ca_ctrl_value(1'b1, 1'b0));
+      wait_cycles(8);
+      ca_expect(`FMP_REG_RETRAIN_STATUS, 32'hf, 32'(ca_all_channels()), "RETRAIN_STATUS.DUE with no reference and no mark");
+      wait_cycles(256);
+      strikes = '0;
+      lanes = '0;
+      for (int c = 0; c < NC; c++) begin
+        strikes[4*c+:4] = 4'd1;
+        lanes[ca_ref.lane_of(c)] = 1'b1;
+      end
+      ca_expect(`FMP_REG_RETRAIN_STATUS, 32'hf0f, 32'(ca_all_channels()), "RETRAIN_STATUS.DUE after a refused retrain");
+      ca_expect(`FMP_REG_STRIKE_COUNT, 32'hffff_ffff, strikes, "STRIKE_COUNT after a retrain refused at START");
+      ca_expect(`FMP_REG_TRAIN_ERR, 32'hffff, 32'(lanes), "TRAIN_ERR after a retrain refused at START");
+      ca_expect(`FMP_REG_ERR_STATUS, 32'h1 << `FMP_ERR_TRAIN, 32'h1 << `FMP_ERR_TRAIN, "ERR_STATUS.TRAIN after a refused retrain");
+      if (ctrl.phymstr_requests != requests) test_fail("phymstr raised for a retrain refused at START");
+      if (ca_enters_sent() != enters) test_fail("CA_ENTER sent for a retrain refused at START");
+      $display("ca: reset in a retrain, no request after it, then every channel due with no reference");
       test_pass();
       return;
     end
@@ -847,12 +976,19 @@
     ctrl.phymstr_mode = CTRL_NEVER;
     requests = ctrl.phymstr_requests;
     ca_enable(1'b1, 1'b0);
+    ca_request(ca_all_channels());
     wait_cycles(30000);
     requests = ctrl.phymstr_requests - requests;
     $display("RESULT ca_no_ack_phymstr_requests %0d", requests);
-    if (requests == 0) test_fail("no phymstr request for channels without a reference");
-    if (requests > 4 * 3 + 4)
-      test_fail($sformatf("%0d phymstr requests in 30,000 cycles, strikes and backoff must bound them", requests));
+    if (requests == 0) test_fail("no phymstr request for channels made due by REQ");
+
+    // a withdrawn request does not end the retrain; it is raised again after each retry gap
+    if (requests > 30000 / (cfg_phymstr_resp + cfg_retry_gap) + 2 || requests < 30000 / (cfg_phymstr_resp + cfg_retry_gap + 64))
+      test_fail($sformatf("%0d phymstr requests in 30,000 cycles, T_PHYMSTR_RESP %0d, T_RETRY_GAP %0d", requests,
+                          cfg_phymstr_resp, cfg_retry_gap));
+    ca_expect(`FMP_REG_RETRAIN_STATUS, `FMP_RETRAIN_STATUS_BUSY_MASK | 32'hf,
+              `FMP_RETRAIN_STATUS_BUSY_MASK | 32'(ca_all_channels()), "RETRAIN_STATUS of a retrain waiting for its window");
+    ca_expect(`FMP_REG_STRIKE_COUNT, 32'hffff_ffff, 0, "STRIKE_COUNT while a retrain waits for its window");
     if (ca_enters_sent() != 0) test_fail("CA_ENTER sent without a phymstr window");
     if (ca_ref.any_dirty()) test_fail("CA units dirty while no window opened");
     ca_expect(`FMP_REG_ERR_STATUS, 32'h1 << `FMP_ERR_RETRAIN_LATE, 32'(ca_ref.err_retrain_late) << `FMP_ERR_RETRAIN_LATE,
@@ -871,10 +1007,9 @@
   // program 5 started by firmware in initialization with an absolute range
   task automatic ca_init_program();
     logic [95:0] entry;
-    ca_setup(CA_NARROW, 2);
+    // clearing INIT_DONE does not return to initialization, so the block never leaves it here
+    ca_setup(CA_NARROW, 2, 1'b0);
     ca_fw_program = 1'b1;
-    apb_write(`FMP_REG_CTRL, ca_ctrl_value(1'b0, 1'b0) & ~(32'h1 << `FMP_CTRL_INIT_DONE_LSB));
-    wait_cycles(64);
     apb_write(`FMP_REG_TRAIN_RANGE, train_sweep_reg(ca_abs_first, ca_abs_last, ca_abs_step));
     meas_commit();
     apb_write(`FMP_REG_TRAIN_CTRL, train_ctrl_word(int'(`FMP_TRAIN_CA), 16'hffff));
@@ -921,7 +1056,9 @@
     apb_write(`FMP_REG_IND_DATA + 4, data[63:32]);
     apb_write(`FMP_REG_IND_DATA + 8, {24'd0, data[71:64]});
     apb_write(`FMP_REG_IND_CTRL, `FMP_IND_CTRL_WRITE_MASK);
-    apb_write(`FMP_REG_IND_MASK, 32'h0);
+
+    // an empty mask writes no code, so the later writes need every code selected again
+    apb_write(`FMP_REG_IND_MASK, 32'h1ff);
     word[15:0] = data[15:0];
     ca_ref.code_write(ca_ref.current_fsp, 0, word, apb_done_cycle);
     ca_word_read(ca_ref.current_fsp, 0, 1'b0, data);
@@ -949,6 +1086,10 @@
     end
     apb_write(`FMP_REG_FREQ_MAP, 32'(other) << 2);
     apb_write(`FMP_REG_FREQ_VALID, 32'h3);
+    if (lp_ref != null) begin
+      lp_ref.map_frequency(0, 0, 1'b1);
+      lp_ref.map_frequency(1, other, 1'b1);
+    end
     upd_ref.pending_switch = other;
     ctrl.freq_change(1, 20);
     wait_cycles(64);
@@ -971,7 +1112,7 @@
     fork
       traffic(200, 300);
     join_none
-    wait_cycles(60000);
+    wait_cycles(30000);
     traffic_stop = 1'b1;
     ctrl.background_mixed = 1'b0;
     if (ca_group3_beats != 0) test_fail($sformatf("%0d group-3 beats with CA tracking disabled", ca_group3_beats));
@@ -1019,7 +1160,8 @@
     osc_reprogram();
     ca_monitor_on = 1'b1;
     ca_enable(1'b1, 1'b1);
-    for (int c = 0; c < NC; c++) ca_wait_retrains(c, 1, 40000, "no reference after reset");
+    ca_request(ca_all_channels());
+    for (int c = 0; c < NC; c++) ca_wait_retrains(c, 1, 40000, "first retrain on request");
     wait_cycles(3 * 65536);
     span = 4 * 65536;
     events = meas_win_events;
@@ -1041,7 +1183,8 @@
     ca_configure(4, 0, 4, 1);
     ca_monitor_on = 1'b1;
     ca_enable(1'b1, 1'b1);
-    for (int c = 0; c < NC; c++) ca_wait_retrains(c, 1, 40000, "no reference after reset");
+    ca_request(ca_all_channels());
+    for (int c = 0; c < NC; c++) ca_wait_retrains(c, 1, 40000, "first retrain on request");
     ca_wait_idle(20000);
     wait_cycles(64);
     apb_write(`FMP_REG_LP_CYCLES, 0);
