@@ -1848,8 +1848,8 @@ builds, seeds 501 onwards.
      - APB access
      - exists
    * - ``ca_disabled``
-     - 30,000 cycles of random traffic and mixed controller requests with
-       ``CA_TRACK_EN`` low and no CA word written. No group-3 beat, no training command, no
+     - Random traffic and mixed controller requests with ``CA_TRACK_EN``
+       low and no CA word written. No group-3 beat, no training command, no
        phymstr request, and ``RETRAIN_STATUS``, ``CA_STATE`` and
        ``STRIKE_COUNT`` read 0.
      - global rule

@@ -1112,7 +1112,7 @@
     fork
       traffic(200, 300);
     join_none
-    wait_cycles(30000);
+    wait_cycles(60000);
     traffic_stop = 1'b1;
     ctrl.background_mixed = 1'b0;
     if (ca_group3_beats != 0) test_fail($sformatf("%0d group-3 beats with CA tracking disabled", ca_group3_beats));
