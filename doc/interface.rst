@@ -2163,9 +2163,9 @@ disarmed: its
 left out of every retrain, with its due bits kept, until firmware writes 1 to
 its bit of ``RETRAIN_CTRL.ARM``, which clears the bit and the strike count.
 Strikes count per channel over every set point, and only retrains count them.
-The due bits of a channel change only at the end of a retrain, so a clean
-firmware program 5 retakes the references of its channels but leaves their
-due bits as they are.
+A clean firmware program 5 also clears the due bits of its channels in its
+set point and marks their references to be retaken, because it has just
+recentered their buses, but it leaves their strike counts as they are.
 
 Firmware starts. With no retrain issued, a ``TRAIN_CTRL.START`` write passes
 to the sequencer in the same cycle as before, so a block with tracking off

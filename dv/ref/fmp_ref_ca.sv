@@ -414,9 +414,15 @@ class fmp_ref_ca;
     end
   endfunction
 
-  // a clean firmware program 5 marks the references of its channels and leaves their due bits
+  // a clean firmware program 5 clears the due bits of its channels and marks their references,
+  // and leaves their strikes
   function void program_clean(logic [3:0] channels);
-    for (int c = 0; c < num_channels; c++) if (channels[c]) retake[current_fsp][c] = 1'b1;
+    for (int c = 0; c < num_channels; c++)
+      if (channels[c]) begin
+        retake[current_fsp][c] = 1'b1;
+        due[c] = 1'b0;
+        late_flagged[c] = 1'b0;
+      end
   endfunction
 
   // a request unserved for RETRAIN_AGE.MAX cycles from its first due bit is late, once
