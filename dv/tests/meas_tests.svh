@@ -638,7 +638,7 @@
     apb_write_expect_error(`FMP_REG_IND_CTRL, `FMP_IND_CTRL_READ_MASK);
     meas_ind_addr(`FMP_IND_CMDTAB, 256);
     apb_write_expect_error(`FMP_REG_IND_CTRL, `FMP_IND_CTRL_READ_MASK);
-    meas_ind_addr(`FMP_IND_CODE_PENDING, 3);
+    meas_ind_addr(`FMP_IND_CODE_PENDING, 7);
     apb_write_expect_error(`FMP_REG_IND_CTRL, `FMP_IND_CTRL_READ_MASK);
     meas_ind_addr(`FMP_IND_CODE_PENDING, NF * 64);
     apb_write_expect_error(`FMP_REG_IND_CTRL, `FMP_IND_CTRL_READ_MASK);

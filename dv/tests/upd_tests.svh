@@ -649,7 +649,7 @@
     // code indexes outside the build and writes to the active copy are refused
     if (NF < 4) refused_code_access(NF, 0, 0, `FMP_IND_CODE_PENDING, "set point beyond the build");
     if (NL < 16) refused_code_access(0, NL, 0, `FMP_IND_CODE_PENDING, "lane beyond the build");
-    refused_code_access(0, 0, 3, `FMP_IND_CODE_PENDING, "group 3");
+    refused_code_access(0, 1, 3, `FMP_IND_CODE_PENDING, "group 3 at a lane that holds no CA word");
     refused_code_access(0, 0, 0, `FMP_IND_CODE_ACTIVE, "write to the active copy");
     apb_read(`FMP_REG_LANE_STATE, word);
     if (word != 0) test_fail($sformatf("LANE_STATE 0x%08h after refused code writes", word));
