@@ -988,15 +988,16 @@
   // word addresses of the register map
   function automatic bit pslv_mapped(logic [15:0] addr);
     if (addr[1:0] != 2'd0) return 1'b0;
-    return pslv_span(addr, `FMP_REG_ID, `FMP_REG_VREF_STATUS) ||
-           pslv_span(addr, `FMP_REG_T_PHYUPD_RESP, `FMP_REG_OSC_RATE_LV) ||
+    return pslv_span(addr, `FMP_REG_ID, `FMP_REG_STRIKE_COUNT) ||
+           pslv_span(addr, `FMP_REG_T_PHYUPD_RESP, `FMP_REG_CA_TRACK) ||
+           pslv_span(addr, `FMP_REG_RETRAIN, `FMP_REG_RETRAIN_AGE) ||
            pslv_span(addr, `FMP_REG_T_LP_WAKEUP, `FMP_REG_T_LP_WAKEUP + 4 * (`FMP_REG_T_LP_WAKEUP_COUNT - 1)) ||
            pslv_span(addr, `FMP_REG_FREQ_MAP, `FMP_REG_FREQ_VALID) ||
            pslv_span(addr, `FMP_REG_REFRESH_MATCH, `FMP_REG_OPERAND_SHIFT) ||
            pslv_span(addr, `FMP_REG_SLOT, `FMP_REG_SLOT + 4 * (`FMP_REG_SLOT_COUNT - 1)) ||
            pslv_span(addr, `FMP_REG_IND_ADDR, `FMP_REG_IND_MASK) ||
            pslv_span(addr, `FMP_REG_SAT_LANE, `FMP_REG_SAT_LANE + 4 * (`FMP_REG_SAT_LANE_COUNT - 1)) ||
-           pslv_span(addr, `FMP_REG_TRAIN_CTRL, `FMP_REG_FSP_SWITCH);
+           pslv_span(addr, `FMP_REG_TRAIN_CTRL, `FMP_REG_RETRAIN_CTRL);
   endfunction
 
   function automatic bit pslv_absent_lane(logic [15:0] addr);
@@ -1006,7 +1007,8 @@
 
   function automatic bit pslv_read_only(logic [15:0] addr);
     return addr == `FMP_REG_ID || addr == `FMP_REG_BUILD || addr == `FMP_REG_STATUS || addr == `FMP_REG_LANE_STATE ||
-           addr == `FMP_REG_VREF_STATUS;
+           addr == `FMP_REG_VREF_STATUS || addr == `FMP_REG_CA_STATE || addr == `FMP_REG_RETRAIN_STATUS ||
+           addr == `FMP_REG_STRIKE_COUNT;
   endfunction
 
   // registers that hold still while tracking and code traffic run
@@ -1185,7 +1187,9 @@
     for (int n = 0; n < 3; n++) begin
       target = n == 0 ? `FMP_IND_CODE_PENDING : n == 1 ? `FMP_IND_CODE_ACTIVE : `FMP_IND_RESULTS;
       control = n == 0 && $urandom_range(1, 0) ? `FMP_IND_CTRL_WRITE_MASK : `FMP_IND_CTRL_READ_MASK;
-      pslv_ind_refuse(target, pslv_code_index(fsp, lane, 3), control, $sformatf("target %0d group 3", target));
+      // group 3 of a channel's rank 0 byte 0 lane is its CA word, so the codes take an odd lane
+      pslv_ind_refuse(target, pslv_code_index(fsp, n < 2 ? lane | 1 : lane, 3), control,
+                      $sformatf("target %0d group 3", target));
       if (NL < 16)
         pslv_ind_refuse(target, pslv_code_index(fsp, $urandom_range(15, NL), $urandom_range(2, 0)), control,
                         $sformatf("target %0d lane beyond the build", target));
