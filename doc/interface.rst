@@ -870,16 +870,14 @@ A frequency change follows DFI order. The controller raises
        ``dfi_init_start`` is low and the stream has finished. The owner
        returns to NONE in that cycle.
 
-The lower limit of ``T_INIT.COMPLETE`` is 244 cycles, because the whole
+The lower limit of ``T_INIT.COMPLETE`` is 248 cycles, because the whole
 change can follow a ``dfi_init_start`` that is high for one cycle. The limit
 covers the fall of ``dfi_init_complete`` (1 cycle), the oscillator tracker's
 walk of every channel and rank (18 cycles a pair, 8 pairs in the large build)
 and its six filter stages, the queued deltas (36), the set-point switch (2),
 the lead of the first beat (6), three beats for every lane (48 in the large
-build) and the cycle in which ``dfi_init_complete`` rises. The small build
-needs 76 cycles. Each valid CA word of the target adds one beat, so with every
-CA word valid the limit is 248 cycles in the large build and 77 in the small
-build.
+build), one beat for every valid CA word (4) and the cycle in which
+``dfi_init_complete`` rises. The small build needs 77 cycles.
 
 A change is refused when ``dfi_frequency`` has no valid mapping
 (``ERR_STATUS.FREQ_UNMAPPED``; a mapping to a set point at or above
