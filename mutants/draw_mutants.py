@@ -47,6 +47,23 @@ UNITS = {
     "osc_lv": (["rtl/fmp_osc_tracker.v", "rtl/fmp_osc_filter.v", "rtl/fmp_csr_shadow.v"], 5, 3,
                "unit:osc_tracker.large+unit:csr.large+top:lv_freq_banks.large+top:lv_commit_no_drift.large",
                "0884ab759f049886d9cf28fb7bf128b1c7ea5696"),
+    "ca_code": (["rtl/fmp_code_file.v", "rtl/fmp_code_stream.v", "rtl/fmp_delta_queue.v", "rtl/fmp_train_guard.v"],
+                5, 3, "unit:code_file_ca.large+unit:code_file.large+top:ca_apb_words.large"
+                "+top:ca_dirty_selfrefresh.large",
+                "0e0358f704cf22aa8501cac75e4deee9592f5ef6"),
+    "ca_arb": (["rtl/fmp_latency_timers.v", "rtl/fmp_upd_policy.v", "rtl/fmp_upd_arbiter.v", "rtl/fmp_lp_freq.v"],
+               5, 3, "unit:arbiter_ca.large+unit:arbiter_ca_rude.large+unit:lp_freq_ca.large"
+               "+unit:latency_timers.large+top:ca_upd_latency.large",
+               "0e0358f704cf22aa8501cac75e4deee9592f5ef6"),
+    "ca_train": (["rtl/fmp_train_seq.v", "rtl/fmp_train_ctrl.v", "rtl/fmp_train_word.v", "rtl/fmp_train_eval.v",
+                  "rtl/fmp_train_cost.v", "rtl/fmp_train_wait.v"], 4, 2,
+                 "unit:train_seq.large+top:ca_init_program.large+top:ca_track_ramp.large",
+                 "0e0358f704cf22aa8501cac75e4deee9592f5ef6"),
+    "retrain": (["rtl/fmp_retrain.v", "rtl/fmp_csr.v", "rtl/fmp_csr_status.v", "rtl/fmp_csr_config.v",
+                 "rtl/fmp_csr_shadow.v", "rtl/fmp_osc_tracker.v"], 6, 3,
+                "unit:retrain.large+unit:csr.large+top:ca_track_ramp.large+top:ca_strikes.large"
+                "+top:ca_scale_commit.large+top:ca_fw_start.large",
+                "0e0358f704cf22aa8501cac75e4deee9592f5ef6"),
 }
 
 # fixed operator list, tried in this order
@@ -137,7 +154,9 @@ def main():
         with open(table) as handle:
             existing = [line.rstrip("\n") for line in handle]
     drawn_units = {line.split("\t")[1] for line in existing if line and not line.startswith("#")}
-    next_id = 1 + sum(1 for line in existing if line and not line.startswith("#"))
+    # numbers are never reused, also when a row has left the table with its line
+    next_id = 1 + max([int(line.split("\t")[0][1:]) for line in existing if line and not line.startswith("#")],
+                      default=0)
 
     added = []
     for unit in args.units.split(","):
