@@ -52,8 +52,9 @@ UNITS = {
                 "+top:ca_dirty_selfrefresh.large",
                 "0e0358f704cf22aa8501cac75e4deee9592f5ef6"),
     "ca_arb": (["rtl/fmp_latency_timers.v", "rtl/fmp_upd_policy.v", "rtl/fmp_upd_arbiter.v", "rtl/fmp_lp_freq.v"],
-               5, 3, "unit:arbiter_ca.large+unit:arbiter_ca_rude.large+unit:lp_freq_ca.large"
-               "+unit:latency_timers.large+top:ca_upd_latency.large",
+               5, 3, "unit:arbiter_ca.large+unit:arbiter_ca_rude.large+unit:arbiter_ca_claims.large"
+               "+unit:arbiter_ca_neglimit.large+unit:lp_freq_ca.large+unit:latency_timers.large"
+               "+top:ca_upd_latency.large",
                "0e0358f704cf22aa8501cac75e4deee9592f5ef6"),
     "ca_train": (["rtl/fmp_train_seq.v", "rtl/fmp_train_ctrl.v", "rtl/fmp_train_word.v", "rtl/fmp_train_eval.v",
                   "rtl/fmp_train_cost.v", "rtl/fmp_train_wait.v"], 4, 2,

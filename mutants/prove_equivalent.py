@@ -42,6 +42,13 @@ UNIT_FILES = {
     "train_seq": ("fmp_train_seq", ["rtl/fmp_ram_sp.v", "rtl/fmp_train_ucode.v", "rtl/fmp_train_eval.v",
                                     "rtl/fmp_train_cost.v", "rtl/fmp_train_results.v", "rtl/fmp_train_seq.v",
                                     "rtl/fmp_train_ctrl.v", "rtl/fmp_train_word.v"]),
+    "ca_code": ("fmp_code_file", ["rtl/fmp_ram_sp.v", "rtl/fmp_delta_queue.v", "rtl/fmp_code_stream.v",
+                "rtl/fmp_code_file.v"]),
+    "ca_arb": ("fmp_upd_arbiter", ["rtl/fmp_upd_policy.v", "rtl/fmp_meas_sched.v", "rtl/fmp_upd_arbiter.v"]),
+    "ca_train": ("fmp_train_seq", ["rtl/fmp_ram_sp.v", "rtl/fmp_train_ucode.v", "rtl/fmp_train_eval.v",
+                 "rtl/fmp_train_cost.v", "rtl/fmp_train_results.v", "rtl/fmp_train_seq.v",
+                 "rtl/fmp_train_ctrl.v", "rtl/fmp_train_word.v"]),
+    "retrain": ("fmp_retrain", ["rtl/fmp_retrain.v"]),
 }
 
 TEMPLATE = """[gold]

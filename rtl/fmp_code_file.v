@@ -516,9 +516,8 @@ module fmp_code_file #(
     if (!rst_n) begin
       ca_write_queued_reg <= 1'b0;
     end else begin
-      ca_write_queued_reg <= queue_ca_write_fsps[cur_fsp] ||
-          (s1_valid_reg && s1_ca && s1_current && !s1_train) ||
-          (s2_valid_reg && s2_set_dirty_reg && (s2_group_reg == `FMP_GROUP_CA));
+      // the unit's own dirty bit takes over in the cycle after the landing stage
+      ca_write_queued_reg <= queue_ca_write_fsps[cur_fsp] || (s1_valid_reg && s1_ca && s1_current && !s1_train);
     end
   end
 

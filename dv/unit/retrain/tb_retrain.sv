@@ -661,6 +661,8 @@ module tb_retrain;
     m_end(4'b0001, 0, 1'b1, 1'b1);
     settle();
     compare("re-armed end");
+    // a re-arm is not a disarm, so it raises no error
+    check(retrain_errors == 1, $sformatf("err_retrain pulses %0d after the re-arm, expected 1", retrain_errors));
     cfg_ca_track_en = 1'b0;
     retrain_errors = 0;
   endtask
