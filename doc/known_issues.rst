@@ -136,7 +136,7 @@ Weaknesses found by review or tests
   without an error, because the window drops every return outside the oldest
   tag's range. The top-level reference predicts no return later than the
   window, so such a return is not checked at the top level.
-* The lower limit of ``T_INIT.COMPLETE`` is 244 cycles, because the
+* The lower limit of ``T_INIT.COMPLETE`` is 248 cycles, because the
   oscillator steps of all eight channel and rank pairs land before the
   target's stream, and it is a sum of specified terms, not a proved bound.
 * After a set-point change a lane whose oscillator drift still pushes past
@@ -308,6 +308,64 @@ Low-voltage set points
   oscillator need two cycles late, so a window chosen in those cycles can be
   sized on the shorter need. This was found by reading the RTL, and no test
   reaches it.
+
+Command/address drift tracking
+------------------------------
+
+* ``arbiter_ca_lp.small.3`` fails, because a CA word written during a long
+  self-refresh residency ages through it (a residency never serves a CA
+  unit) and reaches ``AGE_MAX``. The specification leaves this to firmware,
+  which must not write CA words of the current set point while low power
+  owns the interface, so the block does not prevent it.
+* A setting that passes the commit-time check can still fail to fit its
+  window, because the check leaves out the code batch of up to 60 cycles
+  that opens every phymstr window. Each such failure costs a strike, so
+  firmware should keep ``T_PHYMSTR_WINDOW`` 64 cycles above the largest
+  retrain.
+* The commit-time check reads the slot lengths as they stand at the commit,
+  so a later write of slots 10 to 12 without a commit is not checked.
+* A frequency change before a retrain's fit ends the retrain unstarted and
+  counts a strike, so frequent set-point changes can disarm channels and set
+  ``ERR_STATUS.RETRAIN`` with no fault on the bus.
+* A retrain of one channel plays CA_ENTER and CA_EXIT on every enabled
+  channel, because the injector plays a sequence on all enabled channels,
+  so the ranks of channels that are not swept enter and leave command-bus
+  training too.
+* Program 5 writes its results in the entries of the channel's rank 0 byte 0
+  lane, so it overwrites the results that another program left there, and
+  bits 10:8 of word 2 tell which program wrote them.
+* ``T_START_WAIT`` counts three beats per lane only, so it assumes that no
+  CA unit is dirty when the wait begins.
+* The lower limit of ``T_INIT.COMPLETE`` with every CA word valid (248
+  cycles) is a sum of specified terms, and no test runs a frequency change
+  at that limit with the CA words valid.
+* The retrain proof covers a two-channel, one-rank, one-set-point build with
+  ``train_start_held`` tied low and a simple sequencer model, and it proves
+  the no-lost-start rule in its bounded form (a held start is kept until the
+  retrain ends and presented in the next cycle).
+* The arbiter and policy proofs hold ``AGE_HARD`` and ``T_PHYMSTR_RESP``
+  constant. The retrain limit lags a commit by two cycles, so a commit that
+  lowers them while a retrain waits could let one raise on the old limit in
+  that window.
+* While a retrain waits for its phymstr, low power is refused, as for any
+  training start.
+* The oscillator filter export to the retrain scheduler is checked only
+  through the top-level tests and the retrain unit test, not by the
+  oscillator tracker's unit test or checker.
+* In ``ca_scale_commit`` the true drift at the retrain is about 6 taps for
+  ``CA_TRACK.DRIFT`` 4, because the filter lags the ramp by about 2 taps,
+  and the test allows ``DRIFT`` -1.5 to +3 taps of true drift.
+* With the default sizes (``DRIFT`` 4, ``SPAN`` 4, ``STEP`` 1) the
+  testbench's CA eye is as wide as the sweep, so ``ca_default_sizes`` checks
+  the fit and the results only, and the recentering is checked with
+  ``DRIFT`` 2, ``SPAN`` 6 and 7-tap eyes.
+* The new top-level tests run one seed per build.
+* Training reads, beats and writes of group 3 at a lane that is not a
+  channel's rank 0 byte 0 lane reach the channel's CA word, because the code
+  file refuses such indexes only for APB. The sequencer never sends them.
+* The window of a retrain lost to the controller (an acknowledge dropped
+  before CA_EXIT) is covered by the sequencer's unit test, which reaches a
+  loss during the exits only a few times in 80 programs.
 
 Planted faults
 --------------
