@@ -18,10 +18,13 @@ is hand-written Verilog-2005 with a SystemVerilog testbench.
                   apply batch  measure  train                                    |
                         v          v      v                                      |
   code bus <---- fmp_code_file <-- deltas, words -- fmp_rdc_tracker  fmp_osc_tracker  fmp_train_seq
-                 (pending/active RAMs,              fmp_vref_tracker (gated clocks)  |
-                  update queue)      fmp_vref_hold (always on)  ^ routed read data   |
-  command injection <-------------------- fmp_cmd_inject (command table, tags) <---+
-  command monitor, read return ---------> fmp_cmd_inject
+                 (pending/active RAMs,              fmp_vref_tracker        |           ^     |
+                  lane and CA units,                (gated clocks)    filter events   starts   |
+                  update queue)                     fmp_vref_hold           v           |     |
+                                                    (always on)       fmp_retrain ------+     |
+                                                                      (always on)             |
+  command injection <-------------------- fmp_cmd_inject (command table, tags) <-------------+
+  command monitor, read return ---------> fmp_cmd_inject (routed read data to the trackers)
 ```
 
 ## Features
@@ -56,8 +59,17 @@ is hand-written Verilog-2005 with a SystemVerilog testbench.
   16-entry merging update queue, stale-delta drop and a training guard.
 - Command injector that plays firmware-loaded sequences in owned windows,
   with read tags that fail and then drop stray, late and missing returns.
-- Microcoded training sequencer for write leveling, read gate, 2D eye sweeps
-  and per-bit deskew with a restore and a bound on the start wait.
+- Microcoded training sequencer for write leveling, read gate, 2D eye sweeps,
+  per-bit deskew and command/address training (program 5, CA codes per bit
+  over every rank and both CS codes), with a restore and a bound on the
+  start wait.
+- Command/address drift tracking: a CA code word per channel and set point
+  (group 3) with its own update unit, applied in every window but a
+  residency, and a retrain scheduler (`fmp_retrain`) that starts program 5
+  around the codes in use when the oscillator's filtered delay has drifted
+  `CA_TRACK.DRIFT` taps, periodically or on request, with held firmware
+  starts, strikes, backoff, a commit-time fit check and a raise rule that
+  keeps the update-latency bound.
 - A `test_enable` input that forces the clock gates on for scan and must be
   low in functional mode.
 
