@@ -144,6 +144,21 @@ class fmp_ref_ca;
     valid[fsp][channel] = 1'b1;
   endfunction
 
+  // A program 5 window lost before every CA_EXIT has played: the saved word goes back to the pending
+  // copy and its unit is dirty, as for an APB write, but the reference is not marked.
+  function void window_lost(int fsp, int channel, logic [71:0] saved, longint cycle);
+    ca_write_t entry;
+    channel_failed[channel] = 1'b1;
+    result_word[channel] = saved;
+    left_word[channel] = '0;
+    right_word[channel] = '0;
+    pending[fsp][channel] = saved;
+    valid[fsp][channel] = 1'b1;
+    entry.cycle = cycle;
+    entry.value = saved;
+    if (fsp == current_fsp) unserved[channel].push_back(entry);
+  endfunction
+
   function bit dirty(int channel);
     return unserved[channel].size() > 0;
   endfunction

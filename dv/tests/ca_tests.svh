@@ -1347,6 +1347,298 @@
     $display("ca: %0d sweeps of the models against the reference", checked);
   endtask
 
+  // program 5 with its phymstr window lost
+
+  // where the controller drops its acknowledge: after the third CA point, after the third CS point, after the
+  // first restore beat, or after the CA_EXIT of rank 0 (two ranks only)
+  localparam int CA_LOST_CA_SWEEP = 0;
+  localparam int CA_LOST_CS_SWEEP = 1;
+  localparam int CA_LOST_RESTORE = 2;
+  localparam int CA_LOST_EXITS = 3;
+
+  function automatic string ca_lost_name(int point);
+    case (point)
+      CA_LOST_CA_SWEEP: return "CA sweep";
+      CA_LOST_CS_SWEEP: return "CS sweep";
+      CA_LOST_RESTORE: return "restore";
+      default: return "CA_EXITs";
+    endcase
+  endfunction
+
+  task automatic ca_lost_round(int point, logic [3:0] channels);
+    logic [95:0] entry;
+    logic [71:0] saved[4];
+    logic [71:0] data;
+    logic [31:0] value;
+    logic [31:0] strikes;
+    logic [15:0] lanes;
+    logic [63:0] word;
+    int taking;
+    int first;
+    int points;
+    int beats;
+    int cut_beats;
+    int events;
+    int exits[4][2];
+    int retrains;
+    longint cut_cycle;
+    longint window_end;
+    longint raise_cycle;
+    bit cut;
+
+    taking = 0;
+    first = -1;
+    lanes = '0;
+    strikes = '0;
+    for (int c = 0; c < NC; c++)
+      if (channels[c]) begin
+        taking++;
+        if (first < 0) first = c;
+        lanes[ca_ref.lane_of(c)] = 1'b1;
+        strikes[4*c+:4] = 4'd1;
+        saved[c] = ca_ref.pending[ca_ref.current_fsp][c];
+      end
+    points = ca_ref.relative_points();
+    cut_beats = point == CA_LOST_CA_SWEEP ? 2 * taking + 1 :
+        (point == CA_LOST_CS_SWEEP ? (points + 2) * taking + 1 : 2 * points * taking + 1);
+    apb_write(`FMP_REG_ERR_STATUS, 32'hffff_ffff);
+    apb_write(`FMP_REG_TRAIN_ERR, 32'hffff);
+    wait_cycles(2);
+    if (irq) test_fail("interrupt high with ERR_STATUS clear");
+
+    // the retrain, up to the cut
+    events = ctrl.protocol_events;
+    retrains = ca_retrains[first];
+    exits = ca_sent_exits;
+    ca_request(channels);
+    for (int i = 0; i < 40000 && !ca_running[first]; i++) @(posedge clk);
+    if (!ca_running[first]) test_fail($sformatf("no retrain for channels 0x%0h made due by REQ", channels));
+    for (int c = 0; c < NC; c++)
+      if (channels[c] && phy.ca_word[c] !== saved[c])
+        test_fail($sformatf("channel %0d CA word at the PHY %h at the retrain's start, pending %h", c, phy.ca_word[c],
+                            saved[c]));
+    beats = 0;
+    cut = 1'b0;
+    for (int i = 0; i < 40000 && !cut; i++) begin
+      @(posedge clk);
+      if (m_code_valid && m_code_group == `FMP_GROUP_CA) beats++;
+      if (point == CA_LOST_EXITS) begin
+        word = m_cmd_data[first*`FMP_CMD_W+:`FMP_CMD_W];
+        cut = m_cmd_valid[first] && word[ENC_OP_LSB+:ENC_OP_W] == ENC_CA_EXIT && !word[ENC_RANK_BIT];
+      end else begin
+        cut = beats >= cut_beats;
+      end
+    end
+    if (!cut) test_fail($sformatf("retrain never reached the %s", ca_lost_name(point)));
+    if (!dfi_phymstr_req || !dfi_phymstr_ack)
+      test_fail($sformatf("no phymstr window open at the %s", ca_lost_name(point)));
+    ctrl.phymstr_cut = 1'b1;
+    cut_cycle = cyc;
+    while (dfi_phymstr_req) begin
+      @(posedge clk);
+      if (m_code_valid && m_code_group == `FMP_GROUP_CA) beats++;
+    end
+    window_end = cyc;
+    if (ctrl.protocol_events == events) test_fail("the controller did not drop its acknowledge");
+    $display("ca: acknowledge dropped at cycle %0d at the %s, request low at %0d after %0d group-3 beats", cut_cycle,
+             ca_lost_name(point), window_end, beats);
+
+    // the program writes the saved words back once the window has gone
+    for (int c = 0; c < NC; c++) begin
+      ca_running[c] = 1'b0;
+      ca_end_pending[c] = 0;
+      if (channels[c]) ca_ref.window_lost(ca_ref.current_fsp, c, saved[c], window_end);
+    end
+    ca_ref.retrain_end(channels, 1'b0);
+    meas_wait_reg(`FMP_REG_RETRAIN_STATUS, `FMP_RETRAIN_STATUS_BUSY_MASK, 32'h0, 4000, "end of the lost retrain");
+
+    // results, errors and the interrupt
+    for (int c = 0; c < NC; c++) begin
+      if (!channels[c]) continue;
+      meas_ind_read(`FMP_IND_RESULTS, ca_ref.current_fsp * 64 + ca_ref.lane_of(c) * 4 + 2, entry);
+      if (entry[71:0] !== ca_ref.status_word(c, 1'b1))
+        test_fail($sformatf("%s: results channel %0d word 2 %h, expected %h (CA_MODE_UNKNOWN and fail)",
+                            ca_lost_name(point), c, entry[71:0], ca_ref.status_word(c, 1'b1)));
+      for (int k = 0; k < 2 && beats < (2 * points + 1) * taking; k++) begin
+        meas_ind_read(`FMP_IND_RESULTS, ca_ref.current_fsp * 64 + ca_ref.lane_of(c) * 4 + k, entry);
+        if (entry[71:0] !== 72'd0)
+          test_fail($sformatf("%s: results channel %0d word %0d %h, %0d of %0d restore beats sent, zero edges expected",
+                              ca_lost_name(point), c, k, entry[71:0], beats - 2 * points * taking, taking));
+      end
+    end
+    ca_expect(`FMP_REG_TRAIN_ERR, 32'hffff, 32'(lanes), $sformatf("TRAIN_ERR after a window lost at the %s",
+                                                                  ca_lost_name(point)));
+    apb_read(`FMP_REG_ERR_STATUS, value);
+    if (!value[`FMP_ERR_TRAIN] || !value[`FMP_ERR_PROTOCOL])
+      test_fail($sformatf("ERR_STATUS 0x%05h after a window lost at the %s, TRAIN and PROTOCOL expected", value,
+                          ca_lost_name(point)));
+    if (value & ~((32'h1 << `FMP_ERR_TRAIN) | (32'h1 << `FMP_ERR_PROTOCOL) | (32'h1 << `FMP_ERR_RD_RETURN)))
+      test_fail($sformatf("ERR_STATUS 0x%05h after a window lost at the %s", value, ca_lost_name(point)));
+    if (value[`FMP_ERR_RD_RETURN])
+      $display("ca: ERR_STATUS.RD_RETURN after a window lost at the %s", ca_lost_name(point));
+    if (!irq) test_fail("no interrupt with ERR_STATUS.TRAIN set and enabled");
+    apb_write(`FMP_REG_ERR_STATUS, 32'h1 << `FMP_ERR_TRAIN);
+    wait_cycles(2);
+    if (irq) test_fail("interrupt still high with ERR_STATUS.TRAIN cleared");
+    ca_expect(`FMP_REG_STRIKE_COUNT, 32'hffff_ffff, strikes, "STRIKE_COUNT after a lost retrain");
+    ca_expect(`FMP_REG_RETRAIN_STATUS, 32'h1_0f0f, 32'(channels), "RETRAIN_STATUS after a lost retrain");
+
+    // the ranks the exits did not reach are left in training, and firmware brings every rank out
+    for (int c = 0; c < NC; c++) begin
+      if (!channels[c]) continue;
+      if (ca_sent_exits[c][NR-1] != exits[c][NR-1]) test_fail("the acknowledge fell after the last CA_EXIT");
+      if (point == CA_LOST_EXITS && ca_sent_exits[c][0] == exits[c][0])
+        test_fail("the acknowledge fell before the first CA_EXIT");
+      if (point < CA_LOST_RESTORE && ca_sent_exits[c][0] != exits[c][0]) test_fail("CA_EXIT played in the sweep");
+    end
+    for (int c = 0; c < NC; c++) for (int r = 0; r < NR; r++) phy.ca_mode[c][r] = 1'b0;
+
+    // the saved words reach the PHY in a code-batch window ahead of the next retrain
+    while (ca_ref.any_dirty() && !dfi_phymstr_req) @(posedge clk);
+    if (ca_ref.any_dirty()) test_fail($sformatf("saved CA words not sent before the next phymstr request (%0d cycles)",
+                                                cyc - window_end));
+    for (int c = 0; c < NC; c++) begin
+      if (phy.ca_word[c] !== ca_ref.pending[ca_ref.current_fsp][c])
+        test_fail($sformatf("channel %0d CA word at the PHY %h after the lost window, saved %h", c, phy.ca_word[c],
+                            ca_ref.pending[ca_ref.current_fsp][c]));
+      if (!channels[c]) continue;
+      ca_word_read(ca_ref.current_fsp, c, 1'b0, data);
+      if (data !== saved[c]) test_fail($sformatf("pending CA word of channel %0d %h after the lost window, saved %h", c,
+                                                 data, saved[c]));
+    end
+
+    // the backoff, then a clean retrain of the same channels from their kept due bits
+    while (!dfi_phymstr_req && cyc - window_end < ca_ref.backoff + 4000) @(posedge clk);
+    raise_cycle = cyc;
+    $display("RESULT ca_lost_window_%0d_raise_after %0d", point, raise_cycle - window_end);
+    if (!dfi_phymstr_req) test_fail("no retrain after the backoff");
+    if (raise_cycle - window_end < ca_ref.backoff)
+      test_fail($sformatf("retrain raised %0d cycles after the lost window, RETRAIN.BACKOFF %0d",
+                          raise_cycle - window_end, ca_ref.backoff));
+    ca_wait_retrains(first, retrains + 2, 40000, "retrain after the backoff");
+    ca_wait_idle(20000);
+    ca_expect(`FMP_REG_RETRAIN_STATUS, 32'h1_0f0f, 32'h0, "RETRAIN_STATUS after the clean retrain");
+    ca_expect(`FMP_REG_STRIKE_COUNT, 32'hffff_ffff, 32'h0, "STRIKE_COUNT after the clean retrain");
+    ca_expect(`FMP_REG_ERR_STATUS, 32'h1 << `FMP_ERR_TRAIN, 32'h0, "ERR_STATUS.TRAIN after the clean retrain");
+  endtask
+
+  task automatic ca_lost_window();
+    int points;
+    ca_setup(CA_WIDE, 1);
+    ca_expect_clean = 1'b0;
+    ca_configure(4, 0, 4, 1, 1024, 3);
+    ca_monitor_on = 1'b1;
+    ca_enable(1'b1, 1'b0);
+    apb_write(`FMP_REG_ERR_IRQ_EN, 32'h1 << `FMP_ERR_TRAIN);
+    points = NR > 1 ? 4 : 3;
+    for (int point = 0; point < points; point++) begin
+      ca_lost_round(point, point % 2 == 1 && NC > 2 ? 4'b0101 : ca_all_channels());
+      ca_hit[CA_COVER_UNKNOWN] = 1'b1;
+    end
+    apb_write(`FMP_REG_ERR_STATUS, 32'h1 << `FMP_ERR_PROTOCOL);
+    ca_finish('0);
+  endtask
+
+  // the frequency change at the lower limit of T_INIT.COMPLETE, with the target's CA words all valid
+  task automatic ca_init_complete_min();
+    int limit;
+    int base;
+    int other;
+    int target;
+    int delay;
+    int worst;
+    logic [71:0] word;
+    logic [31:0] state;
+    logic [31:0] value;
+    limit = int'(`FMP_T_INIT_COMPLETE_MIN);
+    worst = 0;
+    ca_setup(CA_WIDE, 1);
+    apb_write(`FMP_REG_T_INIT, {16'(limit), 16'(`FMP_T_INIT_START_MIN)});
+    meas_commit();
+    ctrl.init_start_wait = int'(`FMP_T_INIT_START_MIN) + 2;
+    ctrl.init_complete_wait = limit + 16;
+    inv.init_complete_limit = limit;
+
+    // a second set point with its own CA words, one code apart
+    base = ca_ref.current_fsp;
+    other = (base + 1) % NF;
+    for (int l = 0; l < NL; l++)
+      for (int g = 0; g < 3; g++)
+        if (upd_ref.valid[base][l][g]) code_write(other[1:0], l[3:0], g[1:0], upd_ref.pending[base][l][g]);
+    for (int c = 0; c < NC; c++) begin
+      word = ca_ref.pending[base][c];
+      word[8*c+:8] = word[8*c+:8] + 8'd1;
+      ca_word_write(other, c, word);
+    end
+    value = '0;
+    value[6+:2] = other[1:0];
+    value[8+:2] = base[1:0];
+    apb_write(`FMP_REG_FREQ_MAP, value);
+    apb_write(`FMP_REG_FREQ_VALID, 32'h18);
+    if (lp_ref != null) begin
+      lp_ref.map_frequency(3, other, 1'b1);
+      lp_ref.map_frequency(4, base, 1'b1);
+    end
+
+    // the oscillator tracker walks every channel and rank at the change
+    ca_enable(1'b0, 1'b1);
+    osc_wait_used(1, 100000, "first counts");
+
+    for (int round = 0; round < 4; round++) begin
+      target = round % 2 == 0 ? other : base;
+
+      // every lane and CA unit dirty; the controller holds off the code batch the CA units raise
+      ctrl.phyupd_mode = CTRL_NEVER;
+      osc_wait_quiet();
+      for (int l = 0; l < NL; l++)
+        code_write(upd_ref.current_fsp, l[3:0], `FMP_GROUP_RD, upd_ref.pending[upd_ref.current_fsp][l][`FMP_GROUP_RD]);
+      for (int c = 0; c < NC; c++) ca_word_write(ca_ref.current_fsp, c, ca_ref.pending[ca_ref.current_fsp][c]);
+      wait_cycles(upd_ref.land_slack);
+      apb_read(`FMP_REG_LANE_STATE, state);
+      if (state[`FMP_LANE_STATE_DIRTY_LSB+:NL] != {NL{1'b1}})
+        test_fail($sformatf("LANE_STATE 0x%08h: not every lane dirty before the change", state));
+      ca_expect(`FMP_REG_CA_STATE, 32'hf, 32'(ca_all_channels()), "CA_STATE.DIRTY before the change");
+
+      // dfi_init_start for one cycle, away from any PHY handshake
+      ctrl.freq_busy = 1'b1;
+      while (dfi_phyupd_req || dfi_phyupd_ack || dfi_phymstr_req || dfi_phymstr_ack || window_kind_now >= 0)
+        @(posedge clk);
+      upd_ref.pending_switch = target;
+      ctrl.dfi_frequency <= round % 2 == 0 ? 3 : 4;
+      ctrl.dfi_init_start <= 1'b1;
+      @(posedge clk);
+      ctrl.dfi_init_start <= 1'b0;
+      delay = 0;
+      @(posedge clk);
+      while (!dfi_init_complete) begin
+        if (++delay > limit + 400) test_fail("dfi_init_complete did not rise after a one-cycle dfi_init_start");
+        @(posedge clk);
+      end
+      if (delay > worst) worst = delay;
+      if (trace || ca_trace)
+        $display("ca: round %0d: set point %0d, dfi_init_complete low %0d cycles after dfi_init_start fell", round,
+                 upd_ref.current_fsp, delay);
+
+      // the target's CA words came with the change itself
+      for (int c = 0; c < NC; c++)
+        if (phy.ca_word[c] !== ca_ref.pending[target][c])
+          test_fail($sformatf("round %0d: channel %0d CA word at the PHY %h as dfi_init_complete rose, set point %0d has %h",
+                              round, c, phy.ca_word[c], target, ca_ref.pending[target][c]));
+      ctrl.freq_busy = 1'b0;
+      ctrl.phyupd_mode = CTRL_RANDOM;
+      wait_cycles(4);
+      lp_check_phy($sformatf("round %0d", round));
+      lp_check_status($sformatf("round %0d", round));
+      if (ca_ref.current_fsp != target) test_fail($sformatf("round %0d: set point %0d, expected %0d", round,
+                                                            ca_ref.current_fsp, target));
+    end
+    $display("RESULT ca_init_complete_low_after_start_fell %0d", worst);
+    if (worst > limit)
+      test_fail($sformatf("dfi_init_complete low %0d cycles after dfi_init_start fell, T_INIT.COMPLETE %0d", worst,
+                          limit));
+    ca_finish((32'h1 << `FMP_ERR_PHYUPD_TIMEOUT) | (32'h1 << `FMP_ERR_MEAS_TIMEOUT) | (32'h1 << `FMP_ERR_RD_RETURN));
+  endtask
+
   task automatic run_ca_test(input string name, output bit found);
     found = 1'b1;
     case (name)
@@ -1370,6 +1662,8 @@
       "ca_selfrefresh_gating": ca_selfrefresh_gating();
       "ca_window_64": ca_window_64();
       "ca_model_check": ca_model_check();
+      "ca_lost_window": ca_lost_window();
+      "ca_init_complete_min": ca_init_complete_min();
       default: found = 1'b0;
     endcase
   endtask
