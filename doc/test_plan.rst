@@ -1818,6 +1818,39 @@ builds, seeds 501 onwards.
        strike, and the saved word back at the PHY.
      - lost window
      - exists
+   * - ``ca_lost_window``
+     - A retrain of every channel, or of channels 0 and 2 in the large
+       build, whose phymstr acknowledge the controller drops while the
+       request is high. The cut falls after the third CA point, after the
+       third CS point, after the first restore beat (in the small build
+       after its only restore beat, ahead of ``CA_EXIT``) and, with two
+       ranks, after the ``CA_EXIT`` of rank 0, one retrain each in one run.
+       For every taking channel results word 2 must equal the reference's
+       with ``CA_MODE_UNKNOWN`` and the fail bit, and the edges read zero
+       when a restore beat was left unsent. ``TRAIN_ERR`` holds exactly the
+       rank 0 byte 0 lanes of the taking channels, ``ERR_STATUS`` has
+       ``TRAIN`` and ``PROTOCOL`` set (``RD_RETURN`` is tolerated), and the
+       interrupt, enabled for ``TRAIN`` alone, follows the bit. Each taking
+       channel has one strike and keeps its due bit. The saved words read
+       back from the pending copy and reach the PHY in a code-batch window
+       before the next phymstr request, which rises no earlier than
+       ``RETRAIN.BACKOFF`` (1,024) cycles after the window ended. That
+       retrain ends cleanly and clears the due bits and strikes.
+     - lost window
+     - exists
+   * - ``ca_init_complete_min``
+     - ``T_INIT.COMPLETE`` at its minimum of 248 cycles, the oscillator
+       tracker on, and a second set point whose CA words each differ from
+       the first by one code. Four frequency changes alternate between the
+       two, each after every lane's read word and every CA word of the
+       current set point has been written again, with the controller
+       refusing the code batch, so that ``LANE_STATE`` and ``CA_STATE`` read
+       all dirty. ``dfi_init_start`` is high for one cycle, away from any
+       PHY handshake. ``dfi_init_complete`` must rise within the limit
+       (``RESULT ca_init_complete_low_after_start_fell``), and when it rises
+       the PHY must hold the target's CA words and lane words.
+     - frequency change
+     - exists
    * - ``ca_reset_mid``
      - A reset in a retrain. ``RETRAIN_STATUS`` and ``STRIKE_COUNT`` read 0
        and no phymstr request follows in 4,000 cycles. Tracking is then
