@@ -337,8 +337,11 @@ Command/address drift tracking
 * ``T_START_WAIT`` counts three beats per lane only, so it assumes that no
   CA unit is dirty when the wait begins.
 * The lower limit of ``T_INIT.COMPLETE`` with every CA word valid (248
-  cycles) is a sum of specified terms, and no test runs a frequency change
-  at that limit with the CA words valid.
+  cycles) is a sum of specified terms. ``ca_init_complete_min`` runs the
+  change at that limit with every CA word valid, but with no tracker deltas
+  queued, so it sees the rise after 64 cycles (large) and 19 (small), far
+  from the worst case, and it checks the small build against 248 rather
+  than 77.
 * The retrain proof covers a two-channel, one-rank, one-set-point build with
   ``train_start_held`` tied low and a simple sequencer model, and it proves
   the no-lost-start rule in its bounded form (a held start is kept until the
@@ -363,9 +366,11 @@ Command/address drift tracking
 * Training reads, beats and writes of group 3 at a lane that is not a
   channel's rank 0 byte 0 lane reach the channel's CA word, because the code
   file refuses such indexes only for APB. The sequencer never sends them.
-* The window of a retrain lost to the controller (an acknowledge dropped
-  before CA_EXIT) is covered by the sequencer's unit test, which reaches a
-  loss during the exits only a few times in 80 programs.
+* ``ca_lost_window`` does not check the edges in the results after a loss
+  between the CA_EXITs of the two ranks, or after the small build's only
+  restore beat, because the specification does not say what they hold once
+  every restore beat is out. Whether the write-back of the saved words marks
+  the channel's reference is not specified and not tested.
 
 Planted faults
 --------------
