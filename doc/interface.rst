@@ -942,7 +942,9 @@ never dirties a unit, and is sent to the PHY when that set point becomes
 current. Every APB code write sets the word's valid bit. A training write of
 result or saved words goes to both copies of its set point, sets the word's
 valid bit and dirties no unit, because its beat has already reached the PHY.
-The write-back after a lost window lands as an APB code write does. The beats
+The write-back after a lost window lands as an APB code write does, except
+that it does not retake the reference of a CA word (see Command/address drift
+tracking), because the word written back is the one in use before. The beats
 that training sends during a program change neither copy. A set point's record
 is valid when all its lane words are valid (``STATUS.FSP_VALID``). Only units
 of the current set point are ever dirty.

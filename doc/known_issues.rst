@@ -369,8 +369,9 @@ Command/address drift tracking
 * ``ca_lost_window`` does not check the edges in the results after a loss
   between the CA_EXITs of the two ranks, or after the small build's only
   restore beat, because the specification does not say what they hold once
-  every restore beat is out. Whether the write-back of the saved words marks
-  the channel's reference is not specified and not tested.
+  every restore beat is out. That the write-back of the saved words leaves
+  the channel's reference as it was is checked by the retrain unit test
+  only, because ``ca_lost_window`` runs with the oscillator tracker off.
 
 Planted faults
 --------------

@@ -351,6 +351,18 @@ module tb_retrain;
     m_ref[entry(fsp, ch)] = m_taps[entry(fsp, ch)];
   endtask
 
+  // a training write of a CA word (a restore or a write-back) retakes no reference
+  task automatic training_word(input int fsp, input int ch);
+    @(negedge clk);
+    word_set_valid = 1'b1;
+    word_set_apb = 1'b0;
+    word_set_fsp = fsp;
+    word_set_lane = ch * LANES_PER_CH;
+    word_set_group = `FMP_GROUP_CA;
+    @(negedge clk);
+    word_set_valid = 1'b0;
+  endtask
+
   task automatic firmware_start(input logic [2:0] train_program, input logic [15:0] lanes);
     @(negedge clk);
     fw_program = train_program;
@@ -504,6 +516,9 @@ module tb_retrain;
     filter_event(0, 0, 0, 103, 1'b0);
     settle();
     compare("drift 3");
+    training_word(0, 0);
+    settle();
+    compare("drift 3 after a training write of the CA word");
     expect_no_start("drift 3", 20);
     filter_event(0, 0, 0, 97, 1'b1);
     settle();
