@@ -1611,6 +1611,15 @@ module tb_code_file;
       fail("outputs not idle after reset");
     end
 
+    // an initialization window that closes with nothing to stream
+    pulse_close();
+    repeat (2) @(negedge clk);
+    if ({ca_dirty, lane_dirty} !== dirty_model || lane_inflight !== '0 || ca_inflight !== '0 ||
+        apply_busy !== 1'b0) begin
+      fail($sformatf("close with no batch: dirty CA %b lanes %b, in flight CA %b lanes %b", ca_dirty,
+                     lane_dirty, ca_inflight, lane_inflight));
+    end
+
     // stale deltas: no word is valid yet
     for (int i = 0; i < 12; i++) begin
       delta((i % 3 == 2) ? SrcVref : (i % 3 == 1) ? SrcOsc : SrcRdc, $urandom_range(0, NumFsp - 1),
