@@ -292,7 +292,9 @@ module tb_arbiter;
   int count_train_freq;
   int count_train_req_mstr;
   int count_freq_abort;
+  int count_freq_meas;
   int abort_wait;
+  int release_late;
   logic win_trained;
   logic freq_prev;
   logic rdc_seq_done;
@@ -1715,6 +1717,7 @@ module tb_arbiter;
     if (!rst_n) begin
       win_trained <= 1'b0;
       abort_wait <= 0;
+      release_late <= 0;
     end else begin
       if (owner != owner_prev) win_trained <= 1'b0;
       else if (train_go) win_trained <= 1'b1;
@@ -1747,6 +1750,19 @@ module tb_arbiter;
                        owner, u_upd_arbiter.phase_reg));
       if (freq_claim && !freq_prev && ((owner_phy && phy_win_open) || ctrlupd_win_open))
         count_freq_abort <= count_freq_abort + 1;
+
+      // the release follows the last lane in flight at once and never waits for a tracker
+      if (freq_claim && ((owner_phy && phy_win_open && !win_release)
+          || (owner == `FMP_OWNER_CTRLUPD && ctrlupd_win_open && !ctrlupd_release))
+          && unit_inflight == '0 && !train_active && !train_go)
+        release_late <= release_late + 1;
+      else release_late <= 0;
+      if (release_late > 1)
+        fail($sformatf("window with no lane in flight not released under a frequency change, owner %0d phase %0d",
+                       owner, u_upd_arbiter.phase_reg));
+      if (freq_claim && !freq_prev && ((owner_phy && phy_win_open) || ctrlupd_win_open)
+          && (playing || any_win_go || inj_busy))
+        count_freq_meas <= count_freq_meas + 1;
       if (freq_claim && freq_prev && (batch_start || (|go_rise))
           && owner != `FMP_OWNER_FREQ && owner != `FMP_OWNER_LOWPOWER)
         fail($sformatf("window work started under a frequency change, owner %0d phase %0d batch %0d",
@@ -2047,6 +2063,7 @@ module tb_arbiter;
     count_train_lost = 0;
     count_train_freq = 0;
     count_freq_abort = 0;
+    count_freq_meas = 0;
     count_latency_err_esc = 0;
     count_lp_late = 0;
     count_ctrl_settling = 0;
@@ -2087,7 +2104,8 @@ module tb_arbiter;
              count_init_cut, count_ack_cut);
     $display("training in phymstr %0d, in initialization %0d, window lost %0d, frequency change %0d",
              count_train_mstr, count_train_init, count_train_lost, count_train_freq);
-    $display("windows closed by a frequency change %0d", count_freq_abort);
+    $display("windows closed by a frequency change %0d, under a measurement %0d", count_freq_abort,
+             count_freq_meas);
     $display("low-power releases just after a batch %0d, ctrlupd windows opened while a batch settles %0d",
              count_lp_late, count_ctrl_settling);
     $display("low-power requests refused %0d; raised over a refused request: code %0d, measurement %0d, training %0d",
@@ -2138,6 +2156,7 @@ module tb_arbiter;
     if (mode == MODE_CLAIMS) begin
       if (count_freq_grants == 0) fail("no frequency change");
       if (count_freq_abort == 0) fail("no open window met a frequency change");
+      if (count_freq_meas == 0) fail("no measurement met a frequency change");
       if (count_train_freq == 0) fail("no training ended by a frequency change");
       if (count_withdraw == 0) fail("no withdrawal for a frequency change");
       if (count_snipe_hits == 0) fail("ctrlupd never met a phyupd raise in one cycle");
