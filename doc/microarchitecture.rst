@@ -2654,7 +2654,9 @@ other input free.
        write; with tracking never on, the start path equals the firmware
        start in every cycle. Every other input free.
      - proved unbounded (PDR) in seconds, covers of a retrain start, of a held
-       start presented after a retrain and of a disarm reached by depth 7
+       start presented after a retrain and of a disarm reached by depth 26
+       (the cost check that runs when tracking is turned on holds starts
+       back for about 20 cycles)
 
 The age and policy proofs use k-induction with Yices, because PDR does not
 decide their arithmetic invariants (the redirty count below the age, the flag
