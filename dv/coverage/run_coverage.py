@@ -25,10 +25,12 @@ import run_tests  # noqa: E402
 
 # Verilator inlines every task into the process that calls it and unrolls the loops around them.
 # Loops are unrolled up to two passes, not 64, which keeps the testbench's loops over lanes and bits
-# from multiplying the inlined code.
+# from multiplying the inlined code. Verilator joins the many small files of the testbench's classes
+# into a few larger ones, because each compile of tb_top first loads a precompiled header of over
+# 100 MB.
 VERILATOR_OPTIONS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "--coverage-line", "--coverage-user",
-    "--x-assign", "unique", "--x-initial", "unique", "--unroll-count", "2",
+    "--x-assign", "unique", "--x-initial", "unique", "--unroll-count", "2", "--output-groups", "8",
     "-Wno-fatal", "-Wno-lint", "-Wno-style", "dv/coverage/coverage.vlt", "-Irtl",
 ]
 
