@@ -2341,15 +2341,21 @@ One make with ``JOBS`` slots drives the whole target, so the C++ compiles of
 all testbenches share the slots and the runs of a testbench start once it is
 linked. The Verilator run-time library is compiled once. The C++ files of
 the test processes of ``tb_top`` (over 2 MB) are compiled without
-optimization and its other files with ``-O1`` and a precompiled header. The
-compile of ``tb_top`` is set by those large files. Without optimization for
-every file it took 5% less CPU time and the runs took 2.7 times as long, and
-with the limit lowered to 400 KB it took 1% less. A unit testbench has no
-such file and is compiled without optimization throughout. That halved the
-compile of ``tb_code_file`` (39 s of CPU time against 86 s) while its run
-grew from 3 s to 27 s, and over the 15 unit testbenches of the coverage list
-it saved 1.8 min of the 40.6 min of CPU time of the target. Every run has a
-wall-clock limit of 600 s.
+optimization and its other files with ``-O1``, each with the precompiled
+header made with the same optimization. Verilator joins the many small files
+of the testbench's classes into a few larger ones (``--output-groups 8``),
+because every compile of ``tb_top`` first loads a precompiled header of over
+100 MB. A joined file that holds a file over 2 MB is compiled as a large
+file. Together the two took the C++ compile of the large build from 707 s to
+604 s of CPU time, measured side by side. The compile of ``tb_top`` is set
+by the large files. Without optimization for every file it took 5% less CPU
+time and the runs took 2.7 times as long, and with the limit lowered to
+400 KB it took 1% less. A unit testbench has no such file and is compiled
+without optimization throughout. That halved the compile of ``tb_code_file``
+(39 s of CPU time against 86 s) while its run grew from 3 s to 27 s, and
+over the 15 unit testbenches of the coverage list it saved 1.8 min of the
+40.6 min of CPU time of the target. Every run has a wall-clock limit of
+600 s.
 
 The target fails when:
 
