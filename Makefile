@@ -167,7 +167,7 @@ $(GATE_NETLISTS) &: $(GATE_SOURCES)
 
 # proofs of the handshake engines and the arbiter, every task of every job; a task that
 # fails or does not finish fails the target
-# JOBS proofs run side by side, the arbiter's first because it takes longest; a job whose exit status
+# JOBS proofs run side by side, the arbiter's first because it has the most tasks; a job whose exit status
 # is missing or not zero fails the target
 FORMAL_ORDER := $(filter fmp_upd_arbiter,$(FORMAL_JOBS)) $(filter-out fmp_upd_arbiter,$(FORMAL_JOBS))
 FORMAL_DIR = $(abspath $(BUILD))/formal

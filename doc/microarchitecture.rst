@@ -2605,7 +2605,7 @@ other input free.
        taken, and no grant ends with one still open. For this the phyupd
        engine's last-cycle flag is assumed never to come in a window cycle,
        and the ctrlupd window never to meet its cut or open after one.
-     - proved unbounded (PDR), BMC to depth 30 (Boolector), covers of a
+     - proved unbounded (PDR), BMC to depth 30 (ABC bmc3), covers of a
        measurement phyupd and of a training phymstr raised over a refused
        low-power request reached by depth 5, of a ctrlupd window that
        runs all three measurements of one point by depth 7, and of the
@@ -2637,7 +2637,7 @@ other input free.
        ``osc_meas_need + 12`` of the same cycle; one go rising at a time and
        only in the measurement phase.
      - proved unbounded (PDR) except the oscillator bound, BMC to depth 20
-       (Boolector) with the bound, a point of all three measurements that
+       (ABC bmc3) with the bound, a point of all three measurements that
        fits reached by depth 4. The bound and its two helper invariants (the
        registered need against its copy, and the sum against the need of the
        cycle before) are compiled into the BMC task alone, because PDR does
