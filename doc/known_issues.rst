@@ -83,6 +83,10 @@ Targets and checks not run or not met
 * Registers on the gated clocks sample correctly in gate-level simulation
   only by the simulator's order of evaluation, so those runs check no hold
   at the clock gates.
+* A bounded or unbounded proof on ABC that finds a counterexample ends as an
+  error with no trace, because the trace conversion of the proof tool fails
+  on ABC's output. The target still fails and its log names the failing
+  assertion and step, and a trace needs a rerun of that task on smtbmc.
 * The proofs of the eight equivalent planted faults are not run in CI,
   because M54 and M55 take 22 and 40 minutes, and they must be run again by
   hand when the file of a fault changes.
