@@ -367,6 +367,11 @@ Command/address drift tracking
   the fit and the results only, and the recentering is checked with
   ``DRIFT`` 2, ``SPAN`` 6 and 7-tap eyes.
 * The new top-level tests run one seed per build.
+* ``ca_selfrefresh_gating`` runs with the oscillator tracker, the sequencer
+  and CA tracking on but the read-center and read VREF trackers off, so
+  their enables are low trivially there. Their gating with every tracker on
+  is measured by ``lp_selfrefresh_gating`` and ``vref_cg_selfref``, which
+  run with CA tracking off.
 * Training reads, beats and writes of group 3 at a lane that is not a
   channel's rank 0 byte 0 lane reach the channel's CA word, because the code
   file refuses such indexes only for APB. The sequencer never sends them.

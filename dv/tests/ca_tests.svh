@@ -1178,9 +1178,9 @@
   // clock enables in self-refresh with CA tracking on
   task automatic ca_selfrefresh_gating();
     logic [31:0] lp_cycles;
-    logic [31:0] low[3];
+    logic [31:0] low[4];
     real percent;
-    string names[3] = '{"rdc", "osc", "seq"};
+    string names[4] = '{"rdc", "osc", "seq", "vref"};
     ca_setup(CA_NARROW, 1);
     ca_configure(4, 0, 4, 1);
     ca_monitor_on = 1'b1;
@@ -1193,13 +1193,15 @@
     apb_write(`FMP_REG_RDC_CG_LOW, 0);
     apb_write(`FMP_REG_OSC_CG_LOW, 0);
     apb_write(`FMP_REG_SEQ_CG_LOW, 0);
+    apb_write(`FMP_REG_VREF_CG_LOW, 0);
     ctrl.lp_request(1'b1, 1'b1, 4'd2, 40000);
     apb_read(`FMP_REG_LP_CYCLES, lp_cycles);
     apb_read(`FMP_REG_RDC_CG_LOW, low[0]);
     apb_read(`FMP_REG_OSC_CG_LOW, low[1]);
     apb_read(`FMP_REG_SEQ_CG_LOW, low[2]);
+    apb_read(`FMP_REG_VREF_CG_LOW, low[3]);
     if (lp_cycles < 30000) test_fail($sformatf("LP_CYCLES %0d for a residency of 40,000 cycles", lp_cycles));
-    for (int i = 0; i < 3; i++) begin
+    for (int i = 0; i < 4; i++) begin
       percent = 100.0 * real'(low[i]) / real'(lp_cycles);
       $display("RESULT ca_cg_low_%s_percent %0.2f", names[i], percent);
       if (percent < 95.0) test_fail($sformatf("%s enable low in %0.2f%% of the residency with CA tracking on", names[i], percent));
