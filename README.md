@@ -165,6 +165,10 @@ measured it.
 | phyupd window serving all 16 lanes with all three trackers stepping | at most 64 cycles | 58 cycles (large), 15 (small) | `make test`, `vref_window_len.large.405`, `vref_window_len.small.405` |
 | update latency with all three trackers and random controller traffic | below AGE_MAX | 4,049 cycles (large), 3,996 (small), counted from the APB write; `WORST_LATENCY` 4,023 and 3,981 | `make test`, `vref_latency_random.large.406`, `vref_latency_random.small.406` |
 | idle windows with a set-point change between the two banks every 100,000 cycles, noise and no drift | at most one per 65,536 cycles | 0.50 (both builds) | `make test`, `lv_idle_bank_switch.large.455`, `lv_idle_bank_switch.small.456` |
+| update latency with CA tracking on, random controller traffic and retrains raised while lanes and CA words are dirty | below AGE_MAX | 4,017 cycles (large), 3,973 (small) | `make test`, `ca_upd_latency.large.531`, `ca_upd_latency.small.532` |
+| idle windows with CA tracking and the oscillator tracker on, no drift | at most one per 65,536 cycles | 0.50 (both builds) | `make test`, `ca_idle.large.533`, `ca_idle.small.534` |
+| clock enables low in a self-refresh residency with CA tracking on | at least 95% of low-power cycles | 100% for each tracker and the sequencer (both builds; read-center and read VREF trackers off, see `doc/known_issues.rst`) | `make test`, `ca_selfrefresh_gating.large.535`, `ca_selfrefresh_gating.small.536` |
+| phyupd window serving all 16 lanes and four CA words | at most 64 cycles | 57 cycles | `make test`, `ca_window_64.large.537` |
 | filter reference against floating point | within the bound of the specification | worst error 99.8% of the bound in the nominal bank and 99.8% in the low-voltage bank | `make test`, `dv/python/test_filter_ref.py` |
 | setup slack at the ASAP7 slow corner, 360 MHz, whole design | no negative slack | 246 ps ideal clock, 132 ps layout estimate (large); 264 and 139 ps (small) | `make synth` |
 | layout of the whole block at the WC and BC corners | no negative setup or hold slack, no router DRC violation, every net routed, routed netlist equal to the RTL | both builds pass at full size; setup slack 134.0 ps (large) and 328.3 ps (small) at WC, hold slack 6.3 and 5.4 ps at BC | `make pnr`, rows `top.large`, `top.small` (`doc/layout.rst`) |
