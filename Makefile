@@ -190,7 +190,7 @@ formal:
 # plan is missing or never hit, or when the total is below 90% of lines or of branches
 COVERAGE_TESTS := --top-list dv/tests/tests.txt --top-list dv/tests/lp_tests.txt --top-list dv/tests/osc_tests.txt \
 	--top-list dv/tests/train_tests.txt --top-list dv/tests/rel_tests.txt --top-list dv/tests/rev_tests.txt \
-	--top-list dv/tests/vtarget_tests.txt --top-list dv/tests/vref_tests.txt --top-list dv/tests/lv_tests.txt \
+	--top-list dv/tests/vtarget_tests.txt --top-list dv/tests/vref_tests.txt --top-list dv/tests/lv_tests.txt --top-list dv/tests/ca_tests.txt \
 	--unit-list dv/unit/units.txt
 COVERAGE_LISTS := $(COVERAGE_TESTS) --known dv/tests/known_failures.txt --known dv/coverage/known_failures.txt
 COVERAGE_RUNS := dv/coverage/coverage_runs.txt
