@@ -2345,7 +2345,12 @@ the lines that the low-voltage set point added or changed in
 unit's entry in ``mutants/draw_mutants.py`` holds the base commit, so the draw
 can be repeated. M51 has left the table, because its line (the reset of the
 registered bank of the current set point) is gone now that the exponent in
-use is selected by the current set point itself.
+use is selected by the current set point itself. The rows of units
+``ca_code``, ``ca_arb``, ``ca_train`` and ``retrain`` were drawn in the same
+way from the lines that command/address drift tracking added or changed
+since commit ``0e0358f``. M56 has left the table, because its line (a term
+of the queued CA write that the CA unit's own dirty bit covers) was removed
+as redundant. A row's number is never reused.
 
 Equivalence is proved in the small build with the fault applied to a copy of
 the unit's files under ``build/``:
