@@ -112,7 +112,7 @@ make lint elab test formal coverage
 | `make lint` | register outputs up to date, Verilator `-Wall` and slang on both builds (waivers with reasons in `lint/verilator.vlt`) |
 | `make elab` | synthesis lint of both builds: no latch other than the clock gate cell, no loop, no undriven or multiply driven net, and no warning that `lint/elab_waivers.txt` does not list |
 | `make test` | NumPy check of the filter reference, unit tests, top-level tests on both builds, planted faults |
-| `make formal` | SymbiYosys proofs of the phyupd, ctrlupd and low-power engines, the arbiter, its due-point scheduler and the worst-latency record (`formal/*.sby`, prove, bounded check and cover tasks) |
+| `make formal` | SymbiYosys proofs of the phyupd, ctrlupd and low-power engines, the arbiter, its update policy and due-point scheduler, the ages and worst-latency record, and the retrain scheduler (`formal/*.sby`, prove, bounded check and cover tasks) |
 | `make coverage` | line, branch and cover-point coverage of the RTL in Verilator from the runs of the coverage list `dv/coverage/coverage_runs.txt`, each a run of the test lists, chosen to hit every point that all the runs hit; fails on a listed run that is not in the test lists, a failing run not in the known lists, a named cover point not hit, or a total below 90% (test plan, section Coverage, which tells how the list is chosen again) |
 | `make test-unit-verilator` | the clock-gate unit test alone in Verilator (`make coverage` runs it too) |
 | `make synth` | synthesis and setup timing of both builds at the ASAP7 slow corner (not in CI) |
@@ -175,7 +175,7 @@ measured it.
 | layout of every unit at the WC and BC corners | as above | all 28 unit layouts pass (18 large, 10 small), the read VREF tracker included; worst setup slack 246.4 ps (`train_ctrl`, WC), worst hold slack 4.0 ps (`osc_tracker` large, BC) | `make pnr` (`doc/layout.rst`) |
 | gate-level simulation | netlist passes one top-level test, and leaves reset from unknown state with every control output known | both builds pass `upd_latency_stress` with port traces equal to the RTL run (2,075 and 1,142 lines); reset from unknown state with 8 cycles and with 1 passes; the second list, `lv_scale_commit` included, passes all 24 runs with equal traces | `make pnr` (`make gate-sim`), `upd_latency_stress.large.56`, `upd_latency_stress.small.56`; `make gate-sim GATE_LIST=dv/gate/gate_more_tests.txt` |
 | planted faults (deliberate test bugs in `mutants/mutants.tsv`) | each killed, or proved equivalent, at most two waived | 54 rows: 45 killed, 9 proved equivalent without a depth bound (M17, M21, M33, M38, M42, M45, M50, M54, M55, `mutants/equivalent.txt`), none waived; M52 to M55 drawn from the lines that the low-voltage set points changed, M51 left the table with its line | `make test` (`make mutants`) |
-| proofs | every task passes | ctrlupd, latency timers, lp_freq, phyupd, arbiter and the due-point scheduler: prove, bounded check (depth 20 to 40) and cover pass; the arbiter's one close per window proved unbounded, the scheduler's bound on the oscillator need by the bounded check to depth 20 only | `make formal` |
+| proofs | every task passes | ctrlupd, latency timers and their ages, lp_freq, phyupd, arbiter, its update policy and the due-point scheduler: prove, bounded check (depth 20 to 40) and cover pass; the retrain scheduler: prove and cover pass; the arbiter's one close per window, the retrain raise rule, the scheduler's one program at a time and its held firmware start proved unbounded, the due-point scheduler's bound on the oscillator need by the bounded check to depth 20 only | `make formal` |
 | RTL coverage in Verilator, the 39 runs of the coverage list `dv/coverage/coverage_runs.txt` (24 top-level, 15 unit) | at least 90% of lines and branches, every named cover point hit | 99.4% of lines (805 of 810), 99.5% of branches (1,563 of 1,571); 80 of 81 cover points of the test plan, the other (`c_vref_exit_train_write`) listed as an exclusion with its reason; one branch of the oscillator tracker, reachable only with `OSC_INTERVAL.MIN` outside its limits, left out | `make coverage` |
 | cells and area | | 140,098 cells, 23,883 um2 (large); 64,559 cells, 10,401 um2 (small) | `make synth` |
 
