@@ -1838,6 +1838,13 @@ builds, seeds 501 onwards.
        retrain ends cleanly and clears the due bits and strikes.
      - lost window
      - exists
+   * - ``ca_phymstr_escalation``
+     - A CA word written while the controller never acknowledges phyupd.
+       The word must reach the PHY, and at least one of its beats must fall
+       in a phymstr window (the escalation at ``AGE_MAX``), with
+       ``ERR_STATUS.LATENCY`` and ``PHYUPD_TIMEOUT`` allowed.
+     - escalation
+     - exists
    * - ``ca_init_complete_min``
      - ``T_INIT.COMPLETE`` at its minimum of 248 cycles, the oscillator
        tracker on, and a second set point whose CA words each differ from

@@ -62,6 +62,7 @@
   localparam int CA_COVER_FREQ_STREAM = 8;
   localparam int CA_COVER_DISARMED = 9;
   bit ca_hit[10];
+  int ca_phymstr_updates = 0;
 
   always @(posedge clk) begin
     for (int i = 0; i < 10; i++) begin
@@ -101,7 +102,10 @@
                             upd_ref.lane_in_progress));
     ca_ref.update_beat(cycle, channel, data, window_kind_now, window_kind_now >= 0);
     if (window_kind_now == WIN_PHYUPD) ca_hit[CA_COVER_UPDATE_PHYUPD] = 1'b1;
-    if (window_kind_now == WIN_PHYMSTR) ca_hit[CA_COVER_UPDATE_PHYMSTR] = 1'b1;
+    if (window_kind_now == WIN_PHYMSTR) begin
+      ca_hit[CA_COVER_UPDATE_PHYMSTR] = 1'b1;
+      ca_phymstr_updates++;
+    end
     if (window_kind_now == WIN_INIT) ca_hit[CA_COVER_FREQ_STREAM] = 1'b1;
     ca_last_update_beat = cycle;
     ca_last_update_window = ca_window_id();
@@ -1209,6 +1213,24 @@
     ca_finish('0);
   endtask
 
+  // a CA word that the controller never takes in a phyupd window reaches AGE_MAX and is served by the
+  // escalation phymstr
+  task automatic ca_phymstr_escalation();
+    logic [71:0] word;
+    int served_before;
+    ca_setup(CA_WIDE, 1);
+    ca_monitor_on = 1'b1;
+    ctrl.phyupd_mode = CTRL_NEVER;
+    served_before = ca_phymstr_updates;
+    word = ca_ref.pending[ca_ref.current_fsp][0];
+    word[7:0] = word[7:0] + 8'd1;
+    ca_word_write(ca_ref.current_fsp, 0, word);
+    ca_wait_applied(3 * cfg_age_max, "CA word held off by a controller that never acknowledges phyupd");
+    if (ca_phymstr_updates == served_before) test_fail("the CA word was not served in a phymstr window");
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    ca_finish(`FMP_ERR_STATUS_LATENCY_MASK | `FMP_ERR_STATUS_PHYUPD_TIMEOUT_MASK);
+  endtask
+
   // a phyupd window serving all lanes and four CA words
   task automatic ca_window_64();
     ca_setup(CA_WIDE, 1);
@@ -1663,6 +1685,7 @@
       "ca_idle": ca_idle();
       "ca_selfrefresh_gating": ca_selfrefresh_gating();
       "ca_window_64": ca_window_64();
+      "ca_phymstr_escalation": ca_phymstr_escalation();
       "ca_model_check": ca_model_check();
       "ca_lost_window": ca_lost_window();
       "ca_init_complete_min": ca_init_complete_min();
