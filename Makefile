@@ -78,7 +78,7 @@ test-unit:
 	$(PYTHON) dv/run_tests.py --unit-list dv/unit/units.txt --jobs $(JOBS) --cpus all --work $(BUILD)/unit --results $(BUILD)/results.txt $(if $(ONLY),--only '$(ONLY)')
 
 test-top:
-	$(PYTHON) dv/run_tests.py --top-list dv/tests/tests.txt --top-list dv/tests/lp_tests.txt --top-list dv/tests/osc_tests.txt --top-list dv/tests/train_tests.txt --top-list dv/tests/rel_tests.txt --top-list dv/tests/rev_tests.txt --top-list dv/tests/vtarget_tests.txt --top-list dv/tests/vref_tests.txt --top-list dv/tests/lv_tests.txt --jobs $(JOBS) --cpus all --work $(BUILD)/top --results $(BUILD)/results.txt $(if $(ONLY),--only '$(ONLY)')
+	$(PYTHON) dv/run_tests.py --top-list dv/tests/tests.txt --top-list dv/tests/lp_tests.txt --top-list dv/tests/osc_tests.txt --top-list dv/tests/train_tests.txt --top-list dv/tests/rel_tests.txt --top-list dv/tests/rev_tests.txt --top-list dv/tests/vtarget_tests.txt --top-list dv/tests/vref_tests.txt --top-list dv/tests/lv_tests.txt --top-list dv/tests/ca_tests.txt --jobs $(JOBS) --cpus all --work $(BUILD)/top --results $(BUILD)/results.txt $(if $(ONLY),--only '$(ONLY)')
 
 # unit runs of dv/unit/units.txt in Verilator too, for the units whose result may hang on how the
 # simulator orders a gated clock against its source
@@ -167,7 +167,7 @@ $(GATE_NETLISTS) &: $(GATE_SOURCES)
 
 # proofs of the handshake engines and the arbiter, every task of every job; a task that
 # fails or does not finish fails the target
-# JOBS proofs run side by side, the arbiter's first because it takes longest; a job whose exit status
+# JOBS proofs run side by side, the arbiter's first because it has the most tasks; a job whose exit status
 # is missing or not zero fails the target
 FORMAL_ORDER := $(filter fmp_upd_arbiter,$(FORMAL_JOBS)) $(filter-out fmp_upd_arbiter,$(FORMAL_JOBS))
 FORMAL_DIR = $(abspath $(BUILD))/formal
@@ -190,7 +190,7 @@ formal:
 # plan is missing or never hit, or when the total is below 90% of lines or of branches
 COVERAGE_TESTS := --top-list dv/tests/tests.txt --top-list dv/tests/lp_tests.txt --top-list dv/tests/osc_tests.txt \
 	--top-list dv/tests/train_tests.txt --top-list dv/tests/rel_tests.txt --top-list dv/tests/rev_tests.txt \
-	--top-list dv/tests/vtarget_tests.txt --top-list dv/tests/vref_tests.txt --top-list dv/tests/lv_tests.txt \
+	--top-list dv/tests/vtarget_tests.txt --top-list dv/tests/vref_tests.txt --top-list dv/tests/lv_tests.txt --top-list dv/tests/ca_tests.txt \
 	--unit-list dv/unit/units.txt
 COVERAGE_LISTS := $(COVERAGE_TESTS) --known dv/tests/known_failures.txt --known dv/coverage/known_failures.txt
 COVERAGE_RUNS := dv/coverage/coverage_runs.txt

@@ -19,9 +19,18 @@ nine 8-bit codes (72 bits). Code ``k`` of a group sits in bits ``8k+7:8k``.
 In the RD and WR groups code ``k`` belongs to DQ bit ``k`` of the byte, and
 code 8 to DMI. The BYTE group holds the codes listed as ``FMP_BYTE_*``.
 
+Each channel also has one CA word per set point in group 3 (``FMP_GROUP_CA``).
+Codes 0 to 6 are CA0 to CA6, code 7 is CS of rank 0 and code 8 is CS of
+rank 1, which the one-rank build leaves unused. At every internal port the CA
+word of channel ``c`` is named by lane ``c * NUM_RANKS * 2`` (rank 0, byte 0)
+and group 3. Group 3 at any other lane names no word.
+
 A code word is addressed by ``{fsp, lane, group}``. The indirect index of a code
-word is ``fsp * 64 + lane * 4 + group``. The code RAMs are addressed by
-``(fsp * NUM_LANES + lane) * 3 + group``.
+word is ``fsp * 64 + lane * 4 + group``. A set point holds
+``WPF = NUM_LANES * 3 + NUM_CHANNELS`` words, the lane words first. The code
+RAMs are addressed by ``fsp * WPF + lane * 3 + group`` for a lane word and by
+``fsp * WPF + NUM_LANES * 3 + c`` for the CA word of channel ``c``, so the
+large build has 208 words and the small build 14.
 
 Read data
 ---------
@@ -40,13 +49,17 @@ handshake, whatever the window's work is doing then. A ctrlupd owner is
 granted one cycle before ``dfi_ctrlupd_ack`` rises, and the ``owner`` output
 (and ``STATUS.OWNER``) reads NONE until the acknowledge.
 
-Its submodule ``fmp_upd_policy`` takes the lane ages, the measurement age and
-the configuration and decides which PHY request is wanted. It finds the
-oldest dirty or in-flight age in two register stages (groups of four lanes,
+Its submodule ``fmp_upd_policy`` takes the ages of the update units (the
+lanes and one CA unit per channel), the measurement age and the
+configuration and decides which PHY request is wanted. It finds the oldest
+dirty or in-flight lane age in two register stages (groups of four lanes,
 then the four group maxima), derives the measurement limit from
 ``AGE_HARD``, ``T_PHYUPD_RESP``, the measurement window and the retry gap,
-and registers the threshold flags in a third stage. It also holds the ctrlupd
-fit (``ctrlupd_work``). The arbiter gives it the tracker and sequencer states
+and registers the threshold flags in a third stage. The CA units are kept out
+of the lane tree, so its timing is unchanged. Each CA unit has its own
+threshold flags, registered in the first stage and reduced in the second,
+which join the lane flags in the third with the same lag. It also holds the
+ctrlupd fit (``ctrlupd_work``). The arbiter gives it the tracker and sequencer states
 (``rdc_ready``, ``osc_ready``, ``vref_ready``, ``train_due``), the need of
 the due point (``need_sum``, ``need_valid``) and ``phy_free`` (no PHY engine
 busy and no ``ctrl_request``), and takes back ``code_wanted``,
@@ -127,14 +140,14 @@ measurement phase (see Due points).
      - arbiter
      - level: owner NONE, or owner FREQ because of ``init_window`` with no
        frequency change claimed and no measurement running; in both cases no
-       request outstanding, ``inj_busy`` and ``apply_busy`` low and no lane in
+       request outstanding, ``inj_busy`` and ``apply_busy`` low and no unit in
        flight. The CSR block commits shadow copies here.
    * - ``ctrl_request``
      - top
      - level: ``ctrlupd_req_live``, either low-power request or
        ``dfi_init_start`` is high. The low-power requests count only while
-       ``hard_age`` is low. The arbiter raises no phyupd or phymstr while it
-       is high.
+       ``hard_age`` and ``ca_dirty_any`` are low. The arbiter raises no phyupd
+       or phymstr while it is high.
    * - ``ctrlupd_req_live``
      - ctrlupd engine
      - level: ``dfi_ctrlupd_req``, except from the last cycle of the release
@@ -144,8 +157,8 @@ measurement phase (see Due points).
        nothing.
    * - ``hard_age``
      - arbiter
-     - registered: the hard-age condition. A dirty or in-flight lane has
-       reached ``AGE_HARD``, or a measurement phyupd is due (measurement age
+     - registered: the hard-age condition. A dirty or in-flight lane or CA
+       unit has reached ``AGE_HARD``, or a measurement phyupd is due (measurement age
        at ``MEAS_AGE_HARD``, the room rule met, a tracker free and
        ``upd_ready`` high), or a training program waits for phymstr with
        ``mstr_ready`` high. The low-power controller takes no request while it
@@ -196,6 +209,19 @@ measurement phase (see Due points).
      - training sequencer
      - pulse: the sequencer has finished with the window, its restore
        included. Awaited also after ``train_go`` fell.
+   * - ``retrain_active``
+     - retrain scheduler
+     - level: the program that waits for or holds a window was started by
+       the retrain scheduler. Its phymstr then follows the retrain raise
+       rule (see Hard-age condition).
+   * - ``ca_dirty``, ``ca_inflight``
+     - code file
+     - level per channel: the CA unit of the current set point, as
+       ``lane_dirty`` and ``lane_inflight`` for a lane.
+   * - ``ca_age``, ``ca_at_max``
+     - latency timers
+     - per channel: the CA unit's age and at-max flag, as ``lane_age`` and
+       ``lane_at_max``.
 
 phyupd engine. ``fmp_phyupd`` runs one handshake at a time, phyupd or
 phymstr, through the states below. Its timer holds the response time, then
@@ -365,7 +391,13 @@ grants FREQ.
 
 Low-power residency. While ``lp_win_open`` is high and the budget covers a
 lane, the arbiter takes a batch whenever lanes are dirty and the stream is
-idle, so lanes dirtied during the residency form further batches. When
+idle, so lanes dirtied during the residency form further batches. The DRAM
+sits in power-down held by its CS pins, so a residency serves lanes only
+(``batch_lanes_only``): a CA unit stays dirty with its age, and a dirty CA
+unit alone starts no batch. Such a unit raises the code-batch phyupd as soon
+as the owner is NONE again. Its age keeps counting through the residency, so
+a residency longer than ``AGE_MAX`` after a CA word was written sets the
+latency error. When
 ``lp_win_open`` falls the window closes, lanes whose first beat has not been
 sent are withdrawn through ``win_lost``, and unstarted lanes return to dirty
 with their ages. The owner returns to NONE in the cycle after both
@@ -390,6 +422,34 @@ high every low-power request decided then is refused and none holds the raise
 off. The flags cost one cycle against the unregistered terms, so a
 measurement phyupd rises one cycle after the tracker becomes due or the
 retry gap ends, and a training phymstr one cycle after ``train_req``.
+
+CA units. A dirty CA unit raises a code-batch phyupd at once, whatever its
+age, under the same conditions as a lane at ``AGE_HARD`` (``upd_ready`` high,
+no PHY engine busy and no ``ctrl_request``). The term is taken from
+``ca_dirty`` unregistered, and the top removes the low-power requests from
+``ctrl_request`` and the low-power controller refuses them while any CA unit
+is dirty, so such a phyupd never meets an acknowledged residency. CA units
+count in every age rule of the lanes: the soft and hard flags, the room rule
+of a measurement phyupd and the escalation at ``AGE_MAX``. Every window that
+carries codes, initialization and a frequency change included, batches a
+dirty CA unit with the lanes.
+
+Retrain raise rule. A phymstr holds the interface for up to
+``T_PHYMSTR_WINDOW`` cycles and is acknowledged up to ``T_PHYMSTR_RESP``
+cycles after it is raised, so a unit already old when a retrain raises its
+phymstr could pass ``AGE_HARD`` before the window's batch serves it. The
+policy therefore keeps the registered flag ``retrain_age_ok``: every dirty or
+in-flight unit's age is below the retrain limit, ``AGE_HARD -
+T_PHYMSTR_RESP - FMP_PHYMSTR_HANDSHAKE - 4``, where the 4 covers the three
+cycles by which the flags lag the ages and one more. While
+``retrain_active`` is high, a training phymstr rises only while that flag is
+high. A limit at or below zero admits no pending unit, and then a unit that
+turned pending after the flags sampled it also holds the raise off. The
+limit register starts out at that state after reset until the configuration
+has passed its two stages. A firmware program (``retrain_active`` low) and
+the escalation at ``AGE_MAX`` keep their rules. The hard-age condition still
+includes a waiting retrain, so low power is refused while it waits for the
+ages to fall.
 
 Low power and ctrlupd. ``lp_claim`` is granted from NONE after ``ctrlupd_claim``
 in priority, and never in the cycle ``dfi_ctrlupd_req`` rises, so a ctrlupd
@@ -490,6 +550,9 @@ therefore sees a ``T_CTRLUPD.MAX`` committed in the cycle before.
    * - a dirty lane
      - 18 cycles: one lane's three beats and drain, the release margin, and
        seven cycles from the decision to the batch's first beat
+   * - a dirty CA unit
+     - 16 cycles: its one beat and drain, the release margin and the seven
+       cycles to the first beat
    * - a due point with a ready tracker whose need is not zero
        (``need_valid``)
      - ``need_sum``, the sum over the point (see Due points). For one
@@ -567,6 +630,47 @@ itself.
      - from the clock enables
      - level: counted in ``OSC_CG_LOW``, and clears ``osc_bank_fsp`` at the
        end of a cycle in which it is high.
+   * - ``cfg_ca_track_en``
+     - retrain scheduler
+     - register: ``CTRL.CA_TRACK_EN``, not shadowed.
+   * - ``cfg_ca_drift``, ``cfg_ca_max_exp``, ``cfg_ca_span``, ``cfg_ca_step``
+     - retrain scheduler, sequencer
+     - register: active ``CA_TRACK`` fields.
+   * - ``cfg_retrain_backoff``, ``cfg_retrain_strikes``,
+       ``cfg_retrain_age_max``
+     - retrain scheduler
+     - register: active ``RETRAIN.BACKOFF``, ``RETRAIN.STRIKES`` and
+       ``RETRAIN_AGE.MAX``.
+   * - ``commit_done``
+     - retrain scheduler
+     - pulse: the first cycle in which the active copies show a commit,
+       registered from the load.
+   * - ``retrain_req``, ``retrain_arm``
+     - retrain scheduler
+     - pulse: the ``REQ`` and ``ARM`` bits of a ``RETRAIN_CTRL`` write, one
+       cycle after the write's access cycle. The fields read 0.
+   * - ``ca_dirty``, ``ca_inflight``
+     - from the code file
+     - register: read as ``CA_STATE.DIRTY`` and ``IN_FLIGHT``.
+   * - ``retrain_due``, ``retrain_disarmed``, ``retrain_strikes``,
+       ``retrain_busy``, ``retrain_nofit``, ``retrain_fw_held``
+     - from the retrain scheduler
+     - register: read as ``RETRAIN_STATUS`` and ``STRIKE_COUNT``.
+   * - ``retrain_active``
+     - from the retrain scheduler
+     - register: a retrain is presented on the start path.
+
+``TRAIN_CTRL.START`` reads 1 while a firmware start is held behind a retrain
+(``retrain_fw_held``), in the cycle after its write, and while the sequencer
+runs or holds a start that is not a retrain. A retrain alone reads 0. Every
+``START`` write still gives ``train_start``, also during a retrain, because the
+retrain scheduler decides whether it is held, passed on or ignored.
+``CA_STATE``, ``RETRAIN_STATUS`` and ``STRIKE_COUNT`` are read-only words
+decoded in ``fmp_csr``, and ``RETRAIN_CTRL`` is decoded there too. The
+indirect index of a code word accepts group 3 for the pending and active
+copies when the lane is the first lane of its channel
+(``lane % (NUM_RANKS * 2) == 0``). Group 3 at any other lane, and group 3 of
+the training results, is refused as before.
 
 The active copies of ``VREF_VOTE`` and ``VREF_INTERVAL`` are loaded at the
 commit point with every other shadowed word. ``VREF_STATUS`` is a read-only
@@ -706,6 +810,11 @@ the enables come from ``fmp_lp_clock_enables``.
      - from the code file
      - register: a tracker delta was taken, staged, queued or in the
        read-modify-write in the cycle before.
+   * - ``ca_dirty_any``, ``ca_inflight_any``
+     - from the code file (OR at the top)
+     - level: some CA unit of the current set point is dirty, or in flight.
+       A dirty one refuses low power. Initialization and a set-point stream
+       end only with both low, as with the lanes.
    * - ``upd_ack_stale``, ``mstr_ack_stale``
      - from the PHY engine
      - level: the acknowledge was still high in the last cycle of its
@@ -722,7 +831,9 @@ Low-power handshake. ``fmp_lp_admit`` decides which requests may be taken
 taken in its first cycle when the owner is NONE, ``ctrlupd_claim`` is low,
 ``dfi_ctrlupd_req`` is not rising and the PHY requests and ``dfi_init_start``
 are low, or when the owner is already LOWPOWER (second request), and never
-during a frequency change or while ``hard_age`` is high. With the owner NONE
+during a frequency change or while ``hard_age`` or ``ca_dirty_any`` is high.
+A CA unit is never served in a residency, so a dirty one refuses a request
+as the hard age does. With the owner NONE
 a PHY acknowledge belongs to no handshake: it is stale, or it rose with no
 request, which the PHY engine flags. Either way it holds off no request. A
 PHY acknowledge marked stale also counts as low in the release tail below and
@@ -793,8 +904,8 @@ gives ``err_lp_protocol`` and is not taken.
      - two cycles, so that ``lane_dirty`` shows the new record (STREAM)
    * - STREAM
      - high, high, low
-     - no lane dirty or in flight and the stream idle, and for a change
-       ``dfi_init_start`` low (END); a switch returns to INIT
+     - no lane or CA unit dirty or in flight and the stream idle, and for a
+       change ``dfi_init_start`` low (END); a switch returns to INIT
    * - END
      - low, low, low
      - the owner leaves FREQ, in which cycle ``dfi_init_complete`` rises
@@ -913,13 +1024,21 @@ Update path
    * - ``lane_inflight``
      - code file
      - level per lane: in the batch of the open window, not yet sent.
+   * - ``ca_dirty``, ``ca_inflight``
+     - code file
+     - the same levels for the CA unit of each channel.
    * - ``batch_start``
      - arbiter
      - pulse: start a batch. The code file stops taking queued entries,
        lets any read-modify-write in progress finish (at most three cycles),
-       then copies ``lane_dirty`` into ``lane_inflight``, clears
-       ``lane_dirty`` and streams. From that snapshot to the end of the stream
-       no entry lands in the pending copy.
+       then copies the dirty bits into the in-flight bits, clears the dirty
+       bits and streams. From that snapshot to the end of the stream no entry
+       lands in the pending copy.
+   * - ``batch_lanes_only``
+     - top
+     - level, high while the window is a low-power residency. The snapshot
+       then takes the lanes only, and every CA unit keeps its dirty bit and
+       its age, because the DRAM holds its CS pins in the residency.
    * - ``apply_busy``
      - code file
      - level: from the cycle after ``batch_start`` until no lane is in flight
@@ -942,8 +1061,10 @@ Update path
    * - ``win_close``
      - arbiter
      - pulse: the window ends, or a batch's budget fell below
-       ``3 + FMP_APPLY_DRAIN`` with lanes still in flight (measurements are
-       then skipped in that window). Every lane still in flight that was not
+       ``3 + FMP_APPLY_DRAIN`` with units still in flight (measurements are
+       then skipped in that window). Once no lane is left in the batch, its
+       CA units keep the window open down to ``1 + FMP_APPLY_DRAIN``, the
+       budget of one CA beat. Every lane still in flight that was not
        started returns to dirty and keeps its age. No lane is ever cut in
        half, because a lane is started only when ``win_budget`` is at least
        ``3 + FMP_APPLY_DRAIN``. A lane's first beat comes three cycles after
@@ -971,19 +1092,41 @@ Update path
      - code file
      - pulse per lane, one cycle after the lane's last beat, in the cycle
        ``lane_inflight`` falls.
+   * - ``ca_served``
+     - code file
+     - the same pulse per CA unit, one cycle after the CA word's beat.
    * - ``lane_age``, ``lane_at_max``
      - latency timers
      - age of the oldest unserved change per lane, saturating at
        ``FMP_AGE_SAT``, and the registered flag ``age >= AGE_MAX``.
+   * - ``ca_age``, ``ca_at_max``
+     - latency timers
+     - the same per CA unit, from ``ca_dirty``, ``ca_inflight`` and
+       ``ca_served``.
    * - ``latency_err``
      - latency timers
-     - pulse: a lane's age reached AGE_MAX unserved.
+     - pulse: a lane's or CA unit's age reached AGE_MAX unserved.
    * - ``worst_latency``
      - latency timers
-     - the largest served latency since reset or the last clear.
+     - the largest served latency since reset or the last clear, over lanes
+       and CA units.
    * - ``worst_latency_clear``
      - register block
      - pulse in the cycle an APB write of ``WORST_LATENCY.CLEAR`` completes.
+
+Update units. A CA word is an update unit of its own beside the lanes. Unit
+``u < NUM_LANES`` is lane ``u`` and unit ``NUM_LANES + c`` is the CA unit of
+channel ``c``. A CA unit behaves as a lane with one group. It is made dirty by
+an APB write or a dirtying training write of its word in the current set
+point, batched at the snapshot (unless ``batch_lanes_only``), withdrawn by
+``win_lost``, returned to dirty by ``win_close``, and cleared and made dirty
+again by a set-point change or ``fsp_reload`` when its word is valid. A batch
+streams the lanes in ascending order and then the CA units, one beat per
+cycle. A CA unit is started only when ``win_budget`` is at least
+``1 + FMP_APPLY_DRAIN``. A batch of 16 lanes with three words each and four
+CA words is 52 beats, and its last beat comes 55 cycles after
+``batch_start``, inside the 64-cycle window. The beat of a CA word carries
+``m_code_group = 3``, ``m_code_channel = c`` and rank and byte zero.
 
 Age rules. A lane's age starts at zero when the lane goes from clean (neither
 dirty nor in flight) to dirty. It counts while the lane is dirty or in flight.
@@ -991,7 +1134,9 @@ When the lane is served its age is recorded as a latency (``worst_latency``
 keeps the largest). If a change landed after the stream read the lane (the
 lane is dirty again at the served pulse), the age continues from the cycle
 that change landed, which a second counter per lane keeps. A lane returned to
-dirty by ``win_close`` keeps its age.
+dirty by ``win_close`` keeps its age. A CA unit follows the same rules with
+its own counters, and the stream serves at most one unit of either kind per
+cycle.
 
 Worst latency. The age of a served lane is held for one cycle after its
 ``lane_served`` pulse and then compared with the record, so a latency shows
@@ -1014,7 +1159,9 @@ entry for the same word when that entry is a delta from the same source and
 every merged step still fits in 4 bits; otherwise it is appended. Landing
 takes two entries every four cycles; a second entry to the same word takes the
 first one's result. A full queue holds ``ready`` low. A delta whose set point
-is not current when it is applied, or whose word is not valid, is dropped.
+is not current when it is applied, or whose word is not valid, is dropped. No
+tracker owns a CA word, so a delta naming group 3 is dropped the same way, and
+its response is stale without ``delta_resp_cancel``.
 Each applied or dropped entry that holds a delta gives one
 ``delta_resp_valid`` pulse with its source (``delta_resp_source``, 3 bits),
 lane, group, ``delta_resp_mask`` (codes with a nonzero step),
@@ -1047,8 +1194,10 @@ never on its own valid.
 An APB write to the current set point goes to the pending copy and sets the
 lane dirty. An APB write to any other set point goes to both copies. Either
 write sets the word's valid bit. ``fsp_valid`` is high for a set point whose every
-word is valid. When ``cur_fsp`` changes, the dirty bits clear, and one cycle
-later every lane with a valid word in the new set point becomes dirty, so the
+lane word is valid. The CA words are left out, so a set point stays valid for
+firmware that never writes group 3. A CA word is streamed only when its valid
+bit is set. When ``cur_fsp`` changes, the dirty bits clear, and one cycle
+later every unit with a valid word in the new set point becomes dirty, so the
 new record is sent in the next window that carries codes. A ``fsp_reload``
 pulse from the low-power and frequency controller, given when a frequency
 change targets the set point that is already current, does the same for that
@@ -1084,7 +1233,11 @@ the registers as they stand when ``seq_train_start`` reaches the sequencer.
 The guard outputs (``guard_fsp``, ``guard_lanes``, ``guard_groups``) are zero
 unless ``train_busy`` or ``train_start_held`` is high. Programs 0, 1 and 2
 guard the BYTE word of their lanes, program 2 because its VREF choice sets
-BYTE code 5, so a VREF step is dropped there like any other delta. The queue
+BYTE code 5, so a VREF step is dropped there like any other delta. Program 5
+guards group 3 (bit 3 of ``guard_groups``, ``FMP_GUARD_W`` bits) at lane
+``c * NUM_RANKS * 2`` of each taking channel, which is one that is enabled in
+``CH_EN`` and has a lane set in the program's lanes. Its program and lane
+inputs come from the retrain start path in ``fmp_top``. The queue
 compares every delta entry (sources RDC, OSC and VREF) and the stage with them
 in every cycle and cancels every step of a match, so an entry queued in any
 guarded cycle is dropped even if it lands after the program. A head that
@@ -1101,17 +1254,26 @@ steps, and that a dropped delta writes nothing and is answered as stale with
 no clamp. ``fmp_code_file_sva`` asserts that the VREF port waits behind at
 most one take of another tracker port and the RDC and OSC ports behind at most
 one VREF take, that a waiting VREF delta is held with its fields, and that
-``word_set_fsp`` and ``word_set_codes`` are those of the landed write.
+``word_set_fsp`` and ``word_set_codes`` are those of the landed write. It also
+asserts that a CA beat goes out as rank 0 and byte 0 of a channel in the build
+after at least ``1 + FMP_APPLY_DRAIN`` of budget, that units are streamed in
+ascending order with their groups consecutive, that a lanes-only snapshot
+leaves no CA unit in flight, and that a delta naming group 3 is stale.
 ``fmp_train_guard_sva`` asserts that the guard is empty while no program runs,
-holds still while one runs except at a held start, and only grows.
+holds still while one runs except at a held start, only grows, and names only
+first lanes of channels when it guards the CA group alone.
 
 Indirect access. ``ind_valid`` is held until the target's done pulse. A code
 write is done in the cycle it enters the queue; a code read waits until the
 queue is empty and no stream runs, and is done one cycle after the RAM read.
-Nothing is done while ``rst_n`` is low.
+An index with group 3 at a lane that is not the first lane of a channel in the
+build names no word. The register block refuses it, and should one reach the
+code file it is done at once with zero data and changes nothing. Nothing is
+done while ``rst_n`` is low.
 
 Code file parts. ``fmp_code_file`` connects the parts below. The pending and
-active copies are two ``fmp_ram_sp`` of ``NUM_FSP * NUM_LANES * 3`` words.
+active copies are two ``fmp_ram_sp`` of ``NUM_FSP * WPF`` words, three tiles
+of 256 words by 32 bits each in the large build and flops in the small one.
 
 .. list-table::
    :header-rows: 1
@@ -1129,8 +1291,8 @@ active copies are two ``fmp_ram_sp`` of ``NUM_FSP * NUM_LANES * 3`` words.
      - the words that a running training program replaces, placed beside the
        code file in ``fmp_top``
    * - ``fmp_code_stream``
-     - batch control, the dirty, in-flight and queued lanes, the lane issue,
-       the withdrawal of lanes on ``win_lost`` and the beat pipeline to the
+     - batch control, the dirty, in-flight and queued units, the unit issue,
+       the withdrawal of units on ``win_lost`` and the beat pipeline to the
        code bus, which training beats share
 
 The signals between ``fmp_code_file`` and ``fmp_code_stream`` are these.
@@ -1143,16 +1305,17 @@ The signals between ``fmp_code_file`` and ``fmp_code_stream`` are these.
      - meaning
    * - ``word_valid``
      - code file
-     - valid bit per word, which selects the groups streamed and the lanes
+     - valid bit per word, which selects the groups streamed and the units
        made dirty by a set point change.
    * - ``landing_busy``
      - code file
      - level: an entry is leaving the queue or is in the read-modify-write,
        so the snapshot waits.
-   * - ``land_dirty_valid``, ``land_dirty_lane``
+   * - ``land_dirty_valid``, ``land_dirty_lane``, ``land_dirty_group``
      - code file
      - pulse: a change to the current set point is written to the pending
-       copy in this cycle and makes its lane dirty.
+       copy in this cycle and makes its unit dirty (the channel's CA unit
+       for group 3).
    * - ``read_enable``, ``read_addr``, ``read_data``
      - code stream
      - read of the pending copy for a stream beat, whose word returns one
@@ -1165,7 +1328,9 @@ The signals between ``fmp_code_file`` and ``fmp_code_stream`` are these.
 Training ports. The training sequencer reads, sends and writes code words
 through the code file. Its reads and writes use the update queue and the RAM
 port under the same rules as APB, and its beats share the last stage of the
-code bus pipeline with the apply stream.
+code bus pipeline with the apply stream. Reads, beats and writes accept
+group 3 at the first lane of a channel, and a beat of group 3 goes out with
+that channel, rank 0 and byte 0.
 
 .. list-table::
    :header-rows: 1
@@ -1206,11 +1371,19 @@ code bus pipeline with the apply stream.
        pending copy, once per write, in any set point. ``word_set_codes`` holds
        the codes the write set: ``IND_MASK`` for an APB write, all nine for a
        training write.
+   * - ``word_set_apb``
+     - code file
+     - with ``word_set_valid``: the write came from APB. It is low for every
+       training write, also one with ``train_wr_dirty`` high, which the code
+       file queues under a source code of its own (5) so that it lands as an
+       APB write.
 
 Measurement path
 ----------------
 
-The timer bank runs the always-on pacing counter. A tracker (read-center,
+The timer bank runs the always-on pacing counter and exports its value as
+``pace_count``, from which the retrain scheduler derives its periodic
+trigger. A tracker (read-center,
 oscillator or VREF, each with its own enable and exponent) is due when its
 enable is set and the low ``interval_exp`` bits of the counter roll over to
 zero. The due flag stays set until the tracker's ``meas_served`` pulse. The
@@ -1737,6 +1910,30 @@ pipeline is empty at that edge. From the first cycle of the mask, also while
 it waits behind a stopped clock, ``osc_meas_need`` treats the run as closed,
 so that the window granted for the next measurement holds a fresh run.
 
+Filter events. Every write-back of a filter entry, an update or a load, is
+exported to the retrain scheduler through registers on the tracker's clock
+that hold until the next write-back.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - meaning
+   * - ``filt_toggle``
+     - inverts at every write-back
+   * - ``filt_fsp``, ``filt_ch``, ``filt_rank``
+     - set point, channel and rank of the entry
+   * - ``filt_taps``
+     - ``(F + 128) >> 8`` of the new state, the value the lane references use
+   * - ``filt_load``
+     - the write-back loaded ``F`` (first count after reset, enable or
+       invalidation)
+
+The scheduler compares ``filt_toggle`` with a copy on the free-running clock,
+so it sees each event once while the tracker's clock is stopped. The filter
+pipeline writes back at most once per cycle. The export adds no logic to any
+other path of the tracker.
+
 Commit point. ``osc_pipe_idle`` is registered from the measurement's active
 state, the stage, the walk, the reciprocal and filter, and the pending and
 sent deltas. Work reaches the pipeline only through a running measurement,
@@ -1767,7 +1964,7 @@ measurement must start on the bank of its own set point.
 Training sequencer
 ------------------
 
-``fmp_train_seq`` runs the five training programs as routines of one
+``fmp_train_seq`` runs the six training programs as routines of one
 microcode table (``fmp_train_ucode``) over one datapath (``fmp_train_eval``).
 It takes the program's registers at ``START`` and connects the parts below.
 
@@ -1784,7 +1981,8 @@ It takes the program's registers at ``START`` and connects the parts below.
      - the saved words and the lane pipeline that builds beats, code writes
        and results words from them
    * - ``fmp_train_eval``
-     - compare, fold, edges and the choice of the VREF point
+     - compare, fold, edges and the choice of the VREF point, and the CA
+       misses and point values of program 5
    * - ``fmp_train_cost``
      - point counts and the cost
    * - ``fmp_train_results``
@@ -1793,7 +1991,13 @@ It takes the program's registers at ``START`` and connects the parts below.
 Every operation that touches lanes handles all taking lanes in turn, one per
 cycle, so a sweep point costs one sequence per rank whatever the number of
 lanes. The saved words sit in a ``fmp_ram_sp`` of two words per lane (the
-swept RD or WR word and the BYTE word).
+swept RD, WR or CA word and the BYTE word).
+
+Program 5 (CA training) works on one word per channel. Its taking lanes are
+the lanes ``c * NUM_RANKS * 2`` of the channels that exist, are enabled in
+``CH_EN`` and have any lane set in ``LANES``, so every lane operation below
+handles one CA word (group 3) per taking channel, and the error bit and the
+results of a channel sit at that lane.
 
 .. list-table::
    :header-rows: 1
@@ -1822,11 +2026,26 @@ swept RD or WR word and the BYTE word).
    * - ``train_wr_*``
      - sequencer
      - whole-word writes after ``train_end``, valid held until ready;
-       ``train_wr_dirty`` only after a lost window.
+       ``train_wr_dirty`` only after a lost window, or in program 5 when a
+       rank may be left in command-bus training.
    * - ``train_busy``
      - sequencer
      - level: from the cycle after ``train_start`` until the program has
        ended, its writes accepted and its results stored.
+   * - ``train_clean``
+     - sequencer
+     - level: the last program that ended was started, fit its window, ran
+       without an abort and failed no taking lane or channel. It changes
+       only in the cycle ``train_busy`` falls, and a start refused at its
+       checks leaves it low.
+   * - ``train_relative``
+     - start mux
+     - level, taken with the program: program 5 sweeps ``CA_TRACK.SPAN``
+       either side of each code in use instead of ``TRAIN_RANGE``. Other
+       programs ignore it.
+   * - ``cfg_ca_span``, ``cfg_ca_step``
+     - registers
+     - the active ``CA_TRACK.SPAN`` and ``STEP``, taken at the start.
    * - ``train_drain_busy``
      - sequencer
      - level: a request, read, beat, write or result-store access is in
@@ -1867,11 +2086,12 @@ follows is requested without an idle cycle.
    * - 22:21
      - mode
      - capture of PLAY (none, compare, mode register), fold of FOLD (bit,
-       lane), choice of PICK (single, lane, rank), points of VSTART, VREF
-       field of STORE
+       lane), choice of PICK (single, lane, rank, CS codes), points of
+       VSTART, VREF field of STORE
    * - 24:23
      - operand
-     - operand of PLAY: zero, VREF, restore VREF of the rank
+     - operand of PLAY: zero, VREF, restore VREF of the rank. A BEAT with
+       operand 1 sends the codes outside its mask at their centers.
    * - 25
      - restore
      - a failed lane gets its saved word; a failed PLAY marks its rank
@@ -1931,8 +2151,9 @@ follows is requested without an idle cycle.
      - pulse the error bits of the failed lanes and release
 
 Routines. Each program is a routine: SAVE of its groups, FIT, then the sweep
-(program 3 plays slot 8 first), the restore beats (and program 3's restore
-VREF_WRITE), ENDWIN, WRITE, STORE and DONE. The descriptor of a program gives
+(program 3 plays slot 8 first, program 5 slot 10), the restore beats (and
+program 3's restore VREF_WRITE or program 5's CA_EXIT), ENDWIN, WRITE, STORE
+and DONE. The descriptor of a program gives
 its entry, its restore and its tail (the ENDWIN after the restore) and the
 shape used by the cost. The refusal routine is ENDWIN and DONE.
 
@@ -1956,6 +2177,11 @@ shape used by the cost. The refusal routine is ENDWIN and DONE.
    * - 4
      - BEAT RD (all codes), PLAY slot 5, FOLD per bit
      - BEAT RD centers
+   * - 5
+     - PLAY slot 10; per point: BEAT CA (codes 0 to 6), PLAY slot 11, FOLD
+       per bit; PICK single; per point: BEAT CA (codes 7 and 8, the others
+       at their centers), PLAY slot 11, FOLD per bit; PICK of the CS codes
+     - BEAT CA centers, PLAY slot 12
 
 Divert rules. A windowed operation that sees ``train_go`` low, outside a
 sequence handshake, marks the program lost and aborted and jumps to the tail,
@@ -1973,6 +2199,19 @@ the cycle the last restore beat leaves, and its ENDWIN does not check it, so a
 window lost after the last restore beat fails only the ranks whose VREF_WRITE
 was not played and keeps the restored codes.
 
+Program 5 plays CA_EXIT after its restore beats, because the DRAM takes the
+exit through the codes just restored. Slot 10 and the patterns are windowed
+and abortable, so a failed sequence or ``dfi_init_start`` leads to the
+restore, which sends the saved words and still plays every exit. CA_EXIT has
+the restore flag, so a failed exit moves on to the next rank. The sequencer
+keeps one ``exit_ok`` flag per rank, cleared at the start and set when the
+rank's CA_EXIT ends with ``seq_ok``. Unless every rank has it at the end,
+``ca_unknown`` is high: DONE fails every taking channel, STORE sets results
+bits 16 and 18, and WRITE sends the saved words with ``train_wr_dirty`` set,
+so the next window's batch carries them. A window lost before the exits
+leads there through the tail. One lost during an exit keeps the edges of
+the sweep in the results.
+
 Datapath
 ~~~~~~~~
 
@@ -1988,6 +2227,24 @@ its lane missed); the registered misses and those still in the adder both
 count. A passing bit sets its left edge at its first pass and its right edge
 at every pass. The miss vector clears.
 
+CA misses. In program 5 the miss vector takes, for the CA lane of each
+channel, bits 0 to 6 of byte 0 of every capture on any rank as CA0 to CA6,
+and the OR of those seven bits, registered in the compare stage, as the CS
+code of the capture's rank. So a CA bit passes a point only when it passed on
+every rank, and a CS code when all seven bits passed on its rank. With one
+rank, code 8 never passes and is left out of every beat, write and failure
+test.
+
+Point values. In an absolute sweep every code of a point takes the point
+code. A relative sweep of program 5 steps a 9-bit signed offset from
+``-SPAN`` by ``STEP`` (a step of zero counts as one), and each code's point
+value is its saved code plus the offset, clamped to 0 and 255. The word
+builder adds the offset to the saved word for the beats, and
+``fmp_train_eval`` keeps the saved CA word of each channel and registers the
+nine sums of each channel every cycle, so the edges it records are codes. The
+offset moves only at FOLD and DSTART, several cycles before the next fold reads
+the sums.
+
 Choice. PICK runs five stages: the width of every bit (``right - left + 1``,
 zero without a pass), the minimum of three bits, the lane minimum together
 with the minimum of the taking lanes of each channel and rank, the minimum
@@ -1995,16 +2252,26 @@ over the channels of each rank, and the take: a lane takes the
 point when it is the first VREF point, when the mode is single, or when its
 lane minimum (mode lane) or its rank's minimum (mode rank) is strictly larger
 than the best so far. A taking lane copies its edges, pass flags, minimum and
-VREF into the best point.
+VREF into the best point. The CS pick of program 5 copies codes 7 and 8 only,
+so the best point holds the CA edges of the first sweep and the CS edges of
+the second.
 
 Words. The selected lane's best edges and VREF are registered with the saved
 word, and the word is built in the next stage: masked codes replaced by the
 point, the VREF, the center ``(left >> 1) + (right >> 1) + (left & right & 1)``
 or the chosen VREF; a failed lane with the restore flag keeps its saved word.
+The CS beats of program 5 carry CA0 to CA6 at their centers when all seven
+passed, and at their saved values otherwise.
 
 Cost. ``fmp_train_cost`` divides each range by its step with an 8-step
 restoring division (a step of zero gives 256 points) and adds seven cost
-terms. Each term takes 20 cycles: its operands are registered, multiplied by
+terms. A relative sweep divides ``SPAN`` by ``STEP`` and counts
+``2q + (2r >= STEP) + 1`` points from the quotient ``q`` and remainder ``r``.
+For program 5 the terms give
+``R*S10 + 2*D*(C + R*S11 + 8) + C + 8 + R*S12``, where ``C`` is the number
+of taking channels, ``D`` the points and ``S10`` to ``S12`` the slot lengths
+plus three. A zero length of slot 10, 11 or 12 refuses the program at its
+start. Each term takes 20 cycles: its operands are registered, multiplied by
 shift and add over 17 cycles, and added to the sum in two 20-bit halves. A
 17x17 multiplier or a 40-bit adder in one cycle does not meet the clock at the
 slow corner. The cost is ready 150 cycles after ``START``, and ``train_req``
@@ -2014,6 +2281,11 @@ Results. ``fmp_train_results`` stores ``NUM_FSP * NUM_LANES * 3`` words at
 ``(fsp * NUM_LANES + lane) * 3 + k``. STORE writes reach it one cycle after
 they are built and have the port; an indirect read of target 4 issues when no
 write is in progress and is done one cycle after the RAM read.
+
+Results of program 5 are stored at the channel's lane: word 0 holds the left
+edges of codes 0 to 8, word 1 the right edges (zero for a code without a pass
+and after an abort), word 2 the program, bit 16 (fail) and bit 18
+(CA_MODE_UNKNOWN).
 
 DRAM VREF state. The sequencer keeps two flags per rank, cleared when a
 program starts: ``vref_saved`` (slot 8 of the rank ended with ``seq_ok``) and
@@ -2033,7 +2305,8 @@ cycles: the decision cycle, ``seq_req_ready``, and ``seq_done`` after the
 last return. A rank's following request rises with the ``seq_done`` of the
 previous one. A delay point costs its beats, its sequences and three cycles
 (two waiting for the last beat, one for FOLD), so the specified eight per point cover the fixed steps
-(FIT, VSTART, DSTART, the last PICK and ENDWIN).
+(FIT, VSTART, DSTART, the last PICK and ENDWIN). Program 5 has two sweeps of
+``D`` points, whose spare cycles cover its second DSTART and PICK.
 
 The checker ``fmp_train_seq_sva`` asserts beats and sequence requests only
 while ``train_req`` is high, beats only with ``train_go``, requests raised
@@ -2041,7 +2314,11 @@ only with ``train_go``, held requests, reads and writes, saved-word reads
 before ``train_req`` and code writes after it, ``train_req`` held until a
 single ``train_end`` pulse, and, for a program started in a window,
 ``train_end`` within its cost of the decision. It also asserts that a results
-word with bit 17 set has bit 16 set and program 3. ``fmp_train_wait_sva``
+word with bit 17 set has bit 16 set and program 3, that one with bit 18 set
+has bit 16 set and program 5, that reads, beats and writes name group 3 at a
+channel's CA lane exactly when program 5 runs, that program 5 requests slots
+10 to 12 only, and that ``train_clean`` changes only as ``train_busy`` falls
+and is never high with a training error. ``fmp_train_wait_sva``
 asserts that the wait flag is a single pulse, once per waiting start, and that
 the count stays at zero while a frequency change owns the interface.
 
@@ -2060,8 +2337,134 @@ larger of the two phyupd windows, ``T_RETRY_GAP + T_CTRLUPD.MAX``,
 ``4*T_PHYUPD_RESP + T_PHYMSTR_RESP`` and the read term; then two partial sums;
 then the bound. The read term is the number of saved-word reads, counted from
 ``TRAIN_CTRL.LANES``, ``CTRL.CH_EN`` and ``PROGRAM`` in the cycle of the
-start, times the constant ``P``. One compare of the counter against the
+start, times the constant ``P``. Program 5 reads one word per enabled channel
+with a lane set. One compare of the counter against the
 registered bound, once per start, sets the error pulse in the next cycle.
+
+Retrain scheduler
+-----------------
+
+``fmp_retrain`` runs on ``clk`` and is never gated. It keeps a CA reference per
+set point and channel, makes channels due for CA training, and owns the start
+path of the sequencer: ``start_pulse``, ``start_program``, ``start_lanes`` and
+``start_relative`` drive ``fmp_lp_freq``, ``fmp_train_wait``,
+``fmp_train_guard`` and ``fmp_train_seq``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - signal
+     - to or from
+     - meaning
+   * - ``fw_start``, ``fw_program``, ``fw_lanes``
+     - from the register block
+     - pulse and registers: ``TRAIN_CTRL.START``, ``PROGRAM`` and ``LANES``.
+   * - ``train_busy``, ``train_start_held``, ``train_clean``
+     - from the sequencer and the clock enables
+     - level: a program runs while either of the first two is high.
+       ``train_clean`` is sampled in the first cycle both are low.
+   * - ``filt_*``
+     - from the oscillator tracker
+     - filter events, see the oscillator tracker.
+   * - ``word_set_valid``, ``word_set_apb``, ``word_set_fsp``,
+       ``word_set_lane``, ``word_set_group``
+     - from the code file
+     - an APB write of a CA word retakes its reference.
+   * - ``pace_count``
+     - from the latency timers
+     - register: the pacing counter.
+   * - ``start_pulse``, ``start_program``, ``start_lanes``, ``start_relative``
+     - sequencer, training wait, guard, clock enables
+     - the start path.
+   * - ``retrain_active``
+     - arbiter, register block
+     - register: a retrain is presented and its program has not ended.
+   * - ``fw_held``
+     - register block
+     - level: a firmware start is held, and the cycle it is presented.
+   * - ``due``, ``disarmed``, ``strikes``, ``busy``, ``nofit``
+     - register block
+     - register: ``RETRAIN_STATUS`` and ``STRIKE_COUNT``. ``due`` shows the
+       current set point.
+   * - ``err_retrain``, ``err_retrain_late``, ``err_config``
+     - error status
+     - pulse: ``ERR_STATUS.RETRAIN``, ``RETRAIN_LATE`` and ``CONFIG``.
+
+References. Each entry holds the last filtered taps of rank 0, a signed drift
+(``FMP_CA_DRIFT_W`` bits, saturating) and two flags. After reset an entry has
+no reference. A clean end of program 5 that took the channel (firmware or
+retrain) or an APB write of the CA word marks the entry for a retake and
+clears its drift, and the next filter event of rank 0 of that set point and
+channel takes the reference. An update event adds the change of the taps to
+the drift. A load event only replaces the stored taps and keeps the drift, so
+a reload after an invalidation carries the drift measured so far. Events of
+other ranks are ignored. The event is registered first, and the entry is
+written in the next cycle.
+
+Due. An entry becomes due when tracking is on and its channel is enabled in
+``CH_EN``, and one of these holds: it has no reference; it has a reference,
+no retake pending and ``|drift| >= CA_TRACK.DRIFT`` (registered per entry);
+it belongs to the current set point and ``req_set`` names its channel; it
+belongs to the current set point and the periodic tick comes. The tick is
+high one cycle in every ``2^MAX_EXP`` cycles of ``pace_count``, from a
+registered mask, and never with ``MAX_EXP`` of 0. A due bit is kept until a
+clean end of program 5 on its channel and set point, and every due bit is
+cleared while ``CA_TRACK_EN`` is low or the channel is disabled. A disabled
+channel is never due, because the sequencer would not take it.
+
+Start path. With nothing presented, the start path is ``fw_start``,
+``fw_program`` and ``fw_lanes`` combinationally and ``start_relative`` is low,
+so a block with tracking off behaves as before. A retrain is decided in a cycle
+with tracking on, no pending cost check, ``nofit`` low, the backoff count at
+zero, no program in flight, nothing held, the sequencer idle and no
+``fw_start``, when some due channel of the current set point is armed and
+enabled. In the next cycle the scheduler presents program 5, every lane of
+those channels and ``start_relative`` high, with one cycle of
+``start_pulse``, and holds them until the program ends. A program ends in the
+first cycle with ``train_busy | train_start_held`` low after it has been high
+for that start.
+
+A firmware start written while a retrain is presented (from its
+``start_pulse`` cycle to its end cycle) is held with the ``PROGRAM`` and
+``LANES`` of the write. In the cycle after the retrain's end it is presented
+with one ``start_pulse``, ``start_relative`` low and the held values, which
+stay until its own program ends. A second start while one is held, and a start
+while a held start's program runs, are ignored, as a start during a firmware
+program has always been. A start written in the end cycle of a presented
+program is presented in the next cycle in the same way, because the sequencer
+would have taken it then. A firmware start that is passed through starts a
+program in flight for the scheduler, so a retrain waits for its end.
+
+End of a program. A clean end of a retrain clears the due bits of its
+channels in the set point it started in, marks their references for a retake
+and clears their strikes. Any other end of a retrain (failed, aborted, or
+refused for cost) adds a saturating strike to each of its channels and loads
+the backoff count with ``RETRAIN.BACKOFF``. A channel whose strikes reach
+``RETRAIN.STRIKES`` is disarmed and ``err_retrain`` pulses once. A disarmed
+channel keeps its due bit and is not started until ``arm_set`` clears its
+strikes and its disarm. A clean end of a firmware program 5 also clears the
+due bits and retakes the references of the channels it took.
+
+Request age. A 24-bit count runs while any channel of the current set point
+is due and is cleared when none is. When it reaches ``RETRAIN_AGE.MAX``,
+``err_retrain_late`` pulses once, and not again until the count has been
+cleared.
+
+Cost check. ``commit_done`` starts a check of the largest retrain against
+``T_PHYMSTR_WINDOW``. It captures ``SPAN``, ``STEP``, the window and the
+lengths of slots 10 to 12, divides ``2 * SPAN`` by ``STEP`` (restoring, one
+bit per cycle), adds the point at offset zero and multiplies the point count
+by ``C + R * S11 + 8`` (shift and add, one bit per cycle), with C the build's
+channels, R its ranks and S the slot length plus 3. The cost
+``R * S10 + 2 * D * (C + R * S11 + 8) + C + 8 + R * S12`` is compared in a
+last cycle, about 20 cycles after the commit. A cost above the window, or a
+``STEP`` of zero, sets ``nofit`` and pulses ``err_config``. ``nofit`` is kept
+until a commit that fits, and no retrain is decided while it is set or a
+check runs. Before the first commit ``nofit`` is low.
+
+Timing. Every output is a register or the start multiplexer with a register
+select. The longest paths are the entry write (a 16:1 read of 19 bits, an
+11-bit add and the saturation) and the 30-bit add of the multiplier.
 
 Clock gating
 ------------
@@ -2128,12 +2531,22 @@ other input free.
        of 3
    * - ``fmp_latency_timers.sby``
      - ``worst_latency`` equal in every cycle to a reference that takes each
-       served lane's age as its latency, shows it three cycles after the last
+       served unit's age as its latency, shows it three cycles after the last
        beat, and after a clear keeps only what shows from the cycle after the
-       write. Two lanes, at most one served per cycle, every other input
-       free.
-     - proved unbounded (PDR), BMC to depth 20, a clear between two serves
-       and a record kept by a clear reached in depth 12
+       write; ``pace_count`` up by one in every cycle. Two lanes and a CA
+       unit, at most one unit served per cycle, every other input free.
+     - proved unbounded (PDR), BMC to depth 20, a clear between two serves,
+       a record kept by a clear and a CA unit served at an age above 2
+       reached in depth 12
+   * - ``fmp_latency_timers_ages.sby``
+     - every age zero in the cycle after its unit was clean or in reset, up
+       by at most one per cycle otherwise, the redirty count never above the
+       age; the at-max flags and ``latency_err`` as the ages of the cycle
+       before give them. Two lanes and a CA unit, ``AGE_MAX`` and every unit
+       input free.
+     - proved by k-induction (smtbmc with Yices, depth 3), BMC to depth 12,
+       a CA unit at ``AGE_MAX`` alone and a CA unit served dirty again
+       reached by depth 6
    * - ``fmp_lp_freq.sby``
      - one low-power handshake: a take only while allowed, with the
        acknowledge low, in the request's first cycle or, behind a release
@@ -2172,7 +2585,10 @@ other input free.
        no go rising for a tracker or the sequencer still busy, nor for a
        tracker while the sequencer is busy; a measurement
        phyupd only with ``hard_age`` high, a phymstr only with it or an
-       escalation, a code-batch phyupd only with it or a refresh. The whole
+       escalation, a code-batch phyupd only with it, a refresh or a dirty CA
+       unit; a dirty CA unit raising a code-batch phyupd (or a phymstr going
+       first) in every cycle with the interface free and ``upd_ready`` high;
+       a phymstr only on the policy's ``esc_wanted``. The whole
        due point, against a model that registers the point over the free
        trackers one cycle ahead: the first measurement of a window is the
        first ready tracker of that point and follows a decision cycle in
@@ -2181,20 +2597,32 @@ other input free.
        ends, while the window is open, not closed or released, has more than
        ``FMP_RELEASE_MARGIN + 4`` cycles left and meets no frequency change;
        no tracker outside the point starts in its window. Two lanes, one
-       rank, the ctrlupd window and cut assumed only with its acknowledge
-       high, and a low-power request counted in ``ctrl_request`` unless
-       ``hard_age`` is high. Exactly one ``win_close`` per window taken
+       rank, one CA unit, the ctrlupd window and cut assumed only with its
+       acknowledge high, and a low-power request counted in
+       ``ctrl_request`` unless ``hard_age`` is high or a CA unit is dirty. Exactly one ``win_close`` per window taken
        (PHY, ctrlupd, low-power and initialization windows, a reopened
        initialization window included): every close ends a window that was
        taken, and no grant ends with one still open. For this the phyupd
        engine's last-cycle flag is assumed never to come in a window cycle,
        and the ctrlupd window never to meet its cut or open after one.
-     - proved unbounded (PDR), BMC to depth 30 (Boolector), covers of a
+     - proved unbounded (PDR), BMC to depth 30 (ABC bmc3), covers of a
        measurement phyupd and of a training phymstr raised over a refused
        low-power request reached by depth 5, of a ctrlupd window that
        runs all three measurements of one point by depth 7, and of the
        close of a window acknowledged in the wait phase on a frequency
        change and on its fall, and of a reopened initialization window
+   * - ``fmp_upd_arbiter_policy.sby``
+     - the policy alone, two lanes and a CA unit, with ages that behave as
+       ``fmp_latency_timers_ages.sby`` proves and ``AGE_HARD`` and
+       ``T_PHYMSTR_RESP`` held: ``esc_wanted`` with ``retrain_active`` high
+       and no escalation only while every dirty or in-flight unit's age is
+       below ``AGE_HARD - T_PHYMSTR_RESP - FMP_PHYMSTR_HANDSHAKE`` (no pending
+       unit when that is zero or less); ``code_wanted`` whenever a CA unit is
+       dirty with ``upd_ready`` and ``phy_free`` high. Every other input
+       free.
+     - proved by k-induction (smtbmc with Yices, depth 6), BMC to depth 20,
+       a retrain wanted with a unit pending and a firmware program wanted
+       with a unit over the retrain limit reached by depth 4
    * - ``fmp_meas_sched.sby``
      - the scheduler alone, two ranks, every input free except that the
        start comes outside the measurement phase: ``need_sum`` equal in
@@ -2209,11 +2637,32 @@ other input free.
        ``osc_meas_need + 12`` of the same cycle; one go rising at a time and
        only in the measurement phase.
      - proved unbounded (PDR) except the oscillator bound, BMC to depth 20
-       (Boolector) with the bound, a point of all three measurements that
+       (ABC bmc3) with the bound, a point of all three measurements that
        fits reached by depth 4. The bound and its two helper invariants (the
        registered need against its copy, and the sum against the need of the
        cycle before) are compiled into the BMC task alone, because PDR does
        not decide the invariants, so the bound is shown to depth 20 only.
+
+   * - ``fmp_retrain.sby``
+     - the scheduler of a two-channel, one-rank, one-set-point build, with a
+       sequencer model that takes a start when idle, is busy from the next
+       cycle and ends freely: a start presented while a program runs is only
+       a firmware start passed on (which the sequencer ignores); a
+       ``start_relative`` start is program 5; a firmware start written while
+       a retrain is presented keeps ``fw_held`` high until the retrain ends
+       and is presented in the next cycle with the program and lanes of its
+       write; with tracking never on, the start path equals the firmware
+       start in every cycle. Every other input free.
+     - proved unbounded (PDR) in seconds, covers of a retrain start, of a held
+       start presented after a retrain and of a disarm reached by depth 26
+       (the cost check that runs when tracking is turned on holds starts
+       back for about 20 cycles)
+
+The age and policy proofs use k-induction with Yices, because PDR does not
+decide their arithmetic invariants (the redirty count below the age, the flag
+pipeline against ages that grow by one per cycle) in reasonable time. The
+arbiter's proof leaves the ages free and takes the retrain raise rule from the
+policy's proof through ``esc_wanted``.
 
 The sequencer's clock (``u_seq_clock_gate``) runs while ``train_busy``,
 ``train_drain_busy`` or ``train_wake`` is high, so the ``START`` pulse and an

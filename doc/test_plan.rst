@@ -10,6 +10,12 @@ and starts the design from random register state. A test is selected with
 ``+TEST=<name>`` and ends with ``TEST PASSED`` or ``TEST FAILED``. Measured
 targets are printed as ``RESULT <name> <value>`` lines.
 
+Each run of ``make test`` compiles the testbench for itself and draws the
+random start state from its own seed. The simulator keeps no compiled model
+of a design that starts from random two-state values, and its batch mode
+refuses such a start, so the compile cannot be shared by the runs of a build
+without giving up the random start.
+
 The invariants are checked in every test by bound checkers: no code bus beat
 outside an owned window, one interface owner at a time, withdrawal within the
 response time, window length per type, every change served or escalated
@@ -1661,6 +1667,308 @@ in ``dv/tests/vtarget_tests.txt`` and run on both builds.
      - latency target with three trackers
      - exists
 
+Command/address drift tracking
+------------------------------
+
+The PHY model keeps one CA word per channel from the group-3 beats of the code
+bus, which must name rank 0 and byte 0. The DRAM model gives every CA bit of a
+rank an eye and every rank a CS eye. Their centers move by the change of the
+true oscillator delay of the channel's rank 0 since the test anchored them, so
+the temperature ramp that moves the oscillator count moves the command bus by
+the same number of taps. Once a test has applied its CA words it turns on the
+decode check. A command sent while any CA code, or the CS code of its rank,
+lies outside its eye is then misdecoded and counted per channel. A misdecoded
+read returns the inverse of the pattern, an oscillator read returns half the
+count, a write counts as a write error, and any other command is lost. With
+the check off (the default) the model behaves as before, so the other tests
+are unchanged.
+
+The testbench command encoding has three commands for command-bus training:
+``CA_ENTER`` and ``CA_EXIT`` move a rank in and out of training mode, and
+``CA_PATTERN`` captures a pattern. In training mode the capture is taken
+without decoding. It returns on byte 0 center bit i of every beat the pattern
+bit where CA bit i and the rank's CS sit inside their eyes at the codes in use,
+and the inverse where they do not. The firmware of the tests loads the three
+commands at command table entries 48, 50 and 52 under the rank select and
+points slots 10, 11 and 12 at them (lengths 8, 24 and 8, or 40 each for the
+default-size run). The pattern is pattern register 5.
+
+The reference model (``fmp_ref_ca``) is written from the interface
+specification. It keeps the CA words as update units (pending word per set
+point, unserved writes with their ages, served beats) and computes program 5
+for a channel from the eyes as they stood when its ``CA_ENTER`` reached the
+port. Both sweeps, the pass rule per rank, the edges and centers, the restore
+word, the results words (``CA_MODE_UNKNOWN`` in bit 18) and the cost formula
+follow the specification. Its scheduler takes the filter events of the
+oscillator reference in taps, ``(F + 128) >> 8``, keeps a reference per set
+point and channel, carries the drift over a reload, and keeps the due bits,
+strikes, disarming, re-arming and the commit-time fit of the largest retrain.
+
+The group-3 beats leave the lane scoreboard and go to the CA scoreboard. A
+beat is a training beat while a firmware program 5 runs, while any rank of its
+channel is in training mode, or after a ``CA_ENTER`` in the same window.
+Otherwise it is an update beat and must carry a word written since the
+channel was last served (or the pending word), never inside the beats of a
+lane, never in a residency or a measurement window, and never ahead of a lane
+of the same batch. The age of the oldest unserved CA write joins the lane ages
+in the latency invariant. The invariants let a dirty CA unit raise phyupd, and
+a retrain raise phymstr, over a refused low-power request.
+
+A retrain is seen at the command port: it starts with ``CA_ENTER`` to rank 0
+and ends four cycles after ``CA_EXIT`` to the last rank. The injector sends
+these commands on every enabled channel, so a channel counts as taking part
+only once a group-3 training beat names it. At that beat the channel must be
+due in the reference (or requested through ``REQ``, or the run uses the
+periodic trigger), armed, and the setting must fit. The reference judges the
+retrain as a whole: it is clean only when no taking channel failed. At its end
+every code of the CA word at the PHY must lie within one tap of the
+reference's result, and in the tracking runs every CA and CS code must lie
+within one step (plus half a tap of rounding) of the modelled center. A due
+channel left without a retrain for 60,000 cycles fails the run. The PHY word
+after a clean end becomes the expected word of both copies.
+
+The APB writes of the CA words in the setup mark every channel's reference,
+so no channel is due for want of one. Most runs therefore ask for their
+first retrain with ``REQ``. The fit check of a commit is allowed 64 cycles
+before ``NOFIT`` and ``ERR_STATUS.CONFIG`` are read.
+
+The tracking runs use eyes seven taps wide, ``CA_TRACK.DRIFT`` 2, ``SPAN`` 6
+and ``STEP`` 1, so that a sweep reaches both edges of an eye that has drifted
+by the trigger distance. The oscillator filter runs with coefficient 0x8000
+at the shortest interval there, which keeps its lag under a tap at a ramp of
+one tap per 16,384 cycles. The other runs use the default sizes and eyes 16
+taps wide. The tests are listed in ``dv/tests/ca_tests.txt`` and run on both
+builds, seeds 501 onwards.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 15 15
+
+   * - Test
+     - Checks
+     - Covers
+     - Status
+   * - ``ca_track_ramp``
+     - Oscillator tracker on, ramp of one tap per 16,384 cycles. The first
+       retrain is asked for with ``REQ``, then two per channel follow from
+       the drift. Every retrain is due in the reference, every code ends
+       within one step of its modelled center and no command is misdecoded.
+     - tracking
+     - exists
+   * - ``ca_track_periodic``
+     - As above with the oscillator tracker disabled and ``MAX_EXP`` 14. The
+       retrains of channel 0 are 16,384 cycles apart within 4,096 cycles.
+     - periodic trigger
+     - exists
+   * - ``ca_dirty_selfrefresh``
+     - A CA word written, then a self-refresh request, three times. The word
+       is applied in a phyupd window, low power is never acknowledged while a
+       CA unit is dirty, and no latency error is set.
+     - L6
+     - exists
+   * - ``ca_default_sizes``
+     - Slots of 40 cycles and the default ``CA_TRACK``, ``RETRAIN`` and
+       ``T_PHYMSTR_WINDOW``. The reference's largest retrain fits, a retrain
+       follows a drift of ``DRIFT``, the phymstr window stays within
+       ``T_PHYMSTR_WINDOW`` and the results words match the reference within
+       one tap.
+     - L12
+     - exists
+   * - ``ca_nofit``
+     - Tracking on, then slot 11 of 200 cycles committed. The commit sets
+       ``RETRAIN_STATUS.NOFIT`` and ``ERR_STATUS.CONFIG``, and after ``REQ``
+       of every channel ``DUE`` reads set while no phymstr request or
+       retrain follows in 8,000 cycles. A commit that fits clears ``NOFIT``
+       and the retrains follow.
+     - L12
+     - exists
+   * - ``ca_strikes``
+     - After a clean retrain of every channel ``DUE`` and ``STRIKE_COUNT``
+       read 0. Channel 0's eyes moved 12 taps, beyond ``SPAN``, and ``REQ``
+       of channel 0 written, after which ``DUE`` reads 1.
+       Exactly ``RETRAIN.STRIKES`` retrains, then ``ERR_STATUS.RETRAIN``, the
+       interrupt, ``DISARMED`` and ``DUE`` of channel 0 and ``STRIKE_COUNT``
+       3. With the eyes back, ``ARM`` gives a clean retrain and clears both.
+     - L13
+     - exists
+   * - ``ca_scale_commit``
+     - A new ``OSC_SCALE`` committed after half the drift. The retrain
+       starts within 4,096 cycles of the reference's due bit, which carries
+       the drift over the reload. The true delay moved since the last retrain
+       lies within 1.5 taps below and three taps above ``DRIFT``, because the
+       filtered delay lags the ramp by up to two taps at this setting.
+     - L16
+     - exists
+   * - ``ca_fw_start``
+     - A program 5 ``START`` written while a retrain waits for its
+       acknowledge and while one runs. ``FW_HELD`` and ``START`` read 1, and
+       the firmware program runs after the retrain. A ``START`` written just
+       ahead of a ``REQ`` runs first, ``DUE`` reads 1 before and after it,
+       and the retrain follows it. The absolute range takes every second
+       point from 116 to 140, so that the program fits the window with two
+       ranks.
+     - held start
+     - exists
+   * - ``ca_freq_mid``, ``ca_cut_before_exit``
+     - With tracking on and every channel marked, no channel is due and no
+       ``CA_ENTER`` is sent for 1,000 cycles before ``REQ``. A frequency change to the same set point after the third capture, or
+       after the last capture before the restore. ``CA_MODE_UNKNOWN`` and
+       the fail bit are set exactly for the channels whose ranks the DRAM
+       model still holds in training mode, with ``ERR_STATUS.TRAIN``, one
+       strike, and the saved word back at the PHY.
+     - lost window
+     - exists
+   * - ``ca_lost_window``
+     - A retrain of every channel, or of channels 0 and 2 in the large
+       build, whose phymstr acknowledge the controller drops while the
+       request is high. The cut falls after the third CA point, after the
+       third CS point, after the first restore beat (in the small build
+       after its only restore beat, ahead of ``CA_EXIT``) and, with two
+       ranks, after the ``CA_EXIT`` of rank 0, one retrain each in one run.
+       For every taking channel results word 2 must equal the reference's
+       with ``CA_MODE_UNKNOWN`` and the fail bit, and the edges read zero
+       when a restore beat was left unsent. ``TRAIN_ERR`` holds exactly the
+       rank 0 byte 0 lanes of the taking channels, ``ERR_STATUS`` has
+       ``TRAIN`` and ``PROTOCOL`` set (``RD_RETURN`` is tolerated), and the
+       interrupt, enabled for ``TRAIN`` alone, follows the bit. Each taking
+       channel has one strike and keeps its due bit. The saved words read
+       back from the pending copy and reach the PHY in a code-batch window
+       before the next phymstr request, which rises no earlier than
+       ``RETRAIN.BACKOFF`` (1,024) cycles after the window ended. That
+       retrain ends cleanly and clears the due bits and strikes.
+     - lost window
+     - exists
+   * - ``ca_phymstr_escalation``
+     - A CA word written while the controller never acknowledges phyupd.
+       The word must reach the PHY, and at least one of its beats must fall
+       in a phymstr window (the escalation at ``AGE_MAX``), with
+       ``ERR_STATUS.LATENCY`` and ``PHYUPD_TIMEOUT`` allowed.
+     - escalation
+     - exists
+   * - ``ca_init_complete_min``
+     - ``T_INIT.COMPLETE`` at its minimum of 248 cycles, the oscillator
+       tracker on, and a second set point whose CA words each differ from
+       the first by one code. Four frequency changes alternate between the
+       two, each after every lane's read word and every CA word of the
+       current set point has been written again, with the controller
+       refusing the code batch, so that ``LANE_STATE`` and ``CA_STATE`` read
+       all dirty. ``dfi_init_start`` is high for one cycle, away from any
+       PHY handshake. ``dfi_init_complete`` must rise within the limit
+       (``RESULT ca_init_complete_low_after_start_fell``), and when it rises
+       the PHY must hold the target's CA words and lane words.
+     - frequency change
+     - exists
+   * - ``ca_reset_mid``
+     - A reset in a retrain. ``RETRAIN_STATUS`` and ``STRIKE_COUNT`` read 0
+       and no phymstr request follows in 4,000 cycles. Tracking is then
+       enabled with no CA word written since the reset, so every channel is
+       due for want of a reference within eight cycles. The slots are empty
+       after the reset, so the retrain is refused at ``START``: one strike
+       per channel, the ``TRAIN_ERR`` bit of each channel's rank 0 byte 0
+       lane, ``ERR_STATUS.TRAIN``, no phymstr request and no ``CA_ENTER``.
+     - reset
+     - exists
+   * - ``ca_no_phymstr_ack``
+     - A controller that never acknowledges phymstr, with ``RETRAIN_AGE.MAX``
+       8,192. The retrain keeps waiting and raises phymstr again after each
+       retry gap, so the requests follow ``T_PHYMSTR_RESP`` and
+       ``T_RETRY_GAP``. ``BUSY`` and ``DUE`` stay set, no strike is counted,
+       no ``CA_ENTER`` is sent, no CA unit
+       turns dirty, and ``ERR_STATUS.RETRAIN_LATE`` is set as the reference
+       predicts and not again once cleared. After ``ARM`` and with
+       acknowledges, every channel retrains.
+     - no acknowledge
+     - exists
+   * - ``ca_init_program``
+     - Program 5 started by firmware in initialization, which the run never
+       leaves before it, over ``TRAIN_RANGE``
+       116 to 140. Results word 2 matches the reference and every code ends
+       within one step of its modelled center.
+     - absolute range
+     - exists
+   * - ``ca_apb_words``
+     - CA words read back from the pending copy, an ``IND_MASK`` write, a
+       refused group-3 write at every lane that is not a channel's rank 0
+       byte 0 lane, and a frequency change that streams the target's CA
+       words.
+     - APB access
+     - exists
+   * - ``ca_disabled``
+     - Random traffic and mixed controller requests with ``CA_TRACK_EN``
+       low and no CA word written. No group-3 beat, no training command, no
+       phymstr request, and ``RETRAIN_STATUS``, ``CA_STATE`` and
+       ``STRIKE_COUNT`` read 0.
+     - global rule
+     - exists
+   * - ``ca_model_check``
+     - The models alone: 40 sweeps of program 5 played through the DRAM
+       model's captures, relative and absolute, with eyes moved beyond the
+       span in four of them, must equal the reference's results. A word four
+       taps off a seven-tap eye is misdecoded. It needs nothing of the block.
+     - models
+     - exists
+
+Targets of command/address drift tracking
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 44 28
+
+   * - Run
+     - Target
+     - Result line
+   * - ``ca_upd_latency``
+     - Random code writes with retrains raised every 8,192 cycles while lanes
+       are dirty. The worst latency of lanes and CA units stays below
+       ``AGE_MAX``.
+     - ``ca_worst_update_latency``
+   * - ``ca_idle``
+     - No drift, CA tracking on after the first retrains. At most one window
+       per 65,536 cycles over 262,144 cycles.
+     - ``ca_idle_windows_per_65536``
+   * - ``ca_selfrefresh_gating``
+     - A residency of 40,000 cycles with CA tracking on. Each of the
+       read-center, oscillator and sequencer clock enables low in at least
+       95% of it, by the block's counters.
+     - ``ca_cg_low_<unit>_percent``
+   * - ``ca_window_64``
+     - Large build. Every lane group and every CA word written at once. The
+       phyupd code window lasts at most 64 cycles.
+     - ``ca_code_window_max``
+
+Cover points of command/address drift tracking
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench monitor raises these events for one cycle each.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Cover point
+     - Case reached
+   * - ``fmp_tb_cover.c_ca_update_phyupd``
+     - a CA update beat in a phyupd window
+   * - ``fmp_tb_cover.c_ca_update_phymstr``
+     - a CA update beat in a phymstr window
+   * - ``fmp_tb_cover.c_ca_retrain_start``
+     - a retrain started
+   * - ``fmp_tb_cover.c_ca_retrain_clean``
+     - a retrain ended cleanly
+   * - ``fmp_tb_cover.c_ca_retrain_failed``
+     - a retrain ended with a failed channel
+   * - ``fmp_tb_cover.c_ca_mode_unknown``
+     - a window lost with a rank left in training mode
+   * - ``fmp_tb_cover.c_ca_fw_start_held``
+     - a firmware ``START`` held behind a retrain
+   * - ``fmp_tb_cover.c_ca_lp_refused_dirty``
+     - a low-power request while a CA unit is dirty
+   * - ``fmp_tb_cover.c_ca_freq_stream``
+     - a CA word streamed by a frequency change
+   * - ``fmp_tb_cover.c_ca_disarmed``
+     - a channel disarmed at ``RETRAIN.STRIKES``
+
 Measured figures
 ----------------
 
@@ -2044,7 +2352,12 @@ the lines that the low-voltage set point added or changed in
 unit's entry in ``mutants/draw_mutants.py`` holds the base commit, so the draw
 can be repeated. M51 has left the table, because its line (the reset of the
 registered bank of the current set point) is gone now that the exponent in
-use is selected by the current set point itself.
+use is selected by the current set point itself. The rows of units
+``ca_code``, ``ca_arb``, ``ca_train`` and ``retrain`` were drawn in the same
+way from the lines that command/address drift tracking added or changed
+since commit ``0e0358f``. M56 has left the table, because its line (a term
+of the queued CA write that the CA unit's own dirty bit covers) was removed
+as redundant. A row's number is never reused.
 
 Equivalence is proved in the small build with the fault applied to a copy of
 the unit's files under ``build/``:
@@ -2335,15 +2648,21 @@ One make with ``JOBS`` slots drives the whole target, so the C++ compiles of
 all testbenches share the slots and the runs of a testbench start once it is
 linked. The Verilator run-time library is compiled once. The C++ files of
 the test processes of ``tb_top`` (over 2 MB) are compiled without
-optimization and its other files with ``-O1`` and a precompiled header. The
-compile of ``tb_top`` is set by those large files. Without optimization for
-every file it took 5% less CPU time and the runs took 2.7 times as long, and
-with the limit lowered to 400 KB it took 1% less. A unit testbench has no
-such file and is compiled without optimization throughout. That halved the
-compile of ``tb_code_file`` (39 s of CPU time against 86 s) while its run
-grew from 3 s to 27 s, and over the 15 unit testbenches of the coverage list
-it saved 1.8 min of the 40.6 min of CPU time of the target. Every run has a
-wall-clock limit of 600 s.
+optimization and its other files with ``-O1``, each with the precompiled
+header made with the same optimization. Verilator joins the many small files
+of the testbench's classes into a few larger ones (``--output-groups 8``),
+because every compile of ``tb_top`` first loads a precompiled header of over
+100 MB. A joined file that holds a file over 2 MB is compiled as a large
+file. Together the two took the C++ compile of the large build from 707 s to
+604 s of CPU time, measured side by side. The compile of ``tb_top`` is set
+by the large files. Without optimization for every file it took 5% less CPU
+time and the runs took 2.7 times as long, and with the limit lowered to
+400 KB it took 1% less. A unit testbench has no such file and is compiled
+without optimization throughout. That halved the compile of ``tb_code_file``
+(39 s of CPU time against 86 s) while its run grew from 3 s to 27 s, and
+over the 15 unit testbenches of the coverage list it saved 1.8 min of the
+40.6 min of CPU time of the target. Every run has a wall-clock limit of
+600 s.
 
 The target fails when:
 

@@ -62,7 +62,7 @@ module fmp_code_file #(
 
     input wire [`FMP_FSP_W-1:0] guard_fsp,
     input wire [`FMP_MAX_LANES-1:0] guard_lanes,
-    input wire [`FMP_NUM_GROUPS-1:0] guard_groups,
+    input wire [`FMP_GUARD_W-1:0] guard_groups,
 
     input wire train_beat_valid,
     input wire [`FMP_LANE_W-1:0] train_beat_lane,
@@ -70,6 +70,7 @@ module fmp_code_file #(
     input wire [`FMP_GROUP_W-1:0] train_beat_data,
 
     output wire word_set_valid,
+    output wire word_set_apb,
     output wire [`FMP_LANE_W-1:0] word_set_lane,
     output wire [`FMP_GROUP_SEL_W-1:0] word_set_group,
     output wire [`FMP_FSP_W-1:0] word_set_fsp,
@@ -89,8 +90,13 @@ module fmp_code_file #(
     output wire [NUM_LANES-1:0] lane_dirty,
     output wire [NUM_LANES-1:0] lane_inflight,
     output wire [NUM_LANES-1:0] lane_served,
+    output wire [NUM_CHANNELS-1:0] ca_dirty,
+    output wire [NUM_CHANNELS-1:0] ca_inflight,
+    output wire [NUM_CHANNELS-1:0] ca_served,
+    output wire ca_write_queued,
 
     input wire batch_start,
+    input wire batch_lanes_only,
     input wire win_close,
     input wire win_lost,
     input wire [`FMP_BUDGET_W-1:0] win_budget,
@@ -104,30 +110,44 @@ module fmp_code_file #(
     output wire [`FMP_GROUP_W-1:0] m_code_data
 );
 
-  localparam WORDS = NUM_FSP * NUM_LANES * `FMP_NUM_GROUPS;
+  localparam LANES_PER_CH = NUM_RANKS * `FMP_BYTES_PER_CH;
+  localparam LANE_WORDS = NUM_LANES * `FMP_NUM_GROUPS;
+  localparam FSP_WORDS = LANE_WORDS + NUM_CHANNELS;
+  localparam WORDS = NUM_FSP * FSP_WORDS;
   localparam ADDR_W = $clog2(WORDS);
   localparam ADDR_SPAN = 1 << ADDR_W;
-  localparam LANE_WORDS = NUM_LANES * `FMP_NUM_GROUPS;
+  localparam RECORD_W = ADDR_W + 4;
+  localparam [RECORD_W-1:0] FSP_WORDS_R = FSP_WORDS[RECORD_W-1:0];
+  localparam [RECORD_W-1:0] LANE_WORDS_R = LANE_WORDS[RECORD_W-1:0];
+  localparam [RECORD_W-1:0] LANES_PER_CH_R = LANES_PER_CH[RECORD_W-1:0];
   localparam CODES = `FMP_CODES_PER_GROUP;
   localparam CODE_W = `FMP_CODE_W;
   localparam STEP_W = `FMP_DELTA_W;
   localparam [CODE_W-1:0] CODE_MAX = `FMP_CODE_MAX;
   localparam QUEUE_DEPTH = 16;
   localparam QUEUE_PTR_W = 4;
+  // a training write that dirties its word, landed as an APB write
+  localparam [`FMP_SRC_W-1:0] SRC_TRAIN_DIRTY = 3'd5;
 
   integer k;
   integer fsp;
 
   /* verilator lint_off UNUSEDSIGNAL */
-  // the upper bits of the record number are zero for every legal word
+  // the upper bits of the word number are zero for every legal word
   function [ADDR_W-1:0] word_address;
     input [`FMP_FSP_W-1:0] word_fsp;
     input [`FMP_LANE_W-1:0] word_lane;
     input [`FMP_GROUP_SEL_W-1:0] word_group;
-    reg [ADDR_W+1:0] record;
+    reg [RECORD_W-1:0] record;
     begin
-      record = {{ADDR_W{1'b0}}, word_fsp} * NUM_LANES[ADDR_W+1:0] + {{(ADDR_W - 2) {1'b0}}, word_lane};
-      word_address = record[ADDR_W-1:0] * 2'd3 + {{(ADDR_W - 2) {1'b0}}, word_group};
+      record = {{(RECORD_W - `FMP_FSP_W) {1'b0}}, word_fsp} * FSP_WORDS_R;
+      if (word_group == `FMP_GROUP_CA) begin
+        record = record + LANE_WORDS_R + {{(RECORD_W - `FMP_LANE_W) {1'b0}}, word_lane} / LANES_PER_CH_R;
+      end else begin
+        record = record + {{(RECORD_W - `FMP_LANE_W) {1'b0}}, word_lane} * 3'd3 +
+            {{(RECORD_W - `FMP_GROUP_SEL_W) {1'b0}}, word_group};
+      end
+      word_address = record[ADDR_W-1:0];
     end
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -193,11 +213,21 @@ module fmp_code_file #(
   wire [`FMP_GROUP_W-1:0] active_write_data;
   wire [`FMP_GROUP_W-1:0] active_read_data;
 
+  // a CA index names the first lane of a channel present in the build; any other is answered at
+  // once with zero and changes nothing
+  wire ind_to_code = (ind_target == `FMP_IND_CODE_PENDING) || (ind_target == `FMP_IND_CODE_ACTIVE);
+  wire [`FMP_LANE_W-1:0] ind_lane = ind_index[5:2];
+  wire ind_unmapped = (ind_index[1:0] == `FMP_GROUP_CA) &&
+      (((ind_lane % LANES_PER_CH[`FMP_LANE_W-1:0]) != {`FMP_LANE_W{1'b0}}) ||
+      ((ind_lane / LANES_PER_CH[`FMP_LANE_W-1:0]) >= NUM_CHANNELS[`FMP_LANE_W-1:0]));
+  wire ind_refused = rst_n && ind_valid && ind_to_code && ind_unmapped;
+
   // source selection
-  wire apb_write_request = ind_valid && ind_write && (ind_target == `FMP_IND_CODE_PENDING);
-  wire apb_active_write = rst_n && ind_valid && ind_write && (ind_target == `FMP_IND_CODE_ACTIVE);
-  wire read_request = ind_valid && !ind_write &&
-      ((ind_target == `FMP_IND_CODE_PENDING) || (ind_target == `FMP_IND_CODE_ACTIVE));
+  wire apb_write_request = ind_valid && ind_write && (ind_target == `FMP_IND_CODE_PENDING) &&
+      !ind_unmapped;
+  wire apb_active_write = rst_n && ind_valid && ind_write && (ind_target == `FMP_IND_CODE_ACTIVE) &&
+      !ind_unmapped;
+  wire read_request = ind_valid && !ind_write && ind_to_code && !ind_unmapped;
   wire queue_room;
   // nothing is taken while in reset
   wire queue_ready = rst_n && queue_room;
@@ -242,7 +272,7 @@ module fmp_code_file #(
       in_data = ind_wdata[`FMP_GROUP_W-1:0];
     end else if (train_wr_valid) begin
       // a training write that dirties its lane lands exactly as a code write from APB
-      in_source = train_wr_dirty ? `FMP_SRC_APB : `FMP_SRC_TRAIN;
+      in_source = train_wr_dirty ? SRC_TRAIN_DIRTY : `FMP_SRC_TRAIN;
       in_fsp = train_wr_fsp;
       in_lane = train_wr_lane;
       in_group = train_wr_group;
@@ -281,6 +311,7 @@ module fmp_code_file #(
   wire head_cancelled;
   wire queue_empty;
   wire queue_holds_delta;
+  wire [`FMP_MAX_FSP-1:0] queue_ca_write_fsps;
 
   fmp_delta_queue #(
       .ADDR_W(ADDR_W),
@@ -313,7 +344,8 @@ module fmp_code_file #(
       .m_touched(head_touched),
       .m_cancelled(head_cancelled),
       .empty(queue_empty),
-      .holds_delta(queue_holds_delta)
+      .holds_delta(queue_holds_delta),
+      .ca_write_fsps(queue_ca_write_fsps)
   );
 
   // landing, two entries every four cycles on the one port
@@ -356,12 +388,13 @@ module fmp_code_file #(
   wire s1_current = (s1_fsp_reg == cur_fsp);
   wire s2_same_word = s2_valid_reg && s2_write_reg && (s2_addr_reg == s1_addr_reg);
   wire s1_word_valid = word_valid_span[s1_addr_reg] || s2_same_word;
-  wire s1_stale = s1_delta && (!s1_current || !s1_word_valid);
+  // no tracker owns a CA word, so a delta naming one is stale
+  wire s1_ca = (s1_group_reg == `FMP_GROUP_CA);
+  wire s1_stale = s1_delta && (!s1_current || !s1_word_valid || s1_ca);
 
   // guarded deltas and cancelled steps are dropped, not stale
-  wire [`FMP_NUM_GROUPS:0] s1_guard_groups = {1'b0, guard_groups};
-  wire s1_guarded = guard_lanes[s1_lane_reg] && s1_guard_groups[s1_group_reg] && (s1_fsp_reg == guard_fsp);
-  wire s1_drop = s1_delta && (s1_cancel_reg || s1_guarded);
+  wire s1_guarded = guard_lanes[s1_lane_reg] && guard_groups[s1_group_reg] && (s1_fsp_reg == guard_fsp);
+  wire s1_drop = s1_delta && !s1_ca && (s1_cancel_reg || s1_guarded);
   wire s1_lost = s1_stale || s1_drop;
 
   // codes outside the mask of a word write keep their value in each copy
@@ -470,8 +503,25 @@ module fmp_code_file #(
   assign delta_busy = delta_busy_reg;
 
   assign word_set_valid = s2_valid_reg && s2_write_reg && !s2_delta_reg;
+  assign word_set_apb = (s2_source_reg == `FMP_SRC_APB);
   assign word_set_lane = s2_lane_reg;
   assign word_set_group = s2_group_reg;
+
+  // A CA write of the current set point refuses low power from the cycle after it is queued
+  // until it has landed and made its unit dirty, because a CA unit is never served in a
+  // residency.
+  reg ca_write_queued_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ca_write_queued_reg <= 1'b0;
+    end else begin
+      // the unit's own dirty bit takes over in the cycle after the landing stage
+      ca_write_queued_reg <= queue_ca_write_fsps[cur_fsp] || (s1_valid_reg && s1_ca && s1_current && !s1_train);
+    end
+  end
+
+  assign ca_write_queued = ca_write_queued_reg;
   assign word_set_fsp = s2_fsp_reg;
   assign word_set_codes = s2_mask_reg;
 
@@ -485,7 +535,7 @@ module fmp_code_file #(
         word_valid_reg[s2_addr_reg] <= 1'b1;
       end
       for (fsp = 0; fsp < NUM_FSP; fsp = fsp + 1) begin
-        fsp_valid_reg[fsp] <= &word_valid_reg[fsp*LANE_WORDS+:LANE_WORDS];
+        fsp_valid_reg[fsp] <= &word_valid_reg[fsp*FSP_WORDS+:LANE_WORDS];
       end
     end
   end
@@ -500,6 +550,7 @@ module fmp_code_file #(
   wire [`FMP_GROUP_W-1:0] beat_active_data;
 
   fmp_code_stream #(
+      .NUM_CHANNELS(NUM_CHANNELS),
       .NUM_RANKS(NUM_RANKS),
       .NUM_FSP(NUM_FSP),
       .NUM_LANES(NUM_LANES),
@@ -514,7 +565,9 @@ module fmp_code_file #(
       .landing_busy(s1_valid_reg || landing_pop),
       .land_dirty_valid(s2_valid_reg && s2_set_dirty_reg),
       .land_dirty_lane(s2_lane_reg),
+      .land_dirty_group(s2_group_reg),
       .batch_start(batch_start),
+      .batch_lanes_only(batch_lanes_only),
       .win_close(win_close),
       .win_lost(win_lost),
       .win_budget(win_budget),
@@ -522,6 +575,9 @@ module fmp_code_file #(
       .lane_dirty(lane_dirty),
       .lane_inflight(lane_inflight),
       .lane_served(lane_served),
+      .ca_dirty(ca_dirty),
+      .ca_inflight(ca_inflight),
+      .ca_served(ca_served),
       .read_enable(stream_read),
       .read_addr(stream_read_addr),
       .read_data(pending_read_data),
@@ -573,8 +629,9 @@ module fmp_code_file #(
     end
   end
 
-  assign ind_code_done = rst_n && (apb_take || apb_active_write || (read_pending_reg && !read_train_reg));
-  assign ind_code_rdata = {
+  assign ind_code_done = rst_n &&
+      (apb_take || apb_active_write || (read_pending_reg && !read_train_reg) || ind_refused);
+  assign ind_code_rdata = ind_refused ? {`FMP_IND_DATA_W{1'b0}} : {
     {(`FMP_IND_DATA_W - `FMP_GROUP_W) {1'b0}},
     read_active_reg ? active_read_data : pending_read_data
   };

@@ -21,7 +21,7 @@ module fmp_delta_queue #(
 
     input wire [`FMP_FSP_W-1:0] guard_fsp,
     input wire [`FMP_MAX_LANES-1:0] guard_lanes,
-    input wire [`FMP_NUM_GROUPS-1:0] guard_groups,
+    input wire [`FMP_GUARD_W-1:0] guard_groups,
 
     output wire m_valid,
     input wire m_ready,
@@ -35,7 +35,8 @@ module fmp_delta_queue #(
     output wire m_cancelled,
 
     output wire empty,
-    output wire holds_delta
+    output wire holds_delta,
+    output reg [`FMP_MAX_FSP-1:0] ca_write_fsps
 );
 
   localparam CODES = `FMP_CODES_PER_GROUP;
@@ -121,6 +122,30 @@ module fmp_delta_queue #(
   assign m_data = entry_data_reg[head_reg];
   assign empty = (count_reg == {(PTR_W + 1) {1'b0}}) && !stage_valid_reg;
 
+  // set points with a queued word write of a CA word that will make it dirty
+  function ca_dirtying;
+    input valid;
+    input [`FMP_SRC_W-1:0] source;
+    input [`FMP_GROUP_SEL_W-1:0] group;
+    begin
+      ca_dirtying = valid && !is_delta(source) && (source != `FMP_SRC_TRAIN) && (group == `FMP_GROUP_CA);
+    end
+  endfunction
+
+  integer ca_slot;
+
+  always @(*) begin
+    ca_write_fsps = {`FMP_MAX_FSP{1'b0}};
+    if (ca_dirtying(stage_valid_reg, stage_source_reg, stage_group_reg)) begin
+      ca_write_fsps[stage_fsp_reg] = 1'b1;
+    end
+    for (ca_slot = 0; ca_slot < DEPTH; ca_slot = ca_slot + 1) begin
+      if (ca_dirtying(slot_valid_reg[ca_slot], entry_source_reg[ca_slot], entry_group_reg[ca_slot])) begin
+        ca_write_fsps[entry_fsp_reg[ca_slot]] = 1'b1;
+      end
+    end
+  end
+
   // tracker deltas staged or queued
   reg [DEPTH-1:0] slot_delta;
 
@@ -147,13 +172,11 @@ module fmp_delta_queue #(
     input [`FMP_GROUP_SEL_W-1:0] word_group;
     input [`FMP_FSP_W-1:0] fsp;
     input [`FMP_MAX_LANES-1:0] lanes;
-    input [`FMP_NUM_GROUPS:0] groups;
+    input [`FMP_GUARD_W-1:0] groups;
     begin
       guarded = lanes[word_lane] && groups[word_group] && (word_fsp == fsp);
     end
   endfunction
-
-  wire [`FMP_NUM_GROUPS:0] guard_group_select = {1'b0, guard_groups};
 
   reg [DEPTH-1:0] entry_guarded;
   reg [DEPTH-1:0] entry_cancelling;
@@ -166,14 +189,14 @@ module fmp_delta_queue #(
         entry_group_reg[i],
         guard_fsp,
         guard_lanes,
-        guard_group_select
+        guard_groups
       );
       entry_cancelling[i] = |entry_cancel_reg[i];
     end
   end
 
   wire stage_guarded = stage_delta && guarded(
-      stage_fsp_reg, stage_lane_reg, stage_group_reg, guard_fsp, guard_lanes, guard_group_select
+      stage_fsp_reg, stage_lane_reg, stage_group_reg, guard_fsp, guard_lanes, guard_groups
   );
 
   // a head with cancelled and live steps is taken twice: first its cancelled codes alone, then the

@@ -18,10 +18,13 @@ is hand-written Verilog-2005 with a SystemVerilog testbench.
                   apply batch  measure  train                                    |
                         v          v      v                                      |
   code bus <---- fmp_code_file <-- deltas, words -- fmp_rdc_tracker  fmp_osc_tracker  fmp_train_seq
-                 (pending/active RAMs,              fmp_vref_tracker (gated clocks)  |
-                  update queue)      fmp_vref_hold (always on)  ^ routed read data   |
-  command injection <-------------------- fmp_cmd_inject (command table, tags) <---+
-  command monitor, read return ---------> fmp_cmd_inject
+                 (pending/active RAMs,              fmp_vref_tracker        |           ^     |
+                  lane and CA units,                (gated clocks)    filter events   starts   |
+                  update queue)                     fmp_vref_hold           v           |     |
+                                                    (always on)       fmp_retrain ------+     |
+                                                                      (always on)             |
+  command injection <-------------------- fmp_cmd_inject (command table, tags) <-------------+
+  command monitor, read return ---------> fmp_cmd_inject (routed read data to the trackers)
 ```
 
 ## Features
@@ -56,8 +59,17 @@ is hand-written Verilog-2005 with a SystemVerilog testbench.
   16-entry merging update queue, stale-delta drop and a training guard.
 - Command injector that plays firmware-loaded sequences in owned windows,
   with read tags that fail and then drop stray, late and missing returns.
-- Microcoded training sequencer for write leveling, read gate, 2D eye sweeps
-  and per-bit deskew with a restore and a bound on the start wait.
+- Microcoded training sequencer for write leveling, read gate, 2D eye sweeps,
+  per-bit deskew and command/address training (program 5, CA codes per bit
+  over every rank and both CS codes), with a restore and a bound on the
+  start wait.
+- Command/address drift tracking: a CA code word per channel and set point
+  (group 3) with its own update unit, applied in every window but a
+  residency, and a retrain scheduler (`fmp_retrain`) that starts program 5
+  around the codes in use when the oscillator's filtered delay has drifted
+  `CA_TRACK.DRIFT` taps, periodically or on request, with held firmware
+  starts, strikes, backoff, a commit-time fit check and a raise rule that
+  keeps the update-latency bound.
 - A `test_enable` input that forces the clock gates on for scan and must be
   low in functional mode.
 
@@ -100,7 +112,7 @@ make lint elab test formal coverage
 | `make lint` | register outputs up to date, Verilator `-Wall` and slang on both builds (waivers with reasons in `lint/verilator.vlt`) |
 | `make elab` | synthesis lint of both builds: no latch other than the clock gate cell, no loop, no undriven or multiply driven net, and no warning that `lint/elab_waivers.txt` does not list |
 | `make test` | NumPy check of the filter reference, unit tests, top-level tests on both builds, planted faults |
-| `make formal` | SymbiYosys proofs of the phyupd, ctrlupd and low-power engines, the arbiter, its due-point scheduler and the worst-latency record (`formal/*.sby`, prove, bounded check and cover tasks) |
+| `make formal` | SymbiYosys proofs of the phyupd, ctrlupd and low-power engines, the arbiter, its update policy and due-point scheduler, the ages and worst-latency record, and the retrain scheduler (`formal/*.sby`, prove, bounded check and cover tasks) |
 | `make coverage` | line, branch and cover-point coverage of the RTL in Verilator from the runs of the coverage list `dv/coverage/coverage_runs.txt`, each a run of the test lists, chosen to hit every point that all the runs hit; fails on a listed run that is not in the test lists, a failing run not in the known lists, a named cover point not hit, or a total below 90% (test plan, section Coverage, which tells how the list is chosen again) |
 | `make test-unit-verilator` | the clock-gate unit test alone in Verilator (`make coverage` runs it too) |
 | `make synth` | synthesis and setup timing of both builds at the ASAP7 slow corner (not in CI) |
@@ -153,13 +165,17 @@ measured it.
 | phyupd window serving all 16 lanes with all three trackers stepping | at most 64 cycles | 58 cycles (large), 15 (small) | `make test`, `vref_window_len.large.405`, `vref_window_len.small.405` |
 | update latency with all three trackers and random controller traffic | below AGE_MAX | 4,049 cycles (large), 3,996 (small), counted from the APB write; `WORST_LATENCY` 4,023 and 3,981 | `make test`, `vref_latency_random.large.406`, `vref_latency_random.small.406` |
 | idle windows with a set-point change between the two banks every 100,000 cycles, noise and no drift | at most one per 65,536 cycles | 0.50 (both builds) | `make test`, `lv_idle_bank_switch.large.455`, `lv_idle_bank_switch.small.456` |
+| update latency with CA tracking on, random controller traffic and retrains raised while lanes and CA words are dirty | below AGE_MAX | 4,017 cycles (large), 3,973 (small) | `make test`, `ca_upd_latency.large.531`, `ca_upd_latency.small.532` |
+| idle windows with CA tracking and the oscillator tracker on, no drift | at most one per 65,536 cycles | 0.50 (both builds) | `make test`, `ca_idle.large.533`, `ca_idle.small.534` |
+| clock enables low in a self-refresh residency with CA tracking on | at least 95% of low-power cycles | 100% for each tracker and the sequencer (both builds; read-center and read VREF trackers off, see `doc/known_issues.rst`) | `make test`, `ca_selfrefresh_gating.large.535`, `ca_selfrefresh_gating.small.536` |
+| phyupd window serving all 16 lanes and four CA words | at most 64 cycles | 57 cycles | `make test`, `ca_window_64.large.537` |
 | filter reference against floating point | within the bound of the specification | worst error 99.8% of the bound in the nominal bank and 99.8% in the low-voltage bank | `make test`, `dv/python/test_filter_ref.py` |
 | setup slack at the ASAP7 slow corner, 360 MHz, whole design | no negative slack | 246 ps ideal clock, 132 ps layout estimate (large); 264 and 139 ps (small) | `make synth` |
 | layout of the whole block at the WC and BC corners | no negative setup or hold slack, no router DRC violation, every net routed, routed netlist equal to the RTL | both builds pass at full size; setup slack 134.0 ps (large) and 328.3 ps (small) at WC, hold slack 6.3 and 5.4 ps at BC | `make pnr`, rows `top.large`, `top.small` (`doc/layout.rst`) |
 | layout of every unit at the WC and BC corners | as above | all 28 unit layouts pass (18 large, 10 small), the read VREF tracker included; worst setup slack 246.4 ps (`train_ctrl`, WC), worst hold slack 4.0 ps (`osc_tracker` large, BC) | `make pnr` (`doc/layout.rst`) |
 | gate-level simulation | netlist passes one top-level test, and leaves reset from unknown state with every control output known | both builds pass `upd_latency_stress` with port traces equal to the RTL run (2,075 and 1,142 lines); reset from unknown state with 8 cycles and with 1 passes; the second list, `lv_scale_commit` included, passes all 24 runs with equal traces | `make pnr` (`make gate-sim`), `upd_latency_stress.large.56`, `upd_latency_stress.small.56`; `make gate-sim GATE_LIST=dv/gate/gate_more_tests.txt` |
 | planted faults (deliberate test bugs in `mutants/mutants.tsv`) | each killed, or proved equivalent, at most two waived | 54 rows: 45 killed, 9 proved equivalent without a depth bound (M17, M21, M33, M38, M42, M45, M50, M54, M55, `mutants/equivalent.txt`), none waived; M52 to M55 drawn from the lines that the low-voltage set points changed, M51 left the table with its line | `make test` (`make mutants`) |
-| proofs | every task passes | ctrlupd, latency timers, lp_freq, phyupd, arbiter and the due-point scheduler: prove, bounded check (depth 20 to 40) and cover pass; the arbiter's one close per window proved unbounded, the scheduler's bound on the oscillator need by the bounded check to depth 20 only | `make formal` |
+| proofs | every task passes | ctrlupd, latency timers and their ages, lp_freq, phyupd, arbiter, its update policy and the due-point scheduler: prove, bounded check (depth 20 to 40) and cover pass; the retrain scheduler: prove and cover pass; the arbiter's one close per window, the retrain raise rule, the scheduler's one program at a time and its held firmware start proved unbounded, the due-point scheduler's bound on the oscillator need by the bounded check to depth 20 only | `make formal` |
 | RTL coverage in Verilator, the 39 runs of the coverage list `dv/coverage/coverage_runs.txt` (24 top-level, 15 unit) | at least 90% of lines and branches, every named cover point hit | 99.4% of lines (805 of 810), 99.5% of branches (1,563 of 1,571); 80 of 81 cover points of the test plan, the other (`c_vref_exit_train_write`) listed as an exclusion with its reason; one branch of the oscillator tracker, reachable only with `OSC_INTERVAL.MIN` outside its limits, left out | `make coverage` |
 | cells and area | | 140,098 cells, 23,883 um2 (large); 64,559 cells, 10,401 um2 (small) | `make synth` |
 
