@@ -30,15 +30,16 @@ the module, its parameters and, for the whole block, its constraint file.
    * - large
      - the whole block (``top``); the units ``csr``, ``phyupd``, ``ctrlupd``,
        ``latency_timers``, ``upd_arbiter``, ``lp_freq``, ``code_file``,
-       ``cmd_inject``, ``rdc_tracker``, ``osc_tracker``, ``vref_tracker``; of
-       the training
-       sequencer, its blocks ``train_ucode``, ``train_cost``, ``train_ctrl``,
-       ``train_word``, ``train_eval`` and ``train_results`` at full size, and
-       the whole sequencer at two channels (``train_seq_2ch``)
+       ``cmd_inject``, ``rdc_tracker``, ``osc_tracker``, ``vref_tracker``,
+       ``retrain``; of the training sequencer, its blocks ``train_ucode``,
+       ``train_cost``, ``train_ctrl``, ``train_word``, ``train_eval`` and
+       ``train_results`` at full size, and the whole sequencer at two
+       channels (``train_seq_2ch``)
    * - small
      - the whole block (``top``); the units ``csr``, ``latency_timers``,
        ``upd_arbiter``, ``lp_freq``, ``code_file``, ``cmd_inject``,
-       ``rdc_tracker``, ``osc_tracker``, ``vref_tracker``, ``train_seq``
+       ``rdc_tracker``, ``osc_tracker``, ``vref_tracker``, ``retrain``,
+       ``train_seq``
 
 The whole block is ``fmp_top`` read from the build's file list
 (``rtl/fmp_large.f`` or ``rtl/fmp_small.f``). It holds the top level, every
@@ -140,7 +141,7 @@ Settings
      - 2 um, 1
 
 The die of each layout follows from its cell area and the core utilization.
-The square die of the large whole block, 234.5 um on a side, holds its 12
+The square die of the large whole block, 240.6 um on a side, holds its 12
 RAM tiles (8.36 by 42 um each) with room to spare.
 
 Constraints
@@ -257,13 +258,16 @@ jobs.
 Whole block
 ~~~~~~~~~~~
 
-Measured by ``make pnr ONLY='^(top|csr|osc_tracker)\.'`` (four threads) on
-commit ``8a8f1f2``, the RTL with the low-voltage set point. Later commits
-change only the formatting and some internal names of ``fmp_osc_tracker``.
-Both builds pass every check: no negative setup or hold slack at either
-corner, no router DRC violation, every net routed and no fault of the wiring
-check, and the routed netlist proved equal to the RTL with its x values
-free.
+Measured by ``make pnr`` with ``ONLY`` set to the whole block and the changed
+units, on commit ``f41c5a9``, the RTL with command/address drift tracking.
+The only later change of the RTL removes one redundant term of a register
+input in ``fmp_code_file`` (the landing-stage term of the queued CA write,
+which the unit's dirty bit covers), so these layouts stand for ``d280845``
+as well. The routed netlists were proved equal to the RTL of ``f41c5a9``,
+not to that of ``d280845``. Both builds pass every check: no negative setup
+or hold slack at either corner, no router DRC violation, every net routed
+and no fault of the wiring check, and the routed netlist proved equal to
+the RTL with its x values free.
 
 .. list-table::
    :header-rows: 1
@@ -271,39 +275,39 @@ free.
    * - Figure
      - Small build
      - Large build
-   * - Cells before layout (``make synth``)
-     - 64,342
-     - 139,497
+   * - Cells after the layout's own synthesis
+     - 69,354
+     - 148,345
    * - Cells of the finished layout
-     - 72,590
-     - 168,445
+     - 77,793
+     - 182,920
    * - Hold buffers inserted
-     - 5,016
-     - 23,978
+     - 4,784
+     - 25,777
    * - RAM tiles
      - 3
      - 12
    * - Area
-     - 11,169.2
-     - 26,585.6
+     - 11,891.3
+     - 28,260.4
    * - Die
-     - 156.0 um square
-     - 234.5 um square
+     - 161.0 um square
+     - 240.6 um square
    * - Core utilization
      - 48.4%
-     - 50.1%
+     - 50.6%
    * - Setup slack, WC
-     - 328.3
-     - 134.0
+     - 172.4
+     - 175.7
    * - Hold slack, WC
-     - 35.1
-     - 36.4
+     - 37.4
+     - 36.8
    * - Setup slack, BC
-     - 702.1
-     - 616.8
+     - 635.8
+     - 632.2
    * - Hold slack, BC
-     - 5.4
-     - 6.3
+     - 5.5
+     - 6.9
    * - Router DRC violations
      - 0
      - 0
@@ -314,8 +318,8 @@ free.
      - equal
      - equal
    * - Minutes
-     - 3.3
-     - 7.8
+     - 5.4
+     - 12.2
 
 .. list-table:: Worst paths of the whole block, WC
    :header-rows: 1
@@ -328,107 +332,131 @@ free.
      - End
    * - small
      - setup
-     - 328.3
-     - 19
-     - ``dfi_lp_data_req``
+     - 172.4
+     - 29
+     - ``dfi_init_start``
      - ``m_code_valid``
    * - small
      - setup
-     - 369.5
-     - 21
-     - ``dfi_ctrlupd_req``
+     - 250.3
+     - 24
+     - ``dfi_init_start``
      - ``m_cmd_valid[0]``
    * - small
      - setup
-     - 404.6
-     - 19
-     - ``dfi_ctrlupd_req``
+     - 250.5
+     - 24
+     - ``dfi_init_start``
+     - ``m_cmd_wrdata_valid[0]``
+   * - small
+     - setup
+     - 258.0
+     - 24
+     - ``dfi_init_start``
      - ``m_cmd_vertical[0]``
    * - small
      - setup
-     - 416.9
-     - 43
+     - 436.5
+     - 42
      - ``dfi_ctrlupd_req``
-     - ``u_ctrlupd/room_reg[1]``
+     - ``u_ctrlupd/room_reg[3]``
    * - small
      - hold
-     - 35.1
+     - 37.4
      - 1
-     - ``u_osc_tracker/u_filter/change4_reg[8]``
-     - ``u_osc_tracker/u_filter/change5_reg[8]``
+     - ``u_osc_tracker/u_filter/delay1_reg[6]``
+     - ``u_osc_tracker/u_filter/delay2_reg[6]``
    * - large
      - setup
-     - 134.0
-     - 26
-     - ``dfi_lp_ctrl_req``
+     - 175.7
+     - 24
+     - ``dfi_ctrlupd_req``
      - ``m_code_valid``
    * - large
      - setup
-     - 137.4
-     - 26
-     - ``dfi_lp_ctrl_req``
-     - ``m_cmd_wrdata_valid[1]``
+     - 203.4
+     - 24
+     - ``dfi_ctrlupd_req``
+     - ``m_cmd_wrdata_valid[0]``
    * - large
      - setup
-     - 147.1
-     - 26
-     - ``dfi_lp_ctrl_req``
-     - ``m_cmd_valid[3]``
+     - 205.6
+     - 24
+     - ``dfi_ctrlupd_req``
+     - ``m_cmd_valid[0]``
    * - large
      - setup
-     - 151.1
-     - 26
-     - ``dfi_lp_ctrl_req``
-     - ``m_cmd_vertical[1]``
+     - 206.6
+     - 24
+     - ``dfi_ctrlupd_req``
+     - ``m_cmd_vertical[0]``
    * - large
      - hold
-     - 36.4
+     - 36.8
      - 1
-     - ``u_osc_tracker/u_filter/pair_reg[4][0]``
-     - ``u_osc_tracker/u_filter/pair_reg[5][0]``
+     - ``u_osc_tracker/u_filter/pair_reg[4][2]``
+     - ``u_osc_tracker/u_filter/pair_reg[5][2]``
 
 The worst hold slack of both builds is at BC, between neighbouring registers
-of the oscillator filter. It is 5.4 ps in the small build
-(``change4_reg[12]`` to ``change5_reg[12]``) and 6.3 ps in the large build
-(``filter1_reg[14]`` to ``filter2_reg[14]``). All ten worst hold paths of
-both builds at both corners lie in the oscillator filter.
+of the oscillator filter. It is 5.5 ps in the small build
+(``change4_reg[8]`` to ``change5_reg[8]``) and 6.9 ps in the large build
+(``ref_reg[2][3]`` to ``ref_reg[3][3]``). The ten worst hold paths of both
+builds at WC, and of the small build at BC, all lie in the oscillator
+filter. At BC in the large build two of the ten run instead from the result
+data of the training word block (``u_train_seq/u_word/result_data_reg[66]``
+and ``[70]``) to the write-data pins of a RAM tile of the results store,
+with 7.6 ps and 8.0 ps.
 
-The latest paths run from an input to an output in the same cycle, from the
-low-power requests (``dfi_lp_data_req``, ``dfi_lp_ctrl_req``) and, in the
-small build, the update request (``dfi_ctrlupd_req``) to the valid outputs of
-the code and command buses. A path from an input to an output has 40% of the
-period inside the block. All ten worst setup paths of the large build are of
-this kind. In the small build the latest path into a register runs from
-``dfi_ctrlupd_req`` to the room flag of ``fmp_ctrlupd``. The path from the
-reset synchronizer to ``s_apb_prdata``, the latest by the layout estimate of
-synthesis (Synthesis, section Critical logic), is not among the ten worst
+The latest paths run from an input to an output in the same cycle, to the
+valid outputs of the code and command buses. They start at the update
+request (``dfi_ctrlupd_req``) in the large build and at ``dfi_init_start``
+in the small build. A path from an input to an output has 40% of the period
+inside the block. All ten worst setup paths of the large build are of this
+kind, with 24 cells each. In the small build the latest path into a
+register runs from ``dfi_ctrlupd_req`` to the room flag of ``fmp_ctrlupd``,
+followed by the queued and issue registers of the code stream (38 cells,
+445.4 ps and 457.0 ps). The latest paths by the layout estimate of
+synthesis (Synthesis, section Critical logic), from the program counter of
+the training sequencer, from the current set point of the low-power
+controller and from the reset synchronizer, are not among the ten worst
 setup paths of either build at either corner.
 
-Every path met its constraints, so no RTL change was needed. Many hold
-buffers form chains directly after the input ports (see Constraints), and
-the others follow gates or registers, further along input paths or between
-registers.
+At ``8a8f1f2``, before command/address drift tracking, the worst setup
+slack at WC was 134.0 ps in the large build and 328.3 ps in the small
+build, on paths from the low-power requests to the same outputs. The small
+build lost 155.9 ps and the large build gained 41.7 ps. Which part of the
+new logic lengthens the path from ``dfi_init_start`` to ``m_code_valid`` in
+the small build was not analysed.
 
-The large build needed 5,327 more hold buffers than at ``f043482``, most of
-them in the repair after global routing (5,703 against 1,174), and the cause
-was not analysed. In the repair after clock-tree synthesis, making room for
-the hold buffers first took 12 endpoints below zero setup slack (-32.8 ps at
-the worst), and the same repair recovered them.
+Every path met its constraints, so no RTL change was needed. The large
+build needed 25,777 hold buffers, 1,799 more than at ``8a8f1f2``: 22,301 in
+the repair after clock-tree synthesis and 3,476 after global routing
+(5,703 after global routing at ``8a8f1f2``). The small build needed 4,784,
+232 fewer. Where the hold buffers stand was not examined in this run. In
+the run on ``8a8f1f2`` many of them formed chains directly after the input
+ports (see Constraints).
 
 Units
 ~~~~~
 
-The rows of ``csr`` and ``osc_tracker`` of both builds were measured in the
-run of the whole block above, on commit ``8a8f1f2``. The other rows were
-measured by ``make pnr PNR_CORES=4`` on commit ``f043482``, the RTL with read
-VREF tracking, and stand for ``8a8f1f2`` as well, because the RTL of those
-units and the layout settings did not change between the two commits. The
+The rows on ``f41c5a9`` were measured in two runs of ``make pnr`` with
+``ONLY`` set. The first laid out the whole block above and the units whose
+RTL changed with command/address drift tracking (``csr``,
+``latency_timers``, ``upd_arbiter``, ``lp_freq``, ``code_file``,
+``osc_tracker`` and the new ``retrain``, in both builds), and the second
+the blocks of the training sequencer, ``train_seq_2ch`` and ``train_seq``
+of the small build. The note on the later change of ``fmp_code_file``
+under Whole block applies to these rows as well. The rows of ``phyupd``,
+``ctrlupd``, ``cmd_inject``, ``rdc_tracker`` and ``vref_tracker`` were
+measured by ``make pnr PNR_CORES=4`` on commit ``f043482``, the RTL with
+read VREF tracking, and stand for ``d280845`` as well, because the RTL of
+those units and the layout settings did not change since. The file of
+shared definitions changed only in names that these units do not use. The
 last column gives the commit of each row. Every unit passes: no negative
 setup or hold slack at either corner, no router DRC violation, every net
-routed and no fault of the wiring check, and the routed netlist proved equal
-to the RTL. The run on ``f043482`` took 50 minutes for its 30 layouts and the
-gate-level simulation that follows them, and the six layouts on ``8a8f1f2``
-took 15.2 minutes together.
+routed and no fault of the wiring check, and the routed netlist proved
+equal to the RTL. By the sum of their rows, the 16 layouts of the first run
+took 36.0 minutes and the 8 of the second 15.2 minutes.
 
 A unit's cell count differs from its share in the synthesis of the whole
 design, because it is synthesized without the constants of its neighbours
@@ -454,19 +482,19 @@ and layout adds buffers for hold and at the ports.
      - Commit
    * - ``csr``
      - large
-     - 16,761
+     - 17,387
      - 0
-     - 2,216.5
+     - 2,311.1
      - 51.7%
-     - 594.6
-     - 46.0
-     - 833.5
-     - 18.1
+     - 641.1
+     - 36.1
+     - 852.0
+     - 19.2
      - 0
      - 0
      - equal
-     - 1.3
-     - ``8a8f1f2``
+     - 1.5
+     - ``f41c5a9``
    * - ``phyupd``
      - large
      - 717
@@ -499,64 +527,64 @@ and layout adds buffers for hold and at the ports.
      - ``f043482``
    * - ``latency_timers``
      - large
-     - 3,378
+     - 4,110
      - 0
-     - 426.6
-     - 49.0%
-     - 1,442.3
-     - 61.4
-     - 1,676.4
-     - 18.5
+     - 515.5
+     - 49.4%
+     - 1,436.2
+     - 55.7
+     - 1,667.2
+     - 18.9
      - 0
      - 0
      - equal
-     - 0.8
-     - ``f043482``
+     - 1.0
+     - ``f41c5a9``
    * - ``upd_arbiter``
      - large
-     - 2,680
+     - 3,250
      - 0
-     - 300.4
-     - 54.1%
-     - 277.1
-     - 66.8
-     - 673.7
+     - 377.0
+     - 53.3%
+     - 280.0
+     - 65.2
+     - 683.7
+     - 21.0
+     - 0
+     - 0
+     - equal
+     - 0.9
+     - ``f41c5a9``
+   * - ``lp_freq``
+     - large
+     - 1,827
+     - 0
+     - 204.8
+     - 58.2%
+     - 497.3
+     - 67.5
+     - 778.9
      - 21.9
      - 0
      - 0
      - equal
-     - 0.7
-     - ``f043482``
-   * - ``lp_freq``
-     - large
-     - 1,814
-     - 0
-     - 205.3
-     - 58.5%
-     - 480.8
-     - 67.7
-     - 769.2
-     - 22.2
-     - 0
-     - 0
-     - equal
-     - 0.7
-     - ``f043482``
+     - 0.6
+     - ``f41c5a9``
    * - ``code_file``
      - large
-     - 14,574
+     - 15,351
      - 6
-     - 4,093.8
-     - 47.3%
-     - 751.0
-     - 39.3
-     - 911.1
-     - 6.8
+     - 4,149.8
+     - 47.2%
+     - 651.1
+     - 40.9
+     - 862.5
+     - 8.4
      - 0
      - 0
      - equal
-     - 1.3
-     - ``f043482``
+     - 1.6
+     - ``f41c5a9``
    * - ``cmd_inject``
      - large
      - 28,499
@@ -589,19 +617,19 @@ and layout adds buffers for hold and at the ports.
      - ``f043482``
    * - ``osc_tracker``
      - large
-     - 10,331
+     - 10,479
      - 0
-     - 1,438.9
-     - 47.7%
-     - 456.3
-     - 30.3
-     - 769.6
-     - 4.0
+     - 1,460.9
+     - 47.5%
+     - 461.1
+     - 26.9
+     - 772.3
+     - 1.0
      - 0
      - 0
      - equal
-     - 1.0
-     - ``8a8f1f2``
+     - 1.8
+     - ``f41c5a9``
    * - ``vref_tracker``
      - large
      - 9,194
@@ -617,81 +645,96 @@ and layout adds buffers for hold and at the ports.
      - equal
      - 2.2
      - ``f043482``
+   * - ``retrain``
+     - large
+     - 4,047
+     - 0
+     - 529.2
+     - 48.5%
+     - 854.1
+     - 54.7
+     - 958.2
+     - 15.0
+     - 0
+     - 0
+     - equal
+     - 1.5
+     - ``f41c5a9``
    * - ``train_ucode``
      - large
-     - 381
+     - 453
      - 0
-     - 31.1
-     - 60.3%
-     - 287.3
-     - 340.6
-     - 686.6
-     - 298.1
+     - 38.0
+     - 57.1%
+     - 288.3
+     - 342.7
+     - 686.8
+     - 299.9
      - 0
      - 0
      - equal
-     - 2.1
-     - ``f043482``
+     - 1.3
+     - ``f41c5a9``
    * - ``train_cost``
      - large
-     - 1,672
+     - 1,807
      - 0
-     - 198.2
-     - 53.6%
-     - 493.9
-     - 65.9
-     - 789.0
-     - 20.0
+     - 211.7
+     - 53.9%
+     - 516.4
+     - 68.7
+     - 802.4
+     - 20.9
      - 0
      - 0
      - equal
-     - 2.1
-     - ``f043482``
+     - 1.5
+     - ``f41c5a9``
    * - ``train_ctrl``
      - large
-     - 1,187
+     - 1,261
      - 0
-     - 125.1
-     - 57.8%
-     - 246.4
-     - 67.5
-     - 667.7
-     - 18.7
+     - 135.2
+     - 57.9%
+     - 245.5
+     - 67.0
+     - 668.3
+     - 20.1
      - 0
      - 0
      - equal
-     - 1.4
-     - ``f043482``
+     - 1.5
+     - ``f41c5a9``
    * - ``train_word``
      - large
-     - 10,496
+     - 10,847
      - 0
-     - 1,494.7
-     - 48.6%
-     - 1,297.0
-     - 41.1
-     - 1,618.2
-     - 21.6
+     - 1,527.8
+     - 48.7%
+     - 1,199.2
+     - 37.2
+     - 1,572.0
+     - 19.1
      - 0
      - 0
      - equal
-     - 1.1
-     - ``f043482``
+     - 2.2
+     - ``f41c5a9``
    * - ``train_eval``
      - large
-     - 33,128
+     - 34,889
      - 0
-     - 4,599.1
+     - 4,955.7
      - 47.5%
-     - 683.3
-     - 40.9
-     - 879.0
-     - 14.5
+     - 725.8
+     - 38.4
+     - 898.6
+     - 12.5
      - 0
      - 0
      - equal
-     - 1.2
-     - ``f043482``
+     - 3.3
+     - ``f41c5a9``
    * - ``train_results``
      - large
      - 596
@@ -705,98 +748,98 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.6
-     - ``f043482``
+     - 1.1
+     - ``f41c5a9``
    * - ``train_seq_2ch``
      - large
-     - 25,975
+     - 28,857
      - 3
-     - 4,630.2
-     - 47.3%
-     - 827.5
-     - 35.3
-     - 954.6
-     - 14.5
+     - 4,975.1
+     - 48.2%
+     - 796.5
+     - 37.5
+     - 933.6
+     - 13.1
+     - 0
+     - 0
+     - equal
+     - 2.5
+     - ``f41c5a9``
+   * - ``csr``
+     - small
+     - 15,662
+     - 0
+     - 2,053.2
+     - 52.1%
+     - 647.5
+     - 40.9
+     - 860.5
+     - 14.0
      - 0
      - 0
      - equal
      - 1.6
-     - ``f043482``
-   * - ``csr``
-     - small
-     - 15,015
-     - 0
-     - 1,958.8
-     - 52.1%
-     - 571.9
-     - 43.2
-     - 816.6
-     - 18.7
-     - 0
-     - 0
-     - equal
-     - 1.0
-     - ``8a8f1f2``
+     - ``f41c5a9``
    * - ``latency_timers``
      - small
-     - 866
+     - 1,100
      - 0
-     - 119.0
-     - 49.7%
-     - 1,525.5
-     - 55.5
-     - 1,726.0
-     - 14.4
-     - 0
-     - 0
-     - equal
-     - 0.6
-     - ``f043482``
-   * - ``upd_arbiter``
-     - small
-     - 1,789
-     - 0
-     - 209.4
-     - 53.5%
-     - 290.6
-     - 47.4
-     - 684.3
-     - 10.7
-     - 0
-     - 0
-     - equal
-     - 0.7
-     - ``f043482``
-   * - ``lp_freq``
-     - small
-     - 1,583
-     - 0
-     - 180.2
-     - 59.2%
-     - 511.1
-     - 73.3
-     - 788.3
-     - 22.0
-     - 0
-     - 0
-     - equal
-     - 0.8
-     - ``f043482``
-   * - ``code_file``
-     - small
-     - 18,350
-     - 0
-     - 2,626.5
-     - 48.3%
-     - 744.0
-     - 42.8
-     - 905.6
-     - 8.3
+     - 143.6
+     - 50.4%
+     - 1,469.8
+     - 68.6
+     - 1,686.3
+     - 21.5
      - 0
      - 0
      - equal
      - 1.1
-     - ``f043482``
+     - ``f41c5a9``
+   * - ``upd_arbiter``
+     - small
+     - 2,125
+     - 0
+     - 255.1
+     - 52.7%
+     - 325.5
+     - 47.2
+     - 706.2
+     - 10.6
+     - 0
+     - 0
+     - equal
+     - 1.1
+     - ``f41c5a9``
+   * - ``lp_freq``
+     - small
+     - 1,607
+     - 0
+     - 180.9
+     - 58.4%
+     - 504.7
+     - 62.0
+     - 782.8
+     - 17.9
+     - 0
+     - 0
+     - equal
+     - 1.2
+     - ``f41c5a9``
+   * - ``code_file``
+     - small
+     - 19,738
+     - 0
+     - 2,810.1
+     - 48.3%
+     - 640.1
+     - 43.5
+     - 855.4
+     - 8.6
+     - 0
+     - 0
+     - equal
+     - 2.1
+     - ``f41c5a9``
    * - ``cmd_inject``
      - small
      - 15,466
@@ -829,19 +872,19 @@ and layout adds buffers for hold and at the ports.
      - ``f043482``
    * - ``osc_tracker``
      - small
-     - 3,569
+     - 3,730
      - 0
-     - 496.6
-     - 48.7%
-     - 453.1
-     - 42.1
-     - 767.3
-     - 7.6
+     - 516.8
+     - 48.9%
+     - 445.9
+     - 40.2
+     - 764.2
+     - 7.1
      - 0
      - 0
      - equal
-     - 0.8
-     - ``8a8f1f2``
+     - 1.3
+     - ``f41c5a9``
    * - ``vref_tracker``
      - small
      - 2,273
@@ -857,25 +900,43 @@ and layout adds buffers for hold and at the ports.
      - equal
      - 0.8
      - ``f043482``
-   * - ``train_seq``
+   * - ``retrain``
      - small
-     - 13,305
+     - 1,822
      - 0
-     - 1,828.3
-     - 48.1%
-     - 802.0
-     - 18.7
-     - 960.9
-     - 9.2
+     - 232.6
+     - 50.6%
+     - 912.7
+     - 50.9
+     - 989.7
+     - 16.8
      - 0
      - 0
      - equal
      - 1.1
-     - ``f043482``
+     - ``f41c5a9``
+   * - ``train_seq``
+     - small
+     - 14,476
+     - 0
+     - 1,990.2
+     - 48.1%
+     - 860.6
+     - 14.3
+     - 965.6
+     - 10.6
+     - 0
+     - 0
+     - equal
+     - 1.8
+     - ``f41c5a9``
 
-The worst setup slack is 246.4 ps (``train_ctrl``, WC), and the worst hold
-slack is 4.0 ps (``osc_tracker`` of the large build, BC). No path failed, so
-no RTL change was needed.
+All 30 unit layouts pass. The worst setup slack is 245.5 ps (``train_ctrl``,
+WC, from the input ``cost[1]`` to the output ``refuse_now``), and the worst
+hold slack is 1.0 ps (``osc_tracker`` of the large build, BC, from
+``u_filter/ref_reg[3][11]`` to ``u_filter/ref_reg[4][11]``). The hold slack
+of that layout was 4.0 ps at ``8a8f1f2``, and why it dropped was not
+analysed. No path failed, so no RTL change was needed.
 
 An earlier run with a hold margin of 50 ps failed hold in ``cmd_inject`` of
 the large build by 2.5 ps at BC (a register that feeds itself, with 36 ps of
@@ -885,12 +946,13 @@ buffers. That was a matter of the margin, not of the RTL (see Constraints).
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
-The layouts on ``8a8f1f2`` ran with ``ONLY`` set, so ``make gate-sim JOBS=2``
-was run after them on its own, on the netlists that ``make synth`` built from
-commit ``2f12cdc``. It ran the default list of the test plan (section
-Gate-level simulation), and all eight runs passed. The port traces of
-``upd_latency_stress`` on the netlists equal those of the RTL runs, and the
-counts of beats, lanes and windows are the same as at ``f043482``.
+The layouts ran with ``ONLY`` set, so ``make gate-sim JOBS=2`` was run on
+its own, on the netlists that ``make synth`` built from commit ``3f91291``
+(Synthesis, section Results), whose RTL is that of ``d280845``. It ran the
+default list of the test plan (section Gate-level simulation), and all
+eight runs passed. The port traces of ``upd_latency_stress`` on the
+netlists equal those of the RTL runs, and the counts of beats, lanes and
+windows are the same as at ``8a8f1f2``.
 
 .. list-table::
    :header-rows: 1
@@ -903,38 +965,35 @@ counts of beats, lanes and windows are the same as at ``f043482``.
      - large
      - passed: 477 beats, 175 lanes, 50 windows (17 phyupd and 17 ctrlupd
        requests), trace of 2,075 lines equal to the RTL run
-     - 38.3
+     - 68.3
    * - ``upd_latency_stress``, seed 56, RTL
      - large
      - passed
-     - 6.4
+     - 13.5
    * - ``upd_latency_stress``, seed 56, netlist
      - small
      - passed: 234 beats, 80 lanes, 50 windows (16 phyupd and 18 ctrlupd
        requests), trace of 1,142 lines equal to the RTL run
-     - 20.9
+     - 33.3
    * - ``upd_latency_stress``, seed 56, RTL
      - small
      - passed
-     - 4.7
+     - 7.7
    * - reset from X, 8 cycles and 1 cycle
      - large
      - passed both, 10 of 12 control outputs unknown before the first edge
-     - 0.8, 0.7
+     - 1.2, 1.1
    * - reset from X, 8 cycles and 1 cycle
      - small
      - passed both, 10 of 12 control outputs unknown before the first edge
-     - 0.4, 0.5
+     - 0.7, 0.8
 
 The second list (``make gate-sim GATE_LIST=dv/gate/gate_more_tests.txt``)
-ran on the same netlists, beside the RTL of commit ``1d6a7ea``, which
-differs from theirs in the formatting and names of the oscillator tracker
-only. All 24 runs passed, and every trace matched its RTL run. Among them
-``osc_smoke`` runs the oscillator tracker on its gated clock, and
-``lv_scale_commit`` programs ``OSC_LV`` and commits both banks (traces of
-3,434 lines in the large build and 1,203 in the small). The routed netlists
-were proved equal to the RTL by the equivalence check (see Whole block and
-Units).
+was not run on these netlists. It last ran on the netlists of commit
+``2f12cdc``, where all 24 runs passed and every trace matched its RTL run.
+The command/address additions have had no gate-level run beyond the
+default list. The routed netlists of the layouts were proved equal to the
+RTL of ``f41c5a9`` by the equivalence check (see Whole block and Units).
 
 Notes
 -----
