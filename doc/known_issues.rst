@@ -87,7 +87,7 @@ Targets and checks not run or not met
   error with no trace, because the trace conversion of the proof tool fails
   on ABC's output. The target still fails and its log names the failing
   assertion and step, and a trace needs a rerun of that task on smtbmc.
-* The proofs of the eight equivalent planted faults are not run in CI,
+* The proofs of the eleven equivalent planted faults are not run in CI,
   because M54 and M55 take 22 and 40 minutes, and they must be run again by
   hand when the file of a fault changes.
 
@@ -385,9 +385,12 @@ Command/address drift tracking
 Planted faults
 --------------
 
-* Nine planted faults survive (M17, M21, M33, M38, M42, M45, M50, M54, M55), and
-  each is proved equivalent to the RTL without a depth bound, so none needs a
-  waiver.
+* Thirteen planted faults survive. Eleven (M17, M21, M33, M38, M42, M45,
+  M50, M54, M55, M59, M66) are proved equivalent to the RTL without a depth
+  bound. M64 and M67 are waived: M64 differs only in the first cycle after
+  reset, where no due measurement can reach it, and M67 changes a compare
+  only where both sides give the same span, but neither proof closes in the
+  project's script.
 * M53 (the filter state kept when tracking is turned off) is killed by the
   oscillator tracker's unit test only, so a change to that test can leave it
   alive.
