@@ -28,10 +28,14 @@ Targets and checks not run or not met
 * ``make coverage`` reaches a test added to a list only once the test is
   added to the coverage list or the list is chosen again, because the list
   is fixed (test plan, section Coverage).
-* The layouts (``make pnr``) and gate-level runs (``make gate-sim``) were
-  not repeated after the changes to the arbiter, the due-point scheduler and
-  the oscillator tracker, because a release layout runs outside CI, so their
-  figures are those of the RTL before those changes.
+* The layouts (``make pnr``) of the whole block and of the changed units
+  were made on commit ``f41c5a9``, and one redundant term of a register
+  input of the code file was removed after it, so no routed netlist was
+  checked against the final RTL. The units that command/address drift
+  tracking did not change keep their layouts of commit ``f043482``.
+* The second gate-level list (``dv/gate/gate_more_tests.txt``) was not run
+  on the netlists of command/address drift tracking, so the CA logic has run
+  at gate level only in the default list.
 * The arbiter's proof of one close per window assumes that the phyupd
   engine's last-cycle flag never falls in a window cycle and that a ctrlupd
   window never meets its cut or opens after one, because those rules follow
@@ -50,25 +54,26 @@ Targets and checks not run or not met
 * ``vref_idle.large.407`` meets the idle-window target with no margin
   (exactly one window per 65,536 cycles), because a lane whose true vertical
   center lies up to 0.4 codes between codes steps back and forth at idle.
-* The hold slack of the whole-block layout at the fast corner is only 6.3 ps
-  (large) and 5.4 ps (small), so it leaves little margin for a later change.
+* The hold slack of the whole-block layout at the fast corner is only 6.9 ps
+  (large) and 5.5 ps (small), and that of the large oscillator tracker's
+  unit layout 1.0 ps, so they leave little margin for a later change.
 * Hold repair places many delay cells behind the inputs, because the minimum
   port delays of the whole block leave out the far side's clock insertion
   delay.
-* The large whole-block layout needed 5,327 more hold buffers than at commit
-  ``f043482``, most of them in the repair after global routing, and the cause
-  was not analysed.
+* The whole-block layouts need many hold buffers (25,777 in the large
+  build, 4,784 in the small), most of them in the repair after global
+  routing, and where they go was not analysed.
 * Timing with ``test_enable`` high (scan shift) is not checked, because the
   constraints hold ``test_enable`` at 0.
 * Slew and capacitance limits are not checked after layout, because the
   layout checks report only slack, router faults and unrouted nets.
-* By the synthesis estimate the latest path of both builds runs from the
-  reset synchronizer to ``s_apb_prdata`` (132 ps large, 139 ps small, against
-  239 and 220 ps before the low-voltage set points), because of the reset
-  buffer tree that synthesis builds, and why that tree changes from run to
-  run was not analysed. The next latest runs from the arbiter's owner
-  through the due-point scheduler's fit to its active and pending registers
-  (199 ps large, 230 ps small, 42 to 46 levels).
+* By the synthesis estimate the latest path of the large build has 1 ps of
+  slack, from the training sequencer's program counter through nets of more
+  than 100 pins into its edge registers, and the run before it on nearly
+  the same RTL had 40 ps on another path (the arbiter's owner into the
+  due-point scheduler). Synthesis results vary by up to about 200 ps from
+  run to run, and the cause was not analysed. The whole-block layouts close
+  with 175.7 ps (large) and 172.4 ps (small) of setup slack.
 * The least setup margin of the whole-block layout is on paths from the DFI
   requests and acknowledges to ``m_cmd_valid``, ``m_cmd_wrdata_valid`` and
   ``m_code_valid``, because the cut of lanes when a window is lost must be
