@@ -2186,15 +2186,17 @@ retrains, and restarts at zero in every cycle in which ``DUE`` is zero. When the
 age reaches ``RETRAIN_AGE.MAX``, ``ERR_STATUS.RETRAIN_LATE`` is set, no later
 than the fourth cycle after, once until ``DUE`` has been zero again.
 
-Budgets. At every commit the block computes the cost of the largest retrain,
-program 5 with ``C = NUM_CHANNELS``, ``R = NUM_RANKS``, ``D`` from the new
-active ``CA_TRACK.SPAN`` and ``STEP``, and the lengths of slots 10 to 12 as
-they stand in the commit cycle. When that cost exceeds the new active
-``T_PHYMSTR_WINDOW``, ``RETRAIN_STATUS.NOFIT`` and ``ERR_STATUS.CONFIG`` are
-set no later than 64 cycles after the commit cycle, and no retrain is issued
-while ``NOFIT`` is set. ``NOFIT`` is cleared by the first commit whose check
-fits, within the same 64 cycles. The check is made at every commit, whether
-tracking is on or not. Slot lengths written after a commit are not checked
+Budgets. At every commit, and when ``CTRL.CA_TRACK_EN`` is set, the block
+computes the cost of the largest retrain, program 5 with
+``C = NUM_CHANNELS``, ``R = NUM_RANKS``, ``D`` from the active
+``CA_TRACK.SPAN`` and ``STEP``, and the lengths of slots 10 to 12 as they
+stand in that cycle. When that cost exceeds the active ``T_PHYMSTR_WINDOW``,
+``RETRAIN_STATUS.NOFIT`` is set no later than 64 cycles after that cycle, and
+no retrain is issued while ``NOFIT`` is set. ``ERR_STATUS.CONFIG`` is set with
+it only while ``CTRL.CA_TRACK_EN`` is set, so a block with tracking off never
+reports a setting that it does not use. ``NOFIT`` is cleared by the first
+check that fits, within the same 64 cycles. Slot lengths written after a
+commit are not checked
 until the next one, and the check leaves out the code batch that precedes the
 program in its window, so firmware should keep the largest retrain at least
 64 cycles below ``T_PHYMSTR_WINDOW`` to avoid a retrain that does not fit.

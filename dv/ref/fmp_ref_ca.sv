@@ -241,11 +241,10 @@ class fmp_ref_ca;
   endfunction
 
   // the commit-time check of the largest retrain
+  // the check runs at every commit and when tracking is turned on, and reports only while it is on
   function void commit();
-    bit was;
-    was = nofit;
     nofit = largest_cost() > window;
-    if (nofit) err_config = 1'b1;
+    if (nofit && track_en) err_config = 1'b1;
   endfunction
 
   function bit slots_loaded();
@@ -392,7 +391,10 @@ class fmp_ref_ca;
   endfunction
 
   function void enable(longint cycle, bit on);
+    bit rise;
+    rise = on && !track_en;
     track_en = on;
+    if (rise) commit();
     for (int c = 0; c < num_channels; c++) begin
       if (!on) due[c] = 1'b0;
       else evaluate(cycle, c);
