@@ -761,8 +761,10 @@ condition is refused. The condition holds in four cases:
   ``MEAS_AGE_HARD``, the room rule of phyupd holds, and the retry gap of
   phyupd has passed;
 * a training program started by ``TRAIN_CTRL.START`` or by the retrain
-  scheduler waits for its phymstr, the retry gap of phymstr has passed and,
-  for a retrain, the raise rule of Command/address drift tracking holds.
+  scheduler waits for its phymstr and the retry gap of phymstr has passed.
+  For a retrain the condition holds also while the raise rule of
+  Command/address drift tracking keeps its phymstr back, so low power is
+  refused while any retrain waits.
 
 In each case the condition is the one that raises the PHY request when no
 controller request is high. The block evaluates it once per
@@ -1844,8 +1846,8 @@ sweep a point passes for the CS code of rank ``r`` when all seven CA bits pass
 on rank ``r``. Left edge, right edge and center of each CA bit and each CS
 code follow the rule of the other programs. A channel fails when a CA bit or
 the CS code of a rank present in the build has no passing point. With one
-rank, code 8 is swept with code 7 but has no pass rule, and the result word
-keeps its saved code 8.
+rank, code 8 is not swept: every beat keeps its saved value, and the result
+word keeps it too.
 
 A program 5 started by ``TRAIN_CTRL.START`` sweeps the absolute range of
 ``TRAIN_RANGE``, so every swept code takes the point's value. A program 5
@@ -1877,9 +1879,10 @@ of its results word 2 and its ``TRAIN_ERR`` bit, and ``ERR_STATUS.TRAIN`` is
 set. The saved CA words are then written back to the pending copy with their
 CA units made dirty, replacing any result word that the restore had written,
 so a code-batch phyupd is raised at once and its window sends them. A CA_EXIT
-that is played but does not end cleanly sets the same bits and errors and
-leaves the restored words as they are. In both cases firmware must bring the
-ranks out of command-bus training. A frequency change while program 5 runs
+that is played but does not end cleanly has the same effect, the write-back of
+the saved words included, because the rank may have taken the exit through
+codes it could not decode. In both cases firmware must bring the ranks out of
+command-bus training. A frequency change while program 5 runs
 aborts it as any program, and its restore, slot 12 on every rank included, is
 played before the window closes.
 
