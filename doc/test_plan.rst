@@ -2357,7 +2357,12 @@ use is selected by the current set point itself. The rows of units
 way from the lines that command/address drift tracking added or changed
 since commit ``0e0358f``. M56 has left the table, because its line (a term
 of the queued CA write that the CA unit's own dirty bit covers) was removed
-as redundant. A row's number is never reused.
+as redundant. A row's number is never reused. The rows of earlier units
+whose files command/address drift tracking changed follow their lines to the
+new line numbers (matched by a diff of each file against commit
+``0e0358f``), and M18 has left the table, because its line (the done flag
+of an indirect code access) was rewritten to take the refusal of a group-3
+index.
 
 Equivalence is proved in the small build with the fault applied to a copy of
 the unit's files under ``build/``:
