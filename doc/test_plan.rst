@@ -2760,7 +2760,7 @@ state machines of ``fmp_code_stream`` and ``fmp_phyupd``, which are
 unreachable from reset. The reason is given in a comment below each pragma.
 
 ``dv/coverage/exclusions.txt`` leaves out a source line, or only the points
-of one column of it (``515:67``) where the other points of the line are
+of one column of it (``565:67``) where the other points of the line are
 reached. It also lists the cover points of this plan that no test reaches
 yet.
 
@@ -2770,7 +2770,7 @@ yet.
 
    * - Point left out
      - Reason
-   * - ``fmp_osc_tracker.v`` line 515, column 67, the ``then`` side of the
+   * - ``fmp_osc_tracker.v`` line 565, column 67, the ``then`` side of the
        guard that keeps ``exp_down`` at zero
      - The exponent of a walk is clamped to at least ``OSC_INTERVAL.MIN``,
        whose limits are 4 to 23, so it is zero only with a ``MIN`` outside
