@@ -21,10 +21,11 @@ Failing tests
 Targets and checks not run or not met
 -------------------------------------
 
-* The test command takes 137 CPU-minutes against the limit of 150 that CI
+* The test command takes 133 CPU-minutes against the limit of 150 that CI
   allows, so the features still to come must bring their own savings. Most
   of it is the top-level runs of ``make test`` (each run builds the
-  testbench again) and the two coverage builds of ``tb_top``.
+  testbench again, because the simulator keeps no build once its two-state
+  random start is on) and the two coverage builds of ``tb_top``.
 * ``make coverage`` reaches a test added to a list only once the test is
   added to the coverage list or the list is chosen again, because the list
   is fixed (test plan, section Coverage).

@@ -176,7 +176,7 @@ measured it.
 | gate-level simulation | netlist passes one top-level test, and leaves reset from unknown state with every control output known | both builds pass `upd_latency_stress` with port traces equal to the RTL run (2,075 and 1,142 lines); reset from unknown state with 8 cycles and with 1 passes; the second list last passed on commit `2f12cdc` and was not run on these netlists | `make pnr` (`make gate-sim`), `upd_latency_stress.large.56`, `upd_latency_stress.small.56`; `make gate-sim GATE_LIST=dv/gate/gate_more_tests.txt` |
 | planted faults (deliberate test bugs in `mutants/mutants.tsv`) | each killed, or proved equivalent, at most two waived | 72 rows: 59 killed, 11 proved equivalent without a depth bound (M17, M21, M33, M38, M42, M45, M50, M54, M55, M59, M66, `mutants/equivalent.txt`), 2 waived with their reasons (M64, M67, `mutants/waivers.txt`); M57 to M75 drawn from the lines that command/address drift tracking added or changed, M18, M51 and M56 left the table with their lines | `make test` (`make mutants`) |
 | proofs | every task passes | ctrlupd, latency timers and their ages, lp_freq, phyupd, arbiter, its update policy and the due-point scheduler: prove, bounded check (depth 20 to 40) and cover pass; the retrain scheduler: prove and cover pass; the arbiter's one close per window, the retrain raise rule, the scheduler's one program at a time and its held firmware start proved unbounded, the due-point scheduler's bound on the oscillator need by the bounded check to depth 20 only | `make formal` |
-| RTL coverage in Verilator, the 39 runs of the coverage list `dv/coverage/coverage_runs.txt` (24 top-level, 15 unit) | at least 90% of lines and branches, every named cover point hit | 99.4% of lines (805 of 810), 99.5% of branches (1,563 of 1,571); 80 of 81 cover points of the test plan, the other (`c_vref_exit_train_write`) listed as an exclusion with its reason; one branch of the oscillator tracker, reachable only with `OSC_INTERVAL.MIN` outside its limits, left out | `make coverage` |
+| RTL coverage in Verilator, the 53 runs of the coverage list `dv/coverage/coverage_runs.txt` (33 top-level, 20 unit) | at least 90% of lines and branches, every named cover point hit | 99.4% of lines (898 of 903), 99.3% of branches (1,751 of 1,764); 90 of 91 cover points of the test plan, the other (`c_vref_exit_train_write`) listed as an exclusion with its reason; one branch of the oscillator tracker, reachable only with `OSC_INTERVAL.MIN` outside its limits, left out | `make coverage` |
 | cells and area | | 148,483 cells, 25,117 um2 (large); 69,343 cells, 11,067 um2 (small) | `make synth` |
 
 The figures that are not targets (training, oscillator tracking, read VREF
