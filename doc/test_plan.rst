@@ -2973,10 +2973,12 @@ section Interface ownership, are reached where the point is hit.
 Figures
 ~~~~~~~
 
-Figures of ``make coverage`` from the coverage list on commit ``4c5330e``:
-39 runs (24 top-level runs and 15 unit runs) from 17 testbench builds, both
-builds of ``tb_top`` among them. Every run passed in Verilator and was merged.
-The list was chosen on commit ``b1a3bba``, before the arbiter's window close
+Figures of ``make coverage`` from the coverage list on commit ``3a2cdca``
+(command/address drift tracking), read again with the exclusion of the
+oscillator tracker at its new line: 53 runs (33 top-level runs and 20 unit
+runs), both builds of ``tb_top`` among them. Every run passed in Verilator
+and was merged. The 14 runs from ``ca_track_ramp`` on were added to the list
+by hand for the new cover points and files. The rest of the list was chosen on commit ``b1a3bba``, before the arbiter's window close
 and the scheduler's hold after a rise of the oscillator need, and on that
 commit its figures equalled those of every run of the test lists in every
 file. The line of ``fmp_upd_arbiter.v`` that the list does not reach is the
@@ -3000,14 +3002,14 @@ Verilator, whose random stream differs.
      - Line points hit
      - Branch points hit
    * - ``rtl/*.v``, total
-     - 805 of 810 (99.4%)
-     - 1,563 of 1,571 (99.5%)
+     - 898 of 903 (99.4%)
+     - 1,751 of 1,764 (99.3%)
    * - ``fmp_lp_freq.v``
      - 25 of 27 (92.6%)
      - 52 of 54 (96.3%)
    * - ``fmp_train_ctrl.v``
      - 42 of 44 (95.5%)
-     - 110 of 112 (98.2%)
+     - 112 of 114 (98.2%)
    * - ``fmp_upd_arbiter.v``
      - 45 of 46 (97.8%)
      - 98 of 99 (99.0%)
@@ -3017,11 +3019,17 @@ Verilator, whose random stream differs.
    * - ``fmp_vref_tracker.v``
      - 49 of 49
      - 105 of 106 (99.1%)
+   * - ``fmp_retrain.v``
+     - 43 of 43
+     - 95 of 99 (96.0%)
+   * - ``fmp_train_cost.v``
+     - 30 of 30
+     - 65 of 66 (98.5%)
    * - ``fmp_osc_tracker.v``
-     - 39 of 39
-     - 90 of 90, one more left out (section Exclusions)
+     - 41 of 41
+     - 93 of 93, one more left out (section Exclusions)
    * - cover points of the test plan
-     - 80 of 81 hit, the other (``c_vref_exit_train_write``) listed in
+     - 90 of 91 hit, the other (``c_vref_exit_train_write``) listed in
        ``dv/coverage/exclusions.txt``
      -
 
