@@ -93,6 +93,11 @@ Targets and checks not run or not met
   error with no trace, because the trace conversion of the proof tool fails
   on ABC's output. The target still fails and its log names the failing
   assertion and step, and a trace needs a rerun of that task on smtbmc.
+* The proofs of M54 and M55 were not repeated after command/address drift
+  tracking added registers to ``fmp_csr_shadow.v``, because with the larger
+  block they did not finish within 67 minutes (about 1,900 of their
+  partitions had passed, none had failed). M17, M21, M38 (its proof of the
+  unread lane) and M45, whose files changed too, were proved again.
 * The proofs of the eleven equivalent planted faults are not run in CI,
   because M54 and M55 take 22 and 40 minutes, and they must be run again by
   hand when the file of a fault changes.

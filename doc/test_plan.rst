@@ -2362,7 +2362,9 @@ whose files command/address drift tracking changed follow their lines to the
 new line numbers (matched by a diff of each file against commit
 ``0e0358f``), and M18 has left the table, because its line (the done flag
 of an indirect code access) was rewritten to take the refusal of a group-3
-index.
+index. The equivalence proofs of M17, M21, M38 and M45 were run again on the
+changed files and pass. Those of M54 and M55 did not finish within 67 minutes
+on the larger shadow block and are listed as known issues.
 
 Equivalence is proved in the small build with the fault applied to a copy of
 the unit's files under ``build/``:
