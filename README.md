@@ -125,18 +125,24 @@ their versions are listed in `tools/README.rst`.
 
 ## Release
 
-Release 1.0 was measured on commit `3db180e`, and read VREF tracking and
-low-voltage set points have been added since. The layouts (`make pnr`) and
-gate-level runs (`make gate-sim`) come from commit `8a8f1f2` for the whole
-block of both builds and the register block and oscillator tracker units,
-and from commit `f043482` for the other 24 units. The arbiter, its due-point
-scheduler and the oscillator tracker have changed since. That RTL was
-synthesized (`make synth`) on commit `4be5872` but not laid out again. The
-test command passed on clean clones of commit `4c5330e` through `.ci/run`
-with an empty HOME: on six cores (`taskset -c 2-7`) in 40 min 4 s wall time with
-137 CPU-minutes (user plus system), and with `JOBS=2` on two cores
-(`taskset -c 0,1`) in 70 min 56 s wall time with 126 CPU-minutes. Every other
-figure below comes from these runs.
+Release 1.0 was measured on commit `3db180e`, and read VREF tracking,
+low-voltage set points and command/address drift tracking have been added
+since. The layouts (`make pnr`) of the whole block of both builds and of the
+units that command/address drift tracking changed or added come from commit
+`f41c5a9`, and one redundant term of a register input of the code file was
+removed after it. The other units keep their layouts of commit `f043482`.
+Synthesis (`make synth`) and the gate-level runs (`make gate-sim`) come from
+commit `3f91291`, whose RTL is that of this release. The test command ran on
+clean clones of commit `3a2cdca` through `.ci/run` with an empty HOME: on six
+cores (`taskset -c 2-7`) in 35 min 20 s wall time with 133 CPU-minutes (user
+plus system), and with `JOBS=2` on two cores (`taskset -c 0,1`) in 54 min 54 s
+wall time with 105 CPU-minutes. Every target passed in both runs except the
+check of one coverage exclusion, whose line of the oscillator tracker had
+moved; the exclusion was corrected in the next commit, and the report read
+from the coverage data of the six-core run then passes. Later commits change
+documents, that exclusion and the reference model's rule for
+`ERR_STATUS.CONFIG` with tracking off, after which the command/address tests
+were run again. Every other figure below comes from these runs.
 
 ## Measured results
 
