@@ -140,9 +140,8 @@ wall time with 105 CPU-minutes. Every target passed in both runs except the
 check of one coverage exclusion, whose line of the oscillator tracker had
 moved; the exclusion was corrected in the next commit, and the report read
 from the coverage data of the six-core run then passes. Later commits change
-documents, that exclusion and the reference model's rule for
-`ERR_STATUS.CONFIG` with tracking off, after which the command/address tests
-were run again. Every other figure below comes from these runs.
+only documents and that exclusion. Every other figure below comes from these
+runs.
 
 ## Measured results
 
