@@ -470,7 +470,7 @@ Interface ownership
 
 At most one of ctrlupd, phyupd, phymstr, low power and the frequency change
 owns the DFI interface at a time. ``STATUS.OWNER`` shows the owner of the
-cycle in which it is read. A handshake owns the interface from its first owned
+cycle before the access cycle. A handshake owns the interface from its first owned
 cycle through its last owned cycle, as listed below, and the owner is NONE
 from the cycle after the last owned cycle until another handshake takes the
 interface.
@@ -484,7 +484,8 @@ interface.
      - Last owned cycle
    * - phyupd, phymstr
      - cycle 1, in which the request rises, or the first cycle of a hold over
-       an acknowledge still high (see DFI handshakes)
+       an acknowledge that is high while no handshake of its kind is open
+       (see DFI handshakes)
      - the first cycle after cycle 1 with request and acknowledge both low,
        the last cycle of the wait for the acknowledge to fall when that wait
        reaches the response time, or the last cycle of a hold that raises no
@@ -502,8 +503,8 @@ A controller request that the block does not acknowledge owns nothing, and
 ``STATUS.OWNER`` reads NONE in the cycles before ``dfi_ctrlupd_ack`` rises.
 Work that a unit still does after its window has closed (read returns, the
 filter, deltas) does not hold the owner. Such a unit is busy, and the block
-starts no new work in it until it has finished. No measurement starts while
-the training sequencer is busy.
+starts no new work in it until it has finished. No measurement starts
+between a program's first and last action in its window.
 
 The block raises ``dfi_phyupd_req`` or ``dfi_phymstr_req`` only while the
 owner is NONE and no controller request is high. While the hard-age
@@ -555,21 +556,23 @@ second low-power request, LOWPOWER. Collisions resolve as follows.
        is open
      - ``ERR_STATUS.LP_PROTOCOL``. The window's lane in progress finishes,
        the window closes, and the change is then served with tinit_start
-       counted from the close. The lane in progress is the one whose first
-       beat was sent before the first cycle with ``dfi_init_start`` high. The
-       close is the cycle in which the block's request (phyupd, phymstr) or
-       ``dfi_ctrlupd_ack`` falls, no later than eight cycles after
-       ``dfi_init_start`` rose.
+       counted from the handshake's last owned cycle. The lane in progress is
+       the one whose first beat was sent before the first cycle with
+       ``dfi_init_start`` high. The close is the cycle in which the block's
+       request (phyupd, phymstr) or ``dfi_ctrlupd_ack`` falls, no later than
+       eight cycles after ``dfi_init_start`` rose or, for a phymstr window
+       that runs a training program, once its restore has ended.
    * - ``dfi_init_start`` rises while a low-power request is acknowledged
      - ``ERR_STATUS.LP_PROTOCOL``. The change is deferred until both
        low-power requests and acknowledges are low, and tinit_start is
        counted from the first cycle in which they are.
-   * - a phyupd or phymstr acknowledge in the cycle the block withdraws, or
-       later
+   * - a phyupd or phymstr acknowledge in the cycle the block withdraws
      - no window opens. The block waits for the acknowledge to fall, for at
        most ``T_PHYUPD_RESP`` (phyupd) or ``T_PHYMSTR_RESP`` (phymstr)
        cycles from the withdrawal cycle. An acknowledge still high then sets
        ``ERR_STATUS.PROTOCOL`` and ends the handshake (see DFI handshakes).
+       An acknowledge that rises after the withdrawal cycle is an
+       acknowledge with no request.
    * - an acknowledge with no request, or a controller request dropped while
        acknowledged
      - ``ERR_STATUS.PROTOCOL`` (phyupd, phymstr), ``ERR_STATUS.CTRLUPD`` or
@@ -646,8 +649,17 @@ cycles.
 
 A request is never raised while its acknowledge is high, so an acknowledge
 left high from an earlier handshake is never taken for the answer to a new
-request. When a phyupd is due while ``dfi_phyupd_ack`` is still high, the
-owner becomes PHYUPD and the request is held back. If the acknowledge falls,
+request. Work that falls due while an earlier handshake still owns the
+interface waits for that handshake's last owned cycle, the first with request
+and acknowledge both low. A new phyupd rises in the second cycle after it and
+a new phymstr in the third. A controller request that rises in between is
+served first, and the waiting work is kept.
+
+The hold below applies only to an acknowledge that is high while no
+handshake of its kind is open: one left high after its handshake ended at
+the response bound, or one raised with no request. When a phyupd is due while
+such a ``dfi_phyupd_ack`` is high, the owner becomes PHYUPD and the request is
+held back. If the acknowledge falls,
 the request rises in the next cycle and is answered as usual, by an
 acknowledge that rises again. If the acknowledge is still high in the
 ``T_PHYUPD_RESP``-th cycle of the hold, no request is raised,
@@ -761,10 +773,11 @@ condition is refused. The condition holds in four cases:
   ``MEAS_AGE_HARD``, the room rule of phyupd holds, and the retry gap of
   phyupd has passed;
 * a training program started by ``TRAIN_CTRL.START`` or by the retrain
-  scheduler waits for its phymstr and the retry gap of phymstr has passed.
-  For a retrain the condition holds also while the raise rule of
-  Command/address drift tracking keeps its phymstr back, so low power is
-  refused while any retrain waits.
+  scheduler has read its saved words and asks for its phymstr window, and
+  the retry gap of phymstr has passed. For a retrain the condition holds
+  whether or not the raise rule of Command/address drift tracking keeps its
+  phymstr back. Before the program asks for its window, low power is
+  acknowledged.
 
 In each case the condition is the one that raises the PHY request when no
 controller request is high. The block evaluates it once per
@@ -795,9 +808,9 @@ batches and are applied in the same residency while the data path stays idle,
 so a residency of any length keeps the update latency. When a request falls
 and the other request does not keep the data path idle, the lane in progress,
 whose first beat was sent before the first cycle with that request low,
-finishes, and no other lane starts from that cycle on. Lanes of a batch not
-sent return to dirty with their original age. No command is injected during a
-residency.
+finishes, and no other lane starts from that cycle until the data path is
+idle again. Lanes of a batch not sent return to dirty with their original
+age. No command is injected during a residency.
 
 CA units are never applied in a residency, because the DRAM there is held in
 power-down by its CS pins. A CA unit that is dirty during a residency, for
@@ -836,7 +849,8 @@ are streamed to the PHY with no budget limit. The current set point is
 rises within 16 cycles of ``CTRL.INIT_DONE`` being set, once the dirty lanes
 and CA units of the current set point have been streamed and while
 ``dfi_init_start`` is low. ``dfi_init_start`` before that is held off and
-served afterwards.
+served afterwards. Firmware sets ``CTRL.INIT_DONE`` only while
+``STATUS.TRAIN_BUSY`` is low.
 
 A frequency change follows DFI order. The controller raises
 ``dfi_init_start`` with ``dfi_frequency`` and holds both until it drops
@@ -911,6 +925,8 @@ in-flight bit and an age, and a CA unit behaves as a lane with one word except
 where this manual says otherwise. ``LANE_STATE`` and ``CA_STATE`` show the
 dirty and in-flight bits of the current set point's lanes and CA units, bit
 ``c`` of ``CA_STATE.DIRTY`` and ``CA_STATE.IN_FLIGHT`` for channel ``c``.
+They show the batch from the fourth cycle after the window opens at the
+latest.
 
 Sources of change are the read-center tracker, the oscillator tracker, the
 read VREF tracker, training and APB code writes (``IND_CTRL.WRITE`` to
@@ -919,7 +935,8 @@ word write (APB or training). They enter one update queue of 16 entries in
 arrival order and land in the pending copy by read-modify-write. A change
 enters the queue in the cycle in which it is taken, is held in it from the
 next cycle, and leaves it in order. Its result is in the pending copy two
-cycles after it leaves. A delta merges into the youngest queued entry for the
+cycles after it leaves. With the queue empty, the age of a written unit
+starts in the fourth cycle after its transfer completes. A delta merges into the youngest queued entry for the
 same word when that entry is a delta from the same tracker, every summed step
 still fits in -8 to 7 and no step of that entry has been cancelled (below).
 Two changes to one word land in arrival order, both take effect, and the
@@ -1086,7 +1103,8 @@ Measurements run in ctrlupd, measurement phyupd and phymstr windows after the
 code batch and during initialization, never in low power. In a window the
 read-center measurement runs first, the oscillator measurement second and
 the VREF measurement third. Each measurement plays its sequence on every
-channel enabled in ``CTRL.CH_EN`` in parallel, rank 0 first, then rank 1. A
+channel enabled in ``CTRL.CH_EN`` in parallel, rank 0 first, then rank 1.
+Firmware enables a tracker only with a channel set in ``CTRL.CH_EN``. A
 measurement starts only when the declared lengths of the sequences of all its
 ranks fit the remaining window budget, so it never spans two windows.
 
@@ -2012,7 +2030,9 @@ decision is not started either, because its saved words may belong to another
 set point. A program aborted
 by a sequence that does not end cleanly, or by a frequency change
 (``dfi_init_start``) while it runs, jumps to the restore step with every
-taking lane failed, and the restore finishes before the window closes. If
+taking lane failed, and the restore finishes before the window closes. A
+set-point switch (``FSP_SWITCH``) while a program runs aborts it as a
+frequency change does. If
 the window ends before the restore's last beat has been sent (the controller
 dropped its acknowledge, a protocol error), the saved words are written back
 to the pending copy with their units made dirty, so the next window that carries
@@ -2253,9 +2273,11 @@ Events that meet a retrain resolve as follows:
        played before the window closes, and it ends as aborted, with a
        strike and the backoff
    * - low-power request while the retrain waits for its window
-     - refused by the hard-age rule once the retry gap of phymstr has passed
-       and the raise rule above holds. Otherwise acknowledged, and a retrain
-       issued during the residency reaches the sequencer after it.
+     - refused by the hard-age rule from the cycle in which the program,
+       having read its saved words, asks for its window and the retry gap of
+       phymstr has passed, whether or not the raise rule above holds its
+       phymstr back. Acknowledged before that cycle, and a retrain issued
+       during the residency reaches the sequencer after it.
    * - low-power request while the retrain's window is open
      - not acknowledged, as for any open window
    * - APB write of a CA word of a taking channel while the retrain waits

@@ -18,6 +18,21 @@ Failing tests
   of the program, and a step that landed earlier is sent by the code batch
   ahead of the program.
 
+Features not yet built
+----------------------
+
+The later work of the requirements is added one item at a time, and three
+items that follow command/address drift tracking are not built yet.
+
+* Per-bit write-side tracking is not built. The WR group changes only by
+  training (program 3) and APB code writes, so write timing follows drift
+  only through the oscillator tracker's byte delay (BYTE code 4).
+* DRAM write VREF tracking is not built. BYTE code 8 stays spare, and the
+  DRAM's write VREF is set only by program 3.
+* Link-ECC error counts as a retraining trigger are not built. The block has
+  no link-ECC sideband input, and retrains are raised only by
+  command/address drift tracking.
+
 Targets and checks not run or not met
 -------------------------------------
 
