@@ -64,7 +64,7 @@ read_rtl {*}$read_args {*}[dict get $file_list files]
 set_thread_count $threads
 set_design_rules -same_polarity
 set_keep_hierarchy -all -across
-read_sdc [file join $repo syn fmp_top.sdc]
+read_sdc [file join $repo pnr top.sdc]
 
 synthesize -removed [file join $out_dir removed.tsv]
 
