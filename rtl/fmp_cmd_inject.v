@@ -36,6 +36,7 @@ module fmp_cmd_inject #(
 
     // window
     input wire meas_grant,
+    input wire win_lost,
     input wire [`FMP_BUDGET_W-1:0] win_budget,
     output wire inj_busy,
     output wire refresh_seen,
@@ -282,7 +283,7 @@ module fmp_cmd_inject #(
       ready_reg <= seq_start ? pick_onehot : {`FMP_NUM_REQ{1'b0}};
       refused_reg <= seq_refuse ? pick_onehot : {`FMP_NUM_REQ{1'b0}};
       grant_reg <= meas_grant;
-      lost_reg <= player_busy & ~meas_grant;
+      lost_reg <= player_busy & (~meas_grant | win_lost);
       done_reg <= seq_finish ? owner_onehot : {`FMP_NUM_REQ{1'b0}};
       ok_reg <= (seq_finish && !seq_fail_reg && !tag_fail) ? owner_onehot : {`FMP_NUM_REQ{1'b0}};
       overrun_reg <= seq_overrun;
@@ -326,8 +327,11 @@ module fmp_cmd_inject #(
         cfg_operand_shift) & cfg_operand_mask;
   end
 
-  // the port also stays shut in the cycle after a loss, while the abort takes effect
-  wire port_enable = meas_grant & ~lost_reg;
+  // meas_grant still shows the window in the first cycle of a lost acknowledge, so the live
+  // loss shuts the port in that cycle through a path from the acknowledge input, which the
+  // output delay budget allows. The port also stays shut in the cycle after a loss, while the
+  // abort takes effect.
+  wire port_enable = meas_grant & ~lost_reg & ~win_lost;
 
   fmp_seq_player #(
       .NUM_CHANNELS(NUM_CHANNELS)

@@ -93,6 +93,8 @@ module fmp_code_file #(
     output wire [NUM_CHANNELS-1:0] ca_dirty,
     output wire [NUM_CHANNELS-1:0] ca_inflight,
     output wire [NUM_CHANNELS-1:0] ca_served,
+    output wire [NUM_LANES-1:0] lane_queued,
+    output wire [NUM_CHANNELS-1:0] ca_queued,
     output wire ca_write_queued,
 
     input wire batch_start,
@@ -120,6 +122,7 @@ module fmp_code_file #(
   localparam [RECORD_W-1:0] FSP_WORDS_R = FSP_WORDS[RECORD_W-1:0];
   localparam [RECORD_W-1:0] LANE_WORDS_R = LANE_WORDS[RECORD_W-1:0];
   localparam [RECORD_W-1:0] LANES_PER_CH_R = LANES_PER_CH[RECORD_W-1:0];
+  localparam [`FMP_FSP_W:0] FSP_COUNT = NUM_FSP;
   localparam CODES = `FMP_CODES_PER_GROUP;
   localparam CODE_W = `FMP_CODE_W;
   localparam STEP_W = `FMP_DELTA_W;
@@ -213,13 +216,14 @@ module fmp_code_file #(
   wire [`FMP_GROUP_W-1:0] active_write_data;
   wire [`FMP_GROUP_W-1:0] active_read_data;
 
-  // a CA index names the first lane of a channel present in the build; any other is answered at
-  // once with zero and changes nothing
+  // an index names a set point of the build, and a CA index the first lane of a channel present
+  // in the build; any other is answered at once with zero and changes nothing
   wire ind_to_code = (ind_target == `FMP_IND_CODE_PENDING) || (ind_target == `FMP_IND_CODE_ACTIVE);
   wire [`FMP_LANE_W-1:0] ind_lane = ind_index[5:2];
-  wire ind_unmapped = (ind_index[1:0] == `FMP_GROUP_CA) &&
+  wire ind_fsp_absent = ({1'b0, ind_index[7:6]} >= FSP_COUNT);
+  wire ind_unmapped = ind_fsp_absent || ((ind_index[1:0] == `FMP_GROUP_CA) &&
       (((ind_lane % LANES_PER_CH[`FMP_LANE_W-1:0]) != {`FMP_LANE_W{1'b0}}) ||
-      ((ind_lane / LANES_PER_CH[`FMP_LANE_W-1:0]) >= NUM_CHANNELS[`FMP_LANE_W-1:0]));
+      ((ind_lane / LANES_PER_CH[`FMP_LANE_W-1:0]) >= NUM_CHANNELS[`FMP_LANE_W-1:0])));
   wire ind_refused = rst_n && ind_valid && ind_to_code && ind_unmapped;
 
   // source selection
@@ -387,7 +391,10 @@ module fmp_code_file #(
   wire s1_train = (s1_source_reg == `FMP_SRC_TRAIN);
   wire s1_current = (s1_fsp_reg == cur_fsp);
   wire s2_same_word = s2_valid_reg && s2_write_reg && (s2_addr_reg == s1_addr_reg);
-  wire s1_word_valid = word_valid_span[s1_addr_reg] || s2_same_word;
+  // the word number of a set point the build lacks folds onto a word of another, so an entry
+  // naming one writes nothing and a delta is stale
+  wire s1_present = ({1'b0, s1_fsp_reg} < FSP_COUNT);
+  wire s1_word_valid = s1_present && (word_valid_span[s1_addr_reg] || s2_same_word);
   // no tracker owns a CA word, so a delta naming one is stale
   wire s1_ca = (s1_group_reg == `FMP_GROUP_CA);
   wire s1_stale = s1_delta && (!s1_current || !s1_word_valid || s1_ca);
@@ -395,7 +402,7 @@ module fmp_code_file #(
   // guarded deltas and cancelled steps are dropped, not stale
   wire s1_guarded = guard_lanes[s1_lane_reg] && guard_groups[s1_group_reg] && (s1_fsp_reg == guard_fsp);
   wire s1_drop = s1_delta && !s1_ca && (s1_cancel_reg || s1_guarded);
-  wire s1_lost = s1_stale || s1_drop;
+  wire s1_lost = s1_stale || s1_drop || !s1_present;
 
   // codes outside the mask of a word write keep their value in each copy
   reg [`FMP_GROUP_W-1:0] code_mask;
@@ -454,7 +461,7 @@ module fmp_code_file #(
     end else begin
       s2_valid_reg <= s1_valid_reg;
       s2_write_reg <= s1_valid_reg && !s1_lost;
-      s2_write_active_reg <= s1_valid_reg && !s1_delta && (!s1_current || s1_train);
+      s2_write_active_reg <= s1_valid_reg && s1_present && !s1_delta && (!s1_current || s1_train);
       s2_set_dirty_reg <= s1_valid_reg && !s1_lost && s1_current && !s1_train;
       s2_delta_reg <= s1_valid_reg && s1_delta;
     end
@@ -578,6 +585,8 @@ module fmp_code_file #(
       .ca_dirty(ca_dirty),
       .ca_inflight(ca_inflight),
       .ca_served(ca_served),
+      .lane_queued(lane_queued),
+      .ca_queued(ca_queued),
       .read_enable(stream_read),
       .read_addr(stream_read_addr),
       .read_data(pending_read_data),

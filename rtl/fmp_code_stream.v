@@ -33,6 +33,8 @@ module fmp_code_stream #(
     output wire [NUM_CHANNELS-1:0] ca_dirty,
     output wire [NUM_CHANNELS-1:0] ca_inflight,
     output wire [NUM_CHANNELS-1:0] ca_served,
+    output wire [NUM_LANES-1:0] lane_queued,
+    output wire [NUM_CHANNELS-1:0] ca_queued,
 
     output wire read_enable,
     output wire [ADDR_W-1:0] read_addr,
@@ -430,6 +432,8 @@ module fmp_code_stream #(
   assign ca_dirty = dirty_reg[UNITS-1:NUM_LANES];
   assign ca_inflight = inflight_reg[UNITS-1:NUM_LANES];
   assign ca_served = served_reg[UNITS-1:NUM_LANES];
+  assign lane_queued = queued_reg[NUM_LANES-1:0];
+  assign ca_queued = queued_reg[UNITS-1:NUM_LANES];
   assign apply_busy = (state_reg != STATE_IDLE);
 
   // pending copy read and active copy write of the stream

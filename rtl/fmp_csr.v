@@ -27,6 +27,7 @@ module fmp_csr #(
     // commit point
     input  wire safe_point,
     output wire commit_done,
+    output wire commit_waiting,
 
     // configuration
     output wire cfg_init_done,
@@ -310,6 +311,7 @@ module fmp_csr #(
   end
 
   assign commit_done = commit_done_reg;
+  assign commit_waiting = commit_pending_reg;
 
   // retrain requests and re-arms
   reg [`FMP_MAX_CHANNELS-1:0] retrain_req_reg;
@@ -461,9 +463,11 @@ module fmp_csr #(
   // configuration
   wire config_hit;
   wire [31:0] config_data;
+  wire config_refused;
 
   fmp_csr_config #(
-      .NUM_CHANNELS(NUM_CHANNELS)
+      .NUM_CHANNELS(NUM_CHANNELS),
+      .NUM_FSP(NUM_FSP)
   ) u_config (
       .clk(clk),
       .rst_n(rst_n),
@@ -473,6 +477,7 @@ module fmp_csr #(
       .wdata(wdata),
       .rd_hit(config_hit),
       .rd_data(config_data),
+      .write_refused(config_refused),
       .train_busy(fw_train_running),
       .cfg_init_done(cfg_init_done),
       .cfg_rdc_en(cfg_rdc_en),
@@ -687,7 +692,7 @@ module fmp_csr #(
   wire fsp_switch_refused = write_reg & fsp_switch_hit & switch_go_reg &
       (cfg_init_done | ({1'b0, switch_fsp_reg} >= NUM_FSP[`FMP_FSP_SWITCH_FSP_W:0]));
   assign access_error = misaligned_reg | ~mapped | (write_reg & read_only_hit) |
-      (ind_start & ind_refused) | fsp_switch_refused;
+      (ind_start & ind_refused) | fsp_switch_refused | (write_reg & config_refused);
   wire transfer_done = (answer_reg & ~ind_go) | ind_ready_reg;
 
   // a transfer held in its access phase through reset is captured afterwards
@@ -716,7 +721,7 @@ module fmp_csr #(
     end
   end
 
-  // no transfer completes while reset is held
+  // the registers clear at the edge after the reset falls, so no transfer may complete there
   assign s_apb_pready  = transfer_done & rst_n;
   assign s_apb_pslverr = answer_reg & access_error & rst_n;
   assign s_apb_prdata  = read_value & {32{answer_reg & ~write_reg & ~access_error & rst_n}};

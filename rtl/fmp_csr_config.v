@@ -2,7 +2,8 @@
 `include "fmp_regs.vh"
 
 module fmp_csr_config #(
-    parameter NUM_CHANNELS = `FMP_DEFAULT_CHANNELS
+    parameter NUM_CHANNELS = `FMP_DEFAULT_CHANNELS,
+    parameter NUM_FSP = `FMP_DEFAULT_FSP
 ) (
     input wire clk,
     input wire rst_n,
@@ -12,6 +13,7 @@ module fmp_csr_config #(
     input wire [31:0] wdata,
     output wire rd_hit,
     output wire [31:0] rd_data,
+    output wire write_refused,
     input wire train_busy,
     output wire cfg_init_done,
     output wire cfg_rdc_en,
@@ -104,6 +106,20 @@ module fmp_csr_config #(
       .rd_data(ctrl_data),
       .value(ctrl)
   );
+
+  // a CTRL write whose BOOT_FSP names a set point the build lacks is refused whole
+  localparam [`FMP_CTRL_BOOT_FSP_W:0] FSP_COUNT = NUM_FSP;
+  reg boot_fsp_absent_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      boot_fsp_absent_reg <= 1'b0;
+    end else if (capture) begin
+      boot_fsp_absent_reg <= ({1'b0, wdata[`FMP_CTRL_BOOT_FSP_LSB+:`FMP_CTRL_BOOT_FSP_W]} >= FSP_COUNT);
+    end
+  end
+
+  assign write_refused = ctrl_hit & boot_fsp_absent_reg;
 
   fmp_csr_array #(
       .COUNT (2),

@@ -19,6 +19,7 @@ module fmp_ctrlupd (
     output wire [`FMP_TIMER_W-1:0] ctrlupd_room,
     output wire err_ctrlupd,
     output wire ctrlupd_req_live,
+    output wire ctrlupd_deciding,
 
     input  wire dfi_ctrlupd_req,
     output wire dfi_ctrlupd_ack
@@ -123,14 +124,18 @@ module fmp_ctrlupd (
         end
       end
 
-      // the owner is CTRLUPD or another owner one cycle after the claim
+      // The owner is CTRLUPD or another owner one cycle after the claim. The
+      // fit is taken again here on the room of the claim, so that the
+      // acknowledge rests on the point and the lanes that the window starts
+      // with. Work gone since the claim drops the claim and leaves the
+      // request to be claimed again.
       STATE_CLAIM: begin
         if (!dfi_ctrlupd_req) begin
           state_next = STATE_IDLE;
           err_next   = short_time_reg;
         end else if (ctrlupd_grant && ack_time_reg && !ctrlupd_release && limits_steady) begin
-          state_next = STATE_WINDOW;
-          ack_next   = 1'b1;
+          state_next = ctrlupd_work ? STATE_WINDOW : STATE_EVAL;
+          ack_next   = ctrlupd_work;
         end else if (!owner_none || ctrlupd_release || !claim_time_reg || !limits_steady) begin
           state_next   = STATE_EVAL;
           blocked_next = 1'b1;
@@ -231,7 +236,9 @@ module fmp_ctrlupd (
       ack_time_reg <= (cycle_ext + TIMER_ONE <= min_ext);
       short_time_reg <= (cycle_ext <= min_ext);
       remaining_reg <= remaining_diff[`FMP_TIMER_W] ? TIMER_ZERO : remaining_diff[`FMP_TIMER_W-1:0];
-      room_reg <= room_diff[`FMP_TIMER_W] ? TIMER_ZERO : room_diff[`FMP_TIMER_W-1:0];
+      if (!claim_now) begin
+        room_reg <= room_diff[`FMP_TIMER_W] ? TIMER_ZERO : room_diff[`FMP_TIMER_W-1:0];
+      end
     end
   end
 
@@ -248,5 +255,6 @@ module fmp_ctrlupd (
   assign err_ctrlupd = err_reg;
   // a request past its release bound holds off no other handshake
   assign ctrlupd_req_live = dfi_ctrlupd_req & (state_reg != STATE_LAST) & (state_reg != STATE_STALE);
+  assign ctrlupd_deciding = (state_reg == STATE_CLAIM);
 
 endmodule

@@ -485,11 +485,13 @@ module fmp_lp_freq #(
       unmapped_reg <= unmapped_now;
       invalid_reg <= invalid_now;
 
-      // the boot set point is current until the first switch or change
+      // the boot set point is current from reset until INIT_DONE or the first
+      // switch, and a set point the build lacks is never taken
       if (discard_now) begin
         cur_fsp_reg  <= target_reg;
         switched_reg <= 1'b1;
-      end else if (!switched_reg) begin
+      end else if (!switched_reg && !cfg_init_done && (state_reg == `FMP_FREQ_INIT) &&
+                   ({1'b0, cfg_boot_fsp} < FSP_COUNT)) begin
         cur_fsp_reg <= cfg_boot_fsp;
       end
     end

@@ -15,6 +15,7 @@ module fmp_meas_sched #(
     input wire train_running,
     input wire init_only,
 
+    input wire point_hold,
     input wire start,
     input wire meas_phase,
     input wire follow_ok,
@@ -111,39 +112,52 @@ module fmp_meas_sched #(
 
   // stage 2: the due point and the sum of its needs. The point takes every
   // free tracker, also while the sequencer runs, so that a phymstr window
-  // can start the point in the cycle its program ends.
+  // can start the point in the cycle its program ends. From a ctrlupd
+  // acknowledge decision on the point keeps its trackers, so that the window
+  // starts the point that was fitted, and the sum follows their needs.
   reg [TRACKERS-1:0] point_reg;
   reg [SUM_W-1:0] sum_reg;
-  wire [SUM_W-1:0] rdc_part = free[RDC] ? {1'b0, need_reg[RDC]} : {SUM_W{1'b0}};
-  wire [SUM_W-1:0] osc_part = free[OSC] ? {1'b0, need_reg[OSC]} : {SUM_W{1'b0}};
-  wire [SUM_W-1:0] vref_part = free[VREF] ? {1'b0, need_reg[VREF]} : {SUM_W{1'b0}};
+  wire [TRACKERS-1:0] point_next = point_hold ? point_reg : free;
+  wire [SUM_W-1:0] rdc_part = point_next[RDC] ? {1'b0, need_reg[RDC]} : {SUM_W{1'b0}};
+  wire [SUM_W-1:0] osc_part = point_next[OSC] ? {1'b0, need_reg[OSC]} : {SUM_W{1'b0}};
+  wire [SUM_W-1:0] vref_part = point_next[VREF] ? {1'b0, need_reg[VREF]} : {SUM_W{1'b0}};
 
   always @(posedge clk) begin
     if (!rst_n) begin
       point_reg <= {TRACKERS{1'b0}};
       sum_reg   <= {SUM_W{1'b0}};
     end else begin
-      point_reg <= free;
+      point_reg <= point_next;
       sum_reg   <= rdc_part + osc_part + vref_part;
     end
   end
 
-  // The sum holds the oscillator need of two cycles back, which only errs on
-  // the safe side while a run stays open. A discard or a closed run raises
-  // the need at once, so a point that holds the oscillator is neither fitted
-  // nor shown valid in the cycle of a rise and the next one.
+  // The sum holds the needs of two cycles back, which only errs on the safe
+  // side while they fall. A longer slot or a discarded or closed oscillator
+  // run raises a need at once, so a point with that tracker is neither
+  // fitted nor shown valid in the cycle of the rise and the next one.
+  reg [`FMP_SEQ_LEN_W-1:0] rdc_len_last_reg;
   reg [`FMP_TIMER_W-1:0] osc_need_last_reg;
-  reg osc_rise_reg;
-  wire osc_rise = (osc_meas_need > osc_need_last_reg);
-  wire osc_stale = point_reg[OSC] & (osc_rise | osc_rise_reg);
+  reg [`FMP_SEQ_LEN_W-1:0] vref_len_last_reg;
+  reg [TRACKERS-1:0] rise_reg;
+  wire [TRACKERS-1:0] rise = {
+    cfg_vref_len > vref_len_last_reg,
+    osc_meas_need > osc_need_last_reg,
+    cfg_rdc_len > rdc_len_last_reg
+  };
+  wire point_stale = |(point_reg & (rise | rise_reg));
 
   always @(posedge clk) begin
     if (!rst_n) begin
+      rdc_len_last_reg <= {`FMP_SEQ_LEN_W{1'b1}};
       osc_need_last_reg <= {`FMP_TIMER_W{1'b1}};
-      osc_rise_reg <= 1'b0;
+      vref_len_last_reg <= {`FMP_SEQ_LEN_W{1'b1}};
+      rise_reg <= {TRACKERS{1'b0}};
     end else begin
+      rdc_len_last_reg <= cfg_rdc_len;
       osc_need_last_reg <= osc_meas_need;
-      osc_rise_reg <= osc_rise;
+      vref_len_last_reg <= cfg_vref_len;
+      rise_reg <= rise;
     end
   end
 
@@ -153,7 +167,7 @@ module fmp_meas_sched #(
   // that turned ready after the sum was taken waits for the next window.
   reg [TRACKERS-1:0] tried_reg;
   wire [TRACKERS-1:0] run_set = init_only ? (ready & ~tried_reg) : (ready & point_reg);
-  wire fits = unlimited | (~osc_stale & ({{(SUM_W - `FMP_TIMER_W) {1'b0}}, remaining} >= sum_reg));
+  wire fits = unlimited | (~point_stale & ({{(SUM_W - `FMP_TIMER_W) {1'b0}}, remaining} >= sum_reg));
 
   // measurements of the window, one at a time
   reg [TRACKERS-1:0] active_reg;
@@ -236,7 +250,7 @@ module fmp_meas_sched #(
   assign need_sum = sum_reg;
   // a tracker that has stopped being ready since the sum was taken is no
   // work, although the sum still counts it
-  assign need_valid = (|(ready & point_reg & need_ok_reg)) & ~osc_stale;
+  assign need_valid = (|(ready & point_reg & need_ok_reg)) & ~point_stale;
 
   // a go holds through the tracker's end pulse, also after its window
   assign rdc_meas_go = phase_go[RDC] | busy_reg[RDC];

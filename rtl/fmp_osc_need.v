@@ -55,12 +55,32 @@ module fmp_osc_need #(
     end
   end
 
+  // A new OSC_RUN or slot length reaches the need two cycles late, so the
+  // need reads its largest value until then. A longer run or slot therefore
+  // raises the need in the cycle the setting changes, as a discard does.
+  reg [`FMP_SEQ_LEN_W-1:0] start_len_reg;
+  reg [`FMP_SEQ_LEN_W-1:0] read_len_reg;
+  reg moved_reg;
+  wire moved = (cfg_osc_run != run_part_reg) || (cfg_start_len != start_len_reg) || (cfg_read_len != read_len_reg);
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      start_len_reg <= {`FMP_SEQ_LEN_W{1'b0}};
+      read_len_reg <= {`FMP_SEQ_LEN_W{1'b0}};
+      moved_reg <= 1'b1;
+    end else begin
+      start_len_reg <= cfg_start_len;
+      read_len_reg <= cfg_read_len;
+      moved_reg <= moved;
+    end
+  end
+
   // The stages lag the run by two cycles, so a run that has just closed or
   // opened, or been restarted by the measurement now settling, shows the need
   // of a fresh run, which is never smaller. The select is a few gates on
   // registers and keeps the adders off the path.
   wire steady = run_open && open_part_reg && !settle;
 
-  assign meas_need = steady ? need_reg : fresh_need_reg;
+  assign meas_need = (moved || moved_reg) ? {`FMP_TIMER_W{1'b1}} : steady ? need_reg : fresh_need_reg;
 
 endmodule

@@ -331,6 +331,8 @@ module fmp_phyupd (
       | ((state_reg == STATE_HOLD) & (win_release | (live_ack & timer_last)));
   assign upd_ready = upd_ready_reg;
   assign mstr_ready = mstr_ready_reg;
+  // win_open is the registered state and is still high in the first cycle of a lost acknowledge,
+  // so the code bus and the command port are cut in that cycle by win_lost at their outputs
   assign win_open = (state_reg == STATE_WINDOW);
   assign win_lost = win_open && !live_ack;
   assign win_remaining = win_open ? timer_reg : TIMER_ZERO;

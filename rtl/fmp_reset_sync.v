@@ -1,20 +1,17 @@
 module fmp_reset_sync #(
-  parameter STAGES = 2
+    parameter STAGES = 2
 ) (
-  input wire clk,
-  input wire rst_in_n,
-  output wire rst_out_n
+    input  wire clk,
+    input  wire rst_in_n,
+    output wire rst_out_n
 );
 
   reg [STAGES-1:0] sync_reg;
 
-  // asynchronous assertion, synchronous release
-  always @(posedge clk or negedge rst_in_n) begin
-    if (!rst_in_n) begin
-      sync_reg <= {STAGES{1'b0}};
-    end else begin
-      sync_reg <= {sync_reg[STAGES-2:0], 1'b1};
-    end
+  // both edges of the port pass the whole chain, so the internal reset falls and rises at a clock
+  // edge and only the first stage samples the asynchronous input
+  always @(posedge clk) begin
+    sync_reg <= {sync_reg[STAGES-2:0], rst_in_n};
   end
 
   assign rst_out_n = sync_reg[STAGES-1];

@@ -143,6 +143,7 @@ module fmp_top #(
   wire [`FMP_STRIKE_W-1:0] cfg_retrain_strikes;
   wire [`FMP_RETRAIN_AGE_W-1:0] cfg_retrain_age_max;
   wire commit_done;
+  wire commit_waiting;
   wire [`FMP_MAX_CHANNELS-1:0] retrain_req;
   wire [`FMP_MAX_CHANNELS-1:0] retrain_arm;
   wire [2*`FMP_NUM_FREQ-1:0] cfg_freq_map;
@@ -175,6 +176,9 @@ module fmp_top #(
   wire [`FMP_OWNER_W-1:0] owner;
   wire phy_last;
   wire safe_point;
+  // a commit waits out the cycle of a ctrlupd acknowledge decision, so that
+  // the window opens on the settings it was fitted with
+  wire ctrlupd_deciding;
   wire win_event;
   wire [`FMP_BUDGET_W-1:0] win_budget;
   wire batch_start;
@@ -231,6 +235,7 @@ module fmp_top #(
   wire [NUM_LANES-1:0] lane_dirty;
   wire [NUM_LANES-1:0] lane_inflight;
   wire [NUM_LANES-1:0] lane_served;
+  wire [NUM_LANES-1:0] lane_queued;
   wire [NUM_LANES*`FMP_AGE_W-1:0] lane_age;
   wire [NUM_LANES-1:0] lane_at_max;
   wire latency_err;
@@ -240,6 +245,7 @@ module fmp_top #(
   wire [NUM_CHANNELS-1:0] ca_dirty;
   wire [NUM_CHANNELS-1:0] ca_inflight;
   wire [NUM_CHANNELS-1:0] ca_served;
+  wire [NUM_CHANNELS-1:0] ca_queued;
   wire ca_write_queued;
   // a dirty CA unit, or a queued write that will make one dirty, refuses low power
   wire ca_lp_hold = (|ca_dirty) | ca_write_queued;
@@ -446,8 +452,9 @@ module fmp_top #(
       .s_apb_pready(s_apb_pready),
       .s_apb_pslverr(s_apb_pslverr),
       .irq(irq),
-      .safe_point(safe_point & osc_pipe_idle),
+      .safe_point(safe_point & osc_pipe_idle & ~ctrlupd_deciding),
       .commit_done(commit_done),
+      .commit_waiting(commit_waiting),
       .cfg_ca_track_en(cfg_ca_track_en),
       .cfg_ca_drift(cfg_ca_drift),
       .cfg_ca_max_exp(cfg_ca_max_exp),
@@ -647,6 +654,7 @@ module fmp_top #(
       .ctrlupd_room(ctrlupd_room),
       .err_ctrlupd(err_ctrlupd),
       .ctrlupd_req_live(ctrlupd_req_live),
+      .ctrlupd_deciding(ctrlupd_deciding),
       .dfi_ctrlupd_req(dfi_ctrlupd_req),
       .dfi_ctrlupd_ack(dfi_ctrlupd_ack)
   );
@@ -756,6 +764,9 @@ module fmp_top #(
   // bound
   wire ctrl_request = ctrlupd_req_live | ((dfi_lp_ctrl_req | dfi_lp_data_req) & ~hard_age & ~ca_lp_hold) | dfi_init_start;
 
+  // The due flags lag the enables by one cycle. A cleared enable takes its
+  // tracker out of the due point at once, so that a ctrlupd acknowledge
+  // decided in that cycle does not count it.
   fmp_upd_arbiter #(
       .NUM_LANES(NUM_LANES),
       .NUM_RANKS(NUM_RANKS),
@@ -777,17 +788,20 @@ module fmp_top #(
       .cfg_vref_len(cfg_slot_len[`FMP_SLOT_VREF_TRACK*`FMP_SEQ_LEN_W+:`FMP_SEQ_LEN_W]),
       .lane_dirty(lane_dirty),
       .lane_inflight(lane_inflight),
+      .lane_queued(lane_queued),
       .lane_age(lane_age),
       .lane_at_max(lane_at_max),
       .cfg_tphymstr_resp(cfg_tphymstr_resp),
+      .commit_waiting(commit_waiting),
       .ca_dirty(ca_dirty),
       .ca_inflight(ca_inflight),
+      .ca_queued(ca_queued),
       .ca_age(ca_age),
       .ca_at_max(ca_at_max),
       .retrain_active(retrain_active),
-      .rdc_due(rdc_due),
-      .osc_due(osc_due),
-      .vref_due(vref_due),
+      .rdc_due(rdc_due & cfg_rdc_en),
+      .osc_due(osc_due & cfg_osc_en),
+      .vref_due(vref_due & cfg_vref_en),
       .meas_age(meas_age),
       .osc_meas_need(osc_meas_need),
       .refresh_seen(refresh_seen),
@@ -853,6 +867,9 @@ module fmp_top #(
 
   // phyupd and phymstr handshakes
   wire phy_win_lost;
+
+  // the window lost in this cycle, which cuts the code bus and the command port
+  wire window_lost = phy_win_lost | win_lost | lp_win_lost;
 
   fmp_phyupd u_phyupd (
       .clk(clk),
@@ -1028,11 +1045,13 @@ module fmp_top #(
       .ca_dirty(ca_dirty),
       .ca_inflight(ca_inflight),
       .ca_served(ca_served),
+      .lane_queued(lane_queued),
+      .ca_queued(ca_queued),
       .ca_write_queued(ca_write_queued),
       .batch_lanes_only(owner == `FMP_OWNER_LOWPOWER),
       .batch_start(batch_start),
       .win_close(win_close),
-      .win_lost(phy_win_lost | win_lost | lp_win_lost),
+      .win_lost(window_lost),
       .win_budget(win_budget),
       .apply_busy(apply_busy),
       .m_code_valid(m_code_valid),
@@ -1071,6 +1090,7 @@ module fmp_top #(
       .ind_cmd_done(ind_cmd_done),
       .ind_cmd_rdata(ind_cmd_rdata),
       .meas_grant(meas_grant),
+      .win_lost(window_lost),
       .win_budget(win_budget),
       .inj_busy(inj_busy),
       .refresh_seen(refresh_seen),

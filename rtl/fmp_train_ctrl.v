@@ -79,6 +79,7 @@ module fmp_train_ctrl #(
     output wire [`FMP_LANE_W-1:0] issue_lane,
     output wire divert,
     input wire s1_valid,
+    input wire beat_pending,
     output wire store_write,
     output wire [1:0] store_word,
 
@@ -238,6 +239,13 @@ module fmp_train_ctrl #(
   wire cost_over = ~init_window & (cost > {{(`FMP_COST_W - `FMP_BUDGET_W) {1'b0}}, win_budget});
   assign refuse_now = slot_zero | cost_over | fsp_moved;
   assign divert = running & ~in_handshake & (lost_now | abort_now);
+
+  // a beat counts as sent once train_go is still high in the cycle after it left the code
+  // stream, because a loss in the stream's cycle drops it and train_go shows that a cycle late
+  wire beats_left = ~s1_valid & ~beat_pending;
+
+  // a restore sequence waits for that too, so a dropped restore beat still diverts to the tail
+  wire play_ready = ~s1_valid & (~op_restore | ~beat_pending);
 
   // rank in play
   wire [NUM_RANKS-1:0] rank_onehot;
@@ -444,11 +452,11 @@ module fmp_train_ctrl #(
             `FMP_UOP_PLAY: begin
               case (phase_reg)
                 PHASE_0: begin
-                  if ((op_operand == `FMP_UOPND_RESTORE) && !dram_known_reg && !s1_valid) begin
+                  if ((op_operand == `FMP_UOPND_RESTORE) && !dram_known_reg && play_ready) begin
                     pc_next = pc_ahead;
                     step = 1'b1;
                     enter = 1'b1;
-                  end else if (!s1_valid) begin
+                  end else if (play_ready) begin
                     // the last beat of the point leaves in this cycle, so the sequence
                     // starts only after the PHY has it
                     seq_valid_next = 1'b1;
@@ -557,8 +565,8 @@ module fmp_train_ctrl #(
             end
 
             `FMP_UOP_ENDWIN: begin
-              // the window is released only once the last restore beat has left with train_go
-              if (!s1_valid) begin
+              // the window is released only once the last restore beat is known to be sent
+              if (beats_left) begin
                 end_next = 1'b1;
                 req_next = 1'b0;
                 pc_next = pc_ahead;

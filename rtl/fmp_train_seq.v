@@ -249,6 +249,19 @@ module fmp_train_seq #(
       .cost(cost)
   );
 
+  // a beat taken by the code stream is on the bus in the next cycle, where a lost window can
+  // still drop it
+  wire beat_valid;
+  reg  beat_out_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_out_reg <= 1'b0;
+    end else begin
+      beat_out_reg <= train_beat_valid;
+    end
+  end
+
   // sequencer
   /* verilator lint_off UNUSEDSIGNAL */
   // read by the bound checker
@@ -346,6 +359,7 @@ module fmp_train_seq #(
       .issue_lane(issue_lane),
       .divert(divert),
       .s1_valid(s1_valid),
+      .beat_pending(beat_valid | beat_out_reg),
       .store_write(store_write),
       .store_word(store_word),
       .point_code(point_code),
@@ -425,7 +439,6 @@ module fmp_train_seq #(
   );
 
   // saved words and the words built from them
-  wire beat_valid;
   wire result_valid;
   wire [`FMP_LANE_W-1:0] result_lane;
   wire [1:0] result_word;
@@ -512,8 +525,8 @@ module fmp_train_seq #(
   // ports
   assign train_busy = busy;
   assign train_clean = clean;
-  assign train_drain_busy = s1_valid | beat_valid | wr_valid | result_valid | seq_pending | rd_valid |
-      train_end | err_train | eval_busy | results_busy | results_wanted;
+  assign train_drain_busy = s1_valid | beat_valid | beat_out_reg | wr_valid | result_valid |
+      seq_pending | rd_valid | train_end | err_train | eval_busy | results_busy | results_wanted;
   assign train_wake = train_start | results_wanted;
 
   assign train_rd_valid = rd_valid;

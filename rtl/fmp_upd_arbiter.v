@@ -17,6 +17,7 @@ module fmp_upd_arbiter #(
     input wire [4*`FMP_TIMER_W-1:0] cfg_tphyupd_window,
     input wire [`FMP_TIMER_W-1:0] cfg_retry_gap,
     input wire [`FMP_TIMER_W-1:0] cfg_tphymstr_resp,
+    input wire commit_waiting,
     input wire cfg_phymstr_esc_en,
     input wire cfg_refresh_align_en,
     input wire [`FMP_SEQ_LEN_W-1:0] cfg_rdc_len,
@@ -24,10 +25,12 @@ module fmp_upd_arbiter #(
 
     input wire [NUM_LANES-1:0] lane_dirty,
     input wire [NUM_LANES-1:0] lane_inflight,
+    input wire [NUM_LANES-1:0] lane_queued,
     input wire [NUM_LANES*`FMP_AGE_W-1:0] lane_age,
     input wire [NUM_LANES-1:0] lane_at_max,
     input wire [NUM_CHANNELS-1:0] ca_dirty,
     input wire [NUM_CHANNELS-1:0] ca_inflight,
+    input wire [NUM_CHANNELS-1:0] ca_queued,
     input wire [NUM_CHANNELS*`FMP_AGE_W-1:0] ca_age,
     input wire [NUM_CHANNELS-1:0] ca_at_max,
     input wire rdc_due,
@@ -188,6 +191,10 @@ module fmp_upd_arbiter #(
   wire [`FMP_TIMER_W+2:0] need_sum;
   wire need_valid;
 
+  // apply stream idle
+  wire units_inflight = (|lane_inflight) | (|ca_inflight);
+  wire apply_idle = ~apply_busy & ~units_inflight & (settle_reg == {SETTLE_W{1'b0}});
+
   // ages, thresholds and the requests they call for
   wire code_wanted;
   wire meas_wanted;
@@ -207,6 +214,7 @@ module fmp_upd_arbiter #(
       .cfg_tphyupd_window(cfg_tphyupd_window),
       .cfg_retry_gap(cfg_retry_gap),
       .cfg_tphymstr_resp(cfg_tphymstr_resp),
+      .commit_waiting(commit_waiting),
       .cfg_phymstr_esc_en(cfg_phymstr_esc_en),
       .cfg_refresh_align_en(cfg_refresh_align_en),
       .lane_dirty(lane_dirty),
@@ -232,6 +240,7 @@ module fmp_upd_arbiter #(
       .upd_ready(upd_ready),
       .mstr_ready(mstr_ready),
       .phy_free(phy_free),
+      .apply_idle(apply_idle),
       .ctrlupd_room(ctrlupd_room),
       .code_wanted(code_wanted),
       .meas_wanted(meas_wanted),
@@ -250,12 +259,13 @@ module fmp_upd_arbiter #(
 
   wire owner_phy = (owner_reg == `FMP_OWNER_PHYUPD) || (owner_reg == `FMP_OWNER_PHYMSTR);
   wire owner_lowpower = (owner_reg == `FMP_OWNER_LOWPOWER);
-  wire units_inflight = (|lane_inflight) | (|ca_inflight);
-  wire apply_idle = ~apply_busy & ~units_inflight & (settle_reg == {SETTLE_W{1'b0}});
   wire budget_short = (budget_reg < LANE_COST);
-  // once no lane is left in the batch, its CA units still fit a budget too
-  // short for a lane
-  wire batch_short = (budget_reg < CA_COST) | (budget_short & ((|lane_inflight) | ~(|ca_inflight)));
+  // units already started finish on their own, so only the queued ones can
+  // close the batch: a lane at a lane's cost, the CA units behind the lanes
+  // at one beat's cost
+  wire lanes_queued = |lane_queued;
+  wire units_queued = lanes_queued | (|ca_queued);
+  wire batch_short = ((budget_reg < CA_COST) & units_queued) | (budget_short & lanes_queued);
 
   // a residency batch takes lanes only, so CA units count there for no batch
   wire batch_dirty = (|lane_dirty) | (|ca_dirty);
@@ -580,6 +590,7 @@ module fmp_upd_arbiter #(
       .vref_due(vref_due),
       .train_running(train_running),
       .init_only(init_only),
+      .point_hold(owner_ctrlupd & (phase_reg == PHASE_WAIT)),
       .start(meas_begin),
       .meas_phase(meas_phase),
       .follow_ok(follow_ok),

@@ -15,6 +15,7 @@ module fmp_upd_policy #(
     input wire [4*`FMP_TIMER_W-1:0] cfg_tphyupd_window,
     input wire [`FMP_TIMER_W-1:0] cfg_retry_gap,
     input wire [`FMP_TIMER_W-1:0] cfg_tphymstr_resp,
+    input wire commit_waiting,
     input wire cfg_phymstr_esc_en,
     input wire cfg_refresh_align_en,
 
@@ -42,6 +43,7 @@ module fmp_upd_policy #(
     input wire upd_ready,
     input wire mstr_ready,
     input wire phy_free,
+    input wire apply_idle,
     input wire [`FMP_TIMER_W-1:0] ctrlupd_room,
 
     output wire code_wanted,
@@ -73,6 +75,10 @@ module fmp_upd_policy #(
   // retrain limit, AGE_HARD - T_PHYMSTR_RESP - FMP_PHYMSTR_HANDSHAKE, taken
   // in by the flag lag as the measurement limit is
   localparam [LIMIT_W-1:0] RETRAIN_FIXED = `FMP_PHYMSTR_HANDSHAKE + AGE_PIPE_LAG;
+
+  // raise hold-off after a limit change, counted from the cycle after it
+  localparam LIMIT_SETTLE_W = 3;
+  localparam [LIMIT_SETTLE_W-1:0] LIMIT_SETTLE = 3'd5;
 
   function [`FMP_AGE_W-1:0] age_max;
     input [`FMP_AGE_W-1:0] first;
@@ -159,6 +165,7 @@ module fmp_upd_policy #(
   reg [`FMP_AGE_W-1:0] limit_reg;
   reg limit_neg_reg;
   wire [`FMP_TIMER_W-1:0] meas_window = cfg_tphyupd_window[cfg_phyupd_meas_type*`FMP_TIMER_W+:`FMP_TIMER_W];
+  wire [`FMP_TIMER_W-1:0] meas_span_next = (cfg_retry_gap > meas_window) ? cfg_retry_gap : meas_window;
   wire [LIMIT_W-1:0] limit_diff = {{(LIMIT_W - `FMP_AGE_W) {1'b0}}, cfg_age_hard} - limit_sum_reg;
 
   // a withdrawn measurement holds off the code batch for the retry gap, and
@@ -171,7 +178,7 @@ module fmp_upd_policy #(
       limit_reg <= AGE_ZERO;
       limit_neg_reg <= 1'b1;
     end else begin
-      meas_span_reg <= (cfg_retry_gap > meas_window) ? cfg_retry_gap : meas_window;
+      meas_span_reg <= meas_span_next;
       limit_sum_reg <= {3'b000, cfg_tphyupd_resp} + {3'b000, meas_span_reg} + LIMIT_FIXED;
       limit_reg <= limit_diff[`FMP_AGE_W-1:0];
       limit_neg_reg <= limit_diff[LIMIT_W-1];
@@ -194,6 +201,36 @@ module fmp_upd_policy #(
       retrain_sum_reg   <= {3'b000, cfg_tphymstr_resp} + RETRAIN_FIXED;
       retrain_limit_reg <= retrain_diff[`FMP_AGE_W-1:0];
       retrain_none_reg  <= retrain_diff[LIMIT_W-1] || (retrain_diff == {LIMIT_W{1'b0}});
+    end
+  end
+
+  // A raise takes a new AGE_HARD, T_PHYUPD_RESP, measurement window, retry
+  // gap or T_PHYMSTR_RESP through up to six registers, the deepest being a CA
+  // unit's room flag. The raises are held off from the cycle the value
+  // changes until every flag has been taken with it.
+  reg [`FMP_AGE_W-1:0] age_hard_last_reg;
+  reg [`FMP_TIMER_W-1:0] tphyupd_resp_last_reg;
+  reg [`FMP_TIMER_W-1:0] tphymstr_resp_last_reg;
+  reg [LIMIT_SETTLE_W-1:0] limit_settle_reg;
+  wire limits_moved = (cfg_age_hard != age_hard_last_reg) || (cfg_tphyupd_resp != tphyupd_resp_last_reg)
+      || (meas_span_next != meas_span_reg) || (cfg_tphymstr_resp != tphymstr_resp_last_reg);
+  wire limits_settled = ~limits_moved & (limit_settle_reg == {LIMIT_SETTLE_W{1'b0}});
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      age_hard_last_reg <= AGE_ZERO;
+      tphyupd_resp_last_reg <= {`FMP_TIMER_W{1'b0}};
+      tphymstr_resp_last_reg <= {`FMP_TIMER_W{1'b0}};
+      limit_settle_reg <= LIMIT_SETTLE;
+    end else begin
+      age_hard_last_reg <= cfg_age_hard;
+      tphyupd_resp_last_reg <= cfg_tphyupd_resp;
+      tphymstr_resp_last_reg <= cfg_tphymstr_resp;
+      if (limits_moved) begin
+        limit_settle_reg <= LIMIT_SETTLE;
+      end else if (limit_settle_reg != {LIMIT_SETTLE_W{1'b0}}) begin
+        limit_settle_reg <= limit_settle_reg - 1'b1;
+      end
     end
   end
 
@@ -257,7 +294,7 @@ module fmp_upd_policy #(
   wire meas_room_next = (!any_pending_reg || (!limit_neg_reg && (oldest_reg < limit_reg))) && ca_room_all_reg;
   wire retrain_ok_next = (!any_pending_reg || (!retrain_none_reg && (oldest_reg < retrain_limit_reg)))
       && ca_retrain_all_reg;
-  wire meas_hold_next = meas_hard_next && meas_room_next && meas_ready;
+  wire meas_hold_next = meas_hard_next && meas_room_next && meas_ready && limits_settled;
 
   // stage 3: registered threshold flags. A measurement or training request
   // rises only while its own flag is set, so low power, refused on the OR of
@@ -271,6 +308,7 @@ module fmp_upd_policy #(
   reg at_max_reg;
   reg refresh_reg;
   reg retrain_age_ok_reg;
+  reg meas_age_only_reg;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -282,6 +320,7 @@ module fmp_upd_policy #(
       at_max_reg <= 1'b0;
       refresh_reg <= 1'b0;
       retrain_age_ok_reg <= 1'b0;
+      meas_age_only_reg <= 1'b0;
     end else begin
       soft_flag_reg <= (any_pending_reg && (oldest_reg >= cfg_age_soft)) || ca_soft_any_reg;
       hard_flag_reg <= hard_next;
@@ -290,14 +329,16 @@ module fmp_upd_policy #(
       hard_age_reg <= hard_next || meas_hold_next || train_ready;
       at_max_reg <= cfg_phymstr_esc_en && ((|lane_at_max) || (|ca_at_max));
       refresh_reg <= cfg_refresh_align_en && refresh_seen;
-      retrain_age_ok_reg <= retrain_ok_next;
+      retrain_age_ok_reg <= retrain_ok_next && limits_settled;
+      meas_age_only_reg <= meas_hold_next && !hard_next && !train_ready;
     end
   end
 
   // A retrain raises its phymstr only below the retrain limit. With no
   // limit left, a unit that turned dirty after the flags sampled it still
   // holds the raise off.
-  wire retrain_ok = ~retrain_active | (retrain_age_ok_reg & ~(retrain_none_reg & any_pending_now));
+  wire retrain_ok = ~retrain_active | (retrain_age_ok_reg & ~limits_moved & ~commit_waiting &
+      ~(retrain_none_reg & any_pending_now));
 
   // a dirty CA unit is never served in a residency, so it raises the code
   // batch at once
@@ -305,18 +346,24 @@ module fmp_upd_policy #(
 
   // requests wanted
   assign code_wanted = (hard_flag_reg | ca_dirty_any | (refresh_reg & soft_flag_reg)) & upd_ready & phy_free;
-  assign meas_wanted = meas_hold_reg & meas_ready & phy_free;
+  // a commit waiting for its safe point loads new limits in the cycle it is taken, which is too late
+  // for a raise decided in that cycle, so the raises wait for it
+  assign meas_wanted = meas_hold_reg & ~limits_moved & ~commit_waiting & meas_ready & phy_free;
   assign esc_wanted  = (at_max_reg | (train_hold_reg & train_due & retrain_ok)) & mstr_ready & phy_free;
 
   // ctrlupd fit: the room of a window acknowledged for a claim made now
   // against the code batch or the whole due point. The room is compared in
   // the cycle of the claim, so that a T_CTRLUPD.MAX committed in the cycle
-  // before the request rises is already taken into account.
+  // before the request rises is already taken into account, and again in the
+  // acknowledge decision with the same room. A busy apply stream would hold
+  // the window's start back, so it holds the fit off.
   wire [SUM_W-1:0] room_ext = {3'b000, ctrlupd_room};
   wire code_fits = ((|lane_dirty) & (room_ext >= CODE_NEED)) | (ca_dirty_any & (room_ext >= CA_NEED));
   wire point_fits = need_valid & (room_ext >= need_sum);
 
-  assign ctrlupd_work = code_fits | point_fits;
-  assign hard_age = hard_age_reg;
+  assign ctrlupd_work = apply_idle & (code_fits | point_fits);
+  // a limit change in this cycle or a waiting commit holds the measurement
+  // phyupd off, so it takes back a hard age that rests on that phyupd alone
+  assign hard_age = hard_age_reg & ~(meas_age_only_reg & (limits_moved | commit_waiting));
 
 endmodule
