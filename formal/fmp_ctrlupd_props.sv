@@ -31,6 +31,7 @@ module fmp_ctrlupd_props (
   logic [TimerW-1:0] ctrlupd_room;
   logic err_ctrlupd;
   logic ctrlupd_req_live;
+  logic ctrlupd_deciding;
   logic dfi_ctrlupd_ack;
 
   fmp_ctrlupd u_ctrlupd (
@@ -50,6 +51,7 @@ module fmp_ctrlupd_props (
     .ctrlupd_room(ctrlupd_room),
     .err_ctrlupd(err_ctrlupd),
     .ctrlupd_req_live(ctrlupd_req_live),
+    .ctrlupd_deciding(ctrlupd_deciding),
     .dfi_ctrlupd_req(dfi_ctrlupd_req),
     .dfi_ctrlupd_ack(dfi_ctrlupd_ack)
   );
@@ -125,6 +127,9 @@ module fmp_ctrlupd_props (
   logic [4:0] wait_q;
   logic bound_q;
   logic stale_q;
+  logic claim_q;
+  logic claim_rose_q;
+  logic [TimerW-1:0] room_q;
 
   // an unacknowledged request that rose with the acknowledge low and fell
   // before T_CTRLUPD.MIN
@@ -143,6 +148,9 @@ module fmp_ctrlupd_props (
   always @(posedge clk) begin
     req_q <= dfi_ctrlupd_req;
     req_qq <= req_q;
+    claim_q <= ctrlupd_claim;
+    claim_rose_q <= ctrlupd_claim && !claim_q;
+    room_q <= ctrlupd_room;
     low_q <= dfi_ctrlupd_req ? 3'd0 : (&low_q ? low_q : low_q + 1'b1);
     if (!rst_n) begin
       req_count_q <= '0;
@@ -196,6 +204,17 @@ module fmp_ctrlupd_props (
   end
   always @(posedge clk) begin
     if (rst_n && !in_reset_q) assert (!ack_rise || !collided_q);
+  end
+
+  // the fit holds again in the decision cycle, on the room of the claim
+  always @(posedge clk) begin
+    if (rst_n && !in_reset_q) assert (!ack_rise || work_q[0]);
+  end
+  always @(posedge clk) begin
+    if (rst_n && !in_reset_q) assert (!(claim_rose_q && ctrlupd_deciding) || ctrlupd_room == room_q);
+  end
+  always @(posedge clk) begin
+    if (rst_n) assert (!ctrlupd_deciding || (ctrlupd_claim && !dfi_ctrlupd_ack));
   end
 
   // acknowledge falls before MAX, within four cycles of the request falling
@@ -254,6 +273,9 @@ module fmp_ctrlupd_props (
   end
 
   // reachability
+  always @(posedge clk) begin
+    if (rst_n) cover (ctrlupd_deciding && ctrlupd_grant && !ctrlupd_work && dfi_ctrlupd_req);
+  end
   always @(posedge clk) begin
     if (rst_n) cover (ack_rise && req_cycle == cfg_tctrlupd_min);
   end

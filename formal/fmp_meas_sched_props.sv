@@ -13,6 +13,7 @@ module fmp_meas_sched_props #(
     input logic vref_due,
     input logic train_running,
     input logic init_only,
+    input logic point_hold,
     input logic start,
     input logic meas_phase,
     input logic follow_ok,
@@ -61,6 +62,7 @@ module fmp_meas_sched_props #(
       .vref_due(vref_due),
       .train_running(train_running),
       .init_only(init_only),
+      .point_hold(point_hold),
       .start(start),
       .meas_phase(meas_phase),
       .follow_ok(follow_ok),
@@ -132,11 +134,13 @@ module fmp_meas_sched_props #(
   wire [2:0] free_now = dues & ~busy_q & {quiet_q[2] == 3'd0, quiet_q[1] == 3'd0, quiet_q[0] == 3'd0};
   wire [2:0] ready_now = free_now & {3{!train_running}};
 
-  // the need of each measurement over all ranks, then the point and its sum
+  // the need of each measurement over all ranks, then the point and its sum;
+  // a held point keeps its trackers, and the sum follows their needs
   logic [SUM_W-1:0] need_q[0:2];
   logic [2:0] need_ok_q;
   logic [2:0] point_q;
   logic [SUM_W-1:0] sum_q;
+  wire [2:0] point_next = point_hold ? point_q : free_now;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -149,26 +153,33 @@ module fmp_meas_sched_props #(
       need_q[1] <= {3'b000, osc_meas_need} + MEAS_LAG;
       need_q[2] <= RANKS * {3'b000, cfg_vref_len} + MEAS_LAG;
       need_ok_q <= {cfg_vref_len != '0, osc_meas_need != '0, cfg_rdc_len != '0};
-      point_q <= free_now;
-      sum_q <= (free_now[0] ? need_q[0] : '0) + (free_now[1] ? need_q[1] : '0)
-          + (free_now[2] ? need_q[2] : '0);
+      point_q <= point_next;
+      sum_q <= (point_next[0] ? need_q[0] : '0) + (point_next[1] ? need_q[1] : '0)
+          + (point_next[2] ? need_q[2] : '0);
     end
   end
 
-  // a rise of the oscillator need, now or one cycle back, while the point
-  // holds the oscillator
+  // a rise of a slot length or of the oscillator need, now or one cycle
+  // back, for a tracker of the point
   logic [`FMP_TIMER_W-1:0] osc_need_q;
-  logic osc_rise_q;
-  wire osc_rise_now = (osc_meas_need > osc_need_q);
-  wire osc_stale = point_q[1] & (osc_rise_now | osc_rise_q);
+  logic [`FMP_SEQ_LEN_W-1:0] rdc_len_q;
+  logic [`FMP_SEQ_LEN_W-1:0] vref_len_q;
+  logic [2:0] rise_q;
+  wire [2:0] rise_now = {cfg_vref_len > vref_len_q, osc_meas_need > osc_need_q, cfg_rdc_len > rdc_len_q};
+  wire osc_rise_q = rise_q[1];
+  wire point_stale = |(point_q & (rise_now | rise_q));
 
   always @(posedge clk) begin
     if (!rst_n) begin
       osc_need_q <= '1;
-      osc_rise_q <= 1'b0;
+      rdc_len_q <= '1;
+      vref_len_q <= '1;
+      rise_q <= 3'b000;
     end else begin
       osc_need_q <= osc_meas_need;
-      osc_rise_q <= osc_rise_now;
+      rdc_len_q <= cfg_rdc_len;
+      vref_len_q <= cfg_vref_len;
+      rise_q <= rise_now;
     end
   end
 
@@ -177,7 +188,7 @@ module fmp_meas_sched_props #(
     if (running && rst_n) assert (need_sum == sum_q);
   end
   always @(posedge clk) begin
-    if (running && rst_n) assert (need_valid == ((|(point_q & ready_now & need_ok_q)) && !osc_stale));
+    if (running && rst_n) assert (need_valid == ((|(point_q & ready_now & need_ok_q)) && !point_stale));
   end
 
 `ifdef FMP_NEED_BOUND
@@ -204,11 +215,17 @@ module fmp_meas_sched_props #(
     if (running && rst_n && point_q[1] && !osc_rise_q) assert (sum_q >= {3'b000, osc_need_q} + MEAS_LAG);
   end
 
-  // a point that holds the oscillator is never sized on a need below the
-  // tracker's need now
+  // a point is never sized on a need below that of one of its trackers now
+  wire sized = (point_go && !unlimited && !init_only) || need_valid;
+
   always @(posedge clk) begin
-    if (running && rst_n && point_q[1] && ((point_go && !unlimited && !init_only) || need_valid))
-      assert (need_sum >= {3'b000, osc_meas_need} + MEAS_LAG);
+    if (running && rst_n && point_q[1] && sized) assert (need_sum >= {3'b000, osc_meas_need} + MEAS_LAG);
+  end
+  always @(posedge clk) begin
+    if (running && rst_n && point_q[0] && sized) assert (need_sum >= RANKS * {3'b000, cfg_rdc_len} + MEAS_LAG);
+  end
+  always @(posedge clk) begin
+    if (running && rst_n && point_q[2] && sized) assert (need_sum >= RANKS * {3'b000, cfg_vref_len} + MEAS_LAG);
   end
 `endif
 
@@ -247,7 +264,12 @@ module fmp_meas_sched_props #(
   // a point held back by a rise that would have fitted on the older need
   always @(posedge clk) begin
     if (running && rst_n)
-      cover (osc_stale && !unlimited && !init_only && ready_now[1] && {3'b000, remaining} >= sum_q);
+      cover (point_stale && !unlimited && !init_only && ready_now[1] && {3'b000, remaining} >= sum_q);
+  end
+
+  // a held point that keeps a tracker no longer free and leaves out one now free
+  always @(posedge clk) begin
+    if (running && rst_n) cover (point_hold && (point_q & ~free_now) != 3'b000 && (free_now & ~point_q) != 3'b000);
   end
 
 endmodule

@@ -14,6 +14,7 @@ module fmp_upd_arbiter_policy_props #(
     input logic [4*`FMP_TIMER_W-1:0] cfg_tphyupd_window,
     input logic [`FMP_TIMER_W-1:0] cfg_retry_gap,
     input logic [`FMP_TIMER_W-1:0] cfg_tphymstr_resp,
+    input logic commit_waiting,
     input logic cfg_phymstr_esc_en,
     input logic cfg_refresh_align_en,
     input logic [NUM_LANES-1:0] lane_dirty,
@@ -39,6 +40,7 @@ module fmp_upd_arbiter_policy_props #(
     input logic upd_ready,
     input logic mstr_ready,
     input logic phy_free,
+    input logic apply_idle,
     input logic [`FMP_TIMER_W-1:0] ctrlupd_room
 );
 
@@ -62,6 +64,7 @@ module fmp_upd_arbiter_policy_props #(
       .cfg_tphyupd_window(cfg_tphyupd_window),
       .cfg_retry_gap(cfg_retry_gap),
       .cfg_tphymstr_resp(cfg_tphymstr_resp),
+      .commit_waiting(commit_waiting),
       .cfg_phymstr_esc_en(cfg_phymstr_esc_en),
       .cfg_refresh_align_en(cfg_refresh_align_en),
       .lane_dirty(lane_dirty),
@@ -87,6 +90,7 @@ module fmp_upd_arbiter_policy_props #(
       .upd_ready(upd_ready),
       .mstr_ready(mstr_ready),
       .phy_free(phy_free),
+      .apply_idle(apply_idle),
       .ctrlupd_room(ctrlupd_room),
       .code_wanted(code_wanted),
       .meas_wanted(meas_wanted),
@@ -108,9 +112,8 @@ module fmp_upd_arbiter_policy_props #(
   end
 
   // the ages behave as the latency timers' proof shows: zero after a clean
-  // or reset cycle, and up by at most one per cycle. The two limits are
-  // shadowed registers, held here, because a commit comes only at a safe
-  // point.
+  // or reset cycle, and up by at most one per cycle. The configuration may
+  // change in any cycle.
   localparam AGE_W = `FMP_AGE_W;
   localparam UNITS = NUM_LANES + NUM_CHANNELS;
   wire [UNITS-1:0] unit_pending = {ca_dirty | ca_inflight, lane_dirty | lane_inflight};
@@ -118,16 +121,12 @@ module fmp_upd_arbiter_policy_props #(
   logic [UNITS-1:0] pending_q;
   logic [UNITS*AGE_W-1:0] age_q;
   logic reset_q;
-  logic [AGE_W-1:0] age_hard_q;
-  logic [`FMP_TIMER_W-1:0] tphymstr_resp_q;
   logic esc_q;
 
   always @(posedge clk) begin
     pending_q <= unit_pending;
     age_q <= unit_age;
     reset_q <= !rst_n;
-    age_hard_q <= cfg_age_hard;
-    tphymstr_resp_q <= cfg_tphymstr_resp;
     esc_q <= cfg_phymstr_esc_en && ((|lane_at_max) || (|ca_at_max));
   end
 
@@ -137,13 +136,6 @@ module fmp_upd_arbiter_policy_props #(
         assume ((pending_q[unit] && !reset_q) || unit_age[unit*AGE_W+:AGE_W] == '0);
         assume ({1'b0, unit_age[unit*AGE_W+:AGE_W]} <= {1'b0, age_q[unit*AGE_W+:AGE_W]} + 1'b1);
       end
-    end
-  end
-
-  always @(*) begin
-    if (started) begin
-      assume (cfg_age_hard == age_hard_q);
-      assume (cfg_tphymstr_resp == tphymstr_resp_q);
     end
   end
 
@@ -163,6 +155,27 @@ module fmp_upd_arbiter_policy_props #(
 
   always @(posedge clk) begin
     if (started && rst_n && esc_wanted && retrain_active && !esc_q) assert (unit_over == '0);
+  end
+
+  // A measurement phyupd is wanted only while every dirty unit is below
+  // AGE_HARD - (T_PHYUPD_RESP + max(window, T_RETRY_GAP) + 8), with the
+  // configuration of this cycle.
+  wire [`FMP_TIMER_W-1:0] meas_window = cfg_tphyupd_window[cfg_phyupd_meas_type*`FMP_TIMER_W+:`FMP_TIMER_W];
+  wire [`FMP_TIMER_W-1:0] meas_span = (cfg_retry_gap > meas_window) ? cfg_retry_gap : meas_window;
+  wire [AGE_W+17:0] meas_limit = {18'd0, cfg_age_hard} - {{(AGE_W + 2) {1'b0}}, cfg_tphyupd_resp}
+      - {{(AGE_W + 2) {1'b0}}, meas_span} - 2 * `FMP_RELEASE_MARGIN;
+  wire [UNITS-1:0] unit_dirty = {ca_dirty, lane_dirty};
+  logic [UNITS-1:0] meas_over;
+
+  always @(*) begin
+    for (int unit = 0; unit < UNITS; unit++) begin
+      meas_over[unit] = unit_dirty[unit] && (meas_limit[AGE_W+17]
+          || {18'd0, unit_age[unit*AGE_W+:AGE_W]} >= meas_limit);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (started && rst_n && meas_wanted) assert (meas_over == '0);
   end
 
   // a dirty CA unit asks for the code batch at once whenever a phyupd may rise

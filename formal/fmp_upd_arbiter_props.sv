@@ -16,16 +16,19 @@ module fmp_upd_arbiter_props #(
     input logic [4*`FMP_TIMER_W-1:0] cfg_tphyupd_window,
     input logic [`FMP_TIMER_W-1:0] cfg_retry_gap,
     input logic [`FMP_TIMER_W-1:0] cfg_tphymstr_resp,
+    input logic commit_waiting,
     input logic cfg_phymstr_esc_en,
     input logic cfg_refresh_align_en,
     input logic [`FMP_SEQ_LEN_W-1:0] cfg_rdc_len,
     input logic [`FMP_SEQ_LEN_W-1:0] cfg_vref_len,
     input logic [NUM_LANES-1:0] lane_dirty,
     input logic [NUM_LANES-1:0] lane_inflight,
+    input logic [NUM_LANES-1:0] lane_queued,
     input logic [NUM_LANES*`FMP_AGE_W-1:0] lane_age,
     input logic [NUM_LANES-1:0] lane_at_max,
     input logic [NUM_CHANNELS-1:0] ca_dirty,
     input logic [NUM_CHANNELS-1:0] ca_inflight,
+    input logic [NUM_CHANNELS-1:0] ca_queued,
     input logic [NUM_CHANNELS*`FMP_AGE_W-1:0] ca_age,
     input logic [NUM_CHANNELS-1:0] ca_at_max,
     input logic rdc_due,
@@ -113,16 +116,19 @@ module fmp_upd_arbiter_props #(
       .cfg_tphyupd_window(cfg_tphyupd_window),
       .cfg_retry_gap(cfg_retry_gap),
       .cfg_tphymstr_resp(cfg_tphymstr_resp),
+      .commit_waiting(commit_waiting),
       .cfg_phymstr_esc_en(cfg_phymstr_esc_en),
       .cfg_refresh_align_en(cfg_refresh_align_en),
       .cfg_rdc_len(cfg_rdc_len),
       .cfg_vref_len(cfg_vref_len),
       .lane_dirty(lane_dirty),
       .lane_inflight(lane_inflight),
+      .lane_queued(lane_queued),
       .lane_age(lane_age),
       .lane_at_max(lane_at_max),
       .ca_dirty(ca_dirty),
       .ca_inflight(ca_inflight),
+      .ca_queued(ca_queued),
       .ca_age(ca_age),
       .ca_at_max(ca_at_max),
       .rdc_due(rdc_due),
@@ -216,6 +222,12 @@ module fmp_upd_arbiter_props #(
     assume (!(ctrlupd_win_open || ctrlupd_lost) || ctrlupd_ack);
   end
 
+  // a queued unit is in flight until the stream starts it
+  always @(*) begin
+    assume ((lane_queued & ~lane_inflight) == '0);
+    assume ((ca_queued & ~ca_inflight) == '0);
+  end
+
   // the phyupd engine's last cycle is never a window cycle
   always @(*) begin
     assume (!(phy_last && phy_win_open));
@@ -295,6 +307,29 @@ module fmp_upd_arbiter_props #(
   end
   always @(posedge clk) begin
     if (started) assert (!owner_none || win_budget == '0);
+  end
+
+  // an open PHY or ctrlupd window closes its batch only when the next queued
+  // unit, a lane before any CA unit, no longer fits the budget. The inputs
+  // leave units queued in any phase, so the check is held to the batch phase,
+  // the only one in which the stream queues units.
+  localparam [2:0] PHASE_BATCH = 3'd2;
+  localparam [`FMP_BUDGET_W-1:0] LANE_COST = 3 + `FMP_APPLY_DRAIN;
+  localparam [`FMP_BUDGET_W-1:0] CA_COST = 1 + `FMP_APPLY_DRAIN;
+  wire next_fits = (|lane_queued) ? (win_budget >= LANE_COST) : ((|ca_queued) && (win_budget >= CA_COST));
+  wire window_live = (owner_phy && phy_win_open) || (ctrlupd_grant && ctrlupd_win_open);
+  wire batch_phase = (u_upd_arbiter.phase_reg == PHASE_BATCH);
+
+  always @(posedge clk) begin
+    if (started) assert (!(win_close && batch_phase && window_live && !freq_claim && !ctrlupd_lost && next_fits));
+  end
+
+  // a batch whose last lane is still on the bus keeps its window open for a
+  // queued CA unit on a budget too short for a lane
+  always @(posedge clk) begin
+    if (running && rst_n)
+      cover (batch_phase && window_live && !win_close && (|lane_inflight) && !(|lane_queued) && (|ca_queued)
+        && win_budget < LANE_COST && win_budget >= CA_COST);
   end
 
   // training phase only in a phymstr window or initialization, with no
@@ -472,9 +507,11 @@ module fmp_upd_arbiter_props #(
   end
 
   // whole due point. The model registers the point over the free trackers
-  // one cycle ahead, as the scheduler does; that its registered sum is the
-  // sum of the point's needs is proved in the scheduler's own job.
+  // one cycle ahead, as the scheduler does, and keeps it while a ctrlupd
+  // grant waits for its window's work; that its registered sum is the sum of
+  // the point's needs is proved in the scheduler's own job.
   localparam SUM_W = `FMP_TIMER_W + 3;
+  localparam [2:0] PHASE_WAIT = 3'd1;
   wire [2:0] due_now = {vref_due, osc_due, rdc_due};
   wire [2:0] end_now = {vref_meas_end, osc_meas_end, rdc_meas_end};
   wire [2:0] busy_now = {vref_busy_q, osc_busy_q, rdc_busy_q};
@@ -494,7 +531,7 @@ module fmp_upd_arbiter_props #(
       else if (end_now[t]) quiet_q[t] <= 3'd4;
       else if (quiet_q[t] != 3'd0) quiet_q[t] <= quiet_q[t] - 1'b1;
     end
-    point_q <= rst_n ? free_now : 3'b000;
+    point_q <= !rst_n ? 3'b000 : (ctrlupd_grant && (u_upd_arbiter.phase_reg == PHASE_WAIT)) ? point_q : free_now;
   end
 
   // the first measurement of a window starts only when the registered sum of
@@ -631,7 +668,6 @@ module fmp_upd_arbiter_props #(
 
   // a ctrlupd window acknowledged behind a busy stream and cut by a
   // frequency change in the arbiter's wait phase
-  localparam [2:0] PHASE_WAIT = 3'd1;
 
   always @(posedge clk) begin
     if (running && rst_n)

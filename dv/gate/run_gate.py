@@ -18,7 +18,7 @@ GATE_NETLIST_FILES = "+define+FMP_GATE_LEVEL {small}+incdir+rtl {netlist} -f dv/
 GATE_TB_FILES = "dv/gate/fmp_gate_defs.sv dv/gate/fmp_gate_top.sv -f dv/tb/tb.f"
 RESET_FILES = "dv/gate/tb_gate_reset.sv"
 
-# the power-up reset of tb_top, and the shortest reset; the specification sets no minimum
+# the power-up reset of tb_top, and the shortest low pulse that takes effect
 RESET_LENGTHS = (8, 1)
 
 # lines of the testbench's port trace start with the cycle number

@@ -84,6 +84,9 @@ module tb_gate_reset;
   always #5 clk = ~clk;
 
   int reset_cycles = 8;
+  // the synchronizer takes two edges to assert the internal reset, so outputs are checked from the
+  // third cycle
+  localparam int UNSPECIFIED_CYCLES = 2;
   int errors = 0;
   int cycle = 0;
   string phase = "start";
@@ -207,9 +210,11 @@ module tb_gate_reset;
     phase = "reset";
     for (cycle = 1; cycle <= reset_cycles; cycle++) begin
       @(negedge clk);
-      check_controls();
-      check_data();
-      check_reset_values();
+      if (cycle > UNSPECIFIED_CYCLES) begin
+        check_controls();
+        check_data();
+        check_reset_values();
+      end
     end
     rst_n = 1'b1;
 
@@ -217,8 +222,10 @@ module tb_gate_reset;
     phase = "idle";
     for (cycle = reset_cycles + 1; cycle <= reset_cycles + IDLE_CYCLES; cycle++) begin
       @(negedge clk);
-      check_controls();
-      check_data();
+      if (cycle > UNSPECIFIED_CYCLES) begin
+        check_controls();
+        check_data();
+      end
     end
 
     if (errors > REPORT_LIMIT) $display("%0d more errors not shown", errors - REPORT_LIMIT);

@@ -14,6 +14,8 @@ module fmp_cmd_inject_sva #(
     input logic clk,
     input logic rst_n,
     input logic meas_grant,
+    input logic win_lost,
+    input logic player_busy,
     input logic inj_busy,
     input logic [NUM_REQ-1:0] seq_req_valid,
     input logic [NUM_REQ-1:0] seq_req_ready,
@@ -121,12 +123,32 @@ module fmp_cmd_inject_sva #(
   assert property (|m_cmd_valid |-> inj_busy && meas_grant && outstanding == 1);
   a_cmd_after_grant :
   assert property (|m_cmd_valid |-> $past(meas_grant));
+  a_cmd_not_lost :
+  assert property (win_lost |-> m_cmd_valid == '0);
   a_wrdata_with_cmd :
   assert property ((m_cmd_wrdata_valid & ~m_cmd_valid) == '0);
   a_vertical_with_cmd :
   assert property ((m_cmd_vertical & ~m_cmd_valid) == '0);
   a_busy_with_sequence :
   assert property (inj_busy == (|seq_req_ready || (outstanding == 1 && !(|seq_done))));
+
+  // a sequence still playing in the first cycle of a lost window never ends cleanly
+  logic cut_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cut_q <= 1'b0;
+    end else if (|seq_done) begin
+      cut_q <= 1'b0;
+    end else if (win_lost && player_busy) begin
+      cut_q <= 1'b1;
+    end
+  end
+
+  a_cut_fails :
+  assert property (|seq_done && cut_q |-> seq_ok == '0);
+  c_cut_in_sequence :
+  cover property (win_lost && player_busy);
 
   // prefetch buffer: a read in flight always finds room
   a_prefetch_room :
@@ -232,6 +254,8 @@ bind fmp_cmd_inject fmp_cmd_inject_sva #(
     .clk(clk),
     .rst_n(rst_n),
     .meas_grant(meas_grant),
+    .win_lost(win_lost),
+    .player_busy(player_busy),
     .inj_busy(inj_busy),
     .seq_req_valid(seq_req_valid),
     .seq_req_ready(seq_req_ready),

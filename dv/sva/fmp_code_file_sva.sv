@@ -25,6 +25,7 @@ module fmp_code_file_sva #(
   input logic [`FMP_DELTA_VEC_W-1:0] vref_delta_step,
   input logic train_wr_valid,
   input logic train_wr_ready,
+  input logic [`FMP_FSP_W-1:0] train_wr_fsp,
   input logic apb_take,
 
   input logic [NUM_LANES-1:0] lane_dirty,
@@ -255,6 +256,12 @@ module fmp_code_file_sva #(
   a_fsp_change_clears_dirty :
   assert property (cur_fsp != $past(cur_fsp) |=> units_dirty == '0);
 
+  // a set point the build lacks has no words of its own, so it is never current and never written
+  a_cur_fsp_present :
+  assert property (cur_fsp < NUM_FSP);
+  a_write_fsp_present :
+  assert property (s2_valid && (s2_write || active_landing_write) |-> s2_fsp < NUM_FSP);
+
   // stream
   logic stream_beat;
   assign stream_beat = m_code_valid && b2_stream;
@@ -338,14 +345,15 @@ module fmp_code_file_sva #(
   assert property (train_rd_valid |-> !train_wr_ready && !rdc_delta_ready && !osc_delta_ready &&
                    !vref_delta_ready);
 
-  // one word_set pulse per whole-word write taken, in the cycle it is written
+  // one word_set pulse per whole-word write taken to a set point of the build, in the cycle it is
+  // written
   logic [5:0] words_pending;
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       words_pending <= '0;
     end else begin
-      words_pending <= words_pending + 6'(apb_take) + 6'(train_wr_valid && train_wr_ready)
-          - 6'(word_set_valid);
+      words_pending <= words_pending + 6'(apb_take) +
+          6'(train_wr_valid && train_wr_ready && train_wr_fsp < NUM_FSP) - 6'(word_set_valid);
     end
   end
 
@@ -463,6 +471,7 @@ bind fmp_code_file fmp_code_file_sva #(
   .vref_delta_step(vref_delta_step),
   .train_wr_valid(train_wr_valid),
   .train_wr_ready(train_wr_ready),
+  .train_wr_fsp(train_wr_fsp),
   .apb_take(apb_take),
   .lane_dirty(lane_dirty),
   .lane_inflight(lane_inflight),

@@ -70,6 +70,9 @@ module fmp_ctrlupd_sva (
   a_ack_work :
   assert property (@(posedge clk) disable iff (!rst_n)
       $rose(dfi_ctrlupd_ack) |-> work_hist[1] && none_hist[1]);
+  // the fit holds again in the decision cycle, so the window opens on it
+  a_ack_work_decided :
+  assert property (@(posedge clk) disable iff (!rst_n) $rose(dfi_ctrlupd_ack) |-> work_hist[0]);
   // the fit behind the acknowledge was taken with the limits of the decision
   wire [2*`FMP_TIMER_W-1:0] limits = {cfg_tctrlupd_min, cfg_tctrlupd_max};
   a_ack_limits :

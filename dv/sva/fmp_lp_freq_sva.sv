@@ -68,6 +68,7 @@ module fmp_lp_handshake_sva (
 endmodule
 
 module fmp_lp_freq_sva #(
+  parameter NUM_FSP = 4,
   parameter NUM_LANES = 16
 ) (
   input wire clk,
@@ -306,6 +307,17 @@ module fmp_lp_freq_sva #(
                    $past(state_reg == `FMP_FREQ_DRAIN))
   else $error("current set point changed outside a switch");
 
+  // before the first switch the set point follows CTRL.BOOT_FSP only in initialization, and only
+  // to a set point of the build
+  a_fsp_boot :
+  assert property (past_valid && !$past(switched_reg) && $changed(cur_fsp) |-> meas_discard ||
+                   $past(state_reg == `FMP_FREQ_INIT && !cfg_init_done))
+  else $error("current set point followed CTRL.BOOT_FSP outside initialization");
+
+  a_fsp_present :
+  assert property (cur_fsp < NUM_FSP)
+  else $error("current set point absent from the build");
+
   a_discard_drained :
   assert property (meas_discard |-> $past(!rdc_drain_busy && !osc_drain_busy && !vref_drain_busy &&
                                           !train_drain_busy && !apply_busy))
@@ -384,6 +396,7 @@ bind fmp_lp_handshake fmp_lp_handshake_sva u_lp_handshake_sva (
 );
 
 bind fmp_lp_freq fmp_lp_freq_sva #(
+  .NUM_FSP(NUM_FSP),
   .NUM_LANES(NUM_LANES)
 ) u_lp_freq_sva (
   .clk(clk),

@@ -340,3 +340,87 @@ bind fmp_phyupd fmp_phyupd_sva u_phyupd_sva (
   .withdrawn_reg(withdrawn_reg),
   .type_reg(type_reg)
 );
+
+module fmp_window_port_sva #(
+    parameter int NUM_CHANNELS = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic upd_busy,
+    input logic mstr_busy,
+    input logic [`FMP_OWNER_W-1:0] owner,
+    input logic dfi_phyupd_req,
+    input logic dfi_phyupd_ack,
+    input logic dfi_phymstr_req,
+    input logic dfi_phymstr_ack,
+    input logic dfi_ctrlupd_req,
+    input logic dfi_ctrlupd_ack,
+    input logic [NUM_CHANNELS-1:0] m_cmd_valid,
+    input logic m_code_valid,
+    input logic code_first
+);
+
+  default clocking cb @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  logic phy_busy;
+  logic phy_req;
+  logic phy_granted;
+  logic ctrl_owned;
+  logic ctrl_granted;
+
+  assign phy_busy = upd_busy || mstr_busy;
+  assign phy_req = upd_busy ? dfi_phyupd_req : dfi_phymstr_req;
+  assign phy_granted = upd_busy ? dfi_phyupd_req && dfi_phyupd_ack : dfi_phymstr_req && dfi_phymstr_ack;
+  assign ctrl_owned = owner == `FMP_OWNER_CTRLUPD;
+  assign ctrl_granted = dfi_ctrlupd_req && dfi_ctrlupd_ack;
+
+  // commands and the first beat of a unit only in cycles with request and acknowledge high; after
+  // a loss only the lane in progress finishes, while the request (phyupd, phymstr) or the
+  // acknowledge (ctrlupd) stays high
+  a_phy_cmd_granted :
+  assert property (phy_busy && m_cmd_valid != '0 |-> phy_granted)
+  else $error("command in a PHY window cycle without request and acknowledge");
+  a_phy_first_beat_granted :
+  assert property (phy_busy && m_code_valid && code_first |-> phy_granted)
+  else $error("first beat of a unit in a PHY window cycle without request and acknowledge");
+  a_phy_beat_requested :
+  assert property (phy_busy && m_code_valid |-> phy_req)
+  else $error("code beat after the PHY request fell");
+  a_ctrl_cmd_granted :
+  assert property (ctrl_owned && m_cmd_valid != '0 |-> ctrl_granted)
+  else $error("command in a ctrlupd window cycle without request and acknowledge");
+  a_ctrl_first_beat_granted :
+  assert property (ctrl_owned && m_code_valid && code_first |-> ctrl_granted)
+  else $error("first beat of a unit in a ctrlupd window cycle without request and acknowledge");
+  a_ctrl_beat_acknowledged :
+  assert property (ctrl_owned && m_code_valid |-> dfi_ctrlupd_ack)
+  else $error("code beat after the ctrlupd acknowledge fell");
+
+  c_phy_loss_in_sequence :
+  cover property (phy_busy && phy_req && !phy_granted && $past(m_cmd_valid != '0));
+  c_phy_loss_after_first_beat :
+  cover property (phy_busy && phy_req && !phy_granted && $past(m_code_valid && code_first));
+
+endmodule
+
+bind fmp_top fmp_window_port_sva #(
+    .NUM_CHANNELS(NUM_CHANNELS)
+) u_window_port_sva (
+    .clk(clk),
+    .rst_n(rst_sync_n),
+    .upd_busy(upd_busy),
+    .mstr_busy(mstr_busy),
+    .owner(owner),
+    .dfi_phyupd_req(dfi_phyupd_req),
+    .dfi_phyupd_ack(dfi_phyupd_ack),
+    .dfi_phymstr_req(dfi_phymstr_req),
+    .dfi_phymstr_ack(dfi_phymstr_ack),
+    .dfi_ctrlupd_req(dfi_ctrlupd_req),
+    .dfi_ctrlupd_ack(dfi_ctrlupd_ack),
+    .m_cmd_valid(m_cmd_valid),
+    .m_code_valid(m_code_valid),
+    .code_first(u_code_file.u_stream.b2_first_reg)
+);

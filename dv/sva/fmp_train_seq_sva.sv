@@ -32,6 +32,8 @@ module fmp_train_seq_sva #(
     input wire [`FMP_GROUP_SEL_W-1:0] train_wr_group,
     input wire [`FMP_GROUP_W-1:0] train_wr_data,
     input wire train_wr_dirty,
+    input wire lost,
+    input wire aborted,
     input wire err_train,
     input wire running,
     input wire [3:0] op,
@@ -80,6 +82,37 @@ module fmp_train_seq_sva #(
   a_sequence_with_request :
   assert property (seq_req_valid |-> train_req)
   else $error("sequence request outside the program's window");
+
+  // The code stream sends a beat in the cycle after it takes it, and a window lost in either cycle
+  // drops it, which train_go shows a cycle later. A program that had a beat dropped ends lost, as
+  // an abort, and writes the saved words back dirty.
+  logic beat_1q;
+  logic beat_2q;
+  logic cut_q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_1q <= 1'b0;
+      beat_2q <= 1'b0;
+      cut_q <= 1'b0;
+    end else begin
+      beat_1q <= train_beat_valid;
+      beat_2q <= beat_1q;
+      if (train_end) cut_q <= 1'b0;
+      else if ((beat_1q || beat_2q) && !train_go && !init_window) cut_q <= 1'b1;
+    end
+  end
+
+  a_cut_beat_lost :
+  assert property (train_end && cut_q |-> lost && aborted)
+  else $error("program ended clean after a beat was dropped by a lost window");
+
+  a_lost_writes_dirty :
+  assert property (train_wr_valid && lost |-> train_wr_dirty)
+  else $error("code write of a lost program not dirty");
+
+  c_last_beat_cut :
+  cover property (train_beat_valid ##1 train_go ##1 !train_go);
 
   // saved words before the window, code writes after it
   a_read_before_window :

@@ -14,10 +14,12 @@ module fmp_upd_arbiter_sva #(
     input wire [`FMP_TIMER_W-1:0] cfg_tphymstr_resp,
     input wire [NUM_LANES-1:0] lane_dirty,
     input wire [NUM_LANES-1:0] lane_inflight,
+    input wire [NUM_LANES-1:0] lane_queued,
     input wire [NUM_LANES*`FMP_AGE_W-1:0] lane_age,
     input wire [NUM_LANES-1:0] lane_at_max,
     input wire [NUM_CHANNELS-1:0] ca_dirty,
     input wire [NUM_CHANNELS-1:0] ca_inflight,
+    input wire [NUM_CHANNELS-1:0] ca_queued,
     input wire [NUM_CHANNELS*`FMP_AGE_W-1:0] ca_age,
     input wire [NUM_CHANNELS-1:0] ca_at_max,
     input wire retrain_active,
@@ -63,6 +65,7 @@ module fmp_upd_arbiter_sva #(
     input wire ctrlupd_claim,
     input wire ctrlupd_grant,
     input wire ctrlupd_win_open,
+    input wire ctrlupd_lost,
     input wire ctrlupd_release,
     input wire lp_claim,
     input wire lp_grant,
@@ -324,6 +327,19 @@ module fmp_upd_arbiter_sva #(
   a_budget_after_close :
   assert property (@(posedge clk) disable iff (!rst_n)
       (owner_phy || ctrlupd_grant) && same_grant && close_settled |-> win_budget == 0);
+
+  // a unit is queued only while in flight, and an open window never closes
+  // while the next queued unit, a lane before any CA unit, still fits
+  localparam LANE_COST = 3 + `FMP_APPLY_DRAIN;
+  localparam CA_COST = 1 + `FMP_APPLY_DRAIN;
+  wire next_fits = (|lane_queued) ? (win_budget >= LANE_COST) : ((|ca_queued) && (win_budget >= CA_COST));
+
+  a_queued_in_flight :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      (lane_queued & ~lane_inflight) == '0 && (ca_queued & ~ca_inflight) == '0);
+  a_close_not_early :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      win_close && handshake_open && !freq_claim && !ctrlupd_lost |-> !next_fits);
 
   // the start-up of a batch, up to its first beat six cycles on, is over
   // before the next batch, measurement or training starts

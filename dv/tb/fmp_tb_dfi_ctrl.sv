@@ -169,6 +169,10 @@ module fmp_tb_dfi_ctrl #(
   bit phymstr_dropped;
   logic phyupd_ack_force;
   logic phymstr_ack_force;
+  // set just after an edge by cut_phyupd_ack or cut_phymstr_ack, so that the block sees the acknowledge
+  // low from the next edge on, as it would see a register of the controller
+  bit phyupd_ack_cut = 1'b0;
+  bit phymstr_ack_cut = 1'b0;
   bit ctrlupd_busy;
   bit lp_busy;
   bit freq_busy;
@@ -182,8 +186,8 @@ module fmp_tb_dfi_ctrl #(
   endfunction
 
   // acknowledges without a request are forced beside the handshake state
-  assign dfi_phyupd_ack = phyupd_ack_reg || phyupd_ack_force;
-  assign dfi_phymstr_ack = phymstr_ack_reg || phymstr_ack_force;
+  assign dfi_phyupd_ack = (phyupd_ack_reg || phyupd_ack_force) && !phyupd_ack_cut;
+  assign dfi_phymstr_ack = (phymstr_ack_reg || phymstr_ack_force) && !phymstr_ack_cut;
 
   // phyupd acknowledge, asserted the chosen number of cycles after the request
   always @(posedge clk) begin : phyupd_answer
@@ -230,6 +234,14 @@ module fmp_tb_dfi_ctrl #(
         if (phyupd_wait + 1 >= phyupd_resp) phyupd_late_acks <= phyupd_late_acks + 1;
       end
     end
+    if (phyupd_ack_cut) begin
+      phyupd_ack_cut <= 1'b0;
+      if (rst_n && dfi_phyupd_req && phyupd_ack_reg) begin
+        phyupd_ack_reg <= 1'b0;
+        phyupd_dropped <= 1'b1;
+        protocol_events <= protocol_events + 1;
+      end
+    end
   end
 
   // phymstr acknowledge
@@ -271,6 +283,14 @@ module fmp_tb_dfi_ctrl #(
         phymstr_acks <= phymstr_acks + 1;
       end
     end
+    if (phymstr_ack_cut) begin
+      phymstr_ack_cut <= 1'b0;
+      if (rst_n && dfi_phymstr_req && phymstr_ack_reg) begin
+        phymstr_ack_reg <= 1'b0;
+        phymstr_dropped <= 1'b1;
+        protocol_events <= protocol_events + 1;
+      end
+    end
   end
 
   // pulse acknowledges without a request
@@ -286,6 +306,17 @@ module fmp_tb_dfi_ctrl #(
     phymstr_ack_force <= 1'b1;
     @(posedge clk);
     phymstr_ack_force <= 1'b0;
+  endtask
+
+  // the acknowledge of an open window falls from the next cycle on; called just after a rising edge
+  task automatic cut_phyupd_ack();
+    #1;
+    phyupd_ack_cut = 1'b1;
+  endtask
+
+  task automatic cut_phymstr_ack();
+    #1;
+    phymstr_ack_cut = 1'b1;
   endtask
 
   // collisions keyed to the rise of the phyupd request: the controller's request is driven in

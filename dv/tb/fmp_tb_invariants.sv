@@ -63,9 +63,9 @@ module fmp_tb_invariants #(
   int meas_type = -1;
   bit train_started = 1'b0;
 
-  // the reset is asserted asynchronously and reaches every output by the next edge; at power-up
-  // the synchronizer sees no falling edge and takes one edge more
-  int reset_entry = 2;
+  // the reset passes the two-flop synchronizer both ways: pready is low from the second edge that
+  // samples rst_n low and every other output from the third
+  int reset_entry = 3;
 
   int reset_low;
   int phyupd_unacked;
@@ -132,7 +132,7 @@ module fmp_tb_invariants #(
       end
 
       reset_low <= 0;
-      reset_entry <= 1;
+      reset_entry <= 3;
       phyupd_unacked <= dfi_phyupd_req && !dfi_phyupd_ack ? phyupd_unacked + 1 : 0;
       phymstr_unacked <= dfi_phymstr_req && !dfi_phymstr_ack ? phymstr_unacked + 1 : 0;
       phyupd_window <= dfi_phyupd_req && dfi_phyupd_ack ? phyupd_window + 1 : 0;
@@ -410,7 +410,7 @@ module fmp_tb_invariants #(
                 m_code_valid, m_cmd_valid, m_cmd_wrdata_valid);
 
   a_reset_pready: assert property (@(posedge clk)
-    in_reset |-> !s_apb_pready)
+    !rst_n && reset_low >= 2 |-> !s_apb_pready)
     else $error("pready high in reset");
 
   // Read VREF moves by one code per applied update. The testbench lists the codes that writes of code

@@ -641,6 +641,10 @@ module tb_top;
     reset_active = 1'b1;
     apb_lock = 1'b0;
     rst_n <= 1'b0;
+
+    // the block enters reset at the second edge that samples rst_n low; the bridge gives up its
+    // transfer only then, so a transfer whose access phase ends before that completes
+    repeat (2) @(posedge clk);
     #1;
     apb_psel = 1'b0;
     apb_penable = 1'b0;
@@ -905,6 +909,18 @@ module tb_top;
     test_list = -1;
   end
 
+  initial begin
+    wait (test_list == 11);
+    run_port_test(test_name, test_found);
+    test_list = -1;
+  end
+
+  initial begin
+    wait (test_list == 12);
+    run_window_test(test_name, test_found);
+    test_list = -1;
+  end
+
   `include "upd_tests.svh"
   `include "meas_tests.svh"
   `include "lp_tests.svh"
@@ -955,6 +971,8 @@ module tb_top;
   `include "vref_tests.svh"
   `include "lv_tests.svh"
   `include "ca_tests.svh"
+  `include "port_tests.svh"
+  `include "window_tests.svh"
 
   initial begin
     int powerup_delay;
@@ -964,6 +982,15 @@ module tb_top;
     apb_paddr = '0;
     apb_pwdata = '0;
     rst_n = 1'b0;
+
+    // the block runs from its random start until the synchronizer has taken the reset
+    $assertoff(0, dut);
+    fork
+      begin
+        repeat (3) @(posedge clk);
+        $asserton(0, dut);
+      end
+    join_none
     upd_ref = new(NC, NR, NF);
     ca_ref = new(NC, NR, NF);
     limits_reset();
@@ -980,7 +1007,7 @@ module tb_top;
     // block in the first cycle after the power-up reset
     if (test_name != "upd_powerup_access") repeat (4) @(posedge clk);
     else if ($value$plusargs("POWERUP_DELAY=%d", powerup_delay)) repeat (powerup_delay) @(posedge clk);
-    for (int list = 0; list < 11 && !test_found; list++) begin
+    for (int list = 0; list < 13 && !test_found; list++) begin
       test_list = list;
       wait (test_list < 0);
     end

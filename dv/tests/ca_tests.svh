@@ -1179,6 +1179,63 @@
     ca_finish('0);
   endtask
 
+  // noise and no drift with all three trackers and CA tracking on, random ctrlupd traffic and a fixed
+  // back-off time. +RDC_OFFSET puts every true read center that far from its code, and +CTRLUPD_GAP sets
+  // the mean gap between ctrlupd requests.
+  task automatic ca_idle_all();
+    real offset;
+    int gap;
+    int exponent;
+    int falls;
+    logic [31:0] status;
+    ca_setup(CA_NARROW, 1);
+    set_watchdog(900000 + 8 * 65536 + 400000);
+    if ($value$plusargs("RDC_OFFSET=%f", offset))
+      for (int l = 0; l < NL; l++) for (int k = 0; k < 9; k++) phy.set_center(l, k, 128.0 + offset);
+    vref_firmware();
+    ca_configure(`FMP_CA_TRACK_DRIFT_RESET, `FMP_CA_TRACK_MAX_EXP_RESET, `FMP_CA_TRACK_SPAN_RESET,
+                 `FMP_CA_TRACK_STEP_RESET, `FMP_RETRAIN_BACKOFF_RESET, `FMP_RETRAIN_STRIKES_RESET);
+    osc_max = 17;
+    osc_reprogram();
+    ca_monitor_on = 1'b1;
+    apb_write(`FMP_REG_CTRL, osc_ctrl_value(1'b1, 1'b1) | `FMP_CTRL_CA_TRACK_EN_MASK);
+    osc_ref.arm();
+    rdc_ref.arm();
+    phy.ramp_start = phy.cycle;
+    ca_ref.enable(apb_done_cycle, 1'b1);
+    inv.retrain_on = 1'b1;
+    ca_request(ca_all_channels());
+    for (int c = 0; c < NC; c++) ca_wait_retrains(c, 1, 40000, "first retrain on request");
+    if (!$value$plusargs("CTRLUPD_GAP=%d", gap)) gap = 2000;
+    ctrl.background_gap_min = gap / 2;
+    ctrl.background_gap_max = 3 * gap / 2;
+    ctrl.background_ctrlupd = 1'b1;
+
+    // back-off, with the read-center exponent traced
+    exponent = rdc_ref.exponent;
+    falls = 0;
+    for (int i = 0; i < 900000 / 1024; i++) begin
+      wait_cycles(1024);
+      if (rdc_ref.exponent != exponent)
+        $display("ca: cycle %0d: read-center exponent %0d, summed vote %0d", cyc, rdc_ref.exponent, rdc_ref.last_sum);
+      if (rdc_ref.exponent < exponent) falls++;
+      exponent = rdc_ref.exponent;
+    end
+    apb_read(`FMP_REG_STATUS, status);
+    $display("ca: after back-off STATUS 0x%08h, read-center exponent %0d (%0d falls), VREF %0d, oscillator %0d",
+             status, rdc_ref.exponent, falls, vref_ref.exponent, osc_ref.exponent);
+    if (int'(status[`FMP_STATUS_RDC_INTERVAL_LSB+:`FMP_STATUS_RDC_INTERVAL_W]) != rdc_ref.exponent)
+      test_fail($sformatf("read-center exponent %0d, reference %0d",
+                          status[`FMP_STATUS_RDC_INTERVAL_LSB+:`FMP_STATUS_RDC_INTERVAL_W], rdc_ref.exponent));
+
+    vtarget_count_windows(8 * 65536, "ca_idle_all_windows_per_65536");
+    $display("ca: read-center exponent %0d, %0d steps, %0d ctrlupd requests, %0d acknowledged", rdc_ref.exponent,
+             rdc_ref.steps_total, ctrl.ctrlupd_requests, ctrl.ctrlupd_acked);
+    ctrl.background_ctrlupd = 1'b0;
+    vtarget_quiet();
+    ca_finish('0);
+  endtask
+
   // clock enables in self-refresh with CA tracking on
   task automatic ca_selfrefresh_gating();
     logic [31:0] lp_cycles;
@@ -1231,25 +1288,40 @@
     ca_finish(`FMP_ERR_STATUS_LATENCY_MASK | `FMP_ERR_STATUS_PHYUPD_TIMEOUT_MASK);
   endtask
 
-  // a phyupd window serving all lanes and four CA words
+  // One code-batch window serving every lane word and every CA word at the block's default window
+  // of the code type. Every word is dirty before the request rises, and the window must send all of
+  // them and hold the interface for at most 64 cycles from its acknowledge to the request falling.
+  localparam int CA_WINDOW_TARGET = 64;
+
   task automatic ca_window_64();
+    logic [31:0] value;
+    int limit;
+    int lanes;
+    int cas;
+    int length;
+    int beats;
     ca_setup(CA_WIDE, 1);
     wait_cycles(256);
-    phyupd_window_max[cfg_code_type] = 0;
-    fork
-      begin
-        for (int l = 0; l < NL; l++)
-          for (int g = 0; g < 3; g++) code_write(upd_ref.current_fsp, l, g, upd_ref.pending[upd_ref.current_fsp][l][g]);
-      end
-      for (int c = 0; c < NC; c++) ca_word_write(upd_ref.current_fsp, c, ca_ref.pending[ca_ref.current_fsp][c]);
-    join
-    ca_wait_applied(20000, "all lanes and CA words");
-    wait_served(40000, "all lanes and CA words");
-    wait_cycles(64);
-    $display("RESULT ca_code_window_max %0d", phyupd_window_max[cfg_code_type]);
-    if (phyupd_window_max[cfg_code_type] > 64)
-      test_fail($sformatf("phyupd window of %0d cycles for 16 lanes and four CA words", phyupd_window_max[cfg_code_type]));
-    ca_finish('0);
+    limit = cfg_code_type == 0 ? `FMP_T_PHYUPD_TYPE_CYCLES_RESET_0 :
+            cfg_code_type == 1 ? `FMP_T_PHYUPD_TYPE_CYCLES_RESET_1 :
+            cfg_code_type == 2 ? `FMP_T_PHYUPD_TYPE_CYCLES_RESET_2 : `FMP_T_PHYUPD_TYPE_CYCLES_RESET_3;
+    apb_read(`FMP_REG_T_PHYUPD_TYPE + 4 * cfg_code_type, value);
+    if (int'(value[15:0]) != limit || cfg_type_window[cfg_code_type] != limit)
+      test_fail($sformatf("T_PHYUPD_TYPE%0d reads %0d, not its reset value %0d", cfg_code_type, value[15:0], limit));
+
+    window_full_batch(lanes, cas, length);
+    beats = 3 * lanes + cas;
+    $display("ca: code-batch window at T_PHYUPD_TYPE%0d %0d: %0d lanes and %0d CA words (%0d beats), request low at a+%0d",
+             cfg_code_type, limit, lanes, cas, beats, length);
+    if (lanes < NL || cas < NC)
+      test_fail($sformatf("the code-batch window sent %0d of %0d beats (%0d of %0d lanes, %0d of %0d CA words) at T_PHYUPD_TYPE%0d %0d and left the rest for a later window",
+                          beats, 3 * NL + NC, lanes, NL, cas, NC, cfg_code_type, limit));
+    $display("RESULT ca_full_batch_window %0d", length);
+    if (length > CA_WINDOW_TARGET)
+      test_fail($sformatf("the window serving every lane and CA word held the interface %0d cycles", length));
+    window_drain(20000, "after the window");
+    ctrl.phyupd_mode = CTRL_RANDOM;
+    ca_finish(`FMP_ERR_STATUS_PHYUPD_TIMEOUT_MASK);
   endtask
 
   // program 5 played on the models alone, against the reference's sweep; needs nothing of the block
@@ -1683,6 +1755,7 @@
       "ca_disabled": ca_disabled();
       "ca_upd_latency": ca_upd_latency();
       "ca_idle": ca_idle();
+      "ca_idle_all": ca_idle_all();
       "ca_selfrefresh_gating": ca_selfrefresh_gating();
       "ca_window_64": ca_window_64();
       "ca_phymstr_escalation": ca_phymstr_escalation();

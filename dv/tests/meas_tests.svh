@@ -6,6 +6,7 @@
   localparam int MEAS_CAPTURE_GAP = 7;
   localparam int MEAS_ERR_ALL = 32'h3fff;
   localparam int MEAS_AGE_HARD_DEFAULT = 3904;
+  localparam int RDC_HIGH_MARK_SMALL = 8;
 
   fmp_ref_rdc rdc_ref;
   bit meas_monitor_on = 1'b0;
@@ -380,9 +381,10 @@
     meas_wait_reg(`FMP_REG_LANE_STATE, 32'hffff_ffff, 32'h0, 20000, "initial code stream");
 
     apb_write(`FMP_REG_ERR_IRQ_EN, MEAS_ERR_ALL);
+    // the noise on a sum of 18 bits is about a third of that on 144
     if (meas_lanes() == 2) begin
-      apb_write(`FMP_REG_RDC_INTERVAL, 32'h0004_110a);
-      rdc_ref.high_mark = 4;
+      apb_write(`FMP_REG_RDC_INTERVAL, {16'(RDC_HIGH_MARK_SMALL), 3'd0, 5'd17, 3'd0, 5'd10});
+      rdc_ref.high_mark = RDC_HIGH_MARK_SMALL;
     end
     if (!leave_init) begin
       meas_commit();
@@ -844,6 +846,9 @@
     apb_write(`FMP_REG_AGE_HARD, RAMP_AGE_HARD);
     apb_write(`FMP_REG_AGE_MAX, 8190);
     apb_write(`FMP_REG_MEAS_AGE_HARD, 16);
+    // the raise rule of the measurement phyupd counts its window, so the runs of held measurements
+    // are sized with a window of 512 cycles
+    apb_write(`FMP_REG_T_PHYUPD_TYPE + 4 * cfg_meas_type, 32'd512);
     meas_commit();
     meas_enable();
     phy.ramp = 1.0 / 16384.0;
@@ -1010,7 +1015,7 @@
     value[`FMP_SLOT_LENGTH_LSB+:`FMP_SLOT_LENGTH_W] = 16'(STRAY_LATENCY + 16);
     apb_write(`FMP_REG_SLOT + 4 * `FMP_SLOT_OSC_READ, value);
     apb_write(`FMP_REG_READ_TIMING, (STRAY_TOLERANCE << `FMP_READ_TIMING_TOLERANCE_LSB) | STRAY_LATENCY);
-    apb_write(`FMP_REG_RDC_INTERVAL, {16'(NL > 2 ? 24 : 4), 3'd0, 5'd11, 3'd0, 5'd11});
+    apb_write(`FMP_REG_RDC_INTERVAL, {16'(NL > 2 ? 24 : RDC_HIGH_MARK_SMALL), 3'd0, 5'd11, 3'd0, 5'd11});
     osc_min = 11;
     osc_max = 11;
     osc_reprogram();

@@ -658,6 +658,9 @@
     apb_write(`FMP_REG_AGE_HARD, 32'd3500);
     apb_write(`FMP_REG_AGE_MAX, 32'd4000);
     apb_write(`FMP_REG_RDC_INTERVAL, {16'(NL > 2 ? 24 : 4), 3'd0, 5'd11, 3'd0, 5'd11});
+    // the measurement phyupd must rise while the lanes written below are younger than its raise
+    // limit, which counts the window, so the window is 512 cycles
+    apb_write(`FMP_REG_T_PHYUPD_TYPE + 4 * cfg_meas_type, 32'd512);
     rdc_ref.int_min = 11;
     rdc_ref.int_max = 11;
     meas_commit();

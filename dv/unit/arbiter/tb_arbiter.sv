@@ -76,11 +76,13 @@ module tb_arbiter;
   // unit signals
   logic [NUM_LANES-1:0] lane_dirty;
   logic [NUM_LANES-1:0] lane_inflight;
+  logic [NUM_LANES-1:0] lane_queued;
   logic [NUM_LANES-1:0] lane_served;
   logic [NUM_LANES*AGE_W-1:0] lane_age;
   logic [NUM_LANES-1:0] lane_at_max;
   logic [NUM_CHANNELS-1:0] ca_dirty;
   logic [NUM_CHANNELS-1:0] ca_inflight;
+  logic [NUM_CHANNELS-1:0] ca_queued;
   logic [NUM_CHANNELS-1:0] ca_served;
   logic [NUM_CHANNELS*AGE_W-1:0] ca_age;
   logic [NUM_CHANNELS-1:0] ca_at_max;
@@ -353,16 +355,19 @@ module tb_arbiter;
       .cfg_tphyupd_window(cfg_tphyupd_window),
       .cfg_retry_gap(cfg_retry_gap),
       .cfg_tphymstr_resp(cfg_tphymstr_resp),
+      .commit_waiting(1'b0),
       .cfg_phymstr_esc_en(cfg_phymstr_esc_en),
       .cfg_refresh_align_en(cfg_refresh_align_en),
       .cfg_rdc_len(cfg_rdc_len),
       .cfg_vref_len(cfg_vref_len),
       .lane_dirty(lane_dirty),
       .lane_inflight(lane_inflight),
+      .lane_queued(lane_queued),
       .lane_age(lane_age),
       .lane_at_max(lane_at_max),
       .ca_dirty(ca_dirty),
       .ca_inflight(ca_inflight),
+      .ca_queued(ca_queued),
       .ca_age(ca_age),
       .ca_at_max(ca_at_max),
       .rdc_due(rdc_due),
@@ -471,6 +476,7 @@ module tb_arbiter;
 
   assign {ca_dirty, lane_dirty} = unit_dirty;
   assign {ca_inflight, lane_inflight} = unit_inflight;
+  assign {ca_queued, lane_queued} = unit_inflight & ~started;
   assign {ca_served, lane_served} = unit_served;
   wire [NUM_UNITS*AGE_W-1:0] unit_age = {ca_age, lane_age};
   wire [NUM_UNITS-1:0] unit_at_max = {ca_at_max, lane_at_max};
@@ -720,6 +726,10 @@ module tb_arbiter;
         for (int i = NUM_LANES; i < NUM_UNITS; i++) begin
           if ($urandom_range(0, 99999) < ca_rate) dirty_next[i] = 1'b1;
         end
+        // a CA word written while a ctrlupd claim waits for its acknowledge,
+        // which only the ctrlupd window can then serve
+        if (ctrlupd_grant && !ctrlupd_win_open && chance(100))
+          dirty_next[$urandom_range(NUM_UNITS - 1, NUM_LANES)] = 1'b1;
         // a set point's record, CA words included, is sent in each
         // initialization or frequency-change window
         if (init_window && !init_window_prev) dirty_next[NUM_UNITS-1:NUM_LANES] = '1;
@@ -1055,6 +1065,11 @@ module tb_arbiter;
     end
   end
 
+  // a retrain asked for now would be held by the age rule; asked for so in
+  // the legal mode only, where no escalation can meet it
+  wire retrain_aim = hist_any[0]
+      && hist_oldest[0] >= int'(cfg_age_hard) - int'(cfg_tphymstr_resp) - `FMP_PHYMSTR_HANDSHAKE;
+
   // training sequencer: a program waits for its window, runs while train_go
   // is high, and restores for a few cycles when train_go falls early or a
   // frequency change arrives
@@ -1099,7 +1114,8 @@ module tb_arbiter;
         if (owner == `FMP_OWNER_PHYMSTR) count_train_mstr <= count_train_mstr + 1;
         else count_train_init <= count_train_init + 1;
       end else if (!train_req && train_hold == 0 && mode != MODE_STALL
-                   && chance(init_window ? 100 : (retrain_pct > 0 ? 5 : 1)) && chance(100)) begin
+                   && ((chance(init_window ? 100 : (retrain_pct > 0 ? 5 : 1)) && chance(100))
+                       || (mode == MODE_LEGAL && retrain_pct > 0 && retrain_aim && chance(20)))) begin
         train_req <= 1'b1;
         if (retrain_pct > 0) retrain_active <= chance(retrain_pct) != 0;
       end
@@ -1807,6 +1823,29 @@ module tb_arbiter;
     prev_remaining <= int'(phy_win_remaining);
   end
 
+  // the apply stream is idle with no lane or CA unit in flight and no batch
+  // in its first seven cycles
+  wire apply_idle_model = !apply_busy && !(|lane_inflight) && !(|ca_inflight) && since_batch > 7;
+
+  // A ctrlupd grant keeps the point until its window starts work: the window
+  // opens with the stream idle, a frequency change takes the claim, or a
+  // window that opened while the stream was busy falls.
+  logic ctrl_started;
+  logic ctrl_open_seen;
+  wire ctrl_start_now = (ctrlupd_win_open && apply_idle_model) || freq_claim
+      || (ctrl_open_seen && !ctrlupd_win_open);
+  wire point_hold_model = ctrlupd_grant && !ctrl_started;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      ctrl_started <= 1'b0;
+      ctrl_open_seen <= 1'b0;
+    end else begin
+      ctrl_started <= ctrlupd_grant && (ctrl_started || ctrl_start_now);
+      ctrl_open_seen <= ctrlupd_grant && !ctrl_started && (ctrl_open_seen || ctrlupd_win_open);
+    end
+  end
+
   // due point: each measurement's need over all ranks and its start-up, one
   // cycle after the configuration, then the set of ready trackers and the
   // sum of their needs, one cycle after that
@@ -1816,6 +1855,7 @@ module tb_arbiter;
   logic [2:0] point_model;
   wire [2:0] point_ready = model_ready & point_model;
   wire [2:0] point_first = point_ready & (~point_ready + 3'd1);
+  wire [2:0] point_next_model = point_hold_model ? point_model : model_free;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -1830,34 +1870,40 @@ module tb_arbiter;
       need_model[2] <= NUM_RANKS * int'(cfg_vref_len) + MEAS_LAG;
       need_ok_model <= {cfg_vref_len != 0, osc_meas_need != 0, cfg_rdc_len != 0};
       sum = 0;
-      for (int t = 0; t < 3; t++) if (model_free[t]) sum += need_model[t];
-      point_model <= model_free;
+      for (int t = 0; t < 3; t++) if (point_next_model[t]) sum += need_model[t];
+      point_model <= point_next_model;
       sum_model <= sum;
     end
   end
 
-  // a rise of the oscillator need makes a point with the oscillator no work
-  // in the cycle of the rise and the next one
+  // a rise of a slot length or of the oscillator need makes a point with
+  // that tracker no work in the cycle of the rise and the next one
   logic [`FMP_TIMER_W-1:0] osc_need_prev;
-  logic osc_rise_prev;
-  wire osc_rise_now = osc_meas_need > osc_need_prev;
-  wire osc_stale = point_model[1] && (osc_rise_now || osc_rise_prev);
+  logic [`FMP_SEQ_LEN_W-1:0] rdc_len_prev;
+  logic [`FMP_SEQ_LEN_W-1:0] vref_len_prev;
+  logic [2:0] rise_prev;
+  wire [2:0] rise_now = {cfg_vref_len > vref_len_prev, osc_meas_need > osc_need_prev, cfg_rdc_len > rdc_len_prev};
+  wire point_stale = |(point_model & (rise_now | rise_prev));
 
   always @(posedge clk) begin
     if (!rst_n) begin
       osc_need_prev <= '1;
-      osc_rise_prev <= 1'b0;
+      rdc_len_prev <= '1;
+      vref_len_prev <= '1;
+      rise_prev <= '0;
     end else begin
       osc_need_prev <= osc_meas_need;
-      osc_rise_prev <= osc_rise_now;
+      rdc_len_prev <= cfg_rdc_len;
+      vref_len_prev <= cfg_vref_len;
+      rise_prev <= rise_now;
     end
   end
 
   // ctrlupd fit against the room of this cycle, so that a commit of
   // T_CTRLUPD.MAX just before a request is seen by its claim
-  assign work_model = ((|lane_dirty) && int'(ctrlupd_room) >= CODE_NEED)
+  assign work_model = apply_idle_model && (((|lane_dirty) && int'(ctrlupd_room) >= CODE_NEED)
       || (ca_dirty_any && int'(ctrlupd_room) >= CA_NEED)
-      || ((|(point_ready & need_ok_model)) && !osc_stale && int'(ctrlupd_room) >= sum_model);
+      || ((|(point_ready & need_ok_model)) && !point_stale && int'(ctrlupd_room) >= sum_model));
 
   // whole due point: the first measurement of a window starts only when the
   // sum of the due point fits the remaining window, and each tracker of the

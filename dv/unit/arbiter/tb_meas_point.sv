@@ -33,13 +33,15 @@ module tb_meas_point;
   logic [`FMP_TIMER_W-1:0] cfg_tctrlupd_max;
   localparam logic [`FMP_PHYUPD_TYPE_W-1:0] MEAS_TYPE = 2'd1;
 
-  // stimulus
+  // stimulus; the top takes each due flag through its tracker's enable
   logic [2:0] due;
+  logic [2:0] enabled;
   logic [`FMP_AGE_W-1:0] meas_age;
   logic init_window;
   logic dfi_ctrlupd_req;
   logic [NUM_LANES-1:0] lane_dirty;
   logic [NUM_LANES-1:0] lane_inflight;
+  logic [NUM_LANES-1:0] lane_queued;
 
   // arbiter outputs
   logic batch_start;
@@ -101,21 +103,24 @@ module tb_meas_point;
       .cfg_tphyupd_window(cfg_tphyupd_window),
       .cfg_retry_gap(16'd8),
       .cfg_tphymstr_resp(16'd16),
+      .commit_waiting(1'b0),
       .cfg_phymstr_esc_en(1'b0),
       .cfg_refresh_align_en(1'b0),
       .cfg_rdc_len(cfg_rdc_len),
       .cfg_vref_len(cfg_vref_len),
       .lane_dirty(lane_dirty),
       .lane_inflight(lane_inflight),
+      .lane_queued(lane_queued),
       .lane_age({NUM_LANES * `FMP_AGE_W{1'b0}}),
       .lane_at_max({NUM_LANES{1'b0}}),
       .ca_dirty(1'b0),
       .ca_inflight(1'b0),
+      .ca_queued(1'b0),
       .ca_age({`FMP_AGE_W{1'b0}}),
       .ca_at_max(1'b0),
-      .rdc_due(due[RDC]),
-      .osc_due(due[OSC]),
-      .vref_due(due[VREF]),
+      .rdc_due(due[RDC] & enabled[RDC]),
+      .osc_due(due[OSC] & enabled[OSC]),
+      .vref_due(due[VREF] & enabled[VREF]),
       .meas_age(meas_age),
       .osc_meas_need(osc_meas_need),
       .refresh_seen(1'b0),
@@ -259,6 +264,11 @@ module tb_meas_point;
 
   assign apply_busy = (|lane_inflight) || (batch_wait > 0);
 
+  always_comb begin
+    lane_queued = lane_inflight;
+    if (stream_lane >= 0) lane_queued[stream_lane] = 1'b0;
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       lane_inflight <= '0;
@@ -313,6 +323,7 @@ module tb_meas_point;
   int started_in_window[3];
   int runs[3];
   int refusals;
+  int disabled_gos;
   int window_serial;
   int go_window[3];
   int go_order[$];
@@ -348,7 +359,12 @@ module tb_meas_point;
       for (int t = 0; t < 3; t++) begin
         case (trk_state[t])
           TRK_IDLE: begin
-            if (meas_go[t] && !go_prev[t]) begin
+            if (meas_go[t] && !go_prev[t] && !enabled[t]) begin
+              disabled_gos <= disabled_gos + 1;
+              trk_state[t] <= TRK_DRAIN;
+              trk_timer[t] <= 1;
+              trk_ok[t] <= 1'b0;
+            end else if (meas_go[t] && !go_prev[t]) begin
               trk_state[t] <= TRK_REQ;
               trk_timer[t] <= 2;
               go_order.push_back(t);
@@ -419,6 +435,26 @@ module tb_meas_point;
     if (rst_n && owner != owner_prev && owner != `FMP_OWNER_NONE) window_serial <= window_serial + 1;
   end
 
+  // every acknowledged ctrlupd window starts a batch or a measurement that
+  // plays a sequence
+  bit window_open;
+  bit window_work;
+  int empty_windows;
+  logic [2:0] plays_prev;
+  wire [2:0] plays = {trk_state[VREF] == TRK_PLAY, trk_state[OSC] == TRK_PLAY, trk_state[RDC] == TRK_PLAY};
+
+  always @(posedge clk) begin
+    plays_prev <= plays;
+    if (dfi_ctrlupd_ack) begin
+      window_open <= 1'b1;
+      if (!window_open) window_work <= batch_start || (|(plays & ~plays_prev));
+      else if (batch_start || (|(plays & ~plays_prev))) window_work <= 1'b1;
+    end else if (window_open) begin
+      window_open <= 1'b0;
+      if (!window_work) empty_windows <= empty_windows + 1;
+    end
+  end
+
   // needs of the specification: every rank of the read-center and VREF
   // slots, the oscillator's own need, and the start-up of each
   function automatic int need_of(input int tracker);
@@ -487,6 +523,7 @@ module tb_meas_point;
 
   int sum_two;
   int sum_three;
+  int saved_refusals;
   int work_seen;
   bit acked;
 
@@ -562,6 +599,56 @@ module tb_meas_point;
     wait_idle();
   endtask
 
+  // One ctrlupd request with a change of the due point that is seen from
+  // offset cycles after the request's first cycle (negative: before it). The
+  // acknowledge is decided in the request's cycle 2, so a change seen up to
+  // then must leave no acknowledged window empty.
+  typedef enum int {
+    CHANGE_DISABLE,
+    CHANGE_DUE,
+    CHANGE_LENGTH,
+    CHANGE_OSC_NEED
+  } change_t;
+
+  task automatic apply_change(input change_t change);
+    case (change)
+      CHANGE_DISABLE: enabled[RDC] <= 1'b0;
+      CHANGE_DUE: due[VREF] <= 1'b1;
+      CHANGE_LENGTH: cfg_rdc_len <= cfg_rdc_len + 16'd20;
+      default: osc_meas_need <= osc_meas_need + 16'd60;
+    endcase
+  endtask
+
+  task automatic change_around(input change_t change, input int offset, output bit acked, output bit empty);
+    int empty_before;
+    cfg_rdc_len = 16'd40;
+    osc_meas_need = OSC_NEED_LOW;
+    enabled <= 3'b111;
+    due <= (change == CHANGE_OSC_NEED) ? 3'b011 : 3'b001;
+    settle(12);
+    // room for the point as it is, and not for the changed one
+    cfg_tctrlupd_max = 16'(((change == CHANGE_OSC_NEED) ? sum_two : need_of(RDC)) + 3 + 4);
+    settle(4);
+    empty_before = empty_windows;
+    if (offset < 0) begin
+      apply_change(change);
+      repeat (-offset) @(posedge clk);
+    end
+    fork
+      ctrlupd_window(40, acked);
+      if (offset >= 0) begin
+        @(posedge clk);
+        repeat (offset) @(posedge clk);
+        apply_change(change);
+      end
+    join
+    empty = (empty_windows != empty_before);
+    enabled = 3'b111;
+    due = 3'b000;
+    go_order.delete();
+    wait_idle();
+  endtask
+
   always @(posedge clk) if (ctrlupd_work) work_seen++;
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -574,11 +661,14 @@ module tb_meas_point;
     cfg_tctrlupd_max = 16'd1000;
     cfg_tphyupd_window = {16'd1024, 16'd512, 16'd256, 16'd64};
     due = '0;
+    enabled = '1;
     meas_age = '0;
     init_window = 1'b1;
     dfi_ctrlupd_req = 1'b0;
     lane_dirty = '0;
     refusals = 0;
+    disabled_gos = 0;
+    empty_windows = 0;
     whole_point_cycles = 0;
     rise_watch = 1'b0;
     window_serial = 0;
@@ -718,6 +808,31 @@ module tb_meas_point;
     rise_watch = 1'b0;
     osc_meas_need = OSC_NEED_LOW;
     if (rise_violations != 0) $display("%0d decisions on a need below the need now", rise_violations);
+
+    // the due point changed around the acknowledge decision: a tracker
+    // disabled, a tracker due that does not fit beside the point, a longer
+    // slot and a higher oscillator need
+    cfg_tctrlupd_min = 16'd8;
+    saved_refusals = refusals;
+    for (int change = CHANGE_DISABLE; change <= CHANGE_OSC_NEED; change++) begin
+      for (int offset = -3; offset <= 4; offset++) begin
+        bit empty;
+        change_around(change_t'(change), offset, acked, empty);
+        $display("%s seen in request cycle %0d: %s%s", change_t'(change).name(), offset + 1,
+                 acked ? "acknowledged" : "not acknowledged", empty ? ", window empty" : "");
+        if (empty && offset <= 1)
+          fail($sformatf("%s seen in request cycle %0d left an acknowledged window empty", change_t'(change).name(),
+                         offset + 1));
+      end
+    end
+    cfg_rdc_len = 16'd40;
+    osc_meas_need = OSC_NEED_LOW;
+    cfg_tctrlupd_max = 16'd1000;
+    // a change seen after the decision leaves the tracker to refuse or to
+    // take its go disabled
+    $display("changes after the decision: %0d refusals, %0d gos to a disabled tracker", refusals - saved_refusals,
+             disabled_gos);
+    refusals = saved_refusals;
 
     $display("refusals %0d, lanes served %0d, runs rdc %0d osc %0d vref %0d", refusals, lanes_served,
              runs[RDC], runs[OSC], runs[VREF]);

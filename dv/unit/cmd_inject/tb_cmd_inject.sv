@@ -44,6 +44,7 @@ module tb_cmd_inject;
   logic ind_cmd_done;
   logic [`FMP_IND_DATA_W-1:0] ind_cmd_rdata;
   logic meas_grant;
+  logic win_lost;
   logic [`FMP_BUDGET_W-1:0] win_budget;
   logic inj_busy;
   logic refresh_seen;
@@ -106,6 +107,7 @@ module tb_cmd_inject;
       .ind_cmd_done(ind_cmd_done),
       .ind_cmd_rdata(ind_cmd_rdata),
       .meas_grant(meas_grant),
+      .win_lost(win_lost),
       .win_budget(win_budget),
       .inj_busy(inj_busy),
       .refresh_seen(refresh_seen),
@@ -421,13 +423,15 @@ module tb_cmd_inject;
       if (now == model_start + model_len) overrun_now = 1;
       abort_now = overrun_now || lost_now;
     end
-    // entries still to go out while the grant is low
-    lost_pending = model_active && !model_aborted && !model_last_done && !meas_grant;
+    // entries still to go out while the grant is low or the window is lost in this cycle
+    lost_pending = model_active && !model_aborted && !model_last_done && (!meas_grant || win_lost);
 
     // command port
     capture = 0;
     entry = '0;
-    if (m_cmd_valid != '0) begin
+    if (m_cmd_valid != '0 && win_lost) begin
+      fail("command in the first cycle of a lost window");
+    end else if (m_cmd_valid != '0) begin
       count_cmd++;
       if (!model_active || model_aborted || model_index >= model_entries.size()) begin
         fail("command outside a sequence");
@@ -952,6 +956,65 @@ module tb_cmd_inject;
     end
     expect_true(count_overrun == overrun_before, "grant loss flagged as an overrun");
     expect_true(count_refused - refused_before == 13, "grant refusal count");
+    meas_grant = 1'b1;
+    idle_cycles(2);
+  endtask
+
+  // a lost acknowledge: the loss shows for one cycle while the grant still shows the window, and the
+  // grant falls in the next cycle
+  task automatic lose_window();
+    win_lost = 1'b1;
+    step();
+    win_lost = 1'b0;
+    meas_grant = 1'b0;
+  endtask
+
+  task automatic test_live_loss();
+    bit started;
+    bit ok;
+    int overrun_before = count_overrun;
+    int refused_before = count_refused;
+    int cmd_before;
+    load_basic_sequence();
+
+    // the last entry goes out 11 cycles after the start, so every delay here cuts the playback
+    for (int delay = 1; delay <= 11; delay++) begin
+      meas_grant = 1'b1;
+      idle_cycles(2);
+      cmd_before = count_cmd;
+      fork
+        run_sequence(`FMP_REQ_RDC, `FMP_SLOT_RDC_READ, delay[0], 16'h6666, started, ok);
+        begin
+          idle_cycles(delay);
+          lose_window();
+        end
+      join
+      expect_true(started && !ok, $sformatf("window lost after %0d cycles, sequence ok", delay));
+      expect_true(count_cmd - cmd_before < 6, "window loss played to the end");
+      request(`FMP_REQ_VREF, `FMP_SLOT_RDC_READ, 0, 16'h7777, started);
+      expect_true(!started, "started after a window loss");
+      wait_quiet(2);
+    end
+
+    // the loss around the last entry of a sequence with no capture, on the port 19 cycles after
+    // the request: the entry in the cycle of the loss is not sent and fails the sequence
+    load_plain_sequence();
+    for (int delay = 15; delay <= 21; delay++) begin
+      meas_grant = 1'b1;
+      idle_cycles(2);
+      fork
+        run_sequence(`FMP_REQ_TRAIN, `FMP_SLOT_OSC_START, 0, 0, started, ok);
+        begin
+          idle_cycles(delay);
+          lose_window();
+        end
+      join
+      expect_true(started && ok == (delay > 19), $sformatf(
+                  "window lost after %0d cycles, last entry dropped, sequence ok %b", delay, ok));
+      wait_quiet(2);
+    end
+    expect_true(count_overrun == overrun_before, "window loss flagged as an overrun");
+    expect_true(count_refused - refused_before == 11, "refusals after a window loss");
     meas_grant = 1'b1;
     idle_cycles(2);
   endtask
@@ -1486,6 +1549,7 @@ module tb_cmd_inject;
     ind_index = '0;
     ind_wdata = '0;
     meas_grant = 1'b1;
+    win_lost = 1'b0;
     win_budget = 16'hffff;
     seq_req_valid = '0;
     seq_req_slot = '0;
@@ -1510,6 +1574,7 @@ module tb_cmd_inject;
     test_priority();
     test_overrun();
     test_grant();
+    test_live_loss();
     test_rank_budget();
     test_stray();
     test_length_boundary();

@@ -428,6 +428,7 @@ module tb_code_file;
   int ca_withdrawn;
   int ca_beats;
   int ca_refused;
+  int absent_refused;
   bit ca_mode;
   int worst_ca_batch;
   int worst_ca_first_beat;
@@ -442,6 +443,10 @@ module tb_code_file;
 
   function automatic int unit_lane(input int unit);
     return (unit < NumLanes) ? unit : (unit - NumLanes) * LanesPerChannel;
+  endfunction
+
+  function automatic bit fsp_exists(input int fsp);
+    return fsp < NumFsp;
   endfunction
 
   // an index the code file serves: any lane group, or the CA group at the first lane of a channel
@@ -626,6 +631,8 @@ module tb_code_file;
     word_t mask;
     entry = s1_model;
     s1_model_valid = 1'b0;
+    // a set point the build lacks has no words, so a write naming one lands nowhere
+    if (!is_delta(entry.source) && !fsp_exists(entry.fsp)) return;
     if (!is_delta(entry.source)) begin
       word_ref_t landed;
       landed.fsp = entry.fsp;
@@ -658,7 +665,7 @@ module tb_code_file;
     // no tracker owns a CA word: a delta naming one is stale and never counts as dropped
     response.cancel = entry.group != CaGroup && (s1_model_cancelled || guard_hit(entry));
     response.stale = response.cancel || entry.fsp != int'(cur_fsp) || entry.group == CaGroup ||
-        !valid_model[entry.fsp][entry.lane][entry.group];
+        !fsp_exists(entry.fsp) || !valid_model[entry.fsp][entry.lane][entry.group];
     if (entry.group == CaGroup) ca_stale_responses++;
     if (response.cancel) cancel_responses++;
     if (response.cancel && guard_hit(entry)) guard_drops++;
@@ -756,9 +763,10 @@ module tb_code_file;
       room = (queue_model.size() + int'(stage_model_valid)) < QueueEntries;
       if (!room) queue_full_cycles++;
       // an index naming no word of the build is answered at once and changes nothing
-      ind_mapped = word_exists(int'(ind_index[5:2]), int'(ind_index[1:0]));
+      ind_mapped = fsp_exists(int'(ind_index[7:6])) && word_exists(int'(ind_index[5:2]), int'(ind_index[1:0]));
       if (ind_valid && !ind_mapped) begin
-        ca_refused++;
+        if (fsp_exists(int'(ind_index[7:6]))) ca_refused++;
+        else absent_refused++;
         if (ind_code_done !== 1'b1 || ind_code_rdata !== '0) begin
           fail($sformatf("unmapped index %h: done %b data %h", ind_index, ind_code_done, ind_code_rdata));
         end
@@ -1537,6 +1545,7 @@ module tb_code_file;
     ca_withdrawn = 0;
     ca_beats = 0;
     ca_refused = 0;
+    absent_refused = 0;
     batch_lanes_only = 1'b0;
     ca_mode = $test$plusargs("ca");
     worst_ca_batch = 0;
@@ -2186,6 +2195,31 @@ module tb_code_file;
     check_state("reload");
     flush_batch("reload", 1'b0);
     check_state("reload batch");
+
+    // a set point the build lacks names no word: indirect accesses are refused at once, and a
+    // training write or a delta naming one changes nothing
+    if (NumFsp < 4) begin
+      word_t data;
+      for (int f = NumFsp; f < 4; f++) begin
+        for (int l = 0; l < NumLanes; l++) begin
+          for (int g = 0; g < Groups; g++) begin
+            apb_write(f, l, g, random_word());
+            read_word(TargetPending, f, l, g, data);
+            if (data !== '0)
+              fail($sformatf("pending word of absent set point %0d lane %0d group %0d read %h", f, l, g, data));
+            read_word(TargetActive, f, l, g, data);
+            if (data !== '0)
+              fail($sformatf("active word of absent set point %0d lane %0d group %0d read %h", f, l, g, data));
+            train_write(f, l, g, random_word(), (l + g) % 2 == 0);
+            delta(SrcRdc, f, l, g, random_steps(1'b1));
+            delta(SrcOsc, f, l, g, random_steps(1'b1));
+            delta(SrcVref, f, l, g, random_steps(1'b1));
+          end
+        end
+      end
+      check_state("absent set points");
+      if (absent_refused == 0) fail("no index of an absent set point reached the code file");
+    end
 
     // reset in the middle of a stream with every source busy, then a code write and a delta in
     // the first cycle after it

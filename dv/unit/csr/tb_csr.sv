@@ -1154,6 +1154,10 @@ module tb_csr;
           data = $urandom();
           if (regs[i].addr == `FMP_REG_TRAIN_CTRL) data &= ~`MSK(TRAIN_CTRL, START);
           if (regs[i].addr == `FMP_REG_FSP_SWITCH) data &= ~`MSK(FSP_SWITCH, GO);
+          // a BOOT_FSP that the build lacks refuses the write
+          if (regs[i].addr == `FMP_REG_CTRL) begin
+            data[`FMP_CTRL_BOOT_FSP_LSB+:`FMP_CTRL_BOOT_FSP_W] = `FMP_CTRL_BOOT_FSP_W'($urandom_range(0, NUM_FSP - 1));
+          end
           write_reg(regs[i].addr, data, regs[i].name);
           prog[regs[i].addr] = data & regs[i].rw;
         end
@@ -1295,6 +1299,17 @@ module tb_csr;
       addr = `FMP_REG_SAT_LANE + lane * `FMP_REG_SAT_LANE_STRIDE;
       expect_refused(1'b0, addr, 32'd0, $sformatf("read of SAT_LANE%0d", lane));
       expect_refused(1'b1, addr, 32'hffff_ffff, $sformatf("write of SAT_LANE%0d", lane));
+    end
+
+    // CTRL naming a set point the build lacks, before and after INIT_DONE
+    for (int fsp = NUM_FSP; fsp < 4; fsp++) begin
+      data = prog[`FMP_REG_CTRL] ^ `MSK(CTRL, INIT_DONE) ^ `MSK(CTRL, PHYMSTR_ESC_EN);
+      data[`FMP_CTRL_BOOT_FSP_LSB+:`FMP_CTRL_BOOT_FSP_W] = `FMP_CTRL_BOOT_FSP_W'(fsp);
+      expect_refused(1'b1, `FMP_REG_CTRL, data, $sformatf("CTRL with BOOT_FSP %0d", fsp));
+      write_reg(`FMP_REG_CTRL, prog[`FMP_REG_CTRL] | `MSK(CTRL, INIT_DONE), "CTRL");
+      expect_refused(1'b1, `FMP_REG_CTRL, data | `MSK(CTRL, INIT_DONE),
+                     $sformatf("CTRL with BOOT_FSP %0d after INIT_DONE", fsp));
+      write_reg(`FMP_REG_CTRL, prog[`FMP_REG_CTRL], "CTRL");
     end
     check_unchanged("refused plain access");
 
@@ -1924,10 +1939,13 @@ module tb_csr;
       if (!(regs[index].kind inside {K_RW, K_SHADOW})) continue;
       if (regs[index].addr inside {`FMP_REG_TRAIN_CTRL, `FMP_REG_FSP_SWITCH}) continue;
       if ($urandom_range(0, 1)) begin
+        bit refused;
         data = $urandom();
+        refused = regs[index].addr == `FMP_REG_CTRL &&
+            int'(data[`FMP_CTRL_BOOT_FSP_LSB+:`FMP_CTRL_BOOT_FSP_W]) >= NUM_FSP;
         apb(1'b1, regs[index].addr, data, rdata, err, waits);
-        check(!err && waits == 0, {"random write ", regs[index].name});
-        prog[regs[index].addr] = data & regs[index].rw;
+        check(err == refused && waits == 0, {"random write ", regs[index].name});
+        if (!refused) prog[regs[index].addr] = data & regs[index].rw;
       end else begin
         apb(1'b0, regs[index].addr, 32'd0, rdata, err, waits);
         check(!err && waits == 0, {"random read ", regs[index].name});

@@ -36,6 +36,7 @@ module tb_ctrlupd;
   int long_holds = 0;
   int limit_losses = 0;
   int limit_delays = 0;
+  int claims_again = 0;
 
   always #5 clk = ~clk;
 
@@ -114,6 +115,7 @@ module tb_ctrlupd;
     int unacked_len;  // length of a request that is not acknowledged
     int limit_at;     // request cycle from which a new T_CTRLUPD.MAX is active, 0 for none
     int new_max;      // that value
+    int work_gap;     // request cycle in which the work is gone again, 0 for none
   } round_t;
 
   // one sampled cycle
@@ -159,12 +161,29 @@ module tb_ctrlupd;
     return (r.limit_at != 0 && c >= r.limit_at) ? r.new_max : old_max;
   endfunction
 
-  // cycle in which the engine first claims, 0 for none
+  function automatic bit work_in(round_t r, int c);
+    return (r.work_from != 0) && (c >= r.work_from) && (c != r.work_gap);
+  endfunction
+
+  // Cycle of the claim that leads to the acknowledge decision, 0 for none. A
+  // claim whose work is gone in its decision cycle is dropped there, and the
+  // arbiter model shows the owner NONE again one cycle later.
   function automatic int claim_cycle(round_t r, int min_cycles);
     if (r.work_from == 0) return 0;
     if (r.phy_at != 0 && r.phy_at <= r.work_from) return 0;
-    for (int c = r.work_from; c + 2 <= min_cycles; c++) if (limits_steady(r, c)) return c;
+    for (int c = r.work_from; c + 2 <= min_cycles; c++) begin
+      if (work_in(r, c) && limits_steady(r, c)) begin
+        if (work_in(r, c + 1)) return c;
+        c = c + 2;
+      end
+    end
     return 0;
+  endfunction
+
+  // cycle of a claim dropped because its work was gone, 0 for none
+  function automatic int dropped_claim(round_t r, int min_cycles);
+    if (r.work_gap == 0 || r.work_gap - 1 < r.work_from || r.work_gap + 1 > min_cycles) return 0;
+    return r.work_gap - 1;
   endfunction
 
   // a request that is not acknowledged: no acknowledge, the claim (if any) up
@@ -172,6 +191,7 @@ module tb_ctrlupd;
   task automatic check_unacked(round_t r, int claim_at, int length, int min_cycles, int max_cycles,
                                bit lost);
     int claim_last;
+    int room_cycle;
     int err_at = (length < min_cycles) ? length + 2 : 0;
     // a claim whose grant edge went to another owner, or whose limits changed,
     // is dropped in the next cycle, one left waiting once T_CTRLUPD.MIN is too
@@ -189,9 +209,11 @@ module tb_ctrlupd;
         fail($sformatf("error %0d in cycle %0d of an unacknowledged request of %0d cycles (T_CTRLUPD.MIN %0d)",
                        trace[i].err, c, length, min_cycles));
       if (trace[i].live != trace[i].req) fail($sformatf("live request differs in cycle %0d", c));
-      if (c <= length && trace[i].room != clamp_zero(max_of_cycle(r, c - 1, max_cycles) - timer(c) - 2))
+      // the room of a claim is held into its decision cycle
+      room_cycle = (claim_at != 0 && c == claim_at + 1) ? claim_at : c;
+      if (c <= length && trace[i].room != clamp_zero(max_of_cycle(r, room_cycle - 1, max_cycles) - timer(room_cycle) - 2))
         fail($sformatf("room %0d in cycle %0d, expected %0d", trace[i].room, c,
-                       clamp_zero(max_of_cycle(r, c - 1, max_cycles) - timer(c) - 2)));
+                       clamp_zero(max_of_cycle(r, room_cycle - 1, max_cycles) - timer(room_cycle) - 2)));
     end
   endtask
 
@@ -212,6 +234,7 @@ module tb_ctrlupd;
     bit bound_applies;
     int n;
     int length;
+    int dropped = dropped_claim(r, min_cycles);
 
     trace.delete();
     dfi_ctrlupd_req = 1'b1;
@@ -219,7 +242,7 @@ module tb_ctrlupd;
     steal = r.take;
     withhold_left = r.withhold;
     forever begin
-      work = (r.work_from != 0) && (n >= r.work_from);
+      work = work_in(r, n);
       phy_req = (n == r.phy_at);
       if (n == r.limit_at) cfg_max = 16'(r.new_max);
       next_cycle();
@@ -249,6 +272,7 @@ module tb_ctrlupd;
       return;
     end
     acked_rounds++;
+    if (dropped != 0) claims_again++;
     if (min_cycles == 3) min3_acks++;
     if (r.limit_at != 0) limit_delays++;
 
@@ -310,7 +334,7 @@ module tb_ctrlupd;
 
     for (int i = 0; i < trace.size(); i++) begin
       int c = i + 1;
-      bit owned = (c >= claim_at) && (c < owned_end);
+      bit owned = ((c >= claim_at) && (c < owned_end)) || (dropped != 0 && (c == dropped || c == dropped + 1));
       bit live_expected = trace[i].req && !(err_bound != 0 && c >= ack_low_at + DROP_WAIT - 1);
       if (trace[i].err != (c == err_first || c == err_bound))
         fail($sformatf("error %0d in cycle %0d, expected in cycles %0d and %0d (acknowledge low from %0d)",
@@ -341,7 +365,7 @@ module tb_ctrlupd;
 
   function automatic round_t pick_round(int min_cycles, int max_cycles);
     round_t r;
-    int kind = $urandom_range(12, 0);
+    int kind = $urandom_range(13, 0);
     r.work_from = 1;
     r.phy_at = 0;
     r.take = 1'b0;
@@ -354,6 +378,7 @@ module tb_ctrlupd;
     r.unacked_len = $urandom_range(min_cycles + 4, 1);
     r.limit_at = 0;
     r.new_max = max_cycles;
+    r.work_gap = 0;
     case (kind)
       // release bound: keep the request around the sixteenth cycle
       0, 1: r.keep = $urandom_range(DROP_WAIT + 6, DROP_WAIT - 3);
@@ -383,6 +408,13 @@ module tb_ctrlupd;
       9: r.withhold = $urandom_range(4, 1);
       // the window runs to T_CTRLUPD.MAX
       10: r.hold = -1;
+      // the work gone in the decision cycle, so that the request is claimed again
+      12: begin
+        if (min_cycles >= 6) begin
+          r.work_from = $urandom_range(min_cycles - 5, 1);
+          r.work_gap = r.work_from + 1;
+        end
+      end
       // a commit of a new T_CTRLUPD.MAX around the claim
       11: begin
         r.limit_at = $urandom_range(3, 1);
@@ -410,7 +442,7 @@ module tb_ctrlupd;
     cfg_max = 16'd16;
     repeat (2) next_cycle();
     r = '{work_from: 1, phy_at: 0, take: 1'b0, withhold: 0, hold: 2, cut_at: 0, cut_release: 1'b0, cut_back: 0,
-          keep: 0, unacked_len: 1, limit_at: 0, new_max: 16};
+          keep: 0, unacked_len: 1, limit_at: 0, new_max: 16, work_gap: 0};
     run_round(r);
     repeat (2) next_cycle();
 
@@ -419,7 +451,7 @@ module tb_ctrlupd;
     cfg_max = 16'd40;
     repeat (2) next_cycle();
     r = '{work_from: 0, phy_at: 0, take: 1'b0, withhold: 0, hold: 0, cut_at: 0, cut_release: 1'b0, cut_back: 0,
-          keep: 0, unacked_len: TIMER_LIMIT + 40, limit_at: 0, new_max: 40};
+          keep: 0, unacked_len: TIMER_LIMIT + 40, limit_at: 0, new_max: 40, work_gap: 0};
     run_round(r);
     repeat (2) next_cycle();
 
@@ -436,8 +468,9 @@ module tb_ctrlupd;
              ROUNDS + 2, acked_rounds, bound_rounds, min3_acks, lost_claims, long_holds);
     $display("RESULT ctrlupd limits committed around the claim: %0d acknowledged later, %0d claims dropped",
              limit_delays, limit_losses);
+    $display("RESULT ctrlupd claims dropped in their decision cycle and made again: %0d", claims_again);
     if (bound_rounds == 0 || min3_acks == 0 || lost_claims == 0 || long_holds == 0 || limit_delays == 0 ||
-        limit_losses == 0)
+        limit_losses == 0 || claims_again == 0)
       fail("a round kind was never reached");
     if (errors == 0) $display("TEST PASSED ctrlupd");
     else $display("TEST FAILED ctrlupd: %0d errors", errors);

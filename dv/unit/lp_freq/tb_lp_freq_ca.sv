@@ -25,6 +25,7 @@ module tb_lp_freq_ca;
   endtask
 
   logic cfg_init_done = 1'b0;
+  logic [`FMP_FSP_W-1:0] boot_fsp = '0;
   logic dfi_lp_ctrl_req = 1'b0;
   logic dfi_lp_data_req = 1'b0;
   logic dfi_init_start = 1'b0;
@@ -74,7 +75,7 @@ module tb_lp_freq_ca;
       .clk(clk),
       .rst_n(rst_n),
       .cfg_init_done(cfg_init_done),
-      .cfg_boot_fsp('0),
+      .cfg_boot_fsp(boot_fsp),
       .cfg_rdc_en(1'b0),
       .cfg_osc_en(1'b0),
       .cfg_vref_en(1'b0),
@@ -287,6 +288,17 @@ module tb_lp_freq_ca;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
 
+    // the boot set point in initialization, where one the build lacks is never taken
+    for (int f = 0; f < 4; f++) begin
+      boot_fsp <= f[`FMP_FSP_W-1:0];
+      repeat (3) @(posedge clk);
+      if (int'(cur_fsp) != (f < NF ? f : NF - 1))
+        fail($sformatf("current set point %0d with BOOT_FSP %0d", cur_fsp, f));
+    end
+    boot_fsp <= '0;
+    repeat (3) @(posedge clk);
+    if (cur_fsp !== '0) fail("boot set point 0 not taken back");
+
     // initialization held by the CA units of the boot set point
     force_dirty <= 1'b1;
     repeat (50) @(posedge clk);
@@ -296,6 +308,11 @@ module tb_lp_freq_ca;
     force_dirty <= 1'b0;
     wait (!init_window);
     repeat (20) @(posedge clk);
+
+    // once INIT_DONE is set the field no longer moves the current set point
+    boot_fsp <= 1;
+    repeat (3) @(posedge clk);
+    if (cur_fsp !== '0) fail("BOOT_FSP moved the current set point after INIT_DONE");
 
     // residencies against dirty CA units, and frequency changes between them
     ca_pct = 20;

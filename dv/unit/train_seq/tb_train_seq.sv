@@ -248,7 +248,6 @@ module tb_train_seq;
         end
       end
       if (train_beat_valid) begin
-        beats_seen++;
         if (!train_go) beats_outside++;
         if (train_beat_group == 3) begin
           if (!ca_lane(train_beat_lane)) fail($sformatf("beat of group 3 at lane %0d", train_beat_lane));
@@ -299,6 +298,23 @@ module tb_train_seq;
   int beat_base;
 
   always @(posedge clk) if (rst_n && train_beat_valid) beat_count <= beat_count + 1;
+
+  // The code stream puts a beat on the bus in the cycle after it takes it, and a window lost in
+  // either cycle drops it. train_go shows that loss one cycle later, so a beat has reached the PHY
+  // only when train_go is still high two cycles after it.
+  logic beat_1q;
+  logic beat_2q;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      beat_1q <= 1'b0;
+      beat_2q <= 1'b0;
+    end else begin
+      beat_1q <= train_beat_valid;
+      beat_2q <= beat_1q && train_go;
+      if (beat_2q && train_go) beats_seen++;
+    end
+  end
 
   // window model: initialization gives go at once with no budget limit, a phymstr window opens after a
   // delay with a budget that counts down
@@ -1460,9 +1476,11 @@ module tb_train_seq;
         exits_played++;
         exits_clean += events[i].clean;
       end
+    // a window lost before the restore beat reached the PHY ends the program as an abort; one lost
+    // later, also before the first exit was shown, keeps the edges
     aborted = kind == END_SEQ_FAIL || kind == END_FREQ;
     unknown = expect_run && exits_clean != NUM_RANKS;
-    sweep_cut = aborted || (kind == END_WINDOW && exits_played == 0);
+    sweep_cut = aborted || (kind == END_WINDOW && beats_seen != ca_taking_count * (2 * points + 1));
     if (kind == END_WINDOW && unknown) ca_unknown_runs++;
     if (kind == END_WINDOW && unknown && exits_played > 0) ca_exit_cuts++;
     if (kind != END_WINDOW && go_fell_early)
