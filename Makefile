@@ -15,7 +15,7 @@ LINT_WAIVERS := lint/verilator.vlt
 FORMAL_JOBS := $(basename $(notdir $(wildcard formal/*.sby)))
 
 .PHONY: formal synth tools-check all regs regs-check lint lint-verilator lint-slang elab test test-python test-unit test-unit-verilator test-top \
-	mutants mutants-draw results clean
+	test-idle-sweep mutants mutants-draw results clean
 
 all: lint elab test
 
@@ -78,7 +78,12 @@ test-unit:
 	$(PYTHON) dv/run_tests.py --unit-list dv/unit/units.txt --jobs $(JOBS) --cpus all --work $(BUILD)/unit --results $(BUILD)/results.txt $(if $(ONLY),--only '$(ONLY)')
 
 test-top:
-	$(PYTHON) dv/run_tests.py --top-list dv/tests/tests.txt --top-list dv/tests/lp_tests.txt --top-list dv/tests/osc_tests.txt --top-list dv/tests/train_tests.txt --top-list dv/tests/rel_tests.txt --top-list dv/tests/rev_tests.txt --top-list dv/tests/vtarget_tests.txt --top-list dv/tests/vref_tests.txt --top-list dv/tests/lv_tests.txt --top-list dv/tests/ca_tests.txt --jobs $(JOBS) --cpus all --work $(BUILD)/top --results $(BUILD)/results.txt $(if $(ONLY),--only '$(ONLY)')
+	$(PYTHON) dv/run_tests.py --top-list dv/tests/tests.txt --top-list dv/tests/lp_tests.txt --top-list dv/tests/osc_tests.txt --top-list dv/tests/train_tests.txt --top-list dv/tests/rel_tests.txt --top-list dv/tests/rev_tests.txt --top-list dv/tests/vtarget_tests.txt --top-list dv/tests/vref_tests.txt --top-list dv/tests/lv_tests.txt --top-list dv/tests/ca_tests.txt --top-list dv/tests/port_tests.txt --top-list dv/tests/window_tests.txt --jobs $(JOBS) --cpus all --work $(BUILD)/top --results $(BUILD)/results.txt $(if $(ONLY),--only '$(ONLY)')
+
+# the idle-window target over many seeds of both builds, outside make test
+test-idle-sweep:
+	@rm -f $(BUILD)/idle-sweep/results.txt
+	$(PYTHON) dv/run_tests.py --top-list dv/tests/idle_sweep.txt --jobs $(JOBS) --cpus all --work $(BUILD)/idle-sweep --results $(BUILD)/idle-sweep/results.txt $(if $(ONLY),--only '$(ONLY)')
 
 # unit runs of dv/unit/units.txt in Verilator too, for the units whose result may hang on how the
 # simulator orders a gated clock against its source
@@ -152,7 +157,7 @@ pnr:
 # gate-level simulation of both netlists, synthesized first where one is missing or older than its
 # sources: each test of the lists in GATE_LIST beside its RTL run, and the reset from unknown state
 GATE_NETLISTS := $(foreach build,$(BUILDS),$(BUILD)/synth/$(build)/fmp_top.v)
-GATE_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/*.f) tools/synth.tcl syn/fmp_top.sdc
+GATE_SOURCES := $(wildcard rtl/*.v rtl/*.vh rtl/*.f) tools/synth.tcl pnr/top.sdc
 GATE_LIST ?= dv/gate/gate_tests.txt
 export SIM_GATE_TEMPLATE
 
@@ -191,7 +196,7 @@ formal:
 COVERAGE_TESTS := --top-list dv/tests/tests.txt --top-list dv/tests/lp_tests.txt --top-list dv/tests/osc_tests.txt \
 	--top-list dv/tests/train_tests.txt --top-list dv/tests/rel_tests.txt --top-list dv/tests/rev_tests.txt \
 	--top-list dv/tests/vtarget_tests.txt --top-list dv/tests/vref_tests.txt --top-list dv/tests/lv_tests.txt --top-list dv/tests/ca_tests.txt \
-	--unit-list dv/unit/units.txt
+	--top-list dv/tests/port_tests.txt --top-list dv/tests/window_tests.txt --unit-list dv/unit/units.txt
 COVERAGE_LISTS := $(COVERAGE_TESTS) --known dv/tests/known_failures.txt --known dv/coverage/known_failures.txt
 COVERAGE_RUNS := dv/coverage/coverage_runs.txt
 

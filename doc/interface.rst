@@ -349,7 +349,7 @@ pin. The block leaves them the following shares of the period (2,778 ps).
 
    * - Ports
      - Outside the block
-   * - every input but ``clk`` and ``rst_n``
+   * - every input but ``clk``, ``rst_n`` and ``test_enable``
      - changes no earlier than 2% (56 ps) and settles no later than 30%
        (833 ps) of the period after the rising edge
    * - every output
@@ -358,20 +358,64 @@ pin. The block leaves them the following shares of the period (2,778 ps).
        at least 2% of the period after the edge
 
 A path from an input to an output of the same cycle therefore has 40% of the
-period inside the block. ``rst_n`` may change at any time; its release
-reaches the block's registers only through the reset synchronizer.
+period inside the block. ``rst_n`` may change at any time, because it is
+sampled only by the reset synchronizer (see Reset). ``test_enable`` is held
+low in functional operation and is not timed.
 
 Reset
 -----
 
-``rst_n`` is synchronized inside the block and released within three cycles
-of its rising edge. While the internal reset is asserted:
+``rst_n`` is sampled at the rising edge of ``clk`` by a synchronizer of two
+flip-flops, which asserts and releases the internal reset at a rising edge.
+Every other register is reset synchronously by it, so a change of ``rst_n``
+reaches no output before the next rising edge. ``clk`` must run while
+``rst_n`` is low. A low pulse takes effect once a rising edge samples it low,
+so a pulse of at least two periods always takes effect.
 
-* ``s_apb_pready`` is low, so an APB transfer waits in its access phase and
-  completes normally once reset has ended;
-* every DFI output is low, including ``dfi_init_complete``;
-* ``m_code_valid``, ``m_cmd_valid`` and ``m_cmd_wrdata_valid`` are low;
-* ``s_mon_*`` and ``s_rd_*`` are ignored, so no port accepts a transfer.
+In the table below, cycle R is the first rising edge at which ``rst_n`` is
+sampled low, and cycle Q the first at which it is sampled high again. An edge
+that samples ``rst_n`` while it changes can take either value, so R or Q can
+be one cycle later than the change of ``rst_n`` suggests.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 28 26 30
+
+   * - Cycle
+     - Registers and inputs
+     - ``s_apb_pready``, ``s_apb_pslverr``, ``s_apb_prdata``
+     - Other outputs
+   * - R, R + 1
+     - working, inputs taken
+     - as in operation
+     - as in operation
+   * - R + 2
+     - reset, inputs ignored
+     - low
+     - as in operation
+   * - R + 3 to Q + 1
+     - reset, inputs ignored
+     - low
+     - reset values
+   * - Q + 2
+     - working, inputs taken
+     - low
+     - reset values
+   * - from Q + 3
+     - working
+     - as in operation
+     - as in operation
+
+A transfer that completes in cycle R or R + 1 takes effect before the
+reset. No transfer completes in cycles R + 2 to Q + 2, and no port accepts one
+while the registers are reset. An APB transfer waits in its access phase
+through the reset and is taken in cycle Q + 2, so cycle Q + 3 is its first
+access cycle (see Registers). The same holds for a transfer whose setup phase
+is in cycle Q + 2. At their reset values every DFI output is low, including
+``dfi_init_complete``, and so are ``m_code_valid``, ``m_cmd_valid``,
+``m_cmd_wrdata_valid`` and ``irq``. With ``rst_n`` low at power-up, R is the
+first rising edge of ``clk``, and the outputs are not specified before cycle
+R + 3.
 
 After reset every register holds its reset value and every active copy of a
 shadowed register equals its reset value. Every lane and CA unit is clean, no
@@ -381,7 +425,7 @@ disarmed, no training start is held, and the block is in initialization: the
 interface owner is FREQ (``STATUS.OWNER`` reads 5) and ``dfi_init_complete``
 is low until firmware sets ``CTRL.INIT_DONE`` (see Initialization and
 frequency change). RAM contents are not reset and read back undefined until
-written. An access in the first cycle after reset ends is served normally.
+written.
 
 Registers
 ---------
@@ -434,6 +478,8 @@ then changes no state (a refused read returns zero), in these cases:
    * - ``FSP_SWITCH.GO`` while ``CTRL.INIT_DONE`` is set, or with
        ``FSP_SWITCH.FSP`` at or above ``NUM_FSP``
      - write setting ``GO``
+   * - ``CTRL`` with ``BOOT_FSP`` at or above ``NUM_FSP``
+     - write
 
 An ``IND_CTRL`` write that sets neither bit is accepted and does nothing.
 
@@ -442,7 +488,8 @@ map below) has a programmed copy, which software reads and writes, and an
 active copy, which the logic uses. Writing 1 to ``COMMIT`` requests a commit.
 ``COMMIT`` reads 1 until the commit cycle, the first cycle in which the
 interface owner is NONE (or the block is in initialization with no frequency
-change in progress), no PHY-initiated request is raised, no sequence plays, no
+change in progress), no PHY-initiated request is raised, no ctrlupd acknowledge
+is being decided (see ctrlupd), no sequence plays, no
 read tag is outstanding, no apply stream runs and the oscillator pipeline is
 idle. The pipeline counts as idle from the cycle after the oscillator tracker
 has no measurement in progress, no count left to compute and no delta left
@@ -581,9 +628,10 @@ second low-power request, LOWPOWER. Collisions resolve as follows.
        A PHY acknowledge with no request holds off no low-power request,
        which is decided as if the acknowledge were low.
    * - a low-power request whose decision cycle is the cycle in which the
-       block decides to acknowledge ``dfi_ctrlupd_req`` or the cycle after it
-       (the two cycles before ``dfi_ctrlupd_ack`` rises)
-     - low power is not acknowledged and ctrlupd is served.
+       block claims ``dfi_ctrlupd_req`` for an acknowledge or the cycle after
+       it (the two cycles before ``dfi_ctrlupd_ack`` would rise)
+     - low power is not acknowledged. ctrlupd is served, unless its work has
+       gone in the second of these cycles (see ctrlupd).
    * - ``dfi_ctrlupd_req`` and a low-power request rise in the same cycle with
        the owner NONE
      - ctrlupd is served and low power is not acknowledged. Low power is
@@ -674,14 +722,31 @@ latency). A measurement phyupd is raised when the measurement age reaches
 ``MEAS_AGE_HARD``, but only while every dirty unit's age is below
 ``AGE_HARD - (T_PHYUPD_RESP + max(T_PHYUPD_TYPE[MEAS_TYPE], T_RETRY_GAP) + 8)``,
 so that a measurement window, or its withdrawal and retry gap, never delays a
-code batch past its bound.
+code batch past its bound. The limit is taken with the active copies of the
+cycle in which the request rises. After a change of the active ``AGE_HARD``,
+``T_PHYUPD_RESP`` or ``T_PHYMSTR_RESP``, or of
+``max(T_PHYUPD_TYPE[MEAS_TYPE], T_RETRY_GAP)``, no measurement phyupd and no
+retrain's phymstr is raised in the first seven cycles with the new value.
 
-Window lengths. A code-batch window serving all 16 lanes with all three groups
-valid and the four CA words holds the interface for at most 64 cycles from the
-first acknowledged cycle to the request falling. The batch is then 52 beats,
-sent one per cycle after a start-up of at most six cycles. This is the
-specification's window limit, and it holds with the default ``T_PHYUPD_TYPE0``
-of 64.
+Window lengths. A code-batch window ends with its batch. The request falls in
+the fourth cycle after the last beat of the batch when that beat is sent in
+cycle ``a + 9`` or later, and in cycle ``a + 13`` at the latest otherwise.
+When the code stream is idle as the window opens, the first beat is sent in
+cycle ``a + 5``, or one or two cycles later while a change is landing in the
+pending copy.
+
+A batch of all 16 lanes with all three words valid and the four CA words is
+52 beats. With its first beat in cycle ``f``, the last is in cycle ``f + 51``
+and the request falls in cycle ``f + 55``. The whole batch fits the start rule
+when ``T_PHYUPD_TYPE[CODE_TYPE]`` is at least ``f - a + 60``, which is 65
+cycles with the first beat in cycle ``a + 5`` and up to 67 with a landing. The
+default ``T_PHYUPD_TYPE0`` of 67 covers both, so such a window sends every
+unit and holds the interface for 60 to 62 cycles from the first acknowledged
+cycle to the request falling, within the specification's window limit of 64
+cycles. A shorter limit leaves the CA words that do not fit dirty for a later
+window. With a limit of 64 and the first beat in cycle ``a + 5``, for example,
+the lanes are sent in cycles ``a + 5`` to ``a + 52``, CA words 0 to 2 in
+cycles ``a + 53`` to ``a + 55``, and the request falls in cycle ``a + 59``.
 
 phymstr
 ~~~~~~~
@@ -703,11 +768,20 @@ ctrlupd
 The controller raises ``dfi_ctrlupd_req`` and holds it at least
 ``T_CTRLUPD.MIN`` cycles. The block acknowledges in one of cycles 1 to
 ``T_CTRLUPD.MIN`` or not at all. It acknowledges only when the owner is NONE,
-no PHY request is raised, and it has work that fits: a dirty lane or CA unit
-of the current set point, or due measurements whose whole need (see Measurement
-path) fits the window. In the cycle in which the oscillator's need rises (a
-discarded or closed run) and the next one, due measurements that include the
-oscillator count as no work. Once acknowledged, the block drops
+no PHY request is raised, no batch of an earlier window is still being
+applied, and it has work that fits: a dirty lane or CA unit of the current set
+point, or due measurements whose whole need (see Measurement path) fits the
+window. The acknowledge is decided in the cycle before it rises, the decision
+cycle, and the work and its fit are taken there once more, with the due
+trackers, the lanes and the settings of that cycle. A due measurement counts
+as no work in the cycle in which a longer ``SLOT`` length of its sequence
+takes effect, or in which an oscillator run is discarded or closed, and in the
+next cycle. A change of ``OSC_RUN`` or of the lengths of OSC_START and
+OSC_READ makes the oscillator measurement no work in the cycle of the change
+and the next three. A request whose work has gone or no longer fits in the
+decision cycle is not acknowledged then, and it can still be acknowledged in a
+later cycle up to ``T_CTRLUPD.MIN``. No commit takes place in a decision
+cycle. Once acknowledged, the block drops
 ``dfi_ctrlupd_ack`` when its work is finished and no later than cycle
 ``T_CTRLUPD.MAX``. The controller keeps
 the request high while the acknowledge is high and drops it within 16 cycles
@@ -722,7 +796,17 @@ A ctrlupd window carries the code batch and then due measurements. Its
 budget for the lane rule of the code bus stream runs from the acknowledge to
 cycle ``T_CTRLUPD.MAX``. The work is finished with the last beat of the batch
 and the end of the last sequence's declared length, and the acknowledge falls
-no later than eight cycles after that.
+no later than eight cycles after that. A window that has no code batch to send
+starts the due point that its decision cycle fitted, and a tracker that falls
+due or becomes free in the decision cycle or later waits for the next window.
+
+An acknowledged ctrlupd window carries at least one code-bus beat or one
+injected command, except in these cases: the request falls under the
+acknowledge, a frequency change takes the window, the oscillator measurement
+is the only work and its tracker is still computing the previous measurement,
+or a write that clears ``CTRL.RDC_EN``, ``CTRL.OSC_EN`` or ``CTRL.VREF_EN`` or
+lengthens a sequence's ``SLOT`` takes effect in the cycle the acknowledge rises
+or later.
 
 A request that falls unacknowledged owns nothing. If it was high for fewer
 than ``T_CTRLUPD.MIN`` cycles, which the controller must not do, it sets
@@ -845,7 +929,11 @@ Initialization and frequency change
 From reset until ``CTRL.INIT_DONE`` is set the block is in initialization.
 Code writes, training and the training set-point switch are allowed and codes
 are streamed to the PHY with no budget limit. The current set point is
-``CTRL.BOOT_FSP`` or the last ``FSP_SWITCH`` target. ``dfi_init_complete``
+``CTRL.BOOT_FSP`` until the first ``FSP_SWITCH``, then the last switch target.
+A write of ``BOOT_FSP`` makes its set point current as ``FSP_SWITCH`` does,
+and the field is written only before ``CTRL.INIT_DONE``. Once ``INIT_DONE`` is
+set or an ``FSP_SWITCH.GO`` has been accepted, the field no longer moves the
+current set point. ``dfi_init_complete``
 rises within 16 cycles of ``CTRL.INIT_DONE`` being set, once the dirty lanes
 and CA units of the current set point have been streamed and while
 ``dfi_init_start`` is low. ``dfi_init_start`` before that is held off and
@@ -1026,14 +1114,25 @@ a low-power residency takes lanes only, and its CA units stay dirty with their
 ages. No change lands in the pending copy from that point to the end of the
 stream. The batch is streamed in ascending lane order, within a lane as RD,
 WR, BYTE, and then the CA words in ascending channel order, with words that
-are not valid skipped. A lane is started only when the remaining window
-budget covers its three beats plus the drain of four cycles and the release
-margin of four cycles, and a CA word only when the budget covers its one beat
-plus the same eight cycles. A lane is never cut: its beats are sent in
-consecutive cycles. Units of the batch not sent when the window closes return
-to dirty with their original age. A change that lands after the stream read a
-unit makes that unit dirty again with a fresh age and is sent in a later
-window.
+are not valid skipped. A lane is never cut: its beats are sent in consecutive
+cycles, and each unit follows the last beat of the unit before it with no
+idle cycle.
+
+In a phyupd, phymstr or ctrlupd window a unit is started only when the
+window budget at its first beat covers its beats plus eight cycles, a drain
+of four cycles and a release margin of four. The budget at a cycle is the
+number of cycles from that cycle through the last cycle in which the window
+can be open: cycle ``a + T_PHYUPD_TYPE[N] - 1`` of a phyupd window, cycle
+``a + T_PHYMSTR_WINDOW - 1`` of a phymstr window and cycle
+``T_CTRLUPD.MAX - 1`` of a ctrlupd window. A lane therefore needs a budget of
+11 cycles, whatever the number of its valid words, and a CA word needs 9. Each
+unit is judged in the cycle in which its first beat would be sent, the cycle
+after the last beat of the unit before it, and the first unit that does not
+fit ends the batch, so a CA word is never sent ahead of a lane that did not
+fit. Units of the batch not sent when the window
+closes return to dirty with their original age. A change that lands after the
+stream read a unit makes that unit dirty again with a fresh age and is sent in
+a later window.
 
 Ages and latency. A unit's age starts at zero in the cycle a change lands in
 a clean unit and counts every cycle until the unit's last beat is sent. A
@@ -1071,13 +1170,35 @@ costs no window.
 
 With a controller that answers within its legal response times, every unit is
 served before its age reaches ``AGE_MAX``, also with retrains under the budget
-rules of Command/address drift tracking. The landing of an APB code write
-can follow the completion of its APB transfer by up to 20 cycles (a full
-queue plus the read-modify-write), counted from the end of any stream that
-holds the pending copy at that time, which a checker of the bound allows for.
+rules of Command/address drift tracking, when the settings meet the relations
+below. The landing of an APB code write can follow the completion of its APB
+transfer by up to 20 cycles (a full queue plus the read-modify-write), counted
+from the end of any stream that holds the pending copy at that time, which a
+checker of the bound allows for.
 A delta ahead of the write whose steps were partly cancelled leaves the queue
 twice, and the head of the queue waits one cycle while a write cancels its
 steps, so each such delta can add two cycles to that bound.
+
+The relations use ``R``, the larger of ``T_PHYUPD_RESP`` and
+``T_CTRLUPD.MIN``, and ``W``, the largest ``T_LP_WAKEUP`` of the wakeup codes
+that the controller uses. Where two constants are given, the first is for the
+large build and the second for the small build.
+
+* ``T_PHYUPD_TYPE[CODE_TYPE]`` is at least 67 or 22, and ``T_CTRLUPD.MAX`` is
+  at least ``T_CTRLUPD.MIN`` plus 67 or 22. A window too short for the whole
+  batch leaves its last units to a later window, where units dirty again ahead
+  of them can push them out once more.
+* ``AGE_MAX - AGE_HARD`` is at least ``R + 63`` or ``R + 18``. The code-batch
+  request for a unit at ``AGE_HARD`` rises in the fourth cycle after, is
+  acknowledged by its cycle ``R`` (a ctrlupd served in its place no later),
+  and the last beat of a whole batch comes up to 58 or 13 cycles after the
+  acknowledge.
+* ``AGE_MAX - AGE_HARD`` is at least ``R + T_LP.DRAIN + W + 114`` or
+  ``R + T_LP.DRAIN + W + 30``. A low-power request can still be acknowledged
+  in the third cycle after a unit reaches ``AGE_HARD``, and its residency can
+  end just before the unit's first beat, after the drain and every lane ahead
+  of it. The unit then waits for the wakeup and for a code-batch window in
+  which the lanes ahead, dirty again, come first once more.
 
 Code bus
 ~~~~~~~~
@@ -1137,6 +1258,15 @@ no limit. A measurement phyupd is raised on the measurement age whatever the
 point needs, so ``T_PHYUPD_TYPE[MEAS_TYPE]`` must exceed the largest point
 that firmware can make due. A shorter window starts nothing, and the request
 is raised again at once.
+
+At the reset values measurements use type 3, a window of 1,024 cycles. A
+point of all three measurements with no oscillator run open needs
+``NUM_RANKS * (L0 + L1 + L2 + L9 + 6) + OSC_RUN + 36`` cycles by the needs
+above, where ``Ln`` is ``SLOT`` n ``LENGTH``. At the reset ``OSC_RUN`` of 512
+the window therefore holds it while ``NUM_RANKS * (L0 + L1 + L2 + L9 + 6)``
+is below 476. Slots of 40 cycles for RDC_READ and VREF_TRACK, 4 for
+OSC_START and 24 for OSC_READ, for example, give 776 cycles in the large
+build and 662 in the small build.
 
 Command injection
 ~~~~~~~~~~~~~~~~~
@@ -1358,8 +1488,21 @@ measurement itself costs. They are chosen so that a common ramp of the eye
 center of 2^-15 taps per cycle is followed within two taps in at least 99% of
 samples, the tracking-accuracy target. A faster ramp is followed only with a
 lower ``MEAS_AGE_HARD``, because measurements at the minimum interval wait for
-the measurement age. The small build's firmware sets ``HIGH_MARK`` to 4,
-because its sum covers 18 bits instead of 144.
+the measurement age.
+
+On a centered eye a beat votes with a probability of about 1.6%, so the summed
+vote of a measurement (eight beats per bit) has a standard deviation of about
+4.3 over 144 bits, and ``HIGH_MARK`` 24 lies more than five deviations out.
+The deviation grows with the square root of the number of bits, not in
+proportion to it. The small build's firmware therefore sets ``HIGH_MARK`` to
+8 (24 divided by the square root of 8, rounded down), as far out for a
+deviation of about 1.5 over its 18 bits. A bit whose true center lies near
+half a tap from its code steps now and then. Each such step costs a window,
+but it does not move the interval. With every true center 0.45 tap off its
+code in the same direction, the sum averages about 20 in the large build and
+2.6 in the small one, and a measurement passes ``HIGH_MARK`` about once in
+five (large) and once in 400 (small), which slows the back-off of the large
+build.
 
 Read VREF tracker
 ~~~~~~~~~~~~~~~~~
@@ -2226,7 +2369,9 @@ program in its window, so firmware should keep the largest retrain at least
 
 A retrain raises ``dfi_phymstr_req`` only while every dirty or in-flight
 unit's age is below ``AGE_HARD - T_PHYMSTR_RESP - 8`` (zero when that is
-negative). The rule is checked when the request would rise. A request already
+negative). The rule is checked when the request would rise, with the active
+copies of that cycle, and a change of them holds the request back as in
+phyupd. A request already
 raised stays up when a unit passes the limit. The phymstr of a firmware start
 is raised without this rule. Firmware must also keep ``T_PHYMSTR_WINDOW + T_PHYMSTR_RESP`` below
 ``AGE_HARD``, which the block does not check. Together these keep the
@@ -2402,8 +2547,9 @@ Targets
        cycles) with a controller within its legal times, also with CA
        tracking on and retrains raised while units are dirty
    * - window length
-     - a phyupd window serving all 16 lanes and the four CA words holds the
-       interface at most 64 cycles, also with all three trackers stepping
+     - a code-batch phyupd window serving all 16 lanes and the four CA words
+       with the default ``T_PHYUPD_TYPE0`` holds the interface at most 64
+       cycles, also with all three trackers stepping
    * - tracking accuracy
      - applied read center within two taps of the true center in at least
        99% of samples, with the eye above and a ramp of 2^-15 taps per cycle

@@ -120,6 +120,17 @@ Targets and checks not run or not met
 Weaknesses found by review or tests
 -----------------------------------
 
+* The reset values do not meet the low-power relation of the update-latency
+  bound (interface specification, section Update path, Ages and latency) in
+  the large build: it needs ``AGE_MAX - AGE_HARD`` of at least 226 cycles
+  with wakeup code 0, and the reset values give 192. The small build meets it
+  for wakeup codes 0 to 2 only. The case needs a residency acknowledged in
+  the third cycle after a unit reaches ``AGE_HARD`` that ends just before the
+  unit's beat, and the lanes ahead of it made dirty again before the next
+  window. A run built for that case, not kept in the suite, reached a
+  ``WORST_LATENCY`` of 4,095 cycles. Firmware that uses such residencies must
+  lower ``AGE_HARD``, and the reset values were not changed.
+
 * A controller that holds ``dfi_init_start`` high without an acknowledge
   holds off phyupd, because the owner stays FREQ until ``dfi_init_start``
   falls.
@@ -152,7 +163,8 @@ Weaknesses found by review or tests
   only the arbiter's unit test and proof cover.
 * Training is skipped in a phymstr window whose code batch runs out of budget
   and phymstr is raised again, so ``T_PHYMSTR_WINDOW`` must cover the code
-  batch of every lane (64 cycles in the large build).
+  batch of every unit (67 cycles in the large build, the default
+  ``T_PHYUPD_TYPE0``).
 * The first code batch of a residency is taken when the data path turns
   idle, not at the acknowledge, because no code may change while read data is
   in flight (design review, finding R2).
@@ -278,9 +290,12 @@ Read VREF tracking
   point waits for the next window, which can cost one more window.
 * A measurement phyupd whose window is shorter than its due point opens empty
   and is raised again, so firmware must keep ``T_PHYUPD_TYPE`` of the
-  measurement type above its largest due point (the default type 2 gives
-  512 cycles, and a due point of all three measurements needs 328 in the
-  large build).
+  measurement type above its largest due point. The default type 3 gives
+  1,024 cycles. A due point of all three measurements with no oscillator run
+  open needs 776 cycles in the large build and 662 in the small build at the
+  reset ``OSC_RUN`` of 512 with slots of 40 cycles for RDC_READ and
+  VREF_TRACK, 4 for OSC_START and 24 for OSC_READ, and 264 and 150 with a run
+  open whose wait has passed.
 * The read VREF vote thresholds (``VREF_VOTE``, ``VREF_INTERVAL``) are sized
   for the testbench's vertical eye (test plan, section Read VREF targets),
   not for silicon, and must be sized again for silicon.
@@ -348,7 +363,7 @@ Command/address drift tracking
   which must not write CA words of the current set point while low power
   owns the interface, so the block does not prevent it.
 * A setting that passes the commit-time check can still fail to fit its
-  window, because the check leaves out the code batch of up to 60 cycles
+  window, because the check leaves out the code batch of up to 62 cycles
   that opens every phymstr window. Each such failure costs a strike, so
   firmware should keep ``T_PHYMSTR_WINDOW`` 64 cycles above the largest
   retrain.

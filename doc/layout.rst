@@ -5,13 +5,14 @@ The whole block (``fmp_top``) is laid out in both builds at full size, and
 each of its units is laid out on its own beside it. Every layout is
 synthesized, placed, routed and finished under the stock OpenROAD flow
 scripts on ASAP7, with the settings of one ``pnr/config.mk``. The whole block
-is timed against ``pnr/top.sdc``, which applies the port timing of the
-interface specification (section Port timing), and each unit against
-``pnr/unit.sdc``, which gives every unit port one share of the period. The
-routed netlist of each layout is then proved equal to its RTL. ``make pnr``
-runs all of this and then ``make gate-sim``, the gate-level simulation of
-both synthesized netlists (test plan, section Gate-level simulation). It is a
-release check, not part of CI.
+is timed against ``pnr/top.sdc``, which holds the block's interface
+constraints (interface specification, section Port timing) and is also read
+by ``make synth``. Each unit is timed against ``pnr/unit.sdc``, which gives
+every unit port one share of the period. The routed netlist of each layout
+is then proved equal to its RTL. ``make pnr`` runs all of this and then
+``make gate-sim``, the gate-level simulation of both synthesized netlists
+(test plan, section Gate-level simulation). It is a release check, not part
+of CI.
 
 The tools that run each step, and their versions, are listed in
 ``tools/README.rst``.
@@ -170,8 +171,8 @@ specification (section Port timing).
    * - Output delay, every output
      - 833 ps maximum, -56 ps minimum
    * - ``rst_n``
-     - no timed path (see below)
-   * - ``test_enable``, where the top level has it
+     - false path (see below)
+   * - ``test_enable``
      - held at 0 by case analysis
    * - Input drive, output load
      - ``BUFx2_ASAP7_75t_R``, 2 fF
@@ -187,21 +188,18 @@ so the minimum delays do not include the insertion delay of the block's own
 tree (166 to 412 ps in the large build at WC). Hold repair therefore delays
 many input paths, which is the pessimistic side for hold.
 
-``rst_n`` drives only the asynchronous clear of the two flip-flops of the
-reset synchronizer. Its assertion is asynchronous by design, and its release
-reaches every other register only through those two flip-flops, which
-resolve a release that comes close to the clock edge. Paths from ``rst_n``
-are therefore false paths, including the recovery and removal checks of the
-two flip-flops. The delays set on ``rst_n`` stand for the pad side and time
-nothing. The output of the synchronizer, which drives the synchronous reset
-of every register, is timed like any other data path.
+``rst_n`` may change at any time, and its one load is the data input of the
+first flip-flop of the reset synchronizer. A sample taken while it changes
+can be metastable and has a whole cycle to settle before the second
+flip-flop takes it, so this one path from the pin is a false path. The
+output of the synchronizer, which drives the synchronous reset of every
+register and holds the APB outputs low, is timed like any other data path.
 
 ``test_enable`` forces the four clock gates open for scan. It is a static
 input, low in functional mode, so it is held at 0 while the functional clock
 is timed. Scan shift runs at its own slower clock, which is not timed here.
-The constraint file looks the port up with ``-quiet``, so it serves a top
-level with or without it. Case analysis changes timing only, and the
-equivalence check still compares both values of the input.
+Case analysis changes timing only, and the equivalence check still compares
+both values of the input.
 
 Units
 ~~~~~

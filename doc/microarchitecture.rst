@@ -9,6 +9,13 @@ Every unit runs on ``clk`` with the synchronized active-low reset ``rst_n``
 applied synchronously. A pulse is high for exactly one cycle. A level is held
 until the condition named ends.
 
+``fmp_reset_sync`` passes both edges of the port's ``rst_n`` through its two
+flip-flops, so the internal reset falls and rises at a clock edge, and the
+registers take their reset value one edge after it falls. ``fmp_csr`` holds
+``pready`` and ``pslverr`` low and ``prdata`` at zero while the internal
+reset is low, so that no transfer completes at an edge at which the
+registers are reset.
+
 Lanes and code words
 --------------------
 
@@ -106,7 +113,10 @@ measurement phase (see Due points).
    * - ``phy_win_open``
      - phyupd engine
      - level: acknowledged and the request still high; the PHY owns the
-       interface.
+       interface. It is the engine's WINDOW state, so it is still high in
+       the first cycle with the acknowledge low, and the grants taken from it
+       (``meas_grant``, ``train_go``) show that cycle as granted. The code
+       bus and the command port are cut in that cycle by ``phy_win_lost``.
    * - ``phy_win_lost``
      - phyupd engine
      - unregistered: ``phy_win_open`` is high and the acknowledge is low in
@@ -157,7 +167,8 @@ measurement phase (see Due points).
        nothing.
    * - ``hard_age``
      - arbiter
-     - registered: the hard-age condition. A dirty or in-flight lane or CA
+     - registered, and gated in the cycle of a limit change (see Limit
+       changes): the hard-age condition. A dirty or in-flight lane or CA
        unit has reached ``AGE_HARD``, or a measurement phyupd is due (measurement age
        at ``MEAS_AGE_HARD``, the room rule met, a tracker free and
        ``upd_ready`` high), or a training program waits for phymstr with
@@ -180,14 +191,23 @@ measurement phase (see Due points).
        ``WIN_COUNT``.
    * - ``ctrlupd_work``
      - arbiter
-     - level: a ctrlupd window acknowledged for a claim made in this cycle
-       has room for some waiting work (see ctrlupd engine). Compared from
-       registers in this cycle, so a ``T_CTRLUPD.MAX`` committed in the cycle
-       before the request rises counts for its claim.
+     - level: the apply stream is idle and a ctrlupd window acknowledged for
+       a claim made in this cycle has room for some waiting work (see ctrlupd
+       engine). Compared from registers in this cycle, so a
+       ``T_CTRLUPD.MAX`` committed in the cycle before the request rises
+       counts for its claim. The engine takes it again in the acknowledge
+       decision.
    * - ``ctrlupd_room``
      - ctrlupd engine
      - registered: ``T_CTRLUPD.MAX`` minus the cycle in which an
-       acknowledge would be decided for a claim made in the next cycle.
+       acknowledge would be decided for a claim made in the next cycle. Held
+       through the cycle after a claim, so that the decision sees the room of
+       its claim.
+   * - ``ctrlupd_deciding``
+     - ctrlupd engine
+     - level: the engine is in CLAIM, the cycle of an acknowledge decision.
+       The top removes it from the safe point, so no commit changes the
+       settings between the decision and the window.
    * - ``ctrlupd_release``
      - arbiter
      - level: the work of the ctrlupd window is finished, or a frequency
@@ -270,6 +290,13 @@ handshake ended within ``3 * 4 + 6 + 3`` cycles. The ``prove`` task (PDR,
 unbounded) and the ``bmc`` task (depth 40) pass and the ``cover`` task reaches
 every cover statement. ``make formal`` runs it with the other proofs in CI.
 
+The checker ``fmp_window_port_sva``, bound in ``fmp_top``, asserts at the
+ports that while a phyupd, phymstr or ctrlupd handshake owns the interface no
+command and no first beat of a unit or training beat appears in a cycle
+without request and acknowledge both high, and that the remaining beats of
+the lane in progress come only while the PHY request, or the ctrlupd
+acknowledge, is still high.
+
 A window's work runs in a fixed order: the code batch (if the window allows
 code changes and the window kind carries codes), then training (phymstr and
 initialization only, while ``train_req`` is high), then the measurements of
@@ -305,7 +332,10 @@ stages:
 
 1. each need from the configuration, one adder per tracker;
 2. the point, the trackers that are due and neither busy nor settling, and
-   the sum of their needs, 19 bits wide from three 18-bit terms;
+   the sum of their needs, 19 bits wide from three 18-bit terms. From the
+   cycle of a ctrlupd acknowledge decision until the window starts its work
+   (``point_hold``, owner CTRLUPD in the wait phase) the point keeps its
+   trackers and the sum follows their needs;
 3. in the decision cycle, the compare of the registered sum with the cycles
    left in the window (``ctrlupd_remaining`` or ``phy_win_remaining``), and
    with ``ctrlupd_room`` for ``ctrlupd_work``.
@@ -326,8 +356,10 @@ stages:
 counts for one measurement. For the second and third measurements of a point
 it covers the drain of the tracker before and the start of the next one.
 
-The point is registered over the free trackers whether or not the sequencer
-runs, because a phymstr window decides its measurements in the cycle its
+The top takes each due flag into the arbiter through its tracker's enable,
+because the flags lag the enables by a cycle, so a cleared enable leaves the
+point in the cycle it takes effect. The point is registered over the free
+trackers whether or not the sequencer runs, because a phymstr window decides its measurements in the cycle its
 program ends, when the trackers have just become ready. In the decision cycle
 the measurement phase starts when the registered sum fits the cycles left and
 some tracker of the registered point is ready (``point_go``). The trackers
@@ -337,20 +369,29 @@ not part of the point and waits for the next window. A tracker that stops
 being ready drops out, and the sum still counts it, which only makes the fit
 err on the safe side.
 
-The sum holds the oscillator need of two cycles back. That need only falls
-while a run stays open, so the older value errs on the safe side, but a
-discard or a closed run raises it at once. The scheduler therefore compares
-``osc_meas_need`` with its value of the cycle before, and in the cycle of a
-rise and the next one a point that holds the oscillator gives neither
-``point_go`` nor ``need_valid``. In the third cycle the sum holds the new
-need. The check is a 16-bit compare of the input with a register, an OR
-with the registered rise and an AND into each output, and it runs beside the
-compare of the sum, so ``point_go`` and ``need_valid`` each gain one gate.
-A ctrlupd request is decided again in a later cycle of its
-``T_CTRLUPD.MIN``, but a window that has already opened decides only once,
-so it is released without the point, which stays due. A rise cannot recur
-every cycle, because the need falls only once a measurement has opened a
-new run, and a discard leaves it at the need of a fresh run.
+The sum holds the needs of two cycles back. They only fall while the
+settings stay and a run stays open, so the older value errs on the safe side,
+but a longer ``SLOT[0]`` or ``SLOT[9]`` length, a discard, a closed run or a
+change of the oscillator's settings raises a need at once. The scheduler
+therefore compares each slot length and ``osc_meas_need`` with its value of
+the cycle before, and in the cycle of a rise and the next one a point that
+holds the tracker gives neither ``point_go`` nor ``need_valid``. In the third
+cycle the sum holds the new need. The check is three 16-bit compares of an
+input with a register, an OR with the registered rises and an AND with the
+point, and it runs beside the compare of the sum, so ``point_go`` and
+``need_valid`` each gain a few gates. A measurement phyupd or phymstr window
+decides its measurements only once, so one that decides in those cycles is
+released without the point, which stays due. A rise cannot recur every cycle,
+because a setting changes only by a write or a commit and the oscillator need
+falls only once a measurement has opened a new run.
+
+A ctrlupd window starts its point in the cycle the acknowledge rises, one
+cycle after the decision, and ``point_hold`` keeps the trackers that the
+decision fitted. The sum of those trackers can only have fallen since the
+decision, because a rise in the decision cycle or the one before withdraws the
+decision, and the window's cycles left equal the room that the decision used.
+The window therefore starts the point unless a tracker's enable or a need
+changes in the cycle the acknowledge rises.
 
 The point runs in the order read-center, oscillator, VREF. The measurement
 phase holds one tracker at a time in ``active_reg`` and the rest of the point
@@ -368,11 +409,13 @@ per due flag (``tried_reg``), so a refused measurement is not replayed until
 its flag has been served. A measurement phyupd rises on the measurement age
 as before. A window too short for the point opens, starts nothing and is
 released, and the measurement age raises it again at once, so the window of
-``PHYUPD_SEL.MEAS_TYPE`` must exceed the largest point. The default type 2
-window of 512 cycles holds a point of read-center and VREF slots of 40
-cycles and an oscillator measurement with no run open (OSC_START 4,
-OSC_READ 24, ``OSC_RUN`` 64), which needs 92 + 144 + 92 = 328 cycles in the
-large build. The type 1 window of 256 cycles would not.
+``PHYUPD_SEL.MEAS_TYPE`` must exceed the largest point. The default type 3
+window of 1,024 cycles holds a point of read-center and VREF slots of 40
+cycles and an oscillator measurement with no run open at the default
+``OSC_RUN`` of 512 (OSC_START 4, OSC_READ 24), which needs 92 + 592 + 92 =
+776 cycles in the large build and 52 + 558 + 52 = 662 in the small build.
+The type 2 window of 512 cycles would not hold even the oscillator
+measurement.
 
 Frequency change against an open window. When ``freq_claim`` rises while a
 phyupd, phymstr or ctrlupd window is open, no new lane, sequence or training
@@ -451,6 +494,17 @@ the escalation at ``AGE_MAX`` keep their rules. The hard-age condition still
 includes a waiting retrain, so low power is refused while it waits for the
 ages to fall.
 
+Limit changes. A new limit reaches a raise through up to six registers, the
+deepest path being a CA unit's room flag. The policy compares ``AGE_HARD``,
+``T_PHYUPD_RESP``, ``T_PHYMSTR_RESP`` and the larger of the measurement window
+and ``T_RETRY_GAP`` with their values of the cycle before. In the cycle of a
+change it holds a measurement phyupd and a retrain's phymstr back, and for
+the next five cycles (``limit_settle_reg``, also loaded by reset) it keeps the
+measurement flag and ``retrain_age_ok`` low, so no raise rests on a limit
+older than the active copies. In the cycle of a change ``hard_age`` also
+drops a flag that the measurement term alone had set, so that it still
+matches the raise.
+
 Low power and ctrlupd. ``lp_claim`` is granted from NONE after ``ctrlupd_claim``
 in priority, and never in the cycle ``dfi_ctrlupd_req`` rises, so a ctrlupd
 request and a low-power request that rise together never give low power the
@@ -526,6 +580,18 @@ request rises delays its claim by two cycles, and one in the cycle of a claim
 drops that claim, so no acknowledge is given on a fit taken with other
 limits.
 
+Decision. ``ctrlupd_room`` is held through the cycle after a claim, so in
+CLAIM the policy compares the work with the room of the claim once more, on
+the lanes, the point and the needs of that cycle. The engine acknowledges only
+when ``ctrlupd_work`` is high in CLAIM too. Without it the claim drops to EVAL
+without blocking the request, the arbiter's owner returns to NONE unless the
+engine claims again at once, and the request can be claimed again in a later
+cycle that still leaves the acknowledge within ``T_CTRLUPD.MIN``. Work gone
+in CLAIM is a lane that left the dirty set, a tracker of the point that is no
+longer ready, a need that rose, or the apply stream busy again. In CLAIM
+``ctrlupd_deciding`` keeps the safe point low, so no commit falls between the
+decision and the window.
+
 Release bound. After the acknowledge falls the engine counts the cycles of
 DROP (``drop_reg``). A request still high in the 16th cycle with the
 acknowledge low finds the engine in LAST, whose claim is low, so the owner is
@@ -536,7 +602,9 @@ without an error, because IDLE takes only a rising request. A request that
 rose again under the acknowledge after falling in CUT is in DROP when the
 acknowledge falls and has the same bound.
 
-Fit rule. ``ctrlupd_work`` is the OR of the following, each compared in the
+Fit rule. ``ctrlupd_work`` is low while the apply stream is busy or a batch
+settles (``apply_idle`` low), because the window could not start its work
+when it opens. Otherwise it is the OR of the following, each compared in the
 claim's own cycle against ``ctrlupd_room``, which the engine registers as
 ``T_CTRLUPD.MAX`` minus the cycle of the acknowledge decision that a claim in
 the next cycle would lead to. A claim in the first cycle of a request
@@ -560,8 +628,8 @@ therefore sees a ``T_CTRLUPD.MAX`` committed in the cycle before.
        the injector's start decision, two of them spare.
 
 The sum is registered two stages ahead of the compare, so ``ctrlupd_work`` is
-one 19-bit compare of two registers and an OR, with the oscillator's rise
-check (see Due points) in ``need_valid`` beside the compare.
+one 19-bit compare of two registers and an OR, with the rise check (see Due
+points) in ``need_valid`` beside the compare.
 It meets the claim in the ctrlupd engine well before the request input does,
 which arrives after its input delay. With no dirty lane and no due measurement the
 claim never rises, so an idle block never takes a ctrlupd window.
@@ -576,7 +644,10 @@ non-shadowed configuration is kept in ``fmp_csr_config``, the shadowed timers
 and thresholds in ``fmp_csr_shadow`` (one ``fmp_csr_shadow_word`` with a
 programmed and an active copy per word), and the sticky bits and counters in
 ``fmp_csr_status``. The read-only status words are decoded in ``fmp_csr``
-itself.
+itself. A ``CTRL`` write whose ``BOOT_FSP`` is at or above ``NUM_FSP`` is
+refused. ``fmp_csr_config`` compares the field in the setup cycle and
+registers the result beside the word's select, so the refusal adds one flop
+term to the error.
 
 .. list-table::
    :header-rows: 1
@@ -775,8 +846,9 @@ the enables come from ``fmp_lp_clock_enables``.
        the controller waits for the drains of a change.
    * - ``cur_fsp``
      - all
-     - register: ``CTRL.BOOT_FSP`` until the first switch or change, then the
-       last target.
+     - register: ``CTRL.BOOT_FSP`` while in initialization with
+       ``CTRL.INIT_DONE`` clear and no switch started, then the last target.
+       A ``BOOT_FSP`` at or above ``NUM_FSP`` is never taken.
    * - ``meas_discard``
      - trackers
      - pulse: open measurements are discarded. Given in the cycle
@@ -1027,6 +1099,10 @@ Update path
    * - ``ca_dirty``, ``ca_inflight``
      - code file
      - the same levels for the CA unit of each channel.
+   * - ``lane_queued``, ``ca_queued``
+     - code file
+     - level per unit: in the batch of the open window and not yet started
+       by the stream. The arbiter judges the batch close on these bits.
    * - ``batch_start``
      - arbiter
      - pulse: start a batch. The code file stops taking queued entries,
@@ -1060,12 +1136,13 @@ Update path
        arbiter's and the phyupd engine's terms.
    * - ``win_close``
      - arbiter
-     - pulse: the window ends, or a batch's budget fell below
-       ``3 + FMP_APPLY_DRAIN`` with units still in flight (measurements are
-       then skipped in that window). Once no lane is left in the batch, its
-       CA units keep the window open down to ``1 + FMP_APPLY_DRAIN``, the
-       budget of one CA beat. Every lane still in flight that was not
-       started returns to dirty and keeps its age. No lane is ever cut in
+     - pulse: the window ends, or the batch's next queued unit no longer
+       fits: ``win_budget`` below ``3 + FMP_APPLY_DRAIN`` with a lane queued,
+       or below ``1 + FMP_APPLY_DRAIN`` with only CA units queued
+       (measurements are then skipped in that window). Units already started
+       finish on their own and take no part in the close, so the CA units
+       behind a lane still on the bus are judged at one beat's budget. Every
+       queued unit returns to dirty and keeps its age. No lane is ever cut in
        half, because a lane is started only when ``win_budget`` is at least
        ``3 + FMP_APPLY_DRAIN``. A lane's first beat comes three cycles after
        its start decision, and the first beat of a batch at most six cycles
@@ -1088,6 +1165,8 @@ Update path
        first beat makes ``m_code_valid`` depend on the acknowledge,
        ``dfi_ctrlupd_req`` and low-power request inputs through a few gates,
        which the output and input delays of the constraints leave room for.
+       The injector takes the same signal and shuts its command port with it
+       (see Measurement path).
    * - ``lane_served``
      - code file
      - pulse per lane, one cycle after the lane's last beat, in the cycle
@@ -1125,8 +1204,10 @@ streams the lanes in ascending order and then the CA units, one beat per
 cycle. A CA unit is started only when ``win_budget`` is at least
 ``1 + FMP_APPLY_DRAIN``. A batch of 16 lanes with three words each and four
 CA words is 52 beats, and its last beat comes 55 cycles after
-``batch_start``, inside the 64-cycle window. The beat of a CA word carries
-``m_code_group = 3``, ``m_code_channel = c`` and rank and byte zero.
+``batch_start`` (cycle ``a + 56``) when no landing holds the snapshot. It
+fits a phyupd window of 65 cycles, and the default ``T_PHYUPD_TYPE0`` of 67
+also covers a snapshot held two cycles by a landing. The beat of a CA word
+carries ``m_code_group = 3``, ``m_code_channel = c`` and rank and byte zero.
 
 Age rules. A lane's age starts at zero when the lane goes from clean (neither
 dirty nor in flight) to dirty. It counts while the lane is dirty or in flight.
@@ -1159,7 +1240,10 @@ entry for the same word when that entry is a delta from the same source and
 every merged step still fits in 4 bits; otherwise it is appended. Landing
 takes two entries every four cycles; a second entry to the same word takes the
 first one's result. A full queue holds ``ready`` low. A delta whose set point
-is not current when it is applied, or whose word is not valid, is dropped. No
+is not current when it is applied, or whose word is not valid, is dropped.
+The word number of a set point at or above ``NUM_FSP`` would fall on a word
+of another set point, so an entry naming one writes nothing and a delta
+naming one is dropped as stale. No
 tracker owns a CA word, so a delta naming group 3 is dropped the same way, and
 its response is stale without ``delta_resp_cancel``.
 Each applied or dropped entry that holds a delta gives one
@@ -1267,7 +1351,8 @@ Indirect access. ``ind_valid`` is held until the target's done pulse. A code
 write is done in the cycle it enters the queue; a code read waits until the
 queue is empty and no stream runs, and is done one cycle after the RAM read.
 An index with group 3 at a lane that is not the first lane of a channel in the
-build names no word. The register block refuses it, and should one reach the
+build, or with a set point at or above ``NUM_FSP``, names no word. The
+register block refuses it, and should one reach the
 code file it is done at once with zero data and changes nothing. Nothing is
 done while ``rst_n`` is low.
 
@@ -1420,6 +1505,13 @@ each of these.
      - arbiter
      - level: the injector may start sequences. High during the measurement
        phase of a window.
+   * - ``win_lost``
+     - top
+     - unregistered: the window was lost in this cycle, the signal the code
+       file takes. ``meas_grant`` of a PHY window still shows this cycle as
+       granted, so the injector shuts its port with ``win_lost`` (no
+       ``m_cmd_valid`` in this cycle) and a sequence still playing counts as
+       lost, which aborts it in the next cycle.
    * - ``seq_req_*``
      - tracker, sequencer
      - a request to play ``slot`` for ``rank`` with ``operand``, held until
@@ -1437,9 +1529,9 @@ each of these.
        sequence played within its declared length, every capture returned
        cleanly and no read error occurred on an enabled channel while it
        played. A sequence not finished ``LENGTH`` cycles after
-       ``seq_req_ready`` is aborted as an overrun; one whose grant falls is
-       aborted without an error bit. The last entry's wait count is
-       ignored.
+       ``seq_req_ready`` is aborted as an overrun; one whose grant falls or
+       whose window is lost while it plays is aborted without an error bit.
+       The last entry's wait count is ignored.
    * - ``ret_*``
      - injector
      - per channel: an accepted read return, routed by its tag, with the
@@ -1482,7 +1574,8 @@ mirrors the counter, so the error path gains one gate. The checker
 ``fmp_cmd_inject_sva`` asserts the loaded length, the countdown, and that a
 stray is flagged exactly when no drop window is open or the head tag is
 missing. It also asserts that ``m_cmd_vertical`` is never high on a channel
-without ``m_cmd_valid``.
+without ``m_cmd_valid``, that no command is sent with ``win_lost`` high, and
+that a sequence playing in such a cycle ends without ``seq_ok``.
 
 The read-center tracker plays ``FMP_SLOT_RDC_READ`` once per rank, rank 0
 first, on all enabled channels in parallel. It keeps its votes staged per
@@ -1807,12 +1900,16 @@ every other cycle it selects the fresh run's need. A discard (``meas_discard``,
 the first cycle of ``lowpower_active``, or ``osc_bank_change`` for a set point
 of the build) therefore shows the fresh need from its own cycle on, also while
 the clock is stopped, and a run restarted by the last OSC_START of a
-measurement is covered until the stages have seen the reload. The need is
-then never below what the next measurement will find, as long as the slot
-lengths and ``OSC_RUN`` have not changed in the last two cycles. The select
-puts the discard terms, the open flags and the SETTLE decode, all from
-registers, and a 2:1 multiplexer in front of the adder of ``fmp_meas_sched``
-and the compare in CHECK, about eight gate levels, and no adder. The checker
+measurement is covered until the stages have seen the reload. A change of a
+slot length or of ``OSC_RUN``, found by comparing the inputs with their copies
+of the cycle before, shows the largest need in the cycle of the change and the
+next one, until the stages hold the new value. The need is then never below
+what the next measurement will find, and a longer setting raises it in its
+own cycle, where the ctrlupd decision sees it (see Due points). The select
+puts the discard terms, the open flags, the SETTLE decode and the compare of
+the settings with their copies, all from registers, and two multiplexers in
+front of the adder of ``fmp_meas_sched`` and the compare in CHECK, about
+fourteen gate levels, and no adder. The checker
 asserts the bound in every cycle on the free-running clock.
 
 Arithmetic. After the measurement has ended and every delta of the previous
@@ -2130,7 +2227,8 @@ follows is requested without an idle cycle.
    * - PLAY
      - ``R * (LENGTH + 3)``
      - play the slot once per rank; the request of the first rank waits until
-       the last beat has left
+       the last beat has left, and in a restore until that beat has reached
+       the PHY
    * - FOLD
      - 1
      - fold the point's misses into the edges, step the code, loop
@@ -2138,8 +2236,8 @@ follows is requested without an idle cycle.
      - 5
      - run the choice pipeline, step the VREF, loop
    * - ENDWIN
-     - 1
-     - pulse ``train_end`` once the last beat has left
+     - 1, or 4 after a beat
+     - pulse ``train_end`` once the last beat has reached the PHY
    * - WRITE
      - 3 or more per lane
      - write the result or saved word of every taking lane
@@ -2193,11 +2291,18 @@ for. Slot 8 is windowed but not abortable, so the saved DRAM VREF is known
 before an abort, and the restore VREF_WRITE is skipped only when slot 8 did
 not complete. A request is shown to the injector only while ``train_go`` is
 high and is then held until its answer; a request not yet shown when the
-window is lost is withdrawn and counts as refused. Program 3's restore
-VREF_WRITE checks ``train_go`` only up to its first request, which comes in
-the cycle the last restore beat leaves, and its ENDWIN does not check it, so a
-window lost after the last restore beat fails only the ranks whose VREF_WRITE
-was not played and keeps the restored codes.
+window is lost is withdrawn and counts as refused.
+
+A beat is on the code bus in the cycle after the sequencer sends it, and a
+window lost in either cycle drops it (``win_lost``). ``train_go`` comes from
+the phyupd engine's registered state and shows the loss one cycle later. A
+beat has therefore reached the PHY only when ``train_go`` is still high two
+cycles after it, and ENDWIN and the first request of a restore PLAY wait for
+that cycle, so a dropped restore beat diverts the program to its tail.
+Program 3's restore VREF_WRITE checks ``train_go`` only up to its first
+request, and its ENDWIN does not check it, so a window lost after the last
+restore beat has reached the PHY fails only the ranks whose VREF_WRITE was
+not played and keeps the restored codes.
 
 Program 5 plays CA_EXIT after its restore beats, because the DRAM takes the
 exit through the codes just restored. Slot 10 and the patterns are windowed
@@ -2305,7 +2410,8 @@ cycles: the decision cycle, ``seq_req_ready``, and ``seq_done`` after the
 last return. A rank's following request rises with the ``seq_done`` of the
 previous one. A delay point costs its beats, its sequences and three cycles
 (two waiting for the last beat, one for FOLD), so the specified eight per point cover the fixed steps
-(FIT, VSTART, DSTART, the last PICK and ENDWIN). Program 5 has two sweeps of
+(FIT, VSTART, DSTART, the last PICK, ENDWIN and the two cycles in which the
+last restore beat reaches the PHY). Program 5 has two sweeps of
 ``D`` points, whose spare cycles cover its second DSTART and PICK.
 
 The checker ``fmp_train_seq_sva`` asserts beats and sequence requests only
@@ -2317,8 +2423,10 @@ single ``train_end`` pulse, and, for a program started in a window,
 word with bit 17 set has bit 16 set and program 3, that one with bit 18 set
 has bit 16 set and program 5, that reads, beats and writes name group 3 at a
 channel's CA lane exactly when program 5 runs, that program 5 requests slots
-10 to 12 only, and that ``train_clean`` changes only as ``train_busy`` falls
-and is never high with a training error. ``fmp_train_wait_sva``
+10 to 12 only, that ``train_clean`` changes only as ``train_busy`` falls
+and is never high with a training error, and that a program in which
+``train_go`` fell within two cycles of a beat (outside initialization) ends
+lost and aborted, with its code writes dirty. ``fmp_train_wait_sva``
 asserts that the wait flag is a single pulse, once per waiting start, and that
 the count stays at zero while a frequency change owns the interface.
 
@@ -2523,12 +2631,14 @@ other input free.
        ``T_CTRLUPD.MIN``, or a request still high in the 16th cycle with the
        acknowledge low; in that cycle the claim and ``ctrlupd_req_live`` are
        low, and afterwards the request raises no claim, acknowledge or error
-       until it falls; ``ctrlupd_req_live`` equal to the request otherwise.
+       until it falls; ``ctrlupd_req_live`` equal to the request otherwise;
+       an acknowledge only with ``ctrlupd_work`` high in the decision cycle
+       too, where ``ctrlupd_room`` equals the room of the claim cycle.
        ``MIN`` 1 to 6, ``MAX`` up to 24, the arbiter modelled as a grant in
        the edge after the claim, with PHY and frequency owners free.
      - proved unbounded (PDR), BMC to depth 40, covers reached in depth 30,
-       among them the release-bound error and an acknowledge with ``MIN``
-       of 3
+       among them the release-bound error, an acknowledge with ``MIN`` of 3
+       and a claim dropped in its decision cycle for want of work
    * - ``fmp_latency_timers.sby``
      - ``worst_latency`` equal in every cycle to a reference that takes each
        served unit's age as its latency, shows it three cycles after the last
@@ -2613,13 +2723,16 @@ other input free.
        change and on its fall, and of a reopened initialization window
    * - ``fmp_upd_arbiter_policy.sby``
      - the policy alone, two lanes and a CA unit, with ages that behave as
-       ``fmp_latency_timers_ages.sby`` proves and ``AGE_HARD`` and
-       ``T_PHYMSTR_RESP`` held: ``esc_wanted`` with ``retrain_active`` high
-       and no escalation only while every dirty or in-flight unit's age is
-       below ``AGE_HARD - T_PHYMSTR_RESP - FMP_PHYMSTR_HANDSHAKE`` (no pending
-       unit when that is zero or less); ``code_wanted`` whenever a CA unit is
-       dirty with ``upd_ready`` and ``phy_free`` high. Every other input
-       free.
+       ``fmp_latency_timers_ages.sby`` proves and the configuration free in
+       every cycle: ``esc_wanted`` with ``retrain_active`` high and no
+       escalation only while every dirty or in-flight unit's age is below
+       ``AGE_HARD - T_PHYMSTR_RESP - FMP_PHYMSTR_HANDSHAKE`` (no pending unit
+       when that is zero or less); ``meas_wanted`` only while every dirty
+       unit's age is below ``AGE_HARD - (T_PHYUPD_RESP +
+       max(T_PHYUPD_TYPE[MEAS_TYPE], T_RETRY_GAP) + 8)``, both limits taken
+       from the configuration of the same cycle; ``code_wanted`` whenever a
+       CA unit is dirty with ``upd_ready`` and ``phy_free`` high. Every other
+       input free.
      - proved by k-induction (smtbmc with Yices, depth 6), BMC to depth 20,
        a retrain wanted with a unit pending and a firmware program wanted
        with a unit over the retrain limit reached by depth 4
@@ -2632,16 +2745,19 @@ other input free.
        need taken from the configuration of the cycle before that;
        ``need_valid`` and the ready flags as the model has them; ``point_go``
        outside initialization only with a ready tracker of the point and the
-       sum within the cycles left; a point that holds the oscillator neither
-       started outside initialization nor shown valid with ``need_sum`` below
-       ``osc_meas_need + 12`` of the same cycle; one go rising at a time and
-       only in the measurement phase.
-     - proved unbounded (PDR) except the oscillator bound, BMC to depth 20
-       (ABC bmc3) with the bound, a point of all three measurements that
-       fits reached by depth 4. The bound and its two helper invariants (the
-       registered need against its copy, and the sum against the need of the
-       cycle before) are compiled into the BMC task alone, because PDR does
-       not decide the invariants, so the bound is shown to depth 20 only.
+       sum within the cycles left; a point neither started outside
+       initialization nor shown valid with ``need_sum`` below the need of
+       one of its trackers in the same cycle; one go rising at a time and
+       only in the measurement phase. ``point_hold`` is free, and a held
+       point keeps its trackers while the sum follows their needs.
+     - proved unbounded (PDR) except the need bounds, BMC to depth 20
+       (ABC bmc3) with the bounds, a point of all three measurements that
+       fits reached by depth 4 and a held point that keeps a tracker no
+       longer free and leaves out one now free by depth 3. The bounds and
+       their two helper invariants (the registered need against its copy,
+       and the sum against the need of the cycle before) are compiled into
+       the BMC task alone, because PDR does not decide the invariants, so
+       the bounds are shown to depth 20 only.
 
    * - ``fmp_retrain.sby``
      - the scheduler of a two-channel, one-rank, one-set-point build, with a

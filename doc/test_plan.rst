@@ -1319,6 +1319,135 @@ cycle.
      - reset
      - exists
 
+Code windows, ctrlupd work and raise limits
+-------------------------------------------
+
+These tests place requests, writes and commits at exact cycles against the
+rules of the code-bus stream, the ctrlupd acknowledge and the raise limits.
+They are listed in ``dv/tests/window_tests.txt``.
+
+In the code-window tests every lane word and every CA word is dirty before a
+code window opens. The lanes are written first, because they raise nothing
+below ``AGE_HARD``. The first CA word raises a code-batch phyupd at once,
+which the controller model lets lapse, so the other words land during its
+response time and the retry gap. The window then opens on the next phyupd,
+acknowledged in its cycle 2, or on a ctrlupd raised in the gap. A window that
+opens before every word was written, or whose request follows the last write
+by 20 cycles or less, fails the run.
+
+The remaining budget of a phyupd window in cycle ``c`` is
+``T_PHYUPD_TYPE[N] - (c - a)``, and that of a ctrlupd window is
+``T_CTRLUPD.MAX`` minus the request's cycle number. From the budget at the
+window's first beat, with one beat per cycle in stream order, the test
+computes how many lanes and CA words the unit rule lets the window send. A
+unit is started only with its beats plus eight cycles (the drain and the
+release margin) left. The margin, and a separate one for the last unit of
+the batch, are constants of the test. The CA
+count is compared only when every lane fits, because the specification does
+not say whether the stream passes over a lane that does not fit. Every unit
+sent must also have had its budget in the cycle it started.
+
+In the large build the first beat comes in cycle ``a + 5``, so the 48 lane
+beats take cycles ``a + 5`` to ``a + 52`` and CA word ``k`` starts in cycle
+``a + 53 + k`` with a budget of ``T - 53 - k``. The rule then allows
+``min(max(T - 61, 0), 4)`` CA words, that is 1, 2, 3, 4 and 4 for
+``T_PHYUPD_TYPE0`` from 62 to 66. At the default of 64 it sends three, so one
+window serves all 52 beats only when ``T_PHYUPD_TYPE0`` is at least 65 or the
+margin at most seven.
+
+The raise limits are checked from the active copies that the ports give. The
+commit cycle is taken as the first cycle after a ``COMMIT`` write in which the
+owner is NONE and no PHY request is raised, because no sequence, read tag,
+stream or oscillator work is left over at a commit in these tests. A
+``COMMIT`` read that returns 1 after that cycle fails the run. At every raise
+of a measurement phyupd or of a retrain's phymstr, the oldest dirty unit's
+age comes from the update and CA references, less 20 cycles for the landing
+of its write and 8 for the lag of the raise condition, and a raise with that
+age at or above the limit of the copies in use fails the run.
+
+A monitor counts the code beats and injected commands of every acknowledged
+ctrlupd window while its acknowledge is high. A window with neither is empty,
+each run prints the count (``RESULT empty_ctrlupd_windows``), and any empty
+window fails it. Where a request races an APB write, the delays of the APB
+driver and the controller model are measured first, and the run fails unless
+it reached every relative timing it names.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 15 15
+
+   * - Test
+     - Checks
+     - Covers
+     - Status
+   * - ``window_phyupd_budget``
+     - ``T_PHYUPD_TYPE`` of the code type swept around the boundary of the
+       last CA words (60 to 68 in the large build, 16 to 23 in the small
+       one), every word dirty before the request rises: the lanes and CA
+       words of the first window against the unit rule.
+     - Batches and the code bus stream
+     - exists
+   * - ``window_ctrlupd_budget``
+     - The same with ``T_CTRLUPD.MAX``, at 128 first and then at eight values
+       from four below the boundary of the last CA words to three above it,
+       placed from the first beat of the window at 128. A request that is not
+       acknowledged is reported, and at least seven of the nine must be.
+     - ctrlupd, Batches and the code bus stream
+     - exists
+   * - ``window_ctrlupd_work`` (``+WORK=enable``)
+     - The read-center tracker alone and due, ``MEAS_AGE_HARD`` at its
+       maximum. The write that clears ``CTRL.RDC_EN`` completes from three
+       cycles before to six cycles after the request rises.
+     - ctrlupd
+     - exists
+   * - ``window_ctrlupd_work`` (``+WORK=slot``)
+     - The same race with a write that lengthens ``SLOT0`` by 20 cycles, and
+       ``T_CTRLUPD.MAX`` the read-center need plus 12.
+     - ctrlupd, Measurement path
+     - exists
+   * - ``window_ctrlupd_work`` (``+WORK=rollover``)
+     - Read-center interval 2^8 and VREF interval 2^9, ``T_CTRLUPD.MAX``
+       holding the read-center point but not both. The VREF tracker is
+       enabled before a rollover of 2^9 and the request rises from 14 cycles
+       before to 4 cycles after it.
+     - ctrlupd, Measurement path
+     - exists
+   * - ``window_ctrlupd_work`` (``+WORK=osc_busy``)
+     - Oscillator interval 2^9. The window that serves the point closes 0 to
+       200 cycles before the rollover that makes it due again, while the
+       tracker still computes, and the request rises two to six cycles after
+       the rollover.
+     - ctrlupd, Interface ownership
+     - exists
+   * - ``window_ctrlupd_work`` (``+WORK=vref_busy``)
+     - The same with the VREF tracker and 0 to 23 cycles.
+     - ctrlupd, Interface ownership
+     - exists
+   * - ``window_ctrlupd_work`` (``+WORK=scale``)
+     - Oscillator interval 2^10 with a run open, ``T_CTRLUPD.MAX`` above the
+       need with the run open and below the need without it. A ``COMMIT`` of
+       a new ``OSC_SCALE.K`` completes from four cycles after to four cycles
+       before the request rises.
+     - ctrlupd, Oscillator tracker
+     - exists
+   * - ``window_meas_limit`` (``+LIMIT=type``, ``age_hard``, ``resp``)
+     - ``PHYUPD_SEL.MEAS_TYPE`` 1 with ``T_PHYUPD_TYPE1`` 24 and ``RDC_READ``
+       declared longer than any window, so measurement phyupds start nothing
+       and are raised back to back. A lane is left dirty until its age lies
+       between the old and the new limit, and ``T_PHYUPD_TYPE1`` 1,024,
+       ``AGE_HARD`` 2,904 or ``T_PHYUPD_RESP`` 400 is committed 0 to 11 cycles
+       after the fall of a request, twelve times, each followed by a commit
+       of the old value.
+     - phyupd, commit rule
+     - exists
+   * - ``window_retrain_limit``
+     - CA tracking on and a retrain of channel 0 on ``RETRAIN_CTRL.REQ`` with a
+       lane 3,268 cycles old when its phymstr would rise. ``T_PHYMSTR_RESP``
+       1,000 is committed from two cycles after to ten cycles before the
+       raise, whose delay after the request a first retrain measures.
+     - Command/address drift tracking (Budgets), commit rule
+     - exists
+
 Training
 --------
 
@@ -1927,15 +2056,36 @@ Targets of command/address drift tracking
      - No drift, CA tracking on after the first retrains. At most one window
        per 65,536 cycles over 262,144 cycles.
      - ``ca_idle_windows_per_65536``
+   * - ``ca_idle_all``
+     - Edge and level noise, constant oscillator counts and no drift, with
+       all three trackers and CA tracking on at the firmware's settings and
+       ctrlupd requests every 1,000 to 3,000 cycles. After 900,000 cycles
+       the windows of 8 x 65,536 cycles at the ports are counted against
+       ``WIN_COUNT`` as in ``vref_idle`` and must be at most one per 65,536
+       cycles. The read-center exponent must equal the reference model's.
+       The runs in ``make test`` put every true read center 0.45 tap off its
+       code (``+RDC_OFFSET=0.45``), on small-build seeds that miss the
+       target with a ``HIGH_MARK`` of 4.
+     - ``ca_idle_all_windows_per_65536``
    * - ``ca_selfrefresh_gating``
      - A residency of 40,000 cycles with CA tracking on. Each of the
        read-center, oscillator and sequencer clock enables low in at least
        95% of it, by the block's counters.
      - ``ca_cg_low_<unit>_percent``
    * - ``ca_window_64``
-     - Large build. Every lane group and every CA word written at once. The
-       phyupd code window lasts at most 64 cycles.
-     - ``ca_code_window_max``
+     - Large build. Every lane word and every CA word dirty before the
+       code-batch phyupd rises, as in the code-window tests, at the reset
+       value of ``T_PHYUPD_TYPE`` of the code type. One window must send all
+       52 beats and hold the interface at most 64 cycles from its acknowledge
+       to the request falling. A window that leaves beats for a later one
+       fails the run, and no figure is printed.
+     - ``ca_full_batch_window``
+
+``make test-idle-sweep`` runs ``ca_idle_all`` on the 50 seeds per build of
+``dv/tests/idle_sweep.txt`` outside ``make test``: 20 with the true read
+centers within half a tap of their codes, 20 with every center 0.45 tap off,
+and 10 with a ctrlupd request every 100 to 300 cycles
+(``+CTRLUPD_GAP=200``). Every run must meet the idle-window target.
 
 Cover points of command/address drift tracking
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1968,6 +2118,96 @@ The testbench monitor raises these events for one cycle each.
      - a CA word streamed by a frequency change
    * - ``fmp_tb_cover.c_ca_disarmed``
      - a channel disarmed at ``RETRAIN.STRIKES``
+
+Port rules, resets and defaults
+-------------------------------
+
+These tests check rules that are seen at the ports whatever the unit behind
+them. A checker sampled at the falling edge fails on any command, and on any
+code beat that does not finish a lane begun earlier, in a cycle in which
+``dfi_phyupd_req`` or ``dfi_phymstr_req`` is high after its window opened and
+its acknowledge is low. The controller model can drop an open window's
+acknowledge so that the block sees it low from the next edge on. A test arms
+the checker only while it drops acknowledges.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 46 15 15
+
+   * - Test
+     - Checks
+     - Covers
+     - Status
+   * - ``port_boot_fsp_absent``
+     - Small build. Both set points hold the same words, the eye lies 10 taps
+       before the codes, and ``CTRL.BOOT_FSP`` 3 is written before
+       ``INIT_DONE`` and again with it and read-center tracking. The write may
+       be refused, ignored or reduced, and the test follows the set point
+       that ``STATUS.CUR_FSP`` then names, which must be one of the build and
+       must not change under 30,000 cycles of random ctrlupd requests. At the
+       end every word of every set point matches the reference in both
+       copies, the current set point's words match at the PHY, and every
+       acknowledged ctrlupd window carried a beat or a command. The large
+       build has no set point that the field can name and lacks.
+     - ``BOOT_FSP`` range
+     - exists
+   * - ``port_meas_ack_cut``
+     - All three trackers at their shortest intervals, ``OSC_RUN`` 64 and
+       ``MEAS_AGE_HARD`` 256. Of 24 measurement windows, odd ones lose their
+       acknowledge in the cycle in which the second read of an RDC_READ or
+       VREF_TRACK sequence falls due, seven cycles after the first, and even
+       ones at a distance from the acknowledge swept over 1 to 200 cycles. The
+       port checker sees no command with the acknowledge low, at least a
+       quarter of the windows are cut where a read was due,
+       ``ERR_STATUS.PROTOCOL`` is set, and measurements go on in later
+       windows.
+     - phyupd rules
+     - exists
+   * - ``port_restore_cut``
+     - Programs 0 to 5 (``+PORT_PROGRAM``) on every lane in a phymstr window.
+       A whole run first gives the spacing of the restore's last two beats,
+       and a second run then loses its acknowledge in the cycle of the last
+       restore beat, which is counted on the code bus from the beats the
+       program's points and restore send. Once the block has served its dirty
+       units the PHY holds the words of both copies, and these are the saved
+       words. Every taking lane has its ``TRAIN_ERR`` bit, zero edges and the
+       aborted results word 2, no sweep sequence is missing and no restore
+       VREF_WRITE is played. Program 3 reports every rank's DRAM VREF as
+       unknown with the saved value, and the DRAM keeps the last sweep point.
+       Program 5 writes its saved CA words back, sends them at once and
+       reports the CA mode unknown. ``+PORT_CUT_BEAT`` moves the cut to an
+       earlier restore beat, which holds where that beat follows the one
+       before it by the same number of cycles.
+     - training aborts
+     - exists
+   * - ``port_reset_async``
+     - Four resets of the block alone, each during an APB access in its last
+       access cycle with ``pready`` high, and with ``irq`` high and a phyupd
+       request or a code stream under way. ``rst_n`` falls 1, 3 or 7 time
+       units (of a 10-unit period) before the edge at which the bridge takes
+       the answer. No output changes between the fall and that edge, the
+       bridge takes the whole answer there (cycle R of the reset table),
+       ``pready``, ``pslverr`` and ``prdata`` are low in cycle R + 2, and
+       every DFI output, ``irq``, ``m_code_valid``, ``m_cmd_valid`` and
+       ``m_cmd_wrdata_valid`` are low in cycle R + 3. An APB read and a PHY acknowledge in
+       the first cycle after reset ends are served as after any reset, and
+       the register written in the cut access holds its reset value.
+     - reset
+     - exists
+   * - ``port_default_meas``
+     - Every timer and threshold at its reset value, the command table and
+       slots of the oscillator tracker (``+PORT_TRACKERS=1``) or of all three
+       trackers (``+PORT_TRACKERS=3``), and a controller that answers every
+       phyupd. The oscillator drifts, so its interval stays short. In the
+       first 20,000 cycles two oscillator read-backs complete and
+       measurement phyupd requests stay within one per due point of the
+       shortest interval. After a residency and after a frequency change the
+       next read-back reads a run started in its own window at least
+       ``OSC_RUN`` cycles before, and the count of requests stays within the
+       bound plus one for each of these events. The reset values are read
+       from the register header, so a new default is tested as it lands.
+     - measurement path defaults
+     - exists
 
 Measured figures
 ----------------
@@ -2514,9 +2754,10 @@ Reset from unknown state
 ``tb_gate_reset`` (``dv/gate/tb_gate_reset.sv``) drives the netlist with every
 input but ``clk`` and ``rst_n`` at zero. Every flip-flop and RAM word starts at
 X. The check runs twice for each build, with ``rst_n`` low from time zero for
-8 cycles (the power-up reset of ``tb_top``) and for one cycle, because the
-specification sets no minimum. ``rst_n`` then stays high for 500 idle cycles.
-At every falling edge from the first cycle of reset on, the check requires:
+8 cycles (the power-up reset of ``tb_top``) and for one cycle, the shortest
+pulse that the specification lets take effect. ``rst_n`` then stays high for
+500 idle cycles. At every falling edge from the third cycle on, the first that
+the reset table specifies at power-up, the check requires:
 
 * every control output known: every DFI output, ``s_apb_pready``,
   ``s_apb_pslverr``, ``irq``, ``m_code_valid``, and ``m_cmd_valid`` and

@@ -25,7 +25,7 @@ COPIED = ["rtl", "dv", "regs"]
 TOP_LISTS = ["dv/tests/tests.txt", "dv/tests/lp_tests.txt", "dv/tests/osc_tests.txt",
              "dv/tests/train_tests.txt", "dv/tests/rel_tests.txt", "dv/tests/rev_tests.txt",
              "dv/tests/vtarget_tests.txt", "dv/tests/vref_tests.txt", "dv/tests/lv_tests.txt",
-             "dv/tests/ca_tests.txt"]
+             "dv/tests/ca_tests.txt", "dv/tests/port_tests.txt", "dv/tests/window_tests.txt"]
 
 
 def read_rows(path):

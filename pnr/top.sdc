@@ -7,7 +7,7 @@ set_clock_uncertainty -hold 20 [get_clocks clk]
 # the controller, the PHY and the APB bridge hold their ends of every port in registers of clk, clocked
 # when clk reaches this block's pin; 30% of the period covers their clock-to-output, the gates after it
 # and the wire, and the minimum is a bare register of the fast corner with no wire
-set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports -quiet {rst_n test_enable}]]
+set data_inputs [delete_from_list [all_inputs -no_clocks] [get_ports {rst_n test_enable}]]
 set_input_delay -clock clk -max [expr {0.30 * $clock_period}] $data_inputs
 set_input_delay -clock clk -min [expr {0.02 * $clock_period}] $data_inputs
 
@@ -16,22 +16,14 @@ set_input_delay -clock clk -min [expr {0.02 * $clock_period}] $data_inputs
 set_output_delay -clock clk -max [expr {0.30 * $clock_period}] [all_outputs]
 set_output_delay -clock clk -min [expr {-0.02 * $clock_period}] [all_outputs]
 
-# rst_n only clears the two flip-flops of the reset synchronizer, at any time; its release reaches the
-# design through them a clock later, so no path from the pin is timed. The delays stand for the pad side
-# and time nothing.
-set static_inputs [get_ports -quiet rst_n]
-set_input_delay -clock clk -max [expr {0.30 * $clock_period}] $static_inputs
-set_input_delay -clock clk -min [expr {0.02 * $clock_period}] $static_inputs
-set_false_path -from $static_inputs
+# rst_n changes at any time and has one load, the first flip-flop of the reset synchronizer; a sample
+# taken as it changes may be metastable and has a whole cycle to settle before the second flip-flop
+# takes it, so the one path from the pin is not timed
+set_false_path -from [get_ports rst_n]
 
 # test_enable forces the clock gates open for scan and is held low in functional mode; scan shift runs at
 # its own slower clock, which is not timed here
-set test_inputs [get_ports -quiet test_enable]
-if {[llength $test_inputs] > 0} {
-  set_input_delay -clock clk -max [expr {0.30 * $clock_period}] $test_inputs
-  set_input_delay -clock clk -min [expr {0.02 * $clock_period}] $test_inputs
-  set_case_analysis 0 $test_inputs
-}
+set_case_analysis 0 [get_ports test_enable]
 
 set_load 2.0 [all_outputs]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
