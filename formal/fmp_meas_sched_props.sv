@@ -11,6 +11,7 @@ module fmp_meas_sched_props #(
     input logic rdc_due,
     input logic osc_due,
     input logic vref_due,
+    input logic osc_blocked,
     input logic train_running,
     input logic init_only,
     input logic point_hold,
@@ -60,6 +61,7 @@ module fmp_meas_sched_props #(
       .rdc_due(rdc_due),
       .osc_due(osc_due),
       .vref_due(vref_due),
+      .osc_blocked(osc_blocked),
       .train_running(train_running),
       .init_only(init_only),
       .point_hold(point_hold),
@@ -131,7 +133,7 @@ module fmp_meas_sched_props #(
     end
   end
 
-  wire [2:0] free_now = dues & ~busy_q & {quiet_q[2] == 3'd0, quiet_q[1] == 3'd0, quiet_q[0] == 3'd0};
+  wire [2:0] free_now = dues & ~busy_q & ~{1'b0, osc_blocked, 1'b0} & {quiet_q[2] == 3'd0, quiet_q[1] == 3'd0, quiet_q[0] == 3'd0};
   wire [2:0] ready_now = free_now & {3{!train_running}};
 
   // the need of each measurement over all ranks, then the point and its sum;

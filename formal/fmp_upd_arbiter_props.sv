@@ -44,6 +44,7 @@ module fmp_upd_arbiter_props #(
     input logic rdc_seq_ok,
     input logic rdc_seq_refused,
     input logic osc_meas_end,
+    input logic osc_meas_blocked,
     input logic vref_meas_end,
     input logic vref_seq_done,
     input logic vref_seq_ok,
@@ -151,6 +152,7 @@ module fmp_upd_arbiter_props #(
       .rdc_seq_refused(rdc_seq_refused),
       .osc_meas_go(osc_meas_go),
       .osc_meas_end(osc_meas_end),
+      .osc_meas_blocked(osc_meas_blocked),
       .vref_meas_go(vref_meas_go),
       .vref_meas_end(vref_meas_end),
       .vref_seq_done(vref_seq_done),
@@ -359,11 +361,19 @@ module fmp_upd_arbiter_props #(
   logic vref_go_q;
   wire go_rise_any = (rdc_meas_go && !rdc_go_q) || (osc_meas_go && !osc_go_q) || (vref_meas_go && !vref_go_q);
 
+  logic osc_blocked_q;
+
   always @(posedge clk) begin
     meas_room_q <= meas_room;
+    osc_blocked_q <= osc_meas_blocked;
     rdc_go_q <= rdc_meas_go;
     osc_go_q <= osc_meas_go;
     vref_go_q <= vref_meas_go;
+  end
+
+  // an oscillator go starts from a cycle in which its tracker took one
+  always @(posedge clk) begin
+    if (running && rst_n) assert (!(osc_meas_go && !osc_go_q) || !osc_blocked_q);
   end
 
   always @(posedge clk) begin

@@ -28,6 +28,7 @@ module fmp_csr #(
     input  wire safe_point,
     output wire commit_done,
     output wire commit_waiting,
+    input wire write_hold,
 
     // configuration
     output wire cfg_init_done,
@@ -184,6 +185,7 @@ module fmp_csr #(
   reg ind_valid_reg;
   reg ind_write_reg;
   reg ind_ready_reg;
+  reg point_word_reg;
 
   wire [13:0] capture_addr = s_apb_paddr[15:2];
   wire [31:0] wdata = s_apb_pwdata;
@@ -199,6 +201,7 @@ module fmp_csr #(
       switch_fsp_reg <= {`FMP_FSP_SWITCH_FSP_W{1'b0}};
       req_bits_reg <= {`FMP_MAX_CHANNELS{1'b0}};
       arm_bits_reg <= {`FMP_MAX_CHANNELS{1'b0}};
+      point_word_reg <= 1'b0;
     end else if (capture) begin
       misaligned_reg <= |s_apb_paddr[1:0];
       write_reg <= s_apb_pwrite;
@@ -208,6 +211,8 @@ module fmp_csr #(
       switch_fsp_reg <= s_apb_pwdata[`FMP_FSP_SWITCH_FSP_LSB+:`FMP_FSP_SWITCH_FSP_W];
       req_bits_reg <= s_apb_pwdata[`FMP_RETRAIN_CTRL_REQ_LSB+:`FMP_RETRAIN_CTRL_REQ_W];
       arm_bits_reg <= s_apb_pwdata[`FMP_RETRAIN_CTRL_ARM_LSB+:`FMP_RETRAIN_CTRL_ARM_W];
+      point_word_reg <= (capture_addr == `FMP_REG_CTRL_WORD) ||
+          ((capture_addr >= `FMP_REG_SLOT_WORD) && (capture_addr <= `FMP_REG_SLOT_LAST_WORD));
     end
   end
 
@@ -216,8 +221,11 @@ module fmp_csr #(
   wire ind_go = ind_start & ~access_error;
   wire ind_done;
 
-  // writes land in the first access cycle
-  wire reg_write = answer_reg & write_reg & ~access_error;
+  // Writes land in the first access cycle. A write of CTRL or a slot length
+  // waits in its access phase while write_hold is high, because it would
+  // change the work of a ctrlupd window already decided.
+  wire write_held = answer_reg & write_reg & point_word_reg & write_hold;
+  wire reg_write = answer_reg & write_reg & ~access_error & ~write_held;
 
   // local decode at capture
   localparam NUM_LOCAL = 13;
@@ -693,7 +701,7 @@ module fmp_csr #(
       (cfg_init_done | ({1'b0, switch_fsp_reg} >= NUM_FSP[`FMP_FSP_SWITCH_FSP_W:0]));
   assign access_error = misaligned_reg | ~mapped | (write_reg & read_only_hit) |
       (ind_start & ind_refused) | fsp_switch_refused | (write_reg & config_refused);
-  wire transfer_done = (answer_reg & ~ind_go) | ind_ready_reg;
+  wire transfer_done = (answer_reg & ~ind_go & ~write_held) | ind_ready_reg;
 
   // a transfer held in its access phase through reset is captured afterwards
   always @(posedge clk) begin
@@ -704,7 +712,7 @@ module fmp_csr #(
       ind_write_reg <= 1'b0;
       ind_ready_reg <= 1'b0;
     end else begin
-      answer_reg <= capture;
+      answer_reg <= capture | write_held;
       if (capture) begin
         taken_reg <= 1'b1;
       end else if (transfer_done) begin
@@ -723,7 +731,7 @@ module fmp_csr #(
 
   // the registers clear at the edge after the reset falls, so no transfer may complete there
   assign s_apb_pready  = transfer_done & rst_n;
-  assign s_apb_pslverr = answer_reg & access_error & rst_n;
+  assign s_apb_pslverr = answer_reg & access_error & ~write_held & rst_n;
   assign s_apb_prdata  = read_value & {32{answer_reg & ~write_reg & ~access_error & rst_n}};
 
 endmodule

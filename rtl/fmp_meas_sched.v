@@ -12,6 +12,7 @@ module fmp_meas_sched #(
     input wire rdc_due,
     input wire osc_due,
     input wire vref_due,
+    input wire osc_blocked,
     input wire train_running,
     input wire init_only,
 
@@ -73,7 +74,8 @@ module fmp_meas_sched #(
     end
   endfunction
 
-  // trackers free to start
+  // trackers free to start; the oscillator tracker refuses a go while its
+  // last counts wait for the walk
   reg [TRACKERS-1:0] busy_reg;
   reg [QUIET_W-1:0] quiet_reg[0:TRACKERS-1];
   wire [TRACKERS-1:0] due = {vref_due, osc_due, rdc_due};
@@ -83,7 +85,8 @@ module fmp_meas_sched #(
     quiet_reg[OSC] == {QUIET_W{1'b0}},
     quiet_reg[RDC] == {QUIET_W{1'b0}}
   };
-  wire [TRACKERS-1:0] free = due & ~busy_reg & quiet_zero;
+  wire [TRACKERS-1:0] blocked = {1'b0, osc_blocked, 1'b0};
+  wire [TRACKERS-1:0] free = due & ~busy_reg & ~blocked & quiet_zero;
   wire [TRACKERS-1:0] ready = free & {TRACKERS{~train_running}};
 
   // stage 1: each measurement's need over all ranks

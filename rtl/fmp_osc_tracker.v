@@ -42,6 +42,7 @@ module fmp_osc_tracker #(
     output wire [`FMP_INTERVAL_EXP_W-1:0] interval_exp,
     output wire [`FMP_TIMER_W-1:0] meas_need,
     output wire busy,
+    output wire meas_blocked,
     output wire drain_busy,
     output wire pipe_idle,
 
@@ -739,6 +740,8 @@ module fmp_osc_tracker #(
   end
 
   assign busy = busy_reg;
+  // counts still waiting for or going through the walk refuse a new go
+  assign meas_blocked = stage_full;
   assign pipe_idle = pipe_idle_reg;
   // a low-power entry must reach an open run before the clock stops
   assign drain_busy = drain_reg | (lowpower_entry & run_open);

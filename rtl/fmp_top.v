@@ -176,8 +176,10 @@ module fmp_top #(
   wire [`FMP_OWNER_W-1:0] owner;
   wire phy_last;
   wire safe_point;
-  // a commit waits out the cycle of a ctrlupd acknowledge decision, so that
-  // the window opens on the settings it was fitted with
+  // A commit waits out the cycle of a ctrlupd acknowledge decision, so that
+  // the window opens on the settings it was fitted with. Writes of CTRL and
+  // the slot lengths wait from the decision until the claim ends, because the
+  // trackers read them until their last sequence has been placed.
   wire ctrlupd_deciding;
   wire win_event;
   wire [`FMP_BUDGET_W-1:0] win_budget;
@@ -412,6 +414,7 @@ module fmp_top #(
 
   // oscillator tracker state seen by the low-power controller and the ctrlupd engine
   wire osc_busy;
+  wire osc_meas_blocked;
   wire osc_drain_busy;
   wire [`FMP_TIMER_W-1:0] osc_meas_need;
   wire osc_clk;
@@ -453,6 +456,7 @@ module fmp_top #(
       .s_apb_pslverr(s_apb_pslverr),
       .irq(irq),
       .safe_point(safe_point & osc_pipe_idle & ~ctrlupd_deciding),
+      .write_hold(ctrlupd_deciding | ctrlupd_grant),
       .commit_done(commit_done),
       .commit_waiting(commit_waiting),
       .cfg_ca_track_en(cfg_ca_track_en),
@@ -819,6 +823,7 @@ module fmp_top #(
       .rdc_seq_refused(seq_refused[`FMP_REQ_RDC]),
       .osc_meas_go(osc_meas_go),
       .osc_meas_end(osc_meas_end),
+      .osc_meas_blocked(osc_meas_blocked),
       .vref_meas_go(vref_meas_go),
       .vref_meas_end(vref_meas_end),
       .vref_seq_done(seq_done[`FMP_REQ_VREF]),
@@ -1232,6 +1237,7 @@ module fmp_top #(
       .interval_exp(osc_interval_exp),
       .meas_need(osc_meas_need),
       .busy(osc_busy),
+      .meas_blocked(osc_meas_blocked),
       .drain_busy(osc_drain_busy),
       .meas_discard(meas_discard),
       .lowpower_active(lowpower_active),

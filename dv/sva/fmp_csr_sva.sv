@@ -18,6 +18,7 @@ module fmp_csr_sva #(
   input logic safe_point,
   input logic commit_pending,
   input logic commit_request,
+  input logic write_hold,
   input logic [ACTIVE_W-1:0] active,
   input logic osc_clk_en,
   input logic osc_bank_change,
@@ -38,11 +39,14 @@ module fmp_csr_sva #(
   logic access;
   logic ind_request;
   logic ind_done;
+  logic held_write;
 
   assign setup = psel && !penable;
   assign access = psel && penable;
   assign ind_request = pwrite && (paddr == `FMP_REG_IND_CTRL) &&
       (pwdata[`FMP_IND_CTRL_WRITE_LSB] || pwdata[`FMP_IND_CTRL_READ_LSB]);
+  assign held_write = pwrite && ((paddr[15:2] == `FMP_REG_CTRL_WORD) ||
+      ((paddr[15:2] >= `FMP_REG_SLOT_WORD) && (paddr[15:2] <= `FMP_REG_SLOT_LAST_WORD)));
 
   always_comb begin
     case (ind_target)
@@ -86,8 +90,17 @@ module fmp_csr_sva #(
   else $error("prdata not zero outside a completing read");
 
   a_zero_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && setup && !ind_request |=> pready)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && setup && !ind_request && !held_write |=> pready)
   else $error("plain register did not answer in the first access cycle");
+
+  // writes of CTRL and the slot words wait exactly while the hold is high
+  a_hold_wait :
+  assert property (@(posedge clk) disable iff (!rst_n) access && held_write && write_hold |-> !pready)
+  else $error("CTRL or slot write completed under the ctrlupd hold");
+
+  a_hold_release :
+  assert property (@(posedge clk) disable iff (!rst_n) access && held_write && !write_hold |-> pready)
+  else $error("CTRL or slot write waited with the ctrlupd hold low");
 
   // indirect handshake
   a_ind_rise :
@@ -192,6 +205,7 @@ bind fmp_csr fmp_csr_sva #(
   .safe_point(safe_point),
   .commit_pending(commit_pending_reg),
   .commit_request(commit_request),
+  .write_hold(write_hold),
   .active({
     cfg_tphyupd_resp,
     cfg_tphyupd_window,

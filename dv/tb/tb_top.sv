@@ -339,6 +339,7 @@ module tb_top;
   // assignments to one signal made in one time step from different task calls.
   bit apb_aborted;
   longint apb_done_cycle;
+  longint apb_access_cycle;
   bit reset_active = 1'b1;
   bit apb_active = 1'b0;
 
@@ -363,6 +364,7 @@ module tb_top;
     #1;
     apb_penable = 1'b1;
     @(posedge clk);
+    apb_access_cycle = cyc;
     waits = 0;
     while (!s_apb_pready && rst_n) begin
       waits++;

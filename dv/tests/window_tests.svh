@@ -751,7 +751,7 @@
     longint start;
     start = cyc;
     apb_write(addr, value);
-    wwork_write_lead = int'(apb_done_cycle - start);
+    wwork_write_lead = int'(apb_access_cycle - start);
     while (dfi_ctrlupd_req || dfi_ctrlupd_ack) @(posedge clk);
     start = cyc;
     fork
@@ -767,7 +767,8 @@
   endtask
 
   // One APB write and one ctrlupd request placed so that the request rises offset cycles after the
-  // write completes (before it when negative). The window, if acknowledged, is reported.
+  // write's first access cycle (before it when negative), the cycle in which the write completes
+  // unless the block holds it. The window, if acknowledged, is reported.
   int wwork_trials = 0;
   int wwork_acked = 0;
   int wwork_offsets_seen[int];
@@ -778,6 +779,7 @@
     int windows;
     int empty;
     longint written;
+    longint accessed;
     write_at = 0;
     request_at = offset + wwork_write_lead - wwork_request_lead;
     if (request_at < 0) begin
@@ -792,6 +794,7 @@
         repeat (write_at) @(posedge clk);
         apb_write(addr, value);
         written = apb_done_cycle;
+        accessed = apb_access_cycle;
       end
       begin
         repeat (request_at) @(posedge clk);
@@ -801,8 +804,9 @@
     while (dfi_ctrlupd_ack || dfi_ctrlupd_req) @(posedge clk);
     wwork_trials++;
     if (wwork_windows != windows) wwork_acked++;
-    if (wwork_rise - written >= -64) wwork_offsets_seen[int'(wwork_rise - written)] = 1;
-    $display("window: %s, request in cycle %0d, %0d after the write: %s", what, wwork_rise, wwork_rise - written,
+    if (wwork_rise - accessed >= -64) wwork_offsets_seen[int'(wwork_rise - accessed)] = 1;
+    $display("window: %s, request in cycle %0d, %0d after the write's access, which waited %0d cycles: %s", what,
+             wwork_rise, wwork_rise - accessed, written - accessed,
              wwork_windows == windows ? "not acknowledged" :
              $sformatf("acknowledged in cycle %0d, %0d beats and %0d commands%s", wwork_ack - wwork_rise + 1,
                        wwork_beats, wwork_commands, wwork_empty != empty ? ", EMPTY" : ""));

@@ -390,6 +390,7 @@ module tb_arbiter;
       .rdc_seq_refused(rdc_seq_refused),
       .osc_meas_go(osc_meas_go),
       .osc_meas_end(osc_meas_end),
+      .osc_meas_blocked(1'b0),
       .vref_meas_go(vref_meas_go),
       .vref_meas_end(vref_meas_end),
       .vref_seq_done(vref_seq_done),

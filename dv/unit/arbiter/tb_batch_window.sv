@@ -180,6 +180,7 @@ module tb_batch_window;
       .rdc_seq_refused(1'b0),
       .osc_meas_go(osc_meas_go),
       .osc_meas_end(1'b0),
+      .osc_meas_blocked(1'b0),
       .vref_meas_go(vref_meas_go),
       .vref_meas_end(1'b0),
       .vref_seq_done(1'b0),

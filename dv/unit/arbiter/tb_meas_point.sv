@@ -138,6 +138,7 @@ module tb_meas_point;
       .rdc_seq_refused(seq_refused[RDC]),
       .osc_meas_go(meas_go[OSC]),
       .osc_meas_end(meas_end[OSC]),
+      .osc_meas_blocked(1'b0),
       .vref_meas_go(meas_go[VREF]),
       .vref_meas_end(meas_end[VREF]),
       .vref_seq_done(seq_done[VREF]),

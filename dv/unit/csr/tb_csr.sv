@@ -64,6 +64,7 @@ module tb_csr;
 
   // inputs
   logic safe_point = 1'b0;
+  logic write_hold = 1'b0;
   logic ind_cmd_done = 1'b0;
   logic [`FMP_IND_DATA_W-1:0] ind_cmd_rdata = '0;
   logic ind_code_done = 1'b0;
@@ -214,6 +215,7 @@ module tb_csr;
     .s_apb_pslverr(pslverr),
     .irq(irq),
     .safe_point(safe_point),
+    .write_hold(write_hold),
     .commit_done(commit_done),
     .cfg_ca_track_en(cfg_ca_track_en),
     .cfg_ca_drift(cfg_ca_drift),
@@ -1170,6 +1172,72 @@ module tb_csr;
       check_outputs($sformatf("read back round %0d", round));
     end
     check(ind_starts == 0, "plain writes started an indirect access");
+  endtask
+
+  // Writes of CTRL and the slot words wait while write_hold is high and land in the cycle it falls;
+  // reads of them and writes of other registers do not wait.
+  task automatic hold_write(input int addr, input logic [31:0] data, input int hold_cycles, input string what);
+    logic [31:0] rdata;
+    bit err;
+    int waits;
+    logic [31:0] old_value;
+    old_value = prog[addr];
+    write_hold = 1'b1;
+    fork
+      apb(1'b1, addr, data, rdata, err, waits);
+      // the hold falls just after an edge, away from the master's sampling at the falling edge
+      begin
+        @(posedge clk);
+        for (int cycle = 0; cycle < hold_cycles; cycle++) begin
+          @(negedge clk);
+          check(!pready, $sformatf("%s completed in held cycle %0d", what, cycle));
+          check_outputs($sformatf("%s held %0d cycles", what, cycle));
+          @(posedge clk);
+        end
+        #1;
+        write_hold = 1'b0;
+      end
+    join
+    check(!err, $sformatf("%s refused after the hold", what));
+    check(waits == hold_cycles, $sformatf("%s waited %0d cycles for a hold of %0d", what, waits, hold_cycles));
+    prog[addr] = data & reg_rw(addr);
+    check(prog[addr] != old_value || data == old_value, $sformatf("%s did not change the model", what));
+    expect_reg(addr, prog[addr], $sformatf("%s after the hold", what));
+    check_outputs($sformatf("%s after the hold", what));
+  endtask
+
+  function automatic logic [31:0] reg_rw(input int addr);
+    foreach (regs[i]) begin
+      if (regs[i].addr == addr) return regs[i].rw;
+    end
+    return 32'd0;
+  endfunction
+
+  task automatic test_hold();
+    logic [31:0] data;
+    logic [31:0] rdata;
+    bit err;
+    int waits;
+    data = prog[`FMP_REG_CTRL] ^ (32'(1) << `FMP_CTRL_RDC_EN_LSB) ^ (32'(1) << `FMP_CTRL_OSC_EN_LSB);
+    hold_write(`FMP_REG_CTRL, data, 1, "CTRL write under a one-cycle hold");
+    data ^= 32'(1) << `FMP_CTRL_VREF_EN_LSB;
+    hold_write(`FMP_REG_CTRL, data, 7, "CTRL write under a seven-cycle hold");
+    for (int i = 0; i < `FMP_REG_SLOT_COUNT; i += 5) begin
+      data = $urandom();
+      hold_write(`FMP_REG_SLOT + i * `FMP_REG_SLOT_STRIDE, data, 1 + i % 4, $sformatf("SLOT%0d write", i));
+    end
+
+    // reads and other writes go through the hold
+    write_hold = 1'b1;
+    apb(1'b0, `FMP_REG_CTRL, 32'd0, rdata, err, waits);
+    check(!err && waits == 0, "CTRL read waited under the hold");
+    check_value(rdata, prog[`FMP_REG_CTRL], "CTRL read under the hold");
+    data = $urandom();
+    apb(1'b1, `FMP_REG_AGE_SOFT, data, rdata, err, waits);
+    check(!err && waits == 0, "AGE_SOFT write waited under the hold");
+    prog[`FMP_REG_AGE_SOFT] = data & reg_rw(`FMP_REG_AGE_SOFT);
+    write_hold = 1'b0;
+    expect_reg(`FMP_REG_AGE_SOFT, prog[`FMP_REG_AGE_SOFT], "AGE_SOFT after a write under the hold");
   endtask
 
   task automatic commit_now();
@@ -2210,6 +2278,7 @@ module tb_csr;
     test_reset();
     test_reset_values();
     test_read_back(2);
+    test_hold();
     test_commit();
     test_errors();
     test_indirect();
