@@ -436,7 +436,9 @@ APB transfers follow APB3. Every register answers in its first access cycle
 the access. A code word write waits while the update queue is full, which
 lasts at most until the apply stream of the open window ends. A command table
 or pattern read waits while a sequence reads the table, at most one entry
-time. ``prdata`` is zero for writes and refused transfers.
+time. A write of ``CTRL`` or of a ``SLOT`` word waits while a ctrlupd
+request is being decided or served (see ctrlupd), and completes no later than
+cycle ``T_CTRLUPD.MAX + 17`` of that request. ``prdata`` is zero for writes and refused transfers.
 
 A transfer is refused with ``pslverr`` high in its last access cycle, and
 then changes no state (a refused read returns zero), in these cases:
@@ -726,7 +728,8 @@ code batch past its bound. The limit is taken with the active copies of the
 cycle in which the request rises. After a change of the active ``AGE_HARD``,
 ``T_PHYUPD_RESP`` or ``T_PHYMSTR_RESP``, or of
 ``max(T_PHYUPD_TYPE[MEAS_TYPE], T_RETRY_GAP)``, no measurement phyupd and no
-retrain's phymstr is raised in the first seven cycles with the new value.
+retrain's phymstr is raised in the first seven cycles with the new value, nor
+while a ``COMMIT`` waits for its commit point.
 
 Window lengths. A code-batch window ends with its batch. The request falls in
 the fourth cycle after the last beat of the batch when that beat is sent in
@@ -780,8 +783,13 @@ next cycle. A change of ``OSC_RUN`` or of the lengths of OSC_START and
 OSC_READ makes the oscillator measurement no work in the cycle of the change
 and the next three. A request whose work has gone or no longer fits in the
 decision cycle is not acknowledged then, and it can still be acknowledged in a
-later cycle up to ``T_CTRLUPD.MIN``. No commit takes place in a decision
-cycle. Once acknowledged, the block drops
+later cycle up to ``T_CTRLUPD.MIN``. An oscillator measurement is no work
+while its tracker still processes the counts of the previous one. No commit
+takes place in a decision cycle. Writes of ``CTRL`` and of the ``SLOT``
+words wait (see Registers) from the decision cycle through the handshake's
+last owned cycle, or through the cycle after the decision cycle for a request
+not acknowledged then, because the trackers read the enables and the sequence
+lengths until their last sequence has started. Once acknowledged, the block drops
 ``dfi_ctrlupd_ack`` when its work is finished and no later than cycle
 ``T_CTRLUPD.MAX``. The controller keeps
 the request high while the acknowledge is high and drops it within 16 cycles
@@ -801,12 +809,8 @@ starts the due point that its decision cycle fitted, and a tracker that falls
 due or becomes free in the decision cycle or later waits for the next window.
 
 An acknowledged ctrlupd window carries at least one code-bus beat or one
-injected command, except in these cases: the request falls under the
-acknowledge, a frequency change takes the window, the oscillator measurement
-is the only work and its tracker is still computing the previous measurement,
-or a write that clears ``CTRL.RDC_EN``, ``CTRL.OSC_EN`` or ``CTRL.VREF_EN`` or
-lengthens a sequence's ``SLOT`` takes effect in the cycle the acknowledge rises
-or later.
+injected command, unless the request falls under the acknowledge or a
+frequency change takes the window.
 
 A request that falls unacknowledged owns nothing. If it was high for fewer
 than ``T_CTRLUPD.MIN`` cycles, which the controller must not do, it sets

@@ -70,6 +70,16 @@ Targets and checks not run or not met
 * ``vref_idle.large.407`` meets the idle-window target with no margin
   (exactly one window per 65,536 cycles), because a lane whose true vertical
   center lies up to 0.4 codes between codes steps back and forth at idle.
+* The large build meets the idle-window target with all three trackers, CA
+  tracking and random ctrlupd requests with no margin: over the 50 seeds of
+  ``make test-idle-sweep`` (some with every true read center 0.45 tap from
+  its code, some with a ctrlupd request about every 200 cycles) the worst
+  run gave exactly one window per 65,536 cycles (mean 0.84), against 0.88
+  (mean 0.58) in the small build. The sweep is not part of ``make test``,
+  which runs three small-build seeds of ``ca_idle_all``.
+* The reset value of ``RDC_INTERVAL.HIGH_MARK`` (24) suits the large build
+  only, and the small build's firmware must write 8, because the spread of
+  the summed vote grows with the square root of the bit count.
 * The hold slack of the whole-block layout at the fast corner is only 6.9 ps
   (large) and 5.5 ps (small), and that of the large oscillator tracker's
   unit layout 1.0 ps, so they leave little margin for a later change.
@@ -267,6 +277,10 @@ Test weaknesses
 * ``upd_pslverr`` checks refused code writes with an out-of-range set point
   against the current set point's words only, so a write into another set
   point would go unseen.
+* The bound on how long a write of ``CTRL`` or of a ``SLOT`` word waits
+  during a ctrlupd window (``T_CTRLUPD.MAX + 17``) is checked only in
+  ``window_ctrlupd_work``, whose windows are short, and the CSR checker
+  checks only that such a write waits exactly while the hold is high.
 
 Read VREF tracking
 ------------------
@@ -316,15 +330,12 @@ Low-voltage set points
   computed and its deltas answered, because a commit waits for an idle
   oscillator pipeline.
 * A measurement phyupd or phymstr window that opens in the two cycles after
-  the oscillator need rises (a discard or a closed run) is released without
-  its due point, because the arbiter decides a window's measurements once and
-  the scheduler holds the point back while its sum is older than the rise.
+  the need of a tracker of its due point rises (an oscillator run discarded
+  or closed, a longer slot length or ``OSC_RUN``) is released without its due
+  point, because the arbiter decides a window's measurements once and the
+  scheduler holds the point back while its sum is older than the rise.
   The point stays due and takes a later window. A ctrlupd request is decided
   again within ``T_CTRLUPD.MIN`` instead.
-* A commit in the cycle of a ctrlupd claim can raise the oscillator need after
-  the acknowledge, because the safe point does not exclude that cycle, so the
-  window is then released without its due point and costs the controller an
-  idle window.
 * The scheduler's bound that no point is sized on an oscillator need older
   than its rise is shown by BMC to depth 20 and by the unit test only,
   because PDR does not decide two helper invariants of it.
@@ -349,10 +360,6 @@ Low-voltage set points
 * ``lv_write_reload_other.small.465`` cannot check that the other channels
   and ranks keep their filter state, because the small build has only the
   written pair.
-* A commit that lengthens the slot lengths or ``OSC_RUN`` reaches the
-  oscillator need two cycles late, so a window chosen in those cycles can be
-  sized on the shorter need. This was found by reading the RTL, and no test
-  reaches it.
 
 Command/address drift tracking
 ------------------------------
@@ -391,12 +398,12 @@ Command/address drift tracking
   ``train_start_held`` tied low and a simple sequencer model, and it proves
   the no-lost-start rule in its bounded form (a held start is kept until the
   retrain ends and presented in the next cycle).
-* The arbiter and policy proofs hold ``AGE_HARD`` and ``T_PHYMSTR_RESP``
-  constant. The retrain limit lags a commit by two cycles, so a commit that
-  lowers them while a retrain waits could let one raise on the old limit in
-  that window.
+* Measurement phyupd and a retrain's phymstr are not raised while a
+  ``COMMIT`` waits for its commit point, so a commit that waits for a busy
+  oscillator pipeline delays them by that wait.
 * While a retrain waits for its phymstr, low power is refused, as for any
-  training start.
+  training start, also while the raise rule or a waiting ``COMMIT`` holds
+  the phymstr back.
 * The oscillator filter export to the retrain scheduler is checked only
   through the top-level tests and the retrain unit test, not by the
   oscillator tracker's unit test or checker.

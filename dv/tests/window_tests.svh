@@ -804,6 +804,9 @@
     while (dfi_ctrlupd_ack || dfi_ctrlupd_req) @(posedge clk);
     wwork_trials++;
     if (wwork_windows != windows) wwork_acked++;
+    if (written > accessed && written - wwork_rise + 1 > ctrl.ctrlupd_max + 17)
+      test_fail($sformatf("%s: the write completed in cycle %0d of the ctrlupd request, after T_CTRLUPD.MAX + 17",
+                          what, written - wwork_rise + 1));
     if (wwork_rise - accessed >= -64) wwork_offsets_seen[int'(wwork_rise - accessed)] = 1;
     $display("window: %s, request in cycle %0d, %0d after the write's access, which waited %0d cycles: %s", what,
              wwork_rise, wwork_rise - accessed, written - accessed,
