@@ -114,6 +114,7 @@ make lint elab test formal coverage
 | `make test` | NumPy check of the filter reference, unit tests, top-level tests on both builds, planted faults |
 | `make formal` | SymbiYosys proofs of the phyupd, ctrlupd and low-power engines, the arbiter, its update policy and due-point scheduler, the ages and worst-latency record, and the retrain scheduler (`formal/*.sby`, prove, bounded check and cover tasks) |
 | `make coverage` | line, branch and cover-point coverage of the RTL in Verilator from the runs of the coverage list `dv/coverage/coverage_runs.txt`, each a run of the test lists, chosen to hit every point that all the runs hit; fails on a listed run that is not in the test lists, a failing run not in the known lists, a named cover point not hit, or a total below 90% (test plan, section Coverage, which tells how the list is chosen again) |
+| `make test-idle-sweep` | the idle-window target over 50 seeds of each build (`dv/tests/idle_sweep.txt`, not in CI) |
 | `make test-unit-verilator` | the clock-gate unit test alone in Verilator (`make coverage` runs it too) |
 | `make synth` | synthesis and setup timing of both builds at the ASAP7 slow corner (not in CI) |
 | `make pnr` | synthesis, layout and equivalence check of the whole block of both builds and of every unit, at the slow and fast corners, then `make gate-sim` (release only, not in CI) |
@@ -172,8 +173,9 @@ measured it.
 | idle windows with a set-point change between the two banks every 100,000 cycles, noise and no drift | at most one per 65,536 cycles | 0.50 (both builds) | `make test`, `lv_idle_bank_switch.large.455`, `lv_idle_bank_switch.small.456` |
 | update latency with CA tracking on, random controller traffic and retrains raised while lanes and CA words are dirty | below AGE_MAX | 4,017 cycles (large), 3,973 (small) | `make test`, `ca_upd_latency.large.531`, `ca_upd_latency.small.532` |
 | idle windows with CA tracking and the oscillator tracker on, no drift | at most one per 65,536 cycles | 0.50 (both builds) | `make test`, `ca_idle.large.533`, `ca_idle.small.534` |
+| idle windows with all three trackers, CA tracking and random ctrlupd requests, 50 seeds per build (some with every true read center 0.45 tap from its code, some with a ctrlupd request about every 200 cycles) | at most one per 65,536 cycles | worst 1.00, mean 0.84 (large); worst 0.88, mean 0.58 (small) | `make test-idle-sweep` (not in CI; `make test` runs `ca_idle_all.small.1015`, `.1021`, `.1022`) |
 | clock enables low in a self-refresh residency with CA tracking on | at least 95% of low-power cycles | 100% for each tracker and the sequencer (both builds; read-center and read VREF trackers off, see `doc/known_issues.rst`) | `make test`, `ca_selfrefresh_gating.large.535`, `ca_selfrefresh_gating.small.536` |
-| phyupd window serving all 16 lanes and four CA words | at most 64 cycles | 57 cycles | `make test`, `ca_window_64.large.537` |
+| phyupd window serving all 16 lanes and four CA words | at most 64 cycles | 60 cycles for one window that sent all 52 beats, at the default `T_PHYUPD_TYPE0` of 67 (`RESULT ca_full_batch_window`) | `make test`, `ca_window_64.large.537` |
 | filter reference against floating point | within the bound of the specification | worst error 99.8% of the bound in the nominal bank and 99.8% in the low-voltage bank | `make test`, `dv/python/test_filter_ref.py` |
 | setup slack at the ASAP7 slow corner, 360 MHz, whole design | no negative slack | 173 ps ideal clock, 1 ps layout estimate (large); 250 and 239 ps (small); the run before on nearly the same RTL gave 48 and 40 ps (large), so the figures vary widely from run to run (`syn/README.rst`) | `make synth` |
 | layout of the whole block at the WC and BC corners | no negative setup or hold slack, no router DRC violation, every net routed, routed netlist equal to the RTL | both builds pass at full size; setup slack 175.7 ps (large) and 172.4 ps (small) at WC, hold slack 6.9 and 5.5 ps at BC | `make pnr`, rows `top.large`, `top.small` (`doc/layout.rst`) |
