@@ -518,7 +518,8 @@ module fmp_upd_arbiter_props #(
 
   // whole due point. The model registers the point over the free trackers
   // one cycle ahead, as the scheduler does, and keeps it while a ctrlupd
-  // grant waits for its window's work; that its registered sum is the sum of
+  // grant waits for its window's work; the oscillator tracker is not free
+  // while it refuses a go; that its registered sum is the sum of
   // the point's needs is proved in the scheduler's own job.
   localparam SUM_W = `FMP_TIMER_W + 3;
   localparam [2:0] PHASE_WAIT = 3'd1;
@@ -528,7 +529,7 @@ module fmp_upd_arbiter_props #(
   wire [2:0] go_rise = {vref_meas_go && !vref_go_q, osc_meas_go && !osc_go_q, rdc_meas_go && !rdc_go_q};
   logic [2:0] quiet_q[0:2];
   logic [2:0] point_q;
-  wire [2:0] free_now = due_now & ~busy_now
+  wire [2:0] free_now = due_now & ~busy_now & ~{1'b0, osc_meas_blocked, 1'b0}
       & {quiet_q[2] == 3'd0, quiet_q[1] == 3'd0, quiet_q[0] == 3'd0};
   wire [2:0] ready_now = free_now & {3{!(train_busy_q && !train_end)}};
   wire [2:0] point_ready = ready_now & point_q;

@@ -1047,6 +1047,15 @@ module tb_lp_freq;
     dfi_init_start = 1'b0;
     dfi_frequency = '0;
     rst_n = 1'b0;
+
+    // the block runs from its random start until the synchronizer has taken the reset
+    $assertoff(0, dut);
+    fork
+      begin
+        repeat (3) @(posedge clk);
+        $asserton(0, dut);
+      end
+    join_none
     repeat (6) @(negedge clk);
     rst_n = 1'b1;
     repeat (4) @(negedge clk);
