@@ -1396,9 +1396,12 @@ it reached every relative timing it names.
      - exists
    * - ``window_ctrlupd_work`` (``+WORK=enable``)
      - The read-center tracker alone and due, ``MEAS_AGE_HARD`` at its
-       maximum. The write that clears ``CTRL.RDC_EN`` completes from three
-       cycles before to six cycles after the request rises.
-     - ctrlupd
+       maximum. The write that clears ``CTRL.RDC_EN`` starts its access
+       phase from three cycles before to six cycles after the request rises.
+       Every acknowledged window sends a beat or a command, and a write that
+       waits completes no later than cycle ``T_CTRLUPD.MAX + 17`` of the
+       request.
+     - ctrlupd, Registers
      - exists
    * - ``window_ctrlupd_work`` (``+WORK=slot``)
      - The same race with a write that lengthens ``SLOT0`` by 20 cycles, and
