@@ -274,6 +274,10 @@ Test weaknesses
   the last sequence's declared length is checked only in windows with no
   measurement, so with measurements the fall is bounded only by
   ``T_CTRLUPD.MAX``.
+* The guard that keeps the oscillator walk's ``exp_down`` at zero counts as
+  covered only because ``lp_handshake.large.115`` reaches it from the random
+  start before the reset synchronizer has taken the reset. Out of reset it
+  needs an ``OSC_INTERVAL.MIN`` outside its limits, which no test writes.
 * ``upd_pslverr`` checks refused code writes with an out-of-range set point
   against the current set point's words only, so a write into another set
   point would go unseen.

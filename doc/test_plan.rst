@@ -3006,9 +3006,17 @@ state machines of ``fmp_code_stream`` and ``fmp_phyupd``, which are
 unreachable from reset. The reason is given in a comment below each pragma.
 
 ``dv/coverage/exclusions.txt`` leaves out a source line, or only the points
-of one column of it (``565:67``) where the other points of the line are
+of one column of it (``566:67``) where the other points of the line are
 reached. It also lists the cover points of this plan that no test reaches
 yet.
+
+The ``then`` side of the guard that keeps ``exp_down`` of the oscillator
+tracker's walk at zero (``fmp_osc_tracker.v`` line 566, column 67) is no
+longer left out, because ``lp_handshake.large.115`` reaches it from the
+random start of the block, before the reset synchronizer has taken the
+reset. Out of reset the exponent is clamped to at least
+``OSC_INTERVAL.MIN``, whose limits are 4 to 23, so no test reaches it
+there.
 
 .. list-table::
    :header-rows: 1
@@ -3016,11 +3024,6 @@ yet.
 
    * - Point left out
      - Reason
-   * - ``fmp_osc_tracker.v`` line 565, column 67, the ``then`` side of the
-       guard that keeps ``exp_down`` at zero
-     - The exponent of a walk is clamped to at least ``OSC_INTERVAL.MIN``,
-       whose limits are 4 to 23, so it is zero only with a ``MIN`` outside
-       its limits.
    * - cover point ``fmp_tb_cover.c_vref_exit_train_write``, not reached
      - ``vref_hold_train_write`` reaches no training write that ends a read
        VREF hold, because a step taken before the training guard starts is
