@@ -256,16 +256,12 @@ jobs.
 Whole block
 ~~~~~~~~~~~
 
-Measured by ``make pnr`` with ``ONLY`` set to the whole block and the changed
-units, on commit ``f41c5a9``, the RTL with command/address drift tracking.
-The only later change of the RTL removes one redundant term of a register
-input in ``fmp_code_file`` (the landing-stage term of the queued CA write,
-which the unit's dirty bit covers), so these layouts stand for ``d280845``
-as well. The routed netlists were proved equal to the RTL of ``f41c5a9``,
-not to that of ``d280845``. Both builds pass every check: no negative setup
-or hold slack at either corner, no router DRC violation, every net routed
-and no fault of the wiring check, and the routed netlist proved equal to
-the RTL with its x values free.
+Measured by ``make pnr PNR_CORES=4`` with ``ONLY`` set to the whole block
+and the units whose RTL changed since command/address drift tracking, on
+commit ``c4c3ad5``. Both builds pass every check: no negative setup or hold
+slack at either corner, no router DRC violation, every net routed and no
+fault of the wiring check, and the routed netlist proved equal to the RTL of
+``c4c3ad5`` with its x values free.
 
 .. list-table::
    :header-rows: 1
@@ -274,38 +270,38 @@ the RTL with its x values free.
      - Small build
      - Large build
    * - Cells after the layout's own synthesis
-     - 69,354
-     - 148,345
+     - 69,921
+     - 150,296
    * - Cells of the finished layout
-     - 77,793
-     - 182,920
+     - 78,967
+     - 180,160
    * - Hold buffers inserted
-     - 4,784
-     - 25,777
+     - 5,151
+     - 21,406
    * - RAM tiles
      - 3
      - 12
    * - Area
-     - 11,891.3
-     - 28,260.4
+     - 11,991.7
+     - 28,220.8
    * - Die
-     - 161.0 um square
-     - 240.6 um square
+     - 161.6 um square
+     - 242.1 um square
    * - Core utilization
      - 48.4%
-     - 50.6%
+     - 49.8%
    * - Setup slack, WC
-     - 172.4
-     - 175.7
+     - 204.1
+     - 125.6
    * - Hold slack, WC
-     - 37.4
-     - 36.8
+     - 32.0
+     - 38.3
    * - Setup slack, BC
-     - 635.8
-     - 632.2
+     - 658.8
+     - 618.8
    * - Hold slack, BC
-     - 5.5
-     - 6.9
+     - 4.6
+     - 2.3
    * - Router DRC violations
      - 0
      - 0
@@ -316,8 +312,8 @@ the RTL with its x values free.
      - equal
      - equal
    * - Minutes
-     - 5.4
-     - 12.2
+     - 2.0
+     - 3.9
 
 .. list-table:: Worst paths of the whole block, WC
    :header-rows: 1
@@ -330,131 +326,95 @@ the RTL with its x values free.
      - End
    * - small
      - setup
-     - 172.4
-     - 29
-     - ``dfi_init_start``
-     - ``m_code_valid``
-   * - small
-     - setup
-     - 250.3
-     - 24
-     - ``dfi_init_start``
+     - 204.1
+     - 20
+     - ``dfi_lp_ctrl_req``
      - ``m_cmd_valid[0]``
    * - small
      - setup
-     - 250.5
-     - 24
-     - ``dfi_init_start``
-     - ``m_cmd_wrdata_valid[0]``
-   * - small
-     - setup
-     - 258.0
-     - 24
-     - ``dfi_init_start``
-     - ``m_cmd_vertical[0]``
-   * - small
-     - setup
-     - 436.5
-     - 42
-     - ``dfi_ctrlupd_req``
-     - ``u_ctrlupd/room_reg[3]``
-   * - small
-     - hold
-     - 37.4
-     - 1
-     - ``u_osc_tracker/u_filter/delay1_reg[6]``
-     - ``u_osc_tracker/u_filter/delay2_reg[6]``
-   * - large
-     - setup
-     - 175.7
-     - 24
-     - ``dfi_ctrlupd_req``
+     - 224.9
+     - 20
+     - ``dfi_lp_ctrl_req``
      - ``m_code_valid``
+   * - small
+     - setup
+     - 398.4
+     - 40
+     - ``dfi_ctrlupd_req``
+     - ``u_ctrlupd/room_reg[2]``
+   * - small
+     - hold
+     - 32.0
+     - 1
+     - ``u_osc_tracker/u_filter/pair_reg[3]``
+     - ``u_osc_tracker/u_filter/pair_reg[4]``
    * - large
      - setup
-     - 203.4
-     - 24
+     - 125.6
+     - 27
      - ``dfi_ctrlupd_req``
-     - ``m_cmd_wrdata_valid[0]``
+     - ``m_cmd_wrdata_valid[1]``
    * - large
      - setup
-     - 205.6
-     - 24
+     - 127.1
+     - 27
      - ``dfi_ctrlupd_req``
-     - ``m_cmd_valid[0]``
+     - ``m_cmd_valid[1]``
    * - large
      - setup
-     - 206.6
-     - 24
+     - 132.6
+     - 26
      - ``dfi_ctrlupd_req``
-     - ``m_cmd_vertical[0]``
+     - ``m_cmd_vertical[3]``
    * - large
      - hold
-     - 36.8
+     - 38.3
      - 1
-     - ``u_osc_tracker/u_filter/pair_reg[4][2]``
-     - ``u_osc_tracker/u_filter/pair_reg[5][2]``
+     - ``u_code_file/u_stream/b1_addr_reg[4]``
+     - ``u_code_file/u_stream/b2_addr_reg[4]``
 
-The worst hold slack of both builds is at BC, between neighbouring registers
-of the oscillator filter. It is 5.5 ps in the small build
-(``change4_reg[8]`` to ``change5_reg[8]``) and 6.9 ps in the large build
-(``ref_reg[2][3]`` to ``ref_reg[3][3]``). The ten worst hold paths of both
-builds at WC, and of the small build at BC, all lie in the oscillator
-filter. At BC in the large build two of the ten run instead from the result
-data of the training word block (``u_train_seq/u_word/result_data_reg[66]``
-and ``[70]``) to the write-data pins of a RAM tile of the results store,
-with 7.6 ps and 8.0 ps.
+The worst hold slack of the small build is at BC between neighbouring
+registers of the oscillator filter (``pair_reg[3]`` to ``pair_reg[4]``,
+4.6 ps). In the large build the nine worst hold paths at BC run from the
+result data of the training word block (``u_train_seq/u_word/result_data_reg``)
+to the write-data pins of a RAM tile of the results store, the worst with
+2.3 ps, and the tenth lies in the oscillator filter.
 
 The latest paths run from an input to an output in the same cycle, to the
-valid outputs of the code and command buses. They start at the update
-request (``dfi_ctrlupd_req``) in the large build and at ``dfi_init_start``
-in the small build. A path from an input to an output has 40% of the period
-inside the block. All ten worst setup paths of the large build are of this
-kind, with 24 cells each. In the small build the latest path into a
-register runs from ``dfi_ctrlupd_req`` to the room flag of ``fmp_ctrlupd``,
-followed by the queued and issue registers of the code stream (38 cells,
-445.4 ps and 457.0 ps). The latest paths by the layout estimate of
-synthesis (Synthesis, section Critical logic), from the program counter of
-the training sequencer, from the current set point of the low-power
-controller and from the reset synchronizer, are not among the ten worst
-setup paths of either build at either corner.
-
-At ``8a8f1f2``, before command/address drift tracking, the worst setup
-slack at WC was 134.0 ps in the large build and 328.3 ps in the small
-build, on paths from the low-power requests to the same outputs. The small
-build lost 155.9 ps and the large build gained 41.7 ps. Which part of the
-new logic lengthens the path from ``dfi_init_start`` to ``m_code_valid`` in
-the small build was not analysed.
+valid outputs of the command and code buses, from the update request
+(``dfi_ctrlupd_req``) in the large build and from the low-power request
+(``dfi_lp_ctrl_req``) in the small build. These paths carry the live cut
+of a lost window (see Known issues). The large build's worst setup slack
+fell from 175.7 ps at ``f41c5a9`` to 125.6 ps, and its worst paths now
+end at ``m_cmd_wrdata_valid`` and ``m_cmd_valid`` with 27 cells, against 24
+cells to ``m_code_valid`` before. The injector's command port now follows
+the live window loss, which is the likely cause, but the paths were not
+compared cell by cell. The small build gained 31.7 ps.
 
 Every path met its constraints, so no RTL change was needed. The large
-build needed 25,777 hold buffers, 1,799 more than at ``8a8f1f2``: 22,301 in
-the repair after clock-tree synthesis and 3,476 after global routing
-(5,703 after global routing at ``8a8f1f2``). The small build needed 4,784,
-232 fewer. Where the hold buffers stand was not examined in this run. In
-the run on ``8a8f1f2`` many of them formed chains directly after the input
-ports (see Constraints).
+build needed 21,406 hold buffers (17,670 in the repair after clock-tree
+synthesis and 3,736 after global routing), 4,371 fewer than at ``f41c5a9``,
+and the small build 5,151 (4,243 and 908), 367 more. Where they stand was
+not examined in this run.
 
 Units
 ~~~~~
 
-The rows on ``f41c5a9`` were measured in two runs of ``make pnr`` with
-``ONLY`` set. The first laid out the whole block above and the units whose
-RTL changed with command/address drift tracking (``csr``,
-``latency_timers``, ``upd_arbiter``, ``lp_freq``, ``code_file``,
-``osc_tracker`` and the new ``retrain``, in both builds), and the second
-the blocks of the training sequencer, ``train_seq_2ch`` and ``train_seq``
-of the small build. The note on the later change of ``fmp_code_file``
-under Whole block applies to these rows as well. The rows of ``phyupd``,
-``ctrlupd``, ``cmd_inject``, ``rdc_tracker`` and ``vref_tracker`` were
-measured by ``make pnr PNR_CORES=4`` on commit ``f043482``, the RTL with
-read VREF tracking, and stand for ``d280845`` as well, because the RTL of
-those units and the layout settings did not change since. The file of
-shared definitions changed only in names that these units do not use. The
-last column gives the commit of each row. Every unit passes: no negative
-setup or hold slack at either corner, no router DRC violation, every net
-routed and no fault of the wiring check, and the routed netlist proved
-equal to the RTL. By the sum of their rows, the 16 layouts of the first run
-took 36.0 minutes and the 8 of the second 15.2 minutes.
+The rows on ``c4c3ad5`` were measured in the run of ``make pnr
+PNR_CORES=4`` that laid out the whole block above, with ``ONLY`` set to the
+units whose RTL changed since command/address drift tracking (``csr``,
+``upd_arbiter``, ``lp_freq``, ``code_file``, ``cmd_inject`` and
+``osc_tracker`` in both builds, ``phyupd``, ``ctrlupd``, ``train_ctrl`` and
+``train_seq_2ch`` of the large build and ``train_seq`` of the small build).
+These 17 layouts took 11.9 minutes by the sum of their rows. The rows on
+``f41c5a9`` come from two runs with ``ONLY`` set on that commit, the RTL
+with command/address drift tracking, and those on ``f043482`` from a run on
+the RTL with read VREF tracking. The RTL of those units and the layout
+settings did not change since, so these rows stand for ``c4c3ad5`` as well.
+The last column gives the commit of each row. Every unit passes: no
+negative setup or hold slack at either corner, no router DRC violation,
+every net routed and no fault of the wiring check, and the routed netlist
+proved equal to the RTL.
 
 A unit's cell count differs from its share in the synthesis of the whole
 design, because it is synthesized without the constants of its neighbours
@@ -480,19 +440,19 @@ and layout adds buffers for hold and at the ports.
      - Commit
    * - ``csr``
      - large
-     - 17,387
+     - 17,608
      - 0
-     - 2,311.1
-     - 51.7%
-     - 641.1
-     - 36.1
-     - 852.0
-     - 19.2
+     - 2,319.9
+     - 51.6%
+     - 653.3
+     - 40.3
+     - 857.5
+     - 14.5
      - 0
      - 0
      - equal
-     - 1.5
-     - ``f41c5a9``
+     - 0.9
+     - ``c4c3ad5``
    * - ``phyupd``
      - large
      - 717
@@ -506,23 +466,23 @@ and layout adds buffers for hold and at the ports.
      - 0
      - 0
      - equal
-     - 0.7
-     - ``f043482``
+     - 0.5
+     - ``c4c3ad5``
    * - ``ctrlupd``
      - large
-     - 627
+     - 630
      - 0
-     - 77.6
-     - 51.2%
-     - 537.3
-     - 64.6
-     - 815.4
-     - 17.5
+     - 78.3
+     - 50.3%
+     - 547.2
+     - 69.6
+     - 817.9
+     - 20.4
      - 0
      - 0
      - equal
-     - 0.7
-     - ``f043482``
+     - 0.5
+     - ``c4c3ad5``
    * - ``latency_timers``
      - large
      - 4,110
@@ -540,64 +500,64 @@ and layout adds buffers for hold and at the ports.
      - ``f41c5a9``
    * - ``upd_arbiter``
      - large
-     - 3,250
+     - 3,596
      - 0
-     - 377.0
-     - 53.3%
-     - 280.0
-     - 65.2
-     - 683.7
-     - 21.0
-     - 0
-     - 0
-     - equal
-     - 0.9
-     - ``f41c5a9``
-   * - ``lp_freq``
-     - large
-     - 1,827
-     - 0
-     - 204.8
-     - 58.2%
-     - 497.3
-     - 67.5
-     - 778.9
-     - 21.9
+     - 431.3
+     - 52.4%
+     - 161.7
+     - 60.1
+     - 622.6
+     - 16.5
      - 0
      - 0
      - equal
      - 0.6
-     - ``f41c5a9``
+     - ``c4c3ad5``
+   * - ``lp_freq``
+     - large
+     - 1,825
+     - 0
+     - 204.7
+     - 58.1%
+     - 497.6
+     - 65.4
+     - 778.8
+     - 19.0
+     - 0
+     - 0
+     - equal
+     - 0.5
+     - ``c4c3ad5``
    * - ``code_file``
      - large
-     - 15,351
+     - 15,428
      - 6
-     - 4,149.8
+     - 4,151.4
      - 47.2%
-     - 651.1
-     - 40.9
-     - 862.5
-     - 8.4
+     - 665.1
+     - 42.9
+     - 863.3
+     - 8.5
      - 0
      - 0
      - equal
-     - 1.6
-     - ``f41c5a9``
+     - 0.9
+     - ``c4c3ad5``
    * - ``cmd_inject``
      - large
-     - 28,499
+     - 29,611
      - 3
-     - 4,401.5
-     - 44.8%
-     - 803.2
-     - 32.9
-     - 974.4
-     - 7.3
+     - 4,459.4
+     - 45.3%
+     - 610.6
+     - 25.2
+     - 859.5
+     - 14.4
      - 0
      - 0
      - equal
-     - 4.0
-     - ``f043482``
+     - 1.0
+     - ``c4c3ad5``
    * - ``rdc_tracker``
      - large
      - 30,119
@@ -615,19 +575,19 @@ and layout adds buffers for hold and at the ports.
      - ``f043482``
    * - ``osc_tracker``
      - large
-     - 10,479
+     - 10,640
      - 0
-     - 1,460.9
-     - 47.5%
-     - 461.1
-     - 26.9
-     - 772.3
-     - 1.0
+     - 1,481.9
+     - 47.7%
+     - 452.5
+     - 34.8
+     - 766.1
+     - 5.5
      - 0
      - 0
      - equal
-     - 1.8
-     - ``f41c5a9``
+     - 0.6
+     - ``c4c3ad5``
    * - ``vref_tracker``
      - large
      - 9,194
@@ -690,19 +650,19 @@ and layout adds buffers for hold and at the ports.
      - ``f41c5a9``
    * - ``train_ctrl``
      - large
-     - 1,261
+     - 1,271
      - 0
-     - 135.2
-     - 57.9%
-     - 245.5
-     - 67.0
-     - 668.3
-     - 20.1
+     - 135.5
+     - 58.0%
+     - 245.1
+     - 57.6
+     - 668.0
+     - 16.0
      - 0
      - 0
      - equal
-     - 1.5
-     - ``f41c5a9``
+     - 0.5
+     - ``c4c3ad5``
    * - ``train_word``
      - large
      - 10,847
@@ -750,34 +710,34 @@ and layout adds buffers for hold and at the ports.
      - ``f41c5a9``
    * - ``train_seq_2ch``
      - large
-     - 28,857
+     - 28,013
      - 3
-     - 4,975.1
-     - 48.2%
-     - 796.5
-     - 37.5
-     - 933.6
-     - 13.1
+     - 4,914.1
+     - 47.8%
+     - 850.9
+     - 34.3
+     - 961.3
+     - 13.9
      - 0
      - 0
      - equal
-     - 2.5
-     - ``f41c5a9``
+     - 1.1
+     - ``c4c3ad5``
    * - ``csr``
      - small
-     - 15,662
+     - 15,736
      - 0
-     - 2,053.2
-     - 52.1%
-     - 647.5
-     - 40.9
-     - 860.5
-     - 14.0
+     - 2,058.0
+     - 52.2%
+     - 644.8
+     - 43.2
+     - 854.7
+     - 16.9
      - 0
      - 0
      - equal
-     - 1.6
-     - ``f41c5a9``
+     - 0.8
+     - ``c4c3ad5``
    * - ``latency_timers``
      - small
      - 1,100
@@ -795,64 +755,64 @@ and layout adds buffers for hold and at the ports.
      - ``f41c5a9``
    * - ``upd_arbiter``
      - small
-     - 2,125
+     - 2,473
      - 0
-     - 255.1
-     - 52.7%
-     - 325.5
-     - 47.2
-     - 706.2
-     - 10.6
+     - 308.4
+     - 51.8%
+     - 137.5
+     - 43.5
+     - 610.8
+     - 9.9
      - 0
      - 0
      - equal
-     - 1.1
-     - ``f41c5a9``
+     - 0.5
+     - ``c4c3ad5``
    * - ``lp_freq``
      - small
-     - 1,607
+     - 1,599
      - 0
-     - 180.9
-     - 58.4%
-     - 504.7
-     - 62.0
-     - 782.8
-     - 17.9
+     - 180.2
+     - 59.2%
+     - 500.5
+     - 69.2
+     - 780.7
+     - 19.3
      - 0
      - 0
      - equal
-     - 1.2
-     - ``f41c5a9``
+     - 0.5
+     - ``c4c3ad5``
    * - ``code_file``
      - small
-     - 19,738
+     - 19,690
      - 0
-     - 2,810.1
-     - 48.3%
-     - 640.1
-     - 43.5
-     - 855.4
-     - 8.6
+     - 2,804.4
+     - 48.2%
+     - 665.2
+     - 43.2
+     - 869.4
+     - 8.5
      - 0
      - 0
      - equal
-     - 2.1
-     - ``f41c5a9``
+     - 0.9
+     - ``c4c3ad5``
    * - ``cmd_inject``
      - small
-     - 15,466
+     - 14,870
      - 3
-     - 3,025.8
-     - 51.0%
-     - 857.4
-     - 29.2
-     - 971.3
-     - 14.4
+     - 2,975.0
+     - 50.2%
+     - 882.4
+     - 37.8
+     - 981.0
+     - 18.2
      - 0
      - 0
      - equal
-     - 1.2
-     - ``f043482``
+     - 0.8
+     - ``c4c3ad5``
    * - ``rdc_tracker``
      - small
      - 5,226
@@ -870,19 +830,19 @@ and layout adds buffers for hold and at the ports.
      - ``f043482``
    * - ``osc_tracker``
      - small
-     - 3,730
+     - 3,866
      - 0
-     - 516.8
-     - 48.9%
-     - 445.9
-     - 40.2
-     - 764.2
-     - 7.1
+     - 538.3
+     - 48.6%
+     - 450.5
+     - 37.0
+     - 763.6
+     - 5.8
      - 0
      - 0
      - equal
-     - 1.3
-     - ``f41c5a9``
+     - 0.6
+     - ``c4c3ad5``
    * - ``vref_tracker``
      - small
      - 2,273
@@ -915,26 +875,27 @@ and layout adds buffers for hold and at the ports.
      - ``f41c5a9``
    * - ``train_seq``
      - small
-     - 14,476
+     - 14,750
      - 0
-     - 1,990.2
-     - 48.1%
-     - 860.6
-     - 14.3
-     - 965.6
-     - 10.6
+     - 2,006.6
+     - 48.0%
+     - 874.2
+     - 21.0
+     - 973.7
+     - 6.2
      - 0
      - 0
      - equal
-     - 1.8
-     - ``f41c5a9``
+     - 0.7
+     - ``c4c3ad5``
 
-All 30 unit layouts pass. The worst setup slack is 245.5 ps (``train_ctrl``,
-WC, from the input ``cost[1]`` to the output ``refuse_now``), and the worst
-hold slack is 1.0 ps (``osc_tracker`` of the large build, BC, from
-``u_filter/ref_reg[3][11]`` to ``u_filter/ref_reg[4][11]``). The hold slack
-of that layout was 4.0 ps at ``8a8f1f2``, and why it dropped was not
-analysed. No path failed, so no RTL change was needed.
+All 30 unit layouts pass. The worst setup slack is 137.5 ps
+(``upd_arbiter`` of the small build, WC, from the input
+``cfg_phyupd_meas_type[1]`` to the output ``upd_type[1]``, a path through
+the unit that carries two port budgets), and the worst hold slack is 5.5 ps
+(``osc_tracker`` of the large build, BC, from ``u_filter/filter1_reg[11]``
+to ``u_filter/filter2_reg[11]``). No path failed, so no RTL change was
+needed.
 
 An earlier run with a hold margin of 50 ps failed hold in ``cmd_inject`` of
 the large build by 2.5 ps at BC (a register that feeds itself, with 36 ps of

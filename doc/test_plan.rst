@@ -3006,8 +3006,7 @@ state machines of ``fmp_code_stream`` and ``fmp_phyupd``, which are
 unreachable from reset. The reason is given in a comment below each pragma.
 
 ``dv/coverage/exclusions.txt`` leaves out a source line, or only the points
-of one column of it (``566:67``) where the other points of the line are
-reached. It also lists the cover points of this plan that no test reaches
+of one column of it where the other points of the line are reached. It also lists the cover points of this plan that no test reaches
 yet.
 
 The ``then`` side of the guard that keeps ``exp_down`` of the oscillator
