@@ -44,14 +44,12 @@ Targets and checks not run or not met
 * ``make coverage`` reaches a test added to a list only once the test is
   added to the coverage list or the list is chosen again, because the list
   is fixed (test plan, section Coverage).
-* The layouts (``make pnr``) of the whole block and of the changed units
-  were made on commit ``f41c5a9``, and one redundant term of a register
-  input of the code file was removed after it, so no routed netlist was
-  checked against the final RTL. The units that command/address drift
-  tracking did not change keep their layouts of commit ``f043482``.
-* The second gate-level list (``dv/gate/gate_more_tests.txt``) was not run
-  on the netlists of command/address drift tracking, so the CA logic has run
-  at gate level only in the default list.
+* The units whose RTL did not change since command/address drift tracking
+  keep their layouts of commits ``f41c5a9`` and ``f043482`` (Layout, section
+  Units), and were not laid out again on ``c4c3ad5``.
+* No gate-level list runs a test of command/address drift tracking, so the
+  CA logic is checked at gate level only through the equivalence of the
+  routed netlists with the RTL.
 * The arbiter's proof of one close per window assumes that the phyupd
   engine's last-cycle flag never falls in a window cycle and that a ctrlupd
   window never meets its cut or opens after one, because those rules follow
@@ -80,26 +78,25 @@ Targets and checks not run or not met
 * The reset value of ``RDC_INTERVAL.HIGH_MARK`` (24) suits the large build
   only, and the small build's firmware must write 8, because the spread of
   the summed vote grows with the square root of the bit count.
-* The hold slack of the whole-block layout at the fast corner is only 6.9 ps
-  (large) and 5.5 ps (small), and that of the large oscillator tracker's
-  unit layout 1.0 ps, so they leave little margin for a later change.
+* The hold slack of the whole-block layout at the fast corner is only 2.3 ps
+  (large) and 4.6 ps (small), and that of the large oscillator tracker's
+  unit layout 5.5 ps, so they leave little margin for a later change.
 * Hold repair places many delay cells behind the inputs, because the minimum
   port delays of the whole block leave out the far side's clock insertion
   delay.
-* The whole-block layouts need many hold buffers (25,777 in the large
-  build, 4,784 in the small), most of them in the repair after global
-  routing, and where they go was not analysed.
+* The whole-block layouts need many hold buffers (21,406 in the large
+  build, 5,151 in the small), most of them in the repair after clock-tree
+  synthesis, and where they go was not analysed.
 * Timing with ``test_enable`` high (scan shift) is not checked, because the
   constraints hold ``test_enable`` at 0.
 * Slew and capacitance limits are not checked after layout, because the
   layout checks report only slack, router faults and unrouted nets.
-* By the synthesis estimate the latest path of the large build has 1 ps of
-  slack, from the training sequencer's program counter through nets of more
-  than 100 pins into its edge registers, and the run before it on nearly
-  the same RTL had 40 ps on another path (the arbiter's owner into the
-  due-point scheduler). Synthesis results vary by up to about 200 ps from
+* By the synthesis estimate the latest path of the large build has 3 ps of
+  slack, from the current set point of the low-power controller to
+  ``s_apb_prdata[25]``, and earlier runs on nearly the same RTL had 1 ps and
+  40 ps on other paths. Synthesis results vary by up to about 200 ps from
   run to run, and the cause was not analysed. The whole-block layouts close
-  with 175.7 ps (large) and 172.4 ps (small) of setup slack.
+  with 125.6 ps (large) and 204.1 ps (small) of setup slack.
 * The least setup margin of the whole-block layout is on paths from the DFI
   requests and acknowledges to ``m_cmd_valid``, ``m_cmd_wrdata_valid`` and
   ``m_code_valid``, because the cut of lanes when a window is lost must be

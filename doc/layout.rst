@@ -905,13 +905,13 @@ buffers. That was a matter of the margin, not of the RTL (see Constraints).
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
 
-The layouts ran with ``ONLY`` set, so ``make gate-sim JOBS=2`` was run on
-its own, on the netlists that ``make synth`` built from commit ``3f91291``
-(Synthesis, section Results), whose RTL is that of ``d280845``. It ran the
-default list of the test plan (section Gate-level simulation), and all
-eight runs passed. The port traces of ``upd_latency_stress`` on the
-netlists equal those of the RTL runs, and the counts of beats, lanes and
-windows are the same as at ``8a8f1f2``.
+The layouts ran with ``ONLY`` set, so ``make gate-sim JOBS=3`` was run on
+its own, on the netlists that ``make synth`` built from the RTL of
+``c4c3ad5`` (Synthesis, section Results). It ran the default list of the
+test plan (section Gate-level simulation), and all eight runs passed. The
+port traces of ``upd_latency_stress`` on the netlists equal those of the RTL
+runs, and the counts of beats, lanes and windows are the same as before the
+design mends.
 
 .. list-table::
    :header-rows: 1
@@ -924,35 +924,36 @@ windows are the same as at ``8a8f1f2``.
      - large
      - passed: 477 beats, 175 lanes, 50 windows (17 phyupd and 17 ctrlupd
        requests), trace of 2,075 lines equal to the RTL run
-     - 68.3
+     - 27.2
    * - ``upd_latency_stress``, seed 56, RTL
      - large
      - passed
-     - 13.5
+     - 11.2
    * - ``upd_latency_stress``, seed 56, netlist
      - small
      - passed: 234 beats, 80 lanes, 50 windows (16 phyupd and 18 ctrlupd
        requests), trace of 1,142 lines equal to the RTL run
-     - 33.3
+     - 15.4
    * - ``upd_latency_stress``, seed 56, RTL
      - small
      - passed
-     - 7.7
+     - 4.5
    * - reset from X, 8 cycles and 1 cycle
      - large
-     - passed both, 10 of 12 control outputs unknown before the first edge
-     - 1.2, 1.1
+     - passed both, 12 of 12 control outputs unknown before the first edge
+     - 0.5, 0.4
    * - reset from X, 8 cycles and 1 cycle
      - small
-     - passed both, 10 of 12 control outputs unknown before the first edge
-     - 0.7, 0.8
+     - passed both, 12 of 12 control outputs unknown before the first edge
+     - 0.3, 0.2
 
 The second list (``make gate-sim GATE_LIST=dv/gate/gate_more_tests.txt``)
-was not run on these netlists. It last ran on the netlists of commit
-``2f12cdc``, where all 24 runs passed and every trace matched its RTL run.
-The command/address additions have had no gate-level run beyond the
-default list. The routed netlists of the layouts were proved equal to the
-RTL of ``f41c5a9`` by the equivalence check (see Whole block and Units).
+ran on the same netlists, and all 24 runs passed, with every trace equal to
+its RTL run: ``meas_smoke``, ``osc_smoke``, ``train_wrlvl``, ``train_rgate``
+and ``lv_scale_commit`` on both netlists, and the reset from X. Neither list
+runs a test of command/address drift tracking, so the CA logic is checked
+at gate level only through the equivalence of the routed netlists with the
+RTL (see Whole block and Units).
 
 Notes
 -----

@@ -177,14 +177,14 @@ measured it.
 | clock enables low in a self-refresh residency with CA tracking on | at least 95% of low-power cycles | 100% for each tracker and the sequencer (both builds; read-center and read VREF trackers off, see `doc/known_issues.rst`) | `make test`, `ca_selfrefresh_gating.large.535`, `ca_selfrefresh_gating.small.536` |
 | phyupd window serving all 16 lanes and four CA words | at most 64 cycles | 60 cycles for one window that sent all 52 beats, at the default `T_PHYUPD_TYPE0` of 67 (`RESULT ca_full_batch_window`) | `make test`, `ca_window_64.large.537` |
 | filter reference against floating point | within the bound of the specification | worst error 99.8% of the bound in the nominal bank and 99.8% in the low-voltage bank | `make test`, `dv/python/test_filter_ref.py` |
-| setup slack at the ASAP7 slow corner, 360 MHz, whole design | no negative slack | 173 ps ideal clock, 1 ps layout estimate (large); 250 and 239 ps (small); the run before on nearly the same RTL gave 48 and 40 ps (large), so the figures vary widely from run to run (`syn/README.rst`) | `make synth` |
-| layout of the whole block at the WC and BC corners | no negative setup or hold slack, no router DRC violation, every net routed, routed netlist equal to the RTL | both builds pass at full size; setup slack 175.7 ps (large) and 172.4 ps (small) at WC, hold slack 6.9 and 5.5 ps at BC | `make pnr`, rows `top.large`, `top.small` (`doc/layout.rst`) |
-| layout of every unit at the WC and BC corners | as above | all 30 unit layouts pass (19 large, 11 small), the retrain scheduler included; worst setup slack 245.5 ps (`train_ctrl`, WC), worst hold slack 1.0 ps (`osc_tracker` large, BC) | `make pnr` (`doc/layout.rst`) |
-| gate-level simulation | netlist passes one top-level test, and leaves reset from unknown state with every control output known | both builds pass `upd_latency_stress` with port traces equal to the RTL run (2,075 and 1,142 lines); reset from unknown state with 8 cycles and with 1 passes; the second list last passed on commit `2f12cdc` and was not run on these netlists | `make pnr` (`make gate-sim`), `upd_latency_stress.large.56`, `upd_latency_stress.small.56`; `make gate-sim GATE_LIST=dv/gate/gate_more_tests.txt` |
+| setup slack at the ASAP7 slow corner, 360 MHz, whole design | no negative slack | 71 ps ideal clock, 3 ps layout estimate (large); 119 and 88 ps (small); earlier runs on nearly the same RTL gave 173 and 1 ps, and 48 and 40 ps (large), so the figures vary widely from run to run (`syn/README.rst`) | `make synth` |
+| layout of the whole block at the WC and BC corners | no negative setup or hold slack, no router DRC violation, every net routed, routed netlist equal to the RTL | both builds pass at full size; setup slack 125.6 ps (large) and 204.1 ps (small) at WC, hold slack 2.3 and 4.6 ps at BC | `make pnr`, rows `top.large`, `top.small` (`doc/layout.rst`) |
+| layout of every unit at the WC and BC corners | as above | all 30 unit layouts pass (19 large, 11 small), the retrain scheduler included; worst setup slack 137.5 ps (`upd_arbiter` small, WC), worst hold slack 5.5 ps (`osc_tracker` large, BC) | `make pnr` (`doc/layout.rst`) |
+| gate-level simulation | netlist passes one top-level test, and leaves reset from unknown state with every control output known | both builds pass `upd_latency_stress` with port traces equal to the RTL run (2,075 and 1,142 lines); reset from unknown state with 8 cycles and with 1 passes; the second list passes its 24 runs with equal traces | `make pnr` (`make gate-sim`), `upd_latency_stress.large.56`, `upd_latency_stress.small.56`; `make gate-sim GATE_LIST=dv/gate/gate_more_tests.txt` |
 | planted faults (deliberate test bugs in `mutants/mutants.tsv`) | each killed, or proved equivalent, at most two waived | 72 rows: 59 killed, 11 proved equivalent without a depth bound (M17, M21, M33, M38, M42, M45, M50, M54, M55, M59, M66, `mutants/equivalent.txt`), 2 waived with their reasons (M64, M67, `mutants/waivers.txt`); M57 to M75 drawn from the lines that command/address drift tracking added or changed, M18, M51 and M56 left the table with their lines | `make test` (`make mutants`) |
 | proofs | every task passes | ctrlupd, latency timers and their ages, lp_freq, phyupd, arbiter, its update policy and the due-point scheduler: prove, bounded check (depth 20 to 40) and cover pass; the retrain scheduler: prove and cover pass; the arbiter's one close per window, the retrain raise rule, the scheduler's one program at a time and its held firmware start proved unbounded, the due-point scheduler's bound on the oscillator need by the bounded check to depth 20 only | `make formal` |
 | RTL coverage in Verilator, the 53 runs of the coverage list `dv/coverage/coverage_runs.txt` (33 top-level, 20 unit) | at least 90% of lines and branches, every named cover point hit | 99.4% of lines (898 of 903), 99.3% of branches (1,751 of 1,764); 90 of 91 cover points of the test plan, the other (`c_vref_exit_train_write`) listed as an exclusion with its reason; one branch of the oscillator tracker, reachable only with `OSC_INTERVAL.MIN` outside its limits, left out | `make coverage` |
-| cells and area | | 148,483 cells, 25,117 um2 (large); 69,343 cells, 11,067 um2 (small) | `make synth` |
+| cells and area | | 150,296 cells, 25,432 um2 (large); 69,921 cells, 11,158 um2 (small) | `make synth` |
 
 The figures that are not targets (training, oscillator tracking, read VREF
 saturation, the training start wait, `dfi_init_complete` at its lower limit
