@@ -2233,7 +2233,7 @@ it.
      - at most ``T_START_WAIT`` (interface specification, section Training
        sequencer)
      - 350 cycles against a bound of 3,456 (large), 350 against 2,084 (small);
-       184 against 2,752 and 212 against 1,380 with short residencies back to
+       184 against 4,288 and 212 against 2,916 with short residencies back to
        back (2,916 and 3,471 cycles in all)
      - ``make test``, ``rel_latency_random.large.302``,
        ``rel_latency_random.small.302``, ``lp_hard_train.large.135``,
@@ -2241,7 +2241,7 @@ it.
    * - ``dfi_init_complete`` after a one-cycle ``dfi_init_start`` that follows
        a measurement window of both trackers
      - within ``T_INIT.COMPLETE`` at its lower limit (244 cycles)
-     - 227 cycles (large), 47 (small)
+     - 228 cycles (large), 47 (small)
      - ``make test``, ``lp_init_complete_min.large.139``,
        ``lp_init_complete_min.small.139``
    * - read VREF drift past 255 and past 0 and back
@@ -2264,7 +2264,7 @@ it.
        every change
      - each set point's write DQ byte code within HYSTERESIS plus one tap (3)
        of its own delay change
-     - low-voltage set point 2.06 taps, nominal 0.89 (large); 2.15 and 0.87
+     - low-voltage set point 2.16 taps, nominal 0.89 (large); 2.24 and 0.87
        (small)
      - ``make test``, ``lv_freq_banks.large.451``, ``lv_freq_banks.small.452``
    * - oscillator tracking with set points 2 and 3 low-voltage and 0 and 1
@@ -2272,7 +2272,7 @@ it.
        banks
      - each set point's write DQ byte code within its bank's HYSTERESIS plus
        one tap (3 nominal, 4 low-voltage) of its own delay change
-     - 2.00, 2.25, 3.47 and 3.00 taps in set points 0 to 3 (large)
+     - 1.87, 2.25, 3.31 and 3.12 taps in set points 0 to 3 (large)
      - ``make test``, ``lv_upper_fsp.large.459``
    * - commit of a new low-voltage flag and of a new scale in the middle of a
        run, no drift

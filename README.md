@@ -153,23 +153,23 @@ measured it.
 |---|---|---|---|
 | update latency, worst case over random legal phyupd delays with background ctrlupd and low power | below AGE_MAX (4,096 cycles) | 1,695 cycles (large), 3,965 (small) | `make test`, `upd_latency.large.1`, `upd_latency.small.1` |
 | update latency with sparse controller windows and late legal acknowledges | below AGE_MAX | 3,991 cycles (large), 3,982 (small) | `make test`, `upd_latency_stress.large.56`, `upd_latency_stress.small.56` |
-| update latency with short low-power residencies back to back | below AGE_MAX | 4,054 cycles (large), 4,003 (small), counted from the APB write | `make test`, `lp_short_residencies.large.128`, `lp_short_residencies.small.128` |
-| update latency with measurement phyupds raised near the hard age | below AGE_MAX | 4,011 cycles (large), 3,979 (small) | `make test`, `meas_r8.large.31`, `meas_r8.small.31` |
+| update latency with short low-power residencies back to back | below AGE_MAX | 4,054 cycles (large), 4,009 (small), counted from the APB write | `make test`, `lp_short_residencies.large.128`, `lp_short_residencies.small.128` |
+| update latency with tracking on and lanes held near the hard age | below AGE_MAX | 4,009 cycles (large), 3,979 (small) | `make test`, `meas_r8.large.31`, `meas_r8.small.31` |
 | update latency with random ctrlupd, low-power and frequency-change traffic | below AGE_MAX | 1,353 cycles (large), 1,501 (small) | `make test`, `lp_latency_mixed.large.122`, `lp_latency_mixed.small.122` |
-| update latency with sparse and late windows, ctrlupd, low-power and frequency-change traffic, both trackers stepping and a retrain | below AGE_MAX, and within 10% of it so that the traffic is known to press | `WORST_LATENCY` 4,019 cycles (large), 3,981 (small); at the ports 3,997 to 4,158 (large) and 3,964 to 3,993 (small) from the landing of the write, which the testbench sees only within that span (see `doc/known_issues.rst`) | `make test`, `rel_latency_random.large.303`, `rel_latency_random.small.303` |
+| update latency with sparse and late windows, ctrlupd, low-power and frequency-change traffic, both trackers stepping and a retrain | below AGE_MAX, and within 10% of it so that the traffic is known to press | `WORST_LATENCY` 4,017 cycles (large), 3,981 (small); at the ports 4,000 to 4,034 (large) and 3,964 to 3,992 (small) from the landing of the write, which the testbench sees only within that span (see `doc/known_issues.rst`) | `make test`, `rel_latency_random.large.303`, `rel_latency_random.small.303` |
 | phyupd window serving all 16 lanes | at most 64 cycles | 56 cycles with APB changes during every window, 57 with tracker deltas | `make test`, `r12_window_length.large.3`, `meas_r12.large.32` |
-| tracking accuracy, ramp of 2^-15 taps per cycle with Gaussian edge noise | applied center within two taps in at least 99% of samples | 99.89% (large), 99.96% (small) | `make test`, `meas_tracking_accuracy.large.22`, `meas_tracking_accuracy.small.22` |
+| tracking accuracy, ramp of 2^-15 taps per cycle with Gaussian edge noise | applied center within two taps in at least 99% of samples | 99.89% (large), 99.88% (small) | `make test`, `meas_tracking_accuracy.large.22`, `meas_tracking_accuracy.small.22` |
 | tracking accuracy, common ramp of 2^-14 taps per cycle that steps every bit at once, no noise | applied center within two taps in at least 99% of samples | 100% in both builds, with 135 measurements in which every bit was held | `make test`, `meas_rdc_common_ramp.large.41`, `meas_rdc_common_ramp.small.41` |
-| idle windows with noise and no drift, read-center tracker | at most one per 65,536 cycles | 0.75 (large), 0.62 (small) | `make test`, `meas_idle_noise.large.23`, `meas_idle_noise.small.23` |
-| idle windows with both trackers enabled | at most one per 65,536 cycles | 0.88 (large), 0.62 (small) | `make test`, `osc_idle_windows.large.66`, `osc_idle_windows.small.66` |
+| idle windows with noise and no drift, read-center tracker | at most one per 65,536 cycles | 0.50 (both builds) | `make test`, `meas_idle_noise.large.23`, `meas_idle_noise.small.23` |
+| idle windows with both trackers enabled | at most one per 65,536 cycles | 0.62 (large), 0.50 (small) | `make test`, `osc_idle_windows.large.66`, `osc_idle_windows.small.66` |
 | idle windows with random ctrlupd requests | at most one per 65,536 cycles | 0.50 (both builds) | `make test`, `lp_r7_idle_windows.large.108`, `lp_r7_idle_windows.small.108` |
 | clock enables low in a self-refresh residency | at least 95% of low-power cycles | read-center 100%, oscillator 99.79%, sequencer 100% (large); 100% each (small) | `make test`, `lp_selfrefresh_gating.large.116`, `lp_selfrefresh_gating.small.116` |
 | read VREF tracking accuracy, ramp of every lane's vertical center of 2^-15 codes per cycle with Gaussian noise of 0.8 codes on the sampled level | applied read VREF within two codes of the true vertical center in at least 99% of samples | 100.00% (both builds) | `make test`, `vref_accuracy.large.401`, `vref_accuracy.small.401` |
-| idle windows with all three trackers enabled, noise and no drift | at most one per 65,536 cycles | 0.62 (large), 0.50 (small); with true vertical centers between codes 1.00 (large), 0.50 (small) | `make test`, `vref_idle.*.402`, `vref_idle.*.407` |
+| idle windows with all three trackers enabled, noise and no drift | at most one per 65,536 cycles | 0.50 (both builds); with true vertical centers between codes 0.75 (large), 0.50 (small) | `make test`, `vref_idle.*.402`, `vref_idle.*.407` |
 | idle windows with all three trackers when the ctrlupd windows fit two measurements but not three | at most one per 65,536 cycles, and no window running part of a due point | 0.50 (both builds), no partial due point | `make test`, `vref_idle_ctrlupd_two.large.403`, `vref_idle_ctrlupd_two.small.403` |
 | clock enables low in a self-refresh residency, three trackers | at least 95% of low-power cycles | read-center 100%, oscillator 99.89% (large) and 100% (small), read VREF 100%, sequencer 100% | `make test`, `vref_cg_selfref.large.404`, `vref_cg_selfref.small.404` |
 | phyupd window serving all 16 lanes with all three trackers stepping | at most 64 cycles | 58 cycles (large), 15 (small) | `make test`, `vref_window_len.large.405`, `vref_window_len.small.405` |
-| update latency with all three trackers and random controller traffic | below AGE_MAX | 4,049 cycles (large), 3,996 (small), counted from the APB write; `WORST_LATENCY` 4,023 and 3,981 | `make test`, `vref_latency_random.large.406`, `vref_latency_random.small.406` |
+| update latency with all three trackers and random controller traffic | below AGE_MAX | 4,036 cycles (large), 3,992 (small), counted from the APB write; `WORST_LATENCY` 4,023 and 3,980 | `make test`, `vref_latency_random.large.406`, `vref_latency_random.small.406` |
 | idle windows with a set-point change between the two banks every 100,000 cycles, noise and no drift | at most one per 65,536 cycles | 0.50 (both builds) | `make test`, `lv_idle_bank_switch.large.455`, `lv_idle_bank_switch.small.456` |
 | update latency with CA tracking on, random controller traffic and retrains raised while lanes and CA words are dirty | below AGE_MAX | 4,017 cycles (large), 3,973 (small) | `make test`, `ca_upd_latency.large.531`, `ca_upd_latency.small.532` |
 | idle windows with CA tracking and the oscillator tracker on, no drift | at most one per 65,536 cycles | 0.50 (both builds) | `make test`, `ca_idle.large.533`, `ca_idle.small.534` |
@@ -182,8 +182,8 @@ measured it.
 | layout of every unit at the WC and BC corners | as above | all 30 unit layouts pass (19 large, 11 small), the retrain scheduler included; worst setup slack 137.5 ps (`upd_arbiter` small, WC), worst hold slack 5.5 ps (`osc_tracker` large, BC) | `make pnr` (`doc/layout.rst`) |
 | gate-level simulation | netlist passes one top-level test, and leaves reset from unknown state with every control output known | both builds pass `upd_latency_stress` with port traces equal to the RTL run (2,075 and 1,142 lines); reset from unknown state with 8 cycles and with 1 passes; the second list passes its 24 runs with equal traces | `make pnr` (`make gate-sim`), `upd_latency_stress.large.56`, `upd_latency_stress.small.56`; `make gate-sim GATE_LIST=dv/gate/gate_more_tests.txt` |
 | planted faults (deliberate test bugs in `mutants/mutants.tsv`) | each killed, or proved equivalent, at most two waived | 72 rows: 59 killed, 11 proved equivalent without a depth bound (M17, M21, M33, M38, M42, M45, M50, M54, M55, M59, M66, `mutants/equivalent.txt`), 2 waived with their reasons (M64, M67, `mutants/waivers.txt`); M57 to M75 drawn from the lines that command/address drift tracking added or changed, M18, M51 and M56 left the table with their lines | `make test` (`make mutants`) |
-| proofs | every task passes | ctrlupd, latency timers and their ages, lp_freq, phyupd, arbiter, its update policy and the due-point scheduler: prove, bounded check (depth 20 to 40) and cover pass; the retrain scheduler: prove and cover pass; the arbiter's one close per window, the retrain raise rule, the scheduler's one program at a time and its held firmware start proved unbounded, the due-point scheduler's bound on the oscillator need by the bounded check to depth 20 only | `make formal` |
-| RTL coverage in Verilator, the 53 runs of the coverage list `dv/coverage/coverage_runs.txt` (33 top-level, 20 unit) | at least 90% of lines and branches, every named cover point hit | 99.4% of lines (898 of 903), 99.3% of branches (1,751 of 1,764); 90 of 91 cover points of the test plan, the other (`c_vref_exit_train_write`) listed as an exclusion with its reason; one branch of the oscillator tracker, reachable only with `OSC_INTERVAL.MIN` outside its limits, left out | `make coverage` |
+| proofs | every task passes | ctrlupd, latency timers and their ages, lp_freq, phyupd, arbiter, its update policy and the due-point scheduler: prove, bounded check (depth 12 to 40) and cover pass; the retrain scheduler: prove and cover pass; the arbiter's one close per window, the retrain raise rule, the scheduler's one program at a time and its held firmware start proved unbounded, the due-point scheduler's bound on the oscillator need by the bounded check to depth 20 only | `make formal` |
+| RTL coverage in Verilator, the 53 runs of the coverage list `dv/coverage/coverage_runs.txt` (33 top-level, 20 unit) | at least 90% of lines and branches, every named cover point hit | 99.4% of lines (904 of 909), 99.3% of branches (1,770 of 1,783); 90 of 91 cover points of the test plan, the other (`c_vref_exit_train_write`) listed as an exclusion with its reason; `dv/coverage/exclusions.txt` leaves out no line or branch | `make coverage` |
 | cells and area | | 150,296 cells, 25,432 um2 (large); 69,921 cells, 11,158 um2 (small) | `make synth` |
 
 The figures that are not targets (training, oscillator tracking, read VREF
