@@ -60,14 +60,14 @@ Targets and checks not run or not met
   cut while it waits for the stream, are reached only by the arbiter's proof,
   because no simulation reaches them.
 * The worst latency of ``rel_latency_random.large.303`` at the ports lies
-  between 3,997 and 4,158 cycles (``WORST_LATENCY`` 4,019), because the
+  between 4,000 and 4,034 cycles (``WORST_LATENCY`` 4,017), because the
   testbench does not see when the write lands, so it checks the lower figure
-  and the register. The upper figure, counted from the APB transfer, passes
-  ``AGE_MAX`` because the write waits at the APB port while the update queue
-  is full.
-* ``vref_idle.large.407`` meets the idle-window target with no margin
-  (exactly one window per 65,536 cycles), because a lane whose true vertical
-  center lies up to 0.4 codes between codes steps back and forth at idle.
+  and the register. The upper figure is counted from the APB transfer, and
+  the write can wait at the APB port while the update queue is full.
+* ``vref_idle.large.407`` meets the idle-window target with little margin
+  (0.75 windows per 65,536 cycles, and exactly one in an earlier run),
+  because a lane whose true vertical center lies up to 0.4 codes between
+  codes steps back and forth at idle.
 * The large build meets the idle-window target with all three trackers, CA
   tracking and random ctrlupd requests with no margin: over the 50 seeds of
   ``make test-idle-sweep`` (some with every true read center 0.45 tap from
@@ -349,7 +349,7 @@ Low-voltage set points
 * How quickly a set point catches up on the drift it missed while another was
   current is not bounded by a test, because ``lv_freq_banks`` and
   ``lv_upper_fsp`` check only from 30,000 and 40,000 cycles after each change.
-  In ``lv_upper_fsp.large.459`` set point 2 is 3.47 taps from its drift
+  In ``lv_upper_fsp.large.459`` set point 2 is 3.31 taps from its drift
   against a bound of 4.
 * ``lv_commit_delta_open`` sees a step land only through
   ``LANE_STATE.DIRTY``, read every few cycles, so a commit up to about four

@@ -3221,16 +3221,15 @@ section Interface ownership, are reached where the point is hit.
 Figures
 ~~~~~~~
 
-Figures of ``make coverage`` from the coverage list on commit ``3a2cdca``
-(command/address drift tracking), read again with the exclusion of the
-oscillator tracker at its new line: 53 runs (33 top-level runs and 20 unit
-runs), both builds of ``tb_top`` among them. Every run passed in Verilator
+Figures of ``make coverage`` from the coverage list on commit ``f9d5b72``
+(the design mends after command/address drift tracking): 53 runs (33
+top-level runs and 20 unit runs), both builds of ``tb_top`` among them. Every run passed in Verilator
 and was merged. The 14 runs from ``ca_track_ramp`` on were added to the list
 by hand for the new cover points and files. The rest of the list was chosen on commit ``b1a3bba``, before the arbiter's window close
 and the scheduler's hold after a rise of the oscillator need, and on that
 commit its figures equalled those of every run of the test lists in every
 file. The line of ``fmp_upd_arbiter.v`` that the list does not reach is the
-default arm of the phase case (line 484). The close of an initialization
+default arm of the phase case (line 518). The close of an initialization
 window reopened by a set-point switch counts as reached only in reset cycles,
 while the registers still hold their random start values. No run reaches it
 after reset, and the arbiter's proof covers it. The figures of every run
@@ -3250,8 +3249,8 @@ Verilator, whose random stream differs.
      - Line points hit
      - Branch points hit
    * - ``rtl/*.v``, total
-     - 898 of 903 (99.4%)
-     - 1,751 of 1,764 (99.3%)
+     - 904 of 909 (99.4%)
+     - 1,770 of 1,783 (99.3%)
    * - ``fmp_lp_freq.v``
      - 25 of 27 (92.6%)
      - 52 of 54 (96.3%)
@@ -3273,9 +3272,6 @@ Verilator, whose random stream differs.
    * - ``fmp_train_cost.v``
      - 30 of 30
      - 65 of 66 (98.5%)
-   * - ``fmp_osc_tracker.v``
-     - 41 of 41
-     - 93 of 93, one more left out (section Exclusions)
    * - cover points of the test plan
      - 90 of 91 hit, the other (``c_vref_exit_train_write``) listed in
        ``dv/coverage/exclusions.txt``
@@ -3284,7 +3280,8 @@ Verilator, whose random stream differs.
 Both totals are above 90%, and every file not listed is at 100%. Every point
 of the files that the low-voltage set point changed (``fmp_osc_tracker.v``,
 ``fmp_osc_filter.v``, ``fmp_csr.v``, ``fmp_csr_shadow.v``, ``fmp_top.v``) was
-examined. All are hit except the guard of ``exp_down`` that is left out. The
+examined. All are hit, the guard of ``exp_down`` only before reset (section
+Exclusions). The
 eleven cover points of ``fmp_osc_tracker_sva`` are hit by every run of the
 oscillator unit test on both builds. At the top level the seven points of
 the low-voltage bank are hit by the ``lv_`` tests on both builds, the bank
