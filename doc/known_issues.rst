@@ -119,9 +119,11 @@ Targets and checks not run or not met
   tracking added registers to ``fmp_csr_shadow.v``, because with the larger
   block they did not finish within 67 minutes (about 1,900 of their
   partitions had passed, none had failed). M17, M21, M38 (its proof of the
-  unread lane) and M45, whose files changed too, were proved again.
+  unread lane) and M45, whose files changed too, were proved again then, and
+  M17, M21, M33, M38 (both of its proofs) and M59, whose files the design
+  mends changed, were proved again on ``c4c3ad5``.
 * The proofs of the eleven equivalent planted faults are not run in CI,
-  because M54 and M55 take 22 and 40 minutes, and they must be run again by
+  because M54 and M55 take 22 and 40 minutes and M17 27 minutes, and they must be run again by
   hand when the file of a fault changes.
 
 Weaknesses found by review or tests
