@@ -1351,9 +1351,9 @@ In the large build the first beat comes in cycle ``a + 5``, so the 48 lane
 beats take cycles ``a + 5`` to ``a + 52`` and CA word ``k`` starts in cycle
 ``a + 53 + k`` with a budget of ``T - 53 - k``. The rule then allows
 ``min(max(T - 61, 0), 4)`` CA words, that is 1, 2, 3, 4 and 4 for
-``T_PHYUPD_TYPE0`` from 62 to 66. At the default of 64 it sends three, so one
-window serves all 52 beats only when ``T_PHYUPD_TYPE0`` is at least 65 or the
-margin at most seven.
+``T_PHYUPD_TYPE0`` from 62 to 66. At 64 it sends three, so one window serves
+all 52 beats only when ``T_PHYUPD_TYPE0`` is at least 65 or the margin at most
+seven, and the default of 67 also covers a first beat delayed by a landing.
 
 The raise limits are checked from the active copies that the ports give. The
 commit cycle is taken as the first cycle after a ``COMMIT`` write in which the
