@@ -36,8 +36,12 @@ items that follow command/address drift tracking are not built yet.
 Targets and checks not run or not met
 -------------------------------------
 
-* The test command takes 133 CPU-minutes against the limit of 150 that CI
-  allows, so the features still to come must bring their own savings. Most
+* The test command took 78 CPU-minutes on six cores and 69 on two on the
+  machine of this release, against the limit of 150 that CI allows. On the
+  machine of the previous release the same command, without this release's
+  tests (about 8% of the top-level run time), took 133 CPU-minutes on six
+  cores, so on such a machine it would come near the limit, and the features
+  still to come must bring their own savings. Most
   of it is the top-level runs of ``make test`` (each run builds the
   testbench again, because the simulator keeps no build once its two-state
   random start is on) and the two coverage builds of ``tb_top``.

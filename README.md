@@ -127,22 +127,19 @@ their versions are listed in `tools/README.rst`.
 ## Release
 
 Release 1.0 was measured on commit `3db180e`, and read VREF tracking,
-low-voltage set points and command/address drift tracking have been added
-since. The layouts (`make pnr`) of the whole block of both builds and of the
-units that command/address drift tracking changed or added come from commit
-`f41c5a9`, and one redundant term of a register input of the code file was
-removed after it. The other units keep their layouts of commit `f043482`.
-Synthesis (`make synth`) and the gate-level runs (`make gate-sim`) come from
-commit `3f91291`, whose RTL is that of this release. The test command ran on
-clean clones of commit `3a2cdca` through `.ci/run` with an empty HOME: on six
-cores (`taskset -c 2-7`) in 35 min 20 s wall time with 133 CPU-minutes (user
-plus system), and with `JOBS=2` on two cores (`taskset -c 0,1`) in 54 min 54 s
-wall time with 105 CPU-minutes. Every target passed in both runs except the
-check of one coverage exclusion, whose line of the oscillator tracker had
-moved; the exclusion was corrected in the next commit, and the report read
-from the coverage data of the six-core run then passes. Later commits change
-only documents and that exclusion. Every other figure below comes from these
-runs.
+low-voltage set points, command/address drift tracking and the design mends
+after it have been added since. The layouts (`make pnr`) of the whole block
+of both builds and of the units whose RTL changed since command/address drift
+tracking, synthesis (`make synth`) and both gate-level lists (`make gate-sim`)
+come from commit `c4c3ad5`, whose RTL is that of this release. The other
+units keep their layouts of commits `f41c5a9` and `f043482`
+(`doc/layout.rst`). The test command ran on a clean clone of commit `f9d5b72`
+through `.ci/run` with an empty HOME, on six cores (`taskset -c 2-7`), in
+17 min 35 s wall time with 78 CPU-minutes (user plus system), and every target
+passed. With `JOBS=2` on two cores (`taskset -c 0,1`), on a clean clone of
+commit `38460dc`, it took 35 min 43 s wall time with 69 CPU-minutes and
+every target passed. Later commits change only documents and the text of one
+proof record. Every other figure below comes from the six-core run.
 
 ## Measured results
 
