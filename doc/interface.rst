@@ -519,10 +519,10 @@ Interface ownership
 
 At most one of ctrlupd, phyupd, phymstr, low power and the frequency change
 owns the DFI interface at a time. ``STATUS.OWNER`` shows the owner of the
-cycle before the access cycle. A handshake owns the interface from its first owned
-cycle through its last owned cycle, as listed below, and the owner is NONE
-from the cycle after the last owned cycle until another handshake takes the
-interface.
+access cycle, except that FREQ shows from cycle 2 of a frequency change. A
+handshake owns the interface from its first owned cycle through its last
+owned cycle, as listed below, and the owner is NONE from the cycle after the
+last owned cycle until another handshake takes the interface.
 
 .. list-table::
    :header-rows: 1
