@@ -2185,8 +2185,10 @@ dropped its acknowledge, a protocol error), the saved words are written back
 to the pending copy with their units made dirty, so the next window that carries
 codes replaces the sweep codes at the PHY. Program 3 then reports the DRAM VREF
 of every rank as unknown (see above). Such a program ends as an abort: every
-taking lane sets its ``TRAIN_ERR`` bit and its results hold zero edges. A reset ends a program at once, and no code of
-it is used after the reset. After any program that changed the WR or BYTE
+taking lane sets its ``TRAIN_ERR`` bit and its results hold zero edges. A
+window lost after the restore's last beat, while the restore's sequences
+still play, fails every taking lane, and the results keep the edges found. A
+reset ends a program at once, and no code of it is used after the reset. After any program that changed the WR or BYTE
 group of a lane, the oscillator tracker reloads the filter state of that
 lane's channel and rank (see Oscillator tracker). With ``LANES`` selecting no
 taking lane, or for program 5 no taking channel, a program ends at once with
