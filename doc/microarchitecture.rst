@@ -2615,6 +2615,16 @@ phyupd proof is described with the phyupd engine above.
 Each file sets a small configuration through assumptions and leaves every
 other input free.
 
+Every proof assumes ``rst_n`` low in the first cycle and leaves it free after
+that, so a reset of any length, one cycle included, can come in any cycle. A
+configuration that a proof holds fixed can take a new value in the cycle after
+a reset cycle, as the active copies do when they are reset. A value sampled in
+a reset cycle predates the clear of the registers. A property that reads a
+value of the cycle before is therefore not checked in the cycle after a reset
+cycle, unless the harness clears that value together with the unit's
+registers. The ctrlupd proof keeps the request's history through reset, as the
+engine does.
+
 .. list-table::
    :header-rows: 1
 

@@ -56,8 +56,9 @@ module fmp_ctrlupd_props (
     .dfi_ctrlupd_ack(dfi_ctrlupd_ack)
   );
 
-  // reset first, then a fixed small configuration
+  // reset first, then a small configuration that only a reset changes
   logic started;
+  logic in_reset_q;
   logic [TimerW-1:0] min_q;
   logic [TimerW-1:0] max_q;
 
@@ -73,7 +74,7 @@ module fmp_ctrlupd_props (
     if (!started) assume (!rst_n);
     assume (cfg_tctrlupd_min >= 1 && cfg_tctrlupd_min <= MinMax);
     assume (cfg_tctrlupd_max > cfg_tctrlupd_min && cfg_tctrlupd_max <= MaxMax);
-    if (started) begin
+    if (started && !in_reset_q) begin
       assume (cfg_tctrlupd_min == min_q);
       assume (cfg_tctrlupd_max == max_q);
     end
@@ -120,7 +121,6 @@ module fmp_ctrlupd_props (
   logic [1:0] work_q;
   logic [1:0] none_q;
   logic release_q;
-  logic in_reset_q;
   logic quiet_rise_q;
   logic acked_q;
   logic short_q;
@@ -145,11 +145,11 @@ module fmp_ctrlupd_props (
   wire [CountW-1:0] req_cycle = !dfi_ctrlupd_req ? '0 : req_q ? req_count_q + 1'b1 : CountW'(1);
   wire phy_owner = (owner == `FMP_OWNER_PHYUPD) || (owner == `FMP_OWNER_PHYMSTR);
 
+  // the request history is kept through reset, because a request high
+  // through reset is not a new one
   always @(posedge clk) begin
     req_q <= dfi_ctrlupd_req;
     req_qq <= req_q;
-    claim_q <= ctrlupd_claim;
-    claim_rose_q <= ctrlupd_claim && !claim_q;
     room_q <= ctrlupd_room;
     low_q <= dfi_ctrlupd_req ? 3'd0 : (&low_q ? low_q : low_q + 1'b1);
     if (!rst_n) begin
@@ -167,6 +167,8 @@ module fmp_ctrlupd_props (
       wait_q <= '0;
       bound_q <= 1'b0;
       stale_q <= 1'b0;
+      claim_q <= 1'b0;
+      claim_rose_q <= 1'b0;
     end else begin
       req_count_q <= &req_cycle ? req_count_q : req_cycle;
       ack_q <= dfi_ctrlupd_ack;
@@ -182,6 +184,8 @@ module fmp_ctrlupd_props (
       wait_q <= wait_now;
       bound_q <= bound_hit;
       stale_q <= dfi_ctrlupd_req && (stale_q || bound_hit);
+      claim_q <= ctrlupd_claim;
+      claim_rose_q <= ctrlupd_claim && !claim_q;
     end
   end
 

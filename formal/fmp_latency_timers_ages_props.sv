@@ -83,14 +83,15 @@ module fmp_latency_timers_ages_props (
   wire [Units*AgeW-1:0] unit_age = {ca_age, lane_age};
   logic [Units-1:0] pending_q;
   logic [Units*AgeW-1:0] age_q;
-  logic reset_q;
+  logic in_reset_q;
   logic started_q;
+  initial in_reset_q = 1'b1;
   initial started_q = 1'b0;
 
   always @(posedge clk) begin
     pending_q <= unit_pending;
     age_q <= unit_age;
-    reset_q <= !rst_n;
+    in_reset_q <= !rst_n;
     started_q <= started;
   end
 
@@ -103,9 +104,9 @@ module fmp_latency_timers_ages_props (
         a_redirty_below : assert (u_timers.redirty_reg[unit] <= u_timers.age_reg[unit]);
       end
       if (started_q) begin
-        a_clean_zero : assert ((pending_q[unit] && !reset_q) || unit_age[unit*AgeW+:AgeW] == '0);
+        a_clean_zero : assert ((pending_q[unit] && !in_reset_q) || unit_age[unit*AgeW+:AgeW] == '0);
       end
-      if (started && rst_n && $past(rst_n)) begin
+      if (rst_n && !in_reset_q) begin
         a_step_one : assert ({1'b0, unit_age[unit*AgeW+:AgeW]} <= {1'b0, age_q[unit*AgeW+:AgeW]} + 1'b1);
         a_at_max : assert (unit_at_max[unit] == (pending_q[unit] && age_q[unit*AgeW+:AgeW] >= $past(cfg_age_max)));
       end
@@ -114,7 +115,7 @@ module fmp_latency_timers_ages_props (
 
   // the error pulses once for each unit that reaches the maximum age
   always @(posedge clk) begin
-    if (started && rst_n && $past(rst_n)) begin
+    if (rst_n && !in_reset_q) begin
       a_latency_err : assert (latency_err == (|(unit_at_max & ~$past(unit_at_max))));
     end
   end

@@ -87,6 +87,12 @@ module fmp_latency_timers_props (
     assume ((unit_served & (unit_served - 1'b1)) == '0);
   end
 
+  // values sampled in a reset cycle predate the clear
+  logic in_reset_q;
+  initial in_reset_q = 1'b1;
+
+  always @(posedge clk) in_reset_q <= !rst_n;
+
   // the latency of a served unit is its age in the served cycle, one cycle after its last beat
   logic [AgeW-1:0] served_latency;
 
@@ -123,7 +129,7 @@ module fmp_latency_timers_props (
   end
 
   always @(posedge clk) begin
-    if (started && rst_n && $past(rst_n)) begin
+    if (rst_n && !in_reset_q) begin
       a_pace : assert (pace_count == $past(pace_count) + 1'b1);
     end
   end
@@ -136,6 +142,11 @@ module fmp_latency_timers_props (
     if (started && rst_n) begin
       c_clear_after_serve : cover (worst_latency_clear && served_q && unit_served != '0);
       c_ca_served_old : cover (ca_served && ca_age > 13'd2 && worst_latency == '0);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && !in_reset_q) begin
       c_clear_keeps : cover ($past(worst_latency_clear) && worst_latency != '0);
     end
   end

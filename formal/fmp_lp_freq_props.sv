@@ -125,8 +125,10 @@ module fmp_lp_freq_props (
     .tail_ok(admit_tail_ok)
   );
 
-  // reset first, then wakeup times that the depth can cover, fixed like active copies
+  // reset first, then wakeup times that the depth can cover, changed only by a reset
+  // like active copies
   logic started;
+  logic in_reset_q;
   logic [16*TimerW-1:0] wakeup_q;
   logic [TimerW-1:0] resp_q;
 
@@ -146,8 +148,8 @@ module fmp_lp_freq_props (
     end
     assume (cfg_tlp_resp >= 2);
     assume (cfg_tlp_resp <= RespMax);
-    if (started) assume (cfg_tlp_wakeup == wakeup_q);
-    if (started) assume (cfg_tlp_resp == resp_q);
+    if (started && !in_reset_q) assume (cfg_tlp_wakeup == wakeup_q);
+    if (started && !in_reset_q) assume (cfg_tlp_resp == resp_q);
   end
 
   // an independent account of the handshake
@@ -159,7 +161,6 @@ module fmp_lp_freq_props (
   logic [TimerW-1:0] since_fall_q;
   logic [TimerW-1:0] high_q;
   logic [TimerW-1:0] req_high_q;
-  logic in_reset_q;
   logic refused_q;
 
   wire first = req && !req_q;

@@ -97,14 +97,14 @@ module fmp_meas_sched_props #(
 
   // reset first, every other input free
   logic started;
-  logic running;
+  logic in_reset_q;
 
   initial started = 1'b0;
-  initial running = 1'b0;
+  initial in_reset_q = 1'b1;
 
   always @(posedge clk) begin
     started <= 1'b1;
-    running <= started & rst_n;
+    in_reset_q <= !rst_n;
   end
 
   always @(*) begin
@@ -187,10 +187,10 @@ module fmp_meas_sched_props #(
 
   // the registered sum and the ctrlupd work flag are those of the point
   always @(posedge clk) begin
-    if (running && rst_n) assert (need_sum == sum_q);
+    if (rst_n && !in_reset_q) assert (need_sum == sum_q);
   end
   always @(posedge clk) begin
-    if (running && rst_n) assert (need_valid == ((|(point_q & ready_now & need_ok_q)) && !point_stale));
+    if (rst_n && !in_reset_q) assert (need_valid == ((|(point_q & ready_now & need_ok_q)) && !point_stale));
   end
 
 `ifdef FMP_NEED_BOUND
@@ -205,45 +205,45 @@ module fmp_meas_sched_props #(
   wire needs_reset = (need_q[1] == NEED_RESET);
 
   always @(posedge clk) begin
-    if (running && rst_n)
+    if (rst_n && !in_reset_q)
       assert (((need_q[0] == NEED_RESET) == needs_reset) && ((need_q[2] == NEED_RESET) == needs_reset));
   end
   always @(posedge clk) begin
-    if (running && rst_n)
+    if (rst_n && !in_reset_q)
       assert (needs_reset ? (osc_need_q == '1) : ((need_q[1] == {3'b000, osc_need_q} + MEAS_LAG)
           && (need_q[0] <= SLOT_NEED_MAX) && (need_q[2] <= SLOT_NEED_MAX)));
   end
   always @(posedge clk) begin
-    if (running && rst_n && point_q[1] && !osc_rise_q) assert (sum_q >= {3'b000, osc_need_q} + MEAS_LAG);
+    if (rst_n && !in_reset_q && point_q[1] && !osc_rise_q) assert (sum_q >= {3'b000, osc_need_q} + MEAS_LAG);
   end
 
   // a point is never sized on a need below that of one of its trackers now
   wire sized = (point_go && !unlimited && !init_only) || need_valid;
 
   always @(posedge clk) begin
-    if (running && rst_n && point_q[1] && sized) assert (need_sum >= {3'b000, osc_meas_need} + MEAS_LAG);
+    if (rst_n && !in_reset_q && point_q[1] && sized) assert (need_sum >= {3'b000, osc_meas_need} + MEAS_LAG);
   end
   always @(posedge clk) begin
-    if (running && rst_n && point_q[0] && sized) assert (need_sum >= RANKS * {3'b000, cfg_rdc_len} + MEAS_LAG);
+    if (rst_n && !in_reset_q && point_q[0] && sized) assert (need_sum >= RANKS * {3'b000, cfg_rdc_len} + MEAS_LAG);
   end
   always @(posedge clk) begin
-    if (running && rst_n && point_q[2] && sized) assert (need_sum >= RANKS * {3'b000, cfg_vref_len} + MEAS_LAG);
+    if (rst_n && !in_reset_q && point_q[2] && sized) assert (need_sum >= RANKS * {3'b000, cfg_vref_len} + MEAS_LAG);
   end
 `endif
 
   // a window's point starts only when it fits, and only with a tracker of the
   // registered point ready
   always @(posedge clk) begin
-    if (running && rst_n && point_go && !init_only)
+    if (rst_n && !in_reset_q && point_go && !init_only)
       assert ((unlimited || {3'b000, remaining} >= sum_q) && (|(point_q & ready_now)));
   end
 
   // ready trackers and the busy flag as the model has them
   always @(posedge clk) begin
-    if (running && rst_n) assert ({vref_ready, osc_ready, rdc_ready} == ready_now);
+    if (rst_n && !in_reset_q) assert ({vref_ready, osc_ready, rdc_ready} == ready_now);
   end
   always @(posedge clk) begin
-    if (running && rst_n) assert (units_busy == (|busy_q));
+    if (rst_n && !in_reset_q) assert (units_busy == (|busy_q));
   end
 
   // one go rises at a time, and only in the measurement phase
@@ -252,26 +252,26 @@ module fmp_meas_sched_props #(
   wire [2:0] go_rise = gos & ~gos_q;
 
   always @(posedge clk) begin
-    if (running && rst_n) assert ((go_rise & (go_rise - 1'b1)) == 3'b000);
+    if (rst_n && !in_reset_q) assert ((go_rise & (go_rise - 1'b1)) == 3'b000);
   end
   always @(posedge clk) begin
-    if (running && rst_n) assert (go_rise == 3'b000 || meas_phase);
+    if (rst_n && !in_reset_q) assert (go_rise == 3'b000 || meas_phase);
   end
 
   // a point of all three measurements that fits
   always @(posedge clk) begin
-    if (running && rst_n) cover (point_go && !unlimited && !init_only && point_q == 3'b111 && ready_now == 3'b111);
+    if (rst_n && !in_reset_q) cover (point_go && !unlimited && !init_only && point_q == 3'b111 && ready_now == 3'b111);
   end
 
   // a point held back by a rise that would have fitted on the older need
   always @(posedge clk) begin
-    if (running && rst_n)
+    if (rst_n && !in_reset_q)
       cover (point_stale && !unlimited && !init_only && ready_now[1] && {3'b000, remaining} >= sum_q);
   end
 
   // a held point that keeps a tracker no longer free and leaves out one now free
   always @(posedge clk) begin
-    if (running && rst_n) cover (point_hold && (point_q & ~free_now) != 3'b000 && (free_now & ~point_q) != 3'b000);
+    if (rst_n && !in_reset_q) cover (point_hold && (point_q & ~free_now) != 3'b000 && (free_now & ~point_q) != 3'b000);
   end
 
 endmodule

@@ -66,8 +66,9 @@ module fmp_phyupd_props (
     .dfi_phymstr_ack(dfi_phymstr_ack)
   );
 
-  // reset first, then a fixed small configuration
+  // reset first, then a small configuration that only a reset changes
   logic started;
+  logic in_reset_q;
   logic [TimerW-1:0] upd_resp_q;
   logic [4*TimerW-1:0] upd_window_q;
   logic [TimerW-1:0] mstr_resp_q;
@@ -94,7 +95,7 @@ module fmp_phyupd_props (
     for (int i = 0; i < 4; i++) begin
       assume (cfg_tphyupd_window[i*TimerW+:TimerW] <= WindowMax);
     end
-    if (started) begin
+    if (started && !in_reset_q) begin
       assume (cfg_tphyupd_resp == upd_resp_q);
       assume (cfg_tphyupd_window == upd_window_q);
       assume (cfg_tphymstr_resp == mstr_resp_q);
@@ -126,7 +127,6 @@ module fmp_phyupd_props (
   logic mstr_req_q;
   logic mstr_ack_q;
   logic [TypeW-1:0] upd_type_q;
-  logic in_reset_q;
   logic [CountW-1:0] upd_quiet_q;
   logic [CountW-1:0] mstr_quiet_q;
   logic [CountW-1:0] upd_busy_q;

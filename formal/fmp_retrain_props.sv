@@ -112,13 +112,13 @@ module fmp_retrain_props (
     .err_config(err_config)
   );
 
-  // reset in the first cycle only
+  // reset first, one set point
   logic started = 1'b0;
 
   always @(posedge clk) started <= 1'b1;
 
   always @(*) begin
-    assume (rst_n == started);
+    if (!started) assume (!rst_n);
     assume (cur_fsp == '0);
   end
 

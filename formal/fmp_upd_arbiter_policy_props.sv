@@ -120,20 +120,21 @@ module fmp_upd_arbiter_policy_props #(
   wire [UNITS*AGE_W-1:0] unit_age = {ca_age, lane_age};
   logic [UNITS-1:0] pending_q;
   logic [UNITS*AGE_W-1:0] age_q;
-  logic reset_q;
+  logic in_reset_q;
   logic esc_q;
+  initial in_reset_q = 1'b1;
 
   always @(posedge clk) begin
     pending_q <= unit_pending;
     age_q <= unit_age;
-    reset_q <= !rst_n;
+    in_reset_q <= !rst_n;
     esc_q <= cfg_phymstr_esc_en && ((|lane_at_max) || (|ca_at_max));
   end
 
   for (genvar unit = 0; unit < UNITS; unit++) begin : g_age
     always @(*) begin
       if (started) begin
-        assume ((pending_q[unit] && !reset_q) || unit_age[unit*AGE_W+:AGE_W] == '0);
+        assume ((pending_q[unit] && !in_reset_q) || unit_age[unit*AGE_W+:AGE_W] == '0);
         assume ({1'b0, unit_age[unit*AGE_W+:AGE_W]} <= {1'b0, age_q[unit*AGE_W+:AGE_W]} + 1'b1);
       end
     end
@@ -154,7 +155,7 @@ module fmp_upd_arbiter_policy_props #(
   end
 
   always @(posedge clk) begin
-    if (started && rst_n && esc_wanted && retrain_active && !esc_q) assert (unit_over == '0);
+    if (rst_n && !in_reset_q && esc_wanted && retrain_active && !esc_q) assert (unit_over == '0);
   end
 
   // A measurement phyupd is wanted only while every dirty unit is below
@@ -186,10 +187,10 @@ module fmp_upd_arbiter_policy_props #(
   // a retrain wanted with a unit pending, and a firmware program wanted with
   // a unit over the retrain limit
   always @(posedge clk) begin
-    if (started && rst_n) cover (esc_wanted && retrain_active && !esc_q && (|unit_pending));
+    if (rst_n && !in_reset_q) cover (esc_wanted && retrain_active && !esc_q && (|unit_pending));
   end
   always @(posedge clk) begin
-    if (started && rst_n) cover (esc_wanted && !retrain_active && !esc_q && (|unit_over));
+    if (rst_n && !in_reset_q) cover (esc_wanted && !retrain_active && !esc_q && (|unit_over));
   end
 
 endmodule

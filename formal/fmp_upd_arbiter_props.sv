@@ -202,16 +202,16 @@ module fmp_upd_arbiter_props #(
 
   // reset first, every other input free
   logic started;
-  logic running;
+  logic in_reset_q;
   logic [`FMP_OWNER_W-1:0] owner_q;
 
   initial started = 1'b0;
-  initial running = 1'b0;
+  initial in_reset_q = 1'b1;
 
-  // running: out of reset for at least one cycle
+  // values sampled in a reset cycle predate the clear
   always @(posedge clk) begin
     started <= 1'b1;
-    running <= started & rst_n;
+    in_reset_q <= !rst_n;
     owner_q <= owner;
   end
 
@@ -277,7 +277,7 @@ module fmp_upd_arbiter_props #(
 
   // an owner is left only for NONE
   always @(posedge clk) begin
-    if (running) assert (owner_q == `FMP_OWNER_NONE || owner == owner_q || owner_none);
+    if (!in_reset_q) assert (owner_q == `FMP_OWNER_NONE || owner == owner_q || owner_none);
   end
 
   // requests raised only from NONE, with no controller request
@@ -329,7 +329,7 @@ module fmp_upd_arbiter_props #(
   // a batch whose last lane is still on the bus keeps its window open for a
   // queued CA unit on a budget too short for a lane
   always @(posedge clk) begin
-    if (running && rst_n)
+    if (rst_n && !in_reset_q)
       cover (batch_phase && window_live && !win_close && (|lane_inflight) && !(|lane_queued) && (|ca_queued)
         && win_budget < LANE_COST && win_budget >= CA_COST);
   end
@@ -373,11 +373,11 @@ module fmp_upd_arbiter_props #(
 
   // an oscillator go starts from a cycle in which its tracker took one
   always @(posedge clk) begin
-    if (running && rst_n) assert (!(osc_meas_go && !osc_go_q) || !osc_blocked_q);
+    if (rst_n && !in_reset_q) assert (!(osc_meas_go && !osc_go_q) || !osc_blocked_q);
   end
 
   always @(posedge clk) begin
-    if (running) assert (!go_rise_any || meas_room_q);
+    if (!in_reset_q) assert (!go_rise_any || meas_room_q);
   end
 
   // owner cycle rule: NONE in the cycle after a handshake's last owned
@@ -396,15 +396,15 @@ module fmp_upd_arbiter_props #(
   end
 
   always @(posedge clk) begin
-    if (running && end_q) assert (owner_none && !ctrlupd_grant);
+    if (!in_reset_q && end_q) assert (owner_none && !ctrlupd_grant);
   end
 
   // ctrlupd shows as owner from its acknowledge only
   always @(posedge clk) begin
-    if (running) assert ((owner != `FMP_OWNER_CTRLUPD) || (ctrlupd_grant && (ctrlupd_ack || ctrl_acked_q)));
+    if (!in_reset_q) assert ((owner != `FMP_OWNER_CTRLUPD) || (ctrlupd_grant && (ctrlupd_ack || ctrl_acked_q)));
   end
   always @(posedge clk) begin
-    if (running) assert (!ctrl_reserved || (!ctrlupd_ack && !ctrl_acked_q));
+    if (!in_reset_q) assert (!ctrl_reserved || (!ctrlupd_ack && !ctrl_acked_q));
   end
 
   // no go reaches a tracker or the sequencer still busy from an earlier window
@@ -423,20 +423,20 @@ module fmp_upd_arbiter_props #(
   end
 
   always @(posedge clk) begin
-    if (running) assert (!(rdc_meas_go && !rdc_go_q) || !rdc_busy_q);
+    if (!in_reset_q) assert (!(rdc_meas_go && !rdc_go_q) || !rdc_busy_q);
   end
   always @(posedge clk) begin
-    if (running) assert (!(osc_meas_go && !osc_go_q) || !osc_busy_q);
+    if (!in_reset_q) assert (!(osc_meas_go && !osc_go_q) || !osc_busy_q);
   end
   always @(posedge clk) begin
-    if (running) assert (!(vref_meas_go && !vref_go_q) || !vref_busy_q);
+    if (!in_reset_q) assert (!(vref_meas_go && !vref_go_q) || !vref_busy_q);
   end
   always @(posedge clk) begin
-    if (running) assert (!(train_go && !train_go_q) || !train_busy_q);
+    if (!in_reset_q) assert (!(train_go && !train_go_q) || !train_busy_q);
   end
   // nor a tracker go while the sequencer is still busy
   always @(posedge clk) begin
-    if (running) assert (!go_rise_any || !train_busy_q);
+    if (!in_reset_q) assert (!go_rise_any || !train_busy_q);
   end
 
   // one window event per ctrlupd window, in the cycle after it opens
@@ -451,10 +451,10 @@ module fmp_upd_arbiter_props #(
   end
 
   always @(posedge clk) begin
-    if (running) assert (!(win_event && ctrlupd_grant && ctrl_counted_q));
+    if (!in_reset_q) assert (!(win_event && ctrlupd_grant && ctrl_counted_q));
   end
   always @(posedge clk) begin
-    if (running) assert (!ctrl_first_q || win_event);
+    if (!in_reset_q) assert (!ctrl_first_q || win_event);
   end
 
   // nothing starts while a batch starts up, also after its window
@@ -467,7 +467,7 @@ module fmp_upd_arbiter_props #(
   end
 
   always @(posedge clk) begin
-    if (running)
+    if (!in_reset_q)
       assert (!(batch_start || go_rise_any || (train_go && !train_go_q)) || batch_age_q == 3'd7);
   end
 
@@ -491,13 +491,13 @@ module fmp_upd_arbiter_props #(
   end
 
   always @(posedge clk) begin
-    if (running) assert (!meas_start || hard_age);
+    if (!in_reset_q) assert (!meas_start || hard_age);
   end
   always @(posedge clk) begin
-    if (running) assert (!mstr_start || hard_age || esc_q);
+    if (!in_reset_q) assert (!mstr_start || hard_age || esc_q);
   end
   always @(posedge clk) begin
-    if (running) assert (!code_start || hard_age || refresh_q || ca_dirty_any);
+    if (!in_reset_q) assert (!code_start || hard_age || refresh_q || ca_dirty_any);
   end
 
   // a dirty CA unit raises the code batch at once while the interface is
@@ -506,14 +506,14 @@ module fmp_upd_arbiter_props #(
       && !init_window && !freq_claim;
 
   always @(posedge clk) begin
-    if (running && rst_n && ca_dirty_any && interface_free && upd_ready)
+    if (rst_n && !in_reset_q && ca_dirty_any && interface_free && upd_ready)
       assert (mstr_start || (upd_start && !u_upd_arbiter.upd_meas_now));
   end
 
   // a phymstr is raised only on the policy's request, whose raise rule for a
   // retrain is proved on the policy alone (fmp_upd_arbiter_policy.sby)
   always @(posedge clk) begin
-    if (running) assert (!mstr_start || u_upd_arbiter.u_policy.esc_wanted);
+    if (!in_reset_q) assert (!mstr_start || u_upd_arbiter.u_policy.esc_wanted);
   end
 
   // whole due point. The model registers the point over the free trackers
@@ -558,7 +558,7 @@ module fmp_upd_arbiter_props #(
   logic [2:0] point_first_past;
   logic closed_q;
   wire same_window = (owner == point_owner_q);
-  wire window_start = running && same_window && !point_started_q && (owner != `FMP_OWNER_FREQ) && (|go_rise);
+  wire window_start = !in_reset_q && same_window && !point_started_q && (owner != `FMP_OWNER_FREQ) && (|go_rise);
   wire point_started_now = point_started_q || window_start;
   wire [2:0] owed_now = window_start ? (point_ready_past & ~go_rise) : (owed_q & ~go_rise);
   wire [2:0] running_now = (point_started_now && (|go_rise)) ? go_rise : running_q;
@@ -568,7 +568,7 @@ module fmp_upd_arbiter_props #(
   // budget left
   wire [2:0] waiting = owed_now & ready_now;
   wire running_end = point_started_now && (|(running_now & end_now));
-  wire follow_due = running && same_window && running_end && (|waiting)
+  wire follow_due = !in_reset_q && same_window && running_end && (|waiting)
       && !closed_q && !freq_claim && !win_release && !ctrlupd_release
       && ((owner_phy && phy_win_open) || (ctrlupd_grant && ctrlupd_win_open))
       && (remaining_now > ROOM_LEFT);
@@ -599,7 +599,7 @@ module fmp_upd_arbiter_props #(
     if (window_start) assert (begin_past);
   end
   always @(posedge clk) begin
-    if (running && rst_n && u_upd_arbiter.meas_begin && (u_upd_arbiter.owner_reg != `FMP_OWNER_FREQ))
+    if (rst_n && !in_reset_q && u_upd_arbiter.meas_begin && (u_upd_arbiter.owner_reg != `FMP_OWNER_FREQ))
       assert (u_upd_arbiter.need_sum <= {3'b000, u_upd_arbiter.owner_remaining});
   end
   always @(posedge clk) begin
@@ -615,18 +615,18 @@ module fmp_upd_arbiter_props #(
   end
 
   always @(posedge clk) begin
-    if (running && rst_n && follow_due_q && same_window) assert (go_rise == follow_which_q);
+    if (rst_n && !in_reset_q && follow_due_q && same_window) assert (go_rise == follow_which_q);
   end
 
   // and no tracker outside the point starts in its window
   always @(posedge clk) begin
-    if (running && same_window && point_started_q && (owner != `FMP_OWNER_FREQ))
+    if (!in_reset_q && same_window && point_started_q && (owner != `FMP_OWNER_FREQ))
       assert ((go_rise & ~owed_q) == 3'b000);
   end
 
   // a window that runs all three measurements of one due point
   always @(posedge clk) begin
-    if (running) cover (point_started_q && same_window && ran_q == 3'b011 && go_rise == 3'b100
+    if (!in_reset_q) cover (point_started_q && same_window && ran_q == 3'b011 && go_rise == 3'b100
       && (owner == `FMP_OWNER_CTRLUPD));
   end
 
@@ -647,8 +647,8 @@ module fmp_upd_arbiter_props #(
   logic taken_q;
   logic withdrawn_q;
   logic pending_q;
-  wire same_grant = running && (grant_now == grant_q);
-  wire carried = running && init_q && (grant_now == 5'b00001) && (grant_q == 5'b00000);
+  wire same_grant = !in_reset_q && (grant_now == grant_q);
+  wire carried = !in_reset_q && init_q && (grant_now == 5'b00001) && (grant_q == 5'b00000);
   wire taken_before = same_grant && taken_q;
   wire withdrawn_before = same_grant && withdrawn_q;
   wire pending_before = (same_grant || carried) && pending_q;
@@ -671,28 +671,28 @@ module fmp_upd_arbiter_props #(
   end
 
   always @(posedge clk) begin
-    if (running && rst_n) assert (!win_close || pending_now);
+    if (rst_n && !in_reset_q) assert (!win_close || pending_now);
   end
   always @(posedge clk) begin
-    if (running && rst_n && !same_grant && !carried) assert (!pending_q);
+    if (rst_n && !in_reset_q && !same_grant && !carried) assert (!pending_q);
   end
 
   // a ctrlupd window acknowledged behind a busy stream and cut by a
   // frequency change in the arbiter's wait phase
 
   always @(posedge clk) begin
-    if (running && rst_n)
+    if (rst_n && !in_reset_q)
       cover (win_close && freq_claim && ctrlupd_grant && (u_upd_arbiter.phase_reg == PHASE_WAIT));
   end
 
   // the same wait ended by the window's own fall, and an initialization
   // window reopened after its close and falling outside the loop phase
   always @(posedge clk) begin
-    if (running && rst_n)
+    if (rst_n && !in_reset_q)
       cover (win_close && !freq_claim && owner_phy && (u_upd_arbiter.phase_reg == PHASE_WAIT));
   end
   always @(posedge clk) begin
-    if (running && rst_n) cover (win_close && freq_grant && u_upd_arbiter.reopened_reg);
+    if (rst_n && !in_reset_q) cover (win_close && freq_grant && u_upd_arbiter.reopened_reg);
   end
 
   // releases go to the owner's engine only
