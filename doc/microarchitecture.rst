@@ -2744,8 +2744,8 @@ engine does.
        CA unit is dirty with ``upd_ready`` and ``phy_free`` high. Every other
        input free.
      - proved by k-induction (smtbmc with Yices, depth 6), BMC to depth 20,
-       a retrain wanted with a unit pending and a firmware program wanted
-       with a unit over the retrain limit reached by depth 4
+       a firmware program wanted with a unit over the retrain limit reached
+       in step 3 and a retrain wanted with a unit pending in step 9
    * - ``fmp_meas_sched.sby``
      - the scheduler alone, two ranks, every input free except that the
        start comes outside the measurement phase: ``need_sum`` equal in
