@@ -2211,6 +2211,34 @@ the checker only while it drops acknowledges.
        from the register header, so a new default is tested as it lands.
      - measurement path defaults
      - exists
+   * - ``port_reset_pulse_train``
+     - Program 4 (``+PORT_PROGRAM``, 0 to 4) on every lane, its sweep fitted
+       to ``T_PHYMSTR_WINDOW``. Once ``dfi_phymstr_ack`` is high and a third
+       of the sweep's sequences have played, ``rst_n`` falls 3 time units
+       before a rising edge and rises at the next falling edge, so that edge
+       alone samples it low (cycle R, and Q = R + 1). An ``ERR_IRQ_EN`` read
+       whose setup phase is in cycle R + 1 is answered in cycle R + 4 with
+       the reset value. ``CTRL``, ``STATUS``, ``LANE_STATE``, ``TRAIN_CTRL``,
+       ``TRAIN_ERR``, ``VREF_STATUS`` and ``T_PHYMSTR_WINDOW`` read their
+       reset values, and no output leaves its reset value until firmware
+       writes again. In cycle R + 64, ``ERR_STATUS`` holds at most
+       ``RD_RETURN``, from returns of reads sent before the reset. The port
+       checker covers cycles R + 2 and R + 3 of the reset table. Firmware
+       then brings the block up and runs the same program, whose sequences,
+       beats, results, copies and PHY words match the reference.
+     - reset, Training sequencer
+     - exists
+   * - ``port_reset_pulse_meas``
+     - All three trackers on, the oscillator every 2^10 cycles. The same
+       pulse and checks as ``port_reset_pulse_train`` while a read-center
+       read is sent in an acknowledged measurement phyupd window, and
+       ``OSC_RUN``, ``OSC_INTERVAL``, ``RDC_INTERVAL`` and ``VREF_INTERVAL``
+       read their reset values. Tracking is then set up again and runs
+       12,000 cycles with the read eye drifting, one lane's vertical center
+       4 codes off and every oscillator delay drifting. Each tracker steps,
+       and every measurement and code change matches the references.
+     - reset, measurement path
+     - exists
 
 Measured figures
 ----------------

@@ -18,6 +18,8 @@ module tb_top;
   longint cyc;
   // scan mode of the clock gates, low unless a test drives it
   logic scan_test_enable = 1'b0;
+  // the port checker's reset after a one-edge pulse of rst_n (see tb_reset_pulse)
+  bit reset_pulse_hold = 1'b0;
 
   // apb
   logic apb_psel;
@@ -183,7 +185,7 @@ module tb_top;
     .NUM_CHANNELS(NC)
   ) inv (
     .clk(clk),
-    .rst_n(rst_n),
+    .rst_n(rst_n && !reset_pulse_hold),
     .s_apb_psel(apb_psel),
     .s_apb_penable(apb_penable),
     .s_apb_pwrite(apb_pwrite),
@@ -657,6 +659,38 @@ module tb_top;
     limits_settled();
     rst_n <= 1'b1;
     reset_active = 1'b0;
+  endtask
+
+  // A low pulse of rst_n that one rising edge samples (cycle R): it falls lead time units before R and
+  // rises at the falling edge after it, so Q = R + 1 and the registers are reset in cycle R + 2 only.
+  // A transfer on the bus is kept, because the block holds it in its access phase through the reset.
+  // The outputs work on in cycles R + 1 and R + 2, which the update reference still takes, and hold
+  // their reset values from R + 3. The port checker is held in reset up to Q + 2, as after a longer
+  // reset, so that it checks the table and starts afresh with the outputs.
+  event reset_pulse_edge;
+  longint reset_pulse_cycle = -1;
+
+  task automatic tb_reset_pulse(int lead);
+    if (lead < 1 || lead > 4) test_fail($sformatf("rst_n pulse %0d time units before the edge, 1 to 4 allowed", lead));
+    @(negedge clk);
+    #(5 - lead);
+    rst_n = 1'b0;
+    reset_pulse_hold = 1'b1;
+    @(posedge clk);
+    reset_pulse_cycle = cyc;
+    ->reset_pulse_edge;
+    @(negedge clk);
+    rst_n = 1'b1;
+
+    repeat (2) @(posedge clk);
+    #1;
+    upd_ref.reset_all();
+    ca_reset_seen();
+    limits_reset();
+    limits_settled();
+    @(posedge clk);
+    #1;
+    reset_pulse_hold = 1'b0;
   endtask
 
   // window monitor

@@ -991,6 +991,228 @@
     if (phy.unknown_commands > 0) test_fail($sformatf("%0d commands the DRAM could not decode", phy.unknown_commands));
   endtask
 
+  // one-edge reset pulses
+
+  // rst_n falls this many time units before the edge that samples it low
+  localparam int PORT_PULSE_LEAD = 3;
+  // cycles after the pulse in which returns of commands sent before the reset arrive
+  localparam int PORT_PULSE_DRAIN = 64;
+
+  bit port_pulse_quiet = 1'b0;
+
+  // no output leaves its reset value until firmware writes again
+  always @(posedge clk) begin : port_pulse_watch
+    if (port_pulse_quiet && rst_n &&
+        (m_code_valid || m_cmd_valid != '0 || dfi_phyupd_req || dfi_phymstr_req || dfi_ctrlupd_ack ||
+         dfi_lp_ctrl_ack || dfi_lp_data_ack || dfi_init_complete || irq))
+      test_fail($sformatf("outputs left their reset values in cycle %0d after a one-edge reset in cycle %0d:%s", cyc,
+                          reset_pulse_cycle, port_changes('0, port_sample())));
+  end
+
+  // The pulse, with an ERR_IRQ_EN read whose setup phase is in cycle R + 1. Q is R + 1, so the read waits
+  // in its access phase through cycles R + 2 and R + 3 and is answered in cycle R + 4 with the reset
+  // value. Then registers at their reset values, and returns of commands sent before the reset.
+  task automatic port_pulse_reset(string where);
+    logic [31:0] rdata;
+    logic [31:0] value;
+    longint access;
+    longint done;
+    longint edge_r;
+    fork
+      tb_reset_pulse(PORT_PULSE_LEAD);
+      begin
+        @(reset_pulse_edge);
+        apb_read(`FMP_REG_ERR_IRQ_EN, rdata);
+        access = apb_access_cycle;
+        done = apb_done_cycle;
+      end
+    join
+    edge_r = reset_pulse_cycle;
+    port_pulse_quiet = 1'b1;
+    $display("port: %s: rst_n low at the edge of cycle %0d only, ERR_IRQ_EN read from cycle %0d answered in %0d",
+             where, edge_r, access - 1, done);
+    if (access != edge_r + 2 || done != edge_r + 4)
+      test_fail($sformatf({"%s: read with its setup phase in cycle R + 1 (R %0d) had its first access cycle at ",
+                           "R + %0d and was answered at R + %0d, R + 2 and Q + 3 = R + 4 expected"}, where, edge_r,
+                          access - edge_r, done - edge_r));
+    if (rdata !== `FMP_ERR_IRQ_EN_RESET)
+      test_fail($sformatf("%s: ERR_IRQ_EN read across the reset returned 0x%08h", where, rdata));
+
+    apb_read(`FMP_REG_CTRL, value);
+    if (value !== (`FMP_CTRL_RESET_FIXED | meas_ch_en()))
+      test_fail($sformatf("%s: CTRL reads 0x%08h after the reset", where, value));
+    expect_reg(`FMP_REG_STATUS, `FMP_STATUS_OWNER_MASK | `FMP_STATUS_TRAIN_BUSY_MASK | `FMP_STATUS_INJ_BUSY_MASK,
+               `FMP_STATUS_RESET, {where, ": STATUS owner and busy bits after the reset"});
+    expect_reg(`FMP_REG_LANE_STATE, 32'hffff_ffff, `FMP_LANE_STATE_RESET, {where, ": LANE_STATE after the reset"});
+    expect_reg(`FMP_REG_TRAIN_CTRL, 32'hffff_ffff, `FMP_TRAIN_CTRL_RESET, {where, ": TRAIN_CTRL after the reset"});
+    expect_reg(`FMP_REG_TRAIN_ERR, 32'hffff_ffff, `FMP_TRAIN_ERR_RESET, {where, ": TRAIN_ERR after the reset"});
+    expect_reg(`FMP_REG_VREF_STATUS, 32'hffff_ffff, `FMP_VREF_STATUS_RESET, {where, ": VREF_STATUS after the reset"});
+    expect_reg(`FMP_REG_T_PHYMSTR_WINDOW, 32'hffff_ffff, `FMP_T_PHYMSTR_WINDOW_RESET,
+               {where, ": T_PHYMSTR_WINDOW after the reset"});
+
+    // Reads sent in cycles R + 1 and R + 2 come back to a block that holds no tag for them. Only
+    // RD_RETURN may be set by them.
+    while (cyc - edge_r < PORT_PULSE_DRAIN) @(posedge clk);
+    apb_read(`FMP_REG_ERR_STATUS, value);
+    if ((value & ~`FMP_ERR_STATUS_RD_RETURN_MASK) != `FMP_ERR_STATUS_RESET)
+      test_fail($sformatf("%s: ERR_STATUS 0x%05h after the reset", where, value));
+    apb_write(`FMP_REG_ERR_STATUS, 32'hffff_ffff);
+    port_pulse_quiet = 1'b0;
+  endtask
+
+  // A training program on every lane (4 unless +PORT_PROGRAM names another of 0 to 4) in a phymstr
+  // window that holds it, reset by a one-edge pulse while its sequences play in the acknowledged window.
+  // Firmware brings the block up and runs the same program again, which the reference checks.
+  task automatic port_reset_pulse_train();
+    int prog;
+    int cost;
+    int target;
+    longint start;
+    logic [31:0] value;
+    set_watchdog(600000);
+    prog = port_plusarg("PORT_PROGRAM", 4);
+    if (prog < 0 || prog >= int'(`FMP_TRAIN_CA))
+      test_fail($sformatf("+PORT_PROGRAM=%0d, programs 0 to 4 only", prog));
+    port_pulse_train_setup(prog, cost);
+    apb_read(`FMP_REG_ERR_IRQ_EN, value);
+    if (value == `FMP_ERR_IRQ_EN_RESET) test_fail("ERR_IRQ_EN at its reset value before the reset");
+
+    // a third of the sweep played in the acknowledged window
+    target = train_ref.sequences(train_slot_of(prog)) * NR / 3;
+    train_start(prog, train_lanes);
+    start = cyc;
+    while (!(dfi_phymstr_req && dfi_phymstr_ack && train_events.size() >= target)) begin
+      if (cyc - start > 4 * cost + 20000) test_fail($sformatf("%0d sequences of program %0d not played", target, prog));
+      @(posedge clk);
+    end
+    $display("port: program %0d, %0d of %0d sequences played in the phymstr window at cycle %0d", prog,
+             train_events.size(), train_ref.sequences(train_slot_of(prog)) * NR, cyc);
+    port_pulse_reset($sformatf("program %0d", prog));
+    train_active = 1'b0;
+    upd_ref_paused = 1'b0;
+
+    // firmware again, and the same program from its start
+    for (int f = 0; f < 4; f++)
+      for (int l = 0; l < 16; l++)
+        for (int g = 0; g < 3; g++) train_written[f][l][g] = 1'b0;
+    port_pulse_train_setup(prog, cost);
+    train_phymstr_raised = 0;
+    train_stray_commands = 0;
+    train_start(prog, train_lanes);
+    train_wait_end(4 * cost + 20000);
+    $display("port: program %0d again, %0d sequences, %0d beats in the window", prog, train_events.size(),
+             train_window_beats);
+    train_check_events(1'b0);
+    if (train_window_beats != train_expected_beats())
+      test_fail($sformatf("%0d beats in the phymstr window, %0d expected", train_window_beats, train_expected_beats()));
+    if (train_phymstr_raised != 1)
+      test_fail($sformatf("%0d phymstr requests for one program after the reset", train_phymstr_raised));
+    train_check_results('0);
+    train_sync_update_ref();
+    apb_read(`FMP_REG_LANE_STATE, value);
+    if (value != 0) test_fail($sformatf("LANE_STATE 0x%08h after the restore", value));
+    train_finish();
+  endtask
+
+  // the block up with the training firmware, the program's sweep fitted to the phymstr window
+  task automatic port_pulse_train_setup(int prog, output int cost);
+    train_setup(1'b1);
+    train_step = 4;
+    train_program_ranges(prog);
+    train_prepare(prog, train_lanes);
+    cost = train_ref.cost();
+    apb_write(`FMP_REG_T_PHYMSTR_WINDOW, cost + 256);
+    meas_commit();
+    train_ref.run();
+    if (train_ref.train_err != 0)
+      test_fail($sformatf("reference: lanes 0x%04h fail with open eyes", train_ref.train_err));
+  endtask
+
+  // cycles of tracking after the reset
+  localparam int PORT_PULSE_TRAFFIC = 12000;
+
+  // the block up with the firmware of all three trackers, tracking on, the oscillator measured every
+  // 2^10 cycles with a fast filter so that it steps within the run
+  task automatic port_pulse_meas_setup();
+    osc_coef = 'h8000;
+    osc_min = 10;
+    osc_max = 10;
+    osc_setup();
+    vref_firmware();
+    osc_enable(1'b1);
+  endtask
+
+  // All three trackers, reset by a one-edge pulse while read-center sequences play in an acknowledged
+  // measurement window. Tracking set up again runs against the references.
+  task automatic port_reset_pulse_meas();
+    logic [31:0] value;
+    logic [63:0] word;
+    longint start;
+    int vref_before;
+    int lane;
+    set_watchdog(400000);
+    port_pulse_meas_setup();
+    apb_read(`FMP_REG_ERR_IRQ_EN, value);
+    if (value == `FMP_ERR_IRQ_EN_RESET) test_fail("ERR_IRQ_EN at its reset value before the reset");
+
+    // a read-center read on the command port in a measurement window
+    start = cyc;
+    forever begin
+      @(posedge clk);
+      word = m_cmd_data[`FMP_CMD_W-1:0];
+      if (dfi_phyupd_req && dfi_phyupd_ack && dfi_phyupd_type == cfg_meas_type[1:0] && m_cmd_valid[0] &&
+          !m_cmd_vertical[0] && word[ENC_OP_LSB+:ENC_OP_W] == ENC_READ)
+        break;
+      if (cyc - start > 100000) test_fail("no read-center sequence in a measurement window");
+    end
+    $display("port: read-center read in the measurement window at cycle %0d, %0d clean measurements so far", cyc,
+             rdc_ref.clean_measurements);
+
+    // the cut measurement is left to no reference, and the references start afresh with the firmware
+    meas_monitor_on = 1'b0;
+    osc_monitor_on = 1'b0;
+    port_pulse_reset("measurement");
+    expect_reg(`FMP_REG_OSC_RUN, 32'hffff_ffff, `FMP_OSC_RUN_RESET, "OSC_RUN after the reset");
+    expect_reg(`FMP_REG_OSC_INTERVAL, 32'hffff_ffff, `FMP_OSC_INTERVAL_RESET, "OSC_INTERVAL after the reset");
+    expect_reg(`FMP_REG_RDC_INTERVAL, 32'hffff_ffff, `FMP_RDC_INTERVAL_RESET, "RDC_INTERVAL after the reset");
+    expect_reg(`FMP_REG_VREF_INTERVAL, 32'hffff_ffff, `FMP_VREF_INTERVAL_RESET, "VREF_INTERVAL after the reset");
+    port_flush_read_log();
+    vref_rd_failures = 0;
+
+    // tracking again, every tracker with a drift to follow
+    port_pulse_meas_setup();
+    start = cyc;
+    lane = $urandom_range(NL - 1, 0);
+    vref_offset_lane(lane, 4.0);
+    phy.ramp = 1.0 / 2048.0;
+    phy.ramp_start = phy.cycle;
+    for (int c = 0; c < NC; c++) for (int r = 0; r < NR; r++) osc_set_ramp(c, r, 1.0 / 1024.0);
+    vref_before = vref_ref.clean_measurements;
+    while (cyc - start < PORT_PULSE_TRAFFIC) @(posedge clk);
+    $display("port: %0d cycles of tracking after the reset", cyc - start);
+    $display("port: read-center %0d measurements, %0d steps, read VREF %0d measurements, %0d steps (lane %0d moved)",
+             rdc_ref.clean_measurements, rdc_ref.steps_total, vref_ref.clean_measurements - vref_before,
+             vref_ref.steps_total, lane);
+    $display("port: oscillator %s", osc_ref.summary());
+    if (rdc_ref.steps_total == 0 || vref_ref.steps_total == 0 || osc_ref.steps_total == 0)
+      test_fail("a tracker predicted no step on its drift after the reset");
+    vtarget_quiet();
+    osc_finish('0);
+  endtask
+
+  // reads of the read-center log that no reference took
+  function automatic void port_flush_read_log();
+    phy.log_cycle.delete();
+    phy.log_channel.delete();
+    phy.log_rank.delete();
+    phy.log_op.delete();
+    phy.log_fault.delete();
+    phy.log_data.delete();
+    phy.log_center.delete();
+    phy.log_early.delete();
+    phy.log_late.delete();
+  endfunction
+
   // the handshake reference of earlier lists does not know the measurement work of these tests
   task automatic run_port_test(input string name, output bit found);
     found = 1'b1;
@@ -1001,6 +1223,8 @@
       "port_restore_cut": port_restore_cut();
       "port_reset_async": port_reset_async();
       "port_default_meas": port_default_meas();
+      "port_reset_pulse_train": port_reset_pulse_train();
+      "port_reset_pulse_meas": port_reset_pulse_meas();
       default: found = 1'b0;
     endcase
   endtask
