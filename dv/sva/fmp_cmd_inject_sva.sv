@@ -58,6 +58,15 @@ module fmp_cmd_inject_sva #(
 
   default disable iff (!rst_n);
 
+  // after a one-cycle reset the edge that clears the block and the next one still sample values from
+  // before the clear, so checks that look back or span cycles start only past both
+  logic live_q;
+  always @(posedge clk) live_q <= rst_n;
+
+  // a check that looks two edges back also waits for the edge before
+  logic live_2q;
+  always @(posedge clk) live_2q <= live_q;
+
   // sequences started and not yet done
   int outstanding;
   logic [NUM_REQ-1:0] owner;
@@ -77,13 +86,13 @@ module fmp_cmd_inject_sva #(
   a_one_sequence :
   assert property (outstanding <= 1 && outstanding >= 0);
   a_start_idle :
-  assert property (|seq_req_ready |-> outstanding == 0 && !$past(inj_busy));
+  assert property (rst_n && live_q && (|seq_req_ready) |-> outstanding == 0 && !$past(inj_busy));
   a_done_owner :
   assert property (|seq_done |-> outstanding == 1 && seq_done == owner);
   // a reset in mid-sequence ends the attempt inside the operand too, because Verilator keeps a
   // pending s_eventually alive through disable iff and fails it at the end of the simulation
   a_done_eventually :
-  assert property (|seq_req_ready |=> s_eventually (|seq_done || !rst_n));
+  assert property (rst_n && live_q && (|seq_req_ready) |=> s_eventually (|seq_done || !rst_n));
   a_ok_with_done :
   assert property ((seq_ok & ~seq_done) == '0);
   a_ready_onehot :
@@ -95,7 +104,7 @@ module fmp_cmd_inject_sva #(
   a_refused_silent :
   assert property (|seq_refused |-> !inj_busy && m_cmd_valid == '0);
   a_refused_no_start :
-  assert property (|seq_refused |=> !inj_busy);
+  assert property (rst_n && live_q && (|seq_refused) |=> !inj_busy);
 
   // grant rules
   logic request_waiting;
@@ -104,25 +113,26 @@ module fmp_cmd_inject_sva #(
   assign error_seen = inj_busy && (channel_err & cfg_ch_en) != '0;
 
   a_start_granted :
-  assert property (|seq_req_ready |-> $past(meas_grant) && $past(meas_grant, 2));
+  assert property (rst_n && live_q && live_2q && (|seq_req_ready) |->
+                   $past(meas_grant) && $past(meas_grant, 2));
   a_refuse_no_grant :
-  assert property (request_waiting && !meas_grant && !$past(meas_grant) |=> |seq_refused);
+  assert property (rst_n && live_q && request_waiting && !meas_grant && !$past(meas_grant) |=> |seq_refused);
 
   // overrun flag only past the declared length
   a_overrun_length :
-  assert property (err_seq_overrun |-> $past(length_passed));
+  assert property (rst_n && live_q && err_seq_overrun |-> $past(length_passed));
   a_overrun_not_loss :
-  assert property (grant_lost && !overrun |=> !err_seq_overrun);
+  assert property (rst_n && live_q && grant_lost && !overrun |=> !err_seq_overrun);
 
   // an error on an enabled channel fails the running sequence
   a_error_fails :
-  assert property (error_seen |=> seq_failed || (seq_done != '0 && seq_ok == '0));
+  assert property (rst_n && live_q && error_seen |=> seq_failed || (seq_done != '0 && seq_ok == '0));
 
   // command port
   a_cmd_in_sequence :
   assert property (|m_cmd_valid |-> inj_busy && meas_grant && outstanding == 1);
   a_cmd_after_grant :
-  assert property (|m_cmd_valid |-> $past(meas_grant));
+  assert property (rst_n && live_q && (|m_cmd_valid) |-> $past(meas_grant));
   a_cmd_not_lost :
   assert property (win_lost |-> m_cmd_valid == '0);
   a_wrdata_with_cmd :
@@ -174,7 +184,7 @@ module fmp_cmd_inject_sva #(
   a_ind_done_requested :
   assert property (ind_cmd_done |-> ind_valid);
   a_ind_done_pulse :
-  assert property (ind_cmd_done |=> !ind_cmd_done);
+  assert property (rst_n && live_q && ind_cmd_done |=> !ind_cmd_done);
 
   // tag queues
   logic [DROP_W-1:0] drop_length;
@@ -218,9 +228,10 @@ module fmp_cmd_inject_sva #(
       a_drop_flag :
       assert property (dropping[ch] == (remaining != 0));
       a_drop_length :
-      assert property (channel_flush[ch] |=> remaining == length_before);
+      assert property (rst_n && live_q && channel_flush[ch] |=> remaining == length_before);
       a_drop_countdown :
-      assert property (dropping[ch] && !channel_flush[ch] |=> remaining == remaining_before - 1'b1);
+      assert property (rst_n && live_q && dropping[ch] && !channel_flush[ch] |=>
+                       remaining == remaining_before - 1'b1);
       a_stray_flagged :
       assert property (stray && !dropping[ch] |-> channel_err[ch]);
       a_stray_dropped :
@@ -233,11 +244,11 @@ module fmp_cmd_inject_sva #(
       a_pointers :
       assert property (TAG_ADDR_W'(head + depth) == wr_ptr);
       a_ret_in_window :
-      assert property (ret_valid[ch] |-> $past(s_rd_valid[ch] && in_window));
+      assert property (rst_n && live_q && ret_valid[ch] |-> $past(s_rd_valid[ch] && in_window));
       a_ret_busy :
-      assert property (ret_valid[ch] |-> $past(inj_busy));
+      assert property (rst_n && live_q && ret_valid[ch] |-> $past(inj_busy));
       a_flush_empties :
-      assert property (channel_flush[ch] |=> depth == 0);
+      assert property (rst_n && live_q && channel_flush[ch] |=> depth == 0);
       c_flush_with_tags :
       cover property (channel_flush[ch] && depth != 0);
       a_tags_in_sequence :

@@ -124,6 +124,16 @@ module fmp_code_file_sva #(
 
   default disable iff (!rst_n);
 
+  // after a one-cycle reset the edge that clears the block and the next one still sample values from
+  // before the clear, so checks that look back or span cycles start only past both
+  logic live_q;
+  always @(posedge clk) live_q <= rst_n;
+
+  // a check that looks three edges back also waits for the two edges before
+  logic live_2q;
+  logic live_3q;
+  always @(posedge clk) {live_3q, live_2q} <= {live_2q, live_q};
+
   // unit of the beat: its lane from channel, rank and byte, or the channel's CA unit for group 3
   logic [`FMP_LANE_W-1:0] beat_lane;
   int beat_unit;
@@ -232,10 +242,11 @@ module fmp_code_file_sva #(
   assign vref_take = vref_delta_valid && vref_delta_ready;
 
   a_vref_passed_once :
-  assert property (vref_delta_valid && !vref_take && (rdc_take || osc_take) |=>
+  assert property (rst_n && live_q && vref_delta_valid && !vref_take && (rdc_take || osc_take) |=>
                    !(rdc_take || osc_take));
   a_others_passed_once :
-  assert property (((rdc_delta_valid && !rdc_take) || (osc_delta_valid && !osc_take)) && vref_take |=>
+  assert property (rst_n && live_q &&
+                   ((rdc_delta_valid && !rdc_take) || (osc_delta_valid && !osc_take)) && vref_take |=>
                    !vref_take);
   c_vref_passed :
   cover property (vref_delta_valid && !vref_take && (rdc_take || osc_take) ##1 vref_take);
@@ -244,7 +255,7 @@ module fmp_code_file_sva #(
 
   // the vref port holds its delta until it is taken
   a_vref_held :
-  assert property (vref_delta_valid && !vref_delta_ready |=>
+  assert property (rst_n && live_q && vref_delta_valid && !vref_delta_ready |=>
                    vref_delta_valid && $stable(vref_delta_fsp) && $stable(vref_delta_lane) &&
                    $stable(vref_delta_group) && $stable(vref_delta_step));
 
@@ -252,9 +263,9 @@ module fmp_code_file_sva #(
   a_no_landing_in_stream :
   assert property (state == StateStream |-> !landing_pop && !pending_write && !active_landing_write);
   a_dirty_current_fsp :
-  assert property (s2_valid && s2_set_dirty |-> $past(s1_valid && s1_fsp == cur_fsp));
+  assert property (rst_n && live_q && s2_valid && s2_set_dirty |-> $past(s1_valid && s1_fsp == cur_fsp));
   a_fsp_change_clears_dirty :
-  assert property (cur_fsp != $past(cur_fsp) |=> units_dirty == '0);
+  assert property (rst_n && live_q && cur_fsp != $past(cur_fsp) |=> units_dirty == '0);
 
   // a set point the build lacks has no words of its own, so it is never current and never written
   a_cur_fsp_present :
@@ -273,20 +284,21 @@ module fmp_code_file_sva #(
   a_beat_word_valid :
   assert property (stream_beat |-> beat_unit_groups[m_code_group]);
   a_unit_first_group :
-  assert property (stream_beat && !($past(stream_beat) && $past(beat_unit) == beat_unit) |->
+  assert property (rst_n && live_q && stream_beat && !($past(stream_beat) && $past(beat_unit) == beat_unit) |->
                    m_code_group == first_group);
   a_unit_consecutive :
-  assert property (stream_beat && has_next_group |=>
+  assert property (rst_n && live_q && stream_beat && has_next_group |=>
                    stream_beat && beat_unit == $past(beat_unit) && m_code_group == $past(next_group));
   a_units_ascending :
-  assert property (stream_beat && $past(stream_beat) |-> beat_unit >= $past(beat_unit));
+  assert property (rst_n && live_q && stream_beat && $past(stream_beat) |-> beat_unit >= $past(beat_unit));
   a_ca_beat_fields :
   assert property (m_code_valid && int'(m_code_group) == CaGroup |->
                    m_code_rank == '0 && m_code_byte == '0 && int'(m_code_channel) < NUM_CHANNELS);
   a_served_after_last_beat :
-  assert property (b2_last && !kill_b2 |=> units_served == (NumUnits'(1) << $past(b2_unit)));
+  assert property (rst_n && live_q && b2_last && !kill_b2 |=>
+                   units_served == (NumUnits'(1) << $past(b2_unit)));
   a_served_in_flight :
-  assert property (units_served != '0 |-> $onehot(units_served) &&
+  assert property (rst_n && live_q && units_served != '0 |-> $onehot(units_served) &&
                    ((units_served & $past(units_inflight)) == units_served));
   a_served_clears :
   assert property ((units_served & units_inflight) == '0);
@@ -299,10 +311,10 @@ module fmp_code_file_sva #(
 
   // a residency batch takes the lanes only, and the CA units keep their dirty bits
   a_lanes_only_snapshot :
-  assert property (snapshot && batch_lanes_only |=>
+  assert property (rst_n && live_q && snapshot && batch_lanes_only |=>
                    ca_inflight == '0 && (ca_dirty & $past(ca_dirty)) == $past(ca_dirty));
   a_ca_beat_budget :
-  assert property (stream_beat && int'(m_code_group) == CaGroup |->
+  assert property (rst_n && live_q && live_2q && live_3q && stream_beat && int'(m_code_group) == CaGroup |->
                    int'($past(win_budget, 3)) >= 1 + `FMP_APPLY_DRAIN);
 
   // no tracker owns a CA word
@@ -321,26 +333,27 @@ module fmp_code_file_sva #(
   a_train_beat_no_stream :
   assert property (train_beat_valid |-> !apply_busy && !batch_start);
   a_train_beat_latency :
-  assert property (train_beat_valid && !win_lost |=> win_lost || (m_code_valid && !b2_stream
+  assert property (rst_n && live_q && train_beat_valid && !win_lost |=> win_lost || (m_code_valid && !b2_stream
                    && beat_lane == $past(train_beat_lane) && m_code_group == $past(train_beat_group)
                    && m_code_data == $past(train_beat_data)));
   a_train_beat_lost :
-  assert property (train_beat_valid && win_lost |=> !m_code_valid || b2_stream);
+  assert property (rst_n && live_q && train_beat_valid && win_lost |=> !m_code_valid || b2_stream);
   a_beat_from_somewhere :
-  assert property (m_code_valid && !b2_stream |-> $past(train_beat_valid && !win_lost));
+  assert property (rst_n && live_q && m_code_valid && !b2_stream |-> $past(train_beat_valid && !win_lost));
   a_train_beat_no_active :
   assert property (m_code_valid && !b2_stream |-> !beat_active_write);
 
   // training reads: held until done, served like an APB read
   a_train_rd_held :
-  assert property (train_rd_valid && !train_rd_done |=>
+  assert property (rst_n && live_q && train_rd_valid && !train_rd_done |=>
                    train_rd_valid && $stable(train_rd_lane) && $stable(train_rd_group));
   a_train_rd_done_requested :
   assert property (train_rd_done |-> train_rd_valid);
   a_train_rd_done_pulse :
-  assert property (train_rd_done |=> !train_rd_done);
+  assert property (rst_n && live_q && train_rd_done |=> !train_rd_done);
   a_train_rd_quiet :
-  assert property (train_rd_done |-> $past(state == 2'd0 && queue_empty && !s1_valid && !s2_valid));
+  assert property (rst_n && live_q && train_rd_done |->
+                   $past(state == 2'd0 && queue_empty && !s1_valid && !s2_valid));
   a_train_rd_holds_queue :
   assert property (train_rd_valid |-> !train_wr_ready && !rdc_delta_ready && !osc_delta_ready &&
                    !vref_delta_ready);
@@ -383,7 +396,7 @@ module fmp_code_file_sva #(
   end
 
   a_delta_busy :
-  assert property (1'b1 |=> delta_busy == $past(delta_held));
+  assert property (rst_n && live_q |=> delta_busy == $past(delta_held));
 
   // applied steps: the step asked for unless clamped, then smaller and of the
   // same sign, and none for a stale entry
@@ -409,9 +422,11 @@ module fmp_code_file_sva #(
   a_applied_stale :
   assert property (delta_resp_valid && delta_resp_stale |-> delta_resp_applied == '0);
   a_applied_unclamped :
-  assert property (delta_resp_valid && !delta_resp_stale |-> (applied_as_asked | delta_resp_sat) == '1);
+  assert property (rst_n && live_q && delta_resp_valid && !delta_resp_stale |->
+                   (applied_as_asked | delta_resp_sat) == '1);
   a_applied_clamped :
-  assert property (delta_resp_valid && !delta_resp_stale |-> (applied_short | ~delta_resp_sat) == '1);
+  assert property (rst_n && live_q && delta_resp_valid && !delta_resp_stale |->
+                   (applied_short | ~delta_resp_sat) == '1);
 
   // batches
   a_batch_start_idle :
@@ -594,6 +609,11 @@ module fmp_code_file_drop_sva #(
 
   default disable iff (!rst_n);
 
+  // after a one-cycle reset the edge that clears the block and the next one still sample values from
+  // before the clear, so checks that look back or span cycles start only past both
+  logic live_q;
+  always @(posedge clk) live_q <= rst_n;
+
   logic [DEPTH-1:0] entry_cancelling;
   always_comb begin
     for (int i = 0; i < DEPTH; i++) entry_cancelling[i] = entry_cancel[i] != '0;
@@ -606,12 +626,12 @@ module fmp_code_file_drop_sva #(
 
     // a guarded entry has every step cancelled from the next cycle, unless it leaves now
     a_guard_marks_queued :
-    assert property (entry_guarded[i] && !(queue_take && head_select[i]) |=>
+    assert property (rst_n && live_q && entry_guarded[i] && !(queue_take && head_select[i]) |=>
                      entry_cancel[i] == entry_touched[i]);
 
     // a cancelling code write marks the deltas of its word queued ahead of it
     a_write_cancel_marks :
-    assert property (write_cancel && match[i] && slot_delta[i] |=>
+    assert property (rst_n && live_q && write_cancel && match[i] && slot_delta[i] |=>
                      (entry_touched[i] & $past(stage_touched) & ~entry_cancel[i]) == '0);
   end
 
@@ -624,7 +644,8 @@ module fmp_code_file_drop_sva #(
 
   // dropped deltas never write the pending copy, and report as stale without a clamp
   a_dropped_no_write :
-  assert property (s1_valid && s1_delta && (s1_cancel || s1_guarded) |=> s2_valid && !s2_write);
+  assert property (rst_n && live_q && s1_valid && s1_delta && (s1_cancel || s1_guarded) |=>
+                   s2_valid && !s2_write);
   a_drop_reported_stale :
   assert property (delta_resp_valid && delta_resp_cancel |-> delta_resp_stale && delta_resp_sat == '0);
   a_drop_only_deltas :
@@ -691,17 +712,22 @@ module fmp_train_guard_sva #(
 
   default disable iff (!rst_n);
 
+  // after a one-cycle reset the edge that clears the block and the next one still sample values from
+  // before the clear, so checks that look back or span cycles start only past both
+  logic live_q;
+  always @(posedge clk) live_q <= rst_n;
+
   a_guard_off_when_idle :
   assert property (!running |-> guard_lanes == '0 && guard_groups == '0);
   a_guard_steady :
-  assert property (running && $past(running) && !$past(joined) && !$past(taken) |->
+  assert property (rst_n && live_q && running && $past(running) && !$past(joined) && !$past(taken) |->
                    $stable(guard_lanes) && $stable(guard_groups) && $stable(guard_fsp));
   a_guard_grows_only :
-  assert property (running && $past(running) |->
+  assert property (rst_n && live_q && running && $past(running) |->
                    (guard_lanes & $past(guard_lanes)) == $past(guard_lanes) &&
                    (guard_groups & $past(guard_groups)) == $past(guard_groups));
   a_guard_from_start :
-  assert property (taken |=> running);
+  assert property (rst_n && live_q && taken |=> running);
 
   // a CA program alone names each channel by its first lane
   logic [`FMP_MAX_LANES-1:0] channel_lanes;

@@ -57,6 +57,11 @@ module fmp_csr_sva #(
     endcase
   end
 
+  // after a one-cycle reset the edge that clears the block and the next one still sample values from
+  // before the clear, so checks that look back or span cycles start only past both
+  logic live_q;
+  always @(posedge clk) live_q <= rst_n;
+
   // reset
   a_reset_idle :
   assert property (@(posedge clk) !rst_n |-> !pready && !pslverr && prdata == 32'd0)
@@ -64,16 +69,16 @@ module fmp_csr_sva #(
 
   // master side of apb3
   a_setup_to_access :
-  assert property (@(posedge clk) disable iff (!rst_n) setup |=> access)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && live_q && setup |=> access)
   else $error("apb setup phase not followed by the access phase");
 
   a_access_stable :
   assert property (@(posedge clk) disable iff (!rst_n)
-    access && !pready |=> access && $stable(paddr) && $stable(pwrite) && $stable(pwdata))
+    rst_n && live_q && access && !pready |=> access && $stable(paddr) && $stable(pwrite) && $stable(pwdata))
   else $error("apb transfer changed while waiting");
 
   a_access_ends :
-  assert property (@(posedge clk) disable iff (!rst_n) access && pready |=> !access)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && live_q && access && pready |=> !access)
   else $error("apb access phase held after pready");
 
   // slave response
@@ -90,7 +95,8 @@ module fmp_csr_sva #(
   else $error("prdata not zero outside a completing read");
 
   a_zero_wait :
-  assert property (@(posedge clk) disable iff (!rst_n) rst_n && setup && !ind_request && !held_write |=> pready)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && live_q && setup && !ind_request && !held_write |=> pready)
   else $error("plain register did not answer in the first access cycle");
 
   // writes of CTRL and the slot words wait exactly while the hold is high
@@ -105,7 +111,7 @@ module fmp_csr_sva #(
   // indirect handshake
   a_ind_rise :
   assert property (@(posedge clk) disable iff (!rst_n)
-    $rose(ind_valid) |-> access && ind_request && !pready)
+    rst_n && live_q && $rose(ind_valid) |-> access && ind_request && !pready)
   else $error("ind_valid rose outside an indirect access");
 
   a_ind_open :
@@ -114,32 +120,33 @@ module fmp_csr_sva #(
 
   a_ind_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ind_valid && !ind_done |=> ind_valid && $stable(ind_write) && $stable(ind_target) &&
+    rst_n && live_q && ind_valid && !ind_done |=> ind_valid && $stable(ind_write) && $stable(ind_target) &&
       $stable(ind_index) && $stable(ind_wdata))
   else $error("ind_valid or its fields changed before done");
 
   a_ind_release :
-  assert property (@(posedge clk) disable iff (!rst_n) ind_valid && ind_done |=> !ind_valid && pready)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && live_q && ind_valid && ind_done |=> !ind_valid && pready)
   else $error("ind_valid held after done or pready late");
 
   a_ind_no_error :
-  assert property (@(posedge clk) disable iff (!rst_n) $fell(ind_valid) |-> !pslverr)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && live_q && $fell(ind_valid) |-> !pslverr)
   else $error("accepted indirect access ended with pslverr");
 
   // commit
   a_commit_point :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !(commit_pending && safe_point) |=> $stable(active))
+    rst_n && live_q && !(commit_pending && safe_point) |=> $stable(active))
   else $error("active copy changed outside a commit point");
 
   a_commit_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
-    commit_pending && safe_point && !commit_request |=> !commit_pending)
+    rst_n && live_q && commit_pending && safe_point && !commit_request |=> !commit_pending)
   else $error("COMMIT still pending after the commit point");
 
   a_commit_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    commit_pending && !safe_point |=> commit_pending)
+    rst_n && live_q && commit_pending && !safe_point |=> commit_pending)
   else $error("COMMIT dropped without a commit point");
 
   // oscillator invalidation mask
@@ -159,21 +166,23 @@ module fmp_csr_sva #(
 
   a_bank_rise :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !commit |=> (osc_bank_fsp & ~$past(osc_bank_fsp)) == '0)
+    rst_n && live_q && !commit |=> (osc_bank_fsp & ~$past(osc_bank_fsp)) == '0)
   else $error("osc_bank_fsp rose without a commit");
 
   a_bank_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !osc_clk_en |=> ($past(osc_bank_fsp) & ~osc_bank_fsp) == '0)
+    rst_n && live_q && !osc_clk_en |=> ($past(osc_bank_fsp) & ~osc_bank_fsp) == '0)
   else $error("osc_bank_fsp dropped while the oscillator clock was stopped");
 
   a_bank_consumed :
-  assert property (@(posedge clk) disable iff (!rst_n) osc_clk_en && !commit |=> !osc_bank_change)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && live_q && osc_clk_en && !commit |=> !osc_bank_change)
   else $error("osc_bank_fsp still pending after a cycle of the oscillator clock");
 
   // pulses
   a_clear_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) worst_latency_clear |=> !worst_latency_clear)
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && live_q && worst_latency_clear |=> !worst_latency_clear)
   else $error("worst_latency_clear longer than one cycle");
 
   a_clear_at_write :
@@ -182,7 +191,7 @@ module fmp_csr_sva #(
   else $error("worst_latency_clear not in the cycle its write completes");
 
   a_train_pulse :
-  assert property (@(posedge clk) disable iff (!rst_n) train_start |=> !train_start)
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && live_q && train_start |=> !train_start)
   else $error("train_start longer than one cycle");
 
 endmodule

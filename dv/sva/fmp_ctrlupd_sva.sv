@@ -41,6 +41,17 @@ module fmp_ctrlupd_sva (
     low_prev = 3'd0;
   end
 
+  // after a one-cycle reset the edge that clears the block and the next one still sample values from
+  // before the clear, so checks that look back or span cycles start only past both
+  reg live_q;
+  always @(posedge clk) live_q <= rst_n;
+
+  // a check that looks four edges back also waits for the three edges before
+  reg live_2q;
+  reg live_3q;
+  reg live_4q;
+  always @(posedge clk) {live_4q, live_3q, live_2q} <= {live_3q, live_2q, live_q};
+
   // cycles the request has been low, 1 in its first low cycle
   wire [3:0] low_count = dfi_ctrlupd_req ? 4'd0 : {1'b0, low_prev} + 1'b1;
 
@@ -64,23 +75,26 @@ module fmp_ctrlupd_sva (
   // acknowledge only within T_CTRLUPD.MIN, only for a fresh request with work
   a_ack_in_min :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(dfi_ctrlupd_ack) |-> req_prev && ack_cycle <= cfg_tctrlupd_min);
+      rst_n && live_q && $rose(dfi_ctrlupd_ack) |-> req_prev && ack_cycle <= cfg_tctrlupd_min);
   a_ack_fresh :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(dfi_ctrlupd_ack) |-> fresh);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && live_q && $rose(dfi_ctrlupd_ack) |-> fresh);
   a_ack_work :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(dfi_ctrlupd_ack) |-> work_hist[1] && none_hist[1]);
+      rst_n && live_q && $rose(dfi_ctrlupd_ack) |-> work_hist[1] && none_hist[1]);
   // the fit holds again in the decision cycle, so the window opens on it
   a_ack_work_decided :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(dfi_ctrlupd_ack) |-> work_hist[0]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && live_q && $rose(dfi_ctrlupd_ack) |-> work_hist[0]);
   // the fit behind the acknowledge was taken with the limits of the decision
   wire [2*`FMP_TIMER_W-1:0] limits = {cfg_tctrlupd_min, cfg_tctrlupd_max};
   a_ack_limits :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(dfi_ctrlupd_ack) |-> $past(limits, 1) == $past(limits, 2) && $past(limits, 2) == $past(limits, 3) &&
+      rst_n && live_q && live_2q && live_3q && live_4q && $rose(dfi_ctrlupd_ack) |->
+      $past(limits, 1) == $past(limits, 2) && $past(limits, 2) == $past(limits, 3) &&
       $past(limits, 3) == $past(limits, 4));
   a_ack_no_collision :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(dfi_ctrlupd_ack) |-> !collided);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && live_q && $rose(dfi_ctrlupd_ack) |-> !collided);
 
   // acknowledge falls by T_CTRLUPD.MAX, at the release and with the request
   a_ack_by_max :
@@ -94,7 +108,7 @@ module fmp_ctrlupd_sva (
       ctrlupd_lost |-> dfi_ctrlupd_ack);
   a_ack_release :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dfi_ctrlupd_ack && ctrlupd_release |=> !dfi_ctrlupd_ack);
+      rst_n && live_q && dfi_ctrlupd_ack && ctrlupd_release |=> !dfi_ctrlupd_ack);
   a_ack_owned :
   assert property (@(posedge clk) disable iff (!rst_n) dfi_ctrlupd_ack |-> ctrlupd_grant);
 
@@ -107,7 +121,7 @@ module fmp_ctrlupd_sva (
       !ctrlupd_win_open |-> ctrlupd_remaining == 0);
   a_claim_from_none :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $rose(ctrlupd_claim) |-> owner == `FMP_OWNER_NONE && dfi_ctrlupd_req);
+      rst_n && live_q && $rose(ctrlupd_claim) |-> owner == `FMP_OWNER_NONE && dfi_ctrlupd_req);
   a_claim_held :
   assert property (@(posedge clk) disable iff (!rst_n)
       ctrlupd_grant && dfi_ctrlupd_ack |-> ctrlupd_claim);
@@ -146,14 +160,15 @@ module fmp_ctrlupd_sva (
       (!req_prev || wait_prev == 5'd0 || wait_prev == 5'd31) ? 5'd0 : wait_prev + 1'b1;
   wire bound_hit = dfi_ctrlupd_req && (wait_count == `FMP_CTRLUPD_DROP_WAIT);
 
+  // the release wait restarts with the block, so a wait cut by a reset is not counted on
   always @(posedge clk) begin
-    ack_prev <= dfi_ctrlupd_ack;
-    wait_prev <= wait_count;
+    ack_prev <= rst_n && dfi_ctrlupd_ack;
+    wait_prev <= rst_n ? wait_count : 5'd0;
     stale <= rst_n && dfi_ctrlupd_req && (stale || bound_hit);
   end
 
   a_bound_err :
-  assert property (@(posedge clk) disable iff (!rst_n) bound_hit |=> err_ctrlupd);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && live_q && bound_hit |=> err_ctrlupd);
   a_bound_owner :
   assert property (@(posedge clk) disable iff (!rst_n) bound_hit |-> !ctrlupd_claim && !ctrlupd_req_live);
   a_wait_bounded :
@@ -168,12 +183,13 @@ module fmp_ctrlupd_sva (
 
   a_err_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
-      err_ctrlupd |-> $past((dfi_ctrlupd_ack && !dfi_ctrlupd_req && req_prev) || short_fall || bound_hit));
+      rst_n && live_q && err_ctrlupd |->
+        $past((dfi_ctrlupd_ack && !dfi_ctrlupd_req && req_prev) || short_fall || bound_hit));
   a_err_short :
-  assert property (@(posedge clk) disable iff (!rst_n) short_fall |=> err_ctrlupd);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && live_q && short_fall |=> err_ctrlupd);
   a_err_drop :
   assert property (@(posedge clk) disable iff (!rst_n)
-      dfi_ctrlupd_ack && !dfi_ctrlupd_req && req_prev |=> err_ctrlupd);
+      rst_n && live_q && dfi_ctrlupd_ack && !dfi_ctrlupd_req && req_prev |=> err_ctrlupd);
 
 endmodule
 

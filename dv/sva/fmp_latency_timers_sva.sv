@@ -47,6 +47,11 @@ module fmp_latency_timers_sva #(
   wire [NUM_UNITS*`FMP_AGE_W-1:0] unit_age = {ca_age, lane_age};
   wire [NUM_UNITS-1:0] pending = unit_dirty | {ca_inflight, lane_inflight};
 
+  // after a one-cycle reset the edge that clears the block and the next one still sample values from
+  // before the clear, so checks that look back or span cycles start only past both
+  reg live_q;
+  always @(posedge clk) live_q <= rst_n;
+
   genvar lane;
   generate
     for (lane = 0; lane < NUM_UNITS; lane = lane + 1) begin : g_lane
@@ -54,7 +59,7 @@ module fmp_latency_timers_sva #(
 
       // age counting and saturation
       a_idle_zero :
-      assert property (@(posedge clk) disable iff (!rst_n) !pending[lane] |=> age == 0);
+      assert property (@(posedge clk) disable iff (!rst_n) rst_n && live_q && !pending[lane] |=> age == 0);
       reg [`FMP_AGE_W-1:0] age_prev;
       reg counting_prev;
 
@@ -68,47 +73,49 @@ module fmp_latency_timers_sva #(
           counting_prev |-> age == age_prev + 1'b1);
       a_saturate :
       assert property (@(posedge clk) disable iff (!rst_n)
-          pending[lane] && !unit_served[lane] && age == `FMP_AGE_SAT |=> age == `FMP_AGE_SAT);
+          rst_n && live_q && pending[lane] && !unit_served[lane] && age == `FMP_AGE_SAT |=>
+            age == `FMP_AGE_SAT);
       a_served_clean :
       assert property (@(posedge clk) disable iff (!rst_n)
-          unit_served[lane] && !unit_dirty[lane] |=> age == 0);
+          rst_n && live_q && unit_served[lane] && !unit_dirty[lane] |=> age == 0);
 
       // maximum age flag
       a_at_max_set :
       assert property (@(posedge clk) disable iff (!rst_n)
-          pending[lane] && age >= cfg_age_max |=> unit_at_max[lane]);
+          rst_n && live_q && pending[lane] && age >= cfg_age_max |=> unit_at_max[lane]);
       a_at_max_clear :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !(pending[lane] && age >= cfg_age_max) |=> !unit_at_max[lane]);
+          rst_n && live_q && !(pending[lane] && age >= cfg_age_max) |=> !unit_at_max[lane]);
     end
   endgenerate
 
   a_err_has_lane :
   assert property (@(posedge clk) disable iff (!rst_n) latency_err |-> |unit_at_max);
   a_err_on_rise :
-  assert property (@(posedge clk) disable iff (!rst_n) latency_err |-> |(unit_at_max & ~$past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && live_q && latency_err |-> |(unit_at_max & ~$past(
       unit_at_max
   )));
   a_err_every_rise :
   assert property (@(posedge clk) disable iff (!rst_n)
-      $past(rst_n) && (|(unit_at_max & ~$past(unit_at_max))) |-> latency_err);
+      rst_n && live_q && (|(unit_at_max & ~$past(unit_at_max))) |-> latency_err);
 
   // worst latency
   a_worst_monotonic :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !worst_latency_clear |=> worst_latency >= $past(
+      rst_n && live_q && !worst_latency_clear |=> worst_latency >= $past(
       worst_latency
   ));
 
   // a clear keeps only the latency that shows in the next cycle
   a_clear_restarts :
   assert property (@(posedge clk) disable iff (!rst_n)
-      worst_latency_clear |=> worst_latency == $past(
+      rst_n && live_q && worst_latency_clear |=> worst_latency == $past(
       served_age_reg
   ));
   a_worst_takes_served :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !worst_latency_clear |=> worst_latency == ($past(
+      rst_n && live_q && !worst_latency_clear |=> worst_latency == ($past(
       served_age_reg
   ) > $past(
       worst_latency
@@ -125,45 +132,49 @@ module fmp_latency_timers_sva #(
   // due flags held until served
   a_rdc_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      rdc_due && cfg_rdc_en && !rdc_meas_served |=> rdc_due);
+      rst_n && live_q && rdc_due && cfg_rdc_en && !rdc_meas_served |=> rdc_due);
   a_osc_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      osc_due && cfg_osc_en && !osc_meas_served |=> osc_due);
+      rst_n && live_q && osc_due && cfg_osc_en && !osc_meas_served |=> osc_due);
   a_rdc_off :
-  assert property (@(posedge clk) disable iff (!rst_n) !cfg_rdc_en |=> !rdc_due);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && live_q && !cfg_rdc_en |=> !rdc_due);
   a_osc_off :
-  assert property (@(posedge clk) disable iff (!rst_n) !cfg_osc_en |=> !osc_due);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && live_q && !cfg_osc_en |=> !osc_due);
   a_vref_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      vref_due && cfg_vref_en && !vref_meas_served |=> vref_due);
+      rst_n && live_q && vref_due && cfg_vref_en && !vref_meas_served |=> vref_due);
   a_vref_off :
-  assert property (@(posedge clk) disable iff (!rst_n) !cfg_vref_en |=> !vref_due);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && live_q && !cfg_vref_en |=> !vref_due);
 
   // the pacing counter and the due ticks run through low power
   a_pace_runs :
-  assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> pace_reg == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && live_q |-> pace_reg == $past(
       pace_reg
   ) + 1'b1);
   a_pace_out :
   assert property (@(posedge clk) disable iff (!rst_n) pace_count == pace_reg);
   a_rdc_due_in_lp :
-  assert property (@(posedge clk) disable iff (!rst_n) rdc_tick_reg && cfg_rdc_en |=> rdc_due);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && live_q && rdc_tick_reg && cfg_rdc_en |=> rdc_due);
   a_osc_due_in_lp :
-  assert property (@(posedge clk) disable iff (!rst_n) osc_tick_reg && cfg_osc_en |=> osc_due);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && live_q && osc_tick_reg && cfg_osc_en |=> osc_due);
   a_vref_due_in_lp :
-  assert property (@(posedge clk) disable iff (!rst_n) vref_tick_reg && cfg_vref_en |=> vref_due);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && live_q && vref_tick_reg && cfg_vref_en |=> vref_due);
 
   // measurement age
   a_meas_age_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lowpower_active && (rdc_due || osc_due || vref_due) |=> meas_age == $past(
+      rst_n && live_q && lowpower_active && (rdc_due || osc_due || vref_due) |=> meas_age == $past(
       meas_age
   ));
   a_meas_age_zero :
-  assert property (@(posedge clk) disable iff (!rst_n) !(rdc_due || osc_due || vref_due) |=> meas_age == 0);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && live_q && !(rdc_due || osc_due || vref_due) |=> meas_age == 0);
   a_meas_age_count :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !lowpower_active && (rdc_due || osc_due || vref_due) && meas_age !=
+      rst_n && live_q && !lowpower_active && (rdc_due || osc_due || vref_due) && meas_age !=
   `FMP_AGE_SAT
   |=> meas_age == $past(
       meas_age

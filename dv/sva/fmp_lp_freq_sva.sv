@@ -21,32 +21,34 @@ module fmp_lp_handshake_sva (
 
   default disable iff (!rst_n);
 
-  reg past_valid;
-  initial past_valid = 1'b0;
-  always @(posedge clk) past_valid <= rst_n;
+  // after a one-cycle reset the edge that clears the block and the next one still sample values from
+  // before the clear, so checks that look back or span cycles start only past both
+  reg live_q;
+  initial live_q = 1'b0;
+  always @(posedge clk) live_q <= rst_n;
 
   // taken in the first cycle of a request, or later only behind the release of
   // the previous owner, and only when allowed
   a_take_first :
-  assert property (take |-> req && eligible && !ack && past_valid && (!$past(req) || wait_reg))
+  assert property (take |-> req && eligible && !ack && live_q && (!$past(req) || wait_reg))
   else $error("low-power request taken outside its first cycle or a wait");
 
   // the acknowledge rises only after a take
   a_ack_rise :
-  assert property (past_valid && $rose(ack) |-> $past(take))
+  assert property (rst_n && live_q && $rose(ack) |-> $past(take))
   else $error("low-power acknowledge rose without a taken request");
 
   a_ack_follows :
-  assert property (take |=> ack)
+  assert property (rst_n && live_q && take |=> ack)
   else $error("taken request not acknowledged in the next cycle");
 
   // held while the request is high, released only after it fell
   a_ack_hold :
-  assert property (ack && req && !exit_reg |=> ack)
+  assert property (rst_n && live_q && ack && req && !exit_reg |=> ack)
   else $error("low-power acknowledge fell while its request is high");
 
   a_ack_fall :
-  assert property (past_valid && $fell(ack) |-> $past(leaving))
+  assert property (rst_n && live_q && $fell(ack) |-> $past(leaving))
   else $error("low-power acknowledge fell before its request");
 
   // the acknowledge is low again within the wakeup time of the sampled code
@@ -57,12 +59,12 @@ module fmp_lp_handshake_sva (
 
   // a code changing during the residency is ignored
   a_code_held :
-  assert property (ack && settled_reg && $past(ack && settled_reg) |-> $stable(wake_cycles))
+  assert property (rst_n && live_q && ack && settled_reg && $past(ack && settled_reg) |-> $stable(wake_cycles))
   else $error("wakeup time changed during the residency");
 
   // a request raised again before its acknowledge fell is a protocol error and is not taken
   a_reraise :
-  assert property (req && past_valid && !$past(req) && ack |-> proto_err && !take)
+  assert property (rst_n && live_q && req && !$past(req) && ack |-> proto_err && !take)
   else $error("request raised during the wakeup not flagged");
 
 endmodule
@@ -126,9 +128,16 @@ module fmp_lp_freq_sva #(
 
   default disable iff (!rst_n);
 
-  reg past_valid;
-  initial past_valid = 1'b0;
-  always @(posedge clk) past_valid <= rst_n;
+  // after a one-cycle reset the edge that clears the block and the next one still sample values from
+  // before the clear, so checks that look back or span cycles start only past both
+  reg live_q;
+  initial live_q = 1'b0;
+  always @(posedge clk) live_q <= rst_n;
+
+  // a check that looks two edges back also waits for the edge before
+  reg live_2q;
+  initial live_2q = 1'b0;
+  always @(posedge clk) live_2q <= live_q;
 
   reg reset_cycle;
   initial reset_cycle = 1'b0;
@@ -147,7 +156,7 @@ module fmp_lp_freq_sva #(
   else $error("low-power acknowledge high with owner %0d", owner);
 
   a_ack_from_free :
-  assert property (past_valid && ($rose(dfi_lp_ctrl_ack) || $rose(dfi_lp_data_ack)) |->
+  assert property (rst_n && live_q && ($rose(dfi_lp_ctrl_ack) || $rose(dfi_lp_data_ack)) |->
                    $past(owner == `FMP_OWNER_NONE || owner == `FMP_OWNER_LOWPOWER))
   else $error("low-power acknowledge raised while another owner held the interface");
 
@@ -190,13 +199,13 @@ module fmp_lp_freq_sva #(
   // the collision rules of the first cycle; with the owner NONE a PHY
   // acknowledge is stale or answers no request, and holds off nothing
   a_ack_collision :
-  assert property (past_valid && $rose(dfi_lp_ctrl_ack) && $past(owner == `FMP_OWNER_NONE) |->
+  assert property (rst_n && live_q && live_2q && $rose(dfi_lp_ctrl_ack) && $past(owner == `FMP_OWNER_NONE) |->
                    $past(!dfi_phyupd_req && !dfi_phymstr_req && !dfi_init_start) &&
                    !($past(dfi_ctrlupd_req) && !$past(dfi_ctrlupd_req, 2)))
   else $error("lp_ctrl acknowledged against a PHY request, a frequency change or a rising ctrlupd");
 
   a_ack_collision_data :
-  assert property (past_valid && $rose(dfi_lp_data_ack) && $past(owner == `FMP_OWNER_NONE) |->
+  assert property (rst_n && live_q && live_2q && $rose(dfi_lp_data_ack) && $past(owner == `FMP_OWNER_NONE) |->
                    $past(!dfi_phyupd_req && !dfi_phymstr_req && !dfi_init_start) &&
                    !($past(dfi_ctrlupd_req) && !$past(dfi_ctrlupd_req, 2)))
   else $error("lp_data acknowledged against a PHY request, a frequency change or a rising ctrlupd");
@@ -207,11 +216,13 @@ module fmp_lp_freq_sva #(
       ~dfi_init_start & ~refused_now & ~lp_acked & (state_reg == `FMP_FREQ_IDLE) & (dfi_phyupd_ack | dfi_phymstr_ack);
 
   a_phy_ack_ctrl :
-  assert property (past_valid && lp_free && dfi_lp_ctrl_req && !$past(dfi_lp_ctrl_req) |=> dfi_lp_ctrl_ack)
+  assert property (rst_n && live_q && lp_free && dfi_lp_ctrl_req && !$past(dfi_lp_ctrl_req) |=>
+                   dfi_lp_ctrl_ack)
   else $error("lp_ctrl request beside a stale or unrequested PHY acknowledge not acknowledged");
 
   a_phy_ack_data :
-  assert property (past_valid && lp_free && dfi_lp_data_req && !$past(dfi_lp_data_req) |=> dfi_lp_data_ack)
+  assert property (rst_n && live_q && lp_free && dfi_lp_data_req && !$past(dfi_lp_data_req) |=>
+                   dfi_lp_data_ack)
   else $error("lp_data request beside a stale or unrequested PHY acknowledge not acknowledged");
 
   // hard-age rule: no take at the hard age or with a CA unit dirty, and a
@@ -256,7 +267,7 @@ module fmp_lp_freq_sva #(
   else $error("set-point change running without the interface");
 
   a_freq_claim_gapless :
-  assert property (past_valid && $fell(freq_claim) |->
+  assert property (rst_n && live_q && $fell(freq_claim) |->
                    $past(state_reg == `FMP_FREQ_REFUSE || state_reg == `FMP_FREQ_STREAM))
   else $error("frequency claim dropped before the change ended");
 
@@ -275,7 +286,7 @@ module fmp_lp_freq_sva #(
 
   // initialization and frequency-change order
   a_complete_after_start :
-  assert property (past_valid && $rose(dfi_init_complete) |-> !dfi_init_start && !init_window)
+  assert property (rst_n && live_q && $rose(dfi_init_complete) |-> !dfi_init_start && !init_window)
   else $error("dfi_init_complete rose while dfi_init_start or the stream window is high");
 
   a_complete_in_window :
@@ -287,30 +298,30 @@ module fmp_lp_freq_sva #(
   else $error("dfi_init_complete high during a frequency change");
 
   a_complete_stream :
-  assert property (past_valid && $rose(dfi_init_complete) && $past(state_reg == `FMP_FREQ_INIT) |->
+  assert property (rst_n && live_q && $rose(dfi_init_complete) && $past(state_reg == `FMP_FREQ_INIT) |->
                    $past(stream_done && cfg_init_done))
   else $error("initialization ended before its stream");
 
   a_change_stream :
-  assert property (past_valid && state_reg == `FMP_FREQ_END && $past(state_reg == `FMP_FREQ_STREAM) |->
+  assert property (rst_n && live_q && state_reg == `FMP_FREQ_END && $past(state_reg == `FMP_FREQ_STREAM) |->
                    $past(stream_done && !dfi_init_start))
   else $error("frequency change ended before its stream or with dfi_init_start high");
 
   a_refused_complete :
-  assert property (past_valid && state_reg == `FMP_FREQ_REFUSE && $past(state_reg == `FMP_FREQ_IDLE) |->
+  assert property (rst_n && live_q && state_reg == `FMP_FREQ_REFUSE && $past(state_reg == `FMP_FREQ_IDLE) |->
                    dfi_init_complete)
   else $error("refused change dropped dfi_init_complete");
 
   // the set point moves only at a switch, after the drains
   a_fsp_moves :
-  assert property (past_valid && $past(switched_reg) && $changed(cur_fsp) |-> meas_discard &&
+  assert property (rst_n && live_q && $past(switched_reg) && $changed(cur_fsp) |-> meas_discard &&
                    $past(state_reg == `FMP_FREQ_DRAIN))
   else $error("current set point changed outside a switch");
 
   // before the first switch the set point follows CTRL.BOOT_FSP only in initialization, and only
   // to a set point of the build
   a_fsp_boot :
-  assert property (past_valid && !$past(switched_reg) && $changed(cur_fsp) |-> meas_discard ||
+  assert property (rst_n && live_q && !$past(switched_reg) && $changed(cur_fsp) |-> meas_discard ||
                    $past(state_reg == `FMP_FREQ_INIT && !cfg_init_done))
   else $error("current set point followed CTRL.BOOT_FSP outside initialization");
 
@@ -319,12 +330,13 @@ module fmp_lp_freq_sva #(
   else $error("current set point absent from the build");
 
   a_discard_drained :
-  assert property (meas_discard |-> $past(!rdc_drain_busy && !osc_drain_busy && !vref_drain_busy &&
+  assert property (rst_n && live_q && meas_discard |->
+                   $past(!rdc_drain_busy && !osc_drain_busy && !vref_drain_busy &&
                                           !train_drain_busy && !apply_busy))
   else $error("measurements discarded before the trackers delivered their deltas");
 
   a_discard_landed :
-  assert property (meas_discard |-> $past(!delta_busy))
+  assert property (rst_n && live_q && meas_discard |-> $past(!delta_busy))
   else $error("set point changed while a delta of the old set point was still in the code file");
 
   // the change held back only by a delta still in the code file
@@ -355,15 +367,18 @@ module fmp_lp_freq_sva #(
 
   // once stopped in a residency, a tracker clock stays stopped until it ends
   a_rdc_stays_low :
-  assert property (lowpower_active && $past(lowpower_active) && !$past(rdc_clk_en) |-> !rdc_clk_en)
+  assert property (rst_n && live_q && lowpower_active && $past(lowpower_active) && !$past(rdc_clk_en) |->
+                   !rdc_clk_en)
   else $error("read-center clock enable rose again in a residency");
 
   a_osc_stays_low :
-  assert property (lowpower_active && $past(lowpower_active) && !$past(osc_clk_en) |-> !osc_clk_en)
+  assert property (rst_n && live_q && lowpower_active && $past(lowpower_active) && !$past(osc_clk_en) |->
+                   !osc_clk_en)
   else $error("oscillator clock enable rose again in a residency");
 
   a_vref_stays_low :
-  assert property (lowpower_active && $past(lowpower_active) && !$past(vref_clk_en) |-> !vref_clk_en)
+  assert property (rst_n && live_q && lowpower_active && $past(lowpower_active) && !$past(vref_clk_en) |->
+                   !vref_clk_en)
   else $error("read VREF clock enable rose again in a residency");
 
   a_reset_enables :

@@ -87,13 +87,18 @@ module fmp_osc_tracker_sva #(
   initial reset_seen = 1'b0;
   always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
 
+  // after a one-cycle reset the edge that clears the block and the next one still sample values from
+  // before the clear, so checks that look back or span cycles start only past both
+  logic live_q;
+  always @(posedge clk) live_q <= rst_n;
+
   // delta handshake
   a_delta_hold :
-  assert property (reset_seen && delta_valid && !delta_ready |=> delta_valid)
+  assert property (rst_n && live_q && reset_seen && delta_valid && !delta_ready |=> delta_valid)
   else $error("delta withdrawn before it was taken");
 
   a_delta_stable :
-  assert property (reset_seen && delta_valid && !delta_ready |=>
+  assert property (rst_n && live_q && reset_seen && delta_valid && !delta_ready |=>
       $stable(delta_fsp) && $stable(delta_lane) && $stable(delta_group) && $stable(delta_step))
   else $error("delta fields changed while waiting");
 
@@ -161,11 +166,12 @@ module fmp_osc_tracker_sva #(
   else $error("lane marked at both limits");
 
   a_mark_up_from_clamp :
-  assert property (reset_seen |=> (mark_up & ~$past(mark_up) & ~$past(clamp_up)) == '0)
+  assert property (rst_n && live_q && reset_seen |=> (mark_up & ~$past(mark_up) & ~$past(clamp_up)) == '0)
   else $error("upper mark without a clamped step up");
 
   a_mark_down_from_clamp :
-  assert property (reset_seen |=> (mark_down & ~$past(mark_down) & ~$past(clamp_down)) == '0)
+  assert property (rst_n && live_q && reset_seen |=>
+                   (mark_down & ~$past(mark_down) & ~$past(clamp_down)) == '0)
   else $error("lower mark without a clamped step down");
 
   c_mark_up :
@@ -190,7 +196,7 @@ module fmp_osc_tracker_sva #(
   else $error("request for a foreign slot or with an operand");
 
   a_request_hold :
-  assert property (reset_seen && seq_req_valid && !seq_req_ready && !seq_refused |=>
+  assert property (rst_n && live_q && reset_seen && seq_req_valid && !seq_req_ready && !seq_refused |=>
       seq_req_valid && $stable(seq_req_slot) && $stable(seq_req_rank))
   else $error("request changed before its answer");
 
@@ -199,7 +205,7 @@ module fmp_osc_tracker_sva #(
   else $error("meas_served without meas_end");
 
   a_end_pulse :
-  assert property (reset_seen && meas_end |=> !meas_end)
+  assert property (rst_n && live_q && reset_seen && meas_end |=> !meas_end)
   else $error("meas_end longer than one cycle");
 
   a_interval_range :
@@ -266,7 +272,7 @@ module fmp_osc_tracker_sva #(
   else $error("bank change while counts or deltas are in the pipeline");
 
   a_operands_held :
-  assert property (reset_seen && walk_active |=> $stable(scale) && $stable(bank_lv))
+  assert property (rst_n && live_q && reset_seen && walk_active |=> $stable(scale) && $stable(bank_lv))
   else $error("bank operands changed during a walk");
 
   c_bank_change_run :

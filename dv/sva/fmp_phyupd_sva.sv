@@ -144,6 +144,11 @@ module fmp_phyupd_sva (
 
   default disable iff (!rst_n);
 
+  // after a one-cycle reset the edge that clears the block and the next one still sample values from
+  // before the clear, so checks that look back or span cycles start only past both
+  logic live_q;
+  always @(posedge clk) live_q <= rst_n;
+
   // outputs in reset
   a_reset_outputs :
   assert property (disable iff (1'b0) !rst_n |=> !dfi_phyupd_req && !dfi_phymstr_req
@@ -163,23 +168,23 @@ module fmp_phyupd_sva (
 
   // start to request
   a_upd_start :
-  assert property (upd_start && upd_ready && !mstr_start && !dfi_phyupd_ack |=>
+  assert property (rst_n && live_q && upd_start && upd_ready && !mstr_start && !dfi_phyupd_ack |=>
                    dfi_phyupd_req && upd_busy && dfi_phyupd_type == $past(upd_type));
   a_mstr_start :
-  assert property (mstr_start && mstr_ready && !upd_start && !dfi_phymstr_ack |=>
+  assert property (rst_n && live_q && mstr_start && mstr_ready && !upd_start && !dfi_phymstr_ack |=>
                    dfi_phymstr_req && mstr_busy);
   a_upd_req_busy :
   assert property (dfi_phyupd_req |-> upd_busy);
   a_mstr_req_busy :
   assert property (dfi_phymstr_req |-> mstr_busy);
   a_upd_type_stable :
-  assert property (dfi_phyupd_req |=> !dfi_phyupd_req || $stable(dfi_phyupd_type));
+  assert property (rst_n && live_q && dfi_phyupd_req |=> !dfi_phyupd_req || $stable(dfi_phyupd_type));
 
   // never raised over a high acknowledge
   a_upd_raise_ack_low :
-  assert property (!dfi_phyupd_req ##1 dfi_phyupd_req |-> !$past(dfi_phyupd_ack));
+  assert property (rst_n && live_q && !dfi_phyupd_req ##1 dfi_phyupd_req |-> !$past(dfi_phyupd_ack));
   a_mstr_raise_ack_low :
-  assert property (!dfi_phymstr_req ##1 dfi_phymstr_req |-> !$past(dfi_phymstr_ack));
+  assert property (rst_n && live_q && !dfi_phymstr_req ##1 dfi_phymstr_req |-> !$past(dfi_phymstr_ack));
 
   // response limit
   a_upd_resp_limit :
@@ -187,27 +192,27 @@ module fmp_phyupd_sva (
   a_mstr_resp_limit :
   assert property (dfi_phymstr_req && !mstr_acked_q |-> mstr_high_q < mstr_resp_limit);
   a_upd_timeout :
-  assert property (upd_timeout |-> !dfi_phyupd_req && $past(dfi_phyupd_req)
+  assert property (rst_n && live_q && upd_timeout |-> !dfi_phyupd_req && $past(dfi_phyupd_req)
                    && !$past(upd_acked_q) && !$past(dfi_phyupd_ack));
   a_mstr_timeout :
-  assert property (mstr_timeout |-> !dfi_phymstr_req && $past(dfi_phymstr_req)
+  assert property (rst_n && live_q && mstr_timeout |-> !dfi_phymstr_req && $past(dfi_phymstr_req)
                    && !$past(mstr_acked_q) && !$past(dfi_phymstr_ack));
   a_upd_timeout_when_due :
-  assert property (dfi_phyupd_req && !dfi_phyupd_ack && !upd_acked_q && !win_release
+  assert property (rst_n && live_q && dfi_phyupd_req && !dfi_phyupd_ack && !upd_acked_q && !win_release
                    && upd_high_q == upd_resp_limit - 1'b1 |=> upd_timeout);
   a_mstr_timeout_when_due :
-  assert property (dfi_phymstr_req && !dfi_phymstr_ack && !mstr_acked_q && !win_release
+  assert property (rst_n && live_q && dfi_phymstr_req && !dfi_phymstr_ack && !mstr_acked_q && !win_release
                    && mstr_high_q == mstr_resp_limit - 1'b1 |=> mstr_timeout);
 
   a_upd_timeout_exact :
-  assert property (upd_timeout |-> $past(upd_high_q) + 1'b1 == upd_resp_limit);
+  assert property (rst_n && live_q && upd_timeout |-> $past(upd_high_q) + 1'b1 == upd_resp_limit);
   a_mstr_timeout_exact :
-  assert property (mstr_timeout |-> $past(mstr_high_q) + 1'b1 == mstr_resp_limit);
+  assert property (rst_n && live_q && mstr_timeout |-> $past(mstr_high_q) + 1'b1 == mstr_resp_limit);
   a_upd_resp_held :
-  assert property (dfi_phyupd_req && !dfi_phyupd_ack && !upd_acked_q && !win_release
+  assert property (rst_n && live_q && dfi_phyupd_req && !dfi_phyupd_ack && !upd_acked_q && !win_release
                    && upd_high_q + 1'b1 < upd_resp_limit |=> dfi_phyupd_req);
   a_mstr_resp_held :
-  assert property (dfi_phymstr_req && !dfi_phymstr_ack && !mstr_acked_q && !win_release
+  assert property (rst_n && live_q && dfi_phymstr_req && !dfi_phymstr_ack && !mstr_acked_q && !win_release
                    && mstr_high_q + 1'b1 < mstr_resp_limit |=> dfi_phymstr_req);
 
   // window only after an acknowledged request
@@ -215,10 +220,10 @@ module fmp_phyupd_sva (
   assert property (win_open |-> (dfi_phyupd_req && upd_acked_q)
                    || (dfi_phymstr_req && mstr_acked_q));
   a_upd_window_opens :
-  assert property (dfi_phyupd_req && dfi_phyupd_ack && !upd_acked_q
+  assert property (rst_n && live_q && dfi_phyupd_req && dfi_phyupd_ack && !upd_acked_q
                    && upd_window_limit > 1 |=> win_open);
   a_mstr_window_opens :
-  assert property (dfi_phymstr_req && dfi_phymstr_ack && !mstr_acked_q
+  assert property (rst_n && live_q && dfi_phymstr_req && dfi_phymstr_ack && !mstr_acked_q
                    && mstr_window_limit > 1 |=> win_open);
   a_no_window_after_timeout :
   assert property ((upd_timeout || mstr_timeout) |-> !win_open);
@@ -235,68 +240,77 @@ module fmp_phyupd_sva (
   assert property (win_open && dfi_phymstr_req |->
                    {1'b0, win_remaining} == mstr_window_limit - mstr_window_q);
   a_window_held :
-  assert property (win_open && !win_release && win_remaining > 1
+  assert property (rst_n && live_q && win_open && !win_release && win_remaining > 1
                    && (dfi_phyupd_req ? dfi_phyupd_ack : dfi_phymstr_ack) |=> win_open);
   a_release_ends_window :
-  assert property (win_open && win_release && !win_lost |=> !dfi_phyupd_req && !dfi_phymstr_req);
+  assert property (rst_n && live_q && win_open && win_release && !win_lost |=>
+                   !dfi_phyupd_req && !dfi_phymstr_req);
 
   // protocol errors
   // a lost acknowledge closes the window at once and the request falls
   // after the lane in progress, at most three cycles later
   a_upd_ack_drop :
-  assert property (win_open && dfi_phyupd_req && !dfi_phyupd_ack |=> proto_err && !win_open);
+  assert property (rst_n && live_q && win_open && dfi_phyupd_req && !dfi_phyupd_ack |=>
+                   proto_err && !win_open);
   a_mstr_ack_drop :
-  assert property (win_open && dfi_phymstr_req && !dfi_phymstr_ack |=> proto_err && !win_open);
+  assert property (rst_n && live_q && win_open && dfi_phymstr_req && !dfi_phymstr_ack |=>
+                   proto_err && !win_open);
   a_upd_drop_fall :
-  assert property (win_open && dfi_phyupd_req && !dfi_phyupd_ack |-> ##[1:3] !dfi_phyupd_req);
+  assert property (rst_n && live_q && win_open && dfi_phyupd_req && !dfi_phyupd_ack |->
+                   ##[1:3] !dfi_phyupd_req);
   a_mstr_drop_fall :
-  assert property (win_open && dfi_phymstr_req && !dfi_phymstr_ack |-> ##[1:3] !dfi_phymstr_req);
+  assert property (rst_n && live_q && win_open && dfi_phymstr_req && !dfi_phymstr_ack |->
+                   ##[1:3] !dfi_phymstr_req);
   a_lost_window :
   assert property (win_lost == (win_open && (dfi_phyupd_req ? !dfi_phyupd_ack : !dfi_phymstr_ack)));
   a_upd_ack_stray :
-  assert property (!dfi_phyupd_ack ##1 dfi_phyupd_ack && !upd_busy |=> proto_err);
+  assert property (rst_n && live_q && !dfi_phyupd_ack ##1 dfi_phyupd_ack && !upd_busy |=> proto_err);
   a_mstr_ack_stray :
-  assert property (!dfi_phymstr_ack ##1 dfi_phymstr_ack && !mstr_busy |=> proto_err);
+  assert property (rst_n && live_q && !dfi_phymstr_ack ##1 dfi_phymstr_ack && !mstr_busy |=> proto_err);
 
   // idle only with request and acknowledge low, or an acknowledge that
   // stayed high past the response time
   a_upd_busy_fall :
-  assert property (upd_busy ##1 !upd_busy |-> $past(!dfi_phyupd_req
+  assert property (rst_n && live_q && upd_busy ##1 !upd_busy |-> $past(!dfi_phyupd_req
                    && (!dfi_phyupd_ack || win_release || upd_quiet_q + 1'b1 >= upd_resp_limit)));
   a_mstr_busy_fall :
-  assert property (mstr_busy ##1 !mstr_busy |-> $past(!dfi_phymstr_req
+  assert property (rst_n && live_q && mstr_busy ##1 !mstr_busy |-> $past(!dfi_phymstr_req
                    && (!dfi_phymstr_ack || win_release || mstr_quiet_q + 1'b1 >= mstr_resp_limit)));
   a_upd_wait_bound :
   assert property (upd_busy && !dfi_phyupd_req |-> upd_quiet_q < upd_resp_limit);
   a_mstr_wait_bound :
   assert property (mstr_busy && !dfi_phymstr_req |-> mstr_quiet_q < mstr_resp_limit);
   a_upd_give_up :
-  assert property (upd_give_up |=> !upd_busy && !dfi_phyupd_req && proto_err);
+  assert property (rst_n && live_q && upd_give_up |=> !upd_busy && !dfi_phyupd_req && proto_err);
   a_mstr_give_up :
-  assert property (mstr_give_up |=> !mstr_busy && !dfi_phymstr_req && proto_err);
+  assert property (rst_n && live_q && mstr_give_up |=> !mstr_busy && !dfi_phymstr_req && proto_err);
 
   // retry gap, after a withdrawal or an acknowledge held too long
   a_upd_gap :
-  assert property (!upd_busy ##1 upd_busy && (upd_withdrawn_q || upd_stuck_q) |->
+  assert property (rst_n && live_q && !upd_busy ##1 upd_busy && (upd_withdrawn_q || upd_stuck_q) |->
                    upd_idle_q > upd_gap_q);
   a_mstr_gap :
-  assert property (!mstr_busy ##1 mstr_busy && (mstr_withdrawn_q || mstr_stuck_q) |->
+  assert property (rst_n && live_q && !mstr_busy ##1 mstr_busy && (mstr_withdrawn_q || mstr_stuck_q) |->
                    mstr_idle_q > mstr_gap_q);
   a_upd_ready_gap :
   assert property (upd_ready && (upd_withdrawn_q || upd_stuck_q) |-> upd_idle_q >= upd_gap_q);
   a_mstr_ready_gap :
   assert property (mstr_ready && (mstr_withdrawn_q || mstr_stuck_q) |-> mstr_idle_q >= mstr_gap_q);
   a_upd_ready_after_window :
-  assert property (out_of_reset_q && !upd_busy && !mstr_busy && !upd_withdrawn_q && !upd_stuck_q
+  assert property (rst_n && live_q &&
+                   out_of_reset_q && !upd_busy && !mstr_busy && !upd_withdrawn_q && !upd_stuck_q
                    && $past(!upd_start) |-> upd_ready);
   a_upd_ready_after_gap :
-  assert property (out_of_reset_q && !upd_busy && !mstr_busy && (upd_withdrawn_q || upd_stuck_q)
+  assert property (rst_n && live_q &&
+                   out_of_reset_q && !upd_busy && !mstr_busy && (upd_withdrawn_q || upd_stuck_q)
                    && upd_idle_q >= upd_gap_q && $past(!upd_start) |-> upd_ready);
   a_mstr_ready_after_window :
-  assert property (out_of_reset_q && !upd_busy && !mstr_busy && !mstr_withdrawn_q && !mstr_stuck_q
+  assert property (rst_n && live_q &&
+                   out_of_reset_q && !upd_busy && !mstr_busy && !mstr_withdrawn_q && !mstr_stuck_q
                    && $past(!mstr_start) |-> mstr_ready);
   a_mstr_ready_after_gap :
-  assert property (out_of_reset_q && !upd_busy && !mstr_busy && (mstr_withdrawn_q || mstr_stuck_q)
+  assert property (rst_n && live_q &&
+                   out_of_reset_q && !upd_busy && !mstr_busy && (mstr_withdrawn_q || mstr_stuck_q)
                    && mstr_idle_q >= mstr_gap_q && $past(!mstr_start) |-> mstr_ready);
 
   // control state leaves a real reset cleared; power-up state before the

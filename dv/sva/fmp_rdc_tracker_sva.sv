@@ -45,6 +45,11 @@ module fmp_rdc_tracker_sva #(
 
   default disable iff (!rst_n);
 
+  // after a one-cycle reset the edge that clears the block and the next one still sample values from
+  // before the clear, so checks that look back or span cycles start only past both
+  logic live_q;
+  always @(posedge clk) live_q <= rst_n;
+
   // step encoding
   logic [CODES-1:0] step_legal;
   logic [CODES-1:0] step_nonzero;
@@ -111,7 +116,7 @@ module fmp_rdc_tracker_sva #(
   else $error("second step for a bit still on hold");
 
   a_delta_stable :
-  assert property (delta_valid && !delta_ready |=>
+  assert property (rst_n && live_q && delta_valid && !delta_ready |=>
     delta_valid && $stable(delta_fsp) && $stable(delta_lane) && $stable(delta_group) &&
     $stable(delta_step))
   else $error("delta changed while waiting for ready");
@@ -132,7 +137,7 @@ module fmp_rdc_tracker_sva #(
   else $error("meas_end outside a window or twice in one");
 
   a_go_until_end :
-  assert property ($fell(meas_go) |-> ended_reg)
+  assert property (rst_n && live_q && $fell(meas_go) |-> ended_reg)
   else $error("meas_go fell before meas_end");
 
   a_served_with_end :
@@ -150,7 +155,7 @@ module fmp_rdc_tracker_sva #(
   else $error("sequence request for a wrong slot or operand");
 
   a_req_stable :
-  assert property (seq_req_valid && !seq_req_ready && !seq_refused |=>
+  assert property (rst_n && live_q && seq_req_valid && !seq_req_ready && !seq_refused |=>
     seq_req_valid && $stable(seq_req_rank))
   else $error("sequence request dropped or changed before an answer");
 
@@ -164,7 +169,7 @@ module fmp_rdc_tracker_sva #(
   else $error("drain busy without busy");
 
   a_drain_delta :
-  assert property (delta_valid |-> ##1 drain_busy)
+  assert property (rst_n && live_q && delta_valid |-> ##1 drain_busy)
   else $error("delta pending with drain busy low");
 
   a_busy_hold :
@@ -196,7 +201,7 @@ module fmp_rdc_tracker_sva #(
 
   // a measurement with fewer than half the bits free leaves the interval
   a_few_free_interval :
-  assert property (decide && few_free && !clear_all |=> $stable(interval) && $stable(quiet))
+  assert property (rst_n && live_q && decide && few_free && !clear_all |=> $stable(interval) && $stable(quiet))
   else $error("interval or quiet count moved by a measurement with too few free bits");
 
   // coverage of the main events

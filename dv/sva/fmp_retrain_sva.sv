@@ -23,6 +23,11 @@ module fmp_retrain_sva (
 
   wire running = train_busy | train_start_held;
 
+  // after a one-cycle reset the edge that clears the block and the next one still sample values from
+  // before the clear, so checks that look back or span cycles start only past both
+  logic live_q;
+  always @(posedge clk) live_q <= rst_n;
+
   // a start while a program runs is only a firmware START passed on, which the sequencer ignores
   a_one_program: assert property (@(posedge clk) disable iff (!rst_n)
     start_pulse && running |-> fw_start && !retrain_active && !start_relative);
@@ -31,14 +36,14 @@ module fmp_retrain_sva (
   a_retrain_program: assert property (@(posedge clk) disable iff (!rst_n)
     start_relative |-> retrain_active && start_program == `FMP_TRAIN_CA);
   a_retrain_stable: assert property (@(posedge clk) disable iff (!rst_n)
-    retrain_active && $past(retrain_active) && $past(rst_n) |->
+    rst_n && live_q && retrain_active && $past(retrain_active) |->
       $stable(start_program) && $stable(start_lanes) && !start_pulse);
 
   // a firmware START during a retrain is held and not presented until it ends
   a_held: assert property (@(posedge clk) disable iff (!rst_n)
-    fw_start && retrain_active && !start_pulse |=> fw_held);
+    rst_n && live_q && fw_start && retrain_active && !start_pulse |=> fw_held);
   a_held_kept: assert property (@(posedge clk) disable iff (!rst_n)
-    fw_held && retrain_active |=> fw_held);
+    rst_n && live_q && fw_held && retrain_active |=> fw_held);
   a_held_issued: assert property (@(posedge clk) disable iff (!rst_n)
     fw_held && !retrain_active && !running |-> start_pulse && !start_relative);
 
@@ -58,10 +63,12 @@ module fmp_retrain_sva (
   a_busy: assert property (@(posedge clk) disable iff (!rst_n) busy == retrain_active);
 
   // error outputs are single-cycle pulses
-  a_err_retrain: assert property (@(posedge clk) disable iff (!rst_n) err_retrain |=> !err_retrain);
-  a_err_config: assert property (@(posedge clk) disable iff (!rst_n) err_config |=> !err_config);
+  a_err_retrain: assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && live_q && err_retrain |=> !err_retrain);
+  a_err_config: assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n && live_q && err_config |=> !err_config);
   a_err_late: assert property (@(posedge clk) disable iff (!rst_n)
-    err_retrain_late |=> !err_retrain_late);
+    rst_n && live_q && err_retrain_late |=> !err_retrain_late);
 
 endmodule
 

@@ -50,21 +50,26 @@ module fmp_train_seq_sva #(
 
   default disable iff (!rst_n);
 
+  // after a one-cycle reset the edge that clears the block and the next one still sample values from
+  // before the clear, so checks that look back or span cycles start only past both
+  logic live_q;
+  always @(posedge clk) live_q <= rst_n;
+
   // window use
   a_beat_with_go :
   assert property (train_beat_valid |-> train_go)
   else $error("training beat without train_go");
 
   a_request_with_go :
-  assert property ($rose(seq_req_valid) |-> train_go)
+  assert property (rst_n && live_q && $rose(seq_req_valid) |-> train_go)
   else $error("sequence request raised without train_go");
 
   a_end_pulse :
-  assert property (train_end |=> !train_end)
+  assert property (rst_n && live_q && train_end |=> !train_end)
   else $error("train_end longer than one cycle");
 
   a_end_after_request :
-  assert property (train_end |-> $past(train_req) && !train_req)
+  assert property (rst_n && live_q && train_end |-> $past(train_req) && !train_req)
   else $error("train_end without a pending request, or the request still high");
 
   a_busy_with_request :
@@ -72,7 +77,7 @@ module fmp_train_seq_sva #(
   else $error("train_req while not busy");
 
   a_request_until_end :
-  assert property ($fell(train_req) |-> train_end)
+  assert property (rst_n && live_q && $fell(train_req) |-> train_end)
   else $error("train_req withdrawn without train_end");
 
   a_beat_with_request :
@@ -125,23 +130,23 @@ module fmp_train_seq_sva #(
 
   // handshakes hold until answered
   a_request_held :
-  assert property (seq_req_valid && !seq_req_ready && !seq_refused |=>
+  assert property (rst_n && live_q && seq_req_valid && !seq_req_ready && !seq_refused |=>
       seq_req_valid && $stable(seq_req_slot) && $stable(seq_req_rank) && $stable(seq_req_operand))
   else $error("sequence request dropped or changed before its answer");
 
   a_read_held :
-  assert property (train_rd_valid && !train_rd_done |=>
+  assert property (rst_n && live_q && train_rd_valid && !train_rd_done |=>
       train_rd_valid && $stable(train_rd_lane) && $stable(train_rd_group))
   else $error("saved-word read dropped or changed before done");
 
   a_write_held :
-  assert property (train_wr_valid && !train_wr_ready |=>
+  assert property (rst_n && live_q && train_wr_valid && !train_wr_ready |=>
       train_wr_valid && $stable(train_wr_fsp) && $stable(train_wr_lane) &&
       $stable(train_wr_group) && $stable(train_wr_data) && $stable(train_wr_dirty))
   else $error("code write dropped or changed before ready");
 
   a_error_pulse :
-  assert property (err_train |=> !err_train)
+  assert property (rst_n && live_q && err_train |=> !err_train)
   else $error("err_train longer than one cycle");
 
   // an unknown DRAM VREF is reported by program 3 only, on a failed lane
@@ -183,11 +188,11 @@ module fmp_train_seq_sva #(
 
   // the outcome moves only as a program ends
   a_clean_at_end :
-  assert property ($changed(train_clean) |-> $fell(train_busy))
+  assert property (rst_n && live_q && $changed(train_clean) |-> $fell(train_busy))
   else $error("train_clean changed while the sequencer was not ending a program");
 
   a_clean_no_error :
-  assert property ($fell(train_busy) && train_clean |-> !err_train)
+  assert property (rst_n && live_q && $fell(train_busy) && train_clean |-> !err_train)
   else $error("train_clean with a training error");
 
   // the program started in a window ends within the cost it was checked against
@@ -234,16 +239,21 @@ module fmp_train_wait_sva (
 
   default disable iff (!rst_n);
 
+  // after a one-cycle reset the edge that clears the block and the next one still sample values from
+  // before the clear, so checks that look back or span cycles start only past both
+  logic live_q;
+  always @(posedge clk) live_q <= rst_n;
+
   a_flag_pulse :
-  assert property (err_train_wait |=> !err_train_wait)
+  assert property (rst_n && live_q && err_train_wait |=> !err_train_wait)
   else $error("TRAIN_WAIT set for more than one cycle");
 
   a_flag_once :
-  assert property (err_train_wait |-> $past(waiting_reg) && !$past(flagged_reg))
+  assert property (rst_n && live_q && err_train_wait |-> $past(waiting_reg) && !$past(flagged_reg))
   else $error("TRAIN_WAIT set twice for one start or without a waiting start");
 
   a_count_held_in_freq :
-  assert property (owner == `FMP_OWNER_FREQ && !start_now |=> count_reg == 20'd0)
+  assert property (rst_n && live_q && owner == `FMP_OWNER_FREQ && !start_now |=> count_reg == 20'd0)
   else $error("start wait counted while a frequency change owns the interface");
 
 endmodule

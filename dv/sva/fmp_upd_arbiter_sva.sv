@@ -88,11 +88,16 @@ module fmp_upd_arbiter_sva #(
   // a program's restore under a frequency change keeps its grant
   wire init_train = (owner == `FMP_OWNER_FREQ) && init_window && train_go;
 
+  // after a one-cycle reset the edge that clears the block and the next one still sample values from
+  // before the clear, so checks that look back or span cycles start only past both
+  reg live_q;
+  always @(posedge clk) live_q <= rst_n;
+
   // one owner, changed only through NONE
   a_owner_legal :
   assert property (@(posedge clk) disable iff (!rst_n) owner <= `FMP_OWNER_FREQ);
   a_owner_through_none :
-  assert property (@(posedge clk) disable iff (!rst_n) !owner_none |=> owner == $past(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && live_q && !owner_none |=> owner == $past(
       owner
   ) || owner == `FMP_OWNER_NONE);
   a_grants_onehot :
@@ -124,29 +129,33 @@ module fmp_upd_arbiter_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) upd_start && upd_meas_now |-> hard_age);
   a_train_hard_age :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mstr_start |-> hard_age || $past(cfg_phymstr_esc_en && ((|lane_at_max) || (|ca_at_max))));
+      rst_n && live_q && mstr_start |->
+        hard_age || $past(cfg_phymstr_esc_en && ((|lane_at_max) || (|ca_at_max))));
   a_upd_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) upd_start |=> owner == `FMP_OWNER_PHYUPD);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && live_q && upd_start |=> owner == `FMP_OWNER_PHYUPD);
   a_mstr_owner :
-  assert property (@(posedge clk) disable iff (!rst_n) mstr_start |=> owner == `FMP_OWNER_PHYMSTR);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && live_q && mstr_start |=> owner == `FMP_OWNER_PHYMSTR);
 
   // ctrlupd and low power granted only from NONE with no PHY request
   a_ctrlupd_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && live_q && $rose(
       ctrlupd_grant
   ) |-> $past(
       owner_none && ctrlupd_claim && !upd_start && !mstr_start && !upd_busy && !mstr_busy
   ));
   a_lp_grant :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && live_q && $rose(
       lp_grant
   ) |-> $past(
       owner_none && lp_claim && !upd_start && !mstr_start && !upd_busy && !mstr_busy
   ));
   a_upd_blocks_ctrlupd :
-  assert property (@(posedge clk) disable iff (!rst_n) upd_start |=> !ctrlupd_grant);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && live_q && upd_start |=> !ctrlupd_grant);
   a_ctrlupd_before_lp :
-  assert property (@(posedge clk) disable iff (!rst_n) $rose(lp_grant) |-> !$past($rose(ctrlupd_req)));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && live_q && $rose(lp_grant) |-> !$past($rose(ctrlupd_req)));
   a_ctrlupd_release_owned :
   assert property (@(posedge clk) disable iff (!rst_n) ctrlupd_release |-> ctrlupd_grant);
 
@@ -154,10 +163,10 @@ module fmp_upd_arbiter_sva #(
   // over a batch taken in the last cycles of the residency
   a_lp_owner_end :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lp_grant && !lp_claim && !lp_win_open |=> owner_none && !lp_grant);
+      rst_n && live_q && lp_grant && !lp_claim && !lp_win_open |=> owner_none && !lp_grant);
   a_lp_owner_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lp_grant && (lp_claim || lp_win_open) |=> lp_grant);
+      rst_n && live_q && lp_grant && (lp_claim || lp_win_open) |=> lp_grant);
 
   // training phase: a phymstr window or initialization, exclusive with the
   // apply stream and the measurements, held until the sequencer ends it or
@@ -171,7 +180,7 @@ module fmp_upd_arbiter_sva #(
       train_go |-> !apply_busy && !batch_start && !rdc_meas_go && !osc_meas_go && !vref_meas_go);
   a_train_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      train_go && !train_end |=> train_go || !train_window);
+      rst_n && live_q && train_go && !train_end |=> train_go || !train_window);
 
   // a frequency change starts no work in an open PHY or ctrlupd window
   wire freq_abort = freq_claim && (owner_phy || ctrlupd_grant);
@@ -179,7 +188,8 @@ module fmp_upd_arbiter_sva #(
   assert property (@(posedge clk) disable iff (!rst_n) freq_abort |-> !batch_start);
   a_freq_no_meas :
   assert property (@(posedge clk) disable iff (!rst_n)
-      freq_abort && $past(freq_abort) |-> !$rose(rdc_meas_go) && !$rose(osc_meas_go) && !$rose(vref_meas_go));
+      rst_n && live_q && freq_abort && $past(freq_abort) |->
+        !$rose(rdc_meas_go) && !$rose(osc_meas_go) && !$rose(vref_meas_go));
 
   // window work
   a_batch_owned :
@@ -193,11 +203,14 @@ module fmp_upd_arbiter_sva #(
       meas_grant |-> (owner_phy && phy_win_open) || (owner == `FMP_OWNER_CTRLUPD && ctrlupd_win_open)
                   || init_only || init_train);
   a_rdc_go_held :
-  assert property (@(posedge clk) disable iff (!rst_n) rdc_meas_go && !rdc_meas_end |=> rdc_meas_go);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && live_q && rdc_meas_go && !rdc_meas_end |=> rdc_meas_go);
   a_osc_go_held :
-  assert property (@(posedge clk) disable iff (!rst_n) osc_meas_go && !osc_meas_end |=> osc_meas_go);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && live_q && osc_meas_go && !osc_meas_end |=> osc_meas_go);
   a_vref_go_held :
-  assert property (@(posedge clk) disable iff (!rst_n) vref_meas_go && !vref_meas_end |=> vref_meas_go);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && live_q && vref_meas_go && !vref_meas_end |=> vref_meas_go);
   a_one_go :
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(go_rise));
 
@@ -226,19 +239,21 @@ module fmp_upd_arbiter_sva #(
       meas_begin && owner_reg != `FMP_OWNER_FREQ |-> {3'b000, owner_remaining} >= need_sum);
   a_point_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-      meas_begin |=> go_rise == first_of($past(point_run_set)));
+      rst_n && live_q && meas_begin |=> go_rise == first_of($past(point_run_set)));
   a_point_follows :
   assert property (@(posedge clk) disable iff (!rst_n)
-      follows |=> meas_phase && go_rise == first_of($past(waiting)));
+      rst_n && live_q && follows |=> meas_phase && go_rise == first_of($past(waiting)));
   a_point_over :
-  assert property (@(posedge clk) disable iff (!rst_n) active_end && !follows |=> !meas_phase);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && live_q && active_end && !follows |=> !meas_phase);
   a_point_no_other :
-  assert property (@(posedge clk) disable iff (!rst_n) |go_rise |-> $past(meas_begin || follows));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      rst_n && live_q && (|go_rise) |-> $past(meas_begin || follows));
   a_release_owned :
   assert property (@(posedge clk) disable iff (!rst_n) win_release |-> owner_phy);
   a_release_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      win_release && (upd_busy || mstr_busy) && !phy_last |=> win_release);
+      rst_n && live_q && win_release && (upd_busy || mstr_busy) && !phy_last |=> win_release);
   // one window event per raised request or acknowledged ctrlupd
   reg ctrlupd_counted;
   reg ctrlupd_seen_open;
@@ -255,12 +270,13 @@ module fmp_upd_arbiter_sva #(
 
   a_win_event_cause :
   assert property (@(posedge clk) disable iff (!rst_n)
-      win_event |-> $past(upd_start || mstr_start || (ctrlupd_grant && ctrlupd_win_open)));
+      rst_n && live_q && win_event |-> $past(upd_start || mstr_start || (ctrlupd_grant && ctrlupd_win_open)));
   a_win_event_once :
   assert property (@(posedge clk) disable iff (!rst_n) win_event && ctrlupd_grant |-> !ctrlupd_counted);
   a_win_event_ctrlupd :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ctrlupd_grant && ctrlupd_win_open && !ctrlupd_seen_open && !ctrlupd_release |=> win_event);
+      rst_n && live_q && ctrlupd_grant && ctrlupd_win_open && !ctrlupd_seen_open && !ctrlupd_release |=>
+        win_event);
 
   // one close per acknowledged window, on every way out of it. A PHY or
   // ctrlupd window is taken once per grant, in its first open cycle unless a
@@ -357,7 +373,7 @@ module fmp_upd_arbiter_sva #(
 
   a_batch_startup :
   assert property (@(posedge clk) disable iff (!rst_n)
-      batch_start || (|go_rise) || $rose(train_go) |-> batch_age == 3'd7);
+      rst_n && live_q && (batch_start || (|go_rise) || $rose(train_go)) |-> batch_age == 3'd7);
 
   a_budget_idle :
   assert property (@(posedge clk) disable iff (!rst_n) owner_none |-> win_budget == 0);
@@ -442,7 +458,7 @@ module fmp_upd_arbiter_sva #(
 
   a_retrain_limit :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mstr_start && retrain_active && !$past(
+      rst_n && live_q && mstr_start && retrain_active && !$past(
       cfg_phymstr_esc_en && ((|lane_at_max) || (|ca_at_max))
   ) |-> !retrain_over);
 

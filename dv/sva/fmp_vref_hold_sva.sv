@@ -27,6 +27,11 @@ module fmp_vref_hold_sva #(
 
   default disable iff (!rst_n);
 
+  // after a one-cycle reset the edge that clears the block and the next one still sample values from
+  // before the clear, so checks that look back or span cycles start only past both
+  reg live_q;
+  always @(posedge clk) live_q <= rst_n;
+
   wire [NUM_LANES-1:0] hold_end = hold_end_served | hold_end_clamp | hold_end_drop |
     hold_end_write | hold_end_fsp | hold_end_enable;
   wire [NUM_LANES-1:0] step_select = step_valid ? (NUM_LANES'(1) << step_lane) : '0;
@@ -37,37 +42,38 @@ module fmp_vref_hold_sva #(
   else $error("VREF step accepted for a lane on hold");
 
   a_step_holds :
-  assert property (step_valid |=> lane_hold[$past(step_lane)])
+  assert property (rst_n && live_q && step_valid |=> lane_hold[$past(step_lane)])
   else $error("accepted VREF step left its lane without a hold");
 
   for (genvar lane = 0; lane < NUM_LANES; lane++) begin : g_lane
     a_hold_kept :
-    assert property (lane_hold[lane] && !hold_end[lane] |=> lane_hold[lane])
+    assert property (rst_n && live_q && lane_hold[lane] && !hold_end[lane] |=> lane_hold[lane])
     else $error("hold of lane %0d ended without an exit", lane);
 
     a_hold_ends :
-    assert property (hold_end[lane] && !step_select[lane] |=> !lane_hold[lane])
+    assert property (rst_n && live_q && hold_end[lane] && !step_select[lane] |=> !lane_hold[lane])
     else $error("hold of lane %0d kept after an exit", lane);
 
     a_hold_rises :
-    assert property (!lane_hold[lane] && !step_select[lane] |=> !lane_hold[lane])
+    assert property (rst_n && live_q && !lane_hold[lane] && !step_select[lane] |=> !lane_hold[lane])
     else $error("hold of lane %0d set without a step", lane);
 
     a_clear_kept :
-    assert property (lane_clear[lane] && !vref_clk_en |=> lane_clear[lane])
+    assert property (rst_n && live_q && lane_clear[lane] && !vref_clk_en |=> lane_clear[lane])
     else $error("clear of lane %0d lost before the tracker ran", lane);
 
     a_clear_taken :
-    assert property (lane_clear[lane] && vref_clk_en && !clear_event[lane] |=> !lane_clear[lane])
+    assert property (rst_n && live_q && lane_clear[lane] && vref_clk_en && !clear_event[lane] |=>
+                     !lane_clear[lane])
     else $error("clear of lane %0d kept after the tracker ran", lane);
   end
 
   a_fsp_kept :
-  assert property (fsp_change && !vref_clk_en |=> fsp_change)
+  assert property (rst_n && live_q && fsp_change && !vref_clk_en |=> fsp_change)
   else $error("set point change lost before the tracker ran");
 
   a_fsp_taken :
-  assert property (fsp_change && vref_clk_en && !fsp_moved |=> !fsp_change)
+  assert property (rst_n && live_q && fsp_change && vref_clk_en && !fsp_moved |=> !fsp_change)
   else $error("set point change kept after the tracker ran");
 
   // every exit, and the served report of an earlier stream that must not end a hold

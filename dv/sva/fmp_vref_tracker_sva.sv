@@ -45,6 +45,11 @@ module fmp_vref_tracker_sva #(
 
   default disable iff (!rst_n);
 
+  // after a one-cycle reset the edge that clears the block and the next one still sample values from
+  // before the clear, so checks that look back or span cycles start only past both
+  logic live_q;
+  always @(posedge clk) live_q <= rst_n;
+
   // step encoding: code 5 alone, by one
   wire [`FMP_DELTA_W-1:0] vref_step = delta_step[STEP_LSB+:`FMP_DELTA_W];
   wire [`FMP_DELTA_VEC_W-1:0] other_steps =
@@ -63,7 +68,7 @@ module fmp_vref_tracker_sva #(
   else $error("delta for an absent lane");
 
   a_delta_stable :
-  assert property (delta_valid && !delta_ready |=>
+  assert property (rst_n && live_q && delta_valid && !delta_ready |=>
     delta_valid && $stable(delta_fsp) && $stable(delta_lane) && $stable(delta_group) &&
     $stable(delta_step))
   else $error("delta changed while waiting for ready");
@@ -103,7 +108,7 @@ module fmp_vref_tracker_sva #(
   else $error("meas_end outside a window or twice in one");
 
   a_go_until_end :
-  assert property ($fell(meas_go) |-> ended_reg)
+  assert property (rst_n && live_q && $fell(meas_go) |-> ended_reg)
   else $error("meas_go fell before meas_end");
 
   a_served_with_end :
@@ -121,7 +126,7 @@ module fmp_vref_tracker_sva #(
   else $error("sequence request for a wrong slot or operand");
 
   a_req_stable :
-  assert property (seq_req_valid && !seq_req_ready && !seq_refused |=>
+  assert property (rst_n && live_q && seq_req_valid && !seq_req_ready && !seq_refused |=>
     seq_req_valid && $stable(seq_req_rank))
   else $error("sequence request dropped or changed before an answer");
 
@@ -156,7 +161,7 @@ module fmp_vref_tracker_sva #(
 
   // a measurement with fewer than half the lanes free leaves the interval
   a_few_free_interval :
-  assert property (decide && few_free && !clear_all |=> $stable(interval) && $stable(quiet))
+  assert property (rst_n && live_q && decide && few_free && !clear_all |=> $stable(interval) && $stable(quiet))
   else $error("interval or quiet count moved by a measurement with too few free lanes");
 
   // coverage of the main events

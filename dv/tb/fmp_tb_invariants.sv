@@ -67,6 +67,19 @@ module fmp_tb_invariants #(
   // samples rst_n low and every other output from the third
   int reset_entry = 3;
 
+  // The block takes the port reset two edges late, so for two edges after rst_n falls its outputs
+  // still hold values from before the clear. The counters restart after those edges, and the checks
+  // start one edge later still, once the values they look back on are from after the clear.
+  logic [2:0] port_rst_q;
+  logic settled;
+  logic settled_q;
+  assign settled = rst_n && !(port_rst_q[1] && !port_rst_q[0]) && !(port_rst_q[2] && !port_rst_q[1]);
+
+  always @(posedge clk) begin
+    port_rst_q <= {port_rst_q[1:0], rst_n};
+    settled_q <= settled;
+  end
+
   int reset_low;
   int phyupd_unacked;
   int phymstr_unacked;
@@ -94,6 +107,11 @@ module fmp_tb_invariants #(
   always @(posedge clk) begin
     if (!rst_n) begin
       reset_low <= reset_low < 1000 ? reset_low + 1 : reset_low;
+    end else begin
+      reset_low <= 0;
+      reset_entry <= 3;
+    end
+    if (!settled) begin
       phyupd_unacked <= 0;
       phymstr_unacked <= 0;
       phyupd_window <= 0;
@@ -131,8 +149,6 @@ module fmp_tb_invariants #(
         phymstr_gap <= phymstr_gap + 1;
       end
 
-      reset_low <= 0;
-      reset_entry <= 3;
       phyupd_unacked <= dfi_phyupd_req && !dfi_phyupd_ack ? phyupd_unacked + 1 : 0;
       phymstr_unacked <= dfi_phymstr_req && !dfi_phymstr_ack ? phymstr_unacked + 1 : 0;
       phyupd_window <= dfi_phyupd_req && dfi_phyupd_ack ? phyupd_window + 1 : 0;
@@ -145,12 +161,12 @@ module fmp_tb_invariants #(
       else if (escalation_age < 32'h7fffffff) escalation_age <= escalation_age + 1;
     end
     oldest_age_prev <= oldest_age;
-    phyupd_req_prev <= rst_n && dfi_phyupd_req;
-    phymstr_req_prev <= rst_n && dfi_phymstr_req;
+    phyupd_req_prev <= settled && dfi_phyupd_req;
+    phymstr_req_prev <= settled && dfi_phymstr_req;
     controller_req_prev <= ctrlupd_counted || dfi_lp_ctrl_req || dfi_lp_data_req || dfi_init_start;
     controller_reqs_prev <= {dfi_ctrlupd_req, dfi_lp_ctrl_req, dfi_lp_data_req, dfi_init_start};
     lp_refusable_prev <= !ctrlupd_counted && !dfi_init_start && !dfi_lp_ctrl_ack && !dfi_lp_data_ack;
-    if (!rst_n || !dfi_ctrlupd_req) ctrlupd_tail <= 0;
+    if (!settled || !dfi_ctrlupd_req) ctrlupd_tail <= 0;
     else if (dfi_ctrlupd_ack) ctrlupd_tail <= 1;
     else if (ctrlupd_tail > 0 && ctrlupd_tail < 1000) ctrlupd_tail <= ctrlupd_tail + 1;
   end
@@ -210,7 +226,7 @@ module fmp_tb_invariants #(
   logic lp_ack_prev;
 
   always @(posedge clk) begin
-    if (!rst_n) begin
+    if (!settled) begin
       ctrlupd_cycle <= 0;
       lp_ctrl_cycle <= 0;
       lp_data_cycle <= 0;
@@ -269,48 +285,53 @@ module fmp_tb_invariants #(
   // ctrlupd: acknowledged in cycles 1 to tctrlupd_min of a request, never against a PHY request or
   // another owner, and low again by cycle tctrlupd_max
   a_ctrlupd_ack_in_time: assert property (@(posedge clk) disable iff (!rst_n)
-    dfi_ctrlupd_ack && !ctrlupd_ack_prev |-> ctrlupd_cycle > 0 && ctrlupd_now <= ctrlupd_min)
+    settled && settled_q && dfi_ctrlupd_ack && !ctrlupd_ack_prev |->
+      ctrlupd_cycle > 0 && ctrlupd_now <= ctrlupd_min)
     else $error("dfi_ctrlupd_ack rose in cycle %0d of the request, tctrlupd_min %0d", ctrlupd_now, ctrlupd_min);
 
   a_ctrlupd_ack_max: assert property (@(posedge clk) disable iff (!rst_n)
-    dfi_ctrlupd_ack |-> ctrlupd_now < ctrlupd_max)
+    settled && settled_q && dfi_ctrlupd_ack |-> ctrlupd_now < ctrlupd_max)
     else $error("dfi_ctrlupd_ack high in cycle %0d of the request, tctrlupd_max %0d", ctrlupd_now, ctrlupd_max);
 
   a_ctrlupd_ack_owner: assert property (@(posedge clk) disable iff (!rst_n)
-    dfi_ctrlupd_ack && !ctrlupd_ack_prev |-> !phy_busy_prev && !phy_req && !lp_ack_prev && !freq_busy_prev)
+    settled && settled_q && dfi_ctrlupd_ack && !ctrlupd_ack_prev |->
+      !phy_busy_prev && !phy_req && !lp_ack_prev && !freq_busy_prev)
     else $error("dfi_ctrlupd_ack rose while another handshake owned the interface or a PHY request was raised");
 
   // low power: acknowledged in cycles 1 to tlp_resp, never against a PHY request, a PHY or ctrlupd window
   // or a frequency change; the acknowledge stays high while the request is, and falls within the
   // wakeup time of the code sampled as it rose
   a_lp_ctrl_ack_in_time: assert property (@(posedge clk) disable iff (!rst_n)
-    dfi_lp_ctrl_ack && !lp_ctrl_ack_prev |-> lp_ctrl_cycle > 0 && lp_ctrl_now <= lp_resp)
+    settled && settled_q && dfi_lp_ctrl_ack && !lp_ctrl_ack_prev |->
+      lp_ctrl_cycle > 0 && lp_ctrl_now <= lp_resp)
     else $error("dfi_lp_ctrl_ack rose in cycle %0d of the request, tlp_resp %0d", lp_ctrl_now, lp_resp);
 
   a_lp_data_ack_in_time: assert property (@(posedge clk) disable iff (!rst_n)
-    dfi_lp_data_ack && !lp_data_ack_prev |-> lp_data_cycle > 0 && lp_data_now <= lp_resp)
+    settled && settled_q && dfi_lp_data_ack && !lp_data_ack_prev |->
+      lp_data_cycle > 0 && lp_data_now <= lp_resp)
     else $error("dfi_lp_data_ack rose in cycle %0d of the request, tlp_resp %0d", lp_data_now, lp_resp);
 
   a_lp_ack_owner: assert property (@(posedge clk) disable iff (!rst_n)
-    (dfi_lp_ctrl_ack && !lp_ctrl_ack_prev) || (dfi_lp_data_ack && !lp_data_ack_prev) |->
+    settled && settled_q &&
+      ((dfi_lp_ctrl_ack && !lp_ctrl_ack_prev) || (dfi_lp_data_ack && !lp_data_ack_prev)) |->
       !phy_busy_prev && !phy_req && !ctrlupd_ack_prev && !dfi_ctrlupd_ack && !freq_busy_prev)
     else $error("low-power acknowledge rose while another handshake owned the interface or a PHY request was raised");
 
   a_lp_ctrl_ack_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    dfi_lp_ctrl_req && lp_ctrl_ack_prev |-> dfi_lp_ctrl_ack)
+    settled && settled_q && dfi_lp_ctrl_req && lp_ctrl_ack_prev |-> dfi_lp_ctrl_ack)
     else $error("dfi_lp_ctrl_ack fell while the request was high");
 
   a_lp_data_ack_hold: assert property (@(posedge clk) disable iff (!rst_n)
-    dfi_lp_data_req && lp_data_ack_prev |-> dfi_lp_data_ack)
+    settled && settled_q && dfi_lp_data_req && lp_data_ack_prev |-> dfi_lp_data_ack)
     else $error("dfi_lp_data_ack fell while the request was high");
 
   a_lp_ctrl_wakeup: assert property (@(posedge clk) disable iff (!rst_n)
-    dfi_lp_ctrl_ack && !dfi_lp_ctrl_req |-> lp_ctrl_released < lp_ctrl_limit)
+    settled && settled_q && dfi_lp_ctrl_ack && !dfi_lp_ctrl_req |-> lp_ctrl_released < lp_ctrl_limit)
     else $error("dfi_lp_ctrl_ack high %0d cycles after the request fell, wakeup time %0d", lp_ctrl_released + 1,
                 lp_ctrl_limit);
 
   a_lp_data_wakeup: assert property (@(posedge clk) disable iff (!rst_n)
-    dfi_lp_data_ack && !dfi_lp_data_req |-> lp_data_released < lp_data_limit)
+    settled && settled_q && dfi_lp_data_ack && !dfi_lp_data_req |-> lp_data_released < lp_data_limit)
     else $error("dfi_lp_data_ack high %0d cycles after the request fell, wakeup time %0d", lp_data_released + 1,
                 lp_data_limit);
 
@@ -322,54 +343,56 @@ module fmp_tb_invariants #(
   // frequency change: init_complete falls only on a request, rises only once init_start is low, and
   // within tinit_complete of its fall
   a_init_fall: assert property (@(posedge clk) disable iff (!rst_n)
-    !dfi_init_complete && init_complete_prev |-> init_start_prev)
+    settled && settled_q && !dfi_init_complete && init_complete_prev |-> init_start_prev)
     else $error("dfi_init_complete fell without dfi_init_start");
 
   a_init_rise: assert property (@(posedge clk) disable iff (!rst_n)
-    dfi_init_complete && !init_complete_prev && init_was_complete |-> !init_start_prev)
+    settled && settled_q && dfi_init_complete && !init_complete_prev && init_was_complete |-> !init_start_prev)
     else $error("dfi_init_complete rose while dfi_init_start was high");
 
   a_init_complete_time: assert property (@(posedge clk) disable iff (!rst_n)
-    !dfi_init_complete && !dfi_init_start && init_was_complete |-> init_released < init_complete_limit)
+    settled && settled_q && !dfi_init_complete && !dfi_init_start && init_was_complete |->
+      init_released < init_complete_limit)
     else $error("dfi_init_complete low %0d cycles after dfi_init_start fell, tinit_complete %0d", init_released + 1,
                 init_complete_limit);
 
   // code changes only in an owned window, initialization or low-power residency
   a_beat_in_window: assert property (@(posedge clk) disable iff (!rst_n)
-    m_code_valid |-> owned)
+    settled && settled_q && m_code_valid |-> owned)
     else $error("code-bus beat outside an owned window");
 
   // one owner at a time
   a_one_owner: assert property (@(posedge clk) disable iff (!rst_n)
-    $onehot0({phyupd_live, phymstr_live, ctrlupd_live, lp_live, freq_live}))
+    settled && settled_q |-> $onehot0({phyupd_live, phymstr_live, ctrlupd_live, lp_live, freq_live}))
     else $error("more than one handshake owns the interface");
 
   // unacknowledged requests are withdrawn within the response time plus one
   a_phyupd_withdraw: assert property (@(posedge clk) disable iff (!rst_n)
-    phyupd_unacked <= phyupd_resp)
+    settled && settled_q |-> phyupd_unacked <= phyupd_resp)
     else $error("dfi_phyupd_req held %0d cycles without acknowledge", phyupd_unacked);
 
   a_phymstr_withdraw: assert property (@(posedge clk) disable iff (!rst_n)
-    phymstr_unacked <= phymstr_resp)
+    settled && settled_q |-> phymstr_unacked <= phymstr_resp)
     else $error("dfi_phymstr_req held %0d cycles without acknowledge", phymstr_unacked);
 
   // no new request within the retry gap of a withdrawal
   a_phyupd_retry_gap: assert property (@(posedge clk) disable iff (!rst_n)
-    dfi_phyupd_req && !phyupd_req_prev && phyupd_withdrawn |-> phyupd_gap >= retry_gap)
+    settled && settled_q && dfi_phyupd_req && !phyupd_req_prev && phyupd_withdrawn |-> phyupd_gap >= retry_gap)
     else $error("phyupd raised %0d cycles after a withdrawal", phyupd_gap);
 
   a_phymstr_retry_gap: assert property (@(posedge clk) disable iff (!rst_n)
-    dfi_phymstr_req && !phymstr_req_prev && phymstr_withdrawn |-> phymstr_gap >= retry_gap)
+    settled && settled_q && dfi_phymstr_req && !phymstr_req_prev && phymstr_withdrawn |->
+      phymstr_gap >= retry_gap)
     else $error("phymstr raised %0d cycles after a withdrawal", phymstr_gap);
 
   // a PHY request rises only when no controller request was high
   a_phyupd_raise: assert property (@(posedge clk) disable iff (!rst_n)
-    dfi_phyupd_req && !phyupd_req_prev |-> phyupd_raise_ok)
+    settled && settled_q && dfi_phyupd_req && !phyupd_req_prev |-> phyupd_raise_ok)
     else $error("dfi_phyupd_req raised while a controller request was high (ctrlupd, lp_ctrl, lp_data, init_start %b)",
                 $sampled(controller_reqs_prev));
 
   a_phymstr_raise: assert property (@(posedge clk) disable iff (!rst_n)
-    dfi_phymstr_req && !phymstr_req_prev |-> phymstr_raise_ok)
+    settled && settled_q && dfi_phymstr_req && !phymstr_req_prev |-> phymstr_raise_ok)
     else $error("dfi_phymstr_req raised while a controller request was high (ctrlupd, lp_ctrl, lp_data, init_start %b)",
                 $sampled(controller_reqs_prev));
 
@@ -384,21 +407,22 @@ module fmp_tb_invariants #(
 
   // window lengths, acknowledge to request low
   a_phyupd_window: assert property (@(posedge clk) disable iff (!rst_n)
-    phyupd_window <= type_window[window_type])
+    settled && settled_q |-> phyupd_window <= type_window[window_type])
     else $error("phyupd window of type %0d open %0d cycles", window_type, phyupd_window);
 
   a_phymstr_window: assert property (@(posedge clk) disable iff (!rst_n)
-    phymstr_window_cycles <= phymstr_window)
+    settled && settled_q |-> phymstr_window_cycles <= phymstr_window)
     else $error("phymstr window open %0d cycles", phymstr_window_cycles);
 
   a_phyupd_type_stable: assert property (@(posedge clk) disable iff (!rst_n)
-    dfi_phyupd_req && $past(dfi_phyupd_req) && $past(rst_n) |-> $stable(dfi_phyupd_type))
+    settled && settled_q && dfi_phyupd_req && $past(dfi_phyupd_req) |-> $stable(dfi_phyupd_type))
     else $error("dfi_phyupd_type changed while the request is high");
 
   // every change served or escalated within AGE_MAX; the slack covers the landing of the change and
   // a phyupd request or a controller request that holds the phymstr request back
   a_age: assert property (@(posedge clk) disable iff (!rst_n || !escalation_check)
-    oldest_age > age_max + age_slack + phyupd_resp |-> escalation_age <= oldest_age - age_max)
+    settled && settled_q && oldest_age > age_max + age_slack + phyupd_resp |->
+      escalation_age <= oldest_age - age_max)
     else $error("code change unserved for %0d cycles without escalation", $sampled(oldest_age));
 
   // idle outputs in reset, no transfer accepted
@@ -444,7 +468,7 @@ module fmp_tb_invariants #(
     int vref_code;
     int vref_allowed;
     int vref_match;
-    if (!rst_n) begin
+    if (!settled) begin
       for (int l = 0; l < 16; l++) begin
         vref_last[l] = -1;
         vref_rebase(l);
