@@ -1716,7 +1716,7 @@ with a declared length of 40 cycles. The boot codes of every lane carry codes
 VREF tracking stays off in every test that does not load this firmware. Once
 it is loaded, ``CTRL.VREF_EN`` follows ``CTRL.RDC_EN`` in every control word
 the tests write. The small build's firmware sets ``VREF_INTERVAL.HIGH_MARK``
-to 12, because its sum covers two lanes instead of 16.
+as the interface specification gives it (section Read VREF tracker).
 
 With the noise above and the monitor offset 2 codes inside the half height,
 the expected vote of a lane in one measurement (72 samples) pulls its VREF
