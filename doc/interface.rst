@@ -1648,15 +1648,14 @@ summed, and the exponent and the quiet count change as follows:
 The defaults are the reset values of ``VREF_VOTE`` and ``VREF_INTERVAL``:
 ``THRESHOLD`` 32, ``QUIET`` 4, ``MIN`` 10, ``MAX`` 17 and ``HIGH_MARK`` 96.
 
-The small build's firmware sets ``HIGH_MARK`` to 12, in proportion to its two
-lanes, so that a common offset of every lane passes the mark at about 0.9 code
-in both builds. The mark is not scaled with the square root of the lane count
-as the read-center mark is, because the noise of the sum lies far below it (a
-standard deviation of about 1.3 over two lanes, with Gaussian noise of sigma
-0.8 codes on the sampled level and BYTE code 7 set 2 codes inside half the eye
-height). A mark of 33 lets the lanes drift to about 1.4 codes before the
-interval shortens and does not meet the read VREF tracking-accuracy target
-reliably.
+The small build's firmware sets ``HIGH_MARK`` to 33 (96 divided by the square
+root of 8, rounded down) and ``QUIET`` to 8. The noise of the summed vote grows
+with the square root of the number of lanes, as for the read-center mark, so a
+mark in proportion to the two lanes (12) can be passed by noise alone when the
+monitor offset lies near the edge of the eye. The higher ``QUIET`` slows the
+back-off, because at this mark the lanes lag a common ramp further before the
+interval shortens. Without drift the interval then backs off from 2^10 to
+2^17 in about 1,040,000 cycles.
 
 Oscillator tracker
 ~~~~~~~~~~~~~~~~~~

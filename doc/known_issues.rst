@@ -79,6 +79,10 @@ Targets and checks not run or not met
   run gave exactly one window per 65,536 cycles (mean 0.84), against 0.88
   (mean 0.58) in the small build. The sweep is not part of ``make test``,
   which runs three small-build seeds of ``ca_idle_all``.
+* In ``ca_idle_all`` on the small build the read VREF interval is still at
+  2^16 when the windows are counted, because the test's back-off time of
+  900,000 cycles is shorter than the 1,040,000 cycles that ``QUIET`` 8 takes,
+  so the count includes measurements of the back-off.
 * The reset value of ``RDC_INTERVAL.HIGH_MARK`` (24) suits the large build
   only, and the small build's firmware must write 8, because the spread of
   the summed vote grows with the square root of the bit count.

@@ -1716,7 +1716,14 @@ with a declared length of 40 cycles. The boot codes of every lane carry codes
 VREF tracking stays off in every test that does not load this firmware. Once
 it is loaded, ``CTRL.VREF_EN`` follows ``CTRL.RDC_EN`` in every control word
 the tests write. The small build's firmware sets ``VREF_INTERVAL.HIGH_MARK``
-as the interface specification gives it (section Read VREF tracker).
+and ``VREF_VOTE.QUIET`` as the interface specification gives them (section
+Read VREF tracker).
+
+The plusarg ``+VREF_MARGIN=<n>`` sets BYTE code 7 at boot n codes inside half
+the eye height instead of 2. A margin of 1 raises the probability that a
+sample at the monitor offset is wrong at a centered eye from about 0.6% to
+about 11%. ``ca_idle_all`` runs with it on the small build, where the noise of
+the summed vote then reaches the mark of the interval rule.
 
 With the noise above and the monitor offset 2 codes inside the half height,
 the expected vote of a lane in one measurement (72 samples) pulls its VREF

@@ -257,7 +257,8 @@ module tb_top;
   localparam int VREF_SLOT_LENGTH = 40;
   localparam int VREF_START = 64;
   localparam int VREF_MARGIN = 2;
-  localparam int VREF_HIGH_MARK_SMALL = 12;
+  localparam int VREF_HIGH_MARK_SMALL = 33;
+  localparam int VREF_QUIET_SMALL = 8;
 
   // test state
   string test_name = "";
@@ -933,9 +934,12 @@ module tb_top;
 
   // read VREF firmware
 
-  // the monitor offset sits VREF_MARGIN codes inside the half height of the lane's eye
+  // the monitor offset sits VREF_MARGIN codes inside the half height of the lane's eye, or as many as
+  // +VREF_MARGIN gives
   function automatic int vref_monitor_offset(int lane);
-    return int'(phy.vertical_height[lane]) / 2 - VREF_MARGIN;
+    int margin;
+    if (!$value$plusargs("VREF_MARGIN=%d", margin)) margin = VREF_MARGIN;
+    return int'(phy.vertical_height[lane]) / 2 - margin;
   endfunction
 
   task automatic vref_firmware();
@@ -951,10 +955,13 @@ module tb_top;
     slot[`FMP_SLOT_LENGTH_LSB+:`FMP_SLOT_LENGTH_W] = VREF_SLOT_LENGTH;
     apb_write(`FMP_REG_SLOT + 4 * `FMP_SLOT_VREF_TRACK, slot);
 
-    // the sum of the small build covers two lanes instead of sixteen
+    // The small build's sum covers two lanes, so its noise is sqrt 8 times smaller and the mark is too.
+    // The slower back-off keeps its interval short enough under a ramp at this mark.
     if (NL == 2) begin
       apb_write(`FMP_REG_VREF_INTERVAL, vref_interval_word(`FMP_VREF_INTERVAL_MIN_RESET,
                                                            `FMP_VREF_INTERVAL_MAX_RESET, VREF_HIGH_MARK_SMALL));
+      apb_write(`FMP_REG_VREF_VOTE, (VREF_QUIET_SMALL << `FMP_VREF_VOTE_QUIET_LSB) |
+                                    `FMP_VREF_VOTE_THRESHOLD_RESET);
       meas_commit();
     end
     vref_tracking = 1'b1;
