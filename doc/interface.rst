@@ -1648,6 +1648,15 @@ summed, and the exponent and the quiet count change as follows:
 The defaults are the reset values of ``VREF_VOTE`` and ``VREF_INTERVAL``:
 ``THRESHOLD`` 32, ``QUIET`` 4, ``MIN`` 10, ``MAX`` 17 and ``HIGH_MARK`` 96.
 
+The small build's firmware sets ``HIGH_MARK`` to 33 (96 divided by the square
+root of 8, rounded down) and ``QUIET`` to 8. The noise of the summed vote grows
+with the square root of the number of lanes, as for the read-center mark, so a
+mark in proportion to the two lanes (12) can be passed by noise alone when the
+monitor offset lies near the edge of the eye. The higher ``QUIET`` slows the
+back-off, because at this mark the lanes lag a common ramp further before the
+interval shortens. Without drift the interval then backs off from 2^10 to
+2^17 in about 1,040,000 cycles.
+
 Oscillator tracker
 ~~~~~~~~~~~~~~~~~~
 
