@@ -292,6 +292,14 @@ Test weaknesses
   during a ctrlupd window (``T_CTRLUPD.MAX + 17``) is checked only in
   ``window_ctrlupd_work``, whose windows are short, and the CSR checker
   checks only that such a write waits exactly while the hold is high.
+* The bound checkers' checks that look back or span cycles are not made at
+  the edge that samples the internal reset low nor at the first edge after
+  any reset, because after a reset of one cycle those edges still sample
+  values from before the clear. Checks of the reset values themselves still
+  run there.
+* Only two points of a reset pulse of one cycle are tested
+  (``port_reset_pulse_train`` and ``port_reset_pulse_meas``), in a training
+  program and in a read-center measurement.
 
 Read VREF tracking
 ------------------

@@ -28,6 +28,13 @@ against a PHY request or another owner, no command injected in a residency,
 and ``dfi_init_complete`` falling only on ``dfi_init_start`` and rising only
 after it, within ``T_INIT.COMPLETE``.
 
+A reset of one cycle clears the registers at the single edge that samples it
+low, and that edge and the next still sample values from before the clear.
+Checks that look back or span cycles therefore start only from the second
+edge after a reset, on each checker's own clock. The port checker restarts
+its counters for the two edges in which the block has not yet taken a port
+reset.
+
 The model and the arithmetic of the oscillator filter are also checked
 outside the simulator: ``python3 dv/python/test_filter_ref.py`` runs the
 filter reference model in the simulator over the committed vectors in
