@@ -72,13 +72,13 @@ Targets and checks not run or not met
   (0.75 windows per 65,536 cycles, and exactly one in an earlier run),
   because a lane whose true vertical center lies up to 0.4 codes between
   codes steps back and forth at idle.
-* The large build meets the idle-window target with all three trackers, CA
+* Both builds meet the idle-window target with all three trackers, CA
   tracking and random ctrlupd requests with no margin: over the 50 seeds of
-  ``make test-idle-sweep`` (some with every true read center 0.45 tap from
-  its code, some with a ctrlupd request about every 200 cycles) the worst
-  run gave exactly one window per 65,536 cycles (mean 0.84), against 0.88
-  (mean 0.58) in the small build. The sweep is not part of ``make test``,
-  which runs three small-build seeds of ``ca_idle_all``.
+  each build in ``make test-idle-sweep`` (some with every true read center
+  0.45 tap from its code, some with a ctrlupd request about every 200
+  cycles) the worst run gave exactly one window per 65,536 cycles (mean 0.84
+  in the large build, 0.70 in the small). The sweep is not part of
+  ``make test``, which runs five small-build seeds of ``ca_idle_all``.
 * In ``ca_idle_all`` on the small build the read VREF interval is still at
   2^16 when the windows are counted, because the test's back-off time of
   900,000 cycles is shorter than the 1,040,000 cycles that ``QUIET`` 8 takes,

@@ -2080,9 +2080,12 @@ Targets of command/address drift tracking
        the windows of 8 x 65,536 cycles at the ports are counted against
        ``WIN_COUNT`` as in ``vref_idle`` and must be at most one per 65,536
        cycles. The read-center exponent must equal the reference model's.
-       The runs in ``make test`` put every true read center 0.45 tap off its
-       code (``+RDC_OFFSET=0.45``), on small-build seeds that miss the
-       target with a ``HIGH_MARK`` of 4.
+       Three runs in ``make test`` put every true read center 0.45 tap off
+       its code (``+RDC_OFFSET=0.45``), on small-build seeds that miss the
+       target with a ``HIGH_MARK`` of 4. Two more set the read VREF monitor
+       offset one code inside half the eye height (``+VREF_MARGIN=1``), on
+       small-build seeds that miss the target with a read VREF
+       ``HIGH_MARK`` of 12.
      - ``ca_idle_all_windows_per_65536``
    * - ``ca_selfrefresh_gating``
      - A residency of 40,000 cycles with CA tracking on. Each of the

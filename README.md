@@ -161,8 +161,8 @@ measured it.
 | idle windows with both trackers enabled | at most one per 65,536 cycles | 0.62 (large), 0.50 (small) | `make test`, `osc_idle_windows.large.66`, `osc_idle_windows.small.66` |
 | idle windows with random ctrlupd requests | at most one per 65,536 cycles | 0.50 (both builds) | `make test`, `lp_r7_idle_windows.large.108`, `lp_r7_idle_windows.small.108` |
 | clock enables low in a self-refresh residency | at least 95% of low-power cycles | read-center 100%, oscillator 99.79%, sequencer 100% (large); 100% each (small) | `make test`, `lp_selfrefresh_gating.large.116`, `lp_selfrefresh_gating.small.116` |
-| read VREF tracking accuracy, ramp of every lane's vertical center of 2^-15 codes per cycle with Gaussian noise of 0.8 codes on the sampled level | applied read VREF within two codes of the true vertical center in at least 99% of samples | 100.00% (both builds) | `make test`, `vref_accuracy.large.401`, `vref_accuracy.small.401` |
-| idle windows with all three trackers enabled, noise and no drift | at most one per 65,536 cycles | 0.50 (both builds); with true vertical centers between codes 0.75 (large), 0.50 (small) | `make test`, `vref_idle.*.402`, `vref_idle.*.407` |
+| read VREF tracking accuracy, ramp of every lane's vertical center of 2^-15 codes per cycle with Gaussian noise of 0.8 codes on the sampled level | applied read VREF within two codes of the true vertical center in at least 99% of samples | 100.00% (both builds) | `make test`, `vref_accuracy.large.401`, `vref_accuracy.small.401`, `vref_accuracy.small.5006` |
+| idle windows with all three trackers enabled, noise and no drift | at most one per 65,536 cycles | 0.50 (large), 0.62 (small); with true vertical centers between codes 0.75 (large), 0.50 (small) | `make test`, `vref_idle.*.402`, `vref_idle.*.407` |
 | idle windows with all three trackers when the ctrlupd windows fit two measurements but not three | at most one per 65,536 cycles, and no window running part of a due point | 0.50 (both builds), no partial due point | `make test`, `vref_idle_ctrlupd_two.large.403`, `vref_idle_ctrlupd_two.small.403` |
 | clock enables low in a self-refresh residency, three trackers | at least 95% of low-power cycles | read-center 100%, oscillator 99.89% (large) and 100% (small), read VREF 100%, sequencer 100% | `make test`, `vref_cg_selfref.large.404`, `vref_cg_selfref.small.404` |
 | phyupd window serving all 16 lanes with all three trackers stepping | at most 64 cycles | 58 cycles (large), 15 (small) | `make test`, `vref_window_len.large.405`, `vref_window_len.small.405` |
@@ -170,7 +170,7 @@ measured it.
 | idle windows with a set-point change between the two banks every 100,000 cycles, noise and no drift | at most one per 65,536 cycles | 0.50 (both builds) | `make test`, `lv_idle_bank_switch.large.455`, `lv_idle_bank_switch.small.456` |
 | update latency with CA tracking on, random controller traffic and retrains raised while lanes and CA words are dirty | below AGE_MAX | 4,017 cycles (large), 3,973 (small) | `make test`, `ca_upd_latency.large.531`, `ca_upd_latency.small.532` |
 | idle windows with CA tracking and the oscillator tracker on, no drift | at most one per 65,536 cycles | 0.50 (both builds) | `make test`, `ca_idle.large.533`, `ca_idle.small.534` |
-| idle windows with all three trackers, CA tracking and random ctrlupd requests, 50 seeds per build (some with every true read center 0.45 tap from its code, some with a ctrlupd request about every 200 cycles) | at most one per 65,536 cycles | worst 1.00, mean 0.84 (large); worst 0.88, mean 0.58 (small) | `make test-idle-sweep` (not in CI; `make test` runs `ca_idle_all.small.1015`, `.1021`, `.1022`) |
+| idle windows with all three trackers, CA tracking and random ctrlupd requests, 50 seeds per build (some with every true read center 0.45 tap from its code, some with a ctrlupd request about every 200 cycles) | at most one per 65,536 cycles | worst 1.00, mean 0.84 (large); worst 1.00, mean 0.70 (small) | `make test-idle-sweep` (not in CI; `make test` runs `ca_idle_all.small.1015`, `.1021`, `.1022`, and `.3023`, `.3102` with the VREF monitor offset one code inside half the eye height, 0.75 each) |
 | clock enables low in a self-refresh residency with CA tracking on | at least 95% of low-power cycles | 100% for each tracker and the sequencer (both builds; read-center and read VREF trackers off, see `doc/known_issues.rst`) | `make test`, `ca_selfrefresh_gating.large.535`, `ca_selfrefresh_gating.small.536` |
 | phyupd window serving all 16 lanes and four CA words | at most 64 cycles | 60 cycles for one window that sent all 52 beats, at the default `T_PHYUPD_TYPE0` of 67 (`RESULT ca_full_batch_window`) | `make test`, `ca_window_64.large.537` |
 | filter reference against floating point | within the bound of the specification | worst error 99.8% of the bound in the nominal bank and 99.8% in the low-voltage bank | `make test`, `dv/python/test_filter_ref.py` |
