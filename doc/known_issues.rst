@@ -36,15 +36,16 @@ items that follow command/address drift tracking are not built yet.
 Targets and checks not run or not met
 -------------------------------------
 
-* The test command took 78 CPU-minutes on six cores and 69 on two on the
-  machine of this release, against the limit of 150 that CI allows. On the
-  machine of the previous release the same command, without this release's
-  tests (about 8% of the top-level run time), took 133 CPU-minutes on six
-  cores, so on such a machine it would come near the limit, and the features
-  still to come must bring their own savings. Most
-  of it is the top-level runs of ``make test`` (each run builds the
-  testbench again, because the simulator keeps no build once its two-state
-  random start is on) and the two coverage builds of ``tb_top``.
+* The test command took 168 CPU-minutes (33 min wall time on six cores) in
+  its last run, over the limit of 150 that CI allows. Other simulations
+  shared the machine during that run, and each test run took about 2.4
+  times as long as in the run that wrote ``dv/run_seconds.txt``. On an
+  unloaded machine an earlier commit took 78 CPU-minutes on six cores and
+  69 on two. The command has no headroom on a slow or loaded machine, and
+  the features still to come must bring their own savings. Most of it is
+  the top-level runs of ``make test`` (each run builds the testbench again,
+  because the simulator keeps no build once its two-state random start is
+  on) and the two coverage builds of ``tb_top``.
 * ``make coverage`` reaches a test added to a list only once the test is
   added to the coverage list or the list is chosen again, because the list
   is fixed (test plan, section Coverage).

@@ -133,13 +133,18 @@ of both builds and of the units whose RTL changed since command/address drift
 tracking, synthesis (`make synth`) and both gate-level lists (`make gate-sim`)
 come from commit `c4c3ad5`, whose RTL is that of this release. The other
 units keep their layouts of commits `f41c5a9` and `f043482`
-(`doc/layout.rst`). The test command ran on a clean clone of commit `f9d5b72`
-through `.ci/run` with an empty HOME, on six cores (`taskset -c 2-7`), in
-17 min 35 s wall time with 78 CPU-minutes (user plus system), and every target
-passed. With `JOBS=2` on two cores (`taskset -c 0,1`), on a clean clone of
-commit `38460dc`, it took 35 min 43 s wall time with 69 CPU-minutes and
-every target passed. Later commits change only documents and the text of one
-proof record. Every other figure below comes from the six-core run.
+(`doc/layout.rst`). The test command passed on a clean clone of commit
+`a81956c` through `.ci/run` with an empty HOME, on six cores
+(`taskset -c 2-7`), in 33 min 2 s wall time with 168 CPU-minutes (user plus
+system), and every target passed. Other simulations shared the machine
+during that run, and each test run took about 2.4 times as long as in the
+run that wrote `dv/run_seconds.txt`, so the CPU time is over the 150
+minutes that CI allows (known issues). Earlier, on a clean clone of commit
+`f9d5b72` on an unloaded machine, the same command took 17 min 35 s wall
+time with 78 CPU-minutes on six cores, and 35 min 43 s with 69 CPU-minutes
+with `JOBS=2` on two cores (commit `38460dc`). Later commits than `a81956c`
+change only documents. Every other figure below comes from the run of
+`a81956c`.
 
 ## Measured results
 
